@@ -1,0 +1,41 @@
+# Team tool commands
+
+TOOLS_DIR     ?= $(dir $(lastword $(MAKEFILE_LIST)))
+TEAM_TOOLS    := poppy gatesyn laypnr eqcheck
+
+# Simulation, through the wrapper the test runner calls
+SIM_RUN       := $(TOOLS_DIR)sim
+
+# Synthesis lint: no latch, loop, undriven or multiply driven net, macros as black boxes
+ELAB_RUN       = gatesyn lint --top $(ELAB_TOP) --rules chip --no-latches \
+                 $(foreach model,$(MACRO_MODELS),--ours $(model)) \
+                 $(foreach cell,$(MACRO_CELLS),--blackbox $(cell)) \
+                 -f $(ELAB_FILES)
+
+# Synthesis at the slow corner, with timing reports
+SYNTH_THREADS ?= $(shell nproc)
+SYNTH_RUN      = gatesyn $(TOOLS_DIR)synth.tcl \
+                 -top $(SYN_TOP) -filelist $(SYN_FILES) -sdc $(SYN_SDC) -out $(SYN_OUT) \
+                 -threads $(SYNTH_THREADS) -effort 2 \
+                 $(foreach lib,$(SYN_LIBS),-lib $(lib)) \
+                 $(foreach pattern,$(SYN_DONT_USE),-dont_use $(pattern))
+
+# Equivalence of a netlist with its RTL, from a job file
+EQUIV_RUN      = eqcheck --config
+
+# Layout: the stock flow, with the router as its OpenROAD
+PNR_EXE       := $(shell command -v laypnr 2>/dev/null)
+PNR_RUN        = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
+                 OPENROAD_EXE=$(PNR_EXE) SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
+                 WORK_HOME=$(PNR_WORK) NUM_CORES=$(SYNTH_THREADS)
+
+# Fail plainly when a team tool is missing
+.PHONY: tools-check tools-versions
+tools-check:
+	@missing=0; for tool in $(TEAM_TOOLS); do \
+	    if command -v $$tool >/dev/null 2>&1; then echo "found $$tool"; \
+	    else echo "missing tool: $$tool"; missing=1; fi; \
+	done; exit $$missing
+
+tools-versions:
+	@for tool in $(TEAM_TOOLS); do $$tool --version 2>&1 | head -1; done
