@@ -1,0 +1,179 @@
+# Hronov-EME build, checks and implementation
+
+SHELL       := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+
+include tools/tools.mk
+
+NPROC  := $(shell nproc)
+JOBS   ?= $(NPROC)
+SIM    ?= primary
+PYTHON ?= python3
+export TMPDIR ?= /tmp
+
+# Shipped builds as top:filelist
+BUILDS      := hem_top:rtl/hem_top.f
+MACRO_LIST  := rtl/hem_macros.f
+MACRO_CELLS := fakeram_256x128 fakeram7_2048x39
+MACRO_MODELS = $(shell sed -e 's#//.*##' $(MACRO_LIST))
+
+# Lint commands
+VERILATOR_LINT := verilator --lint-only -Wall --default-language 1364-2005 rtl/lint/verilator.vlt +incdir+rtl/include
+SLANG_LINT     := slang -f rtl/lint/slang.args +incdir+rtl/include
+
+# Synthesis inputs
+ASAP7_DIR    = $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB    = $(ASAP7_DIR)/lib/NLDM
+SYN_TOP     ?= hem_top
+SYN_FILES   ?= rtl/hem_top.f
+SYN_SDC     ?= syn/hem_top.sdc
+SYN_OUT     ?= build/synth
+SYN_LIBS     = $(ASAP7_LIB)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+               $(ASAP7_LIB)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+               $(ASAP7_LIB)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+               $(ASAP7_LIB)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+               $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+               $(ASAP7_LIB)/fakeram_256x128.lib \
+               $(ASAP7_LIB)/fakeram7_2048x39.lib
+SYN_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# Layout inputs
+PNR_CONFIG  ?= $(CURDIR)/syn/config.mk
+PNR_NETLIST ?= $(CURDIR)/$(SYN_OUT)/$(SYN_TOP).v
+PNR_WORK    ?= $(CURDIR)/build/pnr
+
+# Elaboration inputs
+ELAB_TOP   ?= hem_top
+ELAB_FILES ?= rtl/hem_top.f
+
+COVERAGE_MIN ?= 90
+
+.PHONY: help lint lint-unit filelist-check test test-long elab elab-unit coverage formal mutants synth pnr clean
+
+help:
+	@echo "CI runs: make lint test elab"
+	@echo "Targets: lint lint-unit UNIT=m test test-long elab elab-unit UNIT=m coverage formal mutants synth pnr clean filelist-check"
+
+# Compare file lists with the files on disk
+filelist-check:
+	@status=0; \
+	check_list() { \
+	    local list="$$1"; shift; \
+	    local listed; listed=$$(sed -e 's#//.*##' "$$list" | tr -s ' \t' '\n' | grep -E '\.s?v$$' | sort -u || true); \
+	    for file in "$$@"; do \
+	        [ -e "$$file" ] || continue; \
+	        grep -qxF "$$file" <<< "$$listed" || { echo "filelist-check: $$file is not listed in $$list"; status=1; }; \
+	    done; \
+	    for file in $$listed; do \
+	        [ -f "$$file" ] || { echo "filelist-check: $$file is listed in $$list but missing"; status=1; }; \
+	    done; \
+	}; \
+	check_list rtl/hem_top.f rtl/*.v; \
+	check_list $(MACRO_LIST) rtl/macros/*.v; \
+	check_list dv/checkers/checkers.f dv/checkers/*.sv; \
+	if [ $$status -eq 0 ]; then echo "filelist-check: file lists match the tree"; fi; \
+	exit $$status
+
+# Lint every shipped build with both linters
+lint: filelist-check
+	@for build in $(BUILDS); do \
+	    top=$${build%%:*}; list=$${build#*:}; \
+	    echo "lint: verilator $$top ($$list)"; \
+	    $(VERILATOR_LINT) -f $$list -f $(MACRO_LIST) --top-module $$top; \
+	    echo "lint: slang $$top ($$list)"; \
+	    $(SLANG_LINT) -f $$list -f $(MACRO_LIST) --top $$top; \
+	done
+	@echo "lint: passed"
+
+# Lint one module, finding its submodules in rtl/
+lint-unit:
+	@[ -n "$(UNIT)" ] || { echo "lint-unit: set UNIT=hem_name"; exit 1; }
+	@[ -f rtl/$(UNIT).v ] || { echo "lint-unit: rtl/$(UNIT).v is missing"; exit 1; }
+	@echo "lint-unit: verilator $(UNIT)"
+	@$(VERILATOR_LINT) -y rtl -y rtl/macros rtl/$(UNIT).v --top-module $(UNIT)
+	@echo "lint-unit: slang $(UNIT)"
+	@$(SLANG_LINT) -y rtl -y rtl/macros --libext .v rtl/$(UNIT).v --top $(UNIT)
+	@echo "lint-unit: $(UNIT) passed"
+
+test:
+	$(PYTHON) dv/run_tests.py --group ci --sim $(SIM) -j $(JOBS)
+
+test-long:
+	$(PYTHON) dv/run_tests.py --group long --sim $(SIM) -j $(JOBS)
+
+# Synthesis lint of the whole design, macros as black boxes
+elab:
+	@echo "elab: $(ELAB_TOP) from $(ELAB_FILES)"
+	$(ELAB_RUN)
+	@echo "elab: passed"
+
+# Synthesis lint of one module and its submodules
+elab-unit:
+	@[ -n "$(UNIT)" ] || { echo "elab-unit: set UNIT=hem_name"; exit 1; }
+	@mkdir -p build/elab
+	@printf '+incdir+rtl/include\n-y rtl\n+libext+.v\nrtl/%s.v\n' "$(UNIT)" > build/elab/$(UNIT).f
+	@$(MAKE) --no-print-directory elab ELAB_TOP=$(UNIT) ELAB_FILES=build/elab/$(UNIT).f
+
+# Line and branch coverage of the ci tests
+coverage:
+	@rm -rf build/coverage && mkdir -p build/coverage
+	@status=0; \
+	$(PYTHON) dv/run_tests.py --group ci --sim verilator --coverage -j $(JOBS) || status=1; \
+	names=$$($(PYTHON) dv/run_tests.py --group ci --list | awk '{print $$2}'); \
+	data=(); \
+	for name in $$names; do \
+	    if [ -f build/tests/$$name/coverage.dat ]; then data+=(build/tests/$$name/coverage.dat); \
+	    else echo "coverage: no data from $$name"; status=1; fi; \
+	done; \
+	[ $${#data[@]} -gt 0 ] || { echo "coverage: no coverage data"; exit 1; }; \
+	verilator_coverage --write build/coverage/merged.dat "$${data[@]}"; \
+	verilator_coverage --annotate build/coverage/annotated --annotate-min 1 build/coverage/merged.dat > /dev/null; \
+	for kind in line branch; do \
+	    verilator_coverage --filter-type $$kind build/coverage/merged.dat > build/coverage/$$kind.txt; \
+	    figure=$$(awk -v kind=$$kind '$$1 == kind { gsub(/[()%]/, ""); split($$4, part, "/"); \
+	        if (part[2] > 0) printf "%.1f %s %s", 100 * part[1] / part[2], part[1], part[2] }' build/coverage/$$kind.txt); \
+	    if [ -z "$$figure" ]; then echo "coverage: no $$kind points in the report"; status=1; continue; fi; \
+	    read -r percent hit total <<< "$$figure"; \
+	    echo "coverage: $$kind $$percent% ($$hit of $$total), threshold $(COVERAGE_MIN)%" | tee -a build/coverage/summary.txt; \
+	    awk -v p=$$percent -v t=$(COVERAGE_MIN) 'BEGIN { exit !(p >= t) }' || status=1; \
+	done; \
+	echo "coverage: annotated sources in build/coverage/annotated"; \
+	exit $$status
+
+# Proofs
+formal:
+	@mkdir -p build/formal
+	@jobs=$$(ls dv/formal/*.sby 2>/dev/null || true); \
+	[ -n "$$jobs" ] || { echo "formal: no dv/formal/*.sby"; exit 1; }; \
+	status=0; \
+	for job in $$jobs; do \
+	    name=$$(basename $$job .sby); \
+	    if sby -f -d build/formal/$$name $$job > build/formal/$$name.log 2>&1; then echo "formal: $$name proved"; \
+	    else echo "formal: $$name NOT proved (see build/formal/$$name.log)"; status=1; fi; \
+	done; \
+	exit $$status
+
+# Planted faults in copies of the tree
+mutants:
+	$(PYTHON) dv/mutants/run.py --all -j $(JOBS)
+
+# Full-size synthesis at the slow corner
+synth:
+	@[ -n "$(FLOW_HOME)" ] || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@for lib in $(SYN_LIBS); do [ -f $$lib ] || { echo "synth: $$lib is missing"; exit 1; }; done
+	@mkdir -p $(SYN_OUT)
+	$(SYNTH_RUN) 2>&1 | tee $(SYN_OUT)/$(SYN_TOP).log
+	@grep -q '^== setup' $(SYN_OUT)/$(SYN_TOP).log || { echo "synth: no timing report in the log"; exit 1; }
+	@[ -s $(SYN_OUT)/$(SYN_TOP).v ] || { echo "synth: no netlist"; exit 1; }
+	@echo "synth: netlist $(SYN_OUT)/$(SYN_TOP).v, reports in $(SYN_OUT)/$(SYN_TOP).log"
+
+# Layout from the synthesized netlist
+pnr: synth
+	@[ -n "$(PNR_EXE)" ] || { echo "pnr: the router is not on PATH"; exit 1; }
+	@[ -f $(FLOW_HOME)/Makefile ] || { echo "pnr: the layout flow is missing under FLOW_HOME"; exit 1; }
+	@[ -f $(PNR_CONFIG) ] || { echo "pnr: $(PNR_CONFIG) is missing"; exit 1; }
+	$(PNR_RUN)
+
+clean:
+	rm -rf build

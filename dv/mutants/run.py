@@ -1,0 +1,148 @@
+#!/usr/bin/env python3
+"""Mutant runs in copies of the tree."""
+
+import argparse
+import concurrent.futures
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+from draw import COLUMNS, TABLE, read_table  # noqa: E402
+
+ROOT = Path(__file__).resolve().parents[2]
+UNITS = ROOT / "dv" / "mutants" / "units.txt"
+WAIVERS = ROOT / "dv" / "mutants" / "waivers.txt"
+WORK = ROOT / "build" / "mutants"
+COPY_ITEMS = ["rtl", "dv", "tools", "syn", "Makefile"]
+MAX_WAIVERS = 2
+RESULT_LINE = re.compile(r"^\[\d+/\d+\] (PASS|FAIL|KNOWN)\s+[^\s:]+(: (.*))?")
+
+
+def read_words(path):
+    entries = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            text = line.split("#", 1)[0].strip()
+            if text:
+                parts = text.split(None, 1)
+                entries[parts[0]] = parts[1] if len(parts) > 1 else ""
+    return entries
+
+
+def make_copy(row):
+    copy = WORK / row["id"]
+    if copy.exists():
+        shutil.rmtree(copy)
+    copy.mkdir(parents=True)
+    for item in COPY_ITEMS:
+        source = ROOT / item
+        if source.is_dir():
+            shutil.copytree(source, copy / item, ignore=shutil.ignore_patterns("__pycache__"))
+        elif source.is_file():
+            shutil.copy2(source, copy / item)
+
+    # Plant the fault
+    target = copy / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return None, f"line {row['line']} of {row['file']} no longer reads '{row['old']}'"
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    return copy, None
+
+
+def run_runner(copy, test, sim, extra):
+    command = [sys.executable, "dv/run_tests.py", "--only", test, "--sim", sim, "-j", "1"] + extra
+    result = subprocess.run(command, cwd=copy, capture_output=True, text=True)
+    (copy / f"runner{'-build' if extra else ''}.log").write_text(result.stdout + result.stderr)
+    for line in result.stdout.splitlines():
+        match = RESULT_LINE.match(line)
+        if match:
+            return match.group(1), match.group(3) or ""
+    return "ERROR", (result.stdout + result.stderr).strip().splitlines()[-1:] or ["no output"]
+
+
+def run_row(row, sim):
+    copy, problem = make_copy(row)
+    if problem:
+        return "stale", problem
+    outcome, reason = run_runner(copy, row["test"], sim, ["--compile-only"])
+    if outcome != "PASS":
+        return "build-error", reason
+    outcome, reason = run_runner(copy, row["test"], sim, [])
+    if outcome == "PASS":
+        return "survived", ""
+    if "wall-clock" in str(reason):
+        return "timeout", reason
+    if outcome == "FAIL":
+        return "killed", reason
+    return "error", reason
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run mutants from the mutant table against their tests.")
+    parser.add_argument("ids", nargs="*", help="row ids, such as M001")
+    parser.add_argument("--all", action="store_true", help="every row of the units in units.txt")
+    parser.add_argument("--table", type=Path, default=TABLE)
+    parser.add_argument("--sim", default="primary", choices=("primary", "verilator"))
+    parser.add_argument("-j", "--jobs", type=int, default=2)
+    options = parser.parse_args()
+
+    rows = read_table(options.table)
+    units = read_words(UNITS)
+    waivers = read_words(WAIVERS)
+    problems = []
+    if len(waivers) > MAX_WAIVERS:
+        problems.append(f"{len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
+    problems += [f"waiver {key} has no reason" for key, reason in waivers.items() if not reason]
+
+    if options.all:
+        selected = [row for row in rows if row["unit"] in units]
+    else:
+        by_id = {row["id"]: row for row in rows}
+        unknown = [key for key in options.ids if key not in by_id]
+        if unknown:
+            print(f"mutants: no row {' '.join(unknown)} in {options.table}")
+            return 1
+        selected = [by_id[key] for key in options.ids]
+    if not selected:
+        print(f"mutants: no rows to run (units enabled: {' '.join(units) or 'none'})")
+        return 1
+
+    # Run every row in its own copy
+    WORK.mkdir(parents=True, exist_ok=True)
+    print(f"mutants: {len(selected)} rows, simulator {options.sim}", flush=True)
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
+        futures = {pool.submit(run_row, row, options.sim): row for row in selected}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            status, reason = future.result()
+            results[row["id"]] = status
+            note = f" ({reason})" if reason else ""
+            if status == "survived" and row["id"] in waivers:
+                note = f" (waived: {waivers[row['id']]})"
+            print(f"mutants: {row['id']} {row['unit']} {row['file']}:{row['line']} {status}{note}", flush=True)
+
+    with open(WORK / "results.tsv", "w") as table:
+        table.write("\t".join(COLUMNS) + "\n")
+        for row in selected:
+            table.write("\t".join(row[column] if column != "status" else results[row["id"]] for column in COLUMNS) + "\n")
+
+    killed = sum(1 for status in results.values() if status == "killed")
+    failed = [key for key, status in results.items()
+              if status != "killed" and not (status == "survived" and key in waivers)]
+    for problem in problems:
+        print(f"mutants: {problem}")
+    print(f"mutants: {killed} killed, {len(failed)} not killed and not waived, results in {WORK / 'results.tsv'}")
+    print(f"{len(results) - len(failed)} passed, {len(failed)} failed")
+    return 1 if failed or problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

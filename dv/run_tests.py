@@ -1,0 +1,393 @@
+#!/usr/bin/env python3
+"""Test runner for the Hronov-EME testbenches."""
+
+import argparse
+import concurrent.futures
+import hashlib
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import threading
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[1]
+LIST_DIR = ROOT / "dv" / "tests" / "lists"
+KNOWN_FILE = ROOT / "dv" / "tests" / "known_failures.txt"
+BUILD_DIR = ROOT / "build" / "tests"
+SIM_WRAPPER = ROOT / "tools" / "sim"
+COVERAGE_CONFIG = ROOT / "dv" / "coverage" / "exclusions.vlt"
+
+GROUPS = ("ci", "long", "unit")
+DEFAULT_WALL = 600
+DEFAULT_SEED = 1
+
+PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$")
+FAIL_LINE = re.compile(r"^\s*(TEST FAILED|%?error\b|%?fatal\b)", re.IGNORECASE)
+ASSERT_LINE = re.compile(r"assertion failed", re.IGNORECASE)
+
+
+class ListError(Exception):
+    pass
+
+
+class Test:
+    def __init__(self, group, name, top, filelist, prep, plusargs, origin):
+        self.group = group
+        self.name = name
+        self.top = top
+        self.filelist = filelist
+        self.prep = prep
+        self.origin = origin
+        self.seed = DEFAULT_SEED
+        self.wall = DEFAULT_WALL
+        self.random_init = None
+        self.plusargs = []
+        has_seed = False
+        for arg in plusargs:
+            if not arg.startswith("+"):
+                raise ListError(f"{origin}: '{arg}' is not a plusarg")
+            if arg.startswith("+wall="):
+                self.wall = int(arg.split("=", 1)[1])
+            elif arg == "+random_init":
+                self.random_init = "u_dut"
+            elif arg.startswith("+random_init="):
+                self.random_init = arg.split("=", 1)[1]
+            else:
+                if arg.startswith("+seed="):
+                    self.seed = int(arg.split("=", 1)[1])
+                    has_seed = True
+                self.plusargs.append(arg)
+        if not has_seed:
+            self.plusargs.append(f"+seed={self.seed}")
+
+
+def read_lists():
+    files = sorted(LIST_DIR.glob("*.list"))
+    if not files:
+        raise ListError(f"no test list in {LIST_DIR.relative_to(ROOT)}")
+    tests = []
+    names = set()
+    for path in files:
+        for number, line in enumerate(path.read_text().splitlines(), 1):
+            text = line.split("#", 1)[0].split()
+            if not text:
+                continue
+            origin = f"{path.relative_to(ROOT)}:{number}"
+            if len(text) < 5:
+                raise ListError(f"{origin}: expected GROUP NAME TOP FILELIST PREP [PLUSARGS], got '{line.strip()}'")
+            group, name, top, filelist, prep = text[:5]
+            if group not in GROUPS:
+                raise ListError(f"{origin}: unknown group '{group}'")
+            if name in names:
+                raise ListError(f"{origin}: test name '{name}' is used twice")
+            names.add(name)
+            try:
+                tests.append(Test(group, name, top, filelist, prep, text[5:], origin))
+            except ValueError as error:
+                raise ListError(f"{origin}: {error}") from error
+    return tests
+
+
+def read_known():
+    known = {}
+    if not KNOWN_FILE.exists():
+        return known
+    for number, line in enumerate(KNOWN_FILE.read_text().splitlines(), 1):
+        text = line.split("#", 1)[0].strip()
+        if not text:
+            continue
+        parts = text.split(None, 1)
+        if len(parts) < 2:
+            raise ListError(f"{KNOWN_FILE.relative_to(ROOT)}:{number}: a known failure needs a reason")
+        known[parts[0]] = parts[1]
+    return known
+
+
+def flatten_filelist(path, out, seen=None):
+    """Resolve a file list against the repository root, following nested lists."""
+    seen = seen if seen is not None else set()
+    path = (ROOT / path).resolve() if not Path(path).is_absolute() else Path(path)
+    if not path.is_file():
+        raise FileNotFoundError(f"file list {path} is missing")
+    if path in seen:
+        raise ListError(f"file list {path} includes itself")
+    seen = seen | {path}
+    words = []
+    for line in path.read_text().splitlines():
+        words.extend(line.split("//", 1)[0].split("#", 1)[0].split())
+    index = 0
+    while index < len(words):
+        word = words[index]
+        if word in ("-f", "-F"):
+            flatten_filelist(words[index + 1], out, seen)
+            index += 2
+            continue
+        if word in ("-v", "-y", "-I"):
+            target = ROOT / words[index + 1]
+            if not target.exists():
+                raise FileNotFoundError(f"{path.relative_to(ROOT)}: {words[index + 1]} is missing")
+            out.extend([word, str(target)])
+            index += 2
+            continue
+        if word.startswith("+incdir+"):
+            folders = [part for part in word[len("+incdir+"):].split("+") if part]
+            for folder in folders:
+                if not (ROOT / folder).is_dir():
+                    raise FileNotFoundError(f"{path.relative_to(ROOT)}: include folder {folder} is missing")
+            out.append("+incdir+" + "+".join(str(ROOT / folder) for folder in folders))
+        elif word.startswith(("+", "-")):
+            out.append(word)
+        else:
+            source = ROOT / word
+            if not source.is_file():
+                raise FileNotFoundError(f"{path.relative_to(ROOT)}: {word} is missing")
+            out.append(str(source))
+        index += 1
+    return out
+
+
+def run_logged(command, log_path, cwd, wall, env=None):
+    """Run a command into a log, killing its process group past the wall-clock limit."""
+    with open(log_path, "w") as log:
+        log.write("$ " + " ".join(str(part) for part in command) + "\n")
+        log.flush()
+        process = subprocess.Popen(
+            [str(part) for part in command],
+            cwd=cwd,
+            stdout=log,
+            stderr=subprocess.STDOUT,
+            stdin=subprocess.DEVNULL,
+            start_new_session=True,
+            env=env,
+        )
+        try:
+            return process.wait(timeout=wall)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            log.write(f"\nRUNNER: wall-clock limit of {wall} s reached\n")
+            return None
+
+
+class Runner:
+    def __init__(self, options):
+        self.options = options
+        self.build_locks = {}
+        self.build_results = {}
+        self.lock = threading.Lock()
+        self.build_jobs = max(1, min(4, (os.cpu_count() or 2) // max(1, options.jobs)))
+
+    def verilator_build(self, test, files, test_dir, deadline):
+        """Build a Verilator binary once for each top, source set and option set."""
+        options = [
+            "--binary", "--timing", "--assert", "--timescale", "1ns/1ps",
+            "-Wno-fatal", "-Wno-lint", "-Wno-style",
+            "--x-assign", "unique", "--x-initial", "unique",
+            "--top-module", test.top,
+        ]
+        if self.options.coverage:
+            if not COVERAGE_CONFIG.is_file():
+                raise FileNotFoundError(f"{COVERAGE_CONFIG.relative_to(ROOT)} is missing")
+            options += ["--coverage-line", "--coverage-user", str(COVERAGE_CONFIG)]
+        key_text = "\n".join(options + files)
+        for word in files:
+            if Path(word).is_file():
+                key_text += hashlib.sha1(Path(word).read_bytes()).hexdigest()
+        key = hashlib.sha1(key_text.encode()).hexdigest()[:16]
+        obj_dir = BUILD_DIR / "_verilator" / key
+        with self.lock:
+            key_lock = self.build_locks.setdefault(key, threading.Lock())
+        with key_lock:
+            if key not in self.build_results:
+                if obj_dir.exists():
+                    shutil.rmtree(obj_dir)
+                obj_dir.mkdir(parents=True)
+                command = ["verilator"] + options + [
+                    "-f", str(test_dir / "files.f"), "--Mdir", str(obj_dir),
+                    "-j", str(self.build_jobs), "-o", "sim",
+                ]
+                status = run_logged(command, obj_dir / "build.log", test_dir, max(1, deadline - time.time()))
+                self.build_results[key] = status
+            status = self.build_results[key]
+        shutil.copy(obj_dir / "build.log", test_dir / "build.log")
+        if status != 0:
+            return None, "build failed" if status is not None else "wall-clock limit in build"
+        return obj_dir / "sim", None
+
+    def run_test(self, test):
+        test_dir = BUILD_DIR / test.name
+        if test_dir.exists():
+            shutil.rmtree(test_dir)
+        test_dir.mkdir(parents=True)
+        start = time.time()
+        deadline = start + test.wall
+
+        # Prepare inputs
+        if test.prep != "-":
+            prep = ROOT / test.prep
+            if not prep.is_file():
+                return False, f"prep script {test.prep} is missing"
+            command = [sys.executable, str(prep), "--out", str(test_dir)] + test.plusargs
+            status = run_logged(command, test_dir / "prep.log", ROOT, test.wall)
+            if status is None:
+                return False, "wall-clock limit in prep"
+            if status != 0:
+                return False, f"prep exited {status}"
+
+        # Resolve sources
+        try:
+            files = flatten_filelist(test.filelist, [])
+        except (FileNotFoundError, ListError) as error:
+            return False, str(error)
+        (test_dir / "files.f").write_text("\n".join(files) + "\n")
+
+        # Simulate
+        log_path = test_dir / "sim.log"
+        if self.options.sim == "primary":
+            if not os.access(SIM_WRAPPER, os.X_OK):
+                return False, f"{SIM_WRAPPER.relative_to(ROOT)} is missing"
+            command = [SIM_WRAPPER, "--top", test.top, "--files", test_dir / "files.f", "--seed", str(test.seed)]
+            if test.random_init:
+                command += ["--random-init", f"{test.top}.{test.random_init}"]
+            if self.options.compile_only:
+                command.append("--compile-only")
+            command += test.plusargs
+        else:
+            try:
+                binary, problem = self.verilator_build(test, files, test_dir, deadline)
+            except FileNotFoundError as error:
+                return False, str(error)
+            if problem:
+                return False, problem
+            if self.options.compile_only:
+                return True, ""
+            command = [binary, f"+verilator+seed+{test.seed}"]
+            if test.random_init:
+                command.append("+verilator+rand+reset+2")
+            if self.options.coverage:
+                command.append(f"+verilator+coverage+file+{test_dir / 'coverage.dat'}")
+            command += test.plusargs
+        remaining = deadline - time.time()
+        if remaining <= 0:
+            return False, "wall-clock limit before simulation"
+        status = run_logged(command, log_path, test_dir, remaining)
+        if status is None:
+            return False, f"wall-clock limit of {test.wall} s"
+        if self.options.compile_only:
+            return (True, "") if status == 0 else (False, "build failed")
+        return judge_log(log_path, status)
+
+
+def timed_run(runner, test):
+    start = time.time()
+    try:
+        ok, reason = runner.run_test(test)
+    except Exception as error:  # a crash of the runner is a failure of the test
+        ok, reason = False, f"runner error: {error!r}"
+    return ok, reason, time.time() - start
+
+
+def judge_log(log_path, status):
+    passed_line = False
+    for line in log_path.read_text(errors="replace").splitlines():
+        if FAIL_LINE.match(line) or ASSERT_LINE.search(line):
+            return False, f"log: {line.strip()[:120]}"
+        if PASS_LINE.match(line):
+            passed_line = True
+    if status != 0:
+        return False, f"simulator exited {status}"
+    if not passed_line:
+        return False, "no TEST PASSED line"
+    return True, ""
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run the testbenches named in dv/tests/lists.")
+    parser.add_argument("--group", choices=GROUPS + ("all",), default="ci",
+                        help="ci (with unit), long, unit or all")
+    parser.add_argument("--only", action="append", default=[], metavar="NAME", help="run this test (repeatable)")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--sim", choices=("primary", "verilator"), default=os.environ.get("SIM", "primary"))
+    parser.add_argument("--coverage", action="store_true", help="Verilator line and branch coverage")
+    parser.add_argument("--list", action="store_true", help="print the selected tests and stop")
+    parser.add_argument("--compile-only", action="store_true", help="build the tests without running them")
+    options = parser.parse_args()
+    if options.coverage and options.sim != "verilator":
+        parser.error("--coverage needs --sim verilator")
+
+    try:
+        tests = read_lists()
+        known = read_known()
+    except (ListError, ValueError) as error:
+        print(f"run_tests: {error}")
+        print("0 passed, 1 failed")
+        return 1
+
+    # Select tests
+    if options.only:
+        by_name = {test.name: test for test in tests}
+        missing = [name for name in options.only if name not in by_name]
+        if missing:
+            print(f"run_tests: no test named {', '.join(missing)}")
+            print("0 passed, 1 failed")
+            return 1
+        selected = [by_name[name] for name in options.only]
+    elif options.group == "all":
+        selected = tests
+    elif options.group == "ci":
+        selected = [test for test in tests if test.group in ("ci", "unit")]
+    else:
+        selected = [test for test in tests if test.group == options.group]
+    for name in sorted(set(known) - {test.name for test in tests}):
+        print(f"run_tests: known failure {name} names no test")
+
+    if options.list:
+        for test in selected:
+            print(f"{test.group:5} {test.name:32} {test.top:24} {' '.join(test.plusargs)}")
+        return 0
+
+    print(f"run_tests: {len(selected)} tests, simulator {options.sim}, {options.jobs} jobs", flush=True)
+    runner = Runner(options)
+    counts = {"passed": 0, "failed": 0, "known": 0}
+    failures = []
+    done = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
+        futures = {pool.submit(timed_run, runner, test): test for test in selected}
+        for future in concurrent.futures.as_completed(futures):
+            test = futures[future]
+            ok, reason, elapsed = future.result()
+            done += 1
+            tag = f"[{done}/{len(selected)}]"
+            log = (BUILD_DIR / test.name / "sim.log").relative_to(ROOT)
+            if test.name in known:
+                if ok:
+                    counts["passed"] += 1
+                    print(f"{tag} PASS  {test.name} ({elapsed:.1f} s), listed as a known failure", flush=True)
+                else:
+                    counts["known"] += 1
+                    print(f"{tag} KNOWN {test.name}: {reason} ({known[test.name]})", flush=True)
+            elif ok:
+                counts["passed"] += 1
+                print(f"{tag} PASS  {test.name} ({elapsed:.1f} s)", flush=True)
+            else:
+                counts["failed"] += 1
+                failures.append(test.name)
+                print(f"{tag} FAIL  {test.name}: {reason} (see {log})", flush=True)
+
+    if failures:
+        print("failed: " + " ".join(sorted(failures)))
+    if counts["known"]:
+        print(f"{counts['known']} known failures, listed in {KNOWN_FILE.relative_to(ROOT)}")
+    print(f"{counts['passed']} passed, {counts['failed']} failed")
+    if not selected:
+        print("run_tests: no test ran")
+        return 1
+    return 1 if counts["failed"] else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

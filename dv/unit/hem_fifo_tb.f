@@ -1,0 +1,4 @@
++incdir+rtl/include
+rtl/hem_fifo.v
+dv/checkers/hem_fifo_chk.sv
+dv/unit/hem_fifo_tb.sv

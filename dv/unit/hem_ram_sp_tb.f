@@ -1,0 +1,4 @@
++incdir+rtl/include
+-f rtl/hem_macros.f
+rtl/hem_ram_sp.v
+dv/unit/hem_ram_sp_tb.sv

@@ -1,0 +1,3 @@
+// PDK memory models for simulation
+rtl/macros/fakeram_256x128.v
+rtl/macros/fakeram7_2048x39.v
