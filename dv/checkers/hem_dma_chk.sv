@@ -1,0 +1,356 @@
+// DMA protocol checker
+
+module hem_dma_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [  3:0] m_axi_arid,
+    input logic [ 39:0] m_axi_araddr,
+    input logic [  7:0] m_axi_arlen,
+    input logic [  2:0] m_axi_arsize,
+    input logic [  1:0] m_axi_arburst,
+    input logic [  3:0] m_axi_arcache,
+    input logic [  2:0] m_axi_arprot,
+    input logic         m_axi_arvalid,
+    input logic         m_axi_arready,
+    input logic         m_axi_rlast,
+    input logic         m_axi_rvalid,
+    input logic         m_axi_rready,
+    input logic [  3:0] m_axi_awid,
+    input logic [ 39:0] m_axi_awaddr,
+    input logic [  7:0] m_axi_awlen,
+    input logic [  2:0] m_axi_awsize,
+    input logic [  1:0] m_axi_awburst,
+    input logic [  3:0] m_axi_awcache,
+    input logic [  2:0] m_axi_awprot,
+    input logic         m_axi_awvalid,
+    input logic         m_axi_awready,
+    input logic [127:0] m_axi_wdata,
+    input logic [ 15:0] m_axi_wstrb,
+    input logic         m_axi_wlast,
+    input logic         m_axi_wvalid,
+    input logic         m_axi_wready,
+    input logic         m_axi_bvalid,
+    input logic         m_axi_bready,
+    input logic         frm_desc_start,
+    input logic         sto_load_ready,
+    input logic         lab_wr_start,
+    input logic         lab_beat_valid,
+    input logic [127:0] lab_beat_data,
+    input logic         frm_ego_valid,
+    input logic         dma_desc_ar_done,
+    input logic         dma_desc_done,
+    input logic         dma_load_start,
+    input logic [ 12:0] dma_load_count,
+    input logic [  1:0] dma_load_fail,
+    input logic         dma_rec_valid,
+    input logic         dma_load_end,
+    input logic         dma_lbl_ready,
+    input logic         dma_wr_idle,
+    input logic         dma_ego_done,
+    input logic         dma_bresp_err,
+    input logic         dma_err_desc_inc,
+    input logic         dma_err_rresp_inc,
+    input logic         dma_err_bresp_inc
+);
+
+    localparam int MAX_OUTST = 16;
+    localparam int MAX_LEN = 15;
+    localparam int PAGE_BYTES = 4096;
+
+    // Shadow state
+    int          read_outst;
+    int          write_outst;
+    int          aw_beats_issued;
+    int          w_beats_sent;
+    int          w_beat_in_burst;
+    int          aw_lengths      [$];
+    int          records_seen;
+    logic        loading;
+    logic        streaming;
+    logic        desc_phase;
+    logic        ar_pending;
+    logic        aw_pending;
+    logic [12:0] load_count;
+    logic        ar_new;
+    logic        aw_new;
+
+    assign ar_new = m_axi_arvalid && !ar_pending;
+    assign aw_new = m_axi_awvalid && !aw_pending;
+
+    // Track transactions and phases
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            read_outst      <= 0;
+            write_outst     <= 0;
+            aw_beats_issued <= 0;
+            w_beats_sent    <= 0;
+            w_beat_in_burst <= 0;
+            aw_lengths.delete();
+            records_seen <= 0;
+            loading      <= 1'b0;
+            streaming    <= 1'b0;
+            desc_phase   <= 1'b0;
+            ar_pending   <= 1'b0;
+            aw_pending   <= 1'b0;
+            load_count   <= '0;
+        end else begin
+            ar_pending <= m_axi_arvalid && !m_axi_arready;
+            aw_pending <= m_axi_awvalid && !m_axi_awready;
+            read_outst  <= read_outst + int'(m_axi_arvalid && m_axi_arready)
+                - int'(m_axi_rvalid && m_axi_rready && m_axi_rlast);
+            write_outst <= write_outst + int'(m_axi_awvalid && m_axi_awready)
+                - int'(m_axi_bvalid && m_axi_bready);
+            if (aw_new) begin
+                aw_beats_issued <= aw_beats_issued + int'(m_axi_awlen) + 1;
+                aw_lengths.push_back(int'(m_axi_awlen));
+            end
+            if (m_axi_wvalid && m_axi_wready) begin
+                w_beats_sent <= w_beats_sent + 1;
+                if (aw_lengths.size() == 0) begin
+                    $error("hem_dma_chk: write beat with no burst address issued");
+                end else begin
+                    if (m_axi_wlast != (w_beat_in_burst == aw_lengths[0])) begin
+                        $error("hem_dma_chk: wlast %0b on beat %0d of a burst of length %0d",
+                               m_axi_wlast, w_beat_in_burst, aw_lengths[0] + 1);
+                    end
+                    if (w_beat_in_burst == aw_lengths[0]) begin
+                        void'(aw_lengths.pop_front());
+                        w_beat_in_burst <= 0;
+                    end else begin
+                        w_beat_in_burst <= w_beat_in_burst + 1;
+                    end
+                end
+            end
+            if (frm_desc_start) begin
+                desc_phase <= 1'b1;
+            end else if (dma_desc_done) begin
+                desc_phase <= 1'b0;
+            end
+            if (dma_load_start) begin
+                loading      <= 1'b1;
+                streaming    <= (dma_load_count != 0) && (dma_load_fail == 2'd0);
+                load_count   <= dma_load_count;
+                records_seen <= 0;
+            end else begin
+                if (dma_load_end) begin
+                    loading   <= 1'b0;
+                    streaming <= 1'b0;
+                end
+                if (dma_rec_valid) begin
+                    records_seen <= records_seen + 1;
+                end
+            end
+        end
+    end
+
+    // Reset state of the bus
+    a_reset_quiet :
+    assert property (@(posedge clk)
+        !rst_n |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready)
+    else $error("hem_dma_chk: valid or ready high during reset");
+
+    // Read address channel
+    a_ar_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid)
+    else $error("hem_dma_chk: arvalid dropped before arready");
+
+    a_ar_stable :
+    assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid && !m_axi_arready |=> $stable(
+        {m_axi_araddr, m_axi_arlen}
+    ))
+    else $error("hem_dma_chk: read address changed while waiting");
+
+    a_ar_fixed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_axi_arvalid |-> m_axi_arid == 4'd0 && m_axi_arsize == 3'd4 && m_axi_arburst == 2'b01
+            && m_axi_arcache == 4'b0011 && m_axi_arprot == 3'b000 && m_axi_araddr[3:0] == 4'd0)
+    else $error("hem_dma_chk: read address attributes wrong, addr %h", m_axi_araddr);
+
+    a_ar_len :
+    assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> m_axi_arlen <= MAX_LEN)
+    else $error("hem_dma_chk: arlen %0d too long", m_axi_arlen);
+
+    a_ar_page :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_axi_arvalid |-> int'(m_axi_araddr[11:0]) + 16 * (int'(m_axi_arlen) + 1) <= PAGE_BYTES)
+    else
+        $error(
+            "hem_dma_chk: read burst at %h length %0d crosses 4 KB", m_axi_araddr, m_axi_arlen + 1
+        );
+
+    a_read_outst :
+    assert property (@(posedge clk) disable iff (!rst_n) read_outst <= MAX_OUTST && read_outst >= 0)
+    else $error("hem_dma_chk: %0d read bursts outstanding", read_outst);
+
+    a_ar_when_asked :
+    assert property (@(posedge clk) disable iff (!rst_n) ar_new |-> desc_phase || loading)
+    else $error("hem_dma_chk: read issued outside the descriptor read and a list load");
+
+    a_rready_streaming :
+    assert property (@(posedge clk) disable iff (!rst_n) streaming |-> m_axi_rready)
+    else $error("hem_dma_chk: rready low while a list streams");
+
+    // Write channels
+    a_aw_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid)
+    else $error("hem_dma_chk: awvalid dropped before awready");
+
+    a_aw_stable :
+    assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && !m_axi_awready |=> $stable(
+        {m_axi_awaddr, m_axi_awlen}
+    ))
+    else $error("hem_dma_chk: write address changed while waiting");
+
+    a_aw_fixed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_axi_awvalid |-> m_axi_awid == 4'd0 && m_axi_awsize == 3'd4 && m_axi_awburst == 2'b01
+            && m_axi_awcache == 4'b0011 && m_axi_awprot == 3'b000 && m_axi_awaddr[3:0] == 4'd0)
+    else $error("hem_dma_chk: write address attributes wrong, addr %h", m_axi_awaddr);
+
+    a_aw_len :
+    assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> m_axi_awlen <= MAX_LEN)
+    else $error("hem_dma_chk: awlen %0d too long", m_axi_awlen);
+
+    a_aw_page :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_axi_awvalid |-> int'(m_axi_awaddr[11:0]) + 16 * (int'(m_axi_awlen) + 1) <= PAGE_BYTES)
+    else
+        $error(
+            "hem_dma_chk: write burst at %h length %0d crosses 4 KB", m_axi_awaddr, m_axi_awlen + 1
+        );
+
+    a_w_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid)
+    else $error("hem_dma_chk: wvalid dropped before wready");
+
+    a_w_stable :
+    assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && !m_axi_wready |=> $stable(
+        {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+    ))
+    else $error("hem_dma_chk: write data changed while waiting");
+
+    a_w_after_aw :
+    assert property (@(posedge clk) disable iff (!rst_n) w_beats_sent <= aw_beats_issued)
+    else $error("hem_dma_chk: %0d write beats for %0d issued", w_beats_sent, aw_beats_issued);
+
+    a_write_outst :
+    assert property (@(posedge clk) disable iff (!rst_n) write_outst >= 0)
+    else $error("hem_dma_chk: write response without a write");
+
+    // Unit hand-overs
+    a_load_after_ready :
+    assert property (@(posedge clk) disable iff (!rst_n) dma_load_start |-> $past(sto_load_ready))
+    else $error("hem_dma_chk: load started without sto_load_ready");
+
+    a_load_start_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n) dma_load_start |=> !dma_load_start)
+    else $error("hem_dma_chk: load start longer than a pulse");
+
+    a_load_nested :
+    assert property (@(posedge clk) disable iff (!rst_n) dma_load_start |-> !loading)
+    else $error("hem_dma_chk: load started before the last one ended");
+
+    a_load_end_in_load :
+    assert property (@(posedge clk) disable iff (!rst_n) dma_load_end |-> loading && !dma_rec_valid)
+    else $error("hem_dma_chk: load end outside a load or with a record");
+
+    a_rec_in_load :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dma_rec_valid |-> streaming && records_seen < int'(load_count))
+    else $error("hem_dma_chk: record outside a list or past its count");
+
+    a_desc_pulses :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dma_desc_done || dma_desc_ar_done |=> !dma_desc_done && !dma_desc_ar_done)
+    else $error("hem_dma_chk: descriptor pulse longer than a cycle");
+
+    a_desc_inc_at_start :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dma_err_desc_inc |-> dma_load_start && dma_load_fail == 2'd1)
+    else $error("hem_dma_chk: descriptor error counted without a failed load");
+
+    a_bresp_inc :
+    assert property (@(posedge clk) disable iff (!rst_n) dma_err_bresp_inc == dma_bresp_err)
+    else $error("hem_dma_chk: write error count and report disagree");
+
+    a_label_stable :
+    assert property (@(posedge clk) disable iff (!rst_n) lab_beat_valid && !dma_lbl_ready |=> $stable(
+        lab_beat_data
+    ))
+    else $error("hem_dma_chk: label beat changed while waiting");
+
+    a_ego_when_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) frm_ego_valid |-> dma_wr_idle)
+    else $error("hem_dma_chk: ego record requested while label writes are in flight");
+
+    a_idle_after_start :
+    assert property (@(posedge clk) disable iff (!rst_n) lab_wr_start |=> !dma_wr_idle)
+    else $error("hem_dma_chk: write side idle right after a label start");
+
+    a_ego_done_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n) dma_ego_done |=> !dma_ego_done)
+    else $error("hem_dma_chk: ego done longer than a pulse");
+
+    a_rresp_inc_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n) dma_err_rresp_inc |-> $past(
+        m_axi_rvalid && m_axi_rready && m_axi_rlast
+    ))
+    else $error("hem_dma_chk: read error counted away from a burst end");
+
+endmodule
+
+bind hem_dma hem_dma_chk u_hem_dma_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .m_axi_arid       (m_axi_arid),
+    .m_axi_araddr     (m_axi_araddr),
+    .m_axi_arlen      (m_axi_arlen),
+    .m_axi_arsize     (m_axi_arsize),
+    .m_axi_arburst    (m_axi_arburst),
+    .m_axi_arcache    (m_axi_arcache),
+    .m_axi_arprot     (m_axi_arprot),
+    .m_axi_arvalid    (m_axi_arvalid),
+    .m_axi_arready    (m_axi_arready),
+    .m_axi_rlast      (m_axi_rlast),
+    .m_axi_rvalid     (m_axi_rvalid),
+    .m_axi_rready     (m_axi_rready),
+    .m_axi_awid       (m_axi_awid),
+    .m_axi_awaddr     (m_axi_awaddr),
+    .m_axi_awlen      (m_axi_awlen),
+    .m_axi_awsize     (m_axi_awsize),
+    .m_axi_awburst    (m_axi_awburst),
+    .m_axi_awcache    (m_axi_awcache),
+    .m_axi_awprot     (m_axi_awprot),
+    .m_axi_awvalid    (m_axi_awvalid),
+    .m_axi_awready    (m_axi_awready),
+    .m_axi_wdata      (m_axi_wdata),
+    .m_axi_wstrb      (m_axi_wstrb),
+    .m_axi_wlast      (m_axi_wlast),
+    .m_axi_wvalid     (m_axi_wvalid),
+    .m_axi_wready     (m_axi_wready),
+    .m_axi_bvalid     (m_axi_bvalid),
+    .m_axi_bready     (m_axi_bready),
+    .frm_desc_start   (frm_desc_start),
+    .sto_load_ready   (sto_load_ready),
+    .lab_wr_start     (lab_wr_start),
+    .lab_beat_valid   (lab_beat_valid),
+    .lab_beat_data    (lab_beat_data),
+    .frm_ego_valid    (frm_ego_valid),
+    .dma_desc_ar_done (dma_desc_ar_done),
+    .dma_desc_done    (dma_desc_done),
+    .dma_load_start   (dma_load_start),
+    .dma_load_count   (dma_load_count),
+    .dma_load_fail    (dma_load_fail),
+    .dma_rec_valid    (dma_rec_valid),
+    .dma_load_end     (dma_load_end),
+    .dma_lbl_ready    (dma_lbl_ready),
+    .dma_wr_idle      (dma_wr_idle),
+    .dma_ego_done     (dma_ego_done),
+    .dma_bresp_err    (dma_bresp_err),
+    .dma_err_desc_inc (dma_err_desc_inc),
+    .dma_err_rresp_inc(dma_err_rresp_inc),
+    .dma_err_bresp_inc(dma_err_bresp_inc)
+);

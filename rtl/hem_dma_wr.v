@@ -1,0 +1,344 @@
+// DMA write side
+
+module hem_dma_wr (
+    input wire clk,
+    input wire rst_n,
+
+    // AXI4 write channels
+    output wire [  3:0] m_axi_awid,
+    output wire [ 39:0] m_axi_awaddr,
+    output wire [  7:0] m_axi_awlen,
+    output wire [  2:0] m_axi_awsize,
+    output wire [  1:0] m_axi_awburst,
+    output wire [  3:0] m_axi_awcache,
+    output wire [  2:0] m_axi_awprot,
+    output wire         m_axi_awvalid,
+    input  wire         m_axi_awready,
+    output reg  [127:0] m_axi_wdata,
+    output reg  [ 15:0] m_axi_wstrb,
+    output reg          m_axi_wlast,
+    output reg          m_axi_wvalid,
+    input  wire         m_axi_wready,
+    // The response ID is ignored because every write uses ID 0
+    // slang lint_off unused-port
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [  3:0] m_axi_bid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // slang lint_on unused-port
+    // Bit 0 of a response only tells EXOKAY from OKAY and is not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [  1:0] m_axi_bresp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire         m_axi_bvalid,
+    output wire         m_axi_bready,
+
+    // Labels
+    input  wire         lab_wr_start,
+    input  wire [  2:0] lab_wr_sensor,
+    // Label arrays and the ego record are beat aligned, so address bits 3:0 are not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [ 39:0] lab_wr_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [ 12:0] lab_wr_count,
+    input  wire         lab_beat_valid,
+    input  wire [127:0] lab_beat_data,
+    output wire         dma_lbl_ready,
+
+    // Ego record
+    input wire          frm_ego_valid,
+    input wire [1023:0] frm_ego_data,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [  39:0] reg_ego_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Status
+    output wire       dma_wr_idle,
+    output reg        dma_ego_done,
+    output reg        dma_bresp_err,
+    output reg  [2:0] dma_bresp_sensor,
+    output reg        dma_bresp_ego,
+    output reg        dma_err_bresp_inc
+);
+
+    `include "hem_params.vh"
+    `include "hem_formats.vh"
+    `include "hem_states.vh"
+
+    localparam integer BEAT_ADDR_W = HEM_AXI_ADDR_W - 4;
+    localparam integer TAG_W = HEM_SENSOR_W + 1;
+    localparam integer BURST_W = 7;
+    localparam integer BURST_DEPTH = 4;
+    localparam integer LABEL_DEPTH = 2;
+    localparam integer CREDIT_W = 8;
+
+    // Job
+    reg  [  HEM_SENSOR_W-1:0] wr_job_sensor;
+    reg                       wr_job_ego;
+    reg  [               1:0] wr_job_tail;
+    wire                      wr_split_load;
+    wire [   BEAT_ADDR_W-1:0] wr_split_load_addr;
+    wire [   HEM_COUNT_W-1:0] wr_split_load_beats;
+    wire [   HEM_COUNT_W-1:0] wr_label_beats;
+    wire                      wr_split_busy;
+    wire [   BEAT_ADDR_W-1:0] wr_split_addr;
+    wire [               3:0] wr_split_len;
+    wire                      wr_split_final;
+
+    // Address channel
+    reg                       wr_aw_valid;
+    reg  [   BEAT_ADDR_W-1:0] wr_aw_addr;
+    reg  [               3:0] wr_aw_len;
+    wire                      wr_aw_free;
+    wire                      wr_aw_load;
+
+    // Burst and tag queues
+    wire [       BURST_W-1:0] wr_burst_push_data;
+    wire                      wr_burst_full;
+    wire                      wr_burst_pop;
+    wire [       BURST_W-1:0] wr_burst_head;
+    wire                      wr_burst_empty;
+    wire                      wr_head_ego;
+    wire [               1:0] wr_head_tail;
+    wire [               3:0] wr_head_len;
+    wire                      wr_tag_full;
+    wire                      wr_tag_pop;
+    wire [         TAG_W-1:0] wr_tag_head;
+    wire                      wr_tag_empty;
+
+    // Label beats
+    reg  [      CREDIT_W-1:0] wr_credit;
+    wire                      wr_label_push;
+    wire                      wr_label_full;
+    wire                      wr_label_pop;
+    wire [HEM_AXI_DATA_W-1:0] wr_label_head;
+    wire                      wr_label_empty;
+
+    // Data channel
+    reg  [               3:0] wr_beat;
+    wire                      wr_w_load;
+    wire                      wr_w_end;
+    wire [HEM_AXI_DATA_W-1:0] wr_ego_beat;
+    reg  [HEM_AXI_STRB_W-1:0] wr_tail_strb;
+
+    // Response channel
+    reg                       wr_bready;
+    wire                      wr_bresp;
+    wire                      wr_bresp_err;
+
+    // Start a label or ego job
+    assign wr_label_beats = (lab_wr_count + 13'd3) >> 2;
+    assign wr_split_load = lab_wr_start || frm_ego_valid;
+    assign wr_split_load_addr = frm_ego_valid ? reg_ego_addr[HEM_AXI_ADDR_W-1:4] : lab_wr_addr[HEM_AXI_ADDR_W-1:4];
+    assign wr_split_load_beats = frm_ego_valid ? EGO_BEATS[HEM_COUNT_W-1:0] : wr_label_beats;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            wr_job_sensor <= {HEM_SENSOR_W{1'b0}};
+            wr_job_ego    <= 1'b0;
+            wr_job_tail   <= 2'd0;
+        end else if (frm_ego_valid) begin
+            wr_job_sensor <= {HEM_SENSOR_W{1'b0}};
+            wr_job_ego    <= 1'b1;
+            wr_job_tail   <= 2'd0;
+        end else if (lab_wr_start) begin
+            wr_job_sensor <= lab_wr_sensor;
+            wr_job_ego    <= 1'b0;
+            wr_job_tail   <= lab_wr_count[1:0];
+        end
+    end
+
+    hem_dma_burst u_split (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .load       (wr_split_load),
+        .load_addr  (wr_split_load_addr),
+        .load_beats (wr_split_load_beats),
+        .take       (wr_aw_load),
+        .busy       (wr_split_busy),
+        .burst_addr (wr_split_addr),
+        .burst_len  (wr_split_len),
+        .burst_final(wr_split_final)
+    );
+
+    // Load the address register
+    assign wr_aw_free = !wr_aw_valid || m_axi_awready;
+    assign wr_aw_load = wr_aw_free && wr_split_busy && !wr_burst_full && !wr_tag_full;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            wr_aw_valid <= 1'b0;
+            wr_aw_addr  <= {BEAT_ADDR_W{1'b0}};
+            wr_aw_len   <= 4'd0;
+        end else if (wr_aw_load) begin
+            wr_aw_valid <= 1'b1;
+            wr_aw_addr  <= wr_split_addr;
+            wr_aw_len   <= wr_split_len;
+        end else if (wr_aw_free) begin
+            wr_aw_valid <= 1'b0;
+        end
+    end
+
+    assign m_axi_awid = 4'd0;
+    assign m_axi_awaddr = {wr_aw_addr, 4'd0};
+    assign m_axi_awlen = {4'd0, wr_aw_len};
+    assign m_axi_awsize = AXI_SIZE_16B;
+    assign m_axi_awburst = AXI_BURST_INCR;
+    assign m_axi_awcache = 4'b0011;
+    assign m_axi_awprot = 3'b000;
+    assign m_axi_awvalid = wr_aw_valid;
+
+    // Queue burst shapes for the data channel
+    assign wr_burst_push_data = {wr_job_ego, wr_split_final ? wr_job_tail : 2'd0, wr_split_len};
+
+    hem_fifo #(
+        .WIDTH(BURST_W),
+        .DEPTH(BURST_DEPTH)
+    ) u_burst_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     (wr_aw_load),
+        .push_data(wr_burst_push_data),
+        .full     (wr_burst_full),
+        .pop      (wr_burst_pop),
+        .pop_data (wr_burst_head),
+        .empty    (wr_burst_empty),
+        // slang lint_off empty-output-connection
+        /* verilator lint_off PINCONNECTEMPTY */
+        .level    ()
+        /* verilator lint_on PINCONNECTEMPTY */
+        // slang lint_on empty-output-connection
+    );
+
+    assign wr_head_ego  = wr_burst_head[6];
+    assign wr_head_tail = wr_burst_head[5:4];
+    assign wr_head_len  = wr_burst_head[3:0];
+
+    // Queue burst owners for the responses
+    hem_fifo #(
+        .WIDTH(TAG_W),
+        .DEPTH(HEM_AXI_MAX_OUTST)
+    ) u_tag_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     (wr_aw_load),
+        .push_data({wr_job_ego, wr_job_sensor}),
+        .full     (wr_tag_full),
+        .pop      (wr_tag_pop),
+        .pop_data (wr_tag_head),
+        .empty    (wr_tag_empty),
+        // slang lint_off empty-output-connection
+        /* verilator lint_off PINCONNECTEMPTY */
+        .level    ()
+        /* verilator lint_on PINCONNECTEMPTY */
+        // slang lint_on empty-output-connection
+    );
+
+    // Accept label beats only for bursts already issued
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            wr_credit <= {CREDIT_W{1'b0}};
+        end else begin
+            wr_credit <= wr_credit + ((wr_aw_load && !wr_job_ego) ? {{(CREDIT_W - 4) {1'b0}}, wr_split_len} + 1'b1 : {CREDIT_W{1'b0}})
+                - {{(CREDIT_W - 1) {1'b0}}, wr_label_push};
+        end
+    end
+
+    assign dma_lbl_ready = (wr_credit != {CREDIT_W{1'b0}}) && !wr_label_full;
+    assign wr_label_push = lab_beat_valid && dma_lbl_ready;
+
+    hem_fifo #(
+        .WIDTH(HEM_AXI_DATA_W),
+        .DEPTH(LABEL_DEPTH)
+    ) u_label_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     (wr_label_push),
+        .push_data(lab_beat_data),
+        .full     (wr_label_full),
+        .pop      (wr_label_pop),
+        .pop_data (wr_label_head),
+        .empty    (wr_label_empty),
+        // slang lint_off empty-output-connection
+        /* verilator lint_off PINCONNECTEMPTY */
+        .level    ()
+        /* verilator lint_on PINCONNECTEMPTY */
+        // slang lint_on empty-output-connection
+    );
+
+    // Pick the beat source
+    assign wr_ego_beat = frm_ego_data[{wr_beat[2:0], 7'd0}+:HEM_AXI_DATA_W];
+
+    always @(*) begin
+        case (wr_head_tail)
+            2'd1: wr_tail_strb = 16'h000F;
+            2'd2: wr_tail_strb = 16'h00FF;
+            2'd3: wr_tail_strb = 16'h0FFF;
+            default: wr_tail_strb = 16'hFFFF;
+        endcase
+    end
+
+    // Load the data register
+    assign wr_w_load = (!m_axi_wvalid || m_axi_wready) && !wr_burst_empty && (wr_head_ego || !wr_label_empty);
+    assign wr_w_end = (wr_beat == wr_head_len);
+    assign wr_burst_pop = wr_w_load && wr_w_end;
+    assign wr_label_pop = wr_w_load && !wr_head_ego;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            m_axi_wvalid <= 1'b0;
+            m_axi_wlast  <= 1'b0;
+            m_axi_wstrb  <= {HEM_AXI_STRB_W{1'b0}};
+            wr_beat      <= 4'd0;
+        end else if (wr_w_load) begin
+            m_axi_wvalid <= 1'b1;
+            m_axi_wlast  <= wr_w_end;
+            m_axi_wstrb  <= wr_w_end ? wr_tail_strb : {HEM_AXI_STRB_W{1'b1}};
+            wr_beat      <= wr_w_end ? 4'd0 : wr_beat + 1'b1;
+        end else if (m_axi_wready) begin
+            m_axi_wvalid <= 1'b0;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (wr_w_load) begin
+            m_axi_wdata <= wr_head_ego ? wr_ego_beat : wr_label_head;
+        end
+    end
+
+    // Hold bready high out of reset
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            wr_bready <= 1'b0;
+        end else begin
+            wr_bready <= 1'b1;
+        end
+    end
+
+    assign m_axi_bready = wr_bready;
+
+    // Report responses
+    assign wr_bresp = m_axi_bvalid && wr_bready;
+    assign wr_bresp_err = wr_bresp && m_axi_bresp[1];
+    assign wr_tag_pop = wr_bresp;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            dma_ego_done      <= 1'b0;
+            dma_bresp_err     <= 1'b0;
+            dma_bresp_sensor  <= {HEM_SENSOR_W{1'b0}};
+            dma_bresp_ego     <= 1'b0;
+            dma_err_bresp_inc <= 1'b0;
+        end else begin
+            dma_ego_done      <= wr_bresp && wr_tag_head[TAG_W-1];
+            dma_bresp_err     <= wr_bresp_err;
+            dma_err_bresp_inc <= wr_bresp_err;
+            if (wr_bresp_err) begin
+                dma_bresp_sensor <= wr_tag_head[HEM_SENSOR_W-1:0];
+                dma_bresp_ego    <= wr_tag_head[TAG_W-1];
+            end
+        end
+    end
+
+    assign dma_wr_idle = !wr_split_busy && wr_tag_empty;
+
+endmodule
