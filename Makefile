@@ -49,7 +49,7 @@ ELAB_FILES ?= rtl/hem_top.f
 
 COVERAGE_MIN ?= 90
 
-.PHONY: help lint lint-unit filelist-check test test-long elab elab-unit coverage formal mutants synth pnr clean
+.PHONY: model-test robustness help lint lint-unit filelist-check test test-long elab elab-unit coverage formal mutants synth pnr clean
 
 help:
 	@echo "CI runs: make lint test elab"
@@ -96,8 +96,16 @@ lint-unit:
 	@$(SLANG_LINT) -y rtl -y rtl/macros --libext .v rtl/$(UNIT).v --top $(UNIT)
 	@echo "lint-unit: $(UNIT) passed"
 
-test:
+test: model-test
 	$(PYTHON) dv/run_tests.py --group ci --sim $(SIM) -j $(JOBS)
+
+# Self-checks of the reference model, independent of the RTL
+model-test:
+	$(PYTHON) dv/model/selftest.py
+
+# Requirement figures measured on the model over generated scenes
+robustness:
+	$(PYTHON) dv/model/robustness.py --count 500
 
 test-long:
 	$(PYTHON) dv/run_tests.py --group long --sim $(SIM) -j $(JOBS)

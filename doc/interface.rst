@@ -685,12 +685,12 @@ fit completes and are cleared when a START is accepted.
    * - 0x30C + 0x20 s
      - ``R_FIT``
      - RO
-     - Bits 12:0 winner inlier count, bits 24:16 hypotheses scored, bits 31:24
-       sensor flags.
+     - Bits 12:0 winner inlier count, bits 24:16 hypotheses scored.
    * - 0x310 + 0x20 s
      - ``R_SETS``
      - RO
-     - Bits 10:0 sets scored, as defined for early stop.
+     - Bits 10:0 sets scored, as defined for early stop. Bits 23:16 sensor
+       flags, ``WRITE_ERROR`` included as soon as the error response arrives.
    * - 0x314 + 0x20 s
      - ``R_SPAN``
      - RO
@@ -738,7 +738,7 @@ Errors
      - ``ERR_DESC`` counts it. The sensor gets ``SENSOR_MISSING`` and
        ``LOW_CONSENSUS``, no list read and no labels.
    * - Read error on the descriptor burst
-     - ``ERR_RRESP`` counts it. Every sensor gets ``SENSOR_MISSING``,
+     - ``ERR_RRESP`` counts it and ``ERR_DESC`` does not. Every sensor gets ``SENSOR_MISSING``,
        ``READ_ERROR`` and ``LOW_CONSENSUS``. No list is read and no labels are
        written. The ego record is written and the frame completes.
    * - Read error on a list burst

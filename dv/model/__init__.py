@@ -1,0 +1,1 @@
+# Hronov-EME reference model package

@@ -1,0 +1,183 @@
+# Register map and configuration fields
+
+# Control and status
+ID = 0x000
+CTRL = 0x004
+STATUS = 0x008
+IRQ_STATUS = 0x00C
+IRQ_ENABLE = 0x010
+FRAME_COUNT = 0x014
+FRAME_CYCLES = 0x018
+
+# Frame configuration
+MODE = 0x040
+BUDGET = 0x044
+SEED = 0x048
+DESC_ADDR_LO = 0x04C
+DESC_ADDR_HI = 0x050
+EGO_ADDR_LO = 0x054
+EGO_ADDR_HI = 0x058
+GATE_RANGE = 0x05C
+GATE_SNR = 0x060
+GATE_ELEV = 0x064
+INLIER_THR = 0x068
+MOVE_THR = 0x06C
+SPREAD_COS = 0x070
+COND_THR = 0x074
+SPAN_MIN = 0x078
+PRIOR_SPEED = 0x07C
+PRIOR_YAW = 0x080
+ENVELOPE = 0x084
+ALIAS_STEP = 0x088
+CONSENSUS = 0x08C
+MIN_INLIERS = 0x090
+NOISE_VAR = 0x094
+HUBER = 0x098
+MONITOR = 0x09C
+MONITOR_THR = 0x0A0
+
+# Per-sensor mount registers
+SENSOR_STRIDE = 0x20
+MOUNT_X = 0x100
+MOUNT_Y = 0x104
+MOUNT_Z = 0x108
+MOUNT_YAW = 0x10C
+MOUNT_PITCH = 0x110
+MOUNT_ROLL = 0x114
+VUNAMB = 0x118
+
+# Counters
+ERR_BUSY = 0x200
+ERR_CONFIG = 0x204
+ERR_DESC = 0x208
+ERR_RRESP = 0x20C
+ERR_BRESP = 0x210
+DROP_INVALID = 0x220
+DROP_RANGE = 0x224
+DROP_SNR = 0x228
+DROP_ELEV = 0x22C
+
+# Per-sensor read-outs
+R_VX = 0x300
+R_VY = 0x304
+R_VZ = 0x308
+R_FIT = 0x30C
+R_SETS = 0x310
+R_SPAN = 0x314
+R_YAW_ERR = 0x318
+
+MAX_SENSORS = 6
+
+# Shadow registers as offset -> (reset value, writable mask)
+SHADOW = {
+    MODE: (0x00000010, 0x0000037F),
+    BUDGET: (0x00000100, 0x000001FF),
+    SEED: (0x00000000, 0xFFFFFFFF),
+    DESC_ADDR_LO: (0x00000000, 0xFFFFFFFF),
+    DESC_ADDR_HI: (0x00000000, 0x000000FF),
+    EGO_ADDR_LO: (0x00000000, 0xFFFFFFFF),
+    EGO_ADDR_HI: (0x00000000, 0x000000FF),
+    GATE_RANGE: (0xFFFF0000, 0xFFFFFFFF),
+    GATE_SNR: (0x00000000, 0x0000FFFF),
+    GATE_ELEV: (0x00004000, 0x0000FFFF),
+    INLIER_THR: (0x00000080, 0x00003FFF),
+    MOVE_THR: (0x00000100, 0x00003FFF),
+    SPREAD_COS: (0x0001F839, 0x0003FFFF),
+    COND_THR: (0x00000800, 0x0000FFFF),
+    SPAN_MIN: (0x00000104, 0x00003F3F),
+    PRIOR_SPEED: (0x00000000, 0x000FFFFF),
+    PRIOR_YAW: (0x00000000, 0x000FFFFF),
+    ENVELOPE: (0x00000800, 0x000FFFFF),
+    ALIAS_STEP: (0x00000000, 0x0000FFFF),
+    CONSENSUS: (0x00004D20, 0x0000FFFF),
+    MIN_INLIERS: (0x00000008, 0x00001FFF),
+    NOISE_VAR: (0x00000010, 0x0000FFFF),
+    HUBER: (0x00000040, 0x00003FFF),
+    MONITOR: (0x0A000004, 0xFFFF000F),
+    MONITOR_THR: (0x000000B6, 0x0000FFFF),
+}
+for _sensor in range(MAX_SENSORS):
+    for _base in (MOUNT_X, MOUNT_Y, MOUNT_Z, MOUNT_YAW, MOUNT_PITCH, MOUNT_ROLL, VUNAMB):
+        SHADOW[_base + SENSOR_STRIDE * _sensor] = (0x00000000, 0x0000FFFF)
+
+
+def sensor_reg(base, sensor):
+    return base + SENSOR_STRIDE * sensor
+
+
+def shadow_value(regs, offset):
+    reset, mask = SHADOW[offset]
+    return regs.get(offset, reset) & mask
+
+
+def _signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+class Config:
+    """Decoded fields of the active configuration."""
+
+    def __init__(self, regs):
+        self.regs = {offset: shadow_value(regs, offset) for offset in SHADOW}
+        value = self.regs
+        mode = value[MODE]
+        self.fit3d = mode & 1
+        self.unfold = (mode >> 1) & 1
+        self.early_stop = (mode >> 2) & 1
+        self.prior_valid = (mode >> 3) & 1
+        self.sensor_count = (mode >> 4) & 7
+        self.alias_k = (mode >> 8) & 3
+        self.budget = value[BUDGET]
+        self.seed = value[SEED]
+        self.desc_addr = value[DESC_ADDR_LO] | (value[DESC_ADDR_HI] << 32)
+        self.ego_addr = value[EGO_ADDR_LO] | (value[EGO_ADDR_HI] << 32)
+        self.range_min = value[GATE_RANGE] & 0xFFFF
+        self.range_max = value[GATE_RANGE] >> 16
+        self.snr_min = value[GATE_SNR]
+        self.elev_max = value[GATE_ELEV]
+        self.t = value[INLIER_THR]
+        self.t_move = value[MOVE_THR]
+        self.spread_cos = value[SPREAD_COS]
+        self.cond_thr = value[COND_THR]
+        self.az_span_min = value[SPAN_MIN] & 0x3F
+        self.el_span_min = (value[SPAN_MIN] >> 8) & 0x3F
+        self.prior_speed = _signed(value[PRIOR_SPEED], 20)
+        self.prior_yaw = _signed(value[PRIOR_YAW], 20)
+        self.envelope = value[ENVELOPE]
+        self.alias_step = value[ALIAS_STEP]
+        self.prior_reject = value[CONSENSUS] & 0xFF
+        self.low_cons = value[CONSENSUS] >> 8
+        self.min_inliers = value[MIN_INLIERS]
+        self.mount_x = [_signed(value[sensor_reg(MOUNT_X, s)], 16) for s in range(MAX_SENSORS)]
+        self.mount_y = [_signed(value[sensor_reg(MOUNT_Y, s)], 16) for s in range(MAX_SENSORS)]
+        self.mount_z = [_signed(value[sensor_reg(MOUNT_Z, s)], 16) for s in range(MAX_SENSORS)]
+        self.mount_yaw = [value[sensor_reg(MOUNT_YAW, s)] for s in range(MAX_SENSORS)]
+        self.mount_pitch = [value[sensor_reg(MOUNT_PITCH, s)] for s in range(MAX_SENSORS)]
+        self.mount_roll = [value[sensor_reg(MOUNT_ROLL, s)] for s in range(MAX_SENSORS)]
+        self.vunamb = [value[sensor_reg(VUNAMB, s)] for s in range(MAX_SENSORS)]
+
+
+def check_config(regs):
+    """Legality of the shadow registers."""
+    cfg = Config(regs)
+    if cfg.sensor_count == 0 or cfg.sensor_count > MAX_SENSORS:
+        return False, f"SENSOR_COUNT {cfg.sensor_count} outside 1 to 6"
+    if cfg.budget == 0 or cfg.budget > 256:
+        return False, f"BUDGET {cfg.budget} outside 1 to 256"
+    if cfg.regs[DESC_ADDR_LO] & 0x7F:
+        return False, "DESC_ADDR_LO bits 6:0 not zero"
+    if cfg.regs[EGO_ADDR_LO] & 0x7F:
+        return False, "EGO_ADDR_LO bits 6:0 not zero"
+    if cfg.t_move < cfg.t:
+        return False, "T_MOVE below T"
+    if cfg.min_inliers < (4 if cfg.fit3d else 3):
+        return False, f"MIN_INLIERS {cfg.min_inliers} too small for the mode"
+    if cfg.unfold:
+        for sensor in range(cfg.sensor_count):
+            vunamb = cfg.vunamb[sensor]
+            if vunamb < 512:
+                return False, f"VUNAMB of sensor {sensor} below 512 with UNFOLD set"
+            if cfg.alias_k and (cfg.alias_step == 0 or cfg.alias_step >= 2 * vunamb):
+                return False, f"ALIAS_STEP {cfg.alias_step} illegal for sensor {sensor}"
+    return True, "legal"

@@ -1,0 +1,385 @@
+#!/usr/bin/env python3
+# Reference model self-checks
+
+import math
+import random
+import sys
+from fractions import Fraction
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+from model import hem_model, registers, scenes  # noqa: E402
+from model.fixed import cordic, cordic_float, sat, sensor_direction, vehicle_direction  # noqa: E402
+
+RESULTS = {"passed": 0, "failed": 0}
+
+
+def check(name, condition, detail=""):
+    if condition:
+        RESULTS["passed"] += 1
+        print(f"PASS {name} {detail}".rstrip(), flush=True)
+    else:
+        RESULTS["failed"] += 1
+        print(f"FAIL {name} {detail}".rstrip(), flush=True)
+
+
+# CORDIC and directions
+
+def test_cordic():
+    worst = 0.0
+    for angle in range(65536):
+        c, s = cordic(angle)
+        fc, fs = cordic_float(angle)
+        worst = max(worst, abs(c - fc * 131072), abs(s - fs * 131072))
+    check("cordic_all_angles", worst <= 2.0, f"worst {worst:.3f} LSB")
+
+
+def test_directions():
+    rng = random.Random(7)
+    worst = 0.0
+    for _ in range(3000):
+        az = rng.randrange(65536)
+        el = rng.randrange(-0x2000, 0x2000) & 0xFFFF
+        yaw, pitch, roll = rng.randrange(65536), rng.randrange(-0x400, 0x400) & 0xFFFF, \
+            rng.randrange(-0x400, 0x400) & 0xFFFF
+        rotation = hem_model.mount_matrix(yaw, pitch, roll)
+        u = vehicle_direction(rotation, sensor_direction(az, el))
+        reference = scenes.direction_float(az, el, scenes.rotation_float(yaw, pitch, roll)) * 131072
+        worst = max(worst, max(abs(u[i] - reference[i]) for i in range(3)))
+    check("vehicle_direction_vs_float64", worst <= 6.0, f"worst {worst:.3f} LSB")
+
+    rotation = hem_model.mount_matrix(0, 0, 0)
+    check("mount_identity", rotation[0][0] >= 131070 and rotation[1][1] >= 131070 and rotation[2][2] >= 131070
+          and all(abs(rotation[i][j]) <= 2 for i in range(3) for j in range(3) if i != j), str(rotation))
+
+
+# LFSR
+
+def poly_mulmod(a, b, poly):
+    result = 0
+    while b:
+        if b & 1:
+            result ^= a
+        b >>= 1
+        a <<= 1
+        if a >> 32:
+            a ^= poly
+    return result
+
+
+def poly_powmod(exponent, poly):
+    result = 1
+    base = 2
+    while exponent:
+        if exponent & 1:
+            result = poly_mulmod(result, base, poly)
+        base = poly_mulmod(base, base, poly)
+        exponent >>= 1
+    return result
+
+
+def test_lfsr():
+    taps = [(22, 2, 1, 0), (30, 26, 25, 0), (7, 5, 3, 2, 1, 0)]
+    order = (1 << 32) - 1
+    factors = (3, 5, 17, 257, 65537)
+    for slot in range(3):
+        mask = sum(1 << bit for bit in taps[slot])
+        check(f"lfsr_mask_matches_polynomial_slot{slot}", mask == hem_model.LFSR_MASK[slot], hex(mask))
+        poly = (1 << 32) | mask
+        primitive = poly_powmod(order, poly) == 1 and all(poly_powmod(order // q, poly) != 1 for q in factors)
+        check(f"lfsr_polynomial_primitive_slot{slot}", primitive)
+
+        rng = random.Random(slot)
+        leap_ok = True
+        for _ in range(200):
+            state = rng.randrange(1, 1 << 32)
+            single = state
+            for _ in range(16):
+                single = hem_model.lfsr_step(single, slot)
+            leap_ok &= single == hem_model.lfsr_leap16(state, slot) and single != 0
+        check(f"lfsr_leap_equals_16_steps_slot{slot}", leap_ok)
+
+        start = 1
+        state = start
+        repeated = False
+        for _ in range(100000):
+            state = hem_model.lfsr_step(state, slot)
+            repeated |= state == start or state == 0
+        check(f"lfsr_no_short_cycle_slot{slot}", not repeated)
+
+    # Zero replacement
+    for sensor in range(6):
+        mix = (sensor * 0x9E3779B9) & 0xFFFFFFFF
+        for slot in range(3):
+            seed = hem_model.LFSR_SALT[slot] ^ mix
+            states = hem_model.reseed(seed, sensor)
+            check(f"reseed_zero_replacement_s{sensor}_slot{slot}", states[slot] == hem_model.LFSR_ZERO[slot])
+
+
+def test_draw_sets():
+    rng = random.Random(3)
+    ok = True
+    for trial in range(30):
+        accepted = rng.randrange(2, 300)
+        m = rng.choice((2, 3)) if accepted >= 3 else 2
+        budget = rng.randrange(1, 257)
+        cosines = [(rng.randrange(-131072, 131072), rng.randrange(-131072, 131072), rng.randrange(-20000, 20000))
+                   for _ in range(accepted)]
+        seed = rng.randrange(1 << 32)
+        first = hem_model.draw_sets(seed, trial % 6, accepted, m, budget, cosines, 0x1F839)
+        second = hem_model.draw_sets(seed, trial % 6, accepted, m, budget, cosines, 0x1F839)
+        ok &= first == second and len(first) == 4 * budget
+        delivered = 0
+        for attempt in first:
+            if attempt["ordinals"] is not None:
+                ok &= len(set(attempt["ordinals"])) == m and all(o < accepted for o in attempt["ordinals"])
+            if attempt["outcome"] == "delivered":
+                ok &= attempt["set"] == delivered
+                delivered += 1
+    check("draw_sets_deterministic_distinct_capped", ok)
+    check("draw_sets_short_list", hem_model.draw_sets(1, 0, 2, 3, 16, [(0, 0, 0)] * 2, 0x1F839) == [])
+
+
+# Solver
+
+def exact_component(numerator, determinant):
+    value = Fraction(numerator * (1 << 17), determinant) + Fraction(1, 2)
+    return sat(math.floor(value), 20)
+
+
+def test_solve_set():
+    rng = random.Random(11)
+    mismatches = 0
+    solved = 0
+    for _ in range(4000):
+        m = rng.choice((2, 3))
+        samples = [(rng.randrange(-131072, 131072), rng.randrange(-131072, 131072),
+                    rng.randrange(-131072, 131072), rng.randrange(-131072, 131072)) for _ in range(m)]
+        result = hem_model.solve_set(samples, m, 0x40)
+        b = [-s[3] for s in samples]
+        if m == 2:
+            det = samples[0][0] * samples[1][1] - samples[0][1] * samples[1][0]
+            nums = [b[0] * samples[1][1] - b[1] * samples[0][1], samples[0][0] * b[1] - samples[1][0] * b[0]]
+            limit = 0x40 << 18
+        else:
+            rows = [list(s[:3]) for s in samples]
+            det = hem_model.det3(rows)
+            nums = []
+            for column in range(3):
+                nums.append(hem_model.det3([row[:column] + [b[j]] + row[column + 1:] for j, row in enumerate(rows)]))
+            limit = 0x40 << 35
+        if abs(det) < limit:
+            mismatches += result is not None
+            continue
+        solved += 1
+        expected = [exact_component(n, det) for n in nums] + ([0] if m == 2 else [])
+        mismatches += tuple(expected) != result
+    check("solve_set_vs_fractions", mismatches == 0, f"{solved} solved, {mismatches} mismatches")
+
+
+def test_wrap():
+    rng = random.Random(5)
+    ok = True
+    for _ in range(20000):
+        vunamb = rng.randrange(512, 65536)
+        period = 8 * vunamb
+        r = rng.randrange(-(1 << 23), 1 << 23)
+        r_w, k = hem_model.wrap(r, period)
+        ok &= -period // 2 <= r_w < period // 2 and r == r_w - k * period
+    check("wrap_identities", ok)
+    check("wrap_off", hem_model.wrap(12345, 0) == (12345, 0))
+    check("wrap_edges", hem_model.wrap(400, 800) == (-400, -1) and hem_model.wrap(-400, 800) == (-400, 0))
+
+
+def test_score_batch():
+    rng = random.Random(9)
+    entries = []
+    for index in range(300):
+        weight = 0 if rng.random() < 0.1 else rng.randrange(1, 256)
+        entries.append((rng.randrange(-131072, 131072), rng.randrange(-131072, 131072),
+                        rng.randrange(-30000, 30000), rng.randrange(-32768, 32768), weight))
+    ok = True
+    for unfold in (False, True):
+        period = 8 * 6000
+        hyps = [tuple(rng.randrange(-(1 << 19), 1 << 19) for _ in range(3)) for _ in range(4)]
+        got = hem_model.score_batch(entries, hyps, 90, unfold, period)
+        for velocity, (cost, inliers) in zip(hyps, got):
+            exp_cost = 0
+            exp_inliers = 0
+            for ux, uy, uz, d, w in entries:
+                if w == 0:
+                    continue
+                r_w, k = hem_model.wrap(hem_model.residual((ux, uy, uz), d, velocity), period if unfold else 0)
+                in_range = -7 <= k <= 7
+                a = min(abs(r_w), 360) if in_range else 360
+                exp_cost += w * (a * a // 256)
+                exp_inliers += abs(r_w) <= 360 and in_range
+            ok &= cost == exp_cost and inliers == exp_inliers
+    check("score_batch_vs_scalar", ok)
+
+
+def test_nreq():
+    for m in (2, 3):
+        table = [hem_model.nreq(m, r) for r in range(65)]
+        monotone = all(table[i] >= table[i + 1] for i in range(64))
+        check(f"nreq_table_m{m}", table[0] == 65535 and table[64] == 1 and monotone,
+              f"R=16 {table[16]} R=32 {table[32]}")
+
+
+def test_label():
+    entry = (131071, 0, 0, -1024, 10)
+    word = hem_model.label_entry(entry, (4096, 0, 0), 64, 128, False, 0)
+    fields = hem_model.unpack_label(word)
+    check("label_stationary", fields == {"class": 0, "unfold": 0, "ground": 0}, hex(word))
+    word = hem_model.label_entry(entry, (0, 0, 0), 64, 128, False, 0)
+    check("label_moving", hem_model.unpack_label(word)["class"] == 1, hex(word))
+    check("label_gated", hem_model.label_entry((0, 0, 0, 5, 0), (0, 0, 0), 64, 128, False, 0) == 3)
+    check("label_no_velocity", hem_model.label_entry(entry, None, 64, 128, False, 0) == 2)
+
+
+def test_config():
+    legal, _ = registers.check_config({})
+    check("config_reset_legal", legal)
+    cases = {
+        "sensor_count_0": {registers.MODE: 0x0},
+        "sensor_count_7": {registers.MODE: 0x70},
+        "budget_0": {registers.BUDGET: 0},
+        "budget_257": {registers.BUDGET: 257},
+        "desc_misaligned": {registers.DESC_ADDR_LO: 0x40},
+        "ego_misaligned": {registers.EGO_ADDR_LO: 0x10},
+        "t_move_low": {registers.MOVE_THR: 0x7F},
+        "min_inliers_3d": {registers.MODE: 0x11, registers.MIN_INLIERS: 3},
+        "vunamb_low": {registers.MODE: 0x12},
+        "alias_step_zero": {registers.MODE: 0x112, registers.VUNAMB: 600},
+        "alias_step_large": {registers.MODE: 0x112, registers.VUNAMB: 600, registers.ALIAS_STEP: 1200},
+    }
+    for name, regs in cases.items():
+        legal, reason = registers.check_config(regs)
+        check(f"config_illegal_{name}", not legal, reason)
+    legal, _ = registers.check_config({registers.MODE: 0x112, registers.VUNAMB: 600, registers.ALIAS_STEP: 1199})
+    check("config_alias_step_legal", legal)
+
+
+def test_memory():
+    memory = hem_model.Memory()
+    memory.write_beat(0x100, (1 << 127) | 0x55)
+    memory.write_bytes(0x205, b"\x01")
+    other = memory.copy()
+    other.write_bytes(0x100, b"\x00")
+    check("memory_beats", memory.beats() == [(0x100, (1 << 127) | 0x55), (0x200, 1 << 40)]
+          and memory.read_bytes(0x300, 2) == b"\x00\x00" and other.read_beat(0x100) == 1 << 127)
+    check("burst_split_4k", hem_model.burst_split(0xF80, 20) == [(0xF80, 8), (0x1000, 12)])
+
+
+def test_spans_and_batches():
+    bins = [32] * 100 + [40, 41]
+    check("span_trims_strays", hem_model.span_of(bins, len(bins)) == 0)
+    check("span_full", hem_model.span_of(list(range(10, 30)), 20) == 19)
+    check("span_empty", hem_model.span_of([], 0) == 0)
+
+    scene = scenes.generate("static", 8, sensors=1, n=120, budget=40, early_stop=True)
+    trail = hem_model.run_frame(scene.regs, scene.mem).sensors[0]
+    sizes = [len(batch) for batch in trail["batches"]]
+    stop = trail["early_stop_batch"]
+    check("early_stop_scores_one_more_batch", stop is not None and len(sizes) == stop + 2
+          and all(size == 4 for size in sizes), f"batches {sizes} stop {stop}")
+
+    scene = scenes.generate("static", 8, sensors=1, n=120, budget=37, early_stop=False)
+    trail = hem_model.run_frame(scene.regs, scene.mem).sensors[0]
+    sizes = [len(batch) for batch in trail["batches"]]
+    check("budget_closes_last_batch", trail["H"] == 37 and sizes[-1] == 1 and sum(sizes) == 37, str(sizes))
+
+
+def test_float_ref():
+    import numpy as np
+    from model import float_ref
+    rng = np.random.default_rng(2)
+    angles = rng.uniform(-1.0, 1.0, 50)
+    u = np.stack([np.cos(angles), np.sin(angles), np.zeros(50)], axis=1)
+    velocity = np.array([12.5, -0.75, 0.0])
+    solution = float_ref.lsq_fit(u, -(u @ velocity), rng.integers(1, 255, 50), "2d")
+    check("float_ref_exact_data", float(np.max(np.abs(solution - velocity))) < 1e-9)
+
+
+# Frame level
+
+def test_frames():
+    for kind in scenes.KINDS:
+        try:
+            scene = scenes.generate(kind, 21)
+            legal, reason = hem_model.check_config(scene.regs)
+            first = hem_model.run_frame(scene.regs, scene.mem)
+            second = hem_model.run_frame(scene.regs, scenes.generate(kind, 21).mem)
+            same = first.writes == second.writes and first.readouts == second.readouts
+            check(f"scene_{kind}", legal and same and len(first.ego_words) == 32, reason)
+        except Exception as error:  # noqa: BLE001
+            check(f"scene_{kind}", False, f"{type(error).__name__}: {error}")
+
+    scene = scenes.generate("static", 4, sensors=3, n=40)
+    base = hem_model.run_frame(scene.regs, scene.mem)
+    check("labels_written_with_strobes", all(
+        len([a for a in base.writes if scene.meta["label_addr"][s] <= a < scene.meta["label_addr"][s] + 0x1000])
+        == 4 * 40 for s in range(3)))
+
+    result = hem_model.run_frame(scene.regs, scene.mem, read_error_bursts=[("list", 1, 1, 3)])
+    flags = result.sensors[1]["flags"]
+    check("read_error_list", flags == 0x2C and 1 not in result.labels
+          and result.readouts[registers.ERR_RRESP] == 1 and result.readouts[registers.STATUS] == 8
+          and result.sensors[0]["winner"] == base.sensors[0]["winner"], f"flags {flags:#x}")
+
+    result = hem_model.run_frame(scene.regs, scene.mem, read_error_bursts=[("desc", 0, 0)])
+    check("read_error_desc", all(t["flags"] == 0x2C for t in result.sensors) and not result.labels
+          and result.ego_words[1] == 0x2C)
+
+    result = hem_model.run_frame(scene.regs, scene.mem, write_error_bursts=[("label", 2, 0), ("ego", 0, 0)])
+    check("write_errors", result.sensors[2]["flags"] & 0x40 and result.readouts[registers.ERR_BRESP] == 2
+          and result.ego_words[1] == base.ego_words[1] | 0x40 and result.labels == base.labels)
+
+
+def test_error_injection():
+    rng = random.Random(17)
+    ok = True
+    detail = ""
+    for trial in range(12):
+        scene = scenes.generate("random", 300 + trial)
+        sensors = scene.regs[registers.MODE] >> 4 & 7
+        reads = []
+        writes = []
+        for sensor in range(sensors):
+            truth = scene.truth["sensors"][sensor]
+            if truth["list_bursts"] and rng.random() < 0.3:
+                reads.append(("list", sensor, rng.randrange(truth["list_bursts"]), rng.randrange(16)))
+            if truth["label_bursts"] and rng.random() < 0.3:
+                writes.append(("label", sensor, rng.randrange(truth["label_bursts"])))
+        try:
+            result = hem_model.run_frame(scene.regs, scene.mem, read_error_bursts=reads, write_error_bursts=writes)
+        except Exception as error:  # noqa: BLE001
+            ok = False
+            detail = f"seed {300 + trial}: {type(error).__name__}: {error}"
+            break
+        for kind, sensor, *_ in reads:
+            ok &= result.sensors[sensor]["flags"] & 0x2C == 0x2C and sensor not in result.labels
+        for kind, sensor, _ in writes:
+            failed_read = any(item[1] == sensor for item in reads)
+            ok &= failed_read or bool(result.sensors[sensor]["flags"] & 0x40)
+        ok &= result.readouts[registers.ERR_RRESP] == len({(r[1], r[2]) for r in reads})
+    check("random_error_injection", ok, detail)
+
+
+def main():
+    print("model self-test", flush=True)
+    for test in (test_cordic, test_directions, test_lfsr, test_draw_sets, test_solve_set, test_wrap,
+                 test_score_batch, test_nreq, test_label, test_config, test_memory,
+                 test_spans_and_batches, test_float_ref, test_frames, test_error_injection):
+        print(f"running {test.__name__}", flush=True)
+        try:
+            test()
+        except Exception as error:  # noqa: BLE001
+            check(test.__name__, False, f"{type(error).__name__}: {error}")
+    print(f"{RESULTS['passed']} passed, {RESULTS['failed']} failed", flush=True)
+    return 1 if RESULTS["failed"] else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
