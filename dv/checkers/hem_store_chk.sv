@@ -1,0 +1,219 @@
+// Detection store ownership checker
+
+module hem_store_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       frm_commit,
+    input logic       dma_load_start,
+    input logic       sto_load_ready,
+    input logic       dcu_ent_valid,
+    input logic       ing_cmp_valid,
+    input logic [2:0] ing_meta_sensor,
+    input logic       hyp_fit_take,
+    input logic       sto_fit_ready,
+    input logic [2:0] sto_fit_sensor,
+    input logic       hyp_lab_start,
+    input logic       lab_done,
+    input logic       scr_scan_valid,
+    input logic       sto_fscan_ready,
+    input logic       smp_rd_valid,
+    input logic       smp_cmp_valid,
+    input logic       lab_scan_valid,
+    input logic [5:0] sto_half_state,
+    input logic       fit_half,
+    input logic       lab_half,
+    input logic       fill_half,
+    input logic       wr_end,
+    input logic       wr_valid,
+    input logic [1:0] half_wr,
+    input logic [1:0] half_cmp_wr,
+    input logic [1:0] half_scan,
+    input logic [1:0] half_scan_label,
+    input logic [1:0] half_rd,
+    input logic [1:0] half_cmp_rd
+);
+
+    localparam logic [2:0] EMPTY = 3'd0;
+    localparam logic [2:0] LOADING = 3'd1;
+    localparam logic [2:0] READY = 3'd2;
+    localparam logic [2:0] FITTING = 3'd3;
+    localparam logic [2:0] LABELING = 3'd4;
+
+    logic [1:0][2:0] chk_state;
+    logic [2:0] chk_next_fit;
+
+    assign chk_state[0] = sto_half_state[2:0];
+    assign chk_state[1] = sto_half_state[5:3];
+
+    function automatic logic legal_step(input logic [2:0] prior, input logic [2:0] later);
+        case (prior)
+            EMPTY:    return later == EMPTY || later == LOADING;
+            LOADING:  return later == LOADING || later == READY;
+            READY:    return later == READY || later == FITTING;
+            FITTING:  return later == FITTING || later == LABELING;
+            LABELING: return later == LABELING || later == EMPTY;
+            default:  return 1'b0;
+        endcase
+    endfunction
+
+    // Sensor expected at the next fit take
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            chk_next_fit <= '0;
+        end else if (frm_commit) begin
+            chk_next_fit <= '0;
+        end else if (hyp_fit_take && sto_fit_ready) begin
+            chk_next_fit <= chk_next_fit + 3'd1;
+        end
+    end
+
+    // Requests reach only the owner's half
+    a_dcu_into_loading :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dcu_ent_valid |-> (chk_state[0] == LOADING || chk_state[1] == LOADING))
+    else $error("hem_store_chk: entry write with no half LOADING in %m");
+
+    a_cmp_into_loading :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ing_cmp_valid |-> (chk_state[0] == LOADING || chk_state[1] == LOADING))
+    else $error("hem_store_chk: compaction write with no half LOADING in %m");
+
+    a_write_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> half_wr != 2'b00)
+    else $error("hem_store_chk: entry write dropped in %m");
+
+    a_fit_requests_owned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ((scr_scan_valid && sto_fscan_ready) || smp_rd_valid || smp_cmp_valid) |-> chk_state[fit_half] == FITTING)
+    else $error("hem_store_chk: fit-side request while no half is FITTING in %m");
+
+    a_lab_requests_owned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lab_scan_valid |-> chk_state[lab_half] == LABELING)
+    else $error("hem_store_chk: label scan while no half is LABELING in %m");
+
+    a_scan_ready :
+    assert property (@(posedge clk) disable iff (!rst_n) sto_fscan_ready == !smp_rd_valid)
+    else $error("hem_store_chk: scan ready not low exactly in random-read cycles in %m");
+
+    a_load_start_ready :
+    assert property (@(posedge clk) disable iff (!rst_n) dma_load_start |-> sto_load_ready)
+    else $error("hem_store_chk: load start while the store is not ready in %m");
+
+    a_take_ready :
+    assert property (@(posedge clk) disable iff (!rst_n) hyp_fit_take |-> sto_fit_ready)
+    else $error("hem_store_chk: fit take while no half is READY in %m");
+
+    // Halves in sensor order
+    a_fill_parity :
+    assert property (@(posedge clk) disable iff (!rst_n) wr_end |-> ing_meta_sensor[0] == fill_half)
+    else $error("hem_store_chk: sensor %0d loaded into half %0d in %m", ing_meta_sensor, fill_half);
+
+    a_fit_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (hyp_fit_take && sto_fit_ready) |-> sto_fit_sensor == chk_next_fit)
+    else
+        $error(
+            "hem_store_chk: fit takes sensor %0d, expected %0d in %m", sto_fit_sensor, chk_next_fit
+        );
+
+    a_lab_start_fitting :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        hyp_lab_start |-> chk_state[fit_half] == FITTING)
+    else $error("hem_store_chk: label start while no half is FITTING in %m");
+
+    a_lab_done_labeling :
+    assert property (@(posedge clk) disable iff (!rst_n) lab_done |-> chk_state[lab_half] == LABELING)
+    else $error("hem_store_chk: label done while no half is LABELING in %m");
+
+    a_one_loading :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(chk_state[0] == LOADING && chk_state[1] == LOADING))
+    else $error("hem_store_chk: both halves LOADING in %m");
+
+    a_one_fitting :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(chk_state[0] == FITTING && chk_state[1] == FITTING))
+    else $error("hem_store_chk: both halves FITTING in %m");
+
+    a_one_labeling :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(chk_state[0] == LABELING && chk_state[1] == LABELING))
+    else $error("hem_store_chk: both halves LABELING in %m");
+
+    a_empty_at_commit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        frm_commit |-> (chk_state[0] == EMPTY && chk_state[1] == EMPTY))
+    else $error("hem_store_chk: a half is still owned at frame start in %m");
+
+    // Per-half ownership and one-port use
+    for (genvar h = 0; h < 2; h++) begin : g_half
+        a_write_owner :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            (half_wr[h] || half_cmp_wr[h]) |-> chk_state[h] == LOADING)
+        else $error("hem_store_chk: half %0d written in state %0d in %m", h, chk_state[h]);
+
+        a_fit_owner :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            ((half_scan[h] && !half_scan_label[h]) || half_rd[h] || half_cmp_rd[h]) |-> chk_state[h] == FITTING)
+        else $error("hem_store_chk: fit read of half %0d in state %0d in %m", h, chk_state[h]);
+
+        a_lab_owner :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            (half_scan[h] && half_scan_label[h]) |-> chk_state[h] == LABELING)
+        else $error("hem_store_chk: label read of half %0d in state %0d in %m", h, chk_state[h]);
+
+        a_one_port :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            !(half_wr[h] && (half_scan[h] || half_rd[h])) && !(half_cmp_wr[h] && half_cmp_rd[h]))
+        else $error("hem_store_chk: half %0d read and written in one cycle in %m", h);
+
+        a_legal_step :
+        assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> legal_step(
+            $past(chk_state[h]), chk_state[h]
+        ))
+        else
+            $error(
+                "hem_store_chk: half %0d stepped from %0d to %0d in %m",
+                h,
+                $past(
+                    chk_state[h]
+                ),
+                chk_state[h]
+            );
+    end
+
+endmodule
+
+bind hem_store hem_store_chk u_hem_store_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .frm_commit     (frm_commit),
+    .dma_load_start (dma_load_start),
+    .sto_load_ready (sto_load_ready),
+    .dcu_ent_valid  (dcu_ent_valid),
+    .ing_cmp_valid  (ing_cmp_valid),
+    .ing_meta_sensor(ing_meta_sensor),
+    .hyp_fit_take   (hyp_fit_take),
+    .sto_fit_ready  (sto_fit_ready),
+    .sto_fit_sensor (sto_fit_sensor),
+    .hyp_lab_start  (hyp_lab_start),
+    .lab_done       (lab_done),
+    .scr_scan_valid (scr_scan_valid),
+    .sto_fscan_ready(sto_fscan_ready),
+    .smp_rd_valid   (smp_rd_valid),
+    .smp_cmp_valid  (smp_cmp_valid),
+    .lab_scan_valid (lab_scan_valid),
+    .sto_half_state (sto_half_state),
+    .fit_half       (sto_fit_half),
+    .lab_half       (sto_lab_half),
+    .fill_half      (sto_fill_half),
+    .wr_end         (sto_wr_end_s1),
+    .wr_valid       (sto_wr_valid_s1),
+    .half_wr        (sto_half_wr),
+    .half_cmp_wr    (sto_half_cmp_wr),
+    .half_scan      (sto_half_scan),
+    .half_scan_label(sto_half_scan_label),
+    .half_rd        (sto_half_rd),
+    .half_cmp_rd    (sto_half_cmp_rd)
+);

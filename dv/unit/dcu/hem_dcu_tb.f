@@ -1,0 +1,6 @@
++incdir+rtl/include
+rtl/hem_cordic.v
+rtl/hem_mount.v
+rtl/hem_dcu.v
+dv/checkers/hem_dcu_chk.sv
+dv/unit/dcu/hem_dcu_tb.sv

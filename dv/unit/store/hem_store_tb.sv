@@ -1,0 +1,428 @@
+// Detection store unit test
+
+`timescale 1ns / 1ps
+
+module hem_store_tb;
+
+    localparam int CYCLE_LIMIT = 400000;
+    localparam int LANES = 16;
+    localparam int ENT_W = 79;
+    localparam int MAX_SENSORS = 6;
+
+    logic          clk;
+    logic          rst_n;
+    logic          frm_commit;
+    logic          dma_load_start;
+    logic          dcu_ent_valid;
+    logic          dcu_ent_end;
+    logic [  11:0] dcu_ent_index;
+    logic [  78:0] dcu_ent_data;
+    logic          ing_cmp_valid;
+    logic [  10:0] ing_cmp_addr;
+    logic [  38:0] ing_cmp_data;
+    logic [   2:0] ing_meta_sensor;
+    logic [  12:0] ing_meta_count;
+    logic [  12:0] ing_meta_accepted;
+    logic [   1:0] ing_meta_fail;
+    logic [  39:0] ing_meta_label_addr;
+    logic [   5:0] ing_meta_az_span;
+    logic [   5:0] ing_meta_el_span;
+    logic          hyp_fit_take;
+    logic          hyp_lab_start;
+    logic          lab_done;
+    logic          scr_scan_valid;
+    logic [   7:0] scr_scan_row;
+    logic          smp_rd_valid;
+    logic [  11:0] smp_rd_index;
+    logic          smp_cmp_valid;
+    logic [  10:0] smp_cmp_addr;
+    logic          lab_scan_valid;
+    logic [   7:0] lab_scan_row;
+    logic          sto_load_ready;
+    logic          sto_fit_ready;
+    logic [   2:0] sto_fit_sensor;
+    logic [  12:0] sto_fit_count;
+    logic [  12:0] sto_fit_accepted;
+    logic [   1:0] sto_fit_fail;
+    logic [  39:0] sto_fit_label_addr;
+    logic [   5:0] sto_fit_az_span;
+    logic [   5:0] sto_fit_el_span;
+    logic          sto_fscan_ready;
+    logic          sto_fscan_valid;
+    logic [1263:0] sto_fscan_data;
+    logic          sto_rd_valid;
+    logic [  78:0] sto_rd_data;
+    logic          sto_cmp_valid;
+    logic [  38:0] sto_cmp_data;
+    logic          sto_lscan_valid;
+    logic [1263:0] sto_lscan_data;
+    logic [   5:0] sto_half_state;
+
+    typedef struct {
+        int sensor;
+        int key;
+        int cycle;
+    } request_t;
+
+    // Model of what was loaded, per sensor of the running frame
+    logic     [78:0] model_entry    [MAX_SENSORS] [4096];
+    logic     [38:0] model_cmp      [MAX_SENSORS] [2048];
+    int              model_count    [MAX_SENSORS];
+    int              model_words    [MAX_SENSORS];
+    logic     [82:0] model_meta     [MAX_SENSORS];
+
+    request_t        fscan_q        [          $];
+    request_t        rd_q           [          $];
+    request_t        cmp_q          [          $];
+    request_t        lscan_q        [          $];
+
+    integer          seed;
+    int              passed;
+    int              failed;
+    int              cycles;
+    int              sensor_count;
+    int              bubbles;
+    int              fit_sensor_now;
+    int              lab_sensor_now;
+    int              lab_pending;
+    bit              lab_busy;
+    int              fscan_accepts;
+    int              rd_stalls;
+
+    hem_store u_dut (.*);
+
+    // Clock and watchdog
+    initial clk = 1'b0;
+    always #1.389 clk = ~clk;
+
+    always @(posedge clk) begin
+        cycles <= cycles + 1;
+        if (cycles > CYCLE_LIMIT) begin
+            $display("TEST FAILED: watchdog at %0d cycles", cycles);
+            $fatal(1, "watchdog");
+        end
+    end
+
+    function automatic int draw(input int range);
+        return $unsigned($random(seed)) % range;
+    endfunction
+
+    function automatic logic [2:0] half_state(input int half);
+        return sto_half_state[3*half+:3];
+    endfunction
+
+    task automatic check(input bit ok, input string what);
+        if (ok) passed++;
+        else begin
+            failed++;
+            $display("Error: %s at cycle %0d", what, cycles);
+        end
+    endtask
+
+    // Record accepted requests and check the answers two cycles later
+    always @(posedge clk) begin
+        request_t req;
+        int       index;
+        if (rst_n) begin
+            if (scr_scan_valid && sto_fscan_ready) begin
+                fscan_q.push_back('{fit_sensor_now, scr_scan_row, cycles});
+                fscan_accepts++;
+            end
+            if (scr_scan_valid && !sto_fscan_ready) rd_stalls++;
+            if (smp_rd_valid) rd_q.push_back('{fit_sensor_now, smp_rd_index, cycles});
+            if (smp_cmp_valid) cmp_q.push_back('{fit_sensor_now, smp_cmp_addr, cycles});
+            if (lab_scan_valid) lscan_q.push_back('{lab_sensor_now, lab_scan_row, cycles});
+
+            if (sto_fscan_valid) begin
+                if (fscan_q.size() == 0) check(0, "fit scan answer without request");
+                else begin
+                    req = fscan_q.pop_front();
+                    check(cycles == req.cycle + 2, "fit scan answer timing");
+                    for (int lane = 0; lane < LANES; lane++) begin
+                        index = req.key * LANES + lane;
+                        if (index < model_count[req.sensor]) begin
+                            check(
+                                sto_fscan_data[lane*ENT_W+:ENT_W] === model_entry[req.sensor][index],
+                                $sformatf("fit scan sensor %0d entry %0d", req.sensor, index));
+                        end
+                    end
+                end
+            end
+            if (sto_lscan_valid) begin
+                if (lscan_q.size() == 0) check(0, "label scan answer without request");
+                else begin
+                    req = lscan_q.pop_front();
+                    check(cycles == req.cycle + 2, "label scan answer timing");
+                    for (int lane = 0; lane < LANES; lane++) begin
+                        index = req.key * LANES + lane;
+                        if (index < model_count[req.sensor]) begin
+                            check(
+                                sto_lscan_data[lane*ENT_W+:ENT_W] === model_entry[req.sensor][index],
+                                $sformatf("label scan sensor %0d entry %0d", req.sensor, index));
+                        end
+                    end
+                end
+            end
+            if (sto_rd_valid) begin
+                if (rd_q.size() == 0) check(0, "random read answer without request");
+                else begin
+                    req = rd_q.pop_front();
+                    check(cycles == req.cycle + 2, "random read answer timing");
+                    check(sto_rd_data === model_entry[req.sensor][req.key], $sformatf(
+                          "random read sensor %0d entry %0d", req.sensor, req.key));
+                end
+            end
+            if (sto_cmp_valid) begin
+                if (cmp_q.size() == 0) check(0, "compaction answer without request");
+                else begin
+                    req = cmp_q.pop_front();
+                    check(cycles == req.cycle + 2, "compaction answer timing");
+                    check(sto_cmp_data === model_cmp[req.sensor][req.key], $sformatf(
+                          "compaction read sensor %0d word %0d", req.sensor, req.key));
+                end
+            end
+        end
+    end
+
+    // Ingest side: load every sensor of the frame in order
+    task automatic load_frame();
+        int count;
+        int accepted;
+        int words;
+        int next_word;
+        for (int s = 0; s < sensor_count; s++) begin
+            case (s)
+                0:       count = 4096;
+                1:       count = 0;
+                2:       count = 17;
+                default: count = 1 + draw(600);
+            endcase
+            accepted = (count == 0) ? 0 : draw(count + 1);
+            words = (accepted + 1) / 2;
+            model_count[s] = count;
+            model_words[s] = words;
+            for (int i = 0; i < count; i++) begin
+                model_entry[s][i] = {$random(seed), $random(seed), $random(seed)};
+            end
+            for (int w = 0; w < words; w++) begin
+                model_cmp[s][w] = {15'd0, 24'($random(seed))};
+            end
+            model_meta[s] = {
+                3'(s),
+                13'(count),
+                13'(accepted),
+                2'(draw(3)),
+                40'({$random(seed), $random(seed)}),
+                6'(draw(64)),
+                6'(draw(64))
+            };
+
+            while (!sto_load_ready) @(negedge clk);
+            check(half_state(s % 2) == 3'd0, "next half EMPTY at load start");
+            dma_load_start <= 1'b1;
+            @(negedge clk);
+            dma_load_start <= 1'b0;
+            check(half_state(s % 2) == 3'd1, $sformatf("half %0d LOADING after load start", s % 2));
+            check(!sto_load_ready, "load not ready while LOADING");
+
+            // Entries in index order, compaction words alongside
+            next_word = 0;
+            for (int i = 0; i < count || next_word < words;) begin
+                dcu_ent_valid <= 1'b0;
+                ing_cmp_valid <= 1'b0;
+                if (draw(100) >= bubbles) begin
+                    if (i < count) begin
+                        dcu_ent_valid <= 1'b1;
+                        dcu_ent_index <= 12'(i);
+                        dcu_ent_data  <= model_entry[s][i];
+                        i++;
+                    end
+                    if (next_word < words && draw(2) == 0) begin
+                        ing_cmp_valid <= 1'b1;
+                        ing_cmp_addr  <= 11'(next_word);
+                        ing_cmp_data  <= model_cmp[s][next_word];
+                        next_word++;
+                    end
+                end
+                @(negedge clk);
+            end
+            dcu_ent_valid <= 1'b0;
+            ing_cmp_valid <= 1'b0;
+            {ing_meta_sensor, ing_meta_count, ing_meta_accepted, ing_meta_fail, ing_meta_label_addr,
+             ing_meta_az_span, ing_meta_el_span} <= model_meta[s];
+            repeat (draw(3)) @(negedge clk);
+            dcu_ent_end <= 1'b1;
+            @(negedge clk);
+            dcu_ent_end <= 1'b0;
+            repeat (2) @(negedge clk);
+            check(half_state(s % 2) == 3'd2 || half_state(s % 2) == 3'd3, $sformatf(
+                  "half %0d READY after the end marker", s % 2));
+            $display("load: sensor %0d, %0d entries, %0d compaction words, %0d passed, %0d failed",
+                     s, count, words, passed, failed);
+        end
+    endtask
+
+    // Fit side: scans with random and compaction reads in between
+    task automatic fit_frame();
+        int rows;
+        int next_row;
+        int wait_cycles;
+        for (int s = 0; s < sensor_count; s++) begin
+            while (!sto_fit_ready) @(negedge clk);
+            check(sto_fit_sensor == 3'(s), $sformatf("fit sensor %0d shown", s));
+            check(
+                {sto_fit_sensor, sto_fit_count, sto_fit_accepted, sto_fit_fail, sto_fit_label_addr,
+                   sto_fit_az_span, sto_fit_el_span} == model_meta[s],
+                $sformatf("metadata of sensor %0d", s));
+            fit_sensor_now = s;
+            hyp_fit_take <= 1'b1;
+            @(negedge clk);
+            hyp_fit_take <= 1'b0;
+            check(half_state(s % 2) == 3'd3, $sformatf("half %0d FITTING after take", s % 2));
+            check({sto_fit_sensor, sto_fit_count} == model_meta[s][82:67],
+                  "metadata kept while FITTING");
+
+            // Two scan passes, the second with heavy random reads
+            for (int pass = 0; pass < 2; pass++) begin
+                rows = (model_count[s] + LANES - 1) / LANES;
+                next_row = 0;
+                while (next_row < rows) begin
+                    smp_rd_valid   <= (model_count[s] > 0) && (draw(100) < (pass == 0 ? 20 : 60));
+                    smp_rd_index   <= 12'(draw(model_count[s] > 0 ? model_count[s] : 1));
+                    smp_cmp_valid  <= (model_words[s] > 0) && (draw(100) < 30);
+                    smp_cmp_addr   <= 11'(draw(model_words[s] > 0 ? model_words[s] : 1));
+                    scr_scan_valid <= (draw(100) >= bubbles);
+                    scr_scan_row   <= 8'(next_row);
+                    @(posedge clk);
+                    if (scr_scan_valid && sto_fscan_ready) next_row++;
+                    @(negedge clk);
+                end
+                scr_scan_valid <= 1'b0;
+                smp_rd_valid   <= 1'b0;
+                smp_cmp_valid  <= 1'b0;
+                @(negedge clk);
+            end
+
+            // Hand over to the labeler once it is free
+            repeat (4) @(negedge clk);
+            wait_cycles = 0;
+            while (lab_busy) @(negedge clk);
+            lab_pending = s;
+            hyp_lab_start <= 1'b1;
+            @(negedge clk);
+            hyp_lab_start <= 1'b0;
+            lab_busy = 1'b1;
+            check(half_state(s % 2) == 3'd4, $sformatf("half %0d LABELING after label start", s % 2
+                  ));
+            $display("fit: sensor %0d, %0d rows twice, %0d passed, %0d failed", s, rows, passed,
+                     failed);
+        end
+    endtask
+
+    // Labeler: one scan of the labeling half
+    task automatic label_frame();
+        int rows;
+        int next_row;
+        for (int s = 0; s < sensor_count; s++) begin
+            while (!lab_busy || lab_pending != s) @(negedge clk);
+            lab_sensor_now = s;
+            rows = (model_count[s] + LANES - 1) / LANES;
+            next_row = 0;
+            while (next_row < rows) begin
+                lab_scan_valid <= (draw(100) >= bubbles);
+                lab_scan_row   <= 8'(next_row);
+                @(posedge clk);
+                if (lab_scan_valid) next_row++;
+                @(negedge clk);
+            end
+            lab_scan_valid <= 1'b0;
+            repeat (3) @(negedge clk);
+            lab_done <= 1'b1;
+            @(negedge clk);
+            lab_done <= 1'b0;
+            check(half_state(s % 2) == 3'd0, $sformatf("half %0d EMPTY after label done", s % 2));
+            lab_busy = 1'b0;
+            $display("label: sensor %0d, %0d rows, %0d passed, %0d failed", s, rows, passed,
+                     failed);
+        end
+    endtask
+
+    task automatic run_frame(input int count);
+        sensor_count = count;
+        lab_busy     = 1'b0;
+        lab_pending  = -1;
+        @(negedge clk);
+        frm_commit <= 1'b1;
+        @(negedge clk);
+        frm_commit <= 1'b0;
+        fork
+            load_frame();
+            fit_frame();
+            label_frame();
+        join
+        repeat (4) @(negedge clk);
+        check(sto_half_state == 6'd0, "both halves EMPTY at frame end");
+        check(fscan_q.size() == 0 && rd_q.size() == 0 && cmp_q.size() == 0 && lscan_q.size() == 0,
+              "every request answered");
+    endtask
+
+    initial begin
+        passed         = 0;
+        failed         = 0;
+        cycles         = 0;
+        fscan_accepts  = 0;
+        rd_stalls      = 0;
+        fit_sensor_now = 0;
+        lab_sensor_now = 0;
+        if (!$value$plusargs("seed=%d", seed)) seed = 1;
+        if (!$value$plusargs("bubbles=%d", bubbles)) bubbles = 20;
+        $display("hem_store_tb: seed %0d, bubbles %0d%%", seed, bubbles);
+        rst_n               = 1'b0;
+        frm_commit          = 1'b0;
+        dma_load_start      = 1'b0;
+        dcu_ent_valid       = 1'b0;
+        dcu_ent_end         = 1'b0;
+        dcu_ent_index       = '0;
+        dcu_ent_data        = '0;
+        ing_cmp_valid       = 1'b0;
+        ing_cmp_addr        = '0;
+        ing_cmp_data        = '0;
+        ing_meta_sensor     = '0;
+        ing_meta_count      = '0;
+        ing_meta_accepted   = '0;
+        ing_meta_fail       = '0;
+        ing_meta_label_addr = '0;
+        ing_meta_az_span    = '0;
+        ing_meta_el_span    = '0;
+        hyp_fit_take        = 1'b0;
+        hyp_lab_start       = 1'b0;
+        lab_done            = 1'b0;
+        scr_scan_valid      = 1'b0;
+        scr_scan_row        = '0;
+        smp_rd_valid        = 1'b0;
+        smp_rd_index        = '0;
+        smp_cmp_valid       = 1'b0;
+        smp_cmp_addr        = '0;
+        lab_scan_valid      = 1'b0;
+        lab_scan_row        = '0;
+        repeat (3) @(negedge clk);
+        rst_n = 1'b1;
+        repeat (2) @(negedge clk);
+        check(sto_half_state == 6'd0 && sto_load_ready && !sto_fit_ready, "idle after reset");
+
+        // An odd count leaves the next half at 1, so the second frame checks the restart at half 0
+        run_frame(3);
+        $display("frame 1: %0d passed, %0d failed", passed, failed);
+        run_frame(2 + draw(5));
+        $display("frame 2: %0d passed, %0d failed", passed, failed);
+        $display("fit scan rows accepted %0d, refused in random-read cycles %0d", fscan_accepts,
+                 rd_stalls);
+        check(rd_stalls > 0, "scan refused at least once for a random read");
+
+        $display("%0d passed, %0d failed", passed, failed);
+        if (failed == 0) $display("TEST PASSED");
+        else $display("TEST FAILED");
+        $finish;
+    end
+
+endmodule

@@ -1,0 +1,434 @@
+// Record ingest
+
+module hem_ingest (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         frm_commit,
+    input  wire [ 15:0] reg_range_min,
+    input  wire [ 15:0] reg_range_max,
+    input  wire [ 15:0] reg_snr_min,
+    input  wire [ 15:0] reg_elev_max,
+    input  wire         dma_load_start,
+    input  wire [  2:0] dma_load_sensor,
+    input  wire [ 12:0] dma_load_count,
+    input  wire [  1:0] dma_load_fail,
+    input  wire [ 39:0] dma_load_label_addr,
+    input  wire         dma_rec_valid,
+    input  wire [127:0] dma_rec_data,
+    input  wire         dma_load_end,
+    input  wire         dma_load_rd_err,
+    output reg          ing_det_valid,
+    output reg          ing_det_end,
+    output reg  [  2:0] ing_det_sensor,
+    output reg  [ 11:0] ing_det_index,
+    output reg  [ 15:0] ing_det_az,
+    output reg  [ 15:0] ing_det_el,
+    output reg  [ 15:0] ing_det_doppler,
+    output reg  [  7:0] ing_det_weight,
+    output reg          ing_det_accepted,
+    output reg          ing_cmp_valid,
+    output reg  [ 10:0] ing_cmp_addr,
+    output reg  [ 38:0] ing_cmp_data,
+    output reg  [  2:0] ing_meta_sensor,
+    output reg  [ 12:0] ing_meta_count,
+    output reg  [ 12:0] ing_meta_accepted,
+    output reg  [  1:0] ing_meta_fail,
+    output reg  [ 39:0] ing_meta_label_addr,
+    output reg  [  5:0] ing_meta_az_span,
+    output reg  [  5:0] ing_meta_el_span,
+    output reg  [ 15:0] ing_drop_invalid,
+    output reg  [ 15:0] ing_drop_range,
+    output reg  [ 15:0] ing_drop_snr,
+    output reg  [ 15:0] ing_drop_elev
+);
+
+    `include "hem_params.vh"
+    `include "hem_formats.vh"
+
+    localparam integer BINS = HEM_SPAN_BINS;
+    localparam integer BIN_W = HEM_SPAN_W;
+    localparam integer HIST_W = HEM_COUNT_W;
+    localparam integer TRIM_W = HEM_COUNT_W - 5;
+
+    // Span search states
+    localparam [1:0] ING_IDLE = 2'd0;
+    localparam [1:0] ING_FLUSH = 2'd1;
+    localparam [1:0] ING_SCAN = 2'd2;
+    localparam [1:0] ING_SPAN = 2'd3;
+
+    // Unpacked record
+    reg                         ing_valid_s1;
+    reg                         ing_end_s1;
+    reg     [  HEM_INDEX_W-1:0] ing_index_s1;
+    reg     [             15:0] ing_range_s1;
+    reg     [  HEM_ANGLE_W-1:0] ing_az_s1;
+    reg     [  HEM_ANGLE_W-1:0] ing_el_s1;
+    reg     [HEM_DOPPLER_W-1:0] ing_doppler_s1;
+    reg     [             15:0] ing_snr_s1;
+    reg                         ing_invalid_s1;
+    reg     [  HEM_INDEX_W-1:0] ing_rec_count;
+
+    // Gated record
+    reg                         ing_valid_s2;
+    reg                         ing_end_s2;
+    reg     [  HEM_INDEX_W-1:0] ing_index_s2;
+    reg     [  HEM_ANGLE_W-1:0] ing_az_s2;
+    reg     [  HEM_ANGLE_W-1:0] ing_el_s2;
+    reg     [HEM_DOPPLER_W-1:0] ing_doppler_s2;
+    reg                         ing_gate_invalid_s2;
+    reg                         ing_gate_range_s2;
+    reg                         ing_gate_snr_s2;
+    reg                         ing_gate_elev_s2;
+    reg     [              7:0] ing_snr_step_s2;
+
+    wire                        ing_gate_elev_s1;
+    wire    [              7:0] ing_snr_step_s1;
+    wire                        ing_accept_s2;
+    wire    [              7:0] ing_weight_s2;
+
+    // List state
+    reg     [              1:0] ing_state;
+    reg     [  HEM_COUNT_W-1:0] ing_ordinal;
+    reg     [  HEM_INDEX_W-1:0] ing_even_index;
+    reg     [              1:0] ing_fail;
+    reg                         ing_rd_err;
+    reg     [       HIST_W-1:0] ing_az_hist         [0:BINS-1];
+    reg     [       HIST_W-1:0] ing_el_hist         [0:BINS-1];
+    wire    [        BIN_W-1:0] ing_az_bin_s2;
+    wire    [        BIN_W-1:0] ing_el_bin_s2;
+
+    // Span search
+    reg     [        BIN_W-1:0] ing_scan_step;
+    reg                         ing_scan_valid;
+    reg     [        BIN_W-1:0] ing_scan_bin;
+    reg     [       HIST_W-1:0] ing_az_low_count;
+    reg     [       HIST_W-1:0] ing_az_high_count;
+    reg     [       HIST_W-1:0] ing_el_low_count;
+    reg     [       HIST_W-1:0] ing_el_high_count;
+    reg     [       HIST_W-1:0] ing_az_low_sum;
+    reg     [       HIST_W-1:0] ing_az_high_sum;
+    reg     [       HIST_W-1:0] ing_el_low_sum;
+    reg     [       HIST_W-1:0] ing_el_high_sum;
+    reg                         ing_az_low_found;
+    reg                         ing_az_high_found;
+    reg                         ing_el_low_found;
+    reg                         ing_el_high_found;
+    reg     [        BIN_W-1:0] ing_az_lo;
+    reg     [        BIN_W-1:0] ing_az_hi;
+    reg     [        BIN_W-1:0] ing_el_lo;
+    reg     [        BIN_W-1:0] ing_el_hi;
+    wire    [       HIST_W-1:0] ing_trim;
+    wire    [       HIST_W-1:0] ing_az_low_next;
+    wire    [       HIST_W-1:0] ing_az_high_next;
+    wire    [       HIST_W-1:0] ing_el_low_next;
+    wire    [       HIST_W-1:0] ing_el_high_next;
+
+    integer                     bin;
+
+    // Saturating drop count
+    function automatic [15:0] bump;
+        input [15:0] count;
+        begin
+            bump = (count == 16'hFFFF) ? count : count + 16'd1;
+        end
+    endfunction
+
+    // Span from the trimmed bounds
+    function automatic [BIN_W-1:0] span_of;
+        input [BIN_W-1:0] lo;
+        input [BIN_W-1:0] hi;
+        input empty;
+        begin
+            span_of = (empty || hi < lo) ? {BIN_W{1'b0}} : hi - lo;
+        end
+    endfunction
+
+    // Unpack one record per cycle
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            ing_valid_s1  <= 1'b0;
+            ing_end_s1    <= 1'b0;
+            ing_rec_count <= {HEM_INDEX_W{1'b0}};
+        end else begin
+            ing_valid_s1 <= dma_rec_valid;
+            ing_end_s1   <= dma_load_end;
+            if (dma_load_start) begin
+                ing_rec_count <= {HEM_INDEX_W{1'b0}};
+            end else if (dma_rec_valid) begin
+                ing_rec_count <= ing_rec_count + 1'b1;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        ing_index_s1   <= ing_rec_count;
+        ing_range_s1   <= dma_rec_data[REC_RANGE_MSB:REC_RANGE_LSB];
+        ing_az_s1      <= dma_rec_data[REC_AZ_MSB:REC_AZ_LSB];
+        ing_el_s1      <= dma_rec_data[REC_EL_MSB:REC_EL_LSB];
+        ing_doppler_s1 <= dma_rec_data[REC_DOPPLER_MSB:REC_DOPPLER_LSB];
+        ing_snr_s1     <= dma_rec_data[REC_SNR_MSB:REC_SNR_LSB];
+        ing_invalid_s1 <= dma_rec_data[REC_FLAG_INVALID];
+    end
+
+    // Judge the gates, a negative elevation failing when its sum with ELEV_MAX does not carry
+    assign ing_gate_elev_s1 = ing_el_s1[15] ? (({1'b0, ing_el_s1} + {1'b0, reg_elev_max}) < 17'h10000) :
+                              (ing_el_s1 > reg_elev_max);
+    assign ing_snr_step_s1  = ing_snr_s1[15:8] - reg_snr_min[15:8] - {7'd0, ing_snr_s1[7:0] < reg_snr_min[7:0]};
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            ing_valid_s2 <= 1'b0;
+            ing_end_s2   <= 1'b0;
+        end else begin
+            ing_valid_s2 <= ing_valid_s1;
+            ing_end_s2   <= ing_end_s1;
+        end
+    end
+
+    always @(posedge clk) begin
+        ing_index_s2        <= ing_index_s1;
+        ing_az_s2           <= ing_az_s1;
+        ing_el_s2           <= ing_el_s1;
+        ing_doppler_s2      <= ing_doppler_s1;
+        ing_gate_invalid_s2 <= ing_invalid_s1;
+        ing_gate_range_s2   <= (ing_range_s1 < reg_range_min) || (ing_range_s1 > reg_range_max);
+        ing_gate_snr_s2     <= (ing_snr_s1 < reg_snr_min);
+        ing_gate_elev_s2    <= ing_gate_elev_s1;
+        ing_snr_step_s2     <= ing_snr_step_s1;
+    end
+
+    // Accept and weigh
+    assign ing_accept_s2 = !(ing_gate_invalid_s2 || ing_gate_range_s2 || ing_gate_snr_s2 || ing_gate_elev_s2);
+    assign ing_weight_s2 = (ing_snr_step_s2 == 8'hFF) ? 8'hFF : ing_snr_step_s2 + 8'd1;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            ing_det_valid <= 1'b0;
+        end else begin
+            ing_det_valid <= ing_valid_s2;
+        end
+    end
+
+    always @(posedge clk) begin
+        ing_det_index    <= ing_index_s2;
+        ing_det_az       <= ing_az_s2;
+        ing_det_el       <= ing_el_s2;
+        ing_det_doppler  <= ing_doppler_s2;
+        ing_det_accepted <= ing_accept_s2;
+        ing_det_weight   <= ing_accept_s2 ? ing_weight_s2 : 8'd0;
+    end
+
+    // Count drops by the first failing gate
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            ing_drop_invalid <= 16'd0;
+            ing_drop_range   <= 16'd0;
+            ing_drop_snr     <= 16'd0;
+            ing_drop_elev    <= 16'd0;
+        end else if (frm_commit) begin
+            ing_drop_invalid <= 16'd0;
+            ing_drop_range   <= 16'd0;
+            ing_drop_snr     <= 16'd0;
+            ing_drop_elev    <= 16'd0;
+        end else if (ing_valid_s2) begin
+            if (ing_gate_invalid_s2) begin
+                ing_drop_invalid <= bump(ing_drop_invalid);
+            end else if (ing_gate_range_s2) begin
+                ing_drop_range <= bump(ing_drop_range);
+            end else if (ing_gate_snr_s2) begin
+                ing_drop_snr <= bump(ing_drop_snr);
+            end else if (ing_gate_elev_s2) begin
+                ing_drop_elev <= bump(ing_drop_elev);
+            end
+        end
+    end
+
+    // Number accepted records and pack two ordinals per compaction word
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            ing_ordinal    <= {HEM_COUNT_W{1'b0}};
+            ing_even_index <= {HEM_INDEX_W{1'b0}};
+            ing_cmp_valid  <= 1'b0;
+            ing_cmp_addr   <= {HEM_CMP_ADDR_W{1'b0}};
+            ing_cmp_data   <= {HEM_CMP_W{1'b0}};
+        end else begin
+            ing_cmp_valid <= 1'b0;
+            if (dma_load_start) begin
+                ing_ordinal <= {HEM_COUNT_W{1'b0}};
+            end else if (ing_valid_s2 && ing_accept_s2) begin
+                ing_ordinal <= ing_ordinal + 1'b1;
+                if (!ing_ordinal[0]) begin
+                    ing_even_index <= ing_index_s2;
+                end else begin
+                    ing_cmp_valid <= 1'b1;
+                    ing_cmp_addr <= ing_ordinal[HEM_CMP_ADDR_W:1];
+                    ing_cmp_data <= {
+                        {(HEM_CMP_W - 2 * HEM_INDEX_W) {1'b0}}, ing_index_s2, ing_even_index
+                    };
+                end
+            end else if (ing_state == ING_FLUSH && ing_ordinal[0]) begin
+                ing_cmp_valid <= 1'b1;
+                ing_cmp_addr  <= ing_ordinal[HEM_CMP_ADDR_W:1];
+                ing_cmp_data  <= {{(HEM_CMP_W - HEM_INDEX_W) {1'b0}}, ing_even_index};
+            end
+        end
+    end
+
+    // Histograms of accepted angles, bin 0 at -180 degrees
+    assign ing_az_bin_s2 = {~ing_az_s2[15], ing_az_s2[14:10]};
+    assign ing_el_bin_s2 = {~ing_el_s2[15], ing_el_s2[14:10]};
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            for (bin = 0; bin < BINS; bin = bin + 1) begin
+                ing_az_hist[bin] <= {HIST_W{1'b0}};
+                ing_el_hist[bin] <= {HIST_W{1'b0}};
+            end
+        end else if (dma_load_start) begin
+            for (bin = 0; bin < BINS; bin = bin + 1) begin
+                ing_az_hist[bin] <= {HIST_W{1'b0}};
+                ing_el_hist[bin] <= {HIST_W{1'b0}};
+            end
+        end else if (ing_valid_s2 && ing_accept_s2) begin
+            ing_az_hist[ing_az_bin_s2] <= ing_az_hist[ing_az_bin_s2] + 1'b1;
+            ing_el_hist[ing_el_bin_s2] <= ing_el_hist[ing_el_bin_s2] + 1'b1;
+        end
+    end
+
+    // Latch the list constants
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            ing_det_sensor      <= {HEM_SENSOR_W{1'b0}};
+            ing_meta_sensor     <= {HEM_SENSOR_W{1'b0}};
+            ing_meta_count      <= {HEM_COUNT_W{1'b0}};
+            ing_meta_label_addr <= {HEM_AXI_ADDR_W{1'b0}};
+            ing_fail            <= FAIL_NONE;
+            ing_rd_err          <= 1'b0;
+        end else begin
+            if (dma_load_start) begin
+                ing_det_sensor      <= dma_load_sensor;
+                ing_meta_sensor     <= dma_load_sensor;
+                ing_meta_count      <= dma_load_count;
+                ing_meta_label_addr <= dma_load_label_addr;
+                ing_fail            <= dma_load_fail;
+                ing_rd_err          <= 1'b0;
+            end else if (dma_load_end && dma_load_rd_err) begin
+                ing_rd_err <= 1'b1;
+            end
+        end
+    end
+
+    // Search the trimmed spans after the list, from both ends at once
+    assign ing_trim         = {{(HIST_W - TRIM_W) {1'b0}}, ing_ordinal[HEM_COUNT_W-1:5]};
+    assign ing_az_low_next  = ing_az_low_sum + ing_az_low_count;
+    assign ing_az_high_next = ing_az_high_sum + ing_az_high_count;
+    assign ing_el_low_next  = ing_el_low_sum + ing_el_low_count;
+    assign ing_el_high_next = ing_el_high_sum + ing_el_high_count;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            ing_state      <= ING_IDLE;
+            ing_scan_step  <= {BIN_W{1'b0}};
+            ing_scan_valid <= 1'b0;
+            ing_det_end    <= 1'b0;
+        end else begin
+            ing_det_end    <= 1'b0;
+            ing_scan_valid <= 1'b0;
+            case (ing_state)
+                ING_IDLE: begin
+                    if (ing_end_s2) begin
+                        ing_state <= ING_FLUSH;
+                    end
+                end
+                ING_FLUSH: begin
+                    ing_state     <= ING_SCAN;
+                    ing_scan_step <= {BIN_W{1'b0}};
+                end
+                ING_SCAN: begin
+                    ing_scan_valid <= 1'b1;
+                    ing_scan_step  <= ing_scan_step + 1'b1;
+                    if (ing_scan_step == {BIN_W{1'b1}}) begin
+                        ing_state <= ING_SPAN;
+                    end
+                end
+                default: begin
+                    if (!ing_scan_valid) begin
+                        ing_state   <= ING_IDLE;
+                        ing_det_end <= 1'b1;
+                    end
+                end
+            endcase
+        end
+    end
+
+    always @(posedge clk) begin
+        ing_scan_bin      <= ing_scan_step;
+        ing_az_low_count  <= ing_az_hist[ing_scan_step];
+        ing_az_high_count <= ing_az_hist[~ing_scan_step];
+        ing_el_low_count  <= ing_el_hist[ing_scan_step];
+        ing_el_high_count <= ing_el_hist[~ing_scan_step];
+    end
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            ing_az_low_sum    <= {HIST_W{1'b0}};
+            ing_az_high_sum   <= {HIST_W{1'b0}};
+            ing_el_low_sum    <= {HIST_W{1'b0}};
+            ing_el_high_sum   <= {HIST_W{1'b0}};
+            ing_az_low_found  <= 1'b0;
+            ing_az_high_found <= 1'b0;
+            ing_el_low_found  <= 1'b0;
+            ing_el_high_found <= 1'b0;
+            ing_az_lo         <= {BIN_W{1'b0}};
+            ing_az_hi         <= {BIN_W{1'b0}};
+            ing_el_lo         <= {BIN_W{1'b0}};
+            ing_el_hi         <= {BIN_W{1'b0}};
+        end else if (ing_state == ING_FLUSH) begin
+            ing_az_low_sum    <= {HIST_W{1'b0}};
+            ing_az_high_sum   <= {HIST_W{1'b0}};
+            ing_el_low_sum    <= {HIST_W{1'b0}};
+            ing_el_high_sum   <= {HIST_W{1'b0}};
+            ing_az_low_found  <= 1'b0;
+            ing_az_high_found <= 1'b0;
+            ing_el_low_found  <= 1'b0;
+            ing_el_high_found <= 1'b0;
+        end else if (ing_scan_valid) begin
+            ing_az_low_sum  <= ing_az_low_next;
+            ing_az_high_sum <= ing_az_high_next;
+            ing_el_low_sum  <= ing_el_low_next;
+            ing_el_high_sum <= ing_el_high_next;
+            if (!ing_az_low_found && ing_az_low_next > ing_trim) begin
+                ing_az_low_found <= 1'b1;
+                ing_az_lo        <= ing_scan_bin;
+            end
+            if (!ing_az_high_found && ing_az_high_next > ing_trim) begin
+                ing_az_high_found <= 1'b1;
+                ing_az_hi         <= ~ing_scan_bin;
+            end
+            if (!ing_el_low_found && ing_el_low_next > ing_trim) begin
+                ing_el_low_found <= 1'b1;
+                ing_el_lo        <= ing_scan_bin;
+            end
+            if (!ing_el_high_found && ing_el_high_next > ing_trim) begin
+                ing_el_high_found <= 1'b1;
+                ing_el_hi         <= ~ing_scan_bin;
+            end
+        end
+    end
+
+    // Publish the list results with the end marker
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            ing_meta_accepted <= {HEM_COUNT_W{1'b0}};
+            ing_meta_fail     <= FAIL_NONE;
+            ing_meta_az_span  <= {BIN_W{1'b0}};
+            ing_meta_el_span  <= {BIN_W{1'b0}};
+        end else if (ing_state == ING_SPAN && !ing_scan_valid) begin
+            ing_meta_accepted <= ing_ordinal;
+            ing_meta_fail <= (ing_fail != FAIL_NONE) ? ing_fail : (ing_rd_err ? FAIL_READ : FAIL_NONE);
+            ing_meta_az_span <= span_of(ing_az_lo, ing_az_hi, ing_ordinal == {HEM_COUNT_W{1'b0}});
+            ing_meta_el_span <= span_of(ing_el_lo, ing_el_hi, ing_ordinal == {HEM_COUNT_W{1'b0}});
+        end
+    end
+
+endmodule

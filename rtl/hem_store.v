@@ -1,0 +1,239 @@
+// Detection store
+
+module hem_store (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire          frm_commit,
+    input  wire          dma_load_start,
+    input  wire          dcu_ent_valid,
+    input  wire          dcu_ent_end,
+    input  wire [  11:0] dcu_ent_index,
+    input  wire [  78:0] dcu_ent_data,
+    input  wire          ing_cmp_valid,
+    input  wire [  10:0] ing_cmp_addr,
+    input  wire [  38:0] ing_cmp_data,
+    input  wire [   2:0] ing_meta_sensor,
+    input  wire [  12:0] ing_meta_count,
+    input  wire [  12:0] ing_meta_accepted,
+    input  wire [   1:0] ing_meta_fail,
+    input  wire [  39:0] ing_meta_label_addr,
+    input  wire [   5:0] ing_meta_az_span,
+    input  wire [   5:0] ing_meta_el_span,
+    input  wire          hyp_fit_take,
+    input  wire          hyp_lab_start,
+    input  wire          lab_done,
+    input  wire          scr_scan_valid,
+    input  wire [   7:0] scr_scan_row,
+    input  wire          smp_rd_valid,
+    input  wire [  11:0] smp_rd_index,
+    input  wire          smp_cmp_valid,
+    input  wire [  10:0] smp_cmp_addr,
+    input  wire          lab_scan_valid,
+    input  wire [   7:0] lab_scan_row,
+    output wire          sto_load_ready,
+    output wire          sto_fit_ready,
+    output wire [   2:0] sto_fit_sensor,
+    output wire [  12:0] sto_fit_count,
+    output wire [  12:0] sto_fit_accepted,
+    output wire [   1:0] sto_fit_fail,
+    output wire [  39:0] sto_fit_label_addr,
+    output wire [   5:0] sto_fit_az_span,
+    output wire [   5:0] sto_fit_el_span,
+    output wire          sto_fscan_ready,
+    output wire          sto_fscan_valid,
+    output wire [1263:0] sto_fscan_data,
+    output wire          sto_rd_valid,
+    output wire [  78:0] sto_rd_data,
+    output wire          sto_cmp_valid,
+    output wire [  38:0] sto_cmp_data,
+    output wire          sto_lscan_valid,
+    output wire [1263:0] sto_lscan_data,
+    output wire [   5:0] sto_half_state
+);
+
+    `include "hem_params.vh"
+    `include "hem_states.vh"
+
+    localparam integer HALVES = 2;
+    localparam integer SCAN_W = HEM_LANES * HEM_ENTRY_W;
+    localparam integer META_W = HEM_SENSOR_W + 2 * HEM_COUNT_W + 2 + HEM_AXI_ADDR_W + 2 * HEM_SPAN_W;
+
+    reg     [               2:0] sto_state            [0:HALVES-1];
+    reg     [        META_W-1:0] sto_meta             [0:HALVES-1];
+    reg                          sto_load_half;
+    reg                          sto_fill_half;
+    reg                          sto_fit_half;
+    reg                          sto_lab_half;
+
+    reg                          sto_wr_valid_s1;
+    reg                          sto_wr_end_s1;
+    reg     [   HEM_INDEX_W-1:0] sto_wr_index_s1;
+    reg     [   HEM_ENTRY_W-1:0] sto_wr_data_s1;
+    reg                          sto_cmp_valid_s1;
+    reg     [HEM_CMP_ADDR_W-1:0] sto_cmp_addr_s1;
+    reg     [     HEM_CMP_W-1:0] sto_cmp_data_s1;
+
+    wire                         sto_any_loading;
+    wire                         sto_fit_owned;
+    wire                         sto_lab_owned;
+    wire                         sto_fit_meta_shown;
+    wire    [        META_W-1:0] sto_fit_meta;
+
+    wire    [        HALVES-1:0] sto_half_wr;
+    wire    [        HALVES-1:0] sto_half_cmp_wr;
+    wire    [        HALVES-1:0] sto_half_scan;
+    wire    [        HALVES-1:0] sto_half_scan_label;
+    wire    [     HEM_ROW_W-1:0] sto_half_row         [0:HALVES-1];
+    wire    [        HALVES-1:0] sto_half_rd;
+    wire    [        HALVES-1:0] sto_half_cmp_rd;
+    wire    [        HALVES-1:0] sto_half_fscan_valid;
+    wire    [        HALVES-1:0] sto_half_lscan_valid;
+    wire    [        SCAN_W-1:0] sto_half_scan_data   [0:HALVES-1];
+    wire    [        HALVES-1:0] sto_half_rd_valid;
+    wire    [   HEM_ENTRY_W-1:0] sto_half_rd_data     [0:HALVES-1];
+    wire    [        HALVES-1:0] sto_half_cmp_valid;
+    wire    [     HEM_CMP_W-1:0] sto_half_cmp_data    [0:HALVES-1];
+
+    integer                      half;
+
+    // Register the loading traffic
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            sto_wr_valid_s1  <= 1'b0;
+            sto_wr_end_s1    <= 1'b0;
+            sto_cmp_valid_s1 <= 1'b0;
+        end else begin
+            sto_wr_valid_s1  <= dcu_ent_valid;
+            sto_wr_end_s1    <= dcu_ent_end;
+            sto_cmp_valid_s1 <= ing_cmp_valid;
+        end
+    end
+
+    always @(posedge clk) begin
+        sto_wr_index_s1 <= dcu_ent_index;
+        sto_wr_data_s1  <= dcu_ent_data;
+        sto_cmp_addr_s1 <= ing_cmp_addr;
+        sto_cmp_data_s1 <= ing_cmp_data;
+    end
+
+    // Move the halves through their states
+    assign sto_any_loading = (sto_state[0] == HALF_LOADING) || (sto_state[1] == HALF_LOADING);
+    assign sto_load_ready  = (sto_state[sto_load_half] == HALF_EMPTY) && !sto_any_loading;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            for (half = 0; half < HALVES; half = half + 1) begin
+                sto_state[half] <= HALF_EMPTY;
+            end
+            sto_load_half <= 1'b0;
+            sto_fill_half <= 1'b0;
+            sto_fit_half  <= 1'b0;
+            sto_lab_half  <= 1'b0;
+        end else begin
+            if (frm_commit) begin
+                sto_load_half <= 1'b0;
+                sto_fit_half  <= 1'b0;
+            end else begin
+                if (dma_load_start && sto_load_ready) begin
+                    sto_state[sto_load_half] <= HALF_LOADING;
+                    sto_fill_half            <= sto_load_half;
+                    sto_load_half            <= ~sto_load_half;
+                end
+                if (hyp_fit_take && sto_state[sto_fit_half] == HALF_READY) begin
+                    sto_state[sto_fit_half] <= HALF_FITTING;
+                end
+                if (hyp_lab_start && sto_state[sto_fit_half] == HALF_FITTING) begin
+                    sto_state[sto_fit_half] <= HALF_LABELING;
+                    sto_lab_half            <= sto_fit_half;
+                    sto_fit_half            <= ~sto_fit_half;
+                end
+            end
+            if (sto_wr_end_s1 && sto_state[sto_fill_half] == HALF_LOADING) begin
+                sto_state[sto_fill_half] <= HALF_READY;
+            end
+            if (lab_done && sto_state[sto_lab_half] == HALF_LABELING) begin
+                sto_state[sto_lab_half] <= HALF_EMPTY;
+            end
+        end
+    end
+
+    // Latch the list metadata with the end marker
+    always @(posedge clk) begin
+        if (sto_wr_end_s1) begin
+            sto_meta[sto_fill_half] <= {
+                ing_meta_sensor,
+                ing_meta_count,
+                ing_meta_accepted,
+                ing_meta_fail,
+                ing_meta_label_addr,
+                ing_meta_az_span,
+                ing_meta_el_span
+            };
+        end
+    end
+
+    // Show the fit half
+    assign sto_fit_ready = (sto_state[sto_fit_half] == HALF_READY);
+    assign sto_fit_meta_shown = sto_fit_ready || (sto_state[sto_fit_half] == HALF_FITTING);
+    assign sto_fit_meta = sto_fit_meta_shown ? sto_meta[sto_fit_half] : {META_W{1'b0}};
+    assign {sto_fit_sensor, sto_fit_count, sto_fit_accepted, sto_fit_fail, sto_fit_label_addr, sto_fit_az_span,
+            sto_fit_el_span} = sto_fit_meta;
+
+    // Connect each half to its owner only
+    assign sto_fit_owned = (sto_state[sto_fit_half] == HALF_FITTING);
+    assign sto_lab_owned = (sto_state[sto_lab_half] == HALF_LABELING);
+    assign sto_fscan_ready = !smp_rd_valid;
+
+    genvar part;
+    generate
+        for (part = 0; part < HALVES; part = part + 1) begin : g_half
+            wire sto_is_fit = sto_fit_owned && (sto_fit_half == part);
+            wire sto_is_lab = sto_lab_owned && (sto_lab_half == part);
+
+            assign sto_half_wr[part] = sto_wr_valid_s1 && (sto_state[part] == HALF_LOADING);
+            assign sto_half_cmp_wr[part] = sto_cmp_valid_s1 && (sto_state[part] == HALF_LOADING);
+            assign sto_half_rd[part] = sto_is_fit && smp_rd_valid;
+            assign sto_half_cmp_rd[part] = sto_is_fit && smp_cmp_valid;
+            assign sto_half_scan[part] = (sto_is_fit && scr_scan_valid) || (sto_is_lab && lab_scan_valid);
+            assign sto_half_scan_label[part] = sto_is_lab;
+            assign sto_half_row[part] = sto_is_lab ? lab_scan_row : scr_scan_row;
+
+            hem_store_half u_half (
+                .clk          (clk),
+                .rst_n        (rst_n),
+                .wr_valid     (sto_half_wr[part]),
+                .wr_index     (sto_wr_index_s1),
+                .wr_data      (sto_wr_data_s1),
+                .cmp_wr_valid (sto_half_cmp_wr[part]),
+                .cmp_wr_addr  (sto_cmp_addr_s1),
+                .cmp_wr_data  (sto_cmp_data_s1),
+                .scan_valid   (sto_half_scan[part]),
+                .scan_label   (sto_half_scan_label[part]),
+                .scan_row     (sto_half_row[part]),
+                .rd_valid     (sto_half_rd[part]),
+                .rd_index     (smp_rd_index),
+                .cmp_rd_valid (sto_half_cmp_rd[part]),
+                .cmp_rd_addr  (smp_cmp_addr),
+                .fscan_valid  (sto_half_fscan_valid[part]),
+                .lscan_valid  (sto_half_lscan_valid[part]),
+                .scan_data    (sto_half_scan_data[part]),
+                .rd_out_valid (sto_half_rd_valid[part]),
+                .rd_out_data  (sto_half_rd_data[part]),
+                .cmp_out_valid(sto_half_cmp_valid[part]),
+                .cmp_out_data (sto_half_cmp_data[part])
+            );
+        end
+    endgenerate
+
+    // Route results by the half that answered
+    assign sto_fscan_valid = |sto_half_fscan_valid;
+    assign sto_fscan_data = sto_half_fscan_valid[1] ? sto_half_scan_data[1] : sto_half_scan_data[0];
+    assign sto_lscan_valid = |sto_half_lscan_valid;
+    assign sto_lscan_data = sto_half_lscan_valid[1] ? sto_half_scan_data[1] : sto_half_scan_data[0];
+    assign sto_rd_valid = |sto_half_rd_valid;
+    assign sto_rd_data = sto_half_rd_valid[1] ? sto_half_rd_data[1] : sto_half_rd_data[0];
+    assign sto_cmp_valid = |sto_half_cmp_valid;
+    assign sto_cmp_data = sto_half_cmp_valid[1] ? sto_half_cmp_data[1] : sto_half_cmp_data[0];
+    assign sto_half_state = {sto_state[1], sto_state[0]};
+
+endmodule

@@ -1,0 +1,154 @@
+// Detection store half
+
+module hem_store_half (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire          wr_valid,
+    input  wire [  11:0] wr_index,
+    input  wire [  78:0] wr_data,
+    input  wire          cmp_wr_valid,
+    input  wire [  10:0] cmp_wr_addr,
+    input  wire [  38:0] cmp_wr_data,
+    input  wire          scan_valid,
+    input  wire          scan_label,
+    input  wire [   7:0] scan_row,
+    input  wire          rd_valid,
+    input  wire [  11:0] rd_index,
+    input  wire          cmp_rd_valid,
+    input  wire [  10:0] cmp_rd_addr,
+    output wire          fscan_valid,
+    output wire          lscan_valid,
+    output wire [1263:0] scan_data,
+    output wire          rd_out_valid,
+    output wire [  78:0] rd_out_data,
+    output wire          cmp_out_valid,
+    output wire [  38:0] cmp_out_data
+);
+
+    `include "hem_params.vh"
+
+    localparam integer BANK_W = 4;
+    localparam integer PAD_W = HEM_RAM_W - HEM_ENTRY_W;
+
+    wire    [     HEM_LANES-1:0] sto_bank_ce;
+    wire    [     HEM_LANES-1:0] sto_bank_we;
+    wire    [HEM_RAM_ADDR_W-1:0] sto_bank_addr;
+    wire    [     HEM_RAM_W-1:0] sto_bank_wdata;
+    // Bits above the entry are written as zero and never read back
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire    [     HEM_RAM_W-1:0] sto_bank_rdata  [0:HEM_LANES-1];
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire    [     HEM_CMP_W-1:0] sto_cmp_rdata;
+
+    reg                          sto_fscan_s1;
+    reg                          sto_lscan_s1;
+    reg                          sto_rd_s1;
+    reg     [        BANK_W-1:0] sto_rd_bank_s1;
+    reg                          sto_cmp_s1;
+    reg                          sto_fscan_s2;
+    reg                          sto_lscan_s2;
+    reg                          sto_rd_s2;
+    reg     [        BANK_W-1:0] sto_rd_bank_s2;
+    reg                          sto_cmp_s2;
+    reg     [   HEM_ENTRY_W-1:0] sto_data_s2     [0:HEM_LANES-1];
+    reg     [     HEM_CMP_W-1:0] sto_cmp_data_s2;
+
+    integer                      lane;
+
+    // Drive the banks: one write, one random read or a full row
+    assign sto_bank_addr  = wr_valid ? wr_index[HEM_INDEX_W-1:BANK_W] :
+                            rd_valid ? rd_index[HEM_INDEX_W-1:BANK_W] : scan_row;
+    assign sto_bank_wdata = {{PAD_W{1'b0}}, wr_data};
+
+    genvar bank;
+    generate
+        for (bank = 0; bank < HEM_LANES; bank = bank + 1) begin : g_bank
+            assign sto_bank_we[bank] = wr_valid && (wr_index[BANK_W-1:0] == bank);
+            assign sto_bank_ce[bank] = sto_bank_we[bank] ||
+                                       (rd_valid ? (rd_index[BANK_W-1:0] == bank) : scan_valid);
+
+            hem_ram_sp #(
+                .WIDTH (HEM_RAM_W),
+                .DEPTH (HEM_RAM_DEPTH),
+                .ADDR_W(HEM_RAM_ADDR_W)
+            ) u_bank (
+                .clk  (clk),
+                .ce   (sto_bank_ce[bank]),
+                .we   (sto_bank_we[bank]),
+                .addr (sto_bank_addr),
+                .wdata(sto_bank_wdata),
+                .rdata(sto_bank_rdata[bank])
+            );
+        end
+    endgenerate
+
+    // Compaction index RAM
+    hem_ram_sp #(
+        .WIDTH (HEM_CMP_W),
+        .DEPTH (HEM_CMP_DEPTH),
+        .ADDR_W(HEM_CMP_ADDR_W)
+    ) u_cmp (
+        .clk  (clk),
+        .ce   (cmp_wr_valid | cmp_rd_valid),
+        .we   (cmp_wr_valid),
+        .addr (cmp_wr_valid ? cmp_wr_addr : cmp_rd_addr),
+        .wdata(cmp_wr_data),
+        .rdata(sto_cmp_rdata)
+    );
+
+    // Track reads to the output registers
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            sto_fscan_s1 <= 1'b0;
+            sto_lscan_s1 <= 1'b0;
+            sto_rd_s1    <= 1'b0;
+            sto_cmp_s1   <= 1'b0;
+            sto_fscan_s2 <= 1'b0;
+            sto_lscan_s2 <= 1'b0;
+            sto_rd_s2    <= 1'b0;
+            sto_cmp_s2   <= 1'b0;
+        end else begin
+            sto_fscan_s1 <= scan_valid && !rd_valid && !scan_label;
+            sto_lscan_s1 <= scan_valid && !rd_valid && scan_label;
+            sto_rd_s1    <= rd_valid;
+            sto_cmp_s1   <= cmp_rd_valid && !cmp_wr_valid;
+            sto_fscan_s2 <= sto_fscan_s1;
+            sto_lscan_s2 <= sto_lscan_s1;
+            sto_rd_s2    <= sto_rd_s1;
+            sto_cmp_s2   <= sto_cmp_s1;
+        end
+    end
+
+    always @(posedge clk) begin
+        sto_rd_bank_s1 <= rd_index[BANK_W-1:0];
+        sto_rd_bank_s2 <= sto_rd_bank_s1;
+    end
+
+    // Register the RAM outputs
+    always @(posedge clk) begin
+        if (sto_fscan_s1 || sto_lscan_s1 || sto_rd_s1) begin
+            for (lane = 0; lane < HEM_LANES; lane = lane + 1) begin
+                sto_data_s2[lane] <= sto_bank_rdata[lane][HEM_ENTRY_W-1:0];
+            end
+        end
+        if (sto_cmp_s1) begin
+            sto_cmp_data_s2 <= sto_cmp_rdata;
+        end
+    end
+
+    // Present the results
+    genvar flat;
+    generate
+        for (flat = 0; flat < HEM_LANES; flat = flat + 1) begin : g_flat
+            assign scan_data[flat*HEM_ENTRY_W+:HEM_ENTRY_W] = sto_data_s2[flat];
+        end
+    endgenerate
+
+    assign fscan_valid   = sto_fscan_s2;
+    assign lscan_valid   = sto_lscan_s2;
+    assign rd_out_valid  = sto_rd_s2;
+    assign rd_out_data   = sto_data_s2[sto_rd_bank_s2];
+    assign cmp_out_valid = sto_cmp_s2;
+    assign cmp_out_data  = sto_cmp_data_s2;
+
+endmodule
