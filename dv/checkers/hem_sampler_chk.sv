@@ -1,0 +1,120 @@
+// Sampler checker
+
+module hem_sampler_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         hyp_fit_start,
+    input logic         hyp_fit_stop,
+    input logic         smp_active,
+    input logic         smp_3d,
+    input logic [ 12:0] smp_accepted,
+    input logic [ 10:0] smp_att_count,
+    input logic [ 10:0] smp_limit,
+    input logic         smp_cmp_valid,
+    input logic         smp_rd_valid,
+    input logic         smp_set_valid,
+    input logic         smp_set_eos,
+    input logic [ 10:0] smp_set_ordinal,
+    input logic [ 35:0] smp_set_index,
+    input logic [161:0] smp_set_u,
+    input logic [ 47:0] smp_set_doppler,
+    input logic         slv_set_ready
+);
+
+  logic [11:0] index0;
+  logic [11:0] index1;
+  logic [11:0] index2;
+  logic        take;
+  int          eos_count;
+
+  assign index0 = smp_set_index[11:0];
+  assign index1 = smp_set_index[23:12];
+  assign index2 = smp_set_index[35:24];
+  assign take   = smp_set_valid && slv_set_ready;
+
+  // Count markers per fit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) eos_count <= 0;
+    else if (hyp_fit_start) eos_count <= 0;
+    else if (take && smp_set_eos) eos_count <= eos_count + 1;
+  end
+
+  // Indices of a set are below A and distinct
+  a_index_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        smp_set_valid && !smp_set_eos |->
+            {1'b0, index0} < smp_accepted && {1'b0, index1} < smp_accepted &&
+            (!smp_3d || {1'b0, index2} < smp_accepted))
+  else $error("hem_sampler_chk: index not below A in %m");
+
+  a_index_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        smp_set_valid && !smp_set_eos |->
+            index0 != index1 && (!smp_3d || (index2 != index0 && index2 != index1)))
+  else $error("hem_sampler_chk: repeated index in a set in %m");
+
+  // Attempts stay within four times the budget
+  a_attempt_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) smp_att_count <= smp_limit)
+  else $error("hem_sampler_chk: attempts above the cap in %m");
+
+  // One marker per fit, and nothing after it
+  a_one_marker :
+  assert property (@(posedge clk) disable iff (!rst_n) eos_count <= 1)
+  else $error("hem_sampler_chk: more than one end-of-supply marker in %m");
+
+  a_nothing_after_marker :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        eos_count == 1 && !hyp_fit_start |-> !smp_set_valid)
+  else $error("hem_sampler_chk: set after the end-of-supply marker in %m");
+
+  // Held sets stay stable
+  a_set_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        smp_set_valid && !slv_set_ready && !hyp_fit_stop |=>
+            smp_set_valid && $stable(
+      smp_set_eos
+  ) && $stable(
+      smp_set_ordinal
+  ) && $stable(
+      smp_set_index
+  ) && $stable(
+      smp_set_u
+  ) && $stable(
+      smp_set_doppler
+  ))
+  else $error("hem_sampler_chk: set changed while held in %m");
+
+  // No store request or set outside a fit
+  a_quiet_when_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        !smp_active |-> !smp_cmp_valid && !smp_rd_valid && !smp_set_valid)
+  else $error("hem_sampler_chk: activity outside a fit in %m");
+
+  c_marker :
+  cover property (@(posedge clk) disable iff (!rst_n) take && smp_set_eos);
+  c_cap_reached :
+  cover property (@(posedge clk) disable iff (!rst_n) smp_att_count == smp_limit && smp_limit != 0);
+
+endmodule
+
+bind hem_sampler hem_sampler_chk u_hem_sampler_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .hyp_fit_start  (hyp_fit_start),
+    .hyp_fit_stop   (hyp_fit_stop),
+    .smp_active     (smp_active),
+    .smp_3d         (smp_3d),
+    .smp_accepted   (smp_accepted),
+    .smp_att_count  (smp_att_count),
+    .smp_limit      (smp_limit),
+    .smp_cmp_valid  (smp_cmp_valid),
+    .smp_rd_valid   (smp_rd_valid),
+    .smp_set_valid  (smp_set_valid),
+    .smp_set_eos    (smp_set_eos),
+    .smp_set_ordinal(smp_set_ordinal),
+    .smp_set_index  (smp_set_index),
+    .smp_set_u      (smp_set_u),
+    .smp_set_doppler(smp_set_doppler),
+    .slv_set_ready  (slv_set_ready)
+);
