@@ -1,0 +1,158 @@
+// Hypothesis controller checker
+
+module hem_hypctl_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        frm_commit,
+    input logic [8:0]  reg_budget,
+    input logic        hyp_fit_take,
+    input logic        hyp_fit_start,
+    input logic        hyp_fit_stop,
+    input logic [2:0]  hyp_fit_sensor,
+    input logic [12:0] hyp_fit_accepted,
+    input logic        hyp_fit_3d,
+    input logic        slv_hyp_valid,
+    input logic        hyp_hyp_ready,
+    input logic        hyp_batch_valid,
+    input logic [3:0]  hyp_batch_mask,
+    input logic        scr_batch_ready,
+    input logic        scr_res_valid,
+    input logic        lab_ready,
+    input logic        hyp_lab_start,
+    input logic [2:0]  hyp_lab_sensor,
+    input logic        hyp_res_valid,
+    input logic [2:0]  hyp_res_sensor
+);
+
+    logic        chk_fitting;
+    logic [9:0]  chk_scored;
+    logic [2:0]  chk_in_flight;
+    logic [3:0]  chk_since_stop;
+    logic        chk_result_done;
+    logic [2:0]  chk_result_sensor;
+    logic        chk_any_result;
+    logic [2:0]  batch_size;
+
+    assign batch_size = 3'(hyp_batch_mask[0]) + 3'(hyp_batch_mask[1]) + 3'(hyp_batch_mask[2])
+                      + 3'(hyp_batch_mask[3]);
+
+    // Track fits, batches and results
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            chk_fitting <= 1'b0;
+            chk_scored <= '0;
+            chk_in_flight <= '0;
+            chk_since_stop <= 4'hF;
+            chk_result_done <= 1'b0;
+            chk_result_sensor <= '0;
+            chk_any_result <= 1'b0;
+        end else begin
+            if (hyp_fit_start) begin
+                chk_fitting <= 1'b1;
+                chk_scored <= '0;
+            end else if (hyp_fit_stop) begin
+                chk_fitting <= 1'b0;
+            end
+            if (hyp_batch_valid && scr_batch_ready) begin
+                chk_scored <= chk_scored + 10'(batch_size);
+            end
+            chk_in_flight <= chk_in_flight + 3'(hyp_batch_valid && scr_batch_ready) - 3'(scr_res_valid);
+            if (hyp_fit_stop) chk_since_stop <= 4'd1;
+            else if (chk_since_stop != 4'hF) chk_since_stop <= chk_since_stop + 1'b1;
+            if (hyp_fit_take) chk_result_done <= 1'b0;
+            if (hyp_res_valid) begin
+                chk_result_done <= 1'b1;
+                chk_result_sensor <= hyp_res_sensor;
+                chk_any_result <= 1'b1;
+            end
+            if (frm_commit) chk_any_result <= 1'b0;
+        end
+    end
+
+    // Hypotheses scored never exceed the budget
+    a_budget: assert property (@(posedge clk) disable iff (!rst_n)
+        (hyp_batch_valid && scr_batch_ready) |-> (chk_scored + 10'(batch_size) <= 10'(reg_budget)))
+        else $error("hem_hypctl_chk: budget exceeded");
+
+    // Batches are filled from slot 0 and never empty
+    a_batch_shape: assert property (@(posedge clk) disable iff (!rst_n)
+        hyp_batch_valid |-> (hyp_batch_mask == 4'b0001 || hyp_batch_mask == 4'b0011
+                             || hyp_batch_mask == 4'b0111 || hyp_batch_mask == 4'b1111))
+        else $error("hem_hypctl_chk: batch mask not filled from slot 0");
+
+    // Batches only while fitting, never more than two in flight
+    a_batch_in_fit: assert property (@(posedge clk) disable iff (!rst_n)
+        hyp_batch_valid |-> chk_fitting)
+        else $error("hem_hypctl_chk: batch outside a fit");
+
+    a_two_in_flight: assert property (@(posedge clk) disable iff (!rst_n)
+        (hyp_batch_valid && scr_batch_ready) |-> (chk_in_flight < 3'd2 || scr_res_valid))
+        else $error("hem_hypctl_chk: third batch in flight");
+
+    // Every result answers an outstanding batch
+    a_result_order: assert property (@(posedge clk) disable iff (!rst_n)
+        scr_res_valid |-> (chk_in_flight != 3'd0))
+        else $error("hem_hypctl_chk: result without a batch");
+
+    // Nothing in flight when the fit stops
+    a_stop_clean: assert property (@(posedge clk) disable iff (!rst_n)
+        hyp_fit_stop |-> (chk_in_flight == 3'd0 && !hyp_batch_valid))
+        else $error("hem_hypctl_chk: fit stopped with batches in flight");
+
+    // Fit parameters hold from start to stop
+    a_fit_stable: assert property (@(posedge clk) disable iff (!rst_n)
+        (chk_fitting && !hyp_fit_stop) |=> ($stable(hyp_fit_sensor) && $stable(hyp_fit_accepted)
+                                            && $stable(hyp_fit_3d)))
+        else $error("hem_hypctl_chk: fit parameters changed during the fit");
+
+    a_ready_in_fit: assert property (@(posedge clk) disable iff (!rst_n)
+        hyp_hyp_ready |-> (chk_fitting || hyp_fit_start))
+        else $error("hem_hypctl_chk: hypothesis ready outside a fit");
+
+    // Labeler hand-over
+    a_lab_ready: assert property (@(posedge clk) disable iff (!rst_n)
+        hyp_lab_start |-> lab_ready)
+        else $error("hem_hypctl_chk: labeler started while not ready");
+
+    a_lab_gap: assert property (@(posedge clk) disable iff (!rst_n)
+        hyp_lab_start |-> (chk_since_stop >= 4'd4))
+        else $error("hem_hypctl_chk: labeler started within four cycles of the stop");
+
+    a_lab_after_result: assert property (@(posedge clk) disable iff (!rst_n)
+        hyp_lab_start |-> (chk_result_done && chk_result_sensor == hyp_lab_sensor))
+        else $error("hem_hypctl_chk: labeler started before the sensor's result");
+
+    // One result per sensor, in sensor order
+    a_result_once: assert property (@(posedge clk) disable iff (!rst_n)
+        hyp_res_valid |-> !chk_result_done)
+        else $error("hem_hypctl_chk: second result for one sensor");
+
+    a_result_sensor_order: assert property (@(posedge clk) disable iff (!rst_n)
+        (hyp_res_valid && chk_any_result && !frm_commit) |-> (hyp_res_sensor > chk_result_sensor))
+        else $error("hem_hypctl_chk: results out of sensor order");
+
+endmodule
+
+bind hem_hypctl hem_hypctl_chk u_hem_hypctl_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .frm_commit      (frm_commit),
+    .reg_budget      (reg_budget),
+    .hyp_fit_take    (hyp_fit_take),
+    .hyp_fit_start   (hyp_fit_start),
+    .hyp_fit_stop    (hyp_fit_stop),
+    .hyp_fit_sensor  (hyp_fit_sensor),
+    .hyp_fit_accepted(hyp_fit_accepted),
+    .hyp_fit_3d      (hyp_fit_3d),
+    .slv_hyp_valid   (slv_hyp_valid),
+    .hyp_hyp_ready   (hyp_hyp_ready),
+    .hyp_batch_valid (hyp_batch_valid),
+    .hyp_batch_mask  (hyp_batch_mask),
+    .scr_batch_ready (scr_batch_ready),
+    .scr_res_valid   (scr_res_valid),
+    .lab_ready       (lab_ready),
+    .hyp_lab_start   (hyp_lab_start),
+    .hyp_lab_sensor  (hyp_lab_sensor),
+    .hyp_res_valid   (hyp_res_valid),
+    .hyp_res_sensor  (hyp_res_sensor)
+);

@@ -1,0 +1,110 @@
+// Labeler checker
+
+module hem_labeler_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         hyp_lab_start,
+    input logic [12:0]  hyp_lab_count,
+    input logic         hyp_lab_skip,
+    input logic         lab_ready,
+    input logic         lab_done,
+    input logic         lab_wr_start,
+    input logic [12:0]  lab_wr_count,
+    input logic         lab_beat_valid,
+    input logic [127:0] lab_beat_data,
+    input logic         dma_lbl_ready,
+    input logic         cls_valid,
+    input logic [2:0]   buf_level,
+    input logic         buf_pop
+);
+
+    logic        chk_job_open;
+    logic        chk_job_quiet;
+    logic        chk_started;
+    logic [11:0] chk_beats_left;
+    logic        beat_fire;
+
+    assign beat_fire = lab_beat_valid && dma_lbl_ready;
+
+    // Track one sensor job from start to done
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            chk_job_open <= 1'b0;
+            chk_job_quiet <= 1'b0;
+            chk_started <= 1'b0;
+            chk_beats_left <= '0;
+        end else begin
+            if (hyp_lab_start) begin
+                chk_job_open <= 1'b1;
+                chk_job_quiet <= hyp_lab_skip || (hyp_lab_count == 13'd0);
+                chk_started <= 1'b0;
+            end
+            if (lab_wr_start) begin
+                chk_started <= 1'b1;
+                chk_beats_left <= 12'((lab_wr_count + 13'd3) >> 2);
+            end else if (beat_fire) begin
+                chk_beats_left <= chk_beats_left - 1'b1;
+            end
+            if (lab_done) begin
+                chk_job_open <= 1'b0;
+            end
+        end
+    end
+
+    // The controller starts a sensor only while the labeler is ready
+    a_start_ready: assert property (@(posedge clk) disable iff (!rst_n)
+        hyp_lab_start |-> (lab_ready && !chk_job_open))
+        else $error("hem_labeler_chk: start while busy");
+
+    // A skipped sensor or an empty list sends no write and no beat
+    a_quiet_job: assert property (@(posedge clk) disable iff (!rst_n)
+        (chk_job_open && chk_job_quiet) |-> (!lab_wr_start && !lab_beat_valid))
+        else $error("hem_labeler_chk: labels sent for a skipped sensor");
+
+    // The write starts once, before the first beat
+    a_single_start: assert property (@(posedge clk) disable iff (!rst_n)
+        lab_wr_start |-> (chk_job_open && !chk_started))
+        else $error("hem_labeler_chk: second write start in one job");
+
+    a_beat_after_start: assert property (@(posedge clk) disable iff (!rst_n)
+        lab_beat_valid |-> (chk_started && chk_beats_left != 12'd0))
+        else $error("hem_labeler_chk: beat outside the label count");
+
+    // Exactly ceil(N/4) beats before lab_done, and never in its cycle
+    a_done_count: assert property (@(posedge clk) disable iff (!rst_n)
+        lab_done |-> (chk_job_open && !beat_fire && (!chk_started || chk_beats_left == 12'd0)))
+        else $error("hem_labeler_chk: lab_done with beats outstanding");
+
+    // A stalled beat holds its labels
+    a_beat_stable: assert property (@(posedge clk) disable iff (!rst_n)
+        (lab_beat_valid && !dma_lbl_ready) |=> (lab_beat_valid && $stable(lab_beat_data)))
+        else $error("hem_labeler_chk: beat changed while stalled");
+
+    // The label buffer never overflows
+    a_buffer_room: assert property (@(posedge clk) disable iff (!rst_n)
+        cls_valid |-> ((buf_level < 3'd4) || buf_pop))
+        else $error("hem_labeler_chk: label buffer overflow");
+
+    a_ready_known: assert property (@(posedge clk) disable iff (!rst_n)
+        !$isunknown({lab_ready, lab_done, lab_wr_start, lab_beat_valid}))
+        else $error("hem_labeler_chk: unknown control output");
+
+endmodule
+
+bind hem_labeler hem_labeler_chk u_hem_labeler_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .hyp_lab_start (hyp_lab_start),
+    .hyp_lab_count (hyp_lab_count),
+    .hyp_lab_skip  (hyp_lab_skip),
+    .lab_ready     (lab_ready),
+    .lab_done      (lab_done),
+    .lab_wr_start  (lab_wr_start),
+    .lab_wr_count  (lab_wr_count),
+    .lab_beat_valid(lab_beat_valid),
+    .lab_beat_data (lab_beat_data),
+    .dma_lbl_ready (dma_lbl_ready),
+    .cls_valid     (cls_valid),
+    .buf_level     (buf_level),
+    .buf_pop       (buf_pop)
+);

@@ -1,0 +1,4 @@
++incdir+rtl/include
+rtl/hem_hypctl.v
+dv/checkers/hem_hypctl_chk.sv
+dv/unit/hypctl/hem_hypctl_tb.sv

@@ -1,0 +1,407 @@
+// Hypothesis controller unit test
+
+`timescale 1ns / 1ps
+
+module hem_hypctl_tb;
+
+    localparam int MAX_HYPS = 512;
+    localparam int CYCLE_LIMIT = 3000000;
+
+    logic         clk;
+    logic         rst_n;
+    logic         frm_commit;
+    logic         reg_mode_3d;
+    logic         reg_early_stop_en;
+    logic         reg_prior_valid;
+    logic [8:0]   reg_budget;
+    logic [7:0]   reg_prior_reject;
+    logic [7:0]   reg_low_cons;
+    logic [12:0]  reg_min_inliers;
+    logic [5:0]   reg_az_span_min;
+    logic [5:0]   reg_el_span_min;
+    logic         sto_fit_ready;
+    logic [2:0]   sto_fit_sensor;
+    logic [12:0]  sto_fit_count;
+    logic [12:0]  sto_fit_accepted;
+    logic [1:0]   sto_fit_fail;
+    logic [39:0]  sto_fit_label_addr;
+    logic [5:0]   sto_fit_az_span;
+    logic [5:0]   sto_fit_el_span;
+    logic         hyp_fit_take;
+    logic         hyp_fit_start;
+    logic         hyp_fit_stop;
+    logic [2:0]   hyp_fit_sensor;
+    logic [12:0]  hyp_fit_accepted;
+    logic         hyp_fit_3d;
+    logic         slv_hyp_valid;
+    logic [59:0]  slv_hyp_vel;
+    logic         slv_hyp_tag;
+    logic         slv_hyp_set_first;
+    logic         slv_hyp_eos;
+    logic         hyp_hyp_ready;
+    logic [59:0]  slv_prior_vel;
+    logic         hyp_batch_valid;
+    logic [239:0] hyp_batch_vel;
+    logic [3:0]   hyp_batch_mask;
+    logic [12:0]  hyp_batch_count;
+    logic [2:0]   hyp_batch_sensor;
+    logic         scr_batch_ready;
+    logic         scr_res_valid;
+    logic [191:0] scr_res_cost;
+    logic [51:0]  scr_res_inliers;
+    logic         lab_ready;
+    logic         hyp_lab_start;
+    logic [2:0]   hyp_lab_sensor;
+    logic [12:0]  hyp_lab_count;
+    logic [39:0]  hyp_lab_label_addr;
+    logic         hyp_lab_skip;
+    logic         hyp_lab_vel_valid;
+    logic [59:0]  hyp_lab_vel;
+    logic         hyp_res_valid;
+    logic [2:0]   hyp_res_sensor;
+    logic [7:0]   hyp_res_flags;
+    logic [12:0]  hyp_res_inliers;
+    logic [12:0]  hyp_res_accepted;
+    logic [8:0]   hyp_res_hyps;
+    logic [10:0]  hyp_res_sets;
+    logic [59:0]  hyp_res_vel;
+    logic [5:0]   hyp_res_az_span;
+    logic [5:0]   hyp_res_el_span;
+
+    typedef struct {
+        int          sensor;
+        int          count;
+        int          accepted;
+        int          fail;
+        int          az;
+        int          el;
+        logic [39:0] addr;
+        logic [59:0] vp;
+        int          length;
+        logic [59:0] vel[MAX_HYPS];
+        bit          tag[MAX_HYPS];
+        bit          first[MAX_HYPS];
+        logic [47:0] cost[MAX_HYPS];
+        logic [12:0] inliers[MAX_HYPS];
+        logic [7:0]  x_flags;
+        int          x_inliers;
+        int          x_accepted;
+        int          x_hyps;
+        int          x_sets;
+        logic [59:0] x_vel;
+        bit          x_lab_valid;
+        logic [59:0] x_lab_vel;
+        int          x_az;
+        int          x_el;
+        bit          x_skip;
+        bit          x_3d;
+    } sensor_t;
+
+    typedef struct {
+        logic [191:0] cost;
+        logic [51:0]  inliers;
+        int           due;
+    } result_t;
+
+    sensor_t store_queue[$];
+    sensor_t fit_queue[$];
+    sensor_t res_queue[$];
+    sensor_t lab_queue[$];
+    sensor_t fitting;
+    bit      fitting_valid;
+    result_t result_queue[$];
+    int      seed;
+    int      passed;
+    int      failed;
+    int      cycles;
+    int      labs_seen;
+    int      next_index;
+    int      dispatched;
+    int      sent;
+    int      start_cycle;
+    int      lab_busy;
+
+    hem_hypctl u_dut (.*);
+
+    // Clock and watchdog
+    initial clk = 1'b0;
+    always #1.389 clk = ~clk;
+
+    always @(posedge clk) begin
+        cycles <= cycles + 1;
+        if (cycles > CYCLE_LIMIT) begin
+            $display("TEST FAILED: watchdog at %0d cycles", cycles);
+            $fatal(1, "watchdog");
+        end
+    end
+
+    task automatic check(input bit ok, input string what);
+        if (ok) passed = passed + 1;
+        else begin
+            failed = failed + 1;
+            $display("ERROR: %s", what);
+        end
+    endtask
+
+    // Store: offer loaded halves in sensor order
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            sto_fit_ready <= 1'b0;
+        end else if (hyp_fit_take) begin
+            check(sto_fit_ready, "take without a ready half");
+            sto_fit_ready <= 1'b0;
+            if (store_queue[0].fail == 0) fit_queue.push_back(store_queue[0]);
+            void'(store_queue.pop_front());
+        end else if (!sto_fit_ready && store_queue.size() > 0 && $urandom_range(0, 3) == 0) begin
+            sto_fit_ready      <= 1'b1;
+            sto_fit_sensor     <= 3'(store_queue[0].sensor);
+            sto_fit_count      <= 13'(store_queue[0].count);
+            sto_fit_accepted   <= 13'(store_queue[0].accepted);
+            sto_fit_fail       <= 2'(store_queue[0].fail);
+            sto_fit_label_addr <= store_queue[0].addr;
+            sto_fit_az_span    <= 6'(store_queue[0].az);
+            sto_fit_el_span    <= 6'(store_queue[0].el);
+        end
+    end
+
+    // Solver: the sensor's hypotheses, then the end-of-supply marker
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            slv_hyp_valid <= 1'b0;
+            fitting_valid <= 1'b0;
+            slv_prior_vel <= 'x;
+        end else begin
+            if (hyp_fit_start) begin
+                fitting = fit_queue.pop_front();
+                fitting_valid <= 1'b1;
+                check(hyp_fit_sensor == 3'(fitting.sensor) && hyp_fit_accepted == 13'(fitting.accepted)
+                      && hyp_fit_3d == fitting.x_3d, $sformatf("fit start fields of sensor %0d", fitting.sensor));
+                sent = 0;
+                next_index = 0;
+                dispatched = 0;
+                start_cycle = cycles;
+                slv_hyp_valid <= 1'b0;
+            end else if (hyp_fit_stop) begin
+                fitting_valid <= 1'b0;
+                slv_hyp_valid <= 1'b0;
+                slv_prior_vel <= 'x;
+            end else if (fitting_valid) begin
+                if (cycles - start_cycle >= 15) slv_prior_vel <= fitting.vp;
+                if (slv_hyp_valid && hyp_hyp_ready) begin
+                    sent = sent + 1;
+                    slv_hyp_valid <= 1'b0;
+                end
+                if ((!slv_hyp_valid || hyp_hyp_ready) && sent <= fitting.length
+                    && cycles - start_cycle > 3 && $urandom_range(0, 2) == 0) begin
+                    slv_hyp_valid <= 1'b1;
+                    slv_hyp_eos <= (sent == fitting.length);
+                    slv_hyp_vel <= (sent < fitting.length) ? fitting.vel[sent] : 'x;
+                    slv_hyp_tag <= (sent < fitting.length) ? fitting.tag[sent] : 1'bx;
+                    slv_hyp_set_first <= (sent < fitting.length) ? fitting.first[sent] : 1'bx;
+                end
+            end
+        end
+    end
+
+    // Scorer: look up each hypothesis by its index, return results in order
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            scr_batch_ready <= 1'b0;
+            scr_res_valid <= 1'b0;
+        end else begin
+            scr_batch_ready <= $urandom_range(0, 3) != 0;
+            scr_res_valid <= 1'b0;
+            if (hyp_batch_valid && scr_batch_ready) begin
+                result_t r;
+                int size;
+                size = 0;
+                for (int slot = 0; slot < 4; slot++) size += hyp_batch_mask[slot];
+                check(hyp_batch_mask == 4'((1 << size) - 1), "batch not filled from slot 0");
+                check(hyp_batch_count == 13'(fitting.count) && hyp_batch_sensor == 3'(fitting.sensor),
+                      "batch count or sensor");
+                r.cost = '0;
+                r.inliers = '0;
+                for (int slot = 0; slot < size; slot++) begin
+                    if (next_index >= fitting.length || hyp_batch_vel[slot*60+:60] !== fitting.vel[next_index]) begin
+                        check(0, $sformatf("sensor %0d batch slot %0d holds the wrong hypothesis", fitting.sensor, slot));
+                    end
+                    if (next_index < MAX_HYPS) begin
+                        r.cost[slot*48+:48] = fitting.cost[next_index];
+                        r.inliers[slot*13+:13] = fitting.inliers[next_index];
+                    end
+                    next_index = next_index + 1;
+                end
+                dispatched = dispatched + size;
+                r.due = cycles + $urandom_range(1, 40);
+                result_queue.push_back(r);
+            end
+            if (result_queue.size() > 0 && result_queue[0].due <= cycles) begin
+                result_t r;
+                r = result_queue.pop_front();
+                scr_res_valid <= 1'b1;
+                scr_res_cost <= r.cost;
+                scr_res_inliers <= r.inliers;
+            end
+        end
+    end
+
+    // Labeler: busy for a while after every start
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            lab_ready <= 1'b1;
+            lab_busy = 0;
+        end else begin
+            if (hyp_lab_start) begin
+                sensor_t e;
+                check(lab_ready, "labeler start while not ready");
+                e = lab_queue.pop_front();
+                check(hyp_lab_sensor == 3'(e.sensor) && hyp_lab_count == 13'(e.count)
+                      && hyp_lab_label_addr == e.addr && hyp_lab_skip == e.x_skip,
+                      $sformatf("labeler start fields of sensor %0d", e.sensor));
+                if (!e.x_skip) begin
+                    check(hyp_lab_vel_valid == e.x_lab_valid
+                          && (!e.x_lab_valid || hyp_lab_vel == e.x_lab_vel),
+                          $sformatf("labeling velocity of sensor %0d: %0b %h, expected %0b %h", e.sensor,
+                                    hyp_lab_vel_valid, hyp_lab_vel, e.x_lab_valid, e.x_lab_vel));
+                end
+                labs_seen = labs_seen + 1;
+                lab_ready <= 1'b0;
+                lab_busy = $urandom_range(1, 60);
+            end else if (lab_busy > 0) begin
+                lab_busy = lab_busy - 1;
+                if (lab_busy == 0) lab_ready <= 1'b1;
+            end else begin
+                lab_ready <= $urandom_range(0, 9) != 0;
+            end
+        end
+    end
+
+    // Results, once per sensor in order
+    always @(posedge clk) begin
+        if (rst_n && hyp_res_valid) begin
+            sensor_t e;
+            e = res_queue.pop_front();
+            lab_queue.push_back(e);
+            check(hyp_res_sensor == 3'(e.sensor) && hyp_res_flags == e.x_flags
+                  && hyp_res_inliers == 13'(e.x_inliers) && hyp_res_accepted == 13'(e.x_accepted)
+                  && hyp_res_hyps == 9'(e.x_hyps) && hyp_res_sets == 11'(e.x_sets)
+                  && hyp_res_vel == e.x_vel && hyp_res_az_span == 6'(e.x_az)
+                  && hyp_res_el_span == 6'(e.x_el),
+                  $sformatf({"sensor %0d result flags %h inliers %0d accepted %0d hyps %0d sets %0d vel %h spans %0d %0d, ",
+                             "expected %h %0d %0d %0d %0d %h %0d %0d"},
+                            e.sensor, hyp_res_flags, hyp_res_inliers, hyp_res_accepted, hyp_res_hyps,
+                            hyp_res_sets, hyp_res_vel, hyp_res_az_span, hyp_res_el_span, e.x_flags,
+                            e.x_inliers, e.x_accepted, e.x_hyps, e.x_sets, e.x_vel, e.x_az, e.x_el));
+            if (e.fail == 0) begin
+                check(dispatched == e.x_hyps, $sformatf("sensor %0d: %0d hypotheses sent to the scorer, expected %0d",
+                                                         e.sensor, dispatched, e.x_hyps));
+            end
+        end
+    end
+
+    function automatic logic [59:0] read_vel(input int fd);
+        logic [19:0] c0;
+        logic [19:0] c1;
+        logic [19:0] c2;
+        void'($fscanf(fd, " %h %h %h", c0, c1, c2));
+        return {c2, c1, c0};
+    endfunction
+
+    initial begin
+        int      fd;
+        string   token;
+        int      mode_3d;
+        int      early_stop;
+        int      prior_valid;
+        int      budget;
+        int      prior_reject;
+        int      low_cons;
+        int      min_inliers;
+        int      az_min;
+        int      el_min;
+        int      frame;
+        int      sensors;
+        int      value;
+        sensor_t s;
+
+        if (!$value$plusargs("seed=%d", seed)) seed = 1;
+        void'($urandom(seed));
+        passed = 0;
+        failed = 0;
+        cycles = 0;
+        labs_seen = 0;
+        frame = 0;
+        rst_n = 1'b0;
+        frm_commit = 1'b0;
+        fd = $fopen("hypctl_vectors.txt", "r");
+        if (fd == 0) begin
+            $display("TEST FAILED: hypctl_vectors.txt is missing");
+            $fatal(1, "no vectors");
+        end
+        $display("hem_hypctl_tb: seed %0d", seed);
+        repeat (4) @(posedge clk);
+        rst_n = 1'b1;
+        repeat (2) @(posedge clk);
+
+        forever begin
+            void'($fscanf(fd, " %s", token));
+            if (token != "F") break;
+            void'($fscanf(fd, " %d %d %d %d %d %d %d %d %d", mode_3d, early_stop, prior_valid, budget,
+                          prior_reject, low_cons, min_inliers, az_min, el_min));
+
+            // Commit the frame configuration
+            @(negedge clk);
+            frm_commit = 1'b1;
+            @(negedge clk);
+            frm_commit = 1'b0;
+            reg_mode_3d = mode_3d[0];
+            reg_early_stop_en = early_stop[0];
+            reg_prior_valid = prior_valid[0];
+            reg_budget = 9'(budget);
+            reg_prior_reject = 8'(prior_reject);
+            reg_low_cons = 8'(low_cons);
+            reg_min_inliers = 13'(min_inliers);
+            reg_az_span_min = 6'(az_min);
+            reg_el_span_min = 6'(el_min);
+
+            // Queue the frame's sensors
+            sensors = 0;
+            forever begin
+                void'($fscanf(fd, " %s", token));
+                if (token != "S") break;
+                void'($fscanf(fd, " %d %h %h %d %d %d %h %d", s.sensor, s.count, s.accepted, s.fail, s.az,
+                              s.el, s.addr, s.length));
+                s.vp = read_vel(fd);
+                for (int index = 0; index < s.length; index++) begin
+                    s.vel[index] = read_vel(fd);
+                    void'($fscanf(fd, " %d %d %h %h", s.tag[index], s.first[index], s.cost[index], s.inliers[index]));
+                end
+                void'($fscanf(fd, " %s %h %h %h %h %h", token, s.x_flags, s.x_inliers, s.x_accepted, s.x_hyps, s.x_sets));
+                s.x_vel = read_vel(fd);
+                void'($fscanf(fd, " %d", value));
+                s.x_lab_valid = value[0];
+                s.x_lab_vel = read_vel(fd);
+                void'($fscanf(fd, " %d %d %d %d", s.x_az, s.x_el, value, s.x_3d));
+                s.x_skip = value[0];
+                store_queue.push_back(s);
+                res_queue.push_back(s);
+                sensors = sensors + 1;
+            end
+
+            // Wait for every sensor of the frame to reach the labeler
+            while (labs_seen < sensors) @(posedge clk);
+            labs_seen = 0;
+            $display("frame %0d: %0d sensors, budget %0d, early stop %0d, prior %0d, 3-D %0d, %0d passed, %0d failed so far",
+                     frame, sensors, budget, early_stop, prior_valid, mode_3d, passed, failed);
+            frame = frame + 1;
+        end
+        $fclose(fd);
+
+        repeat (20) @(posedge clk);
+        $display("%0d passed, %0d failed", passed, failed);
+        if (failed == 0 && frame > 0) $display("TEST PASSED");
+        else $display("TEST FAILED");
+        $finish;
+    end
+
+endmodule

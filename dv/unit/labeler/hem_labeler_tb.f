@@ -1,0 +1,6 @@
++incdir+rtl/include
+rtl/hem_add_cs.v
+rtl/hem_residual.v
+rtl/hem_labeler.v
+dv/checkers/hem_labeler_chk.sv
+dv/unit/labeler/hem_labeler_tb.sv

@@ -1,0 +1,4 @@
++incdir+rtl/include
+rtl/hem_add_cs.v
+rtl/hem_residual.v
+dv/unit/scorer/hem_residual_tb.sv

@@ -1,0 +1,6 @@
++incdir+rtl/include
+rtl/hem_add_cs.v
+rtl/hem_residual.v
+rtl/hem_scorer.v
+dv/checkers/hem_scorer_chk.sv
+dv/unit/scorer/hem_scorer_tb.sv
