@@ -1,0 +1,130 @@
+// Frame controller checker
+
+module hem_frame_ctrl_chk #(
+    parameter int S = 6
+) (
+    input logic            clk,
+    input logic            rst_n,
+    input logic            frm_commit,
+    input logic            frm_busy,
+    input logic            frm_setup_start,
+    input logic            frm_desc_start,
+    input logic            frm_ego_valid,
+    input logic            frm_done,
+    input logic            frm_err_busy,
+    input logic            frm_err_config,
+    input logic [S*28-1:0] frm_wrap_recip,
+    input logic            dcu_setup_done,
+    input logic            dma_ego_done,
+    input logic            dma_wr_idle,
+    input logic            lab_done,
+    input logic [     2:0] reg_sensor_count
+);
+
+  int labs_done;
+  bit setup_seen;
+  bit dcu_seen;
+  bit desc_seen;
+  bit ego_seen;
+
+  // Track the frame
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      labs_done  <= 0;
+      setup_seen <= 1'b0;
+      dcu_seen   <= 1'b0;
+      desc_seen  <= 1'b0;
+      ego_seen   <= 1'b0;
+    end else if (frm_commit) begin
+      labs_done  <= 0;
+      setup_seen <= 1'b0;
+      dcu_seen   <= 1'b0;
+      desc_seen  <= 1'b0;
+      ego_seen   <= 1'b0;
+    end else begin
+      if (lab_done) labs_done <= labs_done + 1;
+      if (frm_setup_start) setup_seen <= 1'b1;
+      if (dcu_setup_done) dcu_seen <= 1'b1;
+      if (frm_desc_start) desc_seen <= 1'b1;
+      if (frm_ego_valid) ego_seen <= 1'b1;
+    end
+  end
+
+  // Commit only from idle
+  a_commit_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) frm_commit |-> !$past(frm_busy) && frm_busy)
+  else $error("hem_frame_ctrl_chk: commit while busy in %m");
+
+  a_commit_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) frm_commit |=> !frm_commit)
+  else $error("hem_frame_ctrl_chk: commit longer than one cycle in %m");
+
+  // START outcomes are exclusive
+  a_start_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {frm_commit, frm_err_busy, frm_err_config}
+  ))
+  else $error("hem_frame_ctrl_chk: more than one START outcome in %m");
+
+  // Setup follows commit by one cycle
+  a_setup_after_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) frm_commit |=> frm_setup_start)
+  else $error("hem_frame_ctrl_chk: setup did not follow commit in %m");
+
+  a_setup_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) frm_setup_start |-> $past(frm_commit))
+  else $error("hem_frame_ctrl_chk: setup without commit in %m");
+
+  // Descriptor read only after the setup
+  a_desc_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        frm_desc_start |-> setup_seen && dcu_seen && !desc_seen && frm_busy)
+  else $error("hem_frame_ctrl_chk: descriptor start before the setup in %m");
+
+  // Reciprocals stay stable through the frame
+  a_recip_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_seen && !frm_commit |-> $stable(
+      frm_wrap_recip
+  ))
+  else $error("hem_frame_ctrl_chk: wrap reciprocals changed during the frame in %m");
+
+  // Ego record only after every sensor is labeled and written
+  a_ego_after_labels :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        frm_ego_valid |-> desc_seen && !ego_seen && labs_done == int'(reg_sensor_count)
+        && dma_wr_idle)
+  else $error("hem_frame_ctrl_chk: ego record before the labels in %m");
+
+  // Frame done only after the ego response
+  a_done_after_ego :
+  assert property (@(posedge clk) disable iff (!rst_n) frm_done |-> ego_seen && $past(
+      dma_ego_done
+  ) && frm_busy)
+  else $error("hem_frame_ctrl_chk: frame done without the ego response in %m");
+
+  a_busy_fall :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(frm_busy) |-> $past(frm_done))
+  else $error("hem_frame_ctrl_chk: busy fell without frame done in %m");
+
+endmodule
+
+bind hem_frame_ctrl hem_frame_ctrl_chk #(
+    .S(S)
+) u_hem_frame_ctrl_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .frm_commit      (frm_commit),
+    .frm_busy        (frm_busy),
+    .frm_setup_start (frm_setup_start),
+    .frm_desc_start  (frm_desc_start),
+    .frm_ego_valid   (frm_ego_valid),
+    .frm_done        (frm_done),
+    .frm_err_busy    (frm_err_busy),
+    .frm_err_config  (frm_err_config),
+    .frm_wrap_recip  (frm_wrap_recip),
+    .dcu_setup_done  (dcu_setup_done),
+    .dma_ego_done    (dma_ego_done),
+    .dma_wr_idle     (dma_wr_idle),
+    .lab_done        (lab_done),
+    .reg_sensor_count(reg_sensor_count)
+);

@@ -1,0 +1,93 @@
+// Register file checker
+
+module hem_regs_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        psel,
+    input logic        penable,
+    input logic        pwrite,
+    input logic [31:0] prdata,
+    input logic        pready,
+    input logic        pslverr,
+    input logic        reg_start,
+    input logic [ 2:0] reg_irq_status,
+    input logic [ 2:0] reg_irq_enable,
+    input logic        irq,
+    input logic        frm_done,
+    input logic        frm_err_busy,
+    input logic        frm_err_config,
+    input logic        frm_axi_err
+);
+
+  // Quiet outputs in reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !pready && !pslverr && !irq)
+  else $error("hem_regs_chk: pready, pslverr or irq high in reset in %m");
+
+  // Completion only in an access phase
+  a_ready_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable)
+  else $error("hem_regs_chk: pready outside an access phase in %m");
+
+  a_error_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready)
+  else $error("hem_regs_chk: pslverr without pready in %m");
+
+  // Two cycles per access
+  a_setup_then_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> pready)
+  else $error("hem_regs_chk: access phase after a setup phase not completed in %m");
+
+  // Read data only for a read that completes
+  a_rdata_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pready && !pwrite) |-> prdata == 32'd0)
+  else $error("hem_regs_chk: prdata not zero outside a read completion in %m");
+
+  // START is a pulse
+  a_start_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_start |=> !reg_start)
+  else $error("hem_regs_chk: reg_start longer than one cycle in %m");
+
+  // Hardware sets always land
+  a_irq_set :
+  assert property (@(posedge clk) disable iff (!rst_n) frm_done |=> reg_irq_status[0])
+  else $error("hem_regs_chk: FRAME_DONE not set in %m");
+
+  a_irq_start_err :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        frm_err_busy || frm_err_config |=> reg_irq_status[1])
+  else $error("hem_regs_chk: START_ERR not set in %m");
+
+  a_irq_axi_err :
+  assert property (@(posedge clk) disable iff (!rst_n) frm_axi_err |=> reg_irq_status[2])
+  else $error("hem_regs_chk: AXI_ERR not set in %m");
+
+  // Interrupt line follows the enabled status
+  a_irq_line :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> irq == |($past(
+      reg_irq_status
+  ) & $past(
+      reg_irq_enable
+  )))
+  else $error("hem_regs_chk: irq disagrees with the enabled status in %m");
+
+endmodule
+
+bind hem_regs hem_regs_chk u_hem_regs_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .psel          (psel),
+    .penable       (penable),
+    .pwrite        (pwrite),
+    .prdata        (prdata),
+    .pready        (pready),
+    .pslverr       (pslverr),
+    .reg_start     (reg_start),
+    .reg_irq_status(reg_irq_status),
+    .reg_irq_enable(reg_irq_enable),
+    .irq           (irq),
+    .frm_done      (frm_done),
+    .frm_err_busy  (frm_err_busy),
+    .frm_err_config(frm_err_config),
+    .frm_axi_err   (frm_axi_err)
+);

@@ -1,0 +1,1294 @@
+// Register file and frame controller unit test
+
+`timescale 1ns / 1ps
+
+module hem_regs_tb;
+
+  `include "hem_params.vh"
+  `include "hem_formats.vh"
+  `include "hem_regmap.vh"
+
+  localparam int S = HEM_SENSORS;
+  localparam int CYCLE_LIMIT = 400000;
+  localparam int LEGAL_FIELDS = 8 + S;
+
+  logic                          clk;
+  logic                          rst_n;
+  logic                          rst_sync_n;
+  int                            cyc;
+  int                            passed;
+  int                            failed;
+  int                            seed;
+
+  // APB
+  logic                          psel;
+  logic                          penable;
+  logic                          pwrite;
+  logic [                  11:0] paddr;
+  logic [                  31:0] pwdata;
+  logic [                   3:0] pstrb;
+  logic [                   2:0] pprot;
+  logic [                  31:0] prdata;
+  logic                          pready;
+  logic                          pslverr;
+
+  // Active configuration
+  logic                          reg_mode_3d;
+  logic                          reg_unfold_en;
+  logic                          reg_early_stop_en;
+  logic                          reg_prior_valid;
+  logic [      HEM_SENSOR_W-1:0] reg_sensor_count;
+  logic [                   1:0] reg_alias_k;
+  logic [      HEM_BUDGET_W-1:0] reg_budget;
+  logic [                  31:0] reg_seed;
+  logic [    HEM_AXI_ADDR_W-1:0] reg_desc_addr;
+  logic [    HEM_AXI_ADDR_W-1:0] reg_ego_addr;
+  logic [                  15:0] reg_range_min;
+  logic [                  15:0] reg_range_max;
+  logic [                  15:0] reg_snr_min;
+  logic [                  15:0] reg_elev_max;
+  logic [         HEM_THR_W-1:0] reg_inlier_thr;
+  logic [         HEM_THR_W-1:0] reg_move_thr;
+  logic [         HEM_COS_W-1:0] reg_spread_cos;
+  logic [                  15:0] reg_cond_thr;
+  logic [        HEM_SPAN_W-1:0] reg_az_span_min;
+  logic [        HEM_SPAN_W-1:0] reg_el_span_min;
+  logic [         HEM_VEL_W-1:0] reg_prior_speed;
+  logic [         HEM_VEL_W-1:0] reg_prior_yaw;
+  logic [         HEM_VEL_W-1:0] reg_envelope;
+  logic [                  15:0] reg_alias_step;
+  logic [                   7:0] reg_prior_reject;
+  logic [                   7:0] reg_low_cons;
+  logic [       HEM_COUNT_W-1:0] reg_min_inliers;
+  logic [              S*16-1:0] reg_mount_x;
+  logic [              S*16-1:0] reg_mount_y;
+  logic [              S*16-1:0] reg_mount_z;
+  logic [              S*16-1:0] reg_mount_yaw;
+  logic [              S*16-1:0] reg_mount_pitch;
+  logic [              S*16-1:0] reg_mount_roll;
+  logic [        S*HEM_VU_W-1:0] reg_vunamb;
+  logic                          reg_start;
+  logic                          reg_cfg_legal;
+  logic                          irq;
+
+  // Frame controller
+  logic                          frm_commit;
+  logic                          frm_busy;
+  logic                          frm_setup_start;
+  logic [S*HEM_WRAP_RECIP_W-1:0] frm_wrap_recip;
+  logic                          frm_desc_start;
+  logic                          frm_ego_valid;
+  logic [      EGO_WORDS*32-1:0] frm_ego_data;
+  logic                          frm_done;
+  logic                          frm_err_busy;
+  logic                          frm_err_config;
+  logic                          frm_axi_err;
+  logic [                  31:0] frm_frame_count;
+  logic [                  31:0] frm_frame_cycles;
+  logic [      S*HEM_VEL3_W-1:0] frm_res_vel;
+  logic [              S*32-1:0] frm_res_fit;
+  logic [              S*32-1:0] frm_res_sets;
+  logic [              S*32-1:0] frm_res_span;
+
+  // Other units, driven by the stubs
+  logic                          dcu_setup_done;
+  logic                          dma_desc_ar_done;
+  logic                          dma_desc_done;
+  logic                          dma_wr_idle;
+  logic                          dma_ego_done;
+  logic                          dma_bresp_err;
+  logic [      HEM_SENSOR_W-1:0] dma_bresp_sensor;
+  logic                          dma_bresp_ego;
+  logic                          dma_err_desc_inc;
+  logic                          dma_err_rresp_inc;
+  logic                          dma_err_bresp_inc;
+  logic                          lab_done;
+  logic                          hyp_res_valid;
+  logic [      HEM_SENSOR_W-1:0] hyp_res_sensor;
+  logic [             FLG_W-1:0] hyp_res_flags;
+  logic [       HEM_COUNT_W-1:0] hyp_res_inliers;
+  logic [       HEM_COUNT_W-1:0] hyp_res_accepted;
+  logic [      HEM_BUDGET_W-1:0] hyp_res_hyps;
+  logic [        HEM_VEL3_W-1:0] hyp_res_vel;
+  logic [        HEM_SPAN_W-1:0] hyp_res_az_span;
+  logic [        HEM_SPAN_W-1:0] hyp_res_el_span;
+  logic [     HEM_SET_CAP_W-1:0] hyp_res_sets;
+  logic [                  15:0] ing_drop_invalid;
+  logic [                  15:0] ing_drop_range;
+  logic [                  15:0] ing_drop_snr;
+  logic [                  15:0] ing_drop_elev;
+
+  typedef int queue_of_int[$];
+
+  // Shadow and active model of the configuration, keyed by offset
+  logic [             31:0] shadow_model    [int];
+  logic [             31:0] active_model    [int];
+  logic [             31:0] mask_model      [int];
+  logic [             31:0] reset_model     [int];
+
+  // Plan of the frame the stubs run
+  logic [        FLG_W-1:0] plan_flags      [S];
+  logic [  HEM_COUNT_W-1:0] plan_inliers    [S];
+  logic [  HEM_COUNT_W-1:0] plan_accepted   [S];
+  logic [ HEM_BUDGET_W-1:0] plan_hyps       [S];
+  logic [HEM_SET_CAP_W-1:0] plan_sets       [S];
+  logic [   HEM_VEL3_W-1:0] plan_vel        [S];
+  logic [   HEM_SPAN_W-1:0] plan_az         [S];
+  logic [   HEM_SPAN_W-1:0] plan_el         [S];
+  bit                       plan_wr_err     [S];
+  bit                       plan_rd_err;
+  bit                       plan_ego_err;
+  bit                       plan_manual_ego;
+  int                       plan_count;
+  bit                       plan_fit3d;
+  int                       frames_done;
+  int                       commits;
+  int                       ar_cycle;
+  int                       done_cycle;
+  bit                       ego_seen;
+  logic [ EGO_WORDS*32-1:0] ego_expected;
+
+  hem_rst_sync u_rst_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_sync_n)
+  );
+
+  hem_regs u_regs (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .psel             (psel),
+      .penable          (penable),
+      .pwrite           (pwrite),
+      .paddr            (paddr),
+      .pwdata           (pwdata),
+      .pstrb            (pstrb),
+      .pprot            (pprot),
+      .prdata           (prdata),
+      .pready           (pready),
+      .pslverr          (pslverr),
+      .frm_commit       (frm_commit),
+      .frm_busy         (frm_busy),
+      .frm_done         (frm_done),
+      .frm_err_busy     (frm_err_busy),
+      .frm_err_config   (frm_err_config),
+      .frm_axi_err      (frm_axi_err),
+      .frm_frame_count  (frm_frame_count),
+      .frm_frame_cycles (frm_frame_cycles),
+      .frm_res_vel      (frm_res_vel),
+      .frm_res_fit      (frm_res_fit),
+      .frm_res_sets     (frm_res_sets),
+      .frm_res_span     (frm_res_span),
+      .dma_err_desc_inc (dma_err_desc_inc),
+      .dma_err_rresp_inc(dma_err_rresp_inc),
+      .dma_err_bresp_inc(dma_err_bresp_inc),
+      .ing_drop_invalid (ing_drop_invalid),
+      .ing_drop_range   (ing_drop_range),
+      .ing_drop_snr     (ing_drop_snr),
+      .ing_drop_elev    (ing_drop_elev),
+      .reg_mode_3d      (reg_mode_3d),
+      .reg_unfold_en    (reg_unfold_en),
+      .reg_early_stop_en(reg_early_stop_en),
+      .reg_prior_valid  (reg_prior_valid),
+      .reg_sensor_count (reg_sensor_count),
+      .reg_alias_k      (reg_alias_k),
+      .reg_budget       (reg_budget),
+      .reg_seed         (reg_seed),
+      .reg_desc_addr    (reg_desc_addr),
+      .reg_ego_addr     (reg_ego_addr),
+      .reg_range_min    (reg_range_min),
+      .reg_range_max    (reg_range_max),
+      .reg_snr_min      (reg_snr_min),
+      .reg_elev_max     (reg_elev_max),
+      .reg_inlier_thr   (reg_inlier_thr),
+      .reg_move_thr     (reg_move_thr),
+      .reg_spread_cos   (reg_spread_cos),
+      .reg_cond_thr     (reg_cond_thr),
+      .reg_az_span_min  (reg_az_span_min),
+      .reg_el_span_min  (reg_el_span_min),
+      .reg_prior_speed  (reg_prior_speed),
+      .reg_prior_yaw    (reg_prior_yaw),
+      .reg_envelope     (reg_envelope),
+      .reg_alias_step   (reg_alias_step),
+      .reg_prior_reject (reg_prior_reject),
+      .reg_low_cons     (reg_low_cons),
+      .reg_min_inliers  (reg_min_inliers),
+      .reg_mount_x      (reg_mount_x),
+      .reg_mount_y      (reg_mount_y),
+      .reg_mount_z      (reg_mount_z),
+      .reg_mount_yaw    (reg_mount_yaw),
+      .reg_mount_pitch  (reg_mount_pitch),
+      .reg_mount_roll   (reg_mount_roll),
+      .reg_vunamb       (reg_vunamb),
+      .reg_start        (reg_start),
+      .reg_cfg_legal    (reg_cfg_legal),
+      .irq              (irq)
+  );
+
+  hem_frame_ctrl u_frame_ctrl (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .reg_start        (reg_start),
+      .reg_cfg_legal    (reg_cfg_legal),
+      .reg_sensor_count (reg_sensor_count),
+      .reg_mode_3d      (reg_mode_3d),
+      .reg_vunamb       (reg_vunamb),
+      .dcu_setup_done   (dcu_setup_done),
+      .dma_desc_ar_done (dma_desc_ar_done),
+      .dma_desc_done    (dma_desc_done),
+      .dma_wr_idle      (dma_wr_idle),
+      .dma_ego_done     (dma_ego_done),
+      .dma_bresp_err    (dma_bresp_err),
+      .dma_bresp_sensor (dma_bresp_sensor),
+      .dma_bresp_ego    (dma_bresp_ego),
+      .dma_err_rresp_inc(dma_err_rresp_inc),
+      .lab_done         (lab_done),
+      .hyp_res_valid    (hyp_res_valid),
+      .hyp_res_sensor   (hyp_res_sensor),
+      .hyp_res_flags    (hyp_res_flags),
+      .hyp_res_inliers  (hyp_res_inliers),
+      .hyp_res_accepted (hyp_res_accepted),
+      .hyp_res_hyps     (hyp_res_hyps),
+      .hyp_res_vel      (hyp_res_vel),
+      .hyp_res_az_span  (hyp_res_az_span),
+      .hyp_res_el_span  (hyp_res_el_span),
+      .hyp_res_sets     (hyp_res_sets),
+      .frm_commit       (frm_commit),
+      .frm_busy         (frm_busy),
+      .frm_setup_start  (frm_setup_start),
+      .frm_wrap_recip   (frm_wrap_recip),
+      .frm_desc_start   (frm_desc_start),
+      .frm_ego_valid    (frm_ego_valid),
+      .frm_ego_data     (frm_ego_data),
+      .frm_done         (frm_done),
+      .frm_err_busy     (frm_err_busy),
+      .frm_err_config   (frm_err_config),
+      .frm_axi_err      (frm_axi_err),
+      .frm_frame_count  (frm_frame_count),
+      .frm_frame_cycles (frm_frame_cycles),
+      .frm_res_vel      (frm_res_vel),
+      .frm_res_fit      (frm_res_fit),
+      .frm_res_sets     (frm_res_sets),
+      .frm_res_span     (frm_res_span)
+  );
+
+  // Clock, cycle count and watchdog
+  initial clk = 1'b0;
+  always #1.389 clk = ~clk;
+
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (cyc > CYCLE_LIMIT) begin
+      $display("TEST FAILED: watchdog at %0d cycles", cyc);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Count commits
+  always @(posedge clk) begin
+    if (rst_sync_n && frm_commit) commits <= commits + 1;
+  end
+
+  // Record a comparison
+  task automatic check(input string what, input logic [63:0] got, input logic [63:0] want);
+    if (got === want) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("MISMATCH %s: got %h, expected %h (cycle %0d)", what, got, want, cyc);
+    end
+  endtask
+
+  // Describe the register map from the interface specification
+  task automatic build_map();
+    int offsets[$];
+    offsets = '{
+        REG_MODE,
+        REG_BUDGET,
+        REG_SEED,
+        REG_DESC_ADDR_LO,
+        REG_DESC_ADDR_HI,
+        REG_EGO_ADDR_LO,
+        REG_EGO_ADDR_HI,
+        REG_GATE_RANGE,
+        REG_GATE_SNR,
+        REG_GATE_ELEV,
+        REG_INLIER_THR,
+        REG_MOVE_THR,
+        REG_SPREAD_COS,
+        REG_COND_THR,
+        REG_SPAN_MIN,
+        REG_PRIOR_SPEED,
+        REG_PRIOR_YAW,
+        REG_ENVELOPE,
+        REG_ALIAS_STEP,
+        REG_CONSENSUS,
+        REG_MIN_INLIERS,
+        REG_NOISE_VAR,
+        REG_HUBER,
+        REG_MONITOR,
+        REG_MONITOR_THR
+    };
+    foreach (offsets[i]) reset_model[offsets[i]] = 32'h0;
+    mask_model[REG_MODE]         = 32'h0000_037F;
+    reset_model[REG_MODE]        = 32'h0000_0010;
+    mask_model[REG_BUDGET]       = 32'h0000_01FF;
+    reset_model[REG_BUDGET]      = 32'h0000_0100;
+    mask_model[REG_SEED]         = 32'hFFFF_FFFF;
+    mask_model[REG_DESC_ADDR_LO] = 32'hFFFF_FFFF;
+    mask_model[REG_DESC_ADDR_HI] = 32'h0000_00FF;
+    mask_model[REG_EGO_ADDR_LO]  = 32'hFFFF_FFFF;
+    mask_model[REG_EGO_ADDR_HI]  = 32'h0000_00FF;
+    mask_model[REG_GATE_RANGE]   = 32'hFFFF_FFFF;
+    reset_model[REG_GATE_RANGE]  = 32'hFFFF_0000;
+    mask_model[REG_GATE_SNR]     = 32'h0000_FFFF;
+    mask_model[REG_GATE_ELEV]    = 32'h0000_FFFF;
+    reset_model[REG_GATE_ELEV]   = 32'h0000_4000;
+    mask_model[REG_INLIER_THR]   = 32'h0000_3FFF;
+    reset_model[REG_INLIER_THR]  = 32'h0000_0080;
+    mask_model[REG_MOVE_THR]     = 32'h0000_3FFF;
+    reset_model[REG_MOVE_THR]    = 32'h0000_0100;
+    mask_model[REG_SPREAD_COS]   = 32'h0003_FFFF;
+    reset_model[REG_SPREAD_COS]  = 32'h0001_F839;
+    mask_model[REG_COND_THR]     = 32'h0000_FFFF;
+    reset_model[REG_COND_THR]    = 32'h0000_0800;
+    mask_model[REG_SPAN_MIN]     = 32'h0000_3F3F;
+    reset_model[REG_SPAN_MIN]    = 32'h0000_0104;
+    mask_model[REG_PRIOR_SPEED]  = 32'h000F_FFFF;
+    mask_model[REG_PRIOR_YAW]    = 32'h000F_FFFF;
+    mask_model[REG_ENVELOPE]     = 32'h000F_FFFF;
+    reset_model[REG_ENVELOPE]    = 32'h0000_0800;
+    mask_model[REG_ALIAS_STEP]   = 32'h0000_FFFF;
+    mask_model[REG_CONSENSUS]    = 32'h0000_FFFF;
+    reset_model[REG_CONSENSUS]   = 32'h0000_4D20;
+    mask_model[REG_MIN_INLIERS]  = 32'h0000_1FFF;
+    reset_model[REG_MIN_INLIERS] = 32'h0000_0008;
+    mask_model[REG_NOISE_VAR]    = 32'h0000_FFFF;
+    reset_model[REG_NOISE_VAR]   = 32'h0000_0010;
+    mask_model[REG_HUBER]        = 32'h0000_3FFF;
+    reset_model[REG_HUBER]       = 32'h0000_0040;
+    mask_model[REG_MONITOR]      = 32'hFFFF_000F;
+    reset_model[REG_MONITOR]     = 32'h0A00_0004;
+    mask_model[REG_MONITOR_THR]  = 32'h0000_FFFF;
+    reset_model[REG_MONITOR_THR] = 32'h0000_00B6;
+    for (int s = 0; s < S; s++) begin
+      for (int f = 0; f < 7; f++) begin
+        mask_model[REG_SENSOR_BASE+REG_SENSOR_STRIDE*s+4*f]  = 32'h0000_FFFF;
+        reset_model[REG_SENSOR_BASE+REG_SENSOR_STRIDE*s+4*f] = 32'h0;
+      end
+    end
+  endtask
+
+  // Offsets of the shadow registers in a queue, to walk with time-consuming steps
+  function automatic queue_of_int map_offsets();
+    queue_of_int keys;
+    foreach (mask_model[offset]) keys.push_back(offset);
+    return keys;
+  endfunction
+
+  task automatic reset_models();
+    foreach (reset_model[offset]) begin
+      shadow_model[offset] = reset_model[offset];
+      active_model[offset] = reset_model[offset];
+    end
+  endtask
+
+  // One APB transfer, driven at falling edges, returning just after its completing edge
+  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                     input logic [3:0] strb, output logic [31:0] rdata, output bit err);
+    bit ready;
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = wdata;
+    pstrb   = write ? strb : 4'h0;
+    pprot   = 3'($urandom);
+    @(negedge clk);
+    penable = 1'b1;
+    ready   = 1'b0;
+    while (!ready) begin
+      ready = pready;
+      rdata = prdata;
+      err   = pslverr;
+      if (!ready) @(negedge clk);
+    end
+    @(posedge clk);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    pwrite  <= 1'b0;
+  endtask
+
+  // Write a register and keep the shadow model in step
+  task automatic write_reg(input logic [11:0] addr, input logic [31:0] data,
+                           input logic [3:0] strb = 4'hF);
+    logic [31:0] rdata;
+    bit          err;
+    logic [31:0] merged;
+    apb(1'b1, addr, data, strb, rdata, err);
+    if (shadow_model.exists(addr)) begin
+      merged = shadow_model[addr];
+      for (int b = 0; b < 4; b++) if (strb[b]) merged[8*b+:8] = data[8*b+:8];
+      shadow_model[addr] = merged & mask_model[addr];
+      check($sformatf("pslverr on write %h", addr), err, 0);
+    end
+  endtask
+
+  task automatic read_reg(input logic [11:0] addr, output logic [31:0] data);
+    bit err;
+    apb(1'b0, addr, 32'h0, 4'h0, data, err);
+    check($sformatf("pslverr on read %h", addr), err, 0);
+  endtask
+
+  task automatic expect_reg(input string what, input logic [11:0] addr, input logic [31:0] want);
+    logic [31:0] data;
+    read_reg(addr, data);
+    check($sformatf("%s (%h)", what, addr), data, want);
+  endtask
+
+  // Compare every active output with the active model
+  task automatic check_active(input string where);
+    logic [31:0] mode;
+    mode = active_model[REG_MODE];
+    check({where, " FIT3D"}, reg_mode_3d, mode[MODE_FIT3D]);
+    check({where, " UNFOLD"}, reg_unfold_en, mode[MODE_UNFOLD]);
+    check({where, " EARLY_STOP"}, reg_early_stop_en, mode[MODE_EARLY_STOP]);
+    check({where, " PRIOR_VALID"}, reg_prior_valid, mode[MODE_PRIOR_VALID]);
+    check({where, " SENSOR_COUNT"}, reg_sensor_count, mode[6:4]);
+    check({where, " ALIAS_K"}, reg_alias_k, mode[9:8]);
+    check({where, " BUDGET"}, reg_budget, active_model[REG_BUDGET][8:0]);
+    check({where, " SEED"}, reg_seed, active_model[REG_SEED]);
+    check({where, " DESC_ADDR"}, reg_desc_addr, {
+          active_model[REG_DESC_ADDR_HI][7:0], active_model[REG_DESC_ADDR_LO]});
+    check({where, " EGO_ADDR"}, reg_ego_addr, {
+          active_model[REG_EGO_ADDR_HI][7:0], active_model[REG_EGO_ADDR_LO]});
+    check({where, " RANGE_MIN"}, reg_range_min, active_model[REG_GATE_RANGE][15:0]);
+    check({where, " RANGE_MAX"}, reg_range_max, active_model[REG_GATE_RANGE][31:16]);
+    check({where, " SNR_MIN"}, reg_snr_min, active_model[REG_GATE_SNR][15:0]);
+    check({where, " ELEV_MAX"}, reg_elev_max, active_model[REG_GATE_ELEV][15:0]);
+    check({where, " T"}, reg_inlier_thr, active_model[REG_INLIER_THR][13:0]);
+    check({where, " T_MOVE"}, reg_move_thr, active_model[REG_MOVE_THR][13:0]);
+    check({where, " SPREAD_COS"}, reg_spread_cos, active_model[REG_SPREAD_COS][17:0]);
+    check({where, " COND_THR"}, reg_cond_thr, active_model[REG_COND_THR][15:0]);
+    check({where, " AZ_SPAN_MIN"}, reg_az_span_min, active_model[REG_SPAN_MIN][5:0]);
+    check({where, " EL_SPAN_MIN"}, reg_el_span_min, active_model[REG_SPAN_MIN][13:8]);
+    check({where, " PRIOR_SPEED"}, reg_prior_speed, active_model[REG_PRIOR_SPEED][19:0]);
+    check({where, " PRIOR_YAW"}, reg_prior_yaw, active_model[REG_PRIOR_YAW][19:0]);
+    check({where, " ENVELOPE"}, reg_envelope, active_model[REG_ENVELOPE][19:0]);
+    check({where, " ALIAS_STEP"}, reg_alias_step, active_model[REG_ALIAS_STEP][15:0]);
+    check({where, " PRIOR_REJECT"}, reg_prior_reject, active_model[REG_CONSENSUS][7:0]);
+    check({where, " LOW_CONS"}, reg_low_cons, active_model[REG_CONSENSUS][15:8]);
+    check({where, " MIN_INLIERS"}, reg_min_inliers, active_model[REG_MIN_INLIERS][12:0]);
+    for (int s = 0; s < S; s++) begin
+      int base;
+      base = REG_SENSOR_BASE + REG_SENSOR_STRIDE * s;
+      check($sformatf("%s MOUNT_X %0d", where, s), reg_mount_x[16*s+:16],
+            active_model[base+REG_S_MOUNT_X][15:0]);
+      check($sformatf("%s MOUNT_Y %0d", where, s), reg_mount_y[16*s+:16],
+            active_model[base+REG_S_MOUNT_Y][15:0]);
+      check($sformatf("%s MOUNT_Z %0d", where, s), reg_mount_z[16*s+:16],
+            active_model[base+REG_S_MOUNT_Z][15:0]);
+      check($sformatf("%s MOUNT_YAW %0d", where, s), reg_mount_yaw[16*s+:16],
+            active_model[base+REG_S_MOUNT_YAW][15:0]);
+      check($sformatf("%s MOUNT_PITCH %0d", where, s), reg_mount_pitch[16*s+:16],
+            active_model[base+REG_S_MOUNT_PITCH][15:0]);
+      check($sformatf("%s MOUNT_ROLL %0d", where, s), reg_mount_roll[16*s+:16],
+            active_model[base+REG_S_MOUNT_ROLL][15:0]);
+      check($sformatf("%s VUNAMB %0d", where, s), reg_vunamb[16*s+:16],
+            active_model[base+REG_S_VUNAMB][15:0]);
+    end
+  endtask
+
+  // Draw the sensor results of the next frame
+  task automatic draw_plan(input bit with_errors);
+    for (int s = 0; s < S; s++) begin
+      plan_flags[s]    = FLG_W'($urandom) & ~(8'h1 << FLG_WRITE_ERROR);
+      plan_inliers[s]  = HEM_COUNT_W'($urandom);
+      plan_accepted[s] = HEM_COUNT_W'($urandom);
+      plan_hyps[s]     = HEM_BUDGET_W'($urandom_range(0, 256));
+      plan_sets[s]     = HEM_SET_CAP_W'($urandom);
+      plan_vel[s]      = {$urandom, $urandom};
+      plan_az[s]       = HEM_SPAN_W'($urandom);
+      plan_el[s]       = HEM_SPAN_W'($urandom);
+      plan_wr_err[s]   = with_errors && ($urandom_range(0, 3) == 0);
+    end
+    plan_rd_err  = with_errors && ($urandom_range(0, 1) == 0);
+    plan_ego_err = with_errors && ($urandom_range(0, 1) == 0);
+  endtask
+
+  // Build the ego record from the interface specification
+  task automatic build_ego(input int frame_number);
+    logic [31:0] word[EGO_WORDS];
+    logic [7:0] flags[S];
+    for (int w = 0; w < EGO_WORDS; w++) word[w] = 32'h0;
+    for (int s = 0; s < S; s++) begin
+      flags[s] = 8'h0;
+      if (s < plan_count) flags[s] = plan_flags[s] | (8'(plan_wr_err[s]) << FLG_WRITE_ERROR);
+    end
+    word[0] = frame_number;
+    for (int s = 0; s < plan_count; s++) word[1] |= {24'h0, flags[s]};
+    word[7] = (plan_count << 8) | (32'(plan_fit3d) << 1);
+    for (int s = 0; s < plan_count; s++) begin
+      word[23+s/2] |= 32'(plan_inliers[s]) << (16 * (s % 2));
+      word[26+s/4] |= 32'(flags[s]) << (8 * (s % 4));
+      word[28+s/2] |= 32'(plan_hyps[s]) << (16 * (s % 2));
+    end
+    for (int w = 0; w < EGO_WORDS; w++) ego_expected[32*w+:32] = word[w];
+  endtask
+
+  // Pulse a stub signal for one cycle, changed at falling edges
+  task automatic wait_cycles(input int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  // Run the other units of one frame
+  task automatic run_frame_stub();
+    do @(negedge clk); while (!frm_setup_start);
+    plan_count = reg_sensor_count;
+    plan_fit3d = reg_mode_3d;
+    build_ego(frames_done + 1);
+
+    // Mount matrices
+    wait_cycles($urandom_range(20, 300));
+    dcu_setup_done = 1'b1;
+    @(negedge clk);
+    dcu_setup_done = 1'b0;
+
+    // Descriptor read
+    do @(negedge clk); while (!frm_desc_start);
+    wait_cycles($urandom_range(1, 6));
+    dma_desc_ar_done = 1'b1;
+    ar_cycle = cyc;
+    @(negedge clk);
+    dma_desc_ar_done = 1'b0;
+    wait_cycles($urandom_range(1, 10));
+    dma_desc_done = 1'b1;
+    if (plan_rd_err) dma_err_rresp_inc = 1'b1;
+    @(negedge clk);
+    dma_desc_done = 1'b0;
+    dma_err_rresp_inc = 1'b0;
+
+    // Sensors in order
+    for (int s = 0; s < plan_count; s++) begin
+      wait_cycles($urandom_range(1, 8));
+      hyp_res_valid    = 1'b1;
+      hyp_res_sensor   = HEM_SENSOR_W'(s);
+      hyp_res_flags    = plan_flags[s];
+      hyp_res_inliers  = plan_inliers[s];
+      hyp_res_accepted = plan_accepted[s];
+      hyp_res_hyps     = plan_hyps[s];
+      hyp_res_sets     = plan_sets[s];
+      hyp_res_vel      = plan_vel[s];
+      hyp_res_az_span  = plan_az[s];
+      hyp_res_el_span  = plan_el[s];
+      @(negedge clk);
+      hyp_res_valid = 1'b0;
+      hyp_res_flags = '0;
+      wait_cycles($urandom_range(1, 4));
+      dma_wr_idle = 1'b0;
+      wait_cycles($urandom_range(1, 6));
+      lab_done = 1'b1;
+      @(negedge clk);
+      lab_done = 1'b0;
+      wait_cycles($urandom_range(0, 6));
+      if (plan_wr_err[s]) begin
+        dma_bresp_err     = 1'b1;
+        dma_bresp_sensor  = HEM_SENSOR_W'(s);
+        dma_err_bresp_inc = 1'b1;
+        @(negedge clk);
+        dma_bresp_err     = 1'b0;
+        dma_err_bresp_inc = 1'b0;
+      end
+      wait_cycles($urandom_range(0, 6));
+      dma_wr_idle = 1'b1;
+    end
+
+    // Ego record
+    while (!frm_ego_valid) @(negedge clk);
+    ego_seen = 1'b1;
+    check("ego record", frm_ego_data == ego_expected, 1);
+    if (frm_ego_data != ego_expected) begin
+      for (int w = 0; w < EGO_WORDS; w++) begin
+        if (frm_ego_data[32*w+:32] !== ego_expected[32*w+:32]) begin
+          $display("  ego word %0d: got %h, expected %h", w, frm_ego_data[32*w+:32],
+                   ego_expected[32*w+:32]);
+        end
+      end
+    end
+    if (!plan_manual_ego) begin
+      repeat ($urandom_range(
+          1, 12
+      )) begin
+        @(negedge clk);
+        check("ego record held", frm_ego_data == ego_expected, 1);
+      end
+      dma_ego_done = 1'b1;
+      if (plan_ego_err) begin
+        dma_bresp_err     = 1'b1;
+        dma_bresp_ego     = 1'b1;
+        dma_err_bresp_inc = 1'b1;
+      end
+      @(negedge clk);
+      dma_ego_done      = 1'b0;
+      dma_bresp_err     = 1'b0;
+      dma_bresp_ego     = 1'b0;
+      dma_err_bresp_inc = 1'b0;
+    end
+    while (!frm_done) @(negedge clk);
+    done_cycle = cyc;
+    frames_done++;
+  endtask
+
+  // Start a frame and let the stubs run it to the end
+  task automatic run_frame(input string name, input bit with_errors);
+    logic [31:0] data;
+    int          commits_before;
+    bit          any_error;
+    commits_before = commits;
+    draw_plan(with_errors);
+    plan_manual_ego = 1'b0;
+    fork
+      run_frame_stub();
+      begin
+        write_reg(REG_CTRL, 32'h1);
+        repeat (3) @(posedge clk);
+        check({name, " commit"}, commits, commits_before + 1);
+        active_model = shadow_model;
+      end
+    join
+    @(posedge clk);
+    expect_reg({name, " FRAME_COUNT"}, REG_FRAME_COUNT, frames_done);
+    expect_reg({name, " FRAME_CYCLES"}, REG_FRAME_CYCLES, done_cycle - ar_cycle);
+    read_reg(REG_STATUS, data);
+    check({name, " STATUS.BUSY"}, data[STATUS_BUSY], 0);
+    any_error = plan_rd_err || plan_ego_err;
+    for (int s = 0; s < plan_count; s++) any_error |= plan_wr_err[s];
+    check({name, " STATUS.AXI_ERR"}, data[STATUS_AXI_ERR], any_error);
+    check_results(name);
+    check_active({name, " active"});
+  endtask
+
+  // Compare the read-outs with the plan
+  task automatic check_results(input string name);
+    for (int s = 0; s < S; s++) begin
+      int          base;
+      logic [31:0] vx;
+      logic [31:0] vy;
+      logic [31:0] vz;
+      logic [ 7:0] flags;
+      bit          on;
+      on    = s < plan_count;
+      base  = REG_RESULT_BASE + REG_RESULT_STRIDE * s;
+      flags = on ? plan_flags[s] | (8'(plan_wr_err[s]) << FLG_WRITE_ERROR) : 8'h0;
+      vx    = on ? 32'(signed'(plan_vel[s][19:0])) : 0;
+      vy    = on ? 32'(signed'(plan_vel[s][39:20])) : 0;
+      vz    = on ? 32'(signed'(plan_vel[s][59:40])) : 0;
+      expect_reg($sformatf("%s R_VX %0d", name, s), base + REG_R_VX, vx);
+      expect_reg($sformatf("%s R_VY %0d", name, s), base + REG_R_VY, vy);
+      expect_reg($sformatf("%s R_VZ %0d", name, s), base + REG_R_VZ, vz);
+      expect_reg($sformatf("%s R_FIT %0d", name, s), base + REG_R_FIT,
+                 on ? {7'b0, plan_hyps[s], 3'b0, plan_inliers[s]} : 0);
+      expect_reg($sformatf("%s R_SETS %0d", name, s), base + REG_R_SETS,
+                 on ? {8'b0, flags, 5'b0, plan_sets[s]} : 0);
+      expect_reg($sformatf("%s R_SPAN %0d", name, s), base + REG_R_SPAN,
+                 on ? {3'b0, plan_accepted[s], 2'b0, plan_el[s], 2'b0, plan_az[s]} : 0);
+      expect_reg($sformatf("%s R_YAW_ERR %0d", name, s), base + REG_R_YAW_ERR, 0);
+    end
+  endtask
+
+  // Reset the block and the models
+  task automatic apply_reset();
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    check("pready low in reset", pready, 0);
+    check("irq low in reset", irq, 0);
+    reset_models();
+    frames_done = 0;
+    rst_n <= 1'b1;
+  endtask
+
+  // Reset values of every mapped register
+  task automatic test_reset_values();
+    int offsets[$];
+    expect_reg("ID", REG_ID, HEM_ID_VALUE);
+    expect_reg("CTRL", REG_CTRL, 0);
+    expect_reg("STATUS", REG_STATUS, 0);
+    expect_reg("IRQ_STATUS", REG_IRQ_STATUS, 0);
+    expect_reg("IRQ_ENABLE", REG_IRQ_ENABLE, 0);
+    expect_reg("FRAME_COUNT", REG_FRAME_COUNT, 0);
+    expect_reg("FRAME_CYCLES", REG_FRAME_CYCLES, 0);
+    offsets = map_offsets();
+    for (int i = 0; i < offsets.size(); i++)
+      expect_reg("reset value", 12'(offsets[i]), reset_model[offsets[i]]);
+    for (int i = 0; i < 5; i++) expect_reg("counter reset", REG_ERR_BUSY + 4 * i, 0);
+    expect_reg("DROP_INVALID", REG_DROP_INVALID, ing_drop_invalid);
+    expect_reg("DROP_RANGE", REG_DROP_RANGE, ing_drop_range);
+    expect_reg("DROP_SNR", REG_DROP_SNR, ing_drop_snr);
+    expect_reg("DROP_ELEV", REG_DROP_ELEV, ing_drop_elev);
+    for (int s = 0; s < S; s++) begin
+      for (int f = 0; f < 7; f++) begin
+        expect_reg("read-out reset", REG_RESULT_BASE + REG_RESULT_STRIDE * s + 4 * f, 0);
+      end
+    end
+    check_active("reset");
+  endtask
+
+  // Random writes with random strobes, read back
+  task automatic test_read_write();
+    int          offsets[$];
+    logic [31:0] data;
+    offsets = map_offsets();
+    repeat (600) begin
+      int offset;
+      offset = offsets[$urandom_range(0, offsets.size()-1)];
+      write_reg(12'(offset), $urandom, 4'($urandom));
+      offset = offsets[$urandom_range(0, offsets.size()-1)];
+      expect_reg("read back", 12'(offset), shadow_model[offset]);
+    end
+    for (int i = 0; i < offsets.size(); i++)
+      expect_reg("read back all", 12'(offsets[i]), shadow_model[offsets[i]]);
+    check_active("after shadow writes");
+  endtask
+
+  // Error responses
+  task automatic test_slave_errors();
+    logic [11:0] unmapped  [$];
+    logic [11:0] read_only [$];
+    logic [31:0] data;
+    logic [31:0] old_value;
+    bit          err;
+    unmapped = '{
+        12'h01C,
+        12'h020,
+        12'h03C,
+        12'h0A4,
+        12'h0FC,
+        12'h11C,
+        12'h13C,
+        12'h1BC,
+        12'h1C0,
+        12'h1FC,
+        12'h214,
+        12'h21C,
+        12'h230,
+        12'h2FC,
+        12'h31C,
+        12'h33C,
+        12'h3BC,
+        12'h3C0,
+        12'h400,
+        12'h800,
+        12'hFFC
+    };
+    foreach (unmapped[i]) begin
+      apb(1'b0, unmapped[i], 32'h0, 4'h0, data, err);
+      check($sformatf("pslverr read %h", unmapped[i]), err, 1);
+      check($sformatf("prdata read %h", unmapped[i]), data, 0);
+      apb(1'b1, unmapped[i], $urandom, 4'hF, data, err);
+      check($sformatf("pslverr write %h", unmapped[i]), err, 1);
+      check($sformatf("prdata write %h", unmapped[i]), data, 0);
+    end
+    read_only = '{
+        REG_ID,
+        REG_STATUS,
+        REG_FRAME_COUNT,
+        REG_FRAME_CYCLES,
+        REG_DROP_INVALID,
+        REG_DROP_RANGE,
+        REG_DROP_SNR,
+        REG_DROP_ELEV
+    };
+    for (int s = 0; s < S; s++) begin
+      for (int f = 0; f < 7; f++) read_only.push_back(REG_RESULT_BASE + 32 * s + 4 * f);
+    end
+    foreach (read_only[i]) begin
+      read_reg(read_only[i], old_value);
+      apb(1'b1, read_only[i], ~old_value, 4'hF, data, err);
+      check($sformatf("pslverr read-only %h", read_only[i]), err, 1);
+      expect_reg("read-only unchanged", read_only[i], old_value);
+    end
+
+    // Bits 1:0 of the address are ignored
+    write_reg(REG_SEED, 32'hA5A5_1234);
+    apb(1'b0, REG_SEED | 12'h3, 32'h0, 4'h0, data, err);
+    check("byte address ignored", data, 32'hA5A5_1234);
+    check("byte address no error", err, 0);
+  endtask
+
+  // Run the vectors of the legality rules
+  task automatic test_legality();
+    int          file;
+    int          count;
+    int          vectors;
+    logic [31:0] value          [LEGAL_FIELDS];
+    int          legal;
+    logic [11:0] fields         [LEGAL_FIELDS];
+    logic [31:0] data;
+    logic [31:0] config_errors;
+    int          commits_before;
+    fields = '{
+        REG_MODE,
+        REG_BUDGET,
+        REG_DESC_ADDR_LO,
+        REG_EGO_ADDR_LO,
+        REG_INLIER_THR,
+        REG_MOVE_THR,
+        REG_MIN_INLIERS,
+        REG_ALIAS_STEP,
+        12'h118,
+        12'h138,
+        12'h158,
+        12'h178,
+        12'h198,
+        12'h1B8
+    };
+    file = $fopen("legal_vectors.txt", "r");
+    if (file == 0) begin
+      failed++;
+      $display("MISMATCH legal_vectors.txt is missing");
+      return;
+    end
+    vectors = 0;
+    read_reg(REG_ERR_CONFIG, config_errors);
+    while (!$feof(
+        file
+    )) begin
+      count = 0;
+      for (int i = 0; i < LEGAL_FIELDS; i++) count += $fscanf(file, "%h", value[i]);
+      count += $fscanf(file, "%d", legal);
+      if (count != LEGAL_FIELDS + 1) break;
+      vectors++;
+      for (int i = 0; i < LEGAL_FIELDS; i++) write_reg(fields[i], value[i]);
+      if (legal != 0) begin
+        run_frame($sformatf("legal vector %0d", vectors), 1'b0);
+        read_reg(REG_STATUS, data);
+        check("CFG_ERR clear after accepted START", data[STATUS_CFG_ERR], 0);
+      end else begin
+        commits_before = commits;
+        write_reg(REG_CTRL, 32'h1);
+        repeat (4) @(posedge clk);
+        check($sformatf("illegal vector %0d refused", vectors), commits, commits_before);
+        config_errors++;
+        expect_reg("ERR_CONFIG", REG_ERR_CONFIG, config_errors);
+        read_reg(REG_STATUS, data);
+        check("STATUS.CFG_ERR", data[STATUS_CFG_ERR], 1);
+        read_reg(REG_IRQ_STATUS, data);
+        check("IRQ START_ERR", data[IRQ_START_ERR], 1);
+        write_reg(REG_IRQ_STATUS, 32'h1 << IRQ_START_ERR);
+        check_active("after refusal");
+      end
+    end
+    $fclose(file);
+    check("legality vectors read", vectors > 100, 1);
+    $display("legality: %0d vectors", vectors);
+  endtask
+
+  // Load a legal configuration with the given sensor count
+  task automatic load_legal(input int count);
+    write_reg(REG_MODE, (count << MODE_COUNT_LSB) | 32'($urandom_range(0, 1)));
+    write_reg(REG_BUDGET, $urandom_range(1, 256));
+    write_reg(REG_DESC_ADDR_LO, $urandom & 32'hFFFF_FF80);
+    write_reg(REG_EGO_ADDR_LO, $urandom & 32'hFFFF_FF80);
+    write_reg(REG_INLIER_THR, 32'h80);
+    write_reg(REG_MOVE_THR, 32'h100);
+    write_reg(REG_MIN_INLIERS, 32'h8);
+  endtask
+
+  // Wrap reciprocals against the Python vectors
+  task automatic test_reciprocals();
+    int          file;
+    int          count;
+    int          lines;
+    logic [15:0] vunamb[S];
+    logic [27:0] recip [S];
+    file = $fopen("recip_vectors.txt", "r");
+    if (file == 0) begin
+      failed++;
+      $display("MISMATCH recip_vectors.txt is missing");
+      return;
+    end
+    lines = 0;
+    load_legal(S);
+    write_reg(REG_MODE, S << MODE_COUNT_LSB);
+    while (!$feof(
+        file
+    )) begin
+      count = 0;
+      for (int s = 0; s < S; s++) begin
+        count += $fscanf(file, "%h", vunamb[s]);
+        count += $fscanf(file, "%h", recip[s]);
+      end
+      if (count != 2 * S) break;
+      lines++;
+      for (int s = 0; s < S; s++) write_reg(REG_SENSOR_BASE + 32 * s + REG_S_VUNAMB, vunamb[s]);
+      fork
+        begin
+          do @(negedge clk); while (!frm_desc_start);
+          for (int s = 0; s < S; s++) begin
+            check($sformatf("wrap reciprocal of %0d", vunamb[s]), frm_wrap_recip[28*s+:28],
+                  recip[s]);
+          end
+        end
+        run_frame($sformatf("reciprocal line %0d", lines), 1'b0);
+      join
+    end
+    $fclose(file);
+    check("reciprocal vectors read", lines > 10, 1);
+    $display("reciprocals: %0d lines", lines);
+  endtask
+
+  // Shadow writes during a frame reach the units only at the next START
+  task automatic test_shadow_active();
+    int offsets[$];
+    offsets = map_offsets();
+    draw_plan(1'b0);
+    plan_manual_ego = 1'b0;
+    load_legal(3);
+    fork
+      run_frame_stub();
+      begin
+        write_reg(REG_CTRL, 32'h1);
+        repeat (3) @(posedge clk);
+        active_model = shadow_model;
+        for (int i = 0; i < offsets.size(); i++) begin
+          if (offsets[i] != REG_MODE) write_reg(12'(offsets[i]), $urandom);
+        end
+        write_reg(REG_MODE, 32'h0000_0352);
+        check_active("during frame");
+        for (int i = 0; i < offsets.size(); i++) begin
+          expect_reg("shadow during frame", 12'(offsets[i]), shadow_model[offsets[i]]);
+        end
+      end
+    join
+    repeat (2) @(posedge clk);
+    check_active("after frame");
+
+    // Make the new shadow copy legal and commit it
+    write_reg(REG_MODE, 32'h0000_0050);
+    write_reg(REG_MIN_INLIERS, 32'h8);
+    write_reg(REG_MOVE_THR, 32'h3FFF);
+    write_reg(REG_DESC_ADDR_LO, 32'h1000);
+    write_reg(REG_EGO_ADDR_LO, 32'h2000);
+    write_reg(REG_BUDGET, 32'h40);
+    run_frame("after shadow writes", 1'b0);
+  endtask
+
+  // START while busy, and START in the frame-done cycle
+  task automatic test_start_busy();
+    logic [31:0] busy_errors;
+    logic [31:0] data;
+    int          commits_before;
+    load_legal(2);
+    read_reg(REG_ERR_BUSY, busy_errors);
+    draw_plan(1'b0);
+    plan_manual_ego = 1'b0;
+    commits_before  = commits;
+    fork
+      run_frame_stub();
+      begin
+        write_reg(REG_CTRL, 32'h1);
+        repeat (3) @(posedge clk);
+        active_model = shadow_model;
+        write_reg(REG_CTRL, 32'h1);
+        write_reg(REG_BUDGET, 32'h0);
+        write_reg(REG_CTRL, 32'h1);
+        write_reg(REG_CTRL, 32'h0);
+        write_reg(REG_CTRL, 32'h1, 4'hE);
+        repeat (3) @(posedge clk);
+        read_reg(REG_STATUS, data);
+        check("BUSY while running", data[STATUS_BUSY], 1);
+        check("BUSY_ERR", data[STATUS_BUSY_ERR], 1);
+        check("no CFG_ERR while busy", data[STATUS_CFG_ERR], 0);
+        expect_reg("ERR_BUSY", REG_ERR_BUSY, busy_errors + 2);
+      end
+    join
+    check("one commit for busy STARTs", commits, commits_before + 1);
+    write_reg(REG_BUDGET, 32'h10);
+
+    // START that meets frame done
+    draw_plan(1'b0);
+    plan_manual_ego = 1'b1;
+    commits_before  = commits;
+    fork
+      run_frame_stub();
+      begin
+        write_reg(REG_CTRL, 32'h1);
+        repeat (3) @(posedge clk);
+        active_model = shadow_model;
+        do @(posedge clk); while (!frm_ego_valid);
+        repeat (2) @(posedge clk);
+
+        // The START pulses two cycles after the setup phase and frame done one cycle
+        // after the ego response, so the response goes with the access phase
+        psel    <= 1'b1;
+        penable <= 1'b0;
+        pwrite  <= 1'b1;
+        paddr   <= REG_CTRL;
+        pwdata  <= 32'h1;
+        pstrb   <= 4'hF;
+        @(posedge clk);
+        penable      <= 1'b1;
+        dma_ego_done <= 1'b1;
+        @(posedge clk);
+        psel         <= 1'b0;
+        penable      <= 1'b0;
+        dma_ego_done <= 1'b0;
+        @(posedge clk);
+        check("START meets frame done", reg_start && frm_done, 1);
+      end
+    join
+    repeat (4) @(posedge clk);
+    check("START in frame-done cycle ignored", commits, commits_before + 1);
+    expect_reg("ERR_BUSY after frame-done START", REG_ERR_BUSY, busy_errors + 3);
+    read_reg(REG_STATUS, data);
+    check("idle after frame-done START", data[STATUS_BUSY], 0);
+    expect_reg("FRAME_COUNT after frame-done START", REG_FRAME_COUNT, frames_done);
+    plan_manual_ego = 1'b0;
+
+    // The next accepted START clears the error bits
+    run_frame("after busy STARTs", 1'b0);
+    read_reg(REG_STATUS, data);
+    check("BUSY_ERR cleared by START", data[STATUS_BUSY_ERR], 0);
+  endtask
+
+  // Interrupt status, enable and line
+  task automatic test_interrupts();
+    logic [31:0] data;
+    write_reg(REG_IRQ_STATUS, 32'h7);
+    expect_reg("IRQ_STATUS cleared", REG_IRQ_STATUS, 0);
+    write_reg(REG_IRQ_ENABLE, 32'hFFFF_FFFF);
+    expect_reg("IRQ_ENABLE bits", REG_IRQ_ENABLE, 32'h7);
+    write_reg(REG_IRQ_ENABLE, 32'h1);
+    check("irq idle", irq, 0);
+
+    // Frame with AXI errors
+    load_legal(4);
+    run_frame("irq frame", 1'b1);
+    read_reg(REG_IRQ_STATUS, data);
+    check("FRAME_DONE set", data[IRQ_FRAME_DONE], 1);
+    check("irq from FRAME_DONE", irq, 1);
+    write_reg(REG_IRQ_STATUS, 32'h1, 4'hE);
+    expect_reg("W1C needs strobe 0", REG_IRQ_STATUS, data);
+    write_reg(REG_IRQ_STATUS, 32'h1);
+    read_reg(REG_IRQ_STATUS, data);
+    check("FRAME_DONE cleared", data[IRQ_FRAME_DONE], 0);
+    check("irq low after W1C", irq, 0);
+    write_reg(REG_IRQ_ENABLE, 32'h0);
+
+    // Frame with a forced read error to see AXI_ERR
+    draw_plan(1'b1);
+    plan_rd_err = 1'b1;
+    plan_manual_ego = 1'b0;
+    fork
+      run_frame_stub();
+      begin
+        write_reg(REG_CTRL, 32'h1);
+        repeat (3) @(posedge clk);
+        active_model = shadow_model;
+      end
+    join
+    repeat (2) @(posedge clk);
+    read_reg(REG_IRQ_STATUS, data);
+    check("AXI_ERR in IRQ_STATUS", data[IRQ_AXI_ERR], 1);
+    read_reg(REG_STATUS, data);
+    check("AXI_ERR in STATUS", data[STATUS_AXI_ERR], 1);
+    check("irq masked", irq, 0);
+    // The line is registered, so it follows a register write by one more cycle
+    write_reg(REG_IRQ_ENABLE, 32'h4);
+    repeat (2) @(posedge clk);
+    check("irq from AXI_ERR", irq, 1);
+    write_reg(REG_IRQ_STATUS, 32'h7);
+    repeat (2) @(posedge clk);
+    check("irq after clearing all", irq, 0);
+
+    // Set wins over a W1C in the same cycle
+    write_reg(REG_IRQ_ENABLE, 32'h1);
+    draw_plan(1'b0);
+    plan_manual_ego = 1'b1;
+    fork
+      run_frame_stub();
+      begin
+        write_reg(REG_CTRL, 32'h1);
+        repeat (3) @(posedge clk);
+        active_model = shadow_model;
+        do @(posedge clk); while (!frm_ego_valid);
+        @(posedge clk);
+        psel         <= 1'b1;
+        penable      <= 1'b0;
+        pwrite       <= 1'b1;
+        paddr        <= REG_IRQ_STATUS;
+        pwdata       <= 32'h7;
+        pstrb        <= 4'hF;
+        dma_ego_done <= 1'b1;
+        @(posedge clk);
+        penable      <= 1'b1;
+        dma_ego_done <= 1'b0;
+        @(negedge clk);
+        check("W1C meets FRAME_DONE", pready && frm_done, 1);
+        @(posedge clk);
+        psel    <= 1'b0;
+        penable <= 1'b0;
+      end
+    join
+    plan_manual_ego = 1'b0;
+    read_reg(REG_IRQ_STATUS, data);
+    check("set wins over W1C", data, 32'h1 << IRQ_FRAME_DONE);
+    check("irq after set wins", irq, 1);
+    write_reg(REG_IRQ_STATUS, 32'h1);
+    write_reg(REG_IRQ_ENABLE, 32'h0);
+  endtask
+
+  // Counters: clear on write, write wins, saturation
+  task automatic test_counters();
+    logic [31:0] data;
+    for (int i = 0; i < 5; i++) begin
+      write_reg(REG_ERR_BUSY + 4 * i, $urandom, 4'($urandom));
+      expect_reg("counter cleared by any write", REG_ERR_BUSY + 4 * i, 0);
+    end
+    repeat (5) begin
+      @(negedge clk);
+      dma_err_desc_inc = 1'b1;
+      @(negedge clk);
+      dma_err_desc_inc = 1'b0;
+    end
+    @(posedge clk);
+    expect_reg("ERR_DESC counts", REG_ERR_DESC, 5);
+
+    // Increment in the access cycle of a clearing write
+    @(posedge clk);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= 1'b1;
+    paddr   <= REG_ERR_DESC;
+    pwdata  <= 32'h0;
+    pstrb   <= 4'h0;
+    @(posedge clk);
+    penable           <= 1'b1;
+    dma_err_desc_inc  <= 1'b1;
+    dma_err_rresp_inc <= 1'b1;
+    @(posedge clk);
+    psel              <= 1'b0;
+    penable           <= 1'b0;
+    dma_err_desc_inc  <= 1'b0;
+    dma_err_rresp_inc <= 1'b0;
+    @(posedge clk);
+    expect_reg("write wins over increment", REG_ERR_DESC, 0);
+    read_reg(REG_ERR_RRESP, data);
+    check("other counter still counts", data != 0, 1);
+
+    // Saturation from a counter one below the maximum
+    write_reg(REG_ERR_BRESP, 0);
+    @(negedge clk);
+    u_regs.g_cnt[4].count = 32'hFFFF_FFFE;
+    repeat (3) begin
+      @(negedge clk);
+      dma_err_bresp_inc = 1'b1;
+      @(negedge clk);
+      dma_err_bresp_inc = 1'b0;
+    end
+    @(posedge clk);
+    expect_reg("counter saturates", REG_ERR_BRESP, 32'hFFFF_FFFF);
+    write_reg(REG_ERR_BRESP, 0);
+    expect_reg("saturated counter clears", REG_ERR_BRESP, 0);
+
+    // Drop counters follow ingest
+    ing_drop_invalid = 16'($urandom);
+    ing_drop_range   = 16'($urandom);
+    ing_drop_snr     = 16'($urandom);
+    ing_drop_elev    = 16'($urandom);
+    expect_reg("DROP_INVALID", REG_DROP_INVALID, ing_drop_invalid);
+    expect_reg("DROP_RANGE", REG_DROP_RANGE, ing_drop_range);
+    expect_reg("DROP_SNR", REG_DROP_SNR, ing_drop_snr);
+    expect_reg("DROP_ELEV", REG_DROP_ELEV, ing_drop_elev);
+  endtask
+
+  initial begin
+    logic [31:0] data;
+    bit          err;
+    passed  = 0;
+    failed  = 0;
+    cyc     = 0;
+    commits = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("hem_regs_tb: seed %0d", seed);
+    build_map();
+    psel              = 1'b0;
+    penable           = 1'b0;
+    pwrite            = 1'b0;
+    paddr             = '0;
+    pwdata            = '0;
+    pstrb             = '0;
+    pprot             = '0;
+    dcu_setup_done    = 1'b0;
+    dma_desc_ar_done  = 1'b0;
+    dma_desc_done     = 1'b0;
+    dma_wr_idle       = 1'b1;
+    dma_ego_done      = 1'b0;
+    dma_bresp_err     = 1'b0;
+    dma_bresp_sensor  = '0;
+    dma_bresp_ego     = 1'b0;
+    dma_err_desc_inc  = 1'b0;
+    dma_err_rresp_inc = 1'b0;
+    dma_err_bresp_inc = 1'b0;
+    lab_done          = 1'b0;
+    hyp_res_valid     = 1'b0;
+    hyp_res_sensor    = '0;
+    hyp_res_flags     = '0;
+    hyp_res_inliers   = '0;
+    hyp_res_accepted  = '0;
+    hyp_res_hyps      = '0;
+    hyp_res_vel       = '0;
+    hyp_res_az_span   = '0;
+    hyp_res_el_span   = '0;
+    hyp_res_sets      = '0;
+    ing_drop_invalid  = 16'h1234;
+    ing_drop_range    = 16'h0001;
+    ing_drop_snr      = 16'hFFFF;
+    ing_drop_elev     = 16'h8000;
+    rst_n             = 1'b0;
+
+    // Access in the first cycle after reset
+    apply_reset();
+    wait (rst_sync_n === 1'b1);
+    apb(1'b0, REG_ID, 32'h0, 4'h0, data, err);
+    check("first access after reset", data, HEM_ID_VALUE);
+    check("first access no error", err, 0);
+    $display("first access: %0d passed, %0d failed", passed, failed);
+
+    test_reset_values();
+    $display("reset values: %0d passed, %0d failed", passed, failed);
+    test_read_write();
+    $display("read and write: %0d passed, %0d failed", passed, failed);
+    test_slave_errors();
+    $display("slave errors: %0d passed, %0d failed", passed, failed);
+
+    // Known legal state for the frame tests
+    apply_reset();
+    repeat (3) @(posedge clk);
+    for (int s = 0; s < S; s++) write_reg(REG_SENSOR_BASE + 32 * s + REG_S_VUNAMB, 32'h2000);
+    load_legal(S);
+    for (int i = 0; i < 3; i++) run_frame($sformatf("plain frame %0d", i), 1'b1);
+    $display("plain frames: %0d passed, %0d failed", passed, failed);
+    test_counters();
+    $display("counters: %0d passed, %0d failed", passed, failed);
+    test_interrupts();
+    $display("interrupts: %0d passed, %0d failed", passed, failed);
+    test_start_busy();
+    $display("START while busy: %0d passed, %0d failed", passed, failed);
+    test_shadow_active();
+    $display("shadow and active: %0d passed, %0d failed", passed, failed);
+    test_reciprocals();
+    $display("wrap reciprocals: %0d passed, %0d failed", passed, failed);
+    test_legality();
+    $display("legality: %0d passed, %0d failed", passed, failed);
+
+    if (failed == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,7 @@
++incdir+rtl/include
+rtl/hem_rst_sync.v
+rtl/hem_regs.v
+rtl/hem_frame_ctrl.v
+dv/checkers/hem_regs_chk.sv
+dv/checkers/hem_frame_ctrl_chk.sv
+dv/unit/regs/hem_regs_tb.sv

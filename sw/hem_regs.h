@@ -1,0 +1,277 @@
+/* Hronov-EME register map and memory formats */
+
+#ifndef HEM_REGS_H
+#define HEM_REGS_H
+
+/* Identification */
+#define HEM_ID_VALUE 0x454D0100u
+
+/* Control and status */
+#define HEM_REG_ID           0x000u
+#define HEM_REG_CTRL         0x004u
+#define HEM_REG_STATUS       0x008u
+#define HEM_REG_IRQ_STATUS   0x00Cu
+#define HEM_REG_IRQ_ENABLE   0x010u
+#define HEM_REG_FRAME_COUNT  0x014u
+#define HEM_REG_FRAME_CYCLES 0x018u
+
+#define HEM_CTRL_START_SHIFT 0u
+#define HEM_CTRL_START_MASK  0x00000001u
+
+#define HEM_STATUS_BUSY_SHIFT     0u
+#define HEM_STATUS_BUSY_MASK      0x00000001u
+#define HEM_STATUS_CFG_ERR_SHIFT  1u
+#define HEM_STATUS_CFG_ERR_MASK   0x00000002u
+#define HEM_STATUS_BUSY_ERR_SHIFT 2u
+#define HEM_STATUS_BUSY_ERR_MASK  0x00000004u
+#define HEM_STATUS_AXI_ERR_SHIFT  3u
+#define HEM_STATUS_AXI_ERR_MASK   0x00000008u
+
+#define HEM_IRQ_FRAME_DONE_SHIFT 0u
+#define HEM_IRQ_FRAME_DONE_MASK  0x00000001u
+#define HEM_IRQ_START_ERR_SHIFT  1u
+#define HEM_IRQ_START_ERR_MASK   0x00000002u
+#define HEM_IRQ_AXI_ERR_SHIFT    2u
+#define HEM_IRQ_AXI_ERR_MASK     0x00000004u
+
+/* Frame configuration, shadowed */
+#define HEM_REG_MODE         0x040u
+#define HEM_REG_BUDGET       0x044u
+#define HEM_REG_SEED         0x048u
+#define HEM_REG_DESC_ADDR_LO 0x04Cu
+#define HEM_REG_DESC_ADDR_HI 0x050u
+#define HEM_REG_EGO_ADDR_LO  0x054u
+#define HEM_REG_EGO_ADDR_HI  0x058u
+#define HEM_REG_GATE_RANGE   0x05Cu
+#define HEM_REG_GATE_SNR     0x060u
+#define HEM_REG_GATE_ELEV    0x064u
+#define HEM_REG_INLIER_THR   0x068u
+#define HEM_REG_MOVE_THR     0x06Cu
+#define HEM_REG_SPREAD_COS   0x070u
+#define HEM_REG_COND_THR     0x074u
+#define HEM_REG_SPAN_MIN     0x078u
+#define HEM_REG_PRIOR_SPEED  0x07Cu
+#define HEM_REG_PRIOR_YAW    0x080u
+#define HEM_REG_ENVELOPE     0x084u
+#define HEM_REG_ALIAS_STEP   0x088u
+#define HEM_REG_CONSENSUS    0x08Cu
+#define HEM_REG_MIN_INLIERS  0x090u
+#define HEM_REG_NOISE_VAR    0x094u
+#define HEM_REG_HUBER        0x098u
+#define HEM_REG_MONITOR      0x09Cu
+#define HEM_REG_MONITOR_THR  0x0A0u
+
+#define HEM_MODE_FIT3D_SHIFT        0u
+#define HEM_MODE_FIT3D_MASK         0x00000001u
+#define HEM_MODE_UNFOLD_SHIFT       1u
+#define HEM_MODE_UNFOLD_MASK        0x00000002u
+#define HEM_MODE_EARLY_STOP_SHIFT   2u
+#define HEM_MODE_EARLY_STOP_MASK    0x00000004u
+#define HEM_MODE_PRIOR_VALID_SHIFT  3u
+#define HEM_MODE_PRIOR_VALID_MASK   0x00000008u
+#define HEM_MODE_SENSOR_COUNT_SHIFT 4u
+#define HEM_MODE_SENSOR_COUNT_MASK  0x00000070u
+#define HEM_MODE_ALIAS_K_SHIFT      8u
+#define HEM_MODE_ALIAS_K_MASK       0x00000300u
+
+#define HEM_BUDGET_SHIFT            0u
+#define HEM_BUDGET_MASK             0x000001FFu
+#define HEM_ADDR_HI_SHIFT           0u
+#define HEM_ADDR_HI_MASK            0x000000FFu
+#define HEM_ADDR_LO_ALIGN_MASK      0x0000007Fu
+#define HEM_GATE_RANGE_MIN_SHIFT    0u
+#define HEM_GATE_RANGE_MIN_MASK     0x0000FFFFu
+#define HEM_GATE_RANGE_MAX_SHIFT    16u
+#define HEM_GATE_RANGE_MAX_MASK     0xFFFF0000u
+#define HEM_GATE_SNR_MIN_SHIFT      0u
+#define HEM_GATE_SNR_MIN_MASK       0x0000FFFFu
+#define HEM_GATE_ELEV_MAX_SHIFT     0u
+#define HEM_GATE_ELEV_MAX_MASK      0x0000FFFFu
+#define HEM_INLIER_THR_SHIFT        0u
+#define HEM_INLIER_THR_MASK         0x00003FFFu
+#define HEM_MOVE_THR_SHIFT          0u
+#define HEM_MOVE_THR_MASK           0x00003FFFu
+#define HEM_SPREAD_COS_SHIFT        0u
+#define HEM_SPREAD_COS_MASK         0x0003FFFFu
+#define HEM_COND_THR_SHIFT          0u
+#define HEM_COND_THR_MASK           0x0000FFFFu
+#define HEM_SPAN_MIN_AZ_SHIFT       0u
+#define HEM_SPAN_MIN_AZ_MASK        0x0000003Fu
+#define HEM_SPAN_MIN_EL_SHIFT       8u
+#define HEM_SPAN_MIN_EL_MASK        0x00003F00u
+#define HEM_PRIOR_SPEED_SHIFT       0u
+#define HEM_PRIOR_SPEED_MASK        0x000FFFFFu
+#define HEM_PRIOR_YAW_SHIFT         0u
+#define HEM_PRIOR_YAW_MASK          0x000FFFFFu
+#define HEM_ENVELOPE_SHIFT          0u
+#define HEM_ENVELOPE_MASK           0x000FFFFFu
+#define HEM_ALIAS_STEP_SHIFT        0u
+#define HEM_ALIAS_STEP_MASK         0x0000FFFFu
+#define HEM_CONSENSUS_PRIOR_REJECT_SHIFT 0u
+#define HEM_CONSENSUS_PRIOR_REJECT_MASK  0x000000FFu
+#define HEM_CONSENSUS_LOW_CONS_SHIFT     8u
+#define HEM_CONSENSUS_LOW_CONS_MASK      0x0000FF00u
+#define HEM_MIN_INLIERS_SHIFT       0u
+#define HEM_MIN_INLIERS_MASK        0x00001FFFu
+#define HEM_NOISE_VAR_SHIFT         0u
+#define HEM_NOISE_VAR_MASK          0x0000FFFFu
+#define HEM_HUBER_SHIFT             0u
+#define HEM_HUBER_MASK              0x00003FFFu
+#define HEM_MONITOR_ALPHA_SHIFT     0u
+#define HEM_MONITOR_ALPHA_MASK      0x0000000Fu
+#define HEM_MONITOR_MIN_SPEED_SHIFT 16u
+#define HEM_MONITOR_MIN_SPEED_MASK  0xFFFF0000u
+#define HEM_MONITOR_THR_SHIFT       0u
+#define HEM_MONITOR_THR_MASK        0x0000FFFFu
+
+/* Reset values of the frame configuration */
+#define HEM_MODE_RESET        0x00000010u
+#define HEM_BUDGET_RESET      0x00000100u
+#define HEM_GATE_RANGE_RESET  0xFFFF0000u
+#define HEM_GATE_ELEV_RESET   0x00004000u
+#define HEM_INLIER_THR_RESET  0x00000080u
+#define HEM_MOVE_THR_RESET    0x00000100u
+#define HEM_SPREAD_COS_RESET  0x0001F839u
+#define HEM_COND_THR_RESET    0x00000800u
+#define HEM_SPAN_MIN_RESET    0x00000104u
+#define HEM_ENVELOPE_RESET    0x00000800u
+#define HEM_CONSENSUS_RESET   0x00004D20u
+#define HEM_MIN_INLIERS_RESET 0x00000008u
+#define HEM_NOISE_VAR_RESET   0x00000010u
+#define HEM_HUBER_RESET       0x00000040u
+#define HEM_MONITOR_RESET     0x0A000004u
+#define HEM_MONITOR_THR_RESET 0x000000B6u
+
+/* Per-sensor configuration, shadowed */
+#define HEM_SENSORS           6u
+#define HEM_SENSOR_BASE       0x100u
+#define HEM_SENSOR_STRIDE     0x020u
+#define HEM_S_MOUNT_X         0x000u
+#define HEM_S_MOUNT_Y         0x004u
+#define HEM_S_MOUNT_Z         0x008u
+#define HEM_S_MOUNT_YAW       0x00Cu
+#define HEM_S_MOUNT_PITCH     0x010u
+#define HEM_S_MOUNT_ROLL      0x014u
+#define HEM_S_VUNAMB          0x018u
+#define HEM_SENSOR_REG(s, r)  (HEM_SENSOR_BASE + HEM_SENSOR_STRIDE * (s) + (r))
+#define HEM_SENSOR_FIELD_MASK 0x0000FFFFu
+
+/* Error and drop counters */
+#define HEM_REG_ERR_BUSY     0x200u
+#define HEM_REG_ERR_CONFIG   0x204u
+#define HEM_REG_ERR_DESC     0x208u
+#define HEM_REG_ERR_RRESP    0x20Cu
+#define HEM_REG_ERR_BRESP    0x210u
+#define HEM_REG_DROP_INVALID 0x220u
+#define HEM_REG_DROP_RANGE   0x224u
+#define HEM_REG_DROP_SNR     0x228u
+#define HEM_REG_DROP_ELEV    0x22Cu
+#define HEM_DROP_MASK        0x0000FFFFu
+
+/* Per-sensor read-outs */
+#define HEM_RESULT_BASE       0x300u
+#define HEM_RESULT_STRIDE     0x020u
+#define HEM_R_VX              0x000u
+#define HEM_R_VY              0x004u
+#define HEM_R_VZ              0x008u
+#define HEM_R_FIT             0x00Cu
+#define HEM_R_SETS            0x010u
+#define HEM_R_SPAN            0x014u
+#define HEM_R_YAW_ERR         0x018u
+#define HEM_RESULT_REG(s, r)  (HEM_RESULT_BASE + HEM_RESULT_STRIDE * (s) + (r))
+
+#define HEM_R_FIT_INLIERS_SHIFT 0u
+#define HEM_R_FIT_INLIERS_MASK  0x00001FFFu
+#define HEM_R_FIT_HYPS_SHIFT    16u
+#define HEM_R_FIT_HYPS_MASK     0x01FF0000u
+#define HEM_R_SETS_SHIFT        0u
+#define HEM_R_SETS_MASK         0x000007FFu
+#define HEM_R_SETS_FLAGS_SHIFT  16u
+#define HEM_R_SETS_FLAGS_MASK   0x00FF0000u
+#define HEM_R_SPAN_AZ_SHIFT     0u
+#define HEM_R_SPAN_AZ_MASK      0x0000003Fu
+#define HEM_R_SPAN_EL_SHIFT     8u
+#define HEM_R_SPAN_EL_MASK      0x00003F00u
+#define HEM_R_SPAN_ACCEPTED_SHIFT 16u
+#define HEM_R_SPAN_ACCEPTED_MASK  0x1FFF0000u
+
+/* Descriptor, 16 bytes, as 32-bit words */
+#define HEM_DESC_BYTES            16u
+#define HEM_DESC_W_LIST_ADDR_LO   0u
+#define HEM_DESC_W_LIST_ADDR_HI   1u
+#define HEM_DESC_LIST_ADDR_HI_MASK 0x000000FFu
+#define HEM_DESC_COUNT_SHIFT      16u
+#define HEM_DESC_COUNT_MASK       0xFFFF0000u
+#define HEM_DESC_W_LABEL_ADDR_LO  2u
+#define HEM_DESC_W_LABEL_ADDR_HI  3u
+#define HEM_DESC_LABEL_ADDR_HI_MASK 0x000000FFu
+#define HEM_DESC_ENABLE_SHIFT     31u
+#define HEM_DESC_ENABLE_MASK      0x80000000u
+#define HEM_DESC_ADDR_ALIGN_MASK  0x0000000Fu
+#define HEM_DESC_COUNT_MAX        4096u
+
+/* Detection record, 16 bytes, as 16-bit halfwords */
+#define HEM_REC_BYTES        16u
+#define HEM_REC_H_RANGE      0u
+#define HEM_REC_H_AZIMUTH    1u
+#define HEM_REC_H_ELEVATION  2u
+#define HEM_REC_H_DOPPLER    3u
+#define HEM_REC_H_SNR        4u
+#define HEM_REC_H_FLAGS      5u
+#define HEM_REC_FLAG_INVALID 0x0001u
+
+/* Label word */
+#define HEM_LABEL_CLASS_SHIFT      0u
+#define HEM_LABEL_CLASS_MASK       0x00000003u
+#define HEM_LABEL_UNFOLD_SHIFT     4u
+#define HEM_LABEL_UNFOLD_MASK      0x000000F0u
+#define HEM_LABEL_GROUND_VEL_SHIFT 16u
+#define HEM_LABEL_GROUND_VEL_MASK  0xFFFF0000u
+#define HEM_CLASS_STATIONARY       0u
+#define HEM_CLASS_MOVING           1u
+#define HEM_CLASS_AMBIGUOUS        2u
+#define HEM_CLASS_GATED            3u
+#define HEM_UNFOLD_INVALID         0x8u
+
+/* Ego record, 32 words */
+#define HEM_EGO_WORDS          32u
+#define HEM_EGO_BYTES          128u
+#define HEM_EGO_W_FRAME_COUNT  0u
+#define HEM_EGO_W_FRAME_FLAGS  1u
+#define HEM_EGO_W_VX           2u
+#define HEM_EGO_W_VY           3u
+#define HEM_EGO_W_VZ           4u
+#define HEM_EGO_W_YAW_RATE     5u
+#define HEM_EGO_W_PITCH_RATE   6u
+#define HEM_EGO_W_TWIST_STATUS 7u
+#define HEM_EGO_W_COV          8u
+#define HEM_EGO_COV_WORDS      15u
+#define HEM_EGO_W_INLIERS      23u
+#define HEM_EGO_W_SENSOR_FLAGS 26u
+#define HEM_EGO_W_HYPOTHESES   28u
+
+#define HEM_EGO_FRAME_FLAGS_MASK         0x000000FFu
+#define HEM_EGO_TWIST_VALID_SHIFT        0u
+#define HEM_EGO_TWIST_VALID_MASK         0x00000001u
+#define HEM_EGO_FIT3D_SHIFT              1u
+#define HEM_EGO_FIT3D_MASK               0x00000002u
+#define HEM_EGO_SENSOR_COUNT_SHIFT       8u
+#define HEM_EGO_SENSOR_COUNT_MASK        0x00000700u
+#define HEM_EGO_INLIERS_MASK             0x1FFFu
+#define HEM_EGO_HYPOTHESES_MASK          0x01FFu
+/* Sensor s: inliers in word 23 + s / 2, hypotheses in word 28 + s / 2, both at bit 16 (s % 2) */
+#define HEM_EGO_PAIR_SHIFT(s)            (16u * ((s) % 2u))
+/* Sensor s: flags in word 26 + s / 4 at bit 8 (s % 4) */
+#define HEM_EGO_FLAGS_SHIFT(s)           (8u * ((s) % 4u))
+
+/* Sensor and frame flags */
+#define HEM_FLAG_DEGENERATE       0x01u
+#define HEM_FLAG_PRIOR_REJECTED   0x02u
+#define HEM_FLAG_LOW_CONSENSUS    0x04u
+#define HEM_FLAG_SENSOR_MISSING   0x08u
+#define HEM_FLAG_MOUNT_MISALIGNED 0x10u
+#define HEM_FLAG_READ_ERROR       0x20u
+#define HEM_FLAG_WRITE_ERROR      0x40u
+#define HEM_FLAG_FALLBACK_2D      0x80u
+
+#endif /* HEM_REGS_H */
