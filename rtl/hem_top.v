@@ -101,7 +101,10 @@ module hem_top (
     wire [HEM_COUNT_W-1:0]       reg_min_inliers;
     wire [S*16-1:0]              reg_mount_x;
     wire [S*16-1:0]              reg_mount_y;
+    // Mount height feeds the twist fusion, which has not been built
+    /* verilator lint_off UNUSEDSIGNAL */
     wire [S*16-1:0]              reg_mount_z;
+    /* verilator lint_on UNUSEDSIGNAL */
     wire [S*16-1:0]              reg_mount_yaw;
     wire [S*16-1:0]              reg_mount_pitch;
     wire [S*16-1:0]              reg_mount_roll;
@@ -201,7 +204,10 @@ module hem_top (
     wire [HEM_CMP_W-1:0]         sto_cmp_data;
     wire                         sto_lscan_valid;
     wire [ENT16_W-1:0]           sto_lscan_data;
+    // Half states are observed by the bound checkers only
+    /* verilator lint_off UNUSEDSIGNAL */
     wire [5:0]                   sto_half_state;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Sampler
     wire                         smp_cmp_valid;
@@ -211,7 +217,10 @@ module hem_top (
     wire                         smp_set_valid;
     wire                         smp_set_eos;
     wire [HEM_SET_CAP_W-1:0]     smp_set_ordinal;
+    // Drawn ordinals are observed by the bound checkers only
+    /* verilator lint_off UNUSEDSIGNAL */
     wire [3*HEM_INDEX_W-1:0]     smp_set_index;
+    /* verilator lint_on UNUSEDSIGNAL */
     wire [3*HEM_U3_W-1:0]        smp_set_u;
     wire [3*HEM_DOPPLER_W-1:0]   smp_set_doppler;
 

@@ -1,3 +1,13 @@
 // Bound checkers
 dv/checkers/hem_fifo_chk.sv
 dv/checkers/hem_dma_chk.sv
+dv/checkers/hem_ingest_chk.sv
+dv/checkers/hem_dcu_chk.sv
+dv/checkers/hem_store_chk.sv
+dv/checkers/hem_sampler_chk.sv
+dv/checkers/hem_solver_chk.sv
+dv/checkers/hem_regs_chk.sv
+dv/checkers/hem_frame_ctrl_chk.sv
+dv/checkers/hem_scorer_chk.sv
+dv/checkers/hem_hypctl_chk.sv
+dv/checkers/hem_labeler_chk.sv

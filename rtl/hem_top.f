@@ -1,0 +1,26 @@
+// Hronov-EME synthesizable sources
++incdir+rtl/include
+rtl/hem_rst_sync.v
+rtl/hem_fifo.v
+rtl/hem_add_cs.v
+rtl/hem_ram_sp.v
+rtl/hem_recip.v
+rtl/hem_regs.v
+rtl/hem_frame_ctrl.v
+rtl/hem_dma_burst.v
+rtl/hem_dma_rd.v
+rtl/hem_dma_wr.v
+rtl/hem_dma.v
+rtl/hem_ingest.v
+rtl/hem_cordic.v
+rtl/hem_mount.v
+rtl/hem_dcu.v
+rtl/hem_store_half.v
+rtl/hem_store.v
+rtl/hem_sampler.v
+rtl/hem_solver.v
+rtl/hem_residual.v
+rtl/hem_scorer.v
+rtl/hem_hypctl.v
+rtl/hem_labeler.v
+rtl/hem_top.v
