@@ -156,45 +156,77 @@ module hem_recip #(
     end
   endfunction
 
-  reg         [LATENCY-1:0] rcp_valid;
-  reg         [  TAG_W-1:0] rcp_tag        [0:LATENCY-1];
-  reg         [       31:0] rcp_mant       [0:LATENCY-1];
-  reg         [ SEED_W-1:0] rcp_seed_s1;
-  reg         [ SEED_W-1:0] rcp_seed_s2;
-  reg         [ SEED_W-1:0] rcp_seed_s3;
-  reg         [ SEED_W-1:0] rcp_seed_s4;
-  reg         [       28:0] rcp_prod_s2;
-  reg signed  [   E0_W-1:0] rcp_e0_s3;
+  reg        [LATENCY-1:0] rcp_valid;
+  reg        [  TAG_W-1:0] rcp_tag          [0:LATENCY-1];
+  reg        [       31:0] rcp_mant         [0:LATENCY-1];
+  reg        [ SEED_W-1:0] rcp_seed_s1;
+  reg        [ SEED_W-1:0] rcp_seed_s2;
+  reg        [ SEED_W-1:0] rcp_seed_s3;
+  reg        [ SEED_W-1:0] rcp_seed_s4;
+  reg        [       28:0] rcp_prod_s2;
+  reg signed [   E0_W-1:0] rcp_e0_s3;
+  reg signed [       22:0] rcp_corr_high_s4;
   // Low product bits fall below the precision carried forward
   /* verilator lint_off UNUSEDSIGNAL */
-  reg signed  [       32:0] rcp_corr_s4;
-  reg         [       17:0] rcp_r1_s5;
-  reg         [       17:0] rcp_r1_s6;
-  reg         [       17:0] rcp_r1_s7;
-  reg         [       17:0] rcp_r1_s8;
-  reg         [       17:0] rcp_r1_s9;
-  reg         [       33:0] rcp_mr_high_s6;
-  reg         [       33:0] rcp_mr_low_s6;
-  reg         [       49:0] rcp_mr_s7;
-  reg signed  [   E1_W-1:0] rcp_e1_s8;
-  reg signed  [       40:0] rcp_corr_s9;
-  reg         [       31:0] rcp_recip_s10;
-  integer                   stage;
-
-  wire        [       26:0] rcp_r1_full;
-  wire signed [       50:0] rcp_e1_full;
-  wire signed [       32:0] rcp_r2_full;
-  wire signed [       29:0] rcp_e0_full;
+  reg        [       21:0] rcp_corr_low_s4;
   /* verilator lint_on UNUSEDSIGNAL */
+  reg        [       17:0] rcp_r1_s5;
+  reg        [       17:0] rcp_r1_s6;
+  reg        [       17:0] rcp_r1_s7;
+  reg        [       17:0] rcp_r1_s8;
+  reg        [       17:0] rcp_r1_s9;
+  // Bits 33:22 of the high half fall outside the 38-bit window of e1
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg        [       33:0] rcp_mr_high_s6;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg        [       33:0] rcp_mr_low_s6;
+  reg        [       37:0] rcp_mr_s7;
+  reg signed [   E1_W-1:0] rcp_e1_s8;
+  reg signed [       22:0] rcp_corr_high_s9;
+  // Low product bits fall below the precision carried forward
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg        [       35:0] rcp_corr_low_s9;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg        [       31:0] rcp_recip_s10;
+  integer                  stage;
 
-  assign rcp_r1_full = {rcp_seed_s4, 16'd0} + {{5{rcp_corr_s4[32]}}, rcp_corr_s4[32:11]};
-  assign rcp_e1_full = $signed({1'b0, 50'h1_0000_0000_0000}) - $signed({1'b0, rcp_mr_s7});
-  assign rcp_e0_full = $signed({1'b0, 29'h0800_0000}) - $signed({1'b0, rcp_prod_s2});
-  assign rcp_r2_full = $signed(
-      {1'b0, rcp_r1_s9, 14'd0}
-  ) + $signed(
-      {{10{rcp_corr_s9[40]}}, rcp_corr_s9[40:18]}
+  // The top bits of these sums are sign copies
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire       [       26:0] rcp_r1_full;
+  wire       [       37:0] rcp_mr_sum;
+  wire       [       37:0] rcp_e1_full;
+  wire       [       28:0] rcp_e0_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire       [       31:0] rcp_r2_full;
+
+  // Join the split correction r0 e0 at bit 11
+  assign rcp_r1_full = {rcp_seed_s4, 16'd0} + {{4{rcp_corr_high_s4[22]}}, rcp_corr_high_s4} +
+                         {16'd0, rcp_corr_low_s4[21:11]};
+
+  // Only bits 37:16 of m r1 reach e1, and bits 49:38 drop out of 2^48 - m r1
+  hem_add_cs #(
+      .WIDTH(38),
+      .SPLIT(19)
+  ) u_mr_sum (
+      .a  ({rcp_mr_high_s6[21:0], 16'd0}),
+      .b  ({4'd0, rcp_mr_low_s6}),
+      .sum(rcp_mr_sum)
   );
+
+  hem_add_cs #(
+      .WIDTH(38),
+      .SPLIT(19)
+  ) u_e1_neg (
+      .a  (~rcp_mr_s7),
+      .b  (38'd1),
+      .sum(rcp_e1_full)
+  );
+
+  assign rcp_e0_full = 29'h0800_0000 - rcp_prod_s2;
+
+  // Join the split correction r1 e1 at bit 18, modulo 2^32
+  assign rcp_r2_full = {rcp_r1_s9, 14'd0} + {{9{rcp_corr_high_s9[22]}}, rcp_corr_high_s9} +
+                         {14'd0, rcp_corr_low_s9[35:18]};
 
   // Track valid, tag and mantissa
   always @(posedge clk or negedge rst_n) begin
@@ -217,48 +249,60 @@ module hem_recip #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rcp_seed_s1    <= {SEED_W{1'b0}};
-      rcp_seed_s2    <= {SEED_W{1'b0}};
-      rcp_seed_s3    <= {SEED_W{1'b0}};
-      rcp_seed_s4    <= {SEED_W{1'b0}};
-      rcp_prod_s2    <= 29'd0;
-      rcp_e0_s3      <= {E0_W{1'b0}};
-      rcp_corr_s4    <= 33'd0;
-      rcp_r1_s5      <= 18'd0;
-      rcp_r1_s6      <= 18'd0;
-      rcp_r1_s7      <= 18'd0;
-      rcp_r1_s8      <= 18'd0;
-      rcp_r1_s9      <= 18'd0;
-      rcp_mr_high_s6 <= 34'd0;
-      rcp_mr_low_s6  <= 34'd0;
-      rcp_mr_s7      <= 50'd0;
-      rcp_e1_s8      <= {E1_W{1'b0}};
-      rcp_corr_s9    <= 41'd0;
-      rcp_recip_s10  <= 32'd0;
+      rcp_seed_s1      <= {SEED_W{1'b0}};
+      rcp_seed_s2      <= {SEED_W{1'b0}};
+      rcp_seed_s3      <= {SEED_W{1'b0}};
+      rcp_seed_s4      <= {SEED_W{1'b0}};
+      rcp_prod_s2      <= 29'd0;
+      rcp_e0_s3        <= {E0_W{1'b0}};
+      rcp_corr_high_s4 <= 23'sd0;
+      rcp_corr_low_s4  <= 22'd0;
+      rcp_r1_s5        <= 18'd0;
+      rcp_r1_s6        <= 18'd0;
+      rcp_r1_s7        <= 18'd0;
+      rcp_r1_s8        <= 18'd0;
+      rcp_r1_s9        <= 18'd0;
+      rcp_mr_high_s6   <= 34'd0;
+      rcp_mr_low_s6    <= 34'd0;
+      rcp_mr_s7        <= 38'd0;
+      rcp_e1_s8        <= {E1_W{1'b0}};
+      rcp_corr_high_s9 <= 23'sd0;
+      rcp_corr_low_s9  <= 36'd0;
+      rcp_recip_s10    <= 32'd0;
     end else begin
       // Look up the seed
-      rcp_seed_s1    <= recip_seed(in_mant[30:24]);
+      rcp_seed_s1 <= recip_seed(in_mant[30:24]);
 
       // First Newton step: e0 = 1 - m r0, r1 = r0 + r0 e0
-      rcp_seed_s2    <= rcp_seed_s1;
-      rcp_prod_s2    <= rcp_mant[0][31:14] * rcp_seed_s1;
-      rcp_seed_s3    <= rcp_seed_s2;
-      rcp_e0_s3      <= rcp_e0_full[E0_W-1:0];
-      rcp_seed_s4    <= rcp_seed_s3;
-      rcp_corr_s4    <= $signed({1'b0, rcp_seed_s3}) * rcp_e0_s3;
-      rcp_r1_s5      <= rcp_r1_full[26:9];
+      rcp_seed_s2 <= rcp_seed_s1;
+      rcp_prod_s2 <= {11'd0, rcp_mant[0][31:14]} * {18'd0, rcp_seed_s1};
+      rcp_seed_s3 <= rcp_seed_s2;
+      rcp_e0_s3 <= $signed(rcp_e0_full[E0_W-1:0]);
+      rcp_seed_s4 <= rcp_seed_s3;
+      rcp_corr_high_s4 <= $signed(
+          {1'b0, rcp_seed_s3}
+      ) * $signed(
+          {rcp_e0_s3[E0_W-1], rcp_e0_s3[E0_W-1:11]}
+      );
+      rcp_corr_low_s4 <= {11'd0, rcp_seed_s3} * {11'd0, rcp_e0_s3[10:0]};
+      rcp_r1_s5 <= rcp_r1_full[26:9];
 
       // Second Newton step on the full mantissa
-      rcp_r1_s6      <= rcp_r1_s5;
-      rcp_mr_high_s6 <= rcp_mant[4][31:16] * rcp_r1_s5;
-      rcp_mr_low_s6  <= rcp_mant[4][15:0] * rcp_r1_s5;
-      rcp_r1_s7      <= rcp_r1_s6;
-      rcp_mr_s7      <= {rcp_mr_high_s6, 16'd0} + {16'd0, rcp_mr_low_s6};
-      rcp_r1_s8      <= rcp_r1_s7;
-      rcp_e1_s8      <= rcp_e1_full[E1_W+15:16];
-      rcp_r1_s9      <= rcp_r1_s8;
-      rcp_corr_s9    <= $signed({1'b0, rcp_r1_s8}) * rcp_e1_s8;
-      rcp_recip_s10  <= rcp_r2_full[31:0];
+      rcp_r1_s6 <= rcp_r1_s5;
+      rcp_mr_high_s6 <= {18'd0, rcp_mant[4][31:16]} * {16'd0, rcp_r1_s5};
+      rcp_mr_low_s6 <= {18'd0, rcp_mant[4][15:0]} * {16'd0, rcp_r1_s5};
+      rcp_r1_s7 <= rcp_r1_s6;
+      rcp_mr_s7 <= rcp_mr_sum;
+      rcp_r1_s8 <= rcp_r1_s7;
+      rcp_e1_s8 <= $signed(rcp_e1_full[E1_W+15:16]);
+      rcp_r1_s9 <= rcp_r1_s8;
+      rcp_corr_high_s9 <= $signed(
+          {1'b0, rcp_r1_s8}
+      ) * $signed(
+          {{15{rcp_e1_s8[E1_W-1]}}, rcp_e1_s8[E1_W-1:18]}
+      );
+      rcp_corr_low_s9 <= {18'd0, rcp_r1_s8} * {18'd0, rcp_e1_s8[17:0]};
+      rcp_recip_s10 <= rcp_r2_full;
     end
   end
 

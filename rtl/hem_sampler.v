@@ -385,7 +385,8 @@ module hem_sampler (
         {smp_done2 ? smp_res2 : smp_cand2, smp_in2_idx1, smp_in2_idx0} :
         {{IDX_W{1'b0}}, smp_done1 ? smp_res1 : smp_cand1, smp_in1_idx0};
   assign smp_fch_take = smp_last_move;
-  assign smp_fch_cur = smp_fch_idx[smp_fch_pos*IDX_W+:IDX_W];
+  assign smp_fch_cur = (smp_fch_pos == 2'd0) ? smp_fch_idx[0+:IDX_W] :
+                       (smp_fch_pos == 2'd1) ? smp_fch_idx[IDX_W+:IDX_W] : smp_fch_idx[2*IDX_W+:IDX_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -536,17 +537,17 @@ module hem_sampler (
   end
 
   // Spread check stage 1: pairwise products
-  wire signed [  HEM_COS_W-1:0] smp_ux0 = smp_x0_u[0*U_W+ENT_UX_LSB+:HEM_COS_W];
-  wire signed [  HEM_COS_W-1:0] smp_uy0 = smp_x0_u[0*U_W+ENT_UY_LSB+:HEM_COS_W];
-  wire signed [  HEM_COS_W-1:0] smp_uz0 = smp_x0_u[0*U_W+ENT_UZ_LSB+:HEM_COS_W];
-  wire signed [  HEM_COS_W-1:0] smp_ux1 = smp_x0_u[1*U_W+ENT_UX_LSB+:HEM_COS_W];
-  wire signed [  HEM_COS_W-1:0] smp_uy1 = smp_x0_u[1*U_W+ENT_UY_LSB+:HEM_COS_W];
-  wire signed [  HEM_COS_W-1:0] smp_uz1 = smp_x0_u[1*U_W+ENT_UZ_LSB+:HEM_COS_W];
-  wire signed [  HEM_COS_W-1:0] smp_ux2 = smp_x0_u[2*U_W+ENT_UX_LSB+:HEM_COS_W];
-  wire signed [  HEM_COS_W-1:0] smp_uy2 = smp_x0_u[2*U_W+ENT_UY_LSB+:HEM_COS_W];
-  wire signed [  HEM_COS_W-1:0] smp_uz2 = smp_x0_u[2*U_W+ENT_UZ_LSB+:HEM_COS_W];
+  wire signed [  HEM_COS_W-1:0] smp_ux0 = $signed(smp_x0_u[0*U_W+ENT_UX_LSB+:HEM_COS_W]);
+  wire signed [  HEM_COS_W-1:0] smp_uy0 = $signed(smp_x0_u[0*U_W+ENT_UY_LSB+:HEM_COS_W]);
+  wire signed [  HEM_COS_W-1:0] smp_uz0 = $signed(smp_x0_u[0*U_W+ENT_UZ_LSB+:HEM_COS_W]);
+  wire signed [  HEM_COS_W-1:0] smp_ux1 = $signed(smp_x0_u[1*U_W+ENT_UX_LSB+:HEM_COS_W]);
+  wire signed [  HEM_COS_W-1:0] smp_uy1 = $signed(smp_x0_u[1*U_W+ENT_UY_LSB+:HEM_COS_W]);
+  wire signed [  HEM_COS_W-1:0] smp_uz1 = $signed(smp_x0_u[1*U_W+ENT_UZ_LSB+:HEM_COS_W]);
+  wire signed [  HEM_COS_W-1:0] smp_ux2 = $signed(smp_x0_u[2*U_W+ENT_UX_LSB+:HEM_COS_W]);
+  wire signed [  HEM_COS_W-1:0] smp_uy2 = $signed(smp_x0_u[2*U_W+ENT_UY_LSB+:HEM_COS_W]);
+  wire signed [  HEM_COS_W-1:0] smp_uz2 = $signed(smp_x0_u[2*U_W+ENT_UZ_LSB+:HEM_COS_W]);
 
-  wire signed [  HEM_COS_W-1:0] smp_uz1_3d = smp_3d ? smp_uz1 : {HEM_COS_W{1'b0}};
+  wire signed [  HEM_COS_W-1:0] smp_uz1_3d = smp_3d ? smp_uz1 : $signed({HEM_COS_W{1'b0}});
 
   reg                           smp_x1_valid;
   reg                           smp_x1_eos;
@@ -607,6 +608,63 @@ module hem_sampler (
   reg signed [  DOT_W-1:0] smp_dot02;
   reg signed [  DOT_W-1:0] smp_dot12;
 
+  // Reduce three products to two, then add carry-select
+  function [2*DOT_W-1:0] carry_save;
+    input signed [2*HEM_COS_W-1:0] first;
+    input signed [2*HEM_COS_W-1:0] second;
+    input signed [2*HEM_COS_W-1:0] third;
+    reg [DOT_W-1:0] a;
+    reg [DOT_W-1:0] b;
+    reg [DOT_W-1:0] c;
+    reg [DOT_W-2:0] carry;
+    begin
+      a = {{(DOT_W - 2 * HEM_COS_W) {first[2*HEM_COS_W-1]}}, first};
+      b = {{(DOT_W - 2 * HEM_COS_W) {second[2*HEM_COS_W-1]}}, second};
+      c = {{(DOT_W - 2 * HEM_COS_W) {third[2*HEM_COS_W-1]}}, third};
+      carry = (a[DOT_W-2:0] & b[DOT_W-2:0]) | (a[DOT_W-2:0] & c[DOT_W-2:0]) |
+              (b[DOT_W-2:0] & c[DOT_W-2:0]);
+      carry_save = {carry, 1'b0, a ^ b ^ c};
+    end
+  endfunction
+
+  wire [2*DOT_W-1:0] smp_cs01;
+  wire [2*DOT_W-1:0] smp_cs02;
+  wire [2*DOT_W-1:0] smp_cs12;
+  wire [  DOT_W-1:0] smp_dot01_sum;
+  wire [  DOT_W-1:0] smp_dot02_sum;
+  wire [  DOT_W-1:0] smp_dot12_sum;
+
+  assign smp_cs01 = carry_save(smp_p01x, smp_p01y, smp_p01z);
+  assign smp_cs02 = carry_save(smp_p02x, smp_p02y, smp_p02z);
+  assign smp_cs12 = carry_save(smp_p12x, smp_p12y, smp_p12z);
+
+  hem_add_cs #(
+      .WIDTH(DOT_W),
+      .SPLIT(DOT_W / 2)
+  ) u_dot01 (
+      .a  (smp_cs01[DOT_W-1:0]),
+      .b  (smp_cs01[2*DOT_W-1:DOT_W]),
+      .sum(smp_dot01_sum)
+  );
+
+  hem_add_cs #(
+      .WIDTH(DOT_W),
+      .SPLIT(DOT_W / 2)
+  ) u_dot02 (
+      .a  (smp_cs02[DOT_W-1:0]),
+      .b  (smp_cs02[2*DOT_W-1:DOT_W]),
+      .sum(smp_dot02_sum)
+  );
+
+  hem_add_cs #(
+      .WIDTH(DOT_W),
+      .SPLIT(DOT_W / 2)
+  ) u_dot12 (
+      .a  (smp_cs12[DOT_W-1:0]),
+      .b  (smp_cs12[2*DOT_W-1:DOT_W]),
+      .sum(smp_dot12_sum)
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       smp_x2_valid <= 1'b0;
@@ -623,15 +681,9 @@ module hem_sampler (
       smp_x2_idx <= smp_x1_idx;
       smp_x2_u <= smp_x1_u;
       smp_x2_d <= smp_x1_d;
-      smp_dot01    <= {{2{smp_p01x[2*HEM_COS_W-1]}}, smp_p01x} +
-                            {{2{smp_p01y[2*HEM_COS_W-1]}}, smp_p01y} +
-                            {{2{smp_p01z[2*HEM_COS_W-1]}}, smp_p01z};
-      smp_dot02    <= {{2{smp_p02x[2*HEM_COS_W-1]}}, smp_p02x} +
-                            {{2{smp_p02y[2*HEM_COS_W-1]}}, smp_p02y} +
-                            {{2{smp_p02z[2*HEM_COS_W-1]}}, smp_p02z};
-      smp_dot12    <= {{2{smp_p12x[2*HEM_COS_W-1]}}, smp_p12x} +
-                            {{2{smp_p12y[2*HEM_COS_W-1]}}, smp_p12y} +
-                            {{2{smp_p12z[2*HEM_COS_W-1]}}, smp_p12z};
+      smp_dot01    <= $signed(smp_dot01_sum);
+      smp_dot02    <= $signed(smp_dot02_sum);
+      smp_dot12    <= $signed(smp_dot12_sum);
     end
   end
 
@@ -672,7 +724,9 @@ module hem_sampler (
   wire [OUT_W-1:0] smp_out_pop_data;
   // Credits keep the queue from filling, so its full flag is not needed
   /* verilator lint_off UNUSEDSIGNAL */
+  // slang lint_off unused-but-set-net
   wire             smp_out_full;
+  // slang lint_on unused-but-set-net
   /* verilator lint_on UNUSEDSIGNAL */
   wire             smp_out_empty;
   wire             smp_out_pop;

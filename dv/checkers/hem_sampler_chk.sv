@@ -18,25 +18,38 @@ module hem_sampler_chk (
     input logic [ 35:0] smp_set_index,
     input logic [161:0] smp_set_u,
     input logic [ 47:0] smp_set_doppler,
-    input logic         slv_set_ready
+    input logic         slv_set_ready,
+    input logic         smp_marker_push,
+    input logic         smp_out_empty
 );
 
   logic [11:0] index0;
   logic [11:0] index1;
   logic [11:0] index2;
   logic        take;
+  logic        fit_open;
   int          eos_count;
+  int          pushed_count;
 
   assign index0 = smp_set_index[11:0];
   assign index1 = smp_set_index[23:12];
   assign index2 = smp_set_index[35:24];
   assign take   = smp_set_valid && slv_set_ready;
 
-  // Count markers per fit
+  // Count markers made and delivered per fit
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) eos_count <= 0;
-    else if (hyp_fit_start) eos_count <= 0;
-    else if (take && smp_set_eos) eos_count <= eos_count + 1;
+    if (!rst_n) begin
+      eos_count    <= 0;
+      pushed_count <= 0;
+      fit_open     <= 1'b0;
+    end else if (hyp_fit_start || hyp_fit_stop) begin
+      eos_count    <= 0;
+      pushed_count <= 0;
+      fit_open     <= hyp_fit_start;
+    end else begin
+      if (take && smp_set_eos) eos_count <= eos_count + 1;
+      if (smp_marker_push) pushed_count <= pushed_count + 1;
+    end
   end
 
   // Indices of a set are below A and distinct
@@ -62,6 +75,22 @@ module hem_sampler_chk (
   a_one_marker :
   assert property (@(posedge clk) disable iff (!rst_n) eos_count <= 1)
   else $error("hem_sampler_chk: more than one end-of-supply marker in %m");
+
+  // A fit ended by a start or stop has delivered exactly one marker, unless it was
+  // cut short while the sampler still drew or still held undelivered sets
+  a_marker_per_fit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        (hyp_fit_start || hyp_fit_stop) && fit_open && pushed_count == 1 && smp_out_empty |->
+            eos_count == 1)
+  else $error("hem_sampler_chk: fit ended without its end-of-supply marker in %m");
+
+  a_marker_made_once :
+  assert property (@(posedge clk) disable iff (!rst_n) pushed_count <= 1)
+  else $error("hem_sampler_chk: more than one end-of-supply marker made in %m");
+
+  a_marker_delivered_only_if_made :
+  assert property (@(posedge clk) disable iff (!rst_n) eos_count <= pushed_count)
+  else $error("hem_sampler_chk: marker delivered that was not made in %m");
 
   a_nothing_after_marker :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -116,5 +145,7 @@ bind hem_sampler hem_sampler_chk u_hem_sampler_chk (
     .smp_set_index  (smp_set_index),
     .smp_set_u      (smp_set_u),
     .smp_set_doppler(smp_set_doppler),
-    .slv_set_ready  (slv_set_ready)
+    .slv_set_ready  (slv_set_ready),
+    .smp_marker_push(smp_push && smp_x2_eos),
+    .smp_out_empty  (smp_out_empty)
 );

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/hem_fifo.v
+rtl/hem_add_cs.v
 rtl/hem_sampler.v
 dv/checkers/hem_fifo_chk.sv
 dv/checkers/hem_sampler_chk.sv
