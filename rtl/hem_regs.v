@@ -127,8 +127,10 @@ module hem_regs (
   input wire pwrite;
   // Address bits 1:0 and the protection are accepted and ignored
   /* verilator lint_off UNUSEDSIGNAL */
+  // slang lint_off unused-port
   input wire [HEM_APB_ADDR_W-1:0] paddr;
   input wire [2:0] pprot;
+  // slang lint_on unused-port
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [HEM_APB_DATA_W-1:0] pwdata;
   input wire [3:0] pstrb;

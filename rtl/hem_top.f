@@ -18,6 +18,9 @@ rtl/hem_dcu.v
 rtl/hem_store_half.v
 rtl/hem_store.v
 rtl/hem_sampler.v
+rtl/hem_solver_front.v
+rtl/hem_solver_cramer.v
+rtl/hem_solver_div.v
 rtl/hem_solver.v
 rtl/hem_residual.v
 rtl/hem_scorer.v

@@ -103,7 +103,9 @@ module hem_top (
     wire [S*16-1:0]              reg_mount_y;
     // Mount height feeds the twist fusion, which has not been built
     /* verilator lint_off UNUSEDSIGNAL */
+    // slang lint_off unused-but-set-net
     wire [S*16-1:0]              reg_mount_z;
+    // slang lint_on unused-but-set-net
     /* verilator lint_on UNUSEDSIGNAL */
     wire [S*16-1:0]              reg_mount_yaw;
     wire [S*16-1:0]              reg_mount_pitch;
@@ -206,7 +208,9 @@ module hem_top (
     wire [ENT16_W-1:0]           sto_lscan_data;
     // Half states are observed by the bound checkers only
     /* verilator lint_off UNUSEDSIGNAL */
+    // slang lint_off unused-but-set-net
     wire [5:0]                   sto_half_state;
+    // slang lint_on unused-but-set-net
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Sampler
@@ -219,7 +223,9 @@ module hem_top (
     wire [HEM_SET_CAP_W-1:0]     smp_set_ordinal;
     // Drawn ordinals are observed by the bound checkers only
     /* verilator lint_off UNUSEDSIGNAL */
+    // slang lint_off unused-but-set-net
     wire [3*HEM_INDEX_W-1:0]     smp_set_index;
+    // slang lint_on unused-but-set-net
     /* verilator lint_on UNUSEDSIGNAL */
     wire [3*HEM_U3_W-1:0]        smp_set_u;
     wire [3*HEM_DOPPLER_W-1:0]   smp_set_doppler;
