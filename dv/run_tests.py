@@ -17,7 +17,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[1]
 LIST_DIR = ROOT / "dv" / "tests" / "lists"
 KNOWN_FILE = ROOT / "dv" / "tests" / "known_failures.txt"
-BUILD_DIR = ROOT / "build" / "tests"
+BUILD_DIR = Path(os.environ["HEM_TEST_DIR"]).resolve() if os.environ.get("HEM_TEST_DIR") else ROOT / "build" / "tests"
 SIM_WRAPPER = ROOT / "tools" / "sim"
 COVERAGE_CONFIG = ROOT / "dv" / "coverage" / "exclusions.vlt"
 
@@ -362,7 +362,8 @@ def main():
             ok, reason, elapsed = future.result()
             done += 1
             tag = f"[{done}/{len(selected)}]"
-            log = (BUILD_DIR / test.name / "sim.log").relative_to(ROOT)
+            log = BUILD_DIR / test.name / "sim.log"
+            log = log.relative_to(ROOT) if log.is_relative_to(ROOT) else log
             if test.name in known:
                 if ok:
                     counts["passed"] += 1

@@ -47,9 +47,13 @@ def make_copy(row):
     # Plant the fault
     target = copy / row["file"]
     lines = target.read_text().splitlines(keepends=True)
+    # Find the drawn line, following it when later edits have moved it
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return None, f"line {row['line']} of {row['file']} no longer reads '{row['old']}'"
+        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if not matches:
+            return None, f"{row['file']} no longer holds '{row['old']}'"
+        index = min(matches, key=lambda number: abs(number - index))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
