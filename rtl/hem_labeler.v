@@ -70,6 +70,8 @@ module hem_labeler (
     reg  [            LANES-1:0] lab_lanes_d2;
     reg  [        ROW_TAG_W-1:0] lab_row_tag_d1;
     reg  [        ROW_TAG_W-1:0] lab_row_tag_d2;
+    reg                          lab_valid_d3;
+    reg  [        ROW_TAG_W-1:0] lab_row_tag_d3;
     wire                         lab_request;
     wire [        BUF_LEVEL_W:0] lab_rows_held;
     wire [            LANES-1:0] lab_lanes;
@@ -113,8 +115,8 @@ module hem_labeler (
     /* verilator lint_off UNUSEDSIGNAL */
     wire [      HEM_COUNT_W-1:0] lab_beats_up;
     /* verilator lint_on UNUSEDSIGNAL */
-    wire [                  6:0] lab_vu_base;
-    wire [                  7:0] lab_recip_base;
+    reg  [         HEM_VU_W-1:0] lab_vu_pick;
+    reg  [ HEM_WRAP_RECIP_W-1:0] lab_recip_pick;
 
     genvar gl;
 
@@ -144,30 +146,18 @@ module hem_labeler (
             lab_done_pulse  <= 1'b0;
             lab_sensor      <= {HEM_SENSOR_W{1'b0}};
             lab_count       <= {HEM_COUNT_W{1'b0}};
-            lab_addr        <= {HEM_AXI_ADDR_W{1'b0}};
             lab_vel_valid   <= 1'b0;
-            lab_vel         <= {HEM_VEL3_W{1'b0}};
-            lab_period      <= 21'd0;
-            lab_recip       <= {HEM_WRAP_RECIP_W{1'b0}};
-            lab_thr4        <= {THR4_W{1'b0}};
-            lab_move4       <= {THR4_W{1'b0}};
             lab_row         <= {HEM_ROW_W{1'b0}};
             lab_rows_left   <= {ROWS_W{1'b0}};
             buf_beats_left  <= {BEATS_W{1'b0}};
         end else begin
             lab_start_pulse <= 1'b0;
             lab_done_pulse  <= 1'b0;
-            lab_thr4        <= {reg_inlier_thr, 2'b00};
-            lab_move4       <= {reg_move_thr, 2'b00};
 
             if (hyp_lab_start && !lab_busy) begin
                 lab_sensor     <= hyp_lab_sensor;
                 lab_count      <= hyp_lab_count;
-                lab_addr       <= hyp_lab_label_addr;
                 lab_vel_valid  <= hyp_lab_vel_valid;
-                lab_vel        <= hyp_lab_vel_valid ? hyp_lab_vel : {HEM_VEL3_W{1'b0}};
-                lab_period     <= {2'b00, reg_vunamb[lab_vu_base+:HEM_VU_W], 3'b000};
-                lab_recip      <= frm_wrap_recip[lab_recip_base+:HEM_WRAP_RECIP_W];
                 lab_row        <= {HEM_ROW_W{1'b0}};
                 lab_rows_left  <= lab_rows_up[HEM_COUNT_W-1:4];
                 buf_beats_left <= lab_beats_up[HEM_COUNT_W-1:2];
@@ -201,9 +191,32 @@ module hem_labeler (
         end
     end
 
-    assign lab_beats_up   = hyp_lab_count + 13'd3;
-    assign lab_vu_base    = {4'd0, hyp_lab_sensor} * 7'd16;
-    assign lab_recip_base = {5'd0, hyp_lab_sensor} * 8'd28;
+    assign lab_beats_up = hyp_lab_count + 13'd3;
+
+    // Pick the wrap constants of the sensor, zero past the last sensor
+    always @(*) begin : p_sensor
+        integer sensor;
+        lab_vu_pick    = {HEM_VU_W{1'b0}};
+        lab_recip_pick = {HEM_WRAP_RECIP_W{1'b0}};
+        for (sensor = 0; sensor < HEM_SENSORS; sensor = sensor + 1) begin
+            if (hyp_lab_sensor == sensor[HEM_SENSOR_W-1:0]) begin
+                lab_vu_pick    = reg_vunamb[sensor*HEM_VU_W+:HEM_VU_W];
+                lab_recip_pick = frm_wrap_recip[sensor*HEM_WRAP_RECIP_W+:HEM_WRAP_RECIP_W];
+            end
+        end
+    end
+
+    // Hold the job constants
+    always @(posedge clk) begin
+        lab_thr4  <= {reg_inlier_thr, 2'b00};
+        lab_move4 <= {reg_move_thr, 2'b00};
+        if (hyp_lab_start && !lab_busy) begin
+            lab_addr   <= hyp_lab_label_addr;
+            lab_vel    <= hyp_lab_vel_valid ? hyp_lab_vel : {HEM_VEL3_W{1'b0}};
+            lab_period <= {2'b00, lab_vu_pick, 3'b000};
+            lab_recip  <= lab_recip_pick;
+        end
+    end
 
     // Rows in flight between request and buffer
     always @(posedge clk or negedge rst_n) begin
@@ -213,6 +226,8 @@ module hem_labeler (
             lab_lanes_d2   <= {LANES{1'b0}};
             lab_row_tag_d1 <= {ROW_TAG_W{1'b0}};
             lab_row_tag_d2 <= {ROW_TAG_W{1'b0}};
+            lab_valid_d3   <= 1'b0;
+            lab_row_tag_d3 <= {ROW_TAG_W{1'b0}};
         end else begin
             if (lab_request && !cls_valid) begin
                 lab_in_flight <= lab_in_flight + 1'b1;
@@ -223,6 +238,8 @@ module hem_labeler (
             lab_lanes_d2   <= lab_lanes_d1;
             lab_row_tag_d1 <= lab_row_tag;
             lab_row_tag_d2 <= lab_row_tag_d1;
+            lab_valid_d3   <= sto_lscan_valid;
+            lab_row_tag_d3 <= lab_row_tag_d2;
         end
     end
 
@@ -230,10 +247,24 @@ module hem_labeler (
     generate
         for (gl = 0; gl < LANES; gl = gl + 1) begin : g_lane
             wire [HEM_ENTRY_W-1:0] entry;
-            wire [ LANE_TAG_W-1:0] lane_bits;
+            reg [HEM_COS_W-1:0] lab_ux_d3;
+            reg [HEM_COS_W-1:0] lab_uy_d3;
+            reg [HEM_COS_W-1:0] lab_uz_d3;
+            reg [HEM_DOPPLER_W-1:0] lab_doppler_d3;
+            reg [LANE_TAG_W-1:0] lab_flags_d3;
 
             assign entry = sto_lscan_data[gl*HEM_ENTRY_W+:HEM_ENTRY_W];
-            assign lane_bits = {lab_lanes_d2[gl], entry[ENT_ACCEPTED_BIT]};
+
+            // Register the entry in front of the multipliers
+            always @(posedge clk) begin
+                if (sto_lscan_valid) begin
+                    lab_ux_d3      <= entry[ENT_UX_MSB:ENT_UX_LSB];
+                    lab_uy_d3      <= entry[ENT_UY_MSB:ENT_UY_LSB];
+                    lab_uz_d3      <= entry[ENT_UZ_MSB:ENT_UZ_LSB];
+                    lab_doppler_d3 <= entry[ENT_DOPPLER_MSB:ENT_DOPPLER_LSB];
+                    lab_flags_d3   <= {lab_lanes_d2[gl], entry[ENT_ACCEPTED_BIT]};
+                end
+            end
 
             if (gl == 0) begin : g_first
                 hem_residual #(
@@ -241,12 +272,12 @@ module hem_labeler (
                 ) u_residual (
                     .clk         (clk),
                     .rst_n       (rst_n),
-                    .in_valid    (sto_lscan_valid),
-                    .in_tag      ({lab_row_tag_d2, lane_bits}),
-                    .in_ux       (entry[ENT_UX_MSB:ENT_UX_LSB]),
-                    .in_uy       (entry[ENT_UY_MSB:ENT_UY_LSB]),
-                    .in_uz       (entry[ENT_UZ_MSB:ENT_UZ_LSB]),
-                    .in_doppler  (entry[ENT_DOPPLER_MSB:ENT_DOPPLER_LSB]),
+                    .in_valid    (lab_valid_d3),
+                    .in_tag      ({lab_row_tag_d3, lab_flags_d3}),
+                    .in_ux       (lab_ux_d3),
+                    .in_uy       (lab_uy_d3),
+                    .in_uz       (lab_uz_d3),
+                    .in_doppler  (lab_doppler_d3),
                     .in_vx       (lab_vel[0+:HEM_VEL_W]),
                     .in_vy       (lab_vel[HEM_VEL_W+:HEM_VEL_W]),
                     .in_vz       (lab_vel[2*HEM_VEL_W+:HEM_VEL_W]),
@@ -265,12 +296,12 @@ module hem_labeler (
                 ) u_residual (
                     .clk         (clk),
                     .rst_n       (rst_n),
-                    .in_valid    (sto_lscan_valid),
-                    .in_tag      (lane_bits),
-                    .in_ux       (entry[ENT_UX_MSB:ENT_UX_LSB]),
-                    .in_uy       (entry[ENT_UY_MSB:ENT_UY_LSB]),
-                    .in_uz       (entry[ENT_UZ_MSB:ENT_UZ_LSB]),
-                    .in_doppler  (entry[ENT_DOPPLER_MSB:ENT_DOPPLER_LSB]),
+                    .in_valid    (lab_valid_d3),
+                    .in_tag      (lab_flags_d3),
+                    .in_ux       (lab_ux_d3),
+                    .in_uy       (lab_uy_d3),
+                    .in_uz       (lab_uz_d3),
+                    .in_doppler  (lab_doppler_d3),
                     .in_vx       (lab_vel[0+:HEM_VEL_W]),
                     .in_vy       (lab_vel[HEM_VEL_W+:HEM_VEL_W]),
                     .in_vz       (lab_vel[2*HEM_VEL_W+:HEM_VEL_W]),

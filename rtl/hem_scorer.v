@@ -37,6 +37,8 @@ module hem_scorer (
     localparam integer CTRL_W = 3 + HYPS;
     localparam integer LANE_TAG_W = HEM_WEIGHT_W + 1 + CTRL_W;
     localparam integer TREE_LAT = 4;
+    localparam integer GROUP_LANES = 4;
+    localparam integer GROUPS = LANES / GROUP_LANES;
 
     // Batch scan state
     reg                           scn_active;
@@ -60,18 +62,21 @@ module hem_scorer (
     wire [       HEM_COUNT_W-1:0] scn_count_up;
     /* verilator lint_on UNUSEDSIGNAL */
     wire [             LANES-1:0] scn_lanes;
-    wire [                   6:0] scn_vu_base;
-    wire [                   7:0] scn_recip_base;
+    reg  [          HEM_VU_W-1:0] scn_vu_pick;
+    reg  [  HEM_WRAP_RECIP_W-1:0] scn_recip_pick;
 
-    // Return context, two cycles behind the request
+    // Return context, two cycles behind the request, and the lane inputs
     reg                           ctx_valid_d1;
     reg                           ctx_valid_d2;
+    reg                           ctx_valid_d3;
     reg  [            CTRL_W-1:0] ctx_ctrl_d1;
     reg  [            CTRL_W-1:0] ctx_ctrl_d2;
+    reg  [            CTRL_W-1:0] ctx_ctrl_d3;
     reg  [             LANES-1:0] ctx_lanes_d1;
     reg  [             LANES-1:0] ctx_lanes_d2;
     reg  [   HYPS*HEM_VEL3_W-1:0] ctx_vel_d1;
     reg  [   HYPS*HEM_VEL3_W-1:0] ctx_vel_d2;
+    wire [   HYPS*HEM_VEL3_W-1:0] ctx_vel_group   [  0:GROUPS-1];
 
     // Residual lane outputs
     // Only the first hypothesis column carries the lane tag, and only lane 0
@@ -123,10 +128,22 @@ module hem_scorer (
 
     genvar gl;
     genvar gh;
+    genvar gg;
+
+    // Pick the wrap constants of the batch sensor, zero past the last sensor
+    always @(*) begin : p_sensor
+        integer sensor;
+        scn_vu_pick    = {HEM_VU_W{1'b0}};
+        scn_recip_pick = {HEM_WRAP_RECIP_W{1'b0}};
+        for (sensor = 0; sensor < HEM_SENSORS; sensor = sensor + 1) begin
+            if (hyp_batch_sensor == sensor[HEM_SENSOR_W-1:0]) begin
+                scn_vu_pick    = reg_vunamb[sensor*HEM_VU_W+:HEM_VU_W];
+                scn_recip_pick = frm_wrap_recip[sensor*HEM_WRAP_RECIP_W+:HEM_WRAP_RECIP_W];
+            end
+        end
+    end
 
     // Rows of a batch and valid lanes of the current row
-    assign scn_vu_base = {4'd0, hyp_batch_sensor} * 7'd16;
-    assign scn_recip_base = {5'd0, hyp_batch_sensor} * 8'd28;
     assign scn_count_up = hyp_batch_count + 13'd15;
     assign scn_batch_rows = scn_count_up[HEM_COUNT_W-1:4];
     assign scn_lanes       = ({1'b0, scn_row} < scn_count[HEM_COUNT_W-1:4]) ? {LANES{1'b1}} :
@@ -150,19 +167,13 @@ module hem_scorer (
             scn_rows   <= {ROWS_W{1'b0}};
             scn_count  <= {HEM_COUNT_W{1'b0}};
             scn_mask   <= {HYPS{1'b0}};
-            scr_period <= 21'd0;
-            scr_recip  <= {HEM_WRAP_RECIP_W{1'b0}};
-            scr_t4     <= {T4_W{1'b0}};
         end else begin
-            scr_t4 <= {reg_inlier_thr, 2'b00};
             if (scn_take) begin
                 scn_active <= 1'b1;
                 scn_row    <= {HEM_ROW_W{1'b0}};
                 scn_rows   <= scn_batch_rows;
                 scn_count  <= hyp_batch_count;
                 scn_mask   <= hyp_batch_mask;
-                scr_period <= {2'b00, reg_vunamb[scn_vu_base+:HEM_VU_W], 3'b000};
-                scr_recip  <= frm_wrap_recip[scn_recip_base+:HEM_WRAP_RECIP_W];
             end else if (scn_step) begin
                 if (scn_last) begin
                     scn_active <= 1'b0;
@@ -173,8 +184,11 @@ module hem_scorer (
     end
 
     always @(posedge clk) begin
+        scr_t4 <= {reg_inlier_thr, 2'b00};
         if (scn_take) begin
-            scn_vel <= hyp_batch_vel;
+            scn_vel    <= hyp_batch_vel;
+            scr_period <= {2'b00, scn_vu_pick, 3'b000};
+            scr_recip  <= scn_recip_pick;
         end
     end
 
@@ -183,15 +197,19 @@ module hem_scorer (
         if (!rst_n) begin
             ctx_valid_d1 <= 1'b0;
             ctx_valid_d2 <= 1'b0;
+            ctx_valid_d3 <= 1'b0;
             ctx_ctrl_d1  <= {CTRL_W{1'b0}};
             ctx_ctrl_d2  <= {CTRL_W{1'b0}};
+            ctx_ctrl_d3  <= {CTRL_W{1'b0}};
             ctx_lanes_d1 <= {LANES{1'b0}};
             ctx_lanes_d2 <= {LANES{1'b0}};
         end else begin
             ctx_valid_d1 <= scn_step;
             ctx_valid_d2 <= ctx_valid_d1;
+            ctx_valid_d3 <= ctx_valid_d2;
             ctx_ctrl_d1  <= {scn_row == {HEM_ROW_W{1'b0}}, scn_last, scn_empty_batch, scn_mask};
             ctx_ctrl_d2  <= ctx_ctrl_d1;
+            ctx_ctrl_d3  <= ctx_ctrl_d2;
             ctx_lanes_d1 <= scn_empty_batch ? {LANES{1'b0}} : scn_lanes;
             ctx_lanes_d2 <= ctx_lanes_d1;
         end
@@ -206,18 +224,57 @@ module hem_scorer (
         end
     end
 
+    // Batch velocities for the lanes, one copy per group of four lanes
+    // Keep these copies apart and never merge them, because a single register
+    // would load the velocity multipliers of all 16 lanes.
+    generate
+        for (gg = 0; gg < GROUPS; gg = gg + 1) begin : g_group
+            (* keep = "true" *) reg [HYPS*HEM_VEL3_W-1:0] ctx_vel_d3;
+
+            always @(posedge clk) begin
+                if (ctx_valid_d2) begin
+                    ctx_vel_d3 <= ctx_vel_d2;
+                end
+            end
+
+            assign ctx_vel_group[gg] = ctx_vel_d3;
+        end
+    endgenerate
+
     // Residual lanes, one per entry and hypothesis
     generate
         for (gl = 0; gl < LANES; gl = gl + 1) begin : g_lane
-            wire [HEM_ENTRY_W-1:0] entry;
-            wire [LANE_TAG_W-1:0] tag_in;
-            wire use_entry;
+            wire [    HEM_ENTRY_W-1:0] entry;
+            wire                       use_entry;
+            wire [     LANE_TAG_W-1:0] tag_in;
+            wire [HYPS*HEM_VEL3_W-1:0] lane_vel;
+            reg  [      HEM_COS_W-1:0] ctx_ux_d3;
+            reg  [      HEM_COS_W-1:0] ctx_uy_d3;
+            reg  [      HEM_COS_W-1:0] ctx_uz_d3;
+            reg  [  HEM_DOPPLER_W-1:0] ctx_doppler_d3;
+            reg                        ctx_use_d3;
+            reg  [   HEM_WEIGHT_W-1:0] ctx_weight_d3;
 
             assign entry = sto_fscan_data[gl*HEM_ENTRY_W+:HEM_ENTRY_W];
             assign use_entry = ctx_lanes_d2[gl] && sto_fscan_valid && entry[ENT_ACCEPTED_BIT];
-            assign tag_in = {
-                ctx_ctrl_d2, use_entry, use_entry ? entry[ENT_WEIGHT_MSB:ENT_WEIGHT_LSB] : {HEM_WEIGHT_W{1'b0}}
-            };
+
+            // Register the entry in front of the multipliers
+            always @(posedge clk) begin
+                if (sto_fscan_valid) begin
+                    ctx_ux_d3      <= entry[ENT_UX_MSB:ENT_UX_LSB];
+                    ctx_uy_d3      <= entry[ENT_UY_MSB:ENT_UY_LSB];
+                    ctx_uz_d3      <= entry[ENT_UZ_MSB:ENT_UZ_LSB];
+                    ctx_doppler_d3 <= entry[ENT_DOPPLER_MSB:ENT_DOPPLER_LSB];
+                end
+                if (ctx_valid_d2) begin
+                    ctx_use_d3 <= use_entry;
+                    ctx_weight_d3 <= use_entry ? entry[ENT_WEIGHT_MSB:ENT_WEIGHT_LSB] :
+                                                 {HEM_WEIGHT_W{1'b0}};
+                end
+            end
+
+            assign tag_in   = {ctx_ctrl_d3, ctx_use_d3, ctx_weight_d3};
+            assign lane_vel = ctx_vel_group[gl/GROUP_LANES];
 
             for (gh = 0; gh < HYPS; gh = gh + 1) begin : g_hyp
                 localparam integer PAIR = gl * HYPS + gh;
@@ -229,15 +286,15 @@ module hem_scorer (
                     ) u_residual (
                         .clk         (clk),
                         .rst_n       (rst_n),
-                        .in_valid    (ctx_valid_d2),
+                        .in_valid    (ctx_valid_d3),
                         .in_tag      (tag_in),
-                        .in_ux       (entry[ENT_UX_MSB:ENT_UX_LSB]),
-                        .in_uy       (entry[ENT_UY_MSB:ENT_UY_LSB]),
-                        .in_uz       (entry[ENT_UZ_MSB:ENT_UZ_LSB]),
-                        .in_doppler  (entry[ENT_DOPPLER_MSB:ENT_DOPPLER_LSB]),
-                        .in_vx       (ctx_vel_d2[VEL_BASE+:HEM_VEL_W]),
-                        .in_vy       (ctx_vel_d2[VEL_BASE+HEM_VEL_W+:HEM_VEL_W]),
-                        .in_vz       (ctx_vel_d2[VEL_BASE+2*HEM_VEL_W+:HEM_VEL_W]),
+                        .in_ux       (ctx_ux_d3),
+                        .in_uy       (ctx_uy_d3),
+                        .in_uz       (ctx_uz_d3),
+                        .in_doppler  (ctx_doppler_d3),
+                        .in_vx       (lane_vel[VEL_BASE+:HEM_VEL_W]),
+                        .in_vy       (lane_vel[VEL_BASE+HEM_VEL_W+:HEM_VEL_W]),
+                        .in_vz       (lane_vel[VEL_BASE+2*HEM_VEL_W+:HEM_VEL_W]),
                         .in_unfold   (reg_unfold_en),
                         .in_period   (scr_period),
                         .in_recip    (scr_recip),
@@ -254,15 +311,15 @@ module hem_scorer (
                     ) u_residual (
                         .clk         (clk),
                         .rst_n       (rst_n),
-                        .in_valid    (ctx_valid_d2),
+                        .in_valid    (ctx_valid_d3),
                         .in_tag      (1'b0),
-                        .in_ux       (entry[ENT_UX_MSB:ENT_UX_LSB]),
-                        .in_uy       (entry[ENT_UY_MSB:ENT_UY_LSB]),
-                        .in_uz       (entry[ENT_UZ_MSB:ENT_UZ_LSB]),
-                        .in_doppler  (entry[ENT_DOPPLER_MSB:ENT_DOPPLER_LSB]),
-                        .in_vx       (ctx_vel_d2[VEL_BASE+:HEM_VEL_W]),
-                        .in_vy       (ctx_vel_d2[VEL_BASE+HEM_VEL_W+:HEM_VEL_W]),
-                        .in_vz       (ctx_vel_d2[VEL_BASE+2*HEM_VEL_W+:HEM_VEL_W]),
+                        .in_ux       (ctx_ux_d3),
+                        .in_uy       (ctx_uy_d3),
+                        .in_uz       (ctx_uz_d3),
+                        .in_doppler  (ctx_doppler_d3),
+                        .in_vx       (lane_vel[VEL_BASE+:HEM_VEL_W]),
+                        .in_vy       (lane_vel[VEL_BASE+HEM_VEL_W+:HEM_VEL_W]),
+                        .in_vz       (lane_vel[VEL_BASE+2*HEM_VEL_W+:HEM_VEL_W]),
                         .in_unfold   (reg_unfold_en),
                         .in_period   (scr_period),
                         .in_recip    (scr_recip),
@@ -451,21 +508,19 @@ module hem_scorer (
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            acc_cost    <= {(HYPS * HEM_COST_W) {1'b0}};
-            acc_inliers <= {(HYPS * HEM_COUNT_W) {1'b0}};
-            res_valid   <= 1'b0;
-            res_cost    <= {(HYPS * HEM_COST_W) {1'b0}};
-            res_inliers <= {(HYPS * HEM_COUNT_W) {1'b0}};
-        end else begin
             res_valid <= 1'b0;
-            if (tre_valid[TREE_LAT-1]) begin
-                acc_cost    <= acc_cost_sum;
-                acc_inliers <= acc_inliers_sum;
-                if (tre_ctrl[3][CTRL_W-2]) begin
-                    res_valid   <= 1'b1;
-                    res_cost    <= acc_cost_sum;
-                    res_inliers <= acc_inliers_sum;
-                end
+        end else begin
+            res_valid <= tre_valid[TREE_LAT-1] && tre_ctrl[3][CTRL_W-2];
+        end
+    end
+
+    always @(posedge clk) begin
+        if (tre_valid[TREE_LAT-1]) begin
+            acc_cost    <= acc_cost_sum;
+            acc_inliers <= acc_inliers_sum;
+            if (tre_ctrl[3][CTRL_W-2]) begin
+                res_cost    <= acc_cost_sum;
+                res_inliers <= acc_inliers_sum;
             end
         end
     end

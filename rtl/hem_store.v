@@ -55,11 +55,12 @@ module hem_store (
     `include "hem_states.vh"
 
     localparam integer HALVES = 2;
+    localparam integer BANK_W = 4;
     localparam integer SCAN_W = HEM_LANES * HEM_ENTRY_W;
     localparam integer META_W = HEM_SENSOR_W + 2 * HEM_COUNT_W + 2 + HEM_AXI_ADDR_W + 2 * HEM_SPAN_W;
 
-    reg     [               2:0] sto_state            [0:HALVES-1];
-    reg     [        META_W-1:0] sto_meta             [0:HALVES-1];
+    reg     [               2:0] sto_state            [   0:HALVES-1];
+    reg     [        META_W-1:0] sto_meta             [   0:HALVES-1];
     reg                          sto_load_half;
     reg                          sto_fill_half;
     reg                          sto_fit_half;
@@ -83,16 +84,23 @@ module hem_store (
     wire    [        HALVES-1:0] sto_half_cmp_wr;
     wire    [        HALVES-1:0] sto_half_scan;
     wire    [        HALVES-1:0] sto_half_scan_label;
-    wire    [     HEM_ROW_W-1:0] sto_half_row         [0:HALVES-1];
+    wire    [     HEM_ROW_W-1:0] sto_half_row         [   0:HALVES-1];
     wire    [        HALVES-1:0] sto_half_rd;
     wire    [        HALVES-1:0] sto_half_cmp_rd;
+    wire    [        HALVES-1:0] sto_half_fit_load;
+    wire    [        HALVES-1:0] sto_half_lab_load;
+    wire    [        SCAN_W-1:0] sto_half_bank_data   [   0:HALVES-1];
     wire    [        HALVES-1:0] sto_half_fscan_valid;
     wire    [        HALVES-1:0] sto_half_lscan_valid;
-    wire    [        SCAN_W-1:0] sto_half_scan_data   [0:HALVES-1];
     wire    [        HALVES-1:0] sto_half_rd_valid;
-    wire    [   HEM_ENTRY_W-1:0] sto_half_rd_data     [0:HALVES-1];
     wire    [        HALVES-1:0] sto_half_cmp_valid;
-    wire    [     HEM_CMP_W-1:0] sto_half_cmp_data    [0:HALVES-1];
+    wire    [     HEM_CMP_W-1:0] sto_half_cmp_data    [   0:HALVES-1];
+
+    reg     [        BANK_W-1:0] sto_rd_bank_s1;
+    reg     [        BANK_W-1:0] sto_rd_bank_s2;
+    reg     [        SCAN_W-1:0] sto_fit_data_s2;
+    reg     [        SCAN_W-1:0] sto_lab_data_s2;
+    wire    [   HEM_ENTRY_W-1:0] sto_fit_word         [0:HEM_LANES-1];
 
     integer                      half;
 
@@ -214,24 +222,46 @@ module hem_store (
                 .rd_index     (smp_rd_index),
                 .cmp_rd_valid (sto_half_cmp_rd[part]),
                 .cmp_rd_addr  (smp_cmp_addr),
+                .fit_load     (sto_half_fit_load[part]),
+                .lab_load     (sto_half_lab_load[part]),
+                .bank_data    (sto_half_bank_data[part]),
                 .fscan_valid  (sto_half_fscan_valid[part]),
                 .lscan_valid  (sto_half_lscan_valid[part]),
-                .scan_data    (sto_half_scan_data[part]),
                 .rd_out_valid (sto_half_rd_valid[part]),
-                .rd_out_data  (sto_half_rd_data[part]),
                 .cmp_out_valid(sto_half_cmp_valid[part]),
                 .cmp_out_data (sto_half_cmp_data[part])
             );
         end
     endgenerate
 
+    // Register the read words of the half that answers
+    // The half is chosen ahead of these registers because every scan output
+    // bit feeds multipliers in the scorer and labeler without a register.
+    always @(posedge clk) begin
+        sto_rd_bank_s1 <= smp_rd_index[BANK_W-1:0];
+        sto_rd_bank_s2 <= sto_rd_bank_s1;
+        if (|sto_half_fit_load) begin
+            sto_fit_data_s2 <= sto_half_fit_load[1] ? sto_half_bank_data[1] : sto_half_bank_data[0];
+        end
+        if (|sto_half_lab_load) begin
+            sto_lab_data_s2 <= sto_half_lab_load[1] ? sto_half_bank_data[1] : sto_half_bank_data[0];
+        end
+    end
+
+    genvar flat;
+    generate
+        for (flat = 0; flat < HEM_LANES; flat = flat + 1) begin : g_word
+            assign sto_fit_word[flat] = sto_fit_data_s2[flat*HEM_ENTRY_W+:HEM_ENTRY_W];
+        end
+    endgenerate
+
     // Route results by the half that answered
     assign sto_fscan_valid = |sto_half_fscan_valid;
-    assign sto_fscan_data = sto_half_fscan_valid[1] ? sto_half_scan_data[1] : sto_half_scan_data[0];
+    assign sto_fscan_data = sto_fit_data_s2;
     assign sto_lscan_valid = |sto_half_lscan_valid;
-    assign sto_lscan_data = sto_half_lscan_valid[1] ? sto_half_scan_data[1] : sto_half_scan_data[0];
+    assign sto_lscan_data = sto_lab_data_s2;
     assign sto_rd_valid = |sto_half_rd_valid;
-    assign sto_rd_data = sto_half_rd_valid[1] ? sto_half_rd_data[1] : sto_half_rd_data[0];
+    assign sto_rd_data = sto_fit_word[sto_rd_bank_s2];
     assign sto_cmp_valid = |sto_half_cmp_valid;
     assign sto_cmp_data = sto_half_cmp_valid[1] ? sto_half_cmp_data[1] : sto_half_cmp_data[0];
     assign sto_half_state = {sto_state[1], sto_state[0]};

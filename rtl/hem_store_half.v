@@ -16,11 +16,12 @@ module hem_store_half (
     input  wire [  11:0] rd_index,
     input  wire          cmp_rd_valid,
     input  wire [  10:0] cmp_rd_addr,
+    output wire          fit_load,
+    output wire          lab_load,
+    output wire [1263:0] bank_data,
     output wire          fscan_valid,
     output wire          lscan_valid,
-    output wire [1263:0] scan_data,
     output wire          rd_out_valid,
-    output wire [  78:0] rd_out_data,
     output wire          cmp_out_valid,
     output wire [  38:0] cmp_out_data
 );
@@ -30,30 +31,25 @@ module hem_store_half (
     localparam integer BANK_W = 4;
     localparam integer PAD_W = HEM_RAM_W - HEM_ENTRY_W;
 
-    wire    [     HEM_LANES-1:0] sto_bank_ce;
-    wire    [     HEM_LANES-1:0] sto_bank_we;
-    wire    [HEM_RAM_ADDR_W-1:0] sto_bank_addr;
-    wire    [     HEM_RAM_W-1:0] sto_bank_wdata;
+    wire [     HEM_LANES-1:0] sto_bank_ce;
+    wire [     HEM_LANES-1:0] sto_bank_we;
+    wire [HEM_RAM_ADDR_W-1:0] sto_bank_addr;
+    wire [     HEM_RAM_W-1:0] sto_bank_wdata;
     // Bits above the entry are written as zero and never read back
     /* verilator lint_off UNUSEDSIGNAL */
-    wire    [     HEM_RAM_W-1:0] sto_bank_rdata  [0:HEM_LANES-1];
+    wire [     HEM_RAM_W-1:0] sto_bank_rdata  [0:HEM_LANES-1];
     /* verilator lint_on UNUSEDSIGNAL */
-    wire    [     HEM_CMP_W-1:0] sto_cmp_rdata;
+    wire [     HEM_CMP_W-1:0] sto_cmp_rdata;
 
-    reg                          sto_fscan_s1;
-    reg                          sto_lscan_s1;
-    reg                          sto_rd_s1;
-    reg     [        BANK_W-1:0] sto_rd_bank_s1;
-    reg                          sto_cmp_s1;
-    reg                          sto_fscan_s2;
-    reg                          sto_lscan_s2;
-    reg                          sto_rd_s2;
-    reg     [        BANK_W-1:0] sto_rd_bank_s2;
-    reg                          sto_cmp_s2;
-    reg     [   HEM_ENTRY_W-1:0] sto_data_s2     [0:HEM_LANES-1];
-    reg     [     HEM_CMP_W-1:0] sto_cmp_data_s2;
-
-    integer                      lane;
+    reg                       sto_fscan_s1;
+    reg                       sto_lscan_s1;
+    reg                       sto_rd_s1;
+    reg                       sto_cmp_s1;
+    reg                       sto_fscan_s2;
+    reg                       sto_lscan_s2;
+    reg                       sto_rd_s2;
+    reg                       sto_cmp_s2;
+    reg  [     HEM_CMP_W-1:0] sto_cmp_data_s2;
 
     // Drive the banks: one write, one random read or a full row
     assign sto_bank_addr  = wr_valid ? wr_index[HEM_INDEX_W-1:BANK_W] :
@@ -119,35 +115,28 @@ module hem_store_half (
         end
     end
 
+    // Register the compaction word
     always @(posedge clk) begin
-        sto_rd_bank_s1 <= rd_index[BANK_W-1:0];
-        sto_rd_bank_s2 <= sto_rd_bank_s1;
-    end
-
-    // Register the RAM outputs
-    always @(posedge clk) begin
-        if (sto_fscan_s1 || sto_lscan_s1 || sto_rd_s1) begin
-            for (lane = 0; lane < HEM_LANES; lane = lane + 1) begin
-                sto_data_s2[lane] <= sto_bank_rdata[lane][HEM_ENTRY_W-1:0];
-            end
-        end
         if (sto_cmp_s1) begin
             sto_cmp_data_s2 <= sto_cmp_rdata;
         end
     end
 
-    // Present the results
+    // Pass the entry banks to the shared output registers
+    // The store registers these read words once for both halves, so that its
+    // scan outputs leave flip-flops rather than a wide half select.
     genvar flat;
     generate
         for (flat = 0; flat < HEM_LANES; flat = flat + 1) begin : g_flat
-            assign scan_data[flat*HEM_ENTRY_W+:HEM_ENTRY_W] = sto_data_s2[flat];
+            assign bank_data[flat*HEM_ENTRY_W+:HEM_ENTRY_W] = sto_bank_rdata[flat][HEM_ENTRY_W-1:0];
         end
     endgenerate
 
+    assign fit_load      = sto_fscan_s1 || sto_rd_s1;
+    assign lab_load      = sto_lscan_s1;
     assign fscan_valid   = sto_fscan_s2;
     assign lscan_valid   = sto_lscan_s2;
     assign rd_out_valid  = sto_rd_s2;
-    assign rd_out_data   = sto_data_s2[sto_rd_bank_s2];
     assign cmp_out_valid = sto_cmp_s2;
     assign cmp_out_data  = sto_cmp_data_s2;
 

@@ -30,7 +30,9 @@ module hem_store_chk (
     input logic [1:0] half_scan,
     input logic [1:0] half_scan_label,
     input logic [1:0] half_rd,
-    input logic [1:0] half_cmp_rd
+    input logic [1:0] half_cmp_rd,
+    input logic [1:0] half_fit_load,
+    input logic [1:0] half_lab_load
 );
 
     localparam logic [2:0] EMPTY = 3'd0;
@@ -146,6 +148,15 @@ module hem_store_chk (
         frm_commit |-> (chk_state[0] == EMPTY && chk_state[1] == EMPTY))
     else $error("hem_store_chk: a half is still owned at frame start in %m");
 
+    // One half at a time loads each shared output register
+    a_fit_load_one :
+    assert property (@(posedge clk) disable iff (!rst_n) half_fit_load != 2'b11)
+    else $error("hem_store_chk: both halves answer a fit-side read in %m");
+
+    a_lab_load_one :
+    assert property (@(posedge clk) disable iff (!rst_n) half_lab_load != 2'b11)
+    else $error("hem_store_chk: both halves answer a label scan in %m");
+
     // Per-half ownership and one-port use
     for (genvar h = 0; h < 2; h++) begin : g_half
         a_write_owner :
@@ -215,5 +226,7 @@ bind hem_store hem_store_chk u_hem_store_chk (
     .half_scan      (sto_half_scan),
     .half_scan_label(sto_half_scan_label),
     .half_rd        (sto_half_rd),
-    .half_cmp_rd    (sto_half_cmp_rd)
+    .half_cmp_rd    (sto_half_cmp_rd),
+    .half_fit_load  (sto_half_fit_load),
+    .half_lab_load  (sto_half_lab_load)
 );
