@@ -23,6 +23,7 @@ module hem_dma_burst (
 
     reg  [  PAGE_W-1:0] burst_page;
     reg  [  PAGE_W-1:0] burst_page_next;
+    reg  [  PAGE_W-1:0] burst_page_after;
     reg  [OFFSET_W-1:0] burst_offset;
     reg  [ BEATS_W-1:0] burst_left;
     wire [   LEN_W-1:0] burst_to_page;
@@ -58,8 +59,21 @@ module hem_dma_burst (
             burst_left   <= burst_left - {8'd0, burst_beats};
             if (burst_offset_sum[OFFSET_W]) begin
                 burst_page      <= burst_page_next;
-                burst_page_next <= burst_page_next + 1'b1;
+                burst_page_next <= burst_page_after;
             end
+        end
+    end
+
+    // Increment the page ahead of take, so that take only selects registers.
+    // Bursts stop at page ends and carry at most 16 beats, so page crossings
+    // are many takes apart and the increment is always ready in time.
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            burst_page_after <= {PAGE_W{1'b0}};
+        end else if (load) begin
+            burst_page_after <= load_addr[35:8] + {{(PAGE_W - 2) {1'b0}}, 2'd2};
+        end else begin
+            burst_page_after <= burst_page_next + 1'b1;
         end
     end
 

@@ -88,6 +88,10 @@ module hem_dma_rd (
     wire                    rd_sel_bad;
     wire [ HEM_COUNT_W-1:0] rd_sel_count;
     wire                    rd_sel_reads;
+    reg                     rd_cur_bad;
+    reg  [ HEM_COUNT_W-1:0] rd_cur_count;
+    reg  [ BEAT_ADDR_W-1:0] rd_cur_list_addr;
+    reg  [ BEAT_ADDR_W-1:0] rd_cur_label_addr;
 
     // Address channel
     reg                     rd_ar_valid;
@@ -127,8 +131,8 @@ module hem_dma_rd (
         || (m_axi_rdata[DESC_LABEL_ADDR_LSB+3:DESC_LABEL_ADDR_LSB] != 4'd0);
 
     // Select the current sensor
-    assign rd_sel_bad = rd_desc_bad[rd_sensor];
-    assign rd_sel_count = (rd_desc_err || rd_sel_bad) ? {HEM_COUNT_W{1'b0}} : rd_list_count[rd_sensor];
+    assign rd_sel_bad = rd_cur_bad;
+    assign rd_sel_count = (rd_desc_err || rd_sel_bad) ? {HEM_COUNT_W{1'b0}} : rd_cur_count;
     assign rd_sel_reads = (rd_sel_count != {HEM_COUNT_W{1'b0}});
     assign rd_last_sensor = ({1'b0, rd_sensor} + 4'd1 >= {1'b0, reg_sensor_count});
 
@@ -139,7 +143,7 @@ module hem_dma_rd (
         .clk        (clk),
         .rst_n      (rst_n),
         .load       (rd_split_load),
-        .load_addr  (rd_list_addr[rd_sensor]),
+        .load_addr  (rd_cur_list_addr),
         .load_beats (rd_sel_count),
         .take       (rd_ar_load_list),
         .busy       (rd_split_busy),
@@ -202,17 +206,6 @@ module hem_dma_rd (
     assign m_axi_arvalid = rd_ar_valid;
     assign dma_desc_ar_done = rd_ar_valid && m_axi_arready && rd_ar_desc;
 
-    // Hold rready high out of reset
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            rd_rready <= 1'b0;
-        end else begin
-            rd_rready <= 1'b1;
-        end
-    end
-
-    assign m_axi_rready = rd_rready;
-
     // Count error bursts
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -224,6 +217,24 @@ module hem_dma_rd (
                 rd_burst_err <= 1'b0;
             end else if (rd_beat && rd_beat_err) begin
                 rd_burst_err <= 1'b1;
+            end
+        end
+    end
+
+    // Select the current sensor, zero past the table
+    integer sensor;
+
+    always @(*) begin
+        rd_cur_bad        = 1'b0;
+        rd_cur_count      = {HEM_COUNT_W{1'b0}};
+        rd_cur_list_addr  = {BEAT_ADDR_W{1'b0}};
+        rd_cur_label_addr = {BEAT_ADDR_W{1'b0}};
+        for (sensor = 0; sensor < HEM_SENSORS; sensor = sensor + 1) begin
+            if (rd_sensor == sensor[HEM_SENSOR_W-1:0]) begin
+                rd_cur_bad        = rd_desc_bad[sensor];
+                rd_cur_count      = rd_list_count[sensor];
+                rd_cur_list_addr  = rd_list_addr[sensor];
+                rd_cur_label_addr = rd_label_addr[sensor];
             end
         end
     end
@@ -302,7 +313,7 @@ module hem_dma_rd (
                         dma_load_start      <= 1'b1;
                         dma_load_sensor     <= rd_sensor;
                         dma_load_count      <= rd_sel_count;
-                        dma_load_label_addr <= {rd_label_addr[rd_sensor], 4'd0};
+                        dma_load_label_addr <= {rd_cur_label_addr, 4'd0};
                         dma_load_rd_err     <= 1'b0;
                         rd_list_left        <= rd_sel_count;
                         rd_list_err         <= 1'b0;
@@ -362,5 +373,16 @@ module hem_dma_rd (
             dma_rec_data <= m_axi_rdata;
         end
     end
+
+    // Hold rready high out of reset
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            rd_rready <= 1'b0;
+        end else begin
+            rd_rready <= 1'b1;
+        end
+    end
+
+    assign m_axi_rready = rd_rready;
 
 endmodule

@@ -163,16 +163,13 @@ module hem_hypctl (
     reg  [                 2:0] dec_step;
     reg  [     HEM_COUNT_W+6:0] dec_rem;
     reg  [     HEM_RATIO_W-1:0] dec_ratio;
-    wire [      HEM_COST_W-1:0] dec_cost;
-    wire [     HEM_COUNT_W-1:0] dec_inliers;
-    wire [      HEM_VEL3_W-1:0] dec_vel;
+    reg  [      HEM_COST_W-1:0] dec_cost;
+    reg  [     HEM_COUNT_W-1:0] dec_inliers;
+    reg  [      HEM_VEL3_W-1:0] dec_vel;
     wire                        dec_beats_all;
     wire                        dec_beats_env;
     wire [     HEM_COUNT_W+6:0] dec_divisor;
     wire [     HEM_COUNT_W-1:0] dec_ratio_count;
-    wire [                 7:0] dec_cost_base;
-    wire [                 5:0] dec_inliers_base;
-    wire [                 7:0] dec_vel_base;
 
     // Trackers
     reg                         trk_all_valid;
@@ -350,12 +347,20 @@ module hem_hypctl (
     end
 
     // Candidate of the current slot against both trackers
-    assign dec_cost_base = {6'd0, dec_slot} * 8'd48;
-    assign dec_inliers_base = {4'd0, dec_slot} * 6'd13;
-    assign dec_vel_base = {6'd0, dec_slot} * 8'd60;
-    assign dec_cost = flt_cost[flt_rd_ptr][dec_cost_base+:HEM_COST_W];
-    assign dec_inliers = flt_inliers[flt_rd_ptr][dec_inliers_base+:HEM_COUNT_W];
-    assign dec_vel = flt_vel[flt_rd_ptr][dec_vel_base+:HEM_VEL3_W];
+    integer slot;
+
+    always @(*) begin
+        dec_cost    = {HEM_COST_W{1'b0}};
+        dec_inliers = {HEM_COUNT_W{1'b0}};
+        dec_vel     = {HEM_VEL3_W{1'b0}};
+        for (slot = 0; slot < HYPS; slot = slot + 1) begin
+            if (dec_slot == slot[1:0]) begin
+                dec_cost    = flt_cost[flt_rd_ptr][slot*HEM_COST_W+:HEM_COST_W];
+                dec_inliers = flt_inliers[flt_rd_ptr][slot*HEM_COUNT_W+:HEM_COUNT_W];
+                dec_vel     = flt_vel[flt_rd_ptr][slot*HEM_VEL3_W+:HEM_VEL3_W];
+            end
+        end
+    end
     assign dec_beats_all = !trk_all_valid || (dec_cost < trk_all_cost)
                          || ((dec_cost == trk_all_cost) && (dec_inliers > trk_all_inliers));
     assign dec_beats_env = !trk_env_valid || (dec_cost < trk_env_cost)

@@ -24,6 +24,7 @@ module hem_mount (
     localparam integer PRODUCT_W = 2 * HEM_COS_W;
     localparam integer SUM_W = HEM_COS_W + 1;
     localparam [HEM_SENSOR_W-1:0] LAST_SENSOR = HEM_SENSORS[HEM_SENSOR_W-1:0] - 1'b1;
+    localparam [1:0] DRAIN_LAST = 2'd3;
 
     // Sequencer states
     localparam [2:0] MNT_IDLE = 3'd0;
@@ -76,6 +77,11 @@ module hem_mount (
     reg signed [   HEM_COS_W-1:0] dcu_operand_a;
     reg signed [   HEM_COS_W-1:0] dcu_operand_b;
 
+    reg                           dcu_valid_s0;
+    reg        [             3:0] dcu_dest_s0;
+    reg        [             1:0] dcu_op_s0;
+    reg signed [   HEM_COS_W-1:0] dcu_operand_a_s0;
+    reg signed [   HEM_COS_W-1:0] dcu_operand_b_s0;
     reg                           dcu_valid_s1;
     reg        [             3:0] dcu_dest_s1;
     reg        [             1:0] dcu_op_s1;
@@ -252,7 +258,7 @@ module hem_mount (
                 end
                 default: begin
                     dcu_drain_count <= dcu_drain_count + 2'd1;
-                    if (dcu_drain_count == 2'd2) begin
+                    if (dcu_drain_count == DRAIN_LAST) begin
                         if (dcu_sensor == LAST_SENSOR) begin
                             dcu_state      <= MNT_IDLE;
                             dcu_setup_done <= 1'b1;
@@ -292,21 +298,30 @@ module hem_mount (
         end
     end
 
-    // Multiply
+    // Register the picked operands, then multiply
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
+            dcu_valid_s0 <= 1'b0;
             dcu_valid_s1 <= 1'b0;
             dcu_valid_s2 <= 1'b0;
         end else begin
-            dcu_valid_s1 <= (dcu_state == MNT_CALC);
+            dcu_valid_s0 <= (dcu_state == MNT_CALC);
+            dcu_valid_s1 <= dcu_valid_s0;
             dcu_valid_s2 <= dcu_valid_s1;
         end
     end
 
     always @(posedge clk) begin
-        dcu_dest_s1    <= dcu_step_dest;
-        dcu_op_s1      <= dcu_step_op;
-        dcu_product_s1 <= dcu_operand_a * dcu_operand_b;
+        dcu_dest_s0      <= dcu_step_dest;
+        dcu_op_s0        <= dcu_step_op;
+        dcu_operand_a_s0 <= dcu_operand_a;
+        dcu_operand_b_s0 <= dcu_operand_b;
+    end
+
+    always @(posedge clk) begin
+        dcu_dest_s1    <= dcu_dest_s0;
+        dcu_op_s1      <= dcu_op_s0;
+        dcu_product_s1 <= dcu_operand_a_s0 * dcu_operand_b_s0;
     end
 
     // Round the product
@@ -355,7 +370,7 @@ module hem_mount (
 
     // Store the finished matrix under its sensor
     always @(posedge clk) begin
-        if (dcu_state == MNT_DRAIN && dcu_drain_count == 2'd2) begin
+        if (dcu_state == MNT_DRAIN && dcu_drain_count == DRAIN_LAST) begin
             for (sensor = 0; sensor < HEM_SENSORS; sensor = sensor + 1) begin
                 for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
                     if (dcu_sensor == sensor[HEM_SENSOR_W-1:0]) begin

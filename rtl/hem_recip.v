@@ -232,78 +232,54 @@ module hem_recip #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rcp_valid <= {LATENCY{1'b0}};
-      for (stage = 0; stage < LATENCY; stage = stage + 1) begin
-        rcp_tag[stage]  <= {TAG_W{1'b0}};
-        rcp_mant[stage] <= 32'd0;
-      end
     end else begin
-      rcp_valid   <= {rcp_valid[LATENCY-2:0], in_valid};
-      rcp_tag[0]  <= in_tag;
-      rcp_mant[0] <= in_mant;
-      for (stage = 1; stage < LATENCY; stage = stage + 1) begin
-        rcp_tag[stage]  <= rcp_tag[stage-1];
-        rcp_mant[stage] <= rcp_mant[stage-1];
-      end
+      rcp_valid <= {rcp_valid[LATENCY-2:0], in_valid};
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rcp_seed_s1      <= {SEED_W{1'b0}};
-      rcp_seed_s2      <= {SEED_W{1'b0}};
-      rcp_seed_s3      <= {SEED_W{1'b0}};
-      rcp_seed_s4      <= {SEED_W{1'b0}};
-      rcp_prod_s2      <= 29'd0;
-      rcp_e0_s3        <= {E0_W{1'b0}};
-      rcp_corr_high_s4 <= 23'sd0;
-      rcp_corr_low_s4  <= 22'd0;
-      rcp_r1_s5        <= 18'd0;
-      rcp_r1_s6        <= 18'd0;
-      rcp_r1_s7        <= 18'd0;
-      rcp_r1_s8        <= 18'd0;
-      rcp_r1_s9        <= 18'd0;
-      rcp_mr_high_s6   <= 34'd0;
-      rcp_mr_low_s6    <= 34'd0;
-      rcp_mr_s7        <= 38'd0;
-      rcp_e1_s8        <= {E1_W{1'b0}};
-      rcp_corr_high_s9 <= 23'sd0;
-      rcp_corr_low_s9  <= 36'd0;
-      rcp_recip_s10    <= 32'd0;
-    end else begin
-      // Look up the seed
-      rcp_seed_s1 <= recip_seed(in_mant[30:24]);
-
-      // First Newton step: e0 = 1 - m r0, r1 = r0 + r0 e0
-      rcp_seed_s2 <= rcp_seed_s1;
-      rcp_prod_s2 <= {11'd0, rcp_mant[0][31:14]} * {18'd0, rcp_seed_s1};
-      rcp_seed_s3 <= rcp_seed_s2;
-      rcp_e0_s3 <= $signed(rcp_e0_full[E0_W-1:0]);
-      rcp_seed_s4 <= rcp_seed_s3;
-      rcp_corr_high_s4 <= $signed(
-          {1'b0, rcp_seed_s3}
-      ) * $signed(
-          {rcp_e0_s3[E0_W-1], rcp_e0_s3[E0_W-1:11]}
-      );
-      rcp_corr_low_s4 <= {11'd0, rcp_seed_s3} * {11'd0, rcp_e0_s3[10:0]};
-      rcp_r1_s5 <= rcp_r1_full[26:9];
-
-      // Second Newton step on the full mantissa
-      rcp_r1_s6 <= rcp_r1_s5;
-      rcp_mr_high_s6 <= {18'd0, rcp_mant[4][31:16]} * {16'd0, rcp_r1_s5};
-      rcp_mr_low_s6 <= {18'd0, rcp_mant[4][15:0]} * {16'd0, rcp_r1_s5};
-      rcp_r1_s7 <= rcp_r1_s6;
-      rcp_mr_s7 <= rcp_mr_sum;
-      rcp_r1_s8 <= rcp_r1_s7;
-      rcp_e1_s8 <= $signed(rcp_e1_full[E1_W+15:16]);
-      rcp_r1_s9 <= rcp_r1_s8;
-      rcp_corr_high_s9 <= $signed(
-          {1'b0, rcp_r1_s8}
-      ) * $signed(
-          {{15{rcp_e1_s8[E1_W-1]}}, rcp_e1_s8[E1_W-1:18]}
-      );
-      rcp_corr_low_s9 <= {18'd0, rcp_r1_s8} * {18'd0, rcp_e1_s8[17:0]};
-      rcp_recip_s10 <= rcp_r2_full;
+  always @(posedge clk) begin
+    rcp_tag[0]  <= in_tag;
+    rcp_mant[0] <= in_mant;
+    for (stage = 1; stage < LATENCY; stage = stage + 1) begin
+      rcp_tag[stage]  <= rcp_tag[stage-1];
+      rcp_mant[stage] <= rcp_mant[stage-1];
     end
+  end
+
+  always @(posedge clk) begin
+    // Look up the seed
+    rcp_seed_s1 <= recip_seed(in_mant[30:24]);
+
+    // First Newton step: e0 = 1 - m r0, r1 = r0 + r0 e0
+    rcp_seed_s2 <= rcp_seed_s1;
+    rcp_prod_s2 <= {11'd0, rcp_mant[0][31:14]} * {18'd0, rcp_seed_s1};
+    rcp_seed_s3 <= rcp_seed_s2;
+    rcp_e0_s3 <= $signed(rcp_e0_full[E0_W-1:0]);
+    rcp_seed_s4 <= rcp_seed_s3;
+    rcp_corr_high_s4 <= $signed(
+        {1'b0, rcp_seed_s3}
+    ) * $signed(
+        {rcp_e0_s3[E0_W-1], rcp_e0_s3[E0_W-1:11]}
+    );
+    rcp_corr_low_s4 <= {11'd0, rcp_seed_s3} * {11'd0, rcp_e0_s3[10:0]};
+    rcp_r1_s5 <= rcp_r1_full[26:9];
+
+    // Second Newton step on the full mantissa
+    rcp_r1_s6 <= rcp_r1_s5;
+    rcp_mr_high_s6 <= {18'd0, rcp_mant[4][31:16]} * {16'd0, rcp_r1_s5};
+    rcp_mr_low_s6 <= {18'd0, rcp_mant[4][15:0]} * {16'd0, rcp_r1_s5};
+    rcp_r1_s7 <= rcp_r1_s6;
+    rcp_mr_s7 <= rcp_mr_sum;
+    rcp_r1_s8 <= rcp_r1_s7;
+    rcp_e1_s8 <= $signed(rcp_e1_full[E1_W+15:16]);
+    rcp_r1_s9 <= rcp_r1_s8;
+    rcp_corr_high_s9 <= $signed(
+        {1'b0, rcp_r1_s8}
+    ) * $signed(
+        {{15{rcp_e1_s8[E1_W-1]}}, rcp_e1_s8[E1_W-1:18]}
+    );
+    rcp_corr_low_s9 <= {18'd0, rcp_r1_s8} * {18'd0, rcp_e1_s8[17:0]};
+    rcp_recip_s10 <= rcp_r2_full;
   end
 
   assign out_valid = rcp_valid[LATENCY-1];

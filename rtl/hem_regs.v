@@ -83,7 +83,7 @@ module hem_regs (
   localparam integer DROPS = 4;
   localparam integer STRIDE_SHIFT = 5;
   localparam [5:0] SCFG_STRIDE = 6'd7;
-  localparam [8:0] VEL3_STRIDE = 9'd60;
+  localparam integer VEL3_STRIDE = HEM_VEL3_W;
   localparam [HEM_VU_W-1:0] VUNAMB_MIN = 16'd512;
 
   // Frame configuration words, counted from MODE
@@ -306,7 +306,13 @@ module hem_regs (
   wire [      DROPS*16-1:0] reg_drop_flat;
   reg  [HEM_APB_DATA_W-1:0] reg_read_mux;
   reg  [HEM_APB_DATA_W-1:0] reg_result_word;
-  wire [    HEM_VEL3_W-1:0] reg_result_vel;
+  reg  [    HEM_VEL3_W-1:0] reg_result_vel;
+  reg  [              31:0] reg_result_fit;
+  reg  [              31:0] reg_result_sets;
+  reg  [              31:0] reg_result_span;
+  wire [         32*32-1:0] reg_cfg_pad;
+  wire [         64*16-1:0] reg_scfg_pad;
+  wire [          8*32-1:0] reg_cnt_pad;
   reg                       reg_cfg_err;
   reg                       reg_busy_err;
   reg                       reg_axi_err;
@@ -617,8 +623,23 @@ module hem_regs (
     end
   end
 
-  // Select a result word
-  assign reg_result_vel = frm_res_vel[{6'd0, reg_sensor_sel}*VEL3_STRIDE+:HEM_VEL3_W];
+  // Select a result word, zero past the last sensor
+  integer slot;
+
+  always @(*) begin
+    reg_result_vel  = {HEM_VEL3_W{1'b0}};
+    reg_result_fit  = 32'd0;
+    reg_result_sets = 32'd0;
+    reg_result_span = 32'd0;
+    for (slot = 0; slot < S; slot = slot + 1) begin
+      if (reg_sensor_sel == slot[HEM_SENSOR_W-1:0]) begin
+        reg_result_vel  = frm_res_vel[slot*VEL3_STRIDE+:HEM_VEL3_W];
+        reg_result_fit  = frm_res_fit[slot*32+:32];
+        reg_result_sets = frm_res_sets[slot*32+:32];
+        reg_result_span = frm_res_span[slot*32+:32];
+      end
+    end
+  end
 
   always @(*) begin
     case (reg_field_sel)
@@ -637,12 +658,17 @@ module hem_regs (
           {(32 - HEM_VEL_W) {reg_result_vel[3*HEM_VEL_W-1]}}, reg_result_vel[2*HEM_VEL_W+:HEM_VEL_W]
         };
       end
-      REG_R_FIT[4:2]:  reg_result_word = frm_res_fit[{reg_sensor_sel, 5'd0}+:32];
-      REG_R_SETS[4:2]: reg_result_word = frm_res_sets[{reg_sensor_sel, 5'd0}+:32];
-      REG_R_SPAN[4:2]: reg_result_word = frm_res_span[{reg_sensor_sel, 5'd0}+:32];
+      REG_R_FIT[4:2]:  reg_result_word = reg_result_fit;
+      REG_R_SETS[4:2]: reg_result_word = reg_result_sets;
+      REG_R_SPAN[4:2]: reg_result_word = reg_result_span;
       default:         reg_result_word = 32'd0;
     endcase
   end
+
+  // Pad the word tables to a power of two, so that reads past the last word give zero
+  assign reg_cfg_pad  = {{((32 - CFG_WORDS) * 32) {1'b0}}, reg_cfg_flat};
+  assign reg_scfg_pad = {{((64 - SCFG_WORDS) * 16) {1'b0}}, reg_scfg_flat};
+  assign reg_cnt_pad  = {{((8 - COUNTERS) * 32) {1'b0}}, reg_cnt_flat};
 
   // Select the read data
   always @(*) begin
@@ -664,11 +690,11 @@ module hem_regs (
         default:               reg_read_mux = 32'd0;
       endcase
     end else if (reg_hit_cfg) begin
-      reg_read_mux = reg_cfg_flat[{reg_cfg_index, 5'd0}+:32];
+      reg_read_mux = reg_cfg_pad[{reg_cfg_index, 5'd0}+:32];
     end else if (reg_hit_scfg) begin
-      reg_read_mux = {16'd0, reg_scfg_flat[{reg_scfg_index, 4'd0}+:16]};
+      reg_read_mux = {16'd0, reg_scfg_pad[{reg_scfg_index, 4'd0}+:16]};
     end else if (reg_hit_cnt) begin
-      reg_read_mux = reg_cnt_flat[{reg_cnt_index, 5'd0}+:32];
+      reg_read_mux = reg_cnt_pad[{reg_cnt_index, 5'd0}+:32];
     end else if (reg_hit_drop) begin
       reg_read_mux = {16'd0, reg_drop_flat[{reg_drop_index, 4'd0}+:16]};
     end else if (reg_hit_res) begin

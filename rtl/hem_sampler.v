@@ -489,13 +489,8 @@ module hem_sampler (
   assign smp_ret_u = sto_rd_data[ENT_UZ_MSB:ENT_UX_LSB];
   assign smp_ret_d = sto_rd_data[ENT_DOPPLER_MSB:ENT_DOPPLER_LSB];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      smp_asm_u0 <= {U_W{1'b0}};
-      smp_asm_u1 <= {U_W{1'b0}};
-      smp_asm_d0 <= {D_W{1'b0}};
-      smp_asm_d1 <= {D_W{1'b0}};
-    end else if (smp_ret_valid && !smp_fm_last[FETCH_LAT]) begin
+  always @(posedge clk) begin
+    if (smp_ret_valid && !smp_fm_last[FETCH_LAT]) begin
       if (smp_fm_pos[FETCH_LAT] == 2'd0) begin
         smp_asm_u0 <= smp_ret_u;
         smp_asm_d0 <= smp_ret_d;
@@ -507,31 +502,37 @@ module hem_sampler (
   end
 
   // Spread check stage 0: whole set
-  reg               smp_x0_valid;
-  reg               smp_x0_eos;
-  reg [3*IDX_W-1:0] smp_x0_idx;
-  reg [  3*U_W-1:0] smp_x0_u;
-  reg [  3*D_W-1:0] smp_x0_d;
+  reg                 smp_x0_valid;
+  reg                 smp_x0_eos;
+  reg [  3*IDX_W-1:0] smp_x0_idx;
+  reg [    3*U_W-1:0] smp_x0_u;
+  reg [    3*D_W-1:0] smp_x0_d;
+  reg [HEM_COS_W-1:0] smp_x0_uz1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       smp_x0_valid <= 1'b0;
       smp_x0_eos   <= 1'b0;
-      smp_x0_idx   <= {(3 * IDX_W) {1'b0}};
-      smp_x0_u     <= {(3 * U_W) {1'b0}};
-      smp_x0_d     <= {(3 * D_W) {1'b0}};
     end else begin
       smp_x0_valid <= smp_fm_valid[FETCH_LAT] && smp_fm_last[FETCH_LAT] && !smp_clear;
       if (smp_fm_valid[FETCH_LAT] && smp_fm_last[FETCH_LAT]) begin
         smp_x0_eos <= smp_fm_eos[FETCH_LAT];
-        smp_x0_idx <= smp_fm_idx[FETCH_LAT];
-        if (smp_3d) begin
-          smp_x0_u <= {smp_ret_u, smp_asm_u1, smp_asm_u0};
-          smp_x0_d <= {smp_ret_d, smp_asm_d1, smp_asm_d0};
-        end else begin
-          smp_x0_u <= {{U_W{1'b0}}, smp_ret_u, smp_asm_u0};
-          smp_x0_d <= {{D_W{1'b0}}, smp_ret_d, smp_asm_d0};
-        end
+      end
+    end
+  end
+
+  // Keep the second z cosine apart, zero in 2-D, so that its product reads a plain register
+  always @(posedge clk) begin
+    if (smp_fm_valid[FETCH_LAT] && smp_fm_last[FETCH_LAT]) begin
+      smp_x0_idx <= smp_fm_idx[FETCH_LAT];
+      if (smp_3d) begin
+        smp_x0_u   <= {smp_ret_u, smp_asm_u1, smp_asm_u0};
+        smp_x0_d   <= {smp_ret_d, smp_asm_d1, smp_asm_d0};
+        smp_x0_uz1 <= smp_asm_u1[ENT_UZ_LSB+:HEM_COS_W];
+      end else begin
+        smp_x0_u   <= {{U_W{1'b0}}, smp_ret_u, smp_asm_u0};
+        smp_x0_d   <= {{D_W{1'b0}}, smp_ret_d, smp_asm_d0};
+        smp_x0_uz1 <= {HEM_COS_W{1'b0}};
       end
     end
   end
@@ -547,7 +548,7 @@ module hem_sampler (
   wire signed [  HEM_COS_W-1:0] smp_uy2 = $signed(smp_x0_u[2*U_W+ENT_UY_LSB+:HEM_COS_W]);
   wire signed [  HEM_COS_W-1:0] smp_uz2 = $signed(smp_x0_u[2*U_W+ENT_UZ_LSB+:HEM_COS_W]);
 
-  wire signed [  HEM_COS_W-1:0] smp_uz1_3d = smp_3d ? smp_uz1 : $signed({HEM_COS_W{1'b0}});
+  wire signed [  HEM_COS_W-1:0] smp_uz1_3d = $signed(smp_x0_uz1);
 
   reg                           smp_x1_valid;
   reg                           smp_x1_eos;
@@ -568,34 +569,25 @@ module hem_sampler (
     if (!rst_n) begin
       smp_x1_valid <= 1'b0;
       smp_x1_eos   <= 1'b0;
-      smp_x1_idx   <= {(3 * IDX_W) {1'b0}};
-      smp_x1_u     <= {(3 * U_W) {1'b0}};
-      smp_x1_d     <= {(3 * D_W) {1'b0}};
-      smp_p01x     <= {(2 * HEM_COS_W) {1'b0}};
-      smp_p01y     <= {(2 * HEM_COS_W) {1'b0}};
-      smp_p01z     <= {(2 * HEM_COS_W) {1'b0}};
-      smp_p02x     <= {(2 * HEM_COS_W) {1'b0}};
-      smp_p02y     <= {(2 * HEM_COS_W) {1'b0}};
-      smp_p02z     <= {(2 * HEM_COS_W) {1'b0}};
-      smp_p12x     <= {(2 * HEM_COS_W) {1'b0}};
-      smp_p12y     <= {(2 * HEM_COS_W) {1'b0}};
-      smp_p12z     <= {(2 * HEM_COS_W) {1'b0}};
     end else begin
       smp_x1_valid <= smp_x0_valid && !smp_clear;
       smp_x1_eos   <= smp_x0_eos;
-      smp_x1_idx   <= smp_x0_idx;
-      smp_x1_u     <= smp_x0_u;
-      smp_x1_d     <= smp_x0_d;
-      smp_p01x     <= smp_ux0 * smp_ux1;
-      smp_p01y     <= smp_uy0 * smp_uy1;
-      smp_p01z     <= smp_uz0 * smp_uz1_3d;
-      smp_p02x     <= smp_ux0 * smp_ux2;
-      smp_p02y     <= smp_uy0 * smp_uy2;
-      smp_p02z     <= smp_uz0 * smp_uz2;
-      smp_p12x     <= smp_ux1 * smp_ux2;
-      smp_p12y     <= smp_uy1 * smp_uy2;
-      smp_p12z     <= smp_uz1 * smp_uz2;
     end
+  end
+
+  always @(posedge clk) begin
+    smp_x1_idx <= smp_x0_idx;
+    smp_x1_u   <= smp_x0_u;
+    smp_x1_d   <= smp_x0_d;
+    smp_p01x   <= smp_ux0 * smp_ux1;
+    smp_p01y   <= smp_uy0 * smp_uy1;
+    smp_p01z   <= smp_uz0 * smp_uz1_3d;
+    smp_p02x   <= smp_ux0 * smp_ux2;
+    smp_p02y   <= smp_uy0 * smp_uy2;
+    smp_p02z   <= smp_uz0 * smp_uz2;
+    smp_p12x   <= smp_ux1 * smp_ux2;
+    smp_p12y   <= smp_uy1 * smp_uy2;
+    smp_p12z   <= smp_uz1 * smp_uz2;
   end
 
   // Spread check stage 2: exact dot products
@@ -669,22 +661,19 @@ module hem_sampler (
     if (!rst_n) begin
       smp_x2_valid <= 1'b0;
       smp_x2_eos   <= 1'b0;
-      smp_x2_idx   <= {(3 * IDX_W) {1'b0}};
-      smp_x2_u     <= {(3 * U_W) {1'b0}};
-      smp_x2_d     <= {(3 * D_W) {1'b0}};
-      smp_dot01    <= {DOT_W{1'b0}};
-      smp_dot02    <= {DOT_W{1'b0}};
-      smp_dot12    <= {DOT_W{1'b0}};
     end else begin
       smp_x2_valid <= smp_x1_valid && !smp_clear;
-      smp_x2_eos <= smp_x1_eos;
-      smp_x2_idx <= smp_x1_idx;
-      smp_x2_u <= smp_x1_u;
-      smp_x2_d <= smp_x1_d;
-      smp_dot01    <= $signed(smp_dot01_sum);
-      smp_dot02    <= $signed(smp_dot02_sum);
-      smp_dot12    <= $signed(smp_dot12_sum);
+      smp_x2_eos   <= smp_x1_eos;
     end
+  end
+
+  always @(posedge clk) begin
+    smp_x2_idx <= smp_x1_idx;
+    smp_x2_u   <= smp_x1_u;
+    smp_x2_d   <= smp_x1_d;
+    smp_dot01  <= $signed(smp_dot01_sum);
+    smp_dot02  <= $signed(smp_dot02_sum);
+    smp_dot12  <= $signed(smp_dot12_sum);
   end
 
   // Reject pairs closer than the spread limit

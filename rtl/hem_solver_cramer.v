@@ -102,59 +102,71 @@ module hem_solver_cramer (
     end
   endfunction
 
-  // Collect the three rows of a hypothesis
-  reg [  U_W-1:0] slv_row_u0;
-  reg [  U_W-1:0] slv_row_u1;
-  reg [  B_W-1:0] slv_row_b0;
-  reg [  B_W-1:0] slv_row_b1;
-  reg             slv_q0_valid;
-  reg [      1:0] slv_q0_phase;
-  reg [      2:0] slv_q0_meta;
-  reg [3*U_W-1:0] slv_q0_u;
-  reg [3*B_W-1:0] slv_q0_b;
+  reg  [  U_W-1:0] slv_row_u0;
+  reg  [  U_W-1:0] slv_row_u1;
+  reg  [  B_W-1:0] slv_row_b0;
+  reg  [  B_W-1:0] slv_row_b1;
+  reg              slv_q0_valid;
+  reg  [      1:0] slv_q0_phase;
+  reg  [      1:0] slv_q0_col_a;
+  reg  [      1:0] slv_q0_col_b;
+  reg  [      2:0] slv_q0_meta;
+  reg  [3*U_W-1:0] slv_q0_u;
+  reg  [3*B_W-1:0] slv_q0_b;
+  wire             slv_q0_load;
 
+  assign slv_q0_load = slv_row_valid && slv_row_op == 2'd2;
+
+  // Column c of the cofactor matrix, one column per cycle
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slv_row_u0   <= {U_W{1'b0}};
-      slv_row_u1   <= {U_W{1'b0}};
-      slv_row_b0   <= {B_W{1'b0}};
-      slv_row_b1   <= {B_W{1'b0}};
       slv_q0_valid <= 1'b0;
       slv_q0_phase <= 2'd0;
+      slv_q0_col_a <= 2'd1;
+      slv_q0_col_b <= 2'd2;
       slv_q0_meta  <= 3'd0;
-      slv_q0_u     <= {(3 * U_W) {1'b0}};
-      slv_q0_b     <= {(3 * B_W) {1'b0}};
     end else begin
-      if (slv_row_valid && slv_row_op == 2'd0) begin
-        slv_row_u0 <= slv_row_u;
-        slv_row_b0 <= slv_row_b;
-      end
-      if (slv_row_valid && slv_row_op == 2'd1) begin
-        slv_row_u1 <= slv_row_u;
-        slv_row_b1 <= slv_row_b;
-      end
       if (slv_clear) begin
         slv_q0_valid <= 1'b0;
         slv_q0_phase <= 2'd0;
-      end else if (slv_row_valid && slv_row_op == 2'd2) begin
+        slv_q0_col_a <= next_column(2'd0, 2'd1);
+        slv_q0_col_b <= next_column(2'd0, 2'd2);
+      end else if (slv_q0_load) begin
         slv_q0_valid <= 1'b1;
         slv_q0_phase <= 2'd0;
+        slv_q0_col_a <= next_column(2'd0, 2'd1);
+        slv_q0_col_b <= next_column(2'd0, 2'd2);
         slv_q0_meta  <= slv_row_meta;
-        slv_q0_u     <= {slv_row_u, slv_row_u1, slv_row_u0};
-        slv_q0_b     <= {slv_row_b, slv_row_b1, slv_row_b0};
       end else if (slv_q0_valid) begin
         slv_q0_valid <= (slv_q0_phase != 2'd2);
         slv_q0_phase <= slv_q0_phase + 2'd1;
+        slv_q0_col_a <= next_column(slv_q0_col_a, 2'd1);
+        slv_q0_col_b <= next_column(slv_q0_col_b, 2'd1);
       end
     end
   end
 
-  // Column c of the cofactor matrix, one column per cycle
+  // Collect the three rows of a hypothesis
+  always @(posedge clk) begin
+    if (slv_row_valid && slv_row_op == 2'd0) begin
+      slv_row_u0 <= slv_row_u;
+      slv_row_b0 <= slv_row_b;
+    end
+    if (slv_row_valid && slv_row_op == 2'd1) begin
+      slv_row_u1 <= slv_row_u;
+      slv_row_b1 <= slv_row_b;
+    end
+    if (slv_q0_load && !slv_clear) begin
+      slv_q0_u <= {slv_row_u, slv_row_u1, slv_row_u0};
+      slv_q0_b <= {slv_row_b, slv_row_b1, slv_row_b0};
+    end
+  end
+
   wire [1:0] slv_col_a;
   wire [1:0] slv_col_b;
 
-  assign slv_col_a = next_column(slv_q0_phase, 2'd1);
-  assign slv_col_b = next_column(slv_q0_phase, 2'd2);
+  assign slv_col_a = slv_q0_col_a;
+  assign slv_col_b = slv_q0_col_b;
 
   reg                      slv_q1_valid;
   reg        [        1:0] slv_q1_phase;
@@ -173,27 +185,22 @@ module hem_solver_cramer (
       slv_q1_valid <= 1'b0;
       slv_q1_phase <= 2'd0;
       slv_q1_meta  <= 3'd0;
-      slv_q1_b     <= {(3 * B_W) {1'b0}};
-      slv_q1_u0c   <= {COS_W{1'b0}};
-      slv_q1_pa0   <= 36'sd0;
-      slv_q1_pb0   <= 36'sd0;
-      slv_q1_pa1   <= 36'sd0;
-      slv_q1_pb1   <= 36'sd0;
-      slv_q1_pa2   <= 36'sd0;
-      slv_q1_pb2   <= 36'sd0;
     end else begin
       slv_q1_valid <= slv_q0_valid && !slv_clear;
       slv_q1_phase <= slv_q0_phase;
-      slv_q1_meta <= slv_q0_meta;
-      slv_q1_b <= slv_q0_b;
-      slv_q1_u0c <= entry(slv_q0_u, 2'd0, slv_q0_phase);
-      slv_q1_pa0 <= cos_product(entry(slv_q0_u, 2'd1, slv_col_a), entry(slv_q0_u, 2'd2, slv_col_b));
-      slv_q1_pb0 <= cos_product(entry(slv_q0_u, 2'd1, slv_col_b), entry(slv_q0_u, 2'd2, slv_col_a));
-      slv_q1_pa1 <= cos_product(entry(slv_q0_u, 2'd2, slv_col_a), entry(slv_q0_u, 2'd0, slv_col_b));
-      slv_q1_pb1 <= cos_product(entry(slv_q0_u, 2'd2, slv_col_b), entry(slv_q0_u, 2'd0, slv_col_a));
-      slv_q1_pa2 <= cos_product(entry(slv_q0_u, 2'd0, slv_col_a), entry(slv_q0_u, 2'd1, slv_col_b));
-      slv_q1_pb2 <= cos_product(entry(slv_q0_u, 2'd0, slv_col_b), entry(slv_q0_u, 2'd1, slv_col_a));
+      slv_q1_meta  <= slv_q0_meta;
     end
+  end
+
+  always @(posedge clk) begin
+    slv_q1_b   <= slv_q0_b;
+    slv_q1_u0c <= entry(slv_q0_u, 2'd0, slv_q0_phase);
+    slv_q1_pa0 <= cos_product(entry(slv_q0_u, 2'd1, slv_col_a), entry(slv_q0_u, 2'd2, slv_col_b));
+    slv_q1_pb0 <= cos_product(entry(slv_q0_u, 2'd1, slv_col_b), entry(slv_q0_u, 2'd2, slv_col_a));
+    slv_q1_pa1 <= cos_product(entry(slv_q0_u, 2'd2, slv_col_a), entry(slv_q0_u, 2'd0, slv_col_b));
+    slv_q1_pb1 <= cos_product(entry(slv_q0_u, 2'd2, slv_col_b), entry(slv_q0_u, 2'd0, slv_col_a));
+    slv_q1_pa2 <= cos_product(entry(slv_q0_u, 2'd0, slv_col_a), entry(slv_q0_u, 2'd1, slv_col_b));
+    slv_q1_pb2 <= cos_product(entry(slv_q0_u, 2'd0, slv_col_b), entry(slv_q0_u, 2'd1, slv_col_a));
   end
 
   // Cofactors C[j][c] = pa - pb, as pa + not pb + 1 through the carry-select adder
@@ -273,21 +280,19 @@ module hem_solver_cramer (
       slv_q2_valid <= 1'b0;
       slv_q2_phase <= 2'd0;
       slv_q2_meta  <= 3'd0;
-      slv_q2_b     <= {(3 * B_W) {1'b0}};
-      slv_q2_u0c   <= {COS_W{1'b0}};
-      slv_q2_c0    <= {C_W{1'b0}};
-      slv_q2_c1    <= {C_W{1'b0}};
-      slv_q2_c2    <= {C_W{1'b0}};
     end else begin
       slv_q2_valid <= slv_q1_valid && !slv_clear;
       slv_q2_phase <= slv_q1_phase;
       slv_q2_meta  <= slv_q1_meta;
-      slv_q2_b     <= slv_q1_b;
-      slv_q2_u0c   <= slv_q1_u0c;
-      slv_q2_c0    <= slv_c0;
-      slv_q2_c1    <= slv_c1;
-      slv_q2_c2    <= slv_c2;
     end
+  end
+
+  always @(posedge clk) begin
+    slv_q2_b   <= slv_q1_b;
+    slv_q2_u0c <= slv_q1_u0c;
+    slv_q2_c0  <= slv_c0;
+    slv_q2_c1  <= slv_c1;
+    slv_q2_c2  <= slv_c2;
   end
 
   // Partial products of b[j] C[j][c] and u[0][c] C[0][c], b and C split at bit 18
@@ -340,27 +345,22 @@ module hem_solver_cramer (
       slv_q3_valid <= 1'b0;
       slv_q3_phase <= 2'd0;
       slv_q3_meta  <= 3'd0;
-      for (term = 0; term < 3; term = term + 1) begin
-        slv_q3_ll[term] <= 36'd0;
-        slv_q3_lh[term] <= 38'sd0;
-        slv_q3_hl[term] <= 25'sd0;
-        slv_q3_hh[term] <= 25'sd0;
-      end
-      slv_q3_dh <= 38'sd0;
-      slv_q3_dl <= 38'sd0;
     end else begin
       slv_q3_valid <= slv_q2_valid && !slv_clear;
       slv_q3_phase <= slv_q2_phase;
       slv_q3_meta  <= slv_q2_meta;
-      for (term = 0; term < 3; term = term + 1) begin
-        slv_q3_ll[term] <= mul_low_low(slv_q2_bj[term][17:0], slv_q2_cj[term][17:0]);
-        slv_q3_lh[term] <= mul_low_high(slv_q2_bj[term][17:0], slv_q2_cj[term][C_W-1:18]);
-        slv_q3_hl[term] <= mul_top(slv_q2_bj[term][B_W-1:18], {1'b0, slv_q2_cj[term][17:0]});
-        slv_q3_hh[term] <= mul_top(slv_q2_bj[term][B_W-1:18], slv_q2_cj[term][C_W-1:18]);
-      end
-      slv_q3_dh <= $signed({slv_q2_u0c[COS_W-1], slv_q2_u0c}) * $signed(slv_q2_c0[C_W-1:18]);
-      slv_q3_dl <= $signed({1'b0, slv_q2_c0[17:0]}) * $signed({slv_q2_u0c[COS_W-1], slv_q2_u0c});
     end
+  end
+
+  always @(posedge clk) begin
+    for (term = 0; term < 3; term = term + 1) begin
+      slv_q3_ll[term] <= mul_low_low(slv_q2_bj[term][17:0], slv_q2_cj[term][17:0]);
+      slv_q3_lh[term] <= mul_low_high(slv_q2_bj[term][17:0], slv_q2_cj[term][C_W-1:18]);
+      slv_q3_hl[term] <= mul_top(slv_q2_bj[term][B_W-1:18], {1'b0, slv_q2_cj[term][17:0]});
+      slv_q3_hh[term] <= mul_top(slv_q2_bj[term][B_W-1:18], slv_q2_cj[term][C_W-1:18]);
+    end
+    slv_q3_dh <= $signed({slv_q2_u0c[COS_W-1], slv_q2_u0c}) * $signed(slv_q2_c0[C_W-1:18]);
+    slv_q3_dl <= $signed({1'b0, slv_q2_c0[17:0]}) * $signed({slv_q2_u0c[COS_W-1], slv_q2_u0c});
   end
 
   // Sum the partial products in columns of weight 1, 2^18 and 2^36
@@ -467,25 +467,24 @@ module hem_solver_cramer (
       slv_q4_valid <= 1'b0;
       slv_q4_phase <= 2'd0;
       slv_q4_meta  <= 3'd0;
-      slv_q4_low   <= {LOW_W{1'b0}};
-      slv_q4_mid   <= {MID_W{1'b0}};
-      slv_q4_high  <= {HIGH_W{1'b0}};
-      slv_q4_td    <= {DET_W{1'b0}};
     end else begin
       slv_q4_valid <= slv_q3_valid && !slv_clear;
       slv_q4_phase <= slv_q3_phase;
-      slv_q4_meta <= slv_q3_meta;
-      slv_q4_low <= slv_low_sum;
-      slv_q4_mid <= slv_mid_sum;
-      slv_q4_high <= ext_hh(
-          slv_q3_hh[0][24:0]
-      ) + ext_hh(
-          slv_q3_hh[1][24:0]
-      ) + ext_hh(
-          slv_q3_hh[2][24:0]
-      );
-      slv_q4_td <= {slv_td_upper[DET_W-19:0], slv_q3_dl[17:0]};
+      slv_q4_meta  <= slv_q3_meta;
     end
+  end
+
+  always @(posedge clk) begin
+    slv_q4_low <= slv_low_sum;
+    slv_q4_mid <= slv_mid_sum;
+    slv_q4_high <= ext_hh(
+        slv_q3_hh[0][24:0]
+    ) + ext_hh(
+        slv_q3_hh[1][24:0]
+    ) + ext_hh(
+        slv_q3_hh[2][24:0]
+    );
+    slv_q4_td <= {slv_td_upper[DET_W-19:0], slv_q3_dl[17:0]};
   end
 
   // Reduce the columns of N above bit 18 and accumulate D over the columns
@@ -535,27 +534,27 @@ module hem_solver_cramer (
       slv_q5_valid  <= 1'b0;
       slv_q5_phase  <= 2'd0;
       slv_q5_meta   <= 3'd0;
-      slv_q5_up     <= {(2 * UP_W) {1'b0}};
-      slv_q5_low    <= 18'd0;
-      slv_q5_det    <= {DET_W{1'b0}};
       slv_num_valid <= 1'b0;
       slv_num_phase <= 2'd0;
       slv_num_meta  <= 3'd0;
-      slv_num_n     <= {N_W{1'b0}};
     end else begin
-      slv_q5_valid <= slv_q4_valid && !slv_clear;
-      slv_q5_phase <= slv_q4_phase;
-      slv_q5_meta  <= slv_q4_meta;
-      slv_q5_up    <= slv_cs_up;
-      slv_q5_low   <= slv_q4_low[17:0];
-      if (slv_q4_valid) begin
-        slv_q5_det <= (slv_q4_phase == 2'd0) ? slv_q4_td : slv_det_sum;
-      end
+      slv_q5_valid  <= slv_q4_valid && !slv_clear;
+      slv_q5_phase  <= slv_q4_phase;
+      slv_q5_meta   <= slv_q4_meta;
       slv_num_valid <= slv_q5_valid && !slv_clear;
       slv_num_phase <= slv_q5_phase;
       slv_num_meta  <= slv_q5_meta;
-      slv_num_n     <= {slv_up_sum, slv_q5_low};
     end
+  end
+
+  // Column 0 starts the determinant sum
+  always @(posedge clk) begin
+    slv_q5_up  <= slv_cs_up;
+    slv_q5_low <= slv_q4_low[17:0];
+    if (slv_q4_valid) begin
+      slv_q5_det <= (slv_q4_phase == 2'd0) ? slv_q4_td : slv_det_sum;
+    end
+    slv_num_n <= {slv_up_sum, slv_q5_low};
   end
 
   // Determinant: sign, magnitude, conditioning and normalization
@@ -602,42 +601,34 @@ module hem_solver_cramer (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slv_da_valid  <= 1'b0;
-      slv_da_neg    <= 1'b0;
-      slv_da_abs    <= {DET_W{1'b0}};
       slv_db_valid  <= 1'b0;
-      slv_db_neg    <= 1'b0;
-      slv_db_drop   <= 1'b0;
-      slv_db_msb    <= 6'd0;
-      slv_db_abs    <= {DET_W{1'b0}};
       slv_det_valid <= 1'b0;
-      slv_det_neg   <= 1'b0;
-      slv_det_drop  <= 1'b0;
-      slv_det_msb   <= 6'd0;
-      slv_det_abs   <= {DET_W{1'b0}};
-      slv_det_mant  <= 32'd0;
     end else begin
-      // Take D once all three columns are in
-      slv_da_valid <= slv_q5_valid && (slv_q5_phase == 2'd2) && !slv_clear;
-      if (slv_q5_valid && slv_q5_phase == 2'd2) begin
-        slv_da_neg <= slv_q5_det[DET_W-1];
-        slv_da_abs <= slv_q5_det[DET_W-1] ? slv_det_negated : slv_q5_det;
-      end
-
-      // Drop ill-conditioned and singular sets
+      slv_da_valid  <= slv_q5_valid && (slv_q5_phase == 2'd2) && !slv_clear;
       slv_db_valid  <= slv_da_valid && !slv_clear;
-      slv_db_neg    <= slv_da_neg;
-      slv_db_drop   <= slv_below_limit || (slv_da_abs == {DET_W{1'b0}});
-      slv_db_msb    <= top_bit({8'd0, slv_da_abs});
-      slv_db_abs    <= slv_da_abs;
-
-      // Mantissa of D in [1, 2) with 31 fraction bits
       slv_det_valid <= slv_db_valid && !slv_clear;
-      slv_det_neg   <= slv_db_neg;
-      slv_det_drop  <= slv_db_drop;
-      slv_det_msb   <= slv_db_msb;
-      slv_det_abs   <= slv_db_abs;
-      slv_det_mant  <= slv_db_shifted[31:0];
     end
+  end
+
+  always @(posedge clk) begin
+    // Take D once all three columns are in
+    if (slv_q5_valid && slv_q5_phase == 2'd2) begin
+      slv_da_neg <= slv_q5_det[DET_W-1];
+      slv_da_abs <= slv_q5_det[DET_W-1] ? slv_det_negated : slv_q5_det;
+    end
+
+    // Drop ill-conditioned and singular sets
+    slv_db_neg   <= slv_da_neg;
+    slv_db_drop  <= slv_below_limit || (slv_da_abs == {DET_W{1'b0}});
+    slv_db_msb   <= top_bit({8'd0, slv_da_abs});
+    slv_db_abs   <= slv_da_abs;
+
+    // Mantissa of D in [1, 2) with 31 fraction bits
+    slv_det_neg  <= slv_db_neg;
+    slv_det_drop <= slv_db_drop;
+    slv_det_msb  <= slv_db_msb;
+    slv_det_abs  <= slv_db_abs;
+    slv_det_mant <= slv_db_shifted[31:0];
   end
 
 endmodule

@@ -105,14 +105,8 @@ module hem_solver_div (
   reg [DET_W-1:0] slv_dh_abs;
   reg [     31:0] slv_dh_recip;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slv_dh_neg   <= 1'b0;
-      slv_dh_drop  <= 1'b0;
-      slv_dh_msb   <= 6'd0;
-      slv_dh_abs   <= {DET_W{1'b0}};
-      slv_dh_recip <= 32'd0;
-    end else if (slv_rcp_valid) begin
+  always @(posedge clk) begin
+    if (slv_rcp_valid) begin
       slv_dh_neg   <= slv_rcp_tag[DINFO_W-1];
       slv_dh_drop  <= slv_rcp_tag[DINFO_W-2];
       slv_dh_msb   <= slv_rcp_tag[DET_W+:6];
@@ -134,19 +128,23 @@ module hem_solver_div (
         slv_nd_valid[stage] <= 1'b0;
         slv_nd_phase[stage] <= 2'd0;
         slv_nd_meta[stage]  <= 3'd0;
-        slv_nd_n[stage]     <= {N_W{1'b0}};
       end
     end else begin
       slv_nd_valid[0] <= slv_num_valid && !slv_clear;
       slv_nd_phase[0] <= slv_num_phase;
       slv_nd_meta[0]  <= slv_num_meta;
-      slv_nd_n[0]     <= slv_num_n;
       for (stage = 1; stage < N_DELAY; stage = stage + 1) begin
         slv_nd_valid[stage] <= slv_nd_valid[stage-1] && !slv_clear;
         slv_nd_phase[stage] <= slv_nd_phase[stage-1];
         slv_nd_meta[stage]  <= slv_nd_meta[stage-1];
-        slv_nd_n[stage]     <= slv_nd_n[stage-1];
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    slv_nd_n[0] <= slv_num_n;
+    for (stage = 1; stage < N_DELAY; stage = stage + 1) begin
+      slv_nd_n[stage] <= slv_nd_n[stage-1];
     end
   end
 
@@ -163,22 +161,25 @@ module hem_solver_div (
         slv_z_valid[stage] <= 1'b0;
         slv_z_phase[stage] <= 2'd0;
         slv_z_meta[stage]  <= 3'd0;
-        slv_z_drop[stage]  <= 1'b0;
-        slv_z_abs[stage]   <= {DET_W{1'b0}};
       end
     end else begin
       slv_z_valid[1] <= slv_nd_valid[N_DELAY-1] && !slv_clear;
       slv_z_phase[1] <= slv_nd_phase[N_DELAY-1];
       slv_z_meta[1]  <= slv_nd_meta[N_DELAY-1];
-      slv_z_drop[1]  <= slv_dh_drop;
-      slv_z_abs[1]   <= slv_dh_abs;
       for (stage = 2; stage <= ZL; stage = stage + 1) begin
         slv_z_valid[stage] <= slv_z_valid[stage-1] && !slv_clear;
         slv_z_phase[stage] <= slv_z_phase[stage-1];
         slv_z_meta[stage]  <= slv_z_meta[stage-1];
-        slv_z_drop[stage]  <= slv_z_drop[stage-1];
-        slv_z_abs[stage]   <= slv_z_abs[stage-1];
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    slv_z_drop[1] <= slv_dh_drop;
+    slv_z_abs[1]  <= slv_dh_abs;
+    for (stage = 2; stage <= ZL; stage = stage + 1) begin
+      slv_z_drop[stage] <= slv_z_drop[stage-1];
+      slv_z_abs[stage]  <= slv_z_abs[stage-1];
     end
   end
 
@@ -237,7 +238,6 @@ module hem_solver_div (
   reg        [  VEL_W-1:0] slv_z11_v;
   reg        [    VEL_W:0] slv_z12_diff;
   reg        [  VEL_W-1:0] slv_z12_v;
-  integer                  limb;
 
   wire       [    N_W-1:0] slv_nd_last;
   wire       [    N_W-1:0] slv_n_negated;
@@ -381,163 +381,110 @@ module hem_solver_div (
   assign slv_z12_abs = slv_z12_diff[VEL_W] ? ({(VEL_W + 1) {1'b0}} - slv_z12_diff) : slv_z12_diff;
   assign slv_env_limit = {reg_envelope, 1'b0};
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slv_z1_n      <= {N_W{1'b0}};
-      slv_z1_msb    <= 6'd0;
-      slv_z1_recip  <= 32'd0;
-      slv_z2_n      <= {N_W{1'b0}};
-      slv_z2_msb    <= 6'd0;
-      slv_z2_nmsb   <= 6'd0;
-      slv_z2_recip  <= 32'd0;
-      slv_z3_n      <= {N_W{1'b0}};
-      slv_z3_early  <= 1'b0;
-      slv_z3_nt     <= {NT_W{1'b0}};
-      slv_z3_recip  <= 32'd0;
-      slv_z4_n      <= {N_W{1'b0}};
-      slv_z4_early  <= 1'b0;
-      slv_z4_ll     <= 36'd0;
-      slv_z4_lh     <= 32'd0;
-      slv_z4_hl     <= 26'sd0;
-      slv_z4_hh     <= 21'sd0;
-      slv_z5_n      <= {N_W{1'b0}};
-      slv_z5_early  <= 1'b0;
-      slv_z5_qe     <= {QE_W{1'b0}};
-      slv_z6_n      <= {N_W{1'b0}};
-      slv_z6_sat_hi <= 1'b0;
-      slv_z6_sat_lo <= 1'b0;
-      slv_z6_qe     <= {QE_W{1'b0}};
-      slv_z6_k      <= {QE_W{1'b0}};
-      slv_z7_n      <= {N_W{1'b0}};
-      slv_z7_sat_hi <= 1'b0;
-      slv_z7_sat_lo <= 1'b0;
-      slv_z7_qe     <= {QE_W{1'b0}};
-      for (limb = 0; limb < 3; limb = limb + 1) begin
-        slv_z7_low[limb]  <= 37'd0;
-        slv_z7_high[limb] <= 26'sd0;
-      end
-      slv_z8_sat_hi  <= 1'b0;
-      slv_z8_sat_lo  <= 1'b0;
-      slv_z8_qe      <= {QE_W{1'b0}};
-      slv_z8_sa      <= {REM_W{1'b0}};
-      slv_z8_sb      <= {REM_W{1'b0}};
-      slv_z9_sat_hi  <= 1'b0;
-      slv_z9_sat_lo  <= 1'b0;
-      slv_z9_qe      <= {QE_W{1'b0}};
-      slv_z9_rem     <= {REM_W{1'b0}};
-      slv_z10_sat_hi <= 1'b0;
-      slv_z10_sat_lo <= 1'b0;
-      slv_z10_qe     <= {QE_W{1'b0}};
-      slv_z10_down   <= 1'b0;
-      slv_z10_up     <= 1'b0;
-      slv_z11_v      <= {VEL_W{1'b0}};
-      slv_z12_diff   <= {(VEL_W + 1) {1'b0}};
-      slv_z12_v      <= {VEL_W{1'b0}};
+  always @(posedge clk) begin
+    // Negate N with D
+    slv_z1_n <= slv_dh_neg ? slv_n_negated : slv_nd_last;
+    slv_z1_msb <= slv_dh_msb;
+    slv_z1_recip <= slv_dh_recip;
+
+    // Find the top significant bit of N
+    slv_z2_n <= slv_z1_n;
+    slv_z2_msb <= slv_z1_msb;
+    slv_z2_nmsb <= top_bit({2'd0, slv_z2_mag});
+    slv_z2_recip <= slv_z1_recip;
+
+    // Saturate early when |N| exceeds 16 D, else scale N to 26 bits
+    slv_z3_n <= slv_z2_n;
+    slv_z3_early <= ({1'b0, slv_z2_nmsb} >= {1'b0, slv_z2_msb} + 7'd5);
+    slv_z3_nt <= slv_z3_wide[NT_W-1:0];
+    slv_z3_recip <= slv_z2_recip;
+
+    // Multiply by the reciprocal in four partial products
+    slv_z4_n <= slv_z3_n;
+    slv_z4_early <= slv_z3_early;
+    slv_z4_ll <= slv_z3_nt[17:0] * slv_z3_recip[17:0];
+    slv_z4_lh <= {14'd0, slv_z3_nt[17:0]} * {18'd0, slv_z3_recip[31:18]};
+    slv_z4_hl <= $signed(
+        {{11{slv_z3_nt[NT_W-1]}}, slv_z3_nt[NT_W-1:18]}
+    ) * $signed(
+        {1'b0, slv_z3_recip[17:0]}
+    );
+    slv_z4_hh <= $signed(
+        {{7{slv_z3_nt[NT_W-1]}}, slv_z3_nt[NT_W-1:18]}
+    ) * $signed(
+        {1'b0, slv_z3_recip[31:18]}
+    );
+
+    // Quotient estimate, within one of the exact value
+    slv_z5_n <= slv_z4_n;
+    slv_z5_early <= slv_z4_early;
+    slv_z5_qe <= slv_est_sum[QE_W+14:15];
+
+    // Decide saturation, else prepare the remainder factor 1 - 2 q
+    slv_z6_n <= slv_z5_n;
+    slv_z6_sat_hi <= slv_z5_early ? !slv_z5_n[N_W-1] : ($signed(slv_z5_qe) > 24'sd524288);
+    slv_z6_sat_lo <= slv_z5_early ? slv_z5_n[N_W-1] : ($signed(slv_z5_qe) < -24'sd524289);
+    slv_z6_qe <= slv_z5_qe;
+    slv_z6_k <= 24'd1 - {slv_z5_qe[QE_W-2:0], 1'b0};
+
+    // Multiply D by 1 - 2 q, D in three limbs
+    slv_z7_n <= slv_z6_n;
+    slv_z7_sat_hi <= slv_z6_sat_hi;
+    slv_z7_sat_lo <= slv_z6_sat_lo;
+    slv_z7_qe <= slv_z6_qe;
+    slv_z7_low[0] <= {19'd0, slv_z6_k[17:0]} * {18'd0, slv_z_abs[6][18:0]};
+    slv_z7_low[1] <= {19'd0, slv_z6_k[17:0]} * {18'd0, slv_z_abs[6][37:19]};
+    slv_z7_low[2] <= {19'd0, slv_z6_k[17:0]} * {19'd0, slv_z_abs[6][55:38]};
+    slv_z7_high[0] <= $signed(
+        {{14{slv_z6_k[QE_W-1]}}, slv_z6_k[QE_W-1:18]}
+    ) * $signed(
+        {1'b0, slv_z_abs[6][18:0]}
+    );
+    slv_z7_high[1] <= $signed(
+        {{14{slv_z6_k[QE_W-1]}}, slv_z6_k[QE_W-1:18]}
+    ) * $signed(
+        {1'b0, slv_z_abs[6][37:19]}
+    );
+    slv_z7_high[2] <= $signed(
+        {{14{slv_z6_k[QE_W-1]}}, slv_z6_k[QE_W-1:18]}
+    ) * $signed(
+        {2'b0, slv_z_abs[6][55:38]}
+    );
+
+    // Reduce the remainder terms to two
+    slv_z8_sat_hi <= slv_z7_sat_hi;
+    slv_z8_sat_lo <= slv_z7_sat_lo;
+    slv_z8_qe <= slv_z7_qe;
+    slv_z8_sa <= slv_cs_rem_e[REM_W-1:0];
+    slv_z8_sb <= slv_cs_rem_e[2*REM_W-1:REM_W];
+    slv_z9_sat_hi <= slv_z8_sat_hi;
+    slv_z9_sat_lo <= slv_z8_sat_lo;
+    slv_z9_qe <= slv_z8_qe;
+    slv_z9_rem <= slv_rem_sum;
+
+    // Correct the estimate by one step
+    slv_z10_sat_hi <= slv_z9_sat_hi;
+    slv_z10_sat_lo <= slv_z9_sat_lo;
+    slv_z10_qe <= slv_z9_qe;
+    slv_z10_down <= slv_z9_rem[REM_W-1];
+    slv_z10_up <= !slv_up_diff[REM_W] || (&slv_up_diff);
+
+    // Saturate to 20 bits
+    if (slv_z10_sat_hi) begin
+      slv_z11_v <= VEL_MAX;
+    end else if (slv_z10_sat_lo) begin
+      slv_z11_v <= VEL_MIN;
+    end else if ($signed(slv_z11_q) > 25'sd524287) begin
+      slv_z11_v <= VEL_MAX;
+    end else if ($signed(slv_z11_q) < -25'sd524288) begin
+      slv_z11_v <= VEL_MIN;
     end else begin
-      // Negate N with D
-      slv_z1_n <= slv_dh_neg ? slv_n_negated : slv_nd_last;
-      slv_z1_msb <= slv_dh_msb;
-      slv_z1_recip <= slv_dh_recip;
-
-      // Find the top significant bit of N
-      slv_z2_n <= slv_z1_n;
-      slv_z2_msb <= slv_z1_msb;
-      slv_z2_nmsb <= top_bit({2'd0, slv_z2_mag});
-      slv_z2_recip <= slv_z1_recip;
-
-      // Saturate early when |N| exceeds 16 D, else scale N to 26 bits
-      slv_z3_n <= slv_z2_n;
-      slv_z3_early <= ({1'b0, slv_z2_nmsb} >= {1'b0, slv_z2_msb} + 7'd5);
-      slv_z3_nt <= slv_z3_wide[NT_W-1:0];
-      slv_z3_recip <= slv_z2_recip;
-
-      // Multiply by the reciprocal in four partial products
-      slv_z4_n <= slv_z3_n;
-      slv_z4_early <= slv_z3_early;
-      slv_z4_ll <= slv_z3_nt[17:0] * slv_z3_recip[17:0];
-      slv_z4_lh <= {14'd0, slv_z3_nt[17:0]} * {18'd0, slv_z3_recip[31:18]};
-      slv_z4_hl <= $signed(
-          {{11{slv_z3_nt[NT_W-1]}}, slv_z3_nt[NT_W-1:18]}
-      ) * $signed(
-          {1'b0, slv_z3_recip[17:0]}
-      );
-      slv_z4_hh <= $signed(
-          {{7{slv_z3_nt[NT_W-1]}}, slv_z3_nt[NT_W-1:18]}
-      ) * $signed(
-          {1'b0, slv_z3_recip[31:18]}
-      );
-
-      // Quotient estimate, within one of the exact value
-      slv_z5_n <= slv_z4_n;
-      slv_z5_early <= slv_z4_early;
-      slv_z5_qe <= slv_est_sum[QE_W+14:15];
-
-      // Decide saturation, else prepare the remainder factor 1 - 2 q
-      slv_z6_n <= slv_z5_n;
-      slv_z6_sat_hi <= slv_z5_early ? !slv_z5_n[N_W-1] : ($signed(slv_z5_qe) > 24'sd524288);
-      slv_z6_sat_lo <= slv_z5_early ? slv_z5_n[N_W-1] : ($signed(slv_z5_qe) < -24'sd524289);
-      slv_z6_qe <= slv_z5_qe;
-      slv_z6_k <= 24'd1 - {slv_z5_qe[QE_W-2:0], 1'b0};
-
-      // Multiply D by 1 - 2 q, D in three limbs
-      slv_z7_n <= slv_z6_n;
-      slv_z7_sat_hi <= slv_z6_sat_hi;
-      slv_z7_sat_lo <= slv_z6_sat_lo;
-      slv_z7_qe <= slv_z6_qe;
-      slv_z7_low[0] <= {19'd0, slv_z6_k[17:0]} * {18'd0, slv_z_abs[6][18:0]};
-      slv_z7_low[1] <= {19'd0, slv_z6_k[17:0]} * {18'd0, slv_z_abs[6][37:19]};
-      slv_z7_low[2] <= {19'd0, slv_z6_k[17:0]} * {19'd0, slv_z_abs[6][55:38]};
-      slv_z7_high[0] <= $signed(
-          {{14{slv_z6_k[QE_W-1]}}, slv_z6_k[QE_W-1:18]}
-      ) * $signed(
-          {1'b0, slv_z_abs[6][18:0]}
-      );
-      slv_z7_high[1] <= $signed(
-          {{14{slv_z6_k[QE_W-1]}}, slv_z6_k[QE_W-1:18]}
-      ) * $signed(
-          {1'b0, slv_z_abs[6][37:19]}
-      );
-      slv_z7_high[2] <= $signed(
-          {{14{slv_z6_k[QE_W-1]}}, slv_z6_k[QE_W-1:18]}
-      ) * $signed(
-          {2'b0, slv_z_abs[6][55:38]}
-      );
-
-      // Reduce the remainder terms to two
-      slv_z8_sat_hi <= slv_z7_sat_hi;
-      slv_z8_sat_lo <= slv_z7_sat_lo;
-      slv_z8_qe <= slv_z7_qe;
-      slv_z8_sa <= slv_cs_rem_e[REM_W-1:0];
-      slv_z8_sb <= slv_cs_rem_e[2*REM_W-1:REM_W];
-      slv_z9_sat_hi <= slv_z8_sat_hi;
-      slv_z9_sat_lo <= slv_z8_sat_lo;
-      slv_z9_qe <= slv_z8_qe;
-      slv_z9_rem <= slv_rem_sum;
-
-      // Correct the estimate by one step
-      slv_z10_sat_hi <= slv_z9_sat_hi;
-      slv_z10_sat_lo <= slv_z9_sat_lo;
-      slv_z10_qe <= slv_z9_qe;
-      slv_z10_down <= slv_z9_rem[REM_W-1];
-      slv_z10_up <= !slv_up_diff[REM_W] || (&slv_up_diff);
-
-      // Saturate to 20 bits
-      if (slv_z10_sat_hi) begin
-        slv_z11_v <= VEL_MAX;
-      end else if (slv_z10_sat_lo) begin
-        slv_z11_v <= VEL_MIN;
-      end else if ($signed(slv_z11_q) > 25'sd524287) begin
-        slv_z11_v <= VEL_MAX;
-      end else if ($signed(slv_z11_q) < -25'sd524288) begin
-        slv_z11_v <= VEL_MIN;
-      end else begin
-        slv_z11_v <= slv_z11_q[VEL_W-1:0];
-      end
-
-      // Distance from the prior prediction
-      slv_z12_v    <= slv_z11_v;
-      slv_z12_diff <= {slv_z11_v[VEL_W-1], slv_z11_v} - slv_z12_vp;
+      slv_z11_v <= slv_z11_q[VEL_W-1:0];
     end
+
+    // Distance from the prior prediction
+    slv_z12_v    <= slv_z11_v;
+    slv_z12_diff <= {slv_z11_v[VEL_W-1], slv_z11_v} - slv_z12_vp;
   end
 
   // Assemble the hypothesis and its envelope tag
