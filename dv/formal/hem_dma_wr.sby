@@ -1,0 +1,20 @@
+# DMA write channel rules, bounded model check of depth 18 cycles from reset
+[options]
+mode bmc
+depth 18
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang hem_fifo.v hem_dma_burst.v hem_dma_wr.v hem_dma_wr_prop.sv --top hem_dma_wr_prop
+prep -top hem_dma_wr_prop
+
+[files]
+rtl/include/hem_params.vh
+rtl/include/hem_formats.vh
+rtl/include/hem_states.vh
+rtl/hem_fifo.v
+rtl/hem_dma_burst.v
+rtl/hem_dma_wr.v
+dv/formal/hem_dma_wr_prop.sv

@@ -1,0 +1,20 @@
+# Sampler sets and supply, A at most 5, BUDGET at most 2, bounded model check of depth 26 cycles from reset
+[options]
+mode bmc
+depth 26
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang hem_fifo.v hem_add_cs.v hem_sampler.v hem_sampler_prop.sv --top hem_sampler_prop
+prep -top hem_sampler_prop
+
+[files]
+rtl/include/hem_params.vh
+rtl/include/hem_formats.vh
+rtl/include/hem_states.vh
+rtl/hem_fifo.v
+rtl/hem_add_cs.v
+rtl/hem_sampler.v
+dv/formal/hem_sampler_prop.sv
