@@ -143,10 +143,17 @@ module hem_dma_chk (
         end
     end
 
+    // Check from the second clock edge in reset. A flop that starts in a random
+    // state while its reset is already low sees no reset edge in simulation and
+    // takes its reset value only at the first clock edge.
+    logic reset_held;
+    initial reset_held = 1'b0;
+    always @(posedge clk) reset_held <= !rst_n;
+
     // Reset state of the bus
     a_reset_quiet :
     assert property (@(posedge clk)
-        !rst_n |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready)
+        !rst_n && reset_held |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready)
     else $error("hem_dma_chk: valid or ready high during reset");
 
     // Read address channel

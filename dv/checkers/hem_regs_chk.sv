@@ -19,9 +19,16 @@ module hem_regs_chk (
     input logic        frm_axi_err
 );
 
+  // Check from the second clock edge in reset. A flop that starts in a random
+  // state while its reset is already low sees no reset edge in simulation and
+  // takes its reset value only at the first clock edge.
+  logic reset_held;
+  initial reset_held = 1'b0;
+  always @(posedge clk) reset_held <= !rst_n;
+
   // Quiet outputs in reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !pready && !pslverr && !irq)
+  assert property (@(posedge clk) !rst_n && reset_held |-> !pready && !pslverr && !irq)
   else $error("hem_regs_chk: pready, pslverr or irq high in reset in %m");
 
   // Completion only in an access phase

@@ -1,0 +1,845 @@
+// Hronov-EME top-level testbench
+module hem_tb_top;
+
+  localparam realtime HALF_PERIOD = 1.389ns;
+  localparam logic [11:0] ADDR_ID = 12'h000;
+  localparam logic [11:0] ADDR_CTRL = 12'h004;
+  localparam logic [11:0] ADDR_IRQ_STATUS = 12'h00C;
+  localparam logic [11:0] ADDR_FRAME_CYCLES = 12'h018;
+  localparam logic [31:0] ID_VALUE = 32'h454D_0100;
+  localparam int REPORT_LIMIT = 8;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #(HALF_PERIOD) clk = ~clk;
+
+  // APB
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+
+  // AXI
+  logic [3:0] m_axi_arid;
+  logic [39:0] m_axi_araddr;
+  logic [7:0] m_axi_arlen;
+  logic [2:0] m_axi_arsize;
+  logic [1:0] m_axi_arburst;
+  logic [3:0] m_axi_arcache;
+  logic [2:0] m_axi_arprot;
+  logic m_axi_arvalid;
+  logic m_axi_arready;
+  logic [3:0] m_axi_rid;
+  logic [127:0] m_axi_rdata;
+  logic [1:0] m_axi_rresp;
+  logic m_axi_rlast;
+  logic m_axi_rvalid;
+  logic m_axi_rready;
+  logic [3:0] m_axi_awid;
+  logic [39:0] m_axi_awaddr;
+  logic [7:0] m_axi_awlen;
+  logic [2:0] m_axi_awsize;
+  logic [1:0] m_axi_awburst;
+  logic [3:0] m_axi_awcache;
+  logic [2:0] m_axi_awprot;
+  logic m_axi_awvalid;
+  logic m_axi_awready;
+  logic [127:0] m_axi_wdata;
+  logic [15:0] m_axi_wstrb;
+  logic m_axi_wlast;
+  logic m_axi_wvalid;
+  logic m_axi_wready;
+  logic [3:0] m_axi_bid;
+  logic [1:0] m_axi_bresp;
+  logic m_axi_bvalid;
+  logic m_axi_bready;
+  logic irq;
+
+  hem_top u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .psel         (psel),
+      .penable      (penable),
+      .pwrite       (pwrite),
+      .paddr        (paddr),
+      .pwdata       (pwdata),
+      .pstrb        (pstrb),
+      .pprot        (pprot),
+      .prdata       (prdata),
+      .pready       (pready),
+      .pslverr      (pslverr),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot (m_axi_awprot),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .irq          (irq)
+  );
+
+  hem_apb_master u_apb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr)
+  );
+
+  hem_axi_mem u_mem (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .arid   (m_axi_arid),
+      .araddr (m_axi_araddr),
+      .arlen  (m_axi_arlen),
+      .arsize (m_axi_arsize),
+      .arburst(m_axi_arburst),
+      .arcache(m_axi_arcache),
+      .arprot (m_axi_arprot),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .rid    (m_axi_rid),
+      .rdata  (m_axi_rdata),
+      .rresp  (m_axi_rresp),
+      .rlast  (m_axi_rlast),
+      .rvalid (m_axi_rvalid),
+      .rready (m_axi_rready),
+      .awid   (m_axi_awid),
+      .awaddr (m_axi_awaddr),
+      .awlen  (m_axi_awlen),
+      .awsize (m_axi_awsize),
+      .awburst(m_axi_awburst),
+      .awcache(m_axi_awcache),
+      .awprot (m_axi_awprot),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .wdata  (m_axi_wdata),
+      .wstrb  (m_axi_wstrb),
+      .wlast  (m_axi_wlast),
+      .wvalid (m_axi_wvalid),
+      .wready (m_axi_wready),
+      .bid    (m_axi_bid),
+      .bresp  (m_axi_bresp),
+      .bvalid (m_axi_bvalid),
+      .bready (m_axi_bready)
+  );
+
+  // Scores and run state
+  int unsigned passes = 0;
+  int unsigned failures = 0;
+  bit aborted = 1'b0;
+  longint unsigned latency = 0;
+  string script_name = "script.txt";
+
+  // Reference run for the determinism check
+  logic [7:0] kept_log[longint unsigned];
+  logic [31:0] kept_reads[$];
+  logic [31:0] run_reads[$];
+  bit have_reference = 1'b0;
+
+  function automatic void score(bit ok, string text);
+    if (ok) passes++;
+    else begin
+      failures++;
+      $display("[%0t] MISMATCH %s", $time, text);
+    end
+  endfunction
+
+  // Field names of a register that differ
+  function automatic string register_fields(logic [11:0] addr, logic [31:0] expected,
+                                            logic [31:0] got);
+    string text;
+    logic [31:0] diff;
+    diff = expected ^ got;
+    text = "";
+    if (addr == 12'h008) begin
+      if (diff[0]) text = {text, " BUSY"};
+      if (diff[1]) text = {text, " CFG_ERR"};
+      if (diff[2]) text = {text, " BUSY_ERR"};
+      if (diff[3]) text = {text, " AXI_ERR"};
+    end else if (addr == 12'h00C) begin
+      if (diff[0]) text = {text, " FRAME_DONE"};
+      if (diff[1]) text = {text, " START_ERR"};
+      if (diff[2]) text = {text, " AXI_ERR"};
+    end else if (addr >= 12'h300 && addr < 12'h3C0) begin
+      case (addr[4:0])
+        5'h0C: begin
+          if (diff[12:0] != 0)
+            text = {text, $sformatf(" inliers expected %0d got %0d", expected[12:0], got[12:0])};
+          if (diff[24:16] != 0)
+            text = {
+              text, $sformatf(" hypotheses expected %0d got %0d", expected[24:16], got[24:16])
+            };
+          if (diff[31:25] != 0 || diff[15:13] != 0) text = {text, " reserved bits"};
+        end
+        5'h10: begin
+          if (diff[10:0] != 0)
+            text = {text, $sformatf(" sets expected %0d got %0d", expected[10:0], got[10:0])};
+          if (diff[23:16] != 0)
+            text = {
+              text,
+              $sformatf(
+                  " flags expected 0x%02h got 0x%02h%s",
+                  expected[23:16],
+                  got[23:16],
+                  flag_names(
+                      diff[23:16]
+                  )
+              )
+            };
+          if (diff[31:24] != 0 || diff[15:11] != 0) text = {text, " reserved bits"};
+        end
+        5'h14: begin
+          if (diff[5:0] != 0)
+            text = {text, $sformatf(" AZ_SPAN expected %0d got %0d", expected[5:0], got[5:0])};
+          if (diff[13:8] != 0)
+            text = {text, $sformatf(" EL_SPAN expected %0d got %0d", expected[13:8], got[13:8])};
+          if (diff[28:16] != 0)
+            text = {text, $sformatf(" accepted expected %0d got %0d", expected[28:16], got[28:16])};
+        end
+        5'h00, 5'h04, 5'h08:
+        text = $sformatf(" %0d against %0d (2^-11 m/s)", $signed(expected), $signed(got));
+        default: text = "";
+      endcase
+    end
+    return text;
+  endfunction
+
+  function automatic string flag_names(logic [7:0] bits);
+    string text;
+    text = "";
+    if (bits[0]) text = {text, " DEGENERATE"};
+    if (bits[1]) text = {text, " PRIOR_REJECTED"};
+    if (bits[2]) text = {text, " LOW_CONSENSUS"};
+    if (bits[3]) text = {text, " SENSOR_MISSING"};
+    if (bits[4]) text = {text, " MOUNT_MISALIGNED"};
+    if (bits[5]) text = {text, " READ_ERROR"};
+    if (bits[6]) text = {text, " WRITE_ERROR"};
+    if (bits[7]) text = {text, " FALLBACK_2D"};
+    return text;
+  endfunction
+
+  // First differing field of a label word
+  function automatic string label_fields(logic [31:0] expected, logic [31:0] got);
+    if (expected[1:0] != got[1:0])
+      return $sformatf("CLASS expected %0d got %0d", expected[1:0], got[1:0]);
+    if (expected[7:4] != got[7:4])
+      return $sformatf("UNFOLD expected %0d got %0d", $signed(expected[7:4]), $signed(got[7:4]));
+    if (expected[31:16] != got[31:16])
+      return $sformatf(
+          "GROUND_VEL expected %0d got %0d", $signed(expected[31:16]), $signed(got[31:16])
+      );
+    return $sformatf("reserved bits expected 0x%08h got 0x%08h", expected, got);
+  endfunction
+
+  // First differing field of an ego-record word
+  function automatic string ego_fields(int word, logic [31:0] expected, logic [31:0] got);
+    string names[8];
+    names = '{
+        "FRAME_COUNT",
+        "FRAME_FLAGS",
+        "VX",
+        "VY",
+        "VZ",
+        "YAW_RATE",
+        "PITCH_RATE",
+        "TWIST_STATUS"
+    };
+    if (word < 8) begin
+      if (word == 1 || word == 7)
+        return $sformatf(
+            "%s expected 0x%08h got 0x%08h%s",
+            names[word],
+            expected,
+            got,
+            (word == 1) ? flag_names(
+                expected[7:0] ^ got[7:0]
+            ) : ""
+        );
+      return $sformatf("%s expected %0d got %0d", names[word], $signed(expected), $signed(got));
+    end
+    if (word <= 22)
+      return $sformatf("COV[%0d] expected %0d got %0d", word - 8, $signed(expected), $signed(got));
+    if (word <= 25) begin
+      for (int half = 0; half < 2; half++)
+      if (expected[16*half+:13] != got[16*half+:13])
+        return $sformatf(
+            "INLIERS of sensor %0d expected %0d got %0d",
+            2 * (word - 23) + half,
+            expected[16*half+:13],
+            got[16*half+:13]
+        );
+    end else if (word <= 27) begin
+      for (int lane = 0; lane < 4; lane++)
+      if (expected[8*lane+:8] != got[8*lane+:8])
+        return $sformatf(
+            "SENSOR_FLAGS of sensor %0d expected 0x%02h got 0x%02h%s",
+            4 * (word - 26) + lane,
+            expected[8*lane+:8],
+            got[8*lane+:8],
+            flag_names(
+                expected[8*lane+:8] ^ got[8*lane+:8]
+            )
+        );
+    end else if (word <= 30) begin
+      for (int half = 0; half < 2; half++)
+      if (expected[16*half+:9] != got[16*half+:9])
+        return $sformatf(
+            "HYPOTHESES of sensor %0d expected %0d got %0d",
+            2 * (word - 28) + half,
+            expected[16*half+:9],
+            got[16*half+:9]
+        );
+    end
+    return $sformatf("word %0d expected 0x%08h got 0x%08h", word, expected, got);
+  endfunction
+
+  // Check the outputs that must be quiet in reset
+  function automatic void check_quiet(string when);
+    logic [6:0] outputs;
+    outputs = {pready, m_axi_arvalid, m_axi_awvalid, m_axi_wvalid, m_axi_rready, m_axi_bready, irq};
+    score(
+        outputs === 7'b0, $sformatf(
+        "%s: pready, arvalid, awvalid, wvalid, rready, bready, irq expected 0 got %b", when, outputs
+        ));
+  endfunction
+
+  // Reset the block and the memory, then access the block in its first cycle out of reset
+  task automatic apply_reset(int unsigned hold);
+    logic [31:0] id;
+    @(negedge clk);
+    #(HALF_PERIOD * $urandom_range(90, 10) / 100.0);
+    rst_n = 1'b0;
+    #(0.2ns);
+    check_quiet("reset asserted");
+    repeat (hold) begin
+      @(negedge clk);
+      check_quiet("in reset");
+    end
+    #(0.1ns);
+    rst_n = 1'b1;
+    @(posedge clk);
+    @(negedge clk);
+    check_quiet("synchronizer stage");
+    @(posedge clk);
+    u_apb.read(ADDR_ID, id);
+    score(!u_apb.last_timeout && !u_apb.last_slverr && id === ID_VALUE, $sformatf(
+          "ID read in the first cycle after reset expected 0x%08h got 0x%08h (timeout %0b slverr %b)",
+          ID_VALUE,
+          id,
+          u_apb.last_timeout,
+          u_apb.last_slverr
+          ));
+    $display("[%0t] reset released after %0d cycles", $time, hold);
+  endtask
+
+  // Read a register and compare it under a mask
+  task automatic check_read(logic [11:0] addr, logic [31:0] expected, logic [31:0] mask,
+                            string name, bit expect_slverr);
+    logic [31:0] got;
+    u_apb.read(addr, got);
+    run_reads.push_back(got);
+    if (u_apb.last_timeout) begin
+      score(1'b0, $sformatf("%s (0x%03h) read got no pready", name, addr));
+      return;
+    end
+    if (u_apb.last_slverr !== expect_slverr) begin
+      score(1'b0, $sformatf(
+            "%s (0x%03h) pslverr expected %0b got %b", name, addr, expect_slverr, u_apb.last_slverr
+            ));
+      return;
+    end
+    score((got & mask) === (expected & mask), $sformatf(
+          "%s (0x%03h) expected 0x%08h got 0x%08h mask 0x%08h%s",
+          name,
+          addr,
+          expected,
+          got,
+          mask,
+          register_fields(
+              addr, expected & mask, got & mask
+          )
+          ));
+  endtask
+
+  // Wait for the interrupt of a frame
+  task automatic wait_done(longint unsigned limit);
+    longint unsigned waited;
+    waited = 0;
+    forever begin
+      @(negedge clk);
+      if (irq === 1'b1) break;
+      waited++;
+      if (waited > limit) begin
+        score(1'b0, $sformatf(
+              "no irq within %0d cycles (AR %0d, R beats %0d, AW %0d, W beats %0d, B %0d)",
+              limit,
+              u_mem.ar_count,
+              u_mem.r_beats,
+              u_mem.aw_count,
+              u_mem.w_beats,
+              u_mem.b_count
+              ));
+        aborted = 1'b1;
+        @(posedge clk);
+        return;
+      end
+    end
+    if (u_mem.first_ar_seen) latency = u_mem.cycle - u_mem.first_ar_cycle;
+    else latency = 0;
+    score(u_mem.first_ar_seen, "frame finished without a read");
+    $display(
+        "[%0t] frame done: %0d cycles from the first descriptor read to irq (AR %0d, R beats %0d, AW %0d, W beats %0d, most reads outstanding %0d)",
+        $time, latency, u_mem.ar_count, u_mem.r_beats, u_mem.aw_count, u_mem.w_beats,
+        u_mem.max_outstanding);
+    @(posedge clk);
+  endtask
+
+  // Check the bus is drained and every armed error was sent
+  task automatic check_drained();
+    repeat (4) @(posedge clk);
+    score(
+        u_mem.read_queue.size() == 0 && u_mem.write_queue.size() == 0 && u_mem.data_queue.size() == 0 &&
+          u_mem.response_queue.size() == 0 && !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid,
+        $sformatf(
+        "bus not idle after the frame (reads %0d, writes %0d, data beats %0d, responses %0d)",
+        u_mem.read_queue.size(),
+        u_mem.write_queue.size(),
+        u_mem.data_queue.size(),
+        u_mem.response_queue.size()
+        ));
+    score(u_mem.armed_errors() == 0, $sformatf(
+          "%0d armed error responses were never sent", u_mem.armed_errors()));
+  endtask
+
+  // Load a memory image of 'address data' beat lines
+  task automatic load_memory(string file);
+    int fd;
+    int beats;
+    longint unsigned addr;
+    logic [127:0] data;
+    fd = $fopen(file, "r");
+    if (fd == 0) begin
+      score(1'b0, $sformatf("cannot open memory image %s", file));
+      aborted = 1'b1;
+      return;
+    end
+    beats = 0;
+    while ($fscanf(
+        fd, "%h %h", addr, data
+    ) == 2) begin
+      u_mem.load_beat(addr, data);
+      beats++;
+    end
+    $fclose(fd);
+    $display("[%0t] loaded %0d beats from %s", $time, beats, file);
+  endtask
+
+  // Compare the write log with the expected words of a frame
+  task automatic check_writes(string file);
+    int fd;
+    int words;
+    int bad;
+    string kind;
+    int sensor;
+    int index;
+    longint unsigned addr;
+    logic [31:0] expected;
+    logic [3:0] mask;
+    bit expected_byte[longint unsigned];
+    int extra;
+    fd = $fopen(file, "r");
+    if (fd == 0) begin
+      score(1'b0, $sformatf("cannot open expected writes %s", file));
+      aborted = 1'b1;
+      return;
+    end
+    words = 0;
+    bad   = 0;
+    while ($fscanf(
+        fd, "%s %d %d %h %h %h", kind, sensor, index, addr, expected, mask
+    ) == 6) begin
+      logic [31:0] got;
+      bit missing;
+      bit wrong;
+      missing = 1'b0;
+      wrong = 1'b0;
+      got = '0;
+      for (int lane = 0; lane < 4; lane++) begin
+        if (!mask[lane]) continue;
+        expected_byte[addr+lane] = 1'b1;
+        if (!u_mem.write_log.exists(addr + lane)) missing = 1'b1;
+        else begin
+          got[8*lane+:8] = u_mem.write_log[addr+lane];
+          if (got[8*lane+:8] !== expected[8*lane+:8]) wrong = 1'b1;
+        end
+      end
+      words++;
+      if (missing || wrong) begin
+        bad++;
+        if (bad <= REPORT_LIMIT) begin
+          string where;
+          string what;
+          if (kind == "label") where = $sformatf("sensor %0d label %0d", sensor, index);
+          else where = $sformatf("ego word %0d", index);
+          if (missing) what = $sformatf("not written (expected 0x%08h)", expected);
+          else if (kind == "label") what = label_fields(expected, got);
+          else what = ego_fields(index, expected, got);
+          $display("[%0t] MISMATCH %s at 0x%010h: %s", $time, where, addr, what);
+        end
+      end
+    end
+    $fclose(fd);
+
+    // Bytes written outside the expected image
+    extra = 0;
+    foreach (u_mem.write_log[byte_addr]) begin
+      if (!expected_byte.exists(byte_addr)) begin
+        extra++;
+        if (extra <= REPORT_LIMIT)
+          $display(
+              "[%0t] MISMATCH unexpected write of 0x%02h at 0x%010h",
+              $time,
+              u_mem.write_log[byte_addr],
+              byte_addr
+          );
+      end
+    end
+    score(words > 0 && bad == 0 && extra == 0, $sformatf(
+          "written image: %0d of %0d words wrong or missing, %0d bytes written outside the image",
+          bad,
+          words,
+          extra
+          ));
+    $display("[%0t] compared %0d words of %s", $time, words, file);
+  endtask
+
+  // Compare the burst sequence with the expected one
+  task automatic check_bursts(string file);
+    int fd;
+    string kind;
+    longint unsigned addr;
+    int unsigned beats;
+    int reads;
+    int writes;
+    string problem;
+    fd = $fopen(file, "r");
+    if (fd == 0) begin
+      score(1'b0, $sformatf("cannot open expected bursts %s", file));
+      aborted = 1'b1;
+      return;
+    end
+    reads   = 0;
+    writes  = 0;
+    problem = "";
+    while ($fscanf(
+        fd, "%s %h %d", kind, addr, beats
+    ) == 3) begin
+      if (problem != "") continue;
+      if (kind == "R") begin
+        if (reads >= u_mem.ar_log.size())
+          problem = $sformatf(
+              "read burst %0d (0x%010h, %0d beats) never issued", reads, addr, beats
+          );
+        else if (u_mem.ar_log[reads] != addr || u_mem.ar_len_log[reads] + 1 != beats)
+          problem = $sformatf(
+              "read burst %0d expected 0x%010h with %0d beats got 0x%010h with %0d beats",
+              reads,
+              addr,
+              beats,
+              u_mem.ar_log[reads],
+              u_mem.ar_len_log[reads] + 1
+          );
+        reads++;
+      end else begin
+        if (writes >= u_mem.aw_log.size())
+          problem = $sformatf(
+              "write burst %0d (0x%010h, %0d beats) never issued", writes, addr, beats
+          );
+        else if (u_mem.aw_log[writes] != addr || u_mem.aw_len_log[writes] + 1 != beats)
+          problem = $sformatf(
+              "write burst %0d expected 0x%010h with %0d beats got 0x%010h with %0d beats",
+              writes,
+              addr,
+              beats,
+              u_mem.aw_log[writes],
+              u_mem.aw_len_log[writes] + 1
+          );
+        else if (kind == "E" && u_mem.aw_responses_before[writes] != writes)
+          problem = $sformatf(
+              "ego record address issued after %0d of %0d label write responses",
+              u_mem.aw_responses_before[writes],
+              writes
+          );
+        writes++;
+      end
+    end
+    $fclose(fd);
+    if (problem == "" && reads != u_mem.ar_log.size())
+      problem = $sformatf("%0d read bursts issued, %0d expected", u_mem.ar_log.size(), reads);
+    if (problem == "" && writes != u_mem.aw_log.size())
+      problem = $sformatf("%0d write bursts issued, %0d expected", u_mem.aw_log.size(), writes);
+    score(problem == "", problem);
+    $display("[%0t] compared %0d read and %0d write bursts of %s", $time, reads, writes, file);
+  endtask
+
+  // Compare this run with the kept reference run
+  task automatic check_same();
+    int differ;
+    if (!have_reference) begin
+      score(1'b0, "no reference run kept");
+      return;
+    end
+    differ = 0;
+    foreach (kept_log[byte_addr])
+      if (!u_mem.write_log.exists(byte_addr) || u_mem.write_log[byte_addr] !== kept_log[byte_addr])
+        differ++;
+    foreach (u_mem.write_log[byte_addr]) if (!kept_log.exists(byte_addr)) differ++;
+    score(differ == 0, $sformatf("written image differs from the reference run in %0d bytes", differ
+          ));
+    score(run_reads == kept_reads, $sformatf(
+          "register read-outs differ from the reference run (%0d against %0d reads)",
+          run_reads.size(),
+          kept_reads.size()
+          ));
+  endtask
+
+  // Run one script line
+  task automatic run_line(string line);
+    string command;
+    string text;
+    longint unsigned a;
+    longint unsigned b;
+    longint unsigned c;
+    longint unsigned d;
+    longint unsigned e;
+    longint unsigned f;
+    longint unsigned g;
+    int count;
+    while (line.len() > 0 && (line[line.len()-1] == 8'd10 || line[line.len()-1] == 8'd13))
+      line = line.substr(0, line.len() - 2);
+    if ($sscanf(line, "%s", command) != 1) return;
+    if (command.substr(0, 0) == "#") return;
+    case (command)
+      "note": $display("[%0t] %s", $time, line.substr(5, line.len() - 1));
+      "timing": begin
+        count = $sscanf(line, "%s %d %d %d %d %d %d %d", text, a, b, c, d, e, f, g);
+        u_mem.set_timing(a, b, c, d, e, f, g);
+        $display(
+            "[%0t] bus timing: read latency %0d to %0d, stalls AR %0d%% R %0d%% AW %0d%% W %0d%% B %0d%%",
+            $time, a, b, c, d, e, f, g);
+      end
+      "exokay": begin
+        count = $sscanf(line, "%s %d", text, a);
+        u_mem.exokay_rate = int'(a);
+        $display("[%0t] EXOKAY answers %0d%% of good responses", $time, a);
+      end
+      "reset": begin
+        count = $sscanf(line, "%s %d", text, a);
+        apply_reset(a);
+      end
+      "mem": begin
+        count = $sscanf(line, "%s %s", command, text);
+        load_memory(text);
+      end
+      "memclear": u_mem.clear_memory();
+      "logclear": begin
+        u_mem.clear_log();
+        u_mem.clear_counters();
+        run_reads.delete();
+      end
+      "keep": begin
+        kept_log = u_mem.write_log;
+        kept_reads = run_reads;
+        have_reference = 1'b1;
+      end
+      "same": check_same();
+      "rerr": begin
+        b = 0;
+        count = $sscanf(line, "%s %h %d", text, a, b);
+        if (count == 3) u_mem.arm_read_error(a, int'(b));
+        else u_mem.arm_read_error(a);
+      end
+      "werr": begin
+        count = $sscanf(line, "%s %h", text, a);
+        u_mem.arm_write_error(a);
+      end
+      "write": begin
+        b = 0;
+        c = 'hF;
+        count = $sscanf(line, "%s %h %h %h", text, a, b, c);
+        u_apb.write(a[11:0], b[31:0], c[3:0], 1'b0);
+      end
+      "wbad": begin
+        count = $sscanf(line, "%s %h %h", text, a, b);
+        u_apb.write(a[11:0], b[31:0], 4'hF, 1'b1);
+      end
+      "read": begin
+        count = $sscanf(line, "%s %h %h %h %s", command, a, b, c, text);
+        check_read(a[11:0], b[31:0], c[31:0], text, 1'b0);
+      end
+      "rbad": begin
+        count = $sscanf(line, "%s %h %s", command, a, text);
+        check_read(a[11:0], 32'h0, 32'hFFFF_FFFF, text, 1'b1);
+      end
+      "start": begin
+        u_mem.clear_counters();
+        u_apb.write(ADDR_CTRL, 32'h1, 4'hF, 1'b0);
+      end
+      "done": begin
+        count = $sscanf(line, "%s %d", text, a);
+        wait_done(a);
+        if (!aborted) check_drained();
+      end
+      "cycles": begin
+        logic [31:0] frame_cycles;
+        u_apb.read(ADDR_FRAME_CYCLES, frame_cycles);
+        $display("[%0t] FRAME_CYCLES %0d, measured %0d", $time, frame_cycles, latency);
+        score(frame_cycles + 2 >= latency && frame_cycles <= latency + 2, $sformatf(
+              "FRAME_CYCLES %0d against %0d cycles measured from the first read handshake to irq",
+              frame_cycles,
+              latency
+              ));
+      end
+      "latency": begin
+        count = $sscanf(line, "%s %d", text, a);
+        $display("[%0t] latency %0d cycles, limit %0d", $time, latency, a);
+        score(latency <= a, $sformatf("latency %0d cycles exceeds %0d", latency, a));
+      end
+      "wait": begin
+        count = $sscanf(line, "%s %d", text, a);
+        repeat (a) @(posedge clk);
+      end
+      "wait_ar": begin
+        count = $sscanf(line, "%s %d %d", text, a, b);
+        wait_for("read bursts", a, b);
+      end
+      "wait_w": begin
+        count = $sscanf(line, "%s %d %d", text, a, b);
+        wait_for("write beats", a, b);
+      end
+      "idle": begin
+        count = $sscanf(line, "%s %d", text, a);
+        repeat (a) @(posedge clk);
+        score(u_mem.ar_count == 0 && u_mem.aw_count == 0 && !m_axi_arvalid && !m_axi_awvalid,
+              $sformatf(
+              "bus traffic after a refused START (AR %0d, AW %0d)", u_mem.ar_count, u_mem.aw_count
+              ));
+      end
+      "irq": begin
+        count = $sscanf(line, "%s %d", text, a);
+        // Allow for a registered irq output
+        repeat (2) @(negedge clk);
+        score(irq === a[0], $sformatf(
+              "irq expected %0d got %b two cycles after the last access", a, irq));
+        @(posedge clk);
+      end
+      "bursts": begin
+        count = $sscanf(line, "%s %s", command, text);
+        check_bursts(text);
+      end
+      "expect": begin
+        count = $sscanf(line, "%s %s", command, text);
+        check_writes(text);
+      end
+      default: begin
+        score(1'b0, $sformatf("script line not understood: %s", line));
+        aborted = 1'b1;
+      end
+    endcase
+  endtask
+
+  // Wait for bus progress with a watchdog
+  task automatic wait_for(string what, longint unsigned target, longint unsigned limit);
+    longint unsigned waited;
+    waited = 0;
+    forever begin
+      if (what == "read bursts" && u_mem.ar_count >= target) break;
+      if (what == "write beats" && u_mem.w_beats >= target) break;
+      @(posedge clk);
+      waited++;
+      if (waited > limit) begin
+        score(1'b0, $sformatf("%0d %s not reached within %0d cycles", target, what, limit));
+        aborted = 1'b1;
+        return;
+      end
+    end
+    $display("[%0t] %0d %s seen", $time, target, what);
+  endtask
+
+  // Script runner
+  initial begin
+    int fd;
+    string line;
+    void'($value$plusargs("script=%s", script_name));
+    $display("[%0t] top-level testbench, script %s", $time, script_name);
+
+    // Give the asynchronous reset an edge before the first clock edge
+    #(0.1ns);
+    rst_n = 1'b0;
+    apply_reset(8);
+    fd = $fopen(script_name, "r");
+    if (fd == 0) begin
+      score(1'b0, $sformatf("cannot open script %s", script_name));
+      aborted = 1'b1;
+    end else begin
+      while (!aborted && $fgets(line, fd) > 0) run_line(line);
+      $fclose(fd);
+    end
+    finish_test();
+  end
+
+  task automatic finish_test();
+    int unsigned passed;
+    int unsigned failed;
+    passed = passes + u_apb.passes;
+    failed = failures + u_apb.failures + u_mem.protocol_errors;
+    if (failed == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "top-level test failed");
+    $finish;
+  endtask
+
+endmodule

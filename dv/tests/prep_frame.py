@@ -1,0 +1,666 @@
+#!/usr/bin/env python3
+"""Top-level test preparation."""
+
+import argparse
+import random
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
+
+from model import hem_model, scenes  # noqa: E402
+
+# Control, counter and read-out registers
+ID, CTRL, STATUS, IRQ_STATUS, IRQ_ENABLE, FRAME_COUNT, FRAME_CYCLES = 0x000, 0x004, 0x008, 0x00C, 0x010, 0x014, 0x018
+MODE, BUDGET, SEED, DESC_ADDR_LO, EGO_ADDR_LO = 0x040, 0x044, 0x048, 0x04C, 0x054
+INLIER_THR, MOVE_THR, ALIAS_STEP, MIN_INLIERS = 0x068, 0x06C, 0x088, 0x090
+ERR_BUSY, ERR_CONFIG, ERR_DESC, ERR_RRESP, ERR_BRESP = 0x200, 0x204, 0x208, 0x20C, 0x210
+VUNAMB = 0x118
+SENSORS = 6
+
+NAMES = {
+    ID: "ID", CTRL: "CTRL", STATUS: "STATUS", IRQ_STATUS: "IRQ_STATUS", IRQ_ENABLE: "IRQ_ENABLE",
+    FRAME_COUNT: "FRAME_COUNT", FRAME_CYCLES: "FRAME_CYCLES", 0x040: "MODE", 0x044: "BUDGET", 0x048: "SEED",
+    0x04C: "DESC_ADDR_LO", 0x050: "DESC_ADDR_HI", 0x054: "EGO_ADDR_LO", 0x058: "EGO_ADDR_HI",
+    0x05C: "GATE_RANGE", 0x060: "GATE_SNR", 0x064: "GATE_ELEV", 0x068: "INLIER_THR", 0x06C: "MOVE_THR",
+    0x070: "SPREAD_COS", 0x074: "COND_THR", 0x078: "SPAN_MIN", 0x07C: "PRIOR_SPEED", 0x080: "PRIOR_YAW",
+    0x084: "ENVELOPE", 0x088: "ALIAS_STEP", 0x08C: "CONSENSUS", 0x090: "MIN_INLIERS", 0x094: "NOISE_VAR",
+    0x098: "HUBER", 0x09C: "MONITOR", 0x0A0: "MONITOR_THR",
+    0x200: "ERR_BUSY", 0x204: "ERR_CONFIG", 0x208: "ERR_DESC", 0x20C: "ERR_RRESP", 0x210: "ERR_BRESP",
+    0x220: "DROP_INVALID", 0x224: "DROP_RANGE", 0x228: "DROP_SNR", 0x22C: "DROP_ELEV",
+}
+for _sensor in range(SENSORS):
+    for _offset, _name in enumerate(("MOUNT_X", "MOUNT_Y", "MOUNT_Z", "MOUNT_YAW", "MOUNT_PITCH", "MOUNT_ROLL",
+                                     "VUNAMB")):
+        NAMES[0x100 + 0x20 * _sensor + 4 * _offset] = f"{_name}.s{_sensor}"
+    for _offset, _name in enumerate(("R_VX", "R_VY", "R_VZ", "R_FIT", "R_SETS", "R_SPAN", "R_YAW_ERR")):
+        NAMES[0x300 + 0x20 * _sensor + 4 * _offset] = f"{_name}.s{_sensor}"
+
+# Reset value and implemented bits of every readable register
+RESET = {
+    ID: (0x454D0100, 0xFFFFFFFF), CTRL: (0, 0xFFFFFFFF), STATUS: (0, 0xFFFFFFFF), IRQ_STATUS: (0, 0xFFFFFFFF),
+    IRQ_ENABLE: (0, 0x7), FRAME_COUNT: (0, 0xFFFFFFFF), FRAME_CYCLES: (0, 0xFFFFFFFF),
+    0x040: (0x10, 0x37F), 0x044: (0x100, 0x1FF), 0x048: (0, 0xFFFFFFFF), 0x04C: (0, 0xFFFFFFFF),
+    0x050: (0, 0xFF), 0x054: (0, 0xFFFFFFFF), 0x058: (0, 0xFF), 0x05C: (0xFFFF0000, 0xFFFFFFFF),
+    0x060: (0, 0xFFFF), 0x064: (0x4000, 0xFFFF), 0x068: (0x80, 0x3FFF), 0x06C: (0x100, 0x3FFF),
+    0x070: (0x1F839, 0x3FFFF), 0x074: (0x800, 0xFFFF), 0x078: (0x104, 0x3F3F), 0x07C: (0, 0xFFFFF),
+    0x080: (0, 0xFFFFF), 0x084: (0x800, 0xFFFFF), 0x088: (0, 0xFFFF), 0x08C: (0x4D20, 0xFFFF),
+    0x090: (8, 0x1FFF), 0x094: (0x10, 0xFFFF), 0x098: (0x40, 0x3FFF), 0x09C: (0x0A000004, 0xFFFF000F),
+    0x0A0: (0xB6, 0xFFFF),
+    0x200: (0, 0xFFFFFFFF), 0x204: (0, 0xFFFFFFFF), 0x208: (0, 0xFFFFFFFF), 0x20C: (0, 0xFFFFFFFF),
+    0x210: (0, 0xFFFFFFFF), 0x220: (0, 0xFFFF), 0x224: (0, 0xFFFF), 0x228: (0, 0xFFFF), 0x22C: (0, 0xFFFF),
+}
+for _sensor in range(SENSORS):
+    for _offset in range(7):
+        RESET[0x100 + 0x20 * _sensor + 4 * _offset] = (0, 0xFFFF)
+        RESET[0x300 + 0x20 * _sensor + 4 * _offset] = (0, 0xFFFFFFFF)
+SHADOW = sorted(offset for offset in RESET if 0x040 <= offset < 0x1C0)
+READ_ONLY = [ID, STATUS, FRAME_COUNT, FRAME_CYCLES, 0x220, 0x224, 0x228, 0x22C] + \
+    [offset for offset in RESET if offset >= 0x300]
+UNMAPPED = [0x01C, 0x03C, 0x0A4, 0x0FC, 0x11C, 0x1BC, 0x1C0, 0x1FC, 0x214, 0x21C, 0x230, 0x2FC, 0x31C, 0x3C0,
+            0x400, 0xFFC]
+
+# Bus timing presets: read latency range, then stall percentages on AR, R, AW, W, B
+BUS = {
+    "fast": (1, 2, 0, 0, 0, 0, 0),
+    "random": (1, 64, 15, 15, 15, 15, 15),
+    "stall": (1, 32, 50, 50, 50, 50, 50),
+    "lat64": (64, 64, 0, 0, 0, 0, 0),
+    "slow": (48, 96, 25, 25, 25, 25, 25),
+    "zero": (0, 0, 0, 0, 0, 0, 0),
+    "extreme": (100, 300, 80, 80, 80, 80, 80),
+}
+TIMING_KEYS = ("rd_lat_min", "rd_lat_max", "ar_stall", "r_gap", "aw_stall", "w_stall", "b_gap")
+
+# Scene overrides and how to read them
+OVERRIDES = {
+    "sensors": int, "mode": str, "budget": int, "seed_reg": int, "noise": float, "outlier_fraction": float,
+    "speed": float, "yaw_rate": float, "prior_error": float, "alias_k": int, "gate_fraction": float,
+    "vunamb": float, "unfold": lambda text: text == "1", "prior": lambda text: text == "1",
+    "early_stop": lambda text: text == "1",
+    "n": lambda text: [int(part) for part in text.split(",")] if "," in text else int(text),
+    "desc_errors": lambda text: [None if part == "none" else part for part in text.split(",")],
+}
+FLOW_KEYS = ("flow", "exokay", "kinds", "overlap", "ignored_bits", "kind", "scene_seed", "seed", "bus", "frames", "rerr", "werr", "at", "limit", "latency",
+             "random_init", "wall") + TIMING_KEYS
+
+
+def parse_plusargs(words):
+    options = {}
+    for word in words:
+        if not word.startswith("+"):
+            raise SystemExit(f"prep_frame: '{word}' is not a plusarg")
+        key, _, value = word[1:].partition("=")
+        if key not in OVERRIDES and key not in FLOW_KEYS:
+            raise SystemExit(f"prep_frame: unknown option +{key}")
+        options[key] = value
+    return options
+
+
+class Script:
+    def __init__(self, out):
+        self.out = out
+        self.lines = []
+        self.frames = 0
+
+    def add(self, text):
+        self.lines.append(text)
+
+    def write(self, offset, value, strobe=0xF):
+        self.add(f"write {offset:03x} {value & 0xFFFFFFFF:08x} {strobe:x}")
+
+    def read(self, offset, value, mask=0xFFFFFFFF):
+        self.add(f"read {offset:03x} {value & 0xFFFFFFFF:08x} {mask:08x} {NAMES.get(offset, hex(offset))}")
+
+    def save(self):
+        (self.out / "script.txt").write_text("\n".join(self.lines) + "\n")
+
+
+def timing_of(options, preset=None):
+    values = list(BUS[preset or options.get("bus", "random")])
+    for index, key in enumerate(TIMING_KEYS):
+        if key in options:
+            values[index] = int(options[key])
+    return values
+
+
+def write_memory(out, name, memory):
+    with open(out / name, "w") as image:
+        for addr, value in memory.beats():
+            image.write(f"{addr:010x} {value:032x}\n")
+
+
+def error_address(scene, kind, sensor, index):
+    """Start address of the chosen burst, by the burst split rule."""
+    meta = scene.meta
+    if kind == "desc":
+        return meta["desc_addr"], 0
+    if kind == "ego":
+        return meta["ego_addr"], 0
+    count = scene.truth["sensors"][sensor]["count"]
+    if kind == "list":
+        bursts = hem_model.burst_split(meta["list_addr"][sensor], count)
+    else:
+        bursts = hem_model.burst_split(meta["label_addr"][sensor], (count + 3) // 4)
+    if index == "mid":
+        index = len(bursts) // 2
+    elif index == "last":
+        index = len(bursts) - 1
+    index = int(index)
+    if not 0 <= index < len(bursts):
+        raise SystemExit(f"prep_frame: {kind} burst {index} of sensor {sensor} does not exist")
+    return bursts[index][0], index
+
+
+def parse_errors(scene, text):
+    """'kind:sensor:burst,...' to model tuples and burst addresses."""
+    items = []
+    addresses = []
+    for part in filter(None, (text or "").split(",")):
+        fields = part.split(":") + ["0", "0"]
+        kind, sensor, index = fields[:3]
+        sensor = int(sensor)
+        addr, index = error_address(scene, kind, sensor, index)
+        if len(fields) > 5 and kind == "list":
+            beat = int(fields[3])
+            items.append((kind, sensor, index, beat))
+            addresses.append(f"{addr:x} {beat}")
+        else:
+            items.append((kind, sensor, index))
+            addresses.append(f"{addr:x}")
+    return items, addresses
+
+
+def expected_words(result, ego_addr):
+    """Expected writes as named 32-bit words, labels in sensor order, then the ego record."""
+    words = {}
+    for addr, value in result.writes.items():
+        word = words.setdefault(addr & ~3, [0, 0])
+        word[0] |= value << (8 * (addr & 3))
+        word[1] |= 1 << (addr & 3)
+    named = []
+    for addr, (value, mask) in words.items():
+        if ego_addr <= addr < ego_addr + 128:
+            named.append(("ego", 0, (addr - ego_addr) // 4, addr, value, mask))
+            continue
+        for sensor in sorted(result.label_addr, reverse=True):
+            base = result.label_addr[sensor]
+            if base <= addr < base + 4 * len(result.labels[sensor]):
+                named.append(("label", sensor, (addr - base) // 4, addr, value, mask))
+                break
+        else:
+            named.append(("other", 0, 0, addr, value, mask))
+    order = {"label": 0, "ego": 1, "other": 2}
+    named.sort(key=lambda item: (order[item[0]], item[1], item[2], item[3]))
+    return named
+
+
+def configure(script, regs):
+    script.write(IRQ_STATUS, 0x7)
+    for offset in (ERR_BUSY, ERR_CONFIG, ERR_DESC, ERR_RRESP, ERR_BRESP):
+        script.write(offset, 0)
+    for offset in sorted(regs):
+        script.write(offset, regs[offset])
+    script.write(IRQ_ENABLE, 0x1)
+
+
+def expected_bursts(regs, memory, result, read_errors):
+    """Read and write bursts of a frame in issue order, by the burst split rule."""
+    desc_addr = regs.get(DESC_ADDR_LO, 0) | (regs.get(DESC_ADDR_LO + 4, 0) << 32)
+    ego_addr = regs.get(EGO_ADDR_LO, 0) | (regs.get(EGO_ADDR_LO + 4, 0) << 32)
+    sensor_count = (regs.get(MODE, RESET[MODE][0]) >> 4) & 7
+    bursts = [("R", desc_addr, sensor_count)]
+    if not any(item[0] == "desc" for item in read_errors):
+        for sensor in range(sensor_count):
+            descriptor = hem_model.parse_descriptor(memory.read_beat(desc_addr + 16 * sensor))
+            if not descriptor["error"]:
+                bursts += [("R", addr, beats) for addr, beats in
+                           hem_model.burst_split(descriptor["list_addr"], descriptor["count"])]
+    for sensor in sorted(result.labels):
+        count = len(result.labels[sensor])
+        bursts += [("W", addr, beats) for addr, beats in
+                   hem_model.burst_split(result.label_addr[sensor], (count + 3) // 4)]
+    bursts.append(("E", ego_addr, 8))
+    return bursts
+
+
+def run_model(regs, memory, frame_number, read_errors=(), write_errors=()):
+    began = time.time()
+    result = hem_model.run_frame(regs, memory, frame_number=frame_number, read_error_bursts=read_errors,
+                                 write_error_bursts=write_errors)
+    result.bursts = expected_bursts(regs, memory, result, read_errors)
+    print(f"model frame {frame_number}: {len(result.writes)} bytes written, {time.time() - began:.1f} s", flush=True)
+    for sensor, trail in enumerate(result.sensors):
+        print(f"  sensor {sensor}: N {trail['N']} A {trail['A']} H {trail['H']} I {trail['I']} "
+              f"inliers {trail['inliers']} flags 0x{trail['flags']:02x} winner {trail['winner']}", flush=True)
+    return result
+
+
+def check_frame(script, result, ego_addr, limit, status_extra=0, irq_extra=0, counters=None):
+    """Wait for the frame, then compare the interrupt, the written image and the read-outs."""
+    script.frames += 1
+    name = f"expect_{script.frames}.txt"
+    with open(script.out / name, "w") as expect:
+        for kind, sensor, index, addr, value, mask in expected_words(result, ego_addr):
+            expect.write(f"{kind} {sensor} {index} {addr:010x} {value:08x} {mask:x}\n")
+    readouts = dict(result.readouts)
+    readouts[STATUS] = readouts[STATUS] | status_extra
+    for offset, value in (counters or {}).items():
+        readouts[offset] = value
+    axi_error = readouts[STATUS] & 0x8
+    status = 0x1 | irq_extra | (0x4 if axi_error else 0)
+    script.add(f"done {limit}")
+    script.read(IRQ_STATUS, status)
+    script.write(IRQ_STATUS, 0x6)
+    script.read(IRQ_STATUS, 0x1)
+    script.add("irq 1")
+    if axi_error:
+        script.write(IRQ_STATUS, 0x1)
+        script.write(IRQ_ENABLE, 0x4)
+        script.add("irq 0")
+    script.write(IRQ_STATUS, 0x7)
+    script.add("irq 0")
+    script.write(IRQ_ENABLE, 0x1)
+    script.add(f"expect {name}")
+    bursts = f"bursts_{script.frames}.txt"
+    with open(script.out / bursts, "w") as sequence:
+        for kind, addr, beats in result.bursts:
+            sequence.write(f"{kind} {addr:010x} {beats}\n")
+    script.add(f"bursts {bursts}")
+    for offset in sorted(readouts):
+        script.read(offset, readouts[offset])
+    script.add("cycles")
+
+
+def describe(scene):
+    params = scene.meta["params"]
+    counts = [sensor["count"] for sensor in scene.truth["sensors"]]
+    return (f"{scene.kind} seed {scene.seed}: {params['sensors']} sensors, counts {counts}, {params['mode']}, "
+            f"unfold {int(params['unfold'])}, prior {int(params['prior'])}, budget {params['budget']}")
+
+
+def scene_of(options, **extra):
+    overrides = {key: OVERRIDES[key](value) for key, value in options.items() if key in OVERRIDES}
+    overrides.update(extra)
+    seed = int(options.get("scene_seed", options.get("seed", "1")))
+    return scenes.generate(options.get("kind", "static"), seed, **overrides)
+
+
+def patch_scene(scene, options):
+    """Overlapping label arrays and noise in the ignored descriptor and record bits."""
+    rng = random.Random(int(options.get("scene_seed", options.get("seed", "1"))))
+    meta = scene.meta
+    desc_addr = meta["desc_addr"]
+    sensor_count = len(scene.truth["sensors"])
+    if options.get("overlap") == "1" and sensor_count >= 2:
+        label = meta["label_addr"][0] + 48
+        value = scene.mem.read_beat(desc_addr + 16)
+        value = (value & ~(((1 << 40) - 1) << 64)) | (label << 64)
+        scene.mem.write_beat(desc_addr + 16, value)
+        meta["label_addr"][1] = label
+    if options.get("ignored_bits") == "1":
+        for sensor in range(sensor_count):
+            addr = desc_addr + 16 * sensor
+            value = scene.mem.read_beat(addr) | (rng.getrandbits(23) << 104) | (rng.getrandbits(8) << 40)
+            scene.mem.write_beat(addr, value)
+            base = meta["list_addr"][sensor]
+            for index in range(scene.truth["sensors"][sensor]["count"]):
+                record = scene.mem.read_beat(base + 16 * index)
+                record |= (rng.getrandbits(32) << 96) | (rng.getrandbits(15) << 81)
+                scene.mem.write_beat(base + 16 * index, record)
+
+
+def frame_flow(script, options):
+    """One scene over one or more frames, with optional error responses."""
+    scene = scene_of(options)
+    patch_scene(scene, options)
+    limit = int(options.get("limit", "2000000"))
+    read_errors, read_addresses = parse_errors(scene, options.get("rerr"))
+    write_errors, write_addresses = parse_errors(scene, options.get("werr"))
+    write_memory(script.out, "memory.txt", scene.mem)
+    script.add(f"note {describe(scene)}")
+    script.add("timing " + " ".join(str(value) for value in timing_of(options)))
+    script.add("mem memory.txt")
+    if "exokay" in options:
+        script.add(f"exokay {int(options['exokay'])}")
+    for frame in range(1, int(options.get("frames", "1")) + 1):
+        result = run_model(scene.regs, scene.mem, frame, read_errors, write_errors)
+        script.add(f"note frame {frame}")
+        script.add("logclear")
+        configure(script, scene.regs)
+        for addr in read_addresses:
+            script.add(f"rerr {addr}")
+        for addr in write_addresses:
+            script.add(f"werr {addr}")
+        script.add("start")
+        last = len(scene.truth["sensors"]) - 1
+        if frame > 1 and last >= 3:
+            script.add("note read-outs of the last sensor clear at START")
+            script.add("wait 4")
+            for offset in (0x300, 0x304, 0x30C, 0x310, 0x314):
+                script.read(offset + 0x20 * last, 0)
+        check_frame(script, result, scene.meta["ego_addr"], limit)
+        if "latency" in options:
+            script.add(f"latency {int(options['latency'])}")
+
+
+def reset_values(script):
+    for offset in sorted(RESET):
+        script.read(offset, RESET[offset][0])
+
+
+def reset_flow(script, options):
+    """Reset values, access rules and a second reset."""
+    script.add("note reset values")
+    reset_values(script)
+    script.add("irq 0")
+
+    script.add("note unmapped addresses and read-only registers")
+    for offset in UNMAPPED:
+        script.add(f"rbad {offset:03x} unmapped_{offset:03x}")
+        script.add(f"wbad {offset:03x} ffffffff")
+    for offset in READ_ONLY:
+        script.add(f"wbad {offset:03x} ffffffff")
+    for offset in READ_ONLY:
+        script.read(offset, RESET[offset][0])
+
+    script.add("note implemented bits")
+    for offset in SHADOW + [IRQ_ENABLE]:
+        script.write(offset, 0xFFFFFFFF)
+    for offset in SHADOW + [IRQ_ENABLE]:
+        script.read(offset, RESET[offset][1])
+    script.add("irq 0")
+    script.write(CTRL, 0)
+    script.read(CTRL, 0)
+
+    script.add("note byte strobes")
+    script.write(SEED, 0)
+    script.write(SEED, 0x11223344, 0x5)
+    script.read(SEED, 0x00220044)
+    script.write(SEED, 0xAABBCCDD, 0xA)
+    script.read(SEED, 0xAA22CC44)
+    script.write(MODE, 0x0000, 0xE)
+    script.read(MODE, 0x37F & 0xFF)
+
+    script.add("note counters clear on any write")
+    for offset in (ERR_BUSY, ERR_CONFIG, ERR_DESC, ERR_RRESP, ERR_BRESP):
+        script.write(offset, 0xFFFFFFFF)
+        script.read(offset, 0)
+    script.write(IRQ_STATUS, 0x7)
+    script.read(IRQ_STATUS, 0)
+
+    script.add("note second reset")
+    script.add("reset 5")
+    reset_values(script)
+    script.add("reset 1")
+    script.read(SEED, 0)
+
+
+def busy_flow(script, options):
+    """START while a frame runs is ignored and counted."""
+    scene = scene_of(options)
+    result = run_model(scene.regs, scene.mem, 1)
+    write_memory(script.out, "memory.txt", scene.mem)
+    script.add(f"note {describe(scene)}")
+    script.add("timing " + " ".join(str(value) for value in timing_of(options)))
+    script.add("mem memory.txt")
+    script.add("logclear")
+    configure(script, scene.regs)
+    script.add("start")
+    script.add("wait_ar 2 100000")
+    script.read(STATUS, 0x1)
+    script.add("note START while busy, during list reads")
+    script.write(CTRL, 1)
+    script.add("wait 4")
+    script.read(STATUS, 0x5)
+    script.read(ERR_BUSY, 1)
+    script.add("note two more STARTs while busy, during label writes")
+    script.add("wait_w 2 2000000")
+    script.write(CTRL, 1)
+    script.write(CTRL, 0x3)
+    script.add("wait 4")
+    script.read(STATUS, 0x5)
+    script.read(ERR_BUSY, 3)
+    check_frame(script, result, scene.meta["ego_addr"], int(options.get("limit", "2000000")), status_extra=0x4,
+                irq_extra=0x2, counters={ERR_BUSY: 3})
+
+
+def shadow_flow(script, options):
+    """A shadow write during a frame takes effect at the next START."""
+    scene = scene_of(options)
+    first = dict(scene.regs)
+    second = dict(scene.regs)
+    second[SEED] = first[SEED] ^ 0x5A5A1234
+    second[BUDGET] = max(1, first[BUDGET] // 2)
+    second[INLIER_THR] = first[INLIER_THR] + 16
+    second[MOVE_THR] = max(second[INLIER_THR], first[MOVE_THR])
+    result_first = run_model(first, scene.mem, 1)
+    result_second = run_model(second, scene.mem, 2)
+    write_memory(script.out, "memory.txt", scene.mem)
+    script.add(f"note {describe(scene)}")
+    script.add("timing " + " ".join(str(value) for value in timing_of(options)))
+    script.add("mem memory.txt")
+    script.add("logclear")
+    configure(script, first)
+    script.add("start")
+    script.add("wait_ar 2 100000")
+    script.add("note shadow writes during the frame")
+    for offset in (SEED, BUDGET, INLIER_THR, MOVE_THR):
+        script.write(offset, second[offset])
+    for offset in (SEED, BUDGET, INLIER_THR, MOVE_THR):
+        script.read(offset, second[offset])
+    limit = int(options.get("limit", "2000000"))
+    check_frame(script, result_first, scene.meta["ego_addr"], limit)
+    script.add("note second frame with the new values")
+    script.add("logclear")
+    script.write(IRQ_STATUS, 0x7)
+    script.add("start")
+    check_frame(script, result_second, scene.meta["ego_addr"], limit)
+
+
+def illegal_cases(regs):
+    """Every illegal configuration of the specification, as register changes."""
+    mode = regs[MODE]
+    sensor_count = (mode >> 4) & 7
+    unfold_mode = (mode | 0x2) & ~0x300
+    alias_mode = unfold_mode | 0x100
+    vunamb = 0x1000
+    legal_vunamb = {0x118 + 0x20 * sensor: vunamb for sensor in range(SENSORS)}
+    cases = [
+        ("SENSOR_COUNT 0", {MODE: mode & ~0x70}),
+        ("SENSOR_COUNT 7", {MODE: mode | 0x70}),
+        ("BUDGET 0", {BUDGET: 0}),
+        ("BUDGET 257", {BUDGET: 257}),
+        ("DESC_ADDR_LO bit 6", {DESC_ADDR_LO: regs[DESC_ADDR_LO] | 0x40}),
+        ("EGO_ADDR_LO bit 4", {EGO_ADDR_LO: regs[EGO_ADDR_LO] | 0x10}),
+        ("T_MOVE below T", {INLIER_THR: 0x100, MOVE_THR: 0xFF}),
+        ("MIN_INLIERS 2 in 2-D", {MODE: mode & ~0x1, MIN_INLIERS: 2}),
+        ("MIN_INLIERS 3 in 3-D", {MODE: mode | 0x1, MIN_INLIERS: 3}),
+        ("VUNAMB 511 with UNFOLD", {**legal_vunamb, MODE: unfold_mode, VUNAMB + 0x20 * (sensor_count - 1): 511}),
+        ("ALIAS_STEP 0", {**legal_vunamb, MODE: alias_mode, ALIAS_STEP: 0}),
+        ("ALIAS_STEP 2 VUNAMB", {**legal_vunamb, MODE: alias_mode, ALIAS_STEP: 2 * vunamb}),
+    ]
+    return cases
+
+
+def illegal_flow(script, options):
+    """Every illegal configuration is refused, then a legal frame runs."""
+    scene = scene_of(options)
+    write_memory(script.out, "memory.txt", scene.mem)
+    script.add(f"note {describe(scene)}")
+    script.add("timing " + " ".join(str(value) for value in timing_of(options)))
+    script.add("mem memory.txt")
+    script.write(IRQ_ENABLE, 0x2)
+    refused = 0
+    for name, changes in illegal_cases(scene.regs):
+        regs = dict(scene.regs)
+        regs.update(changes)
+        legal, reason = hem_model.check_config(regs)
+        if legal:
+            raise SystemExit(f"prep_frame: the model takes '{name}' as legal")
+        refused += 1
+        script.add(f"note illegal: {name} ({reason})")
+        for offset in sorted(regs):
+            script.write(offset, regs[offset])
+        script.add("logclear")
+        script.add("start")
+        script.add("idle 64")
+        script.read(STATUS, 0x2)
+        script.read(IRQ_STATUS, 0x2)
+        script.add("irq 1")
+        script.read(ERR_CONFIG, refused)
+        script.read(FRAME_COUNT, 0)
+        script.write(IRQ_STATUS, 0x2)
+        script.add("irq 0")
+    script.add("note legal frame after the refused STARTs")
+    result = run_model(scene.regs, scene.mem, 1)
+    script.add("logclear")
+    configure(script, scene.regs)
+    script.add("start")
+    check_frame(script, result, scene.meta["ego_addr"], int(options.get("limit", "2000000")))
+
+
+def determinism_flow(script, options):
+    """One scene under several bus timings, each run compared with the model and the first run."""
+    scene = scene_of(options)
+    result = run_model(scene.regs, scene.mem, 1)
+    write_memory(script.out, "memory.txt", scene.mem)
+    script.add(f"note {describe(scene)}")
+    script.add("mem memory.txt")
+    limit = int(options.get("limit", "2000000"))
+    for run, preset in enumerate(("fast", "stall", "lat64", "random")):
+        script.add(f"note run {run + 1} with {preset} bus timing")
+        if run:
+            script.add("reset 3")
+        script.add("timing " + " ".join(str(value) for value in timing_of({}, preset)))
+        script.add("logclear")
+        configure(script, scene.regs)
+        script.add("start")
+        check_frame(script, result, scene.meta["ego_addr"], limit)
+        script.add("keep" if run == 0 else "same")
+
+
+def reset_mid_flow(script, options):
+    """Reset during list reads or label writes, then a clean frame."""
+    scene = scene_of(options)
+    result = run_model(scene.regs, scene.mem, 1)
+    write_memory(script.out, "memory.txt", scene.mem)
+    script.add(f"note {describe(scene)}")
+    script.add("timing " + " ".join(str(value) for value in timing_of(options)))
+    script.add("mem memory.txt")
+    script.add("logclear")
+    configure(script, scene.regs)
+    script.add("start")
+    if options.get("at", "list") == "list":
+        script.add("wait_ar 3 200000")
+    else:
+        script.add("wait_w 6 2000000")
+    script.add("note reset in mid-traffic")
+    script.add("reset 4")
+    script.read(STATUS, 0)
+    script.read(FRAME_COUNT, 0)
+    script.add("irq 0")
+    script.add("note clean frame after the reset")
+    script.add("logclear")
+    configure(script, scene.regs)
+    script.add("start")
+    check_frame(script, result, scene.meta["ego_addr"], int(options.get("limit", "2000000")))
+
+
+def stale_flow(script, options):
+    """Per-sensor constants follow a change of VUNAMB alone and the mount reset values after a reset."""
+    scene = scene_of(options)
+    first = dict(scene.regs)
+    second = dict(first)
+    for sensor in range(SENSORS):
+        offset = VUNAMB + 0x20 * sensor
+        second[offset] = first[offset] * 5 // 4
+    third = {offset: value for offset, value in first.items() if not 0x100 <= offset < 0x118 + 0x20 * SENSORS
+             or (offset - 0x100) % 0x20 == 0x18}
+    results = [run_model(first, scene.mem, 1), run_model(second, scene.mem, 2), run_model(third, scene.mem, 1)]
+    write_memory(script.out, "memory.txt", scene.mem)
+    script.add(f"note {describe(scene)}")
+    script.add("timing " + " ".join(str(value) for value in timing_of(options)))
+    script.add("mem memory.txt")
+    limit = int(options.get("limit", "2000000"))
+    script.add("logclear")
+    configure(script, first)
+    script.add("start")
+    check_frame(script, results[0], scene.meta["ego_addr"], limit)
+    script.add("note second frame with only VUNAMB changed")
+    script.add("logclear")
+    for sensor in range(SENSORS):
+        script.write(VUNAMB + 0x20 * sensor, second[VUNAMB + 0x20 * sensor])
+    script.write(IRQ_STATUS, 0x7)
+    script.add("start")
+    check_frame(script, results[1], scene.meta["ego_addr"], limit)
+    script.add("note frame after a reset with the mounts at their reset values")
+    script.add("reset 3")
+    script.add("logclear")
+    configure(script, third)
+    script.add("start")
+    check_frame(script, results[2], scene.meta["ego_addr"], limit)
+
+
+def sequence_flow(script, options):
+    """Back-to-back frames of different scenes and configurations, without a reset between them."""
+    kinds = options.get("kinds", "static,random,movers,random").split(",")
+    seed = int(options.get("scene_seed", options.get("seed", "1")))
+    limit = int(options.get("limit", "2000000"))
+    script.add("timing " + " ".join(str(value) for value in timing_of(options)))
+    used = set()
+    for frame, kind in enumerate(kinds, 1):
+        scene = scenes.generate(kind, seed + 1000 * frame)
+        pages = {addr >> 12 for addr, _ in scene.mem.beats()}
+        pages |= {scene.meta["ego_addr"] >> 12}
+        for sensor, base in scene.meta["label_addr"].items():
+            count = scene.truth["sensors"][sensor]["count"]
+            pages |= {page >> 12 for page in range(base, base + 4 * count + 1, 4096)}
+        if pages & used:
+            raise SystemExit(f"prep_frame: scene {frame} overlaps an earlier scene, choose another seed")
+        used |= pages
+        name = f"memory_{frame}.txt"
+        write_memory(script.out, name, scene.mem)
+        result = run_model(scene.regs, scene.mem, frame)
+        script.add(f"note frame {frame}: {describe(scene)}")
+        script.add(f"mem {name}")
+        script.add("logclear")
+        configure(script, {**{offset: RESET[offset][0] for offset in SHADOW}, **scene.regs})
+        script.add("start")
+        check_frame(script, result, scene.meta["ego_addr"], limit)
+
+
+FLOWS = {
+    "sequence": sequence_flow,
+    "stale": stale_flow,
+    "frame": frame_flow,
+    "reset": reset_flow,
+    "busy": busy_flow,
+    "shadow": shadow_flow,
+    "illegal": illegal_flow,
+    "determinism": determinism_flow,
+    "reset_mid": reset_mid_flow,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Write the script, memory image and expected results of a test.")
+    parser.add_argument("--out", required=True, help="test folder")
+    arguments, rest = parser.parse_known_args()
+    options = parse_plusargs(rest)
+    out = Path(arguments.out)
+    out.mkdir(parents=True, exist_ok=True)
+    flow = options.get("flow", "frame")
+    if flow not in FLOWS:
+        raise SystemExit(f"prep_frame: unknown flow {flow}")
+    print(f"prep_frame: flow {flow}, options {options}", flush=True)
+    script = Script(out)
+    FLOWS[flow](script, options)
+    script.save()
+    print(f"prep_frame: {len(script.lines)} script lines, {script.frames} frames checked", flush=True)
+
+
+if __name__ == "__main__":
+    main()
