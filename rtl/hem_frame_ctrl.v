@@ -47,410 +47,412 @@ module hem_frame_ctrl (
     frm_res_span
 );
 
-  `include "hem_params.vh"
-  `include "hem_formats.vh"
+    `include "hem_params.vh"
+    `include "hem_formats.vh"
 
-  localparam integer S = HEM_SENSORS;
-  localparam integer RECIP_W = HEM_WRAP_RECIP_W;
-  localparam integer DIV_STEP_W = 5;
-  localparam integer LAST_STEP = RECIP_W - 1;
-  localparam [DIV_STEP_W-1:0] DIV_LAST_STEP = LAST_STEP[DIV_STEP_W-1:0];
-  localparam integer LAST_SENSOR = S - 1;
-  localparam [HEM_SENSOR_W-1:0] DIV_LAST_SENSOR = LAST_SENSOR[HEM_SENSOR_W-1:0];
-  localparam [HEM_VU_W-1:0] DIV_START_REM = 16'd256;
-  localparam [HEM_VU_W-1:0] VUNAMB_MIN = 16'd512;
-  localparam integer FIT_HYPS_LSB = 16;
-  localparam integer SETS_FLAGS_LSB = 16;
+    localparam integer S = HEM_SENSORS;
+    localparam integer RECIP_W = HEM_WRAP_RECIP_W;
+    localparam integer DIV_STEP_W = 5;
+    localparam integer LAST_STEP = RECIP_W - 1;
+    localparam [DIV_STEP_W-1:0] DIV_LAST_STEP = LAST_STEP[DIV_STEP_W-1:0];
+    localparam integer LAST_SENSOR = S - 1;
+    localparam [HEM_SENSOR_W-1:0] DIV_LAST_SENSOR = LAST_SENSOR[HEM_SENSOR_W-1:0];
+    localparam [HEM_VU_W-1:0] DIV_START_REM = 16'd256;
+    localparam [HEM_VU_W-1:0] VUNAMB_MIN = 16'd512;
+    localparam integer FIT_HYPS_LSB = 16;
+    localparam integer SETS_FLAGS_LSB = 16;
 
-  // Frame states
-  localparam [2:0] FRM_IDLE = 3'd0;
-  localparam [2:0] FRM_SETUP = 3'd1;
-  localparam [2:0] FRM_RUN = 3'd2;
-  localparam [2:0] FRM_EGO = 3'd3;
-  localparam [2:0] FRM_DONE = 3'd4;
+    // Frame states
+    localparam [2:0] FRM_IDLE = 3'd0;
+    localparam [2:0] FRM_SETUP = 3'd1;
+    localparam [2:0] FRM_RUN = 3'd2;
+    localparam [2:0] FRM_EGO = 3'd3;
+    localparam [2:0] FRM_DONE = 3'd4;
 
-  input wire clk;
-  input wire rst_n;
+    input wire clk;
+    input wire rst_n;
 
-  // Registers
-  input wire reg_start;
-  input wire reg_cfg_legal;
-  input wire [HEM_SENSOR_W-1:0] reg_sensor_count;
-  input wire reg_mode_3d;
-  input wire [S*HEM_VU_W-1:0] reg_vunamb;
+    // Registers
+    input wire reg_start;
+    input wire reg_cfg_legal;
+    input wire [HEM_SENSOR_W-1:0] reg_sensor_count;
+    input wire reg_mode_3d;
+    input wire [S*HEM_VU_W-1:0] reg_vunamb;
 
-  // Unit hand-overs
-  input wire dcu_setup_done;
-  input wire dma_desc_ar_done;
-  input wire dma_desc_done;
-  input wire dma_wr_idle;
-  input wire dma_ego_done;
-  input wire dma_bresp_err;
-  input wire [HEM_SENSOR_W-1:0] dma_bresp_sensor;
-  input wire dma_bresp_ego;
-  input wire dma_err_rresp_inc;
-  input wire lab_done;
+    // Unit hand-overs
+    input wire dcu_setup_done;
+    input wire dma_desc_ar_done;
+    input wire dma_desc_done;
+    input wire dma_wr_idle;
+    input wire dma_ego_done;
+    input wire dma_bresp_err;
+    input wire [HEM_SENSOR_W-1:0] dma_bresp_sensor;
+    input wire dma_bresp_ego;
+    input wire dma_err_rresp_inc;
+    input wire lab_done;
 
-  // Sensor results
-  input wire hyp_res_valid;
-  input wire [HEM_SENSOR_W-1:0] hyp_res_sensor;
-  input wire [FLG_W-1:0] hyp_res_flags;
-  input wire [HEM_COUNT_W-1:0] hyp_res_inliers;
-  input wire [HEM_COUNT_W-1:0] hyp_res_accepted;
-  input wire [HEM_BUDGET_W-1:0] hyp_res_hyps;
-  input wire [HEM_VEL3_W-1:0] hyp_res_vel;
-  input wire [HEM_SPAN_W-1:0] hyp_res_az_span;
-  input wire [HEM_SPAN_W-1:0] hyp_res_el_span;
-  input wire [HEM_SET_CAP_W-1:0] hyp_res_sets;
+    // Sensor results
+    input wire hyp_res_valid;
+    input wire [HEM_SENSOR_W-1:0] hyp_res_sensor;
+    input wire [FLG_W-1:0] hyp_res_flags;
+    input wire [HEM_COUNT_W-1:0] hyp_res_inliers;
+    input wire [HEM_COUNT_W-1:0] hyp_res_accepted;
+    input wire [HEM_BUDGET_W-1:0] hyp_res_hyps;
+    input wire [HEM_VEL3_W-1:0] hyp_res_vel;
+    input wire [HEM_SPAN_W-1:0] hyp_res_az_span;
+    input wire [HEM_SPAN_W-1:0] hyp_res_el_span;
+    input wire [HEM_SET_CAP_W-1:0] hyp_res_sets;
 
-  // Frame sequence
-  output reg frm_commit;
-  output reg frm_busy;
-  output reg frm_setup_start;
-  output reg [S*RECIP_W-1:0] frm_wrap_recip;
-  output reg frm_desc_start;
-  output reg frm_ego_valid;
-  output wire [EGO_WORDS*32-1:0] frm_ego_data;
-  output reg frm_done;
-  output reg frm_err_busy;
-  output reg frm_err_config;
-  output reg frm_axi_err;
-  output reg [31:0] frm_frame_count;
-  output reg [31:0] frm_frame_cycles;
+    // Frame sequence
+    output reg frm_commit;
+    output reg frm_busy;
+    output reg frm_setup_start;
+    output reg [S*RECIP_W-1:0] frm_wrap_recip;
+    output reg frm_desc_start;
+    output reg frm_ego_valid;
+    output wire [EGO_WORDS*32-1:0] frm_ego_data;
+    output reg frm_done;
+    output reg frm_err_busy;
+    output reg frm_err_config;
+    output reg frm_axi_err;
+    output reg [31:0] frm_frame_count;
+    output reg [31:0] frm_frame_cycles;
 
-  // Read-outs
-  output wire [S*HEM_VEL3_W-1:0] frm_res_vel;
-  output wire [S*32-1:0] frm_res_fit;
-  output wire [S*32-1:0] frm_res_sets;
-  output wire [S*32-1:0] frm_res_span;
+    // Read-outs
+    output wire [S*HEM_VEL3_W-1:0] frm_res_vel;
+    output wire [S*32-1:0] frm_res_fit;
+    output wire [S*32-1:0] frm_res_sets;
+    output wire [S*32-1:0] frm_res_span;
 
-  reg  [               2:0] frm_state;
-  reg  [              31:0] frm_frame_number;
-  reg                       frm_dcu_ready;
-  reg                       frm_desc_seen;
-  reg  [  HEM_SENSOR_W-1:0] frm_lab_count;
-  reg                       frm_cycles_run;
-  reg  [              31:0] frm_cycles_count;
-  reg                       frm_div_run;
-  reg                       frm_div_ready;
-  reg  [  HEM_SENSOR_W-1:0] frm_div_sensor;
-  reg  [    DIV_STEP_W-1:0] frm_div_step;
-  reg  [      HEM_VU_W-1:0] frm_div_rem;
-  reg  [       RECIP_W-2:0] frm_div_quot;
-  reg  [      HEM_VU_W-1:0] frm_div_divisor;
-  wire [        HEM_VU_W:0] frm_div_shifted;
-  wire                      frm_div_ge;
-  wire [      HEM_VU_W-1:0] frm_div_diff;
-  wire [       RECIP_W-1:0] frm_div_result;
-  wire                      frm_ego_ready;
-  wire [       S*FLG_W-1:0] frm_flags_all;
-  wire [ S*HEM_COUNT_W-1:0] frm_inliers_all;
-  wire [S*HEM_BUDGET_W-1:0] frm_hyps_all;
-  wire [         FLG_W-1:0] frm_flags_or;
+    reg  [               2:0] frm_state;
+    reg  [              31:0] frm_frame_number;
+    reg                       frm_dcu_ready;
+    reg                       frm_desc_seen;
+    reg  [  HEM_SENSOR_W-1:0] frm_lab_count;
+    reg                       frm_cycles_run;
+    reg  [              31:0] frm_cycles_count;
+    reg                       frm_div_run;
+    reg                       frm_div_ready;
+    reg  [  HEM_SENSOR_W-1:0] frm_div_sensor;
+    reg  [    DIV_STEP_W-1:0] frm_div_step;
+    reg  [      HEM_VU_W-1:0] frm_div_rem;
+    reg  [       RECIP_W-2:0] frm_div_quot;
+    reg  [      HEM_VU_W-1:0] frm_div_divisor;
+    wire [        HEM_VU_W:0] frm_div_shifted;
+    wire                      frm_div_ge;
+    wire [      HEM_VU_W-1:0] frm_div_diff;
+    wire [       RECIP_W-1:0] frm_div_result;
+    wire                      frm_ego_ready;
+    wire [       S*FLG_W-1:0] frm_flags_all;
+    wire [ S*HEM_COUNT_W-1:0] frm_inliers_all;
+    wire [S*HEM_BUDGET_W-1:0] frm_hyps_all;
+    wire [         FLG_W-1:0] frm_flags_or;
 
-  // Accept or refuse START
-  // A START in any state but idle, the frame-done cycle included, is ignored and counted.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frm_commit     <= 1'b0;
-      frm_err_busy   <= 1'b0;
-      frm_err_config <= 1'b0;
-    end else begin
-      frm_commit     <= reg_start && frm_state == FRM_IDLE && reg_cfg_legal;
-      frm_err_busy   <= reg_start && frm_state != FRM_IDLE;
-      frm_err_config <= reg_start && frm_state == FRM_IDLE && !reg_cfg_legal;
+    // Accept or refuse START
+    // A START in any state but idle, the frame-done cycle included, is ignored and counted.
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            frm_commit     <= 1'b0;
+            frm_err_busy   <= 1'b0;
+            frm_err_config <= 1'b0;
+        end else begin
+            frm_commit     <= reg_start && frm_state == FRM_IDLE && reg_cfg_legal;
+            frm_err_busy   <= reg_start && frm_state != FRM_IDLE;
+            frm_err_config <= reg_start && frm_state == FRM_IDLE && !reg_cfg_legal;
+        end
     end
-  end
 
-  // Sequence the frame
-  assign frm_ego_ready = frm_lab_count == reg_sensor_count && dma_wr_idle && frm_desc_seen;
+    // Sequence the frame
+    assign frm_ego_ready = frm_lab_count == reg_sensor_count && dma_wr_idle && frm_desc_seen;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frm_state        <= FRM_IDLE;
-      frm_busy         <= 1'b0;
-      frm_setup_start  <= 1'b0;
-      frm_desc_start   <= 1'b0;
-      frm_ego_valid    <= 1'b0;
-      frm_done         <= 1'b0;
-      frm_dcu_ready    <= 1'b0;
-      frm_desc_seen    <= 1'b0;
-      frm_lab_count    <= {HEM_SENSOR_W{1'b0}};
-      frm_frame_number <= 32'd0;
-      frm_frame_count  <= 32'd0;
-    end else begin
-      frm_setup_start <= frm_commit;
-      frm_desc_start  <= 1'b0;
-      frm_ego_valid   <= 1'b0;
-      frm_done        <= 1'b0;
-      case (frm_state)
-        FRM_IDLE: begin
-          if (reg_start && reg_cfg_legal) begin
-            frm_state        <= FRM_SETUP;
-            frm_busy         <= 1'b1;
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            frm_state        <= FRM_IDLE;
+            frm_busy         <= 1'b0;
+            frm_setup_start  <= 1'b0;
+            frm_desc_start   <= 1'b0;
+            frm_ego_valid    <= 1'b0;
+            frm_done         <= 1'b0;
             frm_dcu_ready    <= 1'b0;
             frm_desc_seen    <= 1'b0;
             frm_lab_count    <= {HEM_SENSOR_W{1'b0}};
-            frm_frame_number <= frm_frame_count + 32'd1;
-          end
+            frm_frame_number <= 32'd0;
+            frm_frame_count  <= 32'd0;
+        end else begin
+            frm_setup_start <= frm_commit;
+            frm_desc_start  <= 1'b0;
+            frm_ego_valid   <= 1'b0;
+            frm_done        <= 1'b0;
+            case (frm_state)
+                FRM_IDLE: begin
+                    if (reg_start && reg_cfg_legal) begin
+                        frm_state        <= FRM_SETUP;
+                        frm_busy         <= 1'b1;
+                        frm_dcu_ready    <= 1'b0;
+                        frm_desc_seen    <= 1'b0;
+                        frm_lab_count    <= {HEM_SENSOR_W{1'b0}};
+                        frm_frame_number <= frm_frame_count + 32'd1;
+                    end
+                end
+                FRM_SETUP: begin
+                    if (dcu_setup_done) begin
+                        frm_dcu_ready <= 1'b1;
+                    end
+                    if (frm_dcu_ready && frm_div_ready) begin
+                        frm_state      <= FRM_RUN;
+                        frm_desc_start <= 1'b1;
+                    end
+                end
+                FRM_RUN: begin
+                    if (dma_desc_done) begin
+                        frm_desc_seen <= 1'b1;
+                    end
+                    if (lab_done) begin
+                        frm_lab_count <= frm_lab_count + {{(HEM_SENSOR_W - 1) {1'b0}}, 1'b1};
+                    end
+                    if (frm_ego_ready) begin
+                        frm_state     <= FRM_EGO;
+                        frm_ego_valid <= 1'b1;
+                    end
+                end
+                FRM_EGO: begin
+                    if (dma_ego_done) begin
+                        frm_state <= FRM_DONE;
+                        frm_done  <= 1'b1;
+                    end
+                end
+                default: begin
+                    frm_state       <= FRM_IDLE;
+                    frm_busy        <= 1'b0;
+                    frm_frame_count <= frm_frame_number;
+                end
+            endcase
         end
-        FRM_SETUP: begin
-          if (dcu_setup_done) begin
-            frm_dcu_ready <= 1'b1;
-          end
-          if (frm_dcu_ready && frm_div_ready) begin
-            frm_state      <= FRM_RUN;
-            frm_desc_start <= 1'b1;
-          end
-        end
-        FRM_RUN: begin
-          if (dma_desc_done) begin
-            frm_desc_seen <= 1'b1;
-          end
-          if (lab_done) begin
-            frm_lab_count <= frm_lab_count + {{(HEM_SENSOR_W - 1) {1'b0}}, 1'b1};
-          end
-          if (frm_ego_ready) begin
-            frm_state     <= FRM_EGO;
-            frm_ego_valid <= 1'b1;
-          end
-        end
-        FRM_EGO: begin
-          if (dma_ego_done) begin
-            frm_state <= FRM_DONE;
-            frm_done  <= 1'b1;
-          end
-        end
-        default: begin
-          frm_state       <= FRM_IDLE;
-          frm_busy        <= 1'b0;
-          frm_frame_count <= frm_frame_number;
-        end
-      endcase
     end
-  end
 
-  // Count the frame cycles
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frm_cycles_run   <= 1'b0;
-      frm_cycles_count <= 32'd0;
-      frm_frame_cycles <= 32'd0;
-    end else begin
-      if (frm_commit) begin
-        frm_cycles_run   <= 1'b0;
-        frm_cycles_count <= 32'd0;
-      end else if (dma_desc_ar_done && !frm_cycles_run) begin
-        frm_cycles_run   <= 1'b1;
-        frm_cycles_count <= 32'd1;
-      end else if (frm_cycles_run && frm_cycles_count != 32'hFFFF_FFFF) begin
-        frm_cycles_count <= frm_cycles_count + 32'd1;
-      end
-      if (frm_done) begin
-        frm_frame_cycles <= frm_cycles_count;
-      end
+    // Count the frame cycles
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            frm_cycles_run   <= 1'b0;
+            frm_cycles_count <= 32'd0;
+            frm_frame_cycles <= 32'd0;
+        end else begin
+            if (frm_commit) begin
+                frm_cycles_run   <= 1'b0;
+                frm_cycles_count <= 32'd0;
+            end else if (dma_desc_ar_done && !frm_cycles_run) begin
+                frm_cycles_run   <= 1'b1;
+                frm_cycles_count <= 32'd1;
+            end else if (frm_cycles_run && frm_cycles_count != 32'hFFFF_FFFF) begin
+                frm_cycles_count <= frm_cycles_count + 32'd1;
+            end
+            if (frm_done) begin
+                frm_frame_cycles <= frm_cycles_count;
+            end
+        end
     end
-  end
 
-  // Flag AXI errors
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frm_axi_err <= 1'b0;
-    end else begin
-      frm_axi_err <= dma_bresp_err || dma_err_rresp_inc;
+    // Flag AXI errors
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            frm_axi_err <= 1'b0;
+        end else begin
+            frm_axi_err <= dma_bresp_err || dma_err_rresp_inc;
+        end
     end
-  end
 
-  // Divide 2^39 by 8 VUNAMB, one quotient bit per cycle and sensor after sensor
-  // The quotient is below 2^28 for VUNAMB of at least 512, so the division starts at bit 27
-  // with the remainder 2^8 that the leading bits leave.
-  always @(*) begin : divisor_select
-    integer candidate;
-    frm_div_divisor = {HEM_VU_W{1'b0}};
-    for (candidate = 0; candidate < S; candidate = candidate + 1) begin
-      if (frm_div_sensor == candidate[HEM_SENSOR_W-1:0]) begin
-        frm_div_divisor = reg_vunamb[candidate*HEM_VU_W+:HEM_VU_W];
-      end
+    // Divide 2^39 by 8 VUNAMB, one quotient bit per cycle and sensor after sensor
+    // The quotient is below 2^28 for VUNAMB of at least 512, so the division starts at bit 27
+    // with the remainder 2^8 that the leading bits leave.
+    always @(*) begin : divisor_select
+        integer candidate;
+        frm_div_divisor = {HEM_VU_W{1'b0}};
+        for (candidate = 0; candidate < S; candidate = candidate + 1) begin
+            if (frm_div_sensor == candidate[HEM_SENSOR_W-1:0]) begin
+                frm_div_divisor = reg_vunamb[candidate*HEM_VU_W+:HEM_VU_W];
+            end
+        end
     end
-  end
 
-  assign frm_div_shifted = {frm_div_rem, 1'b0};
-  assign frm_div_diff = frm_div_shifted[HEM_VU_W-1:0] - frm_div_divisor;
-  assign frm_div_ge = frm_div_shifted >= {1'b0, frm_div_divisor};
-  assign frm_div_result  = (frm_div_divisor < VUNAMB_MIN) ? {RECIP_W{1'b0}}
+    assign frm_div_shifted = {frm_div_rem, 1'b0};
+    assign frm_div_diff = frm_div_shifted[HEM_VU_W-1:0] - frm_div_divisor;
+    assign frm_div_ge = frm_div_shifted >= {1'b0, frm_div_divisor};
+    assign frm_div_result  = (frm_div_divisor < VUNAMB_MIN) ? {RECIP_W{1'b0}}
         : {frm_div_quot, frm_div_ge};
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frm_div_run    <= 1'b0;
-      frm_div_ready  <= 1'b0;
-      frm_div_sensor <= {HEM_SENSOR_W{1'b0}};
-      frm_div_step   <= {DIV_STEP_W{1'b0}};
-      frm_div_rem    <= DIV_START_REM;
-      frm_div_quot   <= {(RECIP_W - 1) {1'b0}};
-    end else if (frm_commit) begin
-      frm_div_ready <= 1'b0;
-    end else if (frm_setup_start) begin
-      frm_div_run    <= 1'b1;
-      frm_div_ready  <= 1'b0;
-      frm_div_sensor <= {HEM_SENSOR_W{1'b0}};
-      frm_div_step   <= {DIV_STEP_W{1'b0}};
-      frm_div_rem    <= DIV_START_REM;
-      frm_div_quot   <= {(RECIP_W - 1) {1'b0}};
-    end else if (frm_div_run) begin
-      frm_div_rem  <= frm_div_ge ? frm_div_diff : frm_div_shifted[HEM_VU_W-1:0];
-      frm_div_quot <= {frm_div_quot[RECIP_W-3:0], frm_div_ge};
-      frm_div_step <= frm_div_step + {{(DIV_STEP_W - 1) {1'b0}}, 1'b1};
-      if (frm_div_step == DIV_LAST_STEP) begin
-        frm_div_step <= {DIV_STEP_W{1'b0}};
-        frm_div_rem  <= DIV_START_REM;
-        frm_div_quot <= {(RECIP_W - 1) {1'b0}};
-        if (frm_div_sensor == DIV_LAST_SENSOR) begin
-          frm_div_run   <= 1'b0;
-          frm_div_ready <= 1'b1;
-        end else begin
-          frm_div_sensor <= frm_div_sensor + {{(HEM_SENSOR_W - 1) {1'b0}}, 1'b1};
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            frm_div_run    <= 1'b0;
+            frm_div_ready  <= 1'b0;
+            frm_div_sensor <= {HEM_SENSOR_W{1'b0}};
+            frm_div_step   <= {DIV_STEP_W{1'b0}};
+            frm_div_rem    <= DIV_START_REM;
+            frm_div_quot   <= {(RECIP_W - 1) {1'b0}};
+        end else if (frm_commit) begin
+            frm_div_ready <= 1'b0;
+        end else if (frm_setup_start) begin
+            frm_div_run    <= 1'b1;
+            frm_div_ready  <= 1'b0;
+            frm_div_sensor <= {HEM_SENSOR_W{1'b0}};
+            frm_div_step   <= {DIV_STEP_W{1'b0}};
+            frm_div_rem    <= DIV_START_REM;
+            frm_div_quot   <= {(RECIP_W - 1) {1'b0}};
+        end else if (frm_div_run) begin
+            frm_div_rem  <= frm_div_ge ? frm_div_diff : frm_div_shifted[HEM_VU_W-1:0];
+            frm_div_quot <= {frm_div_quot[RECIP_W-3:0], frm_div_ge};
+            frm_div_step <= frm_div_step + {{(DIV_STEP_W - 1) {1'b0}}, 1'b1};
+            if (frm_div_step == DIV_LAST_STEP) begin
+                frm_div_step <= {DIV_STEP_W{1'b0}};
+                frm_div_rem  <= DIV_START_REM;
+                frm_div_quot <= {(RECIP_W - 1) {1'b0}};
+                if (frm_div_sensor == DIV_LAST_SENSOR) begin
+                    frm_div_run   <= 1'b0;
+                    frm_div_ready <= 1'b1;
+                end else begin
+                    frm_div_sensor <= frm_div_sensor + {{(HEM_SENSOR_W - 1) {1'b0}}, 1'b1};
+                end
+            end
         end
-      end
     end
-  end
 
-  // Collect the sensor results
-  genvar sensor;
-  generate
-    for (sensor = 0; sensor < S; sensor = sensor + 1) begin : g_res
-      localparam integer INDEX = sensor;
-      localparam [HEM_SENSOR_W-1:0] SENSOR = INDEX[HEM_SENSOR_W-1:0];
-      reg  [        FLG_W-1:0] flags;
-      reg                      write_err;
-      reg  [  HEM_COUNT_W-1:0] inliers;
-      reg  [  HEM_COUNT_W-1:0] accepted;
-      reg  [ HEM_BUDGET_W-1:0] hyps;
-      reg  [HEM_SET_CAP_W-1:0] sets;
-      reg  [   HEM_VEL3_W-1:0] vel;
-      reg  [   HEM_SPAN_W-1:0] az_span;
-      reg  [   HEM_SPAN_W-1:0] el_span;
-      wire [        FLG_W-1:0] flags_out;
+    // Collect the sensor results
+    genvar sensor;
+    generate
+        for (sensor = 0; sensor < S; sensor = sensor + 1) begin : g_res
+            localparam integer INDEX = sensor;
+            localparam [HEM_SENSOR_W-1:0] SENSOR = INDEX[HEM_SENSOR_W-1:0];
+            reg  [        FLG_W-1:0] flags;
+            reg                      write_err;
+            reg  [  HEM_COUNT_W-1:0] inliers;
+            reg  [  HEM_COUNT_W-1:0] accepted;
+            reg  [ HEM_BUDGET_W-1:0] hyps;
+            reg  [HEM_SET_CAP_W-1:0] sets;
+            reg  [   HEM_VEL3_W-1:0] vel;
+            reg  [   HEM_SPAN_W-1:0] az_span;
+            reg  [   HEM_SPAN_W-1:0] el_span;
+            wire [        FLG_W-1:0] flags_out;
 
-      // Clear at commit and load at the end of the fit
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          flags    <= {FLG_W{1'b0}};
-          inliers  <= {HEM_COUNT_W{1'b0}};
-          accepted <= {HEM_COUNT_W{1'b0}};
-          hyps     <= {HEM_BUDGET_W{1'b0}};
-          sets     <= {HEM_SET_CAP_W{1'b0}};
-          vel      <= {HEM_VEL3_W{1'b0}};
-          az_span  <= {HEM_SPAN_W{1'b0}};
-          el_span  <= {HEM_SPAN_W{1'b0}};
-        end else if (frm_commit) begin
-          flags    <= {FLG_W{1'b0}};
-          inliers  <= {HEM_COUNT_W{1'b0}};
-          accepted <= {HEM_COUNT_W{1'b0}};
-          hyps     <= {HEM_BUDGET_W{1'b0}};
-          sets     <= {HEM_SET_CAP_W{1'b0}};
-          vel      <= {HEM_VEL3_W{1'b0}};
-          az_span  <= {HEM_SPAN_W{1'b0}};
-          el_span  <= {HEM_SPAN_W{1'b0}};
-        end else if (hyp_res_valid && hyp_res_sensor == SENSOR && SENSOR < reg_sensor_count) begin
-          flags    <= hyp_res_flags;
-          inliers  <= hyp_res_inliers;
-          accepted <= hyp_res_accepted;
-          hyps     <= hyp_res_hyps;
-          sets     <= hyp_res_sets;
-          vel      <= hyp_res_vel;
-          az_span  <= hyp_res_az_span;
-          el_span  <= hyp_res_el_span;
-        end
-      end
+            // Clear at commit and load at the end of the fit
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    flags    <= {FLG_W{1'b0}};
+                    inliers  <= {HEM_COUNT_W{1'b0}};
+                    accepted <= {HEM_COUNT_W{1'b0}};
+                    hyps     <= {HEM_BUDGET_W{1'b0}};
+                    sets     <= {HEM_SET_CAP_W{1'b0}};
+                    vel      <= {HEM_VEL3_W{1'b0}};
+                    az_span  <= {HEM_SPAN_W{1'b0}};
+                    el_span  <= {HEM_SPAN_W{1'b0}};
+                end else if (frm_commit) begin
+                    flags    <= {FLG_W{1'b0}};
+                    inliers  <= {HEM_COUNT_W{1'b0}};
+                    accepted <= {HEM_COUNT_W{1'b0}};
+                    hyps     <= {HEM_BUDGET_W{1'b0}};
+                    sets     <= {HEM_SET_CAP_W{1'b0}};
+                    vel      <= {HEM_VEL3_W{1'b0}};
+                    az_span  <= {HEM_SPAN_W{1'b0}};
+                    el_span  <= {HEM_SPAN_W{1'b0}};
+                end else if (hyp_res_valid && hyp_res_sensor == SENSOR && SENSOR < reg_sensor_count) begin
+                    flags    <= hyp_res_flags;
+                    inliers  <= hyp_res_inliers;
+                    accepted <= hyp_res_accepted;
+                    hyps     <= hyp_res_hyps;
+                    sets     <= hyp_res_sets;
+                    vel      <= hyp_res_vel;
+                    az_span  <= hyp_res_az_span;
+                    el_span  <= hyp_res_el_span;
+                end
+            end
 
-      // Mark label write errors
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          write_err <= 1'b0;
-        end else if (frm_commit) begin
-          write_err <= 1'b0;
-        end else if (dma_bresp_err && !dma_bresp_ego && dma_bresp_sensor == SENSOR
+            // Mark label write errors
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    write_err <= 1'b0;
+                end else if (frm_commit) begin
+                    write_err <= 1'b0;
+                end else if (dma_bresp_err && !dma_bresp_ego && dma_bresp_sensor == SENSOR
                              && SENSOR < reg_sensor_count) begin
-          write_err <= 1'b1;
+                    write_err <= 1'b1;
+                end
+            end
+
+            // Store the reciprocal at the last quotient bit
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    frm_wrap_recip[sensor*RECIP_W+:RECIP_W] <= {RECIP_W{1'b0}};
+                end else if (frm_div_run && frm_div_step == DIV_LAST_STEP && frm_div_sensor == SENSOR) begin
+                    frm_wrap_recip[sensor*RECIP_W+:RECIP_W] <= frm_div_result;
+                end
+            end
+
+            assign flags_out = flags | ({{(FLG_W - 1) {1'b0}}, write_err} << FLG_WRITE_ERROR);
+
+            // Pack the read-outs
+            assign frm_res_vel[sensor*HEM_VEL3_W+:HEM_VEL3_W] = vel;
+            assign frm_res_fit[sensor*32+:32] = {
+                {(32 - FIT_HYPS_LSB - HEM_BUDGET_W) {1'b0}},
+                hyps,
+                {(FIT_HYPS_LSB - HEM_COUNT_W) {1'b0}},
+                inliers
+            };
+            assign frm_res_sets[sensor*32+:32] = {
+                {(32 - SETS_FLAGS_LSB - FLG_W) {1'b0}},
+                flags_out,
+                {(SETS_FLAGS_LSB - HEM_SET_CAP_W) {1'b0}},
+                sets
+            };
+            assign frm_res_span[sensor*32+:32] = {3'd0, accepted, 2'd0, el_span, 2'd0, az_span};
+
+            assign frm_flags_all[sensor*FLG_W+:FLG_W] = flags_out;
+            assign frm_inliers_all[sensor*HEM_COUNT_W+:HEM_COUNT_W] = inliers;
+            assign frm_hyps_all[sensor*HEM_BUDGET_W+:HEM_BUDGET_W] = hyps;
         end
-      end
+    endgenerate
 
-      // Store the reciprocal at the last quotient bit
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          frm_wrap_recip[sensor*RECIP_W+:RECIP_W] <= {RECIP_W{1'b0}};
-        end else if (frm_div_run && frm_div_step == DIV_LAST_STEP && frm_div_sensor == SENSOR) begin
-          frm_wrap_recip[sensor*RECIP_W+:RECIP_W] <= frm_div_result;
-        end
-      end
-
-      assign flags_out = flags | ({{(FLG_W - 1) {1'b0}}, write_err} << FLG_WRITE_ERROR);
-
-      // Pack the read-outs
-      assign frm_res_vel[sensor*HEM_VEL3_W+:HEM_VEL3_W] = vel;
-      assign frm_res_fit[sensor*32+:32] = {
-        {(32 - FIT_HYPS_LSB - HEM_BUDGET_W) {1'b0}},
-        hyps,
-        {(FIT_HYPS_LSB - HEM_COUNT_W) {1'b0}},
-        inliers
-      };
-      assign frm_res_sets[sensor*32+:32] = {
-        {(32 - SETS_FLAGS_LSB - FLG_W) {1'b0}},
-        flags_out,
-        {(SETS_FLAGS_LSB - HEM_SET_CAP_W) {1'b0}},
-        sets
-      };
-      assign frm_res_span[sensor*32+:32] = {3'd0, accepted, 2'd0, el_span, 2'd0, az_span};
-
-      assign frm_flags_all[sensor*FLG_W+:FLG_W] = flags_out;
-      assign frm_inliers_all[sensor*HEM_COUNT_W+:HEM_COUNT_W] = inliers;
-      assign frm_hyps_all[sensor*HEM_BUDGET_W+:HEM_BUDGET_W] = hyps;
-    end
-  endgenerate
-
-  // Merge the frame flags
-  assign frm_flags_or = frm_flags_all[0*FLG_W+:FLG_W] | frm_flags_all[1*FLG_W+:FLG_W]
+    // Merge the frame flags
+    assign frm_flags_or = frm_flags_all[0*FLG_W+:FLG_W] | frm_flags_all[1*FLG_W+:FLG_W]
         | frm_flags_all[2*FLG_W+:FLG_W] | frm_flags_all[3*FLG_W+:FLG_W]
         | frm_flags_all[4*FLG_W+:FLG_W] | frm_flags_all[5*FLG_W+:FLG_W];
 
-  // Pack the ego record
-  // The twist and covariance words stay zero and TWIST_VALID clear until fusion exists.
-  genvar word;
-  generate
-    for (word = 0; word < EGO_WORDS; word = word + 1) begin : g_ego
-      localparam integer PAIR = word - EGO_W_INLIERS;
-      localparam integer HPAIR = word - EGO_W_HYPOTHESES;
-      if (word == EGO_W_FRAME_COUNT) begin : g_count
-        assign frm_ego_data[word*32+:32] = frm_frame_number;
-      end else if (word == EGO_W_FLAGS) begin : g_flags
-        assign frm_ego_data[word*32+:32] = {{(32 - FLG_W) {1'b0}}, frm_flags_or};
-      end else if (word == EGO_W_STATUS) begin : g_status
-        assign frm_ego_data[word*32+:32] = {21'd0, reg_sensor_count, 6'd0, reg_mode_3d, 1'b0};
-      end else if (word >= EGO_W_INLIERS && word < EGO_W_INLIERS + S / 2) begin : g_inliers
-        assign frm_ego_data[word*32+:32] = {
-          {(16 - HEM_COUNT_W) {1'b0}},
-          frm_inliers_all[(2*PAIR+1)*HEM_COUNT_W+:HEM_COUNT_W],
-          {(16 - HEM_COUNT_W) {1'b0}},
-          frm_inliers_all[(2*PAIR)*HEM_COUNT_W+:HEM_COUNT_W]
-        };
-      end else if (word == EGO_W_SENSOR_FLAGS) begin : g_sflags_low
-        assign frm_ego_data[word*32+:32] = frm_flags_all[0+:4*FLG_W];
-      end else if (word == EGO_W_SENSOR_FLAGS + 1) begin : g_sflags_high
-        assign frm_ego_data[word*32+:32] = {
-          {(32 - 2 * FLG_W) {1'b0}}, frm_flags_all[4*FLG_W+:2*FLG_W]
-        };
-      end else if (word >= EGO_W_HYPOTHESES && word < EGO_W_HYPOTHESES + S / 2) begin : g_hyps
-        assign frm_ego_data[word*32+:32] = {
-          {(16 - HEM_BUDGET_W) {1'b0}},
-          frm_hyps_all[(2*HPAIR+1)*HEM_BUDGET_W+:HEM_BUDGET_W],
-          {(16 - HEM_BUDGET_W) {1'b0}},
-          frm_hyps_all[(2*HPAIR)*HEM_BUDGET_W+:HEM_BUDGET_W]
-        };
-      end else begin : g_zero
-        assign frm_ego_data[word*32+:32] = 32'd0;
-      end
-    end
-  endgenerate
+    // Pack the ego record
+    // The twist and covariance words stay zero and TWIST_VALID clear until fusion exists.
+    genvar word;
+    generate
+        for (word = 0; word < EGO_WORDS; word = word + 1) begin : g_ego
+            localparam integer PAIR = word - EGO_W_INLIERS;
+            localparam integer HPAIR = word - EGO_W_HYPOTHESES;
+            if (word == EGO_W_FRAME_COUNT) begin : g_count
+                assign frm_ego_data[word*32+:32] = frm_frame_number;
+            end else if (word == EGO_W_FLAGS) begin : g_flags
+                assign frm_ego_data[word*32+:32] = {{(32 - FLG_W) {1'b0}}, frm_flags_or};
+            end else if (word == EGO_W_STATUS) begin : g_status
+                assign frm_ego_data[word*32+:32] = {
+                    21'd0, reg_sensor_count, 6'd0, reg_mode_3d, 1'b0
+                };
+            end else if (word >= EGO_W_INLIERS && word < EGO_W_INLIERS + S / 2) begin : g_inliers
+                assign frm_ego_data[word*32+:32] = {
+                    {(16 - HEM_COUNT_W) {1'b0}},
+                    frm_inliers_all[(2*PAIR+1)*HEM_COUNT_W+:HEM_COUNT_W],
+                    {(16 - HEM_COUNT_W) {1'b0}},
+                    frm_inliers_all[(2*PAIR)*HEM_COUNT_W+:HEM_COUNT_W]
+                };
+            end else if (word == EGO_W_SENSOR_FLAGS) begin : g_sflags_low
+                assign frm_ego_data[word*32+:32] = frm_flags_all[0+:4*FLG_W];
+            end else if (word == EGO_W_SENSOR_FLAGS + 1) begin : g_sflags_high
+                assign frm_ego_data[word*32+:32] = {
+                    {(32 - 2 * FLG_W) {1'b0}}, frm_flags_all[4*FLG_W+:2*FLG_W]
+                };
+            end else if (word >= EGO_W_HYPOTHESES && word < EGO_W_HYPOTHESES + S / 2) begin : g_hyps
+                assign frm_ego_data[word*32+:32] = {
+                    {(16 - HEM_BUDGET_W) {1'b0}},
+                    frm_hyps_all[(2*HPAIR+1)*HEM_BUDGET_W+:HEM_BUDGET_W],
+                    {(16 - HEM_BUDGET_W) {1'b0}},
+                    frm_hyps_all[(2*HPAIR)*HEM_BUDGET_W+:HEM_BUDGET_W]
+                };
+            end else begin : g_zero
+                assign frm_ego_data[word*32+:32] = 32'd0;
+            end
+        end
+    endgenerate
 
 endmodule

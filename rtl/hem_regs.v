@@ -71,386 +71,386 @@ module hem_regs (
     irq
 );
 
-  `include "hem_params.vh"
-  `include "hem_formats.vh"
-  `include "hem_regmap.vh"
+    `include "hem_params.vh"
+    `include "hem_formats.vh"
+    `include "hem_regmap.vh"
 
-  localparam integer S = HEM_SENSORS;
-  localparam integer SENSOR_REGS = 7;
-  localparam integer CFG_WORDS = 25;
-  localparam integer SCFG_WORDS = S * SENSOR_REGS;
-  localparam integer COUNTERS = 5;
-  localparam integer DROPS = 4;
-  localparam integer STRIDE_SHIFT = 5;
-  localparam [5:0] SCFG_STRIDE = 6'd7;
-  localparam integer VEL3_STRIDE = HEM_VEL3_W;
-  localparam [HEM_VU_W-1:0] VUNAMB_MIN = 16'd512;
+    localparam integer S = HEM_SENSORS;
+    localparam integer SENSOR_REGS = 7;
+    localparam integer CFG_WORDS = 25;
+    localparam integer SCFG_WORDS = S * SENSOR_REGS;
+    localparam integer COUNTERS = 5;
+    localparam integer DROPS = 4;
+    localparam integer STRIDE_SHIFT = 5;
+    localparam [5:0] SCFG_STRIDE = 6'd7;
+    localparam integer VEL3_STRIDE = HEM_VEL3_W;
+    localparam [HEM_VU_W-1:0] VUNAMB_MIN = 16'd512;
 
-  // Frame configuration words, counted from MODE
-  localparam integer CFG_MODE = 0;
-  localparam integer CFG_BUDGET = 1;
-  localparam integer CFG_SEED = 2;
-  localparam integer CFG_DESC_LO = 3;
-  localparam integer CFG_DESC_HI = 4;
-  localparam integer CFG_EGO_LO = 5;
-  localparam integer CFG_EGO_HI = 6;
-  localparam integer CFG_GATE_RANGE = 7;
-  localparam integer CFG_GATE_SNR = 8;
-  localparam integer CFG_GATE_ELEV = 9;
-  localparam integer CFG_INLIER_THR = 10;
-  localparam integer CFG_MOVE_THR = 11;
-  localparam integer CFG_SPREAD_COS = 12;
-  localparam integer CFG_COND_THR = 13;
-  localparam integer CFG_SPAN_MIN = 14;
-  localparam integer CFG_PRIOR_SPEED = 15;
-  localparam integer CFG_PRIOR_YAW = 16;
-  localparam integer CFG_ENVELOPE = 17;
-  localparam integer CFG_ALIAS_STEP = 18;
-  localparam integer CFG_CONSENSUS = 19;
-  localparam integer CFG_MIN_INLIERS = 20;
+    // Frame configuration words, counted from MODE
+    localparam integer CFG_MODE = 0;
+    localparam integer CFG_BUDGET = 1;
+    localparam integer CFG_SEED = 2;
+    localparam integer CFG_DESC_LO = 3;
+    localparam integer CFG_DESC_HI = 4;
+    localparam integer CFG_EGO_LO = 5;
+    localparam integer CFG_EGO_HI = 6;
+    localparam integer CFG_GATE_RANGE = 7;
+    localparam integer CFG_GATE_SNR = 8;
+    localparam integer CFG_GATE_ELEV = 9;
+    localparam integer CFG_INLIER_THR = 10;
+    localparam integer CFG_MOVE_THR = 11;
+    localparam integer CFG_SPREAD_COS = 12;
+    localparam integer CFG_COND_THR = 13;
+    localparam integer CFG_SPAN_MIN = 14;
+    localparam integer CFG_PRIOR_SPEED = 15;
+    localparam integer CFG_PRIOR_YAW = 16;
+    localparam integer CFG_ENVELOPE = 17;
+    localparam integer CFG_ALIAS_STEP = 18;
+    localparam integer CFG_CONSENSUS = 19;
+    localparam integer CFG_MIN_INLIERS = 20;
 
-  // Per-sensor words, counted from MOUNT_X
-  localparam integer FIELD_MOUNT_X = 0;
-  localparam integer FIELD_MOUNT_Y = 1;
-  localparam integer FIELD_MOUNT_Z = 2;
-  localparam integer FIELD_MOUNT_YAW = 3;
-  localparam integer FIELD_MOUNT_PITCH = 4;
-  localparam integer FIELD_MOUNT_ROLL = 5;
-  localparam integer FIELD_VUNAMB = 6;
+    // Per-sensor words, counted from MOUNT_X
+    localparam integer FIELD_MOUNT_X = 0;
+    localparam integer FIELD_MOUNT_Y = 1;
+    localparam integer FIELD_MOUNT_Z = 2;
+    localparam integer FIELD_MOUNT_YAW = 3;
+    localparam integer FIELD_MOUNT_PITCH = 4;
+    localparam integer FIELD_MOUNT_ROLL = 5;
+    localparam integer FIELD_VUNAMB = 6;
 
-  input wire clk;
-  input wire rst_n;
+    input wire clk;
+    input wire rst_n;
 
-  // APB4 slave
-  input wire psel;
-  input wire penable;
-  input wire pwrite;
-  // Address bits 1:0 and the protection are accepted and ignored
-  /* verilator lint_off UNUSEDSIGNAL */
-  // slang lint_off unused-port
-  input wire [HEM_APB_ADDR_W-1:0] paddr;
-  input wire [2:0] pprot;
-  // slang lint_on unused-port
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire [HEM_APB_DATA_W-1:0] pwdata;
-  input wire [3:0] pstrb;
-  output wire [HEM_APB_DATA_W-1:0] prdata;
-  output wire pready;
-  output wire pslverr;
+    // APB4 slave
+    input wire psel;
+    input wire penable;
+    input wire pwrite;
+    // Address bits 1:0 and the protection are accepted and ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    // slang lint_off unused-port
+    input wire [HEM_APB_ADDR_W-1:0] paddr;
+    input wire [2:0] pprot;
+    // slang lint_on unused-port
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [HEM_APB_DATA_W-1:0] pwdata;
+    input wire [3:0] pstrb;
+    output wire [HEM_APB_DATA_W-1:0] prdata;
+    output wire pready;
+    output wire pslverr;
 
-  // Frame controller
-  input wire frm_commit;
-  input wire frm_busy;
-  input wire frm_done;
-  input wire frm_err_busy;
-  input wire frm_err_config;
-  input wire frm_axi_err;
-  input wire [31:0] frm_frame_count;
-  input wire [31:0] frm_frame_cycles;
-  input wire [S*HEM_VEL3_W-1:0] frm_res_vel;
-  input wire [S*32-1:0] frm_res_fit;
-  input wire [S*32-1:0] frm_res_sets;
-  input wire [S*32-1:0] frm_res_span;
+    // Frame controller
+    input wire frm_commit;
+    input wire frm_busy;
+    input wire frm_done;
+    input wire frm_err_busy;
+    input wire frm_err_config;
+    input wire frm_axi_err;
+    input wire [31:0] frm_frame_count;
+    input wire [31:0] frm_frame_cycles;
+    input wire [S*HEM_VEL3_W-1:0] frm_res_vel;
+    input wire [S*32-1:0] frm_res_fit;
+    input wire [S*32-1:0] frm_res_sets;
+    input wire [S*32-1:0] frm_res_span;
 
-  // Error and drop counts
-  input wire dma_err_desc_inc;
-  input wire dma_err_rresp_inc;
-  input wire dma_err_bresp_inc;
-  input wire [15:0] ing_drop_invalid;
-  input wire [15:0] ing_drop_range;
-  input wire [15:0] ing_drop_snr;
-  input wire [15:0] ing_drop_elev;
+    // Error and drop counts
+    input wire dma_err_desc_inc;
+    input wire dma_err_rresp_inc;
+    input wire dma_err_bresp_inc;
+    input wire [15:0] ing_drop_invalid;
+    input wire [15:0] ing_drop_range;
+    input wire [15:0] ing_drop_snr;
+    input wire [15:0] ing_drop_elev;
 
-  // Active configuration
-  output reg reg_mode_3d;
-  output reg reg_unfold_en;
-  output reg reg_early_stop_en;
-  output reg reg_prior_valid;
-  output reg [HEM_SENSOR_W-1:0] reg_sensor_count;
-  output reg [1:0] reg_alias_k;
-  output reg [HEM_BUDGET_W-1:0] reg_budget;
-  output reg [31:0] reg_seed;
-  output reg [HEM_AXI_ADDR_W-1:0] reg_desc_addr;
-  output reg [HEM_AXI_ADDR_W-1:0] reg_ego_addr;
-  output reg [15:0] reg_range_min;
-  output reg [15:0] reg_range_max;
-  output reg [15:0] reg_snr_min;
-  output reg [15:0] reg_elev_max;
-  output reg [HEM_THR_W-1:0] reg_inlier_thr;
-  output reg [HEM_THR_W-1:0] reg_move_thr;
-  output reg [HEM_COS_W-1:0] reg_spread_cos;
-  output reg [15:0] reg_cond_thr;
-  output reg [HEM_SPAN_W-1:0] reg_az_span_min;
-  output reg [HEM_SPAN_W-1:0] reg_el_span_min;
-  output reg [HEM_VEL_W-1:0] reg_prior_speed;
-  output reg [HEM_VEL_W-1:0] reg_prior_yaw;
-  output reg [HEM_VEL_W-1:0] reg_envelope;
-  output reg [15:0] reg_alias_step;
-  output reg [7:0] reg_prior_reject;
-  output reg [7:0] reg_low_cons;
-  output reg [HEM_COUNT_W-1:0] reg_min_inliers;
-  output reg [S*16-1:0] reg_mount_x;
-  output reg [S*16-1:0] reg_mount_y;
-  output reg [S*16-1:0] reg_mount_z;
-  output reg [S*16-1:0] reg_mount_yaw;
-  output reg [S*16-1:0] reg_mount_pitch;
-  output reg [S*16-1:0] reg_mount_roll;
-  output reg [S*HEM_VU_W-1:0] reg_vunamb;
-  output reg reg_start;
-  output reg reg_cfg_legal;
-  output reg irq;
+    // Active configuration
+    output reg reg_mode_3d;
+    output reg reg_unfold_en;
+    output reg reg_early_stop_en;
+    output reg reg_prior_valid;
+    output reg [HEM_SENSOR_W-1:0] reg_sensor_count;
+    output reg [1:0] reg_alias_k;
+    output reg [HEM_BUDGET_W-1:0] reg_budget;
+    output reg [31:0] reg_seed;
+    output reg [HEM_AXI_ADDR_W-1:0] reg_desc_addr;
+    output reg [HEM_AXI_ADDR_W-1:0] reg_ego_addr;
+    output reg [15:0] reg_range_min;
+    output reg [15:0] reg_range_max;
+    output reg [15:0] reg_snr_min;
+    output reg [15:0] reg_elev_max;
+    output reg [HEM_THR_W-1:0] reg_inlier_thr;
+    output reg [HEM_THR_W-1:0] reg_move_thr;
+    output reg [HEM_COS_W-1:0] reg_spread_cos;
+    output reg [15:0] reg_cond_thr;
+    output reg [HEM_SPAN_W-1:0] reg_az_span_min;
+    output reg [HEM_SPAN_W-1:0] reg_el_span_min;
+    output reg [HEM_VEL_W-1:0] reg_prior_speed;
+    output reg [HEM_VEL_W-1:0] reg_prior_yaw;
+    output reg [HEM_VEL_W-1:0] reg_envelope;
+    output reg [15:0] reg_alias_step;
+    output reg [7:0] reg_prior_reject;
+    output reg [7:0] reg_low_cons;
+    output reg [HEM_COUNT_W-1:0] reg_min_inliers;
+    output reg [S*16-1:0] reg_mount_x;
+    output reg [S*16-1:0] reg_mount_y;
+    output reg [S*16-1:0] reg_mount_z;
+    output reg [S*16-1:0] reg_mount_yaw;
+    output reg [S*16-1:0] reg_mount_pitch;
+    output reg [S*16-1:0] reg_mount_roll;
+    output reg [S*HEM_VU_W-1:0] reg_vunamb;
+    output reg reg_start;
+    output reg reg_cfg_legal;
+    output reg irq;
 
-  // Writable bits of a frame configuration register
-  function [31:0] cfg_mask;
-    input [11:0] offset;
-    begin
-      case (offset)
-        REG_MODE:         cfg_mask = 32'h0000_037F;
-        REG_BUDGET:       cfg_mask = 32'h0000_01FF;
-        REG_SEED:         cfg_mask = 32'hFFFF_FFFF;
-        REG_DESC_ADDR_LO: cfg_mask = 32'hFFFF_FFFF;
-        REG_DESC_ADDR_HI: cfg_mask = 32'h0000_00FF;
-        REG_EGO_ADDR_LO:  cfg_mask = 32'hFFFF_FFFF;
-        REG_EGO_ADDR_HI:  cfg_mask = 32'h0000_00FF;
-        REG_GATE_RANGE:   cfg_mask = 32'hFFFF_FFFF;
-        REG_GATE_SNR:     cfg_mask = 32'h0000_FFFF;
-        REG_GATE_ELEV:    cfg_mask = 32'h0000_FFFF;
-        REG_INLIER_THR:   cfg_mask = 32'h0000_3FFF;
-        REG_MOVE_THR:     cfg_mask = 32'h0000_3FFF;
-        REG_SPREAD_COS:   cfg_mask = 32'h0003_FFFF;
-        REG_COND_THR:     cfg_mask = 32'h0000_FFFF;
-        REG_SPAN_MIN:     cfg_mask = 32'h0000_3F3F;
-        REG_PRIOR_SPEED:  cfg_mask = 32'h000F_FFFF;
-        REG_PRIOR_YAW:    cfg_mask = 32'h000F_FFFF;
-        REG_ENVELOPE:     cfg_mask = 32'h000F_FFFF;
-        REG_ALIAS_STEP:   cfg_mask = 32'h0000_FFFF;
-        REG_CONSENSUS:    cfg_mask = 32'h0000_FFFF;
-        REG_MIN_INLIERS:  cfg_mask = 32'h0000_1FFF;
-        REG_NOISE_VAR:    cfg_mask = 32'h0000_FFFF;
-        REG_HUBER:        cfg_mask = 32'h0000_3FFF;
-        REG_MONITOR:      cfg_mask = 32'hFFFF_000F;
-        REG_MONITOR_THR:  cfg_mask = 32'h0000_FFFF;
-        default:          cfg_mask = 32'h0000_0000;
-      endcase
-    end
-  endfunction
-
-  // Reset value of a frame configuration register
-  function [31:0] cfg_reset;
-    input [11:0] offset;
-    begin
-      case (offset)
-        REG_MODE:        cfg_reset = 32'h0000_0010;
-        REG_BUDGET:      cfg_reset = 32'h0000_0100;
-        REG_GATE_RANGE:  cfg_reset = 32'hFFFF_0000;
-        REG_GATE_ELEV:   cfg_reset = 32'h0000_4000;
-        REG_INLIER_THR:  cfg_reset = 32'h0000_0080;
-        REG_MOVE_THR:    cfg_reset = 32'h0000_0100;
-        REG_SPREAD_COS:  cfg_reset = 32'h0001_F839;
-        REG_COND_THR:    cfg_reset = 32'h0000_0800;
-        REG_SPAN_MIN:    cfg_reset = 32'h0000_0104;
-        REG_ENVELOPE:    cfg_reset = 32'h0000_0800;
-        REG_CONSENSUS:   cfg_reset = 32'h0000_4D20;
-        REG_MIN_INLIERS: cfg_reset = 32'h0000_0008;
-        REG_NOISE_VAR:   cfg_reset = 32'h0000_0010;
-        REG_HUBER:       cfg_reset = 32'h0000_0040;
-        REG_MONITOR:     cfg_reset = 32'h0A00_0004;
-        REG_MONITOR_THR: cfg_reset = 32'h0000_00B6;
-        default:         cfg_reset = 32'h0000_0000;
-      endcase
-    end
-  endfunction
-
-  // Merge a write into a register under the byte strobes
-  function [31:0] strobe_merge;
-    input [31:0] old_value;
-    input [31:0] new_value;
-    input [3:0] strobe;
-    input [31:0] mask;
-    integer byte_index;
-    begin
-      strobe_merge = old_value;
-      for (byte_index = 0; byte_index < 4; byte_index = byte_index + 1) begin
-        if (strobe[byte_index]) begin
-          strobe_merge[byte_index*8+:8] = new_value[byte_index*8+:8];
+    // Writable bits of a frame configuration register
+    function [31:0] cfg_mask;
+        input [11:0] offset;
+        begin
+            case (offset)
+                REG_MODE:         cfg_mask = 32'h0000_037F;
+                REG_BUDGET:       cfg_mask = 32'h0000_01FF;
+                REG_SEED:         cfg_mask = 32'hFFFF_FFFF;
+                REG_DESC_ADDR_LO: cfg_mask = 32'hFFFF_FFFF;
+                REG_DESC_ADDR_HI: cfg_mask = 32'h0000_00FF;
+                REG_EGO_ADDR_LO:  cfg_mask = 32'hFFFF_FFFF;
+                REG_EGO_ADDR_HI:  cfg_mask = 32'h0000_00FF;
+                REG_GATE_RANGE:   cfg_mask = 32'hFFFF_FFFF;
+                REG_GATE_SNR:     cfg_mask = 32'h0000_FFFF;
+                REG_GATE_ELEV:    cfg_mask = 32'h0000_FFFF;
+                REG_INLIER_THR:   cfg_mask = 32'h0000_3FFF;
+                REG_MOVE_THR:     cfg_mask = 32'h0000_3FFF;
+                REG_SPREAD_COS:   cfg_mask = 32'h0003_FFFF;
+                REG_COND_THR:     cfg_mask = 32'h0000_FFFF;
+                REG_SPAN_MIN:     cfg_mask = 32'h0000_3F3F;
+                REG_PRIOR_SPEED:  cfg_mask = 32'h000F_FFFF;
+                REG_PRIOR_YAW:    cfg_mask = 32'h000F_FFFF;
+                REG_ENVELOPE:     cfg_mask = 32'h000F_FFFF;
+                REG_ALIAS_STEP:   cfg_mask = 32'h0000_FFFF;
+                REG_CONSENSUS:    cfg_mask = 32'h0000_FFFF;
+                REG_MIN_INLIERS:  cfg_mask = 32'h0000_1FFF;
+                REG_NOISE_VAR:    cfg_mask = 32'h0000_FFFF;
+                REG_HUBER:        cfg_mask = 32'h0000_3FFF;
+                REG_MONITOR:      cfg_mask = 32'hFFFF_000F;
+                REG_MONITOR_THR:  cfg_mask = 32'h0000_FFFF;
+                default:          cfg_mask = 32'h0000_0000;
+            endcase
         end
-      end
-      strobe_merge = strobe_merge & mask;
-    end
-  endfunction
+    endfunction
 
-  reg                       reg_apb_ready;
-  reg                       reg_apb_err;
-  reg  [HEM_APB_DATA_W-1:0] reg_apb_rdata;
-  wire                      reg_apb_setup;
-  wire                      reg_apb_write;
-  wire [               9:0] reg_word;
-  wire                      reg_hit_ctl;
-  wire                      reg_hit_cfg;
-  wire                      reg_hit_scfg;
-  wire                      reg_hit_cnt;
-  wire                      reg_hit_drop;
-  wire                      reg_hit_res;
-  wire                      reg_hit;
-  wire                      reg_read_only;
-  wire [               4:0] reg_cfg_index;
-  wire [  HEM_SENSOR_W-1:0] reg_sensor_sel;
-  wire [               2:0] reg_field_sel;
-  wire [               5:0] reg_scfg_index;
-  wire [               2:0] reg_cnt_index;
-  wire [               1:0] reg_drop_index;
-  wire [  CFG_WORDS*32-1:0] reg_cfg_flat;
-  wire [ SCFG_WORDS*16-1:0] reg_scfg_flat;
-  wire [   COUNTERS*32-1:0] reg_cnt_flat;
-  wire [      COUNTERS-1:0] reg_cnt_inc;
-  wire [      DROPS*16-1:0] reg_drop_flat;
-  reg  [HEM_APB_DATA_W-1:0] reg_read_mux;
-  reg  [HEM_APB_DATA_W-1:0] reg_result_word;
-  reg  [    HEM_VEL3_W-1:0] reg_result_vel;
-  reg  [              31:0] reg_result_fit;
-  reg  [              31:0] reg_result_sets;
-  reg  [              31:0] reg_result_span;
-  wire [         32*32-1:0] reg_cfg_pad;
-  wire [         64*16-1:0] reg_scfg_pad;
-  wire [          8*32-1:0] reg_cnt_pad;
-  reg                       reg_cfg_err;
-  reg                       reg_busy_err;
-  reg                       reg_axi_err;
-  reg  [         IRQ_W-1:0] reg_irq_status;
-  reg  [         IRQ_W-1:0] reg_irq_enable;
-  wire [         IRQ_W-1:0] reg_irq_set;
-  wire [         IRQ_W-1:0] reg_irq_clear;
-  wire [              31:0] reg_mode_shd;
-  wire [  HEM_BUDGET_W-1:0] reg_budget_shd;
-  wire [              31:0] reg_desc_lo_shd;
-  wire [              31:0] reg_ego_lo_shd;
-  wire [     HEM_THR_W-1:0] reg_inlier_shd;
-  wire [     HEM_THR_W-1:0] reg_move_shd;
-  wire [   HEM_COUNT_W-1:0] reg_min_inl_shd;
-  wire [              15:0] reg_alias_shd;
-  wire [  HEM_SENSOR_W-1:0] reg_count_shd;
-  wire [             S-1:0] reg_vu_low;
-  wire [             S-1:0] reg_step_bad;
-  wire                      reg_legal_next;
+    // Reset value of a frame configuration register
+    function [31:0] cfg_reset;
+        input [11:0] offset;
+        begin
+            case (offset)
+                REG_MODE:        cfg_reset = 32'h0000_0010;
+                REG_BUDGET:      cfg_reset = 32'h0000_0100;
+                REG_GATE_RANGE:  cfg_reset = 32'hFFFF_0000;
+                REG_GATE_ELEV:   cfg_reset = 32'h0000_4000;
+                REG_INLIER_THR:  cfg_reset = 32'h0000_0080;
+                REG_MOVE_THR:    cfg_reset = 32'h0000_0100;
+                REG_SPREAD_COS:  cfg_reset = 32'h0001_F839;
+                REG_COND_THR:    cfg_reset = 32'h0000_0800;
+                REG_SPAN_MIN:    cfg_reset = 32'h0000_0104;
+                REG_ENVELOPE:    cfg_reset = 32'h0000_0800;
+                REG_CONSENSUS:   cfg_reset = 32'h0000_4D20;
+                REG_MIN_INLIERS: cfg_reset = 32'h0000_0008;
+                REG_NOISE_VAR:   cfg_reset = 32'h0000_0010;
+                REG_HUBER:       cfg_reset = 32'h0000_0040;
+                REG_MONITOR:     cfg_reset = 32'h0A00_0004;
+                REG_MONITOR_THR: cfg_reset = 32'h0000_00B6;
+                default:         cfg_reset = 32'h0000_0000;
+            endcase
+        end
+    endfunction
 
-  // Decode the word address
-  assign reg_word = paddr[HEM_APB_ADDR_W-1:2];
-  assign reg_cfg_index = paddr[6:2] - REG_MODE[6:2];
-  assign reg_sensor_sel = paddr[STRIDE_SHIFT+HEM_SENSOR_W-1:STRIDE_SHIFT];
-  assign reg_field_sel = paddr[4:2];
-  assign reg_scfg_index = {3'd0, reg_sensor_sel} * SCFG_STRIDE + {3'd0, reg_field_sel};
-  assign reg_cnt_index = paddr[4:2];
-  assign reg_drop_index = paddr[3:2];
+    // Merge a write into a register under the byte strobes
+    function [31:0] strobe_merge;
+        input [31:0] old_value;
+        input [31:0] new_value;
+        input [3:0] strobe;
+        input [31:0] mask;
+        integer byte_index;
+        begin
+            strobe_merge = old_value;
+            for (byte_index = 0; byte_index < 4; byte_index = byte_index + 1) begin
+                if (strobe[byte_index]) begin
+                    strobe_merge[byte_index*8+:8] = new_value[byte_index*8+:8];
+                end
+            end
+            strobe_merge = strobe_merge & mask;
+        end
+    endfunction
 
-  assign reg_hit_ctl = (paddr[11:5] == 7'd0) && (reg_field_sel <= REG_FRAME_CYCLES[4:2]);
-  assign reg_hit_cfg = (reg_word >= REG_MODE[11:2]) && (reg_word <= REG_MONITOR_THR[11:2]);
-  assign reg_hit_scfg = (paddr[11:8] == REG_SENSOR_BASE[11:8]) && (reg_sensor_sel < S[2:0])
+    reg                       reg_apb_ready;
+    reg                       reg_apb_err;
+    reg  [HEM_APB_DATA_W-1:0] reg_apb_rdata;
+    wire                      reg_apb_setup;
+    wire                      reg_apb_write;
+    wire [               9:0] reg_word;
+    wire                      reg_hit_ctl;
+    wire                      reg_hit_cfg;
+    wire                      reg_hit_scfg;
+    wire                      reg_hit_cnt;
+    wire                      reg_hit_drop;
+    wire                      reg_hit_res;
+    wire                      reg_hit;
+    wire                      reg_read_only;
+    wire [               4:0] reg_cfg_index;
+    wire [  HEM_SENSOR_W-1:0] reg_sensor_sel;
+    wire [               2:0] reg_field_sel;
+    wire [               5:0] reg_scfg_index;
+    wire [               2:0] reg_cnt_index;
+    wire [               1:0] reg_drop_index;
+    wire [  CFG_WORDS*32-1:0] reg_cfg_flat;
+    wire [ SCFG_WORDS*16-1:0] reg_scfg_flat;
+    wire [   COUNTERS*32-1:0] reg_cnt_flat;
+    wire [      COUNTERS-1:0] reg_cnt_inc;
+    wire [      DROPS*16-1:0] reg_drop_flat;
+    reg  [HEM_APB_DATA_W-1:0] reg_read_mux;
+    reg  [HEM_APB_DATA_W-1:0] reg_result_word;
+    reg  [    HEM_VEL3_W-1:0] reg_result_vel;
+    reg  [              31:0] reg_result_fit;
+    reg  [              31:0] reg_result_sets;
+    reg  [              31:0] reg_result_span;
+    wire [         32*32-1:0] reg_cfg_pad;
+    wire [         64*16-1:0] reg_scfg_pad;
+    wire [          8*32-1:0] reg_cnt_pad;
+    reg                       reg_cfg_err;
+    reg                       reg_busy_err;
+    reg                       reg_axi_err;
+    reg  [         IRQ_W-1:0] reg_irq_status;
+    reg  [         IRQ_W-1:0] reg_irq_enable;
+    wire [         IRQ_W-1:0] reg_irq_set;
+    wire [         IRQ_W-1:0] reg_irq_clear;
+    wire [              31:0] reg_mode_shd;
+    wire [  HEM_BUDGET_W-1:0] reg_budget_shd;
+    wire [              31:0] reg_desc_lo_shd;
+    wire [              31:0] reg_ego_lo_shd;
+    wire [     HEM_THR_W-1:0] reg_inlier_shd;
+    wire [     HEM_THR_W-1:0] reg_move_shd;
+    wire [   HEM_COUNT_W-1:0] reg_min_inl_shd;
+    wire [              15:0] reg_alias_shd;
+    wire [  HEM_SENSOR_W-1:0] reg_count_shd;
+    wire [             S-1:0] reg_vu_low;
+    wire [             S-1:0] reg_step_bad;
+    wire                      reg_legal_next;
+
+    // Decode the word address
+    assign reg_word = paddr[HEM_APB_ADDR_W-1:2];
+    assign reg_cfg_index = paddr[6:2] - REG_MODE[6:2];
+    assign reg_sensor_sel = paddr[STRIDE_SHIFT+HEM_SENSOR_W-1:STRIDE_SHIFT];
+    assign reg_field_sel = paddr[4:2];
+    assign reg_scfg_index = {3'd0, reg_sensor_sel} * SCFG_STRIDE + {3'd0, reg_field_sel};
+    assign reg_cnt_index = paddr[4:2];
+    assign reg_drop_index = paddr[3:2];
+
+    assign reg_hit_ctl = (paddr[11:5] == 7'd0) && (reg_field_sel <= REG_FRAME_CYCLES[4:2]);
+    assign reg_hit_cfg = (reg_word >= REG_MODE[11:2]) && (reg_word <= REG_MONITOR_THR[11:2]);
+    assign reg_hit_scfg = (paddr[11:8] == REG_SENSOR_BASE[11:8]) && (reg_sensor_sel < S[2:0])
         && (reg_field_sel < SENSOR_REGS[2:0]);
-  assign reg_hit_cnt = (paddr[11:5] == REG_ERR_BUSY[11:5]) && (reg_cnt_index < COUNTERS[2:0]);
-  assign reg_hit_drop = (paddr[11:4] == REG_DROP_INVALID[11:4]);
-  assign reg_hit_res = (paddr[11:8] == REG_RESULT_BASE[11:8]) && (reg_sensor_sel < S[2:0])
+    assign reg_hit_cnt = (paddr[11:5] == REG_ERR_BUSY[11:5]) && (reg_cnt_index < COUNTERS[2:0]);
+    assign reg_hit_drop = (paddr[11:4] == REG_DROP_INVALID[11:4]);
+    assign reg_hit_res = (paddr[11:8] == REG_RESULT_BASE[11:8]) && (reg_sensor_sel < S[2:0])
         && (reg_field_sel < SENSOR_REGS[2:0]);
-  assign reg_hit = reg_hit_ctl || reg_hit_cfg || reg_hit_scfg || reg_hit_cnt || reg_hit_drop
+    assign reg_hit = reg_hit_ctl || reg_hit_cfg || reg_hit_scfg || reg_hit_cnt || reg_hit_drop
         || reg_hit_res;
 
-  // Mark read-only registers
-  assign reg_read_only = reg_hit_drop || reg_hit_res || (reg_hit_ctl
+    // Mark read-only registers
+    assign reg_read_only = reg_hit_drop || reg_hit_res || (reg_hit_ctl
         && (reg_word == REG_ID[11:2] || reg_word == REG_STATUS[11:2]
         || reg_word == REG_FRAME_COUNT[11:2] || reg_word == REG_FRAME_CYCLES[11:2]));
 
-  // Time the APB transfer
-  // Ready, error and read data are registered in the setup phase, so every access takes two
-  // cycles. An access phase held through reset release still completes one cycle later.
-  assign reg_apb_setup = psel && !reg_apb_ready;
-  assign reg_apb_write = psel && penable && pwrite && reg_apb_ready;
+    // Time the APB transfer
+    // Ready, error and read data are registered in the setup phase, so every access takes two
+    // cycles. An access phase held through reset release still completes one cycle later.
+    assign reg_apb_setup = psel && !reg_apb_ready;
+    assign reg_apb_write = psel && penable && pwrite && reg_apb_ready;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reg_apb_ready <= 1'b0;
-      reg_apb_err   <= 1'b0;
-      reg_apb_rdata <= {HEM_APB_DATA_W{1'b0}};
-    end else begin
-      reg_apb_ready <= reg_apb_setup;
-      reg_apb_err <= reg_apb_setup && (!reg_hit || (pwrite && reg_read_only));
-      reg_apb_rdata <= (reg_apb_setup && !pwrite && reg_hit) ? reg_read_mux
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            reg_apb_ready <= 1'b0;
+            reg_apb_err   <= 1'b0;
+            reg_apb_rdata <= {HEM_APB_DATA_W{1'b0}};
+        end else begin
+            reg_apb_ready <= reg_apb_setup;
+            reg_apb_err <= reg_apb_setup && (!reg_hit || (pwrite && reg_read_only));
+            reg_apb_rdata <= (reg_apb_setup && !pwrite && reg_hit) ? reg_read_mux
                 : {HEM_APB_DATA_W{1'b0}};
-    end
-  end
-
-  assign pready  = reg_apb_ready;
-  assign pslverr = reg_apb_err;
-  assign prdata  = reg_apb_rdata;
-
-  // Frame configuration shadow registers
-  genvar index;
-  generate
-    for (index = 0; index < CFG_WORDS; index = index + 1) begin : g_cfg
-      localparam integer STEP = 4 * index;
-      localparam [11:0] OFFSET = REG_MODE + STEP[11:0];
-      localparam [31:0] MASK = cfg_mask(OFFSET);
-      localparam [31:0] RESET = cfg_reset(OFFSET);
-      reg [31:0] shadow;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          shadow <= RESET;
-        end else if (reg_apb_write && reg_word == OFFSET[11:2]) begin
-          shadow <= strobe_merge(shadow, pwdata, pstrb, MASK);
         end
-      end
-
-      assign reg_cfg_flat[index*32+:32] = shadow;
     end
 
-    // Per-sensor shadow registers
-    for (index = 0; index < SCFG_WORDS; index = index + 1) begin : g_scfg
-      localparam integer SENSOR = index / SENSOR_REGS;
-      localparam integer FIELD = index % SENSOR_REGS;
-      localparam [11:0] SENSOR_12 = SENSOR[11:0];
-      localparam [11:0] FIELD_12 = FIELD[11:0];
-      localparam [11:0] OFFSET = REG_SENSOR_BASE + SENSOR_12 * REG_SENSOR_STRIDE + FIELD_12 * 12'd4;
-      reg [15:0] shadow;
+    assign pready  = reg_apb_ready;
+    assign pslverr = reg_apb_err;
+    assign prdata  = reg_apb_rdata;
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          shadow <= 16'd0;
-        end else if (reg_apb_write && reg_word == OFFSET[11:2]) begin
-          if (pstrb[0]) shadow[7:0] <= pwdata[7:0];
-          if (pstrb[1]) shadow[15:8] <= pwdata[15:8];
+    // Frame configuration shadow registers
+    genvar index;
+    generate
+        for (index = 0; index < CFG_WORDS; index = index + 1) begin : g_cfg
+            localparam integer STEP = 4 * index;
+            localparam [11:0] OFFSET = REG_MODE + STEP[11:0];
+            localparam [31:0] MASK = cfg_mask(OFFSET);
+            localparam [31:0] RESET = cfg_reset(OFFSET);
+            reg [31:0] shadow;
+
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    shadow <= RESET;
+                end else if (reg_apb_write && reg_word == OFFSET[11:2]) begin
+                    shadow <= strobe_merge(shadow, pwdata, pstrb, MASK);
+                end
+            end
+
+            assign reg_cfg_flat[index*32+:32] = shadow;
         end
-      end
 
-      assign reg_scfg_flat[index*16+:16] = shadow;
-    end
-  endgenerate
+        // Per-sensor shadow registers
+        for (index = 0; index < SCFG_WORDS; index = index + 1) begin : g_scfg
+            localparam integer SENSOR = index / SENSOR_REGS;
+            localparam integer FIELD = index % SENSOR_REGS;
+            localparam [11:0] SENSOR_12 = SENSOR[11:0];
+            localparam [11:0] FIELD_12 = FIELD[11:0];
+            localparam [11:0] OFFSET = REG_SENSOR_BASE + SENSOR_12 * REG_SENSOR_STRIDE + FIELD_12 * 12'd4;
+            reg [15:0] shadow;
 
-  // Name the shadow words the legality check needs
-  assign reg_mode_shd    = reg_cfg_flat[CFG_MODE*32+:32];
-  assign reg_budget_shd  = reg_cfg_flat[CFG_BUDGET*32+:HEM_BUDGET_W];
-  assign reg_desc_lo_shd = reg_cfg_flat[CFG_DESC_LO*32+:32];
-  assign reg_ego_lo_shd  = reg_cfg_flat[CFG_EGO_LO*32+:32];
-  assign reg_inlier_shd  = reg_cfg_flat[CFG_INLIER_THR*32+:HEM_THR_W];
-  assign reg_move_shd    = reg_cfg_flat[CFG_MOVE_THR*32+:HEM_THR_W];
-  assign reg_min_inl_shd = reg_cfg_flat[CFG_MIN_INLIERS*32+:HEM_COUNT_W];
-  assign reg_alias_shd   = reg_cfg_flat[CFG_ALIAS_STEP*32+:16];
-  assign reg_count_shd   = reg_mode_shd[MODE_COUNT_MSB:MODE_COUNT_LSB];
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    shadow <= 16'd0;
+                end else if (reg_apb_write && reg_word == OFFSET[11:2]) begin
+                    if (pstrb[0]) shadow[7:0] <= pwdata[7:0];
+                    if (pstrb[1]) shadow[15:8] <= pwdata[15:8];
+                end
+            end
 
-  // Check the unfolding limits of the configured sensors
-  generate
-    for (index = 0; index < S; index = index + 1) begin : g_legal
-      localparam integer INDEX = index;
-      localparam [HEM_SENSOR_W-1:0] SENSOR = INDEX[HEM_SENSOR_W-1:0];
-      wire [HEM_VU_W-1:0] vunamb;
+            assign reg_scfg_flat[index*16+:16] = shadow;
+        end
+    endgenerate
 
-      assign vunamb = reg_scfg_flat[(index*SENSOR_REGS+FIELD_VUNAMB)*16+:16];
-      assign reg_vu_low[index] = (SENSOR < reg_count_shd) && (vunamb < VUNAMB_MIN);
-      assign reg_step_bad[index] = (SENSOR < reg_count_shd)
+    // Name the shadow words the legality check needs
+    assign reg_mode_shd    = reg_cfg_flat[CFG_MODE*32+:32];
+    assign reg_budget_shd  = reg_cfg_flat[CFG_BUDGET*32+:HEM_BUDGET_W];
+    assign reg_desc_lo_shd = reg_cfg_flat[CFG_DESC_LO*32+:32];
+    assign reg_ego_lo_shd  = reg_cfg_flat[CFG_EGO_LO*32+:32];
+    assign reg_inlier_shd  = reg_cfg_flat[CFG_INLIER_THR*32+:HEM_THR_W];
+    assign reg_move_shd    = reg_cfg_flat[CFG_MOVE_THR*32+:HEM_THR_W];
+    assign reg_min_inl_shd = reg_cfg_flat[CFG_MIN_INLIERS*32+:HEM_COUNT_W];
+    assign reg_alias_shd   = reg_cfg_flat[CFG_ALIAS_STEP*32+:16];
+    assign reg_count_shd   = reg_mode_shd[MODE_COUNT_MSB:MODE_COUNT_LSB];
+
+    // Check the unfolding limits of the configured sensors
+    generate
+        for (index = 0; index < S; index = index + 1) begin : g_legal
+            localparam integer INDEX = index;
+            localparam [HEM_SENSOR_W-1:0] SENSOR = INDEX[HEM_SENSOR_W-1:0];
+            wire [HEM_VU_W-1:0] vunamb;
+
+            assign vunamb = reg_scfg_flat[(index*SENSOR_REGS+FIELD_VUNAMB)*16+:16];
+            assign reg_vu_low[index] = (SENSOR < reg_count_shd) && (vunamb < VUNAMB_MIN);
+            assign reg_step_bad[index] = (SENSOR < reg_count_shd)
                 && ({1'b0, reg_alias_shd} >= {vunamb, 1'b0});
-    end
-  endgenerate
+        end
+    endgenerate
 
-  // Judge the shadow configuration
-  assign reg_legal_next = (reg_count_shd != 0) && (reg_count_shd <= S[HEM_SENSOR_W-1:0])
+    // Judge the shadow configuration
+    assign reg_legal_next = (reg_count_shd != 0) && (reg_count_shd <= S[HEM_SENSOR_W-1:0])
         && (reg_budget_shd != 0)
         && (reg_budget_shd <= HEM_MAX_BUDGET[HEM_BUDGET_W-1:0])
         && (reg_desc_lo_shd[6:0] == 7'd0) && (reg_ego_lo_shd[6:0] == 7'd0)
@@ -460,246 +460,248 @@ module hem_regs (
         && !(reg_mode_shd[MODE_UNFOLD] && (reg_mode_shd[MODE_ALIAS_MSB:MODE_ALIAS_LSB] != 2'd0)
         && ((reg_alias_shd == 16'd0) || (reg_step_bad != {S{1'b0}})));
 
-  // Pulse START and register the legality with it
-  // Both are registered, and the cycle that completes the CTRL write changes no shadow
-  // register, so the legality still matches the shadow copy when reg_start is seen.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reg_start     <= 1'b0;
-      reg_cfg_legal <= 1'b0;
-    end else begin
-      reg_start <= reg_apb_write && (reg_word == REG_CTRL[11:2]) && pwdata[CTRL_START] && pstrb[0];
-      reg_cfg_legal <= reg_legal_next;
-    end
-  end
-
-  // Copy the shadow registers at commit
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reg_mode_3d       <= 1'b0;
-      reg_unfold_en     <= 1'b0;
-      reg_early_stop_en <= 1'b0;
-      reg_prior_valid   <= 1'b0;
-      reg_sensor_count  <= 3'd1;
-      reg_alias_k       <= 2'd0;
-      reg_budget        <= 9'h100;
-      reg_seed          <= 32'd0;
-      reg_desc_addr     <= {HEM_AXI_ADDR_W{1'b0}};
-      reg_ego_addr      <= {HEM_AXI_ADDR_W{1'b0}};
-      reg_range_min     <= 16'h0000;
-      reg_range_max     <= 16'hFFFF;
-      reg_snr_min       <= 16'h0000;
-      reg_elev_max      <= 16'h4000;
-      reg_inlier_thr    <= 14'h0080;
-      reg_move_thr      <= 14'h0100;
-      reg_spread_cos    <= 18'h1F839;
-      reg_cond_thr      <= 16'h0800;
-      reg_az_span_min   <= 6'h04;
-      reg_el_span_min   <= 6'h01;
-      reg_prior_speed   <= 20'd0;
-      reg_prior_yaw     <= 20'd0;
-      reg_envelope      <= 20'h00800;
-      reg_alias_step    <= 16'd0;
-      reg_prior_reject  <= 8'h20;
-      reg_low_cons      <= 8'h4D;
-      reg_min_inliers   <= 13'd8;
-    end else if (frm_commit) begin
-      reg_mode_3d       <= reg_mode_shd[MODE_FIT3D];
-      reg_unfold_en     <= reg_mode_shd[MODE_UNFOLD];
-      reg_early_stop_en <= reg_mode_shd[MODE_EARLY_STOP];
-      reg_prior_valid   <= reg_mode_shd[MODE_PRIOR_VALID];
-      reg_sensor_count  <= reg_count_shd;
-      reg_alias_k       <= reg_mode_shd[MODE_ALIAS_MSB:MODE_ALIAS_LSB];
-      reg_budget        <= reg_budget_shd;
-      reg_seed          <= reg_cfg_flat[CFG_SEED*32+:32];
-      reg_desc_addr     <= {reg_cfg_flat[CFG_DESC_HI*32+:8], reg_desc_lo_shd};
-      reg_ego_addr      <= {reg_cfg_flat[CFG_EGO_HI*32+:8], reg_ego_lo_shd};
-      reg_range_min     <= reg_cfg_flat[CFG_GATE_RANGE*32+:16];
-      reg_range_max     <= reg_cfg_flat[CFG_GATE_RANGE*32+16+:16];
-      reg_snr_min       <= reg_cfg_flat[CFG_GATE_SNR*32+:16];
-      reg_elev_max      <= reg_cfg_flat[CFG_GATE_ELEV*32+:16];
-      reg_inlier_thr    <= reg_inlier_shd;
-      reg_move_thr      <= reg_move_shd;
-      reg_spread_cos    <= reg_cfg_flat[CFG_SPREAD_COS*32+:HEM_COS_W];
-      reg_cond_thr      <= reg_cfg_flat[CFG_COND_THR*32+:16];
-      reg_az_span_min   <= reg_cfg_flat[CFG_SPAN_MIN*32+:HEM_SPAN_W];
-      reg_el_span_min   <= reg_cfg_flat[CFG_SPAN_MIN*32+8+:HEM_SPAN_W];
-      reg_prior_speed   <= reg_cfg_flat[CFG_PRIOR_SPEED*32+:HEM_VEL_W];
-      reg_prior_yaw     <= reg_cfg_flat[CFG_PRIOR_YAW*32+:HEM_VEL_W];
-      reg_envelope      <= reg_cfg_flat[CFG_ENVELOPE*32+:HEM_VEL_W];
-      reg_alias_step    <= reg_alias_shd;
-      reg_prior_reject  <= reg_cfg_flat[CFG_CONSENSUS*32+:8];
-      reg_low_cons      <= reg_cfg_flat[CFG_CONSENSUS*32+8+:8];
-      reg_min_inliers   <= reg_min_inl_shd;
-    end
-  end
-
-  // Copy the per-sensor shadow registers at commit
-  generate
-    for (index = 0; index < S; index = index + 1) begin : g_commit
-      localparam integer BASE = index * SENSOR_REGS;
-
-      always @(posedge clk or negedge rst_n) begin
+    // Pulse START and register the legality with it
+    // Both are registered, and the cycle that completes the CTRL write changes no shadow
+    // register, so the legality still matches the shadow copy when reg_start is seen.
+    always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          reg_mount_x[index*16+:16]            <= 16'd0;
-          reg_mount_y[index*16+:16]            <= 16'd0;
-          reg_mount_z[index*16+:16]            <= 16'd0;
-          reg_mount_yaw[index*16+:16]          <= 16'd0;
-          reg_mount_pitch[index*16+:16]        <= 16'd0;
-          reg_mount_roll[index*16+:16]         <= 16'd0;
-          reg_vunamb[index*HEM_VU_W+:HEM_VU_W] <= {HEM_VU_W{1'b0}};
+            reg_start     <= 1'b0;
+            reg_cfg_legal <= 1'b0;
+        end else begin
+            reg_start <= reg_apb_write && (reg_word == REG_CTRL[11:2]) && pwdata[CTRL_START] && pstrb[0];
+            reg_cfg_legal <= reg_legal_next;
+        end
+    end
+
+    // Copy the shadow registers at commit
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            reg_mode_3d       <= 1'b0;
+            reg_unfold_en     <= 1'b0;
+            reg_early_stop_en <= 1'b0;
+            reg_prior_valid   <= 1'b0;
+            reg_sensor_count  <= 3'd1;
+            reg_alias_k       <= 2'd0;
+            reg_budget        <= 9'h100;
+            reg_seed          <= 32'd0;
+            reg_desc_addr     <= {HEM_AXI_ADDR_W{1'b0}};
+            reg_ego_addr      <= {HEM_AXI_ADDR_W{1'b0}};
+            reg_range_min     <= 16'h0000;
+            reg_range_max     <= 16'hFFFF;
+            reg_snr_min       <= 16'h0000;
+            reg_elev_max      <= 16'h4000;
+            reg_inlier_thr    <= 14'h0080;
+            reg_move_thr      <= 14'h0100;
+            reg_spread_cos    <= 18'h1F839;
+            reg_cond_thr      <= 16'h0800;
+            reg_az_span_min   <= 6'h04;
+            reg_el_span_min   <= 6'h01;
+            reg_prior_speed   <= 20'd0;
+            reg_prior_yaw     <= 20'd0;
+            reg_envelope      <= 20'h00800;
+            reg_alias_step    <= 16'd0;
+            reg_prior_reject  <= 8'h20;
+            reg_low_cons      <= 8'h4D;
+            reg_min_inliers   <= 13'd8;
         end else if (frm_commit) begin
-          reg_mount_x[index*16+:16] <= reg_scfg_flat[(BASE+FIELD_MOUNT_X)*16+:16];
-          reg_mount_y[index*16+:16] <= reg_scfg_flat[(BASE+FIELD_MOUNT_Y)*16+:16];
-          reg_mount_z[index*16+:16] <= reg_scfg_flat[(BASE+FIELD_MOUNT_Z)*16+:16];
-          reg_mount_yaw[index*16+:16] <= reg_scfg_flat[(BASE+FIELD_MOUNT_YAW)*16+:16];
-          reg_mount_pitch[index*16+:16] <= reg_scfg_flat[(BASE+FIELD_MOUNT_PITCH)*16+:16];
-          reg_mount_roll[index*16+:16] <= reg_scfg_flat[(BASE+FIELD_MOUNT_ROLL)*16+:16];
-          reg_vunamb[index*HEM_VU_W+:HEM_VU_W] <= reg_scfg_flat[(BASE+FIELD_VUNAMB)*16+:16];
+            reg_mode_3d       <= reg_mode_shd[MODE_FIT3D];
+            reg_unfold_en     <= reg_mode_shd[MODE_UNFOLD];
+            reg_early_stop_en <= reg_mode_shd[MODE_EARLY_STOP];
+            reg_prior_valid   <= reg_mode_shd[MODE_PRIOR_VALID];
+            reg_sensor_count  <= reg_count_shd;
+            reg_alias_k       <= reg_mode_shd[MODE_ALIAS_MSB:MODE_ALIAS_LSB];
+            reg_budget        <= reg_budget_shd;
+            reg_seed          <= reg_cfg_flat[CFG_SEED*32+:32];
+            reg_desc_addr     <= {reg_cfg_flat[CFG_DESC_HI*32+:8], reg_desc_lo_shd};
+            reg_ego_addr      <= {reg_cfg_flat[CFG_EGO_HI*32+:8], reg_ego_lo_shd};
+            reg_range_min     <= reg_cfg_flat[CFG_GATE_RANGE*32+:16];
+            reg_range_max     <= reg_cfg_flat[CFG_GATE_RANGE*32+16+:16];
+            reg_snr_min       <= reg_cfg_flat[CFG_GATE_SNR*32+:16];
+            reg_elev_max      <= reg_cfg_flat[CFG_GATE_ELEV*32+:16];
+            reg_inlier_thr    <= reg_inlier_shd;
+            reg_move_thr      <= reg_move_shd;
+            reg_spread_cos    <= reg_cfg_flat[CFG_SPREAD_COS*32+:HEM_COS_W];
+            reg_cond_thr      <= reg_cfg_flat[CFG_COND_THR*32+:16];
+            reg_az_span_min   <= reg_cfg_flat[CFG_SPAN_MIN*32+:HEM_SPAN_W];
+            reg_el_span_min   <= reg_cfg_flat[CFG_SPAN_MIN*32+8+:HEM_SPAN_W];
+            reg_prior_speed   <= reg_cfg_flat[CFG_PRIOR_SPEED*32+:HEM_VEL_W];
+            reg_prior_yaw     <= reg_cfg_flat[CFG_PRIOR_YAW*32+:HEM_VEL_W];
+            reg_envelope      <= reg_cfg_flat[CFG_ENVELOPE*32+:HEM_VEL_W];
+            reg_alias_step    <= reg_alias_shd;
+            reg_prior_reject  <= reg_cfg_flat[CFG_CONSENSUS*32+:8];
+            reg_low_cons      <= reg_cfg_flat[CFG_CONSENSUS*32+8+:8];
+            reg_min_inliers   <= reg_min_inl_shd;
         end
-      end
     end
-  endgenerate
 
-  // Error counters
-  assign reg_cnt_inc = {
-    dma_err_bresp_inc, dma_err_rresp_inc, dma_err_desc_inc, frm_err_config, frm_err_busy
-  };
+    // Copy the per-sensor shadow registers at commit
+    generate
+        for (index = 0; index < S; index = index + 1) begin : g_commit
+            localparam integer BASE = index * SENSOR_REGS;
 
-  generate
-    for (index = 0; index < COUNTERS; index = index + 1) begin : g_cnt
-      localparam integer STEP = 4 * index;
-      localparam [11:0] OFFSET = REG_ERR_BUSY + STEP[11:0];
-      reg [31:0] count;
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    reg_mount_x[index*16+:16]            <= 16'd0;
+                    reg_mount_y[index*16+:16]            <= 16'd0;
+                    reg_mount_z[index*16+:16]            <= 16'd0;
+                    reg_mount_yaw[index*16+:16]          <= 16'd0;
+                    reg_mount_pitch[index*16+:16]        <= 16'd0;
+                    reg_mount_roll[index*16+:16]         <= 16'd0;
+                    reg_vunamb[index*HEM_VU_W+:HEM_VU_W] <= {HEM_VU_W{1'b0}};
+                end else if (frm_commit) begin
+                    reg_mount_x[index*16+:16] <= reg_scfg_flat[(BASE+FIELD_MOUNT_X)*16+:16];
+                    reg_mount_y[index*16+:16] <= reg_scfg_flat[(BASE+FIELD_MOUNT_Y)*16+:16];
+                    reg_mount_z[index*16+:16] <= reg_scfg_flat[(BASE+FIELD_MOUNT_Z)*16+:16];
+                    reg_mount_yaw[index*16+:16] <= reg_scfg_flat[(BASE+FIELD_MOUNT_YAW)*16+:16];
+                    reg_mount_pitch[index*16+:16] <= reg_scfg_flat[(BASE+FIELD_MOUNT_PITCH)*16+:16];
+                    reg_mount_roll[index*16+:16] <= reg_scfg_flat[(BASE+FIELD_MOUNT_ROLL)*16+:16];
+                    reg_vunamb[index*HEM_VU_W+:HEM_VU_W] <= reg_scfg_flat[(BASE+FIELD_VUNAMB)*16+:16];
+                end
+            end
+        end
+    endgenerate
 
-      // Clear on any write, which wins over an increment, and hold at the maximum
-      always @(posedge clk or negedge rst_n) begin
+    // Error counters
+    assign reg_cnt_inc = {
+        dma_err_bresp_inc, dma_err_rresp_inc, dma_err_desc_inc, frm_err_config, frm_err_busy
+    };
+
+    generate
+        for (index = 0; index < COUNTERS; index = index + 1) begin : g_cnt
+            localparam integer STEP = 4 * index;
+            localparam [11:0] OFFSET = REG_ERR_BUSY + STEP[11:0];
+            reg [31:0] count;
+
+            // Clear on any write, which wins over an increment, and hold at the maximum
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    count <= 32'd0;
+                end else if (reg_apb_write && reg_word == OFFSET[11:2]) begin
+                    count <= 32'd0;
+                end else if (reg_cnt_inc[index] && count != 32'hFFFF_FFFF) begin
+                    count <= count + 32'd1;
+                end
+            end
+
+            assign reg_cnt_flat[index*32+:32] = count;
+        end
+    endgenerate
+
+    assign reg_drop_flat = {ing_drop_elev, ing_drop_snr, ing_drop_range, ing_drop_invalid};
+
+    // Status bits
+    always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          count <= 32'd0;
-        end else if (reg_apb_write && reg_word == OFFSET[11:2]) begin
-          count <= 32'd0;
-        end else if (reg_cnt_inc[index] && count != 32'hFFFF_FFFF) begin
-          count <= count + 32'd1;
+            reg_cfg_err  <= 1'b0;
+            reg_busy_err <= 1'b0;
+            reg_axi_err  <= 1'b0;
+        end else begin
+            reg_cfg_err  <= frm_err_config || (reg_cfg_err && !frm_commit);
+            reg_busy_err <= frm_err_busy || (reg_busy_err && !frm_commit);
+            reg_axi_err  <= frm_axi_err || (reg_axi_err && !frm_commit);
         end
-      end
-
-      assign reg_cnt_flat[index*32+:32] = count;
     end
-  endgenerate
 
-  assign reg_drop_flat = {ing_drop_elev, ing_drop_snr, ing_drop_range, ing_drop_invalid};
-
-  // Status bits
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reg_cfg_err  <= 1'b0;
-      reg_busy_err <= 1'b0;
-      reg_axi_err  <= 1'b0;
-    end else begin
-      reg_cfg_err  <= frm_err_config || (reg_cfg_err && !frm_commit);
-      reg_busy_err <= frm_err_busy || (reg_busy_err && !frm_commit);
-      reg_axi_err  <= frm_axi_err || (reg_axi_err && !frm_commit);
-    end
-  end
-
-  // Interrupt status and enable
-  assign reg_irq_set[IRQ_FRAME_DONE] = frm_done;
-  assign reg_irq_set[IRQ_START_ERR] = frm_err_busy || frm_err_config;
-  assign reg_irq_set[IRQ_AXI_ERR] = frm_axi_err;
-  assign reg_irq_clear = (reg_apb_write && reg_word == REG_IRQ_STATUS[11:2] && pstrb[0])
+    // Interrupt status and enable
+    assign reg_irq_set[IRQ_FRAME_DONE] = frm_done;
+    assign reg_irq_set[IRQ_START_ERR] = frm_err_busy || frm_err_config;
+    assign reg_irq_set[IRQ_AXI_ERR] = frm_axi_err;
+    assign reg_irq_clear = (reg_apb_write && reg_word == REG_IRQ_STATUS[11:2] && pstrb[0])
         ? pwdata[IRQ_W-1:0] : {IRQ_W{1'b0}};
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reg_irq_status <= {IRQ_W{1'b0}};
-      reg_irq_enable <= {IRQ_W{1'b0}};
-      irq            <= 1'b0;
-    end else begin
-      reg_irq_status <= (reg_irq_status & ~reg_irq_clear) | reg_irq_set;
-      if (reg_apb_write && reg_word == REG_IRQ_ENABLE[11:2] && pstrb[0]) begin
-        reg_irq_enable <= pwdata[IRQ_W-1:0];
-      end
-      irq <= |(reg_irq_status & reg_irq_enable);
-    end
-  end
-
-  // Select a result word, zero past the last sensor
-  integer slot;
-
-  always @(*) begin
-    reg_result_vel  = {HEM_VEL3_W{1'b0}};
-    reg_result_fit  = 32'd0;
-    reg_result_sets = 32'd0;
-    reg_result_span = 32'd0;
-    for (slot = 0; slot < S; slot = slot + 1) begin
-      if (reg_sensor_sel == slot[HEM_SENSOR_W-1:0]) begin
-        reg_result_vel  = frm_res_vel[slot*VEL3_STRIDE+:HEM_VEL3_W];
-        reg_result_fit  = frm_res_fit[slot*32+:32];
-        reg_result_sets = frm_res_sets[slot*32+:32];
-        reg_result_span = frm_res_span[slot*32+:32];
-      end
-    end
-  end
-
-  always @(*) begin
-    case (reg_field_sel)
-      REG_R_VX[4:2]: begin
-        reg_result_word = {
-          {(32 - HEM_VEL_W) {reg_result_vel[HEM_VEL_W-1]}}, reg_result_vel[HEM_VEL_W-1:0]
-        };
-      end
-      REG_R_VY[4:2]: begin
-        reg_result_word = {
-          {(32 - HEM_VEL_W) {reg_result_vel[2*HEM_VEL_W-1]}}, reg_result_vel[HEM_VEL_W+:HEM_VEL_W]
-        };
-      end
-      REG_R_VZ[4:2]: begin
-        reg_result_word = {
-          {(32 - HEM_VEL_W) {reg_result_vel[3*HEM_VEL_W-1]}}, reg_result_vel[2*HEM_VEL_W+:HEM_VEL_W]
-        };
-      end
-      REG_R_FIT[4:2]:  reg_result_word = reg_result_fit;
-      REG_R_SETS[4:2]: reg_result_word = reg_result_sets;
-      REG_R_SPAN[4:2]: reg_result_word = reg_result_span;
-      default:         reg_result_word = 32'd0;
-    endcase
-  end
-
-  // Pad the word tables to a power of two, so that reads past the last word give zero
-  assign reg_cfg_pad  = {{((32 - CFG_WORDS) * 32) {1'b0}}, reg_cfg_flat};
-  assign reg_scfg_pad = {{((64 - SCFG_WORDS) * 16) {1'b0}}, reg_scfg_flat};
-  assign reg_cnt_pad  = {{((8 - COUNTERS) * 32) {1'b0}}, reg_cnt_flat};
-
-  // Select the read data
-  always @(*) begin
-    reg_read_mux = 32'd0;
-    if (reg_hit_ctl) begin
-      case (reg_field_sel)
-        REG_ID[4:2]:           reg_read_mux = HEM_ID_VALUE;
-        REG_STATUS[4:2]: begin
-          reg_read_mux = 32'd0;
-          reg_read_mux[STATUS_BUSY]    = frm_busy;
-          reg_read_mux[STATUS_CFG_ERR] = reg_cfg_err;
-          reg_read_mux[STATUS_BUSY_ERR] = reg_busy_err;
-          reg_read_mux[STATUS_AXI_ERR] = reg_axi_err;
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            reg_irq_status <= {IRQ_W{1'b0}};
+            reg_irq_enable <= {IRQ_W{1'b0}};
+            irq            <= 1'b0;
+        end else begin
+            reg_irq_status <= (reg_irq_status & ~reg_irq_clear) | reg_irq_set;
+            if (reg_apb_write && reg_word == REG_IRQ_ENABLE[11:2] && pstrb[0]) begin
+                reg_irq_enable <= pwdata[IRQ_W-1:0];
+            end
+            irq <= |(reg_irq_status & reg_irq_enable);
         end
-        REG_IRQ_STATUS[4:2]:   reg_read_mux = {{(32 - IRQ_W) {1'b0}}, reg_irq_status};
-        REG_IRQ_ENABLE[4:2]:   reg_read_mux = {{(32 - IRQ_W) {1'b0}}, reg_irq_enable};
-        REG_FRAME_COUNT[4:2]:  reg_read_mux = frm_frame_count;
-        REG_FRAME_CYCLES[4:2]: reg_read_mux = frm_frame_cycles;
-        default:               reg_read_mux = 32'd0;
-      endcase
-    end else if (reg_hit_cfg) begin
-      reg_read_mux = reg_cfg_pad[{reg_cfg_index, 5'd0}+:32];
-    end else if (reg_hit_scfg) begin
-      reg_read_mux = {16'd0, reg_scfg_pad[{reg_scfg_index, 4'd0}+:16]};
-    end else if (reg_hit_cnt) begin
-      reg_read_mux = reg_cnt_pad[{reg_cnt_index, 5'd0}+:32];
-    end else if (reg_hit_drop) begin
-      reg_read_mux = {16'd0, reg_drop_flat[{reg_drop_index, 4'd0}+:16]};
-    end else if (reg_hit_res) begin
-      reg_read_mux = reg_result_word;
     end
-  end
+
+    // Select a result word, zero past the last sensor
+    integer slot;
+
+    always @(*) begin
+        reg_result_vel  = {HEM_VEL3_W{1'b0}};
+        reg_result_fit  = 32'd0;
+        reg_result_sets = 32'd0;
+        reg_result_span = 32'd0;
+        for (slot = 0; slot < S; slot = slot + 1) begin
+            if (reg_sensor_sel == slot[HEM_SENSOR_W-1:0]) begin
+                reg_result_vel  = frm_res_vel[slot*VEL3_STRIDE+:HEM_VEL3_W];
+                reg_result_fit  = frm_res_fit[slot*32+:32];
+                reg_result_sets = frm_res_sets[slot*32+:32];
+                reg_result_span = frm_res_span[slot*32+:32];
+            end
+        end
+    end
+
+    always @(*) begin
+        case (reg_field_sel)
+            REG_R_VX[4:2]: begin
+                reg_result_word = {
+                    {(32 - HEM_VEL_W) {reg_result_vel[HEM_VEL_W-1]}}, reg_result_vel[HEM_VEL_W-1:0]
+                };
+            end
+            REG_R_VY[4:2]: begin
+                reg_result_word = {
+                    {(32 - HEM_VEL_W) {reg_result_vel[2*HEM_VEL_W-1]}},
+                    reg_result_vel[HEM_VEL_W+:HEM_VEL_W]
+                };
+            end
+            REG_R_VZ[4:2]: begin
+                reg_result_word = {
+                    {(32 - HEM_VEL_W) {reg_result_vel[3*HEM_VEL_W-1]}},
+                    reg_result_vel[2*HEM_VEL_W+:HEM_VEL_W]
+                };
+            end
+            REG_R_FIT[4:2]:  reg_result_word = reg_result_fit;
+            REG_R_SETS[4:2]: reg_result_word = reg_result_sets;
+            REG_R_SPAN[4:2]: reg_result_word = reg_result_span;
+            default:         reg_result_word = 32'd0;
+        endcase
+    end
+
+    // Pad the word tables to a power of two, so that reads past the last word give zero
+    assign reg_cfg_pad  = {{((32 - CFG_WORDS) * 32) {1'b0}}, reg_cfg_flat};
+    assign reg_scfg_pad = {{((64 - SCFG_WORDS) * 16) {1'b0}}, reg_scfg_flat};
+    assign reg_cnt_pad  = {{((8 - COUNTERS) * 32) {1'b0}}, reg_cnt_flat};
+
+    // Select the read data
+    always @(*) begin
+        reg_read_mux = 32'd0;
+        if (reg_hit_ctl) begin
+            case (reg_field_sel)
+                REG_ID[4:2]:           reg_read_mux = HEM_ID_VALUE;
+                REG_STATUS[4:2]: begin
+                    reg_read_mux = 32'd0;
+                    reg_read_mux[STATUS_BUSY]    = frm_busy;
+                    reg_read_mux[STATUS_CFG_ERR] = reg_cfg_err;
+                    reg_read_mux[STATUS_BUSY_ERR] = reg_busy_err;
+                    reg_read_mux[STATUS_AXI_ERR] = reg_axi_err;
+                end
+                REG_IRQ_STATUS[4:2]:   reg_read_mux = {{(32 - IRQ_W) {1'b0}}, reg_irq_status};
+                REG_IRQ_ENABLE[4:2]:   reg_read_mux = {{(32 - IRQ_W) {1'b0}}, reg_irq_enable};
+                REG_FRAME_COUNT[4:2]:  reg_read_mux = frm_frame_count;
+                REG_FRAME_CYCLES[4:2]: reg_read_mux = frm_frame_cycles;
+                default:               reg_read_mux = 32'd0;
+            endcase
+        end else if (reg_hit_cfg) begin
+            reg_read_mux = reg_cfg_pad[{reg_cfg_index, 5'd0}+:32];
+        end else if (reg_hit_scfg) begin
+            reg_read_mux = {16'd0, reg_scfg_pad[{reg_scfg_index, 4'd0}+:16]};
+        end else if (reg_hit_cnt) begin
+            reg_read_mux = reg_cnt_pad[{reg_cnt_index, 5'd0}+:32];
+        end else if (reg_hit_drop) begin
+            reg_read_mux = {16'd0, reg_drop_flat[{reg_drop_index, 4'd0}+:16]};
+        end else if (reg_hit_res) begin
+            reg_read_mux = reg_result_word;
+        end
+    end
 
 endmodule

@@ -34,720 +34,725 @@ module hem_sampler (
     input  wire         slv_set_ready
 );
 
-  `include "hem_params.vh"
-  `include "hem_formats.vh"
+    `include "hem_params.vh"
+    `include "hem_formats.vh"
 
-  localparam integer IDX_W = HEM_INDEX_W;
-  localparam integer ATT_W = HEM_SET_CAP_W;
-  localparam integer U_W = HEM_U3_W;
-  localparam integer D_W = HEM_DOPPLER_W;
-  localparam [3:0] CAND_LAST = 4'd15;
-  localparam integer FETCH_LAT = 5;
-  localparam integer DOT_W = 2 * HEM_COS_W + 2;
-  localparam integer OUT_DEPTH = 8;
-  localparam integer OUT_LEVEL_W = 3;
-  localparam integer OUT_W = 1 + 1 + HEM_SET_CAP_W + 3 * IDX_W + 3 * U_W + 3 * D_W;
+    localparam integer IDX_W = HEM_INDEX_W;
+    localparam integer ATT_W = HEM_SET_CAP_W;
+    localparam integer U_W = HEM_U3_W;
+    localparam integer D_W = HEM_DOPPLER_W;
+    localparam [3:0] CAND_LAST = 4'd15;
+    localparam integer FETCH_LAT = 5;
+    localparam integer DOT_W = 2 * HEM_COS_W + 2;
+    localparam integer OUT_DEPTH = 8;
+    localparam integer OUT_LEVEL_W = 3;
+    localparam integer OUT_W = 1 + 1 + HEM_SET_CAP_W + 3 * IDX_W + 3 * U_W + 3 * D_W;
 
-  localparam [31:0] MASK0 = 32'h0040_0007;
-  localparam [31:0] MASK1 = 32'h4600_0001;
-  localparam [31:0] MASK2 = 32'h0000_00AF;
-  localparam [31:0] SALT0 = 32'h6A09_E667;
-  localparam [31:0] SALT1 = 32'hBB67_AE85;
-  localparam [31:0] SALT2 = 32'h3C6E_F372;
-  localparam [31:0] ZERO0 = 32'h510E_527F;
-  localparam [31:0] ZERO1 = 32'h9B05_688C;
-  localparam [31:0] ZERO2 = 32'h1F83_D9AB;
+    localparam [31:0] MASK0 = 32'h0040_0007;
+    localparam [31:0] MASK1 = 32'h4600_0001;
+    localparam [31:0] MASK2 = 32'h0000_00AF;
+    localparam [31:0] SALT0 = 32'h6A09_E667;
+    localparam [31:0] SALT1 = 32'hBB67_AE85;
+    localparam [31:0] SALT2 = 32'h3C6E_F372;
+    localparam [31:0] ZERO0 = 32'h510E_527F;
+    localparam [31:0] ZERO1 = 32'h9B05_688C;
+    localparam [31:0] ZERO2 = 32'h1F83_D9AB;
 
-  // Sixteen Galois steps, flattened to an XOR matrix by synthesis
-  function [31:0] leap16;
-    input [31:0] state;
-    input [31:0] mask;
-    integer step;
-    reg [31:0] next;
-    begin
-      next = state;
-      for (step = 0; step < 16; step = step + 1) begin
-        next = {next[30:0], 1'b0} ^ (next[31] ? mask : 32'd0);
-      end
-      leap16 = next;
-    end
-  endfunction
+    // Sixteen Galois steps, flattened to an XOR matrix by synthesis
+    function [31:0] leap16;
+        input [31:0] state;
+        input [31:0] mask;
+        integer step;
+        reg [31:0] next;
+        begin
+            next = state;
+            for (step = 0; step < 16; step = step + 1) begin
+                next = {next[30:0], 1'b0} ^ (next[31] ? mask : 32'd0);
+            end
+            leap16 = next;
+        end
+    endfunction
 
-  // Sensor term of the reseed, (s * 0x9E3779B9) mod 2^32
-  function [31:0] sensor_term;
-    input [2:0] sensor;
-    begin
-      case (sensor)
-        3'd0: sensor_term = 32'h0000_0000;
-        3'd1: sensor_term = 32'h9E37_79B9;
-        3'd2: sensor_term = 32'h3C6E_F372;
-        3'd3: sensor_term = 32'hDAA6_6D2B;
-        3'd4: sensor_term = 32'h78DD_E6E4;
-        3'd5: sensor_term = 32'h1715_609D;
-        3'd6: sensor_term = 32'hB54C_DA56;
-        default: sensor_term = 32'h5384_540F;
-      endcase
-    end
-  endfunction
+    // Sensor term of the reseed, (s * 0x9E3779B9) mod 2^32
+    function [31:0] sensor_term;
+        input [2:0] sensor;
+        begin
+            case (sensor)
+                3'd0: sensor_term = 32'h0000_0000;
+                3'd1: sensor_term = 32'h9E37_79B9;
+                3'd2: sensor_term = 32'h3C6E_F372;
+                3'd3: sensor_term = 32'hDAA6_6D2B;
+                3'd4: sensor_term = 32'h78DD_E6E4;
+                3'd5: sensor_term = 32'h1715_609D;
+                3'd6: sensor_term = 32'hB54C_DA56;
+                default: sensor_term = 32'h5384_540F;
+            endcase
+        end
+    endfunction
 
-  function [31:0] reseed;
-    input [31:0] value;
-    input [31:0] zero_value;
-    begin
-      reseed = (value == 32'd0) ? zero_value : value;
-    end
-  endfunction
+    function [31:0] reseed;
+        input [31:0] value;
+        input [31:0] zero_value;
+        begin
+            reseed = (value == 32'd0) ? zero_value : value;
+        end
+    endfunction
 
-  // Fit control
-  reg                    smp_active;
-  reg                    smp_run;
-  reg                    smp_gen;
-  reg                    smp_3d;
-  reg  [HEM_COUNT_W-1:0] smp_accepted;
-  reg  [      IDX_W-1:0] smp_mask;
-  reg  [      ATT_W-1:0] smp_limit;
-  reg                    smp_short;
-  reg  [      ATT_W-1:0] smp_att_count;
-  reg                    smp_eos_sent;
-  wire                   smp_clear;
-  wire [      IDX_W-1:0] smp_acc_m1;
+    // Fit control
+    reg                    smp_active;
+    reg                    smp_run;
+    reg                    smp_gen;
+    reg                    smp_3d;
+    reg  [HEM_COUNT_W-1:0] smp_accepted;
+    reg  [      IDX_W-1:0] smp_mask;
+    reg  [      ATT_W-1:0] smp_limit;
+    reg                    smp_short;
+    reg  [      ATT_W-1:0] smp_att_count;
+    reg                    smp_eos_sent;
+    wire                   smp_clear;
+    wire [      IDX_W-1:0] smp_acc_m1;
 
-  assign smp_clear  = hyp_fit_start || hyp_fit_stop;
-  assign smp_acc_m1 = hyp_fit_accepted[IDX_W-1:0] - 1'b1;
+    assign smp_clear  = hyp_fit_start || hyp_fit_stop;
+    assign smp_acc_m1 = hyp_fit_accepted[IDX_W-1:0] - 1'b1;
 
-  // Latch the fit and derive mask and attempt cap
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      smp_active   <= 1'b0;
-      smp_run      <= 1'b0;
-      smp_gen      <= 1'b0;
-      smp_3d       <= 1'b0;
-      smp_accepted <= {HEM_COUNT_W{1'b0}};
-      smp_mask     <= {IDX_W{1'b0}};
-      smp_limit    <= {ATT_W{1'b0}};
-      smp_short    <= 1'b0;
-    end else if (hyp_fit_stop) begin
-      smp_active <= 1'b0;
-      smp_run    <= 1'b0;
-    end else if (hyp_fit_start) begin
-      smp_active <= 1'b1;
-      smp_run <= 1'b0;
-      smp_gen <= ~smp_gen;
-      smp_3d <= hyp_fit_3d;
-      smp_accepted <= hyp_fit_accepted;
-      smp_mask     <= smp_acc_m1 | (smp_acc_m1 >> 1) |
+    // Latch the fit and derive mask and attempt cap
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            smp_active   <= 1'b0;
+            smp_run      <= 1'b0;
+            smp_gen      <= 1'b0;
+            smp_3d       <= 1'b0;
+            smp_accepted <= {HEM_COUNT_W{1'b0}};
+            smp_mask     <= {IDX_W{1'b0}};
+            smp_limit    <= {ATT_W{1'b0}};
+            smp_short    <= 1'b0;
+        end else if (hyp_fit_stop) begin
+            smp_active <= 1'b0;
+            smp_run    <= 1'b0;
+        end else if (hyp_fit_start) begin
+            smp_active <= 1'b1;
+            smp_run <= 1'b0;
+            smp_gen <= ~smp_gen;
+            smp_3d <= hyp_fit_3d;
+            smp_accepted <= hyp_fit_accepted;
+            smp_mask     <= smp_acc_m1 | (smp_acc_m1 >> 1) |
                             (smp_acc_m1 >> 2) | (smp_acc_m1 >> 3) |
                             (smp_acc_m1 >> 4) | (smp_acc_m1 >> 5) |
                             (smp_acc_m1 >> 6) | (smp_acc_m1 >> 7) |
                             (smp_acc_m1 >> 8) | (smp_acc_m1 >> 9) |
                             (smp_acc_m1 >> 10) | (smp_acc_m1 >> 11);
-      smp_limit <= {reg_budget, 2'b00};
-      smp_short <= hyp_fit_3d ? (hyp_fit_accepted < 13'd3) : (hyp_fit_accepted < 13'd2);
-    end else if (smp_active) begin
-      smp_run <= 1'b1;
+            smp_limit <= {reg_budget, 2'b00};
+            smp_short <= hyp_fit_3d ? (hyp_fit_accepted < 13'd3) : (hyp_fit_accepted < 13'd2);
+        end else if (smp_active) begin
+            smp_run <= 1'b1;
+        end
     end
-  end
 
-  // Slot LFSRs and candidates
-  reg  [     31:0] smp_lfsr0;
-  reg  [     31:0] smp_lfsr1;
-  reg  [     31:0] smp_lfsr2;
-  wire [     31:0] smp_leap0;
-  wire [     31:0] smp_leap1;
-  wire [     31:0] smp_leap2;
-  wire [IDX_W-1:0] smp_cand0;
-  wire [IDX_W-1:0] smp_cand1;
-  wire [IDX_W-1:0] smp_cand2;
+    // Slot LFSRs and candidates
+    reg  [     31:0] smp_lfsr0;
+    reg  [     31:0] smp_lfsr1;
+    reg  [     31:0] smp_lfsr2;
+    wire [     31:0] smp_leap0;
+    wire [     31:0] smp_leap1;
+    wire [     31:0] smp_leap2;
+    wire [IDX_W-1:0] smp_cand0;
+    wire [IDX_W-1:0] smp_cand1;
+    wire [IDX_W-1:0] smp_cand2;
 
-  assign smp_leap0 = leap16(smp_lfsr0, MASK0);
-  assign smp_leap1 = leap16(smp_lfsr1, MASK1);
-  assign smp_leap2 = leap16(smp_lfsr2, MASK2);
-  assign smp_cand0 = smp_leap0[IDX_W-1:0] & smp_mask;
-  assign smp_cand1 = smp_leap1[IDX_W-1:0] & smp_mask;
-  assign smp_cand2 = smp_leap2[IDX_W-1:0] & smp_mask;
+    assign smp_leap0 = leap16(smp_lfsr0, MASK0);
+    assign smp_leap1 = leap16(smp_lfsr1, MASK1);
+    assign smp_leap2 = leap16(smp_lfsr2, MASK2);
+    assign smp_cand0 = smp_leap0[IDX_W-1:0] & smp_mask;
+    assign smp_cand1 = smp_leap1[IDX_W-1:0] & smp_mask;
+    assign smp_cand2 = smp_leap2[IDX_W-1:0] & smp_mask;
 
-  // Slot work registers
-  reg  [      3:0] smp_cnt0;
-  reg              smp_done0;
-  reg  [IDX_W-1:0] smp_res0;
-  reg              smp_in1_valid;
-  reg              smp_in1_eos;
-  reg  [IDX_W-1:0] smp_in1_idx0;
-  reg  [      3:0] smp_cnt1;
-  reg              smp_done1;
-  reg  [IDX_W-1:0] smp_res1;
-  reg              smp_in2_valid;
-  reg              smp_in2_eos;
-  reg  [IDX_W-1:0] smp_in2_idx0;
-  reg  [IDX_W-1:0] smp_in2_idx1;
-  reg  [      3:0] smp_cnt2;
-  reg              smp_done2;
-  reg  [IDX_W-1:0] smp_res2;
+    // Slot work registers
+    reg  [      3:0] smp_cnt0;
+    reg              smp_done0;
+    reg  [IDX_W-1:0] smp_res0;
+    reg              smp_in1_valid;
+    reg              smp_in1_eos;
+    reg  [IDX_W-1:0] smp_in1_idx0;
+    reg  [      3:0] smp_cnt1;
+    reg              smp_done1;
+    reg  [IDX_W-1:0] smp_res1;
+    reg              smp_in2_valid;
+    reg              smp_in2_eos;
+    reg  [IDX_W-1:0] smp_in2_idx0;
+    reg  [IDX_W-1:0] smp_in2_idx1;
+    reg  [      3:0] smp_cnt2;
+    reg              smp_done2;
+    reg  [IDX_W-1:0] smp_res2;
 
-  // Slot 0 takes attempts until the cap, then sends the marker
-  wire             smp_in0_valid;
-  wire             smp_in0_eos;
-  wire             smp_draw0;
-  wire             smp_ok0;
-  wire             smp_giveup0;
-  wire             smp_out0;
-  wire             smp_move0;
-  wire             smp_retire0;
-  wire             smp_space1;
+    // Slot 0 takes attempts until the cap, then sends the marker
+    wire             smp_in0_valid;
+    wire             smp_in0_eos;
+    wire             smp_draw0;
+    wire             smp_ok0;
+    wire             smp_giveup0;
+    wire             smp_out0;
+    wire             smp_move0;
+    wire             smp_retire0;
+    wire             smp_space1;
 
-  assign smp_in0_valid = smp_run && !smp_eos_sent;
-  assign smp_in0_eos = smp_short || (smp_att_count == smp_limit);
-  assign smp_draw0 = smp_in0_valid && !smp_in0_eos && !smp_done0;
-  assign smp_ok0 = ({1'b0, smp_cand0} < smp_accepted);
-  assign smp_giveup0 = smp_draw0 && !smp_ok0 && (smp_cnt0 == CAND_LAST);
-  assign smp_out0 = smp_in0_valid && (smp_in0_eos || smp_done0 || (smp_draw0 && smp_ok0));
-  assign smp_move0 = smp_out0 && smp_space1;
-  assign smp_retire0 = smp_move0 || smp_giveup0;
+    assign smp_in0_valid = smp_run && !smp_eos_sent;
+    assign smp_in0_eos = smp_short || (smp_att_count == smp_limit);
+    assign smp_draw0 = smp_in0_valid && !smp_in0_eos && !smp_done0;
+    assign smp_ok0 = ({1'b0, smp_cand0} < smp_accepted);
+    assign smp_giveup0 = smp_draw0 && !smp_ok0 && (smp_cnt0 == CAND_LAST);
+    assign smp_out0 = smp_in0_valid && (smp_in0_eos || smp_done0 || (smp_draw0 && smp_ok0));
+    assign smp_move0 = smp_out0 && smp_space1;
+    assign smp_retire0 = smp_move0 || smp_giveup0;
 
-  // Slot 1 rejects slot 0's index
-  wire smp_draw1;
-  wire smp_ok1;
-  wire smp_giveup1;
-  wire smp_out1;
-  wire smp_move1;
-  wire smp_retire1;
-  wire smp_next1;
+    // Slot 1 rejects slot 0's index
+    wire smp_draw1;
+    wire smp_ok1;
+    wire smp_giveup1;
+    wire smp_out1;
+    wire smp_move1;
+    wire smp_retire1;
+    wire smp_next1;
 
-  assign smp_draw1 = smp_in1_valid && !smp_in1_eos && !smp_done1;
-  assign smp_ok1 = ({1'b0, smp_cand1} < smp_accepted) && (smp_cand1 != smp_in1_idx0);
-  assign smp_giveup1 = smp_draw1 && !smp_ok1 && (smp_cnt1 == CAND_LAST);
-  assign smp_out1 = smp_in1_valid && (smp_in1_eos || smp_done1 || (smp_draw1 && smp_ok1));
-  assign smp_move1 = smp_out1 && smp_next1;
-  assign smp_retire1 = smp_move1 || smp_giveup1;
-  assign smp_space1 = !smp_in1_valid || smp_retire1;
+    assign smp_draw1 = smp_in1_valid && !smp_in1_eos && !smp_done1;
+    assign smp_ok1 = ({1'b0, smp_cand1} < smp_accepted) && (smp_cand1 != smp_in1_idx0);
+    assign smp_giveup1 = smp_draw1 && !smp_ok1 && (smp_cnt1 == CAND_LAST);
+    assign smp_out1 = smp_in1_valid && (smp_in1_eos || smp_done1 || (smp_draw1 && smp_ok1));
+    assign smp_move1 = smp_out1 && smp_next1;
+    assign smp_retire1 = smp_move1 || smp_giveup1;
+    assign smp_space1 = !smp_in1_valid || smp_retire1;
 
-  // Slot 2 rejects both earlier indices
-  wire smp_draw2;
-  wire smp_ok2;
-  wire smp_giveup2;
-  wire smp_out2;
-  wire smp_move2;
-  wire smp_retire2;
-  wire smp_space2;
-  wire smp_fch_space;
+    // Slot 2 rejects both earlier indices
+    wire smp_draw2;
+    wire smp_ok2;
+    wire smp_giveup2;
+    wire smp_out2;
+    wire smp_move2;
+    wire smp_retire2;
+    wire smp_space2;
+    wire smp_fch_space;
 
-  assign smp_draw2 = smp_in2_valid && !smp_in2_eos && !smp_done2;
-  assign smp_ok2 = ({1'b0, smp_cand2} < smp_accepted) && (smp_cand2 != smp_in2_idx0) &&
+    assign smp_draw2 = smp_in2_valid && !smp_in2_eos && !smp_done2;
+    assign smp_ok2 = ({1'b0, smp_cand2} < smp_accepted) && (smp_cand2 != smp_in2_idx0) &&
                      (smp_cand2 != smp_in2_idx1);
-  assign smp_giveup2 = smp_draw2 && !smp_ok2 && (smp_cnt2 == CAND_LAST);
-  assign smp_out2 = smp_in2_valid && (smp_in2_eos || smp_done2 || (smp_draw2 && smp_ok2));
-  assign smp_move2 = smp_out2 && smp_fch_space;
-  assign smp_retire2 = smp_move2 || smp_giveup2;
-  assign smp_space2 = !smp_in2_valid || smp_retire2;
+    assign smp_giveup2 = smp_draw2 && !smp_ok2 && (smp_cnt2 == CAND_LAST);
+    assign smp_out2 = smp_in2_valid && (smp_in2_eos || smp_done2 || (smp_draw2 && smp_ok2));
+    assign smp_move2 = smp_out2 && smp_fch_space;
+    assign smp_retire2 = smp_move2 || smp_giveup2;
+    assign smp_space2 = !smp_in2_valid || smp_retire2;
 
-  // In 2-D slot 1 hands its sets straight to the fetch
-  assign smp_next1 = smp_3d ? smp_space2 : smp_fch_space;
+    // In 2-D slot 1 hands its sets straight to the fetch
+    assign smp_next1 = smp_3d ? smp_space2 : smp_fch_space;
 
-  // Advance slot 0
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      smp_lfsr0     <= ZERO0;
-      smp_cnt0      <= 4'd0;
-      smp_done0     <= 1'b0;
-      smp_res0      <= {IDX_W{1'b0}};
-      smp_att_count <= {ATT_W{1'b0}};
-      smp_eos_sent  <= 1'b0;
-    end else if (smp_clear) begin
-      smp_lfsr0     <= reseed(reg_seed ^ SALT0 ^ sensor_term(hyp_fit_sensor), ZERO0);
-      smp_cnt0      <= 4'd0;
-      smp_done0     <= 1'b0;
-      smp_att_count <= {ATT_W{1'b0}};
-      smp_eos_sent  <= 1'b0;
-    end else begin
-      if (smp_draw0) begin
-        smp_lfsr0 <= smp_leap0;
-        smp_cnt0  <= smp_retire0 ? 4'd0 : smp_cnt0 + 1'b1;
-      end else if (smp_retire0) begin
-        smp_cnt0 <= 4'd0;
-      end
-      if (smp_draw0 && smp_ok0 && !smp_move0) begin
-        smp_done0 <= 1'b1;
-        smp_res0  <= smp_cand0;
-      end else if (smp_move0) begin
-        smp_done0 <= 1'b0;
-      end
-      if (smp_retire0 && !smp_in0_eos) begin
-        smp_att_count <= smp_att_count + 1'b1;
-      end
-      if (smp_move0 && smp_in0_eos) begin
-        smp_eos_sent <= 1'b1;
-      end
+    // Advance slot 0
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            smp_lfsr0     <= ZERO0;
+            smp_cnt0      <= 4'd0;
+            smp_done0     <= 1'b0;
+            smp_res0      <= {IDX_W{1'b0}};
+            smp_att_count <= {ATT_W{1'b0}};
+            smp_eos_sent  <= 1'b0;
+        end else if (smp_clear) begin
+            smp_lfsr0     <= reseed(reg_seed ^ SALT0 ^ sensor_term(hyp_fit_sensor), ZERO0);
+            smp_cnt0      <= 4'd0;
+            smp_done0     <= 1'b0;
+            smp_att_count <= {ATT_W{1'b0}};
+            smp_eos_sent  <= 1'b0;
+        end else begin
+            if (smp_draw0) begin
+                smp_lfsr0 <= smp_leap0;
+                smp_cnt0  <= smp_retire0 ? 4'd0 : smp_cnt0 + 1'b1;
+            end else if (smp_retire0) begin
+                smp_cnt0 <= 4'd0;
+            end
+            if (smp_draw0 && smp_ok0 && !smp_move0) begin
+                smp_done0 <= 1'b1;
+                smp_res0  <= smp_cand0;
+            end else if (smp_move0) begin
+                smp_done0 <= 1'b0;
+            end
+            if (smp_retire0 && !smp_in0_eos) begin
+                smp_att_count <= smp_att_count + 1'b1;
+            end
+            if (smp_move0 && smp_in0_eos) begin
+                smp_eos_sent <= 1'b1;
+            end
+        end
     end
-  end
 
-  // Advance slot 1
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      smp_lfsr1     <= ZERO1;
-      smp_in1_valid <= 1'b0;
-      smp_in1_eos   <= 1'b0;
-      smp_in1_idx0  <= {IDX_W{1'b0}};
-      smp_cnt1      <= 4'd0;
-      smp_done1     <= 1'b0;
-      smp_res1      <= {IDX_W{1'b0}};
-    end else if (smp_clear) begin
-      smp_lfsr1     <= reseed(reg_seed ^ SALT1 ^ sensor_term(hyp_fit_sensor), ZERO1);
-      smp_in1_valid <= 1'b0;
-      smp_cnt1      <= 4'd0;
-      smp_done1     <= 1'b0;
-    end else begin
-      if (smp_draw1) begin
-        smp_lfsr1 <= smp_leap1;
-        smp_cnt1  <= smp_retire1 ? 4'd0 : smp_cnt1 + 1'b1;
-      end else if (smp_retire1) begin
-        smp_cnt1 <= 4'd0;
-      end
-      if (smp_draw1 && smp_ok1 && !smp_move1) begin
-        smp_done1 <= 1'b1;
-        smp_res1  <= smp_cand1;
-      end else if (smp_move1) begin
-        smp_done1 <= 1'b0;
-      end
-      if (smp_move0) begin
-        smp_in1_valid <= 1'b1;
-        smp_in1_eos   <= smp_in0_eos;
-        smp_in1_idx0  <= smp_done0 ? smp_res0 : smp_cand0;
-      end else if (smp_retire1) begin
-        smp_in1_valid <= 1'b0;
-      end
+    // Advance slot 1
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            smp_lfsr1     <= ZERO1;
+            smp_in1_valid <= 1'b0;
+            smp_in1_eos   <= 1'b0;
+            smp_in1_idx0  <= {IDX_W{1'b0}};
+            smp_cnt1      <= 4'd0;
+            smp_done1     <= 1'b0;
+            smp_res1      <= {IDX_W{1'b0}};
+        end else if (smp_clear) begin
+            smp_lfsr1     <= reseed(reg_seed ^ SALT1 ^ sensor_term(hyp_fit_sensor), ZERO1);
+            smp_in1_valid <= 1'b0;
+            smp_cnt1      <= 4'd0;
+            smp_done1     <= 1'b0;
+        end else begin
+            if (smp_draw1) begin
+                smp_lfsr1 <= smp_leap1;
+                smp_cnt1  <= smp_retire1 ? 4'd0 : smp_cnt1 + 1'b1;
+            end else if (smp_retire1) begin
+                smp_cnt1 <= 4'd0;
+            end
+            if (smp_draw1 && smp_ok1 && !smp_move1) begin
+                smp_done1 <= 1'b1;
+                smp_res1  <= smp_cand1;
+            end else if (smp_move1) begin
+                smp_done1 <= 1'b0;
+            end
+            if (smp_move0) begin
+                smp_in1_valid <= 1'b1;
+                smp_in1_eos   <= smp_in0_eos;
+                smp_in1_idx0  <= smp_done0 ? smp_res0 : smp_cand0;
+            end else if (smp_retire1) begin
+                smp_in1_valid <= 1'b0;
+            end
+        end
     end
-  end
 
-  // Advance slot 2
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      smp_lfsr2     <= ZERO2;
-      smp_in2_valid <= 1'b0;
-      smp_in2_eos   <= 1'b0;
-      smp_in2_idx0  <= {IDX_W{1'b0}};
-      smp_in2_idx1  <= {IDX_W{1'b0}};
-      smp_cnt2      <= 4'd0;
-      smp_done2     <= 1'b0;
-      smp_res2      <= {IDX_W{1'b0}};
-    end else if (smp_clear) begin
-      smp_lfsr2     <= reseed(reg_seed ^ SALT2 ^ sensor_term(hyp_fit_sensor), ZERO2);
-      smp_in2_valid <= 1'b0;
-      smp_cnt2      <= 4'd0;
-      smp_done2     <= 1'b0;
-    end else begin
-      if (smp_draw2) begin
-        smp_lfsr2 <= smp_leap2;
-        smp_cnt2  <= smp_retire2 ? 4'd0 : smp_cnt2 + 1'b1;
-      end else if (smp_retire2) begin
-        smp_cnt2 <= 4'd0;
-      end
-      if (smp_draw2 && smp_ok2 && !smp_move2) begin
-        smp_done2 <= 1'b1;
-        smp_res2  <= smp_cand2;
-      end else if (smp_move2) begin
-        smp_done2 <= 1'b0;
-      end
-      if (smp_move1 && smp_3d) begin
-        smp_in2_valid <= 1'b1;
-        smp_in2_eos   <= smp_in1_eos;
-        smp_in2_idx0  <= smp_in1_idx0;
-        smp_in2_idx1  <= smp_done1 ? smp_res1 : smp_cand1;
-      end else if (smp_retire2) begin
-        smp_in2_valid <= 1'b0;
-      end
+    // Advance slot 2
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            smp_lfsr2     <= ZERO2;
+            smp_in2_valid <= 1'b0;
+            smp_in2_eos   <= 1'b0;
+            smp_in2_idx0  <= {IDX_W{1'b0}};
+            smp_in2_idx1  <= {IDX_W{1'b0}};
+            smp_cnt2      <= 4'd0;
+            smp_done2     <= 1'b0;
+            smp_res2      <= {IDX_W{1'b0}};
+        end else if (smp_clear) begin
+            smp_lfsr2     <= reseed(reg_seed ^ SALT2 ^ sensor_term(hyp_fit_sensor), ZERO2);
+            smp_in2_valid <= 1'b0;
+            smp_cnt2      <= 4'd0;
+            smp_done2     <= 1'b0;
+        end else begin
+            if (smp_draw2) begin
+                smp_lfsr2 <= smp_leap2;
+                smp_cnt2  <= smp_retire2 ? 4'd0 : smp_cnt2 + 1'b1;
+            end else if (smp_retire2) begin
+                smp_cnt2 <= 4'd0;
+            end
+            if (smp_draw2 && smp_ok2 && !smp_move2) begin
+                smp_done2 <= 1'b1;
+                smp_res2  <= smp_cand2;
+            end else if (smp_move2) begin
+                smp_done2 <= 1'b0;
+            end
+            if (smp_move1 && smp_3d) begin
+                smp_in2_valid <= 1'b1;
+                smp_in2_eos   <= smp_in1_eos;
+                smp_in2_idx0  <= smp_in1_idx0;
+                smp_in2_idx1  <= smp_done1 ? smp_res1 : smp_cand1;
+            end else if (smp_retire2) begin
+                smp_in2_valid <= 1'b0;
+            end
+        end
     end
-  end
 
-  // Fetch issue, one compaction read per cycle
-  reg                  smp_fch_valid;
-  reg                  smp_fch_eos;
-  reg  [  3*IDX_W-1:0] smp_fch_idx;
-  reg  [          1:0] smp_fch_pos;
-  reg  [OUT_LEVEL_W:0] smp_inflight;
-  wire [OUT_LEVEL_W:0] smp_out_level;
-  wire                 smp_fch_last;
-  wire                 smp_fch_retire;
-  wire                 smp_fch_take;
-  wire                 smp_credit_ok;
-  wire                 smp_last_move;
-  wire                 smp_last_eos;
-  wire [  3*IDX_W-1:0] smp_last_idx;
-  wire [    IDX_W-1:0] smp_fch_cur;
-  wire                 smp_token_done;
+    // Fetch issue, one compaction read per cycle
+    reg                  smp_fch_valid;
+    reg                  smp_fch_eos;
+    reg  [  3*IDX_W-1:0] smp_fch_idx;
+    reg  [          1:0] smp_fch_pos;
+    reg  [OUT_LEVEL_W:0] smp_inflight;
+    wire [OUT_LEVEL_W:0] smp_out_level;
+    wire                 smp_fch_last;
+    wire                 smp_fch_retire;
+    wire                 smp_fch_take;
+    wire                 smp_credit_ok;
+    wire                 smp_last_move;
+    wire                 smp_last_eos;
+    wire [  3*IDX_W-1:0] smp_last_idx;
+    wire [    IDX_W-1:0] smp_fch_cur;
+    wire                 smp_token_done;
 
-  assign smp_fch_last = smp_fch_eos || (smp_fch_pos == (smp_3d ? 2'd2 : 2'd1));
-  assign smp_fch_retire = smp_fch_valid && smp_fch_last;
-  assign smp_credit_ok = ({1'b0, smp_inflight} + {1'b0, smp_out_level}) < OUT_DEPTH[OUT_LEVEL_W+1:0];
-  assign smp_fch_space = (!smp_fch_valid || smp_fch_retire) && smp_credit_ok;
-  assign smp_last_move = smp_3d ? smp_move2 : smp_move1;
-  assign smp_last_eos = smp_3d ? smp_in2_eos : smp_in1_eos;
-  assign smp_last_idx = smp_3d ?
+    assign smp_fch_last = smp_fch_eos || (smp_fch_pos == (smp_3d ? 2'd2 : 2'd1));
+    assign smp_fch_retire = smp_fch_valid && smp_fch_last;
+    assign smp_credit_ok = ({1'b0, smp_inflight} + {1'b0, smp_out_level}) < OUT_DEPTH[OUT_LEVEL_W+1:0];
+    assign smp_fch_space = (!smp_fch_valid || smp_fch_retire) && smp_credit_ok;
+    assign smp_last_move = smp_3d ? smp_move2 : smp_move1;
+    assign smp_last_eos = smp_3d ? smp_in2_eos : smp_in1_eos;
+    assign smp_last_idx = smp_3d ?
         {smp_done2 ? smp_res2 : smp_cand2, smp_in2_idx1, smp_in2_idx0} :
         {{IDX_W{1'b0}}, smp_done1 ? smp_res1 : smp_cand1, smp_in1_idx0};
-  assign smp_fch_take = smp_last_move;
-  assign smp_fch_cur = (smp_fch_pos == 2'd0) ? smp_fch_idx[0+:IDX_W] :
+    assign smp_fch_take = smp_last_move;
+    assign smp_fch_cur = (smp_fch_pos == 2'd0) ? smp_fch_idx[0+:IDX_W] :
                        (smp_fch_pos == 2'd1) ? smp_fch_idx[IDX_W+:IDX_W] : smp_fch_idx[2*IDX_W+:IDX_W];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      smp_fch_valid <= 1'b0;
-      smp_fch_eos   <= 1'b0;
-      smp_fch_idx   <= {(3 * IDX_W) {1'b0}};
-      smp_fch_pos   <= 2'd0;
-    end else if (smp_clear) begin
-      smp_fch_valid <= 1'b0;
-      smp_fch_pos   <= 2'd0;
-    end else if (smp_fch_take) begin
-      smp_fch_valid <= 1'b1;
-      smp_fch_eos   <= smp_last_eos;
-      smp_fch_idx   <= smp_last_idx;
-      smp_fch_pos   <= 2'd0;
-    end else if (smp_fch_retire) begin
-      smp_fch_valid <= 1'b0;
-    end else if (smp_fch_valid) begin
-      smp_fch_pos <= smp_fch_pos + 1'b1;
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            smp_fch_valid <= 1'b0;
+            smp_fch_eos   <= 1'b0;
+            smp_fch_idx   <= {(3 * IDX_W) {1'b0}};
+            smp_fch_pos   <= 2'd0;
+        end else if (smp_clear) begin
+            smp_fch_valid <= 1'b0;
+            smp_fch_pos   <= 2'd0;
+        end else if (smp_fch_take) begin
+            smp_fch_valid <= 1'b1;
+            smp_fch_eos   <= smp_last_eos;
+            smp_fch_idx   <= smp_last_idx;
+            smp_fch_pos   <= 2'd0;
+        end else if (smp_fch_retire) begin
+            smp_fch_valid <= 1'b0;
+        end else if (smp_fch_valid) begin
+            smp_fch_pos <= smp_fch_pos + 1'b1;
+        end
     end
-  end
 
-  // Count sets between the fetch and the output queue
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      smp_inflight <= {(OUT_LEVEL_W + 1) {1'b0}};
-    end else if (smp_clear) begin
-      smp_inflight <= {(OUT_LEVEL_W + 1) {1'b0}};
-    end else begin
-      smp_inflight <= smp_inflight + {{OUT_LEVEL_W{1'b0}}, smp_fch_take} -
+    // Count sets between the fetch and the output queue
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            smp_inflight <= {(OUT_LEVEL_W + 1) {1'b0}};
+        end else if (smp_clear) begin
+            smp_inflight <= {(OUT_LEVEL_W + 1) {1'b0}};
+        end else begin
+            smp_inflight <= smp_inflight + {{OUT_LEVEL_W{1'b0}}, smp_fch_take} -
                             {{OUT_LEVEL_W{1'b0}}, smp_token_done};
+        end
     end
-  end
 
-  // Fetch pipeline, one stage per cycle of store latency
-  reg                          smp_fm_valid   [0:FETCH_LAT];
-  reg                          smp_fm_eos     [0:FETCH_LAT];
-  reg                          smp_fm_last    [0:FETCH_LAT];
-  reg                          smp_fm_odd     [0:FETCH_LAT];
-  reg     [               1:0] smp_fm_pos     [0:FETCH_LAT];
-  reg     [       3*IDX_W-1:0] smp_fm_idx     [0:FETCH_LAT];
-  reg     [HEM_CMP_ADDR_W-1:0] smp_cmp_addr_q;
-  reg     [         IDX_W-1:0] smp_rd_index_q;
-  integer                      stage;
+    // Fetch pipeline, one stage per cycle of store latency
+    reg                          smp_fm_valid   [0:FETCH_LAT];
+    reg                          smp_fm_eos     [0:FETCH_LAT];
+    reg                          smp_fm_last    [0:FETCH_LAT];
+    reg                          smp_fm_odd     [0:FETCH_LAT];
+    reg     [               1:0] smp_fm_pos     [0:FETCH_LAT];
+    reg     [       3*IDX_W-1:0] smp_fm_idx     [0:FETCH_LAT];
+    reg     [HEM_CMP_ADDR_W-1:0] smp_cmp_addr_q;
+    reg     [         IDX_W-1:0] smp_rd_index_q;
+    integer                      stage;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (stage = 0; stage <= FETCH_LAT; stage = stage + 1) begin
-        smp_fm_valid[stage] <= 1'b0;
-        smp_fm_eos[stage]   <= 1'b0;
-        smp_fm_last[stage]  <= 1'b0;
-        smp_fm_odd[stage]   <= 1'b0;
-        smp_fm_pos[stage]   <= 2'd0;
-        smp_fm_idx[stage]   <= {(3 * IDX_W) {1'b0}};
-      end
-      smp_cmp_addr_q <= {HEM_CMP_ADDR_W{1'b0}};
-      smp_rd_index_q <= {IDX_W{1'b0}};
-    end else begin
-      // Issue the next compaction read or the marker
-      smp_fm_valid[0] <= smp_fch_valid && !smp_clear;
-      smp_fm_eos[0]   <= smp_fch_eos;
-      smp_fm_last[0]  <= smp_fch_last;
-      smp_fm_odd[0]   <= smp_fch_cur[0];
-      smp_fm_pos[0]   <= smp_fch_pos;
-      smp_fm_idx[0]   <= smp_fch_idx;
-      smp_cmp_addr_q  <= smp_fch_cur[IDX_W-1:1];
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            for (stage = 0; stage <= FETCH_LAT; stage = stage + 1) begin
+                smp_fm_valid[stage] <= 1'b0;
+                smp_fm_eos[stage]   <= 1'b0;
+                smp_fm_last[stage]  <= 1'b0;
+                smp_fm_odd[stage]   <= 1'b0;
+                smp_fm_pos[stage]   <= 2'd0;
+                smp_fm_idx[stage]   <= {(3 * IDX_W) {1'b0}};
+            end
+            smp_cmp_addr_q <= {HEM_CMP_ADDR_W{1'b0}};
+            smp_rd_index_q <= {IDX_W{1'b0}};
+        end else begin
+            // Issue the next compaction read or the marker
+            smp_fm_valid[0] <= smp_fch_valid && !smp_clear;
+            smp_fm_eos[0]   <= smp_fch_eos;
+            smp_fm_last[0]  <= smp_fch_last;
+            smp_fm_odd[0]   <= smp_fch_cur[0];
+            smp_fm_pos[0]   <= smp_fch_pos;
+            smp_fm_idx[0]   <= smp_fch_idx;
+            smp_cmp_addr_q  <= smp_fch_cur[IDX_W-1:1];
 
-      // Shift the tokens along the store latency
-      for (stage = 1; stage <= FETCH_LAT; stage = stage + 1) begin
-        smp_fm_valid[stage] <= smp_fm_valid[stage-1] && !smp_clear;
-        smp_fm_eos[stage]   <= smp_fm_eos[stage-1];
-        smp_fm_last[stage]  <= smp_fm_last[stage-1];
-        smp_fm_odd[stage]   <= smp_fm_odd[stage-1];
-        smp_fm_pos[stage]   <= smp_fm_pos[stage-1];
-        smp_fm_idx[stage]   <= smp_fm_idx[stage-1];
-      end
+            // Shift the tokens along the store latency
+            for (stage = 1; stage <= FETCH_LAT; stage = stage + 1) begin
+                smp_fm_valid[stage] <= smp_fm_valid[stage-1] && !smp_clear;
+                smp_fm_eos[stage]   <= smp_fm_eos[stage-1];
+                smp_fm_last[stage]  <= smp_fm_last[stage-1];
+                smp_fm_odd[stage]   <= smp_fm_odd[stage-1];
+                smp_fm_pos[stage]   <= smp_fm_pos[stage-1];
+                smp_fm_idx[stage]   <= smp_fm_idx[stage-1];
+            end
 
-      // Pick the input index out of the compaction word
-      if (sto_cmp_valid) begin
-        smp_rd_index_q <= smp_fm_odd[2] ? sto_cmp_data[2*IDX_W-1:IDX_W] : sto_cmp_data[IDX_W-1:0];
-      end
+            // Pick the input index out of the compaction word
+            if (sto_cmp_valid) begin
+                smp_rd_index_q <= smp_fm_odd[2] ? sto_cmp_data[2*IDX_W-1:IDX_W] : sto_cmp_data[IDX_W-1:0];
+            end
+        end
     end
-  end
 
-  assign smp_cmp_valid = smp_fm_valid[0] && !smp_fm_eos[0];
-  assign smp_cmp_addr  = smp_cmp_addr_q;
-  assign smp_rd_valid  = smp_fm_valid[3] && !smp_fm_eos[3];
-  assign smp_rd_index  = smp_rd_index_q;
+    assign smp_cmp_valid = smp_fm_valid[0] && !smp_fm_eos[0];
+    assign smp_cmp_addr  = smp_cmp_addr_q;
+    assign smp_rd_valid  = smp_fm_valid[3] && !smp_fm_eos[3];
+    assign smp_rd_index  = smp_rd_index_q;
 
-  // Collect the entries of a set
-  reg  [U_W-1:0] smp_asm_u0;
-  reg  [U_W-1:0] smp_asm_u1;
-  reg  [D_W-1:0] smp_asm_d0;
-  reg  [D_W-1:0] smp_asm_d1;
-  wire           smp_ret_valid;
-  wire [U_W-1:0] smp_ret_u;
-  wire [D_W-1:0] smp_ret_d;
+    // Collect the entries of a set
+    reg  [U_W-1:0] smp_asm_u0;
+    reg  [U_W-1:0] smp_asm_u1;
+    reg  [D_W-1:0] smp_asm_d0;
+    reg  [D_W-1:0] smp_asm_d1;
+    wire           smp_ret_valid;
+    wire [U_W-1:0] smp_ret_u;
+    wire [D_W-1:0] smp_ret_d;
 
-  assign smp_ret_valid = smp_fm_valid[FETCH_LAT] && !smp_fm_eos[FETCH_LAT] && sto_rd_valid;
-  assign smp_ret_u = sto_rd_data[ENT_UZ_MSB:ENT_UX_LSB];
-  assign smp_ret_d = sto_rd_data[ENT_DOPPLER_MSB:ENT_DOPPLER_LSB];
+    assign smp_ret_valid = smp_fm_valid[FETCH_LAT] && !smp_fm_eos[FETCH_LAT] && sto_rd_valid;
+    assign smp_ret_u = sto_rd_data[ENT_UZ_MSB:ENT_UX_LSB];
+    assign smp_ret_d = sto_rd_data[ENT_DOPPLER_MSB:ENT_DOPPLER_LSB];
 
-  always @(posedge clk) begin
-    if (smp_ret_valid && !smp_fm_last[FETCH_LAT]) begin
-      if (smp_fm_pos[FETCH_LAT] == 2'd0) begin
-        smp_asm_u0 <= smp_ret_u;
-        smp_asm_d0 <= smp_ret_d;
-      end else begin
-        smp_asm_u1 <= smp_ret_u;
-        smp_asm_d1 <= smp_ret_d;
-      end
+    always @(posedge clk) begin
+        if (smp_ret_valid && !smp_fm_last[FETCH_LAT]) begin
+            if (smp_fm_pos[FETCH_LAT] == 2'd0) begin
+                smp_asm_u0 <= smp_ret_u;
+                smp_asm_d0 <= smp_ret_d;
+            end else begin
+                smp_asm_u1 <= smp_ret_u;
+                smp_asm_d1 <= smp_ret_d;
+            end
+        end
     end
-  end
 
-  // Spread check stage 0: whole set
-  reg                 smp_x0_valid;
-  reg                 smp_x0_eos;
-  reg [  3*IDX_W-1:0] smp_x0_idx;
-  reg [    3*U_W-1:0] smp_x0_u;
-  reg [    3*D_W-1:0] smp_x0_d;
-  reg [HEM_COS_W-1:0] smp_x0_uz1;
+    // Spread check stage 0: whole set
+    reg                 smp_x0_valid;
+    reg                 smp_x0_eos;
+    reg [  3*IDX_W-1:0] smp_x0_idx;
+    reg [    3*U_W-1:0] smp_x0_u;
+    reg [    3*D_W-1:0] smp_x0_d;
+    reg [HEM_COS_W-1:0] smp_x0_uz1;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      smp_x0_valid <= 1'b0;
-      smp_x0_eos   <= 1'b0;
-    end else begin
-      smp_x0_valid <= smp_fm_valid[FETCH_LAT] && smp_fm_last[FETCH_LAT] && !smp_clear;
-      if (smp_fm_valid[FETCH_LAT] && smp_fm_last[FETCH_LAT]) begin
-        smp_x0_eos <= smp_fm_eos[FETCH_LAT];
-      end
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            smp_x0_valid <= 1'b0;
+            smp_x0_eos   <= 1'b0;
+        end else begin
+            smp_x0_valid <= smp_fm_valid[FETCH_LAT] && smp_fm_last[FETCH_LAT] && !smp_clear;
+            if (smp_fm_valid[FETCH_LAT] && smp_fm_last[FETCH_LAT]) begin
+                smp_x0_eos <= smp_fm_eos[FETCH_LAT];
+            end
+        end
     end
-  end
 
-  // Keep the second z cosine apart, zero in 2-D, so that its product reads a plain register
-  always @(posedge clk) begin
-    if (smp_fm_valid[FETCH_LAT] && smp_fm_last[FETCH_LAT]) begin
-      smp_x0_idx <= smp_fm_idx[FETCH_LAT];
-      if (smp_3d) begin
-        smp_x0_u   <= {smp_ret_u, smp_asm_u1, smp_asm_u0};
-        smp_x0_d   <= {smp_ret_d, smp_asm_d1, smp_asm_d0};
-        smp_x0_uz1 <= smp_asm_u1[ENT_UZ_LSB+:HEM_COS_W];
-      end else begin
-        smp_x0_u   <= {{U_W{1'b0}}, smp_ret_u, smp_asm_u0};
-        smp_x0_d   <= {{D_W{1'b0}}, smp_ret_d, smp_asm_d0};
-        smp_x0_uz1 <= {HEM_COS_W{1'b0}};
-      end
+    // Keep the second z cosine apart, zero in 2-D, so that its product reads a plain register
+    always @(posedge clk) begin
+        if (smp_fm_valid[FETCH_LAT] && smp_fm_last[FETCH_LAT]) begin
+            smp_x0_idx <= smp_fm_idx[FETCH_LAT];
+            if (smp_3d) begin
+                smp_x0_u   <= {smp_ret_u, smp_asm_u1, smp_asm_u0};
+                smp_x0_d   <= {smp_ret_d, smp_asm_d1, smp_asm_d0};
+                smp_x0_uz1 <= smp_asm_u1[ENT_UZ_LSB+:HEM_COS_W];
+            end else begin
+                smp_x0_u   <= {{U_W{1'b0}}, smp_ret_u, smp_asm_u0};
+                smp_x0_d   <= {{D_W{1'b0}}, smp_ret_d, smp_asm_d0};
+                smp_x0_uz1 <= {HEM_COS_W{1'b0}};
+            end
+        end
     end
-  end
 
-  // Spread check stage 1: pairwise products
-  wire signed [  HEM_COS_W-1:0] smp_ux0 = $signed(smp_x0_u[0*U_W+ENT_UX_LSB+:HEM_COS_W]);
-  wire signed [  HEM_COS_W-1:0] smp_uy0 = $signed(smp_x0_u[0*U_W+ENT_UY_LSB+:HEM_COS_W]);
-  wire signed [  HEM_COS_W-1:0] smp_uz0 = $signed(smp_x0_u[0*U_W+ENT_UZ_LSB+:HEM_COS_W]);
-  wire signed [  HEM_COS_W-1:0] smp_ux1 = $signed(smp_x0_u[1*U_W+ENT_UX_LSB+:HEM_COS_W]);
-  wire signed [  HEM_COS_W-1:0] smp_uy1 = $signed(smp_x0_u[1*U_W+ENT_UY_LSB+:HEM_COS_W]);
-  wire signed [  HEM_COS_W-1:0] smp_uz1 = $signed(smp_x0_u[1*U_W+ENT_UZ_LSB+:HEM_COS_W]);
-  wire signed [  HEM_COS_W-1:0] smp_ux2 = $signed(smp_x0_u[2*U_W+ENT_UX_LSB+:HEM_COS_W]);
-  wire signed [  HEM_COS_W-1:0] smp_uy2 = $signed(smp_x0_u[2*U_W+ENT_UY_LSB+:HEM_COS_W]);
-  wire signed [  HEM_COS_W-1:0] smp_uz2 = $signed(smp_x0_u[2*U_W+ENT_UZ_LSB+:HEM_COS_W]);
+    // Spread check stage 1: pairwise products
+    wire signed [  HEM_COS_W-1:0] smp_ux0 = $signed(smp_x0_u[0*U_W+ENT_UX_LSB+:HEM_COS_W]);
+    wire signed [  HEM_COS_W-1:0] smp_uy0 = $signed(smp_x0_u[0*U_W+ENT_UY_LSB+:HEM_COS_W]);
+    wire signed [  HEM_COS_W-1:0] smp_uz0 = $signed(smp_x0_u[0*U_W+ENT_UZ_LSB+:HEM_COS_W]);
+    wire signed [  HEM_COS_W-1:0] smp_ux1 = $signed(smp_x0_u[1*U_W+ENT_UX_LSB+:HEM_COS_W]);
+    wire signed [  HEM_COS_W-1:0] smp_uy1 = $signed(smp_x0_u[1*U_W+ENT_UY_LSB+:HEM_COS_W]);
+    wire signed [  HEM_COS_W-1:0] smp_uz1 = $signed(smp_x0_u[1*U_W+ENT_UZ_LSB+:HEM_COS_W]);
+    wire signed [  HEM_COS_W-1:0] smp_ux2 = $signed(smp_x0_u[2*U_W+ENT_UX_LSB+:HEM_COS_W]);
+    wire signed [  HEM_COS_W-1:0] smp_uy2 = $signed(smp_x0_u[2*U_W+ENT_UY_LSB+:HEM_COS_W]);
+    wire signed [  HEM_COS_W-1:0] smp_uz2 = $signed(smp_x0_u[2*U_W+ENT_UZ_LSB+:HEM_COS_W]);
 
-  wire signed [  HEM_COS_W-1:0] smp_uz1_3d = $signed(smp_x0_uz1);
+    wire signed [  HEM_COS_W-1:0] smp_uz1_3d = $signed(smp_x0_uz1);
 
-  reg                           smp_x1_valid;
-  reg                           smp_x1_eos;
-  reg         [    3*IDX_W-1:0] smp_x1_idx;
-  reg         [      3*U_W-1:0] smp_x1_u;
-  reg         [      3*D_W-1:0] smp_x1_d;
-  reg signed  [2*HEM_COS_W-1:0] smp_p01x;
-  reg signed  [2*HEM_COS_W-1:0] smp_p01y;
-  reg signed  [2*HEM_COS_W-1:0] smp_p01z;
-  reg signed  [2*HEM_COS_W-1:0] smp_p02x;
-  reg signed  [2*HEM_COS_W-1:0] smp_p02y;
-  reg signed  [2*HEM_COS_W-1:0] smp_p02z;
-  reg signed  [2*HEM_COS_W-1:0] smp_p12x;
-  reg signed  [2*HEM_COS_W-1:0] smp_p12y;
-  reg signed  [2*HEM_COS_W-1:0] smp_p12z;
+    reg                           smp_x1_valid;
+    reg                           smp_x1_eos;
+    reg         [    3*IDX_W-1:0] smp_x1_idx;
+    reg         [      3*U_W-1:0] smp_x1_u;
+    reg         [      3*D_W-1:0] smp_x1_d;
+    reg signed  [2*HEM_COS_W-1:0] smp_p01x;
+    reg signed  [2*HEM_COS_W-1:0] smp_p01y;
+    reg signed  [2*HEM_COS_W-1:0] smp_p01z;
+    reg signed  [2*HEM_COS_W-1:0] smp_p02x;
+    reg signed  [2*HEM_COS_W-1:0] smp_p02y;
+    reg signed  [2*HEM_COS_W-1:0] smp_p02z;
+    reg signed  [2*HEM_COS_W-1:0] smp_p12x;
+    reg signed  [2*HEM_COS_W-1:0] smp_p12y;
+    reg signed  [2*HEM_COS_W-1:0] smp_p12z;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      smp_x1_valid <= 1'b0;
-      smp_x1_eos   <= 1'b0;
-    end else begin
-      smp_x1_valid <= smp_x0_valid && !smp_clear;
-      smp_x1_eos   <= smp_x0_eos;
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            smp_x1_valid <= 1'b0;
+            smp_x1_eos   <= 1'b0;
+        end else begin
+            smp_x1_valid <= smp_x0_valid && !smp_clear;
+            smp_x1_eos   <= smp_x0_eos;
+        end
     end
-  end
 
-  always @(posedge clk) begin
-    smp_x1_idx <= smp_x0_idx;
-    smp_x1_u   <= smp_x0_u;
-    smp_x1_d   <= smp_x0_d;
-    smp_p01x   <= smp_ux0 * smp_ux1;
-    smp_p01y   <= smp_uy0 * smp_uy1;
-    smp_p01z   <= smp_uz0 * smp_uz1_3d;
-    smp_p02x   <= smp_ux0 * smp_ux2;
-    smp_p02y   <= smp_uy0 * smp_uy2;
-    smp_p02z   <= smp_uz0 * smp_uz2;
-    smp_p12x   <= smp_ux1 * smp_ux2;
-    smp_p12y   <= smp_uy1 * smp_uy2;
-    smp_p12z   <= smp_uz1 * smp_uz2;
-  end
+    always @(posedge clk) begin
+        smp_x1_idx <= smp_x0_idx;
+        smp_x1_u   <= smp_x0_u;
+        smp_x1_d   <= smp_x0_d;
+        smp_p01x   <= smp_ux0 * smp_ux1;
+        smp_p01y   <= smp_uy0 * smp_uy1;
+        smp_p01z   <= smp_uz0 * smp_uz1_3d;
+        smp_p02x   <= smp_ux0 * smp_ux2;
+        smp_p02y   <= smp_uy0 * smp_uy2;
+        smp_p02z   <= smp_uz0 * smp_uz2;
+        smp_p12x   <= smp_ux1 * smp_ux2;
+        smp_p12y   <= smp_uy1 * smp_uy2;
+        smp_p12z   <= smp_uz1 * smp_uz2;
+    end
 
-  // Spread check stage 2: exact dot products
-  reg                      smp_x2_valid;
-  reg                      smp_x2_eos;
-  reg        [3*IDX_W-1:0] smp_x2_idx;
-  reg        [  3*U_W-1:0] smp_x2_u;
-  reg        [  3*D_W-1:0] smp_x2_d;
-  reg signed [  DOT_W-1:0] smp_dot01;
-  reg signed [  DOT_W-1:0] smp_dot02;
-  reg signed [  DOT_W-1:0] smp_dot12;
+    // Spread check stage 2: exact dot products
+    reg                      smp_x2_valid;
+    reg                      smp_x2_eos;
+    reg        [3*IDX_W-1:0] smp_x2_idx;
+    reg        [  3*U_W-1:0] smp_x2_u;
+    reg        [  3*D_W-1:0] smp_x2_d;
+    reg signed [  DOT_W-1:0] smp_dot01;
+    reg signed [  DOT_W-1:0] smp_dot02;
+    reg signed [  DOT_W-1:0] smp_dot12;
 
-  // Reduce three products to two, then add carry-select
-  function [2*DOT_W-1:0] carry_save;
-    input signed [2*HEM_COS_W-1:0] first;
-    input signed [2*HEM_COS_W-1:0] second;
-    input signed [2*HEM_COS_W-1:0] third;
-    reg [DOT_W-1:0] a;
-    reg [DOT_W-1:0] b;
-    reg [DOT_W-1:0] c;
-    reg [DOT_W-2:0] carry;
-    begin
-      a = {{(DOT_W - 2 * HEM_COS_W) {first[2*HEM_COS_W-1]}}, first};
-      b = {{(DOT_W - 2 * HEM_COS_W) {second[2*HEM_COS_W-1]}}, second};
-      c = {{(DOT_W - 2 * HEM_COS_W) {third[2*HEM_COS_W-1]}}, third};
-      carry = (a[DOT_W-2:0] & b[DOT_W-2:0]) | (a[DOT_W-2:0] & c[DOT_W-2:0]) |
+    // Reduce three products to two, then add carry-select
+    function [2*DOT_W-1:0] carry_save;
+        input signed [2*HEM_COS_W-1:0] first;
+        input signed [2*HEM_COS_W-1:0] second;
+        input signed [2*HEM_COS_W-1:0] third;
+        reg [DOT_W-1:0] a;
+        reg [DOT_W-1:0] b;
+        reg [DOT_W-1:0] c;
+        reg [DOT_W-2:0] carry;
+        begin
+            a = {{(DOT_W - 2 * HEM_COS_W) {first[2*HEM_COS_W-1]}}, first};
+            b = {{(DOT_W - 2 * HEM_COS_W) {second[2*HEM_COS_W-1]}}, second};
+            c = {{(DOT_W - 2 * HEM_COS_W) {third[2*HEM_COS_W-1]}}, third};
+            carry = (a[DOT_W-2:0] & b[DOT_W-2:0]) | (a[DOT_W-2:0] & c[DOT_W-2:0]) |
               (b[DOT_W-2:0] & c[DOT_W-2:0]);
-      carry_save = {carry, 1'b0, a ^ b ^ c};
+            carry_save = {carry, 1'b0, a ^ b ^ c};
+        end
+    endfunction
+
+    wire [2*DOT_W-1:0] smp_cs01;
+    wire [2*DOT_W-1:0] smp_cs02;
+    wire [2*DOT_W-1:0] smp_cs12;
+    wire [  DOT_W-1:0] smp_dot01_sum;
+    wire [  DOT_W-1:0] smp_dot02_sum;
+    wire [  DOT_W-1:0] smp_dot12_sum;
+
+    assign smp_cs01 = carry_save(smp_p01x, smp_p01y, smp_p01z);
+    assign smp_cs02 = carry_save(smp_p02x, smp_p02y, smp_p02z);
+    assign smp_cs12 = carry_save(smp_p12x, smp_p12y, smp_p12z);
+
+    hem_add_cs #(
+        .WIDTH(DOT_W),
+        .SPLIT(DOT_W / 2)
+    ) u_dot01 (
+        .a  (smp_cs01[DOT_W-1:0]),
+        .b  (smp_cs01[2*DOT_W-1:DOT_W]),
+        .sum(smp_dot01_sum)
+    );
+
+    hem_add_cs #(
+        .WIDTH(DOT_W),
+        .SPLIT(DOT_W / 2)
+    ) u_dot02 (
+        .a  (smp_cs02[DOT_W-1:0]),
+        .b  (smp_cs02[2*DOT_W-1:DOT_W]),
+        .sum(smp_dot02_sum)
+    );
+
+    hem_add_cs #(
+        .WIDTH(DOT_W),
+        .SPLIT(DOT_W / 2)
+    ) u_dot12 (
+        .a  (smp_cs12[DOT_W-1:0]),
+        .b  (smp_cs12[2*DOT_W-1:DOT_W]),
+        .sum(smp_dot12_sum)
+    );
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            smp_x2_valid <= 1'b0;
+            smp_x2_eos   <= 1'b0;
+        end else begin
+            smp_x2_valid <= smp_x1_valid && !smp_clear;
+            smp_x2_eos   <= smp_x1_eos;
+        end
     end
-  endfunction
 
-  wire [2*DOT_W-1:0] smp_cs01;
-  wire [2*DOT_W-1:0] smp_cs02;
-  wire [2*DOT_W-1:0] smp_cs12;
-  wire [  DOT_W-1:0] smp_dot01_sum;
-  wire [  DOT_W-1:0] smp_dot02_sum;
-  wire [  DOT_W-1:0] smp_dot12_sum;
-
-  assign smp_cs01 = carry_save(smp_p01x, smp_p01y, smp_p01z);
-  assign smp_cs02 = carry_save(smp_p02x, smp_p02y, smp_p02z);
-  assign smp_cs12 = carry_save(smp_p12x, smp_p12y, smp_p12z);
-
-  hem_add_cs #(
-      .WIDTH(DOT_W),
-      .SPLIT(DOT_W / 2)
-  ) u_dot01 (
-      .a  (smp_cs01[DOT_W-1:0]),
-      .b  (smp_cs01[2*DOT_W-1:DOT_W]),
-      .sum(smp_dot01_sum)
-  );
-
-  hem_add_cs #(
-      .WIDTH(DOT_W),
-      .SPLIT(DOT_W / 2)
-  ) u_dot02 (
-      .a  (smp_cs02[DOT_W-1:0]),
-      .b  (smp_cs02[2*DOT_W-1:DOT_W]),
-      .sum(smp_dot02_sum)
-  );
-
-  hem_add_cs #(
-      .WIDTH(DOT_W),
-      .SPLIT(DOT_W / 2)
-  ) u_dot12 (
-      .a  (smp_cs12[DOT_W-1:0]),
-      .b  (smp_cs12[2*DOT_W-1:DOT_W]),
-      .sum(smp_dot12_sum)
-  );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      smp_x2_valid <= 1'b0;
-      smp_x2_eos   <= 1'b0;
-    end else begin
-      smp_x2_valid <= smp_x1_valid && !smp_clear;
-      smp_x2_eos   <= smp_x1_eos;
+    always @(posedge clk) begin
+        smp_x2_idx <= smp_x1_idx;
+        smp_x2_u   <= smp_x1_u;
+        smp_x2_d   <= smp_x1_d;
+        smp_dot01  <= $signed(smp_dot01_sum);
+        smp_dot02  <= $signed(smp_dot02_sum);
+        smp_dot12  <= $signed(smp_dot12_sum);
     end
-  end
 
-  always @(posedge clk) begin
-    smp_x2_idx <= smp_x1_idx;
-    smp_x2_u   <= smp_x1_u;
-    smp_x2_d   <= smp_x1_d;
-    smp_dot01  <= $signed(smp_dot01_sum);
-    smp_dot02  <= $signed(smp_dot02_sum);
-    smp_dot12  <= $signed(smp_dot12_sum);
-  end
+    // Reject pairs closer than the spread limit
+    wire signed [DOT_W-1:0] smp_limit_pos;
+    wire signed [DOT_W-1:0] smp_limit_neg;
+    wire                    smp_rej01;
+    wire                    smp_rej02;
+    wire                    smp_rej12;
+    wire                    smp_reject;
+    wire                    smp_push;
+    reg         [ATT_W-1:0] smp_ordinal;
 
-  // Reject pairs closer than the spread limit
-  wire signed [DOT_W-1:0] smp_limit_pos;
-  wire signed [DOT_W-1:0] smp_limit_neg;
-  wire                    smp_rej01;
-  wire                    smp_rej02;
-  wire                    smp_rej12;
-  wire                    smp_reject;
-  wire                    smp_push;
-  reg         [ATT_W-1:0] smp_ordinal;
+    assign smp_limit_pos = $signed(
+        {{(DOT_W - HEM_COS_W - HEM_COS_FRAC) {1'b0}}, reg_spread_cos, {HEM_COS_FRAC{1'b0}}}
+    );
+    assign smp_limit_neg = -smp_limit_pos;
+    assign smp_rej01 = (smp_dot01 > smp_limit_pos) || (smp_dot01 < smp_limit_neg);
+    assign smp_rej02 = (smp_dot02 > smp_limit_pos) || (smp_dot02 < smp_limit_neg);
+    assign smp_rej12 = (smp_dot12 > smp_limit_pos) || (smp_dot12 < smp_limit_neg);
+    assign smp_reject = smp_rej01 || (smp_3d && (smp_rej02 || smp_rej12));
+    assign smp_token_done = smp_x2_valid && !smp_clear;
+    assign smp_push = smp_token_done && (smp_x2_eos || !smp_reject);
 
-  assign smp_limit_pos = $signed(
-      {{(DOT_W - HEM_COS_W - HEM_COS_FRAC) {1'b0}}, reg_spread_cos, {HEM_COS_FRAC{1'b0}}}
-  );
-  assign smp_limit_neg = -smp_limit_pos;
-  assign smp_rej01 = (smp_dot01 > smp_limit_pos) || (smp_dot01 < smp_limit_neg);
-  assign smp_rej02 = (smp_dot02 > smp_limit_pos) || (smp_dot02 < smp_limit_neg);
-  assign smp_rej12 = (smp_dot12 > smp_limit_pos) || (smp_dot12 < smp_limit_neg);
-  assign smp_reject = smp_rej01 || (smp_3d && (smp_rej02 || smp_rej12));
-  assign smp_token_done = smp_x2_valid && !smp_clear;
-  assign smp_push = smp_token_done && (smp_x2_eos || !smp_reject);
-
-  // Number the delivered sets
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      smp_ordinal <= {ATT_W{1'b0}};
-    end else if (smp_clear) begin
-      smp_ordinal <= {ATT_W{1'b0}};
-    end else if (smp_push && !smp_x2_eos) begin
-      smp_ordinal <= smp_ordinal + 1'b1;
+    // Number the delivered sets
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            smp_ordinal <= {ATT_W{1'b0}};
+        end else if (smp_clear) begin
+            smp_ordinal <= {ATT_W{1'b0}};
+        end else if (smp_push && !smp_x2_eos) begin
+            smp_ordinal <= smp_ordinal + 1'b1;
+        end
     end
-  end
 
-  // Output queue, tagged with the fit so that a stop drops stale sets
-  wire [OUT_W-1:0] smp_out_push_data;
-  wire [OUT_W-1:0] smp_out_pop_data;
-  // Credits keep the queue from filling, so its full flag is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  // slang lint_off unused-but-set-net
-  wire             smp_out_full;
-  // slang lint_on unused-but-set-net
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire             smp_out_empty;
-  wire             smp_out_pop;
-  wire             smp_out_current;
+    // Output queue, tagged with the fit so that a stop drops stale sets
+    wire [OUT_W-1:0] smp_out_push_data;
+    wire [OUT_W-1:0] smp_out_pop_data;
+    // Credits keep the queue from filling, so its full flag is not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    // slang lint_off unused-but-set-net
+    wire             smp_out_full;
+    // slang lint_on unused-but-set-net
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire             smp_out_empty;
+    wire             smp_out_pop;
+    wire             smp_out_current;
 
-  assign smp_out_push_data = {
-    smp_gen, smp_x2_eos, smp_x2_eos ? {ATT_W{1'b0}} : smp_ordinal, smp_x2_idx, smp_x2_u, smp_x2_d
-  };
-  assign smp_out_current = !smp_out_empty && smp_active && (smp_out_pop_data[OUT_W-1] == smp_gen);
-  assign smp_out_pop = !smp_out_empty && (!smp_out_current || slv_set_ready);
+    assign smp_out_push_data = {
+        smp_gen,
+        smp_x2_eos,
+        smp_x2_eos ? {ATT_W{1'b0}} : smp_ordinal,
+        smp_x2_idx,
+        smp_x2_u,
+        smp_x2_d
+    };
+    assign smp_out_current = !smp_out_empty && smp_active && (smp_out_pop_data[OUT_W-1] == smp_gen);
+    assign smp_out_pop = !smp_out_empty && (!smp_out_current || slv_set_ready);
 
-  hem_fifo #(
-      .WIDTH(OUT_W),
-      .DEPTH(OUT_DEPTH)
-  ) u_out_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (smp_push),
-      .push_data(smp_out_push_data),
-      .full     (smp_out_full),
-      .pop      (smp_out_pop),
-      .pop_data (smp_out_pop_data),
-      .empty    (smp_out_empty),
-      .level    (smp_out_level)
-  );
+    hem_fifo #(
+        .WIDTH(OUT_W),
+        .DEPTH(OUT_DEPTH)
+    ) u_out_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     (smp_push),
+        .push_data(smp_out_push_data),
+        .full     (smp_out_full),
+        .pop      (smp_out_pop),
+        .pop_data (smp_out_pop_data),
+        .empty    (smp_out_empty),
+        .level    (smp_out_level)
+    );
 
-  // Present the head set
-  assign smp_set_valid = smp_out_current;
-  assign smp_set_eos = smp_out_pop_data[OUT_W-2];
-  assign smp_set_ordinal = smp_out_pop_data[OUT_W-3-:ATT_W];
-  assign smp_set_index = smp_out_pop_data[3*U_W+3*D_W+:3*IDX_W];
-  assign smp_set_u = smp_out_pop_data[3*D_W+:3*U_W];
-  assign smp_set_doppler = smp_out_pop_data[3*D_W-1:0];
+    // Present the head set
+    assign smp_set_valid = smp_out_current;
+    assign smp_set_eos = smp_out_pop_data[OUT_W-2];
+    assign smp_set_ordinal = smp_out_pop_data[OUT_W-3-:ATT_W];
+    assign smp_set_index = smp_out_pop_data[3*U_W+3*D_W+:3*IDX_W];
+    assign smp_set_u = smp_out_pop_data[3*D_W+:3*U_W];
+    assign smp_set_doppler = smp_out_pop_data[3*D_W-1:0];
 
 endmodule
