@@ -49,7 +49,7 @@ ELAB_FILES ?= rtl/hem_top.f
 
 COVERAGE_MIN ?= 90
 
-.PHONY: model-test robustness help lint lint-unit filelist-check test test-long elab elab-unit coverage formal mutants synth pnr clean
+.PHONY: mutant-proofs model-test robustness help lint lint-unit filelist-check test test-long elab elab-unit coverage formal mutants synth pnr clean
 
 help:
 	@echo "CI runs: make lint test elab"
@@ -165,6 +165,14 @@ formal:
 # Planted faults in copies of the tree
 mutants:
 	$(PYTHON) dv/mutants/run.py --all -j $(JOBS)
+
+# Equivalence proofs of the mutants listed in dv/mutants/proved.txt
+mutant-proofs:
+	@status=0; for job in $$(grep -v '^#' dv/mutants/proved.txt | awk '{print $$2}'); do \
+	    name=$$(basename $$job .eqy); echo "mutant-proofs: $$job"; \
+	    eqy -f -d build/mutant-proofs/$$name $$job > build/mutant-proofs-$$name.log 2>&1 || status=1; \
+	    tail -1 build/mutant-proofs-$$name.log; \
+	done; exit $$status
 
 # Full-size synthesis at the slow corner
 synth:

@@ -21,7 +21,8 @@ module hem_hypctl_chk (
     input logic        hyp_lab_start,
     input logic [2:0]  hyp_lab_sensor,
     input logic        hyp_res_valid,
-    input logic [2:0]  hyp_res_sensor
+    input logic [2:0]  hyp_res_sensor,
+    input logic [2:0]  bat_fill
 );
 
     logic        chk_fitting;
@@ -131,6 +132,13 @@ module hem_hypctl_chk (
         (hyp_res_valid && chk_any_result && !frm_commit) |-> (hyp_res_sensor > chk_result_sensor))
         else $error("hem_hypctl_chk: results out of sensor order");
 
+    // The batch mask marks exactly the slots filled so far, so the scorer never
+    // takes a slot that holds no hypothesis
+    a_mask_fill :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        hyp_batch_mask == (4'b1111 >> (3'd4 - bat_fill)))
+    else $error("hem_hypctl_chk: batch mask %b does not match fill %0d", hyp_batch_mask, bat_fill);
+
 endmodule
 
 bind hem_hypctl hem_hypctl_chk u_hem_hypctl_chk (
@@ -154,5 +162,6 @@ bind hem_hypctl hem_hypctl_chk u_hem_hypctl_chk (
     .hyp_lab_start   (hyp_lab_start),
     .hyp_lab_sensor  (hyp_lab_sensor),
     .hyp_res_valid   (hyp_res_valid),
-    .hyp_res_sensor  (hyp_res_sensor)
+    .hyp_res_sensor  (hyp_res_sensor),
+    .bat_fill        (bat_fill)
 );

@@ -15,6 +15,7 @@ from draw import COLUMNS, TABLE, read_table  # noqa: E402
 ROOT = Path(__file__).resolve().parents[2]
 UNITS = ROOT / "dv" / "mutants" / "units.txt"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.txt"
+PROVED = ROOT / "dv" / "mutants" / "proved.txt"
 WORK = ROOT / "build" / "mutants"
 COPY_ITEMS = ["rtl", "dv", "tools", "syn", "Makefile"]
 MAX_WAIVERS = 2
@@ -105,6 +106,12 @@ def main():
         problems.append(f"{len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
     problems += [f"waiver {key} has no reason" for key, reason in waivers.items() if not reason]
 
+    # A row proved equivalent names its proof job, which make mutant-proofs runs
+    proved = read_words(PROVED)
+    for key, job in proved.items():
+        if not job or not (ROOT / job.split()[0]).is_file():
+            problems.append(f"proved row {key} names no proof job that exists")
+
     if options.all:
         selected = [row for row in rows if row["unit"] in units]
     else:
@@ -131,6 +138,8 @@ def main():
             note = f" ({reason})" if reason else ""
             if status == "survived" and row["id"] in waivers:
                 note = f" (waived: {waivers[row['id']]})"
+            if status == "survived" and row["id"] in proved:
+                note = f" (proved equivalent: {proved[row['id']]})"
             print(f"mutants: {row['id']} {row['unit']} {row['file']}:{row['line']} {status}{note}", flush=True)
 
     with open(WORK / "results.tsv", "w") as table:
@@ -140,7 +149,7 @@ def main():
 
     killed = sum(1 for status in results.values() if status == "killed")
     failed = [key for key, status in results.items()
-              if status != "killed" and not (status == "survived" and key in waivers)]
+              if status != "killed" and not (status == "survived" and (key in waivers or key in proved))]
     for problem in problems:
         print(f"mutants: {problem}")
     print(f"mutants: {killed} killed, {len(failed)} not killed and not waived, results in {WORK / 'results.tsv'}")

@@ -62,6 +62,54 @@ def make_set(rng, dims, cfg, kind):
     return list(zip(rows, dopplers))
 
 
+def set_references(ordinal, cfg, vp):
+    """Unfolding references of one set in trial order, None when nothing is unfolded."""
+    if not cfg["unfold"]:
+        return [None]
+    if cfg["prior_valid"] and ordinal % 2 == 0:
+        return [vp]
+    k = cfg["alias_k"]
+    return [(solver_ref.sat(4 * t * cfg["alias_step"], 20), 0, 0) for t in range(-k, k + 1)]
+
+
+def make_wrap_set(rng, dims, cfg, reference):
+    """Random set with one sample whose residual against the reference sits exactly on a wrap boundary.
+
+    The sample is placed so that moving the y component of the reference by one LSB
+    moves rnd(u . v, 17) across the boundary, which needs uy nonzero.
+    """
+    period = 8 * cfg["vunamb"]
+    half = 4 * cfg["vunamb"]
+    samples = make_set(rng, dims, cfg, "random")
+    slot = rng.randrange(dims)
+    gen = direction(rng, dims)
+    for _ in range(100000):
+        u = next(gen)
+        p = sum(a * b for a, b in zip(u, reference))
+        q = solver_ref.rnd(p, 17)
+        below = solver_ref.rnd(p - u[1], 17)
+        above = solver_ref.rnd(p + u[1], 17)
+        # r + VU a multiple of P with r falling by one, or r + VU + 1 with r rising by one
+        if (below < q or above < q) and q % 4 == 0:
+            offset = half + q
+        elif (below > q or above > q) and q % 4 == 3:
+            offset = half + q + 1
+        else:
+            continue
+        step = period // 4
+        base = -offset // 4
+        d = base + step * round((samples[slot][1] - base) / step)
+        while d > 32767:
+            d -= step
+        while d < -32768:
+            d += step
+        samples[slot] = (u, d)
+        r = 4 * d + q
+        assert (r + half) % period in (0, period - 1), "wrap set off the boundary"
+        return samples
+    raise RuntimeError("no direction reaches a wrap boundary")
+
+
 def random_config(rng, dims, unfold, prior_valid, alias_k):
     vunamb = rng.randint(2000, 40000)
     return dict(
@@ -79,9 +127,12 @@ def main():
     parser.add_argument("--out", required=True)
     args, plusargs = parser.parse_known_args()
     seed = 1
+    wrap_fits = False
     for arg in plusargs:
         if arg.startswith("+seed="):
             seed = int(arg.split("=", 1)[1])
+        elif arg == "+wrap_sets":
+            wrap_fits = True
     rng = random.Random(seed)
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
@@ -106,6 +157,17 @@ def main():
         cfg["cond_thr"] = 0
         cfg["directed"] = True
         fits.append(cfg)
+    # Directed fits with samples on a wrap boundary of their reference
+    if wrap_fits:
+        for dims in (2, 3):
+            for prior_valid in (0, 1):
+                cfg = random_config(rng, dims, 1, prior_valid, rng.randint(0, 3))
+                cfg["vunamb"] = rng.randint(512, 30000)
+                cfg["alias_step"] = rng.randint(1, 2 * cfg["vunamb"] - 1)
+                cfg["cond_thr"] = 1
+                cfg["wrap"] = True
+                fits.append(cfg)
+        print("solver_prep: 4 fits with samples on a wrap boundary")
 
     fit_lines = []
     set_lines = []
@@ -123,8 +185,13 @@ def main():
         if cfg.get("directed"):
             kinds = ["near_singular"] * 10 + ["saturating"] * 20 + ["singular"] * 3 + ["random"] * 10
             rng.shuffle(kinds)
+        if cfg.get("wrap"):
+            kinds = ["wrap"] * 40
         for ordinal, kind in enumerate(kinds):
-            samples = make_set(rng, dims, cfg, kind)
+            if kind == "wrap":
+                samples = make_wrap_set(rng, dims, cfg, rng.choice(set_references(ordinal, cfg, vp)))
+            else:
+                samples = make_set(rng, dims, cfg, kind)
             sets.append(samples)
             hyps = solver_ref.set_hypotheses(samples, ordinal, dims, cfg, vp)
             for velocity, first in hyps:
