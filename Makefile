@@ -52,7 +52,7 @@ COVERAGE_MIN ?= 90
 .PHONY: mutant-proofs model-test robustness help lint lint-unit filelist-check test test-long elab elab-unit coverage formal mutants synth pnr clean
 
 help:
-	@echo "CI runs: make lint test elab"
+	@echo "CI runs: make lint elab mutants test"
 	@echo "Targets: lint lint-unit UNIT=m test test-long elab elab-unit UNIT=m coverage formal mutants synth pnr clean filelist-check"
 
 # Compare file lists with the files on disk
