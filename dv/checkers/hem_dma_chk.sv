@@ -73,9 +73,17 @@ module hem_dma_chk (
     logic [12:0] load_count;
     logic        ar_new;
     logic        aw_new;
+    int          aw_queued;
+    int          aw_head_len;
+    logic        w_len_known;
+    int          w_len;
 
     assign ar_new = m_axi_arvalid && !ar_pending;
     assign aw_new = m_axi_awvalid && !aw_pending;
+
+    // Length of the burst the current write beat belongs to
+    assign w_len_known = aw_queued != 0 || aw_new;
+    assign w_len = aw_queued != 0 ? aw_head_len : int'(m_axi_awlen);
 
     // Track transactions and phases
     always @(posedge clk or negedge rst_n) begin
@@ -86,6 +94,8 @@ module hem_dma_chk (
             w_beats_sent    <= 0;
             w_beat_in_burst <= 0;
             aw_lengths.delete();
+            aw_queued       <= 0;
+            aw_head_len     <= 0;
             records_seen <= 0;
             loading      <= 1'b0;
             streaming    <= 1'b0;
@@ -106,13 +116,7 @@ module hem_dma_chk (
             end
             if (m_axi_wvalid && m_axi_wready) begin
                 w_beats_sent <= w_beats_sent + 1;
-                if (aw_lengths.size() == 0) begin
-                    $error("hem_dma_chk: write beat with no burst address issued");
-                end else begin
-                    if (m_axi_wlast != (w_beat_in_burst == aw_lengths[0])) begin
-                        $error("hem_dma_chk: wlast %0b on beat %0d of a burst of length %0d",
-                               m_axi_wlast, w_beat_in_burst, aw_lengths[0] + 1);
-                    end
+                if (aw_lengths.size() != 0) begin
                     if (w_beat_in_burst == aw_lengths[0]) begin
                         void'(aw_lengths.pop_front());
                         w_beat_in_burst <= 0;
@@ -121,6 +125,8 @@ module hem_dma_chk (
                     end
                 end
             end
+            aw_queued   <= aw_lengths.size();
+            aw_head_len <= aw_lengths.size() != 0 ? aw_lengths[0] : 0;
             if (frm_desc_start) begin
                 desc_phase <= 1'b1;
             end else if (dma_desc_done) begin
@@ -155,6 +161,15 @@ module hem_dma_chk (
     assert property (@(posedge clk)
         !rst_n && reset_held |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready)
     else $error("hem_dma_chk: valid or ready high during reset");
+
+    // Fixed identifiers, in reset too
+    a_arid_zero :
+    assert property (@(posedge clk) m_axi_arid == 4'd0)
+    else $error("hem_dma_chk: arid %0d", $sampled(m_axi_arid));
+
+    a_awid_zero :
+    assert property (@(posedge clk) m_axi_awid == 4'd0)
+    else $error("hem_dma_chk: awid %0d", $sampled(m_axi_awid));
 
     // Read address channel
     a_ar_hold :
@@ -239,9 +254,31 @@ module hem_dma_chk (
     ))
     else $error("hem_dma_chk: write data changed while waiting");
 
+    // Write data only for a burst whose address is already on the bus. The bus allows
+    // data ahead of its address, but this DMA never sends it.
     a_w_after_aw :
     assert property (@(posedge clk) disable iff (!rst_n) w_beats_sent <= aw_beats_issued)
-    else $error("hem_dma_chk: %0d write beats for %0d issued", w_beats_sent, aw_beats_issued);
+    else
+        $error(
+            "hem_dma_chk: %0d write beats for %0d addressed, a design rule of this DMA and not a bus rule",
+            $sampled(w_beats_sent),
+            $sampled(aw_beats_issued)
+        );
+
+    a_w_announced :
+    assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> w_len_known)
+    else $error("hem_dma_chk: write beat before its burst address, a design rule of this DMA and not a bus rule");
+
+    a_wlast :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_axi_wvalid && w_len_known |-> m_axi_wlast == (w_beat_in_burst == w_len))
+    else
+        $error(
+            "hem_dma_chk: wlast %0b on beat %0d of a burst of length %0d",
+            $sampled(m_axi_wlast),
+            $sampled(w_beat_in_burst),
+            $sampled(w_len) + 1
+        );
 
     a_write_outst :
     assert property (@(posedge clk) disable iff (!rst_n) write_outst >= 0)

@@ -12,6 +12,7 @@ module hem_hypctl_chk (
     input logic [12:0] hyp_fit_accepted,
     input logic        hyp_fit_3d,
     input logic        slv_hyp_valid,
+    input logic        slv_hyp_eos,
     input logic        hyp_hyp_ready,
     input logic        hyp_batch_valid,
     input logic [3:0]  hyp_batch_mask,
@@ -25,6 +26,11 @@ module hem_hypctl_chk (
     input logic [2:0]  bat_fill
 );
 
+    // Up to four batches are undecided when the marker is taken, each decided in 14
+    // cycles, plus 16 for the last pops, the dispatch and the stop. Scorer time is
+    // left out because it grows with the detection count.
+    localparam int FINISH_WORK = 4 * 14 + 16;
+
     logic        chk_fitting;
     logic [9:0]  chk_scored;
     logic [2:0]  chk_in_flight;
@@ -33,6 +39,12 @@ module hem_hypctl_chk (
     logic [2:0]  chk_result_sensor;
     logic        chk_any_result;
     logic [2:0]  batch_size;
+    logic        chk_eos_taken;
+    logic [7:0]  chk_eos_work;
+    logic        scorer_owned;
+
+    // Cycles in which a batch waits at the scorer or for its result
+    assign scorer_owned = (chk_in_flight != 3'd0) || (hyp_batch_valid && !scr_batch_ready);
 
     assign batch_size = 3'(hyp_batch_mask[0]) + 3'(hyp_batch_mask[1]) + 3'(hyp_batch_mask[2])
                       + 3'(hyp_batch_mask[3]);
@@ -70,6 +82,22 @@ module hem_hypctl_chk (
         end
     end
 
+    // Count the controller's own cycles after the end-of-supply marker
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            chk_eos_taken <= 1'b0;
+            chk_eos_work <= '0;
+        end else if (hyp_fit_start) begin
+            chk_eos_taken <= 1'b0;
+            chk_eos_work <= '0;
+        end else begin
+            if (slv_hyp_valid && hyp_hyp_ready && slv_hyp_eos) chk_eos_taken <= 1'b1;
+            if (chk_eos_taken && chk_fitting && !scorer_owned && chk_eos_work != 8'hFF) begin
+                chk_eos_work <= chk_eos_work + 1'b1;
+            end
+        end
+    end
+
     // Hypotheses scored never exceed the budget
     a_budget: assert property (@(posedge clk) disable iff (!rst_n)
         (hyp_batch_valid && scr_batch_ready) |-> (chk_scored + 10'(batch_size) <= 10'(reg_budget)))
@@ -99,6 +127,12 @@ module hem_hypctl_chk (
     a_stop_clean: assert property (@(posedge clk) disable iff (!rst_n)
         hyp_fit_stop |-> (chk_in_flight == 3'd0 && !hyp_batch_valid))
         else $error("hem_hypctl_chk: fit stopped with batches in flight");
+
+    // The fit stops within FINISH_WORK cycles of the marker, not counting scorer time
+    a_finish: assert property (@(posedge clk) disable iff (!rst_n)
+        (chk_fitting && chk_eos_taken) |-> (chk_eos_work < FINISH_WORK))
+        else $error("hem_hypctl_chk: fit still running %0d cycles after the end-of-supply marker",
+                    $sampled(chk_eos_work));
 
     // Fit parameters hold from start to stop
     a_fit_stable: assert property (@(posedge clk) disable iff (!rst_n)
@@ -153,6 +187,7 @@ bind hem_hypctl hem_hypctl_chk u_hem_hypctl_chk (
     .hyp_fit_accepted(hyp_fit_accepted),
     .hyp_fit_3d      (hyp_fit_3d),
     .slv_hyp_valid   (slv_hyp_valid),
+    .slv_hyp_eos     (slv_hyp_eos),
     .hyp_hyp_ready   (hyp_hyp_ready),
     .hyp_batch_valid (hyp_batch_valid),
     .hyp_batch_mask  (hyp_batch_mask),

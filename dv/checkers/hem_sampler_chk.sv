@@ -3,7 +3,9 @@
 module hem_sampler_chk (
     input logic         clk,
     input logic         rst_n,
+    input logic [  8:0] reg_budget,
     input logic         hyp_fit_start,
+    input logic         hyp_fit_3d,
     input logic         hyp_fit_stop,
     input logic         smp_active,
     input logic         smp_3d,
@@ -30,6 +32,9 @@ module hem_sampler_chk (
   logic        fit_open;
   int          eos_count;
   int          pushed_count;
+  int          sets_taken;
+  int          reads_made;
+  int          reads_max;
 
   assign index0 = smp_set_index[11:0];
   assign index1 = smp_set_index[23:12];
@@ -51,6 +56,32 @@ module hem_sampler_chk (
       if (smp_marker_push) pushed_count <= pushed_count + 1;
     end
   end
+
+  // Count sets and random reads in each fit, at most 4 BUDGET attempts of m reads
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sets_taken <= 0;
+      reads_made <= 0;
+      reads_max  <= 0;
+    end else if (hyp_fit_start) begin
+      sets_taken <= 0;
+      reads_made <= 0;
+      reads_max  <= 4 * (hyp_fit_3d ? 3 : 2) * int'(reg_budget);
+    end else begin
+      if (take && !smp_set_eos) sets_taken <= sets_taken + 1;
+      if (smp_rd_valid) reads_made <= reads_made + 1;
+    end
+  end
+
+  // Sets are numbered from 0 in each fit
+  a_ordinal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        smp_set_valid && !smp_set_eos |-> int'(smp_set_ordinal) == sets_taken)
+  else $error("hem_sampler_chk: set ordinal %0d, expected %0d in %m", $sampled(smp_set_ordinal), $sampled(sets_taken));
+
+  a_reads_max :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_made <= reads_max)
+  else $error("hem_sampler_chk: %0d random reads in a fit, limit %0d in %m", $sampled(reads_made), $sampled(reads_max));
 
   // Indices of a set are below A and distinct
   a_index_range :
@@ -130,7 +161,9 @@ endmodule
 bind hem_sampler hem_sampler_chk u_hem_sampler_chk (
     .clk            (clk),
     .rst_n          (rst_n),
+    .reg_budget     (reg_budget),
     .hyp_fit_start  (hyp_fit_start),
+    .hyp_fit_3d     (hyp_fit_3d),
     .hyp_fit_stop   (hyp_fit_stop),
     .smp_active     (smp_active),
     .smp_3d         (smp_3d),

@@ -43,6 +43,7 @@ module hem_store_chk (
 
     logic [1:0][2:0] chk_state;
     logic [2:0] chk_next_fit;
+    logic       chk_next_load;
 
     assign chk_state[0] = sto_half_state[2:0];
     assign chk_state[1] = sto_half_state[5:3];
@@ -68,6 +69,42 @@ module hem_store_chk (
             chk_next_fit <= chk_next_fit + 3'd1;
         end
     end
+
+    // Half of the next list load
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            chk_next_load <= 1'b0;
+        end else if (frm_commit) begin
+            chk_next_load <= 1'b0;
+        end else if (dma_load_start) begin
+            chk_next_load <= !chk_next_load;
+        end
+    end
+
+    // Ready flags follow the half states
+    a_load_ready_state :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sto_load_ready == (chk_state[chk_next_load] == EMPTY && chk_state[0] != LOADING && chk_state[1] != LOADING))
+    else
+        $error(
+            "hem_store_chk: load ready %0b with half %0d next and states %0d %0d in %m",
+            $sampled(sto_load_ready),
+            $sampled(chk_next_load),
+            $sampled(chk_state[0]),
+            $sampled(chk_state[1])
+        );
+
+    a_fit_ready_state :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sto_fit_ready == (chk_state[chk_next_fit[0]] == READY && chk_state[0] != FITTING && chk_state[1] != FITTING))
+    else
+        $error(
+            "hem_store_chk: fit ready %0b with half %0d next and states %0d %0d in %m",
+            $sampled(sto_fit_ready),
+            $sampled(chk_next_fit[0]),
+            $sampled(chk_state[0]),
+            $sampled(chk_state[1])
+        );
 
     // Requests reach only the owner's half
     a_dcu_into_loading :
