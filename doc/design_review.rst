@@ -1,0 +1,145 @@
+Design review
+=============
+
+The architecture plan was reviewed before design work by reviewers who had only
+the requirements and the plan. A second review of the plan worked further cases
+through it. Each row below is a fault that was shown with a concrete case, the
+fix now in the specification, and the test or run that covers it. Test names
+are those of the top-level test list (``dv/tests/lists/top.list``) and the unit
+test lists, run by ``make test`` unless marked long.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 32 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A guardrail or tunnel list where every minimal set fails the spread
+       check. The sampler runs dry and the controller waits for a full batch
+       forever. The same hang follows when the supply ends with a partial batch.
+     - serious (hang)
+     - The sampler sends an end-of-supply marker. The controller closes a
+       partial or empty batch at the marker, and a fit without hypotheses is
+       low-consensus.
+     - ``top_tunnel``, ``top_guardrail_sign`` and ``top_all_degenerate`` run to frame done and match the model.
+   * - Seed 0 makes the XOR reseed of one slot all-zero, so that slot repeats
+       one index forever.
+     - serious (hang)
+     - The reseed replaces a zero state with a fixed nonzero constant, and a
+       slot gives up after 16 candidates.
+     - ``top_seed0_6s`` (seed 0 at six sensors, so sensor 2 starts from a zero state), and the sampler unit tests ``hem_sampler_seed1`` to ``_seed3`` with seed 0 at every sensor index.
+   * - A truck holds most of a side radar's view. The prior scores below the
+       low-consensus threshold, is rejected, and the truck fit wins. A 1%
+       odometry scale error at 30 m/s rejects the prior in a static scene.
+     - serious (wrong fit)
+     - The prior is judged by the best in-envelope inlier ratio against a
+       separate, lower ``PRIOR_REJECT`` threshold, and while the prior stands an
+       out-of-envelope hypothesis never wins.
+     - ``top_truck`` and ``top_odometry_scale``. In both scenes the model keeps the prior and the winner at the true speed, and the RTL matches the model.
+   * - Only an unambiguous velocity changes between frames, or the mounts keep
+       their reset values after a reset. Stale unfolding reciprocals and mount
+       matrices make aliased stationary returns look moving.
+     - serious (wrong labels)
+     - Mount matrices and wrap reciprocals are recomputed at every accepted
+       START, and START is refused when unfolding is on with an unambiguous
+       velocity below 1 m/s.
+     - ``top_stale_constants`` (two frames that differ only in the unambiguous velocity), ``top_reset_lists`` and ``top_reset_labels`` (first frame after a reset), and ``top_illegal_config``.
+   * - Highway speed with unfolding and no prior. Every forward stationary
+       return carries the same fold, so no minimal set yields the true velocity.
+     - serious (corner case fails)
+     - Each set is expanded into trial hypotheses (see the second review, case
+       2, for the final form).
+     - ``top_highway_prior`` and ``top_highway_no_prior``.
+   * - A list of exactly m detections gives a residual sum of 0 and an infinite
+       inverse variance, so one noisy sensor dominates fusion.
+     - serious (wrong twist)
+     - The residual variance is taken over n - m degrees of freedom and floored
+       at ``NOISE_VAR``, and a sensor below ``MIN_INLIERS`` is low-consensus and
+       left out of fusion.
+     - ``top_lists_0123`` (lists of 0 to 3 detections) for the low-consensus rule. The variance floor is part of the refiner, which has not
+       been built.
+   * - On a short list with early stop, whether batch b + 1 is scored depends on
+       whether the hypothesis FIFO had filled, so the result depends on timing.
+       Budget 1 with a prior scores four hypotheses.
+     - serious (nondeterminism)
+     - Batch b + 1 is always completed and counted, nothing after it starts
+       before the decision on b, and each batch is capped at the remaining
+       budget.
+     - ``top_short_budget1`` to ``top_short_budget5`` (short lists, early stop on, random bus timing), the formal proof ``dv/formal/hem_hypctl.sby`` (at most two batches in flight, never more than the budget) and the controller unit tests.
+   * - One LFSR step per candidate makes the candidate after a rejection the old
+       one shifted by a bit, so indices cluster after rejections.
+     - minor (biased draw)
+     - Each candidate is taken after a 16-step leap-forward in one cycle.
+     - The sampler unit tests compare the drawn index sequence with the model and print the chi-square of the index histogram at A = 3,072.
+   * - Every sensor is low-consensus or missing with a valid prior at 30 m/s,
+       and fusion falls back to zero speed.
+     - minor
+     - Fallback values come from the prior twist when it is valid, else zero,
+       with the degenerate flag.
+     - Not built yet (fusion). The rule is in the specification.
+   * - Distinct read IDs would let bursts return out of order, changing the
+       accepted ordinals and the sampled sets with bus timing.
+     - minor
+     - One ARID for every read, ordinals in input order.
+     - ``top_determinism`` (one scene under three bus timings, bit-identical images) and every ``+bus=random`` test.
+   * - The multiplier and cycle budgets of the plan were too low.
+     - minor (budget)
+     - Budgets restated in the plan.
+     - ``top_latency`` measures 110,981 cycles at full size against the 150,000 of the requirements.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 32 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 3-D, early stop, valid prior, a truck holding 60% of the view and an
+       odometry error inside the envelope. The early-stop ratio taken from the
+       overall best (the truck) ends the fit after about 24 hypotheses, and in
+       about a third of frames no all-static set was drawn. The prior is then
+       rejected and the truck wins.
+     - serious (wrong fit)
+     - While the prior is valid the early-stop ratio comes from the in-envelope
+       best, and the prior is judged only when the fit has ended.
+     - ``top_truck_3d_es``.
+   * - No prior, unfolding on, side radar at 40 m/s with v\ :sub:`u` of 15 m/s.
+       Stationary returns span three aliases, three samples rarely share one,
+       and the sensor ends low-consensus with every label ambiguous.
+     - serious (wrong labels)
+     - The common alias is replaced by 2 ``ALIAS_K`` + 1 trial speeds spaced
+       less than 2 v\ :sub:`u` apart, and every sample is unfolded to the alias
+       nearest its trial prediction.
+     - ``top_side_alias`` (six sensors at 40 m/s with v\ :sub:`u` of 15 m/s and no prior). The model finds the true speed at every sensor and the RTL matches it.
+   * - A flat guardrail scene with one overhead sign. The sign gives an
+       elevation span above the threshold, the sensor stays in 3-D, nearly
+       every set is ill-conditioned, and about half of the frames end
+       low-consensus.
+     - serious (wrong labels)
+     - Spans are measured on 64-bin histograms with 1/32 of the accepted
+       detections trimmed at each end.
+     - ``top_guardrail_sign``. Every sensor falls back to 2-D with ``DEGENERATE`` and ``FALLBACK_2D``.
+   * - Two centreline radars, the front one 1 degree off. Fusion fits vy and
+       yaw rate exactly to both, the predicted front velocity equals the
+       measured one, and the mount-yaw monitor reads about 0.
+     - serious (missed flag)
+     - Each sensor is compared with the twist solved without its own
+       information, unobservable states taken from the prior, and the average
+       is held when no such prediction exists.
+     - Not built yet (fusion). The rule is in the specification.
+   * - Unfolding on and a valid prior of 0 m/s at a true 40 m/s. Every sample is
+       unfolded against the wrong prior, no hypothesis near the truth is formed,
+       and the sensor is lost when the prior is rejected.
+     - serious (lost sensor)
+     - With a valid prior, sets alternate in draw order between unfolding
+       against the prior and the trial expansion.
+     - ``top_wrong_prior`` (prior of 0 m/s at 40 m/s). Every sensor gets ``PRIOR_REJECTED`` and a winner at the true speed.
