@@ -24,6 +24,7 @@ module hem_dcu (
 );
 
     `include "hem_params.vh"
+    `include "hem_fixed.vh"
     `include "hem_formats.vh"
 
     localparam integer ROWS = 3;
@@ -72,21 +73,6 @@ module hem_dcu (
     integer                       row;
     integer                       col;
 
-    // Round a Q2.34 value to Q1.17 and clamp
-    function automatic signed [HEM_COS_W-1:0] round_product;
-        input signed [PRODUCT_W-1:0] value;
-        reg signed [PRODUCT_W-1:0] rounded;
-        begin
-            rounded = (value + 36'sd65536) >>> 17;
-            if (rounded > 36'sd131071) begin
-                round_product = COS_MAX;
-            end else if (rounded < -36'sd131072) begin
-                round_product = COS_MIN;
-            end else begin
-                round_product = $signed(rounded[HEM_COS_W-1:0]);
-            end
-        end
-    endfunction
 
     // Clamp a rounded row sum, the rounding constant already added
     function automatic signed [HEM_COS_W-1:0] clamp_sum;
@@ -194,8 +180,8 @@ module hem_dcu (
 
     // Round the sensor-frame direction and pick the mount matrix
     always @(posedge clk) begin
-        dcu_us_s22[0] <= round_product(dcu_cc_s21);
-        dcu_us_s22[1] <= round_product(dcu_cs_s21);
+        dcu_us_s22[0] <= hem_mul17_round(dcu_cc_s21);
+        dcu_us_s22[1] <= hem_mul17_round(dcu_cs_s21);
         dcu_us_s22[2] <= dcu_se_s21;
         case (dcu_sensor_d[ST_SENSOR])
             3'd0:    dcu_matrix_s22 <= dcu_mount_mat[0*MATRIX_W+:MATRIX_W];

@@ -17,6 +17,7 @@ module hem_mount (
 );
 
     `include "hem_params.vh"
+    `include "hem_fixed.vh"
 
     localparam integer ENTRIES = 9;
     localparam integer MAT_W = HEM_SENSORS * ENTRIES;
@@ -97,21 +98,6 @@ module hem_mount (
     reg signed [       SUM_W-1:0] dcu_sum;
     reg signed [   HEM_COS_W-1:0] dcu_new_value;
 
-    // Round a Q2.34 product to Q1.17 and clamp
-    function automatic signed [HEM_COS_W-1:0] round_product;
-        input signed [PRODUCT_W-1:0] value;
-        reg signed [PRODUCT_W-1:0] rounded;
-        begin
-            rounded = (value + 36'sd65536) >>> 17;
-            if (rounded > 36'sd131071) begin
-                round_product = COS_MAX;
-            end else if (rounded < -36'sd131072) begin
-                round_product = COS_MIN;
-            end else begin
-                round_product = $signed(rounded[HEM_COS_W-1:0]);
-            end
-        end
-    endfunction
 
     // Pick one sensor's angle
     function automatic [HEM_ANGLE_W-1:0] sensor_angle;
@@ -328,7 +314,7 @@ module hem_mount (
     always @(posedge clk) begin
         dcu_dest_s2 <= dcu_dest_s1;
         dcu_op_s2   <= dcu_op_s1;
-        dcu_term_s2 <= round_product(dcu_product_s1);
+        dcu_term_s2 <= hem_mul17_round(dcu_product_s1);
     end
 
     // Accumulate into the working matrix
