@@ -413,8 +413,9 @@ In 2-D, with the x and y cosines only:
 In 3-D, D is the determinant of the 3x3 matrix of cosines and N\ :sub:`c` the
 determinant with column c replaced by b, all exact.
 
-The set is dropped when ``|D| < COND_THR * 2^18`` in 2-D or
-``|D| < COND_THR * 2^35`` in 3-D. Otherwise each component is
+The set is dropped when D is 0, or when ``|D| < COND_THR * 2^18`` in 2-D or
+``|D| < COND_THR * 2^35`` in 3-D, so a ``COND_THR`` of 0 still drops a singular
+set. Otherwise each component is
 ``sat(q, 20)``, where, after negating N and D together when D < 0,
 q = ``floor((N * 2^18 + D) / (2 D))``. This is N 2\ :sup:`17` / D rounded half
 up. vz is 0 in 2-D. The quotient must be exact. The intended form is a

@@ -384,7 +384,7 @@ def solve_set(samples, m, cond_thr):
     if m == 2:
         (ux0, uy0), (ux1, uy1) = [(sample[0], sample[1]) for sample in samples[:2]]
         det = ux0 * uy1 - uy0 * ux1
-        if abs(det) < cond_thr << 18:
+        if det == 0 or abs(det) < cond_thr << 18:
             return None
         nx = b[0] * uy1 - b[1] * uy0
         ny = ux0 * b[1] - ux1 * b[0]
@@ -395,7 +395,7 @@ def solve_set(samples, m, cond_thr):
         )
     rows = [list(sample[:3]) for sample in samples[:3]]
     det = det3(rows)
-    if abs(det) < cond_thr << 35:
+    if det == 0 or abs(det) < cond_thr << 35:
         return None
     result = []
     for column in range(3):
