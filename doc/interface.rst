@@ -703,6 +703,11 @@ fit completes and are cleared when a START is accepted.
 The drop counters saturate at 16 bits. An address that is not in these tables
 is unmapped.
 
+A read of ``STATUS`` in the APB access right after the ``CTRL`` write already
+shows the outcome of the START (``BUSY`` for an accepted one, ``CFG_ERR`` or
+``BUSY_ERR`` for a refused or ignored one). ``IRQ_STATUS``, the counters and
+``irq`` show it from the second access after the ``CTRL`` write.
+
 Legal configuration
 ~~~~~~~~~~~~~~~~~~~
 
@@ -785,9 +790,10 @@ Contention
        labels remain.
    * - AXI reads and writes
      - The read and write channels run independently and the block assumes no
-       order between them. Label arrays and the ego record must not overlap the
-       descriptor table or any list of the same frame, or the outcome is
-       undefined.
+       order between them. Label arrays must not overlap the descriptor table
+       or any list of the same frame, or the outcome is undefined. The ego
+       record may overlap them, because it is written after every read of the
+       frame (after reset both addresses are 0).
 
 Software header
 ---------------

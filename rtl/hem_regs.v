@@ -317,6 +317,9 @@ module hem_regs (
     reg                       reg_busy_err;
     reg                       reg_axi_err;
     reg  [         IRQ_W-1:0] reg_irq_status;
+    wire                      reg_start_accept;
+    wire                      reg_start_refuse;
+    wire                      reg_start_busy;
     reg  [         IRQ_W-1:0] reg_irq_enable;
     wire [         IRQ_W-1:0] reg_irq_set;
     wire [         IRQ_W-1:0] reg_irq_clear;
@@ -668,9 +671,16 @@ module hem_regs (
     end
 
     // Pad the word tables to a power of two, so that reads past the last word give zero
-    assign reg_cfg_pad  = {{((32 - CFG_WORDS) * 32) {1'b0}}, reg_cfg_flat};
+    assign reg_cfg_pad = {{((32 - CFG_WORDS) * 32) {1'b0}}, reg_cfg_flat};
     assign reg_scfg_pad = {{((64 - SCFG_WORDS) * 16) {1'b0}}, reg_scfg_flat};
-    assign reg_cnt_pad  = {{((8 - COUNTERS) * 32) {1'b0}}, reg_cnt_flat};
+    assign reg_cnt_pad = {{((8 - COUNTERS) * 32) {1'b0}}, reg_cnt_flat};
+
+    // Fold in a START that the frame controller has not acted on yet. The read
+    // data of the access right after the CTRL write is taken in that cycle, and
+    // software polls BUSY there.
+    assign reg_start_accept = reg_start && reg_cfg_legal && !frm_busy;
+    assign reg_start_refuse = reg_start && !reg_cfg_legal && !frm_busy;
+    assign reg_start_busy = reg_start && frm_busy;
 
     // Select the read data
     always @(*) begin
@@ -680,10 +690,10 @@ module hem_regs (
                 REG_ID[4:2]:           reg_read_mux = HEM_ID_VALUE;
                 REG_STATUS[4:2]: begin
                     reg_read_mux = 32'd0;
-                    reg_read_mux[STATUS_BUSY]    = frm_busy;
-                    reg_read_mux[STATUS_CFG_ERR] = reg_cfg_err;
-                    reg_read_mux[STATUS_BUSY_ERR] = reg_busy_err;
-                    reg_read_mux[STATUS_AXI_ERR] = reg_axi_err;
+                    reg_read_mux[STATUS_BUSY] = frm_busy || reg_start_accept;
+                    reg_read_mux[STATUS_CFG_ERR] = reg_start_refuse || (reg_cfg_err && !reg_start_accept);
+                    reg_read_mux[STATUS_BUSY_ERR] = reg_start_busy || (reg_busy_err && !reg_start_accept);
+                    reg_read_mux[STATUS_AXI_ERR] = reg_axi_err && !reg_start_accept;
                 end
                 REG_IRQ_STATUS[4:2]:   reg_read_mux = {{(32 - IRQ_W) {1'b0}}, reg_irq_status};
                 REG_IRQ_ENABLE[4:2]:   reg_read_mux = {{(32 - IRQ_W) {1'b0}}, reg_irq_enable};
