@@ -80,10 +80,14 @@ lint: filelist-check
 	@for build in $(BUILDS); do \
 	    top=$${build%%:*}; list=$${build#*:}; \
 	    echo "lint: verilator $$top ($$list)"; \
-	    $(VERILATOR_LINT) -f $$list -f $(MACRO_LIST) --top-module $$top; \
+	    $(VERILATOR_LINT) -f $$list -f $(MACRO_LIST) --top-module $$top || exit 1; \
 	    echo "lint: slang $$top ($$list)"; \
-	    $(SLANG_LINT) -f $$list -f $(MACRO_LIST) --top $$top; \
+	    $(SLANG_LINT) -f $$list -f $(MACRO_LIST) --top $$top || exit 1; \
 	done
+	@echo "lint: C register header"
+	@printf '#include "hem_regs.h"\nint main(void) { return HEM_REG_STATUS != 0x008; }\n' > build/header_check.c
+	@cc -std=c99 -Wall -Wextra -pedantic -Werror -Isw -o build/header_check build/header_check.c
+	@./build/header_check
 	@echo "lint: passed"
 
 # Lint one module, finding its submodules in rtl/
