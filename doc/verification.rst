@@ -72,6 +72,13 @@ scenes through the model against the requirement figures.
      - ``top_latency`` (6 x 4,096 detections, 3-D, budget 256, read latency
        64)
 
+Three further lists push at the limits. ``review_front.list`` holds
+front-end cases such as a count of exactly 4,096, label arrays ending on a 4 KB
+boundary and errors on the last beat or burst of a frame. ``review_fit.list``
+holds fit-side cases such as saturating velocities, unfolding indices of 7 and
+8, budgets of 1, 255 and 256 and accepted counts at m and m - 1.
+``coverage.list`` sweeps the early-stop table and the saturated label fields.
+
 Unit tests cover what is hard to reach from the top: the CORDIC and mount
 rotation against float64 trigonometry (``dcu_*``), the sampler's draw sequence
 and index histogram at an awkward accepted count (``hem_sampler_*``), the
