@@ -660,8 +660,8 @@ DMA, ingest, DCU and store
 Fit side
 ~~~~~~~~
 
-* ``sto_fit_ready`` is high when the half of the next sensor to fit is READY,
-  and ``sto_fit_*`` shows that half's metadata while it is READY or FITTING.
+* ``sto_fit_ready`` is high when the half of the next sensor to fit is READY
+  and no half is FITTING, and ``sto_fit_*`` shows that half's metadata while it is READY or FITTING.
   ``hyp_fit_take`` makes it FITTING. ``hyp_lab_start`` makes the FITTING half
   LABELING, and ``lab_done`` makes the LABELING half EMPTY.
 * The fit scan port accepts a row request (``scr_scan_valid``,
