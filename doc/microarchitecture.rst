@@ -604,8 +604,11 @@ response. Every sensor flag is known before the ego record is written.
 Unit hand-overs
 ---------------
 
-Every unit port is listed in ``rtl/hem_top.v``. A pulse is high for exactly one
-cycle. A valid-ready pair transfers when both are high, and the payload is
+Every unit port is listed in ``rtl/hem_top.v``. A velocity bundle holds vx in
+bits 19:0, vy in bits 39:20 and vz in bits 59:40, and a batch holds slot h in
+bits 60 h + 59 to 60 h. ``smp_set_index`` carries the drawn ordinals (values
+below A), and ``sto_half_state`` holds half h in bits 3 h + 2 to 3 h. A pulse is
+high for exactly one cycle. A valid-ready pair transfers when both are high, and the payload is
 stable while valid is high and ready is low. The rules below are what the units
 rely on from each other.
 
