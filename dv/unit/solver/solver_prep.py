@@ -5,6 +5,7 @@ import argparse
 import math
 import random
 import sys
+from fractions import Fraction
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
@@ -16,6 +17,34 @@ try:
     from dv.model import hem_model
 except ImportError:
     hem_model = None
+
+
+# ALIAS_STEP is a 16-bit register
+STEP_MAX = 0xFFFF
+VEL_LIMIT = 1 << 19
+DOPPLER_MIN = -32768
+DOPPLER_MAX = 32767
+
+# Fit word fields: name, lowest bit, width, signed
+FIT_FIELDS = (
+    ("dims3", 0, 1, False), ("sensor", 1, 3, False), ("prior_valid", 4, 1, False),
+    ("unfold", 5, 1, False), ("alias_k", 6, 2, False), ("speed", 8, 20, True),
+    ("yaw", 28, 20, True), ("mount_x", 48, 16, True), ("mount_y", 64, 16, True),
+    ("envelope", 80, 20, False), ("alias_step", 100, 16, False), ("vunamb", 116, 16, False),
+    ("cond_thr", 132, 16, False), ("sets", 148, 12, False), ("transfers", 160, 16, False),
+)
+
+
+def pack_fit(values):
+    """Fit word for the testbench, refusing any value its register field cannot hold."""
+    word = 0
+    for name, low, width, signed in FIT_FIELDS:
+        value = values[name]
+        lowest, highest = (-(1 << (width - 1)), (1 << (width - 1)) - 1) if signed else (0, (1 << width) - 1)
+        if not lowest <= value <= highest:
+            raise ValueError(f"fit field {name} = {value} does not fit {width} bits")
+        word |= (value & ((1 << width) - 1)) << low
+    return word
 
 
 def q17(value):
@@ -110,6 +139,106 @@ def make_wrap_set(rng, dims, cfg, reference):
     raise RuntimeError("no direction reaches a wrap boundary")
 
 
+def exact_quotient(numerator, denominator):
+    """Rounded quotient before the 20-bit saturation."""
+    return math.floor(Fraction(numerator * (1 << 17), denominator) + Fraction(1, 2))
+
+
+def padded_matrix(rows, dims):
+    if dims == 2:
+        return [[rows[0][0], rows[0][1], 0], [rows[1][0], rows[1][1], 0], [0, 0, 1]]
+    return [list(row) for row in rows]
+
+
+def cramer_numerators(matrix, vector):
+    return [solver_ref.det([row[:column] + [vector[j]] + row[column + 1:] for j, row in enumerate(matrix)])
+            for column in range(3)]
+
+
+def make_far_set(rng, dims):
+    """Nearly parallel first rows and extreme Dopplers, so the quotients fall far outside 20 bits."""
+    gen = direction(rng, dims)
+    rows = [next(gen) for _ in range(3)]
+    spread = rng.choice((2, 16, 128, 1024))
+    rows[1] = tuple(max(-131072, min(131071, c + rng.randint(-spread, spread))) for c in rows[0])
+    dopplers = [rng.choice((DOPPLER_MIN, DOPPLER_MAX, rng.randint(DOPPLER_MIN, DOPPLER_MAX)))
+                for _ in range(3)]
+    if dims == 2:
+        rows[2] = (0, 0, 0)
+        dopplers[2] = 0
+    return list(zip(rows, dopplers))
+
+
+def make_edge_set(rng, dims, cfg, band):
+    """Set without unfolding whose quotient of one component lands in a band around the limit.
+
+    The "edge" band is within two of either saturation point, the "over" band is 2^19 to 2^23,
+    where the estimate rather than the early test must saturate. One Doppler is solved for.
+    """
+    limit = cfg["cond_thr"] * (1 << (18 if dims == 2 else 35))
+    gen = direction(rng, dims)
+    for _ in range(200000):
+        rows = [next(gen) for _ in range(3)]
+        mix = rng.choice((0.5, 0.8, 0.9, 0.97))
+        rows[1] = tuple(round(a * mix + b * (1 - mix)) for a, b in zip(rows[0], rows[1]))
+        if dims == 2:
+            rows[2] = (0, 0, 0)
+        matrix = padded_matrix(rows, dims)
+        determinant = solver_ref.det(matrix)
+        if determinant == 0 or abs(determinant) < limit:
+            continue
+        column = rng.randrange(dims)
+        sign = rng.choice((-1, 1))
+        if band == "edge":
+            target = VEL_LIMIT + rng.randint(-2, 1) if sign > 0 else -VEL_LIMIT + rng.randint(-2, 1)
+        else:
+            target = sign * rng.randint(VEL_LIMIT + 2, 1 << 23)
+        cofactors = cramer_numerators(matrix, [1, 0, 0]), cramer_numerators(matrix, [0, 1, 0]), \
+            cramer_numerators(matrix, [0, 0, 1])
+        weights = [cofactors[j][column] for j in range(dims)]
+        free = min((j for j in range(dims) if weights[j]), key=lambda j: abs(weights[j]), default=None)
+        if free is None:
+            continue
+        dopplers = [rng.randint(DOPPLER_MIN, DOPPLER_MAX) for _ in range(3)]
+        if dims == 2:
+            dopplers[2] = 0
+        rest = sum(-4 * dopplers[j] * weights[j] for j in range(dims) if j != free)
+        wanted = Fraction(target * determinant, 1 << 17)
+        dopplers[free] = round(-(wanted - rest) / (4 * weights[free]))
+        if not DOPPLER_MIN <= dopplers[free] <= DOPPLER_MAX:
+            continue
+        numerator = cramer_numerators(matrix, [-4 * d for d in dopplers])[column]
+        quotient = exact_quotient(numerator, determinant)
+        if band == "edge" and not (-VEL_LIMIT - 2 <= quotient <= -VEL_LIMIT + 1
+                                   or VEL_LIMIT - 2 <= quotient <= VEL_LIMIT + 1):
+            continue
+        if band == "over" and abs(quotient) <= VEL_LIMIT + 1:
+            continue
+        return list(zip(rows, dopplers))
+    raise RuntimeError(f"no set reaches the {band} band")
+
+
+def tally_quotients(tally, samples, ordinal, dims, cfg, vp):
+    """Count components by dimension, sign and distance of the exact quotient from the limit."""
+    for reference in set_references(ordinal, cfg, vp):
+        rhs = []
+        for u, d in samples[:dims]:
+            rhs.append(-(4 * d if reference is None else solver_ref.unfold(u, d, reference, 8 * cfg["vunamb"])))
+        matrix = padded_matrix([u for u, _ in samples], dims)
+        determinant = solver_ref.det(matrix)
+        if determinant == 0 or abs(determinant) < cfg["cond_thr"] * (1 << (18 if dims == 2 else 35)):
+            return
+        numerators = cramer_numerators(matrix, rhs + [0] * (3 - dims))
+        for column in range(dims):
+            quotient = exact_quotient(numerators[column], determinant)
+            sign = "+" if quotient > 0 else "-"
+            if VEL_LIMIT - 2 <= quotient <= VEL_LIMIT + 1 or -VEL_LIMIT - 2 <= quotient <= -VEL_LIMIT + 1:
+                tally[(dims, sign, "edge")] += 1
+            elif quotient > VEL_LIMIT + 1 or quotient < -VEL_LIMIT - 2:
+                band = "far" if abs(quotient) >= (1 << 23) else "over"
+                tally[(dims, sign, band)] += 1
+
+
 def random_config(rng, dims, unfold, prior_valid, alias_k):
     vunamb = rng.randint(2000, 40000)
     return dict(
@@ -117,7 +246,7 @@ def random_config(rng, dims, unfold, prior_valid, alias_k):
         speed=rng.randint(-60000, 60000), yaw=rng.randint(-80000, 80000),
         mount_x=rng.randint(-6000, 6000), mount_y=rng.randint(-2000, 2000),
         envelope=rng.randint(100, 20000), unfold=unfold, alias_k=alias_k,
-        alias_step=rng.randint(1, 2 * vunamb - 1), vunamb=vunamb,
+        alias_step=rng.randint(1, min(2 * vunamb - 1, STEP_MAX)), vunamb=vunamb,
         cond_thr=rng.choice((0, 1, 64, 0x800)),
     )
 
@@ -128,11 +257,14 @@ def main():
     args, plusargs = parser.parse_known_args()
     seed = 1
     wrap_fits = False
+    saturate_fits = False
     for arg in plusargs:
         if arg.startswith("+seed="):
             seed = int(arg.split("=", 1)[1])
         elif arg == "+wrap_sets":
             wrap_fits = True
+        elif arg == "+saturate":
+            saturate_fits = True
     rng = random.Random(seed)
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
@@ -163,16 +295,29 @@ def main():
             for prior_valid in (0, 1):
                 cfg = random_config(rng, dims, 1, prior_valid, rng.randint(0, 3))
                 cfg["vunamb"] = rng.randint(512, 30000)
-                cfg["alias_step"] = rng.randint(1, 2 * cfg["vunamb"] - 1)
+                cfg["alias_step"] = rng.randint(1, min(2 * cfg["vunamb"] - 1, STEP_MAX))
                 cfg["cond_thr"] = 1
                 cfg["wrap"] = True
                 fits.append(cfg)
         print("solver_prep: 4 fits with samples on a wrap boundary")
+    # Directed fits with quotients at and far beyond the saturation point
+    if saturate_fits:
+        for dims in (2, 3):
+            for unfold in (0, 1):
+                for prior_valid in (0, 1):
+                    cfg = random_config(rng, dims, unfold, prior_valid, rng.randint(1, 3) if unfold else 0)
+                    cfg["vunamb"] = rng.randint(30000, STEP_MAX)
+                    cfg["alias_step"] = rng.randint(STEP_MAX - 8000, STEP_MAX)
+                    cfg["cond_thr"] = rng.choice((0, 1))
+                    cfg["saturate"] = True
+                    fits.append(cfg)
+        print("solver_prep: 8 fits with quotients at and beyond the saturation point")
 
     fit_lines = []
     set_lines = []
     expect_lines = []
     cross_checked = 0
+    tally = {(dims, sign, band): 0 for dims in (2, 3) for sign in "+-" for band in ("edge", "over", "far")}
     cross_failed = 0
     for cfg in fits:
         dims = cfg["dims"]
@@ -187,12 +332,23 @@ def main():
             rng.shuffle(kinds)
         if cfg.get("wrap"):
             kinds = ["wrap"] * 40
+        if cfg.get("saturate"):
+            kinds = ["far"] * 40
+            if not cfg["unfold"]:
+                kinds = ["edge"] * 20 + ["over"] * 10 + ["far"] * 10
+            rng.shuffle(kinds)
         for ordinal, kind in enumerate(kinds):
             if kind == "wrap":
                 samples = make_wrap_set(rng, dims, cfg, rng.choice(set_references(ordinal, cfg, vp)))
+            elif kind == "far":
+                samples = make_far_set(rng, dims)
+            elif kind in ("edge", "over"):
+                samples = make_edge_set(rng, dims, cfg, kind)
             else:
                 samples = make_set(rng, dims, cfg, kind)
             sets.append(samples)
+            if cfg.get("saturate"):
+                tally_quotients(tally, samples, ordinal, dims, cfg, vp)
             hyps = solver_ref.set_hypotheses(samples, ordinal, dims, cfg, vp)
             for velocity, first in hyps:
                 tag = bool(cfg["prior_valid"]) and solver_ref.envelope_out(velocity, vp, cfg["envelope"], dims)
@@ -208,17 +364,8 @@ def main():
                 if [tuple(v) for v in model] != [v for v, _ in hyps]:
                     cross_failed += 1
         expected.append(((0, 0, 0), False, False, True))
-        word = (cfg["dims"] == 3) | (cfg["sensor"] << 1) | (cfg["prior_valid"] << 4)
-        word |= (cfg["unfold"] << 5) | (cfg["alias_k"] << 6) | ((cfg["speed"] & 0xFFFFF) << 8)
-        word |= (cfg["yaw"] & 0xFFFFF) << 28
-        word |= (cfg["mount_x"] & 0xFFFF) << 48
-        word |= (cfg["mount_y"] & 0xFFFF) << 64
-        word |= cfg["envelope"] << 80
-        word |= cfg["alias_step"] << 100
-        word |= cfg["vunamb"] << 116
-        word |= cfg["cond_thr"] << 132
-        word |= len(sets) << 148
-        word |= len(expected) << 160
+        fields = dict(cfg, dims3=int(dims == 3), sets=len(sets), transfers=len(expected))
+        word = pack_fit(fields)
         fit_lines.append(f"{word:048x}")
         for ordinal, samples in enumerate(sets):
             value = ordinal
@@ -242,6 +389,14 @@ def main():
     (out / "sets.hex").write_text("\n".join(set_lines) + "\n")
     (out / "expect.hex").write_text("\n".join(expect_lines) + "\n")
     print(f"solver_prep: {len(fits)} fits, {len(set_lines)} sets, {len(expect_lines)} expected transfers")
+    if saturate_fits:
+        # Fail when any saturation bin was not reached
+        print("solver_prep: saturating components " +
+              ", ".join(f"{d}-D {sign}{band} {count}" for (d, sign, band), count in tally.items()))
+        empty = [key for key, count in tally.items() if count == 0]
+        if empty:
+            print(f"solver_prep: saturation bins not reached: {empty}")
+            sys.exit(1)
     if hem_model is None:
         print("solver_prep: reference model not importable, cross-check skipped")
     else:
