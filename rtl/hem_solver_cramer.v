@@ -68,40 +68,6 @@ module hem_solver_cramer (
         end
     endfunction
 
-    // Carry-save reduction of three addends
-    function [2*MID_W-1:0] csa_mid;
-        input [MID_W-1:0] a;
-        input [MID_W-1:0] b;
-        input [MID_W-1:0] c;
-        reg [MID_W-2:0] carry;
-        begin
-            carry = (a[MID_W-2:0] & b[MID_W-2:0]) | (a[MID_W-2:0] & c[MID_W-2:0]) | (b[MID_W-2:0] & c[MID_W-2:0]);
-            csa_mid = {carry, 1'b0, a ^ b ^ c};
-        end
-    endfunction
-
-    function [2*C_W-1:0] csa_c;
-        input [C_W-1:0] a;
-        input [C_W-1:0] b;
-        input [C_W-1:0] c;
-        reg [C_W-2:0] carry;
-        begin
-            carry = (a[C_W-2:0] & b[C_W-2:0]) | (a[C_W-2:0] & c[C_W-2:0]) | (b[C_W-2:0] & c[C_W-2:0]);
-            csa_c = {carry, 1'b0, a ^ b ^ c};
-        end
-    endfunction
-
-    function [2*UP_W-1:0] csa_up;
-        input [UP_W-1:0] a;
-        input [UP_W-1:0] b;
-        input [UP_W-1:0] c;
-        reg [UP_W-2:0] carry;
-        begin
-            carry = (a[UP_W-2:0] & b[UP_W-2:0]) | (a[UP_W-2:0] & c[UP_W-2:0]) | (b[UP_W-2:0] & c[UP_W-2:0]);
-            csa_up = {carry, 1'b0, a ^ b ^ c};
-        end
-    endfunction
-
     reg  [  U_W-1:0] slv_row_u0;
     reg  [  U_W-1:0] slv_row_u1;
     reg  [  B_W-1:0] slv_row_b0;
@@ -223,32 +189,34 @@ module hem_solver_cramer (
     wire [  C_W-1:0] slv_c1;
     wire [  C_W-1:0] slv_c2;
 
-    assign slv_cs_c0 = csa_c(
-        {
-            slv_q1_pa0[35], slv_q1_pa0[35:0]
-        },
-        ~{slv_q1_pb0[35], slv_q1_pb0[35:0]},
-        {
-            {(C_W - 1) {1'b0}}, 1'b1
-        }
+    hem_csa #(
+        .WIDTH(C_W)
+    ) u_cs_c0 (
+        .a    ({slv_q1_pa0[35], slv_q1_pa0[35:0]}),
+        .b    (~{slv_q1_pb0[35], slv_q1_pb0[35:0]}),
+        .c    ({{(C_W - 1) {1'b0}}, 1'b1}),
+        .sum  (slv_cs_c0[C_W-1:0]),
+        .carry(slv_cs_c0[2*C_W-1:C_W])
     );
-    assign slv_cs_c1 = csa_c(
-        {
-            slv_q1_pa1[35], slv_q1_pa1[35:0]
-        },
-        ~{slv_q1_pb1[35], slv_q1_pb1[35:0]},
-        {
-            {(C_W - 1) {1'b0}}, 1'b1
-        }
+
+    hem_csa #(
+        .WIDTH(C_W)
+    ) u_cs_c1 (
+        .a    ({slv_q1_pa1[35], slv_q1_pa1[35:0]}),
+        .b    (~{slv_q1_pb1[35], slv_q1_pb1[35:0]}),
+        .c    ({{(C_W - 1) {1'b0}}, 1'b1}),
+        .sum  (slv_cs_c1[C_W-1:0]),
+        .carry(slv_cs_c1[2*C_W-1:C_W])
     );
-    assign slv_cs_c2 = csa_c(
-        {
-            slv_q1_pa2[35], slv_q1_pa2[35:0]
-        },
-        ~{slv_q1_pb2[35], slv_q1_pb2[35:0]},
-        {
-            {(C_W - 1) {1'b0}}, 1'b1
-        }
+
+    hem_csa #(
+        .WIDTH(C_W)
+    ) u_cs_c2 (
+        .a    ({slv_q1_pa2[35], slv_q1_pa2[35:0]}),
+        .b    (~{slv_q1_pb2[35], slv_q1_pb2[35:0]}),
+        .c    ({{(C_W - 1) {1'b0}}, 1'b1}),
+        .sum  (slv_cs_c2[C_W-1:0]),
+        .carry(slv_cs_c2[2*C_W-1:C_W])
     );
 
     hem_add_cs #(
@@ -404,17 +372,6 @@ module hem_solver_cramer (
         end
     endfunction
 
-    function [2*LOW_W-1:0] csa_low;
-        input [LOW_W-1:0] a;
-        input [LOW_W-1:0] b;
-        input [LOW_W-1:0] c;
-        reg [LOW_W-2:0] carry;
-        begin
-            carry = (a[LOW_W-2:0] & b[LOW_W-2:0]) | (a[LOW_W-2:0] & c[LOW_W-2:0]) | (b[LOW_W-2:0] & c[LOW_W-2:0]);
-            csa_low = {carry, 1'b0, a ^ b ^ c};
-        end
-    endfunction
-
     wire [2*LOW_W-1:0] slv_cs_low;
     wire [2*MID_W-1:0] slv_cs_lh;
     wire [2*MID_W-1:0] slv_cs_hl;
@@ -424,18 +381,54 @@ module hem_solver_cramer (
     wire [  MID_W-1:0] slv_mid_sum;
     wire [       37:0] slv_td_upper;
 
-    assign slv_cs_low = csa_low(ext_ll(slv_q3_ll[0]), ext_ll(slv_q3_ll[1]), ext_ll(slv_q3_ll[2]));
-    assign slv_cs_lh = csa_mid(
-        ext_lh(slv_q3_lh[0][37:0]), ext_lh(slv_q3_lh[1][37:0]), ext_lh(slv_q3_lh[2][37:0])
+    hem_csa #(
+        .WIDTH(LOW_W)
+    ) u_cs_low (
+        .a    (ext_ll(slv_q3_ll[0])),
+        .b    (ext_ll(slv_q3_ll[1])),
+        .c    (ext_ll(slv_q3_ll[2])),
+        .sum  (slv_cs_low[LOW_W-1:0]),
+        .carry(slv_cs_low[2*LOW_W-1:LOW_W])
     );
-    assign slv_cs_hl = csa_mid(
-        ext_hl(slv_q3_hl[0][24:0]), ext_hl(slv_q3_hl[1][24:0]), ext_hl(slv_q3_hl[2][24:0])
+
+    hem_csa #(
+        .WIDTH(MID_W)
+    ) u_cs_lh (
+        .a    (ext_lh(slv_q3_lh[0][37:0])),
+        .b    (ext_lh(slv_q3_lh[1][37:0])),
+        .c    (ext_lh(slv_q3_lh[2][37:0])),
+        .sum  (slv_cs_lh[MID_W-1:0]),
+        .carry(slv_cs_lh[2*MID_W-1:MID_W])
     );
-    assign slv_cs_mix = csa_mid(
-        slv_cs_lh[MID_W-1:0], slv_cs_lh[2*MID_W-1:MID_W], slv_cs_hl[MID_W-1:0]
+
+    hem_csa #(
+        .WIDTH(MID_W)
+    ) u_cs_hl (
+        .a    (ext_hl(slv_q3_hl[0][24:0])),
+        .b    (ext_hl(slv_q3_hl[1][24:0])),
+        .c    (ext_hl(slv_q3_hl[2][24:0])),
+        .sum  (slv_cs_hl[MID_W-1:0]),
+        .carry(slv_cs_hl[2*MID_W-1:MID_W])
     );
-    assign slv_cs_mid = csa_mid(
-        slv_cs_mix[MID_W-1:0], slv_cs_mix[2*MID_W-1:MID_W], slv_cs_hl[2*MID_W-1:MID_W]
+
+    hem_csa #(
+        .WIDTH(MID_W)
+    ) u_cs_mix (
+        .a    (slv_cs_lh[MID_W-1:0]),
+        .b    (slv_cs_lh[2*MID_W-1:MID_W]),
+        .c    (slv_cs_hl[MID_W-1:0]),
+        .sum  (slv_cs_mix[MID_W-1:0]),
+        .carry(slv_cs_mix[2*MID_W-1:MID_W])
+    );
+
+    hem_csa #(
+        .WIDTH(MID_W)
+    ) u_cs_mid (
+        .a    (slv_cs_mix[MID_W-1:0]),
+        .b    (slv_cs_mix[2*MID_W-1:MID_W]),
+        .c    (slv_cs_hl[2*MID_W-1:MID_W]),
+        .sum  (slv_cs_mid[MID_W-1:0]),
+        .carry(slv_cs_mid[2*MID_W-1:MID_W])
     );
 
     hem_add_cs #(
@@ -504,16 +497,14 @@ module hem_solver_cramer (
     wire [ DET_W-1:0] slv_det_sum;
     wire [  UP_W-1:0] slv_up_sum;
 
-    assign slv_cs_up = csa_up(
-        {
-            slv_q4_high[UP_W-19:0], 18'd0
-        },
-        {
-            {(UP_W - MID_W) {slv_q4_mid[MID_W-1]}}, slv_q4_mid
-        },
-        {
-            {(UP_W - LOW_W + 18) {1'b0}}, slv_q4_low[LOW_W-1:18]
-        }
+    hem_csa #(
+        .WIDTH(UP_W)
+    ) u_cs_up (
+        .a    ({slv_q4_high[UP_W-19:0], 18'd0}),
+        .b    ({{(UP_W - MID_W) {slv_q4_mid[MID_W-1]}}, slv_q4_mid}),
+        .c    ({{(UP_W - LOW_W + 18) {1'b0}}, slv_q4_low[LOW_W-1:18]}),
+        .sum  (slv_cs_up[UP_W-1:0]),
+        .carry(slv_cs_up[2*UP_W-1:UP_W])
     );
 
     reg              slv_q5_valid;

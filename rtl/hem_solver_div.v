@@ -55,31 +55,6 @@ module hem_solver_div (
         end
     endfunction
 
-    // Carry-save reduction of three addends
-    function [2*EST_W-1:0] csa_est;
-        input [EST_W-1:0] a;
-        input [EST_W-1:0] b;
-        input [EST_W-1:0] c;
-        reg [EST_W-2:0] carry;
-        begin
-            carry = (a[EST_W-2:0] & b[EST_W-2:0]) | (a[EST_W-2:0] & c[EST_W-2:0]) |
-              (b[EST_W-2:0] & c[EST_W-2:0]);
-            csa_est = {carry, 1'b0, a ^ b ^ c};
-        end
-    endfunction
-
-    function [2*REM_W-1:0] csa_rem;
-        input [REM_W-1:0] a;
-        input [REM_W-1:0] b;
-        input [REM_W-1:0] c;
-        reg [REM_W-2:0] carry;
-        begin
-            carry = (a[REM_W-2:0] & b[REM_W-2:0]) | (a[REM_W-2:0] & c[REM_W-2:0]) |
-              (b[REM_W-2:0] & c[REM_W-2:0]);
-            csa_rem = {carry, 1'b0, a ^ b ^ c};
-        end
-    endfunction
-
     // Reciprocal of the mantissa
     wire               slv_rcp_valid;
     wire [DINFO_W-1:0] slv_rcp_tag;
@@ -281,26 +256,34 @@ module hem_solver_div (
     ) : ({{20{slv_z2_n[N_W-1]}}, slv_z2_n} << (6'd19 - slv_z2_msb));
 
     // Estimate floor(nt r / 2^18) + 2^14 from four partial products, modulo 2^39
-    assign slv_cs_est_a = csa_est(
-        {
-            {(EST_W - 32) {1'b0}}, slv_z4_lh
-        },
-        {
-            {(EST_W - 26) {slv_z4_hl[25]}}, slv_z4_hl[25:0]
-        },
-        {
-            slv_z4_hh[20:0], 18'd0
-        }
+    hem_csa #(
+        .WIDTH(EST_W)
+    ) u_cs_est_a (
+        .a    ({{(EST_W - 32) {1'b0}}, slv_z4_lh}),
+        .b    ({{(EST_W - 26) {slv_z4_hl[25]}}, slv_z4_hl[25:0]}),
+        .c    ({slv_z4_hh[20:0], 18'd0}),
+        .sum  (slv_cs_est_a[EST_W-1:0]),
+        .carry(slv_cs_est_a[2*EST_W-1:EST_W])
     );
-    assign slv_cs_est_b = csa_est(
-        slv_cs_est_a[EST_W-1:0],
-        slv_cs_est_a[2*EST_W-1:EST_W],
-        {
-            {(EST_W - 18) {1'b0}}, slv_z4_ll[35:18]
-        }
+
+    hem_csa #(
+        .WIDTH(EST_W)
+    ) u_cs_est_b (
+        .a    (slv_cs_est_a[EST_W-1:0]),
+        .b    (slv_cs_est_a[2*EST_W-1:EST_W]),
+        .c    ({{(EST_W - 18) {1'b0}}, slv_z4_ll[35:18]}),
+        .sum  (slv_cs_est_b[EST_W-1:0]),
+        .carry(slv_cs_est_b[2*EST_W-1:EST_W])
     );
-    assign slv_cs_est = csa_est(
-        slv_cs_est_b[EST_W-1:0], slv_cs_est_b[2*EST_W-1:EST_W], {{(EST_W - 15) {1'b0}}, 15'h4000}
+
+    hem_csa #(
+        .WIDTH(EST_W)
+    ) u_cs_est (
+        .a    (slv_cs_est_b[EST_W-1:0]),
+        .b    (slv_cs_est_b[2*EST_W-1:EST_W]),
+        .c    ({{(EST_W - 15) {1'b0}}, 15'h4000}),
+        .sum  (slv_cs_est[EST_W-1:0]),
+        .carry(slv_cs_est[2*EST_W-1:EST_W])
     );
 
     hem_add_cs #(
@@ -329,27 +312,54 @@ module hem_solver_div (
         end
     endfunction
 
-    assign slv_cs_rem_a = csa_rem(
-        {slv_z7_n[REM_W-19:0], 18'd0}, place_low(slv_z7_low[0], 0), place_low(slv_z7_low[1], 19)
+    hem_csa #(
+        .WIDTH(REM_W)
+    ) u_cs_rem_a (
+        .a    ({slv_z7_n[REM_W-19:0], 18'd0}),
+        .b    (place_low(slv_z7_low[0], 0)),
+        .c    (place_low(slv_z7_low[1], 19)),
+        .sum  (slv_cs_rem_a[REM_W-1:0]),
+        .carry(slv_cs_rem_a[2*REM_W-1:REM_W])
     );
-    assign slv_cs_rem_b = csa_rem(
-        place_low(
-            slv_z7_low[2], 38
-        ),
-        place_high(
-            slv_z7_high[0][25:0], 18
-        ),
-        place_high(
-            slv_z7_high[1][25:0], 37)
+
+    hem_csa #(
+        .WIDTH(REM_W)
+    ) u_cs_rem_b (
+        .a    (place_low(slv_z7_low[2], 38)),
+        .b    (place_high(slv_z7_high[0][25:0], 18)),
+        .c    (place_high(slv_z7_high[1][25:0], 37)),
+        .sum  (slv_cs_rem_b[REM_W-1:0]),
+        .carry(slv_cs_rem_b[2*REM_W-1:REM_W])
     );
-    assign slv_cs_rem_c = csa_rem(
-        slv_cs_rem_a[REM_W-1:0], slv_cs_rem_a[2*REM_W-1:REM_W], slv_cs_rem_b[REM_W-1:0]
+
+    hem_csa #(
+        .WIDTH(REM_W)
+    ) u_cs_rem_c (
+        .a    (slv_cs_rem_a[REM_W-1:0]),
+        .b    (slv_cs_rem_a[2*REM_W-1:REM_W]),
+        .c    (slv_cs_rem_b[REM_W-1:0]),
+        .sum  (slv_cs_rem_c[REM_W-1:0]),
+        .carry(slv_cs_rem_c[2*REM_W-1:REM_W])
     );
-    assign slv_cs_rem_d = csa_rem(
-        slv_cs_rem_c[REM_W-1:0], slv_cs_rem_c[2*REM_W-1:REM_W], slv_cs_rem_b[2*REM_W-1:REM_W]
+
+    hem_csa #(
+        .WIDTH(REM_W)
+    ) u_cs_rem_d (
+        .a    (slv_cs_rem_c[REM_W-1:0]),
+        .b    (slv_cs_rem_c[2*REM_W-1:REM_W]),
+        .c    (slv_cs_rem_b[2*REM_W-1:REM_W]),
+        .sum  (slv_cs_rem_d[REM_W-1:0]),
+        .carry(slv_cs_rem_d[2*REM_W-1:REM_W])
     );
-    assign slv_cs_rem_e = csa_rem(
-        slv_cs_rem_d[REM_W-1:0], slv_cs_rem_d[2*REM_W-1:REM_W], place_high(slv_z7_high[2][25:0], 56)
+
+    hem_csa #(
+        .WIDTH(REM_W)
+    ) u_cs_rem_e (
+        .a    (slv_cs_rem_d[REM_W-1:0]),
+        .b    (slv_cs_rem_d[2*REM_W-1:REM_W]),
+        .c    (place_high(slv_z7_high[2][25:0], 56)),
+        .sum  (slv_cs_rem_e[REM_W-1:0]),
+        .carry(slv_cs_rem_e[2*REM_W-1:REM_W])
     );
 
     hem_add_cs #(

@@ -3,6 +3,7 @@
 rtl/hem_rst_sync.v
 rtl/hem_fifo.v
 rtl/hem_add_cs.v
+rtl/hem_csa.v
 rtl/hem_ram_sp.v
 rtl/hem_recip.v
 rtl/hem_regs.v

@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/hem_fifo.v
 rtl/hem_add_cs.v
+rtl/hem_csa.v
 rtl/hem_residual.v
 rtl/hem_recip.v
 rtl/hem_solver_front.v
