@@ -106,7 +106,7 @@ beside it. Targets are the figures of the requirements.
 | measure | target | measured | make target |
 |---|---|---|---|
 | Frame latency, 6 sensors x 4,096 detections, 3-D, budget 256, read latency 64, first descriptor read to interrupt | 150,000 cycles | 110,981 cycles (refiner and fusion not built) | `make test` (`top_latency`) |
-| Top-level frames bit-identical with the reference model | all | 58 ci scenes, 30 long random scenes and 3 frame sequences, on both simulators | `make test`, `make test-long` |
+| Top-level frames bit-identical with the reference model | all | 110 top-level tests of the ci group and 30 long random scenes and frame sequences | `make test`, `make test-long` |
 | Seed determinism under three bus timings | bit-identical | bit-identical | `make test` (`top_determinism`) |
 | Labels correct within 1 sigma or beyond 4 sigma of the stationary curve, 500 scenes, 0.05 m/s noise, 40% movers | 98% | 99.97% (model) | `make robustness` |
 | Ego speed error of 0.05 m/s or less, same scenes | 99% of scenes | 56.4% of scenes, taking the worst sensor winner of each scene (no refiner or fusion) | `make robustness` |
