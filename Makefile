@@ -85,6 +85,7 @@ lint: filelist-check
 	    $(SLANG_LINT) -f $$list -f $(MACRO_LIST) --top $$top || exit 1; \
 	done
 	@echo "lint: C register header"
+	@mkdir -p build
 	@printf '#include "hem_regs.h"\nint main(void) { return HEM_REG_STATUS != 0x008; }\n' > build/header_check.c
 	@cc -std=c99 -Wall -Wextra -pedantic -Werror -Isw -o build/header_check build/header_check.c
 	@./build/header_check
