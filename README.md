@@ -106,7 +106,7 @@ beside it. Targets are the figures of the requirements.
 | measure | target | measured | make target |
 |---|---|---|---|
 | Frame latency, 6 sensors x 4,096 detections, 3-D, budget 256, read latency 64, first descriptor read to interrupt | 150,000 cycles | 110,981 cycles (refiner and fusion not built) | `make test` (`top_latency`) |
-| Top-level frames bit-identical with the reference model | all | 110 top-level tests of the ci group and 30 long random scenes and frame sequences | `make test`, `make test-long` |
+| Top-level frames bit-identical with the reference model | all | 110 top-level tests of the ci group, in the simulator and in Verilator, and 30 long random scenes and frame sequences | `make test`, `make test-long` |
 | Seed determinism under three bus timings | bit-identical | bit-identical | `make test` (`top_determinism`) |
 | Labels correct within 1 sigma or beyond 4 sigma of the stationary curve, 500 scenes, 0.05 m/s noise, 40% movers | 98% | 99.97% (model) | `make robustness` |
 | Ego speed error of 0.05 m/s or less, same scenes | 99% of scenes | 56.4% of scenes, taking the worst sensor winner of each scene (no refiner or fusion) | `make robustness` |
@@ -114,7 +114,7 @@ beside it. Targets are the figures of the requirements.
 | Vehicle-frame cosines against float64 trigonometry | | 4.6 LSB of Q1.17 worst case | `make test-long` (`dcu_exhaustive_seed3`) |
 | Clock at the ASAP7 slow corner | 360 MHz (2,780 ps) | met by 9 ps on the synthesis layout estimate, worst path -289 ps before repair; 552,382 cells, 132,440 µm² | `make synth` |
 | Planted faults killed | 30, at most 2 waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants`, `make mutant-proofs` |
-| Line and branch coverage of the ci group | 90% | 83.4% of lines, 99.7% of branches | `make coverage` |
+| Line and branch coverage of the ci group | 90% | 93.7% of lines, 99.7% of branches, no exclusions | `make coverage` |
 | Formal proofs | | 7 jobs proved (FIFO and store unbounded, DMA, sampler, labeler and controller bounded) | `make formal` |
 
 ## Known issues
@@ -131,8 +131,9 @@ beside it. Targets are the figures of the requirements.
   `dcu_exhaustive_seed3` fail their 4 LSB bound on the vehicle-frame cosines
   (4.6 LSB measured). The output matches the specification bit for bit. They
   are listed in `dv/tests/known_failures.txt` and do not fail CI.
-- Line coverage is 83.4% against the 90% target. Coverage and formal are not
-  yet part of CI, because the refiner and fusion do not run at the top level.
+- Coverage and formal are not yet part of CI, because the refiner and fusion
+  do not run at the top level. The coverage data has not yet been checked
+  against the cover points of the verification plan.
 - Timing meets 360 MHz only on the synthesis estimate, by 9 ps. The worst
   paths (residual multipliers of the scorer and labeler, Cramer products) are
   -289 ps before repair. No full-size layout has been run (`make pnr`), and
