@@ -112,7 +112,7 @@ beside it. Targets are the figures of the requirements.
 | Ego speed error of 0.05 m/s or less, same scenes | 99% of scenes | 56.4% of scenes, taking the worst sensor winner of each scene (no refiner or fusion) | `make robustness` |
 | Fixed-point error against a float64 solve over the same inliers | 2 mm/s, 0.01 deg/s | not measured, the refiner has not been built | |
 | Vehicle-frame cosines against float64 trigonometry | | 4.6 LSB of Q1.17 worst case | `make test-long` (`dcu_exhaustive_seed3`) |
-| Clock at the ASAP7 slow corner | 360 MHz (2,780 ps) | met by 9 ps on the synthesis layout estimate, worst path -289 ps before repair; 552,382 cells, 132,440 µm² | `make synth` |
+| Clock at the ASAP7 slow corner | 360 MHz (2,780 ps) | met by 40 ps on the synthesis layout estimate, worst path -191 ps before repair; 552,856 cells, 132,612 µm² | `make synth` |
 | Planted faults killed | 30, at most 2 waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants`, `make mutant-proofs` |
 | Line and branch coverage of the ci group | 90% | 93.7% of lines, 99.7% of branches, no exclusions | `make coverage` |
 | Formal proofs | | 7 jobs proved (FIFO and store unbounded, DMA, sampler, labeler and controller bounded) | `make formal` |
@@ -134,9 +134,9 @@ beside it. Targets are the figures of the requirements.
 - Coverage and formal are not yet part of CI, because the refiner and fusion
   do not run at the top level. The coverage data has not yet been checked
   against the cover points of the verification plan.
-- Timing meets 360 MHz only on the synthesis estimate, by 9 ps. The worst
+- Timing meets 360 MHz only on the synthesis estimate, by 40 ps. The worst
   paths (residual multipliers of the scorer and labeler, Cramer products) are
-  -289 ps before repair. No full-size layout has been run (`make pnr`), and
+  -191 ps before repair. No full-size layout has been run (`make pnr`), and
   no netlist has been simulated or proved equal to the RTL.
 - Two planted faults (M016, M021) are waived. Both change the reset value of
   a register that is rewritten before use; their bounded proofs hold, the
