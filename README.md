@@ -9,7 +9,7 @@ an ego record back to memory. Software configures it over APB4 and gets a level
 interrupt at the end of each frame. The block is written in Verilog-2005 for
 ASAP7 at 360 MHz.
 
-``
+```
             APB4                                            AXI4 master (128-bit)
               |                                                   ^   |
       +-------v--------+   +-------------+                        |   |
@@ -38,7 +38,7 @@ ASAP7 at 360 MHz.
                                                          | hem_scorer      |
                                                          | 16 lanes x 4    |
                                                          +-----------------+
-``
+```
 
 ## Features
 
@@ -80,9 +80,9 @@ block through [sw/hem_regs.h](sw/hem_regs.h).
 CI runs the command below, through `.ci/run`, which also installs the Python
 packages the tests use.
 
-``
+```
 make lint elab mutants test
-``
+```
 
 | target | what it does |
 |---|---|
