@@ -166,11 +166,13 @@ A frame runs as follows.
    ``DESC_ADDR``. The first handshake on the read address channel starts the
    frame cycle count (``FRAME_CYCLES``).
 5. Sensors 0 to ``SENSOR_COUNT`` - 1 are then processed in order. Each sensor's
-   list is read, fitted and labeled. The labels of sensor s are written before
+   list is read, fitted, refined and labeled. The labels of sensor s are written before
    those of sensor s + 1. Reading the list of sensor s + 1 overlaps fitting
    sensor s.
-6. After the write response of the last label burst of the frame, the block
-   writes the ego record to ``EGO_ADDR`` as one burst of 8 beats.
+6. After the last sensor is refined, the block fuses the sensor fits into the
+   vehicle twist and updates the mount-yaw monitor. After that and the write
+   response of the last label burst of the frame, it writes the ego record to
+   ``EGO_ADDR`` as one burst of 8 beats.
 7. After the write response of the ego record, ``FRAME_COUNT`` is incremented,
    ``FRAME_CYCLES`` is updated, ``STATUS.BUSY`` clears and
    ``IRQ_STATUS.FRAME_DONE`` is set.
@@ -310,7 +312,8 @@ The ego record is 32 words (128 bytes, 8 beats) at ``EGO_ADDR``. Word w is at
    * - 1
      - ``FRAME_FLAGS``
      - Bits 7:0 are the OR of the per-sensor flags of every configured sensor.
-       Bits 31:8 are zero.
+       Bit 0 is also set when a pivot of the twist solve failed. Bits 31:8 are
+       zero.
    * - 2
      - ``VX``
      - Vehicle forward velocity, signed, 1/1024 m/s.
@@ -328,8 +331,11 @@ The ego record is 32 words (128 bytes, 8 beats) at ``EGO_ADDR``. Word w is at
      - Signed, 1/1024 deg/s. Zero in 2-D mode.
    * - 7
      - ``TWIST_STATUS``
-     - Bit 0 ``TWIST_VALID``, bit 1 ``FIT3D`` (the active mode), bits 10:8 the
-       active sensor count. Other bits zero.
+     - Bit 0 ``TWIST_VALID`` (at least one sensor entered the twist solve),
+       bit 1 ``FIT3D`` (the active mode), bits 10:8 ``SENSOR_COUNT``, bits 14:12
+       the number of sensors that entered the twist solve, bits 20:16 the twist
+       states whose pivot failed and which hold their fallback (bit 16 vx, 17 vy,
+       18 vz, 19 yaw rate, 20 pitch rate). Other bits zero.
    * - 8 to 22
      - ``COV``
      - Upper triangle of the twist covariance in row order (vx vx, vx vy, vx vz,
@@ -353,8 +359,11 @@ The ego record is 32 words (128 bytes, 8 beats) at ``EGO_ADDR``. Word w is at
      - reserved
      - Zero.
 
-The twist fusion has not been built yet. Until it is, words 2 to 6 and 8 to 22
-are zero and ``TWIST_VALID`` is clear.
+A twist state whose pivot failed holds its fallback: the prior (``PRIOR_SPEED``
+as vx, ``PRIOR_YAW`` as yaw rate, zero for the others) when ``PRIOR_VALID`` is
+set, else zero. Its covariance row and column are zero. With no usable sensor
+every state holds its fallback and ``TWIST_VALID`` is clear. In 2-D mode ``VZ``,
+``PITCH_RATE`` and their covariance words are zero.
 
 Sensor flags
 ~~~~~~~~~~~~
@@ -369,7 +378,8 @@ Sensor flags
    * - 0
      - ``DEGENERATE``
      - The azimuth span is below ``AZ_SPAN_MIN``, or in 3-D mode the elevation
-       span is below ``EL_SPAN_MIN``.
+       span is below ``EL_SPAN_MIN``, or a pivot of the sensor's refinement
+       failed.
    * - 1
      - ``PRIOR_REJECTED``
      - The prior was valid and the best in-envelope inlier ratio fell below
@@ -377,15 +387,17 @@ Sensor flags
    * - 2
      - ``LOW_CONSENSUS``
      - The fit produced no hypothesis, or the winner has fewer inliers than
-       ``MIN_INLIERS`` or an inlier ratio below ``LOW_CONS``. Also set for a
-       missing sensor.
+       ``MIN_INLIERS`` or an inlier ratio below ``LOW_CONS``, or the last
+       refinement pass found fewer than ``MIN_INLIERS`` inliers. Also set for a
+       missing sensor. A low-consensus sensor is left out of the twist.
    * - 3
      - ``SENSOR_MISSING``
      - The descriptor was in error, or a read error hit the descriptor table or
        the sensor's list.
    * - 4
      - ``MOUNT_MISALIGNED``
-     - Reserved for the mount-yaw monitor. Zero until fusion is built.
+     - The sensor's averaged mount-yaw error (``R_YAW_ERR``) has a magnitude
+       above ``MONITOR_THR`` after this frame's update.
    * - 5
      - ``READ_ERROR``
      - A read error hit the descriptor table or the sensor's list.
@@ -570,17 +582,19 @@ All registers in this table are shadowed and RW.
    * - 0x094
      - ``NOISE_VAR``
      - 0x00000010
-     - Bits 15:0, floor of the residual variance, (1/512 m/s)\ :sup:`2`. Used by
-       the refiner.
+     - Bits 15:0, floor of the refiner's residual variance, in
+       (1/512 m/s)\ :sup:`2` for a detection of SNR weight 1.
    * - 0x098
      - ``HUBER``
      - 0x00000040
-     - Bits 13:0, Huber knee, 1/512 m/s. Used by the refiner.
+     - Bits 13:0, Huber knee of the refiner's reweighting passes, 1/512 m/s. A
+       value of 0 acts as 1.
    * - 0x09C
      - ``MONITOR``
      - 0x0A000004
-     - Bits 3:0 ``ALPHA_SHIFT`` (averaging weight 2\ :sup:`-k`), bits 31:16
-       ``MIN_SPEED``, 1/512 m/s. Used by the mount-yaw monitor.
+     - Bits 3:0 ``ALPHA_SHIFT``, the mount-yaw monitor's averaging weight
+       2\ :sup:`-k`. Bits 31:16 ``MIN_SPEED``, 1/512 m/s, the predicted sensor
+       speed above which the monitor updates.
    * - 0x0A0
      - ``MONITOR_THR``
      - 0x000000B6
@@ -698,10 +712,59 @@ fit completes and are cleared when a START is accepted.
    * - 0x318 + 0x20 s
      - ``R_YAW_ERR``
      - RO
-     - Averaged mount-yaw error, signed binary angle. Zero until fusion is built.
+     - Averaged mount-yaw error of the sensor, signed binary angle,
+       sign-extended. It is not cleared by START. It is cleared by reset and by
+       an accepted START that changes the sensor's active ``MOUNT_YAW``, and
+       changes when the frame's monitor step ends.
 
 The drop counters saturate at 16 bits. An address that is not in these tables
 is unmapped.
+
+Refined read-outs
+~~~~~~~~~~~~~~~~~
+
+The refiner's results of sensor s are read at 0x400 + 0x40 s. They are written
+when the sensor's refinement ends and cleared when a START is accepted. A sensor
+that was not refined reads zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 9 61
+
+   * - Offset
+     - Register
+     - Access
+     - Contents
+   * - 0x400 + 0x40 s
+     - ``RF_VX``
+     - RO
+     - Refined sensor velocity x, signed, 2\ :sup:`-11` m/s, sign-extended.
+   * - 0x404 + 0x40 s
+     - ``RF_VY``
+     - RO
+     - Refined sensor velocity y, as ``RF_VX``.
+   * - 0x408 + 0x40 s
+     - ``RF_VZ``
+     - RO
+     - Refined sensor velocity z, as ``RF_VX``. Zero in 2-D.
+   * - 0x40C + 0x40 s
+     - ``RF_VAR``
+     - RO
+     - Residual variance of the last pass after the ``NOISE_VAR`` floor,
+       unsigned, (1/512 m/s)\ :sup:`2` for a detection of SNR weight 1,
+       saturated at 2\ :sup:`32` - 1.
+   * - 0x410 + 0x40 s
+     - ``RF_STAT``
+     - RO
+     - Bits 12:0 inliers of the last pass. Bits 18:16 states held at their
+       fallback (bit 16 vx, 17 vy, 18 vz). Bit 24 ``REFINED``. Bit 25
+       ``USABLE`` (the sensor entered the twist solve).
+   * - 0x414 + 0x40 s to 0x428 + 0x40 s
+     - ``RF_COV``
+     - RO
+     - Six words, the upper triangle of the sensor-velocity covariance in the
+       order xx, xy, xz, yy, yz, zz, signed, 2\ :sup:`-24` (m/s)\ :sup:`2`,
+       saturated.
 
 A read of ``STATUS`` in the APB access right after the ``CTRL`` write already
 shows the outcome of the START (``BUSY`` for an accepted one, ``CFG_ERR`` or

@@ -48,13 +48,15 @@ Units
    * - ``hem_hypctl``
      - batches, best hypotheses, early stop, budget, per-sensor sequencing
      - one decision per batch
+   * - ``hem_refiner`` (``hem_ldl``)
+     - three weighted least-squares passes, variance, information, covariance
+     - 16 detections per cycle per pass
+   * - ``hem_fusion`` (``hem_ldl``)
+     - twist solve, covariance, mount-yaw monitor
+     - once per frame, sequential
    * - ``hem_labeler``
      - classification, unfolding, compensation, label packing
      - 16 detections per cycle, bounded by 4 labels per write beat
-
-The refiner and the fusion unit have not been built. Their rules are given at
-the end of this document. Until they land, each sensor is labeled against its
-RANSAC winner and the twist fields of the ego record are zero.
 
 Notation
 --------
@@ -537,9 +539,10 @@ When the fit ends:
 Labeling velocity
 ~~~~~~~~~~~~~~~~~
 
-The labeler judges a sensor against the winner when the sensor is not
-low-consensus. Otherwise it uses vp when ``PRIOR_VALID`` is set and the prior
-was not rejected. Otherwise the sensor has no labeling velocity.
+The labeler judges a sensor against its refined velocity when the sensor was
+refined and is not low-consensus after refinement (see Refiner). Otherwise it
+uses vp when ``PRIOR_VALID`` is set and the prior was not rejected. Otherwise
+the sensor has no labeling velocity.
 
 Missing sensors
 ~~~~~~~~~~~~~~~
@@ -548,6 +551,325 @@ A sensor whose half carries a failure code is not fitted. It gets
 ``SENSOR_MISSING`` and ``LOW_CONSENSUS``, plus ``READ_ERROR`` for a read
 failure, and its read-outs, inliers and hypothesis count are zero. It writes no
 labels.
+
+Floating-point arithmetic
+-------------------------
+
+The refiner and fusion solve their small systems in a floating-point format of
+their own. A value is (s, m, e) with sign s, a 30-bit magnitude m and a signed
+10-bit exponent e, and stands for (-1)\ :sup:`s` m 2\ :sup:`e`. A nonzero value is
+normalized, 2\ :sup:`29` <= m < 2\ :sup:`30`. Zero is (0, 0, 0) and is the only
+value with m = 0. A value travels as 41 bits: s in bit 40, e in bits 39:30 (two's
+complement) and m in bits 29:0.
+
+Every operation below is defined on the exact integers, so the result does not
+depend on how the hardware reaches it.
+
+* ``norm(s, M, E)`` for an integer M >= 0 and any integer E. When M = 0 the
+  result is zero. Otherwise, with L the bit length of M:
+
+  - when L > 30, k = L - 30, M' = ``floor((M + 2^(k-1)) / 2^k)`` and E' = E + k.
+    When M' = 2\ :sup:`30`, M' = 2\ :sup:`29` and E' = E' + 1.
+  - when L <= 30, M' = M 2\ :sup:`30-L` and E' = E - (30 - L).
+  - when E' > 511 the result is (s, 2\ :sup:`30` - 1, 511). When E' < -512 the
+    result is zero. Otherwise it is (s, M', E').
+
+* ``fl(X, E)`` for a signed integer X is ``norm(X < 0, |X|, E)``, the value
+  X 2\ :sup:`E`.
+* ``neg(a)`` flips the sign of a nonzero a and leaves zero unchanged.
+* ``mul(a, b)`` is zero when a or b is zero, else
+  ``norm(sa xor sb, ma mb, ea + eb)``.
+* ``add(a, b)`` is b when a is zero and a when b is zero. Otherwise let p = a
+  and q = b when ea >= eb, else p = b and q = a, and let
+  mq' = ``floor(mq / 2^(ep - eq))`` (zero when ep - eq >= 30). When sp = sq the
+  result is ``norm(sp, mp + mq', ep)``. Otherwise, with D = mp - mq', it is
+  ``norm(sp, D, ep)`` for D > 0, ``norm(sq, -D, ep)`` for D < 0 and zero for
+  D = 0. The smaller operand is truncated before the add, which is what a
+  simple aligner does.
+* ``sub(a, b)`` is ``add(a, neg(b))``.
+* ``recip(a)`` for a nonzero a is ``norm(sa, floor(2^59 / ma), -59 - ea)``.
+  The quotient lies in (2\ :sup:`29`, 2\ :sup:`30`].
+* ``tofix(a, F, W)`` turns a into a signed W-bit integer in units of
+  2\ :sup:`F`. It is 0 for zero. Otherwise, with h = ea - F, X = ma 2\ :sup:`h`
+  when h >= 0, X = ``floor((ma + 2^(-h-1)) / 2^(-h))`` when -30 <= h < 0 and
+  X = 0 when h < -30. The result is ``sat(-X, W)`` when sa is set, else
+  ``sat(X, W)``.
+* Comparisons (``<``, ``<=``, ``>``) compare the exact values.
+
+A sum written as a sum over an index is formed from zero in ascending index
+order, c = ``add(c, term)``. Because adding zero and multiplying by one
+(``(0, 2^29, -29)``) are exact, the hardware may skip terms that are known to be
+zero or products with a factor known to be one.
+
+The constants are ONE = (0, 2\ :sup:`29`, -29), DEG2RAD = (0, 599,690,565, -35)
+(pi / 180) and BAM = (0, 683,565,276, -16) (2\ :sup:`16` / (2 pi), binary-angle
+units per radian).
+
+LDL solve
+---------
+
+``hem_ldl`` solves A x = b for a symmetric n x n matrix A (n up to 5, given as
+its upper triangle), with a fallback vector f and an input mask H0 of states that
+are held at their fallback from the outset. The steps below are executed in this
+order, and every arithmetic step is one of the operations above. A holds A[j][k]
+for j <= k, and A[k][j] means A[j][k].
+
+1. Factor. The active list starts as the states 0 to n - 1 that are not in H0,
+   in ascending order. For each active state k in ascending order:
+
+   .. code-block:: text
+
+      for each active j < k, ascending:
+          c = A[j][k]
+          for each active i < j, ascending:
+              c = sub(c, mul(W[k][i], L[j][i]))
+          W[k][j] = c
+          L[k][j] = mul(c, R[j])
+      d = A[k][k]
+      for each active j < k, ascending:
+          d = sub(d, mul(W[k][j], L[k][j]))
+
+   The pivot of state k fails when d <= 0 or d < A[k][k] 2\ :sup:`-10` (an
+   exact comparison). A failed state leaves the active list and joins the failed
+   set F. Otherwise D[k] = d and R[k] = ``recip(d)``.
+
+2. Held right-hand side. The held set is H = H0 + F. For each active k in
+   ascending order, c = b[k], then for each held h in ascending order
+   c = ``sub(c, mul(A[k][h], f[h]))``, and b'[k] = c.
+
+3. Forward, scale and back substitution:
+
+   .. code-block:: text
+
+      for each active k, ascending:
+          z = b'[k]
+          for each active j < k, ascending: z = sub(z, mul(L[k][j], Z[j]))
+          Z[k] = z
+      for each active k: Y[k] = mul(Z[k], R[k])
+      for each active k, descending:
+          x = Y[k]
+          for each active j > k, ascending: x = sub(x, mul(L[j][k], X[j]))
+          X[k] = x
+
+   The solution is x[k] = X[k] for an active k and x[h] = f[h] for a held h.
+
+4. Inverse, when it is requested. For each active column c in ascending order,
+   step 3 is run with b'[k] = ONE for k = c and zero otherwise, and P[i][c] is the
+   resulting X[i] for every active i <= c. P is the upper triangle of the
+   inverse. Every entry with a held row or column is zero.
+
+The engine reports x, the failed set F and, when requested, P. A pivot failure
+is the engine's signal of a direction without usable information. It compares
+the pivot with its own diagonal, so the test does not depend on the units of the
+state.
+
+Refiner
+-------
+
+The refiner improves the winner of each fitted sensor by weighted least squares
+over its inliers. It runs three passes over the FITTING half, scanning one row of
+16 entries per cycle through the fit scan port. Pass 1 weights every inlier by its
+SNR weight. Passes 2 and 3 also apply a Huber weight. Each pass judges the entries
+against the estimate of the pass before (the winner for pass 1), accumulates the
+normal equations of the correction to that estimate, and solves them with
+``hem_ldl``. The result of pass 3 is the refined sensor velocity.
+
+Which sensors are refined
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A sensor is refined when it is not missing and is not low-consensus after the
+fit (so it has a winner). Any other sensor is passed through without a scan. Its
+refiner outputs are zero and it is not usable for fusion.
+
+The states are vx and vy (m = 2) when the sensor's effective mode is 2-D, and vx,
+vy and vz (m = 3) in 3-D. In 2-D the velocity's vz is 0. The fallback of a state
+is its component of vp when ``PRIOR_VALID`` is set, else 0 (vp has vz = 0).
+
+Accumulation
+~~~~~~~~~~~~
+
+Pass p (1 to 3) starts from the estimate v\ :sup:`p-1` (v\ :sup:`0` is the
+winner) and a held set H\ :sub:`p` (empty for pass 1). Every entry i below
+``COUNT`` that is accepted is judged with the residual and wrap of
+"Residual and wrap" against v\ :sup:`p-1`. It is an inlier of the pass when
+``|r_w| <= 4 T`` and, when ``UNFOLD`` is set, its unfolding index k is in range.
+For an inlier with weight w, direction u and a = ``|r_w|``:
+
+* h = 256 in pass 1. In passes 2 and 3, h = HW[j] with
+  j = ``min(63, floor(a * KH / 2^22))`` and KH = ``floor(2^24 / max(1, HUBER))``.
+  j counts a in sixteenths of the knee 4 ``HUBER``.
+* q = w h (at most 65,280).
+* For every pair of states j <= l: N\ :sub:`jl` += q ``mul17(u_j, u_l)``.
+* For every state j: g\ :sub:`j` += q ``rnd(u_j * r_w, 16)``.
+* S += ``rnd(q * a^2, 12)``.
+* n += 1.
+
+HW[j] is 256 for j <= 16 and ``floor((8192 + j) / (2 j))``, the rounded
+4096 / j, for j from 17 to 63. It is the Huber weight ``min(1, 4 HUBER / a)``
+in 1/256, held at its value of four knees beyond four knees. The table is generated into
+``rtl/include/hem_huber_table.vh``.
+
+The sums are exact. N\ :sub:`jl` and g\ :sub:`j` fit in 48-bit signed
+accumulators and S in a 48-bit unsigned accumulator for every legal setting. The
+order of the entries does not matter.
+
+Solve
+~~~~~
+
+After the scan of pass p:
+
+* Nf\ :sub:`jl` = ``fl(N_jl, -17)``, the normal matrix in units of weight.
+* b\ :sub:`j` = ``fl(-g_j, -12)``. The solution of Nf x = b is the correction
+  to v\ :sup:`p-1` in m/s.
+* the fallback of the correction is f\ :sub:`j` = ``fl(fb_j - v_j^(p-1), -11)``
+  with fb\ :sub:`j` the state's fallback.
+* ``hem_ldl`` solves with n = m, the input mask H\ :sub:`p` and this fallback,
+  and reports x and the failed set F\ :sub:`p`.
+
+The new estimate is v\ :sub:`j`\ :sup:`p` = ``sat(v_j^(p-1) + tofix(x_j, -11, 21), 20)``
+for an active state and fb\ :sub:`j` for a held one. The held set of the next pass
+is H\ :sub:`p` + F\ :sub:`p`, so a state that failed once stays at its fallback.
+A pivot failure in any pass sets ``DEGENERATE``.
+
+Outputs
+~~~~~~~
+
+After pass 3, with n, S and Nf from pass 3 and v = v\ :sup:`3`:
+
+* The sensor is low-consensus when n < ``MIN_INLIERS``. It is usable for fusion
+  when it was refined and is not low-consensus.
+* The residual variance is V = ``min(2^32 - 1, max(NOISE_VAR, Q))`` with
+  Q = ``floor(S / (n - m))`` when n > m and Q = 0 otherwise. V is in
+  (1/512 m/s)\ :sup:`2` for a detection of SNR weight 1 with Huber weight 1. An
+  exact fit through m detections therefore gets the floor, never an infinite
+  information.
+* sv = ``fl(V, -10)`` is the variance per unit of q.
+* The information matrix is I\ :sub:`jl` = ``mul(Nf_jl, recip(sv))`` for active
+  j and l, zero in a held row or column, and zero in the vz row and column in
+  2-D. It is kept as its upper triangle in the order xx, xy, xz, yy, yz, zz.
+* The information vector is iv\ :sub:`j` = sum over l of
+  ``mul(I_jl, fl(v_l, -11))``, l from x to z, with I\ :sub:`jl` = I\ :sub:`lj`.
+* The covariance is C\ :sub:`jl` = ``mul(P_jl, sv)`` with P the inverse from
+  ``hem_ldl`` (requested in pass 3), zero in held rows and columns. Its read-out
+  words are ``tofix(C_jl, -24, 32)``.
+
+A sensor that is not refined has v = 0, n = 0, V = 0, and zero information and
+covariance.
+
+Fusion
+------
+
+Fusion combines the refined sensors into the vehicle twist by a joint weighted
+least-squares solve. Because every sensor hands over its full information, the
+result is the same as one solve over all inliers of all sensors. Fusion runs
+once per frame, after the refiner's result of the last configured sensor, with
+one multiplier, one adder and one ``hem_ldl`` shared by all of its steps.
+
+Twist and lever arms
+~~~~~~~~~~~~~~~~~~~~
+
+The twist has five states in this order: vx, vy, vz (m/s), yaw rate and pitch
+rate (deg/s). Yaw rate turns about z (counter-clockwise seen from above) and
+pitch rate about y. In 2-D mode vz and pitch rate are held at 0 from the outset.
+The velocity of sensor s is J\ :sub:`s` times the twist, with X, Y and Z its
+mount position (``fl(MOUNT_X, -10)`` and so on) and D = DEG2RAD:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - vx
+     - vy
+     - vz
+     - yaw rate
+     - pitch rate
+   * - sensor vx
+     - ONE
+     - 0
+     - 0
+     - ``neg(mul(Y, D))``
+     - ``mul(Z, D)``
+   * - sensor vy
+     - 0
+     - ONE
+     - 0
+     - ``mul(X, D)``
+     - 0
+   * - sensor vz
+     - 0
+     - 0
+     - ONE
+     - 0
+     - ``neg(mul(X, D))``
+
+Accumulation
+~~~~~~~~~~~~
+
+For each usable sensor s, with its information matrix I (3 x 3, symmetric) and
+vector iv from the refiner:
+
+* T\ :sub:`iq` = sum over j of ``mul(I_ij, J_jq)``, j from 0 to 2,
+* C\ :sub:`s,pq` = sum over i of ``mul(J_ip, T_iq)`` for p <= q, i from 0 to 2,
+* e\ :sub:`s,p` = sum over i of ``mul(J_ip, iv_i)``.
+
+The fused information is A = sum over the usable sensors s of C\ :sub:`s` and
+b = sum of e\ :sub:`s`, in ascending sensor order. Missing, low-consensus and
+unrefined sensors add nothing. A sensor fitted in 2-D has a zero vz row and
+column, so it adds no vertical information.
+
+Solve
+~~~~~
+
+The fallback twist ft is (``fl(PRIOR_SPEED, -10)``, 0, 0,
+``fl(PRIOR_YAW, -10)``, 0) when ``PRIOR_VALID`` is set, else zero. ``hem_ldl``
+solves A x = b with n = 5, this fallback, the input mask of the mode and the
+inverse requested. A failed pivot leaves its state at the fallback, so a tunnel
+frame in 3-D (every sensor in 2-D) gives vz and pitch rate at their fallback and
+a flagged 2-D twist. With no usable sensor every pivot fails and the twist is the
+fallback twist.
+
+The ego record takes ``VX`` = ``tofix(x_0, -10, 32)``, ``VY``, ``VZ``,
+``YAW_RATE`` and ``PITCH_RATE`` the same way, and the covariance word of (i, j)
+= ``tofix(P_ij, -24, 32)``. ``TWIST_VALID`` is set when at least one sensor was
+usable. The frame's ``DEGENERATE`` flag is set when a pivot failed, and the
+failed states show in ``TWIST_STATUS``.
+
+Mount-yaw monitor
+~~~~~~~~~~~~~~~~~
+
+A misaligned mount turns a sensor's fitted velocity by its yaw error, but the
+twist that includes the sensor absorbs part of that turn. The monitor therefore
+compares each usable sensor s, in ascending order, with the twist of the other
+sensors:
+
+1. A' = sum of C\ :sub:`t` and b' = sum of e\ :sub:`t` over the usable sensors
+   t other than s, ascending. ``hem_ldl`` solves A' x' = b' with the same
+   fallback and input mask, without the inverse.
+2. A prediction exists when ``PRIOR_VALID`` is set or no pivot of this solve
+   failed. Without one the sensor's average is held.
+3. The predicted velocity is p\ :sub:`x` = sum over q of ``mul(J_xq, x'_q)`` and
+   p\ :sub:`y` likewise, and the measured one is m\ :sub:`x` =
+   ``fl(vx_s, -11)`` and m\ :sub:`y` from the refined velocity.
+4. The average is updated only when ``add(mul(px, px), mul(py, py))`` >
+   ``mul(ms, ms)`` with ms = ``fl(MIN_SPEED, -9)``, and
+   dot = ``add(mul(px, mx), mul(py, my))`` > 0.
+5. cross = ``sub(mul(px, my), mul(py, mx))`` and the error is
+   e = ``tofix(mul(mul(cross, recip(dot)), BAM), 0, 16)``, a binary angle,
+   positive when the measured velocity is turned counter-clockwise from the
+   prediction. It uses the tangent of the angle, which differs from the angle by
+   0.01 % at 1 degree.
+6. The average Y\ :sub:`s` (32 bits, signed, 2\ :sup:`-16` binary-angle units)
+   becomes Y\ :sub:`s` + ``floor((e * 2^16 - Y_s) / 2^k)`` with
+   k = ``ALPHA_SHIFT``.
+
+After the monitor step, ``R_YAW_ERR`` of sensor s reads ``sat(rnd(Y_s, 16), 16)``
+and ``MOUNT_MISALIGNED`` is set in the frame's flags of every configured sensor
+whose read-out has a magnitude above ``MONITOR_THR``.
+
+Y\ :sub:`s` is cleared by reset and by an accepted START that changes the active
+``MOUNT_YAW`` of sensor s, because the average no longer describes the new mount.
+Nothing else clears it. The average persists over frames in which the sensor is
+not usable.
 
 Labeler
 -------
@@ -596,8 +918,9 @@ Frame results
 -------------
 
 The frame controller collects each sensor's flags, winner inliers, hypothesis
-count, sets scored (I at the end of the fit), winner velocity, spans and
-accepted count for the read-out registers and the ego record. ``WRITE_ERROR``
+count, sets scored (I at the end of the fit), winner velocity, spans, accepted
+count and refiner results for the read-out registers and the ego record, and
+takes the twist, its covariance and the monitor results from fusion. ``WRITE_ERROR``
 is added to a sensor's flags when one of its label bursts gets an error
 response. Every sensor flag is known before the ego record is written.
 
@@ -715,42 +1038,59 @@ Labeler and writes
   the ego record.
 
 Refiner
--------
+~~~~~~~
 
-The refiner has not been built. It will start from the winner and make three
-passes over the FITTING half: a plain weighted pass and two Huber passes. Each
-pass takes the entries with ``|r_w| <= 4 T`` against the previous estimate and
-weights each by w times a Huber weight from a 64-entry table indexed by
-``|r_w|`` scaled to ``HUBER``. It accumulates the weighted normal equations
-(up to six matrix terms, three right-hand terms, the weighted residual square
-sum and the weight sum) in 48-bit carry-select accumulators, and solves them
-with an LDL\ :sup:`T` engine. Unknowns are ordered vx, vy, vz, so a pivot below
-threshold fixes the trailing state at its fallback, removes it from the solve
-and sets ``DEGENERATE``. The residual variance is the weighted residual sum
-over n - m degrees of freedom, floored at ``NOISE_VAR``, so that an exact fit
-through a minimal set never claims infinite information. The refiner hands
-fusion the velocity, its information matrix and vector scaled by the inverse
-residual variance, its covariance and the inlier count. The bit-level
-definition will be added here with its RTL.
+* After the fit decision the hypothesis controller pulses ``hyp_ref_start``
+  (only while ``ref_ready`` is high) with ``hyp_ref_sensor``, ``hyp_ref_run``
+  (the sensor is refined), ``hyp_ref_3d`` (effective mode), ``hyp_ref_count``
+  (``COUNT`` of the list), ``hyp_ref_vel`` (the winner) and
+  ``hyp_ref_fallback`` (vp when ``PRIOR_VALID`` is set, else zero, vz zero).
+  These stay stable until ``ref_done``. It pulses ``hyp_ref_start`` for every
+  configured sensor in order, with ``hyp_ref_run`` low for a sensor that is not
+  refined.
+* From ``hyp_ref_start`` to ``ref_done`` the refiner owns the fit scan port
+  (``ref_scan_valid``, ``ref_scan_row``) and the scorer drives none. The top
+  level ORs the two valids and selects the row with ``ref_scan_valid``.
+* ``ref_done`` pulses once per ``hyp_ref_start``, at least one cycle after it.
+  With it are valid, until the next ``hyp_ref_start``: ``ref_sensor``,
+  ``ref_refined``, ``ref_usable``, ``ref_flags`` (``DEGENERATE`` and
+  ``LOW_CONSENSUS`` as the refiner sets them, other bits zero), ``ref_vel``
+  (v\ :sup:`3` bundle), ``ref_inliers`` (n of pass 3), ``ref_var`` (V),
+  ``ref_fixed`` (held states, bit 0 vx, bit 1 vy, bit 2 vz),
+  ``ref_cov`` (six 32-bit read-out words, xx in bits 31:0, then xy, xz, yy, yz,
+  zz), ``ref_info`` (six 41-bit values in the same order) and ``ref_infovec``
+  (three 41-bit values, x in bits 40:0).
+* The hypothesis controller ORs ``ref_flags`` into the sensor's flags before
+  ``hyp_res_valid`` and starts labeling only after ``ref_done``.
+* The refiner reads ``INLIER_THR``, ``HUBER``, ``NOISE_VAR``, ``MIN_INLIERS``,
+  ``UNFOLD`` and the per-sensor wrap constants from the active copies.
 
 Fusion
-------
+~~~~~~
 
-Fusion has not been built. It will sum J\ :sub:`s`\ :sup:`T` N\ :sub:`s`
-J\ :sub:`s` and J\ :sub:`s`\ :sup:`T` n\ :sub:`s` over the usable sensors, where
-J\ :sub:`s` maps the twist (vx, vy and yaw rate in 2-D, plus vz and pitch rate
-in 3-D) to the sensor velocity through the lever arm, and solve with the same
-LDL\ :sup:`T` engine. A failed pivot fixes its state at the prior twist when the
-prior is valid, else at zero, and sets ``DEGENERATE`` in the frame flags.
-Missing and low-consensus sensors are left out.
-
-The mount-yaw monitor compares each usable sensor's horizontal velocity with
-the one predicted from the twist solved without that sensor's information,
-with states that the other sensors cannot observe taken from the prior. The
-error is averaged with weight 2\ :sup:`-ALPHA_SHIFT` only above ``MIN_SPEED``
-and only when such a prediction exists, and is compared with ``MONITOR_THR``.
-A twist that includes the sensor itself absorbs the sensor's own mount error,
-so the monitor would read near zero and never flag a misaligned mount.
+* Fusion takes every ``ref_done`` of the frame with ``ref_sensor``,
+  ``ref_usable``, ``ref_vel``, ``ref_info`` and ``ref_infovec``. After the one
+  of sensor ``SENSOR_COUNT`` - 1 it solves and runs the monitor, then pulses
+  ``fus_done`` once per frame.
+* With ``fus_done`` and until the next ``frm_commit``: ``fus_twist`` (five
+  32-bit words in ego-record order, vx in bits 31:0), ``fus_cov`` (fifteen
+  32-bit covariance words in ego-record order), ``fus_status`` (the whole
+  ``TWIST_STATUS`` word), ``fus_degenerate`` and ``fus_misaligned`` (one bit per
+  sensor). ``fus_yaw_err`` (16 bits per sensor) is a level that changes only at
+  ``fus_done``, at reset and in the cycle after an accepted START that changes a
+  ``MOUNT_YAW``.
+* Fusion reads ``FIT3D``, ``SENSOR_COUNT``, ``PRIOR_VALID``, ``PRIOR_SPEED``,
+  ``PRIOR_YAW``, the mount positions and yaws, ``ALPHA_SHIFT``, ``MIN_SPEED``
+  and ``MONITOR_THR`` from the active copies. In the cycle after ``frm_commit``
+  it compares each active ``MOUNT_YAW`` with the value it kept from the last
+  START.
+* The frame controller writes the ego record only after ``fus_done`` and the
+  last label write response. It ORs ``fus_degenerate`` into bit 0 of
+  ``FRAME_FLAGS`` and ``fus_misaligned`` into each sensor's ``MOUNT_MISALIGNED``.
+* The frame controller keeps each sensor's ``ref_vel``, ``ref_var``,
+  ``ref_inliers``, ``ref_fixed``, ``ref_refined``, ``ref_usable`` and
+  ``ref_cov`` for the per-sensor refined read-outs, written at ``ref_done`` and
+  cleared at an accepted START.
 
 Differences from the architecture plan
 --------------------------------------
@@ -775,6 +1115,12 @@ Differences from the architecture plan
      - A single stray detection would otherwise keep a flat scene in 3-D.
    * - Mount-yaw monitor against a twist without the sensor
      - The full twist absorbs the sensor's own error.
+   * - The refiner solves for the correction to the previous estimate
+     - The right-hand side stays within the inlier window, so 18-bit products
+       keep the accumulators exact and a short floating-point solve is enough.
+   * - A fixed floating-point format for the LDL\ :sup:`T` solves
+     - The twist, its covariance and the monitor span many orders of magnitude,
+       and exact operation rules let the model match the RTL bit for bit.
    * - Exact quotients (wrap, Cramer) with a correction step
      - The result no longer depends on the reciprocal's last bits, so the
        model can define it by its mathematics.

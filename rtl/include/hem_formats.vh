@@ -82,3 +82,28 @@ localparam integer EGO_W_COV           = 8;
 localparam integer EGO_W_INLIERS       = 23;
 localparam integer EGO_W_SENSOR_FLAGS  = 26;
 localparam integer EGO_W_HYPOTHESES    = 28;
+
+// TWIST_STATUS word
+localparam integer TWS_VALID_BIT       = 0;
+localparam integer TWS_FIT3D_BIT       = 1;
+localparam integer TWS_COUNT_LSB       = 8;
+localparam integer TWS_COUNT_MSB       = 10;
+localparam integer TWS_FUSED_LSB       = 12;
+localparam integer TWS_FUSED_MSB       = 14;
+localparam integer TWS_FIXED_LSB       = 16;
+localparam integer TWS_FIXED_MSB       = 20;
+
+// RF_STAT word
+localparam integer RFS_INLIERS_LSB     = 0;
+localparam integer RFS_INLIERS_MSB     = 12;
+localparam integer RFS_FIXED_LSB       = 16;
+localparam integer RFS_FIXED_MSB       = 18;
+localparam integer RFS_REFINED_BIT     = 24;
+localparam integer RFS_USABLE_BIT      = 25;
+
+// Solver floating-point value
+localparam integer FLT_MAG_LSB         = 0;
+localparam integer FLT_MAG_MSB         = 29;
+localparam integer FLT_EXP_LSB         = 30;
+localparam integer FLT_EXP_MSB         = 39;
+localparam integer FLT_SIGN_BIT        = 40;

@@ -58,3 +58,53 @@ localparam integer HEM_CMP_ADDR_W    = 11;
 // Sensor velocity bundle (vx, vy, vz)
 localparam integer HEM_VEL3_W        = 3 * HEM_VEL_W;
 localparam integer HEM_U3_W          = 3 * HEM_COS_W;
+
+// Solver floating point: sign, 10-bit exponent, 30-bit magnitude
+localparam integer HEM_FLT_W         = 41;
+localparam integer HEM_FLT_MAG_W     = 30;
+localparam integer HEM_FLT_EXP_W     = 10;
+localparam integer HEM_FLT_EXP_MAX   = 511;
+localparam integer HEM_FLT_EXP_MIN   = -512;
+localparam [40:0]  HEM_FLT_ZERO      = 41'd0;
+localparam [40:0]  HEM_FLT_ONE       = {1'b0, 10'h3E3, 30'h2000_0000};
+localparam [40:0]  HEM_FLT_DEG2RAD   = {1'b0, 10'h3DD, 30'h23BE_8D45};
+localparam [40:0]  HEM_FLT_BAM       = {1'b0, 10'h3F0, 30'h28BE_60DC};
+
+// LDL engine
+localparam integer HEM_LDL_MAX_N     = 5;
+localparam integer HEM_LDL_N_W       = 3;
+localparam integer HEM_LDL_TRI       = 15;
+localparam integer HEM_PIVOT_SHIFT   = 10;
+
+// Refiner
+localparam integer HEM_REF_PASSES    = 3;
+localparam integer HEM_REF_STATES    = 3;
+localparam integer HEM_REF_TRI       = 6;
+localparam integer HEM_ACC_W         = 48;
+localparam integer HEM_HUBER_W       = 14;
+localparam integer HEM_HUBER_INDEX_W = 6;
+localparam integer HEM_HUBER_WEIGHT_W = 9;
+localparam integer HEM_HUBER_KH_W    = 25;
+localparam integer HEM_HUBER_KH_SHIFT = 22;
+localparam integer HEM_REF_Q_W       = 17;
+localparam integer HEM_NOISE_VAR_W   = 16;
+localparam integer HEM_VAR_W         = 32;
+localparam integer HEM_COV_WORD_W    = 32;
+
+// Fusion and mount-yaw monitor
+localparam integer HEM_TWIST_STATES  = 5;
+localparam integer HEM_TWIST_TRI     = 15;
+localparam integer HEM_TWIST_WORD_W  = 32;
+localparam integer HEM_YAW_ERR_W     = 16;
+localparam integer HEM_YAW_AVG_W     = 32;
+localparam integer HEM_ALPHA_W       = 4;
+localparam integer HEM_MIN_SPEED_W   = 16;
+localparam integer HEM_MONITOR_THR_W = 16;
+
+// Floating-point unit latencies, in cycles from in_valid to out_valid
+localparam integer HEM_FMUL_LAT      = 4;
+localparam integer HEM_FADD_LAT      = 4;
+localparam integer HEM_FCONV_LAT     = 3;
+
+// Mount registers
+localparam integer HEM_MOUNT_W       = 16;

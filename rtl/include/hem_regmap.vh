@@ -69,6 +69,17 @@ localparam [11:0] REG_R_SETS        = 12'h010;
 localparam [11:0] REG_R_SPAN        = 12'h014;
 localparam [11:0] REG_R_YAW_ERR     = 12'h018;
 
+// Refined read-outs, stride 0x40
+localparam [11:0] REG_REFINED_BASE  = 12'h400;
+localparam [11:0] REG_REFINED_STRIDE = 12'h040;
+localparam [11:0] REG_RF_VX         = 12'h000;
+localparam [11:0] REG_RF_VY         = 12'h004;
+localparam [11:0] REG_RF_VZ         = 12'h008;
+localparam [11:0] REG_RF_VAR        = 12'h00C;
+localparam [11:0] REG_RF_STAT       = 12'h010;
+localparam [11:0] REG_RF_COV        = 12'h014;
+localparam integer REG_RF_COV_WORDS = 6;
+
 // Identification value
 localparam [31:0] HEM_ID_VALUE      = 32'h454D_0100;
 
@@ -96,3 +107,9 @@ localparam integer MODE_COUNT_LSB   = 4;
 localparam integer MODE_COUNT_MSB   = 6;
 localparam integer MODE_ALIAS_LSB   = 8;
 localparam integer MODE_ALIAS_MSB   = 9;
+
+// MONITOR fields
+localparam integer MONITOR_ALPHA_LSB = 0;
+localparam integer MONITOR_ALPHA_MSB = 3;
+localparam integer MONITOR_SPEED_LSB = 16;
+localparam integer MONITOR_SPEED_MSB = 31;
