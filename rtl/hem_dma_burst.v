@@ -1,16 +1,16 @@
 // DMA burst splitter
 
 module hem_dma_burst (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        load,
-    input  wire [35:0] load_addr,
-    input  wire [12:0] load_beats,
-    input  wire        take,
-    output wire        busy,
-    output wire [35:0] burst_addr,
-    output wire [ 3:0] burst_len,
-    output wire        burst_final
+    clk,
+    rst_n,
+    load,
+    load_addr,
+    load_beats,
+    take,
+    busy,
+    burst_addr,
+    burst_len,
+    burst_final
 );
 
     `include "hem_params.vh"
@@ -20,6 +20,21 @@ module hem_dma_burst (
     localparam integer OFFSET_W = 8;
     localparam integer BEATS_W = 13;
     localparam integer LEN_W = 5;
+
+    // Port widths
+    localparam integer BEAT_ADDR_W = HEM_AXI_ADDR_W - 4;
+    localparam integer BURST_LEN_W = 4;
+
+    input wire clk;
+    input wire rst_n;
+    input wire load;
+    input wire [BEAT_ADDR_W-1:0] load_addr;
+    input wire [BEATS_W-1:0] load_beats;
+    input wire take;
+    output wire busy;
+    output wire [BEAT_ADDR_W-1:0] burst_addr;
+    output wire [BURST_LEN_W-1:0] burst_len;
+    output wire burst_final;
 
     reg  [  PAGE_W-1:0] burst_page;
     reg  [  PAGE_W-1:0] burst_page_next;

@@ -1,57 +1,40 @@
 // DMA read side
 
 module hem_dma_rd (
-    input wire clk,
-    input wire rst_n,
-
-    // AXI4 read channels
-    output wire [  3:0] m_axi_arid,
-    output wire [ 39:0] m_axi_araddr,
-    output wire [  7:0] m_axi_arlen,
-    output wire [  2:0] m_axi_arsize,
-    output wire [  1:0] m_axi_arburst,
-    output wire [  3:0] m_axi_arcache,
-    output wire [  2:0] m_axi_arprot,
-    output wire         m_axi_arvalid,
-    input  wire         m_axi_arready,
-    // The read ID is ignored because every read uses ID 0
-    // slang lint_off unused-port
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [  3:0] m_axi_rid,
-    /* verilator lint_on UNUSEDSIGNAL */
-    // slang lint_on unused-port
-    input  wire [127:0] m_axi_rdata,
-    // Bit 0 of a response only tells EXOKAY from OKAY and is not needed
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [  1:0] m_axi_rresp,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire         m_axi_rlast,
-    input  wire         m_axi_rvalid,
-    output wire         m_axi_rready,
-
-    // Frame control
-    input wire        frm_desc_start,
-    // The table is 128-byte aligned, so the low address bits are not read
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [39:0] reg_desc_addr,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input wire [ 2:0] reg_sensor_count,
-    input wire        sto_load_ready,
-
-    // Sensor loads
-    output wire         dma_desc_ar_done,
-    output reg          dma_desc_done,
-    output reg          dma_load_start,
-    output reg  [  2:0] dma_load_sensor,
-    output reg  [ 12:0] dma_load_count,
-    output reg  [  1:0] dma_load_fail,
-    output reg  [ 39:0] dma_load_label_addr,
-    output reg          dma_rec_valid,
-    output reg  [127:0] dma_rec_data,
-    output reg          dma_load_end,
-    output reg          dma_load_rd_err,
-    output reg          dma_err_desc_inc,
-    output reg          dma_err_rresp_inc
+    clk,
+    rst_n,
+    m_axi_arid,
+    m_axi_araddr,
+    m_axi_arlen,
+    m_axi_arsize,
+    m_axi_arburst,
+    m_axi_arcache,
+    m_axi_arprot,
+    m_axi_arvalid,
+    m_axi_arready,
+    m_axi_rid,
+    m_axi_rdata,
+    m_axi_rresp,
+    m_axi_rlast,
+    m_axi_rvalid,
+    m_axi_rready,
+    frm_desc_start,
+    reg_desc_addr,
+    reg_sensor_count,
+    sto_load_ready,
+    dma_desc_ar_done,
+    dma_desc_done,
+    dma_load_start,
+    dma_load_sensor,
+    dma_load_count,
+    dma_load_fail,
+    dma_load_label_addr,
+    dma_rec_valid,
+    dma_rec_data,
+    dma_load_end,
+    dma_load_rd_err,
+    dma_err_desc_inc,
+    dma_err_rresp_inc
 );
 
     `include "hem_params.vh"
@@ -69,6 +52,67 @@ module hem_dma_rd (
     localparam [2:0] RD_SKIP = 3'd3;
     localparam [2:0] RD_LIST = 3'd4;
     localparam [2:0] RD_END = 3'd5;
+
+    // Port widths
+    localparam integer AXI_LEN_W = 8;
+    localparam integer AXI_SIZE_W = 3;
+    localparam integer AXI_BURST_W = 2;
+    localparam integer AXI_CACHE_W = 4;
+    localparam integer AXI_PROT_W = 3;
+    localparam integer AXI_RESP_W = 2;
+    localparam integer FAIL_W = 2;
+
+    input wire clk;
+    input wire rst_n;
+
+    // AXI4 read channels
+    output wire [HEM_AXI_ID_W-1:0] m_axi_arid;
+    output wire [HEM_AXI_ADDR_W-1:0] m_axi_araddr;
+    output wire [AXI_LEN_W-1:0] m_axi_arlen;
+    output wire [AXI_SIZE_W-1:0] m_axi_arsize;
+    output wire [AXI_BURST_W-1:0] m_axi_arburst;
+    output wire [AXI_CACHE_W-1:0] m_axi_arcache;
+    output wire [AXI_PROT_W-1:0] m_axi_arprot;
+    output wire m_axi_arvalid;
+    input wire m_axi_arready;
+    // The read ID is ignored because every read uses ID 0
+    // slang lint_off unused-port
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [HEM_AXI_ID_W-1:0] m_axi_rid;
+    /* verilator lint_on UNUSEDSIGNAL */
+    // slang lint_on unused-port
+    input wire [HEM_AXI_DATA_W-1:0] m_axi_rdata;
+    // Bit 0 of a response only tells EXOKAY from OKAY and is not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [AXI_RESP_W-1:0] m_axi_rresp;
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire m_axi_rlast;
+    input wire m_axi_rvalid;
+    output wire m_axi_rready;
+
+    // Frame control
+    input wire frm_desc_start;
+    // The table is 128-byte aligned, so the low address bits are not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [HEM_AXI_ADDR_W-1:0] reg_desc_addr;
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [HEM_SENSOR_W-1:0] reg_sensor_count;
+    input wire sto_load_ready;
+
+    // Sensor loads
+    output wire dma_desc_ar_done;
+    output reg dma_desc_done;
+    output reg dma_load_start;
+    output reg [HEM_SENSOR_W-1:0] dma_load_sensor;
+    output reg [HEM_COUNT_W-1:0] dma_load_count;
+    output reg [FAIL_W-1:0] dma_load_fail;
+    output reg [HEM_AXI_ADDR_W-1:0] dma_load_label_addr;
+    output reg dma_rec_valid;
+    output reg [HEM_AXI_DATA_W-1:0] dma_rec_data;
+    output reg dma_load_end;
+    output reg dma_load_rd_err;
+    output reg dma_err_desc_inc;
+    output reg dma_err_rresp_inc;
 
     // Sequencer
     reg  [             2:0] rd_state;

@@ -1,63 +1,42 @@
 // DMA write side
 
 module hem_dma_wr (
-    input wire clk,
-    input wire rst_n,
-
-    // AXI4 write channels
-    output wire [  3:0] m_axi_awid,
-    output wire [ 39:0] m_axi_awaddr,
-    output wire [  7:0] m_axi_awlen,
-    output wire [  2:0] m_axi_awsize,
-    output wire [  1:0] m_axi_awburst,
-    output wire [  3:0] m_axi_awcache,
-    output wire [  2:0] m_axi_awprot,
-    output wire         m_axi_awvalid,
-    input  wire         m_axi_awready,
-    output reg  [127:0] m_axi_wdata,
-    output reg  [ 15:0] m_axi_wstrb,
-    output reg          m_axi_wlast,
-    output reg          m_axi_wvalid,
-    input  wire         m_axi_wready,
-    // The response ID is ignored because every write uses ID 0
-    // slang lint_off unused-port
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [  3:0] m_axi_bid,
-    /* verilator lint_on UNUSEDSIGNAL */
-    // slang lint_on unused-port
-    // Bit 0 of a response only tells EXOKAY from OKAY and is not needed
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [  1:0] m_axi_bresp,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire         m_axi_bvalid,
-    output wire         m_axi_bready,
-
-    // Labels
-    input  wire         lab_wr_start,
-    input  wire [  2:0] lab_wr_sensor,
-    // Label arrays and the ego record are beat aligned, so address bits 3:0 are not read
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [ 39:0] lab_wr_addr,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [ 12:0] lab_wr_count,
-    input  wire         lab_beat_valid,
-    input  wire [127:0] lab_beat_data,
-    output wire         dma_lbl_ready,
-
-    // Ego record
-    input wire          frm_ego_valid,
-    input wire [1023:0] frm_ego_data,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [  39:0] reg_ego_addr,
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    // Status
-    output wire       dma_wr_idle,
-    output reg        dma_ego_done,
-    output reg        dma_bresp_err,
-    output reg  [2:0] dma_bresp_sensor,
-    output reg        dma_bresp_ego,
-    output reg        dma_err_bresp_inc
+    clk,
+    rst_n,
+    m_axi_awid,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awsize,
+    m_axi_awburst,
+    m_axi_awcache,
+    m_axi_awprot,
+    m_axi_awvalid,
+    m_axi_awready,
+    m_axi_wdata,
+    m_axi_wstrb,
+    m_axi_wlast,
+    m_axi_wvalid,
+    m_axi_wready,
+    m_axi_bid,
+    m_axi_bresp,
+    m_axi_bvalid,
+    m_axi_bready,
+    lab_wr_start,
+    lab_wr_sensor,
+    lab_wr_addr,
+    lab_wr_count,
+    lab_beat_valid,
+    lab_beat_data,
+    dma_lbl_ready,
+    frm_ego_valid,
+    frm_ego_data,
+    reg_ego_addr,
+    dma_wr_idle,
+    dma_ego_done,
+    dma_bresp_err,
+    dma_bresp_sensor,
+    dma_bresp_ego,
+    dma_err_bresp_inc
 );
 
     `include "hem_params.vh"
@@ -70,6 +49,74 @@ module hem_dma_wr (
     localparam integer BURST_DEPTH = 4;
     localparam integer LABEL_DEPTH = 2;
     localparam integer CREDIT_W = 8;
+
+    // Port widths
+    localparam integer AXI_LEN_W = 8;
+    localparam integer AXI_SIZE_W = 3;
+    localparam integer AXI_BURST_W = 2;
+    localparam integer AXI_CACHE_W = 4;
+    localparam integer AXI_PROT_W = 3;
+    localparam integer AXI_RESP_W = 2;
+    localparam integer EGO_W = 32 * EGO_WORDS;
+
+    input wire clk;
+    input wire rst_n;
+
+    // AXI4 write channels
+    output wire [HEM_AXI_ID_W-1:0] m_axi_awid;
+    output wire [HEM_AXI_ADDR_W-1:0] m_axi_awaddr;
+    output wire [AXI_LEN_W-1:0] m_axi_awlen;
+    output wire [AXI_SIZE_W-1:0] m_axi_awsize;
+    output wire [AXI_BURST_W-1:0] m_axi_awburst;
+    output wire [AXI_CACHE_W-1:0] m_axi_awcache;
+    output wire [AXI_PROT_W-1:0] m_axi_awprot;
+    output wire m_axi_awvalid;
+    input wire m_axi_awready;
+    output reg [HEM_AXI_DATA_W-1:0] m_axi_wdata;
+    output reg [HEM_AXI_STRB_W-1:0] m_axi_wstrb;
+    output reg m_axi_wlast;
+    output reg m_axi_wvalid;
+    input wire m_axi_wready;
+    // The response ID is ignored because every write uses ID 0
+    // slang lint_off unused-port
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [HEM_AXI_ID_W-1:0] m_axi_bid;
+    /* verilator lint_on UNUSEDSIGNAL */
+    // slang lint_on unused-port
+    // Bit 0 of a response only tells EXOKAY from OKAY and is not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [AXI_RESP_W-1:0] m_axi_bresp;
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire m_axi_bvalid;
+    output wire m_axi_bready;
+
+    // Labels
+    input wire lab_wr_start;
+    input wire [HEM_SENSOR_W-1:0] lab_wr_sensor;
+    // Label arrays are beat aligned, so address bits 3:0 are not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [HEM_AXI_ADDR_W-1:0] lab_wr_addr;
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [HEM_COUNT_W-1:0] lab_wr_count;
+    input wire lab_beat_valid;
+    input wire [HEM_AXI_DATA_W-1:0] lab_beat_data;
+    output wire dma_lbl_ready;
+
+    // Ego record
+    input wire frm_ego_valid;
+    input wire [EGO_W-1:0] frm_ego_data;
+    // The ego record is beat aligned, so address bits 3:0 are not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [HEM_AXI_ADDR_W-1:0] reg_ego_addr;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Status
+    output wire dma_wr_idle;
+    output reg dma_ego_done;
+    output reg dma_bresp_err;
+    output reg [HEM_SENSOR_W-1:0] dma_bresp_sensor;
+    output reg dma_bresp_ego;
+    output reg dma_err_bresp_inc;
 
     // Job
     reg  [  HEM_SENSOR_W-1:0] wr_job_sensor;

@@ -1,45 +1,45 @@
 // Record ingest
 
 module hem_ingest (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         frm_commit,
-    input  wire [ 15:0] reg_range_min,
-    input  wire [ 15:0] reg_range_max,
-    input  wire [ 15:0] reg_snr_min,
-    input  wire [ 15:0] reg_elev_max,
-    input  wire         dma_load_start,
-    input  wire [  2:0] dma_load_sensor,
-    input  wire [ 12:0] dma_load_count,
-    input  wire [  1:0] dma_load_fail,
-    input  wire [ 39:0] dma_load_label_addr,
-    input  wire         dma_rec_valid,
-    input  wire [127:0] dma_rec_data,
-    input  wire         dma_load_end,
-    input  wire         dma_load_rd_err,
-    output reg          ing_det_valid,
-    output reg          ing_det_end,
-    output reg  [  2:0] ing_det_sensor,
-    output reg  [ 11:0] ing_det_index,
-    output reg  [ 15:0] ing_det_az,
-    output reg  [ 15:0] ing_det_el,
-    output reg  [ 15:0] ing_det_doppler,
-    output reg  [  7:0] ing_det_weight,
-    output reg          ing_det_accepted,
-    output reg          ing_cmp_valid,
-    output reg  [ 10:0] ing_cmp_addr,
-    output reg  [ 38:0] ing_cmp_data,
-    output reg  [  2:0] ing_meta_sensor,
-    output reg  [ 12:0] ing_meta_count,
-    output reg  [ 12:0] ing_meta_accepted,
-    output reg  [  1:0] ing_meta_fail,
-    output reg  [ 39:0] ing_meta_label_addr,
-    output reg  [  5:0] ing_meta_az_span,
-    output reg  [  5:0] ing_meta_el_span,
-    output reg  [ 15:0] ing_drop_invalid,
-    output reg  [ 15:0] ing_drop_range,
-    output reg  [ 15:0] ing_drop_snr,
-    output reg  [ 15:0] ing_drop_elev
+    clk,
+    rst_n,
+    frm_commit,
+    reg_range_min,
+    reg_range_max,
+    reg_snr_min,
+    reg_elev_max,
+    dma_load_start,
+    dma_load_sensor,
+    dma_load_count,
+    dma_load_fail,
+    dma_load_label_addr,
+    dma_rec_valid,
+    dma_rec_data,
+    dma_load_end,
+    dma_load_rd_err,
+    ing_det_valid,
+    ing_det_end,
+    ing_det_sensor,
+    ing_det_index,
+    ing_det_az,
+    ing_det_el,
+    ing_det_doppler,
+    ing_det_weight,
+    ing_det_accepted,
+    ing_cmp_valid,
+    ing_cmp_addr,
+    ing_cmp_data,
+    ing_meta_sensor,
+    ing_meta_count,
+    ing_meta_accepted,
+    ing_meta_fail,
+    ing_meta_label_addr,
+    ing_meta_az_span,
+    ing_meta_el_span,
+    ing_drop_invalid,
+    ing_drop_range,
+    ing_drop_snr,
+    ing_drop_elev
 );
 
     `include "hem_params.vh"
@@ -55,6 +55,61 @@ module hem_ingest (
     localparam [1:0] ING_FLUSH = 2'd1;
     localparam [1:0] ING_SCAN = 2'd2;
     localparam [1:0] ING_SPAN = 2'd3;
+
+    // Port widths
+    localparam integer FIELD_W = REC_RANGE_MSB - REC_RANGE_LSB + 1;
+    localparam integer DROP_W = 16;
+    localparam integer FAIL_W = 2;
+
+    input wire clk;
+    input wire rst_n;
+    input wire frm_commit;
+
+    // Gates
+    input wire [FIELD_W-1:0] reg_range_min;
+    input wire [FIELD_W-1:0] reg_range_max;
+    input wire [FIELD_W-1:0] reg_snr_min;
+    input wire [FIELD_W-1:0] reg_elev_max;
+
+    // Lists from the DMA
+    input wire dma_load_start;
+    input wire [HEM_SENSOR_W-1:0] dma_load_sensor;
+    input wire [HEM_COUNT_W-1:0] dma_load_count;
+    input wire [FAIL_W-1:0] dma_load_fail;
+    input wire [HEM_AXI_ADDR_W-1:0] dma_load_label_addr;
+    input wire dma_rec_valid;
+    input wire [HEM_AXI_DATA_W-1:0] dma_rec_data;
+    input wire dma_load_end;
+    input wire dma_load_rd_err;
+
+    // Detections
+    output reg ing_det_valid;
+    output reg ing_det_end;
+    output reg [HEM_SENSOR_W-1:0] ing_det_sensor;
+    output reg [HEM_INDEX_W-1:0] ing_det_index;
+    output reg [HEM_ANGLE_W-1:0] ing_det_az;
+    output reg [HEM_ANGLE_W-1:0] ing_det_el;
+    output reg [HEM_DOPPLER_W-1:0] ing_det_doppler;
+    output reg [HEM_WEIGHT_W-1:0] ing_det_weight;
+    output reg ing_det_accepted;
+
+    // Compaction index and list results
+    output reg ing_cmp_valid;
+    output reg [HEM_CMP_ADDR_W-1:0] ing_cmp_addr;
+    output reg [HEM_CMP_W-1:0] ing_cmp_data;
+    output reg [HEM_SENSOR_W-1:0] ing_meta_sensor;
+    output reg [HEM_COUNT_W-1:0] ing_meta_count;
+    output reg [HEM_COUNT_W-1:0] ing_meta_accepted;
+    output reg [FAIL_W-1:0] ing_meta_fail;
+    output reg [HEM_AXI_ADDR_W-1:0] ing_meta_label_addr;
+    output reg [HEM_SPAN_W-1:0] ing_meta_az_span;
+    output reg [HEM_SPAN_W-1:0] ing_meta_el_span;
+
+    // Drop counts
+    output reg [DROP_W-1:0] ing_drop_invalid;
+    output reg [DROP_W-1:0] ing_drop_range;
+    output reg [DROP_W-1:0] ing_drop_snr;
+    output reg [DROP_W-1:0] ing_drop_elev;
 
     // Unpacked record
     reg                         ing_valid_s1;

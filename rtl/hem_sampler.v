@@ -1,37 +1,31 @@
 // LFSR sampler
 
 module hem_sampler (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [ 31:0] reg_seed,
-    input  wire [  8:0] reg_budget,
-    input  wire [ 17:0] reg_spread_cos,
-    input  wire         hyp_fit_start,
-    input  wire         hyp_fit_stop,
-    input  wire [  2:0] hyp_fit_sensor,
-    input  wire [ 12:0] hyp_fit_accepted,
-    input  wire         hyp_fit_3d,
-    output wire         smp_cmp_valid,
-    output wire [ 10:0] smp_cmp_addr,
-    input  wire         sto_cmp_valid,
-    // Only the two index fields of a compaction word are read
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [ 38:0] sto_cmp_data,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output wire         smp_rd_valid,
-    output wire [ 11:0] smp_rd_index,
-    input  wire         sto_rd_valid,
-    // Weight and accepted bit are not needed for a set
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [ 78:0] sto_rd_data,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output wire         smp_set_valid,
-    output wire         smp_set_eos,
-    output wire [ 10:0] smp_set_ordinal,
-    output wire [ 35:0] smp_set_index,
-    output wire [161:0] smp_set_u,
-    output wire [ 47:0] smp_set_doppler,
-    input  wire         slv_set_ready
+    clk,
+    rst_n,
+    reg_seed,
+    reg_budget,
+    reg_spread_cos,
+    hyp_fit_start,
+    hyp_fit_stop,
+    hyp_fit_sensor,
+    hyp_fit_accepted,
+    hyp_fit_3d,
+    smp_cmp_valid,
+    smp_cmp_addr,
+    sto_cmp_valid,
+    sto_cmp_data,
+    smp_rd_valid,
+    smp_rd_index,
+    sto_rd_valid,
+    sto_rd_data,
+    smp_set_valid,
+    smp_set_eos,
+    smp_set_ordinal,
+    smp_set_index,
+    smp_set_u,
+    smp_set_doppler,
+    slv_set_ready
 );
 
     `include "hem_params.vh"
@@ -41,41 +35,54 @@ module hem_sampler (
     localparam integer ATT_W = HEM_SET_CAP_W;
     localparam integer U_W = HEM_U3_W;
     localparam integer D_W = HEM_DOPPLER_W;
-    localparam [3:0] CAND_LAST = 4'd15;
+    localparam integer SEED_W = 32;
     localparam integer FETCH_LAT = 5;
     localparam integer DOT_W = 2 * HEM_COS_W + 2;
     localparam integer OUT_DEPTH = 8;
     localparam integer OUT_LEVEL_W = 3;
     localparam integer OUT_W = 1 + 1 + HEM_SET_CAP_W + 3 * IDX_W + 3 * U_W + 3 * D_W;
 
-    localparam [31:0] MASK0 = 32'h0040_0007;
-    localparam [31:0] MASK1 = 32'h4600_0001;
-    localparam [31:0] MASK2 = 32'h0000_00AF;
-    localparam [31:0] SALT0 = 32'h6A09_E667;
-    localparam [31:0] SALT1 = 32'hBB67_AE85;
-    localparam [31:0] SALT2 = 32'h3C6E_F372;
-    localparam [31:0] ZERO0 = 32'h510E_527F;
-    localparam [31:0] ZERO1 = 32'h9B05_688C;
-    localparam [31:0] ZERO2 = 32'h1F83_D9AB;
+    input wire clk;
+    input wire rst_n;
 
-    // Sixteen Galois steps, flattened to an XOR matrix by synthesis
-    function [31:0] leap16;
-        input [31:0] state;
-        input [31:0] mask;
-        integer step;
-        reg [31:0] next;
-        begin
-            next = state;
-            for (step = 0; step < 16; step = step + 1) begin
-                next = {next[30:0], 1'b0} ^ (next[31] ? mask : 32'd0);
-            end
-            leap16 = next;
-        end
-    endfunction
+    // Configuration and fit control
+    input wire [SEED_W-1:0] reg_seed;
+    input wire [HEM_BUDGET_W-1:0] reg_budget;
+    input wire [HEM_COS_W-1:0] reg_spread_cos;
+    input wire hyp_fit_start;
+    input wire hyp_fit_stop;
+    input wire [HEM_SENSOR_W-1:0] hyp_fit_sensor;
+    input wire [HEM_COUNT_W-1:0] hyp_fit_accepted;
+    input wire hyp_fit_3d;
+
+    // Store reads
+    output wire smp_cmp_valid;
+    output wire [HEM_CMP_ADDR_W-1:0] smp_cmp_addr;
+    input wire sto_cmp_valid;
+    // Only the two index fields of a compaction word are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [HEM_CMP_W-1:0] sto_cmp_data;
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire smp_rd_valid;
+    output wire [IDX_W-1:0] smp_rd_index;
+    input wire sto_rd_valid;
+    // Weight and accepted bit are not needed for a set
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [HEM_ENTRY_W-1:0] sto_rd_data;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Minimal sets
+    output wire smp_set_valid;
+    output wire smp_set_eos;
+    output wire [ATT_W-1:0] smp_set_ordinal;
+    output wire [3*IDX_W-1:0] smp_set_index;
+    output wire [3*U_W-1:0] smp_set_u;
+    output wire [3*D_W-1:0] smp_set_doppler;
+    input wire slv_set_ready;
 
     // Sensor term of the reseed, (s * 0x9E3779B9) mod 2^32
-    function [31:0] sensor_term;
-        input [2:0] sensor;
+    function [SEED_W-1:0] sensor_term;
+        input [HEM_SENSOR_W-1:0] sensor;
         begin
             case (sensor)
                 3'd0: sensor_term = 32'h0000_0000;
@@ -87,14 +94,6 @@ module hem_sampler (
                 3'd6: sensor_term = 32'hB54C_DA56;
                 default: sensor_term = 32'h5384_540F;
             endcase
-        end
-    endfunction
-
-    function [31:0] reseed;
-        input [31:0] value;
-        input [31:0] zero_value;
-        begin
-            reseed = (value == 32'd0) ? zero_value : value;
         end
     endfunction
 
@@ -111,9 +110,11 @@ module hem_sampler (
     reg                    smp_eos_sent;
     wire                   smp_clear;
     wire [      IDX_W-1:0] smp_acc_m1;
+    wire [     SEED_W-1:0] smp_seed;
 
     assign smp_clear  = hyp_fit_start || hyp_fit_stop;
     assign smp_acc_m1 = hyp_fit_accepted[IDX_W-1:0] - 1'b1;
+    assign smp_seed   = reg_seed ^ sensor_term(hyp_fit_sensor);
 
     // Latch the fit and derive mask and attempt cap
     always @(posedge clk or negedge rst_n) begin
@@ -148,129 +149,114 @@ module hem_sampler (
         end
     end
 
-    // Slot LFSRs and candidates
-    reg  [     31:0] smp_lfsr0;
-    reg  [     31:0] smp_lfsr1;
-    reg  [     31:0] smp_lfsr2;
-    wire [     31:0] smp_leap0;
-    wire [     31:0] smp_leap1;
-    wire [     31:0] smp_leap2;
-    wire [IDX_W-1:0] smp_cand0;
-    wire [IDX_W-1:0] smp_cand1;
-    wire [IDX_W-1:0] smp_cand2;
-
-    assign smp_leap0 = leap16(smp_lfsr0, MASK0);
-    assign smp_leap1 = leap16(smp_lfsr1, MASK1);
-    assign smp_leap2 = leap16(smp_lfsr2, MASK2);
-    assign smp_cand0 = smp_leap0[IDX_W-1:0] & smp_mask;
-    assign smp_cand1 = smp_leap1[IDX_W-1:0] & smp_mask;
-    assign smp_cand2 = smp_leap2[IDX_W-1:0] & smp_mask;
-
-    // Slot work registers
-    reg  [      3:0] smp_cnt0;
-    reg              smp_done0;
-    reg  [IDX_W-1:0] smp_res0;
+    // Hand-over registers between the slots
     reg              smp_in1_valid;
     reg              smp_in1_eos;
-    reg  [IDX_W-1:0] smp_in1_idx0;
-    reg  [      3:0] smp_cnt1;
-    reg              smp_done1;
-    reg  [IDX_W-1:0] smp_res1;
+    reg  [IDX_W-1:0] smp_in1_index0;
     reg              smp_in2_valid;
     reg              smp_in2_eos;
-    reg  [IDX_W-1:0] smp_in2_idx0;
-    reg  [IDX_W-1:0] smp_in2_idx1;
-    reg  [      3:0] smp_cnt2;
-    reg              smp_done2;
-    reg  [IDX_W-1:0] smp_res2;
-
-    // Slot 0 takes attempts until the cap, then sends the marker
+    reg  [IDX_W-1:0] smp_in2_index0;
+    reg  [IDX_W-1:0] smp_in2_index1;
     wire             smp_in0_valid;
     wire             smp_in0_eos;
-    wire             smp_draw0;
-    wire             smp_ok0;
-    wire             smp_giveup0;
-    wire             smp_out0;
     wire             smp_move0;
+    wire             smp_move1;
+    wire             smp_move2;
     wire             smp_retire0;
+    wire             smp_retire1;
+    wire             smp_retire2;
+    wire [IDX_W-1:0] smp_index0;
+    wire [IDX_W-1:0] smp_index1;
+    wire [IDX_W-1:0] smp_index2;
     wire             smp_space1;
+    wire             smp_space2;
+    wire             smp_next1;
+    wire             smp_fch_space;
 
+    // Pass attempts along the slots
     assign smp_in0_valid = smp_run && !smp_eos_sent;
     assign smp_in0_eos = smp_short || (smp_att_count == smp_limit);
-    assign smp_draw0 = smp_in0_valid && !smp_in0_eos && !smp_done0;
-    assign smp_ok0 = ({1'b0, smp_cand0} < smp_accepted);
-    assign smp_giveup0 = smp_draw0 && !smp_ok0 && (smp_cnt0 == CAND_LAST);
-    assign smp_out0 = smp_in0_valid && (smp_in0_eos || smp_done0 || (smp_draw0 && smp_ok0));
-    assign smp_move0 = smp_out0 && smp_space1;
-    assign smp_retire0 = smp_move0 || smp_giveup0;
-
-    // Slot 1 rejects slot 0's index
-    wire smp_draw1;
-    wire smp_ok1;
-    wire smp_giveup1;
-    wire smp_out1;
-    wire smp_move1;
-    wire smp_retire1;
-    wire smp_next1;
-
-    assign smp_draw1 = smp_in1_valid && !smp_in1_eos && !smp_done1;
-    assign smp_ok1 = ({1'b0, smp_cand1} < smp_accepted) && (smp_cand1 != smp_in1_idx0);
-    assign smp_giveup1 = smp_draw1 && !smp_ok1 && (smp_cnt1 == CAND_LAST);
-    assign smp_out1 = smp_in1_valid && (smp_in1_eos || smp_done1 || (smp_draw1 && smp_ok1));
-    assign smp_move1 = smp_out1 && smp_next1;
-    assign smp_retire1 = smp_move1 || smp_giveup1;
     assign smp_space1 = !smp_in1_valid || smp_retire1;
-
-    // Slot 2 rejects both earlier indices
-    wire smp_draw2;
-    wire smp_ok2;
-    wire smp_giveup2;
-    wire smp_out2;
-    wire smp_move2;
-    wire smp_retire2;
-    wire smp_space2;
-    wire smp_fch_space;
-
-    assign smp_draw2 = smp_in2_valid && !smp_in2_eos && !smp_done2;
-    assign smp_ok2 = ({1'b0, smp_cand2} < smp_accepted) && (smp_cand2 != smp_in2_idx0) &&
-                     (smp_cand2 != smp_in2_idx1);
-    assign smp_giveup2 = smp_draw2 && !smp_ok2 && (smp_cnt2 == CAND_LAST);
-    assign smp_out2 = smp_in2_valid && (smp_in2_eos || smp_done2 || (smp_draw2 && smp_ok2));
-    assign smp_move2 = smp_out2 && smp_fch_space;
-    assign smp_retire2 = smp_move2 || smp_giveup2;
     assign smp_space2 = !smp_in2_valid || smp_retire2;
 
     // In 2-D slot 1 hands its sets straight to the fetch
     assign smp_next1 = smp_3d ? smp_space2 : smp_fch_space;
 
-    // Advance slot 0
+    // Slot 0 takes attempts until the cap, then sends the marker
+    hem_sampler_slot #(
+        .POLY   (32'h0040_0007),
+        .SALT   (32'h6A09_E667),
+        .ZERO   (32'h510E_527F),
+        .EARLIER(0)
+    ) u_slot0 (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .smp_clear        (smp_clear),
+        .smp_seed         (smp_seed),
+        .smp_mask         (smp_mask),
+        .smp_accepted     (smp_accepted),
+        .smp_in_valid     (smp_in0_valid),
+        .smp_in_eos       (smp_in0_eos),
+        .smp_earlier_index({(2 * IDX_W) {1'b0}}),
+        .smp_next_space   (smp_space1),
+        .smp_move         (smp_move0),
+        .smp_retire       (smp_retire0),
+        .smp_index        (smp_index0)
+    );
+
+    // Slot 1 rejects slot 0's index
+    hem_sampler_slot #(
+        .POLY   (32'h4600_0001),
+        .SALT   (32'hBB67_AE85),
+        .ZERO   (32'h9B05_688C),
+        .EARLIER(1)
+    ) u_slot1 (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .smp_clear        (smp_clear),
+        .smp_seed         (smp_seed),
+        .smp_mask         (smp_mask),
+        .smp_accepted     (smp_accepted),
+        .smp_in_valid     (smp_in1_valid),
+        .smp_in_eos       (smp_in1_eos),
+        .smp_earlier_index({{IDX_W{1'b0}}, smp_in1_index0}),
+        .smp_next_space   (smp_next1),
+        .smp_move         (smp_move1),
+        .smp_retire       (smp_retire1),
+        .smp_index        (smp_index1)
+    );
+
+    // Slot 2 rejects both earlier indices
+    hem_sampler_slot #(
+        .POLY   (32'h0000_00AF),
+        .SALT   (32'h3C6E_F372),
+        .ZERO   (32'h1F83_D9AB),
+        .EARLIER(2)
+    ) u_slot2 (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .smp_clear        (smp_clear),
+        .smp_seed         (smp_seed),
+        .smp_mask         (smp_mask),
+        .smp_accepted     (smp_accepted),
+        .smp_in_valid     (smp_in2_valid),
+        .smp_in_eos       (smp_in2_eos),
+        .smp_earlier_index({smp_in2_index1, smp_in2_index0}),
+        .smp_next_space   (smp_fch_space),
+        .smp_move         (smp_move2),
+        .smp_retire       (smp_retire2),
+        .smp_index        (smp_index2)
+    );
+
+    // Count attempts and the marker of slot 0
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            smp_lfsr0     <= ZERO0;
-            smp_cnt0      <= 4'd0;
-            smp_done0     <= 1'b0;
-            smp_res0      <= {IDX_W{1'b0}};
             smp_att_count <= {ATT_W{1'b0}};
             smp_eos_sent  <= 1'b0;
         end else if (smp_clear) begin
-            smp_lfsr0     <= reseed(reg_seed ^ SALT0 ^ sensor_term(hyp_fit_sensor), ZERO0);
-            smp_cnt0      <= 4'd0;
-            smp_done0     <= 1'b0;
             smp_att_count <= {ATT_W{1'b0}};
             smp_eos_sent  <= 1'b0;
         end else begin
-            if (smp_draw0) begin
-                smp_lfsr0 <= smp_leap0;
-                smp_cnt0  <= smp_retire0 ? 4'd0 : smp_cnt0 + 1'b1;
-            end else if (smp_retire0) begin
-                smp_cnt0 <= 4'd0;
-            end
-            if (smp_draw0 && smp_ok0 && !smp_move0) begin
-                smp_done0 <= 1'b1;
-                smp_res0  <= smp_cand0;
-            end else if (smp_move0) begin
-                smp_done0 <= 1'b0;
-            end
             if (smp_retire0 && !smp_in0_eos) begin
                 smp_att_count <= smp_att_count + 1'b1;
             end
@@ -280,81 +266,39 @@ module hem_sampler (
         end
     end
 
-    // Advance slot 1
+    // Load slot 1
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            smp_lfsr1     <= ZERO1;
-            smp_in1_valid <= 1'b0;
-            smp_in1_eos   <= 1'b0;
-            smp_in1_idx0  <= {IDX_W{1'b0}};
-            smp_cnt1      <= 4'd0;
-            smp_done1     <= 1'b0;
-            smp_res1      <= {IDX_W{1'b0}};
+            smp_in1_valid  <= 1'b0;
+            smp_in1_eos    <= 1'b0;
+            smp_in1_index0 <= {IDX_W{1'b0}};
         end else if (smp_clear) begin
-            smp_lfsr1     <= reseed(reg_seed ^ SALT1 ^ sensor_term(hyp_fit_sensor), ZERO1);
             smp_in1_valid <= 1'b0;
-            smp_cnt1      <= 4'd0;
-            smp_done1     <= 1'b0;
-        end else begin
-            if (smp_draw1) begin
-                smp_lfsr1 <= smp_leap1;
-                smp_cnt1  <= smp_retire1 ? 4'd0 : smp_cnt1 + 1'b1;
-            end else if (smp_retire1) begin
-                smp_cnt1 <= 4'd0;
-            end
-            if (smp_draw1 && smp_ok1 && !smp_move1) begin
-                smp_done1 <= 1'b1;
-                smp_res1  <= smp_cand1;
-            end else if (smp_move1) begin
-                smp_done1 <= 1'b0;
-            end
-            if (smp_move0) begin
-                smp_in1_valid <= 1'b1;
-                smp_in1_eos   <= smp_in0_eos;
-                smp_in1_idx0  <= smp_done0 ? smp_res0 : smp_cand0;
-            end else if (smp_retire1) begin
-                smp_in1_valid <= 1'b0;
-            end
+        end else if (smp_move0) begin
+            smp_in1_valid  <= 1'b1;
+            smp_in1_eos    <= smp_in0_eos;
+            smp_in1_index0 <= smp_index0;
+        end else if (smp_retire1) begin
+            smp_in1_valid <= 1'b0;
         end
     end
 
-    // Advance slot 2
+    // Load slot 2, used in 3-D only
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            smp_lfsr2     <= ZERO2;
-            smp_in2_valid <= 1'b0;
-            smp_in2_eos   <= 1'b0;
-            smp_in2_idx0  <= {IDX_W{1'b0}};
-            smp_in2_idx1  <= {IDX_W{1'b0}};
-            smp_cnt2      <= 4'd0;
-            smp_done2     <= 1'b0;
-            smp_res2      <= {IDX_W{1'b0}};
+            smp_in2_valid  <= 1'b0;
+            smp_in2_eos    <= 1'b0;
+            smp_in2_index0 <= {IDX_W{1'b0}};
+            smp_in2_index1 <= {IDX_W{1'b0}};
         end else if (smp_clear) begin
-            smp_lfsr2     <= reseed(reg_seed ^ SALT2 ^ sensor_term(hyp_fit_sensor), ZERO2);
             smp_in2_valid <= 1'b0;
-            smp_cnt2      <= 4'd0;
-            smp_done2     <= 1'b0;
-        end else begin
-            if (smp_draw2) begin
-                smp_lfsr2 <= smp_leap2;
-                smp_cnt2  <= smp_retire2 ? 4'd0 : smp_cnt2 + 1'b1;
-            end else if (smp_retire2) begin
-                smp_cnt2 <= 4'd0;
-            end
-            if (smp_draw2 && smp_ok2 && !smp_move2) begin
-                smp_done2 <= 1'b1;
-                smp_res2  <= smp_cand2;
-            end else if (smp_move2) begin
-                smp_done2 <= 1'b0;
-            end
-            if (smp_move1 && smp_3d) begin
-                smp_in2_valid <= 1'b1;
-                smp_in2_eos   <= smp_in1_eos;
-                smp_in2_idx0  <= smp_in1_idx0;
-                smp_in2_idx1  <= smp_done1 ? smp_res1 : smp_cand1;
-            end else if (smp_retire2) begin
-                smp_in2_valid <= 1'b0;
-            end
+        end else if (smp_move1 && smp_3d) begin
+            smp_in2_valid  <= 1'b1;
+            smp_in2_eos    <= smp_in1_eos;
+            smp_in2_index0 <= smp_in1_index0;
+            smp_in2_index1 <= smp_index1;
+        end else if (smp_retire2) begin
+            smp_in2_valid <= 1'b0;
         end
     end
 
@@ -382,8 +326,8 @@ module hem_sampler (
     assign smp_last_move = smp_3d ? smp_move2 : smp_move1;
     assign smp_last_eos = smp_3d ? smp_in2_eos : smp_in1_eos;
     assign smp_last_idx = smp_3d ?
-        {smp_done2 ? smp_res2 : smp_cand2, smp_in2_idx1, smp_in2_idx0} :
-        {{IDX_W{1'b0}}, smp_done1 ? smp_res1 : smp_cand1, smp_in1_idx0};
+        {smp_index2, smp_in2_index1, smp_in2_index0} :
+        {{IDX_W{1'b0}}, smp_index1, smp_in1_index0};
     assign smp_fch_take = smp_last_move;
     assign smp_fch_cur = (smp_fch_pos == 2'd0) ? smp_fch_idx[0+:IDX_W] :
                        (smp_fch_pos == 2'd1) ? smp_fch_idx[IDX_W+:IDX_W] : smp_fch_idx[2*IDX_W+:IDX_W];

@@ -1,54 +1,54 @@
 // Detection store
 
 module hem_store (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          frm_commit,
-    input  wire          dma_load_start,
-    input  wire          dcu_ent_valid,
-    input  wire          dcu_ent_end,
-    input  wire [  11:0] dcu_ent_index,
-    input  wire [  78:0] dcu_ent_data,
-    input  wire          ing_cmp_valid,
-    input  wire [  10:0] ing_cmp_addr,
-    input  wire [  38:0] ing_cmp_data,
-    input  wire [   2:0] ing_meta_sensor,
-    input  wire [  12:0] ing_meta_count,
-    input  wire [  12:0] ing_meta_accepted,
-    input  wire [   1:0] ing_meta_fail,
-    input  wire [  39:0] ing_meta_label_addr,
-    input  wire [   5:0] ing_meta_az_span,
-    input  wire [   5:0] ing_meta_el_span,
-    input  wire          hyp_fit_take,
-    input  wire          hyp_lab_start,
-    input  wire          lab_done,
-    input  wire          scr_scan_valid,
-    input  wire [   7:0] scr_scan_row,
-    input  wire          smp_rd_valid,
-    input  wire [  11:0] smp_rd_index,
-    input  wire          smp_cmp_valid,
-    input  wire [  10:0] smp_cmp_addr,
-    input  wire          lab_scan_valid,
-    input  wire [   7:0] lab_scan_row,
-    output wire          sto_load_ready,
-    output wire          sto_fit_ready,
-    output wire [   2:0] sto_fit_sensor,
-    output wire [  12:0] sto_fit_count,
-    output wire [  12:0] sto_fit_accepted,
-    output wire [   1:0] sto_fit_fail,
-    output wire [  39:0] sto_fit_label_addr,
-    output wire [   5:0] sto_fit_az_span,
-    output wire [   5:0] sto_fit_el_span,
-    output wire          sto_fscan_ready,
-    output wire          sto_fscan_valid,
-    output wire [1263:0] sto_fscan_data,
-    output wire          sto_rd_valid,
-    output wire [  78:0] sto_rd_data,
-    output wire          sto_cmp_valid,
-    output wire [  38:0] sto_cmp_data,
-    output wire          sto_lscan_valid,
-    output wire [1263:0] sto_lscan_data,
-    output wire [   5:0] sto_half_state
+    clk,
+    rst_n,
+    frm_commit,
+    dma_load_start,
+    dcu_ent_valid,
+    dcu_ent_end,
+    dcu_ent_index,
+    dcu_ent_data,
+    ing_cmp_valid,
+    ing_cmp_addr,
+    ing_cmp_data,
+    ing_meta_sensor,
+    ing_meta_count,
+    ing_meta_accepted,
+    ing_meta_fail,
+    ing_meta_label_addr,
+    ing_meta_az_span,
+    ing_meta_el_span,
+    hyp_fit_take,
+    hyp_lab_start,
+    lab_done,
+    scr_scan_valid,
+    scr_scan_row,
+    smp_rd_valid,
+    smp_rd_index,
+    smp_cmp_valid,
+    smp_cmp_addr,
+    lab_scan_valid,
+    lab_scan_row,
+    sto_load_ready,
+    sto_fit_ready,
+    sto_fit_sensor,
+    sto_fit_count,
+    sto_fit_accepted,
+    sto_fit_fail,
+    sto_fit_label_addr,
+    sto_fit_az_span,
+    sto_fit_el_span,
+    sto_fscan_ready,
+    sto_fscan_valid,
+    sto_fscan_data,
+    sto_rd_valid,
+    sto_rd_data,
+    sto_cmp_valid,
+    sto_cmp_data,
+    sto_lscan_valid,
+    sto_lscan_data,
+    sto_half_state
 );
 
     `include "hem_params.vh"
@@ -58,6 +58,69 @@ module hem_store (
     localparam integer BANK_W = 4;
     localparam integer SCAN_W = HEM_LANES * HEM_ENTRY_W;
     localparam integer META_W = HEM_SENSOR_W + 2 * HEM_COUNT_W + 2 + HEM_AXI_ADDR_W + 2 * HEM_SPAN_W;
+
+    // Port widths
+    localparam integer STATE_W = 3;
+    localparam integer FAIL_W = 2;
+
+    input wire clk;
+    input wire rst_n;
+    input wire frm_commit;
+    input wire dma_load_start;
+
+    // Loads
+    input wire dcu_ent_valid;
+    input wire dcu_ent_end;
+    input wire [HEM_INDEX_W-1:0] dcu_ent_index;
+    input wire [HEM_ENTRY_W-1:0] dcu_ent_data;
+    input wire ing_cmp_valid;
+    input wire [HEM_CMP_ADDR_W-1:0] ing_cmp_addr;
+    input wire [HEM_CMP_W-1:0] ing_cmp_data;
+    input wire [HEM_SENSOR_W-1:0] ing_meta_sensor;
+    input wire [HEM_COUNT_W-1:0] ing_meta_count;
+    input wire [HEM_COUNT_W-1:0] ing_meta_accepted;
+    input wire [FAIL_W-1:0] ing_meta_fail;
+    input wire [HEM_AXI_ADDR_W-1:0] ing_meta_label_addr;
+    input wire [HEM_SPAN_W-1:0] ing_meta_az_span;
+    input wire [HEM_SPAN_W-1:0] ing_meta_el_span;
+
+    // Ownership hand-overs
+    input wire hyp_fit_take;
+    input wire hyp_lab_start;
+    input wire lab_done;
+
+    // Read requests
+    input wire scr_scan_valid;
+    input wire [HEM_ROW_W-1:0] scr_scan_row;
+    input wire smp_rd_valid;
+    input wire [HEM_INDEX_W-1:0] smp_rd_index;
+    input wire smp_cmp_valid;
+    input wire [HEM_CMP_ADDR_W-1:0] smp_cmp_addr;
+    input wire lab_scan_valid;
+    input wire [HEM_ROW_W-1:0] lab_scan_row;
+
+    // Half status
+    output wire sto_load_ready;
+    output wire sto_fit_ready;
+    output wire [HEM_SENSOR_W-1:0] sto_fit_sensor;
+    output wire [HEM_COUNT_W-1:0] sto_fit_count;
+    output wire [HEM_COUNT_W-1:0] sto_fit_accepted;
+    output wire [FAIL_W-1:0] sto_fit_fail;
+    output wire [HEM_AXI_ADDR_W-1:0] sto_fit_label_addr;
+    output wire [HEM_SPAN_W-1:0] sto_fit_az_span;
+    output wire [HEM_SPAN_W-1:0] sto_fit_el_span;
+
+    // Read answers
+    output wire sto_fscan_ready;
+    output wire sto_fscan_valid;
+    output wire [SCAN_W-1:0] sto_fscan_data;
+    output wire sto_rd_valid;
+    output wire [HEM_ENTRY_W-1:0] sto_rd_data;
+    output wire sto_cmp_valid;
+    output wire [HEM_CMP_W-1:0] sto_cmp_data;
+    output wire sto_lscan_valid;
+    output wire [SCAN_W-1:0] sto_lscan_data;
+    output wire [HALVES*STATE_W-1:0] sto_half_state;
 
     reg     [               2:0] sto_state            [   0:HALVES-1];
     reg     [        META_W-1:0] sto_meta             [   0:HALVES-1];

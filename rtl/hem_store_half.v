@@ -1,35 +1,68 @@
 // Detection store half
 
 module hem_store_half (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          wr_valid,
-    input  wire [  11:0] wr_index,
-    input  wire [  78:0] wr_data,
-    input  wire          cmp_wr_valid,
-    input  wire [  10:0] cmp_wr_addr,
-    input  wire [  38:0] cmp_wr_data,
-    input  wire          scan_valid,
-    input  wire          scan_label,
-    input  wire [   7:0] scan_row,
-    input  wire          rd_valid,
-    input  wire [  11:0] rd_index,
-    input  wire          cmp_rd_valid,
-    input  wire [  10:0] cmp_rd_addr,
-    output wire          fit_load,
-    output wire          lab_load,
-    output wire [1263:0] bank_data,
-    output wire          fscan_valid,
-    output wire          lscan_valid,
-    output wire          rd_out_valid,
-    output wire          cmp_out_valid,
-    output wire [  38:0] cmp_out_data
+    clk,
+    rst_n,
+    wr_valid,
+    wr_index,
+    wr_data,
+    cmp_wr_valid,
+    cmp_wr_addr,
+    cmp_wr_data,
+    scan_valid,
+    scan_label,
+    scan_row,
+    rd_valid,
+    rd_index,
+    cmp_rd_valid,
+    cmp_rd_addr,
+    fit_load,
+    lab_load,
+    bank_data,
+    fscan_valid,
+    lscan_valid,
+    rd_out_valid,
+    cmp_out_valid,
+    cmp_out_data
 );
 
     `include "hem_params.vh"
 
     localparam integer BANK_W = 4;
     localparam integer PAD_W = HEM_RAM_W - HEM_ENTRY_W;
+
+    // Port widths
+    localparam integer SCAN_W = HEM_LANES * HEM_ENTRY_W;
+
+    input wire clk;
+    input wire rst_n;
+
+    // Writes
+    input wire wr_valid;
+    input wire [HEM_INDEX_W-1:0] wr_index;
+    input wire [HEM_ENTRY_W-1:0] wr_data;
+    input wire cmp_wr_valid;
+    input wire [HEM_CMP_ADDR_W-1:0] cmp_wr_addr;
+    input wire [HEM_CMP_W-1:0] cmp_wr_data;
+
+    // Reads
+    input wire scan_valid;
+    input wire scan_label;
+    input wire [HEM_ROW_W-1:0] scan_row;
+    input wire rd_valid;
+    input wire [HEM_INDEX_W-1:0] rd_index;
+    input wire cmp_rd_valid;
+    input wire [HEM_CMP_ADDR_W-1:0] cmp_rd_addr;
+
+    // Read data
+    output wire fit_load;
+    output wire lab_load;
+    output wire [SCAN_W-1:0] bank_data;
+    output wire fscan_valid;
+    output wire lscan_valid;
+    output wire rd_out_valid;
+    output wire cmp_out_valid;
+    output wire [HEM_CMP_W-1:0] cmp_out_data;
 
     wire [     HEM_LANES-1:0] sto_bank_ce;
     wire [     HEM_LANES-1:0] sto_bank_we;

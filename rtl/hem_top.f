@@ -18,6 +18,7 @@ rtl/hem_mount.v
 rtl/hem_dcu.v
 rtl/hem_store_half.v
 rtl/hem_store.v
+rtl/hem_sampler_slot.v
 rtl/hem_sampler.v
 rtl/hem_solver_front.v
 rtl/hem_solver_cramer.v
@@ -26,5 +27,11 @@ rtl/hem_solver.v
 rtl/hem_residual.v
 rtl/hem_scorer.v
 rtl/hem_hypctl.v
+rtl/hem_fmul.v
+rtl/hem_fadd.v
+rtl/hem_frecip.v
+rtl/hem_fconv_in.v
+rtl/hem_fconv_out.v
+rtl/hem_ldl.v
 rtl/hem_labeler.v
 rtl/hem_top.v

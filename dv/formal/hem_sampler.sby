@@ -7,7 +7,7 @@ depth 26
 smtbmc bitwuzla
 
 [script]
-read_slang hem_fifo.v hem_add_cs.v hem_sampler.v hem_sampler_prop.sv --top hem_sampler_prop
+read_slang hem_fifo.v hem_add_cs.v hem_sampler_slot.v hem_sampler.v hem_sampler_prop.sv --top hem_sampler_prop
 prep -top hem_sampler_prop
 
 [files]
@@ -16,5 +16,6 @@ rtl/include/hem_formats.vh
 rtl/include/hem_states.vh
 rtl/hem_fifo.v
 rtl/hem_add_cs.v
+rtl/hem_sampler_slot.v
 rtl/hem_sampler.v
 dv/formal/hem_sampler_prop.sv

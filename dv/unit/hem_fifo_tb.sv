@@ -22,7 +22,7 @@ module hem_fifo_tb;
     integer           seed;
     int               passed;
     int               failed;
-    int               cycles;
+    longint           cycles;
 
     hem_fifo #(
         .WIDTH(WIDTH),
@@ -40,16 +40,12 @@ module hem_fifo_tb;
     );
 
     // Clock and watchdog
-    initial clk = 1'b0;
-    always #1.389 clk = ~clk;
-
-    always @(posedge clk) begin
-        cycles <= cycles + 1;
-        if (cycles > CYCLE_LIMIT) begin
-            $display("TEST FAILED: watchdog at %0d cycles", cycles);
-            $fatal(1, "watchdog");
-        end
-    end
+    hem_tb_clock #(
+        .CYCLE_LIMIT(CYCLE_LIMIT)
+    ) u_clock (
+        .clk   (clk),
+        .cycles(cycles)
+    );
 
     // Compare outputs with the model
     task automatic check_outputs(input string where);
@@ -106,7 +102,6 @@ module hem_fifo_tb;
     initial begin
         passed = 0;
         failed = 0;
-        cycles = 0;
         if (!$value$plusargs("seed=%d", seed)) seed = 1;
         $display("hem_fifo_tb: seed %0d, width %0d, depth %0d", seed, WIDTH, DEPTH);
         push      = 1'b0;

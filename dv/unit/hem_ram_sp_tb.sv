@@ -6,6 +6,7 @@ module hem_ram_sp_tb;
 
     localparam int PORTS = 3;
     localparam int OPS = 6000;
+    localparam int CYCLE_LIMIT = 200000;
 
     localparam int WIDTHS[PORTS] = '{128, 39, 32};
     localparam int DEPTHS[PORTS] = '{256, 2048, 128};
@@ -21,6 +22,7 @@ module hem_ram_sp_tb;
     integer       seed;
     int           passed;
     int           failed;
+    longint       cycles;
 
     hem_ram_sp #(
         .WIDTH (128),
@@ -64,8 +66,13 @@ module hem_ram_sp_tb;
     assign rdata[1][127:39] = '0;
     assign rdata[2][127:32] = '0;
 
-    initial clk = 1'b0;
-    always #1.389 clk = ~clk;
+    // Clock and watchdog
+    hem_tb_clock #(
+        .CYCLE_LIMIT(CYCLE_LIMIT)
+    ) u_clock (
+        .clk   (clk),
+        .cycles(cycles)
+    );
 
     // Draw a word of the given width
     function automatic logic [127:0] draw_word(input int width);

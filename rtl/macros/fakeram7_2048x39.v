@@ -1,18 +1,29 @@
 // 2048x39 RAM macro model
 
 module fakeram7_2048x39 (
-    input wire clk,
-    input wire ce_in,
-    input wire we_in,
-    input wire [10:0] addr_in,
-    input wire [38:0] wd_in,
-    output wire [38:0] rd_out
+    clk,
+    ce_in,
+    we_in,
+    addr_in,
+    wd_in,
+    rd_out
 );
 
+    localparam integer WIDTH = 39;
+    localparam integer DEPTH = 2048;
+    localparam integer ADDR_W = 11;
+
+    input wire clk;
+    input wire ce_in;
+    input wire we_in;
+    input wire [ADDR_W-1:0] addr_in;
+    input wire [WIDTH-1:0] wd_in;
+    output wire [WIDTH-1:0] rd_out;
+
     hem_sram_model #(
-        .WIDTH (39),
-        .DEPTH (2048),
-        .ADDR_W(11)
+        .WIDTH (WIDTH),
+        .DEPTH (DEPTH),
+        .ADDR_W(ADDR_W)
     ) u_model (
         .clk    (clk),
         .ce_in  (ce_in),

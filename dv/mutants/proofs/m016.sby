@@ -14,7 +14,7 @@ bmc: depth 14
 smtbmc
 
 [script]
-read_verilog -I include hem_add_cs.v hem_fifo.v hem_sampler.v
+read_verilog -I include hem_add_cs.v hem_fifo.v hem_sampler_slot.v hem_sampler.v
 hierarchy -top hem_sampler
 proc
 flatten
@@ -23,7 +23,7 @@ opt_clean
 rename hem_sampler gold
 design -stash gold
 exec -expect-return 0 -- python3 plant.py mutants.tsv M016 hem_sampler.v gate/hem_sampler.v
-read_verilog -I include hem_add_cs.v hem_fifo.v gate/hem_sampler.v
+read_verilog -I include hem_add_cs.v hem_fifo.v hem_sampler_slot.v gate/hem_sampler.v
 hierarchy -top hem_sampler
 proc
 flatten
@@ -58,6 +58,7 @@ smp_fm_last[5]
 include rtl/include
 rtl/hem_add_cs.v
 rtl/hem_fifo.v
+rtl/hem_sampler_slot.v
 rtl/hem_sampler.v
 dv/mutants/proofs/plant.py
 dv/mutants/mutants.tsv

@@ -41,7 +41,7 @@ module hem_dcu_tb;
     integer seed;
     int     passed;
     int     failed;
-    int     cycles;
+    longint cycles;
     int     latency;
     int     entries_seen;
     int     ends_seen;
@@ -72,16 +72,12 @@ module hem_dcu_tb;
     );
 
     // Clock and watchdog
-    initial clk = 1'b0;
-    always #1.389 clk = ~clk;
-
-    always @(posedge clk) begin
-        cycles <= cycles + 1;
-        if (cycles > CYCLE_LIMIT) begin
-            $display("TEST FAILED: watchdog at %0d cycles", cycles);
-            $fatal(1, "watchdog");
-        end
-    end
+    hem_tb_clock #(
+        .CYCLE_LIMIT(CYCLE_LIMIT)
+    ) u_clock (
+        .clk   (clk),
+        .cycles(cycles)
+    );
 
     function automatic longint abs_diff(input longint a, input longint b);
         return (a > b) ? a - b : b - a;
@@ -263,7 +259,6 @@ module hem_dcu_tb;
     initial begin
         passed       = 0;
         failed       = 0;
-        cycles       = 0;
         latency      = -1;
         entries_seen = 0;
         ends_seen    = 0;

@@ -171,17 +171,12 @@ module hem_dma_tb;
     );
 
     // Clock and watchdog
-    initial clk = 1'b0;
-    always #1.389 clk = ~clk;
-
-    always @(posedge clk) begin
-        cycle <= cycle + 1;
-        if (cycle > CYCLE_LIMIT) begin
-            $display("TEST FAILED: watchdog at %0d cycles", cycle);
-            $display("%0d passed, %0d failed", passed, failed + 1);
-            $fatal(1, "watchdog");
-        end
-    end
+    hem_tb_clock #(
+        .CYCLE_LIMIT(CYCLE_LIMIT)
+    ) u_clock (
+        .clk   (clk),
+        .cycles(cycle)
+    );
 
     // Draw a number below n
     function automatic int draw(input int n);
@@ -957,7 +952,6 @@ module hem_dma_tb;
 
         passed = 0;
         failed = 0;
-        cycle = 0;
         rd_err_bursts = 0;
         wr_err_bursts = 0;
         wr_bursts_open = 0;

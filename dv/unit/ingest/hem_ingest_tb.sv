@@ -65,7 +65,7 @@ module hem_ingest_tb;
     integer seed;
     int     passed;
     int     failed;
-    int     cycles;
+    longint cycles;
     int     bubbles;
     int     sensor_now;
     int     ends_seen;
@@ -73,16 +73,12 @@ module hem_ingest_tb;
     hem_ingest u_dut (.*);
 
     // Clock and watchdog
-    initial clk = 1'b0;
-    always #1.389 clk = ~clk;
-
-    always @(posedge clk) begin
-        cycles <= cycles + 1;
-        if (cycles > CYCLE_LIMIT) begin
-            $display("TEST FAILED: watchdog at %0d cycles", cycles);
-            $fatal(1, "watchdog");
-        end
-    end
+    hem_tb_clock #(
+        .CYCLE_LIMIT(CYCLE_LIMIT)
+    ) u_clock (
+        .clk   (clk),
+        .cycles(cycles)
+    );
 
     task automatic check(input bit ok, input string what);
         if (ok) passed++;
@@ -259,7 +255,6 @@ module hem_ingest_tb;
         int values[4];
         passed    = 0;
         failed    = 0;
-        cycles    = 0;
         ends_seen = 0;
         if (!$value$plusargs("seed=%d", seed)) seed = 1;
         if (!$value$plusargs("bubbles=%d", bubbles)) bubbles = 15;

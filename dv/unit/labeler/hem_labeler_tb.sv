@@ -37,16 +37,11 @@ module hem_labeler_tb;
     logic [127:0]  lab_beat_data;
     logic          dma_lbl_ready;
 
-    logic [ENTRY_W-1:0] store_mem[0:MAX_DET-1];
     logic [31:0]        expect_label[0:MAX_DET-1];
-    logic [7:0]         row_d1;
-    logic [7:0]         row_d2;
-    logic               req_d1;
-    logic               req_d2;
     int                 seed;
     int                 passed;
     int                 failed;
-    int                 cycles;
+    longint             cycles;
     int                 job_count;
     int                 beats_seen;
     int                 starts_seen;
@@ -87,36 +82,25 @@ module hem_labeler_tb;
     );
 
     // Clock and watchdog
-    initial clk = 1'b0;
-    always #1.389 clk = ~clk;
-
-    always @(posedge clk) begin
-        cycles <= cycles + 1;
-        if (cycles > CYCLE_LIMIT) begin
-            $display("TEST FAILED: watchdog at %0d cycles", cycles);
-            $fatal(1, "watchdog");
-        end
-    end
+    hem_tb_clock #(
+        .CYCLE_LIMIT(CYCLE_LIMIT)
+    ) u_clock (
+        .clk   (clk),
+        .cycles(cycles)
+    );
 
     // Label scan port of the store
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            req_d1 <= 1'b0;
-            req_d2 <= 1'b0;
-        end else begin
-            req_d1 <= lab_scan_valid;
-            req_d2 <= req_d1;
-            row_d1 <= lab_scan_row;
-            row_d2 <= row_d1;
-        end
-    end
-
-    always @(*) begin
-        sto_lscan_valid = req_d2;
-        for (int lane = 0; lane < LANES; lane++) begin
-            sto_lscan_data[lane*ENTRY_W+:ENTRY_W] = req_d2 ? store_mem[{row_d2, 4'(lane)}] : 'x;
-        end
-    end
+    hem_tb_scan #(
+        .LANES  (LANES),
+        .ENTRY_W(ENTRY_W)
+    ) u_store (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .request(lab_scan_valid),
+        .row    (lab_scan_row),
+        .valid  (sto_lscan_valid),
+        .data   (sto_lscan_data)
+    );
 
     // Write side of the DMA with random back-pressure
     always @(posedge clk or negedge rst_n) begin
@@ -188,7 +172,6 @@ module hem_labeler_tb;
         void'($urandom(seed));
         passed = 0;
         failed = 0;
-        cycles = 0;
         job_count = 0;
         ready_pressure = 20;
         rst_n = 1'b0;
@@ -223,11 +206,11 @@ module hem_labeler_tb;
 
             // Load the half, with stale data past the count
             for (int index = 0; index < MAX_DET; index++) begin
-                store_mem[index] = {$urandom, $urandom, $urandom};
+                u_store.mem[index] = {$urandom, $urandom, $urandom};
             end
             for (int index = 0; index < count; index++) begin
                 void'($fscanf(fd, " %h %h", word, label));
-                store_mem[index] = word;
+                u_store.mem[index] = word;
                 expect_label[index] = label;
             end
             reg_vunamb = {$urandom, $urandom, $urandom};

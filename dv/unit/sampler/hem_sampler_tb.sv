@@ -81,17 +81,12 @@ module hem_sampler_tb;
   );
 
   // Clock and watchdog
-  initial clk = 1'b0;
-  always #1.389 clk = ~clk;
-
-  initial cycles = 0;
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > CYCLE_LIMIT) begin
-      $display("TEST FAILED: watchdog at %0d cycles", cycles);
-      $fatal(1, "watchdog");
-    end
-  end
+  hem_tb_clock #(
+    .CYCLE_LIMIT(CYCLE_LIMIT)
+  ) u_clock (
+    .clk   (clk),
+    .cycles(cycles)
+  );
 
   // Store model, both ports return two cycles after the request
   logic        cmp_valid_d1;

@@ -40,7 +40,7 @@ module hem_residual_tb;
     int      seed;
     int      passed;
     int      failed;
-    int      cycles;
+    longint  cycles;
     int      sent;
     int      issue_cycle[$];
 
@@ -69,16 +69,12 @@ module hem_residual_tb;
     );
 
     // Clock and watchdog
-    initial clk = 1'b0;
-    always #1.389 clk = ~clk;
-
-    always @(posedge clk) begin
-        cycles <= cycles + 1;
-        if (cycles > CYCLE_LIMIT) begin
-            $display("TEST FAILED: watchdog at %0d cycles", cycles);
-            $fatal(1, "watchdog");
-        end
-    end
+    hem_tb_clock #(
+        .CYCLE_LIMIT(CYCLE_LIMIT)
+    ) u_clock (
+        .clk   (clk),
+        .cycles(cycles)
+    );
 
     // Floor division for a positive divisor
     function automatic longint floor_div(input longint a, input longint b);
@@ -176,7 +172,6 @@ module hem_residual_tb;
         $display("hem_residual_tb: seed %0d, %0d vectors", seed, VECTORS);
         passed = 0;
         failed = 0;
-        cycles = 0;
         rst_n = 1'b0;
         in_valid = 1'b0;
         in_tag = '0;

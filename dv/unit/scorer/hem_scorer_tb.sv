@@ -37,19 +37,14 @@ module hem_scorer_tb;
         logic [51:0]  inliers;
     } batch_t;
 
-    logic [ENTRY_W-1:0] store_mem[0:MAX_DET-1];
     batch_t             send_queue[$];
     batch_t             expect_queue[$];
-    logic [7:0]         row_d1;
-    logic [7:0]         row_d2;
-    logic               req_d1;
-    logic               req_d2;
     logic               fast_mode;
     logic               batch_fire;
     int                 seed;
     int                 passed;
     int                 failed;
-    int                 cycles;
+    longint             cycles;
     int                 group_count;
     int                 first_request;
     int                 last_request;
@@ -79,38 +74,33 @@ module hem_scorer_tb;
     );
 
     // Clock and watchdog
-    initial clk = 1'b0;
-    always #1.389 clk = ~clk;
-
-    always @(posedge clk) begin
-        cycles <= cycles + 1;
-        if (cycles > CYCLE_LIMIT) begin
-            $display("TEST FAILED: watchdog at %0d cycles", cycles);
-            $fatal(1, "watchdog");
-        end
-    end
+    hem_tb_clock #(
+        .CYCLE_LIMIT(CYCLE_LIMIT)
+    ) u_clock (
+        .clk   (clk),
+        .cycles(cycles)
+    );
 
     // Fit scan port of the store, with random-read bubbles
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             sto_fscan_ready <= 1'b1;
-            req_d1 <= 1'b0;
-            req_d2 <= 1'b0;
         end else begin
             sto_fscan_ready <= fast_mode || ($urandom_range(0, 4) != 0);
-            req_d1 <= scr_scan_valid && sto_fscan_ready;
-            req_d2 <= req_d1;
-            row_d1 <= scr_scan_row;
-            row_d2 <= row_d1;
         end
     end
 
-    always @(*) begin
-        sto_fscan_valid = req_d2;
-        for (int lane = 0; lane < LANES; lane++) begin
-            sto_fscan_data[lane*ENTRY_W+:ENTRY_W] = req_d2 ? store_mem[{row_d2, 4'(lane)}] : 'x;
-        end
-    end
+    hem_tb_scan #(
+        .LANES  (LANES),
+        .ENTRY_W(ENTRY_W)
+    ) u_store (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .request(scr_scan_valid && sto_fscan_ready),
+        .row    (scr_scan_row),
+        .valid  (sto_fscan_valid),
+        .data   (sto_fscan_data)
+    );
 
     // Request timing of back-to-back batches
     always @(posedge clk) begin
@@ -195,7 +185,6 @@ module hem_scorer_tb;
         void'($urandom(seed));
         passed = 0;
         failed = 0;
-        cycles = 0;
         group_count = 0;
         fast_mode = 1'b0;
         rst_n = 1'b0;
@@ -223,11 +212,11 @@ module hem_scorer_tb;
 
             // Load the half, with stale data past the count
             for (int index = 0; index < MAX_DET; index++) begin
-                store_mem[index] = {$urandom, $urandom, $urandom};
+                u_store.mem[index] = {$urandom, $urandom, $urandom};
             end
             for (int index = 0; index < count; index++) begin
                 void'($fscanf(fd, " %h", word));
-                store_mem[index] = word;
+                u_store.mem[index] = word;
             end
             reg_vunamb = {$urandom, $urandom, $urandom};
             frm_wrap_recip = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom};

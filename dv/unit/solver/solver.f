@@ -10,4 +10,5 @@ rtl/hem_solver_div.v
 rtl/hem_solver.v
 dv/checkers/hem_fifo_chk.sv
 dv/checkers/hem_solver_chk.sv
+dv/unit/common/hem_tb_clock.sv
 dv/unit/solver/hem_solver_tb.sv

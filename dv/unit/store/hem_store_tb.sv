@@ -79,7 +79,7 @@ module hem_store_tb;
     integer          seed;
     int              passed;
     int              failed;
-    int              cycles;
+    longint          cycles;
     int              sensor_count;
     int              bubbles;
     int              fit_sensor_now;
@@ -92,16 +92,12 @@ module hem_store_tb;
     hem_store u_dut (.*);
 
     // Clock and watchdog
-    initial clk = 1'b0;
-    always #1.389 clk = ~clk;
-
-    always @(posedge clk) begin
-        cycles <= cycles + 1;
-        if (cycles > CYCLE_LIMIT) begin
-            $display("TEST FAILED: watchdog at %0d cycles", cycles);
-            $fatal(1, "watchdog");
-        end
-    end
+    hem_tb_clock #(
+        .CYCLE_LIMIT(CYCLE_LIMIT)
+    ) u_clock (
+        .clk   (clk),
+        .cycles(cycles)
+    );
 
     function automatic int draw(input int range);
         return $unsigned($random(seed)) % range;
@@ -369,7 +365,6 @@ module hem_store_tb;
     initial begin
         passed         = 0;
         failed         = 0;
-        cycles         = 0;
         fscan_accepts  = 0;
         rd_stalls      = 0;
         fit_sensor_now = 0;
