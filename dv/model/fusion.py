@@ -1,0 +1,292 @@
+# Fusion and mount-yaw monitor
+
+from . import emf
+
+STATES = 5
+TRIANGLE = 15
+MAX_SENSORS = 6
+HELD_2D = (1 << 2) | (1 << 4)
+ZERO = (0, 0, 0)
+
+# Upper-triangle index of (row, column)
+TRI_INDEX = {}
+for _row in range(STATES):
+    for _col in range(_row, STATES):
+        TRI_INDEX[(_row, _col)] = len(TRI_INDEX)
+
+
+def tri(row, col):
+    return TRI_INDEX[(row, col)] if row <= col else TRI_INDEX[(col, row)]
+
+
+# Sensor information triangle of (row, column) in the order xx, xy, xz, yy, yz, zz
+INFO_INDEX = {(0, 0): 0, (0, 1): 1, (0, 2): 2, (1, 1): 3, (1, 2): 4, (2, 2): 5}
+
+
+def info_at(info, row, col):
+    return info[INFO_INDEX[(row, col) if row <= col else (col, row)]]
+
+
+class MonitorState:
+    """Averages Y_s and the MOUNT_YAW values kept from the last START."""
+
+    def __init__(self, averages=None, kept_yaw=None):
+        self.averages = list(averages) if averages is not None else [0] * MAX_SENSORS
+        self.kept_yaw = list(kept_yaw) if kept_yaw is not None else [0] * MAX_SENSORS
+
+    def copy(self):
+        return MonitorState(self.averages, self.kept_yaw)
+
+    def readout(self, sensor):
+        return yaw_readout(self.averages[sensor])
+
+    def __repr__(self):
+        return f"MonitorState(averages={self.averages}, kept_yaw={self.kept_yaw})"
+
+
+def new_monitor_state():
+    """State after reset."""
+    return MonitorState()
+
+
+def commit_monitor(monitor_state, cfg):
+    """Apply an accepted START: clear every average whose active MOUNT_YAW changed."""
+    fields = _fields(cfg)
+    state = monitor_state.copy()
+    for sensor in range(MAX_SENSORS):
+        yaw = fields["mount_yaw"][sensor] & 0xFFFF
+        if yaw != state.kept_yaw[sensor]:
+            state.averages[sensor] = 0
+        state.kept_yaw[sensor] = yaw
+    return state
+
+
+def yaw_readout(average):
+    """R_YAW_ERR value, sat(rnd(Y, 16), 16)."""
+    value = (average + (1 << 15)) >> 16
+    return max(-(1 << 15), min((1 << 15) - 1, value))
+
+
+# ---------------------------------------------------------------------------
+# Inputs
+
+
+def _get(source, name, default=None):
+    if isinstance(source, dict):
+        return source.get(name, default)
+    return getattr(source, name, default)
+
+
+def _fields(cfg):
+    """Fusion fields of a configuration object or dict."""
+    fit3d = _get(cfg, "fit3d", None)
+    if fit3d is None:
+        fit3d = _get(cfg, "mode_3d", 0)
+    return {
+        "fit3d": int(bool(fit3d)),
+        "sensor_count": int(_get(cfg, "sensor_count")),
+        "prior_valid": int(bool(_get(cfg, "prior_valid", 0))),
+        "prior_speed": int(_get(cfg, "prior_speed", 0)),
+        "prior_yaw": int(_get(cfg, "prior_yaw", 0)),
+        "alpha_shift": int(_get(cfg, "alpha_shift", 4)),
+        "min_speed": int(_get(cfg, "min_speed", 0)),
+        "monitor_thr": int(_get(cfg, "monitor_thr", 0)),
+        "mount_x": list(_get(cfg, "mount_x", [0] * MAX_SENSORS)),
+        "mount_y": list(_get(cfg, "mount_y", [0] * MAX_SENSORS)),
+        "mount_z": list(_get(cfg, "mount_z", [0] * MAX_SENSORS)),
+        "mount_yaw": list(_get(cfg, "mount_yaw", [0] * MAX_SENSORS)),
+    }
+
+
+# ---------------------------------------------------------------------------
+# Lever arms and contributions
+
+
+def lever_matrix(fields, sensor):
+    """J_s as 3 rows of 5 float tuples."""
+    x = emf.fl(fields["mount_x"][sensor], -10)
+    y = emf.fl(fields["mount_y"][sensor], -10)
+    z = emf.fl(fields["mount_z"][sensor], -10)
+    d = emf.DEG2RAD
+    return [
+        [emf.ONE, ZERO, ZERO, emf.neg(emf.fmul(y, d)), emf.fmul(z, d)],
+        [ZERO, emf.ONE, ZERO, emf.fmul(x, d), ZERO],
+        [ZERO, ZERO, emf.ONE, ZERO, emf.neg(emf.fmul(x, d))],
+    ]
+
+
+def _sum(terms):
+    total = ZERO
+    for term in terms:
+        total = emf.fadd(total, term)
+    return total
+
+
+def contribution(jacobian, info, infovec):
+    """C_s (15, upper triangle) and e_s (5) of one usable sensor."""
+    product = [[_sum(emf.fmul(info_at(info, i, j), jacobian[j][q]) for j in range(3))
+                for q in range(STATES)] for i in range(3)]
+    matrix = [ZERO] * TRIANGLE
+    for p in range(STATES):
+        for q in range(p, STATES):
+            matrix[tri(p, q)] = _sum(emf.fmul(jacobian[i][p], product[i][q]) for i in range(3))
+    vector = [_sum(emf.fmul(jacobian[i][p], infovec[i]) for i in range(3)) for p in range(STATES)]
+    return matrix, vector
+
+
+def accumulate(contributions, members):
+    """A and b over the given sensors, ascending."""
+    matrix = [ZERO] * TRIANGLE
+    vector = [ZERO] * STATES
+    for sensor in sorted(members):
+        part_matrix, part_vector = contributions[sensor]
+        matrix = [emf.fadd(a, c) for a, c in zip(matrix, part_matrix)]
+        vector = [emf.fadd(a, c) for a, c in zip(vector, part_vector)]
+    return matrix, vector
+
+
+def fallback_twist(fields):
+    if not fields["prior_valid"]:
+        return [ZERO] * STATES
+    return [emf.fl(fields["prior_speed"], -10), ZERO, ZERO, emf.fl(fields["prior_yaw"], -10), ZERO]
+
+
+# ---------------------------------------------------------------------------
+# Monitor
+
+
+def monitor_error(jacobian, twist, velocity, min_speed):
+    """Yaw error of one sensor against a predicted twist, or None without an update."""
+    px = _sum(emf.fmul(jacobian[0][q], twist[q]) for q in range(STATES))
+    py = _sum(emf.fmul(jacobian[1][q], twist[q]) for q in range(STATES))
+    mx = emf.fl(velocity[0], -11)
+    my = emf.fl(velocity[1], -11)
+    ms = emf.fl(min_speed, -9)
+    speed2 = emf.fadd(emf.fmul(px, px), emf.fmul(py, py))
+    dot = emf.fadd(emf.fmul(px, mx), emf.fmul(py, my))
+    detail = {"px": px, "py": py, "mx": mx, "my": my, "speed2": speed2, "dot": dot}
+    if not emf.gt(speed2, emf.fmul(ms, ms)) or not emf.gt(dot, ZERO):
+        return None, detail
+    cross = emf.fsub(emf.fmul(px, my), emf.fmul(py, mx))
+    error = emf.tofix(emf.fmul(emf.fmul(cross, emf.frecip(dot)), emf.BAM), 0, 16)
+    detail["cross"] = cross
+    return error, detail
+
+
+def average_step(average, error, shift):
+    """Y + floor((e 2^16 - Y) / 2^k)."""
+    return average + (((error << 16) - average) >> shift)
+
+
+# ---------------------------------------------------------------------------
+# Frame
+
+
+class FusionResult:
+    def __repr__(self):
+        return (f"FusionResult(twist={self.twist}, status=0x{self.status_word:08x}, "
+                f"degenerate={self.degenerate}, yaw_err={self.yaw_err})")
+
+
+def fuse_frame(cfg, sensors, monitor_state):
+    """Twist, covariance, status and monitor of one frame.
+
+    Returns (result, monitor_state).
+
+    cfg is a registers.Config of the active registers, or any object or dict with
+    the fields fit3d (or mode_3d), sensor_count, prior_valid, prior_speed,
+    prior_yaw (signed register values), alpha_shift, min_speed, monitor_thr and
+    the per-sensor lists mount_x, mount_y, mount_z (signed) and mount_yaw.
+
+    sensors holds one entry per configured sensor, in sensor order, as an object
+    or dict with usable (bool), vel (3 ints, 2^-11 m/s), info (6 float tuples in
+    the order xx, xy, xz, yy, yz, zz) and infovec (3 float tuples). Only usable
+    sensors need info and infovec.
+
+    monitor_state comes from new_monitor_state() at reset and is passed through
+    commit_monitor(monitor_state, cfg) at every accepted START, before the frame's
+    fuse_frame. fuse_frame returns a new state and leaves its argument unchanged.
+
+    The result holds:
+      twist_words  5 words of the ego record (VX to PITCH_RATE), 32-bit unsigned
+      twist        the same as signed integers, 2^-10 m/s and 2^-10 deg/s
+      cov_words    15 covariance words in ego-record order, 32-bit unsigned
+      cov          the same as signed integers, 2^-24
+      status_word  TWIST_STATUS
+      degenerate   a pivot of the twist solve failed
+      misaligned   6 bools, MOUNT_MISALIGNED of each sensor
+      yaw_err      6 signed ints, R_YAW_ERR of each sensor
+      and, for debugging, matrix (A, 15 floats), rhs (b, 5), fallback (5),
+      held (input mask), x (5), failed (mask), inverse (15), usable (list of
+      sensor numbers), contributions (sensor -> (C 15, e 5)) and monitor (sensor ->
+      dict of the monitor step).
+    """
+    fields = _fields(cfg)
+    count = fields["sensor_count"]
+    held = 0 if fields["fit3d"] else HELD_2D
+    fallback = fallback_twist(fields)
+    state = monitor_state.copy()
+
+    # Add up the usable sensors
+    jacobians = {}
+    contributions = {}
+    usable = []
+    for sensor in range(count):
+        entry = sensors[sensor] if sensor < len(sensors) else None
+        if entry is None or not _get(entry, "usable", False):
+            continue
+        jacobians[sensor] = lever_matrix(fields, sensor)
+        info = list(_get(entry, "info"))
+        infovec = list(_get(entry, "infovec"))
+        contributions[sensor] = contribution(jacobians[sensor], info, infovec)
+        usable.append(sensor)
+
+    # Solve for the twist
+    matrix, rhs = accumulate(contributions, usable)
+    x, failed, inverse = emf.ldl_solve(STATES, matrix, rhs, fallback, held, True)
+    twist = [emf.tofix(value, -10, 32) for value in x]
+    cov = [emf.tofix(value, -24, 32) for value in inverse]
+
+    # Compare each sensor with the twist of the others
+    monitor = {}
+    for sensor in usable:
+        others = [other for other in usable if other != sensor]
+        matrix_other, rhs_other = accumulate(contributions, others)
+        x_other, failed_other, _ = emf.ldl_solve(STATES, matrix_other, rhs_other, fallback, held, False)
+        step = {"others": others, "x": x_other, "failed": failed_other, "error": None, "updated": False}
+        if fields["prior_valid"] or failed_other == 0:
+            velocity = _get(sensors[sensor], "vel")
+            error, detail = monitor_error(jacobians[sensor], x_other, velocity, fields["min_speed"])
+            step.update(detail)
+            if error is not None:
+                before = state.averages[sensor]
+                state.averages[sensor] = average_step(before, error, fields["alpha_shift"])
+                step.update(error=error, updated=True, before=before, after=state.averages[sensor])
+        monitor[sensor] = step
+
+    # Form the read-outs and flags
+    yaw_err = [yaw_readout(state.averages[sensor]) for sensor in range(MAX_SENSORS)]
+    misaligned = [sensor < count and abs(yaw_err[sensor]) > fields["monitor_thr"]
+                  for sensor in range(MAX_SENSORS)]
+
+    result = FusionResult()
+    result.twist = twist
+    result.twist_words = [value & 0xFFFFFFFF for value in twist]
+    result.cov = cov
+    result.cov_words = [value & 0xFFFFFFFF for value in cov]
+    result.status_word = ((1 if usable else 0) | (fields["fit3d"] << 1) | ((count & 7) << 8)
+                          | ((len(usable) & 7) << 12) | ((failed & 0x1F) << 16))
+    result.degenerate = failed != 0
+    result.misaligned = misaligned
+    result.yaw_err = yaw_err
+    result.matrix = matrix
+    result.rhs = rhs
+    result.fallback = fallback
+    result.held = held
+    result.x = x
+    result.failed = failed
+    result.inverse = inverse
+    result.usable = usable
+    result.contributions = contributions
+    result.monitor = monitor
+    return result, state

@@ -1,0 +1,241 @@
+#!/usr/bin/env python3
+# Fusion model self test
+
+import math
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+from model import emf, fusion  # noqa: E402
+
+DEG = math.pi / 180
+BAM_PER_DEGREE = 65536 / 360
+failures = []
+
+
+def check(ok, text):
+    print(f"  {'ok  ' if ok else 'FAIL'} {text}", flush=True)
+    if not ok:
+        failures.append(text)
+
+
+class Config:
+    def __init__(self, count, fit3d=0, prior=0, speed=0, yaw=0, mounts=(), alpha=4, min_speed=0x0A00, thr=0xB6):
+        self.sensor_count = count
+        self.fit3d = fit3d
+        self.prior_valid = prior
+        self.prior_speed = speed
+        self.prior_yaw = yaw
+        self.alpha_shift = alpha
+        self.min_speed = min_speed
+        self.monitor_thr = thr
+        padded = list(mounts) + [(0, 0, 0, 0)] * (6 - len(mounts))
+        self.mount_x = [mount[0] for mount in padded]
+        self.mount_y = [mount[1] for mount in padded]
+        self.mount_z = [mount[2] for mount in padded]
+        self.mount_yaw = [mount[3] for mount in padded]
+
+
+def jacobian_float(x, y, z):
+    return np.array([[1, 0, 0, -y * DEG, z * DEG], [0, 1, 0, x * DEG, 0], [0, 0, 1, 0, -x * DEG]])
+
+
+def make_sensor(rng, mount, twist, fit3d, turn=0.0, scale=1e4, noise=0.0):
+    """Refiner output of a sensor that sees the twist through its lever arm."""
+    x, y, z = (value / 1024 for value in mount[:3])
+    velocity = jacobian_float(x, y, z) @ np.array(twist)
+    if turn:
+        c, s = math.cos(turn), math.sin(turn)
+        velocity[:2] = [c * velocity[0] - s * velocity[1], s * velocity[0] + c * velocity[1]]
+    velocity += rng.normal(0.0, noise, 3) if noise else 0.0
+    if not fit3d:
+        velocity[2] = 0.0
+    raw = [int(round(value * 2048)) for value in velocity]
+    basis = rng.normal(0.0, 1.0, (3, 3))
+    info = basis @ basis.T + 3 * np.eye(3)
+    info *= scale
+    if not fit3d:
+        info[2, :] = 0.0
+        info[:, 2] = 0.0
+    tri = [emf.fl(int(round(info[i, j] * 2 ** 20)), -20) for i, j in ((0, 0), (0, 1), (0, 2), (1, 1), (1, 2), (2, 2))]
+
+    # Information vector from the quantized velocity, as the refiner forms it
+    vel = [emf.fl(value, -11) for value in raw]
+    infovec = []
+    for row in range(3):
+        total = emf.ZERO
+        for col in range(3):
+            total = emf.fadd(total, emf.fmul(fusion.info_at(tri, row, col), vel[col]))
+        infovec.append(total)
+    return {"usable": True, "vel": raw, "info": tri, "infovec": infovec}
+
+
+def float_solve(cfg, sensors, held):
+    matrix = np.zeros((5, 5))
+    vector = np.zeros(5)
+    for index, sensor in enumerate(sensors):
+        if not sensor["usable"]:
+            continue
+        jac = jacobian_float(cfg.mount_x[index] / 1024, cfg.mount_y[index] / 1024, cfg.mount_z[index] / 1024)
+        info = np.array([[emf.to_float(fusion.info_at(sensor["info"], i, j)) for j in range(3)] for i in range(3)])
+        infovec = np.array([emf.to_float(value) for value in sensor["infovec"]])
+        matrix += jac.T @ info @ jac
+        vector += jac.T @ infovec
+    active = [k for k in range(5) if not (held >> k) & 1]
+    solution = np.zeros(5)
+    inverse = np.zeros((5, 5))
+    sub = matrix[np.ix_(active, active)]
+    solution[active] = np.linalg.solve(sub, vector[active])
+    inverse[np.ix_(active, active)] = np.linalg.inv(sub)
+    return solution, inverse
+
+
+def good_geometry(seed, fit3d):
+    rng = np.random.default_rng(seed)
+    mounts = [(3700, 800, 500, 0), (3700, -800, 500, 0), (-1000, 900, 700, 0), (-1000, -900, 700, 0),
+              (1500, 950, 300, 0), (1500, -950, 900, 0)]
+    twist = [rng.uniform(-30, 30), rng.uniform(-3, 3), rng.uniform(-1, 1) if fit3d else 0.0,
+             rng.uniform(-20, 20), rng.uniform(-5, 5) if fit3d else 0.0]
+    cfg = Config(6, fit3d=fit3d, mounts=mounts)
+    sensors = [make_sensor(rng, mount, twist, fit3d) for mount in mounts]
+    result, _ = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
+    held = 0 if fit3d else fusion.HELD_2D
+    solution, inverse = float_solve(cfg, sensors, held)
+    words = np.array(result.twist) / 1024
+    twist_error = float(np.max(np.abs(words - solution)))
+    truth_error = float(np.max(np.abs(words - np.array(twist))))
+    cov = np.array(result.cov) / 2 ** 24
+    cov_float = np.array([inverse[i, j] for i in range(5) for j in range(i, 5)])
+    cov_error = float(np.max(np.abs(cov - cov_float))) * 2 ** 24
+    cov_allowed = 2 + 1e-5 * float(np.max(np.abs(cov_float))) * 2 ** 24
+    check(twist_error <= 2 / 1024 and result.failed == 0,
+          f"seed {seed} {'3-D' if fit3d else '2-D'}: twist within {twist_error * 1024:.2f} LSB of float64, "
+          f"{truth_error:.4f} of the truth")
+    check(cov_error <= cov_allowed, f"seed {seed}: covariance within {cov_error:.1f} LSB of float64 "
+          f"(allowed {cov_allowed:.1f})")
+    check(result.status_word == (1 | (fit3d << 1) | (6 << 8) | (6 << 12)),
+          f"seed {seed}: TWIST_STATUS 0x{result.status_word:08x}")
+    if not fit3d:
+        check(result.twist[2] == 0 and result.twist[4] == 0, "2-D: VZ and PITCH_RATE zero")
+        zero_rows = all(result.cov[fusion.tri(i, j)] == 0 for i in range(5) for j in range(5)
+                        if i in (2, 4) or j in (2, 4))
+        check(zero_rows, "2-D: covariance rows of vz and pitch rate zero")
+
+
+def failing_pivots():
+    rng = np.random.default_rng(5)
+
+    # 3-D frame whose sensors were all fitted in 2-D at one height: vz and pitch rate fail
+    mounts = [(3700, 800, 500, 0), (-1000, -900, 500, 0), (1500, 950, 500, 0)]
+    twist = [20.0, 0.5, 0.0, 4.0, 0.0]
+    cfg = Config(3, fit3d=1, prior=1, speed=20 * 1024, yaw=4 * 1024, mounts=mounts)
+    sensors = [make_sensor(rng, mount, twist, 0) for mount in mounts]
+    result, _ = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
+    check(result.failed == 0b10100, f"tunnel in 3-D: failed mask 0b{result.failed:05b}, expected 0b10100")
+    check(result.degenerate and (result.status_word >> 16) & 0x1F == 0b10100, "tunnel: DEGENERATE and status bits")
+    check(result.twist[2] == 0 and result.twist[4] == 0, "tunnel: vz and pitch rate at their fallback 0")
+    check(abs(result.twist[0] / 1024 - 20.0) < 0.01 and abs(result.twist[3] / 1024 - 4.0) < 0.01,
+          f"tunnel: 2-D twist {result.twist[0] / 1024:.4f} m/s, {result.twist[3] / 1024:.4f} deg/s")
+    check(all(result.cov[fusion.tri(i, j)] == 0 for i in range(5) for j in range(i, 5) if i in (2, 4) or j in (2, 4)),
+          "tunnel: failed rows of the covariance zero")
+
+    # One centreline sensor in 2-D: the yaw rate has no information
+    mounts = [(3500, 0, 500, 0)]
+    cfg = Config(1, prior=1, speed=30 * 1024, yaw=-3 * 1024, mounts=mounts)
+    sensors = [make_sensor(rng, mounts[0], [30.0, 0.0, 0.0, 0.0, 0.0], 0)]
+    result, _ = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
+    check(result.failed == 0b01000, f"one centreline sensor: failed mask 0b{result.failed:05b}, expected 0b01000")
+    check(result.twist[3] == -3 * 1024, f"one centreline sensor: yaw rate at the prior, {result.twist[3]}")
+
+
+def no_usable():
+    for prior in (0, 1):
+        for fit3d in (0, 1):
+            cfg = Config(3, fit3d=fit3d, prior=prior, speed=-12345, yaw=2345)
+            sensors = [{"usable": False, "vel": [0, 0, 0]} for _ in range(3)]
+            result, state = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
+            expect = [-12345, 0, 0, 2345, 0] if prior else [0] * 5
+            all_failed = 0b11111 if fit3d else 0b01011
+            status = (fit3d << 1) | (3 << 8) | (all_failed << 16)
+            check(result.twist == expect and result.failed == all_failed and result.status_word == status
+                  and all(value == 0 for value in result.cov) and result.degenerate,
+                  f"no usable sensor, prior {prior}, {'3-D' if fit3d else '2-D'}: twist {result.twist}, "
+                  f"status 0x{result.status_word:08x}")
+            check(state.averages == [0] * 6, "no usable sensor: averages untouched")
+
+
+def monitor():
+    rng = np.random.default_rng(9)
+    mounts = [(3500, 0, 500, 0), (-1000, 0, 500, 0), (1500, 900, 500, 0), (1500, -900, 500, 0)]
+    twist = [30.0, 0.0, 0.0, 0.0, 0.0]
+    cfg = Config(4, prior=1, speed=30 * 1024, mounts=mounts, alpha=2, thr=120)
+    state = fusion.new_monitor_state()
+    first = None
+    for frame in range(1, 9):
+        sensors = [make_sensor(rng, mount, twist, 0, turn=(DEG if index == 0 else 0.0))
+                   for index, mount in enumerate(mounts)]
+        state = fusion.commit_monitor(state, cfg)
+        result, state = fusion.fuse_frame(cfg, sensors, state)
+        if first is None and result.misaligned[0]:
+            first = frame
+        step = result.monitor[0]
+        print(f"    frame {frame}: error {step['error']}, R_YAW_ERR {result.yaw_err[:4]}, "
+              f"misaligned {result.misaligned[:4]}")
+    check(abs(result.monitor[0]["error"] - BAM_PER_DEGREE) < 2,
+          f"front sensor error {result.monitor[0]['error']} binary-angle units against 1 degree")
+    check(first == 4, f"front sensor flagged at frame {first}, expected 4 (ALPHA_SHIFT 2, MONITOR_THR 120)")
+
+    # Two centreline sensors see each other's error with the opposite sign
+    cfg = Config(2, prior=1, speed=30 * 1024, mounts=mounts[:2])
+    sensors = [make_sensor(rng, mount, twist, 0, turn=(DEG if index == 0 else 0.0))
+               for index, mount in enumerate(mounts[:2])]
+    result, _ = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
+    check(result.monitor[0]["error"] == -result.monitor[1]["error"] == 182,
+          f"two centreline sensors: errors {result.monitor[0]['error']} and {result.monitor[1]['error']}")
+
+    # Average of a constant error by the averaging rule
+    average = 0
+    for _ in range(4):
+        average = fusion.average_step(average, 182, 2)
+    check(abs(average / 65536 - 182 * (1 - 0.75 ** 4)) < 0.01, f"average after four frames {average / 65536:.3f}")
+    check(fusion.average_step(-5, -1, 0) == -65536, "ALPHA_SHIFT 0 takes the error")
+    check(fusion.average_step(0, -1, 15) == -2, "ALPHA_SHIFT 15 rounds towards minus infinity")
+
+    # START rule
+    state = fusion.MonitorState([1 << 20] * 6, [0] * 6)
+    moved = Config(6, mounts=[(0, 0, 0, 0), (0, 0, 0, 5)])
+    state = fusion.commit_monitor(state, moved)
+    check(state.averages == [1 << 20, 0] + [1 << 20] * 4 and state.kept_yaw[1] == 5,
+          "a START that changes MOUNT_YAW of sensor 1 clears its average alone")
+    state = fusion.commit_monitor(state, moved)
+    check(state.averages[0] == 1 << 20, "a START with the same mounts keeps the averages")
+    check(fusion.yaw_readout(-(1 << 15)) == 0 and fusion.yaw_readout((1 << 15)) == 1 and
+          fusion.yaw_readout(1 << 40) == 32767, "R_YAW_ERR rounds half up and saturates")
+
+    # No update below MIN_SPEED or without a prediction
+    cfg = Config(2, prior=0, mounts=mounts[:2], min_speed=0)
+    sensors = [make_sensor(rng, mount, twist, 0, turn=DEG) for mount in mounts[:2]]
+    result, state = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
+    check(all(not step["updated"] for step in result.monitor.values()),
+          "two centreline sensors without a prior: no prediction, averages held")
+    cfg = Config(2, prior=1, speed=30 * 1024, mounts=mounts[:2], min_speed=30 * 512 + 512)
+    result, state = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
+    check(all(not step["updated"] for step in result.monitor.values()), "predicted speed below MIN_SPEED: held")
+
+
+def main():
+    print("fusion self test", flush=True)
+    for seed in range(1, 7):
+        good_geometry(seed, seed % 2)
+    failing_pivots()
+    no_usable()
+    monitor()
+    print(f"{'PASSED' if not failures else 'FAILED'}: {len(failures)} failures", flush=True)
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
