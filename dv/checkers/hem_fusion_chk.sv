@@ -1,0 +1,115 @@
+// Fusion checker
+
+module hem_fusion_chk #(
+    parameter int S = 6
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             frm_commit,
+    input logic [      2:0] reg_sensor_count,
+    input logic             ref_done,
+    input logic [      2:0] ref_sensor,
+    input logic             fus_done,
+    input logic [ 5*32-1:0] fus_twist,
+    input logic [15*32-1:0] fus_cov,
+    input logic [     31:0] fus_status,
+    input logic             fus_degenerate,
+    input logic [    S-1:0] fus_misaligned,
+    input logic [ S*16-1:0] fus_yaw_err,
+    input logic             fus_ldl_start,
+    input logic             fus_ldl_ready,
+    input logic             fus_ldl_done,
+    input logic [      3:0] fus_state
+);
+
+  int refs_seen;
+  bit done_seen;
+  bit solving;
+
+  // Track the frame
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refs_seen <= 0;
+      done_seen <= 1'b0;
+      solving   <= 1'b0;
+    end else if (frm_commit) begin
+      refs_seen <= 0;
+      done_seen <= 1'b0;
+    end else begin
+      if (ref_done && ref_sensor < reg_sensor_count) refs_seen <= refs_seen + 1;
+      if (fus_done) done_seen <= 1'b1;
+      if (fus_ldl_start) solving <= 1'b1;
+      else if (fus_ldl_done) solving <= 1'b0;
+    end
+  end
+
+  // One fus_done per frame, after the last refiner result
+  a_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n) fus_done |-> !done_seen && !frm_commit)
+  else $error("hem_fusion_chk: second fus_done in a frame in %m");
+
+  a_done_after_refs :
+  assert property (@(posedge clk) disable iff (!rst_n) fus_done |-> refs_seen == int'(reg_sensor_count))
+  else $error("hem_fusion_chk: fus_done before the last ref_done in %m");
+
+  a_no_ref_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_done |-> !done_seen)
+  else $error("hem_fusion_chk: ref_done after fus_done in %m");
+
+  // Results stay put from fus_done to the next commit
+  a_results_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) done_seen && !frm_commit |-> $stable(
+      fus_twist
+  ) && $stable(
+      fus_cov
+  ) && $stable(
+      fus_status
+  ) && $stable(
+      fus_degenerate
+  ) && $stable(
+      fus_misaligned
+  ))
+  else $error("hem_fusion_chk: results changed before the next commit in %m");
+
+  // The yaw read-outs change only with fus_done or two cycles after a commit
+  a_yaw_err_changes :
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+      fus_yaw_err
+  ) |-> fus_done || $past(
+      frm_commit, 2
+  ))
+  else $error("hem_fusion_chk: yaw read-out changed outside its update points in %m");
+
+  // A commit finds fusion idle
+  a_commit_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) frm_commit |-> fus_state == 4'd0 && !solving)
+  else $error("hem_fusion_chk: commit while fusion runs in %m");
+
+  // Solves start only on a ready engine, one at a time
+  a_ldl_start_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) fus_ldl_start |-> fus_ldl_ready && !solving)
+  else $error("hem_fusion_chk: solve started while the engine was busy in %m");
+
+endmodule
+
+bind hem_fusion hem_fusion_chk #(
+    .S(S)
+) u_hem_fusion_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .frm_commit      (frm_commit),
+    .reg_sensor_count(reg_sensor_count),
+    .ref_done        (ref_done),
+    .ref_sensor      (ref_sensor),
+    .fus_done        (fus_done),
+    .fus_twist       (fus_twist),
+    .fus_cov         (fus_cov),
+    .fus_status      (fus_status),
+    .fus_degenerate  (fus_degenerate),
+    .fus_misaligned  (fus_misaligned),
+    .fus_yaw_err     (fus_yaw_err),
+    .fus_ldl_start   (fus_ldl_start),
+    .fus_ldl_ready   (fus_ldl_ready),
+    .fus_ldl_done    (fus_ldl_done),
+    .fus_state       (fus_state)
+);

@@ -1,0 +1,331 @@
+#!/usr/bin/env python3
+"""Frame sequences and expected results for the fusion unit test."""
+
+import argparse
+import math
+import random
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+
+from model import emf  # noqa: E402
+from model import fusion  # noqa: E402
+
+SENSORS = 6
+DEG = math.pi / 180
+
+# Corner and side radars, 1/1024 m
+MOUNTS = (
+    (3584, 820, 512, 0x1555),
+    (3584, -820, 512, -0x1555),
+    (-1024, 900, 600, 0x6000),
+    (-1024, -900, 600, -0x6000),
+    (1230, 950, 700, 0x4000),
+    (1230, -950, 700, -0x4000),
+)
+
+
+class Frame:
+    """Active registers of one frame and the refiner results of its sensors."""
+
+    def __init__(self, name, fit3d=1, count=6, prior_valid=0, prior_speed=0, prior_yaw=0,
+                 alpha_shift=4, min_speed=0x0A00, monitor_thr=0xB6):
+        self.name = name
+        self.fit3d = fit3d
+        self.sensor_count = count
+        self.prior_valid = prior_valid
+        self.prior_speed = prior_speed
+        self.prior_yaw = prior_yaw
+        self.alpha_shift = alpha_shift
+        self.min_speed = min_speed
+        self.monitor_thr = monitor_thr
+        self.mount_x = [m[0] for m in MOUNTS]
+        self.mount_y = [m[1] for m in MOUNTS]
+        self.mount_z = [m[2] for m in MOUNTS]
+        self.mount_yaw = [m[3] & 0xFFFF for m in MOUNTS]
+        self.sensors = []
+
+
+def sensor_velocity(frame, sensor, twist, yaw_error_deg, rng, noise):
+    """Velocity of a sensor in 2^-11 m/s from a twist (m/s, deg/s), turned by a yaw error."""
+    vx, vy, vz, yaw, pitch = twist
+    x = frame.mount_x[sensor] / 1024
+    y = frame.mount_y[sensor] / 1024
+    z = frame.mount_z[sensor] / 1024
+    sx = vx - y * yaw * DEG + z * pitch * DEG
+    sy = vy + x * yaw * DEG
+    sz = vz - x * pitch * DEG
+    angle = yaw_error_deg * DEG
+    tx = sx * math.cos(angle) - sy * math.sin(angle)
+    ty = sx * math.sin(angle) + sy * math.cos(angle)
+    result = []
+    for value in (tx, ty, sz):
+        raw = int(round(value * 2048 + rng.gauss(0, noise)))
+        result.append(max(-(1 << 19), min((1 << 19) - 1, raw)))
+    return result
+
+
+def information(rng, three_d, scale):
+    """Information matrix of a sensor (xx, xy, xz, yy, yz, zz) as float tuples."""
+    azimuth = rng.uniform(-math.pi, math.pi)
+    span = rng.uniform(0.3, 1.6)
+    matrix = [[0.0] * 3 for _ in range(3)]
+    for _ in range(64):
+        az = azimuth + rng.uniform(-span / 2, span / 2)
+        el = rng.uniform(-0.25, 0.25) if three_d else 0.0
+        u = (math.cos(el) * math.cos(az), math.cos(el) * math.sin(az), math.sin(el))
+        weight = rng.uniform(0.5, 2.0)
+        for j in range(3):
+            for k in range(3):
+                matrix[j][k] += weight * u[j] * u[k]
+    info = []
+    for j, k in ((0, 0), (0, 1), (0, 2), (1, 1), (1, 2), (2, 2)):
+        if not three_d and (j == 2 or k == 2):
+            info.append(emf.ZERO)
+        else:
+            info.append(emf.fl(int(round(matrix[j][k] * scale * 65536)), -16))
+    return info
+
+
+def information_vector(info, velocity, three_d):
+    """iv_j = sum over l of mul(I_jl, fl(v_l, -11)), as the refiner forms it."""
+    vel = [emf.fl(v, -11) for v in velocity]
+    index = {(0, 0): 0, (0, 1): 1, (0, 2): 2, (1, 1): 3, (1, 2): 4, (2, 2): 5}
+    vector = []
+    for j in range(3):
+        total = emf.ZERO
+        for l in range(3):
+            total = emf.fadd(total, emf.fmul(info[index[(min(j, l), max(j, l))]], vel[l]))
+        vector.append(total)
+    return vector
+
+
+def fill_sensors(frame, rng, twist, usable=None, yaw_errors=None, two_d=None, noise=2.0):
+    """Refiner results of every sensor of a frame."""
+    frame.sensors = []
+    for sensor in range(SENSORS):
+        use = sensor < frame.sensor_count and (usable is None or usable[sensor])
+        three_d = bool(frame.fit3d) and not (two_d and two_d[sensor])
+        error = yaw_errors[sensor] if yaw_errors else 0.0
+        velocity = sensor_velocity(frame, sensor, twist, error, rng, noise)
+        if not three_d:
+            velocity[2] = 0
+        if use:
+            info = information(rng, three_d, rng.choice((2.0e4, 4.0e5, 3.0e6)))
+            vector = information_vector(info, velocity, three_d)
+        else:
+            info = [emf.ZERO] * 6
+            vector = [emf.ZERO] * 3
+            if rng.random() < 0.5:
+                velocity = [0, 0, 0]
+        frame.sensors.append({"usable": use, "vel": velocity, "info": info, "infovec": vector})
+
+
+def random_twist(rng, three_d):
+    return (
+        rng.uniform(-5, 35),
+        rng.uniform(-2, 2),
+        rng.uniform(-0.5, 0.5) if three_d else 0.0,
+        rng.uniform(-20, 20),
+        rng.uniform(-3, 3) if three_d else 0.0,
+    )
+
+
+def build_frames(rng):
+    frames = []
+
+    # Plain frames in both modes
+    for index in range(4):
+        for fit3d in (0, 1):
+            frame = Frame(f"plain {index} {'3d' if fit3d else '2d'}", fit3d=fit3d,
+                          prior_valid=index % 2, prior_speed=rng.randrange(-20000, 40000),
+                          prior_yaw=rng.randrange(-9000, 9000))
+            fill_sensors(frame, rng, random_twist(rng, fit3d))
+            frames.append(frame)
+
+    # One sensor, then fewer sensors
+    for count in (1, 2, 3, 5):
+        for fit3d in (0, 1):
+            frame = Frame(f"count {count} {'3d' if fit3d else '2d'}", fit3d=fit3d, count=count,
+                          prior_valid=count % 2, prior_speed=25000, prior_yaw=-300)
+            fill_sensors(frame, rng, random_twist(rng, fit3d))
+            frames.append(frame)
+
+    # Sensors missing in turn
+    for missing in range(SENSORS):
+        fit3d = missing % 2
+        frame = Frame(f"sensor {missing} missing", fit3d=fit3d, prior_valid=1,
+                      prior_speed=20480, prior_yaw=512)
+        usable = [sensor != missing for sensor in range(SENSORS)]
+        fill_sensors(frame, rng, random_twist(rng, fit3d), usable=usable)
+        frames.append(frame)
+
+    # No usable sensor, with and without prior
+    for fit3d in (0, 1):
+        for prior in (0, 1):
+            frame = Frame(f"none usable prior {prior}", fit3d=fit3d, prior_valid=prior,
+                          prior_speed=30720, prior_yaw=-2048)
+            fill_sensors(frame, rng, random_twist(rng, fit3d), usable=[False] * SENSORS)
+            frames.append(frame)
+
+    # Tunnel: 3-D mode with every sensor fitted in 2-D
+    for prior in (0, 1):
+        frame = Frame(f"tunnel prior {prior}", fit3d=1, prior_valid=prior, prior_speed=15000)
+        fill_sensors(frame, rng, random_twist(rng, 0), two_d=[True] * SENSORS)
+        frames.append(frame)
+
+    # Mixed 2-D and 3-D sensors in 3-D mode
+    frame = Frame("mixed fits", fit3d=1)
+    fill_sensors(frame, rng, random_twist(rng, 1), two_d=[s % 2 == 0 for s in range(SENSORS)])
+    frames.append(frame)
+
+    # Monitor over several frames, front sensor 2 degrees off, with and without prior
+    for prior in (1, 0):
+        for step in range(6):
+            frame = Frame(f"monitor prior {prior} frame {step}", fit3d=0, prior_valid=prior,
+                          prior_speed=30720, alpha_shift=2, monitor_thr=0x100)
+            fill_sensors(frame, rng, (30.0, 0.0, 0.0, 1.0, 0.0),
+                         yaw_errors=[2.0, 0, 0, 0, -1.0, 0], noise=0.5)
+            frames.append(frame)
+
+    # Averaging weights at both ends
+    for shift in (0, 15, 15, 0):
+        frame = Frame(f"alpha shift {shift}", fit3d=0, alpha_shift=shift, prior_valid=1,
+                      prior_speed=20000)
+        fill_sensors(frame, rng, (20.0, 0.5, 0.0, -4.0, 0.0), yaw_errors=[0, 1.5, 0, -3.0, 0, 0.5])
+        frames.append(frame)
+
+    # A START that changes the mount yaw of sensors 1 and 4
+    frame = Frame("new mount yaw", fit3d=0, prior_valid=1, prior_speed=20000)
+    frame.mount_yaw[1] = (frame.mount_yaw[1] + 7) & 0xFFFF
+    frame.mount_yaw[4] = (frame.mount_yaw[4] - 300) & 0xFFFF
+    fill_sensors(frame, rng, (20.0, 0.0, 0.0, 2.0, 0.0), yaw_errors=[0, 2.0, 0, 0, -2.0, 0])
+    frames.append(frame)
+    frame = Frame("new mount yaw back", fit3d=0, prior_valid=1, prior_speed=20000)
+    fill_sensors(frame, rng, (20.0, 0.0, 0.0, 2.0, 0.0), yaw_errors=[0, 2.0, 0, 0, -2.0, 0])
+    frames.append(frame)
+
+    # A sensor turned almost a right angle, so its error saturates
+    for sensor, angle in ((2, 89.8), (3, -89.8)):
+        frame = Frame(f"right angle {sensor}", fit3d=0, prior_valid=1, prior_speed=30720)
+        errors = [0.0] * SENSORS
+        errors[sensor] = angle
+        fill_sensors(frame, rng, (30.0, 0.0, 0.0, 0.5, 0.0), yaw_errors=errors, noise=0.2)
+        frames.append(frame)
+
+    # Slow frames, the speed floor decides
+    for speed in (0, 0xFFFF):
+        frame = Frame(f"min speed {speed:#x}", fit3d=1, min_speed=speed, prior_valid=1,
+                      prior_speed=2048)
+        fill_sensors(frame, rng, (2.0, 0.1, 0.0, 3.0, 0.0), yaw_errors=[0.7] * SENSORS)
+        frames.append(frame)
+
+    # Reset in the middle of a frame, then a frame from the reset state
+    frame = Frame("after reset", fit3d=1, prior_valid=1, prior_speed=10000)
+    frame.reset_before = True
+    fill_sensors(frame, rng, random_twist(rng, 1), yaw_errors=[1.0] * SENSORS)
+    frames.append(frame)
+
+    # Random frames
+    for index in range(12):
+        fit3d = rng.randrange(2)
+        frame = Frame(f"random {index}", fit3d=fit3d, count=rng.randrange(1, 7),
+                      prior_valid=rng.randrange(2), prior_speed=rng.randrange(-1 << 19, 1 << 19),
+                      prior_yaw=rng.randrange(-1 << 19, 1 << 19), alpha_shift=rng.randrange(16),
+                      min_speed=rng.choice((0, 0x200, 0xA00, rng.randrange(1 << 16))),
+                      monitor_thr=rng.randrange(1 << 9))
+        for sensor in range(SENSORS):
+            frame.mount_x[sensor] = rng.randrange(-1 << 15, 1 << 15)
+            frame.mount_y[sensor] = rng.randrange(-1 << 15, 1 << 15)
+            frame.mount_z[sensor] = rng.randrange(-1 << 15, 1 << 15)
+        usable = [rng.random() < 0.8 for _ in range(SENSORS)]
+        fill_sensors(frame, rng, random_twist(rng, fit3d), usable=usable,
+                     yaw_errors=[rng.uniform(-3, 3) for _ in range(SENSORS)],
+                     two_d=[rng.random() < 0.2 for _ in range(SENSORS)])
+        frames.append(frame)
+    return frames
+
+
+def boundary_frames(rng, state):
+    """Frames with MIN_SPEED just below and just above a sensor's predicted speed."""
+    frames = []
+    frame = Frame("speed floor probe", fit3d=0, prior_valid=1, prior_speed=8192, count=3)
+    fill_sensors(frame, rng, (4.0, 0.0, 0.0, 0.0, 0.0), yaw_errors=[0.5, 0.5, 0.5, 0, 0, 0])
+    result, _ = fusion.fuse_frame(frame, frame.sensors, state)
+    step = result.monitor.get(0, {})
+    if "speed2" not in step:
+        return frames
+    speed = math.sqrt(emf.to_float(step["speed2"])) * 512
+    candidates = []
+    for value in range(max(0, int(speed) - 2), min(1 << 16, int(speed) + 3)):
+        ms = emf.fl(value, -9)
+        candidates.append((value, emf.gt(step["speed2"], emf.fmul(ms, ms))))
+    for value, _ in candidates:
+        probe = Frame(f"speed floor {value}", fit3d=0, prior_valid=1, prior_speed=8192, count=3,
+                      min_speed=value)
+        probe.sensors = frame.sensors
+        frames.append(probe)
+    return frames
+
+
+def value_hex(value):
+    return f"{emf.pack(value):011x}"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", required=True, type=Path)
+    parser.add_argument("--seed", type=int, default=1)
+    options, _ = parser.parse_known_args()
+    for word in sys.argv[1:]:
+        if word.startswith("+seed="):
+            options.seed = int(word.split("=", 1)[1])
+    rng = random.Random(options.seed)
+    options.out.mkdir(parents=True, exist_ok=True)
+
+    frames = build_frames(rng)
+    state = fusion.new_monitor_state()
+    lines = []
+    updates = 0
+    boundary_added = False
+    index = 0
+    while index < len(frames):
+        frame = frames[index]
+        if getattr(frame, "reset_before", False):
+            state = fusion.new_monitor_state()
+            lines.append("R")
+        state = fusion.commit_monitor(state, frame)
+        after_commit = [state.readout(sensor) for sensor in range(SENSORS)]
+        result, state = fusion.fuse_frame(frame, frame.sensors, state)
+        updates += sum(1 for step in result.monitor.values() if step["updated"])
+        lines.append("N " + frame.name.replace(" ", "_"))
+        lines.append("F {} {} {} {:05x} {:05x} {} {} {} {}".format(
+            frame.fit3d, frame.sensor_count, frame.prior_valid, frame.prior_speed & 0xFFFFF,
+            frame.prior_yaw & 0xFFFFF, frame.alpha_shift, frame.min_speed, frame.monitor_thr,
+            " ".join(f"{frame.mount_x[s] & 0xFFFF:04x} {frame.mount_y[s] & 0xFFFF:04x} "
+                     f"{frame.mount_z[s] & 0xFFFF:04x} {frame.mount_yaw[s]:04x}" for s in range(SENSORS))))
+        for sensor in range(SENSORS):
+            entry = frame.sensors[sensor]
+            vel = entry["vel"]
+            bundle = (vel[0] & 0xFFFFF) | ((vel[1] & 0xFFFFF) << 20) | ((vel[2] & 0xFFFFF) << 40)
+            lines.append("S {} {:015x} {} {}".format(
+                int(entry["usable"]), bundle, " ".join(value_hex(v) for v in entry["info"]),
+                " ".join(value_hex(v) for v in entry["infovec"])))
+        lines.append("C " + " ".join(f"{v & 0xFFFF:04x}" for v in after_commit))
+        lines.append("E {} {} {:08x} {} {:02x} {}".format(
+            " ".join(f"{w:08x}" for w in result.twist_words),
+            " ".join(f"{w:08x}" for w in result.cov_words),
+            result.status_word, int(result.degenerate),
+            sum(1 << s for s in range(SENSORS) if result.misaligned[s]),
+            " ".join(f"{v & 0xFFFF:04x}" for v in result.yaw_err)))
+        index += 1
+        if index == len(frames) and not boundary_added:
+            frames += boundary_frames(rng, state)
+            boundary_added = True
+    (options.out / "fusion_frames.txt").write_text("\n".join(lines) + "\n")
+    print(f"fusion_vectors: {len(frames)} frames, {updates} monitor updates, in {options.out}")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,362 @@
+// Fusion unit test
+
+`timescale 1ns / 1ps
+
+module hem_fusion_tb;
+
+  `include "hem_params.vh"
+
+  localparam int S = HEM_SENSORS;
+  localparam int FW = HEM_FLT_W;
+  localparam int DONE_LIMIT = 40000;
+
+  logic                                          clk;
+  logic                                          rst_n;
+  int                                            cyc;
+  int                                            passed;
+  int                                            failed;
+  int                                            seed;
+
+  // Inputs
+  logic                                          frm_commit;
+  logic                                          reg_mode_3d;
+  logic  [                     HEM_SENSOR_W-1:0] reg_sensor_count;
+  logic                                          reg_prior_valid;
+  logic  [                        HEM_VEL_W-1:0] reg_prior_speed;
+  logic  [                        HEM_VEL_W-1:0] reg_prior_yaw;
+  logic  [                    S*HEM_MOUNT_W-1:0] reg_mount_x;
+  logic  [                    S*HEM_MOUNT_W-1:0] reg_mount_y;
+  logic  [                    S*HEM_MOUNT_W-1:0] reg_mount_z;
+  logic  [                    S*HEM_MOUNT_W-1:0] reg_mount_yaw;
+  logic  [                      HEM_ALPHA_W-1:0] reg_alpha_shift;
+  logic  [                  HEM_MIN_SPEED_W-1:0] reg_min_speed;
+  logic  [                HEM_MONITOR_THR_W-1:0] reg_monitor_thr;
+  logic                                          ref_done;
+  logic  [                     HEM_SENSOR_W-1:0] ref_sensor;
+  logic                                          ref_usable;
+  logic  [                       HEM_VEL3_W-1:0] ref_vel;
+  logic  [                   HEM_REF_TRI*FW-1:0] ref_info;
+  logic  [                HEM_REF_STATES*FW-1:0] ref_infovec;
+
+  // Outputs
+  logic                                          fus_done;
+  logic  [HEM_TWIST_STATES*HEM_TWIST_WORD_W-1:0] fus_twist;
+  logic  [   HEM_TWIST_TRI*HEM_TWIST_WORD_W-1:0] fus_cov;
+  logic  [                 HEM_TWIST_WORD_W-1:0] fus_status;
+  logic                                          fus_degenerate;
+  logic  [                                S-1:0] fus_misaligned;
+  logic  [                  S*HEM_YAW_ERR_W-1:0] fus_yaw_err;
+
+  // One frame of the vector file
+  string                                         frame_name;
+  bit                                            frame_reset;
+  logic  [                                 31:0] cfg_word         [ 9];
+  logic  [                                 15:0] cfg_mount        [ S] [4];
+  logic                                          in_usable        [ S];
+  logic  [                       HEM_VEL3_W-1:0] in_vel           [ S];
+  logic  [                               FW-1:0] in_info          [ S] [6];
+  logic  [                               FW-1:0] in_infovec       [ S] [3];
+  logic  [                                 15:0] want_commit_err  [ S];
+  logic  [                                 31:0] want_twist       [ 5];
+  logic  [                                 31:0] want_cov         [15];
+  logic  [                                 31:0] want_status;
+  int                                            want_degenerate;
+  logic  [                                  7:0] want_misaligned;
+  logic  [                                 15:0] want_yaw_err     [ S];
+  int                                            done_count;
+  int                                            last_ref_cycle;
+  int                                            latency_6x3d;
+
+  hem_fusion u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .frm_commit      (frm_commit),
+      .reg_mode_3d     (reg_mode_3d),
+      .reg_sensor_count(reg_sensor_count),
+      .reg_prior_valid (reg_prior_valid),
+      .reg_prior_speed (reg_prior_speed),
+      .reg_prior_yaw   (reg_prior_yaw),
+      .reg_mount_x     (reg_mount_x),
+      .reg_mount_y     (reg_mount_y),
+      .reg_mount_z     (reg_mount_z),
+      .reg_mount_yaw   (reg_mount_yaw),
+      .reg_alpha_shift (reg_alpha_shift),
+      .reg_min_speed   (reg_min_speed),
+      .reg_monitor_thr (reg_monitor_thr),
+      .ref_done        (ref_done),
+      .ref_sensor      (ref_sensor),
+      .ref_usable      (ref_usable),
+      .ref_vel         (ref_vel),
+      .ref_info        (ref_info),
+      .ref_infovec     (ref_infovec),
+      .fus_done        (fus_done),
+      .fus_twist       (fus_twist),
+      .fus_cov         (fus_cov),
+      .fus_status      (fus_status),
+      .fus_degenerate  (fus_degenerate),
+      .fus_misaligned  (fus_misaligned),
+      .fus_yaw_err     (fus_yaw_err)
+  );
+
+  // Clock and cycle count
+  initial clk = 1'b0;
+  always #1.389 clk = ~clk;
+
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (fus_done) done_count <= done_count + 1;
+  end
+
+  // Record a comparison
+  task automatic check(input string what, input logic [63:0] got, input logic [63:0] want);
+    if (got === want) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("MISMATCH %s: got %h, expected %h (cycle %0d)", what, got, want, cyc);
+    end
+  endtask
+
+  // Read one frame, returning 0 at the end of the file
+  function automatic bit read_frame(int file);
+    string tag;
+    int    count;
+    frame_reset = 1'b0;
+    if ($fscanf(file, "%s", tag) != 1) return 1'b0;
+    if (tag == "R") begin
+      frame_reset = 1'b1;
+      void'($fscanf(file, "%s", tag));
+    end
+    if (tag != "N") return 1'b0;
+    void'($fscanf(file, "%s", frame_name));
+    void'($fscanf(file, "%s", tag));
+    count = 0;
+    for (int i = 0; i < 3; i++) count += $fscanf(file, "%d", cfg_word[i]);
+    count += $fscanf(file, "%h", cfg_word[3]);
+    count += $fscanf(file, "%h", cfg_word[4]);
+    for (int i = 5; i < 8; i++) count += $fscanf(file, "%d", cfg_word[i]);
+    for (int s = 0; s < S; s++) begin
+      for (int f = 0; f < 4; f++) count += $fscanf(file, "%h", cfg_mount[s][f]);
+    end
+    for (int s = 0; s < S; s++) begin
+      void'($fscanf(file, "%s", tag));
+      count += $fscanf(file, "%d", in_usable[s]);
+      count += $fscanf(file, "%h", in_vel[s]);
+      for (int i = 0; i < 6; i++) count += $fscanf(file, "%h", in_info[s][i]);
+      for (int i = 0; i < 3; i++) count += $fscanf(file, "%h", in_infovec[s][i]);
+    end
+    void'($fscanf(file, "%s", tag));
+    for (int s = 0; s < S; s++) count += $fscanf(file, "%h", want_commit_err[s]);
+    void'($fscanf(file, "%s", tag));
+    for (int i = 0; i < 5; i++) count += $fscanf(file, "%h", want_twist[i]);
+    for (int i = 0; i < 15; i++) count += $fscanf(file, "%h", want_cov[i]);
+    count += $fscanf(file, "%h", want_status);
+    count += $fscanf(file, "%d", want_degenerate);
+    count += $fscanf(file, "%h", want_misaligned);
+    for (int s = 0; s < S; s++) count += $fscanf(file, "%h", want_yaw_err[s]);
+    if (count != 8 + 4 * S + 11 * S + S + 20 + 3 + S) begin
+      $display("MISMATCH frame %s: %0d fields read", frame_name, count);
+      failed++;
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Drive the active registers as the register file does after a commit
+  task automatic apply_config();
+    reg_mode_3d      = cfg_word[0][0];
+    reg_sensor_count = cfg_word[1][HEM_SENSOR_W-1:0];
+    reg_prior_valid  = cfg_word[2][0];
+    reg_prior_speed  = cfg_word[3][HEM_VEL_W-1:0];
+    reg_prior_yaw    = cfg_word[4][HEM_VEL_W-1:0];
+    reg_alpha_shift  = cfg_word[5][HEM_ALPHA_W-1:0];
+    reg_min_speed    = cfg_word[6][HEM_MIN_SPEED_W-1:0];
+    reg_monitor_thr  = cfg_word[7][HEM_MONITOR_THR_W-1:0];
+    for (int s = 0; s < S; s++) begin
+      reg_mount_x[s*16+:16]   = cfg_mount[s][0];
+      reg_mount_y[s*16+:16]   = cfg_mount[s][1];
+      reg_mount_z[s*16+:16]   = cfg_mount[s][2];
+      reg_mount_yaw[s*16+:16] = cfg_mount[s][3];
+    end
+  endtask
+
+  // Scramble the refiner outputs outside their valid window
+  task automatic scramble_refiner();
+    ref_sensor  = HEM_SENSOR_W'($urandom);
+    ref_usable  = 1'($urandom);
+    ref_vel     = {$urandom, $urandom};
+    ref_info    = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    ref_infovec = {$urandom, $urandom, $urandom, $urandom};
+  endtask
+
+  // Pulse the commit and load the frame's configuration
+  task automatic commit_frame();
+    @(negedge clk);
+    frm_commit = 1'b1;
+    @(negedge clk);
+    frm_commit = 1'b0;
+    apply_config();
+    repeat (2) @(negedge clk);
+    for (int s = 0; s < S; s++) begin
+      check($sformatf("%s yaw error %0d after commit", frame_name, s), fus_yaw_err[s*16+:16],
+            want_commit_err[s]);
+    end
+  endtask
+
+  // Hand over the refiner results in sensor order
+  task automatic send_sensors();
+    int count;
+    count = cfg_word[1];
+    for (int s = 0; s < count; s++) begin
+      int gap;
+      case ($urandom_range(
+          0, 3
+      ))
+        0: gap = 1;
+        1: gap = $urandom_range(1, 8);
+        2: gap = $urandom_range(40, 200);
+        default: gap = $urandom_range(1, 60);
+      endcase
+      repeat (gap) @(negedge clk);
+      ref_done   = 1'b1;
+      ref_sensor = HEM_SENSOR_W'(s);
+      ref_usable = in_usable[s];
+      ref_vel    = in_vel[s];
+      for (int i = 0; i < 6; i++) ref_info[i*FW+:FW] = in_info[s][i];
+      for (int i = 0; i < 3; i++) ref_infovec[i*FW+:FW] = in_infovec[s][i];
+      last_ref_cycle = cyc;
+      @(negedge clk);
+      ref_done = 1'b0;
+      scramble_refiner();
+    end
+  endtask
+
+  // Compare the results of a frame
+  task automatic check_results(input string where);
+    for (int i = 0; i < 5; i++) begin
+      check($sformatf("%s %s twist %0d", frame_name, where, i), fus_twist[i*32+:32], want_twist[i]);
+    end
+    for (int i = 0; i < 15; i++) begin
+      check($sformatf("%s %s cov %0d", frame_name, where, i), fus_cov[i*32+:32], want_cov[i]);
+    end
+    check($sformatf("%s %s status", frame_name, where), fus_status, want_status);
+    check($sformatf("%s %s degenerate", frame_name, where), fus_degenerate, want_degenerate);
+    check($sformatf("%s %s misaligned", frame_name, where), fus_misaligned, want_misaligned[S-1:0]);
+    for (int s = 0; s < S; s++) begin
+      check($sformatf("%s %s yaw error %0d", frame_name, where, s), fus_yaw_err[s*16+:16],
+            want_yaw_err[s]);
+    end
+  endtask
+
+  // Run one frame from commit to results
+  task automatic run_frame();
+    int start;
+    int dones;
+    int latency;
+    commit_frame();
+    dones = done_count;
+    repeat ($urandom_range(1, 30)) @(negedge clk);
+    send_sensors();
+    start = cyc;
+    while (!fus_done && cyc - start < DONE_LIMIT) @(negedge clk);
+    if (!fus_done) begin
+      failed++;
+      $display("MISMATCH %s: no fus_done within %0d cycles", frame_name, DONE_LIMIT);
+      return;
+    end
+    latency = cyc - last_ref_cycle;
+    if (cfg_word[0] == 1 && cfg_word[1] == 6) begin
+      if (latency > latency_6x3d) latency_6x3d = latency;
+    end
+    check_results("at done");
+    repeat ($urandom_range(1, 40)) @(negedge clk);
+    check_results("held");
+    check($sformatf("%s one fus_done", frame_name), done_count - dones, 1);
+    $display("frame %s: %0d cycles from the last ref_done, %0d passed, %0d failed", frame_name,
+             latency, passed, failed);
+  endtask
+
+  // Start a frame and reset the block in the middle of it
+  task automatic interrupted_frame();
+    @(negedge clk);
+    frm_commit = 1'b1;
+    @(negedge clk);
+    frm_commit = 1'b0;
+    for (int s = 0; s < 2; s++) begin
+      repeat ($urandom_range(2, 20)) @(negedge clk);
+      ref_done   = 1'b1;
+      ref_sensor = HEM_SENSOR_W'(s);
+      ref_usable = 1'b1;
+      @(negedge clk);
+      ref_done = 1'b0;
+    end
+    repeat ($urandom_range(5, 60)) @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    check("fus_done low in reset", fus_done, 0);
+    check("yaw errors cleared by reset", fus_yaw_err, 0);
+    rst_n = 1'b1;
+    $display("reset in mid-frame");
+  endtask
+
+  initial begin
+    int file;
+    int frames;
+    passed         = 0;
+    failed         = 0;
+    cyc            = 0;
+    done_count     = 0;
+    latency_6x3d   = 0;
+    last_ref_cycle = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("hem_fusion_tb: seed %0d", seed);
+    frm_commit       = 1'b0;
+    ref_done         = 1'b0;
+    reg_mode_3d      = 1'b0;
+    reg_sensor_count = 3'd1;
+    reg_prior_valid  = 1'b0;
+    reg_prior_speed  = '0;
+    reg_prior_yaw    = '0;
+    reg_mount_x      = '0;
+    reg_mount_y      = '0;
+    reg_mount_z      = '0;
+    reg_mount_yaw    = '0;
+    reg_alpha_shift  = 4'd4;
+    reg_min_speed    = 16'h0A00;
+    reg_monitor_thr  = 16'h00B6;
+    scramble_refiner();
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    check("yaw errors after reset", fus_yaw_err, 0);
+    check("misaligned after reset", fus_misaligned, 0);
+
+    file = $fopen("fusion_frames.txt", "r");
+    if (file == 0) begin
+      failed++;
+      $display("MISMATCH fusion_frames.txt is missing");
+    end else begin
+      frames = 0;
+      while (read_frame(
+          file
+      )) begin
+        if (frame_reset) interrupted_frame();
+        run_frame();
+        frames++;
+      end
+      $fclose(file);
+      check("frames read", frames > 60, 1);
+      $display("frames: %0d", frames);
+    end
+    $display("latency, 6 sensors in 3-D: %0d cycles from the last ref_done to fus_done",
+             latency_6x3d);
+
+    if (failed == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,595 @@
+// Twist fusion and mount-yaw monitor
+
+module hem_fusion (
+    clk,
+    rst_n,
+    frm_commit,
+    reg_mode_3d,
+    reg_sensor_count,
+    reg_prior_valid,
+    reg_prior_speed,
+    reg_prior_yaw,
+    reg_mount_x,
+    reg_mount_y,
+    reg_mount_z,
+    reg_mount_yaw,
+    reg_alpha_shift,
+    reg_min_speed,
+    reg_monitor_thr,
+    ref_done,
+    ref_sensor,
+    ref_usable,
+    ref_vel,
+    ref_info,
+    ref_infovec,
+    fus_done,
+    fus_twist,
+    fus_cov,
+    fus_status,
+    fus_degenerate,
+    fus_misaligned,
+    fus_yaw_err
+);
+
+    `include "hem_params.vh"
+    `include "hem_formats.vh"
+
+    localparam integer S = HEM_SENSORS;
+    localparam integer BANKS = 2;
+    localparam integer FW = HEM_FLT_W;
+    localparam integer WORD_W = HEM_TWIST_WORD_W;
+    localparam integer ENTRIES = 20;
+    localparam integer PC_W = 7;
+    localparam integer TWIST_W = HEM_TWIST_STATES * WORD_W;
+    localparam integer COV_W = HEM_TWIST_TRI * WORD_W;
+    localparam integer BANK_W = ENTRIES * FW;
+    localparam [HEM_LDL_N_W-1:0] TWIST_N = 3'd5;
+    localparam [HEM_LDL_MAX_N-1:0] HELD_2D = 5'b10100;
+    localparam integer COUNT_W = HEM_SENSOR_W;
+
+    // Program entry points
+    localparam [PC_W-1:0] P_CONTRIB = 7'd0;
+    localparam [PC_W-1:0] P_SETUP = 7'd40;
+    localparam [PC_W-1:0] P_CONVERT = 7'd43;
+    localparam [PC_W-1:0] P_POST = 7'd63;
+    localparam [PC_W-1:0] P_RECIP = 7'd87;
+
+    // Sequencer states
+    localparam [3:0] ST_IDLE = 4'd0;
+    localparam [3:0] ST_SETUP = 4'd1;
+    localparam [3:0] ST_COLLECT = 4'd2;
+    localparam [3:0] ST_CONTRIB = 4'd3;
+    localparam [3:0] ST_FUSE_ADD = 4'd4;
+    localparam [3:0] ST_SOLVE = 4'd5;
+    localparam [3:0] ST_SUMS = 4'd6;
+    localparam [3:0] ST_WAIT_TWIST = 4'd7;
+    localparam [3:0] ST_CONVERT = 4'd8;
+    localparam [3:0] ST_MON_SOLVE = 4'd9;
+    localparam [3:0] ST_WAIT_MON = 4'd10;
+    localparam [3:0] ST_POST = 4'd11;
+    localparam [3:0] ST_RECIP = 4'd12;
+    localparam [3:0] ST_NEXT = 4'd13;
+    localparam [3:0] ST_PUBLISH = 4'd14;
+    localparam [3:0] ST_DONE = 4'd15;
+
+    input wire clk;
+    input wire rst_n;
+    input wire frm_commit;
+
+    // Active configuration
+    input wire reg_mode_3d;
+    input wire [HEM_SENSOR_W-1:0] reg_sensor_count;
+    input wire reg_prior_valid;
+    input wire [HEM_VEL_W-1:0] reg_prior_speed;
+    input wire [HEM_VEL_W-1:0] reg_prior_yaw;
+    input wire [S*HEM_MOUNT_W-1:0] reg_mount_x;
+    input wire [S*HEM_MOUNT_W-1:0] reg_mount_y;
+    input wire [S*HEM_MOUNT_W-1:0] reg_mount_z;
+    input wire [S*HEM_MOUNT_W-1:0] reg_mount_yaw;
+    input wire [HEM_ALPHA_W-1:0] reg_alpha_shift;
+    input wire [HEM_MIN_SPEED_W-1:0] reg_min_speed;
+    input wire [HEM_MONITOR_THR_W-1:0] reg_monitor_thr;
+
+    // Refiner results
+    input wire ref_done;
+    input wire [HEM_SENSOR_W-1:0] ref_sensor;
+    input wire ref_usable;
+    // The vertical component of the refined velocity is not used by the monitor
+    /* verilator lint_off UNUSEDSIGNAL */
+    // slang lint_off unused-port
+    input wire [HEM_VEL3_W-1:0] ref_vel;
+    // slang lint_on unused-port
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [HEM_REF_TRI*FW-1:0] ref_info;
+    input wire [HEM_REF_STATES*FW-1:0] ref_infovec;
+
+    // Results
+    output wire fus_done;
+    output wire [TWIST_W-1:0] fus_twist;
+    output wire [COV_W-1:0] fus_cov;
+    output reg [WORD_W-1:0] fus_status;
+    output reg fus_degenerate;
+    output wire [S-1:0] fus_misaligned;
+    output wire [S*HEM_YAW_ERR_W-1:0] fus_yaw_err;
+
+    // Sequencer
+    reg  [                  3:0] fus_state;
+    reg  [                  3:0] fus_sums_return;
+    reg                          fus_yaw_check;
+    reg  [                S-1:0] fus_arrived;
+    reg  [                S-1:0] fus_usable;
+    wire [(1<<HEM_SENSOR_W)-1:0] fus_arrived_pad;
+    wire [(1<<HEM_SENSOR_W)-1:0] fus_usable_pad;
+    reg  [      S*HEM_VEL_W-1:0] fus_vx;
+    reg  [      S*HEM_VEL_W-1:0] fus_vy;
+    reg  [     HEM_SENSOR_W-1:0] fus_next;
+    reg  [     HEM_SENSOR_W-1:0] fus_sum_sensor;
+    reg  [     HEM_SENSOR_W-1:0] fus_sum_skip;
+    reg                          fus_sum_bank;
+    reg  [     HEM_SENSOR_W-1:0] fus_mon_sensor;
+    reg                          fus_mon_bank;
+    reg                          fus_mon_more;
+    reg  [     HEM_SENSOR_W-1:0] fus_mon_next;
+    reg                          fus_mon_update;
+    wire [    HEM_YAW_ERR_W-1:0] fus_mon_error;
+    reg                          fus_mon_publish;
+    wire                         fus_mon_busy;
+    reg  [            BANKS-1:0] fus_clear;
+
+    // Engine requests
+    reg                          fus_prog_start;
+    reg  [             PC_W-1:0] fus_prog_entry;
+    reg  [     HEM_SENSOR_W-1:0] fus_prog_sensor;
+    reg                          fus_prog_bank;
+    reg                          fus_acc_start;
+    reg  [     HEM_SENSOR_W-1:0] fus_acc_sensor;
+    reg                          fus_acc_bank;
+    wire                         fus_idle;
+    wire                         fus_free;
+
+    // Solve engine
+    reg                          fus_ldl_start;
+    reg                          fus_ldl_bank;
+    reg                          fus_ldl_inverse;
+    reg                          fus_ldl_seen;
+    wire                         fus_ldl_ready;
+    wire                         fus_ldl_done;
+    wire [ HEM_LDL_MAX_N*FW-1:0] fus_ldl_x;
+    wire [    HEM_LDL_MAX_N-1:0] fus_ldl_failed;
+    wire [   HEM_LDL_TRI*FW-1:0] fus_ldl_inverse_out;
+    wire [           BANK_W-1:0] fus_bank0;
+    wire [           BANK_W-1:0] fus_bank1;
+    wire [           BANK_W-1:0] fus_ldl_bank_value;
+    wire [               FW-1:0] fus_fb_speed;
+    wire [               FW-1:0] fus_fb_yaw;
+    wire [ HEM_LDL_MAX_N*FW-1:0] fus_fallback;
+    wire [    HEM_LDL_MAX_N-1:0] fus_held;
+
+    // Monitor decision
+    wire [               FW-1:0] fus_speed_square;
+    wire [               FW-1:0] fus_floor_square;
+    wire [               FW-1:0] fus_dot;
+    wire                         fus_fast;
+    wire                         fus_ahead;
+    wire                         fus_predicted;
+    wire [          COUNT_W-1:0] fus_used_count;
+    wire [                S-1:0] fus_first_mask;
+    wire [                S-1:0] fus_after_mask;
+    wire                         fus_first_found;
+    wire [     HEM_SENSOR_W-1:0] fus_first_sensor;
+    wire                         fus_after_found;
+    wire [     HEM_SENSOR_W-1:0] fus_after_sensor;
+
+    // Arithmetic engine
+    hem_fusion_engine u_engine (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .fus_prog_start     (fus_prog_start),
+        .fus_prog_entry     (fus_prog_entry),
+        .fus_prog_sensor    (fus_prog_sensor),
+        .fus_prog_bank      (fus_prog_bank),
+        .fus_acc_start      (fus_acc_start),
+        .fus_acc_sensor     (fus_acc_sensor),
+        .fus_acc_bank       (fus_acc_bank),
+        .fus_clear          (fus_clear),
+        .fus_capture        (ref_done && ref_sensor < reg_sensor_count),
+        .fus_capture_sensor (ref_sensor),
+        .ref_info           (ref_info),
+        .ref_infovec        (ref_infovec),
+        .reg_prior_speed    (reg_prior_speed),
+        .reg_prior_yaw      (reg_prior_yaw),
+        .reg_mount_x        (reg_mount_x),
+        .reg_mount_y        (reg_mount_y),
+        .reg_mount_z        (reg_mount_z),
+        .reg_min_speed      (reg_min_speed),
+        .fus_vx             (fus_vx),
+        .fus_vy             (fus_vy),
+        .fus_ldl_x          (fus_ldl_x),
+        .fus_ldl_inverse_out(fus_ldl_inverse_out),
+        .fus_idle           (fus_idle),
+        .fus_free           (fus_free),
+        .fus_bank0          (fus_bank0),
+        .fus_bank1          (fus_bank1),
+        .fus_fb_speed       (fus_fb_speed),
+        .fus_fb_yaw         (fus_fb_yaw),
+        .fus_twist          (fus_twist),
+        .fus_cov            (fus_cov),
+        .fus_mon_error      (fus_mon_error)
+    );
+
+    // Solve engine
+    assign fus_ldl_bank_value = fus_ldl_bank ? fus_bank1 : fus_bank0;
+    assign fus_fallback = reg_prior_valid
+        ? {{FW{1'b0}}, fus_fb_yaw, {FW{1'b0}}, {FW{1'b0}}, fus_fb_speed} : {(HEM_LDL_MAX_N * FW) {1'b0}};
+    assign fus_held = reg_mode_3d ? {HEM_LDL_MAX_N{1'b0}} : HELD_2D;
+
+    hem_ldl u_ldl (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .in_start   (fus_ldl_start),
+        .in_n       (TWIST_N),
+        .in_held    (fus_held),
+        .in_inverse (fus_ldl_inverse),
+        .in_matrix  (fus_ldl_bank_value[0+:HEM_LDL_TRI*FW]),
+        .in_rhs     (fus_ldl_bank_value[HEM_LDL_TRI*FW+:HEM_LDL_MAX_N*FW]),
+        .in_fallback(fus_fallback),
+        .out_ready  (fus_ldl_ready),
+        .out_done   (fus_ldl_done),
+        .out_x      (fus_ldl_x),
+        .out_failed (fus_ldl_failed),
+        .out_inverse(fus_ldl_inverse_out)
+    );
+
+    // Find the usable sensors the monitor visits
+    assign fus_first_mask = fus_usable;
+    assign fus_after_mask = fus_usable & ~((({{(S - 1) {1'b0}}, 1'b1}) << fus_mon_sensor << 1) - 1'b1);
+
+    assign {fus_first_found, fus_first_sensor} = first_set(fus_first_mask);
+    assign {fus_after_found, fus_after_sensor} = first_set(fus_after_mask);
+
+    // Lowest set bit of a sensor mask, with a found flag
+    function [HEM_SENSOR_W:0] first_set;
+        input [S-1:0] mask;
+        integer bit_index;
+        begin
+            first_set = {(HEM_SENSOR_W + 1) {1'b0}};
+            for (bit_index = S - 1; bit_index >= 0; bit_index = bit_index - 1) begin
+                if (mask[bit_index]) begin
+                    first_set = {1'b1, bit_index[HEM_SENSOR_W-1:0]};
+                end
+            end
+        end
+    endfunction
+
+    assign fus_used_count = popcount(fus_usable);
+
+    // Count the usable sensors
+    function [COUNT_W-1:0] popcount;
+        input [S-1:0] mask;
+        integer bit_index;
+        begin
+            popcount = {COUNT_W{1'b0}};
+            for (bit_index = 0; bit_index < S; bit_index = bit_index + 1) begin
+                popcount = popcount + {{(COUNT_W - 1) {1'b0}}, mask[bit_index]};
+            end
+        end
+    endfunction
+
+    // Judge the monitor's update condition from its temporaries
+    assign fus_speed_square = fus_mon_bank ? fus_bank1[13*FW+:FW] : fus_bank0[13*FW+:FW];
+    assign fus_floor_square = fus_mon_bank ? fus_bank1[15*FW+:FW] : fus_bank0[15*FW+:FW];
+    assign fus_dot = fus_mon_bank ? fus_bank1[16*FW+:FW] : fus_bank0[16*FW+:FW];
+    assign fus_fast = float_greater(fus_speed_square, fus_floor_square);
+    assign fus_ahead = float_greater(fus_dot, {FW{1'b0}});
+    assign fus_predicted = reg_prior_valid || fus_ldl_failed == {HEM_LDL_MAX_N{1'b0}};
+
+    // Exact comparison a > b of two values
+    function float_greater;
+        input [FW-1:0] a;
+        input [FW-1:0] b;
+        reg a_zero;
+        reg b_zero;
+        reg magnitude_greater;
+        reg magnitude_less;
+        begin
+            a_zero = a[HEM_FLT_MAG_W-1:0] == 0;
+            b_zero = b[HEM_FLT_MAG_W-1:0] == 0;
+            magnitude_greater =
+                $signed(a[FLT_EXP_MSB:FLT_EXP_LSB]) > $signed(b[FLT_EXP_MSB:FLT_EXP_LSB]) ||
+                (a[FLT_EXP_MSB:FLT_EXP_LSB] == b[FLT_EXP_MSB:FLT_EXP_LSB] &&
+                 a[HEM_FLT_MAG_W-1:0] > b[HEM_FLT_MAG_W-1:0]);
+            magnitude_less =
+                $signed(a[FLT_EXP_MSB:FLT_EXP_LSB]) < $signed(b[FLT_EXP_MSB:FLT_EXP_LSB]) ||
+                (a[FLT_EXP_MSB:FLT_EXP_LSB] == b[FLT_EXP_MSB:FLT_EXP_LSB] &&
+                 a[HEM_FLT_MAG_W-1:0] < b[HEM_FLT_MAG_W-1:0]);
+            if (a_zero) begin
+                float_greater = !b_zero && b[FLT_SIGN_BIT];
+            end else if (b_zero) begin
+                float_greater = !a[FLT_SIGN_BIT];
+            end else if (a[FLT_SIGN_BIT] != b[FLT_SIGN_BIT]) begin
+                float_greater = !a[FLT_SIGN_BIT];
+            end else begin
+                float_greater = a[FLT_SIGN_BIT] ? magnitude_less : magnitude_greater;
+            end
+        end
+    endfunction
+
+    // Collect the refiner results of the frame
+    genvar sensor;
+    generate
+        for (sensor = 0; sensor < S; sensor = sensor + 1) begin : g_collect
+            localparam integer INDEX = sensor;
+            localparam [HEM_SENSOR_W-1:0] SENSOR = INDEX[HEM_SENSOR_W-1:0];
+
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    fus_arrived[sensor] <= 1'b0;
+                    fus_usable[sensor] <= 1'b0;
+                    fus_vx[sensor*HEM_VEL_W+:HEM_VEL_W] <= {HEM_VEL_W{1'b0}};
+                    fus_vy[sensor*HEM_VEL_W+:HEM_VEL_W] <= {HEM_VEL_W{1'b0}};
+                end else if (frm_commit) begin
+                    fus_arrived[sensor] <= 1'b0;
+                    fus_usable[sensor]  <= 1'b0;
+                end else if (ref_done && ref_sensor == SENSOR && SENSOR < reg_sensor_count) begin
+                    fus_arrived[sensor] <= 1'b1;
+                    fus_usable[sensor] <= ref_usable;
+                    fus_vx[sensor*HEM_VEL_W+:HEM_VEL_W] <= ref_vel[0+:HEM_VEL_W];
+                    fus_vy[sensor*HEM_VEL_W+:HEM_VEL_W] <= ref_vel[HEM_VEL_W+:HEM_VEL_W];
+                end
+            end
+        end
+    endgenerate
+
+    // Pad the masks to every sensor number
+    assign fus_arrived_pad = {{((1 << HEM_SENSOR_W) - S) {1'b0}}, fus_arrived};
+    assign fus_usable_pad  = {{((1 << HEM_SENSOR_W) - S) {1'b0}}, fus_usable};
+
+    // Sequence the frame
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            fus_state       <= ST_IDLE;
+            fus_sums_return <= ST_IDLE;
+            fus_yaw_check   <= 1'b0;
+            fus_next        <= {HEM_SENSOR_W{1'b0}};
+            fus_sum_sensor  <= {HEM_SENSOR_W{1'b0}};
+            fus_sum_skip    <= {HEM_SENSOR_W{1'b0}};
+            fus_sum_bank    <= 1'b0;
+            fus_mon_sensor  <= {HEM_SENSOR_W{1'b0}};
+            fus_mon_bank    <= 1'b0;
+            fus_mon_more    <= 1'b0;
+            fus_mon_next    <= {HEM_SENSOR_W{1'b0}};
+            fus_mon_update  <= 1'b0;
+            fus_mon_publish <= 1'b0;
+            fus_clear       <= 2'b00;
+            fus_prog_start  <= 1'b0;
+            fus_prog_entry  <= {PC_W{1'b0}};
+            fus_prog_sensor <= {HEM_SENSOR_W{1'b0}};
+            fus_prog_bank   <= 1'b0;
+            fus_acc_start   <= 1'b0;
+            fus_acc_sensor  <= {HEM_SENSOR_W{1'b0}};
+            fus_acc_bank    <= 1'b0;
+            fus_ldl_start   <= 1'b0;
+            fus_ldl_bank    <= 1'b0;
+            fus_ldl_inverse <= 1'b0;
+            fus_ldl_seen    <= 1'b0;
+            fus_status      <= {WORD_W{1'b0}};
+            fus_degenerate  <= 1'b0;
+        end else begin
+            fus_yaw_check   <= frm_commit;
+            fus_mon_update  <= 1'b0;
+            fus_mon_publish <= 1'b0;
+            fus_clear       <= 2'b00;
+            fus_ldl_start   <= 1'b0;
+
+            fus_prog_start  <= 1'b0;
+            fus_acc_start   <= 1'b0;
+
+            // Note the end of a solve
+            if (fus_ldl_done) begin
+                fus_ldl_seen <= 1'b1;
+            end
+
+            if (frm_commit) begin
+                fus_state <= ST_SETUP;
+                fus_next  <= {HEM_SENSOR_W{1'b0}};
+                fus_clear <= 2'b01;
+            end else begin
+                case (fus_state)
+                    ST_SETUP: begin
+                        if (fus_idle) begin
+                            fus_prog_start  <= 1'b1;
+                            fus_prog_entry  <= P_SETUP;
+                            fus_prog_sensor <= {HEM_SENSOR_W{1'b0}};
+                            fus_prog_bank   <= 1'b1;
+                            fus_state       <= ST_COLLECT;
+                        end
+                    end
+
+                    // Form each sensor's contribution and add it to the twist sums
+                    ST_COLLECT: begin
+                        if (fus_idle) begin
+                            if (fus_next == reg_sensor_count) begin
+                                fus_state <= ST_SOLVE;
+                            end else if (fus_arrived_pad[fus_next]) begin
+                                if (fus_usable_pad[fus_next]) begin
+                                    fus_prog_start  <= 1'b1;
+                                    fus_prog_entry  <= P_CONTRIB;
+                                    fus_prog_sensor <= fus_next;
+                                    fus_prog_bank   <= 1'b1;
+                                    fus_state       <= ST_CONTRIB;
+                                end else begin
+                                    fus_next <= fus_next + {{(HEM_SENSOR_W - 1) {1'b0}}, 1'b1};
+                                end
+                            end
+                        end
+                    end
+                    ST_CONTRIB: begin
+                        if (fus_idle) begin
+                            fus_acc_start  <= 1'b1;
+                            fus_acc_sensor <= fus_next;
+                            fus_acc_bank   <= 1'b0;
+                            fus_state      <= ST_FUSE_ADD;
+                        end
+                    end
+                    ST_FUSE_ADD: begin
+                        if (fus_idle) begin
+                            fus_next  <= fus_next + {{(HEM_SENSOR_W - 1) {1'b0}}, 1'b1};
+                            fus_state <= ST_COLLECT;
+                        end
+                    end
+
+                    // Solve the twist, and meanwhile sum the first sensor the monitor leaves out
+                    ST_SOLVE: begin
+                        if (fus_ldl_ready) begin
+                            fus_ldl_start   <= 1'b1;
+                            fus_ldl_seen    <= 1'b0;
+                            fus_ldl_bank    <= 1'b0;
+                            fus_ldl_inverse <= 1'b1;
+                            fus_sums_return <= ST_WAIT_TWIST;
+                            fus_mon_sensor  <= fus_first_sensor;
+                            fus_mon_bank    <= 1'b1;
+                            fus_mon_more    <= fus_first_found;
+                            if (fus_first_found) begin
+                                fus_clear      <= 2'b10;
+                                fus_sum_sensor <= {HEM_SENSOR_W{1'b0}};
+                                fus_sum_skip   <= fus_first_sensor;
+                                fus_sum_bank   <= 1'b1;
+                                fus_state      <= ST_SUMS;
+                            end else begin
+                                fus_state <= ST_WAIT_TWIST;
+                            end
+                        end
+                    end
+
+                    // Sum every usable sensor but one into a free bank
+                    ST_SUMS: begin
+                        if (fus_free) begin
+                            if (fus_sum_sensor == reg_sensor_count) begin
+                                fus_state <= fus_sums_return;
+                            end else begin
+                                fus_sum_sensor <= fus_sum_sensor + {{(HEM_SENSOR_W - 1) {1'b0}}, 1'b1};
+                                if (fus_usable_pad[fus_sum_sensor] && fus_sum_sensor != fus_sum_skip) begin
+                                    fus_acc_start  <= 1'b1;
+                                    fus_acc_sensor <= fus_sum_sensor;
+                                    fus_acc_bank   <= fus_sum_bank;
+                                end
+                            end
+                        end
+                    end
+                    ST_WAIT_TWIST: begin
+                        if (fus_ldl_seen && fus_idle) begin
+                            fus_degenerate <= fus_ldl_failed != {HEM_LDL_MAX_N{1'b0}};
+                            fus_status <= {WORD_W{1'b0}};
+                            fus_status[TWS_VALID_BIT] <= fus_used_count != {COUNT_W{1'b0}};
+                            fus_status[TWS_FIT3D_BIT] <= reg_mode_3d;
+                            fus_status[TWS_COUNT_MSB:TWS_COUNT_LSB] <= reg_sensor_count;
+                            fus_status[TWS_FUSED_MSB:TWS_FUSED_LSB] <= fus_used_count;
+                            fus_status[TWS_FIXED_MSB:TWS_FIXED_LSB] <= fus_ldl_failed;
+                            fus_prog_start <= 1'b1;
+                            fus_prog_entry <= P_CONVERT;
+                            fus_state <= ST_CONVERT;
+                        end
+                    end
+                    ST_CONVERT: begin
+                        if (fus_idle) begin
+                            fus_state <= fus_mon_more ? ST_MON_SOLVE : ST_PUBLISH;
+                        end
+                    end
+
+                    // Solve without sensor s, and meanwhile sum the next one left out
+                    ST_MON_SOLVE: begin
+                        if (fus_ldl_ready && fus_idle) begin
+                            fus_ldl_start   <= 1'b1;
+                            fus_ldl_seen    <= 1'b0;
+                            fus_ldl_bank    <= fus_mon_bank;
+                            fus_ldl_inverse <= 1'b0;
+                            fus_sums_return <= ST_WAIT_MON;
+                            fus_mon_more    <= fus_after_found;
+                            fus_mon_next    <= fus_after_sensor;
+                            if (fus_after_found) begin
+                                fus_clear      <= fus_mon_bank ? 2'b01 : 2'b10;
+                                fus_sum_sensor <= {HEM_SENSOR_W{1'b0}};
+                                fus_sum_skip   <= fus_after_sensor;
+                                fus_sum_bank   <= !fus_mon_bank;
+                                fus_state      <= ST_SUMS;
+                            end else begin
+                                fus_state <= ST_WAIT_MON;
+                            end
+                        end
+                    end
+                    ST_WAIT_MON: begin
+                        if (fus_ldl_seen && fus_idle) begin
+                            fus_prog_start  <= 1'b1;
+                            fus_prog_entry  <= P_POST;
+                            fus_prog_sensor <= fus_mon_sensor;
+                            fus_prog_bank   <= fus_mon_bank;
+                            fus_state       <= ST_POST;
+                        end
+                    end
+                    ST_POST: begin
+                        if (fus_idle) begin
+                            if (fus_predicted && fus_fast && fus_ahead) begin
+                                fus_prog_start <= 1'b1;
+                                fus_prog_entry <= P_RECIP;
+                                fus_state    <= ST_RECIP;
+                            end else begin
+                                fus_state <= ST_NEXT;
+                            end
+                        end
+                    end
+                    ST_RECIP: begin
+                        if (fus_idle) begin
+                            fus_mon_update <= 1'b1;
+                            fus_state      <= ST_NEXT;
+                        end
+                    end
+                    ST_NEXT: begin
+                        if (fus_mon_more) begin
+                            fus_mon_sensor <= fus_mon_next;
+                            fus_mon_bank   <= !fus_mon_bank;
+                            fus_state      <= ST_MON_SOLVE;
+                        end else begin
+                            fus_state <= ST_PUBLISH;
+                        end
+                    end
+
+                    // Round the averages and hand over the results
+                    ST_PUBLISH: begin
+                        if (!fus_mon_busy && !fus_mon_update) begin
+                            fus_mon_publish <= 1'b1;
+                            fus_state       <= ST_DONE;
+                        end
+                    end
+                    ST_DONE: begin
+                        if (fus_done) begin
+                            fus_state <= ST_IDLE;
+                        end
+                    end
+                    default: begin
+                        fus_state <= ST_IDLE;
+                    end
+                endcase
+            end
+        end
+    end
+
+    // Averages, read-outs and misalignment
+    hem_fusion_monitor u_monitor (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .fus_yaw_check   (fus_yaw_check),
+        .reg_mount_yaw   (reg_mount_yaw),
+        .reg_sensor_count(reg_sensor_count),
+        .reg_alpha_shift (reg_alpha_shift),
+        .reg_monitor_thr (reg_monitor_thr),
+        .fus_mon_update  (fus_mon_update),
+        .fus_mon_sensor  (fus_mon_sensor),
+        .fus_mon_error   (fus_mon_error),
+        .fus_mon_publish (fus_mon_publish),
+        .fus_mon_busy    (fus_mon_busy),
+        .fus_mon_done    (fus_done),
+        .fus_yaw_err     (fus_yaw_err),
+        .fus_misaligned  (fus_misaligned)
+    );
+
+endmodule
