@@ -33,26 +33,23 @@ module hem_fusion (
 
     `include "hem_params.vh"
     `include "hem_formats.vh"
+    `include "hem_fusion_program.vh"
 
     localparam integer S = HEM_SENSORS;
     localparam integer BANKS = 2;
     localparam integer FW = HEM_FLT_W;
     localparam integer WORD_W = HEM_TWIST_WORD_W;
     localparam integer ENTRIES = 20;
-    localparam integer PC_W = 7;
     localparam integer TWIST_W = HEM_TWIST_STATES * WORD_W;
     localparam integer COV_W = HEM_TWIST_TRI * WORD_W;
     localparam integer BANK_W = ENTRIES * FW;
     localparam [HEM_LDL_N_W-1:0] TWIST_N = 3'd5;
     localparam [HEM_LDL_MAX_N-1:0] HELD_2D = 5'b10100;
+    localparam [HEM_LDL_MAX_N-1:0] NO_STATES = 5'b00000;
+    localparam [HEM_LDL_MAX_N-1:0] PREDICT_FLAT = 5'b01011;
+    localparam [HEM_LDL_MAX_N-1:0] PREDICT_RAISED = 5'b11011;
+    localparam integer INFO_ZZ = 5;
     localparam integer COUNT_W = HEM_SENSOR_W;
-
-    // Program entry points
-    localparam [PC_W-1:0] P_CONTRIB = 7'd0;
-    localparam [PC_W-1:0] P_SETUP = 7'd40;
-    localparam [PC_W-1:0] P_CONVERT = 7'd43;
-    localparam [PC_W-1:0] P_POST = 7'd63;
-    localparam [PC_W-1:0] P_RECIP = 7'd87;
 
     // Sequencer states
     localparam [3:0] ST_IDLE = 4'd0;
@@ -118,6 +115,8 @@ module hem_fusion (
     reg                          fus_yaw_check;
     reg  [                S-1:0] fus_arrived;
     reg  [                S-1:0] fus_usable;
+    reg  [                S-1:0] fus_vertical;
+    wire                         fus_ref_vertical;
     wire [(1<<HEM_SENSOR_W)-1:0] fus_arrived_pad;
     wire [(1<<HEM_SENSOR_W)-1:0] fus_usable_pad;
     reg  [      S*HEM_VEL_W-1:0] fus_vx;
@@ -138,7 +137,7 @@ module hem_fusion (
 
     // Engine requests
     reg                          fus_prog_start;
-    reg  [             PC_W-1:0] fus_prog_entry;
+    reg  [         FUS_PC_W-1:0] fus_prog_entry;
     reg  [     HEM_SENSOR_W-1:0] fus_prog_sensor;
     reg                          fus_prog_bank;
     reg                          fus_acc_start;
@@ -163,7 +162,10 @@ module hem_fusion (
     wire [               FW-1:0] fus_fb_speed;
     wire [               FW-1:0] fus_fb_yaw;
     wire [ HEM_LDL_MAX_N*FW-1:0] fus_fallback;
-    wire [    HEM_LDL_MAX_N-1:0] fus_held;
+    reg  [    HEM_LDL_MAX_N-1:0] fus_held;
+    wire [    HEM_LDL_MAX_N-1:0] fus_twist_held;
+    wire [    HEM_LDL_MAX_N-1:0] fus_others_held;
+    wire [    HEM_LDL_MAX_N-1:0] fus_fixed;
 
     // Monitor decision
     wire [               FW-1:0] fus_speed_square;
@@ -172,9 +174,12 @@ module hem_fusion (
     wire                         fus_fast;
     wire                         fus_ahead;
     wire                         fus_predicted;
+    wire [      HEM_MOUNT_W-1:0] fus_mon_mount_z;
+    wire [    HEM_LDL_MAX_N-1:0] fus_mon_states;
     wire [          COUNT_W-1:0] fus_used_count;
     wire [                S-1:0] fus_first_mask;
     wire [                S-1:0] fus_after_mask;
+    wire [                S-1:0] fus_mon_mask;
     wire                         fus_first_found;
     wire [     HEM_SENSOR_W-1:0] fus_first_sensor;
     wire                         fus_after_found;
@@ -221,7 +226,12 @@ module hem_fusion (
     assign fus_ldl_bank_value = fus_ldl_bank ? fus_bank1 : fus_bank0;
     assign fus_fallback = reg_prior_valid
         ? {{FW{1'b0}}, fus_fb_yaw, {FW{1'b0}}, {FW{1'b0}}, fus_fb_speed} : {(HEM_LDL_MAX_N * FW) {1'b0}};
-    assign fus_held = reg_mode_3d ? {HEM_LDL_MAX_N{1'b0}} : HELD_2D;
+
+    // Hold vz and pitch rate in 2-D, and in 3-D when no sensor of the sum sees vertically
+    assign fus_twist_held = reg_mode_3d && (|(fus_usable & fus_vertical)) ? NO_STATES : HELD_2D;
+    assign fus_others_held = reg_mode_3d && (|(fus_usable & fus_vertical & ~fus_mon_mask))
+        ? NO_STATES : HELD_2D;
+    assign fus_fixed = fus_ldl_failed | (reg_mode_3d ? fus_held : NO_STATES);
 
     hem_ldl u_ldl (
         .clk        (clk),
@@ -243,6 +253,7 @@ module hem_fusion (
     // Find the usable sensors the monitor visits
     assign fus_first_mask = fus_usable;
     assign fus_after_mask = fus_usable & ~((({{(S - 1) {1'b0}}, 1'b1}) << fus_mon_sensor << 1) - 1'b1);
+    assign fus_mon_mask = {{(S - 1) {1'b0}}, 1'b1} << fus_mon_sensor;
 
     assign {fus_first_found, fus_first_sensor} = first_set(fus_first_mask);
     assign {fus_after_found, fus_after_sensor} = first_set(fus_after_mask);
@@ -281,7 +292,26 @@ module hem_fusion (
     assign fus_dot = fus_mon_bank ? fus_bank1[16*FW+:FW] : fus_bank0[16*FW+:FW];
     assign fus_fast = float_greater(fus_speed_square, fus_floor_square);
     assign fus_ahead = float_greater(fus_dot, {FW{1'b0}});
-    assign fus_predicted = reg_prior_valid || fus_ldl_failed == {HEM_LDL_MAX_N{1'b0}};
+
+    // Count only the failures of states that enter the prediction
+    assign fus_mon_mount_z = mount_of(reg_mount_z, fus_mon_sensor);
+    assign fus_mon_states = fus_mon_mount_z == {HEM_MOUNT_W{1'b0}} ? PREDICT_FLAT : PREDICT_RAISED;
+    assign fus_predicted = reg_prior_valid || (fus_ldl_failed & fus_mon_states) == NO_STATES;
+
+    // Mount field of one sensor
+    function [HEM_MOUNT_W-1:0] mount_of;
+        input [S*HEM_MOUNT_W-1:0] fields;
+        input [HEM_SENSOR_W-1:0] select;
+        integer slot;
+        begin
+            mount_of = {HEM_MOUNT_W{1'b0}};
+            for (slot = 0; slot < S; slot = slot + 1) begin
+                if (select == slot[HEM_SENSOR_W-1:0]) begin
+                    mount_of = fields[slot*HEM_MOUNT_W+:HEM_MOUNT_W];
+                end
+            end
+        end
+    endfunction
 
     // Exact comparison a > b of two values
     function float_greater;
@@ -315,6 +345,8 @@ module hem_fusion (
     endfunction
 
     // Collect the refiner results of the frame
+    assign fus_ref_vertical = ref_info[INFO_ZZ*FW+:HEM_FLT_MAG_W] != {HEM_FLT_MAG_W{1'b0}};
+
     genvar sensor;
     generate
         for (sensor = 0; sensor < S; sensor = sensor + 1) begin : g_collect
@@ -325,14 +357,17 @@ module hem_fusion (
                 if (!rst_n) begin
                     fus_arrived[sensor] <= 1'b0;
                     fus_usable[sensor] <= 1'b0;
+                    fus_vertical[sensor] <= 1'b0;
                     fus_vx[sensor*HEM_VEL_W+:HEM_VEL_W] <= {HEM_VEL_W{1'b0}};
                     fus_vy[sensor*HEM_VEL_W+:HEM_VEL_W] <= {HEM_VEL_W{1'b0}};
                 end else if (frm_commit) begin
-                    fus_arrived[sensor] <= 1'b0;
-                    fus_usable[sensor]  <= 1'b0;
+                    fus_arrived[sensor]  <= 1'b0;
+                    fus_usable[sensor]   <= 1'b0;
+                    fus_vertical[sensor] <= 1'b0;
                 end else if (ref_done && ref_sensor == SENSOR && SENSOR < reg_sensor_count) begin
                     fus_arrived[sensor] <= 1'b1;
                     fus_usable[sensor] <= ref_usable;
+                    fus_vertical[sensor] <= fus_ref_vertical;
                     fus_vx[sensor*HEM_VEL_W+:HEM_VEL_W] <= ref_vel[0+:HEM_VEL_W];
                     fus_vy[sensor*HEM_VEL_W+:HEM_VEL_W] <= ref_vel[HEM_VEL_W+:HEM_VEL_W];
                 end
@@ -362,7 +397,7 @@ module hem_fusion (
             fus_mon_publish <= 1'b0;
             fus_clear       <= 2'b00;
             fus_prog_start  <= 1'b0;
-            fus_prog_entry  <= {PC_W{1'b0}};
+            fus_prog_entry  <= {FUS_PC_W{1'b0}};
             fus_prog_sensor <= {HEM_SENSOR_W{1'b0}};
             fus_prog_bank   <= 1'b0;
             fus_acc_start   <= 1'b0;
@@ -372,6 +407,7 @@ module hem_fusion (
             fus_ldl_bank    <= 1'b0;
             fus_ldl_inverse <= 1'b0;
             fus_ldl_seen    <= 1'b0;
+            fus_held        <= NO_STATES;
             fus_status      <= {WORD_W{1'b0}};
             fus_degenerate  <= 1'b0;
         end else begin
@@ -445,6 +481,7 @@ module hem_fusion (
                             fus_ldl_seen    <= 1'b0;
                             fus_ldl_bank    <= 1'b0;
                             fus_ldl_inverse <= 1'b1;
+                            fus_held        <= fus_twist_held;
                             fus_sums_return <= ST_WAIT_TWIST;
                             fus_mon_sensor  <= fus_first_sensor;
                             fus_mon_bank    <= 1'b1;
@@ -478,13 +515,13 @@ module hem_fusion (
                     end
                     ST_WAIT_TWIST: begin
                         if (fus_ldl_seen && fus_idle) begin
-                            fus_degenerate <= fus_ldl_failed != {HEM_LDL_MAX_N{1'b0}};
+                            fus_degenerate <= fus_fixed != NO_STATES;
                             fus_status <= {WORD_W{1'b0}};
                             fus_status[TWS_VALID_BIT] <= fus_used_count != {COUNT_W{1'b0}};
                             fus_status[TWS_FIT3D_BIT] <= reg_mode_3d;
                             fus_status[TWS_COUNT_MSB:TWS_COUNT_LSB] <= reg_sensor_count;
                             fus_status[TWS_FUSED_MSB:TWS_FUSED_LSB] <= fus_used_count;
-                            fus_status[TWS_FIXED_MSB:TWS_FIXED_LSB] <= fus_ldl_failed;
+                            fus_status[TWS_FIXED_MSB:TWS_FIXED_LSB] <= fus_fixed;
                             fus_prog_start <= 1'b1;
                             fus_prog_entry <= P_CONVERT;
                             fus_state <= ST_CONVERT;
@@ -503,6 +540,7 @@ module hem_fusion (
                             fus_ldl_seen    <= 1'b0;
                             fus_ldl_bank    <= fus_mon_bank;
                             fus_ldl_inverse <= 1'b0;
+                            fus_held        <= fus_others_held;
                             fus_sums_return <= ST_WAIT_MON;
                             fus_mon_more    <= fus_after_found;
                             fus_mon_next    <= fus_after_sensor;

@@ -37,19 +37,14 @@ module hem_fusion_engine (
 );
 
     `include "hem_params.vh"
+    `include "hem_fusion_program.vh"
 
     localparam integer S = HEM_SENSORS;
     localparam integer BANKS = 2;
     localparam integer FW = HEM_FLT_W;
     localparam integer WORD_W = HEM_TWIST_WORD_W;
     localparam integer ENTRIES = 20;
-    localparam integer INDEX_W = 5;
-    localparam integer KIND_W = 3;
-    localparam integer CODE_W = KIND_W + INDEX_W;
-    localparam integer TAG_W = CODE_W + HEM_SENSOR_W + 1;
-    localparam integer UNIT_W = 3;
-    localparam integer INSTR_W = UNIT_W + 3 * CODE_W + 3;
-    localparam integer PC_W = 7;
+    localparam integer TAG_W = FUS_CODE_W + HEM_SENSOR_W + 1;
     localparam integer PORTS = 4;
     localparam integer FIX_W = HEM_VEL_W + 1;
     localparam integer EXP_W = HEM_FLT_EXP_W;
@@ -59,22 +54,9 @@ module hem_fusion_engine (
     localparam integer MUL_LAT = HEM_FMUL_LAT;
     localparam integer ADD_LAT = HEM_FADD_LAT;
     localparam integer CONV_LAT = HEM_FCONV_LAT;
-    localparam [INDEX_W-1:0] LAST_ENTRY = 5'd19;
-    localparam [INDEX_W-1:0] OUT_YAW = 5'd20;
+    localparam [FUS_INDEX_W-1:0] LAST_ENTRY = 5'd19;
+    localparam [FUS_INDEX_W-1:0] OUT_YAW = 5'd20;
     localparam integer OUT_COV = HEM_TWIST_STATES;
-
-    // Arithmetic units
-    localparam [UNIT_W-1:0] U_NONE = 3'd0;
-    localparam [UNIT_W-1:0] U_MUL = 3'd1;
-    localparam [UNIT_W-1:0] U_ADD = 3'd2;
-    localparam [UNIT_W-1:0] U_SUB = 3'd3;
-    localparam [UNIT_W-1:0] U_CIN = 3'd4;
-    localparam [UNIT_W-1:0] U_COUT = 3'd5;
-    localparam [UNIT_W-1:0] U_RECIP = 3'd6;
-
-    // Operand and destination kinds
-    localparam [KIND_W-1:0] K_CS = 3'd0;
-    localparam [KIND_W-1:0] K_ACC = 3'd1;
 
     // Write-back ports
     localparam integer WB_MUL = 0;
@@ -87,7 +69,7 @@ module hem_fusion_engine (
 
     // Program and sum requests
     input wire fus_prog_start;
-    input wire [PC_W-1:0] fus_prog_entry;
+    input wire [FUS_PC_W-1:0] fus_prog_entry;
     input wire [HEM_SENSOR_W-1:0] fus_prog_sensor;
     input wire fus_prog_bank;
     input wire fus_acc_start;
@@ -127,75 +109,75 @@ module hem_fusion_engine (
     output reg [HEM_YAW_ERR_W-1:0] fus_mon_error;
 
     // Program and sum issue
-    reg                         fus_prog_run;
-    reg  [            PC_W-1:0] fus_pc;
-    reg  [    HEM_SENSOR_W-1:0] fus_run_sensor;
-    reg                         fus_run_bank;
-    wire [         INSTR_W-1:0] fus_instr;
-    reg                         fus_acc_run;
-    reg  [         INDEX_W-1:0] fus_acc_index;
-    reg  [    HEM_SENSOR_W-1:0] fus_acc_run_sensor;
-    reg                         fus_acc_run_bank;
-    wire                        fus_busy;
-    wire                        fus_issue;
-    wire [          UNIT_W-1:0] fus_issue_unit;
-    wire [          CODE_W-1:0] fus_issue_a;
-    wire [          CODE_W-1:0] fus_issue_b;
-    wire [          CODE_W-1:0] fus_issue_dst;
-    wire                        fus_issue_neg;
-    wire [    HEM_SENSOR_W-1:0] fus_issue_sensor;
-    wire                        fus_issue_bank;
-    wire                        fus_instr_wait;
-    wire                        fus_instr_last;
+    reg                             fus_prog_run;
+    reg  [            FUS_PC_W-1:0] fus_pc;
+    reg  [        HEM_SENSOR_W-1:0] fus_run_sensor;
+    reg                             fus_run_bank;
+    wire [         FUS_INSTR_W-1:0] fus_instr;
+    reg                             fus_acc_run;
+    reg  [         FUS_INDEX_W-1:0] fus_acc_index;
+    reg  [        HEM_SENSOR_W-1:0] fus_acc_run_sensor;
+    reg                             fus_acc_run_bank;
+    wire                            fus_busy;
+    wire                            fus_issue;
+    wire [          FUS_UNIT_W-1:0] fus_issue_unit;
+    wire [          FUS_CODE_W-1:0] fus_issue_a;
+    wire [          FUS_CODE_W-1:0] fus_issue_b;
+    wire [          FUS_CODE_W-1:0] fus_issue_dst;
+    wire                            fus_issue_neg;
+    wire [        HEM_SENSOR_W-1:0] fus_issue_sensor;
+    wire                            fus_issue_bank;
+    wire                            fus_instr_wait;
+    wire                            fus_instr_last;
 
     // Read and execute stages
-    reg                         fus_rd_valid;
-    reg  [          UNIT_W-1:0] fus_rd_unit;
-    reg  [          CODE_W-1:0] fus_rd_a;
-    reg  [          CODE_W-1:0] fus_rd_b;
-    reg  [          CODE_W-1:0] fus_rd_dst;
-    reg                         fus_rd_neg;
-    reg  [    HEM_SENSOR_W-1:0] fus_rd_sensor;
-    reg                         fus_rd_bank;
-    reg                         fus_ex_valid;
-    reg  [          UNIT_W-1:0] fus_ex_unit;
-    reg  [           TAG_W-1:0] fus_ex_tag;
-    reg                         fus_ex_neg;
-    reg  [           FIX_W-1:0] fus_ex_fix;
-    reg  [           EXP_W-1:0] fus_ex_exp;
-    reg  [           FIX_W-1:0] fus_fix_value;
-    reg  [           EXP_W-1:0] fus_fix_exp;
-    wire [              FW-1:0] fus_operand_a;
-    wire [              FW-1:0] fus_operand_b;
+    reg                             fus_rd_valid;
+    reg  [          FUS_UNIT_W-1:0] fus_rd_unit;
+    reg  [          FUS_CODE_W-1:0] fus_rd_a;
+    reg  [          FUS_CODE_W-1:0] fus_rd_b;
+    reg  [          FUS_CODE_W-1:0] fus_rd_dst;
+    reg                             fus_rd_neg;
+    reg  [        HEM_SENSOR_W-1:0] fus_rd_sensor;
+    reg                             fus_rd_bank;
+    reg                             fus_ex_valid;
+    reg  [          FUS_UNIT_W-1:0] fus_ex_unit;
+    reg  [               TAG_W-1:0] fus_ex_tag;
+    reg                             fus_ex_neg;
+    reg  [               FIX_W-1:0] fus_ex_fix;
+    reg  [               EXP_W-1:0] fus_ex_exp;
+    reg  [               FIX_W-1:0] fus_fix_value;
+    reg  [               EXP_W-1:0] fus_fix_exp;
+    wire [                  FW-1:0] fus_operand_a;
+    wire [                  FW-1:0] fus_operand_b;
 
     // Unit results and their tags
-    wire                        fus_mul_valid;
-    wire [              FW-1:0] fus_mul_value;
-    wire                        fus_add_valid;
-    wire [              FW-1:0] fus_add_value;
-    wire                        fus_cin_valid;
-    wire [              FW-1:0] fus_cin_value;
-    wire                        fus_cout_valid;
-    wire [          WORD_W-1:0] fus_cout_value;
-    wire                        fus_recip_ready;
-    wire                        fus_recip_valid;
-    wire [              FW-1:0] fus_recip_value;
-    reg  [   MUL_LAT*TAG_W-1:0] fus_mul_tags;
-    reg  [         MUL_LAT-1:0] fus_mul_pending;
-    reg  [         MUL_LAT-1:0] fus_mul_negs;
-    reg  [   ADD_LAT*TAG_W-1:0] fus_add_tags;
-    reg  [         ADD_LAT-1:0] fus_add_pending;
-    reg  [  CONV_LAT*TAG_W-1:0] fus_cin_tags;
-    reg  [        CONV_LAT-1:0] fus_cin_pending;
-    reg  [CONV_LAT*INDEX_W-1:0] fus_cout_indices;
-    reg  [        CONV_LAT-1:0] fus_cout_pending;
-    reg  [           TAG_W-1:0] fus_recip_tag;
-    reg                         fus_recip_pending;
-    wire [           PORTS-1:0] fus_wb_valid;
-    wire [     PORTS*TAG_W-1:0] fus_wb_tag;
-    wire [        PORTS*FW-1:0] fus_wb_value;
-    wire [         INDEX_W-1:0] fus_cout_index;
-    wire [              FW-1:0] fus_mul_signed;
+    wire                            fus_mul_valid;
+    wire [                  FW-1:0] fus_mul_value;
+    wire                            fus_add_valid;
+    wire [                  FW-1:0] fus_add_value;
+    wire                            fus_cin_valid;
+    wire [                  FW-1:0] fus_cin_value;
+    wire                            fus_cout_valid;
+    wire [              WORD_W-1:0] fus_cout_value;
+    wire                            fus_recip_ready;
+    wire                            fus_recip_valid;
+    wire [                  FW-1:0] fus_recip_value;
+    reg  [       MUL_LAT*TAG_W-1:0] fus_mul_tags;
+    reg  [             MUL_LAT-1:0] fus_mul_pending;
+    reg  [             MUL_LAT-1:0] fus_mul_negs;
+    reg  [       ADD_LAT*TAG_W-1:0] fus_add_tags;
+    reg  [             ADD_LAT-1:0] fus_add_pending;
+    reg  [      CONV_LAT*TAG_W-1:0] fus_cin_tags;
+    reg  [            CONV_LAT-1:0] fus_cin_pending;
+    reg  [CONV_LAT*FUS_INDEX_W-1:0] fus_cout_indices;
+    reg  [            CONV_LAT-1:0] fus_cout_pending;
+    reg  [               TAG_W-1:0] fus_recip_tag;
+    reg                             fus_recip_pending;
+    wire [               PORTS-1:0] fus_wb_valid;
+    wire [         PORTS*TAG_W-1:0] fus_wb_tag;
+    wire [            PORTS*FW-1:0] fus_wb_value;
+    wire [         FUS_INDEX_W-1:0] fus_cout_index;
+    wire [                  FW-1:0] fus_mul_signed;
 
     // Programs
     hem_fusion_program u_program (
@@ -203,18 +185,18 @@ module hem_fusion_engine (
         .fus_instr(fus_instr)
     );
 
-    assign fus_instr_wait = fus_instr[1];
-    assign fus_instr_last = fus_instr[0];
+    assign fus_instr_wait = fus_instr[F_WAIT_BIT];
+    assign fus_instr_last = fus_instr[F_LAST_BIT];
 
     // Take a program or a sum when the sequencer asks for it
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             fus_prog_run       <= 1'b0;
-            fus_pc             <= {PC_W{1'b0}};
+            fus_pc             <= {FUS_PC_W{1'b0}};
             fus_run_sensor     <= {HEM_SENSOR_W{1'b0}};
             fus_run_bank       <= 1'b0;
             fus_acc_run        <= 1'b0;
-            fus_acc_index      <= {INDEX_W{1'b0}};
+            fus_acc_index      <= {FUS_INDEX_W{1'b0}};
             fus_acc_run_sensor <= {HEM_SENSOR_W{1'b0}};
             fus_acc_run_bank   <= 1'b0;
         end else begin
@@ -224,7 +206,7 @@ module hem_fusion_engine (
                 fus_run_sensor <= fus_prog_sensor;
                 fus_run_bank   <= fus_prog_bank;
             end else if (fus_prog_run && fus_issue) begin
-                fus_pc <= fus_pc + {{(PC_W - 1) {1'b0}}, 1'b1};
+                fus_pc <= fus_pc + {{(FUS_PC_W - 1) {1'b0}}, 1'b1};
                 if (fus_instr_last) begin
                     fus_prog_run <= 1'b0;
                 end
@@ -233,11 +215,11 @@ module hem_fusion_engine (
             // Add one entry per cycle
             if (fus_acc_start) begin
                 fus_acc_run        <= 1'b1;
-                fus_acc_index      <= {INDEX_W{1'b0}};
+                fus_acc_index      <= {FUS_INDEX_W{1'b0}};
                 fus_acc_run_sensor <= fus_acc_sensor;
                 fus_acc_run_bank   <= fus_acc_bank;
             end else if (fus_acc_run) begin
-                fus_acc_index <= fus_acc_index + {{(INDEX_W - 1) {1'b0}}, 1'b1};
+                fus_acc_index <= fus_acc_index + {{(FUS_INDEX_W - 1) {1'b0}}, 1'b1};
                 if (fus_acc_index == LAST_ENTRY) begin
                     fus_acc_run <= 1'b0;
                 end
@@ -253,11 +235,11 @@ module hem_fusion_engine (
     assign fus_idle = !fus_busy && fus_free;
     assign fus_issue = fus_acc_run || (fus_prog_run && !(fus_instr_wait && fus_busy)
         && !(fus_issue_unit == U_RECIP && !fus_recip_ready));
-    assign fus_issue_unit = fus_acc_run ? U_ADD : fus_instr[INSTR_W-1-:UNIT_W];
-    assign fus_issue_a = fus_acc_run ? {K_ACC, fus_acc_index} : fus_instr[3+2*CODE_W+:CODE_W];
-    assign fus_issue_b = fus_acc_run ? {K_CS, fus_acc_index} : fus_instr[3+CODE_W+:CODE_W];
-    assign fus_issue_dst = fus_acc_run ? {K_ACC, fus_acc_index} : fus_instr[3+:CODE_W];
-    assign fus_issue_neg = !fus_acc_run && fus_instr[2];
+    assign fus_issue_unit = fus_acc_run ? U_ADD : fus_instr[FUS_INSTR_W-1-:FUS_UNIT_W];
+    assign fus_issue_a = fus_acc_run ? {K_ACC, fus_acc_index} : fus_instr[FUS_A_LSB+:FUS_CODE_W];
+    assign fus_issue_b = fus_acc_run ? {K_CS, fus_acc_index} : fus_instr[FUS_B_LSB+:FUS_CODE_W];
+    assign fus_issue_dst = fus_acc_run ? {K_ACC, fus_acc_index} : fus_instr[FUS_DST_LSB+:FUS_CODE_W];
+    assign fus_issue_neg = !fus_acc_run && fus_instr[F_NEG_BIT];
     assign fus_issue_sensor = fus_acc_run ? fus_acc_run_sensor : fus_run_sensor;
     assign fus_issue_bank = fus_acc_run ? fus_acc_run_bank : fus_run_bank;
 
@@ -265,9 +247,9 @@ module hem_fusion_engine (
         if (!rst_n) begin
             fus_rd_valid  <= 1'b0;
             fus_rd_unit   <= U_NONE;
-            fus_rd_a      <= {CODE_W{1'b0}};
-            fus_rd_b      <= {CODE_W{1'b0}};
-            fus_rd_dst    <= {CODE_W{1'b0}};
+            fus_rd_a      <= {FUS_CODE_W{1'b0}};
+            fus_rd_b      <= {FUS_CODE_W{1'b0}};
+            fus_rd_dst    <= {FUS_CODE_W{1'b0}};
             fus_rd_neg    <= 1'b0;
             fus_rd_sensor <= {HEM_SENSOR_W{1'b0}};
             fus_rd_bank   <= 1'b0;
@@ -389,9 +371,9 @@ module hem_fusion_engine (
                 fus_ex_neg  <= fus_rd_neg;
                 fus_ex_fix  <= fus_fix_value;
                 if (fus_rd_unit == U_COUT) begin
-                    if (fus_rd_dst[INDEX_W-1:0] < OUT_COV[INDEX_W-1:0]) begin
+                    if (fus_rd_dst[FUS_INDEX_W-1:0] < OUT_COV[FUS_INDEX_W-1:0]) begin
                         fus_ex_exp <= -10'sd10;
-                    end else if (fus_rd_dst[INDEX_W-1:0] < OUT_YAW) begin
+                    end else if (fus_rd_dst[FUS_INDEX_W-1:0] < OUT_YAW) begin
                         fus_ex_exp <= -10'sd24;
                     end else begin
                         fus_ex_exp <= 10'sd0;
@@ -469,7 +451,7 @@ module hem_fusion_engine (
             fus_add_pending   <= {ADD_LAT{1'b0}};
             fus_cin_tags      <= {(CONV_LAT * TAG_W) {1'b0}};
             fus_cin_pending   <= {CONV_LAT{1'b0}};
-            fus_cout_indices  <= {(CONV_LAT * INDEX_W) {1'b0}};
+            fus_cout_indices  <= {(CONV_LAT * FUS_INDEX_W) {1'b0}};
             fus_cout_pending  <= {CONV_LAT{1'b0}};
             fus_recip_tag     <= {TAG_W{1'b0}};
             fus_recip_pending <= 1'b0;
@@ -489,7 +471,8 @@ module hem_fusion_engine (
                 fus_cin_pending[0+:CONV_LAT-1], fus_ex_valid && fus_ex_unit == U_CIN
             };
             fus_cout_indices <= {
-                fus_cout_indices[0+:(CONV_LAT-1)*INDEX_W], fus_ex_tag[1+HEM_SENSOR_W+:INDEX_W]
+                fus_cout_indices[0+:(CONV_LAT-1)*FUS_INDEX_W],
+                fus_ex_tag[1+HEM_SENSOR_W+:FUS_INDEX_W]
             };
             fus_cout_pending <= {
                 fus_cout_pending[0+:CONV_LAT-1], fus_ex_valid && fus_ex_unit == U_COUT
@@ -521,7 +504,7 @@ module hem_fusion_engine (
     assign fus_wb_value[WB_ADD*FW+:FW] = fus_add_value;
     assign fus_wb_value[WB_CIN*FW+:FW] = fus_cin_value;
     assign fus_wb_value[WB_RECIP*FW+:FW] = fus_recip_value;
-    assign fus_cout_index = fus_cout_indices[(CONV_LAT-1)*INDEX_W+:INDEX_W];
+    assign fus_cout_index = fus_cout_indices[(CONV_LAT-1)*FUS_INDEX_W+:FUS_INDEX_W];
 
     // Output words
     always @(posedge clk or negedge rst_n) begin : out_write
@@ -532,12 +515,12 @@ module hem_fusion_engine (
             fus_mon_error <= {HEM_YAW_ERR_W{1'b0}};
         end else if (fus_cout_valid) begin
             for (word = 0; word < HEM_TWIST_STATES; word = word + 1) begin
-                if (fus_cout_index == word[INDEX_W-1:0]) begin
+                if (fus_cout_index == word[FUS_INDEX_W-1:0]) begin
                     fus_twist[word*WORD_W+:WORD_W] <= fus_cout_value;
                 end
             end
             for (word = 0; word < HEM_TWIST_TRI; word = word + 1) begin
-                if (fus_cout_index == word[INDEX_W-1:0] + OUT_COV[INDEX_W-1:0]) begin
+                if (fus_cout_index == word[FUS_INDEX_W-1:0] + OUT_COV[FUS_INDEX_W-1:0]) begin
                     fus_cov[word*WORD_W+:WORD_W] <= fus_cout_value;
                 end
             end

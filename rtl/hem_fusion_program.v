@@ -5,63 +5,32 @@ module hem_fusion_program (
     fus_instr
 );
 
-    `include "hem_params.vh"
+    `include "hem_fusion_program.vh"
 
-    localparam integer INDEX_W = 5;
-    localparam integer KIND_W = 3;
-    localparam integer CODE_W = KIND_W + INDEX_W;
-    localparam integer UNIT_W = 3;
-    localparam integer INSTR_W = UNIT_W + 3 * CODE_W + 3;
-    localparam integer PC_W = 7;
-
-    // Arithmetic units
-    localparam [UNIT_W-1:0] U_NONE = 3'd0;
-    localparam [UNIT_W-1:0] U_MUL = 3'd1;
-    localparam [UNIT_W-1:0] U_ADD = 3'd2;
-    localparam [UNIT_W-1:0] U_SUB = 3'd3;
-    localparam [UNIT_W-1:0] U_CIN = 3'd4;
-    localparam [UNIT_W-1:0] U_COUT = 3'd5;
-    localparam [UNIT_W-1:0] U_RECIP = 3'd6;
-
-    // Operand and destination kinds
-    localparam [KIND_W-1:0] K_CS = 3'd0;
-    localparam [KIND_W-1:0] K_ACC = 3'd1;
-    localparam [KIND_W-1:0] K_X = 3'd2;
-    localparam [KIND_W-1:0] K_P = 3'd3;
-    localparam [KIND_W-1:0] K_MISC = 3'd4;
-    localparam [KIND_W-1:0] K_OUT = 3'd5;
-    localparam [KIND_W-1:0] K_FIX = 3'd6;
-
-    // Instruction flags
-    localparam [2:0] F_NONE = 3'b000;
-    localparam [2:0] F_LAST = 3'b001;
-    localparam [2:0] F_WAIT = 3'b010;
-    localparam [2:0] F_NEG = 3'b100;
-
-    input wire [PC_W-1:0] fus_pc;
-    output reg [INSTR_W-1:0] fus_instr;
+    input wire [FUS_PC_W-1:0] fus_pc;
+    output reg [FUS_INSTR_W-1:0] fus_instr;
 
     // Build one instruction word
     // The indices are small literals, so only their low bits are kept
     /* verilator lint_off UNUSEDSIGNAL */
-    function [INSTR_W-1:0] instr;
-        input [UNIT_W-1:0] unit;
-        input [KIND_W-1:0] kind_a;
+    function [FUS_INSTR_W-1:0] instr;
+        input [FUS_UNIT_W-1:0] unit;
+        input [FUS_KIND_W-1:0] kind_a;
         input integer index_a;
-        input [KIND_W-1:0] kind_b;
+        input [FUS_KIND_W-1:0] kind_b;
         input integer index_b;
-        input [KIND_W-1:0] kind_dst;
+        input [FUS_KIND_W-1:0] kind_dst;
         input integer index_dst;
-        input [2:0] flags;
+        input [FUS_FLAGS_W-1:0] flags;
         begin
             instr = {
                 unit,
                 kind_a,
-                index_a[INDEX_W-1:0],
+                index_a[FUS_INDEX_W-1:0],
                 kind_b,
-                index_b[INDEX_W-1:0],
+                index_b[FUS_INDEX_W-1:0],
                 kind_dst,
-                index_dst[INDEX_W-1:0],
+                index_dst[FUS_INDEX_W-1:0],
                 flags
             };
         end

@@ -27,30 +27,21 @@ module hem_fusion_store (
 );
 
     `include "hem_params.vh"
+    `include "hem_fusion_program.vh"
 
     localparam integer S = HEM_SENSORS;
     localparam integer BANKS = 2;
     localparam integer FW = HEM_FLT_W;
     localparam integer ENTRIES = 20;
-    localparam integer INDEX_W = 5;
-    localparam integer KIND_W = 3;
-    localparam integer CODE_W = KIND_W + INDEX_W;
-    localparam integer TAG_W = CODE_W + HEM_SENSOR_W + 1;
+    localparam integer TAG_W = FUS_CODE_W + HEM_SENSOR_W + 1;
     localparam integer PORTS = 4;
     localparam integer BANK_W = ENTRIES * FW;
 
-    // Operand kinds
-    localparam [KIND_W-1:0] K_CS = 3'd0;
-    localparam [KIND_W-1:0] K_ACC = 3'd1;
-    localparam [KIND_W-1:0] K_X = 3'd2;
-    localparam [KIND_W-1:0] K_P = 3'd3;
-    localparam [KIND_W-1:0] K_MISC = 3'd4;
-
     // Constants and converted register values
-    localparam [INDEX_W-1:0] M_DEG2RAD = 5'd0;
-    localparam [INDEX_W-1:0] M_BAM = 5'd1;
-    localparam [INDEX_W-1:0] M_MIN_SPEED = 5'd2;
-    localparam [INDEX_W-1:0] M_FB_SPEED = 5'd3;
+    localparam [FUS_INDEX_W-1:0] M_DEG2RAD = 5'd0;
+    localparam [FUS_INDEX_W-1:0] M_BAM = 5'd1;
+    localparam [FUS_INDEX_W-1:0] M_MIN_SPEED = 5'd2;
+    localparam [FUS_INDEX_W-1:0] M_FB_SPEED = 5'd3;
 
     input wire clk;
     input wire rst_n;
@@ -71,8 +62,8 @@ module hem_fusion_store (
 
     // Operand read
     input wire fus_read_valid;
-    input wire [CODE_W-1:0] fus_read_a;
-    input wire [CODE_W-1:0] fus_read_b;
+    input wire [FUS_CODE_W-1:0] fus_read_a;
+    input wire [FUS_CODE_W-1:0] fus_read_b;
     input wire [HEM_SENSOR_W-1:0] fus_read_sensor;
     input wire fus_read_bank;
     input wire [HEM_LDL_MAX_N*FW-1:0] ldl_x;
@@ -102,14 +93,14 @@ module hem_fusion_store (
                 : (INDEX == 5) ? 3 : (INDEX == 6) ? 4 : (INDEX == 9) ? 5 : (INDEX == 15) ? 6
                 : (INDEX == 16) ? 7 : (INDEX == 17) ? 8 : -1;
             localparam [HEM_SENSOR_W-1:0] SENSOR_CODE = SENSOR[HEM_SENSOR_W-1:0];
-            localparam [CODE_W-1:0] CODE = {K_CS, INDEX[INDEX_W-1:0]};
+            localparam [FUS_CODE_W-1:0] CODE = {K_CS, INDEX[FUS_INDEX_W-1:0]};
             reg [PORTS-1:0] hit;
             integer port;
 
             always @(*) begin
                 for (port = 0; port < PORTS; port = port + 1) begin
                     hit[port] = fus_wb_valid[port]
-                        && fus_wb_tag[port*TAG_W+1+:CODE_W+HEM_SENSOR_W] == {CODE, SENSOR_CODE};
+                        && fus_wb_tag[port*TAG_W+1+:FUS_CODE_W+HEM_SENSOR_W] == {CODE, SENSOR_CODE};
                 end
             end
 
@@ -145,14 +136,14 @@ module hem_fusion_store (
         for (entry = 0; entry < BANKS * ENTRIES; entry = entry + 1) begin : g_acc
             localparam integer BANK = entry / ENTRIES;
             localparam integer INDEX = entry % ENTRIES;
-            localparam [CODE_W-1:0] CODE = {K_ACC, INDEX[INDEX_W-1:0]};
+            localparam [FUS_CODE_W-1:0] CODE = {K_ACC, INDEX[FUS_INDEX_W-1:0]};
             reg [PORTS-1:0] hit;
             integer port;
 
             always @(*) begin
                 for (port = 0; port < PORTS; port = port + 1) begin
                     hit[port] = fus_wb_valid[port]
-                        && fus_wb_tag[port*TAG_W+1+HEM_SENSOR_W+:CODE_W] == CODE
+                        && fus_wb_tag[port*TAG_W+1+HEM_SENSOR_W+:FUS_CODE_W] == CODE
                         && fus_wb_tag[port*TAG_W] == BANK[0];
                 end
             end
@@ -180,10 +171,10 @@ module hem_fusion_store (
             fus_fb_yaw    <= {FW{1'b0}};
         end else begin
             for (port = 0; port < PORTS; port = port + 1) begin
-                if (fus_wb_valid[port] && fus_wb_tag[port*TAG_W+1+HEM_SENSOR_W+INDEX_W+:KIND_W] == K_MISC) begin
-                    if (fus_wb_tag[port*TAG_W+1+HEM_SENSOR_W+:INDEX_W] == M_MIN_SPEED) begin
+                if (fus_wb_valid[port] && fus_wb_tag[port*TAG_W+1+HEM_SENSOR_W+FUS_INDEX_W+:FUS_KIND_W] == K_MISC) begin
+                    if (fus_wb_tag[port*TAG_W+1+HEM_SENSOR_W+:FUS_INDEX_W] == M_MIN_SPEED) begin
                         fus_min_speed <= fus_wb_value[port*FW+:FW];
-                    end else if (fus_wb_tag[port*TAG_W+1+HEM_SENSOR_W+:INDEX_W] == M_FB_SPEED) begin
+                    end else if (fus_wb_tag[port*TAG_W+1+HEM_SENSOR_W+:FUS_INDEX_W] == M_FB_SPEED) begin
                         fus_fb_speed <= fus_wb_value[port*FW+:FW];
                     end else begin
                         // The remaining index is the fallback yaw rate
@@ -200,13 +191,13 @@ module hem_fusion_store (
     // Select one entry of a row of values
     function [FW-1:0] pick;
         input [BANK_W-1:0] row;
-        input [INDEX_W-1:0] index;
+        input [FUS_INDEX_W-1:0] index;
         input integer count;
         integer position;
         begin
             pick = {FW{1'b0}};
             for (position = 0; position < ENTRIES; position = position + 1) begin
-                if (position < count && index == position[INDEX_W-1:0]) begin
+                if (position < count && index == position[FUS_INDEX_W-1:0]) begin
                     pick = row[position*FW+:FW];
                 end
             end
@@ -215,16 +206,16 @@ module hem_fusion_store (
 
     // Select one operand
     function [FW-1:0] operand;
-        input [CODE_W-1:0] code;
+        input [FUS_CODE_W-1:0] code;
         input [HEM_SENSOR_W-1:0] sensor;
         input bank;
-        reg [INDEX_W-1:0] index;
+        reg [FUS_INDEX_W-1:0] index;
         reg [BANK_W-1:0] row;
         integer slot;
         begin
-            index = code[INDEX_W-1:0];
+            index = code[FUS_INDEX_W-1:0];
             row   = {BANK_W{1'b0}};
-            case (code[CODE_W-1:INDEX_W])
+            case (code[FUS_CODE_W-1:FUS_INDEX_W])
                 K_CS: begin
                     for (slot = 0; slot < S; slot = slot + 1) begin
                         if (sensor == slot[HEM_SENSOR_W-1:0]) begin

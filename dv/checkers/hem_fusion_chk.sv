@@ -19,6 +19,7 @@ module hem_fusion_chk #(
     input logic             fus_ldl_start,
     input logic             fus_ldl_ready,
     input logic             fus_ldl_done,
+    input logic [      4:0] fus_held,
     input logic [      3:0] fus_state
 );
 
@@ -90,6 +91,26 @@ module hem_fusion_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) fus_ldl_start |-> fus_ldl_ready && !solving)
   else $error("hem_fusion_chk: solve started while the engine was busy in %m");
 
+  // The input mask holds vz and pitch rate together, and stays put during a solve
+  a_held_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) fus_held == 5'b00000 || fus_held == 5'b10100)
+  else $error("hem_fusion_chk: input mask other than none or vz with pitch rate in %m");
+
+  a_held_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) solving |-> $stable(fus_held))
+  else $error("hem_fusion_chk: input mask changed during a solve in %m");
+
+  // DEGENERATE flags exactly the states that hold their fallback, never vz or pitch rate in 2-D
+  a_degenerate_status :
+  assert property (@(posedge clk) disable iff (!rst_n) fus_done |->
+      fus_degenerate == (fus_status[20:16] != 5'b00000))
+  else $error("hem_fusion_chk: DEGENERATE disagrees with TWIST_STATUS in %m");
+
+  a_flat_status :
+  assert property (@(posedge clk) disable iff (!rst_n) fus_done && !fus_status[1] |->
+      !fus_status[18] && !fus_status[20])
+  else $error("hem_fusion_chk: vz or pitch rate flagged in 2-D mode in %m");
+
 endmodule
 
 bind hem_fusion hem_fusion_chk #(
@@ -111,5 +132,6 @@ bind hem_fusion hem_fusion_chk #(
     .fus_ldl_start   (fus_ldl_start),
     .fus_ldl_ready   (fus_ldl_ready),
     .fus_ldl_done    (fus_ldl_done),
+    .fus_held        (fus_held),
     .fus_state       (fus_state)
 );

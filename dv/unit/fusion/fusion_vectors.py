@@ -269,6 +269,41 @@ def boundary_frames(rng, state):
     return frames
 
 
+def vertical_frames(rng):
+    """3-D frames in which some sums lack vertical information."""
+    frames = []
+
+    # Tunnel at unequal mount heights, the monitor running without prior
+    heights = (150, 1400, 420, 980, 60, 1900)
+    for prior, steps in ((1, 1), (0, 3)):
+        for step in range(steps):
+            frame = Frame(f"tunnel heights prior {prior} frame {step}", fit3d=1,
+                          prior_valid=prior, prior_speed=25600, alpha_shift=1)
+            frame.mount_z = list(heights)
+            fill_sensors(frame, rng, (25.0, 0.3, 0.0, 2.0, 0.0), two_d=[True] * SENSORS,
+                         yaw_errors=[1.5, 0, 0, -1.0, 0, 0], noise=0.5)
+            frames.append(frame)
+
+    # One sensor fitted in 3-D, level mounts, so pitch rate fails in the sums that hold it
+    for height in (0, 700):
+        frame = Frame(f"one vertical sensor height {height}", fit3d=1, prior_valid=0,
+                      alpha_shift=1)
+        frame.mount_z = [height] * SENSORS
+        fill_sensors(frame, rng, (20.0, -0.4, 0.2, 3.0, 1.0),
+                     two_d=[sensor != 2 for sensor in range(SENSORS)],
+                     yaw_errors=[1.0, 0, 0, 0, -1.0, 0], noise=0.5)
+        frames.append(frame)
+
+    # The only usable sensor is fitted in 3-D
+    for prior in (0, 1):
+        frame = Frame(f"lone vertical sensor prior {prior}", fit3d=1, prior_valid=prior,
+                      prior_speed=20480)
+        fill_sensors(frame, rng, (20.0, 0.0, 0.1, 1.0, 0.5),
+                     usable=[sensor == 3 for sensor in range(SENSORS)])
+        frames.append(frame)
+    return frames
+
+
 def value_hex(value):
     return f"{emf.pack(value):011x}"
 
@@ -322,6 +357,7 @@ def main():
         index += 1
         if index == len(frames) and not boundary_added:
             frames += boundary_frames(rng, state)
+            frames += vertical_frames(random.Random(options.seed + 1000))
             boundary_added = True
     (options.out / "fusion_frames.txt").write_text("\n".join(lines) + "\n")
     print(f"fusion_vectors: {len(frames)} frames, {updates} monitor updates, in {options.out}")
