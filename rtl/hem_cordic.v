@@ -1,99 +1,89 @@
 // Pipelined CORDIC
 
 module hem_cordic (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        in_valid,
-    input  wire [15:0] in_angle,
-    output wire        out_valid,
-    output wire [17:0] out_cos,
-    output wire [17:0] out_sin
+    clk,
+    rst_n,
+    in_valid,
+    in_angle,
+    out_valid,
+    out_cos,
+    out_sin
 );
 
     `include "hem_params.vh"
 
-    localparam integer ITERATIONS = 18;
-    localparam integer XY_W = 24;
-    localparam integer Z_W = 25;
+    localparam integer ITERATIONS = 22;
+    localparam integer FRAC_W = 26;
+    localparam integer RESULT_W = FRAC_W + 2;
+    localparam integer Z_W = 28;
+    localparam integer Z_SHIFT = Z_W - HEM_ANGLE_W;
 
-    localparam signed [XY_W-1:0] X_START = 24'sd1273502;
-    localparam signed [HEM_COS_W-1:0] COS_MAX = 18'sh1FFFF;
-    localparam signed [HEM_COS_W-1:0] COS_MIN = -18'sh20000;
+    localparam signed [RESULT_W-1:0] X_START = 28'sd40752055;
 
-    // Arctangent of 2^-i, 2^24 per turn
+    input wire clk;
+    input wire rst_n;
+    input wire in_valid;
+    input wire [HEM_ANGLE_W-1:0] in_angle;
+    output wire out_valid;
+    output wire [RESULT_W-1:0] out_cos;
+    output wire [RESULT_W-1:0] out_sin;
+
+    // Arctangent of 2^-i, 2^28 per turn
     function automatic [Z_W-1:0] atan_entry;
         input integer i;
         begin
             case (i)
-                0:       atan_entry = 25'd2097152;
-                1:       atan_entry = 25'd1238021;
-                2:       atan_entry = 25'd654136;
-                3:       atan_entry = 25'd332050;
-                4:       atan_entry = 25'd166669;
-                5:       atan_entry = 25'd83416;
-                6:       atan_entry = 25'd41718;
-                7:       atan_entry = 25'd20860;
-                8:       atan_entry = 25'd10430;
-                9:       atan_entry = 25'd5215;
-                10:      atan_entry = 25'd2608;
-                11:      atan_entry = 25'd1304;
-                12:      atan_entry = 25'd652;
-                13:      atan_entry = 25'd326;
-                14:      atan_entry = 25'd163;
-                15:      atan_entry = 25'd81;
-                16:      atan_entry = 25'd41;
-                default: atan_entry = 25'd20;
+                0:       atan_entry = 28'd33554432;
+                1:       atan_entry = 28'd19808338;
+                2:       atan_entry = 28'd10466182;
+                3:       atan_entry = 28'd5312797;
+                4:       atan_entry = 28'd2666708;
+                5:       atan_entry = 28'd1334654;
+                6:       atan_entry = 28'd667490;
+                7:       atan_entry = 28'd333765;
+                8:       atan_entry = 28'd166885;
+                9:       atan_entry = 28'd83443;
+                10:      atan_entry = 28'd41722;
+                11:      atan_entry = 28'd20861;
+                12:      atan_entry = 28'd10430;
+                13:      atan_entry = 28'd5215;
+                14:      atan_entry = 28'd2608;
+                15:      atan_entry = 28'd1304;
+                16:      atan_entry = 28'd652;
+                17:      atan_entry = 28'd326;
+                18:      atan_entry = 28'd163;
+                19:      atan_entry = 28'd81;
+                20:      atan_entry = 28'd41;
+                default: atan_entry = 28'd20;
             endcase
         end
     endfunction
 
-    // Round off four fraction bits and clamp to Q1.17
-    function automatic signed [HEM_COS_W-1:0] round_cos;
-        input signed [XY_W-1:0] value;
-        reg signed [XY_W-1:0] rounded;
-        begin
-            rounded = (value + 24'sd8) >>> 4;
-            if (rounded > 24'sd131071) begin
-                round_cos = COS_MAX;
-            end else if (rounded < -24'sd131072) begin
-                round_cos = COS_MIN;
-            end else begin
-                round_cos = $signed(rounded[HEM_COS_W-1:0]);
-            end
-        end
-    endfunction
+    wire       [HEM_ANGLE_W-1:0] dcu_fold_angle;
+    wire                         dcu_fold_neg;
 
-    wire        [         15:0] dcu_fold_angle;
-    wire                        dcu_fold_neg;
-    wire signed [      Z_W-1:0] dcu_z_start;
+    reg                          dcu_valid      [0:ITERATIONS];
+    reg                          dcu_neg        [0:ITERATIONS];
+    reg signed [   RESULT_W-1:0] dcu_x          [0:ITERATIONS];
+    reg signed [   RESULT_W-1:0] dcu_y          [0:ITERATIONS];
+    reg signed [        Z_W-1:0] dcu_z          [0:ITERATIONS];
 
-    reg                         dcu_valid      [0:ITERATIONS];
-    reg                         dcu_neg        [0:ITERATIONS];
-    reg signed  [     XY_W-1:0] dcu_x          [0:ITERATIONS];
-    reg signed  [     XY_W-1:0] dcu_y          [0:ITERATIONS];
-    reg signed  [      Z_W-1:0] dcu_z          [0:ITERATIONS];
-
-    reg                         dcu_valid_rnd;
-    reg                         dcu_neg_rnd;
-    reg signed  [HEM_COS_W-1:0] dcu_cos_rnd;
-    reg signed  [HEM_COS_W-1:0] dcu_sin_rnd;
-    reg                         dcu_valid_out;
-    reg signed  [HEM_COS_W-1:0] dcu_cos_out;
-    reg signed  [HEM_COS_W-1:0] dcu_sin_out;
+    reg                          dcu_valid_out;
+    reg signed [   RESULT_W-1:0] dcu_cos_out;
+    reg signed [   RESULT_W-1:0] dcu_sin_out;
 
 
     // Fold the left half plane onto the right
-    assign dcu_fold_neg   = in_angle[15] ^ in_angle[14];
-    assign dcu_fold_angle = {in_angle[15] ^ dcu_fold_neg, in_angle[14:0]};
-    assign dcu_z_start    = $signed({dcu_fold_angle[15], dcu_fold_angle, 8'd0});
+    assign dcu_fold_neg   = in_angle[HEM_ANGLE_W-1] ^ in_angle[HEM_ANGLE_W-2];
+    assign dcu_fold_angle = {in_angle[HEM_ANGLE_W-1] ^ dcu_fold_neg, in_angle[HEM_ANGLE_W-2:0]};
 
     // Load the start vector
     always @(*) begin
         dcu_valid[0] = in_valid;
         dcu_neg[0]   = dcu_fold_neg;
         dcu_x[0]     = X_START;
-        dcu_y[0]     = {XY_W{1'b0}};
-        dcu_z[0]     = dcu_z_start;
+        dcu_y[0]     = {RESULT_W{1'b0}};
+        dcu_z[0]     = $signed({dcu_fold_angle, {Z_SHIFT{1'b0}}});
     end
 
     // Rotate one micro-step per stage
@@ -123,31 +113,22 @@ module hem_cordic (
         end
     endgenerate
 
-    // Round to Q1.17
+    // Undo the fold
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            dcu_valid_rnd <= 1'b0;
             dcu_valid_out <= 1'b0;
         end else begin
-            dcu_valid_rnd <= dcu_valid[ITERATIONS];
-            dcu_valid_out <= dcu_valid_rnd;
+            dcu_valid_out <= dcu_valid[ITERATIONS];
         end
     end
 
     always @(posedge clk) begin
-        dcu_neg_rnd <= dcu_neg[ITERATIONS];
-        dcu_cos_rnd <= round_cos(dcu_x[ITERATIONS]);
-        dcu_sin_rnd <= round_cos(dcu_y[ITERATIONS]);
-    end
-
-    // Undo the fold
-    always @(posedge clk) begin
-        if (dcu_neg_rnd) begin
-            dcu_cos_out <= (dcu_cos_rnd == COS_MIN) ? COS_MAX : -dcu_cos_rnd;
-            dcu_sin_out <= (dcu_sin_rnd == COS_MIN) ? COS_MAX : -dcu_sin_rnd;
+        if (dcu_neg[ITERATIONS]) begin
+            dcu_cos_out <= -dcu_x[ITERATIONS];
+            dcu_sin_out <= -dcu_y[ITERATIONS];
         end else begin
-            dcu_cos_out <= dcu_cos_rnd;
-            dcu_sin_out <= dcu_sin_rnd;
+            dcu_cos_out <= dcu_x[ITERATIONS];
+            dcu_sin_out <= dcu_y[ITERATIONS];
         end
     end
 

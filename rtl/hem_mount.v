@@ -1,107 +1,100 @@
 // Mount rotation matrices
 
 module hem_mount (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         frm_setup_start,
-    input  wire [ 95:0] reg_mount_yaw,
-    input  wire [ 95:0] reg_mount_pitch,
-    input  wire [ 95:0] reg_mount_roll,
-    output reg          cor_req_valid,
-    output reg  [ 15:0] cor_req_angle,
-    input  wire         cor_res_valid,
-    input  wire [ 17:0] cor_res_cos,
-    input  wire [ 17:0] cor_res_sin,
-    output wire [971:0] dcu_mount_mat,
-    output reg          dcu_setup_done
+    clk,
+    rst_n,
+    frm_setup_start,
+    reg_mount_yaw,
+    reg_mount_pitch,
+    reg_mount_roll,
+    cor_req_valid,
+    cor_req_angle,
+    cor_res_valid,
+    cor_res_cos,
+    cor_res_sin,
+    dcu_mount_mat,
+    dcu_setup_done
 );
 
     `include "hem_params.vh"
-    `include "hem_fixed.vh"
+
+    // CORDIC results with two integer bits, rotation entries in Q2.18
+    parameter integer TRIG_W = 28;
+    parameter integer ENTRY_W = 20;
 
     localparam integer ENTRIES = 9;
-    localparam integer MAT_W = HEM_SENSORS * ENTRIES;
-    localparam integer STEPS = 15;
-    localparam integer PRODUCT_W = 2 * HEM_COS_W;
-    localparam integer SUM_W = HEM_COS_W + 1;
+    localparam integer COMBOS = 11;
+    localparam integer ANGLES_W = HEM_SENSORS * HEM_ANGLE_W;
+    localparam integer MAT_W = HEM_SENSORS * ENTRIES * ENTRY_W;
+    localparam integer ACC_W = TRIG_W + 3;
+    localparam integer ROUND_SHIFT = TRIG_W - ENTRY_W + 2;
+    localparam [3:0] LAST_COMBO = COMBOS[3:0] - 4'd1;
     localparam [HEM_SENSOR_W-1:0] LAST_SENSOR = HEM_SENSORS[HEM_SENSOR_W-1:0] - 1'b1;
-    localparam [1:0] DRAIN_LAST = 2'd3;
 
-    // Sequencer states
-    localparam [2:0] MNT_IDLE = 3'd0;
-    localparam [2:0] MNT_REQUEST = 3'd1;
-    localparam [2:0] MNT_WAIT = 3'd2;
-    localparam [2:0] MNT_CALC = 3'd3;
-    localparam [2:0] MNT_DRAIN = 3'd4;
+    // Term of one entry: used, sine, subtract and left shift (weight 1, 2 or 4)
+    localparam integer TERM_W = 5;
+    localparam integer TERM_USE = 4;
+    localparam integer TERM_SIN = 3;
+    localparam integer TERM_SUB = 2;
+    localparam [TERM_W-1:0] NONE = 5'b0_0_0_00;
+    localparam [TERM_W-1:0] COS_ADD_1 = 5'b1_0_0_00;
+    localparam [TERM_W-1:0] COS_SUB_1 = 5'b1_0_1_00;
+    localparam [TERM_W-1:0] COS_ADD_2 = 5'b1_0_0_01;
+    localparam [TERM_W-1:0] COS_SUB_2 = 5'b1_0_1_01;
+    localparam [TERM_W-1:0] SIN_ADD_1 = 5'b1_1_0_00;
+    localparam [TERM_W-1:0] SIN_SUB_1 = 5'b1_1_1_00;
+    localparam [TERM_W-1:0] SIN_ADD_2 = 5'b1_1_0_01;
+    localparam [TERM_W-1:0] SIN_SUB_2 = 5'b1_1_1_01;
+    localparam [TERM_W-1:0] SIN_SUB_4 = 5'b1_1_1_10;
 
-    // Operand sources
-    localparam [3:0] SRC_CY = 4'd0;
-    localparam [3:0] SRC_SY = 4'd1;
-    localparam [3:0] SRC_CP = 4'd2;
-    localparam [3:0] SRC_SP = 4'd3;
-    localparam [3:0] SRC_CR = 4'd4;
-    localparam [3:0] SRC_SR = 4'd5;
-    localparam [3:0] SRC_T1 = 4'd6;
-    localparam [3:0] SRC_T2 = 4'd7;
-    localparam [3:0] SRC_NEG = 4'd8;
+    input wire clk;
+    input wire rst_n;
+    input wire frm_setup_start;
+    input wire [ANGLES_W-1:0] reg_mount_yaw;
+    input wire [ANGLES_W-1:0] reg_mount_pitch;
+    input wire [ANGLES_W-1:0] reg_mount_roll;
+    output reg cor_req_valid;
+    output reg [HEM_ANGLE_W-1:0] cor_req_angle;
+    input wire cor_res_valid;
+    input wire [TRIG_W-1:0] cor_res_cos;
+    input wire [TRIG_W-1:0] cor_res_sin;
+    output wire [MAT_W-1:0] dcu_mount_mat;
+    output reg dcu_setup_done;
 
-    // Destinations: matrix entries 0 to 8 in row order, then t1 and t2
-    localparam [3:0] DST_T1 = 4'd9;
-    localparam [3:0] DST_T2 = 4'd10;
+    reg                            dcu_running;
+    reg                            dcu_requesting;
+    reg         [HEM_SENSOR_W-1:0] dcu_req_sensor;
+    reg         [             3:0] dcu_req_combo;
+    reg         [HEM_SENSOR_W-1:0] dcu_res_sensor;
+    reg         [             3:0] dcu_res_combo;
 
-    // Accumulate operations
-    localparam [1:0] OP_SET = 2'd0;
-    localparam [1:0] OP_ADD = 2'd1;
-    localparam [1:0] OP_SUB = 2'd2;
+    reg                            dcu_part_valid;
+    reg         [             3:0] dcu_part_combo;
+    reg         [ HEM_ANGLE_W-1:0] dcu_part_angle;
+    reg         [ HEM_ANGLE_W-1:0] dcu_part_roll;
 
-    localparam signed [HEM_COS_W-1:0] COS_MAX = 18'sh1FFFF;
-    localparam signed [HEM_COS_W-1:0] COS_MIN = -18'sh20000;
-    localparam signed [HEM_COS_W-1:0] MINUS_ONE = -18'sh20000;
+    reg signed  [       ACC_W-1:0] dcu_acc          [            0:ENTRIES-1];
+    reg                            dcu_round_valid;
+    reg         [HEM_SENSOR_W-1:0] dcu_round_sensor;
+    reg signed  [     ENTRY_W-1:0] dcu_entry        [0:HEM_SENSORS*ENTRIES-1];
 
-    reg        [             2:0] dcu_state;
-    reg        [HEM_SENSOR_W-1:0] dcu_sensor;
-    reg        [             1:0] dcu_request_count;
-    reg        [             1:0] dcu_result_count;
-    reg        [             3:0] dcu_step;
-    reg        [             1:0] dcu_drain_count;
+    wire        [ HEM_ANGLE_W-1:0] dcu_yaw;
+    wire        [ HEM_ANGLE_W-1:0] dcu_pitch;
+    wire        [ HEM_ANGLE_W-1:0] dcu_roll;
+    wire                           dcu_res_take;
+    wire                           dcu_res_last;
+    wire                           dcu_res_first;
+    wire signed [      TRIG_W-1:0] dcu_res_cos;
+    wire signed [      TRIG_W-1:0] dcu_res_sin;
+    reg         [      TERM_W-1:0] dcu_code         [            0:ENTRIES-1];
 
-    reg signed [   HEM_COS_W-1:0] dcu_trig          [        0:5];
-    reg signed [   HEM_COS_W-1:0] dcu_t1;
-    reg signed [   HEM_COS_W-1:0] dcu_t2;
-    reg signed [   HEM_COS_W-1:0] dcu_entry         [  0:MAT_W-1];
-    reg signed [   HEM_COS_W-1:0] dcu_work          [0:ENTRIES-1];
-
-    reg        [             3:0] dcu_step_a;
-    reg        [             3:0] dcu_step_b;
-    reg        [             3:0] dcu_step_dest;
-    reg        [             1:0] dcu_step_op;
-    reg signed [   HEM_COS_W-1:0] dcu_operand_a;
-    reg signed [   HEM_COS_W-1:0] dcu_operand_b;
-
-    reg                           dcu_valid_s0;
-    reg        [             3:0] dcu_dest_s0;
-    reg        [             1:0] dcu_op_s0;
-    reg signed [   HEM_COS_W-1:0] dcu_operand_a_s0;
-    reg signed [   HEM_COS_W-1:0] dcu_operand_b_s0;
-    reg                           dcu_valid_s1;
-    reg        [             3:0] dcu_dest_s1;
-    reg        [             1:0] dcu_op_s1;
-    reg signed [   PRODUCT_W-1:0] dcu_product_s1;
-    reg                           dcu_valid_s2;
-    reg        [             3:0] dcu_dest_s2;
-    reg        [             1:0] dcu_op_s2;
-    reg signed [   HEM_COS_W-1:0] dcu_term_s2;
-
-    integer                       entry;
-    integer                       sensor;
-    reg signed [   HEM_COS_W-1:0] dcu_old_value;
-    reg signed [       SUM_W-1:0] dcu_sum;
-    reg signed [   HEM_COS_W-1:0] dcu_new_value;
+    integer                        entry;
+    integer                        sensor;
 
 
     // Pick one sensor's angle
     function automatic [HEM_ANGLE_W-1:0] sensor_angle;
-        input [HEM_SENSORS*HEM_ANGLE_W-1:0] angles;
+        input [ANGLES_W-1:0] angles;
         input [HEM_SENSOR_W-1:0] index;
         begin
             case (index)
@@ -115,252 +108,238 @@ module hem_mount (
         end
     endfunction
 
-    // Pick one operand
-    function automatic signed [HEM_COS_W-1:0] pick;
-        input [3:0] source;
-        input signed [HEM_COS_W-1:0] cy;
-        input signed [HEM_COS_W-1:0] sy;
-        input signed [HEM_COS_W-1:0] cp;
-        input signed [HEM_COS_W-1:0] sp;
-        input signed [HEM_COS_W-1:0] cr;
-        input signed [HEM_COS_W-1:0] sr;
-        input signed [HEM_COS_W-1:0] t1;
-        input signed [HEM_COS_W-1:0] t2;
+    // Yaw and pitch part of a combined angle
+    function automatic [HEM_ANGLE_W-1:0] combo_part;
+        input [3:0] combo;
+        input [HEM_ANGLE_W-1:0] yaw;
+        input [HEM_ANGLE_W-1:0] pitch;
         begin
-            case (source)
-                SRC_CY:  pick = cy;
-                SRC_SY:  pick = sy;
-                SRC_CP:  pick = cp;
-                SRC_SP:  pick = sp;
-                SRC_CR:  pick = cr;
-                SRC_SR:  pick = sr;
-                SRC_T1:  pick = t1;
-                SRC_T2:  pick = t2;
-                default: pick = MINUS_ONE;
+            case (combo)
+                4'd0, 4'd3: combo_part = pitch;
+                4'd1, 4'd7, 4'd8: combo_part = yaw + pitch;
+                4'd2, 4'd9, 4'd10: combo_part = yaw - pitch;
+                4'd4: combo_part = -pitch;
+                default: combo_part = yaw;
             endcase
         end
     endfunction
 
-    // Step program, t1 and t2 first so they land before use
-    always @(*) begin
-        case (dcu_step)
-            4'd0:
-            {dcu_step_a, dcu_step_b, dcu_step_dest, dcu_step_op} = {SRC_SP, SRC_SR, DST_T1, OP_SET};
-            4'd1:
-            {dcu_step_a, dcu_step_b, dcu_step_dest, dcu_step_op} = {SRC_SP, SRC_CR, DST_T2, OP_SET};
-            4'd2:
-            {dcu_step_a, dcu_step_b, dcu_step_dest, dcu_step_op} = {SRC_CY, SRC_CP, 4'd0, OP_SET};
-            4'd3:
-            {dcu_step_a, dcu_step_b, dcu_step_dest, dcu_step_op} = {SRC_SY, SRC_CP, 4'd3, OP_SET};
-            4'd4:
-            {dcu_step_a, dcu_step_b, dcu_step_dest, dcu_step_op} = {SRC_SP, SRC_NEG, 4'd6, OP_SET};
-            4'd5:
-            {dcu_step_a, dcu_step_b, dcu_step_dest, dcu_step_op} = {SRC_CP, SRC_SR, 4'd7, OP_SET};
-            4'd6:
-            {dcu_step_a, dcu_step_b, dcu_step_dest, dcu_step_op} = {SRC_CP, SRC_CR, 4'd8, OP_SET};
-            4'd7:
-            {dcu_step_a, dcu_step_b, dcu_step_dest, dcu_step_op} = {SRC_CY, SRC_T1, 4'd1, OP_SET};
-            4'd8:
-            {dcu_step_a, dcu_step_b, dcu_step_dest, dcu_step_op} = {SRC_SY, SRC_CR, 4'd1, OP_SUB};
-            4'd9:
-            {dcu_step_a, dcu_step_b, dcu_step_dest, dcu_step_op} = {SRC_CY, SRC_T2, 4'd2, OP_SET};
-            4'd10:
-            {dcu_step_a, dcu_step_b, dcu_step_dest, dcu_step_op} = {SRC_SY, SRC_SR, 4'd2, OP_ADD};
-            4'd11:
-            {dcu_step_a, dcu_step_b, dcu_step_dest, dcu_step_op} = {SRC_SY, SRC_T1, 4'd4, OP_SET};
-            4'd12:
-            {dcu_step_a, dcu_step_b, dcu_step_dest, dcu_step_op} = {SRC_CY, SRC_CR, 4'd4, OP_ADD};
-            4'd13:
-            {dcu_step_a, dcu_step_b, dcu_step_dest, dcu_step_op} = {SRC_SY, SRC_T2, 4'd5, OP_SET};
-            default:
-            {dcu_step_a, dcu_step_b, dcu_step_dest, dcu_step_op} = {SRC_CY, SRC_SR, 4'd5, OP_SUB};
-        endcase
-        dcu_operand_a = pick(
-            dcu_step_a,
-            dcu_trig[0],
-            dcu_trig[1],
-            dcu_trig[2],
-            dcu_trig[3],
-            dcu_trig[4],
-            dcu_trig[5],
-            dcu_t1,
-            dcu_t2
-        );
-        dcu_operand_b = pick(
-            dcu_step_b,
-            dcu_trig[0],
-            dcu_trig[1],
-            dcu_trig[2],
-            dcu_trig[3],
-            dcu_trig[4],
-            dcu_trig[5],
-            dcu_t1,
-            dcu_t2
-        );
-    end
-
-    // Sequence the sensors
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            dcu_state         <= MNT_IDLE;
-            dcu_sensor        <= {HEM_SENSOR_W{1'b0}};
-            dcu_request_count <= 2'd0;
-            dcu_result_count  <= 2'd0;
-            dcu_step          <= 4'd0;
-            dcu_drain_count   <= 2'd0;
-            dcu_setup_done    <= 1'b0;
-        end else begin
-            dcu_setup_done <= 1'b0;
-            case (dcu_state)
-                MNT_IDLE: begin
-                    if (frm_setup_start) begin
-                        dcu_state         <= MNT_REQUEST;
-                        dcu_sensor        <= {HEM_SENSOR_W{1'b0}};
-                        dcu_request_count <= 2'd0;
-                    end
-                end
-                MNT_REQUEST: begin
-                    dcu_request_count <= dcu_request_count + 2'd1;
-                    if (dcu_request_count == 2'd2) begin
-                        dcu_state        <= MNT_WAIT;
-                        dcu_result_count <= 2'd0;
-                    end
-                end
-                MNT_WAIT: begin
-                    if (cor_res_valid) begin
-                        dcu_result_count <= dcu_result_count + 2'd1;
-                        if (dcu_result_count == 2'd2) begin
-                            dcu_state <= MNT_CALC;
-                            dcu_step  <= 4'd0;
-                        end
-                    end
-                end
-                MNT_CALC: begin
-                    dcu_step <= dcu_step + 4'd1;
-                    if (dcu_step == STEPS[3:0] - 4'd1) begin
-                        dcu_state       <= MNT_DRAIN;
-                        dcu_drain_count <= 2'd0;
-                    end
-                end
-                default: begin
-                    dcu_drain_count <= dcu_drain_count + 2'd1;
-                    if (dcu_drain_count == DRAIN_LAST) begin
-                        if (dcu_sensor == LAST_SENSOR) begin
-                            dcu_state      <= MNT_IDLE;
-                            dcu_setup_done <= 1'b1;
-                        end else begin
-                            dcu_state         <= MNT_REQUEST;
-                            dcu_sensor        <= dcu_sensor + 1'b1;
-                            dcu_request_count <= 2'd0;
-                        end
-                    end
-                end
+    // Add, subtract or skip the roll
+    function automatic [HEM_ANGLE_W-1:0] combo_angle;
+        input [3:0] combo;
+        input [HEM_ANGLE_W-1:0] part;
+        input [HEM_ANGLE_W-1:0] roll;
+        begin
+            case (combo)
+                4'd3, 4'd4, 4'd5, 4'd7, 4'd9: combo_angle = part + roll;
+                4'd6, 4'd8, 4'd10: combo_angle = part - roll;
+                default: combo_angle = part;
             endcase
         end
-    end
+    endfunction
 
-    // Request yaw, pitch and roll
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            cor_req_valid <= 1'b0;
-        end else begin
-            cor_req_valid <= (dcu_state == MNT_REQUEST);
+    // Term that one combined angle adds to one entry, entries in row order
+    function automatic [TERM_W-1:0] term_code;
+        input [3:0] combo;
+        input integer index;
+        begin
+            term_code = NONE;
+            case (combo)
+                4'd0: if (index == 6) term_code = SIN_SUB_4;
+                4'd1, 4'd2: begin
+                    if (index == 0) term_code = COS_ADD_2;
+                    if (index == 3) term_code = SIN_ADD_2;
+                end
+                4'd3, 4'd4: begin
+                    if (index == 7) term_code = SIN_ADD_2;
+                    if (index == 8) term_code = COS_ADD_2;
+                end
+                4'd5: begin
+                    if (index == 1) term_code = SIN_SUB_2;
+                    if (index == 2) term_code = COS_SUB_2;
+                    if (index == 4) term_code = COS_ADD_2;
+                    if (index == 5) term_code = SIN_SUB_2;
+                end
+                4'd6: begin
+                    if (index == 1) term_code = SIN_SUB_2;
+                    if (index == 2) term_code = COS_ADD_2;
+                    if (index == 4) term_code = COS_ADD_2;
+                    if (index == 5) term_code = SIN_ADD_2;
+                end
+                4'd7: begin
+                    if (index == 1) term_code = COS_SUB_1;
+                    if (index == 2) term_code = SIN_ADD_1;
+                    if (index == 4) term_code = SIN_SUB_1;
+                    if (index == 5) term_code = COS_SUB_1;
+                end
+                4'd8: begin
+                    if (index == 1) term_code = COS_ADD_1;
+                    if (index == 2) term_code = SIN_ADD_1;
+                    if (index == 4) term_code = SIN_ADD_1;
+                    if (index == 5) term_code = COS_SUB_1;
+                end
+                4'd9: begin
+                    if (index == 1) term_code = COS_ADD_1;
+                    if (index == 2) term_code = SIN_SUB_1;
+                    if (index == 4) term_code = SIN_ADD_1;
+                    if (index == 5) term_code = COS_ADD_1;
+                end
+                4'd10: begin
+                    if (index == 1) term_code = COS_SUB_1;
+                    if (index == 2) term_code = SIN_SUB_1;
+                    if (index == 4) term_code = SIN_SUB_1;
+                    if (index == 5) term_code = COS_ADD_1;
+                end
+                default: term_code = NONE;
+            endcase
         end
-    end
+    endfunction
 
-    always @(posedge clk) begin
-        case (dcu_request_count)
-            2'd0:    cor_req_angle <= sensor_angle(reg_mount_yaw, dcu_sensor);
-            2'd1:    cor_req_angle <= sensor_angle(reg_mount_pitch, dcu_sensor);
-            default: cor_req_angle <= sensor_angle(reg_mount_roll, dcu_sensor);
-        endcase
-    end
-
-    // Collect cosine and sine pairs in request order
-    always @(posedge clk) begin
-        if (dcu_state == MNT_WAIT && cor_res_valid) begin
-            dcu_trig[{dcu_result_count, 1'b0}] <= $signed(cor_res_cos);
-            dcu_trig[{dcu_result_count, 1'b1}] <= $signed(cor_res_sin);
-        end
-    end
-
-    // Register the picked operands, then multiply
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            dcu_valid_s0 <= 1'b0;
-            dcu_valid_s1 <= 1'b0;
-            dcu_valid_s2 <= 1'b0;
-        end else begin
-            dcu_valid_s0 <= (dcu_state == MNT_CALC);
-            dcu_valid_s1 <= dcu_valid_s0;
-            dcu_valid_s2 <= dcu_valid_s1;
-        end
-    end
-
-    always @(posedge clk) begin
-        dcu_dest_s0      <= dcu_step_dest;
-        dcu_op_s0        <= dcu_step_op;
-        dcu_operand_a_s0 <= dcu_operand_a;
-        dcu_operand_b_s0 <= dcu_operand_b;
-    end
-
-    always @(posedge clk) begin
-        dcu_dest_s1    <= dcu_dest_s0;
-        dcu_op_s1      <= dcu_op_s0;
-        dcu_product_s1 <= dcu_operand_a_s0 * dcu_operand_b_s0;
-    end
-
-    // Round the product
-    always @(posedge clk) begin
-        dcu_dest_s2 <= dcu_dest_s1;
-        dcu_op_s2   <= dcu_op_s1;
-        dcu_term_s2 <= hem_mul17_round(dcu_product_s1);
-    end
-
-    // Accumulate into the working matrix
-    always @(*) begin
-        dcu_old_value = {HEM_COS_W{1'b0}};
-        for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-            if (dcu_dest_s2 == entry[3:0]) begin
-                dcu_old_value = dcu_work[entry];
+    // Accumulate one term, starting afresh on the first angle of a sensor
+    function automatic signed [ACC_W-1:0] accumulate;
+        input signed [ACC_W-1:0] acc;
+        input first;
+        input [TERM_W-1:0] code;
+        input signed [TRIG_W-1:0] cos_value;
+        input signed [TRIG_W-1:0] sin_value;
+        reg signed [ACC_W-1:0] base;
+        reg signed [ACC_W-1:0] term;
+        begin
+            base = first ? $signed({ACC_W{1'b0}}) : acc;
+            if (code[TERM_SIN]) begin
+                term = $signed({{(ACC_W - TRIG_W) {sin_value[TRIG_W-1]}}, sin_value});
+            end else begin
+                term = $signed({{(ACC_W - TRIG_W) {cos_value[TRIG_W-1]}}, cos_value});
+            end
+            term = term <<< code[1:0];
+            if (!code[TERM_USE]) begin
+                accumulate = base;
+            end else if (code[TERM_SUB]) begin
+                accumulate = base - term;
+            end else begin
+                accumulate = base + term;
             end
         end
-        case (dcu_op_s2)
-            OP_ADD:  dcu_sum = dcu_old_value + dcu_term_s2;
-            OP_SUB:  dcu_sum = dcu_old_value - dcu_term_s2;
-            default: dcu_sum = $signed({dcu_term_s2[HEM_COS_W-1], dcu_term_s2});
-        endcase
-        if (dcu_sum > 19'sd131071) begin
-            dcu_new_value = COS_MAX;
-        end else if (dcu_sum < -19'sd131072) begin
-            dcu_new_value = COS_MIN;
+    endfunction
+
+    // Round an accumulated entry to Q2.18, given its bits from the half weight up
+    function automatic signed [ENTRY_W-1:0] round_entry;
+        input [ENTRY_W:0] value;
+        begin
+            round_entry = $signed(value[ENTRY_W:1] + {{(ENTRY_W - 1) {1'b0}}, value[0]});
+        end
+    endfunction
+
+    assign dcu_yaw   = sensor_angle(reg_mount_yaw, dcu_req_sensor);
+    assign dcu_pitch = sensor_angle(reg_mount_pitch, dcu_req_sensor);
+    assign dcu_roll  = sensor_angle(reg_mount_roll, dcu_req_sensor);
+
+    // Run the eleven angles of every sensor through the CORDIC
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            dcu_running    <= 1'b0;
+            dcu_requesting <= 1'b0;
+            dcu_req_sensor <= {HEM_SENSOR_W{1'b0}};
+            dcu_req_combo  <= 4'd0;
+        end else if (!dcu_running) begin
+            if (frm_setup_start) begin
+                dcu_running    <= 1'b1;
+                dcu_requesting <= 1'b1;
+                dcu_req_sensor <= {HEM_SENSOR_W{1'b0}};
+                dcu_req_combo  <= 4'd0;
+            end
         end else begin
-            dcu_new_value = $signed(dcu_sum[HEM_COS_W-1:0]);
+            if (dcu_requesting) begin
+                if (dcu_req_combo == LAST_COMBO) begin
+                    dcu_req_combo  <= 4'd0;
+                    dcu_req_sensor <= dcu_req_sensor + 1'b1;
+                    if (dcu_req_sensor == LAST_SENSOR) begin
+                        dcu_requesting <= 1'b0;
+                    end
+                end else begin
+                    dcu_req_combo <= dcu_req_combo + 4'd1;
+                end
+            end
+            if (dcu_round_valid && dcu_round_sensor == LAST_SENSOR) begin
+                dcu_running <= 1'b0;
+            end
+        end
+    end
+
+    // Form the combined angle in two adds
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            dcu_part_valid <= 1'b0;
+            cor_req_valid  <= 1'b0;
+        end else begin
+            dcu_part_valid <= dcu_running && dcu_requesting;
+            cor_req_valid  <= dcu_part_valid;
         end
     end
 
     always @(posedge clk) begin
-        if (dcu_valid_s2) begin
-            if (dcu_dest_s2 == DST_T1) begin
-                dcu_t1 <= dcu_new_value;
-            end else if (dcu_dest_s2 == DST_T2) begin
-                dcu_t2 <= dcu_new_value;
-            end
-            for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-                if (dcu_dest_s2 == entry[3:0]) begin
-                    dcu_work[entry] <= dcu_new_value;
+        dcu_part_combo <= dcu_req_combo;
+        dcu_part_angle <= combo_part(dcu_req_combo, dcu_yaw, dcu_pitch);
+        dcu_part_roll  <= dcu_roll;
+        cor_req_angle  <= combo_angle(dcu_part_combo, dcu_part_angle, dcu_part_roll);
+    end
+
+    // Count the results, which return in request order
+    assign dcu_res_take  = dcu_running && cor_res_valid;
+    assign dcu_res_last  = dcu_res_take && (dcu_res_combo == LAST_COMBO);
+    assign dcu_res_first = (dcu_res_combo == 4'd0);
+    assign dcu_res_cos   = $signed(cor_res_cos);
+    assign dcu_res_sin   = $signed(cor_res_sin);
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            dcu_res_sensor   <= {HEM_SENSOR_W{1'b0}};
+            dcu_res_combo    <= 4'd0;
+            dcu_round_valid  <= 1'b0;
+            dcu_round_sensor <= {HEM_SENSOR_W{1'b0}};
+            dcu_setup_done   <= 1'b0;
+        end else begin
+            dcu_round_valid <= dcu_res_last;
+            dcu_setup_done  <= dcu_round_valid && (dcu_round_sensor == LAST_SENSOR);
+            if (!dcu_running) begin
+                dcu_res_sensor <= {HEM_SENSOR_W{1'b0}};
+                dcu_res_combo  <= 4'd0;
+            end else if (dcu_res_take) begin
+                if (dcu_res_last) begin
+                    dcu_res_combo    <= 4'd0;
+                    dcu_res_sensor   <= dcu_res_sensor + 1'b1;
+                    dcu_round_sensor <= dcu_res_sensor;
+                end else begin
+                    dcu_res_combo <= dcu_res_combo + 4'd1;
                 end
             end
         end
     end
 
-    // Store the finished matrix under its sensor
+    // Accumulate every entry as its terms arrive
+    always @(*) begin
+        for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+            dcu_code[entry] = term_code(dcu_res_combo, entry);
+        end
+    end
+
     always @(posedge clk) begin
-        if (dcu_state == MNT_DRAIN && dcu_drain_count == DRAIN_LAST) begin
+        if (dcu_res_take) begin
+            for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+                dcu_acc[entry] <= accumulate(dcu_acc[entry], dcu_res_first, dcu_code[entry],
+                                             dcu_res_cos, dcu_res_sin);
+            end
+        end
+    end
+
+    // Round the finished matrix into its sensor's slot
+    always @(posedge clk) begin
+        if (dcu_round_valid) begin
             for (sensor = 0; sensor < HEM_SENSORS; sensor = sensor + 1) begin
                 for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-                    if (dcu_sensor == sensor[HEM_SENSOR_W-1:0]) begin
-                        dcu_entry[sensor*ENTRIES+entry] <= dcu_work[entry];
+                    if (dcu_round_sensor == sensor[HEM_SENSOR_W-1:0]) begin
+                        dcu_entry[sensor*ENTRIES+entry] <=
+                            round_entry(dcu_acc[entry][ROUND_SHIFT+ENTRY_W-1:ROUND_SHIFT-1]);
                     end
                 end
             end
@@ -370,8 +349,8 @@ module hem_mount (
     // Flatten the matrices
     genvar flat;
     generate
-        for (flat = 0; flat < MAT_W; flat = flat + 1) begin : g_flat
-            assign dcu_mount_mat[flat*HEM_COS_W+:HEM_COS_W] = $unsigned(dcu_entry[flat]);
+        for (flat = 0; flat < HEM_SENSORS * ENTRIES; flat = flat + 1) begin : g_flat
+            assign dcu_mount_mat[flat*ENTRY_W+:ENTRY_W] = $unsigned(dcu_entry[flat]);
         end
     endgenerate
 

@@ -8,11 +8,16 @@ COS_BITS = 18
 VEL_BITS = 20
 
 # CORDIC constants
-CORDIC_X0 = 1273502
+CORDIC_FRACTION = 26
+CORDIC_X0 = 40752055
 CORDIC_ATAN = (
-    2097152, 1238021, 654136, 332050, 166669, 83416, 41718, 20860, 10430,
-    5215, 2608, 1304, 652, 326, 163, 81, 41, 20,
+    33554432, 19808338, 10466182, 5312797, 2666708, 1334654, 667490, 333765,
+    166885, 83443, 41722, 20861, 10430, 5215, 2608, 1304, 652, 326, 163, 81,
+    41, 20,
 )
+
+# Intermediate Q2.18
+TRIG_FRACTION = 18
 
 
 def rnd(x, s):
@@ -37,7 +42,7 @@ def to_signed(value, bits):
 
 
 def cordic(angle):
-    """Q1.17 cosine and sine of a 16-bit binary angle."""
+    """Cosine and sine of a 16-bit binary angle, 26 fraction bits."""
     angle &= 0xFFFF
 
     # Fold into -90 to +90 degrees
@@ -46,7 +51,7 @@ def cordic(angle):
     folded = (angle - 0x8000) & 0xFFFF if neg else angle
 
     # Rotate
-    z = to_signed(folded, ANGLE_BITS) << 8
+    z = to_signed(folded, ANGLE_BITS) << 12
     x = CORDIC_X0
     y = 0
     for i, step in enumerate(CORDIC_ATAN):
@@ -55,52 +60,68 @@ def cordic(angle):
         else:
             x, y, z = x + (y >> i), y - (x >> i), z + step
 
-    # Round to Q1.17 and unfold
-    c = sat(rnd(x, 4), COS_BITS)
-    s = sat(rnd(y, 4), COS_BITS)
+    # Unfold
     if neg:
-        c = sat(-c, COS_BITS)
-        s = sat(-s, COS_BITS)
-    return c, s
+        return -x, -y
+    return x, y
+
+
+def trig(angle):
+    """Q2.18 cosine and sine of a 16-bit binary angle."""
+    cosine, sine = cordic(angle)
+    shift = CORDIC_FRACTION - TRIG_FRACTION
+    return rnd(cosine, shift), rnd(sine, shift)
 
 
 def sensor_direction(azimuth, elevation):
-    """Sensor-frame direction of one record."""
-    ca, sa = cordic(azimuth)
-    ce, se = cordic(elevation)
-    return mul17(ce, ca), mul17(ce, sa), se
+    """Q2.18 sensor-frame direction of one record."""
+    ca, sa = trig(azimuth)
+    ce, se = trig(elevation)
+    return rnd(ce * ca, TRIG_FRACTION), rnd(ce * sa, TRIG_FRACTION), se
 
 
 def mount_matrix(yaw, pitch, roll):
-    """R = Rz(yaw) Ry(pitch) Rx(roll) in Q1.17."""
-    cy, sy = cordic(yaw)
-    cp, sp = cordic(pitch)
-    cr, sr = cordic(roll)
-    t1 = mul17(sp, sr)
-    t2 = mul17(sp, cr)
-    return [
+    """R = Rz(yaw) Ry(pitch) Rx(roll) in Q2.18 from CORDIC results of angle sums."""
+    y, p, r = yaw, pitch, roll
+
+    # One CORDIC pass per angle sum, modulo 2^16
+    angles = {
+        "p": p, "y+p": y + p, "y-p": y - p, "r+p": r + p, "r-p": r - p,
+        "y+r": y + r, "y-r": y - r, "y+p+r": y + p + r, "y+p-r": y + p - r,
+        "y-p+r": y - p + r, "y-p-r": y - p - r,
+    }
+    C = {}
+    S = {}
+    for name, angle in angles.items():
+        C[name], S[name] = cordic(angle & 0xFFFF)
+
+    # Exact sums in units of 2^-28
+    sums = [
         [
-            mul17(cy, cp),
-            sat(mul17(cy, t1) - mul17(sy, cr), COS_BITS),
-            sat(mul17(cy, t2) + mul17(sy, sr), COS_BITS),
+            2 * C["y+p"] + 2 * C["y-p"],
+            C["y+p-r"] + C["y-p+r"] - C["y+p+r"] - C["y-p-r"] - 2 * S["y+r"] - 2 * S["y-r"],
+            S["y+p+r"] + S["y+p-r"] - S["y-p+r"] - S["y-p-r"] + 2 * C["y-r"] - 2 * C["y+r"],
         ],
         [
-            mul17(sy, cp),
-            sat(mul17(sy, t1) + mul17(cy, cr), COS_BITS),
-            sat(mul17(sy, t2) - mul17(cy, sr), COS_BITS),
+            2 * S["y+p"] + 2 * S["y-p"],
+            S["y+p-r"] + S["y-p+r"] - S["y+p+r"] - S["y-p-r"] + 2 * C["y+r"] + 2 * C["y-r"],
+            C["y-p+r"] + C["y-p-r"] - C["y+p+r"] - C["y+p-r"] + 2 * S["y-r"] - 2 * S["y+r"],
         ],
         [
-            sat(-sp, COS_BITS),
-            mul17(cp, sr),
-            mul17(cp, cr),
+            -4 * S["p"],
+            2 * S["r+p"] + 2 * S["r-p"],
+            2 * C["r+p"] + 2 * C["r-p"],
         ],
     ]
+    shift = CORDIC_FRACTION + 2 - TRIG_FRACTION
+    return [[rnd(value, shift) for value in row] for row in sums]
 
 
 def vehicle_direction(rotation, sensor_dir):
-    """Vehicle-frame direction from a mount matrix."""
+    """Q1.17 vehicle-frame direction from a Q2.18 mount matrix and sensor direction."""
+    shift = 2 * TRIG_FRACTION - (COS_BITS - 1)
     return tuple(
-        sat(rnd(sum(rotation[row][col] * sensor_dir[col] for col in range(3)), 17), COS_BITS)
+        sat(rnd(sum(rotation[row][col] * sensor_dir[col] for col in range(3)), shift), COS_BITS)
         for row in range(3)
     )
 

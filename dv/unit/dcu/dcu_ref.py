@@ -1,8 +1,10 @@
 """Direction-cosine arithmetic written from the microarchitecture specification."""
 
-ATAN = [2097152, 1238021, 654136, 332050, 166669, 83416, 41718, 20860, 10430,
-        5215, 2608, 1304, 652, 326, 163, 81, 41, 20]
-X_START = 1273502
+ATAN = [33554432, 19808338, 10466182, 5312797, 2666708, 1334654, 667490, 333765,
+        166885, 83443, 41722, 20861, 10430, 5215, 2608, 1304, 652, 326, 163, 81,
+        41, 20]
+X_START = 40752055
+ITERATIONS = 22
 COS_W = 18
 
 
@@ -16,60 +18,75 @@ def sat(value, width):
     return max(low, min(high, value))
 
 
-def mul17(a, b):
-    return sat(rnd(a * b, 17), COS_W)
-
-
 def signed16(angle):
     angle &= 0xFFFF
     return angle - 0x10000 if angle & 0x8000 else angle
 
 
 def cordic(angle):
-    """Return the Q1.17 cosine and sine of a 16-bit binary angle."""
+    """Return C and S of a 16-bit binary angle with 26 fraction bits."""
     angle &= 0xFFFF
     quadrant = angle >> 14
     neg = quadrant in (1, 2)
     folded = (angle - 0x8000) & 0xFFFF if neg else angle
-    z = signed16(folded) * 256
+    z = signed16(folded) * 4096
     x = X_START
     y = 0
-    for i in range(18):
+    for i in range(ITERATIONS):
         if z >= 0:
             x, y, z = x - (y >> i), y + (x >> i), z - ATAN[i]
         else:
             x, y, z = x + (y >> i), y - (x >> i), z + ATAN[i]
-    c = sat(rnd(x, 4), COS_W)
-    s = sat(rnd(y, 4), COS_W)
     if neg:
-        c = sat(-c, COS_W)
-        s = sat(-s, COS_W)
-    return c, s
+        x, y = -x, -y
+    return x, y
+
+
+def trig(angle):
+    """Return the Q2.18 pair c, s."""
+    c, s = cordic(angle)
+    return rnd(c, 8), rnd(s, 8)
 
 
 def sensor_direction(azimuth, elevation):
-    ca, sa = cordic(azimuth)
-    ce, se = cordic(elevation)
-    return mul17(ce, ca), mul17(ce, sa), se
+    ca, sa = trig(azimuth)
+    ce, se = trig(elevation)
+    return rnd(ce * ca, 18), rnd(ce * sa, 18), se
+
+
+# Mount-matrix sums as (weight, function, yaw sign, pitch sign, roll sign)
+MOUNT_TERMS = [
+    [[(2, "C", 1, 1, 0), (2, "C", 1, -1, 0)],
+     [(1, "C", 1, 1, -1), (1, "C", 1, -1, 1), (-1, "C", 1, 1, 1), (-1, "C", 1, -1, -1),
+      (-2, "S", 1, 0, 1), (-2, "S", 1, 0, -1)],
+     [(1, "S", 1, 1, 1), (1, "S", 1, 1, -1), (-1, "S", 1, -1, 1), (-1, "S", 1, -1, -1),
+      (2, "C", 1, 0, -1), (-2, "C", 1, 0, 1)]],
+    [[(2, "S", 1, 1, 0), (2, "S", 1, -1, 0)],
+     [(1, "S", 1, 1, -1), (1, "S", 1, -1, 1), (-1, "S", 1, 1, 1), (-1, "S", 1, -1, -1),
+      (2, "C", 1, 0, 1), (2, "C", 1, 0, -1)],
+     [(1, "C", 1, -1, 1), (1, "C", 1, -1, -1), (-1, "C", 1, 1, 1), (-1, "C", 1, 1, -1),
+      (2, "S", 1, 0, -1), (-2, "S", 1, 0, 1)]],
+    [[(-4, "S", 0, 1, 0)],
+     [(2, "S", 0, 1, 1), (2, "S", 0, -1, 1)],
+     [(2, "C", 0, 1, 1), (2, "C", 0, -1, 1)]],
+]
 
 
 def mount_matrix(yaw, pitch, roll):
-    cy, sy = cordic(yaw)
-    cp, sp = cordic(pitch)
-    cr, sr = cordic(roll)
-    t1 = mul17(sp, sr)
-    t2 = mul17(sp, cr)
-    return [
-        [mul17(cy, cp),
-         sat(mul17(cy, t1) - mul17(sy, cr), COS_W),
-         sat(mul17(cy, t2) + mul17(sy, sr), COS_W)],
-        [mul17(sy, cp),
-         sat(mul17(sy, t1) + mul17(cy, cr), COS_W),
-         sat(mul17(sy, t2) - mul17(cy, sr), COS_W)],
-        [sat(-sp, COS_W), mul17(cp, sr), mul17(cp, cr)],
-    ]
+    """Return R = Rz(yaw) Ry(pitch) Rx(roll) in Q2.18."""
+    matrix = []
+    for row_terms in MOUNT_TERMS:
+        row = []
+        for terms in row_terms:
+            total = 0
+            for weight, function, ys, ps, rs in terms:
+                c, s = cordic(ys * yaw + ps * pitch + rs * roll)
+                total += weight * (c if function == "C" else s)
+            row.append(rnd(total, 10))
+        matrix.append(row)
+    return matrix
 
 
 def vehicle_direction(matrix, azimuth, elevation):
     u_sensor = sensor_direction(azimuth, elevation)
-    return [sat(rnd(sum(row[j] * u_sensor[j] for j in range(3)), 17), COS_W) for row in matrix]
+    return [sat(rnd(sum(row[j] * u_sensor[j] for j in range(3)), 19), COS_W) for row in matrix]

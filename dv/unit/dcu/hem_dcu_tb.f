@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/hem_add_cs.v
 rtl/hem_cordic.v
 rtl/hem_mount.v
 rtl/hem_dcu.v
