@@ -15,6 +15,7 @@ from .fixed import (
     to_signed,
     vehicle_direction,
 )
+from . import refiner as refiner_model
 from .registers import (
     DROP_ELEV,
     DROP_INVALID,
@@ -27,6 +28,8 @@ from .registers import (
     ERR_RRESP,
     FRAME_COUNT,
     MAX_SENSORS,
+    MONITOR,
+    MONITOR_THR,
     R_FIT,
     R_SETS,
     R_SPAN,
@@ -39,6 +42,11 @@ from .registers import (
     check_config,
     sensor_reg,
 )
+
+try:
+    from . import fusion
+except ImportError:  # pragma: no cover
+    fusion = None
 
 __all__ = [
     "Memory", "FrameResult", "Config", "check_config", "run_frame",
@@ -78,6 +86,16 @@ BURST_BEATS = 16
 PAGE_BYTES = 4096
 NREQ_MAX = 65535
 DEG2RAD = 73204
+
+# Refined read-outs of sensor s at RF_BASE + RF_STRIDE s
+RF_BASE = 0x400
+RF_STRIDE = 0x40
+RF_VX = 0x00
+RF_VY = 0x04
+RF_VZ = 0x08
+RF_VAR = 0x0C
+RF_STAT = 0x10
+RF_COV = 0x14
 
 
 # ---------------------------------------------------------------------------
@@ -655,13 +673,8 @@ def fit_sensor(entries, regs, sensor):
     if low:
         flags |= FLAG_LOW_CONSENSUS
 
-    # Labeling velocity
-    if not low:
-        labeling = tuple(stream[winner[2]][:3])
-    elif cfg.prior_valid and not prior_rejected:
-        labeling = vp
-    else:
-        labeling = None
+    # Labeling velocity until the refiner replaces it
+    labeling = vp if cfg.prior_valid and not prior_rejected else None
 
     return {
         "N": len(entries),
@@ -684,7 +697,48 @@ def fit_sensor(entries, regs, sensor):
         "best_env": best_env,
         "flags": flags,
         "labeling": labeling,
+        "prior_labeling": labeling,
     }
+
+
+def refine_fitted(entries, cfg, sensor, trail):
+    """Refiner result of a fitted sensor, with its flags and labeling velocity applied to the trail."""
+    run = not trail["flags"] & FLAG_LOW_CONSENSUS
+    fallback = trail["vp"] if cfg.prior_valid else (0, 0, 0)
+    store = [(e["u"][0], e["u"][1], e["u"][2], e["doppler"], e["weight"], e["weight"] > 0) for e in entries]
+    refined = refiner_model.refine_sensor(store, len(entries), cfg, sensor, run, trail["mode"] == 3,
+                                          trail["winner"], fallback)
+    trail["flags"] |= refined.flags_added
+    if refined.refined and refined.usable:
+        trail["labeling"] = tuple(refined.vel)
+    trail["refiner"] = refined
+    return refined
+
+
+def unrefined(sensor, cfg):
+    return refiner_model.refine_sensor([], 0, cfg, sensor, False, False, (0, 0, 0), (0, 0, 0))
+
+
+def fusion_fields(cfg):
+    """Active registers that fusion reads."""
+    return {
+        "fit3d": cfg.fit3d,
+        "sensor_count": cfg.sensor_count,
+        "prior_valid": cfg.prior_valid,
+        "prior_speed": cfg.prior_speed,
+        "prior_yaw": cfg.prior_yaw,
+        "alpha_shift": cfg.regs[MONITOR] & 0xF,
+        "min_speed": cfg.regs[MONITOR] >> 16,
+        "monitor_thr": cfg.regs[MONITOR_THR],
+        "mount_x": list(cfg.mount_x),
+        "mount_y": list(cfg.mount_y),
+        "mount_z": list(cfg.mount_z),
+        "mount_yaw": list(cfg.mount_yaw),
+    }
+
+
+def new_monitor_state():
+    return fusion.new_monitor_state() if fusion else None
 
 
 # ---------------------------------------------------------------------------
@@ -791,12 +845,14 @@ def _saturate_unsigned(value, bits):
     return min(value, (1 << bits) - 1)
 
 
-def run_frame(regs, mem, frame_number=1, read_error_bursts=(), write_error_bursts=()):
+def run_frame(regs, mem, frame_number=1, read_error_bursts=(), write_error_bursts=(), monitor_state=None):
     """One frame as seen at the ports, registers and memory.
 
     Error bursts are (kind, sensor, burst_index) with kind 'desc', 'list',
     'label' or 'ego'. A 'list' item may carry a fourth element, the first
-    error beat within the burst (0 when left out).
+    error beat within the burst (0 when left out). monitor_state is the
+    mount-yaw monitor state left by the previous frame since reset (None
+    after reset); the state after this frame is result.monitor_state.
     """
     legal, reason = check_config(regs)
     if not legal:
@@ -807,6 +863,10 @@ def run_frame(regs, mem, frame_number=1, read_error_bursts=(), write_error_burst
     drops = {"invalid": 0, "range": 0, "snr": 0, "elev": 0}
     axi_error = False
     sensor_count = cfg.sensor_count
+    if fusion and monitor_state is None:
+        monitor_state = fusion.new_monitor_state()
+    if fusion:
+        monitor_state = fusion.commit_monitor(monitor_state, fusion_fields(cfg))
 
     # Descriptor table
     descriptors = []
@@ -851,8 +911,9 @@ def run_frame(regs, mem, frame_number=1, read_error_bursts=(), write_error_burst
             result.sensors.append(_missing_trail(count, FAIL_READ, flags))
             continue
 
-        # Fit and label
+        # Fit, refine and label
         trail = fit_sensor(entries, cfg, sensor)
+        refine_fitted(entries, cfg, sensor, trail)
         period = wrap_constants(cfg.vunamb[sensor])[0]
         words = [label_entry(entry, trail["labeling"], cfg.t, cfg.t_move, cfg.unfold, period)
                  for entry in entries]
@@ -862,6 +923,29 @@ def run_frame(regs, mem, frame_number=1, read_error_bursts=(), write_error_burst
         result.sensors.append(trail)
         if count:
             label_writes.append((sensor, descriptor["label_addr"], words))
+
+    # Refiner results of sensors not fitted
+    for sensor, trail in enumerate(result.sensors):
+        if "refiner" not in trail:
+            trail["refiner"] = unrefined(sensor, cfg)
+
+    # Fusion
+    fused = None
+    if fusion:
+        members = []
+        for sensor, trail in enumerate(result.sensors):
+            refined = trail["refiner"]
+            refined.mount_x = cfg.mount_x[sensor]
+            refined.mount_y = cfg.mount_y[sensor]
+            refined.mount_z = cfg.mount_z[sensor]
+            refined.mount_yaw = cfg.mount_yaw[sensor]
+            members.append(refined)
+        fused, monitor_state = fusion.fuse_frame(fusion_fields(cfg), members, monitor_state)
+        for sensor, trail in enumerate(result.sensors):
+            if fused.misaligned[sensor]:
+                trail["flags"] |= FLAG_MOUNT_MISALIGNED
+    result.fusion = fused
+    result.monitor_state = monitor_state
 
     # Label writes
     for sensor, address, words in label_writes:
@@ -884,6 +968,11 @@ def run_frame(regs, mem, frame_number=1, read_error_bursts=(), write_error_burst
     ego[0] = frame_number & 0xFFFFFFFF
     ego[1] = frame_flags & 0xFF
     ego[7] = (cfg.fit3d << 1) | (sensor_count << 8)
+    if fused:
+        ego[1] |= FLAG_DEGENERATE if fused.degenerate else 0
+        ego[2:7] = fused.twist_words
+        ego[7] = fused.status_word
+        ego[8:23] = fused.cov_words
     for sensor, trail in enumerate(result.sensors):
         word, shift = divmod(sensor, 2)
         ego[23 + word] |= (trail["inliers"] & 0x1FFF) << (16 * shift)
@@ -924,8 +1013,23 @@ def run_frame(regs, mem, frame_number=1, read_error_bursts=(), write_error_burst
             values[R_SETS] = (trail["I"] & 0x7FF) | ((trail["flags"] & 0xFF) << 16)
             values[R_SPAN] = (trail["spans"]["az"] & 0x3F) | ((trail["spans"]["el"] & 0x3F) << 8) | \
                 ((trail["A"] & 0x1FFF) << 16)
+        if fused:
+            values[R_YAW_ERR] = fused.yaw_err[sensor] & 0xFFFFFFFF
         for base, value in values.items():
             readouts[sensor_reg(base, sensor)] = value
+
+        # Refined read-outs
+        refined = result.sensors[sensor]["refiner"] if sensor < len(result.sensors) else None
+        base = RF_BASE + RF_STRIDE * sensor
+        words = [0] * 11
+        if refined is not None and refined.refined:
+            words[0:3] = [component & 0xFFFFFFFF for component in refined.vel]
+            words[3] = refined.var
+            words[4] = (refined.inliers & 0x1FFF) | ((refined.fixed & 7) << 16) | (1 << 24) | \
+                ((1 if refined.usable else 0) << 25)
+            words[5:11] = refined.cov_words
+        for index, value in enumerate(words):
+            readouts[base + 4 * index] = value
     result.readouts = readouts
 
     # Memory after the frame

@@ -122,6 +122,8 @@ def default_params(kind, rng):
         "truck_sensor": None,
         "mover_speed": (2.0, 15.0),
         "sign_sensor": None,
+        "el_follow": None,
+        "snr_max": 40.0,
     }
     if kind == "movers":
         params["outlier_fraction"] = 0.4
@@ -225,6 +227,10 @@ def make_detection(rng, params, sensor, rotation, v_sensor, fov, mover, truck_ne
             target = np.array([speed * math.cos(heading), speed * math.sin(heading), 0.0])
     azimuth = binary_angle(azimuth_deg)
     elevation = binary_angle(elevation_deg)
+
+    # Make uz a fixed multiple of uy in the sensor frame
+    if params["el_follow"] is not None and not truck_near:
+        elevation = binary_angle(math.degrees(math.atan(params["el_follow"] * math.sin(angle_radians(azimuth)))))
     u = direction_float(azimuth, elevation, rotation)
 
     # Doppler with noise and aliasing
@@ -238,7 +244,7 @@ def make_detection(rng, params, sensor, rotation, v_sensor, fov, mover, truck_ne
         "azimuth": azimuth,
         "elevation": elevation,
         "doppler": doppler,
-        "snr": int(round(float(rng.uniform(10.0, 40.0)) / SNR_LSB)),
+        "snr": int(round(float(rng.uniform(min(10.0, params["snr_max"] - 0.5), params["snr_max"])) / SNR_LSB)),
         "flags": 0,
     }
     truth = {

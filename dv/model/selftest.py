@@ -10,7 +10,7 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from model import hem_model, registers, scenes  # noqa: E402
-from model.fixed import cordic, cordic_float, sat, sensor_direction, vehicle_direction  # noqa: E402
+from model.fixed import cordic, cordic_float, sat, sensor_direction, trig, vehicle_direction  # noqa: E402
 
 RESULTS = {"passed": 0, "failed": 0}
 
@@ -28,30 +28,36 @@ def check(name, condition, detail=""):
 
 def test_cordic():
     worst = 0.0
+    largest = 0
     for angle in range(65536):
-        c, s = cordic(angle)
+        largest = max(largest, *(abs(value) for value in cordic(angle)))
+        c, s = trig(angle)
         fc, fs = cordic_float(angle)
-        worst = max(worst, abs(c - fc * 131072), abs(s - fs * 131072))
-    check("cordic_all_angles", worst <= 2.0, f"worst {worst:.3f} LSB")
+        worst = max(worst, abs(c - fc * 262144), abs(s - fs * 262144))
+    check("cordic_range", largest <= (1 << 26) + 4, f"largest {largest - (1 << 26):+d} from 2^26")
+    check("cordic_all_angles", worst <= 2.0, f"worst {worst:.3f} Q2.18 LSB")
 
 
 def test_directions():
     rng = random.Random(7)
     worst = 0.0
+    largest = 0
     for _ in range(3000):
         az = rng.randrange(65536)
         el = rng.randrange(-0x2000, 0x2000) & 0xFFFF
         yaw, pitch, roll = rng.randrange(65536), rng.randrange(-0x400, 0x400) & 0xFFFF, \
             rng.randrange(-0x400, 0x400) & 0xFFFF
         rotation = hem_model.mount_matrix(yaw, pitch, roll)
+        largest = max(largest, *(abs(value) for row in rotation for value in row))
         u = vehicle_direction(rotation, sensor_direction(az, el))
         reference = scenes.direction_float(az, el, scenes.rotation_float(yaw, pitch, roll)) * 131072
         worst = max(worst, max(abs(u[i] - reference[i]) for i in range(3)))
     check("vehicle_direction_vs_float64", worst <= 6.0, f"worst {worst:.3f} LSB")
+    check("mount_entry_range", largest <= (1 << 18) + 1, f"largest {largest - (1 << 18):+d} from 2^18")
 
     rotation = hem_model.mount_matrix(0, 0, 0)
-    check("mount_identity", rotation[0][0] >= 131070 and rotation[1][1] >= 131070 and rotation[2][2] >= 131070
-          and all(abs(rotation[i][j]) <= 2 for i in range(3) for j in range(3) if i != j), str(rotation))
+    check("mount_identity", rotation[0][0] >= 262140 and rotation[1][1] >= 262140 and rotation[2][2] >= 262140
+          and all(abs(rotation[i][j]) <= 4 for i in range(3) for j in range(3) if i != j), str(rotation))
 
 
 # LFSR
@@ -302,6 +308,224 @@ def test_float_ref():
     check("float_ref_exact_data", float(np.max(np.abs(solution - velocity))) < 1e-9)
 
 
+# Solver floating point and LDL
+
+def test_emf_operations():
+    from model import emf
+    check("emf_norm_short", emf.norm(0, 1, 0) == emf.ONE)
+    check("emf_norm_round_carry", emf.norm(0, (1 << 31) - 1, 0) == (0, 1 << 29, 2))
+    check("emf_norm_round_half_up", emf.norm(1, (1 << 30) + 1, 0) == (1, (1 << 29) + 1, 1)
+          and emf.norm(0, (1 << 30) + 2, 0) == (0, (1 << 29) + 1, 1))
+    check("emf_norm_overflow", emf.norm(1, 1, 600) == (1, (1 << 30) - 1, 511))
+    check("emf_norm_underflow", emf.norm(0, 1, -484) == emf.ZERO and emf.norm(0, 1, -483) == (0, 1 << 29, -512))
+    check("emf_fl", emf.fl(-3, -2) == (1, 3 << 28, -30) and emf.fl(0, 9) == emf.ZERO)
+    check("emf_neg", emf.neg(emf.ONE) == (1, 1 << 29, -29) and emf.neg(emf.ZERO) == emf.ZERO)
+    check("emf_mul", emf.fmul(emf.fl(3, 0), emf.fl(-5, 1)) == emf.fl(-30, 0)
+          and emf.fmul(emf.ZERO, emf.ONE) == emf.ZERO)
+    check("emf_add_exact", emf.fadd(emf.fl(3, 0), emf.fl(-5, 0)) == emf.fl(-2, 0)
+          and emf.fadd(emf.ONE, emf.neg(emf.ONE)) == emf.ZERO)
+    # smaller operand truncated, not rounded
+    check("emf_add_truncates", emf.fadd(emf.ONE, emf.fl(3, -30)) == (0, (1 << 29) + 1, -29)
+          and emf.fadd(emf.ONE, emf.fl(3, -31)) == emf.ONE
+          and emf.fsub(emf.ONE, emf.fl(3, -30)) == (0, (1 << 30) - 2, -30))
+    check("emf_recip", emf.frecip(emf.ONE) == emf.ONE
+          and emf.frecip(emf.fl(-3, 0)) == (1, 715827882, -31))
+    check("emf_tofix", emf.tofix(emf.fl(3, -1), 0, 8) == 2 and emf.tofix(emf.fl(-3, -1), 0, 8) == -2
+          and emf.tofix(emf.fl(1000, 0), 0, 8) == 127 and emf.tofix(emf.fl(-1000, 0), 0, 8) == -128
+          and emf.tofix(emf.fl(5, -40), 0, 8) == 0 and emf.tofix(emf.fl(7, 3), -2, 12) == 224)
+    check("emf_compare", emf.lt(emf.fl(-7, 0), emf.fl(-3, 0)) and emf.gt(emf.fl(1, -480), emf.ZERO)
+          and emf.fl(1, -500) == emf.ZERO
+          and emf.le(emf.ONE, emf.fl(2, -1)) and emf.cmp(emf.fl(1, 3), emf.fl(8, 0)) == 0)
+    word = emf.pack(emf.fl(-1, 0))
+    check("emf_pack", word == (1 << 40) | ((-29 & 0x3FF) << 30) | (1 << 29)
+          and emf.unpack(word) == emf.fl(-1, 0) and emf.pack(emf.ZERO) == 0)
+    check("emf_constants", abs(emf.to_float(emf.DEG2RAD) / (math.pi / 180) - 1) < 2 ** -29
+          and abs(emf.to_float(emf.BAM) / (65536 / (2 * math.pi)) - 1) < 2 ** -29)
+
+    rng = random.Random(11)
+    ok = True
+    for _ in range(3000):
+        a = emf.fl(rng.randrange(-2 ** 40, 2 ** 40), rng.randrange(-60, 60))
+        b = emf.fl(rng.randrange(-2 ** 40, 2 ** 40), rng.randrange(-60, 60))
+        for value in (emf.fmul(a, b), emf.fadd(a, b), emf.fsub(a, b)):
+            ok &= emf.is_valid(value) and emf.unpack(emf.pack(value)) == value
+        product = emf.exact(a) * emf.exact(b)
+        if product:
+            ok &= abs(emf.exact(emf.fmul(a, b)) / product - 1) <= Fraction(1, 2 ** 30)
+        total = emf.exact(a) + emf.exact(b)
+        if total:
+            ok &= abs(emf.exact(emf.fadd(a, b)) - total) <= abs(total) * Fraction(1, 2 ** 28) + \
+                max(abs(emf.exact(a)), abs(emf.exact(b))) * Fraction(1, 2 ** 28)
+    check("emf_random_operations", ok)
+
+
+def test_ldl():
+    import numpy as np
+    from model import emf
+    Z = emf.ZERO
+
+    def square(values):
+        matrix = [Z] * 15
+        for j in range(5):
+            for k in range(j, 5):
+                if j < len(values) and k < len(values):
+                    matrix[emf.upper_index(j, k)] = emf.fl(values[j][k], 0)
+        return matrix
+
+    def ints(values):
+        return [emf.fl(v, 0) for v in values] + [Z] * (5 - len(values))
+
+    x, failed, inverse = emf.ldl_solve(2, square([[4, 0], [0, 2]]), ints([8, 2]), ints([0, 0]), 0, True)
+    check("ldl_diagonal", x == [emf.fl(2, 0), emf.ONE, Z, Z, Z] and failed == 0
+          and inverse[0] == emf.fl(1, -2) and inverse[5] == emf.fl(1, -1) and inverse[1] == Z)
+
+    x, failed, _ = emf.ldl_solve(2, square([[2, 1], [1, 2]]), ints([3, 3]), ints([0, 0]), 0, False)
+    # recip(1.5) is inexact, traced by hand through the substitution
+    check("ldl_coupled", failed == 0 and x[:2] == [(0, (1 << 29) + 1, -29), (0, (1 << 30) - 1, -30)], str(x[:2]))
+
+    # singular: the second pivot is zero and holds vy at its fallback
+    x, failed, inverse = emf.ldl_solve(2, square([[1, 1], [1, 1]]), ints([5, 5]), ints([0, 3]), 0, True)
+    check("ldl_singular_fallback", failed == 2 and x[:2] == [emf.fl(2, 0), emf.fl(3, 0)]
+          and inverse[0] == emf.ONE and inverse[1] == Z and inverse[5] == Z)
+
+    # pivot test against the diagonal times 2^-10
+    small = [[emf.ONE, emf.ONE], [emf.ONE, emf.fl(2049, -11)]]
+    just = [[emf.ONE, emf.ONE], [emf.ONE, emf.fl(513, -9)]]
+    for name, rows, expect in (("ldl_pivot_ratio_fails", small, 2), ("ldl_pivot_ratio_passes", just, 0)):
+        matrix = [Z] * 15
+        matrix[0], matrix[1], matrix[5] = rows[0][0], rows[0][1], rows[1][1]
+        _, failed, _ = emf.ldl_solve(2, matrix, ints([1, 1]), ints([0, 0]), 0, False)
+        check(name, failed == expect, f"failed {failed}")
+
+    # input mask and ignored states
+    matrix = square([[4, 1, 9, 9, 9], [1, 2, 9, 9, 9], [9, 9, 9, 9, 9], [9, 9, 9, 9, 9], [9, 9, 9, 9, 9]])
+    x, failed, inverse = emf.ldl_solve(3, matrix, ints([9, 4, 7, 7, 7]), ints([0, 0, 1, 5, 5]), 0b100, True)
+    # rows 0..1 with x2 held at 1: [4 1; 1 2] x = [9 - 9, 4 - 9]
+    check("ldl_held_input", failed == 0 and x[2] == emf.ONE and x[3] == Z and x[4] == Z
+          and abs(emf.to_float(x[0]) - 5 / 7) < 1e-8 and abs(emf.to_float(x[1]) + 20 / 7) < 1e-8
+          and all(inverse[emf.upper_index(i, 2)] == Z for i in range(3)), str([emf.to_float(v) for v in x]))
+
+    x, failed, _ = emf.ldl_solve(2, square([[-1, 0], [0, 1]]), ints([1, 1]), ints([7, 0]), 0, False)
+    check("ldl_negative_pivot", failed == 1 and x[0] == emf.fl(7, 0) and x[1] == emf.ONE)
+
+    x, failed, _ = emf.ldl_solve(5, [Z] * 15, ints([1] * 5), ints([1, 2, 3, 4, 5]), 0, False)
+    check("ldl_zero_matrix", failed == 31 and x == ints([1, 2, 3, 4, 5]))
+
+    # float64 agreement on well-conditioned systems
+    rng = np.random.default_rng(5)
+    worst_x = 0.0
+    worst_p = 0.0
+    for trial in range(300):
+        n = int(rng.integers(1, 6))
+        basis, _ = np.linalg.qr(rng.normal(size=(n, n)))
+        scale = 10.0 ** rng.uniform(-6, 6)
+        spd = basis @ np.diag(rng.uniform(1.0, 30.0, n)) @ basis.T * scale
+        rhs = rng.normal(size=n) * scale
+        scaled = [Z] * 15
+        for j in range(n):
+            for k in range(j, n):
+                value = spd[j, k]
+                scaled[emf.upper_index(j, k)] = emf.norm(value < 0, int(abs(value) * 2 ** 90), -90)
+        spd = np.array([[emf.to_float(scaled[emf.upper_index(j, k)]) for k in range(n)] for j in range(n)])
+        b = [emf.norm(r < 0, int(abs(r) * 2 ** 90), -90) for r in rhs]
+        rhs = np.array([emf.to_float(v) for v in b])
+        x, failed, inverse = emf.ldl_solve(n, scaled, b + [Z] * (5 - n), [Z] * 5, 0, True)
+        reference = np.linalg.solve(spd, rhs)
+        reference_inverse = np.linalg.inv(spd)
+        got = np.array([emf.to_float(v) for v in x[:n]])
+        worst_x = max(worst_x, float(np.max(np.abs(got - reference)) / np.max(np.abs(reference))))
+        got_inverse = np.array([[emf.to_float(inverse[emf.upper_index(j, k)]) for k in range(n)] for j in range(n)])
+        worst_p = max(worst_p, float(np.max(np.abs(got_inverse - reference_inverse)) / np.max(np.abs(reference_inverse))))
+        if failed:
+            worst_x = math.inf
+    check("ldl_vs_float64", worst_x < 1e-6 and worst_p < 1e-6, f"x {worst_x:.2e} inverse {worst_p:.2e}")
+
+
+# Refiner
+
+def refiner_reference(scene, result, sensor):
+    """float64 least squares over the pass-3 inliers and weights, minus the model's velocity, in m/s."""
+    import numpy as np
+    from model import float_ref
+    from model.registers import Config
+    cfg = Config(scene.regs)
+    refined = result.sensors[sensor]["refiner"]
+    last = refined.passes[-1]
+    descriptor = hem_model.parse_descriptor(scene.mem.read_beat(cfg.desc_addr + 16 * sensor))
+    records = [scene.mem.read_beat(descriptor["list_addr"] + 16 * i) for i in range(descriptor["count"])]
+    entries = hem_model.ingest_list(records, cfg, sensor)[0]
+    period = 8 * cfg.vunamb[sensor] if cfg.unfold else 0
+    chosen = [entries[i] for i in last.inlier_index]
+    unfolded = []
+    for entry in chosen:
+        k = hem_model.wrap(hem_model.residual(entry["u"], entry["doppler"], last.start), period)[1]
+        unfolded.append((4 * entry["doppler"] + k * period) / 2048.0)
+    u = float_ref.directions([e["azimuth"] for e in chosen], [e["elevation"] for e in chosen],
+                             float_ref.mount_rotation(cfg, sensor))
+    reference = float_ref.lsq_fit(u, unfolded, np.array(last.q, dtype=float), "3d" if refined.m == 3 else "2d")
+    return np.array(refined.vel) / 2048.0 - reference
+
+
+def test_refiner():
+    import numpy as np
+    from model import emf, refiner
+    table = refiner.huber_table()
+    check("huber_table", table[16] == 256 and table[17] == 241 and table[32] == 128 and table[63] == 65
+          and refiner.huber_scale(0) == 1 << 24 and refiner.huber_scale(16383) == 1024)
+
+    idle = refiner.refine_sensor([(1 << 16, 0, 0, 5, 9, True)] * 8, 8, {}, 0, False, True, (100, 0, 0), (0, 0, 0))
+    check("refiner_not_run", not idle.refined and not idle.usable and idle.vel == (0, 0, 0) and idle.var == 0
+          and idle.cov_words == [0] * 6 and idle.info == [emf.ZERO] * 6 and idle.flags_added == 0)
+
+    # agreement with a float64 solve over the same inliers and weights
+    worst = 0.0
+    count = 0
+    for kind, seeds in (("static", (1, 2)), ("movers", (3, 4)), ("random", (5, 6, 7, 8)), ("highway_alias", (9,))):
+        for seed in seeds:
+            scene = scenes.generate(kind, seed)
+            result = hem_model.run_frame(scene.regs, scene.mem)
+            for sensor, trail in enumerate(result.sensors):
+                if trail["refiner"].refined and trail["refiner"].inliers >= 8:
+                    worst = max(worst, float(np.max(np.abs(refiner_reference(scene, result, sensor)))))
+                    count += 1
+    check("refiner_vs_float64", count > 20 and worst < 0.002, f"{count} sensors, worst {1000 * worst:.3f} mm/s")
+
+    # information, vector and covariance agree with each other
+    scene = scenes.generate("static", 5, sensors=1, mode="3d")
+    refined = hem_model.run_frame(scene.regs, scene.mem).sensors[0]["refiner"]
+    order = refiner.INFO_ORDER
+    info = np.zeros((3, 3))
+    cov = np.zeros((3, 3))
+    for position, (row, col) in enumerate(order):
+        info[row, col] = info[col, row] = emf.to_float(refined.info[position])
+        cov[row, col] = cov[col, row] = refined.cov[position] / 2.0 ** 24
+    velocity = np.array(refined.vel) / 2048.0
+    vector = np.array([emf.to_float(value) for value in refined.infovec])
+    check("refiner_info_consistent", refined.m == 3 and refined.fixed == 0
+          and np.allclose(vector, info @ velocity, rtol=1e-6)
+          and np.allclose(np.linalg.inv(info), cov, rtol=1e-3, atol=2.0 ** -23), f"var {refined.var}")
+
+    # variance of m + 1 detections and its floor
+    scene = scenes.generate("static", 6, sensors=1, n=3, noise=0.02)
+    scene.regs[0x090] = 3
+    for floor in (0, 60000):
+        scene.regs[0x094] = floor
+        refined = hem_model.run_frame(scene.regs, scene.mem).sensors[0]["refiner"]
+        last = refined.passes[-1]
+        check(f"refiner_m_plus_1_floor_{floor}", refined.refined and refined.inliers == 3
+              and refined.var == max(floor, last.S), f"var {refined.var} S {last.S}")
+
+    # uz a multiple of uy: the vz pivot fails and vz holds its fallback
+    scene = scenes.generate("static", 7, sensors=1, mode="3d", el_follow=0.3, vz=0.0, pitch_rate=0.0, prior=True)
+    scene.regs[0x074] = 0
+    trail = hem_model.run_frame(scene.regs, scene.mem).sensors[0]
+    refined = trail["refiner"]
+    check("refiner_vertical_pivot", refined.m == 3 and refined.fixed == 4 and refined.vel[2] == 0
+          and refined.flags_added & 1 and trail["flags"] & 1 and refined.usable
+          and refined.cov_words[2] == refined.cov_words[4] == refined.cov_words[5] == 0,
+          f"fixed {refined.fixed} failed {refined.failed}")
+
+
 # Frame level
 
 def test_frames():
@@ -328,9 +552,10 @@ def test_frames():
           and result.readouts[registers.ERR_RRESP] == 1 and result.readouts[registers.STATUS] == 8
           and result.sensors[0]["winner"] == base.sensors[0]["winner"], f"flags {flags:#x}")
 
+    # no usable sensor fails every twist pivot, which sets DEGENERATE in the frame flags
     result = hem_model.run_frame(scene.regs, scene.mem, read_error_bursts=[("desc", 0, 0)])
     check("read_error_desc", all(t["flags"] == 0x2C for t in result.sensors) and not result.labels
-          and result.ego_words[1] == 0x2C)
+          and result.ego_words[1] == 0x2D)
 
     result = hem_model.run_frame(scene.regs, scene.mem, write_error_bursts=[("label", 2, 0), ("ego", 0, 0)])
     check("write_errors", result.sensors[2]["flags"] & 0x40 and result.readouts[registers.ERR_BRESP] == 2
@@ -371,7 +596,7 @@ def main():
     print("model self-test", flush=True)
     for test in (test_cordic, test_directions, test_lfsr, test_draw_sets, test_solve_set, test_wrap,
                  test_score_batch, test_nreq, test_label, test_config, test_memory,
-                 test_spans_and_batches, test_float_ref, test_frames, test_error_injection):
+                 test_spans_and_batches, test_float_ref, test_emf_operations, test_ldl, test_refiner, test_frames, test_error_injection):
         print(f"running {test.__name__}", flush=True)
         try:
             test()

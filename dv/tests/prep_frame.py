@@ -16,6 +16,7 @@ from model import hem_model, scenes  # noqa: E402
 ID, CTRL, STATUS, IRQ_STATUS, IRQ_ENABLE, FRAME_COUNT, FRAME_CYCLES = 0x000, 0x004, 0x008, 0x00C, 0x010, 0x014, 0x018
 MODE, BUDGET, SEED, DESC_ADDR_LO, EGO_ADDR_LO = 0x040, 0x044, 0x048, 0x04C, 0x054
 INLIER_THR, MOVE_THR, ALIAS_STEP, MIN_INLIERS = 0x068, 0x06C, 0x088, 0x090
+RF_BASE, RF_STRIDE, RF_WORDS = 0x400, 0x40, 11
 ERR_BUSY, ERR_CONFIG, ERR_DESC, ERR_RRESP, ERR_BRESP = 0x200, 0x204, 0x208, 0x20C, 0x210
 VUNAMB = 0x118
 SENSORS = 6
@@ -37,6 +38,9 @@ for _sensor in range(SENSORS):
         NAMES[0x100 + 0x20 * _sensor + 4 * _offset] = f"{_name}.s{_sensor}"
     for _offset, _name in enumerate(("R_VX", "R_VY", "R_VZ", "R_FIT", "R_SETS", "R_SPAN", "R_YAW_ERR")):
         NAMES[0x300 + 0x20 * _sensor + 4 * _offset] = f"{_name}.s{_sensor}"
+    for _offset, _name in enumerate(("RF_VX", "RF_VY", "RF_VZ", "RF_VAR", "RF_STAT", "RF_COV_XX", "RF_COV_XY",
+                                     "RF_COV_XZ", "RF_COV_YY", "RF_COV_YZ", "RF_COV_ZZ")):
+        NAMES[RF_BASE + RF_STRIDE * _sensor + 4 * _offset] = f"{_name}.s{_sensor}"
 
 # Reset value and implemented bits of every readable register
 RESET = {
@@ -56,11 +60,13 @@ for _sensor in range(SENSORS):
     for _offset in range(7):
         RESET[0x100 + 0x20 * _sensor + 4 * _offset] = (0, 0xFFFF)
         RESET[0x300 + 0x20 * _sensor + 4 * _offset] = (0, 0xFFFFFFFF)
+    for _offset in range(RF_WORDS):
+        RESET[RF_BASE + RF_STRIDE * _sensor + 4 * _offset] = (0, 0xFFFFFFFF)
 SHADOW = sorted(offset for offset in RESET if 0x040 <= offset < 0x1C0)
 READ_ONLY = [ID, STATUS, FRAME_COUNT, FRAME_CYCLES, 0x220, 0x224, 0x228, 0x22C] + \
     [offset for offset in RESET if offset >= 0x300]
 UNMAPPED = [0x01C, 0x03C, 0x0A4, 0x0FC, 0x11C, 0x1BC, 0x1C0, 0x1FC, 0x214, 0x21C, 0x230, 0x2FC, 0x31C, 0x3C0,
-            0x400, 0xFFC]
+            0x3FC, 0x42C, 0x43C, 0x56C, 0x580, 0xFFC]
 
 # Bus timing presets: read latency range, then stall percentages on AR, R, AW, W, B
 BUS = {
@@ -77,14 +83,21 @@ TIMING_KEYS = ("rd_lat_min", "rd_lat_max", "ar_stall", "r_gap", "aw_stall", "w_s
 # Scene overrides and how to read them
 OVERRIDES = {
     "sensors": int, "mode": str, "budget": int, "seed_reg": int, "noise": float, "outlier_fraction": float,
-    "speed": float, "yaw_rate": float, "prior_error": float, "alias_k": int, "gate_fraction": float,
-    "vunamb": float, "unfold": lambda text: text == "1", "prior": lambda text: text == "1",
+    "speed": float, "yaw_rate": float, "vz": float, "pitch_rate": float, "prior_error": float, "alias_k": int,
+    "gate_fraction": float, "vunamb": float, "unfold": lambda text: text == "1", "prior": lambda text: text == "1",
     "early_stop": lambda text: text == "1",
     "n": lambda text: [int(part) for part in text.split(",")] if "," in text else int(text),
     "desc_errors": lambda text: [None if part == "none" else part for part in text.split(",")],
 }
+# Register overrides applied after the scene is generated
+REGISTER_OPTIONS = {
+    "inlier_thr": INLIER_THR, "move_thr": MOVE_THR, "spread_cos": 0x070, "cond_thr": 0x074, "span_min": 0x078,
+    "envelope": 0x084, "alias_step": ALIAS_STEP, "consensus": 0x08C, "min_inliers": MIN_INLIERS,
+    "noise_var": 0x094, "huber": 0x098, "monitor": 0x09C, "monitor_thr": 0x0A0,
+}
+SCENE_ONLY = {"el_follow": float, "snr_max": float}
 FLOW_KEYS = ("flow", "exokay", "kinds", "overlap", "ignored_bits", "kind", "scene_seed", "seed", "bus", "frames", "rerr", "werr", "at", "limit", "latency",
-             "random_init", "wall") + TIMING_KEYS
+             "random_init", "wall", "truth_sigma") + TIMING_KEYS + tuple(REGISTER_OPTIONS)
 
 
 def parse_plusargs(words):
@@ -93,7 +106,7 @@ def parse_plusargs(words):
         if not word.startswith("+"):
             raise SystemExit(f"prep_frame: '{word}' is not a plusarg")
         key, _, value = word[1:].partition("=")
-        if key not in OVERRIDES and key not in FLOW_KEYS:
+        if key not in OVERRIDES and key not in FLOW_KEYS and key not in SCENE_ONLY:
             raise SystemExit(f"prep_frame: unknown option +{key}")
         options[key] = value
     return options
@@ -226,15 +239,23 @@ def expected_bursts(regs, memory, result, read_errors):
     return bursts
 
 
-def run_model(regs, memory, frame_number, read_errors=(), write_errors=()):
+def run_model(regs, memory, frame_number, read_errors=(), write_errors=(), monitor=None):
+    """Model of one frame. monitor is the previous result of the same run since reset, or None."""
     began = time.time()
+    state = monitor.monitor_state if monitor is not None else None
     result = hem_model.run_frame(regs, memory, frame_number=frame_number, read_error_bursts=read_errors,
-                                 write_error_bursts=write_errors)
+                                 write_error_bursts=write_errors, monitor_state=state)
     result.bursts = expected_bursts(regs, memory, result, read_errors)
     print(f"model frame {frame_number}: {len(result.writes)} bytes written, {time.time() - began:.1f} s", flush=True)
     for sensor, trail in enumerate(result.sensors):
         print(f"  sensor {sensor}: N {trail['N']} A {trail['A']} H {trail['H']} I {trail['I']} "
               f"inliers {trail['inliers']} flags 0x{trail['flags']:02x} winner {trail['winner']}", flush=True)
+        refined = trail.get("refiner")
+        if refined is not None and refined.refined:
+            print(f"    refined {refined.vel} n {refined.inliers} var {refined.var} fixed {refined.fixed} "
+                  f"usable {int(refined.usable)}", flush=True)
+    if getattr(result, "fusion", None) is not None:
+        print(f"  twist {result.fusion.twist} status 0x{result.fusion.status_word:08x}", flush=True)
     return result
 
 
@@ -283,9 +304,51 @@ def describe(scene):
 
 def scene_of(options, **extra):
     overrides = {key: OVERRIDES[key](value) for key, value in options.items() if key in OVERRIDES}
+    overrides.update({key: SCENE_ONLY[key](value) for key, value in options.items() if key in SCENE_ONLY})
     overrides.update(extra)
     seed = int(options.get("scene_seed", options.get("seed", "1")))
-    return scenes.generate(options.get("kind", "static"), seed, **overrides)
+    scene = scenes.generate(options.get("kind", "static"), seed, **overrides)
+    apply_registers(scene.regs, options)
+    return scene
+
+
+def apply_registers(regs, options):
+    """Register values given as options, written over the scene's own."""
+    for key, offset in REGISTER_OPTIONS.items():
+        if key in options:
+            regs[offset] = int(options[key], 0)
+    legal, reason = hem_model.check_config(regs)
+    if not legal:
+        raise SystemExit(f"prep_frame: the options make the configuration illegal ({reason})")
+
+
+def check_truth(scene, result, sigmas):
+    """Refined velocity of every usable sensor against the scene's truth.
+
+    The allowance of a component is the given number of standard deviations
+    from the model's own covariance, plus one velocity LSB.
+    """
+    worst = 0.0
+    usable = 0
+    for sensor, trail in enumerate(result.sensors):
+        refined = trail["refiner"]
+        if not refined.usable:
+            continue
+        usable += 1
+        truth = scene.truth["sensors"][sensor]["velocity"]
+        for component in range(3 if refined.m == 3 else 2):
+            variance = refined.cov[(0, 3, 5)[component]] / 2.0 ** 24
+            allowance = sigmas * max(variance, 0.0) ** 0.5 + 1.0 / 2048
+            error = abs(refined.vel[component] / 2048.0 - truth[component])
+            worst = max(worst, error / allowance)
+            print(f"  sensor {sensor} component {component}: refined {refined.vel[component] / 2048.0:.4f} m/s, "
+                  f"truth {truth[component]:.4f} m/s, error {1000 * error:.2f} mm/s, "
+                  f"allowed {1000 * allowance:.2f} mm/s", flush=True)
+    if not usable:
+        raise SystemExit("prep_frame: no usable sensor to compare with the truth")
+    if worst > 1.0:
+        raise SystemExit(f"prep_frame: a refined velocity is {worst:.2f} times its allowance from the truth")
+    print(f"prep_frame: refined velocities within {worst:.2f} of their allowance from the truth", flush=True)
 
 
 def patch_scene(scene, options):
@@ -325,8 +388,11 @@ def frame_flow(script, options):
     script.add("mem memory.txt")
     if "exokay" in options:
         script.add(f"exokay {int(options['exokay'])}")
+    result = None
     for frame in range(1, int(options.get("frames", "1")) + 1):
-        result = run_model(scene.regs, scene.mem, frame, read_errors, write_errors)
+        result = run_model(scene.regs, scene.mem, frame, read_errors, write_errors, monitor=result)
+        if "truth_sigma" in options:
+            check_truth(scene, result, float(options["truth_sigma"]))
         script.add(f"note frame {frame}")
         script.add("logclear")
         configure(script, scene.regs)
@@ -341,6 +407,8 @@ def frame_flow(script, options):
             script.add("wait 4")
             for offset in (0x300, 0x304, 0x30C, 0x310, 0x314):
                 script.read(offset + 0x20 * last, 0)
+            for offset in (0x00, 0x0C, 0x10):
+                script.read(RF_BASE + RF_STRIDE * last + offset, 0)
         check_frame(script, result, scene.meta["ego_addr"], limit)
         if "latency" in options:
             script.add(f"latency {int(options['latency'])}")
@@ -439,7 +507,7 @@ def shadow_flow(script, options):
     second[INLIER_THR] = first[INLIER_THR] + 16
     second[MOVE_THR] = max(second[INLIER_THR], first[MOVE_THR])
     result_first = run_model(first, scene.mem, 1)
-    result_second = run_model(second, scene.mem, 2)
+    result_second = run_model(second, scene.mem, 2, monitor=result_first)
     write_memory(script.out, "memory.txt", scene.mem)
     script.add(f"note {describe(scene)}")
     script.add("timing " + " ".join(str(value) for value in timing_of(options)))
@@ -582,7 +650,9 @@ def stale_flow(script, options):
         second[offset] = first[offset] * 5 // 4
     third = {offset: value for offset, value in first.items() if not 0x100 <= offset < 0x118 + 0x20 * SENSORS
              or (offset - 0x100) % 0x20 == 0x18}
-    results = [run_model(first, scene.mem, 1), run_model(second, scene.mem, 2), run_model(third, scene.mem, 1)]
+    results = [run_model(first, scene.mem, 1)]
+    results.append(run_model(second, scene.mem, 2, monitor=results[0]))
+    results.append(run_model(third, scene.mem, 1))
     write_memory(script.out, "memory.txt", scene.mem)
     script.add(f"note {describe(scene)}")
     script.add("timing " + " ".join(str(value) for value in timing_of(options)))
@@ -614,6 +684,7 @@ def sequence_flow(script, options):
     limit = int(options.get("limit", "2000000"))
     script.add("timing " + " ".join(str(value) for value in timing_of(options)))
     used = set()
+    result = None
     for frame, kind in enumerate(kinds, 1):
         scene = scenes.generate(kind, seed + 1000 * frame)
         pages = {addr >> 12 for addr, _ in scene.mem.beats()}
@@ -626,7 +697,9 @@ def sequence_flow(script, options):
         used |= pages
         name = f"memory_{frame}.txt"
         write_memory(script.out, name, scene.mem)
-        result = run_model(scene.regs, scene.mem, frame)
+        apply_registers(scene.regs, options)
+        result = run_model({**{offset: RESET[offset][0] for offset in SHADOW}, **scene.regs}, scene.mem, frame,
+                           monitor=result)
         script.add(f"note frame {frame}: {describe(scene)}")
         script.add(f"mem {name}")
         script.add("logclear")
