@@ -29,7 +29,9 @@ RefinerResult fields, all zero for a sensor that is not run:
 * cov_words: six 32-bit words xx, xy, xz, yy, yz, zz (tofix(C, -24, 32) as
   unsigned). cov: the same as signed ints.
 * info: six float tuples, infovec: three float tuples (see emf.py), and
-  info_words, infovec_words: the same packed to 41 bits.
+  info_words, infovec_words: the same packed to 41 bits. unrounded_vel: the
+  three float tuples y that infovec multiplies, the unrounded pass-3 result of an
+  active state and fl(v, -11) of a held one.
 * refined, usable: booleans.
 * passes: one PassTrail per pass with the accumulators N (dict (j, l) ->
   int), g (list), S, n, the solve inputs (matrix, rhs, fallback as float
@@ -111,6 +113,7 @@ class RefinerResult:
         self.cov_words = [0] * 6
         self.info = [emf.ZERO] * 6
         self.infovec = [emf.ZERO] * 3
+        self.unrounded_vel = [emf.ZERO] * 3
         self.sv = emf.ZERO
         self.passes = []
 
@@ -265,7 +268,7 @@ def refine_sensor(entries, count, cfg, sensor, run, three_d, winner, fallback):
 
     # Variance
     quotient = last.S // (n - m) if n > m else 0
-    result.var = min(VAR_MAX, max(fields["noise_var"], quotient))
+    result.var = min(VAR_MAX, max(1, fields["noise_var"], quotient))
     sv = emf.fl(result.var, -10)
     result.sv = sv
     weight = recip_or_saturate(sv)
@@ -281,11 +284,21 @@ def refine_sensor(entries, count, cfg, sensor, run, three_d, winner, fallback):
             value = emf.fmul(last.matrix[emf.upper_index(row, col)], weight)
         info[(row, col)] = value
         result.info[position] = value
+
+    # Information vector over the unrounded pass-3 velocity
+    velocity = []
+    for state in range(3):
+        if active(state):
+            velocity.append(emf.fadd(emf.fl(last.start[state], -11), last.x[state]))
+        else:
+            velocity.append(emf.fl(estimate[state], -11))
+    result.unrounded_vel = velocity
+
     for row in range(3):
         total = emf.ZERO
         for col in range(3):
             term = info[(row, col) if row <= col else (col, row)]
-            total = emf.fadd(total, emf.fmul(term, emf.fl(estimate[col], -11)))
+            total = emf.fadd(total, emf.fmul(term, velocity[col]))
         result.infovec[row] = total
 
     # Covariance
@@ -299,7 +312,7 @@ def refine_sensor(entries, count, cfg, sensor, run, three_d, winner, fallback):
 
 
 def recip_or_saturate(value):
-    """recip(sv), taken as the largest value when sv is zero (V = 0 needs a NOISE_VAR of 0)."""
+    """recip(sv), taken as the largest value when sv is zero."""
     if value[1] == 0:
         return (0, (1 << 30) - 1, emf.EXP_MAX)
     return emf.frecip(value)

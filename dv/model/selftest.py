@@ -500,10 +500,14 @@ def test_refiner():
         info[row, col] = info[col, row] = emf.to_float(refined.info[position])
         cov[row, col] = cov[col, row] = refined.cov[position] / 2.0 ** 24
     velocity = np.array(refined.vel) / 2048.0
+    unrounded = np.array([emf.to_float(value) for value in refined.unrounded_vel])
     vector = np.array([emf.to_float(value) for value in refined.infovec])
     check("refiner_info_consistent", refined.m == 3 and refined.fixed == 0
-          and np.allclose(vector, info @ velocity, rtol=1e-6)
+          and np.allclose(vector, info @ unrounded, rtol=1e-6)
           and np.allclose(np.linalg.inv(info), cov, rtol=1e-3, atol=2.0 ** -23), f"var {refined.var}")
+    check("refiner_vector_unrounded", np.all(np.abs(unrounded - velocity) <= 2.0 ** -12 * (1 + 1e-6))
+          and np.any(unrounded * 2048.0 != np.round(unrounded * 2048.0)),
+          f"velocity {velocity} unrounded {unrounded}")
 
     # variance of m + 1 detections and its floor
     scene = scenes.generate("static", 6, sensors=1, n=3, noise=0.02)
@@ -513,7 +517,15 @@ def test_refiner():
         refined = hem_model.run_frame(scene.regs, scene.mem).sensors[0]["refiner"]
         last = refined.passes[-1]
         check(f"refiner_m_plus_1_floor_{floor}", refined.refined and refined.inliers == 3
-              and refined.var == max(floor, last.S), f"var {refined.var} S {last.S}")
+              and refined.var == max(1, floor, last.S), f"var {refined.var} S {last.S}")
+
+    # exact fit with NOISE_VAR 0: V takes the floor of 1 and the information stays finite
+    exact = [(131071, 0, 0, 0, 9, True), (0, 131071, 0, 0, 9, True),
+             (92682, 92682, 0, 0, 9, True), (92682, -92682, 0, 0, 9, True)]
+    refined = refiner.refine_sensor(exact, 4, {0x094: 0}, 0, True, False, (0, 0, 0), (0, 0, 0))
+    check("refiner_zero_noise_floor", refined.passes[-1].S == 0 and refined.var == 1
+          and refined.sv == emf.fl(1, -10) and refined.info[0][1] != 0 and refined.info[0][2] < emf.EXP_MAX,
+          f"var {refined.var} info {refined.info[0]}")
 
     # uz a multiple of uy: the vz pivot fails and vz holds its fallback
     scene = scenes.generate("static", 7, sensors=1, mode="3d", el_follow=0.3, vz=0.0, pitch_rate=0.0, prior=True)
