@@ -1,37 +1,65 @@
 // Detection labeler
 
 module hem_labeler (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire [  13:0] reg_inlier_thr,
-    input  wire [  13:0] reg_move_thr,
-    input  wire          reg_unfold_en,
-    input  wire [  95:0] reg_vunamb,
-    input  wire [ 167:0] frm_wrap_recip,
-    input  wire          hyp_lab_start,
-    input  wire [   2:0] hyp_lab_sensor,
-    input  wire [  12:0] hyp_lab_count,
-    input  wire [  39:0] hyp_lab_label_addr,
-    input  wire          hyp_lab_skip,
-    input  wire          hyp_lab_vel_valid,
-    input  wire [  59:0] hyp_lab_vel,
-    output wire          lab_ready,
-    output wire          lab_done,
-    output wire          lab_scan_valid,
-    output wire [   7:0] lab_scan_row,
-    input  wire          sto_lscan_valid,
-    input  wire [1263:0] sto_lscan_data,
-    output wire          lab_wr_start,
-    output wire [   2:0] lab_wr_sensor,
-    output wire [  39:0] lab_wr_addr,
-    output wire [  12:0] lab_wr_count,
-    output wire          lab_beat_valid,
-    output wire [ 127:0] lab_beat_data,
-    input  wire          dma_lbl_ready
+    clk,
+    rst_n,
+    reg_inlier_thr,
+    reg_move_thr,
+    reg_unfold_en,
+    reg_vunamb,
+    frm_wrap_recip,
+    hyp_lab_start,
+    hyp_lab_sensor,
+    hyp_lab_count,
+    hyp_lab_label_addr,
+    hyp_lab_skip,
+    hyp_lab_vel_valid,
+    hyp_lab_vel,
+    lab_ready,
+    lab_done,
+    lab_scan_valid,
+    lab_scan_row,
+    sto_lscan_valid,
+    sto_lscan_data,
+    lab_wr_start,
+    lab_wr_sensor,
+    lab_wr_addr,
+    lab_wr_count,
+    lab_beat_valid,
+    lab_beat_data,
+    dma_lbl_ready
 );
 
     `include "hem_params.vh"
     `include "hem_formats.vh"
+
+    input wire clk;
+    input wire rst_n;
+    input wire [HEM_THR_W-1:0] reg_inlier_thr;
+    input wire [HEM_THR_W-1:0] reg_move_thr;
+    input wire reg_unfold_en;
+    input wire [HEM_SENSORS*HEM_VU_W-1:0] reg_vunamb;
+    input wire [HEM_SENSORS*HEM_WRAP_RECIP_W-1:0] frm_wrap_recip;
+    input wire hyp_lab_start;
+    input wire [HEM_SENSOR_W-1:0] hyp_lab_sensor;
+    input wire [HEM_COUNT_W-1:0] hyp_lab_count;
+    input wire [HEM_AXI_ADDR_W-1:0] hyp_lab_label_addr;
+    input wire hyp_lab_skip;
+    input wire hyp_lab_vel_valid;
+    input wire [HEM_VEL3_W-1:0] hyp_lab_vel;
+    output wire lab_ready;
+    output wire lab_done;
+    output wire lab_scan_valid;
+    output wire [HEM_ROW_W-1:0] lab_scan_row;
+    input wire sto_lscan_valid;
+    input wire [HEM_LANES*HEM_ENTRY_W-1:0] sto_lscan_data;
+    output wire lab_wr_start;
+    output wire [HEM_SENSOR_W-1:0] lab_wr_sensor;
+    output wire [HEM_AXI_ADDR_W-1:0] lab_wr_addr;
+    output wire [HEM_COUNT_W-1:0] lab_wr_count;
+    output wire lab_beat_valid;
+    output wire [HEM_AXI_DATA_W-1:0] lab_beat_data;
+    input wire dma_lbl_ready;
 
     localparam integer LANES = HEM_LANES;
     localparam integer LABEL_W = 32;
@@ -46,6 +74,9 @@ module hem_labeler (
     localparam integer ROW_TAG_W = 2;
     localparam integer LANE_TAG_W = 2;
     localparam integer FIRST_TAG_W = LANE_TAG_W + ROW_TAG_W;
+    localparam integer GROUP_LANES = 2;
+    localparam integer GROUPS = LANES / GROUP_LANES;
+    localparam integer PERIOD_W = HEM_VU_W + 5;
 
     // Sensor job
     reg                          lab_busy;
@@ -56,9 +87,6 @@ module hem_labeler (
     reg  [      HEM_COUNT_W-1:0] lab_count;
     reg  [   HEM_AXI_ADDR_W-1:0] lab_addr;
     reg                          lab_vel_valid;
-    reg  [       HEM_VEL3_W-1:0] lab_vel;
-    reg  [                 20:0] lab_period;
-    reg  [ HEM_WRAP_RECIP_W-1:0] lab_recip;
     reg  [           THR4_W-1:0] lab_thr4;
     reg  [           THR4_W-1:0] lab_move4;
 
@@ -76,22 +104,24 @@ module hem_labeler (
     wire [        BUF_LEVEL_W:0] lab_rows_held;
     wire [            LANES-1:0] lab_lanes;
     wire [        ROW_TAG_W-1:0] lab_row_tag;
+    wire [      HEM_COUNT_W-1:0] lab_row_first;
+    wire [      HEM_COUNT_W-1:0] lab_row_remaining;
     // Rounded counts keep only their quotient bits
     /* verilator lint_off UNUSEDSIGNAL */
     wire [      HEM_COUNT_W-1:0] lab_rows_up;
-    wire [      HEM_COUNT_W-1:0] lab_row_first;
-    wire [      HEM_COUNT_W-1:0] lab_row_remaining;
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Only the beat count of a partial row is read from the rounded remainder
+    /* verilator lint_off UNUSEDSIGNAL */
     wire [      HEM_COUNT_W-1:0] lab_row_beats_up;
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Residual bank outputs
-    // The row tag rides on lane 0 only, so the other lanes' valid outputs and
-    // wrap indices above the label field are not needed.
-    /* verilator lint_off UNUSEDSIGNAL */
-    wire [            LANES-1:0] lane_valid;
     wire [LANES*FIRST_TAG_W-1:0] lane_tag;
     wire [  LANES*HEM_RES_W-1:0] lane_residual;
     wire [         LANES*12-1:0] lane_unfold;
+    // The row tag rides on lane 0 only, so the other lanes' valid outputs are not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [            LANES-1:0] lane_valid;
     /* verilator lint_on UNUSEDSIGNAL */
     wire [            LANES-1:0] lane_in_range;
 
@@ -112,13 +142,19 @@ module hem_labeler (
     reg  [          BEATS_W-1:0] buf_beats_left;
     wire                         buf_beat_fire;
 
+    // The beat count keeps only the quotient bits of the rounded count
     /* verilator lint_off UNUSEDSIGNAL */
     wire [      HEM_COUNT_W-1:0] lab_beats_up;
     /* verilator lint_on UNUSEDSIGNAL */
     reg  [         HEM_VU_W-1:0] lab_vu_pick;
     reg  [ HEM_WRAP_RECIP_W-1:0] lab_recip_pick;
 
+    wire [       HEM_VEL3_W-1:0] lab_vel_group     [  0:GROUPS-1];
+    wire [         PERIOD_W-1:0] lab_period_group  [  0:GROUPS-1];
+    wire [ HEM_WRAP_RECIP_W-1:0] lab_recip_group   [  0:GROUPS-1];
+
     genvar gl;
+    genvar gg;
 
     // Row geometry
     assign lab_rows_up = hyp_lab_count + 13'd15;
@@ -211,10 +247,7 @@ module hem_labeler (
         lab_thr4  <= {reg_inlier_thr, 2'b00};
         lab_move4 <= {reg_move_thr, 2'b00};
         if (hyp_lab_start && !lab_busy) begin
-            lab_addr   <= hyp_lab_label_addr;
-            lab_vel    <= hyp_lab_vel_valid ? hyp_lab_vel : {HEM_VEL3_W{1'b0}};
-            lab_period <= {2'b00, lab_vu_pick, 3'b000};
-            lab_recip  <= lab_recip_pick;
+            lab_addr <= hyp_lab_label_addr;
         end
     end
 
@@ -242,6 +275,29 @@ module hem_labeler (
             lab_row_tag_d3 <= lab_row_tag_d2;
         end
     end
+
+    // Labeling velocity and wrap constants, one copy per group of two lanes
+    // Keep these copies apart and never merge them, because a single register
+    // would load the multipliers and wrap adders of all 16 lanes.
+    generate
+        for (gg = 0; gg < GROUPS; gg = gg + 1) begin : g_group
+            (* keep = "true" *) reg [HEM_VEL3_W-1:0] lab_vel;
+            (* keep = "true" *) reg [PERIOD_W-1:0] lab_period;
+            (* keep = "true" *) reg [HEM_WRAP_RECIP_W-1:0] lab_recip;
+
+            always @(posedge clk) begin
+                if (hyp_lab_start && !lab_busy) begin
+                    lab_vel    <= hyp_lab_vel_valid ? hyp_lab_vel : {HEM_VEL3_W{1'b0}};
+                    lab_period <= {2'b00, lab_vu_pick, 3'b000};
+                    lab_recip  <= lab_recip_pick;
+                end
+            end
+
+            assign lab_vel_group[gg]    = lab_vel;
+            assign lab_period_group[gg] = lab_period;
+            assign lab_recip_group[gg]  = lab_recip;
+        end
+    endgenerate
 
     // Residual bank against the labeling velocity
     generate
@@ -278,12 +334,12 @@ module hem_labeler (
                     .in_uy       (lab_uy_d3),
                     .in_uz       (lab_uz_d3),
                     .in_doppler  (lab_doppler_d3),
-                    .in_vx       (lab_vel[0+:HEM_VEL_W]),
-                    .in_vy       (lab_vel[HEM_VEL_W+:HEM_VEL_W]),
-                    .in_vz       (lab_vel[2*HEM_VEL_W+:HEM_VEL_W]),
+                    .in_vx       (lab_vel_group[gl/GROUP_LANES][0+:HEM_VEL_W]),
+                    .in_vy       (lab_vel_group[gl/GROUP_LANES][HEM_VEL_W+:HEM_VEL_W]),
+                    .in_vz       (lab_vel_group[gl/GROUP_LANES][2*HEM_VEL_W+:HEM_VEL_W]),
                     .in_unfold   (reg_unfold_en),
-                    .in_period   (lab_period),
-                    .in_recip    (lab_recip),
+                    .in_period   (lab_period_group[gl/GROUP_LANES]),
+                    .in_recip    (lab_recip_group[gl/GROUP_LANES]),
                     .out_valid   (lane_valid[gl]),
                     .out_tag     (lane_tag[gl*FIRST_TAG_W+:FIRST_TAG_W]),
                     .out_residual(lane_residual[gl*HEM_RES_W+:HEM_RES_W]),
@@ -302,12 +358,12 @@ module hem_labeler (
                     .in_uy       (lab_uy_d3),
                     .in_uz       (lab_uz_d3),
                     .in_doppler  (lab_doppler_d3),
-                    .in_vx       (lab_vel[0+:HEM_VEL_W]),
-                    .in_vy       (lab_vel[HEM_VEL_W+:HEM_VEL_W]),
-                    .in_vz       (lab_vel[2*HEM_VEL_W+:HEM_VEL_W]),
+                    .in_vx       (lab_vel_group[gl/GROUP_LANES][0+:HEM_VEL_W]),
+                    .in_vy       (lab_vel_group[gl/GROUP_LANES][HEM_VEL_W+:HEM_VEL_W]),
+                    .in_vz       (lab_vel_group[gl/GROUP_LANES][2*HEM_VEL_W+:HEM_VEL_W]),
                     .in_unfold   (reg_unfold_en),
-                    .in_period   (lab_period),
-                    .in_recip    (lab_recip),
+                    .in_period   (lab_period_group[gl/GROUP_LANES]),
+                    .in_recip    (lab_recip_group[gl/GROUP_LANES]),
                     .out_valid   (lane_valid[gl]),
                     .out_tag     (lane_tag[gl*FIRST_TAG_W+:LANE_TAG_W]),
                     .out_residual(lane_residual[gl*HEM_RES_W+:HEM_RES_W]),
@@ -331,6 +387,7 @@ module hem_labeler (
     always @(posedge clk) begin : p_classify
         integer                 lane;
         reg     [HEM_RES_W-1:0] residual;
+        // The two rounded-off bits of the ground velocity are dropped
         /* verilator lint_off UNUSEDSIGNAL */
         reg     [HEM_RES_W-1:0] rounded;
         /* verilator lint_on UNUSEDSIGNAL */

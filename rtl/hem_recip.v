@@ -1,22 +1,32 @@
 // Newton reciprocal
 
-module hem_recip #(
-    parameter integer TAG_W = 1
-) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             in_valid,
-    input  wire [TAG_W-1:0] in_tag,
-    input  wire [     31:0] in_mant,
-    output wire             out_valid,
-    output wire [TAG_W-1:0] out_tag,
-    output wire [     31:0] out_recip
+module hem_recip (
+    clk,
+    rst_n,
+    in_valid,
+    in_tag,
+    in_mant,
+    out_valid,
+    out_tag,
+    out_recip
 );
+
+    parameter integer TAG_W = 1;
 
     localparam integer LATENCY = 10;
     localparam integer SEED_W = 11;
     localparam integer E0_W = 22;
     localparam integer E1_W = 22;
+    localparam integer MANT_W = 32;
+
+    input wire clk;
+    input wire rst_n;
+    input wire in_valid;
+    input wire [TAG_W-1:0] in_tag;
+    input wire [MANT_W-1:0] in_mant;
+    output wire out_valid;
+    output wire [TAG_W-1:0] out_tag;
+    output wire [MANT_W-1:0] out_recip;
 
     // Seed of 2^10 / m for the upper seven fraction bits of m
     function [SEED_W-1:0] recip_seed;
@@ -190,11 +200,17 @@ module hem_recip #(
     reg        [       31:0] rcp_recip_s10;
     integer                  stage;
 
-    // The top bits of these sums are sign copies
+    wire       [       37:0] rcp_mr_sum;
+    // Bits 8:0 of r1 fall below its kept precision
     /* verilator lint_off UNUSEDSIGNAL */
     wire       [       26:0] rcp_r1_full;
-    wire       [       37:0] rcp_mr_sum;
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Bits 15:0 of e1 fall below its kept precision
+    /* verilator lint_off UNUSEDSIGNAL */
     wire       [       37:0] rcp_e1_full;
+    /* verilator lint_on UNUSEDSIGNAL */
+    // The top bits of e0 are sign copies
+    /* verilator lint_off UNUSEDSIGNAL */
     wire       [       28:0] rcp_e0_full;
     /* verilator lint_on UNUSEDSIGNAL */
     wire       [       31:0] rcp_r2_full;

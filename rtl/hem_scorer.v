@@ -1,30 +1,51 @@
 // Consensus scorer
 
 module hem_scorer (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire [  13:0] reg_inlier_thr,
-    input  wire          reg_unfold_en,
-    input  wire [  95:0] reg_vunamb,
-    input  wire [ 167:0] frm_wrap_recip,
-    input  wire          hyp_batch_valid,
-    input  wire [ 239:0] hyp_batch_vel,
-    input  wire [   3:0] hyp_batch_mask,
-    input  wire [  12:0] hyp_batch_count,
-    input  wire [   2:0] hyp_batch_sensor,
-    output wire          scr_batch_ready,
-    output wire          scr_scan_valid,
-    output wire [   7:0] scr_scan_row,
-    input  wire          sto_fscan_ready,
-    input  wire          sto_fscan_valid,
-    input  wire [1263:0] sto_fscan_data,
-    output wire          scr_res_valid,
-    output wire [ 191:0] scr_res_cost,
-    output wire [  51:0] scr_res_inliers
+    clk,
+    rst_n,
+    reg_inlier_thr,
+    reg_unfold_en,
+    reg_vunamb,
+    frm_wrap_recip,
+    hyp_batch_valid,
+    hyp_batch_vel,
+    hyp_batch_mask,
+    hyp_batch_count,
+    hyp_batch_sensor,
+    scr_batch_ready,
+    scr_scan_valid,
+    scr_scan_row,
+    sto_fscan_ready,
+    sto_fscan_valid,
+    sto_fscan_data,
+    scr_res_valid,
+    scr_res_cost,
+    scr_res_inliers
 );
 
     `include "hem_params.vh"
     `include "hem_formats.vh"
+
+    input wire clk;
+    input wire rst_n;
+    input wire [HEM_THR_W-1:0] reg_inlier_thr;
+    input wire reg_unfold_en;
+    input wire [HEM_SENSORS*HEM_VU_W-1:0] reg_vunamb;
+    input wire [HEM_SENSORS*HEM_WRAP_RECIP_W-1:0] frm_wrap_recip;
+    input wire hyp_batch_valid;
+    input wire [HEM_BATCH*HEM_VEL3_W-1:0] hyp_batch_vel;
+    input wire [HEM_BATCH-1:0] hyp_batch_mask;
+    input wire [HEM_COUNT_W-1:0] hyp_batch_count;
+    input wire [HEM_SENSOR_W-1:0] hyp_batch_sensor;
+    output wire scr_batch_ready;
+    output wire scr_scan_valid;
+    output wire [HEM_ROW_W-1:0] scr_scan_row;
+    input wire sto_fscan_ready;
+    input wire sto_fscan_valid;
+    input wire [HEM_LANES*HEM_ENTRY_W-1:0] sto_fscan_data;
+    output wire scr_res_valid;
+    output wire [HEM_BATCH*HEM_COST_W-1:0] scr_res_cost;
+    output wire [HEM_BATCH*HEM_COUNT_W-1:0] scr_res_inliers;
 
     localparam integer LANES = HEM_LANES;
     localparam integer HYPS = HEM_BATCH;
@@ -32,12 +53,16 @@ module hem_scorer (
     localparam integer T4_W = HEM_THR_W + 2;
     localparam integer SQ_W = 2 * T4_W - HEM_COST_SHIFT;
     localparam integer TERM_W = SQ_W + HEM_WEIGHT_W;
+    localparam integer WEIGHT_SPLIT = 18;
+    localparam integer LOW_TERM_W = WEIGHT_SPLIT + HEM_WEIGHT_W;
+    localparam integer HIGH_TERM_W = TERM_W - WEIGHT_SPLIT;
+    localparam integer PERIOD_W = HEM_VU_W + 5;
     localparam integer SUM_W = TERM_W + 4;
     localparam integer ROWS_W = HEM_ROW_W + 1;
     localparam integer CTRL_W = 3 + HYPS;
     localparam integer LANE_TAG_W = HEM_WEIGHT_W + 1 + CTRL_W;
     localparam integer TREE_LAT = 4;
-    localparam integer GROUP_LANES = 4;
+    localparam integer GROUP_LANES = 2;
     localparam integer GROUPS = LANES / GROUP_LANES;
 
     // Batch scan state
@@ -47,8 +72,6 @@ module hem_scorer (
     reg  [       HEM_COUNT_W-1:0] scn_count;
     reg  [   HYPS*HEM_VEL3_W-1:0] scn_vel;
     reg  [              HYPS-1:0] scn_mask;
-    reg  [                  20:0] scr_period;
-    reg  [  HEM_WRAP_RECIP_W-1:0] scr_recip;
     reg  [              T4_W-1:0] scr_t4;
 
     wire                          scn_empty_batch;
@@ -76,16 +99,22 @@ module hem_scorer (
     reg  [             LANES-1:0] ctx_lanes_d2;
     reg  [   HYPS*HEM_VEL3_W-1:0] ctx_vel_d1;
     reg  [   HYPS*HEM_VEL3_W-1:0] ctx_vel_d2;
-    wire [   HYPS*HEM_VEL3_W-1:0] ctx_vel_group   [  0:GROUPS-1];
+    wire [   HYPS*HEM_VEL3_W-1:0] ctx_vel_group    [  0:GROUPS-1];
+    wire [          PERIOD_W-1:0] ctx_period_group [  0:GROUPS-1];
+    wire [  HEM_WRAP_RECIP_W-1:0] ctx_recip_group  [  0:GROUPS-1];
 
     // Residual lane outputs
-    // Only the first hypothesis column carries the lane tag, and only lane 0
-    // carries the row control, so the other tag and valid outputs stay open.
-    /* verilator lint_off UNUSEDSIGNAL */
-    wire [             PAIRS-1:0] lane_valid;
+    // Only the first hypothesis column carries the lane tag, so the tag outputs
+    // of the other columns stay open.
     wire [  LANES*LANE_TAG_W-1:0] lane_tag;
     wire [             PAIRS-1:0] lane_tag_unused;
     wire [   PAIRS*HEM_RES_W-1:0] lane_residual;
+    // Only lane 0 carries the row control, so the other valid outputs stay open
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [             PAIRS-1:0] lane_valid;
+    /* verilator lint_on UNUSEDSIGNAL */
+    // The cost needs only the in-range flag of the wrap, not its index
+    /* verilator lint_off UNUSEDSIGNAL */
     wire [          PAIRS*12-1:0] lane_unfold;
     /* verilator lint_on UNUSEDSIGNAL */
     wire [             PAIRS-1:0] lane_in_range;
@@ -95,9 +124,11 @@ module hem_scorer (
     reg  [             PAIRS-1:0] cst_inlier_s1;
     reg  [LANES*HEM_WEIGHT_W-1:0] cst_weight_s1;
     reg  [      PAIRS*2*T4_W-1:0] cst_sq_s2;
-    reg  [LANES*HEM_WEIGHT_W-1:0] cst_weight_s2;
+    // One weight copy per pair, kept apart so that each loads two multipliers
+    (* keep = "true" *)reg  [PAIRS*HEM_WEIGHT_W-1:0] cst_weight_s2;
     reg  [             PAIRS-1:0] cst_inlier_s2;
-    reg  [      PAIRS*TERM_W-1:0] cst_term_s3;
+    reg  [  PAIRS*LOW_TERM_W-1:0] cst_low_s3;
+    reg  [ PAIRS*HIGH_TERM_W-1:0] cst_high_s3;
     reg  [             PAIRS-1:0] cst_inlier_s3;
     reg  [                   2:0] cst_valid;
     reg  [            CTRL_W-1:0] cst_ctrl_s1;
@@ -105,6 +136,10 @@ module hem_scorer (
     reg  [            CTRL_W-1:0] cst_ctrl_s3;
 
     // Reduction trees
+    wire [ HYPS*8*(TERM_W+1)-1:0] tre_add_t1;
+    wire [ HYPS*4*(TERM_W+2)-1:0] tre_add_t2;
+    wire [ HYPS*2*(TERM_W+3)-1:0] tre_add_t3;
+    wire [        HYPS*SUM_W-1:0] tre_add_t4;
     reg  [ HYPS*8*(TERM_W+1)-1:0] tre_sum_t1;
     reg  [ HYPS*4*(TERM_W+2)-1:0] tre_sum_t2;
     reg  [ HYPS*2*(TERM_W+3)-1:0] tre_sum_t3;
@@ -114,14 +149,15 @@ module hem_scorer (
     reg  [          HYPS*2*4-1:0] tre_cnt_t3;
     reg  [            HYPS*5-1:0] tre_cnt_t4;
     reg  [          TREE_LAT-1:0] tre_valid;
-    reg  [            CTRL_W-1:0] tre_ctrl        [0:TREE_LAT-1];
+    reg  [            CTRL_W-1:0] tre_ctrl         [0:TREE_LAT-1];
 
     // Accumulators and results
     reg  [   HYPS*HEM_COST_W-1:0] acc_cost;
     reg  [  HYPS*HEM_COUNT_W-1:0] acc_inliers;
     wire [   HYPS*HEM_COST_W-1:0] acc_cost_sum;
-    wire [   HYPS*HEM_COST_W-1:0] acc_cost_base;
+    wire [   HYPS*HEM_COST_W-1:0] acc_cost_next;
     reg  [  HYPS*HEM_COUNT_W-1:0] acc_inliers_sum;
+    reg  [  HYPS*HEM_COUNT_W-1:0] acc_inliers_next;
     reg                           res_valid;
     reg  [   HYPS*HEM_COST_W-1:0] res_cost;
     reg  [  HYPS*HEM_COUNT_W-1:0] res_inliers;
@@ -186,9 +222,7 @@ module hem_scorer (
     always @(posedge clk) begin
         scr_t4 <= {reg_inlier_thr, 2'b00};
         if (scn_take) begin
-            scn_vel    <= hyp_batch_vel;
-            scr_period <= {2'b00, scn_vu_pick, 3'b000};
-            scr_recip  <= scn_recip_pick;
+            scn_vel <= hyp_batch_vel;
         end
     end
 
@@ -224,20 +258,28 @@ module hem_scorer (
         end
     end
 
-    // Batch velocities for the lanes, one copy per group of four lanes
+    // Batch velocities and wrap constants, one copy per group of two lanes
     // Keep these copies apart and never merge them, because a single register
-    // would load the velocity multipliers of all 16 lanes.
+    // would load the multipliers and wrap adders of all 16 lanes.
     generate
         for (gg = 0; gg < GROUPS; gg = gg + 1) begin : g_group
             (* keep = "true" *) reg [HYPS*HEM_VEL3_W-1:0] ctx_vel_d3;
+            (* keep = "true" *) reg [PERIOD_W-1:0] scr_period;
+            (* keep = "true" *) reg [HEM_WRAP_RECIP_W-1:0] scr_recip;
 
             always @(posedge clk) begin
                 if (ctx_valid_d2) begin
                     ctx_vel_d3 <= ctx_vel_d2;
                 end
+                if (scn_take) begin
+                    scr_period <= {2'b00, scn_vu_pick, 3'b000};
+                    scr_recip  <= scn_recip_pick;
+                end
             end
 
-            assign ctx_vel_group[gg] = ctx_vel_d3;
+            assign ctx_vel_group[gg]    = ctx_vel_d3;
+            assign ctx_period_group[gg] = scr_period;
+            assign ctx_recip_group[gg]  = scr_recip;
         end
     endgenerate
 
@@ -248,9 +290,6 @@ module hem_scorer (
             wire                       use_entry;
             wire [     LANE_TAG_W-1:0] tag_in;
             wire [HYPS*HEM_VEL3_W-1:0] lane_vel;
-            reg  [      HEM_COS_W-1:0] ctx_ux_d3;
-            reg  [      HEM_COS_W-1:0] ctx_uy_d3;
-            reg  [      HEM_COS_W-1:0] ctx_uz_d3;
             reg  [  HEM_DOPPLER_W-1:0] ctx_doppler_d3;
             reg                        ctx_use_d3;
             reg  [   HEM_WEIGHT_W-1:0] ctx_weight_d3;
@@ -261,9 +300,6 @@ module hem_scorer (
             // Register the entry in front of the multipliers
             always @(posedge clk) begin
                 if (sto_fscan_valid) begin
-                    ctx_ux_d3      <= entry[ENT_UX_MSB:ENT_UX_LSB];
-                    ctx_uy_d3      <= entry[ENT_UY_MSB:ENT_UY_LSB];
-                    ctx_uz_d3      <= entry[ENT_UZ_MSB:ENT_UZ_LSB];
                     ctx_doppler_d3 <= entry[ENT_DOPPLER_MSB:ENT_DOPPLER_LSB];
                 end
                 if (ctx_valid_d2) begin
@@ -279,6 +315,21 @@ module hem_scorer (
             for (gh = 0; gh < HYPS; gh = gh + 1) begin : g_hyp
                 localparam integer PAIR = gl * HYPS + gh;
                 localparam integer VEL_BASE = gh * HEM_VEL3_W;
+
+                // Give each hypothesis its own copy of the cosines and never
+                // merge the copies, because one register would load the
+                // multipliers of all four hypotheses.
+                (* keep = "true" *)reg [HEM_COS_W-1:0] ctx_ux_d3;
+                (* keep = "true" *)reg [HEM_COS_W-1:0] ctx_uy_d3;
+                (* keep = "true" *)reg [HEM_COS_W-1:0] ctx_uz_d3;
+
+                always @(posedge clk) begin
+                    if (sto_fscan_valid) begin
+                        ctx_ux_d3 <= entry[ENT_UX_MSB:ENT_UX_LSB];
+                        ctx_uy_d3 <= entry[ENT_UY_MSB:ENT_UY_LSB];
+                        ctx_uz_d3 <= entry[ENT_UZ_MSB:ENT_UZ_LSB];
+                    end
+                end
 
                 if (gh == 0) begin : g_tagged
                     hem_residual #(
@@ -296,8 +347,8 @@ module hem_scorer (
                         .in_vy       (lane_vel[VEL_BASE+HEM_VEL_W+:HEM_VEL_W]),
                         .in_vz       (lane_vel[VEL_BASE+2*HEM_VEL_W+:HEM_VEL_W]),
                         .in_unfold   (reg_unfold_en),
-                        .in_period   (scr_period),
-                        .in_recip    (scr_recip),
+                        .in_period   (ctx_period_group[gl/GROUP_LANES]),
+                        .in_recip    (ctx_recip_group[gl/GROUP_LANES]),
                         .out_valid   (lane_valid[PAIR]),
                         .out_tag     (lane_tag[gl*LANE_TAG_W+:LANE_TAG_W]),
                         .out_residual(lane_residual[PAIR*HEM_RES_W+:HEM_RES_W]),
@@ -321,8 +372,8 @@ module hem_scorer (
                         .in_vy       (lane_vel[VEL_BASE+HEM_VEL_W+:HEM_VEL_W]),
                         .in_vz       (lane_vel[VEL_BASE+2*HEM_VEL_W+:HEM_VEL_W]),
                         .in_unfold   (reg_unfold_en),
-                        .in_period   (scr_period),
-                        .in_recip    (scr_recip),
+                        .in_period   (ctx_period_group[gl/GROUP_LANES]),
+                        .in_recip    (ctx_recip_group[gl/GROUP_LANES]),
                         .out_valid   (lane_valid[PAIR]),
                         .out_tag     (lane_tag_unused[PAIR]),
                         .out_residual(lane_residual[PAIR*HEM_RES_W+:HEM_RES_W]),
@@ -375,28 +426,35 @@ module hem_scorer (
         integer idx;
         if (cst_valid[0]) begin
             cst_ctrl_s2   <= cst_ctrl_s1;
-            cst_weight_s2 <= cst_weight_s1;
             cst_inlier_s2 <= cst_inlier_s1;
             for (idx = 0; idx < PAIRS; idx = idx + 1) begin
                 cst_sq_s2[idx*2*T4_W+:2*T4_W] <= cst_a_s1[idx*T4_W+:T4_W] * cst_a_s1[idx*T4_W+:T4_W];
+                cst_weight_s2[idx*HEM_WEIGHT_W+:HEM_WEIGHT_W] <=
+                    cst_weight_s1[(idx/HYPS)*HEM_WEIGHT_W+:HEM_WEIGHT_W];
             end
         end
     end
 
-    // Stage 3: weight the scaled square
+    // Stage 3: weight the scaled square in two parts split at bit 18
     always @(posedge clk) begin : p_weight
-        integer idx;
-        integer hyp;
-        integer lane;
+        integer                    idx;
+        integer                    hyp;
+        integer                    lane;
+        reg     [        SQ_W-1:0] scaled;
+        reg     [HEM_WEIGHT_W-1:0] weight;
         if (cst_valid[1]) begin
             cst_ctrl_s3   <= cst_ctrl_s2;
             cst_inlier_s3 <= cst_inlier_s2;
             for (lane = 0; lane < LANES; lane = lane + 1) begin
                 for (hyp = 0; hyp < HYPS; hyp = hyp + 1) begin
                     idx = lane * HYPS + hyp;
-                    cst_term_s3[idx*TERM_W+:TERM_W] <=
-                        cst_sq_s2[idx*2*T4_W+HEM_COST_SHIFT+:SQ_W]
-                        * {{(SQ_W - HEM_WEIGHT_W) {1'b0}}, cst_weight_s2[lane*HEM_WEIGHT_W+:HEM_WEIGHT_W]};
+                    weight = cst_weight_s2[idx*HEM_WEIGHT_W+:HEM_WEIGHT_W];
+                    scaled = cst_sq_s2[idx*2*T4_W+HEM_COST_SHIFT+:SQ_W];
+                    cst_low_s3[idx*LOW_TERM_W+:LOW_TERM_W] <=
+                        scaled[WEIGHT_SPLIT-1:0] * {{(WEIGHT_SPLIT - HEM_WEIGHT_W) {1'b0}}, weight};
+                    cst_high_s3[idx*HIGH_TERM_W+:HIGH_TERM_W] <=
+                        {{(HIGH_TERM_W - SQ_W + WEIGHT_SPLIT) {1'b0}}, scaled[SQ_W-1:WEIGHT_SPLIT]}
+                        * {{(HIGH_TERM_W - HEM_WEIGHT_W) {1'b0}}, weight};
                 end
             end
         end
@@ -412,17 +470,93 @@ module hem_scorer (
         end
     end
 
+    // Reduction tree adders, each split carry-select
+    generate
+        for (gh = 0; gh < HYPS; gh = gh + 1) begin : g_tree
+            // Add the two parts of both weighted terms of a lane pair
+            for (gl = 0; gl < 8; gl = gl + 1) begin : g_level1
+                localparam integer FIRST = (2 * gl) * HYPS + gh;
+                localparam integer SECOND = (2 * gl + 1) * HYPS + gh;
+                wire [2*(TERM_W+1)-1:0] first_cs;
+                wire [2*(TERM_W+1)-1:0] second_cs;
+
+                hem_csa #(
+                    .WIDTH(TERM_W + 1)
+                ) u_cs_first (
+                    .a({
+                        {(TERM_W + 1 - LOW_TERM_W) {1'b0}}, cst_low_s3[FIRST*LOW_TERM_W+:LOW_TERM_W]
+                    }),
+                    .b({
+                        {(TERM_W + 1 - LOW_TERM_W) {1'b0}},
+                        cst_low_s3[SECOND*LOW_TERM_W+:LOW_TERM_W]
+                    }),
+                    .c({1'b0, cst_high_s3[FIRST*HIGH_TERM_W+:HIGH_TERM_W], {WEIGHT_SPLIT{1'b0}}}),
+                    .sum(first_cs[TERM_W:0]),
+                    .carry(first_cs[2*TERM_W+1:TERM_W+1])
+                );
+
+                hem_csa #(
+                    .WIDTH(TERM_W + 1)
+                ) u_cs_second (
+                    .a(first_cs[TERM_W:0]),
+                    .b(first_cs[2*TERM_W+1:TERM_W+1]),
+                    .c({1'b0, cst_high_s3[SECOND*HIGH_TERM_W+:HIGH_TERM_W], {WEIGHT_SPLIT{1'b0}}}),
+                    .sum(second_cs[TERM_W:0]),
+                    .carry(second_cs[2*TERM_W+1:TERM_W+1])
+                );
+
+                hem_add_cs #(
+                    .WIDTH(TERM_W + 1),
+                    .SPLIT((TERM_W + 1) / 2)
+                ) u_add (
+                    .a  (second_cs[TERM_W:0]),
+                    .b  (second_cs[2*TERM_W+1:TERM_W+1]),
+                    .sum(tre_add_t1[(gh*8+gl)*(TERM_W+1)+:TERM_W+1])
+                );
+            end
+
+            for (gl = 0; gl < 4; gl = gl + 1) begin : g_level2
+                hem_add_cs #(
+                    .WIDTH(TERM_W + 2),
+                    .SPLIT((TERM_W + 2) / 2)
+                ) u_add (
+                    .a  ({1'b0, tre_sum_t1[(gh*8+2*gl)*(TERM_W+1)+:TERM_W+1]}),
+                    .b  ({1'b0, tre_sum_t1[(gh*8+2*gl+1)*(TERM_W+1)+:TERM_W+1]}),
+                    .sum(tre_add_t2[(gh*4+gl)*(TERM_W+2)+:TERM_W+2])
+                );
+            end
+
+            for (gl = 0; gl < 2; gl = gl + 1) begin : g_level3
+                hem_add_cs #(
+                    .WIDTH(TERM_W + 3),
+                    .SPLIT((TERM_W + 3) / 2)
+                ) u_add (
+                    .a  ({1'b0, tre_sum_t2[(gh*4+2*gl)*(TERM_W+2)+:TERM_W+2]}),
+                    .b  ({1'b0, tre_sum_t2[(gh*4+2*gl+1)*(TERM_W+2)+:TERM_W+2]}),
+                    .sum(tre_add_t3[(gh*2+gl)*(TERM_W+3)+:TERM_W+3])
+                );
+            end
+
+            hem_add_cs #(
+                .WIDTH(SUM_W),
+                .SPLIT(SUM_W / 2)
+            ) u_add_level4 (
+                .a  ({1'b0, tre_sum_t3[(gh*2)*(TERM_W+3)+:TERM_W+3]}),
+                .b  ({1'b0, tre_sum_t3[(gh*2+1)*(TERM_W+3)+:TERM_W+3]}),
+                .sum(tre_add_t4[gh*SUM_W+:SUM_W])
+            );
+        end
+    endgenerate
+
     // Tree level 1: lane pairs
     always @(posedge clk) begin : p_tree1
         integer hyp;
         integer lane;
         if (cst_valid[2]) begin
             tre_ctrl[0] <= cst_ctrl_s3;
+            tre_sum_t1  <= tre_add_t1;
             for (hyp = 0; hyp < HYPS; hyp = hyp + 1) begin
                 for (lane = 0; lane < 8; lane = lane + 1) begin
-                    tre_sum_t1[(hyp*8+lane)*(TERM_W+1)+:TERM_W+1] <=
-                        cst_term_s3[((2*lane)*HYPS+hyp)*TERM_W+:TERM_W]
-                        + cst_term_s3[((2*lane+1)*HYPS+hyp)*TERM_W+:TERM_W];
                     tre_cnt_t1[(hyp*8+lane)*2+:2] <=
                         cst_inlier_s3[(2*lane)*HYPS+hyp] + cst_inlier_s3[(2*lane+1)*HYPS+hyp];
                 end
@@ -436,11 +570,9 @@ module hem_scorer (
         integer lane;
         if (tre_valid[0]) begin
             tre_ctrl[1] <= tre_ctrl[0];
+            tre_sum_t2  <= tre_add_t2;
             for (hyp = 0; hyp < HYPS; hyp = hyp + 1) begin
                 for (lane = 0; lane < 4; lane = lane + 1) begin
-                    tre_sum_t2[(hyp*4+lane)*(TERM_W+2)+:TERM_W+2] <=
-                        tre_sum_t1[(hyp*8+2*lane)*(TERM_W+1)+:TERM_W+1]
-                        + tre_sum_t1[(hyp*8+2*lane+1)*(TERM_W+1)+:TERM_W+1];
                     tre_cnt_t2[(hyp*4+lane)*3+:3] <=
                         tre_cnt_t1[(hyp*8+2*lane)*2+:2] + tre_cnt_t1[(hyp*8+2*lane+1)*2+:2];
                 end
@@ -454,11 +586,9 @@ module hem_scorer (
         integer lane;
         if (tre_valid[1]) begin
             tre_ctrl[2] <= tre_ctrl[1];
+            tre_sum_t3  <= tre_add_t3;
             for (hyp = 0; hyp < HYPS; hyp = hyp + 1) begin
                 for (lane = 0; lane < 2; lane = lane + 1) begin
-                    tre_sum_t3[(hyp*2+lane)*(TERM_W+3)+:TERM_W+3] <=
-                        tre_sum_t2[(hyp*4+2*lane)*(TERM_W+2)+:TERM_W+2]
-                        + tre_sum_t2[(hyp*4+2*lane+1)*(TERM_W+2)+:TERM_W+2];
                     tre_cnt_t3[(hyp*2+lane)*4+:4] <=
                         tre_cnt_t2[(hyp*4+2*lane)*3+:3] + tre_cnt_t2[(hyp*4+2*lane+1)*3+:3];
                 end
@@ -471,29 +601,30 @@ module hem_scorer (
         integer hyp;
         if (tre_valid[2]) begin
             tre_ctrl[3] <= tre_ctrl[2];
+            tre_sum_t4  <= tre_add_t4;
             for (hyp = 0; hyp < HYPS; hyp = hyp + 1) begin
-                tre_sum_t4[hyp*SUM_W+:SUM_W] <=
-                    tre_sum_t3[(hyp*2)*(TERM_W+3)+:TERM_W+3]
-                    + tre_sum_t3[(hyp*2+1)*(TERM_W+3)+:TERM_W+3];
                 tre_cnt_t4[hyp*5+:5] <= tre_cnt_t3[(hyp*2)*4+:4] + tre_cnt_t3[(hyp*2+1)*4+:4];
             end
         end
     end
 
     // Accumulate rows, restarting at the first row of a batch
+    // The restart picks the row total after the adder, so the first-row flag,
+    // which loads every accumulator bit, stays off the carry path.
     generate
         for (gh = 0; gh < HYPS; gh = gh + 1) begin : g_acc
-            assign acc_cost_base[gh*HEM_COST_W+:HEM_COST_W] =
-                tre_ctrl[3][CTRL_W-1] ? {HEM_COST_W{1'b0}} : acc_cost[gh*HEM_COST_W+:HEM_COST_W];
-
             hem_add_cs #(
                 .WIDTH(HEM_COST_W),
                 .SPLIT(HEM_COST_W / 2)
             ) u_add_cost (
-                .a  (acc_cost_base[gh*HEM_COST_W+:HEM_COST_W]),
+                .a  (acc_cost[gh*HEM_COST_W+:HEM_COST_W]),
                 .b  ({{(HEM_COST_W - SUM_W) {1'b0}}, tre_sum_t4[gh*SUM_W+:SUM_W]}),
                 .sum(acc_cost_sum[gh*HEM_COST_W+:HEM_COST_W])
             );
+
+            assign acc_cost_next[gh*HEM_COST_W+:HEM_COST_W] = tre_ctrl[3][CTRL_W-1] ?
+                {{(HEM_COST_W - SUM_W) {1'b0}}, tre_sum_t4[gh*SUM_W+:SUM_W]} :
+                acc_cost_sum[gh*HEM_COST_W+:HEM_COST_W];
         end
     endgenerate
 
@@ -501,8 +632,10 @@ module hem_scorer (
         integer hyp;
         for (hyp = 0; hyp < HYPS; hyp = hyp + 1) begin
             acc_inliers_sum[hyp*HEM_COUNT_W+:HEM_COUNT_W] =
-                (tre_ctrl[3][CTRL_W-1] ? {HEM_COUNT_W{1'b0}} : acc_inliers[hyp*HEM_COUNT_W+:HEM_COUNT_W])
-                + {{(HEM_COUNT_W - 5) {1'b0}}, tre_cnt_t4[hyp*5+:5]};
+                acc_inliers[hyp*HEM_COUNT_W+:HEM_COUNT_W] + {{(HEM_COUNT_W - 5) {1'b0}}, tre_cnt_t4[hyp*5+:5]};
+            acc_inliers_next[hyp*HEM_COUNT_W+:HEM_COUNT_W] = tre_ctrl[3][CTRL_W-1] ?
+                {{(HEM_COUNT_W - 5) {1'b0}}, tre_cnt_t4[hyp*5+:5]} :
+                acc_inliers_sum[hyp*HEM_COUNT_W+:HEM_COUNT_W];
         end
     end
 
@@ -516,11 +649,11 @@ module hem_scorer (
 
     always @(posedge clk) begin
         if (tre_valid[TREE_LAT-1]) begin
-            acc_cost    <= acc_cost_sum;
-            acc_inliers <= acc_inliers_sum;
+            acc_cost    <= acc_cost_next;
+            acc_inliers <= acc_inliers_next;
             if (tre_ctrl[3][CTRL_W-2]) begin
-                res_cost    <= acc_cost_sum;
-                res_inliers <= acc_inliers_sum;
+                res_cost    <= acc_cost_next;
+                res_inliers <= acc_inliers_next;
             end
         end
     end

@@ -1,40 +1,37 @@
 // Minimal solver
 
 module hem_solver (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         reg_prior_valid,
-    input  wire [ 19:0] reg_prior_speed,
-    input  wire [ 19:0] reg_prior_yaw,
-    input  wire [ 95:0] reg_mount_x,
-    input  wire [ 95:0] reg_mount_y,
-    input  wire [ 19:0] reg_envelope,
-    input  wire         reg_unfold_en,
-    input  wire [  1:0] reg_alias_k,
-    input  wire [ 15:0] reg_alias_step,
-    input  wire [ 95:0] reg_vunamb,
-    input  wire [ 15:0] reg_cond_thr,
-    input  wire [167:0] frm_wrap_recip,
-    input  wire         hyp_fit_start,
-    input  wire         hyp_fit_stop,
-    input  wire [  2:0] hyp_fit_sensor,
-    input  wire         hyp_fit_3d,
-    input  wire         smp_set_valid,
-    input  wire         smp_set_eos,
-    // Only the parity of the ordinal selects the unfolding case
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [ 10:0] smp_set_ordinal,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [161:0] smp_set_u,
-    input  wire [ 47:0] smp_set_doppler,
-    output wire         slv_set_ready,
-    output wire         slv_hyp_valid,
-    output wire [ 59:0] slv_hyp_vel,
-    output wire         slv_hyp_tag,
-    output wire         slv_hyp_set_first,
-    output wire         slv_hyp_eos,
-    input  wire         hyp_hyp_ready,
-    output wire [ 59:0] slv_prior_vel
+    clk,
+    rst_n,
+    reg_prior_valid,
+    reg_prior_speed,
+    reg_prior_yaw,
+    reg_mount_x,
+    reg_mount_y,
+    reg_envelope,
+    reg_unfold_en,
+    reg_alias_k,
+    reg_alias_step,
+    reg_vunamb,
+    reg_cond_thr,
+    frm_wrap_recip,
+    hyp_fit_start,
+    hyp_fit_stop,
+    hyp_fit_sensor,
+    hyp_fit_3d,
+    smp_set_valid,
+    smp_set_eos,
+    smp_set_ordinal,
+    smp_set_u,
+    smp_set_doppler,
+    slv_set_ready,
+    slv_hyp_valid,
+    slv_hyp_vel,
+    slv_hyp_tag,
+    slv_hyp_set_first,
+    slv_hyp_eos,
+    hyp_hyp_ready,
+    slv_prior_vel
 );
 
     `include "hem_params.vh"
@@ -43,6 +40,43 @@ module hem_solver (
     localparam integer OUT_DEPTH = 16;
     localparam integer OUT_LEVEL_W = 4;
     localparam integer OUT_W = 1 + 1 + 1 + 1 + HEM_VEL3_W;
+    localparam integer ALIAS_K_W = 2;
+    localparam integer COND_W = 16;
+
+    input wire clk;
+    input wire rst_n;
+    input wire reg_prior_valid;
+    input wire [HEM_VEL_W-1:0] reg_prior_speed;
+    input wire [HEM_VEL_W-1:0] reg_prior_yaw;
+    input wire [HEM_SENSORS*HEM_MOUNT_W-1:0] reg_mount_x;
+    input wire [HEM_SENSORS*HEM_MOUNT_W-1:0] reg_mount_y;
+    input wire [HEM_VEL_W-1:0] reg_envelope;
+    input wire reg_unfold_en;
+    input wire [ALIAS_K_W-1:0] reg_alias_k;
+    input wire [HEM_VU_W-1:0] reg_alias_step;
+    input wire [HEM_SENSORS*HEM_VU_W-1:0] reg_vunamb;
+    input wire [COND_W-1:0] reg_cond_thr;
+    input wire [HEM_SENSORS*HEM_WRAP_RECIP_W-1:0] frm_wrap_recip;
+    input wire hyp_fit_start;
+    input wire hyp_fit_stop;
+    input wire [HEM_SENSOR_W-1:0] hyp_fit_sensor;
+    input wire hyp_fit_3d;
+    input wire smp_set_valid;
+    input wire smp_set_eos;
+    // Only the parity of the ordinal selects the unfolding case
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [HEM_SET_CAP_W-1:0] smp_set_ordinal;
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [3*HEM_U3_W-1:0] smp_set_u;
+    input wire [3*HEM_DOPPLER_W-1:0] smp_set_doppler;
+    output wire slv_set_ready;
+    output wire slv_hyp_valid;
+    output wire [HEM_VEL3_W-1:0] slv_hyp_vel;
+    output wire slv_hyp_tag;
+    output wire slv_hyp_set_first;
+    output wire slv_hyp_eos;
+    input wire hyp_hyp_ready;
+    output wire [HEM_VEL3_W-1:0] slv_prior_vel;
 
     // Front end: prior, held set, residual lane and right-hand side
     wire                 slv_active;

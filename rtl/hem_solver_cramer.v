@@ -1,26 +1,26 @@
 // Solver determinants and numerators
 
 module hem_solver_cramer (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        slv_clear,
-    input  wire        slv_3d,
-    input  wire [15:0] reg_cond_thr,
-    input  wire        slv_row_valid,
-    input  wire [ 1:0] slv_row_op,
-    input  wire [ 2:0] slv_row_meta,
-    input  wire [53:0] slv_row_u,
-    input  wire [23:0] slv_row_b,
-    output reg         slv_num_valid,
-    output reg  [ 1:0] slv_num_phase,
-    output reg  [ 2:0] slv_num_meta,
-    output reg  [61:0] slv_num_n,
-    output reg         slv_det_valid,
-    output reg         slv_det_neg,
-    output reg         slv_det_drop,
-    output reg  [ 5:0] slv_det_msb,
-    output reg  [55:0] slv_det_abs,
-    output reg  [31:0] slv_det_mant
+    clk,
+    rst_n,
+    slv_clear,
+    slv_3d,
+    reg_cond_thr,
+    slv_row_valid,
+    slv_row_op,
+    slv_row_meta,
+    slv_row_u,
+    slv_row_b,
+    slv_num_valid,
+    slv_num_phase,
+    slv_num_meta,
+    slv_num_n,
+    slv_det_valid,
+    slv_det_neg,
+    slv_det_drop,
+    slv_det_msb,
+    slv_det_abs,
+    slv_det_mant
 );
 
     `include "hem_params.vh"
@@ -28,13 +28,39 @@ module hem_solver_cramer (
     localparam integer COS_W = HEM_COS_W;
     localparam integer U_W = HEM_U3_W;
     localparam integer B_W = 24;
-    localparam integer C_W = 2 * COS_W + 1;
+    localparam integer C_W = 2 * COS_W;
     localparam integer N_W = 62;
     localparam integer DET_W = 56;
     localparam integer LOW_W = 38;
     localparam integer MID_W = 41;
     localparam integer HIGH_W = 26;
     localparam integer UP_W = N_W - 18;
+    localparam integer COND_W = 16;
+    localparam integer OP_W = 2;
+    localparam integer META_W = 3;
+    localparam integer MSB_W = 6;
+    localparam integer MANT_W = 32;
+
+    input wire clk;
+    input wire rst_n;
+    input wire slv_clear;
+    input wire slv_3d;
+    input wire [COND_W-1:0] reg_cond_thr;
+    input wire slv_row_valid;
+    input wire [OP_W-1:0] slv_row_op;
+    input wire [META_W-1:0] slv_row_meta;
+    input wire [HEM_U3_W-1:0] slv_row_u;
+    input wire [B_W-1:0] slv_row_b;
+    output reg slv_num_valid;
+    output reg [OP_W-1:0] slv_num_phase;
+    output reg [META_W-1:0] slv_num_meta;
+    output reg [N_W-1:0] slv_num_n;
+    output wire slv_det_valid;
+    output wire slv_det_neg;
+    output wire slv_det_drop;
+    output wire [MSB_W-1:0] slv_det_msb;
+    output wire [DET_W-1:0] slv_det_abs;
+    output wire [MANT_W-1:0] slv_det_mant;
 
     // Matrix entry u[row][column]
     function [COS_W-1:0] entry;
@@ -128,11 +154,49 @@ module hem_solver_cramer (
         end
     end
 
-    wire [1:0] slv_col_a;
-    wire [1:0] slv_col_b;
+    // Register the column entries ahead of the multipliers, one pair per product
+    // Keep the pairs apart, so that each entry loads only one multiplier.
+    reg                 slv_pick_valid;
+    reg     [      1:0] slv_pick_phase;
+    reg     [      2:0] slv_pick_meta;
+    reg     [3*B_W-1:0] slv_pick_b;
+    reg     [COS_W-1:0] slv_pick_u0c;
+    (* keep = "true" *)reg     [COS_W-1:0] slv_pick_left  [0:5];
+    (* keep = "true" *)reg     [COS_W-1:0] slv_pick_right [0:5];
+    wire    [COS_W-1:0] slv_entry_a    [0:2];
+    wire    [COS_W-1:0] slv_entry_b    [0:2];
+    integer             product;
 
-    assign slv_col_a = slv_q0_col_a;
-    assign slv_col_b = slv_q0_col_b;
+    assign slv_entry_a[0] = entry(slv_q0_u, 2'd0, slv_q0_col_a);
+    assign slv_entry_a[1] = entry(slv_q0_u, 2'd1, slv_q0_col_a);
+    assign slv_entry_a[2] = entry(slv_q0_u, 2'd2, slv_q0_col_a);
+    assign slv_entry_b[0] = entry(slv_q0_u, 2'd0, slv_q0_col_b);
+    assign slv_entry_b[1] = entry(slv_q0_u, 2'd1, slv_q0_col_b);
+    assign slv_entry_b[2] = entry(slv_q0_u, 2'd2, slv_q0_col_b);
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            slv_pick_valid <= 1'b0;
+            slv_pick_phase <= 2'd0;
+            slv_pick_meta  <= 3'd0;
+        end else begin
+            slv_pick_valid <= slv_q0_valid && !slv_clear;
+            slv_pick_phase <= slv_q0_phase;
+            slv_pick_meta  <= slv_q0_meta;
+        end
+    end
+
+    // Products pa_j = u[j+1][a] u[j+2][b] and pb_j = u[j+1][b] u[j+2][a], rows mod 3
+    always @(posedge clk) begin
+        slv_pick_b   <= slv_q0_b;
+        slv_pick_u0c <= entry(slv_q0_u, 2'd0, slv_q0_phase);
+        for (product = 0; product < 3; product = product + 1) begin
+            slv_pick_left[2*product]    <= slv_entry_a[(product+1)%3];
+            slv_pick_right[2*product]   <= slv_entry_b[(product+2)%3];
+            slv_pick_left[2*product+1]  <= slv_entry_b[(product+1)%3];
+            slv_pick_right[2*product+1] <= slv_entry_a[(product+2)%3];
+        end
+    end
 
     reg                      slv_q1_valid;
     reg        [        1:0] slv_q1_phase;
@@ -152,36 +216,26 @@ module hem_solver_cramer (
             slv_q1_phase <= 2'd0;
             slv_q1_meta  <= 3'd0;
         end else begin
-            slv_q1_valid <= slv_q0_valid && !slv_clear;
-            slv_q1_phase <= slv_q0_phase;
-            slv_q1_meta  <= slv_q0_meta;
+            slv_q1_valid <= slv_pick_valid && !slv_clear;
+            slv_q1_phase <= slv_pick_phase;
+            slv_q1_meta  <= slv_pick_meta;
         end
     end
 
     always @(posedge clk) begin
-        slv_q1_b <= slv_q0_b;
-        slv_q1_u0c <= entry(slv_q0_u, 2'd0, slv_q0_phase);
-        slv_q1_pa0 <= cos_product(
-            entry(slv_q0_u, 2'd1, slv_col_a), entry(slv_q0_u, 2'd2, slv_col_b)
-        );
-        slv_q1_pb0 <= cos_product(
-            entry(slv_q0_u, 2'd1, slv_col_b), entry(slv_q0_u, 2'd2, slv_col_a)
-        );
-        slv_q1_pa1 <= cos_product(
-            entry(slv_q0_u, 2'd2, slv_col_a), entry(slv_q0_u, 2'd0, slv_col_b)
-        );
-        slv_q1_pb1 <= cos_product(
-            entry(slv_q0_u, 2'd2, slv_col_b), entry(slv_q0_u, 2'd0, slv_col_a)
-        );
-        slv_q1_pa2 <= cos_product(
-            entry(slv_q0_u, 2'd0, slv_col_a), entry(slv_q0_u, 2'd1, slv_col_b)
-        );
-        slv_q1_pb2 <= cos_product(
-            entry(slv_q0_u, 2'd0, slv_col_b), entry(slv_q0_u, 2'd1, slv_col_a)
-        );
+        slv_q1_b   <= slv_pick_b;
+        slv_q1_u0c <= slv_pick_u0c;
+        slv_q1_pa0 <= cos_product(slv_pick_left[0], slv_pick_right[0]);
+        slv_q1_pb0 <= cos_product(slv_pick_left[1], slv_pick_right[1]);
+        slv_q1_pa1 <= cos_product(slv_pick_left[2], slv_pick_right[2]);
+        slv_q1_pb1 <= cos_product(slv_pick_left[3], slv_pick_right[3]);
+        slv_q1_pa2 <= cos_product(slv_pick_left[4], slv_pick_right[4]);
+        slv_q1_pb2 <= cos_product(slv_pick_left[5], slv_pick_right[5]);
     end
 
     // Cofactors C[j][c] = pa - pb, as pa + not pb + 1 through the carry-select adder
+    // Each product lies in [-(2^34 - 2^17), 2^34], so |C| < 2^35 and C fits
+    // 36 bits exactly. Its upper part C[35:18] then fits an 18-bit operand.
     wire [2*C_W-1:0] slv_cs_c0;
     wire [2*C_W-1:0] slv_cs_c1;
     wire [2*C_W-1:0] slv_cs_c2;
@@ -192,8 +246,8 @@ module hem_solver_cramer (
     hem_csa #(
         .WIDTH(C_W)
     ) u_cs_c0 (
-        .a    ({slv_q1_pa0[35], slv_q1_pa0[35:0]}),
-        .b    (~{slv_q1_pb0[35], slv_q1_pb0[35:0]}),
+        .a    (slv_q1_pa0[C_W-1:0]),
+        .b    (~slv_q1_pb0[C_W-1:0]),
         .c    ({{(C_W - 1) {1'b0}}, 1'b1}),
         .sum  (slv_cs_c0[C_W-1:0]),
         .carry(slv_cs_c0[2*C_W-1:C_W])
@@ -202,8 +256,8 @@ module hem_solver_cramer (
     hem_csa #(
         .WIDTH(C_W)
     ) u_cs_c1 (
-        .a    ({slv_q1_pa1[35], slv_q1_pa1[35:0]}),
-        .b    (~{slv_q1_pb1[35], slv_q1_pb1[35:0]}),
+        .a    (slv_q1_pa1[C_W-1:0]),
+        .b    (~slv_q1_pb1[C_W-1:0]),
         .c    ({{(C_W - 1) {1'b0}}, 1'b1}),
         .sum  (slv_cs_c1[C_W-1:0]),
         .carry(slv_cs_c1[2*C_W-1:C_W])
@@ -212,8 +266,8 @@ module hem_solver_cramer (
     hem_csa #(
         .WIDTH(C_W)
     ) u_cs_c2 (
-        .a    ({slv_q1_pa2[35], slv_q1_pa2[35:0]}),
-        .b    (~{slv_q1_pb2[35], slv_q1_pb2[35:0]}),
+        .a    (slv_q1_pa2[C_W-1:0]),
+        .b    (~slv_q1_pb2[C_W-1:0]),
         .c    ({{(C_W - 1) {1'b0}}, 1'b1}),
         .sum  (slv_cs_c2[C_W-1:0]),
         .carry(slv_cs_c2[2*C_W-1:C_W])
@@ -221,7 +275,7 @@ module hem_solver_cramer (
 
     hem_add_cs #(
         .WIDTH(C_W),
-        .SPLIT(19)
+        .SPLIT(C_W / 2)
     ) u_c0 (
         .a  (slv_cs_c0[C_W-1:0]),
         .b  (slv_cs_c0[2*C_W-1:C_W]),
@@ -230,7 +284,7 @@ module hem_solver_cramer (
 
     hem_add_cs #(
         .WIDTH(C_W),
-        .SPLIT(19)
+        .SPLIT(C_W / 2)
     ) u_c1 (
         .a  (slv_cs_c1[C_W-1:0]),
         .b  (slv_cs_c1[2*C_W-1:C_W]),
@@ -239,7 +293,7 @@ module hem_solver_cramer (
 
     hem_add_cs #(
         .WIDTH(C_W),
-        .SPLIT(19)
+        .SPLIT(C_W / 2)
     ) u_c2 (
         .a  (slv_cs_c2[C_W-1:0]),
         .b  (slv_cs_c2[2*C_W-1:C_W]),
@@ -254,6 +308,9 @@ module hem_solver_cramer (
     reg [  C_W-1:0] slv_q2_c0;
     reg [  C_W-1:0] slv_q2_c1;
     reg [  C_W-1:0] slv_q2_c2;
+    (* keep = "true" *)reg [3*B_W-1:0] slv_q2_b_copy;
+    (* keep = "true" *)reg [  C_W-1:0] slv_q2_c_copy [0:2];
+    (* keep = "true" *)reg [  C_W-1:0] slv_q2_c0_det;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -273,14 +330,22 @@ module hem_solver_cramer (
         slv_q2_c0  <= slv_c0;
         slv_q2_c1  <= slv_c1;
         slv_q2_c2  <= slv_c2;
+
+        // Copies for the cross products and the determinant term, so that each
+        // operand loads one multiplier
+        slv_q2_b_copy    <= slv_q1_b;
+        slv_q2_c_copy[0] <= slv_c0;
+        slv_q2_c_copy[1] <= slv_c1;
+        slv_q2_c_copy[2] <= slv_c2;
+        slv_q2_c0_det    <= slv_c0;
     end
 
     // Partial products of b[j] C[j][c] and u[0][c] C[0][c], b and C split at bit 18
     function signed [37:0] mul_low_high;
         input [17:0] low;
-        input [18:0] high;
+        input [17:0] high;
         begin
-            mul_low_high = $signed({1'b0, low}) * $signed(high);
+            mul_low_high = $signed({1'b0, low}) * $signed({high[17], high});
         end
     endfunction
 
@@ -303,19 +368,23 @@ module hem_solver_cramer (
     reg                  slv_q3_valid;
     reg        [    1:0] slv_q3_phase;
     reg        [    2:0] slv_q3_meta;
-    reg        [   35:0] slv_q3_ll    [0:2];
-    reg signed [   37:0] slv_q3_lh    [0:2];
-    reg signed [   24:0] slv_q3_hl    [0:2];
-    reg signed [   24:0] slv_q3_hh    [0:2];
+    reg        [   35:0] slv_q3_ll     [0:2];
+    reg signed [   37:0] slv_q3_lh     [0:2];
+    reg signed [   24:0] slv_q3_hl     [0:2];
+    reg signed [   24:0] slv_q3_hh     [0:2];
     reg signed [   37:0] slv_q3_dh;
     reg signed [   37:0] slv_q3_dl;
-    wire       [B_W-1:0] slv_q2_bj    [0:2];
-    wire       [C_W-1:0] slv_q2_cj    [0:2];
+    wire       [B_W-1:0] slv_q2_bj     [0:2];
+    wire       [B_W-1:0] slv_q2_bj_copy[0:2];
+    wire       [C_W-1:0] slv_q2_cj     [0:2];
     integer              term;
 
     assign slv_q2_bj[0] = slv_q2_b[0*B_W+:B_W];
     assign slv_q2_bj[1] = slv_q2_b[1*B_W+:B_W];
     assign slv_q2_bj[2] = slv_q2_b[2*B_W+:B_W];
+    assign slv_q2_bj_copy[0] = slv_q2_b_copy[0*B_W+:B_W];
+    assign slv_q2_bj_copy[1] = slv_q2_b_copy[1*B_W+:B_W];
+    assign slv_q2_bj_copy[2] = slv_q2_b_copy[2*B_W+:B_W];
     assign slv_q2_cj[0] = slv_q2_c0;
     assign slv_q2_cj[1] = slv_q2_c1;
     assign slv_q2_cj[2] = slv_q2_c2;
@@ -335,12 +404,22 @@ module hem_solver_cramer (
     always @(posedge clk) begin
         for (term = 0; term < 3; term = term + 1) begin
             slv_q3_ll[term] <= mul_low_low(slv_q2_bj[term][17:0], slv_q2_cj[term][17:0]);
-            slv_q3_lh[term] <= mul_low_high(slv_q2_bj[term][17:0], slv_q2_cj[term][C_W-1:18]);
-            slv_q3_hl[term] <= mul_top(slv_q2_bj[term][B_W-1:18], {1'b0, slv_q2_cj[term][17:0]});
-            slv_q3_hh[term] <= mul_top(slv_q2_bj[term][B_W-1:18], slv_q2_cj[term][C_W-1:18]);
+            slv_q3_lh[term] <= mul_low_high(
+                slv_q2_bj_copy[term][17:0], slv_q2_c_copy[term][C_W-1:18]
+            );
+            slv_q3_hl[term] <= mul_top(
+                slv_q2_bj_copy[term][B_W-1:18], {1'b0, slv_q2_c_copy[term][17:0]}
+            );
+            slv_q3_hh[term] <= mul_top(
+                slv_q2_bj[term][B_W-1:18], {slv_q2_cj[term][C_W-1], slv_q2_cj[term][C_W-1:18]}
+            );
         end
-        slv_q3_dh <= $signed({slv_q2_u0c[COS_W-1], slv_q2_u0c}) * $signed(slv_q2_c0[C_W-1:18]);
-        slv_q3_dl <= $signed({1'b0, slv_q2_c0[17:0]}) * $signed({slv_q2_u0c[COS_W-1], slv_q2_u0c});
+        slv_q3_dh <= $signed(slv_q2_u0c) * $signed(slv_q2_c0_det[C_W-1:18]);
+        slv_q3_dl <= $signed(
+            {1'b0, slv_q2_c0_det[17:0]}
+        ) * $signed(
+            {slv_q2_u0c[COS_W-1], slv_q2_u0c}
+        );
     end
 
     // Sum the partial products in columns of weight 1, 2^18 and 2^36
@@ -561,77 +640,20 @@ module hem_solver_cramer (
     end
 
     // Determinant: sign, magnitude, conditioning and normalization
-    reg               slv_da_valid;
-    reg               slv_da_neg;
-    reg  [ DET_W-1:0] slv_da_abs;
-    reg               slv_db_valid;
-    reg               slv_db_neg;
-    reg               slv_db_drop;
-    reg  [       5:0] slv_db_msb;
-    reg  [ DET_W-1:0] slv_db_abs;
-    wire [ DET_W-1:0] slv_det_negated;
-    wire              slv_below_limit;
-    // Only the 32 mantissa bits are kept
-    /* verilator lint_off UNUSEDSIGNAL */
-    wire [DET_W+30:0] slv_db_shifted;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    hem_add_cs #(
-        .WIDTH(DET_W),
-        .SPLIT(28)
-    ) u_det_negate (
-        .a  (~slv_q5_det),
-        .b  ({{(DET_W - 1) {1'b0}}, 1'b1}),
-        .sum(slv_det_negated)
+    hem_solver_det u_det (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .slv_clear    (slv_clear),
+        .slv_3d       (slv_3d),
+        .reg_cond_thr (reg_cond_thr),
+        .slv_sum_valid(slv_q5_valid && slv_q5_phase == 2'd2),
+        .slv_sum_det  (slv_q5_det),
+        .slv_det_valid(slv_det_valid),
+        .slv_det_neg  (slv_det_neg),
+        .slv_det_drop (slv_det_drop),
+        .slv_det_msb  (slv_det_msb),
+        .slv_det_abs  (slv_det_abs),
+        .slv_det_mant (slv_det_mant)
     );
-
-    // The limit has zero low bits, so compare the magnitude above them
-    assign slv_below_limit = slv_3d ? (slv_da_abs[55:51] == 5'd0 && slv_da_abs[50:35] < reg_cond_thr) :
-                                    (slv_da_abs[55:34] == 22'd0 && slv_da_abs[33:18] < reg_cond_thr);
-    assign slv_db_shifted = {slv_db_abs, 31'd0} >> slv_db_msb;
-
-    function [5:0] top_bit;
-        input [63:0] value;
-        integer position;
-        begin
-            top_bit = 6'd0;
-            for (position = 0; position < 64; position = position + 1) begin
-                if (value[position]) top_bit = position[5:0];
-            end
-        end
-    endfunction
-
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            slv_da_valid  <= 1'b0;
-            slv_db_valid  <= 1'b0;
-            slv_det_valid <= 1'b0;
-        end else begin
-            slv_da_valid  <= slv_q5_valid && (slv_q5_phase == 2'd2) && !slv_clear;
-            slv_db_valid  <= slv_da_valid && !slv_clear;
-            slv_det_valid <= slv_db_valid && !slv_clear;
-        end
-    end
-
-    always @(posedge clk) begin
-        // Take D once all three columns are in
-        if (slv_q5_valid && slv_q5_phase == 2'd2) begin
-            slv_da_neg <= slv_q5_det[DET_W-1];
-            slv_da_abs <= slv_q5_det[DET_W-1] ? slv_det_negated : slv_q5_det;
-        end
-
-        // Drop ill-conditioned and singular sets
-        slv_db_neg   <= slv_da_neg;
-        slv_db_drop  <= slv_below_limit || (slv_da_abs == {DET_W{1'b0}});
-        slv_db_msb   <= top_bit({8'd0, slv_da_abs});
-        slv_db_abs   <= slv_da_abs;
-
-        // Mantissa of D in [1, 2) with 31 fraction bits
-        slv_det_neg  <= slv_db_neg;
-        slv_det_drop <= slv_db_drop;
-        slv_det_msb  <= slv_db_msb;
-        slv_det_abs  <= slv_db_abs;
-        slv_det_mant <= slv_db_shifted[31:0];
-    end
 
 endmodule

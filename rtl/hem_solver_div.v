@@ -1,32 +1,32 @@
 // Solver exact quotient
 
 module hem_solver_div (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        slv_clear,
-    input  wire        slv_3d,
-    input  wire        reg_prior_valid,
-    input  wire [19:0] reg_envelope,
-    input  wire [19:0] slv_vp_x,
-    input  wire [19:0] slv_vp_y,
-    input  wire        slv_num_valid,
-    input  wire [ 1:0] slv_num_phase,
-    input  wire [ 2:0] slv_num_meta,
-    input  wire [61:0] slv_num_n,
-    input  wire        slv_det_valid,
-    input  wire        slv_det_neg,
-    input  wire        slv_det_drop,
-    input  wire [ 5:0] slv_det_msb,
-    input  wire [55:0] slv_det_abs,
-    input  wire [31:0] slv_det_mant,
-    output wire        slv_token_done,
-    output wire        slv_push,
-    output wire        slv_out_eos,
-    output wire        slv_out_prior,
-    output wire        slv_out_first,
-    output wire        slv_out_tag,
-    output wire [39:0] slv_out_vel,
-    output wire [19:0] slv_out_vz
+    clk,
+    rst_n,
+    slv_clear,
+    slv_3d,
+    reg_prior_valid,
+    reg_envelope,
+    slv_vp_x,
+    slv_vp_y,
+    slv_num_valid,
+    slv_num_phase,
+    slv_num_meta,
+    slv_num_n,
+    slv_det_valid,
+    slv_det_neg,
+    slv_det_drop,
+    slv_det_msb,
+    slv_det_abs,
+    slv_det_mant,
+    slv_token_done,
+    slv_push,
+    slv_out_eos,
+    slv_out_prior,
+    slv_out_first,
+    slv_out_tag,
+    slv_out_vel,
+    slv_out_vz
 );
 
     `include "hem_params.vh"
@@ -43,6 +43,37 @@ module hem_solver_div (
     localparam integer DINFO_W = 1 + 1 + 6 + DET_W;
     localparam [VEL_W-1:0] VEL_MAX = 20'h7FFFF;
     localparam [VEL_W-1:0] VEL_MIN = 20'h80000;
+    localparam integer OP_W = 2;
+    localparam integer META_W = 3;
+    localparam integer MSB_W = 6;
+    localparam integer MANT_W = 32;
+
+    input wire clk;
+    input wire rst_n;
+    input wire slv_clear;
+    input wire slv_3d;
+    input wire reg_prior_valid;
+    input wire [HEM_VEL_W-1:0] reg_envelope;
+    input wire [HEM_VEL_W-1:0] slv_vp_x;
+    input wire [HEM_VEL_W-1:0] slv_vp_y;
+    input wire slv_num_valid;
+    input wire [OP_W-1:0] slv_num_phase;
+    input wire [META_W-1:0] slv_num_meta;
+    input wire [N_W-1:0] slv_num_n;
+    input wire slv_det_valid;
+    input wire slv_det_neg;
+    input wire slv_det_drop;
+    input wire [MSB_W-1:0] slv_det_msb;
+    input wire [DET_W-1:0] slv_det_abs;
+    input wire [MANT_W-1:0] slv_det_mant;
+    output wire slv_token_done;
+    output wire slv_push;
+    output wire slv_out_eos;
+    output wire slv_out_prior;
+    output wire slv_out_first;
+    output wire slv_out_tag;
+    output wire [2*HEM_VEL_W-1:0] slv_out_vel;
+    output wire [HEM_VEL_W-1:0] slv_out_vz;
 
     function [5:0] top_bit;
         input [63:0] value;
@@ -186,7 +217,8 @@ module hem_solver_div (
     reg                      slv_z6_sat_hi;
     reg                      slv_z6_sat_lo;
     reg        [   QE_W-1:0] slv_z6_qe;
-    reg        [   QE_W-1:0] slv_z6_k;
+    // One copy of the factor per limb of D, so that each loads two multipliers
+    (* keep = "true" *)reg        [   QE_W-1:0] slv_z6_k       [0:2];
     // The remainder is formed modulo 2^60
     /* verilator lint_off UNUSEDSIGNAL */
     reg        [    N_W-1:0] slv_z7_n;
@@ -217,12 +249,15 @@ module hem_solver_div (
     wire       [    N_W-1:0] slv_nd_last;
     wire       [    N_W-1:0] slv_n_negated;
     wire       [    N_W-1:0] slv_z2_mag;
-    // The scaled numerator fits 26 bits unless the early saturation is taken
-    /* verilator lint_off UNUSEDSIGNAL */
-    wire       [   N_W+19:0] slv_z3_wide;
     wire       [2*EST_W-1:0] slv_cs_est_a;
     wire       [2*EST_W-1:0] slv_cs_est_b;
     wire       [2*EST_W-1:0] slv_cs_est;
+    // The scaled numerator fits 26 bits unless the early saturation is taken
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire       [   N_W+19:0] slv_z3_wide;
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Bits 14:0 of the estimate sum fall below the quotient estimate
+    /* verilator lint_off UNUSEDSIGNAL */
     wire       [  EST_W-1:0] slv_est_sum;
     /* verilator lint_on UNUSEDSIGNAL */
     wire       [2*REM_W-1:0] slv_cs_rem_a;
@@ -295,7 +330,9 @@ module hem_solver_div (
         .sum(slv_est_sum)
     );
 
-    // Remainder N 2^18 + D (1 - 2 q) modulo 2^60, D in limbs of 19 bits and k split at bit 18
+    // Remainder N 2^18 + D (1 - 2 q) modulo 2^60, D in limbs of 18 bits and k split at bit 18
+    // Hadamard's bound on three rows of 18-bit cosines keeps |D| below 2^54,
+    // so three limbs cover it.
     function [REM_W-1:0] place_low;
         input [36:0] value;
         input integer shift;
@@ -317,7 +354,7 @@ module hem_solver_div (
     ) u_cs_rem_a (
         .a    ({slv_z7_n[REM_W-19:0], 18'd0}),
         .b    (place_low(slv_z7_low[0], 0)),
-        .c    (place_low(slv_z7_low[1], 19)),
+        .c    (place_low(slv_z7_low[1], 18)),
         .sum  (slv_cs_rem_a[REM_W-1:0]),
         .carry(slv_cs_rem_a[2*REM_W-1:REM_W])
     );
@@ -325,9 +362,9 @@ module hem_solver_div (
     hem_csa #(
         .WIDTH(REM_W)
     ) u_cs_rem_b (
-        .a    (place_low(slv_z7_low[2], 38)),
+        .a    (place_low(slv_z7_low[2], 36)),
         .b    (place_high(slv_z7_high[0][25:0], 18)),
-        .c    (place_high(slv_z7_high[1][25:0], 37)),
+        .c    (place_high(slv_z7_high[1][25:0], 36)),
         .sum  (slv_cs_rem_b[REM_W-1:0]),
         .carry(slv_cs_rem_b[2*REM_W-1:REM_W])
     );
@@ -357,7 +394,7 @@ module hem_solver_div (
     ) u_cs_rem_e (
         .a    (slv_cs_rem_d[REM_W-1:0]),
         .b    (slv_cs_rem_d[2*REM_W-1:REM_W]),
-        .c    (place_high(slv_z7_high[2][25:0], 56)),
+        .c    (place_high(slv_z7_high[2][25:0], 54)),
         .sum  (slv_cs_rem_e[REM_W-1:0]),
         .carry(slv_cs_rem_e[2*REM_W-1:REM_W])
     );
@@ -435,30 +472,32 @@ module hem_solver_div (
         slv_z6_sat_hi <= slv_z5_early ? !slv_z5_n[N_W-1] : ($signed(slv_z5_qe) > 24'sd524288);
         slv_z6_sat_lo <= slv_z5_early ? slv_z5_n[N_W-1] : ($signed(slv_z5_qe) < -24'sd524289);
         slv_z6_qe <= slv_z5_qe;
-        slv_z6_k <= 24'd1 - {slv_z5_qe[QE_W-2:0], 1'b0};
+        slv_z6_k[0] <= 24'd1 - {slv_z5_qe[QE_W-2:0], 1'b0};
+        slv_z6_k[1] <= 24'd1 - {slv_z5_qe[QE_W-2:0], 1'b0};
+        slv_z6_k[2] <= 24'd1 - {slv_z5_qe[QE_W-2:0], 1'b0};
 
         // Multiply D by 1 - 2 q, D in three limbs
         slv_z7_n <= slv_z6_n;
         slv_z7_sat_hi <= slv_z6_sat_hi;
         slv_z7_sat_lo <= slv_z6_sat_lo;
         slv_z7_qe <= slv_z6_qe;
-        slv_z7_low[0] <= {19'd0, slv_z6_k[17:0]} * {18'd0, slv_z_abs[6][18:0]};
-        slv_z7_low[1] <= {19'd0, slv_z6_k[17:0]} * {18'd0, slv_z_abs[6][37:19]};
-        slv_z7_low[2] <= {19'd0, slv_z6_k[17:0]} * {19'd0, slv_z_abs[6][55:38]};
+        slv_z7_low[0] <= {19'd0, slv_z6_k[0][17:0]} * {19'd0, slv_z_abs[6][17:0]};
+        slv_z7_low[1] <= {19'd0, slv_z6_k[1][17:0]} * {19'd0, slv_z_abs[6][35:18]};
+        slv_z7_low[2] <= {19'd0, slv_z6_k[2][17:0]} * {19'd0, slv_z_abs[6][53:36]};
         slv_z7_high[0] <= $signed(
-            {{14{slv_z6_k[QE_W-1]}}, slv_z6_k[QE_W-1:18]}
+            {{14{slv_z6_k[0][QE_W-1]}}, slv_z6_k[0][QE_W-1:18]}
         ) * $signed(
-            {1'b0, slv_z_abs[6][18:0]}
+            {2'b0, slv_z_abs[6][17:0]}
         );
         slv_z7_high[1] <= $signed(
-            {{14{slv_z6_k[QE_W-1]}}, slv_z6_k[QE_W-1:18]}
+            {{14{slv_z6_k[1][QE_W-1]}}, slv_z6_k[1][QE_W-1:18]}
         ) * $signed(
-            {1'b0, slv_z_abs[6][37:19]}
+            {2'b0, slv_z_abs[6][35:18]}
         );
         slv_z7_high[2] <= $signed(
-            {{14{slv_z6_k[QE_W-1]}}, slv_z6_k[QE_W-1:18]}
+            {{14{slv_z6_k[2][QE_W-1]}}, slv_z6_k[2][QE_W-1:18]}
         ) * $signed(
-            {2'b0, slv_z_abs[6][55:38]}
+            {2'b0, slv_z_abs[6][53:36]}
         );
 
         // Reduce the remainder terms to two

@@ -1,41 +1,41 @@
 // Solver front end
 
 module hem_solver_front (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         reg_prior_valid,
-    input  wire [ 19:0] reg_prior_speed,
-    input  wire [ 19:0] reg_prior_yaw,
-    input  wire [ 95:0] reg_mount_x,
-    input  wire [ 95:0] reg_mount_y,
-    input  wire         reg_unfold_en,
-    input  wire [  1:0] reg_alias_k,
-    input  wire [ 15:0] reg_alias_step,
-    input  wire [ 95:0] reg_vunamb,
-    input  wire [167:0] frm_wrap_recip,
-    input  wire         hyp_fit_start,
-    input  wire         hyp_fit_stop,
-    input  wire [  2:0] hyp_fit_sensor,
-    input  wire         hyp_fit_3d,
-    input  wire         smp_set_valid,
-    input  wire         smp_set_eos,
-    input  wire         smp_set_odd,
-    input  wire [161:0] smp_set_u,
-    input  wire [ 47:0] smp_set_doppler,
-    output wire         slv_set_ready,
-    input  wire [  4:0] slv_out_level,
-    input  wire         slv_token_done,
-    output reg          slv_active,
-    output reg          slv_gen,
-    output reg          slv_3d,
-    output wire         slv_clear,
-    output reg  [ 19:0] slv_vp_x,
-    output reg  [ 19:0] slv_vp_y,
-    output reg          slv_row_valid,
-    output wire [  1:0] slv_row_op,
-    output wire [  2:0] slv_row_meta,
-    output wire [ 53:0] slv_row_u,
-    output reg  [ 23:0] slv_row_b
+    clk,
+    rst_n,
+    reg_prior_valid,
+    reg_prior_speed,
+    reg_prior_yaw,
+    reg_mount_x,
+    reg_mount_y,
+    reg_unfold_en,
+    reg_alias_k,
+    reg_alias_step,
+    reg_vunamb,
+    frm_wrap_recip,
+    hyp_fit_start,
+    hyp_fit_stop,
+    hyp_fit_sensor,
+    hyp_fit_3d,
+    smp_set_valid,
+    smp_set_eos,
+    smp_set_odd,
+    smp_set_u,
+    smp_set_doppler,
+    slv_set_ready,
+    slv_out_level,
+    slv_token_done,
+    slv_active,
+    slv_gen,
+    slv_3d,
+    slv_clear,
+    slv_vp_x,
+    slv_vp_y,
+    slv_row_valid,
+    slv_row_op,
+    slv_row_meta,
+    slv_row_u,
+    slv_row_b
 );
 
     `include "hem_params.vh"
@@ -54,6 +54,45 @@ module hem_solver_front (
     localparam integer W_W = 36;
     localparam integer KVU_W = 29;
     localparam [3:0] PRIOR_WAIT_LAST = 4'd7;
+    localparam integer ALIAS_K_W = 2;
+    localparam integer OP_W = 2;
+    localparam integer META_W = 3;
+
+    input wire clk;
+    input wire rst_n;
+    input wire reg_prior_valid;
+    input wire [HEM_VEL_W-1:0] reg_prior_speed;
+    input wire [HEM_VEL_W-1:0] reg_prior_yaw;
+    input wire [HEM_SENSORS*HEM_MOUNT_W-1:0] reg_mount_x;
+    input wire [HEM_SENSORS*HEM_MOUNT_W-1:0] reg_mount_y;
+    input wire reg_unfold_en;
+    input wire [ALIAS_K_W-1:0] reg_alias_k;
+    input wire [HEM_VU_W-1:0] reg_alias_step;
+    input wire [HEM_SENSORS*HEM_VU_W-1:0] reg_vunamb;
+    input wire [HEM_SENSORS*HEM_WRAP_RECIP_W-1:0] frm_wrap_recip;
+    input wire hyp_fit_start;
+    input wire hyp_fit_stop;
+    input wire [HEM_SENSOR_W-1:0] hyp_fit_sensor;
+    input wire hyp_fit_3d;
+    input wire smp_set_valid;
+    input wire smp_set_eos;
+    input wire smp_set_odd;
+    input wire [3*HEM_U3_W-1:0] smp_set_u;
+    input wire [3*HEM_DOPPLER_W-1:0] smp_set_doppler;
+    output wire slv_set_ready;
+    input wire [OUT_LEVEL_W+1-1:0] slv_out_level;
+    input wire slv_token_done;
+    output reg slv_active;
+    output reg slv_gen;
+    output reg slv_3d;
+    output wire slv_clear;
+    output reg [HEM_VEL_W-1:0] slv_vp_x;
+    output reg [HEM_VEL_W-1:0] slv_vp_y;
+    output reg slv_row_valid;
+    output wire [OP_W-1:0] slv_row_op;
+    output wire [META_W-1:0] slv_row_meta;
+    output wire [HEM_U3_W-1:0] slv_row_u;
+    output reg [B_W-1:0] slv_row_b;
 
     // Saturate to the velocity width
     function [VEL_W-1:0] sat_vel;
@@ -140,9 +179,12 @@ module hem_solver_front (
     reg        [W_W-1:0] slv_wy_p1;
     reg signed [W_W-1:0] slv_wx_high_p2;
     reg signed [W_W-1:0] slv_wy_high_p2;
-    // Bits 17:0 of the low halves cannot reach the rounding point
+    // Bits 17:0 of the low half cannot reach the rounding point
     /* verilator lint_off UNUSEDSIGNAL */
     reg signed [   36:0] slv_wx_low_p2;
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Bits 17:0 of the low half cannot reach the rounding point
+    /* verilator lint_off UNUSEDSIGNAL */
     reg signed [   36:0] slv_wy_low_p2;
     /* verilator lint_on UNUSEDSIGNAL */
     reg        [   23:0] slv_wx_sum_p3;
@@ -152,14 +194,20 @@ module hem_solver_front (
     wire       [   17:0] slv_deg2rad;
     wire       [   25:0] slv_wx_join;
     wire       [   25:0] slv_wy_join;
-    // Bits 11:0 of the sums cannot reach the rounding point
+    // Bits 11:0 of the sum cannot reach the rounding point
     /* verilator lint_off UNUSEDSIGNAL */
     wire       [W_W-1:0] slv_wx_sum;
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Bits 11:0 of the sum cannot reach the rounding point
+    /* verilator lint_off UNUSEDSIGNAL */
     wire       [W_W-1:0] slv_wy_sum;
     /* verilator lint_on UNUSEDSIGNAL */
-    // Bit 0 of the rounded sums is below the kept precision
+    // Bit 0 of the rounded sum is below the kept precision
     /* verilator lint_off UNUSEDSIGNAL */
     wire       [   23:0] slv_rx_round;
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Bit 0 of the rounded sum is below the kept precision
+    /* verilator lint_off UNUSEDSIGNAL */
     wire       [   23:0] slv_ry_round;
     /* verilator lint_on UNUSEDSIGNAL */
     wire       [   23:0] slv_vpx_full;
@@ -295,10 +343,10 @@ module hem_solver_front (
     function [VEL_W-1:0] trial_vel;
         input [2:0] trial;
         input [15:0] step;
-        reg [21:0] scaled;
+        reg signed [VEL_W-1:0] product;
         begin
-            scaled = $unsigned($signed({4'd0, step, 2'b00}) * $signed({{19{trial[2]}}, trial}));
-            trial_vel = sat_vel({{10{scaled[21]}}, scaled});
+            product   = $signed({1'b0, step}) * $signed({{(VU_W - 2) {trial[2]}}, trial});
+            trial_vel = sat_vel({{10{product[VEL_W-1]}}, product, 2'b00});
         end
     endfunction
 
@@ -420,10 +468,15 @@ module hem_solver_front (
     // Residual and wrap against the reference
     wire                 slv_res_valid;
     wire [    TAG_W-1:0] slv_res_tag;
-    // The solver needs only the unfolding index of the lane, in range or not
+    // The solver needs only the unfolding index of the lane, not its residual
     /* verilator lint_off UNUSEDSIGNAL */
     // slang lint_off unused-but-set-net
     wire [HEM_RES_W-1:0] slv_res_residual;
+    // slang lint_on unused-but-set-net
+    /* verilator lint_on UNUSEDSIGNAL */
+    // The unfolding index is used whether or not it is in range
+    /* verilator lint_off UNUSEDSIGNAL */
+    // slang lint_off unused-but-set-net
     wire                 slv_res_in_range;
     // slang lint_on unused-but-set-net
     /* verilator lint_on UNUSEDSIGNAL */

@@ -22,6 +22,7 @@ rtl/hem_sampler_slot.v
 rtl/hem_sampler.v
 rtl/hem_solver_front.v
 rtl/hem_solver_cramer.v
+rtl/hem_solver_det.v
 rtl/hem_solver_div.v
 rtl/hem_solver.v
 rtl/hem_residual.v

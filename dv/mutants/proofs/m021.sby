@@ -14,7 +14,7 @@ bmc: depth 24
 smtbmc
 
 [script]
-read_verilog -I include hem_add_cs.v hem_csa.v hem_solver_cramer.v
+read_verilog -I include hem_add_cs.v hem_csa.v hem_solver_det.v hem_solver_cramer.v
 hierarchy -top hem_solver_cramer
 proc
 flatten
@@ -23,7 +23,7 @@ opt_clean
 rename hem_solver_cramer gold
 design -stash gold
 exec -expect-return 0 -- python3 plant.py mutants.tsv M021 hem_solver_cramer.v gate/hem_solver_cramer.v
-read_verilog -I include hem_add_cs.v hem_csa.v gate/hem_solver_cramer.v
+read_verilog -I include hem_add_cs.v hem_csa.v hem_solver_det.v gate/hem_solver_cramer.v
 hierarchy -top hem_solver_cramer
 proc
 flatten
@@ -46,6 +46,7 @@ slv_num_phase
 include rtl/include
 rtl/hem_add_cs.v
 rtl/hem_csa.v
+rtl/hem_solver_det.v
 rtl/hem_solver_cramer.v
 dv/mutants/proofs/plant.py
 dv/mutants/mutants.tsv

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/hem_add_cs.v
+rtl/hem_csa.v
 rtl/hem_residual.v
 rtl/hem_labeler.v
 dv/checkers/hem_labeler_chk.sv

@@ -6,6 +6,7 @@ rtl/hem_residual.v
 rtl/hem_recip.v
 rtl/hem_solver_front.v
 rtl/hem_solver_cramer.v
+rtl/hem_solver_det.v
 rtl/hem_solver_div.v
 rtl/hem_solver.v
 dv/checkers/hem_fifo_chk.sv
