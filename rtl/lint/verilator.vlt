@@ -1,7 +1,5 @@
 `verilator_config
 
-// The macro models are simulation stand-ins for PDK memories and use X on purpose
-lint_off -file "*/rtl/macros/*"
 // Every unit includes the shared localparam files and uses a subset of
 // them. Verilator attributes the warning to the including module, so the rule
 // is waived for the whole build. An unused localparam creates no hardware.
