@@ -11,3 +11,7 @@ dv/checkers/hem_frame_ctrl_chk.sv
 dv/checkers/hem_scorer_chk.sv
 dv/checkers/hem_hypctl_chk.sv
 dv/checkers/hem_labeler_chk.sv
+dv/checkers/hem_refiner_chk.sv
+dv/checkers/hem_ldl_chk.sv
+dv/checkers/hem_fusion_chk.sv
+dv/checkers/hem_fusion_engine_chk.sv
