@@ -28,6 +28,21 @@ module hem_frame_ctrl (
     hyp_res_az_span,
     hyp_res_el_span,
     hyp_res_sets,
+    ref_done,
+    ref_sensor,
+    ref_refined,
+    ref_usable,
+    ref_vel,
+    ref_var,
+    ref_inliers,
+    ref_fixed,
+    ref_cov,
+    fus_done,
+    fus_twist,
+    fus_cov,
+    fus_status,
+    fus_degenerate,
+    fus_misaligned,
     frm_commit,
     frm_busy,
     frm_setup_start,
@@ -44,13 +59,21 @@ module hem_frame_ctrl (
     frm_res_vel,
     frm_res_fit,
     frm_res_sets,
-    frm_res_span
+    frm_res_span,
+    frm_rf_vel,
+    frm_rf_var,
+    frm_rf_stat,
+    frm_rf_cov
 );
 
     `include "hem_params.vh"
     `include "hem_formats.vh"
 
     localparam integer S = HEM_SENSORS;
+    localparam integer WORD_W = HEM_APB_DATA_W;
+    localparam integer COV_W = HEM_COV_WORD_W;
+    localparam integer TWIST_W = HEM_TWIST_STATES * HEM_TWIST_WORD_W;
+    localparam integer TWIST_COV_W = HEM_TWIST_TRI * HEM_TWIST_WORD_W;
     localparam integer RECIP_W = HEM_WRAP_RECIP_W;
     localparam integer DIV_STEP_W = 5;
     localparam integer LAST_STEP = RECIP_W - 1;
@@ -76,7 +99,12 @@ module hem_frame_ctrl (
     input wire reg_start;
     input wire reg_cfg_legal;
     input wire [HEM_SENSOR_W-1:0] reg_sensor_count;
+    // The mode reaches the ego record through the fusion status word
+    /* verilator lint_off UNUSEDSIGNAL */
+    // slang lint_off unused-port
     input wire reg_mode_3d;
+    // slang lint_on unused-port
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [S*HEM_VU_W-1:0] reg_vunamb;
 
     // Unit hand-overs
@@ -103,6 +131,25 @@ module hem_frame_ctrl (
     input wire [HEM_SPAN_W-1:0] hyp_res_el_span;
     input wire [HEM_SET_CAP_W-1:0] hyp_res_sets;
 
+    // Refiner results
+    input wire ref_done;
+    input wire [HEM_SENSOR_W-1:0] ref_sensor;
+    input wire ref_refined;
+    input wire ref_usable;
+    input wire [HEM_VEL3_W-1:0] ref_vel;
+    input wire [HEM_VAR_W-1:0] ref_var;
+    input wire [HEM_COUNT_W-1:0] ref_inliers;
+    input wire [HEM_REF_STATES-1:0] ref_fixed;
+    input wire [HEM_REF_TRI*COV_W-1:0] ref_cov;
+
+    // Fusion results
+    input wire fus_done;
+    input wire [TWIST_W-1:0] fus_twist;
+    input wire [TWIST_COV_W-1:0] fus_cov;
+    input wire [HEM_TWIST_WORD_W-1:0] fus_status;
+    input wire fus_degenerate;
+    input wire [S-1:0] fus_misaligned;
+
     // Frame sequence
     output reg frm_commit;
     output reg frm_busy;
@@ -110,24 +157,29 @@ module hem_frame_ctrl (
     output reg [S*RECIP_W-1:0] frm_wrap_recip;
     output reg frm_desc_start;
     output reg frm_ego_valid;
-    output wire [EGO_WORDS*32-1:0] frm_ego_data;
+    output wire [EGO_WORDS*WORD_W-1:0] frm_ego_data;
     output reg frm_done;
     output reg frm_err_busy;
     output reg frm_err_config;
     output reg frm_axi_err;
-    output reg [31:0] frm_frame_count;
-    output reg [31:0] frm_frame_cycles;
+    output reg [WORD_W-1:0] frm_frame_count;
+    output reg [WORD_W-1:0] frm_frame_cycles;
 
     // Read-outs
     output wire [S*HEM_VEL3_W-1:0] frm_res_vel;
-    output wire [S*32-1:0] frm_res_fit;
-    output wire [S*32-1:0] frm_res_sets;
-    output wire [S*32-1:0] frm_res_span;
+    output wire [S*WORD_W-1:0] frm_res_fit;
+    output wire [S*WORD_W-1:0] frm_res_sets;
+    output wire [S*WORD_W-1:0] frm_res_span;
+    output wire [S*HEM_VEL3_W-1:0] frm_rf_vel;
+    output wire [S*HEM_VAR_W-1:0] frm_rf_var;
+    output wire [S*WORD_W-1:0] frm_rf_stat;
+    output wire [S*HEM_REF_TRI*COV_W-1:0] frm_rf_cov;
 
     reg  [               2:0] frm_state;
     reg  [              31:0] frm_frame_number;
     reg                       frm_dcu_ready;
     reg                       frm_desc_seen;
+    reg                       frm_fus_seen;
     reg  [  HEM_SENSOR_W-1:0] frm_lab_count;
     reg                       frm_cycles_run;
     reg  [              31:0] frm_cycles_count;
@@ -163,7 +215,8 @@ module hem_frame_ctrl (
     end
 
     // Sequence the frame
-    assign frm_ego_ready = frm_lab_count == reg_sensor_count && dma_wr_idle && frm_desc_seen;
+    assign frm_ego_ready = frm_lab_count == reg_sensor_count && dma_wr_idle && frm_desc_seen
+        && frm_fus_seen;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -175,6 +228,7 @@ module hem_frame_ctrl (
             frm_done         <= 1'b0;
             frm_dcu_ready    <= 1'b0;
             frm_desc_seen    <= 1'b0;
+            frm_fus_seen     <= 1'b0;
             frm_lab_count    <= {HEM_SENSOR_W{1'b0}};
             frm_frame_number <= 32'd0;
             frm_frame_count  <= 32'd0;
@@ -190,6 +244,7 @@ module hem_frame_ctrl (
                         frm_busy         <= 1'b1;
                         frm_dcu_ready    <= 1'b0;
                         frm_desc_seen    <= 1'b0;
+                        frm_fus_seen     <= 1'b0;
                         frm_lab_count    <= {HEM_SENSOR_W{1'b0}};
                         frm_frame_number <= frm_frame_count + 32'd1;
                     end
@@ -206,6 +261,9 @@ module hem_frame_ctrl (
                 FRM_RUN: begin
                     if (dma_desc_done) begin
                         frm_desc_seen <= 1'b1;
+                    end
+                    if (fus_done) begin
+                        frm_fus_seen <= 1'b1;
                     end
                     if (lab_done) begin
                         frm_lab_count <= frm_lab_count + {{(HEM_SENSOR_W - 1) {1'b0}}, 1'b1};
@@ -330,6 +388,7 @@ module hem_frame_ctrl (
             reg  [   HEM_VEL3_W-1:0] vel;
             reg  [   HEM_SPAN_W-1:0] az_span;
             reg  [   HEM_SPAN_W-1:0] el_span;
+            reg                      misaligned;
             wire [        FLG_W-1:0] flags_out;
 
             // Clear at commit and load at the end of the fit
@@ -376,6 +435,17 @@ module hem_frame_ctrl (
                 end
             end
 
+            // Take the monitor verdict with the fusion results
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    misaligned <= 1'b0;
+                end else if (frm_commit) begin
+                    misaligned <= 1'b0;
+                end else if (fus_done && SENSOR < reg_sensor_count) begin
+                    misaligned <= fus_misaligned[sensor];
+                end
+            end
+
             // Store the reciprocal at the last quotient bit
             always @(posedge clk or negedge rst_n) begin
                 if (!rst_n) begin
@@ -385,7 +455,8 @@ module hem_frame_ctrl (
                 end
             end
 
-            assign flags_out = flags | ({{(FLG_W - 1) {1'b0}}, write_err} << FLG_WRITE_ERROR);
+            assign flags_out = flags | ({{(FLG_W - 1) {1'b0}}, write_err} << FLG_WRITE_ERROR)
+                | ({{(FLG_W - 1) {1'b0}}, misaligned} << FLG_MOUNT_MISALIGN);
 
             // Pack the read-outs
             assign frm_res_vel[sensor*HEM_VEL3_W+:HEM_VEL3_W] = vel;
@@ -409,13 +480,70 @@ module hem_frame_ctrl (
         end
     endgenerate
 
+    // Keep the refiner results for the read-outs
+    generate
+        for (sensor = 0; sensor < S; sensor = sensor + 1) begin : g_refined
+            localparam integer INDEX = sensor;
+            localparam [HEM_SENSOR_W-1:0] SENSOR = INDEX[HEM_SENSOR_W-1:0];
+            reg                         refined;
+            reg                         usable;
+            reg [       HEM_VEL3_W-1:0] vel;
+            reg [        HEM_VAR_W-1:0] variance;
+            reg [      HEM_COUNT_W-1:0] inliers;
+            reg [   HEM_REF_STATES-1:0] fixed;
+            reg [HEM_REF_TRI*COV_W-1:0] cov;
+            reg [           WORD_W-1:0] stat;
+
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    refined  <= 1'b0;
+                    usable   <= 1'b0;
+                    vel      <= {HEM_VEL3_W{1'b0}};
+                    variance <= {HEM_VAR_W{1'b0}};
+                    inliers  <= {HEM_COUNT_W{1'b0}};
+                    fixed    <= {HEM_REF_STATES{1'b0}};
+                    cov      <= {(HEM_REF_TRI * COV_W) {1'b0}};
+                end else if (frm_commit) begin
+                    refined  <= 1'b0;
+                    usable   <= 1'b0;
+                    vel      <= {HEM_VEL3_W{1'b0}};
+                    variance <= {HEM_VAR_W{1'b0}};
+                    inliers  <= {HEM_COUNT_W{1'b0}};
+                    fixed    <= {HEM_REF_STATES{1'b0}};
+                    cov      <= {(HEM_REF_TRI * COV_W) {1'b0}};
+                end else if (ref_done && ref_sensor == SENSOR && SENSOR < reg_sensor_count) begin
+                    refined  <= ref_refined;
+                    usable   <= ref_usable;
+                    vel      <= ref_vel;
+                    variance <= ref_var;
+                    inliers  <= ref_inliers;
+                    fixed    <= ref_fixed;
+                    cov      <= ref_cov;
+                end
+            end
+
+            // Pack RF_STAT
+            always @(*) begin
+                stat = {WORD_W{1'b0}};
+                stat[RFS_INLIERS_MSB:RFS_INLIERS_LSB] = inliers;
+                stat[RFS_FIXED_MSB:RFS_FIXED_LSB] = fixed;
+                stat[RFS_REFINED_BIT] = refined;
+                stat[RFS_USABLE_BIT] = usable;
+            end
+
+            assign frm_rf_vel[sensor*HEM_VEL3_W+:HEM_VEL3_W] = vel;
+            assign frm_rf_var[sensor*HEM_VAR_W+:HEM_VAR_W] = variance;
+            assign frm_rf_stat[sensor*WORD_W+:WORD_W] = stat;
+            assign frm_rf_cov[sensor*HEM_REF_TRI*COV_W+:HEM_REF_TRI*COV_W] = cov;
+        end
+    endgenerate
+
     // Merge the frame flags
     assign frm_flags_or = frm_flags_all[0*FLG_W+:FLG_W] | frm_flags_all[1*FLG_W+:FLG_W]
         | frm_flags_all[2*FLG_W+:FLG_W] | frm_flags_all[3*FLG_W+:FLG_W]
         | frm_flags_all[4*FLG_W+:FLG_W] | frm_flags_all[5*FLG_W+:FLG_W];
 
     // Pack the ego record
-    // The twist and covariance words stay zero and TWIST_VALID clear until fusion exists.
     genvar word;
     generate
         for (word = 0; word < EGO_WORDS; word = word + 1) begin : g_ego
@@ -424,11 +552,17 @@ module hem_frame_ctrl (
             if (word == EGO_W_FRAME_COUNT) begin : g_count
                 assign frm_ego_data[word*32+:32] = frm_frame_number;
             end else if (word == EGO_W_FLAGS) begin : g_flags
-                assign frm_ego_data[word*32+:32] = {{(32 - FLG_W) {1'b0}}, frm_flags_or};
-            end else if (word == EGO_W_STATUS) begin : g_status
                 assign frm_ego_data[word*32+:32] = {
-                    21'd0, reg_sensor_count, 6'd0, reg_mode_3d, 1'b0
+                    {(32 - FLG_W) {1'b0}},
+                    frm_flags_or[FLG_W-1:1],
+                    frm_flags_or[FLG_DEGENERATE] | fus_degenerate
                 };
+            end else if (word >= EGO_W_VX && word < EGO_W_VX + HEM_TWIST_STATES) begin : g_twist
+                assign frm_ego_data[word*32+:32] = fus_twist[(word-EGO_W_VX)*HEM_TWIST_WORD_W+:HEM_TWIST_WORD_W];
+            end else if (word == EGO_W_STATUS) begin : g_status
+                assign frm_ego_data[word*32+:32] = fus_status;
+            end else if (word >= EGO_W_COV && word < EGO_W_COV + HEM_TWIST_TRI) begin : g_cov
+                assign frm_ego_data[word*32+:32] = fus_cov[(word-EGO_W_COV)*HEM_TWIST_WORD_W+:HEM_TWIST_WORD_W];
             end else if (word >= EGO_W_INLIERS && word < EGO_W_INLIERS + S / 2) begin : g_inliers
                 assign frm_ego_data[word*32+:32] = {
                     {(16 - HEM_COUNT_W) {1'b0}},

@@ -25,6 +25,11 @@ module hem_regs (
     frm_res_fit,
     frm_res_sets,
     frm_res_span,
+    frm_rf_vel,
+    frm_rf_var,
+    frm_rf_stat,
+    frm_rf_cov,
+    fus_yaw_err,
     dma_err_desc_inc,
     dma_err_rresp_inc,
     dma_err_bresp_inc,
@@ -66,6 +71,11 @@ module hem_regs (
     reg_mount_pitch,
     reg_mount_roll,
     reg_vunamb,
+    reg_noise_var,
+    reg_huber,
+    reg_alpha_shift,
+    reg_min_speed,
+    reg_monitor_thr,
     reg_start,
     reg_cfg_legal,
     irq
@@ -76,6 +86,16 @@ module hem_regs (
     `include "hem_regmap.vh"
 
     localparam integer S = HEM_SENSORS;
+    localparam integer STRB_W = HEM_APB_DATA_W / 8;
+    localparam integer PROT_W = 3;
+    localparam integer DROP_W = 16;
+    localparam integer ADDR_W = HEM_AXI_ADDR_W;
+    localparam integer GATE_W = 16;
+    localparam integer SEED_W = 32;
+    localparam integer ALIAS_K_W = 2;
+    localparam integer ALIAS_STEP_W = 16;
+    localparam integer COND_W = 16;
+    localparam integer RATIO_W = 8;
     localparam integer SENSOR_REGS = 7;
     localparam integer CFG_WORDS = 25;
     localparam integer SCFG_WORDS = S * SENSOR_REGS;
@@ -83,7 +103,6 @@ module hem_regs (
     localparam integer DROPS = 4;
     localparam integer STRIDE_SHIFT = 5;
     localparam [5:0] SCFG_STRIDE = 6'd7;
-    localparam integer VEL3_STRIDE = HEM_VEL3_W;
     localparam [HEM_VU_W-1:0] VUNAMB_MIN = 16'd512;
 
     // Frame configuration words, counted from MODE
@@ -108,6 +127,10 @@ module hem_regs (
     localparam integer CFG_ALIAS_STEP = 18;
     localparam integer CFG_CONSENSUS = 19;
     localparam integer CFG_MIN_INLIERS = 20;
+    localparam integer CFG_NOISE_VAR = 21;
+    localparam integer CFG_HUBER = 22;
+    localparam integer CFG_MONITOR = 23;
+    localparam integer CFG_MONITOR_THR = 24;
 
     // Per-sensor words, counted from MOUNT_X
     localparam integer FIELD_MOUNT_X = 0;
@@ -129,11 +152,11 @@ module hem_regs (
     /* verilator lint_off UNUSEDSIGNAL */
     // slang lint_off unused-port
     input wire [HEM_APB_ADDR_W-1:0] paddr;
-    input wire [2:0] pprot;
+    input wire [PROT_W-1:0] pprot;
     // slang lint_on unused-port
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [HEM_APB_DATA_W-1:0] pwdata;
-    input wire [3:0] pstrb;
+    input wire [STRB_W-1:0] pstrb;
     output wire [HEM_APB_DATA_W-1:0] prdata;
     output wire pready;
     output wire pslverr;
@@ -145,21 +168,28 @@ module hem_regs (
     input wire frm_err_busy;
     input wire frm_err_config;
     input wire frm_axi_err;
-    input wire [31:0] frm_frame_count;
-    input wire [31:0] frm_frame_cycles;
+    input wire [HEM_APB_DATA_W-1:0] frm_frame_count;
+    input wire [HEM_APB_DATA_W-1:0] frm_frame_cycles;
     input wire [S*HEM_VEL3_W-1:0] frm_res_vel;
-    input wire [S*32-1:0] frm_res_fit;
-    input wire [S*32-1:0] frm_res_sets;
-    input wire [S*32-1:0] frm_res_span;
+    input wire [S*HEM_APB_DATA_W-1:0] frm_res_fit;
+    input wire [S*HEM_APB_DATA_W-1:0] frm_res_sets;
+    input wire [S*HEM_APB_DATA_W-1:0] frm_res_span;
+    input wire [S*HEM_VEL3_W-1:0] frm_rf_vel;
+    input wire [S*HEM_VAR_W-1:0] frm_rf_var;
+    input wire [S*HEM_APB_DATA_W-1:0] frm_rf_stat;
+    input wire [S*HEM_REF_TRI*HEM_COV_WORD_W-1:0] frm_rf_cov;
+
+    // Fusion
+    input wire [S*HEM_YAW_ERR_W-1:0] fus_yaw_err;
 
     // Error and drop counts
     input wire dma_err_desc_inc;
     input wire dma_err_rresp_inc;
     input wire dma_err_bresp_inc;
-    input wire [15:0] ing_drop_invalid;
-    input wire [15:0] ing_drop_range;
-    input wire [15:0] ing_drop_snr;
-    input wire [15:0] ing_drop_elev;
+    input wire [DROP_W-1:0] ing_drop_invalid;
+    input wire [DROP_W-1:0] ing_drop_range;
+    input wire [DROP_W-1:0] ing_drop_snr;
+    input wire [DROP_W-1:0] ing_drop_elev;
 
     // Active configuration
     output reg reg_mode_3d;
@@ -167,38 +197,43 @@ module hem_regs (
     output reg reg_early_stop_en;
     output reg reg_prior_valid;
     output reg [HEM_SENSOR_W-1:0] reg_sensor_count;
-    output reg [1:0] reg_alias_k;
+    output reg [ALIAS_K_W-1:0] reg_alias_k;
     output reg [HEM_BUDGET_W-1:0] reg_budget;
-    output reg [31:0] reg_seed;
-    output reg [HEM_AXI_ADDR_W-1:0] reg_desc_addr;
-    output reg [HEM_AXI_ADDR_W-1:0] reg_ego_addr;
-    output reg [15:0] reg_range_min;
-    output reg [15:0] reg_range_max;
-    output reg [15:0] reg_snr_min;
-    output reg [15:0] reg_elev_max;
+    output reg [SEED_W-1:0] reg_seed;
+    output reg [ADDR_W-1:0] reg_desc_addr;
+    output reg [ADDR_W-1:0] reg_ego_addr;
+    output reg [GATE_W-1:0] reg_range_min;
+    output reg [GATE_W-1:0] reg_range_max;
+    output reg [GATE_W-1:0] reg_snr_min;
+    output reg [GATE_W-1:0] reg_elev_max;
     output reg [HEM_THR_W-1:0] reg_inlier_thr;
     output reg [HEM_THR_W-1:0] reg_move_thr;
     output reg [HEM_COS_W-1:0] reg_spread_cos;
-    output reg [15:0] reg_cond_thr;
+    output reg [COND_W-1:0] reg_cond_thr;
     output reg [HEM_SPAN_W-1:0] reg_az_span_min;
     output reg [HEM_SPAN_W-1:0] reg_el_span_min;
     output reg [HEM_VEL_W-1:0] reg_prior_speed;
     output reg [HEM_VEL_W-1:0] reg_prior_yaw;
     output reg [HEM_VEL_W-1:0] reg_envelope;
-    output reg [15:0] reg_alias_step;
-    output reg [7:0] reg_prior_reject;
-    output reg [7:0] reg_low_cons;
+    output reg [ALIAS_STEP_W-1:0] reg_alias_step;
+    output reg [RATIO_W-1:0] reg_prior_reject;
+    output reg [RATIO_W-1:0] reg_low_cons;
     output reg [HEM_COUNT_W-1:0] reg_min_inliers;
-    output reg [S*16-1:0] reg_mount_x;
-    output reg [S*16-1:0] reg_mount_y;
-    output reg [S*16-1:0] reg_mount_z;
-    output reg [S*16-1:0] reg_mount_yaw;
-    output reg [S*16-1:0] reg_mount_pitch;
-    output reg [S*16-1:0] reg_mount_roll;
+    output reg [S*HEM_MOUNT_W-1:0] reg_mount_x;
+    output reg [S*HEM_MOUNT_W-1:0] reg_mount_y;
+    output reg [S*HEM_MOUNT_W-1:0] reg_mount_z;
+    output reg [S*HEM_MOUNT_W-1:0] reg_mount_yaw;
+    output reg [S*HEM_MOUNT_W-1:0] reg_mount_pitch;
+    output reg [S*HEM_MOUNT_W-1:0] reg_mount_roll;
     output reg [S*HEM_VU_W-1:0] reg_vunamb;
+    output reg [HEM_NOISE_VAR_W-1:0] reg_noise_var;
+    output reg [HEM_HUBER_W-1:0] reg_huber;
+    output reg [HEM_ALPHA_W-1:0] reg_alpha_shift;
+    output reg [HEM_MIN_SPEED_W-1:0] reg_min_speed;
+    output reg [HEM_MONITOR_THR_W-1:0] reg_monitor_thr;
     output reg reg_start;
     output reg reg_cfg_legal;
-    output reg irq;
+    output wire irq;
 
     // Writable bits of a frame configuration register
     function [31:0] cfg_mask;
@@ -302,27 +337,21 @@ module hem_regs (
     wire [  CFG_WORDS*32-1:0] reg_cfg_flat;
     wire [ SCFG_WORDS*16-1:0] reg_scfg_flat;
     wire [   COUNTERS*32-1:0] reg_cnt_flat;
-    wire [      COUNTERS-1:0] reg_cnt_inc;
     wire [      DROPS*16-1:0] reg_drop_flat;
     reg  [HEM_APB_DATA_W-1:0] reg_read_mux;
-    reg  [HEM_APB_DATA_W-1:0] reg_result_word;
-    reg  [    HEM_VEL3_W-1:0] reg_result_vel;
-    reg  [              31:0] reg_result_fit;
-    reg  [              31:0] reg_result_sets;
-    reg  [              31:0] reg_result_span;
+    wire                      reg_hit_rf;
+    wire [HEM_APB_DATA_W-1:0] reg_readout_word;
     wire [         32*32-1:0] reg_cfg_pad;
     wire [         64*16-1:0] reg_scfg_pad;
     wire [          8*32-1:0] reg_cnt_pad;
-    reg                       reg_cfg_err;
-    reg                       reg_busy_err;
-    reg                       reg_axi_err;
-    reg  [         IRQ_W-1:0] reg_irq_status;
+    wire                      reg_cfg_err;
+    wire                      reg_busy_err;
+    wire                      reg_axi_err;
+    wire [         IRQ_W-1:0] reg_irq_status;
     wire                      reg_start_accept;
     wire                      reg_start_refuse;
     wire                      reg_start_busy;
-    reg  [         IRQ_W-1:0] reg_irq_enable;
-    wire [         IRQ_W-1:0] reg_irq_set;
-    wire [         IRQ_W-1:0] reg_irq_clear;
+    wire [         IRQ_W-1:0] reg_irq_enable;
     wire [              31:0] reg_mode_shd;
     wire [  HEM_BUDGET_W-1:0] reg_budget_shd;
     wire [              31:0] reg_desc_lo_shd;
@@ -351,15 +380,13 @@ module hem_regs (
         && (reg_field_sel < SENSOR_REGS[2:0]);
     assign reg_hit_cnt = (paddr[11:5] == REG_ERR_BUSY[11:5]) && (reg_cnt_index < COUNTERS[2:0]);
     assign reg_hit_drop = (paddr[11:4] == REG_DROP_INVALID[11:4]);
-    assign reg_hit_res = (paddr[11:8] == REG_RESULT_BASE[11:8]) && (reg_sensor_sel < S[2:0])
-        && (reg_field_sel < SENSOR_REGS[2:0]);
     assign reg_hit = reg_hit_ctl || reg_hit_cfg || reg_hit_scfg || reg_hit_cnt || reg_hit_drop
-        || reg_hit_res;
+        || reg_hit_res || reg_hit_rf;
 
     // Mark read-only registers
     assign reg_read_only = reg_hit_drop || reg_hit_res || (reg_hit_ctl
         && (reg_word == REG_ID[11:2] || reg_word == REG_STATUS[11:2]
-        || reg_word == REG_FRAME_COUNT[11:2] || reg_word == REG_FRAME_CYCLES[11:2]));
+        || reg_word == REG_FRAME_COUNT[11:2] || reg_word == REG_FRAME_CYCLES[11:2])) || reg_hit_rf;
 
     // Time the APB transfer
     // Ready, error and read data are registered in the setup phase, so every access takes two
@@ -506,6 +533,11 @@ module hem_regs (
             reg_prior_reject  <= 8'h20;
             reg_low_cons      <= 8'h4D;
             reg_min_inliers   <= 13'd8;
+            reg_noise_var     <= 16'h0010;
+            reg_huber         <= 14'h0040;
+            reg_alpha_shift   <= 4'd4;
+            reg_min_speed     <= 16'h0A00;
+            reg_monitor_thr   <= 16'h00B6;
         end else if (frm_commit) begin
             reg_mode_3d       <= reg_mode_shd[MODE_FIT3D];
             reg_unfold_en     <= reg_mode_shd[MODE_UNFOLD];
@@ -534,6 +566,11 @@ module hem_regs (
             reg_prior_reject  <= reg_cfg_flat[CFG_CONSENSUS*32+:8];
             reg_low_cons      <= reg_cfg_flat[CFG_CONSENSUS*32+8+:8];
             reg_min_inliers   <= reg_min_inl_shd;
+            reg_noise_var     <= reg_cfg_flat[CFG_NOISE_VAR*32+:HEM_NOISE_VAR_W];
+            reg_huber         <= reg_cfg_flat[CFG_HUBER*32+:HEM_HUBER_W];
+            reg_alpha_shift   <= reg_cfg_flat[CFG_MONITOR*32+MONITOR_ALPHA_LSB+:HEM_ALPHA_W];
+            reg_min_speed     <= reg_cfg_flat[CFG_MONITOR*32+MONITOR_SPEED_LSB+:HEM_MIN_SPEED_W];
+            reg_monitor_thr   <= reg_cfg_flat[CFG_MONITOR_THR*32+:HEM_MONITOR_THR_W];
         end
     end
 
@@ -564,111 +601,49 @@ module hem_regs (
         end
     endgenerate
 
-    // Error counters
-    assign reg_cnt_inc = {
-        dma_err_bresp_inc, dma_err_rresp_inc, dma_err_desc_inc, frm_err_config, frm_err_busy
-    };
-
-    generate
-        for (index = 0; index < COUNTERS; index = index + 1) begin : g_cnt
-            localparam integer STEP = 4 * index;
-            localparam [11:0] OFFSET = REG_ERR_BUSY + STEP[11:0];
-            reg [31:0] count;
-
-            // Clear on any write, which wins over an increment, and hold at the maximum
-            always @(posedge clk or negedge rst_n) begin
-                if (!rst_n) begin
-                    count <= 32'd0;
-                end else if (reg_apb_write && reg_word == OFFSET[11:2]) begin
-                    count <= 32'd0;
-                end else if (reg_cnt_inc[index] && count != 32'hFFFF_FFFF) begin
-                    count <= count + 32'd1;
-                end
-            end
-
-            assign reg_cnt_flat[index*32+:32] = count;
-        end
-    endgenerate
+    // Counters, status bits and interrupt
+    hem_regs_status u_status (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .reg_apb_write    (reg_apb_write),
+        .reg_word         (reg_word),
+        .reg_irq_wdata    (pwdata[IRQ_W-1:0]),
+        .reg_irq_wstrb    (pstrb[0]),
+        .frm_commit       (frm_commit),
+        .frm_done         (frm_done),
+        .frm_err_busy     (frm_err_busy),
+        .frm_err_config   (frm_err_config),
+        .frm_axi_err      (frm_axi_err),
+        .dma_err_desc_inc (dma_err_desc_inc),
+        .dma_err_rresp_inc(dma_err_rresp_inc),
+        .dma_err_bresp_inc(dma_err_bresp_inc),
+        .reg_cnt_flat     (reg_cnt_flat),
+        .reg_cfg_err      (reg_cfg_err),
+        .reg_busy_err     (reg_busy_err),
+        .reg_axi_err      (reg_axi_err),
+        .reg_irq_status   (reg_irq_status),
+        .reg_irq_enable   (reg_irq_enable),
+        .irq              (irq)
+    );
 
     assign reg_drop_flat = {ing_drop_elev, ing_drop_snr, ing_drop_range, ing_drop_invalid};
 
-    // Status bits
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            reg_cfg_err  <= 1'b0;
-            reg_busy_err <= 1'b0;
-            reg_axi_err  <= 1'b0;
-        end else begin
-            reg_cfg_err  <= frm_err_config || (reg_cfg_err && !frm_commit);
-            reg_busy_err <= frm_err_busy || (reg_busy_err && !frm_commit);
-            reg_axi_err  <= frm_axi_err || (reg_axi_err && !frm_commit);
-        end
-    end
-
-    // Interrupt status and enable
-    assign reg_irq_set[IRQ_FRAME_DONE] = frm_done;
-    assign reg_irq_set[IRQ_START_ERR] = frm_err_busy || frm_err_config;
-    assign reg_irq_set[IRQ_AXI_ERR] = frm_axi_err;
-    assign reg_irq_clear = (reg_apb_write && reg_word == REG_IRQ_STATUS[11:2] && pstrb[0])
-        ? pwdata[IRQ_W-1:0] : {IRQ_W{1'b0}};
-
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            reg_irq_status <= {IRQ_W{1'b0}};
-            reg_irq_enable <= {IRQ_W{1'b0}};
-            irq            <= 1'b0;
-        end else begin
-            reg_irq_status <= (reg_irq_status & ~reg_irq_clear) | reg_irq_set;
-            if (reg_apb_write && reg_word == REG_IRQ_ENABLE[11:2] && pstrb[0]) begin
-                reg_irq_enable <= pwdata[IRQ_W-1:0];
-            end
-            irq <= |(reg_irq_status & reg_irq_enable);
-        end
-    end
-
-    // Select a result word, zero past the last sensor
-    integer slot;
-
-    always @(*) begin
-        reg_result_vel  = {HEM_VEL3_W{1'b0}};
-        reg_result_fit  = 32'd0;
-        reg_result_sets = 32'd0;
-        reg_result_span = 32'd0;
-        for (slot = 0; slot < S; slot = slot + 1) begin
-            if (reg_sensor_sel == slot[HEM_SENSOR_W-1:0]) begin
-                reg_result_vel  = frm_res_vel[slot*VEL3_STRIDE+:HEM_VEL3_W];
-                reg_result_fit  = frm_res_fit[slot*32+:32];
-                reg_result_sets = frm_res_sets[slot*32+:32];
-                reg_result_span = frm_res_span[slot*32+:32];
-            end
-        end
-    end
-
-    always @(*) begin
-        case (reg_field_sel)
-            REG_R_VX[4:2]: begin
-                reg_result_word = {
-                    {(32 - HEM_VEL_W) {reg_result_vel[HEM_VEL_W-1]}}, reg_result_vel[HEM_VEL_W-1:0]
-                };
-            end
-            REG_R_VY[4:2]: begin
-                reg_result_word = {
-                    {(32 - HEM_VEL_W) {reg_result_vel[2*HEM_VEL_W-1]}},
-                    reg_result_vel[HEM_VEL_W+:HEM_VEL_W]
-                };
-            end
-            REG_R_VZ[4:2]: begin
-                reg_result_word = {
-                    {(32 - HEM_VEL_W) {reg_result_vel[3*HEM_VEL_W-1]}},
-                    reg_result_vel[2*HEM_VEL_W+:HEM_VEL_W]
-                };
-            end
-            REG_R_FIT[4:2]:  reg_result_word = reg_result_fit;
-            REG_R_SETS[4:2]: reg_result_word = reg_result_sets;
-            REG_R_SPAN[4:2]: reg_result_word = reg_result_span;
-            default:         reg_result_word = 32'd0;
-        endcase
-    end
+    // Read-out words
+    hem_regs_readout u_readout (
+        .paddr           (paddr),
+        .frm_res_vel     (frm_res_vel),
+        .frm_res_fit     (frm_res_fit),
+        .frm_res_sets    (frm_res_sets),
+        .frm_res_span    (frm_res_span),
+        .frm_rf_vel      (frm_rf_vel),
+        .frm_rf_var      (frm_rf_var),
+        .frm_rf_stat     (frm_rf_stat),
+        .frm_rf_cov      (frm_rf_cov),
+        .fus_yaw_err     (fus_yaw_err),
+        .reg_hit_res     (reg_hit_res),
+        .reg_hit_rf      (reg_hit_rf),
+        .reg_readout_word(reg_readout_word)
+    );
 
     // Pad the word tables to a power of two, so that reads past the last word give zero
     assign reg_cfg_pad = {{((32 - CFG_WORDS) * 32) {1'b0}}, reg_cfg_flat};
@@ -709,8 +684,8 @@ module hem_regs (
             reg_read_mux = reg_cnt_pad[{reg_cnt_index, 5'd0}+:32];
         end else if (reg_hit_drop) begin
             reg_read_mux = {16'd0, reg_drop_flat[{reg_drop_index, 4'd0}+:16]};
-        end else if (reg_hit_res) begin
-            reg_read_mux = reg_result_word;
+        end else if (reg_hit_res || reg_hit_rf) begin
+            reg_read_mux = reg_readout_word;
         end
     end
 

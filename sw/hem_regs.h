@@ -194,6 +194,29 @@
 #define HEM_R_SPAN_EL_MASK      0x00003F00u
 #define HEM_R_SPAN_ACCEPTED_SHIFT 16u
 #define HEM_R_SPAN_ACCEPTED_MASK  0x1FFF0000u
+/* R_YAW_ERR is a signed binary angle, sign-extended to 32 bits */
+#define HEM_R_YAW_ERR_MASK        0xFFFFFFFFu
+
+/* Refined read-outs */
+#define HEM_REFINED_BASE      0x400u
+#define HEM_REFINED_STRIDE    0x040u
+#define HEM_RF_VX             0x000u
+#define HEM_RF_VY             0x004u
+#define HEM_RF_VZ             0x008u
+#define HEM_RF_VAR            0x00Cu
+#define HEM_RF_STAT           0x010u
+#define HEM_RF_COV            0x014u
+#define HEM_RF_COV_WORDS      6u
+#define HEM_REFINED_REG(s, r) (HEM_REFINED_BASE + HEM_REFINED_STRIDE * (s) + (r))
+
+#define HEM_RF_STAT_INLIERS_SHIFT 0u
+#define HEM_RF_STAT_INLIERS_MASK  0x00001FFFu
+#define HEM_RF_STAT_FIXED_SHIFT   16u
+#define HEM_RF_STAT_FIXED_MASK    0x00070000u
+#define HEM_RF_STAT_REFINED_SHIFT 24u
+#define HEM_RF_STAT_REFINED_MASK  0x01000000u
+#define HEM_RF_STAT_USABLE_SHIFT  25u
+#define HEM_RF_STAT_USABLE_MASK   0x02000000u
 
 /* Descriptor, 16 bytes, as 32-bit words */
 #define HEM_DESC_BYTES            16u
@@ -257,6 +280,10 @@
 #define HEM_EGO_FIT3D_MASK               0x00000002u
 #define HEM_EGO_SENSOR_COUNT_SHIFT       8u
 #define HEM_EGO_SENSOR_COUNT_MASK        0x00000700u
+#define HEM_EGO_FUSED_COUNT_SHIFT        12u
+#define HEM_EGO_FUSED_COUNT_MASK         0x00007000u
+#define HEM_EGO_FIXED_STATES_SHIFT       16u
+#define HEM_EGO_FIXED_STATES_MASK        0x001F0000u
 #define HEM_EGO_INLIERS_MASK             0x1FFFu
 #define HEM_EGO_HYPOTHESES_MASK          0x01FFu
 /* Sensor s: inliers in word 23 + s / 2, hypotheses in word 28 + s / 2, both at bit 16 (s % 2) */

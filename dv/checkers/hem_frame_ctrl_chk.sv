@@ -18,6 +18,7 @@ module hem_frame_ctrl_chk #(
     input logic            dma_ego_done,
     input logic            dma_wr_idle,
     input logic            lab_done,
+    input logic            fus_done,
     input logic [     2:0] reg_sensor_count
 );
 
@@ -26,6 +27,7 @@ module hem_frame_ctrl_chk #(
   bit dcu_seen;
   bit desc_seen;
   bit ego_seen;
+  bit fus_seen;
 
   // Track the frame
   always @(posedge clk or negedge rst_n) begin
@@ -35,13 +37,16 @@ module hem_frame_ctrl_chk #(
       dcu_seen   <= 1'b0;
       desc_seen  <= 1'b0;
       ego_seen   <= 1'b0;
+      fus_seen   <= 1'b0;
     end else if (frm_commit) begin
       labs_done  <= 0;
       setup_seen <= 1'b0;
       dcu_seen   <= 1'b0;
       desc_seen  <= 1'b0;
       ego_seen   <= 1'b0;
+      fus_seen   <= 1'b0;
     end else begin
+      if (fus_done) fus_seen <= 1'b1;
       if (lab_done) labs_done <= labs_done + 1;
       if (frm_setup_start) setup_seen <= 1'b1;
       if (dcu_setup_done) dcu_seen <= 1'b1;
@@ -92,8 +97,8 @@ module hem_frame_ctrl_chk #(
   a_ego_after_labels :
   assert property (@(posedge clk) disable iff (!rst_n)
         frm_ego_valid |-> desc_seen && !ego_seen && labs_done == int'(reg_sensor_count)
-        && dma_wr_idle)
-  else $error("hem_frame_ctrl_chk: ego record before the labels in %m");
+        && dma_wr_idle && fus_seen)
+  else $error("hem_frame_ctrl_chk: ego record before the labels or the twist in %m");
 
   // Frame done only after the ego response
   a_done_after_ego :
@@ -126,5 +131,6 @@ bind hem_frame_ctrl hem_frame_ctrl_chk #(
     .dma_ego_done    (dma_ego_done),
     .dma_wr_idle     (dma_wr_idle),
     .lab_done        (lab_done),
+    .fus_done        (fus_done),
     .reg_sensor_count(reg_sensor_count)
 );

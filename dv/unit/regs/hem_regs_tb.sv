@@ -67,6 +67,11 @@ module hem_regs_tb;
   logic [              S*16-1:0] reg_mount_pitch;
   logic [              S*16-1:0] reg_mount_roll;
   logic [        S*HEM_VU_W-1:0] reg_vunamb;
+  logic [   HEM_NOISE_VAR_W-1:0] reg_noise_var;
+  logic [       HEM_HUBER_W-1:0] reg_huber;
+  logic [       HEM_ALPHA_W-1:0] reg_alpha_shift;
+  logic [   HEM_MIN_SPEED_W-1:0] reg_min_speed;
+  logic [ HEM_MONITOR_THR_W-1:0] reg_monitor_thr;
   logic                          reg_start;
   logic                          reg_cfg_legal;
   logic                          irq;
@@ -89,6 +94,10 @@ module hem_regs_tb;
   logic [              S*32-1:0] frm_res_fit;
   logic [              S*32-1:0] frm_res_sets;
   logic [              S*32-1:0] frm_res_span;
+  logic [      S*HEM_VEL3_W-1:0] frm_rf_vel;
+  logic [       S*HEM_VAR_W-1:0] frm_rf_var;
+  logic [              S*32-1:0] frm_rf_stat;
+  logic [S*HEM_REF_TRI*HEM_COV_WORD_W-1:0] frm_rf_cov;
 
   // Other units, driven by the stubs
   logic                          dcu_setup_done;
@@ -117,6 +126,22 @@ module hem_regs_tb;
   logic [                  15:0] ing_drop_range;
   logic [                  15:0] ing_drop_snr;
   logic [                  15:0] ing_drop_elev;
+  logic                          ref_done;
+  logic [      HEM_SENSOR_W-1:0] ref_sensor;
+  logic                          ref_refined;
+  logic                          ref_usable;
+  logic [        HEM_VEL3_W-1:0] ref_vel;
+  logic [         HEM_VAR_W-1:0] ref_var;
+  logic [       HEM_COUNT_W-1:0] ref_inliers;
+  logic [    HEM_REF_STATES-1:0] ref_fixed;
+  logic [HEM_REF_TRI*HEM_COV_WORD_W-1:0] ref_cov;
+  logic                          fus_done;
+  logic [HEM_TWIST_STATES*HEM_TWIST_WORD_W-1:0] fus_twist;
+  logic [HEM_TWIST_TRI*HEM_TWIST_WORD_W-1:0] fus_cov;
+  logic [  HEM_TWIST_WORD_W-1:0] fus_status;
+  logic                          fus_degenerate;
+  logic [                 S-1:0] fus_misaligned;
+  logic [   S*HEM_YAW_ERR_W-1:0] fus_yaw_err;
 
   typedef int queue_of_int[$];
 
@@ -136,6 +161,19 @@ module hem_regs_tb;
   logic [   HEM_SPAN_W-1:0] plan_az         [S];
   logic [   HEM_SPAN_W-1:0] plan_el         [S];
   bit                       plan_wr_err     [S];
+  bit                       plan_refined    [S];
+  bit                       plan_usable     [S];
+  logic [   HEM_VEL3_W-1:0] plan_rf_vel     [S];
+  logic [    HEM_VAR_W-1:0] plan_rf_var     [S];
+  logic [  HEM_COUNT_W-1:0] plan_rf_inliers [S];
+  logic [HEM_REF_STATES-1:0] plan_rf_fixed  [S];
+  logic [HEM_REF_TRI*HEM_COV_WORD_W-1:0] plan_rf_cov [S];
+  logic [HEM_TWIST_STATES*HEM_TWIST_WORD_W-1:0] plan_twist;
+  logic [HEM_TWIST_TRI*HEM_TWIST_WORD_W-1:0] plan_cov;
+  logic [             31:0] plan_status;
+  bit                       plan_degenerate;
+  logic [            S-1:0] plan_misaligned;
+  bit                       plan_fus_late;
   bit                       plan_rd_err;
   bit                       plan_ego_err;
   bit                       plan_manual_ego;
@@ -179,6 +217,11 @@ module hem_regs_tb;
       .frm_res_fit      (frm_res_fit),
       .frm_res_sets     (frm_res_sets),
       .frm_res_span     (frm_res_span),
+      .frm_rf_vel       (frm_rf_vel),
+      .frm_rf_var       (frm_rf_var),
+      .frm_rf_stat      (frm_rf_stat),
+      .frm_rf_cov       (frm_rf_cov),
+      .fus_yaw_err      (fus_yaw_err),
       .dma_err_desc_inc (dma_err_desc_inc),
       .dma_err_rresp_inc(dma_err_rresp_inc),
       .dma_err_bresp_inc(dma_err_bresp_inc),
@@ -220,6 +263,11 @@ module hem_regs_tb;
       .reg_mount_pitch  (reg_mount_pitch),
       .reg_mount_roll   (reg_mount_roll),
       .reg_vunamb       (reg_vunamb),
+      .reg_noise_var    (reg_noise_var),
+      .reg_huber        (reg_huber),
+      .reg_alpha_shift  (reg_alpha_shift),
+      .reg_min_speed    (reg_min_speed),
+      .reg_monitor_thr  (reg_monitor_thr),
       .reg_start        (reg_start),
       .reg_cfg_legal    (reg_cfg_legal),
       .irq              (irq)
@@ -253,6 +301,21 @@ module hem_regs_tb;
       .hyp_res_az_span  (hyp_res_az_span),
       .hyp_res_el_span  (hyp_res_el_span),
       .hyp_res_sets     (hyp_res_sets),
+      .ref_done         (ref_done),
+      .ref_sensor       (ref_sensor),
+      .ref_refined      (ref_refined),
+      .ref_usable       (ref_usable),
+      .ref_vel          (ref_vel),
+      .ref_var          (ref_var),
+      .ref_inliers      (ref_inliers),
+      .ref_fixed        (ref_fixed),
+      .ref_cov          (ref_cov),
+      .fus_done         (fus_done),
+      .fus_twist        (fus_twist),
+      .fus_cov          (fus_cov),
+      .fus_status       (fus_status),
+      .fus_degenerate   (fus_degenerate),
+      .fus_misaligned   (fus_misaligned),
       .frm_commit       (frm_commit),
       .frm_busy         (frm_busy),
       .frm_setup_start  (frm_setup_start),
@@ -269,7 +332,11 @@ module hem_regs_tb;
       .frm_res_vel      (frm_res_vel),
       .frm_res_fit      (frm_res_fit),
       .frm_res_sets     (frm_res_sets),
-      .frm_res_span     (frm_res_span)
+      .frm_res_span     (frm_res_span),
+      .frm_rf_vel       (frm_rf_vel),
+      .frm_rf_var       (frm_rf_var),
+      .frm_rf_stat      (frm_rf_stat),
+      .frm_rf_cov       (frm_rf_cov)
   );
 
   // Clock, cycle count and watchdog
@@ -481,6 +548,11 @@ module hem_regs_tb;
     check({where, " PRIOR_REJECT"}, reg_prior_reject, active_model[REG_CONSENSUS][7:0]);
     check({where, " LOW_CONS"}, reg_low_cons, active_model[REG_CONSENSUS][15:8]);
     check({where, " MIN_INLIERS"}, reg_min_inliers, active_model[REG_MIN_INLIERS][12:0]);
+    check({where, " NOISE_VAR"}, reg_noise_var, active_model[REG_NOISE_VAR][15:0]);
+    check({where, " HUBER"}, reg_huber, active_model[REG_HUBER][13:0]);
+    check({where, " ALPHA_SHIFT"}, reg_alpha_shift, active_model[REG_MONITOR][3:0]);
+    check({where, " MIN_SPEED"}, reg_min_speed, active_model[REG_MONITOR][31:16]);
+    check({where, " MONITOR_THR"}, reg_monitor_thr, active_model[REG_MONITOR_THR][15:0]);
     for (int s = 0; s < S; s++) begin
       int base;
       base = REG_SENSOR_BASE + REG_SENSOR_STRIDE * s;
@@ -516,6 +588,21 @@ module hem_regs_tb;
     end
     plan_rd_err  = with_errors && ($urandom_range(0, 1) == 0);
     plan_ego_err = with_errors && ($urandom_range(0, 1) == 0);
+    for (int s = 0; s < S; s++) begin
+      plan_refined[s]    = 1'($urandom);
+      plan_usable[s]     = plan_refined[s] && 1'($urandom);
+      plan_rf_vel[s]     = {$urandom, $urandom};
+      plan_rf_var[s]     = $urandom;
+      plan_rf_inliers[s] = HEM_COUNT_W'($urandom);
+      plan_rf_fixed[s]   = HEM_REF_STATES'($urandom);
+      plan_rf_cov[s]     = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    end
+    for (int i = 0; i < HEM_TWIST_STATES; i++) plan_twist[32*i+:32] = $urandom;
+    for (int i = 0; i < HEM_TWIST_TRI; i++) plan_cov[32*i+:32] = $urandom;
+    plan_status     = $urandom & 32'h001F_7703;
+    plan_degenerate = 1'($urandom);
+    plan_misaligned = S'($urandom);
+    plan_fus_late   = 1'($urandom);
   endtask
 
   // Build the ego record from the interface specification
@@ -525,11 +612,17 @@ module hem_regs_tb;
     for (int w = 0; w < EGO_WORDS; w++) word[w] = 32'h0;
     for (int s = 0; s < S; s++) begin
       flags[s] = 8'h0;
-      if (s < plan_count) flags[s] = plan_flags[s] | (8'(plan_wr_err[s]) << FLG_WRITE_ERROR);
+      if (s < plan_count) begin
+        flags[s] = plan_flags[s] | (8'(plan_wr_err[s]) << FLG_WRITE_ERROR)
+            | (8'(plan_misaligned[s]) << FLG_MOUNT_MISALIGN);
+      end
     end
     word[0] = frame_number;
     for (int s = 0; s < plan_count; s++) word[1] |= {24'h0, flags[s]};
-    word[7] = (plan_count << 8) | (32'(plan_fit3d) << 1);
+    word[1] |= 32'(plan_degenerate);
+    for (int i = 0; i < HEM_TWIST_STATES; i++) word[2+i] = plan_twist[32*i+:32];
+    word[7] = plan_status;
+    for (int i = 0; i < HEM_TWIST_TRI; i++) word[8+i] = plan_cov[32*i+:32];
     for (int s = 0; s < plan_count; s++) begin
       word[23+s/2] |= 32'(plan_inliers[s]) << (16 * (s % 2));
       word[26+s/4] |= 32'(flags[s]) << (8 * (s % 4));
@@ -541,6 +634,40 @@ module hem_regs_tb;
   // Pulse a stub signal for one cycle, changed at falling edges
   task automatic wait_cycles(input int count);
     repeat (count) @(negedge clk);
+  endtask
+
+  // Refiner outputs outside their valid window
+  task automatic scramble_refiner();
+    ref_sensor  = HEM_SENSOR_W'($urandom);
+    ref_refined = 1'($urandom);
+    ref_usable  = 1'($urandom);
+    ref_vel     = {$urandom, $urandom};
+    ref_var     = $urandom;
+    ref_inliers = HEM_COUNT_W'($urandom);
+    ref_fixed   = HEM_REF_STATES'($urandom);
+    ref_cov     = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+  endtask
+
+  // Fusion outputs before their valid window
+  task automatic scramble_fusion();
+    for (int i = 0; i < HEM_TWIST_STATES; i++) fus_twist[32*i+:32] = $urandom;
+    for (int i = 0; i < HEM_TWIST_TRI; i++) fus_cov[32*i+:32] = $urandom;
+    fus_status     = $urandom;
+    fus_degenerate = 1'($urandom);
+    fus_misaligned = S'($urandom);
+  endtask
+
+  // Hand over the fusion results with fus_done, and move the yaw read-outs
+  task automatic pulse_fusion();
+    fus_done       = 1'b1;
+    fus_twist      = plan_twist;
+    fus_cov        = plan_cov;
+    fus_status     = plan_status;
+    fus_degenerate = plan_degenerate;
+    fus_misaligned = plan_misaligned;
+    fus_yaw_err    = {$urandom, $urandom, $urandom};
+    @(negedge clk);
+    fus_done = 1'b0;
   endtask
 
   // Run the other units of one frame
@@ -570,8 +697,28 @@ module hem_regs_tb;
     dma_desc_done = 1'b0;
     dma_err_rresp_inc = 1'b0;
 
+    // Fusion results stay unknown until fus_done
+    scramble_fusion();
+
     // Sensors in order
     for (int s = 0; s < plan_count; s++) begin
+      wait_cycles($urandom_range(1, 8));
+      ref_done    = 1'b1;
+      ref_sensor  = HEM_SENSOR_W'(s);
+      ref_refined = plan_refined[s];
+      ref_usable  = plan_usable[s];
+      ref_vel     = plan_rf_vel[s];
+      ref_var     = plan_rf_var[s];
+      ref_inliers = plan_rf_inliers[s];
+      ref_fixed   = plan_rf_fixed[s];
+      ref_cov     = plan_rf_cov[s];
+      @(negedge clk);
+      ref_done = 1'b0;
+      scramble_refiner();
+      if (s == plan_count - 1 && !plan_fus_late) begin
+        wait_cycles($urandom_range(0, 6));
+        pulse_fusion();
+      end
       wait_cycles($urandom_range(1, 8));
       hyp_res_valid    = 1'b1;
       hyp_res_sensor   = HEM_SENSOR_W'(s);
@@ -603,6 +750,15 @@ module hem_regs_tb;
       end
       wait_cycles($urandom_range(0, 6));
       dma_wr_idle = 1'b1;
+    end
+
+    // A late fus_done holds the ego record back
+    if (plan_fus_late) begin
+      repeat ($urandom_range(2, 30)) begin
+        @(negedge clk);
+        check("no ego record before fus_done", frm_ego_valid, 0);
+      end
+      pulse_fusion();
     end
 
     // Ego record
@@ -656,6 +812,8 @@ module hem_regs_tb;
         repeat (3) @(posedge clk);
         check({name, " commit"}, commits, commits_before + 1);
         active_model = shadow_model;
+        expect_reg({name, " RF_STAT cleared by START"},
+                   REG_REFINED_BASE + REG_REFINED_STRIDE * $urandom_range(0, S - 1) + REG_RF_STAT, 0);
       end
     join
     @(posedge clk);
@@ -681,7 +839,8 @@ module hem_regs_tb;
       bit          on;
       on    = s < plan_count;
       base  = REG_RESULT_BASE + REG_RESULT_STRIDE * s;
-      flags = on ? plan_flags[s] | (8'(plan_wr_err[s]) << FLG_WRITE_ERROR) : 8'h0;
+      flags = on ? plan_flags[s] | (8'(plan_wr_err[s]) << FLG_WRITE_ERROR)
+          | (8'(plan_misaligned[s]) << FLG_MOUNT_MISALIGN) : 8'h0;
       vx    = on ? 32'(signed'(plan_vel[s][19:0])) : 0;
       vy    = on ? 32'(signed'(plan_vel[s][39:20])) : 0;
       vz    = on ? 32'(signed'(plan_vel[s][59:40])) : 0;
@@ -694,7 +853,35 @@ module hem_regs_tb;
                  on ? {8'b0, flags, 5'b0, plan_sets[s]} : 0);
       expect_reg($sformatf("%s R_SPAN %0d", name, s), base + REG_R_SPAN,
                  on ? {3'b0, plan_accepted[s], 2'b0, plan_el[s], 2'b0, plan_az[s]} : 0);
-      expect_reg($sformatf("%s R_YAW_ERR %0d", name, s), base + REG_R_YAW_ERR, 0);
+      expect_reg($sformatf("%s R_YAW_ERR %0d", name, s), base + REG_R_YAW_ERR,
+                 32'(signed'(fus_yaw_err[16*s+:16])));
+      check_refined(name, s, on);
+    end
+  endtask
+
+  // Compare the refined read-outs of a sensor with the plan
+  task automatic check_refined(input string name, input int s, input bit on);
+    int          base;
+    logic [31:0] stat;
+    base = REG_REFINED_BASE + REG_REFINED_STRIDE * s;
+    stat = 32'h0;
+    if (on) begin
+      stat[12:0]  = plan_rf_inliers[s];
+      stat[18:16] = plan_rf_fixed[s];
+      stat[24]    = plan_refined[s];
+      stat[25]    = plan_usable[s];
+    end
+    expect_reg($sformatf("%s RF_VX %0d", name, s), base + REG_RF_VX,
+               on ? 32'(signed'(plan_rf_vel[s][19:0])) : 0);
+    expect_reg($sformatf("%s RF_VY %0d", name, s), base + REG_RF_VY,
+               on ? 32'(signed'(plan_rf_vel[s][39:20])) : 0);
+    expect_reg($sformatf("%s RF_VZ %0d", name, s), base + REG_RF_VZ,
+               on ? 32'(signed'(plan_rf_vel[s][59:40])) : 0);
+    expect_reg($sformatf("%s RF_VAR %0d", name, s), base + REG_RF_VAR, on ? plan_rf_var[s] : 0);
+    expect_reg($sformatf("%s RF_STAT %0d", name, s), base + REG_RF_STAT, stat);
+    for (int i = 0; i < REG_RF_COV_WORDS; i++) begin
+      expect_reg($sformatf("%s RF_COV %0d word %0d", name, s, i), base + REG_RF_COV + 4 * i,
+                 on ? plan_rf_cov[s][32*i+:32] : 0);
     end
   endtask
 
@@ -728,8 +915,13 @@ module hem_regs_tb;
     expect_reg("DROP_SNR", REG_DROP_SNR, ing_drop_snr);
     expect_reg("DROP_ELEV", REG_DROP_ELEV, ing_drop_elev);
     for (int s = 0; s < S; s++) begin
-      for (int f = 0; f < 7; f++) begin
+      for (int f = 0; f < 6; f++) begin
         expect_reg("read-out reset", REG_RESULT_BASE + REG_RESULT_STRIDE * s + 4 * f, 0);
+      end
+      expect_reg("R_YAW_ERR follows fusion", REG_RESULT_BASE + REG_RESULT_STRIDE * s + REG_R_YAW_ERR,
+                 32'(signed'(fus_yaw_err[16*s+:16])));
+      for (int f = 0; f < 5 + REG_RF_COV_WORDS; f++) begin
+        expect_reg("refined read-out reset", REG_REFINED_BASE + REG_REFINED_STRIDE * s + 4 * f, 0);
       end
     end
     check_active("reset");
@@ -778,7 +970,12 @@ module hem_regs_tb;
         12'h33C,
         12'h3BC,
         12'h3C0,
-        12'h400,
+        12'h42C,
+        12'h43C,
+        12'h46C,
+        12'h580,
+        12'h5C0,
+        12'h7FC,
         12'h800,
         12'hFFC
     };
@@ -802,6 +999,9 @@ module hem_regs_tb;
     };
     for (int s = 0; s < S; s++) begin
       for (int f = 0; f < 7; f++) read_only.push_back(REG_RESULT_BASE + 32 * s + 4 * f);
+      for (int f = 0; f < 5 + REG_RF_COV_WORDS; f++) begin
+        read_only.push_back(REG_REFINED_BASE + REG_REFINED_STRIDE * s + 4 * f);
+      end
     end
     foreach (read_only[i]) begin
       read_reg(read_only[i], old_value);
@@ -1181,7 +1381,7 @@ module hem_regs_tb;
     // Saturation from a counter one below the maximum
     write_reg(REG_ERR_BRESP, 0);
     @(negedge clk);
-    u_regs.g_cnt[4].count = 32'hFFFF_FFFE;
+    u_regs.u_status.g_cnt[4].count = 32'hFFFF_FFFE;
     repeat (3) begin
       @(negedge clk);
       dma_err_bresp_inc = 1'b1;
@@ -1248,6 +1448,11 @@ module hem_regs_tb;
     ing_drop_range    = 16'h0001;
     ing_drop_snr      = 16'hFFFF;
     ing_drop_elev     = 16'h8000;
+    ref_done          = 1'b0;
+    fus_done          = 1'b0;
+    fus_yaw_err       = {$urandom, $urandom, $urandom};
+    scramble_refiner();
+    scramble_fusion();
     rst_n             = 1'b0;
 
     // Access in the first cycle after reset

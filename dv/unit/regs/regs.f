@@ -1,5 +1,7 @@
 +incdir+rtl/include
 rtl/hem_rst_sync.v
+rtl/hem_regs_status.v
+rtl/hem_regs_readout.v
 rtl/hem_regs.v
 rtl/hem_frame_ctrl.v
 dv/checkers/hem_regs_chk.sv
