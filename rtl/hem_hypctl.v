@@ -60,7 +60,19 @@ module hem_hypctl (
     output wire [ 10:0] hyp_res_sets,
     output wire [ 59:0] hyp_res_vel,
     output wire [  5:0] hyp_res_az_span,
-    output wire [  5:0] hyp_res_el_span
+    output wire [  5:0] hyp_res_el_span,
+    input  wire         ref_ready,
+    input  wire         ref_done,
+    input  wire         ref_refined,
+    input  wire [  7:0] ref_flags,
+    input  wire [ 59:0] ref_vel,
+    output wire         hyp_ref_start,
+    output wire [  2:0] hyp_ref_sensor,
+    output wire         hyp_ref_run,
+    output wire         hyp_ref_3d,
+    output wire [ 12:0] hyp_ref_count,
+    output wire [ 59:0] hyp_ref_vel,
+    output wire [ 59:0] hyp_ref_fallback
 );
 
     `include "hem_params.vh"
@@ -77,13 +89,15 @@ module hem_hypctl (
     localparam integer PRODUCT_W = HEM_COUNT_W + 8;
 
     // Sensor sequence states
-    localparam [2:0] SEQ_IDLE = 3'd0;
-    localparam [2:0] SEQ_TAKE = 3'd1;
-    localparam [2:0] SEQ_FIT = 3'd2;
-    localparam [2:0] SEQ_STOP = 3'd3;
-    localparam [2:0] SEQ_DECIDE = 3'd4;
-    localparam [2:0] SEQ_RESULT = 3'd5;
-    localparam [2:0] SEQ_LABEL = 3'd6;
+    localparam [3:0] SEQ_IDLE = 4'd0;
+    localparam [3:0] SEQ_TAKE = 4'd1;
+    localparam [3:0] SEQ_FIT = 4'd2;
+    localparam [3:0] SEQ_STOP = 4'd3;
+    localparam [3:0] SEQ_DECIDE = 4'd4;
+    localparam [3:0] SEQ_RESULT = 4'd5;
+    localparam [3:0] SEQ_LABEL = 4'd6;
+    localparam [3:0] SEQ_REFINE = 4'd7;
+    localparam [3:0] SEQ_REFINE_WAIT = 4'd8;
 
     // Batch decision states
     localparam [2:0] DEC_IDLE = 3'd0;
@@ -93,7 +107,7 @@ module hem_hypctl (
     localparam [2:0] DEC_CHECK = 3'd4;
 
     // Sensor sequence
-    reg  [                 2:0] seq_state;
+    reg  [                 3:0] seq_state;
     reg                         seq_take;
     reg                         seq_start;
     reg                         seq_stop;
@@ -190,6 +204,9 @@ module hem_hypctl (
     reg                         end_lab_vel_valid;
     reg  [      HEM_VEL3_W-1:0] end_lab_vel;
     reg  [                 2:0] end_gap;
+    reg                         end_ref_start;
+    reg                         end_ref_run;
+    wire [      HEM_VEL3_W-1:0] end_fallback;
     wire [       PRODUCT_W-1:0] end_env_scaled;
     wire [       PRODUCT_W-1:0] end_reject_limit;
     wire [       PRODUCT_W-1:0] end_win_scaled;
@@ -482,6 +499,10 @@ module hem_hypctl (
     assign end_low_now      = !end_winner_valid || (end_winner_inliers < reg_min_inliers)
                             || (end_win_scaled < end_low_limit);
 
+    // Refine against the prior as fallback, without its vertical part
+    assign end_fallback = (reg_prior_valid && !seq_missing) ?
+        {{HEM_VEL_W{1'b0}}, end_prior_vel[2*HEM_VEL_W-1:0]} : {HEM_VEL3_W{1'b0}};
+
     // Start the labeler in a cycle where it is ready
     assign seq_lab_go = (seq_state == SEQ_LABEL) && lab_ready && (end_gap == 3'd0) && !seq_res_valid;
 
@@ -513,6 +534,8 @@ module hem_hypctl (
             end_lab_vel_valid  <= 1'b0;
             end_lab_vel        <= {HEM_VEL3_W{1'b0}};
             end_gap            <= 3'd0;
+            end_ref_start      <= 1'b0;
+            end_ref_run        <= 1'b0;
             res_flags          <= {FLG_W{1'b0}};
             res_inliers        <= {HEM_COUNT_W{1'b0}};
             res_accepted       <= {HEM_COUNT_W{1'b0}};
@@ -526,6 +549,7 @@ module hem_hypctl (
             seq_start     <= 1'b0;
             seq_stop      <= 1'b0;
             seq_res_valid <= 1'b0;
+            end_ref_start <= 1'b0;
             if (end_gap != 3'd0) begin
                 end_gap <= end_gap - 1'b1;
             end
@@ -568,7 +592,8 @@ module hem_hypctl (
                 SEQ_TAKE: begin
                     seq_wait <= 5'd0;
                     if (seq_missing) begin
-                        seq_state                     <= SEQ_RESULT;
+                        seq_state                     <= SEQ_REFINE;
+                        end_ref_run                   <= 1'b0;
                         end_lab_vel_valid             <= 1'b0;
                         end_lab_vel                   <= {HEM_VEL3_W{1'b0}};
                         res_flags                     <= {FLG_W{1'b0}};
@@ -610,16 +635,14 @@ module hem_hypctl (
                     end_winner_vel     <= end_winner_env ? trk_env_vel : trk_all_vel;
                 end
 
-                // Consensus and labeling velocity
+                // Consensus, and the labeling velocity unless the refiner gives one
                 SEQ_DECIDE: begin
-                    seq_state <= SEQ_RESULT;
+                    seq_state <= SEQ_REFINE;
+                    end_ref_run <= !end_low_now;
                     res_flags <= seq_geometry;
                     res_flags[FLG_PRIOR_REJECTED] <= end_rejected;
                     res_flags[FLG_LOW_CONSENSUS] <= end_low_now;
-                    if (!end_low_now) begin
-                        end_lab_vel_valid <= 1'b1;
-                        end_lab_vel       <= end_winner_vel;
-                    end else if (reg_prior_valid && !end_rejected) begin
+                    if (reg_prior_valid && !end_rejected) begin
                         end_lab_vel_valid <= 1'b1;
                         end_lab_vel       <= end_prior_vel;
                     end else begin
@@ -633,6 +656,25 @@ module hem_hypctl (
                     res_vel      <= end_winner_valid ? end_winner_vel : {HEM_VEL3_W{1'b0}};
                     res_az_span  <= seq_az_span;
                     res_el_span  <= seq_el_span;
+                end
+
+                // Refine every sensor, passing through those without a winner
+                SEQ_REFINE: begin
+                    if (ref_ready) begin
+                        end_ref_start <= 1'b1;
+                        seq_state     <= SEQ_REFINE_WAIT;
+                    end
+                end
+
+                SEQ_REFINE_WAIT: begin
+                    if (ref_done && !end_ref_start) begin
+                        seq_state <= SEQ_RESULT;
+                        res_flags <= res_flags | ref_flags;
+                        if (ref_refined && !ref_flags[FLG_LOW_CONSENSUS]) begin
+                            end_lab_vel_valid <= 1'b1;
+                            end_lab_vel       <= ref_vel;
+                        end
+                    end
                 end
 
                 SEQ_RESULT: begin
@@ -672,6 +714,14 @@ module hem_hypctl (
     assign hyp_lab_skip       = seq_missing;
     assign hyp_lab_vel_valid  = end_lab_vel_valid;
     assign hyp_lab_vel        = end_lab_vel;
+
+    assign hyp_ref_start      = end_ref_start;
+    assign hyp_ref_sensor     = seq_sensor;
+    assign hyp_ref_run        = end_ref_run;
+    assign hyp_ref_3d         = seq_fit_3d;
+    assign hyp_ref_count      = seq_count;
+    assign hyp_ref_vel        = res_vel;
+    assign hyp_ref_fallback   = end_fallback;
 
     assign hyp_res_valid      = seq_res_valid;
     assign hyp_res_sensor     = seq_sensor;

@@ -6,6 +6,7 @@ rtl/hem_add_cs.v
 rtl/hem_csa.v
 rtl/hem_ram_sp.v
 rtl/hem_recip.v
+rtl/hem_regs_readout.v
 rtl/hem_regs.v
 rtl/hem_frame_ctrl.v
 rtl/hem_dma_burst.v
@@ -34,5 +35,16 @@ rtl/hem_frecip.v
 rtl/hem_fconv_in.v
 rtl/hem_fconv_out.v
 rtl/hem_ldl.v
+rtl/hem_refiner_div.v
+rtl/hem_refiner_sum.v
+rtl/hem_refiner_lane.v
+rtl/hem_refiner_solve.v
+rtl/hem_refiner.v
+rtl/hem_fusion_store.v
+rtl/hem_fusion_monitor.v
+rtl/hem_fusion_program.v
+rtl/hem_fusion_engine.v
+rtl/hem_fusion.v
 rtl/hem_labeler.v
 rtl/hem_top.v
+rtl/hem_regs_status.v

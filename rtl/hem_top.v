@@ -1,783 +1,1010 @@
 // Hronov-EME top level
 
 module hem_top (
-    input  wire         clk,
-    input  wire         rst_n,
-
-    // APB4 slave
-    input  wire         psel,
-    input  wire         penable,
-    input  wire         pwrite,
-    input  wire [11:0]  paddr,
-    input  wire [31:0]  pwdata,
-    input  wire [3:0]   pstrb,
-    input  wire [2:0]   pprot,
-    output wire [31:0]  prdata,
-    output wire         pready,
-    output wire         pslverr,
-
-    // AXI4 master read address
-    output wire [3:0]   m_axi_arid,
-    output wire [39:0]  m_axi_araddr,
-    output wire [7:0]   m_axi_arlen,
-    output wire [2:0]   m_axi_arsize,
-    output wire [1:0]   m_axi_arburst,
-    output wire [3:0]   m_axi_arcache,
-    output wire [2:0]   m_axi_arprot,
-    output wire         m_axi_arvalid,
-    input  wire         m_axi_arready,
-
-    // AXI4 master read data
-    input  wire [3:0]   m_axi_rid,
-    input  wire [127:0] m_axi_rdata,
-    input  wire [1:0]   m_axi_rresp,
-    input  wire         m_axi_rlast,
-    input  wire         m_axi_rvalid,
-    output wire         m_axi_rready,
-
-    // AXI4 master write address
-    output wire [3:0]   m_axi_awid,
-    output wire [39:0]  m_axi_awaddr,
-    output wire [7:0]   m_axi_awlen,
-    output wire [2:0]   m_axi_awsize,
-    output wire [1:0]   m_axi_awburst,
-    output wire [3:0]   m_axi_awcache,
-    output wire [2:0]   m_axi_awprot,
-    output wire         m_axi_awvalid,
-    input  wire         m_axi_awready,
-
-    // AXI4 master write data
-    output wire [127:0] m_axi_wdata,
-    output wire [15:0]  m_axi_wstrb,
-    output wire         m_axi_wlast,
-    output wire         m_axi_wvalid,
-    input  wire         m_axi_wready,
-
-    // AXI4 master write response
-    input  wire [3:0]   m_axi_bid,
-    input  wire [1:0]   m_axi_bresp,
-    input  wire         m_axi_bvalid,
-    output wire         m_axi_bready,
-
-    output wire         irq
+    clk,
+    rst_n,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    pstrb,
+    pprot,
+    prdata,
+    pready,
+    pslverr,
+    m_axi_arid,
+    m_axi_araddr,
+    m_axi_arlen,
+    m_axi_arsize,
+    m_axi_arburst,
+    m_axi_arcache,
+    m_axi_arprot,
+    m_axi_arvalid,
+    m_axi_arready,
+    m_axi_rid,
+    m_axi_rdata,
+    m_axi_rresp,
+    m_axi_rlast,
+    m_axi_rvalid,
+    m_axi_rready,
+    m_axi_awid,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awsize,
+    m_axi_awburst,
+    m_axi_awcache,
+    m_axi_awprot,
+    m_axi_awvalid,
+    m_axi_awready,
+    m_axi_wdata,
+    m_axi_wstrb,
+    m_axi_wlast,
+    m_axi_wvalid,
+    m_axi_wready,
+    m_axi_bid,
+    m_axi_bresp,
+    m_axi_bvalid,
+    m_axi_bready,
+    irq
 );
 
-`include "hem_params.vh"
-`include "hem_formats.vh"
+    `include "hem_params.vh"
+    `include "hem_formats.vh"
 
     localparam integer S = HEM_SENSORS;
+    localparam integer WORD_W = HEM_APB_DATA_W;
+    localparam integer APB_STRB_W = HEM_APB_DATA_W / 8;
+    localparam integer APB_PROT_W = 3;
+    localparam integer AXI_LEN_W = 8;
+    localparam integer AXI_SIZE_W = 3;
+    localparam integer AXI_BURST_W = 2;
+    localparam integer AXI_CACHE_W = 4;
+    localparam integer AXI_PROT_W = 3;
+    localparam integer AXI_RESP_W = 2;
+    localparam integer GATE_W = 16;
+    localparam integer SEED_W = 32;
+    localparam integer ALIAS_K_W = 2;
+    localparam integer ALIAS_STEP_W = 16;
+    localparam integer COND_W = 16;
+    localparam integer RATIO_W = 8;
+    localparam integer DROP_W = 16;
+    localparam integer FAIL_W = 2;
+    localparam integer HALF_STATE_W = 3;
+    localparam integer HALVES = 2;
+    localparam integer SET_SIZE = 3;
     localparam integer ENT16_W = HEM_LANES * HEM_ENTRY_W;
+    localparam integer TWIST_W = HEM_TWIST_STATES * HEM_TWIST_WORD_W;
+    localparam integer TWIST_COV_W = HEM_TWIST_TRI * HEM_TWIST_WORD_W;
+
+    input wire clk;
+    input wire rst_n;
+
+    // APB4 slave
+    input wire psel;
+    input wire penable;
+    input wire pwrite;
+    input wire [HEM_APB_ADDR_W-1:0] paddr;
+    input wire [HEM_APB_DATA_W-1:0] pwdata;
+    input wire [APB_STRB_W-1:0] pstrb;
+    input wire [APB_PROT_W-1:0] pprot;
+    output wire [HEM_APB_DATA_W-1:0] prdata;
+    output wire pready;
+    output wire pslverr;
+
+    // AXI4 master read address
+    output wire [HEM_AXI_ID_W-1:0] m_axi_arid;
+    output wire [HEM_AXI_ADDR_W-1:0] m_axi_araddr;
+    output wire [AXI_LEN_W-1:0] m_axi_arlen;
+    output wire [AXI_SIZE_W-1:0] m_axi_arsize;
+    output wire [AXI_BURST_W-1:0] m_axi_arburst;
+    output wire [AXI_CACHE_W-1:0] m_axi_arcache;
+    output wire [AXI_PROT_W-1:0] m_axi_arprot;
+    output wire m_axi_arvalid;
+    input wire m_axi_arready;
+
+    // AXI4 master read data
+    input wire [HEM_AXI_ID_W-1:0] m_axi_rid;
+    input wire [HEM_AXI_DATA_W-1:0] m_axi_rdata;
+    input wire [AXI_RESP_W-1:0] m_axi_rresp;
+    input wire m_axi_rlast;
+    input wire m_axi_rvalid;
+    output wire m_axi_rready;
+
+    // AXI4 master write address
+    output wire [HEM_AXI_ID_W-1:0] m_axi_awid;
+    output wire [HEM_AXI_ADDR_W-1:0] m_axi_awaddr;
+    output wire [AXI_LEN_W-1:0] m_axi_awlen;
+    output wire [AXI_SIZE_W-1:0] m_axi_awsize;
+    output wire [AXI_BURST_W-1:0] m_axi_awburst;
+    output wire [AXI_CACHE_W-1:0] m_axi_awcache;
+    output wire [AXI_PROT_W-1:0] m_axi_awprot;
+    output wire m_axi_awvalid;
+    input wire m_axi_awready;
+
+    // AXI4 master write data
+    output wire [HEM_AXI_DATA_W-1:0] m_axi_wdata;
+    output wire [HEM_AXI_STRB_W-1:0] m_axi_wstrb;
+    output wire m_axi_wlast;
+    output wire m_axi_wvalid;
+    input wire m_axi_wready;
+
+    // AXI4 master write response
+    input wire [HEM_AXI_ID_W-1:0] m_axi_bid;
+    input wire [AXI_RESP_W-1:0] m_axi_bresp;
+    input wire m_axi_bvalid;
+    output wire m_axi_bready;
+
+    output wire irq;
 
     // Reset
-    wire                         rst_sync_n;
+    wire                                    rst_sync_n;
 
     // Active configuration
-    wire                         reg_mode_3d;
-    wire                         reg_unfold_en;
-    wire                         reg_early_stop_en;
-    wire                         reg_prior_valid;
-    wire [HEM_SENSOR_W-1:0]      reg_sensor_count;
-    wire [1:0]                   reg_alias_k;
-    wire [HEM_BUDGET_W-1:0]      reg_budget;
-    wire [31:0]                  reg_seed;
-    wire [HEM_AXI_ADDR_W-1:0]    reg_desc_addr;
-    wire [HEM_AXI_ADDR_W-1:0]    reg_ego_addr;
-    wire [15:0]                  reg_range_min;
-    wire [15:0]                  reg_range_max;
-    wire [15:0]                  reg_snr_min;
-    wire [15:0]                  reg_elev_max;
-    wire [HEM_THR_W-1:0]         reg_inlier_thr;
-    wire [HEM_THR_W-1:0]         reg_move_thr;
-    wire [HEM_COS_W-1:0]         reg_spread_cos;
-    wire [15:0]                  reg_cond_thr;
-    wire [HEM_SPAN_W-1:0]        reg_az_span_min;
-    wire [HEM_SPAN_W-1:0]        reg_el_span_min;
-    wire [HEM_VEL_W-1:0]         reg_prior_speed;
-    wire [HEM_VEL_W-1:0]         reg_prior_yaw;
-    wire [HEM_VEL_W-1:0]         reg_envelope;
-    wire [15:0]                  reg_alias_step;
-    wire [7:0]                   reg_prior_reject;
-    wire [7:0]                   reg_low_cons;
-    wire [HEM_COUNT_W-1:0]       reg_min_inliers;
-    wire [S*16-1:0]              reg_mount_x;
-    wire [S*16-1:0]              reg_mount_y;
-    // Mount height feeds the twist fusion, which has not been built
-    /* verilator lint_off UNUSEDSIGNAL */
-    // slang lint_off unused-but-set-net
-    wire [S*16-1:0]              reg_mount_z;
-    // slang lint_on unused-but-set-net
-    /* verilator lint_on UNUSEDSIGNAL */
-    wire [S*16-1:0]              reg_mount_yaw;
-    wire [S*16-1:0]              reg_mount_pitch;
-    wire [S*16-1:0]              reg_mount_roll;
-    wire [S*HEM_VU_W-1:0]        reg_vunamb;
-    wire                         reg_start;
-    wire                         reg_cfg_legal;
+    wire                                    reg_mode_3d;
+    wire                                    reg_unfold_en;
+    wire                                    reg_early_stop_en;
+    wire                                    reg_prior_valid;
+    wire [                HEM_SENSOR_W-1:0] reg_sensor_count;
+    wire [                   ALIAS_K_W-1:0] reg_alias_k;
+    wire [                HEM_BUDGET_W-1:0] reg_budget;
+    wire [                      SEED_W-1:0] reg_seed;
+    wire [              HEM_AXI_ADDR_W-1:0] reg_desc_addr;
+    wire [              HEM_AXI_ADDR_W-1:0] reg_ego_addr;
+    wire [                      GATE_W-1:0] reg_range_min;
+    wire [                      GATE_W-1:0] reg_range_max;
+    wire [                      GATE_W-1:0] reg_snr_min;
+    wire [                      GATE_W-1:0] reg_elev_max;
+    wire [                   HEM_THR_W-1:0] reg_inlier_thr;
+    wire [                   HEM_THR_W-1:0] reg_move_thr;
+    wire [                   HEM_COS_W-1:0] reg_spread_cos;
+    wire [                      COND_W-1:0] reg_cond_thr;
+    wire [                  HEM_SPAN_W-1:0] reg_az_span_min;
+    wire [                  HEM_SPAN_W-1:0] reg_el_span_min;
+    wire [                   HEM_VEL_W-1:0] reg_prior_speed;
+    wire [                   HEM_VEL_W-1:0] reg_prior_yaw;
+    wire [                   HEM_VEL_W-1:0] reg_envelope;
+    wire [                ALIAS_STEP_W-1:0] reg_alias_step;
+    wire [                     RATIO_W-1:0] reg_prior_reject;
+    wire [                     RATIO_W-1:0] reg_low_cons;
+    wire [                 HEM_COUNT_W-1:0] reg_min_inliers;
+    wire [               S*HEM_MOUNT_W-1:0] reg_mount_x;
+    wire [               S*HEM_MOUNT_W-1:0] reg_mount_y;
+    wire [               S*HEM_MOUNT_W-1:0] reg_mount_z;
+    wire [               S*HEM_MOUNT_W-1:0] reg_mount_yaw;
+    wire [               S*HEM_MOUNT_W-1:0] reg_mount_pitch;
+    wire [               S*HEM_MOUNT_W-1:0] reg_mount_roll;
+    wire [                  S*HEM_VU_W-1:0] reg_vunamb;
+    wire [             HEM_NOISE_VAR_W-1:0] reg_noise_var;
+    wire [                 HEM_HUBER_W-1:0] reg_huber;
+    wire [                 HEM_ALPHA_W-1:0] reg_alpha_shift;
+    wire [             HEM_MIN_SPEED_W-1:0] reg_min_speed;
+    wire [           HEM_MONITOR_THR_W-1:0] reg_monitor_thr;
+    wire                                    reg_start;
+    wire                                    reg_cfg_legal;
 
     // Frame controller
-    wire                         frm_commit;
-    wire                         frm_busy;
-    wire                         frm_setup_start;
-    wire [S*HEM_WRAP_RECIP_W-1:0] frm_wrap_recip;
-    wire                         frm_desc_start;
-    wire                         frm_ego_valid;
-    wire [EGO_WORDS*32-1:0]      frm_ego_data;
-    wire                         frm_done;
-    wire                         frm_err_busy;
-    wire                         frm_err_config;
-    wire                         frm_axi_err;
-    wire [31:0]                  frm_frame_count;
-    wire [31:0]                  frm_frame_cycles;
-    wire [S*HEM_VEL3_W-1:0]      frm_res_vel;
-    wire [S*32-1:0]              frm_res_fit;
-    wire [S*32-1:0]              frm_res_sets;
-    wire [S*32-1:0]              frm_res_span;
+    wire                                    frm_commit;
+    wire                                    frm_busy;
+    wire                                    frm_setup_start;
+    wire [          S*HEM_WRAP_RECIP_W-1:0] frm_wrap_recip;
+    wire                                    frm_desc_start;
+    wire                                    frm_ego_valid;
+    wire [            EGO_WORDS*WORD_W-1:0] frm_ego_data;
+    wire                                    frm_done;
+    wire                                    frm_err_busy;
+    wire                                    frm_err_config;
+    wire                                    frm_axi_err;
+    wire [                      WORD_W-1:0] frm_frame_count;
+    wire [                      WORD_W-1:0] frm_frame_cycles;
+    wire [                S*HEM_VEL3_W-1:0] frm_res_vel;
+    wire [                    S*WORD_W-1:0] frm_res_fit;
+    wire [                    S*WORD_W-1:0] frm_res_sets;
+    wire [                    S*WORD_W-1:0] frm_res_span;
+    wire [                S*HEM_VEL3_W-1:0] frm_rf_vel;
+    wire [                 S*HEM_VAR_W-1:0] frm_rf_var;
+    wire [                    S*WORD_W-1:0] frm_rf_stat;
+    wire [S*HEM_REF_TRI*HEM_COV_WORD_W-1:0] frm_rf_cov;
 
     // DMA
-    wire                         dma_desc_ar_done;
-    wire                         dma_desc_done;
-    wire                         dma_load_start;
-    wire [HEM_SENSOR_W-1:0]      dma_load_sensor;
-    wire [HEM_COUNT_W-1:0]       dma_load_count;
-    wire [1:0]                   dma_load_fail;
-    wire [HEM_AXI_ADDR_W-1:0]    dma_load_label_addr;
-    wire                         dma_rec_valid;
-    wire [HEM_AXI_DATA_W-1:0]    dma_rec_data;
-    wire                         dma_load_end;
-    wire                         dma_load_rd_err;
-    wire                         dma_lbl_ready;
-    wire                         dma_wr_idle;
-    wire                         dma_ego_done;
-    wire                         dma_bresp_err;
-    wire [HEM_SENSOR_W-1:0]      dma_bresp_sensor;
-    wire                         dma_bresp_ego;
-    wire                         dma_err_desc_inc;
-    wire                         dma_err_rresp_inc;
-    wire                         dma_err_bresp_inc;
+    wire                                    dma_desc_ar_done;
+    wire                                    dma_desc_done;
+    wire                                    dma_load_start;
+    wire [                HEM_SENSOR_W-1:0] dma_load_sensor;
+    wire [                 HEM_COUNT_W-1:0] dma_load_count;
+    wire [                      FAIL_W-1:0] dma_load_fail;
+    wire [              HEM_AXI_ADDR_W-1:0] dma_load_label_addr;
+    wire                                    dma_rec_valid;
+    wire [              HEM_AXI_DATA_W-1:0] dma_rec_data;
+    wire                                    dma_load_end;
+    wire                                    dma_load_rd_err;
+    wire                                    dma_lbl_ready;
+    wire                                    dma_wr_idle;
+    wire                                    dma_ego_done;
+    wire                                    dma_bresp_err;
+    wire [                HEM_SENSOR_W-1:0] dma_bresp_sensor;
+    wire                                    dma_bresp_ego;
+    wire                                    dma_err_desc_inc;
+    wire                                    dma_err_rresp_inc;
+    wire                                    dma_err_bresp_inc;
 
     // Ingest
-    wire                         ing_det_valid;
-    wire                         ing_det_end;
-    wire [HEM_SENSOR_W-1:0]      ing_det_sensor;
-    wire [HEM_INDEX_W-1:0]       ing_det_index;
-    wire [HEM_ANGLE_W-1:0]       ing_det_az;
-    wire [HEM_ANGLE_W-1:0]       ing_det_el;
-    wire [HEM_DOPPLER_W-1:0]     ing_det_doppler;
-    wire [HEM_WEIGHT_W-1:0]      ing_det_weight;
-    wire                         ing_det_accepted;
-    wire                         ing_cmp_valid;
-    wire [HEM_CMP_ADDR_W-1:0]    ing_cmp_addr;
-    wire [HEM_CMP_W-1:0]         ing_cmp_data;
-    wire [HEM_SENSOR_W-1:0]      ing_meta_sensor;
-    wire [HEM_COUNT_W-1:0]       ing_meta_count;
-    wire [HEM_COUNT_W-1:0]       ing_meta_accepted;
-    wire [1:0]                   ing_meta_fail;
-    wire [HEM_AXI_ADDR_W-1:0]    ing_meta_label_addr;
-    wire [HEM_SPAN_W-1:0]        ing_meta_az_span;
-    wire [HEM_SPAN_W-1:0]        ing_meta_el_span;
-    wire [15:0]                  ing_drop_invalid;
-    wire [15:0]                  ing_drop_range;
-    wire [15:0]                  ing_drop_snr;
-    wire [15:0]                  ing_drop_elev;
+    wire                                    ing_det_valid;
+    wire                                    ing_det_end;
+    wire [                HEM_SENSOR_W-1:0] ing_det_sensor;
+    wire [                 HEM_INDEX_W-1:0] ing_det_index;
+    wire [                 HEM_ANGLE_W-1:0] ing_det_az;
+    wire [                 HEM_ANGLE_W-1:0] ing_det_el;
+    wire [               HEM_DOPPLER_W-1:0] ing_det_doppler;
+    wire [                HEM_WEIGHT_W-1:0] ing_det_weight;
+    wire                                    ing_det_accepted;
+    wire                                    ing_cmp_valid;
+    wire [              HEM_CMP_ADDR_W-1:0] ing_cmp_addr;
+    wire [                   HEM_CMP_W-1:0] ing_cmp_data;
+    wire [                HEM_SENSOR_W-1:0] ing_meta_sensor;
+    wire [                 HEM_COUNT_W-1:0] ing_meta_count;
+    wire [                 HEM_COUNT_W-1:0] ing_meta_accepted;
+    wire [                      FAIL_W-1:0] ing_meta_fail;
+    wire [              HEM_AXI_ADDR_W-1:0] ing_meta_label_addr;
+    wire [                  HEM_SPAN_W-1:0] ing_meta_az_span;
+    wire [                  HEM_SPAN_W-1:0] ing_meta_el_span;
+    wire [                      DROP_W-1:0] ing_drop_invalid;
+    wire [                      DROP_W-1:0] ing_drop_range;
+    wire [                      DROP_W-1:0] ing_drop_snr;
+    wire [                      DROP_W-1:0] ing_drop_elev;
 
     // Direction-cosine unit
-    wire                         dcu_setup_done;
-    wire                         dcu_ent_valid;
-    wire                         dcu_ent_end;
-    wire [HEM_INDEX_W-1:0]       dcu_ent_index;
-    wire [HEM_ENTRY_W-1:0]       dcu_ent_data;
+    wire                                    dcu_setup_done;
+    wire                                    dcu_ent_valid;
+    wire                                    dcu_ent_end;
+    wire [                 HEM_INDEX_W-1:0] dcu_ent_index;
+    wire [                 HEM_ENTRY_W-1:0] dcu_ent_data;
 
     // Store
-    wire                         sto_load_ready;
-    wire                         sto_fit_ready;
-    wire [HEM_SENSOR_W-1:0]      sto_fit_sensor;
-    wire [HEM_COUNT_W-1:0]       sto_fit_count;
-    wire [HEM_COUNT_W-1:0]       sto_fit_accepted;
-    wire [1:0]                   sto_fit_fail;
-    wire [HEM_AXI_ADDR_W-1:0]    sto_fit_label_addr;
-    wire [HEM_SPAN_W-1:0]        sto_fit_az_span;
-    wire [HEM_SPAN_W-1:0]        sto_fit_el_span;
-    wire                         sto_fscan_ready;
-    wire                         sto_fscan_valid;
-    wire [ENT16_W-1:0]           sto_fscan_data;
-    wire                         sto_rd_valid;
-    wire [HEM_ENTRY_W-1:0]       sto_rd_data;
-    wire                         sto_cmp_valid;
-    wire [HEM_CMP_W-1:0]         sto_cmp_data;
-    wire                         sto_lscan_valid;
-    wire [ENT16_W-1:0]           sto_lscan_data;
+    wire                                    sto_load_ready;
+    wire                                    sto_fit_ready;
+    wire [                HEM_SENSOR_W-1:0] sto_fit_sensor;
+    wire [                 HEM_COUNT_W-1:0] sto_fit_count;
+    wire [                 HEM_COUNT_W-1:0] sto_fit_accepted;
+    wire [                      FAIL_W-1:0] sto_fit_fail;
+    wire [              HEM_AXI_ADDR_W-1:0] sto_fit_label_addr;
+    wire [                  HEM_SPAN_W-1:0] sto_fit_az_span;
+    wire [                  HEM_SPAN_W-1:0] sto_fit_el_span;
+    wire                                    sto_fscan_ready;
+    wire                                    sto_fscan_valid;
+    wire [                     ENT16_W-1:0] sto_fscan_data;
+    wire                                    sto_rd_valid;
+    wire [                 HEM_ENTRY_W-1:0] sto_rd_data;
+    wire                                    sto_cmp_valid;
+    wire [                   HEM_CMP_W-1:0] sto_cmp_data;
+    wire                                    sto_lscan_valid;
+    wire [                     ENT16_W-1:0] sto_lscan_data;
     // Half states are observed by the bound checkers only
     /* verilator lint_off UNUSEDSIGNAL */
     // slang lint_off unused-but-set-net
-    wire [5:0]                   sto_half_state;
+    wire [         HALVES*HALF_STATE_W-1:0] sto_half_state;
     // slang lint_on unused-but-set-net
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // Fit scan port, shared by the scorer and the refiner
+    wire                                    fit_scan_valid;
+    wire [                   HEM_ROW_W-1:0] fit_scan_row;
+    wire                                    scr_fscan_valid;
+
     // Sampler
-    wire                         smp_cmp_valid;
-    wire [HEM_CMP_ADDR_W-1:0]    smp_cmp_addr;
-    wire                         smp_rd_valid;
-    wire [HEM_INDEX_W-1:0]       smp_rd_index;
-    wire                         smp_set_valid;
-    wire                         smp_set_eos;
-    wire [HEM_SET_CAP_W-1:0]     smp_set_ordinal;
+    wire                                    smp_cmp_valid;
+    wire [              HEM_CMP_ADDR_W-1:0] smp_cmp_addr;
+    wire                                    smp_rd_valid;
+    wire [                 HEM_INDEX_W-1:0] smp_rd_index;
+    wire                                    smp_set_valid;
+    wire                                    smp_set_eos;
+    wire [               HEM_SET_CAP_W-1:0] smp_set_ordinal;
     // Drawn ordinals are observed by the bound checkers only
     /* verilator lint_off UNUSEDSIGNAL */
     // slang lint_off unused-but-set-net
-    wire [3*HEM_INDEX_W-1:0]     smp_set_index;
+    wire [        SET_SIZE*HEM_INDEX_W-1:0] smp_set_index;
     // slang lint_on unused-but-set-net
     /* verilator lint_on UNUSEDSIGNAL */
-    wire [3*HEM_U3_W-1:0]        smp_set_u;
-    wire [3*HEM_DOPPLER_W-1:0]   smp_set_doppler;
+    wire [           SET_SIZE*HEM_U3_W-1:0] smp_set_u;
+    wire [      SET_SIZE*HEM_DOPPLER_W-1:0] smp_set_doppler;
 
     // Solver
-    wire                         slv_set_ready;
-    wire                         slv_hyp_valid;
-    wire [HEM_VEL3_W-1:0]        slv_hyp_vel;
-    wire                         slv_hyp_tag;
-    wire                         slv_hyp_set_first;
-    wire                         slv_hyp_eos;
-    wire [HEM_VEL3_W-1:0]        slv_prior_vel;
+    wire                                    slv_set_ready;
+    wire                                    slv_hyp_valid;
+    wire [                  HEM_VEL3_W-1:0] slv_hyp_vel;
+    wire                                    slv_hyp_tag;
+    wire                                    slv_hyp_set_first;
+    wire                                    slv_hyp_eos;
+    wire [                  HEM_VEL3_W-1:0] slv_prior_vel;
 
     // Hypothesis controller
-    wire                         hyp_fit_take;
-    wire                         hyp_fit_start;
-    wire                         hyp_fit_stop;
-    wire [HEM_SENSOR_W-1:0]      hyp_fit_sensor;
-    wire [HEM_COUNT_W-1:0]       hyp_fit_accepted;
-    wire                         hyp_fit_3d;
-    wire                         hyp_hyp_ready;
-    wire                         hyp_batch_valid;
-    wire [HEM_BATCH*HEM_VEL3_W-1:0] hyp_batch_vel;
-    wire [HEM_BATCH-1:0]         hyp_batch_mask;
-    wire [HEM_COUNT_W-1:0]       hyp_batch_count;
-    wire [HEM_SENSOR_W-1:0]      hyp_batch_sensor;
-    wire                         hyp_lab_start;
-    wire [HEM_SENSOR_W-1:0]      hyp_lab_sensor;
-    wire [HEM_COUNT_W-1:0]       hyp_lab_count;
-    wire [HEM_AXI_ADDR_W-1:0]    hyp_lab_label_addr;
-    wire                         hyp_lab_skip;
-    wire                         hyp_lab_vel_valid;
-    wire [HEM_VEL3_W-1:0]        hyp_lab_vel;
-    wire                         hyp_res_valid;
-    wire [HEM_SENSOR_W-1:0]      hyp_res_sensor;
-    wire [FLG_W-1:0]             hyp_res_flags;
-    wire [HEM_COUNT_W-1:0]       hyp_res_inliers;
-    wire [HEM_COUNT_W-1:0]       hyp_res_accepted;
-    wire [HEM_BUDGET_W-1:0]      hyp_res_hyps;
-    wire [HEM_SET_CAP_W-1:0]     hyp_res_sets;
-    wire [HEM_VEL3_W-1:0]        hyp_res_vel;
-    wire [HEM_SPAN_W-1:0]        hyp_res_az_span;
-    wire [HEM_SPAN_W-1:0]        hyp_res_el_span;
+    wire                                    hyp_fit_take;
+    wire                                    hyp_fit_start;
+    wire                                    hyp_fit_stop;
+    wire [                HEM_SENSOR_W-1:0] hyp_fit_sensor;
+    wire [                 HEM_COUNT_W-1:0] hyp_fit_accepted;
+    wire                                    hyp_fit_3d;
+    wire                                    hyp_hyp_ready;
+    wire                                    hyp_batch_valid;
+    wire [        HEM_BATCH*HEM_VEL3_W-1:0] hyp_batch_vel;
+    wire [                   HEM_BATCH-1:0] hyp_batch_mask;
+    wire [                 HEM_COUNT_W-1:0] hyp_batch_count;
+    wire [                HEM_SENSOR_W-1:0] hyp_batch_sensor;
+    wire                                    hyp_lab_start;
+    wire [                HEM_SENSOR_W-1:0] hyp_lab_sensor;
+    wire [                 HEM_COUNT_W-1:0] hyp_lab_count;
+    wire [              HEM_AXI_ADDR_W-1:0] hyp_lab_label_addr;
+    wire                                    hyp_lab_skip;
+    wire                                    hyp_lab_vel_valid;
+    wire [                  HEM_VEL3_W-1:0] hyp_lab_vel;
+    wire                                    hyp_res_valid;
+    wire [                HEM_SENSOR_W-1:0] hyp_res_sensor;
+    wire [                       FLG_W-1:0] hyp_res_flags;
+    wire [                 HEM_COUNT_W-1:0] hyp_res_inliers;
+    wire [                 HEM_COUNT_W-1:0] hyp_res_accepted;
+    wire [                HEM_BUDGET_W-1:0] hyp_res_hyps;
+    wire [               HEM_SET_CAP_W-1:0] hyp_res_sets;
+    wire [                  HEM_VEL3_W-1:0] hyp_res_vel;
+    wire [                  HEM_SPAN_W-1:0] hyp_res_az_span;
+    wire [                  HEM_SPAN_W-1:0] hyp_res_el_span;
+    wire                                    hyp_ref_start;
+    wire [                HEM_SENSOR_W-1:0] hyp_ref_sensor;
+    wire                                    hyp_ref_run;
+    wire                                    hyp_ref_3d;
+    wire [                 HEM_COUNT_W-1:0] hyp_ref_count;
+    wire [                  HEM_VEL3_W-1:0] hyp_ref_vel;
+    wire [                  HEM_VEL3_W-1:0] hyp_ref_fallback;
 
     // Scorer
-    wire                         scr_batch_ready;
-    wire                         scr_scan_valid;
-    wire [HEM_ROW_W-1:0]         scr_scan_row;
-    wire                         scr_res_valid;
-    wire [HEM_BATCH*HEM_COST_W-1:0]  scr_res_cost;
-    wire [HEM_BATCH*HEM_COUNT_W-1:0] scr_res_inliers;
+    wire                                    scr_batch_ready;
+    wire                                    scr_scan_valid;
+    wire [                   HEM_ROW_W-1:0] scr_scan_row;
+    wire                                    scr_res_valid;
+    wire [        HEM_BATCH*HEM_COST_W-1:0] scr_res_cost;
+    wire [       HEM_BATCH*HEM_COUNT_W-1:0] scr_res_inliers;
+
+    // Refiner
+    wire                                    ref_ready;
+    wire                                    ref_done;
+    wire [                HEM_SENSOR_W-1:0] ref_sensor;
+    wire                                    ref_refined;
+    wire                                    ref_usable;
+    wire [                       FLG_W-1:0] ref_flags;
+    wire [                  HEM_VEL3_W-1:0] ref_vel;
+    wire [                 HEM_COUNT_W-1:0] ref_inliers;
+    wire [                   HEM_VAR_W-1:0] ref_var;
+    wire [              HEM_REF_STATES-1:0] ref_fixed;
+    wire [  HEM_REF_TRI*HEM_COV_WORD_W-1:0] ref_cov;
+    wire [       HEM_REF_TRI*HEM_FLT_W-1:0] ref_info;
+    wire [    HEM_REF_STATES*HEM_FLT_W-1:0] ref_infovec;
+    wire                                    ref_scan_valid;
+    wire [                   HEM_ROW_W-1:0] ref_scan_row;
+
+    // Fusion
+    wire                                    fus_done;
+    wire [                     TWIST_W-1:0] fus_twist;
+    wire [                 TWIST_COV_W-1:0] fus_cov;
+    wire [            HEM_TWIST_WORD_W-1:0] fus_status;
+    wire                                    fus_degenerate;
+    wire [                           S-1:0] fus_misaligned;
+    wire [             S*HEM_YAW_ERR_W-1:0] fus_yaw_err;
 
     // Labeler
-    wire                         lab_ready;
-    wire                         lab_done;
-    wire                         lab_scan_valid;
-    wire [HEM_ROW_W-1:0]         lab_scan_row;
-    wire                         lab_wr_start;
-    wire [HEM_SENSOR_W-1:0]      lab_wr_sensor;
-    wire [HEM_AXI_ADDR_W-1:0]    lab_wr_addr;
-    wire [HEM_COUNT_W-1:0]       lab_wr_count;
-    wire                         lab_beat_valid;
-    wire [HEM_AXI_DATA_W-1:0]    lab_beat_data;
+    wire                                    lab_ready;
+    wire                                    lab_done;
+    wire                                    lab_scan_valid;
+    wire [                   HEM_ROW_W-1:0] lab_scan_row;
+    wire                                    lab_wr_start;
+    wire [                HEM_SENSOR_W-1:0] lab_wr_sensor;
+    wire [              HEM_AXI_ADDR_W-1:0] lab_wr_addr;
+    wire [                 HEM_COUNT_W-1:0] lab_wr_count;
+    wire                                    lab_beat_valid;
+    wire [              HEM_AXI_DATA_W-1:0] lab_beat_data;
+
+    // Share the fit scan port, the refiner owns it from its start to its done
+    assign fit_scan_valid  = scr_scan_valid || ref_scan_valid;
+    assign fit_scan_row    = ref_scan_valid ? ref_scan_row : scr_scan_row;
+
+    // Hand the scorer only the rows returned outside a refinement
+    assign scr_fscan_valid = sto_fscan_valid && ref_ready;
 
     // Reset synchronizer
     hem_rst_sync u_rst_sync (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .rst_sync_n (rst_sync_n)
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .rst_sync_n(rst_sync_n)
     );
 
     hem_regs u_regs (
-        .clk                 (clk),
-        .rst_n               (rst_sync_n),
-        .psel                (psel),
-        .penable             (penable),
-        .pwrite              (pwrite),
-        .paddr               (paddr),
-        .pwdata              (pwdata),
-        .pstrb               (pstrb),
-        .pprot               (pprot),
-        .prdata              (prdata),
-        .pready              (pready),
-        .pslverr             (pslverr),
-        .frm_commit          (frm_commit),
-        .frm_busy            (frm_busy),
-        .frm_done            (frm_done),
-        .frm_err_busy        (frm_err_busy),
-        .frm_err_config      (frm_err_config),
-        .frm_axi_err         (frm_axi_err),
-        .frm_frame_count     (frm_frame_count),
-        .frm_frame_cycles    (frm_frame_cycles),
-        .frm_res_vel         (frm_res_vel),
-        .frm_res_fit         (frm_res_fit),
-        .frm_res_sets        (frm_res_sets),
-        .frm_res_span        (frm_res_span),
-        .dma_err_desc_inc    (dma_err_desc_inc),
-        .dma_err_rresp_inc   (dma_err_rresp_inc),
-        .dma_err_bresp_inc   (dma_err_bresp_inc),
-        .ing_drop_invalid    (ing_drop_invalid),
-        .ing_drop_range      (ing_drop_range),
-        .ing_drop_snr        (ing_drop_snr),
-        .ing_drop_elev       (ing_drop_elev),
-        .reg_mode_3d         (reg_mode_3d),
-        .reg_unfold_en       (reg_unfold_en),
-        .reg_early_stop_en   (reg_early_stop_en),
-        .reg_prior_valid     (reg_prior_valid),
-        .reg_sensor_count    (reg_sensor_count),
-        .reg_alias_k         (reg_alias_k),
-        .reg_budget          (reg_budget),
-        .reg_seed            (reg_seed),
-        .reg_desc_addr       (reg_desc_addr),
-        .reg_ego_addr        (reg_ego_addr),
-        .reg_range_min       (reg_range_min),
-        .reg_range_max       (reg_range_max),
-        .reg_snr_min         (reg_snr_min),
-        .reg_elev_max        (reg_elev_max),
-        .reg_inlier_thr      (reg_inlier_thr),
-        .reg_move_thr        (reg_move_thr),
-        .reg_spread_cos      (reg_spread_cos),
-        .reg_cond_thr        (reg_cond_thr),
-        .reg_az_span_min     (reg_az_span_min),
-        .reg_el_span_min     (reg_el_span_min),
-        .reg_prior_speed     (reg_prior_speed),
-        .reg_prior_yaw       (reg_prior_yaw),
-        .reg_envelope        (reg_envelope),
-        .reg_alias_step      (reg_alias_step),
-        .reg_prior_reject    (reg_prior_reject),
-        .reg_low_cons        (reg_low_cons),
-        .reg_min_inliers     (reg_min_inliers),
-        .reg_mount_x         (reg_mount_x),
-        .reg_mount_y         (reg_mount_y),
-        .reg_mount_z         (reg_mount_z),
-        .reg_mount_yaw       (reg_mount_yaw),
-        .reg_mount_pitch     (reg_mount_pitch),
-        .reg_mount_roll      (reg_mount_roll),
-        .reg_vunamb          (reg_vunamb),
-        .reg_start           (reg_start),
-        .reg_cfg_legal       (reg_cfg_legal),
-        .irq                 (irq)
+        .clk              (clk),
+        .rst_n            (rst_sync_n),
+        .psel             (psel),
+        .penable          (penable),
+        .pwrite           (pwrite),
+        .paddr            (paddr),
+        .pwdata           (pwdata),
+        .pstrb            (pstrb),
+        .pprot            (pprot),
+        .prdata           (prdata),
+        .pready           (pready),
+        .pslverr          (pslverr),
+        .frm_commit       (frm_commit),
+        .frm_busy         (frm_busy),
+        .frm_done         (frm_done),
+        .frm_err_busy     (frm_err_busy),
+        .frm_err_config   (frm_err_config),
+        .frm_axi_err      (frm_axi_err),
+        .frm_frame_count  (frm_frame_count),
+        .frm_frame_cycles (frm_frame_cycles),
+        .frm_res_vel      (frm_res_vel),
+        .frm_res_fit      (frm_res_fit),
+        .frm_res_sets     (frm_res_sets),
+        .frm_res_span     (frm_res_span),
+        .frm_rf_vel       (frm_rf_vel),
+        .frm_rf_var       (frm_rf_var),
+        .frm_rf_stat      (frm_rf_stat),
+        .frm_rf_cov       (frm_rf_cov),
+        .fus_yaw_err      (fus_yaw_err),
+        .dma_err_desc_inc (dma_err_desc_inc),
+        .dma_err_rresp_inc(dma_err_rresp_inc),
+        .dma_err_bresp_inc(dma_err_bresp_inc),
+        .ing_drop_invalid (ing_drop_invalid),
+        .ing_drop_range   (ing_drop_range),
+        .ing_drop_snr     (ing_drop_snr),
+        .ing_drop_elev    (ing_drop_elev),
+        .reg_mode_3d      (reg_mode_3d),
+        .reg_unfold_en    (reg_unfold_en),
+        .reg_early_stop_en(reg_early_stop_en),
+        .reg_prior_valid  (reg_prior_valid),
+        .reg_sensor_count (reg_sensor_count),
+        .reg_alias_k      (reg_alias_k),
+        .reg_budget       (reg_budget),
+        .reg_seed         (reg_seed),
+        .reg_desc_addr    (reg_desc_addr),
+        .reg_ego_addr     (reg_ego_addr),
+        .reg_range_min    (reg_range_min),
+        .reg_range_max    (reg_range_max),
+        .reg_snr_min      (reg_snr_min),
+        .reg_elev_max     (reg_elev_max),
+        .reg_inlier_thr   (reg_inlier_thr),
+        .reg_move_thr     (reg_move_thr),
+        .reg_spread_cos   (reg_spread_cos),
+        .reg_cond_thr     (reg_cond_thr),
+        .reg_az_span_min  (reg_az_span_min),
+        .reg_el_span_min  (reg_el_span_min),
+        .reg_prior_speed  (reg_prior_speed),
+        .reg_prior_yaw    (reg_prior_yaw),
+        .reg_envelope     (reg_envelope),
+        .reg_alias_step   (reg_alias_step),
+        .reg_prior_reject (reg_prior_reject),
+        .reg_low_cons     (reg_low_cons),
+        .reg_min_inliers  (reg_min_inliers),
+        .reg_mount_x      (reg_mount_x),
+        .reg_mount_y      (reg_mount_y),
+        .reg_mount_z      (reg_mount_z),
+        .reg_mount_yaw    (reg_mount_yaw),
+        .reg_mount_pitch  (reg_mount_pitch),
+        .reg_mount_roll   (reg_mount_roll),
+        .reg_vunamb       (reg_vunamb),
+        .reg_noise_var    (reg_noise_var),
+        .reg_huber        (reg_huber),
+        .reg_alpha_shift  (reg_alpha_shift),
+        .reg_min_speed    (reg_min_speed),
+        .reg_monitor_thr  (reg_monitor_thr),
+        .reg_start        (reg_start),
+        .reg_cfg_legal    (reg_cfg_legal),
+        .irq              (irq)
     );
 
     hem_frame_ctrl u_frame_ctrl (
-        .clk                 (clk),
-        .rst_n               (rst_sync_n),
-        .reg_start           (reg_start),
-        .reg_cfg_legal       (reg_cfg_legal),
-        .reg_sensor_count    (reg_sensor_count),
-        .reg_mode_3d         (reg_mode_3d),
-        .reg_vunamb          (reg_vunamb),
-        .dcu_setup_done      (dcu_setup_done),
-        .dma_desc_ar_done    (dma_desc_ar_done),
-        .dma_desc_done       (dma_desc_done),
-        .dma_wr_idle         (dma_wr_idle),
-        .dma_ego_done        (dma_ego_done),
-        .dma_bresp_err       (dma_bresp_err),
-        .dma_bresp_sensor    (dma_bresp_sensor),
-        .dma_bresp_ego       (dma_bresp_ego),
-        .dma_err_rresp_inc   (dma_err_rresp_inc),
-        .lab_done            (lab_done),
-        .hyp_res_valid       (hyp_res_valid),
-        .hyp_res_sensor      (hyp_res_sensor),
-        .hyp_res_flags       (hyp_res_flags),
-        .hyp_res_inliers     (hyp_res_inliers),
-        .hyp_res_accepted    (hyp_res_accepted),
-        .hyp_res_hyps        (hyp_res_hyps),
-        .hyp_res_vel         (hyp_res_vel),
-        .hyp_res_az_span     (hyp_res_az_span),
-        .hyp_res_el_span     (hyp_res_el_span),
-        .hyp_res_sets        (hyp_res_sets),
-        .frm_commit          (frm_commit),
-        .frm_busy            (frm_busy),
-        .frm_setup_start     (frm_setup_start),
-        .frm_wrap_recip      (frm_wrap_recip),
-        .frm_desc_start      (frm_desc_start),
-        .frm_ego_valid       (frm_ego_valid),
-        .frm_ego_data        (frm_ego_data),
-        .frm_done            (frm_done),
-        .frm_err_busy        (frm_err_busy),
-        .frm_err_config      (frm_err_config),
-        .frm_axi_err         (frm_axi_err),
-        .frm_frame_count     (frm_frame_count),
-        .frm_frame_cycles    (frm_frame_cycles),
-        .frm_res_vel         (frm_res_vel),
-        .frm_res_fit         (frm_res_fit),
-        .frm_res_sets        (frm_res_sets),
-        .frm_res_span        (frm_res_span)
+        .clk              (clk),
+        .rst_n            (rst_sync_n),
+        .reg_start        (reg_start),
+        .reg_cfg_legal    (reg_cfg_legal),
+        .reg_sensor_count (reg_sensor_count),
+        .reg_mode_3d      (reg_mode_3d),
+        .reg_vunamb       (reg_vunamb),
+        .dcu_setup_done   (dcu_setup_done),
+        .dma_desc_ar_done (dma_desc_ar_done),
+        .dma_desc_done    (dma_desc_done),
+        .dma_wr_idle      (dma_wr_idle),
+        .dma_ego_done     (dma_ego_done),
+        .dma_bresp_err    (dma_bresp_err),
+        .dma_bresp_sensor (dma_bresp_sensor),
+        .dma_bresp_ego    (dma_bresp_ego),
+        .dma_err_rresp_inc(dma_err_rresp_inc),
+        .lab_done         (lab_done),
+        .hyp_res_valid    (hyp_res_valid),
+        .hyp_res_sensor   (hyp_res_sensor),
+        .hyp_res_flags    (hyp_res_flags),
+        .hyp_res_inliers  (hyp_res_inliers),
+        .hyp_res_accepted (hyp_res_accepted),
+        .hyp_res_hyps     (hyp_res_hyps),
+        .hyp_res_vel      (hyp_res_vel),
+        .hyp_res_az_span  (hyp_res_az_span),
+        .hyp_res_el_span  (hyp_res_el_span),
+        .hyp_res_sets     (hyp_res_sets),
+        .ref_done         (ref_done),
+        .ref_sensor       (ref_sensor),
+        .ref_refined      (ref_refined),
+        .ref_usable       (ref_usable),
+        .ref_vel          (ref_vel),
+        .ref_var          (ref_var),
+        .ref_inliers      (ref_inliers),
+        .ref_fixed        (ref_fixed),
+        .ref_cov          (ref_cov),
+        .fus_done         (fus_done),
+        .fus_twist        (fus_twist),
+        .fus_cov          (fus_cov),
+        .fus_status       (fus_status),
+        .fus_degenerate   (fus_degenerate),
+        .fus_misaligned   (fus_misaligned),
+        .frm_commit       (frm_commit),
+        .frm_busy         (frm_busy),
+        .frm_setup_start  (frm_setup_start),
+        .frm_wrap_recip   (frm_wrap_recip),
+        .frm_desc_start   (frm_desc_start),
+        .frm_ego_valid    (frm_ego_valid),
+        .frm_ego_data     (frm_ego_data),
+        .frm_done         (frm_done),
+        .frm_err_busy     (frm_err_busy),
+        .frm_err_config   (frm_err_config),
+        .frm_axi_err      (frm_axi_err),
+        .frm_frame_count  (frm_frame_count),
+        .frm_frame_cycles (frm_frame_cycles),
+        .frm_res_vel      (frm_res_vel),
+        .frm_res_fit      (frm_res_fit),
+        .frm_res_sets     (frm_res_sets),
+        .frm_res_span     (frm_res_span),
+        .frm_rf_vel       (frm_rf_vel),
+        .frm_rf_var       (frm_rf_var),
+        .frm_rf_stat      (frm_rf_stat),
+        .frm_rf_cov       (frm_rf_cov)
     );
 
     hem_dma u_dma (
-        .clk                 (clk),
-        .rst_n               (rst_sync_n),
-        .m_axi_arid          (m_axi_arid),
-        .m_axi_araddr        (m_axi_araddr),
-        .m_axi_arlen         (m_axi_arlen),
-        .m_axi_arsize        (m_axi_arsize),
-        .m_axi_arburst       (m_axi_arburst),
-        .m_axi_arcache       (m_axi_arcache),
-        .m_axi_arprot        (m_axi_arprot),
-        .m_axi_arvalid       (m_axi_arvalid),
-        .m_axi_arready       (m_axi_arready),
-        .m_axi_rid           (m_axi_rid),
-        .m_axi_rdata         (m_axi_rdata),
-        .m_axi_rresp         (m_axi_rresp),
-        .m_axi_rlast         (m_axi_rlast),
-        .m_axi_rvalid        (m_axi_rvalid),
-        .m_axi_rready        (m_axi_rready),
-        .m_axi_awid          (m_axi_awid),
-        .m_axi_awaddr        (m_axi_awaddr),
-        .m_axi_awlen         (m_axi_awlen),
-        .m_axi_awsize        (m_axi_awsize),
-        .m_axi_awburst       (m_axi_awburst),
-        .m_axi_awcache       (m_axi_awcache),
-        .m_axi_awprot        (m_axi_awprot),
-        .m_axi_awvalid       (m_axi_awvalid),
-        .m_axi_awready       (m_axi_awready),
-        .m_axi_wdata         (m_axi_wdata),
-        .m_axi_wstrb         (m_axi_wstrb),
-        .m_axi_wlast         (m_axi_wlast),
-        .m_axi_wvalid        (m_axi_wvalid),
-        .m_axi_wready        (m_axi_wready),
-        .m_axi_bid           (m_axi_bid),
-        .m_axi_bresp         (m_axi_bresp),
-        .m_axi_bvalid        (m_axi_bvalid),
-        .m_axi_bready        (m_axi_bready),
-        .frm_desc_start      (frm_desc_start),
-        .reg_desc_addr       (reg_desc_addr),
-        .reg_sensor_count    (reg_sensor_count),
-        .sto_load_ready      (sto_load_ready),
-        .lab_wr_start        (lab_wr_start),
-        .lab_wr_sensor       (lab_wr_sensor),
-        .lab_wr_addr         (lab_wr_addr),
-        .lab_wr_count        (lab_wr_count),
-        .lab_beat_valid      (lab_beat_valid),
-        .lab_beat_data       (lab_beat_data),
-        .frm_ego_valid       (frm_ego_valid),
-        .frm_ego_data        (frm_ego_data),
-        .reg_ego_addr        (reg_ego_addr),
-        .dma_desc_ar_done    (dma_desc_ar_done),
-        .dma_desc_done       (dma_desc_done),
-        .dma_load_start      (dma_load_start),
-        .dma_load_sensor     (dma_load_sensor),
-        .dma_load_count      (dma_load_count),
-        .dma_load_fail       (dma_load_fail),
-        .dma_load_label_addr (dma_load_label_addr),
-        .dma_rec_valid       (dma_rec_valid),
-        .dma_rec_data        (dma_rec_data),
-        .dma_load_end        (dma_load_end),
-        .dma_load_rd_err     (dma_load_rd_err),
-        .dma_lbl_ready       (dma_lbl_ready),
-        .dma_wr_idle         (dma_wr_idle),
-        .dma_ego_done        (dma_ego_done),
-        .dma_bresp_err       (dma_bresp_err),
-        .dma_bresp_sensor    (dma_bresp_sensor),
-        .dma_bresp_ego       (dma_bresp_ego),
-        .dma_err_desc_inc    (dma_err_desc_inc),
-        .dma_err_rresp_inc   (dma_err_rresp_inc),
-        .dma_err_bresp_inc   (dma_err_bresp_inc)
+        .clk                (clk),
+        .rst_n              (rst_sync_n),
+        .m_axi_arid         (m_axi_arid),
+        .m_axi_araddr       (m_axi_araddr),
+        .m_axi_arlen        (m_axi_arlen),
+        .m_axi_arsize       (m_axi_arsize),
+        .m_axi_arburst      (m_axi_arburst),
+        .m_axi_arcache      (m_axi_arcache),
+        .m_axi_arprot       (m_axi_arprot),
+        .m_axi_arvalid      (m_axi_arvalid),
+        .m_axi_arready      (m_axi_arready),
+        .m_axi_rid          (m_axi_rid),
+        .m_axi_rdata        (m_axi_rdata),
+        .m_axi_rresp        (m_axi_rresp),
+        .m_axi_rlast        (m_axi_rlast),
+        .m_axi_rvalid       (m_axi_rvalid),
+        .m_axi_rready       (m_axi_rready),
+        .m_axi_awid         (m_axi_awid),
+        .m_axi_awaddr       (m_axi_awaddr),
+        .m_axi_awlen        (m_axi_awlen),
+        .m_axi_awsize       (m_axi_awsize),
+        .m_axi_awburst      (m_axi_awburst),
+        .m_axi_awcache      (m_axi_awcache),
+        .m_axi_awprot       (m_axi_awprot),
+        .m_axi_awvalid      (m_axi_awvalid),
+        .m_axi_awready      (m_axi_awready),
+        .m_axi_wdata        (m_axi_wdata),
+        .m_axi_wstrb        (m_axi_wstrb),
+        .m_axi_wlast        (m_axi_wlast),
+        .m_axi_wvalid       (m_axi_wvalid),
+        .m_axi_wready       (m_axi_wready),
+        .m_axi_bid          (m_axi_bid),
+        .m_axi_bresp        (m_axi_bresp),
+        .m_axi_bvalid       (m_axi_bvalid),
+        .m_axi_bready       (m_axi_bready),
+        .frm_desc_start     (frm_desc_start),
+        .reg_desc_addr      (reg_desc_addr),
+        .reg_sensor_count   (reg_sensor_count),
+        .sto_load_ready     (sto_load_ready),
+        .lab_wr_start       (lab_wr_start),
+        .lab_wr_sensor      (lab_wr_sensor),
+        .lab_wr_addr        (lab_wr_addr),
+        .lab_wr_count       (lab_wr_count),
+        .lab_beat_valid     (lab_beat_valid),
+        .lab_beat_data      (lab_beat_data),
+        .frm_ego_valid      (frm_ego_valid),
+        .frm_ego_data       (frm_ego_data),
+        .reg_ego_addr       (reg_ego_addr),
+        .dma_desc_ar_done   (dma_desc_ar_done),
+        .dma_desc_done      (dma_desc_done),
+        .dma_load_start     (dma_load_start),
+        .dma_load_sensor    (dma_load_sensor),
+        .dma_load_count     (dma_load_count),
+        .dma_load_fail      (dma_load_fail),
+        .dma_load_label_addr(dma_load_label_addr),
+        .dma_rec_valid      (dma_rec_valid),
+        .dma_rec_data       (dma_rec_data),
+        .dma_load_end       (dma_load_end),
+        .dma_load_rd_err    (dma_load_rd_err),
+        .dma_lbl_ready      (dma_lbl_ready),
+        .dma_wr_idle        (dma_wr_idle),
+        .dma_ego_done       (dma_ego_done),
+        .dma_bresp_err      (dma_bresp_err),
+        .dma_bresp_sensor   (dma_bresp_sensor),
+        .dma_bresp_ego      (dma_bresp_ego),
+        .dma_err_desc_inc   (dma_err_desc_inc),
+        .dma_err_rresp_inc  (dma_err_rresp_inc),
+        .dma_err_bresp_inc  (dma_err_bresp_inc)
     );
 
     hem_ingest u_ingest (
-        .clk                 (clk),
-        .rst_n               (rst_sync_n),
-        .frm_commit          (frm_commit),
-        .reg_range_min       (reg_range_min),
-        .reg_range_max       (reg_range_max),
-        .reg_snr_min         (reg_snr_min),
-        .reg_elev_max        (reg_elev_max),
-        .dma_load_start      (dma_load_start),
-        .dma_load_sensor     (dma_load_sensor),
-        .dma_load_count      (dma_load_count),
-        .dma_load_fail       (dma_load_fail),
-        .dma_load_label_addr (dma_load_label_addr),
-        .dma_rec_valid       (dma_rec_valid),
-        .dma_rec_data        (dma_rec_data),
-        .dma_load_end        (dma_load_end),
-        .dma_load_rd_err     (dma_load_rd_err),
-        .ing_det_valid       (ing_det_valid),
-        .ing_det_end         (ing_det_end),
-        .ing_det_sensor      (ing_det_sensor),
-        .ing_det_index       (ing_det_index),
-        .ing_det_az          (ing_det_az),
-        .ing_det_el          (ing_det_el),
-        .ing_det_doppler     (ing_det_doppler),
-        .ing_det_weight      (ing_det_weight),
-        .ing_det_accepted    (ing_det_accepted),
-        .ing_cmp_valid       (ing_cmp_valid),
-        .ing_cmp_addr        (ing_cmp_addr),
-        .ing_cmp_data        (ing_cmp_data),
-        .ing_meta_sensor     (ing_meta_sensor),
-        .ing_meta_count      (ing_meta_count),
-        .ing_meta_accepted   (ing_meta_accepted),
-        .ing_meta_fail       (ing_meta_fail),
-        .ing_meta_label_addr (ing_meta_label_addr),
-        .ing_meta_az_span    (ing_meta_az_span),
-        .ing_meta_el_span    (ing_meta_el_span),
-        .ing_drop_invalid    (ing_drop_invalid),
-        .ing_drop_range      (ing_drop_range),
-        .ing_drop_snr        (ing_drop_snr),
-        .ing_drop_elev       (ing_drop_elev)
+        .clk                (clk),
+        .rst_n              (rst_sync_n),
+        .frm_commit         (frm_commit),
+        .reg_range_min      (reg_range_min),
+        .reg_range_max      (reg_range_max),
+        .reg_snr_min        (reg_snr_min),
+        .reg_elev_max       (reg_elev_max),
+        .dma_load_start     (dma_load_start),
+        .dma_load_sensor    (dma_load_sensor),
+        .dma_load_count     (dma_load_count),
+        .dma_load_fail      (dma_load_fail),
+        .dma_load_label_addr(dma_load_label_addr),
+        .dma_rec_valid      (dma_rec_valid),
+        .dma_rec_data       (dma_rec_data),
+        .dma_load_end       (dma_load_end),
+        .dma_load_rd_err    (dma_load_rd_err),
+        .ing_det_valid      (ing_det_valid),
+        .ing_det_end        (ing_det_end),
+        .ing_det_sensor     (ing_det_sensor),
+        .ing_det_index      (ing_det_index),
+        .ing_det_az         (ing_det_az),
+        .ing_det_el         (ing_det_el),
+        .ing_det_doppler    (ing_det_doppler),
+        .ing_det_weight     (ing_det_weight),
+        .ing_det_accepted   (ing_det_accepted),
+        .ing_cmp_valid      (ing_cmp_valid),
+        .ing_cmp_addr       (ing_cmp_addr),
+        .ing_cmp_data       (ing_cmp_data),
+        .ing_meta_sensor    (ing_meta_sensor),
+        .ing_meta_count     (ing_meta_count),
+        .ing_meta_accepted  (ing_meta_accepted),
+        .ing_meta_fail      (ing_meta_fail),
+        .ing_meta_label_addr(ing_meta_label_addr),
+        .ing_meta_az_span   (ing_meta_az_span),
+        .ing_meta_el_span   (ing_meta_el_span),
+        .ing_drop_invalid   (ing_drop_invalid),
+        .ing_drop_range     (ing_drop_range),
+        .ing_drop_snr       (ing_drop_snr),
+        .ing_drop_elev      (ing_drop_elev)
     );
 
     hem_dcu u_dcu (
-        .clk                 (clk),
-        .rst_n               (rst_sync_n),
-        .frm_setup_start     (frm_setup_start),
-        .reg_mount_yaw       (reg_mount_yaw),
-        .reg_mount_pitch     (reg_mount_pitch),
-        .reg_mount_roll      (reg_mount_roll),
-        .ing_det_valid       (ing_det_valid),
-        .ing_det_end         (ing_det_end),
-        .ing_det_sensor      (ing_det_sensor),
-        .ing_det_index       (ing_det_index),
-        .ing_det_az          (ing_det_az),
-        .ing_det_el          (ing_det_el),
-        .ing_det_doppler     (ing_det_doppler),
-        .ing_det_weight      (ing_det_weight),
-        .ing_det_accepted    (ing_det_accepted),
-        .dcu_setup_done      (dcu_setup_done),
-        .dcu_ent_valid       (dcu_ent_valid),
-        .dcu_ent_end         (dcu_ent_end),
-        .dcu_ent_index       (dcu_ent_index),
-        .dcu_ent_data        (dcu_ent_data)
+        .clk             (clk),
+        .rst_n           (rst_sync_n),
+        .frm_setup_start (frm_setup_start),
+        .reg_mount_yaw   (reg_mount_yaw),
+        .reg_mount_pitch (reg_mount_pitch),
+        .reg_mount_roll  (reg_mount_roll),
+        .ing_det_valid   (ing_det_valid),
+        .ing_det_end     (ing_det_end),
+        .ing_det_sensor  (ing_det_sensor),
+        .ing_det_index   (ing_det_index),
+        .ing_det_az      (ing_det_az),
+        .ing_det_el      (ing_det_el),
+        .ing_det_doppler (ing_det_doppler),
+        .ing_det_weight  (ing_det_weight),
+        .ing_det_accepted(ing_det_accepted),
+        .dcu_setup_done  (dcu_setup_done),
+        .dcu_ent_valid   (dcu_ent_valid),
+        .dcu_ent_end     (dcu_ent_end),
+        .dcu_ent_index   (dcu_ent_index),
+        .dcu_ent_data    (dcu_ent_data)
     );
 
     hem_store u_store (
-        .clk                 (clk),
-        .rst_n               (rst_sync_n),
-        .frm_commit          (frm_commit),
-        .dma_load_start      (dma_load_start),
-        .dcu_ent_valid       (dcu_ent_valid),
-        .dcu_ent_end         (dcu_ent_end),
-        .dcu_ent_index       (dcu_ent_index),
-        .dcu_ent_data        (dcu_ent_data),
-        .ing_cmp_valid       (ing_cmp_valid),
-        .ing_cmp_addr        (ing_cmp_addr),
-        .ing_cmp_data        (ing_cmp_data),
-        .ing_meta_sensor     (ing_meta_sensor),
-        .ing_meta_count      (ing_meta_count),
-        .ing_meta_accepted   (ing_meta_accepted),
-        .ing_meta_fail       (ing_meta_fail),
-        .ing_meta_label_addr (ing_meta_label_addr),
-        .ing_meta_az_span    (ing_meta_az_span),
-        .ing_meta_el_span    (ing_meta_el_span),
-        .hyp_fit_take        (hyp_fit_take),
-        .hyp_lab_start       (hyp_lab_start),
-        .lab_done            (lab_done),
-        .scr_scan_valid      (scr_scan_valid),
-        .scr_scan_row        (scr_scan_row),
-        .smp_rd_valid        (smp_rd_valid),
-        .smp_rd_index        (smp_rd_index),
-        .smp_cmp_valid       (smp_cmp_valid),
-        .smp_cmp_addr        (smp_cmp_addr),
-        .lab_scan_valid      (lab_scan_valid),
-        .lab_scan_row        (lab_scan_row),
-        .sto_load_ready      (sto_load_ready),
-        .sto_fit_ready       (sto_fit_ready),
-        .sto_fit_sensor      (sto_fit_sensor),
-        .sto_fit_count       (sto_fit_count),
-        .sto_fit_accepted    (sto_fit_accepted),
-        .sto_fit_fail        (sto_fit_fail),
-        .sto_fit_label_addr  (sto_fit_label_addr),
-        .sto_fit_az_span     (sto_fit_az_span),
-        .sto_fit_el_span     (sto_fit_el_span),
-        .sto_fscan_ready     (sto_fscan_ready),
-        .sto_fscan_valid     (sto_fscan_valid),
-        .sto_fscan_data      (sto_fscan_data),
-        .sto_rd_valid        (sto_rd_valid),
-        .sto_rd_data         (sto_rd_data),
-        .sto_cmp_valid       (sto_cmp_valid),
-        .sto_cmp_data        (sto_cmp_data),
-        .sto_lscan_valid     (sto_lscan_valid),
-        .sto_lscan_data      (sto_lscan_data),
-        .sto_half_state      (sto_half_state)
+        .clk                (clk),
+        .rst_n              (rst_sync_n),
+        .frm_commit         (frm_commit),
+        .dma_load_start     (dma_load_start),
+        .dcu_ent_valid      (dcu_ent_valid),
+        .dcu_ent_end        (dcu_ent_end),
+        .dcu_ent_index      (dcu_ent_index),
+        .dcu_ent_data       (dcu_ent_data),
+        .ing_cmp_valid      (ing_cmp_valid),
+        .ing_cmp_addr       (ing_cmp_addr),
+        .ing_cmp_data       (ing_cmp_data),
+        .ing_meta_sensor    (ing_meta_sensor),
+        .ing_meta_count     (ing_meta_count),
+        .ing_meta_accepted  (ing_meta_accepted),
+        .ing_meta_fail      (ing_meta_fail),
+        .ing_meta_label_addr(ing_meta_label_addr),
+        .ing_meta_az_span   (ing_meta_az_span),
+        .ing_meta_el_span   (ing_meta_el_span),
+        .hyp_fit_take       (hyp_fit_take),
+        .hyp_lab_start      (hyp_lab_start),
+        .lab_done           (lab_done),
+        .scr_scan_valid     (fit_scan_valid),
+        .scr_scan_row       (fit_scan_row),
+        .smp_rd_valid       (smp_rd_valid),
+        .smp_rd_index       (smp_rd_index),
+        .smp_cmp_valid      (smp_cmp_valid),
+        .smp_cmp_addr       (smp_cmp_addr),
+        .lab_scan_valid     (lab_scan_valid),
+        .lab_scan_row       (lab_scan_row),
+        .sto_load_ready     (sto_load_ready),
+        .sto_fit_ready      (sto_fit_ready),
+        .sto_fit_sensor     (sto_fit_sensor),
+        .sto_fit_count      (sto_fit_count),
+        .sto_fit_accepted   (sto_fit_accepted),
+        .sto_fit_fail       (sto_fit_fail),
+        .sto_fit_label_addr (sto_fit_label_addr),
+        .sto_fit_az_span    (sto_fit_az_span),
+        .sto_fit_el_span    (sto_fit_el_span),
+        .sto_fscan_ready    (sto_fscan_ready),
+        .sto_fscan_valid    (sto_fscan_valid),
+        .sto_fscan_data     (sto_fscan_data),
+        .sto_rd_valid       (sto_rd_valid),
+        .sto_rd_data        (sto_rd_data),
+        .sto_cmp_valid      (sto_cmp_valid),
+        .sto_cmp_data       (sto_cmp_data),
+        .sto_lscan_valid    (sto_lscan_valid),
+        .sto_lscan_data     (sto_lscan_data),
+        .sto_half_state     (sto_half_state)
     );
 
     hem_sampler u_sampler (
-        .clk                 (clk),
-        .rst_n               (rst_sync_n),
-        .reg_seed            (reg_seed),
-        .reg_budget          (reg_budget),
-        .reg_spread_cos      (reg_spread_cos),
-        .hyp_fit_start       (hyp_fit_start),
-        .hyp_fit_stop        (hyp_fit_stop),
-        .hyp_fit_sensor      (hyp_fit_sensor),
-        .hyp_fit_accepted    (hyp_fit_accepted),
-        .hyp_fit_3d          (hyp_fit_3d),
-        .smp_cmp_valid       (smp_cmp_valid),
-        .smp_cmp_addr        (smp_cmp_addr),
-        .sto_cmp_valid       (sto_cmp_valid),
-        .sto_cmp_data        (sto_cmp_data),
-        .smp_rd_valid        (smp_rd_valid),
-        .smp_rd_index        (smp_rd_index),
-        .sto_rd_valid        (sto_rd_valid),
-        .sto_rd_data         (sto_rd_data),
-        .smp_set_valid       (smp_set_valid),
-        .smp_set_eos         (smp_set_eos),
-        .smp_set_ordinal     (smp_set_ordinal),
-        .smp_set_index       (smp_set_index),
-        .smp_set_u           (smp_set_u),
-        .smp_set_doppler     (smp_set_doppler),
-        .slv_set_ready       (slv_set_ready)
+        .clk             (clk),
+        .rst_n           (rst_sync_n),
+        .reg_seed        (reg_seed),
+        .reg_budget      (reg_budget),
+        .reg_spread_cos  (reg_spread_cos),
+        .hyp_fit_start   (hyp_fit_start),
+        .hyp_fit_stop    (hyp_fit_stop),
+        .hyp_fit_sensor  (hyp_fit_sensor),
+        .hyp_fit_accepted(hyp_fit_accepted),
+        .hyp_fit_3d      (hyp_fit_3d),
+        .smp_cmp_valid   (smp_cmp_valid),
+        .smp_cmp_addr    (smp_cmp_addr),
+        .sto_cmp_valid   (sto_cmp_valid),
+        .sto_cmp_data    (sto_cmp_data),
+        .smp_rd_valid    (smp_rd_valid),
+        .smp_rd_index    (smp_rd_index),
+        .sto_rd_valid    (sto_rd_valid),
+        .sto_rd_data     (sto_rd_data),
+        .smp_set_valid   (smp_set_valid),
+        .smp_set_eos     (smp_set_eos),
+        .smp_set_ordinal (smp_set_ordinal),
+        .smp_set_index   (smp_set_index),
+        .smp_set_u       (smp_set_u),
+        .smp_set_doppler (smp_set_doppler),
+        .slv_set_ready   (slv_set_ready)
     );
 
     hem_solver u_solver (
-        .clk                 (clk),
-        .rst_n               (rst_sync_n),
-        .reg_prior_valid     (reg_prior_valid),
-        .reg_prior_speed     (reg_prior_speed),
-        .reg_prior_yaw       (reg_prior_yaw),
-        .reg_mount_x         (reg_mount_x),
-        .reg_mount_y         (reg_mount_y),
-        .reg_envelope        (reg_envelope),
-        .reg_unfold_en       (reg_unfold_en),
-        .reg_alias_k         (reg_alias_k),
-        .reg_alias_step      (reg_alias_step),
-        .reg_vunamb          (reg_vunamb),
-        .reg_cond_thr        (reg_cond_thr),
-        .frm_wrap_recip      (frm_wrap_recip),
-        .hyp_fit_start       (hyp_fit_start),
-        .hyp_fit_stop        (hyp_fit_stop),
-        .hyp_fit_sensor      (hyp_fit_sensor),
-        .hyp_fit_3d          (hyp_fit_3d),
-        .smp_set_valid       (smp_set_valid),
-        .smp_set_eos         (smp_set_eos),
-        .smp_set_ordinal     (smp_set_ordinal),
-        .smp_set_u           (smp_set_u),
-        .smp_set_doppler     (smp_set_doppler),
-        .slv_set_ready       (slv_set_ready),
-        .slv_hyp_valid       (slv_hyp_valid),
-        .slv_hyp_vel         (slv_hyp_vel),
-        .slv_hyp_tag         (slv_hyp_tag),
-        .slv_hyp_set_first   (slv_hyp_set_first),
-        .slv_hyp_eos         (slv_hyp_eos),
-        .hyp_hyp_ready       (hyp_hyp_ready),
-        .slv_prior_vel       (slv_prior_vel)
+        .clk              (clk),
+        .rst_n            (rst_sync_n),
+        .reg_prior_valid  (reg_prior_valid),
+        .reg_prior_speed  (reg_prior_speed),
+        .reg_prior_yaw    (reg_prior_yaw),
+        .reg_mount_x      (reg_mount_x),
+        .reg_mount_y      (reg_mount_y),
+        .reg_envelope     (reg_envelope),
+        .reg_unfold_en    (reg_unfold_en),
+        .reg_alias_k      (reg_alias_k),
+        .reg_alias_step   (reg_alias_step),
+        .reg_vunamb       (reg_vunamb),
+        .reg_cond_thr     (reg_cond_thr),
+        .frm_wrap_recip   (frm_wrap_recip),
+        .hyp_fit_start    (hyp_fit_start),
+        .hyp_fit_stop     (hyp_fit_stop),
+        .hyp_fit_sensor   (hyp_fit_sensor),
+        .hyp_fit_3d       (hyp_fit_3d),
+        .smp_set_valid    (smp_set_valid),
+        .smp_set_eos      (smp_set_eos),
+        .smp_set_ordinal  (smp_set_ordinal),
+        .smp_set_u        (smp_set_u),
+        .smp_set_doppler  (smp_set_doppler),
+        .slv_set_ready    (slv_set_ready),
+        .slv_hyp_valid    (slv_hyp_valid),
+        .slv_hyp_vel      (slv_hyp_vel),
+        .slv_hyp_tag      (slv_hyp_tag),
+        .slv_hyp_set_first(slv_hyp_set_first),
+        .slv_hyp_eos      (slv_hyp_eos),
+        .hyp_hyp_ready    (hyp_hyp_ready),
+        .slv_prior_vel    (slv_prior_vel)
     );
 
     hem_hypctl u_hypctl (
-        .clk                 (clk),
-        .rst_n               (rst_sync_n),
-        .frm_commit          (frm_commit),
-        .reg_mode_3d         (reg_mode_3d),
-        .reg_early_stop_en   (reg_early_stop_en),
-        .reg_prior_valid     (reg_prior_valid),
-        .reg_budget          (reg_budget),
-        .reg_prior_reject    (reg_prior_reject),
-        .reg_low_cons        (reg_low_cons),
-        .reg_min_inliers     (reg_min_inliers),
-        .reg_az_span_min     (reg_az_span_min),
-        .reg_el_span_min     (reg_el_span_min),
-        .sto_fit_ready       (sto_fit_ready),
-        .sto_fit_sensor      (sto_fit_sensor),
-        .sto_fit_count       (sto_fit_count),
-        .sto_fit_accepted    (sto_fit_accepted),
-        .sto_fit_fail        (sto_fit_fail),
-        .sto_fit_label_addr  (sto_fit_label_addr),
-        .sto_fit_az_span     (sto_fit_az_span),
-        .sto_fit_el_span     (sto_fit_el_span),
-        .hyp_fit_take        (hyp_fit_take),
-        .hyp_fit_start       (hyp_fit_start),
-        .hyp_fit_stop        (hyp_fit_stop),
-        .hyp_fit_sensor      (hyp_fit_sensor),
-        .hyp_fit_accepted    (hyp_fit_accepted),
-        .hyp_fit_3d          (hyp_fit_3d),
-        .slv_hyp_valid       (slv_hyp_valid),
-        .slv_hyp_vel         (slv_hyp_vel),
-        .slv_hyp_tag         (slv_hyp_tag),
-        .slv_hyp_set_first   (slv_hyp_set_first),
-        .slv_hyp_eos         (slv_hyp_eos),
-        .hyp_hyp_ready       (hyp_hyp_ready),
-        .slv_prior_vel       (slv_prior_vel),
-        .hyp_batch_valid     (hyp_batch_valid),
-        .hyp_batch_vel       (hyp_batch_vel),
-        .hyp_batch_mask      (hyp_batch_mask),
-        .hyp_batch_count     (hyp_batch_count),
-        .hyp_batch_sensor    (hyp_batch_sensor),
-        .scr_batch_ready     (scr_batch_ready),
-        .scr_res_valid       (scr_res_valid),
-        .scr_res_cost        (scr_res_cost),
-        .scr_res_inliers     (scr_res_inliers),
-        .lab_ready           (lab_ready),
-        .hyp_lab_start       (hyp_lab_start),
-        .hyp_lab_sensor      (hyp_lab_sensor),
-        .hyp_lab_count       (hyp_lab_count),
-        .hyp_lab_label_addr  (hyp_lab_label_addr),
-        .hyp_lab_skip        (hyp_lab_skip),
-        .hyp_lab_vel_valid   (hyp_lab_vel_valid),
-        .hyp_lab_vel         (hyp_lab_vel),
-        .hyp_res_valid       (hyp_res_valid),
-        .hyp_res_sensor      (hyp_res_sensor),
-        .hyp_res_flags       (hyp_res_flags),
-        .hyp_res_inliers     (hyp_res_inliers),
-        .hyp_res_accepted    (hyp_res_accepted),
-        .hyp_res_hyps        (hyp_res_hyps),
-        .hyp_res_sets        (hyp_res_sets),
-        .hyp_res_vel         (hyp_res_vel),
-        .hyp_res_az_span     (hyp_res_az_span),
-        .hyp_res_el_span     (hyp_res_el_span)
+        .clk               (clk),
+        .rst_n             (rst_sync_n),
+        .frm_commit        (frm_commit),
+        .reg_mode_3d       (reg_mode_3d),
+        .reg_early_stop_en (reg_early_stop_en),
+        .reg_prior_valid   (reg_prior_valid),
+        .reg_budget        (reg_budget),
+        .reg_prior_reject  (reg_prior_reject),
+        .reg_low_cons      (reg_low_cons),
+        .reg_min_inliers   (reg_min_inliers),
+        .reg_az_span_min   (reg_az_span_min),
+        .reg_el_span_min   (reg_el_span_min),
+        .sto_fit_ready     (sto_fit_ready),
+        .sto_fit_sensor    (sto_fit_sensor),
+        .sto_fit_count     (sto_fit_count),
+        .sto_fit_accepted  (sto_fit_accepted),
+        .sto_fit_fail      (sto_fit_fail),
+        .sto_fit_label_addr(sto_fit_label_addr),
+        .sto_fit_az_span   (sto_fit_az_span),
+        .sto_fit_el_span   (sto_fit_el_span),
+        .hyp_fit_take      (hyp_fit_take),
+        .hyp_fit_start     (hyp_fit_start),
+        .hyp_fit_stop      (hyp_fit_stop),
+        .hyp_fit_sensor    (hyp_fit_sensor),
+        .hyp_fit_accepted  (hyp_fit_accepted),
+        .hyp_fit_3d        (hyp_fit_3d),
+        .slv_hyp_valid     (slv_hyp_valid),
+        .slv_hyp_vel       (slv_hyp_vel),
+        .slv_hyp_tag       (slv_hyp_tag),
+        .slv_hyp_set_first (slv_hyp_set_first),
+        .slv_hyp_eos       (slv_hyp_eos),
+        .hyp_hyp_ready     (hyp_hyp_ready),
+        .slv_prior_vel     (slv_prior_vel),
+        .hyp_batch_valid   (hyp_batch_valid),
+        .hyp_batch_vel     (hyp_batch_vel),
+        .hyp_batch_mask    (hyp_batch_mask),
+        .hyp_batch_count   (hyp_batch_count),
+        .hyp_batch_sensor  (hyp_batch_sensor),
+        .scr_batch_ready   (scr_batch_ready),
+        .scr_res_valid     (scr_res_valid),
+        .scr_res_cost      (scr_res_cost),
+        .scr_res_inliers   (scr_res_inliers),
+        .lab_ready         (lab_ready),
+        .hyp_lab_start     (hyp_lab_start),
+        .hyp_lab_sensor    (hyp_lab_sensor),
+        .hyp_lab_count     (hyp_lab_count),
+        .hyp_lab_label_addr(hyp_lab_label_addr),
+        .hyp_lab_skip      (hyp_lab_skip),
+        .hyp_lab_vel_valid (hyp_lab_vel_valid),
+        .hyp_lab_vel       (hyp_lab_vel),
+        .hyp_res_valid     (hyp_res_valid),
+        .hyp_res_sensor    (hyp_res_sensor),
+        .hyp_res_flags     (hyp_res_flags),
+        .hyp_res_inliers   (hyp_res_inliers),
+        .hyp_res_accepted  (hyp_res_accepted),
+        .hyp_res_hyps      (hyp_res_hyps),
+        .hyp_res_sets      (hyp_res_sets),
+        .hyp_res_vel       (hyp_res_vel),
+        .hyp_res_az_span   (hyp_res_az_span),
+        .hyp_res_el_span   (hyp_res_el_span),
+        .ref_ready         (ref_ready),
+        .ref_done          (ref_done),
+        .ref_refined       (ref_refined),
+        .ref_flags         (ref_flags),
+        .ref_vel           (ref_vel),
+        .hyp_ref_start     (hyp_ref_start),
+        .hyp_ref_sensor    (hyp_ref_sensor),
+        .hyp_ref_run       (hyp_ref_run),
+        .hyp_ref_3d        (hyp_ref_3d),
+        .hyp_ref_count     (hyp_ref_count),
+        .hyp_ref_vel       (hyp_ref_vel),
+        .hyp_ref_fallback  (hyp_ref_fallback)
     );
 
     hem_scorer u_scorer (
-        .clk                 (clk),
-        .rst_n               (rst_sync_n),
-        .reg_inlier_thr      (reg_inlier_thr),
-        .reg_unfold_en       (reg_unfold_en),
-        .reg_vunamb          (reg_vunamb),
-        .frm_wrap_recip      (frm_wrap_recip),
-        .hyp_batch_valid     (hyp_batch_valid),
-        .hyp_batch_vel       (hyp_batch_vel),
-        .hyp_batch_mask      (hyp_batch_mask),
-        .hyp_batch_count     (hyp_batch_count),
-        .hyp_batch_sensor    (hyp_batch_sensor),
-        .scr_batch_ready     (scr_batch_ready),
-        .scr_scan_valid      (scr_scan_valid),
-        .scr_scan_row        (scr_scan_row),
-        .sto_fscan_ready     (sto_fscan_ready),
-        .sto_fscan_valid     (sto_fscan_valid),
-        .sto_fscan_data      (sto_fscan_data),
-        .scr_res_valid       (scr_res_valid),
-        .scr_res_cost        (scr_res_cost),
-        .scr_res_inliers     (scr_res_inliers)
+        .clk             (clk),
+        .rst_n           (rst_sync_n),
+        .reg_inlier_thr  (reg_inlier_thr),
+        .reg_unfold_en   (reg_unfold_en),
+        .reg_vunamb      (reg_vunamb),
+        .frm_wrap_recip  (frm_wrap_recip),
+        .hyp_batch_valid (hyp_batch_valid),
+        .hyp_batch_vel   (hyp_batch_vel),
+        .hyp_batch_mask  (hyp_batch_mask),
+        .hyp_batch_count (hyp_batch_count),
+        .hyp_batch_sensor(hyp_batch_sensor),
+        .scr_batch_ready (scr_batch_ready),
+        .scr_scan_valid  (scr_scan_valid),
+        .scr_scan_row    (scr_scan_row),
+        .sto_fscan_ready (sto_fscan_ready),
+        .sto_fscan_valid (scr_fscan_valid),
+        .sto_fscan_data  (sto_fscan_data),
+        .scr_res_valid   (scr_res_valid),
+        .scr_res_cost    (scr_res_cost),
+        .scr_res_inliers (scr_res_inliers)
+    );
+
+    hem_refiner u_refiner (
+        .clk             (clk),
+        .rst_n           (rst_sync_n),
+        .reg_inlier_thr  (reg_inlier_thr),
+        .reg_huber       (reg_huber),
+        .reg_noise_var   (reg_noise_var),
+        .reg_min_inliers (reg_min_inliers),
+        .reg_unfold_en   (reg_unfold_en),
+        .reg_vunamb      (reg_vunamb),
+        .frm_wrap_recip  (frm_wrap_recip),
+        .hyp_ref_start   (hyp_ref_start),
+        .hyp_ref_sensor  (hyp_ref_sensor),
+        .hyp_ref_run     (hyp_ref_run),
+        .hyp_ref_3d      (hyp_ref_3d),
+        .hyp_ref_count   (hyp_ref_count),
+        .hyp_ref_vel     (hyp_ref_vel),
+        .hyp_ref_fallback(hyp_ref_fallback),
+        .ref_ready       (ref_ready),
+        .ref_done        (ref_done),
+        .ref_sensor      (ref_sensor),
+        .ref_refined     (ref_refined),
+        .ref_usable      (ref_usable),
+        .ref_flags       (ref_flags),
+        .ref_vel         (ref_vel),
+        .ref_inliers     (ref_inliers),
+        .ref_var         (ref_var),
+        .ref_fixed       (ref_fixed),
+        .ref_cov         (ref_cov),
+        .ref_info        (ref_info),
+        .ref_infovec     (ref_infovec),
+        .ref_scan_valid  (ref_scan_valid),
+        .ref_scan_row    (ref_scan_row),
+        .sto_fscan_ready (sto_fscan_ready),
+        .sto_fscan_valid (sto_fscan_valid),
+        .sto_fscan_data  (sto_fscan_data)
+    );
+
+    hem_fusion u_fusion (
+        .clk             (clk),
+        .rst_n           (rst_sync_n),
+        .frm_commit      (frm_commit),
+        .reg_mode_3d     (reg_mode_3d),
+        .reg_sensor_count(reg_sensor_count),
+        .reg_prior_valid (reg_prior_valid),
+        .reg_prior_speed (reg_prior_speed),
+        .reg_prior_yaw   (reg_prior_yaw),
+        .reg_mount_x     (reg_mount_x),
+        .reg_mount_y     (reg_mount_y),
+        .reg_mount_z     (reg_mount_z),
+        .reg_mount_yaw   (reg_mount_yaw),
+        .reg_alpha_shift (reg_alpha_shift),
+        .reg_min_speed   (reg_min_speed),
+        .reg_monitor_thr (reg_monitor_thr),
+        .ref_done        (ref_done),
+        .ref_sensor      (ref_sensor),
+        .ref_usable      (ref_usable),
+        .ref_vel         (ref_vel),
+        .ref_info        (ref_info),
+        .ref_infovec     (ref_infovec),
+        .fus_done        (fus_done),
+        .fus_twist       (fus_twist),
+        .fus_cov         (fus_cov),
+        .fus_status      (fus_status),
+        .fus_degenerate  (fus_degenerate),
+        .fus_misaligned  (fus_misaligned),
+        .fus_yaw_err     (fus_yaw_err)
     );
 
     hem_labeler u_labeler (
-        .clk                 (clk),
-        .rst_n               (rst_sync_n),
-        .reg_inlier_thr      (reg_inlier_thr),
-        .reg_move_thr        (reg_move_thr),
-        .reg_unfold_en       (reg_unfold_en),
-        .reg_vunamb          (reg_vunamb),
-        .frm_wrap_recip      (frm_wrap_recip),
-        .hyp_lab_start       (hyp_lab_start),
-        .hyp_lab_sensor      (hyp_lab_sensor),
-        .hyp_lab_count       (hyp_lab_count),
-        .hyp_lab_label_addr  (hyp_lab_label_addr),
-        .hyp_lab_skip        (hyp_lab_skip),
-        .hyp_lab_vel_valid   (hyp_lab_vel_valid),
-        .hyp_lab_vel         (hyp_lab_vel),
-        .lab_ready           (lab_ready),
-        .lab_done            (lab_done),
-        .lab_scan_valid      (lab_scan_valid),
-        .lab_scan_row        (lab_scan_row),
-        .sto_lscan_valid     (sto_lscan_valid),
-        .sto_lscan_data      (sto_lscan_data),
-        .lab_wr_start        (lab_wr_start),
-        .lab_wr_sensor       (lab_wr_sensor),
-        .lab_wr_addr         (lab_wr_addr),
-        .lab_wr_count        (lab_wr_count),
-        .lab_beat_valid      (lab_beat_valid),
-        .lab_beat_data       (lab_beat_data),
-        .dma_lbl_ready       (dma_lbl_ready)
+        .clk               (clk),
+        .rst_n             (rst_sync_n),
+        .reg_inlier_thr    (reg_inlier_thr),
+        .reg_move_thr      (reg_move_thr),
+        .reg_unfold_en     (reg_unfold_en),
+        .reg_vunamb        (reg_vunamb),
+        .frm_wrap_recip    (frm_wrap_recip),
+        .hyp_lab_start     (hyp_lab_start),
+        .hyp_lab_sensor    (hyp_lab_sensor),
+        .hyp_lab_count     (hyp_lab_count),
+        .hyp_lab_label_addr(hyp_lab_label_addr),
+        .hyp_lab_skip      (hyp_lab_skip),
+        .hyp_lab_vel_valid (hyp_lab_vel_valid),
+        .hyp_lab_vel       (hyp_lab_vel),
+        .lab_ready         (lab_ready),
+        .lab_done          (lab_done),
+        .lab_scan_valid    (lab_scan_valid),
+        .lab_scan_row      (lab_scan_row),
+        .sto_lscan_valid   (sto_lscan_valid),
+        .sto_lscan_data    (sto_lscan_data),
+        .lab_wr_start      (lab_wr_start),
+        .lab_wr_sensor     (lab_wr_sensor),
+        .lab_wr_addr       (lab_wr_addr),
+        .lab_wr_count      (lab_wr_count),
+        .lab_beat_valid    (lab_beat_valid),
+        .lab_beat_data     (lab_beat_data),
+        .dma_lbl_ready     (dma_lbl_ready)
     );
 
 endmodule

@@ -35,7 +35,12 @@ module hem_hypctl_prop #(
     input logic [191:0] scr_res_cost,
     input logic [51:0] scr_res_inliers,
     input logic lab_ready,
-    input logic res_free
+    input logic res_free,
+    input logic ref_ready,
+    input logic ref_done,
+    input logic ref_refined,
+    input logic [7:0] ref_flags,
+    input logic [59:0] ref_vel
 );
 
     logic hyp_fit_take;
@@ -68,6 +73,13 @@ module hem_hypctl_prop #(
     logic [59:0] hyp_res_vel;
     logic [5:0] hyp_res_az_span;
     logic [5:0] hyp_res_el_span;
+    logic hyp_ref_start;
+    logic [2:0] hyp_ref_sensor;
+    logic hyp_ref_run;
+    logic hyp_ref_3d;
+    logic [12:0] hyp_ref_count;
+    logic [59:0] hyp_ref_vel;
+    logic [59:0] hyp_ref_fallback;
 
     hem_hypctl u_dut (
         .clk                (clk),
@@ -129,7 +141,19 @@ module hem_hypctl_prop #(
         .hyp_res_sets       (hyp_res_sets),
         .hyp_res_vel        (hyp_res_vel),
         .hyp_res_az_span    (hyp_res_az_span),
-        .hyp_res_el_span    (hyp_res_el_span)
+        .hyp_res_el_span    (hyp_res_el_span),
+        .ref_ready          (ref_ready),
+        .ref_done           (ref_done),
+        .ref_refined        (ref_refined),
+        .ref_flags          (ref_flags),
+        .ref_vel            (ref_vel),
+        .hyp_ref_start      (hyp_ref_start),
+        .hyp_ref_sensor     (hyp_ref_sensor),
+        .hyp_ref_run        (hyp_ref_run),
+        .hyp_ref_3d         (hyp_ref_3d),
+        .hyp_ref_count      (hyp_ref_count),
+        .hyp_ref_vel        (hyp_ref_vel),
+        .hyp_ref_fallback   (hyp_ref_fallback)
     );
 
     logic       started = 1'b0;
@@ -214,6 +238,8 @@ module hem_hypctl_prop #(
             assume (slv_hyp_tag == $past(slv_hyp_tag) && slv_hyp_set_first == $past(slv_hyp_set_first));
         end
     end
+
+    // The refiner inputs stay free, so the properties below hold whatever the refiner does
 
     // Scored hypotheses never above BUDGET
     a_budget_batched : assert property (@(posedge clk) disable iff (!rst_n) hyps_batched <= 10'(reg_budget));

@@ -67,6 +67,18 @@ module hem_hypctl_tb;
     logic [59:0]  hyp_res_vel;
     logic [5:0]   hyp_res_az_span;
     logic [5:0]   hyp_res_el_span;
+    logic         ref_ready;
+    logic         ref_done;
+    logic         ref_refined;
+    logic [7:0]   ref_flags;
+    logic [59:0]  ref_vel;
+    logic         hyp_ref_start;
+    logic [2:0]   hyp_ref_sensor;
+    logic         hyp_ref_run;
+    logic         hyp_ref_3d;
+    logic [12:0]  hyp_ref_count;
+    logic [59:0]  hyp_ref_vel;
+    logic [59:0]  hyp_ref_fallback;
 
     typedef struct {
         int          sensor;
@@ -95,6 +107,10 @@ module hem_hypctl_tb;
         int          x_el;
         bit          x_skip;
         bit          x_3d;
+        bit          y_run;
+        logic [7:0]  y_flags;
+        logic [59:0] y_vel;
+        logic [59:0] y_fallback;
     } sensor_t;
 
     typedef struct {
@@ -107,6 +123,9 @@ module hem_hypctl_tb;
     sensor_t fit_queue[$];
     sensor_t res_queue[$];
     sensor_t lab_queue[$];
+    sensor_t ref_queue[$];
+    sensor_t refining;
+    int      ref_busy;
     sensor_t fitting;
     bit      fitting_valid;
     result_t result_queue[$];
@@ -276,6 +295,45 @@ module hem_hypctl_tb;
         end
     end
 
+    // Refiner: busy for a while after every start, then the prepared answer
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            ref_ready <= 1'b1;
+            ref_done <= 1'b0;
+            ref_refined <= 1'b0;
+            ref_flags <= '0;
+            ref_vel <= '0;
+            ref_busy = 0;
+        end else begin
+            ref_done <= 1'b0;
+            if (hyp_ref_start) begin
+                check(ref_ready && ref_busy == 0, "refiner start while not ready");
+                refining = ref_queue.pop_front();
+                check(hyp_ref_sensor == 3'(refining.sensor) && hyp_ref_run == refining.y_run
+                      && (!refining.y_run || (hyp_ref_3d == refining.x_3d && hyp_ref_count == 13'(refining.count)
+                                             && hyp_ref_vel == refining.x_vel
+                                             && hyp_ref_fallback == refining.y_fallback)),
+                      $sformatf("refiner start fields of sensor %0d: run %0b 3d %0b count %0d vel %h fallback %h",
+                                refining.sensor, hyp_ref_run, hyp_ref_3d, hyp_ref_count, hyp_ref_vel,
+                                hyp_ref_fallback));
+                ref_ready <= 1'b0;
+                ref_busy = $urandom_range(1, 80);
+            end else if (ref_busy > 0) begin
+                check($stable(hyp_ref_run) && $stable(hyp_ref_vel) && $stable(hyp_ref_fallback)
+                      && $stable(hyp_ref_count) && $stable(hyp_ref_3d) && $stable(hyp_ref_sensor),
+                      "refiner inputs changed before done");
+                ref_busy = ref_busy - 1;
+                if (ref_busy == 0) begin
+                    ref_ready <= 1'b1;
+                    ref_done <= 1'b1;
+                    ref_refined <= refining.y_run;
+                    ref_flags <= refining.y_flags;
+                    ref_vel <= refining.y_vel;
+                end
+            end
+        end
+    end
+
     // Results, once per sensor in order
     always @(posedge clk) begin
         if (rst_n && hyp_res_valid) begin
@@ -376,6 +434,10 @@ module hem_hypctl_tb;
                     s.vel[index] = read_vel(fd);
                     void'($fscanf(fd, " %d %d %h %h", s.tag[index], s.first[index], s.cost[index], s.inliers[index]));
                 end
+                void'($fscanf(fd, " %s %d %h", token, value, s.y_flags));
+                s.y_run = value[0];
+                s.y_vel = read_vel(fd);
+                s.y_fallback = read_vel(fd);
                 void'($fscanf(fd, " %s %h %h %h %h %h", token, s.x_flags, s.x_inliers, s.x_accepted, s.x_hyps, s.x_sets));
                 s.x_vel = read_vel(fd);
                 void'($fscanf(fd, " %d", value));
@@ -385,6 +447,7 @@ module hem_hypctl_tb;
                 s.x_skip = value[0];
                 store_queue.push_back(s);
                 res_queue.push_back(s);
+                ref_queue.push_back(s);
                 sensors = sensors + 1;
             end
 

@@ -80,17 +80,28 @@ def fit(cfg, sensor):
     if low:
         flags |= FLAG_LOW_CONSENSUS
     winner_vel = stream[winner[2]]["vel"] if winner else (0, 0, 0)
-    if not low:
-        lab = (1, winner_vel)
-    elif cfg["prior_valid"] and not rejected:
+    return {
+        "flags": flags, "inliers": winner[1] if winner else 0, "accepted": accepted,
+        "hyps": scored, "sets": sets, "vel": winner_vel, "low": low, "rejected": rejected,
+        "az": sensor["az"], "el": sensor["el"], "m": m,
+    }
+
+
+def refine(rng, cfg, sensor, res):
+    """Refiner answer and the labeling velocity of the Labeling velocity rule."""
+    run = not res["low"]
+    ref_flags = rng.choice((0, 0, FLAG_DEGENERATE, FLAG_LOW_CONSENSUS, FLAG_DEGENERATE | FLAG_LOW_CONSENSUS)) \
+        if run else 0
+    ref_vel = (rng.randrange(-(1 << 19), 1 << 19), rng.randrange(-(1 << 19), 1 << 19),
+               rng.randrange(-(1 << 19), 1 << 19) if res["m"] == 3 else 0) if run else (0, 0, 0)
+    if run and not ref_flags & FLAG_LOW_CONSENSUS:
+        lab = (1, ref_vel)
+    elif cfg["prior_valid"] and not res["rejected"]:
         lab = (1, sensor["vp"])
     else:
         lab = (0, (0, 0, 0))
-    return {
-        "flags": flags, "inliers": winner[1] if winner else 0, "accepted": accepted,
-        "hyps": scored, "sets": sets, "vel": winner_vel, "lab_valid": lab[0], "lab_vel": lab[1],
-        "az": sensor["az"], "el": sensor["el"], "m": m,
-    }
+    fallback = sensor["vp"][:2] + (0,) if cfg["prior_valid"] else (0, 0, 0)
+    return run, ref_flags, ref_vel, lab, fallback
 
 
 def vel_text(vel):
@@ -185,11 +196,14 @@ def main():
                 lines.append(f"{vel_text(hyp['vel'])} {hyp['tag']} {hyp['first']} {hyp['cost']:x} {hyp['inliers']:x}")
             if fail:
                 flags = FLAG_SENSOR_MISSING | FLAG_LOW_CONSENSUS | (FLAG_READ_ERROR if fail == 2 else 0)
+                lines.append("Y 0 0 " + " ".join(["0"] * 6))
                 lines.append(f"X {flags:x} " + " ".join(["0"] * 13) + " 1 0")
             else:
                 res = fit(cfg, sensor)
-                lines.append(f"X {res['flags']:x} {res['inliers']:x} {res['accepted']:x} {res['hyps']:x} "
-                             f"{res['sets']:x} {vel_text(res['vel'])} {res['lab_valid']} {vel_text(res['lab_vel'])} "
+                run, ref_flags, ref_vel, lab, fallback = refine(rng, cfg, sensor, res)
+                lines.append(f"Y {int(run)} {ref_flags:x} {vel_text(ref_vel)} {vel_text(fallback)}")
+                lines.append(f"X {res['flags'] | ref_flags:x} {res['inliers']:x} {res['accepted']:x} {res['hyps']:x} "
+                             f"{res['sets']:x} {vel_text(res['vel'])} {lab[0]} {vel_text(lab[1])} "
                              f"{res['az']} {res['el']} 0 {res['m'] == 3:d}")
             sensors_total += 1
         lines.append("N")
