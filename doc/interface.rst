@@ -312,7 +312,8 @@ The ego record is 32 words (128 bytes, 8 beats) at ``EGO_ADDR``. Word w is at
    * - 1
      - ``FRAME_FLAGS``
      - Bits 7:0 are the OR of the per-sensor flags of every configured sensor.
-       Bit 0 is also set when a pivot of the twist solve failed. Bits 31:8 are
+       Bit 0 is also set when a twist state holds its fallback (see
+       ``TWIST_STATUS``). Bits 31:8 are
        zero.
    * - 2
      - ``VX``
@@ -334,8 +335,9 @@ The ego record is 32 words (128 bytes, 8 beats) at ``EGO_ADDR``. Word w is at
      - Bit 0 ``TWIST_VALID`` (at least one sensor entered the twist solve),
        bit 1 ``FIT3D`` (the active mode), bits 10:8 ``SENSOR_COUNT``, bits 14:12
        the number of sensors that entered the twist solve, bits 20:16 the twist
-       states whose pivot failed and which hold their fallback (bit 16 vx, 17 vy,
-       18 vz, 19 yaw rate, 20 pitch rate). Other bits zero.
+       states that hold their fallback because their pivot failed or, in 3-D
+       mode, because no sensor in the solve had vertical information (bit 16 vx,
+       17 vy, 18 vz, 19 yaw rate, 20 pitch rate). Other bits zero.
    * - 8 to 22
      - ``COV``
      - Upper triangle of the twist covariance in row order (vx vx, vx vy, vx vz,
@@ -593,8 +595,8 @@ All registers in this table are shadowed and RW.
      - ``MONITOR``
      - 0x0A000004
      - Bits 3:0 ``ALPHA_SHIFT``, the mount-yaw monitor's averaging weight
-       2\ :sup:`-k`. Bits 31:16 ``MIN_SPEED``, 1/512 m/s, the predicted sensor
-       speed above which the monitor updates.
+       2\ :sup:`-k`. Bits 31:16 ``MIN_SPEED``, unsigned, 1/512 m/s, the
+       predicted sensor speed above which the monitor updates.
    * - 0x0A0
      - ``MONITOR_THR``
      - 0x000000B6
@@ -704,7 +706,8 @@ fit completes and are cleared when a START is accepted.
      - ``R_SETS``
      - RO
      - Bits 10:0 sets scored, as defined for early stop. Bits 23:16 sensor
-       flags, ``WRITE_ERROR`` included as soon as the error response arrives.
+       flags, ``WRITE_ERROR`` included as soon as the error response arrives
+       and ``MOUNT_MISALIGNED`` once the frame's monitor step ends.
    * - 0x314 + 0x20 s
      - ``R_SPAN``
      - RO
@@ -713,7 +716,8 @@ fit completes and are cleared when a START is accepted.
      - ``R_YAW_ERR``
      - RO
      - Averaged mount-yaw error of the sensor, signed binary angle,
-       sign-extended. It is not cleared by START. It is cleared by reset and by
+       sign-extended. It estimates ``MOUNT_YAW`` minus the actual yaw of the
+       sensor, so subtracting it from ``MOUNT_YAW`` corrects the mount. It is not cleared by START. It is cleared by reset and by
        an accepted START that changes the sensor's active ``MOUNT_YAW``, and
        changes when the frame's monitor step ends.
 
@@ -768,8 +772,10 @@ that was not refined reads zero.
 
 A read of ``STATUS`` in the APB access right after the ``CTRL`` write already
 shows the outcome of the START (``BUSY`` for an accepted one, ``CFG_ERR`` or
-``BUSY_ERR`` for a refused or ignored one). ``IRQ_STATUS``, the counters and
-``irq`` show it from the second access after the ``CTRL`` write.
+``BUSY_ERR`` for a refused or ignored one). ``IRQ_STATUS``, the counters,
+``irq`` and the read-outs that an accepted START clears show it from the second
+access after the ``CTRL`` write. ``R_YAW_ERR`` shows the clear of a changed
+``MOUNT_YAW`` from the third access.
 
 Legal configuration
 ~~~~~~~~~~~~~~~~~~~

@@ -83,9 +83,12 @@ Number formats
    * - Angle (azimuth, elevation, mount angles)
      - 16
      - binary angle, 2\ :sup:`16` per turn
-   * - Cosine, sine, direction cosine, rotation entry
+   * - Direction cosine (stored)
      - 18
      - signed Q1.17, range -1 to 1 - 2\ :sup:`-17`
+   * - CORDIC cosine and sine, sensor-frame direction, rotation entry
+     - 20
+     - signed Q2.18
    * - Doppler d
      - 16
      - signed, 2\ :sup:`-9` m/s
@@ -140,25 +143,31 @@ overhead sign over a flat guardrail scene) from hiding a degenerate geometry.
 Direction cosines
 -----------------
 
+A record's direction comes from a CORDIC pass on its azimuth and one on its
+elevation, and is turned into the vehicle frame by the mount matrix of its
+sensor. The intermediate values are held in Q2.18 (signed, 20 bits with 18
+fraction bits), which holds 1.0 exactly. Only the stored direction is Q1.17.
+
 CORDIC
 ~~~~~~
 
-``cordic(a)`` returns the Q1.17 cosine and sine of a 16-bit binary angle a.
+``cordic(a)`` returns the cosine C and the sine S of a 16-bit binary angle a as
+signed integers with 26 fraction bits.
 
 1. Fold the angle. When bits 15:14 of a are 01 or 10, a' = a - 0x8000 (modulo
    2\ :sup:`16`) and neg = 1. Otherwise a' = a and neg = 0. a' read as signed
    lies in -90 to +90 degrees.
-2. Start with z = a' * 2\ :sup:`8` (signed, 2\ :sup:`24` per turn),
-   x = 1,273,502 and y = 0. x and y are signed with 21 fraction bits, and the
-   start value of x is ``round(K * 2^21)`` with K the CORDIC gain of 18
-   iterations, 0.6072529350.
-3. For i = 0 to 17: when z >= 0, x' = x - (y >>> i), y' = y + (x >>> i) and
+2. Start with z = a' * 2\ :sup:`12` (signed, 2\ :sup:`28` per turn),
+   x = 40,752,055 and y = 0. x and y are signed with 26 fraction bits, and the
+   start value of x is ``round(K * 2^26)`` with K the CORDIC gain of 22
+   iterations, the product of ``1 / sqrt(1 + 2^(-2 i))`` for i = 0 to 21
+   (0.6072529350).
+3. For i = 0 to 21: when z >= 0, x' = x - (y >>> i), y' = y + (x >>> i) and
    z' = z - ATAN[i]. Otherwise x' = x + (y >>> i), y' = y - (x >>> i) and
    z' = z + ATAN[i].
-4. c = ``sat(rnd(x, 4), 18)`` and s = ``sat(rnd(y, 4), 18)``. When neg is set,
-   c = ``sat(-c, 18)`` and s = ``sat(-s, 18)``.
+4. C = x and S = y when neg is clear, and C = -x and S = -y when it is set.
 
-ATAN[i] is ``round(atan(2^-i) / (2 pi) * 2^24)``:
+ATAN[i] is ``round(atan(2^-i) / (2 pi) * 2^28)``:
 
 .. list-table::
    :header-rows: 1
@@ -173,19 +182,21 @@ ATAN[i] is ``round(atan(2^-i) / (2 pi) * 2^24)``:
      - 6
      - 7
      - 8
-   * - ATAN
-     - 2097152
-     - 1238021
-     - 654136
-     - 332050
-     - 166669
-     - 83416
-     - 41718
-     - 20860
-     - 10430
-   * - i
      - 9
      - 10
+   * - ATAN
+     - 33554432
+     - 19808338
+     - 10466182
+     - 5312797
+     - 2666708
+     - 1334654
+     - 667490
+     - 333765
+     - 166885
+     - 83443
+     - 41722
+   * - i
      - 11
      - 12
      - 13
@@ -193,7 +204,13 @@ ATAN[i] is ``round(atan(2^-i) / (2 pi) * 2^24)``:
      - 15
      - 16
      - 17
+     - 18
+     - 19
+     - 20
+     - 21
    * - ATAN
+     - 20861
+     - 10430
      - 5215
      - 2608
      - 1304
@@ -204,14 +221,22 @@ ATAN[i] is ``round(atan(2^-i) / (2 pi) * 2^24)``:
      - 41
      - 20
 
+Over all 65,536 angles, C and S lie within 2\ :sup:`26` + 4 of zero. The
+CORDIC is not exactly odd or even in its angle, so every angle must be formed
+exactly as written below (r - p is not replaced by p - r).
+
+``trig(a)`` is the pair c = ``rnd(C, 8)`` and s = ``rnd(S, 8)`` in Q2.18, with
+(C, S) = ``cordic(a)``.
+
 Sensor-frame direction
 ~~~~~~~~~~~~~~~~~~~~~~
 
-With (ca, sa) = ``cordic(AZIMUTH)`` and (ce, se) = ``cordic(ELEVATION)``, the
-direction in the sensor frame (x along the boresight, y left, z up) is
+With (ca, sa) = ``trig(AZIMUTH)`` and (ce, se) = ``trig(ELEVATION)``, the
+direction in the sensor frame (x along the boresight, y left, z up) is, in
+Q2.18,
 
-* ux\ :sub:`s` = ``mul17(ce, ca)``
-* uy\ :sub:`s` = ``mul17(ce, sa)``
+* ux\ :sub:`s` = ``rnd(ce * ca, 18)``
+* uy\ :sub:`s` = ``rnd(ce * sa, 18)``
 * uz\ :sub:`s` = se
 
 Mount matrix
@@ -219,40 +244,49 @@ Mount matrix
 
 At every accepted START the block computes one rotation R = Rz(yaw) Ry(pitch)
 Rx(roll) per sensor from the active ``MOUNT_YAW``, ``MOUNT_PITCH`` and
-``MOUNT_ROLL``. With (cy, sy), (cp, sp) and (cr, sr) from ``cordic``, and
-t1 = ``mul17(sp, sr)``, t2 = ``mul17(sp, cr)``:
+``MOUNT_ROLL`` (y, p and r below). Every product of a cosine and a sine is
+expanded into cosines and sines of angle sums, so that an entry is an exact sum
+of CORDIC results, rounded once. Angle sums are taken modulo 2\ :sup:`16`, and
+C(a) and S(a) are the results of ``cordic(a)``. Entry r\ :sub:`ij` (row i,
+column j) is ``rnd(A_ij, 10)`` in Q2.18, with A\ :sub:`ij` in units of
+2\ :sup:`-28`:
 
 .. list-table::
    :header-rows: 1
-   :widths: 15 85
+   :widths: 12 88
 
    * - Entry
-     - Value
+     - A
    * - r00
-     - ``mul17(cy, cp)``
+     - 2 C(y+p) + 2 C(y-p)
    * - r01
-     - ``sat(mul17(cy, t1) - mul17(sy, cr), 18)``
+     - C(y+p-r) + C(y-p+r) - C(y+p+r) - C(y-p-r) - 2 S(y+r) - 2 S(y-r)
    * - r02
-     - ``sat(mul17(cy, t2) + mul17(sy, sr), 18)``
+     - S(y+p+r) + S(y+p-r) - S(y-p+r) - S(y-p-r) + 2 C(y-r) - 2 C(y+r)
    * - r10
-     - ``mul17(sy, cp)``
+     - 2 S(y+p) + 2 S(y-p)
    * - r11
-     - ``sat(mul17(sy, t1) + mul17(cy, cr), 18)``
+     - S(y+p-r) + S(y-p+r) - S(y+p+r) - S(y-p-r) + 2 C(y+r) + 2 C(y-r)
    * - r12
-     - ``sat(mul17(sy, t2) - mul17(cy, sr), 18)``
+     - C(y-p+r) + C(y-p-r) - C(y+p+r) - C(y+p-r) + 2 S(y-r) - 2 S(y+r)
    * - r20
-     - ``sat(-sp, 18)``
+     - -4 S(p)
    * - r21
-     - ``mul17(cp, sr)``
+     - 2 S(r+p) + 2 S(r-p)
    * - r22
-     - ``mul17(cp, cr)``
+     - 2 C(r+p) + 2 C(r-p)
+
+The eleven angles p, y+p, y-p, r+p, r-p, y+r, y-r, y+p+r, y+p-r, y-p+r and
+y-p-r each take one CORDIC pass, which gives both C and S. Every entry lies
+within 2\ :sup:`18` + 1 of zero.
 
 Vehicle-frame direction
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The stored direction of every record, gated or not, is
-u\ :sub:`i` = ``sat(rnd(r_i0 ux_s + r_i1 uy_s + r_i2 uz_s, 17), 18)`` for rows
-i = 0, 1, 2, with the three products summed exactly before the rounding.
+u\ :sub:`i` = ``sat(rnd(r_i0 ux_s + r_i1 uy_s + r_i2 uz_s, 19), 18)`` in Q1.17
+for rows i = 0, 1, 2, with the three products summed exactly before the
+rounding.
 
 Detection store
 ---------------
@@ -605,6 +639,40 @@ The constants are ONE = (0, 2\ :sup:`29`, -29), DEG2RAD = (0, 599,690,565, -35)
 (pi / 180) and BAM = (0, 683,565,276, -16) (2\ :sup:`16` / (2 pi), binary-angle
 units per radian).
 
+Floating-point units
+~~~~~~~~~~~~~~~~~~~~
+
+Five units implement the operations. Each one takes an operation when its
+``in_valid`` is high and returns the result with ``out_valid``. Use the latency
+localparams of ``hem_params.vh`` or the valid outputs, never a count of your own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Unit
+     - Operation
+     - Timing
+   * - ``hem_fmul``
+     - ``mul(a, b)``
+     - ``HEM_FMUL_LAT`` (4) cycles, one operation a cycle
+   * - ``hem_fadd``
+     - ``add(a, b)``, or ``sub(a, b)`` with ``in_subtract`` set
+     - ``HEM_FADD_LAT`` (4) cycles, one operation a cycle
+   * - ``hem_fconv_in``
+     - ``fl(X, E)`` for a signed X of ``IN_W`` bits
+     - ``HEM_FCONV_LAT`` (3) cycles, one operation a cycle
+   * - ``hem_fconv_out``
+     - ``tofix(a, F, OUT_W)``
+     - ``HEM_FCONV_LAT`` (3) cycles, one operation a cycle
+   * - ``hem_frecip``
+     - ``recip(a)``
+     - 33 cycles, a new operation only while ``in_ready`` is high
+
+``hem_frecip`` is a restoring divider that forms one quotient bit of
+2\ :sup:`59` / m a cycle. For a zero operand it returns the largest value
+(0, 2\ :sup:`30` - 1, 511).
+
 LDL solve
 ---------
 
@@ -658,10 +726,59 @@ for j <= k, and A[k][j] means A[j][k].
    resulting X[i] for every active i <= c. P is the upper triangle of the
    inverse. Every entry with a held row or column is zero.
 
-The engine reports x, the failed set F and, when requested, P. A pivot failure
-is the engine's signal of a direction without usable information. It compares
-the pivot with its own diagonal, so the test does not depend on the units of the
+The engine reports x, the failed set F and, when requested, P. A state at or
+above n reads as zero in x and P and is never in F. A pivot failure is the
+engine's signal of a direction without usable information. It compares the
+pivot with its own diagonal, so the test does not depend on the units of the
 state.
+
+Engine
+~~~~~~
+
+``hem_ldl`` runs a fixed program of 463 instructions with one ``hem_fmul``, one
+``hem_fadd`` and one ``hem_frecip``. An instruction is a copy, a multiply, a
+subtract, a reciprocal or a pivot test, and names up to three states, each
+with a condition (active or held). The engine skips an instruction whose
+conditions fail, so the same program serves every n, input mask and set of
+failed pivots, and a skipped instruction costs one cycle. The instructions that
+form the inverse are not fetched when no inverse is requested. The program is
+generated by ``rtl/include/gen_ldl_program.py``, whose ``--check`` option runs
+it against the reference model.
+
+The engine issues at most one instruction a cycle, in program order, and holds
+an instruction while one of its operands or its destination is still in
+flight. Because only the order of each sum matters, the program issues the
+products of a sum ahead of the subtractions that take them, and with the
+inverse it substitutes the solution and all five unit columns together. A
+pivot test takes three cycles and the reciprocal of the pivot overlaps the
+next row of the factor. The registers of the solution and of the inverse
+columns are cleared at ``in_start``, which gives the zeros of held and absent
+states.
+
+Every unit has a fixed latency, so the cycle count of a run depends only on n,
+the input mask, the failed pivots and the inverse request, never on the values.
+The table gives the most cycles from ``in_start`` to ``out_done`` seen over the
+10,300 systems of the ``hem_ldl_*`` tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - n
+     - Without inverse
+     - With inverse
+   * - 2
+     - 242
+     - 465
+   * - 3
+     - 306
+     - 510
+   * - 4
+     - 384
+     - 558
+   * - 5
+     - 498
+     - 630
 
 Refiner
 -------
@@ -706,8 +823,8 @@ For an inlier with weight w, direction u and a = ``|r_w|``:
 
 HW[j] is 256 for j <= 16 and ``floor((8192 + j) / (2 j))``, the rounded
 4096 / j, for j from 17 to 63. It is the Huber weight ``min(1, 4 HUBER / a)``
-in 1/256, held at its value of four knees beyond four knees. The table is generated into
-``rtl/include/hem_huber_table.vh``.
+in 1/256, which stays at its value for four knees when a is larger. The table
+is generated into ``rtl/include/hem_huber_table.vh``.
 
 The sums are exact. N\ :sub:`jl` and g\ :sub:`j` fit in 48-bit signed
 accumulators and S in a 48-bit unsigned accumulator for every legal setting. The
@@ -734,21 +851,28 @@ A pivot failure in any pass sets ``DEGENERATE``.
 Outputs
 ~~~~~~~
 
-After pass 3, with n, S and Nf from pass 3 and v = v\ :sup:`3`:
+After pass 3, with n, S and Nf from pass 3, v = v\ :sup:`3` and the held set
+H\ :sub:`3` + F\ :sub:`3`:
 
 * The sensor is low-consensus when n < ``MIN_INLIERS``. It is usable for fusion
   when it was refined and is not low-consensus.
-* The residual variance is V = ``min(2^32 - 1, max(NOISE_VAR, Q))`` with
+* The residual variance is V = ``min(2^32 - 1, max(1, NOISE_VAR, Q))`` with
   Q = ``floor(S / (n - m))`` when n > m and Q = 0 otherwise. V is in
   (1/512 m/s)\ :sup:`2` for a detection of SNR weight 1 with Huber weight 1. An
   exact fit through m detections therefore gets the floor, never an infinite
-  information.
+  information. The floor of 1 applies when ``NOISE_VAR`` is 0, because a zero
+  variance would saturate the information and zero the twist.
 * sv = ``fl(V, -10)`` is the variance per unit of q.
 * The information matrix is I\ :sub:`jl` = ``mul(Nf_jl, recip(sv))`` for active
   j and l, zero in a held row or column, and zero in the vz row and column in
   2-D. It is kept as its upper triangle in the order xx, xy, xz, yy, yz, zz.
-* The information vector is iv\ :sub:`j` = sum over l of
-  ``mul(I_jl, fl(v_l, -11))``, l from x to z, with I\ :sub:`jl` = I\ :sub:`lj`.
+* The information vector is iv\ :sub:`j` = sum over l of ``mul(I_jl, y_l)``, l
+  from x to z, with I\ :sub:`jl` = I\ :sub:`lj`. y\ :sub:`l` is the unrounded
+  result of pass 3, ``add(fl(v_l^(2), -11), x_l)`` with v\ :sup:`2` the estimate
+  that pass 3 starts from and x the correction of pass 3, for a state that is
+  active in pass 3 (in neither H\ :sub:`3` nor F\ :sub:`3`), and
+  ``fl(v_l, -11)`` otherwise. Rounding the velocity to 2\ :sup:`-11` m/s first
+  would cost up to 0.01 deg/s of yaw rate on a short lever arm.
 * The covariance is C\ :sub:`jl` = ``mul(P_jl, sv)`` with P the inverse from
   ``hem_ldl`` (requested in pass 3), zero in held rows and columns. Its read-out
   words are ``tofix(C_jl, -24, 32)``.
@@ -763,7 +887,8 @@ Fusion combines the refined sensors into the vehicle twist by a joint weighted
 least-squares solve. Because every sensor hands over its full information, the
 result is the same as one solve over all inliers of all sensors. Fusion runs
 once per frame, after the refiner's result of the last configured sensor, with
-one multiplier, one adder and one ``hem_ldl`` shared by all of its steps.
+one multiplier, one adder, one reciprocal, the two format converters and one
+``hem_ldl`` shared by all of its steps.
 
 Twist and lever arms
 ~~~~~~~~~~~~~~~~~~~~
@@ -813,7 +938,9 @@ vector iv from the refiner:
 * e\ :sub:`s,p` = sum over i of ``mul(J_ip, iv_i)``.
 
 The fused information is A = sum over the usable sensors s of C\ :sub:`s` and
-b = sum of e\ :sub:`s`, in ascending sensor order. Missing, low-consensus and
+b = sum of e\ :sub:`s`, in ascending sensor order. C\ :sub:`s` and e\ :sub:`s` are formed
+when the sensor's refinement ends, so that only the last sensor's terms, the
+solves and the monitor follow the last refinement. Missing, low-consensus and
 unrefined sensors add nothing. A sensor fitted in 2-D has a zero vz row and
 column, so it adds no vertical information.
 
@@ -821,18 +948,22 @@ Solve
 ~~~~~
 
 The fallback twist ft is (``fl(PRIOR_SPEED, -10)``, 0, 0,
-``fl(PRIOR_YAW, -10)``, 0) when ``PRIOR_VALID`` is set, else zero. ``hem_ldl``
-solves A x = b with n = 5, this fallback, the input mask of the mode and the
-inverse requested. A failed pivot leaves its state at the fallback, so a tunnel
-frame in 3-D (every sensor in 2-D) gives vz and pitch rate at their fallback and
-a flagged 2-D twist. With no usable sensor every pivot fails and the twist is the
-fallback twist.
+``fl(PRIOR_YAW, -10)``, 0) when ``PRIOR_VALID`` is set, else zero. The input
+mask holds vz and pitch rate in 2-D mode. In 3-D mode it holds them when none of
+the sensors in the sum has vertical information (a nonzero zz entry of its
+information matrix). Without that rule, mount heights that differ between
+sensors would let pitch rate pass its pivot on the vx rows alone and give a
+noisy pitch rate in a tunnel frame. ``hem_ldl`` solves A x = b with n = 5, this
+fallback, this input mask and the inverse requested. A failed pivot leaves its
+state at the fallback. With no usable sensor every pivot fails and the twist is
+the fallback twist.
 
 The ego record takes ``VX`` = ``tofix(x_0, -10, 32)``, ``VY``, ``VZ``,
 ``YAW_RATE`` and ``PITCH_RATE`` the same way, and the covariance word of (i, j)
 = ``tofix(P_ij, -24, 32)``. ``TWIST_VALID`` is set when at least one sensor was
-usable. The frame's ``DEGENERATE`` flag is set when a pivot failed, and the
-failed states show in ``TWIST_STATUS``.
+usable. The states whose pivot failed, and in 3-D mode vz and pitch rate when
+they were held for lack of vertical information, show in ``TWIST_STATUS`` and
+set the frame's ``DEGENERATE`` flag.
 
 Mount-yaw monitor
 ~~~~~~~~~~~~~~~~~
@@ -844,9 +975,12 @@ sensors:
 
 1. A' = sum of C\ :sub:`t` and b' = sum of e\ :sub:`t` over the usable sensors
    t other than s, ascending. ``hem_ldl`` solves A' x' = b' with the same
-   fallback and input mask, without the inverse.
-2. A prediction exists when ``PRIOR_VALID`` is set or no pivot of this solve
-   failed. Without one the sensor's average is held.
+   fallback, without the inverse, and with the input mask formed as for the
+   twist from the sensors in this sum.
+2. A prediction exists when ``PRIOR_VALID`` is set or no pivot failed among the
+   states that enter the prediction: vx, vy, yaw rate, and pitch rate when
+   ``MOUNT_Z`` of sensor s is not zero. Without one the sensor's average is
+   held.
 3. The predicted velocity is p\ :sub:`x` = sum over q of ``mul(J_xq, x'_q)`` and
    p\ :sub:`y` likewise, and the measured one is m\ :sub:`x` =
    ``fl(vx_s, -11)`` and m\ :sub:`y` from the refined velocity.
@@ -856,7 +990,8 @@ sensors:
 5. cross = ``sub(mul(px, my), mul(py, mx))`` and the error is
    e = ``tofix(mul(mul(cross, recip(dot)), BAM), 0, 16)``, a binary angle,
    positive when the measured velocity is turned counter-clockwise from the
-   prediction. It uses the tangent of the angle, which differs from the angle by
+   prediction. A sensor mounted counter-clockwise of its ``MOUNT_YAW`` sees the
+   world turned clockwise, so e is ``MOUNT_YAW`` minus the actual yaw. It uses the tangent of the angle, which differs from the angle by
    0.01 % at 1 degree.
 6. The average Y\ :sub:`s` (32 bits, signed, 2\ :sup:`-16` binary-angle units)
    becomes Y\ :sub:`s` + ``floor((e * 2^16 - Y_s) / 2^k)`` with
@@ -1050,7 +1185,9 @@ Refiner
   refined.
 * From ``hyp_ref_start`` to ``ref_done`` the refiner owns the fit scan port
   (``ref_scan_valid``, ``ref_scan_row``) and the scorer drives none. The top
-  level ORs the two valids and selects the row with ``ref_scan_valid``.
+  level ORs the two valids and selects the row with ``ref_scan_valid``. It
+  passes ``sto_fscan_valid`` to the scorer only while ``ref_ready`` is high, so
+  the scorer never sees a row that the refiner asked for.
 * ``ref_done`` pulses once per ``hyp_ref_start``, at least one cycle after it.
   With it are valid, until the next ``hyp_ref_start``: ``ref_sensor``,
   ``ref_refined``, ``ref_usable``, ``ref_flags`` (``DEGENERATE`` and
@@ -1077,8 +1214,8 @@ Fusion
   32-bit covariance words in ego-record order), ``fus_status`` (the whole
   ``TWIST_STATUS`` word), ``fus_degenerate`` and ``fus_misaligned`` (one bit per
   sensor). ``fus_yaw_err`` (16 bits per sensor) is a level that changes only at
-  ``fus_done``, at reset and in the cycle after an accepted START that changes a
-  ``MOUNT_YAW``.
+  ``fus_done``, at reset, and at the end of the cycle after ``frm_commit`` when
+  that START changed a ``MOUNT_YAW``.
 * Fusion reads ``FIT3D``, ``SENSOR_COUNT``, ``PRIOR_VALID``, ``PRIOR_SPEED``,
   ``PRIOR_YAW``, the mount positions and yaws, ``ALPHA_SHIFT``, ``MIN_SPEED``
   and ``MONITOR_THR`` from the active copies. In the cycle after ``frm_commit``
