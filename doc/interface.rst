@@ -585,7 +585,8 @@ All registers in this table are shadowed and RW.
      - ``NOISE_VAR``
      - 0x00000010
      - Bits 15:0, floor of the refiner's residual variance, in
-       (1/512 m/s)\ :sup:`2` for a detection of SNR weight 1.
+       (1/512 m/s)\ :sup:`2` for a detection of SNR weight 1. A value of 0 acts
+       as 1.
    * - 0x098
      - ``HUBER``
      - 0x00000040
