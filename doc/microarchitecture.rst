@@ -817,7 +817,8 @@ For an inlier with weight w, direction u and a = ``|r_w|``:
   j counts a in sixteenths of the knee 4 ``HUBER``.
 * q = w h (at most 65,280).
 * For every pair of states j <= l: N\ :sub:`jl` += q ``mul17(u_j, u_l)``.
-* For every state j: g\ :sub:`j` += q ``rnd(u_j * r_w, 16)``.
+* For every state j: g\ :sub:`j` += q ``rnd(u_j * r_w, 14)``. The term has 20
+  bits, so its product with q takes two 18x18 parts.
 * S += ``rnd(q * a^2, 12)``.
 * n += 1.
 
@@ -828,7 +829,9 @@ is generated into ``rtl/include/hem_huber_table.vh``.
 
 The sums are exact. N\ :sub:`jl` and g\ :sub:`j` fit in 48-bit signed
 accumulators and S in a 48-bit unsigned accumulator for every legal setting. The
-order of the entries does not matter.
+order of the entries does not matter. The right-hand term keeps 2\ :sup:`-14`
+m/s because its rounding enters g unscaled by the direction. At 2\ :sup:`-12`
+m/s it alone cost up to 2.4 mm/s of vz on scenes with a small elevation spread.
 
 Solve
 ~~~~~
@@ -836,7 +839,7 @@ Solve
 After the scan of pass p:
 
 * Nf\ :sub:`jl` = ``fl(N_jl, -17)``, the normal matrix in units of weight.
-* b\ :sub:`j` = ``fl(-g_j, -12)``. The solution of Nf x = b is the correction
+* b\ :sub:`j` = ``fl(-g_j, -14)``. The solution of Nf x = b is the correction
   to v\ :sup:`p-1` in m/s.
 * the fallback of the correction is f\ :sub:`j` = ``fl(fb_j - v_j^(p-1), -11)``
   with fb\ :sub:`j` the state's fallback.
