@@ -145,6 +145,21 @@ def accumulate(contributions, members):
     return matrix, vector
 
 
+def input_mask(fields, vertical, members):
+    """States held from the outset: vz and pitch rate in 2-D, and in 3-D without vertical information."""
+    if not fields["fit3d"] or not any(vertical[sensor] for sensor in members):
+        return HELD_2D
+    return 0
+
+
+def prediction_states(fields, sensor):
+    """States whose pivot must not fail for a prediction without a prior."""
+    states = (1 << 0) | (1 << 1) | (1 << 3)
+    if fields["mount_z"][sensor] != 0:
+        states |= 1 << 4
+    return states
+
+
 def fallback_twist(fields):
     if not fields["prior_valid"]:
         return [ZERO] * STATES
@@ -213,23 +228,24 @@ def fuse_frame(cfg, sensors, monitor_state):
       cov_words    15 covariance words in ego-record order, 32-bit unsigned
       cov          the same as signed integers, 2^-24
       status_word  TWIST_STATUS
-      degenerate   a pivot of the twist solve failed
+      degenerate   a twist state holds its fallback (TWIST_STATUS bits 20:16)
       misaligned   6 bools, MOUNT_MISALIGNED of each sensor
       yaw_err      6 signed ints, R_YAW_ERR of each sensor
       and, for debugging, matrix (A, 15 floats), rhs (b, 5), fallback (5),
-      held (input mask), x (5), failed (mask), inverse (15), usable (list of
+      held (input mask), x (5), failed (pivots that failed), fallback_states
+      (the TWIST_STATUS mask), inverse (15), usable (list of
       sensor numbers), contributions (sensor -> (C 15, e 5)) and monitor (sensor ->
       dict of the monitor step).
     """
     fields = _fields(cfg)
     count = fields["sensor_count"]
-    held = 0 if fields["fit3d"] else HELD_2D
     fallback = fallback_twist(fields)
     state = monitor_state.copy()
 
     # Add up the usable sensors
     jacobians = {}
     contributions = {}
+    vertical = {}
     usable = []
     for sensor in range(count):
         entry = sensors[sensor] if sensor < len(sensors) else None
@@ -239,11 +255,14 @@ def fuse_frame(cfg, sensors, monitor_state):
         info = list(_get(entry, "info"))
         infovec = list(_get(entry, "infovec"))
         contributions[sensor] = contribution(jacobians[sensor], info, infovec)
+        vertical[sensor] = info[INFO_INDEX[(2, 2)]][1] != 0
         usable.append(sensor)
 
     # Solve for the twist
+    held = input_mask(fields, vertical, usable)
     matrix, rhs = accumulate(contributions, usable)
     x, failed, inverse = emf.ldl_solve(STATES, matrix, rhs, fallback, held, True)
+    fallback_states = failed | (held if fields["fit3d"] else 0)
     twist = [emf.tofix(value, -10, 32) for value in x]
     cov = [emf.tofix(value, -24, 32) for value in inverse]
 
@@ -252,9 +271,11 @@ def fuse_frame(cfg, sensors, monitor_state):
     for sensor in usable:
         others = [other for other in usable if other != sensor]
         matrix_other, rhs_other = accumulate(contributions, others)
-        x_other, failed_other, _ = emf.ldl_solve(STATES, matrix_other, rhs_other, fallback, held, False)
-        step = {"others": others, "x": x_other, "failed": failed_other, "error": None, "updated": False}
-        if fields["prior_valid"] or failed_other == 0:
+        held_other = input_mask(fields, vertical, others)
+        x_other, failed_other, _ = emf.ldl_solve(STATES, matrix_other, rhs_other, fallback, held_other, False)
+        step = {"others": others, "held": held_other, "x": x_other, "failed": failed_other, "error": None,
+                "updated": False}
+        if fields["prior_valid"] or not failed_other & prediction_states(fields, sensor):
             velocity = _get(sensors[sensor], "vel")
             error, detail = monitor_error(jacobians[sensor], x_other, velocity, fields["min_speed"])
             step.update(detail)
@@ -275,8 +296,8 @@ def fuse_frame(cfg, sensors, monitor_state):
     result.cov = cov
     result.cov_words = [value & 0xFFFFFFFF for value in cov]
     result.status_word = ((1 if usable else 0) | (fields["fit3d"] << 1) | ((count & 7) << 8)
-                          | ((len(usable) & 7) << 12) | ((failed & 0x1F) << 16))
-    result.degenerate = failed != 0
+                          | ((len(usable) & 7) << 12) | ((fallback_states & 0x1F) << 16))
+    result.degenerate = fallback_states != 0
     result.misaligned = misaligned
     result.yaw_err = yaw_err
     result.matrix = matrix
@@ -285,6 +306,7 @@ def fuse_frame(cfg, sensors, monitor_state):
     result.held = held
     result.x = x
     result.failed = failed
+    result.fallback_states = fallback_states
     result.inverse = inverse
     result.usable = usable
     result.contributions = contributions

@@ -128,13 +128,14 @@ def good_geometry(seed, fit3d):
 def failing_pivots():
     rng = np.random.default_rng(5)
 
-    # 3-D frame whose sensors were all fitted in 2-D at one height: vz and pitch rate fail
-    mounts = [(3700, 800, 500, 0), (-1000, -900, 500, 0), (1500, 950, 500, 0)]
+    # 3-D frame whose sensors were all fitted in 2-D at different heights: vz and pitch rate held
+    mounts = [(3700, 800, 500, 0), (-1000, -900, 700, 0), (1500, 950, 300, 0)]
     twist = [20.0, 0.5, 0.0, 4.0, 0.0]
     cfg = Config(3, fit3d=1, prior=1, speed=20 * 1024, yaw=4 * 1024, mounts=mounts)
     sensors = [make_sensor(rng, mount, twist, 0) for mount in mounts]
     result, _ = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
-    check(result.failed == 0b10100, f"tunnel in 3-D: failed mask 0b{result.failed:05b}, expected 0b10100")
+    check(result.held == 0b10100 and result.failed == 0,
+          f"tunnel in 3-D: held 0b{result.held:05b}, failed 0b{result.failed:05b}, expected held 0b10100")
     check(result.degenerate and (result.status_word >> 16) & 0x1F == 0b10100, "tunnel: DEGENERATE and status bits")
     check(result.twist[2] == 0 and result.twist[4] == 0, "tunnel: vz and pitch rate at their fallback 0")
     check(abs(result.twist[0] / 1024 - 20.0) < 0.01 and abs(result.twist[3] / 1024 - 4.0) < 0.01,
@@ -160,7 +161,7 @@ def no_usable():
             expect = [-12345, 0, 0, 2345, 0] if prior else [0] * 5
             all_failed = 0b11111 if fit3d else 0b01011
             status = (fit3d << 1) | (3 << 8) | (all_failed << 16)
-            check(result.twist == expect and result.failed == all_failed and result.status_word == status
+            check(result.twist == expect and result.fallback_states == all_failed and result.status_word == status
                   and all(value == 0 for value in result.cov) and result.degenerate,
                   f"no usable sensor, prior {prior}, {'3-D' if fit3d else '2-D'}: twist {result.twist}, "
                   f"status 0x{result.status_word:08x}")
@@ -224,6 +225,17 @@ def monitor():
     cfg = Config(2, prior=1, speed=30 * 1024, mounts=mounts[:2], min_speed=30 * 512 + 512)
     result, state = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
     check(all(not step["updated"] for step in result.monitor.values()), "predicted speed below MIN_SPEED: held")
+
+    # Pitch rate enters the prediction only for a sensor with a mount height
+    for height in (0, 500):
+        mounts = [(3500, 0, height, 0), (0, 900, 500, 0), (0, -900, 500, 0)]
+        cfg = Config(3, fit3d=1, mounts=mounts, min_speed=0)
+        sensors = [make_sensor(rng, mount, [20.0, 0.0, 0.1, 2.0, 0.0], 1) for mount in mounts]
+        result, _ = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
+        step = result.monitor[0]
+        check(step["failed"] == 0b10000 and step["updated"] == (height == 0),
+              f"MOUNT_Z {height} with the others' pitch pivot failed: failed 0b{step['failed']:05b}, "
+              f"updated {step['updated']}")
 
 
 def main():

@@ -66,6 +66,22 @@ R_SETS = 0x310
 R_SPAN = 0x314
 R_YAW_ERR = 0x318
 
+# Per-sensor refined read-outs
+RF_STRIDE = 0x40
+RF_VX = 0x400
+RF_VY = 0x404
+RF_VZ = 0x408
+RF_VAR = 0x40C
+RF_STAT = 0x410
+RF_COV = 0x414
+RF_COV_WORDS = 6
+
+# RF_STAT fields
+RF_STAT_INLIERS = 0x1FFF
+RF_STAT_FIXED_SHIFT = 16
+RF_STAT_REFINED = 1 << 24
+RF_STAT_USABLE = 1 << 25
+
 MAX_SENSORS = 6
 
 # Shadow registers as offset -> (reset value, writable mask)
@@ -105,6 +121,97 @@ def sensor_reg(base, sensor):
     return base + SENSOR_STRIDE * sensor
 
 
+def refined_reg(base, sensor):
+    return base + RF_STRIDE * sensor
+
+
+def refined_offsets(sensor):
+    """Every refined read-out of a sensor, in address order."""
+    base = refined_reg(RF_VX, sensor)
+    return [base + 4 * index for index in range(5 + RF_COV_WORDS)]
+
+
+def _get(source, name, default=0):
+    if isinstance(source, dict):
+        return source.get(name, default)
+    return getattr(source, name, default)
+
+
+def refined_values(result):
+    """Refined read-outs of one sensor from its refiner result, as eleven words in address order.
+
+    result is the refiner's object or dict (vel, var, inliers, fixed, refined,
+    usable, cov_words), or None for a sensor that was not refined. A sensor that
+    was not refined reads zero.
+    """
+    words = [0] * (5 + RF_COV_WORDS)
+    if result is None or not _get(result, "refined", False):
+        return words
+    velocity = list(_get(result, "vel", (0, 0, 0)))
+    words[0] = velocity[0] & 0xFFFFFFFF
+    words[1] = velocity[1] & 0xFFFFFFFF
+    words[2] = velocity[2] & 0xFFFFFFFF
+    words[3] = min(int(_get(result, "var", 0)), 0xFFFFFFFF)
+    words[4] = ((int(_get(result, "inliers", 0)) & RF_STAT_INLIERS)
+                | ((int(_get(result, "fixed", 0)) & 0x7) << RF_STAT_FIXED_SHIFT)
+                | RF_STAT_REFINED
+                | (RF_STAT_USABLE if _get(result, "usable", False) else 0))
+    for index, word in enumerate(list(_get(result, "cov_words", [0] * RF_COV_WORDS))[:RF_COV_WORDS]):
+        words[5 + index] = word & 0xFFFFFFFF
+    return words
+
+
+def refined_readouts(results, sensor_count):
+    """Refined read-outs of every sensor after a frame, as offset -> value.
+
+    results holds the refiner result of each configured sensor (None for one
+    that was not refined). Sensors at or above sensor_count read zero, because
+    an accepted START clears every read-out.
+    """
+    readouts = {}
+    for sensor in range(MAX_SENSORS):
+        result = results[sensor] if sensor < min(sensor_count, len(results)) else None
+        for offset, word in zip(refined_offsets(sensor), refined_values(result)):
+            readouts[offset] = word
+    return readouts
+
+
+def yaw_err_readouts(yaw_err):
+    """R_YAW_ERR of every sensor from the six signed monitor read-outs, sign-extended."""
+    return {sensor_reg(R_YAW_ERR, sensor): int(yaw_err[sensor]) & 0xFFFFFFFF for sensor in range(MAX_SENSORS)}
+
+
+def register_name(offset):
+    """Name of a readable register, for messages."""
+    names = {
+        ID: "ID", CTRL: "CTRL", STATUS: "STATUS", IRQ_STATUS: "IRQ_STATUS", IRQ_ENABLE: "IRQ_ENABLE",
+        FRAME_COUNT: "FRAME_COUNT", FRAME_CYCLES: "FRAME_CYCLES", MODE: "MODE", BUDGET: "BUDGET", SEED: "SEED",
+        DESC_ADDR_LO: "DESC_ADDR_LO", DESC_ADDR_HI: "DESC_ADDR_HI", EGO_ADDR_LO: "EGO_ADDR_LO",
+        EGO_ADDR_HI: "EGO_ADDR_HI", GATE_RANGE: "GATE_RANGE", GATE_SNR: "GATE_SNR", GATE_ELEV: "GATE_ELEV",
+        INLIER_THR: "INLIER_THR", MOVE_THR: "MOVE_THR", SPREAD_COS: "SPREAD_COS", COND_THR: "COND_THR",
+        SPAN_MIN: "SPAN_MIN", PRIOR_SPEED: "PRIOR_SPEED", PRIOR_YAW: "PRIOR_YAW", ENVELOPE: "ENVELOPE",
+        ALIAS_STEP: "ALIAS_STEP", CONSENSUS: "CONSENSUS", MIN_INLIERS: "MIN_INLIERS", NOISE_VAR: "NOISE_VAR",
+        HUBER: "HUBER", MONITOR: "MONITOR", MONITOR_THR: "MONITOR_THR", ERR_BUSY: "ERR_BUSY",
+        ERR_CONFIG: "ERR_CONFIG", ERR_DESC: "ERR_DESC", ERR_RRESP: "ERR_RRESP", ERR_BRESP: "ERR_BRESP",
+        DROP_INVALID: "DROP_INVALID", DROP_RANGE: "DROP_RANGE", DROP_SNR: "DROP_SNR", DROP_ELEV: "DROP_ELEV",
+    }
+    if offset in names:
+        return names[offset]
+    mounts = ("MOUNT_X", "MOUNT_Y", "MOUNT_Z", "MOUNT_YAW", "MOUNT_PITCH", "MOUNT_ROLL", "VUNAMB")
+    results = ("R_VX", "R_VY", "R_VZ", "R_FIT", "R_SETS", "R_SPAN", "R_YAW_ERR")
+    refined = ("RF_VX", "RF_VY", "RF_VZ", "RF_VAR", "RF_STAT") + tuple(f"RF_COV{i}" for i in range(RF_COV_WORDS))
+    if MOUNT_X <= offset < MOUNT_X + SENSOR_STRIDE * MAX_SENSORS and (offset - MOUNT_X) % SENSOR_STRIDE < 28:
+        sensor, rest = divmod(offset - MOUNT_X, SENSOR_STRIDE)
+        return f"{mounts[rest // 4]}.s{sensor}"
+    if R_VX <= offset < R_VX + SENSOR_STRIDE * MAX_SENSORS and (offset - R_VX) % SENSOR_STRIDE < 28:
+        sensor, rest = divmod(offset - R_VX, SENSOR_STRIDE)
+        return f"{results[rest // 4]}.s{sensor}"
+    if RF_VX <= offset < RF_VX + RF_STRIDE * MAX_SENSORS and (offset - RF_VX) % RF_STRIDE < 44:
+        sensor, rest = divmod(offset - RF_VX, RF_STRIDE)
+        return f"{refined[rest // 4]}.s{sensor}"
+    return f"0x{offset:03x}"
+
+
 def shadow_value(regs, offset):
     reset, mask = SHADOW[offset]
     return regs.get(offset, reset) & mask
@@ -123,6 +230,7 @@ class Config:
         value = self.regs
         mode = value[MODE]
         self.fit3d = mode & 1
+        self.mode_3d = self.fit3d
         self.unfold = (mode >> 1) & 1
         self.early_stop = (mode >> 2) & 1
         self.prior_valid = (mode >> 3) & 1
@@ -149,6 +257,11 @@ class Config:
         self.prior_reject = value[CONSENSUS] & 0xFF
         self.low_cons = value[CONSENSUS] >> 8
         self.min_inliers = value[MIN_INLIERS]
+        self.noise_var = value[NOISE_VAR]
+        self.huber = value[HUBER]
+        self.alpha_shift = value[MONITOR] & 0xF
+        self.min_speed = value[MONITOR] >> 16
+        self.monitor_thr = value[MONITOR_THR]
         self.mount_x = [_signed(value[sensor_reg(MOUNT_X, s)], 16) for s in range(MAX_SENSORS)]
         self.mount_y = [_signed(value[sensor_reg(MOUNT_Y, s)], 16) for s in range(MAX_SENSORS)]
         self.mount_z = [_signed(value[sensor_reg(MOUNT_Z, s)], 16) for s in range(MAX_SENSORS)]

@@ -24,6 +24,12 @@ module hem_apb_master #(
   int unsigned        passes;
   int unsigned        failures;
 
+  // Cycle number, stable between rising edges, and the access cycle of the last transfer
+  longint unsigned    cycle_count;
+  longint unsigned    last_access_cycle;
+
+  always @(posedge clk) cycle_count <= cycle_count + 1;
+
   initial begin
     psel = 1'b0;
     penable = 1'b0;
@@ -37,6 +43,8 @@ module hem_apb_master #(
     last_timeout = 1'b0;
     passes = 0;
     failures = 0;
+    cycle_count = 0;
+    last_access_cycle = 0;
   end
 
   // Run one transfer, driven a little after the rising edges
@@ -63,6 +71,7 @@ module hem_apb_master #(
       if (pready === 1'b1) begin
         last_rdata  = prdata;
         last_slverr = pslverr;
+        last_access_cycle = cycle_count;
         @(posedge clk);
         break;
       end
@@ -99,6 +108,17 @@ module hem_apb_master #(
     else
       score(last_slverr === expect_slverr, $sformatf(
             "write 0x%03h pslverr expected %0b got %b", addr, expect_slverr, last_slverr));
+  endtask
+
+  // Write with the access phase in a chosen cycle, which must lie at least two cycles ahead
+  task automatic write_in_cycle(input longint unsigned access_cycle, input logic [11:0] addr,
+                                input logic [31:0] data, input logic [3:0] strb = 4'hF);
+    forever begin
+      @(posedge clk);
+      #(SKEW / 2);
+      if (cycle_count + 1 >= access_cycle) break;
+    end
+    write(addr, data, strb);
   endtask
 
   task automatic read(input logic [11:0] addr, output logic [31:0] data);

@@ -82,6 +82,11 @@ module hem_axi_mem #(
   int                      read_error_armed   [longint unsigned];
   int unsigned             write_error_armed  [longint unsigned];
 
+  // A write response held back until a chosen cycle, by burst address
+  bit                      hold_armed;
+  longint unsigned         hold_addr;
+  longint unsigned         hold_release;
+
   // Traffic counters since the last clear
   longint unsigned         cycle;
   longint unsigned         first_ar_cycle;
@@ -130,6 +135,9 @@ module hem_axi_mem #(
     void'($value$plusargs("w_stall=%d", w_stall));
     void'($value$plusargs("b_gap=%d", b_gap));
     cycle = 0;
+    hold_armed = 1'b0;
+    hold_addr = 0;
+    hold_release = '1;
     protocol_errors = 0;
     clear_counters();
     drop_traffic();
@@ -189,6 +197,23 @@ module hem_axi_mem #(
 
   function automatic int unsigned armed_errors();
     return read_error_armed.num() + write_error_armed.num();
+  endfunction
+
+  // Hold the write response of the burst at an address until release_held
+  function automatic void hold_response(longint unsigned addr);
+    hold_armed = 1'b1;
+    hold_addr = addr;
+    hold_release = '1;
+  endfunction
+
+  function automatic bit held_pending();
+    return hold_armed && response_queue.size() > 0 && response_queue[0].addr == hold_addr &&
+        cycle < hold_release;
+  endfunction
+
+  // Offer the held response from the clock edge that is the given number of edges ahead
+  function automatic void release_held(int unsigned edges);
+    hold_release = cycle + edges;
   endfunction
 
   function automatic void load_beat(longint unsigned addr, logic [127:0] data);
@@ -375,7 +400,13 @@ module hem_axi_mem #(
         b_count++;
       end
       if (!bvalid || bready) begin
-        if (response_queue.size() > 0 && cycle >= response_queue[0].due && !chance(b_gap)) begin
+        if (response_queue.size() > 0 && hold_armed && response_queue[0].addr == hold_addr) begin
+          if (cycle >= hold_release) begin
+            bvalid <= 1'b1;
+            bresp <= response_queue[0].error ? RESP_SLVERR : okay_response();
+            bid <= 4'($urandom);
+          end else bvalid <= 1'b0;
+        end else if (response_queue.size() > 0 && cycle >= response_queue[0].due && !chance(b_gap)) begin
           bvalid <= 1'b1;
           bresp <= response_queue[0].error ? RESP_SLVERR : okay_response();
           bid <= 4'($urandom);

@@ -178,6 +178,44 @@ module hem_tb_top;
   logic [31:0] run_reads[$];
   bit have_reference = 1'b0;
 
+  // Hand-over pulses that an access can be aimed at, in the APB master's cycle numbers
+  longint unsigned start_cycle = 0;
+  longint unsigned event_cycle[string];
+  longint unsigned event_offset[string];
+  bit aim_busy = 1'b0;
+  longint unsigned aim_cycle = 0;
+  string aim_event = "";
+
+  always @(negedge clk) begin
+    if (u_dut.frm_done === 1'b1) event_cycle["done"] = u_apb.cycle_count;
+    if (u_dut.dma_err_rresp_inc === 1'b1) event_cycle["rresp"] = u_apb.cycle_count;
+    if (m_axi_bvalid === 1'b1 && m_axi_bready === 1'b1 && u_mem.hold_armed &&
+        u_mem.response_queue.size() > 0 && u_mem.response_queue[0].addr == u_mem.hold_addr)
+      event_cycle["held"] = u_apb.cycle_count;
+  end
+
+  // Refiner and fusion hand-overs printed with +trace_handover, for triage against the model
+  bit trace_handover = 1'b0;
+  initial trace_handover = $test$plusargs("trace_handover");
+
+  logic [95:0] traced_yaw_err = '0;
+
+  always @(negedge clk) begin
+    if (trace_handover && u_dut.fus_yaw_err !== traced_yaw_err) begin
+      $display("[%0t] TRACE fus_yaw_err %h in cycle %0d", $time, u_dut.fus_yaw_err, u_apb.cycle_count);
+      traced_yaw_err = u_dut.fus_yaw_err;
+    end
+    if (trace_handover && u_dut.frm_commit === 1'b1)
+      $display("[%0t] TRACE frm_commit in cycle %0d", $time, u_apb.cycle_count);
+    if (trace_handover && u_dut.ref_done === 1'b1)
+      $display("[%0t] TRACE ref_done sensor %0d usable %0d vel %h info %h infovec %h", $time, u_dut.ref_sensor,
+               u_dut.ref_usable, u_dut.ref_vel, u_dut.ref_info, u_dut.ref_infovec);
+    if (trace_handover && u_dut.fus_done === 1'b1)
+      $display("[%0t] TRACE fus_done twist %h cov %h status %h yaw_err %h degenerate %b misaligned %b", $time,
+               u_dut.fus_twist, u_dut.fus_cov, u_dut.fus_status, u_dut.fus_yaw_err, u_dut.fus_degenerate,
+               u_dut.fus_misaligned);
+  end
+
   function automatic void score(bit ok, string text);
     if (ok) passes++;
     else begin
@@ -726,6 +764,46 @@ module hem_tb_top;
       "start": begin
         u_mem.clear_counters();
         u_apb.write(ADDR_CTRL, 32'h1, 4'hF, 1'b0);
+        start_cycle = u_apb.last_access_cycle;
+      end
+      "wait_irq": begin
+        count = $sscanf(line, "%s %d", text, a);
+        wait_done(a);
+      end
+      "calib": begin
+        count = $sscanf(line, "%s %s", command, text);
+        calibrate(text);
+      end
+      "aim": begin
+        int delta;
+        count = $sscanf(line, "%s %s %d %h %h", command, text, delta, a, b);
+        aim_write(text, delta, a[11:0], b[31:0]);
+      end
+      "holdb": begin
+        count = $sscanf(line, "%s %h", text, a);
+        u_mem.hold_response(a);
+      end
+      "releaseb": begin
+        count = $sscanf(line, "%s %d %d", text, a, b);
+        release_response(a, b);
+      end
+      "calibb": calibrate_held();
+      "aimb": begin
+        int delta;
+        count = $sscanf(line, "%s %d %h %h", command, delta, a, b);
+        aim_held(delta, a[11:0], b[31:0]);
+      end
+      "aimcheck": begin
+        int delta;
+        count = $sscanf(line, "%s %d %d", text, delta, a);
+        aim_check(delta, a);
+      end
+      "fail": begin
+        score(1'b0, line.substr(5, line.len() - 1));
+      end
+      "dump": begin
+        count = $sscanf(line, "%s %s", command, text);
+        dump_writes(text);
       end
       "done": begin
         count = $sscanf(line, "%s %d", text, a);
@@ -788,6 +866,154 @@ module hem_tb_top;
         aborted = 1'b1;
       end
     endcase
+  endtask
+
+  // Cycles from the last START to an event of the frame that just ran
+  task automatic calibrate(string name);
+    if (!event_cycle.exists(name) || event_cycle[name] <= start_cycle) begin
+      score(1'b0, $sformatf("no %s event after the START to calibrate on", name));
+      aborted = 1'b1;
+      return;
+    end
+    event_offset[name] = event_cycle[name] - start_cycle;
+    $display("[%0t] %s comes %0d cycles after the START access", $time, name, event_offset[name]);
+  endtask
+
+  // Start an APB write aimed at a cycle relative to the calibrated event and go on
+  task automatic aim_write(string name, int delta, logic [11:0] addr, logic [31:0] data);
+    longint unsigned target;
+    if (!event_offset.exists(name)) begin
+      score(1'b0, $sformatf("aim at %s before any calibration", name));
+      aborted = 1'b1;
+      return;
+    end
+    target = longint'(start_cycle + event_offset[name]) + longint'(delta);
+    if (target < u_apb.cycle_count + 2) begin
+      score(1'b0, $sformatf("aimed write to 0x%03h at cycle %0d lies in the past", addr, target));
+      aborted = 1'b1;
+      return;
+    end
+    aim_busy  = 1'b1;
+    aim_event = name;
+    $display("[%0t] write 0x%08h to 0x%03h aimed %0d cycles from %s, in cycle %0d", $time, data, addr,
+             delta, name, target);
+    fork
+      begin
+        u_apb.write_in_cycle(target, addr, data);
+        aim_cycle = u_apb.last_access_cycle;
+        aim_busy  = 1'b0;
+      end
+    join_none
+  endtask
+
+  // Wait until the held write response is pending, then release it after some edges
+  task automatic release_response(int unsigned edges, longint unsigned limit);
+    wait_held(limit);
+    if (!aborted) u_mem.release_held(edges);
+  endtask
+
+  task automatic wait_held(longint unsigned limit);
+    longint unsigned waited;
+    waited = 0;
+    while (!u_mem.held_pending()) begin
+      @(posedge clk);
+      #(0.1ns);
+      waited++;
+      if (waited > limit) begin
+        score(1'b0, $sformatf("held write response not pending within %0d cycles", limit));
+        aborted = 1'b1;
+        return;
+      end
+    end
+  endtask
+
+  // Cycles from the held response's handshake to frame done
+  task automatic calibrate_held();
+    if (!event_cycle.exists("held") || !event_cycle.exists("done") || event_cycle["done"] < event_cycle["held"] ||
+        event_cycle["held"] <= start_cycle) begin
+      score(1'b0, "no held response followed by frame done to calibrate on");
+      aborted = 1'b1;
+      return;
+    end
+    event_offset["held"] = event_cycle["done"] - event_cycle["held"];
+    $display("[%0t] frame done comes %0d cycles after the held write response", $time, event_offset["held"]);
+  endtask
+
+  // Release the held response so that frame done meets a write aimed at a chosen offset
+  task automatic aim_held(int delta, logic [11:0] addr, logic [31:0] data);
+    if (!event_offset.exists("held")) begin
+      score(1'b0, "aim at the held response before its calibration");
+      aborted = 1'b1;
+      return;
+    end
+    aim_busy  = 1'b1;
+    aim_event = "done";
+    fork
+      begin
+        longint unsigned edges;
+        longint unsigned target;
+        wait_held(64'd10_000_000);
+        edges = 4;
+        if (longint'(event_offset["held"]) + delta < 0) edges = 4 - (longint'(event_offset["held"]) + delta);
+        u_mem.release_held(edges);
+        target = longint'(u_apb.cycle_count + edges + event_offset["held"]) + longint'(delta);
+        $display("[%0t] write 0x%08h to 0x%03h aimed %0d cycles from frame done, in cycle %0d", $time, data,
+                 addr, delta, target);
+        u_apb.write_in_cycle(target, addr, data);
+        aim_cycle = u_apb.last_access_cycle;
+        aim_busy  = 1'b0;
+      end
+    join_none
+  endtask
+
+  // Check that the aimed write met the event at the planned offset
+  task automatic aim_check(int delta, longint unsigned limit);
+    longint unsigned waited;
+    longint actual;
+    waited = 0;
+    while (aim_busy || !event_cycle.exists(aim_event) || event_cycle[aim_event] <= start_cycle) begin
+      @(posedge clk);
+      waited++;
+      if (waited > limit) begin
+        score(1'b0, $sformatf("aimed write or %s event not seen within %0d cycles", aim_event, limit));
+        aborted = 1'b1;
+        return;
+      end
+    end
+    actual = longint'(aim_cycle) - longint'(event_cycle[aim_event]);
+    $display("[%0t] aimed write in cycle %0d, %s in cycle %0d, offset %0d", $time, aim_cycle, aim_event,
+             event_cycle[aim_event], actual);
+    score(actual == delta, $sformatf("aimed write landed %0d cycles from %s, planned %0d", actual,
+                                     aim_event, delta));
+  endtask
+
+  // Write every written word of the log as 'address data' lines
+  task automatic dump_writes(string file);
+    int fd;
+    int words;
+    longint unsigned last;
+    fd = $fopen(file, "w");
+    if (fd == 0) begin
+      score(1'b0, $sformatf("cannot write %s", file));
+      aborted = 1'b1;
+      return;
+    end
+    words = 0;
+    last  = '1;
+    foreach (u_mem.write_log[byte_addr]) begin
+      logic [31:0] word;
+      longint unsigned base;
+      base = byte_addr & ~longint'(3);
+      if (base == last) continue;
+      last = base;
+      word = '0;
+      for (int lane = 0; lane < 4; lane++)
+      if (u_mem.write_log.exists(base + lane)) word[8*lane+:8] = u_mem.write_log[base+lane];
+      $fdisplay(fd, "%010h %08h", base, word);
+      words++;
+    end
+    $fclose(fd);
+    $display("[%0t] dumped %0d written words to %s", $time, words, file);
   endtask
 
   // Wait for bus progress with a watchdog
