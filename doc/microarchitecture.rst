@@ -980,11 +980,15 @@ sensors:
    t other than s, ascending. ``hem_ldl`` solves A' x' = b' with the same
    fallback, without the inverse, and with the input mask formed as for the
    twist from the sensors in this sum.
-2. A prediction exists when ``PRIOR_VALID`` is set or no pivot failed among the
-   states that enter the prediction: vx, vy, yaw rate, and pitch rate when
-   ``MOUNT_Z`` of sensor s is not zero. Without one the sensor's average is
-   held.
-3. The predicted velocity is p\ :sub:`x` = sum over q of ``mul(J_xq, x'_q)`` and
+2. The states that enter the prediction are vx, vy, yaw rate, and pitch rate
+   when ``MOUNT_Z`` of sensor s is not zero. When none of them failed its
+   pivot, the prediction twist t is x'. When one of them failed and
+   ``PRIOR_VALID`` is set, t is the fallback twist ft, the prior. Otherwise no
+   prediction exists and the sensor's average is held. The other sensors then
+   leave a direction of the twist open, and a twist completed from them would
+   carry their own mount errors into the prediction (with two sensors each
+   would see the other's error), so the prior stands in for the whole twist.
+3. The predicted velocity is p\ :sub:`x` = sum over q of ``mul(J_xq, t_q)`` and
    p\ :sub:`y` likewise, and the measured one is m\ :sub:`x` =
    ``fl(vx_s, -11)`` and m\ :sub:`y` from the refined velocity.
 4. The average is updated only when ``add(mul(px, px), mul(py, py))`` >
@@ -1076,9 +1080,14 @@ rely on from each other.
 Registers and frame controller
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* ``reg_start`` pulses when an APB write to ``CTRL`` with ``pwdata`` bit 0 and
-  ``pstrb`` bit 0 set completes. ``reg_cfg_legal`` is the legality of the
-  shadow registers in the same cycle.
+* ``reg_start`` pulses in the cycle after the access phase of an APB write to
+  ``CTRL`` with ``pwdata`` bit 0 and ``pstrb`` bit 0 set. ``reg_cfg_legal`` is
+  the legality of the shadow registers in the same cycle.
+* A START is judged by ``frm_busy`` in the access phase of its ``CTRL`` write,
+  one cycle before ``reg_start``. A START whose access phase falls in the cycle
+  of ``frm_done`` therefore sees the block busy and is counted with
+  ``frm_err_busy``, although ``frm_busy`` is already low when ``reg_start``
+  pulses.
 * ``frm_commit`` pulses for an accepted START. The active copies change at the
   end of that cycle, so every unit sees the new values from the next cycle on.
   The status bits that clear on an accepted START clear with it.
