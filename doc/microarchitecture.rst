@@ -1265,8 +1265,9 @@ Differences from the architecture plan
    * - Mount-yaw monitor against a twist without the sensor
      - The full twist absorbs the sensor's own error.
    * - The refiner solves for the correction to the previous estimate
-     - The right-hand side stays within the inlier window, so 18-bit products
-       keep the accumulators exact and a short floating-point solve is enough.
+     - The right-hand side stays within the inlier window, so a few 18x18
+       products keep the accumulators exact and a short floating-point solve is
+       enough.
    * - A fixed floating-point format for the LDL\ :sup:`T` solves
      - The twist, its covariance and the monitor span many orders of magnitude,
        and exact operation rules let the model match the RTL bit for bit.

@@ -42,8 +42,14 @@ module hem_refiner_lane (
     localparam integer WEIGHT_W = HEM_HUBER_WEIGHT_W;
     localparam integer UU_W = 2 * COS_W;
     localparam integer UR_W = COS_W + RS_W;
-    localparam integer GR_W = COS_W;
+    localparam integer GR_SHIFT = 14;
+    localparam integer GR_W = UR_W - GR_SHIFT - 1;
     localparam integer TERM_W = Q_W + COS_W + 1;
+    localparam integer GR_SPLIT = 17;
+    localparam integer GR_HIGH_W = GR_W - GR_SPLIT;
+    localparam integer GR_LOW_PROD_W = Q_W + GR_SPLIT;
+    localparam integer GR_HIGH_PROD_W = TERM_W - GR_SPLIT;
+    localparam integer GR_JOIN_PAD = GR_HIGH_PROD_W - GR_LOW_PROD_W + GR_SPLIT;
     localparam integer S_LOW_W = Q_W + SQ_SPLIT;
     localparam integer S_HIGH_W = Q_W + SQ_HIGH_W;
     localparam integer S_SHIFT = 12;
@@ -311,19 +317,22 @@ module hem_refiner_lane (
             assign out_normal[gp*TERM_W+:TERM_W] = term_s8;
         end
 
-        // Gradient terms q rnd(u_j r_w, 16), one pipeline per state
+        // Gradient terms q rnd(u_j r_w, 14), one pipeline per state
         for (gs = 0; gs < HEM_REF_STATES; gs = gs + 1) begin : g_state
-            reg signed [  UR_W-1:0] ur_s4;
-            reg        [  GR_W-1:0] gr_s5;
-            reg signed [TERM_W-1:0] term_s6;
-            reg        [TERM_W-1:0] term_s7;
-            reg        [TERM_W-1:0] term_s8;
-            // The rounded product keeps the 18 bits above the rounding point
+            reg signed  [          UR_W-1:0] ur_s4;
+            reg         [          GR_W-1:0] gr_s5;
+            reg         [ GR_LOW_PROD_W-1:0] low_s6;
+            reg signed  [GR_HIGH_PROD_W-1:0] high_s6;
+            reg         [        TERM_W-1:0] term_s7;
+            reg         [        TERM_W-1:0] term_s8;
+            wire signed [             Q_W:0] high_factor;
+            wire        [GR_HIGH_PROD_W-1:0] join_high;
+            // The rounded product keeps the 20 bits above the rounding point
             /* verilator lint_off UNUSEDSIGNAL */
-            wire       [  UR_W-1:0] ur_biased;
+            wire        [          UR_W-1:0] ur_biased;
             /* verilator lint_on UNUSEDSIGNAL */
 
-            assign ur_biased = $unsigned(ur_s4) + {{(UR_W - 16) {1'b0}}, 1'b1, 15'd0};
+            assign ur_biased = $unsigned(ur_s4) + {{(UR_W - GR_SHIFT) {1'b0}}, 1'b1, {(GR_SHIFT - 1) {1'b0}}};
 
             always @(posedge clk) begin
                 if (lan_valid[2]) begin
@@ -331,13 +340,28 @@ module hem_refiner_lane (
                         $signed({lan_rs_s3[RS_W-1], lan_rs_s3});
                 end
                 if (lan_valid[3]) begin
-                    gr_s5 <= ur_biased[16+:GR_W];
+                    gr_s5 <= ur_biased[GR_SHIFT+:GR_W];
                 end
+            end
+
+            // Split q times the term into two 18x18 parts
+            // The top part is kept modulo 2^19 only. The joined term is still
+            // exact because |q g| < 2^35 fits TERM_W bits.
+            assign high_factor = $signed({{(Q_W + 1 - GR_HIGH_W) {gr_s5[GR_W-1]}}, gr_s5[GR_W-1:GR_SPLIT]});
+
+            always @(posedge clk) begin
                 if (lan_valid[4]) begin
-                    term_s6 <= $signed({1'b0, lan_q_s5}) * $signed(gr_s5);
+                    low_s6  <= lan_q_s5 * gr_s5[GR_SPLIT-1:0];
+                    high_s6 <= $signed({1'b0, lan_q_s5}) * high_factor;
                 end
+            end
+
+            // Join the parts above the split
+            assign join_high = $unsigned(high_s6) + {{GR_JOIN_PAD{1'b0}}, low_s6[GR_LOW_PROD_W-1:GR_SPLIT]};
+
+            always @(posedge clk) begin
                 if (lan_valid[5]) begin
-                    term_s7 <= $unsigned(term_s6);
+                    term_s7 <= {join_high, low_s6[GR_SPLIT-1:0]};
                 end
                 if (lan_valid[6]) begin
                     term_s8 <= term_s7;

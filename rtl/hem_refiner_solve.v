@@ -63,7 +63,7 @@ module hem_refiner_solve (
 
     // Exponents of the conversions
     localparam [EXP_W-1:0] EXP_NORMAL = 10'h3EF;  // -17
-    localparam [EXP_W-1:0] EXP_GRADIENT = 10'h3F4;  // -12
+    localparam [EXP_W-1:0] EXP_GRADIENT = 10'h3F2;  // -14
     localparam [EXP_W-1:0] EXP_VELOCITY = 10'h3F5;  // -11
     localparam [EXP_W-1:0] EXP_VARIANCE = 10'h3F6;  // -10
     localparam [EXP_W-1:0] EXP_COVARIANCE = 10'h3E8;  // -24

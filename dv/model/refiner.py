@@ -192,7 +192,7 @@ def _accumulate(trail, u, d, w, index, estimate, m, cfg_fields, period):
     for row in range(m):
         for col in range(row, m):
             trail.N[(row, col)] = int(np.sum(q * _mul17(u[:, row], u[:, col])))
-    trail.g = [int(np.sum(q * _rnd(u[:, row] * r_w, 16))) for row in range(m)]
+    trail.g = [int(np.sum(q * _rnd(u[:, row] * r_w, 14))) for row in range(m)]
     trail.S = int(np.sum(_rnd(q * a * a, 12)))
     trail.n = int(np.count_nonzero(inlier))
     trail.inlier_index = [int(i) for i in index[inlier]]
@@ -238,7 +238,7 @@ def refine_sensor(entries, count, cfg, sensor, run, three_d, winner, fallback):
         matrix = [emf.ZERO] * 15
         for (row, col), value in trail.N.items():
             matrix[emf.upper_index(row, col)] = emf.fl(value, -17)
-        rhs = [emf.fl(-value, -12) for value in trail.g] + [emf.ZERO] * (5 - m)
+        rhs = [emf.fl(-value, -14) for value in trail.g] + [emf.ZERO] * (5 - m)
         correction_fallback = [emf.fl(fb[j] - estimate[j], -11) for j in range(m)] + [emf.ZERO] * (5 - m)
         x, failed, inverse = emf.ldl_solve(m, matrix, rhs, correction_fallback, held, number == PASSES)
         trail.matrix, trail.rhs, trail.fallback = matrix, rhs, correction_fallback
