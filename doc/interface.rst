@@ -850,7 +850,9 @@ Contention
      - The set wins and the bit stays 1.
    * - A counter increment and a write to the counter in the same cycle
      - The write wins and the counter reads 0 afterwards.
-   * - Frame done and a START in the same cycle
+   * - Frame done and a START in the same cycle (the access phase of the
+       ``CTRL`` write falls in the cycle at whose end ``FRAME_DONE`` is set and
+       ``BUSY`` clears)
      - The START sees the block busy and is ignored.
    * - Label writes and the ego-record write
      - The ego record is written only after the write response of the last label

@@ -180,6 +180,8 @@ module hem_frame_ctrl (
     reg                       frm_dcu_ready;
     reg                       frm_desc_seen;
     reg                       frm_fus_seen;
+    reg                       frm_busy_last;
+    wire                      frm_start_idle;
     reg  [  HEM_SENSOR_W-1:0] frm_lab_count;
     reg                       frm_cycles_run;
     reg  [              31:0] frm_cycles_count;
@@ -201,16 +203,21 @@ module hem_frame_ctrl (
     wire [         FLG_W-1:0] frm_flags_or;
 
     // Accept or refuse START
-    // A START in any state but idle, the frame-done cycle included, is ignored and counted.
+    // reg_start follows the APB access phase by one cycle, so the START is judged by the busy
+    // flag of its access cycle. A START whose access meets frame done is ignored and counted.
+    assign frm_start_idle = frm_state == FRM_IDLE && !frm_busy_last;
+
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
+            frm_busy_last  <= 1'b0;
             frm_commit     <= 1'b0;
             frm_err_busy   <= 1'b0;
             frm_err_config <= 1'b0;
         end else begin
-            frm_commit     <= reg_start && frm_state == FRM_IDLE && reg_cfg_legal;
-            frm_err_busy   <= reg_start && frm_state != FRM_IDLE;
-            frm_err_config <= reg_start && frm_state == FRM_IDLE && !reg_cfg_legal;
+            frm_busy_last  <= frm_busy;
+            frm_commit     <= reg_start && frm_start_idle && reg_cfg_legal;
+            frm_err_busy   <= reg_start && !frm_start_idle;
+            frm_err_config <= reg_start && frm_start_idle && !reg_cfg_legal;
         end
     end
 
@@ -239,7 +246,7 @@ module hem_frame_ctrl (
             frm_done        <= 1'b0;
             case (frm_state)
                 FRM_IDLE: begin
-                    if (reg_start && reg_cfg_legal) begin
+                    if (reg_start && frm_start_idle && reg_cfg_legal) begin
                         frm_state        <= FRM_SETUP;
                         frm_busy         <= 1'b1;
                         frm_dcu_ready    <= 1'b0;

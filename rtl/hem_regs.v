@@ -351,6 +351,7 @@ module hem_regs (
     wire                      reg_start_accept;
     wire                      reg_start_refuse;
     wire                      reg_start_busy;
+    reg                       reg_busy_last;
     wire [         IRQ_W-1:0] reg_irq_enable;
     wire [              31:0] reg_mode_shd;
     wire [  HEM_BUDGET_W-1:0] reg_budget_shd;
@@ -490,16 +491,18 @@ module hem_regs (
         && !(reg_mode_shd[MODE_UNFOLD] && (reg_mode_shd[MODE_ALIAS_MSB:MODE_ALIAS_LSB] != 2'd0)
         && ((reg_alias_shd == 16'd0) || (reg_step_bad != {S{1'b0}})));
 
-    // Pulse START and register the legality with it
-    // Both are registered, and the cycle that completes the CTRL write changes no shadow
+    // Pulse START and register the legality and the busy flag with it
+    // All are registered, and the cycle that completes the CTRL write changes no shadow
     // register, so the legality still matches the shadow copy when reg_start is seen.
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             reg_start     <= 1'b0;
             reg_cfg_legal <= 1'b0;
+            reg_busy_last <= 1'b0;
         end else begin
             reg_start <= reg_apb_write && (reg_word == REG_CTRL[11:2]) && pwdata[CTRL_START] && pstrb[0];
             reg_cfg_legal <= reg_legal_next;
+            reg_busy_last <= frm_busy;
         end
     end
 
@@ -652,10 +655,12 @@ module hem_regs (
 
     // Fold in a START that the frame controller has not acted on yet. The read
     // data of the access right after the CTRL write is taken in that cycle, and
-    // software polls BUSY there.
-    assign reg_start_accept = reg_start && reg_cfg_legal && !frm_busy;
-    assign reg_start_refuse = reg_start && !reg_cfg_legal && !frm_busy;
-    assign reg_start_busy = reg_start && frm_busy;
+    // software polls BUSY there. The START counts as busy when the block was busy in
+    // its access cycle, as the frame controller judges it, so a START that meets
+    // frame done reads as ignored although BUSY has cleared.
+    assign reg_start_busy = reg_start && (frm_busy || reg_busy_last);
+    assign reg_start_accept = reg_start && reg_cfg_legal && !reg_start_busy;
+    assign reg_start_refuse = reg_start && !reg_cfg_legal && !reg_start_busy;
 
     // Select the read data
     always @(*) begin

@@ -5,6 +5,7 @@ module hem_frame_ctrl_chk #(
 ) (
     input logic            clk,
     input logic            rst_n,
+    input logic            reg_start,
     input logic            frm_commit,
     input logic            frm_busy,
     input logic            frm_setup_start,
@@ -64,6 +65,23 @@ module hem_frame_ctrl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) frm_commit |=> !frm_commit)
   else $error("hem_frame_ctrl_chk: commit longer than one cycle in %m");
 
+  // Judge a START by the busy flag of its access cycle, one cycle before reg_start
+  a_start_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        reg_start && $past(frm_busy) |=> frm_err_busy && !frm_commit && !frm_err_config)
+  else $error("hem_frame_ctrl_chk: START in a busy access cycle not ignored in %m");
+
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        reg_start && !$past(frm_busy) && !frm_busy |=> !frm_err_busy)
+  else $error("hem_frame_ctrl_chk: START in an idle access cycle counted as busy in %m");
+
+  // Ignore a START whose access meets frame done
+  a_start_at_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        reg_start && $past(frm_done) |=> frm_err_busy && !frm_commit)
+  else $error("hem_frame_ctrl_chk: START in the frame-done cycle accepted in %m");
+
   // START outcomes are exclusive
   a_start_outcome :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
@@ -118,6 +136,7 @@ bind hem_frame_ctrl hem_frame_ctrl_chk #(
 ) u_hem_frame_ctrl_chk (
     .clk             (clk),
     .rst_n           (rst_n),
+    .reg_start       (reg_start),
     .frm_commit      (frm_commit),
     .frm_busy        (frm_busy),
     .frm_setup_start (frm_setup_start),

@@ -1253,6 +1253,87 @@ module hem_regs_tb;
     check("BUSY_ERR cleared by START", data[STATUS_BUSY_ERR], 0);
   endtask
 
+  // START with its access phase in the frame-done cycle (delta 0) or one cycle later (delta 1)
+  task automatic start_near_done(input int delta);
+    logic [31:0] busy_errors;
+    logic [31:0] data;
+    int          commits_before;
+    string       name;
+    name = $sformatf("START %0d cycles from frame done", delta);
+    read_reg(REG_ERR_BUSY, busy_errors);
+    write_reg(REG_IRQ_STATUS, 32'h7);
+    draw_plan(1'b0);
+    plan_manual_ego = 1'b1;
+    commits_before  = commits;
+    fork
+      begin
+        run_frame_stub();
+
+        // Run the frame that an accepted START begins
+        if (delta != 0) begin
+          plan_manual_ego = 1'b0;
+          draw_plan(1'b0);
+          run_frame_stub();
+        end
+      end
+      begin
+        write_reg(REG_CTRL, 32'h1);
+        repeat (3) @(posedge clk);
+        active_model = shadow_model;
+        do @(posedge clk); while (!frm_ego_valid);
+        @(posedge clk);
+
+        // Frame done follows the ego response by one cycle
+        if (delta != 0) begin
+          dma_ego_done <= 1'b1;
+          @(posedge clk);
+          dma_ego_done <= 1'b0;
+        end
+        psel    <= 1'b1;
+        penable <= 1'b0;
+        pwrite  <= 1'b1;
+        paddr   <= REG_CTRL;
+        pwdata  <= 32'h1;
+        pstrb   <= 4'hF;
+        if (delta == 0) dma_ego_done <= 1'b1;
+        @(negedge clk);
+        if (delta != 0) check({name, ": frame done in the setup phase"}, frm_done, 1);
+        @(posedge clk);
+        penable      <= 1'b1;
+        dma_ego_done <= 1'b0;
+        @(negedge clk);
+        check({name, ": access phase placed"}, pready && frm_done == (delta == 0), 1);
+        @(posedge clk);
+        psel    <= 1'b0;
+        penable <= 1'b0;
+        pwrite  <= 1'b0;
+
+        // The access right after the CTRL write shows the outcome
+        read_reg(REG_STATUS, data);
+        check({name, ": STATUS.BUSY"}, data[STATUS_BUSY], delta != 0);
+        check({name, ": STATUS.BUSY_ERR"}, data[STATUS_BUSY_ERR], delta == 0);
+      end
+    join
+    plan_manual_ego = 1'b0;
+    repeat (4) @(posedge clk);
+    check({name, ": commits"}, commits, commits_before + 1 + (delta != 0));
+    expect_reg({name, ": ERR_BUSY"}, REG_ERR_BUSY, busy_errors + (delta == 0));
+    read_reg(REG_IRQ_STATUS, data);
+    check({name, ": IRQ_STATUS.START_ERR"}, data[IRQ_START_ERR], delta == 0);
+    read_reg(REG_STATUS, data);
+    check({name, ": idle at the end"}, data[STATUS_BUSY], 0);
+    check({name, ": STATUS.BUSY_ERR at the end"}, data[STATUS_BUSY_ERR], delta == 0);
+    expect_reg({name, ": FRAME_COUNT"}, REG_FRAME_COUNT, frames_done);
+    if (delta != 0) check_results(name);
+  endtask
+
+  // START against frame done, either side of the frame-done cycle
+  task automatic test_start_at_done();
+    load_legal(3);
+    start_near_done(0);
+    start_near_done(1);
+  endtask
+
   // Interrupt status, enable and line
   task automatic test_interrupts();
     logic [31:0] data;
@@ -1483,6 +1564,8 @@ module hem_regs_tb;
     $display("interrupts: %0d passed, %0d failed", passed, failed);
     test_start_busy();
     $display("START while busy: %0d passed, %0d failed", passed, failed);
+    test_start_at_done();
+    $display("START at frame done: %0d passed, %0d failed", passed, failed);
     test_shadow_active();
     $display("shadow and active: %0d passed, %0d failed", passed, failed);
     test_reciprocals();
