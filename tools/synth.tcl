@@ -85,5 +85,5 @@ report_memories
 puts "== setup"
 report_worst_slack -max
 report_tns -max
-report_checks -path_count 20 -format end
+report_checks -path_count 5000 -format end
 report_checks -path_count 5
