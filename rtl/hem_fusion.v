@@ -162,6 +162,7 @@ module hem_fusion (
     wire [               FW-1:0] fus_fb_speed;
     wire [               FW-1:0] fus_fb_yaw;
     wire [ HEM_LDL_MAX_N*FW-1:0] fus_fallback;
+    wire [ HEM_LDL_MAX_N*FW-1:0] fus_post_x;
     reg  [    HEM_LDL_MAX_N-1:0] fus_held;
     wire [    HEM_LDL_MAX_N-1:0] fus_twist_held;
     wire [    HEM_LDL_MAX_N-1:0] fus_others_held;
@@ -174,6 +175,8 @@ module hem_fusion (
     wire                         fus_fast;
     wire                         fus_ahead;
     wire                         fus_predicted;
+    wire                         fus_open;
+    reg                          fus_mon_prior;
     wire [      HEM_MOUNT_W-1:0] fus_mon_mount_z;
     wire [    HEM_LDL_MAX_N-1:0] fus_mon_states;
     wire [          COUNT_W-1:0] fus_used_count;
@@ -209,7 +212,7 @@ module hem_fusion (
         .reg_min_speed      (reg_min_speed),
         .fus_vx             (fus_vx),
         .fus_vy             (fus_vy),
-        .fus_ldl_x          (fus_ldl_x),
+        .fus_ldl_x          (fus_post_x),
         .fus_ldl_inverse_out(fus_ldl_inverse_out),
         .fus_idle           (fus_idle),
         .fus_free           (fus_free),
@@ -296,7 +299,11 @@ module hem_fusion (
     // Count only the failures of states that enter the prediction
     assign fus_mon_mount_z = mount_of(reg_mount_z, fus_mon_sensor);
     assign fus_mon_states = fus_mon_mount_z == {HEM_MOUNT_W{1'b0}} ? PREDICT_FLAT : PREDICT_RAISED;
-    assign fus_predicted = reg_prior_valid || (fus_ldl_failed & fus_mon_states) == NO_STATES;
+    assign fus_open = (fus_ldl_failed & fus_mon_states) != NO_STATES;
+    assign fus_predicted = reg_prior_valid || !fus_open;
+
+    // Predict from the prior alone when the other sensors leave the twist open
+    assign fus_post_x = fus_mon_prior ? fus_fallback : fus_ldl_x;
 
     // Mount field of one sensor
     function [HEM_MOUNT_W-1:0] mount_of;
@@ -395,6 +402,7 @@ module hem_fusion (
             fus_mon_next    <= {HEM_SENSOR_W{1'b0}};
             fus_mon_update  <= 1'b0;
             fus_mon_publish <= 1'b0;
+            fus_mon_prior   <= 1'b0;
             fus_clear       <= 2'b00;
             fus_prog_start  <= 1'b0;
             fus_prog_entry  <= {FUS_PC_W{1'b0}};
@@ -426,9 +434,10 @@ module hem_fusion (
             end
 
             if (frm_commit) begin
-                fus_state <= ST_SETUP;
-                fus_next  <= {HEM_SENSOR_W{1'b0}};
-                fus_clear <= 2'b01;
+                fus_state     <= ST_SETUP;
+                fus_next      <= {HEM_SENSOR_W{1'b0}};
+                fus_clear     <= 2'b01;
+                fus_mon_prior <= 1'b0;
             end else begin
                 case (fus_state)
                     ST_SETUP: begin
@@ -561,6 +570,7 @@ module hem_fusion (
                             fus_prog_entry  <= P_POST;
                             fus_prog_sensor <= fus_mon_sensor;
                             fus_prog_bank   <= fus_mon_bank;
+                            fus_mon_prior   <= reg_prior_valid && fus_open;
                             fus_state       <= ST_POST;
                         end
                     end
@@ -582,6 +592,7 @@ module hem_fusion (
                         end
                     end
                     ST_NEXT: begin
+                        fus_mon_prior <= 1'b0;
                         if (fus_mon_more) begin
                             fus_mon_sensor <= fus_mon_next;
                             fus_mon_bank   <= !fus_mon_bank;

@@ -7,6 +7,7 @@ module hem_fusion_chk #(
     input logic             rst_n,
     input logic             frm_commit,
     input logic [      2:0] reg_sensor_count,
+    input logic             reg_prior_valid,
     input logic             ref_done,
     input logic [      2:0] ref_sensor,
     input logic             fus_done,
@@ -20,6 +21,7 @@ module hem_fusion_chk #(
     input logic             fus_ldl_ready,
     input logic             fus_ldl_done,
     input logic [      4:0] fus_held,
+    input logic             fus_mon_prior,
     input logic [      3:0] fus_state
 );
 
@@ -111,6 +113,12 @@ module hem_fusion_chk #(
       !fus_status[18] && !fus_status[20])
   else $error("hem_fusion_chk: vz or pitch rate flagged in 2-D mode in %m");
 
+  // The prior replaces the twist only for a monitor prediction
+  a_prior_in_monitor :
+  assert property (@(posedge clk) disable iff (!rst_n) fus_mon_prior |->
+      reg_prior_valid && fus_state inside {4'd11, 4'd12, 4'd13})
+  else $error("hem_fusion_chk: prior twist selected outside a monitor prediction in %m");
+
 endmodule
 
 bind hem_fusion hem_fusion_chk #(
@@ -120,6 +128,7 @@ bind hem_fusion hem_fusion_chk #(
     .rst_n           (rst_n),
     .frm_commit      (frm_commit),
     .reg_sensor_count(reg_sensor_count),
+    .reg_prior_valid (reg_prior_valid),
     .ref_done        (ref_done),
     .ref_sensor      (ref_sensor),
     .fus_done        (fus_done),
@@ -133,5 +142,6 @@ bind hem_fusion hem_fusion_chk #(
     .fus_ldl_ready   (fus_ldl_ready),
     .fus_ldl_done    (fus_ldl_done),
     .fus_held        (fus_held),
+    .fus_mon_prior   (fus_mon_prior),
     .fus_state       (fus_state)
 );

@@ -304,6 +304,30 @@ def vertical_frames(rng):
     return frames
 
 
+def centreline_frames(rng):
+    """Front and rear centreline sensors, the front one mis-mounted by 2 degrees.
+
+    Each sensor alone leaves yaw rate open, so with a prior both predictions come from
+    the prior and only the front sensor drifts; without one both averages hold.
+    """
+    frames = []
+    mounts = ((3584, 0, 512, 0x0000), (-1024, 0, 600, 0x8000))
+    for fit3d, prior, steps in ((0, 1, 6), (1, 1, 2), (0, 0, 2)):
+        for step in range(steps):
+            frame = Frame(f"centreline {'3d' if fit3d else '2d'} prior {prior} frame {step}",
+                          fit3d=fit3d, count=2, prior_valid=prior, prior_speed=25600,
+                          prior_yaw=1536, alpha_shift=2, monitor_thr=0x100)
+            for sensor, (x, y, z, yaw) in enumerate(mounts):
+                frame.mount_x[sensor] = x
+                frame.mount_y[sensor] = y
+                frame.mount_z[sensor] = z
+                frame.mount_yaw[sensor] = yaw
+            fill_sensors(frame, rng, (25.0, 0.0, 0.0, 1.5, 0.0), yaw_errors=[2.0, 0, 0, 0, 0, 0],
+                         noise=0.5)
+            frames.append(frame)
+    return frames
+
+
 def value_hex(value):
     return f"{emf.pack(value):011x}"
 
@@ -358,6 +382,7 @@ def main():
         if index == len(frames) and not boundary_added:
             frames += boundary_frames(rng, state)
             frames += vertical_frames(random.Random(options.seed + 1000))
+            frames += centreline_frames(random.Random(options.seed + 2000))
             boundary_added = True
     (options.out / "fusion_frames.txt").write_text("\n".join(lines) + "\n")
     print(f"fusion_vectors: {len(frames)} frames, {updates} monitor updates, in {options.out}")
