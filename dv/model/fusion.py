@@ -153,7 +153,7 @@ def input_mask(fields, vertical, members):
 
 
 def prediction_states(fields, sensor):
-    """States whose pivot must not fail for a prediction without a prior."""
+    """States whose failed pivot makes the prediction use the prior or none."""
     states = (1 << 0) | (1 << 1) | (1 << 3)
     if fields["mount_z"][sensor] != 0:
         states |= 1 << 4
@@ -275,9 +275,13 @@ def fuse_frame(cfg, sensors, monitor_state):
         x_other, failed_other, _ = emf.ldl_solve(STATES, matrix_other, rhs_other, fallback, held_other, False)
         step = {"others": others, "held": held_other, "x": x_other, "failed": failed_other, "error": None,
                 "updated": False}
-        if fields["prior_valid"] or not failed_other & prediction_states(fields, sensor):
+        # Predict from x' or, when it is open, from the prior
+        open_states = failed_other & prediction_states(fields, sensor)
+        predict = x_other if not open_states else fallback if fields["prior_valid"] else None
+        step["t"] = predict
+        if predict is not None:
             velocity = _get(sensors[sensor], "vel")
-            error, detail = monitor_error(jacobians[sensor], x_other, velocity, fields["min_speed"])
+            error, detail = monitor_error(jacobians[sensor], predict, velocity, fields["min_speed"])
             step.update(detail)
             if error is not None:
                 before = state.averages[sensor]

@@ -189,13 +189,25 @@ def monitor():
           f"front sensor error {result.monitor[0]['error']} binary-angle units against 1 degree")
     check(first == 4, f"front sensor flagged at frame {first}, expected 4 (ALPHA_SHIFT 2, MONITOR_THR 120)")
 
-    # Two centreline sensors see each other's error with the opposite sign
-    cfg = Config(2, prior=1, speed=30 * 1024, mounts=mounts[:2])
-    sensors = [make_sensor(rng, mount, twist, 0, turn=(DEG if index == 0 else 0.0))
-               for index, mount in enumerate(mounts[:2])]
-    result, _ = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
-    check(result.monitor[0]["error"] == -result.monitor[1]["error"] == 182,
+    # Check two centreline sensors against the prior alone
+    cfg = Config(2, prior=1, speed=30 * 1024, mounts=mounts[:2], alpha=2, thr=120)
+    state = fusion.new_monitor_state()
+    first = None
+    rear_flagged = False
+    for frame in range(1, 9):
+        sensors = [make_sensor(rng, mount, twist, 0, turn=(DEG if index == 0 else 0.0))
+                   for index, mount in enumerate(mounts[:2])]
+        state = fusion.commit_monitor(state, cfg)
+        result, state = fusion.fuse_frame(cfg, sensors, state)
+        if first is None and result.misaligned[0]:
+            first = frame
+        rear_flagged |= result.misaligned[1]
+    check(all(result.monitor[sensor]["t"] == result.fallback for sensor in (0, 1)),
+          "two centreline sensors: each predicts from the fallback twist")
+    check(result.monitor[0]["error"] == 182 and result.monitor[1]["error"] == 0,
           f"two centreline sensors: errors {result.monitor[0]['error']} and {result.monitor[1]['error']}")
+    check(first == 4 and not rear_flagged,
+          f"two centreline sensors: front flagged at frame {first}, expected 4, rear flagged {rear_flagged}")
 
     # Average of a constant error by the averaging rule
     average = 0
@@ -235,6 +247,15 @@ def monitor():
         step = result.monitor[0]
         check(step["failed"] == 0b10000 and step["updated"] == (height == 0),
               f"MOUNT_Z {height} with the others' pitch pivot failed: failed 0b{step['failed']:05b}, "
+              f"updated {step['updated']}")
+
+        # Replace the whole twist by the prior once a prediction state fails
+        cfg = Config(3, fit3d=1, prior=1, speed=20 * 1024, yaw=2 * 1024, mounts=mounts, min_speed=0)
+        result, _ = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
+        step = result.monitor[0]
+        expected = result.fallback if height else step["x"]
+        check(step["failed"] == 0b10000 and step["t"] == expected and step["updated"],
+              f"MOUNT_Z {height} with a prior: predicts from {'the prior' if height else 'the others'}, "
               f"updated {step['updated']}")
 
 

@@ -144,7 +144,12 @@ def monitor_regs(scene, options):
 
 
 def misalign_flow(script, options):
-    """Front centreline radar turned 1 degree from its MOUNT_YAW, then the mount corrected."""
+    """Front centreline radar turned from its MOUNT_YAW, then the mount corrected.
+
+    Each radar alone leaves the yaw rate open, so both predict from the prior. The
+    front one must be flagged exactly at the frame the averaging gives for the
+    turn and stay flagged, the rear one never.
+    """
     sequence = Sequence(script)
     seed = int(options.get("seed", "1"))
     frames = int(options.get("frames", "6"))
@@ -152,31 +157,42 @@ def misalign_flow(script, options):
     timing(script, options)
     first = {0: None, 1: None}
     expected_frame = None
+    # The front radar sees the world turned by minus the error
+    front_error = scenes_fusion.expected_error(-error_deg)
     for frame in range(1, frames + 1):
         scene = scenes_fusion.centreline(seed + 17 * frame, front_error=error_deg, **scene_overrides(options))
         alpha, threshold = monitor_regs(scene, options)
         if expected_frame is None:
-            # The front radar sees the world turned by minus the error
-            expected_frame = scenes_fusion.first_flag_frame(scenes_fusion.expected_error(-error_deg), alpha,
-                                                            threshold)
+            expected_frame = scenes_fusion.first_flag_frame(front_error, alpha, threshold)
+            if expected_frame is None or expected_frame > frames:
+                sequence.fail(f"{frames} frames are too few: ALPHA_SHIFT {alpha} and MONITOR_THR {threshold} flag "
+                              f"an error of {front_error} at frame {expected_frame}")
             script.add(f"note MONITOR_THR {threshold}, ALPHA_SHIFT {alpha}: MOUNT_MISALIGNED expected on the "
-                       f"front sensor from frame {expected_frame}")
-            print(f"prep_sequence: MOUNT_MISALIGNED expected on sensor 0 from frame {expected_frame}", flush=True)
+                       f"front sensor from frame {expected_frame}, never on the rear")
+            print(f"prep_sequence: MOUNT_MISALIGNED expected on sensor 0 from frame {expected_frame}, never on "
+                  f"sensor 1", flush=True)
         sequence.load(scene)
         result = run_scene_frame(sequence, scene)
+        fused = result.fusion
         for sensor in (0, 1):
-            if result.fusion.misaligned[sensor] and first[sensor] is None:
+            if fused.misaligned[sensor] and first[sensor] is None:
                 first[sensor] = frame
-        step = result.fusion.monitor.get(0, {})
-        if step.get("error") is None or abs(step["error"] - scenes_fusion.expected_error(-error_deg)) > 20:
-            sequence.fail(f"frame {frame}: front monitor error {step.get('error')} far from "
-                          f"{scenes_fusion.expected_error(-error_deg)}")
+
+        # Check the monitor step of each radar
+        for sensor, target in ((0, front_error), (1, 0)):
+            step = fused.monitor.get(sensor, {})
+            if step.get("t") != fused.fallback:
+                sequence.fail(f"frame {frame}: sensor {sensor} does not predict from the prior, failed pivots "
+                              f"0b{step.get('failed', 0):05b}")
+            if step.get("error") is None or abs(step["error"] - target) > 20:
+                sequence.fail(f"frame {frame}: sensor {sensor} monitor error {step.get('error')} far from {target}")
+        if fused.misaligned[1]:
+            sequence.fail(f"frame {frame}: rear sensor flagged, R_YAW_ERR {fused.yaw_err[1]}")
+        if first[0] is not None and not fused.misaligned[0]:
+            sequence.fail(f"frame {frame}: front sensor flag dropped after frame {first[0]}, R_YAW_ERR "
+                          f"{fused.yaw_err[0]}")
     if first[0] != expected_frame:
         sequence.fail(f"front sensor flagged first at frame {first[0]}, expected {expected_frame}")
-    if first[1] is not None:
-        print(f"prep_sequence: the rear sensor is flagged from frame {first[1]} as well, because its "
-              f"leave-one-out twist comes from the misaligned front sensor alone", flush=True)
-        script.add(f"note rear sensor flagged from frame {first[1]} by the specified leave-one-out rule")
 
     # Correct the front mount, whose average clears at START while the rear keeps its own
     if options.get("fix", "1") == "1":
@@ -202,6 +218,8 @@ def misalign_flow(script, options):
             check(script, scene, result)
             if result.fusion.misaligned[0]:
                 sequence.fail(f"frame {sequence.frame}: front sensor still flagged after its mount was corrected")
+            if result.fusion.misaligned[1]:
+                sequence.fail(f"frame {sequence.frame}: rear sensor flagged, R_YAW_ERR {result.fusion.yaw_err[1]}")
 
         # Check that a reset clears every average
         script.add("note reset clears R_YAW_ERR")
