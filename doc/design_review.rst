@@ -61,8 +61,12 @@ First review
      - The residual variance is taken over n - m degrees of freedom and floored
        at ``NOISE_VAR``, and a sensor below ``MIN_INLIERS`` is low-consensus and
        left out of fusion.
-     - ``top_lists_0123`` (lists of 0 to 3 detections) for the low-consensus rule. The variance floor is part of the refiner, which has not
-       been built.
+     - ``top_lists_0123`` (lists of 0 to 3 detections) for the low-consensus
+       rule, ``refine_m_2d``, ``refine_m_3d``, ``refine_m1_2d`` and
+       ``refine_m1_3d`` (lists of m and m + 1 detections), ``refine_noise_var_0``
+       and ``refine_zero_variance`` for the floor. Because ``MIN_INLIERS`` is at
+       least m + 1, a list of exactly m detections is low-consensus before
+       refinement and enters no fusion.
    * - On a short list with early stop, whether batch b + 1 is scored depends on
        whether the hypothesis FIFO had filled, so the result depends on timing.
        Budget 1 with a prior scores four hypotheses.
@@ -81,7 +85,8 @@ First review
      - minor
      - Fallback values come from the prior twist when it is valid, else zero,
        with the degenerate flag.
-     - Not built yet (fusion). The rule is in the specification.
+     - ``fus_low_consensus`` (every sensor low-consensus with a valid prior at
+       30 m/s gives the prior twist) and the fusion unit tests.
    * - Distinct read IDs would let bursts return out of order, changing the
        accepted ordinals and the sampled sets with bus timing.
      - minor
@@ -90,7 +95,8 @@ First review
    * - The multiplier and cycle budgets of the plan were too low.
      - minor (budget)
      - Budgets restated in the plan.
-     - ``top_latency`` measures 110,981 cycles at full size against the 150,000 of the requirements.
+     - ``top_latency`` measures 127,419 cycles at full size, refiner and
+       fusion included, against the 150,000 of the requirements.
 
 Second review
 -------------
@@ -133,9 +139,14 @@ Second review
        measured one, and the mount-yaw monitor reads about 0.
      - serious (missed flag)
      - Each sensor is compared with the twist solved without its own
-       information, unobservable states taken from the prior, and the average
-       is held when no such prediction exists.
-     - Not built yet (fusion). The rule is in the specification.
+       information. When the other sensors leave a state of the prediction
+       open, the prior twist is the prediction, and without a prior the average
+       is held. (Filling only the open state from the prior, the first form,
+       let the rear sensor of this case see the front sensor's error, which the
+       top-level test showed.)
+     - ``fus_misalign_front`` and ``fus_misalign_half_deg`` (the front sensor is
+       flagged, the rear never), ``fus_monitor_correct`` and
+       ``fus_monitor_correct_long`` (correct mounts are never flagged).
    * - Unfolding on and a valid prior of 0 m/s at a true 40 m/s. Every sample is
        unfolded against the wrong prior, no hypothesis near the truth is formed,
        and the sensor is lost when the prior is rejected.
@@ -143,3 +154,73 @@ Second review
      - With a valid prior, sets alternate in draw order between unfolding
        against the prior and the trial expansion.
      - ``top_wrong_prior`` (prior of 0 m/s at 40 m/s). Every sensor gets ``PRIOR_REJECTED`` and a winner at the true speed.
+
+Review of the refiner and fusion
+--------------------------------
+
+The bit-level rules of the refiner, the LDL engine, the solver number format and
+fusion were reviewed before their RTL was tested, by a reviewer who had the
+requirements, the plan and these sections only. The reviewer worked the cases
+below with the reference implementation of the number format.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 32 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - ``NOISE_VAR`` of 0 and a noise-free sensor. The residual sum is 0, the
+       information saturates, the pivots of the twist underflow and the twist
+       reads 0 without a flag.
+     - serious (wrong twist)
+     - The variance is floored at 1 as well as at ``NOISE_VAR``.
+     - ``refine_noise_var_0``, ``refine_zero_variance`` and the model's
+       ``refiner_zero_noise_floor`` check.
+   * - 3-D mode, every sensor fitted in 2-D, mount heights that differ. Pitch
+       rate passes its pivot on the vx rows alone and the twist carries a noisy,
+       unflagged pitch rate and a worse vx.
+     - serious (wrong twist)
+     - In 3-D mode vz and pitch rate are held when no sensor in the sum has
+       vertical information, shown in ``TWIST_STATUS`` and flagged degenerate.
+     - ``refine_vertical_pivot``, ``fus_tunnel_3d``, ``fus_tunnel_3d_6s`` and the
+       fusion unit scenes with unequal mount heights.
+   * - Two front-corner radars 1.6 m apart. Rounding each refined velocity to
+       2\ :sup:`-11` m/s before fusion gives yaw-rate errors up to 0.019 deg/s
+       against the float64 joint solve.
+     - serious (accuracy target)
+     - The information vector is built from the unrounded result of the last
+       pass.
+     - ``make accuracy`` (fused yaw rate, see the README's results).
+   * - 3-D mode without a prior, where the leave-one-out solve has no vertical
+       information. The vz pivot fails, so no prediction exists and the monitor
+       never updates.
+     - minor (missed flag)
+     - Only failures of the states that enter the prediction count.
+     - The fusion unit scenes without a prior in a 3-D tunnel.
+   * - 20 inliers at one quantized azimuth near the x axis. The rounding of
+       the products leaves a vy pivot just above 2\ :sup:`-10` of its diagonal,
+       and vy gets a large, finite correction.
+     - minor
+     - No change. The case needs inliers within about 2 degrees of each other
+       near the x axis, where the sensor is already flagged for its azimuth
+       span and its covariance shows the weak direction.
+     - Listed in the README's known issues.
+   * - The sign of ``R_YAW_ERR`` was not stated, and software that adds it to
+       ``MOUNT_YAW`` would double the error.
+     - minor
+     - The interface specification states that it estimates ``MOUNT_YAW`` minus
+       the actual yaw.
+     - ``fus_misalign_front`` compares the read-out with the model.
+   * - The LDL engine text said that every skipped instruction costs a cycle,
+       which contradicts its cycle table.
+     - minor (documentation)
+     - The text says that the inverse part of the program runs only on request.
+     - Documentation only.
+   * - The latency margin at the draw cap shrinks to a few percent if fusion
+       forms every sensor's terms after the last sensor.
+     - minor (budget)
+     - Fusion forms each sensor's terms when its refinement ends.
+     - ``top_latency``.
+
