@@ -104,7 +104,9 @@ module hem_dcu (
     reg        [HEM_SENSOR_W-1:0] dcu_sensor_d        [          1:ST_DIR-1];
 
     // Sensor-frame products, index 0 for ce ca and 1 for ce sa
-    reg signed [       DIR_W-1:0] dcu_ce_s24;
+    // Each column reads its own copy of the elevation cosine, kept apart in synthesis
+    (* keep *)
+    reg signed [       DIR_W-1:0] dcu_ce_s24          [                 0:1];
     reg signed [       DIR_W-1:0] dcu_azi_s24         [                 0:1];
     reg signed [       DIR_W-1:0] dcu_se_s24;
     reg signed [      FULL_W-1:0] dcu_dir_hh_s25      [                 0:1];
@@ -115,7 +117,10 @@ module hem_dcu (
     reg signed [   PRODUCT_W-1:0] dcu_dir_base_s26    [                 0:1];
     reg signed [     CROSS_W-1:0] dcu_dir_cross_s26   [                 0:1];
     reg signed [       DIR_W-1:0] dcu_se_s26;
-    reg signed [       DIR_W-1:0] dcu_us_s27          [            0:ROWS-1];
+    // Each product reads its own copy of the direction, kept apart in synthesis.
+    // One register for each column fed six multipliers and set a late path.
+    (* keep *)
+    reg signed [       DIR_W-1:0] dcu_us_s27          [         0:ENTRIES-1];
     reg        [       DIR_W-1:0] dcu_matrix_s27      [         0:ENTRIES-1];
 
     // Rotation, products in row order
@@ -301,7 +306,8 @@ module hem_dcu (
 
     // Round the CORDIC results
     always @(posedge clk) begin
-        dcu_ce_s24     <= round_trig(dcu_ce[CORDIC_W-1:CORDIC_SHIFT-1]);
+        dcu_ce_s24[0]  <= round_trig(dcu_ce[CORDIC_W-1:CORDIC_SHIFT-1]);
+        dcu_ce_s24[1]  <= round_trig(dcu_ce[CORDIC_W-1:CORDIC_SHIFT-1]);
         dcu_se_s24     <= round_trig(dcu_se[CORDIC_W-1:CORDIC_SHIFT-1]);
         dcu_azi_s24[0] <= round_trig(dcu_ca[CORDIC_W-1:CORDIC_SHIFT-1]);
         dcu_azi_s24[1] <= round_trig(dcu_sa[CORDIC_W-1:CORDIC_SHIFT-1]);
@@ -311,15 +317,15 @@ module hem_dcu (
     always @(posedge clk) begin
         for (col = 0; col < 2; col = col + 1) begin
             dcu_dir_hh_s25[col] <= times_high(
-                dcu_ce_s24[DIR_W-1:LOW_W], dcu_azi_s24[col][DIR_W-1:LOW_W]
+                dcu_ce_s24[col][DIR_W-1:LOW_W], dcu_azi_s24[col][DIR_W-1:LOW_W]
             );
             dcu_dir_hl_s25[col] <= times_low(
-                dcu_ce_s24[DIR_W-1:LOW_W], dcu_azi_s24[col][LOW_W-1:0]
+                dcu_ce_s24[col][DIR_W-1:LOW_W], dcu_azi_s24[col][LOW_W-1:0]
             );
             dcu_dir_lh_s25[col] <= times_low(
-                dcu_azi_s24[col][DIR_W-1:LOW_W], dcu_ce_s24[LOW_W-1:0]
+                dcu_azi_s24[col][DIR_W-1:LOW_W], dcu_ce_s24[col][LOW_W-1:0]
             );
-            dcu_dir_ll_s25[col] <= dcu_ce_s24[LOW_W-1:0] * dcu_azi_s24[col][LOW_W-1:0];
+            dcu_dir_ll_s25[col] <= dcu_ce_s24[col][LOW_W-1:0] * dcu_azi_s24[col][LOW_W-1:0];
         end
         dcu_se_s25 <= dcu_se_s24;
     end
@@ -369,9 +375,11 @@ module hem_dcu (
     end
 
     always @(posedge clk) begin
-        dcu_us_s27[0] <= $signed(dcu_dir_total[0][DIR_SHIFT+:DIR_W]);
-        dcu_us_s27[1] <= $signed(dcu_dir_total[1][DIR_SHIFT+:DIR_W]);
-        dcu_us_s27[2] <= dcu_se_s26;
+        for (row = 0; row < ROWS; row = row + 1) begin
+            dcu_us_s27[row*ROWS+0] <= $signed(dcu_dir_total[0][DIR_SHIFT+:DIR_W]);
+            dcu_us_s27[row*ROWS+1] <= $signed(dcu_dir_total[1][DIR_SHIFT+:DIR_W]);
+            dcu_us_s27[row*ROWS+2] <= dcu_se_s26;
+        end
         for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
             dcu_matrix_s27[entry] <= dcu_matrix_pick[entry*DIR_W+:DIR_W];
         end
@@ -383,16 +391,16 @@ module hem_dcu (
             for (col = 0; col < ROWS; col = col + 1) begin
                 entry = row * ROWS + col;
                 dcu_rot_hh_s28[entry] <= times_high(
-                    dcu_matrix_s27[entry][DIR_W-1:LOW_W], dcu_us_s27[col][DIR_W-1:LOW_W]
+                    dcu_matrix_s27[entry][DIR_W-1:LOW_W], dcu_us_s27[entry][DIR_W-1:LOW_W]
                 );
                 dcu_rot_hl_s28[entry] <= times_low(
-                    dcu_matrix_s27[entry][DIR_W-1:LOW_W], dcu_us_s27[col][LOW_W-1:0]
+                    dcu_matrix_s27[entry][DIR_W-1:LOW_W], dcu_us_s27[entry][LOW_W-1:0]
                 );
                 dcu_rot_lh_s28[entry] <= times_low(
-                    dcu_us_s27[col][DIR_W-1:LOW_W], dcu_matrix_s27[entry][LOW_W-1:0]
+                    dcu_us_s27[entry][DIR_W-1:LOW_W], dcu_matrix_s27[entry][LOW_W-1:0]
                 );
                 dcu_rot_ll_s28[entry] <=
-                    dcu_matrix_s27[entry][LOW_W-1:0] * dcu_us_s27[col][LOW_W-1:0];
+                    dcu_matrix_s27[entry][LOW_W-1:0] * dcu_us_s27[entry][LOW_W-1:0];
             end
         end
     end

@@ -124,15 +124,16 @@ module hem_refiner_lane (
     reg         [            INDEX_SUM_W-1:0] lan_index_sum_s3;
     /* verilator lint_on UNUSEDSIGNAL */
     reg         [                   SQ_W-1:0] lan_sq_s3;
-    reg         [                   RS_W-1:0] lan_rs_s3;
     reg         [           HEM_WEIGHT_W-1:0] lan_weight_s3;
-    reg         [               HEM_U3_W-1:0] lan_u_s3;
 
     reg         [               WEIGHT_W-1:0] lan_huber_s4;
     reg         [                   SQ_W-1:0] lan_sq_s4;
     reg         [           HEM_WEIGHT_W-1:0] lan_weight_s4;
 
+    wire        [                    Q_W-1:0] lan_q_product;
     reg         [                    Q_W-1:0] lan_q_s5;
+    (* keep *)
+    reg         [                    Q_W-1:0] lan_q_high_s5;
     reg         [                   SQ_W-1:0] lan_sq_s5;
 
     reg         [                S_LOW_W-1:0] lan_s_low_s6;
@@ -248,9 +249,7 @@ module hem_refiner_lane (
             lan_index_sum_s3 <= {1'b0, lan_kh_high_s2}
                 + {{(INDEX_SUM_W - T4_W) {1'b0}}, lan_kh_low_s2[KH_LOW_PROD_W-1:KH_SPLIT]};
             lan_sq_s3 <= lan_sq_s2;
-            lan_rs_s3 <= lan_rs_s2;
             lan_weight_s3 <= lan_weight_s2;
-            lan_u_s3 <= lan_u_s2;
         end
     end
 
@@ -269,10 +268,16 @@ module hem_refiner_lane (
     end
 
     // Stage 5: q = w h
+    // Each multiplier of stage 6 reads its own copy of q, and each of stage 4
+    // its own copies of u and r, all kept apart in synthesis. One shared q
+    // register fed 14 multipliers and set the latest path of the design.
+    assign lan_q_product = {1'b0, lan_weight_s4} * lan_huber_s4;
+
     always @(posedge clk) begin
         if (lan_valid[3]) begin
-            lan_q_s5  <= {1'b0, lan_weight_s4} * lan_huber_s4;
-            lan_sq_s5 <= lan_sq_s4;
+            lan_q_s5      <= lan_q_product;
+            lan_q_high_s5 <= lan_q_product;
+            lan_sq_s5     <= lan_sq_s4;
         end
     end
 
@@ -280,7 +285,7 @@ module hem_refiner_lane (
     always @(posedge clk) begin
         if (lan_valid[4]) begin
             lan_s_low_s6  <= lan_q_s5 * lan_sq_s5[SQ_SPLIT-1:0];
-            lan_s_high_s6 <= lan_q_s5 * {{(Q_W - SQ_HIGH_W) {1'b0}}, lan_sq_s5[SQ_W-1:SQ_SPLIT]};
+            lan_s_high_s6 <= lan_q_high_s5 * {{(Q_W - SQ_HIGH_W) {1'b0}}, lan_sq_s5[SQ_W-1:SQ_SPLIT]};
         end
     end
 
@@ -289,22 +294,38 @@ module hem_refiner_lane (
         for (gp = 0; gp < PAIRS; gp = gp + 1) begin : g_pair
             localparam integer ROW = (gp < 3) ? 0 : (gp < 5) ? 1 : 2;
             localparam integer COL = (gp < 3) ? gp : (gp < 5) ? gp - 2 : 2;
+            (* keep *)
+            reg        [ COS_W-1:0] row_s3;
+            (* keep *)
+            reg        [ COS_W-1:0] col_s3;
+            (* keep *)
+            reg        [   Q_W-1:0] q_s5;
             reg signed [  UU_W-1:0] uu_s4;
             reg        [ COS_W-1:0] m_s5;
             reg signed [TERM_W-1:0] term_s6;
             reg        [TERM_W-1:0] term_s7;
             reg        [TERM_W-1:0] term_s8;
 
+            // Copy the operands of this pair alone
+            always @(posedge clk) begin
+                if (lan_valid[1]) begin
+                    row_s3 <= lan_u_s2[ROW*COS_W+:COS_W];
+                    col_s3 <= lan_u_s2[COL*COS_W+:COS_W];
+                end
+                if (lan_valid[3]) begin
+                    q_s5 <= lan_q_product;
+                end
+            end
+
             always @(posedge clk) begin
                 if (lan_valid[2]) begin
-                    uu_s4 <= $signed(lan_u_s3[ROW*COS_W+:COS_W]) *
-                        $signed(lan_u_s3[COL*COS_W+:COS_W]);
+                    uu_s4 <= $signed(row_s3) * $signed(col_s3);
                 end
                 if (lan_valid[3]) begin
                     m_s5 <= $unsigned(hem_mul17_round(uu_s4));
                 end
                 if (lan_valid[4]) begin
-                    term_s6 <= $signed({1'b0, lan_q_s5}) * $signed(m_s5);
+                    term_s6 <= $signed({1'b0, q_s5}) * $signed(m_s5);
                 end
                 if (lan_valid[5]) begin
                     term_s7 <= $unsigned(term_s6);
@@ -319,6 +340,14 @@ module hem_refiner_lane (
 
         // Gradient terms q rnd(u_j r_w, 14), one pipeline per state
         for (gs = 0; gs < HEM_REF_STATES; gs = gs + 1) begin : g_state
+            (* keep *)
+            reg         [         COS_W-1:0] u_s3;
+            (* keep *)
+            reg         [          RS_W-1:0] rs_s3;
+            (* keep *)
+            reg         [           Q_W-1:0] q_s5;
+            (* keep *)
+            reg         [           Q_W-1:0] q_high_s5;
             reg signed  [          UR_W-1:0] ur_s4;
             reg         [          GR_W-1:0] gr_s5;
             reg         [ GR_LOW_PROD_W-1:0] low_s6;
@@ -334,10 +363,21 @@ module hem_refiner_lane (
 
             assign ur_biased = $unsigned(ur_s4) + {{(UR_W - GR_SHIFT) {1'b0}}, 1'b1, {(GR_SHIFT - 1) {1'b0}}};
 
+            // Copy the operands of this state alone
+            always @(posedge clk) begin
+                if (lan_valid[1]) begin
+                    u_s3  <= lan_u_s2[gs*COS_W+:COS_W];
+                    rs_s3 <= lan_rs_s2;
+                end
+                if (lan_valid[3]) begin
+                    q_s5      <= lan_q_product;
+                    q_high_s5 <= lan_q_product;
+                end
+            end
+
             always @(posedge clk) begin
                 if (lan_valid[2]) begin
-                    ur_s4 <= $signed(lan_u_s3[gs*COS_W+:COS_W]) *
-                        $signed({lan_rs_s3[RS_W-1], lan_rs_s3});
+                    ur_s4 <= $signed(u_s3) * $signed({rs_s3[RS_W-1], rs_s3});
                 end
                 if (lan_valid[3]) begin
                     gr_s5 <= ur_biased[GR_SHIFT+:GR_W];
@@ -351,8 +391,8 @@ module hem_refiner_lane (
 
             always @(posedge clk) begin
                 if (lan_valid[4]) begin
-                    low_s6  <= lan_q_s5 * gr_s5[GR_SPLIT-1:0];
-                    high_s6 <= $signed({1'b0, lan_q_s5}) * high_factor;
+                    low_s6  <= q_s5 * gr_s5[GR_SPLIT-1:0];
+                    high_s6 <= $signed({1'b0, q_high_s5}) * high_factor;
                 end
             end
 

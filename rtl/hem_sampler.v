@@ -450,6 +450,10 @@ module hem_sampler (
     reg                 smp_x0_eos;
     reg [  3*IDX_W-1:0] smp_x0_idx;
     reg [    3*U_W-1:0] smp_x0_u;
+    // A second copy of the set, kept apart in synthesis, so that every cosine
+    // register loads one multiplier
+    (* keep *)
+    reg [    3*U_W-1:0] smp_x0_u_copy;
     reg [    3*D_W-1:0] smp_x0_d;
     reg [HEM_COS_W-1:0] smp_x0_uz1;
 
@@ -471,10 +475,12 @@ module hem_sampler (
             smp_x0_idx <= smp_fm_idx[FETCH_LAT];
             if (smp_3d) begin
                 smp_x0_u   <= {smp_ret_u, smp_asm_u1, smp_asm_u0};
+                smp_x0_u_copy <= {smp_ret_u, smp_asm_u1, smp_asm_u0};
                 smp_x0_d   <= {smp_ret_d, smp_asm_d1, smp_asm_d0};
                 smp_x0_uz1 <= smp_asm_u1[ENT_UZ_LSB+:HEM_COS_W];
             end else begin
                 smp_x0_u   <= {{U_W{1'b0}}, smp_ret_u, smp_asm_u0};
+                smp_x0_u_copy <= {{U_W{1'b0}}, smp_ret_u, smp_asm_u0};
                 smp_x0_d   <= {{D_W{1'b0}}, smp_ret_d, smp_asm_d0};
                 smp_x0_uz1 <= {HEM_COS_W{1'b0}};
             end
@@ -487,10 +493,20 @@ module hem_sampler (
     wire signed [  HEM_COS_W-1:0] smp_uz0 = $signed(smp_x0_u[0*U_W+ENT_UZ_LSB+:HEM_COS_W]);
     wire signed [  HEM_COS_W-1:0] smp_ux1 = $signed(smp_x0_u[1*U_W+ENT_UX_LSB+:HEM_COS_W]);
     wire signed [  HEM_COS_W-1:0] smp_uy1 = $signed(smp_x0_u[1*U_W+ENT_UY_LSB+:HEM_COS_W]);
-    wire signed [  HEM_COS_W-1:0] smp_uz1 = $signed(smp_x0_u[1*U_W+ENT_UZ_LSB+:HEM_COS_W]);
     wire signed [  HEM_COS_W-1:0] smp_ux2 = $signed(smp_x0_u[2*U_W+ENT_UX_LSB+:HEM_COS_W]);
     wire signed [  HEM_COS_W-1:0] smp_uy2 = $signed(smp_x0_u[2*U_W+ENT_UY_LSB+:HEM_COS_W]);
     wire signed [  HEM_COS_W-1:0] smp_uz2 = $signed(smp_x0_u[2*U_W+ENT_UZ_LSB+:HEM_COS_W]);
+
+    // Read the copy for the first factor of p02 and both factors of p12
+    wire signed [  HEM_COS_W-1:0] smp_ux0_copy = $signed(smp_x0_u_copy[0*U_W+ENT_UX_LSB+:HEM_COS_W]);
+    wire signed [  HEM_COS_W-1:0] smp_uy0_copy = $signed(smp_x0_u_copy[0*U_W+ENT_UY_LSB+:HEM_COS_W]);
+    wire signed [  HEM_COS_W-1:0] smp_uz0_copy = $signed(smp_x0_u_copy[0*U_W+ENT_UZ_LSB+:HEM_COS_W]);
+    wire signed [  HEM_COS_W-1:0] smp_ux1_copy = $signed(smp_x0_u_copy[1*U_W+ENT_UX_LSB+:HEM_COS_W]);
+    wire signed [  HEM_COS_W-1:0] smp_uy1_copy = $signed(smp_x0_u_copy[1*U_W+ENT_UY_LSB+:HEM_COS_W]);
+    wire signed [  HEM_COS_W-1:0] smp_uz1_copy = $signed(smp_x0_u_copy[1*U_W+ENT_UZ_LSB+:HEM_COS_W]);
+    wire signed [  HEM_COS_W-1:0] smp_ux2_copy = $signed(smp_x0_u_copy[2*U_W+ENT_UX_LSB+:HEM_COS_W]);
+    wire signed [  HEM_COS_W-1:0] smp_uy2_copy = $signed(smp_x0_u_copy[2*U_W+ENT_UY_LSB+:HEM_COS_W]);
+    wire signed [  HEM_COS_W-1:0] smp_uz2_copy = $signed(smp_x0_u_copy[2*U_W+ENT_UZ_LSB+:HEM_COS_W]);
 
     wire signed [  HEM_COS_W-1:0] smp_uz1_3d = $signed(smp_x0_uz1);
 
@@ -526,12 +542,12 @@ module hem_sampler (
         smp_p01x   <= smp_ux0 * smp_ux1;
         smp_p01y   <= smp_uy0 * smp_uy1;
         smp_p01z   <= smp_uz0 * smp_uz1_3d;
-        smp_p02x   <= smp_ux0 * smp_ux2;
-        smp_p02y   <= smp_uy0 * smp_uy2;
-        smp_p02z   <= smp_uz0 * smp_uz2;
-        smp_p12x   <= smp_ux1 * smp_ux2;
-        smp_p12y   <= smp_uy1 * smp_uy2;
-        smp_p12z   <= smp_uz1 * smp_uz2;
+        smp_p02x   <= smp_ux0_copy * smp_ux2;
+        smp_p02y   <= smp_uy0_copy * smp_uy2;
+        smp_p02z   <= smp_uz0_copy * smp_uz2;
+        smp_p12x   <= smp_ux1_copy * smp_ux2_copy;
+        smp_p12y   <= smp_uy1_copy * smp_uy2_copy;
+        smp_p12z   <= smp_uz1_copy * smp_uz2_copy;
     end
 
     // Spread check stage 2: exact dot products

@@ -311,6 +311,7 @@ module hem_solver_cramer (
     (* keep = "true" *)reg [3*B_W-1:0] slv_q2_b_copy;
     (* keep = "true" *)reg [  C_W-1:0] slv_q2_c_copy [0:2];
     (* keep = "true" *)reg [  C_W-1:0] slv_q2_c0_det;
+    (* keep = "true" *)reg [COS_W-1:0] slv_q2_u0c_low;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -331,13 +332,14 @@ module hem_solver_cramer (
         slv_q2_c1  <= slv_c1;
         slv_q2_c2  <= slv_c2;
 
-        // Copies for the cross products and the determinant term, so that each
+        // Copies for the cross products and the determinant terms, so that each
         // operand loads one multiplier
         slv_q2_b_copy    <= slv_q1_b;
         slv_q2_c_copy[0] <= slv_c0;
         slv_q2_c_copy[1] <= slv_c1;
         slv_q2_c_copy[2] <= slv_c2;
         slv_q2_c0_det    <= slv_c0;
+        slv_q2_u0c_low   <= slv_q1_u0c;
     end
 
     // Partial products of b[j] C[j][c] and u[0][c] C[0][c], b and C split at bit 18
@@ -418,7 +420,7 @@ module hem_solver_cramer (
         slv_q3_dl <= $signed(
             {1'b0, slv_q2_c0_det[17:0]}
         ) * $signed(
-            {slv_q2_u0c[COS_W-1], slv_q2_u0c}
+            {slv_q2_u0c_low[COS_W-1], slv_q2_u0c_low}
         );
     end
 
