@@ -49,11 +49,11 @@ ELAB_FILES ?= rtl/hem_top.f
 
 COVERAGE_MIN ?= 90
 
-.PHONY: mutant-proofs model-test robustness help lint lint-unit filelist-check test test-long elab elab-unit coverage formal mutants synth pnr clean
+.PHONY: mutant-proofs model-test robustness accuracy help lint lint-unit filelist-check test test-long elab elab-unit coverage formal mutants synth pnr clean
 
 help:
-	@echo "CI runs: make lint elab mutants test"
-	@echo "Targets: lint lint-unit UNIT=m test test-long elab elab-unit UNIT=m coverage formal mutants synth pnr clean filelist-check"
+	@echo "CI runs: make lint elab mutants test coverage formal"
+	@echo "Targets: lint lint-unit UNIT=m test test-long elab elab-unit UNIT=m coverage formal mutants mutant-proofs robustness accuracy synth pnr clean filelist-check"
 
 # Compare file lists with the files on disk
 filelist-check:
@@ -107,10 +107,15 @@ test: model-test
 # Self-checks of the reference model, independent of the RTL
 model-test:
 	$(PYTHON) dv/model/selftest.py
+	$(PYTHON) dv/model/fusion_selftest.py
 
-# Requirement figures measured on the model over generated scenes
+# Ego-speed and label figures of the RTL and the model over generated scenes, 50 frames per simulation
 robustness:
-	$(PYTHON) dv/model/robustness.py --count 500
+	$(PYTHON) dv/model/robustness.py --count 500 --batch 50 --jobs 2 --out build/robustness
+
+# Fixed-point error of the RTL against float64 least squares over generated scenes
+accuracy:
+	$(PYTHON) dv/model/accuracy.py --count 500 --jobs $(JOBS) --out build/accuracy
 
 test-long:
 	$(PYTHON) dv/run_tests.py --group long --sim $(SIM) -j $(JOBS)
@@ -128,44 +133,59 @@ elab-unit:
 	@printf '+incdir+rtl/include\n-y rtl\n+libext+.v\nrtl/%s.v\n' "$(UNIT)" > build/elab/$(UNIT).f
 	@$(MAKE) --no-print-directory elab ELAB_TOP=$(UNIT) ELAB_FILES=build/elab/$(UNIT).f
 
-# Line and branch coverage of the ci tests
+# Line and branch coverage and the plan's cover points over the ci tests
+COVERAGE_DIR   ?= build/coverage
+COVERAGE_TESTS  = $(or $(HEM_TEST_DIR),build/tests)
 coverage:
-	@rm -rf build/coverage && mkdir -p build/coverage
-	@status=0; \
-	$(PYTHON) dv/run_tests.py --group ci --sim verilator --coverage -j $(JOBS) || status=1; \
-	names=$$($(PYTHON) dv/run_tests.py --group ci --list | awk '{print $$2}'); \
+	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
+	@status=0; tests=$(COVERAGE_TESTS); \
+	echo "coverage: ci tests in Verilator, test folder $$tests"; \
+	HEM_TEST_DIR=$$tests $(PYTHON) dv/run_tests.py --group ci --sim verilator --coverage -j $(JOBS) \
+	    || { echo "coverage: a test failed or did not run"; status=1; }; \
+	names=$$(HEM_TEST_DIR=$$tests $(PYTHON) dv/run_tests.py --group ci --list | awk '{print $$2}') || names=""; \
+	[ -n "$$names" ] || { echo "coverage: no ci test listed"; exit 1; }; \
+	known=$$(sed -e 's/#.*//' dv/tests/known_failures.txt 2>/dev/null | awk 'NF {print $$1}') || known=""; \
 	data=(); \
 	for name in $$names; do \
-	    if [ -f build/tests/$$name/coverage.dat ]; then data+=(build/tests/$$name/coverage.dat); \
+	    if [ -s $$tests/$$name/coverage.dat ]; then data+=($$tests/$$name/coverage.dat); \
+	    elif grep -qxF "$$name" <<< "$$known"; then echo "coverage: no data from $$name, a known failure"; \
 	    else echo "coverage: no data from $$name"; status=1; fi; \
 	done; \
 	[ $${#data[@]} -gt 0 ] || { echo "coverage: no coverage data"; exit 1; }; \
-	verilator_coverage --write build/coverage/merged.dat "$${data[@]}"; \
-	verilator_coverage --annotate build/coverage/annotated --annotate-min 1 build/coverage/merged.dat > /dev/null; \
+	echo "coverage: merging $${#data[@]} data files"; \
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat "$${data[@]}" || exit 1; \
+	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $(COVERAGE_DIR)/merged.dat > /dev/null || exit 1; \
 	for kind in line branch; do \
-	    verilator_coverage --filter-type $$kind build/coverage/merged.dat > build/coverage/$$kind.txt; \
+	    verilator_coverage --filter-type $$kind $(COVERAGE_DIR)/merged.dat > $(COVERAGE_DIR)/$$kind.txt || exit 1; \
 	    figure=$$(awk -v kind=$$kind '$$1 == kind { gsub(/[()%]/, ""); split($$4, part, "/"); \
-	        if (part[2] > 0) printf "%.1f %s %s", 100 * part[1] / part[2], part[1], part[2] }' build/coverage/$$kind.txt); \
+	        if (part[2] > 0) printf "%.1f %s %s", 100 * part[1] / part[2], part[1], part[2] }' $(COVERAGE_DIR)/$$kind.txt); \
 	    if [ -z "$$figure" ]; then echo "coverage: no $$kind points in the report"; status=1; continue; fi; \
 	    read -r percent hit total <<< "$$figure"; \
-	    echo "coverage: $$kind $$percent% ($$hit of $$total), threshold $(COVERAGE_MIN)%" | tee -a build/coverage/summary.txt; \
+	    echo "coverage: $$kind $$percent% ($$hit of $$total), threshold $(COVERAGE_MIN)%" | tee -a $(COVERAGE_DIR)/summary.txt; \
 	    awk -v p=$$percent -v t=$(COVERAGE_MIN) 'BEGIN { exit !(p >= t) }' || status=1; \
 	done; \
-	echo "coverage: annotated sources in build/coverage/annotated"; \
+	$(PYTHON) dv/coverage/cover_report.py $(COVERAGE_DIR)/merged.dat --sources rtl/hem_top.f \
+	    --out $(COVERAGE_DIR)/cover_points.txt --files-out $(COVERAGE_DIR)/files.txt || status=1; \
+	echo "coverage: annotated sources in $(COVERAGE_DIR)/annotated"; \
+	if [ $$status -eq 0 ]; then echo "coverage: passed"; else echo "coverage: FAILED"; fi; \
 	exit $$status
 
-# Proofs
+# Proofs, each job under a wall-clock limit, JOBS at a time
+FORMAL_DIR     ?= build/formal
+FORMAL_TIMEOUT ?= 1800
 formal:
-	@mkdir -p build/formal
+	@rm -rf $(FORMAL_DIR) && mkdir -p $(FORMAL_DIR)
 	@jobs=$$(ls dv/formal/*.sby 2>/dev/null || true); \
 	[ -n "$$jobs" ] || { echo "formal: no dv/formal/*.sby"; exit 1; }; \
-	status=0; \
-	for job in $$jobs; do \
-	    name=$$(basename $$job .sby); \
-	    if sby -f -d build/formal/$$name $$job > build/formal/$$name.log 2>&1; then echo "formal: $$name proved"; \
-	    else echo "formal: $$name NOT proved (see build/formal/$$name.log)"; status=1; fi; \
-	done; \
-	exit $$status
+	echo "formal: $$(echo $$jobs | wc -w) jobs, $(JOBS) at a time"; \
+	printf '%s\n' $$jobs | xargs -P $(JOBS) -I{} bash -c ' \
+	    job={}; name=$$(basename $$job .sby); log=$(FORMAL_DIR)/$$name.log; start=$$(date +%s); \
+	    timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_DIR)/$$name $$job > $$log 2>&1; code=$$?; \
+	    took=$$(( $$(date +%s) - start )); \
+	    if [ $$code -eq 0 ] && grep -q "DONE (PASS, rc=0)" $$log; then echo "formal: $$name proved ($$took s)"; \
+	    elif [ $$code -eq 124 ]; then echo "formal: $$name TIMED OUT after $(FORMAL_TIMEOUT) s (see $$log)"; exit 1; \
+	    else echo "formal: $$name NOT proved, $$(grep -o "DONE ([A-Z]*, rc=[0-9]*)" $$log | tail -1) (see $$log)"; exit 1; fi' \
+	    && echo "formal: passed" || { echo "formal: FAILED"; exit 1; }
 
 # Planted faults in copies of the tree
 mutants:

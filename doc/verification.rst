@@ -91,20 +91,184 @@ labeler, residual lane and controller (``hem_scorer_*``, ``hem_labeler_*``,
 Cover points
 ------------
 
-The following must each be reached by the ci group. They are read from the
-coverage data of ``make coverage``, which is not yet part of CI.
+``make coverage`` runs the ci group in Verilator with line, branch and user
+coverage, merges the data of every test and fails when a test fails or leaves
+no data, when lines or branches of the RTL fall below 90 %, or when a cover
+point of the plan is missing from the data or has no hit. It reads the data
+from the test folder that the runner used (``build/tests``, or
+``HEM_TEST_DIR`` when set) and writes the merged data, the figures, the
+annotated sources, the figures of each file and the cover-point table to
+``build/coverage/``.
 
-* every label class, unfolding indices of both signs and the out-of-range
-  index,
-* early stop taken, budget exhausted, supply exhausted with a partial batch and
-  with an empty batch,
-* prior accepted and rejected, a winner from each tracker,
-* a set dropped by a slot giving up, by the spread check and by the
-  conditioning test,
-* a random read colliding with a fit scan,
-* both halves in every state, loading overlapping fitting,
-* every failure code, every AXI error case, 16 reads outstanding,
-* every illegal-configuration rule.
+Testbenches, checkers and the memory models of ``rtl/macros/`` are excluded
+from the line and branch figures, each exclusion with its reason in
+``dv/coverage/exclusions.vlt``. Everything else under ``rtl/`` counts,
+including the constant tables that are generated into ``rtl/include/``. The
+merged data keeps a unit's points once for its unit testbench and once for
+the top level, so a line reached in only one of them counts once as hit and
+once as missed, and the figure errs low.
+
+Each cover point is a named ``cover property`` in a cover module bound to a
+unit (``dv/checkers/hem_cover_*.sv``), written on the unit's port signals so
+that it does not depend on the unit's internals. Where an event does not show
+at one port, the cover module counts handshakes over the fit or the frame.
+The cover modules are listed in ``dv/checkers/checkers.f``, so they are
+bound in every top-level test. ``dv/coverage/cover_points.txt`` lists every
+point of the plan and ``dv/coverage/cover_report.py`` prints its hit count
+from the merged data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Plan item
+     - Cover points and how they are read
+   * - Every label class, unfolding indices of both signs and the
+       out-of-range index
+     - ``hem_cover_labeler``: the class and ``UNFOLD`` field of every label
+       handed to the DMA, padding lanes past ``COUNT`` left out.
+   * - Early stop, budget exhausted, supply exhausted with a partial batch
+       and with an empty batch
+     - ``hem_cover_hypctl``: hypotheses taken from the solver and sent in
+       batches are counted over a fit. An early stop is a ``hyp_fit_stop``
+       before the end-of-supply marker with fewer than ``BUDGET`` hypotheses
+       sent. Batches fill in fours from the start of the fit, so at the
+       marker a count taken that is not a multiple of four leaves a partial
+       batch, and a multiple of four leaves an empty one.
+   * - Prior accepted and rejected, a winner from each tracker
+     - ``hem_cover_hypctl``: ``hyp_res_flags`` of a fitted sensor. The winner
+       is the in-envelope best exactly when the prior is valid and accepted,
+       and the overall best when it is rejected or not valid.
+   * - A set dropped by a slot giving up, by the spread check and by the
+       conditioning test
+     - ``hem_cover_sampler`` counts random reads, m per attempt that passes
+       its slots, against 4 ``BUDGET`` attempts and the sets delivered, at an
+       end-of-supply marker of a fit that was not stopped.
+       ``hem_cover_solver`` counts sets taken against sets that gave a
+       hypothesis, the prior left out.
+   * - A random read colliding with a fit scan
+     - ``hem_cover_store``: ``smp_rd_valid`` and ``scr_scan_valid`` in one
+       cycle.
+   * - Both halves in every state, loading overlapping fitting
+     - ``hem_cover_store``: ``sto_half_state``, each half in each of the five
+       states, and one half LOADING while the other is FITTING, both ways.
+   * - Every failure code
+     - ``hem_cover_store``: ``ing_meta_fail`` at ``dcu_ent_end`` (none,
+       descriptor, read).
+   * - Every AXI error case, 16 reads outstanding
+     - ``hem_cover_dma``: an error response on the descriptor burst, on the
+       first and a later burst of a list, on the last beat of a burst, a list
+       burst drained after an error, a list ending with its read error, a
+       write error on a label burst and on the ego record, and 16 read bursts
+       in flight.
+   * - Every illegal-configuration rule
+     - ``hem_cover_regs`` follows the shadow registers from the APB writes and
+       covers a refused START that breaks exactly one rule, for each of the
+       twelve rules, and a legal START. An assertion checks that
+       ``reg_cfg_legal`` agrees with the rules at every START.
+   * - Refiner: a pivot failure in a pass, a sensor low-consensus after
+       refinement, a usable sensor
+     - ``hem_cover_refiner``: ``ref_done`` with ``ref_usable``, with
+       ``LOW_CONSENSUS`` in ``ref_flags``, with a held state in ``ref_fixed``,
+       and without refinement. ``hem_cover_refiner_solve``: a pass of the
+       solve with a held state.
+   * - Fusion: no usable sensor, a failed twist pivot, a monitor update, a
+       monitor hold, ``MOUNT_MISALIGNED`` set
+     - ``hem_cover_fusion``: ``fus_status`` at ``fus_done`` (``TWIST_VALID``
+       clear, or set with a held state), ``fus_misaligned``, and the
+       monitor's ``fus_mon_update`` against the sensors usable in the frame.
+       A hold is a usable sensor whose average was not updated.
+
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys job in ``dv/formal/``, ``JOBS`` at a
+time, each under a wall-clock limit (``FORMAL_TIMEOUT``, 1,800 s). A job
+passes only when SymbiYosys reports PASS. A failed, undecided, timed-out or
+erroring job fails the target. Each job wraps one unit in a proof module
+(``*_prop.sv``) that assumes the hand-over rules of its neighbours from the
+microarchitecture specification and asserts the unit's own. Every asserted
+property is also a concurrent assertion in a bound checker, so it runs in
+every simulation: in the unit's checker, or in ``hem_cover_proofs.sv`` for
+the few that the unit checkers do not state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 14 46
+
+   * - Job
+     - Properties
+     - Size and depth
+     - What the depth covers
+   * - ``hem_fifo``
+     - Level, full and empty against a reference queue, data order
+     - WIDTH 3, DEPTH 4, unbounded
+     - Every reachable state at this size. Other widths and depths are
+       covered by simulation only.
+   * - ``hem_store``
+     - One half per role, writes only into the LOADING half, reads only by
+       the owner, no read and write of a half in one cycle, sensor s in half
+       s mod 2, ready flags, legal state steps
+     - Unbounded, RAM read data free
+     - Every reachable state of the ownership logic, for any sequence of
+       loads, takes, label starts and frame starts that the neighbours'
+       rules allow.
+   * - ``hem_dma_rd``
+     - Fixed ARID and attributes, address held until accepted, at most 16
+       beats, no 4 KB crossing, at most 16 bursts outstanding, quiet in reset
+     - Bounded, 30 cycles from reset
+     - A frame start, the descriptor burst and list bursts. 16 bursts in
+       flight are first reached at cycle 24, so the outstanding limit is
+       exercised, and addresses and counts are free, so bursts start at any
+       offset in a 4 KB page. Left out: anything after cycle 30, such as the
+       end of a long list, the end of a frame and a second frame.
+   * - ``hem_dma_wr``
+     - Fixed AWID and attributes, address and data held until accepted, at
+       most 16 beats, no 4 KB crossing, data only for an announced burst,
+       WLAST on the last beat, quiet in reset
+     - Bounded, 18 cycles from reset
+     - A label job from its start through its first bursts, with a burst
+       that meets its address early (cycle 6). Left out: a complete 16-beat
+       burst, first reached at cycle 21. Depth 24 did not finish in 10
+       minutes with either solver, so WLAST and the length of a full burst
+       are checked only by the simulation checkers.
+   * - ``hem_hypctl``
+     - At most ``BUDGET`` hypotheses scored, at most two batches in flight,
+       the fit ends within 24 cycles of the end-of-supply marker
+     - ``BUDGET`` at most 6, bounded, 30 cycles from reset
+     - One fit from the take to the stop. The end of a fit after the marker
+       is first reached at cycle 24. The refiner inputs are left free, so the
+       properties hold whatever the refiner does. Left out: a second
+       sensor's fit, and budgets above 6, which only lengthen the same batch
+       loop.
+   * - ``hem_labeler``
+     - Busy flag, one write start before the first beat with the job's
+       fields, one beat per four records, lab_done after the last beat, a
+       label gated exactly when its record was not accepted, zero padding
+     - ``COUNT`` at most 12, bounded, 24 cycles from reset, residual results
+       free
+     - A whole job of up to three beats. A job of 10 records ends at cycle
+       19. The residual results of the 16 lanes are free values, so every
+       class decision is covered and the solver skips the multipliers.
+       Left out: a job that follows another and counts above 12, which
+       repeat the same beat loop.
+   * - ``hem_sampler``
+     - Indices distinct and below A, enough entries for a set, ordinals from
+       0, at most 4 ``BUDGET`` sets and reads, nothing after the marker,
+       nothing between fits
+     - A at most 5, ``BUDGET`` at most 2, bounded, 26 cycles from reset,
+       products free
+     - The first set is delivered at cycle 19 and the marker after two sets
+       at cycle 24. Every product of the sampler is a free value, so every
+       spread decision is covered. Left out: a slot that gives up after 16
+       candidates and a fit that uses all 4 ``BUDGET`` attempts, which need
+       more cycles than the depth.
+
+Each bounded depth was checked by running the same job in cover mode. The
+cover statements of every proof module are reached within its depth, except
+the full burst of ``hem_dma_wr``. An unbounded proof (``abc pdr``) did not
+close for ``hem_labeler`` in 15 minutes or for ``hem_dma_wr`` in 10, so both
+stay bounded.
 
 Not yet built
 -------------

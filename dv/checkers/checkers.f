@@ -15,3 +15,13 @@ dv/checkers/hem_refiner_chk.sv
 dv/checkers/hem_ldl_chk.sv
 dv/checkers/hem_fusion_chk.sv
 dv/checkers/hem_fusion_engine_chk.sv
+dv/checkers/hem_cover_dma.sv
+dv/checkers/hem_cover_fusion.sv
+dv/checkers/hem_cover_hypctl.sv
+dv/checkers/hem_cover_labeler.sv
+dv/checkers/hem_cover_proofs.sv
+dv/checkers/hem_cover_refiner.sv
+dv/checkers/hem_cover_regs.sv
+dv/checkers/hem_cover_sampler.sv
+dv/checkers/hem_cover_solver.sv
+dv/checkers/hem_cover_store.sv

@@ -1,4 +1,6 @@
 # Labeler order and beat count, COUNT at most 12, bounded model check of depth 24 cycles from reset
+# The residual results of the 16 lanes are cut to free values, because no property depends on them
+# and their multipliers stall the solver once labels come out
 [options]
 mode bmc
 depth 24
@@ -8,6 +10,9 @@ smtbmc bitwuzla
 
 [script]
 read_slang hem_add_cs.v hem_csa.v hem_residual.v hem_labeler.v hem_labeler_prop.sv --top hem_labeler_prop
+hierarchy -top hem_labeler_prop
+select -assert-count 48 w:*.u_residual.out_residual w:*.u_residual.out_unfold w:*.u_residual.out_in_range
+cutpoint w:*.u_residual.out_residual w:*.u_residual.out_unfold w:*.u_residual.out_in_range
 prep -top hem_labeler_prop
 
 [files]

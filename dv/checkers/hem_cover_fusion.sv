@@ -1,0 +1,62 @@
+// Fusion cover points
+
+module hem_cover_fusion (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        frm_commit,
+    input logic [ 2:0] reg_sensor_count,
+    input logic        ref_done,
+    input logic [ 2:0] ref_sensor,
+    input logic        ref_usable,
+    input logic        fus_done,
+    input logic [31:0] fus_status,
+    input logic [ 5:0] fus_misaligned,
+    input logic        fus_mon_update,
+    input logic [ 2:0] fus_mon_sensor
+);
+
+  localparam int TWIST_VALID = 0;
+
+  logic [5:0] usable;
+  logic [5:0] updated;
+
+  // Sensors usable in this frame and sensors whose average moved
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      usable <= '0;
+      updated <= '0;
+    end else if (frm_commit) begin
+      usable <= '0;
+      updated <= '0;
+    end else begin
+      if (ref_done && ref_usable && ref_sensor < reg_sensor_count) usable[ref_sensor] <= 1'b1;
+      if (fus_mon_update) updated[fus_mon_sensor] <= 1'b1;
+    end
+  end
+
+  // Twist solve
+  c_fus_no_usable : cover property (@(posedge clk) disable iff (!rst_n) fus_done && !fus_status[TWIST_VALID]);
+  c_fus_pivot_failed : cover property (@(posedge clk) disable iff (!rst_n)
+      fus_done && fus_status[TWIST_VALID] && fus_status[20:16] != 5'd0);
+  c_fus_misaligned : cover property (@(posedge clk) disable iff (!rst_n) fus_done && fus_misaligned != 6'd0);
+
+  // Mount-yaw monitor
+  c_monitor_update : cover property (@(posedge clk) disable iff (!rst_n) fus_done && updated != 6'd0);
+  c_monitor_hold : cover property (@(posedge clk) disable iff (!rst_n) fus_done && (usable & ~updated) != 6'd0);
+
+endmodule
+
+bind hem_fusion hem_cover_fusion u_hem_cover_fusion (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .frm_commit      (frm_commit),
+    .reg_sensor_count(reg_sensor_count),
+    .ref_done        (ref_done),
+    .ref_sensor      (ref_sensor),
+    .ref_usable      (ref_usable),
+    .fus_done        (fus_done),
+    .fus_status      (fus_status),
+    .fus_misaligned  (fus_misaligned),
+    .fus_mon_update  (fus_mon_update),
+    .fus_mon_sensor  (fus_mon_sensor)
+);
