@@ -29,10 +29,15 @@ controller, and FIFO safety.
 Test groups
 -----------
 
-``make test`` runs the model self-test and the ci group of every list in
+``make test`` runs the model self-tests and the ci group of every list in
 ``dv/tests/lists/``. ``make test-long`` runs the long group (30 more random
 scenes and longer frame sequences). ``make robustness`` runs 500 generated
-scenes through the model against the requirement figures.
+scenes through the RTL and the model against the ego-speed and label figures of
+the requirements, and ``make accuracy`` runs 500 scenes with at least 60 degrees
+of azimuth span through the RTL and compares each refined sensor velocity and
+the fused twist with a float64 SciPy least-squares solve over the same final
+inliers and weights, with cosines from float64 trigonometry of the same
+quantized angles. Neither is part of CI.
 
 .. list-table::
    :header-rows: 1
@@ -68,6 +73,19 @@ scenes through the model against the requirement figures.
        ``top_odometry_scale``, ``top_short_budget1`` to ``_5``,
        ``top_lists_0123``, ``top_all_gated``, ``top_standstill``,
        ``top_reversing``
+   * - Refiner
+     - ``refine.list``: lists of m and m + 1 detections in 2-D and 3-D, a
+       vertical pivot that fails, a winner off by half the threshold, ``HUBER``
+       and ``NOISE_VAR`` at their limits, unfolding in 3-D, three frames and a
+       tight inlier threshold
+   * - Fusion, monitor and contention
+     - ``fusion.list``: the front radar mis-mounted by 1 and 0.5 degree (only
+       it is flagged, in the frame the averaging implies), correct mounts over
+       long sequences, every sensor low-consensus with a prior, each sensor in
+       turn missing or hit by a read error, one sensor alone, 3-D tunnels and a
+       flat 3-D road, the truck, standstill, reversing, highway with and
+       without prior, and the same-cycle contention of interrupt set against
+       W1C, counter increment against a write and frame done against START
    * - Latency target
      - ``top_latency`` (6 x 4,096 detections, 3-D, budget 256, read latency
        64)
@@ -86,7 +104,14 @@ solver against exact rational arithmetic (``hem_solver_*``), the scorer,
 labeler, residual lane and controller (``hem_scorer_*``, ``hem_labeler_*``,
 ``hem_residual_*``, ``hem_hypctl_*``), the store and ingest (``store_*``,
 ``ingest_*``), the DMA with its own memory model (``dma_*``), the register file
-(``regs_*``) and the leaf modules.
+(``regs_*``), the refiner with its LDL engine against the model's passes
+(``hem_refiner_*``: 2-D and 3-D, unfolding, failing pivots, inliers at the
+threshold, Huber knee and weights at their limits, lists of m and m + 1
+inliers, a full half at full weight), the floating-point units and the LDL
+engine against the model's operations (``hem_float_*``, ``hem_ldl_*``),
+fusion and the monitor over frame sequences (``fusion_*``) and the leaf
+modules. The unit testbenches share a clock, watchdog and store-scan stub
+(``dv/unit/common/``).
 
 Cover points
 ------------
@@ -269,14 +294,3 @@ cover statements of every proof module are reached within its depth, except
 the full burst of ``hem_dma_wr``. An unbounded proof (``abc pdr``) did not
 close for ``hem_labeler`` in 15 minutes or for ``hem_dma_wr`` in 10, so both
 stay bounded.
-
-Not yet built
--------------
-
-The refiner and fusion have not been built. When they land, these cases join
-the top-level list: a list of exactly m and m + 1 detections in a noise-free
-scene (variance floor), all sensors low-consensus with a valid prior (fusion
-fallback to the prior twist), two centreline radars with the front one
-mis-mounted by 1 degree (mount-yaw monitor against the twist without the
-sensor), and the fixed-point accuracy target against the float64 solve
-(``dv/model/float_ref.py``).
