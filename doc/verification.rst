@@ -96,6 +96,9 @@ boundary and errors on the last beat or burst of a frame. ``review_fit.list``
 holds fit-side cases such as saturating velocities, unfolding indices of 7 and
 8, budgets of 1, 255 and 256 and accepted counts at m and m - 1.
 ``coverage.list`` sweeps the early-stop table and the saturated label fields.
+``cover.list`` holds the scenes that reach two cover points no other test
+reaches: a supply that ends on a multiple of four hypotheses below the budget,
+and a sensor that becomes low-consensus in its last refinement pass.
 
 Unit tests cover what is hard to reach from the top: the CORDIC and mount
 rotation against float64 trigonometry (``dcu_*``), the sampler's draw sequence
