@@ -67,6 +67,17 @@ module hem_fusion_tb;
   int                                            last_ref_cycle;
   int                                            latency_6x3d;
 
+  // Monitor driven on its own
+  logic                                          mon_update;
+  logic  [                     HEM_SENSOR_W-1:0] mon_sensor;
+  logic  [                    HEM_YAW_ERR_W-1:0] mon_error;
+  logic                                          mon_publish;
+  logic  [                      HEM_ALPHA_W-1:0] mon_alpha_shift;
+  logic                                          mon_busy;
+  logic                                          mon_done;
+  logic  [                  S*HEM_YAW_ERR_W-1:0] mon_yaw_err;
+  logic  [                                S-1:0] mon_misaligned;
+
   hem_fusion u_dut (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -96,6 +107,24 @@ module hem_fusion_tb;
       .fus_degenerate  (fus_degenerate),
       .fus_misaligned  (fus_misaligned),
       .fus_yaw_err     (fus_yaw_err)
+  );
+
+  hem_fusion_monitor u_monitor (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fus_yaw_check   (1'b0),
+      .reg_mount_yaw   ({(S * HEM_MOUNT_W) {1'b0}}),
+      .reg_sensor_count(3'd6),
+      .reg_alpha_shift (mon_alpha_shift),
+      .reg_monitor_thr (16'h0100),
+      .fus_mon_update  (mon_update),
+      .fus_mon_sensor  (mon_sensor),
+      .fus_mon_error   (mon_error),
+      .fus_mon_publish (mon_publish),
+      .fus_mon_busy    (mon_busy),
+      .fus_mon_done    (mon_done),
+      .fus_yaw_err     (mon_yaw_err),
+      .fus_misaligned  (mon_misaligned)
   );
 
   // Clock and cycle count
@@ -299,6 +328,54 @@ module hem_fusion_tb;
     $display("reset in mid-frame");
   endtask
 
+  // Present one monitor update with its sensor and error only in the strobe cycle
+  task automatic monitor_update(input logic [HEM_SENSOR_W-1:0] sensor,
+                                input logic [HEM_YAW_ERR_W-1:0] error, input logic [3:0] alpha);
+    mon_alpha_shift = alpha;
+    mon_sensor      = HEM_SENSOR_W'(S - 1) - sensor;
+    mon_error       = HEM_YAW_ERR_W'($urandom) | 16'h4000;
+    @(negedge clk);
+    mon_update = 1'b1;
+    mon_sensor = sensor;
+    mon_error  = error;
+    @(negedge clk);
+    mon_update = 1'b0;
+    mon_sensor = HEM_SENSOR_W'(S - 1) - sensor;
+    mon_error  = HEM_YAW_ERR_W'($urandom) | 16'h4000;
+    repeat (3) @(negedge clk);
+  endtask
+
+  // Publish the monitor averages and compare the read-outs of every sensor
+  task automatic monitor_publish(input string what, input logic [HEM_YAW_ERR_W-1:0] want_err,
+                                 input logic want_flag);
+    int dones;
+    dones = 0;
+    mon_publish = 1'b1;
+    @(negedge clk);
+    mon_publish = 1'b0;
+    repeat (5) begin
+      @(negedge clk);
+      if (mon_done) dones++;
+    end
+    check($sformatf("monitor %s done", what), dones, 1);
+    for (int s = 0; s < S; s++) begin
+      check($sformatf("monitor %s yaw error %0d", what, s), mon_yaw_err[s*16+:16],
+            (s == 2) ? want_err : 16'h0000);
+    end
+    check($sformatf("monitor %s misaligned", what), mon_misaligned, want_flag ? 6'b000100 : 6'b0);
+  endtask
+
+  // Two updates of sensor 2, Y = 0x0123 * 2^16 with k = 0, then
+  // Y + floor((-0x0041 * 2^16 - Y) / 2) = 0x0071 * 2^16 with k = 1
+  task automatic monitor_case();
+    $display("monitor directed case: updates with the payload only in the strobe cycle");
+    monitor_update(3'd2, 16'h0123, 4'd0);
+    monitor_publish("first update", 16'h0123, 1'b1);
+    monitor_update(3'd2, 16'hFFBF, 4'd1);
+    monitor_publish("second update", 16'h0071, 1'b0);
+    $display("monitor directed case: %0d passed, %0d failed", passed, failed);
+  endtask
+
   initial begin
     int file;
     int frames;
@@ -325,6 +402,11 @@ module hem_fusion_tb;
     reg_alpha_shift  = 4'd4;
     reg_min_speed    = 16'h0A00;
     reg_monitor_thr  = 16'h00B6;
+    mon_update       = 1'b0;
+    mon_sensor       = '0;
+    mon_error        = '0;
+    mon_publish      = 1'b0;
+    mon_alpha_shift  = '0;
     scramble_refiner();
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
@@ -332,6 +414,7 @@ module hem_fusion_tb;
     @(negedge clk);
     check("yaw errors after reset", fus_yaw_err, 0);
     check("misaligned after reset", fus_misaligned, 0);
+    monitor_case();
 
     file = $fopen("fusion_frames.txt", "r");
     if (file == 0) begin
