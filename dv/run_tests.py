@@ -24,6 +24,12 @@ COVERAGE_CONFIG = ROOT / "dv" / "coverage" / "exclusions.vlt"
 GROUPS = ("ci", "long", "unit")
 DEFAULT_WALL = 600
 DEFAULT_SEED = 1
+BUILD_WALL = 1800
+BUILD_STAMP = "build.key"
+
+# Build coverage binaries at -O0. The top then builds in minutes instead of about half
+# an hour, and its tests run about three times slower, which is the cheaper side.
+COVERAGE_MAKEFLAGS = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$")
 FAIL_LINE = re.compile(r"^\s*(TEST FAILED|%?error\b|%?fatal\b)", re.IGNORECASE)
@@ -173,16 +179,71 @@ def run_logged(command, log_path, cwd, wall, env=None):
             return None
 
 
+def hash_inputs(files, extra):
+    """Hash every file a build reads, include folders and library folders included."""
+    digest = hashlib.sha1()
+    for text in extra:
+        digest.update(text.encode() + b"\0")
+    index = 0
+    while index < len(files):
+        word = files[index]
+        digest.update(word.encode() + b"\0")
+        paths = []
+        if word in ("-v", "-y", "-I") and index + 1 < len(files):
+            index += 1
+            target = Path(files[index])
+            digest.update(files[index].encode() + b"\0")
+            paths = sorted(target.iterdir()) if target.is_dir() else [target]
+        elif word.startswith("+incdir+"):
+            for folder in word[len("+incdir+"):].split("+"):
+                if folder and Path(folder).is_dir():
+                    paths += sorted(Path(folder).iterdir())
+        elif Path(word).is_file():
+            paths = [Path(word)]
+        for path in paths:
+            if path.is_file():
+                digest.update(str(path).encode() + b"\0" + path.read_bytes())
+        index += 1
+    return digest.hexdigest()
+
+
 class Runner:
     def __init__(self, options):
         self.options = options
         self.build_locks = {}
         self.build_results = {}
+        self.build_keys = {}
         self.lock = threading.Lock()
         self.build_jobs = max(1, min(4, (os.cpu_count() or 2) // max(1, options.jobs)))
+        self.tool_version = ""
 
-    def verilator_build(self, test, files, test_dir, deadline):
-        """Build a Verilator binary once for each top, source set and option set."""
+    def verilator_version(self):
+        with self.lock:
+            if not self.tool_version:
+                result = subprocess.run(["verilator", "--version"], capture_output=True, text=True)
+                self.tool_version = result.stdout.strip() or f"verilator exited {result.returncode}"
+            return self.tool_version
+
+    def build_key(self, options, files):
+        """Name a build by its options, its tool and the contents of every input."""
+        text = tuple(options + files)
+        with self.lock:
+            key = self.build_keys.get(text)
+        if key is None:
+            extra = list(options) + [self.verilator_version()]
+            if self.options.coverage:
+                extra.append(COVERAGE_CONFIG.read_text())
+            key = hash_inputs(files, extra)[:16]
+            with self.lock:
+                self.build_keys[text] = key
+        return key
+
+    def verilator_build(self, test, files, test_dir):
+        """Build a Verilator binary once for each top, source set and option set.
+
+        A build finished by an earlier run with the same key is reused. A build has
+        its own wall-clock limit, which the tests waiting for it do not share.
+        """
         options = [
             "--binary", "--timing", "--assert", "--timescale", "1ns/1ps",
             "-Wno-fatal", "-Wno-lint", "-Wno-style",
@@ -193,29 +254,44 @@ class Runner:
             if not COVERAGE_CONFIG.is_file():
                 raise FileNotFoundError(f"{COVERAGE_CONFIG.relative_to(ROOT)} is missing")
             options += ["--coverage-line", "--coverage-user", str(COVERAGE_CONFIG)]
-        key_text = "\n".join(options + files)
-        for word in files:
-            if Path(word).is_file():
-                key_text += hashlib.sha1(Path(word).read_bytes()).hexdigest()
-        key = hashlib.sha1(key_text.encode()).hexdigest()[:16]
+            options += ["-MAKEFLAGS", COVERAGE_MAKEFLAGS]
+        key = self.build_key(options, files)
         obj_dir = BUILD_DIR / "_verilator" / key
+        stamp = obj_dir / BUILD_STAMP
         with self.lock:
             key_lock = self.build_locks.setdefault(key, threading.Lock())
         with key_lock:
             if key not in self.build_results:
-                if obj_dir.exists():
-                    shutil.rmtree(obj_dir)
-                obj_dir.mkdir(parents=True)
-                command = ["verilator"] + options + [
-                    "-f", str(test_dir / "files.f"), "--Mdir", str(obj_dir),
-                    "-j", str(self.build_jobs), "-o", "sim",
-                ]
-                status = run_logged(command, obj_dir / "build.log", test_dir, max(1, deadline - time.time()))
-                self.build_results[key] = status
+                # Reuse a finished build of the same inputs
+                if stamp.is_file() and stamp.read_text().strip() == key and os.access(obj_dir / "sim", os.X_OK):
+                    print(f"run_tests: reusing the {test.top} build {key}", flush=True)
+                    self.build_results[key] = 0
+                else:
+                    if obj_dir.exists():
+                        shutil.rmtree(obj_dir)
+                    obj_dir.mkdir(parents=True)
+                    command = ["verilator"] + options + [
+                        "-f", str(test_dir / "files.f"), "--Mdir", str(obj_dir),
+                        "-j", str(self.build_jobs), "-o", "sim",
+                    ]
+                    print(f"run_tests: building {test.top} ({key}), limit {self.options.build_wall} s", flush=True)
+                    start = time.time()
+                    status = run_logged(command, obj_dir / "build.log", test_dir, self.options.build_wall)
+                    took = time.time() - start
+                    if status == 0:
+                        stamp.write_text(key + "\n")
+                        print(f"run_tests: built {test.top} ({key}) in {took:.0f} s", flush=True)
+                    elif status is None:
+                        print(f"run_tests: build of {test.top} ({key}) timed out after {took:.0f} s", flush=True)
+                    else:
+                        print(f"run_tests: build of {test.top} ({key}) failed after {took:.0f} s", flush=True)
+                    self.build_results[key] = status
             status = self.build_results[key]
         shutil.copy(obj_dir / "build.log", test_dir / "build.log")
+        if status is None:
+            return None, f"build time-out at {self.options.build_wall} s"
         if status != 0:
-            return None, "build failed" if status is not None else "wall-clock limit in build"
+            return None, "build failed"
         return obj_dir / "sim", None
 
     def run_test(self, test):
@@ -257,10 +333,13 @@ class Runner:
                 command.append("--compile-only")
             command += test.plusargs
         else:
+            # Start the test's own limit once its shared build is ready
+            build_start = time.time()
             try:
-                binary, problem = self.verilator_build(test, files, test_dir, deadline)
+                binary, problem = self.verilator_build(test, files, test_dir)
             except FileNotFoundError as error:
                 return False, str(error)
+            deadline += time.time() - build_start
             if problem:
                 return False, problem
             if self.options.compile_only:
@@ -315,6 +394,8 @@ def main():
     parser.add_argument("--coverage", action="store_true", help="Verilator line and branch coverage")
     parser.add_argument("--list", action="store_true", help="print the selected tests and stop")
     parser.add_argument("--compile-only", action="store_true", help="build the tests without running them")
+    parser.add_argument("--build-wall", type=int, default=BUILD_WALL, metavar="SECONDS",
+                        help=f"wall-clock limit of each Verilator build (default {BUILD_WALL})")
     options = parser.parse_args()
     if options.coverage and options.sim != "verilator":
         parser.error("--coverage needs --sim verilator")
@@ -363,6 +444,8 @@ def main():
             done += 1
             tag = f"[{done}/{len(selected)}]"
             log = BUILD_DIR / test.name / "sim.log"
+            if not log.exists() and (BUILD_DIR / test.name / "build.log").exists():
+                log = BUILD_DIR / test.name / "build.log"
             log = log.relative_to(ROOT) if log.is_relative_to(ROOT) else log
             if test.name in known:
                 if ok:
