@@ -235,6 +235,9 @@ module hem_regs (
     output reg reg_cfg_legal;
     output wire irq;
 
+    // Leave out the constant functions, which only elaboration evaluates
+    /* verilator coverage_off */
+
     // Writable bits of a frame configuration register
     function [31:0] cfg_mask;
         input [11:0] offset;
@@ -295,6 +298,7 @@ module hem_regs (
             endcase
         end
     endfunction
+    /* verilator coverage_on */
 
     // Merge a write into a register under the byte strobes
     function [31:0] strobe_merge;
