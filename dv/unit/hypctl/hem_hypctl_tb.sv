@@ -4,7 +4,7 @@
 
 module hem_hypctl_tb;
 
-    localparam int MAX_HYPS = 512;
+    localparam int MAX_HYPS = 1024;
     localparam int CYCLE_LIMIT = 3000000;
 
     logic         clk;
@@ -430,6 +430,10 @@ module hem_hypctl_tb;
                 void'($fscanf(fd, " %d %h %h %d %d %d %h %d", s.sensor, s.count, s.accepted, s.fail, s.az,
                               s.el, s.addr, s.length));
                 s.vp = read_vel(fd);
+                if (s.length > MAX_HYPS) begin
+                    $fatal(1, "sensor %0d stream of %0d hypotheses exceeds the testbench's %0d", s.sensor, s.length,
+                           MAX_HYPS);
+                end
                 for (int index = 0; index < s.length; index++) begin
                     s.vel[index] = read_vel(fd);
                     void'($fscanf(fd, " %d %d %h %h", s.tag[index], s.first[index], s.cost[index], s.inliers[index]));
