@@ -6,7 +6,6 @@ module hem_frame_ctrl (
     reg_start,
     reg_cfg_legal,
     reg_sensor_count,
-    reg_mode_3d,
     reg_vunamb,
     dcu_setup_done,
     dma_desc_ar_done,
@@ -99,12 +98,6 @@ module hem_frame_ctrl (
     input wire reg_start;
     input wire reg_cfg_legal;
     input wire [HEM_SENSOR_W-1:0] reg_sensor_count;
-    // The mode reaches the ego record through the fusion status word
-    /* verilator lint_off UNUSEDSIGNAL */
-    // slang lint_off unused-port
-    input wire reg_mode_3d;
-    // slang lint_on unused-port
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire [S*HEM_VU_W-1:0] reg_vunamb;
 
     // Unit hand-overs

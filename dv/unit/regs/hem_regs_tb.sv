@@ -279,7 +279,6 @@ module hem_regs_tb;
       .reg_start        (reg_start),
       .reg_cfg_legal    (reg_cfg_legal),
       .reg_sensor_count (reg_sensor_count),
-      .reg_mode_3d      (reg_mode_3d),
       .reg_vunamb       (reg_vunamb),
       .dcu_setup_done   (dcu_setup_done),
       .dma_desc_ar_done (dma_desc_ar_done),
