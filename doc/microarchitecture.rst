@@ -1087,7 +1087,8 @@ Registers and frame controller
   one cycle before ``reg_start``. A START whose access phase falls in the cycle
   of ``frm_done`` therefore sees the block busy and is counted with
   ``frm_err_busy``, although ``frm_busy`` is already low when ``reg_start``
-  pulses.
+  pulses. The register file makes this judgment once and passes it with the
+  pulse as ``reg_start_busy``, which the frame controller follows.
 * ``frm_commit`` pulses for an accepted START. The active copies change at the
   end of that cycle, so every unit sees the new values from the next cycle on.
   The status bits that clear on an accepted START clear with it.

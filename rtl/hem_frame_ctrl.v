@@ -4,6 +4,7 @@ module hem_frame_ctrl (
     clk,
     rst_n,
     reg_start,
+    reg_start_busy,
     reg_cfg_legal,
     reg_sensor_count,
     reg_vunamb,
@@ -96,6 +97,7 @@ module hem_frame_ctrl (
 
     // Registers
     input wire reg_start;
+    input wire reg_start_busy;
     input wire reg_cfg_legal;
     input wire [HEM_SENSOR_W-1:0] reg_sensor_count;
     input wire [S*HEM_VU_W-1:0] reg_vunamb;
@@ -173,8 +175,6 @@ module hem_frame_ctrl (
     reg                       frm_dcu_ready;
     reg                       frm_desc_seen;
     reg                       frm_fus_seen;
-    reg                       frm_busy_last;
-    wire                      frm_start_idle;
     reg  [  HEM_SENSOR_W-1:0] frm_lab_count;
     reg                       frm_cycles_run;
     reg  [              31:0] frm_cycles_count;
@@ -195,22 +195,17 @@ module hem_frame_ctrl (
     wire [S*HEM_BUDGET_W-1:0] frm_hyps_all;
     wire [         FLG_W-1:0] frm_flags_or;
 
-    // Accept or refuse START
-    // reg_start follows the APB access phase by one cycle, so the START is judged by the busy
-    // flag of its access cycle. A START whose access meets frame done is ignored and counted.
-    assign frm_start_idle = frm_state == FRM_IDLE && !frm_busy_last;
+    // Accept or refuse START, busy as the register file judged it in the access cycle
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            frm_busy_last  <= 1'b0;
             frm_commit     <= 1'b0;
             frm_err_busy   <= 1'b0;
             frm_err_config <= 1'b0;
         end else begin
-            frm_busy_last  <= frm_busy;
-            frm_commit     <= reg_start && frm_start_idle && reg_cfg_legal;
-            frm_err_busy   <= reg_start && !frm_start_idle;
-            frm_err_config <= reg_start && frm_start_idle && !reg_cfg_legal;
+            frm_commit     <= reg_start && !reg_start_busy && reg_cfg_legal;
+            frm_err_busy   <= reg_start_busy;
+            frm_err_config <= reg_start && !reg_start_busy && !reg_cfg_legal;
         end
     end
 
@@ -239,7 +234,7 @@ module hem_frame_ctrl (
             frm_done        <= 1'b0;
             case (frm_state)
                 FRM_IDLE: begin
-                    if (reg_start && frm_start_idle && reg_cfg_legal) begin
+                    if (reg_start && !reg_start_busy && reg_cfg_legal) begin
                         frm_state        <= FRM_SETUP;
                         frm_busy         <= 1'b1;
                         frm_dcu_ready    <= 1'b0;

@@ -77,6 +77,7 @@ module hem_regs (
     reg_min_speed,
     reg_monitor_thr,
     reg_start,
+    reg_start_busy,
     reg_cfg_legal,
     irq
 );
@@ -232,6 +233,7 @@ module hem_regs (
     output reg [HEM_MIN_SPEED_W-1:0] reg_min_speed;
     output reg [HEM_MONITOR_THR_W-1:0] reg_monitor_thr;
     output reg reg_start;
+    output wire reg_start_busy;
     output reg reg_cfg_legal;
     output wire irq;
 
@@ -354,7 +356,6 @@ module hem_regs (
     wire [         IRQ_W-1:0] reg_irq_status;
     wire                      reg_start_accept;
     wire                      reg_start_refuse;
-    wire                      reg_start_busy;
     reg                       reg_busy_last;
     wire [         IRQ_W-1:0] reg_irq_enable;
     wire [              31:0] reg_mode_shd;

@@ -181,6 +181,7 @@ module hem_top (
     wire [             HEM_MIN_SPEED_W-1:0] reg_min_speed;
     wire [           HEM_MONITOR_THR_W-1:0] reg_monitor_thr;
     wire                                    reg_start;
+    wire                                    reg_start_busy;
     wire                                    reg_cfg_legal;
 
     // Frame controller
@@ -492,6 +493,7 @@ module hem_top (
         .reg_min_speed    (reg_min_speed),
         .reg_monitor_thr  (reg_monitor_thr),
         .reg_start        (reg_start),
+        .reg_start_busy   (reg_start_busy),
         .reg_cfg_legal    (reg_cfg_legal),
         .irq              (irq)
     );
@@ -500,6 +502,7 @@ module hem_top (
         .clk              (clk),
         .rst_n            (rst_sync_n),
         .reg_start        (reg_start),
+        .reg_start_busy   (reg_start_busy),
         .reg_cfg_legal    (reg_cfg_legal),
         .reg_sensor_count (reg_sensor_count),
         .reg_vunamb       (reg_vunamb),

@@ -73,6 +73,7 @@ module hem_regs_tb;
   logic [   HEM_MIN_SPEED_W-1:0] reg_min_speed;
   logic [ HEM_MONITOR_THR_W-1:0] reg_monitor_thr;
   logic                          reg_start;
+  logic                          reg_start_busy;
   logic                          reg_cfg_legal;
   logic                          irq;
 
@@ -269,6 +270,7 @@ module hem_regs_tb;
       .reg_min_speed    (reg_min_speed),
       .reg_monitor_thr  (reg_monitor_thr),
       .reg_start        (reg_start),
+      .reg_start_busy   (reg_start_busy),
       .reg_cfg_legal    (reg_cfg_legal),
       .irq              (irq)
   );
@@ -277,6 +279,7 @@ module hem_regs_tb;
       .clk              (clk),
       .rst_n            (rst_sync_n),
       .reg_start        (reg_start),
+      .reg_start_busy   (reg_start_busy),
       .reg_cfg_legal    (reg_cfg_legal),
       .reg_sensor_count (reg_sensor_count),
       .reg_vunamb       (reg_vunamb),
