@@ -971,38 +971,77 @@ set the frame's ``DEGENERATE`` flag.
 Mount-yaw monitor
 ~~~~~~~~~~~~~~~~~
 
-A misaligned mount turns a sensor's fitted velocity by its yaw error, but the
-twist that includes the sensor absorbs part of that turn. The monitor therefore
-compares each usable sensor s, in ascending order, with the twist of the other
-sensors:
+A misaligned mount turns a sensor's fitted velocity by its yaw error. A twist
+that includes the sensor absorbs part of that turn, and a twist solved from
+several sensors carries part of every one of their errors into the velocity
+it predicts for another sensor. The monitor therefore compares each usable
+sensor with a twist from which both the sensor itself and the sensor most
+suspected of misalignment are left out. It makes two passes over the usable
+sensors, each in ascending order, and every average Y\ :sub:`s` is written
+once per frame, at the end of the second pass for that sensor. Both passes
+read the averages as they stood at the start of the monitor.
 
-1. A' = sum of C\ :sub:`t` and b' = sum of e\ :sub:`t` over the usable sensors
-   t other than s, ascending. ``hem_ldl`` solves A' x' = b' with the same
-   fallback, without the inverse, and with the input mask formed as for the
-   twist from the sensors in this sum.
-2. The states that enter the prediction are vx, vy, yaw rate, and pitch rate
-   when ``MOUNT_Z`` of sensor s is not zero. When none of them failed its
-   pivot, the prediction twist t is x'. When one of them failed and
-   ``PRIOR_VALID`` is set, t is the fallback twist ft, the prior. Otherwise no
-   prediction exists and the sensor's average is held. The other sensors then
-   leave a direction of the twist open, and a twist completed from them would
-   carry their own mount errors into the prediction (with two sensors each
-   would see the other's error), so the prior stands in for the whole twist.
-3. The predicted velocity is p\ :sub:`x` = sum over q of ``mul(J_xq, t_q)`` and
+Prediction from a set of sensors. For a set S of usable sensors, A\ :sub:`S`
+= sum of C\ :sub:`t` and b\ :sub:`S` = sum of e\ :sub:`t` over t in S,
+ascending. ``hem_ldl`` solves A\ :sub:`S` x = b\ :sub:`S` with the fallback
+twist ft, without the inverse, and with the input mask formed as for the twist
+from the sensors in S. The prediction states of sensor s are vx, vy, yaw rate,
+and pitch rate when ``MOUNT_Z`` of sensor s is not zero. The solution x\
+:sub:`S` predicts s when none of those states failed its pivot. With S empty
+every pivot fails, and an implementation may skip that solve.
+
+Error of a sensor against a twist t:
+
+1. The predicted velocity is p\ :sub:`x` = sum over q of ``mul(J_xq, t_q)`` and
    p\ :sub:`y` likewise, and the measured one is m\ :sub:`x` =
    ``fl(vx_s, -11)`` and m\ :sub:`y` from the refined velocity.
-4. The average is updated only when ``add(mul(px, px), mul(py, py))`` >
+2. An error exists only when ``add(mul(px, px), mul(py, py))`` >
    ``mul(ms, ms)`` with ms = ``fl(MIN_SPEED, -9)``, and
    dot = ``add(mul(px, mx), mul(py, my))`` > 0.
-5. cross = ``sub(mul(px, my), mul(py, mx))`` and the error is
+3. cross = ``sub(mul(px, my), mul(py, mx))`` and the error is
    e = ``tofix(mul(mul(cross, recip(dot)), BAM), 0, 16)``, a binary angle,
    positive when the measured velocity is turned counter-clockwise from the
    prediction. A sensor mounted counter-clockwise of its ``MOUNT_YAW`` sees the
-   world turned clockwise, so e is ``MOUNT_YAW`` minus the actual yaw. It uses the tangent of the angle, which differs from the angle by
-   0.01 % at 1 degree.
-6. The average Y\ :sub:`s` (32 bits, signed, 2\ :sup:`-16` binary-angle units)
-   becomes Y\ :sub:`s` + ``floor((e * 2^16 - Y_s) / 2^k)`` with
-   k = ``ALPHA_SHIFT``.
+   world turned clockwise, so e is ``MOUNT_YAW`` minus the actual yaw. It uses
+   the tangent of the angle, which differs from the angle by 0.01 % at
+   1 degree.
+4. The stepped average of Y with error e is
+   Y + ``floor((e * 2^16 - Y) / 2^k)`` with k = ``ALPHA_SHIFT``. Y\ :sub:`s` is
+   32 bits, signed, in 2\ :sup:`-16` binary-angle units.
+
+Pass 1 finds the suspect. For each usable sensor s, the prediction is x\
+:sub:`S` with S the usable sensors other than s when it predicts s, else ft
+when ``PRIOR_VALID`` is set, else there is none. The tentative average T\
+:sub:`s` is the stepped Y\ :sub:`s` when that prediction exists and gives an
+error, else Y\ :sub:`s`. The suspect w is the usable sensor with the largest
+magnitude of T\ :sub:`s` (taken as a 32-bit unsigned value), the lowest
+sensor number on a tie.
+
+Pass 2 writes the averages. Y\ :sub:`w` becomes T\ :sub:`w`. For every other
+usable sensor s, the prediction is taken from the first of these that exists:
+
+1. x\ :sub:`S` with S the usable sensors other than s and w, when it predicts
+   s,
+2. ft, when ``PRIOR_VALID`` is set.
+
+With a prediction, Y\ :sub:`s` becomes the stepped Y\ :sub:`s` when the
+prediction gives an error and is held otherwise. Without one, Y\ :sub:`s`
+becomes T\ :sub:`s`, the result of pass 1.
+
+The prior stands in whenever the chosen sensors leave a prediction state open,
+because a twist completed from fewer sensors would carry their own mount
+errors into the prediction (with two sensors, each would see the other's
+error). A misaligned sensor's pass-1 error is its whole misalignment, while
+every other sensor sees only a share of it, so the misaligned sensor is
+normally the suspect from the first frame on. It is then left out of every
+other sensor's prediction, and no other read-out carries its error wherever
+the remaining sensors determine the prediction or the prior stands in. Where
+neither holds (for example three sensors without a valid prior), the other
+sensors keep the result of pass 1. With two misaligned sensors only the one
+with the larger tentative average is left out. The other stays in the
+predictions of the correct sensors and of the suspect, so their read-outs
+carry a share of its error, and it is itself compared with a twist free of
+both errors.
 
 After the monitor step, ``R_YAW_ERR`` of sensor s reads ``sat(rnd(Y_s, 16), 16)``
 and ``MOUNT_MISALIGNED`` is set in the frame's flags of every configured sensor
