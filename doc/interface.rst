@@ -559,6 +559,8 @@ All registers in this table are shadowed and RW.
      - ``PRIOR_SPEED``
      - 0
      - Bits 19:0, signed forward speed of the odometry prior, 1/1024 m/s.
+       The prior assumes no lateral velocity at the vehicle origin, so place
+       the origin where the car has none, usually the rear axle.
    * - 0x080
      - ``PRIOR_YAW``
      - 0
@@ -720,7 +722,8 @@ fit completes and are cleared when a START is accepted.
        sign-extended. It estimates ``MOUNT_YAW`` minus the actual yaw of the
        sensor, so subtracting it from ``MOUNT_YAW`` corrects the mount. It is not cleared by START. It is cleared by reset and by
        an accepted START that changes the sensor's active ``MOUNT_YAW``, and
-       changes when the frame's monitor step ends.
+       changes when the frame's monitor step ends. It changes only in frames
+       with a valid prior or with at least four usable sensors.
 
 The drop counters saturate at 16 bits. An address that is not in these tables
 is unmapped.

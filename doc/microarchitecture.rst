@@ -974,23 +974,32 @@ Mount-yaw monitor
 A misaligned mount turns a sensor's fitted velocity by its yaw error. A twist
 that includes the sensor absorbs part of that turn, and a twist solved from
 several sensors carries part of every one of their errors into the velocity
-it predicts for another sensor. The monitor therefore compares each usable
-sensor with a twist from which both the sensor itself and the sensor most
-suspected of misalignment are left out. It makes two passes over the usable
-sensors, each in ascending order, and every average Y\ :sub:`s` is written
-once per frame, at the end of the second pass for that sensor. Both passes
-read the averages as they stood at the start of the monitor.
+it predicts for another sensor. That share depends on the layout, and it can
+exceed the misalignment itself where the other sensors predict a sensor by
+extrapolating along the car. The monitor therefore compares each usable
+sensor with a twist from which the sensor itself, one suspect and the sensors
+already flagged are left out, and it chooses as the suspect the sensor whose
+removal leaves every other sensor's average smallest. Every average Y\
+:sub:`s` is written once per frame, and every step below reads the averages
+and read-outs as they stood at the start of the monitor.
+
+Sets. U is the set of usable sensors of the frame. F is the set of sensors in U
+whose read-out ``sat(rnd(Y_s, 16), 16)`` has a magnitude above ``MONITOR_THR``
+at the start of the monitor (the test of ``MOUNT_MISALIGNED``). When
+``PRIOR_VALID`` is clear and U holds fewer than four sensors, the monitor
+leaves every average unchanged and makes no solve, because three sensors
+without a prior cannot tell which of them is misaligned.
 
 Prediction from a set of sensors. For a set S of usable sensors, A\ :sub:`S`
 = sum of C\ :sub:`t` and b\ :sub:`S` = sum of e\ :sub:`t` over t in S,
 ascending. ``hem_ldl`` solves A\ :sub:`S` x = b\ :sub:`S` with the fallback
 twist ft, without the inverse, and with the input mask formed as for the twist
-from the sensors in S. The prediction states of sensor s are vx, vy, yaw rate,
-and pitch rate when ``MOUNT_Z`` of sensor s is not zero. The solution x\
-:sub:`S` predicts s when none of those states failed its pivot. With S empty
-every pivot fails, and an implementation may skip that solve.
+from the sensors in S. The solution x\ :sub:`S` predicts a sensor when none of
+vx, vy and yaw rate failed its pivot. A vz or pitch rate whose pivot failed
+keeps its fallback value and does not stop the prediction. With S empty every
+pivot fails.
 
-Error of a sensor against a twist t:
+Error of a sensor s against a twist t:
 
 1. The predicted velocity is p\ :sub:`x` = sum over q of ``mul(J_xq, t_q)`` and
    p\ :sub:`y` likewise, and the measured one is m\ :sub:`x` =
@@ -1009,39 +1018,37 @@ Error of a sensor against a twist t:
    Y + ``floor((e * 2^16 - Y) / 2^k)`` with k = ``ALPHA_SHIFT``. Y\ :sub:`s` is
    32 bits, signed, in 2\ :sup:`-16` binary-angle units.
 
-Pass 1 finds the suspect. For each usable sensor s, the prediction is x\
-:sub:`S` with S the usable sensors other than s when it predicts s, else ft
-when ``PRIOR_VALID`` is set, else there is none. The tentative average T\
-:sub:`s` is the stepped Y\ :sub:`s` when that prediction exists and gives an
-error, else Y\ :sub:`s`. The suspect w is the usable sensor with the largest
-magnitude of T\ :sub:`s` (taken as a 32-bit unsigned value), the lowest
-sensor number on a tie.
+Candidate average. For sensors s and c of U (c may be s), the prediction of s
+with c left out is the first of these that exists:
 
-Pass 2 writes the averages. Y\ :sub:`w` becomes T\ :sub:`w`. For every other
-usable sensor s, the prediction is taken from the first of these that exists:
-
-1. x\ :sub:`S` with S the usable sensors other than s and w, when it predicts
-   s,
+1. x\ :sub:`S` with S = U minus s, c and the sensors of F, when it predicts s,
 2. ft, when ``PRIOR_VALID`` is set.
 
-With a prediction, Y\ :sub:`s` becomes the stepped Y\ :sub:`s` when the
-prediction gives an error and is held otherwise. Without one, Y\ :sub:`s`
-becomes T\ :sub:`s`, the result of pass 1.
+The candidate average A(c, s) is the stepped Y\ :sub:`s` when that prediction
+exists and gives an error, and Y\ :sub:`s` otherwise. The set S of A(c, s) is
+the same as that of A(s, c), so an implementation may solve it once for both.
 
-The prior stands in whenever the chosen sensors leave a prediction state open,
-because a twist completed from fewer sensors would carry their own mount
-errors into the prediction (with two sensors, each would see the other's
-error). A misaligned sensor's pass-1 error is its whole misalignment, while
-every other sensor sees only a share of it, so the misaligned sensor is
-normally the suspect from the first frame on. It is then left out of every
-other sensor's prediction, and no other read-out carries its error wherever
-the remaining sensors determine the prediction or the prior stands in. Where
-neither holds (for example three sensors without a valid prior), the other
-sensors keep the result of pass 1. With two misaligned sensors only the one
-with the larger tentative average is left out. The other stays in the
-predictions of the correct sensors and of the suspect, so their read-outs
-carry a share of its error, and it is itself compared with a twist free of
-both errors.
+Suspect. The score of a sensor c of U is the largest magnitude of A(c, s)
+over the sensors s of U other than c, and 0 when there is none. A magnitude
+is the absolute value of the 32-bit signed average formed as a 32-bit
+unsigned number, so that -2\ :sup:`31` counts as 2\ :sup:`31`. The suspect w
+is the sensor of U with the smallest score, the lowest sensor number on a tie.
+
+Update. Y\ :sub:`s` becomes A(w, s) for every sensor s of U other than w, and
+Y\ :sub:`w` becomes A(w, w). The averages of sensors outside U are held.
+
+With one misaligned sensor and all sensors of a four- or six-radar layout
+usable, leaving it out removes its error from every other prediction, so it
+gives the smallest score from the first frame on, and no other read-out
+carries its error. Once its read-out exceeds ``MONITOR_THR`` it is in F, so a
+second misaligned sensor becomes the suspect in its turn and both are left out
+of the correct sensors' predictions. Until the second one is flagged, the
+correct sensors' read-outs carry a share of its error. The prior stands in
+whenever the chosen sensors leave vx, vy or yaw rate open, and it assumes no
+lateral velocity at the vehicle origin, so a read-out formed against it
+carries the angle of any lateral velocity that remains there. A monitor with
+up to six usable sensors makes at most 15 pair solves and one solve for the
+suspect.
 
 After the monitor step, ``R_YAW_ERR`` of sensor s reads ``sat(rnd(Y_s, 16), 16)``
 and ``MOUNT_MISALIGNED`` is set in the frame's flags of every configured sensor
