@@ -1040,10 +1040,11 @@ Y\ :sub:`w` becomes A(w, w). The averages of sensors outside U are held.
 With one misaligned sensor and all sensors of a four- or six-radar layout
 usable, leaving it out removes its error from every other prediction, so it
 gives the smallest score from the first frame on, and no other read-out
-carries its error. Once its read-out exceeds ``MONITOR_THR`` it is in F, so a
-second misaligned sensor becomes the suspect in its turn and both are left out
-of the correct sensors' predictions. Until the second one is flagged, the
-correct sensors' read-outs carry a share of its error. The prior stands in
+carries its error. A second misaligned sensor stays in the correct sensors'
+predictions, and their read-outs carry a share of its error, until its own
+read-out exceeds ``MONITOR_THR``. From then on both misaligned sensors are in
+F or are the suspect, so they are left out of every correct sensor's
+prediction and each is compared with a twist free of both errors. The prior stands in
 whenever the chosen sensors leave vx, vy or yaw rate open, and it assumes no
 lateral velocity at the vehicle origin, so a read-out formed against it
 carries the angle of any lateral velocity that remains there. A monitor with
