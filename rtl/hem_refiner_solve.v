@@ -207,7 +207,26 @@ module hem_refiner_solve (
     function integer pair_col;
         input integer pair;
         begin
-            pair_col = (pair < 3) ? pair : (pair < 5) ? pair - 2 : 2;
+            case (pair)
+                0: pair_col = 0;
+                1, 3: pair_col = 1;
+                default: pair_col = 2;
+            endcase
+        end
+    endfunction
+
+    // Index into a vector of count words, 0 past the end. Every result is a
+    // constant below count, so no read by it passes the end of its vector, where
+    // simulation would give x and the netlist any value.
+    function integer bounded_index;
+        input integer index;
+        input integer count;
+        integer word;
+        begin
+            bounded_index = 0;
+            for (word = 1; word < count; word = word + 1) begin
+                if (index == word) bounded_index = word;
+            end
         end
     endfunction
 
@@ -276,15 +295,18 @@ module hem_refiner_solve (
         integer col;
         integer state;
         integer point;
+        integer job_state;
+        integer job_pair;
         index = $signed({{(32 - JOB_W) {1'b0}}, job_issue});
-        state = (index >= PAIRS + STATES) ? index - PAIRS - STATES : 0;
-        state = (state < STATES) ? state : 0;
-        point = ((index >= 1) && (index <= STATES)) ? index - 1 : 0;
+        job_state = bounded_index(index, STATES);
+        job_pair = bounded_index(index, PAIRS);
+        state = bounded_index(index - PAIRS - STATES, STATES);
+        point = bounded_index(index - 1, STATES);
         cvi_point = est_active[point] ? est_prev[point*VEL_W+:VEL_W] : est_vel[point*VEL_W+:VEL_W];
         cvi_step  = {in_fallback[state*VEL_W+VEL_W-1], in_fallback[state*VEL_W+:VEL_W]}
                   - {est_vel[state*VEL_W+VEL_W-1], est_vel[state*VEL_W+:VEL_W]};
         row = (index < STATES) ? 0 : (index < 2 * STATES) ? 1 : 2;
-        col = index - STATES * row;
+        col = bounded_index(index - STATES * row, STATES);
         cvi_valid = 1'b0;
         cvi_value = {ACC_W{1'b0}};
         cvi_exp = EXP_NORMAL;
@@ -303,10 +325,10 @@ module hem_refiner_solve (
             SOL_CONVERT: begin
                 cvi_valid = job_issue_open;
                 if (index < PAIRS) begin
-                    cvi_value = in_normal[index*ACC_W+:ACC_W];
+                    cvi_value = in_normal[job_pair*ACC_W+:ACC_W];
                     cvi_exp   = EXP_NORMAL;
                 end else if (index < PAIRS + STATES) begin
-                    cvi_value = in_gradient[(index-PAIRS)*ACC_W+:ACC_W];
+                    cvi_value = in_gradient[bounded_index(index-PAIRS, STATES)*ACC_W+:ACC_W];
                     cvi_exp   = EXP_GRADIENT;
                 end else if (index < PAIRS + 2 * STATES) begin
                     cvi_value = {{(ACC_W - STEP_W) {cvi_step[STEP_W-1]}}, cvi_step};
@@ -317,7 +339,7 @@ module hem_refiner_solve (
             SOL_SHIFT: begin
                 cvo_valid = job_issue_open;
                 if (index < STATES) begin
-                    cvo_value = ldl_x[index*FLT_W+:FLT_W];
+                    cvo_value = ldl_x[job_state*FLT_W+:FLT_W];
                 end
                 cvo_exp = EXP_VELOCITY;
             end
@@ -338,9 +360,9 @@ module hem_refiner_solve (
             SOL_POINT: begin
                 add_valid = job_issue_open;
                 if (index < STATES) begin
-                    add_a = flt_vel[index*FLT_W+:FLT_W];
-                    if (est_active[index]) begin
-                        add_b = ldl_x[index*FLT_W+:FLT_W];
+                    add_a = flt_vel[job_state*FLT_W+:FLT_W];
+                    if (est_active[job_state]) begin
+                        add_b = ldl_x[job_state*FLT_W+:FLT_W];
                     end
                 end
             end
@@ -353,8 +375,8 @@ module hem_refiner_solve (
             SOL_INFO: begin
                 mul_valid = job_issue_open;
                 if (index < PAIRS) begin
-                    if (est_active[pair_row(index)] && est_active[pair_col(index)]) begin
-                        mul_a = flt_normal[index*FLT_W+:FLT_W];
+                    if (est_active[pair_row(job_pair)] && est_active[pair_col(job_pair)]) begin
+                        mul_a = flt_normal[job_pair*FLT_W+:FLT_W];
                     end
                 end
                 mul_b = flt_weight;
@@ -372,23 +394,23 @@ module hem_refiner_solve (
             SOL_SUM_FIRST: begin
                 add_valid = job_issue_open;
                 if (index < STATES) begin
-                    add_a = flt_term[(index*STATES)*FLT_W+:FLT_W];
-                    add_b = flt_term[(index*STATES+1)*FLT_W+:FLT_W];
+                    add_a = flt_term[(job_state*STATES)*FLT_W+:FLT_W];
+                    add_b = flt_term[(job_state*STATES+1)*FLT_W+:FLT_W];
                 end
             end
 
             SOL_SUM_LAST: begin
                 add_valid = job_issue_open;
                 if (index < STATES) begin
-                    add_a = flt_partial[index*FLT_W+:FLT_W];
-                    add_b = flt_term[(index*STATES+2)*FLT_W+:FLT_W];
+                    add_a = flt_partial[job_state*FLT_W+:FLT_W];
+                    add_b = flt_term[(job_state*STATES+2)*FLT_W+:FLT_W];
                 end
             end
 
             SOL_COV: begin
                 mul_valid = job_issue_open;
                 if (index < PAIRS) begin
-                    mul_a = ldl_inverse[ldl_slot(index)*FLT_W+:FLT_W];
+                    mul_a = ldl_inverse[ldl_slot(job_pair)*FLT_W+:FLT_W];
                 end
                 mul_b = flt_sv;
             end
@@ -396,7 +418,7 @@ module hem_refiner_solve (
             SOL_COV_FIX: begin
                 cvo_valid = job_issue_open;
                 if (index < PAIRS) begin
-                    cvo_value = flt_covariance[index*FLT_W+:FLT_W];
+                    cvo_value = flt_covariance[job_pair*FLT_W+:FLT_W];
                 end
                 cvo_exp = EXP_COVARIANCE;
             end
