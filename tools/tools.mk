@@ -6,8 +6,13 @@ TEAM_TOOLS    := poppy gatesyn laypnr eqcheck
 # Simulation, through the wrapper the test runner calls
 SIM_RUN       := $(TOOLS_DIR)sim
 
-# Synthesis lint: no latch, loop, undriven or multiply driven net, macros as black boxes
-ELAB_RUN       = gatesyn lint --top $(ELAB_TOP) --rules chip --no-latches \
+# Synthesis lint: no latch, loop, undriven or multiply driven net, macros as black boxes.
+# A read that can pass the end of a vector (SV-276) fails the run, because simulation
+# gives x there and the netlist any value.
+ELAB_LOG      ?= build/elab/$(ELAB_TOP).log
+ELAB_REFUSE   := SV-276
+ELAB_RUN       = $(TOOLS_DIR)elab_lint --log $(ELAB_LOG) $(foreach code,$(ELAB_REFUSE),--refuse $(code)) -- \
+                 gatesyn lint --top $(ELAB_TOP) --rules chip --no-latches \
                  $(foreach model,$(MACRO_MODELS),--ours $(model)) \
                  $(foreach cell,$(MACRO_CELLS),--blackbox $(cell)) \
                  -f $(ELAB_FILES)
