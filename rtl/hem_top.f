@@ -30,6 +30,7 @@ rtl/hem_residual.v
 rtl/hem_scorer.v
 rtl/hem_hypctl.v
 rtl/hem_fmul.v
+rtl/hem_fnorm.v
 rtl/hem_fadd.v
 rtl/hem_frecip.v
 rtl/hem_fconv_in.v

@@ -3,6 +3,7 @@ rtl/hem_add_cs.v
 rtl/hem_csa.v
 rtl/hem_residual.v
 rtl/hem_fmul.v
+rtl/hem_fnorm.v
 rtl/hem_fadd.v
 rtl/hem_frecip.v
 rtl/hem_fconv_in.v
