@@ -673,6 +673,13 @@ localparams of ``hem_params.vh`` or the valid outputs, never a count of your own
 2\ :sup:`59` / m a cycle. For a zero operand it returns the largest value
 (0, 2\ :sup:`30` - 1, 511).
 
+``hem_fadd`` and ``hem_fconv_in`` normalize through the shared ``hem_fnorm``.
+It counts the leading zeros of the magnitude, shifts the magnitude left by the
+count and lowers each exponent it is given by the count, with one pipeline
+register inside. The shift is split at that register: ``hem_fconv_in`` shifts
+by whole bytes ahead of it and by the remaining bits after it, while
+``hem_fadd`` shifts entirely after it.
+
 LDL solve
 ---------
 

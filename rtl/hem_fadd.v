@@ -30,20 +30,6 @@ module hem_fadd (
     output wire out_valid;
     output wire [HEM_FLT_W-1:0] out_value;
 
-    function [LZ_W-1:0] leading_zeros;
-        input [SUM_W-1:0] value;
-        integer position;
-        reg found;
-        begin
-            leading_zeros = {LZ_W{1'b0}};
-            found = 1'b0;
-            for (position = SUM_W - 1; position >= 0; position = position - 1) begin
-                if (value[position]) found = 1'b1;
-                if (!found) leading_zeros = leading_zeros + 1'b1;
-            end
-        end
-    endfunction
-
     reg         [          3:0] add_valid;
 
     reg                         add_bypass_s1;
@@ -63,10 +49,12 @@ module hem_fadd (
     reg                         add_bypass_s3;
     reg         [HEM_FLT_W-1:0] add_bypass_value_s3;
     reg                         add_sign_s3;
-    reg signed  [   XEXP_W-1:0] add_exp1_s3;
-    reg         [    SUM_W-1:0] add_mag_s3;
-    reg         [     LZ_W-1:0] add_zeros_s3;
     reg         [    MAG_W-1:0] add_rounded_s3;
+    wire        [     LZ_W-1:0] add_zeros_s3;
+    // The lowest bit of a shifted sum is zero and an unshifted sum is rounded instead
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire        [    SUM_W-1:0] add_norm_s3;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     reg         [HEM_FLT_W-1:0] add_value_s4;
 
@@ -83,8 +71,8 @@ module hem_fadd (
     wire                        add_same;
     wire        [    SUM_W-1:0] add_main;
     wire        [    SUM_W-1:0] add_reverse;
-    wire        [    MAG_W-1:0] add_shifted;
-    wire signed [   XEXP_W-1:0] add_exp_short;
+    wire signed [   XEXP_W-1:0] add_exp1_s2;
+    wire        [   XEXP_W-1:0] add_exp_norm;
 
     // Flip the sign of a nonzero b for a subtraction
     assign add_zero_a   = ~|in_a[MAG_W-1:0];
@@ -143,35 +131,47 @@ module hem_fadd (
         end
     end
 
-    // Count leading zeros and round a 31-bit sum. The sum is at most
-    // 2^31 - 2, so the rounding never carries out of 30 bits.
+    // Round a 31-bit sum. The sum is at most 2^31 - 2, so the rounding never
+    // carries out of 30 bits.
     always @(posedge clk) begin
         add_bypass_s3       <= add_bypass_s2;
         add_bypass_value_s3 <= add_bypass_value_s2;
         add_sign_s3         <= add_sign_s2;
-        add_exp1_s3         <= add_exp_s2 + 12'sd1;
-        add_mag_s3          <= add_mag_s2;
-        add_zeros_s3        <= leading_zeros(add_mag_s2);
         add_rounded_s3      <= add_mag_s2[SUM_W-1:1] + {{(MAG_W - 1) {1'b0}}, add_mag_s2[0]};
     end
 
-    // Normalize and check the exponent range
-    assign add_shifted   = add_mag_s3[MAG_W-1:0] << (add_zeros_s3 - 5'd1);
-    assign add_exp_short = add_exp1_s3 - $signed({{(XEXP_W - LZ_W) {1'b0}}, add_zeros_s3});
+    // Normalize the sum, with the exponent of its top bit
+    assign add_exp1_s2 = add_exp_s2 + 12'sd1;
 
+    hem_fnorm #(
+        .WIDTH (SUM_W),
+        .FINE_W(LZ_W),
+        .EXP_W (XEXP_W),
+        .EXPS  (1)
+    ) u_norm (
+        .clk      (clk),
+        .in_mag   (add_mag_s2),
+        .in_exp   ($unsigned(add_exp1_s2)),
+        .out_zeros(add_zeros_s3),
+        .out_mag  (add_norm_s3),
+        .out_exp  (add_exp_norm)
+    );
+
+    // Check the exponent range. A sum without leading zeros carried into its top
+    // bit and takes the rounded magnitude, and a count of SUM_W is a zero sum.
     always @(posedge clk) begin
         if (add_bypass_s3) begin
             add_value_s4 <= add_bypass_value_s3;
-        end else if (add_mag_s3[SUM_W-1]) begin
-            if (add_exp1_s3 > EXP_MAX) begin
+        end else if (add_zeros_s3 == {LZ_W{1'b0}}) begin
+            if ($signed(add_exp_norm) > EXP_MAX) begin
                 add_value_s4 <= {add_sign_s3, EXP_MAX[EXP_W-1:0], {MAG_W{1'b1}}};
             end else begin
-                add_value_s4 <= {add_sign_s3, add_exp1_s3[EXP_W-1:0], add_rounded_s3};
+                add_value_s4 <= {add_sign_s3, add_exp_norm[EXP_W-1:0], add_rounded_s3};
             end
-        end else if (~|add_mag_s3 || add_exp_short < EXP_MIN) begin
+        end else if (add_zeros_s3 == SUM_W[LZ_W-1:0] || $signed(add_exp_norm) < EXP_MIN) begin
             add_value_s4 <= HEM_FLT_ZERO;
         end else begin
-            add_value_s4 <= {add_sign_s3, add_exp_short[EXP_W-1:0], add_shifted};
+            add_value_s4 <= {add_sign_s3, add_exp_norm[EXP_W-1:0], add_norm_s3[SUM_W-1:1]};
         end
     end
 

@@ -35,39 +35,24 @@ module hem_fconv_in #(
     output wire out_valid;
     output wire [HEM_FLT_W-1:0] out_value;
 
-    function [LZ_W-1:0] leading_zeros;
-        input [NORM_W-1:0] value;
-        integer position;
-        reg found;
-        begin
-            leading_zeros = {LZ_W{1'b0}};
-            found = 1'b0;
-            for (position = NORM_W - 1; position >= 0; position = position - 1) begin
-                if (value[position]) found = 1'b1;
-                if (!found) leading_zeros = leading_zeros + 1'b1;
-            end
-        end
-    endfunction
-
     reg         [          2:0] cvi_valid;
 
     reg                         cvi_sign_s1;
     reg signed  [   XEXP_W-1:0] cvi_exp_s1;
     reg         [   NORM_W-1:0] cvi_mag_s1;
 
+    wire signed [   XEXP_W-1:0] cvi_exp0_s1;
+    wire signed [   XEXP_W-1:0] cvi_exp1_s1;
+
     reg                         cvi_sign_s2;
-    reg signed  [   XEXP_W-1:0] cvi_exp0_s2;
-    reg signed  [   XEXP_W-1:0] cvi_exp1_s2;
-    reg         [   NORM_W-1:0] cvi_mag_s2;
-    reg         [     LZ_W-1:0] cvi_zeros_s2;
-    wire        [     LZ_W-1:0] cvi_zeros;
+    wire        [     LZ_W-1:0] cvi_zeros_s2;
+    wire        [ 2*XEXP_W-1:0] cvi_exp_norm;
 
     reg         [HEM_FLT_W-1:0] cvi_value_s3;
 
     wire        [     IN_W-1:0] cvi_abs;
     wire        [   NORM_W-1:0] cvi_norm;
     wire        [      MAG_W:0] cvi_rounded;
-    wire signed [   XEXP_W-1:0] cvi_zeros_x;
     wire signed [   XEXP_W-1:0] cvi_exp0;
     wire signed [   XEXP_W-1:0] cvi_exp1;
     wire signed [   XEXP_W-1:0] cvi_exp_out;
@@ -104,28 +89,38 @@ module hem_fconv_in #(
         cvi_exp_s1  <= $signed({{(XEXP_W - EXP_W) {in_exp[EXP_W-1]}}, in_exp});
     end
 
-    // Count leading zeros, shift by whole bytes and form the exponent of a
-    // 30-bit magnitude
-    assign cvi_zeros = leading_zeros(cvi_mag_s1);
-
     always @(posedge clk) begin
-        cvi_sign_s2  <= cvi_sign_s1;
-        cvi_exp0_s2  <= cvi_exp_s1 + EXP_SHIFT;
-        cvi_exp1_s2  <= cvi_exp_s1 + EXP_SHIFT_CARRY;
-        cvi_mag_s2   <= cvi_mag_s1 << {cvi_zeros[LZ_W-1:3], 3'b000};
-        cvi_zeros_s2 <= cvi_zeros;
+        cvi_sign_s2 <= cvi_sign_s1;
     end
 
-    // Finish the shift and round half up on the magnitude
-    assign cvi_norm = cvi_mag_s2 << cvi_zeros_s2[2:0];
+    // Normalize, shifting by whole bytes ahead of the register, with the
+    // exponents of a 30-bit magnitude without and with a rounding carry
+    assign cvi_exp0_s1 = cvi_exp_s1 + EXP_SHIFT;
+    assign cvi_exp1_s1 = cvi_exp_s1 + EXP_SHIFT_CARRY;
+
+    hem_fnorm #(
+        .WIDTH (NORM_W),
+        .FINE_W(3),
+        .EXP_W (XEXP_W),
+        .EXPS  (2)
+    ) u_norm (
+        .clk      (clk),
+        .in_mag   (cvi_mag_s1),
+        .in_exp   ({cvi_exp1_s1, cvi_exp0_s1}),
+        .out_zeros(cvi_zeros_s2),
+        .out_mag  (cvi_norm),
+        .out_exp  (cvi_exp_norm)
+    );
+
+    // Round half up on the magnitude
     assign cvi_rounded = {1'b0, cvi_norm[NORM_W-1:NORM_W-MAG_W]} + {{MAG_W{1'b0}}, cvi_norm[NORM_W-MAG_W-1]};
-    assign cvi_zeros_x = $signed({{(XEXP_W - LZ_W) {1'b0}}, cvi_zeros_s2});
-    assign cvi_exp0 = cvi_exp0_s2 - cvi_zeros_x;
-    assign cvi_exp1 = cvi_exp1_s2 - cvi_zeros_x;
+    assign cvi_exp0 = $signed(cvi_exp_norm[XEXP_W-1:0]);
+    assign cvi_exp1 = $signed(cvi_exp_norm[2*XEXP_W-1:XEXP_W]);
     assign cvi_exp_out = cvi_rounded[MAG_W] ? cvi_exp1 : cvi_exp0;
 
+    // A count of NORM_W is a zero input
     always @(posedge clk) begin
-        if (!cvi_norm[NORM_W-1] || cvi_exp_out < EXP_MIN) begin
+        if (cvi_zeros_s2 == NORM_W[LZ_W-1:0] || cvi_exp_out < EXP_MIN) begin
             cvi_value_s3 <= HEM_FLT_ZERO;
         end else if (cvi_exp_out > EXP_MAX) begin
             cvi_value_s3 <= {cvi_sign_s2, EXP_MAX[EXP_W-1:0], {MAG_W{1'b1}}};
