@@ -113,7 +113,8 @@ threshold, Huber knee and weights at their limits, lists of m and m + 1
 inliers, a full half at full weight), the floating-point units and the LDL
 engine against the model's operations (``hem_float_*``, ``hem_ldl_*``),
 fusion and the monitor over frame sequences (``fusion_*``) and the leaf
-modules. The unit testbenches share a clock, watchdog and store-scan stub
+modules, among them the shared normalizer of the adder and the fixed-point
+conversion against a bit-by-bit shift (``hem_fnorm_*``). The unit testbenches share a clock, watchdog and store-scan stub
 (``dv/unit/common/``).
 
 Cover points
