@@ -8,6 +8,7 @@ set libs {}
 set dont_use {}
 set threads 1
 set effort 2
+set aim 1
 
 # Read arguments
 foreach {key value} $argv {
@@ -20,7 +21,8 @@ foreach {key value} $argv {
         -dont_use { lappend dont_use $value }
         -threads { set threads $value }
         -effort { set effort $value }
-        default { error "synth.tcl: unknown argument $key, expected -top -filelist -sdc -out -lib -dont_use -threads -effort" }
+        -aim { set aim $value }
+        default { error "synth.tcl: unknown argument $key, expected -top -filelist -sdc -out -lib -dont_use -threads -effort -aim" }
     }
 }
 foreach {name value} [list top $top filelist $filelist sdc $sdc out $out] {
@@ -72,6 +74,13 @@ if {[llength $dont_use] > 0} { set_dont_use $dont_use }
 set_design_rules -same_polarity
 set_thread_count $threads
 read_sdc $sdc
+
+# Aim the build at a share of the SDC period. gatesyn spends any time its own
+# layout estimate leaves over on area, and that estimate is kinder than the
+# ideal-clock timing of the reports and of layout, so a build at the full
+# period lands with negative slack before repair. The SDC and every report
+# still time against the full period.
+set_layout_estimate -figures [list aim $aim]
 
 # Build and report
 synthesize -effort $effort -stages $out/stages

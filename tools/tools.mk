@@ -19,9 +19,12 @@ ELAB_RUN       = $(TOOLS_DIR)elab_lint --log $(ELAB_LOG) $(foreach code,$(ELAB_R
 
 # Synthesis at the slow corner, with timing reports
 SYNTH_THREADS ?= $(shell nproc)
+# Share of the SDC period the netlist is built for, so that it keeps margin
+# against the reports' timing and layout; reports still use the SDC period
+SYNTH_AIM     ?= 0.85
 SYNTH_RUN      = gatesyn $(TOOLS_DIR)synth.tcl \
                  -top $(SYN_TOP) -filelist $(SYN_FILES) -sdc $(SYN_SDC) -out $(SYN_OUT) \
-                 -threads $(SYNTH_THREADS) -effort 2 \
+                 -threads $(SYNTH_THREADS) -effort 2 -aim $(SYNTH_AIM) \
                  $(foreach lib,$(SYN_LIBS),-lib $(lib)) \
                  $(foreach pattern,$(SYN_DONT_USE),-dont_use $(pattern))
 
