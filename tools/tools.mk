@@ -21,7 +21,7 @@ ELAB_RUN       = $(TOOLS_DIR)elab_lint --log $(ELAB_LOG) $(foreach code,$(ELAB_R
 SYNTH_THREADS ?= $(shell nproc)
 # Share of the SDC period the netlist is built for, so that it keeps margin
 # against the reports' timing and layout; reports still use the SDC period
-SYNTH_AIM     ?= 0.85
+SYNTH_AIM     ?= 0.8
 SYNTH_RUN      = gatesyn $(TOOLS_DIR)synth.tcl \
                  -top $(SYN_TOP) -filelist $(SYN_FILES) -sdc $(SYN_SDC) -out $(SYN_OUT) \
                  -threads $(SYNTH_THREADS) -effort 2 -aim $(SYNTH_AIM) \
