@@ -398,3 +398,250 @@ bind hem_dma hem_dma_chk u_hem_dma_chk (
     .dma_err_rresp_inc(dma_err_rresp_inc),
     .dma_err_bresp_inc(dma_err_bresp_inc)
 );
+
+// DMA write side invariants of the proof
+
+module hem_dma_wr_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 7:0] m_axi_awlen,
+    input logic        m_axi_awvalid,
+    input logic        m_axi_awready,
+    input logic        m_axi_wlast,
+    input logic        m_axi_wvalid,
+    input logic        m_axi_wready,
+    input logic        m_axi_bvalid,
+    input logic        m_axi_bready,
+    input logic        lab_wr_start,
+    input logic [12:0] lab_wr_count,
+    input logic [39:0] lab_wr_addr,
+    input logic        lab_beat_valid,
+    input logic        dma_lbl_ready,
+    input logic        frm_ego_valid,
+    input logic [39:0] reg_ego_addr,
+    input logic        dma_wr_idle,
+    input logic        dma_ego_done,
+    input logic [ 2:0] burst_level,
+    input logic [ 1:0] burst_rd,
+    input logic [ 1:0] burst_wr,
+    input logic [ 6:0] burst_mem     [ 4],
+    input logic [ 4:0] tag_level,
+    input logic [ 3:0] tag_rd,
+    input logic [ 3:0] tag_wr,
+    input logic [ 3:0] tag_mem       [16],
+    input logic [ 3:0] wr_beat,
+    input logic        split_busy,
+    input logic        job_ego,
+    input logic [12:0] split_left,
+    input logic [ 7:0] split_offset
+);
+
+    int   aw_lead;
+    int   aw_unanswered;
+    int   wlast_unanswered;
+    int   w_beat;
+    int   lengths           [$];
+    int   lab_remaining;
+    logic ego_pending;
+    logic wlast_pending;
+    logic w_done;
+    int   ego_tags;
+    logic queue_match;
+
+    assign w_done = m_axi_wvalid && m_axi_wready && m_axi_wlast;
+    assign wlast_pending = m_axi_wvalid && m_axi_wlast;
+
+    // Track bursts addressed and not yet through their last beat, and the responses
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            aw_lead <= 0;
+            aw_unanswered <= 0;
+            wlast_unanswered <= 0;
+            w_beat <= 0;
+            lengths.delete();
+            queue_match <= 1'b1;
+            ego_pending <= 1'b0;
+            lab_remaining <= 0;
+        end else begin
+            queue_match <= lengths_in_queue();
+            aw_lead <= aw_lead + int'(m_axi_awvalid && m_axi_awready) - int'(w_done);
+            aw_unanswered <= aw_unanswered + int'(m_axi_awvalid && m_axi_awready) - int'(m_axi_bvalid && m_axi_bready);
+            wlast_unanswered <= wlast_unanswered + int'(w_done) - int'(m_axi_bvalid && m_axi_bready);
+            if (w_done) w_beat <= 0;
+            else if (m_axi_wvalid && m_axi_wready) w_beat <= w_beat + 1;
+            if (w_done && aw_lead > 0) void'(lengths.pop_front());
+            if (m_axi_awvalid && m_axi_awready && aw_lead >= 0 && !(aw_lead == 0 && w_done))
+                lengths.push_back(int'(m_axi_awlen));
+            if (frm_ego_valid) ego_pending <= 1'b1;
+            else if (dma_ego_done) ego_pending <= 1'b0;
+            if (lab_wr_start) lab_remaining <= (int'(lab_wr_count) + 3) / 4;
+            else if (lab_beat_valid && dma_lbl_ready) lab_remaining <= lab_remaining - 1;
+        end
+    end
+
+    // Compare every burst still to be written with the burst queue, before the edge
+    // changes either, and report it one cycle later
+    function automatic logic lengths_in_queue();
+        logic [1:0] slot;
+        lengths_in_queue = (lengths.size() == aw_lead || (aw_lead < 0 && lengths.size() == 0));
+        for (int k = 0; k < lengths.size(); k++) begin
+            slot = burst_rd + 2'(k) - 2'(wlast_pending);
+            if (wlast_pending && k == 0) lengths_in_queue &= (w_beat == lengths[0]);
+            else lengths_in_queue &= (int'(burst_mem[slot][3:0]) == lengths[k]);
+        end
+    endfunction
+
+    always_comb begin
+        ego_tags = 0;
+        for (int slot = 0; slot < 16; slot++)
+            if ({1'b0, 4'(slot) - tag_rd} < tag_level && tag_mem[slot][3]) ego_tags++;
+    end
+
+    // Neighbours: memory answers only written bursts, one label job or ego record at a time
+    a_bresp_after_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_axi_bvalid |-> aw_unanswered > 0 && wlast_unanswered > 0)
+    else $error("hem_dma_wr_chk: write response before the address and last beat");
+
+    a_ego_request :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        frm_ego_valid |-> !ego_pending && lab_remaining == 0 && !lab_wr_start && reg_ego_addr[6:0] == 7'd0)
+    else $error("hem_dma_wr_chk: ego record requested during a label job or unaligned");
+
+    a_ego_held :
+    assert property (@(posedge clk) disable iff (!rst_n) ego_pending |-> $stable(reg_ego_addr))
+    else $error("hem_dma_wr_chk: ego address changed while the record is written");
+
+    a_label_start :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lab_wr_start |-> !ego_pending && lab_remaining == 0 && lab_wr_count != 13'd0 && lab_wr_count <= 13'd4096
+            && lab_wr_addr[3:0] == 4'd0 && !lab_beat_valid)
+    else $error("hem_dma_wr_chk: label job started over another or with count %0d", lab_wr_count);
+
+    a_label_beats :
+    assert property (@(posedge clk) disable iff (!rst_n) lab_beat_valid |-> lab_remaining > 0)
+    else $error("hem_dma_wr_chk: label beat past ceil(count / 4)");
+
+    a_label_held :
+    assert property (@(posedge clk) disable iff (!rst_n) lab_beat_valid && !dma_lbl_ready |=> lab_beat_valid)
+    else $error("hem_dma_wr_chk: label beat withdrawn before it was taken");
+
+    // Bursts ahead of their data, idle state and outstanding limit
+    a_aw_lead :
+    assert property (@(posedge clk) disable iff (!rst_n) aw_lead >= -1 && aw_lead <= 5)
+    else $error("hem_dma_wr_chk: %0d bursts addressed ahead of their data", $sampled(aw_lead));
+
+    a_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dma_wr_idle |-> !m_axi_awvalid && !m_axi_wvalid && aw_unanswered == 0 && aw_lead == 0)
+    else $error("hem_dma_wr_chk: idle with a burst unwritten or unanswered");
+
+    a_outstanding :
+    assert property (@(posedge clk) disable iff (!rst_n) aw_unanswered <= 16)
+    else $error("hem_dma_wr_chk: %0d write bursts unanswered", $sampled(aw_unanswered));
+
+    a_ego_done :
+    assert property (@(posedge clk) disable iff (!rst_n) dma_ego_done |-> ego_pending)
+    else $error("hem_dma_wr_chk: ego done without an ego record");
+
+    // Queue and counter invariants
+    a_burst_queue :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        burst_level <= 3'd4 && burst_wr == 2'(burst_rd + burst_level[1:0]))
+    else $error("hem_dma_wr_chk: burst queue pointers and level disagree");
+
+    a_tag_queue :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tag_level <= 5'd16 && tag_wr == 4'(tag_rd + tag_level[3:0]))
+    else $error("hem_dma_wr_chk: tag queue pointers and level disagree");
+
+    a_lead_queue :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        aw_lead == int'(burst_level) + int'(wlast_pending) - int'(m_axi_awvalid))
+    else $error("hem_dma_wr_chk: burst queue level %0d disagrees with %0d bursts ahead", burst_level, $sampled(aw_lead));
+
+    a_tag_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        int'(tag_level) == aw_unanswered + int'(m_axi_awvalid) && wlast_unanswered == aw_unanswered - aw_lead)
+    else $error("hem_dma_wr_chk: tag queue level %0d disagrees with the bursts unanswered", tag_level);
+
+    a_beat_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !m_axi_wvalid |-> int'(wr_beat) == w_beat && (burst_level == 3'd0 ? w_beat == 0 : w_beat <= int'(burst_mem[burst_rd][3:0])))
+    else $error("hem_dma_wr_chk: beat counter %0d disagrees with beat %0d of the burst", wr_beat, $sampled(w_beat));
+
+    a_beat_mid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_axi_wvalid && !m_axi_wlast |-> burst_level != 3'd0 && w_beat < int'(burst_mem[burst_rd][3:0]) && int'(wr_beat) == w_beat + 1)
+    else $error("hem_dma_wr_chk: beat counter %0d disagrees with beat %0d of the burst", wr_beat, $sampled(w_beat));
+
+    a_beat_last :
+    assert property (@(posedge clk) disable iff (!rst_n) wlast_pending |-> wr_beat == 4'd0)
+    else $error("hem_dma_wr_chk: beat counter %0d after the last beat", wr_beat);
+
+    a_aw_queued :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_axi_awvalid |-> (burst_level != 3'd0 ? burst_mem[burst_wr - 2'd1][3:0] == m_axi_awlen[3:0]
+            : (!m_axi_wvalid && w_beat == 0) || (wlast_pending && w_beat == int'(m_axi_awlen))))
+    else $error("hem_dma_wr_chk: burst on the address channel is not the last one queued");
+
+    a_lengths_queued :
+    assert property (@(posedge clk) disable iff (!rst_n) queue_match)
+    else $error("hem_dma_wr_chk: burst queue disagrees with the lengths addressed");
+
+    a_ego_tags :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ego_pending ? tag_level <= 5'd1 && ego_tags == int'(tag_level) : ego_tags == 0 && !dma_ego_done)
+    else $error("hem_dma_wr_chk: ego tag outside the ego record");
+
+    a_ego_split :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        split_busy |-> (ego_pending ? job_ego && tag_level == 5'd0 && !dma_ego_done && split_left == 13'd8
+                                      && split_offset[2:0] == 3'd0 : !job_ego))
+    else $error("hem_dma_wr_chk: ego record not one aligned burst of 8 beats");
+
+    a_ego_answered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ego_pending && !split_busy && tag_level == 5'd0 |-> dma_ego_done)
+    else $error("hem_dma_wr_chk: ego burst answered without ego done");
+
+    a_ego_once :
+    assert property (@(posedge clk) disable iff (!rst_n) dma_ego_done |-> tag_level == 5'd0 && !split_busy)
+    else $error("hem_dma_wr_chk: ego done with writes still queued");
+
+endmodule
+
+bind hem_dma_wr hem_dma_wr_chk u_hem_dma_wr_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .m_axi_awlen   (m_axi_awlen),
+    .m_axi_awvalid (m_axi_awvalid),
+    .m_axi_awready (m_axi_awready),
+    .m_axi_wlast   (m_axi_wlast),
+    .m_axi_wvalid  (m_axi_wvalid),
+    .m_axi_wready  (m_axi_wready),
+    .m_axi_bvalid  (m_axi_bvalid),
+    .m_axi_bready  (m_axi_bready),
+    .lab_wr_start  (lab_wr_start),
+    .lab_wr_count  (lab_wr_count),
+    .lab_wr_addr   (lab_wr_addr),
+    .lab_beat_valid(lab_beat_valid),
+    .dma_lbl_ready (dma_lbl_ready),
+    .frm_ego_valid (frm_ego_valid),
+    .reg_ego_addr  (reg_ego_addr),
+    .dma_wr_idle   (dma_wr_idle),
+    .dma_ego_done  (dma_ego_done),
+    .burst_level   (u_burst_fifo.fifo_level),
+    .burst_rd      (u_burst_fifo.fifo_rd_ptr),
+    .burst_wr      (u_burst_fifo.fifo_wr_ptr),
+    .burst_mem     (u_burst_fifo.fifo_mem),
+    .tag_level     (u_tag_fifo.fifo_level),
+    .tag_rd        (u_tag_fifo.fifo_rd_ptr),
+    .tag_wr        (u_tag_fifo.fifo_wr_ptr),
+    .tag_mem       (u_tag_fifo.fifo_mem),
+    .wr_beat       (wr_beat),
+    .split_busy    (wr_split_busy),
+    .job_ego       (wr_job_ego),
+    .split_left    (u_split.burst_left),
+    .split_offset  (u_split.burst_offset)
+);

@@ -1,7 +1,7 @@
-# DMA write channel rules, bounded model check of depth 18 cycles from reset
+# DMA write channel rules and write responses, unbounded (k-induction of length 3)
 [options]
-mode bmc
-depth 18
+mode prove
+depth 3
 
 [engines]
 smtbmc bitwuzla

@@ -16,7 +16,8 @@ module hem_dma_wr_prop (
     input logic [ 127:0] lab_beat_data,
     input logic          frm_ego_valid,
     input logic [1023:0] frm_ego_data,
-    input logic [  39:0] reg_ego_addr
+    input logic [  39:0] reg_ego_addr,
+    input logic          watch
 );
 
     logic [  3:0] m_axi_awid;
@@ -84,22 +85,23 @@ module hem_dma_wr_prop (
     logic        w_take;
     logic        b_take;
     logic        beat_take;
-
-
-    logic [15:0][3:0] aw_len;
-    logic [ 3:0] aw_head;
-    logic [ 3:0] aw_tail;
-    logic [ 5:0] aw_lead;
     logic        w_done;
-    logic        aw_push;
-    logic        aw_pop;
+
+    logic [ 3:0] aw_lead;
+    logic        aw_lead_neg;
     logic [ 4:0] w_beat;
     logic [ 4:0] w_expected;
-    logic [ 5:0] aw_unanswered;
-    logic [ 5:0] wlast_unanswered;
+    logic [ 4:0] aw_unanswered;
+    logic [ 4:0] wlast_unanswered;
+
+    logic        watch_new;
+    logic        watching;
+    logic [ 3:0] watch_len;
+    logic [ 2:0] watch_ahead;
 
     logic        ego_pending;
     logic [10:0] lab_remaining;
+    logic        long_done;
 
     // Start in reset
     always_ff @(posedge clk) started <= 1'b1;
@@ -109,38 +111,47 @@ module hem_dma_wr_prop (
     assign w_take    = m_axi_wvalid && m_axi_wready;
     assign b_take    = m_axi_bvalid && m_axi_bready;
     assign beat_take = lab_beat_valid && dma_lbl_ready;
+    assign w_done    = w_take && m_axi_wlast;
 
-    // Track write bursts until their response
-    assign w_done  = w_take && m_axi_wlast;
-    assign aw_push = aw_take && !aw_lead[5] && !(aw_lead == 6'd0 && w_done);
-    assign aw_pop  = w_done && !aw_lead[5] && aw_lead != 6'd0;
-
+    // Count bursts addressed and not yet through their last beat, -1 when the beats of a
+    // burst ended before its address was taken
     always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            aw_head          <= '0;
-            aw_tail          <= '0;
             aw_lead          <= '0;
             w_beat           <= '0;
             aw_unanswered    <= '0;
             wlast_unanswered <= '0;
         end else begin
-            if (aw_push) aw_tail <= aw_tail + 1'b1;
-            if (aw_pop) aw_head <= aw_head + 1'b1;
-            aw_lead <= aw_lead + 6'(aw_take) - 6'(w_done);
+            aw_lead <= aw_lead + 4'(aw_take) - 4'(w_done);
             if (w_done) w_beat <= '0;
             else if (w_take) w_beat <= w_beat + 1'b1;
-            aw_unanswered    <= aw_unanswered + 6'(aw_take) - 6'(b_take);
-            wlast_unanswered <= wlast_unanswered + 6'(w_done) - 6'(b_take);
+            aw_unanswered    <= aw_unanswered + 5'(aw_take) - 5'(b_take);
+            wlast_unanswered <= wlast_unanswered + 5'(w_done) - 5'(b_take);
         end
     end
 
-    always_ff @(posedge clk) begin
-        if (aw_push) aw_len[aw_tail] <= m_axi_awlen[3:0];
+    // Follow one burst, picked freely when its address is taken, to its last beat
+    assign aw_lead_neg = aw_lead[3];
+    assign watch_new   = watch && !watching && aw_take && !aw_lead_neg && !(aw_lead == 4'd0 && w_done);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            watching    <= 1'b0;
+            watch_len   <= '0;
+            watch_ahead <= '0;
+        end else if (watch_new) begin
+            watching    <= 1'b1;
+            watch_len   <= m_axi_awlen[3:0];
+            watch_ahead <= aw_lead[2:0] - 3'(w_done);
+        end else if (watching && w_done) begin
+            if (watch_ahead == 3'd0) watching <= 1'b0;
+            else watch_ahead <= watch_ahead - 1'b1;
+        end
     end
 
-    // Length of the burst the current write beat belongs to, 31 when no address announces it
-    assign w_expected = (!aw_lead[5] && aw_lead != 6'd0) ? {1'b0, aw_len[aw_head]} :
-                        (aw_lead == 6'd0 && m_axi_awvalid) ? {1'b0, m_axi_awlen[3:0]} : 5'd31;
+    // Length of the burst the current write beat belongs to where it is known, else 31
+    assign w_expected = (watching && watch_ahead == 3'd0) ? {1'b0, watch_len} :
+                        (aw_lead == 4'd0 && m_axi_awvalid) ? {1'b0, m_axi_awlen[3:0]} : 5'd31;
 
     // Track the frame and the label hand-over
     always_ff @(posedge clk or negedge rst_n) begin
@@ -153,6 +164,12 @@ module hem_dma_wr_prop (
             if (lab_wr_start) lab_remaining <= 11'((lab_wr_count + 13'd3) >> 2);
             else if (beat_take) lab_remaining <= lab_remaining - 1'b1;
         end
+    end
+
+    // Note a full burst for the cover below
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) long_done <= 1'b0;
+        else if (w_done && w_beat == 5'd15) long_done <= 1'b1;
     end
 
     // Memory side: a write response only after the address and the last beat (AXI4)
@@ -217,13 +234,96 @@ module hem_dma_wr_prop (
         !m_axi_awvalid || ({1'b0, m_axi_awaddr[11:4]} + {1'b0, m_axi_awlen}) <= 9'd255);
 
     // Write beats stay within announced bursts and end on the burst length
-    a_w_announced : assert property (@(posedge clk) disable iff (!rst_n) !m_axi_wvalid || w_expected != 5'd31);
+    a_w_announced : assert property (@(posedge clk) disable iff (!rst_n)
+        !m_axi_wvalid || (!aw_lead_neg && aw_lead != 4'd0) || (aw_lead == 4'd0 && m_axi_awvalid));
     a_wlast : assert property (@(posedge clk) disable iff (!rst_n)
         !m_axi_wvalid || w_expected == 5'd31 || m_axi_wlast == (w_beat == w_expected));
     a_w_beat_max : assert property (@(posedge clk) disable iff (!rst_n) w_beat <= 5'd15);
+    a_aw_lead : assert property (@(posedge clk) disable iff (!rst_n) aw_lead <= 4'd5 || aw_lead == 4'hF);
+
+    // Idle only when every beat is written and every burst answered
+    a_idle : assert property (@(posedge clk) disable iff (!rst_n)
+        !dma_wr_idle || (!m_axi_awvalid && !m_axi_wvalid && aw_unanswered == 5'd0 && aw_lead == 4'd0));
+    a_outstanding : assert property (@(posedge clk) disable iff (!rst_n) aw_unanswered <= 5'd16);
+
+    // One ego done for the one burst of the ego record
+    a_ego_done : assert property (@(posedge clk) disable iff (!rst_n) !dma_ego_done || ego_pending);
+
+    // Invariants that make the proof inductive. They tie the burst being written and the
+    // followed burst to the writer's burst queue, and the counters to its tag queue.
+    logic [2:0] burst_level;
+    logic [1:0] burst_rd;
+    logic [1:0] burst_wr;
+    logic [6:0] burst_mem [4];
+    logic [4:0] tag_level;
+    logic [3:0] tag_rd;
+    logic [3:0] tag_wr;
+    logic [3:0] head_len;
+    logic [3:0] watch_slot_len;
+    logic       wlast_pending;
+
+    assign burst_level    = u_dut.u_burst_fifo.fifo_level;
+    assign burst_rd       = u_dut.u_burst_fifo.fifo_rd_ptr;
+    assign burst_wr       = u_dut.u_burst_fifo.fifo_wr_ptr;
+    assign tag_level      = u_dut.u_tag_fifo.fifo_level;
+    assign tag_rd         = u_dut.u_tag_fifo.fifo_rd_ptr;
+    assign tag_wr         = u_dut.u_tag_fifo.fifo_wr_ptr;
+    assign wlast_pending  = m_axi_wvalid && m_axi_wlast;
+    assign head_len       = burst_mem[burst_rd][3:0];
+    assign watch_slot_len = burst_mem[2'(burst_rd + watch_ahead[1:0] - 2'(wlast_pending))][3:0];
+
+    for (genvar slot = 0; slot < 4; slot++) begin : g_burst_mem
+        assign burst_mem[slot] = u_dut.u_burst_fifo.fifo_mem[slot];
+    end
+
+    a_burst_queue : assert property (@(posedge clk) disable iff (!rst_n)
+        burst_level <= 3'd4 && burst_wr == 2'(burst_rd + burst_level[1:0]));
+    a_tag_queue : assert property (@(posedge clk) disable iff (!rst_n)
+        tag_level <= 5'd16 && tag_wr == 4'(tag_rd + tag_level[3:0]));
+    a_lead_queue : assert property (@(posedge clk) disable iff (!rst_n)
+        aw_lead == 4'(burst_level) + 4'(wlast_pending) - 4'(m_axi_awvalid));
+    a_tag_count : assert property (@(posedge clk) disable iff (!rst_n)
+        tag_level == aw_unanswered + 5'(m_axi_awvalid));
+    a_wlast_count : assert property (@(posedge clk) disable iff (!rst_n)
+        wlast_unanswered == aw_unanswered - {aw_lead[3], aw_lead} && wlast_unanswered <= 5'd17);
+    a_beat_idle : assert property (@(posedge clk) disable iff (!rst_n)
+        m_axi_wvalid || (u_dut.wr_beat == w_beat[3:0] && (burst_level == 3'd0 ? w_beat == 5'd0 : w_beat <= {1'b0, head_len})));
+    a_beat_mid : assert property (@(posedge clk) disable iff (!rst_n)
+        !m_axi_wvalid || m_axi_wlast || (burst_level != 3'd0 && w_beat < {1'b0, head_len} && u_dut.wr_beat == 4'(w_beat + 1'b1)));
+    a_beat_last : assert property (@(posedge clk) disable iff (!rst_n) !wlast_pending || u_dut.wr_beat == 4'd0);
+    a_aw_queued : assert property (@(posedge clk) disable iff (!rst_n)
+        !m_axi_awvalid || (burst_level != 3'd0 ? burst_mem[2'(burst_wr - 1'b1)][3:0] == m_axi_awlen[3:0] :
+                           (!m_axi_wvalid && w_beat == 5'd0) || (wlast_pending && w_beat == {1'b0, m_axi_awlen[3:0]})));
+    a_watch_queued : assert property (@(posedge clk) disable iff (!rst_n)
+        !watching || (!aw_lead_neg && {1'b0, watch_ahead} < aw_lead &&
+                      ((wlast_pending && watch_ahead == 3'd0) ? w_beat == {1'b0, watch_len} : watch_slot_len == watch_len)));
+
+    // Tie the ego record to its single burst and keep label bursts free of the ego tag
+    logic [3:0] tag_mem [16];
+    logic [15:0] tag_ego;
+    logic        split_busy;
+
+    assign split_busy = u_dut.wr_split_busy;
+
+    for (genvar slot = 0; slot < 16; slot++) begin : g_tag_mem
+        assign tag_mem[slot] = u_dut.u_tag_fifo.fifo_mem[slot];
+        assign tag_ego[slot] = 5'(4'(slot - tag_rd)) < tag_level && tag_mem[slot][3];
+    end
+
+    a_ego_tags : assert property (@(posedge clk) disable iff (!rst_n)
+        ego_pending ? tag_level <= 5'd1 && (tag_level == 5'd0 || tag_ego != 16'd0) : tag_ego == 16'd0 && !dma_ego_done);
+    a_ego_split : assert property (@(posedge clk) disable iff (!rst_n)
+        !split_busy || (ego_pending ? u_dut.wr_job_ego && tag_level == 5'd0 && !dma_ego_done
+                                      && u_dut.u_split.burst_left == 13'd8 && u_dut.u_split.burst_offset[2:0] == 3'd0
+                                    : !u_dut.wr_job_ego));
+    a_ego_answered : assert property (@(posedge clk) disable iff (!rst_n)
+        !ego_pending || split_busy || tag_level != 5'd0 || dma_ego_done);
+    a_ego_once : assert property (@(posedge clk) disable iff (!rst_n) !dma_ego_done || (tag_level == 5'd0 && !split_busy));
 
     // Reach the limits
     c_w_long : cover property (@(posedge clk) disable iff (!rst_n) w_done && w_beat == 5'd15);
-    c_w_early : cover property (@(posedge clk) disable iff (!rst_n) w_done && aw_lead == 6'd0);
+    c_b_long : cover property (@(posedge clk) disable iff (!rst_n) b_take && long_done && aw_unanswered == 5'd1);
+    c_w_early : cover property (@(posedge clk) disable iff (!rst_n) w_done && aw_lead == 4'd0);
+    c_ego_done : cover property (@(posedge clk) disable iff (!rst_n) dma_ego_done);
 
 endmodule
