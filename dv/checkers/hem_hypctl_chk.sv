@@ -26,10 +26,12 @@ module hem_hypctl_chk (
     input logic [2:0]  bat_fill
 );
 
-    // Up to four batches are undecided when the marker is taken, each decided in 14
-    // cycles, plus 16 for the last pops, the dispatch and the stop. Scorer time is
-    // left out because it grows with the detection count.
-    localparam int FINISH_WORK = 4 * 14 + 16;
+    // Bounds of the formal proof on the controller's own cycles. Scorer time is left
+    // out because it grows with the detection count, and over the whole fit so are the
+    // cycles that wait for a hypothesis while the budget and the supply last.
+    localparam int FINISH_WORK = 81;
+    localparam int FIT_BASE = 48;
+    localparam int FIT_PER_HYP = 6;
 
     logic        chk_fitting;
     logic [9:0]  chk_scored;
@@ -42,12 +44,17 @@ module hem_hypctl_chk (
     logic        chk_eos_taken;
     logic [7:0]  chk_eos_work;
     logic        scorer_owned;
+    logic        solver_owned;
+    logic [9:0]  chk_taken;
+    int          chk_fit_work;
 
     // Cycles in which a batch waits at the scorer or for its result
     assign scorer_owned = (chk_in_flight != 3'd0) || (hyp_batch_valid && !scr_batch_ready);
 
     assign batch_size = 3'(hyp_batch_mask[0]) + 3'(hyp_batch_mask[1]) + 3'(hyp_batch_mask[2])
                       + 3'(hyp_batch_mask[3]);
+
+    assign solver_owned = hyp_hyp_ready && !slv_hyp_valid && !chk_eos_taken && chk_taken < 10'(reg_budget);
 
     // Track fits, batches and results
     always_ff @(posedge clk or negedge rst_n) begin
@@ -82,18 +89,26 @@ module hem_hypctl_chk (
         end
     end
 
-    // Count the controller's own cycles after the end-of-supply marker
+    // Count the controller's own cycles after the end-of-supply marker and over the fit
     always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             chk_eos_taken <= 1'b0;
             chk_eos_work <= '0;
+            chk_taken <= '0;
+            chk_fit_work <= 0;
         end else if (hyp_fit_start) begin
             chk_eos_taken <= 1'b0;
             chk_eos_work <= '0;
+            chk_taken <= '0;
+            chk_fit_work <= 0;
         end else begin
             if (slv_hyp_valid && hyp_hyp_ready && slv_hyp_eos) chk_eos_taken <= 1'b1;
+            if (slv_hyp_valid && hyp_hyp_ready && !slv_hyp_eos && chk_taken != 10'h3FF) chk_taken <= chk_taken + 1'b1;
             if (chk_eos_taken && chk_fitting && !scorer_owned && chk_eos_work != 8'hFF) begin
                 chk_eos_work <= chk_eos_work + 1'b1;
+            end
+            if (chk_fitting && !scorer_owned && !solver_owned) begin
+                chk_fit_work <= chk_fit_work + 1;
             end
         end
     end
@@ -133,6 +148,22 @@ module hem_hypctl_chk (
         (chk_fitting && chk_eos_taken) |-> (chk_eos_work < FINISH_WORK))
         else $error("hem_hypctl_chk: fit still running %0d cycles after the end-of-supply marker",
                     $sampled(chk_eos_work));
+
+    // The fit stops within FIT_BASE + FIT_PER_HYP BUDGET cycles of its own
+    a_fit_work: assert property (@(posedge clk) disable iff (!rst_n)
+        chk_fitting |-> (chk_fit_work < FIT_BASE + FIT_PER_HYP * int'(reg_budget)))
+        else $error("hem_hypctl_chk: fit still running after %0d cycles of its own with budget %0d",
+                    $sampled(chk_fit_work), reg_budget);
+
+    // Budget held through the fit
+    a_budget_stable: assert property (@(posedge clk) disable iff (!rst_n)
+        chk_fitting |-> $stable(reg_budget))
+        else $error("hem_hypctl_chk: budget changed during the fit");
+
+    // Solver sends only in a fit and nothing after the marker
+    a_solver_in_fit: assert property (@(posedge clk) disable iff (!rst_n)
+        slv_hyp_valid |-> (chk_fitting && !hyp_fit_start && !chk_eos_taken))
+        else $error("hem_hypctl_chk: hypothesis offered outside a fit or after the marker");
 
     // Fit parameters hold from start to stop
     a_fit_stable: assert property (@(posedge clk) disable iff (!rst_n)
