@@ -172,7 +172,7 @@ coverage:
 
 # Proofs, each job under a wall-clock limit, JOBS at a time
 FORMAL_DIR     ?= build/formal
-FORMAL_TIMEOUT ?= 1800
+FORMAL_TIMEOUT ?= 900
 formal:
 	@rm -rf $(FORMAL_DIR) && mkdir -p $(FORMAL_DIR)
 	@jobs=$$(ls dv/formal/*.sby 2>/dev/null || true); \
@@ -182,7 +182,12 @@ formal:
 	    job={}; name=$$(basename $$job .sby); log=$(FORMAL_DIR)/$$name.log; start=$$(date +%s); \
 	    timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_DIR)/$$name $$job > $$log 2>&1; code=$$?; \
 	    took=$$(( $$(date +%s) - start )); \
-	    if [ $$code -eq 0 ] && grep -q "DONE (PASS, rc=0)" $$log; then echo "formal: $$name proved ($$took s)"; \
+	    mode=$$(awk "/^mode /{print \$$2}" $$job); depth=$$(awk "/^depth /{print \$$2}" $$job); \
+	    case "$$mode:$$(grep -c "^abc pdr" $$job)" in \
+	        bmc:0) reach="bounded, depth $$depth";; prove:1) reach="unbounded, abc pdr";; \
+	        prove:0) reach="unbounded, k-induction of length $$depth";; *) reach="";; esac; \
+	    [ -n "$$reach" ] || { echo "formal: $$name has no known mode and engine"; exit 1; }; \
+	    if [ $$code -eq 0 ] && grep -q "DONE (PASS, rc=0)" $$log; then echo "formal: $$name proved, $$reach ($$took s)"; \
 	    elif [ $$code -eq 124 ]; then echo "formal: $$name TIMED OUT after $(FORMAL_TIMEOUT) s (see $$log)"; exit 1; \
 	    else echo "formal: $$name NOT proved, $$(grep -o "DONE ([A-Z]*, rc=[0-9]*)" $$log | tail -1) (see $$log)"; exit 1; fi' \
 	    && echo "formal: passed" || { echo "formal: FAILED"; exit 1; }
