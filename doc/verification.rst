@@ -23,7 +23,8 @@ Verilator, with assertions on and a cycle watchdog.
 Bound checkers (``dv/checkers/``) carry the invariants as concurrent
 assertions in every top-level and unit test: handshake stability and AXI burst
 rules, exclusive ownership of the store halves, sampler distinctness and range,
-one label per record in input order, the budget and the two-batch limit of the
+one label per record in input order, the budget, the two-batch limit and the
+fit bound of the controller, the setup and end-of-frame bounds of the frame
 controller, and FIFO safety.
 
 Test groups
@@ -211,39 +212,172 @@ Formal proofs
 -------------
 
 ``make formal`` runs every SymbiYosys job in ``dv/formal/``, ``JOBS`` at a
-time, each under a wall-clock limit (``FORMAL_TIMEOUT``, 1,800 s). A job
-passes only when SymbiYosys reports PASS. A failed, undecided, timed-out or
-erroring job fails the target. Each job wraps one unit in a proof module
-(``*_prop.sv``) that assumes the hand-over rules of its neighbours from the
-microarchitecture specification and asserts the unit's own. Every asserted
-property is also a concurrent assertion in a bound checker, so it runs in
-every simulation: in the unit's checker, or in ``hem_cover_proofs.sv`` for
-the few that the unit checkers do not state.
+time, each under a wall-clock limit (``FORMAL_TIMEOUT``, 900 s). A job passes
+only when SymbiYosys reports PASS. A failed, undecided, timed-out or erroring
+job fails the target. For every job that passes, the target prints whether the
+proof is bounded, with its depth, or unbounded, with its engine. Each job wraps
+one unit in a proof module (``*_prop.sv``) that assumes the hand-over rules of
+its neighbours from the microarchitecture specification and asserts the unit's
+own. Every asserted property is also a concurrent assertion in a bound checker,
+so it runs in every simulation: in the unit's checker, or in
+``hem_cover_proofs.sv`` for the few that the unit checkers do not state. The
+rules that a proof assumes of a neighbour are asserted in the checkers as
+well, so a simulation fails when a real neighbour breaks them.
+
+The proofs by k-induction (``smtbmc`` in ``prove`` mode) carry invariants that
+tie the proof module's counters to the unit's registers, for example the queue
+pointers to the queue level, or the lengths of the bursts still to be written
+to the writer's burst queue. The invariants are proved with the properties and
+are concurrent assertions in the checkers too.
+
+Property classes
+~~~~~~~~~~~~~~~~
+
+The table maps each class of property that the requirements name to the proofs
+and the concurrent assertions that cover it. A bounded proof holds for every
+input sequence up to its depth in cycles from reset. An unbounded proof holds
+for every reachable state at the sizes given.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 26 14 46
+   :widths: 16 36 30 18
+
+   * - Class
+     - Proofs and what they prove
+     - Concurrent assertions
+     - Reach
+   * - Ordering and one label per detection
+     - ``hem_labeler``: one write start per job, before the first beat and
+       with the job's sensor, address and count, one beat per four records,
+       the label of a freely chosen record i in lane i mod 4 of beat i / 4
+       and gated exactly when the record was not accepted, zero padding.
+       ``hem_store``: sensor s is loaded into half s mod 2.
+     - ``hem_labeler_chk`` (``a_wr_start_job``, ``a_beat_after_start``,
+       ``a_beats_max``, ``a_done_count``, ``a_pad_zero``),
+       ``hem_proof_labeler_chk`` (``a_gated_class``),
+       ``hem_store_chk`` (``a_fill_parity``, ``a_fit_order``)
+     - Labeler bounded, 24 cycles, ``COUNT`` at most 12. Store unbounded.
+   * - Exclusive ownership of the store halves
+     - ``hem_store``: one half per role, writes only into the LOADING half,
+       reads only by the owner, no read and write of one half in a cycle,
+       legal state steps, ready flags.
+     - ``hem_store_chk`` (``a_one_loading``, ``a_one_fitting``,
+       ``a_one_labeling``, ``a_write_owner``, ``a_fit_owner``,
+       ``a_lab_owner``, ``a_one_port``, ``a_legal_step``),
+       ``hem_proof_store_chk`` (``a_state_code``)
+     - Unbounded, RAM read data free.
+   * - Sampler distinctness and range
+     - ``hem_sampler``: the indices of a set are distinct and below A, a set
+       only when A holds one, ordinals from 0, at most 4 ``BUDGET`` sets and
+       reads, nothing after the marker or between fits.
+     - ``hem_sampler_chk`` (``a_index_range``, ``a_index_distinct``,
+       ``a_ordinal``, ``a_reads_max``, ``a_nothing_after_marker``),
+       ``hem_proof_sampler_chk`` (``a_sets_max``, ``a_enough``)
+     - Bounded, 26 cycles, A at most 5, ``BUDGET`` at most 2.
+   * - Nothing lost or duplicated
+     - ``hem_fifo``: level, flags and data order against a reference queue.
+       ``hem_dma_wr``: every write beat within an announced burst, WLAST on
+       the last beat of each burst, idle only when every burst is written
+       and answered, at most 16 bursts unanswered, one ego done for the ego
+       record. ``hem_store``: every entry and compaction write reaches the
+       LOADING half. ``hem_labeler``: one beat per four records, lab_done
+       after the last. ``hem_hypctl``: never more than ``BUDGET`` hypotheses
+       scored, at most two batches in flight. ``hem_dma_rd``: at most 16
+       read bursts outstanding.
+     - ``hem_fifo_chk`` (``a_level_max``, ``a_full_flag``, ``a_empty_flag``,
+       ``a_order``), ``hem_dma_chk`` (``a_w_announced``, ``a_wlast``,
+       ``a_read_outst``), ``hem_dma_wr_chk`` (``a_idle``, ``a_outstanding``,
+       ``a_ego_done``, ``a_lengths_queued``), ``hem_store_chk``
+       (``a_write_kept``), ``hem_labeler_chk`` (``a_beats_max``,
+       ``a_done_count``), ``hem_hypctl_chk`` (``a_budget``,
+       ``a_two_in_flight``)
+     - FIFO, DMA write, store and controller unbounded. Labeler bounded, 24
+       cycles. DMA read bounded, 30 cycles.
+   * - Progress within a bound
+     - ``hem_hypctl``: a fit ends within 48 + 6 ``BUDGET`` cycles of the
+       controller's own, and within 81 of them after the end-of-supply
+       marker. ``hem_frame_ctrl``: the ego record follows the last hand-over
+       of the frame in the next cycle, the frame ends within 3 cycles of that
+       hand-over apart from the ego write, and the descriptor read starts no
+       later than the cycle after both the DCU setup and 169 cycles from the
+       setup start.
+     - ``hem_hypctl_chk`` (``a_fit_work``, ``a_finish``),
+       ``hem_frame_ctrl_chk`` (``a_ego_prompt``, ``a_end_bound``,
+       ``a_setup_bound``)
+     - Both unbounded, the controller at ``BUDGET`` up to 16.
+
+A cycle of the controller's own is a cycle of the fit in which no batch waits
+at the scorer or for its result, and in which the controller does not wait
+for a hypothesis while fewer than ``BUDGET`` have been taken and the marker has
+not come. The bound therefore holds whatever time the solver and the scorer
+take. It follows from the counting in the proof: at most 16 cycles of prior
+wait, 14 per batch decision, one per hypothesis taken and one per hypothesis
+batched, one per batch sent and two for the stop, with at most
+ceil(``BUDGET`` / 4) batches. The last hand-over of a frame is the latest of
+the descriptor table read (``dma_desc_done``), fusion done, the
+``SENSOR_COUNT``-th ``lab_done`` and ``dma_wr_idle`` high.
+
+The progress proofs assume the following of the neighbours. Each assumption
+is a concurrent assertion in simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 30
+
+   * - Proof
+     - Assumed of the neighbours
+     - Asserted in
+   * - ``hem_hypctl``
+     - The solver offers hypotheses only during a fit, holds each until it is
+       taken, sends one end-of-supply marker and nothing after it. The scorer
+       returns one result per batch in batch order after any delay and may
+       hold its ready low. ``BUDGET`` and the configuration stay stable.
+     - ``hem_hypctl_chk`` (``a_solver_in_fit``, ``a_result_order``,
+       ``a_budget_stable``), ``hem_solver_chk`` (``a_hyp_stable``),
+       ``hem_scorer_chk`` (``a_result_order``)
+   * - ``hem_frame_ctrl``
+     - A START is judged by the busy flag of its access cycle and never
+       follows another in the next cycle. ``SENSOR_COUNT`` is 1 to 6 and
+       changes only with an accepted START. The DCU pulses its setup done
+       once in the setup. Descriptor done and fusion done come once per
+       frame and ``lab_done`` at most ``SENSOR_COUNT`` times, all after the
+       descriptor start, and ego done once after the ego record, none of
+       them in the cycle of ``frm_commit``.
+     - ``hem_frame_ctrl_chk`` (``a_start_judged``, ``a_start_busy_pulse``,
+       ``a_count_stable``, ``a_dcu_once``, ``a_desc_done_once``,
+       ``a_fus_done_once``, ``a_lab_done_count``, ``a_ego_done_once``)
+   * - ``hem_dma_wr``
+     - Memory answers a burst only after its address and its last beat. The
+       labeler starts one job at a time, with a count of 1 to 4,096 and a
+       16-byte aligned address, and hands over ceil(count / 4) beats, each
+       held until taken. The frame controller asks for the ego record only
+       when the writer is idle and no label job runs, with a 128-byte
+       aligned address held until the record is done.
+     - ``hem_dma_wr_chk`` (``a_bresp_after_write``, ``a_label_start``,
+       ``a_label_beats``, ``a_label_held``, ``a_ego_request``,
+       ``a_ego_held``), ``hem_dma_chk`` (``a_ego_when_idle``,
+       ``a_label_stable``)
+
+Jobs
+~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 26 58
 
    * - Job
-     - Properties
-     - Size and depth
-     - What the depth covers
+     - Size and reach
+     - What the reach covers
    * - ``hem_fifo``
-     - Level, full and empty against a reference queue, data order
-     - WIDTH 3, DEPTH 4, unbounded
+     - WIDTH 3, DEPTH 4, unbounded (abc pdr)
      - Every reachable state at this size. Other widths and depths are
        covered by simulation only.
    * - ``hem_store``
-     - One half per role, writes only into the LOADING half, reads only by
-       the owner, no read and write of a half in one cycle, sensor s in half
-       s mod 2, ready flags, legal state steps
-     - Unbounded, RAM read data free
+     - Unbounded (abc pdr), RAM read data free
      - Every reachable state of the ownership logic, for any sequence of
        loads, takes, label starts and frame starts that the neighbours'
        rules allow.
    * - ``hem_dma_rd``
-     - Fixed ARID and attributes, address held until accepted, at most 16
-       beats, no 4 KB crossing, at most 16 bursts outstanding, quiet in reset
      - Bounded, 30 cycles from reset
      - A frame start, the descriptor burst and list bursts. 16 bursts in
        flight are first reached at cycle 24, so the outstanding limit is
@@ -251,28 +385,23 @@ the few that the unit checkers do not state.
        offset in a 4 KB page. Left out: anything after cycle 30, such as the
        end of a long list, the end of a frame and a second frame.
    * - ``hem_dma_wr``
-     - Fixed AWID and attributes, address and data held until accepted, at
-       most 16 beats, no 4 KB crossing, data only for an announced burst,
-       WLAST on the last beat, quiet in reset
-     - Bounded, 18 cycles from reset
-     - A label job from its start through its first bursts, with a burst
-       that meets its address early (cycle 6). Left out: a complete 16-beat
-       burst, first reached at cycle 21. Depth 24 did not finish in 10
-       minutes with either solver, so WLAST and the length of a full burst
-       are checked only by the simulation checkers.
+     - Unbounded (k-induction of length 3)
+     - Every reachable state, full 16-beat bursts and their write responses
+       included. The proof picks a burst freely when its address is taken
+       and follows it to its last beat, so every burst is checked against
+       its own length. In cover mode a full burst ends at cycle 21 and is
+       answered at cycle 22.
    * - ``hem_hypctl``
-     - At most ``BUDGET`` hypotheses scored, at most two batches in flight,
-       the fit ends within 24 cycles of the end-of-supply marker
-     - ``BUDGET`` at most 6, bounded, 30 cycles from reset
-     - One fit from the take to the stop. The end of a fit after the marker
-       is first reached at cycle 24. The refiner inputs are left free, so the
-       properties hold whatever the refiner does. Left out: a second
-       sensor's fit, and budgets above 6, which only lengthen the same batch
-       loop.
+     - ``BUDGET`` at most 16, unbounded (k-induction of length 2), early-stop
+       ratio and set count free
+     - Every reachable state at these budgets, for any solver and scorer
+       timing that their rules allow, and for every early-stop decision.
+       The refiner inputs are left free, so the properties hold whatever the
+       refiner does. The same job with ``BUDGET`` up to 256 also passes but
+       takes about 8 minutes, so CI runs it at 16, where four full batches
+       are in play. In cover mode a fit ends after the marker and after the
+       budget at cycle 24.
    * - ``hem_labeler``
-     - Busy flag, one write start before the first beat with the job's
-       fields, one beat per four records, lab_done after the last beat, a
-       label gated exactly when its record was not accepted, zero padding
      - ``COUNT`` at most 12, bounded, 24 cycles from reset, residual results
        free
      - A whole job of up to three beats. A job of 10 records ends at cycle
@@ -281,9 +410,6 @@ the few that the unit checkers do not state.
        Left out: a job that follows another and counts above 12, which
        repeat the same beat loop.
    * - ``hem_sampler``
-     - Indices distinct and below A, enough entries for a set, ordinals from
-       0, at most 4 ``BUDGET`` sets and reads, nothing after the marker,
-       nothing between fits
      - A at most 5, ``BUDGET`` at most 2, bounded, 26 cycles from reset,
        products free
      - The first set is delivered at cycle 19 and the marker after two sets
@@ -291,9 +417,37 @@ the few that the unit checkers do not state.
        spread decision is covered. Left out: a slot that gives up after 16
        candidates and a fit that uses all 4 ``BUDGET`` attempts, which need
        more cycles than the depth.
+   * - ``hem_frame_ctrl``
+     - Unbounded (k-induction of length 2), ``SENSOR_COUNT`` 1 to 6
+     - Every reachable state of the frame sequence and the reciprocal
+       divider, for any timing of the neighbours that their rules allow.
+       Result and read-out registers are outside the properties.
 
 Each bounded depth was checked by running the same job in cover mode. The
-cover statements of every proof module are reached within its depth, except
-the full burst of ``hem_dma_wr``. An unbounded proof (``abc pdr``) did not
-close for ``hem_labeler`` in 15 minutes or for ``hem_dma_wr`` in 10, so both
-stay bounded.
+cover statements of every bounded proof module are reached within its depth.
+An unbounded proof (abc pdr) did not close for ``hem_labeler`` in 15 minutes,
+so it stays bounded.
+
+Run two at a time, the eight jobs take about a minute in all. The longest are
+``hem_hypctl`` and ``hem_sampler`` at about 30 s each, and the others take 20 s
+or less, so with more jobs at a time the target takes about as long as its
+longest job.
+
+Gaps
+~~~~
+
+* The read side has no proof of order or completeness. That records reach
+  ingest in input order, one per list entry, and that no entry is lost
+  between ingest, the DCU and the store, is checked only in simulation
+  (``hem_dma_chk``, ``hem_ingest_chk``, ``hem_store_chk`` and the comparison
+  with the model). The DMA read proof covers the bus rules and the
+  outstanding limit up to cycle 30. No proof was written for these in the
+  time given to the formal work.
+* Ordering and one label per detection are proved to 24 cycles and 12
+  records only, and sampler distinctness to 26 cycles at A of at most 5,
+  because neither proof closed unbounded.
+* The progress bounds count only the unit's own cycles. No proof bounds the
+  time that the solver takes to supply hypotheses, the time of the scorer,
+  or the time of the DCU setup, the list loads, the label writes, fusion and
+  the ego write within a frame. A hang in one of those units is caught by
+  the simulation watchdog only.
