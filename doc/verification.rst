@@ -296,12 +296,12 @@ for every reachable state at the sizes given.
    * - Progress within a bound
      - ``hem_hypctl``: a fit ends within 48 + 6 ``BUDGET`` cycles of the
        controller's own, and within 81 of them after the end-of-supply
-       marker. ``hem_frame_ctrl``: the ego record follows the last hand-over
+       marker, and lasts at least 17 cycles. ``hem_frame_ctrl``: the ego record follows the last hand-over
        of the frame in the next cycle, the frame ends within 3 cycles of that
        hand-over apart from the ego write, and the descriptor read starts no
        later than the cycle after both the DCU setup and 169 cycles from the
        setup start.
-     - ``hem_hypctl_chk`` (``a_fit_work``, ``a_finish``),
+     - ``hem_hypctl_chk`` (``a_fit_work``, ``a_finish``, ``a_fit_length``),
        ``hem_frame_ctrl_chk`` (``a_ego_prompt``, ``a_end_bound``,
        ``a_setup_bound``)
      - Both unbounded, the controller at ``BUDGET`` up to 16.
@@ -317,8 +317,9 @@ ceil(``BUDGET`` / 4) batches. The last hand-over of a frame is the latest of
 the descriptor table read (``dma_desc_done``), fusion done, the
 ``SENSOR_COUNT``-th ``lab_done`` and ``dma_wr_idle`` high.
 
-The progress proofs assume the following of the neighbours. Each assumption
-is a concurrent assertion in simulation.
+The progress proofs, the DMA write proof and the sampler proof assume the
+following of the neighbours. Each assumption is a concurrent assertion in
+simulation.
 
 .. list-table::
    :header-rows: 1
@@ -357,6 +358,13 @@ is a concurrent assertion in simulation.
        ``a_label_beats``, ``a_label_held``, ``a_ego_request``,
        ``a_ego_held``), ``hem_dma_chk`` (``a_ego_when_idle``,
        ``a_label_stable``)
+   * - ``hem_sampler``
+     - A fit lasts at least 17 cycles, which ``hem_hypctl`` proves. Without
+       this rule the sampler fails ``a_ordinal`` at cycle 27: its output
+       queue tags sets with one generation bit, so a stale set of the fit
+       before last is delivered as current when a fit of one cycle lies in
+       between.
+     - ``hem_hypctl_chk`` (``a_fit_length``)
 
 Jobs
 ~~~~

@@ -47,6 +47,7 @@ module hem_hypctl_chk (
     logic        solver_owned;
     logic [9:0]  chk_taken;
     int          chk_fit_work;
+    int          chk_fit_cycles;
 
     // Cycles in which a batch waits at the scorer or for its result
     assign scorer_owned = (chk_in_flight != 3'd0) || (hyp_batch_valid && !scr_batch_ready);
@@ -96,12 +97,15 @@ module hem_hypctl_chk (
             chk_eos_work <= '0;
             chk_taken <= '0;
             chk_fit_work <= 0;
+            chk_fit_cycles <= 0;
         end else if (hyp_fit_start) begin
             chk_eos_taken <= 1'b0;
             chk_eos_work <= '0;
             chk_taken <= '0;
             chk_fit_work <= 0;
+            chk_fit_cycles <= 0;
         end else begin
+            if (chk_fitting) chk_fit_cycles <= chk_fit_cycles + 1;
             if (slv_hyp_valid && hyp_hyp_ready && slv_hyp_eos) chk_eos_taken <= 1'b1;
             if (slv_hyp_valid && hyp_hyp_ready && !slv_hyp_eos && chk_taken != 10'h3FF) chk_taken <= chk_taken + 1'b1;
             if (chk_eos_taken && chk_fitting && !scorer_owned && chk_eos_work != 8'hFF) begin
@@ -154,6 +158,11 @@ module hem_hypctl_chk (
         chk_fitting |-> (chk_fit_work < FIT_BASE + FIT_PER_HYP * int'(reg_budget)))
         else $error("hem_hypctl_chk: fit still running after %0d cycles of its own with budget %0d",
                     $sampled(chk_fit_work), reg_budget);
+
+    // A fit lasts at least 17 cycles, which the sampler relies on
+    a_fit_length: assert property (@(posedge clk) disable iff (!rst_n)
+        hyp_fit_stop |-> chk_fit_cycles >= 16)
+        else $error("hem_hypctl_chk: fit stopped after %0d cycles", $sampled(chk_fit_cycles) + 1);
 
     // Budget held through the fit
     a_budget_stable: assert property (@(posedge clk) disable iff (!rst_n)

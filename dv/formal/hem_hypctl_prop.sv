@@ -182,6 +182,7 @@ module hem_hypctl_prop #(
     logic [10:0] fit_work;
     logic [11:0] fit_work_max;
     logic [1:0] stop_work;
+    logic [4:0] fit_cycles;
 
     // Start in reset
     always_ff @(posedge clk) started <= 1'b1;
@@ -214,6 +215,7 @@ module hem_hypctl_prop #(
             eos_work     <= '0;
             fit_work     <= '0;
             stop_work    <= '0;
+            fit_cycles   <= '0;
         end else if (hyp_fit_start) begin
             fit_active   <= 1'b1;
             eos_taken    <= 1'b0;
@@ -222,6 +224,7 @@ module hem_hypctl_prop #(
             eos_work     <= '0;
             fit_work     <= '0;
             stop_work    <= '0;
+            fit_cycles   <= '0;
         end else begin
             if (hyp_fit_stop) fit_active <= 1'b0;
             if (hyp_take && slv_hyp_eos) eos_taken <= 1'b1;
@@ -229,6 +232,7 @@ module hem_hypctl_prop #(
             if (batch_take) hyps_batched <= hyps_batched + 10'(mask_count);
             if (fit_active && eos_taken && !scorer_owned && eos_work != 8'hFF) eos_work <= eos_work + 1'b1;
             if (fit_active && !scorer_owned && !solver_owned && fit_work != 11'h7FF) fit_work <= fit_work + 1'b1;
+            if (fit_active && fit_cycles != 5'h1F) fit_cycles <= fit_cycles + 1'b1;
             if (fit_active && !scorer_owned && !solver_owned && (u_dut.seq_state != SEQ_FIT || u_dut.end_fit_done) && stop_work != 2'd3)
                 stop_work <= stop_work + 1'b1;
         end
@@ -273,6 +277,9 @@ module hem_hypctl_prop #(
     // within FIT_BASE + FIT_PER_HYP BUDGET cycles of its own in all
     a_finish : assert property (@(posedge clk) disable iff (!rst_n) eos_work < 8'(FINISH_WORK));
     a_fit_work : assert property (@(posedge clk) disable iff (!rst_n) 12'(fit_work) < fit_work_max);
+
+    // A fit lasts at least 17 cycles, which the sampler relies on
+    a_fit_length : assert property (@(posedge clk) disable iff (!rst_n) !hyp_fit_stop || fit_cycles >= 5'd16);
 
     // Invariants that make the proof inductive. Every cycle of the controller's own in a fit
     // advances one of its counters, whose sum the budget limits, and the counters taken at
@@ -374,6 +381,8 @@ module hem_hypctl_prop #(
     a_fit_state : assert property (@(posedge clk) disable iff (!rst_n)
         !fit_active || (((seq_state == SEQ_FIT && !hyp_fit_stop) || (seq_state == SEQ_STOP && hyp_fit_stop)) && !hyp_fit_start
                         && u_dut.seq_budget == reg_budget && seq_wait <= 5'd16
+                        && (seq_state != SEQ_FIT ? fit_cycles >= 5'd16
+                            : seq_wait == 5'd16 ? fit_cycles >= 5'd15 : 6'(fit_cycles) + 6'd1 == 6'(seq_wait))
                         && (seq_state == SEQ_FIT ? stop_work == 2'd0 : stop_work <= 2'd1)
                         && (seq_state == SEQ_FIT || (decided == batches && dec_state == DEC_IDLE
                                                      && has_result == 2'b00 && in_flight == 3'd0

@@ -75,6 +75,7 @@ module hem_sampler_prop #(
     logic [ 8:0] budget;
     logic        fit_3d;
     logic [12:0] reads_max;
+    logic [ 4:0] fit_cycles;
     logic        fit_3d_held;
 
     // Start in reset
@@ -128,10 +129,19 @@ module hem_sampler_prop #(
         end
     end
 
-    // Hypothesis controller: start and stop pulses, fit inputs stable in between (Unit hand-overs)
+    // Count the cycles of the fit
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) fit_cycles <= '0;
+        else if (hyp_fit_start) fit_cycles <= '0;
+        else if (fit_active && fit_cycles != 5'h1F) fit_cycles <= fit_cycles + 1'b1;
+    end
+
+    // Hypothesis controller: start and stop pulses, a fit of at least 17 cycles, fit inputs
+    // stable in between (Unit hand-overs). The length matters, because a stale set of the
+    // fit before last carries the generation bit of the current fit.
     always_comb begin
         if (hyp_fit_start) assume (!fit_active && !hyp_fit_stop);
-        if (hyp_fit_stop) assume (fit_active);
+        if (hyp_fit_stop) assume (fit_active && fit_cycles >= 5'd16);
         assume (count_a <= 13'(A_MAX));
         assume (budget >= 9'd1 && budget <= 9'(BUDGET_MAX));
     end
