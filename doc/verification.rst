@@ -228,7 +228,12 @@ The proofs by k-induction (``smtbmc`` in ``prove`` mode) carry invariants that
 tie the proof module's counters to the unit's registers, for example the queue
 pointers to the queue level, or the lengths of the bursts still to be written
 to the writer's burst queue. The invariants are proved with the properties and
-are concurrent assertions in the checkers too.
+are concurrent assertions in simulation too. For the hypothesis controller
+and the frame controller, the properties, the invariants and the counters they
+use are one module (``hem_hypctl_inv``, ``hem_frame_ctrl_inv``), which the
+proof module instantiates and the checker file binds to the unit. The DMA
+write checker (``hem_dma_wr_chk``) compares the length of every burst still to
+be written with the burst queue, where the proof follows one burst.
 
 Property classes
 ~~~~~~~~~~~~~~~~
@@ -289,7 +294,8 @@ for every reachable state at the sizes given.
        ``a_read_outst``), ``hem_dma_wr_chk`` (``a_idle``, ``a_outstanding``,
        ``a_ego_done``, ``a_lengths_queued``), ``hem_store_chk``
        (``a_write_kept``), ``hem_labeler_chk`` (``a_beats_max``,
-       ``a_done_count``), ``hem_hypctl_chk`` (``a_budget``,
+       ``a_done_count``), ``hem_hypctl_inv`` (``a_budget_batched``,
+       ``a_in_flight``), ``hem_hypctl_chk`` (``a_budget``,
        ``a_two_in_flight``)
      - FIFO, DMA write, store and controller unbounded. Labeler bounded, 24
        cycles. DMA read bounded, 30 cycles.
@@ -301,9 +307,9 @@ for every reachable state at the sizes given.
        hand-over apart from the ego write, and the descriptor read starts no
        later than the cycle after both the DCU setup and 169 cycles from the
        setup start.
-     - ``hem_hypctl_chk`` (``a_fit_work``, ``a_finish``, ``a_fit_length``),
-       ``hem_frame_ctrl_chk`` (``a_ego_prompt``, ``a_end_bound``,
-       ``a_setup_bound``)
+     - ``hem_hypctl_inv`` (``a_fit_work``, ``a_finish``, ``a_fit_length``),
+       ``hem_frame_ctrl_inv`` (``a_ego_prompt``, ``a_ego_cause``, ``a_end``,
+       ``a_setup``)
      - Both unbounded, the controller at ``BUDGET`` up to 16.
 
 A cycle of the controller's own is a cycle of the fit in which no batch waits
@@ -364,7 +370,7 @@ simulation.
        queue tags sets with one generation bit, so a stale set of the fit
        before last is delivered as current when a fit of one cycle lies in
        between.
-     - ``hem_hypctl_chk`` (``a_fit_length``)
+     - ``hem_hypctl_inv`` (``a_fit_length``)
 
 Jobs
 ~~~~

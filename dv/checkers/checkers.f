@@ -7,8 +7,10 @@ dv/checkers/hem_store_chk.sv
 dv/checkers/hem_sampler_chk.sv
 dv/checkers/hem_solver_chk.sv
 dv/checkers/hem_regs_chk.sv
+dv/checkers/hem_frame_ctrl_inv.sv
 dv/checkers/hem_frame_ctrl_chk.sv
 dv/checkers/hem_scorer_chk.sv
+dv/checkers/hem_hypctl_inv.sv
 dv/checkers/hem_hypctl_chk.sv
 dv/checkers/hem_labeler_chk.sv
 dv/checkers/hem_refiner_chk.sv

@@ -25,11 +25,6 @@ module hem_frame_ctrl_chk #(
     input logic [     2:0] reg_sensor_count
 );
 
-  // The descriptor read starts by SETUP_MAX cycles after the setup start, and the
-  // frame ends by END_MAX cycles after its last hand-over, ego write time aside
-  localparam int SETUP_MAX = 169;
-  localparam int END_MAX = 3;
-
   int labs_done;
   bit setup_seen;
   bit dcu_seen;
@@ -38,10 +33,6 @@ module hem_frame_ctrl_chk #(
   bit fus_seen;
   bit desc_done_seen;
   bit ego_answered;
-  int since_setup;
-  int setup_late;
-  int end_wait;
-  logic ego_due;
 
   // Track the frame
   always @(posedge clk or negedge rst_n) begin
@@ -54,7 +45,6 @@ module hem_frame_ctrl_chk #(
       fus_seen   <= 1'b0;
       desc_done_seen <= 1'b0;
       ego_answered <= 1'b0;
-      since_setup <= 0;
     end else if (frm_commit) begin
       labs_done  <= 0;
       setup_seen <= 1'b0;
@@ -64,11 +54,9 @@ module hem_frame_ctrl_chk #(
       fus_seen   <= 1'b0;
       desc_done_seen <= 1'b0;
       ego_answered <= 1'b0;
-      since_setup <= 0;
     end else begin
       if (dma_desc_done) desc_done_seen <= 1'b1;
       if (dma_ego_done) ego_answered <= 1'b1;
-      if (frm_setup_start || setup_seen) since_setup <= since_setup + 1;
       if (fus_done) fus_seen <= 1'b1;
       if (lab_done) labs_done <= labs_done + 1;
       if (frm_setup_start) setup_seen <= 1'b1;
@@ -151,23 +139,6 @@ module hem_frame_ctrl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) $fell(frm_busy) |-> $past(frm_done))
   else $error("hem_frame_ctrl_chk: busy fell without frame done in %m");
 
-  // Every hand-over of the frame is in and the writer is idle
-  assign ego_due = frm_busy && !frm_commit && desc_seen && desc_done_seen && fus_seen && labs_done == int'(reg_sensor_count)
-      && dma_wr_idle && !ego_seen && !frm_ego_valid;
-
-  // Count the cycles from the last hand-over to the end, and the setup past its bound
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      end_wait   <= 0;
-      setup_late <= 0;
-    end else begin
-      if (frm_commit || !frm_busy) end_wait <= 0;
-      else if ((ego_due || frm_ego_valid || ego_seen) && !(ego_seen && !ego_answered)) end_wait <= end_wait + 1;
-      if (frm_commit || desc_seen || frm_desc_start) setup_late <= 0;
-      else if (dcu_seen && since_setup >= SETUP_MAX) setup_late <= setup_late + 1;
-    end
-  end
-
   // Neighbours: START judged one cycle ahead, hand-overs once per frame and in their phase
   a_start_judged :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -203,21 +174,35 @@ module hem_frame_ctrl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) dma_ego_done |-> ego_seen && !ego_answered && !frm_commit)
   else $error("hem_frame_ctrl_chk: ego write answered twice or before its request in %m");
 
-  // The ego record follows the last hand-over in the next cycle
-  a_ego_prompt :
-  assert property (@(posedge clk) disable iff (!rst_n) ego_due |=> frm_ego_valid)
-  else $error("hem_frame_ctrl_chk: ego record late after the last hand-over in %m");
-
-  // Bounded setup and frame end
-  a_setup_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) setup_late <= 1)
-  else $error("hem_frame_ctrl_chk: descriptor read not started %0d cycles after the setup in %m", $sampled(since_setup));
-
-  a_end_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) end_wait <= END_MAX)
-  else $error("hem_frame_ctrl_chk: frame still busy %0d cycles after its last hand-over in %m", $sampled(end_wait));
-
 endmodule
+
+bind hem_frame_ctrl hem_frame_ctrl_inv u_hem_frame_ctrl_inv (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .reg_start       (reg_start),
+    .reg_sensor_count(reg_sensor_count),
+    .dcu_setup_done  (dcu_setup_done),
+    .dma_desc_done   (dma_desc_done),
+    .dma_wr_idle     (dma_wr_idle),
+    .dma_ego_done    (dma_ego_done),
+    .lab_done        (lab_done),
+    .fus_done        (fus_done),
+    .frm_commit      (frm_commit),
+    .frm_busy        (frm_busy),
+    .frm_setup_start (frm_setup_start),
+    .frm_desc_start  (frm_desc_start),
+    .frm_ego_valid   (frm_ego_valid),
+    .frm_done        (frm_done),
+    .frm_state       (frm_state),
+    .frm_dcu_ready   (frm_dcu_ready),
+    .frm_desc_seen   (frm_desc_seen),
+    .frm_fus_seen    (frm_fus_seen),
+    .frm_lab_count   (frm_lab_count),
+    .frm_div_run     (frm_div_run),
+    .frm_div_ready   (frm_div_ready),
+    .frm_div_sensor  (frm_div_sensor),
+    .frm_div_step    (frm_div_step)
+);
 
 bind hem_frame_ctrl hem_frame_ctrl_chk #(
     .S(S)

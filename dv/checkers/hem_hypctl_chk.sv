@@ -26,13 +26,6 @@ module hem_hypctl_chk (
     input logic [2:0]  bat_fill
 );
 
-    // Bounds of the formal proof on the controller's own cycles. Scorer time is left
-    // out because it grows with the detection count, and over the whole fit so are the
-    // cycles that wait for a hypothesis while the budget and the supply last.
-    localparam int FINISH_WORK = 81;
-    localparam int FIT_BASE = 48;
-    localparam int FIT_PER_HYP = 6;
-
     logic        chk_fitting;
     logic [9:0]  chk_scored;
     logic [2:0]  chk_in_flight;
@@ -42,20 +35,9 @@ module hem_hypctl_chk (
     logic        chk_any_result;
     logic [2:0]  batch_size;
     logic        chk_eos_taken;
-    logic [7:0]  chk_eos_work;
-    logic        scorer_owned;
-    logic        solver_owned;
-    logic [9:0]  chk_taken;
-    int          chk_fit_work;
-    int          chk_fit_cycles;
-
-    // Cycles in which a batch waits at the scorer or for its result
-    assign scorer_owned = (chk_in_flight != 3'd0) || (hyp_batch_valid && !scr_batch_ready);
 
     assign batch_size = 3'(hyp_batch_mask[0]) + 3'(hyp_batch_mask[1]) + 3'(hyp_batch_mask[2])
                       + 3'(hyp_batch_mask[3]);
-
-    assign solver_owned = hyp_hyp_ready && !slv_hyp_valid && !chk_eos_taken && chk_taken < 10'(reg_budget);
 
     // Track fits, batches and results
     always_ff @(posedge clk or negedge rst_n) begin
@@ -90,30 +72,14 @@ module hem_hypctl_chk (
         end
     end
 
-    // Count the controller's own cycles after the end-of-supply marker and over the fit
+    // Note the end-of-supply marker of the fit
     always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             chk_eos_taken <= 1'b0;
-            chk_eos_work <= '0;
-            chk_taken <= '0;
-            chk_fit_work <= 0;
-            chk_fit_cycles <= 0;
         end else if (hyp_fit_start) begin
             chk_eos_taken <= 1'b0;
-            chk_eos_work <= '0;
-            chk_taken <= '0;
-            chk_fit_work <= 0;
-            chk_fit_cycles <= 0;
-        end else begin
-            if (chk_fitting) chk_fit_cycles <= chk_fit_cycles + 1;
-            if (slv_hyp_valid && hyp_hyp_ready && slv_hyp_eos) chk_eos_taken <= 1'b1;
-            if (slv_hyp_valid && hyp_hyp_ready && !slv_hyp_eos && chk_taken != 10'h3FF) chk_taken <= chk_taken + 1'b1;
-            if (chk_eos_taken && chk_fitting && !scorer_owned && chk_eos_work != 8'hFF) begin
-                chk_eos_work <= chk_eos_work + 1'b1;
-            end
-            if (chk_fitting && !scorer_owned && !solver_owned) begin
-                chk_fit_work <= chk_fit_work + 1;
-            end
+        end else if (slv_hyp_valid && hyp_hyp_ready && slv_hyp_eos) begin
+            chk_eos_taken <= 1'b1;
         end
     end
 
@@ -146,23 +112,6 @@ module hem_hypctl_chk (
     a_stop_clean: assert property (@(posedge clk) disable iff (!rst_n)
         hyp_fit_stop |-> (chk_in_flight == 3'd0 && !hyp_batch_valid))
         else $error("hem_hypctl_chk: fit stopped with batches in flight");
-
-    // The fit stops within FINISH_WORK cycles of the marker, not counting scorer time
-    a_finish: assert property (@(posedge clk) disable iff (!rst_n)
-        (chk_fitting && chk_eos_taken) |-> (chk_eos_work < FINISH_WORK))
-        else $error("hem_hypctl_chk: fit still running %0d cycles after the end-of-supply marker",
-                    $sampled(chk_eos_work));
-
-    // The fit stops within FIT_BASE + FIT_PER_HYP BUDGET cycles of its own
-    a_fit_work: assert property (@(posedge clk) disable iff (!rst_n)
-        chk_fitting |-> (chk_fit_work < FIT_BASE + FIT_PER_HYP * int'(reg_budget)))
-        else $error("hem_hypctl_chk: fit still running after %0d cycles of its own with budget %0d",
-                    $sampled(chk_fit_work), reg_budget);
-
-    // A fit lasts at least 17 cycles, which the sampler relies on
-    a_fit_length: assert property (@(posedge clk) disable iff (!rst_n)
-        hyp_fit_stop |-> chk_fit_cycles >= 16)
-        else $error("hem_hypctl_chk: fit stopped after %0d cycles", $sampled(chk_fit_cycles) + 1);
 
     // Budget held through the fit
     a_budget_stable: assert property (@(posedge clk) disable iff (!rst_n)
@@ -214,6 +163,47 @@ module hem_hypctl_chk (
     else $error("hem_hypctl_chk: batch mask %b does not match fill %0d", hyp_batch_mask, bat_fill);
 
 endmodule
+
+bind hem_hypctl hem_hypctl_inv u_hem_hypctl_inv (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .reg_budget         (reg_budget),
+    .hyp_fit_start      (hyp_fit_start),
+    .hyp_fit_stop       (hyp_fit_stop),
+    .slv_hyp_valid      (slv_hyp_valid),
+    .slv_hyp_eos        (slv_hyp_eos),
+    .hyp_hyp_ready      (hyp_hyp_ready),
+    .hyp_batch_valid    (hyp_batch_valid),
+    .hyp_batch_mask     (hyp_batch_mask),
+    .scr_batch_ready    (scr_batch_ready),
+    .scr_res_valid      (scr_res_valid),
+    .seq_state          (seq_state),
+    .seq_wait           (seq_wait),
+    .seq_budget         (seq_budget),
+    .que_level          (que_level),
+    .que_rd_ptr         (que_rd_ptr),
+    .que_wr_ptr         (que_wr_ptr),
+    .que_eos_bits       ({que_mem[3][62], que_mem[2][62], que_mem[1][62], que_mem[0][62]}),
+    .que_pop            (que_pop),
+    .bat_fill           (bat_fill),
+    .bat_closed         (bat_closed),
+    .bat_eos            (bat_eos),
+    .bat_cap            (bat_cap),
+    .bat_mask           (bat_mask),
+    .bat_dispatched_hyps(bat_dispatched_hyps),
+    .bat_dispatched     (bat_dispatched),
+    .dec_done           (dec_done),
+    .dec_state          (dec_state),
+    .dec_slot           (dec_slot),
+    .dec_step           (dec_step),
+    .dec_stop           (dec_stop),
+    .dec_stop_limit     (dec_stop_limit),
+    .flt_has_result     (flt_has_result),
+    .flt_wr_ptr         (flt_wr_ptr),
+    .flt_rd_ptr         (flt_rd_ptr),
+    .flt_res_ptr        (flt_res_ptr),
+    .end_fit_done       (end_fit_done)
+);
 
 bind hem_hypctl hem_hypctl_chk u_hem_hypctl_chk (
     .clk             (clk),

@@ -7,7 +7,7 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang hem_frame_ctrl.v hem_frame_ctrl_prop.sv --top hem_frame_ctrl_prop
+read_slang hem_frame_ctrl.v hem_frame_ctrl_inv.sv hem_frame_ctrl_prop.sv --top hem_frame_ctrl_prop
 prep -top hem_frame_ctrl_prop
 
 [files]
@@ -15,4 +15,5 @@ rtl/include/hem_params.vh
 rtl/include/hem_formats.vh
 rtl/include/hem_states.vh
 rtl/hem_frame_ctrl.v
+dv/checkers/hem_frame_ctrl_inv.sv
 dv/formal/hem_frame_ctrl_prop.sv

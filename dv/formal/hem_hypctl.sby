@@ -10,7 +10,7 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang hem_hypctl.v hem_hypctl_prop.sv --top hem_hypctl_prop
+read_slang hem_hypctl.v hem_hypctl_inv.sv hem_hypctl_prop.sv --top hem_hypctl_prop
 hierarchy -top hem_hypctl_prop
 select -assert-count 2 w:u_dut.dec_ratio w:u_dut.dec_sets
 cutpoint w:u_dut.dec_ratio w:u_dut.dec_sets
@@ -22,4 +22,5 @@ rtl/include/hem_formats.vh
 rtl/include/hem_states.vh
 rtl/include/hem_es_table.vh
 rtl/hem_hypctl.v
+dv/checkers/hem_hypctl_inv.sv
 dv/formal/hem_hypctl_prop.sv

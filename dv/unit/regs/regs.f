@@ -5,5 +5,6 @@ rtl/hem_regs_readout.v
 rtl/hem_regs.v
 rtl/hem_frame_ctrl.v
 dv/checkers/hem_regs_chk.sv
+dv/checkers/hem_frame_ctrl_inv.sv
 dv/checkers/hem_frame_ctrl_chk.sv
 dv/unit/regs/hem_regs_tb.sv
