@@ -109,7 +109,7 @@ module hem_frame_ctrl_inv #(
     a_setup : assert property (@(posedge clk) disable iff (!rst_n) setup_late <= 8'd1);
 
     // Invariants that make the proof inductive. They tie the frame state and the reciprocal
-    // divider to the frame as the wrapper tracks it.
+    // divider to the frame as this module tracks it.
     localparam logic [2:0] IDLE  = 3'd0;
     localparam logic [2:0] SETUP = 3'd1;
     localparam logic [2:0] RUN   = 3'd2;
