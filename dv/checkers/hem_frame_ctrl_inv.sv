@@ -166,6 +166,6 @@ module hem_frame_ctrl_inv #(
 
     // Reach the end of a frame and a descriptor start held back by the reciprocals
     c_done : cover property (@(posedge clk) disable iff (!rst_n) frm_done && reg_sensor_count == 3'd2);
-    c_setup : cover property (@(posedge clk) disable iff (!rst_n) frm_desc_start && since_setup == 8'(SETUP_MAX));
+    c_setup : cover property (@(posedge clk) disable iff (!rst_n) frm_desc_start && since_setup == 8'(SETUP_MAX + 1));
 
 endmodule
