@@ -435,7 +435,9 @@ Jobs
      - Unbounded (k-induction of length 2), ``SENSOR_COUNT`` 1 to 6
      - Every reachable state of the frame sequence and the reciprocal
        divider, for any timing of the neighbours that their rules allow.
-       Result and read-out registers are outside the properties.
+       Result and read-out registers are outside the properties. In cover
+       mode the descriptor read that waits for the reciprocals starts at
+       cycle 174, and a frame of two sensors ends at cycle 180.
 
 Each bounded depth was checked by running the same job in cover mode. The
 cover statements of every bounded proof module are reached within its depth.
