@@ -126,3 +126,35 @@ bind hem_refiner hem_refiner_chk u_hem_refiner_chk (
     .sto_fscan_ready(sto_fscan_ready),
     .sto_fscan_valid(sto_fscan_valid)
 );
+
+// Refiner solve checker
+
+module hem_refiner_solve_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       in_load,
+    input logic       in_3d,
+    input logic [3:0] sol_state
+);
+
+    localparam logic [3:0] SOL_IDLE = 4'd0;
+
+    // Keep the estimate and the mode while a solve runs. The equivalence
+    // proof of the planted fault M033 takes both as given.
+    a_solve_no_load: assert property (@(posedge clk) disable iff (!rst_n)
+        (sol_state != SOL_IDLE) |-> !in_load)
+        else $error("hem_refiner_solve_chk: estimate loaded during a solve in %m");
+
+    a_solve_mode_stable: assert property (@(posedge clk) disable iff (!rst_n)
+        (sol_state != SOL_IDLE) |-> $stable(in_3d))
+        else $error("hem_refiner_solve_chk: mode changed during a solve in %m");
+
+endmodule
+
+bind hem_refiner_solve hem_refiner_solve_chk u_hem_refiner_solve_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_load  (in_load),
+    .in_3d    (in_3d),
+    .sol_state(sol_state)
+);
