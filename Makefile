@@ -191,12 +191,19 @@ formal:
 mutants:
 	$(PYTHON) dv/mutants/run.py --all -j $(JOBS)
 
-# Equivalence proofs of the mutants listed in dv/mutants/proved.txt
+# Equivalence proofs of the mutants listed in dv/mutants/proved.txt, eqy or sby jobs, each once
 mutant-proofs:
-	@status=0; for job in $$(grep -v '^#' dv/mutants/proved.txt | awk '{print $$2}'); do \
-	    name=$$(basename $$job .eqy); echo "mutant-proofs: $$job"; \
-	    eqy -f -d build/mutant-proofs/$$name $$job > build/mutant-proofs-$$name.log 2>&1 || status=1; \
-	    tail -1 build/mutant-proofs-$$name.log; \
+	@mkdir -p build
+	@status=0; for job in $$(grep -v '^#' dv/mutants/proved.txt | awk '{for (i = 2; i <= NF; i++) print $$i}' | sort -u); do \
+	    name=$$(basename $$job); name=$${name%.*}; log=build/mutant-proofs-$$name.log; \
+	    echo "mutant-proofs: $$job"; \
+	    code=0; case $$job in \
+	        *.eqy) timeout $(FORMAL_TIMEOUT) eqy -f -d build/mutant-proofs/$$name $$job > $$log 2>&1 ;; \
+	        *.sby) timeout $(FORMAL_TIMEOUT) sby -f -d build/mutant-proofs/$$name $$job > $$log 2>&1 ;; \
+	        *) echo "mutant-proofs: $$job is neither an eqy nor an sby job" > $$log; false ;; \
+	    esac || code=$$?; \
+	    if [ $$code -eq 0 ] && grep -q "DONE (PASS, rc=0)" $$log; then tail -1 $$log; \
+	    else echo "mutant-proofs: $$job NOT proved (exit $$code, see $$log)"; status=1; fi; \
 	done; exit $$status
 
 # Full-size synthesis at the slow corner

@@ -108,9 +108,9 @@ def main():
 
     # A row proved equivalent names its proof job, which make mutant-proofs runs
     proved = read_words(PROVED)
-    for key, job in proved.items():
-        if not job or not (ROOT / job.split()[0]).is_file():
-            problems.append(f"proved row {key} names no proof job that exists")
+    for key, jobs in proved.items():
+        if not jobs or not all((ROOT / job).is_file() for job in jobs.split()):
+            problems.append(f"proved row {key} names a proof job that does not exist")
 
     if options.all:
         selected = [row for row in rows if row["unit"] in units]
