@@ -297,3 +297,56 @@ cover statements of every proof module are reached within its depth, except
 the full burst of ``hem_dma_wr``. An unbounded proof (``abc pdr``) did not
 close for ``hem_labeler`` in 15 minutes or for ``hem_dma_wr`` in 10, so both
 stay bounded.
+
+Planted faults
+--------------
+
+The planted faults test the testbenches, not the design. Each row of the
+mutant table (``dv/mutants/mutants.tsv``) is a deliberate one-line test bug,
+given as the old text of an RTL line, its new text and the test that must
+catch it. A row is applied only to a copy of the tree (``build/mutants/ID/``)
+and never to the product RTL. The lines were drawn once with ``shuf`` across
+the units, half in control logic and half in data logic, and the table was
+committed before any run. Rows are only added, and a row leaves the table
+only when its mutant does not build or its line is gone.
+
+``make mutants`` runs every row of the units listed in
+``dv/mutants/units.txt`` against its test, ``JOBS`` at a time. A row is
+killed only when its test fails in simulation, by a wrong result, a checker
+assertion or the testbench's cycle watchdog. A build error or a wall-clock
+time-out is never a kill. The target fails unless every surviving row is
+either proved equivalent to the product RTL (``dv/mutants/proved.txt``) or
+waived with a reason (``dv/mutants/waivers.txt``, at most two waivers).
+``make mutant-proofs`` runs every proof job named in ``proved.txt`` and fails
+unless each one passes. How each proof works is described in Mutant proofs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Outcome
+     - Rows
+     - Rows by id
+   * - Killed by its test
+     - 31
+     - M001 to M010, M013, M015, M017 to M019, M022 to M032, M034 to M036,
+       M039 and M040
+   * - Proved equivalent
+     - 4
+     - M020 and M037 with eqy, M033 and M038 with SymbiYosys miters
+   * - Waived
+     - 2
+     - M016 and M021, reset values whose bounded miters hold but whose
+       unbounded proofs did not close
+   * - Total
+     - 37
+     - every row of the table, in 19 units, all of them run by
+       ``make mutants``
+
+The M033 proof assumes that the refiner solve keeps its mode and estimate
+while a solve runs. The bound checker ``hem_refiner_solve_chk`` asserts the
+same rules in every simulation.
+
+``make mutants`` with ``JOBS=2`` ran the 37 rows in 69 s on the development
+machine, and ``make mutant-proofs`` ran its five jobs one after another in
+3 minutes 27 seconds.
