@@ -8,8 +8,7 @@ depth 5
 smtbmc bitwuzla
 
 [script]
-read_verilog -I include hem_add_cs.v hem_csa.v hem_fmul.v hem_fadd.v hem_fconv_in.v hem_fconv_out.v
-read_verilog -formal -I include float_units.sv
+read_slang -I include hem_add_cs.v hem_csa.v hem_fmul.v hem_fnorm.v hem_fadd.v hem_fconv_in.v hem_fconv_out.v float_units.sv --top float_units
 prep -top float_units
 
 [files]
@@ -18,6 +17,7 @@ rtl/hem_add_cs.v
 rtl/hem_csa.v
 rtl/hem_fmul.v
 rtl/hem_fadd.v
+rtl/hem_fnorm.v
 rtl/hem_fconv_in.v
 rtl/hem_fconv_out.v
 dv/mutants/proofs/float_units.sv
