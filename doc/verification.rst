@@ -346,8 +346,11 @@ unless each one passes. How each proof works is described in Mutant proofs.
 
 The M033 proof assumes that the refiner solve keeps its mode and estimate
 while a solve runs. The bound checker ``hem_refiner_solve_chk`` asserts the
-same rules in every simulation.
+same rules in every simulation. The M033 and M038 proofs replace the float
+units by models, and two lemma jobs prove what the models take from the
+units: their latencies, the zero product and results that depend only on the
+operands of their own job.
 
 ``make mutants`` with ``JOBS=2`` ran the 37 rows in 69 s on the development
-machine, and ``make mutant-proofs`` ran its five jobs one after another in
-3 minutes 27 seconds.
+machine, and ``make mutant-proofs`` ran its six jobs one after another in
+3 minutes 12 seconds.
