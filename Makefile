@@ -43,17 +43,26 @@ PNR_CONFIG  ?= $(CURDIR)/syn/config.mk
 PNR_NETLIST ?= $(CURDIR)/$(SYN_OUT)/$(SYN_TOP).v
 PNR_WORK    ?= $(CURDIR)/build/pnr
 
+# Netlist simulation inputs
+NETLIST        ?= $(SYN_OUT)/$(SYN_TOP).v
+NETLIST_RVT     = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v))
+NETLIST_CELLS   = $(NETLIST_RVT) $(ASAP7_DIR)/verilog/stdcell/empty.v
+NETLIST_FRAME  ?= +seed=11 +flow=frame +kind=static +sensors=1 +n=32 +bus=fast
+NETLIST_SEEDS  ?= 1 2 3
+NETLIST_OUT    ?= build/netlist
+NETLIST_WALL   ?= 7200
+
 # Elaboration inputs
 ELAB_TOP   ?= hem_top
 ELAB_FILES ?= rtl/hem_top.f
 
 COVERAGE_MIN ?= 90
 
-.PHONY: mutant-proofs model-test robustness accuracy help lint lint-unit filelist-check test test-long elab elab-unit coverage formal mutants synth pnr clean
+.PHONY: mutant-proofs model-test robustness accuracy help lint lint-unit filelist-check test test-long elab elab-unit coverage formal mutants synth netlist-sim pnr clean
 
 help:
 	@echo "CI runs: make lint elab mutants test coverage formal"
-	@echo "Targets: lint lint-unit UNIT=m test test-long elab elab-unit UNIT=m coverage formal mutants mutant-proofs robustness accuracy synth pnr clean filelist-check"
+	@echo "Targets: lint lint-unit UNIT=m test test-long elab elab-unit UNIT=m coverage formal mutants mutant-proofs robustness accuracy synth netlist-sim pnr clean filelist-check"
 
 # Compare file lists with the files on disk
 filelist-check:
@@ -208,6 +217,14 @@ synth:
 	@grep -q '^== setup' $(SYN_OUT)/$(SYN_TOP).log || { echo "synth: no timing report in the log"; exit 1; }
 	@[ -s $(SYN_OUT)/$(SYN_TOP).v ] || { echo "synth: no netlist"; exit 1; }
 	@echo "synth: netlist $(SYN_OUT)/$(SYN_TOP).v, reports in $(SYN_OUT)/$(SYN_TOP).log"
+
+# Reset and one frame of the synthesized netlist, zero delay, from unknown and random start states
+netlist-sim:
+	@[ -n "$(FLOW_HOME)" ] || { echo "netlist-sim: FLOW_HOME is not set"; exit 1; }
+	@[ -n "$(NETLIST_RVT)" ] || { echo "netlist-sim: no RVT cell model in $(ASAP7_DIR)/verilog/stdcell"; exit 1; }
+	@[ -s $(NETLIST) ] || { echo "netlist-sim: $(NETLIST) is missing, run make synth first"; exit 1; }
+	$(PYTHON) dv/run_netlist.py --netlist $(NETLIST) --cells $(NETLIST_CELLS) --sim $(SIM_RUN) \
+	    --frame "$(NETLIST_FRAME)" --random-seeds $(NETLIST_SEEDS) --out $(NETLIST_OUT) --wall $(NETLIST_WALL)
 
 # Layout from the synthesized netlist
 pnr: synth

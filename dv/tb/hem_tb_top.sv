@@ -186,9 +186,13 @@ module hem_tb_top;
   longint unsigned aim_cycle = 0;
   string aim_event = "";
 
+  // Internal pulses exist only in the RTL. A netlist build leaves them out, so a flow aimed at them fails
+  // at its calibration.
   always @(negedge clk) begin
+`ifndef HEM_NETLIST
     if (u_dut.frm_done === 1'b1) event_cycle["done"] = u_apb.cycle_count;
     if (u_dut.dma_err_rresp_inc === 1'b1) event_cycle["rresp"] = u_apb.cycle_count;
+`endif
     if (m_axi_bvalid === 1'b1 && m_axi_bready === 1'b1 && u_mem.hold_armed &&
         u_mem.response_queue.size() > 0 && u_mem.response_queue[0].addr == u_mem.hold_addr)
       event_cycle["held"] = u_apb.cycle_count;
@@ -200,6 +204,7 @@ module hem_tb_top;
 
   logic [95:0] traced_yaw_err = '0;
 
+`ifndef HEM_NETLIST
   always @(negedge clk) begin
     if (trace_handover && u_dut.fus_yaw_err !== traced_yaw_err) begin
       $display("[%0t] TRACE fus_yaw_err %h in cycle %0d", $time, u_dut.fus_yaw_err, u_apb.cycle_count);
@@ -215,6 +220,7 @@ module hem_tb_top;
                u_dut.fus_twist, u_dut.fus_cov, u_dut.fus_status, u_dut.fus_yaw_err, u_dut.fus_degenerate,
                u_dut.fus_misaligned);
   end
+`endif
 
   function automatic void score(bit ok, string text);
     if (ok) passes++;

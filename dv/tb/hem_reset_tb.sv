@@ -1,0 +1,152 @@
+// Control outputs out of reset
+module hem_reset_tb;
+
+  localparam realtime HALF_PERIOD = 1.389ns;
+  localparam int RESET_CYCLES = 4;
+  localparam int CHECK_CYCLES = 400;
+  localparam int READ_EVERY = 32;
+  localparam logic [31:0] ID_VALUE = 32'h454D_0100;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #(HALF_PERIOD) clk = ~clk;
+
+  // Inputs held idle, apart from ID reads
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic [11:0] paddr = '0;
+  wire [31:0] prdata;
+  wire pready;
+  wire pslverr;
+  wire m_axi_arvalid;
+  wire m_axi_rready;
+  wire m_axi_awvalid;
+  wire m_axi_wvalid;
+  wire m_axi_bready;
+  wire irq;
+
+  hem_top u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .psel         (psel),
+      .penable      (penable),
+      .pwrite       (1'b0),
+      .paddr        (paddr),
+      .pwdata       (32'd0),
+      .pstrb        (4'd0),
+      .pprot        (3'd0),
+      .prdata       (prdata),
+      .pready       (pready),
+      .pslverr      (pslverr),
+      .m_axi_arid   (),
+      .m_axi_araddr (),
+      .m_axi_arlen  (),
+      .m_axi_arsize (),
+      .m_axi_arburst(),
+      .m_axi_arcache(),
+      .m_axi_arprot (),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(1'b1),
+      .m_axi_rid    (4'd0),
+      .m_axi_rdata  (128'd0),
+      .m_axi_rresp  (2'd0),
+      .m_axi_rlast  (1'b0),
+      .m_axi_rvalid (1'b0),
+      .m_axi_rready (m_axi_rready),
+      .m_axi_awid   (),
+      .m_axi_awaddr (),
+      .m_axi_awlen  (),
+      .m_axi_awsize (),
+      .m_axi_awburst(),
+      .m_axi_awcache(),
+      .m_axi_awprot (),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(1'b1),
+      .m_axi_wdata  (),
+      .m_axi_wstrb  (),
+      .m_axi_wlast  (),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (1'b1),
+      .m_axi_bid    (4'd0),
+      .m_axi_bresp  (2'd0),
+      .m_axi_bvalid (1'b0),
+      .m_axi_bready (m_axi_bready),
+      .irq          (irq)
+  );
+
+  int unsigned cycle = 0;
+  int unsigned unknown = 0;
+  int unsigned reads = 0;
+
+  // Report an output that is X or Z in this cycle
+  task automatic check_known(string name, logic value);
+    if ($isunknown(value)) begin
+      unknown++;
+      if (unknown <= 20) $display("[%0t] cycle %0d: %s is %b", $time, cycle, name, value);
+    end
+  endtask
+
+  // Sample just before the rising edge
+  always @(negedge clk) begin
+    if (cycle > RESET_CYCLES) begin
+      check_known("m_axi_arvalid", m_axi_arvalid);
+      check_known("m_axi_awvalid", m_axi_awvalid);
+      check_known("m_axi_wvalid", m_axi_wvalid);
+      check_known("m_axi_rready", m_axi_rready);
+      check_known("m_axi_bready", m_axi_bready);
+      check_known("pready", pready);
+      check_known("pslverr", pslverr);
+      check_known("irq", irq);
+    end
+  end
+
+  // Read ID so that pready and pslverr also answer an access
+  task automatic read_id();
+    @(posedge clk);
+    psel  <= 1'b1;
+    paddr <= 12'h000;
+    @(posedge clk);
+    penable <= 1'b1;
+    @(posedge clk);
+    while (pready !== 1'b1) begin
+      if (cycle > RESET_CYCLES + CHECK_CYCLES) return;
+      @(posedge clk);
+    end
+    if (prdata !== ID_VALUE) begin
+      unknown++;
+      $display("[%0t] cycle %0d: ID read 0x%08h, expected 0x%08h", $time, cycle, prdata, ID_VALUE);
+    end
+    reads++;
+    psel    <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  initial begin
+    $display("[%0t] reset held for %0d cycles", $time, RESET_CYCLES);
+    repeat (RESET_CYCLES) begin
+      @(posedge clk);
+      cycle++;
+    end
+    rst_n <= 1'b1;
+    $display("[%0t] reset released, checking outputs for %0d cycles", $time, CHECK_CYCLES);
+    fork
+      while (cycle <= RESET_CYCLES + CHECK_CYCLES) begin
+        @(posedge clk);
+        cycle++;
+      end
+      begin
+        repeat (8) @(posedge clk);
+        while (cycle + READ_EVERY < RESET_CYCLES + CHECK_CYCLES) begin
+          read_id();
+          repeat (READ_EVERY) @(posedge clk);
+        end
+      end
+    join
+    $display("[%0t] %0d ID reads, %0d unknown outputs or wrong reads", $time, reads, unknown);
+    if (unknown == 0 && reads > 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
