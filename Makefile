@@ -122,9 +122,9 @@ model-test:
 robustness:
 	$(PYTHON) dv/model/robustness.py --count 500 --batch 50 --jobs 2 --out build/robustness
 
-# Fixed-point error of the RTL against float64 least squares over generated scenes
+# Fixed-point error of the RTL against float64 least squares over generated scenes, then as many in 3-D
 accuracy:
-	$(PYTHON) dv/model/accuracy.py --count 500 --jobs $(JOBS) --out build/accuracy
+	$(PYTHON) dv/model/accuracy.py --count 500 --count-3d 500 --min-samples 500 --jobs $(JOBS) --out build/accuracy
 
 test-long:
 	$(PYTHON) dv/run_tests.py --group long --sim $(SIM) -j $(JOBS)

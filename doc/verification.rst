@@ -39,6 +39,15 @@ the fused twist with a float64 SciPy least-squares solve over the same final
 inliers and weights, with cosines from float64 trigonometry of the same
 quantized angles. Neither is part of CI.
 
+Few of the generated scenes are in 3-D mode, so ``make accuracy`` then runs
+500 more scenes of the same kinds, all generated in 3-D mode and chosen by the
+same span rule. A figure (refined vx, vy and vz, fused vx, vy, vz and yaw rate)
+passes when its worst error and its 99th percentile are within the
+requirement, 2 mm/s for a velocity component and 0.01 deg/s for the yaw rate,
+and when it rests on at least 500 compared fits. A component that a sensor or
+the twist holds at its fallback is not compared. Pitch rate has no
+requirement and is printed without a verdict.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70

@@ -48,17 +48,21 @@ def azimuth_span(scene, sensor):
     return math.degrees(max(angles) - min(angles)) if len(angles) > 1 else 0.0
 
 
-def pick_scenes(count, first_seed):
-    """Generated scenes whose every sensor sees at least the minimum azimuth span."""
+def pick_scenes(count, first_seed, mode=None):
+    """Generated scenes whose every sensor sees at least the minimum azimuth span.
+
+    With a mode, every scene is generated in that mode whatever its kind would draw.
+    """
     chosen = []
     seed = first_seed
+    overrides = {"mode": mode} if mode else {}
     while len(chosen) < count:
         kind = KINDS[seed % len(KINDS)]
         rng = np.random.default_rng(seed)
-        scene = scenes.generate(kind, seed, n=int(rng.integers(64, 200)))
+        scene = scenes.generate(kind, seed, n=int(rng.integers(64, 200)), **overrides)
         spans = [azimuth_span(scene, sensor) for sensor in range(len(scene.truth["sensors"]))]
         if min(spans) >= AZIMUTH_SPAN_MIN:
-            chosen.append((kind, seed, scene))
+            chosen.append((f"{kind} {mode}" if mode else kind, seed, scene))
         seed += 1
     return chosen
 
@@ -284,23 +288,34 @@ def run_batch(job):
             "mismatches": mismatches, "folder": str(folder)}
 
 
-def summary(name, errors, limit, unit, scale):
+def summary(name, errors, limit, unit, scale, min_samples):
     values = np.abs(np.array([error for _, error, _ in errors]))
     if not len(values):
-        print(f"accuracy: {name}: no sample", flush=True)
+        print(f"accuracy: {name}: no sample: FAIL", flush=True)
         return False
     worst = int(np.argmax(values))
     p99 = float(np.percentile(values, PERCENTILE))
     ok = float(values[worst]) <= limit and p99 <= limit
+    enough = len(values) >= min_samples
+    verdict = "PASS" if ok and enough else "FAIL"
+    beyond = int(np.count_nonzero(values > limit))
+    if beyond:
+        verdict += f", {beyond} beyond the limit"
+    if not enough:
+        verdict += f", fewer than {min_samples} samples"
     print(f"accuracy: {name}: {len(values)} samples, worst {values[worst] * scale:.3f} {unit} ({errors[worst][2]}), "
-          f"99th percentile {p99 * scale:.3f} {unit}, limit {limit * scale:.3f} {unit}: {'PASS' if ok else 'FAIL'}",
+          f"99th percentile {p99 * scale:.3f} {unit}, limit {limit * scale:.3f} {unit}: {verdict}",
           flush=True)
-    return ok
+    return ok and enough
 
 
 def main():
     parser = argparse.ArgumentParser(description="Refined and fused velocities of the RTL against float64 solves.")
-    parser.add_argument("--count", type=int, default=500, help="scenes")
+    parser.add_argument("--count", type=int, default=500, help="scenes as generated, mostly 2-D")
+    parser.add_argument("--count-3d", type=int, default=0, help="further scenes, all generated in 3-D mode")
+    parser.add_argument("--seed-3d", type=int, default=50000, help="first seed of the 3-D scenes")
+    parser.add_argument("--min-samples", type=int, default=500,
+                        help="fewest compared fits that a figure may rest on")
     parser.add_argument("--per-run", type=int, default=25, help="frames per simulation run")
     parser.add_argument("--seed", type=int, default=5000, help="first scene seed")
     parser.add_argument("-j", "--jobs", type=int, default=2)
@@ -316,6 +331,10 @@ def main():
           flush=True)
     chosen = pick_scenes(options.count, options.seed)
     batches = [chosen[start:start + options.per_run] for start in range(0, len(chosen), options.per_run)]
+    if options.count_3d:
+        print(f"accuracy: choosing {options.count_3d} more scenes in 3-D mode", flush=True)
+        chosen = pick_scenes(options.count_3d, options.seed_3d, mode="3d")
+        batches += [chosen[start:start + options.per_run] for start in range(0, len(chosen), options.per_run)]
     print(f"accuracy: {len(batches)} simulation runs of up to {options.per_run} frames, {options.jobs} jobs",
           flush=True)
     rtl = (ROOT / options.rtl).resolve() if options.rtl else None
@@ -341,22 +360,16 @@ def main():
     verdicts = []
     for component, name in enumerate(("x", "y", "z")):
         errors = [item for item in sensor_errors if item[0] == component]
-        if component == 2 and not errors:
-            print("accuracy: refined vz: no 3-D sensor", flush=True)
-            continue
-        verdicts.append(summary(f"refined v{name}", errors, VELOCITY_LIMIT, "mm/s", 1000.0))
+        verdicts.append(summary(f"refined v{name}", errors, VELOCITY_LIMIT, "mm/s", 1000.0, options.min_samples))
     for state in range(4):
         errors = [item for item in twist_errors if item[0] == state]
-        if state == 2 and not errors:
-            print("accuracy: fused vz: no 3-D frame", flush=True)
-            continue
         limit = YAW_RATE_LIMIT if state == 3 else VELOCITY_LIMIT
         unit, scale = ("deg/s", 1.0) if state == 3 else ("mm/s", 1000.0)
-        verdicts.append(summary(f"fused {TWIST_NAMES[state]}", errors, limit, unit, scale))
+        verdicts.append(summary(f"fused {TWIST_NAMES[state]}", errors, limit, unit, scale, options.min_samples))
     pitch = [item for item in twist_errors if item[0] == 4]
     if pitch:
         values = np.abs(np.array([error for _, error, _ in pitch]))
-        print(f"accuracy: fused pitch rate (no limit set): worst {values.max():.4f} deg/s, "
+        print(f"accuracy: fused pitch rate (no limit set): {len(values)} samples, worst {values.max():.4f} deg/s, "
               f"99th percentile {np.percentile(values, PERCENTILE):.4f} deg/s", flush=True)
 
     passed = sum(verdicts) if not failed_runs else 0
