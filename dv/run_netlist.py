@@ -78,7 +78,7 @@ def main():
 
     # Reset from an unknown state and from random ones
     jobs = [("reset_unknown", 1, [])]
-    jobs += [(f"reset_random_{seed}", seed, ["--random-module", DUT]) for seed in options.random_seeds]
+    jobs += [(f"reset_random_{seed}", seed, ["--random-cells"]) for seed in options.random_seeds]
     results = []
     for name, seed, extra in jobs:
         folder = out / name

@@ -77,6 +77,7 @@ module hem_reset_tb;
 
   int unsigned cycle = 0;
   int unsigned unknown = 0;
+  int unsigned wrong = 0;
   int unsigned reads = 0;
 
   // Report an output that is X or Z in this cycle
@@ -84,6 +85,14 @@ module hem_reset_tb;
     if ($isunknown(value)) begin
       unknown++;
       if (unknown <= 20) $display("[%0t] cycle %0d: %s is %b", $time, cycle, name, value);
+    end
+  endtask
+
+  // Report a request or interrupt without a START, which a random start state could leave behind
+  task automatic check_idle(string name, logic value);
+    if (value === 1'b1) begin
+      wrong++;
+      if (wrong <= 20) $display("[%0t] cycle %0d: %s is high without a START", $time, cycle, name);
     end
   endtask
 
@@ -98,6 +107,10 @@ module hem_reset_tb;
       check_known("pready", pready);
       check_known("pslverr", pslverr);
       check_known("irq", irq);
+      check_idle("m_axi_arvalid", m_axi_arvalid);
+      check_idle("m_axi_awvalid", m_axi_awvalid);
+      check_idle("m_axi_wvalid", m_axi_wvalid);
+      check_idle("irq", irq);
     end
   end
 
@@ -113,9 +126,10 @@ module hem_reset_tb;
       if (cycle > RESET_CYCLES + CHECK_CYCLES) return;
       @(posedge clk);
     end
-    if (prdata !== ID_VALUE) begin
-      unknown++;
-      $display("[%0t] cycle %0d: ID read 0x%08h, expected 0x%08h", $time, cycle, prdata, ID_VALUE);
+    if (prdata !== ID_VALUE || pslverr !== 1'b0) begin
+      wrong++;
+      $display("[%0t] cycle %0d: ID read 0x%08h with pslverr %b, expected 0x%08h without error", $time, cycle,
+               prdata, pslverr, ID_VALUE);
     end
     reads++;
     psel    <= 1'b0;
@@ -143,8 +157,8 @@ module hem_reset_tb;
         end
       end
     join
-    $display("[%0t] %0d ID reads, %0d unknown outputs or wrong reads", $time, reads, unknown);
-    if (unknown == 0 && reads > 0) $display("TEST PASSED");
+    $display("[%0t] %0d ID reads, %0d unknown outputs, %0d wrong values", $time, reads, unknown, wrong);
+    if (unknown == 0 && wrong == 0 && reads > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
   end
