@@ -125,6 +125,51 @@ fusion and the monitor over frame sequences (``fusion_*``) and the leaf
 modules. The unit testbenches share a clock, watchdog and store-scan stub
 (``dv/unit/common/``).
 
+Netlist simulation
+------------------
+
+``make netlist-sim`` simulates the netlist of ``make synth``
+(``build/synth/hem_top.v``) with the standard-cell models of the ASAP7 PDK (the
+RVT models and the empty models of the physical cells) and the RAM models of
+``rtl/macros/``, with zero delay and the cells' timing checks off. It is not
+part of CI. The bound checkers are left out, because they look at RTL
+internals that a netlist does not have. For the same reason the top-level
+testbench is compiled with ``HEM_NETLIST``, which removes its probes of
+internal pulses, so the flows that aim an access at such a pulse cannot run on
+a netlist.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 37 45
+
+   * - Run
+     - Start state
+     - Check
+   * - ``reset_unknown``
+     - Every flip-flop and RAM word unknown
+     - Reset testbench
+   * - ``reset_random_1`` to ``_3``
+     - Every flip-flop at a random value drawn from the seed (1, 2, 3), RAM
+       words unknown
+     - Reset testbench
+   * - ``frame``
+     - Every flip-flop and RAM word unknown
+     - One 2-D frame of one sensor with 32 detections and fast bus timing, in
+       the top-level testbench against the model (``NETLIST_FRAME``)
+
+The reset testbench (``dv/tb/hem_reset_tb.sv``) holds ``rst_n`` low for four
+cycles and releases it. For the next 400 cycles it checks in every cycle that
+``m_axi_arvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_rready``,
+``m_axi_bready``, ``pready``, ``pslverr`` and ``irq`` are neither X nor Z, and
+that the three valid outputs and ``irq`` stay low, because no START is
+written. Every 32 cycles it reads ``ID`` and checks the value and ``pslverr``.
+The simulator's two-state mode did not get through these 400 cycles in
+several minutes on the full netlist, so the random start sets only the
+flip-flops of the cell models. The RAM words start unknown in every run.
+
+A missing netlist or cell model, or a run that does not print its pass line
+within ``NETLIST_WALL`` seconds, fails the target.
+
 Cover points
 ------------
 
