@@ -18,7 +18,7 @@ DUT = "hem_top"
 
 
 def check_inputs(netlist, cells):
-    """Names of the missing inputs, empty when every input is there."""
+    """What is wrong with the inputs, empty when every input is there."""
     problems = []
     if not netlist.is_file() or netlist.stat().st_size == 0:
         problems.append(f"netlist {netlist} is missing or empty")
