@@ -49,6 +49,7 @@ NETLIST_RVT     = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v))
 NETLIST_CELLS   = $(NETLIST_RVT) $(ASAP7_DIR)/verilog/stdcell/empty.v
 NETLIST_FRAME  ?= +seed=11 +flow=frame +kind=static +sensors=1 +n=32 +bus=fast
 NETLIST_SEEDS  ?= 1 2 3
+NETLIST_TWO_STATE_SEEDS ?= 1
 NETLIST_OUT    ?= build/netlist
 NETLIST_WALL   ?= 7200
 
@@ -224,7 +225,8 @@ netlist-sim:
 	@[ -n "$(NETLIST_RVT)" ] || { echo "netlist-sim: no RVT cell model in $(ASAP7_DIR)/verilog/stdcell"; exit 1; }
 	@[ -s $(NETLIST) ] || { echo "netlist-sim: $(NETLIST) is missing, run make synth first"; exit 1; }
 	$(PYTHON) dv/run_netlist.py --netlist $(NETLIST) --cells $(NETLIST_CELLS) --sim $(SIM_RUN) \
-	    --frame "$(NETLIST_FRAME)" --random-seeds $(NETLIST_SEEDS) --out $(NETLIST_OUT) --wall $(NETLIST_WALL)
+	    --frame "$(NETLIST_FRAME)" --random-seeds $(NETLIST_SEEDS) \
+	    --two-state-seeds $(NETLIST_TWO_STATE_SEEDS) --out $(NETLIST_OUT) --wall $(NETLIST_WALL)
 
 # Layout from the synthesized netlist
 pnr: synth

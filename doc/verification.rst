@@ -150,7 +150,11 @@ a netlist.
      - Reset testbench
    * - ``reset_random_1`` to ``_3``
      - Every flip-flop at a random value drawn from the seed (1, 2, 3), RAM
-       words unknown
+       words unknown, gates four-state
+     - Reset testbench
+   * - ``reset_two_state_1``
+     - The whole netlist in two states from random values (seed 1), RAM
+       words included
      - Reset testbench
    * - ``frame``
      - Every flip-flop and RAM word unknown
@@ -163,9 +167,11 @@ cycles and releases it. For the next 400 cycles it checks in every cycle that
 ``m_axi_bready``, ``pready``, ``pslverr`` and ``irq`` are neither X nor Z, and
 that the three valid outputs and ``irq`` stay low, because no START is
 written. Every 32 cycles it reads ``ID`` and checks the value and ``pslverr``.
-The simulator's two-state mode did not get through these 400 cycles in
-several minutes on the full netlist, so the random start sets only the
-flip-flops of the cell models. The RAM words start unknown in every run.
+In the two-state run every net of the netlist holds 0 or 1, so there the X
+and Z checks say little and the low outputs and the ``ID`` reads carry the
+check. This run takes about ten minutes
+and the other runs under a minute each, so the seeds of each kind are set
+apart (``NETLIST_SEEDS``, ``NETLIST_TWO_STATE_SEEDS``).
 
 A missing netlist or cell model, or a run that does not print its pass line
 within ``NETLIST_WALL`` seconds, fails the target.

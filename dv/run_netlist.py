@@ -53,7 +53,10 @@ def main():
     parser.add_argument("--sim", default=str(run_tests.SIM_WRAPPER), help="simulator wrapper")
     parser.add_argument("--out", default="build/netlist")
     parser.add_argument("--frame", default="", help="plusargs of the frame test, as for prep_frame.py")
-    parser.add_argument("--random-seeds", nargs="*", type=int, default=[1], help="seeds of the random starts")
+    parser.add_argument("--random-seeds", nargs="*", type=int, default=[1],
+                        help="seeds of the random starts of the cells' flip-flops")
+    parser.add_argument("--two-state-seeds", nargs="*", type=int, default=[],
+                        help="seeds of the random starts of the whole netlist in two states")
     parser.add_argument("--wall", type=int, default=3600, help="wall-clock limit of one simulation in s")
     options = parser.parse_args()
 
@@ -79,6 +82,7 @@ def main():
     # Reset from an unknown state and from random ones
     jobs = [("reset_unknown", 1, [])]
     jobs += [(f"reset_random_{seed}", seed, ["--random-cells"]) for seed in options.random_seeds]
+    jobs += [(f"reset_two_state_{seed}", seed, ["--random-module", DUT]) for seed in options.two_state_seeds]
     results = []
     for name, seed, extra in jobs:
         folder = out / name
