@@ -40,6 +40,15 @@ the fused twist with a float64 SciPy least-squares solve over the same final
 inliers and weights, with cosines from float64 trigonometry of the same
 quantized angles. Neither is part of CI.
 
+Few of the generated scenes are in 3-D mode, so ``make accuracy`` then runs
+500 more scenes of the same kinds, all generated in 3-D mode and chosen by the
+same span rule. A figure (refined vx, vy and vz, fused vx, vy, vz and yaw rate)
+passes when its worst error and its 99th percentile are within the
+requirement, 2 mm/s for a velocity component and 0.01 deg/s for the yaw rate,
+and when it rests on at least 500 compared fits. A component that a sensor or
+the twist holds at its fallback is not compared. Pitch rate has no
+requirement and is printed without a verdict.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
@@ -117,6 +126,57 @@ fusion and the monitor over frame sequences (``fusion_*``) and the leaf
 modules, among them the shared normalizer of the adder and the fixed-point
 conversion against a bit-by-bit shift (``hem_fnorm_*``). The unit testbenches share a clock, watchdog and store-scan stub
 (``dv/unit/common/``).
+
+Netlist simulation
+------------------
+
+``make netlist-sim`` simulates the netlist of ``make synth``
+(``build/synth/hem_top.v``) with the standard-cell models of the ASAP7 PDK (the
+RVT models and the empty models of the physical cells) and the RAM models of
+``rtl/macros/``, with zero delay and the cells' timing checks off. It is not
+part of CI. The bound checkers are left out, because they look at RTL
+internals that a netlist does not have. For the same reason the top-level
+testbench is compiled with ``HEM_NETLIST``, which removes its probes of
+internal pulses, so the flows that aim an access at such a pulse cannot run on
+a netlist.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 37 45
+
+   * - Run
+     - Start state
+     - Check
+   * - ``reset_unknown``
+     - Every flip-flop and RAM word unknown
+     - Reset testbench
+   * - ``reset_random_1`` to ``_3``
+     - Every flip-flop at a random value drawn from the seed (1, 2, 3), RAM
+       words unknown, gates four-state
+     - Reset testbench
+   * - ``reset_two_state_1``
+     - The whole netlist in two states from random values (seed 1), RAM
+       words included
+     - Reset testbench
+   * - ``frame``
+     - Every flip-flop and RAM word unknown
+     - One 2-D frame of one sensor with 32 detections and fast bus timing, in
+       the top-level testbench against the model (``NETLIST_FRAME``)
+
+The reset testbench (``dv/tb/hem_reset_tb.sv``) holds ``rst_n`` low for four
+cycles and releases it. For the next 400 cycles it checks in every cycle that
+``m_axi_arvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_rready``,
+``m_axi_bready``, ``pready``, ``pslverr`` and ``irq`` are neither X nor Z, and
+that the three valid outputs and ``irq`` stay low, because no START is
+written. Every 32 cycles it reads ``ID`` and checks the value and ``pslverr``.
+In the two-state run every net of the netlist holds 0 or 1, so there the X
+and Z checks say little and the low outputs and the ``ID`` reads carry the
+check. This run takes about ten minutes
+and the other runs under a minute each, so the seeds of each kind are set
+apart (``NETLIST_SEEDS``, ``NETLIST_TWO_STATE_SEEDS``).
+
+A missing netlist or cell model, or a run that does not print its pass line
+within ``NETLIST_WALL`` seconds, fails the target.
 
 Cover points
 ------------
