@@ -20,14 +20,17 @@ SYNTH_RUN      = gatesyn $(TOOLS_DIR)synth.tcl \
                  $(foreach lib,$(SYN_LIBS),-lib $(lib)) \
                  $(foreach pattern,$(SYN_DONT_USE),-dont_use $(pattern))
 
-# Equivalence of a netlist with its RTL, from a job file
-EQUIV_RUN      = eqcheck --config
+# Equivalence of one unit's routed netlist with its RTL
+EQUIV_RUN      = $(TOOLS_DIR)equiv.sh $(UNIT) $(UNIT_DIR)/$(UNIT).f \
+                 $(PNR_WORK)/results/asap7/$(UNIT)/base/6_final.v $(UNIT_DIR)/$(UNIT)/stages \
+                 $(EQUIV_DIR)/$(UNIT) $(EQUIV_WALL) $(EQUIV_THREADS) $(SYN_LIBS)
 
 # Layout: the stock flow, with the router as its OpenROAD
 PNR_EXE       := $(shell command -v laypnr 2>/dev/null)
+PNR_THREADS   ?= $(SYNTH_THREADS)
 PNR_RUN        = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
-                 OPENROAD_EXE=$(PNR_EXE) SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
-                 WORK_HOME=$(PNR_WORK) NUM_CORES=$(SYNTH_THREADS)
+                 DESIGN_NAME=$(PNR_DESIGN) OPENROAD_EXE=$(PNR_EXE) SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
+                 WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_THREADS)
 
 # Fail plainly when a team tool is missing
 .PHONY: tools-check tools-versions

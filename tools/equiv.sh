@@ -1,0 +1,83 @@
+#!/bin/bash
+# Equivalence of one routed netlist with its RTL
+
+set -u
+
+if [ $# -lt 8 ]; then
+    echo "equiv.sh: usage: TOP FILELIST NETLIST STAGES WORKDIR WALL_SECONDS THREADS LIB..." >&2
+    exit 5
+fi
+top=$1 filelist=$2 netlist=$3 stages=$4 work=$5 wall=$6 threads=$7
+shift 7
+libs=("$@")
+
+for path in "$filelist" "$netlist" "${libs[@]}"; do
+    [ -f "$path" ] || { echo "equiv: $top: $path is missing"; exit 5; }
+done
+[ -d "$stages" ] || { echo "equiv: $top: synthesis stages $stages are missing"; exit 5; }
+
+# Lay out the working folder with the inputs one folder below, as real files
+rm -rf "$work"
+mkdir -p "$work/in"
+work=$(cd "$work" && pwd -P)
+cp "$netlist" "$work/in/net.v"
+cp -r "$stages" "$work/in/stages"
+
+# Write the reference from the RTL
+lib_args=()
+for lib in "${libs[@]}"; do lib_args+=(--lib "$lib"); done
+echo "equiv: $top: reference from $filelist"
+gatesyn ref --top "$top" "${lib_args[@]}" --findings "$work/in/ref.findings" \
+    -o "$work/in/ref.v" -f "$filelist" > "$work/ref.log" 2>&1 \
+    || { tail -5 "$work/ref.log"; echo "equiv: $top: the reference could not be written"; exit 5; }
+if grep -q '^stop' "$work/in/ref.findings"; then
+    echo "equiv: $top: the reference was stopped (see $work/in/ref.findings)"
+    exit 5
+fi
+
+# Let an x of the reference take any value only where the findings name one
+golden_x=free
+dont_care=$(awk '$1 ~ /^(x|undriven|full_case|parallel_case)$/ {print $1 " " $2 " " $3 " " $4}' "$work/in/ref.findings")
+if [ -n "$dont_care" ]; then
+    golden_x=dont_care
+    echo "equiv: $top: golden_x dont_care, because the reference holds:"
+    sed 's/^/equiv:     /' <<< "$dont_care"
+fi
+
+# Write the job file
+lib_list=$(printf "'%s', " "${libs[@]}")
+cat > "$work/job.yaml" <<JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [${lib_list%, }]
+mode: replace
+golden_x: $golden_x
+coarse_cells: true
+clock: ['clk']
+hints: ['in/stages']
+budget_wall_s: $wall
+threads: $threads
+report_json: report.json
+log_file: eqcheck.log
+JOB
+
+# Prove, from the working folder
+echo "equiv: $top: eqcheck on $netlist, at most $wall s"
+start=$(date +%s)
+(cd "$work" && eqcheck --config job.yaml > run.log 2>&1)
+code=$?
+took=$(( $(date +%s) - start ))
+case $code in
+    0) verdict="equivalent" ;;
+    1) verdict="NOT equivalent" ;;
+    2) verdict="UNDECIDED (no answer within the budget)" ;;
+    3) verdict="netlist refused" ;;
+    4) verdict="job, library or reference refused" ;;
+    *) verdict="eqcheck could not run" ;;
+esac
+echo "equiv: $top: $verdict, exit $code, $took s (log $work/run.log)"
+tail -3 "$work/run.log" | sed 's/^/equiv:     /'
+exit $code
