@@ -42,6 +42,7 @@ SYN_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 PNR_CONFIG  ?= $(CURDIR)/syn/config.mk
 PNR_NETLIST ?= $(CURDIR)/$(SYN_OUT)/$(SYN_TOP).v
 PNR_WORK    ?= $(CURDIR)/build/pnr
+PNR_DESIGN  ?= $(SYN_TOP)
 
 # Elaboration inputs
 ELAB_TOP   ?= hem_top
@@ -49,11 +50,11 @@ ELAB_FILES ?= rtl/hem_top.f
 
 COVERAGE_MIN ?= 90
 
-.PHONY: mutant-proofs model-test robustness accuracy help lint lint-unit filelist-check test test-long elab elab-unit coverage formal mutants synth pnr clean
+.PHONY: mutant-proofs model-test robustness accuracy help lint lint-unit filelist-check test test-long elab elab-unit coverage formal mutants synth synth-unit pnr pnr-unit pnr-flow equiv equiv-unit clean
 
 help:
 	@echo "CI runs: make lint elab mutants test coverage formal"
-	@echo "Targets: lint lint-unit UNIT=m test test-long elab elab-unit UNIT=m coverage formal mutants mutant-proofs robustness accuracy synth pnr clean filelist-check"
+	@echo "Targets: lint lint-unit UNIT=m test test-long elab elab-unit UNIT=m coverage formal mutants mutant-proofs robustness accuracy synth synth-unit UNIT=m pnr pnr-unit UNIT=m equiv equiv-unit UNIT=m clean filelist-check"
 
 # Compare file lists with the files on disk
 filelist-check:
@@ -209,12 +210,95 @@ synth:
 	@[ -s $(SYN_OUT)/$(SYN_TOP).v ] || { echo "synth: no netlist"; exit 1; }
 	@echo "synth: netlist $(SYN_OUT)/$(SYN_TOP).v, reports in $(SYN_OUT)/$(SYN_TOP).log"
 
-# Layout from the synthesized netlist
-pnr: synth
-	@[ -n "$(PNR_EXE)" ] || { echo "pnr: the router is not on PATH"; exit 1; }
-	@[ -f $(FLOW_HOME)/Makefile ] || { echo "pnr: the layout flow is missing under FLOW_HOME"; exit 1; }
-	@[ -f $(PNR_CONFIG) ] || { echo "pnr: $(PNR_CONFIG) is missing"; exit 1; }
+# File list of one unit: the include folder and every source it reaches, in the order of rtl/hem_top.f
+UNIT_DIR ?= build/units
+$(UNIT_DIR)/%.f: rtl/hem_top.f $(wildcard rtl/*.v)
+	@[ -f rtl/$*.v ] || { echo "unit list: rtl/$*.v is missing"; exit 1; }
+	@mkdir -p $(@D)
+	@need=" $* "; todo="$*"; \
+	while [ -n "$$todo" ]; do \
+	    next=""; \
+	    for module in $$todo; do \
+	        for sub in $$(grep -oE '\bhem_[a-z0-9_]+\b' rtl/$$module.v | sort -u); do \
+	            [ -f rtl/$$sub.v ] || continue; \
+	            case "$$need" in *" $$sub "*) ;; *) need="$$need$$sub "; next="$$next $$sub" ;; esac; \
+	        done; \
+	    done; \
+	    todo="$$next"; \
+	done; \
+	{ echo "+incdir+rtl/include"; \
+	  for file in $$(sed -e 's#//.*##' rtl/hem_top.f | grep -E '\.v$$'); do \
+	      case "$$need" in *" $$(basename $$file .v) "*) echo "$$file" ;; esac; \
+	  done; } > $@
+	@echo "unit list: $@"
+
+# Synthesis of one unit
+synth-unit: $(UNIT_DIR)/$(UNIT).f
+	@[ -n "$(UNIT)" ] || { echo "synth-unit: set UNIT=hem_name"; exit 1; }
+	@$(MAKE) --no-print-directory synth SYN_TOP=$(UNIT) SYN_FILES=$(UNIT_DIR)/$(UNIT).f SYN_OUT=$(UNIT_DIR)/$(UNIT)
+
+# Layout unit by unit. The units below are laid out whole. The scorer, refiner
+# and labeler are each far past the size of one layout, so their repeated
+# submodules are laid out in their place (see the README's Layout section).
+SYN_UNITS  := hem_regs hem_frame_ctrl hem_dma hem_ingest hem_dcu hem_store hem_sampler \
+              hem_solver hem_scorer hem_hypctl hem_refiner hem_fusion hem_labeler
+PNR_UNITS  ?= hem_regs hem_frame_ctrl hem_dma hem_ingest hem_dcu hem_store hem_sampler \
+              hem_solver hem_hypctl hem_fusion
+PNR_PARTS  ?= hem_residual hem_refiner_lane hem_refiner_solve
+PNR_LAYOUTS = $(PNR_UNITS) $(PNR_PARTS)
+PNR_TABLE  ?= build/layout.md
+
+# Layout of one unit from its own synthesis
+pnr-unit:
+	@[ -n "$(UNIT)" ] || { echo "pnr-unit: set UNIT=hem_name"; exit 1; }
+	@[ -n "$(PNR_EXE)" ] || { echo "pnr-unit: the router is not on PATH"; exit 1; }
+	@[ -f $(FLOW_HOME)/Makefile ] || { echo "pnr-unit: the layout flow is missing under FLOW_HOME"; exit 1; }
+	@mkdir -p $(PNR_WORK)
+	@echo "pnr-unit: synthesis of $(UNIT), log in $(UNIT_DIR)/$(UNIT)/$(UNIT).log"
+	@$(MAKE) --no-print-directory synth-unit UNIT=$(UNIT) > /dev/null
+	@commit=$$(git rev-parse --short HEAD 2>/dev/null || echo unknown); \
+	git diff --quiet HEAD -- rtl syn 2>/dev/null || commit="$$commit with changes"; \
+	echo "$$commit" > $(PNR_WORK)/$(UNIT).commit
+	@echo "pnr-unit: layout of $(UNIT), log in $(PNR_WORK)/$(UNIT).log"
+	@$(MAKE) --no-print-directory pnr-flow PNR_DESIGN=$(UNIT) PNR_NETLIST=$(CURDIR)/$(UNIT_DIR)/$(UNIT)/$(UNIT).v \
+	    > $(PNR_WORK)/$(UNIT).log 2>&1 || { tail -20 $(PNR_WORK)/$(UNIT).log; echo "pnr-unit: $(UNIT) FAILED"; exit 1; }
+	@echo "pnr-unit: $(UNIT) done"
+
+pnr-flow:
+	@mkdir -p $(PNR_WORK)
 	$(PNR_RUN)
+
+pnr-unit-%:
+	@$(MAKE) --no-print-directory pnr-unit UNIT=$*
+
+synth-unit-%:
+	@echo "synth-unit: $*, log in $(UNIT_DIR)/$*/$*.log"
+	@$(MAKE) --no-print-directory synth-unit UNIT=$* > /dev/null
+
+# Every layout, the synthesis of the units not laid out whole, and the table
+pnr: $(addprefix pnr-unit-,$(PNR_LAYOUTS)) $(addprefix synth-unit-,$(filter-out $(PNR_LAYOUTS),$(SYN_UNITS)))
+	$(PYTHON) syn/layout_table.py --work $(PNR_WORK) --synth $(UNIT_DIR) \
+	    --units $(SYN_UNITS) --layouts $(PNR_LAYOUTS) --out $(PNR_TABLE)
+
+# Equivalence of every routed netlist with its RTL, one at a time
+EQUIV_DIR     ?= build/equiv
+EQUIV_WALL    ?= 1800
+EQUIV_THREADS ?= 2
+equiv:
+	@mkdir -p $(EQUIV_DIR)
+	@status=0; : > $(EQUIV_DIR)/summary.txt; \
+	for unit in $(PNR_LAYOUTS); do \
+	    $(MAKE) --no-print-directory equiv-unit UNIT=$$unit 2>&1 | tee $(EQUIV_DIR)/$$unit.out || status=1; \
+	    verdict=$$(grep -E "^equiv: $$unit: .*, exit [0-9]+" $(EQUIV_DIR)/$$unit.out | tail -1); \
+	    echo "$${verdict:-equiv: $$unit: no verdict}" >> $(EQUIV_DIR)/summary.txt; \
+	done; \
+	echo "equiv: results"; cat $(EQUIV_DIR)/summary.txt; \
+	if [ $$status -eq 0 ]; then echo "equiv: passed"; else echo "equiv: FAILED"; fi; \
+	exit $$status
+
+equiv-unit:
+	@[ -n "$(UNIT)" ] || { echo "equiv-unit: set UNIT=hem_name"; exit 1; }
+	@$(EQUIV_RUN)
 
 clean:
 	rm -rf build

@@ -31,7 +31,18 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 2 2
-export HOLD_SLACK_MARGIN ?= 0
+export HOLD_SLACK_MARGIN ?= 20
+
+# Pins on every track, because the units have thousands of port bits
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Units whose pins need a longer die edge than their cells
+ifneq ($(filter $(DESIGN_NAME),hem_regs hem_frame_ctrl hem_dma),)
+export CORE_UTILIZATION = 25
+endif
 
 # The memories have no GDS in the platform
 export GDS_ALLOW_EMPTY = fake.*
+
+# Slack by corner and unrouted nets, in reports/.../6_layout.rpt
+export POST_FINAL_REPORT_TCL = $(PROJECT_DIR)/syn/layout_report.tcl
