@@ -1,6 +1,9 @@
 # Team tool commands
 
-TOOLS_DIR     ?= $(dir $(lastword $(MAKEFILE_LIST)))
+# Fix the folder while this file is the last one read
+ifndef TOOLS_DIR
+TOOLS_DIR     := $(dir $(lastword $(MAKEFILE_LIST)))
+endif
 TEAM_TOOLS    := poppy gatesyn laypnr eqcheck
 
 # Simulation, through the wrapper the test runner calls
