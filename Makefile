@@ -229,21 +229,24 @@ $(UNIT_DIR)/%.f: rtl/hem_top.f $(wildcard rtl/*.v)
 	{ echo "+incdir+rtl/include"; \
 	  for file in $$(sed -e 's#//.*##' rtl/hem_top.f | grep -E '\.v$$'); do \
 	      case "$$need" in *" $$(basename $$file .v) "*) echo "$$file" ;; esac; \
-	  done; } > $@
-	@echo "unit list: $@"
+	  done; } > $@.new
+	@echo "$(PNR_WORK)/$*.done $(UNIT_DIR)/$*.synth: $$(grep -v '^+' $@.new | tr '\n' ' ') $(wildcard rtl/include/*.vh)" > $(UNIT_DIR)/$*.d
+	@if cmp -s $@.new $@; then rm $@.new; else mv $@.new $@; echo "unit list: $@"; fi
+
+-include $(wildcard $(UNIT_DIR)/*.d)
 
 # Synthesis of one unit
 synth-unit: $(UNIT_DIR)/$(UNIT).f
 	@[ -n "$(UNIT)" ] || { echo "synth-unit: set UNIT=hem_name"; exit 1; }
 	@$(MAKE) --no-print-directory synth SYN_TOP=$(UNIT) SYN_FILES=$(UNIT_DIR)/$(UNIT).f SYN_OUT=$(UNIT_DIR)/$(UNIT)
 
-# Layout unit by unit. The units below are laid out whole. The scorer, refiner
-# and labeler are each far past the size of one layout, so their repeated
-# submodules are laid out in their place (see the README's Layout section).
+# Layout unit by unit. The scorer and refiner are far past the size of one
+# layout, so their repeated submodules are laid out in their place (see the
+# README's Layout section).
 SYN_UNITS  := hem_regs hem_frame_ctrl hem_dma hem_ingest hem_dcu hem_store hem_sampler \
               hem_solver hem_scorer hem_hypctl hem_refiner hem_fusion hem_labeler
 PNR_UNITS  ?= hem_regs hem_frame_ctrl hem_dma hem_ingest hem_dcu hem_store hem_sampler \
-              hem_solver hem_hypctl hem_fusion
+              hem_solver hem_hypctl hem_fusion hem_labeler
 PNR_PARTS  ?= hem_residual hem_refiner_lane hem_refiner_solve
 PNR_LAYOUTS = $(PNR_UNITS) $(PNR_PARTS)
 PNR_TABLE  ?= build/layout.md
@@ -254,6 +257,7 @@ pnr-unit:
 	@[ -n "$(PNR_EXE)" ] || { echo "pnr-unit: the router is not on PATH"; exit 1; }
 	@[ -f $(FLOW_HOME)/Makefile ] || { echo "pnr-unit: the layout flow is missing under FLOW_HOME"; exit 1; }
 	@mkdir -p $(PNR_WORK)
+	@rm -f $(PNR_WORK)/$(UNIT).done
 	@echo "pnr-unit: synthesis of $(UNIT), log in $(UNIT_DIR)/$(UNIT)/$(UNIT).log"
 	@$(MAKE) --no-print-directory synth-unit UNIT=$(UNIT) > /dev/null
 	@commit=$$(git rev-parse --short HEAD 2>/dev/null || echo unknown); \
@@ -262,21 +266,26 @@ pnr-unit:
 	@echo "pnr-unit: layout of $(UNIT), log in $(PNR_WORK)/$(UNIT).log"
 	@$(MAKE) --no-print-directory pnr-flow PNR_DESIGN=$(UNIT) PNR_NETLIST=$(CURDIR)/$(UNIT_DIR)/$(UNIT)/$(UNIT).v \
 	    > $(PNR_WORK)/$(UNIT).log 2>&1 || { tail -20 $(PNR_WORK)/$(UNIT).log; echo "pnr-unit: $(UNIT) FAILED"; exit 1; }
+	@touch $(PNR_WORK)/$(UNIT).done
 	@echo "pnr-unit: $(UNIT) done"
 
 pnr-flow:
 	@mkdir -p $(PNR_WORK)
 	$(PNR_RUN)
 
-pnr-unit-%:
+# Redo a layout or synthesis only when its sources or constraints change. A
+# change of the settings in syn/config.mk can be for one unit alone, so it is
+# taken up by make pnr-unit UNIT=name, or by removing build/pnr.
+$(PNR_WORK)/%.done: $(UNIT_DIR)/%.f $(SYN_SDC) syn/layout_report.tcl
 	@$(MAKE) --no-print-directory pnr-unit UNIT=$*
 
-synth-unit-%:
+$(UNIT_DIR)/%.synth: $(UNIT_DIR)/%.f $(SYN_SDC)
 	@echo "synth-unit: $*, log in $(UNIT_DIR)/$*/$*.log"
 	@$(MAKE) --no-print-directory synth-unit UNIT=$* > /dev/null
+	@touch $@
 
 # Every layout, the synthesis of the units not laid out whole, and the table
-pnr: $(addprefix pnr-unit-,$(PNR_LAYOUTS)) $(addprefix synth-unit-,$(filter-out $(PNR_LAYOUTS),$(SYN_UNITS)))
+pnr: $(patsubst %,$(PNR_WORK)/%.done,$(PNR_LAYOUTS)) $(patsubst %,$(UNIT_DIR)/%.synth,$(filter-out $(PNR_LAYOUTS),$(SYN_UNITS)))
 	$(PYTHON) syn/layout_table.py --work $(PNR_WORK) --synth $(UNIT_DIR) \
 	    --units $(SYN_UNITS) --layouts $(PNR_LAYOUTS) --out $(PNR_TABLE)
 

@@ -32,6 +32,7 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 2 2
 export HOLD_SLACK_MARGIN ?= 20
+export POST_CTS_TCL       = $(PROJECT_DIR)/syn/hold_repair.tcl
 
 # Pins on every track, because the units have thousands of port bits
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
