@@ -273,13 +273,14 @@ pnr-flow:
 	@mkdir -p $(PNR_WORK)
 	$(PNR_RUN)
 
-# Redo a layout or synthesis only when its sources or constraints change. A
-# change of the settings in syn/config.mk can be for one unit alone, so it is
-# taken up by make pnr-unit UNIT=name, or by removing build/pnr.
-$(PNR_WORK)/%.done: $(UNIT_DIR)/%.f $(SYN_SDC) syn/layout_report.tcl
+# Redo a layout or synthesis only when its sources, constraints or synthesis
+# change. A change of the settings in syn/config.mk can be for one unit alone,
+# so it is taken up by make pnr-unit UNIT=name, or by removing build/pnr.
+SYN_SCRIPTS := $(TOOLS_DIR)tools.mk $(wildcard $(TOOLS_DIR)*.tcl)
+$(PNR_WORK)/%.done: $(UNIT_DIR)/%.f $(SYN_SDC) $(SYN_SCRIPTS) syn/layout_report.tcl
 	@$(MAKE) --no-print-directory pnr-unit UNIT=$*
 
-$(UNIT_DIR)/%.synth: $(UNIT_DIR)/%.f $(SYN_SDC)
+$(UNIT_DIR)/%.synth: $(UNIT_DIR)/%.f $(SYN_SDC) $(SYN_SCRIPTS)
 	@echo "synth-unit: $*, log in $(UNIT_DIR)/$*/$*.log"
 	@$(MAKE) --no-print-directory synth-unit UNIT=$* > /dev/null
 	@touch $@
