@@ -35,18 +35,15 @@ if grep -q '^stop' "$work/in/ref.findings"; then
     exit 5
 fi
 
-# Let an x of the reference take any value only where the findings name one
-golden_x=free
+# Note the findings under which an x of the reference may take any value
 dont_care=$(awk '$1 ~ /^(x|undriven|full_case|parallel_case)$/ {print $1 " " $2 " " $3 " " $4}' "$work/in/ref.findings")
-if [ -n "$dont_care" ]; then
-    golden_x=dont_care
-    echo "equiv: $top: golden_x dont_care, because the reference holds:"
-    sed 's/^/equiv:     /' <<< "$dont_care"
-fi
 
-# Write the job file
-lib_list=$(printf "'%s', " "${libs[@]}")
-cat > "$work/job.yaml" <<JOB
+# Write a job file and prove, from the working folder
+prove() {
+    local golden_x=$1
+    local lib_list
+    lib_list=$(printf "'%s', " "${libs[@]}")
+    cat > "$work/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/net.v', 'in/ref.v.boxes']
@@ -63,13 +60,27 @@ threads: $threads
 report_json: report.json
 log_file: eqcheck.log
 JOB
+    echo "equiv: $top: eqcheck on $netlist, golden_x $golden_x, at most $wall s"
+    (cd "$work" && eqcheck --config job.yaml > "run_$golden_x.log" 2>&1)
+}
 
-# Prove, from the working folder
-echo "equiv: $top: eqcheck on $netlist, at most $wall s"
 start=$(date +%s)
-(cd "$work" && eqcheck --config job.yaml > run.log 2>&1)
+prove free
 code=$?
+log=run_free.log
+how="every x of the reference free"
+
+# Retry a difference with the x of the reference as don't care, where it holds one
+if [ $code -eq 1 ] && [ -n "$dont_care" ]; then
+    echo "equiv: $top: a difference with golden_x free; the reference holds:"
+    sed 's/^/equiv:     /' <<< "$dont_care"
+    prove dont_care
+    code=$?
+    log=run_dont_care.log
+    how="x of the reference as don't care"
+fi
 took=$(( $(date +%s) - start ))
+
 case $code in
     0) verdict="equivalent" ;;
     1) verdict="NOT equivalent" ;;
@@ -78,6 +89,6 @@ case $code in
     4) verdict="job, library or reference refused" ;;
     *) verdict="eqcheck could not run" ;;
 esac
-echo "equiv: $top: $verdict, exit $code, $took s (log $work/run.log)"
-tail -3 "$work/run.log" | sed 's/^/equiv:     /'
+echo "equiv: $top: $verdict, $how, exit $code, $took s (log $work/$log)"
+tail -1 "$work/$log" | cut -c1-400 | sed 's/^/equiv:     /'
 exit $code
