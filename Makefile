@@ -233,6 +233,8 @@ $(UNIT_DIR)/%.f: rtl/hem_top.f $(wildcard rtl/*.v)
 	@echo "$(PNR_WORK)/$*.done $(UNIT_DIR)/$*.synth: $$(grep -v '^+' $@.new | tr '\n' ' ') $(wildcard rtl/include/*.vh)" > $(UNIT_DIR)/$*.d
 	@if cmp -s $@.new $@; then rm $@.new; else mv $@.new $@; echo "unit list: $@"; fi
 
+# The lists are written with the file lists, never made on their own
+$(UNIT_DIR)/%.d: ;
 -include $(wildcard $(UNIT_DIR)/*.d)
 
 # Synthesis of one unit
