@@ -152,6 +152,103 @@ The five worst path groups of `make synth` before repair, at the slow corner:
 | solver front residual lane (stage 1) | -108 ps |
 | labeler residual lane (stage 1) | -104 ps |
 
+### Layout
+
+The block is laid out unit by unit, because at 1.19 million cells it is far
+larger than one layout run. `make pnr` synthesizes each unit on its own from a
+file list that it writes under `build/units/`, then places and routes it with
+the stock flow at ASAP7 (the router and its version are in
+[tools/README.rst](tools/README.rst)). Every unit is laid out from the one
+settings file `syn/config.mk` and the one constraint file `syn/hem_top.sdc`,
+and timed at the WC and BC corners at 2,780 ps. The SDC puts a minimum and a
+maximum delay on every port of a unit but the clock and the reset, and the
+final report of each layout lists any port or pin left untimed (none was).
+Because the SDC's 50 ps clock uncertainty also applies to hold, hold repair
+is run once more after the clock tree without the flow's default cap on delay
+cells (`syn/hold_repair.tcl`). `syn/layout_table.py` reads every layout's
+reports into `build/layout.md`, and fails when a report section is missing or
+cannot be read.
+
+`make pnr` redoes a layout only when the unit's sources, the SDC or the
+synthesis change. After a change of `syn/config.mk`, redo a unit with
+`make pnr-unit UNIT=name`, or remove `build/pnr`. With `make -j2 pnr
+PNR_THREADS=2` two layouts run at a time.
+
+Eleven units are laid out whole: hem_regs, hem_frame_ctrl, hem_dma,
+hem_ingest, hem_dcu, hem_store (with its 32 `fakeram_256x128` and two
+`fakeram7_2048x39` macros), hem_sampler, hem_solver, hem_hypctl, hem_fusion and
+hem_labeler. The register file, frame controller and DMA have thousands of
+port bits, so their cores are 25% full at the start of placement, the others
+40%. The scorer and the refiner are each more than 400,000 cells, so their
+repeated submodules are laid out in their place:
+
+| module laid out | stands for |
+|---|---|
+| `hem_residual` (`TAG_W` = 1) | each of the 64 residual lanes of `hem_scorer`; the 16 lanes of hypothesis 0 carry a wider tag |
+| `hem_refiner_lane` | each of the 16 lanes of `hem_refiner` |
+| `hem_refiner_solve` | the LDLᵀ solve of `hem_refiner` |
+
+The rest of the scorer (the cosine copies, the cost adder trees and the batch
+logic, about 69,000 cells by difference of the synthesis figures) and of the
+refiner (the normal-equation sums, the Huber divider and the control, about
+23,000 cells) is not laid out.
+
+Cells and area of each unit from its own synthesis at the slow corner, before
+layout (`make pnr`):
+
+| unit | cells | area (µm²) |
+|---|---:|---:|
+| hem_regs | 11,027 | 1,763 |
+| hem_frame_ctrl | 10,498 | 1,723 |
+| hem_dma | 6,435 | 955 |
+| hem_ingest | 9,697 | 1,584 |
+| hem_dcu | 34,865 | 5,499 |
+| hem_store | 9,796 | 52,298 |
+| hem_sampler | 16,369 | 2,723 |
+| hem_solver | 44,309 | 6,767 |
+| hem_scorer | 422,290 | 58,672 |
+| hem_hypctl | 9,073 | 1,367 |
+| hem_refiner | 486,241 | 69,924 |
+| hem_fusion | 73,052 | 10,734 |
+| hem_labeler | 92,743 | 13,318 |
+
+Figures of the layouts (`make pnr`). Cells are the standard cells and macros
+of the routed layout without fill cells, and the area is theirs. Slacks are in
+ps against the 2,780 ps clock, DRC is the router's count of violations after
+its last pass, and the commit is the one each layout was run from.
+
+| module | cells | area (µm²) | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | met | commit |
+|---|---:|---:|---:|---:|---:|---:|---:|---:|---|---|
+| hem_regs | 22,295 | 2,594 | 933.0 | 53.5 | 998.6 | 18.2 | 0 | 0 | yes | 07f0d40 |
+| hem_frame_ctrl | 24,415 | 2,739 | 848.0 | 50.8 | 1011.1 | 19.1 | 0 | 0 | yes | 07f0d40 |
+| hem_dma | 14,708 | 1,585 | 755.2 | 95.4 | 1017.9 | 17.9 | 0 | 0 | yes | 07f0d40 |
+| hem_ingest | 15,413 | 2,021 | 1076.1 | 66.0 | 1529.4 | 19.2 | 0 | 0 | yes | 07f0d40 |
+| hem_dcu | 55,383 | 7,220 | 647.2 | 85.8 | 1333.0 | 17.4 | 0 | 0 | yes | 07f0d40 |
+| hem_store | 43,462 | 55,221 | 683.7 | 90.9 | 1022.7 | 14.7 | 0 | 0 | yes | 07f0d40 |
+| hem_sampler | 28,098 | 3,703 | 654.0 | 89.8 | 1345.8 | 16.5 | 0 | 0 | yes | 08c09d0 |
+| hem_solver | 70,677 | 9,011 | 614.4 | 79.8 | 955.8 | 16.4 | 0 | 0 | yes | 07f0d40 |
+| hem_hypctl | 18,654 | 2,132 | 644.5 | 93.3 | 938.9 | 16.9 | 0 | 0 | yes | 07f0d40 |
+| hem_fusion | 111,500 | 13,816 | 398.8 | 84.0 | 1196.2 | 15.2 | 0 | 0 | yes | 08c09d0 |
+| hem_labeler | 139,277 | 17,148 | 580.5 | 83.3 | 1301.6 | 15.1 | 0 | 0 | yes | 07f0d40 |
+| hem_residual | 7,182 | 861 | 555.8 | 43.4 | 1248.8 | 18.3 | 0 | 0 | yes | 07f0d40 |
+| hem_refiner_lane | 37,037 | 4,498 | 497.9 | 88.8 | 1237.8 | 17.8 | 0 | 0 | yes | 07f0d40 |
+| hem_refiner_solve | 53,578 | 6,688 | 588.4 | 87.0 | 1285.7 | 15.9 | 0 | 0 | yes | 07f0d40 |
+
+Every layout above meets all criteria: every net routed, no router DRC
+violation, and no negative setup or hold slack at WC or BC. All were laid out
+with the settings now in `syn/config.mk`. Earlier attempts without the second
+hold repair missed hold at BC in three units: hem_dma by 5.1 ps and
+hem_frame_ctrl by 3.9 ps with no hold margin, and hem_hypctl by 7.8 ps with
+a 20 ps margin.
+
+`make equiv` proves each routed netlist equal to the RTL of its module with
+the equivalence checker, one module at a time under a wall-clock budget of
+1,800 s (`EQUIV_WALL`). Only a proved equivalence passes. A difference, an
+undecided proof or a run out of time fails the target and is listed in
+`build/equiv/summary.txt`. `make equiv-unit UNIT=name` proves one module.
+All 14 routed netlists were proved equivalent, each with every x of the RTL
+left free, and the store's 34 memories compared at their pins.
+
 ## Known issues
 
 - Timing: the aim of about 10% of the period as worst slack before repair is
