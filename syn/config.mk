@@ -31,6 +31,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 2 2
+
+# Hold repair, with a second pass after the clock tree
 export HOLD_SLACK_MARGIN ?= 20
 export POST_CTS_TCL       = $(PROJECT_DIR)/syn/hold_repair.tcl
 
