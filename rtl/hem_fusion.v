@@ -46,28 +46,32 @@ module hem_fusion (
     localparam [HEM_LDL_N_W-1:0] TWIST_N = 3'd5;
     localparam [HEM_LDL_MAX_N-1:0] HELD_2D = 5'b10100;
     localparam [HEM_LDL_MAX_N-1:0] NO_STATES = 5'b00000;
-    localparam [HEM_LDL_MAX_N-1:0] PREDICT_FLAT = 5'b01011;
-    localparam [HEM_LDL_MAX_N-1:0] PREDICT_RAISED = 5'b11011;
+    localparam [HEM_LDL_MAX_N-1:0] PREDICT_STATES = 5'b01011;
     localparam integer INFO_ZZ = 5;
     localparam integer COUNT_W = HEM_SENSOR_W;
+    localparam [COUNT_W-1:0] MONITOR_MIN_COUNT = 3'd4;
 
     // Sequencer states
-    localparam [3:0] ST_IDLE = 4'd0;
-    localparam [3:0] ST_SETUP = 4'd1;
-    localparam [3:0] ST_COLLECT = 4'd2;
-    localparam [3:0] ST_CONTRIB = 4'd3;
-    localparam [3:0] ST_FUSE_ADD = 4'd4;
-    localparam [3:0] ST_SOLVE = 4'd5;
-    localparam [3:0] ST_SUMS = 4'd6;
-    localparam [3:0] ST_WAIT_TWIST = 4'd7;
-    localparam [3:0] ST_CONVERT = 4'd8;
-    localparam [3:0] ST_MON_SOLVE = 4'd9;
-    localparam [3:0] ST_WAIT_MON = 4'd10;
-    localparam [3:0] ST_POST = 4'd11;
-    localparam [3:0] ST_RECIP = 4'd12;
-    localparam [3:0] ST_NEXT = 4'd13;
-    localparam [3:0] ST_PUBLISH = 4'd14;
-    localparam [3:0] ST_DONE = 4'd15;
+    localparam integer STATE_W = 5;
+    localparam [STATE_W-1:0] ST_IDLE = 5'd0;
+    localparam [STATE_W-1:0] ST_SETUP = 5'd1;
+    localparam [STATE_W-1:0] ST_COLLECT = 5'd2;
+    localparam [STATE_W-1:0] ST_CONTRIB = 5'd3;
+    localparam [STATE_W-1:0] ST_FUSE_ADD = 5'd4;
+    localparam [STATE_W-1:0] ST_SOLVE = 5'd5;
+    localparam [STATE_W-1:0] ST_SUMS = 5'd6;
+    localparam [STATE_W-1:0] ST_WAIT_TWIST = 5'd7;
+    localparam [STATE_W-1:0] ST_CONVERT = 5'd8;
+    localparam [STATE_W-1:0] ST_MON_SOLVE = 5'd9;
+    localparam [STATE_W-1:0] ST_WAIT_MON = 5'd10;
+    localparam [STATE_W-1:0] ST_POST = 5'd11;
+    localparam [STATE_W-1:0] ST_RECIP = 5'd12;
+    localparam [STATE_W-1:0] ST_NEXT = 5'd13;
+    localparam [STATE_W-1:0] ST_PUBLISH = 5'd14;
+    localparam [STATE_W-1:0] ST_DONE = 5'd15;
+    localparam [STATE_W-1:0] ST_CHOOSE = 5'd16;
+    localparam [STATE_W-1:0] ST_SUSPECT = 5'd17;
+    localparam [STATE_W-1:0] ST_UPDATE = 5'd18;
 
     input wire clk;
     input wire rst_n;
@@ -110,8 +114,8 @@ module hem_fusion (
     output wire [S*HEM_YAW_ERR_W-1:0] fus_yaw_err;
 
     // Sequencer
-    reg  [                  3:0] fus_state;
-    reg  [                  3:0] fus_sums_return;
+    reg  [          STATE_W-1:0] fus_state;
+    reg  [          STATE_W-1:0] fus_sums_return;
     reg                          fus_yaw_check;
     reg  [                S-1:0] fus_arrived;
     reg  [                S-1:0] fus_usable;
@@ -123,17 +127,39 @@ module hem_fusion (
     reg  [      S*HEM_VEL_W-1:0] fus_vy;
     reg  [     HEM_SENSOR_W-1:0] fus_next;
     reg  [     HEM_SENSOR_W-1:0] fus_sum_sensor;
-    reg  [     HEM_SENSOR_W-1:0] fus_sum_skip;
+    reg  [                S-1:0] fus_sum_members;
+    wire [(1<<HEM_SENSOR_W)-1:0] fus_sum_members_pad;
     reg                          fus_sum_bank;
+    reg  [            BANKS-1:0] fus_clear;
+
+    // Monitor sequence
+    reg                          fus_mon_run;
+    reg  [                S-1:0] fus_flagged;
+    reg  [     HEM_SENSOR_W-1:0] fus_pair_left;
+    reg  [     HEM_SENSOR_W-1:0] fus_pair_sensor;
     reg  [     HEM_SENSOR_W-1:0] fus_mon_sensor;
+    reg  [     HEM_SENSOR_W-1:0] fus_mon_left;
     reg                          fus_mon_bank;
     reg                          fus_mon_more;
-    reg  [     HEM_SENSOR_W-1:0] fus_mon_next;
+    reg                          fus_mon_swap;
+    reg                          fus_mon_last;
+    reg  [     HEM_SENSOR_W-1:0] fus_upd_index;
+    reg                          fus_mon_start;
     reg                          fus_mon_update;
+    reg                          fus_mon_write;
+    reg                          fus_mon_valid;
+    reg                          fus_mon_choose;
     wire [    HEM_YAW_ERR_W-1:0] fus_mon_error;
     reg                          fus_mon_publish;
     wire                         fus_mon_busy;
-    reg  [            BANKS-1:0] fus_clear;
+    wire [     HEM_SENSOR_W-1:0] fus_mon_suspect;
+    wire [                S-1:0] fus_mon_flagged;
+    // Moved averages are observed by the bound cover points only
+    /* verilator lint_off UNUSEDSIGNAL */
+    // slang lint_off unused-but-set-net
+    wire [                S-1:0] fus_mon_moved;
+    // slang lint_on unused-but-set-net
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Engine requests
     reg                          fus_prog_start;
@@ -177,16 +203,29 @@ module hem_fusion (
     wire                         fus_predicted;
     wire                         fus_open;
     reg                          fus_mon_prior;
-    wire [      HEM_MOUNT_W-1:0] fus_mon_mount_z;
-    wire [    HEM_LDL_MAX_N-1:0] fus_mon_states;
     wire [          COUNT_W-1:0] fus_used_count;
-    wire [                S-1:0] fus_first_mask;
-    wire [                S-1:0] fus_after_mask;
-    wire [                S-1:0] fus_mon_mask;
+
+    // Pairs of usable sensors, left out sensor below the predicted one
+    // A first pair implies a first sensor
+    /* verilator lint_off UNUSEDSIGNAL */
+    // slang lint_off unused-but-set-net
     wire                         fus_first_found;
+    // slang lint_on unused-but-set-net
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire [     HEM_SENSOR_W-1:0] fus_first_left;
+    wire                         fus_first_pair;
     wire [     HEM_SENSOR_W-1:0] fus_first_sensor;
-    wire                         fus_after_found;
+    wire                         fus_after_sensor_found;
     wire [     HEM_SENSOR_W-1:0] fus_after_sensor;
+    wire                         fus_after_left_found;
+    wire [     HEM_SENSOR_W-1:0] fus_after_left;
+    wire                         fus_after_new_found;
+    wire [     HEM_SENSOR_W-1:0] fus_after_new;
+    wire                         fus_next_pair;
+    wire [     HEM_SENSOR_W-1:0] fus_next_left;
+    wire [     HEM_SENSOR_W-1:0] fus_next_sensor;
+    wire [                S-1:0] fus_unflagged;
+    wire [                S-1:0] fus_pair_members;
 
     // Arithmetic engine
     hem_fusion_engine u_engine (
@@ -232,8 +271,7 @@ module hem_fusion (
 
     // Hold vz and pitch rate in 2-D, and in 3-D when no sensor of the sum sees vertically
     assign fus_twist_held = reg_mode_3d && (|(fus_usable & fus_vertical)) ? NO_STATES : HELD_2D;
-    assign fus_others_held = reg_mode_3d && (|(fus_usable & fus_vertical & ~fus_mon_mask))
-        ? NO_STATES : HELD_2D;
+    assign fus_others_held = reg_mode_3d && (|(fus_vertical & fus_pair_members)) ? NO_STATES : HELD_2D;
     assign fus_fixed = fus_ldl_failed | (reg_mode_3d ? fus_held : NO_STATES);
 
     hem_ldl u_ldl (
@@ -253,13 +291,50 @@ module hem_fusion (
         .out_inverse(fus_ldl_inverse_out)
     );
 
-    // Find the usable sensors the monitor visits
-    assign fus_first_mask = fus_usable;
-    assign fus_after_mask = fus_usable & ~((({{(S - 1) {1'b0}}, 1'b1}) << fus_mon_sensor << 1) - 1'b1);
-    assign fus_mon_mask = {{(S - 1) {1'b0}}, 1'b1} << fus_mon_sensor;
+    // Find the first pair of usable sensors, and the pair after the one in the sum bank
+    assign {fus_first_found, fus_first_left} = first_set(fus_usable);
+    assign {fus_first_pair, fus_first_sensor} = first_set(fus_usable & above(fus_first_left));
+    assign {fus_after_sensor_found, fus_after_sensor} = first_set(
+        fus_usable & above(fus_pair_sensor)
+    );
+    assign {fus_after_left_found, fus_after_left} = first_set(fus_usable & above(fus_pair_left));
+    assign {fus_after_new_found, fus_after_new} = first_set(fus_usable & above(fus_after_left));
 
-    assign {fus_first_found, fus_first_sensor} = first_set(fus_first_mask);
-    assign {fus_after_found, fus_after_sensor} = first_set(fus_after_mask);
+    assign fus_next_pair = !fus_mon_last && (fus_after_sensor_found || (fus_after_left_found && fus_after_new_found));
+    assign fus_next_left = fus_after_sensor_found ? fus_pair_left : fus_after_left;
+    assign fus_next_sensor = fus_after_sensor_found ? fus_after_sensor : fus_after_new;
+
+    // Predict from the usable sensors other than the pair and the flagged ones
+    assign fus_unflagged = fus_usable & ~fus_flagged;
+    assign fus_pair_members = members(fus_unflagged, fus_pair_left, fus_pair_sensor);
+    assign fus_sum_members_pad = {{((1 << HEM_SENSOR_W) - S) {1'b0}}, fus_sum_members};
+
+    // Sensors above one sensor number
+    function [S-1:0] above;
+        input [HEM_SENSOR_W-1:0] base;
+        integer bit_index;
+        begin
+            above = {S{1'b0}};
+            for (bit_index = 0; bit_index < S; bit_index = bit_index + 1) begin
+                above[bit_index] = bit_index[HEM_SENSOR_W-1:0] > base;
+            end
+        end
+    endfunction
+
+    // Usable sensors that are neither flagged nor one of two sensors
+    function [S-1:0] members;
+        input [S-1:0] unflagged;
+        input [HEM_SENSOR_W-1:0] left;
+        input [HEM_SENSOR_W-1:0] predicted;
+        integer bit_index;
+        begin
+            members = {S{1'b0}};
+            for (bit_index = 0; bit_index < S; bit_index = bit_index + 1) begin
+                members[bit_index] = unflagged[bit_index]
+                    && bit_index[HEM_SENSOR_W-1:0] != left && bit_index[HEM_SENSOR_W-1:0] != predicted;
+            end
+        end
+    endfunction
 
     // Lowest set bit of a sensor mask, with a found flag
     function [HEM_SENSOR_W:0] first_set;
@@ -296,29 +371,12 @@ module hem_fusion (
     assign fus_fast = float_greater(fus_speed_square, fus_floor_square);
     assign fus_ahead = float_greater(fus_dot, {FW{1'b0}});
 
-    // Count only the failures of states that enter the prediction
-    assign fus_mon_mount_z = mount_of(reg_mount_z, fus_mon_sensor);
-    assign fus_mon_states = fus_mon_mount_z == {HEM_MOUNT_W{1'b0}} ? PREDICT_FLAT : PREDICT_RAISED;
-    assign fus_open = (fus_ldl_failed & fus_mon_states) != NO_STATES;
+    // Count only the failures of vx, vy and yaw rate, a failed vz or pitch rate keeps its fallback
+    assign fus_open = (fus_ldl_failed & PREDICT_STATES) != NO_STATES;
     assign fus_predicted = reg_prior_valid || !fus_open;
 
-    // Predict from the prior alone when the other sensors leave the twist open
+    // Predict from the prior alone when the chosen sensors leave the twist open
     assign fus_post_x = fus_mon_prior ? fus_fallback : fus_ldl_x;
-
-    // Mount field of one sensor
-    function [HEM_MOUNT_W-1:0] mount_of;
-        input [S*HEM_MOUNT_W-1:0] fields;
-        input [HEM_SENSOR_W-1:0] select;
-        integer slot;
-        begin
-            mount_of = {HEM_MOUNT_W{1'b0}};
-            for (slot = 0; slot < S; slot = slot + 1) begin
-                if (select == slot[HEM_SENSOR_W-1:0]) begin
-                    mount_of = fields[slot*HEM_MOUNT_W+:HEM_MOUNT_W];
-                end
-            end
-        end
-    endfunction
 
     // Exact comparison a > b of two values
     function float_greater;
@@ -394,13 +452,24 @@ module hem_fusion (
             fus_yaw_check   <= 1'b0;
             fus_next        <= {HEM_SENSOR_W{1'b0}};
             fus_sum_sensor  <= {HEM_SENSOR_W{1'b0}};
-            fus_sum_skip    <= {HEM_SENSOR_W{1'b0}};
+            fus_sum_members <= {S{1'b0}};
             fus_sum_bank    <= 1'b0;
+            fus_mon_run     <= 1'b0;
+            fus_flagged     <= {S{1'b0}};
+            fus_pair_left   <= {HEM_SENSOR_W{1'b0}};
+            fus_pair_sensor <= {HEM_SENSOR_W{1'b0}};
             fus_mon_sensor  <= {HEM_SENSOR_W{1'b0}};
+            fus_mon_left    <= {HEM_SENSOR_W{1'b0}};
             fus_mon_bank    <= 1'b0;
             fus_mon_more    <= 1'b0;
-            fus_mon_next    <= {HEM_SENSOR_W{1'b0}};
+            fus_mon_swap    <= 1'b0;
+            fus_mon_last    <= 1'b0;
+            fus_upd_index   <= {HEM_SENSOR_W{1'b0}};
+            fus_mon_start   <= 1'b0;
             fus_mon_update  <= 1'b0;
+            fus_mon_write   <= 1'b0;
+            fus_mon_valid   <= 1'b0;
+            fus_mon_choose  <= 1'b0;
             fus_mon_publish <= 1'b0;
             fus_mon_prior   <= 1'b0;
             fus_clear       <= 2'b00;
@@ -420,7 +489,9 @@ module hem_fusion (
             fus_degenerate  <= 1'b0;
         end else begin
             fus_yaw_check   <= frm_commit;
+            fus_mon_start   <= 1'b0;
             fus_mon_update  <= 1'b0;
+            fus_mon_choose  <= 1'b0;
             fus_mon_publish <= 1'b0;
             fus_clear       <= 2'b00;
             fus_ldl_start   <= 1'b0;
@@ -454,6 +525,10 @@ module hem_fusion (
                     ST_COLLECT: begin
                         if (fus_idle) begin
                             if (fus_next == reg_sensor_count) begin
+                                // Take the flagged sensors and the monitor's run condition at its start
+                                fus_flagged <= fus_usable & fus_mon_flagged;
+                                fus_mon_run <= fus_used_count != {COUNT_W{1'b0}}
+                                    && (reg_prior_valid || fus_used_count >= MONITOR_MIN_COUNT);
                                 fus_state <= ST_SOLVE;
                             end else if (fus_arrived_pad[fus_next]) begin
                                 if (fus_usable_pad[fus_next]) begin
@@ -483,7 +558,7 @@ module hem_fusion (
                         end
                     end
 
-                    // Solve the twist, and meanwhile sum the first sensor the monitor leaves out
+                    // Solve the twist, and meanwhile sum the first pair's prediction set
                     ST_SOLVE: begin
                         if (fus_ldl_ready) begin
                             fus_ldl_start   <= 1'b1;
@@ -492,29 +567,34 @@ module hem_fusion (
                             fus_ldl_inverse <= 1'b1;
                             fus_held        <= fus_twist_held;
                             fus_sums_return <= ST_WAIT_TWIST;
-                            fus_mon_sensor  <= fus_first_sensor;
+                            fus_mon_start   <= fus_mon_run;
                             fus_mon_bank    <= 1'b1;
-                            fus_mon_more    <= fus_first_found;
-                            if (fus_first_found) begin
-                                fus_clear      <= 2'b10;
+                            fus_mon_last    <= 1'b0;
+                            fus_mon_more    <= fus_mon_run && fus_first_pair;
+                            if (fus_mon_run && fus_first_pair) begin
+                                fus_pair_left <= fus_first_left;
+                                fus_pair_sensor <= fus_first_sensor;
+                                fus_clear <= 2'b10;
                                 fus_sum_sensor <= {HEM_SENSOR_W{1'b0}};
-                                fus_sum_skip   <= fus_first_sensor;
-                                fus_sum_bank   <= 1'b1;
-                                fus_state      <= ST_SUMS;
+                                fus_sum_members <= members(
+                                    fus_unflagged, fus_first_left, fus_first_sensor
+                                );
+                                fus_sum_bank <= 1'b1;
+                                fus_state <= ST_SUMS;
                             end else begin
                                 fus_state <= ST_WAIT_TWIST;
                             end
                         end
                     end
 
-                    // Sum every usable sensor but one into a free bank
+                    // Sum the members of a prediction set into a free bank
                     ST_SUMS: begin
                         if (fus_free) begin
                             if (fus_sum_sensor == reg_sensor_count) begin
                                 fus_state <= fus_sums_return;
                             end else begin
                                 fus_sum_sensor <= fus_sum_sensor + {{(HEM_SENSOR_W - 1) {1'b0}}, 1'b1};
-                                if (fus_usable_pad[fus_sum_sensor] && fus_sum_sensor != fus_sum_skip) begin
+                                if (fus_sum_members_pad[fus_sum_sensor]) begin
                                     fus_acc_start  <= 1'b1;
                                     fus_acc_sensor <= fus_sum_sensor;
                                     fus_acc_bank   <= fus_sum_bank;
@@ -538,11 +618,16 @@ module hem_fusion (
                     end
                     ST_CONVERT: begin
                         if (fus_idle) begin
-                            fus_state <= fus_mon_more ? ST_MON_SOLVE : ST_PUBLISH;
+                            if (!fus_mon_run) begin
+                                fus_state <= ST_PUBLISH;
+                            end else begin
+                                fus_state <= fus_mon_more ? ST_MON_SOLVE : ST_CHOOSE;
+                            end
                         end
                     end
 
-                    // Solve without sensor s, and meanwhile sum the next one left out
+                    // Solve the set in the bank, and meanwhile sum the next pair's set
+                    // The set of a pair is the same for either of its sensors, so one solve serves both.
                     ST_MON_SOLVE: begin
                         if (fus_ldl_ready && fus_idle) begin
                             fus_ldl_start   <= 1'b1;
@@ -551,14 +636,20 @@ module hem_fusion (
                             fus_ldl_inverse <= 1'b0;
                             fus_held        <= fus_others_held;
                             fus_sums_return <= ST_WAIT_MON;
-                            fus_mon_more    <= fus_after_found;
-                            fus_mon_next    <= fus_after_sensor;
-                            if (fus_after_found) begin
-                                fus_clear      <= fus_mon_bank ? 2'b01 : 2'b10;
+                            fus_mon_sensor  <= fus_pair_sensor;
+                            fus_mon_left    <= fus_pair_left;
+                            fus_mon_swap    <= !fus_mon_last;
+                            fus_mon_more    <= fus_next_pair;
+                            if (fus_next_pair) begin
+                                fus_pair_left <= fus_next_left;
+                                fus_pair_sensor <= fus_next_sensor;
+                                fus_clear <= fus_mon_bank ? 2'b01 : 2'b10;
                                 fus_sum_sensor <= {HEM_SENSOR_W{1'b0}};
-                                fus_sum_skip   <= fus_after_sensor;
-                                fus_sum_bank   <= !fus_mon_bank;
-                                fus_state      <= ST_SUMS;
+                                fus_sum_members <= members(
+                                    fus_unflagged, fus_next_left, fus_next_sensor
+                                );
+                                fus_sum_bank <= !fus_mon_bank;
+                                fus_state <= ST_SUMS;
                             end else begin
                                 fus_state <= ST_WAIT_MON;
                             end
@@ -574,6 +665,8 @@ module hem_fusion (
                             fus_state       <= ST_POST;
                         end
                     end
+
+                    // Hand the candidate error, or its absence, to the monitor
                     ST_POST: begin
                         if (fus_idle) begin
                             if (fus_predicted && fus_fast && fus_ahead) begin
@@ -581,30 +674,78 @@ module hem_fusion (
                                 fus_prog_entry <= P_RECIP;
                                 fus_state    <= ST_RECIP;
                             end else begin
-                                fus_state <= ST_NEXT;
+                                fus_mon_update <= 1'b1;
+                                fus_mon_write  <= 1'b0;
+                                fus_mon_valid  <= 1'b0;
+                                fus_state      <= ST_NEXT;
                             end
                         end
                     end
                     ST_RECIP: begin
                         if (fus_idle) begin
                             fus_mon_update <= 1'b1;
+                            fus_mon_write  <= 1'b0;
+                            fus_mon_valid  <= 1'b1;
                             fus_state      <= ST_NEXT;
                         end
                     end
                     ST_NEXT: begin
                         fus_mon_prior <= 1'b0;
-                        if (fus_mon_more) begin
-                            fus_mon_sensor <= fus_mon_next;
-                            fus_mon_bank   <= !fus_mon_bank;
-                            fus_state      <= ST_MON_SOLVE;
+                        if (fus_mon_swap) begin
+                            fus_mon_swap   <= 1'b0;
+                            fus_mon_sensor <= fus_mon_left;
+                            fus_mon_left   <= fus_mon_sensor;
+                            fus_state      <= ST_WAIT_MON;
+                        end else if (fus_mon_more) begin
+                            fus_mon_bank <= !fus_mon_bank;
+                            fus_state    <= ST_MON_SOLVE;
+                        end else if (!fus_mon_last) begin
+                            fus_state <= ST_CHOOSE;
                         end else begin
+                            fus_upd_index <= {HEM_SENSOR_W{1'b0}};
+                            fus_state     <= ST_UPDATE;
+                        end
+                    end
+
+                    // Choose the suspect once every candidate is scored, then sum its own set
+                    ST_CHOOSE: begin
+                        if (!fus_mon_busy) begin
+                            fus_mon_choose <= 1'b1;
+                            fus_state      <= ST_SUSPECT;
+                        end
+                    end
+                    ST_SUSPECT: begin
+                        if (!fus_mon_busy) begin
+                            fus_pair_left <= fus_mon_suspect;
+                            fus_pair_sensor <= fus_mon_suspect;
+                            fus_mon_last <= 1'b1;
+                            fus_mon_bank <= !fus_mon_bank;
+                            fus_clear <= fus_mon_bank ? 2'b01 : 2'b10;
+                            fus_sum_sensor <= {HEM_SENSOR_W{1'b0}};
+                            fus_sum_members <= members(
+                                fus_unflagged, fus_mon_suspect, fus_mon_suspect
+                            );
+                            fus_sum_bank <= !fus_mon_bank;
+                            fus_sums_return <= ST_MON_SOLVE;
+                            fus_state <= ST_SUMS;
+                        end
+                    end
+
+                    // Write every usable sensor's average from its candidate without the suspect
+                    ST_UPDATE: begin
+                        if (fus_upd_index == reg_sensor_count) begin
                             fus_state <= ST_PUBLISH;
+                        end else begin
+                            fus_upd_index  <= fus_upd_index + {{(HEM_SENSOR_W - 1) {1'b0}}, 1'b1};
+                            fus_mon_update <= fus_usable_pad[fus_upd_index];
+                            fus_mon_write  <= 1'b1;
+                            fus_mon_sensor <= fus_upd_index;
                         end
                     end
 
                     // Round the averages and hand over the results
                     ST_PUBLISH: begin
-                        if (!fus_mon_busy && !fus_mon_update) begin
+                        if (!fus_mon_busy) begin
                             fus_mon_publish <= 1'b1;
                             fus_state       <= ST_DONE;
                         end
@@ -622,7 +763,7 @@ module hem_fusion (
         end
     end
 
-    // Averages, read-outs and misalignment
+    // Averages, candidates, suspect, read-outs and misalignment
     hem_fusion_monitor u_monitor (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -631,11 +772,20 @@ module hem_fusion (
         .reg_sensor_count(reg_sensor_count),
         .reg_alpha_shift (reg_alpha_shift),
         .reg_monitor_thr (reg_monitor_thr),
+        .fus_mon_start   (fus_mon_start),
+        .fus_mon_usable  (fus_usable),
         .fus_mon_update  (fus_mon_update),
+        .fus_mon_write   (fus_mon_write),
         .fus_mon_sensor  (fus_mon_sensor),
+        .fus_mon_left    (fus_mon_left),
+        .fus_mon_valid   (fus_mon_valid),
         .fus_mon_error   (fus_mon_error),
+        .fus_mon_choose  (fus_mon_choose),
         .fus_mon_publish (fus_mon_publish),
         .fus_mon_busy    (fus_mon_busy),
+        .fus_mon_suspect (fus_mon_suspect),
+        .fus_mon_flagged (fus_mon_flagged),
+        .fus_mon_moved   (fus_mon_moved),
         .fus_mon_done    (fus_done),
         .fus_yaw_err     (fus_yaw_err),
         .fus_misaligned  (fus_misaligned)

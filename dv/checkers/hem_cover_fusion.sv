@@ -11,8 +11,7 @@ module hem_cover_fusion (
     input logic        fus_done,
     input logic [31:0] fus_status,
     input logic [ 5:0] fus_misaligned,
-    input logic        fus_mon_update,
-    input logic [ 2:0] fus_mon_sensor
+    input logic [ 5:0] fus_mon_moved
 );
 
   localparam int TWIST_VALID = 0;
@@ -30,7 +29,7 @@ module hem_cover_fusion (
       updated <= '0;
     end else begin
       if (ref_done && ref_usable && ref_sensor < reg_sensor_count) usable[ref_sensor] <= 1'b1;
-      if (fus_mon_update) updated[fus_mon_sensor] <= 1'b1;
+      updated <= updated | fus_mon_moved;
     end
   end
 
@@ -57,6 +56,5 @@ bind hem_fusion hem_cover_fusion u_hem_cover_fusion (
     .fus_done        (fus_done),
     .fus_status      (fus_status),
     .fus_misaligned  (fus_misaligned),
-    .fus_mon_update  (fus_mon_update),
-    .fus_mon_sensor  (fus_mon_sensor)
+    .fus_mon_moved   (fus_mon_moved)
 );

@@ -22,12 +22,34 @@ module hem_fusion_chk #(
     input logic             fus_ldl_done,
     input logic [      4:0] fus_held,
     input logic             fus_mon_prior,
-    input logic [      3:0] fus_state
+    input logic [    S-1:0] fus_usable,
+    input logic             fus_mon_run,
+    input logic             fus_mon_update,
+    input logic             fus_mon_write,
+    input logic [      2:0] fus_mon_sensor,
+    input logic             fus_mon_busy,
+    input logic [      2:0] fus_mon_suspect,
+    input logic [      4:0] fus_state
 );
+
+  localparam logic [4:0] ST_IDLE = 5'd0;
+  localparam logic [4:0] ST_POST = 5'd11;
+  localparam logic [4:0] ST_RECIP = 5'd12;
+  localparam logic [4:0] ST_NEXT = 5'd13;
+  localparam logic [4:0] ST_SUSPECT = 5'd17;
 
   int refs_seen;
   bit done_seen;
   bit solving;
+  int solves;
+  logic [S-1:0] written;
+  int usable_count;
+
+  // Count the usable sensors
+  always_comb begin
+    usable_count = 0;
+    for (int s = 0; s < S; s++) usable_count += int'(fus_usable[s]);
+  end
 
   // Track the frame
   always @(posedge clk or negedge rst_n) begin
@@ -35,14 +57,20 @@ module hem_fusion_chk #(
       refs_seen <= 0;
       done_seen <= 1'b0;
       solving   <= 1'b0;
+      solves    <= 0;
+      written   <= '0;
     end else if (frm_commit) begin
       refs_seen <= 0;
       done_seen <= 1'b0;
+      solves    <= 0;
+      written   <= '0;
     end else begin
       if (ref_done && ref_sensor < reg_sensor_count) refs_seen <= refs_seen + 1;
       if (fus_done) done_seen <= 1'b1;
       if (fus_ldl_start) solving <= 1'b1;
       else if (fus_ldl_done) solving <= 1'b0;
+      if (fus_ldl_start) solves <= solves + 1;
+      if (fus_mon_update && fus_mon_write) written[fus_mon_sensor] <= 1'b1;
     end
   end
 
@@ -85,7 +113,7 @@ module hem_fusion_chk #(
 
   // A commit finds fusion idle
   a_commit_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) frm_commit |-> fus_state == 4'd0 && !solving)
+  assert property (@(posedge clk) disable iff (!rst_n) frm_commit |-> fus_state == ST_IDLE && !solving)
   else $error("hem_fusion_chk: commit while fusion runs in %m");
 
   // Solves start only on a ready engine, one at a time
@@ -116,8 +144,40 @@ module hem_fusion_chk #(
   // The prior replaces the twist only for a monitor prediction
   a_prior_in_monitor :
   assert property (@(posedge clk) disable iff (!rst_n) fus_mon_prior |->
-      reg_prior_valid && fus_state inside {4'd11, 4'd12, 4'd13})
+      reg_prior_valid && fus_state inside {ST_POST, ST_RECIP, ST_NEXT})
   else $error("hem_fusion_chk: prior twist selected outside a monitor prediction in %m");
+
+  // The monitor runs with a usable sensor and either a prior or four usable sensors
+  a_monitor_run :
+  assert property (@(posedge clk) disable iff (!rst_n) fus_done |->
+      fus_mon_run == (usable_count > 0 && (reg_prior_valid || usable_count >= 4)))
+  else $error("hem_fusion_chk: monitor run condition wrong in %m");
+
+  // Every usable sensor's average is written exactly once in a frame whose monitor runs
+  a_write_once :
+  assert property (@(posedge clk) disable iff (!rst_n) fus_mon_update && fus_mon_write |->
+      fus_mon_run && fus_usable[fus_mon_sensor] && !written[fus_mon_sensor])
+  else $error("hem_fusion_chk: average written twice or for a sensor that is not usable in %m");
+
+  a_written_all :
+  assert property (@(posedge clk) disable iff (!rst_n) fus_done |->
+      written == (fus_mon_run ? fus_usable : '0))
+  else $error("hem_fusion_chk: a usable sensor's average was not written in %m");
+
+  // The suspect is a usable sensor
+  a_suspect_usable :
+  assert property (@(posedge clk) disable iff (!rst_n) fus_state == ST_SUSPECT && !fus_mon_busy |->
+      fus_usable[fus_mon_suspect])
+  else $error("hem_fusion_chk: suspect is not a usable sensor in %m");
+
+  // One solve for the twist, one per pair of usable sensors and one for the suspect
+  a_solve_count :
+  assert property (@(posedge clk) disable iff (!rst_n) fus_done |->
+      solves == (fus_mon_run ? 2 + usable_count * (usable_count - 1) / 2 : 1))
+  else
+    $error(
+        "hem_fusion_chk: %0d solves in a frame with %0d usable sensors in %m", solves, usable_count
+    );
 
 endmodule
 
@@ -143,5 +203,12 @@ bind hem_fusion hem_fusion_chk #(
     .fus_ldl_done    (fus_ldl_done),
     .fus_held        (fus_held),
     .fus_mon_prior   (fus_mon_prior),
+    .fus_usable      (fus_usable),
+    .fus_mon_run     (fus_mon_run),
+    .fus_mon_update  (fus_mon_update),
+    .fus_mon_write   (fus_mon_write),
+    .fus_mon_sensor  (fus_mon_sensor),
+    .fus_mon_busy    (fus_mon_busy),
+    .fus_mon_suspect (fus_mon_suspect),
     .fus_state       (fus_state)
 );

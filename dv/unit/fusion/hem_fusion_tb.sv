@@ -68,12 +68,21 @@ module hem_fusion_tb;
   int                                            latency_6x3d;
 
   // Monitor driven on its own
+  logic                                          mon_start;
+  logic  [                                S-1:0] mon_usable;
   logic                                          mon_update;
+  logic                                          mon_write;
   logic  [                     HEM_SENSOR_W-1:0] mon_sensor;
+  logic  [                     HEM_SENSOR_W-1:0] mon_left;
+  logic                                          mon_valid;
   logic  [                    HEM_YAW_ERR_W-1:0] mon_error;
+  logic                                          mon_choose;
   logic                                          mon_publish;
   logic  [                      HEM_ALPHA_W-1:0] mon_alpha_shift;
   logic                                          mon_busy;
+  logic  [                     HEM_SENSOR_W-1:0] mon_suspect;
+  logic  [                                S-1:0] mon_flagged;
+  logic  [                                S-1:0] mon_moved;
   logic                                          mon_done;
   logic  [                  S*HEM_YAW_ERR_W-1:0] mon_yaw_err;
   logic  [                                S-1:0] mon_misaligned;
@@ -117,11 +126,20 @@ module hem_fusion_tb;
       .reg_sensor_count(3'd6),
       .reg_alpha_shift (mon_alpha_shift),
       .reg_monitor_thr (16'h0100),
+      .fus_mon_start   (mon_start),
+      .fus_mon_usable  (mon_usable),
       .fus_mon_update  (mon_update),
+      .fus_mon_write   (mon_write),
       .fus_mon_sensor  (mon_sensor),
+      .fus_mon_left    (mon_left),
+      .fus_mon_valid   (mon_valid),
       .fus_mon_error   (mon_error),
+      .fus_mon_choose  (mon_choose),
       .fus_mon_publish (mon_publish),
       .fus_mon_busy    (mon_busy),
+      .fus_mon_suspect (mon_suspect),
+      .fus_mon_flagged (mon_flagged),
+      .fus_mon_moved   (mon_moved),
       .fus_mon_done    (mon_done),
       .fus_yaw_err     (mon_yaw_err),
       .fus_misaligned  (mon_misaligned)
@@ -328,21 +346,61 @@ module hem_fusion_tb;
     $display("reset in mid-frame");
   endtask
 
-  // Present one monitor update with its sensor and error only in the strobe cycle
-  task automatic monitor_update(input logic [HEM_SENSOR_W-1:0] sensor,
-                                input logic [HEM_YAW_ERR_W-1:0] error, input logic [3:0] alpha);
-    mon_alpha_shift = alpha;
-    mon_sensor      = HEM_SENSOR_W'(S - 1) - sensor;
-    mon_error       = HEM_YAW_ERR_W'($urandom) | 16'h4000;
+  // Present one candidate or write with its payload only in the strobe cycle
+  task automatic monitor_strobe(input logic write, input logic [HEM_SENSOR_W-1:0] left,
+                                input logic [HEM_SENSOR_W-1:0] sensor, input logic valid,
+                                input logic [HEM_YAW_ERR_W-1:0] error);
     @(negedge clk);
     mon_update = 1'b1;
+    mon_write  = write;
+    mon_left   = left;
     mon_sensor = sensor;
+    mon_valid  = valid;
     mon_error  = error;
     @(negedge clk);
     mon_update = 1'b0;
+    mon_write  = 1'($urandom);
+    mon_left   = HEM_SENSOR_W'(S - 1) - left;
     mon_sensor = HEM_SENSOR_W'(S - 1) - sensor;
+    mon_valid  = 1'($urandom);
     mon_error  = HEM_YAW_ERR_W'($urandom) | 16'h4000;
-    repeat (3) @(negedge clk);
+  endtask
+
+  // Wait until the monitor has taken every strobe
+  task automatic monitor_drain();
+    int waited;
+    waited = 0;
+    while (mon_busy && waited < 100) begin
+      @(negedge clk);
+      waited++;
+    end
+    check("monitor drains", mon_busy, 0);
+  endtask
+
+  // Clear the scores
+  task automatic monitor_begin();
+    @(negedge clk);
+    mon_start = 1'b1;
+    @(negedge clk);
+    mon_start = 1'b0;
+  endtask
+
+  // Let the candidates settle, then choose the suspect
+  task automatic monitor_choose();
+    monitor_drain();
+    mon_choose = 1'b1;
+    @(negedge clk);
+    mon_choose = 1'b0;
+    monitor_drain();
+  endtask
+
+  // Step the average of one sensor as its own suspect: candidate, then write
+  task automatic monitor_update(input logic [HEM_SENSOR_W-1:0] sensor,
+                                input logic [HEM_YAW_ERR_W-1:0] error, input logic [3:0] alpha);
+    mon_alpha_shift = alpha;
+    monitor_strobe(1'b0, sensor, sensor, 1'b1, error);
+    monitor_strobe(1'b1, sensor, sensor, 1'b0, 16'h0000);
+    monitor_drain();
   endtask
 
   // Publish the monitor averages and compare the read-outs of every sensor
@@ -369,10 +427,52 @@ module hem_fusion_tb;
   // Y + floor((-0x0041 * 2^16 - Y) / 2) = 0x0071 * 2^16 with k = 1
   task automatic monitor_case();
     $display("monitor directed case: updates with the payload only in the strobe cycle");
+    mon_usable = 6'b000100;
     monitor_update(3'd2, 16'h0123, 4'd0);
     monitor_publish("first update", 16'h0123, 1'b1);
     monitor_update(3'd2, 16'hFFBF, 4'd1);
     monitor_publish("second update", 16'h0071, 1'b0);
+    $display("monitor directed case: %0d passed, %0d failed", passed, failed);
+  endtask
+
+  // Candidates of sensors 0 to 2 with k = 0 and Y2 = 0x0071 * 2^16 from the case above.
+  // Scores: sensor 0 max(0x10, 0x71) = 0x71 (its pair with sensor 2 holds Y2), sensor 1
+  // max(|-0x10|, 0x03) = 0x10, sensor 2 max(0x05, |-2^15|) = 2^15 (in 2^16 units), so the
+  // suspect is sensor 1. The writes then give Y0 = -0x10, Y1 = 0x02 and Y2 = 0x03.
+  // A second round scores every sensor 0x20 and chooses the lowest, sensor 0.
+  task automatic monitor_suspect_case();
+    $display("monitor directed case: scores, suspect and the writes of its candidates");
+    mon_alpha_shift = 4'd0;
+    mon_usable = 6'b000111;
+    monitor_begin();
+    monitor_strobe(1'b0, 3'd0, 3'd1, 1'b1, 16'h0010);
+    monitor_strobe(1'b0, 3'd1, 3'd0, 1'b1, 16'hFFF0);
+    monitor_strobe(1'b0, 3'd0, 3'd2, 1'b0, 16'h0000);
+    monitor_strobe(1'b0, 3'd2, 3'd0, 1'b1, 16'h0005);
+    monitor_strobe(1'b0, 3'd1, 3'd2, 1'b1, 16'h0003);
+    monitor_strobe(1'b0, 3'd2, 3'd1, 1'b1, 16'h8000);
+    monitor_choose();
+    check("monitor suspect", mon_suspect, 3'd1);
+    monitor_strobe(1'b0, 3'd1, 3'd1, 1'b1, 16'h0002);
+    for (int s = 0; s < 3; s++) monitor_strobe(1'b1, 3'd1, HEM_SENSOR_W'(s), 1'b0, 16'h0000);
+    monitor_drain();
+    mon_publish = 1'b1;
+    @(negedge clk);
+    mon_publish = 1'b0;
+    repeat (5) @(negedge clk);
+    check("monitor suspect case yaw error 0", mon_yaw_err[0+:16], 16'hFFF0);
+    check("monitor suspect case yaw error 1", mon_yaw_err[16+:16], 16'h0002);
+    check("monitor suspect case yaw error 2", mon_yaw_err[32+:16], 16'h0003);
+
+    // Equal scores
+    monitor_begin();
+    for (int c = 0; c < 3; c++) begin
+      for (int s = 0; s < 3; s++) begin
+        if (c != s) monitor_strobe(1'b0, HEM_SENSOR_W'(c), HEM_SENSOR_W'(s), 1'b1, 16'h0020);
+      end
+    end
+    monitor_choose();
+    check("monitor suspect on a tie", mon_suspect, 3'd0);
     $display("monitor directed case: %0d passed, %0d failed", passed, failed);
   endtask
 
@@ -402,9 +502,15 @@ module hem_fusion_tb;
     reg_alpha_shift  = 4'd4;
     reg_min_speed    = 16'h0A00;
     reg_monitor_thr  = 16'h00B6;
+    mon_start        = 1'b0;
+    mon_usable       = '0;
     mon_update       = 1'b0;
+    mon_write        = 1'b0;
     mon_sensor       = '0;
+    mon_left         = '0;
+    mon_valid        = 1'b0;
     mon_error        = '0;
+    mon_choose       = 1'b0;
     mon_publish      = 1'b0;
     mon_alpha_shift  = '0;
     scramble_refiner();
@@ -415,6 +521,7 @@ module hem_fusion_tb;
     check("yaw errors after reset", fus_yaw_err, 0);
     check("misaligned after reset", fus_misaligned, 0);
     monitor_case();
+    monitor_suspect_case();
 
     file = $fopen("fusion_frames.txt", "r");
     if (file == 0) begin
