@@ -1059,6 +1059,19 @@ Y\ :sub:`s` is cleared by reset and by an accepted START that changes the active
 Nothing else clears it. The average persists over frames in which the sensor is
 not usable.
 
+``hem_fusion`` solves each pair of usable sensors once, the lower sensor
+number first, and predicts both sensors of the pair from that solution, so six
+usable sensors take 15 pair solves and one for the suspect. The sum of the next
+pair is formed in the second bank while the current pair is solved. The error
+of every candidate is kept until the suspect is known. Each candidate average
+passes a pipeline of five stages (difference, shift, sum, magnitude, score),
+and the shift has its own stage because the variable shift and the add do not
+fit in one cycle. After the last pair the scores are scanned in ascending
+sensor order, one sensor a cycle. The suspect's own set is then summed and
+solved, and the averages are written one sensor a cycle from the kept errors.
+With six usable sensors in 3-D, fusion ends at most 13,305 cycles after the
+last refiner result (``make test``, ``fusion_seed1`` and ``fusion_seed2``).
+
 Labeler
 -------
 

@@ -204,8 +204,8 @@ from the merged data.
        monitor hold, ``MOUNT_MISALIGNED`` set
      - ``hem_cover_fusion``: ``fus_status`` at ``fus_done`` (``TWIST_VALID``
        clear, or set with a held state), ``fus_misaligned``, and the
-       monitor's ``fus_mon_update`` against the sensors usable in the frame.
-       A hold is a usable sensor whose average was not updated.
+       monitor's ``fus_mon_moved`` against the sensors usable in the frame.
+       A hold is a usable sensor whose average was not stepped by an error.
 
 Formal proofs
 -------------
