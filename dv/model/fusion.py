@@ -193,6 +193,81 @@ def average_step(average, error, shift):
     return average + (((error << 16) - average) >> shift)
 
 
+def subset_solve(fields, contributions, vertical, members, sensor, fallback):
+    """x_S of a set of usable sensors, and whether it predicts the sensor."""
+    held = input_mask(fields, vertical, members)
+    if not members:
+        # Every pivot of an empty sum fails, so the solve is skipped
+        return {"members": [], "held": held, "x": list(fallback), "failed": 0x1F & ~held, "predicts": False}
+    matrix, rhs = accumulate(contributions, members)
+    x, failed, _ = emf.ldl_solve(STATES, matrix, rhs, fallback, held, False)
+    predicts = not failed & prediction_states(fields, sensor)
+    return {"members": list(members), "held": held, "x": x, "failed": failed, "predicts": predicts}
+
+
+def compare(step, jacobian, velocity, average, fields):
+    """Step the average with the error against step["t"], or hold it without one."""
+    step.update(error=None, updated=False, before=average, after=average)
+    if step["t"] is None:
+        return step
+    error, detail = monitor_error(jacobian, step["t"], velocity, fields["min_speed"])
+    step.update(detail)
+    if error is not None:
+        step.update(error=error, updated=True, after=average_step(average, error, fields["alpha_shift"]))
+    return step
+
+
+def monitor_passes(fields, sensors, jacobians, contributions, vertical, usable, fallback, averages):
+    """Both monitor passes. Returns (sensor -> step, suspect).
+
+    A step holds the solve of its prediction (members, held, x, failed,
+    predicts), the twist t it compared with (None without one), its source
+    ("others", "prior", "none" or "pass1"), the error and detail of
+    monitor_error, and the average before and after. The step of pass 2 carries
+    the pass-1 step under "pass1"; the suspect and a sensor that falls back to
+    pass 1 take the pass-1 step itself.
+    """
+    prior = fields["prior_valid"]
+
+    # Pass 1: leave the sensor out and find the suspect
+    tentative = {}
+    for sensor in usable:
+        others = [other for other in usable if other != sensor]
+        step = subset_solve(fields, contributions, vertical, others, sensor, fallback)
+        if step["predicts"]:
+            step.update(t=step["x"], source="others")
+        else:
+            step.update(t=fallback if prior else None, source="prior" if prior else "none")
+        velocity = _get(sensors[sensor], "vel")
+        tentative[sensor] = compare(step, jacobians[sensor], velocity, averages[sensor], fields)
+    suspect = None
+    for sensor in usable:
+        magnitude = abs(tentative[sensor]["after"]) & 0xFFFFFFFF
+        if suspect is None or magnitude > abs(tentative[suspect]["after"]) & 0xFFFFFFFF:
+            suspect = sensor
+
+    # Pass 2: leave the sensor and the suspect out
+    monitor = {}
+    for sensor in usable:
+        first = tentative[sensor]
+        if sensor == suspect:
+            monitor[sensor] = dict(first, pass1=first, suspect=True)
+            continue
+        others = [other for other in usable if other not in (sensor, suspect)]
+        step = subset_solve(fields, contributions, vertical, others, sensor, fallback)
+        if step["predicts"]:
+            step.update(t=step["x"], source="others")
+        elif prior:
+            step.update(t=fallback, source="prior")
+        else:
+            monitor[sensor] = dict(first, source="pass1", pass1=first, suspect=False)
+            continue
+        velocity = _get(sensors[sensor], "vel")
+        step = compare(step, jacobians[sensor], velocity, averages[sensor], fields)
+        monitor[sensor] = dict(step, pass1=first, suspect=False)
+    return monitor, suspect
+
+
 # ---------------------------------------------------------------------------
 # Frame
 
@@ -234,8 +309,9 @@ def fuse_frame(cfg, sensors, monitor_state):
       and, for debugging, matrix (A, 15 floats), rhs (b, 5), fallback (5),
       held (input mask), x (5), failed (pivots that failed), fallback_states
       (the TWIST_STATUS mask), inverse (15), usable (list of
-      sensor numbers), contributions (sensor -> (C 15, e 5)) and monitor (sensor ->
-      dict of the monitor step).
+      sensor numbers), contributions (sensor -> (C 15, e 5)), monitor (sensor ->
+      dict of the monitor step, see monitor_passes) and suspect (the sensor
+      left out of the others' predictions, None without a usable sensor).
     """
     fields = _fields(cfg)
     count = fields["sensor_count"]
@@ -266,28 +342,11 @@ def fuse_frame(cfg, sensors, monitor_state):
     twist = [emf.tofix(value, -10, 32) for value in x]
     cov = [emf.tofix(value, -24, 32) for value in inverse]
 
-    # Compare each sensor with the twist of the others
-    monitor = {}
+    # Monitor in two passes, both from the averages at its start
+    monitor, suspect = monitor_passes(fields, sensors, jacobians, contributions, vertical, usable, fallback,
+                                      state.averages)
     for sensor in usable:
-        others = [other for other in usable if other != sensor]
-        matrix_other, rhs_other = accumulate(contributions, others)
-        held_other = input_mask(fields, vertical, others)
-        x_other, failed_other, _ = emf.ldl_solve(STATES, matrix_other, rhs_other, fallback, held_other, False)
-        step = {"others": others, "held": held_other, "x": x_other, "failed": failed_other, "error": None,
-                "updated": False}
-        # Predict from x' or, when it is open, from the prior
-        open_states = failed_other & prediction_states(fields, sensor)
-        predict = x_other if not open_states else fallback if fields["prior_valid"] else None
-        step["t"] = predict
-        if predict is not None:
-            velocity = _get(sensors[sensor], "vel")
-            error, detail = monitor_error(jacobians[sensor], predict, velocity, fields["min_speed"])
-            step.update(detail)
-            if error is not None:
-                before = state.averages[sensor]
-                state.averages[sensor] = average_step(before, error, fields["alpha_shift"])
-                step.update(error=error, updated=True, before=before, after=state.averages[sensor])
-        monitor[sensor] = step
+        state.averages[sensor] = monitor[sensor]["after"]
 
     # Form the read-outs and flags
     yaw_err = [yaw_readout(state.averages[sensor]) for sensor in range(MAX_SENSORS)]
@@ -315,4 +374,5 @@ def fuse_frame(cfg, sensors, monitor_state):
     result.usable = usable
     result.contributions = contributions
     result.monitor = monitor
+    result.suspect = suspect
     return result, state

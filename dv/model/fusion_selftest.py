@@ -188,6 +188,10 @@ def monitor():
     check(abs(result.monitor[0]["error"] - BAM_PER_DEGREE) < 2,
           f"front sensor error {result.monitor[0]['error']} binary-angle units against 1 degree")
     check(first == 4, f"front sensor flagged at frame {first}, expected 4 (ALPHA_SHIFT 2, MONITOR_THR 120)")
+    share = result.monitor[1]["pass1"]["error"]
+    check(result.suspect == 0 and abs(share) > 20 and all(abs(value) <= 2 for value in result.yaw_err[1:4]),
+          f"four sensors: front suspect {result.suspect == 0}, rear pass-1 error {share} left out of R_YAW_ERR "
+          f"{result.yaw_err[1:4]}")
 
     # Check two centreline sensors against the prior alone
     cfg = Config(2, prior=1, speed=30 * 1024, mounts=mounts[:2], alpha=2, thr=120)
@@ -244,7 +248,7 @@ def monitor():
         cfg = Config(3, fit3d=1, mounts=mounts, min_speed=0)
         sensors = [make_sensor(rng, mount, [20.0, 0.0, 0.1, 2.0, 0.0], 1) for mount in mounts]
         result, _ = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
-        step = result.monitor[0]
+        step = result.monitor[0]["pass1"]
         check(step["failed"] == 0b10000 and step["updated"] == (height == 0),
               f"MOUNT_Z {height} with the others' pitch pivot failed: failed 0b{step['failed']:05b}, "
               f"updated {step['updated']}")
@@ -252,11 +256,100 @@ def monitor():
         # Replace the whole twist by the prior once a prediction state fails
         cfg = Config(3, fit3d=1, prior=1, speed=20 * 1024, yaw=2 * 1024, mounts=mounts, min_speed=0)
         result, _ = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
-        step = result.monitor[0]
+        step = result.monitor[0]["pass1"]
         expected = result.fallback if height else step["x"]
         check(step["failed"] == 0b10000 and step["t"] == expected and step["updated"],
               f"MOUNT_Z {height} with a prior: predicts from {'the prior' if height else 'the others'}, "
               f"updated {step['updated']}")
+
+
+def expected_turn(degrees):
+    return int(round(math.tan(degrees * DEG) * 65536 / (2 * math.pi)))
+
+
+def suspect_cases():
+    rng = np.random.default_rng(13)
+    twist = [30.0, 0.0, 0.0, 0.0, 0.0]
+
+    # Three sensors at one mount leave the yaw rate open in every pair, so without a prior nothing predicts
+    same = [(3500, 0, 500, 0)] * 3
+    sensors = [make_sensor(rng, mount, twist, 0) for mount in same]
+    cfg = Config(3, mounts=same, alpha=1)
+    start = [5 << 16, -(9 << 16), 9 << 16, 0, 0, 0]
+    result, state = fusion.fuse_frame(cfg, sensors, fusion.MonitorState(start))
+    check(result.suspect == 1 and state.averages == start,
+          f"tie of |T| at sensors 1 and 2: suspect {result.suspect}, averages held {state.averages == start}")
+    check(all(result.monitor[sensor]["source"] == "pass1" for sensor in (0, 2))
+          and all(result.monitor[sensor]["pass1"]["failed"] & 0b01000 for sensor in range(3)),
+          "no prediction in either pass: the yaw pivot fails and pass 2 keeps T")
+    start = [-(1 << 31), (1 << 31) - 1, 0, 0, 0, 0]
+    result, state = fusion.fuse_frame(cfg, sensors, fusion.MonitorState(start))
+    check(result.suspect == 0 and state.averages == start,
+          f"|-2^31| taken as 2^31 beats 2^31 - 1: suspect {result.suspect}")
+
+    # The same sensors turned apart, each compared with the prior, ALPHA_SHIFT 0
+    turns = (0.0, 2.0, -1.0)
+    sensors = [make_sensor(rng, mount, twist, 0, turn=turn * DEG) for mount, turn in zip(same, turns)]
+    cfg = Config(3, prior=1, speed=30 * 1024, mounts=same, alpha=0)
+    result, state = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
+    readouts = [fusion.yaw_readout(value) for value in state.averages[:3]]
+    expected = [expected_turn(turn) for turn in turns]
+    check(result.suspect == 1 and all(abs(got - want) <= 1 for got, want in zip(readouts, expected)),
+          f"turns of 0, 2 and -1 degrees against the prior: suspect {result.suspect}, read-outs {readouts}, "
+          f"expected {expected}")
+    check(all(result.monitor[sensor]["source"] == "prior" for sensor in (0, 2)),
+          "pass 2 of a sensor whose single partner leaves the yaw rate open takes the prior")
+
+    # Front turned 1 degree with a rear and a side radar: each pair left in pass 2 is open
+    mounts = [(3500, 0, 500, 0), (-1000, 0, 500, 0), (1500, 900, 500, 0)]
+    sensors = [make_sensor(rng, mount, twist, 0, turn=(DEG if index == 0 else 0.0))
+               for index, mount in enumerate(mounts)]
+    start = [100 << 16, -(20 << 16), 6 << 16, 0, 0, 0]
+    for prior in (1, 0):
+        cfg = Config(3, prior=prior, speed=30 * 1024, mounts=mounts, alpha=1)
+        result, state = fusion.fuse_frame(cfg, sensors, fusion.MonitorState(start))
+        rear = result.monitor[1]
+        share = rear["pass1"]["error"]
+        check(result.suspect == 0 and rear["pass1"]["source"] == "others" and abs(share) > 40,
+              f"prior {prior}: front suspect {result.suspect == 0}, rear pass-1 error {share} carries the front's")
+        if prior:
+            want = fusion.average_step(start[1], rear["error"], 1)
+            check(rear["source"] == "prior" and abs(rear["error"]) <= 2 and state.averages[1] == want,
+                  f"prior 1: rear falls back to the prior, error {rear['error']}, stepped from the start average "
+                  f"{state.averages[1] == want}")
+        else:
+            want = fusion.average_step(start[1], share, 1)
+            check(rear["source"] == "pass1" and state.averages[1] == want,
+                  f"prior 0: rear keeps its pass-1 result {state.averages[1] / 65536:.2f}, expected "
+                  f"{want / 65536:.2f}")
+        check(state.averages[0] == fusion.average_step(start[0], result.monitor[0]["pass1"]["error"], 1),
+              f"prior {prior}: the suspect's average becomes T")
+
+    # Two sensors: pass 2 leaves S empty
+    for prior in (1, 0):
+        cfg = Config(2, prior=prior, speed=30 * 1024, mounts=mounts[:2], alpha=2)
+        start = [0, 50 << 16, 0, 0, 0, 0]
+        result, state = fusion.fuse_frame(cfg, sensors[:2], fusion.MonitorState(start))
+        rear = result.monitor[1]
+        if prior:
+            ok = (result.suspect == 0 and rear["members"] == [] and rear["source"] == "prior"
+                  and rear["error"] == rear["pass1"]["error"])
+        else:
+            ok = result.suspect == 1 and state.averages == start and result.monitor[0]["source"] == "pass1"
+        check(ok, f"two sensors, prior {prior}: S empty in pass 2, suspect {result.suspect}, averages "
+              f"{[value >> 16 for value in state.averages[:2]]}")
+    for fit3d, held in ((0, fusion.HELD_2D), (1, 0)):
+        _, failed, _ = emf.ldl_solve(fusion.STATES, [emf.ZERO] * fusion.TRIANGLE, [emf.ZERO] * fusion.STATES,
+                                     [emf.ZERO] * fusion.STATES, held, False)
+        check(failed == 0b11111 & ~held, f"{'3-D' if fit3d else '2-D'}: every pivot of an empty sum fails, "
+              f"0b{failed:05b}")
+
+    # One sensor is its own suspect
+    cfg = Config(1, prior=1, speed=30 * 1024, mounts=mounts[:1], alpha=0)
+    result, state = fusion.fuse_frame(cfg, sensors[:1], fusion.new_monitor_state())
+    check(result.suspect == 0 and result.monitor[0]["source"] == "prior"
+          and abs(fusion.yaw_readout(state.averages[0]) - expected_turn(1.0)) <= 1,
+          f"one sensor: suspect {result.suspect}, read-out {fusion.yaw_readout(state.averages[0])}")
 
 
 def main():
@@ -266,6 +359,7 @@ def main():
     failing_pivots()
     no_usable()
     monitor()
+    suspect_cases()
     print(f"{'PASSED' if not failures else 'FAILED'}: {len(failures)} failures", flush=True)
     return 1 if failures else 0
 
