@@ -15,6 +15,26 @@ CENTRELINE = (
 
 BAM_PER_DEGREE = 65536 / 360
 
+# Front, rear and the two side radars
+FOUR_RADARS = (
+    (3.70, 0.00, 0.55, 0.0, 0.0, 0.0, 60.0),
+    (-0.95, 0.00, 0.65, 180.0, 0.0, 0.0, 60.0),
+    (1.20, 0.92, 0.60, 90.0, 0.0, 0.0, 60.0),
+    (1.20, -0.92, 0.60, -90.0, 0.0, 0.0, 60.0),
+)
+
+# Front, the four corners and rear
+SIX_RADARS = (
+    (3.70, 0.00, 0.55, 0.0, 0.0, 0.0, 60.0),
+    (3.45, 0.80, 0.50, 45.0, 0.0, 0.0, 65.0),
+    (3.45, -0.80, 0.50, -45.0, 0.0, 0.0, 65.0),
+    (-0.70, 0.85, 0.60, 135.0, 0.0, 0.0, 65.0),
+    (-0.70, -0.85, 0.60, -135.0, 0.0, 0.0, 65.0),
+    (-0.95, 0.00, 0.65, 180.0, 0.0, 0.0, 60.0),
+)
+
+LAYOUTS = {"four": FOUR_RADARS, "six": SIX_RADARS}
+
 
 def with_layout(layout, kind, seed, **overrides):
     """Scene of a kind generated with the first sensors at the given mounts."""
@@ -53,6 +73,15 @@ def centreline(seed, front_error=1.0, speed=30.0, configured_front=0.0, **overri
     layout = [list(mount) for mount in CENTRELINE]
     layout[0][3] = configured_front
     return misaligned([tuple(mount) for mount in layout], "static", seed, [front_error, 0.0], **settings)
+
+
+def mounted(layout, seed, yaw_errors, speed=30.0, yaw_rate=0.0, prior=True, **overrides):
+    """Radars of a named layout in 2-D at speed, some turned by yaw_errors (degrees) from their MOUNT_YAW."""
+    mounts = LAYOUTS[layout]
+    settings = dict(sensors=len(mounts), n=96, mode="2d", speed=speed, yaw_rate=yaw_rate, prior=prior,
+                    prior_error=0.0, outlier_fraction=0.0, budget=64)
+    settings.update(overrides)
+    return misaligned(mounts, "static", seed, list(yaw_errors), **settings)
 
 
 def truth_twist(scene):

@@ -25,7 +25,7 @@ SCENE_KEYS = {
     "prior": lambda text: text == "1", "early_stop": lambda text: text == "1",
 }
 FLOW_KEYS = ("flow", "seed", "kind", "frames", "bus", "alpha", "thr", "error", "fix", "deltas", "min_speed",
-             "trace_handover")
+             "trace_handover", "layout", "turned", "second", "settle")
 
 
 def parse_plusargs(words):
@@ -73,7 +73,8 @@ class Sequence:
         fused = result.fusion
         print(f"model frame {self.frame}: twist {[value / 1024 for value in fused.twist]}, "
               f"status 0x{fused.status_word:08x}, R_YAW_ERR {fused.yaw_err}, "
-              f"misaligned {[int(flag) for flag in fused.misaligned]}, {time.time() - began:.1f} s", flush=True)
+              f"misaligned {[int(flag) for flag in fused.misaligned]}, suspect {fused.suspect}, "
+              f"{time.time() - began:.1f} s", flush=True)
         for sensor, trail in enumerate(result.sensors):
             refined = trail["refiner"]
             print(f"  sensor {sensor}: flags 0x{trail['flags']:02x} winner {trail['winner']} refined "
@@ -227,6 +228,105 @@ def misalign_flow(script, options):
         for sensor in range(SENSORS):
             read_named(script, reg.sensor_reg(reg.R_YAW_ERR, sensor), 0)
     return sequence.fusion_frames
+
+
+def mount_errors(options):
+    """Layout and yaw errors (degrees) of a mount test: +turned by +error, +second=SENSOR:DEGREES."""
+    layout = options.get("layout", "four")
+    errors = [0.0] * len(scenes_fusion.LAYOUTS[layout])
+    errors[int(options.get("turned", "0"))] = float(options.get("error", "1.0"))
+    if "second" in options:
+        sensor, degrees = options["second"].split(":")
+        errors[int(sensor)] = float(degrees)
+    return layout, errors
+
+
+def mount_scenes(options):
+    """Frames of a mount test as (frame, scene, ALPHA_SHIFT, MONITOR_THR).
+
+    MONITOR_THR defaults to half the error of the +turned radar, which reads as
+    MOUNT_YAW minus the true yaw.
+    """
+    seed = int(options.get("seed", "1"))
+    layout, errors = mount_errors(options)
+    error = scenes_fusion.expected_error(-errors[int(options.get("turned", "0"))])
+    options.setdefault("thr", str(abs(error) // 2))
+    for frame in range(1, int(options.get("frames", "10")) + 1):
+        scene = scenes_fusion.mounted(layout, seed + 17 * frame, errors, **scene_overrides(options))
+        alpha, threshold = monitor_regs(scene, options)
+        yield frame, scene, alpha, threshold
+
+
+def mount_flow(script, options):
+    """Radars of a layout with one or two of them turned from their MOUNT_YAW.
+
+    From frame +settle on, the radar named by +turned must be flagged at a
+    MONITOR_THR of half its error, and every radar with a correct mount must read
+    below a quarter of it. Correct mounts must never be flagged. A second turned
+    radar (+second=SENSOR:DEGREES) stays in the others' predictions, so the
+    quarter rule gives way to checks of the predictions and of its own read-out.
+    """
+    sequence = Sequence(script)
+    frames = int(options.get("frames", "10"))
+    settle = int(options.get("settle", "4"))
+    layout, errors = mount_errors(options)
+    turned = int(options.get("turned", "0"))
+    second = int(options["second"].split(":")[0]) if "second" in options else None
+    error = scenes_fusion.expected_error(-errors[turned])
+    correct = [sensor for sensor in range(len(errors)) if errors[sensor] == 0.0]
+    timing(script, options)
+    for frame, scene, alpha, threshold in mount_scenes(options):
+        if frame == 1:
+            flag_frame = scenes_fusion.first_flag_frame(error, alpha, threshold)
+            if flag_frame is None or flag_frame > settle or settle > frames:
+                sequence.fail(f"ALPHA_SHIFT {alpha} and MONITOR_THR {threshold} flag an error of {error} at frame "
+                              f"{flag_frame}, after the checks start at frame {settle} of {frames}")
+            script.add(f"note {layout} layout, sensor {turned} off by {errors[turned]} degrees, MONITOR_THR "
+                       f"{threshold}, ALPHA_SHIFT {alpha}: checked from frame {settle}")
+        sequence.load(scene)
+        result = run_scene_frame(sequence, scene)
+        fused = result.fusion
+        readout = fused.yaw_err
+
+        # Check correct mounts in every frame
+        for sensor in correct:
+            if fused.misaligned[sensor]:
+                sequence.fail(f"frame {frame}: correct sensor {sensor} flagged, R_YAW_ERR {readout[sensor]}")
+        if fused.suspect != turned:
+            print(f"prep_sequence: frame {frame}: suspect {fused.suspect}, not sensor {turned}", flush=True)
+        if second is not None:
+            check_second(sequence, fused, frame, turned, second, correct)
+        if frame < settle:
+            continue
+
+        # Check the settled read-outs
+        if not fused.misaligned[turned]:
+            sequence.fail(f"frame {frame}: sensor {turned} not flagged, R_YAW_ERR {readout[turned]}")
+        if second is None:
+            for sensor in correct:
+                if 4 * abs(readout[sensor]) >= abs(readout[turned]):
+                    sequence.fail(f"frame {frame}: sensor {sensor} reads {readout[sensor]}, not below a quarter "
+                                  f"of {readout[turned]}")
+        elif frame >= frames - 2:
+            own = scenes_fusion.expected_error(-errors[second])
+            if abs(readout[second] - own) > abs(own) * 0.15:
+                sequence.fail(f"frame {frame}: second sensor {second} reads {readout[second]}, not within 15 % "
+                              f"of its error {own}")
+    return sequence.fusion_frames
+
+
+def check_second(sequence, fused, frame, turned, second, correct):
+    """Predictions with two radars off: only the suspect is left out of the others' twists."""
+    if fused.suspect != turned:
+        sequence.fail(f"frame {frame}: suspect {fused.suspect}, expected sensor {turned}")
+        return
+    for sensor in correct + [turned]:
+        step = fused.monitor.get(sensor)
+        if step is not None and step["source"] == "others" and second not in step["members"]:
+            sequence.fail(f"frame {frame}: sensor {sensor} predicted without sensor {second}")
+    step = fused.monitor.get(second)
+    if step is not None and (step["source"] != "others" or turned in step["members"]):
+        sequence.fail(f"frame {frame}: sensor {second} not predicted from the correct sensors alone")
 
 
 def correct_flow(script, options):
@@ -502,6 +602,7 @@ def triage(folder):
 
 FLOWS = {
     "misalign": misalign_flow,
+    "mount": mount_flow,
     "correct": correct_flow,
     "scene": scene_flow,
     "low_consensus": low_consensus_flow,
