@@ -108,6 +108,7 @@ test: model-test
 model-test:
 	$(PYTHON) dv/model/selftest.py
 	$(PYTHON) dv/model/fusion_selftest.py
+	$(PYTHON) dv/model/monitor_float.py
 
 # Ego-speed and label figures of the RTL and the model over generated scenes, 50 frames per simulation
 robustness:
