@@ -78,14 +78,19 @@ quantized angles. Neither is part of CI.
        vertical pivot that fails, a winner off by half the threshold, ``HUBER``
        and ``NOISE_VAR`` at their limits, unfolding in 3-D, three frames and a
        tight inlier threshold
-   * - Fusion, monitor and contention
-     - ``fusion.list``: the front radar mis-mounted by 1 and 0.5 degree (only
-       it is flagged, in the frame the averaging implies), correct mounts over
-       long sequences, every sensor low-consensus with a prior, each sensor in
+   * - Fusion and contention
+     - ``fusion.list``: every sensor low-consensus with a prior, each sensor in
        turn missing or hit by a read error, one sensor alone, 3-D tunnels and a
        flat 3-D road, the truck, standstill, reversing, highway with and
        without prior, and the same-cycle contention of interrupt set against
        W1C, counter increment against a write and frame done against START
+   * - Mount-yaw monitor
+     - ``fus_misalign_front`` and ``fus_misalign_half_deg`` (front and rear
+       centreline radars, the front one mis-mounted by 1 and 0.5 degree, only
+       it is flagged, in the frame the averaging implies),
+       ``fus_monitor_correct`` and ``fus_monitor_correct_long`` (correct mounts
+       over long sequences), and ``fus_mon4_*`` and ``fus_mon6_*`` (four and six
+       radars with one or two of them mis-mounted, described below)
    * - Latency target
      - ``top_latency`` (6 x 4,096 detections, 3-D, budget 256, read latency
        64)
@@ -115,6 +120,117 @@ engine against the model's operations (``hem_float_*``, ``hem_ldl_*``),
 fusion and the monitor over frame sequences (``fusion_*``) and the leaf
 modules. The unit testbenches share a clock, watchdog and store-scan stub
 (``dv/unit/common/``).
+
+Mount-yaw monitor sequences
+---------------------------
+
+The ``fus_mon4_*`` and ``fus_mon6_*`` tests run a frame sequence through the
+whole block, a new scene in every frame, with radars in 2-D at 30 m/s, 96
+detections per radar and a budget of 64 hypotheses. Every frame's memory image
+and read-outs must match the model bit for bit. The four-radar layout has a
+front radar (sensor 0), a rear radar (1) and a left and a right side radar (2
+and 3). The six-radar layout has a front radar (0), the front left and front
+right corners (1 and 2), the rear left and rear right corners (3 and 4) and a
+rear radar (5).
+
+In the single-error tests one radar is turned from its ``MOUNT_YAW`` by 1 or
+0.5 degree, ``ALPHA_SHIFT`` is 2 and ``MONITOR_THR`` is half of the error (91
+or 45 binary-angle units). A constant error reads above that threshold from
+frame 3 and the average holds 94 % of it after frame 10. The tests therefore
+check from frame 4 of 10 that the turned radar is flagged and that every other
+radar's ``R_YAW_ERR`` is below a quarter of the turned radar's. In every frame
+no correct radar may be flagged. A name ends in ``prior`` (``PRIOR_VALID`` set,
+the prior equal to the true twist) or ``no_prior``, and in ``1deg`` or
+``half_deg``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Tests
+     - Layout
+     - Turned radar
+     - Yaw rate
+   * - ``fus_mon4_straight_*``
+     - four radars
+     - front (0)
+     - 0
+   * - ``fus_mon4_curve_*``
+     - four radars
+     - left side (2)
+     - 3 deg/s
+   * - ``fus_mon6_straight_*``
+     - six radars
+     - front (0)
+     - 0
+   * - ``fus_mon6_curve_*``
+     - six radars
+     - rear left (3)
+     - 3 deg/s
+
+In every frame of these tests both passes predict each radar from the other
+radars, so the monitor never falls back to the prior or to pass 1, and the
+``prior`` and ``no_prior`` variants differ in the fit only. The fallbacks are
+exercised by the two-radar tests above, the model self-test and the unit tests.
+
+Two radars are turned in ``fus_mon6_two_off`` (front 1 degree, rear right
+-0.7 degree, with prior, straight) and ``fus_mon6_two_off_curve`` (front 1
+degree, rear left -0.7 degree, without prior, 3 deg/s), each over 12 frames with
+``MONITOR_THR`` 91. The front radar has the larger tentative average. The
+tests check in every frame that it is the suspect, that the turned corner
+stays in the predictions of the correct radars and of the front radar, and
+that the corner itself is predicted from the correct radars alone. They check
+that the front radar is flagged from frame 4, that the corner reads within
+15 % of its own error (127) in the last three frames, and that no correct radar
+is flagged. The model gives the following ``R_YAW_ERR`` values at frame 12
+(binary-angle units, 182 to the degree), as the preparation of the two tests
+prints them in ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Radar
+     - ``fus_mon6_two_off``
+     - ``fus_mon6_two_off_curve``
+   * - front, error -182
+     - -177
+     - -177
+   * - front left
+     - -10
+     - -5
+   * - front right
+     - -1
+     - -9
+   * - rear left
+     - -66
+     - 122 (error 127)
+   * - rear right
+     - 123 (error 127)
+     - -69
+   * - rear
+     - -71
+     - -60
+
+The correct rear radars carry about half of the corner's error with the
+opposite sign, so a ``MONITOR_THR`` of half the corner's error (63) would flag
+them.
+
+With the left side radar of the four-radar layout turned, the pass-1 error of
+the front radar, predicted from the rear and both side radars, can exceed the
+side radar's own error. The front radar is then the suspect, and the radars
+predicted with the turned side radar carry its error.
+In ``fus_mon4_curve_prior_half_deg`` and in ``fus_mon4_side_share`` (the
+same layout with a 1 degree error) the front radar is the suspect in frames 1
+to 3. Correct radars are flagged at frame 3 and read above a quarter of the
+turned radar in frames 4 to 6, so both tests are listed as known failures.
+
+``make model-test`` also runs ``dv/model/monitor_float.py``. It takes the
+refined sensors of every frame of these tests from the model and works both
+passes out again in float64. Each error must agree with the model's within 1
+binary-angle unit, the suspect must be the same unless the two largest
+tentative averages are within 2 units, each new average must agree within 1.01
+units, and the read-outs of a float64 chain of averages within 2.5 units.
 
 Cover points
 ------------
