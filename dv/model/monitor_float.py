@@ -90,7 +90,11 @@ def prediction(fields, sensors, usable, sensor, left_out, fallback):
 
 
 def monitor(fields, sensors, averages):
-    """Both passes in float64 from the start averages. Returns (errors of each pass, suspect, new averages)."""
+    """Both passes in float64 from the start averages.
+
+    Returns the errors of pass 1 and pass 2, the source of each pass-2
+    prediction, the suspect, the tentative averages and the new averages.
+    """
     usable = [sensor for sensor in range(fields["sensor_count"]) if sensors[sensor].usable]
     fallback = [fields["prior_speed"] / 1024, 0, 0, fields["prior_yaw"] / 1024, 0] if fields["prior_valid"] else [0] * 5
     weight = 2.0 ** -fields["alpha_shift"]
@@ -108,19 +112,21 @@ def monitor(fields, sensors, averages):
 
     # Pass 2
     second = {}
+    sources = {}
     after = list(averages)
     for sensor in usable:
         if sensor == suspect:
             after[sensor] = tentative[sensor]
             continue
         twist, source = prediction(fields, sensors, usable, sensor, {sensor, suspect}, fallback)
+        sources[sensor] = source if twist is not None else "pass1"
         if twist is None:
             after[sensor] = tentative[sensor]
             continue
         second[sensor] = yaw_error(fields, sensors, sensor, twist)
         if second[sensor] is not None:
             after[sensor] = averages[sensor] + (second[sensor] * UNIT - averages[sensor]) * weight
-    return first, second, suspect, tentative, after
+    return first, second, sources, suspect, tentative, after
 
 
 def differ(model, value, tolerance):
@@ -143,8 +149,8 @@ def compare_test(name, options):
         state = result.monitor_state
         fused = result.fusion
         sensors = [trail["refiner"] for trail in result.sensors]
-        first, second, suspect, tentative, after = monitor(fields, sensors, start)
-        chained = monitor(fields, sensors, chained or start)[4]
+        first, second, sources, suspect, tentative, after = monitor(fields, sensors, start)
+        chained = monitor(fields, sensors, chained or start)[-1]
         label = f"{name} frame {frame}"
 
         # Compare each pass
@@ -152,6 +158,8 @@ def compare_test(name, options):
             if differ(step["pass1"]["error"], first[sensor], 1.0):
                 problems.append(f"{label}: sensor {sensor} pass-1 error {step['pass1']['error']}, float "
                                 f"{first[sensor]}")
+            if sensor in sources and step["source"] != sources[sensor]:
+                problems.append(f"{label}: sensor {sensor} predicted from {step['source']}, float {sources[sensor]}")
             if sensor in second and differ(step["error"], second[sensor], 1.0):
                 problems.append(f"{label}: sensor {sensor} pass-2 error {step['error']}, float {second[sensor]}")
         ranked = sorted(abs(value) for value in tentative.values())
