@@ -6,6 +6,7 @@ STATES = 5
 TRIANGLE = 15
 MAX_SENSORS = 6
 HELD_2D = (1 << 2) | (1 << 4)
+PREDICTION_STATES = (1 << 0) | (1 << 1) | (1 << 3)
 ZERO = (0, 0, 0)
 
 # Upper-triangle index of (row, column)
@@ -152,14 +153,6 @@ def input_mask(fields, vertical, members):
     return 0
 
 
-def prediction_states(fields, sensor):
-    """States whose failed pivot makes the prediction use the prior or none."""
-    states = (1 << 0) | (1 << 1) | (1 << 3)
-    if fields["mount_z"][sensor] != 0:
-        states |= 1 << 4
-    return states
-
-
 def fallback_twist(fields):
     if not fields["prior_valid"]:
         return [ZERO] * STATES
@@ -193,15 +186,15 @@ def average_step(average, error, shift):
     return average + (((error << 16) - average) >> shift)
 
 
-def subset_solve(fields, contributions, vertical, members, sensor, fallback):
-    """x_S of a set of usable sensors, and whether it predicts the sensor."""
+def subset_solve(fields, contributions, vertical, members, fallback):
+    """x_S of a set of usable sensors, and whether it predicts a sensor."""
     held = input_mask(fields, vertical, members)
     if not members:
-        # Every pivot of an empty sum fails, so the solve is skipped
+        # Skip the solve of an empty sum, whose every pivot fails
         return {"members": [], "held": held, "x": list(fallback), "failed": 0x1F & ~held, "predicts": False}
     matrix, rhs = accumulate(contributions, members)
     x, failed, _ = emf.ldl_solve(STATES, matrix, rhs, fallback, held, False)
-    predicts = not failed & prediction_states(fields, sensor)
+    predicts = not failed & PREDICTION_STATES
     return {"members": list(members), "held": held, "x": x, "failed": failed, "predicts": predicts}
 
 
@@ -217,55 +210,60 @@ def compare(step, jacobian, velocity, average, fields):
     return step
 
 
-def monitor_passes(fields, sensors, jacobians, contributions, vertical, usable, fallback, averages):
-    """Both monitor passes. Returns (sensor -> step, suspect).
+def magnitude(average):
+    """|Y| of a 32-bit signed average as a 32-bit unsigned number."""
+    return abs(average) & 0xFFFFFFFF
 
-    A step holds the solve of its prediction (members, held, x, failed,
-    predicts), the twist t it compared with (None without one), its source
-    ("others", "prior", "none" or "pass1"), the error and detail of
-    monitor_error, and the average before and after. The step of pass 2 carries
-    the pass-1 step under "pass1"; the suspect and a sensor that falls back to
-    pass 1 take the pass-1 step itself.
+
+def monitor_step(fields, sensors, jacobians, contributions, vertical, usable, fallback, averages):
+    """Candidate averages, suspect and new averages of one frame.
+
+    Returns (monitor, suspect, flagged, scores). monitor maps each usable
+    sensor to the step of A(w, s): the solve of its prediction (members, held,
+    x, failed, predicts), the twist t it compared with (None without one), its
+    source ("others", "prior", "none" or "held"), the error and detail of
+    monitor_error, and the average before and after. candidates maps each c to
+    A(c, s). flagged is F, scores maps each c to its score, and suspect is None
+    when the monitor holds every average.
     """
     prior = fields["prior_valid"]
+    flagged = [sensor for sensor in usable if abs(yaw_readout(averages[sensor])) > fields["monitor_thr"]]
 
-    # Pass 1: leave the sensor out and find the suspect
-    tentative = {}
-    for sensor in usable:
-        others = [other for other in usable if other != sensor]
-        step = subset_solve(fields, contributions, vertical, others, sensor, fallback)
+    # Hold every average without a prior and with fewer than four sensors
+    if not usable or not prior and len(usable) < 4:
+        monitor = {sensor: {"members": [], "t": None, "source": "held", "error": None, "updated": False,
+                            "before": averages[sensor], "after": averages[sensor], "candidates": {}}
+                   for sensor in usable}
+        return monitor, None, flagged, {}
+
+    # Solve each set U - {s, c} - F once
+    solves = {}
+
+    def candidate(left_out, sensor):
+        members = tuple(other for other in usable if other not in (sensor, left_out) and other not in flagged)
+        if members not in solves:
+            solves[members] = subset_solve(fields, contributions, vertical, list(members), fallback)
+        step = dict(solves[members])
         if step["predicts"]:
             step.update(t=step["x"], source="others")
         else:
             step.update(t=fallback if prior else None, source="prior" if prior else "none")
-        velocity = _get(sensors[sensor], "vel")
-        tentative[sensor] = compare(step, jacobians[sensor], velocity, averages[sensor], fields)
-    suspect = None
-    for sensor in usable:
-        magnitude = abs(tentative[sensor]["after"]) & 0xFFFFFFFF
-        if suspect is None or magnitude > abs(tentative[suspect]["after"]) & 0xFFFFFFFF:
-            suspect = sensor
+        return compare(step, jacobians[sensor], _get(sensors[sensor], "vel"), averages[sensor], fields)
 
-    # Pass 2: leave the sensor and the suspect out
+    candidates = {left_out: {sensor: candidate(left_out, sensor) for sensor in usable if sensor != left_out}
+                  for left_out in usable}
+
+    # Choose the suspect by the smallest largest remaining average
+    scores = {left_out: max((magnitude(step["after"]) for step in steps.values()), default=0)
+              for left_out, steps in candidates.items()}
+    suspect = min(usable, key=lambda left_out: (scores[left_out], left_out))
+    candidates[suspect][suspect] = candidate(suspect, suspect)
     monitor = {}
     for sensor in usable:
-        first = tentative[sensor]
-        if sensor == suspect:
-            monitor[sensor] = dict(first, pass1=first, suspect=True)
-            continue
-        others = [other for other in usable if other not in (sensor, suspect)]
-        step = subset_solve(fields, contributions, vertical, others, sensor, fallback)
-        if step["predicts"]:
-            step.update(t=step["x"], source="others")
-        elif prior:
-            step.update(t=fallback, source="prior")
-        else:
-            monitor[sensor] = dict(first, source="pass1", pass1=first, suspect=False)
-            continue
-        velocity = _get(sensors[sensor], "vel")
-        step = compare(step, jacobians[sensor], velocity, averages[sensor], fields)
-        monitor[sensor] = dict(step, pass1=first, suspect=False)
-    return monitor, suspect
+        step = candidates[suspect][sensor]
+        monitor[sensor] = dict(step, candidates={left_out: candidates[left_out][sensor]["after"]
+                                                 for left_out in usable if sensor in candidates[left_out]})
+    return monitor, suspect, flagged, scores
 
 
 # ---------------------------------------------------------------------------
@@ -310,8 +308,8 @@ def fuse_frame(cfg, sensors, monitor_state):
       held (input mask), x (5), failed (pivots that failed), fallback_states
       (the TWIST_STATUS mask), inverse (15), usable (list of
       sensor numbers), contributions (sensor -> (C 15, e 5)), monitor (sensor ->
-      dict of the monitor step, see monitor_passes) and suspect (the sensor
-      left out of the others' predictions, None without a usable sensor).
+      dict of the monitor step, see monitor_step), suspect (w, None when the
+      monitor holds), flagged (F) and scores (c -> score).
     """
     fields = _fields(cfg)
     count = fields["sensor_count"]
@@ -342,9 +340,9 @@ def fuse_frame(cfg, sensors, monitor_state):
     twist = [emf.tofix(value, -10, 32) for value in x]
     cov = [emf.tofix(value, -24, 32) for value in inverse]
 
-    # Monitor in two passes, both from the averages at its start
-    monitor, suspect = monitor_passes(fields, sensors, jacobians, contributions, vertical, usable, fallback,
-                                      state.averages)
+    # Monitor from the averages at its start
+    monitor, suspect, flagged, scores = monitor_step(fields, sensors, jacobians, contributions, vertical, usable,
+                                                     fallback, state.averages)
     for sensor in usable:
         state.averages[sensor] = monitor[sensor]["after"]
 
@@ -375,4 +373,6 @@ def fuse_frame(cfg, sensors, monitor_state):
     result.contributions = contributions
     result.monitor = monitor
     result.suspect = suspect
+    result.flagged = flagged
+    result.scores = scores
     return result, state

@@ -175,6 +175,7 @@ def monitor():
     cfg = Config(4, prior=1, speed=30 * 1024, mounts=mounts, alpha=2, thr=120)
     state = fusion.new_monitor_state()
     first = None
+    suspects = []
     for frame in range(1, 9):
         sensors = [make_sensor(rng, mount, twist, 0, turn=(DEG if index == 0 else 0.0))
                    for index, mount in enumerate(mounts)]
@@ -182,16 +183,15 @@ def monitor():
         result, state = fusion.fuse_frame(cfg, sensors, state)
         if first is None and result.misaligned[0]:
             first = frame
+        suspects.append(result.suspect)
         step = result.monitor[0]
         print(f"    frame {frame}: error {step['error']}, R_YAW_ERR {result.yaw_err[:4]}, "
-              f"misaligned {result.misaligned[:4]}")
+              f"misaligned {result.misaligned[:4]}, scores {[result.scores[c] >> 16 for c in range(4)]}")
     check(abs(result.monitor[0]["error"] - BAM_PER_DEGREE) < 2,
           f"front sensor error {result.monitor[0]['error']} binary-angle units against 1 degree")
     check(first == 4, f"front sensor flagged at frame {first}, expected 4 (ALPHA_SHIFT 2, MONITOR_THR 120)")
-    share = result.monitor[1]["pass1"]["error"]
-    check(result.suspect == 0 and abs(share) > 20 and all(abs(value) <= 2 for value in result.yaw_err[1:4]),
-          f"four sensors: front suspect {result.suspect == 0}, rear pass-1 error {share} left out of R_YAW_ERR "
-          f"{result.yaw_err[1:4]}")
+    check(suspects == [0] * 8 and result.flagged == [0] and all(abs(value) <= 2 for value in result.yaw_err[1:4]),
+          f"four sensors: suspects {suspects}, F {result.flagged}, R_YAW_ERR {result.yaw_err[1:4]}")
 
     # Check two centreline sensors against the prior alone
     cfg = Config(2, prior=1, speed=30 * 1024, mounts=mounts[:2], alpha=2, thr=120)
@@ -242,25 +242,16 @@ def monitor():
     result, state = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
     check(all(not step["updated"] for step in result.monitor.values()), "predicted speed below MIN_SPEED: held")
 
-    # Pitch rate enters the prediction only for a sensor with a mount height
+    # A failed pitch-rate pivot does not stop a prediction, whatever the mount height
     for height in (0, 500):
         mounts = [(3500, 0, height, 0), (0, 900, 500, 0), (0, -900, 500, 0)]
-        cfg = Config(3, fit3d=1, mounts=mounts, min_speed=0)
+        cfg = Config(3, fit3d=1, prior=1, speed=20 * 1024, yaw=2 * 1024, mounts=mounts, min_speed=0)
         sensors = [make_sensor(rng, mount, [20.0, 0.0, 0.1, 2.0, 0.0], 1) for mount in mounts]
         result, _ = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
-        step = result.monitor[0]["pass1"]
-        check(step["failed"] == 0b10000 and step["updated"] == (height == 0),
-              f"MOUNT_Z {height} with the others' pitch pivot failed: failed 0b{step['failed']:05b}, "
-              f"updated {step['updated']}")
-
-        # Replace the whole twist by the prior once a prediction state fails
-        cfg = Config(3, fit3d=1, prior=1, speed=20 * 1024, yaw=2 * 1024, mounts=mounts, min_speed=0)
-        result, _ = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
-        step = result.monitor[0]["pass1"]
-        expected = result.fallback if height else step["x"]
-        check(step["failed"] == 0b10000 and step["t"] == expected and step["updated"],
-              f"MOUNT_Z {height} with a prior: predicts from {'the prior' if height else 'the others'}, "
-              f"updated {step['updated']}")
+        vertical = {sensor: sensors[sensor]["info"][5][1] != 0 for sensor in range(3)}
+        solve = fusion.subset_solve(fusion._fields(cfg), result.contributions, vertical, [1, 2], result.fallback)
+        check(solve["failed"] == 0b10000 and solve["predicts"],
+              f"MOUNT_Z {height}: the side sensors fail only the pitch pivot, 0b{solve['failed']:05b}, and predict")
 
 
 def expected_turn(degrees):
@@ -271,83 +262,84 @@ def suspect_cases():
     rng = np.random.default_rng(13)
     twist = [30.0, 0.0, 0.0, 0.0, 0.0]
 
-    # Three sensors at one mount leave the yaw rate open in every pair, so without a prior nothing predicts
-    same = [(3500, 0, 500, 0)] * 3
+    # Four sensors at one mount leave the yaw rate open in every set, so without a prior A(c, s) is Y_s
+    same = [(3500, 0, 500, 0)] * 4
     sensors = [make_sensor(rng, mount, twist, 0) for mount in same]
-    cfg = Config(3, mounts=same, alpha=1)
-    start = [5 << 16, -(9 << 16), 9 << 16, 0, 0, 0]
+    cfg = Config(4, mounts=same, alpha=1, thr=100)
+    start = [10 << 16, -(50 << 16), 20 << 16, 5 << 16, 0, 0]
     result, state = fusion.fuse_frame(cfg, sensors, fusion.MonitorState(start))
-    check(result.suspect == 1 and state.averages == start,
-          f"tie of |T| at sensors 1 and 2: suspect {result.suspect}, averages held {state.averages == start}")
-    check(all(result.monitor[sensor]["source"] == "pass1" for sensor in (0, 2))
-          and all(result.monitor[sensor]["pass1"]["failed"] & 0b01000 for sensor in range(3)),
-          "no prediction in either pass: the yaw pivot fails and pass 2 keeps T")
-    start = [-(1 << 31), (1 << 31) - 1, 0, 0, 0, 0]
+    check(result.suspect == 1 and result.scores == {0: 50 << 16, 1: 20 << 16, 2: 50 << 16, 3: 50 << 16}
+          and state.averages == start,
+          f"no prediction: scores {[result.scores[c] >> 16 for c in range(4)]}, suspect {result.suspect}, held")
+    start = [10 << 16, -(50 << 16), 50 << 16, 5 << 16, 0, 0]
     result, state = fusion.fuse_frame(cfg, sensors, fusion.MonitorState(start))
-    check(result.suspect == 0 and state.averages == start,
-          f"|-2^31| taken as 2^31 beats 2^31 - 1: suspect {result.suspect}")
+    check(result.suspect == 0 and len(set(result.scores.values())) == 1,
+          f"|Y| of 50 twice: every score {result.scores[0] >> 16}, suspect {result.suspect}")
+    start = [5 << 16, -(1 << 31), (1 << 31) - 1, 0, 0, 0]
+    result, state = fusion.fuse_frame(cfg, sensors, fusion.MonitorState(start))
+    check(result.suspect == 1 and result.scores[1] == (1 << 31) - 1 and result.scores[0] == 1 << 31,
+          f"|-2^31| taken as 2^31: suspect {result.suspect}")
+    check(result.flagged == [1, 2], f"F holds the read-outs above MONITOR_THR: {result.flagged}")
 
-    # The same sensors turned apart, each compared with the prior, ALPHA_SHIFT 0
-    turns = (0.0, 2.0, -1.0)
-    sensors = [make_sensor(rng, mount, twist, 0, turn=turn * DEG) for mount, turn in zip(same, turns)]
-    cfg = Config(3, prior=1, speed=30 * 1024, mounts=same, alpha=0)
-    result, state = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
-    readouts = [fusion.yaw_readout(value) for value in state.averages[:3]]
-    expected = [expected_turn(turn) for turn in turns]
-    check(result.suspect == 1 and all(abs(got - want) <= 1 for got, want in zip(readouts, expected)),
-          f"turns of 0, 2 and -1 degrees against the prior: suspect {result.suspect}, read-outs {readouts}, "
-          f"expected {expected}")
-    check(all(result.monitor[sensor]["source"] == "prior" for sensor in (0, 2)),
-          "pass 2 of a sensor whose single partner leaves the yaw rate open takes the prior")
-
-    # Front turned 1 degree with a rear and a side radar: each pair left in pass 2 is open
-    mounts = [(3500, 0, 500, 0), (-1000, 0, 500, 0), (1500, 900, 500, 0)]
+    # Without a prior and with three sensors every average is held
+    mounts = [(3500, 0, 500, 0), (-1000, 0, 500, 0), (1500, 900, 500, 0), (1500, -900, 500, 0)]
     sensors = [make_sensor(rng, mount, twist, 0, turn=(DEG if index == 0 else 0.0))
                for index, mount in enumerate(mounts)]
-    start = [100 << 16, -(20 << 16), 6 << 16, 0, 0, 0]
-    for prior in (1, 0):
-        cfg = Config(3, prior=prior, speed=30 * 1024, mounts=mounts, alpha=1)
-        result, state = fusion.fuse_frame(cfg, sensors, fusion.MonitorState(start))
-        rear = result.monitor[1]
-        share = rear["pass1"]["error"]
-        check(result.suspect == 0 and rear["pass1"]["source"] == "others" and abs(share) > 40,
-              f"prior {prior}: front suspect {result.suspect == 0}, rear pass-1 error {share} carries the front's")
-        if prior:
-            want = fusion.average_step(start[1], rear["error"], 1)
-            check(rear["source"] == "prior" and abs(rear["error"]) <= 2 and state.averages[1] == want,
-                  f"prior 1: rear falls back to the prior, error {rear['error']}, stepped from the start average "
-                  f"{state.averages[1] == want}")
-        else:
-            want = fusion.average_step(start[1], share, 1)
-            check(rear["source"] == "pass1" and state.averages[1] == want,
-                  f"prior 0: rear keeps its pass-1 result {state.averages[1] / 65536:.2f}, expected "
-                  f"{want / 65536:.2f}")
-        check(state.averages[0] == fusion.average_step(start[0], result.monitor[0]["pass1"]["error"], 1),
-              f"prior {prior}: the suspect's average becomes T")
+    start = [7 << 16, -(3 << 16), 1 << 16, 0, 0, 0]
+    cfg = Config(3, mounts=mounts[:3], alpha=1)
+    result, state = fusion.fuse_frame(cfg, sensors[:3], fusion.MonitorState(start))
+    check(result.suspect is None and state.averages == start and result.usable == [0, 1, 2],
+          "three usable sensors without a prior: no suspect, every average held")
 
-    # Two sensors: pass 2 leaves S empty
-    for prior in (1, 0):
-        cfg = Config(2, prior=prior, speed=30 * 1024, mounts=mounts[:2], alpha=2)
-        start = [0, 50 << 16, 0, 0, 0, 0]
-        result, state = fusion.fuse_frame(cfg, sensors[:2], fusion.MonitorState(start))
-        rear = result.monitor[1]
-        if prior:
-            ok = (result.suspect == 0 and rear["members"] == [] and rear["source"] == "prior"
-                  and rear["error"] == rear["pass1"]["error"])
-        else:
-            ok = result.suspect == 1 and state.averages == start and result.monitor[0]["source"] == "pass1"
-        check(ok, f"two sensors, prior {prior}: S empty in pass 2, suspect {result.suspect}, averages "
-              f"{[value >> 16 for value in state.averages[:2]]}")
+    # Turns of 0, 2, -1 and 0 degrees at one mount, each against the prior, ALPHA_SHIFT 0
+    turns = (0.0, 2.0, -1.0, 0.0)
+    sensors_same = [make_sensor(rng, mount, twist, 0, turn=turn * DEG) for mount, turn in zip(same, turns)]
+    cfg = Config(4, prior=1, speed=30 * 1024, mounts=same, alpha=0, thr=1000)
+    result, state = fusion.fuse_frame(cfg, sensors_same, fusion.new_monitor_state())
+    readouts = [fusion.yaw_readout(value) for value in state.averages[:4]]
+    expected = [expected_turn(turn) for turn in turns]
+    check(result.suspect == 1 and all(abs(got - want) <= 1 for got, want in zip(readouts, expected))
+          and all(step["source"] == "prior" for step in result.monitor.values()),
+          f"turns of 0, 2, -1 and 0 degrees against the prior: suspect {result.suspect}, read-outs {readouts}, "
+          f"expected {expected}")
+
+    # Front turned 1 degree with a rear and a side radar and a prior: every pair leaves one sensor
+    cfg = Config(3, prior=1, speed=30 * 1024, mounts=mounts[:3], alpha=1)
+    start = [0, -(20 << 16), 0, 0, 0, 0]
+    result, state = fusion.fuse_frame(cfg, sensors[:3], fusion.MonitorState(start))
+    rear = result.monitor[1]
+    own = result.monitor[0]
+    check(result.suspect == 0 and rear["source"] == "prior" and rear["members"] == [2] and abs(rear["error"]) <= 2
+          and state.averages[1] == fusion.average_step(start[1], rear["error"], 1),
+          f"rear predicted from the prior, error {rear['error']}, stepped from its start average")
+    check(own["members"] == [1, 2] and own["source"] == "others" and abs(own["error"] - expected_turn(1.0)) <= 2,
+          f"A(w, w): the front against the rear and side radars, error {own['error']}")
+
+    # A flagged sensor is left out of every set
+    cfg = Config(4, prior=1, speed=30 * 1024, mounts=mounts, alpha=1, thr=120)
+    start = [150 << 16, 0, 0, 0, 0, 0]
+    result, state = fusion.fuse_frame(cfg, sensors, fusion.MonitorState(start))
+    members = [step["members"] for step in result.monitor.values()]
+    check(result.flagged == [0] and all(0 not in group for group in members),
+          f"F [0]: the front sensor is in no prediction set, {members}")
+
+    # Two sensors with a prior: S is empty for every pair
+    cfg = Config(2, prior=1, speed=30 * 1024, mounts=mounts[:2], alpha=2)
+    result, state = fusion.fuse_frame(cfg, sensors[:2], fusion.new_monitor_state())
+    rear = result.monitor[1]
+    check(result.suspect == 0 and rear["members"] == [] and rear["source"] == "prior"
+          and result.monitor[0]["members"] == [1] and result.monitor[0]["source"] == "prior",
+          f"two sensors: S empty for the rear, the front alone leaves the yaw rate open, suspect {result.suspect}")
     for fit3d, held in ((0, fusion.HELD_2D), (1, 0)):
         _, failed, _ = emf.ldl_solve(fusion.STATES, [emf.ZERO] * fusion.TRIANGLE, [emf.ZERO] * fusion.STATES,
                                      [emf.ZERO] * fusion.STATES, held, False)
         check(failed == 0b11111 & ~held, f"{'3-D' if fit3d else '2-D'}: every pivot of an empty sum fails, "
               f"0b{failed:05b}")
 
-    # One sensor is its own suspect
+    # One sensor is its own suspect with a score of 0
     cfg = Config(1, prior=1, speed=30 * 1024, mounts=mounts[:1], alpha=0)
     result, state = fusion.fuse_frame(cfg, sensors[:1], fusion.new_monitor_state())
-    check(result.suspect == 0 and result.monitor[0]["source"] == "prior"
+    check(result.suspect == 0 and result.scores == {0: 0} and result.monitor[0]["source"] == "prior"
           and abs(fusion.yaw_readout(state.averages[0]) - expected_turn(1.0)) <= 1,
           f"one sensor: suspect {result.suspect}, read-out {fusion.yaw_readout(state.averages[0])}")
 
