@@ -76,63 +76,55 @@ def yaw_error(fields, sensors, sensor, twist):
     return (predicted[0] * measured[1] - predicted[1] * measured[0]) / dot * BAM
 
 
-def prediction(fields, sensors, usable, sensor, left_out, fallback):
-    """Twist of the usable sensors other than left_out that predicts the sensor, else the prior, else None."""
-    members = [other for other in usable if other not in left_out]
-    states = {0, 1, 3} | ({4} if fields["mount_z"][sensor] else set())
+def prediction(fields, sensors, members, fallback):
+    """Twist of the sensors in members when vx, vy and yaw rate pass their pivots, else the prior, else None."""
     if members:
         twist, failed = solve(fields, sensors, members, fallback)
-        if not failed & states:
+        if not failed & {0, 1, 3}:
             return twist, "others"
     if fields["prior_valid"]:
         return np.array(fallback, dtype=float), "prior"
     return None, "none"
 
 
-def monitor(fields, sensors, averages):
-    """Both passes in float64 from the start averages.
+def readout(average):
+    return max(-32768, min(32767, math.floor(average / UNIT + 0.5)))
 
-    Returns the errors of pass 1 and pass 2, the source of each pass-2
-    prediction, the suspect, the tentative averages and the new averages.
+
+def monitor(fields, sensors, averages):
+    """The monitor in float64 from the start averages.
+
+    Returns the candidate averages A(c, s), the source of each chosen
+    prediction, the scores, the suspect and the new averages. The suspect is
+    None when every average is held.
     """
     usable = [sensor for sensor in range(fields["sensor_count"]) if sensors[sensor].usable]
-    fallback = [fields["prior_speed"] / 1024, 0, 0, fields["prior_yaw"] / 1024, 0] if fields["prior_valid"] else [0] * 5
+    prior = fields["prior_valid"]
+    if not usable or not prior and len(usable) < 4:
+        return {}, {}, {}, None, list(averages)
+    flagged = {sensor for sensor in usable if abs(readout(averages[sensor])) > fields["monitor_thr"]}
+    fallback = [fields["prior_speed"] / 1024, 0, 0, fields["prior_yaw"] / 1024, 0] if prior else [0] * 5
     weight = 2.0 ** -fields["alpha_shift"]
 
-    # Pass 1
-    first = {}
-    tentative = {}
-    for sensor in usable:
-        twist, _ = prediction(fields, sensors, usable, sensor, {sensor}, fallback)
-        first[sensor] = None if twist is None else yaw_error(fields, sensors, sensor, twist)
-        tentative[sensor] = averages[sensor]
-        if first[sensor] is not None:
-            tentative[sensor] += (first[sensor] * UNIT - averages[sensor]) * weight
-    suspect = min(usable, key=lambda sensor: (-abs(tentative[sensor]), sensor)) if usable else None
+    def candidate(left_out, sensor):
+        members = [other for other in usable if other not in (sensor, left_out) and other not in flagged]
+        twist, source = prediction(fields, sensors, members, fallback)
+        error = None if twist is None else yaw_error(fields, sensors, sensor, twist)
+        if error is None:
+            return averages[sensor], source
+        return averages[sensor] + (error * UNIT - averages[sensor]) * weight, source
 
-    # Pass 2
-    second = {}
-    sources = {}
+    candidates = {(left_out, sensor): candidate(left_out, sensor)
+                  for left_out in usable for sensor in usable if sensor != left_out}
+    scores = {left_out: max((abs(value) for (c, _), (value, _) in candidates.items() if c == left_out), default=0)
+              for left_out in usable}
+    suspect = min(usable, key=lambda left_out: (scores[left_out], left_out))
+    candidates[(suspect, suspect)] = candidate(suspect, suspect)
     after = list(averages)
+    sources = {}
     for sensor in usable:
-        if sensor == suspect:
-            after[sensor] = tentative[sensor]
-            continue
-        twist, source = prediction(fields, sensors, usable, sensor, {sensor, suspect}, fallback)
-        sources[sensor] = source if twist is not None else "pass1"
-        if twist is None:
-            after[sensor] = tentative[sensor]
-            continue
-        second[sensor] = yaw_error(fields, sensors, sensor, twist)
-        if second[sensor] is not None:
-            after[sensor] = averages[sensor] + (second[sensor] * UNIT - averages[sensor]) * weight
-    return first, second, sources, suspect, tentative, after
-
-
-def differ(model, value, tolerance):
-    if model is None or value is None:
-        return model is not value
-    return abs(model - value) > tolerance
+        after[sensor], sources[sensor] = candidates[(suspect, sensor)]
+    return candidates, sources, scores, suspect, after
 
 
 def compare_test(name, options):
@@ -149,21 +141,23 @@ def compare_test(name, options):
         state = result.monitor_state
         fused = result.fusion
         sensors = [trail["refiner"] for trail in result.sensors]
-        first, second, sources, suspect, tentative, after = monitor(fields, sensors, start)
+        candidates, sources, scores, suspect, after = monitor(fields, sensors, start)
         chained = monitor(fields, sensors, chained or start)[-1]
         label = f"{name} frame {frame}"
 
-        # Compare each pass
+        # Compare every candidate average and the chosen sources
         for sensor, step in fused.monitor.items():
-            if differ(step["pass1"]["error"], first[sensor], 1.0):
-                problems.append(f"{label}: sensor {sensor} pass-1 error {step['pass1']['error']}, float "
-                                f"{first[sensor]}")
-            if sensor in sources and step["source"] != sources[sensor]:
-                problems.append(f"{label}: sensor {sensor} predicted from {step['source']}, float {sources[sensor]}")
-            if sensor in second and differ(step["error"], second[sensor], 1.0):
-                problems.append(f"{label}: sensor {sensor} pass-2 error {step['error']}, float {second[sensor]}")
-        ranked = sorted(abs(value) for value in tentative.values())
-        near_tie = len(ranked) > 1 and ranked[-1] - ranked[-2] < 2 * UNIT
+            for left_out, value in step["candidates"].items():
+                deviation = abs(value - candidates[(left_out, sensor)][0]) / UNIT
+                worst = max(worst, deviation)
+                if deviation > 1.01:
+                    problems.append(f"{label}: A({left_out}, {sensor}) {value / UNIT:.2f}, float "
+                                    f"{candidates[(left_out, sensor)][0] / UNIT:.2f}")
+            if step["source"] != sources.get(sensor):
+                problems.append(f"{label}: sensor {sensor} predicted from {step['source']}, float "
+                                f"{sources.get(sensor)}")
+        ranked = sorted(scores.values())
+        near_tie = len(ranked) > 1 and ranked[1] - ranked[0] < 2 * UNIT
         if suspect != fused.suspect and not near_tie:
             problems.append(f"{label}: suspect {fused.suspect}, float {suspect}")
         for sensor in fused.usable:

@@ -263,8 +263,10 @@ def mount_flow(script, options):
     From frame +settle on, the radar named by +turned must be flagged at a
     MONITOR_THR of half its error, and every radar with a correct mount must read
     below a quarter of it. Correct mounts must never be flagged. A second turned
-    radar (+second=SENSOR:DEGREES) stays in the others' predictions, so the
-    quarter rule gives way to checks of the predictions and of its own read-out.
+    radar (+second=SENSOR:DEGREES) stays in the correct radars' predictions until
+    its read-out passes MONITOR_THR, so the quarter rule applies in the last
+    three frames only, against the second radar, which must then read within
+    15 % of its own error.
     """
     sequence = Sequence(script)
     frames = int(options.get("frames", "10"))
@@ -312,21 +314,33 @@ def mount_flow(script, options):
             if abs(readout[second] - own) > abs(own) * 0.15:
                 sequence.fail(f"frame {frame}: second sensor {second} reads {readout[second]}, not within 15 % "
                               f"of its error {own}")
+            for sensor in correct:
+                if 4 * abs(readout[sensor]) >= abs(readout[second]):
+                    sequence.fail(f"frame {frame}: sensor {sensor} reads {readout[sensor]}, not below a quarter "
+                                  f"of {readout[second]}")
     return sequence.fusion_frames
 
 
 def check_second(sequence, fused, frame, turned, second, correct):
-    """Predictions with two radars off: only the suspect is left out of the others' twists."""
-    if fused.suspect != turned:
-        sequence.fail(f"frame {frame}: suspect {fused.suspect}, expected sensor {turned}")
-        return
-    for sensor in correct + [turned]:
+    """Prediction sets with two radars off, before and after the second one's read-out passes MONITOR_THR."""
+    separated = second in fused.flagged
+    if separated and not all(sensor in fused.flagged or sensor == fused.suspect for sensor in (turned, second)):
+        sequence.fail(f"frame {frame}: F {fused.flagged} and suspect {fused.suspect} do not hold sensors {turned} "
+                      f"and {second}")
+    for sensor in correct:
         step = fused.monitor.get(sensor)
-        if step is not None and step["source"] == "others" and second not in step["members"]:
-            sequence.fail(f"frame {frame}: sensor {sensor} predicted without sensor {second}")
-    step = fused.monitor.get(second)
-    if step is not None and (step["source"] != "others" or turned in step["members"]):
-        sequence.fail(f"frame {frame}: sensor {second} not predicted from the correct sensors alone")
+        if step is None or step["source"] != "others":
+            continue
+        if separated and (turned in step["members"] or second in step["members"]):
+            sequence.fail(f"frame {frame}: sensor {sensor} predicted from {step['members']} after sensor {second} "
+                          f"passed MONITOR_THR")
+        if not separated and second not in step["members"]:
+            sequence.fail(f"frame {frame}: sensor {sensor} predicted without sensor {second} before it passed "
+                          f"MONITOR_THR")
+    for sensor, other in ((turned, second), (second, turned)):
+        step = fused.monitor.get(sensor)
+        if separated and step is not None and other in step["members"]:
+            sequence.fail(f"frame {frame}: sensor {sensor} predicted with sensor {other}")
 
 
 def correct_flow(script, options):
