@@ -169,69 +169,80 @@ the prior equal to the true twist) or ``no_prior``, and in ``1deg`` or
      - rear left (3)
      - 3 deg/s
 
-In every frame of these tests both passes predict each radar from the other
-radars, so the monitor never falls back to the prior or to pass 1, and the
-``prior`` and ``no_prior`` variants differ in the fit only. The fallbacks are
-exercised by the two-radar tests above, the model self-test and the unit tests.
+In every frame of these tests the turned radar is the suspect and every
+radar is predicted from the other radars, so the prior is never used and the
+``prior`` and ``no_prior`` variants differ in the fit only. The prior is
+exercised by the centreline tests (``fus_misalign_front`` and the others with
+two radars), the model self-test and the unit tests. ``fus_mon4_side_share`` turns the left side radar by 1 degree in scenes
+where the twist of the other three radars carries more than the side radar's
+own error into the front radar's prediction.
 
 Two radars are turned in ``fus_mon6_two_off`` (front 1 degree, rear right
 -0.7 degree, with prior, straight) and ``fus_mon6_two_off_curve`` (front 1
-degree, rear left -0.7 degree, without prior, 3 deg/s), each over 12 frames with
-``MONITOR_THR`` 91. The front radar has the larger tentative average. The
-tests check in every frame that it is the suspect, that the turned corner
-stays in the predictions of the correct radars and of the front radar, and
-that the corner itself is predicted from the correct radars alone. They check
-that the front radar is flagged from frame 4, that the corner reads within
-15 % of its own error (127) in the last three frames, and that no correct radar
-is flagged. The model gives the following ``R_YAW_ERR`` values at frame 12
-(binary-angle units, 182 to the degree), as the preparation of the two tests
-prints them in ``make test``.
+degree, rear left -0.7 degree, without prior, 3 deg/s), each over 12 frames
+with ``MONITOR_THR`` 91. Until the corner's read-out passes ``MONITOR_THR``,
+the tests check that the corner is in the prediction set of every correct
+radar. From the next frame on, both turned radars must be flagged or the
+suspect, and no prediction set of a correct radar or of the other turned
+radar may hold them. The front radar must be flagged from frame 4 and no
+correct radar in any frame. In the last three frames the corner must read
+within 15 % of its own error (127) and every correct radar below a quarter of
+the corner. The model gives the following ``R_YAW_ERR`` values (binary-angle
+units, 182 to the degree), as the preparation of the two tests prints them in
+``make test``. The corner passes ``MONITOR_THR`` at frame 5 in both tests, so
+the largest share of its error on a correct radar is reached there.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 28 18 18 18 18
 
    * - Radar
-     - ``fus_mon6_two_off``
-     - ``fus_mon6_two_off_curve``
+     - ``fus_mon6_two_off`` frame 5
+     - frame 12
+     - ``fus_mon6_two_off_curve`` frame 5
+     - frame 12
    * - front, error -182
+     - -138
      - -177
+     - -139
      - -177
    * - front left
-     - -10
      - -5
-   * - front right
+     - -4
+     - -2
      - -1
-     - -9
+   * - front right
+     - -5
+     - 3
+     - -11
+     - -1
    * - rear left
-     - -66
+     - -52
+     - -3
+     - 97 (error 127)
      - 122 (error 127)
    * - rear right
+     - 98 (error 127)
      - 123 (error 127)
-     - -69
+     - -59
+     - -11
    * - rear
-     - -71
-     - -60
+     - -47
+     - -9
+     - -56
+     - -5
 
-The correct rear radars carry about half of the corner's error with the
-opposite sign, so a ``MONITOR_THR`` of half the corner's error (63) would flag
-them.
-
-With the left side radar of the four-radar layout turned, the pass-1 error of
-the front radar, predicted from the rear and both side radars, can exceed the
-side radar's own error. The front radar is then the suspect, and the radars
-predicted with the turned side radar carry its error.
-In ``fus_mon4_curve_prior_half_deg`` and in ``fus_mon4_side_share`` (the
-same layout with a 1 degree error) the front radar is the suspect in frames 1
-to 3. Correct radars are flagged at frame 3 and read above a quarter of the
-turned radar in frames 4 to 6, so both tests are listed as known failures.
+Until the corner is flagged, the correct rear radars carry up to about half of
+its error with the opposite sign, so a ``MONITOR_THR`` below that share would
+flag them.
 
 ``make model-test`` also runs ``dv/model/monitor_float.py``. It takes the
-refined sensors of every frame of these tests from the model and works both
-passes out again in float64. Each error must agree with the model's within 1
-binary-angle unit, the suspect must be the same unless the two largest
-tentative averages are within 2 units, each new average must agree within 1.01
-units, and the read-outs of a float64 chain of averages within 2.5 units.
+refined sensors of every frame of these tests from the model and works the
+monitor out again in float64. Every candidate average A(c, s) and every new
+average must agree with the model's within 1.01 binary-angle units, the
+chosen predictions must come from the same source, the suspect must be the
+same unless the two smallest scores are within 2 units, and the read-outs of
+a float64 chain of averages must agree within 2.5 units.
 
 Cover points
 ------------
