@@ -88,14 +88,19 @@ requirement and is printed without a verdict.
        vertical pivot that fails, a winner off by half the threshold, ``HUBER``
        and ``NOISE_VAR`` at their limits, unfolding in 3-D, three frames and a
        tight inlier threshold
-   * - Fusion, monitor and contention
-     - ``fusion.list``: the front radar mis-mounted by 1 and 0.5 degree (only
-       it is flagged, in the frame the averaging implies), correct mounts over
-       long sequences, every sensor low-consensus with a prior, each sensor in
+   * - Fusion and contention
+     - ``fusion.list``: every sensor low-consensus with a prior, each sensor in
        turn missing or hit by a read error, one sensor alone, 3-D tunnels and a
        flat 3-D road, the truck, standstill, reversing, highway with and
        without prior, and the same-cycle contention of interrupt set against
        W1C, counter increment against a write and frame done against START
+   * - Mount-yaw monitor
+     - ``fus_misalign_front`` and ``fus_misalign_half_deg`` (front and rear
+       centreline radars, the front one mis-mounted by 1 and 0.5 degree, only
+       it is flagged, in the frame the averaging implies),
+       ``fus_monitor_correct`` and ``fus_monitor_correct_long`` (correct mounts
+       over long sequences), and ``fus_mon4_*`` and ``fus_mon6_*`` (four and six
+       radars with one or two of them mis-mounted, described below)
    * - Latency target
      - ``top_latency`` (6 x 4,096 detections, 3-D, budget 256, read latency
        64)
@@ -177,6 +182,128 @@ apart (``NETLIST_SEEDS``, ``NETLIST_TWO_STATE_SEEDS``).
 
 A missing netlist or cell model, or a run that does not print its pass line
 within ``NETLIST_WALL`` seconds, fails the target.
+
+Mount-yaw monitor sequences
+---------------------------
+
+The ``fus_mon4_*`` and ``fus_mon6_*`` tests run a frame sequence through the
+whole block, a new scene in every frame, with radars in 2-D at 30 m/s, 96
+detections per radar and a budget of 64 hypotheses. Every frame's memory image
+and read-outs must match the model bit for bit. The four-radar layout has a
+front radar (sensor 0), a rear radar (1) and a left and a right side radar (2
+and 3). The six-radar layout has a front radar (0), the front left and front
+right corners (1 and 2), the rear left and rear right corners (3 and 4) and a
+rear radar (5).
+
+In the single-error tests one radar is turned from its ``MOUNT_YAW`` by 1 or
+0.5 degree, ``ALPHA_SHIFT`` is 2 and ``MONITOR_THR`` is half of the error (91
+or 45 binary-angle units). A constant error reads above that threshold from
+frame 3 and the average holds 94 % of it after frame 10. The tests therefore
+check from frame 4 of 10 that the turned radar is flagged and that every other
+radar's ``R_YAW_ERR`` is below a quarter of the turned radar's. In every frame
+no correct radar may be flagged. A name ends in ``prior`` (``PRIOR_VALID`` set,
+the prior equal to the true twist) or ``no_prior``, and in ``1deg`` or
+``half_deg``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Tests
+     - Layout
+     - Turned radar
+     - Yaw rate
+   * - ``fus_mon4_straight_*``
+     - four radars
+     - front (0)
+     - 0
+   * - ``fus_mon4_curve_*``
+     - four radars
+     - left side (2)
+     - 3 deg/s
+   * - ``fus_mon6_straight_*``
+     - six radars
+     - front (0)
+     - 0
+   * - ``fus_mon6_curve_*``
+     - six radars
+     - rear left (3)
+     - 3 deg/s
+
+In every frame of these tests the turned radar is the suspect and every
+radar is predicted from the other radars, so the prior is never used and the
+``prior`` and ``no_prior`` variants differ in the fit only. The prior is
+exercised by the centreline tests (``fus_misalign_front`` and the others with
+two radars), the model self-test and the unit tests. ``fus_mon4_side_share`` turns the left side radar by 1 degree in scenes
+where the twist of the other three radars carries more than the side radar's
+own error into the front radar's prediction.
+
+Two radars are turned in ``fus_mon6_two_off`` (front 1 degree, rear right
+-0.7 degree, with prior, straight) and ``fus_mon6_two_off_curve`` (front 1
+degree, rear left -0.7 degree, without prior, 3 deg/s), each over 12 frames
+with ``MONITOR_THR`` 91. Until the corner's read-out passes ``MONITOR_THR``,
+the tests check that the corner is in the prediction set of every correct
+radar. From the next frame on, both turned radars must be flagged or the
+suspect, and no prediction set of a correct radar or of the other turned
+radar may hold them. The front radar must be flagged from frame 4 and no
+correct radar in any frame. In the last three frames the corner must read
+within 15 % of its own error (127) and every correct radar below a quarter of
+the corner. The model gives the following ``R_YAW_ERR`` values (binary-angle
+units, 182 to the degree), as the preparation of the two tests prints them in
+``make test``. The corner passes ``MONITOR_THR`` at frame 5 in both tests, so
+the largest share of its error on a correct radar is reached there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Radar
+     - ``fus_mon6_two_off`` frame 5
+     - frame 12
+     - ``fus_mon6_two_off_curve`` frame 5
+     - frame 12
+   * - front, error -182
+     - -138
+     - -177
+     - -139
+     - -177
+   * - front left
+     - -5
+     - -4
+     - -2
+     - -1
+   * - front right
+     - -5
+     - 3
+     - -11
+     - -1
+   * - rear left
+     - -52
+     - -3
+     - 97 (error 127)
+     - 122 (error 127)
+   * - rear right
+     - 98 (error 127)
+     - 123 (error 127)
+     - -59
+     - -11
+   * - rear
+     - -47
+     - -9
+     - -56
+     - -5
+
+Until the corner is flagged, the correct rear radars carry up to about half of
+its error with the opposite sign, so a ``MONITOR_THR`` below that share would
+flag them.
+
+``make model-test`` also runs ``dv/model/monitor_float.py``. It takes the
+refined sensors of every frame of these tests from the model and works the
+monitor out again in float64. Every candidate average A(c, s) and every new
+average must agree with the model's within 1.01 binary-angle units, the
+chosen predictions must come from the same source, the suspect must be the
+same unless the two smallest scores are within 2 units, and the read-outs of
+a float64 chain of averages must agree within 2.5 units.
 
 Cover points
 ------------
@@ -266,8 +393,8 @@ from the merged data.
        monitor hold, ``MOUNT_MISALIGNED`` set
      - ``hem_cover_fusion``: ``fus_status`` at ``fus_done`` (``TWIST_VALID``
        clear, or set with a held state), ``fus_misaligned``, and the
-       monitor's ``fus_mon_update`` against the sensors usable in the frame.
-       A hold is a usable sensor whose average was not updated.
+       monitor's ``fus_mon_moved`` against the sensors usable in the frame.
+       A hold is a usable sensor whose average was not stepped by an error.
 
 Formal proofs
 -------------

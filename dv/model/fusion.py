@@ -6,6 +6,7 @@ STATES = 5
 TRIANGLE = 15
 MAX_SENSORS = 6
 HELD_2D = (1 << 2) | (1 << 4)
+PREDICTION_STATES = (1 << 0) | (1 << 1) | (1 << 3)
 ZERO = (0, 0, 0)
 
 # Upper-triangle index of (row, column)
@@ -152,14 +153,6 @@ def input_mask(fields, vertical, members):
     return 0
 
 
-def prediction_states(fields, sensor):
-    """States whose failed pivot makes the prediction use the prior or none."""
-    states = (1 << 0) | (1 << 1) | (1 << 3)
-    if fields["mount_z"][sensor] != 0:
-        states |= 1 << 4
-    return states
-
-
 def fallback_twist(fields):
     if not fields["prior_valid"]:
         return [ZERO] * STATES
@@ -191,6 +184,86 @@ def monitor_error(jacobian, twist, velocity, min_speed):
 def average_step(average, error, shift):
     """Y + floor((e 2^16 - Y) / 2^k)."""
     return average + (((error << 16) - average) >> shift)
+
+
+def subset_solve(fields, contributions, vertical, members, fallback):
+    """x_S of a set of usable sensors, and whether it predicts a sensor."""
+    held = input_mask(fields, vertical, members)
+    if not members:
+        # Skip the solve of an empty sum, whose every pivot fails
+        return {"members": [], "held": held, "x": list(fallback), "failed": 0x1F & ~held, "predicts": False}
+    matrix, rhs = accumulate(contributions, members)
+    x, failed, _ = emf.ldl_solve(STATES, matrix, rhs, fallback, held, False)
+    predicts = not failed & PREDICTION_STATES
+    return {"members": list(members), "held": held, "x": x, "failed": failed, "predicts": predicts}
+
+
+def compare(step, jacobian, velocity, average, fields):
+    """Step the average with the error against step["t"], or hold it without one."""
+    step.update(error=None, updated=False, before=average, after=average)
+    if step["t"] is None:
+        return step
+    error, detail = monitor_error(jacobian, step["t"], velocity, fields["min_speed"])
+    step.update(detail)
+    if error is not None:
+        step.update(error=error, updated=True, after=average_step(average, error, fields["alpha_shift"]))
+    return step
+
+
+def magnitude(average):
+    """|Y| of a 32-bit signed average as a 32-bit unsigned number."""
+    return abs(average) & 0xFFFFFFFF
+
+
+def monitor_step(fields, sensors, jacobians, contributions, vertical, usable, fallback, averages):
+    """Candidate averages, suspect and new averages of one frame.
+
+    Returns (monitor, suspect, flagged, scores). monitor maps each usable
+    sensor to the step of A(w, s): the solve of its prediction (members, held,
+    x, failed, predicts), the twist t it compared with (None without one), its
+    source ("others", "prior", "none" or "held"), the error and detail of
+    monitor_error, and the average before and after. candidates maps each c to
+    A(c, s). flagged is F, scores maps each c to its score, and suspect is None
+    when the monitor holds every average.
+    """
+    prior = fields["prior_valid"]
+    flagged = [sensor for sensor in usable if abs(yaw_readout(averages[sensor])) > fields["monitor_thr"]]
+
+    # Hold every average without a prior and with fewer than four sensors
+    if not usable or not prior and len(usable) < 4:
+        monitor = {sensor: {"members": [], "t": None, "source": "held", "error": None, "updated": False,
+                            "before": averages[sensor], "after": averages[sensor], "candidates": {}}
+                   for sensor in usable}
+        return monitor, None, flagged, {}
+
+    # Solve each set U - {s, c} - F once
+    solves = {}
+
+    def candidate(left_out, sensor):
+        members = tuple(other for other in usable if other not in (sensor, left_out) and other not in flagged)
+        if members not in solves:
+            solves[members] = subset_solve(fields, contributions, vertical, list(members), fallback)
+        step = dict(solves[members])
+        if step["predicts"]:
+            step.update(t=step["x"], source="others")
+        else:
+            step.update(t=fallback if prior else None, source="prior" if prior else "none")
+        return compare(step, jacobians[sensor], _get(sensors[sensor], "vel"), averages[sensor], fields)
+
+    candidates = {left_out: {sensor: candidate(left_out, sensor) for sensor in usable if sensor != left_out}
+                  for left_out in usable}
+
+    # Choose the suspect by the smallest largest remaining average
+    scores = {left_out: max((magnitude(step["after"]) for step in steps.values()), default=0)
+              for left_out, steps in candidates.items()}
+    suspect = min(usable, key=lambda left_out: (scores[left_out], left_out))
+    candidates[suspect][suspect] = candidate(suspect, suspect)
+    monitor = {}
+    for sensor in usable:
+        step = candidates[suspect][sensor]
+        monitor[sensor] = dict(step, candidates={left_out: candidates[left_out][sensor]["after"]
+                                                 for left_out in usable if sensor in candidates[left_out]})
+    return monitor, suspect, flagged, scores
 
 
 # ---------------------------------------------------------------------------
@@ -234,8 +307,9 @@ def fuse_frame(cfg, sensors, monitor_state):
       and, for debugging, matrix (A, 15 floats), rhs (b, 5), fallback (5),
       held (input mask), x (5), failed (pivots that failed), fallback_states
       (the TWIST_STATUS mask), inverse (15), usable (list of
-      sensor numbers), contributions (sensor -> (C 15, e 5)) and monitor (sensor ->
-      dict of the monitor step).
+      sensor numbers), contributions (sensor -> (C 15, e 5)), monitor (sensor ->
+      dict of the monitor step, see monitor_step), suspect (w, None when the
+      monitor holds), flagged (F) and scores (c -> score).
     """
     fields = _fields(cfg)
     count = fields["sensor_count"]
@@ -266,28 +340,11 @@ def fuse_frame(cfg, sensors, monitor_state):
     twist = [emf.tofix(value, -10, 32) for value in x]
     cov = [emf.tofix(value, -24, 32) for value in inverse]
 
-    # Compare each sensor with the twist of the others
-    monitor = {}
+    # Monitor from the averages at its start
+    monitor, suspect, flagged, scores = monitor_step(fields, sensors, jacobians, contributions, vertical, usable,
+                                                     fallback, state.averages)
     for sensor in usable:
-        others = [other for other in usable if other != sensor]
-        matrix_other, rhs_other = accumulate(contributions, others)
-        held_other = input_mask(fields, vertical, others)
-        x_other, failed_other, _ = emf.ldl_solve(STATES, matrix_other, rhs_other, fallback, held_other, False)
-        step = {"others": others, "held": held_other, "x": x_other, "failed": failed_other, "error": None,
-                "updated": False}
-        # Predict from x' or, when it is open, from the prior
-        open_states = failed_other & prediction_states(fields, sensor)
-        predict = x_other if not open_states else fallback if fields["prior_valid"] else None
-        step["t"] = predict
-        if predict is not None:
-            velocity = _get(sensors[sensor], "vel")
-            error, detail = monitor_error(jacobians[sensor], predict, velocity, fields["min_speed"])
-            step.update(detail)
-            if error is not None:
-                before = state.averages[sensor]
-                state.averages[sensor] = average_step(before, error, fields["alpha_shift"])
-                step.update(error=error, updated=True, before=before, after=state.averages[sensor])
-        monitor[sensor] = step
+        state.averages[sensor] = monitor[sensor]["after"]
 
     # Form the read-outs and flags
     yaw_err = [yaw_readout(state.averages[sensor]) for sensor in range(MAX_SENSORS)]
@@ -315,4 +372,7 @@ def fuse_frame(cfg, sensors, monitor_state):
     result.usable = usable
     result.contributions = contributions
     result.monitor = monitor
+    result.suspect = suspect
+    result.flagged = flagged
+    result.scores = scores
     return result, state
