@@ -120,6 +120,7 @@ model-test:
 	$(PYTHON) dv/model/selftest.py
 	$(PYTHON) dv/model/fusion_selftest.py
 	$(PYTHON) dv/model/monitor_float.py
+	$(PYTHON) dv/model/monitor_sweep.py
 
 # Ego-speed and label figures of the RTL and the model over generated scenes, 50 frames per simulation
 robustness:

@@ -35,6 +35,10 @@ SIX_RADARS = (
 
 LAYOUTS = {"four": FOUR_RADARS, "six": SIX_RADARS}
 
+# Four radars at one mount height, where the side radars alone leave pitch rate open in 3-D
+FOUR_LEVEL = tuple((x, y, 0.50) + tuple(rest) for x, y, _, *rest in FOUR_RADARS)
+LAYOUTS["four_level"] = FOUR_LEVEL
+
 
 def with_layout(layout, kind, seed, **overrides):
     """Scene of a kind generated with the first sensors at the given mounts."""
@@ -82,6 +86,12 @@ def mounted(layout, seed, yaw_errors, speed=30.0, yaw_rate=0.0, prior=True, **ov
                     prior_error=0.0, outlier_fraction=0.0, budget=64)
     settings.update(overrides)
     return misaligned(mounts, "static", seed, list(yaw_errors), **settings)
+
+
+def drop_sensor(scene, sensor):
+    """Clear ENABLE in a sensor's descriptor, which puts the descriptor in error and the sensor out of the frame."""
+    address = reg.Config(scene.regs).desc_addr + 16 * sensor
+    scene.mem.write_beat(address, scene.mem.read_beat(address) & ~(1 << 127))
 
 
 def truth_twist(scene):

@@ -25,7 +25,7 @@ SCENE_KEYS = {
     "prior": lambda text: text == "1", "early_stop": lambda text: text == "1",
 }
 FLOW_KEYS = ("flow", "seed", "kind", "frames", "bus", "alpha", "thr", "error", "fix", "deltas", "min_speed",
-             "trace_handover", "layout", "turned", "second", "settle")
+             "trace_handover", "layout", "turned", "second", "settle", "missing", "hold")
 
 
 def parse_plusargs(words):
@@ -253,6 +253,8 @@ def mount_scenes(options):
     options.setdefault("thr", str(abs(error) // 2))
     for frame in range(1, int(options.get("frames", "10")) + 1):
         scene = scenes_fusion.mounted(layout, seed + 17 * frame, errors, **scene_overrides(options))
+        if "missing" in options:
+            scenes_fusion.drop_sensor(scene, int(options["missing"]))
         alpha, threshold = monitor_regs(scene, options)
         yield frame, scene, alpha, threshold
 
@@ -296,6 +298,10 @@ def mount_flow(script, options):
                 sequence.fail(f"frame {frame}: correct sensor {sensor} flagged, R_YAW_ERR {readout[sensor]}")
         if fused.suspect != turned:
             print(f"prep_sequence: frame {frame}: suspect {fused.suspect}, not sensor {turned}", flush=True)
+        if "missing" in options:
+            check_missing(sequence, fused, frame, int(options["missing"]))
+        if layout == "four_level" and reg.Config(scene.regs).fit3d:
+            check_side_set(sequence, fused, frame)
         if second is not None:
             check_second(sequence, fused, frame, turned, second, correct)
         if frame < settle:
@@ -341,6 +347,73 @@ def check_second(sequence, fused, frame, turned, second, correct):
         step = fused.monitor.get(sensor)
         if separated and step is not None and other in step["members"]:
             sequence.fail(f"frame {frame}: sensor {sensor} predicted with sensor {other}")
+
+
+def check_missing(sequence, fused, frame, missing):
+    """A radar missing from the frame stays out of the monitor and keeps its average from reset."""
+    if missing in fused.usable:
+        sequence.fail(f"frame {frame}: sensor {missing} usable although its descriptor is in error")
+    if fused.yaw_err[missing] != 0 or fused.misaligned[missing]:
+        sequence.fail(f"frame {frame}: missing sensor {missing} reads {fused.yaw_err[missing]}, flag "
+                      f"{int(fused.misaligned[missing])}")
+
+
+def check_side_set(sequence, fused, frame):
+    """With the front radar the suspect, the rear one is predicted by the side radars with pitch rate open.
+
+    Both side radars sit at one X, so their set fails the pitch-rate pivot, which
+    must keep its fallback and leave the prediction standing.
+    """
+    step = fused.monitor.get(1, {})
+    if fused.suspect != 0:
+        return
+    if step.get("members") != [2, 3] or not step.get("failed", 0) & 0x10 or step.get("source") != "others":
+        sequence.fail(f"frame {frame}: rear sensor predicted from {step.get('members')} ({step.get('source')}), "
+                      f"failed pivots 0b{step.get('failed', 0):05b}, expected the side radars with pitch rate open")
+
+
+def mount_hold_flow(script, options):
+    """Three usable radars, the first +hold frames without a valid prior and the rest with it.
+
+    Without the prior the monitor cannot tell which of three radars is off, so
+    every average must keep its value, 0 from reset, and no radar may be
+    flagged. With the prior every usable radar's average must move, and correct
+    mounts must still never be flagged.
+    """
+    sequence = Sequence(script)
+    hold = int(options.get("hold", "5"))
+    layout, errors = mount_errors(options)
+    correct = [sensor for sensor in range(len(errors)) if errors[sensor] == 0.0]
+    options["prior"] = "1"
+    timing(script, options)
+    for frame, scene, alpha, threshold in mount_scenes(options):
+        before = list(sequence.monitor.averages) if sequence.monitor else [0] * SENSORS
+        with_prior = frame > hold
+        if not with_prior:
+            scene.regs[reg.MODE] &= ~0x8
+        script.add(f"note {layout} layout, frame {frame} {'with' if with_prior else 'without'} a valid prior")
+        sequence.load(scene)
+        result = run_scene_frame(sequence, scene)
+        fused = result.fusion
+        after = list(sequence.monitor.averages)
+        if "missing" in options:
+            check_missing(sequence, fused, frame, int(options["missing"]))
+        if len(fused.usable) != 3:
+            sequence.fail(f"frame {frame}: {len(fused.usable)} usable sensors, the test needs three")
+
+        # Check the held or stepped averages
+        if not with_prior:
+            if after != before or any(fused.yaw_err) or any(fused.misaligned):
+                sequence.fail(f"frame {frame}: averages {after} changed from {before} without a prior, "
+                              f"R_YAW_ERR {fused.yaw_err}")
+        else:
+            still = [sensor for sensor in fused.usable if after[sensor] == before[sensor]]
+            if still:
+                sequence.fail(f"frame {frame}: averages of sensors {still} unchanged with a prior")
+        for sensor in correct:
+            if fused.misaligned[sensor]:
+                sequence.fail(f"frame {frame}: correct sensor {sensor} flagged, R_YAW_ERR {fused.yaw_err[sensor]}")
+    return sequence.fusion_frames
 
 
 def correct_flow(script, options):
@@ -617,6 +690,7 @@ def triage(folder):
 FLOWS = {
     "misalign": misalign_flow,
     "mount": mount_flow,
+    "mount_hold": mount_hold_flow,
     "correct": correct_flow,
     "scene": scene_flow,
     "low_consensus": low_consensus_flow,
