@@ -224,3 +224,82 @@ below with the reference implementation of the number format.
      - Fusion forms each sensor's terms when its refinement ends.
      - ``top_latency``.
 
+Review of the mount-yaw monitor rule
+------------------------------------
+
+The rule of the mount-yaw monitor was reviewed before its RTL was written, by
+a reviewer who had the specification sections only and worked the cases below
+with a float64 simulation of the rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 32 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Six radars, the rear right corner missing from the first frame and the
+       rear left corner 1 degree off, and four radars with the right side radar
+       missing and a prior. Under the first two-pass rule the rear radar's
+       pass-1 share exceeded the turned radar's own error, so the rear radar
+       became the suspect and was flagged at about 1.1 degrees.
+     - serious (wrong flag)
+     - The suspect is the sensor whose removal leaves the smallest largest
+       candidate average of the other sensors, and each pair of sensors is
+       solved once.
+     - ``fus_mon6_missing_prior``, ``fus_mon6_missing_no_prior`` and
+       ``fus_mon4_missing_prior``.
+   * - Six radars, the front radar 1 degree and a rear corner -0.7 degree off.
+       Correct radars carried 85 % of the corner's error (rear right) and were
+       flagged.
+     - serious (wrong flag)
+     - Sensors whose read-out already exceeds ``MONITOR_THR`` are left out of
+       every prediction.
+     - ``fus_mon6_two_off`` and ``fus_mon6_two_off_curve``.
+   * - 3-D mode, four radars at one mount height, no prior, the front radar 1
+       degree off. Pitch rate failed its pivot in the set of the side radars,
+       so the rear radar kept its pass-1 value and was flagged.
+     - serious (wrong flag)
+     - Only vx, vy and yaw rate decide whether a solution predicts a sensor,
+       and a failed pitch rate or vz keeps its fallback.
+     - ``fus_mon4_level_3d``.
+   * - "Largest magnitude taken as a 32-bit unsigned value" could be read as
+       the raw bit pattern, and the two readings choose different suspects.
+     - serious (ambiguous rule)
+     - The magnitude is the absolute value formed as an unsigned number, so
+       -2\ :sup:`31` counts as 2\ :sup:`31`.
+     - The scoring case of the fusion unit testbench, the model self-test and
+       the averages of both signs in the ``fus_mon4_*`` tests.
+   * - Noise at start-up with four radars, no prior, 64 detections per radar,
+       ``ALPHA_SHIFT`` 2 and the left side radar 0.5 degree off. A noisy
+       correct radar became the suspect in the first frames and was flagged,
+       about once in 48 runs.
+     - serious (wrong flag, rare)
+     - The suspect rule of the first row.
+     - The noise sweep of ``make model-test``.
+   * - Three usable radars without a prior. Every radar was flagged.
+     - serious (wrong flags)
+     - Without a valid prior and with fewer than four usable sensors the
+       monitor leaves every average unchanged, because three sensors cannot
+       tell which of them is misaligned.
+     - ``fus_mon4_three_usable``.
+   * - The specification said that a misaligned sensor's pass-1 error is its
+       whole error while the others see only a share, but in some layouts the
+       share reaches 1.2 to 2.7 times the error.
+     - minor (wording)
+     - The text says that the share depends on the layout and can exceed the
+       misalignment.
+     - Documentation only.
+   * - The prior assumes no lateral velocity at the vehicle origin, so two
+       radars with a prior and 0.1 m/s of true lateral velocity read about
+       0.19 degree.
+     - minor
+     - Stated at ``PRIOR_SPEED`` and in the description of the monitor. The
+       origin should be placed at the rear axle.
+     - Documentation only.
+   * - The interface did not say that an average changes only in frames with a
+       valid prior or with at least four usable sensors.
+     - minor (documentation)
+     - Stated at ``R_YAW_ERR``.
+     - ``fus_mon4_three_usable``.

@@ -297,6 +297,32 @@ Until the corner is flagged, the correct rear radars carry up to about half of
 its error with the opposite sign, so a ``MONITOR_THR`` below that share would
 flag them.
 
+Five more tests take the cases of the review of the monitor rule, each from a
+cold start. In ``fus_mon6_missing_prior`` and ``fus_mon6_missing_no_prior``
+the rear right corner (4) is missing from frame 1 on, because ``ENABLE`` is
+clear in its descriptor, and the rear left corner (3) is turned by 1 degree.
+``fus_mon4_missing_prior`` has the right side radar (3) missing and the left
+side radar (2) turned by 1 degree, with the prior. ``fus_mon4_level_3d`` runs
+the four radars with ``FIT3D`` set, every ``MOUNT_Z`` at 0.5 m, an elevation
+spread of 10 degrees, no prior and the front radar turned by 1 degree. The two
+side radars share one X position, so their set fails the pitch-rate pivot. In
+every frame whose suspect is the front radar, the test checks that the rear
+radar is predicted from the two side radars with the pitch-rate pivot failed.
+These four tests make the checks of the single-error tests, and the missing
+radar must not be usable and must read 0 in every frame. In the model the
+turned radar reads -123 to -174 from frame 4 on, and no correct radar reads
+more than 8 in any frame.
+
+``fus_mon4_three_usable`` has the right side radar missing and the front radar
+turned by 1 degree, so three radars are usable. ``PRIOR_VALID`` is clear in
+frames 1 to 5 and set in frames 6 to 10. Without the prior every average must
+keep its value, and every ``R_YAW_ERR`` must read 0 as after reset. With the
+prior the average of every usable radar must change in every frame. No correct
+radar may be flagged in any frame.
+
+The five tests add 23 s to ``make test`` at two jobs (10 frames each, 96
+detections per radar).
+
 ``make model-test`` also runs ``dv/model/monitor_float.py``. It takes the
 refined sensors of every frame of these tests from the model and works the
 monitor out again in float64. Every candidate average A(c, s) and every new
@@ -304,6 +330,15 @@ average must agree with the model's within 1.01 binary-angle units, the
 chosen predictions must come from the same source, the suspect must be the
 same unless the two smallest scores are within 2 units, and the read-outs of
 a float64 chain of averages must agree within 2.5 units.
+
+The noise sweep ``dv/model/monitor_sweep.py``, also run by ``make model-test``,
+runs the model alone over 40 seeds of the four- and the six-radar layout, 8
+frames each, with 64 detections per radar, 0.05 m/s Doppler noise,
+``ALPHA_SHIFT`` 2, no prior and one radar turned by 0.5 degree (the left side
+radar of four, the rear left corner of six). ``MONITOR_THR`` is 45, half of the
+error, and the sweep fails when a correct radar is flagged in any frame. In
+``make model-test`` it takes about 30 s, no correct radar was flagged and the
+turned radar was flagged within 8 frames in each of the 80 runs.
 
 Cover points
 ------------
