@@ -320,8 +320,9 @@ keep its value, and every ``R_YAW_ERR`` must read 0 as after reset. With the
 prior the average of every usable radar must change in every frame. No correct
 radar may be flagged in any frame.
 
-The five tests add 23 s to ``make test`` at two jobs (10 frames each, 96
-detections per radar).
+Run on their own by ``dv/run_tests.py`` at two jobs, as ``make test`` runs
+them, the five tests take 23 s of wall time (10 frames each, 96 detections per
+radar).
 
 ``make model-test`` also runs ``dv/model/monitor_float.py``. It takes the
 refined sensors of every frame of these tests from the model and works the
