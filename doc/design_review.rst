@@ -250,9 +250,9 @@ with a float64 simulation of the rule.
        solved once.
      - ``fus_mon6_missing_prior``, ``fus_mon6_missing_no_prior`` and
        ``fus_mon4_missing_prior``.
-   * - Six radars, the front radar 1 degree and a rear corner -0.7 degree off.
-       Correct radars carried 85 % of the corner's error (rear right) and were
-       flagged.
+   * - Six radars, the front radar 1 degree and the rear left corner -0.7
+       degree off. The correct rear right corner carried 85 % of the rear left
+       corner's error and the rear radar 61 %, and both were flagged.
      - serious (wrong flag)
      - Sensors whose read-out already exceeds ``MONITOR_THR`` are left out of
        every prediction.
