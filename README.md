@@ -209,7 +209,7 @@ layout (`make pnr`):
 | hem_scorer | 422,290 | 58,672 |
 | hem_hypctl | 9,073 | 1,367 |
 | hem_refiner | 486,241 | 69,924 |
-| hem_fusion | 73,052 | 10,734 |
+| hem_fusion | 77,221 | 11,356 |
 | hem_labeler | 92,743 | 13,318 |
 
 Figures of the layouts (`make pnr`). Cells are the standard cells and macros
@@ -228,7 +228,7 @@ its last pass, and the commit is the one each layout was run from.
 | hem_sampler | 28,098 | 3,703 | 654.0 | 89.8 | 1345.8 | 16.5 | 0 | 0 | yes | 08c09d0 |
 | hem_solver | 70,677 | 9,011 | 614.4 | 79.8 | 955.8 | 16.4 | 0 | 0 | yes | 07f0d40 |
 | hem_hypctl | 18,654 | 2,132 | 644.5 | 93.3 | 938.9 | 16.9 | 0 | 0 | yes | 07f0d40 |
-| hem_fusion | 111,500 | 13,816 | 398.8 | 84.0 | 1196.2 | 15.2 | 0 | 0 | yes | 08c09d0 |
+| hem_fusion | 117,773 | 14,599 | 743.0 | 81.4 | 1364.0 | 11.1 | 0 | 0 | yes | a2a20cc |
 | hem_labeler | 139,277 | 17,148 | 580.5 | 83.3 | 1301.6 | 15.1 | 0 | 0 | yes | 07f0d40 |
 | hem_residual | 7,182 | 861 | 555.8 | 43.4 | 1248.8 | 18.3 | 0 | 0 | yes | 07f0d40 |
 | hem_refiner_lane | 37,037 | 4,498 | 497.9 | 88.8 | 1237.8 | 17.8 | 0 | 0 | yes | 07f0d40 |
