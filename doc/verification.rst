@@ -140,7 +140,8 @@ or 45 binary-angle units). A constant error reads above that threshold from
 frame 3 and the average holds 94 % of it after frame 10. The tests therefore
 check from frame 4 of 10 that the turned radar is flagged and that every other
 radar's ``R_YAW_ERR`` is below a quarter of the turned radar's. In every frame
-no correct radar may be flagged. A name ends in ``prior`` (``PRIOR_VALID`` set,
+the turned radar must be the model's suspect and no correct radar may be
+flagged. A name ends in ``prior`` (``PRIOR_VALID`` set,
 the prior equal to the true twist) or ``no_prior``, and in ``1deg`` or
 ``half_deg``.
 
@@ -169,8 +170,8 @@ the prior equal to the true twist) or ``no_prior``, and in ``1deg`` or
      - rear left (3)
      - 3 deg/s
 
-In every frame of these tests the turned radar is the suspect and every
-radar is predicted from the other radars, so the prior is never used and the
+In every frame of these tests every radar is predicted from the other
+radars, so the prior is never used and the
 ``prior`` and ``no_prior`` variants differ in the fit only. The prior is
 exercised by the centreline tests (``fus_misalign_front`` and the others with
 two radars), the model self-test and the unit tests. ``fus_mon4_side_share`` turns the left side radar by 1 degree in scenes

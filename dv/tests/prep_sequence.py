@@ -260,9 +260,10 @@ def mount_scenes(options):
 def mount_flow(script, options):
     """Radars of a layout with one or two of them turned from their MOUNT_YAW.
 
-    From frame +settle on, the radar named by +turned must be flagged at a
-    MONITOR_THR of half its error, and every radar with a correct mount must read
-    below a quarter of it. Correct mounts must never be flagged. A second turned
+    The radar named by +turned must be the suspect in every frame. From frame
+    +settle on, it must be flagged at a MONITOR_THR of half its error, and every
+    radar with a correct mount must read below a quarter of it. Correct mounts
+    must never be flagged. A second turned
     radar (+second=SENSOR:DEGREES) stays in the correct radars' predictions until
     its read-out passes MONITOR_THR, so the quarter rule applies in the last
     three frames only, against the second radar, which must then read within
@@ -294,8 +295,8 @@ def mount_flow(script, options):
         for sensor in correct:
             if fused.misaligned[sensor]:
                 sequence.fail(f"frame {frame}: correct sensor {sensor} flagged, R_YAW_ERR {readout[sensor]}")
-        if fused.suspect != turned:
-            print(f"prep_sequence: frame {frame}: suspect {fused.suspect}, not sensor {turned}", flush=True)
+        if second is None and fused.suspect != turned:
+            sequence.fail(f"frame {frame}: suspect {fused.suspect}, not the turned sensor {turned}")
         if second is not None:
             check_second(sequence, fused, frame, turned, second, correct)
         if frame < settle:
