@@ -42,6 +42,17 @@ SYN_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 PNR_CONFIG  ?= $(CURDIR)/syn/config.mk
 PNR_NETLIST ?= $(CURDIR)/$(SYN_OUT)/$(SYN_TOP).v
 PNR_WORK    ?= $(CURDIR)/build/pnr
+PNR_DESIGN  ?= $(SYN_TOP)
+
+# Netlist simulation inputs
+NETLIST        ?= $(SYN_OUT)/$(SYN_TOP).v
+NETLIST_RVT     = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v))
+NETLIST_CELLS   = $(NETLIST_RVT) $(ASAP7_DIR)/verilog/stdcell/empty.v
+NETLIST_FRAME  ?= +seed=11 +flow=frame +kind=static +sensors=1 +n=32 +bus=fast
+NETLIST_SEEDS  ?= 1 2 3
+NETLIST_TWO_STATE_SEEDS ?= 1
+NETLIST_OUT    ?= build/netlist
+NETLIST_WALL   ?= 7200
 
 # Elaboration inputs
 ELAB_TOP   ?= hem_top
@@ -49,11 +60,11 @@ ELAB_FILES ?= rtl/hem_top.f
 
 COVERAGE_MIN ?= 90
 
-.PHONY: mutant-proofs model-test robustness accuracy help lint lint-unit filelist-check test test-long elab elab-unit coverage formal mutants synth pnr clean
+.PHONY: mutant-proofs model-test robustness accuracy help lint lint-unit filelist-check test test-long elab elab-unit coverage formal mutants synth synth-unit netlist-sim pnr pnr-unit pnr-flow equiv equiv-unit clean
 
 help:
 	@echo "CI runs: make lint elab mutants test coverage formal"
-	@echo "Targets: lint lint-unit UNIT=m test test-long elab elab-unit UNIT=m coverage formal mutants mutant-proofs robustness accuracy synth pnr clean filelist-check"
+	@echo "Targets: lint lint-unit UNIT=m test test-long elab elab-unit UNIT=m coverage formal mutants mutant-proofs robustness accuracy synth synth-unit UNIT=m netlist-sim pnr pnr-unit UNIT=m equiv equiv-unit UNIT=m clean filelist-check"
 
 # Compare file lists with the files on disk
 filelist-check:
@@ -114,9 +125,9 @@ model-test:
 robustness:
 	$(PYTHON) dv/model/robustness.py --count 500 --batch 50 --jobs 2 --out build/robustness
 
-# Fixed-point error of the RTL against float64 least squares over generated scenes
+# Fixed-point error of the RTL against float64 least squares over generated scenes, then as many in 3-D
 accuracy:
-	$(PYTHON) dv/model/accuracy.py --count 500 --jobs $(JOBS) --out build/accuracy
+	$(PYTHON) dv/model/accuracy.py --count 500 --count-3d 500 --min-samples 500 --jobs $(JOBS) --out build/accuracy
 
 test-long:
 	$(PYTHON) dv/run_tests.py --group long --sim $(SIM) -j $(JOBS)
@@ -173,7 +184,7 @@ coverage:
 
 # Proofs, each job under a wall-clock limit, JOBS at a time
 FORMAL_DIR     ?= build/formal
-FORMAL_TIMEOUT ?= 1800
+FORMAL_TIMEOUT ?= 900
 formal:
 	@rm -rf $(FORMAL_DIR) && mkdir -p $(FORMAL_DIR)
 	@jobs=$$(ls dv/formal/*.sby 2>/dev/null || true); \
@@ -183,7 +194,12 @@ formal:
 	    job={}; name=$$(basename $$job .sby); log=$(FORMAL_DIR)/$$name.log; start=$$(date +%s); \
 	    timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_DIR)/$$name $$job > $$log 2>&1; code=$$?; \
 	    took=$$(( $$(date +%s) - start )); \
-	    if [ $$code -eq 0 ] && grep -q "DONE (PASS, rc=0)" $$log; then echo "formal: $$name proved ($$took s)"; \
+	    mode=$$(awk "/^mode /{print \$$2}" $$job); depth=$$(awk "/^depth /{print \$$2}" $$job); \
+	    case "$$mode:$$(grep -c "^abc pdr" $$job)" in \
+	        bmc:0) reach="bounded, depth $$depth";; prove:1) reach="unbounded, abc pdr";; \
+	        prove:0) reach="unbounded, k-induction of length $$depth";; *) reach="";; esac; \
+	    [ -n "$$reach" ] || { echo "formal: $$name has no known mode and engine"; exit 1; }; \
+	    if [ $$code -eq 0 ] && grep -q "DONE (PASS, rc=0)" $$log; then echo "formal: $$name proved, $$reach ($$took s)"; \
 	    elif [ $$code -eq 124 ]; then echo "formal: $$name TIMED OUT after $(FORMAL_TIMEOUT) s (see $$log)"; exit 1; \
 	    else echo "formal: $$name NOT proved, $$(grep -o "DONE ([A-Z]*, rc=[0-9]*)" $$log | tail -1) (see $$log)"; exit 1; fi' \
 	    && echo "formal: passed" || { echo "formal: FAILED"; exit 1; }
@@ -192,12 +208,19 @@ formal:
 mutants:
 	$(PYTHON) dv/mutants/run.py --all -j $(JOBS)
 
-# Equivalence proofs of the mutants listed in dv/mutants/proved.txt
+# Equivalence proofs of the mutants listed in dv/mutants/proved.txt, eqy or sby jobs, each once
 mutant-proofs:
-	@status=0; for job in $$(grep -v '^#' dv/mutants/proved.txt | awk '{print $$2}'); do \
-	    name=$$(basename $$job .eqy); echo "mutant-proofs: $$job"; \
-	    eqy -f -d build/mutant-proofs/$$name $$job > build/mutant-proofs-$$name.log 2>&1 || status=1; \
-	    tail -1 build/mutant-proofs-$$name.log; \
+	@mkdir -p build
+	@status=0; for job in $$(grep -v '^#' dv/mutants/proved.txt | awk '{for (i = 2; i <= NF; i++) print $$i}' | sort -u); do \
+	    name=$$(basename $$job); name=$${name%.*}; log=build/mutant-proofs-$$name.log; \
+	    echo "mutant-proofs: $$job"; \
+	    code=0; case $$job in \
+	        *.eqy) timeout $(FORMAL_TIMEOUT) eqy -f -d build/mutant-proofs/$$name $$job > $$log 2>&1 ;; \
+	        *.sby) timeout $(FORMAL_TIMEOUT) sby -f -d build/mutant-proofs/$$name $$job > $$log 2>&1 ;; \
+	        *) echo "mutant-proofs: $$job is neither an eqy nor an sby job" > $$log; false ;; \
+	    esac || code=$$?; \
+	    if [ $$code -eq 0 ] && grep -q "DONE (PASS, rc=0)" $$log; then tail -1 $$log; \
+	    else echo "mutant-proofs: $$job NOT proved (exit $$code, see $$log)"; status=1; fi; \
 	done; exit $$status
 
 # Full-size synthesis at the slow corner
@@ -210,12 +233,116 @@ synth:
 	@[ -s $(SYN_OUT)/$(SYN_TOP).v ] || { echo "synth: no netlist"; exit 1; }
 	@echo "synth: netlist $(SYN_OUT)/$(SYN_TOP).v, reports in $(SYN_OUT)/$(SYN_TOP).log"
 
-# Layout from the synthesized netlist
-pnr: synth
-	@[ -n "$(PNR_EXE)" ] || { echo "pnr: the router is not on PATH"; exit 1; }
-	@[ -f $(FLOW_HOME)/Makefile ] || { echo "pnr: the layout flow is missing under FLOW_HOME"; exit 1; }
-	@[ -f $(PNR_CONFIG) ] || { echo "pnr: $(PNR_CONFIG) is missing"; exit 1; }
+# Reset and one frame of the synthesized netlist, zero delay, from unknown and random start states
+netlist-sim:
+	@[ -n "$(FLOW_HOME)" ] || { echo "netlist-sim: FLOW_HOME is not set"; exit 1; }
+	@[ -n "$(NETLIST_RVT)" ] || { echo "netlist-sim: no RVT cell model in $(ASAP7_DIR)/verilog/stdcell"; exit 1; }
+	@[ -s $(NETLIST) ] || { echo "netlist-sim: $(NETLIST) is missing, run make synth first"; exit 1; }
+	$(PYTHON) dv/run_netlist.py --netlist $(NETLIST) --cells $(NETLIST_CELLS) --sim $(SIM_RUN) \
+	    --frame "$(NETLIST_FRAME)" --random-seeds $(NETLIST_SEEDS) \
+	    --two-state-seeds $(NETLIST_TWO_STATE_SEEDS) --out $(NETLIST_OUT) --wall $(NETLIST_WALL)
+
+# File list of one unit: the include folder and every source it reaches, in the order of rtl/hem_top.f
+UNIT_DIR ?= build/units
+$(UNIT_DIR)/%.f: rtl/hem_top.f $(wildcard rtl/*.v)
+	@[ -f rtl/$*.v ] || { echo "unit list: rtl/$*.v is missing"; exit 1; }
+	@mkdir -p $(@D)
+	@need=" $* "; todo="$*"; \
+	while [ -n "$$todo" ]; do \
+	    next=""; \
+	    for module in $$todo; do \
+	        for sub in $$(grep -oE '\bhem_[a-z0-9_]+\b' rtl/$$module.v | sort -u); do \
+	            [ -f rtl/$$sub.v ] || continue; \
+	            case "$$need" in *" $$sub "*) ;; *) need="$$need$$sub "; next="$$next $$sub" ;; esac; \
+	        done; \
+	    done; \
+	    todo="$$next"; \
+	done; \
+	{ echo "+incdir+rtl/include"; \
+	  for file in $$(sed -e 's#//.*##' rtl/hem_top.f | grep -E '\.v$$'); do \
+	      case "$$need" in *" $$(basename $$file .v) "*) echo "$$file" ;; esac; \
+	  done; } > $@.new
+	@echo "$(PNR_WORK)/$*.done $(UNIT_DIR)/$*.synth: $$(grep -v '^+' $@.new | tr '\n' ' ') $(wildcard rtl/include/*.vh)" > $(UNIT_DIR)/$*.d
+	@if cmp -s $@.new $@; then rm $@.new; else mv $@.new $@; echo "unit list: $@"; fi
+
+# The lists are written with the file lists, never made on their own
+$(UNIT_DIR)/%.d: ;
+-include $(wildcard $(UNIT_DIR)/*.d)
+
+# Synthesis of one unit
+synth-unit: $(UNIT_DIR)/$(UNIT).f
+	@[ -n "$(UNIT)" ] || { echo "synth-unit: set UNIT=hem_name"; exit 1; }
+	@$(MAKE) --no-print-directory synth SYN_TOP=$(UNIT) SYN_FILES=$(UNIT_DIR)/$(UNIT).f SYN_OUT=$(UNIT_DIR)/$(UNIT)
+
+# Layout unit by unit. The scorer and refiner are far past the size of one
+# layout, so their repeated submodules are laid out in their place (see the
+# README's Layout section).
+SYN_UNITS  := hem_regs hem_frame_ctrl hem_dma hem_ingest hem_dcu hem_store hem_sampler \
+              hem_solver hem_scorer hem_hypctl hem_refiner hem_fusion hem_labeler
+PNR_UNITS  ?= hem_regs hem_frame_ctrl hem_dma hem_ingest hem_dcu hem_store hem_sampler \
+              hem_solver hem_hypctl hem_fusion hem_labeler
+PNR_PARTS  ?= hem_residual hem_refiner_lane hem_refiner_solve
+PNR_LAYOUTS = $(PNR_UNITS) $(PNR_PARTS)
+PNR_TABLE  ?= build/layout.md
+
+# Layout of one unit from its own synthesis
+pnr-unit:
+	@[ -n "$(UNIT)" ] || { echo "pnr-unit: set UNIT=hem_name"; exit 1; }
+	@[ -n "$(PNR_EXE)" ] || { echo "pnr-unit: the router is not on PATH"; exit 1; }
+	@[ -f $(FLOW_HOME)/Makefile ] || { echo "pnr-unit: the layout flow is missing under FLOW_HOME"; exit 1; }
+	@mkdir -p $(PNR_WORK)
+	@rm -f $(PNR_WORK)/$(UNIT).done
+	@echo "pnr-unit: synthesis of $(UNIT), log in $(UNIT_DIR)/$(UNIT)/$(UNIT).log"
+	@$(MAKE) --no-print-directory synth-unit UNIT=$(UNIT) > /dev/null
+	@commit=$$(git rev-parse --short HEAD 2>/dev/null || echo unknown); \
+	git diff --quiet HEAD -- rtl syn 2>/dev/null || commit="$$commit with changes"; \
+	echo "$$commit" > $(PNR_WORK)/$(UNIT).commit
+	@echo "pnr-unit: layout of $(UNIT), log in $(PNR_WORK)/$(UNIT).log"
+	@$(MAKE) --no-print-directory pnr-flow PNR_DESIGN=$(UNIT) PNR_NETLIST=$(CURDIR)/$(UNIT_DIR)/$(UNIT)/$(UNIT).v \
+	    > $(PNR_WORK)/$(UNIT).log 2>&1 || { tail -20 $(PNR_WORK)/$(UNIT).log; echo "pnr-unit: $(UNIT) FAILED"; exit 1; }
+	@touch $(PNR_WORK)/$(UNIT).done
+	@echo "pnr-unit: $(UNIT) done"
+
+pnr-flow:
+	@mkdir -p $(PNR_WORK)
 	$(PNR_RUN)
+
+# Redo a layout or synthesis only when its sources, constraints or synthesis
+# change. A change of the settings in syn/config.mk can be for one unit alone,
+# so it is taken up by make pnr-unit UNIT=name, or by removing build/pnr.
+SYN_SCRIPTS := $(TOOLS_DIR)tools.mk $(wildcard $(TOOLS_DIR)*.tcl)
+$(PNR_WORK)/%.done: $(UNIT_DIR)/%.f $(SYN_SDC) $(SYN_SCRIPTS) syn/layout_report.tcl
+	@$(MAKE) --no-print-directory pnr-unit UNIT=$*
+
+$(UNIT_DIR)/%.synth: $(UNIT_DIR)/%.f $(SYN_SDC) $(SYN_SCRIPTS)
+	@echo "synth-unit: $*, log in $(UNIT_DIR)/$*/$*.log"
+	@$(MAKE) --no-print-directory synth-unit UNIT=$* > /dev/null
+	@touch $@
+
+# Every layout, the synthesis of the units not laid out whole, and the table
+pnr: $(patsubst %,$(PNR_WORK)/%.done,$(PNR_LAYOUTS)) $(patsubst %,$(UNIT_DIR)/%.synth,$(filter-out $(PNR_LAYOUTS),$(SYN_UNITS)))
+	$(PYTHON) syn/layout_table.py --work $(PNR_WORK) --synth $(UNIT_DIR) \
+	    --units $(SYN_UNITS) --layouts $(PNR_LAYOUTS) --out $(PNR_TABLE)
+
+# Equivalence of every routed netlist with its RTL, one at a time
+EQUIV_DIR     ?= build/equiv
+EQUIV_WALL    ?= 1800
+EQUIV_THREADS ?= 2
+equiv:
+	@mkdir -p $(EQUIV_DIR)
+	@status=0; : > $(EQUIV_DIR)/summary.txt; \
+	for unit in $(PNR_LAYOUTS); do \
+	    $(MAKE) --no-print-directory equiv-unit UNIT=$$unit 2>&1 | tee $(EQUIV_DIR)/$$unit.out || status=1; \
+	    verdict=$$(grep -E "^equiv: $$unit: .*, exit [0-9]+" $(EQUIV_DIR)/$$unit.out | tail -1); \
+	    echo "$${verdict:-equiv: $$unit: no verdict}" >> $(EQUIV_DIR)/summary.txt; \
+	done; \
+	echo "equiv: results"; cat $(EQUIV_DIR)/summary.txt; \
+	if [ $$status -eq 0 ]; then echo "equiv: passed"; else echo "equiv: FAILED"; fi; \
+	exit $$status
+
+equiv-unit:
+	@[ -n "$(UNIT)" ] || { echo "equiv-unit: set UNIT=hem_name"; exit 1; }
+	@$(EQUIV_RUN)
 
 clean:
 	rm -rf build

@@ -6,6 +6,7 @@ module hem_frame_ctrl_chk #(
     input logic            clk,
     input logic            rst_n,
     input logic            reg_start,
+    input logic            reg_start_busy,
     input logic            frm_commit,
     input logic            frm_busy,
     input logic            frm_setup_start,
@@ -16,6 +17,7 @@ module hem_frame_ctrl_chk #(
     input logic            frm_err_config,
     input logic [S*28-1:0] frm_wrap_recip,
     input logic            dcu_setup_done,
+    input logic            dma_desc_done,
     input logic            dma_ego_done,
     input logic            dma_wr_idle,
     input logic            lab_done,
@@ -29,6 +31,8 @@ module hem_frame_ctrl_chk #(
   bit desc_seen;
   bit ego_seen;
   bit fus_seen;
+  bit desc_done_seen;
+  bit ego_answered;
 
   // Track the frame
   always @(posedge clk or negedge rst_n) begin
@@ -39,6 +43,8 @@ module hem_frame_ctrl_chk #(
       desc_seen  <= 1'b0;
       ego_seen   <= 1'b0;
       fus_seen   <= 1'b0;
+      desc_done_seen <= 1'b0;
+      ego_answered <= 1'b0;
     end else if (frm_commit) begin
       labs_done  <= 0;
       setup_seen <= 1'b0;
@@ -46,7 +52,11 @@ module hem_frame_ctrl_chk #(
       desc_seen  <= 1'b0;
       ego_seen   <= 1'b0;
       fus_seen   <= 1'b0;
+      desc_done_seen <= 1'b0;
+      ego_answered <= 1'b0;
     end else begin
+      if (dma_desc_done) desc_done_seen <= 1'b1;
+      if (dma_ego_done) ego_answered <= 1'b1;
       if (fus_done) fus_seen <= 1'b1;
       if (lab_done) labs_done <= labs_done + 1;
       if (frm_setup_start) setup_seen <= 1'b1;
@@ -129,7 +139,70 @@ module hem_frame_ctrl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) $fell(frm_busy) |-> $past(frm_done))
   else $error("hem_frame_ctrl_chk: busy fell without frame done in %m");
 
+  // Neighbours: START judged one cycle ahead, hand-overs once per frame and in their phase
+  a_start_judged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        reg_start |-> reg_start_busy == $past(frm_busy) && !$past(reg_start))
+  else $error("hem_frame_ctrl_chk: START busy flag disagrees with its access cycle in %m");
+
+  a_start_busy_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_start_busy |-> reg_start)
+  else $error("hem_frame_ctrl_chk: busy flag without START in %m");
+
+  a_count_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        !$past(frm_commit) |-> $stable(reg_sensor_count) && reg_sensor_count >= 3'd1 && reg_sensor_count <= 3'd6)
+  else $error("hem_frame_ctrl_chk: sensor count %0d changed or out of range in %m", reg_sensor_count);
+
+  a_dcu_once :
+  assert property (@(posedge clk) disable iff (!rst_n) dcu_setup_done |-> setup_seen && !dcu_seen && !frm_commit)
+  else $error("hem_frame_ctrl_chk: DCU setup done outside the setup in %m");
+
+  a_desc_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_desc_done |-> desc_seen && !desc_done_seen && !frm_commit)
+  else $error("hem_frame_ctrl_chk: descriptor done outside the frame or repeated in %m");
+
+  a_fus_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n) fus_done |-> desc_seen && !fus_seen && !frm_commit)
+  else $error("hem_frame_ctrl_chk: fusion done outside the frame or repeated in %m");
+
+  a_lab_done_count :
+  assert property (@(posedge clk) disable iff (!rst_n) lab_done |-> desc_seen && labs_done < int'(reg_sensor_count) && !frm_commit)
+  else $error("hem_frame_ctrl_chk: labeler done outside the frame or past the sensor count in %m");
+
+  a_ego_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_ego_done |-> ego_seen && !ego_answered && !frm_commit)
+  else $error("hem_frame_ctrl_chk: ego write answered twice or before its request in %m");
+
 endmodule
+
+bind hem_frame_ctrl hem_frame_ctrl_inv u_hem_frame_ctrl_inv (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .reg_start       (reg_start),
+    .reg_sensor_count(reg_sensor_count),
+    .dcu_setup_done  (dcu_setup_done),
+    .dma_desc_done   (dma_desc_done),
+    .dma_wr_idle     (dma_wr_idle),
+    .dma_ego_done    (dma_ego_done),
+    .lab_done        (lab_done),
+    .fus_done        (fus_done),
+    .frm_commit      (frm_commit),
+    .frm_busy        (frm_busy),
+    .frm_setup_start (frm_setup_start),
+    .frm_desc_start  (frm_desc_start),
+    .frm_ego_valid   (frm_ego_valid),
+    .frm_done        (frm_done),
+    .frm_state       (frm_state),
+    .frm_dcu_ready   (frm_dcu_ready),
+    .frm_desc_seen   (frm_desc_seen),
+    .frm_fus_seen    (frm_fus_seen),
+    .frm_lab_count   (frm_lab_count),
+    .frm_div_run     (frm_div_run),
+    .frm_div_ready   (frm_div_ready),
+    .frm_div_sensor  (frm_div_sensor),
+    .frm_div_step    (frm_div_step)
+);
 
 bind hem_frame_ctrl hem_frame_ctrl_chk #(
     .S(S)
@@ -137,6 +210,7 @@ bind hem_frame_ctrl hem_frame_ctrl_chk #(
     .clk             (clk),
     .rst_n           (rst_n),
     .reg_start       (reg_start),
+    .reg_start_busy  (reg_start_busy),
     .frm_commit      (frm_commit),
     .frm_busy        (frm_busy),
     .frm_setup_start (frm_setup_start),
@@ -147,6 +221,7 @@ bind hem_frame_ctrl hem_frame_ctrl_chk #(
     .frm_err_config  (frm_err_config),
     .frm_wrap_recip  (frm_wrap_recip),
     .dcu_setup_done  (dcu_setup_done),
+    .dma_desc_done   (dma_desc_done),
     .dma_ego_done    (dma_ego_done),
     .dma_wr_idle     (dma_wr_idle),
     .lab_done        (lab_done),

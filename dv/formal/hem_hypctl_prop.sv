@@ -1,9 +1,7 @@
 // Hypothesis controller proof wrapper
 
 module hem_hypctl_prop #(
-    parameter int BUDGET_MAX  = 6,
-    parameter int RESULT_WAIT = 4,
-    parameter int FINISH_MAX  = 24
+    parameter int BUDGET_MAX = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -156,62 +154,56 @@ module hem_hypctl_prop #(
         .hyp_ref_fallback   (hyp_ref_fallback)
     );
 
-    logic       started = 1'b0;
-    logic       fit_active;
-    logic       eos_taken;
-    logic       hyp_take;
-    logic       batch_take;
-    logic [9:0] hyps_taken;
-    logic [9:0] hyps_batched;
-    logic [2:0] in_flight;
-    logic [3:0] oldest_age;
-    logic [5:0] since_eos;
-    logic [2:0] mask_count;
+    logic started = 1'b0;
 
     // Start in reset
     always_ff @(posedge clk) started <= 1'b1;
     always_comb if (!started) assume (!rst_n);
 
-    assign hyp_take   = slv_hyp_valid && hyp_hyp_ready;
-    assign batch_take = hyp_batch_valid && scr_batch_ready;
-    assign mask_count = 3'(hyp_batch_mask[0]) + 3'(hyp_batch_mask[1]) + 3'(hyp_batch_mask[2]) + 3'(hyp_batch_mask[3]);
+    // Bounds, invariants and the fit as they track it
+    hem_hypctl_inv u_inv (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .reg_budget         (reg_budget),
+        .hyp_fit_start      (hyp_fit_start),
+        .hyp_fit_stop       (hyp_fit_stop),
+        .slv_hyp_valid      (slv_hyp_valid),
+        .slv_hyp_eos        (slv_hyp_eos),
+        .hyp_hyp_ready      (hyp_hyp_ready),
+        .hyp_batch_valid    (hyp_batch_valid),
+        .hyp_batch_mask     (hyp_batch_mask),
+        .scr_batch_ready    (scr_batch_ready),
+        .scr_res_valid      (scr_res_valid),
+        .seq_state          (u_dut.seq_state),
+        .seq_wait           (u_dut.seq_wait),
+        .seq_budget         (u_dut.seq_budget),
+        .que_level          (u_dut.que_level),
+        .que_rd_ptr         (u_dut.que_rd_ptr),
+        .que_wr_ptr         (u_dut.que_wr_ptr),
+        .que_eos_bits       ({u_dut.que_mem[3][62], u_dut.que_mem[2][62], u_dut.que_mem[1][62], u_dut.que_mem[0][62]}),
+        .que_pop            (u_dut.que_pop),
+        .bat_fill           (u_dut.bat_fill),
+        .bat_closed         (u_dut.bat_closed),
+        .bat_eos            (u_dut.bat_eos),
+        .bat_cap            (u_dut.bat_cap),
+        .bat_mask           (u_dut.bat_mask),
+        .bat_dispatched_hyps(u_dut.bat_dispatched_hyps),
+        .bat_dispatched     (u_dut.bat_dispatched),
+        .dec_done           (u_dut.dec_done),
+        .dec_state          (u_dut.dec_state),
+        .dec_slot           (u_dut.dec_slot),
+        .dec_step           (u_dut.dec_step),
+        .dec_stop           (u_dut.dec_stop),
+        .dec_stop_limit     (u_dut.dec_stop_limit),
+        .flt_has_result     (u_dut.flt_has_result),
+        .flt_wr_ptr         (u_dut.flt_wr_ptr),
+        .flt_rd_ptr         (u_dut.flt_rd_ptr),
+        .flt_res_ptr        (u_dut.flt_res_ptr),
+        .end_fit_done       (u_dut.end_fit_done)
+    );
 
-    // Scorer: one result per batch in batch order, within RESULT_WAIT cycles of the oldest batch
-    assign scr_res_valid = (res_free && in_flight != 0) || oldest_age == 4'(RESULT_WAIT);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            in_flight  <= '0;
-            oldest_age <= '0;
-        end else begin
-            in_flight <= in_flight + 3'(batch_take) - 3'(scr_res_valid);
-            if (scr_res_valid || in_flight == 0) oldest_age <= '0;
-            else oldest_age <= oldest_age + 1'b1;
-        end
-    end
-
-    // Track the fit
-    always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            fit_active   <= 1'b0;
-            eos_taken    <= 1'b0;
-            hyps_taken   <= '0;
-            hyps_batched <= '0;
-            since_eos    <= '0;
-        end else if (hyp_fit_start) begin
-            fit_active   <= 1'b1;
-            eos_taken    <= 1'b0;
-            hyps_taken   <= '0;
-            hyps_batched <= '0;
-            since_eos    <= '0;
-        end else begin
-            if (hyp_fit_stop) fit_active <= 1'b0;
-            if (hyp_take && slv_hyp_eos) eos_taken <= 1'b1;
-            if (hyp_take && !slv_hyp_eos) hyps_taken <= hyps_taken + 1'b1;
-            if (batch_take) hyps_batched <= hyps_batched + 10'(mask_count);
-            if (eos_taken && fit_active && since_eos != 6'h3f) since_eos <= since_eos + 1'b1;
-        end
-    end
+    // Scorer: one result per batch in batch order, after any delay
+    assign scr_res_valid = res_free && u_inv.in_flight != 0;
 
     // Register file: legal budget, stable configuration (Legal configuration)
     always_comb begin
@@ -228,8 +220,7 @@ module hem_hypctl_prop #(
 
     // Solver: hypotheses only during a fit, one end-of-supply marker, payload held (Unit hand-overs)
     always_comb begin
-        if (slv_hyp_valid) assume (fit_active && !hyp_fit_start && !eos_taken);
-        if (scr_batch_ready == 1'b0 && in_flight == 0) assume (1'b0);
+        if (slv_hyp_valid) assume (u_inv.fit_active && !hyp_fit_start && !u_inv.eos_taken);
     end
 
     always_ff @(posedge clk) begin
@@ -239,18 +230,6 @@ module hem_hypctl_prop #(
         end
     end
 
-    // The refiner inputs stay free, so the properties below hold whatever the refiner does
-
-    // Scored hypotheses never above BUDGET
-    a_budget_batched : assert property (@(posedge clk) disable iff (!rst_n) hyps_batched <= 10'(reg_budget));
-
-    // At most two batches in flight
-    a_in_flight : assert property (@(posedge clk) disable iff (!rst_n) in_flight <= 3'd2);
-
-    // A fit ends within FINISH_MAX cycles of the end-of-supply marker
-    a_finish : assert property (@(posedge clk) disable iff (!rst_n) since_eos < 6'(FINISH_MAX));
-
-    // Reach the end of a fit after the marker
-    c_finish : cover property (@(posedge clk) disable iff (!rst_n) hyp_fit_stop && eos_taken && hyps_batched != 0);
+    // The refiner inputs stay free, so the properties hold whatever the refiner does
 
 endmodule
