@@ -231,13 +231,13 @@ the prior equal to the true twist) or ``no_prior``, and in ``1deg`` or
      - rear left (3)
      - 3 deg/s
 
-In every frame of these tests every radar is predicted from the other
-radars, so the prior is never used and the
-``prior`` and ``no_prior`` variants differ in the fit only. The prior is
-exercised by the centreline tests (``fus_misalign_front`` and the others with
-two radars), the model self-test and the unit tests. ``fus_mon4_side_share`` turns the left side radar by 1 degree in scenes
-where the twist of the other three radars carries more than the side radar's
-own error into the front radar's prediction.
+In every frame of these tests every radar is predicted from the other radars,
+so the prior is never used and the ``prior`` and ``no_prior`` variants differ
+in the fit only. The prior is exercised by the centreline tests
+(``fus_misalign_front`` and the others with two radars), the model self-test
+and the unit tests. ``fus_mon4_side_share`` turns the left side radar by 1
+degree in scenes where the twist of the other three radars carries more than
+the side radar's own error into the front radar's prediction.
 
 Two radars are turned in ``fus_mon6_two_off`` (front 1 degree, rear right
 -0.7 degree, with prior, straight) and ``fus_mon6_two_off_curve`` (front 1
