@@ -668,10 +668,10 @@ cover statements of every bounded proof module are reached within its depth.
 An unbounded proof (abc pdr) did not close for ``hem_labeler`` in 15 minutes,
 so it stays bounded.
 
-Run two at a time, the eight jobs take about a minute in all. The longest are
-``hem_hypctl`` and ``hem_sampler`` at about 30 s each, and the others take 20 s
-or less, so with more jobs at a time the target takes about as long as its
-longest job.
+Run two at a time on a shared machine, the eight jobs took one to two minutes
+in all. The longest are ``hem_hypctl`` and ``hem_sampler`` at 30 to 60 s each,
+and the others take 40 s or less, so with more jobs at a time the target takes
+about as long as its longest job.
 
 Gaps
 ~~~~
