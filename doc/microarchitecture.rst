@@ -1220,7 +1220,10 @@ Fit side
   ``hyp_fit_stop``. At ``hyp_fit_stop`` the sampler and the solver drop all
   work and send nothing until the next start, and the sampler makes no new
   store request. ``hyp_lab_start`` follows ``hyp_fit_stop`` by at least four
-  cycles.
+  cycles. A fit lasts at least 17 cycles from ``hyp_fit_start`` to
+  ``hyp_fit_stop``. The sampler relies on this, because its output queue tags
+  sets with a single generation bit, and a fit of one cycle between two others
+  would let a set left over from the fit before last pass as current.
 * Sets (``smp_set_*``) and hypotheses (``slv_hyp_*``) are valid-ready
   transfers. The end-of-supply marker is one transfer with ``*_eos`` set and
   no payload.
