@@ -143,7 +143,8 @@ Second review
        open, the prior twist is the prediction, and without a prior the average
        is held. (Filling only the open state from the prior, the first form,
        let the rear sensor of this case see the front sensor's error, which the
-       top-level test showed.)
+       top-level test showed.) The rule was later replaced by the one of the
+       review of the mount-yaw monitor rule below, which keeps this case.
      - ``fus_misalign_front`` and ``fus_misalign_half_deg`` (the front sensor is
        flagged, the rear never), ``fus_monitor_correct`` and
        ``fus_monitor_correct_long`` (correct mounts are never flagged).
