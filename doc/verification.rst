@@ -722,9 +722,9 @@ unless each one passes. How each proof works is described in Mutant proofs.
      - Rows
      - Rows by id
    * - Killed by its test
-     - 31
+     - 32
      - M001 to M010, M013, M015, M017 to M019, M022 to M032, M034 to M036,
-       M039 and M040
+       M039 to M041
    * - Proved equivalent
      - 4
      - M020 and M037 with eqy, M033 and M038 with SymbiYosys miters
@@ -733,7 +733,7 @@ unless each one passes. How each proof works is described in Mutant proofs.
      - M016 and M021, reset values whose bounded miters hold but whose
        unbounded proofs did not close
    * - Total
-     - 37
+     - 38
      - every row of the table, in 19 units, all of them run by
        ``make mutants``
 
@@ -744,6 +744,6 @@ units by models, and two lemma jobs prove what the models take from the
 units: their latencies, the zero product and results that depend only on the
 operands of their own job.
 
-``make mutants`` with ``JOBS=2`` ran the 37 rows in 69 s on the development
+``make mutants`` with ``JOBS=2`` ran the 38 rows in 94 s on the development
 machine, and ``make mutant-proofs`` ran its six jobs one after another in
-3 minutes 12 seconds.
+3 minutes 35 seconds.
