@@ -63,7 +63,7 @@ COVERAGE_MIN ?= 90
 .PHONY: mutant-proofs model-test robustness accuracy help lint lint-unit filelist-check test test-long elab elab-unit coverage formal mutants synth synth-unit netlist-sim pnr pnr-unit pnr-flow equiv equiv-unit clean
 
 help:
-	@echo "CI runs: make lint elab mutants test coverage formal"
+	@echo "CI runs: make lint elab mutants mutant-proofs test coverage formal"
 	@echo "Targets: lint lint-unit UNIT=m test test-long elab elab-unit UNIT=m coverage formal mutants mutant-proofs robustness accuracy synth synth-unit UNIT=m netlist-sim pnr pnr-unit UNIT=m equiv equiv-unit UNIT=m clean filelist-check"
 
 # Compare file lists with the files on disk
