@@ -95,8 +95,9 @@ First review
    * - The multiplier and cycle budgets of the plan were too low.
      - minor (budget)
      - Budgets restated in the plan.
-     - ``top_latency`` measures 127,419 cycles at full size, refiner and
-       fusion included, against the 150,000 of the requirements.
+     - ``top_latency`` measures 135,731 cycles at full size, refiner,
+       fusion and the mount-yaw monitor's pair solves included, against the
+       150,000 of the requirements.
 
 Second review
 -------------
