@@ -77,8 +77,10 @@ model:
   its floor, the information matrix and vector, and the covariance.
 - Twist fusion of vx, vy and yaw rate (plus vz and pitch rate in 3-D) from the
   sensors' information and lever arms, with dropout, fallback to the prior
-  twist, the 15-word covariance and a mount-yaw monitor per radar that compares
-  each radar with the twist of the others.
+  twist, the 15-word covariance and a mount-yaw monitor per radar. The monitor
+  compares each radar with a twist solved without it, without the radar whose
+  removal best explains the others, and without radars already flagged, so a
+  misaligned radar does not leak into the others' read-outs.
 - Labeler at 16 detections per cycle against the refined velocity, with
   unfolding index and ground-relative radial velocity.
 
@@ -96,65 +98,84 @@ CI runs the command below, through `.ci/run`, which also installs the packages
 the tests use.
 
 ```
-make lint elab mutants test coverage formal
+make lint elab mutants mutant-proofs test coverage formal
 ```
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build, waivers in `rtl/lint/` |
 | `make test` | reference-model self-tests, then every unit and top-level test of the ci group |
-| `make elab` | synthesis lint of `hem_top`: no latch, loop, undriven or multiply driven net |
+| `make elab` | synthesis lint of `hem_top`: no latch, loop, undriven or multiply driven net, and no read whose index can pass the end of its vector |
 | `make mutants` | planted faults (deliberate test bugs, applied to copies) against their tests |
+| `make mutant-proofs` | equivalence proofs of the planted faults that no test can catch |
 | `make coverage` | ci group in Verilator: line and branch figures and the verification plan's cover points |
 | `make formal` | SymbiYosys proofs of `dv/formal/` |
 | `make test-long` | long tests (random scenes, frame sequences, exhaustive DCU sweep) |
-| `make robustness`, `make accuracy` | 500 generated scenes each through the RTL against the requirement figures (outside CI) |
-| `make synth`, `make pnr` | synthesis and layout at ASAP7 (outside CI) |
+| `make robustness`, `make accuracy` | generated scenes through the RTL against the requirement figures (outside CI) |
+| `make synth` | synthesis of the whole block at the ASAP7 slow corner (outside CI) |
+| `make netlist-sim` | the netlist of `make synth` from unknown and random start states through reset, and one frame against the model (outside CI) |
+| `make pnr`, `make equiv` | layout of every unit, its report table, and equivalence of every routed netlist with its RTL (outside CI) |
 
 Tests are listed in `dv/tests/lists/`. `SIM=verilator make test` runs the same
 tests in Verilator. The tools behind each step, their versions and how to swap
 one are in [tools/README.rst](tools/README.rst).
 
-In a fresh clone with an empty HOME, `.ci/run` passed in 23 minutes on six
-cores and in 33 minutes on two cores (both pinned with `taskset`, run at the
-same time on one 8-core machine; the two-core run was of the commit before the
-last, which removed an unused port). Coverage takes about 14 minutes of the
-six-core run and the proofs about 6.
+In a fresh clone with an empty HOME, `.ci/run` passed in 17 minutes on eight
+cores, while a run of `make test-long` shared the machine for its first part.
+An earlier version of the flow, with fewer tests and planted faults, passed in
+33 minutes on two cores (pinned with `taskset`), well inside the two hours a
+CI run may take.
+
+## Release 1.0
+
+This is release 1.0 of Hronov-EME. Every feature of the requirements is built
+and runs at the top level, the layout of every unit meets its criteria, every
+routed netlist is proved equal to its RTL, and the synthesized netlist leaves
+reset cleanly and runs a frame against the model. One target is missed: the
+worst fused vz error of `make accuracy` (see the known issues). The known
+issues hold no data corruption and no hang. Every figure below was measured by
+the make target named beside it, on the release RTL.
 
 ## Measured results
 
-Every figure below was measured in this repository by the make target named
-beside it. Targets are the figures of the requirements.
+Targets are the figures of the requirements.
 
 | measure | target | measured | make target |
 |---|---|---|---|
-| Frame latency, 6 sensors x 4,096 detections, 3-D, budget 256, read latency 64, first descriptor read to interrupt | 150,000 cycles | 127,419 cycles | `make test` (`top_latency`) |
-| Top-level frames bit-identical with the reference model | all | 141 top-level and 73 unit tests of the ci group in the simulator and in Verilator, and the 42 tests of the long group in the simulator | `make test`, `make test-long` |
+| Frame latency, 6 sensors x 4,096 detections, 3-D, budget 256, read latency 64, first descriptor read to interrupt | 150,000 cycles | 135,731 cycles | `make test` (`top_latency`) |
+| Top-level frames bit-identical with the reference model | all | 165 top-level and 75 unit tests of the ci group in the simulator and in Verilator, and the 37 top-level and 5 unit tests of the long group in the simulator | `make test`, `make test-long` |
 | Seed determinism under three bus timings | bit-identical | bit-identical | `make test` (`top_determinism`) |
 | Ego speed error of 0.05 m/s or less, 500 scenes, 0.05 m/s noise, 40% movers | 99% of scenes | 100% (RTL, p99 error 0.0084 m/s), RTL identical to the model in all 500 | `make robustness` |
 | Labels correct within 1 sigma or beyond 4 sigma of the stationary curve, same scenes | 98% | 100% of 373,940 (RTL) | `make robustness` |
-| Refined sensor velocity against float64 least squares over the same inliers and weights, 500 scenes, 60 degrees of azimuth span or more (worst / 99th percentile) | 2 mm/s | vx 0.33 / 0.29, vy 0.35 / 0.29, vz 0.93 / 0.85 mm/s (RTL) | `make accuracy` |
-| Fused twist against a float64 joint solve, same scenes (worst / 99th percentile) | 2 mm/s, 0.01 deg/s | vx 0.50 / 0.49, vy 0.57 / 0.49, vz 1.29 / 1.14 mm/s, yaw rate 0.005 / 0.002 deg/s (RTL) | `make accuracy` |
+| Refined sensor velocity against float64 least squares over the same inliers and weights, 500 scenes plus 500 in 3-D mode, 60 degrees of azimuth span or more (worst / 99th percentile, fits) | 2 mm/s | vx 0.35 / 0.29, vy 0.35 / 0.29 (5,642 fits), vz 1.02 / 0.69 mm/s (2,915 fits) (RTL) | `make accuracy` |
+| Fused twist against a float64 joint solve, same scenes (worst / 99th percentile, fits) | 2 mm/s, 0.01 deg/s | vx 0.63 / 0.52, vy 0.57 / 0.50 mm/s (999 fits), vz 4.32 / 1.44 mm/s (523 fits, missed in 2), yaw rate 0.006 / 0.002 deg/s (977 fits) (RTL) | `make accuracy` |
 | Vehicle-frame cosines against float64 trigonometry | 4 LSB (test bound) | 1.34 LSB of Q1.17 worst case | `make test-long` (`dcu_exhaustive_seed3`) |
-| Clock at the ASAP7 slow corner | 360 MHz (2,780 ps), about 10% worst slack before repair | met by 77 ps on the synthesis layout estimate; worst slack -145 ps before repair, total negative slack -20.2 ns | `make synth` |
-| Cells and area | | 1,191,441 cells (182,618 registers), 223,350 µm² | `make synth` |
-| Planted faults | 30, at most 2 waived | 37 rows; the 31 rows of the units in CI: 27 killed, 2 proved equivalent (M020, M037), 2 waived (M016, M021); the refiner and LDL engine rows, run by id: 4 killed, M033 and M038 not killed | `make mutants`, `make mutant-proofs` |
-| Line and branch coverage of the ci group | 90% | 98.3% of lines, 98.9% of branches, 65 of 65 cover points | `make coverage` |
-| Formal proofs | | 7 jobs proved (FIFO and store unbounded; DMA read and write, sampler, labeler and controller bounded, depths in the verification plan) | `make formal` |
+| Clock at the ASAP7 slow corner | 360 MHz (2,780 ps), no negative slack | +348.7 ps worst slack before repair, total negative slack 0 | `make synth` |
+| Cells and area | | 1,222,009 cells (183,671 registers), 227,602 µm² | `make synth` |
+| Layout of every unit at WC and BC, 2,780 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all 14 layouts (table below) | `make pnr` |
+| Routed netlists equal to their RTL | all | 14 of 14 proved | `make equiv` |
+| Synthesized netlist from unknown and random start states | every control output known after reset, one frame matching the model | 6 of 6 runs passed | `make netlist-sim` |
+| Planted faults | 30, at most 2 waived | 38 rows in 19 units, all run: 32 killed, 4 proved equivalent (M020, M037, M033, M038), 2 waived (M016, M021) | `make mutants`, `make mutant-proofs` |
+| Line and branch coverage of the ci group | 90% | 98.4% of lines, 99.0% of branches, 65 of 65 cover points | `make coverage` |
+| Formal proofs | | 8 jobs proved: FIFO, store, DMA write, hypothesis controller and frame controller unbounded; DMA read, labeler and sampler bounded (depths 30, 24 and 26) | `make formal` |
 
-The five worst path groups of `make synth` before repair, at the slow corner:
+The synthesis builds the netlist for 80% of the period (`SYNTH_AIM` in
+`tools/tools.mk`) and reports every slack against the SDC's 2,780 ps, because
+at the full period the synthesis trades all the slack of its own layout
+estimate for area. The five worst path groups of `make synth` before repair,
+at the slow corner:
 
 | path group | worst slack |
 |---|---|
-| scorer residual lane, direction times hypothesis velocity (stage 1) | -145 ps |
-| refiner lane, low part of the right-hand term times the weight | -144 ps |
-| fusion monitor average, shift by `ALPHA_SHIFT` | -117 ps |
-| solver front residual lane (stage 1) | -108 ps |
-| labeler residual lane (stage 1) | -104 ps |
+| scorer residual lane, direction times hypothesis velocity (stage 1) | +348.7 ps |
+| scorer residual lane, wrap estimate (stage 5) | +384.4 ps |
+| refiner lane, right-hand term times the weight | +386.8 ps |
+| refiner solve, float multiplier (first stage) | +388.8 ps |
+| refiner lane, high part of the residual square | +393.5 ps |
 
 ### Layout
 
-The block is laid out unit by unit, because at 1.19 million cells it is far
+The block is laid out unit by unit, because at 1.22 million cells it is far
 larger than one layout run. `make pnr` synthesizes each unit on its own from a
 file list that it writes under `build/units/`, then places and routes it with
 the stock flow at ASAP7 (the router and its version are in
@@ -251,38 +272,58 @@ left free, and the store's 34 memories compared at their pins.
 
 ## Known issues
 
-- Timing: the aim of about 10% of the period as worst slack before repair is
-  missed. After two rounds of fixes (18x18 splitting of the residual, weight
-  and Cramer products, then one operand register per multiplier on the worst
-  paths) the worst slack before repair is -145 ps and the clock is met by
-  77 ps only on the synthesis layout estimate (`make synth`). No full-size
-  layout has been run (`make pnr`), and no netlist has been simulated or proved
-  equal to the RTL.
-- The mount-yaw monitor compares each radar with the twist of the others, so a
-  misaligned radar also shifts the others' predictions. With four radars (one
-  front radar 1 degree off, a rear radar and two side radars) the rear radar's
-  average reaches about 70% of the front's and would be flagged at a
-  threshold just below the front's error. Two radars with a valid prior are
-  separated fully, because the prior twist stands in for the open direction.
+- Fused vz misses the fixed-point target in 2 of the 523 fused 3-D twists of
+  `make accuracy`: worst 4.32 mm/s against 2 mm/s, 99th percentile 1.44 mm/s.
+  Both frames have three sensors fitted in 3-D whose elevation spread leaves vz
+  and pitch rate barely observable (the block's own covariance gives vz a
+  standard deviation of 0.43 to 0.52 m/s), so the rounding of the inputs is
+  magnified in that direction. The RTL matches the model bit for bit in these
+  frames, so the miss lies in the specified arithmetic.
+- With two misaligned radars, the second one stays in the correct radars'
+  predictions until its own read-out exceeds `MONITOR_THR`. In
+  `fus_mon6_two_off` the correct rear radars read up to about half of the
+  second radar's error before that frame, so a `MONITOR_THR` below that share
+  would flag a correct radar. Where the prior stands in for the prediction, it
+  assumes no lateral velocity at the vehicle origin.
+- In the four- and six-radar monitor tests every radar is predicted from the
+  other radars, so their `prior` and `no_prior` variants differ only in the
+  fit. The prior fallback of the monitor runs in the two-radar tests, the
+  fusion unit tests and the model self-test.
 - A refinement whose inliers lie within about 2 degrees of one azimuth near the
   x axis can pass the vy pivot on rounding noise and give a large, finite vy
   correction. The sensor carries `DEGENERATE` for its azimuth span and its
   covariance shows the weak direction.
-- The accuracy figures of vz rest on the 3-D scenes of the 500 (86 refined
-  sensors, 23 fused twists), and fused vz keeps the smallest margin (1.29 of
-  2 mm/s).
-- The formal proofs of the DMA, sampler, labeler and controller are bounded.
-  The DMA write proof (depth 18) does not reach a full 16-beat burst, so WLAST
-  on a full burst is checked only in simulation.
+- No proof covers record order or completeness on the read side (DMA read to
+  ingest, DCU and store). Simulation and the model comparison check it.
+  Ordering and one label per detection are proved to 24 cycles and sampler
+  distinctness to 26 cycles only. The progress proofs bound the hypothesis
+  controller's and frame controller's own cycles, not the time of their
+  neighbours, so a hang in another unit is caught by the testbench watchdog
+  only.
+- The sampler tags its queued sets with one generation bit and relies on every
+  fit lasting at least 17 cycles, which the controller proof shows. The rule
+  is asserted at the controller, not in the sampler checker.
 - Two planted faults (M016, M021) are waived. Both change the reset value of
-  a register that is rewritten before use; their bounded proofs hold, the
-  unbounded ones did not close.
-- The planted faults M033 (a default operand of the refiner's adder when no
-  add is issued) and M038 (one more LDL register cleared at start) survive.
-  Both are argued equivalent (the operand is multiplied by an exact zero, and
-  the cleared register is always written before it is read) but neither is
-  proved, and both waivers are taken, so the refiner's and the LDL engine's
-  rows are not yet part of `make mutants`.
+  a register that is rewritten before use. Their bounded proofs hold, and the
+  unbounded ones did not close. M033 and M038 are proved equivalent by
+  SymbiYosys miters (k-induction), not by eqy, because their mutated
+  registers do differ from the product's and only invariants over a whole run
+  show that the difference never reaches an output, which eqy's matching of
+  register pairs cannot express. The miters name internal signals of the
+  refiner solve and the LDL engine, so a redesign of either fails them until
+  they are updated.
+- The mutant runner follows a moved line by its text. The old text of M015,
+  M028, M029 and M031 now stands on two or three lines of its file, and the
+  runner takes the nearest, so such a row could move to another statement
+  after a large edit.
+- `make netlist-sim` runs at zero delay without SDF and runs one short frame.
+  RAM words stay unknown in the random-cell runs, and test flows that aim an
+  access at an internal pulse cannot run on a netlist.
+- The rest of the scorer (about 69,000 cells) and of the refiner (about
+  23,000 cells) outside their laid-out lanes and solve is not laid out, and
+  there is no layout of the whole block. Each unit is laid out alone with the
+  block SDC's port budgets of 30% of the period, so the paths between units
+  are not timed as they run in `hem_top`.
 - The scenes of `top_supply_empty_batch` and `top_ref_low_consensus` reach
   their cover points with seeds chosen for the present model. A change of the
   scene generator or the arithmetic can move them off the points, which only
