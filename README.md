@@ -121,10 +121,8 @@ tests in Verilator. The tools behind each step, their versions and how to swap
 one are in [tools/README.rst](tools/README.rst).
 
 In a fresh clone with an empty HOME, `.ci/run` passed in 17 minutes on eight
-cores, while a run of `make test-long` shared the machine for its first part.
-An earlier version of the flow, with fewer tests and planted faults, passed in
-33 minutes on two cores (pinned with `taskset`), well inside the two hours a
-CI run may take.
+cores, while a run of `make test-long` shared the machine for its first part,
+and in 36 minutes on two cores (pinned with `taskset`).
 
 ## Release 1.0
 
