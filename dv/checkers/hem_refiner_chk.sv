@@ -137,7 +137,7 @@ module hem_refiner_solve_chk (
     input logic [3:0] sol_state
 );
 
-    localparam logic [3:0] SOL_IDLE = 4'd0;
+    `include "hem_refiner_solve_states.vh"
 
     // Keep the estimate and the mode while a solve runs. The equivalence
     // proof of the planted fault M033 takes both as given.
