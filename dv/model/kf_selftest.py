@@ -1,0 +1,363 @@
+#!/usr/bin/env python3
+# Twist filter model self-checks
+
+import random
+import sys
+import time
+import zlib
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+from model import drive, kf  # noqa: E402
+
+RESULTS = {"passed": 0, "failed": 0}
+
+
+def check(name, condition, detail=""):
+    if condition:
+        RESULTS["passed"] += 1
+        print(f"PASS {name} {detail}".rstrip(), flush=True)
+    else:
+        RESULTS["failed"] += 1
+        print(f"FAIL {name} {detail}".rstrip(), flush=True)
+
+
+class TraceEngine:
+    """Engine that logs its steps, for the sequencer's time rules."""
+
+    def cur_step(self, state, span, fields, settings):
+        return state + (("c", span, fields[0]),)
+
+    def anc_step(self, anchor, span, fields, settings):
+        return anchor + (("a", span, fields[0]),)
+
+    def extrap(self, anchor, span, fields, settings):
+        return anchor + (("x", span, fields[0]),)
+
+    def init(self, meas, settings, fields):
+        return (("i", meas["twist_words"][0]),)
+
+    def update(self, anchor, meas, settings, fields):
+        accepted = not meas["status"] & 0x80000000
+        return anchor + (("u", meas["twist_words"][0]),), accepted, 0, False
+
+    def current_of(self, anchor):
+        return anchor
+
+    def record_words(self, anchor, fields, nis, settings):
+        spans = sum(step[1] for step in anchor if step[0] in "ax")
+        steps = sum(1 for step in anchor if step[0] == "a")
+        words = [zlib.crc32(repr(anchor).encode()), spans & 0xFFFFFFFF, steps, fields[0] & 0xFFFF]
+        return words + [0] * 10
+
+    def out_beat(self, state, t, fields, updates, settings):
+        return t | (zlib.crc32(repr(state).encode()) << 32) | ((updates & 63) << 122)
+
+
+# Hand-made event lists
+
+PERIOD = 1000
+
+
+def beat(t, fx=0):
+    return drive.pack_imu(t & 0xFFFFFFFF, [fx / 1024.0, 0.0, 9.81], [0.0, 0.0, 0.0])
+
+
+def meas(tag=0, reject=False, valid=True, held=0x14, failed=0):
+    return {"info": [0] * 15, "infovec": [0] * 5, "held": held, "failed": failed,
+            "twist_words": [tag] + [0] * 4, "cov_words": [0] * 15,
+            "status": (0x80000000 if reject else 0) | (1 if valid else 0)}
+
+
+def frame(events, frame_time, tag=0, settings=None, **kwargs):
+    regs = kf.default_settings(frame_time=frame_time & 0xFFFFFFFF, rec_addr=0x1000 + 64 * tag)
+    regs.update(settings or {})
+    events.append(kf.start_event(regs))
+    events.append(kf.fus_done_event(meas(tag, **kwargs)))
+    events.append(kf.ego_done_event())
+
+
+def samples(events, first, last, fx=0):
+    for t in range(first, last + 1, PERIOD):
+        events.append(kf.imu_event(beat(t, fx)))
+
+
+def trace_run(events):
+    return kf.run(events, TraceEngine())
+
+
+# ---------------------------------------------------------------------------
+# Time rules
+
+
+def test_time_rules():
+    # Origin, partial step at the frame time, re-propagation
+    events = []
+    frame(events, 0, tag=1, settings={"en": 1})
+    samples(events, 10000, 20000)
+    frame(events, 15500, tag=2)
+    samples(events, 21000, 25000)
+    result = trace_run(events)
+    counters = result.counters
+    check("origin_not_stored", counters[kf.SAMPLES] == 15, f"samples {counters[kf.SAMPLES]}")
+    first, second = result.records
+    check("first_record_uninit", first[1][1] & kf.UNINIT and not first[1][1] & kf.APPLIED,
+          f"flags {first[1][1]:#x}")
+    check("init_at_frame_time", second[1][1] & (kf.INIT | kf.APPLIED) == kf.INIT | kf.APPLIED,
+          f"flags {second[1][1]:#x}")
+
+    # Anchor stepped 15500 -> 22300 in eight steps, the first and last partial
+    events = []
+    frame(events, 0, tag=1)
+    samples(events, 10000, 20000)
+    frame(events, 15500, tag=2)
+    samples(events, 21000, 25000)
+    frame(events, 22300, tag=3)
+    samples(events, 26000, 27000)
+    result = trace_run(events)
+    words = result.records[2][1]
+    check("anchor_steps_to_frame_time", words[3] == 22300 - 15500 and words[4] == 8,
+          f"span {words[3]} steps {words[4]}")
+    check("frame_time_sample", words[5] == 0, "interval sample used")
+    check("updates_counted", result.counters[kf.UPDATES] == 2 and result.records[2][1][1] >> 16 == 2)
+
+    # Backward and repeated samples are dropped
+    events = []
+    frame(events, 0, tag=1)
+    for t in (1000, 2000, 2000, 1500, 3000, 2999, 4000):
+        events.append(kf.imu_event(beat(t)))
+    result = trace_run(events)
+    check("drop_backward_repeated", result.counters[kf.DROP_SAMPLE] == 3 and result.counters[kf.SAMPLES] == 3,
+          f"dropped {result.counters[kf.DROP_SAMPLE]} accepted {result.counters[kf.SAMPLES]}")
+
+    # Gap of either sign resets the time base
+    events = []
+    frame(events, 0, tag=1)
+    samples(events, 1000, 5000)
+    events.append(kf.imu_event(beat(5000 + 100001)))
+    events.append(kf.imu_event(beat(5000 + 100001 + 1000)))
+    events.append(kf.imu_event(beat(100)))
+    result = trace_run(events)
+    check("time_base_reset_both_signs", result.counters[kf.TB_RESET] == 2, f"resets {result.counters[kf.TB_RESET]}")
+    events = []
+    frame(events, 0, tag=1)
+    samples(events, 1000, 5000)
+    events.append(kf.imu_event(beat(5000 + 100000)))
+    result = trace_run(events)
+    check("gap_limit_inclusive", result.counters[kf.TB_RESET] == 0 and result.counters[kf.SAMPLES] == 5)
+
+    # Wrap of the timestamp
+    events = []
+    frame(events, 0, tag=1)
+    base = (1 << 32) - 5500
+    samples(events, base, base + 12000)
+    frame(events, (base + 3000) & 0xFFFFFFFF, tag=2)
+    frame(events, (base + 8200) & 0xFFFFFFFF, tag=3)
+    samples(events, base + 13000, base + 14000)
+    result = trace_run(events)
+    flags = [words[1] & 0xFF for _, words in result.records]
+    check("wrap", result.counters[kf.DROP_SAMPLE] == 0 and result.counters[kf.LATE] == 0
+          and flags[2] & kf.APPLIED and result.records[2][1][3] == 5200, f"flags {flags}")
+
+
+def test_measurement_rules():
+    # Repeated frame time is late (a frame re-run)
+    events = []
+    frame(events, 0, tag=1)
+    samples(events, 1000, 9000)
+    frame(events, 5500, tag=2)
+    frame(events, 5500, tag=3)
+    samples(events, 10000, 12000)
+    result = trace_run(events)
+    third = result.records[2][1]
+    check("repeated_frame_time_late", third[1] & kf.LATE_FLAG and not any(third[2:]) and result.counters[kf.LATE] == 1,
+          f"flags {third[1]:#x}")
+    check("late_interrupt", sum(1 for _, name in result.irq if name == "FILTER_ERR") == 1)
+
+    # Frame time at or before the anchor is late
+    events = []
+    frame(events, 0, tag=1)
+    samples(events, 1000, 9000)
+    frame(events, 5500, tag=2)
+    frame(events, 4000, tag=3)
+    result = trace_run(events)
+    check("before_anchor_late", result.records[2][1][1] & kf.LATE_FLAG)
+
+    # Third measurement while two wait is dropped
+    events = []
+    frame(events, 0, tag=1)
+    samples(events, 1000, 3000)
+    frame(events, 5500, tag=2)
+    frame(events, 6500, tag=3)
+    frame(events, 7500, tag=4)
+    samples(events, 4000, 9000)
+    result = trace_run(events)
+    check("queue_full_drop", result.counters[kf.MEAS_DROP] == 1 and len(result.records) == 3
+          and result.records[2][1][0] == 6500, f"drops {result.counters[kf.MEAS_DROP]} records {len(result.records)}")
+
+    # Rejections in a row make the filter uninitialized, the next one re-initializes
+    events = []
+    frame(events, 0, tag=1)
+    samples(events, 1000, 2000)
+    time_now = 2000
+    for tag in range(2, 8):
+        frame(events, time_now + 500, tag=tag, reject=tag in (3, 4, 5))
+        samples(events, time_now + 1000, time_now + 3000)
+        time_now += 3000
+    result = trace_run(events, )
+    flags = [words[1] & 0xFF for _, words in result.records]
+    expected = [kf.UNINIT, kf.INIT | kf.APPLIED, kf.REJECTED, kf.REJECTED, kf.REJECTED | kf.UNINIT,
+                kf.INIT | kf.APPLIED | kf.REINIT, kf.APPLIED]
+    check("reject_max_reinit", flags == expected, f"flags {[hex(f) for f in flags]}")
+
+    # Not initialized by a frame without vx and vy
+    events = []
+    frame(events, 0, tag=1)
+    samples(events, 1000, 3000)
+    frame(events, 2500, tag=2, failed=0x2)
+    samples(events, 4000, 6000)
+    frame(events, 5500, tag=3, valid=False, failed=0x1F)
+    result = trace_run(events)
+    flags = [words[1] & 0xFF for _, words in result.records]
+    check("no_init_without_vx_vy", flags == [kf.UNINIT] * 3, f"flags {[hex(f) for f in flags]}")
+
+
+def test_limits():
+    # Held anchor with a full ring holds the stream off
+    events = []
+    frame(events, 0, tag=1)
+    samples(events, 1000, 3000)
+    frame(events, 2500, tag=2)
+    samples(events, 4000, 10000)
+    regs = kf.default_settings(frame_time=10500, rec_addr=0x2000)
+    events.append(kf.start_event(regs))
+    samples(events, 11000, 11000 + 600 * PERIOD)
+    held = kf.Filter(TraceEngine())
+    for index, event in enumerate(events):
+        held.event_index = index
+        getattr(held, "_on_" + event["kind"])(event)
+    check("ring_full_holds_stream", len(held.ring) == kf.RING and len(held.pending) == 89
+          and held.status() >> 16 == kf.RING and held.status() & 2, f"ring {len(held.ring)} waiting {len(held.pending)}")
+    events.append(kf.fus_done_event(meas(3)))
+    events.append(kf.ego_done_event())
+    result = trace_run(events)
+    check("ring_full_released", result.counters[kf.SAMPLES] == 610 and result.counters[kf.RING_ADV] == 89
+          and len(result.records) == 3, f"samples {result.counters[kf.SAMPLES]}")
+
+    # Ring advance without a queued measurement
+    events = []
+    frame(events, 0, tag=1)
+    samples(events, 1000, 3000)
+    frame(events, 2500, tag=2)
+    samples(events, 4000, 4000 + 520 * PERIOD)
+    result = trace_run(events)
+    check("ring_advance", result.counters[kf.RING_ADV] == 520 + 1 - (kf.RING - 1) and result.status >> 16 == kf.RING,
+          f"advances {result.counters[kf.RING_ADV]}")
+
+
+def test_disable_timeout():
+    # Disable with a measurement pending flushes it
+    events = []
+    frame(events, 0, tag=1)
+    samples(events, 1000, 3000)
+    frame(events, 5500, tag=2)
+    events.append(kf.start_event(kf.default_settings(en=0)))
+    samples(events, 4000, 9000)
+    result = trace_run(events)
+    check("disable_flushes", result.counters[kf.FLUSH] == 1 and len(result.records) == 1
+          and result.counters[kf.SAMPLES] == 2, f"flush {result.counters[kf.FLUSH]} records {len(result.records)}")
+
+    # Timeout extrapolates from the newest sample, capped at the gap limit
+    events = []
+    frame(events, 0, tag=1)
+    samples(events, 1000, 3000)
+    frame(events, 2500, tag=2)
+    samples(events, 4000, 5000, fx=7)
+    frame(events, 5000 + 90000, tag=3, settings={"gap": 50000})
+    events.append(kf.timeout_event())
+    samples(events, 6000, 96000)
+    result = trace_run(events)
+    words = result.records[2][1]
+    check("timeout_extrapolates", words[1] & kf.TIMEOUT and words[3] == 2500 + 50000 and words[5] == 7
+          and result.counters[kf.TIMEOUTS] == 1, f"flags {words[1]:#x} span {words[3]}")
+    check("after_timeout_drop", result.counters[kf.DROP_SAMPLE] == 50 and result.counters[kf.TB_RESET] == 1,
+          f"dropped {result.counters[kf.DROP_SAMPLE]} resets {result.counters[kf.TB_RESET]}")
+
+    # Write error on a record
+    events = []
+    frame(events, 0, tag=1)
+    samples(events, 1000, 3000)
+    frame(events, 2500, tag=2)
+    samples(events, 4000, 5000)
+    events.insert(4, kf.bresp_event(True))
+    result = trace_run(events)
+    names = [name for _, name in result.irq]
+    check("write_error", result.counters[kf.WR_ERR] == 1 and names.count("FILTER_DONE") == 2
+          and names.count("FILTER_ERR") == 1 and result.status & 0x10 == 0, f"irq {names}")
+
+
+# ---------------------------------------------------------------------------
+# Interleaving
+
+
+def shuffled(events, rng, spread):
+    """Events with every IMU beat after the second START delayed by up to spread frame events.
+
+    The beats before it stay in place, so that the same samples follow the
+    enabling START and one of them comes before the next START.
+    """
+    imu = [event for event in events if event["kind"] == "imu"]
+    other = [event for event in events if event["kind"] != "imu"]
+    keys = []
+    position = 0
+    frame_rank = 0
+    latest = 0.0
+    starts = 0
+    for event in events:
+        starts += event["kind"] == "start"
+        if event["kind"] == "imu":
+            delay = rng.uniform(0.0, spread) if starts >= 2 else 0.0
+            latest = max(latest, frame_rank + delay)
+            keys.append((latest, 1, position))
+        else:
+            frame_rank += 1
+            keys.append((frame_rank, 0, position))
+        position += 1
+    order = sorted(range(len(events)), key=lambda i: keys[i])
+    out = [events[i] for i in order]
+    assert [e for e in out if e["kind"] == "imu"] == imu and [e for e in out if e["kind"] != "imu"] == other
+    return out
+
+
+def test_interleaving(engine_factory, name, duration=1.0, seeds=(11,), spreads=(0.0, 1.5, 4.0)):
+    for seed in seeds:
+        scene = drive.generate(seed=seed, duration=duration)
+        events = scene.events(kf.default_settings())
+        reference = kf.run(events, engine_factory())
+        rng = random.Random(seed)
+        same = True
+        for spread in spreads:
+            result = kf.run(shuffled(events, rng, spread), engine_factory())
+            same &= result.records == reference.records and result.counters[:kf.OUT_DROP] == \
+                reference.counters[:kf.OUT_DROP]
+            bad = [i for i, (t, fields, out) in enumerate(result.samples)
+                   if out is not None and not kf.beat_matches(result, i, out)]
+            same &= not bad
+        check(f"interleaving_{name}_seed{seed}", same and len(reference.records) > 5,
+              f"{len(reference.records)} records, {len(reference.samples)} samples")
+
+
+def main():
+    began = time.time()
+    test_time_rules()
+    test_measurement_rules()
+    test_limits()
+    test_disable_timeout()
+    test_interleaving(TraceEngine, "trace")
+    print(f"kf_selftest: {RESULTS['passed']} passed, {RESULTS['failed']} failed in {time.time() - began:.1f} s")
+    return 1 if RESULTS["failed"] else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
