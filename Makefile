@@ -121,6 +121,7 @@ model-test:
 	$(PYTHON) dv/model/fusion_selftest.py
 	$(PYTHON) dv/model/monitor_float.py
 	$(PYTHON) dv/model/monitor_sweep.py
+	$(PYTHON) dv/model/kf_selftest.py
 
 # Ego-speed and label figures of the RTL and the model over generated scenes, 50 frames per simulation
 robustness:

@@ -444,11 +444,12 @@ class Drive:
         self._make_imu()
         self._make_frames()
 
-    # time base: tick count of a time, following the restarts
-    def ticks(self, t):
+    # time base: tick count of a time in the base in force at another time
+    def ticks(self, t, base_at=None):
+        base_at = t if base_at is None else base_at
         base_time, base_tick = 0.0, self.options.first_tick
         for when, first in sorted(self.options.restarts):
-            if t >= when:
+            if base_at >= when:
                 base_time, base_tick = when, first
         return (base_tick + round((t - base_time) / self.options.tick)) % WRAP
 
@@ -521,7 +522,7 @@ class Drive:
                 break
             last_start = start
             kind = "normal"
-            frame_time = self.ticks(t)
+            frame_time = self.ticks(t, start)
             truth_time = t
             if number in opt.failed_frames or outage == "failed":
                 kind = "failed"
@@ -538,7 +539,7 @@ class Drive:
                 if number in opt.late_frames and frames:
                     kind = "late"
                     truth_time = frames[-1]["time"] - 0.005
-                    frame_time = self.ticks(truth_time)
+                    frame_time = self.ticks(truth_time, start)
                 twist = self.truth.twist(truth_time)
                 meas = measure(self.fields, twist, usable, opt.radar_sigma, rng)
             frames.append({

@@ -1,15 +1,17 @@
 #!/usr/bin/env python3
 # Twist filter model self-checks
 
+import math
 import random
 import sys
 import time
 import zlib
+from fractions import Fraction
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from model import drive, kf  # noqa: E402
+from model import drive, emf, kf, kf_float  # noqa: E402
 
 RESULTS = {"passed": 0, "failed": 0}
 
@@ -330,10 +332,10 @@ def shuffled(events, rng, spread):
     return out
 
 
-def test_interleaving(engine_factory, name, duration=1.0, seeds=(11,), spreads=(0.0, 1.5, 4.0)):
+def test_interleaving(engine_factory, name, duration=1.0, seeds=(11,), spreads=(0.0, 1.5, 4.0), frame_changes=None):
     for seed in seeds:
         scene = drive.generate(seed=seed, duration=duration)
-        events = scene.events(kf.default_settings())
+        events = scene.events(kf.default_settings(), frame_changes)
         reference = kf.run(events, engine_factory())
         rng = random.Random(seed)
         same = True
@@ -348,6 +350,135 @@ def test_interleaving(engine_factory, name, duration=1.0, seeds=(11,), spreads=(
               f"{len(reference.records)} records, {len(reference.samples)} samples")
 
 
+# ---------------------------------------------------------------------------
+# Arithmetic
+
+
+def nearest(value):
+    """Nearest 30-bit float to a Fraction."""
+    exponent = value.numerator.bit_length() - value.denominator.bit_length() - 30
+    while Fraction(1 << 29) * Fraction(2) ** exponent > value:
+        exponent -= 1
+    while Fraction(1 << 30) * Fraction(2) ** exponent <= value:
+        exponent += 1
+    mantissa = round(value / Fraction(2) ** exponent)
+    return (0, mantissa, exponent)
+
+
+PI = Fraction("3.14159265358979323846264338327950288419716939937510")
+
+
+def test_constants():
+    exact = {
+        "GRAV": (kf.GRAV, Fraction("9.80665")),
+        "BAM2RAD": (kf.BAM2RAD, 2 * PI / 65536),
+    }
+    for name, (value, reference) in exact.items():
+        check(f"constant_{name}", value == nearest(reference), str(value))
+    series = [(kf.SIN_TERMS, [Fraction(-1, 5040), Fraction(1, 120), Fraction(-1, 6)]),
+              (kf.COS_TERMS, [Fraction(1, 40320), Fraction(-1, 720), Fraction(1, 24), Fraction(-1, 2)]),
+              (kf.TAN_TERMS, [Fraction(1382, 155925), Fraction(62, 2835), Fraction(17, 315), Fraction(2, 15),
+                              Fraction(1, 3)])]
+    good = True
+    for terms, values in series:
+        for term, value in zip(terms, values):
+            sign = 1 if value < 0 else 0
+            good &= term == (sign,) + nearest(abs(value))[1:]
+    check("constant_series", good)
+
+
+def test_trig():
+    worst = [0.0, 0.0, 0.0]
+    for step in range(-700, 701):
+        angle = step * 0.0005
+        a = drive.to_emf(angle)
+        x = emf.to_float(a)
+        worst[0] = max(worst[0], abs(emf.to_float(kf.sin(a)) - math.sin(x)))
+        worst[1] = max(worst[1], abs(emf.to_float(kf.cos(a)) - math.cos(x)))
+        worst[2] = max(worst[2], abs(emf.to_float(kf.tan(a)) - math.tan(x)))
+    check("trig_within_0.35_rad", worst[0] < 4e-9 and worst[1] < 4e-9 and worst[2] < 1e-8,
+          "sin {:.1e} cos {:.1e} tan {:.1e}".format(*worst))
+
+
+def compare_float(result, events):
+    """Worst record difference against the float64 filter, and flag mismatches."""
+    reference = kf_float.run(events)
+    worst = [0.0] * 5
+    mismatches = 0
+    compared = 0
+    for (_, words), expected in zip(result.records, reference):
+        flags = words[1] & 0x47
+        wanted = ((1 if expected["applied"] else 0) | (2 if expected["rejected"] else 0)
+                  | (4 if expected["init"] else 0) | (0x40 if expected["late"] else 0))
+        if flags != wanted or words[0] != expected["frame_time"]:
+            mismatches += 1
+            continue
+        if expected["twist"] is None:
+            continue
+        compared += 1
+        for k in range(5):
+            worst[k] = max(worst[k], abs(kf.signed(words[2 + k], 32) / 1024.0 - expected["twist"][k]))
+    return worst, mismatches + abs(len(result.records) - len(reference)), compared
+
+
+def within_targets(worst):
+    return all(error <= 0.002 for error in worst[:3]) and all(error <= 0.01 for error in worst[3:])
+
+
+def test_float_reference():
+    scene = drive.generate(seed=4, duration=6.0)
+    events = scene.events(kf.default_settings())
+    result = kf.run(events)
+    worst, mismatches, compared = compare_float(result, events)
+    check("float64_short_drive", within_targets(worst) and not mismatches and compared > 80,
+          "worst vx {:.5f} vy {:.5f} vz {:.5f} m/s yaw {:.5f} pitch {:.5f} deg/s, ".format(*worst)
+          + f"{compared} records, {mismatches} flag mismatches")
+
+    # Cornering at 0.3 g, braking at 0.5 g and a 6 % grade without a rejection
+    check("no_rejection_manoeuvres", result.counters[kf.REJECT] == 0,
+          f"rejections {result.counters[kf.REJECT]} of {len(result.records)}")
+
+
+def test_front_radar():
+    # One front radar, 2-D, turning: the yaw pivot fails in every frame
+    scene = drive.generate(seed=6, duration=5.0, geometry="front1", require=("corner",))
+    events = scene.events(kf.default_settings())
+    result = kf.run(events)
+    applied = [words for _, words in result.records if words[1] & kf.APPLIED and not words[1] & kf.INIT]
+    failed_yaw = all(not (words[1] >> 8) & 0x8 for words in applied)
+    truth = {frame["frame_time"]: frame["truth"] for frame in scene.frames}
+    yaw_error = max(abs(kf.signed(words[5], 32) / 1024.0 - truth[words[0]][3]) for words in applied[-20:])
+    check("front_radar_yaw_failed", failed_yaw and result.counters[kf.REJECT] == 0 and len(applied) > 50,
+          f"{len(applied)} updates, {result.counters[kf.REJECT]} rejections")
+    check("front_radar_yaw_from_gyro", yaw_error < 0.5, f"worst yaw error {yaw_error:.3f} deg/s over the last 20")
+    worst, mismatches, compared = compare_float(result, events)
+    check("front_radar_float64", within_targets(worst) and not mismatches, "worst {}".format(
+        " ".join(f"{value:.5f}" for value in worst)))
+
+
+def test_time_base():
+    # Timestamp wrap, then an IMU restart at 0: one time-base reset, then a new initialization
+    scene = drive.generate(seed=8, duration=4.0, first_tick=(1 << 32) - 1_500_000, restarts=[(2.5, 0)],
+                           repeated_frames=[20], backward=[(1.2, 400)], repeated=[1.4])
+    events = scene.events(kf.default_settings())
+    result = kf.run(events)
+    records = {frame["number"]: words for (_, words), frame in zip(result.records, scene.frames)}
+    inits = [number for number, words in records.items() if words[1] & kf.INIT]
+    check("restart_resets_time_base", result.counters[kf.TB_RESET] == 1 and len(inits) == 2
+          and result.counters[kf.MEAS_DROP] == 0 and len(records) == len(scene.frames),
+          f"resets {result.counters[kf.TB_RESET]} inits at frames {inits}")
+    straddling = [frame["number"] for frame in scene.frames if frame["time"] < 2.5 <= frame["start"]]
+    check("restart_older_frames_late", straddling and all(records[n][1] & kf.LATE_FLAG for n in straddling),
+          f"frames {straddling}")
+    check("backward_repeated_dropped", result.counters[kf.DROP_SAMPLE] == 2,
+          f"dropped {result.counters[kf.DROP_SAMPLE]}")
+    repeated = [frame["number"] for frame in scene.frames if frame["kind"] == "repeated"]
+    check("repeated_frame_late", repeated and all(records[n][1] & kf.LATE_FLAG for n in repeated))
+    wrapped = [n for n, words in records.items() if inits[0] < n < straddling[0] and n not in repeated]
+    check("wrap_no_late", all(records[n][1] & kf.APPLIED for n in wrapped),
+          f"{len(wrapped)} frames across the wrap at 1.5 s")
+
+
 def main():
     began = time.time()
     test_time_rules()
@@ -355,6 +486,12 @@ def main():
     test_limits()
     test_disable_timeout()
     test_interleaving(TraceEngine, "trace")
+    test_constants()
+    test_trig()
+    test_float_reference()
+    test_front_radar()
+    test_time_base()
+    test_interleaving(kf.BitEngine, "bit", frame_changes={8: {"q_acc": 0x00F70001, "r_gyro": 0x00FA0001}})
     print(f"kf_selftest: {RESULTS['passed']} passed, {RESULTS['failed']} failed in {time.time() - began:.1f} s")
     return 1 if RESULTS["failed"] else 0
 
