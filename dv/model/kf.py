@@ -39,6 +39,8 @@ run(events) returns a Result with
   irq        list of (event index, "FILTER_DONE" or "FILTER_ERR")
   beats      output beats in the order the model made them for this interleaving
   samples    accepted samples as (timestamp, fields, beat)
+  anchors    (frame time, anchor state) after every processed measurement
+             that leaves the filter initialized, for error figures
   expected_beat(sample, updates)
              the output beat of accepted sample number `sample` (index into
              samples) stepped with `updates` applied measurements, or None
@@ -219,6 +221,8 @@ class Filter:
         self.frames = 0
         self.updates = 0
         self.history = {}
+        self.anchor_log = []
+        self.ring_peak = 0
         self.event_index = 0
         self._forget_time()
 
@@ -375,6 +379,7 @@ class Filter:
         sample = (t, fields, index)
         self.samples.append((t, fields, None))
         self.ring.append(sample)
+        self.ring_peak = max(self.ring_peak, len(self.ring))
         self.last = t
         self.newest = fields
         if self.initialized:
@@ -480,6 +485,8 @@ class Filter:
             words[2:16] = self.engine.record_words(self.anchor, self.anchor_sample, nis, entry.settings)
         entry.record = words
         entry.processed = True
+        if self.initialized and not entry.late and not entry.no_origin:
+            self.anchor_log.append((entry.frame_time, self.anchor))
         self.queue.pop(0)
         self.buffer = entry
 
@@ -540,6 +547,8 @@ class Filter:
         out.beats = list(self.beats)
         out.samples = list(self.samples)
         out.updates = self.updates
+        out.anchors = list(self.anchor_log)
+        out.ring_peak = self.ring_peak
         self._chains = {}
         out.expected_beat = self.expected_beat
         out.filter = self

@@ -11,7 +11,7 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from model import drive, emf, kf, kf_float  # noqa: E402
+from model import drive, emf, kf, kf_accuracy, kf_float  # noqa: E402
 
 RESULTS = {"passed": 0, "failed": 0}
 
@@ -26,35 +26,36 @@ def check(name, condition, detail=""):
 
 
 class TraceEngine:
-    """Engine that logs its steps, for the sequencer's time rules."""
+    """Engine that keeps a checksum of its steps, the anchor's ticks and its step count."""
+
+    @staticmethod
+    def _mix(state, *step):
+        return zlib.crc32(repr((state[0],) + step).encode())
 
     def cur_step(self, state, span, fields, settings):
-        return state + (("c", span, fields[0]),)
+        return (self._mix(state, "c", span, fields[0]), state[1] + span, state[2] + 1)
 
     def anc_step(self, anchor, span, fields, settings):
-        return anchor + (("a", span, fields[0]),)
+        return (self._mix(anchor, "a", span, fields[0]), anchor[1] + span, anchor[2] + 1)
 
     def extrap(self, anchor, span, fields, settings):
-        return anchor + (("x", span, fields[0]),)
+        return (self._mix(anchor, "x", span, fields[0]), anchor[1] + span, anchor[2])
 
     def init(self, meas, settings, fields):
-        return (("i", meas["twist_words"][0]),)
+        return (self._mix((0,), "i", meas["twist_words"][0]), 0, 0)
 
     def update(self, anchor, meas, settings, fields):
         accepted = not meas["status"] & 0x80000000
-        return anchor + (("u", meas["twist_words"][0]),), accepted, 0, False
+        return (self._mix(anchor, "u", meas["twist_words"][0]), anchor[1], anchor[2]), accepted, 0, False
 
     def current_of(self, anchor):
         return anchor
 
     def record_words(self, anchor, fields, nis, settings):
-        spans = sum(step[1] for step in anchor if step[0] in "ax")
-        steps = sum(1 for step in anchor if step[0] == "a")
-        words = [zlib.crc32(repr(anchor).encode()), spans & 0xFFFFFFFF, steps, fields[0] & 0xFFFF]
-        return words + [0] * 10
+        return [anchor[0], anchor[1] & 0xFFFFFFFF, anchor[2], fields[0] & 0xFFFF] + [0] * 10
 
     def out_beat(self, state, t, fields, updates, settings):
-        return t | (zlib.crc32(repr(state).encode()) << 32) | ((updates & 63) << 122)
+        return t | (state[0] << 32) | ((updates & 63) << 122)
 
 
 # Hand-made event lists
@@ -332,13 +333,15 @@ def shuffled(events, rng, spread):
     return out
 
 
-def test_interleaving(engine_factory, name, duration=1.0, seeds=(11,), spreads=(0.0, 1.5, 4.0), frame_changes=None):
+def test_interleaving(engine_factory, name, duration=1.0, seeds=(11,), spreads=(0.0, 1.5, 4.0), frame_changes=None,
+                      **drive_settings):
     for seed in seeds:
-        scene = drive.generate(seed=seed, duration=duration)
+        scene = drive.generate(seed=seed, duration=duration, **drive_settings)
         events = scene.events(kf.default_settings(), frame_changes)
         reference = kf.run(events, engine_factory())
         rng = random.Random(seed)
         same = True
+        peak = 0
         for spread in spreads:
             result = kf.run(shuffled(events, rng, spread), engine_factory())
             same &= result.records == reference.records and result.counters[:kf.OUT_DROP] == \
@@ -346,8 +349,9 @@ def test_interleaving(engine_factory, name, duration=1.0, seeds=(11,), spreads=(
             bad = [i for i, (t, fields, out) in enumerate(result.samples)
                    if out is not None and not kf.beat_matches(result, i, out)]
             same &= not bad
+            peak = max(peak, result.ring_peak)
         check(f"interleaving_{name}_seed{seed}", same and len(reference.records) > 5,
-              f"{len(reference.records)} records, {len(reference.samples)} samples")
+              f"{len(reference.records)} records, {len(reference.samples)} samples, ring up to {peak} samples")
 
 
 # ---------------------------------------------------------------------------
@@ -437,6 +441,20 @@ def test_float_reference():
     # Cornering at 0.3 g, braking at 0.5 g and a 6 % grade without a rejection
     check("no_rejection_manoeuvres", result.counters[kf.REJECT] == 0,
           f"rejections {result.counters[kf.REJECT]} of {len(result.records)}")
+    filtered, radar = kf_accuracy.twist_errors(scene, result.records)
+    check("rms_below_radar_short_drive", kf_accuracy.rms_table(filtered, radar, "short drive "))
+
+
+def test_three_d():
+    # 3-D frames: vz and pitch rate measured, the pseudo row only where their pivots fail
+    scene = drive.generate(seed=9, duration=2.5, fit3d=True)
+    events = scene.events(kf.default_settings())
+    result = kf.run(events)
+    worst, mismatches, compared = compare_float(result, events)
+    measured = sum(1 for _, words in result.records if (words[1] >> 8) & 0x1F == 0x1F and words[1] & kf.APPLIED)
+    check("three_d_float64", within_targets(worst) and not mismatches and measured > 10,
+          "worst {}, {} updates with all five states measured".format(
+              " ".join(f"{value:.5f}" for value in worst), measured))
 
 
 def test_front_radar():
@@ -486,9 +504,11 @@ def main():
     test_limits()
     test_disable_timeout()
     test_interleaving(TraceEngine, "trace")
+    test_interleaving(TraceEngine, "trace_ring_near_full", duration=2.0, spreads=(0.0, 3.0, 6.0), imu_rate=3200.0)
     test_constants()
     test_trig()
     test_float_reference()
+    test_three_d()
     test_front_radar()
     test_time_base()
     test_interleaving(kf.BitEngine, "bit", frame_changes={8: {"q_acc": 0x00F70001, "r_gyro": 0x00FA0001}})
