@@ -49,18 +49,35 @@ run(events) returns a Result with
              expected_beat(index, count) for the count that the beat's UPDATES
              field matches (see beat_matches).
 
+Settings
+--------
+A START's regs dict holds the registers of the filter configuration by name:
+en, out_en, reject_max (KF_CTRL fields), frame_time, rec_addr (40 bits), tick,
+gap, timeout, gate, q_acc, q_att, q_abias, q_gbias, r_gyro, r_vz, p0_vel,
+p0_att, p0_abias, p0_gbias (raw register words) and att_init. RESET holds the
+reset values, default_settings(**changes) the reset values with KF_EN set, and
+register_writes(settings) the APB writes (offset, value) that load them.
+
 Files
 -----
-write_hex(path, words) writes one hex word per line. record_words(result) and
-beat_words(result) flatten the records (16 words each, word 0 first) and the
-beats (128-bit each) for a testbench.
+write_hex(path, words, width) writes one hex word per line. record_words(result)
+flattens the records (16 words each, word 0 first, 8 hex digits), and
+beat_words(result) gives the model's beats (32 hex digits). For the stimulus
+of a generated drive, the IMU beats are [s["beat"] for s in scene.imu] and a
+frame's hand-over as words is drive.measurement_words(frame["meas"]) (info and
+infovec as 41-bit words, held, failed, twist, cov, status).
 
 Example::
 
     from model import drive, kf
-    d = drive.generate(seed=1, duration=2.0)
-    result = kf.run(d.events(kf.default_settings()))
-    kf.write_hex("records.hex", kf.record_words(result))
+    scene = drive.generate(seed=1, duration=2.0)
+    events = scene.events(kf.default_settings())
+    result = kf.run(events)
+    kf.write_hex("imu.hex", [s["beat"] for s in scene.imu], 32)
+    kf.write_hex("records.hex", kf.record_words(result), 8)
+
+    # check an RTL beat of accepted sample i
+    ok = kf.beat_matches(result, i, rtl_beat)
 """
 
 from collections import deque

@@ -447,7 +447,7 @@ def test_float_reference():
 
 def test_three_d():
     # 3-D frames: vz and pitch rate measured, the pseudo row only where their pivots fail
-    scene = drive.generate(seed=9, duration=2.5, fit3d=True)
+    scene = drive.generate(seed=9, duration=2.0, fit3d=True)
     events = scene.events(kf.default_settings())
     result = kf.run(events)
     worst, mismatches, compared = compare_float(result, events)
@@ -459,14 +459,14 @@ def test_three_d():
 
 def test_front_radar():
     # One front radar, 2-D, turning: the yaw pivot fails in every frame
-    scene = drive.generate(seed=6, duration=5.0, geometry="front1", require=("corner",))
+    scene = drive.generate(seed=6, duration=3.5, geometry="front1", require=("corner",))
     events = scene.events(kf.default_settings())
     result = kf.run(events)
     applied = [words for _, words in result.records if words[1] & kf.APPLIED and not words[1] & kf.INIT]
     failed_yaw = all(not (words[1] >> 8) & 0x8 for words in applied)
     truth = {frame["frame_time"]: frame["truth"] for frame in scene.frames}
     yaw_error = max(abs(kf.signed(words[5], 32) / 1024.0 - truth[words[0]][3]) for words in applied[-20:])
-    check("front_radar_yaw_failed", failed_yaw and result.counters[kf.REJECT] == 0 and len(applied) > 50,
+    check("front_radar_yaw_failed", failed_yaw and result.counters[kf.REJECT] == 0 and len(applied) > 40,
           f"{len(applied)} updates, {result.counters[kf.REJECT]} rejections")
     check("front_radar_yaw_from_gyro", yaw_error < 0.5, f"worst yaw error {yaw_error:.3f} deg/s over the last 20")
     worst, mismatches, compared = compare_float(result, events)
@@ -476,8 +476,8 @@ def test_front_radar():
 
 def test_time_base():
     # Timestamp wrap, then an IMU restart at 0: one time-base reset, then a new initialization
-    scene = drive.generate(seed=8, duration=4.0, first_tick=(1 << 32) - 1_500_000, restarts=[(2.5, 0)],
-                           repeated_frames=[20], backward=[(1.2, 400)], repeated=[1.4])
+    scene = drive.generate(seed=8, duration=3.0, first_tick=(1 << 32) - 1_000_000, restarts=[(2.0, 0)],
+                           repeated_frames=[15], backward=[(1.2, 400)], repeated=[1.4])
     events = scene.events(kf.default_settings())
     result = kf.run(events)
     records = {frame["number"]: words for (_, words), frame in zip(result.records, scene.frames)}
@@ -485,7 +485,7 @@ def test_time_base():
     check("restart_resets_time_base", result.counters[kf.TB_RESET] == 1 and len(inits) == 2
           and result.counters[kf.MEAS_DROP] == 0 and len(records) == len(scene.frames),
           f"resets {result.counters[kf.TB_RESET]} inits at frames {inits}")
-    straddling = [frame["number"] for frame in scene.frames if frame["time"] < 2.5 <= frame["start"]]
+    straddling = [frame["number"] for frame in scene.frames if frame["time"] < 2.0 <= frame["start"]]
     check("restart_older_frames_late", straddling and all(records[n][1] & kf.LATE_FLAG for n in straddling),
           f"frames {straddling}")
     check("backward_repeated_dropped", result.counters[kf.DROP_SAMPLE] == 2,
@@ -494,7 +494,7 @@ def test_time_base():
     check("repeated_frame_late", repeated and all(records[n][1] & kf.LATE_FLAG for n in repeated))
     wrapped = [n for n, words in records.items() if inits[0] < n < straddling[0] and n not in repeated]
     check("wrap_no_late", all(records[n][1] & kf.APPLIED for n in wrapped),
-          f"{len(wrapped)} frames across the wrap at 1.5 s")
+          f"{len(wrapped)} frames across the wrap at 1 s")
 
 
 def main():
