@@ -14,8 +14,9 @@ The model takes an ordered list of events, each a dict with a "kind":
   {"kind": "fus_done", "meas": dict}    the frame's twist solve has finished;
                                         meas holds info (15), infovec (5) as
                                         41-bit words or float tuples, held,
-                                        failed, twist_words (5), cov_words (15)
-                                        and status (TWIST_STATUS)
+                                        failed and status (TWIST_STATUS); the
+                                        twist and covariance words may be
+                                        there and are not used
   {"kind": "ego_done"}                  the write response of the frame's ego record
   {"kind": "timeout"}                   KF_TIMEOUT expired for the oldest queued
                                         measurement (give it only where the
@@ -190,8 +191,6 @@ def measurement(meas):
         "info": [_as_float(v) for v in meas["info"]],
         "infovec": [_as_float(v) for v in meas["infovec"]],
         "held": meas["held"] & 0x1F, "failed": meas["failed"] & 0x1F,
-        "twist_words": list(meas.get("twist_words", meas.get("twist", [0] * 5))),
-        "cov_words": list(meas.get("cov_words", meas.get("cov", [0] * 15))),
         "status": meas["status"],
     }
 
@@ -234,6 +233,7 @@ class Filter:
         self.pending = deque()
         self.queue = []
         self.buffer = None
+        self.newest = [0] * 6
         self.frame_entry = None
         self.frames = 0
         self.updates = 0
@@ -250,15 +250,14 @@ class Filter:
         self.anchor_time = 0
         self.ring = deque()
         self._uninit()
-        self.newest = [0] * 6
         self.step_settings = None
         self.current_settings = None
 
-    def _set_origin(self, t):
+    def _set_origin(self, t, fields):
         self.origin = True
         self.last = self.anchor_time = self.current_time = t
         self.ring.clear()
-        self.newest = [0] * 6
+        self.newest = fields
 
     def _uninit(self):
         self.initialized = False
@@ -293,6 +292,9 @@ class Filter:
     def _on_start(self, event):
         regs = dict(RESET)
         regs.update(event["regs"])
+        if regs["en"] and (regs["rec_addr"] & 0x3F or not 0 < regs["gap"] < 1 << 31):
+            raise ValueError("a START with KF_EN set, a misaligned KF_REC_ADDR or KF_GAP 0 or from 2^31 "
+                             "is refused as illegal and gives no event")
         was_enabled = self.active["en"]
         self.active = regs
         self.frames += 1
@@ -375,13 +377,13 @@ class Filter:
         t = beat & 0xFFFFFFFF
         fields = sample_fields(beat)
         if not self.origin:
-            self._set_origin(t)
+            self._set_origin(t, fields)
             return
         if abs(diff(t, self.last)) > (self.active["gap"] & 0xFFFFFFFF):
             self.count(TB_RESET)
             self._flush()
             self._forget_time()
-            self._set_origin(t)
+            self._set_origin(t, fields)
             return
         if not after(t, self.last) or not after(t, self.anchor_time):
             self.count(DROP_SAMPLE)
@@ -462,9 +464,9 @@ class Filter:
             applied = False
             if not self.initialized:
                 if meas["status"] & 1 and measured & 0x3 == 0x3:
-                    self.anchor = self.engine.init(meas, settings, self.anchor_sample)
+                    self.anchor, pseudo = self.engine.init(meas, settings, self.anchor_sample)
                     self.initialized = True
-                    flags |= INIT | APPLIED | (REINIT if self.reinit else 0)
+                    flags |= INIT | APPLIED | (REINIT if self.reinit else 0) | (PSEUDO_VZ if pseudo else 0)
                     self.reinit = False
                     applied = True
             else:
@@ -500,6 +502,8 @@ class Filter:
         words[1] = flags | (measured << 8) | ((self.updates & 0xFFFF) << 16)
         if self.initialized and not entry.late and not entry.no_origin:
             words[2:16] = self.engine.record_words(self.anchor, self.anchor_sample, nis, entry.settings)
+        elif nis is not None:
+            words[10] = self.engine.nis_word(nis) << 16
         entry.record = words
         entry.processed = True
         if self.initialized and not entry.late and not entry.no_origin:
@@ -930,28 +934,23 @@ class BitEngine:
         return anchor.copy(with_p=False)
 
     def init(self, meas, regs, fields):
+        """Prior state updated with the measurement's rows, without a gate: (anchor, pseudo row used)."""
         settings = settings_of(regs)
-        measured = ~(meas["held"] | meas["failed"]) & 0x1F
-        state = State()
-        twist = [signed(word, 32) for word in meas["twist_words"]]
-        cov = [signed(meas["cov_words"][index], 32) for index in COV_DIAGONAL]
-        for k in range(3):
-            if k < 2 or measured >> 2 & 1:
-                state.V[k] = sat(twist[k] << 22, 48)
-            state.v[k] = emf.fl(state.V[k], -32)
-        state.roll = mul(emf.fl(settings.roll0, 0), BAM2RAD)
-        state.pitch = mul(emf.fl(settings.pitch0, 0), BAM2RAD)
+        prior = State()
+        prior.roll = mul(emf.fl(settings.roll0, 0), BAM2RAD)
+        prior.pitch = mul(emf.fl(settings.pitch0, 0), BAM2RAD)
         P = [ZERO] * 55
         for k in range(3):
-            P[tri(k, k)] = emf.fl(max(1, cov[k]), -24) if measured >> k & 1 else settings.p0_vel
+            P[tri(k, k)] = settings.p0_vel
         P[tri(3, 3)] = P[tri(4, 4)] = settings.p0_att
         for k in (5, 6, 7):
             P[tri(k, k)] = settings.p0_abias
         P[tri(8, 8)] = P[tri(9, 9)] = settings.p0_gbias
-        state.P = P
-        return state
+        prior.P = P
+        state, _, _, pseudo = self.update(prior, meas, regs, fields, gate=False)
+        return state, pseudo
 
-    def update(self, anchor, meas, regs, fields):
+    def update(self, anchor, meas, regs, fields, gate=True):
         """(anchor, accepted, NIS, pseudo row used)."""
         settings = settings_of(regs)
         rows, _, pseudo = measurement_rows(meas, settings)
@@ -980,7 +979,7 @@ class BitEngine:
         # Solve and gate
         w, _, Si = emf.ldl_solve(m, S, nu + [ZERO] * (5 - m), [ZERO] * 5, 0, True)
         nis = fsum(mul(nu[i], w[i]) for i in range(m))
-        if emf.gt(nis, settings.gate):
+        if gate and emf.gt(nis, settings.gate):
             return anchor, False, nis, pseudo
 
         # Gain, state and covariance
@@ -1003,6 +1002,10 @@ class BitEngine:
                 out.P[tri(k, j)] = sub(P[tri(k, j)], c)
         return out, True, nis, pseudo
 
+    @staticmethod
+    def nis_word(nis):
+        return min(65535, max(0, emf.tofix(nis, -4, 32)))
+
     def twist_words(self, state, fields):
         gy = emf.fl(fields[4], -8)
         gz = emf.fl(fields[5], -8)
@@ -1021,7 +1024,7 @@ class BitEngine:
 
         roll = emf.tofix(mul(anchor.roll, emf.BAM), 0, 16) & 0xFFFF
         pitch = emf.tofix(mul(anchor.pitch, emf.BAM), 0, 16) & 0xFFFF
-        nis_word = 0 if nis is None else min(65535, max(0, emf.tofix(nis, -4, 32)))
+        nis_word = 0 if nis is None else self.nis_word(nis)
         P = anchor.P
         cov = [emf.tofix(P[tri(k, k)], -24, 32) for k in range(3)]
         cov.append(emf.tofix(add(P[tri(9, 9)], settings.r_gyro), -24, 32))

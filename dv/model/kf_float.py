@@ -180,7 +180,7 @@ def measurement_rows(meas, settings):
     return rows, j not in active
 
 
-def update(flt, meas, settings, rates):
+def update(flt, meas, settings, rates, gate=True):
     """Gate and update at the anchor. Returns (accepted, NIS)."""
     rows, _ = measurement_rows(meas, settings)
     m = len(rows)
@@ -201,7 +201,7 @@ def update(flt, meas, settings, rates):
     S = H @ flt.P @ H.T + R
     Si = np.linalg.inv(S)
     nis = float(innovation @ Si @ innovation)
-    if nis > settings.gate:
+    if gate and nis > settings.gate:
         return False, nis
     K = flt.P @ H.T @ Si
     flt.x = flt.x + K @ innovation
@@ -209,19 +209,13 @@ def update(flt, meas, settings, rates):
     return True, nis
 
 
-def initialize(meas, settings):
+def initialize(meas, settings, rates):
+    """Prior state updated with the measurement's rows, without a gate."""
     flt = FloatFilter()
-    measured = ~(meas["held"] | meas["failed"]) & 0x1F
-    twist = [_signed(word, 32) / 1024.0 for word in meas["twist_words"]]
-    cov = [_signed(meas["cov_words"][index], 32) for index in (0, 5, 9, 12, 14)]
-    flt.x[0], flt.x[1] = twist[0], twist[1]
-    flt.x[2] = twist[2] if measured >> 2 & 1 else 0.0
     flt.x[3], flt.x[4] = settings.roll0, settings.pitch0
-    diagonal = []
-    for k in range(3):
-        diagonal.append(max(1, cov[k]) / 2.0 ** 24 if measured >> k & 1 else settings.p0_vel)
-    diagonal += [settings.p0_att] * 2 + [settings.p0_abias] * 3 + [settings.p0_gbias] * 2
-    flt.P = np.diag(diagonal)
+    flt.P = np.diag([settings.p0_vel] * 3 + [settings.p0_att] * 2 + [settings.p0_abias] * 3
+                    + [settings.p0_gbias] * 2)
+    update(flt, meas, settings, rates, gate=False)
     return flt
 
 
@@ -306,7 +300,7 @@ def run(events):
         settings = entry["settings"]
         if flt is None:
             if meas["status"] & 1 and measured & 3 == 3:
-                flt = initialize(meas, settings)
+                flt = initialize(meas, settings, rates)
                 out.update(applied=True, init=True, reinit=reinit)
                 reinit = False
                 rejections = 0

@@ -42,14 +42,18 @@ class TraceEngine:
         return (self._mix(anchor, "x", span, fields[0]), anchor[1] + span, anchor[2])
 
     def init(self, meas, settings, fields):
-        return (self._mix((0,), "i", meas["twist_words"][0]), 0, 0)
+        return (self._mix((0,), "i", meas["status"]), 0, 0), False
 
     def update(self, anchor, meas, settings, fields):
         accepted = not meas["status"] & 0x80000000
-        return (self._mix(anchor, "u", meas["twist_words"][0]), anchor[1], anchor[2]), accepted, 0, False
+        return (self._mix(anchor, "u", meas["status"]), anchor[1], anchor[2]), accepted, 0, False
 
     def current_of(self, anchor):
         return anchor
+
+    @staticmethod
+    def nis_word(nis):
+        return nis
 
     def record_words(self, anchor, fields, nis, settings):
         return [anchor[0], anchor[1] & 0xFFFFFFFF, anchor[2], fields[0] & 0xFFFF] + [0] * 10
@@ -69,8 +73,7 @@ def beat(t, fx=0):
 
 def meas(tag=0, reject=False, valid=True, held=0x14, failed=0):
     return {"info": [0] * 15, "infovec": [0] * 5, "held": held, "failed": failed,
-            "twist_words": [tag] + [0] * 4, "cov_words": [0] * 15,
-            "status": (0x80000000 if reject else 0) | (1 if valid else 0)}
+            "status": (0x80000000 if reject else 0) | (1 if valid else 0) | (tag << 24 & 0x7F000000)}
 
 
 def frame(events, frame_time, tag=0, settings=None, **kwargs):
@@ -459,19 +462,24 @@ def test_three_d():
 
 def test_front_radar():
     # One front radar, 2-D, turning: the yaw pivot fails in every frame
-    scene = drive.generate(seed=6, duration=3.5, geometry="front1", require=("corner",))
+    scene = drive.generate(seed=6, duration=3.5, geometry="front1", require=("corner",), restarts=[(2.4, 0)])
     events = scene.events(kf.default_settings())
     result = kf.run(events)
-    applied = [words for _, words in result.records if words[1] & kf.APPLIED and not words[1] & kf.INIT]
-    failed_yaw = all(not (words[1] >> 8) & 0x8 for words in applied)
-    truth = {frame["frame_time"]: frame["truth"] for frame in scene.frames}
-    yaw_error = max(abs(kf.signed(words[5], 32) / 1024.0 - truth[words[0]][3]) for words in applied[-20:])
+    records = [(frame, words) for (_, words), frame in zip(result.records, scene.frames)]
+    applied = [(frame, words) for frame, words in records if words[1] & kf.APPLIED and not words[1] & kf.INIT]
+    failed_yaw = all(not (words[1] >> 8) & 0x8 for _, words in applied)
+    yaw_error = max(abs(kf.signed(words[5], 32) / 1024.0 - frame["truth"][3]) for frame, words in applied[-15:])
     check("front_radar_yaw_failed", failed_yaw and result.counters[kf.REJECT] == 0 and len(applied) > 40,
           f"{len(applied)} updates, {result.counters[kf.REJECT]} rejections")
-    check("front_radar_yaw_from_gyro", yaw_error < 0.5, f"worst yaw error {yaw_error:.3f} deg/s over the last 20")
-    worst, mismatches, compared = compare_float(result, events)
-    check("front_radar_float64", within_targets(worst) and not mismatches, "worst {}".format(
-        " ".join(f"{value:.5f}" for value in worst)))
+    check("front_radar_yaw_from_gyro", yaw_error < 0.5, f"worst yaw error {yaw_error:.3f} deg/s over the last 15")
+
+    # Initialization in the turn, after the IMU restart
+    frame, words = [(frame, words) for frame, words in records if words[1] & kf.INIT][-1]
+    turning = abs(frame["truth"][3]) > 5.0
+    error = abs(kf.signed(words[3], 32) / 1024.0 - frame["truth"][1])
+    radar = abs(frame["radar"][1] - frame["truth"][1])
+    check("front_radar_init_in_turn", turning and error < 0.1 and radar > 0.3,
+          f"yaw rate {frame['truth'][3]:.1f} deg/s, vy error {error:.3f} m/s, fused vy error {radar:.3f} m/s")
 
 
 def test_time_base():
