@@ -14,9 +14,9 @@ The model takes an ordered list of events, each a dict with a "kind":
   {"kind": "fus_done", "meas": dict}    the frame's twist solve has finished;
                                         meas holds info (15), infovec (5) as
                                         41-bit words or float tuples, held,
-                                        failed and status (TWIST_STATUS); the
-                                        twist and covariance words may be
-                                        there and are not used
+                                        failed, status (TWIST_STATUS) and
+                                        twist_words (VX, VY, VZ of the ego
+                                        record; further words are not used)
   {"kind": "ego_done"}                  the write response of the frame's ego record
   {"kind": "timeout"}                   KF_TIMEOUT expired for the oldest queued
                                         measurement (give it only where the
@@ -191,6 +191,7 @@ def measurement(meas):
         "info": [_as_float(v) for v in meas["info"]],
         "infovec": [_as_float(v) for v in meas["infovec"]],
         "held": meas["held"] & 0x1F, "failed": meas["failed"] & 0x1F,
+        "twist_words": list(meas.get("twist_words", meas.get("twist", [0] * 5)))[:3],
         "status": meas["status"],
     }
 
@@ -934,9 +935,15 @@ class BitEngine:
         return anchor.copy(with_p=False)
 
     def init(self, meas, regs, fields):
-        """Prior state updated with the measurement's rows, without a gate: (anchor, pseudo row used)."""
+        """Prior at the twist words updated with the measurement's rows, without a gate.
+
+        Returns (anchor, pseudo row used).
+        """
         settings = settings_of(regs)
         prior = State()
+        for k in range(3):
+            prior.V[k] = sat(signed(meas["twist_words"][k], 32) << 22, 48)
+            prior.v[k] = emf.fl(prior.V[k], -32)
         prior.roll = mul(emf.fl(settings.roll0, 0), BAM2RAD)
         prior.pitch = mul(emf.fl(settings.pitch0, 0), BAM2RAD)
         P = [ZERO] * 55

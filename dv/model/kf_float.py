@@ -210,8 +210,9 @@ def update(flt, meas, settings, rates, gate=True):
 
 
 def initialize(meas, settings, rates):
-    """Prior state updated with the measurement's rows, without a gate."""
+    """Prior at the twist words updated with the measurement's rows, without a gate."""
     flt = FloatFilter()
+    flt.x[:3] = [_signed(word, 32) / 1024.0 for word in meas["twist_words"][:3]]
     flt.x[3], flt.x[4] = settings.roll0, settings.pitch0
     flt.P = np.diag([settings.p0_vel] * 3 + [settings.p0_att] * 2 + [settings.p0_abias] * 3
                     + [settings.p0_gbias] * 2)

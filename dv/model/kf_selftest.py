@@ -72,7 +72,7 @@ def beat(t, fx=0):
 
 
 def meas(tag=0, reject=False, valid=True, held=0x14, failed=0):
-    return {"info": [0] * 15, "infovec": [0] * 5, "held": held, "failed": failed,
+    return {"info": [0] * 15, "infovec": [0] * 5, "held": held, "failed": failed, "twist_words": [0] * 3,
             "status": (0x80000000 if reject else 0) | (1 if valid else 0) | (tag << 24 & 0x7F000000)}
 
 
