@@ -56,7 +56,7 @@ A START's regs dict holds the registers of the filter configuration by name:
 en, out_en, reject_max (KF_CTRL fields), frame_time, rec_addr (40 bits), tick,
 gap, timeout, gate, q_acc, q_att, q_abias, q_gbias, r_gyro, r_vz, p0_vel,
 p0_att, p0_abias, p0_gbias (raw register words) and att_init. RESET holds the
-reset values, default_settings(**changes) the reset values with KF_EN set, and
+reset values, default_settings(**changes) the reset values with KF_EN and OUT_EN set, and
 register_writes(settings) the APB writes (offset, value) that load them.
 
 Files
@@ -100,7 +100,7 @@ APPLIED, REJECTED, INIT, TIMEOUT, REINIT, PSEUDO_VZ, LATE_FLAG, UNINIT = (1 << b
 
 # Register reset values
 RESET = {
-    "en": 0, "out_en": 1, "reject_max": 3, "frame_time": 0, "rec_addr": 0,
+    "en": 0, "out_en": 0, "reject_max": 3, "frame_time": 0, "rec_addr": 0,
     "tick": 0xD58637BD, "gap": 100000, "timeout": 0,
     "gate": 0x00000014, "q_acc": 0x00F60001, "q_att": 0x00E80001, "q_abias": 0x00EC0001,
     "q_gbias": 0x00EC0001, "r_gyro": 0x00F90001, "r_vz": 0x00F90001, "p0_vel": 0x00000001,
@@ -117,8 +117,8 @@ OFFSETS = {
 
 
 def default_settings(**changes):
-    """Filter registers at their reset values with KF_EN set, and the given changes."""
-    settings = dict(RESET, en=1)
+    """Filter registers at their reset values with KF_EN and OUT_EN set, and the given changes."""
+    settings = dict(RESET, en=1, out_en=1)
     settings.update(changes)
     return settings
 
@@ -340,7 +340,8 @@ class Filter:
 
     def _on_timeout(self, event):
         head = self._head()
-        if head is None or head.late or head.no_origin or head.meas is None or self.anchor_time == head.frame_time:
+        if head is None or head.late or head.no_origin or head.meas is None or self.anchor_time == head.frame_time \
+                or not head.settings["timeout"]:
             return
         if self.buffer is not None:
             return

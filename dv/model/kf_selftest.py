@@ -280,7 +280,7 @@ def test_disable_timeout():
     samples(events, 1000, 3000)
     frame(events, 2500, tag=2)
     samples(events, 4000, 5000, fx=7)
-    frame(events, 5000 + 90000, tag=3, settings={"gap": 50000})
+    frame(events, 5000 + 90000, tag=3, settings={"gap": 50000, "timeout": 1000})
     events.append(kf.timeout_event())
     samples(events, 6000, 96000)
     result = trace_run(events)
