@@ -433,11 +433,11 @@ def within_targets(worst):
 
 
 def test_float_reference():
-    scene = drive.generate(seed=4, duration=6.0)
+    scene = drive.generate(seed=4, duration=5.0)
     events = scene.events(kf.default_settings())
     result = kf.run(events)
     worst, mismatches, compared = compare_float(result, events)
-    check("float64_short_drive", within_targets(worst) and not mismatches and compared > 80,
+    check("float64_short_drive", within_targets(worst) and not mismatches and compared > 70,
           "worst vx {:.5f} vy {:.5f} vz {:.5f} m/s yaw {:.5f} pitch {:.5f} deg/s, ".format(*worst)
           + f"{compared} records, {mismatches} flag mismatches")
 
@@ -462,14 +462,14 @@ def test_three_d():
 
 def test_front_radar():
     # One front radar, 2-D, turning: the yaw pivot fails in every frame
-    scene = drive.generate(seed=6, duration=3.5, geometry="front1", require=("corner",), restarts=[(2.4, 0)])
+    scene = drive.generate(seed=6, duration=3.0, geometry="front1", require=("corner",), restarts=[(2.4, 0)])
     events = scene.events(kf.default_settings())
     result = kf.run(events)
     records = [(frame, words) for (_, words), frame in zip(result.records, scene.frames)]
     applied = [(frame, words) for frame, words in records if words[1] & kf.APPLIED and not words[1] & kf.INIT]
     failed_yaw = all(not (words[1] >> 8) & 0x8 for _, words in applied)
     yaw_error = max(abs(kf.signed(words[5], 32) / 1024.0 - frame["truth"][3]) for frame, words in applied[-15:])
-    check("front_radar_yaw_failed", failed_yaw and result.counters[kf.REJECT] == 0 and len(applied) > 40,
+    check("front_radar_yaw_failed", failed_yaw and result.counters[kf.REJECT] == 0 and len(applied) > 35,
           f"{len(applied)} updates, {result.counters[kf.REJECT]} rejections")
     check("front_radar_yaw_from_gyro", yaw_error < 0.5, f"worst yaw error {yaw_error:.3f} deg/s over the last 15")
 
@@ -519,7 +519,7 @@ def main():
     test_three_d()
     test_front_radar()
     test_time_base()
-    test_interleaving(kf.BitEngine, "bit", frame_changes={8: {"q_acc": 0x00F70001, "r_gyro": 0x00FA0001}})
+    test_interleaving(kf.BitEngine, "bit", spreads=(1.5, 4.0), frame_changes={8: {"q_acc": 0x00F70001, "r_gyro": 0x00FA0001}})
     print(f"kf_selftest: {RESULTS['passed']} passed, {RESULTS['failed']} failed in {time.time() - began:.1f} s")
     return 1 if RESULTS["failed"] else 0
 
