@@ -17,6 +17,7 @@ dv/checkers/hem_refiner_chk.sv
 dv/checkers/hem_ldl_chk.sv
 dv/checkers/hem_fusion_chk.sv
 dv/checkers/hem_fusion_engine_chk.sv
+dv/checkers/hem_kf_chk.sv
 dv/checkers/hem_cover_dma.sv
 dv/checkers/hem_cover_fusion.sv
 dv/checkers/hem_cover_hypctl.sv
