@@ -488,7 +488,7 @@ module hem_kf (
             kf_cnt_inc[KFC_FLUSH] <= kf_q_flush_inc;
             kf_cnt_inc[KFC_WR_ERR] <= kf_seq_rec_done && kf_seq_wr_err;
             kf_done <= kf_seq_rec_done;
-            kf_err <= kf_q_err || (kf_seq_rec_done && kf_seq_wr_err);
+            kf_err <= kf_q_err || kf_q_flush_inc || (kf_seq_rec_done && kf_seq_wr_err);
             kf_status <= {WW{1'b0}};
             kf_status[KFS_INIT] <= eng_initialized;
             kf_status[KFS_HOLD] <= kf_seq_hold;

@@ -285,8 +285,9 @@ module hem_kf_seq (
     assign seq_measured = ~(kf_q_head_held | kf_q_head_failed);
     assign seq_rec_count = seq_anc_updates[KFF_UPD_W-1:0];
 
-    // Choose the next job, the update first and the anchor's catch-up last
-    assign go_update = seq_head_waits && seq_anc_at_head && !seq_rec_full;
+    // Choose the next job, the update first and the anchor's catch-up last. The update waits
+    // until the current state has taken every stored sample with its beat, since the copy replaces it.
+    assign go_update = seq_head_waits && seq_anc_at_head && !seq_rec_full && !kf_ring_cur_ready;
     assign go_skip = seq_head_ready && (kf_q_head_late || kf_q_head_no_origin) && !seq_rec_full;
     assign go_unpark = seq_parked && !kf_ring_full;
     assign go_input = kf_in_pending && !seq_parked && (!kf_ring_full || !kf_q_hold_valid);
