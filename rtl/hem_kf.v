@@ -492,7 +492,7 @@ module hem_kf (
             kf_status <= {WW{1'b0}};
             kf_status[KFS_INIT] <= eng_initialized;
             kf_status[KFS_HOLD] <= kf_seq_hold;
-            kf_status[KFS_QUEUE_LSB+:QUEUE_W] <= kf_q_count;
+            kf_status[KFS_QUEUE_LSB+:QUEUE_W] <= kf_q_count - {1'b0, kf_q_head_flushed};
             kf_status[KFS_WR_ERR] <= kf_seq_wr_err;
             kf_status[KFS_RING_LSB+:HEM_KF_RING_W] <= kf_ring_entries;
         end
