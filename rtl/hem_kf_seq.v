@@ -233,6 +233,7 @@ module hem_kf_seq (
     reg  [       BW-1:0] seq_work;
     reg                  seq_parked;
     reg  [       BW-1:0] seq_newest;
+    reg  [       BW-1:0] seq_frame_sample;
     reg  [       TW-1:0] seq_cur_tick;
     reg                  seq_beat;
     reg  [       BW-1:0] seq_park;
@@ -314,6 +315,7 @@ module hem_kf_seq (
             seq_parked       <= 1'b0;
             seq_park         <= {BW{1'b0}};
             seq_newest       <= {BW{1'b0}};
+            seq_frame_sample <= {BW{1'b0}};
             seq_cur_tick     <= {TW{1'b0}};
             seq_beat         <= 1'b0;
             seq_cur_time     <= {TW{1'b0}};
@@ -391,6 +393,7 @@ module hem_kf_seq (
                         kf_q_keep_head <= 1'b1;
                         eng_start      <= 1'b1;
                         eng_job        <= JOB_UPDATE;
+                        eng_sample     <= seq_frame_sample;
                         seq_after      <= ST_UPD_DONE;
                         seq_state      <= ST_WAIT;
                     end else if (go_skip) begin
@@ -549,10 +552,11 @@ module hem_kf_seq (
                             kf_seq_inc[KFC_RING_ADV] <= !seq_hold_valid;
                         end else begin
                             // The frame-time sample leaves the ring only when it is at the frame time
-                            eng_job         <= JOB_ANC_PART;
-                            eng_dt          <= seq_part;
-                            kf_seq_anc_time <= seq_hold_time;
-                            kf_ring_anc_adv <= !seq_to_hold[TW-1];
+                            eng_job          <= JOB_ANC_PART;
+                            eng_dt           <= seq_part;
+                            seq_frame_sample <= seq_work;
+                            kf_seq_anc_time  <= seq_hold_time;
+                            kf_ring_anc_adv  <= !seq_to_hold[TW-1];
                         end
                     end
                 end
@@ -576,6 +580,7 @@ module hem_kf_seq (
                         eng_job          <= JOB_EXTRAP;
                         eng_dt           <= seq_step;
                         eng_sample       <= seq_newest;
+                        seq_frame_sample <= seq_newest;
                         kf_seq_anc_time  <= kf_q_head_time;
                         seq_timeout_used <= 1'b1;
                         seq_after        <= ST_SETTLE;
@@ -617,8 +622,9 @@ module hem_kf_seq (
                     seq_state <= ST_SETTLE;
                     if (seq_flags[KFF_APPLIED]) begin
                         // Re-propagate the current state from the new anchor
-                        eng_start <= 1'b1;
-                        eng_job   <= JOB_COPY_CUR;
+                        eng_start  <= 1'b1;
+                        eng_job    <= JOB_COPY_CUR;
+                        eng_sample <= seq_newest;
                         seq_after <= ST_COPY_DONE;
                         seq_state <= ST_WAIT;
                     end
