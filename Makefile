@@ -9,6 +9,12 @@ include tools/tools.mk
 NPROC  := $(shell nproc)
 JOBS   ?= $(NPROC)
 SIM    ?= primary
+VENV   := build/venv
+
+# Use the project's virtual environment when it exists (make venv)
+ifneq ($(wildcard $(VENV)/bin/python3),)
+export PATH := $(CURDIR)/$(VENV)/bin:$(PATH)
+endif
 PYTHON ?= python3
 export TMPDIR ?= /tmp
 
@@ -60,11 +66,18 @@ ELAB_FILES ?= rtl/hem_top.f
 
 COVERAGE_MIN ?= 90
 
-.PHONY: mutant-proofs model-test robustness accuracy help lint lint-unit filelist-check test test-long elab elab-unit coverage formal mutants synth synth-unit netlist-sim pnr pnr-unit pnr-flow equiv equiv-unit clean
+.PHONY: venv mutant-proofs model-test robustness accuracy help lint lint-unit filelist-check test test-long elab elab-unit coverage formal mutants synth synth-unit netlist-sim pnr pnr-unit pnr-flow equiv equiv-unit clean
 
 help:
 	@echo "CI runs: make lint elab mutants mutant-proofs test coverage formal"
 	@echo "Targets: lint lint-unit UNIT=m test test-long elab elab-unit UNIT=m coverage formal mutants mutant-proofs robustness accuracy synth synth-unit UNIT=m netlist-sim pnr pnr-unit UNIT=m equiv equiv-unit UNIT=m clean filelist-check"
+
+# Virtual environment with the Python packages of the model and the tests. It sees
+# the interpreter's own packages too, and pip writes only into build/venv.
+venv:
+	@[ -x $(VENV)/bin/python3 ] || python3 -m venv --system-site-packages $(VENV)
+	@$(VENV)/bin/python3 -m pip install --quiet --disable-pip-version-check numpy scipy
+	@$(VENV)/bin/python3 -c "import numpy, scipy; print('venv: numpy', numpy.__version__, 'scipy', scipy.__version__)"
 
 # Compare file lists with the files on disk
 filelist-check:

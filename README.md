@@ -95,7 +95,13 @@ block through [sw/hem_regs.h](sw/hem_regs.h).
 ## Building and testing
 
 CI runs the command below, through `.ci/run`, which also installs the packages
-the tests use.
+the tests use. The Python packages (numpy and scipy) go into a virtual
+environment, `build/venv`, which `make venv` creates from the first `python3`
+on PATH with that interpreter's own packages visible. Every make target and
+script then runs under `build/venv/bin/python3`, so a distribution's
+interpreter that refuses `pip install` works as well as a private one. CI
+passes both ways: with the distribution's `/usr/bin/python3` (3.13) first on
+PATH and with a separately installed Python 3.11 first.
 
 ```
 make lint elab mutants mutant-proofs test coverage formal
