@@ -4,8 +4,10 @@ Hronov-EME interface specification
 Hronov-EME estimates the ego-motion of a vehicle from up to six radars. For every
 frame it reads a descriptor table and each sensor's detection list over its AXI4
 master, fits each sensor's velocity, writes one label per detection back to memory,
-writes one ego record, and raises a level interrupt. Software configures it over
-APB4. This document specifies everything that can be seen at the ports, in the
+writes one ego record, and raises a level interrupt. Beside the frames, a twist
+filter fuses an IMU sample stream with the twist of every frame, gives a filtered
+twist for every sample on an output stream and writes one filter record per
+frame. Software configures it over APB4. This document specifies everything that can be seen at the ports, in the
 registers and in memory. The arithmetic behind the results is given to the bit in
 the Hronov-EME microarchitecture specification.
 
@@ -22,7 +24,8 @@ While the synchronized reset is asserted:
 * ``pready`` is low, so no APB transfer completes,
 * ``m_axi_arvalid``, ``m_axi_awvalid`` and ``m_axi_wvalid`` are low,
 * ``m_axi_rready`` and ``m_axi_bready`` are low,
-* ``irq`` is low.
+* ``irq`` is low,
+* ``s_imu_tready`` and ``m_kf_tvalid`` are low.
 
 There is one reset domain, so a reset always resets the whole block. Every
 register returns to its reset value, the frame in progress is abandoned, and the
@@ -32,6 +35,12 @@ remaining write data of a burst whose address was accepted. The interconnect and
 the memory behind it must therefore be reset together with the block. An APB
 access that starts in the first cycle after the block leaves reset completes
 normally.
+
+After reset the twist filter is disabled and uninitialized, it has no time
+origin, and its sample ring, measurement queue, input FIFO and output FIFO are
+empty. The IMU source must be reset with the block or must tolerate the beats
+it offered before the reset being lost, and the consumer of the output stream
+sees no beat that was queued before the reset.
 
 Ports
 -----
@@ -135,6 +144,31 @@ Ports
      - out
      - 1
      - Level interrupt, high while any enabled interrupt status bit is set.
+   * - ``s_imu_tdata``
+     - in
+     - 128
+     - IMU sample beat, see IMU and filter streams.
+   * - ``s_imu_tvalid``
+     - in
+     - 1
+     - IMU sample valid.
+   * - ``s_imu_tready``
+     - out
+     - 1
+     - IMU sample ready. Also high while the filter is disabled, when beats are
+       accepted and discarded.
+   * - ``m_kf_tdata``
+     - out
+     - 128
+     - Filter output beat, see IMU and filter streams.
+   * - ``m_kf_tvalid``
+     - out
+     - 1
+     - Filter output valid.
+   * - ``m_kf_tready``
+     - in
+     - 1
+     - Filter output ready.
 
 AXI4 master
 -----------
@@ -149,6 +183,98 @@ may present the write data of a burst before or after its address is accepted.
 
 A response of SLVERR or DECERR is an error. Read error beats are accepted and
 their data is discarded. EXOKAY is treated as OKAY.
+
+IMU and filter streams
+----------------------
+
+Both streams follow the AXI4-Stream handshake. A beat transfers in a cycle in
+which ``tvalid`` and ``tready`` are both high, and the source holds ``tdata``
+stable while ``tvalid`` is high and ``tready`` is low. The streams have no
+``tlast``, ``tkeep`` or ``tuser``.
+
+The IMU source sends one sample per beat, in time order, in the vehicle frame
+at the vehicle origin (x forward, y left, z up, as the ego record). The system
+compensates the IMU's own lever arm and alignment before the block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Bits
+     - Field
+     - Description
+   * - 31:0
+     - ``TIMESTAMP``
+     - Sample time, unsigned, in ticks of ``KF_TICK``. Wraps modulo
+       2\ :sup:`32`.
+   * - 47:32
+     - ``FX``
+     - Specific force along x, signed, 2\ :sup:`-10` m/s\ :sup:`2`.
+   * - 63:48
+     - ``FY``
+     - Specific force along y, as ``FX``.
+   * - 79:64
+     - ``FZ``
+     - Specific force along z, as ``FX``. A level vehicle at rest reads about
+       +9.81 m/s\ :sup:`2`.
+   * - 95:80
+     - ``GX``
+     - Roll rate about x, signed, 2\ :sup:`-8` deg/s.
+   * - 111:96
+     - ``GY``
+     - Pitch rate about y, as ``GX``.
+   * - 127:112
+     - ``GZ``
+     - Yaw rate about z (counter-clockwise seen from above), as ``GX``.
+
+The rates follow the right-hand rule about their axes, so a positive pitch rate
+lowers the nose, as the ego record's ``PITCH_RATE`` does.
+
+``s_imu_tready`` is high while the filter is disabled, and every beat is then
+accepted and discarded. While the filter is enabled it is low only while the
+input FIFO of four beats is full. This happens while an update and its
+re-propagation occupy the filter, for up to 100,000 cycles, and while the
+sample ring is full and the anchor is held at a frame time (see Limits). The
+source must be able to wait that long.
+
+The filter sends one output beat for every accepted sample while ``KF_EN`` and
+``OUT_EN`` are set and the filter is initialized. The beat gives the current
+state after the step to that sample.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Bits
+     - Field
+     - Description
+   * - 31:0
+     - ``TIMESTAMP``
+     - Timestamp of the sample.
+   * - 49:32
+     - ``VX``
+     - Forward velocity, signed, 2\ :sup:`-10` m/s, saturated.
+   * - 67:50
+     - ``VY``
+     - Lateral velocity, as ``VX``.
+   * - 85:68
+     - ``VZ``
+     - Vertical velocity, as ``VX``.
+   * - 103:86
+     - ``YAW_RATE``
+     - Sample yaw rate less the filter's yaw-rate bias, signed,
+       2\ :sup:`-10` deg/s, saturated.
+   * - 121:104
+     - ``PITCH_RATE``
+     - Sample pitch rate less the filter's pitch-rate bias, as ``YAW_RATE``.
+   * - 127:122
+     - ``UPDATES``
+     - Number of applied measurements the state includes, modulo 64.
+
+The beats pass an output FIFO of eight beats. A beat that finds it full is
+dropped and counted in ``KF_OUT_DROP``, so a slow consumer never stops the
+filter. Beats already in the FIFO are delivered even after ``OUT_EN`` or
+``KF_EN`` has been cleared.
 
 Frame sequence
 --------------
@@ -180,6 +306,236 @@ A frame runs as follows.
 The outputs of a frame depend only on the active configuration and on the memory
 contents. They are bit-identical whatever the latency and backpressure of the
 memory.
+
+Twist filter
+------------
+
+The twist filter estimates vx, vy, vz, roll, pitch, three accelerometer biases
+and the gyro biases of pitch rate and yaw rate from the IMU samples, and corrects
+them with the twist of every frame. It runs beside the frames and never delays
+an ego record or ``FRAME_DONE``. Its arithmetic is given to the bit in the
+Hronov-EME microarchitecture specification.
+
+The filter keeps two states. The anchor (state and covariance) stands at the
+frame time of the last measurement, or at the last sample it has stepped
+through. The current state (no covariance) steps with every accepted sample and
+feeds the output stream and the snapshot registers. Every accepted sample is
+also kept in a sample ring of 512 entries until the anchor has passed it.
+
+A frame runs through the filter as follows, when ``KF_EN`` is set in the active
+copy.
+
+1. At the accepted START the frame's measurement takes an entry of the
+   two-entry measurement queue with the active ``KF_FRAME_TIME``,
+   ``KF_REC_ADDR`` and every other filter setting. Lateness is decided here.
+2. The anchor steps through the ring samples up to the frame time as they
+   arrive, with a partial step over the part of a sample's interval that ends
+   at the frame time, and is then held there.
+3. When the frame's twist solve has finished, its information joins the entry.
+4. Once the anchor stands at the frame time and the information is in, the
+   filter applies the measurement (or initializes from it).
+5. The current state is recomputed from the new anchor through the ring
+   samples after the frame time. This gives no output beats.
+6. After the frame's ego record, the filter record is written at the captured
+   address, and ``IRQ_STATUS.FILTER_DONE`` is set after its write response.
+
+Measurements are processed in START order, and each one that is neither
+dropped nor flushed writes exactly one filter record.
+
+Times and samples
+~~~~~~~~~~~~~~~~~
+
+Times are IMU ticks. Two times are compared by their difference modulo
+2\ :sup:`32` read as a signed 32-bit number, so t is after u when t - u is
+positive. Times must therefore stay within 2\ :sup:`31` ticks of each other.
+
+Every beat taken while the filter is enabled is judged in this order against
+the previous accepted sample (time p) and the anchor (time a). ``KF_GAP`` is
+read from the active copy when the beat is judged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 50 15
+
+   * - Condition
+     - Outcome
+     - Counter
+   * - No time origin (after reset, after a START that enables the filter)
+     - The sample becomes the time origin (p and a take its time). It is not
+       stored and gives no beat.
+     - none
+   * - The difference t - p has a magnitude above ``KF_GAP``
+     - Time-base reset. Every queued measurement is flushed, the ring is emptied,
+       the filter becomes uninitialized, and the sample becomes the new time
+       origin.
+     - ``KF_TB_RESET``
+   * - t is not after p, or not after a
+     - The sample is dropped.
+     - ``KF_DROP_SAMPLE``
+   * - Otherwise
+     - The sample is accepted. It enters the ring, the current state steps to
+       it and, when the filter is initialized and ``OUT_EN`` is set, an output
+       beat follows.
+     - ``KF_SAMPLES``
+
+A sample's specific force and rates apply over the interval that ends at its
+timestamp and starts at the previous accepted sample.
+
+Measurements
+~~~~~~~~~~~~
+
+A START that is accepted with ``KF_EN`` set in the new active copy gives a
+measurement, judged in this order:
+
+* When both queue entries are taken, the measurement is dropped. ``KF_MEAS_DROP``
+  counts it, ``IRQ_STATUS.FILTER_ERR`` is set, and no filter record is written
+  for the frame.
+* When the filter has no time origin, the measurement is queued and is not
+  applied. Its record has ``UNINIT`` set and zero state words.
+* When ``KF_FRAME_TIME`` is not after the anchor, and not after the frame time
+  of the other queued measurement that is not late, the measurement is late.
+  ``KF_LATE`` counts it and ``IRQ_STATUS.FILTER_ERR`` is set. It is queued and
+  never applied, and its record has ``LATE`` set and zero state words.
+* Otherwise it is queued for an update. From now on the anchor does not advance
+  past its frame time. ``KF_STATUS.HOLD`` is set while the anchor stands at
+  that frame time and waits.
+
+The queue is processed in START order. A late measurement, or one queued
+without a time origin, is processed as soon as its turn comes and the frame's
+twist solve has finished, without moving the anchor. Any other measurement is
+processed once the anchor stands at its frame time and the frame's twist solve
+has finished. A measurement leaves the queue when it has been processed, and
+its record then waits for the frame's ego record. While the filter is
+uninitialized the anchor still moves through the samples, without arithmetic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 55 15
+
+   * - Filter state and result
+     - Outcome
+     - Counter
+   * - Uninitialized, ``TWIST_VALID`` set and vx and vy measured (their pivots
+       passed)
+     - The filter is initialized from the frame's twist. Flags ``INIT`` and
+       ``APPLIED``, and ``REINIT`` when the filter was uninitialized by
+       rejections.
+     - ``KF_UPDATES``
+   * - Uninitialized otherwise
+     - Not applied, the filter stays uninitialized. Flag ``UNINIT``.
+     - none
+   * - Initialized, the normalized innovation square (NIS) not above
+       ``KF_GATE``
+     - The update is applied. Flag ``APPLIED``.
+     - ``KF_UPDATES``
+   * - Initialized, NIS above ``KF_GATE``
+     - Rejected, the state is unchanged. Flag ``REJECTED``. The
+       ``REJECT_MAX``-th rejection in a row also makes the filter
+       uninitialized (flag ``UNINIT``), so the next measurement initializes it.
+     - ``KF_REJECT``
+
+Every update uses the radar only along the twist directions whose pivots passed
+in the frame's twist solve, taken before any fallback. When vz has no radar
+information (2-D mode, or a vz held or failed in 3-D), a pseudo-measurement
+vz = 0 with variance ``KF_R_VZ`` is added (flag ``PSEUDO_VZ``). The update count
+in the output beats and records counts the applied measurements since reset.
+
+Settings. The settings of a START are latched with its measurement. The update
+uses the measurement's own settings, and the anchor's and current state's steps
+after its frame time use them until the next processed measurement. Only
+``KF_EN``, ``OUT_EN`` and the ``KF_GAP`` of the sample check take effect at the
+START itself. A changed noise setting therefore never depends on when the
+samples arrived.
+
+Timeout. When the measurement's ``KF_TIMEOUT`` is nonzero and the anchor has not
+reached the frame time ``KF_TIMEOUT`` cycles after the measurement became the
+oldest in the queue with its information in, the anchor steps through every
+ring sample and then extrapolates to the frame time from the newest sample.
+The extrapolation covers at most ``KF_GAP`` ticks, but the anchor time becomes
+the frame time. The update then runs as above, with flag ``TIMEOUT``, and
+``KF_TIMEOUTS`` counts it. Samples that arrive later with a time not after the
+frame time are dropped.
+
+Disabling. A START accepted with ``KF_EN`` clear in the new active copy, while
+it was set, flushes every queued measurement whose update has not completed.
+``KF_FLUSH`` counts each one, ``IRQ_STATUS.FILTER_ERR`` is set, and no record
+and no ``FILTER_DONE`` follow for it. A record already computed is still
+written. The ring and the input FIFO are emptied, the filter becomes
+uninitialized, and the time origin is cleared. A time-base reset flushes the
+queue in the same way.
+
+Filter record and snapshot
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The filter record is written as one burst of 4 beats at the ``KF_REC_ADDR``
+captured at the measurement's START, only after the write response of that
+frame's ego record. It may fall between label bursts of the next frame, never
+inside a burst. ``IRQ_STATUS.FILTER_DONE`` is set after its write response,
+also for an error response. A write error on it counts in ``KF_WR_ERR``, sets
+``KF_STATUS.WR_ERR`` and ``IRQ_STATUS.FILTER_ERR``, and changes no frame flag,
+no ``ERR_BRESP`` and no ``AXI_ERR``.
+
+A read of ``KF_SNAP_TIME`` latches the current state between two of its steps
+and returns the timestamp of its last sample. ``KF_SNAP_VX`` to
+``KF_SNAP_UPDATES`` then return the latched values until the next read of
+``KF_SNAP_TIME``. While the filter is uninitialized the latched state words
+read zero.
+
+Limits
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Limit
+     - Value
+     - Beyond it
+   * - Samples between a frame time and the completion of its update, and
+       between one update and the next START's frame time
+     - below 512 (the IMU rate times the frame period plus the radar data
+       delay, for example 2 kHz with 250 ms)
+     - A held anchor with a full ring holds the stream off with
+       ``s_imu_tready``. An anchor that is not held steps through the oldest
+       sample of a full ring (``KF_RING_ADV``), and a later frame time before it
+       is late.
+   * - Measurements waiting for their update
+     - 2
+     - The next measurement is dropped (``KF_MEAS_DROP``).
+   * - Filter engine time
+     - under 1,500 cycles for an anchor step, under 100,000 cycles for an
+       update with 512 re-propagated steps
+     - These are limits of the design, not of the use. They set how long
+       ``s_imu_tready`` can stay low.
+   * - Roll and pitch
+     - within 0.35 rad (20 degrees)
+     - The trigonometric polynomials lose accuracy.
+   * - Timestamps
+     - within 2\ :sup:`31` ticks of each other
+     - Comparisons wrap.
+
+Ordering
+~~~~~~~~
+
+Every filter record is bit-identical for the same IMU sample sequence, the same
+sequence of accepted STARTs with their frame times and filter settings, and the
+same frame results, whatever the latency and backpressure of the memory, the
+timing of the IMU stream against the STARTs, and ``m_kf_tready``. This holds as
+long as:
+
+* no measurement is dropped for a full queue,
+* no measurement is applied by timeout,
+* no ring advance and no time-base reset happens while a measurement is queued,
+  and at least one sample is accepted between the START that enables the
+  filter and the next START,
+* ``KF_GAP`` does not change while samples near the gap limit arrive.
+
+The rest is free. The output stream reflects the updates that were applied
+before each sample was stepped, which depends on timing, so every beat carries
+its ``UPDATES`` count. A consumer that needs the state of a given update takes
+the first beat with that count. Which beats are dropped for a full output FIFO,
+the snapshot values, the cycle of ``FILTER_DONE`` and the pattern of
+``s_imu_tready`` are also free.
 
 Memory formats
 --------------
@@ -410,11 +766,113 @@ Sensor flags
      - ``FALLBACK_2D``
      - In 3-D mode the sensor was fitted in 2-D because of a small elevation span.
 
+Filter record
+~~~~~~~~~~~~~
+
+The filter record is 16 words (64 bytes, 4 beats) at the ``KF_REC_ADDR``
+captured at the measurement's START. Word w is at ``KF_REC_ADDR`` + 4 w. The
+state words give the anchor at the frame time after the measurement, whether it
+was applied or not. They are zero when the filter is uninitialized after the
+measurement and for a late measurement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 25 63
+
+   * - Word
+     - Field
+     - Description
+   * - 0
+     - ``FRAME_TIME``
+     - ``KF_FRAME_TIME`` of the measurement.
+   * - 1
+     - ``KF_FLAGS``
+     - Outcome flags in bits 7:0 (table below). Bits 12:8 the twist states
+       measured by the frame (pivot passed, bit 8 vx to bit 12 pitch rate),
+       zero for a late measurement. Bits 31:16 the update count modulo
+       2\ :sup:`16` after the measurement.
+   * - 2
+     - ``VX``
+     - Filter forward velocity, signed, 2\ :sup:`-10` m/s, saturated.
+   * - 3
+     - ``VY``
+     - Filter lateral velocity, as ``VX``.
+   * - 4
+     - ``VZ``
+     - Filter vertical velocity, as ``VX``.
+   * - 5
+     - ``YAW_RATE``
+     - Yaw rate of the frame-time sample less the yaw-rate bias, signed,
+       2\ :sup:`-10` deg/s, saturated.
+   * - 6
+     - ``PITCH_RATE``
+     - Pitch rate of the frame-time sample less the pitch-rate bias, as
+       ``YAW_RATE``.
+   * - 7
+     - ``ATTITUDE``
+     - Bits 15:0 roll, bits 31:16 pitch, signed binary angles, saturated.
+       Roll is positive with the right side down, pitch with the nose down.
+   * - 8
+     - ``BIAS_XY``
+     - Bits 15:0 accelerometer bias x, bits 31:16 accelerometer bias y,
+       signed, 2\ :sup:`-12` m/s\ :sup:`2`, saturated.
+   * - 9
+     - ``BIAS_ZP``
+     - Bits 15:0 accelerometer bias z, as bias x. Bits 31:16 pitch-rate bias,
+       signed, 2\ :sup:`-10` deg/s, saturated.
+   * - 10
+     - ``BIAS_Y_NIS``
+     - Bits 15:0 yaw-rate bias, as the pitch-rate bias. Bits 31:16 NIS of the
+       update, unsigned, 2\ :sup:`-4`, saturated at 65,535, zero when no gate
+       test was made.
+   * - 11 to 15
+     - ``COV``
+     - Variances of vx, vy, vz, yaw rate and pitch rate, signed,
+       2\ :sup:`-24` of the square of the SI and deg/s units, saturated. The
+       rate variances are the bias variances plus ``KF_R_GYRO``.
+
+The frame-time sample is the sample whose interval contains the frame time, or
+the newest sample after a timeout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Bit
+     - Flag
+     - Set when
+   * - 0
+     - ``APPLIED``
+     - The measurement changed the state (an update or an initialization).
+   * - 1
+     - ``REJECTED``
+     - The update was rejected by the gate.
+   * - 2
+     - ``INIT``
+     - The measurement initialized the filter.
+   * - 3
+     - ``TIMEOUT``
+     - The anchor was extrapolated to the frame time after a timeout.
+   * - 4
+     - ``REINIT``
+     - The initialization follows ``REJECT_MAX`` rejections in a row.
+   * - 5
+     - ``PSEUDO_VZ``
+     - The vz pseudo-measurement was used.
+   * - 6
+     - ``LATE``
+     - The frame time was not after the anchor. The state words and bits 12:8
+       are zero.
+   * - 7
+     - ``UNINIT``
+     - The filter is uninitialized after the measurement.
+
 Registers
 ---------
 
 Every register is 32 bits wide. Bits not listed read as zero and ignore writes.
-The configuration registers at 0x040 to 0x1BF are shadow registers. A write
+The configuration registers at 0x040 to 0x1BF and 0x600 to 0x64B are shadow
+registers. A write
 changes only the shadow copy, and a read returns the shadow copy. Every shadow
 register is copied to its active copy when a START is accepted, and the running
 frame sees only the active copy. An APB write during a frame therefore takes
@@ -435,7 +893,7 @@ Control and status
    * - 0x000
      - ``ID``
      - RO
-     - 0x454D0100
+     - 0x454D0101
      - Block identifier and version.
    * - 0x004
      - ``CTRL``
@@ -456,7 +914,10 @@ Control and status
      - W1C
      - 0
      - Bit 0 ``FRAME_DONE``, bit 1 ``START_ERR`` (a START was refused or
-       ignored), bit 2 ``AXI_ERR`` (an AXI error response was received).
+       ignored), bit 2 ``AXI_ERR`` (an AXI error response was received),
+       bit 3 ``FILTER_DONE`` (the write response of a filter record arrived),
+       bit 4 ``FILTER_ERR`` (a filter record got a write error, or a
+       measurement was late, dropped for a full queue or flushed).
    * - 0x010
      - ``IRQ_ENABLE``
      - RW
@@ -781,6 +1242,215 @@ shows the outcome of the START (``BUSY`` for an accepted one, ``CFG_ERR`` or
 access after the ``CTRL`` write. ``R_YAW_ERR`` shows the clear of a changed
 ``MOUNT_YAW`` from the third access.
 
+Filter configuration
+~~~~~~~~~~~~~~~~~~~~
+
+All registers in this table are shadowed and RW. Several settings are scaled
+values. An S16 value holds an unsigned M in bits 15:0 and a signed exponent E in
+bits 23:16 and stands for M 2\ :sup:`E`. An S24 value holds M in bits 23:0 and E
+in bits 31:24. M = 0 gives the value zero. Gyro rates and their biases are in
+deg/s, roll and pitch in radians, everything else in SI units.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 16 12 63
+
+   * - Offset
+     - Register
+     - Reset
+     - Fields
+   * - 0x600
+     - ``KF_CTRL``
+     - 0x00000300
+     - Bit 0 ``KF_EN`` (filter enabled). Bit 1 ``OUT_EN`` (output stream
+       enabled). Bits 11:8 ``REJECT_MAX``, the number of gate rejections in a
+       row that make the filter uninitialized, 1 to 15. A value of 0 acts as 1.
+   * - 0x604
+     - ``KF_FRAME_TIME``
+     - 0
+     - Bits 31:0, time of validity of the frame's radar data, in IMU ticks.
+   * - 0x608
+     - ``KF_REC_ADDR_LO``
+     - 0
+     - Bits 31:0 of the filter record address. Bits 5:0 must be zero.
+   * - 0x60C
+     - ``KF_REC_ADDR_HI``
+     - 0
+     - Bits 7:0 hold address bits 39:32.
+   * - 0x610
+     - ``KF_TICK``
+     - 0xD58637BD
+     - Tick period in seconds, S24 (reset value 8,796,093 2\ :sup:`-43`, 1 us).
+   * - 0x614
+     - ``KF_GAP``
+     - 0x000186A0
+     - Bits 31:0, gap limit in ticks, unsigned (reset value 100,000).
+   * - 0x618
+     - ``KF_TIMEOUT``
+     - 0
+     - Bits 31:0, measurement timeout in clock cycles. 0 disables the timeout.
+   * - 0x61C
+     - ``KF_GATE``
+     - 0x00000014
+     - NIS gate, S16 (reset value 20).
+   * - 0x620
+     - ``KF_Q_ACC``
+     - 0x00F60001
+     - Velocity random-walk density, (m/s)\ :sup:`2`/s, S16 (2\ :sup:`-10`).
+   * - 0x624
+     - ``KF_Q_ATT``
+     - 0x00E80001
+     - Roll and pitch random-walk density, rad\ :sup:`2`/s, S16
+       (2\ :sup:`-24`).
+   * - 0x628
+     - ``KF_Q_ABIAS``
+     - 0x00EC0001
+     - Accelerometer bias random-walk density, (m/s\ :sup:`2`)\ :sup:`2`/s,
+       S16 (2\ :sup:`-20`).
+   * - 0x62C
+     - ``KF_Q_GBIAS``
+     - 0x00EC0001
+     - Gyro bias random-walk density, (deg/s)\ :sup:`2`/s, S16
+       (2\ :sup:`-20`).
+   * - 0x630
+     - ``KF_R_GYRO``
+     - 0x00F90001
+     - Variance of a gyro rate in the radar's rate rows, (deg/s)\ :sup:`2`,
+       S16 (2\ :sup:`-7`).
+   * - 0x634
+     - ``KF_R_VZ``
+     - 0x00F90001
+     - Variance of the vz pseudo-measurement, (m/s)\ :sup:`2`, S16
+       (2\ :sup:`-7`).
+   * - 0x638
+     - ``KF_P0_VEL``
+     - 0x00000001
+     - Initial variance of a velocity that the first twist does not measure,
+       (m/s)\ :sup:`2`, S16 (1).
+   * - 0x63C
+     - ``KF_P0_ATT``
+     - 0x00F70001
+     - Initial roll and pitch variance, rad\ :sup:`2`, S16 (2\ :sup:`-9`).
+   * - 0x640
+     - ``KF_P0_ABIAS``
+     - 0x00FB0001
+     - Initial accelerometer bias variance, (m/s\ :sup:`2`)\ :sup:`2`, S16
+       (2\ :sup:`-5`).
+   * - 0x644
+     - ``KF_P0_GBIAS``
+     - 0x00FE0001
+     - Initial gyro bias variance, (deg/s)\ :sup:`2`, S16 (2\ :sup:`-2`).
+   * - 0x648
+     - ``KF_ATT_INIT``
+     - 0
+     - Bits 15:0 initial roll, bits 31:16 initial pitch, signed binary angles.
+
+Filter status and counters
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The filter counters are 32 bits, saturate at their maximum and are cleared by
+any write, as the error counters. An accepted START does not clear them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 9 61
+
+   * - Offset
+     - Register
+     - Access
+     - Contents
+   * - 0x700
+     - ``KF_STATUS``
+     - RO
+     - Bit 0 ``INIT`` (the filter is initialized). Bit 1 ``HOLD`` (the anchor
+       stands at a queued frame time and waits for the update). Bits 3:2 the
+       number of queued measurements, 0 to 2. Bit 4 ``WR_ERR`` (the last
+       filter record got a write error). Bits 25:16 the number of samples in
+       the ring, 0 to 512.
+   * - 0x704
+     - ``KF_SAMPLES``
+     - RW0C
+     - Accepted samples.
+   * - 0x708
+     - ``KF_DROP_SAMPLE``
+     - RW0C
+     - Samples dropped because they were not after the previous sample or the
+       anchor.
+   * - 0x70C
+     - ``KF_TB_RESET``
+     - RW0C
+     - Time-base resets.
+   * - 0x710
+     - ``KF_RING_ADV``
+     - RW0C
+     - Anchor steps through the oldest sample of a full ring without a
+       queued measurement.
+   * - 0x714
+     - ``KF_REJECT``
+     - RW0C
+     - Updates rejected by the gate.
+   * - 0x718
+     - ``KF_LATE``
+     - RW0C
+     - Late measurements.
+   * - 0x71C
+     - ``KF_MEAS_DROP``
+     - RW0C
+     - Measurements dropped for a full queue.
+   * - 0x720
+     - ``KF_OUT_DROP``
+     - RW0C
+     - Output beats dropped for a full output FIFO.
+   * - 0x724
+     - ``KF_UPDATES``
+     - RW0C
+     - Measurements applied (updates and initializations).
+   * - 0x728
+     - ``KF_FLUSH``
+     - RW0C
+     - Measurements flushed by a START that disabled the filter or by a
+       time-base reset.
+   * - 0x72C
+     - ``KF_TIMEOUTS``
+     - RW0C
+     - Measurements processed after a timeout extrapolation.
+   * - 0x730
+     - ``KF_WR_ERR``
+     - RW0C
+     - Filter records that got a write error response.
+   * - 0x740
+     - ``KF_SNAP_TIME``
+     - RO
+     - A read latches the current state and returns the timestamp of its last
+       sample (0 when there was none since reset).
+   * - 0x744
+     - ``KF_SNAP_VX``
+     - RO
+     - Latched vx, signed, 2\ :sup:`-10` m/s, saturated.
+   * - 0x748
+     - ``KF_SNAP_VY``
+     - RO
+     - Latched vy, as ``KF_SNAP_VX``.
+   * - 0x74C
+     - ``KF_SNAP_VZ``
+     - RO
+     - Latched vz, as ``KF_SNAP_VX``.
+   * - 0x750
+     - ``KF_SNAP_YAW``
+     - RO
+     - Latched yaw rate, signed, 2\ :sup:`-10` deg/s, saturated.
+   * - 0x754
+     - ``KF_SNAP_PITCH``
+     - RO
+     - Latched pitch rate, as ``KF_SNAP_YAW``.
+   * - 0x758
+     - ``KF_SNAP_UPDATES``
+     - RO
+     - Latched update count, 32 bits.
+
+The snapshot registers are zero after reset and until the first read of
+``KF_SNAP_TIME``.
+
 Legal configuration
 ~~~~~~~~~~~~~~~~~~~
 
@@ -794,7 +1464,8 @@ A START is refused as illegal when, in the shadow registers:
 * ``UNFOLD`` is set and ``VUNAMB`` of a sensor below ``SENSOR_COUNT`` is below
   512 (1 m/s),
 * ``UNFOLD`` is set, ``ALIAS_K`` is not zero, and ``ALIAS_STEP`` is zero or not
-  below 2 ``VUNAMB`` of a sensor below ``SENSOR_COUNT``.
+  below 2 ``VUNAMB`` of a sensor below ``SENSOR_COUNT``,
+* ``KF_EN`` is set and bits 5:0 of ``KF_REC_ADDR_LO`` are not zero.
 
 Errors
 ------
@@ -828,8 +1499,20 @@ Errors
        goes on.
    * - Write error on the ego record
      - ``ERR_BRESP`` counts it. The frame completes.
-   * - Any AXI error response
+   * - Any AXI error response except on a filter record
      - ``STATUS.AXI_ERR`` and ``IRQ_STATUS.AXI_ERR`` are set.
+   * - Write error on a filter record
+     - ``KF_WR_ERR`` counts it, ``KF_STATUS.WR_ERR`` and
+       ``IRQ_STATUS.FILTER_ERR`` are set, and ``FILTER_DONE`` is set as for
+       any record. No frame flag, ``ERR_BRESP`` or ``AXI_ERR`` changes.
+   * - Measurement late, dropped for a full queue, or flushed
+     - Counted in ``KF_LATE``, ``KF_MEAS_DROP`` or ``KF_FLUSH``, and
+       ``IRQ_STATUS.FILTER_ERR`` is set. Only a late measurement writes a
+       record. The frame is not affected.
+   * - IMU sample not after the previous one or the anchor, or beyond the gap
+       limit
+     - Dropped (``KF_DROP_SAMPLE``) or a time-base reset (``KF_TB_RESET``), see
+       Times and samples. No interrupt.
 
 A list with count 0 is not an error. Such a sensor writes no labels and gets
 ``LOW_CONSENSUS``.
@@ -863,6 +1546,24 @@ Contention
    * - Label writes of consecutive sensors
      - Written in sensor order. If two label arrays overlap, the later sensor's
        labels remain.
+   * - A START that disables the filter while a measurement waits for its
+       update
+     - The measurement is flushed and counted, with ``FILTER_ERR`` and without
+       a record or ``FILTER_DONE``. An update that is running has not
+       completed, so its result is discarded.
+   * - A START while an update runs
+     - The update completes with its own latched settings. The new
+       measurement is queued behind it, or dropped when both entries are
+       taken.
+   * - The ego record and a filter record
+     - The filter record of a frame is written after the write response of
+       that frame's ego record. It may fall between the next frame's label
+       bursts, never inside a burst. A filter record must not overlap any
+       address that a frame reads or writes, or the outcome is undefined.
+   * - Filter records of consecutive measurements
+     - Written in measurement order.
+   * - A read of ``KF_SNAP_TIME`` while the current state steps
+     - The snapshot holds the state after a whole step, never a mix of two.
    * - AXI reads and writes
      - The read and write channels run independently and the block assumes no
        order between them. Label arrays must not overlap the descriptor table
