@@ -54,6 +54,11 @@ Units
    * - ``hem_fusion`` (``hem_ldl``)
      - twist solve, covariance, mount-yaw monitor
      - once per frame, sequential
+   * - ``hem_kf`` (``hem_kf_in``, ``hem_kf_ring``, ``hem_kf_queue``,
+       ``hem_kf_out``, ``hem_kf_engine``)
+     - IMU stream, time checks, sample ring, measurement queue, twist filter,
+       output stream, filter record
+     - one IMU sample per cycle into the input FIFO, one job at a time
    * - ``hem_labeler``
      - classification, unfolding, compensation, label packing
      - 16 detections per cycle, bounded by 4 labels per write beat
@@ -1080,6 +1085,510 @@ solved, and the averages are written one sensor a cycle from the kept errors.
 With six usable sensors in 3-D, fusion ends at most 13,305 cycles after the
 last refiner result (``make test``, ``fusion_seed1`` and ``fusion_seed2``).
 
+Twist filter
+------------
+
+``hem_kf`` fuses the IMU samples with the twist of every frame. Its sequencer
+judges the samples, keeps the sample ring and the measurement queue, and starts
+one job at a time on ``hem_kf_engine``. The engine runs a generated program on
+one ``hem_fmul``, one ``hem_fadd``, one ``hem_frecip``, the two format
+converters and one ``hem_ldl``, in the way ``hem_ldl`` runs its own. Every
+arithmetic step below is one of the operations of "Floating-point arithmetic",
+the LDL solve of ``hem_ldl``, or the accumulate defined here. A sum over an
+index is formed from zero in the stated order, ascending unless a list gives
+another, and terms known to be zero or products with a factor known to be ONE
+may be skipped.
+
+State and conventions
+~~~~~~~~~~~~~~~~~~~~~
+
+The state x has ten entries in the order of ``hem_kf.vh``: vx, vy, vz (m/s),
+roll and pitch (rad), the accelerometer biases bax, bay, baz (m/s\ :sup:`2`),
+and the gyro biases bgp of pitch rate and bgy of yaw rate (deg/s). Gyro rates
+and their biases stay in deg/s, as the twist and ``KF_R_GYRO`` use them, and
+are turned into rad/s only where the kinematics need it. The covariance P is
+kept as its upper triangle of 55 entries, and P[k][j] with k > j means
+P[j][k], so P is symmetric by construction.
+
+The axes are the vehicle axes (x forward, y left, z up). Roll is the angle
+about x and pitch the angle about y, both by the right-hand rule, so a positive
+roll lowers the right side and a positive pitch lowers the nose. The body
+attitude is R = Rz(yaw) Ry(pitch) Rx(roll), and yaw is not estimated. Gravity
+is (0, 0, -g) in the level frame, so in the vehicle frame it is
+(g sin(pitch), -g sin(roll) cos(pitch), -g cos(roll) cos(pitch)), and a level
+IMU at rest reads a specific force of (0, 0, +g). With body rates p, q, r
+(rad/s) about x, y, z and v the velocity in the vehicle frame:
+
+.. code-block:: text
+
+   dv/dt     = f - ba + g_body(roll, pitch) - w x v,   w = (p, q, r)
+   droll/dt  = p + tan(pitch) (q sin(roll) + r cos(roll))
+   dpitch/dt = q cos(roll) - r sin(roll)
+
+Each velocity of the anchor and of the current state is also kept as an exact
+fixed-point sum V, a 48-bit signed integer in 2\ :sup:`-32` m/s. A velocity
+changes only through
+
+* ``acc(V, a)`` = ``sat(V + tofix(a, -32, 48), 48)``, the integer sum of V and
+  the float a rounded to 2\ :sup:`-32` m/s,
+
+and its float view v = ``fl(V, -32)`` is formed right after every change of
+V. Every step reads the float view. A step changes V by at most a rounding of
+2\ :sup:`-33` m/s, so 30 s of steps at 1 kHz without an update move V by less
+than 4 um/s from the exact sum of the float increments, and the velocity does
+not drift with the number of steps.
+
+Constants
+~~~~~~~~~
+
+The filter uses ONE, DEG2RAD and BAM of "Floating-point arithmetic" and these
+(the values in parentheses are rounded):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 46
+
+   * - Name
+     - (s, m, e)
+     - Value
+   * - ``GRAV``
+     - (0, 658,113,141, -26)
+     - 9.80665 m/s\ :sup:`2`
+   * - ``BAM2RAD``
+     - (0, 843,314,857, -43)
+     - 2 pi / 2\ :sup:`16`, radians per binary-angle unit
+   * - ``S1``, ``S2``, ``S3``
+     - (1, 715,827,883, -32), (0, 572,662,306, -36), (1, 872,628,276, -42)
+     - -1/6, 1/120, -1/5040
+   * - ``C1``, ``C2``, ``C3``, ``C4``
+     - (1, 536,870,912, -30), (0, 715,827,883, -34), (1, 763,549,742, -39),
+       (0, 872,628,276, -45)
+     - -1/2, 1/24, -1/720, 1/40320
+   * - ``T1`` to ``T5``
+     - (0, 715,827,883, -31), (0, 572,662,306, -32), (0, 927,167,543, -34),
+       (0, 751,429,904, -35), (0, 609,076,908, -36)
+     - 1/3, 2/15, 17/315, 62/2835, 1382/155925
+
+Every constant is the 30-bit value nearest to the exact one. The settings enter
+as floats: TICK = ``fl(M, E)`` of ``KF_TICK``, and GATE, QACC, QATT, QABIAS,
+QGBIAS, RGYRO, RVZ, P0VEL, P0ATT, P0ABIAS and P0GBIAS are ``fl(M, E)`` of their
+S16 registers.
+
+Trigonometric functions
+~~~~~~~~~~~~~~~~~~~~~~~
+
+For an angle a (rad), with s2 = ``mul(a, a)``:
+
+.. code-block:: text
+
+   c = S3
+   c = add(mul(c, s2), S2)
+   c = add(mul(c, s2), S1)
+   c = add(mul(c, s2), ONE)
+   sin(a) = mul(c, a)
+
+   c = C4
+   c = add(mul(c, s2), C3)
+   c = add(mul(c, s2), C2)
+   c = add(mul(c, s2), C1)
+   cos(a) = add(mul(c, s2), ONE)
+
+   c = T5
+   c = add(mul(c, s2), T4)
+   c = add(mul(c, s2), T3)
+   c = add(mul(c, s2), T2)
+   c = add(mul(c, s2), T1)
+   c = add(mul(c, s2), ONE)
+   tan(a) = mul(c, a)
+
+These are the Taylor polynomials through a\ :sup:`7`, a\ :sup:`8` and
+a\ :sup:`11`. For \|a\| <= 0.35 rad their exact values differ from sin, cos
+and tan by less than 3e-10, 1e-11 and 5e-9. The filter does not limit roll and
+pitch, and beyond 0.35 rad the error grows quickly.
+
+Sample inputs and time
+~~~~~~~~~~~~~~~~~~~~~~
+
+A sample gives fx = ``fl(FX, -10)``, fy and fz likewise (m/s\ :sup:`2`), and
+gx = ``fl(GX, -8)``, gy and gz likewise (deg/s). A step over n ticks, n an
+unsigned 32-bit count, lasts dt = ``mul(fl(n, 0), TICK)`` seconds.
+
+State step
+~~~~~~~~~~
+
+A step moves a state (anchor or current) over dt with the specific force and
+rates of one sample. Every named value is formed from the state before the
+step, and the anchor's covariance step reuses them.
+
+1. Body rates (rad/s) and trigonometry:
+
+   .. code-block:: text
+
+      p  = mul(gx, DEG2RAD)
+      q  = mul(sub(gy, bgp), DEG2RAD)
+      r  = mul(sub(gz, bgy), DEG2RAD)
+      sr = sin(roll),  cr = cos(roll)
+      sp = sin(pitch), cp = cos(pitch), tp = tan(pitch)
+
+2. Gravity in the vehicle frame:
+
+   .. code-block:: text
+
+      gs = mul(GRAV, sp)
+      gc = mul(GRAV, cp)
+      gbx = gs
+      gby = neg(mul(gc, sr))
+      gbz = neg(mul(gc, cr))
+
+3. Rotation term w x v:
+
+   .. code-block:: text
+
+      wx = sub(mul(q, vz), mul(r, vy))
+      wy = sub(mul(r, vx), mul(p, vz))
+      wz = sub(mul(p, vy), mul(q, vx))
+
+4. Accelerations:
+
+   .. code-block:: text
+
+      ax = sub(add(sub(fx, bax), gbx), wx)
+      ay = sub(add(sub(fy, bay), gby), wy)
+      az = sub(add(sub(fz, baz), gbz), wz)
+
+5. Attitude rates:
+
+   .. code-block:: text
+
+      u  = add(mul(q, sr), mul(r, cr))
+      rd = add(p, mul(tp, u))
+      pd = sub(mul(q, cr), mul(r, sr))
+
+6. New state. The biases do not change.
+
+   .. code-block:: text
+
+      VX = acc(VX, mul(ax, dt)),  vx = fl(VX, -32)
+      VY = acc(VY, mul(ay, dt)),  vy = fl(VY, -32)
+      VZ = acc(VZ, mul(az, dt)),  vz = fl(VZ, -32)
+      roll  = add(roll, mul(rd, dt))
+      pitch = add(pitch, mul(pd, dt))
+
+A step with n = 0 changes nothing and may be skipped. The current state makes
+only this step (``CUR_STEP``).
+
+Anchor step
+~~~~~~~~~~~
+
+The anchor makes the state step and, from the same named values, the
+covariance step P = F P F\ :sup:`T` + Q dt with F = I + J dt. With
+D = DEG2RAD, the nonzero entries of G = J dt are, row by row:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Row
+     - Entries G[i][j] (column j: value)
+   * - 0 (vx)
+     - 1: ``mul(r, dt)``, 2: ``mul(neg(q), dt)``, 4: ``mul(gc, dt)``,
+       5: ``neg(dt)``, 8: ``mul(mul(D, vz), dt)``,
+       9: ``mul(neg(mul(D, vy)), dt)``
+   * - 1 (vy)
+     - 0: ``mul(neg(r), dt)``, 2: ``mul(p, dt)``, 3: ``mul(gbz, dt)``,
+       4: ``mul(mul(gs, sr), dt)``, 6: ``neg(dt)``,
+       9: ``mul(mul(D, vx), dt)``
+   * - 2 (vz)
+     - 0: ``mul(q, dt)``, 1: ``mul(neg(p), dt)``, 3: ``mul(neg(gby), dt)``,
+       4: ``mul(mul(gs, cr), dt)``, 7: ``neg(dt)``,
+       8: ``mul(neg(mul(D, vx)), dt)``
+   * - 3 (roll)
+     - 3: ``mul(mul(tp, pd), dt)``,
+       4: ``mul(mul(add(ONE, mul(tp, tp)), u), dt)``,
+       8: ``mul(neg(mul(mul(D, tp), sr)), dt)``,
+       9: ``mul(neg(mul(mul(D, tp), cr)), dt)``
+   * - 4 (pitch)
+     - 3: ``mul(neg(u), dt)``, 8: ``mul(neg(mul(D, cr)), dt)``,
+       9: ``mul(mul(D, sr), dt)``
+
+F[i][j] = G[i][j] off the diagonal, F[3][3] = ``add(ONE, G[3][3])``, every
+other diagonal entry is ONE, and rows 5 to 9 of F are rows of the identity.
+Row i of F has its nonzero entries in the columns N(i):
+
+.. code-block:: text
+
+   N(0) = 0 1 2 4 5 8 9      N(3) = 3 4 8 9
+   N(1) = 0 1 2 3 4 6 9      N(4) = 3 4 8 9
+   N(2) = 0 1 2 3 4 7 8      N(i) = i for i >= 5
+
+The covariance step forms T = F P for the first five rows and then the upper
+triangle of T F\ :sup:`T`, all from the P before the step:
+
+.. code-block:: text
+
+   for i = 0 to 4, for k = 0 to 9:
+       T[i][k] = sum over j in N(i), ascending, of mul(F[i][j], P[j][k])
+   for k = 0 to 4, for i = 0 to k:
+       P'[i][k] = sum over j in N(k), ascending, of mul(T[i][j], F[k][j])
+   for i = 0 to 4, for k = 5 to 9:
+       P'[i][k] = T[i][k]
+   for 5 <= i <= k <= 9:
+       P'[i][k] = P[i][k]
+
+Then, with qv = ``mul(QACC, dt)``, qa = ``mul(QATT, dt)``,
+qb = ``mul(QABIAS, dt)`` and qg = ``mul(QGBIAS, dt)``, the diagonal gets
+P'[i][i] = ``add(P'[i][i], q)`` with q = qv for i = 0 to 2, qa for 3 and 4, qb
+for 5 to 7 and qg for 8 and 9. P' replaces P. The settings are those of the
+anchor (see Settings). ``ANC_STEP``, ``ANC_PART`` and ``EXTRAP`` are this step
+with different n and samples.
+
+Measurement rows
+~~~~~~~~~~~~~~~~
+
+A measurement carries what fusion handed to its twist solve: the information
+matrix A (5 x 5, upper triangle) and vector b in the twist order vx, vy, vz, yaw
+rate, pitch rate (m/s and deg/s), the input mask H0 and the failed set F of that
+solve, and the ego record's twist words, covariance diagonal words and
+``TWIST_STATUS``. The update uses the information before any fallback, along the
+directions the radar observed.
+
+1. Factor. The factor of step 1 of the LDL solve is formed again over the
+   states not in H0, in exactly that order, except that a state of F fails
+   without a pivot test and the others pass. The values are therefore those of
+   fusion's solve, W, L, D and R, and an entry of a column in H0 or F is zero.
+   A failed state keeps the row entries L[k][j] it formed before it failed.
+2. Forward substitution. Step 3 of the LDL solve without step 2: for each state
+   k not in H0 or F, ascending, z = b[k], then for each state j < k not in H0
+   or F, ascending, z = ``sub(z, mul(L[k][j], Z[j]))``, and Z[k] = z.
+3. Radar rows. Each state j not in H0 or F (a measured state) gives one row,
+   with the twist vector h (five entries), the measured value y and the
+   variance r:
+
+   .. code-block:: text
+
+      h[j] = ONE
+      h[c] = L[c][j]   for c > j, c not in H0 (c may be in F)
+      h[c] = 0         otherwise
+      y    = mul(Z[j], R[j])
+      r    = R[j]
+
+   A failed state c keeps its entry L[c][j], which is how a frame whose yaw
+   pivot failed still measures vy plus the lever arm times the yaw rate.
+4. Pseudo row. When vz (state 2) is in H0 or F, the row h = (0, 0, ONE, 0, 0),
+   y = 0, r = RVZ is added in vz's place.
+
+The rows, m of them (1 to 5), are numbered 0 to m - 1 in ascending state order.
+Over the ten filter states a row reads
+
+.. code-block:: text
+
+   Hs[0] = h[0], Hs[1] = h[1], Hs[2] = h[2]
+   Hs[8] = neg(h[4]),  Hs[9] = neg(h[3])
+   Hs[s] = 0 for s = 3 to 7
+
+because the predicted yaw rate is gz - bgy and the predicted pitch rate is
+gy - bgp. The update sums over the row support E = 0, 1, 2, 8, 9, in that
+order.
+
+Update
+~~~~~~
+
+The update runs at the anchor, which stands at the frame time. gy and gz are
+the rates of the frame-time sample (the sample of the partial step, or the
+newest sample after a timeout). All settings are the measurement's own.
+
+1. Noise. For rows i <= l:
+
+   .. code-block:: text
+
+      n = add(mul(h_i[3], h_l[3]), mul(h_i[4], h_l[4]))
+      Rm[i][l] = mul(RGYRO, n)             for i < l
+      Rm[i][i] = add(r_i, mul(RGYRO, n))
+
+2. Innovation. The predicted twist is tw = (vx, vy, vz, ``sub(gz, bgy)``,
+   ``sub(gy, bgp)``), and for each row i, nu_i = ``sub(y_i, e)`` with e the
+   sum over c = 0 to 4 of ``mul(h_i[c], tw[c])``.
+3. Cross covariance, for k = 0 to 9 and each row i:
+   B[k][i] = sum over s in E of ``mul(P[k][s], Hs_i[s])``.
+4. Innovation covariance, for rows i <= l: S[i][l] = ``add(c, Rm[i][l])``
+   with c the sum over s in E of ``mul(Hs_i[s], B[s][l])``.
+5. Solve. ``hem_ldl`` solves S w = nu with n = m, no held state, a zero
+   fallback and the inverse requested. It gives w, the failed set FS and the
+   upper triangle Si of the inverse. A row whose pivot fails has zero entries
+   in w and in its row and column of Si, so it drops out of the update.
+6. Gate. NIS = sum over rows i of ``mul(nu_i, w_i)``. The update is rejected
+   when NIS > GATE (an exact comparison). A rejected update changes neither x
+   nor P, and the steps below are not made.
+7. Gain, for k = 0 to 9 and each row i: K[k][i] = sum over rows l of
+   ``mul(B[k][l], Si[i][l])``, with Si[i][l] = Si[l][i].
+8. State, for k = 0 to 9: dx = sum over rows i of ``mul(K[k][i], nu_i)``.
+   A velocity takes V = ``acc(V, dx)`` and its view v = ``fl(V, -32)``, every
+   other entry x[k] = ``add(x[k], dx)``.
+9. Covariance, for k <= j: P[k][j] = ``sub(P[k][j], c)`` with c the sum over
+   rows i of ``mul(K[k][i], B[j][i])``.
+
+Every K, dx and c is formed from the B, x and P before steps 8 and 9.
+
+Initialization
+~~~~~~~~~~~~~~
+
+An uninitialized filter initializes from a measurement whose ``TWIST_VALID`` is
+set and whose vx and vy are measured (not in H0 or F). Otherwise the
+measurement is not applied and the filter stays uninitialized. With the twist
+words TW (2\ :sup:`-10` m/s), the covariance diagonal words CV (2\ :sup:`-24`)
+and the binary angles ROLL0 and PITCH0 of ``KF_ATT_INIT``:
+
+.. code-block:: text
+
+   VX = sat(TW_vx 2^22, 48),  VY = sat(TW_vy 2^22, 48)
+   VZ = sat(TW_vz 2^22, 48) when vz is measured, else 0
+   vx, vy, vz = fl(V, -32)
+   roll  = mul(fl(ROLL0, 0), BAM2RAD)
+   pitch = mul(fl(PITCH0, 0), BAM2RAD)
+   bax = bay = baz = bgp = bgy = 0
+   P[i][i] = fl(max(1, CV_i), -24)   for a measured velocity i
+   P[i][i] = P0VEL                   for a velocity that is not measured
+   P[3][3] = P[4][4] = P0ATT
+   P[5][5] = P[6][6] = P[7][7] = P0ABIAS
+   P[8][8] = P[9][9] = P0GBIAS
+   every other entry of P is zero
+
+No gate test is made. The floor of 1 keeps a tiny fused variance from giving
+a zero diagonal.
+
+Sequencing and time
+~~~~~~~~~~~~~~~~~~~
+
+The sequencer keeps the previous sample time tp, the anchor time ta and the
+current-state time tc, the ring (the accepted samples after ta, oldest first),
+the newest accepted sample (zero fields until one is accepted after the time
+origin) and the update count u (zero at reset, never cleared otherwise).
+Differences of times are modulo 2\ :sup:`32`, and n is always the difference
+as an unsigned number. The rules of the interface specification's "Times and
+samples" decide which samples are accepted. An accepted sample t is written to
+the ring, sets tp = t, and when the filter is initialized the current state
+steps over n = t - tc (``CUR_STEP``) and ``OUT`` runs. tc = t in either case.
+
+The anchor moves only in these cases, and stepping through a ring sample s
+means an anchor step over n = ts - ta with s's fields, then ta = ts and s
+leaves the ring:
+
+* Toward the oldest queued measurement that is not late, with frame time ft:
+  every ring sample before ft is stepped through in ring order. The first
+  sample at or after ft is the frame-time sample. The anchor makes a partial
+  step over n = ft - ta with its fields (``ANC_PART``) and ta = ft. The
+  sample stays in the ring when it is after ft and leaves it when it is at ft.
+  Later, the anchor steps through it from ft over the rest of its interval.
+* Ring advance: when a sample arrives, the ring holds 512 samples, and no
+  measurement that is not late is queued, the anchor steps through the oldest
+  ring sample first (``KF_RING_ADV``).
+* Timeout: see below.
+
+While the filter is uninitialized the anchor moves in the same way without
+arithmetic. A held anchor with a full ring takes no sample, so ``s_imu_tready``
+falls once the input FIFO is full.
+
+Settings. The anchor uses the settings of the last measurement processed at
+the anchor (not late and queued with a time origin), and the current state
+uses the ``KF_TICK`` of the last applied measurement. So the anchor's steps up
+to frame time k use the settings of the measurement before k, and its steps
+after frame time k use those latched at START k. An uninitialized filter makes
+no arithmetic, and its first initialization sets both.
+
+Timeout. When the oldest queued measurement that is not late has its
+information in, its ``KF_TIMEOUT`` is nonzero and the anchor has not reached ft
+``KF_TIMEOUT`` cycles later, the anchor steps through every ring sample. It
+then extrapolates over n = ``min(ft - ta, KF_GAP)`` with the newest sample's
+fields (``EXTRAP``, an anchor step), sets ta = ft, and the newest sample is the
+frame-time sample. ``KF_TIMEOUT`` and ``KF_GAP`` are the measurement's.
+
+Processing. At the anchor the measurement initializes the filter, is not
+applied, or is updated and gated, as the interface specification's
+"Measurements" gives. An applied measurement (update or initialization) sets
+u = u + 1, clears the count of rejections in a row and makes the
+re-propagation. A rejection adds one to that count, and when the count reaches
+``REJECT_MAX`` (0 read as 1) the filter becomes uninitialized and the count is
+cleared. A measurement that is late or queued without a time origin changes
+neither the anchor nor the settings.
+
+Re-propagation. ``COPY_CUR`` copies the anchor's state, V included, to the
+current state and sets tc = ta. The current state then steps through every
+ring sample in ring order (``CUR_STEP`` over n = ts - tc, then tc = ts), and
+``OUT`` runs once at the end. It gives no output beat. A rejected or
+not-applied measurement makes no re-propagation, so the values of a beat
+depend only on the samples and on the applied measurements that its update
+count includes.
+
+Outputs
+~~~~~~~
+
+``OUT`` forms the words of the current state with the newest sample's gy and
+gz, and the record takes the same words of the anchor after processing with
+the frame-time sample's rates:
+
+.. code-block:: text
+
+   VX, VY, VZ   = sat(rnd(V, 22), 32)
+   YAW_RATE     = tofix(sub(gz, bgy), -10, 32)
+   PITCH_RATE   = tofix(sub(gy, bgp), -10, 32)
+
+An output beat saturates each word to 18 bits, ``sat(word, 18)``, and carries
+u mod 64. The snapshot takes the 32-bit words, the timestamp of the newest
+step and u. The remaining record words are:
+
+.. code-block:: text
+
+   roll word    = tofix(mul(roll, BAM), 0, 16)
+   pitch word   = tofix(mul(pitch, BAM), 0, 16)
+   bax, bay, baz words = tofix(ba, -12, 16)
+   bgp, bgy words      = tofix(bg, -10, 16)
+   NIS word     = min(65535, max(0, tofix(NIS, -4, 32)))
+   COV vx, vy, vz      = tofix(P[i][i], -24, 32), i = 0, 1, 2
+   COV yaw rate        = tofix(add(P[9][9], RGYRO), -24, 32)
+   COV pitch rate      = tofix(add(P[8][8], RGYRO), -24, 32)
+
+The NIS word is zero when no gate test was made. Every state word is zero
+when the filter is uninitialized after the measurement and for a late
+measurement.
+
+Engine jobs and cycles
+~~~~~~~~~~~~~~~~~~~~~~
+
+The sequencer starts one job at a time with ``eng_start`` and the job code,
+and the engine answers with ``eng_done``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Job
+     - Work
+   * - ``CUR_STEP``
+     - State step of the current state over n ticks with one sample.
+   * - ``ANC_STEP``
+     - Anchor step over n ticks with one sample.
+   * - ``ANC_PART``
+     - Anchor step to the frame time, n = ft - ta, with the frame-time sample.
+   * - ``EXTRAP``
+     - Anchor step after a timeout, n = ``min(ft - ta, KF_GAP)``, with the
+       newest sample.
+   * - ``UPDATE``
+     - Measurement rows, initialization or update with gate, record words,
+       flags.
+   * - ``COPY_CUR``
+     - Current state = anchor state.
+   * - ``OUT``
+     - Output and snapshot words of the current state.
+
+Every unit has a fixed latency, so a job's cycle count depends only on the job,
+the measurement's masks and the failed pivots, never on the values. The
+specification's limits, which the engine tests measure from ``eng_start`` to
+``eng_done``, are: an anchor step in under 1,500 cycles, and an ``UPDATE``
+followed by ``COPY_CUR``, 512 ``CUR_STEP`` and one ``OUT`` in under 100,000
+cycles, so a current step must take under about 175 cycles. A step of the
+current state makes about 50 multiplies, an anchor step about 400 and an update
+with m = 5 about 950 besides the solve.
+
 Labeler
 -------
 
@@ -1312,6 +1821,48 @@ Fusion
   ``ref_cov`` for the per-sensor refined read-outs, written at ``ref_done`` and
   cleared at an accepted START.
 
+Twist filter
+~~~~~~~~~~~~
+
+* ``s_imu_*`` and ``m_kf_*`` connect ``hem_kf`` to the top-level ports.
+* The filter takes a measurement at ``frm_commit`` and reads the active copies
+  ``reg_kf_*`` (one per register of the filter configuration, whole words,
+  with ``reg_kf_rec_addr`` as the 40-bit address) from the next cycle. Only
+  ``KF_EN``, ``OUT_EN`` and ``KF_GAP`` are used live. Every other setting is
+  copied into the queue entry in that cycle. The register file refuses a START
+  with ``KF_EN`` set and a misaligned ``KF_REC_ADDR`` through
+  ``reg_cfg_legal``.
+* With ``fus_done`` and until the next ``frm_commit`` fusion holds, beside
+  ``fus_twist``, ``fus_cov`` and ``fus_status``: ``fus_kf_info`` (the 15
+  entries of A in row order, A[0][0] in bits 40:0, then A[0][1] to A[0][4],
+  A[1][1] and so on), ``fus_kf_infovec`` (b, state 0 in bits 40:0),
+  ``fus_kf_held`` (H0) and ``fus_kf_failed`` (F), bit 0 vx to bit 4 pitch
+  rate. A is the matrix given to the twist solve and b its right-hand side
+  before the held-state substitution. The filter copies them, the five twist
+  words and the diagonal covariance words (ego-record words 8, 13, 17, 20 and
+  22) into the frame's queue entry at ``fus_done``.
+* The entry taken at a ``frm_commit`` belongs to that frame, and the frame's
+  ``dma_ego_done`` marks it. The filter raises ``kf_rec_valid`` for a record
+  only after that mark, holds ``kf_rec_addr`` (40 bits) and ``kf_rec_data``
+  (512 bits, word 0 in bits 31:0, beat b in bits 128 b + 127 to 128 b) until
+  ``dma_kf_rec_ready``, and hands over records in measurement order. It
+  processes the next measurement only after the record before it has been
+  handed over.
+* The DMA writes a record as one burst of 4 beats between its other bursts,
+  never inside one, and pulses ``dma_kf_bresp`` at its write response with
+  ``dma_kf_bresp_err`` for an error response. This response does not reach
+  ``dma_bresp_err``, ``ERR_BRESP`` or ``AXI_ERR``.
+* ``kf_done`` pulses with ``dma_kf_bresp`` and sets ``FILTER_DONE``. ``kf_err``
+  pulses for a record write error, a late measurement, a measurement dropped
+  for a full queue, and each flushed measurement, and sets ``FILTER_ERR``.
+* ``kf_cnt_inc`` holds one increment pulse per filter counter in the order
+  ``KFC_*`` of ``hem_kf.vh``. ``kf_status`` is the ``KF_STATUS`` word, a level.
+* ``reg_kf_snap_req`` pulses in the setup phase of an APB read of
+  ``KF_SNAP_TIME``. The register file returns ``kf_cur_time``, the timestamp of
+  the current state's newest step, in that access, and the filter copies its
+  live words and that time into ``kf_snap_*`` at the end of the same cycle.
+  ``kf_cur_time`` and the live words change together at the end of ``OUT``.
+
 Differences from the architecture plan
 --------------------------------------
 
@@ -1345,3 +1896,20 @@ Differences from the architecture plan
    * - Exact quotients (wrap, Cramer) with a correction step
      - The result no longer depends on the reciprocal's last bits, so the
        model can define it by its mathematics.
+   * - The measurement queue entry is taken at START, where lateness and a
+       full queue are decided
+     - The frame time is known at START, and a decision there never depends
+       on when the frame's twist arrives.
+   * - ``KF_EN``, ``OUT_EN`` and the gap limit of the sample check act from
+       the START, every other filter setting from the frame time of its
+       measurement
+     - A sample is judged when it arrives, before any measurement covers it.
+   * - Velocities kept as exact 48-bit fixed-point sums
+     - The 30-bit float sum of the plan drifts by about 1/1024 m/s in 30 s
+       without an update, and the fixed-point sum does not drift.
+   * - No re-propagation after a rejected or not-applied measurement
+     - Every output beat then depends only on the samples and on the update
+       count it carries.
+   * - The ``REJECT_MAX``-th rejection makes the filter uninitialized at once
+     - Its state has failed the gate that many times, so its output beats stop
+       until the next measurement initializes it.
