@@ -441,8 +441,9 @@ vz = 0 with variance ``KF_R_VZ`` is added (flag ``PSEUDO_VZ``). The update count
 in the output beats and records counts the applied measurements since reset.
 
 Settings. The settings of a START are latched with its measurement. The update
-uses the measurement's own settings, and the anchor's and current state's steps
-after its frame time use them until the next processed measurement. Only
+uses the measurement's own settings, and the anchor's steps after its frame
+time use them until the next measurement that reaches the anchor. The current
+state uses the ``KF_TICK`` of the last applied measurement. Only
 ``KF_EN``, ``OUT_EN`` and the ``KF_GAP`` of the sample check take effect at the
 START itself. A changed noise setting therefore never depends on when the
 samples arrived.
@@ -532,8 +533,11 @@ long as:
 
 The rest is free. The output stream reflects the updates that were applied
 before each sample was stepped, which depends on timing, so every beat carries
-its ``UPDATES`` count. A consumer that needs the state of a given update takes
-the first beat with that count. Which beats are dropped for a full output FIFO,
+its ``UPDATES`` count. Under the same conditions, the values of a beat depend
+only on its sample and on the applied measurements that its count includes,
+because the current state is recomputed only after an applied measurement. A
+consumer that needs the state of a given update takes the first beat with that
+count. Which beats are dropped for a full output FIFO,
 the snapshot values, the cycle of ``FILTER_DONE`` and the pattern of
 ``s_imu_tready`` are also free.
 
