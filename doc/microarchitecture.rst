@@ -1486,7 +1486,10 @@ leaves the ring:
 
 While the filter is uninitialized the anchor moves in the same way without
 arithmetic. A held anchor with a full ring takes no sample, so ``s_imu_tready``
-falls once the input FIFO is full.
+falls once the input FIFO is full. The ring holds 512 samples, so the IMU rate
+times the time from a frame time to the end of its update, and times the time
+from one update to the next START, must stay below 512 samples. The
+interface specification's Limits table gives the outcome beyond them.
 
 Settings. The anchor uses the settings of the last measurement processed at
 the anchor (not late and queued with a time origin), and the current state
@@ -1507,8 +1510,9 @@ applied, or is updated and gated, as the interface specification's
 "Measurements" gives. An applied measurement (update or initialization) sets
 u = u + 1, clears the count of rejections in a row and makes the
 re-propagation. A rejection adds one to that count, and when the count reaches
-``REJECT_MAX`` (0 read as 1) the filter becomes uninitialized and the count is
-cleared. A measurement that is late or queued without a time origin changes
+``REJECT_MAX`` (0 read as 1) the filter becomes uninitialized, the count is
+cleared, and the next initialization carries ``REINIT``. A time-base reset or a
+disabling START clears the count and that mark. A measurement that is late or queued without a time origin changes
 neither the anchor nor the settings.
 
 Re-propagation. ``COPY_CUR`` copies the anchor's state, V included, to the
@@ -1827,9 +1831,10 @@ Twist filter
 * ``s_imu_*`` and ``m_kf_*`` connect ``hem_kf`` to the top-level ports.
 * The filter takes a measurement at ``frm_commit`` and reads the active copies
   ``reg_kf_*`` (one per register of the filter configuration, whole words,
-  with ``reg_kf_rec_addr`` as the 40-bit address) from the next cycle. Only
-  ``KF_EN``, ``OUT_EN`` and ``KF_GAP`` are used live. Every other setting is
-  copied into the queue entry in that cycle. The register file refuses a START
+  with ``reg_kf_rec_addr`` as the 40-bit address) from the next cycle. Every
+  setting except ``KF_EN`` and ``OUT_EN`` is copied into the queue entry in
+  that cycle. ``KF_EN``, ``OUT_EN`` and the ``KF_GAP`` of the sample check are
+  read live. The register file refuses a START
   with ``KF_EN`` set and a misaligned ``KF_REC_ADDR`` through
   ``reg_cfg_legal``.
 * With ``fus_done`` and until the next ``frm_commit`` fusion holds, beside
@@ -1861,7 +1866,8 @@ Twist filter
   ``KF_SNAP_TIME``. The register file returns ``kf_cur_time``, the timestamp of
   the current state's newest step, in that access, and the filter copies its
   live words and that time into ``kf_snap_*`` at the end of the same cycle.
-  ``kf_cur_time`` and the live words change together at the end of ``OUT``.
+  ``kf_cur_time`` and the live words change together at the end of ``OUT``,
+  and the live words are zero while the filter is uninitialized.
 
 Differences from the architecture plan
 --------------------------------------
