@@ -1465,7 +1465,8 @@ the newest accepted sample (zero fields until one is accepted after the time
 origin) and the update count u (zero at reset, never cleared otherwise).
 Differences of times are modulo 2\ :sup:`32`, and n is always the difference
 as an unsigned number. The rules of the interface specification's "Times and
-samples" decide which samples are accepted. An accepted sample t is written to
+samples" decide which samples are accepted. A time origin t sets tp, ta and tc
+to t and empties the ring. An accepted sample t is written to
 the ring, sets tp = t, and when the filter is initialized the current state
 steps over n = t - tc (``CUR_STEP``) and ``OUT`` runs. tc = t in either case.
 
@@ -1512,8 +1513,8 @@ u = u + 1, clears the count of rejections in a row and makes the
 re-propagation. A rejection adds one to that count, and when the count reaches
 ``REJECT_MAX`` (0 read as 1) the filter becomes uninitialized, the count is
 cleared, and the next initialization carries ``REINIT``. A time-base reset or a
-disabling START clears the count and that mark. A measurement that is late or queued without a time origin changes
-neither the anchor nor the settings.
+disabling START clears the count and that mark. A measurement that is late or
+queued without a time origin changes neither the anchor nor the settings.
 
 Re-propagation. ``COPY_CUR`` copies the anchor's state, V included, to the
 current state and sets tc = ta. The current state then steps through every
