@@ -1133,16 +1133,17 @@ changes only through
   the float a rounded to 2\ :sup:`-32` m/s,
 
 and its float view v = ``fl(V, -32)`` is formed right after every change of
-V. Every step reads the float view. A step changes V by at most a rounding of
-2\ :sup:`-33` m/s, so 30 s of steps at 1 kHz without an update move V by less
-than 4 um/s from the exact sum of the float increments, and the velocity does
-not drift with the number of steps.
+V. Every step reads the float view. Each increment is rounded by at most
+2\ :sup:`-33` m/s, so 30 s of steps at 1 kHz without an update keep V within
+4 um/s of the exact sum of the float increments, and the velocity does not
+drift with the number of steps.
 
 Constants
 ~~~~~~~~~
 
-The filter uses ONE, DEG2RAD and BAM of "Floating-point arithmetic" and these
-(the values in parentheses are rounded):
+The filter uses ONE, DEG2RAD and BAM of "Floating-point arithmetic" and the
+constants below. Each is the 30-bit value nearest to the exact one, and the
+last column gives the exact value.
 
 .. list-table::
    :header-rows: 1
@@ -1169,8 +1170,7 @@ The filter uses ONE, DEG2RAD and BAM of "Floating-point arithmetic" and these
        (0, 751,429,904, -35), (0, 609,076,908, -36)
      - 1/3, 2/15, 17/315, 62/2835, 1382/155925
 
-Every constant is the 30-bit value nearest to the exact one. The settings enter
-as floats: TICK = ``fl(M, E)`` of ``KF_TICK``, and GATE, QACC, QATT, QABIAS,
+The settings enter as floats: TICK = ``fl(M, E)`` of ``KF_TICK``, and GATE, QACC, QATT, QABIAS,
 QGBIAS, RGYRO, RVZ, P0VEL, P0ATT, P0ABIAS and P0GBIAS are ``fl(M, E)`` of their
 S16 registers.
 
