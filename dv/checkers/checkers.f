@@ -27,3 +27,4 @@ dv/checkers/hem_cover_regs.sv
 dv/checkers/hem_cover_sampler.sv
 dv/checkers/hem_cover_solver.sv
 dv/checkers/hem_cover_store.sv
+dv/checkers/hem_kf_engine_chk.sv
