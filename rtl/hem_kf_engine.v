@@ -34,7 +34,9 @@ module hem_kf_engine (
     localparam integer TRI = HEM_LDL_TRI;
     localparam integer WORD_W = HEM_TWIST_WORD_W;
     localparam integer CFG_W = 2 * 32 + 11 * 24 + 4;
-    localparam integer FIX_W = 33;
+    localparam integer FIX_W = 48;
+    localparam integer ACCS = 6;
+    localparam integer ACC_W = 48;
     localparam integer FLAGS = 1 << KFE_FLAG_W;
     localparam integer SOURCES = 1 << KFE_ADDR_W;
     localparam integer HIGH_W = KFE_ADDR_W - 2;
@@ -81,147 +83,156 @@ module hem_kf_engine (
     output wire [15:0] eng_flags;
 
     // Job operands, taken at the start
-    reg     [          HEM_KF_TIME_W-1:0] kfe_dt;
-    reg     [          6*IMU_FIELD_W-1:0] kfe_sample;
-    reg     [                  CFG_W-1:0] kfe_cfg;
-    reg     [                 TRI*FW-1:0] kfe_info;
-    reg     [                   N*FW-1:0] kfe_vec;
-    reg     [                      N-1:0] kfe_held;
-    reg     [                      N-1:0] kfe_failed;
-    reg     [HEM_TWIST_STATES*WORD_W-1:0] kfe_twist;
-    reg     [   HEM_TWIST_TRI*WORD_W-1:0] kfe_cov;
-    reg     [                        6:0] kfe_status;
+    reg     [                   HEM_KF_TIME_W-1:0] kfe_dt;
+    reg     [                   6*IMU_FIELD_W-1:0] kfe_sample;
+    reg     [                           CFG_W-1:0] kfe_cfg;
+    reg     [                          TRI*FW-1:0] kfe_info;
+    reg     [                            N*FW-1:0] kfe_vec;
+    reg     [                               N-1:0] kfe_held;
+    reg     [                               N-1:0] kfe_failed;
+    reg     [         HEM_TWIST_STATES*WORD_W-1:0] kfe_twist;
+    reg     [            HEM_TWIST_TRI*WORD_W-1:0] kfe_cov;
+    reg     [                                 6:0] kfe_status;
 
     // Run control and fetch
-    reg                                   kfe_busy;
-    reg                                   kfe_done;
-    reg     [               KFE_PC_W-1:0] kfe_fetch_pc;
-    reg                                   kfe_inst_valid;
-    reg     [             KFE_INST_W-1:0] kfe_inst;
+    reg                                            kfe_busy;
+    reg                                            kfe_done;
+    reg     [                        KFE_PC_W-1:0] kfe_fetch_pc;
+    reg                                            kfe_inst_valid;
+    reg     [                      KFE_INST_W-1:0] kfe_inst;
 
     // Instruction fields
-    wire    [               KFE_OP_W-1:0] kfe_op;
-    wire    [             KFE_ADDR_W-1:0] kfe_dst;
-    wire    [             KFE_ADDR_W-1:0] kfe_src_a;
-    wire    [             KFE_ADDR_W-1:0] kfe_src_b;
-    wire                                  kfe_neg_a;
-    wire                                  kfe_neg_b;
-    wire                                  kfe_cond_en;
-    wire                                  kfe_cond_inv;
-    wire    [             KFE_FLAG_W-1:0] kfe_cond_flag;
-    wire    [              KFE_IMM_W-1:0] kfe_imm;
+    wire    [                        KFE_OP_W-1:0] kfe_op;
+    wire    [                      KFE_ADDR_W-1:0] kfe_dst;
+    wire    [                      KFE_ADDR_W-1:0] kfe_src_a;
+    wire    [                      KFE_ADDR_W-1:0] kfe_src_b;
+    wire                                           kfe_neg_a;
+    wire                                           kfe_neg_b;
+    wire                                           kfe_cond_en;
+    wire                                           kfe_cond_inv;
+    wire    [                      KFE_FLAG_W-1:0] kfe_cond_flag;
+    wire    [                       KFE_IMM_W-1:0] kfe_imm;
 
     // Flags and scoreboard
-    reg     [                       31:0] kfe_flag_reg;
-    reg     [                       31:0] kfe_flag_busy;
-    reg     [                      N-1:0] kfe_ldl_failed;
-    wire    [                  FLAGS-1:0] kfe_flag;
-    wire    [                  FLAGS-1:0] kfe_flag_pending;
-    reg     [          KFE_REG_COUNT-1:0] kfe_pending;
-    wire    [                SOURCES-1:0] kfe_src_pending;
-    wire    [                SOURCES-1:0] kfe_ldl_input;
-    wire                                  kfe_writes;
-    wire                                  kfe_wait_a;
-    wire                                  kfe_wait_b;
-    wire                                  kfe_wait_dst;
-    wire                                  kfe_flag_x;
-    wire                                  kfe_flag_y;
-    wire                                  kfe_flag_result;
+    reg     [                                31:0] kfe_flag_reg;
+    reg     [                                31:0] kfe_flag_busy;
+    reg     [                               N-1:0] kfe_ldl_failed;
+    wire    [                           FLAGS-1:0] kfe_flag;
+    wire    [                           FLAGS-1:0] kfe_flag_pending;
+    reg     [                   KFE_REG_COUNT-1:0] kfe_pending;
+    wire    [                         SOURCES-1:0] kfe_src_pending;
+    wire    [                         SOURCES-1:0] kfe_ldl_input;
+    wire                                           kfe_writes;
+    wire                                           kfe_wait_a;
+    wire                                           kfe_wait_b;
+    wire                                           kfe_wait_dst;
+    wire                                           kfe_flag_x;
+    wire                                           kfe_flag_y;
+    wire                                           kfe_flag_result;
 
     // Issue
-    wire                                  kfe_start;
-    wire                                  kfe_run;
-    wire                                  kfe_cond_wait;
-    wire                                  kfe_cond_ok;
-    reg                                   kfe_ready_op;
-    wire                                  kfe_execute;
-    wire                                  kfe_advance;
-    wire                                  kfe_jump;
-    wire                                  kfe_finish;
-    wire                                  kfe_quiet;
-    wire                                  kfe_issue_ldl;
-    wire                                  kfe_issue_flag;
-    wire                                  kfe_issue_cmp;
-    wire                                  kfe_issue_recip;
+    wire                                           kfe_start;
+    wire                                           kfe_run;
+    wire                                           kfe_cond_wait;
+    wire                                           kfe_cond_ok;
+    reg                                            kfe_ready_op;
+    wire                                           kfe_execute;
+    wire                                           kfe_advance;
+    wire                                           kfe_jump;
+    wire                                           kfe_finish;
+    wire                                           kfe_quiet;
+    wire                                           kfe_issue_ldl;
+    wire                                           kfe_issue_flag;
+    wire                                           kfe_issue_cmp;
+    wire                                           kfe_issue_recip;
 
     // Read stage
-    reg                                   kfe_rd_valid;
-    reg     [               KFE_OP_W-1:0] kfe_rd_op;
-    reg     [             KFE_ADDR_W-1:0] kfe_rd_dst;
-    reg     [             KFE_ADDR_W-1:0] kfe_rd_a;
-    reg     [             KFE_ADDR_W-1:0] kfe_rd_b;
-    reg                                   kfe_rd_neg_a;
-    reg                                   kfe_rd_neg_b;
-    reg     [                  EXP_W-1:0] kfe_rd_exp;
-    wire    [                     FW-1:0] kfe_reg_a;
-    wire    [                     FW-1:0] kfe_reg_b;
-    wire    [                     FW-1:0] kfe_high_a;
-    wire    [                     FW-1:0] kfe_high_b;
-    wire    [                     FW-1:0] kfe_value_a;
-    wire    [                     FW-1:0] kfe_value_b;
-    wire    [                     FW-1:0] kfe_high            [           0:HIGH_COUNT-1];
-    reg     [                  FIX_W-1:0] kfe_fix_value;
-    reg     [                        7:0] kfe_fix_exp;
+    reg                                            kfe_rd_valid;
+    reg     [                        KFE_OP_W-1:0] kfe_rd_op;
+    reg     [                      KFE_ADDR_W-1:0] kfe_rd_dst;
+    reg     [                      KFE_ADDR_W-1:0] kfe_rd_a;
+    reg     [                      KFE_ADDR_W-1:0] kfe_rd_b;
+    reg                                            kfe_rd_neg_a;
+    reg                                            kfe_rd_neg_b;
+    reg     [                           EXP_W-1:0] kfe_rd_exp;
+    wire    [                              FW-1:0] kfe_reg_a;
+    wire    [                              FW-1:0] kfe_reg_b;
+    wire    [                              FW-1:0] kfe_high_a;
+    wire    [                              FW-1:0] kfe_high_b;
+    wire    [                              FW-1:0] kfe_value_a;
+    wire    [                              FW-1:0] kfe_value_b;
+    wire    [                              FW-1:0] kfe_high            [0:HIGH_COUNT-1];
+    reg     [                           FIX_W-1:0] kfe_fix_value;
+    reg     [                                 7:0] kfe_fix_exp;
 
     // Execute stage
-    reg                                   kfe_ex_valid;
-    reg     [               KFE_OP_W-1:0] kfe_ex_op;
-    reg     [             KFE_ADDR_W-1:0] kfe_ex_dst;
-    reg     [                     FW-1:0] kfe_ex_a;
-    reg     [                     FW-1:0] kfe_ex_b;
-    reg     [                  FIX_W-1:0] kfe_ex_fix;
-    reg     [                  EXP_W-1:0] kfe_ex_exp;
-    reg     [                        1:0] kfe_ex_mode;
-    wire    [            MAG_W+EXP_W-1:0] kfe_key_a;
-    wire    [            MAG_W+EXP_W-1:0] kfe_key_b;
-    wire                                  kfe_mag_lt;
-    wire                                  kfe_mag_eq;
-    wire                                  kfe_less;
-    wire                                  kfe_equal;
-    reg                                   kfe_cmp_result;
+    reg                                            kfe_ex_valid;
+    reg     [                        KFE_OP_W-1:0] kfe_ex_op;
+    reg     [                      KFE_ADDR_W-1:0] kfe_ex_dst;
+    reg     [                              FW-1:0] kfe_ex_a;
+    reg     [                              FW-1:0] kfe_ex_b;
+    reg     [                           FIX_W-1:0] kfe_ex_fix;
+    reg     [                           EXP_W-1:0] kfe_ex_exp;
+    reg     [                                 1:0] kfe_ex_mode;
+    reg     [                                 2:0] kfe_ex_src;
+    wire    [                     MAG_W+EXP_W-1:0] kfe_key_a;
+    wire    [                     MAG_W+EXP_W-1:0] kfe_key_b;
+    wire                                           kfe_mag_lt;
+    wire                                           kfe_mag_eq;
+    wire                                           kfe_less;
+    wire                                           kfe_equal;
+    reg                                            kfe_cmp_result;
 
     // Units and their destinations
-    wire                                  kfe_mul_valid;
-    wire    [                     FW-1:0] kfe_mul_value;
-    wire                                  kfe_add_valid;
-    wire    [                     FW-1:0] kfe_add_value;
-    wire                                  kfe_cin_valid;
-    wire    [                     FW-1:0] kfe_cin_value;
-    wire                                  kfe_cout_valid;
-    wire    [                 WORD_W-1:0] kfe_cout_value;
-    wire                                  kfe_recip_ready;
-    wire                                  kfe_recip_valid;
-    wire    [                     FW-1:0] kfe_recip_value;
-    reg     [             KFE_ADDR_W-1:0] kfe_mul_tag         [              0:MUL_LAT-1];
-    reg     [             KFE_ADDR_W-1:0] kfe_add_tag         [              0:ADD_LAT-1];
-    reg     [             KFE_ADDR_W-1:0] kfe_cin_tag         [             0:CONV_LAT-1];
-    reg     [             KFE_ADDR_W-1:0] kfe_cout_tag        [             0:CONV_LAT-1];
-    reg     [             KFE_ADDR_W-1:0] kfe_recip_tag;
-    reg                                   kfe_recip_busy;
-    reg     [               CONV_LAT-1:0] kfe_cout_busy;
-    integer                               stage;
+    wire                                           kfe_mul_valid;
+    wire    [                              FW-1:0] kfe_mul_value;
+    wire                                           kfe_add_valid;
+    wire    [                              FW-1:0] kfe_add_value;
+    wire                                           kfe_cin_valid;
+    wire    [                              FW-1:0] kfe_cin_value;
+    wire                                           kfe_cout_valid;
+    wire    [                           ACC_W-1:0] kfe_cout_value;
+    wire                                           kfe_recip_ready;
+    wire                                           kfe_recip_valid;
+    wire    [                              FW-1:0] kfe_recip_value;
+    reg     [                      KFE_ADDR_W-1:0] kfe_mul_tag         [   0:MUL_LAT-1];
+    reg     [                      KFE_ADDR_W-1:0] kfe_add_tag         [   0:ADD_LAT-1];
+    reg     [                      KFE_ADDR_W-1:0] kfe_cin_tag         [  0:CONV_LAT-1];
+    reg     [                      KFE_ADDR_W-1:0] kfe_cout_tag        [  0:CONV_LAT-1];
+    reg     [                      KFE_ADDR_W-1:0] kfe_recip_tag;
+    reg                                            kfe_recip_busy;
+    reg     [                        CONV_LAT-1:0] kfe_cout_acc;
+    reg     [                        CONV_LAT-1:0] kfe_conv_busy;
+    reg     [                            ACCS-1:0] kfe_acc_pending;
+    wire    [                      ACCS*ACC_W-1:0] kfe_acc;
+    wire    [                            ACCS-1:0] kfe_acc_written;
+    wire                                           kfe_words_busy;
+    wire    [             HEM_KF_TWIST*WORD_W-1:0] kfe_cur_words;
+    wire    [(HEM_KF_REC_WORDS-KFR_VX)*WORD_W-1:0] kfe_rec_words;
+    wire                                           kfe_fix_acc;
+    wire    [                                 2:0] kfe_fix_acc_index;
+    wire                                           kfe_issue_acc;
+    integer                                        stage;
+    integer                                        slot;
 
     // Register file ports
-    wire    [                  PORTS-1:0] kfe_wb_valid;
-    wire    [       PORTS*KFE_ADDR_W-1:0] kfe_wb_addr;
-    wire    [               PORTS*FW-1:0] kfe_wb_data;
-    wire    [      KFE_LDL_REGION*FW-1:0] kfe_ldl_words;
+    wire    [                           PORTS-1:0] kfe_wb_valid;
+    wire    [                PORTS*KFE_ADDR_W-1:0] kfe_wb_addr;
+    wire    [                        PORTS*FW-1:0] kfe_wb_data;
+    wire    [               KFE_LDL_REGION*FW-1:0] kfe_ldl_words;
 
     // Innovation solve
-    reg                                   kfe_ldl_run;
-    reg                                   kfe_ldl_go;
-    reg     [            HEM_LDL_N_W-1:0] kfe_ldl_n;
-    reg     [                      N-1:0] kfe_ldl_held;
-    reg                                   kfe_ldl_inverse;
-    wire                                  kfe_ldl_ready;
-    wire                                  kfe_ldl_done;
-    wire    [                   N*FW-1:0] kfe_ldl_x;
-    wire    [                      N-1:0] kfe_ldl_failed_out;
-    wire    [                 TRI*FW-1:0] kfe_ldl_inverse_out;
+    reg                                            kfe_ldl_run;
+    reg                                            kfe_ldl_go;
+    reg     [                     HEM_LDL_N_W-1:0] kfe_ldl_n;
+    reg     [                               N-1:0] kfe_ldl_held;
+    reg                                            kfe_ldl_inverse;
+    wire                                           kfe_ldl_ready;
+    wire                                           kfe_ldl_done;
+    wire    [                            N*FW-1:0] kfe_ldl_x;
+    wire    [                               N-1:0] kfe_ldl_failed_out;
+    wire    [                          TRI*FW-1:0] kfe_ldl_inverse_out;
 
-    // Output words
-    reg     [                 WORD_W-1:0] kfe_rec_word        [KFR_VX:HEM_KF_REC_WORDS-1];
-    reg     [                 WORD_W-1:0] kfe_cur_word        [         0:HEM_KF_TWIST-1];
 
     genvar gi;
     genvar gp;
@@ -296,8 +307,12 @@ module hem_kf_engine (
     assign kfe_wait_dst = kfe_src_pending[kfe_dst] | (kfe_ldl_run & kfe_ldl_input[kfe_dst]);
     assign kfe_cond_wait = kfe_cond_en & kfe_flag_pending[kfe_cond_flag];
     assign kfe_cond_ok = ~kfe_cond_en | (kfe_flag[kfe_cond_flag] ^ kfe_cond_inv);
-    assign kfe_quiet = ~kfe_rd_valid & ~kfe_ex_valid & ~|kfe_pending & ~|kfe_cout_busy &
-        ~kfe_recip_busy & ~kfe_ldl_run & ~|kfe_flag_busy;
+    assign kfe_quiet = ~kfe_rd_valid & ~kfe_ex_valid & ~|kfe_pending & ~|kfe_acc_pending &
+        ~|kfe_conv_busy & ~kfe_words_busy & ~kfe_recip_busy & ~kfe_ldl_run & ~|kfe_flag_busy;
+
+    // Conversions from a velocity sum wait for it
+    assign kfe_fix_acc = kfe_src_a[KFE_FLAG_W-1:0] >= KFE_FIX_ACC0[KFE_FLAG_W-1:0];
+    assign kfe_fix_acc_index = kfe_src_a[2:0] - KFE_FIX_ACC0[2:0];
 
     always @(*) begin
         case (kfe_op)
@@ -305,7 +320,13 @@ module hem_kf_engine (
             KFE_OP_RECIP:
             kfe_ready_op = ~kfe_wait_a & ~kfe_wait_dst & ~kfe_recip_busy & kfe_recip_ready;
             KFE_OP_COPY: kfe_ready_op = ~kfe_wait_a & ~kfe_wait_dst;
-            KFE_OP_CIN: kfe_ready_op = ~kfe_wait_dst;
+            KFE_OP_CIN: begin
+                kfe_ready_op = ~kfe_wait_dst & ~(kfe_fix_acc & kfe_acc_pending[kfe_fix_acc_index]);
+            end
+            KFE_OP_ACC: kfe_ready_op = ~kfe_wait_a & ~kfe_acc_pending[kfe_dst[2:0]];
+            KFE_OP_VMOV:
+            kfe_ready_op = ~kfe_acc_pending[kfe_dst[2:0]] & ~kfe_acc_pending[kfe_src_a[2:0]];
+            KFE_OP_VOUT: kfe_ready_op = ~kfe_acc_pending[kfe_src_a[2:0]];
             KFE_OP_COUT: kfe_ready_op = ~kfe_wait_a;
             KFE_OP_CMP: begin
                 kfe_ready_op = ~kfe_wait_a & ~kfe_wait_b & ~kfe_flag_pending[kfe_dst[KFE_FLAG_W-1:0]];
@@ -334,6 +355,7 @@ module hem_kf_engine (
     assign kfe_issue_flag = kfe_execute & (kfe_op == KFE_OP_FLAG);
     assign kfe_issue_cmp = kfe_execute & (kfe_op == KFE_OP_CMP);
     assign kfe_issue_recip = kfe_execute & (kfe_op == KFE_OP_RECIP);
+    assign kfe_issue_acc = kfe_execute & ((kfe_op == KFE_OP_ACC) | (kfe_op == KFE_OP_VMOV));
 
     // Run control
     always @(posedge clk or negedge rst_n) begin
@@ -402,7 +424,8 @@ module hem_kf_engine (
         if (!rst_n) begin
             kfe_rd_valid <= 1'b0;
         end else begin
-            kfe_rd_valid <= kfe_execute & (kfe_writes | (kfe_op == KFE_OP_COUT) | (kfe_op == KFE_OP_CMP));
+            kfe_rd_valid <= kfe_execute & (kfe_writes | (kfe_op == KFE_OP_COUT) | (kfe_op == KFE_OP_CMP) |
+                (kfe_op == KFE_OP_ACC) | (kfe_op == KFE_OP_VMOV) | (kfe_op == KFE_OP_VOUT));
         end
     end
 
@@ -462,7 +485,7 @@ module hem_kf_engine (
         kfe_fix_value = {FIX_W{1'b0}};
         kfe_fix_exp   = 8'd0;
         case (kfe_rd_a[5:0])
-            KFE_FIX_DT[5:0]: kfe_fix_value = {1'b0, kfe_dt};
+            KFE_FIX_DT[5:0]: kfe_fix_value = {{(FIX_W - HEM_KF_TIME_W) {1'b0}}, kfe_dt};
             KFE_FIX_FX[5:0]: kfe_fix_value = sext16(kfe_sample[IMU_FX_LSB-IMU_FX_LSB+:IMU_FIELD_W]);
             KFE_FIX_FY[5:0]: kfe_fix_value = sext16(kfe_sample[IMU_FY_LSB-IMU_FX_LSB+:IMU_FIELD_W]);
             KFE_FIX_FZ[5:0]: kfe_fix_value = sext16(kfe_sample[IMU_FZ_LSB-IMU_FX_LSB+:IMU_FIELD_W]);
@@ -470,31 +493,38 @@ module hem_kf_engine (
             KFE_FIX_GY[5:0]: kfe_fix_value = sext16(kfe_sample[IMU_GY_LSB-IMU_FX_LSB+:IMU_FIELD_W]);
             KFE_FIX_GZ[5:0]: kfe_fix_value = sext16(kfe_sample[IMU_GZ_LSB-IMU_FX_LSB+:IMU_FIELD_W]);
             KFE_FIX_TICK[5:0]: begin
-                kfe_fix_value = {9'd0, kfe_cfg[CFG_W-9-:24]};
+                kfe_fix_value = {{(FIX_W - 24) {1'b0}}, kfe_cfg[CFG_W-9-:24]};
                 kfe_fix_exp   = kfe_cfg[CFG_W-1-:8];
             end
             KFE_FIX_ATT_ROLL[5:0]: kfe_fix_value = sext16(kfe_cfg[4+:16]);
             KFE_FIX_ATT_PITCH[5:0]: kfe_fix_value = sext16(kfe_cfg[20+:16]);
-            KFE_FIX_REJECT_MAX[5:0]: kfe_fix_value = {29'd0, kfe_cfg[3:0]};
+            KFE_FIX_REJECT_MAX[5:0]: kfe_fix_value = {{(FIX_W - 4) {1'b0}}, kfe_cfg[3:0]};
             default: begin
                 // Settings in S16, gate first, then the fused twist and covariance words
                 for (word = 0; word < 11; word = word + 1) begin
                     if (kfe_rd_a[5:0] == KFE_FIX_GATE[5:0] + word[5:0]) begin
-                        kfe_fix_value = {17'd0, kfe_cfg[CFG_W-33-24*word-8-:16]};
+                        kfe_fix_value = {{(FIX_W - 16) {1'b0}}, kfe_cfg[CFG_W-33-24*word-8-:16]};
                         kfe_fix_exp   = kfe_cfg[CFG_W-33-24*word-:8];
                     end
                 end
                 for (word = 0; word < HEM_TWIST_STATES; word = word + 1) begin
                     if (kfe_rd_a[5:0] == KFE_FIX_TWIST0[5:0] + word[5:0]) begin
                         kfe_fix_value = {
-                            kfe_twist[word*WORD_W+WORD_W-1], kfe_twist[word*WORD_W+:WORD_W]
+                            {(FIX_W - WORD_W) {kfe_twist[word*WORD_W+WORD_W-1]}},
+                            kfe_twist[word*WORD_W+:WORD_W]
                         };
+                    end
+                end
+                for (word = 0; word < ACCS; word = word + 1) begin
+                    if (kfe_rd_a[5:0] == KFE_FIX_ACC0[5:0] + word[5:0]) begin
+                        kfe_fix_value = kfe_acc[word*ACC_W+:ACC_W];
                     end
                 end
                 for (word = 0; word < HEM_TWIST_TRI; word = word + 1) begin
                     if (kfe_rd_a[5:0] == KFE_FIX_COV0[5:0] + word[5:0]) begin
                         kfe_fix_value = {
-                            kfe_cov[word*WORD_W+WORD_W-1], kfe_cov[word*WORD_W+:WORD_W]
+                            {(FIX_W - WORD_W) {kfe_cov[word*WORD_W+WORD_W-1]}},
+                            kfe_cov[word*WORD_W+:WORD_W]
                         };
                     end
                 end
@@ -536,6 +566,7 @@ module hem_kf_engine (
             kfe_ex_fix <= kfe_fix_value;
             kfe_ex_exp  <= kfe_rd_exp + ((kfe_rd_op == KFE_OP_CIN) ? {{(EXP_W - 8) {kfe_fix_exp[7]}}, kfe_fix_exp} : {EXP_W{1'b0}});
             kfe_ex_mode <= kfe_rd_exp[1:0];
+            kfe_ex_src <= kfe_rd_a[2:0];
         end
     end
 
@@ -602,11 +633,11 @@ module hem_kf_engine (
     );
 
     hem_fconv_out #(
-        .OUT_W(WORD_W)
+        .OUT_W(ACC_W)
     ) u_fconv_out (
         .clk      (clk),
         .rst_n    (rst_n),
-        .in_valid (kfe_ex_valid && kfe_ex_op == KFE_OP_COUT),
+        .in_valid (kfe_ex_valid && (kfe_ex_op == KFE_OP_COUT || kfe_ex_op == KFE_OP_ACC)),
         .in_value (kfe_ex_a),
         .in_exp   (kfe_ex_exp),
         .out_valid(kfe_cout_valid),
@@ -632,17 +663,45 @@ module hem_kf_engine (
         if (kfe_ex_valid && kfe_ex_op == KFE_OP_RECIP) kfe_recip_tag <= kfe_ex_dst;
     end
 
+    // Velocity sums and result words
+    hem_kf_words u_words (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .kfw_clear_rec  (kfe_start && eng_job == KFE_JOB_UPDATE),
+        .kfw_ex_valid   (kfe_ex_valid),
+        .kfw_ex_op      (kfe_ex_op),
+        .kfw_ex_dst     (kfe_ex_dst[7:0]),
+        .kfw_ex_src     (kfe_ex_src),
+        .kfw_conv_valid (kfe_cout_valid),
+        .kfw_conv_acc   (kfe_cout_acc[CONV_LAT-1]),
+        .kfw_conv_tag   (kfe_cout_tag[CONV_LAT-1][7:0]),
+        .kfw_conv_value (kfe_cout_value),
+        .kfw_acc        (kfe_acc),
+        .kfw_acc_written(kfe_acc_written),
+        .kfw_busy       (kfe_words_busy),
+        .kfw_cur_words  (kfe_cur_words),
+        .kfw_rec_words  (kfe_rec_words)
+    );
+
     // The reciprocal unit takes one operation at a time, from issue to result
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             kfe_recip_busy <= 1'b0;
-            kfe_cout_busy  <= {CONV_LAT{1'b0}};
+            kfe_cout_acc <= {CONV_LAT{1'b0}};
+            kfe_conv_busy <= {CONV_LAT{1'b0}};
+            kfe_acc_pending <= {ACCS{1'b0}};
         end else begin
             if (kfe_issue_recip) kfe_recip_busy <= 1'b1;
             else if (kfe_recip_valid) kfe_recip_busy <= 1'b0;
-            kfe_cout_busy <= {
-                kfe_cout_busy[CONV_LAT-2:0], kfe_ex_valid && kfe_ex_op == KFE_OP_COUT
+            kfe_cout_acc <= {kfe_cout_acc[CONV_LAT-2:0], kfe_ex_op == KFE_OP_ACC};
+            kfe_conv_busy <= {
+                kfe_conv_busy[CONV_LAT-2:0],
+                kfe_ex_valid && (kfe_ex_op == KFE_OP_COUT || kfe_ex_op == KFE_OP_ACC)
             };
+            for (slot = 0; slot < ACCS; slot = slot + 1) begin
+                if (kfe_issue_acc && kfe_dst[2:0] == slot[2:0]) kfe_acc_pending[slot] <= 1'b1;
+                else if (kfe_acc_written[slot]) kfe_acc_pending[slot] <= 1'b0;
+            end
         end
     end
 
@@ -727,62 +786,9 @@ module hem_kf_engine (
         .out_inverse(kfe_ldl_inverse_out)
     );
 
-    // Output words, whole or as a saturated half
-    always @(posedge clk or negedge rst_n) begin : word_write
-        integer word;
-        reg [7:0] tag;
-        reg [15:0] half;
-        if (!rst_n) begin
-            for (word = KFR_VX; word < HEM_KF_REC_WORDS; word = word + 1) begin
-                kfe_rec_word[word] <= {WORD_W{1'b0}};
-            end
-            for (word = 0; word < HEM_KF_TWIST; word = word + 1) begin
-                kfe_cur_word[word] <= {WORD_W{1'b0}};
-            end
-        end else if (kfe_cout_valid) begin
-            tag  = kfe_cout_tag[CONV_LAT-1][7:0];
-            half = tag[7] ? sat_unsigned(kfe_cout_value) : sat_signed(kfe_cout_value);
-            for (word = KFR_VX; word < HEM_KF_REC_WORDS; word = word + 1) begin
-                if (tag[4:0] == KFE_OUT_REC[4:0] + word[4:0]) begin
-                    if (tag[6:5] == KFE_PART_FULL) kfe_rec_word[word] <= kfe_cout_value;
-                    if (tag[6:5] == KFE_PART_LOW) kfe_rec_word[word][15:0] <= half;
-                    if (tag[6:5] == KFE_PART_HIGH) kfe_rec_word[word][31:16] <= half;
-                end
-            end
-            for (word = 0; word < HEM_KF_TWIST; word = word + 1) begin
-                if (tag[4:0] == KFE_OUT_CUR[4:0] + word[4:0]) kfe_cur_word[word] <= kfe_cout_value;
-            end
-        end
-    end
-
-    function [15:0] sat_signed;
-        input [WORD_W-1:0] value;
-        begin
-            if ($signed(value) > $signed(32'h0000_7FFF)) sat_signed = 16'h7FFF;
-            else if ($signed(value) < $signed(32'hFFFF_8000)) sat_signed = 16'h8000;
-            else sat_signed = value[15:0];
-        end
-    endfunction
-
-    function [15:0] sat_unsigned;
-        input [WORD_W-1:0] value;
-        begin
-            if (value[WORD_W-1]) sat_unsigned = 16'h0000;
-            else if (|value[WORD_W-2:16]) sat_unsigned = 16'hFFFF;
-            else sat_unsigned = value[15:0];
-        end
-    endfunction
-
     // Results
-    generate
-        for (gi = 0; gi < HEM_KF_TWIST; gi = gi + 1) begin : g_cur
-            assign eng_cur_words[gi*WORD_W+:WORD_W] = kfe_cur_word[gi];
-        end
-        for (gi = KFR_VX; gi < HEM_KF_REC_WORDS; gi = gi + 1) begin : g_rec
-            assign eng_rec_words[gi*WORD_W+:WORD_W] = kfe_rec_word[gi];
-        end
-    endgenerate
-
+    assign eng_cur_words = kfe_cur_words;
+    assign eng_rec_words[HEM_KF_REC_W-1:KFR_VX*WORD_W] = kfe_rec_words;
     assign eng_flags = {
         3'b000,
         kfe_flag_reg[KFE_FLAG_MEASURED+:N],

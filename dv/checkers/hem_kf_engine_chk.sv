@@ -20,7 +20,10 @@ module hem_kf_engine_chk #(
     input logic                kfe_ldl_run,
     input logic                kfe_recip_start,
     input logic                kfe_recip_ready,
-    input logic [        31:0] kfe_flag_busy
+    input logic [        31:0] kfe_flag_busy,
+    input logic [         2:0] kfe_conv_busy,
+    input logic                kfe_words_busy,
+    input logic [         5:0] kfe_acc_pending
 );
 
   `include "hem_kf_program.vh"
@@ -128,7 +131,8 @@ module hem_kf_engine_chk #(
   // A finished job leaves nothing in flight
   a_done_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-        eng_done |-> inflight == '0 && !kfe_ldl_run && kfe_flag_busy == '0)
+        eng_done |-> inflight == '0 && !kfe_ldl_run && kfe_flag_busy == '0 && kfe_conv_busy == '0 &&
+            !kfe_words_busy && kfe_acc_pending == '0)
   else $error("hem_kf_engine_chk: job ended with work in flight in %m");
 
   c_solve :
@@ -155,5 +159,8 @@ bind hem_kf_engine hem_kf_engine_chk #(
     .kfe_ldl_run    (kfe_ldl_run),
     .kfe_recip_start(kfe_ex_valid && kfe_ex_op == KFE_OP_RECIP),
     .kfe_recip_ready(kfe_recip_ready),
-    .kfe_flag_busy  (kfe_flag_busy)
+    .kfe_flag_busy  (kfe_flag_busy),
+    .kfe_conv_busy  (kfe_conv_busy),
+    .kfe_words_busy (kfe_words_busy),
+    .kfe_acc_pending(kfe_acc_pending)
 );

@@ -30,7 +30,8 @@ IMM_W = 12
 PC_W = 12
 INST_W = OP_W + 3 * ADDR_W + 2 + 2 + FLAG_W + IMM_W
 
-OP_NAMES = ("NOP", "END", "MUL", "ADD", "RECIP", "COPY", "CIN", "COUT", "CMP", "FLAG", "JUMP", "LDL")
+OP_NAMES = ("NOP", "END", "MUL", "ADD", "RECIP", "COPY", "CIN", "COUT", "CMP", "FLAG", "JUMP", "LDL", "ACC", "VMOV",
+            "VOUT")
 OP = {name: value for value, name in enumerate(OP_NAMES)}
 
 # Compare modes and flag operations
@@ -63,7 +64,7 @@ SRC_CONST = 424
 CONST_LIMIT = 512 - SRC_CONST
 
 # Jobs, in eng_job code order
-JOBS = ("CUR_STEP", "ANC_STEP", "ANC_PART", "COPY_CUR", "UPDATE", "EXTRAP", "UNINIT")
+JOBS = ("CUR_STEP", "ANC_STEP", "ANC_PART", "COPY_CUR", "UPDATE", "EXTRAP", "UNINIT", "OUT")
 
 # Flags: 0 to 31 are written by the program and kept between jobs
 FLAG_APPLIED = 0
@@ -107,7 +108,8 @@ FIX_SOURCES = [
     ("ATT_ROLL", 16, True),
     ("ATT_PITCH", 16, True),
     ("REJECT_MAX", 4, False),
-] + [(f"TWIST{k}", 32, True) for k in range(5)] + [(f"COV{k}", 32, True) for k in range(15)]
+] + [(f"TWIST{k}", 32, True) for k in range(5)] + [(f"COV{k}", 32, True) for k in range(15)] + \
+    [(f"ACC{k}", 48, True) for k in range(6)]
 FIX = {name: index for index, (name, _, _) in enumerate(FIX_SOURCES)}
 # Sources that carry their own exponent (S24 and S16 settings)
 FIX_SCALED = {"TICK"} | {name for name, _, _ in FIX_SOURCES[8:19]}
@@ -118,7 +120,7 @@ OUT_CUR = 16
 
 # Cycles from issue until a dependent instruction can issue
 LATENCY = {"COPY": 3, "MUL": 7, "ADD": 7, "CIN": 6, "RECIP": 37, "CMP": 3, "FLAG": 1, "COUT": 1, "LDL": 700,
-           "NOP": 1, "END": 1, "JUMP": 2}
+           "NOP": 1, "END": 1, "JUMP": 2, "ACC": 8, "VMOV": 3, "VOUT": 1}
 
 
 def sign_field(value, width):
@@ -150,7 +152,7 @@ class Inst:
 
     def float_reads(self):
         regs = [r for r in (self.a, self.b) if isinstance(r, Reg)] if self.op in ("MUL", "ADD", "CMP") else []
-        if self.op in ("RECIP", "COPY", "COUT") and isinstance(self.a, Reg):
+        if self.op in ("RECIP", "COPY", "COUT", "ACC") and isinstance(self.a, Reg):
             regs = [self.a]
         if self.op == "LDL":
             regs = list(self.a)
@@ -163,6 +165,22 @@ class Inst:
             return [self.dst]
         if self.op == "LDL":
             return list(self.dst)
+        return []
+
+    def acc_reads(self):
+        if self.op in ("VMOV", "VOUT"):
+            return [self.a]
+        if self.op == "CIN" and FIX_SOURCES[self.a][0].startswith("ACC"):
+            return [self.a - FIX["ACC0"]]
+        if self.op == "ACC" and not self.dst[1]:
+            return [self.dst[0]]
+        return []
+
+    def acc_writes(self):
+        if self.op == "ACC":
+            return [self.dst[0]]
+        if self.op == "VMOV":
+            return [self.dst]
         return []
 
     def flag_reads(self):
@@ -197,6 +215,7 @@ class Program:
         self.fixed = {}
         self.next_fixed = LDL_REGION
         self.temp_count = 0
+        self.aliases = {}
 
     # Registers and constants
     def reg(self, name):
@@ -224,6 +243,9 @@ class Program:
         self.close()
         self.entries[job] = len(self.blocks)
         self.block.append(Inst("NOP", label=f"entry {job}"))
+
+    def alias(self, job, other):
+        self.aliases[job] = other
 
     def label(self, name):
         self.close()
@@ -280,6 +302,15 @@ class Program:
     def end(self):
         return self.emit(Inst("END"))
 
+    def acc(self, index, a, load=0, cond=None):
+        return self.emit(Inst("ACC", (index, load), a, imm=-32, cond=cond))
+
+    def vmov(self, dst, src, cond=None):
+        return self.emit(Inst("VMOV", dst, src, cond=cond))
+
+    def vout(self, word, src, cond=None):
+        return self.emit(Inst("VOUT", (word, PART_FULL, 0), src, cond=cond))
+
 
 # Scheduling
 
@@ -299,7 +330,9 @@ def schedule_block(block):
     for index, inst in enumerate(body):
         reads = [reg_key(r) for r in inst.float_reads()] + [("f", f) for f in inst.flag_reads()]
         writes = [reg_key(r) for r in inst.float_writes()] + [("f", f) for f in inst.flag_writes()]
-        if inst.op == "COUT":
+        reads += [("a", k) for k in inst.acc_reads()]
+        writes += [("a", k) for k in inst.acc_writes()]
+        if inst.op in ("COUT", "VOUT"):
             writes.append(("o", inst.dst[0]))
         if inst.op in ("RECIP", "LDL"):
             reads.append(("u", inst.op))
@@ -395,7 +428,7 @@ def assemble(prog):
     for inst in code:
         if inst.op == "JUMP" and isinstance(inst.imm, str):
             inst.imm = labels[inst.imm]
-    entries = [labels[f"entry {job}"] for job in JOBS]
+    entries = [labels[f"entry {prog.aliases.get(job, job)}"] for job in JOBS]
     banks = (high + BANK_WORDS - 1) // BANK_WORDS
     if len(code) > (1 << PC_W) or len(prog.consts) > CONST_LIMIT:
         raise SystemExit("gen_kf_program: program or constant table too long")
@@ -412,7 +445,7 @@ def encode(inst):
         dst = inst.dst.addr
     if inst.op in ("MUL", "ADD", "CMP"):
         a, b = inst.a.addr, inst.b.addr
-    elif inst.op in ("RECIP", "COPY", "COUT"):
+    elif inst.op in ("RECIP", "COPY", "COUT", "ACC"):
         a = inst.a.addr
     if inst.op == "CIN":
         a = inst.a
@@ -421,6 +454,15 @@ def encode(inst):
         word, part, unsigned = inst.dst
         dst = word | (part << 5) | (unsigned << 7)
         imm = sign_field(inst.imm, IMM_W)
+    elif inst.op == "ACC":
+        dst = inst.dst[0] | (inst.dst[1] << 3)
+        imm = sign_field(inst.imm, IMM_W)
+    elif inst.op == "VMOV":
+        dst, a = inst.dst, inst.a
+    elif inst.op == "VOUT":
+        word, part, unsigned = inst.dst
+        dst = word | (part << 5) | (unsigned << 7)
+        a = inst.a
     elif inst.op == "CMP":
         dst = inst.dst
         imm = inst.imm
@@ -451,14 +493,20 @@ def describe(inst):
     text = inst.op
     if inst.op in FLOAT_WRITERS:
         text += f" {name(inst.dst)}={inst.dst.addr}"
-    if inst.op in ("MUL", "ADD", "CMP", "RECIP", "COPY", "COUT") and isinstance(inst.a, Reg):
+    if inst.op in ("MUL", "ADD", "CMP", "RECIP", "COPY", "COUT", "ACC") and isinstance(inst.a, Reg):
         text += f" {'-' if inst.na else ''}{name(inst.a)}"
     if inst.op in ("MUL", "ADD", "CMP"):
         text += f" {'-' if inst.nb else ''}{name(inst.b)}"
     if inst.op == "CIN":
         text += f" {FIX_SOURCES[inst.a][0]} e{inst.imm}"
-    if inst.op == "COUT":
-        text += f" w{inst.dst[0]} p{inst.dst[1]} e{inst.imm}"
+    if inst.op in ("COUT", "VOUT"):
+        text += f" w{inst.dst[0]} p{inst.dst[1]}"
+    if inst.op == "ACC":
+        text += f" acc{inst.dst[0]}{' load' if inst.dst[1] else ''}"
+    if inst.op in ("VMOV", "VOUT"):
+        text += f" acc{inst.a}"
+    if inst.op == "VMOV":
+        text += f" to acc{inst.dst}"
     if inst.op in ("FLAG", "CMP"):
         text += f" f{inst.dst}"
     if inst.op == "JUMP":
@@ -545,7 +593,10 @@ def render(code, entries, banks, consts):
     ]
     for index, (name, width, signed) in enumerate(FIX_SOURCES):
         lines.append(f"localparam integer KFE_FIX_{name} = {index};")
-    lines += [f"localparam integer KFE_FIX_COUNT = {len(FIX_SOURCES)};", "", "// Job entry points",
+    lines += [f"localparam integer KFE_FIX_COUNT = {len(FIX_SOURCES)};", "", "// Job codes"]
+    for code_value, job in enumerate(JOBS):
+        lines.append(f"localparam [2:0] KFE_JOB_{job} = 3'd{code_value};")
+    lines += ["", "// Job entry points",
               "function [KFE_PC_W-1:0] hem_kf_entry;", "    input [2:0] job;", "    begin", "        case (job)"]
     for code_value, job in enumerate(JOBS):
         lines.append(f"            3'd{code_value}: hem_kf_entry = {PC_W}'d{entries[code_value]};  // {job}")
@@ -586,6 +637,7 @@ class Machine:
         self.words = [0] * 32
         self.ldl_x = [emf.ZERO] * 5
         self.ldl_p = [emf.ZERO] * 15
+        self.acc = [0] * 6
 
     def value(self, addr):
         emf = self.emf
@@ -628,6 +680,8 @@ class Machine:
 
     def fixed(self, index):
         name, width, signed = FIX_SOURCES[index]
+        if name.startswith("ACC"):
+            return self.acc[int(name[3:])], 0
         raw = self.job["fixed"][name]
         value = raw & ((1 << width) - 1)
         if signed and value >> (width - 1):
@@ -642,6 +696,9 @@ class Machine:
         emf = self.emf
         self.job = job
         pc = self.entries[job_code]
+        if JOBS[job_code] == "UPDATE":
+            for word in range(OUT_REC + 2, OUT_REC + 16):
+                self.words[word] = 0
         steps = 0
         while True:
             inst = self.code[pc]
@@ -681,6 +738,16 @@ class Machine:
                     shift = 0 if part == PART_LOW else 16
                     keep = self.words[word] & ~(0xFFFF << shift) & 0xFFFFFFFF
                     self.words[word] = keep | ((half & 0xFFFF) << shift)
+            elif op == "ACC":
+                index, load = inst.dst
+                step = emf.tofix(self.operand(inst.a.addr, inst.na), inst.imm, 48)
+                total = step + (0 if load else self.acc[index])
+                self.acc[index] = min(max(total, -(1 << 47)), (1 << 47) - 1)
+            elif op == "VMOV":
+                self.acc[inst.dst] = self.acc[inst.a]
+            elif op == "VOUT":
+                value = (self.acc[inst.a] + (1 << 21)) >> 22
+                self.words[inst.dst[0]] = min(max(value, -(1 << 31)), (1 << 31) - 1) & 0xFFFFFFFF
             elif op == "CMP":
                 x = self.operand(inst.a.addr, inst.na)
                 y = self.operand(inst.b.addr, inst.nb)
@@ -708,161 +775,1054 @@ class Machine:
 
 # Program
 
-def build():
-    """The jobs of the filter, step by step."""
-    prog = Program()
-    vel = [prog.reg(f"v{k}") for k in range(3)]
+ZERO = (0, 0, 0)
+ONE = (0, 1 << 29, -29)
+DEG2RAD = (0, 599690565, -35)
+BAM = (0, 683565276, -16)
+GRAV = (0, 658113141, -26)
+BAM2RAD = (0, 843314857, -43)
+SIN_TERMS = ((1, 715827883, -32), (0, 572662306, -36), (1, 872628276, -42))
+COS_TERMS = ((1, 536870912, -30), (0, 715827883, -34), (1, 763549742, -39), (0, 872628276, -45))
+TAN_TERMS = ((0, 715827883, -31), (0, 572662306, -32), (0, 927167543, -34), (0, 751429904, -35),
+             (0, 609076908, -36))
+SUPPORT = (0, 1, 2, 8, 9)
+F_COLUMNS = ((0, 1, 2, 4, 5, 8, 9), (0, 1, 2, 3, 4, 6, 9), (0, 1, 2, 3, 4, 7, 8), (3, 4, 8, 9), (3, 4, 8, 9))
+STATE_NAMES = ("vx", "vy", "vz", "roll", "pitch", "bax", "bay", "baz", "bgp", "bgy")
+COV_DIAGONAL = (0, 5, 9, 12, 14)
+REC_VX = OUT_REC + 2
 
-    # Step the velocity by the specific force over the interval
-    prog.entry("CUR_STEP")
-    seconds = prog.temp("dt")
-    prog.cin(seconds, "DT", -10)
-    for k in range(3):
-        force = prog.temp("f")
-        step = prog.temp("s")
-        prog.cin(force, ("FX", "FY", "FZ")[k], -10)
-        prog.mul(step, force, seconds)
-        prog.add(vel[k], vel[k], step)
-    for k in range(3):
-        prog.cout(OUT_CUR + k, vel[k], -10)
-    prog.end()
+# Scratch flags
+FLAG_REINIT_MARK = 14
+FLAG_OK = 15
+FLAG_ROW_HELD = 16
+FLAG_TEST = 21
 
-    for job in ("ANC_STEP", "ANC_PART", "COPY_CUR", "EXTRAP"):
-        prog.entry(job)
+
+def twist_index(j, k):
+    """Position of entry (j, k) of the 5 x 5 upper triangle in row order."""
+    if j > k:
+        j, k = k, j
+    return j * 5 - j * (j - 1) // 2 + (k - j)
+
+
+class Filter:
+    """The filter's registers and the steps of every job."""
+
+    def __init__(self, prog):
+        self.prog = prog
+        self.anc = [prog.reg("a_" + name) for name in STATE_NAMES]
+        self.cur = [prog.reg("c_" + name) for name in STATE_NAMES]
+        self.cov = {(i, j): prog.reg(f"P{i}_{j}") for i in range(10) for j in range(i, 10)}
+        self.rejections = prog.reg("rejections")
+
+    def p(self, i, j):
+        return self.cov[(min(i, j), max(i, j))]
+
+    def const(self, value):
+        return self.prog.const(value)
+
+    # Sum from zero in the order given. A term is (a, b, negate a, negate b) for
+    # a product or (a, negate) for a value that is a product with ONE.
+    def total(self, terms, dst=None, name="s"):
+        prog = self.prog
+        values = []
+        for term in terms:
+            if len(term) == 4:
+                product = prog.temp(name)
+                prog.mul(product, term[0], term[1], term[2], term[3])
+                values.append((product, 0))
+            else:
+                values.append(term)
+        current, negate = values[0]
+        if len(values) == 1:
+            if dst is None and not negate:
+                return current
+            out = dst if dst is not None else prog.temp(name)
+            prog.copy(out, current, na=negate)
+            return out
+        for index, (value, value_negate) in enumerate(values[1:], 1):
+            last = index == len(values) - 1
+            out = dst if last and dst is not None else prog.temp(name)
+            prog.add(out, current, value, na=negate, nb=value_negate)
+            current, negate = out, 0
+        return current
+
+    def mul(self, a, b, na=0, nb=0, name="m"):
+        out = self.prog.temp(name)
+        self.prog.mul(out, a, b, na, nb)
+        return out
+
+    def add(self, a, b, na=0, nb=0, name="a"):
+        out = self.prog.temp(name)
+        self.prog.add(out, a, b, na, nb)
+        return out
+
+    def cin(self, source, exp, name="c"):
+        out = self.prog.temp(name)
+        self.prog.cin(out, source, exp)
+        return out
+
+    def horner(self, terms, s2, finish):
+        c = self.const(terms[-1])
+        for term in reversed(terms[:-1]):
+            c = self.add(self.mul(c, s2), self.const(term))
+        return self.add(self.mul(c, s2), self.const(ONE)) if finish else c
+
+    def trig(self, angle, want_tan):
+        s2 = self.mul(angle, angle, name="s2")
+        sine = self.mul(self.horner(SIN_TERMS, s2, True), angle, name="sin")
+        cosine = self.horner(COS_TERMS, s2, True)
+        tangent = self.mul(self.horner(TAN_TERMS, s2, True), angle, name="tan") if want_tan else None
+        return sine, cosine, tangent
+
+    def sample(self):
+        forces = [self.cin(name, -10, "f") for name in ("FX", "FY", "FZ")]
+        rates = [self.cin(name, -8, "g") for name in ("GX", "GY", "GZ")]
+        return forces, rates
+
+    # State step, and for the anchor the covariance step
+    def step(self, x, acc_base, with_cov):
+        prog = self.prog
+        D = self.const(DEG2RAD)
+        ticks = self.cin("DT", 0, "n")
+        tick = self.cin("TICK", 0, "tick")
+        dt = self.mul(ticks, tick, name="dt")
+        (fx, fy, fz), (gx, gy, gz) = self.sample()
+        vx, vy, vz, roll, pitch, bax, bay, baz, bgp, bgy = x
+
+        # Body rates and trigonometry
+        p = self.mul(gx, D, name="p")
+        q = self.mul(self.add(gy, bgp, nb=1), D, name="q")
+        r = self.mul(self.add(gz, bgy, nb=1), D, name="r")
+        sr, cr, _ = self.trig(roll, False)
+        sp, cp, tp = self.trig(pitch, True)
+
+        # Gravity, with gby = -gc sr and gbz = -gc cr
+        gs = self.mul(self.const(GRAV), sp, name="gs")
+        gc = self.mul(self.const(GRAV), cp, name="gc")
+        gc_sr = self.mul(gc, sr)
+        gc_cr = self.mul(gc, cr)
+
+        # Rotation term and accelerations
+        wx = self.add(self.mul(q, vz), self.mul(r, vy), nb=1)
+        wy = self.add(self.mul(r, vx), self.mul(p, vz), nb=1)
+        wz = self.add(self.mul(p, vy), self.mul(q, vx), nb=1)
+        ax = self.add(self.add(self.add(fx, bax, nb=1), gs), wx, nb=1)
+        ay = self.add(self.add(self.add(fy, bay, nb=1), gc_sr, nb=1), wy, nb=1)
+        az = self.add(self.add(self.add(fz, baz, nb=1), gc_cr, nb=1), wz, nb=1)
+
+        # Attitude rates
+        u = self.add(self.mul(q, sr), self.mul(r, cr), name="u")
+        rd = self.add(p, self.mul(tp, u))
+        pd = self.add(self.mul(q, cr), self.mul(r, sr), nb=1)
+
+        if with_cov:
+            self.cov_step(dt, D, p, q, r, sr, cr, tp, gs, gc, gc_sr, gc_cr, u, pd, x)
+
+        # New state
+        for k, a in enumerate((ax, ay, az)):
+            prog.acc(acc_base + k, self.mul(a, dt))
+            prog.cin(x[k], f"ACC{acc_base + k}", -32)
+        prog.add(roll, roll, self.mul(rd, dt))
+        prog.add(pitch, pitch, self.mul(pd, dt))
+
+    def cov_step(self, dt, D, p, q, r, sr, cr, tp, gs, gc, gc_sr, gc_cr, u, pd, x):
+        vx, vy, vz = x[0], x[1], x[2]
+        mul = self.mul
+        d_vx = mul(D, vx)
+        d_tp = mul(D, tp)
+        G = {
+            (0, 1): (mul(r, dt), 0), (0, 2): (mul(q, dt, na=1), 0), (0, 4): (mul(gc, dt), 0), (0, 5): (dt, 1),
+            (0, 8): (mul(mul(D, vz), dt), 0), (0, 9): (mul(mul(D, vy), dt, na=1), 0),
+            (1, 0): (mul(r, dt, na=1), 0), (1, 2): (mul(p, dt), 0), (1, 3): (mul(gc_cr, dt, na=1), 0),
+            (1, 4): (mul(mul(gs, sr), dt), 0), (1, 6): (dt, 1), (1, 9): (mul(d_vx, dt), 0),
+            (2, 0): (mul(q, dt), 0), (2, 1): (mul(p, dt, na=1), 0), (2, 3): (mul(gc_sr, dt), 0),
+            (2, 4): (mul(mul(gs, cr), dt), 0), (2, 7): (dt, 1), (2, 8): (mul(d_vx, dt, na=1), 0),
+            (3, 3): (mul(mul(tp, pd), dt), 0),
+            (3, 4): (mul(mul(self.add(self.const(ONE), mul(tp, tp)), u), dt), 0),
+            (3, 8): (mul(mul(d_tp, sr), dt, na=1), 0), (3, 9): (mul(mul(d_tp, cr), dt, na=1), 0),
+            (4, 3): (mul(u, dt, na=1), 0), (4, 8): (mul(mul(D, cr), dt, na=1), 0), (4, 9): (mul(mul(D, sr), dt), 0),
+        }
+        G[(3, 3)] = (self.add(self.const(ONE), G[(3, 3)][0], name="f33"), 0)
+
+        def f_term(i, j, other):
+            if i == j and i != 3:
+                return (other, 0)
+            value, negate = G[(i, j)]
+            return (value, other, negate, 0)
+
+        # T = F P for the first five rows
+        T = {}
+        for i in range(5):
+            for k in range(10):
+                T[(i, k)] = self.total([f_term(i, j, self.p(j, k)) for j in F_COLUMNS[i]], name="t")
+
+        # Process noise per state group
+        noise = [self.mul(self.cin(name, 0, "qs"), dt, name="q") for name in ("Q_ACC", "Q_ATT", "Q_ABIAS", "Q_GBIAS")]
+        group = (0, 0, 0, 1, 1, 2, 2, 2, 3, 3)
+
+        # Upper triangle of T F^T, then the rows of T right of the corner
+        for k in range(5):
+            for i in range(k + 1):
+                terms = [f_term(k, j, T[(i, j)]) for j in F_COLUMNS[k]]
+                if i == k:
+                    terms.append((noise[group[k]], 0))
+                self.total(terms, dst=self.p(i, k), name="pt")
+        for i in range(5):
+            for k in range(5, 10):
+                self.prog.copy(self.p(i, k), T[(i, k)])
+        for i in range(5, 10):
+            self.prog.add(self.p(i, i), self.p(i, i), noise[group[i]])
+
+    # Result words
+    def out_words(self, x, acc_base, word_base, gy, gz):
+        prog = self.prog
+        for k in range(3):
+            prog.vout(word_base + k, acc_base + k)
+        prog.cout(word_base + 3, self.add(gz, x[9], nb=1), -10)
+        prog.cout(word_base + 4, self.add(gy, x[8], nb=1), -10)
+
+    def record_words(self, gy, gz, rgyro):
+        prog = self.prog
+        x = self.anc
+        self.out_words(x, 0, REC_VX, gy, gz)
+        bam = self.const(BAM)
+        prog.cout(REC_VX + 5, self.mul(x[3], bam), 0, PART_LOW)
+        prog.cout(REC_VX + 5, self.mul(x[4], bam), 0, PART_HIGH)
+        prog.cout(REC_VX + 6, x[5], -12, PART_LOW)
+        prog.cout(REC_VX + 6, x[6], -12, PART_HIGH)
+        prog.cout(REC_VX + 7, x[7], -12, PART_LOW)
+        prog.cout(REC_VX + 7, x[8], -10, PART_HIGH)
+        prog.cout(REC_VX + 8, x[9], -10, PART_LOW)
+        for k in range(3):
+            prog.cout(REC_VX + 9 + k, self.p(k, k), -24)
+        prog.cout(REC_VX + 12, self.add(self.p(9, 9), rgyro), -24)
+        prog.cout(REC_VX + 13, self.add(self.p(8, 8), rgyro), -24)
+
+    # Jobs
+    def cur_step(self):
+        prog = self.prog
+        prog.entry("CUR_STEP")
+        self.step(self.cur, 3, False)
+        gy = self.cin("GY", -8, "g")
+        gz = self.cin("GZ", -8, "g")
+        self.out_words(self.cur, 3, OUT_CUR, gy, gz)
         prog.end()
 
-    # Solve the measurement's system and keep its solution
-    prog.entry("UPDATE")
-    for k in range(15):
-        prog.copy(Reg(f"S{k}", LDL_A_BASE + k), Reg(f"info{k}", SRC_INFO + k))
-    for k in range(5):
-        prog.copy(Reg(f"B{k}", LDL_B_BASE + k), Reg(f"vec{k}", SRC_VEC + k))
-        prog.copy(Reg(f"F{k}", LDL_F_BASE + k), prog.const((0, 0, 0)))
-    prog.ldl(5, FLAG_HELD, 1)
-    for k in range(3):
-        prog.copy(vel[k], Reg(f"X{k}", SRC_LDL_X + k))
-    for k in range(5):
-        prog.cout(OUT_REC + 2 + k, Reg(f"X{k}", SRC_LDL_X + k), -10)
-        prog.cout(OUT_REC + 11 + k, Reg(f"P{k}", SRC_LDL_P + (0, 5, 9, 12, 14)[k]), -24)
-    recip = prog.temp("r")
-    prog.recip(recip, Reg("P0", SRC_LDL_P))
-    prog.cout(OUT_REC + 7, recip, -10, PART_LOW)
-    prog.cout(OUT_REC + 7, vel[0], -10, PART_HIGH, unsigned=1)
-    prog.cmp(FLAG_REJECTED, vel[0], prog.const((0, 1 << 29, -29)), CMP_LT)
-    prog.move_flag(FLAG_APPLIED, FLAG_REJECTED, invert=1)
-    prog.set_flag(FLAG_INITIALIZED, 1)
-    for k in range(5):
-        prog.flag(FLAG_MEASURED + k, FLAG_HELD + k, FLAG_LDL_FAILED + k, FOP_OR, invert=1)
-    prog.jump("update done", cond=(FLAG_REJECTED, False))
-    prog.cin(vel[2], "GATE", 0)
-    prog.label("update done")
-    prog.end()
+    def anc_step(self):
+        prog = self.prog
+        prog.entry("ANC_STEP")
+        self.step(self.anc, 0, True)
+        prog.end()
+        prog.alias("ANC_PART", "ANC_STEP")
+        prog.alias("EXTRAP", "ANC_STEP")
 
-    prog.entry("UNINIT")
-    for k in range(3):
-        prog.copy(vel[k], prog.const((0, 0, 0)))
-    prog.set_flag(FLAG_INITIALIZED, 0)
-    prog.end()
+    def copy_cur(self):
+        prog = self.prog
+        prog.entry("COPY_CUR")
+        for k in range(10):
+            prog.copy(self.cur[k], self.anc[k])
+        for k in range(3):
+            prog.vmov(3 + k, k)
+        prog.label("entry OUT")
+        gy = self.cin("GY", -8, "g")
+        gz = self.cin("GZ", -8, "g")
+        self.out_words(self.cur, 3, OUT_CUR, gy, gz)
+        prog.end()
+
+    def uninit(self):
+        prog = self.prog
+        prog.entry("UNINIT")
+        prog.set_flag(FLAG_INITIALIZED, 0)
+        prog.set_flag(FLAG_REINIT_MARK, 0)
+        prog.copy(self.rejections, self.const(ZERO))
+        prog.end()
+
+    def update(self):
+        prog = self.prog
+        prog.entry("UPDATE")
+        for flag in (FLAG_APPLIED, FLAG_REJECTED, FLAG_INIT, FLAG_REINIT, FLAG_PSEUDO_VZ, FLAG_UNINIT):
+            prog.set_flag(flag, 0)
+        for k in range(5):
+            prog.flag(FLAG_MEASURED + k, FLAG_HELD + k, FLAG_FAILED + k, FOP_OR, invert=1)
+        rgyro = self.cin("R_GYRO", 0, "rg")
+        gy = self.cin("GY", -8, "g")
+        gz = self.cin("GZ", -8, "g")
+        prog.jump("update", cond=(FLAG_INITIALIZED, True))
+
+        # Initialization, or not applied
+        prog.flag(FLAG_OK, FLAG_TWIST_VALID, FLAG_MEASURED, FOP_AND)
+        prog.flag(FLAG_OK, FLAG_OK, FLAG_MEASURED + 1, FOP_AND)
+        prog.set_flag(FLAG_UNINIT, 1, cond=(FLAG_OK, False))
+        prog.jump("done", cond=(FLAG_OK, False))
+        self.initialize()
+        prog.jump("words")
+
+        prog.label("update")
+        self.measure(gy, gz, rgyro)
+
+        prog.label("words")
+        prog.jump("done", cond=(FLAG_INITIALIZED, False))
+        self.record_words(gy, gz, rgyro)
+        prog.label("done")
+        prog.end()
+
+    def initialize(self):
+        prog = self.prog
+        x = self.anc
+        zero = self.const(ZERO)
+        for k in range(3):
+            value = prog.temp("tw")
+            if k < 2:
+                prog.cin(value, f"TWIST{k}", -10)
+            else:
+                prog.cin(value, f"TWIST{k}", -10, cond=(FLAG_MEASURED + 2, True))
+                prog.copy(value, zero, cond=(FLAG_MEASURED + 2, False))
+            prog.acc(k, value, load=1)
+            prog.cin(x[k], f"ACC{k}", -32)
+        bam2rad = self.const(BAM2RAD)
+        prog.mul(x[3], self.cin("ATT_ROLL", 0, "att"), bam2rad)
+        prog.mul(x[4], self.cin("ATT_PITCH", 0, "att"), bam2rad)
+        for k in range(5, 10):
+            prog.copy(x[k], zero)
+        for (i, j), reg in self.cov.items():
+            if i != j:
+                prog.copy(reg, zero)
+        floor = self.const((0, 1 << 29, -53))
+        for k in range(3):
+            variance = prog.temp("cv")
+            prog.cin(variance, f"COV{COV_DIAGONAL[k]}", -24)
+            prog.cmp(FLAG_TEST + k, variance, floor, CMP_LT)
+            prog.copy(variance, floor, cond=(FLAG_TEST + k, True))
+            if k < 2:
+                prog.copy(self.p(k, k), variance)
+            else:
+                prog.copy(self.p(k, k), variance, cond=(FLAG_MEASURED + 2, True))
+                prog.cin(self.p(k, k), "P0_VEL", 0, cond=(FLAG_MEASURED + 2, False))
+        for k, name in ((3, "P0_ATT"), (4, "P0_ATT"), (5, "P0_ABIAS"), (6, "P0_ABIAS"), (7, "P0_ABIAS"),
+                        (8, "P0_GBIAS"), (9, "P0_GBIAS")):
+            prog.cin(self.p(k, k), name, 0)
+        prog.set_flag(FLAG_INIT, 1)
+        prog.set_flag(FLAG_APPLIED, 1)
+        prog.move_flag(FLAG_REINIT, FLAG_REINIT_MARK)
+        prog.set_flag(FLAG_REINIT_MARK, 0)
+        prog.set_flag(FLAG_INITIALIZED, 1)
+        prog.copy(self.rejections, zero)
+
+    def measure(self, gy, gz, rgyro):
+        prog = self.prog
+        x = self.anc
+        zero = self.const(ZERO)
+        one = self.const(ONE)
+        info = [Reg(f"A{k}", SRC_INFO + k) for k in range(15)]
+        vec = [Reg(f"b{k}", SRC_VEC + k) for k in range(5)]
+
+        def A(j, k):
+            return info[twist_index(j, k)]
+
+        # Factor of the fused solve. Every product is formed, and the
+        # reciprocal of a state that is not measured is zero, which gives the
+        # zero entries of its column.
+        W = {}
+        L = {}
+        R = {}
+        for k in range(5):
+            for j in range(k):
+                terms = [(A(j, k), 0)] + [(W[(k, i)], L[(j, i)], 0, 1) for i in range(j)]
+                W[(k, j)] = self.total(terms, name="w")
+                L[(k, j)] = self.mul(W[(k, j)], R[j], name="l")
+            terms = [(A(k, k), 0)] + [(W[(k, j)], L[(k, j)], 0, 1) for j in range(k)]
+            d = self.total(terms, name="d")
+            R[k] = prog.temp("rd")
+            prog.recip(R[k], d, cond=(FLAG_MEASURED + k, True))
+            prog.copy(R[k], zero, cond=(FLAG_MEASURED + k, False))
+
+        # Forward substitution
+        Z = {}
+        for k in range(5):
+            Z[k] = self.total([(vec[k], 0)] + [(L[(k, j)], Z[j], 0, 1) for j in range(k)], name="z")
+
+        # Row entries: L of a row in H0 reads as zero
+        mask = {}
+        for c in range(1, 5):
+            mask[c] = prog.temp("mask")
+            prog.copy(mask[c], one)
+            prog.copy(mask[c], zero, cond=(FLAG_HELD + c, True))
+        h = {}
+        for j in range(5):
+            for c in range(5):
+                if c < j:
+                    h[(j, c)] = None
+                elif c == j:
+                    h[(j, c)] = "one"
+                else:
+                    h[(j, c)] = self.mul(L[(c, j)], mask[c], name="h")
+        y = [self.mul(Z[j], R[j], name="y") for j in range(5)]
+        r = [R[j] for j in range(5)]
+        rvz = prog.temp("rvz")
+        prog.copy(rvz, R[2])
+        prog.cin(rvz, "R_VZ", 0, cond=(FLAG_MEASURED + 2, False))
+        r[2] = rvz
+        prog.move_flag(FLAG_PSEUDO_VZ, FLAG_MEASURED + 2, invert=1)
+        for j in range(5):
+            if j == 2:
+                prog.set_flag(FLAG_ROW_HELD + j, 0)
+            else:
+                prog.move_flag(FLAG_ROW_HELD + j, FLAG_MEASURED + j, invert=1)
+
+        # Row over the filter states: (value, negate) or None for zero
+        def hs(i, s):
+            c = {0: 0, 1: 1, 2: 2, 8: 4, 9: 3}[s]
+            entry = h[(i, c)]
+            negate = 1 if s >= 8 else 0
+            if entry is None:
+                return None
+            return ("one", negate) if entry == "one" else (entry, negate)
+
+        def times(entry, value, value_negate=0):
+            if entry[0] == "one":
+                return (value, entry[1] ^ value_negate)
+            return (entry[0], value, entry[1], value_negate)
+
+        # Noise of the rows
+        def h_entry(i, c):
+            entry = h[(i, c)]
+            if entry is None:
+                return None
+            return ("one", 0) if entry == "one" else (entry, 0)
+
+        Rm = {}
+        for i in range(5):
+            for l in range(i, 5):
+                terms = []
+                for c in (3, 4):
+                    a = h_entry(i, c)
+                    b = h_entry(l, c)
+                    if a is None or b is None:
+                        continue
+                    if a[0] == "one":
+                        terms.append((b[0], 0) if b[0] != "one" else (one, 0))
+                    elif b[0] == "one":
+                        terms.append((a[0], 0))
+                    else:
+                        terms.append((a[0], b[0], 0, 0))
+                n = self.total(terms, name="n") if terms else None
+                noise = self.mul(rgyro, n, name="rn") if n is not None else None
+                if i == l:
+                    Rm[(i, l)] = self.add(r[i], noise) if noise is not None else r[i]
+                else:
+                    Rm[(i, l)] = noise
+
+        # Innovation
+        tw = [x[0], x[1], x[2], self.add(gz, x[9], nb=1, name="tw"), self.add(gy, x[8], nb=1, name="tw")]
+        nu = []
+        for i in range(5):
+            terms = [times(h_entry(i, c), tw[c]) for c in range(5) if h[(i, c)] is not None]
+            e = self.total(terms, name="e")
+            nu.append(self.add(y[i], e, nb=1, name="nu"))
+
+        # Cross covariance
+        B = {}
+        for k in range(10):
+            for i in range(5):
+                terms = [times(hs(i, s), self.p(k, s)) for s in SUPPORT if hs(i, s) is not None]
+                B[(k, i)] = self.total(terms, name="b")
+
+        # Innovation covariance into the solve's inputs
+        for i in range(5):
+            for l in range(i, 5):
+                terms = [times(hs(i, s), B[(s, l)]) for s in SUPPORT if hs(i, s) is not None]
+                if Rm[(i, l)] is not None:
+                    terms.append((Rm[(i, l)], 0))
+                self.total(terms, dst=Reg(f"S{i}{l}", LDL_A_BASE + twist_index(i, l)), name="sc")
+            prog.copy(Reg(f"rhs{i}", LDL_B_BASE + i), nu[i])
+            prog.copy(Reg(f"fb{i}", LDL_F_BASE + i), zero)
+        prog.ldl(5, FLAG_ROW_HELD, 1)
+        w = [Reg(f"w{k}", SRC_LDL_X + k) for k in range(5)]
+        Si = {(i, l): Reg(f"Si{i}{l}", SRC_LDL_P + twist_index(i, l)) for i in range(5) for l in range(5)}
+
+        # Gate
+        nis = self.total([(nu[i], w[i], 0, 0) for i in range(5)], name="nis")
+        gate = self.cin("GATE", 0, "gate")
+        prog.cmp(FLAG_REJECTED, gate, nis, CMP_LT)
+        prog.jump("reject", cond=(FLAG_REJECTED, True))
+
+        # Gain, state and covariance
+        K = {}
+        for k in range(10):
+            for i in range(5):
+                K[(k, i)] = self.total([(B[(k, l)], Si[(i, l)], 0, 0) for l in range(5)], name="k")
+        for k in range(10):
+            dx = self.total([(K[(k, i)], nu[i], 0, 0) for i in range(5)], name="dx")
+            if k < 3:
+                prog.acc(k, dx)
+                prog.cin(x[k], f"ACC{k}", -32)
+            else:
+                prog.add(x[k], x[k], dx)
+        for k in range(10):
+            for j in range(k, 10):
+                c = self.total([(K[(k, i)], B[(j, i)], 0, 0) for i in range(5)], name="pc")
+                prog.add(self.p(k, j), self.p(k, j), c, nb=1)
+        prog.set_flag(FLAG_APPLIED, 1)
+        prog.copy(self.rejections, zero)
+        prog.jump("nis")
+
+        # Rejection, and after REJECT_MAX of them in a row the filter forgets its state
+        prog.label("reject")
+        prog.add(self.rejections, self.rejections, one)
+        limit = self.cin("REJECT_MAX", 0, "rmax")
+        prog.cmp(FLAG_TEST, limit, one, CMP_LT)
+        prog.copy(limit, one, cond=(FLAG_TEST, True))
+        prog.cmp(FLAG_TEST + 1, limit, self.rejections, CMP_LE)
+        prog.set_flag(FLAG_INITIALIZED, 0, cond=(FLAG_TEST + 1, True))
+        prog.set_flag(FLAG_UNINIT, 1, cond=(FLAG_TEST + 1, True))
+        prog.set_flag(FLAG_REINIT_MARK, 1, cond=(FLAG_TEST + 1, True))
+        prog.copy(self.rejections, zero, cond=(FLAG_TEST + 1, True))
+
+        prog.label("nis")
+        prog.cout(REC_VX + 8, nis, -4, PART_HIGH, unsigned=1, cond=(FLAG_INITIALIZED, True))
+
+
+def build():
+    prog = Program()
+    kf = Filter(prog)
+    kf.cur_step()
+    kf.anc_step()
+    kf.copy_cur()
+    kf.update()
+    kf.uninit()
+    prog.filter = kf
     return prog
 
 
-# Reference: the same steps on plain values
+# Reference: the filter's steps written out directly on values
 
-class State:
+def sat(value, width):
+    return min(max(value, -(1 << (width - 1))), (1 << (width - 1)) - 1)
+
+
+class RefFilter:
     def __init__(self, emf):
-        self.v = [emf.ZERO] * 3
+        self.emf = emf
+        Z = emf.ZERO
+        self.ax = [Z] * 10
+        self.aV = [0] * 3
+        self.cx = [Z] * 10
+        self.cV = [0] * 3
+        self.P = [[Z] * 10 for _ in range(10)]
         self.initialized = 0
+        self.rejections = 0
+        self.mark = 0
         self.words = [0] * 32
         self.flags = {}
 
+    def Pget(self, i, j):
+        return self.P[min(i, j)][max(i, j)]
 
-def reference(state, job_code, job, emf):
-    job_name = JOBS[job_code]
-    fixed = job["fixed"]
+    def Pset(self, i, j, value):
+        self.P[min(i, j)][max(i, j)] = value
 
-    def s16(name, width=16):
-        raw = fixed[name]
-        value = raw & ((1 << width) - 1)
+    def sin(self, a):
+        f = self.emf
+        s2 = f.mul(a, a)
+        c = SIN_TERMS[2]
+        c = f.add(f.mul(c, s2), SIN_TERMS[1])
+        c = f.add(f.mul(c, s2), SIN_TERMS[0])
+        c = f.add(f.mul(c, s2), ONE)
+        return f.mul(c, a)
+
+    def cos(self, a):
+        f = self.emf
+        s2 = f.mul(a, a)
+        c = COS_TERMS[3]
+        c = f.add(f.mul(c, s2), COS_TERMS[2])
+        c = f.add(f.mul(c, s2), COS_TERMS[1])
+        c = f.add(f.mul(c, s2), COS_TERMS[0])
+        return f.add(f.mul(c, s2), ONE)
+
+    def tan(self, a):
+        f = self.emf
+        s2 = f.mul(a, a)
+        c = TAN_TERMS[4]
+        for term in (TAN_TERMS[3], TAN_TERMS[2], TAN_TERMS[1], TAN_TERMS[0], ONE):
+            c = f.add(f.mul(c, s2), term)
+        return f.mul(c, a)
+
+    def acc(self, V, a):
+        return sat(V + self.emf.tofix(a, -32, 48), 48)
+
+    def setting(self, job, name):
+        raw = job["fixed"][name]
+        width = 24 if name == "TICK" else 16
         field = (raw >> width) & 0xFF
-        return value, field - 256 if field & 0x80 else field
+        return self.emf.fl(raw & ((1 << width) - 1), field - 256 if field & 0x80 else field)
 
-    def signed(raw, width):
-        raw &= (1 << width) - 1
-        return raw - (1 << width) if raw >> (width - 1) else raw
+    def sample(self, job):
+        f = self.emf
+        raw = job["fixed"]
 
-    if job_name == "CUR_STEP":
-        seconds = emf.fl(fixed["DT"] & 0xFFFFFFFF, -10)
-        for k, name in enumerate(("FX", "FY", "FZ")):
-            state.v[k] = emf.fadd(state.v[k], emf.fmul(emf.fl(signed(fixed[name], 16), -10), seconds))
+        def s16(value):
+            value &= 0xFFFF
+            return value - 0x10000 if value & 0x8000 else value
+        fx, fy, fz = (f.fl(s16(raw[n]), -10) for n in ("FX", "FY", "FZ"))
+        gx, gy, gz = (f.fl(s16(raw[n]), -8) for n in ("GX", "GY", "GZ"))
+        return fx, fy, fz, gx, gy, gz
+
+    def step(self, job, x, V, with_cov):
+        f = self.emf
+        dt = f.mul(f.fl(job["fixed"]["DT"] & 0xFFFFFFFF, 0), self.setting(job, "TICK"))
+        fx, fy, fz, gx, gy, gz = self.sample(job)
+        vx, vy, vz, roll, pitch, bax, bay, baz, bgp, bgy = x
+        D = DEG2RAD
+        p = f.mul(gx, D)
+        q = f.mul(f.sub(gy, bgp), D)
+        r = f.mul(f.sub(gz, bgy), D)
+        sr, cr = self.sin(roll), self.cos(roll)
+        sp, cp, tp = self.sin(pitch), self.cos(pitch), self.tan(pitch)
+        gs = f.mul(GRAV, sp)
+        gc = f.mul(GRAV, cp)
+        gbx = gs
+        gby = f.neg(f.mul(gc, sr))
+        gbz = f.neg(f.mul(gc, cr))
+        wx = f.sub(f.mul(q, vz), f.mul(r, vy))
+        wy = f.sub(f.mul(r, vx), f.mul(p, vz))
+        wz = f.sub(f.mul(p, vy), f.mul(q, vx))
+        ax = f.sub(f.add(f.sub(fx, bax), gbx), wx)
+        ay = f.sub(f.add(f.sub(fy, bay), gby), wy)
+        az = f.sub(f.add(f.sub(fz, baz), gbz), wz)
+        u = f.add(f.mul(q, sr), f.mul(r, cr))
+        rd = f.add(p, f.mul(tp, u))
+        pd = f.sub(f.mul(q, cr), f.mul(r, sr))
+
+        if with_cov:
+            G = [[None] * 10 for _ in range(5)]
+            G[0][1] = f.mul(r, dt)
+            G[0][2] = f.mul(f.neg(q), dt)
+            G[0][4] = f.mul(gc, dt)
+            G[0][5] = f.neg(dt)
+            G[0][8] = f.mul(f.mul(D, vz), dt)
+            G[0][9] = f.mul(f.neg(f.mul(D, vy)), dt)
+            G[1][0] = f.mul(f.neg(r), dt)
+            G[1][2] = f.mul(p, dt)
+            G[1][3] = f.mul(gbz, dt)
+            G[1][4] = f.mul(f.mul(gs, sr), dt)
+            G[1][6] = f.neg(dt)
+            G[1][9] = f.mul(f.mul(D, vx), dt)
+            G[2][0] = f.mul(q, dt)
+            G[2][1] = f.mul(f.neg(p), dt)
+            G[2][3] = f.mul(f.neg(gby), dt)
+            G[2][4] = f.mul(f.mul(gs, cr), dt)
+            G[2][7] = f.neg(dt)
+            G[2][8] = f.mul(f.neg(f.mul(D, vx)), dt)
+            G[3][3] = f.mul(f.mul(tp, pd), dt)
+            G[3][4] = f.mul(f.mul(f.add(ONE, f.mul(tp, tp)), u), dt)
+            G[3][8] = f.mul(f.neg(f.mul(f.mul(D, tp), sr)), dt)
+            G[3][9] = f.mul(f.neg(f.mul(f.mul(D, tp), cr)), dt)
+            G[4][3] = f.mul(f.neg(u), dt)
+            G[4][8] = f.mul(f.neg(f.mul(D, cr)), dt)
+            G[4][9] = f.mul(f.mul(D, sr), dt)
+
+            def F(i, j):
+                if i == j:
+                    return f.add(ONE, G[3][3]) if i == 3 else ONE
+                return G[i][j]
+
+            T = [[None] * 10 for _ in range(5)]
+            for i in range(5):
+                for k in range(10):
+                    c = ZERO
+                    for j in F_COLUMNS[i]:
+                        c = f.add(c, f.mul(F(i, j), self.Pget(j, k)))
+                    T[i][k] = c
+            new = {}
+            for k in range(5):
+                for i in range(k + 1):
+                    c = ZERO
+                    for j in F_COLUMNS[k]:
+                        c = f.add(c, f.mul(T[i][j], F(k, j)))
+                    new[(i, k)] = c
+            for i in range(5):
+                for k in range(5, 10):
+                    new[(i, k)] = T[i][k]
+            for (i, k), value in new.items():
+                self.Pset(i, k, value)
+            qv = f.mul(self.setting(job, "Q_ACC"), dt)
+            qa = f.mul(self.setting(job, "Q_ATT"), dt)
+            qb = f.mul(self.setting(job, "Q_ABIAS"), dt)
+            qg = f.mul(self.setting(job, "Q_GBIAS"), dt)
+            for i in range(10):
+                q_i = (qv, qv, qv, qa, qa, qb, qb, qb, qg, qg)[i]
+                self.Pset(i, i, f.add(self.Pget(i, i), q_i))
+
+        for k, a in enumerate((ax, ay, az)):
+            V[k] = self.acc(V[k], f.mul(a, dt))
+            x[k] = f.fl(V[k], -32)
+        x[3] = f.add(roll, f.mul(rd, dt))
+        x[4] = f.add(pitch, f.mul(pd, dt))
+
+    def out(self, job, x, V, base):
+        f = self.emf
+        _, _, _, _, gy, gz = self.sample(job)
         for k in range(3):
-            state.words[OUT_CUR + k] = emf.tofix(state.v[k], -10, 32) & 0xFFFFFFFF
-    elif job_name == "UPDATE":
-        x5, failed, inverse = emf.ldl_solve(5, job["info"], job["vec"], [emf.ZERO] * 5, job["held"], 1)
-        state.v = list(x5[:3])
+            self.words[base + k] = sat((V[k] + (1 << 21)) >> 22, 32) & 0xFFFFFFFF
+        self.words[base + 3] = f.tofix(f.sub(gz, x[9]), -10, 32) & 0xFFFFFFFF
+        self.words[base + 4] = f.tofix(f.sub(gy, x[8]), -10, 32) & 0xFFFFFFFF
+
+    def run(self, job_name, job):
+        if job_name == "CUR_STEP":
+            self.step(job, self.cx, self.cV, False)
+            self.out(job, self.cx, self.cV, OUT_CUR)
+        elif job_name in ("ANC_STEP", "ANC_PART", "EXTRAP"):
+            self.step(job, self.ax, self.aV, True)
+        elif job_name == "COPY_CUR":
+            self.cx = list(self.ax)
+            self.cV = list(self.aV)
+            self.out(job, self.cx, self.cV, OUT_CUR)
+        elif job_name == "OUT":
+            self.out(job, self.cx, self.cV, OUT_CUR)
+        elif job_name == "UNINIT":
+            self.initialized = 0
+            self.rejections = 0
+            self.mark = 0
+        elif job_name == "UPDATE":
+            self.update(job)
+
+    def update(self, job):
+        f = self.emf
+        for word in range(2, 16):
+            self.words[word] = 0
+        fl = self.flags
+        for flag in (FLAG_APPLIED, FLAG_REJECTED, FLAG_INIT, FLAG_REINIT, FLAG_PSEUDO_VZ, FLAG_UNINIT):
+            fl[flag] = 0
+        H0 = [(job["held"] >> k) & 1 for k in range(5)]
+        Fs = [(job["failed"] >> k) & 1 for k in range(5)]
+        measured = [int(not H0[k] and not Fs[k]) for k in range(5)]
         for k in range(5):
-            state.words[OUT_REC + 2 + k] = emf.tofix(x5[k], -10, 32) & 0xFFFFFFFF
-            state.words[OUT_REC + 11 + k] = emf.tofix(inverse[(0, 5, 9, 12, 14)[k]], -24, 32) & 0xFFFFFFFF
-        low = min(max(emf.tofix(unit_recip(inverse[0], emf), -10, 32), -0x8000), 0x7FFF) & 0xFFFF
-        high = min(max(emf.tofix(state.v[0], -10, 32), 0), 0xFFFF)
-        state.words[OUT_REC + 7] = low | (high << 16)
-        rejected = 1 if emf.lt(state.v[0], emf.ONE) else 0
-        state.flags[FLAG_REJECTED] = rejected
-        state.flags[FLAG_APPLIED] = 1 - rejected
-        state.initialized = 1
+            fl[FLAG_MEASURED + k] = measured[k]
+        _, _, _, _, gy, gz = self.sample(job)
+        rgyro = self.setting(job, "R_GYRO")
+        nis = None
+
+        if not self.initialized:
+            if (job["status"] & 1) and measured[0] and measured[1]:
+                def word(name):
+                    raw = job["fixed"][name] & 0xFFFFFFFF
+                    return raw - (1 << 32) if raw >> 31 else raw
+                for k in range(3):
+                    self.aV[k] = sat(word(f"TWIST{k}") << 22, 48) if measured[k] else 0
+                    self.ax[k] = f.fl(self.aV[k], -32)
+
+                def s16(value):
+                    value &= 0xFFFF
+                    return value - 0x10000 if value & 0x8000 else value
+                self.ax[3] = f.mul(f.fl(s16(job["fixed"]["ATT_ROLL"]), 0), BAM2RAD)
+                self.ax[4] = f.mul(f.fl(s16(job["fixed"]["ATT_PITCH"]), 0), BAM2RAD)
+                for k in range(5, 10):
+                    self.ax[k] = ZERO
+                self.P = [[ZERO] * 10 for _ in range(10)]
+                for i in range(3):
+                    if measured[i]:
+                        self.P[i][i] = f.fl(max(1, word(f"COV{COV_DIAGONAL[i]}")), -24)
+                    else:
+                        self.P[i][i] = self.setting(job, "P0_VEL")
+                for i, name in ((3, "P0_ATT"), (4, "P0_ATT"), (5, "P0_ABIAS"), (6, "P0_ABIAS"), (7, "P0_ABIAS"),
+                                (8, "P0_GBIAS"), (9, "P0_GBIAS")):
+                    self.P[i][i] = self.setting(job, name)
+                fl[FLAG_INIT] = 1
+                fl[FLAG_APPLIED] = 1
+                fl[FLAG_REINIT] = self.mark
+                self.mark = 0
+                self.initialized = 1
+                self.rejections = 0
+            else:
+                fl[FLAG_UNINIT] = 1
+        else:
+            nis = self.ref_measure(job, measured, H0, Fs, gy, gz, rgyro)
+
+        if self.initialized:
+            x = self.ax
+            for k in range(3):
+                self.words[2 + k] = sat((self.aV[k] + (1 << 21)) >> 22, 32) & 0xFFFFFFFF
+            self.words[5] = f.tofix(f.sub(gz, x[9]), -10, 32) & 0xFFFFFFFF
+            self.words[6] = f.tofix(f.sub(gy, x[8]), -10, 32) & 0xFFFFFFFF
+
+            def half(value, unsigned=0):
+                if unsigned:
+                    return min(65535, max(0, value))
+                return sat(value, 16) & 0xFFFF
+
+            def pair(low, high):
+                return half(low) | (high << 16)
+            self.words[7] = pair(f.tofix(f.mul(x[3], BAM), 0, 16), half(f.tofix(f.mul(x[4], BAM), 0, 16)))
+            self.words[8] = pair(f.tofix(x[5], -12, 16), half(f.tofix(x[6], -12, 16)))
+            self.words[9] = pair(f.tofix(x[7], -12, 16), half(f.tofix(x[8], -10, 16)))
+            nis_word = half(f.tofix(nis, -4, 32), 1) if nis is not None else 0
+            self.words[10] = pair(f.tofix(x[9], -10, 16), nis_word)
+            for k in range(3):
+                self.words[11 + k] = f.tofix(self.P[k][k], -24, 32) & 0xFFFFFFFF
+            self.words[14] = f.tofix(f.add(self.P[9][9], rgyro), -24, 32) & 0xFFFFFFFF
+            self.words[15] = f.tofix(f.add(self.P[8][8], rgyro), -24, 32) & 0xFFFFFFFF
+
+    def ref_measure(self, job, measured, H0, Fs, gy, gz, rgyro):
+        f = self.emf
+        fl = self.flags
+        A = lambda j, k: job["info"][twist_index(j, k)]
+        b = job["vec"]
+
+        # Factor over the states not in H0, a state of F failing without a test
+        active = []
+        W, L, R = {}, {}, {}
         for k in range(5):
-            state.flags[FLAG_MEASURED + k] = 0 if ((job["held"] | failed) >> k) & 1 else 1
-        if rejected:
-            value, exp = s16("GATE")
-            state.v[2] = emf.fl(value, exp)
-    elif job_name == "UNINIT":
-        state.v = [emf.ZERO] * 3
-        state.initialized = 0
+            if H0[k]:
+                continue
+            for j in active:
+                c = A(j, k)
+                for i in active:
+                    if i >= j:
+                        break
+                    c = f.sub(c, f.mul(W[(k, i)], L[(j, i)]))
+                W[(k, j)] = c
+                L[(k, j)] = f.mul(c, R[j])
+            if Fs[k]:
+                continue
+            d = A(k, k)
+            for j in active:
+                d = f.sub(d, f.mul(W[(k, j)], L[(k, j)]))
+            R[k] = unit_recip(d, f)
+            active.append(k)
+
+        # Forward substitution
+        Z = {}
+        for k in active:
+            z = b[k]
+            for j in active:
+                if j >= k:
+                    break
+                z = f.sub(z, f.mul(L[(k, j)], Z[j]))
+            Z[k] = z
+
+        # Rows in ascending state order
+        rows = []
+        for j in range(5):
+            if measured[j]:
+                h = [ZERO] * 5
+                h[j] = ONE
+                for c in range(j + 1, 5):
+                    if not H0[c] and (c, j) in L:
+                        h[c] = L[(c, j)]
+                rows.append((j, h, f.mul(Z[j], R[j]), R[j]))
+            elif j == 2:
+                rows.append((2, [ZERO, ZERO, ONE, ZERO, ZERO], ZERO, self.setting(job, "R_VZ")))
+        fl[FLAG_PSEUDO_VZ] = 0 if measured[2] else 1
+        m = len(rows)
+
+        def Hs(h):
+            out = [ZERO] * 10
+            out[0], out[1], out[2] = h[0], h[1], h[2]
+            out[8] = f.neg(h[4])
+            out[9] = f.neg(h[3])
+            return out
+        hs = [Hs(row[1]) for row in rows]
+
+        Rm = {}
+        for i in range(m):
+            for l in range(i, m):
+                hi, hl = rows[i][1], rows[l][1]
+                n = f.add(f.mul(hi[3], hl[3]), f.mul(hi[4], hl[4]))
+                Rm[(i, l)] = f.mul(rgyro, n) if i < l else f.add(rows[i][3], f.mul(rgyro, n))
+
+        x = self.ax
+        tw = [x[0], x[1], x[2], f.sub(gz, x[9]), f.sub(gy, x[8])]
+        nu = []
+        for i in range(m):
+            e = ZERO
+            for c in range(5):
+                e = f.add(e, f.mul(rows[i][1][c], tw[c]))
+            nu.append(f.sub(rows[i][2], e))
+
+        B = [[ZERO] * m for _ in range(10)]
+        for k in range(10):
+            for i in range(m):
+                c = ZERO
+                for s in SUPPORT:
+                    c = f.add(c, f.mul(self.Pget(k, s), hs[i][s]))
+                B[k][i] = c
+        S = [ZERO] * 15
+        for i in range(m):
+            for l in range(i, m):
+                c = ZERO
+                for s in SUPPORT:
+                    c = f.add(c, f.mul(hs[i][s], B[s][l]))
+                S[twist_index(i, l)] = f.add(c, Rm[(i, l)])
+        rhs = nu + [ZERO] * (5 - m)
+        w, failed, Si15 = f.ldl_solve(m, S, rhs, [ZERO] * 5, 0, 1)
+
+        def Si(i, l):
+            return Si15[twist_index(i, l)]
+
+        nis = ZERO
+        for i in range(m):
+            nis = f.add(nis, f.mul(nu[i], w[i]))
+        gate = self.setting(job, "GATE")
+        if f.gt(nis, gate):
+            fl[FLAG_REJECTED] = 1
+            self.rejections += 1
+            limit = max(1, job["fixed"]["REJECT_MAX"] & 0xF)
+            if self.rejections >= limit:
+                self.initialized = 0
+                fl[FLAG_UNINIT] = 1
+                self.rejections = 0
+                self.mark = 1
+            return nis
+
+        K = [[ZERO] * m for _ in range(10)]
+        for k in range(10):
+            for i in range(m):
+                c = ZERO
+                for l in range(m):
+                    c = f.add(c, f.mul(B[k][l], Si(i, l)))
+                K[k][i] = c
+        dx = []
+        for k in range(10):
+            c = ZERO
+            for i in range(m):
+                c = f.add(c, f.mul(K[k][i], nu[i]))
+            dx.append(c)
+        newP = {}
+        for k in range(10):
+            for j in range(k, 10):
+                c = ZERO
+                for i in range(m):
+                    c = f.add(c, f.mul(K[k][i], B[j][i]))
+                newP[(k, j)] = f.sub(self.P[k][j], c)
+        for k in range(10):
+            if k < 3:
+                self.aV[k] = self.acc(self.aV[k], dx[k])
+                x[k] = f.fl(self.aV[k], -32)
+            else:
+                x[k] = f.add(x[k], dx[k])
+        for (k, j), value in newP.items():
+            self.P[k][j] = value
+        fl[FLAG_APPLIED] = 1
+        self.rejections = 0
+        return nis
 
 
-def random_job(rng, emf):
+# Random jobs for the check
+
+def random_job(rng, emf, job_name, ref):
     fixed = {}
     for name, width, signed in FIX_SOURCES:
-        raw = rng.getrandbits(width)
-        if name in FIX_SCALED:
-            raw |= rng.randint(-40, 20) % 256 << width
-        fixed[name] = raw
-    info = [emf.fl(rng.randint(-(1 << 20), 1 << 20), rng.randint(-30, 0)) for _ in range(15)]
-    for k, index in enumerate((0, 5, 9, 12, 14)):
-        info[index] = emf.fl(rng.randint(1 << 22, 1 << 24), -10)
-    vec = [emf.fl(rng.randint(-999, 999), -3) for _ in range(5)]
-    return {"fixed": fixed, "info": info, "vec": vec, "held": rng.randrange(32) if rng.randrange(3) == 0 else 0,
-            "failed": rng.randrange(32), "status": rng.getrandbits(32)}
+        if name.startswith("ACC"):
+            continue
+        fixed[name] = rng.getrandbits(width)
+
+    def s16(mantissa, exp):
+        return (mantissa & 0xFFFF) | ((exp & 0xFF) << 16)
+    fixed["TICK"] = (rng.randint(1 << 20, 1 << 23)) | ((-46 & 0xFF) << 24)
+    fixed["DT"] = rng.choice((0, rng.randint(1, 50), rng.randint(1, 2000)))
+    fixed["FX"] = rng.randint(-3000, 3000) & 0xFFFF
+    fixed["FY"] = rng.randint(-3000, 3000) & 0xFFFF
+    fixed["FZ"] = (10042 + rng.randint(-2000, 2000)) & 0xFFFF
+    for name in ("GX", "GY", "GZ"):
+        fixed[name] = rng.randint(-8000, 8000) & 0xFFFF
+    fixed["GATE"] = s16(rng.choice((rng.randint(1, 50), 0xFFFF)), rng.choice((0, 4, -4)))
+    for name, exp in (("Q_ACC", -12), ("Q_ATT", -20), ("Q_ABIAS", -24), ("Q_GBIAS", -20), ("R_GYRO", -16),
+                      ("R_VZ", -10), ("P0_VEL", -8), ("P0_ATT", -12), ("P0_ABIAS", -12), ("P0_GBIAS", -12)):
+        fixed[name] = s16(rng.randint(1, 0xFFFF), exp + rng.randint(-3, 3))
+    fixed["ATT_ROLL"] = rng.randint(-1500, 1500) & 0xFFFF
+    fixed["ATT_PITCH"] = rng.randint(-1500, 1500) & 0xFFFF
+    fixed["REJECT_MAX"] = rng.randrange(16)
+    # A twist near the current anchor with a small covariance
+    for k in range(5):
+        base = emf.tofix(ref.ax[k], -10, 32) if k < 3 and ref.initialized else rng.randint(-30000, 30000)
+        fixed[f"TWIST{k}"] = (base + rng.randint(-50, 50)) & 0xFFFFFFFF
+    for k in range(15):
+        fixed[f"COV{k}"] = rng.randint(-5, 1 << 20) & 0xFFFFFFFF
+    # Information of a well-posed twist solve
+    info = [emf.ZERO] * 15
+    for j in range(5):
+        for k in range(j, 5):
+            if j == k:
+                info[twist_index(j, k)] = emf.fl(rng.randint(1 << 20, 1 << 24), rng.randint(-14, -6))
+            else:
+                info[twist_index(j, k)] = emf.fl(rng.randint(-(1 << 18), 1 << 18), rng.randint(-16, -10))
+    vec = [emf.fl(rng.randint(-(1 << 20), 1 << 20), rng.randint(-16, -8)) for _ in range(5)]
+    held = rng.choice((0, 0, 0b11000, 0b00100, 0b10100, rng.randrange(32)))
+    failed = rng.choice((0, 0, 0, 0b01000, rng.randrange(32))) & ~held
+    status = rng.getrandbits(32) | (1 if rng.randrange(8) else 0)
+    return {"fixed": fixed, "info": info, "vec": vec, "held": held, "failed": failed, "status": status}
 
 
-def compare(machine, state, trial, job_name):
-    vel = [machine.regs.get(LDL_REGION + k) for k in range(3)]
-    vel = [value if value is not None else machine.emf.ZERO for value in vel]
-    if vel != state.v:
-        raise SystemExit(f"gen_kf_program: trial {trial} {job_name}: state {vel} differs from {state.v}")
-    if machine.words != state.words:
-        raise SystemExit(f"gen_kf_program: trial {trial} {job_name}: output words differ")
-    for flag, value in state.flags.items():
+def job_sequence(rng, count):
+    """A plausible order of jobs: steps, updates with re-propagation, and resets."""
+    sequence = ["UNINIT"]
+    while len(sequence) < count:
+        choice = rng.random()
+        if choice < 0.05:
+            sequence.append("UNINIT")
+        elif choice < 0.35:
+            sequence += ["ANC_STEP"] * rng.randint(1, 3) + [rng.choice(("ANC_PART", "EXTRAP"))]
+            sequence += ["UPDATE", "COPY_CUR"] + ["CUR_STEP"] * rng.randint(0, 3)
+        elif choice < 0.4:
+            sequence.append("OUT")
+        else:
+            sequence.append("CUR_STEP")
+    return sequence[:count]
+
+
+def compare(machine, ref, trial, job_name, filt):
+    emf = machine.emf
+    problems = []
+    for name, regs, values in (("anchor", filt.anc, ref.ax), ("current", filt.cur, ref.cx)):
+        for k in range(10):
+            got = machine.regs.get(regs[k].addr, emf.ZERO)
+            if ref.initialized and got != values[k]:
+                problems.append(f"{name} x[{k}] {got} != {values[k]}")
+    if ref.initialized:
+        for (i, j), reg in filt.cov.items():
+            if machine.regs.get(reg.addr, emf.ZERO) != ref.P[i][j]:
+                problems.append(f"P[{i}][{j}]")
+        if machine.acc[:3] != ref.aV or machine.acc[3:] != ref.cV:
+            problems.append(f"sums {machine.acc} != {ref.aV + ref.cV}")
+    if machine.words[2:16] != ref.words[2:16] or machine.words[16:21] != ref.words[16:21]:
+        problems.append("words " + " ".join(f"{k}:{machine.words[k]:x}/{ref.words[k]:x}"
+                                            for k in range(2, 21) if machine.words[k] != ref.words[k]))
+    for flag, value in ref.flags.items():
         if machine.flags[flag] != value:
-            raise SystemExit(f"gen_kf_program: trial {trial} {job_name}: flag {flag} differs")
-    if machine.flags[FLAG_INITIALIZED] != state.initialized:
-        raise SystemExit(f"gen_kf_program: trial {trial} {job_name}: initialized flag differs")
+            problems.append(f"flag {flag}")
+    if machine.flags[FLAG_INITIALIZED] != ref.initialized:
+        problems.append("initialized")
+    if problems:
+        raise SystemExit(f"gen_kf_program: trial {trial} {job_name}: " + "; ".join(problems[:8]))
 
 
-def check(code, entries, consts, count, seed):
+def check(prog, code, entries, count, seed, jobs_per_trial=40):
     sys.path.insert(0, str(ROOT))
     from dv.model import emf  # noqa: E402
     rng = random.Random(seed)
-    machine = Machine(code, entries, consts, emf)
-    state = State(emf)
-    runs = 0
+    filt = prog.filter
+    runs = {}
+    outcomes = {}
     for trial in range(count):
-        for job_code in [rng.randrange(len(JOBS)) for _ in range(8)]:
-            job = random_job(rng, emf)
-            machine.run(job_code, job)
-            reference(state, job_code, job, emf)
-            compare(machine, state, trial, JOBS[job_code])
-            runs += 1
-    print(f"gen_kf_program: {runs} jobs over {count} random sequences match the reference steps")
+        machine = Machine(code, entries, prog.consts, emf)
+        ref = RefFilter(emf)
+        for job_name in job_sequence(rng, jobs_per_trial):
+            job = random_job(rng, emf, job_name, ref)
+            machine.run(JOBS.index(job_name), job)
+            ref.run(job_name, job)
+            compare(machine, ref, trial, job_name, filt)
+            runs[job_name] = runs.get(job_name, 0) + 1
+            if job_name == "UPDATE":
+                for flag, name in ((FLAG_INIT, "init"), (FLAG_REINIT, "reinit"), (FLAG_APPLIED, "applied"),
+                                   (FLAG_REJECTED, "rejected"), (FLAG_UNINIT, "uninit"), (FLAG_PSEUDO_VZ, "pseudo")):
+                    if machine.flags[flag]:
+                        outcomes[name] = outcomes.get(name, 0) + 1
+    total = sum(runs.values())
+    detail = ", ".join(f"{name} {runs.get(name, 0)}" for name in JOBS)
+    print(f"gen_kf_program: {total} jobs in {count} random sequences match the reference steps ({detail})")
+    print("gen_kf_program: update outcomes " + ", ".join(f"{name} {value}" for name, value in sorted(outcomes.items())))
+
 
 
 def main():
@@ -878,7 +1838,7 @@ def main():
         for address, inst in enumerate(code):
             print(f"{address:5d} {describe(inst)}")
     if options.check:
-        check(code, entries, prog.consts, options.check, options.seed)
+        check(prog, code, entries, options.check, options.seed)
         return
     Path(options.out).write_text(render(code, entries, banks, prog.consts))
     print(f"gen_kf_program: {len(code)} instructions, {banks} register banks, written to {options.out}")
