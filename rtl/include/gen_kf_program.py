@@ -642,7 +642,9 @@ class Machine:
     def value(self, addr):
         emf = self.emf
         if addr < SRC_LDL_X:
-            return self.regs.get(addr, emf.ZERO)
+            if addr not in self.regs:
+                raise SystemExit(f"gen_kf_program: register {addr} read before it is written")
+            return self.regs[addr]
         if addr < SRC_LDL_P:
             return self.ldl_x[addr - SRC_LDL_X]
         if addr < SRC_INFO:
@@ -1728,7 +1730,7 @@ def random_job(rng, emf, job_name, ref):
         fixed[name] = rng.randint(-8000, 8000) & 0xFFFF
     fixed["GATE"] = s16(rng.choice((rng.randint(1, 50), 0xFFFF)), rng.choice((0, 4, -4)))
     for name, exp in (("Q_ACC", -12), ("Q_ATT", -20), ("Q_ABIAS", -24), ("Q_GBIAS", -20), ("R_GYRO", -16),
-                      ("R_VZ", -10), ("P0_VEL", -8), ("P0_ATT", -12), ("P0_ABIAS", -12), ("P0_GBIAS", -12)):
+                      ("R_VZ", -10), ("P0_VEL", -8), ("P0_ATT", -26), ("P0_ABIAS", -22), ("P0_GBIAS", -18)):
         fixed[name] = s16(rng.randint(1, 0xFFFF), exp + rng.randint(-3, 3))
     fixed["ATT_ROLL"] = rng.randint(-1500, 1500) & 0xFFFF
     fixed["ATT_PITCH"] = rng.randint(-1500, 1500) & 0xFFFF
@@ -1754,21 +1756,30 @@ def random_job(rng, emf, job_name, ref):
     return {"fixed": fixed, "info": info, "vec": vec, "held": held, "failed": failed, "status": status}
 
 
-def job_sequence(rng, count):
-    """A plausible order of jobs: steps, updates with re-propagation, and resets."""
-    sequence = ["UNINIT"]
-    while len(sequence) < count:
+def job_sequence(rng, count, ref):
+    """Jobs in an order the sequencer can give: steps only while initialized, an
+    update at the anchor, and after an applied one the re-propagation."""
+    issued = 0
+    yield "UNINIT"
+    while issued < count:
         choice = rng.random()
-        if choice < 0.05:
-            sequence.append("UNINIT")
+        if not ref.initialized:
+            jobs = ["UNINIT"] if choice < 0.1 else ["UPDATE"]
+        elif choice < 0.03:
+            jobs = ["UNINIT"]
         elif choice < 0.35:
-            sequence += ["ANC_STEP"] * rng.randint(1, 3) + [rng.choice(("ANC_PART", "EXTRAP"))]
-            sequence += ["UPDATE", "COPY_CUR"] + ["CUR_STEP"] * rng.randint(0, 3)
+            jobs = ["ANC_STEP"] * rng.randint(0, 3) + [rng.choice(("ANC_PART", "EXTRAP")), "UPDATE"]
         elif choice < 0.4:
-            sequence.append("OUT")
+            jobs = ["OUT"]
         else:
-            sequence.append("CUR_STEP")
-    return sequence[:count]
+            jobs = ["CUR_STEP"]
+        for job in jobs:
+            yield job
+            issued += 1
+            if job == "UPDATE" and ref.flags.get(FLAG_APPLIED, 0):
+                for step in ["COPY_CUR"] + ["CUR_STEP"] * rng.randint(0, 3):
+                    yield step
+                    issued += 1
 
 
 def compare(machine, ref, trial, job_name, filt):
@@ -1807,7 +1818,7 @@ def check(prog, code, entries, count, seed, jobs_per_trial=40):
     for trial in range(count):
         machine = Machine(code, entries, prog.consts, emf)
         ref = RefFilter(emf)
-        for job_name in job_sequence(rng, jobs_per_trial):
+        for job_name in job_sequence(rng, jobs_per_trial, ref):
             job = random_job(rng, emf, job_name, ref)
             machine.run(JOBS.index(job_name), job)
             ref.run(job_name, job)
