@@ -37,6 +37,12 @@ module hem_regs (
     ing_drop_range,
     ing_drop_snr,
     ing_drop_elev,
+    kf_cnt_inc,
+    kf_status,
+    kf_snap,
+    kf_snap_live,
+    kf_done,
+    kf_err,
     reg_mode_3d,
     reg_unfold_en,
     reg_early_stop_en,
@@ -79,12 +85,34 @@ module hem_regs (
     reg_start,
     reg_start_busy,
     reg_cfg_legal,
+    reg_kf_en,
+    reg_kf_out_en,
+    reg_kf_reject_max,
+    reg_kf_frame_time,
+    reg_kf_rec_addr,
+    reg_kf_tick,
+    reg_kf_gap,
+    reg_kf_timeout,
+    reg_kf_gate,
+    reg_kf_q_acc,
+    reg_kf_q_att,
+    reg_kf_q_abias,
+    reg_kf_q_gbias,
+    reg_kf_r_gyro,
+    reg_kf_r_vz,
+    reg_kf_p0_vel,
+    reg_kf_p0_att,
+    reg_kf_p0_abias,
+    reg_kf_p0_gbias,
+    reg_kf_att_init,
+    reg_kf_snap_req,
     irq
 );
 
     `include "hem_params.vh"
     `include "hem_formats.vh"
     `include "hem_regmap.vh"
+    `include "hem_kf.vh"
 
     localparam integer S = HEM_SENSORS;
     localparam integer STRB_W = HEM_APB_DATA_W / 8;
@@ -105,6 +133,7 @@ module hem_regs (
     localparam integer STRIDE_SHIFT = 5;
     localparam [5:0] SCFG_STRIDE = 6'd7;
     localparam [HEM_VU_W-1:0] VUNAMB_MIN = 16'd512;
+    localparam integer KF_SNAP_W = REG_KF_SNAP_WORDS * HEM_APB_DATA_W;
 
     // Frame configuration words, counted from MODE
     localparam integer CFG_MODE = 0;
@@ -192,6 +221,14 @@ module hem_regs (
     input wire [DROP_W-1:0] ing_drop_snr;
     input wire [DROP_W-1:0] ing_drop_elev;
 
+    // Twist filter
+    input wire [HEM_KF_COUNTERS-1:0] kf_cnt_inc;
+    input wire [HEM_APB_DATA_W-1:0] kf_status;
+    input wire [KF_SNAP_W-1:0] kf_snap;
+    input wire [KF_SNAP_W-1:0] kf_snap_live;
+    input wire kf_done;
+    input wire kf_err;
+
     // Active configuration
     output reg reg_mode_3d;
     output reg reg_unfold_en;
@@ -236,6 +273,29 @@ module hem_regs (
     output wire reg_start_busy;
     output reg reg_cfg_legal;
     output wire irq;
+
+    // Active twist filter configuration
+    output wire reg_kf_en;
+    output wire reg_kf_out_en;
+    output wire [KF_CTRL_REJECT_W-1:0] reg_kf_reject_max;
+    output wire [HEM_KF_TIME_W-1:0] reg_kf_frame_time;
+    output wire [ADDR_W-1:0] reg_kf_rec_addr;
+    output wire [HEM_APB_DATA_W-1:0] reg_kf_tick;
+    output wire [HEM_APB_DATA_W-1:0] reg_kf_gap;
+    output wire [HEM_APB_DATA_W-1:0] reg_kf_timeout;
+    output wire [KF_S16_W-1:0] reg_kf_gate;
+    output wire [KF_S16_W-1:0] reg_kf_q_acc;
+    output wire [KF_S16_W-1:0] reg_kf_q_att;
+    output wire [KF_S16_W-1:0] reg_kf_q_abias;
+    output wire [KF_S16_W-1:0] reg_kf_q_gbias;
+    output wire [KF_S16_W-1:0] reg_kf_r_gyro;
+    output wire [KF_S16_W-1:0] reg_kf_r_vz;
+    output wire [KF_S16_W-1:0] reg_kf_p0_vel;
+    output wire [KF_S16_W-1:0] reg_kf_p0_att;
+    output wire [KF_S16_W-1:0] reg_kf_p0_abias;
+    output wire [KF_S16_W-1:0] reg_kf_p0_gbias;
+    output wire [HEM_APB_DATA_W-1:0] reg_kf_att_init;
+    output wire reg_kf_snap_req;
 
     // Leave out the constant functions, which only elaboration evaluates
     /* verilator coverage_off */
@@ -370,6 +430,10 @@ module hem_regs (
     wire [             S-1:0] reg_vu_low;
     wire [             S-1:0] reg_step_bad;
     wire                      reg_legal_next;
+    wire                      reg_hit_kf;
+    wire                      reg_kf_read_only;
+    wire [HEM_APB_DATA_W-1:0] reg_kf_rdata;
+    wire                      reg_kf_legal;
 
     // Decode the word address
     assign reg_word = paddr[HEM_APB_ADDR_W-1:2];
@@ -387,12 +451,13 @@ module hem_regs (
     assign reg_hit_cnt = (paddr[11:5] == REG_ERR_BUSY[11:5]) && (reg_cnt_index < COUNTERS[2:0]);
     assign reg_hit_drop = (paddr[11:4] == REG_DROP_INVALID[11:4]);
     assign reg_hit = reg_hit_ctl || reg_hit_cfg || reg_hit_scfg || reg_hit_cnt || reg_hit_drop
-        || reg_hit_res || reg_hit_rf;
+        || reg_hit_res || reg_hit_rf || reg_hit_kf;
 
     // Mark read-only registers
     assign reg_read_only = reg_hit_drop || reg_hit_res || (reg_hit_ctl
         && (reg_word == REG_ID[11:2] || reg_word == REG_STATUS[11:2]
-        || reg_word == REG_FRAME_COUNT[11:2] || reg_word == REG_FRAME_CYCLES[11:2])) || reg_hit_rf;
+        || reg_word == REG_FRAME_COUNT[11:2] || reg_word == REG_FRAME_CYCLES[11:2])) || reg_hit_rf
+        || reg_kf_read_only;
 
     // Time the APB transfer
     // Ready, error and read data are registered in the setup phase, so every access takes two
@@ -494,7 +559,8 @@ module hem_regs (
         && (reg_min_inl_shd >= (reg_mode_shd[MODE_FIT3D] ? 13'd4 : 13'd3))
         && !(reg_mode_shd[MODE_UNFOLD] && (reg_vu_low != {S{1'b0}}))
         && !(reg_mode_shd[MODE_UNFOLD] && (reg_mode_shd[MODE_ALIAS_MSB:MODE_ALIAS_LSB] != 2'd0)
-        && ((reg_alias_shd == 16'd0) || (reg_step_bad != {S{1'b0}})));
+        && ((reg_alias_shd == 16'd0) || (reg_step_bad != {S{1'b0}})))
+        && reg_kf_legal;
 
     // Pulse START and register the legality and the busy flag with it
     // All are registered, and the cycle that completes the CTRL write changes no shadow
@@ -625,6 +691,8 @@ module hem_regs (
         .dma_err_desc_inc (dma_err_desc_inc),
         .dma_err_rresp_inc(dma_err_rresp_inc),
         .dma_err_bresp_inc(dma_err_bresp_inc),
+        .kf_done          (kf_done),
+        .kf_err           (kf_err),
         .reg_cnt_flat     (reg_cnt_flat),
         .reg_cfg_err      (reg_cfg_err),
         .reg_busy_err     (reg_busy_err),
@@ -651,6 +719,48 @@ module hem_regs (
         .reg_hit_res     (reg_hit_res),
         .reg_hit_rf      (reg_hit_rf),
         .reg_readout_word(reg_readout_word)
+    );
+
+    // Twist filter registers
+    hem_regs_kf u_kf (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .reg_apb_setup    (reg_apb_setup),
+        .reg_apb_write    (reg_apb_write),
+        .pwrite           (pwrite),
+        .reg_word         (reg_word),
+        .pwdata           (pwdata),
+        .pstrb            (pstrb),
+        .frm_commit       (frm_commit),
+        .kf_cnt_inc       (kf_cnt_inc),
+        .kf_status        (kf_status),
+        .kf_snap          (kf_snap),
+        .kf_snap_live     (kf_snap_live),
+        .reg_kf_en        (reg_kf_en),
+        .reg_kf_out_en    (reg_kf_out_en),
+        .reg_kf_reject_max(reg_kf_reject_max),
+        .reg_kf_frame_time(reg_kf_frame_time),
+        .reg_kf_rec_addr  (reg_kf_rec_addr),
+        .reg_kf_tick      (reg_kf_tick),
+        .reg_kf_gap       (reg_kf_gap),
+        .reg_kf_timeout   (reg_kf_timeout),
+        .reg_kf_gate      (reg_kf_gate),
+        .reg_kf_q_acc     (reg_kf_q_acc),
+        .reg_kf_q_att     (reg_kf_q_att),
+        .reg_kf_q_abias   (reg_kf_q_abias),
+        .reg_kf_q_gbias   (reg_kf_q_gbias),
+        .reg_kf_r_gyro    (reg_kf_r_gyro),
+        .reg_kf_r_vz      (reg_kf_r_vz),
+        .reg_kf_p0_vel    (reg_kf_p0_vel),
+        .reg_kf_p0_att    (reg_kf_p0_att),
+        .reg_kf_p0_abias  (reg_kf_p0_abias),
+        .reg_kf_p0_gbias  (reg_kf_p0_gbias),
+        .reg_kf_att_init  (reg_kf_att_init),
+        .reg_kf_snap_req  (reg_kf_snap_req),
+        .reg_kf_legal     (reg_kf_legal),
+        .reg_kf_hit       (reg_hit_kf),
+        .reg_kf_read_only (reg_kf_read_only),
+        .reg_kf_rdata     (reg_kf_rdata)
     );
 
     // Pad the word tables to a power of two, so that reads past the last word give zero
@@ -696,6 +806,8 @@ module hem_regs (
             reg_read_mux = {16'd0, reg_drop_flat[{reg_drop_index, 4'd0}+:16]};
         end else if (reg_hit_res || reg_hit_rf) begin
             reg_read_mux = reg_readout_word;
+        end else if (reg_hit_kf) begin
+            reg_read_mux = reg_kf_rdata;
         end
     end
 

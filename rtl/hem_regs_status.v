@@ -15,6 +15,8 @@ module hem_regs_status (
     dma_err_desc_inc,
     dma_err_rresp_inc,
     dma_err_bresp_inc,
+    kf_done,
+    kf_err,
     reg_cnt_flat,
     reg_cfg_err,
     reg_busy_err,
@@ -49,6 +51,8 @@ module hem_regs_status (
     input wire dma_err_desc_inc;
     input wire dma_err_rresp_inc;
     input wire dma_err_bresp_inc;
+    input wire kf_done;
+    input wire kf_err;
 
     output wire [COUNTERS*WORD_W-1:0] reg_cnt_flat;
     output reg reg_cfg_err;
@@ -107,6 +111,8 @@ module hem_regs_status (
     assign reg_irq_set[IRQ_FRAME_DONE] = frm_done;
     assign reg_irq_set[IRQ_START_ERR] = frm_err_busy || frm_err_config;
     assign reg_irq_set[IRQ_AXI_ERR] = frm_axi_err;
+    assign reg_irq_set[IRQ_FILTER_DONE] = kf_done;
+    assign reg_irq_set[IRQ_FILTER_ERR] = kf_err;
     assign reg_irq_clear = (reg_apb_write && reg_word == REG_IRQ_STATUS[11:2] && reg_irq_wstrb)
         ? reg_irq_wdata : {IRQ_W{1'b0}};
 

@@ -4,7 +4,7 @@
 #define HEM_REGS_H
 
 /* Identification */
-#define HEM_ID_VALUE 0x454D0100u
+#define HEM_ID_VALUE 0x454D0101u
 
 /* Control and status */
 #define HEM_REG_ID           0x000u
@@ -33,6 +33,10 @@
 #define HEM_IRQ_START_ERR_MASK   0x00000002u
 #define HEM_IRQ_AXI_ERR_SHIFT    2u
 #define HEM_IRQ_AXI_ERR_MASK     0x00000004u
+#define HEM_IRQ_FILTER_DONE_SHIFT 3u
+#define HEM_IRQ_FILTER_DONE_MASK  0x00000008u
+#define HEM_IRQ_FILTER_ERR_SHIFT  4u
+#define HEM_IRQ_FILTER_ERR_MASK   0x00000010u
 
 /* Frame configuration, shadowed */
 #define HEM_REG_MODE         0x040u
@@ -218,6 +222,98 @@
 #define HEM_RF_STAT_USABLE_SHIFT  25u
 #define HEM_RF_STAT_USABLE_MASK   0x02000000u
 
+/* Twist filter configuration, shadowed */
+#define HEM_REG_KF_CTRL        0x600u
+#define HEM_REG_KF_FRAME_TIME  0x604u
+#define HEM_REG_KF_REC_ADDR_LO 0x608u
+#define HEM_REG_KF_REC_ADDR_HI 0x60Cu
+#define HEM_REG_KF_TICK        0x610u
+#define HEM_REG_KF_GAP         0x614u
+#define HEM_REG_KF_TIMEOUT     0x618u
+#define HEM_REG_KF_GATE        0x61Cu
+#define HEM_REG_KF_Q_ACC       0x620u
+#define HEM_REG_KF_Q_ATT       0x624u
+#define HEM_REG_KF_Q_ABIAS     0x628u
+#define HEM_REG_KF_Q_GBIAS     0x62Cu
+#define HEM_REG_KF_R_GYRO      0x630u
+#define HEM_REG_KF_R_VZ        0x634u
+#define HEM_REG_KF_P0_VEL      0x638u
+#define HEM_REG_KF_P0_ATT      0x63Cu
+#define HEM_REG_KF_P0_ABIAS    0x640u
+#define HEM_REG_KF_P0_GBIAS    0x644u
+#define HEM_REG_KF_ATT_INIT    0x648u
+
+#define HEM_KF_CTRL_EN_SHIFT          0u
+#define HEM_KF_CTRL_EN_MASK           0x00000001u
+#define HEM_KF_CTRL_OUT_EN_SHIFT      1u
+#define HEM_KF_CTRL_OUT_EN_MASK       0x00000002u
+#define HEM_KF_CTRL_REJECT_MAX_SHIFT  8u
+#define HEM_KF_CTRL_REJECT_MAX_MASK   0x00000F00u
+#define HEM_KF_REC_ADDR_ALIGN_MASK    0x0000003Fu
+/* S16 settings: value M 2^E with M in bits 15:0 (unsigned) and E in bits 23:16 (signed) */
+#define HEM_KF_S16_M_SHIFT            0u
+#define HEM_KF_S16_M_MASK             0x0000FFFFu
+#define HEM_KF_S16_E_SHIFT            16u
+#define HEM_KF_S16_E_MASK             0x00FF0000u
+/* KF_TICK: value M 2^E with M in bits 23:0 (unsigned) and E in bits 31:24 (signed) */
+#define HEM_KF_TICK_M_SHIFT           0u
+#define HEM_KF_TICK_M_MASK            0x00FFFFFFu
+#define HEM_KF_TICK_E_SHIFT           24u
+#define HEM_KF_TICK_E_MASK            0xFF000000u
+#define HEM_KF_ATT_INIT_ROLL_SHIFT    0u
+#define HEM_KF_ATT_INIT_ROLL_MASK     0x0000FFFFu
+#define HEM_KF_ATT_INIT_PITCH_SHIFT   16u
+#define HEM_KF_ATT_INIT_PITCH_MASK    0xFFFF0000u
+
+/* Reset values of the twist filter configuration */
+#define HEM_KF_CTRL_RESET      0x00000300u
+#define HEM_KF_TICK_RESET      0xD58637BDu
+#define HEM_KF_GAP_RESET       0x000186A0u
+#define HEM_KF_GATE_RESET      0x00000014u
+#define HEM_KF_Q_ACC_RESET     0x00F60001u
+#define HEM_KF_Q_ATT_RESET     0x00E80001u
+#define HEM_KF_Q_ABIAS_RESET   0x00EC0001u
+#define HEM_KF_Q_GBIAS_RESET   0x00EC0001u
+#define HEM_KF_R_GYRO_RESET    0x00F90001u
+#define HEM_KF_R_VZ_RESET      0x00F90001u
+#define HEM_KF_P0_VEL_RESET    0x00000001u
+#define HEM_KF_P0_ATT_RESET    0x00F70001u
+#define HEM_KF_P0_ABIAS_RESET  0x00FB0001u
+#define HEM_KF_P0_GBIAS_RESET  0x00FE0001u
+
+/* Twist filter status, counters and snapshot */
+#define HEM_REG_KF_STATUS       0x700u
+#define HEM_REG_KF_SAMPLES      0x704u
+#define HEM_REG_KF_DROP_SAMPLE  0x708u
+#define HEM_REG_KF_TB_RESET     0x70Cu
+#define HEM_REG_KF_RING_ADV     0x710u
+#define HEM_REG_KF_REJECT       0x714u
+#define HEM_REG_KF_LATE         0x718u
+#define HEM_REG_KF_MEAS_DROP    0x71Cu
+#define HEM_REG_KF_OUT_DROP     0x720u
+#define HEM_REG_KF_UPDATES      0x724u
+#define HEM_REG_KF_FLUSH        0x728u
+#define HEM_REG_KF_TIMEOUTS     0x72Cu
+#define HEM_REG_KF_WR_ERR       0x730u
+#define HEM_REG_KF_SNAP_TIME    0x740u
+#define HEM_REG_KF_SNAP_VX      0x744u
+#define HEM_REG_KF_SNAP_VY      0x748u
+#define HEM_REG_KF_SNAP_VZ      0x74Cu
+#define HEM_REG_KF_SNAP_YAW     0x750u
+#define HEM_REG_KF_SNAP_PITCH   0x754u
+#define HEM_REG_KF_SNAP_UPDATES 0x758u
+
+#define HEM_KF_STATUS_INIT_SHIFT    0u
+#define HEM_KF_STATUS_INIT_MASK     0x00000001u
+#define HEM_KF_STATUS_HOLD_SHIFT    1u
+#define HEM_KF_STATUS_HOLD_MASK     0x00000002u
+#define HEM_KF_STATUS_QUEUE_SHIFT   2u
+#define HEM_KF_STATUS_QUEUE_MASK    0x0000000Cu
+#define HEM_KF_STATUS_WR_ERR_SHIFT  4u
+#define HEM_KF_STATUS_WR_ERR_MASK   0x00000010u
+#define HEM_KF_STATUS_RING_SHIFT    16u
+#define HEM_KF_STATUS_RING_MASK     0x03FF0000u
+
 /* Descriptor, 16 bytes, as 32-bit words */
 #define HEM_DESC_BYTES            16u
 #define HEM_DESC_W_LIST_ADDR_LO   0u
@@ -290,6 +386,60 @@
 #define HEM_EGO_PAIR_SHIFT(s)            (16u * ((s) % 2u))
 /* Sensor s: flags in word 26 + s / 4 at bit 8 (s % 4) */
 #define HEM_EGO_FLAGS_SHIFT(s)           (8u * ((s) % 4u))
+
+/* Filter record, 16 words */
+#define HEM_KF_REC_WORDS        16u
+#define HEM_KF_REC_BYTES        64u
+#define HEM_KF_REC_W_FRAME_TIME 0u
+#define HEM_KF_REC_W_FLAGS      1u
+#define HEM_KF_REC_W_VX         2u
+#define HEM_KF_REC_W_VY         3u
+#define HEM_KF_REC_W_VZ         4u
+#define HEM_KF_REC_W_YAW_RATE   5u
+#define HEM_KF_REC_W_PITCH_RATE 6u
+#define HEM_KF_REC_W_ATTITUDE   7u
+#define HEM_KF_REC_W_BIAS_XY    8u
+#define HEM_KF_REC_W_BIAS_ZP    9u
+#define HEM_KF_REC_W_BIAS_YN    10u
+#define HEM_KF_REC_W_COV        11u
+#define HEM_KF_REC_COV_WORDS    5u
+
+#define HEM_KF_FLAG_APPLIED         0x00000001u
+#define HEM_KF_FLAG_REJECTED        0x00000002u
+#define HEM_KF_FLAG_INIT            0x00000004u
+#define HEM_KF_FLAG_TIMEOUT         0x00000008u
+#define HEM_KF_FLAG_REINIT          0x00000010u
+#define HEM_KF_FLAG_PSEUDO_VZ       0x00000020u
+#define HEM_KF_FLAG_LATE            0x00000040u
+#define HEM_KF_FLAG_UNINIT          0x00000080u
+#define HEM_KF_FLAGS_MEASURED_SHIFT 8u
+#define HEM_KF_FLAGS_MEASURED_MASK  0x00001F00u
+#define HEM_KF_FLAGS_UPDATES_SHIFT  16u
+#define HEM_KF_FLAGS_UPDATES_MASK   0xFFFF0000u
+#define HEM_KF_REC_LO_SHIFT         0u
+#define HEM_KF_REC_LO_MASK          0x0000FFFFu
+#define HEM_KF_REC_HI_SHIFT         16u
+#define HEM_KF_REC_HI_MASK          0xFFFF0000u
+
+/* IMU sample beat, 128 bits, as 16-bit halfwords after the 32-bit timestamp */
+#define HEM_IMU_BEAT_BYTES  16u
+#define HEM_IMU_H_FX        2u
+#define HEM_IMU_H_FY        3u
+#define HEM_IMU_H_FZ        4u
+#define HEM_IMU_H_GX        5u
+#define HEM_IMU_H_GY        6u
+#define HEM_IMU_H_GZ        7u
+
+/* Filter output beat, 128 bits: timestamp, five 18-bit fields and the update count */
+#define HEM_KF_OUT_TIME_LSB     0u
+#define HEM_KF_OUT_VX_LSB       32u
+#define HEM_KF_OUT_VY_LSB       50u
+#define HEM_KF_OUT_VZ_LSB       68u
+#define HEM_KF_OUT_YAW_LSB      86u
+#define HEM_KF_OUT_PITCH_LSB    104u
+#define HEM_KF_OUT_FIELD_BITS   18u
+#define HEM_KF_OUT_UPDATES_LSB  122u
+#define HEM_KF_OUT_UPDATES_BITS 6u
 
 /* Sensor and frame flags */
 #define HEM_FLAG_DEGENERATE       0x01u

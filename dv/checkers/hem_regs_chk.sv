@@ -10,13 +10,16 @@ module hem_regs_chk (
     input logic        pready,
     input logic        pslverr,
     input logic        reg_start,
-    input logic [ 2:0] reg_irq_status,
-    input logic [ 2:0] reg_irq_enable,
+    input logic [ 4:0] reg_irq_status,
+    input logic [ 4:0] reg_irq_enable,
     input logic        irq,
     input logic        frm_done,
     input logic        frm_err_busy,
     input logic        frm_err_config,
-    input logic        frm_axi_err
+    input logic        frm_axi_err,
+    input logic        kf_done,
+    input logic        kf_err,
+    input logic        reg_kf_snap_req
 );
 
   // Check from the second clock edge in reset. A flop that starts in a random
@@ -69,6 +72,20 @@ module hem_regs_chk (
   assert property (@(posedge clk) disable iff (!rst_n) frm_axi_err |=> reg_irq_status[2])
   else $error("hem_regs_chk: AXI_ERR not set in %m");
 
+  a_irq_filter_done :
+  assert property (@(posedge clk) disable iff (!rst_n) kf_done |=> reg_irq_status[3])
+  else $error("hem_regs_chk: FILTER_DONE not set in %m");
+
+  a_irq_filter_err :
+  assert property (@(posedge clk) disable iff (!rst_n) kf_err |=> reg_irq_status[4])
+  else $error("hem_regs_chk: FILTER_ERR not set in %m");
+
+  // The snapshot request is a pulse in the setup phase of a read
+  a_snap_req :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        reg_kf_snap_req |-> psel && !pwrite && !pready ##1 pready && !reg_kf_snap_req)
+  else $error("hem_regs_chk: snapshot request outside the setup phase of a read in %m");
+
   // Interrupt line follows the enabled status
   a_irq_line :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> irq == |($past(
@@ -96,5 +113,8 @@ bind hem_regs hem_regs_chk u_hem_regs_chk (
     .frm_done      (frm_done),
     .frm_err_busy  (frm_err_busy),
     .frm_err_config(frm_err_config),
-    .frm_axi_err   (frm_axi_err)
+    .frm_axi_err   (frm_axi_err),
+    .kf_done       (kf_done),
+    .kf_err        (kf_err),
+    .reg_kf_snap_req(reg_kf_snap_req)
 );

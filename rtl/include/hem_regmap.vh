@@ -80,8 +80,37 @@ localparam [11:0] REG_RF_STAT       = 12'h010;
 localparam [11:0] REG_RF_COV        = 12'h014;
 localparam integer REG_RF_COV_WORDS = 6;
 
+// Twist filter configuration, shadowed
+localparam [11:0] REG_KF_CTRL       = 12'h600;
+localparam [11:0] REG_KF_FRAME_TIME = 12'h604;
+localparam [11:0] REG_KF_REC_ADDR_LO = 12'h608;
+localparam [11:0] REG_KF_REC_ADDR_HI = 12'h60C;
+localparam [11:0] REG_KF_TICK       = 12'h610;
+localparam [11:0] REG_KF_GAP        = 12'h614;
+localparam [11:0] REG_KF_TIMEOUT    = 12'h618;
+localparam [11:0] REG_KF_GATE       = 12'h61C;
+localparam [11:0] REG_KF_Q_ACC      = 12'h620;
+localparam [11:0] REG_KF_Q_ATT      = 12'h624;
+localparam [11:0] REG_KF_Q_ABIAS    = 12'h628;
+localparam [11:0] REG_KF_Q_GBIAS    = 12'h62C;
+localparam [11:0] REG_KF_R_GYRO     = 12'h630;
+localparam [11:0] REG_KF_R_VZ       = 12'h634;
+localparam [11:0] REG_KF_P0_VEL     = 12'h638;
+localparam [11:0] REG_KF_P0_ATT     = 12'h63C;
+localparam [11:0] REG_KF_P0_ABIAS   = 12'h640;
+localparam [11:0] REG_KF_P0_GBIAS   = 12'h644;
+localparam [11:0] REG_KF_ATT_INIT   = 12'h648;
+
+// Twist filter status, counters and snapshot
+localparam [11:0] REG_KF_STATUS     = 12'h700;
+localparam [11:0] REG_KF_SAMPLES    = 12'h704;
+localparam [11:0] REG_KF_WR_ERR     = 12'h730;
+localparam [11:0] REG_KF_SNAP_TIME  = 12'h740;
+localparam [11:0] REG_KF_SNAP_UPDATES = 12'h758;
+localparam integer REG_KF_SNAP_WORDS = 7;
+
 // Identification value
-localparam [31:0] HEM_ID_VALUE      = 32'h454D_0100;
+localparam [31:0] HEM_ID_VALUE      = 32'h454D_0101;
 
 // CTRL fields
 localparam integer CTRL_START       = 0;
@@ -96,7 +125,9 @@ localparam integer STATUS_AXI_ERR   = 3;
 localparam integer IRQ_FRAME_DONE   = 0;
 localparam integer IRQ_START_ERR    = 1;
 localparam integer IRQ_AXI_ERR      = 2;
-localparam integer IRQ_W            = 3;
+localparam integer IRQ_FILTER_DONE  = 3;
+localparam integer IRQ_FILTER_ERR   = 4;
+localparam integer IRQ_W            = 5;
 
 // MODE fields
 localparam integer MODE_FIT3D       = 0;
@@ -113,3 +144,14 @@ localparam integer MONITOR_ALPHA_LSB = 0;
 localparam integer MONITOR_ALPHA_MSB = 3;
 localparam integer MONITOR_SPEED_LSB = 16;
 localparam integer MONITOR_SPEED_MSB = 31;
+
+// KF_CTRL fields
+localparam integer KF_CTRL_EN       = 0;
+localparam integer KF_CTRL_OUT_EN   = 1;
+localparam integer KF_CTRL_REJECT_LSB = 8;
+localparam integer KF_CTRL_REJECT_W = 4;
+
+// Twist filter register widths
+localparam integer KF_S16_W         = 24;
+localparam integer KF_REC_ALIGN_W   = 6;
+localparam [31:0] KF_STATUS_MASK    = 32'h03FF_001F;

@@ -7,6 +7,7 @@ module hem_regs_tb;
   `include "hem_params.vh"
   `include "hem_formats.vh"
   `include "hem_regmap.vh"
+  `include "hem_kf.vh"
 
   localparam int S = HEM_SENSORS;
   localparam int CYCLE_LIMIT = 400000;
@@ -144,6 +145,36 @@ module hem_regs_tb;
   logic [                 S-1:0] fus_misaligned;
   logic [   S*HEM_YAW_ERR_W-1:0] fus_yaw_err;
 
+
+  // Twist filter
+  logic                                reg_kf_en;
+  logic                                reg_kf_out_en;
+  logic [3:0]                          reg_kf_reject_max;
+  logic [31:0]                         reg_kf_frame_time;
+  logic [39:0]                         reg_kf_rec_addr;
+  logic [31:0]                         reg_kf_tick;
+  logic [31:0]                         reg_kf_gap;
+  logic [31:0]                         reg_kf_timeout;
+  logic [23:0]                         reg_kf_gate;
+  logic [23:0]                         reg_kf_q_acc;
+  logic [23:0]                         reg_kf_q_att;
+  logic [23:0]                         reg_kf_q_abias;
+  logic [23:0]                         reg_kf_q_gbias;
+  logic [23:0]                         reg_kf_r_gyro;
+  logic [23:0]                         reg_kf_r_vz;
+  logic [23:0]                         reg_kf_p0_vel;
+  logic [23:0]                         reg_kf_p0_att;
+  logic [23:0]                         reg_kf_p0_abias;
+  logic [23:0]                         reg_kf_p0_gbias;
+  logic [31:0]                         reg_kf_att_init;
+  logic                          reg_kf_snap_req;
+  logic [   HEM_KF_COUNTERS-1:0] kf_cnt_inc;
+  logic [                  31:0] kf_status;
+  logic [                7*32-1:0] kf_snap;
+  logic [                7*32-1:0] kf_snap_live;
+  logic                          kf_done;
+  logic                          kf_err;
+
   typedef int queue_of_int[$];
 
   // Shadow and active model of the configuration, keyed by offset
@@ -230,6 +261,12 @@ module hem_regs_tb;
       .ing_drop_range   (ing_drop_range),
       .ing_drop_snr     (ing_drop_snr),
       .ing_drop_elev    (ing_drop_elev),
+      .kf_cnt_inc       (kf_cnt_inc),
+      .kf_status        (kf_status),
+      .kf_snap          (kf_snap),
+      .kf_snap_live     (kf_snap_live),
+      .kf_done          (kf_done),
+      .kf_err           (kf_err),
       .reg_mode_3d      (reg_mode_3d),
       .reg_unfold_en    (reg_unfold_en),
       .reg_early_stop_en(reg_early_stop_en),
@@ -272,6 +309,27 @@ module hem_regs_tb;
       .reg_start        (reg_start),
       .reg_start_busy   (reg_start_busy),
       .reg_cfg_legal    (reg_cfg_legal),
+      .reg_kf_en        (reg_kf_en),
+      .reg_kf_out_en    (reg_kf_out_en),
+      .reg_kf_reject_max(reg_kf_reject_max),
+      .reg_kf_frame_time(reg_kf_frame_time),
+      .reg_kf_rec_addr  (reg_kf_rec_addr),
+      .reg_kf_tick      (reg_kf_tick),
+      .reg_kf_gap       (reg_kf_gap),
+      .reg_kf_timeout   (reg_kf_timeout),
+      .reg_kf_gate      (reg_kf_gate),
+      .reg_kf_q_acc     (reg_kf_q_acc),
+      .reg_kf_q_att     (reg_kf_q_att),
+      .reg_kf_q_abias   (reg_kf_q_abias),
+      .reg_kf_q_gbias   (reg_kf_q_gbias),
+      .reg_kf_r_gyro    (reg_kf_r_gyro),
+      .reg_kf_r_vz      (reg_kf_r_vz),
+      .reg_kf_p0_vel    (reg_kf_p0_vel),
+      .reg_kf_p0_att    (reg_kf_p0_att),
+      .reg_kf_p0_abias  (reg_kf_p0_abias),
+      .reg_kf_p0_gbias  (reg_kf_p0_gbias),
+      .reg_kf_att_init  (reg_kf_att_init),
+      .reg_kf_snap_req  (reg_kf_snap_req),
       .irq              (irq)
   );
 
@@ -353,6 +411,10 @@ module hem_regs_tb;
       $fatal(1, "watchdog");
     end
   end
+
+  // Count snapshot requests
+  int snap_requests = 0;
+  always @(posedge clk) if (rst_sync_n && reg_kf_snap_req) snap_requests <= snap_requests + 1;
 
   // Count commits
   always @(posedge clk) begin
@@ -441,6 +503,28 @@ module hem_regs_tb;
     reset_model[REG_MONITOR]     = 32'h0A00_0004;
     mask_model[REG_MONITOR_THR]  = 32'h0000_FFFF;
     reset_model[REG_MONITOR_THR] = 32'h0000_00B6;
+    // Twist filter configuration, masks and reset values of the interface specification
+    for (int w = 0; w < 19; w++) begin
+      mask_model[REG_KF_CTRL+4*w]  = 32'hFFFF_FFFF;
+      reset_model[REG_KF_CTRL+4*w] = 32'h0;
+    end
+    for (int w = 7; w < 18; w++) mask_model[REG_KF_CTRL+4*w] = 32'h00FF_FFFF;
+    mask_model[REG_KF_CTRL]          = 32'h0000_0F03;
+    reset_model[REG_KF_CTRL]         = 32'h0000_0300;
+    mask_model[REG_KF_REC_ADDR_HI]   = 32'h0000_00FF;
+    reset_model[REG_KF_TICK]         = 32'hD586_37BD;
+    reset_model[REG_KF_GAP]          = 32'h0001_86A0;
+    reset_model[REG_KF_GATE]         = 32'h0000_0014;
+    reset_model[REG_KF_Q_ACC]        = 32'h00F6_0001;
+    reset_model[REG_KF_Q_ATT]        = 32'h00E8_0001;
+    reset_model[REG_KF_Q_ABIAS]      = 32'h00EC_0001;
+    reset_model[REG_KF_Q_GBIAS]      = 32'h00EC_0001;
+    reset_model[REG_KF_R_GYRO]       = 32'h00F9_0001;
+    reset_model[REG_KF_R_VZ]         = 32'h00F9_0001;
+    reset_model[REG_KF_P0_VEL]       = 32'h0000_0001;
+    reset_model[REG_KF_P0_ATT]       = 32'h00F7_0001;
+    reset_model[REG_KF_P0_ABIAS]     = 32'h00FB_0001;
+    reset_model[REG_KF_P0_GBIAS]     = 32'h00FE_0001;
     for (int s = 0; s < S; s++) begin
       for (int f = 0; f < 7; f++) begin
         mask_model[REG_SENSOR_BASE+REG_SENSOR_STRIDE*s+4*f]  = 32'h0000_FFFF;
@@ -555,6 +639,27 @@ module hem_regs_tb;
     check({where, " ALPHA_SHIFT"}, reg_alpha_shift, active_model[REG_MONITOR][3:0]);
     check({where, " MIN_SPEED"}, reg_min_speed, active_model[REG_MONITOR][31:16]);
     check({where, " MONITOR_THR"}, reg_monitor_thr, active_model[REG_MONITOR_THR][15:0]);
+    check({where, " KF_EN"}, reg_kf_en, active_model[REG_KF_CTRL][0]);
+    check({where, " OUT_EN"}, reg_kf_out_en, active_model[REG_KF_CTRL][1]);
+    check({where, " REJECT_MAX"}, reg_kf_reject_max, active_model[REG_KF_CTRL][11:8]);
+    check({where, " KF_FRAME_TIME"}, reg_kf_frame_time, active_model[REG_KF_FRAME_TIME]);
+    check({where, " KF_REC_ADDR"}, reg_kf_rec_addr, {
+          active_model[REG_KF_REC_ADDR_HI][7:0], active_model[REG_KF_REC_ADDR_LO]});
+    check({where, " KF_TICK"}, reg_kf_tick, active_model[REG_KF_TICK]);
+    check({where, " KF_GAP"}, reg_kf_gap, active_model[REG_KF_GAP]);
+    check({where, " KF_TIMEOUT"}, reg_kf_timeout, active_model[REG_KF_TIMEOUT]);
+    check({where, " KF_GATE"}, reg_kf_gate, active_model[REG_KF_GATE][23:0]);
+    check({where, " KF_Q_ACC"}, reg_kf_q_acc, active_model[REG_KF_Q_ACC][23:0]);
+    check({where, " KF_Q_ATT"}, reg_kf_q_att, active_model[REG_KF_Q_ATT][23:0]);
+    check({where, " KF_Q_ABIAS"}, reg_kf_q_abias, active_model[REG_KF_Q_ABIAS][23:0]);
+    check({where, " KF_Q_GBIAS"}, reg_kf_q_gbias, active_model[REG_KF_Q_GBIAS][23:0]);
+    check({where, " KF_R_GYRO"}, reg_kf_r_gyro, active_model[REG_KF_R_GYRO][23:0]);
+    check({where, " KF_R_VZ"}, reg_kf_r_vz, active_model[REG_KF_R_VZ][23:0]);
+    check({where, " KF_P0_VEL"}, reg_kf_p0_vel, active_model[REG_KF_P0_VEL][23:0]);
+    check({where, " KF_P0_ATT"}, reg_kf_p0_att, active_model[REG_KF_P0_ATT][23:0]);
+    check({where, " KF_P0_ABIAS"}, reg_kf_p0_abias, active_model[REG_KF_P0_ABIAS][23:0]);
+    check({where, " KF_P0_GBIAS"}, reg_kf_p0_gbias, active_model[REG_KF_P0_GBIAS][23:0]);
+    check({where, " KF_ATT_INIT"}, reg_kf_att_init, active_model[REG_KF_ATT_INIT]);
     for (int s = 0; s < S; s++) begin
       int base;
       base = REG_SENSOR_BASE + REG_SENSOR_STRIDE * s;
@@ -912,6 +1017,7 @@ module hem_regs_tb;
     for (int i = 0; i < offsets.size(); i++)
       expect_reg("reset value", 12'(offsets[i]), reset_model[offsets[i]]);
     for (int i = 0; i < 5; i++) expect_reg("counter reset", REG_ERR_BUSY + 4 * i, 0);
+    for (int i = 0; i < HEM_KF_COUNTERS; i++) expect_reg("filter counter reset", REG_KF_SAMPLES + 4 * i, 0);
     expect_reg("DROP_INVALID", REG_DROP_INVALID, ing_drop_invalid);
     expect_reg("DROP_RANGE", REG_DROP_RANGE, ing_drop_range);
     expect_reg("DROP_SNR", REG_DROP_SNR, ing_drop_snr);
@@ -977,6 +1083,14 @@ module hem_regs_tb;
         12'h46C,
         12'h580,
         12'h5C0,
+        12'h5FC,
+        12'h64C,
+        12'h6FC,
+        12'h734,
+        12'h738,
+        12'h73C,
+        12'h75C,
+        12'h760,
         12'h7FC,
         12'h800,
         12'hFFC
@@ -997,8 +1111,10 @@ module hem_regs_tb;
         REG_DROP_INVALID,
         REG_DROP_RANGE,
         REG_DROP_SNR,
-        REG_DROP_ELEV
+        REG_DROP_ELEV,
+        REG_KF_STATUS
     };
+    for (int w = 0; w < REG_KF_SNAP_WORDS; w++) read_only.push_back(REG_KF_SNAP_TIME + 4 * w);
     for (int s = 0; s < S; s++) begin
       for (int f = 0; f < 7; f++) read_only.push_back(REG_RESULT_BASE + 32 * s + 4 * f);
       for (int f = 0; f < 5 + REG_RF_COV_WORDS; f++) begin
@@ -1168,6 +1284,7 @@ module hem_regs_tb;
     check_active("after frame");
 
     // Make the new shadow copy legal and commit it
+    write_reg(REG_KF_CTRL, 32'h0000_0300);
     write_reg(REG_MODE, 32'h0000_0050);
     write_reg(REG_MIN_INLIERS, 32'h8);
     write_reg(REG_MOVE_THR, 32'h3FFF);
@@ -1336,13 +1453,209 @@ module hem_regs_tb;
     start_near_done(1);
   endtask
 
+  // Pulse one filter counter's increment for a cycle
+  task automatic pulse_kf_counter(input int index);
+    @(negedge clk);
+    kf_cnt_inc[index] = 1'b1;
+    @(negedge clk);
+    kf_cnt_inc[index] = 1'b0;
+  endtask
+
+  // Filter counters: one increment each, clear on any write, write wins, saturation
+  task automatic test_filter_counters();
+    logic [31:0] data;
+    for (int i = 0; i < HEM_KF_COUNTERS; i++) begin
+      write_reg(REG_KF_SAMPLES + 4 * i, $urandom, 4'($urandom));
+      expect_reg("filter counter cleared by any write", REG_KF_SAMPLES + 4 * i, 0);
+    end
+    for (int i = 0; i < HEM_KF_COUNTERS; i++) repeat (i + 1) pulse_kf_counter(i);
+    @(posedge clk);
+    for (int i = 0; i < HEM_KF_COUNTERS; i++) begin
+      expect_reg($sformatf("filter counter %0d counts its own pulses", i), REG_KF_SAMPLES + 4 * i, i + 1);
+    end
+
+    // All counters in one cycle
+    @(negedge clk);
+    kf_cnt_inc = '1;
+    @(negedge clk);
+    kf_cnt_inc = '0;
+    @(posedge clk);
+    for (int i = 0; i < HEM_KF_COUNTERS; i++) begin
+      expect_reg("filter counters count together", REG_KF_SAMPLES + 4 * i, i + 2);
+    end
+
+    // Increment in the access cycle of a clearing write
+    for (int i = 0; i < HEM_KF_COUNTERS; i++) begin
+      @(posedge clk);
+      psel    <= 1'b1;
+      penable <= 1'b0;
+      pwrite  <= 1'b1;
+      paddr   <= REG_KF_SAMPLES + 4 * i;
+      pwdata  <= $urandom;
+      pstrb   <= 4'($urandom);
+      @(posedge clk);
+      penable    <= 1'b1;
+      kf_cnt_inc <= '1;
+      @(posedge clk);
+      psel       <= 1'b0;
+      penable    <= 1'b0;
+      kf_cnt_inc <= '0;
+      @(posedge clk);
+      expect_reg($sformatf("filter counter %0d: write wins over increment", i), REG_KF_SAMPLES + 4 * i, 0);
+      if (i + 1 < HEM_KF_COUNTERS) begin
+        read_reg(REG_KF_SAMPLES + 4 * (i + 1), data);
+        check("neighbour counter still counts", data > 32'd1, 1);
+      end
+    end
+
+    // Saturation from one below the maximum, through the increments
+    for (int i = 0; i < HEM_KF_COUNTERS; i++) begin
+      write_reg(REG_KF_SAMPLES + 4 * i, 0);
+      @(negedge clk);
+      case (i)
+        0: u_regs.u_kf.g_cnt[0].count = 32'hFFFF_FFFE;
+        1: u_regs.u_kf.g_cnt[1].count = 32'hFFFF_FFFE;
+        2: u_regs.u_kf.g_cnt[2].count = 32'hFFFF_FFFE;
+        3: u_regs.u_kf.g_cnt[3].count = 32'hFFFF_FFFE;
+        4: u_regs.u_kf.g_cnt[4].count = 32'hFFFF_FFFE;
+        5: u_regs.u_kf.g_cnt[5].count = 32'hFFFF_FFFE;
+        6: u_regs.u_kf.g_cnt[6].count = 32'hFFFF_FFFE;
+        7: u_regs.u_kf.g_cnt[7].count = 32'hFFFF_FFFE;
+        8: u_regs.u_kf.g_cnt[8].count = 32'hFFFF_FFFE;
+        9: u_regs.u_kf.g_cnt[9].count = 32'hFFFF_FFFE;
+        10: u_regs.u_kf.g_cnt[10].count = 32'hFFFF_FFFE;
+        default: u_regs.u_kf.g_cnt[11].count = 32'hFFFF_FFFE;
+      endcase
+      repeat (3) pulse_kf_counter(i);
+      @(posedge clk);
+      expect_reg($sformatf("filter counter %0d saturates", i), REG_KF_SAMPLES + 4 * i, 32'hFFFF_FFFF);
+      write_reg(REG_KF_SAMPLES + 4 * i, 0);
+      expect_reg("saturated filter counter clears", REG_KF_SAMPLES + 4 * i, 0);
+    end
+
+    // An accepted START leaves the filter counters alone
+    load_legal(3);
+    pulse_kf_counter(KFC_UPDATES);
+    run_frame("filter counters over a frame", 1'b0);
+    expect_reg("filter counter kept over START", REG_KF_SAMPLES + 4 * KFC_UPDATES, 1);
+  endtask
+
+  // Status word fields, snapshot request and snapshot read-out
+  task automatic test_filter_status();
+    logic [31:0] data;
+    int          requests_before;
+    logic [31:0] live_time;
+    bit          err_unused;
+    kf_status = 32'hFFFF_FFFF;
+    expect_reg("KF_STATUS keeps its fields only", REG_KF_STATUS, 32'h03FF_001F);
+    kf_status = 32'h0155_0015;
+    expect_reg("KF_STATUS fields", REG_KF_STATUS, 32'h0155_0015);
+
+    // The snapshot request pulses once per read of KF_SNAP_TIME and at no other access
+    requests_before = snap_requests;
+    for (int w = 0; w < REG_KF_SNAP_WORDS; w++) kf_snap[32*w+:32] = $urandom;
+    for (int w = 0; w < REG_KF_SNAP_WORDS; w++) kf_snap_live[32*w+:32] = $urandom;
+    live_time = kf_snap_live[31:0];
+    expect_reg("KF_SNAP_TIME returns the live time", REG_KF_SNAP_TIME, live_time);
+    for (int w = 1; w < REG_KF_SNAP_WORDS; w++) begin
+      expect_reg($sformatf("snapshot word %0d", w), REG_KF_SNAP_TIME + 4 * w, kf_snap[32*w+:32]);
+    end
+    write_reg(REG_KF_SAMPLES, 0);
+    expect_reg("KF_STATUS read", REG_KF_STATUS, kf_status & 32'h03FF_001F);
+    apb(1'b1, REG_KF_SNAP_TIME, 32'h0, 4'hF, data, err_unused);
+    check("write to KF_SNAP_TIME refused", err_unused, 1);
+    expect_reg("second read of KF_SNAP_TIME", REG_KF_SNAP_TIME | 12'h2, live_time);
+    repeat (2) @(posedge clk);
+    check("snapshot requests", snap_requests - requests_before, 2);
+  endtask
+
+  // FILTER_DONE and FILTER_ERR follow their pulses, with set winning over a W1C
+  task automatic test_filter_interrupts();
+    logic [31:0] data;
+    write_reg(REG_IRQ_STATUS, 32'h1F);
+    write_reg(REG_IRQ_ENABLE, 32'h0);
+    @(negedge clk);
+    kf_done = 1'b1;
+    @(negedge clk);
+    kf_done = 1'b0;
+    expect_reg("FILTER_DONE set", REG_IRQ_STATUS, 32'h1 << IRQ_FILTER_DONE);
+    check("irq masked", irq, 0);
+    write_reg(REG_IRQ_ENABLE, 32'h1 << IRQ_FILTER_DONE);
+    repeat (2) @(posedge clk);
+    check("irq from FILTER_DONE", irq, 1);
+    write_reg(REG_IRQ_STATUS, 32'h1 << IRQ_FILTER_DONE);
+    repeat (2) @(posedge clk);
+    check("irq after FILTER_DONE cleared", irq, 0);
+    @(negedge clk);
+    kf_err = 1'b1;
+    @(negedge clk);
+    kf_err = 1'b0;
+    expect_reg("FILTER_ERR set", REG_IRQ_STATUS, 32'h1 << IRQ_FILTER_ERR);
+    check("FILTER_ERR masked", irq, 0);
+    write_reg(REG_IRQ_ENABLE, 32'h1 << IRQ_FILTER_ERR);
+    repeat (2) @(posedge clk);
+    check("irq from FILTER_ERR", irq, 1);
+
+    // Set and W1C of both bits in the same cycle
+    @(posedge clk);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= 1'b1;
+    paddr   <= REG_IRQ_STATUS;
+    pwdata  <= 32'h1F;
+    pstrb   <= 4'hF;
+    @(posedge clk);
+    penable <= 1'b1;
+    kf_done <= 1'b1;
+    kf_err  <= 1'b1;
+    @(posedge clk);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    kf_done <= 1'b0;
+    kf_err  <= 1'b0;
+    read_reg(REG_IRQ_STATUS, data);
+    check("filter set wins over W1C", data, (32'h1 << IRQ_FILTER_DONE) | (32'h1 << IRQ_FILTER_ERR));
+    write_reg(REG_IRQ_STATUS, 32'h1F);
+    expect_reg("filter bits cleared", REG_IRQ_STATUS, 0);
+    write_reg(REG_IRQ_ENABLE, 32'h0);
+  endtask
+
+  // START is refused when KF_EN is set and the record address is not 64-byte aligned
+  task automatic test_filter_legality();
+    logic [31:0] low [$];
+    int          commits_before;
+    logic [31:0] config_errors;
+    load_legal(3);
+    low = '{32'h0, 32'h40, 32'h1, 32'h20, 32'h3F, 32'hFFFF_FFC0, 32'h8000_0010};
+    foreach (low[i]) begin
+      for (int enable = 0; enable < 2; enable++) begin
+        write_reg(REG_KF_REC_ADDR_LO, low[i]);
+        write_reg(REG_KF_CTRL, 32'h0000_0300 | 32'(enable) | 32'($urandom_range(0, 1) << 1));
+        write_reg(REG_KF_REC_ADDR_HI, $urandom);
+        if (enable == 0 || low[i][5:0] == 6'd0) begin
+          run_frame($sformatf("filter record address %h, KF_EN %0d", low[i], enable), 1'b0);
+        end else begin
+          read_reg(REG_ERR_CONFIG, config_errors);
+          commits_before = commits;
+          write_reg(REG_CTRL, 32'h1);
+          repeat (4) @(posedge clk);
+          check($sformatf("unaligned filter record %h refused", low[i]), commits, commits_before);
+          expect_reg("ERR_CONFIG counts the refusal", REG_ERR_CONFIG, config_errors + 1);
+          write_reg(REG_IRQ_STATUS, 32'h1 << IRQ_START_ERR);
+          check_active("after filter refusal");
+        end
+      end
+    end
+    write_reg(REG_KF_CTRL, 32'h0000_0300);
+  endtask
+
   // Interrupt status, enable and line
   task automatic test_interrupts();
     logic [31:0] data;
-    write_reg(REG_IRQ_STATUS, 32'h7);
+    write_reg(REG_IRQ_STATUS, 32'h1F);
     expect_reg("IRQ_STATUS cleared", REG_IRQ_STATUS, 0);
     write_reg(REG_IRQ_ENABLE, 32'hFFFF_FFFF);
-    expect_reg("IRQ_ENABLE bits", REG_IRQ_ENABLE, 32'h7);
+    expect_reg("IRQ_ENABLE bits", REG_IRQ_ENABLE, 32'h1F);
     write_reg(REG_IRQ_ENABLE, 32'h1);
     check("irq idle", irq, 0);
 
@@ -1534,6 +1847,12 @@ module hem_regs_tb;
     ref_done          = 1'b0;
     fus_done          = 1'b0;
     fus_yaw_err       = {$urandom, $urandom, $urandom};
+    kf_cnt_inc        = '0;
+    kf_status         = 32'hFFFF_FFFF;
+    kf_snap           = '0;
+    kf_snap_live      = '0;
+    kf_done           = 1'b0;
+    kf_err            = 1'b0;
     scramble_refiner();
     scramble_fusion();
     rst_n             = 1'b0;
@@ -1574,6 +1893,14 @@ module hem_regs_tb;
     $display("wrap reciprocals: %0d passed, %0d failed", passed, failed);
     test_legality();
     $display("legality: %0d passed, %0d failed", passed, failed);
+    test_filter_counters();
+    $display("filter counters: %0d passed, %0d failed", passed, failed);
+    test_filter_status();
+    $display("filter status and snapshot: %0d passed, %0d failed", passed, failed);
+    test_filter_interrupts();
+    $display("filter interrupts: %0d passed, %0d failed", passed, failed);
+    test_filter_legality();
+    $display("filter legality: %0d passed, %0d failed", passed, failed);
 
     if (failed == 0) $display("TEST PASSED");
     else $display("TEST FAILED");

@@ -2,6 +2,7 @@
 rtl/hem_rst_sync.v
 rtl/hem_regs_status.v
 rtl/hem_regs_readout.v
+rtl/hem_regs_kf.v
 rtl/hem_regs.v
 rtl/hem_frame_ctrl.v
 dv/checkers/hem_regs_chk.sv
