@@ -68,11 +68,18 @@ module hem_dma (
     dma_bresp_ego,
     dma_err_desc_inc,
     dma_err_rresp_inc,
-    dma_err_bresp_inc
+    dma_err_bresp_inc,
+    kf_rec_valid,
+    kf_rec_addr,
+    kf_rec_data,
+    dma_kf_rec_ready,
+    dma_kf_bresp,
+    dma_kf_bresp_err
 );
 
     `include "hem_params.vh"
     `include "hem_formats.vh"
+    `include "hem_kf.vh"
 
     // Port widths
     localparam integer AXI_LEN_W = 8;
@@ -171,6 +178,14 @@ module hem_dma (
     output wire dma_err_rresp_inc;
     output wire dma_err_bresp_inc;
 
+    // Filter record
+    input wire kf_rec_valid;
+    input wire [HEM_AXI_ADDR_W-1:0] kf_rec_addr;
+    input wire [HEM_KF_REC_W-1:0] kf_rec_data;
+    output wire dma_kf_rec_ready;
+    output wire dma_kf_bresp;
+    output wire dma_kf_bresp_err;
+
     // Descriptor and list reads
     hem_dma_rd u_rd (
         .clk                (clk),
@@ -246,7 +261,13 @@ module hem_dma (
         .dma_bresp_err    (dma_bresp_err),
         .dma_bresp_sensor (dma_bresp_sensor),
         .dma_bresp_ego    (dma_bresp_ego),
-        .dma_err_bresp_inc(dma_err_bresp_inc)
+        .dma_err_bresp_inc(dma_err_bresp_inc),
+        .kf_rec_valid     (kf_rec_valid),
+        .kf_rec_addr      (kf_rec_addr),
+        .kf_rec_data      (kf_rec_data),
+        .dma_kf_rec_ready (dma_kf_rec_ready),
+        .dma_kf_bresp     (dma_kf_bresp),
+        .dma_kf_bresp_err (dma_kf_bresp_err)
     );
 
 endmodule

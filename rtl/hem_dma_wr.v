@@ -36,16 +36,24 @@ module hem_dma_wr (
     dma_bresp_err,
     dma_bresp_sensor,
     dma_bresp_ego,
-    dma_err_bresp_inc
+    dma_err_bresp_inc,
+    kf_rec_valid,
+    kf_rec_addr,
+    kf_rec_data,
+    dma_kf_rec_ready,
+    dma_kf_bresp,
+    dma_kf_bresp_err
 );
 
     `include "hem_params.vh"
     `include "hem_formats.vh"
     `include "hem_states.vh"
+    `include "hem_kf.vh"
 
     localparam integer BEAT_ADDR_W = HEM_AXI_ADDR_W - 4;
-    localparam integer TAG_W = HEM_SENSOR_W + 1;
-    localparam integer BURST_W = 7;
+    localparam integer TAG_W = HEM_SENSOR_W + 2;
+    localparam integer BURST_W = 8;
+    localparam integer OPEN_W = 5;
     localparam integer BURST_DEPTH = 4;
     localparam integer LABEL_DEPTH = 2;
     localparam integer CREDIT_W = 8;
@@ -118,6 +126,17 @@ module hem_dma_wr (
     output reg dma_bresp_ego;
     output reg dma_err_bresp_inc;
 
+    // Filter record
+    input wire kf_rec_valid;
+    // The record is aligned to 64 bytes, so address bits 3:0 are not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [HEM_AXI_ADDR_W-1:0] kf_rec_addr;
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [HEM_KF_REC_W-1:0] kf_rec_data;
+    output reg dma_kf_rec_ready;
+    output reg dma_kf_bresp;
+    output reg dma_kf_bresp_err;
+
     // Job
     reg  [  HEM_SENSOR_W-1:0] wr_job_sensor;
     reg                       wr_job_ego;
@@ -137,6 +156,9 @@ module hem_dma_wr (
     reg  [               3:0] wr_aw_len;
     wire                      wr_aw_free;
     wire                      wr_aw_load;
+    wire                      wr_kf_load;
+    wire                      wr_aw_push;
+    reg                       wr_kf_issued;
 
     // Burst and tag queues
     wire [       BURST_W-1:0] wr_burst_push_data;
@@ -145,12 +167,12 @@ module hem_dma_wr (
     wire [       BURST_W-1:0] wr_burst_head;
     wire                      wr_burst_empty;
     wire                      wr_head_ego;
+    wire                      wr_head_kf;
     wire [               1:0] wr_head_tail;
     wire [               3:0] wr_head_len;
     wire                      wr_tag_full;
     wire                      wr_tag_pop;
     wire [         TAG_W-1:0] wr_tag_head;
-    wire                      wr_tag_empty;
 
     // Label beats
     reg  [      CREDIT_W-1:0] wr_credit;
@@ -165,12 +187,16 @@ module hem_dma_wr (
     wire                      wr_w_load;
     wire                      wr_w_end;
     wire [HEM_AXI_DATA_W-1:0] wr_ego_beat;
+    wire [HEM_AXI_DATA_W-1:0] wr_kf_beat;
     reg  [HEM_AXI_STRB_W-1:0] wr_tail_strb;
 
     // Response channel
     reg                       wr_bready;
     wire                      wr_bresp;
     wire                      wr_bresp_err;
+    wire                      wr_tag_kf;
+    wire                      wr_tag_ego;
+    reg  [        OPEN_W-1:0] wr_frame_open;
 
     // Start a label or ego job
     assign wr_label_beats = (lab_wr_count + 13'd3) >> 2;
@@ -208,8 +234,13 @@ module hem_dma_wr (
     );
 
     // Load the address register
+    // Frame bursts go first. The filter record takes the address register only while no
+    // label or ego job is split, so it falls between the bursts of the frame.
     assign wr_aw_free = !wr_aw_valid || m_axi_awready;
     assign wr_aw_load = wr_aw_free && wr_split_busy && !wr_burst_full && !wr_tag_full;
+    assign wr_kf_load = wr_aw_free && !wr_split_busy && kf_rec_valid && !wr_kf_issued && !wr_burst_full
+        && !wr_tag_full;
+    assign wr_aw_push = wr_aw_load || wr_kf_load;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -220,8 +251,23 @@ module hem_dma_wr (
             wr_aw_valid <= 1'b1;
             wr_aw_addr  <= wr_split_addr;
             wr_aw_len   <= wr_split_len;
+        end else if (wr_kf_load) begin
+            wr_aw_valid <= 1'b1;
+            wr_aw_addr  <= kf_rec_addr[HEM_AXI_ADDR_W-1:4];
+            wr_aw_len   <= HEM_KF_REC_BEATS[3:0] - 4'd1;
         end else if (wr_aw_free) begin
             wr_aw_valid <= 1'b0;
+        end
+    end
+
+    // Hold the record until its last beat is in the data register
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            wr_kf_issued     <= 1'b0;
+            dma_kf_rec_ready <= 1'b0;
+        end else begin
+            wr_kf_issued     <= wr_kf_load || (wr_kf_issued && !dma_kf_rec_ready);
+            dma_kf_rec_ready <= wr_w_load && wr_w_end && wr_head_kf;
         end
     end
 
@@ -235,7 +281,8 @@ module hem_dma_wr (
     assign m_axi_awvalid = wr_aw_valid;
 
     // Queue burst shapes for the data channel
-    assign wr_burst_push_data = {wr_job_ego, wr_split_final ? wr_job_tail : 2'd0, wr_split_len};
+    assign wr_burst_push_data = wr_kf_load ? {1'b1, 1'b0, 2'd0, HEM_KF_REC_BEATS[3:0] - 4'd1}
+        : {1'b0, wr_job_ego, wr_split_final ? wr_job_tail : 2'd0, wr_split_len};
 
     hem_fifo #(
         .WIDTH(BURST_W),
@@ -243,7 +290,7 @@ module hem_dma_wr (
     ) u_burst_fifo (
         .clk      (clk),
         .rst_n    (rst_n),
-        .push     (wr_aw_load),
+        .push     (wr_aw_push),
         .push_data(wr_burst_push_data),
         .full     (wr_burst_full),
         .pop      (wr_burst_pop),
@@ -256,6 +303,7 @@ module hem_dma_wr (
         // slang lint_on empty-output-connection
     );
 
+    assign wr_head_kf   = wr_burst_head[7];
     assign wr_head_ego  = wr_burst_head[6];
     assign wr_head_tail = wr_burst_head[5:4];
     assign wr_head_len  = wr_burst_head[3:0];
@@ -267,14 +315,14 @@ module hem_dma_wr (
     ) u_tag_fifo (
         .clk      (clk),
         .rst_n    (rst_n),
-        .push     (wr_aw_load),
-        .push_data({wr_job_ego, wr_job_sensor}),
+        .push     (wr_aw_push),
+        .push_data({wr_kf_load, wr_job_ego && !wr_kf_load, wr_kf_load ? {HEM_SENSOR_W{1'b0}} : wr_job_sensor}),
         .full     (wr_tag_full),
         .pop      (wr_tag_pop),
         .pop_data (wr_tag_head),
-        .empty    (wr_tag_empty),
         // slang lint_off empty-output-connection
         /* verilator lint_off PINCONNECTEMPTY */
+        .empty    (),
         .level    ()
         /* verilator lint_on PINCONNECTEMPTY */
         // slang lint_on empty-output-connection
@@ -314,6 +362,7 @@ module hem_dma_wr (
 
     // Pick the beat source
     assign wr_ego_beat = frm_ego_data[{wr_beat[2:0], 7'd0}+:HEM_AXI_DATA_W];
+    assign wr_kf_beat = kf_rec_data[{wr_beat[1:0], 7'd0}+:HEM_AXI_DATA_W];
 
     always @(*) begin
         case (wr_head_tail)
@@ -325,10 +374,11 @@ module hem_dma_wr (
     end
 
     // Load the data register
-    assign wr_w_load = (!m_axi_wvalid || m_axi_wready) && !wr_burst_empty && (wr_head_ego || !wr_label_empty);
+    assign wr_w_load = (!m_axi_wvalid || m_axi_wready) && !wr_burst_empty
+        && (wr_head_ego || wr_head_kf || !wr_label_empty);
     assign wr_w_end = (wr_beat == wr_head_len);
     assign wr_burst_pop = wr_w_load && wr_w_end;
-    assign wr_label_pop = wr_w_load && !wr_head_ego;
+    assign wr_label_pop = wr_w_load && !wr_head_ego && !wr_head_kf;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -348,7 +398,7 @@ module hem_dma_wr (
 
     always @(posedge clk) begin
         if (wr_w_load) begin
-            m_axi_wdata <= wr_head_ego ? wr_ego_beat : wr_label_head;
+            m_axi_wdata <= wr_head_kf ? wr_kf_beat : wr_head_ego ? wr_ego_beat : wr_label_head;
         end
     end
 
@@ -367,7 +417,10 @@ module hem_dma_wr (
     assign wr_bresp = m_axi_bvalid && wr_bready;
     assign wr_bresp_err = wr_bresp && m_axi_bresp[1];
     assign wr_tag_pop = wr_bresp;
+    assign wr_tag_kf = wr_tag_head[TAG_W-1];
+    assign wr_tag_ego = wr_tag_head[TAG_W-2];
 
+    // A filter record response goes to the filter only, never to the frame
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             dma_ego_done      <= 1'b0;
@@ -375,17 +428,32 @@ module hem_dma_wr (
             dma_bresp_sensor  <= {HEM_SENSOR_W{1'b0}};
             dma_bresp_ego     <= 1'b0;
             dma_err_bresp_inc <= 1'b0;
+            dma_kf_bresp      <= 1'b0;
+            dma_kf_bresp_err  <= 1'b0;
         end else begin
-            dma_ego_done      <= wr_bresp && wr_tag_head[TAG_W-1];
-            dma_bresp_err     <= wr_bresp_err;
-            dma_err_bresp_inc <= wr_bresp_err;
-            if (wr_bresp_err) begin
+            dma_ego_done      <= wr_bresp && wr_tag_ego;
+            dma_bresp_err     <= wr_bresp_err && !wr_tag_kf;
+            dma_err_bresp_inc <= wr_bresp_err && !wr_tag_kf;
+            dma_kf_bresp      <= wr_bresp && wr_tag_kf;
+            dma_kf_bresp_err  <= wr_bresp_err && wr_tag_kf;
+            if (wr_bresp_err && !wr_tag_kf) begin
                 dma_bresp_sensor <= wr_tag_head[HEM_SENSOR_W-1:0];
-                dma_bresp_ego    <= wr_tag_head[TAG_W-1];
+                dma_bresp_ego    <= wr_tag_ego;
             end
         end
     end
 
-    assign dma_wr_idle = !wr_split_busy && wr_tag_empty;
+    // Count the frame bursts not yet answered, so that a filter record in flight never
+    // holds back the ego record
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            wr_frame_open <= {OPEN_W{1'b0}};
+        end else begin
+            wr_frame_open <= wr_frame_open + {{(OPEN_W - 1) {1'b0}}, wr_aw_load}
+                - {{(OPEN_W - 1) {1'b0}}, wr_bresp && !wr_tag_kf};
+        end
+    end
+
+    assign dma_wr_idle = !wr_split_busy && (wr_frame_open == {OPEN_W{1'b0}});
 
 endmodule

@@ -424,16 +424,30 @@ module hem_dma_wr_chk (
     input logic [ 2:0] burst_level,
     input logic [ 1:0] burst_rd,
     input logic [ 1:0] burst_wr,
-    input logic [ 6:0] burst_mem     [ 4],
+    input logic [ 7:0] burst_mem     [ 4],
     input logic [ 4:0] tag_level,
     input logic [ 3:0] tag_rd,
     input logic [ 3:0] tag_wr,
-    input logic [ 3:0] tag_mem       [16],
+    input logic [ 4:0] tag_mem       [16],
     input logic [ 3:0] wr_beat,
     input logic        split_busy,
     input logic        job_ego,
     input logic [12:0] split_left,
-    input logic [ 7:0] split_offset
+    input logic [ 7:0] split_offset,
+    input logic [39:0] m_axi_awaddr,
+    input logic [127:0] m_axi_wdata,
+    input logic [ 15:0] m_axi_wstrb,
+    input logic        m_axi_bresp_err,
+    input logic        dma_bresp_err,
+    input logic        dma_err_bresp_inc,
+    input logic        kf_rec_valid,
+    input logic [39:0] kf_rec_addr,
+    input logic [511:0] kf_rec_data,
+    input logic        dma_kf_rec_ready,
+    input logic        dma_kf_bresp,
+    input logic        dma_kf_bresp_err,
+    input logic        aw_push,
+    input logic        kf_push
 );
 
     int   aw_lead;
@@ -446,7 +460,22 @@ module hem_dma_wr_chk (
     logic wlast_pending;
     logic w_done;
     int   ego_tags;
+    int   frame_tags;
     logic queue_match;
+
+    // Filter records: kinds of the bursts in address, data and response order
+    typedef struct {
+        logic         kf;
+        logic [39:0]  addr;
+        logic [511:0] data;
+    } burst_t;
+    burst_t aw_order [$];
+    burst_t w_order  [$];
+    logic   b_order  [$];
+    logic   kf_answer;
+    logic   kf_answer_err;
+    logic   frame_answer_err;
+    int     kf_w_beat;
 
     assign w_done = m_axi_wvalid && m_axi_wready && m_axi_wlast;
     assign wlast_pending = m_axi_wvalid && m_axi_wlast;
@@ -479,6 +508,45 @@ module hem_dma_wr_chk (
         end
     end
 
+    // Follow each burst from its push through the address, data and response channels
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            aw_order.delete();
+            w_order.delete();
+            b_order.delete();
+            kf_answer        <= 1'b0;
+            kf_answer_err    <= 1'b0;
+            frame_answer_err <= 1'b0;
+            kf_w_beat        <= 0;
+        end else begin
+            kf_answer        <= 1'b0;
+            kf_answer_err    <= 1'b0;
+            frame_answer_err <= 1'b0;
+            if (aw_push) begin
+                aw_order.push_back('{kf_push, kf_rec_addr, kf_rec_data});
+                w_order.push_back('{kf_push, kf_rec_addr, kf_rec_data});
+            end
+            if (m_axi_awvalid && m_axi_awready && aw_order.size() != 0) begin
+                b_order.push_back(aw_order[0].kf);
+                void'(aw_order.pop_front());
+            end
+            if (m_axi_wvalid && m_axi_wready && w_order.size() != 0) begin
+                if (m_axi_wlast) begin
+                    void'(w_order.pop_front());
+                    kf_w_beat <= 0;
+                end else begin
+                    kf_w_beat <= kf_w_beat + 1;
+                end
+            end
+            if (m_axi_bvalid && m_axi_bready && b_order.size() != 0) begin
+                kf_answer        <= b_order[0];
+                kf_answer_err    <= b_order[0] && m_axi_bresp_err;
+                frame_answer_err <= !b_order[0] && m_axi_bresp_err;
+                void'(b_order.pop_front());
+            end
+        end
+    end
+
     // Compare every burst still to be written with the burst queue, before the edge
     // changes either, and report it one cycle later
     function automatic logic lengths_in_queue();
@@ -493,8 +561,11 @@ module hem_dma_wr_chk (
 
     always_comb begin
         ego_tags = 0;
-        for (int slot = 0; slot < 16; slot++)
+        frame_tags = 0;
+        for (int slot = 0; slot < 16; slot++) begin
             if ({1'b0, 4'(slot) - tag_rd} < tag_level && tag_mem[slot][3]) ego_tags++;
+            if ({1'b0, 4'(slot) - tag_rd} < tag_level && !tag_mem[slot][4]) frame_tags++;
+        end
     end
 
     // Neighbours: memory answers only written bursts, one label job or ego record at a time
@@ -531,9 +602,15 @@ module hem_dma_wr_chk (
     assert property (@(posedge clk) disable iff (!rst_n) aw_lead >= -1 && aw_lead <= 5)
     else $error("hem_dma_wr_chk: %0d bursts addressed ahead of their data", $sampled(aw_lead));
 
+    // Only filter record bursts may be in flight while the frame side is idle
     a_idle :
     assert property (@(posedge clk) disable iff (!rst_n)
-        dma_wr_idle |-> !m_axi_awvalid && !m_axi_wvalid && aw_unanswered == 0 && aw_lead == 0)
+        dma_wr_idle |-> frame_tags == 0 && !split_busy)
+    else $error("hem_dma_wr_chk: idle with a frame burst unwritten or unanswered");
+
+    a_idle_bare :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dma_wr_idle && frame_tags == int'(tag_level) |-> !m_axi_awvalid && !m_axi_wvalid && aw_unanswered == 0 && aw_lead == 0)
     else $error("hem_dma_wr_chk: idle with a burst unwritten or unanswered");
 
     a_outstanding :
@@ -591,23 +668,71 @@ module hem_dma_wr_chk (
 
     a_ego_tags :
     assert property (@(posedge clk) disable iff (!rst_n)
-        ego_pending ? tag_level <= 5'd1 && ego_tags == int'(tag_level) : ego_tags == 0 && !dma_ego_done)
+        ego_pending ? frame_tags <= 1 && ego_tags == frame_tags : ego_tags == 0 && !dma_ego_done)
     else $error("hem_dma_wr_chk: ego tag outside the ego record");
 
     a_ego_split :
     assert property (@(posedge clk) disable iff (!rst_n)
-        split_busy |-> (ego_pending ? job_ego && tag_level == 5'd0 && !dma_ego_done && split_left == 13'd8
+        split_busy |-> (ego_pending ? job_ego && frame_tags == 0 && !dma_ego_done && split_left == 13'd8
                                       && split_offset[2:0] == 3'd0 : !job_ego))
     else $error("hem_dma_wr_chk: ego record not one aligned burst of 8 beats");
 
     a_ego_answered :
     assert property (@(posedge clk) disable iff (!rst_n)
-        ego_pending && !split_busy && tag_level == 5'd0 |-> dma_ego_done)
+        ego_pending && !split_busy && frame_tags == 0 |-> dma_ego_done)
     else $error("hem_dma_wr_chk: ego burst answered without ego done");
 
     a_ego_once :
-    assert property (@(posedge clk) disable iff (!rst_n) dma_ego_done |-> tag_level == 5'd0 && !split_busy)
+    assert property (@(posedge clk) disable iff (!rst_n) dma_ego_done |-> frame_tags == 0 && !split_busy)
     else $error("hem_dma_wr_chk: ego done with writes still queued");
+
+    // Filter record hand-over: held until taken, aligned, taken once its beats are loaded
+    a_kf_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        kf_rec_valid && !dma_kf_rec_ready |=> kf_rec_valid && $stable(kf_rec_addr) && $stable(kf_rec_data))
+    else $error("hem_dma_wr_chk: filter record withdrawn or changed before it was taken");
+
+    a_kf_aligned :
+    assert property (@(posedge clk) disable iff (!rst_n) kf_rec_valid |-> kf_rec_addr[5:0] == 6'd0)
+    else $error("hem_dma_wr_chk: filter record address %h not 64-byte aligned", kf_rec_addr);
+
+    a_kf_ready :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dma_kf_rec_ready |-> kf_rec_valid && !$past(dma_kf_rec_ready))
+    else $error("hem_dma_wr_chk: filter record ready without a request or longer than a pulse");
+
+    // A filter record is one burst of 4 whole beats at its address, never inside another burst
+    a_kf_push :
+    assert property (@(posedge clk) disable iff (!rst_n) kf_push |-> aw_push && kf_rec_valid && !split_busy)
+    else $error("hem_dma_wr_chk: filter record burst pushed while a frame job is split");
+
+    a_kf_address :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_axi_awvalid && aw_order.size() != 0 && aw_order[0].kf |->
+            m_axi_awaddr == aw_order[0].addr && m_axi_awlen == 8'd3)
+    else $error("hem_dma_wr_chk: filter record burst at %h length %0d", m_axi_awaddr, m_axi_awlen + 1);
+
+    a_kf_beat :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_axi_wvalid && w_order.size() != 0 && w_order[0].kf |->
+            m_axi_wstrb == 16'hFFFF && m_axi_wdata == w_order[0].data[128*kf_w_beat+:128])
+    else $error("hem_dma_wr_chk: filter record beat %0d wrong", kf_w_beat);
+
+    a_kf_taken :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dma_kf_rec_ready |-> w_order.size() != 0 && w_order[0].kf && m_axi_wvalid && m_axi_wlast)
+    else $error("hem_dma_wr_chk: filter record taken before its last beat was loaded");
+
+    // Responses go to their owner only
+    a_kf_bresp :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dma_kf_bresp == kf_answer && dma_kf_bresp_err == kf_answer_err)
+    else $error("hem_dma_wr_chk: filter record response reported as %0b, expected %0b", dma_kf_bresp, kf_answer);
+
+    a_kf_frame_clean :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dma_bresp_err == frame_answer_err && dma_err_bresp_inc == frame_answer_err && !(kf_answer && dma_ego_done))
+    else $error("hem_dma_wr_chk: filter record response reached the frame");
 
 endmodule
 
@@ -643,5 +768,19 @@ bind hem_dma_wr hem_dma_wr_chk u_hem_dma_wr_chk (
     .split_busy    (wr_split_busy),
     .job_ego       (wr_job_ego),
     .split_left    (u_split.burst_left),
-    .split_offset  (u_split.burst_offset)
+    .split_offset  (u_split.burst_offset),
+    .m_axi_awaddr  (m_axi_awaddr),
+    .m_axi_wdata   (m_axi_wdata),
+    .m_axi_wstrb   (m_axi_wstrb),
+    .m_axi_bresp_err(m_axi_bresp[1]),
+    .dma_bresp_err (dma_bresp_err),
+    .dma_err_bresp_inc(dma_err_bresp_inc),
+    .kf_rec_valid  (kf_rec_valid),
+    .kf_rec_addr   (kf_rec_addr),
+    .kf_rec_data   (kf_rec_data),
+    .dma_kf_rec_ready(dma_kf_rec_ready),
+    .dma_kf_bresp  (dma_kf_bresp),
+    .dma_kf_bresp_err(dma_kf_bresp_err),
+    .aw_push       (wr_aw_push),
+    .kf_push       (wr_kf_load)
 );

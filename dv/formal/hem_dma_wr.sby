@@ -14,6 +14,7 @@ prep -top hem_dma_wr_prop
 rtl/include/hem_params.vh
 rtl/include/hem_formats.vh
 rtl/include/hem_states.vh
+rtl/include/hem_kf.vh
 rtl/hem_fifo.v
 rtl/hem_dma_burst.v
 rtl/hem_dma_wr.v

@@ -40,6 +40,17 @@ module hem_dma_wr_prop (
     logic [  2:0] dma_bresp_sensor;
     logic         dma_bresp_ego;
     logic         dma_err_bresp_inc;
+    logic         kf_rec_valid;
+    logic [ 39:0] kf_rec_addr;
+    logic [511:0] kf_rec_data;
+    logic         dma_kf_rec_ready;
+    logic         dma_kf_bresp;
+    logic         dma_kf_bresp_err;
+
+    // Hold the filter record request low, so the proof covers the frame's writes only
+    assign kf_rec_valid = 1'b0;
+    assign kf_rec_addr  = '0;
+    assign kf_rec_data  = '0;
 
     hem_dma_wr u_dut (
         .clk              (clk),
@@ -77,7 +88,13 @@ module hem_dma_wr_prop (
         .dma_bresp_err    (dma_bresp_err),
         .dma_bresp_sensor (dma_bresp_sensor),
         .dma_bresp_ego    (dma_bresp_ego),
-        .dma_err_bresp_inc(dma_err_bresp_inc)
+        .dma_err_bresp_inc(dma_err_bresp_inc),
+        .kf_rec_valid     (kf_rec_valid),
+        .kf_rec_addr      (kf_rec_addr),
+        .kf_rec_data      (kf_rec_data),
+        .dma_kf_rec_ready (dma_kf_rec_ready),
+        .dma_kf_bresp     (dma_kf_bresp),
+        .dma_kf_bresp_err (dma_kf_bresp_err)
     );
 
     logic        started = 1'b0;
@@ -254,7 +271,7 @@ module hem_dma_wr_prop (
     logic [2:0] burst_level;
     logic [1:0] burst_rd;
     logic [1:0] burst_wr;
-    logic [6:0] burst_mem [4];
+    logic [7:0] burst_mem [4];
     logic [4:0] tag_level;
     logic [3:0] tag_rd;
     logic [3:0] tag_wr;
@@ -299,8 +316,10 @@ module hem_dma_wr_prop (
                       ((wlast_pending && watch_ahead == 3'd0) ? w_beat == {1'b0, watch_len} : watch_slot_len == watch_len)));
 
     // Tie the ego record to its single burst and keep label bursts free of the ego tag
-    logic [3:0] tag_mem [16];
+    logic [4:0] tag_mem [16];
     logic [15:0] tag_ego;
+    logic [15:0] tag_kf;
+    logic [3:0]  burst_kf;
     logic        split_busy;
 
     assign split_busy = u_dut.wr_split_busy;
@@ -308,7 +327,17 @@ module hem_dma_wr_prop (
     for (genvar slot = 0; slot < 16; slot++) begin : g_tag_mem
         assign tag_mem[slot] = u_dut.u_tag_fifo.fifo_mem[slot];
         assign tag_ego[slot] = 5'(4'(slot - tag_rd)) < tag_level && tag_mem[slot][3];
+        assign tag_kf[slot]  = 5'(4'(slot - tag_rd)) < tag_level && tag_mem[slot][4];
     end
+
+    for (genvar slot = 0; slot < 4; slot++) begin : g_burst_kf
+        assign burst_kf[slot] = 3'(2'(slot - burst_rd)) < burst_level && burst_mem[slot][7];
+    end
+
+    // No filter record state while its request is held low
+    a_kf_quiet : assert property (@(posedge clk) disable iff (!rst_n)
+        tag_kf == 16'd0 && burst_kf == 4'd0 && !u_dut.wr_kf_issued && !dma_kf_rec_ready && !dma_kf_bresp
+        && u_dut.wr_frame_open == tag_level);
 
     a_ego_tags : assert property (@(posedge clk) disable iff (!rst_n)
         ego_pending ? tag_level <= 5'd1 && (tag_level == 5'd0 || tag_ego != 16'd0) : tag_ego == 16'd0 && !dma_ego_done);

@@ -80,6 +80,12 @@ module hem_dma_tb;
     logic            dma_err_desc_inc;
     logic            dma_err_rresp_inc;
     logic            dma_err_bresp_inc;
+    logic            kf_rec_valid;
+    logic   [  39:0] kf_rec_addr;
+    logic   [ 511:0] kf_rec_data;
+    logic            dma_kf_rec_ready;
+    logic            dma_kf_bresp;
+    logic            dma_kf_bresp_err;
 
     // Bus timing settings
     integer          seed;
@@ -92,6 +98,7 @@ module hem_dma_tb;
     int              bp_b;
     int              lab_gap;
     int              random_frames;
+    int              kf_gap;
     bit              measure;
 
     // Results
@@ -167,7 +174,13 @@ module hem_dma_tb;
         .dma_bresp_ego      (dma_bresp_ego),
         .dma_err_desc_inc   (dma_err_desc_inc),
         .dma_err_rresp_inc  (dma_err_rresp_inc),
-        .dma_err_bresp_inc  (dma_err_bresp_inc)
+        .dma_err_bresp_inc  (dma_err_bresp_inc),
+        .kf_rec_valid       (kf_rec_valid),
+        .kf_rec_addr        (kf_rec_addr),
+        .kf_rec_data        (kf_rec_data),
+        .dma_kf_rec_ready   (dma_kf_rec_ready),
+        .dma_kf_bresp       (dma_kf_bresp),
+        .dma_kf_bresp_err   (dma_kf_bresp_err)
     );
 
     // Clock and watchdog
@@ -188,6 +201,16 @@ module hem_dma_tb;
 
     function automatic bit chance(input int percent);
         return draw(100) < percent;
+    endfunction
+
+    // The filter records draw from a stream of their own, so the frame stimulus stays as it was
+    integer kf_seed;
+
+    function automatic int kf_draw(input int n);
+        int value;
+        value = $random(kf_seed);
+        if (value < 0) value = -value;
+        return (n <= 0) ? 0 : value % n;
     endfunction
 
     task automatic check(input bit ok, input string what);
@@ -350,6 +373,23 @@ module hem_dma_tb;
     } owner_t;
     owner_t bresp_expect[$];
 
+    // Filter records: waiting for the hand-over, then for their response
+    typedef struct {
+        logic [39:0]  addr;
+        logic [511:0] data;
+    } kf_record_t;
+    kf_record_t kf_waiting     [$];
+    kf_record_t kf_frame       [$];
+    bit         kf_beat        [longint];
+    bit         kf_resp_expect [$];
+    bit         kf_took;
+    int         kf_next;
+    int         kf_bursts_open;
+    int         frame_bursts_open;
+    int         kf_done_pulses;
+    int         kf_err_pulses;
+    int         kf_err_expected;
+
     function automatic owner_t owner_of(input longint beat);
         owner_t owner;
         owner.ego = 1'b0;
@@ -390,6 +430,16 @@ module hem_dma_tb;
                 aw.due  = 0;
                 aw_queue.push_back(aw);
                 wr_bursts_open++;
+                if (kf_beat.exists(aw.beat)) begin
+                    kf_bursts_open++;
+                    if (aw.len != 4 || m_axi_awaddr[5:0] != 6'd0) begin
+                        failed++;
+                        $display("Error: filter record burst at %h of %0d beats", m_axi_awaddr,
+                                 aw.len);
+                    end
+                end else begin
+                    frame_bursts_open++;
+                end
             end
             if (m_axi_wvalid && m_axi_wready) begin
                 wb.data = m_axi_wdata;
@@ -416,6 +466,10 @@ module hem_dma_tb;
                                  aw.len);
                     end
                     if (poison_write.exists(aw.beat + i)) bad = 1'b1;
+                    if (kf_beat.exists(aw.beat) && wb.strb != 16'hFFFF) begin
+                        failed++;
+                        $display("Error: filter record beat %0d with strobes %h", i, wb.strb);
+                    end
                     data = mem_beat(aw.beat + i);
                     for (int b = 0; b < 16; b++) begin
                         if (wb.strb[b]) data[8*b+:8] = wb.data[8*b+:8];
@@ -432,9 +486,16 @@ module hem_dma_tb;
             if (m_axi_bvalid && m_axi_bready) begin
                 resp = b_queue.pop_front();
                 wr_bursts_open--;
-                if (resp.resp[1]) begin
-                    wr_err_bursts++;
-                    bresp_expect.push_back(owner_of(resp.beat));
+                if (kf_beat.exists(resp.beat)) begin
+                    kf_bursts_open--;
+                    kf_resp_expect.push_back(resp.resp[1]);
+                    for (int i = 0; i < 4; i++) kf_beat.delete(resp.beat + i);
+                end else begin
+                    frame_bursts_open--;
+                    if (resp.resp[1]) begin
+                        wr_err_bursts++;
+                        bresp_expect.push_back(owner_of(resp.beat));
+                    end
                 end
             end
             if (!m_axi_bvalid || m_axi_bready) begin
@@ -607,8 +668,28 @@ module hem_dma_tb;
                         ));
                 end
             end
-            if (dma_wr_idle && (wr_bursts_open != 0 || m_axi_awvalid)) begin
-                check(1'b0, "write side idle with a burst still open");
+            if (dma_wr_idle && (frame_bursts_open != 0
+                || (m_axi_awvalid && !kf_beat.exists(longint'(m_axi_awaddr >> 4))))) begin
+                check(1'b0, "write side idle with a frame burst still open");
+            end
+            if (dma_kf_bresp) begin
+                kf_done_pulses++;
+                if (kf_resp_expect.size() == 0) begin
+                    check(1'b0, "filter record response with no record answered");
+                end else begin
+                    bit want;
+                    want = kf_resp_expect.pop_front();
+                    check(dma_kf_bresp_err == want, $sformatf(
+                          "filter record response error %0b, expected %0b", dma_kf_bresp_err, want));
+                    if (want) kf_err_expected++;
+                end
+            end
+            if (dma_kf_bresp_err) kf_err_pulses++;
+            check(!dma_kf_bresp_err || dma_kf_bresp, "filter record error without its response");
+            if (kf_rec_valid && dma_kf_rec_ready) begin
+                check(kf_waiting.size() != 0, "filter record taken with none offered");
+                if (kf_waiting.size() != 0) void'(kf_waiting.pop_front());
+                kf_took = 1'b1;
             end
         end
     end
@@ -657,6 +738,35 @@ module hem_dma_tb;
         repeat (count) @(negedge clk);
     endtask
 
+    // Offer the waiting filter records one by one, the next one right after a hand-over
+    always @(negedge clk) begin
+        if (rst_n) begin
+            if (kf_rec_valid && kf_took) begin
+                kf_rec_valid = 1'b0;
+                kf_rec_addr  = {$random(kf_seed), 8'(kf_draw(256))};
+                kf_rec_data  = {16{$random(kf_seed)}};
+            end
+            kf_took = 1'b0;
+            if (!kf_rec_valid && kf_waiting.size() != 0 && kf_draw(100) >= kf_gap) begin
+                kf_rec_valid = 1'b1;
+                kf_rec_addr  = kf_waiting[0].addr;
+                kf_rec_data  = kf_waiting[0].data;
+            end
+        end
+    end
+
+    // Queue a filter record at a fresh 64-byte aligned address, sometimes with a write error
+    task automatic push_record();
+        kf_record_t record;
+        record.addr = 40'h00_F000_0000 + 40'(64 * kf_next) + 40'(4096 * kf_draw(16));
+        kf_next++;
+        for (int w = 0; w < 16; w++) record.data[32*w+:32] = $random(kf_seed);
+        for (int b = 0; b < 4; b++) kf_beat[(longint'(record.addr) >> 4) + b] = 1'b1;
+        if (kf_draw(100) < 15) poison_write[(longint'(record.addr) >> 4) + kf_draw(4)] = 1'b1;
+        kf_waiting.push_back(record);
+        kf_frame.push_back(record);
+    endtask
+
     task automatic send_label_beat(input logic [127:0] data);
         bit ready_now;
         lab_beat_valid = 1'b1;
@@ -674,6 +784,7 @@ module hem_dma_tb;
     task automatic write_labels(input int s);
         logic [127:0] data;
         int beats;
+        int kf_at;
         lab_wr_start  = 1'b1;
         lab_wr_sensor = 3'(s);
         lab_wr_addr   = plan_label[s][39:0];
@@ -684,7 +795,9 @@ module hem_dma_tb;
         lab_wr_addr = {$random(seed), 8'(draw(256))};
         lab_wr_count = 13'(draw(8192));
         beats = (plan_count[s] + 3) / 4;
+        kf_at = (!measure && kf_draw(100) < 40) ? kf_draw(beats) : -1;
         for (int j = 0; j < beats; j++) begin
+            if (j == kf_at) push_record();
             data = '0;
             for (int q = 0; q < 4; q++) begin
                 if (4 * j + q < plan_count[s]) data[32*q+:32] = plan_labels[s][4*j+q];
@@ -731,6 +844,10 @@ module hem_dma_tb;
         ar_count         = 0;
         rec_total        = 0;
         w_beats          = 0;
+        kf_done_pulses   = 0;
+        kf_err_pulses    = 0;
+        kf_err_expected  = 0;
+        kf_frame.delete();
         bresp_expect.delete();
         $display("frame %s: %0d sensors, descriptors at %h", name, plan_sensors, plan_desc);
 
@@ -738,6 +855,10 @@ module hem_dma_tb;
         frm_desc_start = 1'b1;
         @(negedge clk);
         frm_desc_start = 1'b0;
+
+        // Records of an earlier frame may fall between this frame's label bursts, except in
+        // the rate measurement, which counts label beats only
+        if (!measure) repeat (kf_draw(3)) push_record();
 
         // Read lists and write labels side by side
         fork
@@ -762,6 +883,8 @@ module hem_dma_tb;
         label_w_last  = w_last_cycle;
         wait_cycles(draw(5));
         write_ego();
+        push_record();
+        while (kf_waiting.size() != 0 || kf_bursts_open != 0) @(negedge clk);
         wait_cycles(30);
 
         // Counters and pulses
@@ -809,6 +932,20 @@ module hem_dma_tb;
             if (mem_word(plan_ego + 4 * w) !== plan_ego_data[32*w+:32]) ok = 1'b0;
         end
         check(ok, "ego record in memory");
+        foreach (kf_frame[r]) begin
+            ok = 1'b1;
+            for (int w = 0; w < 16; w++) begin
+                if (mem_word(kf_frame[r].addr + 4 * w) !== kf_frame[r].data[32*w+:32]) ok = 1'b0;
+            end
+            check(ok, $sformatf("filter record at %h in memory", kf_frame[r].addr));
+        end
+        check(kf_done_pulses == kf_frame.size() && kf_resp_expect.size() == 0, $sformatf(
+              "%0d filter record responses for %0d records", kf_done_pulses, kf_frame.size()));
+        $display("frame %s: %0d filter records, %0d with a write error", name, kf_frame.size(),
+                 kf_err_expected);
+        check(kf_err_pulses == kf_err_expected, $sformatf(
+              "%0d filter record errors reported, slave returned %0d", kf_err_pulses,
+              kf_err_expected));
 
         if (measure) report_rates();
         verdict = (failed == frame_failed) ? "ok" : "FAILED";
@@ -936,6 +1073,7 @@ module hem_dma_tb;
 
     initial begin
         if (!$value$plusargs("seed=%d", seed)) seed = 1;
+        kf_seed = seed + 7919;
         if (!$value$plusargs("lat_min=%d", lat_min)) lat_min = 1;
         if (!$value$plusargs("lat_max=%d", lat_max)) lat_max = 80;
         if (!$value$plusargs("bp_ar=%d", bp_ar)) bp_ar = 30;
@@ -945,6 +1083,7 @@ module hem_dma_tb;
         if (!$value$plusargs("bp_b=%d", bp_b)) bp_b = 30;
         if (!$value$plusargs("lab_gap=%d", lab_gap)) lab_gap = 20;
         if (!$value$plusargs("random_frames=%d", random_frames)) random_frames = 6;
+        if (!$value$plusargs("kf_gap=%d", kf_gap)) kf_gap = 30;
         measure = $test$plusargs("measure");
         $display(
             "settings: seed %0d latency %0d to %0d backpressure ar %0d r %0d aw %0d w %0d b %0d",
@@ -970,6 +1109,13 @@ module hem_dma_tb;
         lab_beat_data = '0;
         frm_ego_valid = 1'b0;
         frm_ego_data = '0;
+        kf_rec_valid = 1'b0;
+        kf_rec_addr = '0;
+        kf_rec_data = '0;
+        kf_took = 1'b0;
+        kf_next = 0;
+        kf_bursts_open = 0;
+        frame_bursts_open = 0;
 
         // Reset with the bus quiet
         rst_n = 1'b0;
