@@ -46,11 +46,19 @@ module hem_top (
     m_axi_bresp,
     m_axi_bvalid,
     m_axi_bready,
-    irq
+    irq,
+    s_imu_tdata,
+    s_imu_tvalid,
+    s_imu_tready,
+    m_kf_tdata,
+    m_kf_tvalid,
+    m_kf_tready
 );
 
     `include "hem_params.vh"
     `include "hem_formats.vh"
+    `include "hem_kf.vh"
+    `include "hem_regmap.vh"
 
     localparam integer S = HEM_SENSORS;
     localparam integer WORD_W = HEM_APB_DATA_W;
@@ -76,6 +84,9 @@ module hem_top (
     localparam integer ENT16_W = HEM_LANES * HEM_ENTRY_W;
     localparam integer TWIST_W = HEM_TWIST_STATES * HEM_TWIST_WORD_W;
     localparam integer TWIST_COV_W = HEM_TWIST_TRI * HEM_TWIST_WORD_W;
+    localparam integer KF_SNAP_W = REG_KF_SNAP_WORDS * WORD_W;
+    localparam integer KF_INFO_W = HEM_TWIST_TRI * HEM_FLT_W;
+    localparam integer KF_INFOVEC_W = HEM_TWIST_STATES * HEM_FLT_W;
 
     input wire clk;
     input wire rst_n;
@@ -136,6 +147,16 @@ module hem_top (
     output wire m_axi_bready;
 
     output wire irq;
+
+    // IMU sample stream
+    input wire [HEM_KF_BEAT_W-1:0] s_imu_tdata;
+    input wire s_imu_tvalid;
+    output wire s_imu_tready;
+
+    // Filter output stream
+    output wire [HEM_KF_BEAT_W-1:0] m_kf_tdata;
+    output wire m_kf_tvalid;
+    input wire m_kf_tready;
 
     // Reset
     wire                                    rst_sync_n;
@@ -402,6 +423,54 @@ module hem_top (
     wire                                    lab_beat_valid;
     wire [              HEM_AXI_DATA_W-1:0] lab_beat_data;
 
+    // Twist filter configuration
+    wire                                    reg_kf_en;
+    wire                                    reg_kf_out_en;
+    wire [            KF_CTRL_REJECT_W-1:0] reg_kf_reject_max;
+    wire [               HEM_KF_TIME_W-1:0] reg_kf_frame_time;
+    wire [              HEM_AXI_ADDR_W-1:0] reg_kf_rec_addr;
+    wire [                      WORD_W-1:0] reg_kf_tick;
+    wire [                      WORD_W-1:0] reg_kf_gap;
+    wire [                      WORD_W-1:0] reg_kf_timeout;
+    wire [                    KF_S16_W-1:0] reg_kf_gate;
+    wire [                    KF_S16_W-1:0] reg_kf_q_acc;
+    wire [                    KF_S16_W-1:0] reg_kf_q_att;
+    wire [                    KF_S16_W-1:0] reg_kf_q_abias;
+    wire [                    KF_S16_W-1:0] reg_kf_q_gbias;
+    wire [                    KF_S16_W-1:0] reg_kf_r_gyro;
+    wire [                    KF_S16_W-1:0] reg_kf_r_vz;
+    wire [                    KF_S16_W-1:0] reg_kf_p0_vel;
+    wire [                    KF_S16_W-1:0] reg_kf_p0_att;
+    wire [                    KF_S16_W-1:0] reg_kf_p0_abias;
+    wire [                    KF_S16_W-1:0] reg_kf_p0_gbias;
+    wire [                      WORD_W-1:0] reg_kf_att_init;
+    wire                                    reg_kf_snap_req;
+
+    // Twist filter
+    wire                                    kf_rec_valid;
+    wire [              HEM_AXI_ADDR_W-1:0] kf_rec_addr;
+    wire [                HEM_KF_REC_W-1:0] kf_rec_data;
+    wire                                    dma_kf_rec_ready;
+    wire                                    dma_kf_bresp;
+    wire                                    dma_kf_bresp_err;
+    wire                                    kf_done;
+    wire                                    kf_err;
+    wire [             HEM_KF_COUNTERS-1:0] kf_cnt_inc;
+    wire [                      WORD_W-1:0] kf_status;
+    wire [                   KF_SNAP_W-1:0] kf_snap;
+    wire [                   KF_SNAP_W-1:0] kf_snap_live;
+
+    // Fusion hand-over to the filter, held at zero until fusion drives it
+    wire [                   KF_INFO_W-1:0] fus_kf_info;
+    wire [                KF_INFOVEC_W-1:0] fus_kf_infovec;
+    wire [            HEM_TWIST_STATES-1:0] fus_kf_held;
+    wire [            HEM_TWIST_STATES-1:0] fus_kf_failed;
+
+    assign fus_kf_info    = {KF_INFO_W{1'b0}};
+    assign fus_kf_infovec = {KF_INFOVEC_W{1'b0}};
+    assign fus_kf_held    = {HEM_TWIST_STATES{1'b0}};
+    assign fus_kf_failed  = {HEM_TWIST_STATES{1'b0}};
+
     // Share the fit scan port, the refiner owns it from its start to its done
     assign fit_scan_valid  = scr_scan_valid || ref_scan_valid;
     assign fit_scan_row    = ref_scan_valid ? ref_scan_row : scr_scan_row;
@@ -453,6 +522,12 @@ module hem_top (
         .ing_drop_range   (ing_drop_range),
         .ing_drop_snr     (ing_drop_snr),
         .ing_drop_elev    (ing_drop_elev),
+        .kf_cnt_inc       (kf_cnt_inc),
+        .kf_status        (kf_status),
+        .kf_snap          (kf_snap),
+        .kf_snap_live     (kf_snap_live),
+        .kf_done          (kf_done),
+        .kf_err           (kf_err),
         .reg_mode_3d      (reg_mode_3d),
         .reg_unfold_en    (reg_unfold_en),
         .reg_early_stop_en(reg_early_stop_en),
@@ -495,6 +570,27 @@ module hem_top (
         .reg_start        (reg_start),
         .reg_start_busy   (reg_start_busy),
         .reg_cfg_legal    (reg_cfg_legal),
+        .reg_kf_en        (reg_kf_en),
+        .reg_kf_out_en    (reg_kf_out_en),
+        .reg_kf_reject_max(reg_kf_reject_max),
+        .reg_kf_frame_time(reg_kf_frame_time),
+        .reg_kf_rec_addr  (reg_kf_rec_addr),
+        .reg_kf_tick      (reg_kf_tick),
+        .reg_kf_gap       (reg_kf_gap),
+        .reg_kf_timeout   (reg_kf_timeout),
+        .reg_kf_gate      (reg_kf_gate),
+        .reg_kf_q_acc     (reg_kf_q_acc),
+        .reg_kf_q_att     (reg_kf_q_att),
+        .reg_kf_q_abias   (reg_kf_q_abias),
+        .reg_kf_q_gbias   (reg_kf_q_gbias),
+        .reg_kf_r_gyro    (reg_kf_r_gyro),
+        .reg_kf_r_vz      (reg_kf_r_vz),
+        .reg_kf_p0_vel    (reg_kf_p0_vel),
+        .reg_kf_p0_att    (reg_kf_p0_att),
+        .reg_kf_p0_abias  (reg_kf_p0_abias),
+        .reg_kf_p0_gbias  (reg_kf_p0_gbias),
+        .reg_kf_att_init  (reg_kf_att_init),
+        .reg_kf_snap_req  (reg_kf_snap_req),
         .irq              (irq)
     );
 
@@ -632,7 +728,13 @@ module hem_top (
         .dma_bresp_ego      (dma_bresp_ego),
         .dma_err_desc_inc   (dma_err_desc_inc),
         .dma_err_rresp_inc  (dma_err_rresp_inc),
-        .dma_err_bresp_inc  (dma_err_bresp_inc)
+        .dma_err_bresp_inc  (dma_err_bresp_inc),
+        .kf_rec_valid       (kf_rec_valid),
+        .kf_rec_addr        (kf_rec_addr),
+        .kf_rec_data        (kf_rec_data),
+        .dma_kf_rec_ready   (dma_kf_rec_ready),
+        .dma_kf_bresp       (dma_kf_bresp),
+        .dma_kf_bresp_err   (dma_kf_bresp_err)
     );
 
     hem_ingest u_ingest (
@@ -1007,6 +1109,60 @@ module hem_top (
         .lab_beat_valid    (lab_beat_valid),
         .lab_beat_data     (lab_beat_data),
         .dma_lbl_ready     (dma_lbl_ready)
+    );
+
+    hem_kf u_kf (
+        .clk              (clk),
+        .rst_n            (rst_sync_n),
+        .s_imu_tdata      (s_imu_tdata),
+        .s_imu_tvalid     (s_imu_tvalid),
+        .s_imu_tready     (s_imu_tready),
+        .m_kf_tdata       (m_kf_tdata),
+        .m_kf_tvalid      (m_kf_tvalid),
+        .m_kf_tready      (m_kf_tready),
+        .frm_commit       (frm_commit),
+        .reg_kf_en        (reg_kf_en),
+        .reg_kf_out_en    (reg_kf_out_en),
+        .reg_kf_reject_max(reg_kf_reject_max),
+        .reg_kf_frame_time(reg_kf_frame_time),
+        .reg_kf_rec_addr  (reg_kf_rec_addr),
+        .reg_kf_tick      (reg_kf_tick),
+        .reg_kf_gap       (reg_kf_gap),
+        .reg_kf_timeout   (reg_kf_timeout),
+        .reg_kf_gate      (reg_kf_gate),
+        .reg_kf_q_acc     (reg_kf_q_acc),
+        .reg_kf_q_att     (reg_kf_q_att),
+        .reg_kf_q_abias   (reg_kf_q_abias),
+        .reg_kf_q_gbias   (reg_kf_q_gbias),
+        .reg_kf_r_gyro    (reg_kf_r_gyro),
+        .reg_kf_r_vz      (reg_kf_r_vz),
+        .reg_kf_p0_vel    (reg_kf_p0_vel),
+        .reg_kf_p0_att    (reg_kf_p0_att),
+        .reg_kf_p0_abias  (reg_kf_p0_abias),
+        .reg_kf_p0_gbias  (reg_kf_p0_gbias),
+        .reg_kf_att_init  (reg_kf_att_init),
+        .reg_kf_snap_req  (reg_kf_snap_req),
+        .fus_done         (fus_done),
+        .fus_twist        (fus_twist),
+        .fus_cov          (fus_cov),
+        .fus_status       (fus_status),
+        .fus_kf_info      (fus_kf_info),
+        .fus_kf_infovec   (fus_kf_infovec),
+        .fus_kf_held      (fus_kf_held),
+        .fus_kf_failed    (fus_kf_failed),
+        .dma_ego_done     (dma_ego_done),
+        .kf_rec_valid     (kf_rec_valid),
+        .dma_kf_rec_ready (dma_kf_rec_ready),
+        .kf_rec_addr      (kf_rec_addr),
+        .kf_rec_data      (kf_rec_data),
+        .dma_kf_bresp     (dma_kf_bresp),
+        .dma_kf_bresp_err (dma_kf_bresp_err),
+        .kf_done          (kf_done),
+        .kf_err           (kf_err),
+        .kf_cnt_inc       (kf_cnt_inc),
+        .kf_status        (kf_status),
+        .kf_snap          (kf_snap),
+        .kf_snap_live     (kf_snap_live)
     );
 
 endmodule

@@ -25,6 +25,8 @@ module hem_reset_tb;
   wire m_axi_wvalid;
   wire m_axi_bready;
   wire irq;
+  wire s_imu_tready;
+  wire m_kf_tvalid;
 
   hem_top u_dut (
       .clk          (clk),
@@ -72,7 +74,13 @@ module hem_reset_tb;
       .m_axi_bresp  (2'd0),
       .m_axi_bvalid (1'b0),
       .m_axi_bready (m_axi_bready),
-      .irq          (irq)
+      .irq          (irq),
+      .s_imu_tdata  (128'd0),
+      .s_imu_tvalid (1'b0),
+      .s_imu_tready (s_imu_tready),
+      .m_kf_tdata   (),
+      .m_kf_tvalid  (m_kf_tvalid),
+      .m_kf_tready  (1'b1)
   );
 
   int unsigned cycle = 0;
@@ -107,10 +115,13 @@ module hem_reset_tb;
       check_known("pready", pready);
       check_known("pslverr", pslverr);
       check_known("irq", irq);
+      check_known("s_imu_tready", s_imu_tready);
+      check_known("m_kf_tvalid", m_kf_tvalid);
       check_idle("m_axi_arvalid", m_axi_arvalid);
       check_idle("m_axi_awvalid", m_axi_awvalid);
       check_idle("m_axi_wvalid", m_axi_wvalid);
       check_idle("irq", irq);
+      check_idle("m_kf_tvalid", m_kf_tvalid);
     end
   end
 

@@ -109,7 +109,13 @@ module hem_tb_top;
       .m_axi_bresp  (m_axi_bresp),
       .m_axi_bvalid (m_axi_bvalid),
       .m_axi_bready (m_axi_bready),
-      .irq          (irq)
+      .irq          (irq),
+      .s_imu_tdata  (128'd0),
+      .s_imu_tvalid (1'b0),
+      .s_imu_tready (),
+      .m_kf_tdata   (),
+      .m_kf_tvalid  (),
+      .m_kf_tready  (1'b1)
   );
 
   hem_apb_master u_apb (
