@@ -47,6 +47,15 @@ rtl/hem_fusion_monitor.v
 rtl/hem_fusion_program.v
 rtl/hem_fusion_engine.v
 rtl/hem_fusion.v
+rtl/hem_kf_regfile.v
+rtl/hem_kf_words.v
+rtl/hem_kf_engine.v
+rtl/hem_kf_in.v
+rtl/hem_kf_ring.v
+rtl/hem_kf_queue.v
+rtl/hem_kf_out.v
+rtl/hem_kf_seq.v
+rtl/hem_kf.v
 rtl/hem_labeler.v
 rtl/hem_top.v
 rtl/hem_regs_status.v
