@@ -119,6 +119,11 @@ module hem_kf_engine (
     reg     [                               N-1:0] kfe_ldl_failed;
     wire    [                           FLAGS-1:0] kfe_flag;
     wire    [                           FLAGS-1:0] kfe_flag_pending;
+    // Only the low bits of the shifted flags form the solve's held mask
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire    [                           FLAGS-1:0] kfe_flag_window;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire    [                                 7:0] kfe_acc_busy;
     reg     [                   KFE_REG_COUNT-1:0] kfe_pending;
     wire    [                         SOURCES-1:0] kfe_src_pending;
     wire    [                         SOURCES-1:0] kfe_ldl_input;
@@ -239,6 +244,9 @@ module hem_kf_engine (
 
     assign kfe_start = eng_start & ~kfe_busy;
 
+    // The solve's held mask is five flags from the instruction's base
+    assign kfe_flag_window = kfe_flag >> kfe_src_a[KFE_FLAG_W-1:0];
+
     // Take the job's operands
     always @(posedge clk) begin
         if (kfe_start) begin
@@ -311,6 +319,7 @@ module hem_kf_engine (
         ~|kfe_conv_busy & ~kfe_words_busy & ~kfe_recip_busy & ~kfe_ldl_run & ~|kfe_flag_busy;
 
     // Conversions from a velocity sum wait for it
+    assign kfe_acc_busy = {{(8 - ACCS) {1'b0}}, kfe_acc_pending};
     assign kfe_fix_acc = kfe_src_a[KFE_FLAG_W-1:0] >= KFE_FIX_ACC0[KFE_FLAG_W-1:0];
     assign kfe_fix_acc_index = kfe_src_a[2:0] - KFE_FIX_ACC0[2:0];
 
@@ -321,12 +330,11 @@ module hem_kf_engine (
             kfe_ready_op = ~kfe_wait_a & ~kfe_wait_dst & ~kfe_recip_busy & kfe_recip_ready;
             KFE_OP_COPY: kfe_ready_op = ~kfe_wait_a & ~kfe_wait_dst;
             KFE_OP_CIN: begin
-                kfe_ready_op = ~kfe_wait_dst & ~(kfe_fix_acc & kfe_acc_pending[kfe_fix_acc_index]);
+                kfe_ready_op = ~kfe_wait_dst & ~(kfe_fix_acc & kfe_acc_busy[kfe_fix_acc_index]);
             end
-            KFE_OP_ACC: kfe_ready_op = ~kfe_wait_a & ~kfe_acc_pending[kfe_dst[2:0]];
-            KFE_OP_VMOV:
-            kfe_ready_op = ~kfe_acc_pending[kfe_dst[2:0]] & ~kfe_acc_pending[kfe_src_a[2:0]];
-            KFE_OP_VOUT: kfe_ready_op = ~kfe_acc_pending[kfe_src_a[2:0]];
+            KFE_OP_ACC: kfe_ready_op = ~kfe_wait_a & ~kfe_acc_busy[kfe_dst[2:0]];
+            KFE_OP_VMOV: kfe_ready_op = ~kfe_acc_busy[kfe_dst[2:0]] & ~kfe_acc_busy[kfe_src_a[2:0]];
+            KFE_OP_VOUT: kfe_ready_op = ~kfe_acc_busy[kfe_src_a[2:0]];
             KFE_OP_COUT: kfe_ready_op = ~kfe_wait_a;
             KFE_OP_CMP: begin
                 kfe_ready_op = ~kfe_wait_a & ~kfe_wait_b & ~kfe_flag_pending[kfe_dst[KFE_FLAG_W-1:0]];
@@ -756,13 +764,7 @@ module hem_kf_engine (
                 kfe_ldl_run <= 1'b1;
                 kfe_ldl_n <= kfe_imm[HEM_LDL_N_W-1:0];
                 kfe_ldl_inverse <= kfe_imm[3];
-                kfe_ldl_held <= {
-                    kfe_flag[kfe_src_a[KFE_FLAG_W-1:0]+4],
-                    kfe_flag[kfe_src_a[KFE_FLAG_W-1:0]+3],
-                    kfe_flag[kfe_src_a[KFE_FLAG_W-1:0]+2],
-                    kfe_flag[kfe_src_a[KFE_FLAG_W-1:0]+1],
-                    kfe_flag[kfe_src_a[KFE_FLAG_W-1:0]]
-                };
+                kfe_ldl_held <= kfe_flag_window[N-1:0];
             end else if (kfe_ldl_done) begin
                 kfe_ldl_run <= 1'b0;
             end

@@ -84,10 +84,10 @@ module hem_kf_words (
 
     assign kfw_move = kfw_ex_valid && kfw_ex_op == KFE_OP_VMOV;
     assign kfw_out = kfw_ex_valid && kfw_ex_op == KFE_OP_VOUT;
-    assign kfw_src_value = kfw_sum[kfw_ex_src];
+    assign kfw_src_value = select_sum(kfw_ex_src);
 
     // Add the rounded increment to its sum, or load it
-    assign kfw_add_base = kfw_conv_tag[3] ? {ACC_W{1'b0}} : kfw_sum[kfw_conv_tag[ACC_IDX_W-1:0]];
+    assign kfw_add_base = kfw_conv_tag[3] ? {ACC_W{1'b0}} : select_sum(kfw_conv_tag[ACC_IDX_W-1:0]);
 
     hem_add_cs #(
         .WIDTH(ACC_W),
@@ -206,6 +206,18 @@ module hem_kf_words (
             end
         end
     end
+
+    // Read a sum, zero past the last one
+    function [ACC_W-1:0] select_sum;
+        input [ACC_IDX_W-1:0] index;
+        integer slot;
+        begin
+            select_sum = {ACC_W{1'b0}};
+            for (slot = 0; slot < ACCS; slot = slot + 1) begin
+                if (index == slot[ACC_IDX_W-1:0]) select_sum = kfw_sum[slot];
+            end
+        end
+    endfunction
 
     function [WORD_W-1:0] sat_word;
         input [ACC_W-1:0] value;

@@ -109,20 +109,37 @@ module hem_kf_engine_chk #(
   else $error("hem_kf_engine_chk: solve input written while the solve runs in %m");
 
   // Every result lands in a register that waits for it, one result a register
-  always_comb begin
+  function automatic logic results_expected(input logic [PORTS-1:0] valid,
+                                            input logic [PORTS*ADDR_W-1:0] addr,
+                                            input logic [KFE_REG_COUNT-1:0] waiting);
+    results_expected = 1'b1;
     for (int port = 0; port < PORTS; port++) begin
-      if (rst_n && kfe_wb_valid[port]) begin
-        a_result_expected :
-        assert (kfe_wb_addr[port*ADDR_W+:ADDR_W] < KFE_REG_COUNT && inflight[kfe_wb_addr[port*ADDR_W+:ADDR_W]])
-        else $error("hem_kf_engine_chk: result for a register not in flight in %m");
-        for (int other = port + 1; other < PORTS; other++) begin
-          a_results_differ :
-          assert (!(kfe_wb_valid[other] && kfe_wb_addr[other*ADDR_W+:ADDR_W] == kfe_wb_addr[port*ADDR_W+:ADDR_W]))
-          else $error("hem_kf_engine_chk: two results for one register in %m");
-        end
+      if (valid[port] && (addr[port*ADDR_W+:ADDR_W] >= KFE_REG_COUNT ||
+                          !waiting[addr[port*ADDR_W+:ADDR_W]]))
+        results_expected = 1'b0;
+    end
+  endfunction
+
+  function automatic logic results_distinct(input logic [PORTS-1:0] valid,
+                                            input logic [PORTS*ADDR_W-1:0] addr);
+    results_distinct = 1'b1;
+    for (int port = 0; port < PORTS; port++) begin
+      for (int other = port + 1; other < PORTS; other++) begin
+        if (valid[port] && valid[other] && addr[port*ADDR_W+:ADDR_W] == addr[other*ADDR_W+:ADDR_W])
+          results_distinct = 1'b0;
       end
     end
-  end
+  endfunction
+
+  a_result_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) results_expected(
+      kfe_wb_valid, kfe_wb_addr, inflight
+  ))
+  else $error("hem_kf_engine_chk: result for a register not in flight in %m");
+
+  a_results_differ :
+  assert property (@(posedge clk) disable iff (!rst_n) results_distinct(kfe_wb_valid, kfe_wb_addr))
+  else $error("hem_kf_engine_chk: two results for one register in %m");
 
   a_recip_ready :
   assert property (@(posedge clk) disable iff (!rst_n) kfe_recip_start |-> kfe_recip_ready)
