@@ -60,10 +60,7 @@ module hem_kf_engine (
     input wire eng_start;
     input wire [2:0] eng_job;
     input wire [HEM_KF_TIME_W-1:0] eng_dt;
-    // The step takes the sample's force and rates, never its timestamp
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [HEM_KF_BEAT_W-1:0] eng_sample;
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire [CFG_W-1:0] eng_cfg;
     input wire [TRI*FW-1:0] eng_meas_info;
     input wire [N*FW-1:0] eng_meas_vec;
@@ -83,15 +80,10 @@ module hem_kf_engine (
     output wire [15:0] eng_flags;
 
     // Job operands, taken at the start
-    reg     [                   HEM_KF_TIME_W-1:0] kfe_dt;
-    reg     [                   6*IMU_FIELD_W-1:0] kfe_sample;
-    reg     [                           CFG_W-1:0] kfe_cfg;
     reg     [                          TRI*FW-1:0] kfe_info;
     reg     [                            N*FW-1:0] kfe_vec;
     reg     [                               N-1:0] kfe_held;
     reg     [                               N-1:0] kfe_failed;
-    reg     [         HEM_TWIST_STATES*WORD_W-1:0] kfe_twist;
-    reg     [            HEM_TWIST_TRI*WORD_W-1:0] kfe_cov;
     reg     [                                 6:0] kfe_status;
 
     // Run control and fetch
@@ -167,8 +159,8 @@ module hem_kf_engine (
     wire    [                              FW-1:0] kfe_value_a;
     wire    [                              FW-1:0] kfe_value_b;
     wire    [                              FW-1:0] kfe_high            [0:HIGH_COUNT-1];
-    reg     [                           FIX_W-1:0] kfe_fix_value;
-    reg     [                                 7:0] kfe_fix_exp;
+    wire    [                           FIX_W-1:0] kfe_fix_value;
+    wire    [                                 7:0] kfe_fix_exp;
 
     // Execute stage
     reg                                            kfe_ex_valid;
@@ -250,15 +242,10 @@ module hem_kf_engine (
     // Take the job's operands
     always @(posedge clk) begin
         if (kfe_start) begin
-            kfe_dt     <= eng_dt;
-            kfe_sample <= eng_sample[IMU_FX_LSB+:6*IMU_FIELD_W];
-            kfe_cfg    <= eng_cfg;
             kfe_info   <= eng_meas_info;
             kfe_vec    <= eng_meas_vec;
             kfe_held   <= eng_meas_held;
             kfe_failed <= eng_meas_failed;
-            kfe_twist  <= eng_meas_twist;
-            kfe_cov    <= eng_meas_cov;
             kfe_status <= {eng_meas_status[STATUS_HELD_LSB+:N], eng_meas_status[1:0]};
         end
     end
@@ -487,65 +474,20 @@ module hem_kf_engine (
     assign kfe_value_a = (&kfe_rd_a[KFE_ADDR_W-1:HIGH_W]) ? kfe_high_a : kfe_reg_a;
     assign kfe_value_b = (&kfe_rd_b[KFE_ADDR_W-1:HIGH_W]) ? kfe_high_b : kfe_reg_b;
 
-    // Select the fixed-point source of a conversion
-    always @(*) begin : fix_select
-        integer word;
-        kfe_fix_value = {FIX_W{1'b0}};
-        kfe_fix_exp   = 8'd0;
-        case (kfe_rd_a[5:0])
-            KFE_FIX_DT[5:0]: kfe_fix_value = {{(FIX_W - HEM_KF_TIME_W) {1'b0}}, kfe_dt};
-            KFE_FIX_FX[5:0]: kfe_fix_value = sext16(kfe_sample[IMU_FX_LSB-IMU_FX_LSB+:IMU_FIELD_W]);
-            KFE_FIX_FY[5:0]: kfe_fix_value = sext16(kfe_sample[IMU_FY_LSB-IMU_FX_LSB+:IMU_FIELD_W]);
-            KFE_FIX_FZ[5:0]: kfe_fix_value = sext16(kfe_sample[IMU_FZ_LSB-IMU_FX_LSB+:IMU_FIELD_W]);
-            KFE_FIX_GX[5:0]: kfe_fix_value = sext16(kfe_sample[IMU_GX_LSB-IMU_FX_LSB+:IMU_FIELD_W]);
-            KFE_FIX_GY[5:0]: kfe_fix_value = sext16(kfe_sample[IMU_GY_LSB-IMU_FX_LSB+:IMU_FIELD_W]);
-            KFE_FIX_GZ[5:0]: kfe_fix_value = sext16(kfe_sample[IMU_GZ_LSB-IMU_FX_LSB+:IMU_FIELD_W]);
-            KFE_FIX_TICK[5:0]: begin
-                kfe_fix_value = {{(FIX_W - 24) {1'b0}}, kfe_cfg[CFG_W-9-:24]};
-                kfe_fix_exp   = kfe_cfg[CFG_W-1-:8];
-            end
-            KFE_FIX_ATT_ROLL[5:0]: kfe_fix_value = sext16(kfe_cfg[4+:16]);
-            KFE_FIX_ATT_PITCH[5:0]: kfe_fix_value = sext16(kfe_cfg[20+:16]);
-            KFE_FIX_REJECT_MAX[5:0]: kfe_fix_value = {{(FIX_W - 4) {1'b0}}, kfe_cfg[3:0]};
-            default: begin
-                // Settings in S16, gate first, then the fused twist and covariance words
-                for (word = 0; word < 11; word = word + 1) begin
-                    if (kfe_rd_a[5:0] == KFE_FIX_GATE[5:0] + word[5:0]) begin
-                        kfe_fix_value = {{(FIX_W - 16) {1'b0}}, kfe_cfg[CFG_W-33-24*word-8-:16]};
-                        kfe_fix_exp   = kfe_cfg[CFG_W-33-24*word-:8];
-                    end
-                end
-                for (word = 0; word < HEM_TWIST_STATES; word = word + 1) begin
-                    if (kfe_rd_a[5:0] == KFE_FIX_TWIST0[5:0] + word[5:0]) begin
-                        kfe_fix_value = {
-                            {(FIX_W - WORD_W) {kfe_twist[word*WORD_W+WORD_W-1]}},
-                            kfe_twist[word*WORD_W+:WORD_W]
-                        };
-                    end
-                end
-                for (word = 0; word < ACCS; word = word + 1) begin
-                    if (kfe_rd_a[5:0] == KFE_FIX_ACC0[5:0] + word[5:0]) begin
-                        kfe_fix_value = kfe_acc[word*ACC_W+:ACC_W];
-                    end
-                end
-                for (word = 0; word < HEM_TWIST_TRI; word = word + 1) begin
-                    if (kfe_rd_a[5:0] == KFE_FIX_COV0[5:0] + word[5:0]) begin
-                        kfe_fix_value = {
-                            {(FIX_W - WORD_W) {kfe_cov[word*WORD_W+WORD_W-1]}},
-                            kfe_cov[word*WORD_W+:WORD_W]
-                        };
-                    end
-                end
-            end
-        endcase
-    end
-
-    function [FIX_W-1:0] sext16;
-        input [15:0] value;
-        begin
-            sext16 = {{(FIX_W - 16) {value[15]}}, value};
-        end
-    endfunction
+    // Fixed-point sources of the conversions
+    hem_kf_operands u_operands (
+        .clk           (clk),
+        .kfo_take      (kfe_start),
+        .eng_dt        (eng_dt),
+        .eng_sample    (eng_sample),
+        .eng_cfg       (eng_cfg),
+        .eng_meas_twist(eng_meas_twist),
+        .eng_meas_cov  (eng_meas_cov),
+        .kfo_acc       (kfe_acc),
+        .kfo_select    (kfe_rd_a[5:0]),
+        .kfo_fix_value (kfe_fix_value),
+        .kfo_fix_exp   (kfe_fix_exp)
+    );
 
     // Negation of an operand leaves zero unchanged
     function [FW-1:0] negate;
