@@ -1282,7 +1282,7 @@ class Filter:
         prog.copy(self.rejections, zero, cond=(FLAG_TEST + 1, True))
 
         prog.label("nis")
-        prog.cout(REC_VX + 8, nis, -4, PART_HIGH, unsigned=1, cond=(FLAG_INITIALIZED, True))
+        prog.cout(REC_VX + 8, nis, -4, PART_HIGH, unsigned=1)
 
 
 def build():
@@ -1541,6 +1541,8 @@ class RefFilter:
         else:
             nis = self.ref_measure(job, measured, H0, Fs, gy, gz, rgyro)
 
+        if nis is not None:
+            self.words[10] = min(65535, max(0, f.tofix(nis, -4, 32))) << 16
         if self.initialized:
             x = self.ax
             for k in range(3):
@@ -1558,8 +1560,7 @@ class RefFilter:
             self.words[7] = pair(f.tofix(f.mul(x[3], BAM), 0, 16), half(f.tofix(f.mul(x[4], BAM), 0, 16)))
             self.words[8] = pair(f.tofix(x[5], -12, 16), half(f.tofix(x[6], -12, 16)))
             self.words[9] = pair(f.tofix(x[7], -12, 16), half(f.tofix(x[8], -10, 16)))
-            nis_word = half(f.tofix(nis, -4, 32), 1) if nis is not None else 0
-            self.words[10] = pair(f.tofix(x[9], -10, 16), nis_word)
+            self.words[10] |= half(f.tofix(x[9], -10, 16))
             for k in range(3):
                 self.words[11 + k] = f.tofix(self.P[k][k], -24, 32) & 0xFFFFFFFF
             self.words[14] = f.tofix(f.add(self.P[9][9], rgyro), -24, 32) & 0xFFFFFFFF

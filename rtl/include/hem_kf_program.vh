@@ -2865,7 +2865,7 @@ function [KFE_INST_W-1:0] hem_kf_fetch;
             12'd2676: hem_kf_fetch = 53'h120e178bc96000;  // FLAG f14 if f22
             12'd2677: hem_kf_fetch = 53'h0a64d400096000;  // COPY rejections=100 c(0, 0, 0) if f22
             12'd2678: hem_kf_fetch = 53'h00000000000000;  // NOP (nis)
-            12'd2679: hem_kf_fetch = 53'h0eca3a0008dffc;  // COUT nis1325 w10 p2 if f13
+            12'd2679: hem_kf_fetch = 53'h0eca3a00000ffc;  // COUT nis1325 w10 p2
             12'd2680: hem_kf_fetch = 53'h00000000000000;  // NOP (words)
             12'd2681: hem_kf_fetch = 53'h140000000cda91;  // JUMP 2705 if !f13
             12'd2682: hem_kf_fetch = 53'h04680e6e800000;  // MUL m2365=104 a_roll c(0, 683565276, -16)
