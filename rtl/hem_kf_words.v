@@ -53,6 +53,7 @@ module hem_kf_words (
     output wire [REC_W-1:0] kfw_rec_words;
 
     reg     [    ACC_W-1:0] kfw_sum        [                 0:ACCS-1];
+    wire    [    ACC_W-1:0] kfw_sum_all    [       0:(1<<ACC_IDX_W)-1];
     wire    [    ACC_W-1:0] kfw_src_value;
 
     // Accumulate: add, then saturate
@@ -84,10 +85,10 @@ module hem_kf_words (
 
     assign kfw_move = kfw_ex_valid && kfw_ex_op == KFE_OP_VMOV;
     assign kfw_out = kfw_ex_valid && kfw_ex_op == KFE_OP_VOUT;
-    assign kfw_src_value = select_sum(kfw_ex_src);
+    assign kfw_src_value = kfw_sum_all[kfw_ex_src];
 
     // Add the rounded increment to its sum, or load it
-    assign kfw_add_base = kfw_conv_tag[3] ? {ACC_W{1'b0}} : select_sum(kfw_conv_tag[ACC_IDX_W-1:0]);
+    assign kfw_add_base = kfw_conv_tag[3] ? {ACC_W{1'b0}} : kfw_sum_all[kfw_conv_tag[ACC_IDX_W-1:0]];
 
     hem_add_cs #(
         .WIDTH(ACC_W),
@@ -133,7 +134,15 @@ module hem_kf_words (
         end
     end
 
+    // Every index of a sum reads a value, zero past the last sum
     generate
+        for (gi = 0; gi < (1 << ACC_IDX_W); gi = gi + 1) begin : g_sum_all
+            if (gi < ACCS) begin : g_sum
+                assign kfw_sum_all[gi] = kfw_sum[gi];
+            end else begin : g_zero
+                assign kfw_sum_all[gi] = {ACC_W{1'b0}};
+            end
+        end
         for (gi = 0; gi < ACCS; gi = gi + 1) begin : g_acc
             assign kfw_acc[gi*ACC_W+:ACC_W] = kfw_sum[gi];
             assign kfw_acc_written[gi] = (kfw_add_valid && kfw_add_index == gi) ||
@@ -206,18 +215,6 @@ module hem_kf_words (
             end
         end
     end
-
-    // Read a sum, zero past the last one
-    function [ACC_W-1:0] select_sum;
-        input [ACC_IDX_W-1:0] index;
-        integer slot;
-        begin
-            select_sum = {ACC_W{1'b0}};
-            for (slot = 0; slot < ACCS; slot = slot + 1) begin
-                if (index == slot[ACC_IDX_W-1:0]) select_sum = kfw_sum[slot];
-            end
-        end
-    endfunction
 
     function [WORD_W-1:0] sat_word;
         input [ACC_W-1:0] value;
