@@ -49,6 +49,7 @@ rtl/hem_fusion_engine.v
 rtl/hem_fusion.v
 rtl/hem_kf_regfile.v
 rtl/hem_kf_words.v
+rtl/hem_kf_operands.v
 rtl/hem_kf_engine.v
 rtl/hem_kf_in.v
 rtl/hem_kf_ring.v
