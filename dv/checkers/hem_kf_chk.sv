@@ -111,13 +111,19 @@ module hem_kf_chk (
         else if (eng_done) engine_running <= 1'b0;
     end
 
+    // Start the reset checks at the second edge in reset, because a flop that starts
+    // random with its reset already low is cleared only by the first edge
+    logic reset_held;
+    initial reset_held = 1'b0;
+    always @(posedge clk) reset_held <= !rst_n;
+
     // Streams are quiet in reset
     a_imu_ready_reset :
-    assert property (@(posedge clk) !rst_n |-> !s_imu_tready)
+    assert property (@(posedge clk) !rst_n && reset_held |-> !s_imu_tready)
     else $error("hem_kf_chk: s_imu_tready high in reset in %m");
 
     a_out_valid_reset :
-    assert property (@(posedge clk) !rst_n |-> !m_kf_tvalid)
+    assert property (@(posedge clk) !rst_n && reset_held |-> !m_kf_tvalid)
     else $error("hem_kf_chk: m_kf_tvalid high in reset in %m");
 
     // Output beats and records hold until taken
