@@ -828,7 +828,8 @@ measurement and for a late measurement.
      - ``BIAS_Y_NIS``
      - Bits 15:0 yaw-rate bias, as the pitch-rate bias. Bits 31:16 NIS of the
        update, unsigned, 2\ :sup:`-4`, saturated at 65,535, zero when no gate
-       test was made.
+       test was made. The NIS is not a state word and is given also when the
+       rejection leaves the filter uninitialized.
    * - 11 to 15
      - ``COV``
      - Variances of vx, vy, vz, yaw rate and pitch rate, signed,
@@ -862,7 +863,8 @@ the newest sample after a timeout.
      - The initialization follows ``REJECT_MAX`` rejections in a row.
    * - 5
      - ``PSEUDO_VZ``
-     - The vz pseudo-measurement was used.
+     - The update, applied or rejected, included the vz pseudo-measurement.
+       An initialization makes no update and leaves it clear.
    * - 6
      - ``LATE``
      - The frame time was not after the anchor. The state words and bits 12:8

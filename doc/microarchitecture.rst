@@ -1552,9 +1552,11 @@ step and u. The remaining record words are:
    COV yaw rate        = tofix(add(P[9][9], RGYRO), -24, 32)
    COV pitch rate      = tofix(add(P[8][8], RGYRO), -24, 32)
 
-The NIS word is zero when no gate test was made. Every state word is zero
-when the filter is uninitialized after the measurement and for a late
-measurement.
+The NIS word is zero when no gate test was made and is given after every gate
+test, also when the rejection leaves the filter uninitialized. Every other
+word from 2 to 15 is zero when the filter is uninitialized after the
+measurement and for a late measurement. ``PSEUDO_VZ`` is set when the rows of
+a gate test include the pseudo row.
 
 Engine jobs and cycles
 ~~~~~~~~~~~~~~~~~~~~~~
