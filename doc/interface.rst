@@ -392,8 +392,8 @@ measurement, judged in this order:
   for the frame.
 * When the filter has no time origin, the measurement is queued and is not
   applied. Its record has ``UNINIT`` set and zero state words.
-* When ``KF_FRAME_TIME`` is not after the anchor, and not after the frame time
-  of the other queued measurement that is not late, the measurement is late.
+* When ``KF_FRAME_TIME`` is not after the anchor, or not after the frame time of
+  a queued measurement that is not late, the measurement is late.
   ``KF_LATE`` counts it and ``IRQ_STATUS.FILTER_ERR`` is set. It is queued and
   never applied, and its record has ``LATE`` set and zero state words.
 * Otherwise it is queued for an update. From now on the anchor does not advance
@@ -417,7 +417,9 @@ uninitialized the anchor still moves through the samples, without arithmetic.
      - Counter
    * - Uninitialized, ``TWIST_VALID`` set and vx and vy measured (their pivots
        passed)
-     - The filter is initialized from the frame's twist. Flags ``INIT`` and
+     - The filter is initialized by an update of a prior state from
+       ``KF_ATT_INIT`` and the initial variances, without a gate test. Flags
+       ``INIT`` and
        ``APPLIED``, and ``REINIT`` when the filter was uninitialized by
        rejections.
      - ``KF_UPDATES``
@@ -461,8 +463,9 @@ Disabling. A START accepted with ``KF_EN`` clear in the new active copy, while
 it was set, flushes every queued measurement whose update has not completed.
 ``KF_FLUSH`` counts each one, ``IRQ_STATUS.FILTER_ERR`` is set, and no record
 and no ``FILTER_DONE`` follow for it. A record already computed is still
-written. The ring and the input FIFO are emptied, the filter becomes
-uninitialized, and the time origin is cleared. A time-base reset flushes the
+written. Which measurements have completed before a disabling START depends on
+the timing of the stream. The ring and the input FIFO are emptied, the filter
+becomes uninitialized, and the time origin is cleared. A time-base reset flushes the
 queue in the same way.
 
 Filter record and snapshot
@@ -526,7 +529,8 @@ long as:
 
 * no measurement is dropped for a full queue,
 * no measurement is applied by timeout,
-* no ring advance and no time-base reset happens while a measurement is queued,
+* no ring advance, no time-base reset and no START that disables the filter
+  happens while a measurement is queued,
   and at least one sample is accepted between the START that enables the
   filter and the next START,
 * ``KF_GAP`` does not change while samples near the gap limit arrive.
@@ -863,8 +867,8 @@ the newest sample after a timeout.
      - The initialization follows ``REJECT_MAX`` rejections in a row.
    * - 5
      - ``PSEUDO_VZ``
-     - The update, applied or rejected, included the vz pseudo-measurement.
-       An initialization makes no update and leaves it clear.
+     - The rows of the update (applied or rejected) or of the initialization
+       included the vz pseudo-measurement.
    * - 6
      - ``LATE``
      - The frame time was not after the anchor. The state words and bits 12:8
@@ -1331,8 +1335,8 @@ deg/s, roll and pitch in radians, everything else in SI units.
    * - 0x638
      - ``KF_P0_VEL``
      - 0x00000001
-     - Initial variance of a velocity that the first twist does not measure,
-       (m/s)\ :sup:`2`, S16 (1).
+     - Initial velocity variance of the prior that the first measurement
+       updates, (m/s)\ :sup:`2`, S16 (1).
    * - 0x63C
      - ``KF_P0_ATT``
      - 0x00F70001

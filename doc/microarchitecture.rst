@@ -1348,8 +1348,7 @@ Measurement rows
 A measurement carries what fusion handed to its twist solve: the information
 matrix A (5 x 5, upper triangle) and vector b in the twist order vx, vy, vz, yaw
 rate, pitch rate (m/s and deg/s), the input mask H0 and the failed set F of that
-solve, and the ego record's twist words, covariance diagonal words and
-``TWIST_STATUS``. The update uses the information before any fallback, along the
+solve, and ``TWIST_STATUS``. The update uses the information before any fallback, along the
 directions the radar observed.
 
 1. Factor. The factor of step 1 of the LDL solve is formed again over the
@@ -1434,27 +1433,26 @@ Initialization
 
 An uninitialized filter initializes from a measurement whose ``TWIST_VALID`` is
 set and whose vx and vy are measured (not in H0 or F). Otherwise the
-measurement is not applied and the filter stays uninitialized. With the twist
-words TW (2\ :sup:`-10` m/s), the covariance diagonal words CV (2\ :sup:`-24`)
-and the binary angles ROLL0 and PITCH0 of ``KF_ATT_INIT``:
+measurement is not applied and the filter stays uninitialized. The
+initialization is an update of a prior state, so a row that couples vy with a
+failed yaw rate is resolved with the gyro as in every later update. With the
+binary angles ROLL0 and PITCH0 of ``KF_ATT_INIT``, the prior is:
 
 .. code-block:: text
 
-   VX = sat(TW_vx 2^22, 48),  VY = sat(TW_vy 2^22, 48)
-   VZ = sat(TW_vz 2^22, 48) when vz is measured, else 0
-   vx, vy, vz = fl(V, -32)
+   VX = VY = VZ = 0,  vx = vy = vz = 0
    roll  = mul(fl(ROLL0, 0), BAM2RAD)
    pitch = mul(fl(PITCH0, 0), BAM2RAD)
    bax = bay = baz = bgp = bgy = 0
-   P[i][i] = fl(max(1, CV_i), -24)   for a measured velocity i
-   P[i][i] = P0VEL                   for a velocity that is not measured
+   P[0][0] = P[1][1] = P[2][2] = P0VEL
    P[3][3] = P[4][4] = P0ATT
    P[5][5] = P[6][6] = P[7][7] = P0ABIAS
    P[8][8] = P[9][9] = P0GBIAS
    every other entry of P is zero
 
-No gate test is made. The floor of 1 keeps a tiny fused variance from giving
-a zero diagonal.
+Steps 1 to 9 of Update then run on this prior with the measurement's rows and
+the frame-time sample's rates, except that step 6 makes no gate test and the
+update is never rejected. The NIS word of the record is zero.
 
 Sequencing and time
 ~~~~~~~~~~~~~~~~~~~
@@ -1556,7 +1554,7 @@ The NIS word is zero when no gate test was made and is given after every gate
 test, also when the rejection leaves the filter uninitialized. Every other
 word from 2 to 15 is zero when the filter is uninitialized after the
 measurement and for a late measurement. ``PSEUDO_VZ`` is set when the rows of
-a gate test include the pseudo row.
+an update or an initialization include the pseudo row.
 
 Engine jobs and cycles
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1846,9 +1844,9 @@ Twist filter
   A[1][1] and so on), ``fus_kf_infovec`` (b, state 0 in bits 40:0),
   ``fus_kf_held`` (H0) and ``fus_kf_failed`` (F), bit 0 vx to bit 4 pitch
   rate. A is the matrix given to the twist solve and b its right-hand side
-  before the held-state substitution. The filter copies them, the five twist
-  words and the diagonal covariance words (ego-record words 8, 13, 17, 20 and
-  22) into the frame's queue entry at ``fus_done``.
+  before the held-state substitution. The filter copies them and
+  ``TWIST_VALID`` into the frame's queue entry at ``fus_done``. It does not
+  use the twist and covariance words.
 * The entry taken at a ``frm_commit`` belongs to that frame, and the frame's
   ``dma_ego_done`` marks it. The filter raises ``kf_rec_valid`` for a record
   only after that mark, holds ``kf_rec_addr`` (40 bits) and ``kf_rec_data``
@@ -1922,3 +1920,7 @@ Differences from the architecture plan
    * - The ``REJECT_MAX``-th rejection makes the filter uninitialized at once
      - Its state has failed the gate that many times, so its output beats stop
        until the next measurement initializes it.
+   * - Initialization by an update of a prior state instead of from the
+       twist words
+     - The twist words hold a failed yaw rate at its fallback, so a single
+       radar in a turn would give a wrong vy that every later update rejects.
