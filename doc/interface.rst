@@ -235,7 +235,9 @@ accepted and discarded. While the filter is enabled it is low only while the
 input FIFO of four beats is full. This happens while an update and its
 re-propagation occupy the filter, for up to 100,000 cycles, and while the
 sample ring is full and the anchor is held at a frame time (see Limits). The
-source must be able to wait that long.
+source must be able to wait that long. The steps that bring the anchor to a
+frame time never hold the stream off, because the filter steps every accepted
+sample's current state before the next anchor step.
 
 The filter sends one output beat for every accepted sample while ``KF_EN`` and
 ``OUT_EN`` are set and the filter is initialized. The beat gives the current
@@ -529,10 +531,11 @@ long as:
 
 * no measurement is dropped for a full queue,
 * no measurement is applied by timeout,
-* no ring advance, no time-base reset and no START that disables the filter
-  happens while a measurement is queued,
-  and at least one sample is accepted between the START that enables the
-  filter and the next START,
+* no ring advance happens (the ring limit of the Limits table holds),
+* no time-base reset and no START that disables the filter happens while a
+  measurement is queued,
+* at least one sample is accepted between the START that enables the filter
+  and the next START,
 * ``KF_GAP`` does not change while samples near the gap limit arrive.
 
 The rest is free. The output stream reflects the updates that were applied
@@ -541,8 +544,9 @@ its ``UPDATES`` count. Under the same conditions, the values of a beat depend
 only on its sample and on the applied measurements that its count includes,
 because the current state is recomputed only after an applied measurement. A
 consumer that needs the state of a given update takes the first beat with that
-count. Which beats are dropped for a full output FIFO,
-the snapshot values, the cycle of ``FILTER_DONE`` and the pattern of
+count. Which samples near an initialization or a rejection that makes the
+filter uninitialized get a beat, which beats are dropped for a full output
+FIFO, the snapshot values, the cycle of ``FILTER_DONE`` and the pattern of
 ``s_imu_tready`` are also free.
 
 Memory formats
@@ -1475,7 +1479,8 @@ A START is refused as illegal when, in the shadow registers:
   512 (1 m/s),
 * ``UNFOLD`` is set, ``ALIAS_K`` is not zero, and ``ALIAS_STEP`` is zero or not
   below 2 ``VUNAMB`` of a sensor below ``SENSOR_COUNT``,
-* ``KF_EN`` is set and bits 5:0 of ``KF_REC_ADDR_LO`` are not zero.
+* ``KF_EN`` is set and bits 5:0 of ``KF_REC_ADDR_LO`` are not zero,
+* ``KF_EN`` is set and ``KF_GAP`` is 0 or at least 2\ :sup:`31`.
 
 Errors
 ------
@@ -1561,6 +1566,18 @@ Contention
      - The measurement is flushed and counted, with ``FILTER_ERR`` and without
        a record or ``FILTER_DONE``. An update that is running has not
        completed, so its result is discarded.
+   * - A START that disables the filter, or a time-base reset, after the
+       update of a measurement has ended but during its re-propagation
+     - The update counts as completed and its record is written. The
+       re-propagation is abandoned.
+   * - An IMU beat taken in the cycle in which the active copies of an
+       accepted START change
+     - The beat belongs to the setting before the START. It is discarded when
+       the filter was disabled, and flushed with the input FIFO when the START
+       disables the filter.
+   * - A read of ``KF_SNAP_TIME`` in the cycle in which the filter becomes
+       uninitialized
+     - The snapshot holds either the last state or zeros.
    * - A START while an update runs
      - The update completes with its own latched settings. The new
        measurement is queued behind it, or dropped when both entries are

@@ -1459,12 +1459,13 @@ Sequencing and time
 
 The sequencer keeps the previous sample time tp, the anchor time ta and the
 current-state time tc, the ring (the accepted samples after ta, oldest first),
-the newest accepted sample (zero fields until one is accepted after the time
-origin) and the update count u (zero at reset, never cleared otherwise).
+the newest sample and the update count u (zero at reset, never cleared otherwise).
 Differences of times are modulo 2\ :sup:`32`, and n is always the difference
 as an unsigned number. The rules of the interface specification's "Times and
 samples" decide which samples are accepted. A time origin t sets tp, ta and tc
-to t and empties the ring. An accepted sample t is written to
+to t, empties the ring, and becomes the newest sample (its fields are real,
+only its interval is unknown). Before the first time origin the newest sample
+has zero fields. An accepted sample t is written to
 the ring, sets tp = t, and when the filter is initialized the current state
 steps over n = t - tc (``CUR_STEP``) and ``OUT`` runs. tc = t in either case.
 
@@ -1484,7 +1485,9 @@ leaves the ring:
 * Timeout: see below.
 
 While the filter is uninitialized the anchor moves in the same way without
-arithmetic. A held anchor with a full ring takes no sample, so ``s_imu_tready``
+arithmetic. The sequencer runs the ``CUR_STEP`` and ``OUT`` of every accepted
+sample before the next anchor step, so catching the anchor up to a frame time
+(up to 511 anchor steps) never holds the stream off. A held anchor with a full ring takes no sample, so ``s_imu_tready``
 falls once the input FIFO is full. The ring holds 512 samples, so the IMU rate
 times the time from a frame time to the end of its update, and times the time
 from one update to the next START, must stay below 512 samples. The
@@ -1869,6 +1872,13 @@ Twist filter
   live words and that time into ``kf_snap_*`` at the end of the same cycle.
   ``kf_cur_time`` and the live words change together at the end of ``OUT``,
   and the live words are zero while the filter is uninitialized.
+* A flush (the ``frm_commit`` of a disabling START, or a time-base reset) in
+  the cycle of the ``eng_done`` of an ``UPDATE`` or later leaves that
+  measurement's record to be written and abandons its re-propagation. A beat
+  handshaken in the cycle of ``frm_commit`` is judged with the ``KF_EN``
+  before the START.
+* ``dma_wr_idle`` counts frame bursts only, so a record in flight never
+  delays an ego record.
 
 Differences from the architecture plan
 --------------------------------------
