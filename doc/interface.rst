@@ -419,8 +419,9 @@ uninitialized the anchor still moves through the samples, without arithmetic.
      - Counter
    * - Uninitialized, ``TWIST_VALID`` set and vx and vy measured (their pivots
        passed)
-     - The filter is initialized by an update of a prior state from
-       ``KF_ATT_INIT`` and the initial variances, without a gate test. Flags
+     - The filter is initialized by an update of a prior state (the frame's
+       velocity words, ``KF_ATT_INIT``, zero biases and the initial
+       variances), without a gate test. Flags
        ``INIT`` and
        ``APPLIED``, and ``REINIT`` when the filter was uninitialized by
        rejections.

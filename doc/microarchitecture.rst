@@ -1348,7 +1348,7 @@ Measurement rows
 A measurement carries what fusion handed to its twist solve: the information
 matrix A (5 x 5, upper triangle) and vector b in the twist order vx, vy, vz, yaw
 rate, pitch rate (m/s and deg/s), the input mask H0 and the failed set F of that
-solve, and ``TWIST_STATUS``. The update uses the information before any fallback, along the
+solve, and the ego record's ``VX``, ``VY``, ``VZ`` and ``TWIST_STATUS`` words. The update uses the information before any fallback, along the
 directions the radar observed.
 
 1. Factor. The factor of step 1 of the LDL solve is formed again over the
@@ -1435,12 +1435,15 @@ An uninitialized filter initializes from a measurement whose ``TWIST_VALID`` is
 set and whose vx and vy are measured (not in H0 or F). Otherwise the
 measurement is not applied and the filter stays uninitialized. The
 initialization is an update of a prior state, so a row that couples vy with a
-failed yaw rate is resolved with the gyro as in every later update. With the
-binary angles ROLL0 and PITCH0 of ``KF_ATT_INIT``, the prior is:
+failed yaw rate is resolved with the gyro as in every later update. The prior
+velocities are the ego record's twist words TW (2\ :sup:`-10` m/s), so the
+small prior weight pulls the result toward the fused twist, never toward zero.
+With the binary angles ROLL0 and PITCH0 of ``KF_ATT_INIT``, the prior is:
 
 .. code-block:: text
 
-   VX = VY = VZ = 0,  vx = vy = vz = 0
+   VX = sat(TW_vx 2^22, 48), VY = sat(TW_vy 2^22, 48), VZ = sat(TW_vz 2^22, 48)
+   vx, vy, vz = fl(V, -32)
    roll  = mul(fl(ROLL0, 0), BAM2RAD)
    pitch = mul(fl(PITCH0, 0), BAM2RAD)
    bax = bay = baz = bgp = bgy = 0
@@ -1847,9 +1850,9 @@ Twist filter
   A[1][1] and so on), ``fus_kf_infovec`` (b, state 0 in bits 40:0),
   ``fus_kf_held`` (H0) and ``fus_kf_failed`` (F), bit 0 vx to bit 4 pitch
   rate. A is the matrix given to the twist solve and b its right-hand side
-  before the held-state substitution. The filter copies them and
-  ``TWIST_VALID`` into the frame's queue entry at ``fus_done``. It does not
-  use the twist and covariance words.
+  before the held-state substitution. The filter copies them, ``TWIST_VALID``
+  and the twist words ``VX``, ``VY`` and ``VZ`` into the frame's queue entry
+  at ``fus_done``. It does not use the covariance words or the rate words.
 * The entry taken at a ``frm_commit`` belongs to that frame, and the frame's
   ``dma_ego_done`` marks it. The filter raises ``kf_rec_valid`` for a record
   only after that mark, holds ``kf_rec_addr`` (40 bits) and ``kf_rec_data``
@@ -1930,7 +1933,8 @@ Differences from the architecture plan
    * - The ``REJECT_MAX``-th rejection makes the filter uninitialized at once
      - Its state has failed the gate that many times, so its output beats stop
        until the next measurement initializes it.
-   * - Initialization by an update of a prior state instead of from the
-       twist words
+   * - Initialization by an update of a prior state, centred on the twist
+       words, instead of taking the twist words as the state
      - The twist words hold a failed yaw rate at its fallback, so a single
        radar in a turn would give a wrong vy that every later update rejects.
+       The update with the gyro resolves it.
