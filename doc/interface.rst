@@ -235,7 +235,9 @@ accepted and discarded. While the filter is enabled it is low only while the
 input FIFO of four beats is full. This happens while an update and its
 re-propagation occupy the filter, for up to 100,000 cycles, and while the
 sample ring is full and the anchor is held at a frame time (see Limits). The
-source must be able to wait that long.
+source must be able to wait that long. The steps that bring the anchor to a
+frame time never hold the stream off, because the filter steps every accepted
+sample's current state before the next anchor step.
 
 The filter sends one output beat for every accepted sample while ``KF_EN`` and
 ``OUT_EN`` are set and the filter is initialized. The beat gives the current
@@ -392,8 +394,8 @@ measurement, judged in this order:
   for the frame.
 * When the filter has no time origin, the measurement is queued and is not
   applied. Its record has ``UNINIT`` set and zero state words.
-* When ``KF_FRAME_TIME`` is not after the anchor, and not after the frame time
-  of the other queued measurement that is not late, the measurement is late.
+* When ``KF_FRAME_TIME`` is not after the anchor, or not after the frame time of
+  a queued measurement that is not late, the measurement is late.
   ``KF_LATE`` counts it and ``IRQ_STATUS.FILTER_ERR`` is set. It is queued and
   never applied, and its record has ``LATE`` set and zero state words.
 * Otherwise it is queued for an update. From now on the anchor does not advance
@@ -417,7 +419,10 @@ uninitialized the anchor still moves through the samples, without arithmetic.
      - Counter
    * - Uninitialized, ``TWIST_VALID`` set and vx and vy measured (their pivots
        passed)
-     - The filter is initialized from the frame's twist. Flags ``INIT`` and
+     - The filter is initialized by an update of a prior state (the frame's
+       velocity words, ``KF_ATT_INIT``, zero biases and the initial
+       variances), without a gate test. Flags
+       ``INIT`` and
        ``APPLIED``, and ``REINIT`` when the filter was uninitialized by
        rejections.
      - ``KF_UPDATES``
@@ -461,8 +466,9 @@ Disabling. A START accepted with ``KF_EN`` clear in the new active copy, while
 it was set, flushes every queued measurement whose update has not completed.
 ``KF_FLUSH`` counts each one, ``IRQ_STATUS.FILTER_ERR`` is set, and no record
 and no ``FILTER_DONE`` follow for it. A record already computed is still
-written. The ring and the input FIFO are emptied, the filter becomes
-uninitialized, and the time origin is cleared. A time-base reset flushes the
+written. Which measurements have completed before a disabling START depends on
+the timing of the stream. The ring and the input FIFO are emptied, the filter
+becomes uninitialized, and the time origin is cleared. A time-base reset flushes the
 queue in the same way.
 
 Filter record and snapshot
@@ -526,9 +532,11 @@ long as:
 
 * no measurement is dropped for a full queue,
 * no measurement is applied by timeout,
-* no ring advance and no time-base reset happens while a measurement is queued,
-  and at least one sample is accepted between the START that enables the
-  filter and the next START,
+* no ring advance happens (the ring limit of the Limits table holds),
+* no time-base reset and no START that disables the filter happens while a
+  measurement is queued,
+* at least one sample is accepted between the START that enables the filter
+  and the next START,
 * ``KF_GAP`` does not change while samples near the gap limit arrive.
 
 The rest is free. The output stream reflects the updates that were applied
@@ -537,8 +545,9 @@ its ``UPDATES`` count. Under the same conditions, the values of a beat depend
 only on its sample and on the applied measurements that its count includes,
 because the current state is recomputed only after an applied measurement. A
 consumer that needs the state of a given update takes the first beat with that
-count. Which beats are dropped for a full output FIFO,
-the snapshot values, the cycle of ``FILTER_DONE`` and the pattern of
+count. Which samples near an initialization or a rejection that makes the
+filter uninitialized get a beat, which beats are dropped for a full output
+FIFO, the snapshot values, the cycle of ``FILTER_DONE`` and the pattern of
 ``s_imu_tready`` are also free.
 
 Memory formats
@@ -828,7 +837,8 @@ measurement and for a late measurement.
      - ``BIAS_Y_NIS``
      - Bits 15:0 yaw-rate bias, as the pitch-rate bias. Bits 31:16 NIS of the
        update, unsigned, 2\ :sup:`-4`, saturated at 65,535, zero when no gate
-       test was made.
+       test was made. The NIS is not a state word and is given also when the
+       rejection leaves the filter uninitialized.
    * - 11 to 15
      - ``COV``
      - Variances of vx, vy, vz, yaw rate and pitch rate, signed,
@@ -862,7 +872,8 @@ the newest sample after a timeout.
      - The initialization follows ``REJECT_MAX`` rejections in a row.
    * - 5
      - ``PSEUDO_VZ``
-     - The vz pseudo-measurement was used.
+     - The rows of the update (applied or rejected) or of the initialization
+       included the vz pseudo-measurement.
    * - 6
      - ``LATE``
      - The frame time was not after the anchor. The state words and bits 12:8
@@ -1329,8 +1340,8 @@ deg/s, roll and pitch in radians, everything else in SI units.
    * - 0x638
      - ``KF_P0_VEL``
      - 0x00000001
-     - Initial variance of a velocity that the first twist does not measure,
-       (m/s)\ :sup:`2`, S16 (1).
+     - Initial velocity variance of the prior that the first measurement
+       updates, (m/s)\ :sup:`2`, S16 (1).
    * - 0x63C
      - ``KF_P0_ATT``
      - 0x00F70001
@@ -1469,7 +1480,8 @@ A START is refused as illegal when, in the shadow registers:
   512 (1 m/s),
 * ``UNFOLD`` is set, ``ALIAS_K`` is not zero, and ``ALIAS_STEP`` is zero or not
   below 2 ``VUNAMB`` of a sensor below ``SENSOR_COUNT``,
-* ``KF_EN`` is set and bits 5:0 of ``KF_REC_ADDR_LO`` are not zero.
+* ``KF_EN`` is set and bits 5:0 of ``KF_REC_ADDR_LO`` are not zero,
+* ``KF_EN`` is set and ``KF_GAP`` is 0 or at least 2\ :sup:`31`.
 
 Errors
 ------
@@ -1555,6 +1567,18 @@ Contention
      - The measurement is flushed and counted, with ``FILTER_ERR`` and without
        a record or ``FILTER_DONE``. An update that is running has not
        completed, so its result is discarded.
+   * - A START that disables the filter, or a time-base reset, after the
+       update of a measurement has ended but during its re-propagation
+     - The update counts as completed and its record is written. The
+       re-propagation is abandoned.
+   * - An IMU beat taken in the cycle in which the active copies of an
+       accepted START change
+     - The beat belongs to the setting before the START. It is discarded when
+       the filter was disabled, and flushed with the input FIFO when the START
+       disables the filter.
+   * - A read of ``KF_SNAP_TIME`` in the cycle in which the filter becomes
+       uninitialized
+     - The snapshot holds either the last state or zeros.
    * - A START while an update runs
      - The update completes with its own latched settings. The new
        measurement is queued behind it, or dropped when both entries are
