@@ -6,7 +6,7 @@ module hem_tb_top;
   localparam logic [11:0] ADDR_CTRL = 12'h004;
   localparam logic [11:0] ADDR_IRQ_STATUS = 12'h00C;
   localparam logic [11:0] ADDR_FRAME_CYCLES = 12'h018;
-  localparam logic [31:0] ID_VALUE = 32'h454D_0100;
+  localparam logic [31:0] ID_VALUE = 32'h454D_0101;
   localparam int REPORT_LIMIT = 8;
 
   // Clock and reset
@@ -109,7 +109,13 @@ module hem_tb_top;
       .m_axi_bresp  (m_axi_bresp),
       .m_axi_bvalid (m_axi_bvalid),
       .m_axi_bready (m_axi_bready),
-      .irq          (irq)
+      .irq          (irq),
+      .s_imu_tdata  (128'd0),
+      .s_imu_tvalid (1'b0),
+      .s_imu_tready (),
+      .m_kf_tdata   (),
+      .m_kf_tvalid  (),
+      .m_kf_tready  (1'b1)
   );
 
   hem_apb_master u_apb (
