@@ -453,12 +453,14 @@ state uses the ``KF_TICK`` of the last applied measurement. Only
 START itself. A changed noise setting therefore never depends on when the
 samples arrived.
 
-Timeout. When the measurement's ``KF_TIMEOUT`` is nonzero and the anchor has not
-reached the frame time ``KF_TIMEOUT`` cycles after the measurement became the
-oldest in the queue with its information in, the anchor steps through every
-ring sample and then extrapolates to the frame time from the newest sample.
-The extrapolation covers at most ``KF_GAP`` ticks, but the anchor time becomes
-the frame time. The update then runs as above, with flag ``TIMEOUT``, and
+Timeout. The timeout waits for the IMU, never for the filter's own work. It
+counts the cycles in which the measurement is the oldest in the queue, its
+information is in, and no sample at or after its frame time has been taken
+from the stream. When the count reaches the measurement's ``KF_TIMEOUT``
+(nonzero), the anchor steps through the ring samples before the frame time
+and then extrapolates to the frame time from the newest of them. The
+extrapolation covers at most ``KF_GAP`` ticks, but the anchor time becomes the
+frame time. The update then runs as above, with flag ``TIMEOUT``, and
 ``KF_TIMEOUTS`` counts it. Samples that arrive later with a time not after the
 frame time are dropped.
 

@@ -1503,12 +1503,19 @@ to frame time k use the settings of the measurement before k, and its steps
 after frame time k use those latched at START k. An uninitialized filter makes
 no arithmetic, and its first initialization sets both.
 
-Timeout. When the oldest queued measurement that is not late has its
-information in, its ``KF_TIMEOUT`` is nonzero and the anchor has not reached ft
-``KF_TIMEOUT`` cycles later, the anchor steps through every ring sample. It
-then extrapolates over n = ``min(ft - ta, KF_GAP)`` with the newest sample's
-fields (``EXTRAP``, an anchor step), sets ta = ft, and the newest sample is the
-frame-time sample. ``KF_TIMEOUT`` and ``KF_GAP`` are the measurement's.
+Timeout. The timeout counter of the oldest queued measurement that is not late
+counts the cycles in which its information is in and no beat with a time at or
+after ft has been taken from the stream (into the input FIFO or the ring), so
+it measures a wait for the IMU, never for the engine. When it reaches the
+measurement's ``KF_TIMEOUT`` (nonzero), the timeout fires. The anchor steps
+through the ring samples before ft, including those that arrive meanwhile.
+It then extrapolates over n = ``min(ft - ta, KF_GAP)``, which is positive,
+with the fields of the newest sample before ft (``EXTRAP``, an anchor step).
+That is the last ring sample it stepped through, or the newest sample when
+the timeout fired if it stepped through none. It sets ta = ft, and that
+sample is the frame-time sample. A sample that arrives after the timeout fired
+stays in the ring when it is after ft and leaves it without a step when it is
+at ft. ``KF_TIMEOUT`` and ``KF_GAP`` are the measurement's.
 
 Processing. At the anchor the measurement initializes the filter, is not
 applied, or is updated and gated, as the interface specification's
