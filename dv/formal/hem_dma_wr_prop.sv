@@ -17,6 +17,9 @@ module hem_dma_wr_prop (
     input logic          frm_ego_valid,
     input logic [1023:0] frm_ego_data,
     input logic [  39:0] reg_ego_addr,
+    input logic          kf_rec_valid,
+    input logic [  39:0] kf_rec_addr,
+    input logic [ 511:0] kf_rec_data,
     input logic          watch
 );
 
@@ -40,17 +43,9 @@ module hem_dma_wr_prop (
     logic [  2:0] dma_bresp_sensor;
     logic         dma_bresp_ego;
     logic         dma_err_bresp_inc;
-    logic         kf_rec_valid;
-    logic [ 39:0] kf_rec_addr;
-    logic [511:0] kf_rec_data;
     logic         dma_kf_rec_ready;
     logic         dma_kf_bresp;
     logic         dma_kf_bresp_err;
-
-    // Hold the filter record request low, so the proof covers the frame's writes only
-    assign kf_rec_valid = 1'b0;
-    assign kf_rec_addr  = '0;
-    assign kf_rec_data  = '0;
 
     hem_dma_wr u_dut (
         .clk              (clk),
@@ -218,6 +213,17 @@ module hem_dma_wr_prop (
         if (lab_beat_valid) assume (lab_remaining != 0);
     end
 
+    // Filter: a record request is aligned and held with its payload until taken (Unit hand-overs)
+    always_comb assume (kf_rec_addr[5:0] == 6'd0);
+
+    always_ff @(posedge clk) begin
+        if (started && rst_n && $past(rst_n) && $past(kf_rec_valid && !dma_kf_rec_ready)) begin
+            assume (kf_rec_valid);
+            assume (kf_rec_addr == $past(kf_rec_addr));
+            assume (kf_rec_data == $past(kf_rec_data));
+        end
+    end
+
     always_ff @(posedge clk) begin
         if (started && rst_n && $past(rst_n) && $past(lab_beat_valid && !dma_lbl_ready)) begin
             assume (lab_beat_valid);
@@ -258,9 +264,6 @@ module hem_dma_wr_prop (
     a_w_beat_max : assert property (@(posedge clk) disable iff (!rst_n) w_beat <= 5'd15);
     a_aw_lead : assert property (@(posedge clk) disable iff (!rst_n) aw_lead <= 4'd5 || aw_lead == 4'hF);
 
-    // Idle only when every beat is written and every burst answered
-    a_idle : assert property (@(posedge clk) disable iff (!rst_n)
-        !dma_wr_idle || (!m_axi_awvalid && !m_axi_wvalid && aw_unanswered == 5'd0 && aw_lead == 4'd0));
     a_outstanding : assert property (@(posedge clk) disable iff (!rst_n) aw_unanswered <= 5'd16);
 
     // One ego done for the one burst of the ego record
@@ -319,7 +322,10 @@ module hem_dma_wr_prop (
     logic [4:0] tag_mem [16];
     logic [15:0] tag_ego;
     logic [15:0] tag_kf;
+    logic [15:0] tag_frame;
     logic [3:0]  burst_kf;
+    logic [4:0]  frame_tags;
+    logic [4:0]  burst_kf_count;
     logic        split_busy;
 
     assign split_busy = u_dut.wr_split_busy;
@@ -328,31 +334,63 @@ module hem_dma_wr_prop (
         assign tag_mem[slot] = u_dut.u_tag_fifo.fifo_mem[slot];
         assign tag_ego[slot] = 5'(4'(slot - tag_rd)) < tag_level && tag_mem[slot][3];
         assign tag_kf[slot]  = 5'(4'(slot - tag_rd)) < tag_level && tag_mem[slot][4];
+        assign tag_frame[slot] = 5'(4'(slot - tag_rd)) < tag_level && !tag_mem[slot][4];
     end
 
     for (genvar slot = 0; slot < 4; slot++) begin : g_burst_kf
         assign burst_kf[slot] = 3'(2'(slot - burst_rd)) < burst_level && burst_mem[slot][7];
     end
 
-    // No filter record state while its request is held low
-    a_kf_quiet : assert property (@(posedge clk) disable iff (!rst_n)
-        tag_kf == 16'd0 && burst_kf == 4'd0 && !u_dut.wr_kf_issued && !dma_kf_rec_ready && !dma_kf_bresp
-        && u_dut.wr_frame_open == tag_level);
+    always_comb begin
+        frame_tags = '0;
+        for (int slot = 0; slot < 16; slot++) frame_tags = frame_tags + 5'(tag_frame[slot]);
+        burst_kf_count = '0;
+        for (int slot = 0; slot < 4; slot++) burst_kf_count = burst_kf_count + 5'(burst_kf[slot]);
+    end
+
+    // Filter record: one request in flight, a burst of 4 beats, taken after its last beat
+    a_kf_open : assert property (@(posedge clk) disable iff (!rst_n) u_dut.wr_frame_open == frame_tags);
+    a_kf_issued : assert property (@(posedge clk) disable iff (!rst_n)
+        u_dut.wr_kf_issued == (burst_kf_count == 5'd1 || dma_kf_rec_ready) && burst_kf_count <= 5'd1
+        && !(dma_kf_rec_ready && burst_kf_count != 5'd0) && (!u_dut.wr_kf_issued || kf_rec_valid));
+    a_kf_shape : assert property (@(posedge clk) disable iff (!rst_n)
+        (!burst_kf[0] || burst_mem[0][6:0] == 7'h03) && (!burst_kf[1] || burst_mem[1][6:0] == 7'h03)
+        && (!burst_kf[2] || burst_mem[2][6:0] == 7'h03) && (!burst_kf[3] || burst_mem[3][6:0] == 7'h03));
+    a_kf_tag_shape : assert property (@(posedge clk) disable iff (!rst_n)
+        (tag_kf & tag_ego) == 16'd0);
+    a_kf_ready : assert property (@(posedge clk) disable iff (!rst_n) !dma_kf_rec_ready || kf_rec_valid);
+    a_kf_between : assert property (@(posedge clk) disable iff (!rst_n) !u_dut.wr_kf_load || !split_busy);
+    always_ff @(posedge clk) begin
+        if (started && rst_n && $past(rst_n)) begin
+            a_kf_bresp : assert (dma_kf_bresp == $past(b_take && u_dut.wr_tag_kf)
+                && dma_kf_bresp_err == $past(b_take && u_dut.wr_tag_kf && m_axi_bresp[1])
+                && dma_bresp_err == $past(b_take && !u_dut.wr_tag_kf && m_axi_bresp[1]));
+        end
+    end
+
+    // Idle only when every frame burst is written and answered, and every burst when no
+    // filter record is in flight
+    a_idle : assert property (@(posedge clk) disable iff (!rst_n)
+        !dma_wr_idle || (frame_tags == 5'd0 && !split_busy));
+    a_idle_bare : assert property (@(posedge clk) disable iff (!rst_n)
+        !dma_wr_idle || tag_kf != 16'd0 || burst_kf != 4'd0
+        || (!m_axi_awvalid && !m_axi_wvalid && aw_unanswered == 5'd0 && aw_lead == 4'd0));
 
     a_ego_tags : assert property (@(posedge clk) disable iff (!rst_n)
-        ego_pending ? tag_level <= 5'd1 && (tag_level == 5'd0 || tag_ego != 16'd0) : tag_ego == 16'd0 && !dma_ego_done);
+        ego_pending ? frame_tags <= 5'd1 && (frame_tags == 5'd0 || tag_ego != 16'd0) : tag_ego == 16'd0 && !dma_ego_done);
     a_ego_split : assert property (@(posedge clk) disable iff (!rst_n)
-        !split_busy || (ego_pending ? u_dut.wr_job_ego && tag_level == 5'd0 && !dma_ego_done
+        !split_busy || (ego_pending ? u_dut.wr_job_ego && frame_tags == 5'd0 && !dma_ego_done
                                       && u_dut.u_split.burst_left == 13'd8 && u_dut.u_split.burst_offset[2:0] == 3'd0
                                     : !u_dut.wr_job_ego));
     a_ego_answered : assert property (@(posedge clk) disable iff (!rst_n)
-        !ego_pending || split_busy || tag_level != 5'd0 || dma_ego_done);
-    a_ego_once : assert property (@(posedge clk) disable iff (!rst_n) !dma_ego_done || (tag_level == 5'd0 && !split_busy));
+        !ego_pending || split_busy || frame_tags != 5'd0 || dma_ego_done);
+    a_ego_once : assert property (@(posedge clk) disable iff (!rst_n) !dma_ego_done || (frame_tags == 5'd0 && !split_busy));
 
     // Reach the limits
     c_w_long : cover property (@(posedge clk) disable iff (!rst_n) w_done && w_beat == 5'd15);
     c_b_long : cover property (@(posedge clk) disable iff (!rst_n) b_take && long_done && aw_unanswered == 5'd1);
     c_w_early : cover property (@(posedge clk) disable iff (!rst_n) w_done && aw_lead == 4'd0);
     c_ego_done : cover property (@(posedge clk) disable iff (!rst_n) dma_ego_done);
+    c_kf_done : cover property (@(posedge clk) disable iff (!rst_n) dma_kf_bresp);
 
 endmodule
