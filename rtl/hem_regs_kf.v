@@ -291,9 +291,11 @@ module hem_regs_kf (
     assign reg_kf_p0_gbias = kf_active_flat[CFG_P0_GBIAS*32+:KF_S16_W];
     assign reg_kf_att_init = kf_active_flat[CFG_ATT_INIT*32+:32];
 
-    // Refuse a START that enables the filter with an unaligned record address
+    // Refuse a START that enables the filter with an unaligned record address, or with a gap
+    // limit of 0 or of 2^31 and above
     assign reg_kf_legal = !(kf_shadow_flat[CFG_CTRL*32+KF_CTRL_EN]
-        && (kf_shadow_flat[CFG_REC_LO*32+:KF_REC_ALIGN_W] != {KF_REC_ALIGN_W{1'b0}}));
+        && ((kf_shadow_flat[CFG_REC_LO*32+:KF_REC_ALIGN_W] != {KF_REC_ALIGN_W{1'b0}})
+        || (kf_shadow_flat[CFG_GAP*32+:32] == 32'd0) || kf_shadow_flat[CFG_GAP*32+31]));
 
     // Pad the word tables to a power of two, so that reads past the last word give zero
     assign kf_shadow_pad = {{((32 - CFG_WORDS) * 32) {1'b0}}, kf_shadow_flat};

@@ -250,6 +250,8 @@
 #define HEM_KF_CTRL_REJECT_MAX_SHIFT  8u
 #define HEM_KF_CTRL_REJECT_MAX_MASK   0x00000F00u
 #define HEM_KF_REC_ADDR_ALIGN_MASK    0x0000003Fu
+/* KF_GAP must lie in 1 to HEM_KF_GAP_MAX while KF_EN is set */
+#define HEM_KF_GAP_MAX                0x7FFFFFFFu
 /* S16 settings: value M 2^E with M in bits 15:0 (unsigned) and E in bits 23:16 (signed) */
 #define HEM_KF_S16_M_SHIFT            0u
 #define HEM_KF_S16_M_MASK             0x0000FFFFu

@@ -1620,33 +1620,53 @@ module hem_regs_tb;
     write_reg(REG_IRQ_ENABLE, 32'h0);
   endtask
 
-  // START is refused when KF_EN is set and the record address is not 64-byte aligned
-  task automatic test_filter_legality();
-    logic [31:0] low [$];
+  // Judge one filter setting: a legal one runs a frame, an illegal one is refused
+  task automatic start_filter_case(input string name, input bit legal);
     int          commits_before;
     logic [31:0] config_errors;
+    if (legal) begin
+      run_frame(name, 1'b0);
+    end else begin
+      read_reg(REG_ERR_CONFIG, config_errors);
+      commits_before = commits;
+      write_reg(REG_CTRL, 32'h1);
+      repeat (4) @(posedge clk);
+      check({name, " refused"}, commits, commits_before);
+      expect_reg("ERR_CONFIG counts the refusal", REG_ERR_CONFIG, config_errors + 1);
+      write_reg(REG_IRQ_STATUS, 32'h1 << IRQ_START_ERR);
+      check_active("after filter refusal");
+    end
+  endtask
+
+  // START is refused when KF_EN is set with a record address that is not 64-byte aligned,
+  // or with KF_GAP 0 or at least 2^31
+  task automatic test_filter_legality();
+    logic [31:0] low [$];
+    logic [31:0] gap [$];
     load_legal(3);
+    write_reg(REG_KF_GAP, 32'h0001_86A0);
     low = '{32'h0, 32'h40, 32'h1, 32'h20, 32'h3F, 32'hFFFF_FFC0, 32'h8000_0010};
     foreach (low[i]) begin
       for (int enable = 0; enable < 2; enable++) begin
         write_reg(REG_KF_REC_ADDR_LO, low[i]);
         write_reg(REG_KF_CTRL, 32'h0000_0300 | 32'(enable) | 32'($urandom_range(0, 1) << 1));
         write_reg(REG_KF_REC_ADDR_HI, $urandom);
-        if (enable == 0 || low[i][5:0] == 6'd0) begin
-          run_frame($sformatf("filter record address %h, KF_EN %0d", low[i], enable), 1'b0);
-        end else begin
-          read_reg(REG_ERR_CONFIG, config_errors);
-          commits_before = commits;
-          write_reg(REG_CTRL, 32'h1);
-          repeat (4) @(posedge clk);
-          check($sformatf("unaligned filter record %h refused", low[i]), commits, commits_before);
-          expect_reg("ERR_CONFIG counts the refusal", REG_ERR_CONFIG, config_errors + 1);
-          write_reg(REG_IRQ_STATUS, 32'h1 << IRQ_START_ERR);
-          check_active("after filter refusal");
-        end
+        start_filter_case($sformatf("filter record address %h, KF_EN %0d", low[i], enable),
+                          enable == 0 || low[i][5:0] == 6'd0);
+      end
+    end
+    write_reg(REG_KF_REC_ADDR_LO, 32'h0000_1000);
+    gap = '{32'h0, 32'h1, 32'h7FFF_FFFF, 32'h8000_0000, 32'hFFFF_FFFF, 32'h0001_86A0, 32'hC000_0001};
+    foreach (gap[i]) begin
+      for (int enable = 0; enable < 2; enable++) begin
+        write_reg(REG_KF_GAP, gap[i]);
+        write_reg(REG_KF_CTRL, 32'h0000_0300 | 32'(enable));
+        start_filter_case($sformatf("KF_GAP %h, KF_EN %0d", gap[i], enable),
+                          enable == 0 || (gap[i] != 0 && gap[i] < 32'h8000_0000));
       end
     end
     write_reg(REG_KF_CTRL, 32'h0000_0300);
+    write_reg(REG_KF_GAP, 32'h0001_86A0);
   endtask
 
   // Interrupt status, enable and line
