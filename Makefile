@@ -66,11 +66,11 @@ ELAB_FILES ?= rtl/hem_top.f
 
 COVERAGE_MIN ?= 90
 
-.PHONY: venv mutant-proofs model-test robustness accuracy help lint lint-unit filelist-check test test-long elab elab-unit coverage formal mutants synth synth-unit netlist-sim pnr pnr-unit pnr-flow equiv equiv-unit clean
+.PHONY: venv kf-accuracy mutant-proofs model-test robustness accuracy help lint lint-unit filelist-check test test-long elab elab-unit coverage formal mutants synth synth-unit netlist-sim pnr pnr-unit pnr-flow equiv equiv-unit clean
 
 help:
 	@echo "CI runs: make lint elab mutants mutant-proofs test coverage formal"
-	@echo "Targets: lint lint-unit UNIT=m test test-long elab elab-unit UNIT=m coverage formal mutants mutant-proofs robustness accuracy synth synth-unit UNIT=m netlist-sim pnr pnr-unit UNIT=m equiv equiv-unit UNIT=m clean filelist-check"
+	@echo "Targets: lint lint-unit UNIT=m test test-long elab elab-unit UNIT=m coverage formal mutants mutant-proofs robustness accuracy kf-accuracy synth synth-unit UNIT=m netlist-sim pnr pnr-unit UNIT=m equiv equiv-unit UNIT=m clean filelist-check"
 
 # Virtual environment with the Python packages of the model and the tests. It sees
 # the interpreter's own packages too, and pip writes only into build/venv.
@@ -135,6 +135,10 @@ model-test:
 	$(PYTHON) dv/model/monitor_float.py
 	$(PYTHON) dv/model/monitor_sweep.py
 	$(PYTHON) dv/model/kf_selftest.py
+
+# Twist filter figures over generated drives: records against the float64 filter, RMS against truth
+kf-accuracy:
+	$(PYTHON) dv/model/kf_accuracy.py
 
 # Ego-speed and label figures of the RTL and the model over generated scenes, 50 frames per simulation
 robustness:
