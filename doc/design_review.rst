@@ -305,3 +305,203 @@ with a float64 simulation of the rule.
      - minor (documentation)
      - Stated at ``R_YAW_ERR``.
      - ``fus_mon4_three_usable``.
+
+Review of the twist filter specification
+----------------------------------------
+
+The twist filter's specification was reviewed before the RTL of its rules by a
+reviewer who had no part in it and worked from the requirements, the plan and
+its review, and the specification sections alone. The reviewer worked F1 to F9
+of the plan's review against the finished text, the mode changes (the filter
+enabled and disabled at START with an update pending, a record waiting and
+samples in the ring, 2-D and 3-D frames alternating, sensors dropping out, a
+reset in mid-stream and the first cycle after it), the rules whose outcome
+could depend on when a sample, START, ``fus_done`` or a write response
+arrives, and the numbers (constants, Taylor polynomials, velocity sum, tick
+range, gap and timeout, cycle budgets and ring limit, gate and
+``REJECT_MAX``). The one-radar turn with a failed yaw pivot, the S pivots of
+the update and the initialization were worked in float64, and the entries of
+the anchor step's Jacobian were checked by hand against the model equations.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 32 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - One front radar 3.7 m ahead, 2-D, no prior, a 0.2 rad/s turn with the
+       yaw pivot failed, the filter uninitialized. It was initialized from the
+       twist words, which hold yaw at its fallback, so vy started at
+       0.739 m/s with a 4.7 mm/s deviation. The next updates, correct in
+       themselves, gave NIS 516 and were rejected, and after ``REJECT_MAX``
+       rejections the filter initialized from the same vy again.
+     - serious (wrong twist)
+     - The initialization is an update, without gate, of a prior state with
+       the twist words as velocities, zero biases, roll and pitch from
+       ``KF_ATT_INIT`` and the initial variances, so the gyro resolves the
+       failed yaw rate as in every later update. Worked in float64 with a
+       0.3 deg/s gyro bias, vy then starts at -19 mm/s with a 33 mm/s
+       deviation, and the next frames' NIS is near 0.
+     - ``kf_init_one_radar_turn`` (planned)
+   * - The filter enabled at START k and disabled at START k + 1. Whether the
+       sample at frame time k arrives before START k + 1 decides whether
+       record k is written or measurement k is flushed, and with it the
+       update count of every later record, although the ordering rules
+       promised identical records.
+     - serious (nondeterminism)
+     - A disabling START while a measurement is queued is one of the ordering
+       conditions, and the text says that which measurements complete before
+       it depends on the stream's timing.
+     - ``top_kf_disable_pending_timing`` (planned)
+   * - A repeated frame time while the first measurement still waits for its
+       frame-time sample. Read as a conjunction, the lateness rule queued the
+       second one for a second update at the same time.
+     - minor (ambiguous rule)
+     - A measurement is late when its frame time is not after the anchor, or
+       not after the frame time of a queued measurement that is not late.
+     - ``kf_repeated_frame_time_queued`` (planned)
+   * - 2 kHz, a frame every 300 ms and 260 ms of radar data delay. Ring
+       advances while nothing is queued put the anchor 4 ms after the next
+       frame time with the stream in real time and 6 ms before it with the
+       stream 10 ms late, so the measurement is late in one case and updated
+       in the other, with every stated ordering condition met.
+     - minor (nondeterminism beyond the ring limit)
+     - No ring advance at all is an ordering condition, which the ring limit
+       of the Limits table gives.
+     - ``top_kf_ring_advance_before_start`` (planned)
+   * - The IMU stops right after the sample that became the time origin, and
+       two measurements are applied by timeout. The second extrapolation used
+       zero specific force, so vz fell by about 1 m/s in 100 ms.
+     - minor (wrong state after a timeout)
+     - The time-origin sample becomes the newest sample, and its fields are
+       used by the extrapolation.
+     - ``kf_timeout_after_origin`` (planned)
+   * - 2 kHz with 250 ms between an update and the next frame time. At START
+       the anchor catches up through about 500 samples, up to 750,000 cycles
+       at the stated bound, and the input FIFO could fill in a case the
+       ``s_imu_tready`` text did not name.
+     - minor (port behaviour)
+     - The current state steps every accepted sample before the next anchor
+       step, so the catch-up never holds the stream off.
+     - ``top_kf_catchup_tready`` (planned)
+   * - A disabling START or a time-base reset during a re-propagation, an IMU
+       beat in the cycle of an enabling or disabling START, and a snapshot
+       read in the cycle the filter becomes uninitialized had no stated
+       outcome.
+     - minor (missing outcome)
+     - Contention rows: the update counts as completed once it has ended and
+       its record is written, a beat in the START's cycle belongs to the
+       setting before it, and the snapshot in that cycle holds the last state
+       or zeros.
+     - ``top_kf_flush_during_repropagation``, ``top_kf_beat_at_start`` and
+       ``top_kf_snap_at_uninit`` (planned)
+   * - Which samples near an initialization or an uninitializing rejection get
+       an output beat depends on timing, and the text read as one beat for
+       every sample while initialized.
+     - minor (free order not stated)
+     - The ordering rules list it as free.
+     - ``top_kf_beats_around_init`` (planned)
+   * - ``KF_GAP`` at 2\ :sup:`31` or above. No step exceeds it, so an IMU
+       reboot drops every sample for up to 2\ :sup:`31` ticks, or is
+       integrated as one forward step of 1.3 10\ :sup:`9` ticks. ``KF_GAP``
+       of 0 makes every sample a time-base reset.
+     - minor (setting undoes F4)
+     - A START with ``KF_EN`` set and ``KF_GAP`` 0 or at least 2\ :sup:`31` is
+       refused as illegal.
+     - ``top_kf_gap_illegal`` (planned)
+   * - A ``KF_TIMEOUT`` shorter than the anchor's catch-up at START (2 kHz,
+       200 samples to the frame time and 100 after it). The timeout stepped
+       the anchor through every ring sample past the frame time, extrapolated
+       ``KF_GAP`` ticks further and set the anchor back to the frame time.
+     - serious (corrupt state)
+     - Open. Proposed: count the timeout only while no sample at or after the
+       frame time is in the ring or the input FIFO, and step only through
+       ring samples before the frame time.
+     - ``top_kf_timeout_during_catchup`` (planned)
+   * - An initialization prior with zero velocity and ``KF_P0_VEL`` of
+       1 (m/s)\ :sup:`2` (the first form of the fix above). At 40 m/s with a
+       weak first frame (R = 5 10\ :sup:`-4` (m/s)\ :sup:`2`) vx started
+       20 mm/s low, always toward zero.
+     - minor (bias)
+     - The prior's velocities are the ego record's velocity words with
+       variance ``KF_P0_VEL``, so the pull is toward the fused twist.
+       ``KF_P0_VEL`` keeps its reset value, because a much larger prior
+       variance would be lost to cancellation in the covariance update.
+     - ``kf_init_highway_prior`` (planned)
+
+Plan review F1 to F9 against the specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each case of the plan's review was worked against the finished text. The
+sections named are those of the Hronov-EME interface specification and the
+Hronov-EME microarchitecture specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 42 28
+
+   * - Case
+     - Rule that fixes it
+     - Covered by
+   * - F1. Back-to-back frames with the filter busy, the IMU stopped or the
+       output held off.
+     - Interface, "Twist filter" and its "Measurements" (two-entry queue
+       taken at START, a measurement that finds it full is dropped), "IMU and
+       filter streams" (output beats dropped for a full FIFO), and
+       microarchitecture, "Twist filter", "Sequencing and time" (the anchor
+       steps toward a committed frame time as samples arrive). With the IMU
+       stopped and ``KF_TIMEOUT`` at its reset value 0 the queue stays full
+       and later measurements are dropped, so the test must expect that or set
+       a timeout.
+     - ``top_kf_busy_back_to_back``, ``top_kf_imu_stopped``,
+       ``top_kf_out_held`` and ``top_kf_latency`` (planned)
+   * - F2. One front radar in a turn with the yaw pivot failed, and a 3-D
+       frame with vz held.
+     - Microarchitecture, "Twist filter", "Measurement rows" (rows from the
+       refactored information, a failed state keeps its entries) and
+       "Initialization" (an update of a prior state). Worked in float64: the
+       vy row is vy + 0.0646 times the yaw rate in deg/s, the update leaves vy
+       within 2 mm/s with a 0.3 deg/s gyro bias, and the initialization
+       needed the first finding above. Interface, "Measurements" (pseudo
+       row whenever vz is held or failed).
+     - ``kf_one_radar_turn``, ``kf_init_one_radar_turn`` and
+       ``kf_3d_vz_held`` (planned)
+   * - F3. Frame-time sample evicted before the ego record, eviction
+       depending on bus timing.
+     - Interface, "Measurements" (lateness decided at START, the anchor never
+       passes a committed frame time), "Limits" (ring of 512 samples) and
+       "Ordering". Beyond the ring limit see the fourth finding above.
+     - ``top_kf_ring_near_full_timing`` (planned)
+   * - F4. IMU reboot, timestamp wrap, backward sample, late samples after a
+       timeout.
+     - Interface, "Times and samples" (time-base reset above ``KF_GAP``,
+       modular comparison, drops), "Measurements" (timeout capped at
+       ``KF_GAP``, later samples not after the frame time dropped) and
+       "Legal configuration" (``KF_GAP`` range).
+     - ``kf_timestamp_restart``, ``kf_timestamp_wrap``,
+       ``kf_backward_sample`` and ``kf_late_after_timeout`` (planned)
+   * - F5. Cornering, braking and a grade with level gravity.
+     - Microarchitecture, "Twist filter", "State and conventions", "State
+       step" and "Anchor step" (roll and pitch in the state, gravity rotated
+       into the vehicle frame).
+     - ``kf_drive_corner_brake_grade`` (planned)
+   * - F6. Noise settings changed at START, two IMU arrival timings.
+     - Interface, "Measurements", Settings, and microarchitecture,
+       "Sequencing and time", Settings (settings latched with the
+       measurement, used from its frame time).
+     - ``top_kf_settings_change_timing`` (planned)
+   * - F7. Write error on the filter record, address replaced meanwhile.
+     - Interface, "Filter record and snapshot" and "Errors" (address captured
+       at START, error only in filter status).
+     - ``top_kf_rec_bresp_err`` (planned)
+   * - F8. Filter disabled while an update waits for samples.
+     - Interface, "Measurements", Disabling, and "Contention" (flushed and
+       counted, no record), with the ordering condition of the second finding
+       above.
+     - ``top_kf_disable_pending`` (planned)
+   * - F9. A frame re-run with the same frame time.
+     - Interface, "Measurements" (late when not after the anchor or a queued
+       frame time), with the third finding above.
+     - ``kf_repeated_frame_time`` (planned)
