@@ -416,9 +416,11 @@ the anchor step's Jacobian were checked by hand against the model equations.
        the anchor through every ring sample past the frame time, extrapolated
        ``KF_GAP`` ticks further and set the anchor back to the frame time.
      - serious (corrupt state)
-     - Open. Proposed: count the timeout only while no sample at or after the
-       frame time is in the ring or the input FIFO, and step only through
-       ring samples before the frame time.
+     - The timeout counts only the cycles in which no beat at or after the
+       frame time has been taken from the stream, so it waits for the IMU and
+       never for the engine. When it fires, the anchor steps only through the
+       ring samples before the frame time and extrapolates from the newest of
+       them.
      - ``top_kf_timeout_during_catchup`` (planned)
    * - An initialization prior with zero velocity and ``KF_P0_VEL`` of
        1 (m/s)\ :sup:`2` (the first form of the fix above). At 40 m/s with a
