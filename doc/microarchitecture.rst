@@ -1070,7 +1070,9 @@ not usable.
 ``hem_fusion`` solves each pair of usable sensors once, the lower sensor
 number first, and predicts both sensors of the pair from that solution, so six
 usable sensors take 15 pair solves and one for the suspect. The sum of the next
-pair is formed in the second bank while the current pair is solved. The error
+pair is formed in the second bank while the current pair is solved. The pair
+order, the flagged and member masks and the suspect's own set are kept in
+``hem_fusion_pairs``, which the sequencer of ``hem_fusion`` steps. The error
 of every candidate is kept until the suspect is known. Each candidate average
 passes a pipeline of five stages (difference, shift, sum, magnitude, score),
 and the shift has its own stage because the variable shift and the add do not

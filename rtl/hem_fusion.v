@@ -49,7 +49,6 @@ module hem_fusion (
     localparam [HEM_LDL_MAX_N-1:0] PREDICT_STATES = 5'b01011;
     localparam integer INFO_ZZ = 5;
     localparam integer COUNT_W = HEM_SENSOR_W;
-    localparam [COUNT_W-1:0] MONITOR_MIN_COUNT = 3'd4;
 
     // Sequencer states
     localparam integer STATE_W = 5;
@@ -126,23 +125,15 @@ module hem_fusion (
     reg  [      S*HEM_VEL_W-1:0] fus_vx;
     reg  [      S*HEM_VEL_W-1:0] fus_vy;
     reg  [     HEM_SENSOR_W-1:0] fus_next;
-    reg  [     HEM_SENSOR_W-1:0] fus_sum_sensor;
-    reg  [                S-1:0] fus_sum_members;
-    wire [(1<<HEM_SENSOR_W)-1:0] fus_sum_members_pad;
-    reg                          fus_sum_bank;
     reg  [            BANKS-1:0] fus_clear;
 
     // Monitor sequence
-    reg                          fus_mon_run;
-    reg  [                S-1:0] fus_flagged;
-    reg  [     HEM_SENSOR_W-1:0] fus_pair_left;
-    reg  [     HEM_SENSOR_W-1:0] fus_pair_sensor;
+    wire                         fus_mon_run;
     reg  [     HEM_SENSOR_W-1:0] fus_mon_sensor;
     reg  [     HEM_SENSOR_W-1:0] fus_mon_left;
     reg                          fus_mon_bank;
     reg                          fus_mon_more;
     reg                          fus_mon_swap;
-    reg                          fus_mon_last;
     reg  [     HEM_SENSOR_W-1:0] fus_upd_index;
     reg                          fus_mon_start;
     reg                          fus_mon_update;
@@ -205,27 +196,22 @@ module hem_fusion (
     reg                          fus_mon_prior;
     wire [          COUNT_W-1:0] fus_used_count;
 
-    // Pairs of usable sensors, left out sensor below the predicted one
-    // A first pair implies a first sensor
-    /* verilator lint_off UNUSEDSIGNAL */
-    // slang lint_off unused-but-set-net
-    wire                         fus_first_found;
-    // slang lint_on unused-but-set-net
-    /* verilator lint_on UNUSEDSIGNAL */
-    wire [     HEM_SENSOR_W-1:0] fus_first_left;
+    // Pair sequencing
+    wire                         fus_pair_take;
+    wire                         fus_pair_begin;
+    wire                         fus_pair_advance;
+    wire                         fus_pair_suspect;
+    wire                         fus_sum_step;
     wire                         fus_first_pair;
-    wire [     HEM_SENSOR_W-1:0] fus_first_sensor;
-    wire                         fus_after_sensor_found;
-    wire [     HEM_SENSOR_W-1:0] fus_after_sensor;
-    wire                         fus_after_left_found;
-    wire [     HEM_SENSOR_W-1:0] fus_after_left;
-    wire                         fus_after_new_found;
-    wire [     HEM_SENSOR_W-1:0] fus_after_new;
     wire                         fus_next_pair;
-    wire [     HEM_SENSOR_W-1:0] fus_next_left;
-    wire [     HEM_SENSOR_W-1:0] fus_next_sensor;
-    wire [                S-1:0] fus_unflagged;
+    wire [     HEM_SENSOR_W-1:0] fus_pair_left;
+    wire [     HEM_SENSOR_W-1:0] fus_pair_sensor;
     wire [                S-1:0] fus_pair_members;
+    wire                         fus_mon_last;
+    wire [     HEM_SENSOR_W-1:0] fus_sum_sensor;
+    wire                         fus_sum_bank;
+    wire                         fus_sum_member;
+    wire                         fus_sums_done;
 
     // Arithmetic engine
     hem_fusion_engine u_engine (
@@ -291,85 +277,10 @@ module hem_fusion (
         .out_inverse(fus_ldl_inverse_out)
     );
 
-    // Find the first pair of usable sensors, and the pair after the one in the sum bank
-    assign {fus_first_found, fus_first_left} = first_set(fus_usable);
-    assign {fus_first_pair, fus_first_sensor} = first_set(fus_usable & above(fus_first_left));
-    assign {fus_after_sensor_found, fus_after_sensor} = first_set(
-        fus_usable & above(fus_pair_sensor)
-    );
-    assign {fus_after_left_found, fus_after_left} = first_set(fus_usable & above(fus_pair_left));
-    assign {fus_after_new_found, fus_after_new} = first_set(fus_usable & above(fus_after_left));
-
-    assign fus_next_pair = !fus_mon_last && (fus_after_sensor_found || (fus_after_left_found && fus_after_new_found));
-    assign fus_next_left = fus_after_sensor_found ? fus_pair_left : fus_after_left;
-    assign fus_next_sensor = fus_after_sensor_found ? fus_after_sensor : fus_after_new;
-
-    // Predict from the usable sensors other than the pair and the flagged ones
-    assign fus_unflagged = fus_usable & ~fus_flagged;
-    assign fus_pair_members = members(fus_unflagged, fus_pair_left, fus_pair_sensor);
-    assign fus_sum_members_pad = {{((1 << HEM_SENSOR_W) - S) {1'b0}}, fus_sum_members};
-
-    // Sensors above one sensor number
-    function [S-1:0] above;
-        input [HEM_SENSOR_W-1:0] base;
-        integer bit_index;
-        begin
-            above = {S{1'b0}};
-            for (bit_index = 0; bit_index < S; bit_index = bit_index + 1) begin
-                above[bit_index] = bit_index[HEM_SENSOR_W-1:0] > base;
-            end
-        end
-    endfunction
-
-    // Usable sensors that are neither flagged nor one of two sensors
-    function [S-1:0] members;
-        input [S-1:0] unflagged;
-        input [HEM_SENSOR_W-1:0] left;
-        input [HEM_SENSOR_W-1:0] predicted;
-        integer bit_index;
-        begin
-            members = {S{1'b0}};
-            for (bit_index = 0; bit_index < S; bit_index = bit_index + 1) begin
-                members[bit_index] = unflagged[bit_index]
-                    && bit_index[HEM_SENSOR_W-1:0] != left && bit_index[HEM_SENSOR_W-1:0] != predicted;
-            end
-        end
-    endfunction
-
-    // Lowest set bit of a sensor mask, with a found flag
-    function [HEM_SENSOR_W:0] first_set;
-        input [S-1:0] mask;
-        integer bit_index;
-        begin
-            first_set = {(HEM_SENSOR_W + 1) {1'b0}};
-            for (bit_index = S - 1; bit_index >= 0; bit_index = bit_index - 1) begin
-                if (mask[bit_index]) begin
-                    first_set = {1'b1, bit_index[HEM_SENSOR_W-1:0]};
-                end
-            end
-        end
-    endfunction
-
-    assign fus_used_count = popcount(fus_usable);
-
-    // Count the usable sensors
-    function [COUNT_W-1:0] popcount;
-        input [S-1:0] mask;
-        integer bit_index;
-        begin
-            popcount = {COUNT_W{1'b0}};
-            for (bit_index = 0; bit_index < S; bit_index = bit_index + 1) begin
-                popcount = popcount + {{(COUNT_W - 1) {1'b0}}, mask[bit_index]};
-            end
-        end
-    endfunction
-
-    // Judge the monitor's update condition from its temporaries
+    // Read the monitor's temporaries
     assign fus_speed_square = fus_mon_bank ? fus_bank1[13*FW+:FW] : fus_bank0[13*FW+:FW];
     assign fus_floor_square = fus_mon_bank ? fus_bank1[15*FW+:FW] : fus_bank0[15*FW+:FW];
     assign fus_dot = fus_mon_bank ? fus_bank1[16*FW+:FW] : fus_bank0[16*FW+:FW];
-    assign fus_fast = float_greater(fus_speed_square, fus_floor_square);
-    assign fus_ahead = float_greater(fus_dot, {FW{1'b0}});
 
     // Count only the failures of vx, vy and yaw rate, a failed vz or pitch rate keeps its fallback
     assign fus_open = (fus_ldl_failed & PREDICT_STATES) != NO_STATES;
@@ -377,37 +288,6 @@ module hem_fusion (
 
     // Predict from the prior alone when the chosen sensors leave the twist open
     assign fus_post_x = fus_mon_prior ? fus_fallback : fus_ldl_x;
-
-    // Exact comparison a > b of two values
-    function float_greater;
-        input [FW-1:0] a;
-        input [FW-1:0] b;
-        reg a_zero;
-        reg b_zero;
-        reg magnitude_greater;
-        reg magnitude_less;
-        begin
-            a_zero = a[HEM_FLT_MAG_W-1:0] == 0;
-            b_zero = b[HEM_FLT_MAG_W-1:0] == 0;
-            magnitude_greater =
-                $signed(a[FLT_EXP_MSB:FLT_EXP_LSB]) > $signed(b[FLT_EXP_MSB:FLT_EXP_LSB]) ||
-                (a[FLT_EXP_MSB:FLT_EXP_LSB] == b[FLT_EXP_MSB:FLT_EXP_LSB] &&
-                 a[HEM_FLT_MAG_W-1:0] > b[HEM_FLT_MAG_W-1:0]);
-            magnitude_less =
-                $signed(a[FLT_EXP_MSB:FLT_EXP_LSB]) < $signed(b[FLT_EXP_MSB:FLT_EXP_LSB]) ||
-                (a[FLT_EXP_MSB:FLT_EXP_LSB] == b[FLT_EXP_MSB:FLT_EXP_LSB] &&
-                 a[HEM_FLT_MAG_W-1:0] < b[HEM_FLT_MAG_W-1:0]);
-            if (a_zero) begin
-                float_greater = !b_zero && b[FLT_SIGN_BIT];
-            end else if (b_zero) begin
-                float_greater = !a[FLT_SIGN_BIT];
-            end else if (a[FLT_SIGN_BIT] != b[FLT_SIGN_BIT]) begin
-                float_greater = !a[FLT_SIGN_BIT];
-            end else begin
-                float_greater = a[FLT_SIGN_BIT] ? magnitude_less : magnitude_greater;
-            end
-        end
-    endfunction
 
     // Collect the refiner results of the frame
     assign fus_ref_vertical = ref_info[INFO_ZZ*FW+:HEM_FLT_MAG_W] != {HEM_FLT_MAG_W{1'b0}};
@@ -451,19 +331,11 @@ module hem_fusion (
             fus_sums_return <= ST_IDLE;
             fus_yaw_check   <= 1'b0;
             fus_next        <= {HEM_SENSOR_W{1'b0}};
-            fus_sum_sensor  <= {HEM_SENSOR_W{1'b0}};
-            fus_sum_members <= {S{1'b0}};
-            fus_sum_bank    <= 1'b0;
-            fus_mon_run     <= 1'b0;
-            fus_flagged     <= {S{1'b0}};
-            fus_pair_left   <= {HEM_SENSOR_W{1'b0}};
-            fus_pair_sensor <= {HEM_SENSOR_W{1'b0}};
             fus_mon_sensor  <= {HEM_SENSOR_W{1'b0}};
             fus_mon_left    <= {HEM_SENSOR_W{1'b0}};
             fus_mon_bank    <= 1'b0;
             fus_mon_more    <= 1'b0;
             fus_mon_swap    <= 1'b0;
-            fus_mon_last    <= 1'b0;
             fus_upd_index   <= {HEM_SENSOR_W{1'b0}};
             fus_mon_start   <= 1'b0;
             fus_mon_update  <= 1'b0;
@@ -525,10 +397,6 @@ module hem_fusion (
                     ST_COLLECT: begin
                         if (fus_idle) begin
                             if (fus_next == reg_sensor_count) begin
-                                // Take the flagged sensors and the monitor's run condition at its start
-                                fus_flagged <= fus_usable & fus_mon_flagged;
-                                fus_mon_run <= fus_used_count != {COUNT_W{1'b0}}
-                                    && (reg_prior_valid || fus_used_count >= MONITOR_MIN_COUNT);
                                 fus_state <= ST_SOLVE;
                             end else if (fus_arrived_pad[fus_next]) begin
                                 if (fus_usable_pad[fus_next]) begin
@@ -569,17 +437,9 @@ module hem_fusion (
                             fus_sums_return <= ST_WAIT_TWIST;
                             fus_mon_start   <= fus_mon_run;
                             fus_mon_bank    <= 1'b1;
-                            fus_mon_last    <= 1'b0;
                             fus_mon_more    <= fus_mon_run && fus_first_pair;
                             if (fus_mon_run && fus_first_pair) begin
-                                fus_pair_left <= fus_first_left;
-                                fus_pair_sensor <= fus_first_sensor;
                                 fus_clear <= 2'b10;
-                                fus_sum_sensor <= {HEM_SENSOR_W{1'b0}};
-                                fus_sum_members <= members(
-                                    fus_unflagged, fus_first_left, fus_first_sensor
-                                );
-                                fus_sum_bank <= 1'b1;
                                 fus_state <= ST_SUMS;
                             end else begin
                                 fus_state <= ST_WAIT_TWIST;
@@ -590,15 +450,12 @@ module hem_fusion (
                     // Sum the members of a prediction set into a free bank
                     ST_SUMS: begin
                         if (fus_free) begin
-                            if (fus_sum_sensor == reg_sensor_count) begin
+                            if (fus_sums_done) begin
                                 fus_state <= fus_sums_return;
-                            end else begin
-                                fus_sum_sensor <= fus_sum_sensor + {{(HEM_SENSOR_W - 1) {1'b0}}, 1'b1};
-                                if (fus_sum_members_pad[fus_sum_sensor]) begin
-                                    fus_acc_start  <= 1'b1;
-                                    fus_acc_sensor <= fus_sum_sensor;
-                                    fus_acc_bank   <= fus_sum_bank;
-                                end
+                            end else if (fus_sum_member) begin
+                                fus_acc_start  <= 1'b1;
+                                fus_acc_sensor <= fus_sum_sensor;
+                                fus_acc_bank   <= fus_sum_bank;
                             end
                         end
                     end
@@ -641,14 +498,7 @@ module hem_fusion (
                             fus_mon_swap    <= !fus_mon_last;
                             fus_mon_more    <= fus_next_pair;
                             if (fus_next_pair) begin
-                                fus_pair_left <= fus_next_left;
-                                fus_pair_sensor <= fus_next_sensor;
                                 fus_clear <= fus_mon_bank ? 2'b01 : 2'b10;
-                                fus_sum_sensor <= {HEM_SENSOR_W{1'b0}};
-                                fus_sum_members <= members(
-                                    fus_unflagged, fus_next_left, fus_next_sensor
-                                );
-                                fus_sum_bank <= !fus_mon_bank;
                                 fus_state <= ST_SUMS;
                             end else begin
                                 fus_state <= ST_WAIT_MON;
@@ -716,16 +566,8 @@ module hem_fusion (
                     end
                     ST_SUSPECT: begin
                         if (!fus_mon_busy) begin
-                            fus_pair_left <= fus_mon_suspect;
-                            fus_pair_sensor <= fus_mon_suspect;
-                            fus_mon_last <= 1'b1;
                             fus_mon_bank <= !fus_mon_bank;
                             fus_clear <= fus_mon_bank ? 2'b01 : 2'b10;
-                            fus_sum_sensor <= {HEM_SENSOR_W{1'b0}};
-                            fus_sum_members <= members(
-                                fus_unflagged, fus_mon_suspect, fus_mon_suspect
-                            );
-                            fus_sum_bank <= !fus_mon_bank;
                             fus_sums_return <= ST_MON_SOLVE;
                             fus_state <= ST_SUMS;
                         end
@@ -762,6 +604,47 @@ module hem_fusion (
             end
         end
     end
+
+    // Steps that move the pair, its prediction set or the summing position
+    assign fus_pair_take = !frm_commit && fus_state == ST_COLLECT && fus_idle && fus_next == reg_sensor_count;
+    assign fus_pair_begin = !frm_commit && fus_state == ST_SOLVE && fus_ldl_ready;
+    assign fus_pair_advance = !frm_commit && fus_state == ST_MON_SOLVE && fus_ldl_ready && fus_idle && fus_next_pair;
+    assign fus_pair_suspect = !frm_commit && fus_state == ST_SUSPECT && !fus_mon_busy;
+    assign fus_sum_step = !frm_commit && fus_state == ST_SUMS && fus_free && !fus_sums_done;
+
+    // Pairs, prediction sets and the update condition
+    hem_fusion_pairs u_pairs (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .reg_sensor_count(reg_sensor_count),
+        .reg_prior_valid (reg_prior_valid),
+        .fus_usable      (fus_usable),
+        .fus_mon_flagged (fus_mon_flagged),
+        .fus_mon_suspect (fus_mon_suspect),
+        .fus_mon_bank    (fus_mon_bank),
+        .fus_speed_square(fus_speed_square),
+        .fus_floor_square(fus_floor_square),
+        .fus_dot         (fus_dot),
+        .fus_pair_take   (fus_pair_take),
+        .fus_pair_begin  (fus_pair_begin),
+        .fus_pair_advance(fus_pair_advance),
+        .fus_pair_suspect(fus_pair_suspect),
+        .fus_sum_step    (fus_sum_step),
+        .fus_used_count  (fus_used_count),
+        .fus_mon_run     (fus_mon_run),
+        .fus_first_pair  (fus_first_pair),
+        .fus_next_pair   (fus_next_pair),
+        .fus_pair_left   (fus_pair_left),
+        .fus_pair_sensor (fus_pair_sensor),
+        .fus_pair_members(fus_pair_members),
+        .fus_mon_last    (fus_mon_last),
+        .fus_sum_sensor  (fus_sum_sensor),
+        .fus_sum_bank    (fus_sum_bank),
+        .fus_sum_member  (fus_sum_member),
+        .fus_sums_done   (fus_sums_done),
+        .fus_fast        (fus_fast),
+        .fus_ahead       (fus_ahead)
+    );
 
     // Averages, candidates, suspect, read-outs and misalignment
     hem_fusion_monitor u_monitor (
