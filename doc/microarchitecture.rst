@@ -1301,6 +1301,17 @@ Fusion
   sensor). ``fus_yaw_err`` (16 bits per sensor) is a level that changes only at
   ``fus_done``, at reset, and at the end of the cycle after ``frm_commit`` when
   that START changed a ``MOUNT_YAW``.
+* For the twist filter, with ``fus_done`` and until the next ``frm_commit``:
+  ``fus_kf_info`` holds the information matrix A of the twist solve as given to
+  ``hem_ldl`` (the 15 entries of its upper triangle in the order of the LDL
+  solve, 41 bits each, entry 0 in bits 40:0), ``fus_kf_infovec`` its right-hand
+  side b (five values, vx in bits 40:0), ``fus_kf_held`` its input mask H0 and
+  ``fus_kf_failed`` its failed pivots F (bit k for state k). They are the
+  twist solve's own inputs and result, before any fallback value takes the
+  place of a state, and they are copied into registers because the monitor
+  reuses the banks and ``hem_ldl`` after the twist solve. They read as zero
+  after reset. The fallback states of ``TWIST_STATUS`` are F, joined by H0 in
+  3-D mode.
 * Fusion reads ``FIT3D``, ``SENSOR_COUNT``, ``PRIOR_VALID``, ``PRIOR_SPEED``,
   ``PRIOR_YAW``, the mount positions and yaws, ``ALPHA_SHIFT``, ``MIN_SPEED``
   and ``MONITOR_THR`` from the active copies. In the cycle after ``frm_commit``

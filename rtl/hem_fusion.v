@@ -28,7 +28,11 @@ module hem_fusion (
     fus_status,
     fus_degenerate,
     fus_misaligned,
-    fus_yaw_err
+    fus_yaw_err,
+    fus_kf_info,
+    fus_kf_infovec,
+    fus_kf_held,
+    fus_kf_failed
 );
 
     `include "hem_params.vh"
@@ -111,6 +115,12 @@ module hem_fusion (
     output reg fus_degenerate;
     output wire [S-1:0] fus_misaligned;
     output wire [S*HEM_YAW_ERR_W-1:0] fus_yaw_err;
+
+    // Twist solve for the twist filter
+    output reg [HEM_LDL_TRI*FW-1:0] fus_kf_info;
+    output reg [HEM_LDL_MAX_N*FW-1:0] fus_kf_infovec;
+    output reg [HEM_LDL_MAX_N-1:0] fus_kf_held;
+    output reg [HEM_LDL_MAX_N-1:0] fus_kf_failed;
 
     // Sequencer
     reg  [          STATE_W-1:0] fus_state;
@@ -601,6 +611,26 @@ module hem_fusion (
                         fus_state <= ST_IDLE;
                     end
                 endcase
+            end
+        end
+    end
+
+    // Keep the twist solve for the twist filter
+    // The copies are taken at the solve's start and end, because the monitor reuses the banks and the engine.
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            fus_kf_info    <= {(HEM_LDL_TRI * FW) {1'b0}};
+            fus_kf_infovec <= {(HEM_LDL_MAX_N * FW) {1'b0}};
+            fus_kf_held    <= NO_STATES;
+            fus_kf_failed  <= NO_STATES;
+        end else begin
+            if (fus_ldl_start && fus_ldl_inverse) begin
+                fus_kf_info    <= fus_ldl_bank_value[0+:HEM_LDL_TRI*FW];
+                fus_kf_infovec <= fus_ldl_bank_value[HEM_LDL_TRI*FW+:HEM_LDL_MAX_N*FW];
+                fus_kf_held    <= fus_held;
+            end
+            if (fus_ldl_done && fus_ldl_inverse) begin
+                fus_kf_failed <= fus_ldl_failed;
             end
         end
     end

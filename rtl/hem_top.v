@@ -389,6 +389,15 @@ module hem_top (
     wire                                    fus_degenerate;
     wire [                           S-1:0] fus_misaligned;
     wire [             S*HEM_YAW_ERR_W-1:0] fus_yaw_err;
+    // The twist solve's hand-over is observed by the twist filter only, which is not yet connected
+    /* verilator lint_off UNUSEDSIGNAL */
+    // slang lint_off unused-but-set-net
+    wire [     HEM_TWIST_TRI*HEM_FLT_W-1:0] fus_kf_info;
+    wire [  HEM_TWIST_STATES*HEM_FLT_W-1:0] fus_kf_infovec;
+    wire [            HEM_TWIST_STATES-1:0] fus_kf_held;
+    wire [            HEM_TWIST_STATES-1:0] fus_kf_failed;
+    // slang lint_on unused-but-set-net
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Labeler
     wire                                    lab_ready;
@@ -976,7 +985,11 @@ module hem_top (
         .fus_status      (fus_status),
         .fus_degenerate  (fus_degenerate),
         .fus_misaligned  (fus_misaligned),
-        .fus_yaw_err     (fus_yaw_err)
+        .fus_yaw_err     (fus_yaw_err),
+        .fus_kf_info     (fus_kf_info),
+        .fus_kf_infovec  (fus_kf_infovec),
+        .fus_kf_held     (fus_kf_held),
+        .fus_kf_failed   (fus_kf_failed)
     );
 
     hem_labeler u_labeler (

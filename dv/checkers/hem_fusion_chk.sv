@@ -17,6 +17,10 @@ module hem_fusion_chk #(
     input logic             fus_degenerate,
     input logic [    S-1:0] fus_misaligned,
     input logic [ S*16-1:0] fus_yaw_err,
+    input logic [15*41-1:0] fus_kf_info,
+    input logic [ 5*41-1:0] fus_kf_infovec,
+    input logic [      4:0] fus_kf_held,
+    input logic [      4:0] fus_kf_failed,
     input logic             fus_ldl_start,
     input logic             fus_ldl_ready,
     input logic             fus_ldl_done,
@@ -99,8 +103,22 @@ module hem_fusion_chk #(
       fus_degenerate
   ) && $stable(
       fus_misaligned
+  ) && $stable(
+      fus_kf_info
+  ) && $stable(
+      fus_kf_infovec
+  ) && $stable(
+      fus_kf_held
+  ) && $stable(
+      fus_kf_failed
   ))
   else $error("hem_fusion_chk: results changed before the next commit in %m");
+
+  // The filter's copy of the twist solve gives the states of TWIST_STATUS
+  a_kf_status :
+  assert property (@(posedge clk) disable iff (!rst_n) fus_done |->
+      fus_status[20:16] == (fus_kf_failed | (fus_status[1] ? fus_kf_held : 5'b00000)))
+  else $error("hem_fusion_chk: filter copy of the twist solve disagrees with TWIST_STATUS in %m");
 
   // The yaw read-outs change only with fus_done or two cycles after a commit
   a_yaw_err_changes :
@@ -198,6 +216,10 @@ bind hem_fusion hem_fusion_chk #(
     .fus_degenerate  (fus_degenerate),
     .fus_misaligned  (fus_misaligned),
     .fus_yaw_err     (fus_yaw_err),
+    .fus_kf_info     (fus_kf_info),
+    .fus_kf_infovec  (fus_kf_infovec),
+    .fus_kf_held     (fus_kf_held),
+    .fus_kf_failed   (fus_kf_failed),
     .fus_ldl_start   (fus_ldl_start),
     .fus_ldl_ready   (fus_ldl_ready),
     .fus_ldl_done    (fus_ldl_done),

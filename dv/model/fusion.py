@@ -304,6 +304,11 @@ def fuse_frame(cfg, sensors, monitor_state):
       degenerate   a twist state holds its fallback (TWIST_STATUS bits 20:16)
       misaligned   6 bools, MOUNT_MISALIGNED of each sensor
       yaw_err      6 signed ints, R_YAW_ERR of each sensor
+      kf_info      the twist solve's A as 15 packed 41-bit words, upper triangle
+                   in the LDL order (the hand-over fus_kf_info, entry 0 first)
+      kf_infovec   the twist solve's b as 5 packed 41-bit words
+      kf_held      the twist solve's input mask H0
+      kf_failed    the twist solve's failed pivots F
       and, for debugging, matrix (A, 15 floats), rhs (b, 5), fallback (5),
       held (input mask), x (5), failed (pivots that failed), fallback_states
       (the TWIST_STATUS mask), inverse (15), usable (list of
@@ -361,6 +366,10 @@ def fuse_frame(cfg, sensors, monitor_state):
     result.degenerate = fallback_states != 0
     result.misaligned = misaligned
     result.yaw_err = yaw_err
+    result.kf_info = [emf.pack(value) for value in matrix]
+    result.kf_infovec = [emf.pack(value) for value in rhs]
+    result.kf_held = held
+    result.kf_failed = failed
     result.matrix = matrix
     result.rhs = rhs
     result.fallback = fallback

@@ -378,6 +378,9 @@ def main():
             result.status_word, int(result.degenerate),
             sum(1 << s for s in range(SENSORS) if result.misaligned[s]),
             " ".join(f"{v & 0xFFFF:04x}" for v in result.yaw_err)))
+        lines.append("K {} {} {:02x} {:02x}".format(
+            " ".join(f"{w:011x}" for w in result.kf_info), " ".join(f"{w:011x}" for w in result.kf_infovec),
+            result.kf_held, result.kf_failed))
         index += 1
         if index == len(frames) and not boundary_added:
             frames += boundary_frames(rng, state)

@@ -46,6 +46,10 @@ module hem_fusion_tb;
   logic                                          fus_degenerate;
   logic  [                                S-1:0] fus_misaligned;
   logic  [                  S*HEM_YAW_ERR_W-1:0] fus_yaw_err;
+  logic  [                   HEM_LDL_TRI*FW-1:0] fus_kf_info;
+  logic  [                 HEM_LDL_MAX_N*FW-1:0] fus_kf_infovec;
+  logic  [                    HEM_LDL_MAX_N-1:0] fus_kf_held;
+  logic  [                    HEM_LDL_MAX_N-1:0] fus_kf_failed;
 
   // One frame of the vector file
   string                                         frame_name;
@@ -63,6 +67,10 @@ module hem_fusion_tb;
   int                                            want_degenerate;
   logic  [                                  7:0] want_misaligned;
   logic  [                                 15:0] want_yaw_err     [ S];
+  logic  [                               FW-1:0] want_kf_info     [15];
+  logic  [                               FW-1:0] want_kf_infovec  [ 5];
+  logic  [                                  7:0] want_kf_held;
+  logic  [                                  7:0] want_kf_failed;
   int                                            done_count;
   int                                            last_ref_cycle;
   int                                            latency_6x3d;
@@ -115,7 +123,11 @@ module hem_fusion_tb;
       .fus_status      (fus_status),
       .fus_degenerate  (fus_degenerate),
       .fus_misaligned  (fus_misaligned),
-      .fus_yaw_err     (fus_yaw_err)
+      .fus_yaw_err     (fus_yaw_err),
+      .fus_kf_info     (fus_kf_info),
+      .fus_kf_infovec  (fus_kf_infovec),
+      .fus_kf_held     (fus_kf_held),
+      .fus_kf_failed   (fus_kf_failed)
   );
 
   hem_fusion_monitor u_monitor (
@@ -201,7 +213,12 @@ module hem_fusion_tb;
     count += $fscanf(file, "%d", want_degenerate);
     count += $fscanf(file, "%h", want_misaligned);
     for (int s = 0; s < S; s++) count += $fscanf(file, "%h", want_yaw_err[s]);
-    if (count != 8 + 4 * S + 11 * S + S + 20 + 3 + S) begin
+    void'($fscanf(file, "%s", tag));
+    for (int i = 0; i < 15; i++) count += $fscanf(file, "%h", want_kf_info[i]);
+    for (int i = 0; i < 5; i++) count += $fscanf(file, "%h", want_kf_infovec[i]);
+    count += $fscanf(file, "%h", want_kf_held);
+    count += $fscanf(file, "%h", want_kf_failed);
+    if (count != 8 + 4 * S + 11 * S + S + 20 + 3 + S + 22) begin
       $display("MISMATCH frame %s: %0d fields read", frame_name, count);
       failed++;
       return 1'b0;
@@ -293,6 +310,17 @@ module hem_fusion_tb;
       check($sformatf("%s %s yaw error %0d", frame_name, where, s), fus_yaw_err[s*16+:16],
             want_yaw_err[s]);
     end
+    for (int i = 0; i < 15; i++) begin
+      check($sformatf("%s %s filter information %0d", frame_name, where, i), fus_kf_info[i*FW+:FW],
+            want_kf_info[i]);
+    end
+    for (int i = 0; i < 5; i++) begin
+      check($sformatf("%s %s filter vector %0d", frame_name, where, i), fus_kf_infovec[i*FW+:FW],
+            want_kf_infovec[i]);
+    end
+    check($sformatf("%s %s filter input mask", frame_name, where), fus_kf_held, want_kf_held[4:0]);
+    check($sformatf("%s %s filter failed pivots", frame_name, where), fus_kf_failed,
+          want_kf_failed[4:0]);
   endtask
 
   // Run one frame from commit to results
@@ -342,6 +370,8 @@ module hem_fusion_tb;
     repeat (3) @(negedge clk);
     check("fus_done low in reset", fus_done, 0);
     check("yaw errors cleared by reset", fus_yaw_err, 0);
+    check("filter hand-over cleared by reset",
+          |{fus_kf_info, fus_kf_infovec, fus_kf_held, fus_kf_failed}, 0);
     rst_n = 1'b1;
     $display("reset in mid-frame");
   endtask
@@ -519,6 +549,8 @@ module hem_fusion_tb;
     rst_n = 1'b1;
     @(negedge clk);
     check("yaw errors after reset", fus_yaw_err, 0);
+    check("filter hand-over after reset",
+          |{fus_kf_info, fus_kf_infovec, fus_kf_held, fus_kf_failed}, 0);
     check("misaligned after reset", fus_misaligned, 0);
     monitor_case();
     monitor_suspect_case();
