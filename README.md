@@ -278,11 +278,23 @@ left free, and the store's 34 memories compared at their pins.
 
 - Fused vz misses the fixed-point target in 2 of the 523 fused 3-D twists of
   `make accuracy`: worst 4.32 mm/s against 2 mm/s, 99th percentile 1.44 mm/s.
-  Both frames have three sensors fitted in 3-D whose elevation spread leaves vz
-  and pitch rate barely observable (the block's own covariance gives vz a
-  standard deviation of 0.43 to 0.52 m/s), so the rounding of the inputs is
-  magnified in that direction. The RTL matches the model bit for bit in these
-  frames, so the miss lies in the specified arithmetic.
+  Both frames have three sensors at x = 3.45 to 3.70 m fitted in 3-D whose
+  elevation spread leaves vz and pitch rate barely observable (the block's own
+  covariance gives vz a standard deviation of 0.43 to 0.52 m/s), so fusion
+  carries the sensors' own vz errors about 15 times over to the vehicle
+  origin. The RTL matches the model bit for bit in these frames. The error is
+  not in fusion's arithmetic: in the model, with the refiner's hand-over of
+  information, fusion's sums, the truncating add or the LDLᵀ solve in float64,
+  one at a time or all together, the two frames stay at 4.7 and 2.7 mm/s
+  before the ego record's rounding, and with each sensor's float64 velocity
+  over the same inliers the error vanishes. It comes from the refined
+  velocities (vz errors of 0.28 and 0.57 mm/s, within the refiner's own
+  target), and mostly from the residual's unit of 2^-11 m/s in the refiner's
+  sums: with an unrounded residual there the model gives 1.6 and 0.3 mm/s. A
+  finer residual needs two more fraction bits from the residual unit that the
+  scorer shares, and a 19-bit residual in each refiner lane whose products with
+  the directions no longer fit one 18x18 multiplier. This release does not
+  make that change.
 - With two misaligned radars, the second one stays in the correct radars'
   predictions until its own read-out exceeds `MONITOR_THR`. In
   `fus_mon6_two_off` the correct rear radars read up to about half of the
