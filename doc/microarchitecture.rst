@@ -1075,7 +1075,9 @@ not usable.
 ``hem_fusion`` solves each pair of usable sensors once, the lower sensor
 number first, and predicts both sensors of the pair from that solution, so six
 usable sensors take 15 pair solves and one for the suspect. The sum of the next
-pair is formed in the second bank while the current pair is solved. The error
+pair is formed in the second bank while the current pair is solved. The pair
+order, the flagged and member masks and the suspect's own set are kept in
+``hem_fusion_pairs``, which the sequencer of ``hem_fusion`` steps. The error
 of every candidate is kept until the suspect is known. Each candidate average
 passes a pipeline of five stages (difference, shift, sum, magnitude, score),
 and the shift has its own stage because the variable shift and the add do not
@@ -1826,6 +1828,16 @@ Fusion
   sensor). ``fus_yaw_err`` (16 bits per sensor) is a level that changes only at
   ``fus_done``, at reset, and at the end of the cycle after ``frm_commit`` when
   that START changed a ``MOUNT_YAW``.
+* For the twist filter, with ``fus_done`` and until the next ``frm_commit``:
+  ``fus_kf_info`` holds the information matrix A of the twist solve exactly as
+  given to ``hem_ldl``, ``fus_kf_infovec`` its right-hand side b,
+  ``fus_kf_held`` its input mask H0 and ``fus_kf_failed`` its failed pivots F,
+  laid out as the twist filter's hand-over below gives. They are the twist
+  solve's own inputs and result, before any fallback value takes the place of
+  a state. Fusion copies them into registers at the start and the end of the
+  twist solve, because the monitor reuses the banks and ``hem_ldl`` after it,
+  and they read as zero after reset. The fallback states of ``TWIST_STATUS``
+  are F, joined by H0 in 3-D mode.
 * Fusion reads ``FIT3D``, ``SENSOR_COUNT``, ``PRIOR_VALID``, ``PRIOR_SPEED``,
   ``PRIOR_YAW``, the mount positions and yaws, ``ALPHA_SHIFT``, ``MIN_SPEED``
   and ``MONITOR_THR`` from the active copies. In the cycle after ``frm_commit``
