@@ -40,6 +40,13 @@ module hem_refiner (
     `include "hem_params.vh"
     `include "hem_formats.vh"
 
+    // Entries per row, a power of two from 2 to HEM_LANES
+    parameter integer LANES = HEM_LANES;
+
+    // Fewer lanes take more rows
+    localparam integer LANE_BITS = $clog2(LANES);
+    localparam integer ROW_W = HEM_ROW_W + $clog2(HEM_LANES) - LANE_BITS;
+
     input wire clk;
     input wire rst_n;
     input wire [HEM_THR_W-1:0] reg_inlier_thr;
@@ -70,12 +77,12 @@ module hem_refiner (
     output wire [HEM_REF_TRI*HEM_FLT_W-1:0] ref_info;
     output wire [HEM_REF_STATES*HEM_FLT_W-1:0] ref_infovec;
     output wire ref_scan_valid;
-    output wire [HEM_ROW_W-1:0] ref_scan_row;
+    output wire [ROW_W-1:0] ref_scan_row;
     input wire sto_fscan_ready;
     input wire sto_fscan_valid;
-    input wire [HEM_LANES*HEM_ENTRY_W-1:0] sto_fscan_data;
+    input wire [LANES*HEM_ENTRY_W-1:0] sto_fscan_data;
 
-    localparam integer LANES = HEM_LANES;
+    localparam integer SUM_LANES = HEM_LANES;
     localparam integer STATES = HEM_REF_STATES;
     localparam integer PAIRS = HEM_REF_TRI;
     localparam integer FLT_W = HEM_FLT_W;
@@ -85,7 +92,8 @@ module hem_refiner (
     localparam integer KH_W = HEM_HUBER_KH_W;
     localparam integer TERM_W = HEM_REF_Q_W + HEM_COS_W + 1;
     localparam integer SQUARE_W = HEM_REF_Q_W + 2 * T4_W - 11;
-    localparam integer ROWS_W = HEM_ROW_W + 1;
+    localparam integer ROWS_W = ROW_W + 1;
+    localparam [HEM_COUNT_W-1:0] ROUND_UP = {{(HEM_COUNT_W - LANE_BITS) {1'b0}}, {LANE_BITS{1'b1}}};
     localparam integer PERIOD_W = HEM_VU_W + 5;
     localparam integer FIX_W = HEM_COV_WORD_W;
     localparam [1:0] LAST_PASS = 2'd3;
@@ -97,87 +105,88 @@ module hem_refiner (
     localparam [1:0] CTL_DONE = 2'd3;
 
     // Sensor set-up
-    reg  [                    1:0] ctl_state;
-    reg  [                    1:0] ctl_pass;
-    reg  [       HEM_SENSOR_W-1:0] cfg_sensor;
-    reg                            cfg_run;
-    reg                            cfg_3d;
-    reg  [        HEM_COUNT_W-1:0] cfg_count;
-    reg  [         HEM_VEL3_W-1:0] cfg_fallback;
-    reg  [           PERIOD_W-1:0] cfg_period;
-    reg  [   HEM_WRAP_RECIP_W-1:0] cfg_recip;
-    reg  [               T4_W-1:0] cfg_t4;
-    reg  [           HEM_VU_W-1:0] cfg_vu_pick;
-    reg  [   HEM_WRAP_RECIP_W-1:0] cfg_recip_pick;
+    reg  [                        1:0] ctl_state;
+    reg  [                        1:0] ctl_pass;
+    reg  [           HEM_SENSOR_W-1:0] cfg_sensor;
+    reg                                cfg_run;
+    reg                                cfg_3d;
+    reg  [            HEM_COUNT_W-1:0] cfg_count;
+    reg  [             HEM_VEL3_W-1:0] cfg_fallback;
+    reg  [               PERIOD_W-1:0] cfg_period;
+    reg  [       HEM_WRAP_RECIP_W-1:0] cfg_recip;
+    reg  [                   T4_W-1:0] cfg_t4;
+    reg  [               HEM_VU_W-1:0] cfg_vu_pick;
+    reg  [       HEM_WRAP_RECIP_W-1:0] cfg_recip_pick;
 
     // Scan
-    reg  [             ROWS_W-1:0] scn_rows;
-    reg  [             ROWS_W-1:0] scn_requested;
-    reg  [             ROWS_W-1:0] scn_returned;
-    reg  [             ROWS_W-1:0] scn_summed;
-    reg                            scn_clear;
-    wire                           scn_request;
-    wire                           scn_return;
-    wire [              LANES-1:0] scn_lanes;
+    reg  [                 ROWS_W-1:0] scn_rows;
+    reg  [                 ROWS_W-1:0] scn_requested;
+    reg  [                 ROWS_W-1:0] scn_returned;
+    reg  [                 ROWS_W-1:0] scn_summed;
+    reg                                scn_clear;
+    wire                               scn_request;
+    wire                               scn_return;
+    wire [                  LANES-1:0] scn_lanes;
     // Only the row part of the rounded-up count is needed
     /* verilator lint_off UNUSEDSIGNAL */
-    wire [        HEM_COUNT_W-1:0] scn_count_up;
+    wire [            HEM_COUNT_W-1:0] scn_count_up;
     /* verilator lint_on UNUSEDSIGNAL */
-    wire                           scn_finished;
+    wire                               scn_finished;
 
     // Lane results
     // Every lane runs in step, lane 0 stands for all
     /* verilator lint_off UNUSEDSIGNAL */
-    wire [              LANES-1:0] lan_valid;
+    wire [                  LANES-1:0] lan_valid;
     /* verilator lint_on UNUSEDSIGNAL */
-    wire [              LANES-1:0] lan_inlier;
-    wire [ LANES*PAIRS*TERM_W-1:0] lan_normal;
-    wire [LANES*STATES*TERM_W-1:0] lan_gradient;
-    wire [     LANES*SQUARE_W-1:0] lan_square;
-    reg  [ PAIRS*LANES*TERM_W-1:0] lan_normal_by_pair;
-    reg  [STATES*LANES*TERM_W-1:0] lan_gradient_by_state;
+    // The sums always have HEM_LANES inputs
+    wire [              SUM_LANES-1:0] lan_inlier;
+    wire [     LANES*PAIRS*TERM_W-1:0] lan_normal;
+    wire [    LANES*STATES*TERM_W-1:0] lan_gradient;
+    wire [     SUM_LANES*SQUARE_W-1:0] lan_square;
+    reg  [ PAIRS*SUM_LANES*TERM_W-1:0] lan_normal_by_pair;
+    reg  [STATES*SUM_LANES*TERM_W-1:0] lan_gradient_by_state;
 
     // Accumulators
-    wire [        PAIRS*ACC_W-1:0] acc_normal;
-    wire [       STATES*ACC_W-1:0] acc_gradient;
-    wire [              ACC_W-1:0] acc_square;
-    wire [        HEM_COUNT_W-1:0] acc_inliers;
+    wire [            PAIRS*ACC_W-1:0] acc_normal;
+    wire [           STATES*ACC_W-1:0] acc_gradient;
+    wire [                  ACC_W-1:0] acc_square;
+    wire [            HEM_COUNT_W-1:0] acc_inliers;
     // Every sum reports its rows at the same time, the count sum is watched
     /* verilator lint_off UNUSEDSIGNAL */
-    wire [       PAIRS+STATES+1:0] acc_valid;
+    wire [           PAIRS+STATES+1:0] acc_valid;
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Estimate and solves
-    reg                            sol_start;
-    wire                           sol_done;
-    wire [         HEM_VEL3_W-1:0] est_vel;
-    wire [             STATES-1:0] est_held;
-    wire                           est_degenerate;
-    wire [          HEM_VAR_W-1:0] est_var;
-    wire [        PAIRS*FLT_W-1:0] est_info;
-    wire [       STATES*FLT_W-1:0] est_infovec;
-    wire [        PAIRS*FIX_W-1:0] est_cov;
+    reg                                sol_start;
+    wire                               sol_done;
+    wire [             HEM_VEL3_W-1:0] est_vel;
+    wire [                 STATES-1:0] est_held;
+    wire                               est_degenerate;
+    wire [              HEM_VAR_W-1:0] est_var;
+    wire [            PAIRS*FLT_W-1:0] est_info;
+    wire [           STATES*FLT_W-1:0] est_infovec;
+    wire [            PAIRS*FIX_W-1:0] est_cov;
 
     // Huber scale
-    reg  [               KH_W-1:0] hub_kh;
-    reg                            hub_ready;
-    wire                           hub_done;
-    wire [               KH_W-1:0] hub_quotient;
-    wire [        HEM_HUBER_W-1:0] hub_divisor;
+    reg  [                   KH_W-1:0] hub_kh;
+    reg                                hub_ready;
+    wire                               hub_done;
+    wire [                   KH_W-1:0] hub_quotient;
+    wire [            HEM_HUBER_W-1:0] hub_divisor;
 
     // Outputs
-    reg                            out_done;
-    reg  [       HEM_SENSOR_W-1:0] out_sensor;
-    reg                            out_refined;
-    reg                            out_usable;
-    reg  [              FLG_W-1:0] out_flags;
-    reg  [         HEM_VEL3_W-1:0] out_vel;
-    reg  [        HEM_COUNT_W-1:0] out_inliers;
-    reg  [          HEM_VAR_W-1:0] out_var;
-    reg  [             STATES-1:0] out_fixed;
-    reg  [        PAIRS*FIX_W-1:0] out_cov;
-    reg  [        PAIRS*FLT_W-1:0] out_info;
-    reg  [       STATES*FLT_W-1:0] out_infovec;
+    reg                                out_done;
+    reg  [           HEM_SENSOR_W-1:0] out_sensor;
+    reg                                out_refined;
+    reg                                out_usable;
+    reg  [                  FLG_W-1:0] out_flags;
+    reg  [             HEM_VEL3_W-1:0] out_vel;
+    reg  [            HEM_COUNT_W-1:0] out_inliers;
+    reg  [              HEM_VAR_W-1:0] out_var;
+    reg  [                 STATES-1:0] out_fixed;
+    reg  [            PAIRS*FIX_W-1:0] out_cov;
+    reg  [            PAIRS*FLT_W-1:0] out_info;
+    reg  [           STATES*FLT_W-1:0] out_infovec;
 
     genvar gl;
     genvar gp;
@@ -241,13 +250,13 @@ module hem_refiner (
     end
 
     // Count the rows, and mask the lanes past COUNT in the returning row
-    assign scn_count_up = cfg_count + 13'd15;
+    assign scn_count_up = cfg_count + ROUND_UP;
     assign scn_request = (ctl_state == CTL_SCAN) && (scn_requested != scn_rows)
                        && (hub_ready || (ctl_pass == 2'd1));
     assign scn_return = sto_fscan_valid && (scn_returned != scn_requested);
-    assign scn_lanes       = (scn_returned < cfg_count[HEM_COUNT_W-1:4]) ? {LANES{1'b1}} :
-                             (scn_returned == cfg_count[HEM_COUNT_W-1:4]) ?
-                             ~({LANES{1'b1}} << cfg_count[3:0]) : {LANES{1'b0}};
+    assign scn_lanes       = (scn_returned < cfg_count[HEM_COUNT_W-1:LANE_BITS]) ? {LANES{1'b1}} :
+                             (scn_returned == cfg_count[HEM_COUNT_W-1:LANE_BITS]) ?
+                             ~({LANES{1'b1}} << cfg_count[LANE_BITS-1:0]) : {LANES{1'b0}};
     assign scn_finished = (ctl_state == CTL_SCAN) && (scn_summed == scn_rows) && !scn_clear;
 
     always @(posedge clk or negedge rst_n) begin
@@ -257,7 +266,7 @@ module hem_refiner (
             scn_returned  <= {ROWS_W{1'b0}};
             scn_summed    <= {ROWS_W{1'b0}};
         end else if (scn_clear) begin
-            scn_rows      <= scn_count_up[HEM_COUNT_W-1:4];
+            scn_rows      <= scn_count_up[HEM_COUNT_W-1:LANE_BITS];
             scn_requested <= {ROWS_W{1'b0}};
             scn_returned  <= {ROWS_W{1'b0}};
             scn_summed    <= {ROWS_W{1'b0}};
@@ -275,9 +284,9 @@ module hem_refiner (
     end
 
     assign ref_scan_valid = scn_request;
-    assign ref_scan_row   = scn_requested[HEM_ROW_W-1:0];
+    assign ref_scan_row   = scn_requested[ROW_W-1:0];
 
-    // Judge and weight the 16 entries of a row
+    // Judge and weight the entries of a row
     generate
         for (gl = 0; gl < LANES; gl = gl + 1) begin : g_lane
             hem_refiner_lane u_lane (
@@ -300,19 +309,28 @@ module hem_refiner (
                 .out_square  (lan_square[gl*SQUARE_W+:SQUARE_W])
             );
         end
+
+        // Sum inputs past the last lane are zero
+        if (LANES < SUM_LANES) begin : g_unused_lanes
+            assign lan_inlier[SUM_LANES-1:LANES] = {(SUM_LANES - LANES) {1'b0}};
+            assign lan_square[SUM_LANES*SQUARE_W-1:LANES*SQUARE_W] =
+                {((SUM_LANES - LANES) * SQUARE_W) {1'b0}};
+        end
     endgenerate
 
     // Regroup the lane terms by pair and state
     always @(*) begin : p_regroup
         integer lane;
         integer index;
+        lan_normal_by_pair    = {(PAIRS * SUM_LANES * TERM_W) {1'b0}};
+        lan_gradient_by_state = {(STATES * SUM_LANES * TERM_W) {1'b0}};
         for (lane = 0; lane < LANES; lane = lane + 1) begin
             for (index = 0; index < PAIRS; index = index + 1) begin
-                lan_normal_by_pair[(index*LANES+lane)*TERM_W+:TERM_W] =
+                lan_normal_by_pair[(index*SUM_LANES+lane)*TERM_W+:TERM_W] =
                     lan_normal[(lane*PAIRS+index)*TERM_W+:TERM_W];
             end
             for (index = 0; index < STATES; index = index + 1) begin
-                lan_gradient_by_state[(index*LANES+lane)*TERM_W+:TERM_W] =
+                lan_gradient_by_state[(index*SUM_LANES+lane)*TERM_W+:TERM_W] =
                     lan_gradient[(lane*STATES+index)*TERM_W+:TERM_W];
             end
         end
@@ -325,13 +343,13 @@ module hem_refiner (
                 .IN_W  (TERM_W),
                 .SIGNED(1),
                 .ACC_W (ACC_W),
-                .LANES (LANES)
+                .LANES (SUM_LANES)
             ) u_sum (
                 .clk      (clk),
                 .rst_n    (rst_n),
                 .in_clear (scn_clear),
                 .in_valid (lan_valid[0]),
-                .in_terms (lan_normal_by_pair[gp*LANES*TERM_W+:LANES*TERM_W]),
+                .in_terms (lan_normal_by_pair[gp*SUM_LANES*TERM_W+:SUM_LANES*TERM_W]),
                 .out_valid(acc_valid[gp]),
                 .out_total(acc_normal[gp*ACC_W+:ACC_W])
             );
@@ -342,13 +360,13 @@ module hem_refiner (
                 .IN_W  (TERM_W),
                 .SIGNED(1),
                 .ACC_W (ACC_W),
-                .LANES (LANES)
+                .LANES (SUM_LANES)
             ) u_sum (
                 .clk      (clk),
                 .rst_n    (rst_n),
                 .in_clear (scn_clear),
                 .in_valid (lan_valid[0]),
-                .in_terms (lan_gradient_by_state[gs*LANES*TERM_W+:LANES*TERM_W]),
+                .in_terms (lan_gradient_by_state[gs*SUM_LANES*TERM_W+:SUM_LANES*TERM_W]),
                 .out_valid(acc_valid[PAIRS+gs]),
                 .out_total(acc_gradient[gs*ACC_W+:ACC_W])
             );
@@ -359,7 +377,7 @@ module hem_refiner (
         .IN_W  (SQUARE_W),
         .SIGNED(0),
         .ACC_W (ACC_W),
-        .LANES (LANES)
+        .LANES (SUM_LANES)
     ) u_square_sum (
         .clk      (clk),
         .rst_n    (rst_n),
@@ -374,7 +392,7 @@ module hem_refiner (
         .IN_W  (1),
         .SIGNED(0),
         .ACC_W (HEM_COUNT_W),
-        .LANES (LANES)
+        .LANES (SUM_LANES)
     ) u_inlier_sum (
         .clk      (clk),
         .rst_n    (rst_n),

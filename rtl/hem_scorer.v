@@ -26,6 +26,13 @@ module hem_scorer (
     `include "hem_params.vh"
     `include "hem_formats.vh"
 
+    // Entries per row, a power of two from 2 to HEM_LANES
+    parameter integer LANES = HEM_LANES;
+
+    // Fewer lanes take more rows
+    localparam integer LANE_BITS = $clog2(LANES);
+    localparam integer ROW_W = HEM_ROW_W + $clog2(HEM_LANES) - LANE_BITS;
+
     input wire clk;
     input wire rst_n;
     input wire [HEM_THR_W-1:0] reg_inlier_thr;
@@ -39,17 +46,18 @@ module hem_scorer (
     input wire [HEM_SENSOR_W-1:0] hyp_batch_sensor;
     output wire scr_batch_ready;
     output wire scr_scan_valid;
-    output wire [HEM_ROW_W-1:0] scr_scan_row;
+    output wire [ROW_W-1:0] scr_scan_row;
     input wire sto_fscan_ready;
     input wire sto_fscan_valid;
-    input wire [HEM_LANES*HEM_ENTRY_W-1:0] sto_fscan_data;
+    input wire [LANES*HEM_ENTRY_W-1:0] sto_fscan_data;
     output wire scr_res_valid;
     output wire [HEM_BATCH*HEM_COST_W-1:0] scr_res_cost;
     output wire [HEM_BATCH*HEM_COUNT_W-1:0] scr_res_inliers;
 
-    localparam integer LANES = HEM_LANES;
     localparam integer HYPS = HEM_BATCH;
     localparam integer PAIRS = LANES * HYPS;
+    localparam integer TREE_PAIRS = HEM_LANES * HYPS;
+    localparam [HEM_COUNT_W-1:0] ROUND_UP = {{(HEM_COUNT_W - LANE_BITS) {1'b0}}, {LANE_BITS{1'b1}}};
     localparam integer T4_W = HEM_THR_W + 2;
     localparam integer SQ_W = 2 * T4_W - HEM_COST_SHIFT;
     localparam integer TERM_W = SQ_W + HEM_WEIGHT_W;
@@ -58,7 +66,7 @@ module hem_scorer (
     localparam integer HIGH_TERM_W = TERM_W - WEIGHT_SPLIT;
     localparam integer PERIOD_W = HEM_VU_W + 5;
     localparam integer SUM_W = TERM_W + 4;
-    localparam integer ROWS_W = HEM_ROW_W + 1;
+    localparam integer ROWS_W = ROW_W + 1;
     localparam integer CTRL_W = 3 + HYPS;
     localparam integer LANE_TAG_W = HEM_WEIGHT_W + 1 + CTRL_W;
     localparam integer TREE_LAT = 4;
@@ -66,101 +74,102 @@ module hem_scorer (
     localparam integer GROUPS = LANES / GROUP_LANES;
 
     // Batch scan state
-    reg                           scn_active;
-    reg  [         HEM_ROW_W-1:0] scn_row;
-    reg  [            ROWS_W-1:0] scn_rows;
-    reg  [       HEM_COUNT_W-1:0] scn_count;
-    reg  [   HYPS*HEM_VEL3_W-1:0] scn_vel;
-    reg  [              HYPS-1:0] scn_mask;
-    reg  [              T4_W-1:0] scr_t4;
+    reg                               scn_active;
+    reg  [                 ROW_W-1:0] scn_row;
+    reg  [                ROWS_W-1:0] scn_rows;
+    reg  [           HEM_COUNT_W-1:0] scn_count;
+    reg  [       HYPS*HEM_VEL3_W-1:0] scn_vel;
+    reg  [                  HYPS-1:0] scn_mask;
+    reg  [                  T4_W-1:0] scr_t4;
 
-    wire                          scn_empty_batch;
-    wire                          scn_issue;
-    wire                          scn_step;
-    wire                          scn_last;
-    wire                          scn_take;
-    wire [            ROWS_W-1:0] scn_batch_rows;
+    wire                              scn_empty_batch;
+    wire                              scn_issue;
+    wire                              scn_step;
+    wire                              scn_last;
+    wire                              scn_take;
+    wire [                ROWS_W-1:0] scn_batch_rows;
     // The low bits of the rounded count are not needed
     /* verilator lint_off UNUSEDSIGNAL */
-    wire [       HEM_COUNT_W-1:0] scn_count_up;
+    wire [           HEM_COUNT_W-1:0] scn_count_up;
     /* verilator lint_on UNUSEDSIGNAL */
-    wire [             LANES-1:0] scn_lanes;
-    reg  [          HEM_VU_W-1:0] scn_vu_pick;
-    reg  [  HEM_WRAP_RECIP_W-1:0] scn_recip_pick;
+    wire [                 LANES-1:0] scn_lanes;
+    reg  [              HEM_VU_W-1:0] scn_vu_pick;
+    reg  [      HEM_WRAP_RECIP_W-1:0] scn_recip_pick;
 
     // Return context, two cycles behind the request, and the lane inputs
-    reg                           ctx_valid_d1;
-    reg                           ctx_valid_d2;
-    reg                           ctx_valid_d3;
-    reg  [            CTRL_W-1:0] ctx_ctrl_d1;
-    reg  [            CTRL_W-1:0] ctx_ctrl_d2;
-    reg  [            CTRL_W-1:0] ctx_ctrl_d3;
-    reg  [             LANES-1:0] ctx_lanes_d1;
-    reg  [             LANES-1:0] ctx_lanes_d2;
-    reg  [   HYPS*HEM_VEL3_W-1:0] ctx_vel_d1;
-    reg  [   HYPS*HEM_VEL3_W-1:0] ctx_vel_d2;
-    wire [   HYPS*HEM_VEL3_W-1:0] ctx_vel_group    [  0:GROUPS-1];
-    wire [          PERIOD_W-1:0] ctx_period_group [  0:GROUPS-1];
-    wire [  HEM_WRAP_RECIP_W-1:0] ctx_recip_group  [  0:GROUPS-1];
+    reg                               ctx_valid_d1;
+    reg                               ctx_valid_d2;
+    reg                               ctx_valid_d3;
+    reg  [                CTRL_W-1:0] ctx_ctrl_d1;
+    reg  [                CTRL_W-1:0] ctx_ctrl_d2;
+    reg  [                CTRL_W-1:0] ctx_ctrl_d3;
+    reg  [                 LANES-1:0] ctx_lanes_d1;
+    reg  [                 LANES-1:0] ctx_lanes_d2;
+    reg  [       HYPS*HEM_VEL3_W-1:0] ctx_vel_d1;
+    reg  [       HYPS*HEM_VEL3_W-1:0] ctx_vel_d2;
+    wire [       HYPS*HEM_VEL3_W-1:0] ctx_vel_group    [  0:GROUPS-1];
+    wire [              PERIOD_W-1:0] ctx_period_group [  0:GROUPS-1];
+    wire [      HEM_WRAP_RECIP_W-1:0] ctx_recip_group  [  0:GROUPS-1];
 
     // Residual lane outputs
     // Only the first hypothesis column carries the lane tag, so the tag outputs
     // of the other columns stay open.
-    wire [  LANES*LANE_TAG_W-1:0] lane_tag;
-    wire [             PAIRS-1:0] lane_tag_unused;
-    wire [   PAIRS*HEM_RES_W-1:0] lane_residual;
+    wire [      LANES*LANE_TAG_W-1:0] lane_tag;
+    wire [                 PAIRS-1:0] lane_tag_unused;
+    wire [       PAIRS*HEM_RES_W-1:0] lane_residual;
     // Only lane 0 carries the row control, so the other valid outputs stay open
     /* verilator lint_off UNUSEDSIGNAL */
-    wire [             PAIRS-1:0] lane_valid;
+    wire [                 PAIRS-1:0] lane_valid;
     /* verilator lint_on UNUSEDSIGNAL */
     // The cost needs only the in-range flag of the wrap, not its index
     /* verilator lint_off UNUSEDSIGNAL */
-    wire [          PAIRS*12-1:0] lane_unfold;
+    wire [              PAIRS*12-1:0] lane_unfold;
     /* verilator lint_on UNUSEDSIGNAL */
-    wire [             PAIRS-1:0] lane_in_range;
+    wire [                 PAIRS-1:0] lane_in_range;
 
     // Cost pipeline
-    reg  [        PAIRS*T4_W-1:0] cst_a_s1;
-    reg  [             PAIRS-1:0] cst_inlier_s1;
-    reg  [LANES*HEM_WEIGHT_W-1:0] cst_weight_s1;
-    reg  [      PAIRS*2*T4_W-1:0] cst_sq_s2;
+    reg  [            PAIRS*T4_W-1:0] cst_a_s1;
+    reg  [                 PAIRS-1:0] cst_inlier_s1;
+    reg  [    LANES*HEM_WEIGHT_W-1:0] cst_weight_s1;
+    reg  [          PAIRS*2*T4_W-1:0] cst_sq_s2;
     // One weight copy per pair, kept apart so that each loads two multipliers
-    (* keep = "true" *)reg  [PAIRS*HEM_WEIGHT_W-1:0] cst_weight_s2;
-    reg  [             PAIRS-1:0] cst_inlier_s2;
-    reg  [  PAIRS*LOW_TERM_W-1:0] cst_low_s3;
-    reg  [ PAIRS*HIGH_TERM_W-1:0] cst_high_s3;
-    reg  [             PAIRS-1:0] cst_inlier_s3;
-    reg  [                   2:0] cst_valid;
-    reg  [            CTRL_W-1:0] cst_ctrl_s1;
-    reg  [            CTRL_W-1:0] cst_ctrl_s2;
-    reg  [            CTRL_W-1:0] cst_ctrl_s3;
+    (* keep = "true" *)reg  [    PAIRS*HEM_WEIGHT_W-1:0] cst_weight_s2;
+    reg  [                 PAIRS-1:0] cst_inlier_s2;
+    // The tree always has HEM_LANES inputs
+    reg  [ TREE_PAIRS*LOW_TERM_W-1:0] cst_low_s3;
+    reg  [TREE_PAIRS*HIGH_TERM_W-1:0] cst_high_s3;
+    reg  [            TREE_PAIRS-1:0] cst_inlier_s3;
+    reg  [                       2:0] cst_valid;
+    reg  [                CTRL_W-1:0] cst_ctrl_s1;
+    reg  [                CTRL_W-1:0] cst_ctrl_s2;
+    reg  [                CTRL_W-1:0] cst_ctrl_s3;
 
     // Reduction trees
-    wire [ HYPS*8*(TERM_W+1)-1:0] tre_add_t1;
-    wire [ HYPS*4*(TERM_W+2)-1:0] tre_add_t2;
-    wire [ HYPS*2*(TERM_W+3)-1:0] tre_add_t3;
-    wire [        HYPS*SUM_W-1:0] tre_add_t4;
-    reg  [ HYPS*8*(TERM_W+1)-1:0] tre_sum_t1;
-    reg  [ HYPS*4*(TERM_W+2)-1:0] tre_sum_t2;
-    reg  [ HYPS*2*(TERM_W+3)-1:0] tre_sum_t3;
-    reg  [        HYPS*SUM_W-1:0] tre_sum_t4;
-    reg  [          HYPS*8*2-1:0] tre_cnt_t1;
-    reg  [          HYPS*4*3-1:0] tre_cnt_t2;
-    reg  [          HYPS*2*4-1:0] tre_cnt_t3;
-    reg  [            HYPS*5-1:0] tre_cnt_t4;
-    reg  [          TREE_LAT-1:0] tre_valid;
-    reg  [            CTRL_W-1:0] tre_ctrl         [0:TREE_LAT-1];
+    wire [     HYPS*8*(TERM_W+1)-1:0] tre_add_t1;
+    wire [     HYPS*4*(TERM_W+2)-1:0] tre_add_t2;
+    wire [     HYPS*2*(TERM_W+3)-1:0] tre_add_t3;
+    wire [            HYPS*SUM_W-1:0] tre_add_t4;
+    reg  [     HYPS*8*(TERM_W+1)-1:0] tre_sum_t1;
+    reg  [     HYPS*4*(TERM_W+2)-1:0] tre_sum_t2;
+    reg  [     HYPS*2*(TERM_W+3)-1:0] tre_sum_t3;
+    reg  [            HYPS*SUM_W-1:0] tre_sum_t4;
+    reg  [              HYPS*8*2-1:0] tre_cnt_t1;
+    reg  [              HYPS*4*3-1:0] tre_cnt_t2;
+    reg  [              HYPS*2*4-1:0] tre_cnt_t3;
+    reg  [                HYPS*5-1:0] tre_cnt_t4;
+    reg  [              TREE_LAT-1:0] tre_valid;
+    reg  [                CTRL_W-1:0] tre_ctrl         [0:TREE_LAT-1];
 
     // Accumulators and results
-    reg  [   HYPS*HEM_COST_W-1:0] acc_cost;
-    reg  [  HYPS*HEM_COUNT_W-1:0] acc_inliers;
-    wire [   HYPS*HEM_COST_W-1:0] acc_cost_sum;
-    wire [   HYPS*HEM_COST_W-1:0] acc_cost_next;
-    reg  [  HYPS*HEM_COUNT_W-1:0] acc_inliers_sum;
-    reg  [  HYPS*HEM_COUNT_W-1:0] acc_inliers_next;
-    reg                           res_valid;
-    reg  [   HYPS*HEM_COST_W-1:0] res_cost;
-    reg  [  HYPS*HEM_COUNT_W-1:0] res_inliers;
+    reg  [       HYPS*HEM_COST_W-1:0] acc_cost;
+    reg  [      HYPS*HEM_COUNT_W-1:0] acc_inliers;
+    wire [       HYPS*HEM_COST_W-1:0] acc_cost_sum;
+    wire [       HYPS*HEM_COST_W-1:0] acc_cost_next;
+    reg  [      HYPS*HEM_COUNT_W-1:0] acc_inliers_sum;
+    reg  [      HYPS*HEM_COUNT_W-1:0] acc_inliers_next;
+    reg                               res_valid;
+    reg  [       HYPS*HEM_COST_W-1:0] res_cost;
+    reg  [      HYPS*HEM_COUNT_W-1:0] res_inliers;
 
     genvar gl;
     genvar gh;
@@ -180,11 +189,11 @@ module hem_scorer (
     end
 
     // Rows of a batch and valid lanes of the current row
-    assign scn_count_up = hyp_batch_count + 13'd15;
-    assign scn_batch_rows = scn_count_up[HEM_COUNT_W-1:4];
-    assign scn_lanes       = ({1'b0, scn_row} < scn_count[HEM_COUNT_W-1:4]) ? {LANES{1'b1}} :
-                             ({1'b0, scn_row} == scn_count[HEM_COUNT_W-1:4]) ?
-                             ~({LANES{1'b1}} << scn_count[3:0]) : {LANES{1'b0}};
+    assign scn_count_up = hyp_batch_count + ROUND_UP;
+    assign scn_batch_rows = scn_count_up[HEM_COUNT_W-1:LANE_BITS];
+    assign scn_lanes       = ({1'b0, scn_row} < scn_count[HEM_COUNT_W-1:LANE_BITS]) ? {LANES{1'b1}} :
+                             ({1'b0, scn_row} == scn_count[HEM_COUNT_W-1:LANE_BITS]) ?
+                             ~({LANES{1'b1}} << scn_count[LANE_BITS-1:0]) : {LANES{1'b0}};
     assign scn_empty_batch = (scn_rows == {ROWS_W{1'b0}});
 
     // Request a row, or pass a count-0 batch through without a request
@@ -199,14 +208,14 @@ module hem_scorer (
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             scn_active <= 1'b0;
-            scn_row    <= {HEM_ROW_W{1'b0}};
+            scn_row    <= {ROW_W{1'b0}};
             scn_rows   <= {ROWS_W{1'b0}};
             scn_count  <= {HEM_COUNT_W{1'b0}};
             scn_mask   <= {HYPS{1'b0}};
         end else begin
             if (scn_take) begin
                 scn_active <= 1'b1;
-                scn_row    <= {HEM_ROW_W{1'b0}};
+                scn_row    <= {ROW_W{1'b0}};
                 scn_rows   <= scn_batch_rows;
                 scn_count  <= hyp_batch_count;
                 scn_mask   <= hyp_batch_mask;
@@ -241,7 +250,7 @@ module hem_scorer (
             ctx_valid_d1 <= scn_step;
             ctx_valid_d2 <= ctx_valid_d1;
             ctx_valid_d3 <= ctx_valid_d2;
-            ctx_ctrl_d1  <= {scn_row == {HEM_ROW_W{1'b0}}, scn_last, scn_empty_batch, scn_mask};
+            ctx_ctrl_d1  <= {scn_row == {ROW_W{1'b0}}, scn_last, scn_empty_batch, scn_mask};
             ctx_ctrl_d2  <= ctx_ctrl_d1;
             ctx_ctrl_d3  <= ctx_ctrl_d2;
             ctx_lanes_d1 <= scn_empty_batch ? {LANES{1'b0}} : scn_lanes;
@@ -443,8 +452,14 @@ module hem_scorer (
         reg     [        SQ_W-1:0] scaled;
         reg     [HEM_WEIGHT_W-1:0] weight;
         if (cst_valid[1]) begin
-            cst_ctrl_s3   <= cst_ctrl_s2;
-            cst_inlier_s3 <= cst_inlier_s2;
+            // Tree inputs past the last lane add zero
+            if (PAIRS < TREE_PAIRS) begin
+                cst_low_s3    <= {(TREE_PAIRS * LOW_TERM_W) {1'b0}};
+                cst_high_s3   <= {(TREE_PAIRS * HIGH_TERM_W) {1'b0}};
+                cst_inlier_s3 <= {TREE_PAIRS{1'b0}};
+            end
+            cst_ctrl_s3 <= cst_ctrl_s2;
+            cst_inlier_s3[PAIRS-1:0] <= cst_inlier_s2;
             for (lane = 0; lane < LANES; lane = lane + 1) begin
                 for (hyp = 0; hyp < HYPS; hyp = hyp + 1) begin
                     idx = lane * HYPS + hyp;
