@@ -266,6 +266,23 @@ $(UNIT_DIR)/%.f: rtl/hem_top.f $(wildcard rtl/*.v)
 	@echo "$(PNR_WORK)/$*.done $(UNIT_DIR)/$*.synth: $$(grep -v '^+' $@.new | tr '\n' ' ') $(wildcard rtl/include/*.vh)" > $(UNIT_DIR)/$*.d
 	@if cmp -s $@.new $@; then rm $@.new; else mv $@.new $@; echo "unit list: $@"; fi
 
+# Reduced builds, each a module with one parameter changed, as name:module:parameter=value.
+# A wrapper named after the build sets the parameter, and its list is the module's list and
+# the wrapper.
+PNR_REDUCED ?= hem_scorer_lanes2:hem_scorer:LANES=2 hem_refiner_lanes2:hem_refiner:LANES=2
+REDUCED_NAMES = $(foreach build,$(PNR_REDUCED),$(word 1,$(subst :, ,$(build))))
+
+define reduced_list
+$$(UNIT_DIR)/$(1).f: $$(UNIT_DIR)/$(2).f rtl/$(2).v syn/lane_wrapper.py
+	@$$(PYTHON) syn/lane_wrapper.py --source rtl/$(2).v --module $(2) --name $(1) --parameter $(3) \
+	    --out $$(UNIT_DIR)/$(1).v
+	@{ cat $$(UNIT_DIR)/$(2).f; echo $$(UNIT_DIR)/$(1).v; } > $$@.new
+	@echo "$$(PNR_WORK)/$(1).done $$(UNIT_DIR)/$(1).synth: $$(UNIT_DIR)/$(1).v $$$$(cut -d: -f2- $$(UNIT_DIR)/$(2).d)" \
+	    > $$(UNIT_DIR)/$(1).d
+	@if cmp -s $$@.new $$@; then rm $$@.new; else mv $$@.new $$@; echo "unit list: $$@"; fi
+endef
+$(foreach build,$(PNR_REDUCED),$(eval $(call reduced_list,$(word 1,$(subst :, ,$(build))),$(word 2,$(subst :, ,$(build))),$(word 3,$(subst :, ,$(build))))))
+
 # The lists are written with the file lists, never made on their own
 $(UNIT_DIR)/%.d: ;
 -include $(wildcard $(UNIT_DIR)/*.d)
@@ -276,13 +293,13 @@ synth-unit: $(UNIT_DIR)/$(UNIT).f
 	@$(MAKE) --no-print-directory synth SYN_TOP=$(UNIT) SYN_FILES=$(UNIT_DIR)/$(UNIT).f SYN_OUT=$(UNIT_DIR)/$(UNIT)
 
 # Layout unit by unit. The scorer and refiner are far past the size of one
-# layout, so their repeated submodules are laid out in their place (see the
-# README's Layout section).
+# layout, so their repeated submodules are laid out in their place, and the
+# rest of each at two lanes (see the README's Layout section).
 SYN_UNITS  := hem_regs hem_frame_ctrl hem_dma hem_ingest hem_dcu hem_store hem_sampler \
               hem_solver hem_scorer hem_hypctl hem_refiner hem_fusion hem_labeler
 PNR_UNITS  ?= hem_regs hem_frame_ctrl hem_dma hem_ingest hem_dcu hem_store hem_sampler \
               hem_solver hem_hypctl hem_fusion hem_labeler
-PNR_PARTS  ?= hem_residual hem_refiner_lane hem_refiner_solve
+PNR_PARTS  ?= hem_residual hem_refiner_lane hem_refiner_solve $(REDUCED_NAMES)
 PNR_LAYOUTS = $(PNR_UNITS) $(PNR_PARTS)
 PNR_TABLE  ?= build/layout.md
 
