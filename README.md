@@ -150,8 +150,8 @@ Targets are the figures of the requirements.
 | Vehicle-frame cosines against float64 trigonometry | 4 LSB (test bound) | 1.34 LSB of Q1.17 worst case | `make test-long` (`dcu_exhaustive_seed3`) |
 | Clock at the ASAP7 slow corner | 360 MHz (2,780 ps), no negative slack | +348.7 ps worst slack before repair, total negative slack 0 | `make synth` |
 | Cells and area | | 1,222,009 cells (183,671 registers), 227,602 µm² | `make synth` |
-| Layout of every unit at WC and BC, 2,780 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all 14 layouts (table below) | `make pnr` |
-| Routed netlists equal to their RTL | all | 14 of 14 proved | `make equiv` |
+| Layout of every unit at WC and BC, 2,780 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all 16 layouts (table below) | `make pnr` |
+| Routed netlists equal to their RTL | all | 16 of 16 proved | `make equiv` |
 | Synthesized netlist from unknown and random start states | every control output known after reset, one frame matching the model | 6 of 6 runs passed | `make netlist-sim` |
 | Planted faults | 30, at most 2 waived | 38 rows in 19 units, all run: 32 killed, 4 proved equivalent (M020, M037, M033, M038), 2 waived (M016, M021) | `make mutants`, `make mutant-proofs` |
 | Line and branch coverage of the ci group | 90% | 98.4% of lines, 99.0% of branches, 65 of 65 cover points | `make coverage` |
@@ -199,18 +199,31 @@ hem_ingest, hem_dcu, hem_store (with its 32 `fakeram_256x128` and two
 hem_labeler. The register file, frame controller and DMA have thousands of
 port bits, so their cores are 25% full at the start of placement, the others
 40%. The scorer and the refiner are each more than 400,000 cells, so their
-repeated submodules are laid out in their place:
+repeated submodules are laid out in their place, and each of the two is laid
+out once more with 2 lanes instead of 16:
 
 | module laid out | stands for |
 |---|---|
 | `hem_residual` (`TAG_W` = 1) | each of the 64 residual lanes of `hem_scorer`; the 16 lanes of hypothesis 0 carry a wider tag |
+| `hem_scorer_lanes2` | the rest of `hem_scorer`: batch scan, row context, wrap constants, cosine copies, cost stages, cost trees and accumulators, with the per-lane parts for 2 of the 16 lanes; its 8 residual lanes include the 2 with the wider tag |
 | `hem_refiner_lane` | each of the 16 lanes of `hem_refiner` |
 | `hem_refiner_solve` | the LDLᵀ solve of `hem_refiner` |
+| `hem_refiner_lanes2` | the rest of `hem_refiner`: control, Huber divider and the normal-equation sums, with 2 of its lanes and its solve |
 
-The rest of the scorer (the cosine copies, the cost adder trees and the batch
-logic, about 69,000 cells by difference of the synthesis figures) and of the
-refiner (the normal-equation sums, the Huber divider and the control, about
-23,000 cells) is not laid out.
+`hem_scorer` and `hem_refiner` take the lane count as the parameter `LANES`
+(16 in the product). For the two reduced entries, `make pnr` writes a wrapper
+named after the entry that sets `LANES` to 2 (`syn/lane_wrapper.py`, into
+`build/units/`), and synthesizes it with the module's own file list. With 2
+lanes a row holds 2 entries, so the row address is 3 bits wider. The scorer's
+cost trees and the refiner's lane sums keep their 16 inputs and get zero on
+the inputs of the missing lanes, and synthesis removes the adders and
+registers that carry only those zeros. The first tree level is therefore laid
+out at one eighth of its size and each level above it as one register,
+while the accumulators, which do not depend on the lane count, are laid out
+whole. Set `PNR_REDUCED` to lay out other lane counts. At 16 lanes the
+parameter changes nothing: `make synth-unit` gives netlists of `hem_scorer`
+and `hem_refiner` byte for byte equal to those of the sources before the
+parameter was added.
 
 Cells and area of each unit from its own synthesis at the slow corner, before
 layout (`make pnr`):
@@ -252,6 +265,8 @@ its last pass, and the commit is the one each layout was run from.
 | hem_residual | 7,182 | 861 | 555.8 | 43.4 | 1248.8 | 18.3 | 0 | 0 | yes | 07f0d40 |
 | hem_refiner_lane | 37,037 | 4,498 | 497.9 | 88.8 | 1237.8 | 17.8 | 0 | 0 | yes | 07f0d40 |
 | hem_refiner_solve | 53,578 | 6,688 | 588.4 | 87.0 | 1285.7 | 15.9 | 0 | 0 | yes | 07f0d40 |
+| hem_scorer_lanes2 | 79,845 | 9,805 | 590.3 | 85.7 | 858.1 | 16.9 | 0 | 0 | yes | 31e24c8 |
+| hem_refiner_lanes2 | 143,180 | 17,940 | 554.4 | 85.6 | 1271.1 | 14.0 | 0 | 0 | yes | 31e24c8 |
 
 Every layout above meets all criteria: every net routed, no router DRC
 violation, and no negative setup or hold slack at WC or BC. All were laid out
@@ -265,8 +280,10 @@ the equivalence checker, one module at a time under a wall-clock budget of
 1,800 s (`EQUIV_WALL`). Only a proved equivalence passes. A difference, an
 undecided proof or a run out of time fails the target and is listed in
 `build/equiv/summary.txt`. `make equiv-unit UNIT=name` proves one module.
-All 14 routed netlists were proved equivalent, each with every x of the RTL
-left free, and the store's 34 memories compared at their pins.
+All 16 routed netlists were proved equivalent, each with every x of the RTL
+left free, and the store's 34 memories compared at their pins. The two
+reduced entries are proved against the RTL with `LANES` = 2, in 178 s
+(hem_scorer_lanes2) and 586 s (hem_refiner_lanes2) on two threads.
 
 ## Known issues
 
@@ -317,11 +334,10 @@ left free, and the store's 34 memories compared at their pins.
 - `make netlist-sim` runs at zero delay without SDF and runs one short frame.
   RAM words stay unknown in the random-cell runs, and test flows that aim an
   access at an internal pulse cannot run on a netlist.
-- The rest of the scorer (about 69,000 cells) and of the refiner (about
-  23,000 cells) outside their laid-out lanes and solve is not laid out, and
-  there is no layout of the whole block. Each unit is laid out alone with the
-  block SDC's port budgets of 30% of the period, so the paths between units
-  are not timed as they run in `hem_top`.
+- There is no layout of the whole block, nor of the scorer or refiner at 16
+  lanes. Each unit is laid out alone with the block SDC's port budgets of 30%
+  of the period, so the paths between units are not timed as they run in
+  `hem_top`.
 - The scenes of `top_supply_empty_batch` and `top_ref_low_consensus` reach
   their cover points with seeds chosen for the present model. A change of the
   scene generator or the arithmetic can move them off the points, which only
