@@ -18,9 +18,17 @@ The model takes an ordered list of events, each a dict with a "kind":
                                         twist_words (VX, VY, VZ of the ego
                                         record; further words are not used)
   {"kind": "ego_done"}                  the write response of the frame's ego record
-  {"kind": "timeout"}                   KF_TIMEOUT expired for the oldest queued
-                                        measurement (give it only where the
-                                        testbench's cycle count says so)
+  {"kind": "timeout"}                   the timeout of the oldest queued measurement
+                                        fired (give it where the testbench's cycle
+                                        count says so: KF_TIMEOUT cycles with the
+                                        information in and no beat at or after the
+                                        frame time taken). The anchor then steps
+                                        through the ring and extrapolates at once.
+                                        With "hold": True it steps through the ring
+                                        samples before the frame time, also those
+                                        that arrive later, until an "extrap" event
+                                        gives the moment of the extrapolation.
+  {"kind": "extrap"}                    the extrapolation of a held timeout starts
   {"kind": "bresp", "err": bool}        write response of the oldest filter
                                         record still without one (optional:
                                         records left without one get an OKAY
@@ -149,8 +157,12 @@ def ego_done_event():
     return {"kind": "ego_done"}
 
 
-def timeout_event():
-    return {"kind": "timeout"}
+def timeout_event(hold=False):
+    return {"kind": "timeout", "hold": bool(hold)}
+
+
+def extrap_event():
+    return {"kind": "extrap"}
 
 
 def bresp_event(err=False):
@@ -209,6 +221,9 @@ class Entry:
         self.late = False
         self.no_origin = False
         self.meas = None
+        self.fired = False
+        self.extrap_due = False
+        self.extrap_fields = None
         self.ego_done = False
         self.processed = False
         self.record = None
@@ -340,21 +355,22 @@ class Filter:
 
     def _on_timeout(self, event):
         head = self._head()
-        if head is None or head.late or head.no_origin or head.meas is None or self.anchor_time == head.frame_time \
-                or not head.settings["timeout"]:
+        if head is None or head.late or head.no_origin or head.meas is None or head.fired \
+                or not head.settings["timeout"] or self.anchor_time == head.frame_time:
             return
-        if self.buffer is not None:
+        if any(not after(head.frame_time, t) for t, _, _ in self.ring) or \
+                any(not after(head.frame_time, beat & 0xFFFFFFFF) for beat in self.pending):
             return
-        # Step the rest of the ring, then extrapolate from the newest sample
-        while self.ring:
-            self._anchor_step(self.ring.popleft(), None)
-        span = min(diff(head.frame_time, self.anchor_time), head.settings["gap"] & 0xFFFFFFFF)
-        if self.initialized and span > 0:
-            self.anchor = self.engine.extrap(self.anchor, span, self.newest, self.step_settings)
-        self.anchor_time = head.frame_time
-        self.anchor_sample = self.newest
-        self._process(head, timeout=True)
+        head.fired = True
+        head.extrap_due = not event.get("hold", False)
+        head.extrap_fields = self.newest
         self._advance()
+
+    def _on_extrap(self, event):
+        head = self._head()
+        if head is not None and head.fired and not head.extrap_due:
+            head.extrap_due = True
+            self._advance()
 
     def _on_bresp(self, event):
         if self.awaiting:
@@ -371,7 +387,8 @@ class Filter:
     # samples
     def _feed(self):
         while self.pending:
-            if len(self.ring) >= RING and self._held():
+            head = self._head()
+            if len(self.ring) >= RING and (self._held() or head is not None and head.fired):
                 return
             self._judge(self.pending.popleft())
 
@@ -438,7 +455,11 @@ class Filter:
             head = self._head()
             if head is None:
                 break
-            if not head.late and not head.no_origin:
+            if head.fired and self.anchor_time != head.frame_time:
+                self._catch_up(head)
+                if self.anchor_time != head.frame_time:
+                    break
+            elif not head.late and not head.no_origin:
                 # Step the anchor to the frame time
                 while self.ring and self.anchor_time != head.frame_time:
                     first = self.ring[0]
@@ -450,8 +471,28 @@ class Filter:
                     break
             if head.meas is None or self.buffer is not None:
                 break
-            self._process(head)
+            self._process(head, timeout=head.fired)
         self._feed()
+
+    def _catch_up(self, head):
+        """Anchor through the ring samples before the frame time, then the extrapolation when due."""
+        while self.ring and after(head.frame_time, self.ring[0][0]):
+            sample = self.ring.popleft()
+            self._anchor_step(sample, None)
+            head.extrap_fields = sample[1]
+        if not head.extrap_due:
+            return
+
+        # Extrapolate from the newest sample before the frame time
+        span = min(diff(head.frame_time, self.anchor_time), head.settings["gap"] & 0xFFFFFFFF)
+        if self.initialized and span > 0:
+            self.anchor = self.engine.extrap(self.anchor, span, head.extrap_fields, self.step_settings)
+        self.anchor_time = head.frame_time
+        self.anchor_sample = head.extrap_fields
+
+        # A sample at the frame time leaves the ring without a step
+        if self.ring and self.ring[0][0] == head.frame_time:
+            self.ring.popleft()
 
     def _process(self, entry, timeout=False):
         flags = 0

@@ -290,6 +290,63 @@ def test_disable_timeout():
     check("after_timeout_drop", result.counters[kf.DROP_SAMPLE] == 50 and result.counters[kf.TB_RESET] == 1,
           f"dropped {result.counters[kf.DROP_SAMPLE]} resets {result.counters[kf.TB_RESET]}")
 
+    # Timeout held open: samples before the frame time are stepped, one at it leaves unstepped
+    def timed_out(hold):
+        events = []
+        frame(events, 0, tag=1)
+        samples(events, 1000, 3000)
+        frame(events, 2500, tag=2)
+        samples(events, 4000, 5000, fx=7)
+        frame(events, 9500, tag=3, settings={"timeout": 1000})
+        late = [kf.imu_event(beat(t, fx)) for t, fx in ((6000, 9), (7000, 9), (9500, 11), (10000, 13))]
+        if hold:
+            events += [kf.timeout_event(hold=True)] + late + [kf.extrap_event()]
+        else:
+            events += late[:2] + [kf.timeout_event()] + late[2:]
+        samples(events, 11000, 12000)
+        frame(events, 10500, tag=4)
+        samples(events, 13000, 14000)
+        return trace_run(events)
+
+    held, direct = timed_out(True), timed_out(False)
+    words = held.records[2][1]
+    check("timeout_catch_up", words[1] & kf.TIMEOUT and words[3] == 9500 - 2500 and words[4] == 5 and words[5] == 9,
+          f"flags {words[1]:#x} span {words[3]} steps {words[4]} fx {words[5]}")
+    words = held.records[3][1]
+    check("timeout_frame_time_sample_unstepped", words[3] == 10500 - 2500 and words[4] == 7,
+          f"span {words[3]} steps {words[4]}")
+    check("timeout_hold_same_records", held.records == direct.records
+          and held.counters[kf.SAMPLES] == direct.counters[kf.SAMPLES] + 1
+          and direct.counters[kf.DROP_SAMPLE] == 1 and held.counters[kf.DROP_SAMPLE] == 0,
+          f"samples {held.counters[kf.SAMPLES]} against {direct.counters[kf.SAMPLES]}")
+
+    # Timeout that fires before the information is in, and after the frame-time sample, is ignored
+    events = []
+    frame(events, 0, tag=1)
+    samples(events, 1000, 3000)
+    frame(events, 2500, tag=2)
+    samples(events, 4000, 5000)
+    regs = kf.default_settings(frame_time=9500, rec_addr=0x1000 + 64 * 3, timeout=1000)
+    events.append(kf.start_event(regs))
+    samples(events, 6000, 10000)
+    events.append(kf.timeout_event())
+    events.append(kf.fus_done_event(meas(3)))
+    events.append(kf.ego_done_event())
+    result = trace_run(events)
+    check("timeout_ignored_before_information", not result.records[2][1][1] & kf.TIMEOUT
+          and result.counters[kf.TIMEOUTS] == 0, f"flags {result.records[2][1][1]:#x}")
+
+    # Timeout before any accepted sample extrapolates from the time-origin sample
+    events = []
+    frame(events, 0, tag=1)
+    events.append(kf.imu_event(beat(1000, fx=5)))
+    frame(events, 5500, tag=2, settings={"timeout": 1000})
+    events.append(kf.timeout_event())
+    result = trace_run(events)
+    words = result.records[1][1]
+    check("timeout_from_origin_sample", words[1] & 0xFF == kf.INIT | kf.APPLIED | kf.TIMEOUT and words[5] == 5,
+          f"flags {words[1]:#x} fx {words[5]}")
+
     # Write error on a record
     events = []
     frame(events, 0, tag=1)
