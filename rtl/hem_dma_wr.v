@@ -170,6 +170,7 @@ module hem_dma_wr (
     wire                      wr_head_kf;
     wire [               1:0] wr_head_tail;
     wire [               3:0] wr_head_len;
+    wire [         TAG_W-1:0] wr_tag_push_data;
     wire                      wr_tag_full;
     wire                      wr_tag_pop;
     wire [         TAG_W-1:0] wr_tag_head;
@@ -303,12 +304,14 @@ module hem_dma_wr (
         // slang lint_on empty-output-connection
     );
 
-    assign wr_head_kf   = wr_burst_head[7];
-    assign wr_head_ego  = wr_burst_head[6];
+    assign wr_head_kf = wr_burst_head[7];
+    assign wr_head_ego = wr_burst_head[6];
     assign wr_head_tail = wr_burst_head[5:4];
-    assign wr_head_len  = wr_burst_head[3:0];
+    assign wr_head_len = wr_burst_head[3:0];
 
     // Queue burst owners for the responses
+    assign wr_tag_push_data = wr_kf_load ? {2'b10, {HEM_SENSOR_W{1'b0}}} : {1'b0, wr_job_ego, wr_job_sensor};
+
     hem_fifo #(
         .WIDTH(TAG_W),
         .DEPTH(HEM_AXI_MAX_OUTST)
@@ -316,7 +319,7 @@ module hem_dma_wr (
         .clk      (clk),
         .rst_n    (rst_n),
         .push     (wr_aw_push),
-        .push_data({wr_kf_load, wr_job_ego && !wr_kf_load, wr_kf_load ? {HEM_SENSOR_W{1'b0}} : wr_job_sensor}),
+        .push_data(wr_tag_push_data),
         .full     (wr_tag_full),
         .pop      (wr_tag_pop),
         .pop_data (wr_tag_head),
@@ -362,7 +365,7 @@ module hem_dma_wr (
 
     // Pick the beat source
     assign wr_ego_beat = frm_ego_data[{wr_beat[2:0], 7'd0}+:HEM_AXI_DATA_W];
-    assign wr_kf_beat = kf_rec_data[{wr_beat[1:0], 7'd0}+:HEM_AXI_DATA_W];
+    assign wr_kf_beat  = kf_rec_data[{wr_beat[1:0], 7'd0}+:HEM_AXI_DATA_W];
 
     always @(*) begin
         case (wr_head_tail)

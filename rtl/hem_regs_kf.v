@@ -184,12 +184,12 @@ module hem_regs_kf (
     endfunction
     /* verilator coverage_on */
 
-    wire [             CFG_WORDS*32-1:0] kf_shadow_flat;
+    wire [          CFG_WORDS*32-1:0] kf_shadow_flat;
     // Bits outside the fields are constant zero and not handed on
     /* verilator lint_off UNUSEDSIGNAL */
-    wire [             CFG_WORDS*32-1:0] kf_active_flat;
+    wire [          CFG_WORDS*32-1:0] kf_active_flat;
     /* verilator lint_on UNUSEDSIGNAL */
-    wire [                     32*32-1:0] kf_shadow_pad;
+    wire [                 32*32-1:0] kf_shadow_pad;
     wire [HEM_KF_COUNTERS*WORD_W-1:0] kf_cnt_flat;
     wire [             16*WORD_W-1:0] kf_cnt_pad;
     wire [              8*WORD_W-1:0] kf_snap_pad;
@@ -197,9 +197,9 @@ module hem_regs_kf (
     wire                              kf_hit_status;
     wire                              kf_hit_cnt;
     wire                              kf_hit_snap;
-    wire [                        4:0] kf_cfg_offset;
-    wire [                        3:0] kf_cnt_offset;
-    wire [                        2:0] kf_snap_offset;
+    wire [                       4:0] kf_cfg_offset;
+    wire [                       3:0] kf_cnt_offset;
+    wire [                       2:0] kf_snap_offset;
 
     // Decode the word address
     assign kf_hit_cfg = (reg_word >= WORD_CFG_FIRST) && (reg_word <= WORD_CFG_LAST);

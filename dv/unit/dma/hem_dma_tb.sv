@@ -378,10 +378,10 @@ module hem_dma_tb;
         logic [39:0]  addr;
         logic [511:0] data;
     } kf_record_t;
-    kf_record_t kf_waiting     [$];
-    kf_record_t kf_frame       [$];
-    bit         kf_beat        [longint];
-    bit         kf_resp_expect [$];
+    kf_record_t kf_waiting        [$];
+    kf_record_t kf_frame          [$];
+    bit         kf_beat           [longint];
+    bit         kf_resp_expect    [$];
     bit         kf_took;
     int         kf_next;
     int         kf_bursts_open;
@@ -668,8 +668,9 @@ module hem_dma_tb;
                         ));
                 end
             end
-            if (dma_wr_idle && (frame_bursts_open != 0
-                || (m_axi_awvalid && !kf_beat.exists(longint'(m_axi_awaddr >> 4))))) begin
+            if (dma_wr_idle && (frame_bursts_open != 0 || (m_axi_awvalid && !kf_beat.exists(
+                    longint'(m_axi_awaddr >> 4)
+                )))) begin
                 check(1'b0, "write side idle with a frame burst still open");
             end
             if (dma_kf_bresp) begin
@@ -680,7 +681,8 @@ module hem_dma_tb;
                     bit want;
                     want = kf_resp_expect.pop_front();
                     check(dma_kf_bresp_err == want, $sformatf(
-                          "filter record response error %0b, expected %0b", dma_kf_bresp_err, want));
+                          "filter record response error %0b, expected %0b", dma_kf_bresp_err, want
+                          ));
                     if (want) kf_err_expected++;
                 end
             end
@@ -761,8 +763,8 @@ module hem_dma_tb;
         record.addr = 40'h00_F000_0000 + 40'(64 * kf_next) + 40'(4096 * kf_draw(16));
         kf_next++;
         for (int w = 0; w < 16; w++) record.data[32*w+:32] = $random(kf_seed);
-        for (int b = 0; b < 4; b++) kf_beat[(longint'(record.addr) >> 4) + b] = 1'b1;
-        if (kf_draw(100) < 15) poison_write[(longint'(record.addr) >> 4) + kf_draw(4)] = 1'b1;
+        for (int b = 0; b < 4; b++) kf_beat[(longint'(record.addr)>>4)+b] = 1'b1;
+        if (kf_draw(100) < 15) poison_write[(longint'(record.addr)>>4)+kf_draw(4)] = 1'b1;
         kf_waiting.push_back(record);
         kf_frame.push_back(record);
     endtask
@@ -943,9 +945,10 @@ module hem_dma_tb;
               "%0d filter record responses for %0d records", kf_done_pulses, kf_frame.size()));
         $display("frame %s: %0d filter records, %0d with a write error", name, kf_frame.size(),
                  kf_err_expected);
-        check(kf_err_pulses == kf_err_expected, $sformatf(
-              "%0d filter record errors reported, slave returned %0d", kf_err_pulses,
-              kf_err_expected));
+        check(
+            kf_err_pulses == kf_err_expected, $sformatf(
+            "%0d filter record errors reported, slave returned %0d", kf_err_pulses, kf_err_expected
+            ));
 
         if (measure) report_rates();
         verdict = (failed == frame_failed) ? "ok" : "FAILED";
