@@ -1075,7 +1075,9 @@ not usable.
 ``hem_fusion`` solves each pair of usable sensors once, the lower sensor
 number first, and predicts both sensors of the pair from that solution, so six
 usable sensors take 15 pair solves and one for the suspect. The sum of the next
-pair is formed in the second bank while the current pair is solved. The error
+pair is formed in the second bank while the current pair is solved. The pair
+order, the flagged and member masks and the suspect's own set are kept in
+``hem_fusion_pairs``, which the sequencer of ``hem_fusion`` steps. The error
 of every candidate is kept until the suspect is known. Each candidate average
 passes a pipeline of five stages (difference, shift, sum, magnitude, score),
 and the shift has its own stage because the variable shift and the add do not
@@ -1348,8 +1350,7 @@ Measurement rows
 A measurement carries what fusion handed to its twist solve: the information
 matrix A (5 x 5, upper triangle) and vector b in the twist order vx, vy, vz, yaw
 rate, pitch rate (m/s and deg/s), the input mask H0 and the failed set F of that
-solve, and the ego record's twist words, covariance diagonal words and
-``TWIST_STATUS``. The update uses the information before any fallback, along the
+solve, and the ego record's ``VX``, ``VY``, ``VZ`` and ``TWIST_STATUS`` words. The update uses the information before any fallback, along the
 directions the radar observed.
 
 1. Factor. The factor of step 1 of the LDL solve is formed again over the
@@ -1434,39 +1435,42 @@ Initialization
 
 An uninitialized filter initializes from a measurement whose ``TWIST_VALID`` is
 set and whose vx and vy are measured (not in H0 or F). Otherwise the
-measurement is not applied and the filter stays uninitialized. With the twist
-words TW (2\ :sup:`-10` m/s), the covariance diagonal words CV (2\ :sup:`-24`)
-and the binary angles ROLL0 and PITCH0 of ``KF_ATT_INIT``:
+measurement is not applied and the filter stays uninitialized. The
+initialization is an update of a prior state, so a row that couples vy with a
+failed yaw rate is resolved with the gyro as in every later update. The prior
+velocities are the ego record's twist words TW (2\ :sup:`-10` m/s), so the
+small prior weight pulls the result toward the fused twist, never toward zero.
+With the binary angles ROLL0 and PITCH0 of ``KF_ATT_INIT``, the prior is:
 
 .. code-block:: text
 
-   VX = sat(TW_vx 2^22, 48),  VY = sat(TW_vy 2^22, 48)
-   VZ = sat(TW_vz 2^22, 48) when vz is measured, else 0
+   VX = sat(TW_vx 2^22, 48), VY = sat(TW_vy 2^22, 48), VZ = sat(TW_vz 2^22, 48)
    vx, vy, vz = fl(V, -32)
    roll  = mul(fl(ROLL0, 0), BAM2RAD)
    pitch = mul(fl(PITCH0, 0), BAM2RAD)
    bax = bay = baz = bgp = bgy = 0
-   P[i][i] = fl(max(1, CV_i), -24)   for a measured velocity i
-   P[i][i] = P0VEL                   for a velocity that is not measured
+   P[0][0] = P[1][1] = P[2][2] = P0VEL
    P[3][3] = P[4][4] = P0ATT
    P[5][5] = P[6][6] = P[7][7] = P0ABIAS
    P[8][8] = P[9][9] = P0GBIAS
    every other entry of P is zero
 
-No gate test is made. The floor of 1 keeps a tiny fused variance from giving
-a zero diagonal.
+Steps 1 to 9 of Update then run on this prior with the measurement's rows and
+the frame-time sample's rates, except that step 6 makes no gate test and the
+update is never rejected. The NIS word of the record is zero.
 
 Sequencing and time
 ~~~~~~~~~~~~~~~~~~~
 
 The sequencer keeps the previous sample time tp, the anchor time ta and the
 current-state time tc, the ring (the accepted samples after ta, oldest first),
-the newest accepted sample (zero fields until one is accepted after the time
-origin) and the update count u (zero at reset, never cleared otherwise).
+the newest sample and the update count u (zero at reset, never cleared otherwise).
 Differences of times are modulo 2\ :sup:`32`, and n is always the difference
 as an unsigned number. The rules of the interface specification's "Times and
 samples" decide which samples are accepted. A time origin t sets tp, ta and tc
-to t and empties the ring. An accepted sample t is written to
+to t, empties the ring, and becomes the newest sample (its fields are real,
+only its interval is unknown). Before the first time origin the newest sample
+has zero fields. An accepted sample t is written to
 the ring, sets tp = t, and when the filter is initialized the current state
 steps over n = t - tc (``CUR_STEP``) and ``OUT`` runs. tc = t in either case.
 
@@ -1486,7 +1490,9 @@ leaves the ring:
 * Timeout: see below.
 
 While the filter is uninitialized the anchor moves in the same way without
-arithmetic. A held anchor with a full ring takes no sample, so ``s_imu_tready``
+arithmetic. The sequencer runs the ``CUR_STEP`` and ``OUT`` of every accepted
+sample before the next anchor step, so catching the anchor up to a frame time
+(up to 511 anchor steps) never holds the stream off. A held anchor with a full ring takes no sample, so ``s_imu_tready``
 falls once the input FIFO is full. The ring holds 512 samples, so the IMU rate
 times the time from a frame time to the end of its update, and times the time
 from one update to the next START, must stay below 512 samples. The
@@ -1499,12 +1505,19 @@ to frame time k use the settings of the measurement before k, and its steps
 after frame time k use those latched at START k. An uninitialized filter makes
 no arithmetic, and its first initialization sets both.
 
-Timeout. When the oldest queued measurement that is not late has its
-information in, its ``KF_TIMEOUT`` is nonzero and the anchor has not reached ft
-``KF_TIMEOUT`` cycles later, the anchor steps through every ring sample. It
-then extrapolates over n = ``min(ft - ta, KF_GAP)`` with the newest sample's
-fields (``EXTRAP``, an anchor step), sets ta = ft, and the newest sample is the
-frame-time sample. ``KF_TIMEOUT`` and ``KF_GAP`` are the measurement's.
+Timeout. The timeout counter of the oldest queued measurement that is not late
+counts the cycles in which its information is in and no beat with a time at or
+after ft has been taken from the stream (into the input FIFO or the ring), so
+it measures a wait for the IMU, never for the engine. When it reaches the
+measurement's ``KF_TIMEOUT`` (nonzero), the timeout fires. The anchor steps
+through the ring samples before ft, including those that arrive meanwhile.
+It then extrapolates over n = ``min(ft - ta, KF_GAP)``, which is positive,
+with the fields of the newest sample before ft (``EXTRAP``, an anchor step).
+That is the last ring sample it stepped through, or the newest sample when
+the timeout fired if it stepped through none. It sets ta = ft, and that
+sample is the frame-time sample. A sample that arrives after the timeout fired
+stays in the ring when it is after ft and leaves it without a step when it is
+at ft. ``KF_TIMEOUT`` and ``KF_GAP`` are the measurement's.
 
 Processing. At the anchor the measurement initializes the filter, is not
 applied, or is updated and gated, as the interface specification's
@@ -1552,9 +1565,11 @@ step and u. The remaining record words are:
    COV yaw rate        = tofix(add(P[9][9], RGYRO), -24, 32)
    COV pitch rate      = tofix(add(P[8][8], RGYRO), -24, 32)
 
-The NIS word is zero when no gate test was made. Every state word is zero
-when the filter is uninitialized after the measurement and for a late
-measurement.
+The NIS word is zero when no gate test was made and is given after every gate
+test, also when the rejection leaves the filter uninitialized. Every other
+word from 2 to 15 is zero when the filter is uninitialized after the
+measurement and for a late measurement. ``PSEUDO_VZ`` is set when the rows of
+an update or an initialization include the pseudo row.
 
 Engine jobs and cycles
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1813,6 +1828,16 @@ Fusion
   sensor). ``fus_yaw_err`` (16 bits per sensor) is a level that changes only at
   ``fus_done``, at reset, and at the end of the cycle after ``frm_commit`` when
   that START changed a ``MOUNT_YAW``.
+* For the twist filter, with ``fus_done`` and until the next ``frm_commit``:
+  ``fus_kf_info`` holds the information matrix A of the twist solve exactly as
+  given to ``hem_ldl``, ``fus_kf_infovec`` its right-hand side b,
+  ``fus_kf_held`` its input mask H0 and ``fus_kf_failed`` its failed pivots F,
+  laid out as the twist filter's hand-over below gives. They are the twist
+  solve's own inputs and result, before any fallback value takes the place of
+  a state. Fusion copies them into registers at the start and the end of the
+  twist solve, because the monitor reuses the banks and ``hem_ldl`` after it,
+  and they read as zero after reset. The fallback states of ``TWIST_STATUS``
+  are F, joined by H0 in 3-D mode.
 * Fusion reads ``FIT3D``, ``SENSOR_COUNT``, ``PRIOR_VALID``, ``PRIOR_SPEED``,
   ``PRIOR_YAW``, the mount positions and yaws, ``ALPHA_SHIFT``, ``MIN_SPEED``
   and ``MONITOR_THR`` from the active copies. In the cycle after ``frm_commit``
@@ -1844,9 +1869,9 @@ Twist filter
   A[1][1] and so on), ``fus_kf_infovec`` (b, state 0 in bits 40:0),
   ``fus_kf_held`` (H0) and ``fus_kf_failed`` (F), bit 0 vx to bit 4 pitch
   rate. A is the matrix given to the twist solve and b its right-hand side
-  before the held-state substitution. The filter copies them, the five twist
-  words and the diagonal covariance words (ego-record words 8, 13, 17, 20 and
-  22) into the frame's queue entry at ``fus_done``.
+  before the held-state substitution. The filter copies them, ``TWIST_VALID``
+  and the twist words ``VX``, ``VY`` and ``VZ`` into the frame's queue entry
+  at ``fus_done``. It does not use the covariance words or the rate words.
 * The entry taken at a ``frm_commit`` belongs to that frame, and the frame's
   ``dma_ego_done`` marks it. The filter raises ``kf_rec_valid`` for a record
   only after that mark, holds ``kf_rec_addr`` (40 bits) and ``kf_rec_data``
@@ -1869,6 +1894,13 @@ Twist filter
   live words and that time into ``kf_snap_*`` at the end of the same cycle.
   ``kf_cur_time`` and the live words change together at the end of ``OUT``,
   and the live words are zero while the filter is uninitialized.
+* A flush (the ``frm_commit`` of a disabling START, or a time-base reset) in
+  the cycle of the ``eng_done`` of an ``UPDATE`` or later leaves that
+  measurement's record to be written and abandons its re-propagation. A beat
+  handshaken in the cycle of ``frm_commit`` is judged with the ``KF_EN``
+  before the START.
+* ``dma_wr_idle`` counts frame bursts only, so a record in flight never
+  delays an ego record.
 
 Differences from the architecture plan
 --------------------------------------
@@ -1920,3 +1952,8 @@ Differences from the architecture plan
    * - The ``REJECT_MAX``-th rejection makes the filter uninitialized at once
      - Its state has failed the gate that many times, so its output beats stop
        until the next measurement initializes it.
+   * - Initialization by an update of a prior state, centred on the twist
+       words, instead of taking the twist words as the state
+     - The twist words hold a failed yaw rate at its fallback, so a single
+       radar in a turn would give a wrong vy that every later update rejects.
+       The update with the gyro resolves it.

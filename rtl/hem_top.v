@@ -460,16 +460,11 @@ module hem_top (
     wire [                   KF_SNAP_W-1:0] kf_snap;
     wire [                   KF_SNAP_W-1:0] kf_snap_live;
 
-    // Fusion hand-over to the filter, held at zero until fusion drives it
+    // Fusion hand-over to the filter
     wire [                   KF_INFO_W-1:0] fus_kf_info;
     wire [                KF_INFOVEC_W-1:0] fus_kf_infovec;
     wire [            HEM_TWIST_STATES-1:0] fus_kf_held;
     wire [            HEM_TWIST_STATES-1:0] fus_kf_failed;
-
-    assign fus_kf_info    = {KF_INFO_W{1'b0}};
-    assign fus_kf_infovec = {KF_INFOVEC_W{1'b0}};
-    assign fus_kf_held    = {HEM_TWIST_STATES{1'b0}};
-    assign fus_kf_failed  = {HEM_TWIST_STATES{1'b0}};
 
     // Share the fit scan port, the refiner owns it from its start to its done
     assign fit_scan_valid  = scr_scan_valid || ref_scan_valid;
@@ -1078,7 +1073,11 @@ module hem_top (
         .fus_status      (fus_status),
         .fus_degenerate  (fus_degenerate),
         .fus_misaligned  (fus_misaligned),
-        .fus_yaw_err     (fus_yaw_err)
+        .fus_yaw_err     (fus_yaw_err),
+        .fus_kf_info     (fus_kf_info),
+        .fus_kf_infovec  (fus_kf_infovec),
+        .fus_kf_held     (fus_kf_held),
+        .fus_kf_failed   (fus_kf_failed)
     );
 
     hem_labeler u_labeler (

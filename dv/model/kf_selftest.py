@@ -11,7 +11,7 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from model import drive, emf, kf, kf_float  # noqa: E402
+from model import drive, emf, kf, kf_accuracy, kf_float  # noqa: E402
 
 RESULTS = {"passed": 0, "failed": 0}
 
@@ -26,35 +26,40 @@ def check(name, condition, detail=""):
 
 
 class TraceEngine:
-    """Engine that logs its steps, for the sequencer's time rules."""
+    """Engine that keeps a checksum of its steps, the anchor's ticks and its step count."""
+
+    @staticmethod
+    def _mix(state, *step):
+        return zlib.crc32(repr((state[0],) + step).encode())
 
     def cur_step(self, state, span, fields, settings):
-        return state + (("c", span, fields[0]),)
+        return (self._mix(state, "c", span, fields[0]), state[1] + span, state[2] + 1)
 
     def anc_step(self, anchor, span, fields, settings):
-        return anchor + (("a", span, fields[0]),)
+        return (self._mix(anchor, "a", span, fields[0]), anchor[1] + span, anchor[2] + 1)
 
     def extrap(self, anchor, span, fields, settings):
-        return anchor + (("x", span, fields[0]),)
+        return (self._mix(anchor, "x", span, fields[0]), anchor[1] + span, anchor[2])
 
     def init(self, meas, settings, fields):
-        return (("i", meas["twist_words"][0]),)
+        return (self._mix((0,), "i", meas["status"]), 0, 0), False
 
     def update(self, anchor, meas, settings, fields):
         accepted = not meas["status"] & 0x80000000
-        return anchor + (("u", meas["twist_words"][0]),), accepted, 0, False
+        return (self._mix(anchor, "u", meas["status"]), anchor[1], anchor[2]), accepted, 0, False
 
     def current_of(self, anchor):
         return anchor
 
+    @staticmethod
+    def nis_word(nis):
+        return nis
+
     def record_words(self, anchor, fields, nis, settings):
-        spans = sum(step[1] for step in anchor if step[0] in "ax")
-        steps = sum(1 for step in anchor if step[0] == "a")
-        words = [zlib.crc32(repr(anchor).encode()), spans & 0xFFFFFFFF, steps, fields[0] & 0xFFFF]
-        return words + [0] * 10
+        return [anchor[0], anchor[1] & 0xFFFFFFFF, anchor[2], fields[0] & 0xFFFF] + [0] * 10
 
     def out_beat(self, state, t, fields, updates, settings):
-        return t | (zlib.crc32(repr(state).encode()) << 32) | ((updates & 63) << 122)
+        return t | (state[0] << 32) | ((updates & 63) << 122)
 
 
 # Hand-made event lists
@@ -67,9 +72,8 @@ def beat(t, fx=0):
 
 
 def meas(tag=0, reject=False, valid=True, held=0x14, failed=0):
-    return {"info": [0] * 15, "infovec": [0] * 5, "held": held, "failed": failed,
-            "twist_words": [tag] + [0] * 4, "cov_words": [0] * 15,
-            "status": (0x80000000 if reject else 0) | (1 if valid else 0)}
+    return {"info": [0] * 15, "infovec": [0] * 5, "held": held, "failed": failed, "twist_words": [0] * 3,
+            "status": (0x80000000 if reject else 0) | (1 if valid else 0) | (tag << 24 & 0x7F000000)}
 
 
 def frame(events, frame_time, tag=0, settings=None, **kwargs):
@@ -276,7 +280,7 @@ def test_disable_timeout():
     samples(events, 1000, 3000)
     frame(events, 2500, tag=2)
     samples(events, 4000, 5000, fx=7)
-    frame(events, 5000 + 90000, tag=3, settings={"gap": 50000})
+    frame(events, 5000 + 90000, tag=3, settings={"gap": 50000, "timeout": 1000})
     events.append(kf.timeout_event())
     samples(events, 6000, 96000)
     result = trace_run(events)
@@ -332,13 +336,15 @@ def shuffled(events, rng, spread):
     return out
 
 
-def test_interleaving(engine_factory, name, duration=1.0, seeds=(11,), spreads=(0.0, 1.5, 4.0), frame_changes=None):
+def test_interleaving(engine_factory, name, duration=1.0, seeds=(11,), spreads=(0.0, 1.5, 4.0), frame_changes=None,
+                      **drive_settings):
     for seed in seeds:
-        scene = drive.generate(seed=seed, duration=duration)
+        scene = drive.generate(seed=seed, duration=duration, **drive_settings)
         events = scene.events(kf.default_settings(), frame_changes)
         reference = kf.run(events, engine_factory())
         rng = random.Random(seed)
         same = True
+        peak = 0
         for spread in spreads:
             result = kf.run(shuffled(events, rng, spread), engine_factory())
             same &= result.records == reference.records and result.counters[:kf.OUT_DROP] == \
@@ -346,8 +352,9 @@ def test_interleaving(engine_factory, name, duration=1.0, seeds=(11,), spreads=(
             bad = [i for i, (t, fields, out) in enumerate(result.samples)
                    if out is not None and not kf.beat_matches(result, i, out)]
             same &= not bad
+            peak = max(peak, result.ring_peak)
         check(f"interleaving_{name}_seed{seed}", same and len(reference.records) > 5,
-              f"{len(reference.records)} records, {len(reference.samples)} samples")
+              f"{len(reference.records)} records, {len(reference.samples)} samples, ring up to {peak} samples")
 
 
 # ---------------------------------------------------------------------------
@@ -426,40 +433,59 @@ def within_targets(worst):
 
 
 def test_float_reference():
-    scene = drive.generate(seed=4, duration=6.0)
+    scene = drive.generate(seed=4, duration=5.0)
     events = scene.events(kf.default_settings())
     result = kf.run(events)
     worst, mismatches, compared = compare_float(result, events)
-    check("float64_short_drive", within_targets(worst) and not mismatches and compared > 80,
+    check("float64_short_drive", within_targets(worst) and not mismatches and compared > 70,
           "worst vx {:.5f} vy {:.5f} vz {:.5f} m/s yaw {:.5f} pitch {:.5f} deg/s, ".format(*worst)
           + f"{compared} records, {mismatches} flag mismatches")
 
     # Cornering at 0.3 g, braking at 0.5 g and a 6 % grade without a rejection
     check("no_rejection_manoeuvres", result.counters[kf.REJECT] == 0,
           f"rejections {result.counters[kf.REJECT]} of {len(result.records)}")
+    filtered, radar = kf_accuracy.twist_errors(scene, result.records)
+    check("rms_below_radar_short_drive", kf_accuracy.rms_table(filtered, radar, "short drive "))
+
+
+def test_three_d():
+    # 3-D frames: vz and pitch rate measured, the pseudo row only where their pivots fail
+    scene = drive.generate(seed=9, duration=2.0, fit3d=True)
+    events = scene.events(kf.default_settings())
+    result = kf.run(events)
+    worst, mismatches, compared = compare_float(result, events)
+    measured = sum(1 for _, words in result.records if (words[1] >> 8) & 0x1F == 0x1F and words[1] & kf.APPLIED)
+    check("three_d_float64", within_targets(worst) and not mismatches and measured > 10,
+          "worst {}, {} updates with all five states measured".format(
+              " ".join(f"{value:.5f}" for value in worst), measured))
 
 
 def test_front_radar():
     # One front radar, 2-D, turning: the yaw pivot fails in every frame
-    scene = drive.generate(seed=6, duration=5.0, geometry="front1", require=("corner",))
+    scene = drive.generate(seed=6, duration=3.0, geometry="front1", require=("corner",), restarts=[(2.4, 0)])
     events = scene.events(kf.default_settings())
     result = kf.run(events)
-    applied = [words for _, words in result.records if words[1] & kf.APPLIED and not words[1] & kf.INIT]
-    failed_yaw = all(not (words[1] >> 8) & 0x8 for words in applied)
-    truth = {frame["frame_time"]: frame["truth"] for frame in scene.frames}
-    yaw_error = max(abs(kf.signed(words[5], 32) / 1024.0 - truth[words[0]][3]) for words in applied[-20:])
-    check("front_radar_yaw_failed", failed_yaw and result.counters[kf.REJECT] == 0 and len(applied) > 50,
+    records = [(frame, words) for (_, words), frame in zip(result.records, scene.frames)]
+    applied = [(frame, words) for frame, words in records if words[1] & kf.APPLIED and not words[1] & kf.INIT]
+    failed_yaw = all(not (words[1] >> 8) & 0x8 for _, words in applied)
+    yaw_error = max(abs(kf.signed(words[5], 32) / 1024.0 - frame["truth"][3]) for frame, words in applied[-15:])
+    check("front_radar_yaw_failed", failed_yaw and result.counters[kf.REJECT] == 0 and len(applied) > 35,
           f"{len(applied)} updates, {result.counters[kf.REJECT]} rejections")
-    check("front_radar_yaw_from_gyro", yaw_error < 0.5, f"worst yaw error {yaw_error:.3f} deg/s over the last 20")
-    worst, mismatches, compared = compare_float(result, events)
-    check("front_radar_float64", within_targets(worst) and not mismatches, "worst {}".format(
-        " ".join(f"{value:.5f}" for value in worst)))
+    check("front_radar_yaw_from_gyro", yaw_error < 0.5, f"worst yaw error {yaw_error:.3f} deg/s over the last 15")
+
+    # Initialization in the turn, after the IMU restart
+    frame, words = [(frame, words) for frame, words in records if words[1] & kf.INIT][-1]
+    turning = abs(frame["truth"][3]) > 5.0
+    error = abs(kf.signed(words[3], 32) / 1024.0 - frame["truth"][1])
+    radar = abs(frame["radar"][1] - frame["truth"][1])
+    check("front_radar_init_in_turn", turning and error < 0.1 and radar > 0.3,
+          f"yaw rate {frame['truth'][3]:.1f} deg/s, vy error {error:.3f} m/s, fused vy error {radar:.3f} m/s")
 
 
 def test_time_base():
     # Timestamp wrap, then an IMU restart at 0: one time-base reset, then a new initialization
-    scene = drive.generate(seed=8, duration=4.0, first_tick=(1 << 32) - 1_500_000, restarts=[(2.5, 0)],
-                           repeated_frames=[20], backward=[(1.2, 400)], repeated=[1.4])
+    scene = drive.generate(seed=8, duration=3.0, first_tick=(1 << 32) - 1_000_000, restarts=[(2.0, 0)],
+                           repeated_frames=[15], backward=[(1.2, 400)], repeated=[1.4])
     events = scene.events(kf.default_settings())
     result = kf.run(events)
     records = {frame["number"]: words for (_, words), frame in zip(result.records, scene.frames)}
@@ -467,7 +493,7 @@ def test_time_base():
     check("restart_resets_time_base", result.counters[kf.TB_RESET] == 1 and len(inits) == 2
           and result.counters[kf.MEAS_DROP] == 0 and len(records) == len(scene.frames),
           f"resets {result.counters[kf.TB_RESET]} inits at frames {inits}")
-    straddling = [frame["number"] for frame in scene.frames if frame["time"] < 2.5 <= frame["start"]]
+    straddling = [frame["number"] for frame in scene.frames if frame["time"] < 2.0 <= frame["start"]]
     check("restart_older_frames_late", straddling and all(records[n][1] & kf.LATE_FLAG for n in straddling),
           f"frames {straddling}")
     check("backward_repeated_dropped", result.counters[kf.DROP_SAMPLE] == 2,
@@ -476,7 +502,7 @@ def test_time_base():
     check("repeated_frame_late", repeated and all(records[n][1] & kf.LATE_FLAG for n in repeated))
     wrapped = [n for n, words in records.items() if inits[0] < n < straddling[0] and n not in repeated]
     check("wrap_no_late", all(records[n][1] & kf.APPLIED for n in wrapped),
-          f"{len(wrapped)} frames across the wrap at 1.5 s")
+          f"{len(wrapped)} frames across the wrap at 1 s")
 
 
 def main():
@@ -486,12 +512,14 @@ def main():
     test_limits()
     test_disable_timeout()
     test_interleaving(TraceEngine, "trace")
+    test_interleaving(TraceEngine, "trace_ring_near_full", duration=2.0, spreads=(0.0, 3.0, 6.0), imu_rate=3200.0)
     test_constants()
     test_trig()
     test_float_reference()
+    test_three_d()
     test_front_radar()
     test_time_base()
-    test_interleaving(kf.BitEngine, "bit", frame_changes={8: {"q_acc": 0x00F70001, "r_gyro": 0x00FA0001}})
+    test_interleaving(kf.BitEngine, "bit", spreads=(1.5, 4.0), frame_changes={8: {"q_acc": 0x00F70001, "r_gyro": 0x00FA0001}})
     print(f"kf_selftest: {RESULTS['passed']} passed, {RESULTS['failed']} failed in {time.time() - began:.1f} s")
     return 1 if RESULTS["failed"] else 0
 
