@@ -178,7 +178,7 @@ def scene_settings_change(seed):
     }
     early = scene.events(kf.default_settings(), changes)
     second = starts(early)[1]["time"]
-    late = lag_imu(early, second + 0.001, 10.0, 0.035)
+    late = lag_imu(early, second + 0.001, 10.0, 0.075)
     return [early, late], {"same_records": 1}
 
 
