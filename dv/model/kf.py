@@ -14,12 +14,21 @@ The model takes an ordered list of events, each a dict with a "kind":
   {"kind": "fus_done", "meas": dict}    the frame's twist solve has finished;
                                         meas holds info (15), infovec (5) as
                                         41-bit words or float tuples, held,
-                                        failed, twist_words (5), cov_words (15)
-                                        and status (TWIST_STATUS)
+                                        failed, status (TWIST_STATUS) and
+                                        twist_words (VX, VY, VZ of the ego
+                                        record; further words are not used)
   {"kind": "ego_done"}                  the write response of the frame's ego record
-  {"kind": "timeout"}                   KF_TIMEOUT expired for the oldest queued
-                                        measurement (give it only where the
-                                        testbench's cycle count says so)
+  {"kind": "timeout"}                   the timeout of the oldest queued measurement
+                                        fired (give it where the testbench's cycle
+                                        count says so: KF_TIMEOUT cycles with the
+                                        information in and no beat at or after the
+                                        frame time taken). The anchor then steps
+                                        through the ring and extrapolates at once.
+                                        With "hold": True it steps through the ring
+                                        samples before the frame time, also those
+                                        that arrive later, until an "extrap" event
+                                        gives the moment of the extrapolation.
+  {"kind": "extrap"}                    the extrapolation of a held timeout starts
   {"kind": "bresp", "err": bool}        write response of the oldest filter
                                         record still without one (optional:
                                         records left without one get an OKAY
@@ -39,6 +48,8 @@ run(events) returns a Result with
   irq        list of (event index, "FILTER_DONE" or "FILTER_ERR")
   beats      output beats in the order the model made them for this interleaving
   samples    accepted samples as (timestamp, fields, beat)
+  anchors    (frame time, anchor state) after every processed measurement
+             that leaves the filter initialized, for error figures
   expected_beat(sample, updates)
              the output beat of accepted sample number `sample` (index into
              samples) stepped with `updates` applied measurements, or None
@@ -47,18 +58,35 @@ run(events) returns a Result with
              expected_beat(index, count) for the count that the beat's UPDATES
              field matches (see beat_matches).
 
+Settings
+--------
+A START's regs dict holds the registers of the filter configuration by name:
+en, out_en, reject_max (KF_CTRL fields), frame_time, rec_addr (40 bits), tick,
+gap, timeout, gate, q_acc, q_att, q_abias, q_gbias, r_gyro, r_vz, p0_vel,
+p0_att, p0_abias, p0_gbias (raw register words) and att_init. RESET holds the
+reset values, default_settings(**changes) the reset values with KF_EN and OUT_EN set, and
+register_writes(settings) the APB writes (offset, value) that load them.
+
 Files
 -----
-write_hex(path, words) writes one hex word per line. record_words(result) and
-beat_words(result) flatten the records (16 words each, word 0 first) and the
-beats (128-bit each) for a testbench.
+write_hex(path, words, width) writes one hex word per line. record_words(result)
+flattens the records (16 words each, word 0 first, 8 hex digits), and
+beat_words(result) gives the model's beats (32 hex digits). For the stimulus
+of a generated drive, the IMU beats are [s["beat"] for s in scene.imu] and a
+frame's hand-over as words is drive.measurement_words(frame["meas"]) (info and
+infovec as 41-bit words, held, failed, twist, cov, status).
 
 Example::
 
     from model import drive, kf
-    d = drive.generate(seed=1, duration=2.0)
-    result = kf.run(d.events(kf.default_settings()))
-    kf.write_hex("records.hex", kf.record_words(result))
+    scene = drive.generate(seed=1, duration=2.0)
+    events = scene.events(kf.default_settings())
+    result = kf.run(events)
+    kf.write_hex("imu.hex", [s["beat"] for s in scene.imu], 32)
+    kf.write_hex("records.hex", kf.record_words(result), 8)
+
+    # check an RTL beat of accepted sample i
+    ok = kf.beat_matches(result, i, rtl_beat)
 """
 
 from collections import deque
@@ -80,7 +108,7 @@ APPLIED, REJECTED, INIT, TIMEOUT, REINIT, PSEUDO_VZ, LATE_FLAG, UNINIT = (1 << b
 
 # Register reset values
 RESET = {
-    "en": 0, "out_en": 1, "reject_max": 3, "frame_time": 0, "rec_addr": 0,
+    "en": 0, "out_en": 0, "reject_max": 3, "frame_time": 0, "rec_addr": 0,
     "tick": 0xD58637BD, "gap": 100000, "timeout": 0,
     "gate": 0x00000014, "q_acc": 0x00F60001, "q_att": 0x00E80001, "q_abias": 0x00EC0001,
     "q_gbias": 0x00EC0001, "r_gyro": 0x00F90001, "r_vz": 0x00F90001, "p0_vel": 0x00000001,
@@ -97,8 +125,8 @@ OFFSETS = {
 
 
 def default_settings(**changes):
-    """Filter registers at their reset values with KF_EN set, and the given changes."""
-    settings = dict(RESET, en=1)
+    """Filter registers at their reset values with KF_EN and OUT_EN set, and the given changes."""
+    settings = dict(RESET, en=1, out_en=1)
     settings.update(changes)
     return settings
 
@@ -129,8 +157,12 @@ def ego_done_event():
     return {"kind": "ego_done"}
 
 
-def timeout_event():
-    return {"kind": "timeout"}
+def timeout_event(hold=False):
+    return {"kind": "timeout", "hold": bool(hold)}
+
+
+def extrap_event():
+    return {"kind": "extrap"}
 
 
 def bresp_event(err=False):
@@ -171,8 +203,7 @@ def measurement(meas):
         "info": [_as_float(v) for v in meas["info"]],
         "infovec": [_as_float(v) for v in meas["infovec"]],
         "held": meas["held"] & 0x1F, "failed": meas["failed"] & 0x1F,
-        "twist_words": list(meas.get("twist_words", meas.get("twist", [0] * 5))),
-        "cov_words": list(meas.get("cov_words", meas.get("cov", [0] * 15))),
+        "twist_words": list(meas.get("twist_words", meas.get("twist", [0] * 5)))[:3],
         "status": meas["status"],
     }
 
@@ -190,6 +221,9 @@ class Entry:
         self.late = False
         self.no_origin = False
         self.meas = None
+        self.fired = False
+        self.extrap_due = False
+        self.extrap_fields = None
         self.ego_done = False
         self.processed = False
         self.record = None
@@ -215,10 +249,13 @@ class Filter:
         self.pending = deque()
         self.queue = []
         self.buffer = None
+        self.newest = [0] * 6
         self.frame_entry = None
         self.frames = 0
         self.updates = 0
         self.history = {}
+        self.anchor_log = []
+        self.ring_peak = 0
         self.event_index = 0
         self._forget_time()
 
@@ -229,15 +266,14 @@ class Filter:
         self.anchor_time = 0
         self.ring = deque()
         self._uninit()
-        self.newest = [0] * 6
         self.step_settings = None
         self.current_settings = None
 
-    def _set_origin(self, t):
+    def _set_origin(self, t, fields):
         self.origin = True
         self.last = self.anchor_time = self.current_time = t
         self.ring.clear()
-        self.newest = [0] * 6
+        self.newest = fields
 
     def _uninit(self):
         self.initialized = False
@@ -272,6 +308,9 @@ class Filter:
     def _on_start(self, event):
         regs = dict(RESET)
         regs.update(event["regs"])
+        if regs["en"] and (regs["rec_addr"] & 0x3F or not 0 < regs["gap"] < 1 << 31):
+            raise ValueError("a START with KF_EN set, a misaligned KF_REC_ADDR or KF_GAP 0 or from 2^31 "
+                             "is refused as illegal and gives no event")
         was_enabled = self.active["en"]
         self.active = regs
         self.frames += 1
@@ -316,20 +355,22 @@ class Filter:
 
     def _on_timeout(self, event):
         head = self._head()
-        if head is None or head.late or head.no_origin or head.meas is None or self.anchor_time == head.frame_time:
+        if head is None or head.late or head.no_origin or head.meas is None or head.fired \
+                or not head.settings["timeout"] or self.anchor_time == head.frame_time:
             return
-        if self.buffer is not None:
+        if any(not after(head.frame_time, t) for t, _, _ in self.ring) or \
+                any(not after(head.frame_time, beat & 0xFFFFFFFF) for beat in self.pending):
             return
-        # Step the rest of the ring, then extrapolate from the newest sample
-        while self.ring:
-            self._anchor_step(self.ring.popleft(), None)
-        span = min(diff(head.frame_time, self.anchor_time), head.settings["gap"] & 0xFFFFFFFF)
-        if self.initialized and span > 0:
-            self.anchor = self.engine.extrap(self.anchor, span, self.newest, self.step_settings)
-        self.anchor_time = head.frame_time
-        self.anchor_sample = self.newest
-        self._process(head, timeout=True)
+        head.fired = True
+        head.extrap_due = not event.get("hold", False)
+        head.extrap_fields = self.newest
         self._advance()
+
+    def _on_extrap(self, event):
+        head = self._head()
+        if head is not None and head.fired and not head.extrap_due:
+            head.extrap_due = True
+            self._advance()
 
     def _on_bresp(self, event):
         if self.awaiting:
@@ -346,7 +387,8 @@ class Filter:
     # samples
     def _feed(self):
         while self.pending:
-            if len(self.ring) >= RING and self._held():
+            head = self._head()
+            if len(self.ring) >= RING and (self._held() or head is not None and head.fired):
                 return
             self._judge(self.pending.popleft())
 
@@ -354,13 +396,13 @@ class Filter:
         t = beat & 0xFFFFFFFF
         fields = sample_fields(beat)
         if not self.origin:
-            self._set_origin(t)
+            self._set_origin(t, fields)
             return
         if abs(diff(t, self.last)) > (self.active["gap"] & 0xFFFFFFFF):
             self.count(TB_RESET)
             self._flush()
             self._forget_time()
-            self._set_origin(t)
+            self._set_origin(t, fields)
             return
         if not after(t, self.last) or not after(t, self.anchor_time):
             self.count(DROP_SAMPLE)
@@ -375,6 +417,7 @@ class Filter:
         sample = (t, fields, index)
         self.samples.append((t, fields, None))
         self.ring.append(sample)
+        self.ring_peak = max(self.ring_peak, len(self.ring))
         self.last = t
         self.newest = fields
         if self.initialized:
@@ -412,7 +455,11 @@ class Filter:
             head = self._head()
             if head is None:
                 break
-            if not head.late and not head.no_origin:
+            if head.fired and self.anchor_time != head.frame_time:
+                self._catch_up(head)
+                if self.anchor_time != head.frame_time:
+                    break
+            elif not head.late and not head.no_origin:
                 # Step the anchor to the frame time
                 while self.ring and self.anchor_time != head.frame_time:
                     first = self.ring[0]
@@ -424,8 +471,28 @@ class Filter:
                     break
             if head.meas is None or self.buffer is not None:
                 break
-            self._process(head)
+            self._process(head, timeout=head.fired)
         self._feed()
+
+    def _catch_up(self, head):
+        """Anchor through the ring samples before the frame time, then the extrapolation when due."""
+        while self.ring and after(head.frame_time, self.ring[0][0]):
+            sample = self.ring.popleft()
+            self._anchor_step(sample, None)
+            head.extrap_fields = sample[1]
+        if not head.extrap_due:
+            return
+
+        # Extrapolate from the newest sample before the frame time
+        span = min(diff(head.frame_time, self.anchor_time), head.settings["gap"] & 0xFFFFFFFF)
+        if self.initialized and span > 0:
+            self.anchor = self.engine.extrap(self.anchor, span, head.extrap_fields, self.step_settings)
+        self.anchor_time = head.frame_time
+        self.anchor_sample = head.extrap_fields
+
+        # A sample at the frame time leaves the ring without a step
+        if self.ring and self.ring[0][0] == head.frame_time:
+            self.ring.popleft()
 
     def _process(self, entry, timeout=False):
         flags = 0
@@ -440,9 +507,9 @@ class Filter:
             applied = False
             if not self.initialized:
                 if meas["status"] & 1 and measured & 0x3 == 0x3:
-                    self.anchor = self.engine.init(meas, settings, self.anchor_sample)
+                    self.anchor, pseudo = self.engine.init(meas, settings, self.anchor_sample)
                     self.initialized = True
-                    flags |= INIT | APPLIED | (REINIT if self.reinit else 0)
+                    flags |= INIT | APPLIED | (REINIT if self.reinit else 0) | (PSEUDO_VZ if pseudo else 0)
                     self.reinit = False
                     applied = True
             else:
@@ -478,8 +545,12 @@ class Filter:
         words[1] = flags | (measured << 8) | ((self.updates & 0xFFFF) << 16)
         if self.initialized and not entry.late and not entry.no_origin:
             words[2:16] = self.engine.record_words(self.anchor, self.anchor_sample, nis, entry.settings)
+        elif nis is not None:
+            words[10] = self.engine.nis_word(nis) << 16
         entry.record = words
         entry.processed = True
+        if self.initialized and not entry.late and not entry.no_origin:
+            self.anchor_log.append((entry.frame_time, self.anchor))
         self.queue.pop(0)
         self.buffer = entry
 
@@ -540,6 +611,8 @@ class Filter:
         out.beats = list(self.beats)
         out.samples = list(self.samples)
         out.updates = self.updates
+        out.anchors = list(self.anchor_log)
+        out.ring_peak = self.ring_peak
         self._chains = {}
         out.expected_beat = self.expected_beat
         out.filter = self
@@ -904,28 +977,29 @@ class BitEngine:
         return anchor.copy(with_p=False)
 
     def init(self, meas, regs, fields):
+        """Prior at the twist words updated with the measurement's rows, without a gate.
+
+        Returns (anchor, pseudo row used).
+        """
         settings = settings_of(regs)
-        measured = ~(meas["held"] | meas["failed"]) & 0x1F
-        state = State()
-        twist = [signed(word, 32) for word in meas["twist_words"]]
-        cov = [signed(meas["cov_words"][index], 32) for index in COV_DIAGONAL]
+        prior = State()
         for k in range(3):
-            if k < 2 or measured >> 2 & 1:
-                state.V[k] = sat(twist[k] << 22, 48)
-            state.v[k] = emf.fl(state.V[k], -32)
-        state.roll = mul(emf.fl(settings.roll0, 0), BAM2RAD)
-        state.pitch = mul(emf.fl(settings.pitch0, 0), BAM2RAD)
+            prior.V[k] = sat(signed(meas["twist_words"][k], 32) << 22, 48)
+            prior.v[k] = emf.fl(prior.V[k], -32)
+        prior.roll = mul(emf.fl(settings.roll0, 0), BAM2RAD)
+        prior.pitch = mul(emf.fl(settings.pitch0, 0), BAM2RAD)
         P = [ZERO] * 55
         for k in range(3):
-            P[tri(k, k)] = emf.fl(max(1, cov[k]), -24) if measured >> k & 1 else settings.p0_vel
+            P[tri(k, k)] = settings.p0_vel
         P[tri(3, 3)] = P[tri(4, 4)] = settings.p0_att
         for k in (5, 6, 7):
             P[tri(k, k)] = settings.p0_abias
         P[tri(8, 8)] = P[tri(9, 9)] = settings.p0_gbias
-        state.P = P
-        return state
+        prior.P = P
+        state, _, _, pseudo = self.update(prior, meas, regs, fields, gate=False)
+        return state, pseudo
 
-    def update(self, anchor, meas, regs, fields):
+    def update(self, anchor, meas, regs, fields, gate=True):
         """(anchor, accepted, NIS, pseudo row used)."""
         settings = settings_of(regs)
         rows, _, pseudo = measurement_rows(meas, settings)
@@ -954,7 +1028,7 @@ class BitEngine:
         # Solve and gate
         w, _, Si = emf.ldl_solve(m, S, nu + [ZERO] * (5 - m), [ZERO] * 5, 0, True)
         nis = fsum(mul(nu[i], w[i]) for i in range(m))
-        if emf.gt(nis, settings.gate):
+        if gate and emf.gt(nis, settings.gate):
             return anchor, False, nis, pseudo
 
         # Gain, state and covariance
@@ -977,6 +1051,10 @@ class BitEngine:
                 out.P[tri(k, j)] = sub(P[tri(k, j)], c)
         return out, True, nis, pseudo
 
+    @staticmethod
+    def nis_word(nis):
+        return min(65535, max(0, emf.tofix(nis, -4, 32)))
+
     def twist_words(self, state, fields):
         gy = emf.fl(fields[4], -8)
         gz = emf.fl(fields[5], -8)
@@ -995,7 +1073,7 @@ class BitEngine:
 
         roll = emf.tofix(mul(anchor.roll, emf.BAM), 0, 16) & 0xFFFF
         pitch = emf.tofix(mul(anchor.pitch, emf.BAM), 0, 16) & 0xFFFF
-        nis_word = 0 if nis is None else min(65535, max(0, emf.tofix(nis, -4, 32)))
+        nis_word = 0 if nis is None else self.nis_word(nis)
         P = anchor.P
         cov = [emf.tofix(P[tri(k, k)], -24, 32) for k in range(3)]
         cov.append(emf.tofix(add(P[tri(9, 9)], settings.r_gyro), -24, 32))
