@@ -63,6 +63,14 @@ module hem_tb_top;
   logic m_axi_bready;
   logic irq;
 
+  // IMU and filter streams
+  logic [127:0] s_imu_tdata;
+  logic s_imu_tvalid;
+  logic s_imu_tready;
+  logic [127:0] m_kf_tdata;
+  logic m_kf_tvalid;
+  logic m_kf_tready;
+
   hem_top u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -110,12 +118,28 @@ module hem_tb_top;
       .m_axi_bvalid (m_axi_bvalid),
       .m_axi_bready (m_axi_bready),
       .irq          (irq),
-      .s_imu_tdata  (128'd0),
-      .s_imu_tvalid (1'b0),
-      .s_imu_tready (),
-      .m_kf_tdata   (),
-      .m_kf_tvalid  (),
-      .m_kf_tready  (1'b1)
+      .s_imu_tdata  (s_imu_tdata),
+      .s_imu_tvalid (s_imu_tvalid),
+      .s_imu_tready (s_imu_tready),
+      .m_kf_tdata   (m_kf_tdata),
+      .m_kf_tvalid  (m_kf_tvalid),
+      .m_kf_tready  (m_kf_tready)
+  );
+
+  hem_imu_bfm u_imu (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tdata (s_imu_tdata),
+      .tvalid(s_imu_tvalid),
+      .tready(s_imu_tready)
+  );
+
+  hem_kf_sink u_sink (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tdata (m_kf_tdata),
+      .tvalid(m_kf_tvalid),
+      .tready(m_kf_tready)
   );
 
   hem_apb_master u_apb (
@@ -202,6 +226,72 @@ module hem_tb_top;
     if (m_axi_bvalid === 1'b1 && m_axi_bready === 1'b1 && u_mem.hold_armed &&
         u_mem.response_queue.size() > 0 && u_mem.response_queue[0].addr == u_mem.hold_addr)
       event_cycle["held"] = u_apb.cycle_count;
+  end
+
+  // Filter records: bursts inside the record region, paired address to data in order
+  longint unsigned kf_base = 0;
+  longint unsigned kf_size = 0;
+  longint unsigned kf_aw_addr[$];
+  logic [511:0] kf_w_data[$];
+  logic [511:0] kf_w_beats = '0;
+  int unsigned kf_w_count = 0;
+  longint unsigned kf_rec_addr[$];
+  logic [511:0] kf_rec_data[$];
+  int unsigned kf_responses = 0;
+  int unsigned kf_response_errors = 0;
+  int unsigned kf_responses_base = 0;
+  int unsigned kf_aw_before[$];
+  longint unsigned imu_start_cycle = 0;
+
+  // Clear the memory's traffic counters and the record responses they include
+  function automatic void clear_bus_counters();
+    u_mem.clear_counters();
+    kf_aw_before.delete();
+    kf_responses_base = kf_responses;
+  endfunction
+
+  function automatic bit in_kf_region(longint unsigned addr);
+    return kf_size != 0 && addr >= kf_base && addr < kf_base + kf_size;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kf_aw_addr.delete();
+      kf_w_data.delete();
+      kf_w_count = 0;
+    end else begin
+      if (m_axi_awvalid && m_axi_awready) begin
+        kf_aw_addr.push_back(m_axi_awaddr);
+        kf_aw_before.push_back(kf_responses - kf_responses_base);
+      end
+      if (m_axi_wvalid && m_axi_wready) begin
+        if (kf_w_count < 4) kf_w_beats[128*kf_w_count+:128] = m_axi_wdata;
+        kf_w_count++;
+        if (m_axi_wlast) begin
+          kf_w_data.push_back(kf_w_beats);
+          kf_w_beats = '0;
+          kf_w_count = 0;
+        end
+      end
+      while (kf_aw_addr.size() > 0 && kf_w_data.size() > 0) begin
+        longint unsigned addr;
+        logic [511:0] data;
+        addr = kf_aw_addr.pop_front();
+        data = kf_w_data.pop_front();
+        if (in_kf_region(addr)) begin
+          kf_rec_addr.push_back(addr);
+          kf_rec_data.push_back(data);
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (m_axi_bvalid === 1'b1 && m_axi_bready === 1'b1 && u_mem.response_queue.size() > 0 &&
+        in_kf_region(u_mem.response_queue[0].addr)) begin
+      kf_responses++;
+      if (m_axi_bresp[1]) kf_response_errors++;
+    end
   end
 
   // Refiner and fusion hand-overs printed with +trace_handover, for triage against the model
@@ -585,7 +675,7 @@ module hem_tb_top;
     // Bytes written outside the expected image
     extra = 0;
     foreach (u_mem.write_log[byte_addr]) begin
-      if (!expected_byte.exists(byte_addr)) begin
+      if (!expected_byte.exists(byte_addr) && !in_kf_region(byte_addr)) begin
         extra++;
         if (extra <= REPORT_LIMIT)
           $display(
@@ -614,6 +704,16 @@ module hem_tb_top;
     int reads;
     int writes;
     string problem;
+    longint unsigned frame_aw[$];
+    int unsigned frame_aw_len[$];
+    int unsigned frame_aw_before[$];
+    foreach (u_mem.aw_log[burst]) begin
+      if (in_kf_region(u_mem.aw_log[burst])) continue;
+      frame_aw.push_back(u_mem.aw_log[burst]);
+      frame_aw_len.push_back(u_mem.aw_len_log[burst]);
+      frame_aw_before.push_back(u_mem.aw_responses_before[burst] -
+                                (burst < kf_aw_before.size() ? kf_aw_before[burst] : 0));
+    end
     fd = $fopen(file, "r");
     if (fd == 0) begin
       score(1'b0, $sformatf("cannot open expected bursts %s", file));
@@ -643,23 +743,23 @@ module hem_tb_top;
           );
         reads++;
       end else begin
-        if (writes >= u_mem.aw_log.size())
+        if (writes >= frame_aw.size())
           problem = $sformatf(
               "write burst %0d (0x%010h, %0d beats) never issued", writes, addr, beats
           );
-        else if (u_mem.aw_log[writes] != addr || u_mem.aw_len_log[writes] + 1 != beats)
+        else if (frame_aw[writes] != addr || frame_aw_len[writes] + 1 != beats)
           problem = $sformatf(
               "write burst %0d expected 0x%010h with %0d beats got 0x%010h with %0d beats",
               writes,
               addr,
               beats,
-              u_mem.aw_log[writes],
-              u_mem.aw_len_log[writes] + 1
+              frame_aw[writes],
+              frame_aw_len[writes] + 1
           );
-        else if (kind == "E" && u_mem.aw_responses_before[writes] != writes)
+        else if (kind == "E" && frame_aw_before[writes] != writes)
           problem = $sformatf(
               "ego record address issued after %0d of %0d label write responses",
-              u_mem.aw_responses_before[writes],
+              frame_aw_before[writes],
               writes
           );
         writes++;
@@ -668,8 +768,8 @@ module hem_tb_top;
     $fclose(fd);
     if (problem == "" && reads != u_mem.ar_log.size())
       problem = $sformatf("%0d read bursts issued, %0d expected", u_mem.ar_log.size(), reads);
-    if (problem == "" && writes != u_mem.aw_log.size())
-      problem = $sformatf("%0d write bursts issued, %0d expected", u_mem.aw_log.size(), writes);
+    if (problem == "" && writes != frame_aw.size())
+      problem = $sformatf("%0d write bursts issued, %0d expected", frame_aw.size(), writes);
     score(problem == "", problem);
     $display("[%0t] compared %0d read and %0d write bursts of %s", $time, reads, writes, file);
   endtask
@@ -736,7 +836,7 @@ module hem_tb_top;
       "memclear": u_mem.clear_memory();
       "logclear": begin
         u_mem.clear_log();
-        u_mem.clear_counters();
+        clear_bus_counters();
         run_reads.delete();
       end
       "keep": begin
@@ -774,7 +874,8 @@ module hem_tb_top;
         check_read(a[11:0], 32'h0, 32'hFFFF_FFFF, text, 1'b1);
       end
       "start": begin
-        u_mem.clear_counters();
+        clear_bus_counters();
+        imu_start_cycle = u_imu.cycle;
         u_apb.write(ADDR_CTRL, 32'h1, 4'hF, 1'b0);
         start_cycle = u_apb.last_access_cycle;
       end
@@ -810,6 +911,88 @@ module hem_tb_top;
         count = $sscanf(line, "%s %d %d", text, delta, a);
         aim_check(delta, a);
       end
+      "imu": begin
+        count = $sscanf(line, "%s %s", command, text);
+        u_imu.load(text);
+      end
+      "imugap": begin
+        count = $sscanf(line, "%s %d %d", text, a, b);
+        u_imu.set_gaps(a, b);
+      end
+      "imurel": begin
+        count = $sscanf(line, "%s %d", text, a);
+        u_imu.release_until(a);
+      end
+      "imustop": u_imu.stop();
+      "imureset": begin
+        count = $sscanf(line, "%s %d", text, a);
+        u_imu.release_at_reset(a);
+      end
+      "imufirst": begin
+        count = $sscanf(line, "%s %d", text, a);
+        repeat (a + 2) @(posedge clk);
+        $display("[%0t] first IMU beat after reset taken %0d cycles after the reset release", $time,
+                 u_imu.first_latency);
+        score(u_imu.first_latency >= 0 && u_imu.first_latency <= a, $sformatf(
+              "first IMU beat after reset taken %0d cycles after the reset release, limit %0d",
+              u_imu.first_latency, a));
+      end
+      "imustall": begin
+        count = $sscanf(line, "%s %d %d %d", text, a, b, c);
+        check_stalls(a, b, c);
+      end
+      "imustart": imu_start_cycle = u_imu.cycle;
+      "kfclear": begin
+        kf_rec_addr.delete();
+        kf_rec_data.delete();
+        kf_responses = 0;
+        kf_response_errors = 0;
+        kf_responses_base = 0;
+        kf_aw_before.delete();
+        u_sink.clear();
+      end
+      "readmin": begin
+        logic [31:0] got;
+        count = $sscanf(line, "%s %h %h %h %s", command, a, b, c, text);
+        u_apb.read(a[11:0], got);
+        score((got & c[31:0]) >= b, $sformatf("%s (0x%03h) expected at least %0d got %0d", text, a, b,
+                                              got & c[31:0]));
+      end
+      "imuwait": begin
+        count = $sscanf(line, "%s %d %d", text, a, b);
+        wait_imu(a, b);
+      end
+      "kfsink": begin
+        count = $sscanf(line, "%s %d", text, a);
+        u_sink.set_stall(a);
+      end
+      "kfhold": begin
+        count = $sscanf(line, "%s %d", text, a);
+        u_sink.hold(a);
+        $display("[%0t] m_kf_tready held low for %0d cycles", $time, a);
+      end
+      "kfregion": begin
+        count = $sscanf(line, "%s %h %h", text, a, b);
+        kf_base = a;
+        kf_size = b;
+      end
+      "kfwait": begin
+        count = $sscanf(line, "%s %d %d", text, a, b);
+        wait_records(a, b);
+      end
+      "kfrec": begin
+        count = $sscanf(line, "%s %s", command, text);
+        check_records(text);
+      end
+      "kfbeats": begin
+        count = $sscanf(line, "%s %s %d", command, text, a);
+        check_beats(text, a);
+      end
+      "poll": begin
+        count = $sscanf(line, "%s %h %h %h %d", text, a, b, c, d);
+        poll(a[11:0], b[31:0], c[31:0], d);
+      end
+      "drained": check_drained();
       "fail": begin
         score(1'b0, line.substr(5, line.len() - 1));
       end
@@ -1046,6 +1229,284 @@ module hem_tb_top;
     $display("[%0t] %0d %s seen", $time, target, what);
   endtask
 
+  // Wait until the IMU source has sent a number of beats
+  task automatic wait_imu(longint unsigned target, longint unsigned limit);
+    longint unsigned waited;
+    waited = 0;
+    while (u_imu.sent < target) begin
+      @(posedge clk);
+      waited++;
+      if (waited > limit) begin
+        score(1'b0, $sformatf("IMU beat %0d not taken within %0d cycles (%0d taken)", target, limit,
+                              u_imu.sent));
+        aborted = 1'b1;
+        return;
+      end
+    end
+    $display("[%0t] %0d IMU beats taken", $time, u_imu.sent);
+  endtask
+
+  // Longest hold-off of an IMU beat taken in a window of cycles after the last START
+  task automatic check_stalls(longint unsigned from, longint unsigned to, longint unsigned limit);
+    longint unsigned worst;
+    int beats;
+    worst = 0;
+    beats = 0;
+    while (u_imu.cycle < imu_start_cycle + to) @(posedge clk);
+    foreach (u_imu.sent_cycle[index]) begin
+      if (u_imu.sent_cycle[index] < imu_start_cycle + from || u_imu.sent_cycle[index] > imu_start_cycle + to)
+        continue;
+      beats++;
+      if (u_imu.stall_cycles[index] > worst) worst = u_imu.stall_cycles[index];
+    end
+    $display("[%0t] %0d IMU beats taken in cycles %0d to %0d after START, longest hold-off %0d cycles", $time,
+             beats, from, to, worst);
+    score(beats > 0 && worst <= limit, $sformatf(
+          "IMU beats in cycles %0d to %0d after START: %0d beats, longest hold-off %0d cycles, limit %0d", from,
+          to, beats, worst, limit));
+  endtask
+
+  // Wait for write responses of filter records
+  task automatic wait_records(longint unsigned target, longint unsigned limit);
+    longint unsigned waited;
+    waited = 0;
+    while (kf_responses < target) begin
+      @(posedge clk);
+      waited++;
+      if (waited > limit) begin
+        score(1'b0, $sformatf("%0d filter record responses not seen within %0d cycles (%0d seen)", target,
+                              limit, kf_responses));
+        return;
+      end
+    end
+    $display("[%0t] %0d filter record responses (%0d errors)", $time, kf_responses, kf_response_errors);
+  endtask
+
+  // Read a register until its masked value matches
+  task automatic poll(logic [11:0] addr, logic [31:0] mask, logic [31:0] value, longint unsigned limit);
+    logic [31:0] got;
+    longint unsigned waited;
+    waited = 0;
+    forever begin
+      u_apb.read(addr, got);
+      if ((got & mask) == (value & mask)) break;
+      repeat (32) @(posedge clk);
+      waited += 32;
+      if (waited > limit) begin
+        score(1'b0, $sformatf("register 0x%03h read 0x%08h, not 0x%08h under mask 0x%08h within %0d cycles",
+                              addr, got, value, mask, limit));
+        aborted = 1'b1;
+        return;
+      end
+    end
+    $display("[%0t] register 0x%03h reads 0x%08h", $time, addr, got);
+  endtask
+
+  function automatic string record_flag_names(logic [7:0] bits);
+    string text;
+    string names[8];
+    names = '{"APPLIED", "REJECTED", "INIT", "TIMEOUT", "REINIT", "PSEUDO_VZ", "LATE", "UNINIT"};
+    text = "";
+    for (int bit_index = 0; bit_index < 8; bit_index++) if (bits[bit_index]) text = {text, " ", names[bit_index]};
+    return text;
+  endfunction
+
+  // First differing field of a filter record word
+  function automatic string record_fields(int word, logic [31:0] expected, logic [31:0] got);
+    string names[16];
+    names = '{
+        "FRAME_TIME",
+        "KF_FLAGS",
+        "VX",
+        "VY",
+        "VZ",
+        "YAW_RATE",
+        "PITCH_RATE",
+        "ATTITUDE",
+        "BIAS_XY",
+        "BIAS_ZP",
+        "BIAS_Y_NIS",
+        "COV_VX",
+        "COV_VY",
+        "COV_VZ",
+        "COV_YAW_RATE",
+        "COV_PITCH_RATE"
+    };
+    if (word == 1) begin
+      if (expected[7:0] != got[7:0])
+        return $sformatf("KF_FLAGS outcome expected 0x%02h got 0x%02h, differing%s", expected[7:0], got[7:0],
+                         record_flag_names(expected[7:0] ^ got[7:0]));
+      if (expected[12:8] != got[12:8])
+        return $sformatf("KF_FLAGS measured states expected 0b%05b got 0b%05b", expected[12:8], got[12:8]);
+      if (expected[31:16] != got[31:16])
+        return $sformatf("KF_FLAGS update count expected %0d got %0d", expected[31:16], got[31:16]);
+      return $sformatf("KF_FLAGS reserved bits expected 0x%08h got 0x%08h", expected, got);
+    end
+    if (word >= 7 && word <= 10) begin
+      string low;
+      string high;
+      case (word)
+        7: begin
+          low  = "roll";
+          high = "pitch";
+        end
+        8: begin
+          low  = "accel bias x";
+          high = "accel bias y";
+        end
+        9: begin
+          low  = "accel bias z";
+          high = "pitch-rate bias";
+        end
+        default: begin
+          low  = "yaw-rate bias";
+          high = "NIS";
+        end
+      endcase
+      if (expected[15:0] != got[15:0])
+        return $sformatf("%s (%s) expected %0d got %0d", names[word], low, $signed(expected[15:0]),
+                         $signed(got[15:0]));
+      return $sformatf("%s (%s) expected %0d got %0d", names[word], high,
+                       (word == 10) ? int'(expected[31:16]) : int'($signed(expected[31:16])),
+                       (word == 10) ? int'(got[31:16]) : int'($signed(got[31:16])));
+    end
+    return $sformatf("%s expected %0d got %0d", names[word], $signed(expected), $signed(got));
+  endfunction
+
+  // Compare the filter records written so far with the model's, in write order
+  task automatic check_records(string file);
+    int fd;
+    int index;
+    int bad;
+    longint unsigned addr;
+    logic [31:0] words[16];
+    fd = $fopen(file, "r");
+    if (fd == 0) begin
+      score(1'b0, $sformatf("cannot open expected records %s", file));
+      aborted = 1'b1;
+      return;
+    end
+    index = 0;
+    bad = 0;
+    while ($fscanf(fd, "%h", addr) == 1) begin
+      for (int word = 0; word < 16; word++) void'($fscanf(fd, "%h", words[word]));
+      if (index < kf_rec_addr.size()) begin
+        string text;
+        text = "";
+        for (int word = 0; word < 16; word++) text = {text, $sformatf(" %08h", kf_rec_data[index][32*word+:32])};
+        $display("[%0t] filter record %0d at 0x%010h:%s", $time, index, kf_rec_addr[index], text);
+      end
+      if (index >= kf_rec_addr.size()) begin
+        bad++;
+        if (bad <= REPORT_LIMIT)
+          $display("[%0t] MISMATCH filter record %0d (0x%010h) not written", $time, index, addr);
+      end else if (kf_rec_addr[index] != addr) begin
+        bad++;
+        if (bad <= REPORT_LIMIT)
+          $display("[%0t] MISMATCH filter record %0d written at 0x%010h, expected 0x%010h", $time, index,
+                   kf_rec_addr[index], addr);
+      end else begin
+        for (int word = 0; word < 16; word++) begin
+          logic [31:0] got;
+          got = kf_rec_data[index][32*word+:32];
+          if (got !== words[word]) begin
+            bad++;
+            if (bad <= REPORT_LIMIT)
+              $display("[%0t] MISMATCH filter record %0d (frame time %0d) word %0d: %s", $time, index,
+                       words[0], word, record_fields(word, words[word], got));
+            break;
+          end
+        end
+      end
+      index++;
+    end
+    $fclose(fd);
+    if (kf_rec_addr.size() > index)
+      $display("[%0t] MISMATCH %0d filter records written, %0d expected", $time, kf_rec_addr.size(), index);
+    score(bad == 0 && kf_rec_addr.size() == index, $sformatf(
+          "filter records: %0d of %0d wrong or missing, %0d written", bad, index, kf_rec_addr.size()));
+    $display("[%0t] compared %0d filter records of %s", $time, index, file);
+  endtask
+
+  // First differing field of an output beat
+  function automatic string beat_fields(logic [127:0] expected, logic [127:0] got);
+    string names[5];
+    names = '{"VX", "VY", "VZ", "YAW_RATE", "PITCH_RATE"};
+    if (expected[31:0] != got[31:0])
+      return $sformatf("TIMESTAMP expected %0d got %0d", expected[31:0], got[31:0]);
+    for (int field = 0; field < 5; field++)
+    if (expected[32+18*field+:18] != got[32+18*field+:18])
+      return $sformatf("%s expected %0d got %0d", names[field], $signed(expected[32+18*field+:18]),
+                       $signed(got[32+18*field+:18]));
+    return $sformatf("UPDATES expected %0d got %0d", expected[127:122], got[127:122]);
+  endfunction
+
+  // Check every received output beat against the model's beat of its sample and UPDATES count
+  task automatic check_beats(string file, int unsigned minimum);
+    int fd;
+    string kind;
+    longint unsigned index;
+    longint unsigned value;
+    logic [127:0] beat;
+    logic [31:0] stamps[$];
+    logic [127:0] expected[longint unsigned];
+    longint unsigned next;
+    int bad;
+    fd = $fopen(file, "r");
+    if (fd == 0) begin
+      score(1'b0, $sformatf("cannot open expected beats %s", file));
+      aborted = 1'b1;
+      return;
+    end
+    while ($fscanf(fd, "%s", kind) == 1) begin
+      if (kind == "s") begin
+        void'($fscanf(fd, "%d %h", index, value));
+        stamps.push_back(value[31:0]);
+      end else begin
+        void'($fscanf(fd, "%d %d %h", index, value, beat));
+        expected[index*64+value] = beat;
+      end
+    end
+    $fclose(fd);
+    next = 0;
+    bad = 0;
+    foreach (u_sink.beats[number]) begin
+      logic [127:0] got;
+      longint unsigned sample;
+      bit found;
+      got = u_sink.beats[number];
+      found = 1'b0;
+      for (sample = next; sample < stamps.size(); sample++)
+      if (stamps[sample] == got[31:0]) begin
+        found = 1'b1;
+        break;
+      end
+      if (!found) begin
+        bad++;
+        if (bad <= REPORT_LIMIT)
+          $display("[%0t] MISMATCH output beat %0d (cycle %0d) has timestamp %0d of no accepted sample from sample %0d on",
+                   $time, number, u_sink.beat_cycle[number], got[31:0], next);
+        continue;
+      end
+      next = sample + 1;
+      if (!expected.exists(sample * 64 + got[127:122])) begin
+        bad++;
+        if (bad <= REPORT_LIMIT)
+          $display("[%0t] MISMATCH output beat %0d of sample %0d: the model has no beat with UPDATES %0d (beat 0x%032h)",
+                   $time, number, sample, got[127:122], got);
+      end else if (expected[sample*64+got[127:122]] !== got) begin
+        bad++;
+        if (bad <= REPORT_LIMIT)
+          $display("[%0t] MISMATCH output beat %0d of sample %0d with UPDATES %0d: %s", $time, number, sample,
+                   got[127:122], beat_fields(expected[sample*64+got[127:122]], got));
+      end
+    end
+    score(bad == 0 && u_sink.beats.size() >= minimum, $sformatf(
+          "output beats: %0d of %0d wrong, at least %0d expected", bad, u_sink.beats.size(), minimum));
+    $display("[%0t] compared %0d output beats with %0d model beats of %0d samples", $time, u_sink.beats.size(),
+             expected.num(), stamps.size());
+  endtask
+
   // Script runner
   initial begin
     int fd;
@@ -1072,7 +1533,7 @@ module hem_tb_top;
     int unsigned passed;
     int unsigned failed;
     passed = passes + u_apb.passes;
-    failed = failures + u_apb.failures + u_mem.protocol_errors;
+    failed = failures + u_apb.failures + u_mem.protocol_errors + u_imu.protocol_errors + u_sink.protocol_errors;
     if (failed == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $display("%0d passed, %0d failed", passed, failed);

@@ -4,4 +4,6 @@
 -f dv/checkers/checkers.f
 dv/tb/hem_apb_master.sv
 dv/tb/hem_axi_mem.sv
+dv/tb/hem_imu_bfm.sv
+dv/tb/hem_kf_sink.sv
 dv/tb/hem_tb_top.sv
