@@ -342,6 +342,133 @@ error, and the sweep fails when a correct radar is flagged in any frame. In
 ``make model-test`` it takes about 30 s, no correct radar was flagged and the
 turned radar was flagged within 8 frames in each of the 80 runs.
 
+Twist filter
+------------
+
+The filter has its own transaction model (``dv/model/kf.py``). It takes an
+ordered list of events (IMU beats as they transfer, accepted STARTs with the
+new active filter settings, the frame's twist hand-over, the ego record's write
+response, a timeout and the record write responses) and gives the filter
+records in write order, the counters, ``KF_STATUS``, the interrupt pulses and,
+for every accepted sample and every update count, the output beat that sample
+gets with that count. The twist hand-over of a frame comes from the frame
+model (``dv/model/hem_model.py``), whose fusion result carries the twist
+solve's information matrix and vector, its held mask and its failed pivots.
+The drive generator (``dv/model/drive.py``) gives the IMU samples of a
+generated drive (truth, biases and noise, timestamp faults) and the truth at
+any time. ``make model-test`` runs the model's self-test
+(``dv/model/kf_selftest.py``), and ``make kf-accuracy`` compares the model
+with a float64 filter and with the truth of generated drives.
+
+The top-level testbench drives the IMU stream from ``dv/tb/hem_imu_bfm.sv``
+and takes the output stream in ``dv/tb/hem_kf_sink.sv``. The source sends
+beats from a file in order, with a random gap after every beat, only up to the
+beat that the script has released, so a test can stop and restart the stream
+and hold a beat back until a START has been written. It can also release
+beats at the next reset, so a beat is offered in the first cycle after it.
+The sink takes every beat and records it, with random backpressure and long
+hold-offs of ``m_kf_tready``. Both check the stream handshake (payload stable
+while waiting) and that the block keeps ``s_imu_tready`` and ``m_kf_tvalid``
+low in reset. The testbench collects every write burst into the filter
+record region in write order, excludes that region from the frame's image and
+burst checks, and counts the record write responses. An error response can be
+armed at a chosen record's address. With the source idle and the filter
+disabled, every other test runs as before.
+
+``dv/tests/prep_kf.py`` builds a test from a drive and a sequence of frames.
+Each frame's scene comes from the scene generator with one or two radars and
+short lists, with the truth's speed and yaw rate at the frame time (and vz and
+pitch rate in 3-D). The frame model gives the frame's written image, read-outs
+and twist hand-over, and the filter model runs on the events in their nominal
+order. The script writes the filter registers before each START, releases the
+IMU beats that arrive before it, and waits for a free queue entry where the
+test needs a deterministic queue. After the last frame the testbench waits
+for the queue to empty and for every record's write response. It then
+compares every record word with the model's and reports the first mismatching
+field by name, checks every received output beat against the model's beat of
+the same sample for the beat's own ``UPDATES`` field, and reads the counters,
+``KF_STATUS``, the filter bits of ``IRQ_STATUS`` and the snapshot of the quiet
+current state. Because the records do not depend on the interleaving within
+the ordering conditions of the interface specification, the nominal order is
+enough. Where a test leaves those conditions, it holds the stream so that the
+outcome is fixed, or names what it leaves unchecked. Every frame's labels, ego
+record, bursts and read-outs are checked as in the other top-level tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test (``kf_top.list``)
+     - Checks
+   * - ``top_kf_2d``, ``top_kf_3d``
+     - Six frames beside the stream, one front radar in 2-D (yaw pivot
+       failed, vz held) and two radars in 3-D, with a repeated frame time and
+       a frame time before the anchor (both late)
+   * - ``top_kf_determinism_axi``, ``top_kf_determinism_imu``
+     - One sequence under three AXI timings, and under three IMU arrival
+       timings, each run against the same model records
+   * - ``top_kf_busy_back_to_back``
+     - Four STARTs back to back while the anchor catches up through a backlog
+       and the frame-time samples are held back: two measurements queue, two
+       are dropped, and every frame stays within 150,000 cycles
+   * - ``top_kf_imu_stopped``
+     - IMU stopped with ``KF_TIMEOUT`` 0 (the queue fills, the third
+       measurement is dropped) and with a timeout (two extrapolated updates,
+       the samples that arrive later before the frame time dropped)
+   * - ``top_kf_out_held``
+     - ``m_kf_tready`` low for 400,000 cycles: beats dropped and counted,
+       records unchanged
+   * - ``top_kf_ring_near_full_timing``
+     - 2 kHz, a frame every 200 ms with 40 ms of data delay (about 480
+       samples in the ring), under three AXI timings
+   * - ``top_kf_settings_change_timing``
+     - Noise settings and gate changed at two STARTs, under two IMU timings
+   * - ``top_kf_rec_bresp_err``
+     - Write error on the third record, ``KF_REC_ADDR`` rewritten after each
+       START: ``KF_WR_ERR``, ``KF_STATUS.WR_ERR``, ``FILTER_ERR``, no
+       ``AXI_ERR`` or ``ERR_BRESP``, records at the captured addresses
+   * - ``top_kf_disable_pending``, ``top_kf_disable_pending_timing``
+     - A disabling START while a measurement waits (flushed, no record), and
+       the same with the frame-time sample before or after the START
+   * - ``top_kf_flush_during_repropagation``
+     - A disabling START aimed into the re-propagation of 300 samples: the
+       update's record is written
+   * - ``top_kf_gap_illegal``
+     - ``KF_GAP`` of 0, 2\ :sup:`31` and 2\ :sup:`32` - 1 and a misaligned
+       ``KF_REC_ADDR`` refuse START, 2\ :sup:`31` - 1 and 0 with the filter
+       disabled do not
+   * - ``top_kf_beat_at_start``
+     - Beats back to back across the enabling and the disabling START.
+       ``KF_SAMPLES`` and ``KF_DROP_SAMPLE`` depend on the beat of the START
+       cycle and are not compared
+   * - ``top_kf_beats_around_init``, ``top_kf_snap_at_uninit``
+     - A small gate with ``REJECT_MAX`` 1, so the filter is uninitialized and
+       initialized again in turn: every beat near those changes, and the
+       snapshot at the end
+   * - ``top_kf_catchup_tready``
+     - A catch-up through 320 samples with a new sample every 2,000 cycles:
+       no beat is held off longer than 1,500 cycles in the first 150,000
+   * - ``top_kf_timeout_during_catchup``
+     - The same with ``KF_TIMEOUT`` 20,000 cycles: no timeout
+   * - ``top_kf_ring_advance_before_start``
+     - 700 ms without a START at 1 kHz: ring advances, then a frame time
+       before the anchor (late) and one after it
+   * - ``top_kf_reset_mid_stream``, ``top_kf_first_cycle``
+     - Reset with both streams, a measurement and a frame in flight, then
+       reset values and a clean sequence; an APB access and an IMU beat in
+       the first cycle after reset, the beat discarded
+   * - ``top_kf_latency`` (long)
+     - ``top_latency``'s frame (6 x 4,096 detections, 3-D, budget 256, read
+       latency 64) with the filter enabled and a 1 kHz stream running, against
+       the requirement's 150,000 cycles
+
+The exact-cycle cases of the review (a beat in the cycle in which the active
+copies change, and a snapshot read in the cycle in which the filter becomes
+uninitialized) cannot be aimed from the ports, and the plan review's cases
+F2, F4, F5 and F9 need drives and faults that a scene from the scene generator
+cannot match (a lateral velocity, a grade). These are unit tests of the
+filter, named in the design review's tables.
+
 Cover points
 ------------
 
