@@ -3,6 +3,7 @@
 
 import argparse
 import math
+import subprocess
 import sys
 import time
 from multiprocessing import Pool
@@ -10,9 +11,13 @@ from pathlib import Path
 
 import numpy as np
 
-sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
 
 from model import drive, kf, kf_float  # noqa: E402
+
+PLAYER_TOP = "hem_kf_drive_tb"
+PLAYER_FILES = ROOT / "dv" / "unit" / "kf" / "kf_drive.f"
 
 NAMES = ("vx", "vy", "vz", "yaw rate", "pitch rate")
 UNITS = ("m/s", "m/s", "m/s", "deg/s", "deg/s")
@@ -40,12 +45,17 @@ def float_figures(options, rtl=None):
     """Worst and 99th-percentile record error against the float64 filter."""
     scene = drive.Drive(options)
     events = scene.events(kf.default_settings())
-    began = time.time()
-    result = kf.run(events)
-    records = read_records(rtl) if rtl else result.records
-    print(f"  model run {time.time() - began:.0f} s, {len(records)} records, counters "
-          + " ".join(f"{name}={value}" for name, value in zip(kf.COUNTER_NAMES, result.counters) if value),
-          flush=True)
+    result = None
+    if rtl:
+        records = read_records(rtl)
+        print(f"  {len(records)} records of the RTL from {rtl}", flush=True)
+    else:
+        began = time.time()
+        result = kf.run(events)
+        records = result.records
+        print(f"  model run {time.time() - began:.0f} s, {len(records)} records, counters "
+              + " ".join(f"{name}={value}" for name, value in zip(kf.COUNTER_NAMES, result.counters) if value),
+              flush=True)
     reference = kf_float.run(events)
     if len(records) != len(reference):
         print(f"FAIL record count {len(records)} against {len(reference)} of the float64 filter")
@@ -66,7 +76,7 @@ def float_figures(options, rtl=None):
 
     # Internal velocity sums against float64, for information
     internal = [0.0, 0.0, 0.0]
-    if not rtl:
+    if result is not None:
         by_time = {entry["frame_time"]: entry for entry in reference if entry["twist"] is not None}
         for frame_time, anchor in result.anchors:
             if frame_time in by_time:
@@ -82,7 +92,7 @@ def float_figures(options, rtl=None):
         passed &= worst <= TARGETS[k]
         print(f"{verdict} record {NAMES[k]} against float64: worst {worst * 1000:.3f} m{UNITS[k]}, "
               f"99th percentile {p99 * 1000:.3f} m{UNITS[k]} (target {TARGETS[k] * 1000:g} m{UNITS[k]})")
-    if not rtl:
+    if result is not None:
         print("  velocity sums against float64 before rounding to the record: worst "
               + ", ".join(f"{NAMES[k]} {internal[k] * 1e6:.2f} um/s" for k in range(3)))
     return passed
@@ -134,17 +144,68 @@ def drive_errors(args):
     """Filter and radar errors against truth over one drive."""
     options, rtl = args
     scene = drive.Drive(options)
-    result = kf.run(scene.events(kf.default_settings()))
+    expect = Path(rtl).parent / "expect.txt" if rtl else None
+    if expect and expect.is_file():
+        counters = [int(value) for value in expect.read_text().split("\n")[1].split()]
+    else:
+        result = kf.run(scene.events(kf.default_settings()))
+        counters = result.counters
     records = read_records(rtl) if rtl else result.records
     filtered, radar = twist_errors(scene, records)
-    return filtered, radar, result.counters
+    return filtered, radar, counters
 
 
-def truth_figures(base_options, count, jobs, rtl_dirs=None):
-    work = []
-    for index in range(count):
-        options = drive.DriveOptions(**dict(base_options, seed=base_options["seed"] + index))
-        work.append((options, rtl_dirs[index] if rtl_dirs else None))
+def play_drive(args):
+    """Model records and stimulus of one drive, then the RTL through the drive player.
+
+    Returns (name, passed, summary lines). The player compares every record
+    word and counter with the model and writes records.hex.
+    """
+    name, options, folder = args
+    sys.path.insert(0, str(ROOT / "dv" / "unit" / "kf"))
+    import kf_drive
+    import run_tests
+
+    began = time.time()
+    folder.mkdir(parents=True, exist_ok=True)
+    for stale in ("records.hex", "sim.log"):
+        (folder / stale).unlink(missing_ok=True)
+    result = kf_drive.write_drive(folder, options)
+    modelled = time.time() - began
+    files = run_tests.flatten_filelist(str(PLAYER_FILES.relative_to(ROOT)), [])
+    (folder / "files.f").write_text("\n".join(files) + "\n")
+    with open(folder / "sim.log", "w") as log:
+        status = subprocess.run([str(ROOT / "tools" / "sim"), "--top", PLAYER_TOP, "--files", "files.f",
+                                 "--seed", "1"], cwd=folder, stdout=log, stderr=subprocess.STDOUT).returncode
+    lines = (folder / "sim.log").read_text().splitlines()
+    passed = status == 0 and any(line.strip() == "TEST PASSED" for line in lines) \
+        and (folder / "records.hex").is_file()
+    summary = [line for line in lines if line.startswith(("kf_drive: ", "MISMATCH", "TEST"))
+               and " events at cycle " not in line][:12]
+    summary.append(f"model {modelled:.0f} s and {len(result.records)} records, RTL run {time.time() - began - modelled:.0f} s")
+    return name, passed, summary
+
+
+def rtl_runs(float_options, truth_list, jobs, out):
+    """Play every drive through the RTL; returns (all passed, {name: records path})."""
+    work = [("float", float_options, out / "float")]
+    work += [(f"truth_{index}", options, out / f"truth_{index}") for index, options in enumerate(truth_list)]
+    print(f"RTL runs: {len(work)} drives through {PLAYER_TOP} in {out}, {jobs} at a time", flush=True)
+    passed = True
+    paths = {}
+    with Pool(jobs) as pool:
+        for name, ok, summary in pool.imap(play_drive, work):
+            print(f"{'PASS' if ok else 'FAIL'} RTL records of drive {name} bit-identical to the model", flush=True)
+            for line in summary:
+                print(f"  {line}", flush=True)
+            passed &= ok
+            paths[name] = out / name / "records.hex"
+    return passed, paths
+
+
+def truth_figures(option_list, jobs, rtl_dirs=None):
+    count = len(option_list)
+    work = [(options, rtl_dirs[index] if rtl_dirs else None) for index, options in enumerate(option_list)]
     if jobs > 1:
         with Pool(jobs) as pool:
             outcomes = pool.map(drive_errors, work)
@@ -158,6 +219,20 @@ def truth_figures(base_options, count, jobs, rtl_dirs=None):
     return rms_table(filtered, radar)
 
 
+def drive_set(short, drives=6, duration=30.0, geometry="corner4"):
+    """(float64 drive options, [options of each RMS drive]) of the figure run."""
+    if short:
+        float_options = drive.DriveOptions(seed=101, duration=6.0, outages=[(2.0, 2.0, "none")])
+        truth = {"seed": 201, "duration": 6.0, "geometry": geometry}
+        count = 1
+    else:
+        float_options = drive.DriveOptions(seed=101, duration=60.0, outages=[(15.0, 30.0, "none")])
+        truth = {"seed": 201, "duration": duration, "geometry": geometry}
+        count = drives
+    truth_options = [drive.DriveOptions(**dict(truth, seed=truth["seed"] + index)) for index in range(count)]
+    return float_options, truth_options
+
+
 def main():
     parser = argparse.ArgumentParser(description="Twist filter figures against float64 and against truth")
     parser.add_argument("--short", action="store_true", help="a few seconds of drive, for CI")
@@ -165,30 +240,37 @@ def main():
     parser.add_argument("--duration", type=float, default=30.0, help="length of each RMS drive, s")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--geometry", default="corner4", choices=sorted(drive.GEOMETRIES))
-    parser.add_argument("--rtl", help="run folder with records.hex of the float64 drive and "
-                                      "records_<n>.hex of each RMS drive, as written by kf.write_hex")
+    parser.add_argument("--model", action="store_true", help="figures of the model alone, without the RTL")
+    parser.add_argument("--out", default=str(ROOT / "build" / "kf_accuracy"), help="run folder of the RTL")
+    parser.add_argument("--rtl", help="folder with records.hex of the float64 drive and records_<n>.hex of "
+                                      "each RMS drive, as written by kf.write_hex, instead of an RTL run")
     args = parser.parse_args()
 
     began = time.time()
-    if args.short:
-        float_options = drive.DriveOptions(seed=101, duration=6.0, outages=[(2.0, 2.0, "none")])
-        truth_options = {"seed": 201, "duration": 6.0, "geometry": args.geometry}
-        count = 1
+    float_options, truth_list = drive_set(args.short, args.drives, args.duration, args.geometry)
+    count = len(truth_list)
+    passed = True
+    if args.rtl:
+        rtl = Path(args.rtl)
+        float_path = rtl / "records.hex"
+        truth_paths = [rtl / f"records_{index}.hex" for index in range(count)]
+    elif args.model:
+        float_path, truth_paths = None, None
     else:
-        float_options = drive.DriveOptions(seed=101, duration=60.0, outages=[(15.0, 30.0, "none")])
-        truth_options = {"seed": 201, "duration": args.duration, "geometry": args.geometry}
-        count = args.drives
-    rtl = Path(args.rtl) if args.rtl else None
-    rtl_dirs = [rtl / f"records_{index}.hex" for index in range(count)] if rtl else None
+        passed, paths = rtl_runs(float_options, truth_list, args.jobs, Path(args.out))
+        float_path = paths["float"]
+        truth_paths = [paths[f"truth_{index}"] for index in range(count)]
+    source = "model" if float_path is None else "RTL"
 
     outage = float_options.outages[0]
-    print(f"Records against the float64 filter: {float_options.duration:g} s drive, seed {float_options.seed}, "
-          f"radar outage of {outage[1]:g} s from {outage[0]:g} s", flush=True)
-    passed = float_figures(float_options, rtl / "records.hex" if rtl else None)
+    print(f"{source} records against the float64 filter: {float_options.duration:g} s drive, seed "
+          f"{float_options.seed}, radar outage of {outage[1]:g} s from {outage[0]:g} s", flush=True)
+    passed &= float_figures(float_options, float_path)
 
-    print(f"Filter and radar twist against truth: {count} drives of {truth_options['duration']:g} s, "
-          f"{truth_options['geometry']}, seeds from {truth_options['seed']}", flush=True)
-    passed &= truth_figures(truth_options, count, args.jobs, rtl_dirs)
+    first = truth_list[0]
+    print(f"{source} filter and radar twist against truth: {count} drives of {first.duration:g} s, "
+          f"{first.geometry}, seeds from {first.seed}", flush=True)
+    passed &= truth_figures(truth_list, args.jobs, truth_paths)
 
     print(f"kf_accuracy: {'PASS' if passed else 'FAIL'} in {time.time() - began:.0f} s")
     return 0 if passed else 1
