@@ -1057,9 +1057,9 @@ class Filter:
         prog.flag(FLAG_OK, FLAG_OK, FLAG_MEASURED + 1, FOP_AND)
         prog.set_flag(FLAG_UNINIT, 1, cond=(FLAG_OK, False))
         prog.jump("done", cond=(FLAG_OK, False))
-        self.initialize()
-        prog.jump("words")
+        self.prior()
 
+        # Update the anchor, or the prior without a gate test
         prog.label("update")
         self.measure(gy, gz, rgyro)
 
@@ -1069,17 +1069,13 @@ class Filter:
         prog.label("done")
         prog.end()
 
-    def initialize(self):
+    def prior(self):
         prog = self.prog
         x = self.anc
         zero = self.const(ZERO)
         for k in range(3):
             value = prog.temp("tw")
-            if k < 2:
-                prog.cin(value, f"TWIST{k}", -10)
-            else:
-                prog.cin(value, f"TWIST{k}", -10, cond=(FLAG_MEASURED + 2, True))
-                prog.copy(value, zero, cond=(FLAG_MEASURED + 2, False))
+            prog.cin(value, f"TWIST{k}", -10)
             prog.acc(k, value, load=1)
             prog.cin(x[k], f"ACC{k}", -32)
         bam2rad = self.const(BAM2RAD)
@@ -1090,26 +1086,13 @@ class Filter:
         for (i, j), reg in self.cov.items():
             if i != j:
                 prog.copy(reg, zero)
-        floor = self.const((0, 1 << 29, -53))
-        for k in range(3):
-            variance = prog.temp("cv")
-            prog.cin(variance, f"COV{COV_DIAGONAL[k]}", -24)
-            prog.cmp(FLAG_TEST + k, variance, floor, CMP_LT)
-            prog.copy(variance, floor, cond=(FLAG_TEST + k, True))
-            if k < 2:
-                prog.copy(self.p(k, k), variance)
-            else:
-                prog.copy(self.p(k, k), variance, cond=(FLAG_MEASURED + 2, True))
-                prog.cin(self.p(k, k), "P0_VEL", 0, cond=(FLAG_MEASURED + 2, False))
-        for k, name in ((3, "P0_ATT"), (4, "P0_ATT"), (5, "P0_ABIAS"), (6, "P0_ABIAS"), (7, "P0_ABIAS"),
-                        (8, "P0_GBIAS"), (9, "P0_GBIAS")):
+        for k, name in ((0, "P0_VEL"), (1, "P0_VEL"), (2, "P0_VEL"), (3, "P0_ATT"), (4, "P0_ATT"),
+                        (5, "P0_ABIAS"), (6, "P0_ABIAS"), (7, "P0_ABIAS"), (8, "P0_GBIAS"), (9, "P0_GBIAS")):
             prog.cin(self.p(k, k), name, 0)
         prog.set_flag(FLAG_INIT, 1)
-        prog.set_flag(FLAG_APPLIED, 1)
         prog.move_flag(FLAG_REINIT, FLAG_REINIT_MARK)
         prog.set_flag(FLAG_REINIT_MARK, 0)
         prog.set_flag(FLAG_INITIALIZED, 1)
-        prog.copy(self.rejections, zero)
 
     def measure(self, gy, gz, rgyro):
         prog = self.prog
@@ -1246,7 +1229,7 @@ class Filter:
         # Gate
         nis = self.total([(nu[i], w[i], 0, 0) for i in range(5)], name="nis")
         gate = self.cin("GATE", 0, "gate")
-        prog.cmp(FLAG_REJECTED, gate, nis, CMP_LT)
+        prog.cmp(FLAG_REJECTED, gate, nis, CMP_LT, cond=(FLAG_INIT, False))
         prog.jump("reject", cond=(FLAG_REJECTED, True))
 
         # Gain, state and covariance
@@ -1282,7 +1265,7 @@ class Filter:
         prog.copy(self.rejections, zero, cond=(FLAG_TEST + 1, True))
 
         prog.label("nis")
-        prog.cout(REC_VX + 8, nis, -4, PART_HIGH, unsigned=1)
+        prog.cout(REC_VX + 8, nis, -4, PART_HIGH, unsigned=1, cond=(FLAG_INIT, False))
 
 
 def build():
@@ -1511,7 +1494,7 @@ class RefFilter:
                     raw = job["fixed"][name] & 0xFFFFFFFF
                     return raw - (1 << 32) if raw >> 31 else raw
                 for k in range(3):
-                    self.aV[k] = sat(word(f"TWIST{k}") << 22, 48) if measured[k] else 0
+                    self.aV[k] = sat(word(f"TWIST{k}") << 22, 48)
                     self.ax[k] = f.fl(self.aV[k], -32)
 
                 def s16(value):
@@ -1522,20 +1505,14 @@ class RefFilter:
                 for k in range(5, 10):
                     self.ax[k] = ZERO
                 self.P = [[ZERO] * 10 for _ in range(10)]
-                for i in range(3):
-                    if measured[i]:
-                        self.P[i][i] = f.fl(max(1, word(f"COV{COV_DIAGONAL[i]}")), -24)
-                    else:
-                        self.P[i][i] = self.setting(job, "P0_VEL")
-                for i, name in ((3, "P0_ATT"), (4, "P0_ATT"), (5, "P0_ABIAS"), (6, "P0_ABIAS"), (7, "P0_ABIAS"),
-                                (8, "P0_GBIAS"), (9, "P0_GBIAS")):
+                for i, name in ((0, "P0_VEL"), (1, "P0_VEL"), (2, "P0_VEL"), (3, "P0_ATT"), (4, "P0_ATT"),
+                                (5, "P0_ABIAS"), (6, "P0_ABIAS"), (7, "P0_ABIAS"), (8, "P0_GBIAS"), (9, "P0_GBIAS")):
                     self.P[i][i] = self.setting(job, name)
                 fl[FLAG_INIT] = 1
-                fl[FLAG_APPLIED] = 1
                 fl[FLAG_REINIT] = self.mark
                 self.mark = 0
                 self.initialized = 1
-                self.rejections = 0
+                self.ref_measure(job, measured, H0, Fs, gy, gz, rgyro, gate=False)
             else:
                 fl[FLAG_UNINIT] = 1
         else:
@@ -1566,7 +1543,7 @@ class RefFilter:
             self.words[14] = f.tofix(f.add(self.P[9][9], rgyro), -24, 32) & 0xFFFFFFFF
             self.words[15] = f.tofix(f.add(self.P[8][8], rgyro), -24, 32) & 0xFFFFFFFF
 
-    def ref_measure(self, job, measured, H0, Fs, gy, gz, rgyro):
+    def ref_measure(self, job, measured, H0, Fs, gy, gz, rgyro, gate=True):
         f = self.emf
         fl = self.flags
         A = lambda j, k: job["info"][twist_index(j, k)]
@@ -1666,8 +1643,7 @@ class RefFilter:
         nis = ZERO
         for i in range(m):
             nis = f.add(nis, f.mul(nu[i], w[i]))
-        gate = self.setting(job, "GATE")
-        if f.gt(nis, gate):
+        if gate and f.gt(nis, self.setting(job, "GATE")):
             fl[FLAG_REJECTED] = 1
             self.rejections += 1
             limit = max(1, job["fixed"]["REJECT_MAX"] & 0xF)
