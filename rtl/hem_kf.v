@@ -150,6 +150,8 @@ module hem_kf (
     wire                       kf_in_tb_reset;
     wire                       kf_in_drop;
     wire [             BW-1:0] kf_in_sample;
+    wire                       kf_in_top_valid;
+    wire [             TW-1:0] kf_in_top_time;
 
     // Sample ring
     wire                       kf_ring_wr;
@@ -175,6 +177,7 @@ module hem_kf (
     wire                       kf_q_pop;
     wire                       kf_q_flush;
     wire                       kf_q_keep_head;
+    wire                       kf_q_done;
     wire                       kf_q_busy;
     wire                       kf_q_disable;
     wire                       kf_q_late_inc;
@@ -276,7 +279,9 @@ module hem_kf (
         .kf_in_origin   (kf_in_origin),
         .kf_in_tb_reset (kf_in_tb_reset),
         .kf_in_drop     (kf_in_drop),
-        .kf_in_sample   (kf_in_sample)
+        .kf_in_sample   (kf_in_sample),
+        .kf_in_top_valid(kf_in_top_valid),
+        .kf_in_top_time (kf_in_top_time)
     );
 
     hem_kf_ring u_ring (
@@ -325,6 +330,7 @@ module hem_kf (
         .kf_q_pop           (kf_q_pop),
         .kf_q_flush         (kf_q_flush),
         .kf_q_keep_head     (kf_q_keep_head),
+        .kf_q_done          (kf_q_done),
         .kf_q_busy          (kf_q_busy),
         .kf_q_disable       (kf_q_disable),
         .kf_q_late_inc      (kf_q_late_inc),
@@ -368,6 +374,8 @@ module hem_kf (
         .kf_in_tb_reset     (kf_in_tb_reset),
         .kf_in_drop         (kf_in_drop),
         .kf_in_sample       (kf_in_sample),
+        .kf_in_top_valid    (kf_in_top_valid),
+        .kf_in_top_time     (kf_in_top_time),
         .kf_in_check        (kf_in_check),
         .kf_in_forget       (kf_in_forget),
         .kf_ring_rd_valid   (kf_ring_rd_valid),
@@ -408,6 +416,7 @@ module hem_kf (
         .kf_q_pop           (kf_q_pop),
         .kf_q_flush         (kf_q_flush),
         .kf_q_keep_head     (kf_q_keep_head),
+        .kf_q_done          (kf_q_done),
         .kf_seq_anc_valid   (kf_seq_anc_valid),
         .kf_seq_anc_time    (kf_seq_anc_time),
         .kf_seq_hold        (kf_seq_hold),

@@ -24,6 +24,7 @@ module hem_kf_queue (
     kf_q_pop,
     kf_q_flush,
     kf_q_keep_head,
+    kf_q_done,
     kf_q_busy,
     kf_q_disable,
     kf_q_late_inc,
@@ -98,6 +99,7 @@ module hem_kf_queue (
     input wire kf_q_pop;
     input wire kf_q_flush;
     input wire kf_q_keep_head;
+    input wire kf_q_done;
     output wire kf_q_busy;
     output reg kf_q_disable;
 
@@ -142,6 +144,8 @@ module hem_kf_queue (
     reg  [         SLOTS-1:0] kf_q_late;
     reg  [         SLOTS-1:0] kf_q_no_origin;
     reg                       kf_q_flushed_head;
+    reg                       kf_q_head_done;
+    reg                       kf_q_commit_done;
     reg                       kf_q_was_en;
     reg  [         SEQ_W-1:0] kf_q_seq           [0:SLOTS-1];
     reg  [            TW-1:0] kf_q_time          [0:SLOTS-1];
@@ -179,7 +183,10 @@ module hem_kf_queue (
     reg  [         SEQ_W-1:0] kf_q_next_seq;
     reg                       kf_q_meas_live;
     reg                       kf_q_meas_slot;
+    reg                       kf_q_fus_early;
+    wire                      kf_q_fus_take;
     wire [       COUNT_W-1:0] kf_q_kept;
+    wire                      kf_q_spared;
     wire [       COUNT_W-1:0] kf_q_flushed;
     wire [       COUNT_W-1:0] kf_q_count_popped;
     reg  [       FLUSH_W-1:0] kf_q_flush_left;
@@ -222,6 +229,37 @@ module hem_kf_queue (
 
     assign kf_q_busy = frm_commit || kf_q_commit_s1 || kf_q_commit_s2 || kf_q_commit_s3;
 
+    // Take a twist handed over while the START is judged once the entry exists
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            kf_q_fus_early <= 1'b0;
+        end else if (fus_done && (kf_q_commit_s1 || kf_q_commit_s2)) begin
+            kf_q_fus_early <= 1'b1;
+        end else if (kf_q_commit_s3) begin
+            kf_q_fus_early <= 1'b0;
+        end
+    end
+
+    assign kf_q_fus_take = kf_q_meas_live && (fus_done || (kf_q_fus_early && kf_q_commit_s3));
+
+    // Note whether the head's update had ended by the commit cycle
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            kf_q_head_done   <= 1'b0;
+            kf_q_commit_done <= 1'b0;
+        end else if (kf_q_pop) begin
+            kf_q_head_done   <= 1'b0;
+            kf_q_commit_done <= 1'b0;
+        end else begin
+            if (kf_q_done) begin
+                kf_q_head_done <= 1'b1;
+            end
+            if (frm_commit) begin
+                kf_q_commit_done <= kf_q_head_done || kf_q_done;
+            end
+        end
+    end
+
     // Decide the measurement's fate
     assign kf_q_late_now  = kf_q_origin_s1
         && (kf_q_lead_s1[TW-1] || kf_q_lead_s1 == {TW{1'b0}}
@@ -231,9 +269,11 @@ module hem_kf_queue (
     assign kf_q_drop_now = kf_q_commit_s2 && reg_kf_en && kf_q_count == 2'd2;
     assign kf_q_flush_now = (kf_q_commit_s2 && !reg_kf_en && kf_q_was_en) || kf_q_flush;
 
-    // Flush every entry, a head in service keeps its slot until the engine ends
+    // Flush every entry, a head in service keeps its slot until it is popped. A head whose
+    // update had ended by the commit cycle is completed and not flushed.
     assign kf_q_kept = kf_q_keep_head && kf_q_count != 2'd0 ? 2'd1 : 2'd0;
-    assign kf_q_flushed = kf_q_count - {1'b0, kf_q_flushed_head};
+    assign kf_q_spared = kf_q_kept != 2'd0 && (kf_q_flushed_head || kf_q_commit_done);
+    assign kf_q_flushed = kf_q_count - {1'b0, kf_q_spared};
     assign kf_q_count_popped = kf_q_pop ? kf_q_count - 1'b1 : kf_q_count;
     assign kf_q_alloc_slot = kf_q_flush_now ? kf_q_head ^ kf_q_kept[0] : kf_q_tail;
 
@@ -260,7 +300,7 @@ module hem_kf_queue (
             if (kf_q_flush_now) begin
                 // Flush first, so a frame committed in the same cycle survives
                 kf_q_count        <= kf_q_kept + {1'b0, kf_q_alloc};
-                kf_q_flushed_head <= kf_q_kept != 2'd0;
+                kf_q_flushed_head <= kf_q_kept != 2'd0 && (kf_q_flushed_head || !kf_q_commit_done);
                 if (kf_q_kept == 2'd0) begin
                     kf_q_filled <= {SLOTS{1'b0}};
                 end else begin
@@ -284,10 +324,10 @@ module hem_kf_queue (
                     kf_q_no_origin[kf_q_tail] <= !kf_q_origin_s1;
                     kf_q_meas_live            <= 1'b1;
                     kf_q_meas_slot            <= kf_q_tail;
-                end else if (kf_q_commit_s2 || (fus_done && kf_q_meas_live)) begin
+                end else if (kf_q_commit_s2 || (kf_q_fus_take)) begin
                     kf_q_meas_live <= 1'b0;
                 end
-                if (fus_done && kf_q_meas_live) begin
+                if (kf_q_fus_take) begin
                     kf_q_filled[kf_q_meas_slot] <= 1'b1;
                 end
             end
@@ -311,7 +351,7 @@ module hem_kf_queue (
 
     // Store the measurement
     always @(posedge clk) begin
-        if (fus_done && kf_q_meas_live && !kf_q_flush_now) begin
+        if (kf_q_fus_take && !kf_q_flush_now) begin
             kf_q_info[kf_q_meas_slot]   <= fus_kf_info;
             kf_q_vec[kf_q_meas_slot]    <= fus_kf_infovec;
             kf_q_held[kf_q_meas_slot]   <= fus_kf_held;

@@ -12,6 +12,8 @@ module hem_kf_seq (
     kf_in_tb_reset,
     kf_in_drop,
     kf_in_sample,
+    kf_in_top_valid,
+    kf_in_top_time,
     kf_in_check,
     kf_in_forget,
     kf_ring_rd_valid,
@@ -52,6 +54,7 @@ module hem_kf_seq (
     kf_q_pop,
     kf_q_flush,
     kf_q_keep_head,
+    kf_q_done,
     kf_seq_anc_valid,
     kf_seq_anc_time,
     kf_seq_hold,
@@ -141,6 +144,8 @@ module hem_kf_seq (
     input wire kf_in_tb_reset;
     input wire kf_in_drop;
     input wire [BW-1:0] kf_in_sample;
+    input wire kf_in_top_valid;
+    input wire [TW-1:0] kf_in_top_time;
     output reg kf_in_check;
     output reg kf_in_forget;
 
@@ -185,6 +190,7 @@ module hem_kf_seq (
     output reg kf_q_pop;
     output reg kf_q_flush;
     output reg kf_q_keep_head;
+    output wire kf_q_done;
 
     // Anchor
     output reg kf_seq_anc_valid;
@@ -247,6 +253,8 @@ module hem_kf_seq (
     reg  [    UPD_W-1:0] seq_anc_updates;
     reg  [    UPD_W-1:0] seq_cur_updates;
     reg                  seq_timeout_used;
+    reg                  seq_skip_done;
+    reg                  seq_rec_blank;
     reg  [   FLAG_W-1:0] seq_flags;
     reg  [       TW-1:0] seq_live_time;
     reg  [     N*WW-1:0] seq_live_words;
@@ -255,7 +263,11 @@ module hem_kf_seq (
     // Timeout
     reg                  seq_tmo_armed;
     reg  [       TW-1:0] seq_tmo_left;
-    wire                 seq_tmo_expired;
+    reg                  seq_tmo_fired;
+    reg  [       BW-1:0] seq_tmo_sample;
+    wire [       TW-1:0] seq_top_lead;
+    wire                 seq_anc_before;
+    wire                 seq_tmo_reached;
     wire                 seq_head_waits;
 
     // Record buffer
@@ -295,10 +307,11 @@ module hem_kf_seq (
     assign go_cur = kf_ring_cur_ready;
     assign go_anc = kf_seq_anc_valid && kf_ring_anc_ready
         && (kf_q_hold_valid ? !seq_anc_at_hold : kf_ring_full && seq_parked);
-    assign go_extrap = seq_head_waits && !seq_anc_at_head && seq_tmo_expired
+    assign go_extrap = seq_head_waits && !seq_anc_at_head && seq_tmo_fired
         && !kf_ring_anc_ready && !kf_ring_cur_ready;
 
     assign kf_seq_hold = kf_seq_anc_valid && kf_q_hold_valid && seq_anc_at_hold;
+    assign kf_q_done = (seq_state == ST_WAIT && seq_after == ST_UPD_DONE && eng_done) || seq_skip_done;
     // The current state keeps the tick period of the last applied measurement
     assign eng_cfg = eng_job == JOB_UPDATE ? kf_q_head_cfg
         : eng_job == JOB_CUR_STEP || eng_job == JOB_OUT ? {seq_cur_tick, seq_anc_cfg[CFG_W-TW-1:0]}
@@ -328,6 +341,8 @@ module hem_kf_seq (
             seq_anc_updates  <= {UPD_W{1'b0}};
             seq_cur_updates  <= {UPD_W{1'b0}};
             seq_timeout_used <= 1'b0;
+            seq_skip_done    <= 1'b0;
+            seq_rec_blank    <= 1'b0;
             seq_flags        <= {FLAG_W{1'b0}};
             kf_seq_anc_valid <= 1'b0;
             kf_seq_anc_time  <= {TW{1'b0}};
@@ -364,6 +379,7 @@ module hem_kf_seq (
             kf_ring_flush   <= 1'b0;
             kf_q_pop        <= 1'b0;
             kf_q_flush      <= 1'b0;
+            seq_skip_done   <= 1'b0;
             eng_start       <= 1'b0;
             kf_out_push     <= 1'b0;
             kf_seq_inc      <= {HEM_KF_COUNTERS{1'b0}};
@@ -398,10 +414,13 @@ module hem_kf_seq (
                         seq_state      <= ST_WAIT;
                     end else if (go_skip) begin
                         // Write a late or uninitialized record without moving the anchor
+                        kf_q_keep_head <= 1'b1;
+                        seq_skip_done <= 1'b1;
+                        seq_rec_blank <= 1'b1;
                         seq_flags <= {
                             3'b000,
                             kf_q_head_late ? {N{1'b0}} : seq_measured,
-                            kf_q_head_no_origin,
+                            !eng_initialized,
                             kf_q_head_late,
                             6'b000000
                         };
@@ -447,7 +466,7 @@ module hem_kf_seq (
                             kf_seq_anc_valid <= 1'b1;
                             kf_seq_anc_time  <= kf_in_sample[IMU_TIME_MSB:IMU_TIME_LSB];
                             seq_cur_time     <= kf_in_sample[IMU_TIME_MSB:IMU_TIME_LSB];
-                            seq_newest       <= {BW{1'b0}};
+                            seq_newest       <= kf_in_sample;
                         end
                         if (kf_in_tb_reset) begin
                             kf_seq_inc[KFC_TB_RESET] <= 1'b1;
@@ -539,12 +558,19 @@ module hem_kf_seq (
                 ST_ANC_GO: begin
                     if (seq_commit_seen || kf_q_busy) begin
                         seq_state <= ST_IDLE;
+                    end else if (seq_tmo_fired && seq_hold_valid && seq_to_hold[TW-1]) begin
+                        // After a timeout a sample past the frame time stays for later
+                        seq_state <= ST_EXT_DIFF;
+                    end else if (seq_tmo_fired && seq_hold_valid && seq_to_hold == {TW{1'b0}}) begin
+                        // and a sample at the frame time leaves without a step
+                        kf_ring_anc_adv <= 1'b1;
+                        seq_state       <= ST_SETTLE;
                     end else begin
                         eng_start  <= 1'b1;
                         eng_sample <= seq_work;
                         seq_after  <= ST_SETTLE;
                         seq_state  <= ST_WAIT;
-                        if (!seq_hold_valid || (!seq_to_hold[TW-1] && seq_to_hold != {TW{1'b0}})) begin
+                        if (!seq_hold_valid || seq_anc_before) begin
                             eng_job                  <= JOB_ANC_STEP;
                             eng_dt                   <= seq_step;
                             kf_seq_anc_time          <= seq_work_time;
@@ -579,8 +605,8 @@ module hem_kf_seq (
                         eng_start        <= 1'b1;
                         eng_job          <= JOB_EXTRAP;
                         eng_dt           <= seq_step;
-                        eng_sample       <= seq_newest;
-                        seq_frame_sample <= seq_newest;
+                        eng_sample       <= seq_tmo_sample;
+                        seq_frame_sample <= seq_tmo_sample;
                         kf_seq_anc_time  <= kf_q_head_time;
                         seq_timeout_used <= 1'b1;
                         seq_after        <= ST_SETTLE;
@@ -589,13 +615,18 @@ module hem_kf_seq (
                 end
 
                 // Take the update's outcome
+                // Wait for a START in progress, which may flush the measurement
                 ST_UPD_DONE: begin
-                    kf_q_keep_head   <= 1'b0;
-                    seq_timeout_used <= 1'b0;
-                    if (kf_q_head_flushed) begin
-                        kf_q_pop  <= 1'b1;
-                        seq_state <= ST_SETTLE;
+                    if (kf_q_busy) begin
+                        seq_state <= ST_UPD_DONE;
+                    end else if (kf_q_head_flushed) begin
+                        kf_q_keep_head   <= 1'b0;
+                        seq_timeout_used <= 1'b0;
+                        kf_q_pop         <= 1'b1;
+                        seq_state        <= ST_SETTLE;
                     end else begin
+                        seq_timeout_used <= 1'b0;
+                        seq_rec_blank <= 1'b0;
                         seq_flags <= {
                             3'b000,
                             eng_flags[KFF_MEASURED_LSB+N-1:KFF_UNINIT],
@@ -604,8 +635,7 @@ module hem_kf_seq (
                             seq_timeout_used,
                             eng_flags[KFF_INIT:KFF_APPLIED]
                         };
-                        seq_anc_updates <= seq_anc_updates
-                            + {{(UPD_W - 1) {1'b0}}, eng_flags[KFF_APPLIED]};
+                        seq_anc_updates <= seq_anc_updates + {{(UPD_W - 1) {1'b0}}, eng_flags[KFF_APPLIED]};
                         seq_anc_cfg <= kf_q_head_cfg;
                         if (eng_flags[KFF_APPLIED]) begin
                             seq_cur_tick <= kf_q_head_cfg[CFG_W-1-:TW];
@@ -618,9 +648,12 @@ module hem_kf_seq (
                 end
 
                 ST_UPD_REC: begin
-                    kf_q_pop  <= 1'b1;
-                    seq_state <= ST_SETTLE;
-                    if (seq_flags[KFF_APPLIED]) begin
+                    kf_q_keep_head <= kf_q_busy;
+                    kf_q_pop       <= !kf_q_busy;
+                    seq_state      <= ST_SETTLE;
+                    if (kf_q_busy) begin
+                        seq_state <= ST_UPD_REC;
+                    end else if (seq_flags[KFF_APPLIED]) begin
                         // Re-propagate the current state from the new anchor
                         eng_start  <= 1'b1;
                         eng_job    <= JOB_COPY_CUR;
@@ -652,23 +685,43 @@ module hem_kf_seq (
         end
     end
 
-    // Time out a measurement that waits at the head with its information in
+    // Count the cycles a measurement at the head waits for the IMU with its information in,
+    // that is before any beat at or after its frame time has been taken
+    assign seq_top_lead = kf_in_top_time - kf_q_head_time;
+    assign seq_tmo_reached = kf_in_top_valid && !seq_top_lead[TW-1];
+    assign seq_anc_before = seq_hold_valid && !seq_to_hold[TW-1] && seq_to_hold != {TW{1'b0}};
+
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             seq_tmo_armed <= 1'b0;
             seq_tmo_left  <= {TW{1'b0}};
+            seq_tmo_fired <= 1'b0;
         end else if (kf_q_pop || !seq_head_waits) begin
             seq_tmo_armed <= 1'b0;
+            seq_tmo_fired <= 1'b0;
         end else if (!seq_tmo_armed) begin
             seq_tmo_armed <= 1'b1;
             seq_tmo_left  <= kf_q_head_timeout;
         end else if (seq_tmo_left != {TW{1'b0}}) begin
-            seq_tmo_left <= seq_tmo_left - 1'b1;
+            if (!seq_tmo_reached) begin
+                seq_tmo_left <= seq_tmo_left - 1'b1;
+            end
+        end else if (kf_q_head_timeout != {TW{1'b0}}) begin
+            seq_tmo_fired <= 1'b1;
         end
     end
 
-    assign seq_tmo_expired = seq_tmo_armed && seq_tmo_left == {TW{1'b0}}
-        && kf_q_head_timeout != {TW{1'b0}};
+    // Extrapolate from the newest sample when the timeout fires, or from the last one the
+    // anchor steps through after it
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            seq_tmo_sample <= {BW{1'b0}};
+        end else if (!seq_tmo_fired) begin
+            seq_tmo_sample <= seq_newest;
+        end else if (seq_state == ST_ANC_GO && !seq_commit_seen && !kf_q_busy && seq_anc_before) begin
+            seq_tmo_sample <= seq_work;
+        end
+    end
 
     // Keep the current state between two of its steps
     always @(posedge clk or negedge rst_n) begin
@@ -697,13 +750,12 @@ module hem_kf_seq (
             seq_rec_seq  <= {SEQ_W{1'b0}};
             kf_rec_addr  <= {AW{1'b0}};
             kf_rec_data  <= {REC_W{1'b0}};
-        end else if (seq_state == ST_UPD_REC) begin
+        end else if (seq_state == ST_UPD_REC && !kf_q_busy) begin
             seq_rec_full <= 1'b1;
             seq_rec_seq <= kf_q_head_seq;
             kf_rec_addr <= kf_q_head_addr;
             kf_rec_data <= {
-                seq_flags[KFF_LATE] || seq_flags[KFF_UNINIT]
-                    ? {(REC_W - 2 * WW) {1'b0}} : eng_rec_words[REC_W-1:2*WW],
+                seq_rec_blank ? {(REC_W - 2 * WW) {1'b0}} : eng_rec_words[REC_W-1:2*WW],
                 seq_rec_count,
                 seq_flags,
                 kf_q_head_time
