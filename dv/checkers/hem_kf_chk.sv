@@ -24,18 +24,25 @@ module hem_kf_chk (
     input logic         kf_ring_copy,
     input logic         kf_ring_flush,
     input logic [  9:0] kf_ring_entries,
+    input logic         kf_ring_cur_ready,
     input logic [  1:0] kf_q_count,
     input logic         kf_q_hold_valid,
     input logic [ 31:0] kf_q_hold_time,
+    input logic [ 31:0] kf_q_head_gap,
     input logic         kf_q_busy,
     input logic         kf_seq_anc_valid,
     input logic [ 31:0] kf_seq_anc_time,
     input logic         eng_start,
+    input logic [  2:0] eng_job,
+    input logic [ 31:0] eng_dt,
     input logic         eng_busy,
     input logic         eng_done
 );
 
     localparam int RING = 512;
+    localparam logic [2:0] JOB_ANC_STEP = 3'd1;
+    localparam logic [2:0] JOB_ANC_PART = 3'd2;
+    localparam logic [2:0] JOB_EXTRAP = 3'd5;
 
     logic [127:0] ring_mem          [RING];
     int           ring_wr;
@@ -216,6 +223,23 @@ module hem_kf_chk (
             kf_q_hold_time
         );
 
+    // The anchor moves only once the current state has taken every stored sample, so
+    // catching it up to a frame time never holds the stream off
+    a_current_before_anchor :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        eng_start && (eng_job == JOB_ANC_STEP || eng_job == JOB_ANC_PART || eng_job == JOB_EXTRAP)
+        |-> !kf_ring_cur_ready)
+    else $error("hem_kf_chk: anchor step started before the current state took a sample in %m");
+
+    // A timeout extrapolates forward by at most the gap limit
+    a_extrap_span :
+    assert property (@(posedge clk) disable iff (!rst_n) eng_start && eng_job == JOB_EXTRAP |->
+        eng_dt != '0 && eng_dt <= kf_q_head_gap)
+    else
+        $error(
+            "hem_kf_chk: extrapolation over %0d ticks, gap limit %0d in %m", eng_dt, kf_q_head_gap
+        );
+
     // Engine jobs one at a time
     a_engine_start_idle :
     assert property (@(posedge clk) disable iff (!rst_n) eng_start |-> !eng_busy && !engine_running)
@@ -224,36 +248,40 @@ module hem_kf_chk (
 endmodule
 
 bind hem_kf hem_kf_chk u_hem_kf_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .s_imu_tdata     (s_imu_tdata),
-    .s_imu_tvalid    (s_imu_tvalid),
-    .s_imu_tready    (s_imu_tready),
-    .m_kf_tdata      (m_kf_tdata),
-    .m_kf_tvalid     (m_kf_tvalid),
-    .m_kf_tready     (m_kf_tready),
-    .kf_rec_valid    (kf_rec_valid),
-    .dma_kf_rec_ready(dma_kf_rec_ready),
-    .kf_rec_addr     (kf_rec_addr),
-    .kf_rec_data     (kf_rec_data),
-    .kf_ring_wr      (kf_ring_wr),
-    .kf_ring_wr_data (kf_ring_wr_data),
-    .kf_ring_rd      (kf_ring_rd),
-    .kf_ring_rd_cur  (kf_ring_rd_cur),
-    .kf_ring_rd_valid(kf_ring_rd_valid),
-    .kf_ring_rd_data (kf_ring_rd_data),
-    .kf_ring_anc_adv (kf_ring_anc_adv),
-    .kf_ring_cur_adv (kf_ring_cur_adv),
-    .kf_ring_copy    (kf_ring_copy),
-    .kf_ring_flush   (kf_ring_flush),
-    .kf_ring_entries (kf_ring_entries),
-    .kf_q_count      (kf_q_count),
-    .kf_q_hold_valid (kf_q_hold_valid),
-    .kf_q_hold_time  (kf_q_hold_time),
-    .kf_q_busy       (kf_q_busy),
-    .kf_seq_anc_valid(kf_seq_anc_valid),
-    .kf_seq_anc_time (kf_seq_anc_time),
-    .eng_start       (eng_start),
-    .eng_busy        (eng_busy),
-    .eng_done        (eng_done)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s_imu_tdata      (s_imu_tdata),
+    .s_imu_tvalid     (s_imu_tvalid),
+    .s_imu_tready     (s_imu_tready),
+    .m_kf_tdata       (m_kf_tdata),
+    .m_kf_tvalid      (m_kf_tvalid),
+    .m_kf_tready      (m_kf_tready),
+    .kf_rec_valid     (kf_rec_valid),
+    .dma_kf_rec_ready (dma_kf_rec_ready),
+    .kf_rec_addr      (kf_rec_addr),
+    .kf_rec_data      (kf_rec_data),
+    .kf_ring_wr       (kf_ring_wr),
+    .kf_ring_wr_data  (kf_ring_wr_data),
+    .kf_ring_rd       (kf_ring_rd),
+    .kf_ring_rd_cur   (kf_ring_rd_cur),
+    .kf_ring_rd_valid (kf_ring_rd_valid),
+    .kf_ring_rd_data  (kf_ring_rd_data),
+    .kf_ring_anc_adv  (kf_ring_anc_adv),
+    .kf_ring_cur_adv  (kf_ring_cur_adv),
+    .kf_ring_copy     (kf_ring_copy),
+    .kf_ring_flush    (kf_ring_flush),
+    .kf_ring_entries  (kf_ring_entries),
+    .kf_ring_cur_ready(kf_ring_cur_ready),
+    .kf_q_count       (kf_q_count),
+    .kf_q_hold_valid  (kf_q_hold_valid),
+    .kf_q_hold_time   (kf_q_hold_time),
+    .kf_q_head_gap    (kf_q_head_gap),
+    .kf_q_busy        (kf_q_busy),
+    .kf_seq_anc_valid (kf_seq_anc_valid),
+    .kf_seq_anc_time  (kf_seq_anc_time),
+    .eng_start        (eng_start),
+    .eng_job          (eng_job),
+    .eng_dt           (eng_dt),
+    .eng_busy         (eng_busy),
+    .eng_done         (eng_done)
 );
