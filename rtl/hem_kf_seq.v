@@ -566,10 +566,11 @@ module hem_kf_seq (
                         kf_ring_anc_adv <= 1'b1;
                         seq_state       <= ST_SETTLE;
                     end else begin
-                        eng_start  <= 1'b1;
+                        // An uninitialized anchor moves without arithmetic
+                        eng_start  <= eng_initialized;
                         eng_sample <= seq_work;
                         seq_after  <= ST_SETTLE;
-                        seq_state  <= ST_WAIT;
+                        seq_state  <= eng_initialized ? ST_WAIT : ST_SETTLE;
                         if (!seq_hold_valid || seq_anc_before) begin
                             eng_job                  <= JOB_ANC_STEP;
                             eng_dt                   <= seq_step;
@@ -602,7 +603,7 @@ module hem_kf_seq (
                     if (seq_commit_seen || kf_q_busy) begin
                         seq_state <= ST_IDLE;
                     end else begin
-                        eng_start        <= 1'b1;
+                        eng_start        <= eng_initialized;
                         eng_job          <= JOB_EXTRAP;
                         eng_dt           <= seq_step;
                         eng_sample       <= seq_tmo_sample;
@@ -610,7 +611,7 @@ module hem_kf_seq (
                         kf_seq_anc_time  <= kf_q_head_time;
                         seq_timeout_used <= 1'b1;
                         seq_after        <= ST_SETTLE;
-                        seq_state        <= ST_WAIT;
+                        seq_state        <= eng_initialized ? ST_WAIT : ST_SETTLE;
                     end
                 end
 
