@@ -71,6 +71,7 @@ module hem_kf (
     localparam integer FLAG_W = 16;
     localparam integer SNAP_W = 7 * WW;
     localparam integer QUEUE_W = 2;
+    localparam integer VW = HEM_KF_VEL_WORDS * WW;
 
     input wire clk;
     input wire rst_n;
@@ -109,8 +110,13 @@ module hem_kf (
 
     // Frame results
     input wire fus_done;
+    // Only the velocity words of the twist reach the filter
+    /* verilator lint_off UNUSEDSIGNAL */
+    // slang lint_off unused-port
     input wire [N*WW-1:0] fus_twist;
     input wire [TRI*WW-1:0] fus_cov;
+    // slang lint_on unused-port
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [WW-1:0] fus_status;
     input wire [TRI*FW-1:0] fus_kf_info;
     input wire [N*FW-1:0] fus_kf_infovec;
@@ -200,8 +206,7 @@ module hem_kf (
     wire [           N*FW-1:0] kf_q_head_vec;
     wire [              N-1:0] kf_q_head_held;
     wire [              N-1:0] kf_q_head_failed;
-    wire [           N*WW-1:0] kf_q_head_twist;
-    wire [         TRI*WW-1:0] kf_q_head_cov;
+    wire [             VW-1:0] kf_q_head_twist;
     wire [             WW-1:0] kf_q_head_status;
     wire                       kf_q_hold_valid;
     wire [             TW-1:0] kf_q_hold_time;
@@ -317,8 +322,7 @@ module hem_kf (
         .reg_kf_timeout     (reg_kf_timeout),
         .kf_q_cfg_in        (kf_cfg),
         .fus_done           (fus_done),
-        .fus_twist          (fus_twist),
-        .fus_cov            (fus_cov),
+        .fus_twist          (fus_twist[VW-1:0]),
         .fus_status         (fus_status),
         .fus_kf_info        (fus_kf_info),
         .fus_kf_infovec     (fus_kf_infovec),
@@ -354,7 +358,6 @@ module hem_kf (
         .kf_q_head_held     (kf_q_head_held),
         .kf_q_head_failed   (kf_q_head_failed),
         .kf_q_head_twist    (kf_q_head_twist),
-        .kf_q_head_cov      (kf_q_head_cov),
         .kf_q_head_status   (kf_q_head_status),
         .kf_q_hold_valid    (kf_q_hold_valid),
         .kf_q_hold_time     (kf_q_hold_time),
@@ -458,8 +461,8 @@ module hem_kf (
         .eng_meas_vec   (kf_q_head_vec),
         .eng_meas_held  (kf_q_head_held),
         .eng_meas_failed(kf_q_head_failed),
-        .eng_meas_twist (kf_q_head_twist),
-        .eng_meas_cov   (kf_q_head_cov),
+        .eng_meas_twist ({{(N * WW - VW) {1'b0}}, kf_q_head_twist}),
+        .eng_meas_cov   ({(TRI * WW) {1'b0}}),
         .eng_meas_status(kf_q_head_status),
         .eng_busy       (eng_busy),
         .eng_done       (eng_done),

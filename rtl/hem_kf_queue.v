@@ -12,7 +12,6 @@ module hem_kf_queue (
     kf_q_cfg_in,
     fus_done,
     fus_twist,
-    fus_cov,
     fus_status,
     fus_kf_info,
     fus_kf_infovec,
@@ -48,7 +47,6 @@ module hem_kf_queue (
     kf_q_head_held,
     kf_q_head_failed,
     kf_q_head_twist,
-    kf_q_head_cov,
     kf_q_head_status,
     kf_q_hold_valid,
     kf_q_hold_time,
@@ -69,6 +67,7 @@ module hem_kf_queue (
     localparam integer COUNT_W = 2;
     localparam integer FLUSH_W = 3;
     localparam integer SLOTS = HEM_KF_QUEUE;
+    localparam integer VW = HEM_KF_VEL_WORDS * WW;
 
     input wire clk;
     input wire rst_n;
@@ -84,8 +83,7 @@ module hem_kf_queue (
 
     // Fusion results of the frame
     input wire fus_done;
-    input wire [N*WW-1:0] fus_twist;
-    input wire [TRI*WW-1:0] fus_cov;
+    input wire [VW-1:0] fus_twist;
     input wire [WW-1:0] fus_status;
     input wire [TRI*FW-1:0] fus_kf_info;
     input wire [N*FW-1:0] fus_kf_infovec;
@@ -126,8 +124,7 @@ module hem_kf_queue (
     output wire [N*FW-1:0] kf_q_head_vec;
     output wire [N-1:0] kf_q_head_held;
     output wire [N-1:0] kf_q_head_failed;
-    output wire [N*WW-1:0] kf_q_head_twist;
-    output wire [TRI*WW-1:0] kf_q_head_cov;
+    output wire [VW-1:0] kf_q_head_twist;
     output wire [WW-1:0] kf_q_head_status;
 
     // Earliest committed frame time the anchor must not pass
@@ -157,8 +154,7 @@ module hem_kf_queue (
     reg  [          N*FW-1:0] kf_q_vec           [0:SLOTS-1];
     reg  [             N-1:0] kf_q_held          [0:SLOTS-1];
     reg  [             N-1:0] kf_q_failed        [0:SLOTS-1];
-    reg  [          N*WW-1:0] kf_q_twist         [0:SLOTS-1];
-    reg  [        TRI*WW-1:0] kf_q_cov           [0:SLOTS-1];
+    reg  [            VW-1:0] kf_q_twist         [0:SLOTS-1];
     reg  [            WW-1:0] kf_q_status        [0:SLOTS-1];
     wire                      kf_q_second;
     wire                      kf_q_tail;
@@ -357,7 +353,6 @@ module hem_kf_queue (
             kf_q_held[kf_q_meas_slot]   <= fus_kf_held;
             kf_q_failed[kf_q_meas_slot] <= fus_kf_failed;
             kf_q_twist[kf_q_meas_slot]  <= fus_twist;
-            kf_q_cov[kf_q_meas_slot]    <= fus_cov;
             kf_q_status[kf_q_meas_slot] <= fus_status;
         end
     end
@@ -404,7 +399,6 @@ module hem_kf_queue (
     assign kf_q_head_held = kf_q_held[kf_q_head];
     assign kf_q_head_failed = kf_q_failed[kf_q_head];
     assign kf_q_head_twist = kf_q_twist[kf_q_head];
-    assign kf_q_head_cov = kf_q_cov[kf_q_head];
     assign kf_q_head_status = kf_q_status[kf_q_head];
 
     // Hold at the first frame time of a measurement waiting for the anchor

@@ -15,6 +15,7 @@ localparam integer HEM_KF_REC_BEATS  = 4;
 localparam integer HEM_KF_REC_W      = HEM_KF_REC_WORDS * 32;
 localparam integer HEM_KF_TIME_W     = 32;
 localparam integer HEM_KF_BEAT_W     = 128;
+localparam integer HEM_KF_VEL_WORDS  = 3;
 
 // State order
 localparam integer KF_VX             = 0;
