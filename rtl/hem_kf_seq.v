@@ -562,7 +562,7 @@ module hem_kf_seq (
                         // After a timeout a sample past the frame time stays for later
                         seq_state <= ST_EXT_DIFF;
                     end else if (seq_tmo_fired && seq_hold_valid && seq_to_hold == {TW{1'b0}}) begin
-                        // and a sample at the frame time leaves without a step
+                        // A sample at the frame time leaves without a step
                         kf_ring_anc_adv <= 1'b1;
                         seq_state       <= ST_SETTLE;
                     end else begin
