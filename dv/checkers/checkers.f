@@ -3,6 +3,7 @@ dv/checkers/hem_fifo_chk.sv
 dv/checkers/hem_dma_chk.sv
 dv/checkers/hem_ingest_chk.sv
 dv/checkers/hem_dcu_chk.sv
+dv/checkers/hem_readside_chk.sv
 dv/checkers/hem_store_chk.sv
 dv/checkers/hem_sampler_chk.sv
 dv/checkers/hem_solver_chk.sv
