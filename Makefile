@@ -9,6 +9,12 @@ include tools/tools.mk
 NPROC  := $(shell nproc)
 JOBS   ?= $(NPROC)
 SIM    ?= primary
+VENV   := build/venv
+
+# Use the project's virtual environment when it exists (make venv)
+ifneq ($(wildcard $(VENV)/bin/python3),)
+export PATH := $(CURDIR)/$(VENV)/bin:$(PATH)
+endif
 PYTHON ?= python3
 export TMPDIR ?= /tmp
 
@@ -60,11 +66,18 @@ ELAB_FILES ?= rtl/hem_top.f
 
 COVERAGE_MIN ?= 90
 
-.PHONY: mutant-proofs model-test robustness accuracy help lint lint-unit filelist-check test test-long elab elab-unit coverage formal mutants synth synth-unit netlist-sim pnr pnr-unit pnr-flow equiv equiv-unit clean
+.PHONY: venv kf-accuracy mutant-proofs model-test robustness accuracy help lint lint-unit filelist-check test test-long elab elab-unit coverage formal mutants synth synth-unit netlist-sim pnr pnr-unit pnr-flow equiv equiv-unit clean
 
 help:
 	@echo "CI runs: make lint elab mutants mutant-proofs test coverage formal"
-	@echo "Targets: lint lint-unit UNIT=m test test-long elab elab-unit UNIT=m coverage formal mutants mutant-proofs robustness accuracy synth synth-unit UNIT=m netlist-sim pnr pnr-unit UNIT=m equiv equiv-unit UNIT=m clean filelist-check"
+	@echo "Targets: lint lint-unit UNIT=m test test-long elab elab-unit UNIT=m coverage formal mutants mutant-proofs robustness accuracy kf-accuracy synth synth-unit UNIT=m netlist-sim pnr pnr-unit UNIT=m equiv equiv-unit UNIT=m clean filelist-check"
+
+# Virtual environment with the Python packages of the model and the tests. It sees
+# the interpreter's own packages too, and pip writes only into build/venv.
+venv:
+	@[ -x $(VENV)/bin/python3 ] || python3 -m venv --system-site-packages $(VENV)
+	@$(VENV)/bin/python3 -m pip install --quiet --disable-pip-version-check numpy scipy
+	@$(VENV)/bin/python3 -c "import numpy, scipy; print('venv: numpy', numpy.__version__, 'scipy', scipy.__version__)"
 
 # Compare file lists with the files on disk
 filelist-check:
@@ -121,6 +134,11 @@ model-test:
 	$(PYTHON) dv/model/fusion_selftest.py
 	$(PYTHON) dv/model/monitor_float.py
 	$(PYTHON) dv/model/monitor_sweep.py
+	$(PYTHON) dv/model/kf_selftest.py
+
+# Twist filter figures over generated drives: records against the float64 filter, RMS against truth
+kf-accuracy:
+	$(PYTHON) dv/model/kf_accuracy.py
 
 # Ego-speed and label figures of the RTL and the model over generated scenes, 50 frames per simulation
 robustness:
@@ -266,6 +284,23 @@ $(UNIT_DIR)/%.f: rtl/hem_top.f $(wildcard rtl/*.v)
 	@echo "$(PNR_WORK)/$*.done $(UNIT_DIR)/$*.synth: $$(grep -v '^+' $@.new | tr '\n' ' ') $(wildcard rtl/include/*.vh)" > $(UNIT_DIR)/$*.d
 	@if cmp -s $@.new $@; then rm $@.new; else mv $@.new $@; echo "unit list: $@"; fi
 
+# Reduced builds, each a module with one parameter changed, as name:module:parameter=value.
+# A wrapper named after the build sets the parameter, and its list is the module's list and
+# the wrapper.
+PNR_REDUCED ?= hem_scorer_lanes2:hem_scorer:LANES=2 hem_refiner_lanes2:hem_refiner:LANES=2
+REDUCED_NAMES = $(foreach build,$(PNR_REDUCED),$(word 1,$(subst :, ,$(build))))
+
+define reduced_list
+$$(UNIT_DIR)/$(1).f: $$(UNIT_DIR)/$(2).f rtl/$(2).v syn/lane_wrapper.py
+	@$$(PYTHON) syn/lane_wrapper.py --source rtl/$(2).v --module $(2) --name $(1) --parameter $(3) \
+	    --out $$(UNIT_DIR)/$(1).v
+	@{ cat $$(UNIT_DIR)/$(2).f; echo $$(UNIT_DIR)/$(1).v; } > $$@.new
+	@echo "$$(PNR_WORK)/$(1).done $$(UNIT_DIR)/$(1).synth: $$(UNIT_DIR)/$(1).v $$$$(cut -d: -f2- $$(UNIT_DIR)/$(2).d)" \
+	    > $$(UNIT_DIR)/$(1).d
+	@if cmp -s $$@.new $$@; then rm $$@.new; else mv $$@.new $$@; echo "unit list: $$@"; fi
+endef
+$(foreach build,$(PNR_REDUCED),$(eval $(call reduced_list,$(word 1,$(subst :, ,$(build))),$(word 2,$(subst :, ,$(build))),$(word 3,$(subst :, ,$(build))))))
+
 # The lists are written with the file lists, never made on their own
 $(UNIT_DIR)/%.d: ;
 -include $(wildcard $(UNIT_DIR)/*.d)
@@ -276,13 +311,13 @@ synth-unit: $(UNIT_DIR)/$(UNIT).f
 	@$(MAKE) --no-print-directory synth SYN_TOP=$(UNIT) SYN_FILES=$(UNIT_DIR)/$(UNIT).f SYN_OUT=$(UNIT_DIR)/$(UNIT)
 
 # Layout unit by unit. The scorer and refiner are far past the size of one
-# layout, so their repeated submodules are laid out in their place (see the
-# README's Layout section).
+# layout, so their repeated submodules are laid out in their place, and the
+# rest of each at two lanes (see the README's Layout section).
 SYN_UNITS  := hem_regs hem_frame_ctrl hem_dma hem_ingest hem_dcu hem_store hem_sampler \
               hem_solver hem_scorer hem_hypctl hem_refiner hem_fusion hem_labeler
 PNR_UNITS  ?= hem_regs hem_frame_ctrl hem_dma hem_ingest hem_dcu hem_store hem_sampler \
               hem_solver hem_hypctl hem_fusion hem_labeler
-PNR_PARTS  ?= hem_residual hem_refiner_lane hem_refiner_solve
+PNR_PARTS  ?= hem_residual hem_refiner_lane hem_refiner_solve $(REDUCED_NAMES)
 PNR_LAYOUTS = $(PNR_UNITS) $(PNR_PARTS)
 PNR_TABLE  ?= build/layout.md
 

@@ -18,6 +18,7 @@ dv/checkers/hem_refiner_chk.sv
 dv/checkers/hem_ldl_chk.sv
 dv/checkers/hem_fusion_chk.sv
 dv/checkers/hem_fusion_engine_chk.sv
+dv/checkers/hem_kf_chk.sv
 dv/checkers/hem_cover_dma.sv
 dv/checkers/hem_cover_fusion.sv
 dv/checkers/hem_cover_hypctl.sv
@@ -28,3 +29,4 @@ dv/checkers/hem_cover_regs.sv
 dv/checkers/hem_cover_sampler.sv
 dv/checkers/hem_cover_solver.sv
 dv/checkers/hem_cover_store.sv
+dv/checkers/hem_kf_engine_chk.sv

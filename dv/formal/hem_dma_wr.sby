@@ -1,4 +1,4 @@
-# DMA write channel rules and write responses, unbounded (k-induction of length 3)
+# DMA write channel rules, filter record bursts and write responses, unbounded (k-induction of length 3)
 [options]
 mode prove
 depth 3
@@ -14,6 +14,7 @@ prep -top hem_dma_wr_prop
 rtl/include/hem_params.vh
 rtl/include/hem_formats.vh
 rtl/include/hem_states.vh
+rtl/include/hem_kf.vh
 rtl/hem_fifo.v
 rtl/hem_dma_burst.v
 rtl/hem_dma_wr.v
