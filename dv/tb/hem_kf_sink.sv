@@ -17,6 +17,9 @@ module hem_kf_sink (
 
   logic [127:0] offered;
   bit waiting;
+  bit trace;
+
+  initial trace = $test$plusargs("trace_kf");
 
   initial begin
     stall = 0;
@@ -59,6 +62,8 @@ module hem_kf_sink (
       if (tvalid === 1'b1 && tready) begin
         beats.push_back(tdata);
         beat_cycle.push_back(cycle);
+        if (trace) $display("[%0t] TRACE kf beat %0d: time %0d UPDATES %0d", $time, beats.size() - 1, tdata[31:0],
+                            tdata[127:122]);
       end
       waiting = tvalid === 1'b1 && !tready;
       offered = tdata;
