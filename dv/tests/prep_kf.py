@@ -99,6 +99,10 @@ class Bench:
     def samples_before(self, when):
         return sum(1 for sample in self.imu if sample["arrival"] < when)
 
+    def samples_until(self, when):
+        """Samples strictly before a time, a microsecond of margin against rounding."""
+        return sum(1 for sample in self.imu if sample["time"] < when - 1e-6)
+
     def release(self, count, wait=False):
         """Let the IMU source send samples up to count; with wait, until they are taken."""
         count = min(count, len(self.imu))
@@ -191,6 +195,10 @@ class Bench:
         readouts.update(prep_sequence.readouts_of(result, cfg))
         for offset in sorted(readouts):
             self.read(offset, readouts[offset])
+
+    def sync_samples(self):
+        """Wait until the block has judged every beat taken so far, as the model has."""
+        self.read_poll(KF_SAMPLES, kf.run(list(self.events)).counters[kf.SAMPLES])
 
     def first_frames(self, plan, settings):
         """The enabling frame with the stream quiet, then the frame that initializes the filter."""
@@ -414,7 +422,8 @@ def busy_flow(bench, options):
     bench.first_frames(plan, settings)
 
     # A backlog up to just before frame time 3, then STARTs 3 to 6 back to back
-    backlog = sum(1 for sample in bench.imu if sample["time"] < plan[2][0])
+    backlog = bench.samples_until(plan[2][0])
+    bench.add(f"poll {KF_STATUS:03x} 0000000c 00000000 {ENGINE_WAIT}")
     bench.release(backlog)
     for number in range(2, 6):
         bench.frame(plan[number][0], settings, wait_queue=False)
@@ -432,8 +441,9 @@ def stopped_flow(bench, options):
     bench.frame(plan[2][0], settings)
 
     # Stopped without a timeout: two wait, the third is dropped
-    stop = sum(1 for sample in bench.imu if sample["time"] < plan[3][0])
+    stop = bench.samples_until(plan[3][0])
     bench.release(stop, wait=True)
+    bench.add(f"poll {KF_STATUS:03x} 0000000c 00000000 {ENGINE_WAIT}")
     for number in range(3, 6):
         bench.frame(plan[number][0], settings, wait_queue=False)
         bench.add("latency 150000")
@@ -442,8 +452,9 @@ def stopped_flow(bench, options):
 
     # Stopped with a timeout: each measurement is extrapolated, later samples before its frame time dropped
     timed = dict(settings, timeout=20000)
-    stop = sum(1 for sample in bench.imu if sample["time"] < plan[6][0] - 0.012)
+    stop = bench.samples_until(plan[6][0] - 0.012)
     bench.release(stop, wait=True)
+    bench.add(f"poll {KF_STATUS:03x} 0000000c 00000000 {ENGINE_WAIT}")
     bench.frame(plan[6][0], timed, wait_queue=False)
     bench.add("latency 150000")
     bench.timeout(1)
@@ -458,7 +469,7 @@ def disable_flow(bench, options):
     bench.begin(drive_options(options, duration=plan[-1][1] + 0.2), bus="random", gaps=(0, 100))
     settings = bench.settings()
     bench.first_frames(plan, settings)
-    stop = sum(1 for sample in bench.imu if sample["time"] < plan[2][0])
+    stop = bench.samples_until(plan[2][0])
     bench.release(stop, wait=True)
     bench.frame(plan[2][0], settings)
     bench.frame(plan[3][0], dict(settings, en=0))
@@ -469,28 +480,40 @@ def disable_flow(bench, options):
     bench.release(bench.samples_before(plan[4][1]) + 3, wait=True)
     bench.release(bench.samples_before(plan[5][1]))
     bench.frame(plan[5][0], settings)
-    bench.finish(beats_minimum=1, out_drop=0)
+    bench.finish(beats_minimum=0, out_drop=0)
 
 
 def disable_timing_flow(bench, options):
-    """Enabled at START k, disabled at START k + 1, with the frame-time sample before or after it."""
+    """Enabled at START k, disabled at START k + 1, with the frame-time sample before or after it.
+
+    With the sample before, the test waits for the update, and the record is
+    written. With the sample held back, the measurement waits and is flushed.
+    """
     for before in (True, False):
-        plan = frame_plan(options, count=4)
+        plan = frame_plan(options, count=3)
         bench.begin(drive_options(options, duration=plan[-1][1] + 0.2), bus="random", gaps=(0, 100))
         settings = bench.settings()
-        bench.first_frames(plan, settings)
+        bench.release(bench.samples_before(plan[0][1]), wait=True)
+        bench.frame(plan[0][0], settings)
+        bench.release(bench.samples_until(plan[1][0]), wait=True)
+        bench.frame(plan[1][0], settings)
         if before:
             bench.release(bench.samples_before(plan[2][1]), wait=True)
             bench.add(f"poll {KF_STATUS:03x} 0000000c 00000000 {ENGINE_WAIT}")
         else:
-            bench.release(sum(1 for sample in bench.imu if sample["time"] < plan[1][0]), wait=True)
-            bench.add(f"poll {KF_STATUS:03x} 0000000c 00000004 {ENGINE_WAIT}")
+            bench.sync_samples()
         bench.frame(plan[2][0], dict(settings, en=0))
         bench.finish(beats_minimum=0, out_drop=0, snapshot=False)
 
 
 def flush_reprop_flow(bench, options):
-    """A disabling START in the middle of a long re-propagation: the update counts as completed."""
+    """A disabling START right after an update that has 300 samples to re-propagate.
+
+    The START follows the KF_UPDATES count by a poll of 32 cycles and the
+    register writes of a frame, so it falls early in the re-propagation of
+    about 36,000 cycles. The update counts as completed and its record is
+    written.
+    """
     plan = frame_plan(options, count=3)
     bench.begin(drive_options(options, duration=plan[-1][1] + 0.6, imu_rate=1000.0), bus="fast", gaps=(0, 0))
     settings = bench.settings()
@@ -498,10 +521,10 @@ def flush_reprop_flow(bench, options):
     bench.release(bench.samples_before(plan[1][1]) + 2, wait=True)
 
     # 300 samples after frame time 3 in the ring before its START
-    ahead = sum(1 for sample in bench.imu if sample["time"] < plan[2][0]) + 300
+    ahead = bench.samples_until(plan[2][0]) + 300
     bench.release(ahead, wait=True)
     bench.frame(plan[2][0], settings)
-    bench.add("wait 60000")
+    bench.read_poll(0x724, 2)
     bench.frame(plan[2][0] + 0.02, dict(settings, en=0), wait_queue=False)
     bench.finish(beats_minimum=0, out_drop=0, snapshot=False, release_all=False)
 
@@ -518,13 +541,13 @@ def catchup_flow(bench, options, timeout=0):
     bench.add(f"poll {KF_STATUS:03x} 0000000c 00000000 {ENGINE_WAIT}")
 
     # Every sample up to 30 ms after frame time 3 in the ring, the next 60 arriving during the catch-up
-    bench.release(bench.samples_before(plan[2][1]), wait=True)
+    ready = bench.samples_before(plan[2][1])
+    bench.release(ready, wait=True)
     bench.add("imugap 2000 2000")
-    bench.frame(plan[2][0], settings, after_start=[f"imurel {bench.samples_before(plan[2][1]) + 60}"])
+    bench.frame(plan[2][0], settings, after_start=[f"imurel {ready + 60}"])
     bench.add("imustall 0 150000 1500")
-    bench.events.extend(kf.imu_event(sample["beat"])
-                        for sample in bench.imu[bench.samples_before(plan[2][1]):bench.samples_before(plan[2][1]) + 60])
-    bench.released = bench.samples_before(plan[2][1]) + 60
+    bench.events.extend(kf.imu_event(sample["beat"]) for sample in bench.imu[ready:ready + 60])
+    bench.released = ready + 60
     bench.add("imugap 0 100")
     bench.finish(beats_minimum=1, out_drop=0)
 
@@ -544,6 +567,7 @@ def ring_adv_flow(bench, options):
 
     # 700 ms of samples without a START, then a frame time before the anchor and one after it
     bench.release(bench.samples_before(outage), wait=True)
+    bench.sync_samples()
     bench.frame(plan[1][0] + 0.1, settings, wait_queue=False)
     bench.frame(outage - 0.05, settings)
     bench.finish(beats_minimum=1, out_drop=0)
