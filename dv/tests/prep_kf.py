@@ -325,7 +325,7 @@ def gaps_of(text):
 
 
 def run_stream(bench, options, bus, gaps, stall=0, frame_changes=None, werr=(), rec_rewrite=False,
-               repeated=(), late=(), wait_queue=True, reset=True):
+               repeated=(), late=(), wait_queue=True, reset=True, after_frame=None):
     """Frames with the IMU stream running beside them."""
     plan = frame_plan(options)
     duration = plan[-1][1] + 0.1
@@ -356,6 +356,8 @@ def run_stream(bench, options, bus, gaps, stall=0, frame_changes=None, werr=(), 
         if number == 0:
             # At least one sample accepted before the next START
             bench.release(bench.samples_before(start) + 2, wait=True)
+        elif after_frame:
+            after_frame(bench)
     return bench
 
 
@@ -616,11 +618,26 @@ def beats_init_flow(bench, options):
 
 
 def snap_flow(bench, options):
-    """Snapshot reads while initialized and after a rejection that leaves the filter uninitialized."""
-    options.setdefault("frames", "4")
+    """Snapshot reads after rejections that leave the filter uninitialized.
+
+    After each frame the test waits until its measurement is processed. When
+    the model is uninitialized then, every latched state word must read zero.
+    """
+    options.setdefault("frames", "6")
     options.setdefault("gate", "0x00F40001")
     options.setdefault("reject_max", "1")
-    run_stream(bench, options, "random", (0, 150))
+
+    def check_snapshot(bench):
+        bench.add(f"poll {KF_STATUS:03x} 0000000c 00000000 {ENGINE_WAIT}")
+        model = kf.run(list(bench.events)).filter
+        if model.initialized:
+            return
+        bench.add("note the filter is uninitialized: the snapshot words read zero")
+        bench.read(KF_SNAP_TIME, 0, 0, name="KF_SNAP_TIME")
+        for position, name in enumerate(SNAP_NAMES):
+            bench.read(KF_SNAP_TIME + 4 + 4 * position, 0, name=name)
+
+    run_stream(bench, options, "random", (0, 150), after_frame=check_snapshot)
     bench.finish(beats_minimum=1, out_drop=0)
 
 
