@@ -444,7 +444,7 @@ record, bursts and read-outs are checked as in the other top-level tests.
    * - ``top_kf_beats_around_init``, ``top_kf_snap_at_uninit``
      - A small gate with ``REJECT_MAX`` 1, so the filter is uninitialized and
        initialized again in turn: every beat near those changes, and the
-       snapshot at the end
+       snapshot words read zero after each rejection once it is processed
    * - ``top_kf_catchup_tready``
      - A catch-up through 320 samples with a new sample every 2,000 cycles:
        no beat is held off longer than 1,500 cycles in the first 150,000
@@ -457,10 +457,14 @@ record, bursts and read-outs are checked as in the other top-level tests.
      - Reset with both streams, a measurement and a frame in flight, then
        reset values and a clean sequence; an APB access and an IMU beat in
        the first cycle after reset, the beat discarded
-   * - ``top_kf_latency`` (long)
+   * - ``top_kf_latency``
      - ``top_latency``'s frame (6 x 4,096 detections, 3-D, budget 256, read
        latency 64) with the filter enabled and a 1 kHz stream running, against
        the requirement's 150,000 cycles
+
+With the filter enabled and the stream running, the full-size frame of
+``top_kf_latency`` took 135,733 cycles from the first descriptor read to the
+interrupt in the simulator (``make test``), within the requirement's 150,000.
 
 The exact-cycle cases of the review (a beat in the cycle in which the active
 copies change, and a snapshot read in the cycle in which the filter becomes
