@@ -276,10 +276,16 @@ class Bench:
         return result
 
     def snapshot(self, result):
-        """Snapshot of the quiet current state."""
+        """Snapshot of the quiet current state.
+
+        The last record is written before its re-propagation ends, and no
+        status bit shows the re-propagation, so the read waits out the longest
+        one (512 steps of under 175 cycles).
+        """
         model = result.filter
         if model.current_time is None:
             return
+        self.add("wait 100000")
         self.read(KF_SNAP_TIME, model.current_time, name="KF_SNAP_TIME")
         words = [0] * 5
         if model.initialized and model.current is not None:
