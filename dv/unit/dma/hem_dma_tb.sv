@@ -886,7 +886,10 @@ module hem_dma_tb;
         wait_cycles(draw(5));
         write_ego();
         push_record();
-        while (kf_waiting.size() != 0 || kf_bursts_open != 0) @(negedge clk);
+        // Wait for every record's response. A record leaves kf_waiting when its last beat
+        // is loaded, which can be before its address is taken under address backpressure.
+        while (kf_waiting.size() != 0 || kf_bursts_open != 0 || kf_done_pulses != kf_frame.size())
+            @(negedge clk);
         wait_cycles(30);
 
         // Counters and pulses
