@@ -25,7 +25,9 @@ assertions in every top-level and unit test: handshake stability and AXI burst
 rules, exclusive ownership of the store halves, sampler distinctness and range,
 one label per record in input order, the budget, the two-batch limit and the
 fit bound of the controller, the setup and end-of-frame bounds of the frame
-controller, and FIFO safety.
+controller, and FIFO safety. Every top-level test also checks that the records
+of each list are written to the store in list order, each once, from the read
+data on.
 
 Test groups
 -----------
@@ -573,14 +575,20 @@ its neighbours from the microarchitecture specification and asserts the unit's
 own. Every asserted property is also a concurrent assertion in a bound checker,
 so it runs in every simulation: in the unit's checker, or in
 ``hem_cover_proofs.sv`` for the few that the unit checkers do not state. The
-rules that a proof assumes of a neighbour are asserted in the checkers as
+read-side proof spans four units, so its checker (``hem_readside_chk``) is
+bound to ``hem_top`` and runs in every top-level test, not in the unit tests.
+The rules that a proof assumes of a neighbour are asserted in the checkers as
 well, so a simulation fails when a real neighbour breaks them.
 
 The proofs by k-induction (``smtbmc`` in ``prove`` mode) carry invariants that
 tie the proof module's counters to the unit's registers, for example the queue
-pointers to the queue level, or the lengths of the bursts still to be written
-to the writer's burst queue. The invariants are proved with the properties and
-are concurrent assertions in simulation too. For the hypothesis controller
+pointers to the queue level, the lengths of the bursts still to be written
+to the writer's burst queue, or the index of every record in the DCU pipeline
+to the number of entries written and the valid stages ahead of it. The
+invariants are proved with the properties and are concurrent assertions in
+simulation too, except those of the read-side proof, which name registers of
+four units and stay in its proof module. Its checker carries the properties
+and the assumptions. For the hypothesis controller
 and the frame controller, the properties, the invariants and the counters they
 use are one module (``hem_hypctl_inv``, ``hem_frame_ctrl_inv``), which the
 proof module instantiates and the checker file binds to the unit. The DMA
@@ -604,16 +612,27 @@ for every reachable state at the sizes given.
      - Concurrent assertions
      - Reach
    * - Ordering and one label per detection
-     - ``hem_labeler``: one write start per job, before the first beat and
+     - ``hem_readside``: from the AXI read data through the DMA, ingest and
+       the DCU, the k-th entry written to the store is record k of the list,
+       each record is written once and only after its beat, and a freely
+       chosen record keeps its Doppler field and the gate decision of the
+       specification. Compaction words are written in order, and when that
+       record is accepted, its input index stands in word j / 2 (low half
+       for even j), where its ordinal j is the number of accepted records
+       before it.
+       ``hem_labeler``: one write start per job, before the first beat and
        with the job's sensor, address and count, one beat per four records,
        the label of a freely chosen record i in lane i mod 4 of beat i / 4
        and gated exactly when the record was not accepted, zero padding.
        ``hem_store``: sensor s is loaded into half s mod 2.
-     - ``hem_labeler_chk`` (``a_wr_start_job``, ``a_beat_after_start``,
+     - ``hem_readside_chk`` (``a_wr_order``, ``a_wr_record``,
+       ``a_cmp_order``, ``a_cmp_record``),
+       ``hem_labeler_chk`` (``a_wr_start_job``, ``a_beat_after_start``,
        ``a_beats_max``, ``a_done_count``, ``a_pad_zero``),
        ``hem_proof_labeler_chk`` (``a_gated_class``),
        ``hem_store_chk`` (``a_fill_parity``, ``a_fit_order``)
-     - Labeler bounded, 24 cycles, ``COUNT`` at most 12. Store unbounded.
+     - Read side unbounded, lists of at most 8 records. Labeler bounded, 24
+       cycles, ``COUNT`` at most 12. Store unbounded.
    * - Exclusive ownership of the store halves
      - ``hem_store``: one half per role, writes only into the LOADING half,
        reads only by the owner, no read and write of one half in a cycle,
@@ -632,7 +651,12 @@ for every reachable state at the sizes given.
        ``hem_proof_sampler_chk`` (``a_sets_max``, ``a_enough``)
      - Bounded, 26 cycles, A at most 5, ``BUDGET`` at most 2.
    * - Nothing lost or duplicated
-     - ``hem_fifo``: level, flags and data order against a reference queue.
+     - ``hem_readside``: list beats arrive only while a list is loaded, and
+       at the end of a list every record before the first error beat has
+       been written, ceil(A / 2) compaction words have been written and A is
+       published, where A counts the accepted records by the specification's
+       gates. ``hem_fifo``: level, flags and data order against a reference
+       queue.
        ``hem_dma_wr``: every write beat within an announced burst, WLAST on
        the last beat of each burst, idle only when every burst is written
        and answered, at most 16 bursts unanswered, one ego done for the ego
@@ -641,7 +665,8 @@ for every reachable state at the sizes given.
        after the last. ``hem_hypctl``: never more than ``BUDGET`` hypotheses
        scored, at most two batches in flight. ``hem_dma_rd``: at most 16
        read bursts outstanding.
-     - ``hem_fifo_chk`` (``a_level_max``, ``a_full_flag``, ``a_empty_flag``,
+     - ``hem_readside_chk`` (``a_beat_in_list``, ``a_end_complete``),
+       ``hem_fifo_chk`` (``a_level_max``, ``a_full_flag``, ``a_empty_flag``,
        ``a_order``), ``hem_dma_chk`` (``a_w_announced``, ``a_wlast``,
        ``a_read_outst``), ``hem_dma_wr_chk`` (``a_idle``, ``a_outstanding``,
        ``a_ego_done``, ``a_lengths_queued``), ``hem_store_chk``
@@ -649,8 +674,8 @@ for every reachable state at the sizes given.
        ``a_done_count``), ``hem_hypctl_inv`` (``a_budget_batched``,
        ``a_in_flight``), ``hem_hypctl_chk`` (``a_budget``,
        ``a_two_in_flight``)
-     - FIFO, DMA write, store and controller unbounded. Labeler bounded, 24
-       cycles. DMA read bounded, 30 cycles.
+     - FIFO, DMA write, read side, store and controller unbounded. Labeler
+       bounded, 24 cycles. DMA read bounded, 30 cycles.
    * - Progress within a bound
      - ``hem_hypctl``: a fit ends within 48 + 6 ``BUDGET`` cycles of the
        controller's own, and within 81 of them after the end-of-supply
@@ -675,9 +700,9 @@ ceil(``BUDGET`` / 4) batches. The last hand-over of a frame is the latest of
 the descriptor table read (``dma_desc_done``), fusion done, the
 ``SENSOR_COUNT``-th ``lab_done`` and ``dma_wr_idle`` high.
 
-The progress proofs, the DMA write proof and the sampler proof assume the
-following of the neighbours. Each assumption is a concurrent assertion in
-simulation.
+The progress proofs, the DMA write proof, the read-side proof and the
+sampler proof assume the following of the neighbours. Each assumption is a
+concurrent assertion in simulation.
 
 .. list-table::
    :header-rows: 1
@@ -716,6 +741,17 @@ simulation.
        ``a_label_beats``, ``a_label_held``, ``a_ego_request``,
        ``a_ego_held``), ``hem_dma_chk`` (``a_ego_when_idle``,
        ``a_label_stable``)
+   * - ``hem_readside``
+     - Memory returns read data only for beats it was asked for, with any
+       latency, any ``RRESP`` and any ``RLAST``. A frame is committed only
+       when every list of the last one has reached the store and both halves
+       are EMPTY, and its descriptor read starts after the commit.
+       ``SENSOR_COUNT``, ``DESC_ADDR`` and the four gate limits change only
+       with a commit. The fit side takes, labels and frees halves at any
+       time, since the store ignores a hand-over that the half states do not
+       allow.
+     - ``hem_readside_chk`` (``a_beat_requested``, ``a_commit_after_lists``,
+       ``a_desc_after_commit``, ``a_settings_held``)
    * - ``hem_sampler``
      - A fit lasts at least 17 cycles, which ``hem_hypctl`` proves. Without
        this rule the sampler fails ``a_ordinal`` at cycle 27: its output
@@ -743,6 +779,27 @@ Jobs
      - Every reachable state of the ownership logic, for any sequence of
        loads, takes, label starts and frame starts that the neighbours'
        rules allow.
+   * - ``hem_readside``
+     - ``SENSOR_COUNT`` 1 or 2, ``COUNT`` at most 8, unbounded (k-induction
+       of length 2), direction-cosine arithmetic left out
+     - Every reachable state of the DMA read side, ingest, the DCU pipeline
+       and the store's write side, for any memory timing, read errors on any
+       beat, any list address (so bursts split at any 4 KB offset), any gate
+       settings and record fields, any number of frames and any fit-side
+       timing, with the store's read ports idle. A descriptor
+       with a larger count is allowed only where it is refused. The mount
+       setup is not run (``frm_setup_start`` held low), and the CORDIC data,
+       the rotation, the span histograms, the weights and the RAM contents
+       drop out of the model because no property reads them. Of each entry
+       the proof checks the index, the Doppler field and the accepted bit,
+       not the direction or the weight. The invariants name the units'
+       internal registers and state codes, so they must follow a change of
+       that logic. In cover mode (``smtbmc yices``, 46 minutes on a busy
+       machine) the watched record is written at cycle 50, a list of at
+       least three records ends at cycle 118, a list cut by a read error
+       ends at cycle 117, and the second list of a frame is written from
+       cycle 156. Most of a list's time is the span search of ingest (about
+       70 cycles) and the DCU latency (33).
    * - ``hem_dma_rd``
      - Bounded, 30 cycles from reset
      - A frame start, the descriptor burst and list bursts. 16 bursts in
@@ -794,23 +851,32 @@ Jobs
 Each bounded depth was checked by running the same job in cover mode. The
 cover statements of every bounded proof module are reached within its depth.
 An unbounded proof (abc pdr) did not close for ``hem_labeler`` in 15 minutes,
-so it stays bounded.
+so it stays bounded. For ``hem_readside`` abc pdr was stopped undecided after
+a few minutes, so it is proved by k-induction with invariants. Four one-line
+faults planted in copies of the RTL (the detection index taken one ingest
+stage early, records passed after a read error, the last odd compaction word
+dropped, the entry index taken one DCU stage early) each left
+``hem_readside`` unproved.
 
-Run two at a time on a shared machine, the eight jobs took one to two minutes
-in all. The longest are ``hem_hypctl`` and ``hem_sampler`` at 30 to 60 s each,
-and the others take 40 s or less, so with more jobs at a time the target takes
-about as long as its longest job.
+Run two at a time on a shared machine, the eight jobs before ``hem_readside``
+took one to two minutes in all. The longest are ``hem_hypctl`` and
+``hem_sampler`` at 30 to 60 s each, and the others take 40 s or less, so with
+more jobs at a time the target takes about as long as its longest job.
+One at a time (``JOBS=1``) the nine jobs took 4.5 minutes, ``hem_readside``
+33 s of it (its base case and induction run side by side, about 30 s of
+processor time). On a busier machine the same run took 13 minutes, with
+``hem_readside`` at 88 s and ``hem_hypctl`` at 292 s.
 
 Gaps
 ~~~~
 
-* The read side has no proof of order or completeness. That records reach
-  ingest in input order, one per list entry, and that no entry is lost
-  between ingest, the DCU and the store, is checked only in simulation
-  (``hem_dma_chk``, ``hem_ingest_chk``, ``hem_store_chk`` and the comparison
-  with the model). The DMA read proof covers the bus rules and the
-  outstanding limit up to cycle 30. No proof was written for these in the
-  time given to the formal work.
+* The read-side order proof holds for lists of at most 8 records and one or
+  two sensors a frame. Longer lists, more sensors, the direction cosines and
+  the weights of the entries are checked in simulation only
+  (``hem_readside_chk`` with every index, ``hem_dcu_chk`` and the comparison
+  with the model). No proof shows that a list ends at all, so a list that
+  hangs is caught by the simulation watchdog. The DMA read proof covers the
+  bus rules and the outstanding limit up to cycle 30.
 * Ordering and one label per detection are proved to 24 cycles and 12
   records only, and sampler distinctness to 26 cycles at A of at most 5,
   because neither proof closed unbounded.

@@ -161,7 +161,7 @@ Targets are the figures of the requirements.
 | Synthesized netlist from unknown and random start states | every control output known after reset, one frame matching the model | 6 of 6 runs passed | `make netlist-sim` |
 | Planted faults | 30, at most 2 waived | 38 rows in 19 units, all run: 32 killed, 4 proved equivalent (M020, M037, M033, M038), 2 waived (M016, M021) | `make mutants`, `make mutant-proofs` |
 | Line and branch coverage of the ci group | 90% | 98.4% of lines, 99.0% of branches, 65 of 65 cover points | `make coverage` |
-| Formal proofs | | 8 jobs proved: FIFO, store, DMA write, hypothesis controller and frame controller unbounded; DMA read, labeler and sampler bounded (depths 30, 24 and 26) | `make formal` |
+| Formal proofs | | 9 jobs proved: FIFO, store, DMA write, read side, hypothesis controller and frame controller unbounded; DMA read, labeler and sampler bounded (depths 30, 24 and 26) | `make formal` |
 
 The synthesis builds the netlist for 80% of the period (`SYNTH_AIM` in
 `tools/tools.mk`) and reports every slack against the SDC's 2,780 ps, because
@@ -326,13 +326,15 @@ reduced entries are proved against the RTL with `LANES` = 2, in 178 s
   x axis can pass the vy pivot on rounding noise and give a large, finite vy
   correction. The sensor carries `DEGENERATE` for its azimuth span and its
   covariance shows the weak direction.
-- No proof covers record order or completeness on the read side (DMA read to
-  ingest, DCU and store). Simulation and the model comparison check it.
-  Ordering and one label per detection are proved to 24 cycles and sampler
-  distinctness to 26 cycles only. The progress proofs bound the hypothesis
-  controller's and frame controller's own cycles, not the time of their
-  neighbours, so a hang in another unit is caught by the testbench watchdog
-  only.
+- Record order and completeness on the read side (DMA read to ingest, DCU and
+  store) are proved for lists of at most 8 records and one or two sensors a
+  frame, and of each entry only the index, the Doppler field and the accepted
+  bit. Longer lists, more sensors and the other entry fields are checked in
+  simulation only. Ordering and one label per detection are proved to 24
+  cycles and sampler distinctness to 26 cycles only. The progress proofs bound
+  the hypothesis controller's and frame controller's own cycles, not the time
+  of their neighbours, so a hang in another unit is caught by the testbench
+  watchdog only.
 - The sampler tags its queued sets with one generation bit and relies on every
   fit lasting at least 17 cycles, which the controller proof shows. The rule
   is asserted at the controller, not in the sampler checker.
