@@ -667,6 +667,24 @@ for every reachable state at the sizes given.
        ``hem_frame_ctrl_inv`` (``a_ego_prompt``, ``a_ego_cause``, ``a_end``,
        ``a_setup``)
      - Both unbounded, the controller at ``BUDGET`` up to 16.
+   * - Twist filter streams, ring and queue
+     - None.
+     - ``hem_kf_chk`` (``a_imu_ready_reset``, ``a_out_valid_reset``,
+       ``a_out_stable``, ``a_rec_stable``, ``a_imu_source_stable``,
+       ``a_ring_no_overrun``, ``a_ring_entries``, ``a_ring_anc_behind_cur``,
+       ``a_ring_cur_behind_wr``, ``a_ring_read_data``, ``a_ring_time_order``,
+       ``a_replay_time_order``, ``a_queue_count``, ``a_anchor_held``,
+       ``a_current_before_anchor``, ``a_extrap_span``,
+       ``a_engine_start_idle``)
+     - Simulation only, in every top-level test.
+   * - Twist filter engine jobs
+     - None.
+     - ``hem_kf_engine_chk`` (``a_start_idle``, ``a_busy_after_start``,
+       ``a_done_once``, ``a_done_quiet``, ``a_run_bound``, ``a_operand_a``,
+       ``a_operand_b``, ``a_destination``, ``a_solve_inputs``,
+       ``a_solve_results``, ``a_result_expected``, ``a_results_differ``,
+       ``a_recip_ready``)
+     - Simulation only, in every top-level test.
 
 A cycle of the controller's own is a cycle of the fit in which no batch waits
 at the scorer or for its result, and in which the controller does not wait
