@@ -10,8 +10,9 @@ destination are still in flight, so any order the scheduler picks computes
 the same values.
 
 With --check N the program is run by a plain interpreter in program order on
-N random inputs per job and compared with the direct rendering of the steps
-in this file (the reference functions), instead of writing the file.
+N random job sequences and compared after every job with the direct rendering
+of the steps in this file (the reference functions) and with the arithmetic of
+the filter model in dv/model/kf.py, instead of writing the file.
 """
 
 import argparse
@@ -1687,6 +1688,107 @@ class RefFilter:
         return nis
 
 
+# The same jobs on the arithmetic of the filter model, written apart from this file
+
+class ModelFilter:
+    def __init__(self, kf):
+        self.kf = kf
+        self.engine = kf.BitEngine()
+        self.anchor = None
+        self.current = None
+        self.initialized = 0
+        self.rejections = 0
+        self.reinit = 0
+        self.words = [0] * 32
+        self.flags = {}
+
+    @staticmethod
+    def regs(job):
+        fixed = job["fixed"]
+        regs = {name.lower(): fixed[name] for name in ("TICK", "GATE", "Q_ACC", "Q_ATT", "Q_ABIAS", "Q_GBIAS",
+                                                       "R_GYRO", "R_VZ", "P0_VEL", "P0_ATT", "P0_ABIAS",
+                                                       "P0_GBIAS")}
+        regs["att_init"] = (fixed["ATT_ROLL"] & 0xFFFF) | ((fixed["ATT_PITCH"] & 0xFFFF) << 16)
+        regs["reject_max"] = fixed["REJECT_MAX"] & 0xF
+        return regs
+
+    @staticmethod
+    def fields(job):
+        return [sat_signed(job["fixed"][name], 16) for name in ("FX", "FY", "FZ", "GX", "GY", "GZ")]
+
+    def out(self, fields):
+        for k, word in enumerate(self.engine.twist_words(self.current, fields)):
+            self.words[OUT_CUR + k] = word & 0xFFFFFFFF
+
+    def run(self, job_name, job):
+        engine = self.engine
+        regs = self.regs(job)
+        fields = self.fields(job)
+        span = job["fixed"]["DT"] & 0xFFFFFFFF
+        if job_name == "CUR_STEP":
+            self.current = engine.cur_step(self.current, span, fields, regs)
+            self.out(fields)
+        elif job_name in ("ANC_STEP", "ANC_PART", "EXTRAP"):
+            self.anchor = engine.anc_step(self.anchor, span, fields, regs)
+        elif job_name == "COPY_CUR":
+            self.current = engine.current_of(self.anchor)
+            self.out(fields)
+        elif job_name == "OUT":
+            self.out(fields)
+        elif job_name == "UNINIT":
+            self.initialized = 0
+            self.rejections = 0
+            self.reinit = 0
+        elif job_name == "UPDATE":
+            self.update(job, regs, fields)
+
+    def update(self, job, regs, fields):
+        fl = self.flags
+        for flag in (FLAG_APPLIED, FLAG_REJECTED, FLAG_INIT, FLAG_REINIT, FLAG_PSEUDO_VZ, FLAG_UNINIT):
+            fl[flag] = 0
+        for word in range(2, 16):
+            self.words[word] = 0
+        meas = {"info": job["info"], "infovec": job["vec"], "held": job["held"], "failed": job["failed"],
+                "status": job["status"], "twist_words": [job["fixed"][f"TWIST{k}"] for k in range(3)]}
+        measured = ~(job["held"] | job["failed"]) & 0x1F
+        nis = None
+        if not self.initialized:
+            if job["status"] & 1 and measured & 0x3 == 0x3:
+                self.anchor, pseudo = self.engine.init(meas, regs, fields)
+                self.initialized = 1
+                fl[FLAG_INIT] = fl[FLAG_APPLIED] = 1
+                fl[FLAG_REINIT] = self.reinit
+                fl[FLAG_PSEUDO_VZ] = int(pseudo)
+                self.reinit = 0
+                self.rejections = 0
+        else:
+            anchor, accepted, nis, pseudo = self.engine.update(self.anchor, meas, regs, fields)
+            fl[FLAG_PSEUDO_VZ] = int(pseudo)
+            if accepted:
+                self.anchor = anchor
+                fl[FLAG_APPLIED] = 1
+                self.rejections = 0
+            else:
+                fl[FLAG_REJECTED] = 1
+                self.rejections += 1
+                if self.rejections >= max(1, regs["reject_max"]):
+                    self.initialized = 0
+                    self.rejections = 0
+                    self.reinit = 1
+        fl[FLAG_UNINIT] = 1 - self.initialized
+        if self.initialized:
+            record = self.engine.record_words(self.anchor, fields, nis, regs)
+            for k, word in enumerate(record):
+                self.words[2 + k] = word & 0xFFFFFFFF
+        elif nis is not None:
+            self.words[10] = self.engine.nis_word(nis) << 16
+
+
+def sat_signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
 # Random jobs for the check
 
 def random_job(rng, emf, job_name, ref):
@@ -1712,10 +1814,15 @@ def random_job(rng, emf, job_name, ref):
     fixed["ATT_ROLL"] = rng.randint(-1500, 1500) & 0xFFFF
     fixed["ATT_PITCH"] = rng.randint(-1500, 1500) & 0xFFFF
     fixed["REJECT_MAX"] = rng.randrange(16)
-    # A twist near the current anchor with a small covariance
+    # A twist near the current anchor with a small covariance, now and then a word
+    # whose velocity sum saturates or sits at the edge of the sum's range
     for k in range(5):
         base = emf.tofix(ref.ax[k], -10, 32) if k < 3 and ref.initialized else rng.randint(-30000, 30000)
         fixed[f"TWIST{k}"] = (base + rng.randint(-50, 50)) & 0xFFFFFFFF
+        if rng.randrange(24) == 0:
+            edge = rng.choice((rng.getrandbits(32), 1 << 25, (1 << 25) - 1, -(1 << 25), -(1 << 25) - 1,
+                               (1 << 31) - 1, -(1 << 31), (1 << 30) + 1))
+            fixed[f"TWIST{k}"] = edge & 0xFFFFFFFF
     for k in range(15):
         fixed[f"COV{k}"] = rng.randint(-5, 1 << 20) & 0xFFFFFFFF
     # Information of a well-posed twist solve
@@ -1773,21 +1880,47 @@ def compare(machine, ref, trial, job_name, filt):
                 problems.append(f"P[{i}][{j}]")
         if machine.acc[:3] != ref.aV or machine.acc[3:] != ref.cV:
             problems.append(f"sums {machine.acc} != {ref.aV + ref.cV}")
-    if machine.words[2:16] != ref.words[2:16] or machine.words[16:21] != ref.words[16:21]:
-        problems.append("words " + " ".join(f"{k}:{machine.words[k]:x}/{ref.words[k]:x}"
-                                            for k in range(2, 21) if machine.words[k] != ref.words[k]))
-    for flag, value in ref.flags.items():
+    report(machine, ref, trial, job_name, problems, "")
+
+
+def report(machine, other, trial, job_name, problems, prefix):
+    """Add the differences of words and flags and stop on any."""
+    if machine.words[2:21] != other.words[2:21]:
+        problems.append(prefix + "words " + " ".join(f"{k}:{machine.words[k]:x}/{other.words[k]:x}"
+                                                     for k in range(2, 21) if machine.words[k] != other.words[k]))
+    for flag, value in other.flags.items():
         if machine.flags[flag] != value:
-            problems.append(f"flag {flag}")
-    if machine.flags[FLAG_INITIALIZED] != ref.initialized:
-        problems.append("initialized")
+            problems.append(f"{prefix}flag {flag}")
+    if machine.flags[FLAG_INITIALIZED] != other.initialized:
+        problems.append(prefix + "initialized")
     if problems:
         raise SystemExit(f"gen_kf_program: trial {trial} {job_name}: " + "; ".join(problems[:8]))
 
 
+def compare_model(machine, model, trial, job_name, filt, kf):
+    emf = machine.emf
+    problems = []
+
+    def state(name, regs, values, sums, offset):
+        for k in range(10):
+            got = machine.regs.get(regs[k].addr, emf.ZERO)
+            if got != values.entry(k):
+                problems.append(f"model {name} x[{k}] {got} != {values.entry(k)}")
+        if machine.acc[offset:offset + 3] != sums:
+            problems.append(f"model {name} sums {machine.acc[offset:offset + 3]} != {sums}")
+    if model.initialized:
+        state("anchor", filt.anc, model.anchor, model.anchor.V, 0)
+        for (i, j), reg in filt.cov.items():
+            if machine.regs.get(reg.addr, emf.ZERO) != model.anchor.P[kf.tri(i, j)]:
+                problems.append(f"model P[{i}][{j}]")
+        if model.current is not None:
+            state("current", filt.cur, model.current, model.current.V, 3)
+    report(machine, model, trial, job_name, problems, "model ")
+
+
 def check(prog, code, entries, count, seed, jobs_per_trial=40):
     sys.path.insert(0, str(ROOT))
-    from dv.model import emf  # noqa: E402
+    from dv.model import emf, kf  # noqa: E402
     rng = random.Random(seed)
     filt = prog.filter
     runs = {}
@@ -1795,11 +1928,14 @@ def check(prog, code, entries, count, seed, jobs_per_trial=40):
     for trial in range(count):
         machine = Machine(code, entries, prog.consts, emf)
         ref = RefFilter(emf)
+        model = ModelFilter(kf)
         for job_name in job_sequence(rng, jobs_per_trial, ref):
             job = random_job(rng, emf, job_name, ref)
             machine.run(JOBS.index(job_name), job)
             ref.run(job_name, job)
+            model.run(job_name, job)
             compare(machine, ref, trial, job_name, filt)
+            compare_model(machine, model, trial, job_name, filt, kf)
             runs[job_name] = runs.get(job_name, 0) + 1
             if job_name == "UPDATE":
                 for flag, name in ((FLAG_INIT, "init"), (FLAG_REINIT, "reinit"), (FLAG_APPLIED, "applied"),
@@ -1808,7 +1944,8 @@ def check(prog, code, entries, count, seed, jobs_per_trial=40):
                         outcomes[name] = outcomes.get(name, 0) + 1
     total = sum(runs.values())
     detail = ", ".join(f"{name} {runs.get(name, 0)}" for name in JOBS)
-    print(f"gen_kf_program: {total} jobs in {count} random sequences match the reference steps ({detail})")
+    print(f"gen_kf_program: {total} jobs in {count} random sequences match the reference steps and the "
+          f"filter model ({detail})")
     print("gen_kf_program: update outcomes " + ", ".join(f"{name} {value}" for name, value in sorted(outcomes.items())))
 
 
