@@ -358,6 +358,19 @@ When ``UNFOLD`` is set, the residual is wrapped for sensor s:
 The index is in range when -7 <= k <= 7. When ``UNFOLD`` is clear,
 r\ :sub:`w` = r and k = 0.
 
+The refiner's right-hand sums also take a fine residual with two more fraction
+bits, in 2\ :sup:`-13` m/s. It is wrapped with the same n, so the wrap, the
+index and every decision still come from r:
+
+* r\ :sub:`f` = 16 d + ``rnd(p, 15)``,
+* r\ :sub:`fw` = r\ :sub:`f` - 4 n P\ :sub:`s` (r\ :sub:`f` when ``UNFOLD`` is
+  clear).
+
+With b = ``floor((p + 2^16) / 2^14) mod 8`` (bits 16 to 14 of
+p + 2\ :sup:`16`), r\ :sub:`f` - 4 r = ``floor((b - 3) / 2)``, which lies in
+[-2, 2]. Therefore r\ :sub:`fw` = 4 r\ :sub:`w` + ``floor((b - 3) / 2)``. It
+fits in 26 bits, and in 19 bits for an inlier of the refiner.
+
 Sampler
 -------
 
@@ -822,15 +835,19 @@ winner) and a held set H\ :sub:`p` (empty for pass 1). Every entry i below
 ``COUNT`` that is accepted is judged with the residual and wrap of
 "Residual and wrap" against v\ :sup:`p-1`. It is an inlier of the pass when
 ``|r_w| <= 4 T`` and, when ``UNFOLD`` is set, its unfolding index k is in range.
-For an inlier with weight w, direction u and a = ``|r_w|``:
+For an inlier with weight w, direction u, a = ``|r_w|`` and the fine residual
+r\ :sub:`fw` of the same entry:
 
 * h = 256 in pass 1. In passes 2 and 3, h = HW[j] with
   j = ``min(63, floor(a * KH / 2^22))`` and KH = ``floor(2^24 / max(1, HUBER))``.
   j counts a in sixteenths of the knee 4 ``HUBER``.
 * q = w h (at most 65,280).
 * For every pair of states j <= l: N\ :sub:`jl` += q ``mul17(u_j, u_l)``.
-* For every state j: g\ :sub:`j` += q ``rnd(u_j * r_w, 14)``. The term has 20
-  bits, so its product with q takes two 18x18 parts.
+* For every state j: g\ :sub:`j` += q ``rnd(u_j * r_fw, 14)``, in
+  2\ :sup:`-16` m/s per unit of q. The product u\ :sub:`j` r\ :sub:`fw` has an
+  18-bit and a 19-bit factor, so it takes two 18x18 parts, split at bit 17 of
+  r\ :sub:`fw`. The rounded term has 22 bits, so its product with q takes two
+  18x18 parts too.
 * S += ``rnd(q * a^2, 12)``.
 * n += 1.
 
@@ -839,11 +856,16 @@ HW[j] is 256 for j <= 16 and ``floor((8192 + j) / (2 j))``, the rounded
 in 1/256, which stays at its value for four knees when a is larger. The table
 is generated into ``rtl/include/hem_huber_table.vh``.
 
-The sums are exact. N\ :sub:`jl` and g\ :sub:`j` fit in 48-bit signed
-accumulators and S in a 48-bit unsigned accumulator for every legal setting. The
-order of the entries does not matter. The right-hand term keeps 2\ :sup:`-14`
-m/s because its rounding enters g unscaled by the direction. At 2\ :sup:`-12`
-m/s it alone cost up to 2.4 mm/s of vz on scenes with a small elevation spread.
+The sums are exact. N\ :sub:`jl` fits in a 48-bit signed accumulator,
+g\ :sub:`j` in a 50-bit signed accumulator and S in a 48-bit unsigned
+accumulator for every legal setting. The order of the entries does not matter.
+The right-hand term keeps 2\ :sup:`-16` m/s because its rounding enters g
+unscaled by the direction, and it takes the fine residual for the same reason.
+With r\ :sub:`w` and the term rounded to 2\ :sup:`-14` m/s, three radars
+3.5 m ahead of the vehicle origin with a small elevation spread carried these
+roundings into up to 4.3 mm/s of fused vz (``make accuracy``). The inlier
+test, the Huber index and S keep r\ :sub:`w`, the residual that the scorer and
+the labeler judge by.
 
 Solve
 ~~~~~
@@ -851,8 +873,9 @@ Solve
 After the scan of pass p:
 
 * Nf\ :sub:`jl` = ``fl(N_jl, -17)``, the normal matrix in units of weight.
-* b\ :sub:`j` = ``fl(-g_j, -14)``. The solution of Nf x = b is the correction
-  to v\ :sup:`p-1` in m/s.
+* b\ :sub:`j` = ``fl(-floor(g_j / 4), -14)``, so the solve takes the sum cut
+  to 2\ :sup:`-14` m/s. The solution of Nf x = b is the correction to
+  v\ :sup:`p-1` in m/s.
 * the fallback of the correction is f\ :sub:`j` = ``fl(fb_j - v_j^(p-1), -11)``
   with fb\ :sub:`j` the state's fallback.
 * ``hem_ldl`` solves with n = m, the input mask H\ :sub:`p` and this fallback,
@@ -1929,6 +1952,11 @@ Differences from the architecture plan
      - The right-hand side stays within the inlier window, so a few 18x18
        products keep the accumulators exact and a short floating-point solve is
        enough.
+   * - The refiner's right-hand sums take a residual two bits finer than the
+       scorer's, and their terms two more bits
+     - Fusion carries a refined vz about 15 times over to the vehicle origin
+       from radars far ahead of it, and the scorer's residual unit alone then
+       exceeds the fused vz limit.
    * - A fixed floating-point format for the LDL\ :sup:`T` solves
      - The twist, its covariance and the monitor span many orders of magnitude,
        and exact operation rules let the model match the RTL bit for bit.
