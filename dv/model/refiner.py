@@ -53,6 +53,8 @@ STEP_BITS = 21
 COV_FRACTION = -24
 VAR_MAX = (1 << 32) - 1
 PASSES = 3
+FINE_BITS = 2
+GRADIENT_BITS = 2
 INFO_ORDER = ((0, 0), (0, 1), (0, 2), (1, 1), (1, 2), (2, 2))
 
 
@@ -171,9 +173,11 @@ def _accumulate(trail, u, d, w, index, estimate, m, cfg_fields, period):
     t4 = 4 * cfg_fields["t"]
     p = u[:, 0] * estimate[0] + u[:, 1] * estimate[1] + u[:, 2] * estimate[2]
     r = 4 * d + _rnd(p, 17)
+    r_fine = (4 * d << FINE_BITS) + _rnd(p, 17 - FINE_BITS)
     if cfg_fields["unfold"]:
         wraps = (r + period // 2) // period
         r_w = r - wraps * period
+        r_fine = r_fine - (wraps * period << FINE_BITS)
         k = -wraps
         inlier = (np.abs(r_w) <= t4) & (k >= -7) & (k <= 7)
     else:
@@ -182,6 +186,7 @@ def _accumulate(trail, u, d, w, index, estimate, m, cfg_fields, period):
 
     u = u[inlier]
     r_w = r_w[inlier]
+    r_fine = r_fine[inlier]
     a = np.abs(r_w)
     if trail.number == 1:
         h = np.full(a.shape, 256, dtype=np.int64)
@@ -192,7 +197,7 @@ def _accumulate(trail, u, d, w, index, estimate, m, cfg_fields, period):
     for row in range(m):
         for col in range(row, m):
             trail.N[(row, col)] = int(np.sum(q * _mul17(u[:, row], u[:, col])))
-    trail.g = [int(np.sum(q * _rnd(u[:, row] * r_w, 14))) for row in range(m)]
+    trail.g = [int(np.sum(q * _rnd(u[:, row] * r_fine, 14 + FINE_BITS - GRADIENT_BITS))) for row in range(m)]
     trail.S = int(np.sum(_rnd(q * a * a, 12)))
     trail.n = int(np.count_nonzero(inlier))
     trail.inlier_index = [int(i) for i in index[inlier]]
@@ -238,7 +243,7 @@ def refine_sensor(entries, count, cfg, sensor, run, three_d, winner, fallback):
         matrix = [emf.ZERO] * 15
         for (row, col), value in trail.N.items():
             matrix[emf.upper_index(row, col)] = emf.fl(value, -17)
-        rhs = [emf.fl(-value, -14) for value in trail.g] + [emf.ZERO] * (5 - m)
+        rhs = [emf.fl(-(value >> GRADIENT_BITS), -14) for value in trail.g] + [emf.ZERO] * (5 - m)
         correction_fallback = [emf.fl(fb[j] - estimate[j], -11) for j in range(m)] + [emf.ZERO] * (5 - m)
         x, failed, inverse = emf.ldl_solve(m, matrix, rhs, correction_fallback, held, number == PASSES)
         trail.matrix, trail.rhs, trail.fallback = matrix, rhs, correction_fallback
