@@ -344,7 +344,12 @@ module hem_labeler (
                     .out_tag     (lane_tag[gl*FIRST_TAG_W+:FIRST_TAG_W]),
                     .out_residual(lane_residual[gl*HEM_RES_W+:HEM_RES_W]),
                     .out_unfold  (lane_unfold[gl*12+:12]),
-                    .out_in_range(lane_in_range[gl])
+                    .out_in_range(lane_in_range[gl]),
+                    // slang lint_off empty-output-connection
+                    /* verilator lint_off PINCONNECTEMPTY */
+                    .out_fine    ()
+                    /* verilator lint_on PINCONNECTEMPTY */
+                    // slang lint_on empty-output-connection
                 );
             end else begin : g_other
                 hem_residual #(
@@ -368,7 +373,12 @@ module hem_labeler (
                     .out_tag     (lane_tag[gl*FIRST_TAG_W+:LANE_TAG_W]),
                     .out_residual(lane_residual[gl*HEM_RES_W+:HEM_RES_W]),
                     .out_unfold  (lane_unfold[gl*12+:12]),
-                    .out_in_range(lane_in_range[gl])
+                    .out_in_range(lane_in_range[gl]),
+                    // slang lint_off empty-output-connection
+                    /* verilator lint_off PINCONNECTEMPTY */
+                    .out_fine    ()
+                    /* verilator lint_on PINCONNECTEMPTY */
+                    // slang lint_on empty-output-connection
                 );
                 assign lane_tag[gl*FIRST_TAG_W+LANE_TAG_W+:ROW_TAG_W] = {ROW_TAG_W{1'b0}};
             end

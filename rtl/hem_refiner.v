@@ -91,6 +91,8 @@ module hem_refiner (
     localparam integer T4_W = HEM_THR_W + 2;
     localparam integer KH_W = HEM_HUBER_KH_W;
     localparam integer TERM_W = HEM_REF_Q_W + HEM_COS_W + 1;
+    localparam integer GRAD_W = TERM_W + HEM_REF_GRAD_BITS;
+    localparam integer GACC_W = HEM_REF_GRAD_ACC_W;
     localparam integer SQUARE_W = HEM_REF_Q_W + 2 * T4_W - 11;
     localparam integer ROWS_W = ROW_W + 1;
     localparam [HEM_COUNT_W-1:0] ROUND_UP = {{(HEM_COUNT_W - LANE_BITS) {1'b0}}, {LANE_BITS{1'b1}}};
@@ -141,14 +143,18 @@ module hem_refiner (
     // The sums always have HEM_LANES inputs
     wire [              SUM_LANES-1:0] lan_inlier;
     wire [     LANES*PAIRS*TERM_W-1:0] lan_normal;
-    wire [    LANES*STATES*TERM_W-1:0] lan_gradient;
+    wire [    LANES*STATES*GRAD_W-1:0] lan_gradient;
     wire [     SUM_LANES*SQUARE_W-1:0] lan_square;
     reg  [ PAIRS*SUM_LANES*TERM_W-1:0] lan_normal_by_pair;
-    reg  [STATES*SUM_LANES*TERM_W-1:0] lan_gradient_by_state;
+    reg  [STATES*SUM_LANES*GRAD_W-1:0] lan_gradient_by_state;
 
     // Accumulators
     wire [            PAIRS*ACC_W-1:0] acc_normal;
-    wire [           STATES*ACC_W-1:0] acc_gradient;
+    // The bits below 2^-14 m/s only carry into the bits the solve takes
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [          STATES*GACC_W-1:0] acc_gradient;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire [           STATES*ACC_W-1:0] acc_gradient_solve;
     wire [                  ACC_W-1:0] acc_square;
     wire [            HEM_COUNT_W-1:0] acc_inliers;
     // Every sum reports its rows at the same time, the count sum is watched
@@ -305,7 +311,7 @@ module hem_refiner (
                 .out_valid   (lan_valid[gl]),
                 .out_inlier  (lan_inlier[gl]),
                 .out_normal  (lan_normal[gl*PAIRS*TERM_W+:PAIRS*TERM_W]),
-                .out_gradient(lan_gradient[gl*STATES*TERM_W+:STATES*TERM_W]),
+                .out_gradient(lan_gradient[gl*STATES*GRAD_W+:STATES*GRAD_W]),
                 .out_square  (lan_square[gl*SQUARE_W+:SQUARE_W])
             );
         end
@@ -323,15 +329,15 @@ module hem_refiner (
         integer lane;
         integer index;
         lan_normal_by_pair    = {(PAIRS * SUM_LANES * TERM_W) {1'b0}};
-        lan_gradient_by_state = {(STATES * SUM_LANES * TERM_W) {1'b0}};
+        lan_gradient_by_state = {(STATES * SUM_LANES * GRAD_W) {1'b0}};
         for (lane = 0; lane < LANES; lane = lane + 1) begin
             for (index = 0; index < PAIRS; index = index + 1) begin
                 lan_normal_by_pair[(index*SUM_LANES+lane)*TERM_W+:TERM_W] =
                     lan_normal[(lane*PAIRS+index)*TERM_W+:TERM_W];
             end
             for (index = 0; index < STATES; index = index + 1) begin
-                lan_gradient_by_state[(index*SUM_LANES+lane)*TERM_W+:TERM_W] =
-                    lan_gradient[(lane*STATES+index)*TERM_W+:TERM_W];
+                lan_gradient_by_state[(index*SUM_LANES+lane)*GRAD_W+:GRAD_W] =
+                    lan_gradient[(lane*STATES+index)*GRAD_W+:GRAD_W];
             end
         end
     end
@@ -357,19 +363,23 @@ module hem_refiner (
 
         for (gs = 0; gs < STATES; gs = gs + 1) begin : g_gradient
             hem_refiner_sum #(
-                .IN_W  (TERM_W),
+                .IN_W  (GRAD_W),
                 .SIGNED(1),
-                .ACC_W (ACC_W),
+                .ACC_W (GACC_W),
                 .LANES (SUM_LANES)
             ) u_sum (
                 .clk      (clk),
                 .rst_n    (rst_n),
                 .in_clear (scn_clear),
                 .in_valid (lan_valid[0]),
-                .in_terms (lan_gradient_by_state[gs*SUM_LANES*TERM_W+:SUM_LANES*TERM_W]),
+                .in_terms (lan_gradient_by_state[gs*SUM_LANES*GRAD_W+:SUM_LANES*GRAD_W]),
                 .out_valid(acc_valid[PAIRS+gs]),
-                .out_total(acc_gradient[gs*ACC_W+:ACC_W])
+                .out_total(acc_gradient[gs*GACC_W+:GACC_W])
             );
+
+            // Cut the exact sum to 2^-14 m/s for the solve
+            assign acc_gradient_solve[gs*ACC_W+:ACC_W] =
+                acc_gradient[gs*GACC_W+HEM_REF_GRAD_BITS+:ACC_W];
         end
     endgenerate
 
@@ -504,7 +514,7 @@ module hem_refiner (
         .in_start      (sol_start),
         .in_last       (ctl_pass == LAST_PASS),
         .in_normal     (acc_normal),
-        .in_gradient   (acc_gradient),
+        .in_gradient   (acc_gradient_solve),
         .in_square     (acc_square),
         .in_inliers    (acc_inliers),
         .out_done      (sol_done),

@@ -28,6 +28,7 @@ module hem_refiner_lane (
     localparam integer COS_W = HEM_COS_W;
     localparam integer T4_W = HEM_THR_W + 2;
     localparam integer RS_W = T4_W + 1;
+    localparam integer RF_W = RS_W + HEM_RES_FINE_BITS;
     localparam integer KH_W = HEM_HUBER_KH_W;
     localparam integer KH_SPLIT = 17;
     localparam integer KH_HIGH_W = KH_W - KH_SPLIT;
@@ -41,14 +42,18 @@ module hem_refiner_lane (
     localparam integer Q_W = HEM_REF_Q_W;
     localparam integer WEIGHT_W = HEM_HUBER_WEIGHT_W;
     localparam integer UU_W = 2 * COS_W;
-    localparam integer UR_W = COS_W + RS_W;
-    localparam integer GR_SHIFT = 14;
+    localparam integer UR_SPLIT = 17;
+    localparam integer UR_LOW_W = COS_W + UR_SPLIT + 1;
+    localparam integer UR_HIGH_W = COS_W + RF_W - UR_SPLIT;
+    localparam integer UR_W = COS_W + RF_W;
+    localparam integer GR_SHIFT = 14 + HEM_RES_FINE_BITS - HEM_REF_GRAD_BITS;
     localparam integer GR_W = UR_W - GR_SHIFT - 1;
     localparam integer TERM_W = Q_W + COS_W + 1;
+    localparam integer GRAD_W = TERM_W + HEM_REF_GRAD_BITS;
     localparam integer GR_SPLIT = 17;
     localparam integer GR_HIGH_W = GR_W - GR_SPLIT;
     localparam integer GR_LOW_PROD_W = Q_W + GR_SPLIT;
-    localparam integer GR_HIGH_PROD_W = TERM_W - GR_SPLIT;
+    localparam integer GR_HIGH_PROD_W = GRAD_W - GR_SPLIT;
     localparam integer GR_JOIN_PAD = GR_HIGH_PROD_W - GR_LOW_PROD_W + GR_SPLIT;
     localparam integer S_LOW_W = Q_W + SQ_SPLIT;
     localparam integer S_HIGH_W = Q_W + SQ_HIGH_W;
@@ -76,7 +81,7 @@ module hem_refiner_lane (
     output wire out_valid;
     output wire out_inlier;
     output wire [PAIRS*TERM_W-1:0] out_normal;
-    output wire [HEM_REF_STATES*TERM_W-1:0] out_gradient;
+    output wire [HEM_REF_STATES*GRAD_W-1:0] out_gradient;
     output wire [SQUARE_W-1:0] out_square;
 
     // Entry register
@@ -99,13 +104,16 @@ module hem_refiner_lane (
     // slang lint_on unused-but-set-net
     /* verilator lint_on UNUSEDSIGNAL */
     wire                                      res_in_range;
+    // An inlier's fine residual fits the low RF_W bits
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire        [         HEM_RES_FINE_W-1:0] res_fine;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Stage pipeline
     reg         [                 STAGES-1:0] lan_valid;
     reg         [                 STAGES-1:0] lan_inlier;
 
     reg         [                   T4_W-1:0] lan_a_s1;
-    reg         [                   RS_W-1:0] lan_rs_s1;
     reg         [           HEM_WEIGHT_W-1:0] lan_weight_s1;
     reg         [               HEM_U3_W-1:0] lan_u_s1;
 
@@ -115,7 +123,7 @@ module hem_refiner_lane (
     /* verilator lint_on UNUSEDSIGNAL */
     reg         [         KH_HIGH_PROD_W-1:0] lan_kh_high_s2;
     reg         [                   SQ_W-1:0] lan_sq_s2;
-    reg         [                   RS_W-1:0] lan_rs_s2;
+    reg         [                   RF_W-1:0] lan_rs_s2;
     reg         [           HEM_WEIGHT_W-1:0] lan_weight_s2;
     reg         [               HEM_U3_W-1:0] lan_u_s2;
 
@@ -202,7 +210,8 @@ module hem_refiner_lane (
         .out_tag     (res_tag),
         .out_residual(res_residual),
         .out_unfold  (res_unfold),
-        .out_in_range(res_in_range)
+        .out_in_range(res_in_range),
+        .out_fine    (res_fine)
     );
 
     always @(posedge clk or negedge rst_n) begin
@@ -225,19 +234,19 @@ module hem_refiner_lane (
     always @(posedge clk) begin
         if (res_valid) begin
             lan_a_s1      <= chk_inlier ? chk_magnitude : {T4_W{1'b0}};
-            lan_rs_s1     <= chk_inlier ? res_residual[RS_W-1:0] : {RS_W{1'b0}};
             lan_weight_s1 <= chk_inlier ? res_tag[HEM_U3_W+:HEM_WEIGHT_W] : {HEM_WEIGHT_W{1'b0}};
             lan_u_s1      <= chk_inlier ? res_tag[HEM_U3_W-1:0] : {HEM_U3_W{1'b0}};
         end
     end
 
-    // Stage 2: magnitude times the knee reciprocal, and the square
+    // Stage 2: magnitude times the knee reciprocal, the square, and the fine
+    // residual, which arrives one cycle after the residual
     always @(posedge clk) begin
         if (lan_valid[0]) begin
             lan_kh_low_s2  <= {{(KH_SPLIT - T4_W) {1'b0}}, lan_a_s1} * cfg_kh[KH_SPLIT-1:0];
             lan_kh_high_s2 <= lan_a_s1 * {{(T4_W - KH_HIGH_W) {1'b0}}, cfg_kh[KH_W-1:KH_SPLIT]};
             lan_sq_s2      <= lan_a_s1 * lan_a_s1;
-            lan_rs_s2      <= lan_rs_s1;
+            lan_rs_s2      <= lan_inlier[0] ? res_fine[RF_W-1:0] : {RF_W{1'b0}};
             lan_weight_s2  <= lan_weight_s1;
             lan_u_s2       <= lan_u_s1;
         end
@@ -338,30 +347,40 @@ module hem_refiner_lane (
             assign out_normal[gp*TERM_W+:TERM_W] = term_s8;
         end
 
-        // Gradient terms q rnd(u_j r_w, 14), one pipeline per state
+        // Gradient terms q rnd(u_j r_fw, 14), one pipeline per state
         for (gs = 0; gs < HEM_REF_STATES; gs = gs + 1) begin : g_state
             (* keep *)
             reg         [         COS_W-1:0] u_s3;
             (* keep *)
-            reg         [          RS_W-1:0] rs_s3;
+            reg         [          RF_W-1:0] rs_s3;
             (* keep *)
             reg         [           Q_W-1:0] q_s5;
             (* keep *)
             reg         [           Q_W-1:0] q_high_s5;
-            reg signed  [          UR_W-1:0] ur_s4;
+            reg signed  [      UR_LOW_W-1:0] ur_low_s4;
+            reg signed  [     UR_HIGH_W-1:0] ur_high_s4;
             reg         [          GR_W-1:0] gr_s5;
             reg         [ GR_LOW_PROD_W-1:0] low_s6;
             reg signed  [GR_HIGH_PROD_W-1:0] high_s6;
-            reg         [        TERM_W-1:0] term_s7;
-            reg         [        TERM_W-1:0] term_s8;
+            reg         [        GRAD_W-1:0] term_s7;
+            reg         [        GRAD_W-1:0] term_s8;
+            wire        [         COS_W-1:0] ur_high_factor;
             wire signed [             Q_W:0] high_factor;
             wire        [GR_HIGH_PROD_W-1:0] join_high;
-            // The rounded product keeps the 20 bits above the rounding point
+            // The rounded product keeps the 22 bits above the rounding point
             /* verilator lint_off UNUSEDSIGNAL */
             wire        [          UR_W-1:0] ur_biased;
             /* verilator lint_on UNUSEDSIGNAL */
 
-            assign ur_biased = $unsigned(ur_s4) + {{(UR_W - GR_SHIFT) {1'b0}}, 1'b1, {(GR_SHIFT - 1) {1'b0}}};
+            // Split u r_fw at bit 17 of the fine residual into two 18x18 parts
+            assign ur_high_factor = {
+                {(COS_W - RF_W + UR_SPLIT) {rs_s3[RF_W-1]}}, rs_s3[RF_W-1:UR_SPLIT]
+            };
+
+            // Join the two parts of u r_fw. The rounding bias sits in the
+            // zero bits below the high part, so one adder is enough.
+            assign ur_biased = {ur_high_s4, {(UR_SPLIT - GR_SHIFT) {1'b0}}, 1'b1, {(GR_SHIFT - 1) {1'b0}}}
+                + {{(UR_W - UR_LOW_W) {ur_low_s4[UR_LOW_W-1]}}, ur_low_s4};
 
             // Copy the operands of this state alone
             always @(posedge clk) begin
@@ -377,7 +396,8 @@ module hem_refiner_lane (
 
             always @(posedge clk) begin
                 if (lan_valid[2]) begin
-                    ur_s4 <= $signed(u_s3) * $signed({rs_s3[RS_W-1], rs_s3});
+                    ur_low_s4  <= $signed(u_s3) * $signed({1'b0, rs_s3[UR_SPLIT-1:0]});
+                    ur_high_s4 <= $signed(u_s3) * $signed(ur_high_factor);
                 end
                 if (lan_valid[3]) begin
                     gr_s5 <= ur_biased[GR_SHIFT+:GR_W];
@@ -385,8 +405,8 @@ module hem_refiner_lane (
             end
 
             // Split q times the term into two 18x18 parts
-            // The top part is kept modulo 2^19 only. The joined term is still
-            // exact because |q g| < 2^35 fits TERM_W bits.
+            // The top part is kept modulo 2^21 only. The joined term is still
+            // exact because |q g| < 2^37 fits GRAD_W bits.
             assign high_factor = $signed({{(Q_W + 1 - GR_HIGH_W) {gr_s5[GR_W-1]}}, gr_s5[GR_W-1:GR_SPLIT]});
 
             always @(posedge clk) begin
@@ -408,7 +428,7 @@ module hem_refiner_lane (
                 end
             end
 
-            assign out_gradient[gs*TERM_W+:TERM_W] = term_s8;
+            assign out_gradient[gs*GRAD_W+:GRAD_W] = term_s8;
         end
     endgenerate
 

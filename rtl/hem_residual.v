@@ -19,7 +19,8 @@ module hem_residual (
     out_tag,
     out_residual,
     out_unfold,
-    out_in_range
+    out_in_range,
+    out_fine
 );
 
     `include "hem_params.vh"
@@ -31,6 +32,8 @@ module hem_residual (
     localparam integer VEL_W = HEM_VEL_W;
     localparam integer DOPPLER_W = HEM_DOPPLER_W;
     localparam integer RES_W = HEM_RES_W;
+    localparam integer FINE_BITS = HEM_RES_FINE_BITS;
+    localparam integer FINE_W = HEM_RES_FINE_W;
     localparam integer RECIP_W = HEM_WRAP_RECIP_W;
     localparam integer RECIP_SHIFT = HEM_WRAP_RECIP_SH;
     localparam integer PERIOD_W = HEM_VU_W + 5;
@@ -75,6 +78,7 @@ module hem_residual (
     output wire [RES_W-1:0] out_residual;
     output wire [K_W-1:0] out_unfold;
     output wire out_in_range;
+    output wire [FINE_W-1:0] out_fine;
 
     // Keep the valid and mode bits of each lane apart, so that one register
     // never steers the stage enables of every lane of a bank
@@ -92,17 +96,21 @@ module hem_residual (
     reg [SUM_W-1:0] res_sum_xy_s2;
     reg [SUM_W-1:0] res_sum_z_s2;
     reg [RES_W-1:0] res_r_s3;
+    reg [2:0] res_fine_s3;
     reg [RES_W-1:0] res_r_s4;
+    reg [2:0] res_fine_s4;
     // Bits below the top 18 only carry into the estimate operand
     /* verilator lint_off UNUSEDSIGNAL */
     reg signed [X_W-1:0] res_x_s4;
     /* verilator lint_on UNUSEDSIGNAL */
     reg [RES_W-1:0] res_r_s5;
+    reg [2:0] res_fine_s5;
     // Only the quotient field of the estimate is read
     /* verilator lint_off UNUSEDSIGNAL */
     reg signed [35:0] res_estimate_s5;
     /* verilator lint_on UNUSEDSIGNAL */
     reg [RES_W-1:0] res_r_s6;
+    reg [2:0] res_fine_s6;
     reg [Q_W-1:0] res_q_s6;
     // Only the bits below the remainder width reach the remainder
     /* verilator lint_off UNUSEDSIGNAL */
@@ -114,9 +122,12 @@ module hem_residual (
     /* verilator lint_on UNUSEDSIGNAL */
     reg [Y_W-1:0] res_y_s7;
     reg [Q_W-1:0] res_minus_q_s7;
+    reg [2:0] res_fine_s7;
     reg [RES_W-1:0] res_rw_s8;
     reg [K_W-1:0] res_k_s8;
     reg res_in_range_s8;
+    reg [2:0] res_fine_s8;
+    reg [FINE_W-1:0] res_fine_s9;
 
     wire [COS_W-1:0] res_vx_low;
     wire [COS_W-1:0] res_vy_low;
@@ -154,6 +165,7 @@ module hem_residual (
     wire res_range_low;
     wire res_range_mid;
     wire res_range_high;
+    wire [3:0] res_fine_step;
 
     integer stage;
 
@@ -282,7 +294,8 @@ module hem_residual (
 
     always @(posedge clk) begin
         if (res_valid[1]) begin
-            res_r_s3 <= res_sum[RES_W+16:17];
+            res_r_s3    <= res_sum[RES_W+16:17];
+            res_fine_s3 <= res_sum[16:14];
         end
     end
 
@@ -294,6 +307,7 @@ module hem_residual (
     always @(posedge clk) begin
         if (res_valid[2]) begin
             res_r_s4 <= res_r_s3;
+            res_fine_s4 <= res_fine_s3;
             res_x_s4 <= $signed(
                 {res_r_s3[RES_W-1], res_r_s3}
             ) + $signed(
@@ -309,6 +323,7 @@ module hem_residual (
     always @(posedge clk) begin
         if (res_valid[3]) begin
             res_r_s5 <= res_r_s4;
+            res_fine_s5 <= res_fine_s4;
             // Clear the estimate after the product, so the mode bit stays off the multiplier inputs
             res_estimate_s5 <= res_unfold[3] ? $signed(
                 res_x_high
@@ -322,6 +337,7 @@ module hem_residual (
     always @(posedge clk) begin
         if (res_valid[4]) begin
             res_r_s6 <= res_r_s5;
+            res_fine_s6 <= res_fine_s5;
             res_q_s6 <= res_estimate_s5[EST_SHIFT+Q_W-1:EST_SHIFT];
             res_q_period_low_s6 <= $signed(
                 {{(PART_SPLIT + 1 - Q_W) {res_estimate_s5[EST_SHIFT+Q_W-1]}},
@@ -363,6 +379,7 @@ module hem_residual (
         if (res_valid[5]) begin
             res_y_s7       <= ~res_y_inverted;
             res_minus_q_s7 <= -res_q_s6;
+            res_fine_s7    <= res_fine_s6;
         end
     end
 
@@ -393,6 +410,19 @@ module hem_residual (
                 res_k_s8        <= res_minus_q_s7[K_W-1:0];
                 res_in_range_s8 <= res_range_mid;
             end
+            res_fine_s8 <= res_fine_s7;
+        end
+    end
+
+    // Stage 9: fine residual, 4 r_w plus the rounding step floor((b - 3) / 2)
+    // of the three sum bits below r. Only the refiner reads it, so it is
+    // one cycle behind the other outputs and off the scorer's stages.
+    assign res_fine_step = $unsigned($signed({1'b0, res_fine_s8} - 4'd3) >>> 1);
+
+    always @(posedge clk) begin
+        if (res_valid[LATENCY-1]) begin
+            res_fine_s9 <= {res_rw_s8, {FINE_BITS{1'b0}}}
+                + {{(FINE_W - 4) {res_fine_step[3]}}, res_fine_step};
         end
     end
 
@@ -402,5 +432,6 @@ module hem_residual (
     assign out_residual = res_rw_s8;
     assign out_unfold   = res_k_s8;
     assign out_in_range = res_in_range_s8;
+    assign out_fine     = res_fine_s9;
 
 endmodule

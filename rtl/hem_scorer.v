@@ -362,7 +362,12 @@ module hem_scorer (
                         .out_tag     (lane_tag[gl*LANE_TAG_W+:LANE_TAG_W]),
                         .out_residual(lane_residual[PAIR*HEM_RES_W+:HEM_RES_W]),
                         .out_unfold  (lane_unfold[PAIR*12+:12]),
-                        .out_in_range(lane_in_range[PAIR])
+                        .out_in_range(lane_in_range[PAIR]),
+                        // slang lint_off empty-output-connection
+                        /* verilator lint_off PINCONNECTEMPTY */
+                        .out_fine    ()
+                        /* verilator lint_on PINCONNECTEMPTY */
+                        // slang lint_on empty-output-connection
                     );
                     assign lane_tag_unused[PAIR] = 1'b0;
                 end else begin : g_plain
@@ -387,7 +392,12 @@ module hem_scorer (
                         .out_tag     (lane_tag_unused[PAIR]),
                         .out_residual(lane_residual[PAIR*HEM_RES_W+:HEM_RES_W]),
                         .out_unfold  (lane_unfold[PAIR*12+:12]),
-                        .out_in_range(lane_in_range[PAIR])
+                        .out_in_range(lane_in_range[PAIR]),
+                        // slang lint_off empty-output-connection
+                        /* verilator lint_off PINCONNECTEMPTY */
+                        .out_fine    ()
+                        /* verilator lint_on PINCONNECTEMPTY */
+                        // slang lint_on empty-output-connection
                     );
                 end
             end

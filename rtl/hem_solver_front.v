@@ -503,7 +503,12 @@ module hem_solver_front (
         .out_tag     (slv_res_tag),
         .out_residual(slv_res_residual),
         .out_unfold  (slv_res_unfold),
-        .out_in_range(slv_res_in_range)
+        .out_in_range(slv_res_in_range),
+        // slang lint_off empty-output-connection
+        /* verilator lint_off PINCONNECTEMPTY */
+        .out_fine    ()
+        /* verilator lint_on PINCONNECTEMPTY */
+        // slang lint_on empty-output-connection
     );
 
     // Unfolded right-hand side b = -(4 d + k P), with k P = 8 k VUNAMB

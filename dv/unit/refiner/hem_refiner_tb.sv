@@ -63,7 +63,7 @@ module hem_refiner_tb;
     logic [12:0]        pass_inliers[1:3];
     logic [47:0]        pass_square[1:3];
     logic [47:0]        pass_normal[1:3][0:5];
-    logic [47:0]        pass_gradient[1:3][0:2];
+    logic [49:0]        pass_gradient[1:3][0:2];
     logic [5:0]         pass_normal_known[1:3];
     logic [2:0]         pass_gradient_known[1:3];
     int                 passes_expected;
@@ -174,8 +174,8 @@ module hem_refiner_tb;
                 end
             end
             for (int state = 0; state < 3 && field == ""; state++) begin
-                if (pass_gradient_known[pass][state] && u_dut.acc_gradient[state*48+:48] !== pass_gradient[pass][state]) begin
-                    field = $sformatf("g[%0d] %0d, expected %0d", state, $signed(u_dut.acc_gradient[state*48+:48]),
+                if (pass_gradient_known[pass][state] && u_dut.acc_gradient[state*50+:50] !== pass_gradient[pass][state]) begin
+                    field = $sformatf("g[%0d] %0d, expected %0d", state, $signed(u_dut.acc_gradient[state*50+:50]),
                                       $signed(pass_gradient[pass][state]));
                 end
             end

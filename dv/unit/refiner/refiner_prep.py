@@ -318,7 +318,7 @@ def main():
         for trail in result.passes:
             normal = " ".join(f"{signed_bits(trail.N[pair], 48):x}" if pair in trail.N else "x"
                               for pair in refiner.INFO_ORDER)
-            gradient = " ".join(f"{signed_bits(trail.g[state], 48):x}" if state < len(trail.g) else "x"
+            gradient = " ".join(f"{signed_bits(trail.g[state], 50):x}" if state < len(trail.g) else "x"
                                 for state in range(3))
             lines.append(f"P {trail.n:x} {trail.S:x} {normal} {gradient}")
         flags = result.flags_added

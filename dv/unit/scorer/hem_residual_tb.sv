@@ -28,12 +28,14 @@ module hem_residual_tb;
     logic [23:0]      out_residual;
     logic [11:0]      out_unfold;
     logic             out_in_range;
+    logic [25:0]      out_fine;
 
     typedef struct {
         logic [TAG_W-1:0] tag;
         longint           residual;
         longint           unfold;
         bit               in_range;
+        longint           fine;
     } expect_t;
 
     expect_t expect_queue[$];
@@ -43,6 +45,8 @@ module hem_residual_tb;
     longint  cycles;
     int      sent;
     int      issue_cycle[$];
+    bit      fine_due;
+    longint  fine_expected;
 
     hem_residual #(
         .TAG_W(TAG_W)
@@ -65,7 +69,8 @@ module hem_residual_tb;
         .out_tag     (out_tag),
         .out_residual(out_residual),
         .out_unfold  (out_unfold),
-        .out_in_range(out_in_range)
+        .out_in_range(out_in_range),
+        .out_fine(out_fine)
     );
 
     // Clock and watchdog
@@ -89,21 +94,25 @@ module hem_residual_tb;
         expect_t e;
         longint  p;
         longint  r;
+        longint  fine;
         longint  n;
         longint  period;
         p = longint'($signed(in_ux)) * longint'($signed(in_vx))
           + longint'($signed(in_uy)) * longint'($signed(in_vy))
           + longint'($signed(in_uz)) * longint'($signed(in_vz));
         r = 4 * longint'($signed(in_doppler)) + floor_div(p + 65536, 131072);
+        fine = 16 * longint'($signed(in_doppler)) + floor_div(p + 16384, 32768);
         e.tag = tag;
         if (in_unfold) begin
             period = longint'(in_period);
             n = floor_div(r + period / 2, period);
             e.residual = r - n * period;
+            e.fine = fine - 4 * n * period;
             e.unfold = -n;
             e.in_range = (-n >= -7) && (-n <= 7);
         end else begin
             e.residual = r;
+            e.fine = fine;
             e.unfold = 0;
             e.in_range = 1'b1;
         end
@@ -139,8 +148,15 @@ module hem_residual_tb;
         in_recip  = 28'((64'd1 << 39) / (8 * vunamb));
     endtask
 
-    // Compare one output
+    // Compare one output, and its fine residual one cycle later
     always @(posedge clk) begin
+        if (rst_n && fine_due && $signed(out_fine) != fine_expected) begin
+            failed = failed + 1;
+            if (failed < 10)
+                $display("ERROR: fine residual %0d, expected %0d", $signed(out_fine),
+                         fine_expected);
+        end
+        fine_due = 1'b0;
         if (rst_n && out_valid) begin
             expect_t e;
             if (expect_queue.size() == 0) begin
@@ -148,6 +164,8 @@ module hem_residual_tb;
                 failed = failed + 1;
             end else begin
                 e = expect_queue.pop_front();
+                fine_due = 1'b1;
+                fine_expected = e.fine;
                 if (out_tag !== e.tag || $signed(out_residual) != e.residual
                     || $signed(out_unfold) != e.unfold || out_in_range !== e.in_range) begin
                     failed = failed + 1;
@@ -172,6 +190,7 @@ module hem_residual_tb;
         $display("hem_residual_tb: seed %0d, %0d vectors", seed, VECTORS);
         passed = 0;
         failed = 0;
+        fine_due = 1'b0;
         rst_n = 1'b0;
         in_valid = 1'b0;
         in_tag = '0;
