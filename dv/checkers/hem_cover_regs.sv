@@ -26,6 +26,9 @@ module hem_cover_regs (
   localparam logic [11:0] MIN_INLIERS = 12'h090;
   localparam logic [11:0] VUNAMB = 12'h118;
   localparam logic [11:0] SENSOR_STRIDE = 12'h020;
+  localparam logic [11:0] KF_CTRL = 12'h600;
+  localparam logic [11:0] KF_REC_ADDR_LO = 12'h608;
+  localparam logic [11:0] KF_GAP = 12'h614;
 
   // Rules of the legal configuration, one bit each
   localparam int COUNT_ZERO = 0;
@@ -40,7 +43,10 @@ module hem_cover_regs (
   localparam int VUNAMB_LOW = 9;
   localparam int STEP_ZERO = 10;
   localparam int STEP_WIDE = 11;
-  localparam int RULES = 12;
+  localparam int KF_REC_ALIGN = 12;
+  localparam int KF_GAP_ZERO = 13;
+  localparam int KF_GAP_HIGH = 14;
+  localparam int RULES = 15;
 
   logic             write_fire;
   logic [     31:0] strobe_mask;
@@ -53,6 +59,9 @@ module hem_cover_regs (
   logic [     31:0] alias_step;
   logic [     31:0] min_inliers;
   logic [     31:0] vunamb      [SENSORS];
+  logic [     31:0] kf_ctrl;
+  logic [     31:0] kf_rec_lo;
+  logic [     31:0] kf_gap;
   logic [      2:0] count;
   logic [SENSORS-1:0] vunamb_low;
   logic [SENSORS-1:0] step_wide;
@@ -78,6 +87,9 @@ module hem_cover_regs (
       alias_step <= '0;
       min_inliers <= 32'h0000_0008;
       for (int s = 0; s < SENSORS; s++) vunamb[s] <= '0;
+      kf_ctrl <= 32'h0000_0300;
+      kf_rec_lo <= '0;
+      kf_gap <= 32'h0001_86A0;
     end else if (write_fire) begin
       case (paddr)
         MODE: mode <= merge(mode, strobe_mask, pwdata);
@@ -88,6 +100,9 @@ module hem_cover_regs (
         MOVE_THR: move_thr <= merge(move_thr, strobe_mask, pwdata);
         ALIAS_STEP: alias_step <= merge(alias_step, strobe_mask, pwdata);
         MIN_INLIERS: min_inliers <= merge(min_inliers, strobe_mask, pwdata);
+        KF_CTRL: kf_ctrl <= merge(kf_ctrl, strobe_mask, pwdata);
+        KF_REC_ADDR_LO: kf_rec_lo <= merge(kf_rec_lo, strobe_mask, pwdata);
+        KF_GAP: kf_gap <= merge(kf_gap, strobe_mask, pwdata);
         default: ;
       endcase
       for (int s = 0; s < SENSORS; s++) begin
@@ -115,6 +130,9 @@ module hem_cover_regs (
   assign broken[VUNAMB_LOW] = mode[1] && |vunamb_low;
   assign broken[STEP_ZERO] = mode[1] && mode[9:8] != 2'd0 && alias_step[15:0] == 16'd0;
   assign broken[STEP_WIDE] = mode[1] && mode[9:8] != 2'd0 && |step_wide;
+  assign broken[KF_REC_ALIGN] = kf_ctrl[0] && kf_rec_lo[5:0] != 6'd0;
+  assign broken[KF_GAP_ZERO] = kf_ctrl[0] && kf_gap == 32'd0;
+  assign broken[KF_GAP_HIGH] = kf_ctrl[0] && kf_gap[31];
 
   // The shadow model agrees with the design, so the points below mean what they say
   a_legal_model :
@@ -147,6 +165,12 @@ module hem_cover_regs (
       reg_start && !reg_cfg_legal && broken == RULES'(1 << STEP_ZERO));
   c_illegal_step_wide : cover property (@(posedge clk) disable iff (!rst_n)
       reg_start && !reg_cfg_legal && broken == RULES'(1 << STEP_WIDE));
+  c_illegal_kf_rec_align : cover property (@(posedge clk) disable iff (!rst_n)
+      reg_start && !reg_cfg_legal && broken == RULES'(1 << KF_REC_ALIGN));
+  c_illegal_kf_gap_zero : cover property (@(posedge clk) disable iff (!rst_n)
+      reg_start && !reg_cfg_legal && broken == RULES'(1 << KF_GAP_ZERO));
+  c_illegal_kf_gap_high : cover property (@(posedge clk) disable iff (!rst_n)
+      reg_start && !reg_cfg_legal && broken == RULES'(1 << KF_GAP_HIGH));
 
 endmodule
 
