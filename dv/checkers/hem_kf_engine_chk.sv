@@ -3,13 +3,18 @@
 module hem_kf_engine_chk #(
     parameter int RUN_LIMIT = 200000,
     parameter int OP_W = 4,
-    parameter int ADDR_W = 9
+    parameter int ADDR_W = 9,
+    parameter int REC_W = 512
 ) (
     input logic                clk,
     input logic                rst_n,
     input logic                eng_start,
+    input logic [         2:0] eng_job,
     input logic                eng_busy,
     input logic                eng_done,
+    input logic                eng_initialized,
+    input logic [        15:0] eng_flags,
+    input logic [   REC_W-1:0] eng_rec_words,
     input logic                kfe_rd_valid,
     input logic [    OP_W-1:0] kfe_rd_op,
     input logic [  ADDR_W-1:0] kfe_rd_dst,
@@ -26,9 +31,11 @@ module hem_kf_engine_chk #(
     input logic [         5:0] kfe_acc_pending
 );
 
+  `include "hem_kf.vh"
   `include "hem_kf_program.vh"
 
   localparam int PORTS = 5;
+  localparam int WORD_W = 32;
 
   // Registers in flight, kept apart from the engine's scoreboard: set when an
   // operation that writes a register passes the read stage, cleared by its write-back
@@ -155,17 +162,62 @@ module hem_kf_engine_chk #(
   c_solve :
   cover property (@(posedge clk) disable iff (!rst_n) $fell(kfe_ldl_run));
 
+  // Outcome of an update
+  logic [2:0] job;
+  logic update_done;
+  logic applied;
+  logic rejected;
+  logic init;
+  logic [15:0] nis_word;
+  logic state_words_zero;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) job <= 3'd0;
+    else if (eng_start) job <= eng_job;
+  end
+
+  assign update_done = eng_done && job == KFE_JOB_UPDATE;
+  assign applied = eng_flags[KFF_APPLIED];
+  assign rejected = eng_flags[KFF_REJECTED];
+  assign init = eng_flags[KFF_INIT];
+  assign nis_word = eng_rec_words[KFR_BIAS_YN*WORD_W+16+:16];
+  assign state_words_zero = eng_rec_words[KFR_BIAS_YN*WORD_W-1:KFR_VX*WORD_W] == '0 &&
+      eng_rec_words[KFR_BIAS_YN*WORD_W+:16] == '0 &&
+      eng_rec_words[(KFR_COV+5)*WORD_W-1:KFR_COV*WORD_W] == '0;
+
+  a_update_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        update_done |-> !(applied && rejected) && (!init || applied) &&
+            (!eng_flags[KFF_REINIT] || init) && (!eng_flags[KFF_PSEUDO_VZ] || applied || rejected) &&
+            (!applied || eng_initialized) && eng_flags[KFF_UNINIT] == !eng_initialized &&
+            !eng_flags[KFF_TIMEOUT] && !eng_flags[KFF_LATE])
+  else $error("hem_kf_engine_chk: update flags %h do not form one outcome in %m", eng_flags);
+
+  a_update_nis :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        update_done && nis_word != '0 |-> rejected || (applied && !init))
+  else $error("hem_kf_engine_chk: NIS without a gate test in %m");
+
+  a_update_uninit_words :
+  assert property (@(posedge clk) disable iff (!rst_n) update_done && !eng_initialized |-> state_words_zero)
+  else $error("hem_kf_engine_chk: state words of an uninitialized filter are not zero in %m");
+
 endmodule
 
 bind hem_kf_engine hem_kf_engine_chk #(
     .OP_W  (KFE_OP_W),
-    .ADDR_W(KFE_ADDR_W)
+    .ADDR_W(KFE_ADDR_W),
+    .REC_W (HEM_KF_REC_W)
 ) u_hem_kf_engine_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .eng_start      (eng_start),
+    .eng_job        (eng_job),
     .eng_busy       (eng_busy),
     .eng_done       (eng_done),
+    .eng_initialized(eng_initialized),
+    .eng_flags      (eng_flags),
+    .eng_rec_words  (eng_rec_words),
     .kfe_rd_valid   (kfe_rd_valid),
     .kfe_rd_op      (kfe_rd_op),
     .kfe_rd_dst     (kfe_rd_dst),
