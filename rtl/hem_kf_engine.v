@@ -46,7 +46,6 @@ module hem_kf_engine (
     localparam integer MUL_LAT = HEM_FMUL_LAT;
     localparam integer ADD_LAT = HEM_FADD_LAT;
     localparam integer CONV_LAT = HEM_FCONV_LAT;
-    localparam integer STATUS_HELD_LSB = 16;
 
     // Write ports of the register file
     localparam integer WB_COPY = 0;
@@ -66,10 +65,13 @@ module hem_kf_engine (
     input wire [N*FW-1:0] eng_meas_vec;
     input wire [N-1:0] eng_meas_held;
     input wire [N-1:0] eng_meas_failed;
-    input wire [HEM_TWIST_STATES*WORD_W-1:0] eng_meas_twist;
-    input wire [HEM_TWIST_TRI*WORD_W-1:0] eng_meas_cov;
-    // Only the valid and mode bits and the held states of the status are read
+    // Only the velocity words and the valid bit of the status are read, and
+    // the covariance words not at all
     /* verilator lint_off UNUSEDSIGNAL */
+    input wire [HEM_TWIST_STATES*WORD_W-1:0] eng_meas_twist;
+    // slang lint_off unused-port
+    input wire [HEM_TWIST_TRI*WORD_W-1:0] eng_meas_cov;
+    // slang lint_on unused-port
     input wire [WORD_W-1:0] eng_meas_status;
     /* verilator lint_on UNUSEDSIGNAL */
     output wire eng_busy;
@@ -84,7 +86,7 @@ module hem_kf_engine (
     reg     [                            N*FW-1:0] kfe_vec;
     reg     [                               N-1:0] kfe_held;
     reg     [                               N-1:0] kfe_failed;
-    reg     [                                 6:0] kfe_status;
+    reg                                            kfe_twist_valid;
 
     // Run control and fetch
     reg                                            kfe_busy;
@@ -246,7 +248,7 @@ module hem_kf_engine (
             kfe_vec    <= eng_meas_vec;
             kfe_held   <= eng_meas_held;
             kfe_failed <= eng_meas_failed;
-            kfe_status <= {eng_meas_status[STATUS_HELD_LSB+:N], eng_meas_status[1:0]};
+            kfe_twist_valid <= eng_meas_status[0];
         end
     end
 
@@ -262,10 +264,10 @@ module hem_kf_engine (
     assign kfe_cond_flag = kfe_inst[KFE_IMM_W+:KFE_FLAG_W];
     assign kfe_imm = kfe_inst[KFE_IMM_W-1:0];
 
-    // Flags: the program's own, the measurement's masks, the solve's failed set and the status
+    // Flags: the program's own, the measurement's masks, the solve's failed set and the valid bit
     assign kfe_flag = {
-        {(FLAGS - KFE_FLAG_STATUS_HELD - N) {1'b0}},
-        kfe_status,
+        {(FLAGS - KFE_FLAG_TWIST_VALID - 1) {1'b0}},
+        kfe_twist_valid,
         1'b1,
         kfe_ldl_failed,
         kfe_failed,
@@ -481,8 +483,7 @@ module hem_kf_engine (
         .eng_dt        (eng_dt),
         .eng_sample    (eng_sample),
         .eng_cfg       (eng_cfg),
-        .eng_meas_twist(eng_meas_twist),
-        .eng_meas_cov  (eng_meas_cov),
+        .eng_meas_twist(eng_meas_twist[KFE_TWIST_WORDS*WORD_W-1:0]),
         .kfo_acc       (kfe_acc),
         .kfo_select    (kfe_rd_a[5:0]),
         .kfo_fix_value (kfe_fix_value),

@@ -7,7 +7,6 @@ module hem_kf_operands (
     eng_sample,
     eng_cfg,
     eng_meas_twist,
-    eng_meas_cov,
     kfo_acc,
     kfo_select,
     kfo_fix_value,
@@ -32,8 +31,7 @@ module hem_kf_operands (
     input wire [HEM_KF_BEAT_W-1:0] eng_sample;
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [CFG_W-1:0] eng_cfg;
-    input wire [HEM_TWIST_STATES*WORD_W-1:0] eng_meas_twist;
-    input wire [HEM_TWIST_TRI*WORD_W-1:0] eng_meas_cov;
+    input wire [KFE_TWIST_WORDS*WORD_W-1:0] eng_meas_twist;
     input wire [ACCS*ACC_W-1:0] kfo_acc;
     input wire [5:0] kfo_select;
     output reg [FIX_W-1:0] kfo_fix_value;
@@ -42,8 +40,7 @@ module hem_kf_operands (
     reg [HEM_KF_TIME_W-1:0] kfo_dt;
     reg [6*IMU_FIELD_W-1:0] kfo_sample;
     reg [CFG_W-1:0] kfo_cfg;
-    reg [HEM_TWIST_STATES*WORD_W-1:0] kfo_twist;
-    reg [HEM_TWIST_TRI*WORD_W-1:0] kfo_cov;
+    reg [KFE_TWIST_WORDS*WORD_W-1:0] kfo_twist;
 
     // Take the job's operands
     always @(posedge clk) begin
@@ -52,7 +49,6 @@ module hem_kf_operands (
             kfo_sample <= eng_sample[IMU_FX_LSB+:6*IMU_FIELD_W];
             kfo_cfg    <= eng_cfg;
             kfo_twist  <= eng_meas_twist;
-            kfo_cov    <= eng_meas_cov;
         end
     end
 
@@ -77,14 +73,14 @@ module hem_kf_operands (
             KFE_FIX_ATT_PITCH[5:0]: kfo_fix_value = sext16(kfo_cfg[20+:16]);
             KFE_FIX_REJECT_MAX[5:0]: kfo_fix_value = {{(FIX_W - 4) {1'b0}}, kfo_cfg[3:0]};
             default: begin
-                // Settings in S16, gate first, then the fused twist and covariance words
+                // Settings in S16, gate first, then the velocity words and sums
                 for (word = 0; word < 11; word = word + 1) begin
                     if (kfo_select == KFE_FIX_GATE[5:0] + word[5:0]) begin
                         kfo_fix_value = {{(FIX_W - 16) {1'b0}}, kfo_cfg[CFG_W-33-24*word-8-:16]};
                         kfo_fix_exp   = kfo_cfg[CFG_W-33-24*word-:8];
                     end
                 end
-                for (word = 0; word < HEM_TWIST_STATES; word = word + 1) begin
+                for (word = 0; word < KFE_TWIST_WORDS; word = word + 1) begin
                     if (kfo_select == KFE_FIX_TWIST0[5:0] + word[5:0]) begin
                         kfo_fix_value = {
                             {(FIX_W - WORD_W) {kfo_twist[word*WORD_W+WORD_W-1]}},
@@ -95,14 +91,6 @@ module hem_kf_operands (
                 for (word = 0; word < ACCS; word = word + 1) begin
                     if (kfo_select == KFE_FIX_ACC0[5:0] + word[5:0]) begin
                         kfo_fix_value = kfo_acc[word*ACC_W+:ACC_W];
-                    end
-                end
-                for (word = 0; word < HEM_TWIST_TRI; word = word + 1) begin
-                    if (kfo_select == KFE_FIX_COV0[5:0] + word[5:0]) begin
-                        kfo_fix_value = {
-                            {(FIX_W - WORD_W) {kfo_cov[word*WORD_W+WORD_W-1]}},
-                            kfo_cov[word*WORD_W+:WORD_W]
-                        };
                     end
                 end
             end

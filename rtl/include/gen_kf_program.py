@@ -82,8 +82,6 @@ FLAG_FAILED = 37
 FLAG_LDL_FAILED = 42
 FLAG_TRUE = 47
 FLAG_TWIST_VALID = 48
-FLAG_FIT3D = 49
-FLAG_STATUS_HELD = 50
 
 # Fixed-point sources of a conversion in: name, width, signed, exponent field
 FIX_SOURCES = [
@@ -109,7 +107,7 @@ FIX_SOURCES = [
     ("ATT_ROLL", 16, True),
     ("ATT_PITCH", 16, True),
     ("REJECT_MAX", 4, False),
-] + [(f"TWIST{k}", 32, True) for k in range(5)] + [(f"COV{k}", 32, True) for k in range(15)] + \
+] + [(f"TWIST{k}", 32, True) for k in range(3)] + \
     [(f"ACC{k}", 48, True) for k in range(6)]
 FIX = {name: index for index, (name, _, _) in enumerate(FIX_SOURCES)}
 # Sources that carry their own exponent (S24 and S16 settings)
@@ -583,8 +581,6 @@ def render(code, entries, banks, consts):
         f"localparam integer KFE_FLAG_LDL_FAILED = {FLAG_LDL_FAILED};",
         f"localparam integer KFE_FLAG_TRUE = {FLAG_TRUE};",
         f"localparam integer KFE_FLAG_TWIST_VALID = {FLAG_TWIST_VALID};",
-        f"localparam integer KFE_FLAG_FIT3D = {FLAG_FIT3D};",
-        f"localparam integer KFE_FLAG_STATUS_HELD = {FLAG_STATUS_HELD};",
         "",
         "// Output words",
         f"localparam integer KFE_OUT_REC = {OUT_REC};",
@@ -594,7 +590,9 @@ def render(code, entries, banks, consts):
     ]
     for index, (name, width, signed) in enumerate(FIX_SOURCES):
         lines.append(f"localparam integer KFE_FIX_{name} = {index};")
-    lines += [f"localparam integer KFE_FIX_COUNT = {len(FIX_SOURCES)};", "", "// Job codes"]
+    twist_words = sum(1 for name, _, _ in FIX_SOURCES if name.startswith("TWIST"))
+    lines += [f"localparam integer KFE_FIX_COUNT = {len(FIX_SOURCES)};",
+              f"localparam integer KFE_TWIST_WORDS = {twist_words};", "", "// Job codes"]
     for code_value, job in enumerate(JOBS):
         lines.append(f"localparam [2:0] KFE_JOB_{job} = 3'd{code_value};")
     lines += ["", "// Job entry points",
@@ -675,10 +673,6 @@ class Machine:
             return 1
         if index == FLAG_TWIST_VALID:
             return job["status"] & 1
-        if index == FLAG_FIT3D:
-            return (job["status"] >> 1) & 1
-        if FLAG_STATUS_HELD <= index < FLAG_STATUS_HELD + 5:
-            return (job["status"] >> (16 + index - FLAG_STATUS_HELD)) & 1
         return 0
 
     def fixed(self, index):
@@ -1814,17 +1808,15 @@ def random_job(rng, emf, job_name, ref):
     fixed["ATT_ROLL"] = rng.randint(-1500, 1500) & 0xFFFF
     fixed["ATT_PITCH"] = rng.randint(-1500, 1500) & 0xFFFF
     fixed["REJECT_MAX"] = rng.randrange(16)
-    # A twist near the current anchor with a small covariance, now and then a word
-    # whose velocity sum saturates or sits at the edge of the sum's range
-    for k in range(5):
-        base = emf.tofix(ref.ax[k], -10, 32) if k < 3 and ref.initialized else rng.randint(-30000, 30000)
+    # Velocity words near the current anchor, now and then a word whose velocity
+    # sum saturates or sits at the edge of the sum's range
+    for k in range(3):
+        base = emf.tofix(ref.ax[k], -10, 32) if ref.initialized else rng.randint(-30000, 30000)
         fixed[f"TWIST{k}"] = (base + rng.randint(-50, 50)) & 0xFFFFFFFF
         if rng.randrange(24) == 0:
             edge = rng.choice((rng.getrandbits(32), 1 << 25, (1 << 25) - 1, -(1 << 25), -(1 << 25) - 1,
                                (1 << 31) - 1, -(1 << 31), (1 << 30) + 1))
             fixed[f"TWIST{k}"] = edge & 0xFFFFFFFF
-    for k in range(15):
-        fixed[f"COV{k}"] = rng.randint(-5, 1 << 20) & 0xFFFFFFFF
     # Information of a well-posed twist solve
     info = [emf.ZERO] * 15
     for j in range(5):

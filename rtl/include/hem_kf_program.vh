@@ -66,8 +66,6 @@ localparam integer KFE_FLAG_FAILED = 37;
 localparam integer KFE_FLAG_LDL_FAILED = 42;
 localparam integer KFE_FLAG_TRUE = 47;
 localparam integer KFE_FLAG_TWIST_VALID = 48;
-localparam integer KFE_FLAG_FIT3D = 49;
-localparam integer KFE_FLAG_STATUS_HELD = 50;
 
 // Output words
 localparam integer KFE_OUT_REC = 0;
@@ -99,30 +97,14 @@ localparam integer KFE_FIX_REJECT_MAX = 21;
 localparam integer KFE_FIX_TWIST0 = 22;
 localparam integer KFE_FIX_TWIST1 = 23;
 localparam integer KFE_FIX_TWIST2 = 24;
-localparam integer KFE_FIX_TWIST3 = 25;
-localparam integer KFE_FIX_TWIST4 = 26;
-localparam integer KFE_FIX_COV0 = 27;
-localparam integer KFE_FIX_COV1 = 28;
-localparam integer KFE_FIX_COV2 = 29;
-localparam integer KFE_FIX_COV3 = 30;
-localparam integer KFE_FIX_COV4 = 31;
-localparam integer KFE_FIX_COV5 = 32;
-localparam integer KFE_FIX_COV6 = 33;
-localparam integer KFE_FIX_COV7 = 34;
-localparam integer KFE_FIX_COV8 = 35;
-localparam integer KFE_FIX_COV9 = 36;
-localparam integer KFE_FIX_COV10 = 37;
-localparam integer KFE_FIX_COV11 = 38;
-localparam integer KFE_FIX_COV12 = 39;
-localparam integer KFE_FIX_COV13 = 40;
-localparam integer KFE_FIX_COV14 = 41;
-localparam integer KFE_FIX_ACC0 = 42;
-localparam integer KFE_FIX_ACC1 = 43;
-localparam integer KFE_FIX_ACC2 = 44;
-localparam integer KFE_FIX_ACC3 = 45;
-localparam integer KFE_FIX_ACC4 = 46;
-localparam integer KFE_FIX_ACC5 = 47;
-localparam integer KFE_FIX_COUNT = 48;
+localparam integer KFE_FIX_ACC0 = 25;
+localparam integer KFE_FIX_ACC1 = 26;
+localparam integer KFE_FIX_ACC2 = 27;
+localparam integer KFE_FIX_ACC3 = 28;
+localparam integer KFE_FIX_ACC4 = 29;
+localparam integer KFE_FIX_ACC5 = 30;
+localparam integer KFE_FIX_COUNT = 31;
+localparam integer KFE_TWIST_WORDS = 3;
 
 // Job codes
 localparam [2:0] KFE_JOB_CUR_STEP = 3'd0;
@@ -287,11 +269,11 @@ function [KFE_INST_W-1:0] hem_kf_fetch;
             12'd99: hem_kf_fetch = 53'h18043300000fe0;  // ACC m89 acc4
             12'd100: hem_kf_fetch = 53'h18053600000fe0;  // ACC m90 acc5
             12'd101: hem_kf_fetch = 53'h0465349b800000;  // MUL m91=101 a84 dt3
-            12'd102: hem_kf_fetch = 53'h0c231680000fe0;  // CIN c_vx=35 ACC3 e-32
+            12'd102: hem_kf_fetch = 53'h0c230e00000fe0;  // CIN c_vx=35 ACC3 e-32
             12'd103: hem_kf_fetch = 53'h0627139a000000;  // ADD c_pitch=39 c_pitch m92
             12'd104: hem_kf_fetch = 53'h1c100180000000;  // VOUT w16 p0 acc3
-            12'd105: hem_kf_fetch = 53'h0c241700000fe0;  // CIN c_vy=36 ACC4 e-32
-            12'd106: hem_kf_fetch = 53'h0c251780000fe0;  // CIN c_vz=37 ACC5 e-32
+            12'd105: hem_kf_fetch = 53'h0c240e80000fe0;  // CIN c_vy=36 ACC4 e-32
+            12'd106: hem_kf_fetch = 53'h0c250f00000fe0;  // CIN c_vz=37 ACC5 e-32
             12'd107: hem_kf_fetch = 53'h06261319400000;  // ADD c_roll=38 c_roll m91
             12'd108: hem_kf_fetch = 53'h1c110200000000;  // VOUT w17 p0 acc4
             12'd109: hem_kf_fetch = 53'h1c120280000000;  // VOUT w18 p0 acc5
@@ -1092,9 +1074,9 @@ function [KFE_INST_W-1:0] hem_kf_fetch;
             12'd904: hem_kf_fetch = 53'h065e2f28800000;  // ADD P7_7=94 P7_7 q716
             12'd905: hem_kf_fetch = 53'h066130a8c00000;  // ADD P8_8=97 P8_8 q718
             12'd906: hem_kf_fetch = 53'h066331a8c00000;  // ADD P9_9=99 P9_9 q718
-            12'd907: hem_kf_fetch = 53'h0c191500000fe0;  // CIN a_vx=25 ACC0 e-32
-            12'd908: hem_kf_fetch = 53'h0c1a1580000fe0;  // CIN a_vy=26 ACC1 e-32
-            12'd909: hem_kf_fetch = 53'h0c1b1600000fe0;  // CIN a_vz=27 ACC2 e-32
+            12'd907: hem_kf_fetch = 53'h0c190c80000fe0;  // CIN a_vx=25 ACC0 e-32
+            12'd908: hem_kf_fetch = 53'h0c1a0d00000fe0;  // CIN a_vy=26 ACC1 e-32
+            12'd909: hem_kf_fetch = 53'h0c1b0d80000fe0;  // CIN a_vz=27 ACC2 e-32
             12'd910: hem_kf_fetch = 53'h061c0e19c00000;  // ADD a_roll=28 a_roll m842
             12'd911: hem_kf_fetch = 53'h061d0e9b800000;  // ADD a_pitch=29 a_pitch m843
             12'd912: hem_kf_fetch = 53'h02000000000000;  // END
@@ -1157,9 +1139,9 @@ function [KFE_INST_W-1:0] hem_kf_fetch;
             12'd969: hem_kf_fetch = 53'h0a1ed400000000;  // COPY a_bax=30 c(0, 0, 0)
             12'd970: hem_kf_fetch = 53'h0a1fd400000000;  // COPY a_bay=31 c(0, 0, 0)
             12'd971: hem_kf_fetch = 53'h0a20d400000000;  // COPY a_baz=32 c(0, 0, 0)
-            12'd972: hem_kf_fetch = 53'h0c191500000fe0;  // CIN a_vx=25 ACC0 e-32
-            12'd973: hem_kf_fetch = 53'h0c1a1580000fe0;  // CIN a_vy=26 ACC1 e-32
-            12'd974: hem_kf_fetch = 53'h0c1b1600000fe0;  // CIN a_vz=27 ACC2 e-32
+            12'd972: hem_kf_fetch = 53'h0c190c80000fe0;  // CIN a_vx=25 ACC0 e-32
+            12'd973: hem_kf_fetch = 53'h0c1a0d00000fe0;  // CIN a_vy=26 ACC1 e-32
+            12'd974: hem_kf_fetch = 53'h0c1b0d80000fe0;  // CIN a_vz=27 ACC2 e-32
             12'd975: hem_kf_fetch = 53'h0a21d400000000;  // COPY a_bgp=33 c(0, 0, 0)
             12'd976: hem_kf_fetch = 53'h0a22d400000000;  // COPY a_bgy=34 c(0, 0, 0)
             12'd977: hem_kf_fetch = 53'h0a2ed400000000;  // COPY P0_1=46 c(0, 0, 0)
@@ -2771,9 +2753,9 @@ function [KFE_INST_W-1:0] hem_kf_fetch;
             12'd2583: hem_kf_fetch = 53'h067b391c400000;  // ADD pc2340=123 pc2339 pc2336
             12'd2584: hem_kf_fetch = 53'h06715a1f000000;  // ADD pc2349=113 pc2348 pc2345
             12'd2585: hem_kf_fetch = 53'h0672399a800000;  // ADD pc2358=114 pc2357 pc2354
-            12'd2586: hem_kf_fetch = 53'h0c191500000fe0;  // CIN a_vx=25 ACC0 e-32
-            12'd2587: hem_kf_fetch = 53'h0c1a1580000fe0;  // CIN a_vy=26 ACC1 e-32
-            12'd2588: hem_kf_fetch = 53'h0c1b1600000fe0;  // CIN a_vz=27 ACC2 e-32
+            12'd2586: hem_kf_fetch = 53'h0c190c80000fe0;  // CIN a_vx=25 ACC0 e-32
+            12'd2587: hem_kf_fetch = 53'h0c1a0d00000fe0;  // CIN a_vy=26 ACC1 e-32
+            12'd2588: hem_kf_fetch = 53'h0c1b0d80000fe0;  // CIN a_vz=27 ACC2 e-32
             12'd2589: hem_kf_fetch = 53'h061c0e23400000;  // ADD a_roll=28 a_roll dx1809
             12'd2590: hem_kf_fetch = 53'h061d0ea3800000;  // ADD a_pitch=29 a_pitch dx1818
             12'd2591: hem_kf_fetch = 53'h061e0f24800000;  // ADD a_bax=30 a_bax dx1827
