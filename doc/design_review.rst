@@ -309,9 +309,11 @@ with a float64 simulation of the rule.
 Review of the twist filter specification
 ----------------------------------------
 
-The twist filter's specification was reviewed before the RTL of its rules by a
-reviewer who had no part in it and worked from the requirements, the plan and
-its review, and the specification sections alone. The reviewer worked F1 to F9
+The twist filter's specification was reviewed by a reviewer who had no part in
+it and worked from the requirements, the plan and its review, and the
+specification sections alone. The review ran while the first RTL of the filter
+was written, and the RTL was brought in line with every fix afterwards (the
+unit and top-level tests named below check the fixed rules against the model). The reviewer worked F1 to F9
 of the plan's review against the finished text, the mode changes (the filter
 enabled and disabled at START with an update pending, a record waiting and
 samples in the ring, 2-D and 3-D frames alternating, sensors dropping out, a
@@ -344,7 +346,7 @@ the anchor step's Jacobian were checked by hand against the model equations.
        failed yaw rate as in every later update. Worked in float64 with a
        0.3 deg/s gyro bias, vy then starts at -19 mm/s with a 33 mm/s
        deviation, and the next frames' NIS is near 0.
-     - ``kf_init_one_radar_turn`` (planned)
+     - ``kf_front_yaw_failed`` (one front radar, yaw pivot failed, no rejection), and the model self-test ``front_radar_init_in_turn`` (initialization inside the turn)
    * - The filter enabled at START k and disabled at START k + 1. Whether the
        sample at frame time k arrives before START k + 1 decides whether
        record k is written or measurement k is flushed, and with it the
@@ -354,14 +356,14 @@ the anchor step's Jacobian were checked by hand against the model equations.
      - A disabling START while a measurement is queued is one of the ordering
        conditions, and the text says that which measurements complete before
        it depends on the stream's timing.
-     - ``top_kf_disable_pending_timing`` (planned)
+     - ``top_kf_disable_pending_timing``
    * - A repeated frame time while the first measurement still waits for its
        frame-time sample. Read as a conjunction, the lateness rule queued the
        second one for a second update at the same time.
      - minor (ambiguous rule)
      - A measurement is late when its frame time is not after the anchor, or
        not after the frame time of a queued measurement that is not late.
-     - ``kf_repeated_frame_time_queued`` (planned)
+     - ``kf_repeated_frame_time`` (the frame time repeated while the first measurement at it waits)
    * - 2 kHz, a frame every 300 ms and 260 ms of radar data delay. Ring
        advances while nothing is queued put the anchor 4 ms after the next
        frame time with the stream in real time and 6 ms before it with the
@@ -370,14 +372,14 @@ the anchor step's Jacobian were checked by hand against the model equations.
      - minor (nondeterminism beyond the ring limit)
      - No ring advance at all is an ordering condition, which the ring limit
        of the Limits table gives.
-     - ``top_kf_ring_advance_before_start`` (planned)
+     - ``top_kf_ring_advance_before_start``
    * - The IMU stops right after the sample that became the time origin, and
        two measurements are applied by timeout. The second extrapolation used
        zero specific force, so vz fell by about 1 m/s in 100 ms.
      - minor (wrong state after a timeout)
      - The time-origin sample becomes the newest sample, and its fields are
        used by the extrapolation.
-     - ``kf_timeout_after_origin`` (planned)
+     - the model self-test ``timeout_from_origin_sample`` only; no RTL test aims at a timeout right after the origin
    * - 2 kHz with 250 ms between an update and the next frame time. At START
        the anchor catches up through about 500 samples, up to 750,000 cycles
        at the stated bound, and the input FIFO could fill in a case the
@@ -385,7 +387,7 @@ the anchor step's Jacobian were checked by hand against the model equations.
      - minor (port behaviour)
      - The current state steps every accepted sample before the next anchor
        step, so the catch-up never holds the stream off.
-     - ``top_kf_catchup_tready`` (planned)
+     - ``top_kf_catchup_tready``
    * - A disabling START or a time-base reset during a re-propagation, an IMU
        beat in the cycle of an enabling or disabling START, and a snapshot
        read in the cycle the filter becomes uninitialized had no stated
@@ -396,13 +398,13 @@ the anchor step's Jacobian were checked by hand against the model equations.
        setting before it, and the snapshot in that cycle holds the last state
        or zeros.
      - ``top_kf_flush_during_repropagation``, ``top_kf_beat_at_start`` and
-       ``top_kf_snap_at_uninit`` (planned)
+       ``top_kf_snap_at_uninit``
    * - Which samples near an initialization or an uninitializing rejection get
        an output beat depends on timing, and the text read as one beat for
        every sample while initialized.
      - minor (free order not stated)
      - The ordering rules list it as free.
-     - ``top_kf_beats_around_init`` (planned)
+     - ``top_kf_beats_around_init``
    * - ``KF_GAP`` at 2\ :sup:`31` or above. No step exceeds it, so an IMU
        reboot drops every sample for up to 2\ :sup:`31` ticks, or is
        integrated as one forward step of 1.3 10\ :sup:`9` ticks. ``KF_GAP``
@@ -410,7 +412,7 @@ the anchor step's Jacobian were checked by hand against the model equations.
      - minor (setting undoes F4)
      - A START with ``KF_EN`` set and ``KF_GAP`` 0 or at least 2\ :sup:`31` is
        refused as illegal.
-     - ``top_kf_gap_illegal`` (planned)
+     - ``top_kf_gap_illegal``
    * - A ``KF_TIMEOUT`` shorter than the anchor's catch-up at START (2 kHz,
        200 samples to the frame time and 100 after it). The timeout stepped
        the anchor through every ring sample past the frame time, extrapolated
@@ -421,7 +423,7 @@ the anchor step's Jacobian were checked by hand against the model equations.
        never for the engine. When it fires, the anchor steps only through the
        ring samples before the frame time and extrapolates from the newest of
        them.
-     - ``top_kf_timeout_during_catchup`` (planned)
+     - ``top_kf_timeout_during_catchup``
    * - An initialization prior with zero velocity and ``KF_P0_VEL`` of
        1 (m/s)\ :sup:`2` (the first form of the fix above). At 40 m/s with a
        weak first frame (R = 5 10\ :sup:`-4` (m/s)\ :sup:`2`) vx started
@@ -431,7 +433,7 @@ the anchor step's Jacobian were checked by hand against the model equations.
        variance ``KF_P0_VEL``, so the pull is toward the fused twist.
        ``KF_P0_VEL`` keeps its reset value, because a much larger prior
        variance would be lost to cancellation in the covariance update.
-     - ``kf_init_highway_prior`` (planned)
+     - every initialization of ``kf_basic_2d``, ``kf_basic_3d`` and ``top_kf_2d`` (prior from the twist words); no test measures the pull of a weak first frame
 
 Plan review F1 to F9 against the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -458,7 +460,7 @@ Hronov-EME microarchitecture specification.
        and later measurements are dropped, so the test must expect that or set
        a timeout.
      - ``top_kf_busy_back_to_back``, ``top_kf_imu_stopped``,
-       ``top_kf_out_held`` and ``top_kf_latency`` (planned)
+       ``top_kf_out_held`` and ``top_kf_latency``
    * - F2. One front radar in a turn with the yaw pivot failed, and a 3-D
        frame with vz held.
      - Microarchitecture, "Twist filter", "Measurement rows" (rows from the
@@ -468,42 +470,41 @@ Hronov-EME microarchitecture specification.
        within 2 mm/s with a 0.3 deg/s gyro bias, and the initialization
        needed the first finding above. Interface, "Measurements" (pseudo
        row whenever vz is held or failed).
-     - ``kf_one_radar_turn``, ``kf_init_one_radar_turn`` and
-       ``kf_3d_vz_held`` (planned)
+     - ``kf_front_yaw_failed``, ``kf_vz_held_3d`` and ``top_kf_2d``
    * - F3. Frame-time sample evicted before the ego record, eviction
        depending on bus timing.
      - Interface, "Measurements" (lateness decided at START, the anchor never
        passes a committed frame time), "Limits" (ring of 512 samples) and
        "Ordering". Beyond the ring limit see the fourth finding above.
-     - ``top_kf_ring_near_full_timing`` (planned)
+     - ``top_kf_ring_near_full_timing``
    * - F4. IMU reboot, timestamp wrap, backward sample, late samples after a
        timeout.
      - Interface, "Times and samples" (time-base reset above ``KF_GAP``,
        modular comparison, drops), "Measurements" (timeout capped at
        ``KF_GAP``, later samples not after the frame time dropped) and
        "Legal configuration" (``KF_GAP`` range).
-     - ``kf_timestamp_restart``, ``kf_timestamp_wrap``,
-       ``kf_backward_sample`` and ``kf_late_after_timeout`` (planned)
+     - ``kf_time_restart``, ``kf_time_wrap``,
+       ``kf_backward_repeated`` and ``top_kf_imu_stopped``
    * - F5. Cornering, braking and a grade with level gravity.
      - Microarchitecture, "Twist filter", "State and conventions", "State
        step" and "Anchor step" (roll and pitch in the state, gravity rotated
        into the vehicle frame).
-     - ``kf_drive_corner_brake_grade`` (planned)
+     - ``make kf-accuracy`` (six generated drives through the RTL, no gate rejection in 3,570 updates) and ``kf_accuracy_short``
    * - F6. Noise settings changed at START, two IMU arrival timings.
      - Interface, "Measurements", Settings, and microarchitecture,
        "Sequencing and time", Settings (settings latched with the
        measurement, used from its frame time).
-     - ``top_kf_settings_change_timing`` (planned)
+     - ``top_kf_settings_change_timing``
    * - F7. Write error on the filter record, address replaced meanwhile.
      - Interface, "Filter record and snapshot" and "Errors" (address captured
        at START, error only in filter status).
-     - ``top_kf_rec_bresp_err`` (planned)
+     - ``top_kf_rec_bresp_err``
    * - F8. Filter disabled while an update waits for samples.
      - Interface, "Measurements", Disabling, and "Contention" (flushed and
        counted, no record), with the ordering condition of the second finding
        above.
-     - ``top_kf_disable_pending`` (planned)
+     - ``top_kf_disable_pending``
    * - F9. A frame re-run with the same frame time.
      - Interface, "Measurements" (late when not after the anchor or a queued
        frame time), with the third finding above.
-     - ``kf_repeated_frame_time`` (planned)
+     - ``kf_repeated_frame_time``
