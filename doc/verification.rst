@@ -938,9 +938,9 @@ unless each one passes. How each proof works is described in Mutant proofs.
      - Rows
      - Rows by id
    * - Killed by its test
-     - 32
+     - 37
      - M001 to M010, M013, M015, M017 to M019, M022 to M032, M034 to M036,
-       M039 to M041
+       M039 to M045, M047
    * - Proved equivalent
      - 4
      - M020 and M037 with eqy, M033 and M038 with SymbiYosys miters
@@ -949,8 +949,8 @@ unless each one passes. How each proof works is described in Mutant proofs.
      - M016 and M021, reset values whose bounded miters hold but whose
        unbounded proofs did not close
    * - Total
-     - 38
-     - every row of the table, in 19 units, all of them run by
+     - 43
+     - every row of the table, in 20 units, all of them run by
        ``make mutants``
 
 The M033 proof assumes that the refiner solve keeps its mode and estimate
@@ -960,6 +960,14 @@ units by models, and two lemma jobs prove what the models take from the
 units: their latencies, the zero product and results that depend only on the
 operands of their own job.
 
-``make mutants`` with ``JOBS=2`` ran the 38 rows in 94 s on the development
+The twist filter's rows (M042 to M047, unit ``hem_kf``) were drawn with the
+same script and committed before their first run. M046 left the table because
+its mutant does not build as a design: its loop in ``hem_kf_engine`` never
+ends, so synthesis elaboration (``make elab``) refuses it, and the simulator
+runs out of memory at the first clock edge instead of reaching a test result.
+The runner builds a row with the simulator only, so it cannot tell such a row
+from a kill by itself.
+
+``make mutants`` with ``JOBS=2`` ran the 38 rows of release 1.0 in 94 s on the development
 machine, and ``make mutant-proofs`` ran its six jobs one after another in
 3 minutes 35 seconds.
