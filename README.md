@@ -72,9 +72,10 @@ model:
 - Hypothesis controller with budget, early stop from a generated table, the
   transaction-level batch rule, two best trackers and the prior rules.
 - Least-squares refiner: three passes of 16 detections per cycle (SNR-weighted,
-  then two Huber passes), 48-bit carry-select normal-equation accumulators, an
-  LDLᵀ solve with pivot thresholding and fallback, the residual variance with
-  its floor, the information matrix and vector, and the covariance.
+  then two Huber passes), 48- and 50-bit carry-select normal-equation
+  accumulators, an LDLᵀ solve with pivot thresholding and fallback, the
+  residual variance with its floor, the information matrix and vector, and the
+  covariance.
 - Twist fusion of vx, vy and yaw rate (plus vz and pitch rate in 3-D) from the
   sensors' information and lever arms, with dropout, fallback to the prior
   twist, the 15-word covariance and a mount-yaw monitor per radar. The monitor
@@ -135,9 +136,8 @@ and in 36 minutes on two cores (pinned with `taskset`).
 This is release 1.0 of Hronov-EME. Every feature of the requirements is built
 and runs at the top level, the layout of every unit meets its criteria, every
 routed netlist is proved equal to its RTL, and the synthesized netlist leaves
-reset cleanly and runs a frame against the model. One target is missed: the
-worst fused vz error of `make accuracy` (see the known issues). The known
-issues hold no data corruption and no hang. Every figure below was measured by
+reset cleanly and runs a frame against the model. The known issues hold no
+data corruption and no hang. Every figure below was measured by
 the make target named beside it, on the release RTL.
 
 ## Measured results
@@ -151,8 +151,8 @@ Targets are the figures of the requirements.
 | Seed determinism under three bus timings | bit-identical | bit-identical | `make test` (`top_determinism`) |
 | Ego speed error of 0.05 m/s or less, 500 scenes, 0.05 m/s noise, 40% movers | 99% of scenes | 100% (RTL, p99 error 0.0084 m/s), RTL identical to the model in all 500 | `make robustness` |
 | Labels correct within 1 sigma or beyond 4 sigma of the stationary curve, same scenes | 98% | 100% of 373,940 (RTL) | `make robustness` |
-| Refined sensor velocity against float64 least squares over the same inliers and weights, 500 scenes plus 500 in 3-D mode, 60 degrees of azimuth span or more (worst / 99th percentile, fits) | 2 mm/s | vx 0.35 / 0.29, vy 0.35 / 0.29 (5,642 fits), vz 1.02 / 0.69 mm/s (2,915 fits) (RTL) | `make accuracy` |
-| Fused twist against a float64 joint solve, same scenes (worst / 99th percentile, fits) | 2 mm/s, 0.01 deg/s | vx 0.63 / 0.52, vy 0.57 / 0.50 mm/s (999 fits), vz 4.32 / 1.44 mm/s (523 fits, missed in 2), yaw rate 0.006 / 0.002 deg/s (977 fits) (RTL) | `make accuracy` |
+| Refined sensor velocity against float64 least squares over the same inliers and weights, 500 scenes plus 500 in 3-D mode, 60 degrees of azimuth span or more (worst / 99th percentile, fits) | 2 mm/s | vx 0.33 / 0.28, vy 0.35 / 0.28 (5,642 fits), vz 0.47 / 0.36 mm/s (2,915 fits) (RTL) | `make accuracy` |
+| Fused twist against a float64 joint solve, same scenes (worst / 99th percentile, fits) | 2 mm/s, 0.01 deg/s | vx 0.65 / 0.49, vy 0.52 / 0.48 mm/s (999 fits), vz 1.68 / 0.78 mm/s (523 fits), yaw rate 0.003 / 0.001 deg/s (977 fits) (RTL) | `make accuracy` |
 | Vehicle-frame cosines against float64 trigonometry | 4 LSB (test bound) | 1.34 LSB of Q1.17 worst case | `make test-long` (`dcu_exhaustive_seed3`) |
 | Clock at the ASAP7 slow corner | 360 MHz (2,780 ps), no negative slack | +348.7 ps worst slack before repair, total negative slack 0 | `make synth` |
 | Cells and area | | 1,222,009 cells (183,671 registers), 227,602 µm² | `make synth` |
@@ -293,25 +293,18 @@ reduced entries are proved against the RTL with `LANES` = 2, in 178 s
 
 ## Known issues
 
-- Fused vz misses the fixed-point target in 2 of the 523 fused 3-D twists of
-  `make accuracy`: worst 4.32 mm/s against 2 mm/s, 99th percentile 1.44 mm/s.
-  Both frames have three sensors at x = 3.45 to 3.70 m fitted in 3-D whose
-  elevation spread leaves vz and pitch rate barely observable (the block's own
-  covariance gives vz a standard deviation of 0.43 to 0.52 m/s), so fusion
-  carries the sensors' own vz errors about 15 times over to the vehicle
-  origin. The RTL matches the model bit for bit in these frames. The error is
-  not in fusion's arithmetic: in the model, with the refiner's hand-over of
-  information, fusion's sums, the truncating add or the LDLᵀ solve in float64,
-  one at a time or all together, the two frames stay at 4.7 and 2.7 mm/s
-  before the ego record's rounding, and with each sensor's float64 velocity
-  over the same inliers the error vanishes. It comes from the refined
-  velocities (vz errors of 0.28 and 0.57 mm/s, within the refiner's own
-  target), and mostly from the residual's unit of 2^-11 m/s in the refiner's
-  sums: with an unrounded residual there the model gives 1.6 and 0.3 mm/s. A
-  finer residual needs two more fraction bits from the residual unit that the
-  scorer shares, and a 19-bit residual in each refiner lane whose products with
-  the directions no longer fit one 18x18 multiplier. This release does not
-  make that change.
+- Fused vz has the least margin of the `make accuracy` figures: worst
+  1.68 mm/s against 2 mm/s, 99th percentile 0.78 mm/s, over 523 fused 3-D
+  twists. Where the elevation spread leaves vz and pitch rate barely
+  observable, fusion carries each sensor's own vz error many times over to the
+  vehicle origin. In 3-D seeds 50192 and 50290 of that target, three sensors
+  at x = 3.45 to 3.70 m multiply it about 15 times. With the refiner's
+  right-hand sums on the scorer's 2^-11 m/s residual and with terms rounded to
+  2^-14 m/s, these two frames gave 4.32 and 3.12 mm/s and missed the target.
+  The sums now take a residual in 2^-13 m/s and terms in 2^-16 m/s, and the
+  two frames give 1.39 and 1.16 mm/s. The error grows with the lever arm and as
+  the elevation spread shrinks, so a mounting further from the vehicle origin
+  or a flatter scene than the generated ones can still exceed the target.
 - With two misaligned radars, the second one stays in the correct radars'
   predictions until its own read-out exceeds `MONITOR_THR`. In
   `fus_mon6_two_off` the correct rear radars read up to about half of the
