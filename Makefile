@@ -135,6 +135,10 @@ model-test:
 	$(PYTHON) dv/model/monitor_float.py
 	$(PYTHON) dv/model/monitor_sweep.py
 	$(PYTHON) dv/model/kf_selftest.py
+	$(PYTHON) rtl/include/gen_kf_program.py --check 20 --seed 1
+	@mkdir -p build
+	$(PYTHON) rtl/include/gen_kf_program.py --out build/hem_kf_program.vh
+	cmp build/hem_kf_program.vh rtl/include/hem_kf_program.vh
 
 # Twist filter figures over generated drives: records against the float64 filter, RMS against truth
 kf-accuracy:
