@@ -8,8 +8,10 @@ reweighted least squares, labels every detection as stationary, moving,
 ambiguous or gated, and fuses the radar fits into the vehicle twist with its
 covariance. It writes the labels and an ego record back to memory, keeps a
 mount-yaw monitor per radar, and raises a level interrupt at the end of each
-frame. Software configures it over APB4. The block is written in Verilog-2005
-for ASAP7 at 360 MHz.
+frame. A twist Kalman filter beside the frame pipeline fuses an IMU stream
+with every frame's twist, writes a filter record per frame and streams the
+filtered twist per IMU sample. Software configures it over APB4. The block is
+written in Verilog-2005 for ASAP7 at 360 MHz.
 
 ```
             APB4                                               AXI4 master (128-bit)
@@ -40,6 +42,12 @@ for ASAP7 at 360 MHz.
                      | hem_scorer      |<->| hem_hypctl          |
                      | 16 lanes x 4    |   | batches, trackers   |
                      +-----------------+   +---------------------+
+
+   IMU stream (s_imu_*)   +--------------------------+  filter record to hem_dma
+   ---------------------->| hem_kf                   |-------------------------->
+   fusion information --->| sample ring, queue,      |  output stream (m_kf_*)
+                          | sequencer, float engine  |-------------------------->
+                          +--------------------------+
 ```
 
 ## Features
@@ -84,10 +92,20 @@ model:
   misaligned radar does not leak into the others' read-outs.
 - Labeler at 16 detections per cycle against the refined velocity, with
   unfolding index and ground-relative radial velocity.
+- Twist filter (`hem_kf`): an AXI4-Stream IMU input with time checks
+  (backward and repeated samples dropped, time-base reset beyond the gap
+  limit), a 512-sample ring on two `fakeram_256x128`, a two-entry measurement
+  queue, a 10-state filter (velocity, roll and pitch, accelerometer and gyro
+  biases) with Euler prediction, rotated gravity and a drift-free fixed-point
+  velocity sum, delayed radar updates at each frame's frame time along the
+  directions that fusion observed, a vz pseudo-measurement, a gate with
+  re-initialization, timeout extrapolation, a 4-beat filter record per frame
+  after its ego record, and an AXI4-Stream output of the filtered twist per
+  sample. The filter never holds up the frame, and it is disabled after reset.
 
-The LDLᵀ solves of the refiner and fusion run in a 41-bit floating-point
-format with exactly defined rounding, so the reference model matches them bit
-for bit. Mode (2-D or 3-D), sensor count, unfolding, early stop and budget are
+The LDLᵀ solves of the refiner and fusion, and every step of the twist
+filter, run in a 41-bit floating-point format with exactly defined rounding,
+so the reference model matches them bit for bit. Mode (2-D or 3-D), sensor count, unfolding, early stop and budget are
 register settings of the one build. The interface is specified in
 [doc/interface.rst](doc/interface.rst) and the arithmetic in
 [doc/microarchitecture.rst](doc/microarchitecture.rst). Software sees the
@@ -119,6 +137,7 @@ make lint elab mutants mutant-proofs test coverage formal
 | `make formal` | SymbiYosys proofs of `dv/formal/` |
 | `make test-long` | long tests (random scenes, frame sequences, exhaustive DCU sweep) |
 | `make robustness`, `make accuracy` | generated scenes through the RTL against the requirement figures (outside CI) |
+| `make kf-accuracy` | generated drives through the twist filter's RTL against a float64 filter and the truth (outside CI) |
 | `make synth` | synthesis of the whole block at the ASAP7 slow corner (outside CI) |
 | `make netlist-sim` | the netlist of `make synth` from unknown and random start states through reset, and one frame against the model (outside CI) |
 | `make pnr`, `make equiv` | layout of every unit, its report table, and equivalence of every routed netlist with its RTL (outside CI) |
@@ -131,14 +150,22 @@ In a fresh clone with an empty HOME, `.ci/run` passed in 17 minutes on eight
 cores, while a run of `make test-long` shared the machine for its first part,
 and in 36 minutes on two cores (pinned with `taskset`).
 
-## Release 1.0
+## Release status
 
-This is release 1.0 of Hronov-EME. Every feature of the requirements is built
-and runs at the top level, the layout of every unit meets its criteria, every
-routed netlist is proved equal to its RTL, and the synthesized netlist leaves
-reset cleanly and runs a frame against the model. The known issues hold no
-data corruption and no hang. Every figure below was measured by
-the make target named beside it, on the release RTL.
+Release 1.0 has every feature of the requirements running at the top level,
+the layout of every unit meeting its criteria, every routed netlist proved
+equal to its RTL, and the synthesized netlist leaving reset cleanly and running
+a frame against the model.
+
+Since release 1.0 the twist filter has been added and the refiner's
+normal-equation sums take a finer residual, which brings the fused vz error
+within its target. The filter runs at the top level, every filter test of the
+ci group matches the reference model bit for bit, and its targets are met on
+the RTL (table below). Its sign-off is not done yet: the filter has no layout,
+equivalence proof, netlist simulation, formal proof or cover points of its
+own, so this is not a release. Figures in the table below that were measured
+on the release 1.0 RTL say so. The known issues hold no data corruption and no
+hang.
 
 ## Measured results
 
@@ -146,19 +173,19 @@ Targets are the figures of the requirements.
 
 | measure | target | measured | make target |
 |---|---|---|---|
-| Frame latency, 6 sensors x 4,096 detections, 3-D, budget 256, read latency 64, first descriptor read to interrupt | 150,000 cycles | 135,731 cycles | `make test` (`top_latency`) |
-| Top-level frames bit-identical with the reference model | all | 165 top-level and 75 unit tests of the ci group in the simulator and in Verilator, and the 37 top-level and 5 unit tests of the long group in the simulator | `make test`, `make test-long` |
+| Frame latency, 6 sensors x 4,096 detections, 3-D, budget 256, read latency 64, first descriptor read to interrupt | 150,000 cycles | 135,731 cycles, and 135,733 with the twist filter enabled and an IMU stream running | `make test` (`top_latency`, `top_kf_latency`) |
+| Top-level frames and filter records bit-identical with the reference model | all | 188 top-level and 95 unit tests of the ci group in the simulator and in Verilator; the 37 top-level and 5 unit tests of the long group in the simulator on the release 1.0 RTL | `make test`, `make test-long` |
 | Seed determinism under three bus timings | bit-identical | bit-identical | `make test` (`top_determinism`) |
 | Ego speed error of 0.05 m/s or less, 500 scenes, 0.05 m/s noise, 40% movers | 99% of scenes | 100% (RTL, p99 error 0.0084 m/s), RTL identical to the model in all 500 | `make robustness` |
 | Labels correct within 1 sigma or beyond 4 sigma of the stationary curve, same scenes | 98% | 100% of 373,940 (RTL) | `make robustness` |
 | Refined sensor velocity against float64 least squares over the same inliers and weights, 500 scenes plus 500 in 3-D mode, 60 degrees of azimuth span or more (worst / 99th percentile, fits) | 2 mm/s | vx 0.33 / 0.28, vy 0.35 / 0.28 (5,642 fits), vz 0.47 / 0.36 mm/s (2,915 fits) (RTL) | `make accuracy` |
 | Fused twist against a float64 joint solve, same scenes (worst / 99th percentile, fits) | 2 mm/s, 0.01 deg/s | vx 0.65 / 0.49, vy 0.52 / 0.48 mm/s (999 fits), vz 1.68 / 0.78 mm/s (523 fits), yaw rate 0.003 / 0.001 deg/s (977 fits) (RTL) | `make accuracy` |
 | Vehicle-frame cosines against float64 trigonometry | 4 LSB (test bound) | 1.34 LSB of Q1.17 worst case | `make test-long` (`dcu_exhaustive_seed3`) |
-| Clock at the ASAP7 slow corner | 360 MHz (2,780 ps), no negative slack | +348.7 ps worst slack before repair, total negative slack 0 | `make synth` |
-| Cells and area | | 1,222,009 cells (183,671 registers), 227,602 µm² | `make synth` |
-| Layout of every unit at WC and BC, 2,780 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all 16 layouts (table below) | `make pnr` |
-| Routed netlists equal to their RTL | all | 16 of 16 proved | `make equiv` |
-| Synthesized netlist from unknown and random start states | every control output known after reset, one frame matching the model | 6 of 6 runs passed | `make netlist-sim` |
+| Clock at the ASAP7 slow corner | 360 MHz (2,780 ps), no negative slack | +269.0 ps worst slack before repair, total negative slack 0 (with the filter) | `make synth` |
+| Cells and area | | 1,400,832 cells (218,097 registers), 256,974 µm² (with the filter) | `make synth` |
+| Layout of every unit at WC and BC, 2,780 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all 16 layouts on the release 1.0 RTL (table below); the filter, and the units changed since, not laid out | `make pnr` |
+| Routed netlists equal to their RTL | all | 16 of 16 proved on the release 1.0 RTL | `make equiv` |
+| Synthesized netlist from unknown and random start states | every control output known after reset, one frame matching the model | 6 of 6 runs passed on the release 1.0 RTL | `make netlist-sim` |
 | Planted faults | 30, at most 2 waived | 38 rows in 19 units, all run: 32 killed, 4 proved equivalent (M020, M037, M033, M038), 2 waived (M016, M021) | `make mutants`, `make mutant-proofs` |
 | Line and branch coverage of the ci group | 90% | 98.4% of lines, 99.0% of branches, 65 of 65 cover points | `make coverage` |
 | Formal proofs | | 9 jobs proved: FIFO, store, DMA write, read side, hypothesis controller and frame controller unbounded; DMA read, labeler and sampler bounded (depths 30, 24 and 26) | `make formal` |
@@ -171,11 +198,33 @@ at the slow corner:
 
 | path group | worst slack |
 |---|---|
-| scorer residual lane, direction times hypothesis velocity (stage 1) | +348.7 ps |
-| scorer residual lane, wrap estimate (stage 5) | +384.4 ps |
-| refiner lane, right-hand term times the weight | +386.8 ps |
-| refiner solve, float multiplier (first stage) | +388.8 ps |
-| refiner lane, high part of the residual square | +393.5 ps |
+| scorer residual lane, wrap estimate (stage 5) | +269.0 ps |
+| scorer residual lane, z direction times hypothesis velocity (stage 1) | +279.0 ps |
+| refiner lane, residual square (stage 2) | +295.5 ps |
+| solver Cramer quotient, first partial product | +326.5 ps |
+| refiner solve, float multiplier (first stage) | +335.4 ps |
+
+The worst path of the twist filter is its innovation solve's float multiplier
+at +368.4 ps.
+
+### Twist filter
+
+The filter's targets come from its specification, and `make kf-accuracy`
+measures them on the RTL: it plays generated drives (speed changes, cornering
+up to 0.3 g, braking at 0.5 g, a 6% grade, a 1 kHz IMU with white noise and
+constant biases, radar frames at 20 Hz with frame times 30 to 100 ms before
+START) through the filter's unit testbench and compares the records with the
+reference model, a float64 filter of the same equations and the truth.
+
+| measure | target | measured | make target |
+|---|---|---|---|
+| Filter records against the float64 filter, 60 s drive with a 30 s radar outage (597 records) | 2 mm/s per velocity, 0.01 deg/s per rate | vx 0.488, vy 0.486, vz 0.487 mm/s, yaw rate 0.492, pitch rate 0.493 mdeg/s worst | `make kf-accuracy` |
+| RMS error against the truth, six 30 s drives with four corner radars (3,570 updates, no gate rejection), filter and radar twist | filter below the radar twist | vx 12.7 / 23.4 mm/s, vy 11.9 / 39.0 mm/s, yaw rate 0.118 / 0.778 deg/s | `make kf-accuracy` |
+| RTL records and counters against the model, same drives | bit-identical | bit-identical in all 7 drives | `make kf-accuracy` |
+| Anchor step | under 1,500 cycles | 840 cycles | `make test` (`kf_cycles`) |
+| Update with 512 re-propagated samples | under 100,000 cycles | 67,266 cycles | `make test` (`kf_cycles`) |
+| Frame latency with the filter enabled and an IMU stream running | 150,000 cycles | 135,733 cycles | `make test` (`top_kf_latency`) |
+| Synthesis of `hem_kf` alone at the slow corner | no negative slack | +240 ps, 167,375 cells | `make synth-unit UNIT=hem_kf` |
 
 ### Layout
 
@@ -293,6 +342,30 @@ reduced entries are proved against the RTL with `LANES` = 2, in 178 s
 
 ## Known issues
 
+- The twist filter is not signed off: `hem_kf` has no layout, no
+  equivalence proof and no netlist simulation (`make pnr`, `make equiv` and
+  `make netlist-sim` still hold the release 1.0 units, and the fusion, register
+  file, DMA, residual and refiner lane changed since), no formal proof (its
+  ring, queue and frame-time rules are asserted in `hem_kf_chk` in simulation
+  only) and no cover points of its own.
+- A filter record is written as one 4-beat burst between the frame's bursts,
+  so it can delay the later label bursts and the ego record of a running frame
+  by a few cycles (`top_kf_latency` takes 135,733 cycles against 135,731 of
+  `top_latency`). The latency target holds.
+- The filter's timeout counter follows the head of the measurement queue,
+  while the specification counts for the oldest measurement that is not late.
+  The two differ only while a late measurement at the head still waits for the
+  record buffer, and timeouts are outside the ordering guarantee.
+- Three outcomes of the filter review are checked only in the model
+  self-test, because no test aims at the exact cycle at the ports: an IMU beat
+  in the cycle of an enabling or disabling START (`top_kf_beat_at_start` runs
+  the sequence but does not compare the sample counters), a snapshot read in
+  the cycle the filter becomes uninitialized, and a timeout right after the
+  time-origin sample (`timeout_from_origin_sample`). The pull of a weak first
+  frame toward its prior is not measured by any test.
+- The number of output beats near an initialization or an uninitializing
+  rejection is free in the specification, so the tests check every beat that
+  arrives but not how many arrive there.
 - Fused vz has the least margin of the `make accuracy` figures: worst
   1.68 mm/s against 2 mm/s, 99th percentile 0.78 mm/s, over 523 fused 3-D
   twists. Where the elevation spread leaves vz and pitch rate barely
