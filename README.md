@@ -356,13 +356,14 @@ reduced entries are proved against the RTL with `LANES` = 2, in 178 s
   while the specification counts for the oldest measurement that is not late.
   The two differ only while a late measurement at the head still waits for the
   record buffer, and timeouts are outside the ordering guarantee.
-- Three outcomes of the filter review are checked only in the model
-  self-test, because no test aims at the exact cycle at the ports: an IMU beat
+- Some outcomes of the filter review have no committed RTL test at the exact
+  cycle, because the ports cannot aim at it from the testbenches: an IMU beat
   in the cycle of an enabling or disabling START (`top_kf_beat_at_start` runs
-  the sequence but does not compare the sample counters), a snapshot read in
-  the cycle the filter becomes uninitialized, and a timeout right after the
-  time-origin sample (`timeout_from_origin_sample`). The pull of a weak first
-  frame toward its prior is not measured by any test.
+  the sequence but does not compare the sample counters), a disabling START
+  within a few cycles of an update's end, and a snapshot read in the cycle the
+  filter becomes uninitialized. A timeout right after the time-origin sample
+  is checked in the model self-test (`timeout_from_origin_sample`) only, and
+  no test measures the pull of a weak first frame toward its prior.
 - The number of output beats near an initialization or an uninitializing
   rejection is free in the specification, so the tests check every beat that
   arrives but not how many arrive there.
