@@ -475,6 +475,69 @@ F2, F4, F5 and F9 need drives and faults that a scene from the scene generator
 cannot match (a lateral velocity, a grade). These are unit tests of the
 filter, named in the design review's tables.
 
+Filter unit tests
+~~~~~~~~~~~~~~~~~
+
+The filter's unit testbench (``dv/unit/kf/hem_kf_tb.sv``) drives ``hem_kf``
+alone. An IMU source sends beats with random gaps, a sink takes the output
+stream with random backpressure, a frame driver pulses ``frm_commit`` with the
+filter settings and then ``fus_done`` with the frame's twist hand-over and
+``dma_ego_done``, and a record responder takes the filter records with a
+random delay and answers with chosen write errors. ``dv/unit/kf/kf_vectors.py``
+builds each scene from a generated drive, runs the model, and refuses a scene
+whose model run does not exercise its case (for example no flush in
+``kf_disable_pending``). Before each START, hand-over, ego-record pulse or
+timeout, the frame driver waits until the filter has judged the beats that the
+model had judged by then, so the events reach the filter in the model's order.
+The testbench compares every record word, every output beat with the model's
+beat for its own ``UPDATES`` field, the snapshot, the counters, ``KF_STATUS``
+and the interrupt pulses, and names the first mismatching field. The tests of
+``dv/tests/lists/kf_unit.list`` are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Case
+   * - ``kf_basic_2d``, ``kf_basic_3d``
+     - Generated drives of a few seconds in 2-D and 3-D
+   * - ``kf_backpressure``
+     - Output held off for long stretches: beats dropped and counted
+   * - ``kf_imu_stopped``
+     - IMU stopped with a measurement pending: timeout extrapolation
+   * - ``kf_ring_full``, ``kf_ring_advance``
+     - Anchor held at a committed frame time with a full ring (``tready``
+       falls, no sample lost), and no measurement for more than 512 samples
+   * - ``kf_time_restart``, ``kf_time_wrap``, ``kf_backward_repeated``
+     - Timestamp restart (time-base reset), wrap, backward and repeated
+       samples
+   * - ``kf_front_yaw_failed``, ``kf_vz_held_3d``
+     - One front radar with its yaw pivot failed in a turn, and 3-D frames
+       with vz held (pseudo-measurement)
+   * - ``kf_settings_change``
+     - Noise settings and gate changed between frames under two IMU arrival
+       timings, records identical
+   * - ``kf_record_wr_err``, ``kf_disable_pending``, ``kf_repeated_frame_time``,
+       ``kf_queue_full``, ``kf_gate_reinit``
+     - Record write errors, a disabling START with an update pending, a frame
+       time repeated while the first measurement at it waits, a third
+       measurement while two wait, and ``REJECT_MAX`` rejections followed by
+       a re-initialization
+   * - ``kf_reset_mid_stream``
+     - Reset in mid-stream and an IMU beat in the first cycle after it
+   * - ``kf_cycles``
+     - Engine cycles of an anchor step (under 1,500) and of an update with
+       512 re-propagated samples (under 100,000), from ``eng_start`` to
+       ``eng_done`` of the hand-over to the engine
+
+``kf_accuracy_short`` (``dv/tests/lists/kf_drive.list``) plays two 6 s drives
+through ``dv/unit/kf/hem_kf_drive_tb.sv`` and requires the RTL records and
+counters to equal the model's, the records to stay within the target of the
+float64 filter, and the filter's RMS error to stay below the radar twist's.
+``make kf-accuracy`` runs the long drives the same way (a 60 s drive with a
+30 s radar outage and six 30 s drives).
+
 Cover points
 ------------
 
