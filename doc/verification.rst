@@ -531,12 +531,12 @@ and the interrupt pulses, and names the first mismatching field. The tests of
        512 re-propagated samples (under 100,000), from ``eng_start`` to
        ``eng_done`` of the hand-over to the engine
 
-``kf_accuracy_short`` (``dv/tests/lists/kf_drive.list``) plays two 6 s drives
-through ``dv/unit/kf/hem_kf_drive_tb.sv`` and requires the RTL records and
-counters to equal the model's, the records to stay within the target of the
-float64 filter, and the filter's RMS error to stay below the radar twist's.
-``make kf-accuracy`` runs the long drives the same way (a 60 s drive with a
-30 s radar outage and six 30 s drives).
+``kf_accuracy_short`` (``dv/tests/lists/kf_drive.list``) plays a 6 s drive
+with a 2 s radar outage through ``dv/unit/kf/hem_kf_drive_tb.sv`` and requires
+the RTL records and counters to equal the model's. ``make kf-accuracy`` plays
+the long drives the same way (a 60 s drive with a 30 s radar outage and six
+30 s drives) and then compares the records with the float64 filter and the
+truth.
 
 Cover points
 ------------
