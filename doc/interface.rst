@@ -847,8 +847,8 @@ measurement and for a late measurement.
        2\ :sup:`-24` of the square of the SI and deg/s units, saturated. The
        rate variances are the bias variances plus ``KF_R_GYRO``.
 
-The frame-time sample is the sample whose interval contains the frame time, or
-the newest sample after a timeout.
+The frame-time sample is the sample whose interval contains the frame time, or,
+after a timeout, the newest sample before the frame time.
 
 .. list-table::
    :header-rows: 1
@@ -878,7 +878,8 @@ the newest sample after a timeout.
        included the vz pseudo-measurement.
    * - 6
      - ``LATE``
-     - The frame time was not after the anchor. The state words and bits 12:8
+     - The frame time was not after the anchor, or not after the frame time of
+       a queued measurement that is not late. The state words and bits 12:8
        are zero.
    * - 7
      - ``UNINIT``

@@ -1418,8 +1418,9 @@ Update
 ~~~~~~
 
 The update runs at the anchor, which stands at the frame time. gy and gz are
-the rates of the frame-time sample (the sample of the partial step, or the
-newest sample after a timeout). All settings are the measurement's own.
+the rates of the frame-time sample (the sample of the partial step, or after
+a timeout the newest sample before the frame time). All settings are the
+measurement's own.
 
 1. Noise. For rows i <= l:
 
