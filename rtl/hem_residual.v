@@ -414,9 +414,9 @@ module hem_residual (
         end
     end
 
-    // Stage 9: fine residual, 4 r_w plus the rounding step floor((b - 3) / 2)
-    // of the three sum bits below r. Only the refiner reads it, so it is
-    // one cycle behind the other outputs and off the scorer's stages.
+    // Stage 9: fine residual, 4 r_w plus floor((b - 3) / 2) of the sum bits below r
+    // Only the refiner reads it, so it comes a cycle after the other outputs
+    // and the scorer's stages stay as they were.
     assign res_fine_step = $unsigned($signed({1'b0, res_fine_s8} - 4'd3) >>> 1);
 
     always @(posedge clk) begin
