@@ -1,0 +1,17 @@
++incdir+rtl/include
+-f rtl/hem_macros.f
+rtl/hem_add_cs.v
+rtl/hem_fmul.v
+rtl/hem_fnorm.v
+rtl/hem_fadd.v
+rtl/hem_frecip.v
+rtl/hem_fconv_in.v
+rtl/hem_fconv_out.v
+rtl/hem_ldl.v
+rtl/hem_kf_regfile.v
+rtl/hem_kf_words.v
+rtl/hem_kf_operands.v
+rtl/hem_kf_engine.v
+dv/checkers/hem_ldl_chk.sv
+dv/checkers/hem_kf_engine_chk.sv
+dv/unit/kf_engine/hem_kf_engine_tb.sv
