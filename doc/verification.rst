@@ -531,6 +531,14 @@ and the interrupt pulses, and names the first mismatching field. The tests of
        512 re-propagated samples (under 100,000), from ``eng_start`` to
        ``eng_done`` of the hand-over to the engine
 
+The engine's own testbench (``dv/unit/kf_engine/``, ``kf_engine.list``) runs
+random job sequences (``kf_engine_random``) and the 512-step update
+(``kf_engine_budget``) on ``hem_kf_engine`` alone against the generator's
+interpreter of the same program. It checks that the engine executes its
+program, while the arithmetic of the program is checked against the reference
+model by the tests above and by ``gen_kf_program.py --check`` in
+``make model-test``.
+
 ``kf_accuracy_short`` (``dv/tests/lists/kf_drive.list``) plays a 6 s drive
 with a 2 s radar outage through ``dv/unit/kf/hem_kf_drive_tb.sv`` and requires
 the RTL records and counters to equal the model's. ``make kf-accuracy`` plays
