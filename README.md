@@ -186,7 +186,7 @@ Targets are the figures of the requirements.
 | Layout of every unit at WC and BC, 2,780 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all 16 layouts (table below), 14 on the release 1.0 RTL and the two-lane scorer and refiner on a later commit; the filter, and the units changed since, not laid out | `make pnr` |
 | Routed netlists equal to their RTL | all | 16 of 16 proved, on the same RTL as the layouts | `make equiv` |
 | Synthesized netlist from unknown and random start states | every control output known after reset, one frame matching the model | 6 of 6 runs passed on the release 1.0 RTL | `make netlist-sim` |
-| Planted faults | 30, at most 2 waived | 38 rows in 19 units, all run: 32 killed, 4 proved equivalent (M020, M037, M033, M038), 2 waived (M016, M021) | `make mutants`, `make mutant-proofs` |
+| Planted faults | 30, at most 2 waived | 43 rows in 20 units, all run: 37 killed, 4 proved equivalent (M020, M037, M033, M038), 2 waived (M016, M021) | `make mutants`, `make mutant-proofs` |
 | Line and branch coverage of the ci group | 90% | 98.4% of lines, 99.0% of branches, 65 of 65 cover points | `make coverage` |
 | Formal proofs | | 9 jobs proved: FIFO, store, DMA write, read side, hypothesis controller and frame controller unbounded; DMA read, labeler and sampler bounded (depths 30, 24 and 26) | `make formal` |
 
