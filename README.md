@@ -224,7 +224,7 @@ reference model, a float64 filter of the same equations and the truth.
 | Anchor step | under 1,500 cycles | 840 cycles | `make test` (`kf_cycles`) |
 | Update with 512 re-propagated samples | under 100,000 cycles | 67,266 cycles | `make test` (`kf_cycles`) |
 | Frame latency with the filter enabled and an IMU stream running | 150,000 cycles | 135,733 cycles | `make test` (`top_kf_latency`) |
-| Synthesis of `hem_kf` alone at the slow corner | no negative slack | +240 ps, 167,375 cells | `make synth-unit UNIT=hem_kf` |
+| Synthesis of `hem_kf` alone at the slow corner | no negative slack | +278.6 ps worst slack before repair, 167,369 cells, 26,783 µm² | `make synth-unit UNIT=hem_kf` |
 
 ### Layout
 
