@@ -550,7 +550,12 @@ Cover points
 ------------
 
 ``make coverage`` runs the ci group in Verilator with line, branch and user
-coverage, merges the data of every test and fails when a test fails or leaves
+coverage, except the tests marked ``+no_coverage`` in their list: the filter
+tests that repeat a scene under other bus or IMU timings, ``top_kf_latency``
+and ``kf_accuracy_short``. Each of these takes five to ten minutes in the
+coverage build and reaches no line that the other filter tests miss, and they
+still run in ``make test``. The target merges the data of every test and fails
+when a test fails or leaves
 no data, when lines or branches of the RTL fall below 90 %, or when a cover
 point of the plan is missing from the data or has no hit. It reads the data
 from the test folder that the runner used (``build/tests``, or

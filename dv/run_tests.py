@@ -51,6 +51,7 @@ class Test:
         self.seed = DEFAULT_SEED
         self.wall = DEFAULT_WALL
         self.random_init = None
+        self.coverage = True
         self.plusargs = []
         has_seed = False
         for arg in plusargs:
@@ -58,6 +59,8 @@ class Test:
                 raise ListError(f"{origin}: '{arg}' is not a plusarg")
             if arg.startswith("+wall="):
                 self.wall = int(arg.split("=", 1)[1])
+            elif arg == "+no_coverage":
+                self.coverage = False
             elif arg == "+random_init":
                 self.random_init = "u_dut"
             elif arg.startswith("+random_init="):
@@ -423,6 +426,9 @@ def main():
         selected = [test for test in tests if test.group in ("ci", "unit")]
     else:
         selected = [test for test in tests if test.group == options.group]
+    # Leave out of a coverage run the tests that repeat a scene under other timings
+    if options.coverage:
+        selected = [test for test in selected if test.coverage]
     for name in sorted(set(known) - {test.name for test in tests}):
         print(f"run_tests: known failure {name} names no test")
 
