@@ -552,9 +552,11 @@ Cover points
 ``make coverage`` runs the ci group in Verilator with line, branch and user
 coverage, except the tests marked ``+no_coverage`` in their list: the filter
 tests that repeat a scene under other bus or IMU timings, ``top_kf_latency``
-and ``kf_accuracy_short``. Each of these takes five to ten minutes in the
-coverage build and reaches no line that the other filter tests miss, and they
-still run in ``make test``. The target merges the data of every test and fails
+and ``kf_accuracy_short``. Each of these took between 5 and more than 10
+minutes in the coverage build on a loaded four-core machine, they repeat scenes
+of the other filter tests or run the full-size frame, and they still run in
+``make test``. Whether they would reach lines that the other tests miss was
+not measured. The target merges the data of every test and fails
 when a test fails or leaves
 no data, when lines or branches of the RTL fall below 90 %, or when a cover
 point of the plan is missing from the data or has no hit. It reads the data
