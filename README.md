@@ -181,8 +181,8 @@ Targets are the figures of the requirements.
 | Refined sensor velocity against float64 least squares over the same inliers and weights, 500 scenes plus 500 in 3-D mode, 60 degrees of azimuth span or more (worst / 99th percentile, fits) | 2 mm/s | vx 0.33 / 0.28, vy 0.35 / 0.28 (5,642 fits), vz 0.47 / 0.36 mm/s (2,915 fits) (RTL) | `make accuracy` |
 | Fused twist against a float64 joint solve, same scenes (worst / 99th percentile, fits) | 2 mm/s, 0.01 deg/s | vx 0.65 / 0.49, vy 0.52 / 0.48 mm/s (999 fits), vz 1.68 / 0.78 mm/s (523 fits), yaw rate 0.003 / 0.001 deg/s (977 fits) (RTL) | `make accuracy` |
 | Vehicle-frame cosines against float64 trigonometry | 4 LSB (test bound) | 1.34 LSB of Q1.17 worst case | `make test-long` (`dcu_exhaustive_seed3`) |
-| Clock at the ASAP7 slow corner | 360 MHz (2,780 ps), no negative slack | +269.0 ps worst slack before repair, total negative slack 0 (with the filter) | `make synth` |
-| Cells and area | | 1,400,832 cells (218,097 registers), 256,974 µm² (with the filter) | `make synth` |
+| Clock at the ASAP7 slow corner | 360 MHz (2,780 ps), no negative slack | +253.3 ps worst slack before repair, total negative slack 0 (with the filter) | `make synth` |
+| Cells and area | | 1,395,181 cells (216,447 registers), 256,018 µm² (with the filter) | `make synth` |
 | Layout of every unit at WC and BC, 2,780 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all 16 layouts (table below), 14 on the release 1.0 RTL and the two-lane scorer and refiner on a later commit; the filter, and the units changed since, not laid out | `make pnr` |
 | Routed netlists equal to their RTL | all | 16 of 16 proved, on the same RTL as the layouts | `make equiv` |
 | Synthesized netlist from unknown and random start states | every control output known after reset, one frame matching the model | 6 of 6 runs passed on the release 1.0 RTL | `make netlist-sim` |
@@ -198,14 +198,14 @@ at the slow corner:
 
 | path group | worst slack |
 |---|---|
-| scorer residual lane, wrap estimate (stage 5) | +269.0 ps |
-| scorer residual lane, z direction times hypothesis velocity (stage 1) | +279.0 ps |
-| refiner lane, residual square (stage 2) | +295.5 ps |
-| solver Cramer quotient, first partial product | +326.5 ps |
-| refiner solve, float multiplier (first stage) | +335.4 ps |
+| scorer residual lane, z direction times hypothesis velocity (stage 1) | +253.3 ps |
+| refiner lane, Huber knee product (stage 2) | +350.5 ps |
+| refiner lane, residual square (stage 2) | +351.0 ps |
+| solver Cramer quotient, partial product | +364.4 ps |
+| refiner solve, float multiplier (first stage) | +366.3 ps |
 
-The worst path of the twist filter is its innovation solve's float multiplier
-at +368.4 ps.
+The worst path of the twist filter starts at the IMU stream port and ends in
+its input stage's timestamp register, at +418.2 ps.
 
 ### Twist filter
 
