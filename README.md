@@ -118,9 +118,7 @@ the tests use. The Python packages (numpy and scipy) go into a virtual
 environment, `build/venv`, which `make venv` creates from the first `python3`
 on PATH with that interpreter's own packages visible. Every make target and
 script then runs under `build/venv/bin/python3`, so a distribution's
-interpreter that refuses `pip install` works as well as a private one. CI
-passes both ways: with the distribution's `/usr/bin/python3` (3.13) first on
-PATH and with a separately installed Python 3.11 first.
+interpreter that refuses `pip install` works as well as a private one.
 
 ```
 make lint elab mutants mutant-proofs test coverage formal
@@ -146,9 +144,17 @@ Tests are listed in `dv/tests/lists/`. `SIM=verilator make test` runs the same
 tests in Verilator. The tools behind each step, their versions and how to swap
 one are in [tools/README.rst](tools/README.rst).
 
-In a fresh clone with an empty HOME, `.ci/run` passed in 17 minutes on eight
-cores, while a run of `make test-long` shared the machine for its first part,
-and in 36 minutes on two cores (pinned with `taskset`).
+With the twist filter's tests, `.ci/run` was run in fresh clones with an
+empty HOME in two ways. With only the system directories on PATH, so that the
+distribution's `/usr/bin/python3` (3.13) runs everything, on eight cores, it
+passed `lint`, `elab`, `mutants`, `mutant-proofs` and `test` (285 tests) in 20
+minutes, and its `coverage` run was still going when this was written. With a
+separately installed Python 3.11 first on PATH, pinned to four cores, it passed
+`lint`, `elab`, `mutants`, `mutant-proofs` and `test` (285 tests) and was
+stopped in `coverage` for time. `make formal` passed on its own (9 jobs). The
+filter's tests take several minutes each in the coverage build, so a CI run on
+two cores has not been measured with them and may come close to two hours.
+Release 1.0's `.ci/run` took 17 minutes on eight cores and 36 on two.
 
 ## Release status
 
