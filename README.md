@@ -147,7 +147,7 @@ one are in [tools/README.rst](tools/README.rst).
 With the twist filter's tests, `.ci/run` was run in fresh clones with an
 empty HOME in two ways. With only the system directories on PATH, so that the
 distribution's `/usr/bin/python3` (3.13) runs everything, on eight cores, it
-passed `lint`, `elab`, `mutants`, `mutant-proofs` and `test` (285 tests) in 20
+passed `lint`, `elab`, `mutants`, `mutant-proofs` and `test` (285 tests) within 20
 minutes, and its `coverage` run was still going when this was written. With a
 separately installed Python 3.11 first on PATH, pinned to four cores, it passed
 `lint`, `elab`, `mutants`, `mutant-proofs` and `test` (285 tests) and was
