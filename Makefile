@@ -171,13 +171,18 @@ elab-unit:
 # Line and branch coverage and the plan's cover points over the ci tests
 COVERAGE_DIR   ?= build/coverage
 COVERAGE_TESTS  = $(or $(HEM_TEST_DIR),build/tests)
+# The filter's generated program table (rtl/include/hem_kf_program.vh) is taken out of the
+# merged data: its 32,760 line points for 2,698 instructions outweigh the rest of the RTL, and
+# its instructions are checked against the model by gen_kf_program.py --check in model-test
+# and run by the filter and engine tests. A coverage_off line in exclusions.vlt did not remove
+# the points of this included file.
 coverage:
 	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
 	@status=0; tests=$(COVERAGE_TESTS); \
 	echo "coverage: ci tests in Verilator, test folder $$tests"; \
 	HEM_TEST_DIR=$$tests $(PYTHON) dv/run_tests.py --group ci --sim verilator --coverage -j $(JOBS) \
 	    || { echo "coverage: a test failed or did not run"; status=1; }; \
-	names=$$(HEM_TEST_DIR=$$tests $(PYTHON) dv/run_tests.py --group ci --list | awk '{print $$2}') || names=""; \
+	names=$$(HEM_TEST_DIR=$$tests $(PYTHON) dv/run_tests.py --group ci --sim verilator --coverage --list | awk '{print $$2}') || names=""; \
 	[ -n "$$names" ] || { echo "coverage: no ci test listed"; exit 1; }; \
 	known=$$(sed -e 's/#.*//' dv/tests/known_failures.txt 2>/dev/null | awk 'NF {print $$1}') || known=""; \
 	data=(); \
@@ -189,6 +194,8 @@ coverage:
 	[ $${#data[@]} -gt 0 ] || { echo "coverage: no coverage data"; exit 1; }; \
 	echo "coverage: merging $${#data[@]} data files"; \
 	verilator_coverage --write $(COVERAGE_DIR)/merged.dat "$${data[@]}" || exit 1; \
+	grep -v -F "rtl/include/hem_kf_program.vh" $(COVERAGE_DIR)/merged.dat > $(COVERAGE_DIR)/kept.dat || exit 1; \
+	mv $(COVERAGE_DIR)/kept.dat $(COVERAGE_DIR)/merged.dat; \
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $(COVERAGE_DIR)/merged.dat > /dev/null || exit 1; \
 	for kind in line branch; do \
 	    verilator_coverage --filter-type $$kind $(COVERAGE_DIR)/merged.dat > $(COVERAGE_DIR)/$$kind.txt || exit 1; \

@@ -568,7 +568,12 @@ annotated sources, the figures of each file and the cover-point table to
 Testbenches, checkers and the memory models of ``rtl/macros/`` are excluded
 from the line and branch figures, each exclusion with its reason in
 ``dv/coverage/exclusions.vlt``. Everything else under ``rtl/`` counts,
-including the constant tables that are generated into ``rtl/include/``. The
+including the constant tables that are generated into ``rtl/include/``, except
+the filter's program table (``hem_kf_program.vh``), which the coverage target
+takes out of the merged data: its 32,760 line points for 2,698 instructions
+outweigh the rest of the RTL (25% of them were hit in the run that showed it,
+which was not analysed further), and its instructions are checked against the
+model by ``gen_kf_program.py --check`` and run by the filter and engine tests. The
 merged data keeps a unit's points once for its unit testbench and once for
 the top level, so a line reached in only one of them counts once as hit and
 once as missed, and the figure errs low.

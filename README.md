@@ -193,7 +193,7 @@ Targets are the figures of the requirements.
 | Routed netlists equal to their RTL | all | 16 of 16 proved, on the same RTL as the layouts | `make equiv` |
 | Synthesized netlist from unknown and random start states | every control output known after reset, one frame matching the model | 6 of 6 runs passed on the release 1.0 RTL | `make netlist-sim` |
 | Planted faults | 30, at most 2 waived | 43 rows in 20 units, all run: 37 killed, 4 proved equivalent (M020, M037, M033, M038), 2 waived (M016, M021) | `make mutants`, `make mutant-proofs` |
-| Line and branch coverage of the ci group | 90% | 98.4% of lines, 99.0% of branches, 65 of 65 cover points on the release 1.0 RTL; not yet measured with the filter (68 cover points now) | `make coverage` |
+| Line and branch coverage of the ci group | 90% | 96.7% of lines, 98.3% of branches, 68 of 68 cover points, with the filter's program table left out (see the verification plan) and seven long filter tests not in the coverage build | `make coverage` |
 | Formal proofs | | 9 jobs proved: FIFO, store, DMA write, read side, hypothesis controller and frame controller unbounded; DMA read, labeler and sampler bounded (depths 30, 24 and 26) | `make formal` |
 
 The synthesis builds the netlist for 80% of the period (`SYNTH_AIM` in
