@@ -169,7 +169,7 @@ a frame against the model.
 Since release 1.0 the twist filter has been added and the refiner's
 normal-equation sums take a finer residual, which brings the fused vz error
 within its target. The filter runs at the top level, every filter test of the
-ci group matches the reference model bit for bit in the simulator, and its targets are met on
+ci group matches the reference model bit for bit, and its targets are met on
 the RTL (table below). Its sign-off is not done yet: the filter has no layout,
 equivalence proof, netlist simulation, formal proof or cover points of its
 own, so this is not a release. Figures in the table below that were measured
@@ -183,7 +183,7 @@ Targets are the figures of the requirements.
 | measure | target | measured | make target |
 |---|---|---|---|
 | Frame latency, 6 sensors x 4,096 detections, 3-D, budget 256, read latency 64, first descriptor read to interrupt | 150,000 cycles | 135,731 cycles, and 135,733 with the twist filter enabled and an IMU stream running | `make test` (`top_latency`, `top_kf_latency`) |
-| Top-level frames and filter records bit-identical with the reference model | all | 188 top-level and 97 unit tests of the ci group in the simulator; their Verilator run with the filter (the coverage build, which leaves out seven long filter tests) was not completed when this was written; the 37 top-level and 5 unit tests of the long group in the simulator on the release 1.0 RTL | `make test`, `make test-long` |
+| Top-level frames and filter records bit-identical with the reference model | all | 188 top-level and 97 unit tests of the ci group in the simulator, and all but seven long filter tests also in Verilator (coverage build); the 37 top-level and 5 unit tests of the long group in the simulator on the release 1.0 RTL | `make test`, `make test-long` |
 | Seed determinism under three bus timings | bit-identical | bit-identical | `make test` (`top_determinism`) |
 | Ego speed error of 0.05 m/s or less, 500 scenes, 0.05 m/s noise, 40% movers | 99% of scenes | 100% (RTL, p99 error 0.0084 m/s), RTL identical to the model in all 500 | `make robustness` |
 | Labels correct within 1 sigma or beyond 4 sigma of the stationary curve, same scenes | 98% | 100% of 373,940 (RTL) | `make robustness` |
