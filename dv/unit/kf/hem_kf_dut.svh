@@ -106,3 +106,27 @@
       .kf_snap          (kf_snap),
       .kf_snap_live     (kf_snap_live)
   );
+
+  // Register reset values
+  task automatic reset_registers();
+    reg_kf_en         = 1'b0;
+    reg_kf_out_en     = 1'b1;
+    reg_kf_reject_max = 4'd3;
+    reg_kf_frame_time = '0;
+    reg_kf_rec_addr   = '0;
+    reg_kf_tick       = 32'hD58637BD;
+    reg_kf_gap        = 32'd100000;
+    reg_kf_timeout    = '0;
+    reg_kf_gate       = 24'h000014;
+    reg_kf_q_acc      = 24'hF60001;
+    reg_kf_q_att      = 24'hE80001;
+    reg_kf_q_abias    = 24'hEC0001;
+    reg_kf_q_gbias    = 24'hEC0001;
+    reg_kf_r_gyro     = 24'hF90001;
+    reg_kf_r_vz       = 24'hF90001;
+    reg_kf_p0_vel     = 24'h000001;
+    reg_kf_p0_att     = 24'hF70001;
+    reg_kf_p0_abias   = 24'hFB0001;
+    reg_kf_p0_gbias   = 24'hFE0001;
+    reg_kf_att_init   = '0;
+  endtask
