@@ -1124,6 +1124,12 @@ index is formed from zero in the stated order, ascending unless a list gives
 another, and terms known to be zero or products with a factor known to be ONE
 may be skipped.
 
+The ring's address width is the ``RING_ADDR_W`` parameter of ``hem_kf`` and
+``hem_kf_ring``. Its default of 9 gives the product's 512 samples in two RAM
+banks of 256. A smaller ring, such as the four samples of a formal harness,
+is held in one bank of flops, and its occupancy fills the low bits of the
+ring count in ``KF_STATUS``.
+
 State and conventions
 ~~~~~~~~~~~~~~~~~~~~~
 

@@ -57,6 +57,8 @@ module hem_kf (
     `include "hem_params.vh"
     `include "hem_kf.vh"
 
+    parameter integer RING_ADDR_W = HEM_KF_RING_ADDR_W;
+
     localparam integer TW = HEM_KF_TIME_W;
     localparam integer BW = HEM_KF_BEAT_W;
     localparam integer WW = HEM_TWIST_WORD_W;
@@ -171,7 +173,7 @@ module hem_kf (
     wire                       kf_ring_rd_valid;
     wire [             BW-1:0] kf_ring_rd_data;
     wire                       kf_ring_full;
-    wire [  HEM_KF_RING_W-1:0] kf_ring_entries;
+    wire [      RING_ADDR_W:0] kf_ring_entries;
     wire                       kf_ring_anc_ready;
     wire                       kf_ring_cur_ready;
     wire                       kf_ring_empty;
@@ -289,7 +291,9 @@ module hem_kf (
         .kf_in_top_time (kf_in_top_time)
     );
 
-    hem_kf_ring u_ring (
+    hem_kf_ring #(
+        .RING_ADDR_W(RING_ADDR_W)
+    ) u_ring (
         .clk                (clk),
         .rst_n              (rst_n),
         .kf_ring_wr         (kf_ring_wr),
@@ -506,7 +510,7 @@ module hem_kf (
             kf_status[KFS_HOLD] <= kf_seq_hold;
             kf_status[KFS_QUEUE_LSB+:QUEUE_W] <= kf_q_count - {1'b0, kf_q_head_flushed};
             kf_status[KFS_WR_ERR] <= kf_seq_wr_err;
-            kf_status[KFS_RING_LSB+:HEM_KF_RING_W] <= kf_ring_entries;
+            kf_status[KFS_RING_LSB+:RING_ADDR_W+1] <= kf_ring_entries;
         end
     end
 

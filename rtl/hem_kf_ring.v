@@ -25,11 +25,14 @@ module hem_kf_ring (
     `include "hem_params.vh"
     `include "hem_kf.vh"
 
+    parameter integer RING_ADDR_W = HEM_KF_RING_ADDR_W;
+
     localparam integer BW = HEM_KF_BEAT_W;
-    localparam integer PW = HEM_KF_RING_W;
-    localparam integer AW = HEM_KF_RING_ADDR_W;
-    localparam integer RW = HEM_RAM_ADDR_W;
-    localparam integer BANKS = 2;
+    localparam integer AW = RING_ADDR_W;
+    localparam integer PW = AW + 1;
+    localparam integer RW = AW > HEM_RAM_ADDR_W ? HEM_RAM_ADDR_W : AW;
+    localparam integer BANKS = 1 << (AW - RW);
+    localparam integer SEL_W = AW > RW ? AW - RW : 1;
 
     input wire clk;
     input wire rst_n;
@@ -68,10 +71,10 @@ module hem_kf_ring (
     wire [   AW-1:0] kf_ring_rd_addr;
     wire [   AW-1:0] kf_ring_addr;
     wire             kf_ring_access;
-    reg              kf_ring_rd_bank;
-    wire [BANKS-1:0] kf_ring_ce;
-    wire [   BW-1:0] kf_ring_rdata0;
-    wire [   BW-1:0] kf_ring_rdata1;
+    wire [SEL_W-1:0] kf_ring_bank;
+    wire [SEL_W-1:0] kf_ring_rd_bank_next;
+    reg  [SEL_W-1:0] kf_ring_rd_bank;
+    wire [   BW-1:0] kf_ring_rdata   [0:BANKS-1];
     wire [   PW-1:0] kf_ring_cur_next;
 
     // Let a write go first and hold a read that meets it
@@ -86,7 +89,7 @@ module hem_kf_ring (
             kf_ring_rd_wait     <= 1'b0;
             kf_ring_rd_wait_cur <= 1'b0;
             kf_ring_rd_valid    <= 1'b0;
-            kf_ring_rd_bank     <= 1'b0;
+            kf_ring_rd_bank     <= {SEL_W{1'b0}};
         end else begin
             if (kf_ring_rd && kf_ring_wr) begin
                 kf_ring_rd_wait     <= 1'b1;
@@ -96,42 +99,44 @@ module hem_kf_ring (
             end
             kf_ring_rd_valid <= kf_ring_rd_go;
             if (kf_ring_rd_go) begin
-                kf_ring_rd_bank <= kf_ring_rd_addr[AW-1];
+                kf_ring_rd_bank <= kf_ring_rd_bank_next;
             end
         end
     end
 
-    // Two banks of 256 samples, the top address bit picks the bank
-    assign kf_ring_ce[0] = kf_ring_access && !kf_ring_addr[AW-1];
-    assign kf_ring_ce[1] = kf_ring_access && kf_ring_addr[AW-1];
+    // Pick the bank with the address bits above one RAM's depth
+    generate
+        if (BANKS > 1) begin : g_bank_sel
+            assign kf_ring_bank         = kf_ring_addr[AW-1:RW];
+            assign kf_ring_rd_bank_next = kf_ring_rd_addr[AW-1:RW];
+        end else begin : g_one_bank
+            assign kf_ring_bank         = {SEL_W{1'b0}};
+            assign kf_ring_rd_bank_next = {SEL_W{1'b0}};
+        end
+    endgenerate
 
-    hem_ram_sp #(
-        .WIDTH (BW),
-        .DEPTH (HEM_RAM_DEPTH),
-        .ADDR_W(RW)
-    ) u_bank0 (
-        .clk  (clk),
-        .ce   (kf_ring_ce[0]),
-        .we   (kf_ring_wr),
-        .addr (kf_ring_addr[RW-1:0]),
-        .wdata(kf_ring_wr_data),
-        .rdata(kf_ring_rdata0)
-    );
+    // Banks of samples, flops for a small ring
+    genvar bank;
+    generate
+        for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+            localparam [SEL_W-1:0] BANK_SEL = bank;
 
-    hem_ram_sp #(
-        .WIDTH (BW),
-        .DEPTH (HEM_RAM_DEPTH),
-        .ADDR_W(RW)
-    ) u_bank1 (
-        .clk  (clk),
-        .ce   (kf_ring_ce[1]),
-        .we   (kf_ring_wr),
-        .addr (kf_ring_addr[RW-1:0]),
-        .wdata(kf_ring_wr_data),
-        .rdata(kf_ring_rdata1)
-    );
+            hem_ram_sp #(
+                .WIDTH (BW),
+                .DEPTH (1 << RW),
+                .ADDR_W(RW)
+            ) u_ram (
+                .clk  (clk),
+                .ce   (kf_ring_access && kf_ring_bank == BANK_SEL),
+                .we   (kf_ring_wr),
+                .addr (kf_ring_addr[RW-1:0]),
+                .wdata(kf_ring_wr_data),
+                .rdata(kf_ring_rdata[bank])
+            );
+        end
+    endgenerate
 
-    assign kf_ring_rd_data  = kf_ring_rd_bank ? kf_ring_rdata1 : kf_ring_rdata0;
+    assign kf_ring_rd_data = kf_ring_rdata[kf_ring_rd_bank];
 
     // Move the pointers
     assign kf_ring_cur_next = kf_ring_cur_ptr + 1'b1;
