@@ -74,7 +74,7 @@ module hem_kf_ring (
     wire [SEL_W-1:0] kf_ring_bank;
     wire [SEL_W-1:0] kf_ring_rd_bank_next;
     reg  [SEL_W-1:0] kf_ring_rd_bank;
-    wire [   BW-1:0] kf_ring_rdata   [0:BANKS-1];
+    wire [   BW-1:0] kf_ring_rdata        [0:BANKS-1];
     wire [   PW-1:0] kf_ring_cur_next;
 
     // Let a write go first and hold a read that meets it
@@ -136,7 +136,7 @@ module hem_kf_ring (
         end
     endgenerate
 
-    assign kf_ring_rd_data = kf_ring_rdata[kf_ring_rd_bank];
+    assign kf_ring_rd_data  = kf_ring_rdata[kf_ring_rd_bank];
 
     // Move the pointers
     assign kf_ring_cur_next = kf_ring_cur_ptr + 1'b1;
