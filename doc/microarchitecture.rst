@@ -55,7 +55,8 @@ Units
      - twist solve, covariance, mount-yaw monitor
      - once per frame, sequential
    * - ``hem_kf`` (``hem_kf_in``, ``hem_kf_ring``, ``hem_kf_queue``,
-       ``hem_kf_out``, ``hem_kf_engine``)
+       ``hem_kf_seq``, ``hem_kf_timeout``, ``hem_kf_rec``, ``hem_kf_out``,
+       ``hem_kf_engine``)
      - IMU stream, time checks, sample ring, measurement queue, twist filter,
        output stream, filter record
      - one IMU sample per cycle into the input FIFO, one job at a time
@@ -1114,10 +1115,14 @@ Twist filter
 ------------
 
 ``hem_kf`` fuses the IMU samples with the twist of every frame. Its sequencer
-judges the samples, keeps the sample ring and the measurement queue, and starts
-one job at a time on ``hem_kf_engine``. The engine runs a generated program on
-one ``hem_fmul``, one ``hem_fadd``, one ``hem_frecip``, the two format
-converters and one ``hem_ldl``, in the way ``hem_ldl`` runs its own. Every
+(``hem_kf_seq``) judges the samples, keeps the sample ring and the measurement
+queue, and starts one job at a time on ``hem_kf_engine``. The timeout count of
+the measurement at the head is kept in ``hem_kf_timeout``, and the finished
+record waits in ``hem_kf_rec`` for the frame's ego record and the DMA. The
+engine runs a generated program on one ``hem_fmul``, one ``hem_fadd``, one
+``hem_frecip``, the two format converters and one ``hem_ldl``, in the way
+``hem_ldl`` runs its own. Its operand scoreboard, unit busy marks, flags and
+compare are in ``hem_kf_scoreboard``. Every
 arithmetic step below is one of the operations of "Floating-point arithmetic",
 the LDL solve of ``hem_ldl``, or the accumulate defined here. A sum over an
 index is formed from zero in the stated order, ascending unless a list gives

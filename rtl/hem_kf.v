@@ -73,6 +73,7 @@ module hem_kf (
     localparam integer FLAG_W = 16;
     localparam integer SNAP_W = 7 * WW;
     localparam integer QUEUE_W = 2;
+    localparam integer UPD_W = 32;
     localparam integer VW = HEM_KF_VEL_WORDS * WW;
 
     input wire clk;
@@ -219,10 +220,28 @@ module hem_kf (
     wire                       kf_seq_anc_valid;
     wire [             TW-1:0] kf_seq_anc_time;
     wire                       kf_seq_hold;
-    wire [         SNAP_W-1:0] kf_seq_live;
-    wire                       kf_seq_rec_done;
-    wire                       kf_seq_wr_err;
     wire [HEM_KF_COUNTERS-1:0] kf_seq_inc;
+    wire                       kf_seq_out_done;
+    wire                       kf_seq_beat;
+    wire [             TW-1:0] kf_seq_cur_time;
+    wire [          UPD_W-1:0] kf_seq_cur_updates;
+
+    // Timeout
+    wire                       kf_seq_head_waits;
+    wire [             BW-1:0] kf_seq_newest;
+    wire [             BW-1:0] kf_seq_work;
+    wire                       kf_seq_tmo_step;
+    wire                       kf_tmo_fired;
+    wire [             BW-1:0] kf_tmo_sample;
+
+    // Record buffer
+    wire                       kf_seq_rec_store;
+    wire                       kf_seq_rec_blank;
+    wire [      KFF_UPD_W-1:0] kf_seq_rec_count;
+    wire [         FLAG_W-1:0] kf_seq_flags;
+    wire                       kf_rec_full;
+    wire                       kf_rec_done;
+    wire                       kf_rec_wr_err;
 
     // Engine
     wire                       eng_start;
@@ -242,12 +261,14 @@ module hem_kf (
     wire [   HEM_KF_REC_W-1:0] eng_rec_words;
     wire [         FLAG_W-1:0] eng_flags;
 
-    // Output stream
-    wire                       kf_out_push;
-    wire [             TW-1:0] kf_out_time;
-    wire [           N*WW-1:0] kf_out_words;
-    wire [      KFO_UPD_W-1:0] kf_out_updates;
+    // Output stream and live state
+    reg                        kf_out_push;
+    reg  [             TW-1:0] kf_out_time;
+    reg  [           N*WW-1:0] kf_out_words;
+    reg  [      KFO_UPD_W-1:0] kf_out_updates;
     wire                       kf_out_drop;
+    reg  [           N*WW-1:0] kf_live_words;
+    reg  [          UPD_W-1:0] kf_live_updates;
 
     // Bundle the settings in force for a job
     assign kf_cfg = {
@@ -373,7 +394,6 @@ module hem_kf (
         .clk                (clk),
         .rst_n              (rst_n),
         .reg_kf_en          (reg_kf_en),
-        .reg_kf_out_en      (reg_kf_out_en),
         .kf_in_pending      (kf_in_pending),
         .kf_in_done         (kf_in_done),
         .kf_in_accept       (kf_in_accept),
@@ -381,8 +401,6 @@ module hem_kf (
         .kf_in_tb_reset     (kf_in_tb_reset),
         .kf_in_drop         (kf_in_drop),
         .kf_in_sample       (kf_in_sample),
-        .kf_in_top_valid    (kf_in_top_valid),
-        .kf_in_top_time     (kf_in_top_time),
         .kf_in_check        (kf_in_check),
         .kf_in_forget       (kf_in_forget),
         .kf_ring_rd_valid   (kf_ring_rd_valid),
@@ -408,18 +426,13 @@ module hem_kf (
         .kf_q_head_late     (kf_q_head_late),
         .kf_q_head_no_origin(kf_q_head_no_origin),
         .kf_q_head_flushed  (kf_q_head_flushed),
-        .kf_q_head_seq      (kf_q_head_seq),
         .kf_q_head_time     (kf_q_head_time),
-        .kf_q_head_addr     (kf_q_head_addr),
         .kf_q_head_gap      (kf_q_head_gap),
-        .kf_q_head_timeout  (kf_q_head_timeout),
         .kf_q_head_cfg      (kf_q_head_cfg),
         .kf_q_head_held     (kf_q_head_held),
         .kf_q_head_failed   (kf_q_head_failed),
         .kf_q_hold_valid    (kf_q_hold_valid),
         .kf_q_hold_time     (kf_q_hold_time),
-        .kf_q_ego_pending   (kf_q_ego_pending),
-        .kf_q_ego_seq       (kf_q_ego_seq),
         .kf_q_pop           (kf_q_pop),
         .kf_q_flush         (kf_q_flush),
         .kf_q_keep_head     (kf_q_keep_head),
@@ -434,23 +447,63 @@ module hem_kf (
         .eng_cfg            (eng_cfg),
         .eng_done           (eng_done),
         .eng_initialized    (eng_initialized),
-        .eng_cur_words      (eng_cur_words),
-        .eng_rec_words      (eng_rec_words),
         .eng_flags          (eng_flags),
-        .kf_out_push        (kf_out_push),
-        .kf_out_time        (kf_out_time),
-        .kf_out_words       (kf_out_words),
-        .kf_out_updates     (kf_out_updates),
-        .kf_seq_live        (kf_seq_live),
-        .kf_rec_valid       (kf_rec_valid),
-        .kf_rec_addr        (kf_rec_addr),
-        .kf_rec_data        (kf_rec_data),
-        .dma_kf_rec_ready   (dma_kf_rec_ready),
-        .dma_kf_bresp       (dma_kf_bresp),
-        .dma_kf_bresp_err   (dma_kf_bresp_err),
-        .kf_seq_rec_done    (kf_seq_rec_done),
-        .kf_seq_wr_err      (kf_seq_wr_err),
-        .kf_seq_inc         (kf_seq_inc)
+        .kf_seq_out_done    (kf_seq_out_done),
+        .kf_seq_beat        (kf_seq_beat),
+        .kf_seq_cur_time    (kf_seq_cur_time),
+        .kf_seq_cur_updates (kf_seq_cur_updates),
+        .kf_seq_inc         (kf_seq_inc),
+        .kf_seq_head_waits  (kf_seq_head_waits),
+        .kf_seq_newest      (kf_seq_newest),
+        .kf_seq_work        (kf_seq_work),
+        .kf_seq_tmo_step    (kf_seq_tmo_step),
+        .kf_tmo_fired       (kf_tmo_fired),
+        .kf_tmo_sample      (kf_tmo_sample),
+        .kf_seq_rec_store   (kf_seq_rec_store),
+        .kf_seq_rec_blank   (kf_seq_rec_blank),
+        .kf_seq_rec_count   (kf_seq_rec_count),
+        .kf_seq_flags       (kf_seq_flags),
+        .kf_rec_full        (kf_rec_full)
+    );
+
+    hem_kf_timeout u_timeout (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .kf_q_pop         (kf_q_pop),
+        .kf_q_head_time   (kf_q_head_time),
+        .kf_q_head_timeout(kf_q_head_timeout),
+        .kf_in_top_valid  (kf_in_top_valid),
+        .kf_in_top_time   (kf_in_top_time),
+        .kf_tmo_waits     (kf_seq_head_waits),
+        .kf_tmo_newest    (kf_seq_newest),
+        .kf_tmo_step      (kf_seq_tmo_step),
+        .kf_tmo_work      (kf_seq_work),
+        .kf_tmo_fired     (kf_tmo_fired),
+        .kf_tmo_sample    (kf_tmo_sample)
+    );
+
+    hem_kf_rec u_rec (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .kf_rec_store    (kf_seq_rec_store),
+        .kf_rec_blank    (kf_seq_rec_blank),
+        .kf_rec_count    (kf_seq_rec_count),
+        .kf_rec_flags    (kf_seq_flags),
+        .kf_rec_words    (eng_rec_words),
+        .kf_q_head_seq   (kf_q_head_seq),
+        .kf_q_head_addr  (kf_q_head_addr),
+        .kf_q_head_time  (kf_q_head_time),
+        .kf_q_ego_pending(kf_q_ego_pending),
+        .kf_q_ego_seq    (kf_q_ego_seq),
+        .kf_rec_full     (kf_rec_full),
+        .kf_rec_valid    (kf_rec_valid),
+        .kf_rec_addr     (kf_rec_addr),
+        .kf_rec_data     (kf_rec_data),
+        .dma_kf_rec_ready(dma_kf_rec_ready),
+        .dma_kf_bresp    (dma_kf_bresp),
+        .dma_kf_bresp_err(dma_kf_bresp_err),
+        .kf_rec_done     (kf_rec_done),
+        .kf_rec_wr_err   (kf_rec_wr_err)
     );
 
     hem_kf_engine u_engine (
@@ -475,6 +528,23 @@ module hem_kf (
         .eng_rec_words  (eng_rec_words),
         .eng_flags      (eng_flags)
     );
+
+    // Form an output beat after each OUT of a new sample
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            kf_out_push    <= 1'b0;
+            kf_out_time    <= {TW{1'b0}};
+            kf_out_words   <= {(N * WW) {1'b0}};
+            kf_out_updates <= {KFO_UPD_W{1'b0}};
+        end else begin
+            kf_out_push <= kf_seq_out_done && kf_seq_beat && eng_initialized && reg_kf_out_en;
+            if (kf_seq_out_done) begin
+                kf_out_time    <= kf_seq_cur_time;
+                kf_out_words   <= eng_cur_words;
+                kf_out_updates <= kf_seq_cur_updates[KFO_UPD_W-1:0];
+            end
+        end
+    end
 
     hem_kf_out u_out (
         .clk           (clk),
@@ -502,15 +572,28 @@ module hem_kf (
             kf_cnt_inc[KFC_MEAS_DROP] <= kf_q_drop_inc;
             kf_cnt_inc[KFC_OUT_DROP] <= kf_out_drop;
             kf_cnt_inc[KFC_FLUSH] <= kf_q_flush_inc;
-            kf_cnt_inc[KFC_WR_ERR] <= kf_seq_rec_done && kf_seq_wr_err;
-            kf_done <= kf_seq_rec_done;
-            kf_err <= kf_q_err || kf_q_flush_inc || (kf_seq_rec_done && kf_seq_wr_err);
+            kf_cnt_inc[KFC_WR_ERR] <= kf_rec_done && kf_rec_wr_err;
+            kf_done <= kf_rec_done;
+            kf_err <= kf_q_err || kf_q_flush_inc || (kf_rec_done && kf_rec_wr_err);
             kf_status <= {WW{1'b0}};
             kf_status[KFS_INIT] <= eng_initialized;
             kf_status[KFS_HOLD] <= kf_seq_hold;
             kf_status[KFS_QUEUE_LSB+:QUEUE_W] <= kf_q_count - {1'b0, kf_q_head_flushed};
-            kf_status[KFS_WR_ERR] <= kf_seq_wr_err;
+            kf_status[KFS_WR_ERR] <= kf_rec_wr_err;
             kf_status[KFS_RING_LSB+:RING_ADDR_W+1] <= kf_ring_entries;
+        end
+    end
+
+    // Keep the current state between two of its steps, with the time of the last beat formed
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            kf_live_words   <= {(N * WW) {1'b0}};
+            kf_live_updates <= {UPD_W{1'b0}};
+        end else if (kf_seq_out_done) begin
+            kf_live_words   <= eng_initialized ? eng_cur_words : {(N * WW) {1'b0}};
+            kf_live_updates <= kf_seq_cur_updates;
+        end else if (!eng_initialized) begin
+            kf_live_words <= {(N * WW) {1'b0}};
         end
     end
 
@@ -520,7 +603,7 @@ module hem_kf (
             kf_snap_live <= {SNAP_W{1'b0}};
             kf_snap      <= {SNAP_W{1'b0}};
         end else begin
-            kf_snap_live <= kf_seq_live;
+            kf_snap_live <= {kf_live_updates, kf_live_words, kf_out_time};
             if (reg_kf_snap_req) begin
                 kf_snap <= kf_snap_live;
             end

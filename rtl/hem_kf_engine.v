@@ -108,26 +108,17 @@ module hem_kf_engine (
     wire    [                       KFE_IMM_W-1:0] kfe_imm;
 
     // Flags and scoreboard
-    reg     [                                31:0] kfe_flag_reg;
-    reg     [                                31:0] kfe_flag_busy;
-    reg     [                               N-1:0] kfe_ldl_failed;
+    wire    [                                31:0] kfe_flag_reg;
+    wire    [                                31:0] kfe_flag_busy;
     wire    [                           FLAGS-1:0] kfe_flag;
     wire    [                           FLAGS-1:0] kfe_flag_pending;
-    // Only the low bits of the shifted flags form the solve's held mask
-    /* verilator lint_off UNUSEDSIGNAL */
-    wire    [                           FLAGS-1:0] kfe_flag_window;
-    /* verilator lint_on UNUSEDSIGNAL */
+    wire    [                               N-1:0] kfe_flag_held;
+    wire                                           kfe_ldl_inputs_busy;
     wire    [                                 7:0] kfe_acc_busy;
-    reg     [                   KFE_REG_COUNT-1:0] kfe_pending;
-    wire    [                         SOURCES-1:0] kfe_src_pending;
-    wire    [                         SOURCES-1:0] kfe_ldl_input;
     wire                                           kfe_writes;
     wire                                           kfe_wait_a;
     wire                                           kfe_wait_b;
     wire                                           kfe_wait_dst;
-    wire                                           kfe_flag_x;
-    wire                                           kfe_flag_y;
-    wire                                           kfe_flag_result;
 
     // Issue
     wire                                           kfe_start;
@@ -174,13 +165,6 @@ module hem_kf_engine (
     reg     [                           EXP_W-1:0] kfe_ex_exp;
     reg     [                                 1:0] kfe_ex_mode;
     reg     [                                 2:0] kfe_ex_src;
-    wire    [                     MAG_W+EXP_W-1:0] kfe_key_a;
-    wire    [                     MAG_W+EXP_W-1:0] kfe_key_b;
-    wire                                           kfe_mag_lt;
-    wire                                           kfe_mag_eq;
-    wire                                           kfe_less;
-    wire                                           kfe_equal;
-    reg                                            kfe_cmp_result;
 
     // Units and their destinations
     wire                                           kfe_mul_valid;
@@ -199,10 +183,9 @@ module hem_kf_engine (
     reg     [                      KFE_ADDR_W-1:0] kfe_cin_tag         [  0:CONV_LAT-1];
     reg     [                      KFE_ADDR_W-1:0] kfe_cout_tag        [  0:CONV_LAT-1];
     reg     [                      KFE_ADDR_W-1:0] kfe_recip_tag;
-    reg                                            kfe_recip_busy;
+    wire                                           kfe_recip_busy;
     reg     [                        CONV_LAT-1:0] kfe_cout_acc;
-    reg     [                        CONV_LAT-1:0] kfe_conv_busy;
-    reg     [                            ACCS-1:0] kfe_acc_pending;
+    wire    [                            ACCS-1:0] kfe_acc_pending;
     wire    [                      ACCS*ACC_W-1:0] kfe_acc;
     wire    [                            ACCS-1:0] kfe_acc_written;
     wire                                           kfe_words_busy;
@@ -212,7 +195,6 @@ module hem_kf_engine (
     wire    [                                 2:0] kfe_fix_acc_index;
     wire                                           kfe_issue_acc;
     integer                                        stage;
-    integer                                        slot;
 
     // Register file ports
     wire    [                           PORTS-1:0] kfe_wb_valid;
@@ -234,12 +216,8 @@ module hem_kf_engine (
 
 
     genvar gi;
-    genvar gp;
 
     assign kfe_start = eng_start & ~kfe_busy;
-
-    // The solve's held mask is five flags from the instruction's base
-    assign kfe_flag_window = kfe_flag >> kfe_src_a[KFE_FLAG_W-1:0];
 
     // Take the job's operands
     always @(posedge clk) begin
@@ -264,48 +242,11 @@ module hem_kf_engine (
     assign kfe_cond_flag = kfe_inst[KFE_IMM_W+:KFE_FLAG_W];
     assign kfe_imm = kfe_inst[KFE_IMM_W-1:0];
 
-    // Flags: the program's own, the measurement's masks, the solve's failed set and the valid bit
-    assign kfe_flag = {
-        {(FLAGS - KFE_FLAG_TWIST_VALID - 1) {1'b0}},
-        kfe_twist_valid,
-        1'b1,
-        kfe_ldl_failed,
-        kfe_failed,
-        kfe_held,
-        kfe_flag_reg
-    };
-    assign kfe_flag_pending = {
-        {(FLAGS - KFE_FLAG_TRUE) {1'b0}}, {N{kfe_ldl_run}}, {(2 * N) {1'b0}}, kfe_flag_busy
-    };
-
-    // Sources in flight: registers by the scoreboard, solve results while it runs
-    generate
-        for (gi = 0; gi < SOURCES; gi = gi + 1) begin : g_src_pending
-            if (gi < KFE_REG_COUNT) begin : g_reg
-                assign kfe_src_pending[gi] = kfe_pending[gi];
-            end else if (gi >= KFE_SRC_LDL_X && gi < KFE_SRC_LDL_P + TRI) begin : g_ldl
-                assign kfe_src_pending[gi] = kfe_ldl_run;
-            end else begin : g_none
-                assign kfe_src_pending[gi] = 1'b0;
-            end
-            if (gi >= KFE_LDL_A_BASE && gi < KFE_LDL_A_BASE + KFE_LDL_REGION) begin : g_input
-                assign kfe_ldl_input[gi] = 1'b1;
-            end else begin : g_other
-                assign kfe_ldl_input[gi] = 1'b0;
-            end
-        end
-    endgenerate
-
     // Hold an instruction while an operand or its destination is in flight
     assign kfe_writes = (kfe_op == KFE_OP_MUL) | (kfe_op == KFE_OP_ADD) | (kfe_op == KFE_OP_RECIP) |
         (kfe_op == KFE_OP_COPY) | (kfe_op == KFE_OP_CIN);
-    assign kfe_wait_a = kfe_src_pending[kfe_src_a];
-    assign kfe_wait_b = kfe_src_pending[kfe_src_b];
-    assign kfe_wait_dst = kfe_src_pending[kfe_dst] | (kfe_ldl_run & kfe_ldl_input[kfe_dst]);
     assign kfe_cond_wait = kfe_cond_en & kfe_flag_pending[kfe_cond_flag];
     assign kfe_cond_ok = ~kfe_cond_en | (kfe_flag[kfe_cond_flag] ^ kfe_cond_inv);
-    assign kfe_quiet = ~kfe_rd_valid & ~kfe_ex_valid & ~|kfe_pending & ~|kfe_acc_pending &
-        ~|kfe_conv_busy & ~kfe_words_busy & ~kfe_recip_busy & ~kfe_ldl_run & ~|kfe_flag_busy;
 
     // Conversions from a velocity sum wait for it
     assign kfe_acc_busy = {{(8 - ACCS) {1'b0}}, kfe_acc_pending};
@@ -335,7 +276,7 @@ module hem_kf_engine (
             end
             KFE_OP_LDL: begin
                 kfe_ready_op = ~kfe_ldl_run & kfe_ldl_ready & ~|kfe_flag_busy &
-                    ~|(kfe_pending[KFE_LDL_A_BASE+:KFE_LDL_REGION]);
+                    ~kfe_ldl_inputs_busy;
             end
             KFE_OP_END: kfe_ready_op = kfe_quiet;
             default: kfe_ready_op = 1'b1;
@@ -382,38 +323,6 @@ module hem_kf_engine (
 
     always @(posedge clk) begin
         if (kfe_busy && (kfe_advance || !kfe_inst_valid)) kfe_inst <= hem_kf_fetch(kfe_fetch_pc);
-    end
-
-    // Flag operations finish at issue, compares in the execute stage
-    assign kfe_flag_x = kfe_flag[kfe_src_a[KFE_FLAG_W-1:0]] ^ kfe_imm[2];
-    assign kfe_flag_y = kfe_flag[kfe_src_b[KFE_FLAG_W-1:0]] ^ kfe_imm[3];
-    assign kfe_flag_result = kfe_imm[4] ^ (
-        (kfe_imm[1:0] == KFE_FOP_AND) ? (kfe_flag_x & kfe_flag_y) :
-        (kfe_imm[1:0] == KFE_FOP_OR) ? (kfe_flag_x | kfe_flag_y) : (kfe_flag_x ^ kfe_flag_y));
-
-    always @(posedge clk or negedge rst_n) begin : flag_write
-        integer flag;
-        if (!rst_n) begin
-            kfe_flag_reg   <= 32'd0;
-            kfe_flag_busy  <= 32'd0;
-            kfe_ldl_failed <= {N{1'b0}};
-        end else begin
-            for (flag = 0; flag < 32; flag = flag + 1) begin
-                if (kfe_issue_flag && kfe_dst[KFE_FLAG_W-1:0] == flag[KFE_FLAG_W-1:0]) begin
-                    kfe_flag_reg[flag] <= kfe_flag_result;
-                end else if (kfe_ex_valid && kfe_ex_op == KFE_OP_CMP &&
-                             kfe_ex_dst[KFE_FLAG_W-1:0] == flag[KFE_FLAG_W-1:0]) begin
-                    kfe_flag_reg[flag] <= kfe_cmp_result;
-                end
-                if (kfe_issue_cmp && kfe_dst[KFE_FLAG_W-1:0] == flag[KFE_FLAG_W-1:0]) begin
-                    kfe_flag_busy[flag] <= 1'b1;
-                end else if (kfe_ex_valid && kfe_ex_op == KFE_OP_CMP &&
-                             kfe_ex_dst[KFE_FLAG_W-1:0] == flag[KFE_FLAG_W-1:0]) begin
-                    kfe_flag_busy[flag] <= 1'b0;
-                end
-            end
-            if (kfe_ldl_done) kfe_ldl_failed <= kfe_ldl_failed_out;
-        end
     end
 
     // Read stage
@@ -521,24 +430,6 @@ module hem_kf_engine (
         end
     end
 
-    // Exact compare: order by exponent and magnitude, then by sign
-    assign kfe_key_a = |kfe_ex_a[MAG_W-1:0] ? {~kfe_ex_a[FW-2], kfe_ex_a[FW-3:0]} : {(MAG_W + EXP_W) {1'b0}};
-    assign kfe_key_b = |kfe_ex_b[MAG_W-1:0] ? {~kfe_ex_b[FW-2], kfe_ex_b[FW-3:0]} : {(MAG_W + EXP_W) {1'b0}};
-    assign kfe_mag_lt = kfe_key_a < kfe_key_b;
-    assign kfe_mag_eq = kfe_key_a == kfe_key_b;
-    assign kfe_less = (kfe_ex_a[FW-1] & ~kfe_ex_b[FW-1]) |
-        (~kfe_ex_a[FW-1] & ~kfe_ex_b[FW-1] & kfe_mag_lt) |
-        (kfe_ex_a[FW-1] & kfe_ex_b[FW-1] & ~kfe_mag_lt & ~kfe_mag_eq);
-    assign kfe_equal = (kfe_ex_a[FW-1] == kfe_ex_b[FW-1]) & kfe_mag_eq;
-
-    always @(*) begin
-        case (kfe_ex_mode)
-            KFE_CMP_LT: kfe_cmp_result = kfe_less;
-            KFE_CMP_LE: kfe_cmp_result = kfe_less | kfe_equal;
-            default:    kfe_cmp_result = kfe_equal;
-        endcase
-    end
-
     // Arithmetic units
     hem_fmul u_fmul (
         .clk      (clk),
@@ -634,25 +525,12 @@ module hem_kf_engine (
         .kfw_rec_words  (kfe_rec_words)
     );
 
-    // The reciprocal unit takes one operation at a time, from issue to result
+    // Mark the conversions that end in a velocity sum
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            kfe_recip_busy <= 1'b0;
             kfe_cout_acc <= {CONV_LAT{1'b0}};
-            kfe_conv_busy <= {CONV_LAT{1'b0}};
-            kfe_acc_pending <= {ACCS{1'b0}};
         end else begin
-            if (kfe_issue_recip) kfe_recip_busy <= 1'b1;
-            else if (kfe_recip_valid) kfe_recip_busy <= 1'b0;
             kfe_cout_acc <= {kfe_cout_acc[CONV_LAT-2:0], kfe_ex_op == KFE_OP_ACC};
-            kfe_conv_busy <= {
-                kfe_conv_busy[CONV_LAT-2:0],
-                kfe_ex_valid && (kfe_ex_op == KFE_OP_COUT || kfe_ex_op == KFE_OP_ACC)
-            };
-            for (slot = 0; slot < ACCS; slot = slot + 1) begin
-                if (kfe_issue_acc && kfe_dst[2:0] == slot[2:0]) kfe_acc_pending[slot] <= 1'b1;
-                else if (kfe_acc_written[slot]) kfe_acc_pending[slot] <= 1'b0;
-            end
         end
     end
 
@@ -673,25 +551,50 @@ module hem_kf_engine (
     assign kfe_wb_data[WB_CIN*FW+:FW] = kfe_cin_value;
     assign kfe_wb_data[WB_RECIP*FW+:FW] = kfe_recip_value;
 
-    // Scoreboard: a register is in flight from issue to write-back
-    generate
-        for (gi = 0; gi < KFE_REG_COUNT; gi = gi + 1) begin : g_pending
-            wire [PORTS-1:0] hit;
-            for (gp = 0; gp < PORTS; gp = gp + 1) begin : g_port
-                assign hit[gp] = kfe_wb_valid[gp] && kfe_wb_addr[gp*KFE_ADDR_W+:KFE_ADDR_W] == gi;
-            end
-
-            always @(posedge clk or negedge rst_n) begin
-                if (!rst_n) begin
-                    kfe_pending[gi] <= 1'b0;
-                end else if (kfe_execute && kfe_writes && kfe_dst == gi) begin
-                    kfe_pending[gi] <= 1'b1;
-                end else if (|hit) begin
-                    kfe_pending[gi] <= 1'b0;
-                end
-            end
-        end
-    endgenerate
+    hem_kf_scoreboard u_scoreboard (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .kfs_execute        (kfe_execute),
+        .kfs_writes         (kfe_writes),
+        .kfs_issue_flag     (kfe_issue_flag),
+        .kfs_issue_cmp      (kfe_issue_cmp),
+        .kfs_issue_recip    (kfe_issue_recip),
+        .kfs_issue_acc      (kfe_issue_acc),
+        .kfs_dst            (kfe_dst),
+        .kfs_src_a          (kfe_src_a),
+        .kfs_src_b          (kfe_src_b),
+        .kfs_imm            (kfe_imm),
+        .kfs_held           (kfe_held),
+        .kfs_failed         (kfe_failed),
+        .kfs_twist_valid    (kfe_twist_valid),
+        .kfs_rd_valid       (kfe_rd_valid),
+        .kfs_ex_valid       (kfe_ex_valid),
+        .kfs_ex_op          (kfe_ex_op),
+        .kfs_ex_dst         (kfe_ex_dst[KFE_FLAG_W-1:0]),
+        .kfs_ex_a           (kfe_ex_a),
+        .kfs_ex_b           (kfe_ex_b),
+        .kfs_ex_mode        (kfe_ex_mode),
+        .kfs_wb_valid       (kfe_wb_valid),
+        .kfs_wb_addr        (kfe_wb_addr),
+        .kfs_recip_valid    (kfe_recip_valid),
+        .kfs_acc_written    (kfe_acc_written),
+        .kfs_words_busy     (kfe_words_busy),
+        .kfs_ldl_run        (kfe_ldl_run),
+        .kfs_ldl_done       (kfe_ldl_done),
+        .kfs_ldl_failed_out (kfe_ldl_failed_out),
+        .kfs_flag           (kfe_flag),
+        .kfs_flag_pending   (kfe_flag_pending),
+        .kfs_flag_reg       (kfe_flag_reg),
+        .kfs_flag_busy      (kfe_flag_busy),
+        .kfs_ldl_held       (kfe_flag_held),
+        .kfs_ldl_inputs_busy(kfe_ldl_inputs_busy),
+        .kfs_wait_a         (kfe_wait_a),
+        .kfs_wait_b         (kfe_wait_b),
+        .kfs_wait_dst       (kfe_wait_dst),
+        .kfs_recip_busy     (kfe_recip_busy),
+        .kfs_acc_pending    (kfe_acc_pending),
+        .kfs_quiet          (kfe_quiet)
+    );
 
     // Innovation solve on the register file's solve region
     always @(posedge clk or negedge rst_n) begin
@@ -707,7 +610,7 @@ module hem_kf_engine (
                 kfe_ldl_run <= 1'b1;
                 kfe_ldl_n <= kfe_imm[HEM_LDL_N_W-1:0];
                 kfe_ldl_inverse <= kfe_imm[3];
-                kfe_ldl_held <= kfe_flag_window[N-1:0];
+                kfe_ldl_held <= kfe_flag_held;
             end else if (kfe_ldl_done) begin
                 kfe_ldl_run <= 1'b0;
             end

@@ -4,7 +4,6 @@ module hem_kf_seq (
     clk,
     rst_n,
     reg_kf_en,
-    reg_kf_out_en,
     kf_in_pending,
     kf_in_done,
     kf_in_accept,
@@ -12,8 +11,6 @@ module hem_kf_seq (
     kf_in_tb_reset,
     kf_in_drop,
     kf_in_sample,
-    kf_in_top_valid,
-    kf_in_top_time,
     kf_in_check,
     kf_in_forget,
     kf_ring_rd_valid,
@@ -39,18 +36,13 @@ module hem_kf_seq (
     kf_q_head_late,
     kf_q_head_no_origin,
     kf_q_head_flushed,
-    kf_q_head_seq,
     kf_q_head_time,
-    kf_q_head_addr,
     kf_q_head_gap,
-    kf_q_head_timeout,
     kf_q_head_cfg,
     kf_q_head_held,
     kf_q_head_failed,
     kf_q_hold_valid,
     kf_q_hold_time,
-    kf_q_ego_pending,
-    kf_q_ego_seq,
     kf_q_pop,
     kf_q_flush,
     kf_q_keep_head,
@@ -65,23 +57,23 @@ module hem_kf_seq (
     eng_cfg,
     eng_done,
     eng_initialized,
-    eng_cur_words,
-    eng_rec_words,
     eng_flags,
-    kf_out_push,
-    kf_out_time,
-    kf_out_words,
-    kf_out_updates,
-    kf_seq_live,
-    kf_rec_valid,
-    kf_rec_addr,
-    kf_rec_data,
-    dma_kf_rec_ready,
-    dma_kf_bresp,
-    dma_kf_bresp_err,
-    kf_seq_rec_done,
-    kf_seq_wr_err,
-    kf_seq_inc
+    kf_seq_out_done,
+    kf_seq_beat,
+    kf_seq_cur_time,
+    kf_seq_cur_updates,
+    kf_seq_inc,
+    kf_seq_head_waits,
+    kf_seq_newest,
+    kf_seq_work,
+    kf_seq_tmo_step,
+    kf_tmo_fired,
+    kf_tmo_sample,
+    kf_seq_rec_store,
+    kf_seq_rec_blank,
+    kf_seq_rec_count,
+    kf_seq_flags,
+    kf_rec_full
 );
 
     `include "hem_params.vh"
@@ -89,15 +81,10 @@ module hem_kf_seq (
 
     localparam integer TW = HEM_KF_TIME_W;
     localparam integer BW = HEM_KF_BEAT_W;
-    localparam integer WW = HEM_TWIST_WORD_W;
     localparam integer N = HEM_TWIST_STATES;
-    localparam integer AW = HEM_AXI_ADDR_W;
     localparam integer CFG_W = 2 * TW + 11 * HEM_RES_W + 4;
-    localparam integer SEQ_W = 3;
-    localparam integer REC_W = HEM_KF_REC_W;
     localparam integer FLAG_W = 16;
     localparam integer UPD_W = 32;
-    localparam integer LIVE_W = 7 * WW;
 
     // Engine jobs
     localparam integer JOB_W = 3;
@@ -134,7 +121,6 @@ module hem_kf_seq (
     input wire clk;
     input wire rst_n;
     input wire reg_kf_en;
-    input wire reg_kf_out_en;
 
     // Sample input
     input wire kf_in_pending;
@@ -144,8 +130,6 @@ module hem_kf_seq (
     input wire kf_in_tb_reset;
     input wire kf_in_drop;
     input wire [BW-1:0] kf_in_sample;
-    input wire kf_in_top_valid;
-    input wire [TW-1:0] kf_in_top_time;
     output reg kf_in_check;
     output reg kf_in_forget;
 
@@ -175,18 +159,13 @@ module hem_kf_seq (
     input wire kf_q_head_late;
     input wire kf_q_head_no_origin;
     input wire kf_q_head_flushed;
-    input wire [SEQ_W-1:0] kf_q_head_seq;
     input wire [TW-1:0] kf_q_head_time;
-    input wire [AW-1:0] kf_q_head_addr;
     input wire [TW-1:0] kf_q_head_gap;
-    input wire [TW-1:0] kf_q_head_timeout;
     input wire [CFG_W-1:0] kf_q_head_cfg;
     input wire [N-1:0] kf_q_head_held;
     input wire [N-1:0] kf_q_head_failed;
     input wire kf_q_hold_valid;
     input wire [TW-1:0] kf_q_hold_time;
-    input wire kf_q_ego_pending;
-    input wire [SEQ_W-1:0] kf_q_ego_seq;
     output reg kf_q_pop;
     output reg kf_q_flush;
     output reg kf_q_keep_head;
@@ -205,90 +184,77 @@ module hem_kf_seq (
     output wire [CFG_W-1:0] eng_cfg;
     input wire eng_done;
     input wire eng_initialized;
-    input wire [N*WW-1:0] eng_cur_words;
-    // Words 0 and 1 of the record come from the queue and the flags
+    // The sequencer forms the record's flags word itself
     /* verilator lint_off UNUSEDSIGNAL */
     // slang lint_off unused-port
-    input wire [REC_W-1:0] eng_rec_words;
     input wire [FLAG_W-1:0] eng_flags;
     // slang lint_on unused-port
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Output beats and snapshot
-    output reg kf_out_push;
-    output reg [TW-1:0] kf_out_time;
-    output reg [N*WW-1:0] kf_out_words;
-    output reg [KFO_UPD_W-1:0] kf_out_updates;
-    output wire [LIVE_W-1:0] kf_seq_live;
+    // Current state after a step
+    output wire kf_seq_out_done;
+    output wire kf_seq_beat;
+    output wire [TW-1:0] kf_seq_cur_time;
+    output wire [UPD_W-1:0] kf_seq_cur_updates;
 
-    // Filter record
-    output wire kf_rec_valid;
-    output reg [AW-1:0] kf_rec_addr;
-    output reg [REC_W-1:0] kf_rec_data;
-    input wire dma_kf_rec_ready;
-    input wire dma_kf_bresp;
-    input wire dma_kf_bresp_err;
-    output reg kf_seq_rec_done;
-    output reg kf_seq_wr_err;
     output reg [HEM_KF_COUNTERS-1:0] kf_seq_inc;
 
-    reg  [  STATE_W-1:0] seq_state;
-    reg  [  STATE_W-1:0] seq_after;
-    reg                  seq_restart;
-    reg                  seq_commit_seen;
-    reg  [       BW-1:0] seq_work;
-    reg                  seq_parked;
-    reg  [       BW-1:0] seq_newest;
-    reg  [       BW-1:0] seq_frame_sample;
-    reg  [       TW-1:0] seq_cur_tick;
-    reg                  seq_beat;
-    reg  [       BW-1:0] seq_park;
-    reg  [       TW-1:0] seq_cur_time;
-    reg  [       TW-1:0] seq_step;
-    reg  [       TW-1:0] seq_to_hold;
-    reg  [       TW-1:0] seq_part;
-    reg                  seq_hold_valid;
-    reg  [       TW-1:0] seq_hold_time;
-    reg  [    CFG_W-1:0] seq_anc_cfg;
-    reg  [    UPD_W-1:0] seq_anc_updates;
-    reg  [    UPD_W-1:0] seq_cur_updates;
-    reg                  seq_timeout_used;
-    reg                  seq_skip_done;
-    reg                  seq_rec_blank;
-    reg  [   FLAG_W-1:0] seq_flags;
-    reg  [       TW-1:0] seq_live_time;
-    reg  [     N*WW-1:0] seq_live_words;
-    reg  [    UPD_W-1:0] seq_live_updates;
-
     // Timeout
-    reg                  seq_tmo_armed;
-    reg  [       TW-1:0] seq_tmo_left;
-    reg                  seq_tmo_fired;
-    reg  [       BW-1:0] seq_tmo_sample;
-    wire [       TW-1:0] seq_top_lead;
-    wire                 seq_anc_before;
-    wire                 seq_tmo_reached;
-    wire                 seq_head_waits;
+    output wire kf_seq_head_waits;
+    output wire [BW-1:0] kf_seq_newest;
+    output wire [BW-1:0] kf_seq_work;
+    output wire kf_seq_tmo_step;
+    input wire kf_tmo_fired;
+    input wire [BW-1:0] kf_tmo_sample;
 
-    // Record buffer
-    reg                  seq_rec_full;
-    reg  [    SEQ_W-1:0] seq_rec_seq;
-    wire                 seq_rec_ego_done;
+    // Filter record
+    output wire kf_seq_rec_store;
+    output wire kf_seq_rec_blank;
+    output wire [KFF_UPD_W-1:0] kf_seq_rec_count;
+    output wire [FLAG_W-1:0] kf_seq_flags;
+    input wire kf_rec_full;
+
+    reg  [STATE_W-1:0] seq_state;
+    reg  [STATE_W-1:0] seq_after;
+    reg                seq_restart;
+    reg                seq_commit_seen;
+    reg  [     BW-1:0] seq_work;
+    reg                seq_parked;
+    reg  [     BW-1:0] seq_newest;
+    reg  [     BW-1:0] seq_frame_sample;
+    reg  [     TW-1:0] seq_cur_tick;
+    reg                seq_beat;
+    reg  [     BW-1:0] seq_park;
+    reg  [     TW-1:0] seq_cur_time;
+    reg  [     TW-1:0] seq_step;
+    reg  [     TW-1:0] seq_to_hold;
+    reg  [     TW-1:0] seq_part;
+    reg                seq_hold_valid;
+    reg  [     TW-1:0] seq_hold_time;
+    reg  [  CFG_W-1:0] seq_anc_cfg;
+    reg  [  UPD_W-1:0] seq_anc_updates;
+    reg  [  UPD_W-1:0] seq_cur_updates;
+    reg                seq_timeout_used;
+    reg                seq_skip_done;
+    reg                seq_rec_blank;
+    reg  [ FLAG_W-1:0] seq_flags;
+
+    wire               seq_anc_before;
+    wire               seq_head_waits;
 
     // Dispatch
-    wire                 seq_anc_at_head;
-    wire                 seq_anc_at_hold;
-    wire                 seq_head_ready;
-    wire                 go_update;
-    wire                 go_skip;
-    wire                 go_unpark;
-    wire                 go_input;
-    wire                 go_cur;
-    wire                 go_anc;
-    wire                 go_extrap;
-    wire [        N-1:0] seq_measured;
-    wire [       TW-1:0] seq_work_time;
-    wire [KFF_UPD_W-1:0] seq_rec_count;
+    wire               seq_anc_at_head;
+    wire               seq_anc_at_hold;
+    wire               seq_head_ready;
+    wire               go_update;
+    wire               go_skip;
+    wire               go_unpark;
+    wire               go_input;
+    wire               go_cur;
+    wire               go_anc;
+    wire               go_extrap;
+    wire [      N-1:0] seq_measured;
+    wire [     TW-1:0] seq_work_time;
 
     assign seq_work_time = seq_work[IMU_TIME_MSB:IMU_TIME_LSB];
     assign seq_anc_at_head = kf_seq_anc_time == kf_q_head_time;
@@ -296,18 +262,17 @@ module hem_kf_seq (
     assign seq_head_ready = kf_q_head_valid && kf_q_head_filled && !kf_q_head_flushed;
     assign seq_head_waits = seq_head_ready && !kf_q_head_late && !kf_q_head_no_origin;
     assign seq_measured = ~(kf_q_head_held | kf_q_head_failed);
-    assign seq_rec_count = seq_anc_updates[KFF_UPD_W-1:0];
 
     // Choose the next job, the update first and the anchor's catch-up last. The update waits
     // until the current state has taken every stored sample with its beat, since the copy replaces it.
-    assign go_update = seq_head_waits && seq_anc_at_head && !seq_rec_full && !kf_ring_cur_ready;
-    assign go_skip = seq_head_ready && (kf_q_head_late || kf_q_head_no_origin) && !seq_rec_full;
+    assign go_update = seq_head_waits && seq_anc_at_head && !kf_rec_full && !kf_ring_cur_ready;
+    assign go_skip = seq_head_ready && (kf_q_head_late || kf_q_head_no_origin) && !kf_rec_full;
     assign go_unpark = seq_parked && !kf_ring_full;
     assign go_input = kf_in_pending && !seq_parked && (!kf_ring_full || !kf_q_hold_valid);
     assign go_cur = kf_ring_cur_ready;
     assign go_anc = kf_seq_anc_valid && kf_ring_anc_ready
         && (kf_q_hold_valid ? !seq_anc_at_hold : kf_ring_full && seq_parked);
-    assign go_extrap = seq_head_waits && !seq_anc_at_head && seq_tmo_fired
+    assign go_extrap = seq_head_waits && !seq_anc_at_head && kf_tmo_fired
         && !kf_ring_anc_ready && !kf_ring_cur_ready;
 
     assign kf_seq_hold = kf_seq_anc_valid && kf_q_hold_valid && seq_anc_at_hold;
@@ -363,10 +328,6 @@ module hem_kf_seq (
             eng_job          <= JOB_CUR_STEP;
             eng_dt           <= {TW{1'b0}};
             eng_sample       <= {BW{1'b0}};
-            kf_out_push      <= 1'b0;
-            kf_out_time      <= {TW{1'b0}};
-            kf_out_words     <= {(N * WW) {1'b0}};
-            kf_out_updates   <= {KFO_UPD_W{1'b0}};
             kf_seq_inc       <= {HEM_KF_COUNTERS{1'b0}};
         end else begin
             kf_in_check     <= 1'b0;
@@ -381,7 +342,6 @@ module hem_kf_seq (
             kf_q_flush      <= 1'b0;
             seq_skip_done   <= 1'b0;
             eng_start       <= 1'b0;
-            kf_out_push     <= 1'b0;
             kf_seq_inc      <= {HEM_KF_COUNTERS{1'b0}};
             if (kf_q_disable) begin
                 seq_restart <= 1'b1;
@@ -531,11 +491,7 @@ module hem_kf_seq (
                 end
 
                 ST_OUT_DONE: begin
-                    kf_out_push    <= seq_beat && eng_initialized && reg_kf_out_en;
-                    kf_out_time    <= seq_cur_time;
-                    kf_out_words   <= eng_cur_words;
-                    kf_out_updates <= seq_cur_updates[KFO_UPD_W-1:0];
-                    seq_state      <= ST_SETTLE;
+                    seq_state <= ST_SETTLE;
                 end
 
                 // Step the anchor to the next ring sample or to the held frame time
@@ -558,10 +514,10 @@ module hem_kf_seq (
                 ST_ANC_GO: begin
                     if (seq_commit_seen || kf_q_busy) begin
                         seq_state <= ST_IDLE;
-                    end else if (seq_tmo_fired && seq_hold_valid && seq_to_hold[TW-1]) begin
+                    end else if (kf_tmo_fired && seq_hold_valid && seq_to_hold[TW-1]) begin
                         // After a timeout a sample past the frame time stays for later
                         seq_state <= ST_EXT_DIFF;
-                    end else if (seq_tmo_fired && seq_hold_valid && seq_to_hold == {TW{1'b0}}) begin
+                    end else if (kf_tmo_fired && seq_hold_valid && seq_to_hold == {TW{1'b0}}) begin
                         // A sample at the frame time leaves without a step
                         kf_ring_anc_adv <= 1'b1;
                         seq_state       <= ST_SETTLE;
@@ -606,8 +562,8 @@ module hem_kf_seq (
                         eng_start        <= eng_initialized;
                         eng_job          <= JOB_EXTRAP;
                         eng_dt           <= seq_step;
-                        eng_sample       <= seq_tmo_sample;
-                        seq_frame_sample <= seq_tmo_sample;
+                        eng_sample       <= kf_tmo_sample;
+                        seq_frame_sample <= kf_tmo_sample;
                         kf_seq_anc_time  <= kf_q_head_time;
                         seq_timeout_used <= 1'b1;
                         seq_after        <= ST_SETTLE;
@@ -686,97 +642,25 @@ module hem_kf_seq (
         end
     end
 
-    // Count the cycles a measurement at the head waits for the IMU with its information in,
-    // that is before any beat at or after its frame time has been taken
-    assign seq_top_lead = kf_in_top_time - kf_q_head_time;
-    assign seq_tmo_reached = kf_in_top_valid && !seq_top_lead[TW-1];
+    // Anchor sample before the held frame time
     assign seq_anc_before = seq_hold_valid && !seq_to_hold[TW-1] && seq_to_hold != {TW{1'b0}};
 
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            seq_tmo_armed <= 1'b0;
-            seq_tmo_left  <= {TW{1'b0}};
-            seq_tmo_fired <= 1'b0;
-        end else if (kf_q_pop || !seq_head_waits) begin
-            seq_tmo_armed <= 1'b0;
-            seq_tmo_fired <= 1'b0;
-        end else if (!seq_tmo_armed) begin
-            seq_tmo_armed <= 1'b1;
-            seq_tmo_left  <= kf_q_head_timeout;
-        end else if (seq_tmo_left != {TW{1'b0}}) begin
-            if (!seq_tmo_reached) begin
-                seq_tmo_left <= seq_tmo_left - 1'b1;
-            end
-        end else if (kf_q_head_timeout != {TW{1'b0}}) begin
-            seq_tmo_fired <= 1'b1;
-        end
-    end
+    // Hand the timeout the samples it extrapolates from
+    assign kf_seq_head_waits = seq_head_waits;
+    assign kf_seq_newest = seq_newest;
+    assign kf_seq_work = seq_work;
+    assign kf_seq_tmo_step = seq_state == ST_ANC_GO && !seq_commit_seen && !kf_q_busy && seq_anc_before;
 
-    // Extrapolate from the newest sample when the timeout fires, or from the last one the
-    // anchor steps through after it
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            seq_tmo_sample <= {BW{1'b0}};
-        end else if (!seq_tmo_fired) begin
-            seq_tmo_sample <= seq_newest;
-        end else if (seq_state == ST_ANC_GO && !seq_commit_seen && !kf_q_busy && seq_anc_before) begin
-            seq_tmo_sample <= seq_work;
-        end
-    end
+    // Hand over the current state after each OUT
+    assign kf_seq_out_done = seq_state == ST_OUT_DONE;
+    assign kf_seq_beat = seq_beat;
+    assign kf_seq_cur_time = seq_cur_time;
+    assign kf_seq_cur_updates = seq_cur_updates;
 
-    // Keep the current state between two of its steps
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            seq_live_time    <= {TW{1'b0}};
-            seq_live_words   <= {(N * WW) {1'b0}};
-            seq_live_updates <= {UPD_W{1'b0}};
-        end else if (seq_state == ST_OUT_DONE) begin
-            seq_live_time    <= seq_cur_time;
-            seq_live_words   <= eng_initialized ? eng_cur_words : {(N * WW) {1'b0}};
-            seq_live_updates <= seq_cur_updates;
-        end else if (!eng_initialized) begin
-            seq_live_words <= {(N * WW) {1'b0}};
-        end
-    end
-
-    assign kf_seq_live = {seq_live_updates, seq_live_words, seq_live_time};
-
-    // Hold one record until the frame's ego record is written, then hand it over
-    assign seq_rec_ego_done = !(kf_q_ego_pending && kf_q_ego_seq == seq_rec_seq);
-    assign kf_rec_valid = seq_rec_full && seq_rec_ego_done;
-
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            seq_rec_full <= 1'b0;
-            seq_rec_seq  <= {SEQ_W{1'b0}};
-            kf_rec_addr  <= {AW{1'b0}};
-            kf_rec_data  <= {REC_W{1'b0}};
-        end else if (seq_state == ST_UPD_REC && !kf_q_busy) begin
-            seq_rec_full <= 1'b1;
-            seq_rec_seq <= kf_q_head_seq;
-            kf_rec_addr <= kf_q_head_addr;
-            kf_rec_data <= {
-                seq_rec_blank ? {(REC_W - 2 * WW) {1'b0}} : eng_rec_words[REC_W-1:2*WW],
-                seq_rec_count,
-                seq_flags,
-                kf_q_head_time
-            };
-        end else if (kf_rec_valid && dma_kf_rec_ready) begin
-            seq_rec_full <= 1'b0;
-        end
-    end
-
-    // Report each write response
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            kf_seq_rec_done <= 1'b0;
-            kf_seq_wr_err   <= 1'b0;
-        end else begin
-            kf_seq_rec_done <= dma_kf_bresp;
-            if (dma_kf_bresp) begin
-                kf_seq_wr_err <= dma_kf_bresp_err;
-            end
-        end
-    end
+    // Store the record of the measurement leaving the queue
+    assign kf_seq_rec_store = seq_state == ST_UPD_REC && !kf_q_busy;
+    assign kf_seq_rec_blank = seq_rec_blank;
+    assign kf_seq_rec_count = seq_anc_updates[KFF_UPD_W-1:0];
+    assign kf_seq_flags = seq_flags;
 
 endmodule

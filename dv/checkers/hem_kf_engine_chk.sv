@@ -229,7 +229,7 @@ bind hem_kf_engine hem_kf_engine_chk #(
     .kfe_recip_start(kfe_ex_valid && kfe_ex_op == KFE_OP_RECIP),
     .kfe_recip_ready(kfe_recip_ready),
     .kfe_flag_busy  (kfe_flag_busy),
-    .kfe_conv_busy  (kfe_conv_busy),
+    .kfe_conv_busy  (u_scoreboard.kfs_conv_busy),
     .kfe_words_busy (kfe_words_busy),
     .kfe_acc_pending(kfe_acc_pending)
 );

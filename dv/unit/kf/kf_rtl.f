@@ -13,11 +13,14 @@ rtl/hem_ldl.v
 rtl/hem_kf_regfile.v
 rtl/hem_kf_words.v
 rtl/hem_kf_operands.v
+rtl/hem_kf_scoreboard.v
 rtl/hem_kf_engine.v
 rtl/hem_kf_in.v
 rtl/hem_kf_ring.v
 rtl/hem_kf_queue.v
 rtl/hem_kf_out.v
+rtl/hem_kf_timeout.v
+rtl/hem_kf_rec.v
 rtl/hem_kf_seq.v
 rtl/hem_kf.v
 dv/checkers/hem_fifo_chk.sv

@@ -11,6 +11,7 @@ rtl/hem_ldl.v
 rtl/hem_kf_regfile.v
 rtl/hem_kf_words.v
 rtl/hem_kf_operands.v
+rtl/hem_kf_scoreboard.v
 rtl/hem_kf_engine.v
 dv/checkers/hem_ldl_chk.sv
 dv/checkers/hem_kf_engine_chk.sv
