@@ -55,6 +55,7 @@ module hem_kf (
 );
 
     `include "hem_params.vh"
+    `include "hem_formats.vh"
     `include "hem_kf.vh"
 
     parameter integer RING_ADDR_W = HEM_KF_RING_ADDR_W;
@@ -113,14 +114,14 @@ module hem_kf (
 
     // Frame results
     input wire fus_done;
-    // Only the velocity words of the twist reach the filter
+    // Only the velocity words of the twist and the valid bit of the status reach the filter
     /* verilator lint_off UNUSEDSIGNAL */
     // slang lint_off unused-port
     input wire [N*WW-1:0] fus_twist;
     input wire [TRI*WW-1:0] fus_cov;
     // slang lint_on unused-port
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire [WW-1:0] fus_status;
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [TRI*FW-1:0] fus_kf_info;
     input wire [N*FW-1:0] fus_kf_infovec;
     input wire [N-1:0] fus_kf_held;
@@ -210,7 +211,7 @@ module hem_kf (
     wire [              N-1:0] kf_q_head_held;
     wire [              N-1:0] kf_q_head_failed;
     wire [             VW-1:0] kf_q_head_twist;
-    wire [             WW-1:0] kf_q_head_status;
+    wire                       kf_q_head_twist_valid;
     wire                       kf_q_hold_valid;
     wire [             TW-1:0] kf_q_hold_time;
     wire                       kf_q_ego_pending;
@@ -337,57 +338,57 @@ module hem_kf (
     );
 
     hem_kf_queue u_queue (
-        .clk                (clk),
-        .rst_n              (rst_n),
-        .frm_commit         (frm_commit),
-        .reg_kf_en          (reg_kf_en),
-        .reg_kf_frame_time  (reg_kf_frame_time),
-        .reg_kf_rec_addr    (reg_kf_rec_addr),
-        .reg_kf_gap         (reg_kf_gap),
-        .reg_kf_timeout     (reg_kf_timeout),
-        .kf_q_cfg_in        (kf_cfg),
-        .fus_done           (fus_done),
-        .fus_twist          (fus_twist[VW-1:0]),
-        .fus_status         (fus_status),
-        .fus_kf_info        (fus_kf_info),
-        .fus_kf_infovec     (fus_kf_infovec),
-        .fus_kf_held        (fus_kf_held),
-        .fus_kf_failed      (fus_kf_failed),
-        .dma_ego_done       (dma_ego_done),
-        .kf_q_anc_valid     (kf_seq_anc_valid),
-        .kf_q_anc_time      (kf_seq_anc_time),
-        .kf_q_pop           (kf_q_pop),
-        .kf_q_flush         (kf_q_flush),
-        .kf_q_keep_head     (kf_q_keep_head),
-        .kf_q_done          (kf_q_done),
-        .kf_q_busy          (kf_q_busy),
-        .kf_q_disable       (kf_q_disable),
-        .kf_q_late_inc      (kf_q_late_inc),
-        .kf_q_drop_inc      (kf_q_drop_inc),
-        .kf_q_flush_inc     (kf_q_flush_inc),
-        .kf_q_err           (kf_q_err),
-        .kf_q_count         (kf_q_count),
-        .kf_q_head_valid    (kf_q_head_valid),
-        .kf_q_head_filled   (kf_q_head_filled),
-        .kf_q_head_late     (kf_q_head_late),
-        .kf_q_head_no_origin(kf_q_head_no_origin),
-        .kf_q_head_flushed  (kf_q_head_flushed),
-        .kf_q_head_seq      (kf_q_head_seq),
-        .kf_q_head_time     (kf_q_head_time),
-        .kf_q_head_addr     (kf_q_head_addr),
-        .kf_q_head_gap      (kf_q_head_gap),
-        .kf_q_head_timeout  (kf_q_head_timeout),
-        .kf_q_head_cfg      (kf_q_head_cfg),
-        .kf_q_head_info     (kf_q_head_info),
-        .kf_q_head_vec      (kf_q_head_vec),
-        .kf_q_head_held     (kf_q_head_held),
-        .kf_q_head_failed   (kf_q_head_failed),
-        .kf_q_head_twist    (kf_q_head_twist),
-        .kf_q_head_status   (kf_q_head_status),
-        .kf_q_hold_valid    (kf_q_hold_valid),
-        .kf_q_hold_time     (kf_q_hold_time),
-        .kf_q_ego_pending   (kf_q_ego_pending),
-        .kf_q_ego_seq       (kf_q_ego_seq)
+        .clk                  (clk),
+        .rst_n                (rst_n),
+        .frm_commit           (frm_commit),
+        .reg_kf_en            (reg_kf_en),
+        .reg_kf_frame_time    (reg_kf_frame_time),
+        .reg_kf_rec_addr      (reg_kf_rec_addr),
+        .reg_kf_gap           (reg_kf_gap),
+        .reg_kf_timeout       (reg_kf_timeout),
+        .kf_q_cfg_in          (kf_cfg),
+        .fus_done             (fus_done),
+        .fus_twist            (fus_twist[VW-1:0]),
+        .fus_twist_valid      (fus_status[TWS_VALID_BIT]),
+        .fus_kf_info          (fus_kf_info),
+        .fus_kf_infovec       (fus_kf_infovec),
+        .fus_kf_held          (fus_kf_held),
+        .fus_kf_failed        (fus_kf_failed),
+        .dma_ego_done         (dma_ego_done),
+        .kf_q_anc_valid       (kf_seq_anc_valid),
+        .kf_q_anc_time        (kf_seq_anc_time),
+        .kf_q_pop             (kf_q_pop),
+        .kf_q_flush           (kf_q_flush),
+        .kf_q_keep_head       (kf_q_keep_head),
+        .kf_q_done            (kf_q_done),
+        .kf_q_busy            (kf_q_busy),
+        .kf_q_disable         (kf_q_disable),
+        .kf_q_late_inc        (kf_q_late_inc),
+        .kf_q_drop_inc        (kf_q_drop_inc),
+        .kf_q_flush_inc       (kf_q_flush_inc),
+        .kf_q_err             (kf_q_err),
+        .kf_q_count           (kf_q_count),
+        .kf_q_head_valid      (kf_q_head_valid),
+        .kf_q_head_filled     (kf_q_head_filled),
+        .kf_q_head_late       (kf_q_head_late),
+        .kf_q_head_no_origin  (kf_q_head_no_origin),
+        .kf_q_head_flushed    (kf_q_head_flushed),
+        .kf_q_head_seq        (kf_q_head_seq),
+        .kf_q_head_time       (kf_q_head_time),
+        .kf_q_head_addr       (kf_q_head_addr),
+        .kf_q_head_gap        (kf_q_head_gap),
+        .kf_q_head_timeout    (kf_q_head_timeout),
+        .kf_q_head_cfg        (kf_q_head_cfg),
+        .kf_q_head_info       (kf_q_head_info),
+        .kf_q_head_vec        (kf_q_head_vec),
+        .kf_q_head_held       (kf_q_head_held),
+        .kf_q_head_failed     (kf_q_head_failed),
+        .kf_q_head_twist      (kf_q_head_twist),
+        .kf_q_head_twist_valid(kf_q_head_twist_valid),
+        .kf_q_hold_valid      (kf_q_hold_valid),
+        .kf_q_hold_time       (kf_q_hold_time),
+        .kf_q_ego_pending     (kf_q_ego_pending),
+        .kf_q_ego_seq         (kf_q_ego_seq)
     );
 
     hem_kf_seq u_seq (
@@ -507,26 +508,25 @@ module hem_kf (
     );
 
     hem_kf_engine u_engine (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .eng_start      (eng_start),
-        .eng_job        (eng_job),
-        .eng_dt         (eng_dt),
-        .eng_sample     (eng_sample),
-        .eng_cfg        (eng_cfg),
-        .eng_meas_info  (kf_q_head_info),
-        .eng_meas_vec   (kf_q_head_vec),
-        .eng_meas_held  (kf_q_head_held),
-        .eng_meas_failed(kf_q_head_failed),
-        .eng_meas_twist ({{(N * WW - VW) {1'b0}}, kf_q_head_twist}),
-        .eng_meas_cov   ({(TRI * WW) {1'b0}}),
-        .eng_meas_status(kf_q_head_status),
-        .eng_busy       (eng_busy),
-        .eng_done       (eng_done),
-        .eng_initialized(eng_initialized),
-        .eng_cur_words  (eng_cur_words),
-        .eng_rec_words  (eng_rec_words),
-        .eng_flags      (eng_flags)
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .eng_start           (eng_start),
+        .eng_job             (eng_job),
+        .eng_dt              (eng_dt),
+        .eng_sample          (eng_sample),
+        .eng_cfg             (eng_cfg),
+        .eng_meas_info       (kf_q_head_info),
+        .eng_meas_vec        (kf_q_head_vec),
+        .eng_meas_held       (kf_q_head_held),
+        .eng_meas_failed     (kf_q_head_failed),
+        .eng_meas_twist      (kf_q_head_twist),
+        .eng_meas_twist_valid(kf_q_head_twist_valid),
+        .eng_busy            (eng_busy),
+        .eng_done            (eng_done),
+        .eng_initialized     (eng_initialized),
+        .eng_cur_words       (eng_cur_words),
+        .eng_rec_words       (eng_rec_words),
+        .eng_flags           (eng_flags)
     );
 
     // Form an output beat after each OUT of a new sample

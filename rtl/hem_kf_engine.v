@@ -13,8 +13,7 @@ module hem_kf_engine (
     eng_meas_held,
     eng_meas_failed,
     eng_meas_twist,
-    eng_meas_cov,
-    eng_meas_status,
+    eng_meas_twist_valid,
     eng_busy,
     eng_done,
     eng_initialized,
@@ -65,15 +64,8 @@ module hem_kf_engine (
     input wire [N*FW-1:0] eng_meas_vec;
     input wire [N-1:0] eng_meas_held;
     input wire [N-1:0] eng_meas_failed;
-    // Only the velocity words and the valid bit of the status are read, and
-    // the covariance words not at all
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [HEM_TWIST_STATES*WORD_W-1:0] eng_meas_twist;
-    // slang lint_off unused-port
-    input wire [HEM_TWIST_TRI*WORD_W-1:0] eng_meas_cov;
-    // slang lint_on unused-port
-    input wire [WORD_W-1:0] eng_meas_status;
-    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [KFE_TWIST_WORDS*WORD_W-1:0] eng_meas_twist;
+    input wire eng_meas_twist_valid;
     output wire eng_busy;
     output wire eng_done;
     output wire eng_initialized;
@@ -226,7 +218,7 @@ module hem_kf_engine (
             kfe_vec    <= eng_meas_vec;
             kfe_held   <= eng_meas_held;
             kfe_failed <= eng_meas_failed;
-            kfe_twist_valid <= eng_meas_status[0];
+            kfe_twist_valid <= eng_meas_twist_valid;
         end
     end
 
@@ -392,7 +384,7 @@ module hem_kf_engine (
         .eng_dt        (eng_dt),
         .eng_sample    (eng_sample),
         .eng_cfg       (eng_cfg),
-        .eng_meas_twist(eng_meas_twist[KFE_TWIST_WORDS*WORD_W-1:0]),
+        .eng_meas_twist(eng_meas_twist),
         .kfo_acc       (kfe_acc),
         .kfo_select    (kfe_rd_a[5:0]),
         .kfo_fix_value (kfe_fix_value),

@@ -12,7 +12,7 @@ module hem_kf_queue (
     kf_q_cfg_in,
     fus_done,
     fus_twist,
-    fus_status,
+    fus_twist_valid,
     fus_kf_info,
     fus_kf_infovec,
     fus_kf_held,
@@ -47,7 +47,7 @@ module hem_kf_queue (
     kf_q_head_held,
     kf_q_head_failed,
     kf_q_head_twist,
-    kf_q_head_status,
+    kf_q_head_twist_valid,
     kf_q_hold_valid,
     kf_q_hold_time,
     kf_q_ego_pending,
@@ -84,7 +84,7 @@ module hem_kf_queue (
     // Fusion results of the frame
     input wire fus_done;
     input wire [VW-1:0] fus_twist;
-    input wire [WW-1:0] fus_status;
+    input wire fus_twist_valid;
     input wire [TRI*FW-1:0] fus_kf_info;
     input wire [N*FW-1:0] fus_kf_infovec;
     input wire [N-1:0] fus_kf_held;
@@ -125,7 +125,7 @@ module hem_kf_queue (
     output wire [N-1:0] kf_q_head_held;
     output wire [N-1:0] kf_q_head_failed;
     output wire [VW-1:0] kf_q_head_twist;
-    output wire [WW-1:0] kf_q_head_status;
+    output wire kf_q_head_twist_valid;
 
     // Earliest committed frame time the anchor must not pass
     output wire kf_q_hold_valid;
@@ -155,7 +155,7 @@ module hem_kf_queue (
     reg  [             N-1:0] kf_q_held          [0:SLOTS-1];
     reg  [             N-1:0] kf_q_failed        [0:SLOTS-1];
     reg  [            VW-1:0] kf_q_twist         [0:SLOTS-1];
-    reg  [            WW-1:0] kf_q_status        [0:SLOTS-1];
+    reg  [         SLOTS-1:0] kf_q_twist_valid;
     wire                      kf_q_second;
     wire                      kf_q_tail;
     wire                      kf_q_alloc_slot;
@@ -353,7 +353,7 @@ module hem_kf_queue (
             kf_q_held[kf_q_meas_slot]   <= fus_kf_held;
             kf_q_failed[kf_q_meas_slot] <= fus_kf_failed;
             kf_q_twist[kf_q_meas_slot]  <= fus_twist;
-            kf_q_status[kf_q_meas_slot] <= fus_status;
+            kf_q_twist_valid[kf_q_meas_slot] <= fus_twist_valid;
         end
     end
 
@@ -399,7 +399,7 @@ module hem_kf_queue (
     assign kf_q_head_held = kf_q_held[kf_q_head];
     assign kf_q_head_failed = kf_q_failed[kf_q_head];
     assign kf_q_head_twist = kf_q_twist[kf_q_head];
-    assign kf_q_head_status = kf_q_status[kf_q_head];
+    assign kf_q_head_twist_valid = kf_q_twist_valid[kf_q_head];
 
     // Hold at the first frame time of a measurement waiting for the anchor
     assign kf_q_head_waits   = kf_q_count != 2'd0 && !kf_q_late[kf_q_head]

@@ -5,6 +5,7 @@
 module hem_kf_engine_tb;
 
   `include "hem_params.vh"
+  `include "hem_formats.vh"
   `include "hem_kf.vh"
 
   localparam int FW = HEM_FLT_W;
@@ -33,9 +34,8 @@ module hem_kf_engine_tb;
   logic [       HEM_LDL_MAX_N*FW-1:0] eng_meas_vec;
   logic [          HEM_LDL_MAX_N-1:0] eng_meas_held;
   logic [          HEM_LDL_MAX_N-1:0] eng_meas_failed;
-  logic [HEM_TWIST_STATES*WORD_W-1:0] eng_meas_twist;
-  logic [   HEM_TWIST_TRI*WORD_W-1:0] eng_meas_cov;
-  logic [                 WORD_W-1:0] eng_meas_status;
+  logic [HEM_KF_VEL_WORDS*WORD_W-1:0] eng_meas_twist;
+  logic                               eng_meas_twist_valid;
   wire                                eng_busy;
   wire                                eng_done;
   wire                                eng_initialized;
@@ -44,26 +44,25 @@ module hem_kf_engine_tb;
   wire  [                       15:0] eng_flags;
 
   hem_kf_engine u_dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .eng_start      (eng_start),
-      .eng_job        (eng_job),
-      .eng_dt         (eng_dt),
-      .eng_sample     (eng_sample),
-      .eng_cfg        (eng_cfg),
-      .eng_meas_info  (eng_meas_info),
-      .eng_meas_vec   (eng_meas_vec),
-      .eng_meas_held  (eng_meas_held),
-      .eng_meas_failed(eng_meas_failed),
-      .eng_meas_twist (eng_meas_twist),
-      .eng_meas_cov   (eng_meas_cov),
-      .eng_meas_status(eng_meas_status),
-      .eng_busy       (eng_busy),
-      .eng_done       (eng_done),
-      .eng_initialized(eng_initialized),
-      .eng_cur_words  (eng_cur_words),
-      .eng_rec_words  (eng_rec_words),
-      .eng_flags      (eng_flags)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .eng_start           (eng_start),
+      .eng_job             (eng_job),
+      .eng_dt              (eng_dt),
+      .eng_sample          (eng_sample),
+      .eng_cfg             (eng_cfg),
+      .eng_meas_info       (eng_meas_info),
+      .eng_meas_vec        (eng_meas_vec),
+      .eng_meas_held       (eng_meas_held),
+      .eng_meas_failed     (eng_meas_failed),
+      .eng_meas_twist      (eng_meas_twist),
+      .eng_meas_twist_valid(eng_meas_twist_valid),
+      .eng_busy            (eng_busy),
+      .eng_done            (eng_done),
+      .eng_initialized     (eng_initialized),
+      .eng_cur_words       (eng_cur_words),
+      .eng_rec_words       (eng_rec_words),
+      .eng_flags           (eng_flags)
   );
 
   // Clock at 360 MHz and a cycle watchdog
@@ -136,9 +135,9 @@ module hem_kf_engine_tb;
     eng_meas_vec <= field[5][HEM_LDL_MAX_N*FW-1:0];
     eng_meas_held <= field[6][HEM_LDL_MAX_N-1:0];
     eng_meas_failed <= field[7][HEM_LDL_MAX_N-1:0];
-    eng_meas_twist <= field[8][HEM_TWIST_STATES*WORD_W-1:0];
-    eng_meas_cov <= field[9][HEM_TWIST_TRI*WORD_W-1:0];
-    eng_meas_status <= field[10][WORD_W-1:0];
+    // Drive the velocity words and the valid bit, all the engine reads of the twist and status
+    eng_meas_twist <= field[8][HEM_KF_VEL_WORDS*WORD_W-1:0];
+    eng_meas_twist_valid <= field[10][TWS_VALID_BIT];
     @(posedge clk);
 
     // The engine takes its operands at the start, so change them while it runs
@@ -227,8 +226,7 @@ module hem_kf_engine_tb;
     eng_meas_held = '0;
     eng_meas_failed = '0;
     eng_meas_twist = '0;
-    eng_meas_cov = '0;
-    eng_meas_status = '0;
+    eng_meas_twist_valid = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
