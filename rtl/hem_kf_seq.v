@@ -356,6 +356,7 @@ module hem_kf_seq (
                         // Forget the time origin and the state after a disabling START
                         seq_restart      <= kf_q_disable;
                         seq_parked       <= 1'b0;
+                        seq_timeout_used <= 1'b0;
                         kf_seq_anc_valid <= 1'b0;
                         kf_in_forget     <= 1'b1;
                         kf_ring_flush    <= 1'b1;
@@ -429,7 +430,9 @@ module hem_kf_seq (
                             seq_newest       <= kf_in_sample;
                         end
                         if (kf_in_tb_reset) begin
+                            // Drop the timeout mark with the flushed measurements
                             kf_seq_inc[KFC_TB_RESET] <= 1'b1;
+                            seq_timeout_used         <= 1'b0;
                             kf_ring_flush            <= 1'b1;
                             kf_q_flush               <= 1'b1;
                             eng_start                <= 1'b1;
