@@ -456,6 +456,27 @@ module hem_kf_tb;
     end
   endtask
 
+  // Compare a snapshot taken at a frame time with the record of that frame. After a timeout
+  // with no later sample the current state is the anchor copy, and its rates are those of the
+  // record's frame-time sample, which is the newest sample.
+  task automatic snapshot_at_frame(input logic [7*32-1:0] live, output bit found);
+    string names[5] = '{"VX", "VY", "VZ", "YAW_RATE", "PITCH_RATE"};
+    found = 1'b0;
+    for (int r = 0; r < exp_rec_addr.size(); r++) begin
+      logic [31:0] flags;
+      flags = exp_rec_word[r*16+KFR_FLAGS];
+      if (exp_rec_word[r*16+KFR_FRAME_TIME] == live[31:0] && flags[KFF_APPLIED] && flags[KFF_TIMEOUT] &&
+          flags[31:16] == live[6*32+:16]) begin
+        for (int f = 0; f < 5; f++) begin
+          compare($sformatf("snapshot %0d at frame time %0h", snap_count, live[31:0]), names[f],
+                  live[32+32*f+:32], exp_rec_word[r*16+KFR_VX+f]);
+        end
+        found = 1'b1;
+        return;
+      end
+    end
+  endtask
+
   // Compare a snapshot with the model's beat for the newest sample
   task automatic check_snapshot(input logic [7*32-1:0] live);
     string  names[5] = '{"VX", "VY", "VZ", "YAW_RATE", "PITCH_RATE"};
@@ -464,6 +485,7 @@ module hem_kf_tb;
     longint key;
     logic [127:0] want;
     bit     zero;
+    bit     at_frame;
     if (kf_snap !== live) begin
       compare("snapshot", "latched words", kf_snap, live);
       return;
@@ -475,6 +497,10 @@ module hem_kf_tb;
     while (index < counter[KFC_SAMPLES] && exp_ts[index] != live[31:0]) index++;
     count = int'(live[6*32+:32]) % 64;
     key = longint'(index) * 64 + count;
+    if (index >= counter[KFC_SAMPLES]) begin
+      snapshot_at_frame(live, at_frame);
+      if (at_frame) return;
+    end
     if (index >= counter[KFC_SAMPLES] || !exp_beat.exists(key)) begin
       compare($sformatf("snapshot %0d time %0h", snap_count, live[31:0]), "UPDATES", count, 0);
       return;

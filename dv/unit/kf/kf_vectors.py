@@ -443,7 +443,9 @@ def check_scene(name, results, options):
         require(counters[kf.WR_ERR] == 2 and first.status & 0x10, "the write errors did not happen")
 
 
-def main():
+def main(scenes=None, check=None):
+    scenes = SCENES if scenes is None else scenes
+    check = check_scene if check is None else check
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True)
     parser.add_argument("plusargs", nargs="*")
@@ -455,7 +457,7 @@ def main():
             values[key] = value
     name = values.get("scene", "basic_2d")
     seed = int(values.get("seed", "1"))
-    if name not in SCENES:
+    if name not in scenes:
         print(f"kf_vectors: unknown scene {name}")
         return 1
     out = Path(args.out)
@@ -463,7 +465,7 @@ def main():
 
     # Build the events and run the model
     print(f"kf_vectors: scene {name}, seed {seed}", flush=True)
-    phases, options = SCENES[name](seed)
+    phases, options = scenes[name](seed)
     results = []
     lines = []
     for number, events in enumerate(phases):
@@ -483,7 +485,7 @@ def main():
         lines += write_phase(out, number, events, notes, result, table, errors)
     lines.append("C")
     try:
-        check_scene(name, results, options)
+        check(name, results, options)
     except SceneError as error:
         print(f"kf_vectors: scene {name} does not exercise its case: {error}")
         return 1
