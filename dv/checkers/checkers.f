@@ -30,3 +30,4 @@ dv/checkers/hem_cover_sampler.sv
 dv/checkers/hem_cover_solver.sv
 dv/checkers/hem_cover_store.sv
 dv/checkers/hem_kf_engine_chk.sv
+dv/checkers/hem_cover_kf_program.sv

@@ -14,4 +14,5 @@ rtl/hem_kf_operands.v
 rtl/hem_kf_engine.v
 dv/checkers/hem_ldl_chk.sv
 dv/checkers/hem_kf_engine_chk.sv
+dv/checkers/hem_cover_kf_program.sv
 dv/unit/kf_engine/hem_kf_engine_tb.sv
