@@ -205,14 +205,16 @@ module hem_kf_chk (
         kf_ring_rd_valid && ring_read_cur && replay_last_valid |-> replay_after_last)
     else $error("hem_kf_chk: current state read a sample out of time order in %m");
 
-    // Queue: at most two entries, and the anchor never passes a queued frame time
+    // Queue: at most two entries, and the anchor never passes a queued frame time. A time-base
+    // reset takes the new origin in the cycle of the ring flush, while the queue drops the
+    // flushed entries one cycle later, so that cycle is left out.
     a_queue_count :
     assert property (@(posedge clk) disable iff (!rst_n) kf_q_count <= 2'd2)
     else $error("hem_kf_chk: %0d queue entries in %m", kf_q_count);
 
     a_anchor_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        kf_seq_anc_valid && kf_q_hold_valid && !kf_q_busy |->
+        kf_seq_anc_valid && kf_q_hold_valid && !kf_q_busy && !kf_ring_flush |->
         $signed(
         kf_q_hold_time - kf_seq_anc_time
     ) >= 0)
