@@ -183,11 +183,55 @@ def scene_timeouts(seed):
     return [events], {}
 
 
+def scene_time_base(seed):
+    options = dict(seed=seed, duration=1.3, delay=SHORT_DELAY)
+    gap = kf.RESET["gap"]
+    tick = drive.DriveOptions.tick
+
+    # Find a sample that arrives between a START and its twist hand-over
+    plain = drive.generate(**options)
+    window = [(frame["number"], sample["time"]) for frame in plain.frames[16:] for sample in plain.imu
+              if frame["start"] < sample["arrival"] < frame["start"] + drive.DriveOptions.fusion_latency]
+    require(window, "no sample arrives between a START and its hand-over")
+    flushed, restart = window[0]
+
+    # A jump of exactly KF_GAP at 0.62 s, and one tick more at that sample
+    first = plain.options.first_tick + round(0.619 / tick) + gap
+    second = first + round((restart - 0.001 - 0.62) / tick) + gap + 1
+    rejected = plain.frames[6]
+    back = rejected["start"] + drive.DriveOptions.fusion_latency + 0.001
+    scene = drive.generate(restarts=[(0.62, first), (restart, second)], backward=[(0.3, gap), (back, gap + 1)],
+                           **options)
+
+    # A rejection that uninitializes, then a time-base reset before the next frame
+    rng = np.random.default_rng(seed + 7000)
+    plan = {6: ("wrong", {"reject_max": 1})}
+    return [planned(scene, plan, rng)], {"flushed": flushed}
+
+
+def scene_partial(seed):
+    scene = drive.generate(seed=seed, duration=1.3, delay=SHORT_DELAY, fit3d=True)
+    rng = np.random.default_rng(seed + 8000)
+
+    # Frame times inside a sample interval, at its ends and in its middle, with changing noise settings
+    offsets = [1, -1, 500, -999, 999, -500] + [int(value) for value in rng.integers(-999, 1000, len(scene.frames))]
+    noise = [{}, {"q_acc": 0x00F40001, "q_att": 0x00E60001}, {"tick": drive.tick_register(1.02e-6)},
+             {"q_abias": 0x00EA0003, "q_gbias": 0x00F00001}]
+    plan = {}
+    for frame in scene.frames:
+        number = frame["number"]
+        settings = dict(noise[number % len(noise)], frame_time=(frame["frame_time"] + offsets[number]) % kf.WRAP)
+        plan[number] = ("all" if number % 5 else "flat_all", settings)
+    return [planned(scene, plan, rng)], {}
+
+
 GAP_SCENES = {
     "reinit": scene_reinit,
     "held_2d": scene_held_2d,
     "held_3d": scene_held_3d,
     "timeouts": scene_timeouts,
+    "time_base": scene_time_base,
+    "partial": scene_partial,
 }
 
 
@@ -225,6 +269,15 @@ def check_gap_scene(name, results, options):
                 "the timeouts, the time-base reset or the late samples did not happen")
         require(has(records, kf.INIT | kf.TIMEOUT) and has(records, kf.REJECTED | kf.TIMEOUT),
                 "no initialization or rejection by timeout")
+    if name == "time_base":
+        require(counters[kf.TB_RESET] == 3 and counters[kf.FLUSH] == 1 and counters[kf.DROP_SAMPLE] == 1,
+                "not three time-base resets, one flush and one dropped sample")
+        marks = [bool(f & kf.REINIT) for f, _ in records if f & kf.INIT]
+        require(len(marks) >= 3 and not any(marks), f"initializations with REINIT {marks}")
+        require(has(records, kf.REJECTED | kf.UNINIT), "no rejection that uninitializes")
+    if name == "partial":
+        require(counters[kf.LATE] == 0 and counters[kf.REJECT] == 0 and counters[kf.UPDATES] >= 20,
+                "late or rejected measurements")
     if name in HELD_SHAPES:
         updates, inits = HELD_SHAPES[name]
         shapes = {(bool(f & kf.INIT), m) for f, m in records if f & kf.APPLIED}
