@@ -491,8 +491,19 @@ timeout, the frame driver waits until the filter has judged the beats that the
 model had judged by then, so the events reach the filter in the model's order.
 The testbench compares every record word, every output beat with the model's
 beat for its own ``UPDATES`` field, the snapshot, the counters, ``KF_STATUS``
-and the interrupt pulses, and names the first mismatching field. The tests of
-``dv/tests/lists/kf_unit.list`` are:
+and the interrupt pulses, and names the first mismatching field. A snapshot
+taken while the current state stands at the frame time of a timeout update,
+with no sample after it, is compared with that frame's record words. The
+scenes of ``dv/unit/kf/kf_gaps.py`` (``dv/tests/lists/kf_gaps.list``, names
+beginning with ``kf_gaps_``) reach the steps of the filter program and of the
+sequencer that the generated drives seldom reach. They build the twist
+hand-over of chosen radar subsets and information shapes with the fusion
+model, so that every held and failed set that fusion can hand over is reached.
+Two instructions of the filter program clear the row entry of a held vy or
+yaw rate. No legal sequence executes them, because fusion holds vz and pitch
+rate together or nothing, and ``dv/coverage/kf_program_exclusions.txt`` lists
+them with that reason.
+The tests of ``dv/tests/lists/kf_unit.list`` and ``kf_gaps.list`` are:
 
 .. list-table::
    :header-rows: 1
@@ -530,6 +541,33 @@ and the interrupt pulses, and names the first mismatching field. The tests of
      - Engine cycles of an anchor step (under 1,500) and of an update with
        512 re-propagated samples (under 100,000), from ``eng_start`` to
        ``eng_done`` of the hand-over to the engine
+   * - ``kf_gaps_reinit``
+     - A rejection with ``REJECT_MAX`` 0 (read as 1), a frame without a
+       usable radar while uninitialized (not applied) and while initialized
+       (pseudo row alone), the re-initialization and its first update, two
+       rejections with ``REJECT_MAX`` 2, and a disabling START that clears
+       the re-initialization mark
+   * - ``kf_gaps_held_2d``, ``kf_gaps_held_3d``
+     - Updates with every held and failed set of 2-D and 3-D frames: one,
+       two or four radars, no radar, radars that see only along x (vy
+       fails), radars that cannot tell vz from vx (vz fails in 3-D) and
+       radars fitted in 2-D in a 3-D frame (vz and pitch rate held).
+       Initializations from several of them, each followed by its first
+       update, after a disabling START
+   * - ``kf_gaps_timeouts``
+     - An initialization by timeout, an extrapolation cut at ``KF_GAP``
+       followed by a time-base reset when the stream resumes, and a rejected
+       update by timeout whose earlier samples arrive afterwards and are
+       dropped
+   * - ``kf_gaps_time_base``
+     - Forward and backward steps of exactly ``KF_GAP`` (accepted and
+       dropped) and of one tick more (time-base resets), a reset that flushes
+       a queued measurement, a reset that clears the re-initialization mark,
+       and a frame time inside a 100,000-tick sample interval
+   * - ``kf_gaps_partial``
+     - 3-D frame times one tick after, one tick before and inside a sample
+       interval, so that the frame-time sample stays in the ring, with noise
+       settings and ``KF_TICK`` changed between frames
 
 The engine's own testbench (``dv/unit/kf_engine/``, ``kf_engine.list``) runs
 random job sequences (``kf_engine_random``) and the 512-step update
