@@ -13,6 +13,7 @@ ROOT = Path(__file__).resolve().parents[2]
 GENERATOR = ROOT / "rtl" / "include" / "gen_kf_program.py"
 TABLE = ROOT / "rtl" / "include" / "hem_kf_program.vh"
 ENGINE_SOURCE = ROOT / "rtl" / "hem_kf_engine.v"
+FILTER_SOURCE = ROOT / "rtl" / "hem_kf.v"
 EXCLUSION_FILE = ROOT / "dv" / "coverage" / "kf_program_exclusions.txt"
 COUNT_FILE = "kf_program.cnt"
 MIN_EXECUTED = 90.0
@@ -110,7 +111,7 @@ def read_exclusions(path, rows):
     """Addresses left out of the figures: PC | INSTRUCTION | REASON, the text checked against the listing."""
     excluded = {}
     if not path.is_file():
-        return excluded
+        raise ReportError(f"exclusion file {path} is missing")
     for number, line in enumerate(path.read_text().splitlines(), 1):
         text = line.split("#", 1)[0].strip() if not line.lstrip().startswith("#") else ""
         if not text:
@@ -126,20 +127,103 @@ def read_exclusions(path, rows):
 
 
 def engine_tests(names, runner):
-    """The tests among names whose sources hold the filter engine."""
+    """The tests among names whose sources hold the filter engine, and those among them with the whole filter."""
     by_name = {test.name: test for test in runner.read_lists()}
-    wanted = []
+    engine = []
+    filter_tests = set()
     for name in names:
         if name not in by_name:
             raise ReportError(f"no test named {name}")
         files = runner.flatten_filelist(by_name[name].filelist, [])
         if str(ENGINE_SOURCE) in files:
-            wanted.append(name)
-    return wanted
+            engine.append(name)
+            if str(FILTER_SOURCE) in files:
+                filter_tests.add(name)
+    return engine, filter_tests
 
 
 def share(part, whole):
     return 100.0 * part / whole if whole else 100.0
+
+
+class Merged:
+    """Counts of a set of tests: executed and skipped per job and address, and jobs started."""
+
+    def __init__(self, counts):
+        self.executed = defaultdict(lambda: defaultdict(int))
+        self.skipped = defaultdict(lambda: defaultdict(int))
+        self.started = defaultdict(int)
+        for executed, skipped, started in counts:
+            for job in range(8):
+                self.started[job] += started[job]
+                for pc, count in executed[job].items():
+                    self.executed[job][pc] += count
+                for pc, count in skipped[job].items():
+                    self.skipped[job][pc] += count
+        self.any_executed = {pc for job in self.executed for pc, count in self.executed[job].items() if count}
+        self.any_skipped = {pc for job in self.skipped for pc, count in self.skipped[job].items() if count}
+
+
+def job_table(merged, entries, rows, excluded, minimum):
+    """Executed and skipped shares of each job over the addresses its entry reaches, and the jobs below minimum."""
+    lines = [f"{'job':10} {'entry':>5} {'runs':>7} {'reach':>6} {'excl':>5} {'executed':>15} "
+             f"{'skipped':>15} {'not run':>8}"]
+    low = []
+    for job in range(8):
+        name, entry = entries[job]
+        reach = [pc for pc, row in enumerate(rows) if name in row["jobs"]]
+        counted = [pc for pc in reach if pc not in excluded]
+        done = sum(1 for pc in counted if merged.executed[job][pc])
+        passed_over = sum(1 for pc in counted if merged.skipped[job][pc])
+        not_run = sum(1 for pc in counted if not merged.executed[job][pc] and not merged.skipped[job][pc])
+        percent = share(done, len(counted))
+        verdict = ""
+        if percent < minimum:
+            verdict = f"  below {minimum:g}%"
+            low.append(name)
+        lines.append(f"{name:10} {entry:5} {merged.started[job]:7} {len(reach):6} {len(reach) - len(counted):5} "
+                     f"{done:6} {percent:6.1f}%  {passed_over:6} {share(passed_over, len(counted)):6.1f}% "
+                     f"{not_run:8}{verdict}")
+    counted = [pc for pc in range(len(rows)) if pc not in excluded]
+    done = sum(1 for pc in counted if pc in merged.any_executed)
+    passed_over = sum(1 for pc in counted if pc in merged.any_skipped)
+    lines.append(f"{'program':10} {'':5} {sum(merged.started.values()):7} {len(rows):6} {len(excluded):5} "
+                 f"{done:6} {share(done, len(counted)):6.1f}%  {passed_over:6} "
+                 f"{share(passed_over, len(counted)):6.1f}% {len(counted) - done:8}")
+    return lines, low
+
+
+def step_table(merged, steps, excluded):
+    lines = [f"{'section':10} {'step':30} {'instr':>6} {'executed':>15} {'skipped':>15}"]
+    for (section, step), pcs in steps.items():
+        kept = [pc for pc in pcs if pc not in excluded]
+        done = sum(1 for pc in kept if pc in merged.any_executed)
+        passed_over = sum(1 for pc in kept if pc in merged.any_skipped)
+        lines.append(f"{section:10} {step:30} {len(kept):6} {done:6} {share(done, len(kept)):6.1f}%  "
+                     f"{passed_over:6} {share(passed_over, len(kept)):6.1f}%")
+    return lines
+
+
+def missed_list(merged, steps, rows, excluded):
+    """Instructions no job executed, by step, and conditional instructions that showed one outcome only."""
+    lines = ["Instructions no job executed (skipped: decided with a false condition)"]
+    for (section, step), pcs in steps.items():
+        missed = [pc for pc in pcs if pc not in merged.any_executed and pc not in excluded]
+        if missed:
+            lines.append(f"{section} / {step}: {len(missed)} of {len(pcs)}")
+            for pc in missed:
+                state = "skipped" if pc in merged.any_skipped else "not run"
+                lines.append(f"    {pc:5} {state:8} {rows[pc]['condition']:6} {rows[pc]['text']}")
+    if len(lines) == 1:
+        lines.append("    none")
+    conditional = [pc for pc, row in enumerate(rows) if row["condition"] != "-" and pc not in excluded]
+    one_way = [pc for pc in conditional if (pc in merged.any_executed) != (pc in merged.any_skipped)]
+    lines.append(f"Conditional instructions with both outcomes: {len(conditional) - len(one_way)} "
+                 f"of {len(conditional)}")
+    for pc in one_way:
+        outcome = "executed only" if pc in merged.any_executed else "skipped only"
+        lines.append(f"    {pc:5} {outcome:14} {rows[pc]['section']} / {rows[pc]['step']}: {rows[pc]['text']}")
+    return lines
 
 
 def main():
@@ -159,7 +243,7 @@ def main():
         names = options.names
         if names is None:
             names = sorted(test.name for test in runner.read_lists() if (options.tests / test.name).is_dir())
-        tests = engine_tests(names, runner)
+        tests, filter_tests = engine_tests(names, runner)
         if not tests:
             raise ReportError("no test with the filter engine")
 
@@ -171,98 +255,54 @@ def main():
         entries, rows = read_listing(listing)
         check_table(rows)
         excluded = read_exclusions(options.exclusions, rows)
-        length = len(rows)
 
-        # Merge the counts
-        executed = defaultdict(lambda: defaultdict(int))
-        skipped = defaultdict(lambda: defaultdict(int))
-        started = defaultdict(int)
-        read = 0
+        # Read every test's counts
         print(f"kf_program_report: {len(tests)} tests with the filter engine in {options.tests}", flush=True)
+        counts = {}
         for name in tests:
             path = options.tests / name / COUNT_FILE
-            if not path.is_file():
-                if name in known:
-                    print(f"kf_program_report: no counts from {name}, a known failure")
-                else:
-                    print(f"kf_program_report: no counts from {name}")
-                    status = 1
-                continue
-            test_executed, test_skipped, test_started = read_counts(path, length)
-            for job in range(8):
-                started[job] += test_started[job]
-                for pc, count in test_executed[job].items():
-                    executed[job][pc] += count
-                for pc, count in test_skipped[job].items():
-                    skipped[job][pc] += count
-            read += 1
+            if path.is_file():
+                counts[name] = read_counts(path, len(rows))
+            elif name in known:
+                print(f"kf_program_report: no counts from {name}, a known failure")
+            else:
+                print(f"kf_program_report: no counts from {name}")
+                status = 1
     except (ReportError, OSError, ValueError, subprocess.CalledProcessError) as error:
         print(f"kf_program_report: {error}")
         return 1
 
-    lines = [f"Filter program coverage over {read} count files of {len(tests)} tests, "
-             f"{length} instructions, {len(excluded)} excluded",
-             "",
-             f"{'job':10} {'entry':>5} {'runs':>7} {'reach':>6} {'excl':>5} {'executed':>15} "
-             f"{'skipped':>15} {'not run':>8}"]
-
-    # Per job, over the addresses its entry reaches
-    any_executed = set()
-    any_skipped = set()
-    for job in range(8):
-        name, entry = entries[job]
-        reach = [pc for pc in range(length) if name in rows[pc]["jobs"]]
-        counted = [pc for pc in reach if pc not in excluded]
-        done = sum(1 for pc in counted if executed[job][pc])
-        passed_over = sum(1 for pc in counted if skipped[job][pc])
-        not_run = sum(1 for pc in counted if not executed[job][pc] and not skipped[job][pc])
-        any_executed |= {pc for pc in reach if executed[job][pc]}
-        any_skipped |= {pc for pc in reach if skipped[job][pc]}
-        percent = share(done, len(counted))
-        verdict = "" if percent >= options.min else f"  below {options.min:g}%"
-        if verdict:
-            status = 1
-        lines.append(f"{name:10} {entry:5} {started[job]:7} {len(reach):6} {len(reach) - len(counted):5} "
-                     f"{done:6} {percent:6.1f}%  {passed_over:6} {share(passed_over, len(counted)):6.1f}% "
-                     f"{not_run:8}{verdict}")
-    counted = [pc for pc in range(length) if pc not in excluded]
-    done = sum(1 for pc in counted if pc in any_executed)
-    passed_over = sum(1 for pc in counted if pc in any_skipped)
-    lines.append(f"{'program':10} {'':5} {sum(started.values()):7} {length:6} {len(excluded):5} "
-                 f"{done:6} {share(done, len(counted)):6.1f}%  {passed_over:6} "
-                 f"{share(passed_over, len(counted)):6.1f}% {len(counted) - len(any_executed & set(counted)):8}")
-
-    # Per program step, over every job
-    lines += ["", f"{'section':10} {'step':30} {'instr':>6} {'executed':>15} {'skipped':>15}"]
     steps = defaultdict(list)
     for pc, row in enumerate(rows):
         steps[(row["section"], row["step"])].append(pc)
-    for (section, step), pcs in steps.items():
-        kept = [pc for pc in pcs if pc not in excluded]
-        done = sum(1 for pc in kept if pc in any_executed)
-        passed_over = sum(1 for pc in kept if pc in any_skipped)
-        lines.append(f"{section:10} {step:30} {len(kept):6} {done:6} {share(done, len(kept)):6.1f}%  "
-                     f"{passed_over:6} {share(passed_over, len(kept)):6.1f}%")
 
-    # Instructions no job executed, by step
-    lines += ["", "Instructions no job executed (skipped: decided with a false condition)"]
-    for (section, step), pcs in steps.items():
-        missed = [pc for pc in pcs if pc not in any_executed and pc not in excluded]
-        if not missed:
-            continue
-        lines.append(f"{section} / {step}: {len(missed)} of {len(pcs)}")
-        for pc in missed:
-            state = "skipped" if pc in any_skipped else "not run"
-            lines.append(f"    {pc:5} {state:8} {rows[pc]['condition']:6} {rows[pc]['text']}")
+    # Every test with the engine, which the threshold applies to
+    merged = Merged(counts.values())
+    table, low = job_table(merged, entries, rows, excluded, options.min)
+    if low:
+        status = 1
+    lines = [f"Filter program coverage over {len(counts)} count files of {len(tests)} tests, "
+             f"{len(rows)} instructions, {len(excluded)} excluded", ""]
+    lines += table + [""] + step_table(merged, steps, excluded) + [""] + missed_list(merged, steps, rows, excluded)
+    summary = len(lines)
+
+    # The tests that run the whole filter, without the engine's own testbench
+    through = [name for name in counts if name in filter_tests]
+    if through and len(through) < len(counts):
+        merged = Merged(counts[name] for name in through)
+        table, _ = job_table(merged, entries, rows, excluded, 0.0)
+        lines += ["", f"Through the filter's sequencer only ({len(through)} tests, no threshold)", ""]
+        lines += table + [""] + missed_list(merged, steps, rows, excluded)
     if excluded:
         lines += ["", "Excluded instructions"]
-        for pc, reason in sorted(excluded.items()):
-            lines.append(f"    {pc:5} {rows[pc]['text']}: {reason}")
+        lines += [f"    {pc:5} {rows[pc]['text']}: {reason}" for pc, reason in sorted(excluded.items())]
 
     report = options.out / "kf_program.txt"
     report.write_text("\n".join(lines) + "\n")
-    for line in lines[:16 + len(steps)]:
-        print(f"kf_program_report: {line}" if line else "kf_program_report:")
+    for line in lines[:summary]:
+        print(f"kf_program_report: {line}".rstrip(), flush=True)
+    if low:
+        print(f"kf_program_report: below {options.min:g}% executed: {', '.join(low)}")
     print(f"kf_program_report: report in {report}")
     print("kf_program_report: " + ("passed" if status == 0 else "FAILED"))
     return status
