@@ -6,13 +6,12 @@ import sys
 import numpy as np
 
 import kf_vectors as vectors
-from kf_vectors import require, sort_events
+from kf_vectors import require
 from model import drive, kf
 
 # Frame delays below the frame period, so that a START always comes before the next frame time
 SHORT_DELAY = (0.030, 0.045)
 WRONG = np.array([1.5, -0.8, 0.0, 0.0, 0.0])
-FLAT_AXES = np.diag([1.0, 1.0, 0.0])
 SLANT = np.array([1.0, 0.0, 1.0]) / np.sqrt(2.0)
 
 
@@ -79,8 +78,9 @@ def planned(scene, plan, rng):
     return scene.events(kf.default_settings(), changes)
 
 
-def off(kind=None):
-    return (kind, {"en": 0})
+def off():
+    """A disabling START in place of a frame's."""
+    return (None, {"en": 0})
 
 
 def add_timeouts(events, numbers):
@@ -245,7 +245,7 @@ HELD_SHAPES = {
 }
 
 
-def has(records, flags, without=0, measured=None, held=None):
+def has(records, flags, without=0, measured=None):
     return any(f & flags == flags and not f & without and (measured is None or m == measured)
                for f, m in records)
 
@@ -275,6 +275,8 @@ def check_gap_scene(name, results, options):
         marks = [bool(f & kf.REINIT) for f, _ in records if f & kf.INIT]
         require(len(marks) >= 3 and not any(marks), f"initializations with REINIT {marks}")
         require(has(records, kf.REJECTED | kf.UNINIT), "no rejection that uninitializes")
+        flushed = drive.DriveOptions.record_base + 64 * options["flushed"]
+        require(all(address != flushed for address, _ in first.records), "the flushed frame has a record")
     if name == "partial":
         require(counters[kf.LATE] == 0 and counters[kf.REJECT] == 0 and counters[kf.UPDATES] >= 20,
                 "late or rejected measurements")
@@ -288,7 +290,7 @@ def check_gap_scene(name, results, options):
 
 
 def main():
-    return vectors.main(dict(vectors.SCENES, **GAP_SCENES), check_gap_scene)
+    return vectors.main(GAP_SCENES, check_gap_scene)
 
 
 if __name__ == "__main__":
