@@ -395,7 +395,8 @@ measurement, judged in this order:
 * When the filter has no time origin, the measurement is queued and is not
   applied. Its record has ``UNINIT`` set and zero state words.
 * When ``KF_FRAME_TIME`` is not after the anchor, or not after the frame time of
-  a queued measurement that is not late, the measurement is late.
+  a queued measurement that is not late and was queued with a time origin, the
+  measurement is late.
   ``KF_LATE`` counts it and ``IRQ_STATUS.FILTER_ERR`` is set. It is queued and
   never applied, and its record has ``LATE`` set and zero state words.
 * Otherwise it is queued for an update. From now on the anchor does not advance
@@ -454,15 +455,19 @@ START itself. A changed noise setting therefore never depends on when the
 samples arrived.
 
 Timeout. The timeout waits for the IMU, never for the filter's own work. It
-counts the cycles in which the measurement is the oldest in the queue, its
-information is in, and no sample at or after its frame time has been taken
-from the stream. When the count reaches the measurement's ``KF_TIMEOUT``
+counts the cycles in which the measurement is the oldest in the queue, is not
+late, was queued with a time origin, has its information in, and no sample at
+or after its frame time has been taken from the stream. A measurement behind
+the oldest one does not count, even while the oldest is late and waits for the
+record buffer. When the count reaches the measurement's ``KF_TIMEOUT``
 (nonzero), the anchor steps through the ring samples before the frame time
 and then extrapolates to the frame time from the newest of them. The
 extrapolation covers at most ``KF_GAP`` ticks, but the anchor time becomes the
 frame time. The update then runs as above, with flag ``TIMEOUT``, and
 ``KF_TIMEOUTS`` counts it. Samples that arrive later with a time not after the
-frame time are dropped.
+frame time are dropped. Whether a sample at or after the frame time that is
+taken in the cycle in which the count reaches ``KF_TIMEOUT`` still stops the
+timeout is free.
 
 Disabling. A START accepted with ``KF_EN`` clear in the new active copy, while
 it was set, flushes every queued measurement whose update has not completed.
@@ -533,7 +538,7 @@ timing of the IMU stream against the STARTs, and ``m_kf_tready``. This holds as
 long as:
 
 * no measurement is dropped for a full queue,
-* no measurement is applied by timeout,
+* no timeout fires (``KF_TIMEOUTS`` does not change),
 * no ring advance happens (the ring limit of the Limits table holds),
 * no time-base reset and no START that disables the filter happens while a
   measurement is queued,
@@ -879,8 +884,8 @@ after a timeout, the newest sample before the frame time.
    * - 6
      - ``LATE``
      - The frame time was not after the anchor, or not after the frame time of
-       a queued measurement that is not late. The state words and bits 12:8
-       are zero.
+       a queued measurement that is not late and was queued with a time
+       origin. The state words and bits 12:8 are zero.
    * - 7
      - ``UNINIT``
      - The filter is uninitialized after the measurement.

@@ -1513,14 +1513,16 @@ The anchor moves only in these cases, and stepping through a ring sample s
 means an anchor step over n = ts - ta with s's fields, then ta = ts and s
 leaves the ring:
 
-* Toward the oldest queued measurement that is not late, with frame time ft:
+* Toward the oldest queued measurement that is not late and was queued with a
+  time origin, with frame time ft:
   every ring sample before ft is stepped through in ring order. The first
   sample at or after ft is the frame-time sample. The anchor makes a partial
   step over n = ft - ta with its fields (``ANC_PART``) and ta = ft. The
   sample stays in the ring when it is after ft and leaves it when it is at ft.
   Later, the anchor steps through it from ft over the rest of its interval.
 * Ring advance: when a sample arrives, the ring holds 512 samples, and no
-  measurement that is not late is queued, the anchor steps through the oldest
+  measurement that is not late and has a time origin is queued, the anchor
+  steps through the oldest
   ring sample first (``KF_RING_ADV``).
 * Timeout: see below.
 
@@ -1540,11 +1542,22 @@ to frame time k use the settings of the measurement before k, and its steps
 after frame time k use those latched at START k. An uninitialized filter makes
 no arithmetic, and its first initialization sets both.
 
-Timeout. The timeout counter of the oldest queued measurement that is not late
-counts the cycles in which its information is in and no beat with a time at or
-after ft has been taken from the stream (into the input FIFO or the ring), so
-it measures a wait for the IMU, never for the engine. When it reaches the
-measurement's ``KF_TIMEOUT`` (nonzero), the timeout fires. The anchor steps
+Timeout. ``hem_kf_timeout`` counts for the measurement at the head of the
+queue, and only when that measurement is not late and was queued with a time
+origin. It counts the cycles in which the measurement's information is in and
+no beat with a time at or after ft has been taken from the stream (into the
+input FIFO or the ring), so it measures a wait for the IMU, never for fusion or
+the engine. A measurement behind the head counts nothing, and its count starts
+at zero when it becomes the head. It cannot be processed before the head
+leaves, so a sample that arrives while the head waits for the record buffer is
+used instead of being given up to an extrapolation. The price is that a
+measurement behind a waiting head times out later, by at most that wait, when
+the IMU has really stopped. A late head, or one queued without a time origin,
+never times out, and the count is dropped when its measurement leaves the
+queue or is flushed. When the count reaches the measurement's ``KF_TIMEOUT``
+(nonzero), the timeout fires. Whether a beat at or after ft that is taken in
+the cycle in which the count reaches ``KF_TIMEOUT`` still stops the timeout is
+free, and either outcome is processed as this paragraph gives. The anchor steps
 through the ring samples before ft, including those that arrive meanwhile.
 It then extrapolates over n = ``min(ft - ta, KF_GAP)``, which is positive,
 with the fields of the newest sample before ft (``EXTRAP``, an anchor step).
