@@ -170,7 +170,6 @@ module hem_kf_queue (
     reg  [            TW-1:0] kf_q_after_tail_s1;
     reg                       kf_q_tail_valid_s1;
     reg                       kf_q_origin_s1;
-    wire                      kf_q_tail_valid;
     wire [            TW-1:0] kf_q_tail_time;
     wire                      kf_q_late_now;
     wire                      kf_q_alloc;
@@ -190,11 +189,10 @@ module hem_kf_queue (
     assign kf_q_second = !kf_q_head;
     assign kf_q_tail = kf_q_head ^ kf_q_count[0];
 
-    // Queued frame time that is not late, from a measurement not yet flushed
-    assign kf_q_tail_valid = (kf_q_count == 2'd2 && !kf_q_late[kf_q_second])
-        || (kf_q_count != 2'd0 && !kf_q_late[kf_q_head] && !kf_q_flushed_head);
-    assign kf_q_tail_time  = kf_q_count == 2'd2 && !kf_q_late[kf_q_second] ? kf_q_time[kf_q_second]
-        : kf_q_time[kf_q_head];
+    // Newest frame time of a measurement that waits for the anchor. One queued without a time
+    // origin is left out, because its frame time belongs to another time base and must not
+    // make a later measurement late.
+    assign kf_q_tail_time = kf_q_second_waits ? kf_q_time[kf_q_second] : kf_q_time[kf_q_head];
 
     // Compare the new frame time with the anchor and the newest frame time
     always @(posedge clk or negedge rst_n) begin
@@ -217,7 +215,7 @@ module hem_kf_queue (
             if (kf_q_commit_s1) begin
                 kf_q_lead_s1       <= reg_kf_frame_time - kf_q_anc_time;
                 kf_q_after_tail_s1 <= reg_kf_frame_time - kf_q_tail_time;
-                kf_q_tail_valid_s1 <= kf_q_tail_valid;
+                kf_q_tail_valid_s1 <= kf_q_hold_valid;
                 kf_q_origin_s1     <= kf_q_anc_valid;
             end
         end
