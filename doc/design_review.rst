@@ -508,3 +508,93 @@ Hronov-EME microarchitecture specification.
      - Interface, "Measurements" (late when not after the anchor or a queued
        frame time), with the third finding above.
      - ``kf_repeated_frame_time``
+
+Review of the filter timeout and lateness rules
+-----------------------------------------------
+
+The interface and microarchitecture specifications gave two timeout rules. The
+interface counted for the oldest measurement in the queue, and the
+microarchitecture for the oldest one that is not late. Before the RTL was made
+to follow either, a reviewer who had no part in the filter worked the cases
+through both texts and the reference model: a late head waiting for the record
+buffer with a second measurement behind it (its frame-time sample before, at
+and after ``KF_TIMEOUT``), a head queued without a time origin, a flush by a
+disabling START or a time-base reset after the timeout fired, reset in
+mid-wait, the first measurement after a time-base reset, and the ordering
+guarantee. The reviewer read the specifications and the model, not the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 32 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A late measurement M1 at the head waits for the record buffer because
+       the memory has not taken the previous record. M2 behind it has its
+       information in, and its frame-time sample arrives ``KF_TIMEOUT`` cycles
+       later but before M1 leaves. The microarchitecture's rule fires M2's
+       timeout, extrapolates and drops the real sample, although M2 cannot be
+       processed before M1 leaves.
+     - minor (data given up under backpressure, texts in conflict)
+     - Only the head counts, when it is not late and was queued with a time
+       origin. Both texts now say so, with the cost: with the IMU really
+       stopped, a measurement behind a waiting head times out later by at most
+       that wait. The RTL and the model already counted for the head.
+     - the timeout test of the filter's exact-cycle list (``kf_cycle.list``)
+   * - M0 is processed by timeout, so the anchor stands at its frame time
+       with no sample after it. M1 is late with a frame time at or before
+       M0's and waits for M0's record. The interface text let M1 count and
+       fire, which extrapolates backward and sets ``TIMEOUT`` on a ``LATE``
+       record.
+     - minor (text)
+     - The interface's timeout paragraph names the same conditions as the
+       microarchitecture: not late, queued with a time origin.
+     - ``kf_gaps_timeouts``
+   * - A head queued without a time origin counted as not late in the
+       microarchitecture's timeout and anchor rules. A timeout would
+       extrapolate over ft - ta, which need not be positive, and move an anchor
+       that such a measurement must leave alone.
+     - minor (text)
+     - The anchor, ring-advance and timeout rules of the microarchitecture
+       name measurements that are not late and were queued with a time origin.
+       The RTL and the model already left such measurements out.
+     - ``kf_gaps_timeouts`` (initialization by timeout), ``kf_late_after_no_origin``
+   * - M1 is queued without a time origin, with a frame time of an old time
+       base far ahead. A sample is accepted, and START 2 commits a frame time
+       at or before M1's. The interface text, and the RTL, judged M2 against
+       M1, so M2 was late only while M1 still waited for the record buffer,
+       which depends on the memory's timing.
+     - serious (record depends on bus timing)
+     - Lateness is judged against queued measurements that are not late and
+       were queued with a time origin, in both texts. The RTL's lateness test
+       now leaves such measurements out, as the model did.
+     - ``kf_late_after_no_origin``
+   * - A timeout fires and its update is then rejected or finds the filter
+       uninitialized. The ordering condition "no measurement is applied by
+       timeout" did not cover it, although its record depends on when the
+       samples arrived.
+     - minor (text)
+     - The condition now reads "no timeout fires (``KF_TIMEOUTS`` does not
+       change)".
+     - ``kf_gaps_timeouts`` (rejection by timeout against the model)
+   * - A beat at or after the frame time is taken in the cycle in which the
+       count reaches ``KF_TIMEOUT``. Neither text said which wins.
+     - minor (text)
+     - Both texts state the outcome as free. Timeouts are outside the
+       ordering guarantee.
+     - none at that exact cycle
+   * - The head counts while the record before it waits for the memory, and
+       its sample arrives after ``KF_TIMEOUT`` but before that record leaves.
+     - none
+     - No change. The IMU was late by more than ``KF_TIMEOUT`` there, which
+       is what the timeout measures.
+     - not applicable
+   * - A timeout fires and the measurement is flushed before its update by a
+       disabling START or a time-base reset while the record buffer is full.
+       The timeout mark stayed set in the RTL, so the next measurement's
+       record carried ``TIMEOUT`` and was counted in ``KF_TIMEOUTS``.
+     - minor (wrong flag and count)
+     - The RTL drops the mark with the flushed measurement, as the model does.
+     - ``kf_timeout_flushed``
