@@ -347,6 +347,27 @@ def test_disable_timeout():
     check("timeout_from_origin_sample", words[1] & 0xFF == kf.INIT | kf.APPLIED | kf.TIMEOUT and words[5] == 5,
           f"flags {words[1]:#x} fx {words[5]}")
 
+    # Timeout of the oldest measurement that is not late, while a late one waits for the record buffer
+    events = []
+    frame(events, 0, tag=1)
+    samples(events, 1000, 3000)
+    frame(events, 2500, tag=2)
+    events.append(kf.rec_hold_event())
+    samples(events, 4000, 5000)
+    frame(events, 4500, tag=3)
+    frame(events, 4500, tag=4)
+    samples(events, 6000, 6000, fx=6)
+    frame(events, 7500, tag=5, settings={"timeout": 1000})
+    events.append(kf.timeout_event())
+    events.append(kf.rec_release_event())
+    samples(events, 8000, 9000)
+    result = trace_run(events)
+    flags = [words[1] & 0xFF for _, words in result.records]
+    words = result.records[4][1]
+    check("timeout_behind_late_head", flags[3] & kf.LATE_FLAG and words[1] & kf.TIMEOUT
+          and words[3] == 7500 - 2500 and words[5] == 6 and result.counters[kf.TIMEOUTS] == 1,
+          f"flags {[hex(f) for f in flags]} span {words[3]} fx {words[5]}")
+
     # Write error on a record
     events = []
     frame(events, 0, tag=1)
