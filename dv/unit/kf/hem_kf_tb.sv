@@ -20,6 +20,14 @@ module hem_kf_tb;
   localparam int JOB_OUT = 7;
   localparam int ANCHOR_LIMIT = 1500;
   localparam int UPDATE_LIMIT = 100000;
+  localparam int AIM_LEAD = 8;
+  localparam int AIM_IDLE = 2000;
+  localparam int ALT_PHASE = 100;
+  localparam int AIM_PAIR = 0;
+  localparam int AIM_PROBE = 1;
+  localparam int AIM_FUS = 2;
+  localparam int SNAP_ZERO = 0;
+  localparam int SNAP_STATE = 1;
 
   // Unit under test
   `include "hem_kf_dut.svh"
@@ -32,6 +40,10 @@ module hem_kf_tb;
   int                      expect_out_drop;
   int                      expect_stall;
   int                      measure_cycles;
+  string                   timing;
+  int                      imu_gap;
+  string                   probe_kind;
+  int                      probe_index;
   int                      passed;
   int                      failed;
   bit                      first_reported;
@@ -45,6 +57,7 @@ module hem_kf_tb;
   int                      ev_queue      [MAX_EVENTS];
   int                      ev_value      [MAX_EVENTS];
   int                      ev_slot       [MAX_EVENTS];
+  int                      ev_arg        [MAX_EVENTS] [3];
   int                      event_count;
   logic [            39:0] set_value     [MAX_MEAS] [20];
   logic [            31:0] meas_word     [MAX_MEAS] [23];
@@ -62,6 +75,33 @@ module hem_kf_tb;
   int                      imu_floor;
   int                      beats_before;
   int                      phase;
+
+  // Aimed events and the probe of the first phase
+  longint                  phase_start;
+  longint                  probe_cycle;
+  bit                      probe_found;
+  int                      probe_seen;
+  longint                  event_cycle;
+  longint                  frame_aim;
+  int                      aim_beat;
+  longint                  aim_cycle;
+  int                      aim_offset;
+  longint                  commit_cycle;
+  longint                  aim_taken;
+  longint                  aim_commit;
+  int                      aim_base;
+  longint                  fus_cycle;
+  bit                      rec_hold;
+  bit                      prev_rec_valid;
+  bit                      prev_init;
+
+  // Alternative outcome of the phase that the specification leaves free
+  int                      alt_counter;
+  bit                      alt_armed;
+  int                      alt_base;
+  logic [            31:0] alt_final;
+  logic [            31:0] main_final;
+  int                      alt_records;
 
   // Expected results of the phase
   logic [            39:0] exp_rec_addr  [$];
@@ -162,6 +202,10 @@ module hem_kf_tb;
         "expect_out_drop": expect_out_drop = text.atoi();
         "expect_stall": expect_stall = text.atoi();
         "cycles": measure_cycles = text.atoi();
+        "timing": timing = text;
+        "imu_gap": imu_gap = text.atoi();
+        "probe": probe_kind = text;
+        "probe_index": probe_index = text.atoi();
         default: ;
       endcase
     end
@@ -191,7 +235,8 @@ module hem_kf_tb;
       count = 0;
       if (tag == "I") begin
         count = $fscanf(fd, "%h", ev_beat[n]) - 1;
-      end else if (tag == "S" || tag == "F" || tag == "E" || tag == "T") begin
+      end else if (tag == "S" || tag == "F" || tag == "E" || tag == "T" || tag == "A" ||
+                   tag == "Q" || tag == "H" || tag == "U" || tag == "W" || tag == "N") begin
         count = $fscanf(fd, "%d %d %d", ev_judged[n], ev_taken[n], ev_queue[n]) - 3;
         ev_slot[n] = slot_count;
         if (tag == "S") begin
@@ -202,8 +247,10 @@ module hem_kf_tb;
           for (int i = 0; i < 20; i++) count += $fscanf(fd, "%h", meas_flt[slot_count][i]) - 1;
           for (int i = 3; i < 23; i++) count += $fscanf(fd, "%h", meas_word[slot_count][i]) - 1;
           slot_count++;
-        end else if (tag == "T") begin
+        end else if (tag == "T" || tag == "Q" || tag == "H" || tag == "W") begin
           count = $fscanf(fd, "%d", ev_value[n]) - 1;
+        end else if (tag == "A") begin
+          for (int i = 0; i < 3; i++) count += $fscanf(fd, "%d", ev_arg[n][i]) - 1;
         end
       end else if (tag != "C" && tag != "P" && tag != "R") begin
         $display("TEST FAILED: unknown event '%s' in stim.txt", tag);
@@ -260,9 +307,85 @@ module hem_kf_tb;
                   exp_samples));
     while ($fscanf(fd, "%d", value) == 1 && value >= 0) wr_err_list.push_back(value);
     $fclose(fd);
+
+    // Note the phase's other outcome, if the model gives one
+    alt_counter = -1;
+    alt_armed   = 1'b0;
+    fd = $fopen($sformatf("alt_%0d.txt", number), "r");
+    if (fd != 0) begin
+      void'($fscanf(fd, "%d", alt_counter));
+      $fclose(fd);
+      main_final = exp_counter[alt_counter];
+      fd = $fopen($sformatf("final_%0d.txt", number + ALT_PHASE), "r");
+      for (int i = 0; i <= alt_counter; i++) void'($fscanf(fd, "%h", alt_final));
+      $fclose(fd);
+      alt_records = 0;
+      fd = $fopen($sformatf("records_%0d.txt", number + ALT_PHASE), "r");
+      while ($fscanf(fd, "%h", address) == 1) begin
+        alt_records++;
+        for (int w = 0; w < 16; w++) void'($fscanf(fd, "%h", word));
+      end
+      $fclose(fd);
+    end
     $display("kf_unit: phase %0d expects %0d records, %0d samples, %0d beat values", number,
              exp_rec_addr.size(), exp_ts.size(), exp_beat.num());
   endtask
+
+  string counter_names[HEM_KF_COUNTERS] = '{
+      "KF_SAMPLES",
+      "KF_DROP_SAMPLE",
+      "KF_TB_RESET",
+      "KF_RING_ADV",
+      "KF_REJECT",
+      "KF_LATE",
+      "KF_MEAS_DROP",
+      "KF_OUT_DROP",
+      "KF_UPDATES",
+      "KF_FLUSH",
+      "KF_TIMEOUTS",
+      "KF_WR_ERR"
+  };
+
+  // Switch to the model's other outcome when the filter has taken it
+  task automatic decide_outcome();
+    alt_armed = 1'b0;
+    if (counter[alt_counter] == alt_final && alt_final != main_final) begin
+      $display("kf_unit: phase %0d takes the model's other outcome (%s %0d) at cycle %0d", phase,
+               counter_names[alt_counter], counter[alt_counter], cycles);
+      read_expected(phase + ALT_PHASE);
+    end else begin
+      $display("kf_unit: phase %0d takes the model's first outcome (%s %0d, other %0d) at cycle %0d",
+               phase, counter_names[alt_counter], counter[alt_counter], alt_final, cycles);
+    end
+  endtask
+
+  always @(negedge clk) begin
+    if (alt_armed && !in_reset && counter[alt_counter] != alt_base) decide_outcome();
+  end
+
+  // Note the probed event: a record offered, or the last cycle with the filter initialized
+  task automatic note_event(input longint cycle);
+    if (probe_seen++ != probe_index) return;
+    event_cycle = cycle - phase_start;
+    if (phase == 0) begin
+      probe_cycle = event_cycle;
+      probe_found = 1'b1;
+    end
+    $display("kf_unit: phase %0d: %s event %0d at cycle %0d of the phase", phase, probe_kind,
+             probe_index, event_cycle);
+  endtask
+
+  always @(posedge clk) begin
+    if (in_reset) begin
+      prev_rec_valid = 1'b0;
+      prev_init      = 1'b0;
+    end else begin
+      if (probe_kind == "record" && kf_rec_valid && !prev_rec_valid) note_event(cycles);
+      if (probe_kind == "uninit" && prev_init && !kf_status[KFS_INIT]) note_event(cycles - 1);
+      prev_rec_valid = kf_rec_valid;
+      prev_init      = kf_status[KFS_INIT];
+    end
+  end
 
   // Clear what the testbench counts in a phase
   task automatic clear_counts();
@@ -291,7 +414,12 @@ module hem_kf_tb;
   // Commit a START with its active filter settings
   task automatic do_start(input int slot);
     @(negedge clk);
-    frm_commit = 1'b1;
+    commit_start(slot);
+  endtask
+
+  task automatic commit_start(input int slot);
+    commit_cycle = cycles;
+    frm_commit   = 1'b1;
     @(negedge clk);
     frm_commit        = 1'b0;
     reg_kf_en         = set_value[slot][0][0];
@@ -320,6 +448,7 @@ module hem_kf_tb;
   // Hand over the frame's twist solve
   task automatic do_fus_done(input int slot);
     @(negedge clk);
+    fus_cycle     = cycles;
     fus_done      = 1'b1;
     fus_kf_held   = meas_word[slot][0][4:0];
     fus_kf_failed = meas_word[slot][1][4:0];
@@ -563,12 +692,21 @@ module hem_kf_tb;
       if (n < imu_floor) continue;
       if (release_beat) begin
         release_beat = 1'b0;
+      end else if (n == aim_beat) begin
+        while (cycles < aim_cycle && !in_reset) @(negedge clk);
+        if (cycles != aim_cycle) begin
+          fail($sformatf("aimed beat offered at cycle %0d, not %0d", cycles, aim_cycle));
+        end
       end else begin
-        case ($urandom_range(0, 19))
-          0, 1, 2, 3, 4, 5, 6, 7, 8, 9: gap = $urandom_range(0, 12);
-          10, 11, 12, 13, 14, 15, 16: gap = $urandom_range(100, 900);
-          default: gap = $urandom_range(1000, 4000);
-        endcase
+        if (timing == "fixed") begin
+          gap = imu_gap;
+        end else begin
+          case ($urandom_range(0, 19))
+            0, 1, 2, 3, 4, 5, 6, 7, 8, 9: gap = $urandom_range(0, 12);
+            10, 11, 12, 13, 14, 15, 16: gap = $urandom_range(100, 900);
+            default: gap = $urandom_range(1000, 4000);
+          endcase
+        end
         repeat (gap) begin
           @(negedge clk);
           if (in_reset) break;
@@ -581,6 +719,13 @@ module hem_kf_tb;
       do @(negedge clk); while (imu_taken == taken_then && !in_reset);
       s_imu_tvalid = 1'b0;
       s_imu_tdata  = {4{$urandom}};
+      if (n == aim_beat) begin
+        compare($sformatf("phase %0d aimed beat", phase), "handshake cycle", last_take, aim_cycle);
+        $display("kf_unit: phase %0d: aimed beat taken in cycle %0d of the phase", phase,
+                 last_take - phase_start);
+        aim_taken = last_take;
+        aim_beat  = -1;
+      end
     end
   end
 
@@ -588,7 +733,7 @@ module hem_kf_tb;
   initial begin : sink
     m_kf_tready = 1'b0;
     forever begin
-      if (sink_release) begin
+      if (sink_release || timing == "fixed") begin
         m_kf_tready = 1'b1;
         @(negedge clk);
       end else if (sink_mode == "hold") begin
@@ -619,8 +764,10 @@ module hem_kf_tb;
       @(negedge clk);
       if (kf_rec_valid && !in_reset) begin
         int delay;
-        delay = $urandom_range(0, 9) == 0 ? $urandom_range(1500, 6000) : $urandom_range(0, 200);
+        if (timing == "fixed") delay = 2;
+        else delay = $urandom_range(0, 9) == 0 ? $urandom_range(1500, 6000) : $urandom_range(0, 200);
         repeat (delay) @(negedge clk);
+        while (rec_hold && !in_reset) @(negedge clk);
         if (!kf_rec_valid || in_reset) begin
           if (!in_reset) fail("kf_rec_valid fell before dma_kf_rec_ready");
           continue;
@@ -630,7 +777,7 @@ module hem_kf_tb;
         check_record(kf_rec_addr, kf_rec_data);
         resp_err.push_back(1'b0);
         foreach (wr_err_list[i]) if (wr_err_list[i] == rec_count) resp_err[resp_err.size()-1] = 1'b1;
-        resp_due.push_back(int'(cycles) + $urandom_range(4, 300));
+        resp_due.push_back(int'(cycles) + (timing == "fixed" ? 8 : $urandom_range(4, 300)));
         rec_count++;
         @(negedge clk);
         dma_kf_rec_ready = 1'b0;
@@ -657,39 +804,43 @@ module hem_kf_tb;
     end
   end
 
+  // Read KF_SNAP_TIME from this negedge and check the latched words
+  task automatic read_snapshot(input int outcome);
+    logic [7*32-1:0] live;
+    longint          cycle;
+    string           where;
+    bit              zero;
+    cycle           = cycles;
+    reg_kf_snap_req = 1'b1;
+    @(posedge clk);
+    live = kf_snap_live;
+    @(negedge clk);
+    reg_kf_snap_req = 1'b0;
+    @(negedge clk);
+    if (in_reset) return;
+    zero  = live[32+:5*32] == '0;
+    where = $sformatf("phase %0d snapshot read in cycle %0d of the phase", phase,
+                      cycle - phase_start);
+    if (outcome == SNAP_ZERO) compare(where, "state words zero", zero, 1);
+    if (outcome == SNAP_STATE) compare(where, "state words of the last state", zero, 0);
+    if (outcome >= 0) begin
+      $display("kf_unit: %s: time %0h, %s", where, live[31:0], zero ? "zeros" : "a state");
+    end
+    check_snapshot(live);
+  endtask
+
   // Register-side reads of KF_SNAP_TIME at random times
   initial begin : snapshots
-    logic [7*32-1:0] live;
     reg_kf_snap_req = 1'b0;
     forever begin
       repeat ($urandom_range(3000, 25000)) @(negedge clk);
-      if (in_reset) continue;
-      reg_kf_snap_req = 1'b1;
-      @(posedge clk);
-      live = kf_snap_live;
-      @(negedge clk);
-      reg_kf_snap_req = 1'b0;
-      @(negedge clk);
-      if (!in_reset) check_snapshot(live);
+      if (in_reset || timing == "fixed") continue;
+      read_snapshot(-1);
     end
   end
 
   // End-of-phase checks
   task automatic check_phase(input bit whole);
-    string names[HEM_KF_COUNTERS] = '{
-        "KF_SAMPLES",
-        "KF_DROP_SAMPLE",
-        "KF_TB_RESET",
-        "KF_RING_ADV",
-        "KF_REJECT",
-        "KF_LATE",
-        "KF_MEAS_DROP",
-        "KF_OUT_DROP",
-        "KF_UPDATES",
-        "KF_FLUSH",
-        "KF_TIMEOUTS",
-        "KF_WR_ERR"
-    };
     string where;
     int    waited;
     where = $sformatf("phase %0d end", phase);
@@ -705,20 +856,27 @@ module hem_kf_tb;
       return;
     end
 
-    // Drain the records, responses and output FIFO
+    // Drain the records, responses and output FIFO, up to the records of the other outcome first
     sink_release = 1'b1;
-    waited = 0;
-    while ((rec_count < exp_rec_addr.size() || resp_count < rec_count || resp_due.size() > 0) &&
-           waited < WAIT_LIMIT) begin
-      @(negedge clk);
-      waited++;
+    if (alt_armed) begin
+      drain(alt_records < exp_rec_addr.size() ? alt_records : exp_rec_addr.size());
+      settle(SETTLE);
+      if (alt_armed) decide_outcome();
     end
+    drain(exp_rec_addr.size());
     settle(SETTLE);
     sink_release = 1'b0;
+    if (aim_base == AIM_PAIR) begin
+      compare(where, "aimed beat cycle less START cycle", aim_taken - aim_commit, aim_offset);
+    end
+    if (probe_kind != "none" && phase > 0 && (probe_kind == "uninit" || aim_offset >= 0)) begin
+      compare(where, {probe_kind, " event at the cycle of the first phase"}, event_cycle,
+              probe_cycle);
+    end
 
     compare(where, "record count", rec_count, exp_rec_addr.size());
     for (int i = 0; i < HEM_KF_COUNTERS; i++) begin
-      if (i != KFC_OUT_DROP) compare(where, names[i], counter[i], exp_counter[i]);
+      if (i != KFC_OUT_DROP) compare(where, counter_names[i], counter[i], exp_counter[i]);
     end
     compare(where, "KF_STATUS", kf_status, exp_status);
     compare(where, "FILTER_DONE pulses", done_count, exp_done);
@@ -730,6 +888,71 @@ module hem_kf_tb;
     $display("kf_unit: phase %0d: %0d records, %0d samples, %0d beats received, %0d dropped (model %0d beats), %0d snapshots, longest IMU stall %0d cycles",
              phase, rec_count, counter[KFC_SAMPLES], beat_count, counter[KFC_OUT_DROP], exp_beats,
              snap_count, stall_max);
+  endtask
+
+  // Start the phase's cycle count and aims
+  task automatic start_phase();
+    phase_start = cycles;
+    probe_seen  = 0;
+    event_cycle = -1;
+    frame_aim   = -1;
+    aim_beat    = -1;
+    aim_offset  = 0;
+    aim_base    = -1;
+    rec_hold    = 1'b0;
+  endtask
+
+  // Wait from a negedge until the aimed cycle
+  task automatic wait_aim(input longint target);
+    if (cycles > target) fail($sformatf("aimed cycle %0d passed at %0d", target, cycles));
+    while (cycles < target) @(negedge clk);
+  endtask
+
+  // Aim the next START or snapshot read, or the next IMU beat, at a cycle
+  task automatic aim_event(input int n);
+    int base;
+    base       = ev_arg[n][0];
+    aim_base   = base;
+    aim_offset = ev_arg[n][1];
+    if (base == AIM_PAIR) begin
+      sync_event(n);
+      while (cycles - last_take < AIM_IDLE) @(negedge clk);
+      frame_aim = cycles + AIM_LEAD;
+      aim_beat_at(n, frame_aim + aim_offset);
+    end else if (base == AIM_PROBE) begin
+      if (!probe_found) begin
+        fail("no probed event in the first phase");
+        finish_test();
+      end
+      frame_aim = phase_start + probe_cycle + aim_offset;
+    end else begin
+      aim_beat_at(n, fus_cycle + ev_arg[n][2] + aim_offset);
+    end
+    if (alt_counter >= 0) begin
+      alt_armed = 1'b1;
+      alt_base  = counter[alt_counter];
+    end
+    $display("kf_unit: phase %0d aims at offset %0d: %s at cycle %0d of the phase", phase, aim_offset,
+             base == AIM_PAIR ? "START" : base == AIM_PROBE ? "next event" : "IMU beat",
+             (base == AIM_FUS ? aim_cycle : frame_aim) - phase_start);
+  endtask
+
+  task automatic aim_beat_at(input int n, input longint cycle);
+    aim_beat = n + 1;
+    while (aim_beat < event_count && ev_kind[aim_beat] != "I") aim_beat++;
+    aim_cycle  = cycle;
+    aim_taken  = -1;
+    if (frame_next <= aim_beat) frame_next = aim_beat + 1;
+  endtask
+
+  task automatic drain(input int records);
+    int waited;
+    waited = 0;
+    while ((rec_count < records || resp_count < rec_count || resp_due.size() > 0) &&
+           waited < WAIT_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
   endtask
 
   // Reset the filter in the middle of the stream
@@ -750,12 +973,15 @@ module hem_kf_tb;
     release_beat = 1'b1;
     rst_n        = 1'b1;
     in_reset     = 1'b0;
-    fork
-      begin
-        @(posedge clk);
-        compare("reset", "IMU beat offered in the first cycle after reset", s_imu_tvalid, 1);
-      end
-    join_none
+    start_phase();
+    if (ev_kind[current_event+1] == "I") begin
+      fork
+        begin
+          @(posedge clk);
+          compare("reset", "IMU beat offered in the first cycle after reset", s_imu_tvalid, 1);
+        end
+      join_none
+    end
   endtask
 
   // Print the engine job times and check the specification's limits
@@ -800,6 +1026,7 @@ module hem_kf_tb;
   // Frame driver: STARTs, twist hand-overs, ego records, timeouts and phase ends
   initial begin : frame_driver
     int seed_arg;
+    bit aimed;
     scene           = "unknown";
     seed            = 1;
     phases          = 1;
@@ -807,6 +1034,17 @@ module hem_kf_tb;
     expect_out_drop = 0;
     expect_stall    = 0;
     measure_cycles  = 0;
+    timing          = "random";
+    imu_gap         = 300;
+    probe_kind      = "none";
+    probe_index     = 0;
+    probe_found     = 1'b0;
+    probe_cycle     = 0;
+    aim_beat        = -1;
+    frame_aim       = -1;
+    rec_hold        = 1'b0;
+    alt_counter     = -1;
+    alt_armed       = 1'b0;
     passed          = 0;
     failed          = 0;
     first_reported  = 1'b0;
@@ -847,25 +1085,60 @@ module hem_kf_tb;
     repeat (5) @(negedge clk);
     rst_n    = 1'b1;
     in_reset = 1'b0;
-    repeat (3) @(negedge clk);
+    start_phase();
     $display("kf_unit: scene %s, seed %0d, %0d phases, sink %s", scene, seed, phases, sink_mode);
+
+    // Start the first phase as the later ones start after their reset
+    if (timing == "fixed") release_beat = 1'b1;
+    else repeat (3) @(negedge clk);
 
     for (int n = 0; n < event_count; n++) begin
       current_event = n;
       if (ev_kind[n] == "I") begin
         beats_before++;
-        frame_next = n + 1;
+        if (frame_next <= n) frame_next = n + 1;
         continue;
       end
+      aimed = frame_aim >= 0 && (ev_kind[n] == "S" || ev_kind[n] == "Q");
       case (ev_kind[n])
-        "S", "F", "E", "T": begin
-          sync_event(n);
-          repeat ($urandom_range(0, 24)) @(negedge clk);
+        "S", "F", "E", "T", "Q", "H", "U", "W": begin
+          if (aimed) begin
+            wait_aim(frame_aim);
+            frame_aim = -1;
+          end else begin
+            sync_event(n);
+            if (timing != "fixed") repeat ($urandom_range(0, 24)) @(negedge clk);
+          end
         end
         default: ;
       endcase
       case (ev_kind[n])
-        "S": do_start(ev_slot[n]);
+        "S": begin
+          if (aimed) begin
+            commit_start(ev_slot[n]);
+            aim_commit = commit_cycle;
+            $display("kf_unit: phase %0d: START committed in cycle %0d of the phase", phase,
+                     commit_cycle - phase_start);
+          end else begin
+            do_start(ev_slot[n]);
+          end
+        end
+        "Q": begin
+          if (!aimed) @(negedge clk);
+          read_snapshot(ev_value[n]);
+        end
+        "A": aim_event(n);
+        "H": begin
+          int waited;
+          waited = 0;
+          while (rec_count < ev_value[n] && waited < WAIT_LIMIT) begin
+            @(negedge clk);
+            waited++;
+          end
+          rec_hold = 1'b1;
+        end
+        "U": rec_hold = 1'b0;
+        "W": repeat (ev_value[n]) @(negedge clk);
         "F": do_fus_done(ev_slot[n]);
         "E": do_ego_done();
         "T": begin
@@ -883,7 +1156,7 @@ module hem_kf_tb;
         "R": do_reset();
         default: ;
       endcase
-      frame_next = n + 1;
+      if (frame_next <= n) frame_next = n + 1;
     end
     finish_test();
   end
