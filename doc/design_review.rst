@@ -379,7 +379,7 @@ the anchor step's Jacobian were checked by hand against the model equations.
      - minor (wrong state after a timeout)
      - The time-origin sample becomes the newest sample, and its fields are
        used by the extrapolation.
-     - the model self-test ``timeout_from_origin_sample`` only; no RTL test aims at a timeout right after the origin
+     - the model self-test ``timeout_from_origin_sample`` and ``kf_cycle_timeout_origin``
    * - 2 kHz with 250 ms between an update and the next frame time. At START
        the anchor catches up through about 500 samples, up to 750,000 cycles
        at the stated bound, and the input FIFO could fill in a case the
@@ -398,7 +398,10 @@ the anchor step's Jacobian were checked by hand against the model equations.
        setting before it, and the snapshot in that cycle holds the last state
        or zeros.
      - ``top_kf_flush_during_repropagation``, ``top_kf_beat_at_start`` and
-       ``top_kf_snap_at_uninit``
+       ``top_kf_snap_at_uninit``, and at the exact cycle
+       ``kf_cycle_beat_enable``, ``kf_cycle_beat_disable``,
+       ``kf_cycle_disable_update_end``, ``kf_cycle_snap_tb_reset`` and
+       ``kf_cycle_snap_reject``
    * - Which samples near an initialization or an uninitializing rejection get
        an output beat depends on timing, and the text read as one beat for
        every sample while initialized.

@@ -470,10 +470,10 @@ interrupt in the simulator (``make test``), within the requirement's 150,000.
 
 The exact-cycle cases of the review (a beat in the cycle in which the active
 copies change, and a snapshot read in the cycle in which the filter becomes
-uninitialized) cannot be aimed from the ports, and the plan review's cases
-F2, F4, F5 and F9 need drives and faults that a scene from the scene generator
-cannot match (a lateral velocity, a grade). These are unit tests of the
-filter, named in the design review's tables.
+uninitialized) cannot be aimed from the block's ports, and the plan review's
+cases F2, F4, F5 and F9 need drives and faults that a scene from the scene
+generator cannot match (a lateral velocity, a grade). These are unit tests of
+the filter, named in the design review's tables and below.
 
 Filter unit tests
 ~~~~~~~~~~~~~~~~~
@@ -530,6 +530,71 @@ and the interrupt pulses, and names the first mismatching field. The tests of
      - Engine cycles of an anchor step (under 1,500) and of an update with
        512 re-propagated samples (under 100,000), from ``eng_start`` to
        ``eng_done`` of the hand-over to the engine
+
+The tests of ``dv/tests/lists/kf_cycle.list`` aim one event at a chosen cycle
+of another. Their scenes come from ``dv/unit/kf/kf_cycle.py``, and the
+testbench runs them with fixed timing: each beat is offered 300 cycles after
+the one before, each frame event as soon as the filter has judged what the
+model had judged, each record is taken two cycles after it is offered, and
+the output stream is always ready. A test runs one phase for each offset, with
+a reset between phases, and every phase compares the records, the beats, the
+counters, ``KF_STATUS`` and the interrupt pulses with the model. The offset is
+the cycle of the aimed event less the cycle of the reference event, both
+counted where ``frm_commit``, ``fus_done``, the beat's handshake or
+``reg_kf_snap_req`` is sampled. The offsets are -3 to +3 unless the table
+gives others.
+
+When the reference event comes from the filter (a record offered, or the
+filter becoming uninitialized), a first phase without the aimed event finds its
+cycle from the ports: the first cycle of ``kf_rec_valid``, or the last cycle
+with ``KF_STATUS.INIT`` set. The later phases replay the same stimulus from
+reset, aim at that cycle plus the offset, and check that the reference event
+falls in the same cycle again. Where the specification leaves an offset's
+outcome open, the model runs both orders of the two events. The testbench takes
+the order that the named counter shows once it changes after the aim, or at the
+end of the phase, and checks everything against that order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Test
+     - Aimed event and reference
+     - Expected outcome
+   * - ``kf_cycle_beat_enable``
+     - IMU beat around the ``frm_commit`` of the START that enables the filter
+     - Up to offset 0 the beat is discarded, from +1 it is the time origin
+   * - ``kf_cycle_beat_disable``
+     - IMU beat around the ``frm_commit`` of a START that disables the
+       initialized filter, the queue empty
+     - From offset 0 the beat is flushed or discarded. Before it, the beat
+       is judged or flushed with the input FIFO (either, by ``KF_SAMPLES``)
+   * - ``kf_cycle_disable_update_end``
+     - Disabling START around the first cycle of ``kf_rec_valid`` for an
+       update whose ego record came first, offsets -6 to +3
+     - From offset 0 the record is written and the update counted. Before
+       it, either that or the measurement flushed (by ``KF_UPDATES``)
+   * - ``kf_cycle_snap_tb_reset``, ``kf_cycle_snap_reject``
+     - ``KF_SNAP_TIME`` read around the last cycle with ``KF_STATUS.INIT``
+       set, the filter uninitialized by a time-base reset, or by a rejection
+       with ``REJECT_MAX`` 1
+     - Before it the last state (matched with the model's beat), at it the
+       last state or zeros, after it zeros
+   * - ``kf_cycle_timeout_origin``
+     - The first beat after the time-origin sample, at or after the frame
+       time, around ``fus_done`` plus ``KF_TIMEOUT`` (3,000 cycles)
+     - Up to -1 the beat is the frame-time sample and no timeout happens.
+       From +1 the timeout extrapolates from the time-origin sample (``INIT``,
+       ``APPLIED``, ``TIMEOUT``). At 0 either (by ``KF_TIMEOUTS``)
+   * - ``kf_cycle_timeout_rule``
+     - A late measurement at the head of the queue waits for the record
+       buffer, its consumer held off, while the measurement behind it has its
+       information and no sample at or after its frame time for
+       ``KF_TIMEOUT`` (4,000 cycles) plus 500 cycles. The IMU resumes 300
+       cycles after the consumer is released
+     - The measurement behind times out while the consumer holds (``TIMEOUT``
+       in its record, ``KF_TIMEOUTS`` 1, the beats up to its frame time
+       dropped)
 
 The engine's own testbench (``dv/unit/kf_engine/``, ``kf_engine.list``) runs
 random job sequences (``kf_engine_random``) and the 512-step update
