@@ -596,6 +596,17 @@ end of the phase, and checks everything against that order.
        in its record, ``KF_TIMEOUTS`` 1, the beats up to its frame time
        dropped)
 
+In the simulator and in Verilator (``make test``, ``SIM=verilator``) the free
+offsets came out the same way. A beat taken one cycle before a disabling START
+was flushed with the input FIFO, and one taken two or three cycles before it
+was judged. A disabling START four or more cycles before the record was
+offered flushed the measurement, and one three cycles before or later let its
+record be written. The beat in the cycle in which the timeout would be reached
+(offset 0) stopped the timeout. ``kf_cycle_snap_tb_reset`` and
+``kf_cycle_snap_reject`` fail at offset +1 and are listed as known failures:
+a read in the first cycle with ``KF_STATUS.INIT`` clear latches the last state
+instead of zeros, and zeros follow one cycle later.
+
 The engine's own testbench (``dv/unit/kf_engine/``, ``kf_engine.list``) runs
 random job sequences (``kf_engine_random``) and the 512-step update
 (``kf_engine_budget``) on ``hem_kf_engine`` alone against the generator's
