@@ -605,7 +605,11 @@ record be written. The beat in the cycle in which the timeout would be reached
 (offset 0) stopped the timeout. ``kf_cycle_snap_tb_reset`` and
 ``kf_cycle_snap_reject`` fail at offset +1 and are listed as known failures:
 a read in the first cycle with ``KF_STATUS.INIT`` clear latches the last state
-instead of zeros, and zeros follow one cycle later.
+instead of zeros, and zeros follow one cycle later. ``kf_cycle_timeout_rule``
+fails as well and is listed: the filter's timeout count follows the head of
+the queue, so the measurement behind the late one starts counting only after
+the release, and the beat at its frame time arrives first. Its record then
+lacks ``TIMEOUT`` and ``KF_TIMEOUTS`` stays 0.
 
 The engine's own testbench (``dv/unit/kf_engine/``, ``kf_engine.list``) runs
 random job sequences (``kf_engine_random``) and the 512-step update
