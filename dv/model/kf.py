@@ -18,8 +18,9 @@ The model takes an ordered list of events, each a dict with a "kind":
                                         twist_words (VX, VY, VZ of the ego
                                         record; further words are not used)
   {"kind": "ego_done"}                  the write response of the frame's ego record
-  {"kind": "timeout"}                   the timeout of the oldest queued measurement
-                                        that is not late fired (give it where the
+  {"kind": "timeout"}                   the timeout of the measurement at the head of
+                                        the queue, not late and queued with a time
+                                        origin, fired (give it where the
                                         testbench's cycle count says so: KF_TIMEOUT
                                         cycles with the information in and no beat
                                         at or after the frame time taken). The
@@ -368,8 +369,9 @@ class Filter:
         self._advance()
 
     def _on_timeout(self, event):
+        # Only the head counts, and only when it is not late and has a time origin
         target = self._target()
-        if target is None or target.meas is None or target.fired \
+        if target is None or target is not self._head() or target.meas is None or target.fired \
                 or not target.settings["timeout"] or self.anchor_time == target.frame_time:
             return
         if any(not after(target.frame_time, t) for t, _, _ in self.ring) or \

@@ -347,7 +347,8 @@ def test_disable_timeout():
     check("timeout_from_origin_sample", words[1] & 0xFF == kf.INIT | kf.APPLIED | kf.TIMEOUT and words[5] == 5,
           f"flags {words[1]:#x} fx {words[5]}")
 
-    # Timeout of the oldest measurement that is not late, while a late one waits for the record buffer
+    # No timeout behind a late measurement that waits for the record buffer, because only the head
+    # counts, so the frame-time sample that arrives after the release is used
     events = []
     frame(events, 0, tag=1)
     samples(events, 1000, 3000)
@@ -364,9 +365,9 @@ def test_disable_timeout():
     result = trace_run(events)
     flags = [words[1] & 0xFF for _, words in result.records]
     words = result.records[4][1]
-    check("timeout_behind_late_head", flags[3] & kf.LATE_FLAG and words[1] & kf.TIMEOUT
-          and words[3] == 7500 - 2500 and words[5] == 6 and result.counters[kf.TIMEOUTS] == 1,
-          f"flags {[hex(f) for f in flags]} span {words[3]} fx {words[5]}")
+    check("no_timeout_behind_late_head", flags[3] & kf.LATE_FLAG and not words[1] & kf.TIMEOUT
+          and words[1] & kf.APPLIED and result.counters[kf.TIMEOUTS] == 0,
+          f"flags {[hex(f) for f in flags]} record flags {words[1]:#x}")
 
     # Write error on a record
     events = []

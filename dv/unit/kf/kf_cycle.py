@@ -199,7 +199,8 @@ def scene_timeout_origin(seed):
 
 def scene_timeout_rule(seed):
     """A late measurement waits at the head of the queue for the record buffer, held by its
-    consumer, while the measurement behind it times out."""
+    consumer, while the measurement behind it waits past its timeout. Only the head counts, so
+    no timeout fires and the frame-time sample that arrives meanwhile is used."""
     scene = short_drive(seed, duration=0.35)
     held, following = scene.frames[2], scene.frames[3]
     changes = {3: {"timeout": TIMEOUT_RULE}}
@@ -227,7 +228,8 @@ def scene_timeout_rule(seed):
 
     def check(results):
         flags = [words[1] for _, words in results[0].records]
-        return len(flags) == 5 and flags[3] & kf.LATE_FLAG and flags[4] & kf.TIMEOUT
+        return (len(flags) == 5 and flags[3] & kf.LATE_FLAG and not flags[4] & kf.TIMEOUT
+                and results[0].counters[kf.TIMEOUTS] == 0)
     return [Phase(events)], {"check": check}
 
 
