@@ -597,13 +597,17 @@ module hem_kf (
         end
     end
 
-    // Latch the snapshot on request
+    // Latch the snapshot on request. The live words clear one cycle after the filter leaves
+    // its initialized state, so the snapshot takes zeros from the engine's flag itself to
+    // agree with KF_STATUS.INIT in every cycle.
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             kf_snap_live <= {SNAP_W{1'b0}};
             kf_snap      <= {SNAP_W{1'b0}};
         end else begin
-            kf_snap_live <= {kf_live_updates, kf_live_words, kf_out_time};
+            kf_snap_live <= {
+                kf_live_updates, eng_initialized ? kf_live_words : {(N * WW) {1'b0}}, kf_out_time
+            };
             if (reg_kf_snap_req) begin
                 kf_snap <= kf_snap_live;
             end
