@@ -545,7 +545,7 @@ guarantee. The reviewer read the specifications and the model, not the RTL.
        origin. Both texts now say so, with the cost: with the IMU really
        stopped, a measurement behind a waiting head times out later by at most
        that wait. The RTL and the model already counted for the head.
-     - the timeout test of the filter's exact-cycle list (``kf_cycle.list``)
+     - ``kf_cycle_timeout_rule``
    * - M0 is processed by timeout, so the anchor stands at its frame time
        with no sample after it. M1 is late with a frame time at or before
        M0's and waits for M0's record. The interface text let M1 count and
