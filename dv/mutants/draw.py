@@ -10,11 +10,13 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "status"]
+COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "status", "note"]
 HEADER = (
     "# Mutant table. Each row is a deliberate one-line fault for testing the testbench.\n"
     "# A row is planted only in a copy of the tree (build/mutants/ID/), never in the product RTL.\n"
     "# Rows are only added. A row leaves only if its mutant does not build or its line is gone.\n"
+    "# Status no-build keeps a row whose mutant does not elaborate in synthesis, with the reason as its note.\n"
+    "# Such a row is neither killed nor survived, and the runner never simulates it.\n"
 )
 
 CONTROL = re.compile(r"\b(if|else|case|casez|casex|state|valid|ready|enable|start|done|busy|_en|_vld|_rdy)\b"
@@ -102,7 +104,9 @@ def read_table(path):
         for line in path.read_text().splitlines():
             if line.startswith("#") or not line.strip() or line.startswith("id\t"):
                 continue
-            rows.append(dict(zip(COLUMNS, line.split("\t"))))
+            row = dict.fromkeys(COLUMNS, "")
+            row.update(zip(COLUMNS, line.split("\t")))
+            rows.append(row)
     return rows
 
 
@@ -188,7 +192,7 @@ def main():
         new_text = choice(code.rstrip()) + (code[len(code.rstrip()):] + "//" + comment if comment else "")
         new_rows.append({
             "id": f"M{next_id:03d}", "unit": options.unit, "file": file_name, "line": number, "class": kind,
-            "old": text.strip(), "new": new_text.strip(), "test": options.test, "status": "drawn",
+            "old": text.strip(), "new": new_text.strip(), "test": options.test, "status": "drawn", "note": "",
         })
         print(f"draw: M{next_id:03d} {kind:7} {item} {choice.__name__[3:]}")
         next_id += 1

@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import os
 import re
 import shutil
 import subprocess
@@ -20,6 +21,10 @@ WORK = ROOT / "build" / "mutants"
 COPY_ITEMS = ["rtl", "dv", "tools", "syn", "Makefile"]
 MAX_WAIVERS = 2
 RESULT_LINE = re.compile(r"^\[\d+/\d+\] (PASS|FAIL|KNOWN)\s+[^\s:]+(: (.*))?")
+ERROR_LINE = re.compile(r"^\s*error\b", re.IGNORECASE)
+ELAB_LIST = "rtl/hem_top.f"
+ELAB_WALL = 600
+NO_BUILD = "no-build"
 
 
 def read_words(path):
@@ -61,24 +66,61 @@ def make_copy(row):
     return copy, None
 
 
+def copy_environment():
+    """Environment of a copy's runs, without the caller's test folder or make state."""
+    environment = dict(os.environ)
+    for name in ("HEM_TEST_DIR", "MAKEFLAGS", "MFLAGS", "MAKELEVEL"):
+        environment.pop(name, None)
+    return environment
+
+
 def run_runner(copy, test, sim, extra):
     command = [sys.executable, "dv/run_tests.py", "--only", test, "--sim", sim, "-j", "1"] + extra
-    result = subprocess.run(command, cwd=copy, capture_output=True, text=True)
+    result = subprocess.run(command, cwd=copy, capture_output=True, text=True, env=copy_environment())
     (copy / f"runner{'-build' if extra else ''}.log").write_text(result.stdout + result.stderr)
     for line in result.stdout.splitlines():
         match = RESULT_LINE.match(line)
         if match:
             return match.group(1), match.group(3) or ""
-    return "ERROR", (result.stdout + result.stderr).strip().splitlines()[-1:] or ["no output"]
+    return "ERROR", ((result.stdout + result.stderr).strip().splitlines() or ["no output"])[-1]
+
+
+def elaborate(copy, row):
+    """Synthesis lint of the whole design in the copy, as make elab runs it."""
+    listed = (copy / ELAB_LIST).read_text().split()
+    if row["file"] not in listed:
+        return "error", f"{row['file']} is not in {ELAB_LIST}, so synthesis does not read it"
+    try:
+        result = subprocess.run(["make", "--no-print-directory", "elab"], cwd=copy, capture_output=True,
+                                text=True, env=copy_environment(), timeout=ELAB_WALL)
+    except subprocess.TimeoutExpired:
+        return "timeout", f"synthesis lint reached its wall-clock limit of {ELAB_WALL} s"
+    (copy / "elab.log").write_text(result.stdout + result.stderr)
+    if result.returncode == 0:
+        return None, ""
+    lines = [line.strip() for line in (result.stdout + result.stderr).splitlines() if line.strip()]
+    errors = [line for line in lines if ERROR_LINE.match(line)] or [line for line in lines if "refused" in line]
+    first = errors[0] if errors else f"exit {result.returncode}"
+    return "build-error", f"synthesis lint: {first} (see {copy.name}/elab.log)"
 
 
 def run_row(row, sim):
     copy, problem = make_copy(row)
     if problem:
         return "stale", problem
+
+    # Elaborate first, so that a mutant that is no design never reaches the simulator
+    status, reason = elaborate(copy, row)
+    if row["status"] == NO_BUILD:
+        if status == "build-error":
+            return NO_BUILD, row["note"]
+        return "error", f"marked {NO_BUILD} in the table, but {reason or 'the copy elaborates'}"
+    if status:
+        return status, reason
+
     outcome, reason = run_runner(copy, row["test"], sim, ["--compile-only"])
     if outcome != "PASS":
-        return "build-error", reason
+        return "build-error", f"simulator: {reason}"
     outcome, reason = run_runner(copy, row["test"], sim, [])
     if outcome == "PASS":
         return "survived", ""
@@ -134,26 +176,35 @@ def main():
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             status, reason = future.result()
-            results[row["id"]] = status
+            results[row["id"]] = (status, str(reason))
             note = f" ({reason})" if reason else ""
             if status == "survived" and row["id"] in waivers:
                 note = f" (waived: {waivers[row['id']]})"
             if status == "survived" and row["id"] in proved:
                 note = f" (proved equivalent: {proved[row['id']]})"
+            if status == NO_BUILD:
+                note = f" (marked in the table: {reason})"
             print(f"mutants: {row['id']} {row['unit']} {row['file']}:{row['line']} {status}{note}", flush=True)
 
     with open(WORK / "results.tsv", "w") as table:
         table.write("\t".join(COLUMNS) + "\n")
         for row in selected:
-            table.write("\t".join(row[column] if column != "status" else results[row["id"]] for column in COLUMNS) + "\n")
+            status, reason = results[row["id"]]
+            table.write("\t".join({**row, "status": status, "note": reason}[column] for column in COLUMNS) + "\n")
 
-    killed = sum(1 for status in results.values() if status == "killed")
-    failed = [key for key, status in results.items()
-              if status != "killed" and not (status == "survived" and (key in waivers or key in proved))]
+    # Sort the outcomes, counting a row that does not build as neither kill nor survivor
+    outcome = {key: status for key, (status, _) in results.items()}
+    killed = [key for key, status in outcome.items() if status == "killed"]
+    equivalent = [key for key, status in outcome.items() if status == "survived" and key in proved]
+    waived = [key for key, status in outcome.items() if status == "survived" and key in waivers and key not in proved]
+    no_build = [key for key, status in outcome.items() if status == NO_BUILD]
+    failed = sorted(set(outcome) - set(killed) - set(equivalent) - set(waived) - set(no_build))
     for problem in problems:
         print(f"mutants: {problem}")
-    print(f"mutants: {killed} killed, {len(failed)} not killed and not waived, results in {WORK / 'results.tsv'}")
-    print(f"{len(results) - len(failed)} passed, {len(failed)} failed")
+    print(f"mutants: {len(killed)} killed, {len(equivalent)} proved equivalent, {len(waived)} waived, "
+          f"{len(no_build)} marked no-build, {len(failed)} failed{(' (' + ' '.join(failed) + ')') if failed else ''}, "
+          f"results in {WORK / 'results.tsv'}")
+    print(f"{len(killed) + len(equivalent) + len(waived)} passed, {len(failed)} failed, {len(no_build)} no-build")
     return 1 if failed or problems else 0
 
 

@@ -4,7 +4,7 @@
 import sys
 from pathlib import Path
 
-COLUMNS = ("id", "unit", "file", "line", "class", "old", "new", "test", "status")
+COLUMNS = ("id", "unit", "file", "line", "class", "old", "new", "test", "status", "note")
 
 
 def main():
