@@ -88,6 +88,7 @@ module hem_kf_engine_tb;
   int passed;
   int failed;
   int budget;
+  int unscheduled;
   longint update_span;
 
   function automatic bit read_job(int fd);
@@ -194,10 +195,15 @@ module hem_kf_engine_tb;
             total[j] / runs[j]
         );
     end
-    check(-1, "anchor step under 1,500 cycles",
-          worst[JOB_ANC_STEP] < ANCHOR_LIMIT && worst[JOB_ANC_PART] < ANCHOR_LIMIT &&
-          worst[JOB_EXTRAP] < ANCHOR_LIMIT,
-          '0, '0);
+    // Skip the anchor cycle limit for a program that is not scheduled
+    if (unscheduled) begin
+      $display("kf_engine: program in written order, anchor cycle limit not checked");
+    end else begin
+      check(-1, "anchor step under 1,500 cycles",
+            worst[JOB_ANC_STEP] < ANCHOR_LIMIT && worst[JOB_ANC_PART] < ANCHOR_LIMIT &&
+            worst[JOB_EXTRAP] < ANCHOR_LIMIT,
+            '0, '0);
+    end
     if (budget) begin
       $display("kf_engine: UPDATE + COPY_CUR + %0d CUR_STEP + OUT: %0d cycles, limit %0d for 512",
                runs[JOB_CUR_STEP], update_span, UPDATE_LIMIT);
@@ -215,6 +221,7 @@ module hem_kf_engine_tb;
     failed = 0;
     update_span = 0;
     budget = $test$plusargs("budget");
+    unscheduled = $test$plusargs("unscheduled");
     rst_n = 1'b0;
     eng_start = 1'b0;
     eng_job = '0;
