@@ -539,6 +539,17 @@ program, while the arithmetic of the program is checked against the reference
 model by the tests above and by ``gen_kf_program.py --check`` in
 ``make model-test``.
 
+The list scheduler of the generator orders the program so that an
+accumulation never waits for its operand, so the engine's hold of such an
+instruction is never used by the shipped program. ``kf_engine_in_order``
+(``kf_engine_order.list``) runs 600 random jobs on the same engine built with
+the program in written order, where most operations follow the ones they
+read and wait for them. Its prep writes that program to
+``build/kf_engine_in_order/``, ahead of ``rtl/include`` on the include path,
+and the expected words come from the interpreter of the same program. The
+anchor cycle limit is not checked in this order, and the test stays out of
+the coverage build because the second program table would count as RTL lines.
+
 ``kf_accuracy_short`` (``dv/tests/lists/kf_drive.list``) plays a 6 s drive
 with a 2 s radar outage through ``dv/unit/kf/hem_kf_drive_tb.sv`` and requires
 the RTL records and counters to equal the model's. ``make kf-accuracy`` plays
@@ -998,20 +1009,30 @@ The planted faults test the testbenches, not the design. Each row of the
 mutant table (``dv/mutants/mutants.tsv``) is a deliberate one-line test bug,
 given as the old text of an RTL line, its new text and the test that must
 catch it. A row is applied only to a copy of the tree (``build/mutants/ID/``)
-and never to the product RTL. The lines were drawn once with ``shuf`` across
-the units, half in control logic and half in data logic, and the table was
-committed before any run. Rows are only added, and a row leaves the table
-only when its mutant does not build or its line is gone.
+and never to the product RTL. The lines were drawn with ``shuf`` by
+``dv/mutants/draw.py``, half in control logic and half in data logic, and
+each draw was committed before its first run. Rows are only added, and a row
+leaves the table only when its mutant does not build or its line is gone.
 
 ``make mutants`` runs every row of the units listed in
-``dv/mutants/units.txt`` against its test, ``JOBS`` at a time. A row is
-killed only when its test fails in simulation, by a wrong result, a checker
+``dv/mutants/units.txt`` against its test, ``JOBS`` at a time. Each copy is
+first elaborated with the synthesis lint of ``make elab``. A copy that the
+lint refuses is a build error and is not simulated, so a fault that only the
+simulator accepts is never counted as killed or survived. A row is killed
+only when its test fails in simulation, by a wrong result, a checker
 assertion or the testbench's cycle watchdog. A build error or a wall-clock
-time-out is never a kill. The target fails unless every surviving row is
-either proved equivalent to the product RTL (``dv/mutants/proved.txt``) or
-waived with a reason (``dv/mutants/waivers.txt``, at most two waivers).
-``make mutant-proofs`` runs every proof job named in ``proved.txt`` and fails
-unless each one passes. How each proof works is described in Mutant proofs.
+time-out is never a kill. The target fails unless every row that builds is
+either killed, proved equivalent to the product RTL
+(``dv/mutants/proved.txt``) or waived with a reason
+(``dv/mutants/waivers.txt``, at most two waivers). ``make mutant-proofs``
+runs every proof job named in ``proved.txt`` and fails unless each one
+passes. How each proof works is described in Mutant proofs.
+
+A row whose mutant does not build as a design keeps its place in the table
+with the status ``no-build`` and the reason in its note column. The runner
+plants and elaborates such a row, reports it as no-build and never simulates
+it. It is neither a kill nor a survivor, and the target fails when a no-build
+row elaborates after all.
 
 .. list-table::
    :header-rows: 1
@@ -1021,9 +1042,9 @@ unless each one passes. How each proof works is described in Mutant proofs.
      - Rows
      - Rows by id
    * - Killed by its test
-     - 37
-     - M001 to M010, M013, M015, M017 to M019, M022 to M032, M034 to M036,
-       M039 to M045, M047
+     - 32
+     - M001 to M004, M006 to M010, M013, M015, M017 to M019, M022,
+       M024 to M032, M034 to M036, M039, M042, M045, M047, M048
    * - Proved equivalent
      - 4
      - M020 and M037 with eqy, M033 and M038 with SymbiYosys miters
@@ -1031,10 +1052,25 @@ unless each one passes. How each proof works is described in Mutant proofs.
      - 2
      - M016 and M021, reset values whose bounded miters hold but whose
        unbounded proofs did not close
+   * - Does not build (no-build)
+     - 7
+     - M005, M023, M040, M041, M043 and M044 (inverted asynchronous reset),
+       M046 (endless loop)
    * - Total
-     - 43
-     - every row of the table, in 20 units, all of them run by
+     - 45
+     - every row of the table, in 18 of the 20 units of ``units.txt``
+       (``hem_cordic`` and ``hem_mount`` have no row), all of them run by
        ``make mutants``
+
+Six rows invert the test of an asynchronous reset (``if (!(!rst_n))``), which
+leaves no flip-flop that synthesis can build. The lint finds latches in M005,
+M041, M043 and M044, and a register fed from itself under its asynchronous
+control in M023 and M040. The simulator runs these copies, and they were
+counted as killed until the runner elaborated every copy. M046 stops the
+counter of a loop in ``hem_kf_engine``, so the loop never ends. The lint
+refuses it, and in its first run the simulator ran out of memory at the first
+clock edge. The draw script can still pick the reset test of a unit as a
+control line, so a later draw may add another no-build row.
 
 The M033 proof assumes that the refiner solve keeps its mode and estimate
 while a solve runs. The bound checker ``hem_refiner_solve_chk`` asserts the
@@ -1043,14 +1079,20 @@ units by models, and two lemma jobs prove what the models take from the
 units: their latencies, the zero product and results that depend only on the
 operands of their own job.
 
-The twist filter's rows (M042 to M047, unit ``hem_kf``) were drawn with the
-same script and committed before their first run. M046 left the table because
-its mutant does not build as a design: its loop in ``hem_kf_engine`` never
-ends, so synthesis elaboration (``make elab``) refuses it, and the simulator
-runs out of memory at the first clock edge instead of reaching a test result.
-The runner builds a row with the simulator only, so it cannot tell such a row
-from a kill by itself.
+The twist filter's rows (M042 to M048, unit ``hem_kf``) were drawn with the
+same script and each draw was committed before its first run. M042 is killed
+by a ``hem_kf_chk`` assertion and M045 and M047 by wrong results in
+``kf_basic_2d``, while M043, M044 and M046 do not build. M048 was drawn in
+M046's place after the filter's sequencer and engine were split into more
+files. It lets an accumulation issue while its operand is still in flight. The
+shipped program never makes an accumulation wait, so ``kf_basic_2d``,
+``kf_engine_random`` and ``kf_engine_budget`` pass with the fault, and
+``kf_engine_in_order`` kills it. The split moved the lines of M044, M045 and
+M047 into ``hem_kf_scoreboard.v`` and ``hem_kf_rec.v`` and renamed their
+signals, and their rows follow the lines there.
 
-``make mutants`` with ``JOBS=2`` ran the 38 rows of release 1.0 in 94 s on the development
-machine, and ``make mutant-proofs`` ran its six jobs one after another in
-3 minutes 35 seconds.
+``make mutants`` with ``JOBS=2`` ran the 45 rows in 203 s on the development
+machine, with the synthesis lint of each copy taking 1 to 3 s of it. Before
+the lint was added, the 38 rows of release 1.0 took 94 s. ``make
+mutant-proofs`` ran its six jobs one after another in 5 minutes 18 seconds
+while other work shared the machine, and in 3 minutes 35 seconds before.
