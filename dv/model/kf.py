@@ -33,6 +33,10 @@ The model takes an ordered list of events, each a dict with a "kind":
                                         record still without one (optional:
                                         records left without one get an OKAY
                                         response at the end of the run)
+  {"kind": "rec_hold"}                  the record consumer stops taking records:
+                                        a record whose ego record is done stays
+                                        in the record buffer
+  {"kind": "rec_release"}               the record consumer takes records again
 
 fus_done and ego_done belong to the last START, as the frame controller runs one
 frame at a time. drive.Drive.events(settings) builds such a list from a generated
@@ -169,6 +173,14 @@ def bresp_event(err=False):
     return {"kind": "bresp", "err": bool(err)}
 
 
+def rec_hold_event():
+    return {"kind": "rec_hold"}
+
+
+def rec_release_event():
+    return {"kind": "rec_release"}
+
+
 # ---------------------------------------------------------------------------
 # Times
 
@@ -249,6 +261,7 @@ class Filter:
         self.pending = deque()
         self.queue = []
         self.buffer = None
+        self.consumer_held = False
         self.newest = [0] * 6
         self.frame_entry = None
         self.frames = 0
@@ -354,6 +367,7 @@ class Filter:
         self._advance()
 
     def _on_timeout(self, event):
+        # Only the head counts, never one behind a late head or a head without a time origin
         head = self._head()
         if head is None or head.late or head.no_origin or head.meas is None or head.fired \
                 or not head.settings["timeout"] or self.anchor_time == head.frame_time:
@@ -372,6 +386,13 @@ class Filter:
             head.extrap_due = True
             self._advance()
 
+    def _on_rec_hold(self, event):
+        self.consumer_held = True
+
+    def _on_rec_release(self, event):
+        self.consumer_held = False
+        self._advance()
+
     def _on_bresp(self, event):
         if self.awaiting:
             self._response(event.get("err", False))
@@ -387,8 +408,8 @@ class Filter:
     # samples
     def _feed(self):
         while self.pending:
-            head = self._head()
-            if len(self.ring) >= RING and (self._held() or head is not None and head.fired):
+            target = self._target()
+            if len(self.ring) >= RING and (self._held() or target is not None and target.fired):
                 return
             self._judge(self.pending.popleft())
 
@@ -444,31 +465,40 @@ class Filter:
     def _head(self):
         return self.queue[0] if self.queue else None
 
+    def _target(self):
+        """Oldest queued measurement that is not late and has a time origin."""
+        for entry in self.queue:
+            if not entry.late and not entry.no_origin:
+                return entry
+        return None
+
     def _held(self):
-        head = self._head()
-        return (head is not None and not head.late and not head.no_origin
-                and self.anchor_time == head.frame_time)
+        target = self._target()
+        return target is not None and self.anchor_time == target.frame_time
 
     def _advance(self):
         while True:
             self._hand_off()
+
+            # Move the anchor toward the target, also while a late measurement waits ahead of it
+            target = self._target()
+            if target is not None and self.anchor_time != target.frame_time:
+                if target.fired:
+                    self._catch_up(target)
+                else:
+                    while self.ring and self.anchor_time != target.frame_time:
+                        first = self.ring[0]
+                        if after(first[0], target.frame_time):
+                            self._anchor_step(first, target.frame_time)
+                        else:
+                            self._anchor_step(self.ring.popleft(), None)
+
+            # Process the head in START order
             head = self._head()
             if head is None:
                 break
-            if head.fired and self.anchor_time != head.frame_time:
-                self._catch_up(head)
-                if self.anchor_time != head.frame_time:
-                    break
-            elif not head.late and not head.no_origin:
-                # Step the anchor to the frame time
-                while self.ring and self.anchor_time != head.frame_time:
-                    first = self.ring[0]
-                    if after(first[0], head.frame_time):
-                        self._anchor_step(first, head.frame_time)
-                    else:
-                        self._anchor_step(self.ring.popleft(), None)
-                if self.anchor_time != head.frame_time:
-                    break
+            if head is target and self.anchor_time != head.frame_time:
+                break
             if head.meas is None or self.buffer is not None:
                 break
             self._process(head, timeout=head.fired)
@@ -565,7 +595,7 @@ class Filter:
             self.current_time = t
 
     def _hand_off(self):
-        if self.buffer is not None and self.buffer.ego_done:
+        if self.buffer is not None and self.buffer.ego_done and not self.consumer_held:
             entry = self.buffer
             self.buffer = None
             self.records.append((entry.rec_addr, entry.record))

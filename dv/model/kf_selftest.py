@@ -360,6 +360,96 @@ def test_disable_timeout():
           and names.count("FILTER_ERR") == 1 and result.status & 0x10 == 0, f"irq {names}")
 
 
+def stepped(events):
+    """Filter after the events, without the end-of-run record responses."""
+    model = kf.Filter(TraceEngine())
+    for index, event in enumerate(events):
+        model.event_index = index
+        getattr(model, "_on_" + event["kind"])(event)
+    return model
+
+
+def initialized():
+    """An initialization at 2500 and samples up to 5000."""
+    events = []
+    frame(events, 0, tag=1)
+    samples(events, 1000, 3000)
+    frame(events, 2500, tag=2)
+    samples(events, 4000, 5000)
+    return events
+
+
+def test_queue_order():
+    # The anchor moves toward a measurement behind a late head that waits for the record buffer
+    events = initialized()
+    events.append(kf.rec_hold_event())
+    frame(events, 4500, tag=3)
+    frame(events, 4500, tag=4)
+    frame(events, 7500, tag=5)
+    samples(events, 6000, 6000 + 600 * PERIOD)
+    held = stepped(events)
+    check("anchor_behind_late_head", held.anchor_time == 7500 and held.status() & 0xE == 0xA
+          and len(held.ring) == kf.RING and held.counters[kf.RING_ADV] == 0 and len(held.pending) == 87,
+          f"anchor {held.anchor_time} status {held.status():#x} advances {held.counters[kf.RING_ADV]}")
+    events.append(kf.rec_release_event())
+    result = trace_run(events)
+    words = result.records[4][1]
+    check("update_behind_late_head", result.records[3][1][1] & kf.LATE_FLAG and words[1] & kf.APPLIED
+          and words[3] == 7500 - 2500 and words[4] == 7 and result.counters[kf.RING_ADV] == 87,
+          f"span {words[3]} steps {words[4]} advances {result.counters[kf.RING_ADV]}")
+
+    # A measurement queued without a time origin makes no later one late, however long it waits
+    def far_ahead(hold):
+        events = initialized()
+        if hold:
+            events.append(kf.rec_hold_event())
+        frame(events, 4500, tag=3)
+        events.append(kf.start_event(kf.default_settings(en=0)))
+        frame(events, 0x40000000, tag=4)
+        samples(events, 6000, 8000)
+        frame(events, 7500, tag=5)
+        queued = len(stepped(events).queue)
+        events.append(kf.rec_release_event())
+        samples(events, 9000, 10000)
+        frame(events, 9500, tag=6)
+        samples(events, 11000, 12000)
+        return trace_run(events), queued
+
+    (held, queued), (free, gone) = far_ahead(True), far_ahead(False)
+    flags = [words[1] & 0xFF for _, words in held.records]
+    check("no_origin_not_compared", queued == 2 and gone == 0 and held.records == free.records
+          and held.counters == free.counters and held.counters[kf.LATE] == 0
+          and flags[3:] == [kf.UNINIT, kf.INIT | kf.APPLIED, kf.APPLIED],
+          f"queued {queued} and {gone}, flags {[hex(f) for f in flags]}")
+
+    # A measurement flushed after its timeout fired is not counted, and the next one carries no TIMEOUT
+    def flushed(by_reset):
+        events = initialized()
+        events.append(kf.rec_hold_event())
+        frame(events, 4500, tag=3)
+        frame(events, 9500, tag=4, settings={"timeout": 1000})
+        events.append(kf.timeout_event())
+        status = stepped(events).status()
+        if by_reset:
+            samples(events, 5000 + 200000, 5000 + 203000)
+        else:
+            events.append(kf.start_event(kf.default_settings(en=0)))
+            frame(events, 0, tag=5)
+            samples(events, 6000, 9000)
+        events.append(kf.rec_release_event())
+        base = 5000 + 200000 if by_reset else 6000
+        frame(events, base + 3500, tag=6, settings={"timeout": 1000})
+        samples(events, base + 4000, base + 6000)
+        return trace_run(events), status
+
+    for name, by_reset in (("disable", False), ("time_base_reset", True)):
+        result, status = flushed(by_reset)
+        flags = [words[1] & 0xFF for _, words in result.records]
+        check(f"timeout_flushed_{name}", status & 0xE == 0x6 and result.counters[kf.FLUSH] == 1
+              and result.counters[kf.TIMEOUTS] == 0 and not any(f & kf.TIMEOUT for f in flags)
+              and flags[-1] & kf.APPLIED, f"status {status:#x} flags {[hex(f) for f in flags]}")
+
+
 # ---------------------------------------------------------------------------
 # Interleaving
 
@@ -568,6 +658,7 @@ def main():
     test_measurement_rules()
     test_limits()
     test_disable_timeout()
+    test_queue_order()
     test_interleaving(TraceEngine, "trace")
     test_interleaving(TraceEngine, "trace_ring_near_full", duration=2.0, spreads=(0.0, 3.0, 6.0), imu_rate=3200.0)
     test_constants()
