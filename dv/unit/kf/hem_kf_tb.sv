@@ -45,6 +45,7 @@ module hem_kf_tb;
   int                      ev_queue      [MAX_EVENTS];
   int                      ev_value      [MAX_EVENTS];
   int                      ev_slot       [MAX_EVENTS];
+  int                      ev_mask       [MAX_EVENTS];
   int                      event_count;
   logic [            39:0] set_value     [MAX_MEAS] [20];
   logic [            31:0] meas_word     [MAX_MEAS] [23];
@@ -62,6 +63,7 @@ module hem_kf_tb;
   int                      imu_floor;
   int                      beats_before;
   int                      phase;
+  bit                      rec_hold;
 
   // Expected results of the phase
   logic [            39:0] exp_rec_addr  [$];
@@ -191,7 +193,8 @@ module hem_kf_tb;
       count = 0;
       if (tag == "I") begin
         count = $fscanf(fd, "%h", ev_beat[n]) - 1;
-      end else if (tag == "S" || tag == "F" || tag == "E" || tag == "T") begin
+      end else if (tag == "S" || tag == "F" || tag == "E" || tag == "T" || tag == "H" ||
+                   tag == "U" || tag == "K") begin
         count = $fscanf(fd, "%d %d %d", ev_judged[n], ev_taken[n], ev_queue[n]) - 3;
         ev_slot[n] = slot_count;
         if (tag == "S") begin
@@ -202,8 +205,10 @@ module hem_kf_tb;
           for (int i = 0; i < 20; i++) count += $fscanf(fd, "%h", meas_flt[slot_count][i]) - 1;
           for (int i = 3; i < 23; i++) count += $fscanf(fd, "%h", meas_word[slot_count][i]) - 1;
           slot_count++;
-        end else if (tag == "T") begin
+        end else if (tag == "T" || tag == "H") begin
           count = $fscanf(fd, "%d", ev_value[n]) - 1;
+        end else if (tag == "K") begin
+          count = $fscanf(fd, "%h %h", ev_mask[n], ev_value[n]) - 2;
         end
       end else if (tag != "C" && tag != "P" && tag != "R") begin
         $display("TEST FAILED: unknown event '%s' in stim.txt", tag);
@@ -357,6 +362,19 @@ module hem_kf_tb;
         finish_test();
       end
     end
+  endtask
+
+  // Wait until KF_STATUS shows the model's bits
+  task automatic wait_status(input int n);
+    int waited;
+    waited = 0;
+    while ((kf_status & ev_mask[n]) != ev_value[n] && waited < WAIT_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    compare($sformatf("phase %0d status event %0d", phase, n), "KF_STATUS", kf_status & ev_mask[n],
+            ev_value[n]);
+    $display("kf_unit: phase %0d: KF_STATUS %0h at cycle %0d", phase, kf_status, cycles);
   endtask
 
   // Let the filter finish its work
@@ -647,6 +665,7 @@ module hem_kf_tb;
         int delay;
         delay = $urandom_range(0, 9) == 0 ? $urandom_range(1500, 6000) : $urandom_range(0, 200);
         repeat (delay) @(negedge clk);
+        while (rec_hold && !in_reset) @(negedge clk);
         if (!kf_rec_valid || in_reset) begin
           if (!in_reset) fail("kf_rec_valid fell before dma_kf_rec_ready");
           continue;
@@ -771,6 +790,7 @@ module hem_kf_tb;
     check_reset_ports = 1'b0;
     phase++;
     beats_before = 0;
+    rec_hold     = 1'b0;
     clear_counts();
     read_expected(phase);
     release_beat = 1'b1;
@@ -833,6 +853,7 @@ module hem_kf_tb;
     expect_out_drop = 0;
     expect_stall    = 0;
     measure_cycles  = 0;
+    rec_hold        = 1'b0;
     passed          = 0;
     failed          = 0;
     first_reported  = 1'b0;
@@ -884,7 +905,7 @@ module hem_kf_tb;
         continue;
       end
       case (ev_kind[n])
-        "S", "F", "E", "T": begin
+        "S", "F", "E", "T", "H", "U", "K": begin
           sync_event(n);
           repeat ($urandom_range(0, 24)) @(negedge clk);
         end
@@ -894,6 +915,17 @@ module hem_kf_tb;
         "S": do_start(ev_slot[n]);
         "F": do_fus_done(ev_slot[n]);
         "E": do_ego_done();
+        "H": begin
+          int waited;
+          waited = 0;
+          while (rec_count < ev_value[n] && waited < WAIT_LIMIT) begin
+            @(negedge clk);
+            waited++;
+          end
+          rec_hold = 1'b1;
+        end
+        "U": rec_hold = 1'b0;
+        "K": wait_status(n);
         "T": begin
           int waited;
           waited = 0;

@@ -287,21 +287,26 @@ def judged(counters):
 
 
 def run_phase(events, errors=()):
-    """Run the model event by event and note its state in front of every frame event."""
+    """Run the model event by event and note its state in front of every frame event.
+
+    An event of kind "mark" is a testbench step that the model does not see.
+    """
     model = kf.Filter()
     notes = []
     beats_before = 0
     for index, event in enumerate(events):
         if event["kind"] != "imu":
             notes.append((judged(model.counters), beats_before - len(model.pending), len(model.queue),
-                          model.counters[kf.TIMEOUTS]))
+                          model.counters[kf.TIMEOUTS], len(model.records)))
         else:
             notes.append(None)
             beats_before += 1
         model.event_index = index
+        if event["kind"] == "mark":
+            continue
         getattr(model, "_on_" + event["kind"])(event)
         if event["kind"] == "timeout":
-            notes[-1] = notes[-1][:3] + (model.counters[kf.TIMEOUTS],)
+            notes[-1] = notes[-1][:3] + (model.counters[kf.TIMEOUTS],) + notes[-1][4:]
     model.event_index = len(events)
     number = 0
     while model.awaiting:
@@ -355,7 +360,10 @@ def write_phase(out, number, events, notes, result, table, errors):
             lines.append(f"I {event['beat']:032x}")
             continue
         sync = f"{note[0]} {note[1]} {note[2]}"
-        if kind == "start":
+        if "tag" in event:
+            text = event.get("text", "").format(timeouts=note[3], records=note[4])
+            lines.append(f"{event['tag']} {sync} {text}".rstrip())
+        elif kind == "start":
             lines.append(f"S {sync} {hex_settings(event['regs'])}")
         elif kind == "fus_done":
             lines.append(f"F {sync} {meas_line(event['meas'])}")
