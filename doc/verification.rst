@@ -503,7 +503,15 @@ Two instructions of the filter program clear the row entry of a held vy or
 yaw rate. No legal sequence executes them, because fusion holds vz and pitch
 rate together or nothing, and ``dv/coverage/kf_program_exclusions.txt`` lists
 them with that reason.
-The tests of ``dv/tests/lists/kf_unit.list`` and ``kf_gaps.list`` are:
+The scenes of ``dv/unit/kf/kf_late.py`` (``dv/tests/lists/kf_late.list``)
+check the lateness, timeout and anchor rules around a measurement that waits
+at the head of the queue. For them the record responder can stop taking
+records from a point that the model also marks, so that a finished record
+stays in the filter's record buffer, and the frame driver can wait until
+``KF_STATUS`` shows the model's word at points where the specification fixes
+it (the anchor held at a frame time, the queue and the ring count).
+The tests of ``dv/tests/lists/kf_unit.list``, ``kf_gaps.list`` and
+``kf_late.list`` are:
 
 .. list-table::
    :header-rows: 1
@@ -568,6 +576,23 @@ The tests of ``dv/tests/lists/kf_unit.list`` and ``kf_gaps.list`` are:
      - 3-D frame times one tick after, one tick before and inside a sample
        interval, so that the frame-time sample stays in the ring, with noise
        settings and ``KF_TICK`` changed between frames
+   * - ``kf_late_after_no_origin``
+     - A measurement queued without a time origin, with a frame time of an
+       old time base, and a START after the first sample with an earlier
+       frame time. In one phase the first measurement still waits for the
+       held record buffer at that START, in the other it has gone. Neither
+       phase has a late measurement, and the records and counters are the
+       same
+   * - ``kf_timeout_flushed``
+     - A timeout that fires and extrapolates while the record buffer is held,
+       after which the measurement is flushed before its update, by a
+       disabling START in one phase and by a time-base reset in the other. No
+       later record carries ``TIMEOUT`` and ``KF_TIMEOUTS`` stays 0
+   * - ``kf_anchor_behind_late_head``
+     - A late measurement waits at the head for the held record buffer while
+       the one behind it holds the anchor at its frame time and the ring
+       fills to 512 (``KF_STATUS`` shows ``HOLD``, two queued and 512). The
+       ring advances only after the release
 
 The engine's own testbench (``dv/unit/kf_engine/``, ``kf_engine.list``) runs
 random job sequences (``kf_engine_random``) and the 512-step update
