@@ -58,6 +58,7 @@ module hem_kf_tb;
   int                      ev_value      [MAX_EVENTS];
   int                      ev_slot       [MAX_EVENTS];
   int                      ev_arg        [MAX_EVENTS] [3];
+  int                      ev_mask       [MAX_EVENTS];
   int                      event_count;
   logic [            39:0] set_value     [MAX_MEAS] [20];
   logic [            31:0] meas_word     [MAX_MEAS] [23];
@@ -75,6 +76,7 @@ module hem_kf_tb;
   int                      imu_floor;
   int                      beats_before;
   int                      phase;
+  bit                      rec_hold;
 
   // Aimed events and the probe of the first phase
   longint                  phase_start;
@@ -91,7 +93,6 @@ module hem_kf_tb;
   longint                  aim_commit;
   int                      aim_base;
   longint                  fus_cycle;
-  bit                      rec_hold;
   bit                      prev_rec_valid;
   bit                      prev_init;
 
@@ -236,7 +237,8 @@ module hem_kf_tb;
       if (tag == "I") begin
         count = $fscanf(fd, "%h", ev_beat[n]) - 1;
       end else if (tag == "S" || tag == "F" || tag == "E" || tag == "T" || tag == "A" ||
-                   tag == "Q" || tag == "H" || tag == "U" || tag == "W" || tag == "N") begin
+                   tag == "Q" || tag == "H" || tag == "U" || tag == "W" || tag == "N" ||
+                   tag == "K") begin
         count = $fscanf(fd, "%d %d %d", ev_judged[n], ev_taken[n], ev_queue[n]) - 3;
         ev_slot[n] = slot_count;
         if (tag == "S") begin
@@ -251,6 +253,8 @@ module hem_kf_tb;
           count = $fscanf(fd, "%d", ev_value[n]) - 1;
         end else if (tag == "A") begin
           for (int i = 0; i < 3; i++) count += $fscanf(fd, "%d", ev_arg[n][i]) - 1;
+        end else if (tag == "K") begin
+          count = $fscanf(fd, "%h %h", ev_mask[n], ev_value[n]) - 2;
         end
       end else if (tag != "C" && tag != "P" && tag != "R") begin
         $display("TEST FAILED: unknown event '%s' in stim.txt", tag);
@@ -486,6 +490,19 @@ module hem_kf_tb;
         finish_test();
       end
     end
+  endtask
+
+  // Wait until KF_STATUS shows the model's bits
+  task automatic wait_status(input int n);
+    int waited;
+    waited = 0;
+    while ((kf_status & ev_mask[n]) != ev_value[n] && waited < WAIT_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    compare($sformatf("phase %0d status event %0d", phase, n), "KF_STATUS", kf_status & ev_mask[n],
+            ev_value[n]);
+    $display("kf_unit: phase %0d: KF_STATUS %0h at cycle %0d", phase, kf_status, cycles);
   endtask
 
   // Let the filter finish its work
@@ -994,6 +1011,7 @@ module hem_kf_tb;
     check_reset_ports = 1'b0;
     phase++;
     beats_before = 0;
+    rec_hold     = 1'b0;
     clear_counts();
     read_expected(phase);
     release_beat = 1'b1;
@@ -1127,7 +1145,7 @@ module hem_kf_tb;
       end
       aimed = frame_aim >= 0 && (ev_kind[n] == "S" || ev_kind[n] == "Q");
       case (ev_kind[n])
-        "S", "F", "E", "T", "Q", "H", "U", "W": begin
+        "S", "F", "E", "T", "Q", "H", "U", "W", "K": begin
           if (aimed) begin
             wait_aim(frame_aim);
             frame_aim = -1;
@@ -1167,6 +1185,7 @@ module hem_kf_tb;
         "W": repeat (ev_value[n]) @(negedge clk);
         "F": do_fus_done(ev_slot[n]);
         "E": do_ego_done();
+        "K": wait_status(n);
         "T": begin
           int waited;
           waited = 0;
