@@ -814,15 +814,30 @@ for every reachable state at the sizes given.
        ``a_setup``)
      - Both unbounded, the controller at ``BUDGET`` up to 16.
    * - Twist filter streams, ring and queue
-     - None.
-     - ``hem_kf_chk`` (``a_imu_ready_reset``, ``a_out_valid_reset``,
-       ``a_out_stable``, ``a_rec_stable``, ``a_imu_source_stable``,
-       ``a_ring_no_overrun``, ``a_ring_entries``, ``a_ring_anc_behind_cur``,
-       ``a_ring_cur_behind_wr``, ``a_ring_read_data``, ``a_ring_time_order``,
-       ``a_replay_time_order``, ``a_queue_count``, ``a_anchor_held``,
+     - ``hem_kf_ring``: every sample the input judges accepted is written
+       to the ring exactly once and with its own data unless a flush drops
+       it, no write lands on a sample the anchor has not passed, every ring
+       read returns the sample stored at its pointer, the anchor steps with
+       the oldest stored sample and passes it with a whole step, the current
+       state steps with the sample at its pointer, the pointers keep the
+       anchor behind the current state and the current state behind the
+       writes, stored samples and the current state's replay are in time
+       order, every anchor step goes forward in time, and the anchor never
+       passes the earliest frame time it is held at.
+     - ``hem_kf_inv`` (``a_accept_taken``, ``a_write_accepted``,
+       ``a_ring_no_overrun``, ``a_ring_entries``, ``a_ring_pointers``,
+       ``a_ring_anc_behind_cur``, ``a_ring_cur_behind_wr``,
+       ``a_ring_read_live``, ``a_ring_read_data``, ``a_anchor_sample``,
+       ``a_anchor_step_passes``, ``a_current_sample``,
+       ``a_ring_time_order``, ``a_replay_time_order``, ``a_anchor_forward``,
+       ``a_anchor_held``), ``hem_kf_chk`` (``a_imu_ready_reset``,
+       ``a_out_valid_reset``, ``a_out_stable``, ``a_rec_stable``,
+       ``a_imu_source_stable``, ``a_queue_count``,
        ``a_current_before_anchor``, ``a_extrap_span``,
        ``a_engine_start_idle``)
-     - Simulation only, in every top-level test.
+     - Ring proof bounded, 26 cycles from reset, ring of 4 samples and
+       queue of 2, without an anchor step (see Jobs). Everything also in
+       simulation, in every top-level test and every filter unit test.
    * - Twist filter engine jobs
      - None.
      - ``hem_kf_engine_chk`` (``a_start_idle``, ``a_busy_after_start``,
@@ -895,6 +910,17 @@ concurrent assertion in simulation.
        allow.
      - ``hem_readside_chk`` (``a_beat_requested``, ``a_commit_after_lists``,
        ``a_desc_after_commit``, ``a_settings_held``)
+   * - ``hem_kf_ring``
+     - A START is committed at least four cycles after the last one, and the
+       filter's active settings (``KF_EN``, ``KF_FRAME_TIME``, ``KF_GAP``,
+       ``KF_TIMEOUT``) change only at the end of a commit cycle. The engine
+       answers each job with one ``eng_done`` after any delay. Two windows
+       of the RTL are left out, see Gaps: a time-base reset judged in the
+       cycle after a commit, and a START committed while the restart of a
+       disabling START is still pending.
+     - ``hem_kf_chk`` (``a_commit_spacing``, ``a_settings_held``,
+       ``a_no_tb_reset_in_judgment``, ``a_no_commit_in_restart``),
+       ``hem_kf_engine_chk`` (``a_busy_after_start``, ``a_done_once``)
    * - ``hem_sampler``
      - A fit lasts at least 17 cycles, which ``hem_hypctl`` proves. Without
        this rule the sampler fails ``a_ordinal`` at cycle 27: its output
@@ -990,6 +1016,27 @@ Jobs
        Result and read-out registers are outside the properties. In cover
        mode the descriptor read that waits for the reciprocals starts at
        cycle 174, and a frame of two sensors ends at cycle 180.
+   * - ``hem_kf_ring``
+     - ``hem_kf`` with ``RING_ADDR_W`` 2 (4 samples) and the queue of 2,
+       bounded, 26 cycles from reset, engine free
+     - The float engine (``hem_kf_engine``) is replaced by a free model
+       (``hem_kf_engine_free.sv``) that raises ``eng_done`` any number of
+       cycles after ``eng_start`` and drives ``eng_initialized``, the state
+       words, the record words and the flags with free values every cycle,
+       so the properties hold whatever the engine computes. IMU beats,
+       their timing, the stream's backpressure, ``fus_done``, the ego and
+       record hand-overs and every setting are free within the
+       assumptions. The ring RAM is the real flop array. Of each sample the
+       proof checks bits 39:0 (the timestamp and the low byte of ``FX``),
+       since all 128 bits move on the same buses. In cover mode
+       (``smtbmc yices``, 62 s) the first ring write and an anchor standing
+       at a held frame time are reached at cycle 14, while an anchor step
+       and a second read of the current state's replay are not reached
+       within 26 cycles. So ``a_anchor_sample``, ``a_anchor_step_passes``,
+       ``a_anchor_forward`` and ``a_replay_time_order`` hold in this proof
+       only because nothing triggers them, and a full ring, a parked
+       sample, a re-propagation and a timeout lie beyond its depth. Those
+       properties are checked in simulation only.
 
 Each bounded depth was checked by running the same job in cover mode. The
 cover statements of every bounded proof module are reached within its depth.
@@ -1023,6 +1070,28 @@ Gaps
 * Ordering and one label per detection are proved to 24 cycles and 12
   records only, and sampler distinctness to 26 cycles at A of at most 5,
   because neither proof closed unbounded.
+* The filter proof (``hem_kf_ring``) is bounded at 26 cycles from reset, at
+  a ring of 4 samples, so it covers the time origin, the first accepted
+  samples and the current state's first step only, and no anchor step. A full ring, a parked sample, a ring advance, a
+  re-propagation after an update and a timeout are checked in simulation
+  only (``hem_kf_inv`` and ``hem_kf_chk`` in the filter unit tests and
+  every top-level test). An unbounded proof by k-induction of length 3 and
+  6, with 65 invariant assertions that tie the proof's ring model to the
+  ring, input, sequencer and queue registers, was stopped undecided after
+  10 minutes, and abc pdr on an earlier form of the job after 6 minutes,
+  so the job stays bounded and the invariants are not part of it.
+* The filter proof leaves out two windows in which the RTL breaks the
+  anchor rule. Without the first exclusion ``a_anchor_held`` fails at cycle
+  16: a time-base reset judged in the cycle after a START's commit takes
+  the new origin after the queue has compared the frame time with the old
+  anchor, and the flush one cycle later spares the new entry, so a
+  measurement waits at a frame time the anchor has already passed. Without
+  the second it fails at cycle 20: a START committed while a disabling
+  START's restart waits for the sequencer is judged against the old time
+  origin and waits for the anchor, and the next sample becomes a new origin
+  past its frame time. Both windows are asserted in simulation
+  (``a_no_tb_reset_in_judgment``, ``a_no_commit_in_restart``), so a test
+  that reaches one fails.
 * The progress bounds count only the unit's own cycles. No proof bounds the
   time that the solver takes to supply hypotheses, the time of the scorer,
   or the time of the DCU setup, the list loads, the label writes, fusion and

@@ -18,6 +18,7 @@ dv/checkers/hem_refiner_chk.sv
 dv/checkers/hem_ldl_chk.sv
 dv/checkers/hem_fusion_chk.sv
 dv/checkers/hem_fusion_engine_chk.sv
+dv/checkers/hem_kf_inv.sv
 dv/checkers/hem_kf_chk.sv
 dv/checkers/hem_cover_dma.sv
 dv/checkers/hem_cover_fusion.sv

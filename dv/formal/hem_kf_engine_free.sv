@@ -13,8 +13,7 @@ module hem_kf_engine (
     eng_meas_held,
     eng_meas_failed,
     eng_meas_twist,
-    eng_meas_cov,
-    eng_meas_status,
+    eng_meas_twist_valid,
     eng_busy,
     eng_done,
     eng_initialized,
@@ -25,6 +24,7 @@ module hem_kf_engine (
 
     `include "hem_params.vh"
     `include "hem_kf.vh"
+    `include "hem_kf_program.vh"
 
     localparam integer FW = HEM_FLT_W;
     localparam integer N = HEM_LDL_MAX_N;
@@ -43,9 +43,8 @@ module hem_kf_engine (
     input wire [N*FW-1:0] eng_meas_vec;
     input wire [N-1:0] eng_meas_held;
     input wire [N-1:0] eng_meas_failed;
-    input wire [HEM_TWIST_STATES*WORD_W-1:0] eng_meas_twist;
-    input wire [HEM_TWIST_TRI*WORD_W-1:0] eng_meas_cov;
-    input wire [WORD_W-1:0] eng_meas_status;
+    input wire [KFE_TWIST_WORDS*WORD_W-1:0] eng_meas_twist;
+    input wire eng_meas_twist_valid;
     output wire eng_busy;
     output wire eng_done;
     output wire eng_initialized;

@@ -25,6 +25,7 @@ rtl/hem_kf_seq.v
 rtl/hem_kf.v
 dv/checkers/hem_fifo_chk.sv
 dv/checkers/hem_ldl_chk.sv
+dv/checkers/hem_kf_inv.sv
 dv/checkers/hem_kf_chk.sv
 dv/checkers/hem_kf_engine_chk.sv
 dv/checkers/hem_cover_kf_program.sv
