@@ -1056,7 +1056,7 @@ One at a time (``JOBS=1``) the nine jobs took 4.5 minutes, ``hem_readside``
 33 s of it (its base case and induction run side by side, about 30 s of
 processor time). On a busier machine the same run took 13 minutes, with
 ``hem_readside`` at 88 s and ``hem_hypctl`` at 292 s. With ``hem_kf_ring`` the ten jobs
-passed in ``make formal JOBS=2`` in about 9 minutes. ``hem_kf_ring`` took
+passed in ``make formal JOBS=2`` in about 6 minutes. ``hem_kf_ring`` took
 288 s there beside the other jobs and 129 s run alone, and its time grows
 steeply with the depth (47 s at 22 cycles, about 290 s at 28).
 
