@@ -190,6 +190,7 @@ module hem_kf (
     wire                       kf_q_done;
     wire                       kf_q_busy;
     wire                       kf_q_disable;
+    wire                       kf_seq_forget;
     wire                       kf_q_late_inc;
     wire                       kf_q_drop_inc;
     wire                       kf_q_flush_inc;
@@ -357,6 +358,7 @@ module hem_kf (
         .dma_ego_done         (dma_ego_done),
         .kf_q_anc_valid       (kf_seq_anc_valid),
         .kf_q_anc_time        (kf_seq_anc_time),
+        .kf_q_forget          (kf_seq_forget),
         .kf_q_pop             (kf_q_pop),
         .kf_q_flush           (kf_q_flush),
         .kf_q_keep_head       (kf_q_keep_head),
@@ -441,6 +443,7 @@ module hem_kf (
         .kf_seq_anc_valid   (kf_seq_anc_valid),
         .kf_seq_anc_time    (kf_seq_anc_time),
         .kf_seq_hold        (kf_seq_hold),
+        .kf_seq_forget      (kf_seq_forget),
         .eng_start          (eng_start),
         .eng_job            (eng_job),
         .eng_dt             (eng_dt),

@@ -20,6 +20,7 @@ module hem_kf_queue (
     dma_ego_done,
     kf_q_anc_valid,
     kf_q_anc_time,
+    kf_q_forget,
     kf_q_pop,
     kf_q_flush,
     kf_q_keep_head,
@@ -94,6 +95,7 @@ module hem_kf_queue (
     // Sequencer side
     input wire kf_q_anc_valid;
     input wire [TW-1:0] kf_q_anc_time;
+    input wire kf_q_forget;
     input wire kf_q_pop;
     input wire kf_q_flush;
     input wire kf_q_keep_head;
@@ -172,6 +174,7 @@ module hem_kf_queue (
     reg                       kf_q_origin_s1;
     wire [            TW-1:0] kf_q_tail_time;
     wire                      kf_q_late_now;
+    wire                      kf_q_rejudge;
     wire                      kf_q_alloc;
     wire                      kf_q_drop_now;
     wire                      kf_q_flush_now;
@@ -209,19 +212,24 @@ module hem_kf_queue (
             if (frm_commit) begin
                 kf_q_was_en <= reg_kf_en;
             end
-            kf_q_commit_s1 <= frm_commit;
-            kf_q_commit_s2 <= kf_q_commit_s1;
-            kf_q_commit_s3 <= kf_q_commit_s2;
+            kf_q_commit_s1 <= frm_commit || kf_q_rejudge;
+            kf_q_commit_s2 <= kf_q_commit_s1 && !kf_q_rejudge;
+            kf_q_commit_s3 <= kf_q_commit_s2 && !kf_q_rejudge;
             if (kf_q_commit_s1) begin
                 kf_q_lead_s1       <= reg_kf_frame_time - kf_q_anc_time;
                 kf_q_after_tail_s1 <= reg_kf_frame_time - kf_q_tail_time;
                 kf_q_tail_valid_s1 <= kf_q_hold_valid;
-                kf_q_origin_s1     <= kf_q_anc_valid;
+                kf_q_origin_s1     <= kf_q_anc_valid && !kf_q_forget && !kf_q_disable;
             end
         end
     end
 
     assign kf_q_busy = frm_commit || kf_q_commit_s1 || kf_q_commit_s2 || kf_q_commit_s3;
+
+    // Judge the START again after a time-base reset that lands while it is judged, because the
+    // anchor and the queue it was compared with are gone. It is then judged as if the reset
+    // had come first, against the new time origin and the flushed queue.
+    assign kf_q_rejudge = kf_q_flush && reg_kf_en && (kf_q_commit_s1 || kf_q_commit_s2);
 
     // Take a twist handed over while the START is judged once the entry exists
     always @(posedge clk or negedge rst_n) begin
@@ -259,8 +267,8 @@ module hem_kf_queue (
         && (kf_q_lead_s1[TW-1] || kf_q_lead_s1 == {TW{1'b0}}
             || (kf_q_tail_valid_s1
                 && (kf_q_after_tail_s1[TW-1] || kf_q_after_tail_s1 == {TW{1'b0}})));
-    assign kf_q_alloc = kf_q_commit_s2 && reg_kf_en && kf_q_count != 2'd2;
-    assign kf_q_drop_now = kf_q_commit_s2 && reg_kf_en && kf_q_count == 2'd2;
+    assign kf_q_alloc = kf_q_commit_s2 && reg_kf_en && !kf_q_rejudge && kf_q_count != 2'd2;
+    assign kf_q_drop_now = kf_q_commit_s2 && reg_kf_en && !kf_q_rejudge && kf_q_count == 2'd2;
     assign kf_q_flush_now = (kf_q_commit_s2 && !reg_kf_en && kf_q_was_en) || kf_q_flush;
 
     // Flush every entry, a head in service keeps its slot until it is popped. A head whose

@@ -50,6 +50,7 @@ module hem_kf_seq (
     kf_seq_anc_valid,
     kf_seq_anc_time,
     kf_seq_hold,
+    kf_seq_forget,
     eng_start,
     eng_job,
     eng_dt,
@@ -175,6 +176,7 @@ module hem_kf_seq (
     output reg kf_seq_anc_valid;
     output reg [TW-1:0] kf_seq_anc_time;
     output wire kf_seq_hold;
+    output wire kf_seq_forget;
 
     // Engine jobs
     output reg eng_start;
@@ -650,6 +652,7 @@ module hem_kf_seq (
 
     // Hand the timeout the samples it extrapolates from
     assign kf_seq_head_waits = seq_head_waits;
+    assign kf_seq_forget = seq_restart;
     assign kf_seq_newest = seq_newest;
     assign kf_seq_work = seq_work;
     assign kf_seq_tmo_step = seq_state == ST_ANC_GO && !seq_commit_seen && !kf_q_busy && seq_anc_before;
