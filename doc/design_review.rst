@@ -601,3 +601,42 @@ guarantee. The reviewer read the specifications and the model, not the RTL.
      - minor (wrong flag and count)
      - The RTL drops the mark with the flushed measurement, as the model does.
      - ``kf_timeout_flushed``
+
+Findings of the filter proof
+----------------------------
+
+The bounded proof of the filter's ring and anchor rules (``hem_kf_ring``) found
+two faults of the RTL that the simulation tests had not reached. Each was
+fixed in the RTL and the specification, and the proof was run again without
+an assumption about the window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 32 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A beat whose check ends in the cycle after a START's commit gives a
+       time-base reset. The queue had compared the frame time with the old
+       anchor, and the flush in the next cycle spared the new entry, so the
+       measurement waited at a frame time the anchor had passed. With the
+       ring full the stream stayed held off until a disabling START. Found by
+       the bounded filter proof (``a_anchor_held`` at cycle 16).
+     - serious (the filter stops taking samples)
+     - A flush that lands while a START is judged makes the queue judge it
+       again against the new origin and the flushed queue. The interface
+       states the two legal orders as free.
+     - ``make formal`` (``hem_kf_ring``, without an assumption about the
+       window)
+   * - A START is committed after a disabling START but before the sequencer
+       has forgotten the time origin, for example while an update runs. It
+       was judged against the old origin and waited for the anchor, and the
+       next sample became a new origin past its frame time. Found by the
+       bounded filter proof (``a_anchor_held`` at cycle 20).
+     - serious (the filter stops taking samples)
+     - Until the origin is forgotten, a START is judged as one without a time
+       origin, as the interface states for any START after a disabling one.
+     - ``make formal`` (``hem_kf_ring``, without an assumption about the
+       window)

@@ -1587,6 +1587,17 @@ Contention
    * - A read of ``KF_SNAP_TIME`` in the cycle in which the filter becomes
        uninitialized
      - The snapshot holds either the last state or zeros.
+   * - A time-base reset by a beat taken before an accepted START whose check
+       ends while the START is being judged
+     - The order is free. Either the measurement is queued first and flushed
+       by the reset, or it is judged after the reset against the new time
+       origin and the emptied queue. It never waits at a frame time judged
+       against the old time base.
+   * - A START accepted after a START that disables the filter, before the
+       filter has forgotten its time origin (for example while an update
+       still runs)
+     - The measurement is queued without a time origin, as after any
+       disabling START, and its record has ``UNINIT`` set.
    * - A START while an update runs
      - The update completes with its own latched settings. The new
        measurement is queued behind it, or dropped when both entries are

@@ -1509,6 +1509,14 @@ has zero fields. An accepted sample t is written to
 the ring, sets tp = t, and when the filter is initialized the current state
 steps over n = t - tc (``CUR_STEP``) and ``OUT`` runs. tc = t in either case.
 
+``hem_kf_queue`` judges a START over the three cycles after its commit. A
+time-base reset whose flush lands in the first two of them voids the
+comparison, because the anchor and the queued frame times it read are gone,
+so the START is judged again from the first cycle against the new origin and
+the flushed queue. From the cycle in which a disabling START reaches the
+sequencer until the sequencer has forgotten the time origin, a START is
+judged as one without a time origin.
+
 The anchor moves only in these cases, and stepping through a ring sample s
 means an anchor step over n = ts - ta with s's fields, then ta = ts and s
 leaves the ring:

@@ -1030,12 +1030,8 @@ concurrent assertion in simulation.
      - A START is committed at least four cycles after the last one, and the
        filter's active settings (``KF_EN``, ``KF_FRAME_TIME``, ``KF_GAP``,
        ``KF_TIMEOUT``) change only at the end of a commit cycle. The engine
-       answers each job with one ``eng_done`` after any delay. Two windows
-       of the RTL are left out, see Gaps: a time-base reset judged in the
-       cycle after a commit, and a START committed while the restart of a
-       disabling START is still pending.
-     - ``hem_kf_chk`` (``a_commit_spacing``, ``a_settings_held``,
-       ``a_no_tb_reset_in_judgment``, ``a_no_commit_in_restart``),
+       answers each job with one ``eng_done`` after any delay.
+     - ``hem_kf_chk`` (``a_commit_spacing``, ``a_settings_held``),
        ``hem_kf_engine_chk`` (``a_busy_after_start``, ``a_done_once``)
    * - ``hem_sampler``
      - A fit lasts at least 17 cycles, which ``hem_hypctl`` proves. Without
@@ -1199,18 +1195,13 @@ Gaps
   ring, input, sequencer and queue registers, was stopped undecided after
   10 minutes, and abc pdr on an earlier form of the job after 6 minutes,
   so the job stays bounded and the invariants are not part of it.
-* The filter proof leaves out two windows in which the RTL breaks the
-  anchor rule. Without the first exclusion ``a_anchor_held`` fails at cycle
-  16: a time-base reset judged in the cycle after a START's commit takes
-  the new origin after the queue has compared the frame time with the old
-  anchor, and the flush one cycle later spares the new entry, so a
-  measurement waits at a frame time the anchor has already passed. Without
-  the second it fails at cycle 20: a START committed while a disabling
-  START's restart waits for the sequencer is judged against the old time
-  origin and waits for the anchor, and the next sample becomes a new origin
-  past its frame time. Both windows are asserted in simulation
-  (``a_no_tb_reset_in_judgment``, ``a_no_commit_in_restart``), so a test
-  that reaches one fails.
+* The first form of the filter proof found two windows in which the RTL
+  broke the anchor rule: a time-base reset judged in the cycle after a
+  START's commit (``a_anchor_held`` failed at cycle 16) and a START committed
+  before a disabling START had cleared the time origin (cycle 20). Both are
+  fixed in the RTL, and the proof runs without an assumption about them.
+  Only the bounded proof and the unit tests with random IMU timing reach
+  them. No directed test aims at either window.
 * The progress bounds count only the unit's own cycles. No proof bounds the
   time that the solver takes to supply hypotheses, the time of the scorer,
   or the time of the DCU setup, the list loads, the label writes, fusion and

@@ -18,13 +18,9 @@ module hem_kf_chk (
     input logic [ 31:0] reg_kf_frame_time,
     input logic [ 31:0] reg_kf_gap,
     input logic [ 31:0] reg_kf_timeout,
-    input logic         kf_in_done,
-    input logic         kf_in_tb_reset,
     input logic         kf_ring_cur_ready,
     input logic [  1:0] kf_q_count,
     input logic [ 31:0] kf_q_head_gap,
-    input logic         kf_q_disable,
-    input logic         seq_restart,
     input logic         eng_start,
     input logic [  2:0] eng_job,
     input logic [ 31:0] eng_dt,
@@ -114,16 +110,6 @@ module hem_kf_chk (
     ))
     else $error("hem_kf_chk: active filter setting changed without a commit in %m");
 
-    // Windows the filter proof leaves out, see the known issues
-    a_no_tb_reset_in_judgment :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        commit_recent[0] |-> !(kf_in_done && kf_in_tb_reset))
-    else $error("hem_kf_chk: time-base reset while a START is judged in %m");
-
-    a_no_commit_in_restart :
-    assert property (@(posedge clk) disable iff (!rst_n) frm_commit |-> !seq_restart && !kf_q_disable)
-    else $error("hem_kf_chk: START committed before the last disabling START took effect in %m");
-
     // Queue: at most two entries
     a_queue_count :
     assert property (@(posedge clk) disable iff (!rst_n) kf_q_count <= 2'd2)
@@ -171,13 +157,9 @@ bind hem_kf hem_kf_chk u_hem_kf_chk (
     .reg_kf_frame_time(reg_kf_frame_time),
     .reg_kf_gap       (reg_kf_gap),
     .reg_kf_timeout   (reg_kf_timeout),
-    .kf_in_done       (kf_in_done),
-    .kf_in_tb_reset   (kf_in_tb_reset),
     .kf_ring_cur_ready(kf_ring_cur_ready),
     .kf_q_count       (kf_q_count),
     .kf_q_head_gap    (kf_q_head_gap),
-    .kf_q_disable     (kf_q_disable),
-    .seq_restart      (u_seq.seq_restart),
     .eng_start        (eng_start),
     .eng_job          (eng_job),
     .eng_dt           (eng_dt),

@@ -166,12 +166,6 @@ module hem_kf_ring_prop #(
 
     always_comb if (rst_n && commit_recent != '0) assume (!frm_commit);
 
-    // Leave out a START committed before a disabling START has taken effect (known issue)
-    always_comb if (rst_n) assume (!(frm_commit && (u_kf.u_seq.seq_restart || u_kf.kf_q_disable)));
-
-    // Leave out a time-base reset in the cycle after a commit (known issue)
-    always_comb if (rst_n && commit_recent[0]) assume (!(u_kf.kf_in_done && u_kf.kf_in_tb_reset));
-
     // Active copies change only at the end of a commit cycle
     always_ff @(posedge clk) begin
         commit_before     <= frm_commit;
