@@ -26,10 +26,11 @@ DEFAULT_WALL = 600
 DEFAULT_SEED = 1
 BUILD_WALL = 1800
 BUILD_STAMP = "build.key"
+CPU_USED = threading.local()
 
 # Build coverage binaries at -O0. The top then builds in minutes instead of about half
 # an hour, and its tests run about three times slower, which is the cheaper side.
-COVERAGE_MAKEFLAGS = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+COVERAGE_MAKEFLAGS = os.environ.get("HEM_COVERAGE_MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0")
 
 PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$")
 FAIL_LINE = re.compile(r"^\s*(TEST FAILED|%?error\b|%?fatal\b)", re.IGNORECASE)
@@ -173,13 +174,32 @@ def run_logged(command, log_path, cwd, wall, env=None):
             start_new_session=True,
             env=env,
         )
-        try:
-            return process.wait(timeout=wall)
-        except subprocess.TimeoutExpired:
+        status = reap(process, wall)
+        if status is None:
             os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
+            reap(process, None)
             log.write(f"\nRUNNER: wall-clock limit of {wall} s reached\n")
+        return status
+
+
+def reap(process, wall):
+    """Wait for a child at most wall seconds and add its CPU time to the calling thread's count.
+
+    The child is reaped with wait4 rather than Popen.wait, because only wait4 gives the CPU time
+    of this one child and its descendants while other threads run tests of their own.
+    """
+    deadline = None if wall is None else time.time() + wall
+    pause = 0.01
+    while True:
+        pid, status, usage = os.wait4(process.pid, 0 if deadline is None else os.WNOHANG)
+        if pid:
+            process.returncode = os.waitstatus_to_exitcode(status)
+            CPU_USED.seconds = getattr(CPU_USED, "seconds", 0.0) + usage.ru_utime + usage.ru_stime
+            return process.returncode
+        if time.time() >= deadline:
             return None
+        time.sleep(pause)
+        pause = min(0.2, pause * 2)
 
 
 def hash_inputs(files, extra):
@@ -279,15 +299,16 @@ class Runner:
                     ]
                     print(f"run_tests: building {test.top} ({key}), limit {self.options.build_wall} s", flush=True)
                     start = time.time()
+                    cpu_before = CPU_USED.seconds
                     status = run_logged(command, obj_dir / "build.log", test_dir, self.options.build_wall)
-                    took = time.time() - start
+                    took = f"{time.time() - start:.0f} s, CPU {CPU_USED.seconds - cpu_before:.0f} s"
                     if status == 0:
                         stamp.write_text(key + "\n")
-                        print(f"run_tests: built {test.top} ({key}) in {took:.0f} s", flush=True)
+                        print(f"run_tests: built {test.top} ({key}) in {took}", flush=True)
                     elif status is None:
-                        print(f"run_tests: build of {test.top} ({key}) timed out after {took:.0f} s", flush=True)
+                        print(f"run_tests: build of {test.top} ({key}) timed out after {took}", flush=True)
                     else:
-                        print(f"run_tests: build of {test.top} ({key}) failed after {took:.0f} s", flush=True)
+                        print(f"run_tests: build of {test.top} ({key}) failed after {took}", flush=True)
                     self.build_results[key] = status
             status = self.build_results[key]
         shutil.copy(obj_dir / "build.log", test_dir / "build.log")
@@ -366,11 +387,12 @@ class Runner:
 
 def timed_run(runner, test):
     start = time.time()
+    CPU_USED.seconds = 0.0
     try:
         ok, reason = runner.run_test(test)
     except Exception as error:  # a crash of the runner is a failure of the test
         ok, reason = False, f"runner error: {error!r}"
-    return ok, reason, time.time() - start
+    return ok, reason, time.time() - start, CPU_USED.seconds
 
 
 def judge_log(log_path, status):
@@ -442,12 +464,16 @@ def main():
     counts = {"passed": 0, "failed": 0, "known": 0}
     failures = []
     done = 0
+    total_cpu = 0.0
+    start = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
         futures = {pool.submit(timed_run, runner, test): test for test in selected}
         for future in concurrent.futures.as_completed(futures):
             test = futures[future]
-            ok, reason, elapsed = future.result()
+            ok, reason, elapsed, cpu = future.result()
+            total_cpu += cpu
             done += 1
+            took = f"{elapsed:.1f} s, CPU {cpu:.1f} s"
             tag = f"[{done}/{len(selected)}]"
             log = BUILD_DIR / test.name / "sim.log"
             if not log.exists() and (BUILD_DIR / test.name / "build.log").exists():
@@ -456,18 +482,19 @@ def main():
             if test.name in known:
                 if ok:
                     counts["passed"] += 1
-                    print(f"{tag} PASS  {test.name} ({elapsed:.1f} s), listed as a known failure", flush=True)
+                    print(f"{tag} PASS  {test.name} ({took}), listed as a known failure", flush=True)
                 else:
                     counts["known"] += 1
                     print(f"{tag} KNOWN {test.name}: {reason} ({known[test.name]})", flush=True)
             elif ok:
                 counts["passed"] += 1
-                print(f"{tag} PASS  {test.name} ({elapsed:.1f} s)", flush=True)
+                print(f"{tag} PASS  {test.name} ({took})", flush=True)
             else:
                 counts["failed"] += 1
                 failures.append(test.name)
                 print(f"{tag} FAIL  {test.name}: {reason} (see {log})", flush=True)
 
+    print(f"run_tests: {time.time() - start:.0f} s wall, {total_cpu:.0f} s CPU in the tests and their builds")
     if failures:
         print("failed: " + " ".join(sorted(failures)))
     if counts["known"]:
