@@ -28,9 +28,11 @@ BUILD_WALL = 1800
 BUILD_STAMP = "build.key"
 CPU_USED = threading.local()
 
-# Build coverage binaries at -O0. The top then builds in minutes instead of about half
-# an hour, and its tests run about three times slower, which is the cheaper side.
-COVERAGE_MAKEFLAGS = os.environ.get("HEM_COVERAGE_MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0")
+# Build the coverage model's per-cycle code at -O1 and its one-time code at -O0. Against -O0
+# throughout, the top's build takes about 150 CPU seconds more, and the filter tests run six to
+# eight times faster, the frame tests about three times. Verilator's default -Os takes about half
+# an hour for the top. The flags leave every coverage point and hit count as they are.
+COVERAGE_MAKEFLAGS = os.environ.get("HEM_COVERAGE_MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1")
 
 PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$")
 FAIL_LINE = re.compile(r"^\s*(TEST FAILED|%?error\b|%?fatal\b)", re.IGNORECASE)
@@ -160,6 +162,10 @@ def flatten_filelist(path, out, seen=None):
     return out
 
 
+def usable_cores():
+    return len(os.sched_getaffinity(0)) if hasattr(os, "sched_getaffinity") else os.cpu_count() or 1
+
+
 def run_logged(command, log_path, cwd, wall, env=None):
     """Run a command into a log, killing its process group past the wall-clock limit."""
     with open(log_path, "w") as log:
@@ -237,7 +243,9 @@ class Runner:
         self.build_results = {}
         self.build_keys = {}
         self.lock = threading.Lock()
-        self.build_jobs = max(1, min(4, (os.cpu_count() or 2) // max(1, options.jobs)))
+        # Give each build at least two compilers, because the tests of a top all wait for its build
+        cores = usable_cores()
+        self.build_jobs = min(cores, 4, max(2, cores // max(1, options.jobs)))
         self.tool_version = ""
 
     def verilator_version(self):
@@ -414,7 +422,7 @@ def main():
     parser.add_argument("--group", choices=GROUPS + ("all",), default="ci",
                         help="ci (with unit), long, unit or all")
     parser.add_argument("--only", action="append", default=[], metavar="NAME", help="run this test (repeatable)")
-    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("-j", "--jobs", type=int, default=usable_cores())
     parser.add_argument("--sim", choices=("primary", "verilator"), default=os.environ.get("SIM", "primary"))
     parser.add_argument("--coverage", action="store_true", help="Verilator line and branch coverage")
     parser.add_argument("--list", action="store_true", help="print the selected tests and stop")
