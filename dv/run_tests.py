@@ -37,6 +37,7 @@ COVERAGE_MAKEFLAGS = os.environ.get("HEM_COVERAGE_MAKEFLAGS", "OPT_FAST=-O1 OPT_
 PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$")
 FAIL_LINE = re.compile(r"^\s*(TEST FAILED|%?error\b|%?fatal\b)", re.IGNORECASE)
 ASSERT_LINE = re.compile(r"assertion failed", re.IGNORECASE)
+RUNTIME_COMPILE = re.compile(r"-c -o (verilated\w*\.o) (\S+\.cpp)\s*$")
 
 
 class ListError(Exception):
@@ -166,9 +167,9 @@ def usable_cores():
     return len(os.sched_getaffinity(0)) if hasattr(os, "sched_getaffinity") else os.cpu_count() or 1
 
 
-def run_logged(command, log_path, cwd, wall, env=None):
+def run_logged(command, log_path, cwd, wall, env=None, append=False):
     """Run a command into a log, killing its process group past the wall-clock limit."""
-    with open(log_path, "w") as log:
+    with open(log_path, "a" if append else "w") as log:
         log.write("$ " + " ".join(str(part) for part in command) + "\n")
         log.flush()
         process = subprocess.Popen(
@@ -276,7 +277,7 @@ class Runner:
         its own wall-clock limit, which the tests waiting for it do not share.
         """
         options = [
-            "--binary", "--timing", "--assert", "--timescale", "1ns/1ps",
+            "--main", "--exe", "--timing", "--assert", "--timescale", "1ns/1ps",
             "-Wno-fatal", "-Wno-lint", "-Wno-style",
             "--x-assign", "unique", "--x-initial", "unique",
             "--top-module", test.top,
@@ -285,8 +286,8 @@ class Runner:
             if not COVERAGE_CONFIG.is_file():
                 raise FileNotFoundError(f"{COVERAGE_CONFIG.relative_to(ROOT)} is missing")
             options += ["--coverage-line", "--coverage-user", str(COVERAGE_CONFIG)]
-            options += ["-MAKEFLAGS", COVERAGE_MAKEFLAGS]
-        key = self.build_key(options, files)
+        makeflags = COVERAGE_MAKEFLAGS.split() if self.options.coverage else []
+        key = self.build_key(options + makeflags, files)
         obj_dir = BUILD_DIR / "_verilator" / key
         stamp = obj_dir / BUILD_STAMP
         with self.lock:
@@ -301,14 +302,10 @@ class Runner:
                     if obj_dir.exists():
                         shutil.rmtree(obj_dir)
                     obj_dir.mkdir(parents=True)
-                    command = ["verilator"] + options + [
-                        "-f", str(test_dir / "files.f"), "--Mdir", str(obj_dir),
-                        "-j", str(self.build_jobs), "-o", "sim",
-                    ]
                     print(f"run_tests: building {test.top} ({key}), limit {self.options.build_wall} s", flush=True)
                     start = time.time()
                     cpu_before = CPU_USED.seconds
-                    status = run_logged(command, obj_dir / "build.log", test_dir, self.options.build_wall)
+                    status = self.compile_model(test.top, options, makeflags, test_dir, obj_dir)
                     took = f"{time.time() - start:.0f} s, CPU {CPU_USED.seconds - cpu_before:.0f} s"
                     if status == 0:
                         stamp.write_text(key + "\n")
@@ -325,6 +322,57 @@ class Runner:
         if status != 0:
             return None, "build failed"
         return obj_dir / "sim", None
+
+    def compile_model(self, top, options, makeflags, test_dir, obj_dir):
+        """Verilate, then compile the model, taking the Verilator runtime objects from the cache.
+
+        Every build compiles the same runtime sources with the same commands, which costs about
+        15 CPU seconds a build. An object compiled by one build is kept under the hash of its
+        compile command, and a later build with that command gets a copy before make runs, newer
+        than its sources, so make leaves it as it is.
+        """
+        log = obj_dir / "build.log"
+        deadline = time.time() + self.options.build_wall
+        command = ["verilator"] + options + [
+            "-f", str(test_dir / "files.f"), "--Mdir", str(obj_dir), "-j", str(self.build_jobs), "-o", "sim",
+        ]
+        status = run_logged(command, log, test_dir, self.options.build_wall)
+        if status != 0:
+            return status
+
+        # Reuse the runtime objects of earlier builds
+        make = ["make", "-C", str(obj_dir), "-f", f"V{top}.mk", "-j", str(self.build_jobs)] + makeflags
+        runtime = self.runtime_objects(make)
+        for name, cached in runtime.items():
+            if cached.is_file():
+                shutil.copy(cached, obj_dir / name)
+        remaining = deadline - time.time()
+        if remaining <= 0:
+            return None
+        status = run_logged(make, log, obj_dir, remaining, append=True)
+
+        # Keep the runtime objects this build compiled
+        if status == 0:
+            for name, cached in runtime.items():
+                if not cached.is_file():
+                    cached.parent.mkdir(parents=True, exist_ok=True)
+                    partial = cached.with_name(f"{cached.name}.{os.getpid()}.{threading.get_ident()}")
+                    shutil.copy(obj_dir / name, partial)
+                    os.replace(partial, cached)
+        return status
+
+    def runtime_objects(self, make):
+        """Map each runtime object of a build to its cache file, from make's dry run."""
+        result = subprocess.run(make + ["-n"], capture_output=True, text=True)
+        if result.returncode != 0:
+            return {}
+        objects = {}
+        for line in result.stdout.splitlines():
+            match = RUNTIME_COMPILE.search(line)
+            if match and Path(match.group(2)).is_absolute():
+                digest = hashlib.sha1((self.verilator_version() + "\0" + line).encode()).hexdigest()[:16]
+                objects[match.group(1)] = BUILD_DIR / "_verilator" / "runtime" / f"{digest}.o"
+        return objects
 
     def run_test(self, test):
         test_dir = BUILD_DIR / test.name
