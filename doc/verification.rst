@@ -34,7 +34,39 @@ Test groups
 
 ``make test`` runs the model self-tests and the ci group of every list in
 ``dv/tests/lists/``. ``make test-long`` runs the long group (30 more random
-scenes and longer frame sequences). ``make robustness`` runs 500 generated
+scenes, longer frame sequences, and filter tests whose scenes a shorter ci
+test repeats). The filter tests below run in the long group only, and the
+list files give the same reasons:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Long test
+     - What keeps its case in the ci group
+   * - ``kf_basic_2d``, ``kf_basic_3d``
+     - Every other 2-D scene of ``kf_unit.list`` runs a 2-D drive of the same
+       kind, and ``kf_vz_held_3d`` runs full 3-D frames between its held ones
+   * - ``kf_ring_full``
+     - ``kf_cycles`` holds the anchor at a full ring in the same way, on a
+       shorter drive
+   * - ``top_kf_catchup_tready``
+     - ``top_kf_timeout_during_catchup`` runs the same catch-up with the same
+       hold-off check, with ``KF_TIMEOUT`` set
+   * - ``top_kf_determinism_axi``, ``top_kf_determinism_imu``
+     - ``top_kf_determinism_short`` runs one short sequence under two AXI and
+       two IMU arrival timings
+   * - ``top_kf_ring_near_full_timing``
+     - ``top_kf_ring_near_full`` runs the same scene under one of its three
+       AXI timings
+   * - ``top_kf_settings_change_timing``
+     - ``kf_settings_change`` changes the same settings under two IMU arrival
+       timings
+
+In the coverage build, the data of each test of the first four rows showed no
+line, branch or cover point that the ci tests miss. The tests of the other
+rows are marked ``+no_coverage`` and were not compared in this way.
+``make robustness`` runs 500 generated
 scenes through the RTL and the model against the ego-speed and label figures of
 the requirements, and ``make accuracy`` runs 500 scenes with at least 60 degrees
 of azimuth span through the RTL and compares each refined sensor velocity and
