@@ -502,10 +502,10 @@ interrupt in the simulator (``make test``), within the requirement's 150,000.
 
 The exact-cycle cases of the review (a beat in the cycle in which the active
 copies change, and a snapshot read in the cycle in which the filter becomes
-uninitialized) cannot be aimed from the ports, and the plan review's cases
-F2, F4, F5 and F9 need drives and faults that a scene from the scene generator
-cannot match (a lateral velocity, a grade). These are unit tests of the
-filter, named in the design review's tables.
+uninitialized) cannot be aimed from the block's ports, and the plan review's
+cases F2, F4, F5 and F9 need drives and faults that a scene from the scene
+generator cannot match (a lateral velocity, a grade). These are unit tests of
+the filter, named in the design review's tables and below.
 
 Filter unit tests
 ~~~~~~~~~~~~~~~~~
@@ -523,8 +523,27 @@ timeout, the frame driver waits until the filter has judged the beats that the
 model had judged by then, so the events reach the filter in the model's order.
 The testbench compares every record word, every output beat with the model's
 beat for its own ``UPDATES`` field, the snapshot, the counters, ``KF_STATUS``
-and the interrupt pulses, and names the first mismatching field. The tests of
-``dv/tests/lists/kf_unit.list`` are:
+and the interrupt pulses, and names the first mismatching field. A snapshot
+taken while the current state stands at the frame time of a timeout update,
+with no sample after it, is compared with that frame's record words. The
+scenes of ``dv/unit/kf/kf_gaps.py`` (``dv/tests/lists/kf_gaps.list``, names
+beginning with ``kf_gaps_``) reach the steps of the filter program and of the
+sequencer that the generated drives seldom reach. They build the twist
+hand-over of chosen radar subsets and information shapes with the fusion
+model, so that every held and failed set that fusion can hand over is reached.
+Two instructions of the filter program clear the row entry of a held vy or
+yaw rate. No legal sequence executes them, because fusion holds vz and pitch
+rate together or nothing, and ``dv/coverage/kf_program_exclusions.txt`` lists
+them with that reason.
+The scenes of ``dv/unit/kf/kf_late.py`` (``dv/tests/lists/kf_late.list``)
+check the lateness, timeout and anchor rules around a measurement that waits
+at the head of the queue. For them the record responder can stop taking
+records from a point that the model also marks, so that a finished record
+stays in the filter's record buffer, and the frame driver can wait until
+``KF_STATUS`` shows the model's word at points where the specification fixes
+it (the anchor held at a frame time, the queue and the ring count).
+The tests of ``dv/tests/lists/kf_unit.list``, ``kf_gaps.list`` and
+``kf_late.list`` are:
 
 .. list-table::
    :header-rows: 1
@@ -562,6 +581,130 @@ and the interrupt pulses, and names the first mismatching field. The tests of
      - Engine cycles of an anchor step (under 1,500) and of an update with
        512 re-propagated samples (under 100,000), from ``eng_start`` to
        ``eng_done`` of the hand-over to the engine
+   * - ``kf_gaps_reinit``
+     - A rejection with ``REJECT_MAX`` 0 (read as 1), a frame without a
+       usable radar while uninitialized (not applied) and while initialized
+       (pseudo row alone), the re-initialization and its first update, two
+       rejections with ``REJECT_MAX`` 2, and a disabling START that clears
+       the re-initialization mark
+   * - ``kf_gaps_held_2d``, ``kf_gaps_held_3d``
+     - Updates with every held and failed set of 2-D and 3-D frames: one,
+       two or four radars, no radar, radars that see only along x (vy
+       fails), radars that cannot tell vz from vx (vz fails in 3-D) and
+       radars fitted in 2-D in a 3-D frame (vz and pitch rate held).
+       Initializations from several of them, each followed by its first
+       update, after a disabling START
+   * - ``kf_gaps_timeouts``
+     - An initialization by timeout, an extrapolation cut at ``KF_GAP``
+       followed by a time-base reset when the stream resumes, and a rejected
+       update by timeout whose earlier samples arrive afterwards and are
+       dropped
+   * - ``kf_gaps_time_base``
+     - Forward and backward steps of exactly ``KF_GAP`` (accepted and
+       dropped) and of one tick more (time-base resets), a reset that flushes
+       a queued measurement, a reset that clears the re-initialization mark,
+       and a frame time inside a 100,000-tick sample interval
+   * - ``kf_gaps_partial``
+     - 3-D frame times one tick after, one tick before and inside a sample
+       interval, so that the frame-time sample stays in the ring, with noise
+       settings and ``KF_TICK`` changed between frames
+   * - ``kf_late_after_no_origin``
+     - A measurement queued without a time origin, with a frame time of an
+       old time base, and a START after the first sample with an earlier
+       frame time. In one phase the first measurement still waits for the
+       held record buffer at that START, in the other it has gone. Neither
+       phase has a late measurement, and the records and counters are the
+       same
+   * - ``kf_timeout_flushed``
+     - A timeout that fires and extrapolates while the record buffer is held,
+       after which the measurement is flushed before its update, by a
+       disabling START in one phase and by a time-base reset in the other. No
+       later record carries ``TIMEOUT`` and ``KF_TIMEOUTS`` stays 0
+   * - ``kf_anchor_behind_late_head``
+     - A late measurement waits at the head for the held record buffer while
+       the one behind it holds the anchor at its frame time and the ring
+       fills to 512 (``KF_STATUS`` shows ``HOLD``, two queued and 512). The
+       ring advances only after the release
+
+The tests of ``dv/tests/lists/kf_cycle.list`` aim one event at a chosen cycle
+of another. Their scenes come from ``dv/unit/kf/kf_cycle.py``, and the
+testbench runs them with fixed timing: each beat is offered 300 cycles after
+the one before, each frame event as soon as the filter has judged what the
+model had judged, each record is taken two cycles after it is offered, and
+the output stream is always ready. A test runs one phase for each offset, with
+a reset between phases, and every phase compares the records, the beats, the
+counters, ``KF_STATUS`` and the interrupt pulses with the model. The offset is
+the cycle of the aimed event less the cycle of the reference event, both
+counted where ``frm_commit``, ``fus_done``, the beat's handshake or
+``reg_kf_snap_req`` is sampled. The offsets are -3 to +3 unless the table
+gives others.
+
+When the reference event comes from the filter (a record offered, or the
+filter becoming uninitialized), a first phase without the aimed event finds its
+cycle from the ports: the first cycle of ``kf_rec_valid``, or the last cycle
+with ``KF_STATUS.INIT`` set. The later phases replay the same stimulus from
+reset, aim at that cycle plus the offset, and check that the reference event
+falls in the same cycle again. Where the specification leaves an offset's
+outcome open, the model runs both orders of the two events. The testbench takes
+the order that the named counter shows once it changes after the aim, or at the
+end of the phase, and checks everything against that order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Test
+     - Aimed event and reference
+     - Expected outcome
+   * - ``kf_cycle_beat_enable``
+     - IMU beat around the ``frm_commit`` of the START that enables the filter
+     - Up to offset 0 the beat is discarded, from +1 it is the time origin
+   * - ``kf_cycle_beat_disable``
+     - IMU beat around the ``frm_commit`` of a START that disables the
+       initialized filter, the queue empty
+     - From offset 0 the beat is flushed or discarded. Before it, the beat
+       is judged or flushed with the input FIFO (either, by ``KF_SAMPLES``)
+   * - ``kf_cycle_disable_update_end``
+     - Disabling START around the first cycle of ``kf_rec_valid`` for an
+       update whose ego record came first, offsets -6 to +3
+     - From offset 0 the record is written and the update counted. Before
+       it, either that or the measurement flushed (by ``KF_UPDATES``)
+   * - ``kf_cycle_snap_tb_reset``, ``kf_cycle_snap_reject``
+     - ``KF_SNAP_TIME`` read around the last cycle with ``KF_STATUS.INIT``
+       set, the filter uninitialized by a time-base reset, or by a rejection
+       with ``REJECT_MAX`` 1
+     - Before it the last state (matched with the model's beat), at it the
+       last state or zeros, after it zeros
+   * - ``kf_cycle_timeout_origin``
+     - The first beat after the time-origin sample, at or after the frame
+       time, around ``fus_done`` plus ``KF_TIMEOUT`` (3,000 cycles)
+     - Up to -1 the beat is the frame-time sample and no timeout happens.
+       From +1 the timeout extrapolates from the time-origin sample (``INIT``,
+       ``APPLIED``, ``TIMEOUT``). At 0 either (by ``KF_TIMEOUTS``)
+   * - ``kf_cycle_timeout_rule``
+     - A late measurement at the head of the queue waits for the record
+       buffer, its consumer held off, while the measurement behind it has its
+       information and no sample at or after its frame time for
+       ``KF_TIMEOUT`` (4,000 cycles) plus 500 cycles. The IMU resumes 300
+       cycles after the consumer is released
+     - The measurement behind times out while the consumer holds (``TIMEOUT``
+       in its record, ``KF_TIMEOUTS`` 1, the beats up to its frame time
+       dropped)
+
+In the simulator and in Verilator (``make test``, ``SIM=verilator``) the free
+offsets came out the same way. A beat taken one cycle before a disabling START
+was flushed with the input FIFO, and one taken two or three cycles before it
+was judged. A disabling START four or more cycles before the record was
+offered flushed the measurement, and one three cycles before or later let its
+record be written. The beat in the cycle in which the timeout would be reached
+(offset 0) stopped the timeout. ``kf_cycle_snap_tb_reset`` and
+``kf_cycle_snap_reject`` fail at offset +1 and are listed as known failures:
+a read in the first cycle with ``KF_STATUS.INIT`` clear latches the last state
+instead of zeros, and zeros follow one cycle later. ``kf_cycle_timeout_rule``
+fails as well and is listed: the filter's timeout count follows the head of
+the queue, so the measurement behind the late one starts counting only after
+the release, and the beat at its frame time arrives first. Its record then
+lacks ``TIMEOUT`` and ``KF_TIMEOUTS`` stays 0.
 
 The engine's own testbench (``dv/unit/kf_engine/``, ``kf_engine.list``) runs
 random job sequences (``kf_engine_random``) and the 512-step update
@@ -570,6 +713,17 @@ interpreter of the same program. It checks that the engine executes its
 program, while the arithmetic of the program is checked against the reference
 model by the tests above and by ``gen_kf_program.py --check`` in
 ``make model-test``.
+
+The list scheduler of the generator orders the program so that an
+accumulation never waits for its operand, so the engine's hold of such an
+instruction is never used by the shipped program. ``kf_engine_in_order``
+(``kf_engine_order.list``) runs 600 random jobs on the same engine built with
+the program in written order, where most operations follow the ones they
+read and wait for them. Its prep writes that program to
+``build/kf_engine_in_order/``, ahead of ``rtl/include`` on the include path,
+and the expected words come from the interpreter of the same program. The
+anchor cycle limit is not checked in this order, and the test stays out of
+the coverage build because the second program table would count as RTL lines.
 
 ``kf_accuracy_short`` (``dv/tests/lists/kf_drive.list``) plays a 6 s drive
 with a 2 s radar outage through ``dv/unit/kf/hem_kf_drive_tb.sv`` and requires
@@ -1030,20 +1184,30 @@ The planted faults test the testbenches, not the design. Each row of the
 mutant table (``dv/mutants/mutants.tsv``) is a deliberate one-line test bug,
 given as the old text of an RTL line, its new text and the test that must
 catch it. A row is applied only to a copy of the tree (``build/mutants/ID/``)
-and never to the product RTL. The lines were drawn once with ``shuf`` across
-the units, half in control logic and half in data logic, and the table was
-committed before any run. Rows are only added, and a row leaves the table
-only when its mutant does not build or its line is gone.
+and never to the product RTL. The lines were drawn with ``shuf`` by
+``dv/mutants/draw.py``, half in control logic and half in data logic, and
+each draw was committed before its first run. Rows are only added, and a row
+leaves the table only when its mutant does not build or its line is gone.
 
 ``make mutants`` runs every row of the units listed in
-``dv/mutants/units.txt`` against its test, ``JOBS`` at a time. A row is
-killed only when its test fails in simulation, by a wrong result, a checker
+``dv/mutants/units.txt`` against its test, ``JOBS`` at a time. Each copy is
+first elaborated with the synthesis lint of ``make elab``. A copy that the
+lint refuses is a build error and is not simulated, so a fault that only the
+simulator accepts is never counted as killed or survived. A row is killed
+only when its test fails in simulation, by a wrong result, a checker
 assertion or the testbench's cycle watchdog. A build error or a wall-clock
-time-out is never a kill. The target fails unless every surviving row is
-either proved equivalent to the product RTL (``dv/mutants/proved.txt``) or
-waived with a reason (``dv/mutants/waivers.txt``, at most two waivers).
-``make mutant-proofs`` runs every proof job named in ``proved.txt`` and fails
-unless each one passes. How each proof works is described in Mutant proofs.
+time-out is never a kill. The target fails unless every row that builds is
+either killed, proved equivalent to the product RTL
+(``dv/mutants/proved.txt``) or waived with a reason
+(``dv/mutants/waivers.txt``, at most two waivers). ``make mutant-proofs``
+runs every proof job named in ``proved.txt`` and fails unless each one
+passes. How each proof works is described in Mutant proofs.
+
+A row whose mutant does not build as a design keeps its place in the table
+with the status ``no-build`` and the reason in its note column. The runner
+plants and elaborates such a row, reports it as no-build and never simulates
+it. It is neither a kill nor a survivor, and the target fails when a no-build
+row elaborates after all.
 
 .. list-table::
    :header-rows: 1
@@ -1053,9 +1217,9 @@ unless each one passes. How each proof works is described in Mutant proofs.
      - Rows
      - Rows by id
    * - Killed by its test
-     - 37
-     - M001 to M010, M013, M015, M017 to M019, M022 to M032, M034 to M036,
-       M039 to M045, M047
+     - 32
+     - M001 to M004, M006 to M010, M013, M015, M017 to M019, M022,
+       M024 to M032, M034 to M036, M039, M042, M045, M047, M048
    * - Proved equivalent
      - 4
      - M020 and M037 with eqy, M033 and M038 with SymbiYosys miters
@@ -1063,10 +1227,25 @@ unless each one passes. How each proof works is described in Mutant proofs.
      - 2
      - M016 and M021, reset values whose bounded miters hold but whose
        unbounded proofs did not close
+   * - Does not build (no-build)
+     - 7
+     - M005, M023, M040, M041, M043 and M044 (inverted asynchronous reset),
+       M046 (endless loop)
    * - Total
-     - 43
-     - every row of the table, in 20 units, all of them run by
+     - 45
+     - every row of the table, in 18 of the 20 units of ``units.txt``
+       (``hem_cordic`` and ``hem_mount`` have no row), all of them run by
        ``make mutants``
+
+Six rows invert the test of an asynchronous reset (``if (!(!rst_n))``), which
+leaves no flip-flop that synthesis can build. The lint finds latches in M005,
+M041, M043 and M044, and a register fed from itself under its asynchronous
+control in M023 and M040. The simulator runs these copies, and they were
+counted as killed until the runner elaborated every copy. M046 stops the
+counter of a loop in ``hem_kf_engine``, so the loop never ends. The lint
+refuses it, and in its first run the simulator ran out of memory at the first
+clock edge. The draw script can still pick the reset test of a unit as a
+control line, so a later draw may add another no-build row.
 
 The M033 proof assumes that the refiner solve keeps its mode and estimate
 while a solve runs. The bound checker ``hem_refiner_solve_chk`` asserts the
@@ -1075,14 +1254,20 @@ units by models, and two lemma jobs prove what the models take from the
 units: their latencies, the zero product and results that depend only on the
 operands of their own job.
 
-The twist filter's rows (M042 to M047, unit ``hem_kf``) were drawn with the
-same script and committed before their first run. M046 left the table because
-its mutant does not build as a design: its loop in ``hem_kf_engine`` never
-ends, so synthesis elaboration (``make elab``) refuses it, and the simulator
-runs out of memory at the first clock edge instead of reaching a test result.
-The runner builds a row with the simulator only, so it cannot tell such a row
-from a kill by itself.
+The twist filter's rows (M042 to M048, unit ``hem_kf``) were drawn with the
+same script and each draw was committed before its first run. M042 is killed
+by a ``hem_kf_chk`` assertion and M045 and M047 by wrong results in
+``kf_basic_2d``, while M043, M044 and M046 do not build. M048 was drawn in
+M046's place after the filter's sequencer and engine were split into more
+files. It lets an accumulation issue while its operand is still in flight. The
+shipped program never makes an accumulation wait, so ``kf_basic_2d``,
+``kf_engine_random`` and ``kf_engine_budget`` pass with the fault, and
+``kf_engine_in_order`` kills it. The split moved the lines of M044, M045 and
+M047 into ``hem_kf_scoreboard.v`` and ``hem_kf_rec.v`` and renamed their
+signals, and their rows follow the lines there.
 
-``make mutants`` with ``JOBS=2`` ran the 38 rows of release 1.0 in 94 s on the development
-machine, and ``make mutant-proofs`` ran its six jobs one after another in
-3 minutes 35 seconds.
+``make mutants`` with ``JOBS=2`` ran the 45 rows in 203 s on the development
+machine, with the synthesis lint of each copy taking 1 to 3 s of it. Before
+the lint was added, the 38 rows of release 1.0 took 94 s. ``make
+mutant-proofs`` ran its six jobs one after another in 5 minutes 18 seconds
+while other work shared the machine, and in 3 minutes 35 seconds before.
