@@ -26,14 +26,18 @@ DEFAULT_WALL = 600
 DEFAULT_SEED = 1
 BUILD_WALL = 1800
 BUILD_STAMP = "build.key"
+CPU_USED = threading.local()
 
-# Build coverage binaries at -O0. The top then builds in minutes instead of about half
-# an hour, and its tests run about three times slower, which is the cheaper side.
-COVERAGE_MAKEFLAGS = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+# Build the coverage model's per-cycle code at -O1 and its one-time code at -O0. Against -O0
+# throughout, the top's build takes about 150 CPU seconds more, and the filter tests run six to
+# eight times faster, the frame tests about three times. Verilator's default -Os takes about half
+# an hour for the top. The flags leave every coverage point and hit count as they are.
+COVERAGE_MAKEFLAGS = os.environ.get("HEM_COVERAGE_MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1")
 
 PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$")
 FAIL_LINE = re.compile(r"^\s*(TEST FAILED|%?error\b|%?fatal\b)", re.IGNORECASE)
 ASSERT_LINE = re.compile(r"assertion failed", re.IGNORECASE)
+RUNTIME_COMPILE = re.compile(r"-c -o (verilated\w*\.o) (\S+\.cpp)\s*$")
 
 
 class ListError(Exception):
@@ -159,9 +163,13 @@ def flatten_filelist(path, out, seen=None):
     return out
 
 
-def run_logged(command, log_path, cwd, wall, env=None):
+def usable_cores():
+    return len(os.sched_getaffinity(0)) if hasattr(os, "sched_getaffinity") else os.cpu_count() or 1
+
+
+def run_logged(command, log_path, cwd, wall, env=None, append=False):
     """Run a command into a log, killing its process group past the wall-clock limit."""
-    with open(log_path, "w") as log:
+    with open(log_path, "a" if append else "w") as log:
         log.write("$ " + " ".join(str(part) for part in command) + "\n")
         log.flush()
         process = subprocess.Popen(
@@ -173,13 +181,32 @@ def run_logged(command, log_path, cwd, wall, env=None):
             start_new_session=True,
             env=env,
         )
-        try:
-            return process.wait(timeout=wall)
-        except subprocess.TimeoutExpired:
+        status = reap(process, wall)
+        if status is None:
             os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
+            reap(process, None)
             log.write(f"\nRUNNER: wall-clock limit of {wall} s reached\n")
+        return status
+
+
+def reap(process, wall):
+    """Wait for a child at most wall seconds and add its CPU time to the calling thread's count.
+
+    The child is reaped with wait4 rather than Popen.wait, because only wait4 gives the CPU time
+    of this one child and its descendants while other threads run tests of their own.
+    """
+    deadline = None if wall is None else time.time() + wall
+    pause = 0.01
+    while True:
+        pid, status, usage = os.wait4(process.pid, 0 if deadline is None else os.WNOHANG)
+        if pid:
+            process.returncode = os.waitstatus_to_exitcode(status)
+            CPU_USED.seconds = getattr(CPU_USED, "seconds", 0.0) + usage.ru_utime + usage.ru_stime
+            return process.returncode
+        if time.time() >= deadline:
             return None
+        time.sleep(pause)
+        pause = min(0.2, pause * 2)
 
 
 def hash_inputs(files, extra):
@@ -217,7 +244,9 @@ class Runner:
         self.build_results = {}
         self.build_keys = {}
         self.lock = threading.Lock()
-        self.build_jobs = max(1, min(4, (os.cpu_count() or 2) // max(1, options.jobs)))
+        # Give each build at least two compilers, because the tests of a top all wait for its build
+        cores = usable_cores()
+        self.build_jobs = min(cores, 4, max(2, cores // max(1, options.jobs)))
         self.tool_version = ""
 
     def verilator_version(self):
@@ -248,7 +277,7 @@ class Runner:
         its own wall-clock limit, which the tests waiting for it do not share.
         """
         options = [
-            "--binary", "--timing", "--assert", "--timescale", "1ns/1ps",
+            "--main", "--exe", "--timing", "--assert", "--timescale", "1ns/1ps",
             "-Wno-fatal", "-Wno-lint", "-Wno-style",
             "--x-assign", "unique", "--x-initial", "unique",
             "--top-module", test.top,
@@ -257,8 +286,8 @@ class Runner:
             if not COVERAGE_CONFIG.is_file():
                 raise FileNotFoundError(f"{COVERAGE_CONFIG.relative_to(ROOT)} is missing")
             options += ["--coverage-line", "--coverage-user", str(COVERAGE_CONFIG)]
-            options += ["-MAKEFLAGS", COVERAGE_MAKEFLAGS]
-        key = self.build_key(options, files)
+        makeflags = COVERAGE_MAKEFLAGS.split() if self.options.coverage else []
+        key = self.build_key(options + makeflags, files)
         obj_dir = BUILD_DIR / "_verilator" / key
         stamp = obj_dir / BUILD_STAMP
         with self.lock:
@@ -273,21 +302,18 @@ class Runner:
                     if obj_dir.exists():
                         shutil.rmtree(obj_dir)
                     obj_dir.mkdir(parents=True)
-                    command = ["verilator"] + options + [
-                        "-f", str(test_dir / "files.f"), "--Mdir", str(obj_dir),
-                        "-j", str(self.build_jobs), "-o", "sim",
-                    ]
                     print(f"run_tests: building {test.top} ({key}), limit {self.options.build_wall} s", flush=True)
                     start = time.time()
-                    status = run_logged(command, obj_dir / "build.log", test_dir, self.options.build_wall)
-                    took = time.time() - start
+                    cpu_before = CPU_USED.seconds
+                    status = self.compile_model(test.top, options, makeflags, test_dir, obj_dir)
+                    took = f"{time.time() - start:.0f} s, CPU {CPU_USED.seconds - cpu_before:.0f} s"
                     if status == 0:
                         stamp.write_text(key + "\n")
-                        print(f"run_tests: built {test.top} ({key}) in {took:.0f} s", flush=True)
+                        print(f"run_tests: built {test.top} ({key}) in {took}", flush=True)
                     elif status is None:
-                        print(f"run_tests: build of {test.top} ({key}) timed out after {took:.0f} s", flush=True)
+                        print(f"run_tests: build of {test.top} ({key}) timed out after {took}", flush=True)
                     else:
-                        print(f"run_tests: build of {test.top} ({key}) failed after {took:.0f} s", flush=True)
+                        print(f"run_tests: build of {test.top} ({key}) failed after {took}", flush=True)
                     self.build_results[key] = status
             status = self.build_results[key]
         shutil.copy(obj_dir / "build.log", test_dir / "build.log")
@@ -296,6 +322,57 @@ class Runner:
         if status != 0:
             return None, "build failed"
         return obj_dir / "sim", None
+
+    def compile_model(self, top, options, makeflags, test_dir, obj_dir):
+        """Verilate, then compile the model, taking the Verilator runtime objects from the cache.
+
+        Every build compiles the same runtime sources with the same commands, which costs about
+        15 CPU seconds a build. An object compiled by one build is kept under the hash of its
+        compile command, and a later build with that command gets a copy before make runs, newer
+        than its sources, so make leaves it as it is.
+        """
+        log = obj_dir / "build.log"
+        deadline = time.time() + self.options.build_wall
+        command = ["verilator"] + options + [
+            "-f", str(test_dir / "files.f"), "--Mdir", str(obj_dir), "-j", str(self.build_jobs), "-o", "sim",
+        ]
+        status = run_logged(command, log, test_dir, self.options.build_wall)
+        if status != 0:
+            return status
+
+        # Reuse the runtime objects of earlier builds
+        make = ["make", "-C", str(obj_dir), "-f", f"V{top}.mk", "-j", str(self.build_jobs)] + makeflags
+        runtime = self.runtime_objects(make)
+        for name, cached in runtime.items():
+            if cached.is_file():
+                shutil.copy(cached, obj_dir / name)
+        remaining = deadline - time.time()
+        if remaining <= 0:
+            return None
+        status = run_logged(make, log, obj_dir, remaining, append=True)
+
+        # Keep the runtime objects this build compiled
+        if status == 0:
+            for name, cached in runtime.items():
+                if not cached.is_file():
+                    cached.parent.mkdir(parents=True, exist_ok=True)
+                    partial = cached.with_name(f"{cached.name}.{os.getpid()}.{threading.get_ident()}")
+                    shutil.copy(obj_dir / name, partial)
+                    os.replace(partial, cached)
+        return status
+
+    def runtime_objects(self, make):
+        """Map each runtime object of a build to its cache file, from make's dry run."""
+        result = subprocess.run(make + ["-n"], capture_output=True, text=True)
+        if result.returncode != 0:
+            return {}
+        objects = {}
+        for line in result.stdout.splitlines():
+            match = RUNTIME_COMPILE.search(line)
+            if match and Path(match.group(2)).is_absolute():
+                digest = hashlib.sha1((self.verilator_version() + "\0" + line).encode()).hexdigest()[:16]
+                objects[match.group(1)] = BUILD_DIR / "_verilator" / "runtime" / f"{digest}.o"
+        return objects
 
     def run_test(self, test):
         test_dir = BUILD_DIR / test.name
@@ -366,11 +443,12 @@ class Runner:
 
 def timed_run(runner, test):
     start = time.time()
+    CPU_USED.seconds = 0.0
     try:
         ok, reason = runner.run_test(test)
     except Exception as error:  # a crash of the runner is a failure of the test
         ok, reason = False, f"runner error: {error!r}"
-    return ok, reason, time.time() - start
+    return ok, reason, time.time() - start, CPU_USED.seconds
 
 
 def judge_log(log_path, status):
@@ -392,7 +470,7 @@ def main():
     parser.add_argument("--group", choices=GROUPS + ("all",), default="ci",
                         help="ci (with unit), long, unit or all")
     parser.add_argument("--only", action="append", default=[], metavar="NAME", help="run this test (repeatable)")
-    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("-j", "--jobs", type=int, default=usable_cores())
     parser.add_argument("--sim", choices=("primary", "verilator"), default=os.environ.get("SIM", "primary"))
     parser.add_argument("--coverage", action="store_true", help="Verilator line and branch coverage")
     parser.add_argument("--list", action="store_true", help="print the selected tests and stop")
@@ -442,12 +520,16 @@ def main():
     counts = {"passed": 0, "failed": 0, "known": 0}
     failures = []
     done = 0
+    total_cpu = 0.0
+    start = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
         futures = {pool.submit(timed_run, runner, test): test for test in selected}
         for future in concurrent.futures.as_completed(futures):
             test = futures[future]
-            ok, reason, elapsed = future.result()
+            ok, reason, elapsed, cpu = future.result()
+            total_cpu += cpu
             done += 1
+            took = f"{elapsed:.1f} s, CPU {cpu:.1f} s"
             tag = f"[{done}/{len(selected)}]"
             log = BUILD_DIR / test.name / "sim.log"
             if not log.exists() and (BUILD_DIR / test.name / "build.log").exists():
@@ -456,18 +538,19 @@ def main():
             if test.name in known:
                 if ok:
                     counts["passed"] += 1
-                    print(f"{tag} PASS  {test.name} ({elapsed:.1f} s), listed as a known failure", flush=True)
+                    print(f"{tag} PASS  {test.name} ({took}), listed as a known failure", flush=True)
                 else:
                     counts["known"] += 1
                     print(f"{tag} KNOWN {test.name}: {reason} ({known[test.name]})", flush=True)
             elif ok:
                 counts["passed"] += 1
-                print(f"{tag} PASS  {test.name} ({elapsed:.1f} s)", flush=True)
+                print(f"{tag} PASS  {test.name} ({took})", flush=True)
             else:
                 counts["failed"] += 1
                 failures.append(test.name)
                 print(f"{tag} FAIL  {test.name}: {reason} (see {log})", flush=True)
 
+    print(f"run_tests: {time.time() - start:.0f} s wall, {total_cpu:.0f} s CPU in the tests and their builds")
     if failures:
         print("failed: " + " ".join(sorted(failures)))
     if counts["known"]:
