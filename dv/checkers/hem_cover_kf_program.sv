@@ -23,12 +23,12 @@ module hem_cover_kf_program #(
 
   localparam int JOBS = 8;
 
-  logic [    PC_W-1:0] issue_pc;
-  logic [         2:0] job;
-  logic                issue_known;
-  int unsigned         executed      [JOBS][KFE_PROG_LEN];
-  int unsigned         skipped       [JOBS][KFE_PROG_LEN];
-  int unsigned         jobs_started  [JOBS];
+  logic        [PC_W-1:0] issue_pc;
+  logic        [     2:0] job;
+  logic                   issue_known;
+  int unsigned            executed    [JOBS] [KFE_PROG_LEN];
+  int unsigned            skipped     [JOBS] [KFE_PROG_LEN];
+  int unsigned            jobs_started[JOBS];
 
   // Start every count at zero, also under a random start state
   initial begin

@@ -111,6 +111,19 @@ def file_table(per_file, sources):
     return lines, uncounted
 
 
+def tests_by_point(paths):
+    """Names of the tests whose own data hit each user point."""
+    reached = defaultdict(list)
+    for path in paths:
+        if not path.is_file():
+            raise ValueError(f"{path} is missing")
+        hits, _, _ = read_points(path)
+        for key, count in hits.items():
+            if count > 0:
+                reached[key].append(path.parent.name)
+    return reached
+
+
 def main():
     parser = argparse.ArgumentParser(description="List the plan's cover points with their hit counts.")
     parser.add_argument("data", type=Path, help="merged coverage.dat")
@@ -118,14 +131,24 @@ def main():
     parser.add_argument("--out", type=Path, help="also write the table to this file")
     parser.add_argument("--sources", type=Path, help="file list of the product RTL, to report files without data")
     parser.add_argument("--files-out", type=Path, help="write line and branch figures of each file here")
+    parser.add_argument("--module", action="append", default=[], metavar="NAME",
+                        help="report only the plan points of this cover module (repeatable)")
+    parser.add_argument("--by-test", type=Path, nargs="+", metavar="DATA",
+                        help="name the tests that hit each point, from each test's own data (TEST/coverage.dat)")
     options = parser.parse_args()
 
     try:
         plan = read_plan(options.plan)
+        if options.module:
+            unknown = sorted(set(options.module) - {module for module, _, _ in plan})
+            if unknown:
+                raise ValueError(f"no plan point in {', '.join(unknown)}")
+            plan = [point for point in plan if point[0] in options.module]
         if not options.data.is_file():
             raise ValueError(f"{options.data} is missing")
         hits, instances, per_file = read_points(options.data)
         sources = read_sources(options.sources) if options.sources else []
+        reached = tests_by_point(options.by_test) if options.by_test else None
     except (ValueError, OSError) as error:
         print(f"cover_report: {error}")
         return 1
@@ -154,11 +177,15 @@ def main():
             state = "hit" if hits[key] > 0 else "NOT HIT"
             unhit += hits[key] == 0
         lines.append(f"{state:8} {count:>9}  {module}.{point}  ({description})")
+        if reached is not None and key in hits:
+            names = reached.get(key, [])
+            shown = ", ".join(names[:3]) + (f" and {len(names) - 3} more" if len(names) > 3 else "")
+            lines[-1] += f"  hit by {shown}" if names else ""
         print(f"cover_report: {lines[-1]}", flush=True)
 
     # Cover properties in the data that the plan does not list
-    listed = {(module, point) for module, point, _ in plan}
-    extra = sorted(key for key in hits if key not in listed)
+    listed = {(module, point) for module, point, _ in read_plan(options.plan)}
+    extra = sorted(key for key in hits if key not in listed and (not options.module or key[0] in options.module))
     for module, point in extra:
         lines.append(f"{'extra':8} {hits[(module, point)]:>9}  {module}.{point}  (not in the plan)")
         print(f"cover_report: {lines[-1]}", flush=True)

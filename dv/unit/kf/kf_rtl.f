@@ -25,3 +25,4 @@ dv/checkers/hem_ldl_chk.sv
 dv/checkers/hem_kf_chk.sv
 dv/checkers/hem_kf_engine_chk.sv
 dv/checkers/hem_cover_kf_program.sv
+dv/checkers/hem_cover_kf.sv
