@@ -171,18 +171,23 @@ elab-unit:
 # Line and branch coverage and the plan's cover points over the ci tests
 COVERAGE_DIR   ?= build/coverage
 COVERAGE_TESTS  = $(or $(HEM_TEST_DIR),build/tests)
+# Restrict a diagnostic run to some tests and cover modules (names separated by spaces)
+COVERAGE_ONLY  ?=
+COVER_MODULES  ?=
 # The filter's generated program table (rtl/include/hem_kf_program.vh) is taken out of the
-# merged data: its 32,760 line points for 2,698 instructions outweigh the rest of the RTL, and
-# its instructions are checked against the model by gen_kf_program.py --check in model-test
-# and run by the filter and engine tests. A coverage_off line in exclusions.vlt did not remove
+# merged line data: its 32,760 line points for 2,698 instructions outweigh the rest of the RTL,
+# and a fetch counts lines of instructions that are then discarded. Its instructions are
+# measured instead by kf_program_report.py, from the issue counts that a bound checker writes
+# in every test with the filter engine. A coverage_off line in exclusions.vlt did not remove
 # the points of this included file.
 coverage:
 	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
 	@status=0; tests=$(COVERAGE_TESTS); \
+	only=$$(for name in $(COVERAGE_ONLY); do printf -- '--only %s ' $$name; done); \
 	echo "coverage: ci tests in Verilator, test folder $$tests"; \
-	HEM_TEST_DIR=$$tests $(PYTHON) dv/run_tests.py --group ci --sim verilator --coverage -j $(JOBS) \
+	HEM_TEST_DIR=$$tests $(PYTHON) dv/run_tests.py --group ci $$only --sim verilator --coverage -j $(JOBS) \
 	    || { echo "coverage: a test failed or did not run"; status=1; }; \
-	names=$$(HEM_TEST_DIR=$$tests $(PYTHON) dv/run_tests.py --group ci --sim verilator --coverage --list | awk '{print $$2}') || names=""; \
+	names=$$(HEM_TEST_DIR=$$tests $(PYTHON) dv/run_tests.py --group ci $$only --sim verilator --coverage --list | awk '{print $$2}') || names=""; \
 	[ -n "$$names" ] || { echo "coverage: no ci test listed"; exit 1; }; \
 	known=$$(sed -e 's/#.*//' dv/tests/known_failures.txt 2>/dev/null | awk 'NF {print $$1}') || known=""; \
 	data=(); \
@@ -206,8 +211,10 @@ coverage:
 	    echo "coverage: $$kind $$percent% ($$hit of $$total), threshold $(COVERAGE_MIN)%" | tee -a $(COVERAGE_DIR)/summary.txt; \
 	    awk -v p=$$percent -v t=$(COVERAGE_MIN) 'BEGIN { exit !(p >= t) }' || status=1; \
 	done; \
-	$(PYTHON) dv/coverage/cover_report.py $(COVERAGE_DIR)/merged.dat --sources rtl/hem_top.f \
-	    --out $(COVERAGE_DIR)/cover_points.txt --files-out $(COVERAGE_DIR)/files.txt || status=1; \
+	modules=$$(for name in $(COVER_MODULES); do printf -- '--module %s ' $$name; done); \
+	$(PYTHON) dv/coverage/cover_report.py $(COVERAGE_DIR)/merged.dat --sources rtl/hem_top.f $$modules \
+	    --by-test "$${data[@]}" --out $(COVERAGE_DIR)/cover_points.txt --files-out $(COVERAGE_DIR)/files.txt || status=1; \
+	$(PYTHON) dv/coverage/kf_program_report.py $$tests --names $$names --out $(COVERAGE_DIR) || status=1; \
 	echo "coverage: annotated sources in $(COVERAGE_DIR)/annotated"; \
 	if [ $$status -eq 0 ]; then echo "coverage: passed"; else echo "coverage: FAILED"; fi; \
 	exit $$status

@@ -562,30 +562,33 @@ no data, when lines or branches of the RTL fall below 90 %, or when a cover
 point of the plan is missing from the data or has no hit. It reads the data
 from the test folder that the runner used (``build/tests``, or
 ``HEM_TEST_DIR`` when set) and writes the merged data, the figures, the
-annotated sources, the figures of each file and the cover-point table to
-``build/coverage/``.
+annotated sources, the figures of each file, the cover-point table with the
+tests that hit each point, and the filter program report to
+``build/coverage/``. For a diagnostic run you can set ``COVERAGE_ONLY`` to a
+list of test names and ``COVER_MODULES`` to the cover modules to report. Such
+a run fails on the figures of the RTL that its tests do not reach.
 
 Testbenches, checkers and the memory models of ``rtl/macros/`` are excluded
 from the line and branch figures, each exclusion with its reason in
 ``dv/coverage/exclusions.vlt``. Everything else under ``rtl/`` counts,
 including the constant tables that are generated into ``rtl/include/``, except
 the filter's program table (``hem_kf_program.vh``), which the coverage target
-takes out of the merged data: its 32,760 line points for 2,698 instructions
-outweigh the rest of the RTL (25% of them were hit in the run that showed it,
-which was not analysed further), and its instructions are checked against the
-model by ``gen_kf_program.py --check`` and run by the filter and engine tests. The
-merged data keeps a unit's points once for its unit testbench and once for
-the top level, so a line reached in only one of them counts once as hit and
-once as missed, and the figure errs low.
+takes out of the merged data. Its 32,760 line points for 2,698 instructions
+outweigh the rest of the RTL, and a fetch marks the lines of an instruction
+that a jump then discards. The program is measured by instruction instead (see
+Filter program coverage below). The merged data keeps a unit's points once for
+its unit testbench and once for the top level, so a line reached in only one
+of them counts once as hit and once as missed, and the figure errs low.
 
 Each cover point is a named ``cover property`` in a cover module bound to a
 unit (``dv/checkers/hem_cover_*.sv``), written on the unit's port signals so
 that it does not depend on the unit's internals. Where an event does not show
 at one port, the cover module counts handshakes over the fit or the frame.
 The cover modules are listed in ``dv/checkers/checkers.f``, so they are
-bound in every top-level test. ``dv/coverage/cover_points.txt`` lists every
-point of the plan and ``dv/coverage/cover_report.py`` prints its hit count
-from the merged data.
+bound in every top-level test. The filter's cover modules are also listed in
+``dv/unit/kf/kf_rtl.f``, so they are bound in the filter unit and drive
+tests. ``dv/coverage/cover_points.txt`` lists every point of the plan and
+``dv/coverage/cover_report.py`` prints its hit count from the merged data.
 
 .. list-table::
    :header-rows: 1
@@ -648,6 +651,118 @@ from the merged data.
        clear, or set with a held state), ``fus_misaligned``, and the
        monitor's ``fus_mon_moved`` against the sensors usable in the frame.
        A hold is a usable sensor whose average was not stepped by an error.
+   * - Filter time rules: a sample accepted, a backward and a repeated sample
+       dropped, a sample dropped behind the anchor, a time-base reset on a
+       step beyond ``KF_GAP`` of either sign, a time-base reset with a
+       measurement queued
+     - ``hem_cover_kf_in`` follows the previous accepted sample from the
+       verdicts of ``hem_kf_in`` (``kf_in_done`` with ``kf_in_accept``,
+       ``kf_in_drop`` or ``kf_in_tb_reset``) and reads the step of the judged
+       sample from it and from ``kf_in_anc_time``. ``hem_cover_kf``: a
+       time-base reset verdict while ``kf_q_count`` is not zero.
+   * - Filter measurements and ring: a late measurement at START, the anchor
+       held at a frame time, a measurement dropped for a full queue, a ring
+       advance without a measurement, ``s_imu_tready`` held low by a full ring
+       at a held anchor
+     - ``hem_cover_kf``: the ``KF_LATE``, ``KF_MEAS_DROP`` and
+       ``KF_RING_ADV`` pulses of ``kf_cnt_inc``, ``kf_seq_hold`` with the
+       anchor time equal to the queued frame time, and a waiting beat with
+       ``kf_ring_full`` and ``kf_seq_hold``.
+   * - Filter gate: a rejection, the ``REJECT_MAX``-th rejection that makes
+       the filter uninitialized, a re-initialization after it
+     - ``hem_cover_kf``: the ``KF_REJECT`` pulse, and the flags word of a
+       filter record as the DMA takes it (``REJECTED`` with ``UNINIT``,
+       ``INIT`` with ``REINIT``).
+
+In the coverage build of the 38 filter tests (``make coverage`` with
+``COVERAGE_ONLY``), 13 of the 15 filter points were hit. No test yet reaches
+a time-base reset on a forward step beyond ``KF_GAP``
+(``c_kf_tb_reset_forward``) or a time-base reset with a measurement in the
+queue (``c_kf_tb_reset_flush``), so ``make coverage`` fails on these two until
+a test does. ``kf_time_restart`` gives the only backward reset, with the queue
+empty.
+
+Filter program coverage
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The filter engine runs the generated program of ``hem_kf_program.vh``, so the
+lines of ``hem_kf_engine.v`` tell little about which of the filter's operations
+a test exercised. The bound checker ``dv/checkers/hem_cover_kf_program.sv``
+follows the engine's fetch to know the address of the instruction at issue.
+The instruction register is loaded from ``kfe_fetch_pc`` when ``kfe_busy`` is
+set and either ``kfe_advance`` is set or no instruction is valid, and a jump
+or a new job drops the instruction fetched behind it. For every job code and
+address the checker counts the instructions executed (``kfe_execute``) and
+those skipped by their condition (``kfe_run`` with ``kfe_cond_ok`` low), and
+an assertion checks at every decided instruction that the tracked address
+holds the instruction at issue. At the end of the simulation the checker
+writes ``kf_program.cnt`` into the test's run folder, in the simulator and in
+Verilator alike.
+
+``dv/coverage/kf_program_report.py`` merges the count files of a set of test
+folders. It lists the program with ``gen_kf_program.py --listing-out``
+(address, job section, program step, the jobs whose entry reaches the address,
+condition and instruction), checks the listing against the committed table
+instruction by instruction, and reports the following:
+
+* for each job code, over the addresses its entry reaches, the share executed
+  and the share skipped at least once,
+* for each program step, the same shares over all jobs,
+* the instructions that no job executed, by step, and the conditional
+  instructions seen with one outcome only,
+* the same job table and lists for the tests that run the whole filter,
+  without the engine's own testbench, whose job sequences come from the
+  generator's interpreter rather than from the filter's sequencer.
+
+``make coverage`` runs the report over every ci test of the coverage build
+whose sources hold ``hem_kf_engine.v`` (the filter unit, engine and top-level
+tests) and fails when a job executes less than 90% of the addresses it
+reaches, or when such a test leaves no count file and is not a known failure.
+An instruction that no legal sequence of jobs can run may be left out in
+``dv/coverage/kf_program_exclusions.txt``, with its reason. The file lists
+none. The report runs on any test folder as well, for example after
+``make test``::
+
+   python3 dv/coverage/kf_program_report.py build/tests --out build/kf_program
+
+``make coverage`` with ``COVERAGE_ONLY`` set to the 38 filter tests of the
+coverage build (``kf_unit.list``, ``kf_engine.list`` and ``kf_top.list``
+without the tests marked ``+no_coverage``) measured every job at 100%: each
+job executed every instruction that its entry reaches, and each of the 27
+conditional instructions was seen executed and skipped. The 45 ci filter tests
+in the simulator (``dv/run_tests.py --sim primary`` with ``--only`` for each,
+then the report on ``build/tests``) gave the same figures. For each of the 38
+tests in both runs, the two simulators executed and skipped the same
+instructions in the same jobs. The counts themselves were identical in 30
+tests and differed in eight (``kf_queue_full`` ran 2,430 current-state steps in
+Verilator and 2,453 in the simulator, for example), which was not analysed
+further. Without the engine's testbench, 2,693 of the 2,698
+instructions were executed in both runs. The other five can run in a legal
+sequence, so none is excluded:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 25 60
+
+   * - Addresses
+     - Step of ``UPDATE``
+     - Runs when
+   * - 956, 957
+     - initialization test
+     - An uninitialized filter with a time origin takes a measurement with
+       ``TWIST_VALID`` clear, or with vx or vy not measured (flag ``UNINIT``)
+   * - 1040
+     - measurement rows
+     - vy is held in the frame's twist solve (``fus_kf_held`` bit 1)
+   * - 1046
+     - measurement rows
+     - The yaw rate is held in the frame's twist solve (``fus_kf_held`` bit 3)
+   * - 2658
+     - rejection
+     - The gate rejects a measurement with ``REJECT_MAX`` 0, which acts as 1
+
+The addresses are those of the present table and move when the program is
+generated again.
 
 Formal proofs
 -------------

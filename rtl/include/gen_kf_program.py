@@ -12,7 +12,10 @@ the same values.
 With --check N the program is run by a plain interpreter in program order on
 N random job sequences and compared after every job with the direct rendering
 of the steps in this file (the reference functions) and with the arithmetic of
-the filter model in dv/model/kf.py, instead of writing the file.
+the filter model in dv/model/kf.py, instead of writing the file. With
+--listing-out FILE it writes instead a listing for program coverage: each
+instruction's address, job section, program step, the jobs whose entry reaches
+it, its condition and its text.
 """
 
 import argparse
