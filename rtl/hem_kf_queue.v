@@ -12,7 +12,7 @@ module hem_kf_queue (
     kf_q_cfg_in,
     fus_done,
     fus_twist,
-    fus_status,
+    fus_twist_valid,
     fus_kf_info,
     fus_kf_infovec,
     fus_kf_held,
@@ -47,7 +47,7 @@ module hem_kf_queue (
     kf_q_head_held,
     kf_q_head_failed,
     kf_q_head_twist,
-    kf_q_head_status,
+    kf_q_head_twist_valid,
     kf_q_hold_valid,
     kf_q_hold_time,
     kf_q_ego_pending,
@@ -84,7 +84,7 @@ module hem_kf_queue (
     // Fusion results of the frame
     input wire fus_done;
     input wire [VW-1:0] fus_twist;
-    input wire [WW-1:0] fus_status;
+    input wire fus_twist_valid;
     input wire [TRI*FW-1:0] fus_kf_info;
     input wire [N*FW-1:0] fus_kf_infovec;
     input wire [N-1:0] fus_kf_held;
@@ -125,7 +125,7 @@ module hem_kf_queue (
     output wire [N-1:0] kf_q_head_held;
     output wire [N-1:0] kf_q_head_failed;
     output wire [VW-1:0] kf_q_head_twist;
-    output wire [WW-1:0] kf_q_head_status;
+    output wire kf_q_head_twist_valid;
 
     // Earliest committed frame time the anchor must not pass
     output wire kf_q_hold_valid;
@@ -155,7 +155,7 @@ module hem_kf_queue (
     reg  [             N-1:0] kf_q_held          [0:SLOTS-1];
     reg  [             N-1:0] kf_q_failed        [0:SLOTS-1];
     reg  [            VW-1:0] kf_q_twist         [0:SLOTS-1];
-    reg  [            WW-1:0] kf_q_status        [0:SLOTS-1];
+    reg  [         SLOTS-1:0] kf_q_twist_valid;
     wire                      kf_q_second;
     wire                      kf_q_tail;
     wire                      kf_q_alloc_slot;
@@ -170,7 +170,6 @@ module hem_kf_queue (
     reg  [            TW-1:0] kf_q_after_tail_s1;
     reg                       kf_q_tail_valid_s1;
     reg                       kf_q_origin_s1;
-    wire                      kf_q_tail_valid;
     wire [            TW-1:0] kf_q_tail_time;
     wire                      kf_q_late_now;
     wire                      kf_q_alloc;
@@ -190,11 +189,10 @@ module hem_kf_queue (
     assign kf_q_second = !kf_q_head;
     assign kf_q_tail = kf_q_head ^ kf_q_count[0];
 
-    // Queued frame time that is not late, from a measurement not yet flushed
-    assign kf_q_tail_valid = (kf_q_count == 2'd2 && !kf_q_late[kf_q_second])
-        || (kf_q_count != 2'd0 && !kf_q_late[kf_q_head] && !kf_q_flushed_head);
-    assign kf_q_tail_time  = kf_q_count == 2'd2 && !kf_q_late[kf_q_second] ? kf_q_time[kf_q_second]
-        : kf_q_time[kf_q_head];
+    // Newest frame time of a measurement that waits for the anchor. One queued without a time
+    // origin is left out, because its frame time belongs to another time base and must not
+    // make a later measurement late.
+    assign kf_q_tail_time = kf_q_second_waits ? kf_q_time[kf_q_second] : kf_q_time[kf_q_head];
 
     // Compare the new frame time with the anchor and the newest frame time
     always @(posedge clk or negedge rst_n) begin
@@ -217,7 +215,7 @@ module hem_kf_queue (
             if (kf_q_commit_s1) begin
                 kf_q_lead_s1       <= reg_kf_frame_time - kf_q_anc_time;
                 kf_q_after_tail_s1 <= reg_kf_frame_time - kf_q_tail_time;
-                kf_q_tail_valid_s1 <= kf_q_tail_valid;
+                kf_q_tail_valid_s1 <= kf_q_hold_valid;
                 kf_q_origin_s1     <= kf_q_anc_valid;
             end
         end
@@ -353,7 +351,7 @@ module hem_kf_queue (
             kf_q_held[kf_q_meas_slot]   <= fus_kf_held;
             kf_q_failed[kf_q_meas_slot] <= fus_kf_failed;
             kf_q_twist[kf_q_meas_slot]  <= fus_twist;
-            kf_q_status[kf_q_meas_slot] <= fus_status;
+            kf_q_twist_valid[kf_q_meas_slot] <= fus_twist_valid;
         end
     end
 
@@ -399,7 +397,7 @@ module hem_kf_queue (
     assign kf_q_head_held = kf_q_held[kf_q_head];
     assign kf_q_head_failed = kf_q_failed[kf_q_head];
     assign kf_q_head_twist = kf_q_twist[kf_q_head];
-    assign kf_q_head_status = kf_q_status[kf_q_head];
+    assign kf_q_head_twist_valid = kf_q_twist_valid[kf_q_head];
 
     // Hold at the first frame time of a measurement waiting for the anchor
     assign kf_q_head_waits   = kf_q_count != 2'd0 && !kf_q_late[kf_q_head]

@@ -287,21 +287,26 @@ def judged(counters):
 
 
 def run_phase(events, errors=()):
-    """Run the model event by event and note its state in front of every frame event."""
+    """Run the model event by event and note its state in front of every frame event.
+
+    An event of kind "mark" is a testbench step that the model does not see.
+    """
     model = kf.Filter()
     notes = []
     beats_before = 0
     for index, event in enumerate(events):
         if event["kind"] != "imu":
             notes.append((judged(model.counters), beats_before - len(model.pending), len(model.queue),
-                          model.counters[kf.TIMEOUTS]))
+                          model.counters[kf.TIMEOUTS], len(model.records)))
         else:
             notes.append(None)
             beats_before += 1
         model.event_index = index
+        if event["kind"] == "mark":
+            continue
         getattr(model, "_on_" + event["kind"])(event)
         if event["kind"] == "timeout":
-            notes[-1] = notes[-1][:3] + (model.counters[kf.TIMEOUTS],)
+            notes[-1] = notes[-1][:3] + (model.counters[kf.TIMEOUTS],) + notes[-1][4:]
     model.event_index = len(events)
     number = 0
     while model.awaiting:
@@ -355,7 +360,10 @@ def write_phase(out, number, events, notes, result, table, errors):
             lines.append(f"I {event['beat']:032x}")
             continue
         sync = f"{note[0]} {note[1]} {note[2]}"
-        if kind == "start":
+        if "tag" in event:
+            text = event.get("text", "").format(timeouts=note[3], records=note[4])
+            lines.append(f"{event['tag']} {sync} {text}".rstrip())
+        elif kind == "start":
             lines.append(f"S {sync} {hex_settings(event['regs'])}")
         elif kind == "fus_done":
             lines.append(f"F {sync} {meas_line(event['meas'])}")
@@ -443,7 +451,9 @@ def check_scene(name, results, options):
         require(counters[kf.WR_ERR] == 2 and first.status & 0x10, "the write errors did not happen")
 
 
-def main():
+def main(scenes=None, check=None):
+    scenes = SCENES if scenes is None else scenes
+    check = check_scene if check is None else check
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True)
     parser.add_argument("plusargs", nargs="*")
@@ -455,7 +465,7 @@ def main():
             values[key] = value
     name = values.get("scene", "basic_2d")
     seed = int(values.get("seed", "1"))
-    if name not in SCENES:
+    if name not in scenes:
         print(f"kf_vectors: unknown scene {name}")
         return 1
     out = Path(args.out)
@@ -463,7 +473,7 @@ def main():
 
     # Build the events and run the model
     print(f"kf_vectors: scene {name}, seed {seed}", flush=True)
-    phases, options = SCENES[name](seed)
+    phases, options = scenes[name](seed)
     results = []
     lines = []
     for number, events in enumerate(phases):
@@ -483,7 +493,7 @@ def main():
         lines += write_phase(out, number, events, notes, result, table, errors)
     lines.append("C")
     try:
-        check_scene(name, results, options)
+        check(name, results, options)
     except SceneError as error:
         print(f"kf_vectors: scene {name} does not exercise its case: {error}")
         return 1
