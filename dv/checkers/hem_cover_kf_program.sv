@@ -29,9 +29,15 @@ module hem_cover_kf_program #(
   int unsigned            executed    [JOBS] [KFE_PROG_LEN];
   int unsigned            skipped     [JOBS] [KFE_PROG_LEN];
   int unsigned            jobs_started[JOBS];
+  logic        [    63:0] signature;
 
-  // Start every count at zero, also under a random start state
+  // Start every count at zero, also under a random start state. The signature
+  // of the compiled table lets the merge step refuse counts of another program.
   initial begin
+    signature = '0;
+    for (int pc = 0; pc < KFE_PROG_LEN; pc++) begin
+      signature = {signature[62:0], signature[63]} ^ 64'(hem_kf_fetch(pc));
+    end
     for (int index = 0; index < JOBS; index++) begin
       jobs_started[index] = 0;
       for (int pc = 0; pc < KFE_PROG_LEN; pc++) begin
@@ -80,8 +86,7 @@ module hem_cover_kf_program #(
       kfe_run && issue_known |-> kfe_inst == hem_kf_fetch(issue_pc))
   else $error("hem_cover_kf_program: tracked address %0d does not hold the instruction at issue in %m", issue_pc);
 
-  // Write the counts into the test's run folder. The header names the table
-  // length so that the merge step refuses counts of another program.
+  // Write the counts into the test's run folder
   final begin
     int fd;
     fd = $fopen(COUNT_FILE, "w");
@@ -89,7 +94,7 @@ module hem_cover_kf_program #(
       $error("hem_cover_kf_program: cannot write %s", COUNT_FILE);
     end else begin
       $fdisplay(fd, "# filter program counts: job pc executed skipped");
-      $fdisplay(fd, "program %0d", KFE_PROG_LEN);
+      $fdisplay(fd, "program %0d %016h", KFE_PROG_LEN, signature);
       for (int index = 0; index < JOBS; index++) $fdisplay(fd, "jobs %0d %0d", index, jobs_started[index]);
       for (int index = 0; index < JOBS; index++) begin
         for (int pc = 0; pc < KFE_PROG_LEN; pc++) begin

@@ -18,7 +18,7 @@ EXCLUSION_FILE = ROOT / "dv" / "coverage" / "kf_program_exclusions.txt"
 COUNT_FILE = "kf_program.cnt"
 MIN_EXECUTED = 90.0
 
-TABLE_LINE = re.compile(r"^\s*\d+'d(?P<pc>\d+): hem_kf_fetch = [^;]+;  // (?P<text>.*)$")
+TABLE_LINE = re.compile(r"^\s*\d+'d(?P<pc>\d+): hem_kf_fetch = \d+'h(?P<word>[0-9a-f]+);  // (?P<text>.*)$")
 COUNT_LINE = re.compile(r"^(?P<job>\d+) (?P<pc>\d+) (?P<executed>\d+) (?P<skipped>\d+)$")
 
 
@@ -59,21 +59,34 @@ def read_listing(path):
 
 
 def check_table(rows):
-    """The listing must describe the committed table instruction by instruction."""
+    """Match the listing with the committed table instruction by instruction, and sign the table.
+
+    The signature is the one the checker computes: rotate left by one, then add
+    each instruction word by exclusive or.
+    """
     texts = {}
+    words = {}
     for line in TABLE.read_text().splitlines():
         match = TABLE_LINE.match(line)
         if match:
             texts[int(match.group("pc"))] = match.group("text")
+            words[int(match.group("pc"))] = int(match.group("word"), 16)
     if len(texts) != len(rows):
         raise ReportError(f"the table holds {len(texts)} instructions and the listing {len(rows)}")
+    signature = 0
+    mask = (1 << 64) - 1
     for pc, row in enumerate(rows):
         if texts.get(pc) != row["text"]:
             raise ReportError(f"instruction {pc} differs between the table and the listing")
+        signature = (((signature << 1) | (signature >> 63)) & mask) ^ (words[pc] & mask)
+    return f"{signature:016x}"
 
 
-def read_counts(path, length):
-    """Per job code: executed and skipped counts by address, and the jobs started."""
+def read_counts(path, length, signature):
+    """Per job code: executed and skipped counts by address, and the jobs started.
+
+    Counts of another program (a test that compiles its own table) give None.
+    """
     executed = defaultdict(lambda: defaultdict(int))
     skipped = defaultdict(lambda: defaultdict(int))
     started = defaultdict(int)
@@ -86,8 +99,8 @@ def read_counts(path, length):
             raise ReportError(f"{path}:{number}: text after the end line")
         words = line.split()
         match = COUNT_LINE.match(line)
-        if words[0] == "program" and len(words) == 2:
-            program = int(words[1])
+        if words[0] == "program" and len(words) == 3:
+            program = (int(words[1]), words[2])
         elif words[0] == "jobs" and len(words) == 3:
             started[int(words[1])] += int(words[2])
         elif words == ["end"]:
@@ -102,8 +115,10 @@ def read_counts(path, length):
             raise ReportError(f"{path}:{number}: unparsed line {line[:80]!r}")
     if not ended:
         raise ReportError(f"{path} has no end line, so the simulation did not close it")
-    if program != length:
-        raise ReportError(f"{path} counts a program of {program} instructions, the table holds {length}")
+    if program is None:
+        raise ReportError(f"{path} does not name its program")
+    if program != (length, signature):
+        return None
     return executed, skipped, started
 
 
@@ -253,7 +268,7 @@ def main():
         subprocess.run([sys.executable, str(GENERATOR), "--listing-out", str(listing)], check=True,
                        stdout=subprocess.DEVNULL)
         entries, rows = read_listing(listing)
-        check_table(rows)
+        signature = check_table(rows)
         excluded = read_exclusions(options.exclusions, rows)
 
         # Read every test's counts
@@ -262,12 +277,18 @@ def main():
         for name in tests:
             path = options.tests / name / COUNT_FILE
             if path.is_file():
-                counts[name] = read_counts(path, len(rows))
+                merged = read_counts(path, len(rows), signature)
+                if merged is None:
+                    print(f"kf_program_report: {name} ran a program other than the committed table, left out")
+                else:
+                    counts[name] = merged
             elif name in known:
                 print(f"kf_program_report: no counts from {name}, a known failure")
             else:
                 print(f"kf_program_report: no counts from {name}")
                 status = 1
+        if not counts:
+            raise ReportError("no count file of the committed program")
     except (ReportError, OSError, ValueError, subprocess.CalledProcessError) as error:
         print(f"kf_program_report: {error}")
         return 1
