@@ -308,15 +308,23 @@ def main():
     summary = len(lines)
 
     # The tests that run the whole filter, without the engine's own testbench
+    # An excluded instruction that the filter's sequencer executed was excluded in error
     through = [name for name in counts if name in filter_tests]
+    contradicted = []
     if through and len(through) < len(counts):
         merged = Merged(counts[name] for name in through)
         table, _ = job_table(merged, entries, rows, excluded, 0.0)
         lines += ["", f"Through the filter's sequencer only ({len(through)} tests, no threshold)", ""]
         lines += table + [""] + missed_list(merged, steps, rows, excluded)
+    if through:
+        merged = Merged(counts[name] for name in through)
+        contradicted = sorted(pc for pc in excluded if pc in merged.any_executed)
     if excluded:
         lines += ["", "Excluded instructions"]
         lines += [f"    {pc:5} {rows[pc]['text']}: {reason}" for pc, reason in sorted(excluded.items())]
+    for pc in contradicted:
+        lines.append(f"Excluded instruction {pc} was executed through the filter's sequencer")
+        status = 1
 
     report = options.out / "kf_program.txt"
     report.write_text("\n".join(lines) + "\n")
@@ -324,6 +332,8 @@ def main():
         print(f"kf_program_report: {line}".rstrip(), flush=True)
     if low:
         print(f"kf_program_report: below {options.min:g}% executed: {', '.join(low)}")
+    for pc in contradicted:
+        print(f"kf_program_report: excluded instruction {pc} was executed through the filter's sequencer")
     print(f"kf_program_report: report in {report}")
     print("kf_program_report: " + ("passed" if status == 0 else "FAILED"))
     return status
