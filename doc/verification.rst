@@ -828,13 +828,14 @@ tests. ``dv/coverage/cover_points.txt`` lists every point of the plan and
        filter record as the DMA takes it (``REJECTED`` with ``UNINIT``,
        ``INIT`` with ``REINIT``).
 
-In the coverage build of the 38 filter tests (``make coverage`` with
-``COVERAGE_ONLY``), 13 of the 15 filter points were hit. No test yet reaches
-a time-base reset on a forward step beyond ``KF_GAP``
-(``c_kf_tb_reset_forward``) or a time-base reset with a measurement in the
-queue (``c_kf_tb_reset_flush``), so ``make coverage`` fails on these two until
-a test does. ``kf_time_restart`` gives the only backward reset, with the queue
-empty.
+In the coverage build of the 54 filter tests (``make coverage`` with
+``COVERAGE_ONLY`` and ``COVER_MODULES``), all 15 filter points were hit. A
+forward time-base reset and a reset with a measurement queued come only from
+``kf_gaps_time_base``, ``kf_gaps_timeouts`` and ``kf_timeout_flushed``, a
+repeated sample only from ``kf_backward_repeated``, and a stream held off by
+a full ring only from ``kf_ring_full`` and ``kf_cycles``. That run failed the
+target on the line figure alone (88.1% of the lines compiled into these tests
+), as a restricted run does.
 
 Filter program coverage
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -851,7 +852,9 @@ those skipped by their condition (``kfe_run`` with ``kfe_cond_ok`` low), and
 an assertion checks at every decided instruction that the tracked address
 holds the instruction at issue. At the end of the simulation the checker
 writes ``kf_program.cnt`` into the test's run folder, in the simulator and in
-Verilator alike.
+Verilator alike, with a signature of the compiled table. The report leaves
+out the counts of a test that compiles another table, such as
+``kf_engine_in_order``.
 
 ``dv/coverage/kf_program_report.py`` merges the count files of a set of test
 folders. It lists the program with ``gen_kf_program.py --listing-out``
@@ -872,51 +875,36 @@ instruction by instruction, and reports the following:
 whose sources hold ``hem_kf_engine.v`` (the filter unit, engine and top-level
 tests) and fails when a job executes less than 90% of the addresses it
 reaches, or when such a test leaves no count file and is not a known failure.
-An instruction that no legal sequence of jobs can run may be left out in
-``dv/coverage/kf_program_exclusions.txt``, with its reason. The file lists
-none. The report runs on any test folder as well, for example after
-``make test``::
+An instruction that no legal sequence of jobs can run is left out in
+``dv/coverage/kf_program_exclusions.txt``, with its reason, and the report
+fails when a test through the filter's sequencer executes it. The file lists
+the two instructions that clear the row entry of a held vy or yaw rate (see
+Filter unit tests), which the engine's testbench executes with its random
+held masks. The report runs on any test folder as well, for example
+after ``make test``::
 
    python3 dv/coverage/kf_program_report.py build/tests --out build/kf_program
 
-``make coverage`` with ``COVERAGE_ONLY`` set to the 38 filter tests of the
-coverage build (``kf_unit.list``, ``kf_engine.list`` and ``kf_top.list``
-without the tests marked ``+no_coverage``) measured every job at 100%: each
-job executed every instruction that its entry reaches, and each of the 27
-conditional instructions was seen executed and skipped. The 45 ci filter tests
-in the simulator (``dv/run_tests.py --sim primary`` with ``--only`` for each,
-then the report on ``build/tests``) gave the same figures. For each of the 38
-tests in both runs, the two simulators executed and skipped the same
-instructions in the same jobs. The counts themselves were identical in 30
-tests and differed in eight (``kf_queue_full`` ran 2,430 current-state steps in
-Verilator and 2,453 in the simulator, for example), which was not analysed
-further. Without the engine's testbench, 2,693 of the 2,698
-instructions were executed in both runs. The other five can run in a legal
-sequence, so none is excluded:
+``make coverage`` with ``COVERAGE_ONLY`` set to the 54 filter tests of the
+coverage build (the ci tests named ``kf_*`` and ``top_kf_*`` without
+``+no_coverage``) measured every job at 100% of the instructions its entry
+reaches, the two excluded ones left out, both with and without the engine's
+testbench. Each of the 25 conditional instructions that count was seen
+executed and skipped.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 15 25 60
-
-   * - Addresses
-     - Step of ``UPDATE``
-     - Runs when
-   * - 956, 957
-     - initialization test
-     - An uninitialized filter with a time origin takes a measurement with
-       ``TWIST_VALID`` clear, or with vx or vy not measured (flag ``UNINIT``)
-   * - 1040
-     - measurement rows
-     - vy is held in the frame's twist solve (``fus_kf_held`` bit 1)
-   * - 1046
-     - measurement rows
-     - The yaw rate is held in the frame's twist solve (``fus_kf_held`` bit 3)
-   * - 2658
-     - rejection
-     - The gate rejects a measurement with ``REJECT_MAX`` 0, which acts as 1
-
-The addresses are those of the present table and move when the program is
-generated again.
+Without the scenes of ``kf_gaps.list``, ``kf_cycle.list`` and
+``kf_late.list``, and on the filter RTL before its split into
+``hem_kf_scoreboard``, ``hem_kf_rec`` and ``hem_kf_timeout``, the 45 other ci
+filter tests in the simulator (``dv/run_tests.py --sim primary`` with
+``--only`` for each, then the report on ``build/tests``) left five instructions
+unexecuted through the sequencer: the two excluded ones, the two of the
+initialization test that mark a measurement of an uninitialized filter as not
+applied, and the one that reads a ``REJECT_MAX`` of 0 as 1. In the 38 tests
+that ran in both simulators, the simulator and Verilator executed and skipped
+the same instructions in the same jobs. The counts themselves were identical
+in 30 tests and differed in eight (``kf_queue_full`` ran 2,430 current-state
+steps in Verilator and 2,453 in the simulator, for example), which was not
+analysed further.
 
 Formal proofs
 -------------
