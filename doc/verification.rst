@@ -834,8 +834,8 @@ forward time-base reset and a reset with a measurement queued come only from
 ``kf_gaps_time_base``, ``kf_gaps_timeouts`` and ``kf_timeout_flushed``, a
 repeated sample only from ``kf_backward_repeated``, and a stream held off by
 a full ring only from ``kf_ring_full`` and ``kf_cycles``. That run failed the
-target on the line figure alone (88.1% of the lines compiled into these tests
-), as a restricted run does.
+target on the line figure alone (88.1% of the lines compiled into these
+tests), as a restricted run does.
 
 Filter program coverage
 ~~~~~~~~~~~~~~~~~~~~~~~
