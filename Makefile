@@ -272,7 +272,8 @@ netlist-sim:
 	    --frame "$(NETLIST_FRAME)" --random-seeds $(NETLIST_SEEDS) \
 	    --two-state-seeds $(NETLIST_TWO_STATE_SEEDS) --out $(NETLIST_OUT) --wall $(NETLIST_WALL)
 
-# File list of one unit: the include folder and every source it reaches, in the order of rtl/hem_top.f
+# File list of one unit: the include folder and every source it reaches, in the order of rtl/hem_top.f.
+# Its layout depends on those sources and on the include files they reach, not on every include file.
 UNIT_DIR ?= build/units
 $(UNIT_DIR)/%.f: rtl/hem_top.f $(wildcard rtl/*.v)
 	@[ -f rtl/$*.v ] || { echo "unit list: rtl/$*.v is missing"; exit 1; }
@@ -292,7 +293,15 @@ $(UNIT_DIR)/%.f: rtl/hem_top.f $(wildcard rtl/*.v)
 	  for file in $$(sed -e 's#//.*##' rtl/hem_top.f | grep -E '\.v$$'); do \
 	      case "$$need" in *" $$(basename $$file .v) "*) echo "$$file" ;; esac; \
 	  done; } > $@.new
-	@echo "$(PNR_WORK)/$*.done $(UNIT_DIR)/$*.synth: $$(grep -v '^+' $@.new | tr '\n' ' ') $(wildcard rtl/include/*.vh)" > $(UNIT_DIR)/$*.d
+	@sources=$$(grep -v '^+' $@.new | tr '\n' ' '); includes=" "; todo="$$sources"; \
+	while [ -n "$$todo" ]; do \
+	    next=""; \
+	    for name in $$(sed -n 's/^[[:space:]]*`include[[:space:]]*"\([^"]*\)".*/\1/p' $$todo | sort -u); do \
+	        case "$$includes" in *" rtl/include/$$name "*) ;; *) includes="$$includes""rtl/include/$$name "; next="$$next rtl/include/$$name" ;; esac; \
+	    done; \
+	    todo="$$next"; \
+	done; \
+	echo "$(PNR_WORK)/$*.done $(UNIT_DIR)/$*.synth: $$sources$$includes" > $(UNIT_DIR)/$*.d
 	@if cmp -s $@.new $@; then rm $@.new; else mv $@.new $@; echo "unit list: $@"; fi
 
 # Reduced builds, each a module with one parameter changed, as name:module:parameter=value.
@@ -325,9 +334,9 @@ synth-unit: $(UNIT_DIR)/$(UNIT).f
 # layout, so their repeated submodules are laid out in their place, and the
 # rest of each at two lanes (see the README's Layout section).
 SYN_UNITS  := hem_regs hem_frame_ctrl hem_dma hem_ingest hem_dcu hem_store hem_sampler \
-              hem_solver hem_scorer hem_hypctl hem_refiner hem_fusion hem_labeler
+              hem_solver hem_scorer hem_hypctl hem_refiner hem_fusion hem_labeler hem_kf
 PNR_UNITS  ?= hem_regs hem_frame_ctrl hem_dma hem_ingest hem_dcu hem_store hem_sampler \
-              hem_solver hem_hypctl hem_fusion hem_labeler
+              hem_solver hem_hypctl hem_fusion hem_labeler hem_kf
 PNR_PARTS  ?= hem_residual hem_refiner_lane hem_refiner_solve $(REDUCED_NAMES)
 PNR_LAYOUTS = $(PNR_UNITS) $(PNR_PARTS)
 PNR_TABLE  ?= build/layout.md
@@ -342,7 +351,7 @@ pnr-unit:
 	@echo "pnr-unit: synthesis of $(UNIT), log in $(UNIT_DIR)/$(UNIT)/$(UNIT).log"
 	@$(MAKE) --no-print-directory synth-unit UNIT=$(UNIT) > /dev/null
 	@commit=$$(git rev-parse --short HEAD 2>/dev/null || echo unknown); \
-	git diff --quiet HEAD -- rtl syn 2>/dev/null || commit="$$commit with changes"; \
+	[ -z "$$(git status --porcelain -- rtl syn tools Makefile 2>&1)" ] || commit="$$commit with changes"; \
 	echo "$$commit" > $(PNR_WORK)/$(UNIT).commit
 	@echo "pnr-unit: layout of $(UNIT), log in $(PNR_WORK)/$(UNIT).log"
 	@$(MAKE) --no-print-directory pnr-flow PNR_DESIGN=$(UNIT) PNR_NETLIST=$(CURDIR)/$(UNIT_DIR)/$(UNIT)/$(UNIT).v \
