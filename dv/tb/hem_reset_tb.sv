@@ -3,6 +3,7 @@ module hem_reset_tb;
 
   localparam realtime HALF_PERIOD = 1.389ns;
   localparam int RESET_CYCLES = 4;
+  localparam int SETTLE_CYCLES = 4;
   localparam int CHECK_CYCLES = 400;
   localparam int READ_EVERY = 32;
   localparam logic [31:0] ID_VALUE = 32'h454D_0101;
@@ -104,8 +105,27 @@ module hem_reset_tb;
     end
   endtask
 
+  // Report an output that is not low while the reset is asserted
+  task automatic check_low(string name, logic value);
+    if (value !== 1'b0) begin
+      wrong++;
+      if (wrong <= 20) $display("[%0t] cycle %0d: %s is %b in reset", $time, cycle, name, value);
+    end
+  endtask
+
   // Sample just before the rising edge
   always @(negedge clk) begin
+    if (cycle >= 1 && cycle <= RESET_CYCLES) begin
+      check_low("m_axi_arvalid", m_axi_arvalid);
+      check_low("m_axi_awvalid", m_axi_awvalid);
+      check_low("m_axi_wvalid", m_axi_wvalid);
+      check_low("m_axi_rready", m_axi_rready);
+      check_low("m_axi_bready", m_axi_bready);
+      check_low("pready", pready);
+      check_low("irq", irq);
+      check_low("s_imu_tready", s_imu_tready);
+      check_low("m_kf_tvalid", m_kf_tvalid);
+    end
     if (cycle > RESET_CYCLES) begin
       check_known("m_axi_arvalid", m_axi_arvalid);
       check_known("m_axi_awvalid", m_axi_awvalid);
@@ -122,6 +142,12 @@ module hem_reset_tb;
       check_idle("m_axi_wvalid", m_axi_wvalid);
       check_idle("irq", irq);
       check_idle("m_kf_tvalid", m_kf_tvalid);
+    end
+    // The disabled filter takes and drops every IMU beat once the synchronized reset has ended
+    if (cycle > RESET_CYCLES + SETTLE_CYCLES && s_imu_tready !== 1'b1) begin
+      wrong++;
+      if (wrong <= 20) $display("[%0t] cycle %0d: s_imu_tready is %b with the filter disabled", $time, cycle,
+                                s_imu_tready);
     end
   end
 
