@@ -274,6 +274,7 @@ netlist-sim:
 
 # File list of one unit: the include folder and every source it reaches, in the order of rtl/hem_top.f.
 # Its layout depends on those sources and on the include files they reach, not on every include file.
+# Comments and include lines are left out of the search, so that hem_kf.vh does not pull in hem_kf.
 UNIT_DIR ?= build/units
 $(UNIT_DIR)/%.f: rtl/hem_top.f $(wildcard rtl/*.v)
 	@[ -f rtl/$*.v ] || { echo "unit list: rtl/$*.v is missing"; exit 1; }
@@ -282,7 +283,7 @@ $(UNIT_DIR)/%.f: rtl/hem_top.f $(wildcard rtl/*.v)
 	while [ -n "$$todo" ]; do \
 	    next=""; \
 	    for module in $$todo; do \
-	        for sub in $$(grep -oE '\bhem_[a-z0-9_]+\b' rtl/$$module.v | sort -u); do \
+	        for sub in $$(sed -e 's#//.*##' -e '/`include/d' rtl/$$module.v | grep -oE '\bhem_[a-z0-9_]+\b' | sort -u); do \
 	            [ -f rtl/$$sub.v ] || continue; \
 	            case "$$need" in *" $$sub "*) ;; *) need="$$need$$sub "; next="$$next $$sub" ;; esac; \
 	        done; \
@@ -321,8 +322,10 @@ $$(UNIT_DIR)/$(1).f: $$(UNIT_DIR)/$(2).f rtl/$(2).v syn/lane_wrapper.py
 endef
 $(foreach build,$(PNR_REDUCED),$(eval $(call reduced_list,$(word 1,$(subst :, ,$(build))),$(word 2,$(subst :, ,$(build))),$(word 3,$(subst :, ,$(build))))))
 
-# The lists are written with the file lists, never made on their own
+# The lists are written with the file lists, never made on their own. Keep the file
+# lists that a synthesis-only build makes on its way, so their dates stay meaningful.
 $(UNIT_DIR)/%.d: ;
+.PRECIOUS: $(UNIT_DIR)/%.f
 -include $(wildcard $(UNIT_DIR)/*.d)
 
 # Synthesis of one unit
