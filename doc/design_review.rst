@@ -379,7 +379,7 @@ the anchor step's Jacobian were checked by hand against the model equations.
      - minor (wrong state after a timeout)
      - The time-origin sample becomes the newest sample, and its fields are
        used by the extrapolation.
-     - the model self-test ``timeout_from_origin_sample`` only; no RTL test aims at a timeout right after the origin
+     - the model self-test ``timeout_from_origin_sample`` and ``kf_cycle_timeout_origin``
    * - 2 kHz with 250 ms between an update and the next frame time. At START
        the anchor catches up through about 500 samples, up to 750,000 cycles
        at the stated bound, and the input FIFO could fill in a case the
@@ -398,7 +398,10 @@ the anchor step's Jacobian were checked by hand against the model equations.
        setting before it, and the snapshot in that cycle holds the last state
        or zeros.
      - ``top_kf_flush_during_repropagation``, ``top_kf_beat_at_start`` and
-       ``top_kf_snap_at_uninit``
+       ``top_kf_snap_at_uninit``, and at the exact cycle
+       ``kf_cycle_beat_enable``, ``kf_cycle_beat_disable``,
+       ``kf_cycle_disable_update_end``, ``kf_cycle_snap_tb_reset`` and
+       ``kf_cycle_snap_reject``
    * - Which samples near an initialization or an uninitializing rejection get
        an output beat depends on timing, and the text read as one beat for
        every sample while initialized.
@@ -542,7 +545,7 @@ guarantee. The reviewer read the specifications and the model, not the RTL.
        origin. Both texts now say so, with the cost: with the IMU really
        stopped, a measurement behind a waiting head times out later by at most
        that wait. The RTL and the model already counted for the head.
-     - the timeout test of the filter's exact-cycle list (``kf_cycle.list``)
+     - ``kf_cycle_timeout_rule``
    * - M0 is processed by timeout, so the anchor stands at its frame time
        with no sample after it. M1 is late with a frame time at or before
        M0's and waits for M0's record. The interface text let M1 count and
@@ -598,3 +601,42 @@ guarantee. The reviewer read the specifications and the model, not the RTL.
      - minor (wrong flag and count)
      - The RTL drops the mark with the flushed measurement, as the model does.
      - ``kf_timeout_flushed``
+
+Findings of the filter proof
+----------------------------
+
+The bounded proof of the filter's ring and anchor rules (``hem_kf_ring``) found
+two faults of the RTL that the simulation tests had not reached. Each was
+fixed in the RTL and the specification, and the proof was run again without
+an assumption about the window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 32 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A beat whose check ends in the cycle after a START's commit gives a
+       time-base reset. The queue had compared the frame time with the old
+       anchor, and the flush in the next cycle spared the new entry, so the
+       measurement waited at a frame time the anchor had passed. With the
+       ring full the stream stayed held off until a disabling START. Found by
+       the bounded filter proof (``a_anchor_held`` at cycle 16).
+     - serious (the filter stops taking samples)
+     - A flush that lands while a START is judged makes the queue judge it
+       again against the new origin and the flushed queue. The interface
+       states the two legal orders as free.
+     - ``make formal`` (``hem_kf_ring``, without an assumption about the
+       window)
+   * - A START is committed after a disabling START but before the sequencer
+       has forgotten the time origin, for example while an update runs. It
+       was judged against the old origin and waited for the anchor, and the
+       next sample became a new origin past its frame time. Found by the
+       bounded filter proof (``a_anchor_held`` at cycle 20).
+     - serious (the filter stops taking samples)
+     - Until the origin is forgotten, a START is judged as one without a time
+       origin, as the interface states for any START after a disabling one.
+     - ``make formal`` (``hem_kf_ring``, without an assumption about the
+       window)

@@ -470,10 +470,10 @@ interrupt in the simulator (``make test``), within the requirement's 150,000.
 
 The exact-cycle cases of the review (a beat in the cycle in which the active
 copies change, and a snapshot read in the cycle in which the filter becomes
-uninitialized) cannot be aimed from the ports, and the plan review's cases
-F2, F4, F5 and F9 need drives and faults that a scene from the scene generator
-cannot match (a lateral velocity, a grade). These are unit tests of the
-filter, named in the design review's tables.
+uninitialized) cannot be aimed from the block's ports, and the plan review's
+cases F2, F4, F5 and F9 need drives and faults that a scene from the scene
+generator cannot match (a lateral velocity, a grade). These are unit tests of
+the filter, named in the design review's tables and below.
 
 Filter unit tests
 ~~~~~~~~~~~~~~~~~
@@ -503,7 +503,15 @@ Two instructions of the filter program clear the row entry of a held vy or
 yaw rate. No legal sequence executes them, because fusion holds vz and pitch
 rate together or nothing, and ``dv/coverage/kf_program_exclusions.txt`` lists
 them with that reason.
-The tests of ``dv/tests/lists/kf_unit.list`` and ``kf_gaps.list`` are:
+The scenes of ``dv/unit/kf/kf_late.py`` (``dv/tests/lists/kf_late.list``)
+check the lateness, timeout and anchor rules around a measurement that waits
+at the head of the queue. For them the record responder can stop taking
+records from a point that the model also marks, so that a finished record
+stays in the filter's record buffer, and the frame driver can wait until
+``KF_STATUS`` shows the model's word at points where the specification fixes
+it (the anchor held at a frame time, the queue and the ring count).
+The tests of ``dv/tests/lists/kf_unit.list``, ``kf_gaps.list`` and
+``kf_late.list`` are:
 
 .. list-table::
    :header-rows: 1
@@ -568,6 +576,103 @@ The tests of ``dv/tests/lists/kf_unit.list`` and ``kf_gaps.list`` are:
      - 3-D frame times one tick after, one tick before and inside a sample
        interval, so that the frame-time sample stays in the ring, with noise
        settings and ``KF_TICK`` changed between frames
+   * - ``kf_late_after_no_origin``
+     - A measurement queued without a time origin, with a frame time of an
+       old time base, and a START after the first sample with an earlier
+       frame time. In one phase the first measurement still waits for the
+       held record buffer at that START, in the other it has gone. Neither
+       phase has a late measurement, and the records and counters are the
+       same
+   * - ``kf_timeout_flushed``
+     - A timeout that fires and extrapolates while the record buffer is held,
+       after which the measurement is flushed before its update, by a
+       disabling START in one phase and by a time-base reset in the other. No
+       later record carries ``TIMEOUT`` and ``KF_TIMEOUTS`` stays 0
+   * - ``kf_anchor_behind_late_head``
+     - A late measurement waits at the head for the held record buffer while
+       the one behind it holds the anchor at its frame time and the ring
+       fills to 512 (``KF_STATUS`` shows ``HOLD``, two queued and 512). The
+       ring advances only after the release
+
+The tests of ``dv/tests/lists/kf_cycle.list`` aim one event at a chosen cycle
+of another. Their scenes come from ``dv/unit/kf/kf_cycle.py``, and the
+testbench runs them with fixed timing: each beat is offered 300 cycles after
+the one before, each frame event as soon as the filter has judged what the
+model had judged, each record is taken two cycles after it is offered, and
+the output stream is always ready. A test runs one phase for each offset, with
+a reset between phases, and every phase compares the records, the beats, the
+counters, ``KF_STATUS`` and the interrupt pulses with the model. The offset is
+the cycle of the aimed event less the cycle of the reference event, both
+counted where ``frm_commit``, ``fus_done``, the beat's handshake or
+``reg_kf_snap_req`` is sampled. The offsets are -3 to +3 unless the table
+gives others.
+
+When the reference event comes from the filter (a record offered, or the
+filter becoming uninitialized), a first phase without the aimed event finds its
+cycle from the ports: the first cycle of ``kf_rec_valid``, or the last cycle
+with ``KF_STATUS.INIT`` set. The later phases replay the same stimulus from
+reset, aim at that cycle plus the offset, and check that the reference event
+falls in the same cycle again. Where the specification leaves an offset's
+outcome open, the model runs both orders of the two events. The testbench takes
+the order that the named counter shows once it changes after the aim, or at the
+end of the phase, and checks everything against that order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Test
+     - Aimed event and reference
+     - Expected outcome
+   * - ``kf_cycle_beat_enable``
+     - IMU beat around the ``frm_commit`` of the START that enables the filter
+     - Up to offset 0 the beat is discarded, from +1 it is the time origin
+   * - ``kf_cycle_beat_disable``
+     - IMU beat around the ``frm_commit`` of a START that disables the
+       initialized filter, the queue empty
+     - From offset 0 the beat is flushed or discarded. Before it, the beat
+       is judged or flushed with the input FIFO (either, by ``KF_SAMPLES``)
+   * - ``kf_cycle_disable_update_end``
+     - Disabling START around the first cycle of ``kf_rec_valid`` for an
+       update whose ego record came first, offsets -6 to +3
+     - From offset 0 the record is written and the update counted. Before
+       it, either that or the measurement flushed (by ``KF_UPDATES``)
+   * - ``kf_cycle_snap_tb_reset``, ``kf_cycle_snap_reject``
+     - ``KF_SNAP_TIME`` read around the last cycle with ``KF_STATUS.INIT``
+       set, the filter uninitialized by a time-base reset, or by a rejection
+       with ``REJECT_MAX`` 1
+     - Before it the last state (matched with the model's beat), at it the
+       last state or zeros, after it zeros
+   * - ``kf_cycle_timeout_origin``
+     - The first beat after the time-origin sample, at or after the frame
+       time, around ``fus_done`` plus ``KF_TIMEOUT`` (3,000 cycles)
+     - Up to -1 the beat is the frame-time sample and no timeout happens.
+       From +1 the timeout extrapolates from the time-origin sample (``INIT``,
+       ``APPLIED``, ``TIMEOUT``). At 0 either (by ``KF_TIMEOUTS``)
+   * - ``kf_cycle_timeout_rule``
+     - A late measurement at the head of the queue waits for the record
+       buffer, its consumer held off, while the measurement behind it has its
+       information and no sample at or after its frame time for
+       ``KF_TIMEOUT`` (4,000 cycles) plus 500 cycles. The IMU resumes 300
+       cycles after the consumer is released
+     - The measurement behind times out while the consumer holds (``TIMEOUT``
+       in its record, ``KF_TIMEOUTS`` 1, the beats up to its frame time
+       dropped)
+
+In the simulator and in Verilator (``make test``, ``SIM=verilator``) the free
+offsets came out the same way. A beat taken one cycle before a disabling START
+was flushed with the input FIFO, and one taken two or three cycles before it
+was judged. A disabling START four or more cycles before the record was
+offered flushed the measurement, and one three cycles before or later let its
+record be written. The beat in the cycle in which the timeout would be reached
+(offset 0) stopped the timeout. ``kf_cycle_snap_tb_reset`` and
+``kf_cycle_snap_reject`` fail at offset +1 and are listed as known failures:
+a read in the first cycle with ``KF_STATUS.INIT`` clear latches the last state
+instead of zeros, and zeros follow one cycle later. ``kf_cycle_timeout_rule``
+fails as well and is listed: the filter's timeout count follows the head of
+the queue, so the measurement behind the late one starts counting only after
+the release, and the beat at its frame time arrives first. Its record then
+lacks ``TIMEOUT`` and ``KF_TIMEOUTS`` stays 0.
 
 The engine's own testbench (``dv/unit/kf_engine/``, ``kf_engine.list``) runs
 random job sequences (``kf_engine_random``) and the 512-step update
@@ -576,6 +681,17 @@ interpreter of the same program. It checks that the engine executes its
 program, while the arithmetic of the program is checked against the reference
 model by the tests above and by ``gen_kf_program.py --check`` in
 ``make model-test``.
+
+The list scheduler of the generator orders the program so that an
+accumulation never waits for its operand, so the engine's hold of such an
+instruction is never used by the shipped program. ``kf_engine_in_order``
+(``kf_engine_order.list``) runs 600 random jobs on the same engine built with
+the program in written order, where most operations follow the ones they
+read and wait for them. Its prep writes that program to
+``build/kf_engine_in_order/``, ahead of ``rtl/include`` on the include path,
+and the expected words come from the interpreter of the same program. The
+anchor cycle limit is not checked in this order, and the test stays out of
+the coverage build because the second program table would count as RTL lines.
 
 ``kf_accuracy_short`` (``dv/tests/lists/kf_drive.list``) plays a 6 s drive
 with a 2 s radar outage through ``dv/unit/kf/hem_kf_drive_tb.sv`` and requires
@@ -814,15 +930,30 @@ for every reachable state at the sizes given.
        ``a_setup``)
      - Both unbounded, the controller at ``BUDGET`` up to 16.
    * - Twist filter streams, ring and queue
-     - None.
-     - ``hem_kf_chk`` (``a_imu_ready_reset``, ``a_out_valid_reset``,
-       ``a_out_stable``, ``a_rec_stable``, ``a_imu_source_stable``,
-       ``a_ring_no_overrun``, ``a_ring_entries``, ``a_ring_anc_behind_cur``,
-       ``a_ring_cur_behind_wr``, ``a_ring_read_data``, ``a_ring_time_order``,
-       ``a_replay_time_order``, ``a_queue_count``, ``a_anchor_held``,
+     - ``hem_kf_ring``: every sample the input judges accepted is written
+       to the ring exactly once and with its own data unless a flush drops
+       it, no write lands on a sample the anchor has not passed, every ring
+       read returns the sample stored at its pointer, the anchor steps with
+       the oldest stored sample and passes it with a whole step, the current
+       state steps with the sample at its pointer, the pointers keep the
+       anchor behind the current state and the current state behind the
+       writes, stored samples and the current state's replay are in time
+       order, every anchor step goes forward in time, and the anchor never
+       passes the earliest frame time it is held at.
+     - ``hem_kf_inv`` (``a_accept_taken``, ``a_write_accepted``,
+       ``a_ring_no_overrun``, ``a_ring_entries``, ``a_ring_pointers``,
+       ``a_ring_anc_behind_cur``, ``a_ring_cur_behind_wr``,
+       ``a_ring_read_live``, ``a_ring_read_data``, ``a_anchor_sample``,
+       ``a_anchor_step_passes``, ``a_current_sample``,
+       ``a_ring_time_order``, ``a_replay_time_order``, ``a_anchor_forward``,
+       ``a_anchor_held``), ``hem_kf_chk`` (``a_imu_ready_reset``,
+       ``a_out_valid_reset``, ``a_out_stable``, ``a_rec_stable``,
+       ``a_imu_source_stable``, ``a_queue_count``,
        ``a_current_before_anchor``, ``a_extrap_span``,
        ``a_engine_start_idle``)
-     - Simulation only, in every top-level test.
+     - Ring proof bounded, 26 cycles from reset, ring of 4 samples and
+       queue of 2, without an anchor step (see Jobs). Everything also in
+       simulation, in every top-level test and every filter unit test.
    * - Twist filter engine jobs
      - None.
      - ``hem_kf_engine_chk`` (``a_start_idle``, ``a_busy_after_start``,
@@ -895,6 +1026,13 @@ concurrent assertion in simulation.
        allow.
      - ``hem_readside_chk`` (``a_beat_requested``, ``a_commit_after_lists``,
        ``a_desc_after_commit``, ``a_settings_held``)
+   * - ``hem_kf_ring``
+     - A START is committed at least four cycles after the last one, and the
+       filter's active settings (``KF_EN``, ``KF_FRAME_TIME``, ``KF_GAP``,
+       ``KF_TIMEOUT``) change only at the end of a commit cycle. The engine
+       answers each job with one ``eng_done`` after any delay.
+     - ``hem_kf_chk`` (``a_commit_spacing``, ``a_settings_held``),
+       ``hem_kf_engine_chk`` (``a_busy_after_start``, ``a_done_once``)
    * - ``hem_sampler``
      - A fit lasts at least 17 cycles, which ``hem_hypctl`` proves. Without
        this rule the sampler fails ``a_ordinal`` at cycle 27: its output
@@ -990,6 +1128,27 @@ Jobs
        Result and read-out registers are outside the properties. In cover
        mode the descriptor read that waits for the reciprocals starts at
        cycle 174, and a frame of two sensors ends at cycle 180.
+   * - ``hem_kf_ring``
+     - ``hem_kf`` with ``RING_ADDR_W`` 2 (4 samples) and the queue of 2,
+       bounded, 26 cycles from reset, engine free
+     - The float engine (``hem_kf_engine``) is replaced by a free model
+       (``hem_kf_engine_free.sv``) that raises ``eng_done`` any number of
+       cycles after ``eng_start`` and drives ``eng_initialized``, the state
+       words, the record words and the flags with free values every cycle,
+       so the properties hold whatever the engine computes. IMU beats,
+       their timing, the stream's backpressure, ``fus_done``, the ego and
+       record hand-overs and every setting are free within the
+       assumptions. The ring RAM is the real flop array. Of each sample the
+       proof checks bits 39:0 (the timestamp and the low byte of ``FX``),
+       since all 128 bits move on the same buses. In cover mode
+       (``smtbmc yices``, 62 s) the first ring write and an anchor standing
+       at a held frame time are reached at cycle 14, while an anchor step
+       and a second read of the current state's replay are not reached
+       within 26 cycles. So ``a_anchor_sample``, ``a_anchor_step_passes``,
+       ``a_anchor_forward`` and ``a_replay_time_order`` hold in this proof
+       only because nothing triggers them, and a full ring, a parked
+       sample, a re-propagation and a timeout lie beyond its depth. Those
+       properties are checked in simulation only.
 
 Each bounded depth was checked by running the same job in cover mode. The
 cover statements of every bounded proof module are reached within its depth.
@@ -1008,7 +1167,10 @@ more jobs at a time the target takes about as long as its longest job.
 One at a time (``JOBS=1``) the nine jobs took 4.5 minutes, ``hem_readside``
 33 s of it (its base case and induction run side by side, about 30 s of
 processor time). On a busier machine the same run took 13 minutes, with
-``hem_readside`` at 88 s and ``hem_hypctl`` at 292 s.
+``hem_readside`` at 88 s and ``hem_hypctl`` at 292 s. With ``hem_kf_ring`` the ten jobs
+passed in ``make formal JOBS=2`` in about 6 minutes. ``hem_kf_ring`` took
+288 s there beside the other jobs and 129 s run alone, and its time grows
+steeply with the depth (47 s at 22 cycles, about 290 s at 28).
 
 Gaps
 ~~~~
@@ -1023,6 +1185,23 @@ Gaps
 * Ordering and one label per detection are proved to 24 cycles and 12
   records only, and sampler distinctness to 26 cycles at A of at most 5,
   because neither proof closed unbounded.
+* The filter proof (``hem_kf_ring``) is bounded at 26 cycles from reset, at
+  a ring of 4 samples, so it covers the time origin, the first accepted
+  samples and the current state's first step only, and no anchor step. A full ring, a parked sample, a ring advance, a
+  re-propagation after an update and a timeout are checked in simulation
+  only (``hem_kf_inv`` and ``hem_kf_chk`` in the filter unit tests and
+  every top-level test). An unbounded proof by k-induction of length 3 and
+  6, with 65 invariant assertions that tie the proof's ring model to the
+  ring, input, sequencer and queue registers, was stopped undecided after
+  10 minutes, and abc pdr on an earlier form of the job after 6 minutes,
+  so the job stays bounded and the invariants are not part of it.
+* The first form of the filter proof found two windows in which the RTL
+  broke the anchor rule: a time-base reset judged in the cycle after a
+  START's commit (``a_anchor_held`` failed at cycle 16) and a START committed
+  before a disabling START had cleared the time origin (cycle 20). Both are
+  fixed in the RTL, and the proof runs without an assumption about them.
+  Only the bounded proof and the unit tests with random IMU timing reach
+  them. No directed test aims at either window.
 * The progress bounds count only the unit's own cycles. No proof bounds the
   time that the solver takes to supply hypotheses, the time of the scorer,
   or the time of the DCU setup, the list loads, the label writes, fusion and
@@ -1036,20 +1215,30 @@ The planted faults test the testbenches, not the design. Each row of the
 mutant table (``dv/mutants/mutants.tsv``) is a deliberate one-line test bug,
 given as the old text of an RTL line, its new text and the test that must
 catch it. A row is applied only to a copy of the tree (``build/mutants/ID/``)
-and never to the product RTL. The lines were drawn once with ``shuf`` across
-the units, half in control logic and half in data logic, and the table was
-committed before any run. Rows are only added, and a row leaves the table
-only when its mutant does not build or its line is gone.
+and never to the product RTL. The lines were drawn with ``shuf`` by
+``dv/mutants/draw.py``, half in control logic and half in data logic, and
+each draw was committed before its first run. Rows are only added, and a row
+leaves the table only when its mutant does not build or its line is gone.
 
 ``make mutants`` runs every row of the units listed in
-``dv/mutants/units.txt`` against its test, ``JOBS`` at a time. A row is
-killed only when its test fails in simulation, by a wrong result, a checker
+``dv/mutants/units.txt`` against its test, ``JOBS`` at a time. Each copy is
+first elaborated with the synthesis lint of ``make elab``. A copy that the
+lint refuses is a build error and is not simulated, so a fault that only the
+simulator accepts is never counted as killed or survived. A row is killed
+only when its test fails in simulation, by a wrong result, a checker
 assertion or the testbench's cycle watchdog. A build error or a wall-clock
-time-out is never a kill. The target fails unless every surviving row is
-either proved equivalent to the product RTL (``dv/mutants/proved.txt``) or
-waived with a reason (``dv/mutants/waivers.txt``, at most two waivers).
-``make mutant-proofs`` runs every proof job named in ``proved.txt`` and fails
-unless each one passes. How each proof works is described in Mutant proofs.
+time-out is never a kill. The target fails unless every row that builds is
+either killed, proved equivalent to the product RTL
+(``dv/mutants/proved.txt``) or waived with a reason
+(``dv/mutants/waivers.txt``, at most two waivers). ``make mutant-proofs``
+runs every proof job named in ``proved.txt`` and fails unless each one
+passes. How each proof works is described in Mutant proofs.
+
+A row whose mutant does not build as a design keeps its place in the table
+with the status ``no-build`` and the reason in its note column. The runner
+plants and elaborates such a row, reports it as no-build and never simulates
+it. It is neither a kill nor a survivor, and the target fails when a no-build
+row elaborates after all.
 
 .. list-table::
    :header-rows: 1
@@ -1059,9 +1248,9 @@ unless each one passes. How each proof works is described in Mutant proofs.
      - Rows
      - Rows by id
    * - Killed by its test
-     - 37
-     - M001 to M010, M013, M015, M017 to M019, M022 to M032, M034 to M036,
-       M039 to M045, M047
+     - 32
+     - M001 to M004, M006 to M010, M013, M015, M017 to M019, M022,
+       M024 to M032, M034 to M036, M039, M042, M045, M047, M048
    * - Proved equivalent
      - 4
      - M020 and M037 with eqy, M033 and M038 with SymbiYosys miters
@@ -1069,10 +1258,25 @@ unless each one passes. How each proof works is described in Mutant proofs.
      - 2
      - M016 and M021, reset values whose bounded miters hold but whose
        unbounded proofs did not close
+   * - Does not build (no-build)
+     - 7
+     - M005, M023, M040, M041, M043 and M044 (inverted asynchronous reset),
+       M046 (endless loop)
    * - Total
-     - 43
-     - every row of the table, in 20 units, all of them run by
+     - 45
+     - every row of the table, in 18 of the 20 units of ``units.txt``
+       (``hem_cordic`` and ``hem_mount`` have no row), all of them run by
        ``make mutants``
+
+Six rows invert the test of an asynchronous reset (``if (!(!rst_n))``), which
+leaves no flip-flop that synthesis can build. The lint finds latches in M005,
+M041, M043 and M044, and a register fed from itself under its asynchronous
+control in M023 and M040. The simulator runs these copies, and they were
+counted as killed until the runner elaborated every copy. M046 stops the
+counter of a loop in ``hem_kf_engine``, so the loop never ends. The lint
+refuses it, and in its first run the simulator ran out of memory at the first
+clock edge. The draw script can still pick the reset test of a unit as a
+control line, so a later draw may add another no-build row.
 
 The M033 proof assumes that the refiner solve keeps its mode and estimate
 while a solve runs. The bound checker ``hem_refiner_solve_chk`` asserts the
@@ -1081,14 +1285,20 @@ units by models, and two lemma jobs prove what the models take from the
 units: their latencies, the zero product and results that depend only on the
 operands of their own job.
 
-The twist filter's rows (M042 to M047, unit ``hem_kf``) were drawn with the
-same script and committed before their first run. M046 left the table because
-its mutant does not build as a design: its loop in ``hem_kf_engine`` never
-ends, so synthesis elaboration (``make elab``) refuses it, and the simulator
-runs out of memory at the first clock edge instead of reaching a test result.
-The runner builds a row with the simulator only, so it cannot tell such a row
-from a kill by itself.
+The twist filter's rows (M042 to M048, unit ``hem_kf``) were drawn with the
+same script and each draw was committed before its first run. M042 is killed
+by a ``hem_kf_chk`` assertion and M045 and M047 by wrong results in
+``kf_basic_2d``, while M043, M044 and M046 do not build. M048 was drawn in
+M046's place after the filter's sequencer and engine were split into more
+files. It lets an accumulation issue while its operand is still in flight. The
+shipped program never makes an accumulation wait, so ``kf_basic_2d``,
+``kf_engine_random`` and ``kf_engine_budget`` pass with the fault, and
+``kf_engine_in_order`` kills it. The split moved the lines of M044, M045 and
+M047 into ``hem_kf_scoreboard.v`` and ``hem_kf_rec.v`` and renamed their
+signals, and their rows follow the lines there.
 
-``make mutants`` with ``JOBS=2`` ran the 38 rows of release 1.0 in 94 s on the development
-machine, and ``make mutant-proofs`` ran its six jobs one after another in
-3 minutes 35 seconds.
+``make mutants`` with ``JOBS=2`` ran the 45 rows in 203 s on the development
+machine, with the synthesis lint of each copy taking 1 to 3 s of it. Before
+the lint was added, the 38 rows of release 1.0 took 94 s. ``make
+mutant-proofs`` ran its six jobs one after another in 5 minutes 18 seconds
+while other work shared the machine, and in 3 minutes 35 seconds before.
