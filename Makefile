@@ -279,7 +279,9 @@ netlist-sim:
 	    --frame "$(NETLIST_FRAME)" --random-seeds $(NETLIST_SEEDS) \
 	    --two-state-seeds $(NETLIST_TWO_STATE_SEEDS) --out $(NETLIST_OUT) --wall $(NETLIST_WALL)
 
-# File list of one unit: the include folder and every source it reaches, in the order of rtl/hem_top.f
+# File list of one unit: the include folder and every source it reaches, in the order of rtl/hem_top.f.
+# Its layout depends on those sources and on the include files they reach, not on every include file.
+# Comments and include lines are left out of the search, so that hem_kf.vh does not pull in hem_kf.
 UNIT_DIR ?= build/units
 $(UNIT_DIR)/%.f: rtl/hem_top.f $(wildcard rtl/*.v)
 	@[ -f rtl/$*.v ] || { echo "unit list: rtl/$*.v is missing"; exit 1; }
@@ -288,7 +290,7 @@ $(UNIT_DIR)/%.f: rtl/hem_top.f $(wildcard rtl/*.v)
 	while [ -n "$$todo" ]; do \
 	    next=""; \
 	    for module in $$todo; do \
-	        for sub in $$(grep -oE '\bhem_[a-z0-9_]+\b' rtl/$$module.v | sort -u); do \
+	        for sub in $$(sed -e 's#//.*##' -e '/`include/d' rtl/$$module.v | grep -oE '\bhem_[a-z0-9_]+\b' | sort -u); do \
 	            [ -f rtl/$$sub.v ] || continue; \
 	            case "$$need" in *" $$sub "*) ;; *) need="$$need$$sub "; next="$$next $$sub" ;; esac; \
 	        done; \
@@ -299,7 +301,15 @@ $(UNIT_DIR)/%.f: rtl/hem_top.f $(wildcard rtl/*.v)
 	  for file in $$(sed -e 's#//.*##' rtl/hem_top.f | grep -E '\.v$$'); do \
 	      case "$$need" in *" $$(basename $$file .v) "*) echo "$$file" ;; esac; \
 	  done; } > $@.new
-	@echo "$(PNR_WORK)/$*.done $(UNIT_DIR)/$*.synth: $$(grep -v '^+' $@.new | tr '\n' ' ') $(wildcard rtl/include/*.vh)" > $(UNIT_DIR)/$*.d
+	@sources=$$(grep -v '^+' $@.new | tr '\n' ' '); includes=" "; todo="$$sources"; \
+	while [ -n "$$todo" ]; do \
+	    next=""; \
+	    for name in $$(sed -n 's/^[[:space:]]*`include[[:space:]]*"\([^"]*\)".*/\1/p' $$todo | sort -u); do \
+	        case "$$includes" in *" rtl/include/$$name "*) ;; *) includes="$$includes""rtl/include/$$name "; next="$$next rtl/include/$$name" ;; esac; \
+	    done; \
+	    todo="$$next"; \
+	done; \
+	echo "$(PNR_WORK)/$*.done $(UNIT_DIR)/$*.synth: $$sources$$includes" > $(UNIT_DIR)/$*.d
 	@if cmp -s $@.new $@; then rm $@.new; else mv $@.new $@; echo "unit list: $@"; fi
 
 # Reduced builds, each a module with one parameter changed, as name:module:parameter=value.
@@ -319,8 +329,10 @@ $$(UNIT_DIR)/$(1).f: $$(UNIT_DIR)/$(2).f rtl/$(2).v syn/lane_wrapper.py
 endef
 $(foreach build,$(PNR_REDUCED),$(eval $(call reduced_list,$(word 1,$(subst :, ,$(build))),$(word 2,$(subst :, ,$(build))),$(word 3,$(subst :, ,$(build))))))
 
-# The lists are written with the file lists, never made on their own
+# The lists are written with the file lists, never made on their own. Keep the file
+# lists that a synthesis-only build makes on its way, so their dates stay meaningful.
 $(UNIT_DIR)/%.d: ;
+.PRECIOUS: $(UNIT_DIR)/%.f
 -include $(wildcard $(UNIT_DIR)/*.d)
 
 # Synthesis of one unit
@@ -332,9 +344,9 @@ synth-unit: $(UNIT_DIR)/$(UNIT).f
 # layout, so their repeated submodules are laid out in their place, and the
 # rest of each at two lanes (see the README's Layout section).
 SYN_UNITS  := hem_regs hem_frame_ctrl hem_dma hem_ingest hem_dcu hem_store hem_sampler \
-              hem_solver hem_scorer hem_hypctl hem_refiner hem_fusion hem_labeler
+              hem_solver hem_scorer hem_hypctl hem_refiner hem_fusion hem_labeler hem_kf
 PNR_UNITS  ?= hem_regs hem_frame_ctrl hem_dma hem_ingest hem_dcu hem_store hem_sampler \
-              hem_solver hem_hypctl hem_fusion hem_labeler
+              hem_solver hem_hypctl hem_fusion hem_labeler hem_kf
 PNR_PARTS  ?= hem_residual hem_refiner_lane hem_refiner_solve $(REDUCED_NAMES)
 PNR_LAYOUTS = $(PNR_UNITS) $(PNR_PARTS)
 PNR_TABLE  ?= build/layout.md
@@ -349,7 +361,7 @@ pnr-unit:
 	@echo "pnr-unit: synthesis of $(UNIT), log in $(UNIT_DIR)/$(UNIT)/$(UNIT).log"
 	@$(MAKE) --no-print-directory synth-unit UNIT=$(UNIT) > /dev/null
 	@commit=$$(git rev-parse --short HEAD 2>/dev/null || echo unknown); \
-	git diff --quiet HEAD -- rtl syn 2>/dev/null || commit="$$commit with changes"; \
+	[ -z "$$(git status --porcelain -- rtl syn tools Makefile 2>&1)" ] || commit="$$commit with changes"; \
 	echo "$$commit" > $(PNR_WORK)/$(UNIT).commit
 	@echo "pnr-unit: layout of $(UNIT), log in $(PNR_WORK)/$(UNIT).log"
 	@$(MAKE) --no-print-directory pnr-flow PNR_DESIGN=$(UNIT) PNR_NETLIST=$(CURDIR)/$(UNIT_DIR)/$(UNIT)/$(UNIT).v \
