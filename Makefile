@@ -4,6 +4,10 @@ SHELL       := /bin/bash
 .SHELLFLAGS := -eu -o pipefail -c
 .DEFAULT_GOAL := help
 
+# Drop the built-in suffix rules. Their Fortran link rule would otherwise remake a lane
+# wrapper in build/units from a file list named after it.
+.SUFFIXES:
+
 include tools/tools.mk
 
 NPROC  := $(shell nproc)
