@@ -737,11 +737,10 @@ Cover points
 
 ``make coverage`` runs the ci group in Verilator with line, branch and user
 coverage, except the tests marked ``+no_coverage`` in their list: the filter
-tests that repeat a scene under other bus or IMU timings, ``top_kf_latency``
-and ``kf_accuracy_short``. Each of these took between 5 and more than 10
-minutes in the coverage build on a loaded four-core machine, they repeat scenes
-of the other filter tests or run the full-size frame, and they still run in
-``make test``. Whether they would reach lines that the other tests miss was
+tests that repeat a scene under other bus or IMU timings, ``top_kf_latency``,
+``kf_accuracy_short`` and ``kf_engine_in_order``, which builds a second program
+table. They repeat scenes of the other filter tests, run the full-size frame or
+run another program, and they still run in ``make test``. Whether they would reach lines that the other tests miss was
 not measured. The target merges the data of every test and fails
 when a test fails or leaves
 no data, when lines or branches of the RTL fall below 90 %, or when a cover

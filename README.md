@@ -131,7 +131,7 @@ make lint elab mutants mutant-proofs test coverage formal
 | `make elab` | synthesis lint of `hem_top`: no latch, loop, undriven or multiply driven net, and no read whose index can pass the end of its vector |
 | `make mutants` | planted faults (deliberate test bugs, applied to copies) against their tests |
 | `make mutant-proofs` | equivalence proofs of the planted faults that no test can catch |
-| `make coverage` | ci group in Verilator: line and branch figures and the verification plan's cover points |
+| `make coverage` | ci group in Verilator: line and branch figures, the verification plan's cover points, and the filter program's executed instructions per job |
 | `make formal` | SymbiYosys proofs of `dv/formal/` |
 | `make test-long` | long tests (random scenes, frame sequences, exhaustive DCU sweep) |
 | `make robustness`, `make accuracy` | generated scenes through the RTL against the requirement figures (outside CI) |
@@ -161,19 +161,18 @@ Release 1.0's `.ci/run` took 17 minutes on eight cores and 36 on two.
 
 ## Release status
 
-Release 1.0 has every feature of the requirements running at the top level,
-the layout of every unit meeting its criteria, every routed netlist proved
-equal to its RTL, and the synthesized netlist leaving reset cleanly and running
-a frame against the model.
-
-Since release 1.0 the twist filter has been added and the refiner's
-normal-equation sums take a finer residual, which brings the fused vz error
-within its target. The filter runs at the top level, every filter test of the
-ci group matches the reference model bit for bit, and its targets are met on
-the RTL (table below). Its sign-off is not done yet: the filter has no layout,
-equivalence proof, netlist simulation, formal proof or cover points of its
-own, so this is not a release. Figures in the table below that were measured
-on the release 1.0 RTL say so. The known issues hold no data corruption and no
+This is release 1.1. It adds the twist filter to release 1.0, which had every
+feature of the requirements running at the top level. For release 1.1 the
+filter runs at the top level and every filter test of the ci group matches the
+reference model bit for bit. Its accuracy and cycle targets are met on the
+RTL, and its ring, replay and anchor rules have a bounded proof. Every program
+instruction that a legal sequence can run is executed by the tests. `hem_kf`
+and every unit changed since release 1.0 are laid out at WC and BC with every
+criterion met and proved equal to their RTL, and the synthesized block leaves
+reset cleanly and runs a frame against the model. The release 1.0 figures of
+the frame path (`make robustness`, `make accuracy`) were measured after the
+refiner's last change and before the filter's changes of this release, which
+do not touch the frame path. The known issues hold no data corruption and no
 hang.
 
 ## Measured results
@@ -183,21 +182,21 @@ Targets are the figures of the requirements.
 | measure | target | measured | make target |
 |---|---|---|---|
 | Frame latency, 6 sensors x 4,096 detections, 3-D, budget 256, read latency 64, first descriptor read to interrupt | 150,000 cycles | 135,731 cycles, and 135,733 with the twist filter enabled and an IMU stream running | `make test` (`top_latency`, `top_kf_latency`) |
-| Top-level frames and filter records bit-identical with the reference model | all | 188 top-level and 97 unit tests of the ci group in the simulator, and all but seven long filter tests also in Verilator (coverage build); the 37 top-level and 5 unit tests of the long group in the simulator on the release 1.0 RTL | `make test`, `make test-long` |
+| Top-level frames and filter records bit-identical with the reference model | all | 185 top-level and 111 unit tests of the ci group in the simulator, and all of them but the `+no_coverage` tests also in Verilator (coverage build); the 50 tests of the long group in the simulator | `make test`, `make test-long` |
 | Seed determinism under three bus timings | bit-identical | bit-identical | `make test` (`top_determinism`) |
 | Ego speed error of 0.05 m/s or less, 500 scenes, 0.05 m/s noise, 40% movers | 99% of scenes | 100% (RTL, p99 error 0.0084 m/s), RTL identical to the model in all 500 | `make robustness` |
 | Labels correct within 1 sigma or beyond 4 sigma of the stationary curve, same scenes | 98% | 100% of 373,940 (RTL) | `make robustness` |
 | Refined sensor velocity against float64 least squares over the same inliers and weights, 500 scenes plus 500 in 3-D mode, 60 degrees of azimuth span or more (worst / 99th percentile, fits) | 2 mm/s | vx 0.33 / 0.28, vy 0.35 / 0.28 (5,642 fits), vz 0.47 / 0.36 mm/s (2,915 fits) (RTL) | `make accuracy` |
 | Fused twist against a float64 joint solve, same scenes (worst / 99th percentile, fits) | 2 mm/s, 0.01 deg/s | vx 0.65 / 0.49, vy 0.52 / 0.48 mm/s (999 fits), vz 1.68 / 0.78 mm/s (523 fits), yaw rate 0.003 / 0.001 deg/s (977 fits) (RTL) | `make accuracy` |
 | Vehicle-frame cosines against float64 trigonometry | 4 LSB (test bound) | 1.34 LSB of Q1.17 worst case | `make test-long` (`dcu_exhaustive_seed3`) |
-| Clock at the ASAP7 slow corner | 360 MHz (2,780 ps), no negative slack | +253.3 ps worst slack before repair, total negative slack 0 (with the filter) | `make synth` |
-| Cells and area | | 1,395,181 cells (216,447 registers), 256,018 µm² (with the filter) | `make synth` |
-| Layout of every unit at WC and BC, 2,780 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all 16 layouts (table below), 14 on the release 1.0 RTL and the two-lane scorer and refiner on a later commit; the filter, and the units changed since, not laid out | `make pnr` |
-| Routed netlists equal to their RTL | all | 16 of 16 proved, on the same RTL as the layouts | `make equiv` |
-| Synthesized netlist from unknown and random start states | every control output known after reset, one frame matching the model | 6 of 6 runs passed on the release 1.0 RTL | `make netlist-sim` |
-| Planted faults | 30, at most 2 waived | 43 rows in 20 units, all run: 37 killed, 4 proved equivalent (M020, M037, M033, M038), 2 waived (M016, M021) | `make mutants`, `make mutant-proofs` |
+| Clock at the ASAP7 slow corner | 360 MHz (2,780 ps), no negative slack | +354.4 ps worst slack before repair, total negative slack 0 (with the filter) | `make synth` |
+| Cells and area | | 1,403,650 cells (216,449 registers), 256,865 µm² (with the filter) | `make synth` |
+| Layout of every unit at WC and BC, 2,780 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all 17 layouts (table below): `hem_kf` and the 10 layouts whose units changed since release 1.0 on this release's RTL, and 6 unchanged units on the release 1.0 RTL | `make pnr` |
+| Routed netlists equal to their RTL | all | 17 of 17 proved, on the same RTL as the layouts (the 11 of this release by `make equiv-unit`, one unit at a time) | `make equiv` |
+| Synthesized netlist from unknown and random start states | every control and stream output known and low in reset, one frame matching the model | 6 of 6 runs passed with the filter | `make netlist-sim` |
+| Planted faults | 30, at most 2 waived | 45 rows in 18 units, all run, each elaborated in synthesis first: 32 killed, 4 proved equivalent (M020, M037, M033, M038), 2 waived (M016, M021), 7 do not build and are no kill (M005, M023, M040, M041, M043, M044, M046) | `make mutants`, `make mutant-proofs` |
 | Line and branch coverage of the ci group | 90% | 96.7% of lines, 98.3% of branches, 68 of 68 cover points, with the filter's program table left out (see the verification plan) and seven long filter tests not in the coverage build, from the data of the last `.ci/run` with the table taken out as the target now does | `make coverage` |
-| Formal proofs | | 9 jobs proved: FIFO, store, DMA write, read side, hypothesis controller and frame controller unbounded; DMA read, labeler and sampler bounded (depths 30, 24 and 26) | `make formal` |
+| Formal proofs | | 10 jobs proved: FIFO, store, DMA write, read side, hypothesis controller and frame controller unbounded; DMA read, labeler and sampler bounded (depths 30, 24 and 26); filter ring, replay order and anchor hold at a ring of 4 and a queue of 2 with the engine free, bounded at 26 cycles from reset (`hem_kf_ring`) | `make formal` |
 
 The synthesis builds the netlist for 80% of the period (`SYNTH_AIM` in
 `tools/tools.mk`) and reports every slack against the SDC's 2,780 ps, because
@@ -207,14 +206,16 @@ at the slow corner:
 
 | path group | worst slack |
 |---|---|
-| scorer residual lane, z direction times hypothesis velocity (stage 1) | +253.3 ps |
-| refiner lane, Huber knee product (stage 2) | +350.5 ps |
-| refiner lane, residual square (stage 2) | +351.0 ps |
-| solver Cramer quotient, partial product | +364.4 ps |
-| refiner solve, float multiplier (first stage) | +366.3 ps |
+| refiner lane, residual square (stage 2) | +354.4 ps |
+| scorer residual lane, x direction times hypothesis velocity (stage 1) | +359.2 ps |
+| refiner lane, gradient term product (stage 6) | +401.3 ps |
+| refiner lane, Huber knee product (stage 2) | +407.0 ps |
+| refiner lane, state gradient product (stage 6) | +408.2 ps |
 
-The worst path of the twist filter starts at the IMU stream port and ends in
-its input stage's timestamp register, at +418.2 ps.
+The worst path of the twist filter is in its engine's fixed-to-float
+conversion (stage 3), at +415.7 ps. The synthesis results vary between runs of
+nearly the same RTL (+231.7 ps and +343.3 ps on two earlier commits of this
+release), so read the figures as a margin, not as an exact value.
 
 ### Twist filter
 
@@ -233,11 +234,22 @@ reference model, a float64 filter of the same equations and the truth.
 | Anchor step | under 1,500 cycles | 840 cycles | `make test` (`kf_cycles`) |
 | Update with 512 re-propagated samples | under 100,000 cycles | 67,266 cycles | `make test` (`kf_cycles`) |
 | Frame latency with the filter enabled and an IMU stream running | 150,000 cycles | 135,733 cycles | `make test` (`top_kf_latency`) |
-| Synthesis of `hem_kf` alone at the slow corner | no negative slack | +278.6 ps worst slack before repair, 167,369 cells, 26,783 µm² | `make synth-unit UNIT=hem_kf` |
+| Synthesis of `hem_kf` alone at the slow corner | no negative slack | +313.1 ps worst slack before repair, 166,806 cells, 26,772 µm² | `make synth-unit UNIT=hem_kf` |
+| Filter program instructions executed, per job (2,698 generated instructions, 2 that no legal sequence runs excluded) | 90% of each job's instructions | 100% in every job, and every instruction with a condition seen both run and skipped, over the filter tests of the coverage build | `make coverage` |
+
+The `make kf-accuracy` figures were measured on this release's RTL and match
+those of the first filter RTL exactly. `make coverage` also measures which
+instructions of the filter engine's generated program the tests execute. A
+bound checker counts the executed and skipped instructions per job in every
+test with the engine, and `dv/coverage/kf_program_report.py` writes
+`build/coverage/kf_program.txt` with the figures per job and per program step.
+The target fails when a job executes less than 90% of the instructions it can
+reach, or when a test runs an instruction that the exclusion file says no
+legal sequence can run (a held vy or yaw rate, which fusion never hands over).
 
 ### Layout
 
-The block is laid out unit by unit, because at 1.22 million cells it is far
+The block is laid out unit by unit, because at 1.4 million cells it is far
 larger than one layout run. `make pnr` synthesizes each unit on its own from a
 file list that it writes under `build/units/`, then places and routes it with
 the stock flow at ASAP7 (the router and its version are in
@@ -252,15 +264,16 @@ cells (`syn/hold_repair.tcl`). `syn/layout_table.py` reads every layout's
 reports into `build/layout.md`, and fails when a report section is missing or
 cannot be read.
 
-`make pnr` redoes a layout only when the unit's sources, the SDC or the
-synthesis change. After a change of `syn/config.mk`, redo a unit with
+`make pnr` redoes a layout only when the unit's sources, the include files
+they reach, the SDC or the synthesis change. After a change of `syn/config.mk`, redo a unit with
 `make pnr-unit UNIT=name`, or remove `build/pnr`. With `make -j2 pnr
 PNR_THREADS=2` two layouts run at a time.
 
-Eleven units are laid out whole: hem_regs, hem_frame_ctrl, hem_dma,
+Twelve units are laid out whole: hem_regs, hem_frame_ctrl, hem_dma,
 hem_ingest, hem_dcu, hem_store (with its 32 `fakeram_256x128` and two
-`fakeram7_2048x39` macros), hem_sampler, hem_solver, hem_hypctl, hem_fusion and
-hem_labeler. The register file, frame controller and DMA have thousands of
+`fakeram7_2048x39` macros), hem_sampler, hem_solver, hem_hypctl, hem_fusion,
+hem_labeler and hem_kf (with the two `fakeram_256x128` of its sample ring,
+which the flow's macro placer places as it does the store's memories). The register file, frame controller and DMA have thousands of
 port bits, so their cores are 25% full at the start of placement, the others
 40%. The scorer and the refiner are each more than 400,000 cells, so their
 repeated submodules are laid out in their place, and each of the two is laid
@@ -294,9 +307,9 @@ layout (`make pnr`):
 
 | unit | cells | area (µm²) |
 |---|---:|---:|
-| hem_regs | 11,027 | 1,763 |
+| hem_regs | 17,048 | 2,692 |
 | hem_frame_ctrl | 10,498 | 1,723 |
-| hem_dma | 6,435 | 955 |
+| hem_dma | 6,971 | 1,018 |
 | hem_ingest | 9,697 | 1,584 |
 | hem_dcu | 34,865 | 5,499 |
 | hem_store | 9,796 | 52,298 |
@@ -304,9 +317,10 @@ layout (`make pnr`):
 | hem_solver | 44,309 | 6,767 |
 | hem_scorer | 422,290 | 58,672 |
 | hem_hypctl | 9,073 | 1,367 |
-| hem_refiner | 486,241 | 69,924 |
-| hem_fusion | 77,221 | 11,356 |
+| hem_refiner | 500,077 | 71,642 |
+| hem_fusion | 80,359 | 11,831 |
 | hem_labeler | 92,743 | 13,318 |
+| hem_kf | 166,806 | 26,772 |
 
 Figures of the layouts (`make pnr`). Cells are the standard cells and macros
 of the routed layout without fill cells, and the area is theirs. Slacks are in
@@ -315,22 +329,34 @@ its last pass, and the commit is the one each layout was run from.
 
 | module | cells | area (µm²) | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | met | commit |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---|---|
-| hem_regs | 22,295 | 2,594 | 933.0 | 53.5 | 998.6 | 18.2 | 0 | 0 | yes | 07f0d40 |
+| hem_regs | 33,287 | 3,894 | 666.0 | 90.4 | 876.8 | 16.7 | 0 | 0 | yes | 66da03c |
 | hem_frame_ctrl | 24,415 | 2,739 | 848.0 | 50.8 | 1011.1 | 19.1 | 0 | 0 | yes | 07f0d40 |
-| hem_dma | 14,708 | 1,585 | 755.2 | 95.4 | 1017.9 | 17.9 | 0 | 0 | yes | 07f0d40 |
+| hem_dma | 16,034 | 1,710 | 799.2 | 93.6 | 937.3 | 18.1 | 0 | 0 | yes | 66da03c |
 | hem_ingest | 15,413 | 2,021 | 1076.1 | 66.0 | 1529.4 | 19.2 | 0 | 0 | yes | 07f0d40 |
 | hem_dcu | 55,383 | 7,220 | 647.2 | 85.8 | 1333.0 | 17.4 | 0 | 0 | yes | 07f0d40 |
 | hem_store | 43,462 | 55,221 | 683.7 | 90.9 | 1022.7 | 14.7 | 0 | 0 | yes | 07f0d40 |
 | hem_sampler | 28,098 | 3,703 | 654.0 | 89.8 | 1345.8 | 16.5 | 0 | 0 | yes | 08c09d0 |
-| hem_solver | 70,677 | 9,011 | 614.4 | 79.8 | 955.8 | 16.4 | 0 | 0 | yes | 07f0d40 |
+| hem_solver | 70,677 | 9,011 | 614.4 | 79.8 | 955.8 | 16.4 | 0 | 0 | yes | a8cc1e8 |
 | hem_hypctl | 18,654 | 2,132 | 644.5 | 93.3 | 938.9 | 16.9 | 0 | 0 | yes | 07f0d40 |
-| hem_fusion | 117,773 | 14,599 | 743.0 | 81.4 | 1364.0 | 11.1 | 0 | 0 | yes | a2a20cc |
-| hem_labeler | 139,277 | 17,148 | 580.5 | 83.3 | 1301.6 | 15.1 | 0 | 0 | yes | 07f0d40 |
-| hem_residual | 7,182 | 861 | 555.8 | 43.4 | 1248.8 | 18.3 | 0 | 0 | yes | 07f0d40 |
-| hem_refiner_lane | 37,037 | 4,498 | 497.9 | 88.8 | 1237.8 | 17.8 | 0 | 0 | yes | 07f0d40 |
-| hem_refiner_solve | 53,578 | 6,688 | 588.4 | 87.0 | 1285.7 | 15.9 | 0 | 0 | yes | 07f0d40 |
-| hem_scorer_lanes2 | 79,845 | 9,805 | 590.3 | 85.7 | 858.1 | 16.9 | 0 | 0 | yes | 31e24c8 |
-| hem_refiner_lanes2 | 143,180 | 17,940 | 554.4 | 85.6 | 1271.1 | 14.0 | 0 | 0 | yes | 31e24c8 |
+| hem_fusion | 124,288 | 15,341 | 736.4 | 87.3 | 1361.3 | 15.7 | 0 | 0 | yes | 16266ba |
+| hem_labeler | 139,277 | 17,148 | 580.5 | 83.3 | 1301.6 | 15.1 | 0 | 0 | yes | cd312b1 |
+| hem_kf | 262,503 | 34,586 | 142.2 | 84.6 | 1080.1 | 11.7 | 0 | 0 | yes | 4ba64c4 |
+| hem_residual | 7,483 | 894 | 540.8 | 63.4 | 1247.0 | 17.3 | 0 | 0 | yes | a8cc1e8 |
+| hem_refiner_lane | 37,940 | 4,603 | 454.4 | 85.1 | 1222.9 | 14.3 | 0 | 0 | yes | 61c66dd |
+| hem_refiner_solve | 53,578 | 6,688 | 588.4 | 87.0 | 1285.7 | 15.9 | 0 | 0 | yes | 61c66dd |
+| hem_scorer_lanes2 | 79,845 | 9,805 | 590.3 | 85.7 | 858.1 | 16.9 | 0 | 0 | yes | 61c66dd |
+| hem_refiner_lanes2 | 146,102 | 18,417 | 615.3 | 82.9 | 1341.8 | 13.8 | 0 | 0 | yes | 66da03c |
+
+The filter and the ten layouts of units that changed since release 1.0 were
+laid out on this release's RTL. For each of them, none of its sources or the
+include files they reach changed between the commit in its row and this
+release. hem_frame_ctrl, hem_ingest, hem_dcu, hem_store, hem_sampler and
+hem_hypctl keep their release 1.0 layouts. The only file under them that has
+changed since is `hem_params.vh`, which gained localparams they do not use,
+and their syntheses give the release 1.0 cell counts and areas. hem_kf has the
+least setup margin of all layouts. Its clock-tree hold repair inserts about
+69,000 hold buffers, and the second pass of `syn/hold_repair.tcl` completes
+what the first leaves at the flow's cap.
 
 Every layout above meets all criteria: every net routed, no router DRC
 violation, and no negative setup or hold slack at WC or BC. All were laid out
@@ -344,35 +370,47 @@ the equivalence checker, one module at a time under a wall-clock budget of
 1,800 s (`EQUIV_WALL`). Only a proved equivalence passes. A difference, an
 undecided proof or a run out of time fails the target and is listed in
 `build/equiv/summary.txt`. `make equiv-unit UNIT=name` proves one module.
-All 16 routed netlists were proved equivalent, each with every x of the RTL
-left free, and the store's 34 memories compared at their pins. The two
-reduced entries are proved against the RTL with `LANES` = 2, in 178 s
-(hem_scorer_lanes2) and 586 s (hem_refiner_lanes2) on two threads.
+All 17 routed netlists were proved equivalent, each with every x of the RTL
+left free, and the memories of the store and the filter compared at their
+pins. The 11 of this release were proved one at a time with
+`make equiv-unit`, hem_kf in 346 s and hem_refiner_lanes2 in 330 s on two
+threads, and the other six for release 1.0. The two reduced entries are proved
+against the RTL with `LANES` = 2.
 
 ## Known issues
 
-- The twist filter is not signed off: `hem_kf` has no layout, no
-  equivalence proof and no netlist simulation (`make pnr`, `make equiv` and
-  `make netlist-sim` still hold the release 1.0 units, and the fusion, register
-  file, DMA, residual and refiner lane changed since), no formal proof (its
-  ring, queue and frame-time rules are asserted in `hem_kf_chk` in simulation
-  only) and no cover points of its own.
+- The filter's formal proof (`hem_kf_ring`) is bounded at 26 cycles from
+  reset, at a ring of 4 samples with the float engine free. It reaches the
+  first ring write and an anchor held at a frame time, but no anchor step, no
+  full ring and no timeout, so the replay-order and anchor-step properties hold
+  there only because nothing triggers them. Unbounded proofs by k-induction
+  and abc pdr did not close within 10 minutes. The same properties run in
+  every filter simulation (`hem_kf_inv`). The two faults that the proof found
+  (a time-base reset while a START is judged, and a START before a disabling
+  START has cleared the time origin, each of which left the stream held off)
+  are fixed, but no directed test aims at either window.
+- The simulation checker's rule that the anchor never passes a queued frame
+  time (`a_anchor_held`) leaves out the cycle of a ring flush, because a
+  time-base reset takes the new origin in that cycle and the queue drops its
+  flushed entries in the next.
+- `make netlist-sim` takes the filter's ports through reset only. No IMU
+  stream has run on a netlist.
 - A filter record is written as one 4-beat burst between the frame's bursts,
   so it can delay the later label bursts and the ego record of a running frame
   by a few cycles (`top_kf_latency` takes 135,733 cycles against 135,731 of
   `top_latency`). The latency target holds.
-- The filter's timeout counter follows the head of the measurement queue,
-  while the specification counts for the oldest measurement that is not late.
-  The two differ only while a late measurement at the head still waits for the
-  record buffer, and timeouts are outside the ordering guarantee.
-- Some outcomes of the filter review have no committed RTL test at the exact
-  cycle, because the ports cannot aim at it from the testbenches: an IMU beat
-  in the cycle of an enabling or disabling START (`top_kf_beat_at_start` runs
-  the sequence but does not compare the sample counters), a disabling START
-  within a few cycles of an update's end, and a snapshot read in the cycle the
-  filter becomes uninitialized. A timeout right after the time-origin sample
-  is checked in the model self-test (`timeout_from_origin_sample`) only, and
-  no test measures the pull of a weak first frame toward its prior.
+- The unit tests of `kf_cycle.list` aim an IMU beat at the cycle of an
+  enabling or disabling START, a disabling START at an update's end, a
+  snapshot read at the cycle the filter becomes uninitialized, and a timeout
+  right after the time-origin sample, at offsets of -3 to +3 cycles, each on
+  one seed with fixed timing. Where the specification leaves the outcome free
+  they accept either outcome and check only that counters, records and beats
+  agree with it. No test measures the pull of a weak first frame toward its
+  prior.
+- The filter's timeout counts only for the measurement at the head of the
+  queue. A measurement behind a late head that waits for the record buffer
+  therefore times out later, by at most that wait, when the IMU has really
+  stopped (see the design review of the timeout rules).
 - The number of output beats near an initialization or an uninitializing
   rejection is free in the specification, so the tests check every beat that
   arrives but not how many arrive there.
@@ -423,10 +461,17 @@ reduced entries are proved against the RTL with `LANES` = 2, in 178 s
   register pairs cannot express. The miters name internal signals of the
   refiner solve and the LDL engine, so a redesign of either fails them until
   they are updated.
+- Seven planted faults do not build as designs: six invert an asynchronous
+  reset test and M046 never ends a loop. The synthesis elaboration that the
+  runner now runs in every copy refuses them, so they stay in the table as
+  no-build rows and count as no kill. Before this check, six of them had been
+  counted as killed by the simulator alone. The draw script can still pick a
+  reset test, so a later draw may add such a row.
 - The mutant runner follows a moved line by its text. The old text of M015,
   M028, M029 and M031 now stands on two or three lines of its file, and the
   runner takes the nearest, so such a row could move to another statement
-  after a large edit.
+  after a large edit. It follows a line only within its own file, so a line
+  that moves to another file shows as stale until its row is edited.
 - `make netlist-sim` runs at zero delay without SDF and runs one short frame.
   RAM words stay unknown in the random-cell runs, and test flows that aim an
   access at an internal pulse cannot run on a netlist.
