@@ -144,20 +144,43 @@ Tests are listed in `dv/tests/lists/`. `SIM=verilator make test` runs the same
 tests in Verilator. The tools behind each step, their versions and how to swap
 one are in [tools/README.rst](tools/README.rst).
 
-With the twist filter's tests, `.ci/run` was run in fresh clones with an
-empty HOME in two ways. With only the system directories on PATH, so that the
-distribution's `/usr/bin/python3` (3.13) runs everything, on eight cores, it
-passed `lint`, `elab`, `mutants`, `mutant-proofs` and `test` (285 tests) within 20
-minutes. Its `coverage` run passed all 278 tests and hit 68 of 68 cover
-points but failed the target, for the seven tests that it now leaves out and
-for the line figure of the filter's program table, which the target now takes
-out (both changed after that run); its `formal` passed (9 jobs). With a
-separately installed Python 3.11 first on PATH, pinned to four cores, it passed
-`lint`, `elab`, `mutants`, `mutant-proofs` and `test` (285 tests) and was
-stopped in `coverage` for time. The
-filter's tests take several minutes each in the coverage build, so a CI run on
-two cores has not been measured with them and may come close to two hours.
-Release 1.0's `.ci/run` took 17 minutes on eight cores and 36 on two.
+The coverage build compiles the generated model's per-cycle code at -O1 and
+its one-time code at -O0 (`COVERAGE_MAKEFLAGS` in `dv/run_tests.py`), and each
+Verilator build reuses the runtime objects of an earlier build with the same
+compile commands. Against -O0 throughout, the filter unit tests run about seven
+times faster and the top-level tests about three times, and the coverage data
+of 28 tests of 11 testbenches were identical point for point and count for
+count.
+
+Eight filter tests run in `make test-long` only, because a shorter ci test
+keeps their case: `kf_basic_2d` and `kf_basic_3d` (every other 2-D scene and
+`kf_vz_held_3d` run the same drives), `kf_ring_full` (repeated by
+`kf_cycles`), `top_kf_catchup_tready` (repeated by
+`top_kf_timeout_during_catchup`), `top_kf_determinism_axi` and
+`top_kf_determinism_imu` (replaced by `top_kf_determinism_short`),
+`top_kf_ring_near_full_timing` (replaced by `top_kf_ring_near_full`) and
+`top_kf_settings_change_timing` (repeated by `kf_settings_change`). The last
+`make test-long` passed 50 of 50 tests on this release's RTL.
+
+For this release `.ci/run` was run once, in a fresh clone with an empty HOME
+and only the system directories on PATH, so that the distribution's
+`/usr/bin/python3` (3.13) ran everything, on eight cores. Every target passed
+in 28 minutes: lint, elab, mutants (38 passed, 7 no-build), mutant-proofs,
+model-test and test (296 tests), coverage (290 tests, 96.8% of lines, 98.5% of
+branches, 83 of 83 cover points, the filter program at 100% in every job) and
+formal (10 jobs). That run was of the RTL and tests of this release. The
+commits after it change only documents and one Makefile line that drops make's
+built-in suffix rules, after which `make lint`, `make elab` and a dry run of
+the CI targets were repeated.
+
+On two cores of the shared eight-core machine (`taskset`, `JOBS=2`) the CI
+targets took: lint 24 s, elab 2 s, mutants 220 s, mutant-proofs 450 s, test 25
+minutes (296 tests), coverage 40 minutes (290 tests) and formal 4 minutes,
+81 minutes in all, or about 57 minutes of processor time for two cores. That
+measurement was taken before the program-coverage report and the filter proof
+joined the targets, which add about 5 minutes. The two cores were shared with
+other work, so a dedicated two-core machine should take less; it has not been
+measured there.
 
 ## Release status
 
@@ -195,7 +218,7 @@ Targets are the figures of the requirements.
 | Routed netlists equal to their RTL | all | 17 of 17 proved, on the same RTL as the layouts (the 11 of this release by `make equiv-unit`, one unit at a time) | `make equiv` |
 | Synthesized netlist from unknown and random start states | every control and stream output known and low in reset, one frame matching the model | 6 of 6 runs passed with the filter | `make netlist-sim` |
 | Planted faults | 30, at most 2 waived | 45 rows in 18 units, all run, each elaborated in synthesis first: 32 killed, 4 proved equivalent (M020, M037, M033, M038), 2 waived (M016, M021), 7 do not build and are no kill (M005, M023, M040, M041, M043, M044, M046) | `make mutants`, `make mutant-proofs` |
-| Line and branch coverage of the ci group | 90% | 96.7% of lines, 98.3% of branches, 68 of 68 cover points, with the filter's program table left out (see the verification plan) and seven long filter tests not in the coverage build, from the data of the last `.ci/run` with the table taken out as the target now does | `make coverage` |
+| Line and branch coverage of the ci group | 90% | 96.8% of lines (6,478 of 6,695), 98.5% of branches (4,179 of 4,244), 83 of 83 cover points, from the 290 ci tests of the coverage build (the ci group less its `+no_coverage` tests), with the filter's program table measured by instruction instead (row below) | `make coverage` |
 | Formal proofs | | 10 jobs proved: FIFO, store, DMA write, read side, hypothesis controller and frame controller unbounded; DMA read, labeler and sampler bounded (depths 30, 24 and 26); filter ring, replay order and anchor hold at a ring of 4 and a queue of 2 with the engine free, bounded at 26 cycles from reset (`hem_kf_ring`) | `make formal` |
 
 The synthesis builds the netlist for 80% of the period (`SYNTH_AIM` in
@@ -235,7 +258,7 @@ reference model, a float64 filter of the same equations and the truth.
 | Update with 512 re-propagated samples | under 100,000 cycles | 67,266 cycles | `make test` (`kf_cycles`) |
 | Frame latency with the filter enabled and an IMU stream running | 150,000 cycles | 135,733 cycles | `make test` (`top_kf_latency`) |
 | Synthesis of `hem_kf` alone at the slow corner | no negative slack | +313.1 ps worst slack before repair, 166,806 cells, 26,772 µm² | `make synth-unit UNIT=hem_kf` |
-| Filter program instructions executed, per job (2,698 generated instructions, 2 that no legal sequence runs excluded) | 90% of each job's instructions | 100% in every job, and every instruction with a condition seen both run and skipped, over the filter tests of the coverage build | `make coverage` |
+| Filter program instructions executed, per job (2,698 generated instructions, 2 that no legal sequence runs excluded) | 90% of each job's instructions | 100% in every job (2,696 of 2,696), and every instruction with a condition seen both run and skipped, over the 215 tests of the coverage build that contain the engine | `make coverage` |
 
 The `make kf-accuracy` figures were measured on this release's RTL and match
 those of the first filter RTL exactly. `make coverage` also measures which
