@@ -7,7 +7,8 @@ master, fits each sensor's velocity, writes one label per detection back to memo
 writes one ego record, and raises a level interrupt. Beside the frames, a twist
 filter fuses an IMU sample stream with the twist of every frame, gives a filtered
 twist for every sample on an output stream and writes one filter record per
-frame. Software configures it over APB4. This document specifies everything that can be seen at the ports, in the
+frame. The block can also estimate the mount error of every radar while the car
+drives and correct the mount angles with it. Software configures it over APB4. This document specifies everything that can be seen at the ports, in the
 registers and in memory. The arithmetic behind the results is given to the bit in
 the Hronov-EME microarchitecture specification.
 
@@ -41,6 +42,9 @@ origin, and its sample ring, measurement queue, input FIFO and output FIFO are
 empty. The IMU source must be reset with the block or must tolerate the beats
 it offered before the reset being lost, and the consumer of the output stream
 sees no beat that was queued before the reset.
+
+After reset the calibration state of every sensor (information, estimate,
+correction, flags and counters) is zero and no calibration step runs.
 
 Ports
 -----
@@ -557,6 +561,143 @@ filter uninitialized get a beat, which beats are dropped for a full output
 FIFO, the snapshot values, the cycle of ``FILTER_DONE`` and the pattern of
 ``s_imu_tready`` are also free.
 
+Mount autocalibration
+---------------------
+
+When ``CAL_EN`` is set, the block estimates after every frame the mount error
+of each radar in yaw, pitch and roll. The mount error is the set of small
+angles by which the actual mount of the radar is turned from the one given by
+its ``MOUNT_YAW``, ``MOUNT_PITCH`` and ``MOUNT_ROLL`` registers, with the
+signs of those registers. When ``CORR_EN`` is also set, the block keeps a
+correction c per sensor that follows the estimate, and adds it to the mount
+angles of the following frames. The arithmetic is given to the bit in the
+Hronov-EME microarchitecture specification.
+
+Estimate
+~~~~~~~~
+
+A misaligned radar sees the world turned, so its fitted velocity differs by a
+rotation from the velocity that a twist without it predicts for it. The
+reference of sensor s is the prediction that the mount-yaw monitor uses for
+the update of the average of s: the twist solved from the usable sensors
+without s, the suspect and the flagged sensors, or the prior twist when those
+sensors leave vx, vy or yaw rate open. Each sensor keeps an estimate
+δ̂ in information form with exponential forgetting, and every frame in which
+the sensor is updated adds the residual of its fitted velocity against the
+reference.
+
+Which axes a drive reveals depends on the layout and the motion. Yaw is seen
+whenever the car moves. The rotation about the vehicle y axis needs 3-D mode,
+and the rotation about the vehicle x axis needs lateral velocity at the
+sensor, which turns give at a lever arm. For a corner radar the pitch and roll
+axes both project onto the vehicle x and y axes, so straight driving sees only
+one combination of them. A combination of axes that the drive has not excited
+keeps its estimate, and an axis is marked observed only when the variance of
+its estimate is below ``CAL_VAR_THR``. A rotation common to every sensor
+looks like lateral velocity of the car. It cannot be observed from references
+formed from other sensors, and only a prior reference sees it.
+
+A configured sensor is updated in a frame when all of these hold:
+
+* it is usable in the twist (not missing, not low-consensus),
+* it has a reference, which needs ``PRIOR_VALID`` or at least four usable
+  sensors, as the monitor does,
+* the reference is not the prior while the lateral acceleration of the prior
+  (``PRIOR_SPEED`` times ``PRIOR_YAW``) is at or above ``CAL_ALAT``, because
+  sideslip in a turn (about 1 degree at 0.3 g) would enter the yaw estimate,
+* the predicted horizontal speed of the sensor is above the monitor's
+  ``MIN_SPEED``,
+* the misfit of the residual against the current estimate is at most the gate
+  angle ``CAL_GATE`` times the predicted speed. A larger misfit rejects the
+  sensor for the frame, and ``CAL_REJECTS`` counts it. The gate lets a mount
+  error of a few degrees in at any speed, and keeps out a wrong fit, which is
+  off by tens of degrees.
+
+The vertical component of the residual is used only in 3-D mode, for a sensor
+fitted in 3-D, against a reference from sensors whose twist solve had vz and
+pitch rate. Otherwise only the horizontal components are used. A sensor that
+is not updated keeps its whole state, forgetting included.
+
+Correction
+~~~~~~~~~~
+
+At the end of an update with ``CORR_EN`` set, every observed axis of c moves
+toward the estimate by at most ``STEP`` and is then clamped to ``LIMIT`` in
+magnitude. Axes that are not observed keep their c. A clamp applies only at an
+update of an observed axis, so a c above a newly lowered ``LIMIT`` stays until
+its axis is observed again. An update whose clamp cut an axis sets the
+``LIMIT`` flag of the sensor, and the next update clears it unless it cuts
+again.
+
+At an accepted START with ``CAL_EN`` and ``CORR_EN`` set in the new active
+copy, c of every sensor is added to its active ``MOUNT_YAW``, ``MOUNT_PITCH``
+and ``MOUNT_ROLL`` (modulo 2\ :sup:`16`) before the mount matrices are
+computed. The corrected angles are in use for the whole frame: the
+vehicle-frame directions, and so the fits, labels and twist, follow them, and
+``R_YAW_ERR`` measures the error left after the correction. A sensor whose
+``LIMIT`` flag is set when the mount matrices are computed gets
+``MOUNT_MISALIGNED`` in that frame. With ``CORR_EN`` clear c is held and
+unused. With ``CAL_EN`` clear no correction is applied, whatever ``CORR_EN``
+holds.
+
+Frame sequence
+~~~~~~~~~~~~~~
+
+A frame runs through the calibration as follows when ``CAL_EN`` is set in its
+active copy.
+
+1. The calibration settings of the frame are taken with the rest of the active
+   copy at the accepted START. They apply to this frame's step, even when a
+   later START changes the active copy while the step runs.
+2. After the twist solve and the monitor of the frame, the step updates the
+   configured sensors in ascending order. It runs beside the ego record, and
+   neither the ego record nor ``FRAME_DONE`` waits for it.
+3. When ``REC_EN`` is set, the calibration record is written at the
+   ``CAL_REC_ADDR`` captured at the START, after the end of the step and after
+   the write response of the frame's ego record. ``IRQ_STATUS.CAL_DONE`` is set
+   after its write response, also for an error response. With ``REC_EN``
+   clear, ``CAL_DONE`` is set at the end of the step.
+
+A START accepted while the step of the previous frame runs copies the shadow
+registers at once, as always, and sets ``BUSY``. Its mount matrices and its
+descriptor read wait for the end of the step, and ``CAL_STATUS.HOLD`` is set
+meanwhile. The correction of a step therefore always applies from the next
+START. The wait takes under 4,000 cycles and occurs only when software
+restarts at once. It lies before the first read address handshake, so it is
+outside ``FRAME_CYCLES``.
+
+Clearing
+~~~~~~~~
+
+The calibration state of a sensor (information, estimate, correction, flags
+and counters) is cleared by reset, by an accepted START that changes the value
+of its ``MOUNT_YAW``, ``MOUNT_PITCH`` or ``MOUNT_ROLL`` from the previous
+active copy, and by an accepted START with the sensor's bit set in
+``CAL_CLEAR``. These STARTs clear the state whatever ``CAL_EN`` holds. The
+clear acts when the mount matrices of that START are computed, so after a step
+that is still running, and the frame uses c = 0 for the sensor. When ``CAL_EN``
+is set in the new active copy, the same STARTs also clear the monitor average
+of the sensor. With ``CAL_EN`` clear the monitor average is cleared by a change
+of ``MOUNT_YAW`` only. A change of c never clears the monitor average.
+
+Reset clears the learned angles, so software that keeps a calibration over a
+power cycle reads ``CAL_CORR`` and adds it to the mount registers, which also
+clears the state of that sensor.
+
+With ``CAL_EN`` clear no step runs, no calibration record or ``CAL_DONE``
+follows the frame, the state is held apart from the clears above, and every
+other output is the same as without calibration.
+
+Ordering
+~~~~~~~~
+
+The steps, the calibration state, its read-outs and the calibration records
+depend only on the sequence of accepted STARTs with their active copies and on
+the memory contents of the frames. They are bit-identical whatever the latency
+and backpressure of the memory and the timing of the STARTs. The cycle of
+``CAL_DONE``, the place of the calibration record among the next frame's
+writes and the length of the wait of a START are free.
+
 Memory formats
 --------------
 
@@ -775,7 +916,9 @@ Sensor flags
    * - 4
      - ``MOUNT_MISALIGNED``
      - The sensor's averaged mount-yaw error (``R_YAW_ERR``) has a magnitude
-       above ``MONITOR_THR`` after this frame's update.
+       above ``MONITOR_THR`` after this frame's update, or the frame applies
+       calibration corrections and the sensor's calibration ``LIMIT`` flag was
+       set when the frame's mount matrices were computed.
    * - 5
      - ``READ_ERROR``
      - A read error hit the descriptor table or the sensor's list.
@@ -890,12 +1033,56 @@ after a timeout, the newest sample before the frame time.
      - ``UNINIT``
      - The filter is uninitialized after the measurement.
 
+Calibration record
+~~~~~~~~~~~~~~~~~~
+
+The calibration record holds one beat per sensor below the frame's
+``SENSOR_COUNT``, written as one burst at the ``CAL_REC_ADDR`` captured at the
+frame's START. Beat s is at ``CAL_REC_ADDR`` + 16 s and gives the state of
+sensor s at the end of the step. Angles are signed binary angles (2\ :sup:`16`
+per turn).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Bits
+     - Field
+     - Description
+   * - 15:0
+     - ``EST_YAW``
+     - Estimated yaw error, as ``CAL_EST``.
+   * - 31:16
+     - ``EST_PITCH``
+     - Estimated pitch error.
+   * - 47:32
+     - ``EST_ROLL``
+     - Estimated roll error.
+   * - 63:48
+     - ``CORR_YAW``
+     - Correction c of the yaw, as ``CAL_CORR``.
+   * - 79:64
+     - ``CORR_PITCH``
+     - Correction of the pitch.
+   * - 95:80
+     - ``CORR_ROLL``
+     - Correction of the roll.
+   * - 103:96
+     - ``FLAGS``
+     - As ``CAL_FLAGS`` bits 7:0.
+   * - 111:104
+     - reserved
+     - Zero.
+   * - 127:112
+     - ``UPDATES``
+     - ``CAL_UPDATES`` of the sensor, saturated at 65,535.
+
 Registers
 ---------
 
 Every register is 32 bits wide. Bits not listed read as zero and ignore writes.
-The configuration registers at 0x040 to 0x1BF and 0x600 to 0x64B are shadow
-registers. A write
+The configuration registers at 0x040 to 0x1BF, 0x600 to 0x64B and 0x680 to
+0x6A7 are shadow registers. A write
 changes only the shadow copy, and a read returns the shadow copy. Every shadow
 register is copied to its active copy when a START is accepted, and the running
 frame sees only the active copy. An APB write during a frame therefore takes
@@ -916,7 +1103,7 @@ Control and status
    * - 0x000
      - ``ID``
      - RO
-     - 0x454D0101
+     - 0x454D0102
      - Block identifier and version.
    * - 0x004
      - ``CTRL``
@@ -940,7 +1127,9 @@ Control and status
        ignored), bit 2 ``AXI_ERR`` (an AXI error response was received),
        bit 3 ``FILTER_DONE`` (the write response of a filter record arrived),
        bit 4 ``FILTER_ERR`` (a filter record got a write error, or a
-       measurement was late, dropped for a full queue or flushed).
+       measurement was late, dropped for a full queue or flushed), bit 5
+       ``CAL_DONE`` (a calibration step ended, and the write response of its
+       record arrived when ``REC_EN`` was set).
    * - 0x010
      - ``IRQ_ENABLE``
      - RW
@@ -1474,6 +1663,174 @@ any write, as the error counters. An accepted START does not clear them.
 The snapshot registers are zero after reset and until the first read of
 ``KF_SNAP_TIME``.
 
+Calibration configuration
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+All registers in this table are shadowed and RW. S16 values are as in the
+filter configuration. Angles are binary angles (2\ :sup:`16` per turn).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 17 12 62
+
+   * - Offset
+     - Register
+     - Reset
+     - Fields
+   * - 0x680
+     - ``CAL_CTRL``
+     - 0x00000800
+     - Bit 0 ``CAL_EN`` (calibration step after every frame). Bit 1
+       ``CORR_EN`` (corrections follow the estimate and are applied). Bit 2
+       ``REC_EN`` (calibration record). Bits 11:8 ``FORGET``, the shift k of
+       the forgetting factor 1 - 2\ :sup:`-k` applied at every update. A value
+       of 0 turns forgetting off.
+   * - 0x684
+     - ``CAL_CLEAR``
+     - 0
+     - Bits 5:0, one bit per sensor. An accepted START with the bit set clears
+       the calibration state of the sensor. The bit stays set until software
+       clears it, and every START clears the state while it is set.
+   * - 0x688
+     - ``CAL_REC_ADDR_LO``
+     - 0
+     - Bits 31:0 of the calibration record address. Bits 6:0 must be zero.
+   * - 0x68C
+     - ``CAL_REC_ADDR_HI``
+     - 0
+     - Bits 7:0 hold address bits 39:32.
+   * - 0x690
+     - ``CAL_SIGMA``
+     - 0x00F60033
+     - Own velocity error σ\ :sub:`c` of a reference, m/s, S16 (reset value
+       51 2\ :sup:`-10`, about 0.05 m/s). The weight of a residual never
+       exceeds 1 / σ\ :sub:`c`\ :sup:`2`.
+   * - 0x694
+     - ``CAL_GATE``
+     - 0x0000038E
+     - Bits 15:0, gate angle, unsigned binary angle (reset value about
+       5 degrees).
+   * - 0x698
+     - ``CAL_EPS``
+     - 0x00000001
+     - Ridge ε of the solve, rad\ :sup:`-2`, S16 (reset value 1).
+   * - 0x69C
+     - ``CAL_VAR_THR``
+     - 0x00E90001
+     - Largest variance of an observed axis, rad\ :sup:`2`, S16 (reset value
+       2\ :sup:`-23`, about (0.02 degree)\ :sup:`2`).
+   * - 0x6A0
+     - ``CAL_STEP``
+     - 0x038E0004
+     - Bits 15:0 ``STEP``, the largest change of c per axis and update.
+       Bits 30:16 ``LIMIT``, the largest magnitude of c. Both unsigned binary
+       angles (reset values about 0.02 and 5 degrees).
+   * - 0x6A4
+     - ``CAL_ALAT``
+     - 0x00000200
+     - Bits 15:0, lateral-acceleration limit of a prior reference, unsigned,
+       1/1024 m/s\ :sup:`2` (reset value 0.5 m/s\ :sup:`2`).
+
+Calibration status and read-outs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The counters ``CAL_STEPS`` and ``CAL_WR_ERR`` are 32 bits, saturate at their
+maximum and are cleared by any write. The read-outs of sensor s are at
+0x800 + 0x20 s. They change only while a step runs and when the state of the
+sensor is cleared, so read them after ``CAL_DONE``. A sensor that was never
+updated since its last clear reads zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 17 9 60
+
+   * - Offset
+     - Register
+     - Access
+     - Contents
+   * - 0x780
+     - ``CAL_STATUS``
+     - RO
+     - Bit 0 ``BUSY`` (a step runs). Bit 1 ``HOLD`` (an accepted START waits
+       for the step). Bit 2 ``WR_ERR`` (the last calibration record got a
+       write error).
+   * - 0x784
+     - ``CAL_STEPS``
+     - RW0C
+     - Steps completed.
+   * - 0x788
+     - ``CAL_WR_ERR``
+     - RW0C
+     - Calibration records that got a write error response.
+   * - 0x800 + 0x20 s
+     - ``CAL_EST``
+     - RO
+     - Bits 15:0 estimated yaw error, bits 31:16 estimated pitch error, signed
+       binary angles.
+   * - 0x804 + 0x20 s
+     - ``CAL_EST_ROLL``
+     - RO
+     - Bits 15:0 estimated roll error, signed binary angle.
+   * - 0x808 + 0x20 s
+     - ``CAL_CORR``
+     - RO
+     - Bits 15:0 correction c of the yaw, bits 31:16 of the pitch, signed
+       binary angles.
+   * - 0x80C + 0x20 s
+     - ``CAL_CORR_ROLL``
+     - RO
+     - Bits 15:0 correction of the roll, signed binary angle.
+   * - 0x810 + 0x20 s
+     - ``CAL_FLAGS``
+     - RO
+     - Flags of the sensor, see below.
+   * - 0x814 + 0x20 s
+     - ``CAL_UPDATES``
+     - RO
+     - Updates of the sensor, 32 bits, saturating.
+   * - 0x818 + 0x20 s
+     - ``CAL_REJECTS``
+     - RO
+     - Gate rejections of the sensor, 32 bits, saturating.
+
+Bits 3:0 of ``CAL_FLAGS`` change only at an update of the sensor. Bits 7:4 are
+written for every configured sensor at every step. Sensors at or above the
+frame's ``SENSOR_COUNT`` keep every read-out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - Bit
+     - Flag
+     - Meaning
+   * - 0
+     - ``OBS_YAW``
+     - The last update found the yaw observed.
+   * - 1
+     - ``OBS_PITCH``
+     - The last update found the pitch observed.
+   * - 2
+     - ``OBS_ROLL``
+     - The last update found the roll observed.
+   * - 3
+     - ``LIMIT``
+     - The clamp of the last update cut c at ``LIMIT``.
+   * - 4
+     - ``UPDATED``
+     - The last step updated the sensor.
+   * - 5
+     - ``GATED``
+     - The last step rejected the sensor at the gate.
+   * - 6
+     - ``PRIOR_REF``
+     - The reference of the last step was the prior, and the sensor was
+       updated or gated.
+   * - 7
+     - ``ALAT_REFUSED``
+     - The last step refused the prior as the reference because of its lateral
+       acceleration.
+
 Legal configuration
 ~~~~~~~~~~~~~~~~~~~
 
@@ -1489,7 +1846,9 @@ A START is refused as illegal when, in the shadow registers:
 * ``UNFOLD`` is set, ``ALIAS_K`` is not zero, and ``ALIAS_STEP`` is zero or not
   below 2 ``VUNAMB`` of a sensor below ``SENSOR_COUNT``,
 * ``KF_EN`` is set and bits 5:0 of ``KF_REC_ADDR_LO`` are not zero,
-* ``KF_EN`` is set and ``KF_GAP`` is 0 or at least 2\ :sup:`31`.
+* ``KF_EN`` is set and ``KF_GAP`` is 0 or at least 2\ :sup:`31`,
+* ``CAL_EN`` and ``REC_EN`` are set and bits 6:0 of ``CAL_REC_ADDR_LO`` are
+  not zero.
 
 Errors
 ------
@@ -1523,12 +1882,16 @@ Errors
        goes on.
    * - Write error on the ego record
      - ``ERR_BRESP`` counts it. The frame completes.
-   * - Any AXI error response except on a filter record
+   * - Any AXI error response except on a filter or calibration record
      - ``STATUS.AXI_ERR`` and ``IRQ_STATUS.AXI_ERR`` are set.
    * - Write error on a filter record
      - ``KF_WR_ERR`` counts it, ``KF_STATUS.WR_ERR`` and
        ``IRQ_STATUS.FILTER_ERR`` are set, and ``FILTER_DONE`` is set as for
        any record. No frame flag, ``ERR_BRESP`` or ``AXI_ERR`` changes.
+   * - Write error on a calibration record
+     - ``CAL_WR_ERR`` counts it, ``CAL_STATUS.WR_ERR`` is set, and
+       ``CAL_DONE`` is set as for any record. No frame flag, ``ERR_BRESP`` or
+       ``AXI_ERR`` changes, because the ego record has already been written.
    * - Measurement late, dropped for a full queue, or flushed
      - Counted in ``KF_LATE``, ``KF_MEAS_DROP`` or ``KF_FLUSH``, and
        ``IRQ_STATUS.FILTER_ERR`` is set. Only a late measurement writes a
@@ -1609,6 +1972,27 @@ Contention
        address that a frame reads or writes, or the outcome is undefined.
    * - Filter records of consecutive measurements
      - Written in measurement order.
+   * - START while the calibration step of the previous frame runs
+     - The START is accepted (the frame is done) and the active copies change
+       at once. The step completes with the settings of its own frame, and
+       writes its record and ``CAL_DONE`` as that frame's step, also when the
+       START disables calibration. The mount matrices and the descriptor read
+       of the new frame, and the clears of that START, wait for the end of the
+       step.
+   * - The ego record and a calibration record
+     - The calibration record of a frame is written after the end of its step
+       and after the write response of that frame's ego record. It may fall
+       between the next frame's label bursts, never inside a burst. It must
+       not overlap any address that a frame reads or writes, or the outcome
+       is undefined.
+   * - A filter record and a calibration record that are both ready
+     - The order is free.
+   * - A read of a calibration read-out while a step runs
+     - It returns the value before or after the update of that sensor, never
+       a mix of the two.
+   * - A change of a mount register and the sensor's ``CAL_CLEAR`` bit at the
+       same START
+     - One clear.
    * - A read of ``KF_SNAP_TIME`` while the current state steps
      - The snapshot holds the state after a whole step, never a mix of two.
    * - AXI reads and writes

@@ -60,6 +60,10 @@ Units
      - IMU stream, time checks, sample ring, measurement queue, twist filter,
        output stream, filter record
      - one IMU sample per cycle into the input FIFO, one job at a time
+   * - ``hem_cal`` (``hem_ldl``)
+     - mount autocalibration step, per-sensor state, correction, calibration
+       record
+     - once per frame, sequential, under 4,000 cycles
    * - ``hem_labeler``
      - classification, unfolding, compensation, label packing
      - 16 detections per cycle, bounded by 4 labels per write beat
@@ -249,8 +253,10 @@ Mount matrix
 ~~~~~~~~~~~~
 
 At every accepted START the block computes one rotation R = Rz(yaw) Ry(pitch)
-Rx(roll) per sensor from the active ``MOUNT_YAW``, ``MOUNT_PITCH`` and
-``MOUNT_ROLL`` (y, p and r below). Every product of a cosine and a sine is
+Rx(roll) per sensor from the angles in use (y, p and r below). They are the
+active ``MOUNT_YAW``, ``MOUNT_PITCH`` and ``MOUNT_ROLL``, each plus the
+sensor's calibration correction modulo 2\ :sup:`16` when the frame applies
+corrections (see Mount autocalibration). Every product of a cosine and a sine is
 expanded into cosines and sines of angle sums, so that an entry is an exact sum
 of CORDIC results, rounded once. Angle sums are taken modulo 2\ :sup:`16`, and
 C(a) and S(a) are the results of ``cordic(a)``. Entry r\ :sub:`ij` (row i,
@@ -283,7 +289,8 @@ column j) is ``rnd(A_ij, 10)`` in Q2.18, with A\ :sub:`ij` in units of
      - 2 C(r+p) + 2 C(r-p)
 
 The eleven angles p, y+p, y-p, r+p, r-p, y+r, y-r, y+p+r, y+p-r, y-p+r and
-y-p-r each take one CORDIC pass, which gives both C and S. Every entry lies
+y-p-r each take one CORDIC pass, which gives both C and S. A twelfth pass on y
+gives ``trig(y)`` for the calibration step. Every entry lies
 within 2\ :sup:`18` + 1 of zero.
 
 Vehicle-frame direction
@@ -724,7 +731,8 @@ for j <= k, and A[k][j] means A[j][k].
           d = sub(d, mul(W[k][j], L[k][j]))
 
    The pivot of state k fails when d <= 0 or d < A[k][k] 2\ :sup:`-10` (an
-   exact comparison). A failed state leaves the active list and joins the failed
+   exact comparison). With the relative test off, which only the calibration
+   step uses, it fails only when d <= 0. A failed state leaves the active list and joins the failed
    set F. Otherwise D[k] = d and R[k] = ``recip(d)``.
 
 2. Held right-hand side. The held set is H = H0 + F. For each active k in
@@ -1087,13 +1095,18 @@ carries the angle of any lateral velocity that remains there. A monitor with
 up to six usable sensors makes at most 15 pair solves and one solve for the
 suspect.
 
+The prediction used for the update of Y\ :sub:`s` is also the calibration
+reference of s (see Mount autocalibration).
+
 After the monitor step, ``R_YAW_ERR`` of sensor s reads ``sat(rnd(Y_s, 16), 16)``
 and ``MOUNT_MISALIGNED`` is set in the frame's flags of every configured sensor
 whose read-out has a magnitude above ``MONITOR_THR``.
 
 Y\ :sub:`s` is cleared by reset and by an accepted START that changes the active
 ``MOUNT_YAW`` of sensor s, because the average no longer describes the new mount.
-Nothing else clears it. The average persists over frames in which the sensor is
+When ``CAL_EN`` is set in the new active copy, a START that changes
+``MOUNT_PITCH`` or ``MOUNT_ROLL`` of sensor s or has its ``CAL_CLEAR`` bit set
+clears it too. Nothing else clears it. The average persists over frames in which the sensor is
 not usable.
 
 ``hem_fusion`` solves each pair of usable sensors once, the lower sensor
@@ -1102,7 +1115,10 @@ usable sensors take 15 pair solves and one for the suspect. The sum of the next
 pair is formed in the second bank while the current pair is solved. The pair
 order, the flagged and member masks and the suspect's own set are kept in
 ``hem_fusion_pairs``, which the sequencer of ``hem_fusion`` steps. The error
-of every candidate is kept until the suspect is known. Each candidate average
+of every candidate is kept until the suspect is known, and with it the
+calibration reference that its solve gave (p with the vz row, the kind and the
+vertical bit), so the references of A(w, s) are handed over without solving
+again. Each candidate average
 passes a pipeline of five stages (difference, shift, sum, magnitude, score),
 and the shift has its own stage because the variable shift and the add do not
 fit in one cycle. After the last pair the scores are scanned in ascending
@@ -1110,6 +1126,197 @@ sensor order, one sensor a cycle. The suspect's own set is then summed and
 solved, and the averages are written one sensor a cycle from the kept errors.
 With six usable sensors in 3-D, fusion ends at most 13,305 cycles after the
 last refiner result (``make test``, ``fusion_seed1`` and ``fusion_seed2``).
+
+Mount autocalibration
+---------------------
+
+``hem_cal`` runs one step after the monitor of every frame whose active copy
+has ``CAL_EN`` set. It keeps the state of every sensor in flip-flops and
+updates the configured sensors in ascending order on one ``hem_fmul``, one
+``hem_fadd``, one ``hem_frecip``, the two format converters and one
+``hem_ldl`` with n = 3. Every arithmetic step below is one of the operations
+of "Floating-point arithmetic" or the LDL solve, in exactly the order given.
+A sum over an index is formed from zero in ascending order, and terms known to
+be zero or products with a factor known to be ONE may be skipped.
+
+State and settings
+~~~~~~~~~~~~~~~~~~
+
+The state of sensor s is the information Λ (upper triangle, six floats, Λ[j][k]
+for j <= k, and Λ[k][j] means Λ[j][k]), the vector η (three floats), the
+estimate δ̂ (three floats, radians) and the correction c (three signed 16-bit
+binary angles), with axes 0 yaw, 1 pitch and 2 roll, the observed mask O and
+the ``LIMIT`` flag, and the counters ``CAL_UPDATES`` and ``CAL_REJECTS``. A
+clear sets all of it to zero, and so do the flag bits 7:4.
+
+The step of a frame uses the settings of that frame's active copy: ``CAL_EN``,
+``CORR_EN``, ``REC_EN``, ``FORGET`` k, ``CAL_REC_ADDR``, ``CAL_SIGMA``,
+``CAL_GATE``, ``CAL_EPS``, ``CAL_VAR_THR``, ``STEP``, ``LIMIT``, ``CAL_ALAT``,
+``FIT3D``, ``SENSOR_COUNT``, ``PRIOR_VALID``, ``PRIOR_SPEED``, ``PRIOR_YAW``
+and ``MIN_SPEED``. The frame applies corrections (a = 1) when ``CAL_EN`` and
+``CORR_EN`` are both set, else a = 0. With RAD = (0, 843,314,857, -43)
+(2 pi / 2\ :sup:`16`, radians per binary-angle unit) and an S16 register
+value read as ``fl(M, E)``, the step first forms, once:
+
+* wmax = ``recip(mul(sig, sig))`` with sig = ``CAL_SIGMA`` (the largest value
+  when sig is zero),
+* g2 = ``mul(g, g)`` with g = ``mul(fl(CAL_GATE, 0), RAD)``,
+* ms2 = ``mul(ms, ms)`` with ms = ``fl(MIN_SPEED, -9)``, as the monitor,
+* the prior refusal: the prior is refused when ``PRIOR_VALID`` is set and
+  the magnitude of ``mul(mul(fl(PRIOR_SPEED, -10), fl(PRIOR_YAW, -10)), DEG2RAD)``
+  is at least ``fl(CAL_ALAT, -10)``.
+
+Inputs of a sensor
+~~~~~~~~~~~~~~~~~~
+
+For sensor s the step takes:
+
+* the usable bit, the refined velocity m\ :sub:`i` = ``fl(v_i, -11)`` and the
+  information matrix I (the refiner's 3 x 3, as fusion takes them, see
+  Refiner),
+* the reference p (three floats), its kind (none, sensors or prior) and its
+  vertical bit, from fusion (see the monitor's reference below),
+* from the frame's mount matrix, the first column b = (``fl(r00, -18)``,
+  ``fl(r10, -18)``, ``fl(r20, -18)``) and, with (cy, sy) = ``trig(y)`` of the
+  yaw y in use, cy = ``fl(cy, -18)`` and sy = ``fl(sy, -18)``,
+* the correction in use u\ :sub:`j` = ``mul(fl(c_j, 0), RAD)`` when a = 1, else
+  zero, where c is the correction with which the frame's mount matrices were
+  computed.
+
+Sensor s is a candidate when it is below ``SENSOR_COUNT``, usable, its kind is
+not none, it is not a prior reference while the prior is refused, and
+``add(mul(p0, p0), mul(p1, p1))`` > ms2. The rows R of the sensor are
+{0, 1, 2} when the kind is sensors, ``FIT3D`` is set, the vertical bit is set
+and I[2][2] is not zero, and {0, 1} otherwise. Entries of W and H in a row
+outside R are zero.
+
+Step of a sensor
+~~~~~~~~~~~~~~~~
+
+.. code-block:: text
+
+   # weight, capped at 1 / sigma_c^2
+   dmax = I[0][0]; for j in R, j > 0: if I[j][j] > dmax: dmax = I[j][j]
+   if dmax > wmax:
+       q = mul(wmax, recip(dmax))
+       for j <= k in R: W[j][k] = mul(I[j][k], q)
+   else:
+       for j <= k in R: W[j][k] = I[j][k]
+
+   # H = [p]x G, columns yaw, pitch, roll
+   H[0][0] = p1;                 H[1][0] = neg(p0);             H[2][0] = 0
+   H[0][1] = neg(mul(p2, cy));   H[1][1] = neg(mul(p2, sy))
+   H[2][1] = add(mul(p0, cy), mul(p1, sy))
+   H[0][2] = sub(mul(p1, b2), mul(p2, b1))
+   H[1][2] = sub(mul(p2, b0), mul(p0, b2))
+   H[2][2] = sub(mul(p0, b1), mul(p1, b0))
+
+   # residual with the correction in use taken back out
+   for i in R:
+       z[i] = sub(m[i], p[i])
+       for j in 0..2: z[i] = add(z[i], mul(H[i][j], u[j]))
+
+   # gate on the misfit against the estimate
+   for i in R:
+       e[i] = z[i]
+       for j in 0..2: e[i] = sub(e[i], mul(H[i][j], dhat[j]))
+   qe = sum over i in R of mul(e[i], e[i])
+   qp = sum over i in R of mul(p[i], p[i])
+   if qe > mul(g2, qp): the sensor is gated, stop here
+
+   # forgetting, skipped for k = 0
+   f = (0, 2^29, -29 - k)
+   for (j, k') in (0,0) (0,1) (0,2) (1,1) (1,2) (2,2):
+       L[j][k'] = sub(L[j][k'], mul(L[j][k'], f))
+   for j in 0..2: eta[j] = sub(eta[j], mul(eta[j], f))
+
+   # accumulate H^T W H and H^T W z
+   for i in R, for j in 0..2: T[i][j] = sum over l in R of mul(W[i][l], H[l][j])
+   for (j, k') in (0,0) (0,1) (0,2) (1,1) (1,2) (2,2):
+       L[j][k'] = add(L[j][k'], sum over i in R of mul(H[i][j], T[i][k']))
+   for i in R: w[i] = sum over l in R of mul(W[i][l], z[l])
+   for j in 0..2: eta[j] = add(eta[j], sum over i in R of mul(H[i][j], w[i]))
+
+   # ridge solve for the change
+   A[j][k'] = L[j][k'] for j < k';  A[j][j] = add(L[j][j], eps)
+   for j in 0..2:
+       rhs[j] = eta[j]
+       for k' in 0..2: rhs[j] = sub(rhs[j], mul(L[j][k'], dhat[k']))
+   x, F, P = ldl(A, rhs, n = 3, H0 = {}, f = 0, inverse, relative test off)
+   for j in 0..2: dhat[j] = add(dhat[j], x[j])
+
+   # observed axes
+   O[j] = (j not in F) and P[j][j] < vthr
+
+W[j][k] with j > k means W[k][j]. L stands for Λ, eps for ``fl`` of
+``CAL_EPS`` and vthr for ``fl`` of ``CAL_VAR_THR``. With the relative test
+off, ``hem_ldl`` fails a pivot only when d <= 0, and a failed axis keeps its
+estimate because its x is the fallback 0.
+
+A gated sensor counts in ``CAL_REJECTS`` and keeps Λ, η, δ̂, c, O and
+``LIMIT``. An updated sensor counts in ``CAL_UPDATES`` and then takes the
+correction below.
+
+Correction and read-outs
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+When ``CORR_EN`` is set, every axis j with O[j] set takes, with
+t = ``tofix(mul(dhat_j, BAM), 0, 16)``:
+
+.. code-block:: text
+
+   d = t - c[j]                       # 17-bit signed
+   d = min(max(d, -STEP), STEP)
+   n = c[j] + d
+   if n > LIMIT:  n = LIMIT, cut
+   if n < -LIMIT: n = -LIMIT, cut
+   c[j] = n
+
+``LIMIT`` is set when an axis was cut and cleared otherwise. With ``CORR_EN``
+clear, c is unchanged and ``LIMIT`` is cleared. The read-outs ``CAL_EST`` and
+``EST_*`` of the record are ``tofix(mul(dhat_j, BAM), 0, 16)`` of the current
+δ̂, and ``CAL_CORR`` is c.
+
+Flag bits 7:4 of every sensor below ``SENSOR_COUNT`` are written at every
+step: ``UPDATED`` for an updated sensor, ``GATED`` for a gated one,
+``PRIOR_REF`` when the kind is prior and the sensor was updated or gated, and
+``ALAT_REFUSED`` when the kind is prior and the prior is refused.
+
+Sequencing
+~~~~~~~~~~
+
+``hem_cal`` captures each sensor's ``ref_usable``, ``ref_vel`` and
+``ref_info`` at its ``ref_done``. It starts the step in the cycle after
+``fus_done`` of a frame with ``CAL_EN`` and holds ``cal_busy`` high from then
+to the end of the step. The step takes under 4,000 cycles for six sensors in
+3-D. The pre-solve arithmetic of one sensor may overlap the solve of the one
+before, because the order of the operations of each sensor is fixed. The
+record words are copied at the end of the step, so a clear or the next step
+never changes a record that waits for the DMA. The next step does not start
+before the record of the one before has been handed to the DMA.
+
+Each clear of an accepted START acts when that START's mount matrices start
+(``frm_setup_start``), which the frame controller holds while ``cal_busy`` is
+high. ``hem_cal`` also takes the settings of the frame and forms a, the
+correction in use and the per-sensor ``MOUNT_MISALIGNED`` bits (``LIMIT`` when
+a = 1) in that cycle.
+
+Reference of the monitor
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+For every sensor s of U, the monitor's update of Y\ :sub:`s` uses the
+prediction of s with the suspect w left out (A(w, s), and A(w, w) for s = w).
+That prediction is the reference of s. Its kind is sensors when the first
+choice (x\ :sub:`S`) predicts s, prior when the prior stands in, and none when
+neither exists, when s is not in U, and when the monitor makes no solve. Its
+value is p\ :sub:`r` = sum over q of ``mul(J_rq, t_q)`` for the rows r = 0
+(vx), 1 (vy) and 2 (vz) of J\ :sub:`s`, where t is x\ :sub:`S` (with its
+fallback values) or ft. Rows 0 and 1 are the monitor's own p\ :sub:`x` and
+p\ :sub:`y`. The vertical bit is set when the kind is sensors, ``FIT3D`` is set
+and neither vz nor pitch rate of x\ :sub:`S` was held or failed. A prior
+reference has p\ :sub:`2` = 0. The reference does not depend on whether the
+prediction gives an error, on ``CAL_EN`` or on ``MONITOR_THR`` beyond the
+choice of F.
 
 Twist filter
 ------------
@@ -1958,6 +2165,65 @@ Twist filter
 * ``dma_wr_idle`` counts frame bursts only, so a record in flight never
   delays an ego record.
 
+Calibration
+~~~~~~~~~~~
+
+* ``hem_cal`` reads the active copies ``reg_cal_*`` (whole words of the
+  calibration configuration, ``reg_cal_rec_addr`` as the 40-bit address) and
+  the frame settings it names in the cycle of ``frm_setup_start`` and keeps
+  them for the frame's step. The register file refuses a START with ``CAL_EN``
+  and ``REC_EN`` set and a misaligned ``CAL_REC_ADDR`` through
+  ``reg_cfg_legal``.
+* ``reg_cal_clear`` (one bit per sensor) is a level from the cycle after
+  ``frm_commit`` to the next ``frm_commit``. Its bit s is set when that START
+  changed the active ``MOUNT_YAW``, ``MOUNT_PITCH`` or ``MOUNT_ROLL`` of sensor
+  s or had bit s of ``CAL_CLEAR`` set. ``hem_cal`` clears the sensors of
+  ``reg_cal_clear`` at ``frm_setup_start``. Fusion clears the monitor average
+  of sensor s in the cycle after ``frm_commit`` when the START changed its
+  ``MOUNT_YAW``, or when bit s of ``reg_cal_clear`` is set and ``CAL_EN`` is
+  set in the new active copy.
+* ``cal_busy`` is high from the cycle after ``fus_done`` of a frame with
+  ``CAL_EN`` to the end of its step. The frame controller pulses
+  ``frm_setup_start`` in the cycle after ``frm_commit`` when ``cal_busy`` is
+  low, else in the cycle after ``cal_busy`` falls, and shows the wait as
+  ``CAL_STATUS.HOLD``. Without a step the timing is as before.
+* ``cal_corr`` (sensor s in bits 48 s + 47 to 48 s, yaw in the low 16 bits,
+  then pitch and roll) and ``cal_corr_apply`` (a) change only at
+  ``frm_setup_start`` and at the end of a step, and show the clears of a START
+  from the cycle after its ``frm_setup_start``. The DCU reads them from that
+  cycle on and adds c to the active angles when ``cal_corr_apply`` is set.
+  ``cal_misaligned`` (one bit per sensor) is set in the cycle after
+  ``frm_setup_start`` and holds to the next one. The frame controller ORs it
+  into ``MOUNT_MISALIGNED`` of the configured sensors and into the frame flags.
+* The DCU gives ``dcu_cal_geom`` (sensor s in bits 100 s + 99 to 100 s: sy,
+  cy, r00, r10 and r20, 20 bits each, sy lowest) from ``dcu_setup_done`` to the
+  next ``frm_setup_start``. Because a step never overlaps a mount-matrix
+  computation, the step reads the values of its own frame.
+* Fusion gives, from ``fus_done`` until its first accumulation of the next
+  frame: ``fus_cal_pred`` (sensor s in bits 123 s + 122 to 123 s, p0 lowest),
+  ``fus_cal_kind`` (2 bits per sensor: 0 none, 1 sensors, 2 prior) and
+  ``fus_cal_vert`` (one bit per sensor), as the monitor's reference gives.
+  The next frame cannot accumulate before its mount matrices, so they hold
+  through the step.
+* ``hem_cal`` raises ``cal_rec_valid`` for a record after the end of the step
+  and after the frame's ``dma_ego_done``, holds ``cal_rec_addr`` (40 bits),
+  ``cal_rec_beats`` (1 to 6) and ``cal_rec_data`` (768 bits, beat b in bits
+  128 b + 127 to 128 b) until ``dma_cal_rec_ready``. The DMA writes it as one
+  burst between its other bursts, never inside one, and pulses
+  ``dma_cal_bresp`` at its write response with ``dma_cal_bresp_err``. This
+  response does not reach ``dma_bresp_err``, ``ERR_BRESP`` or ``AXI_ERR``.
+  When a filter record and a calibration record are both ready, the DMA may
+  take either first.
+* ``cal_done`` pulses with ``dma_cal_bresp``, or at the end of the step with
+  ``REC_EN`` clear, and sets ``CAL_DONE``. ``cal_wr_err`` pulses for a record
+  write error. ``cal_status`` is the ``CAL_STATUS`` word without ``HOLD``,
+  ``cal_steps_inc`` pulses at the end of every step, and ``cal_readout``
+  holds the seven read-out words of every sensor (sensor s in bits
+  224 s + 223 to 224 s, ``CAL_EST`` lowest).
+* ``hem_ldl`` has an input ``ldl_rel_off``. When it is high at ``in_start``,
+  the pivot of state k fails only when d <= 0. The refiner and fusion tie it
+  low, so their solves are unchanged.
+
 Differences from the architecture plan
 --------------------------------------
 
@@ -2018,3 +2284,16 @@ Differences from the architecture plan
      - The twist words hold a failed yaw rate at its fallback, so a single
        radar in a turn would give a wrong vy that every later update rejects.
        The update with the gyro resolves it.
+   * - The calibration settings are taken when the frame's mount matrices
+       start, and the clears of a START act there
+     - A START during a step changes the active copies at once, and the step
+       must still see its own frame. Clearing at the START itself would drop
+       the step's result for a sensor after the clear.
+   * - ``CAL_EN`` clear applies no correction, whatever ``CORR_EN`` holds
+     - With calibration disabled every output is as without calibration.
+   * - A change of ``MOUNT_PITCH`` or ``MOUNT_ROLL`` clears the monitor average
+       only when ``CAL_EN`` is set
+     - The monitor average keeps its earlier behaviour with calibration
+       disabled.
+   * - The calibration record is copied at the end of the step
+     - Its beats then never depend on when the DMA takes them.

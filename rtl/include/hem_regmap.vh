@@ -109,8 +109,37 @@ localparam [11:0] REG_KF_SNAP_TIME  = 12'h740;
 localparam [11:0] REG_KF_SNAP_UPDATES = 12'h758;
 localparam integer REG_KF_SNAP_WORDS = 7;
 
+// Calibration configuration, shadowed
+localparam [11:0] REG_CAL_CTRL      = 12'h680;
+localparam [11:0] REG_CAL_CLEAR     = 12'h684;
+localparam [11:0] REG_CAL_REC_ADDR_LO = 12'h688;
+localparam [11:0] REG_CAL_REC_ADDR_HI = 12'h68C;
+localparam [11:0] REG_CAL_SIGMA     = 12'h690;
+localparam [11:0] REG_CAL_GATE      = 12'h694;
+localparam [11:0] REG_CAL_EPS       = 12'h698;
+localparam [11:0] REG_CAL_VAR_THR   = 12'h69C;
+localparam [11:0] REG_CAL_STEP      = 12'h6A0;
+localparam [11:0] REG_CAL_ALAT      = 12'h6A4;
+
+// Calibration status and counters
+localparam [11:0] REG_CAL_STATUS    = 12'h780;
+localparam [11:0] REG_CAL_STEPS     = 12'h784;
+localparam [11:0] REG_CAL_WR_ERR    = 12'h788;
+
+// Calibration read-outs, stride 0x20
+localparam [11:0] REG_CAL_BASE      = 12'h800;
+localparam [11:0] REG_CAL_STRIDE    = 12'h020;
+localparam [11:0] REG_C_EST         = 12'h000;
+localparam [11:0] REG_C_EST_ROLL    = 12'h004;
+localparam [11:0] REG_C_CORR        = 12'h008;
+localparam [11:0] REG_C_CORR_ROLL   = 12'h00C;
+localparam [11:0] REG_C_FLAGS       = 12'h010;
+localparam [11:0] REG_C_UPDATES     = 12'h014;
+localparam [11:0] REG_C_REJECTS     = 12'h018;
+localparam integer REG_C_WORDS      = 7;
+
 // Identification value
-localparam [31:0] HEM_ID_VALUE      = 32'h454D_0101;
+localparam [31:0] HEM_ID_VALUE      = 32'h454D_0102;
 
 // CTRL fields
 localparam integer CTRL_START       = 0;
@@ -127,7 +156,8 @@ localparam integer IRQ_START_ERR    = 1;
 localparam integer IRQ_AXI_ERR      = 2;
 localparam integer IRQ_FILTER_DONE  = 3;
 localparam integer IRQ_FILTER_ERR   = 4;
-localparam integer IRQ_W            = 5;
+localparam integer IRQ_CAL_DONE     = 5;
+localparam integer IRQ_W            = 6;
 
 // MODE fields
 localparam integer MODE_FIT3D       = 0;
@@ -155,3 +185,25 @@ localparam integer KF_CTRL_REJECT_W = 4;
 localparam integer KF_S16_W         = 24;
 localparam integer KF_REC_ALIGN_W   = 6;
 localparam [31:0] KF_STATUS_MASK    = 32'h03FF_001F;
+
+// CAL_CTRL fields
+localparam integer CAL_CTRL_EN      = 0;
+localparam integer CAL_CTRL_CORR_EN = 1;
+localparam integer CAL_CTRL_REC_EN  = 2;
+localparam integer CAL_CTRL_FORGET_LSB = 8;
+localparam integer CAL_CTRL_FORGET_W = 4;
+
+// CAL_STEP fields
+localparam integer CAL_STEP_LSB     = 0;
+localparam integer CAL_STEP_W       = 16;
+localparam integer CAL_LIMIT_LSB    = 16;
+localparam integer CAL_LIMIT_W      = 15;
+
+// CAL_STATUS fields
+localparam integer CAL_STATUS_BUSY  = 0;
+localparam integer CAL_STATUS_HOLD  = 1;
+localparam integer CAL_STATUS_WR_ERR = 2;
+
+// Calibration register widths
+localparam integer CAL_REC_ALIGN_W  = 7;
+localparam integer CAL_CLEAR_W      = 6;
