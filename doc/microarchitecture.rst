@@ -2220,6 +2220,95 @@ Calibration
   ``cal_steps_inc`` pulses at the end of every step, and ``cal_readout``
   holds the seven read-out words of every sensor (sensor s in bits
   224 s + 223 to 224 s, ``CAL_EST`` lowest).
+* The ports of ``hem_cal`` are, with S = 6 sensors and FW = 41:
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 30 8 14 48
+
+     * - Port
+       - Dir
+       - Width
+       - Source or use
+     * - ``clk``, ``rst_n``
+       - in
+       - 1
+       - Clock and synchronized reset.
+     * - ``frm_setup_start``
+       - in
+       - 1
+       - Frame controller, see above.
+     * - ``reg_cal_ctrl``, ``reg_cal_step``
+       - in
+       - 32
+       - Active ``CAL_CTRL`` and ``CAL_STEP`` words.
+     * - ``reg_cal_rec_addr``
+       - in
+       - 40
+       - Active ``CAL_REC_ADDR``.
+     * - ``reg_cal_sigma``, ``reg_cal_eps``, ``reg_cal_var_thr``
+       - in
+       - 24
+       - Active S16 values.
+     * - ``reg_cal_gate``, ``reg_cal_alat``
+       - in
+       - 16
+       - Active ``CAL_GATE`` and ``CAL_ALAT``.
+     * - ``reg_cal_clear``
+       - in
+       - S
+       - Clear mask of the last accepted START, see above.
+     * - ``reg_mode_3d``, ``reg_sensor_count``, ``reg_prior_valid``,
+         ``reg_prior_speed``, ``reg_prior_yaw``, ``reg_min_speed``
+       - in
+       - 1, 3, 1, 20, 20, 16
+       - Active frame settings, as fusion takes them.
+     * - ``ref_done``, ``ref_sensor``, ``ref_usable``, ``ref_vel``,
+         ``ref_info``
+       - in
+       - 1, 3, 1, 60, 6 FW
+       - Refiner results, as fusion takes them.
+     * - ``fus_done``, ``fus_cal_pred``, ``fus_cal_kind``, ``fus_cal_vert``
+       - in
+       - 1, 3 FW S, 2 S, S
+       - Fusion's references.
+     * - ``dcu_cal_geom``
+       - in
+       - 100 S
+       - DCU geometry of the frame.
+     * - ``dma_ego_done``
+       - in
+       - 1
+       - Write response of the ego record.
+     * - ``cal_busy``
+       - out
+       - 1
+       - A step runs.
+     * - ``cal_corr``, ``cal_corr_apply``, ``cal_misaligned``
+       - out
+       - 48 S, 1, S
+       - To the DCU and the frame controller.
+     * - ``cal_rec_valid``, ``cal_rec_addr``, ``cal_rec_beats``,
+         ``cal_rec_data``
+       - out
+       - 1, 40, 3, 768
+       - Record to the DMA.
+     * - ``dma_cal_rec_ready``, ``dma_cal_bresp``, ``dma_cal_bresp_err``
+       - in
+       - 1
+       - DMA handshake and response.
+     * - ``cal_done``, ``cal_wr_err``, ``cal_steps_inc``
+       - out
+       - 1
+       - Pulses to the register file.
+     * - ``cal_status``
+       - out
+       - 3
+       - ``CAL_STATUS`` bits 2:0 with ``HOLD`` zero.
+     * - ``cal_readout``
+       - out
+       - 224 S
+       - Read-out words of every sensor.
 * ``hem_ldl`` has an input ``ldl_rel_off``. When it is high at ``in_start``,
   the pivot of state k fails only when d <= 0. The refiner and fusion tie it
   low, so their solves are unchanged.
