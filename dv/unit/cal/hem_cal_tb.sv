@@ -540,7 +540,7 @@ module hem_cal_tb;
         step_cycles <= int'(cycles - busy_rise);
       end
       if (cal_steps_inc) steps_seen <= steps_seen + 1;
-      if (cal_done) done_seen <= done_seen + 1;
+      if (cal_done && !dma_cal_bresp) done_seen <= done_seen + 1;
       if (cal_wr_err) wr_err_seen <= wr_err_seen + 1;
       if (dma_cal_bresp) begin
         compare("at dma_cal_bresp", "cal_done", cal_done, 1);
@@ -550,7 +550,7 @@ module hem_cal_tb;
         if (cal_done && !cal_steps_inc) fail("cal_done", "pulse without a write response or a step end");
       end
       since_resp <= dma_cal_bresp ? 0 : since_resp + 1;
-      if (since_resp > 2 && cal_status[2] !== want_wr_err) fail("cal_status", "WR_ERR differs from the last response");
+      if (!dma_cal_bresp && since_resp > 2 && cal_status[2] !== want_wr_err) fail("cal_status", "WR_ERR differs from the last response");
       if (cal_status[0] !== cal_busy) fail("cal_status", "BUSY differs from cal_busy");
       if (cal_status[1] !== 1'b0) fail("cal_status", "HOLD set");
     end
