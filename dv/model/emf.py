@@ -182,13 +182,14 @@ def upper_index(j, k):
     return j * 5 - j * (j - 1) // 2 + (k - j)
 
 
-def ldl_solve(n, matrix15, rhs5, fallback5, held_mask, want_inverse):
+def ldl_solve(n, matrix15, rhs5, fallback5, held_mask, want_inverse, relative=True):
     """Solve A x = b as the LDL engine does.
 
     matrix15 is the upper triangle of a 5x5 in row order, rhs5 and fallback5
     hold five values, held_mask bit k holds state k at its fallback. Returns
     (x5, failed_mask, inverse15). States at or above n read as zero, and the
-    inverse is all zero unless requested.
+    inverse is all zero unless requested. With relative False the pivot test
+    fails only a pivot at or below zero (the engine's ldl_rel_off).
     """
     def A(j, k):
         return matrix15[upper_index(j, k)]
@@ -218,7 +219,7 @@ def ldl_solve(n, matrix15, rhs5, fallback5, held_mask, want_inverse):
             d = fsub(d, fmul(W[(k, j)], L[(k, j)]))
         diag = A(k, k)
         limit = (diag[0], diag[1], diag[2] - 10) if diag[1] else ZERO
-        if d[0] == 1 or d[1] == 0 or lt(d, limit):
+        if d[0] == 1 or d[1] == 0 or relative and lt(d, limit):
             failed.append(k)
         else:
             D[k] = d

@@ -57,6 +57,32 @@ DROP_RANGE = 0x224
 DROP_SNR = 0x228
 DROP_ELEV = 0x22C
 
+# Calibration configuration
+CAL_CTRL = 0x680
+CAL_CLEAR = 0x684
+CAL_REC_ADDR_LO = 0x688
+CAL_REC_ADDR_HI = 0x68C
+CAL_SIGMA = 0x690
+CAL_GATE = 0x694
+CAL_EPS = 0x698
+CAL_VAR_THR = 0x69C
+CAL_STEP = 0x6A0
+CAL_ALAT = 0x6A4
+
+# Calibration status and per-sensor read-outs
+CAL_STATUS = 0x780
+CAL_STEPS = 0x784
+CAL_WR_ERR = 0x788
+CAL_STRIDE = 0x20
+CAL_EST = 0x800
+CAL_EST_ROLL = 0x804
+CAL_CORR = 0x808
+CAL_CORR_ROLL = 0x80C
+CAL_FLAGS = 0x810
+CAL_UPDATES = 0x814
+CAL_REJECTS = 0x818
+CAL_READOUT_WORDS = 7
+
 # Per-sensor read-outs
 R_VX = 0x300
 R_VY = 0x304
@@ -111,6 +137,16 @@ SHADOW = {
     HUBER: (0x00000040, 0x00003FFF),
     MONITOR: (0x0A000004, 0xFFFF000F),
     MONITOR_THR: (0x000000B6, 0x0000FFFF),
+    CAL_CTRL: (0x00000800, 0x00000F07),
+    CAL_CLEAR: (0x00000000, 0x0000003F),
+    CAL_REC_ADDR_LO: (0x00000000, 0xFFFFFFFF),
+    CAL_REC_ADDR_HI: (0x00000000, 0x000000FF),
+    CAL_SIGMA: (0x00F60033, 0x00FFFFFF),
+    CAL_GATE: (0x0000038E, 0x0000FFFF),
+    CAL_EPS: (0x00000001, 0x00FFFFFF),
+    CAL_VAR_THR: (0x00E90001, 0x00FFFFFF),
+    CAL_STEP: (0x038E0004, 0x7FFFFFFF),
+    CAL_ALAT: (0x00000200, 0x0000FFFF),
 }
 for _sensor in range(MAX_SENSORS):
     for _base in (MOUNT_X, MOUNT_Y, MOUNT_Z, MOUNT_YAW, MOUNT_PITCH, MOUNT_ROLL, VUNAMB):
@@ -181,6 +217,23 @@ def yaw_err_readouts(yaw_err):
     return {sensor_reg(R_YAW_ERR, sensor): int(yaw_err[sensor]) & 0xFFFFFFFF for sensor in range(MAX_SENSORS)}
 
 
+def cal_reg(base, sensor):
+    return base + CAL_STRIDE * sensor
+
+
+def cal_readouts(words, steps=0, wr_err=0, status=0):
+    """Calibration status, counters and every sensor's read-outs as offset -> value.
+
+    words holds the seven read-out words of each of the six sensors, as
+    cal.Unit.readout_words() gives them.
+    """
+    readouts = {CAL_STATUS: status, CAL_STEPS: steps & 0xFFFFFFFF, CAL_WR_ERR: wr_err & 0xFFFFFFFF}
+    for sensor in range(MAX_SENSORS):
+        for index, word in enumerate(words[sensor]):
+            readouts[cal_reg(CAL_EST, sensor) + 4 * index] = word & 0xFFFFFFFF
+    return readouts
+
+
 def register_name(offset):
     """Name of a readable register, for messages."""
     names = {
@@ -195,8 +248,18 @@ def register_name(offset):
         ERR_CONFIG: "ERR_CONFIG", ERR_DESC: "ERR_DESC", ERR_RRESP: "ERR_RRESP", ERR_BRESP: "ERR_BRESP",
         DROP_INVALID: "DROP_INVALID", DROP_RANGE: "DROP_RANGE", DROP_SNR: "DROP_SNR", DROP_ELEV: "DROP_ELEV",
     }
+    names.update({
+        CAL_CTRL: "CAL_CTRL", CAL_CLEAR: "CAL_CLEAR", CAL_REC_ADDR_LO: "CAL_REC_ADDR_LO",
+        CAL_REC_ADDR_HI: "CAL_REC_ADDR_HI", CAL_SIGMA: "CAL_SIGMA", CAL_GATE: "CAL_GATE", CAL_EPS: "CAL_EPS",
+        CAL_VAR_THR: "CAL_VAR_THR", CAL_STEP: "CAL_STEP", CAL_ALAT: "CAL_ALAT", CAL_STATUS: "CAL_STATUS",
+        CAL_STEPS: "CAL_STEPS", CAL_WR_ERR: "CAL_WR_ERR",
+    })
     if offset in names:
         return names[offset]
+    calibration = ("CAL_EST", "CAL_EST_ROLL", "CAL_CORR", "CAL_CORR_ROLL", "CAL_FLAGS", "CAL_UPDATES", "CAL_REJECTS")
+    if CAL_EST <= offset < CAL_EST + CAL_STRIDE * MAX_SENSORS and (offset - CAL_EST) % CAL_STRIDE < 28:
+        sensor, rest = divmod(offset - CAL_EST, CAL_STRIDE)
+        return f"{calibration[rest // 4]}.s{sensor}"
     mounts = ("MOUNT_X", "MOUNT_Y", "MOUNT_Z", "MOUNT_YAW", "MOUNT_PITCH", "MOUNT_ROLL", "VUNAMB")
     results = ("R_VX", "R_VY", "R_VZ", "R_FIT", "R_SETS", "R_SPAN", "R_YAW_ERR")
     refined = ("RF_VX", "RF_VY", "RF_VZ", "RF_VAR", "RF_STAT") + tuple(f"RF_COV{i}" for i in range(RF_COV_WORDS))
@@ -269,6 +332,19 @@ class Config:
         self.mount_pitch = [value[sensor_reg(MOUNT_PITCH, s)] for s in range(MAX_SENSORS)]
         self.mount_roll = [value[sensor_reg(MOUNT_ROLL, s)] for s in range(MAX_SENSORS)]
         self.vunamb = [value[sensor_reg(VUNAMB, s)] for s in range(MAX_SENSORS)]
+        self.cal_ctrl = value[CAL_CTRL]
+        self.cal_en = self.cal_ctrl & 1
+        self.corr_en = (self.cal_ctrl >> 1) & 1
+        self.rec_en = (self.cal_ctrl >> 2) & 1
+        self.forget = (self.cal_ctrl >> 8) & 0xF
+        self.cal_clear = value[CAL_CLEAR]
+        self.cal_rec_addr = value[CAL_REC_ADDR_LO] | (value[CAL_REC_ADDR_HI] << 32)
+        self.cal_sigma = value[CAL_SIGMA]
+        self.cal_gate = value[CAL_GATE]
+        self.cal_eps = value[CAL_EPS]
+        self.cal_var_thr = value[CAL_VAR_THR]
+        self.cal_step = value[CAL_STEP]
+        self.cal_alat = value[CAL_ALAT]
 
 
 def check_config(regs):
@@ -293,4 +369,6 @@ def check_config(regs):
                 return False, f"VUNAMB of sensor {sensor} below 512 with UNFOLD set"
             if cfg.alias_k and (cfg.alias_step == 0 or cfg.alias_step >= 2 * vunamb):
                 return False, f"ALIAS_STEP {cfg.alias_step} illegal for sensor {sensor}"
+    if cfg.cal_en and cfg.rec_en and cfg.regs[CAL_REC_ADDR_LO] & 0x7F:
+        return False, "CAL_REC_ADDR_LO bits 6:0 not zero with CAL_EN and REC_EN set"
     return True, "legal"
