@@ -640,3 +640,247 @@ an assumption about the window.
        origin, as the interface states for any START after a disabling one.
      - ``make formal`` (``hem_kf_ring``, without an assumption about the
        window)
+
+Review of the mount autocalibration specification
+-------------------------------------------------
+
+The mount autocalibration specification was reviewed by a reviewer who had no
+part in it, before the calibration RTL was written. The review worked from the
+requirements, the plan with its review C1 to C8, and the specification
+sections alone, and no RTL was read. It worked C1 to C8 against the finished
+text, the mode changes (calibration and correction switched at START, 2-D and
+3-D frames alternating, the sensor count changed, a sensor missing or
+low-consensus, a mount register rewritten, the clear bit, a reset in
+mid-drive, a START during a step and at once after ``FRAME_DONE``, calibration
+disabled with corrections learned), the rules whose outcome could depend on
+bus or START timing, and the operations that meet on the same state (a clear
+and a step, a record waiting while the next step or clear comes, a filter
+record and a calibration record). The signs of H = [p]\ :sub:`x` G and
+z = r + H c\ :sub:`used` were checked by hand against the plan's
+linearization and are right: the columns of G are the derivatives of
+R = Rz Ry Rx, and every entry of H in the step is the matching entry of the
+cross product. RAD, BAM and DEG2RAD are the nearest 30-bit mantissas, and the
+register reset encodings give the stated values. The gate lets a 3 degree yaw
+error in at 10, 25 and 40 m/s (misfit 0.52, 1.31 and 2.09 m/s against 0.87,
+2.18 and 3.49 m/s) and rejects a fit 20 degrees off. Forgetting is skipped for
+k = 0, c stays within 16 bits for every ``STEP`` and ``LIMIT``, and a record of
+at most 96 bytes at a 128-byte aligned address never crosses a 4 KB boundary.
+The clears, the step and the record copy depend only on the STARTs. The cycle
+budget was estimated, not counted. Six solves of up to 510 cycles and the
+first sensor's pre-solve chain fit in 4,000 cycles only because the pre-solve
+of each later sensor overlaps the solve before it. The observability cases
+were worked in float64 with the reset values (front radar with a field of view
+of 120 by 20 degrees, corner radar at 45 degrees, 20 frames per second,
+straight driving, lane keeping with 0.03 m/s of lateral velocity at the sensor
+and 0.3 g turns), and so were the proposed fixes. The format's rounding was
+not emulated, so the ridge's pivot precision at large information was only
+estimated by hand.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 32 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A front radar with a mount pitch of 0.05 degree or more never gets its
+       yaw observed. The roll axis is the boresight, whose z component is
+       -sin(pitch), so the horizontal rows see yaw minus sin(pitch) times
+       roll, and the unexcited combination adds sin\ :sup:`2`\ (pitch) / ε to
+       the yaw variance. At 20 m/s, straight, the yaw diagonal of
+       (Λ + ε I)\ :sup:`-1` settles at 5.7 10\ :sup:`-8` rad\ :sup:`2` with
+       pitch 0, 8.2 10\ :sup:`-7` at 0.05 degree and 2.7 10\ :sup:`-3` at
+       -3 degrees, against ``CAL_VAR_THR`` of 1.2 10\ :sup:`-7`. A 1 degree yaw
+       error is never corrected.
+     - serious (never corrects)
+     - Axis j is observed when it is not in F, its estimate's variance
+       Q[j] = P[j][j] - ε (sum over k of P[j][k]\ :sup:`2`) is below
+       ``CAL_VAR_THR``, and its resolution is high, ε P[j][j] <= 1/16. Q
+       leaves out the ridge's own variance of the unexcited combinations,
+       and the resolution test keeps out an axis that an unexcited
+       combination holds in part (the corner radar of C2 has 1/2). Worked
+       in float64 with the next two fixes, the pitched radar's yaw is
+       observed from frame 8, and after frame 1,000 its c stays within
+       0.05 degree of the error.
+     - ``top_cal_pitched_yaw`` (front radar at a mount pitch of -3 degrees,
+       3-D, 1 degree of yaw error) and ``make cal-accuracy``
+   * - The ridge does not hold a weakly excited combination. The step's fixed
+       point is Λ\ :sup:`-1` η, and ε only slows each step toward it, so a
+       combination whose information is near or below ε walks to the noisy
+       least-squares value. Front radar at pitch -3 degrees, 3-D, 20 m/s,
+       lane keeping: the roll estimate ended 11 to 39 degrees from zero after
+       4,000 frames and carried 4.7 to 7.3 degrees into the yaw estimate (four
+       seeds). Corner radar, 3-D, lane keeping: pitch and roll estimates
+       reached 94 to 356 degrees within 2,500 frames (eight seeds).
+     - serious (wrong estimate read out, and a wrong correction once the
+       observed test above is fixed)
+     - Anchor the ridge at the correction: rhs[j] = eta[j] - sum over k of
+       L[j][k] dhat[k] + ε (uc[j] - dhat[j]), with uc[j] =
+       ``mul(fl(c_j, 0), RAD)`` of the sensor's current c, so that
+       δ̂ = (Λ + ε I)\ :sup:`-1` (η + ε uc). Reset ``CAL_EPS`` to 128
+       rad\ :sup:`-2` (0x00070001, a spread of about 5 degrees, the reset
+       ``LIMIT``), because at ε = 1 the anchored estimate still scattered by
+       up to 3.3 degrees in yaw in the pitched case.
+     - ``cal_weak_combination_hold`` (model self-test, lane keeping for
+       4,000 frames) and ``top_cal_corner_lane_keeping``
+   * - The reset ``CAL_VAR_THR`` of 2\ :sup:`-23` rad\ :sup:`2` is below what
+       the weight cap and ``FORGET`` of 8 can reach. Front radar, pitch 0,
+       straight: the yaw variance settles at 2.3 10\ :sup:`-7` at 10 m/s, so
+       yaw is never observed, and it is first observed after 488 frames at
+       15 m/s. A front radar's pitch in 3-D settles at 7.4 10\ :sup:`-7` at
+       30 m/s and is never observed. The C1 test at 10 m/s cannot converge.
+     - serious (never corrects)
+     - Reset ``CAL_VAR_THR`` to 2\ :sup:`-19` rad\ :sup:`2` (0x00ED0001,
+       about (0.08 degree)\ :sup:`2`). With the present test, yaw is then observed after 34 frames at
+       10 m/s and 168 frames at 5 m/s, and a front radar's pitch in 3-D after
+       516 frames at 20 m/s. With all three fixes a 3 degree yaw error at
+       10 m/s was corrected to within 0.05 degree in float64.
+     - ``top_cal_startup_yaw`` at 10 m/s, and ``make cal-accuracy``, which
+       must report the first observed frame of every axis
+   * - C6 is not fixed. With ``LIMIT`` 0 every update of an observed axis
+       whose estimate rounds to a nonzero binary angle is cut. An observed
+       axis has a standard deviation of up to 3.6 binary-angle units, so a
+       correctly mounted radar is cut and gets ``MOUNT_MISALIGNED`` in most
+       frames (about nine in ten at the threshold variance).
+     - minor (false ``MOUNT_MISALIGNED``)
+     - c is clamped to ``LIMIT`` as now, but a cut sets the ``LIMIT`` flag
+       only when the magnitude m of δ̂\ :sub:`j` exceeds ``LIMIT`` in
+       radians and (m - ``LIMIT``)\ :sup:`2` > 16 Q[j], four standard
+       deviations of the estimate.
+     - ``top_cal_limit_zero``
+   * - A corner radar's pitch and roll are told apart only by lateral or
+       vertical velocity at the sensor, and a front radar's roll only by
+       lateral velocity. With 0.3 g turns 30 % of the time at 15 m/s, the
+       corner radar's pitch and roll variances settle at
+       2.3 10\ :sup:`-3` rad\ :sup:`2` with ``FORGET`` 8 and
+       4.5 10\ :sup:`-5` with ``FORGET`` 15, far above any useful threshold.
+       The text says that turns reveal roll, and the C2 test expects both
+       axes to converge after a turn, which no drive can give.
+     - minor (misleading text, test that cannot pass)
+     - The interface's Estimate says that roll, and pitch and roll of a radar
+       turned away from the car's axis, need several m/s of lateral velocity
+       at the sensor held for minutes, and are not observed in ordinary
+       driving. The C2 test checks that pitch and roll corrections stay
+       unmoved through the turns.
+     - ``top_cal_corner_roll`` (unmoved) and ``make cal-accuracy``, which
+       must list the axes that each drive observes
+   * - ``LIMIT`` lowered from 910 to 400 with c = 900 on yaw. At the next
+       update c jumps by 500 units (2.7 degrees) although ``STEP`` is 4. On
+       an axis that is not observed, c stays at 900 above the new limit with
+       the ``LIMIT`` flag clear.
+     - minor (rate limit broken, flag missing)
+     - At every update with ``CORR_EN`` set, every axis takes the target t'
+       = t when observed, else c, and n = c + clamp(clamp(t', -LIMIT,
+       LIMIT) - c, -STEP, STEP). A c above the limit then returns at
+       ``STEP`` per update, and the flag is set while the magnitude of c exceeds ``LIMIT``, or by
+       the cut rule above.
+     - ``top_cal_limit_lowered``
+   * - The next step waits until the record of the step before has been
+       handed to the DMA, and nothing orders that record before the next
+       frame's ego record. With write backpressure the DMA may take the
+       record after that ego record, so at ``FRAME_DONE`` the step has not
+       started, and a START at once waits for the handover and a whole step.
+       The wait is then unbounded, against "under 4,000 cycles".
+     - minor (budget not met)
+     - A calibration record that is ready is taken ahead of every write burst
+       that has not started, so it is handed over before the next frame's
+       ego record and the step has started before that frame's
+       ``FRAME_DONE``.
+     - ``top_cal_back_to_back_wr_stall`` (START at once after every
+       ``FRAME_DONE`` with the write channel held off, ``HOLD`` under 4,000
+       cycles)
+   * - Software told to read the read-outs after ``CAL_DONE`` can read the
+       next step's values. With a START at once after ``FRAME_DONE``, the
+       record of step n is handed over and step n + 1 starts before the write
+       response of record n, which sets ``CAL_DONE``.
+     - minor (inconsistent read-out)
+     - The interface says that the read-outs hold a step's result only until
+       the next step starts (``CAL_STATUS.BUSY``), and that software that
+       restarts at once takes the calibration record instead.
+     - ``top_cal_back_to_back`` (record against model, read-outs only while
+       ``BUSY`` is clear)
+   * - The ``R_YAW_ERR`` register text was not updated. It lists only a
+       change of ``MOUNT_YAW`` as a clear, while Clearing also clears it by a
+       change of ``MOUNT_PITCH`` or ``MOUNT_ROLL`` and by ``CAL_CLEAR`` with
+       ``CAL_EN`` set. With corrections applied it estimates ``MOUNT_YAW``
+       plus the yaw of ``CAL_CORR`` minus the actual yaw, so subtracting it
+       from ``MOUNT_YAW`` alone no longer corrects the mount.
+     - minor (contradiction)
+     - Rewrite the ``R_YAW_ERR`` entry with both clears and with the yaw in
+       use (``MOUNT_YAW`` plus the correction when the frame applies
+       corrections).
+     - ``top_cal_clear_monitor`` (``MOUNT_PITCH`` change and ``CAL_CLEAR``
+       with ``CAL_EN`` set clear ``R_YAW_ERR``)
+   * - ``CAL_EPS`` with M = 0 is legal and gives ε = 0. A combination that
+       the drive has not excited then has a pivot at rounding level, and its
+       estimate becomes the quotient of two rounding errors, saturating the
+       read-outs.
+     - minor (garbage estimate)
+     - A START with ``CAL_EN`` set and M = 0 in ``CAL_EPS`` is refused as
+       illegal.
+     - ``regs_cal_legal`` (refused START, ``CFG_ERR``)
+
+Plan review C1 to C8 against the specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each case of the plan's review was worked against the finished text. The
+sections named are those of the Hronov-EME interface specification and the
+Hronov-EME microarchitecture specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 42 28
+
+   * - Case
+     - Rule that fixes it
+     - Covered by
+   * - C1. A 3 degree yaw error at start-up, the gate in velocity.
+     - Interface, "Mount autocalibration", "Estimate" (gate angle
+       ``CAL_GATE`` times the predicted speed) and "Calibration
+       configuration", and microarchitecture, "Mount autocalibration", "Step
+       of a sensor" (gate on the misfit). At 10 m/s it also needs the third
+       finding above.
+     - ``top_cal_startup_yaw`` (10, 25 and 40 m/s), ``top_cal_wrong_fit_gated``
+       (truck fit rejected and counted in ``CAL_REJECTS``) and
+       ``make cal-accuracy``
+   * - C2. Corner radar, straight driving, roll error passed to pitch.
+     - Microarchitecture, "Step of a sensor" (ridge solve for the change),
+       "LDL solve" (relative test off), and interface, "Estimate" (an
+       unexcited combination keeps its estimate). The text holds only with
+       the first two findings above, and the test cannot expect convergence
+       after a turn (fifth finding).
+     - ``top_cal_corner_roll``
+   * - C3. Weak lateral excitation, roll passing on noise.
+     - Interface, "Estimate" (observed only below ``CAL_VAR_THR``) and
+       "Correction", and microarchitecture, "Step of a sensor" and
+       "Correction and read-outs" (c moves only on observed axes).
+     - ``top_cal_weak_lateral`` (long straight drive, roll correction stays
+       0)
+   * - C4. One radar with the prior in a 0.3 g turn.
+     - Interface, "Estimate" (prior refused at or above ``CAL_ALAT``) and
+       the ``ALAT_REFUSED`` flag, and microarchitecture, "State and settings"
+       (prior refusal).
+     - ``top_cal_one_radar_turns``
+   * - C5. The step inside the frame latency.
+     - Interface, "Frame sequence", "Contention" (START while the step runs)
+       and "Ordering", and microarchitecture, "Sequencing" and the
+       "Calibration" hand-over (``cal_busy``, ``frm_setup_start``). The
+       wait bound needs the seventh finding above.
+     - ``top_latency`` with calibration and correction on, and
+       ``top_cal_back_to_back``
+   * - C6. ``LIMIT`` of 0 flags every sensor.
+     - Interface, "Correction" and the ``MOUNT_MISALIGNED`` flag, and
+       microarchitecture, "Correction and read-outs". Not fixed by the text,
+       see the fourth finding above.
+     - ``top_cal_limit_zero``
+   * - C7. Write error on the calibration record.
+     - Interface, "Errors" (counted in ``CAL_WR_ERR``, ``CAL_STATUS.WR_ERR``,
+       no frame flag) and "Calibration status and read-outs".
+     - ``top_cal_rec_bresp_err``
+   * - C8. No pivot threshold register in ``hem_ldl``.
+     - Microarchitecture, "LDL solve" (relative test off for the calibration
+       step) and the "Calibration" hand-over (``ldl_rel_off``), with the
+       observed test of "Step of a sensor".
+     - ``hem_ldl`` unit tests with ``ldl_rel_off`` high
+       (``hem_ldl_rel_off``)
