@@ -744,10 +744,10 @@ estimated by hand.
        correctly mounted radar is cut and gets ``MOUNT_MISALIGNED`` in most
        frames (about nine in ten at the threshold variance).
      - minor (false ``MOUNT_MISALIGNED``)
-     - c is clamped to ``LIMIT`` as now, but a cut sets the ``LIMIT`` flag
-       only when the magnitude m of δ̂\ :sub:`j` exceeds ``LIMIT`` in
-       radians and (m - ``LIMIT``)\ :sup:`2` > 16 Q[j], four standard
-       deviations of the estimate.
+     - The ``LIMIT`` flag no longer follows the clamp. An update sets it when
+       the magnitude m of δ̂\ :sub:`j` of an observed axis exceeds ``LIMIT``
+       in radians and (m - ``LIMIT``)\ :sup:`2` > 16 Q[j], four standard
+       deviations of the estimate, or when a c beyond ``LIMIT`` remains.
      - ``top_cal_limit_zero``
    * - A corner radar's pitch and roll are told apart only by lateral or
        vertical velocity at the sensor, and a front radar's roll only by
@@ -770,11 +770,13 @@ estimated by hand.
        an axis that is not observed, c stays at 900 above the new limit with
        the ``LIMIT`` flag clear.
      - minor (rate limit broken, flag missing)
-     - At every update with ``CORR_EN`` set, every axis takes the target t'
-       = t when observed, else c, and n = c + clamp(clamp(t', -LIMIT,
-       LIMIT) - c, -STEP, STEP). A c above the limit then returns at
-       ``STEP`` per update, and the flag is set while the magnitude of c exceeds ``LIMIT``, or by
-       the cut rule above.
+     - An observed axis takes n = c + clamp(clamp(t, -LIMIT, LIMIT) - c,
+       -STEP, STEP), so c never moves by more than ``STEP`` and returns from
+       above a lowered limit at ``STEP`` per update. An axis that is not
+       observed keeps its c, because the correction must change only on
+       observed axes. The ``LIMIT`` flag is set while the magnitude of c
+       exceeds ``LIMIT``, so the frames that use such a c carry
+       ``MOUNT_MISALIGNED``.
      - ``top_cal_limit_lowered``
    * - The next step waits until the record of the step before has been
        handed to the DMA, and nothing orders that record before the next

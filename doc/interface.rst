@@ -589,11 +589,16 @@ reference.
 Which axes a drive reveals depends on the layout and the motion. Yaw is seen
 whenever the car moves. The rotation about the vehicle y axis needs 3-D mode,
 and the rotation about the vehicle x axis needs lateral velocity at the
-sensor, which turns give at a lever arm. For a corner radar the pitch and roll
-axes both project onto the vehicle x and y axes, so straight driving sees only
-one combination of them. A combination of axes that the drive has not excited
-keeps its estimate, and an axis is marked observed only when the variance of
-its estimate is below ``CAL_VAR_THR``. A rotation common to every sensor
+sensor. For a corner radar the pitch and roll axes both project onto the
+vehicle x and y axes, so straight driving sees only one combination of them.
+Telling roll apart, and the pitch and roll of a radar turned away from the
+car's axis, needs several m/s of lateral or vertical velocity at the sensor
+held for minutes, so they are not observed in ordinary driving. The estimate
+is a ridge solve anchored at the correction, so a combination of axes that the
+drive has not excited stays near c. An axis is marked observed only when the
+variance of its estimate is below ``CAL_VAR_THR`` and the drive, not the
+anchor, decides its estimate. On a radar with a mount pitch the roll axis has a
+vertical component, and the observed test still marks its yaw observed. A rotation common to every sensor
 looks like lateral velocity of the car. It cannot be observed from references
 formed from other sensors, and only a prior reference sees it.
 
@@ -622,12 +627,14 @@ Correction
 ~~~~~~~~~~
 
 At the end of an update with ``CORR_EN`` set, every observed axis of c moves
-toward the estimate by at most ``STEP`` and is then clamped to ``LIMIT`` in
-magnitude. Axes that are not observed keep their c. A clamp applies only at an
-update of an observed axis, so a c above a newly lowered ``LIMIT`` stays until
-its axis is observed again. An update whose clamp cut an axis sets the
-``LIMIT`` flag of the sensor, and the next update clears it unless it cuts
-again.
+toward the estimate clamped to ``LIMIT`` in magnitude, by at most ``STEP``.
+Axes that are not observed keep their c. A c above a newly lowered ``LIMIT``
+therefore returns by ``STEP`` per update once its axis is observed. Every
+update sets or clears the ``LIMIT`` flag of the sensor. It is set when the
+estimate of an observed axis exceeds ``LIMIT`` by more than four standard
+deviations of the estimate, or when the magnitude of c exceeds ``LIMIT`` on
+any axis. A noisy estimate near a small ``LIMIT`` (even 0) therefore does not
+set it.
 
 At an accepted START with ``CAL_EN`` and ``CORR_EN`` set in the new active
 copy, c of every sensor is added to its active ``MOUNT_YAW``, ``MOUNT_PITCH``
@@ -1392,9 +1399,14 @@ fit completes and are cleared when a START is accepted.
      - ``R_YAW_ERR``
      - RO
      - Averaged mount-yaw error of the sensor, signed binary angle,
-       sign-extended. It estimates ``MOUNT_YAW`` minus the actual yaw of the
-       sensor, so subtracting it from ``MOUNT_YAW`` corrects the mount. It is not cleared by START. It is cleared by reset and by
-       an accepted START that changes the sensor's active ``MOUNT_YAW``, and
+       sign-extended. It estimates the yaw in use minus the actual yaw of the
+       sensor, so subtracting it from the yaw in use corrects the mount. The
+       yaw in use is ``MOUNT_YAW``, plus the yaw of ``CAL_CORR`` when the frame
+       applies calibration corrections. It is not cleared by START. It is
+       cleared by reset and by an accepted START that changes the sensor's
+       active ``MOUNT_YAW``, and, when ``CAL_EN`` is set in the new active
+       copy, by an accepted START that changes its ``MOUNT_PITCH`` or
+       ``MOUNT_ROLL`` or has its ``CAL_CLEAR`` bit set. It
        changes when the frame's monitor step ends. It changes only in frames
        with a valid prior or with at least four usable sensors.
 
@@ -1712,13 +1724,15 @@ filter configuration. Angles are binary angles (2\ :sup:`16` per turn).
        5 degrees).
    * - 0x698
      - ``CAL_EPS``
-     - 0x00000001
-     - Ridge ε of the solve, rad\ :sup:`-2`, S16 (reset value 1).
+     - 0x00070001
+     - Ridge ε of the solve, rad\ :sup:`-2`, S16 (reset value 128, a spread
+       of about 5 degrees around the correction). M must not be zero while
+       ``CAL_EN`` is set.
    * - 0x69C
      - ``CAL_VAR_THR``
-     - 0x00E90001
+     - 0x00ED0001
      - Largest variance of an observed axis, rad\ :sup:`2`, S16 (reset value
-       2\ :sup:`-23`, about (0.02 degree)\ :sup:`2`).
+       2\ :sup:`-19`, about (0.08 degree)\ :sup:`2`).
    * - 0x6A0
      - ``CAL_STEP``
      - 0x038E0004
@@ -1736,9 +1750,11 @@ Calibration status and read-outs
 
 The counters ``CAL_STEPS`` and ``CAL_WR_ERR`` are 32 bits, saturate at their
 maximum and are cleared by any write. The read-outs of sensor s are at
-0x800 + 0x20 s. They change only while a step runs and when the state of the
-sensor is cleared, so read them after ``CAL_DONE``. A sensor that was never
-updated since its last clear reads zero.
+0x800 + 0x20 s. They change only while a step runs (``CAL_STATUS.BUSY``) and
+when the state of the sensor is cleared, so they hold the result of the last
+step while ``BUSY`` is clear. Software that restarts at once after
+``FRAME_DONE`` can meet the next step, and should take the calibration record
+instead. A sensor that was never updated since its last clear reads zero.
 
 .. list-table::
    :header-rows: 1
@@ -1848,7 +1864,8 @@ A START is refused as illegal when, in the shadow registers:
 * ``KF_EN`` is set and bits 5:0 of ``KF_REC_ADDR_LO`` are not zero,
 * ``KF_EN`` is set and ``KF_GAP`` is 0 or at least 2\ :sup:`31`,
 * ``CAL_EN`` and ``REC_EN`` are set and bits 6:0 of ``CAL_REC_ADDR_LO`` are
-  not zero.
+  not zero,
+* ``CAL_EN`` is set and bits 15:0 of ``CAL_EPS`` are zero.
 
 Errors
 ------
@@ -1981,7 +1998,8 @@ Contention
        step.
    * - The ego record and a calibration record
      - The calibration record of a frame is written after the end of its step
-       and after the write response of that frame's ego record. It may fall
+       and after the write response of that frame's ego record, ahead of every
+       write burst that has not started when it becomes ready. It may fall
        between the next frame's label bursts, never inside a burst. It must
        not overlap any address that a frame reads or writes, or the outcome
        is undefined.

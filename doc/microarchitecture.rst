@@ -1237,21 +1237,34 @@ Step of a sensor
    for i in R: w[i] = sum over l in R of mul(W[i][l], z[l])
    for j in 0..2: eta[j] = add(eta[j], sum over i in R of mul(H[i][j], w[i]))
 
-   # ridge solve for the change
+   # ridge solve for the change, anchored at the correction
    A[j][k'] = L[j][k'] for j < k';  A[j][j] = add(L[j][j], eps)
    for j in 0..2:
        rhs[j] = eta[j]
        for k' in 0..2: rhs[j] = sub(rhs[j], mul(L[j][k'], dhat[k']))
+       rhs[j] = add(rhs[j], mul(eps, sub(uc[j], dhat[j])))
    x, F, P = ldl(A, rhs, n = 3, H0 = {}, f = 0, inverse, relative test off)
    for j in 0..2: dhat[j] = add(dhat[j], x[j])
 
-   # observed axes
-   O[j] = (j not in F) and P[j][j] < vthr
+   # observed axes: variance from the data, and resolution
+   for j in 0..2:
+       s = sum over k' in 0..2 of mul(P[j][k'], P[j][k'])
+       Q[j] = sub(P[j][j], mul(eps, s))
+       O[j] = (j not in F) and Q[j] < vthr and mul(eps, P[j][j]) <= SIXTEENTH
 
-W[j][k] with j > k means W[k][j]. L stands for Λ, eps for ``fl`` of
-``CAL_EPS`` and vthr for ``fl`` of ``CAL_VAR_THR``. With the relative test
-off, ``hem_ldl`` fails a pivot only when d <= 0, and a failed axis keeps its
-estimate because its x is the fallback 0.
+W[j][k] with j > k means W[k][j], and likewise for L and P. L stands for Λ,
+eps for ``fl`` of ``CAL_EPS``, vthr for ``fl`` of ``CAL_VAR_THR``,
+SIXTEENTH for (0, 2\ :sup:`29`, -33) and uc[j] for ``mul(fl(c_j, 0), RAD)``
+of the sensor's current c. With the relative test off, ``hem_ldl`` fails a
+pivot only when d <= 0, and a failed axis keeps its estimate because its x is
+the fallback 0. The anchor term makes the step's fixed point
+(Λ + ε I)\ :sup:`-1` (η + ε uc), so a combination whose information is near
+or below ε stays near c instead of walking to the noisy least-squares value.
+Q is the diagonal of P Λ P, the variance that the data give the estimate, and
+ε P[j][j] is the share of the anchor in it. Q leaves out the anchor's own
+spread along unexcited combinations, so the yaw of a pitched radar, whose roll
+axis has a vertical component, is still observed, and the share test keeps
+out an axis that an unexcited combination holds in part.
 
 A gated sensor counts in ``CAL_REJECTS`` and keeps Λ, η, δ̂, c, O and
 ``LIMIT``. An updated sensor counts in ``CAL_UPDATES`` and then takes the
@@ -1265,15 +1278,20 @@ t = ``tofix(mul(dhat_j, BAM), 0, 16)``:
 
 .. code-block:: text
 
-   d = t - c[j]                       # 17-bit signed
+   t' = min(max(t, -LIMIT), LIMIT)
+   d = t' - c[j]                      # 17-bit signed
    d = min(max(d, -STEP), STEP)
-   n = c[j] + d
-   if n > LIMIT:  n = LIMIT, cut
-   if n < -LIMIT: n = -LIMIT, cut
-   c[j] = n
+   c[j] = c[j] + d
 
-``LIMIT`` is set when an axis was cut and cleared otherwise. With ``CORR_EN``
-clear, c is unchanged and ``LIMIT`` is cleared. The read-outs ``CAL_EST`` and
+The ``LIMIT`` flag is then set when, for some axis j with O[j] set,
+a = ``|dhat_j|`` (the value with its sign cleared) and
+lim = ``mul(fl(LIMIT, 0), RAD)`` give a > lim and
+``mul(sub(a, lim), sub(a, lim))`` > ``mul(SIXTEEN, Q[j])`` with
+SIXTEEN = (0, 2\ :sup:`29`, -25), or when ``|c_j|`` > ``LIMIT`` for some axis
+after the update. Otherwise it is cleared. The flag marks an estimate beyond
+the limit by more than four standard deviations, so a noisy estimate near a
+small ``LIMIT`` does not set it. With ``CORR_EN`` clear, c is unchanged and
+``LIMIT`` is cleared. The read-outs ``CAL_EST`` and
 ``EST_*`` of the record are ``tofix(mul(dhat_j, BAM), 0, 16)`` of the current
 δ̂, and ``CAL_CORR`` is c.
 
@@ -2212,8 +2230,10 @@ Calibration
   burst between its other bursts, never inside one, and pulses
   ``dma_cal_bresp`` at its write response with ``dma_cal_bresp_err``. This
   response does not reach ``dma_bresp_err``, ``ERR_BRESP`` or ``AXI_ERR``.
-  When a filter record and a calibration record are both ready, the DMA may
-  take either first.
+  The DMA takes a valid calibration record ahead of every write burst that
+  has not started, so the record is handed over before the next frame's ego
+  record and a START at once waits for one step only. When a filter record
+  and a calibration record are both ready, the DMA may take either first.
 * ``cal_done`` pulses with ``dma_cal_bresp``, or at the end of the step with
   ``REC_EN`` clear, and sets ``CAL_DONE``. ``cal_wr_err`` pulses for a record
   write error. ``cal_status`` is the ``CAL_STATUS`` word without ``HOLD``,
