@@ -50,13 +50,17 @@ def new_monitor_state():
     return MonitorState()
 
 
-def commit_monitor(monitor_state, cfg):
-    """Apply an accepted START: clear every average whose active MOUNT_YAW changed."""
+def commit_monitor(monitor_state, cfg, cal_clear=0):
+    """Apply an accepted START: clear every average whose active MOUNT_YAW changed.
+
+    cal_clear is the calibration clear mask of the START when CAL_EN is set in
+    the new active copy (a changed mount angle or CAL_CLEAR bit), else 0.
+    """
     fields = _fields(cfg)
     state = monitor_state.copy()
     for sensor in range(MAX_SENSORS):
         yaw = fields["mount_yaw"][sensor] & 0xFFFF
-        if yaw != state.kept_yaw[sensor]:
+        if yaw != state.kept_yaw[sensor] or (cal_clear >> sensor) & 1:
             state.averages[sensor] = 0
         state.kept_yaw[sensor] = yaw
     return state
@@ -264,6 +268,40 @@ def monitor_step(fields, sensors, jacobians, contributions, vertical, usable, fa
         monitor[sensor] = dict(step, candidates={left_out: candidates[left_out][sensor]["after"]
                                                  for left_out in usable if sensor in candidates[left_out]})
     return monitor, suspect, flagged, scores
+
+
+# ---------------------------------------------------------------------------
+# Calibration reference
+
+KIND_NONE = 0
+KIND_SENSORS = 1
+KIND_PRIOR = 2
+VERTICAL_STATES = (1 << 2) | (1 << 4)
+
+
+def calibration_references(fields, result):
+    """Reference of every sensor for the calibration step: (p, kind, vertical).
+
+    p holds three floats (vx, vy and vz rows of J_s times the twist of A(w, s)),
+    kind is 0 none, 1 sensors or 2 prior, and vertical the vertical bit. A
+    sensor without a reference gets zero p.
+    """
+    fields = _fields(fields)
+    references = []
+    for sensor in range(MAX_SENSORS):
+        step = result.monitor.get(sensor) if sensor < fields["sensor_count"] else None
+        source = step.get("source") if step else None
+        if source not in ("others", "prior"):
+            references.append(([ZERO] * 3, KIND_NONE, 0))
+            continue
+        jacobian = lever_matrix(fields, sensor)
+        twist = step["t"]
+        p = [_sum(emf.fmul(jacobian[row][q], twist[q]) for q in range(STATES)) for row in range(3)]
+        kind = KIND_SENSORS if source == "others" else KIND_PRIOR
+        vertical = int(kind == KIND_SENSORS and bool(fields["fit3d"])
+                       and not (step["held"] | step["failed"]) & VERTICAL_STATES)
+        references.append((p, kind, vertical))
+    return references
 
 
 # ---------------------------------------------------------------------------

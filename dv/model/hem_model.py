@@ -1,5 +1,6 @@
 # Hronov-EME transaction model
 
+import copy
 import math
 
 import numpy as np
@@ -15,6 +16,7 @@ from .fixed import (
     to_signed,
     vehicle_direction,
 )
+from . import cal as cal_model
 from . import refiner as refiner_model
 from .registers import (
     DROP_ELEV,
@@ -39,6 +41,7 @@ from .registers import (
     R_YAW_ERR,
     STATUS,
     Config,
+    cal_readouts,
     check_config,
     sensor_reg,
 )
@@ -845,14 +848,72 @@ def _saturate_unsigned(value, bits):
     return min(value, (1 << bits) - 1)
 
 
-def run_frame(regs, mem, frame_number=1, read_error_bursts=(), write_error_bursts=(), monitor_state=None):
+def calibration_start(cfg, cal_state):
+    """Clears, settings and correction in use of an accepted START.
+
+    Returns (unit, setup, clear, dcu_cfg) with dcu_cfg the configuration whose
+    mount angles are the angles in use.
+    """
+    unit = cal_state if cal_state is not None else cal_model.new_unit()
+    clear = cal_model.clear_mask(unit, cfg.mount_yaw, cfg.mount_pitch, cfg.mount_roll, cfg.cal_clear)
+    unit = cal_model.keep_mount(unit, cfg.mount_yaw, cfg.mount_pitch, cfg.mount_roll)
+    unit, setup = cal_model.start(unit, cal_model.settings_from_config(cfg), clear)
+    dcu_cfg = cfg
+    if setup.apply:
+        dcu_cfg = copy.copy(cfg)
+        angles = [cal_model.angles_in_use(setup, sensor, cfg.mount_yaw[sensor], cfg.mount_pitch[sensor],
+                                          cfg.mount_roll[sensor]) for sensor in range(MAX_SENSORS)]
+        dcu_cfg.mount_yaw = [angle[0] for angle in angles]
+        dcu_cfg.mount_pitch = [angle[1] for angle in angles]
+        dcu_cfg.mount_roll = [angle[2] for angle in angles]
+    return unit, setup, clear, dcu_cfg
+
+
+def calibration_inputs(cfg, dcu_cfg, result, fused):
+    """Per-sensor inputs of the calibration step in the hand-over encodings."""
+    fields = fusion_fields(cfg)
+    references = fusion.calibration_references(fields, fused)
+    inputs = []
+    for sensor in range(cfg.sensor_count):
+        refined = result.sensors[sensor]["refiner"]
+        pred, kind, vert = references[sensor]
+        inputs.append({
+            "usable": int(bool(refined.refined and refined.usable)),
+            "vel": tuple(refined.vel),
+            "info": [emf_pack(value) for value in refined.info],
+            "pred": [emf_pack(value) for value in pred],
+            "kind": kind,
+            "vert": vert,
+            "geom": cal_model.geometry(dcu_cfg.mount_yaw[sensor], dcu_cfg.mount_pitch[sensor],
+                                       dcu_cfg.mount_roll[sensor]),
+        })
+    return inputs
+
+
+def emf_pack(value):
+    return cal_model.emf.pack(value)
+
+
+def run_frame(regs, mem, frame_number=1, read_error_bursts=(), write_error_bursts=(), monitor_state=None,
+              cal_state=None):
     """One frame as seen at the ports, registers and memory.
 
     Error bursts are (kind, sensor, burst_index) with kind 'desc', 'list',
-    'label' or 'ego'. A 'list' item may carry a fourth element, the first
-    error beat within the burst (0 when left out). monitor_state is the
-    mount-yaw monitor state left by the previous frame since reset (None
-    after reset); the state after this frame is result.monitor_state.
+    'label', 'ego' or 'cal' (the calibration record). A 'list' item may carry
+    a fourth element, the first error beat within the burst (0 when left out).
+    monitor_state is the mount-yaw monitor state left by the previous frame
+    since reset (None after reset); the state after this frame is
+    result.monitor_state. cal_state is the calibration unit (cal.Unit) left by
+    the previous frame in the same way, and result.cal_state the one after
+    this frame with its record written and answered.
+
+    The calibration results are result.cal_setup (the START's cal.Setup),
+    result.cal_clear (the clear mask), result.cal_inputs and result.cal_step
+    (the step's inputs and cal.StepResult, None without a step),
+    result.cal_record ((address, beats) of a written record, else None),
+    result.cal_done (CAL_DONE set by the frame) and result.cal_readouts
+    (CAL_STATUS, CAL_STEPS, CAL_WR_ERR and every sensor's read-outs after the
+    frame, as offset -> value). The record's bytes are also in result.writes.
     """
     legal, reason = check_config(regs)
     if not legal:
@@ -863,10 +924,11 @@ def run_frame(regs, mem, frame_number=1, read_error_bursts=(), write_error_burst
     drops = {"invalid": 0, "range": 0, "snr": 0, "elev": 0}
     axi_error = False
     sensor_count = cfg.sensor_count
+    cal_unit, cal_setup, cal_clear, dcu_cfg = calibration_start(cfg, cal_state)
     if fusion and monitor_state is None:
         monitor_state = fusion.new_monitor_state()
     if fusion:
-        monitor_state = fusion.commit_monitor(monitor_state, fusion_fields(cfg))
+        monitor_state = fusion.commit_monitor(monitor_state, fusion_fields(cfg), cal_clear if cfg.cal_en else 0)
 
     # Descriptor table
     descriptors = []
@@ -903,7 +965,7 @@ def run_frame(regs, mem, frame_number=1, read_error_bursts=(), write_error_burst
             first = min(errors)
             kept = sum(length for _, length in bursts[:first]) + min(errors[first], bursts[first][1])
         records = [mem.read_beat(descriptor["list_addr"] + BEAT_BYTES * i) for i in range(kept)]
-        entries, _, _, list_drops = ingest_list(records, cfg, sensor)
+        entries, _, _, list_drops = ingest_list(records, dcu_cfg, sensor)
         for key in drops:
             drops[key] += list_drops[key]
         if errors:
@@ -942,10 +1004,23 @@ def run_frame(regs, mem, frame_number=1, read_error_bursts=(), write_error_burst
             members.append(refined)
         fused, monitor_state = fusion.fuse_frame(fusion_fields(cfg), members, monitor_state)
         for sensor, trail in enumerate(result.sensors):
-            if fused.misaligned[sensor]:
+            if fused.misaligned[sensor] or (cal_setup.misaligned >> sensor) & 1:
                 trail["flags"] |= FLAG_MOUNT_MISALIGNED
     result.fusion = fused
     result.monitor_state = monitor_state
+
+    # Calibration step
+    result.cal_setup = cal_setup
+    result.cal_clear = cal_clear
+    result.cal_inputs = None
+    result.cal_step = None
+    result.cal_record = None
+    result.cal_done = False
+    if fused and cfg.cal_en:
+        result.cal_inputs = calibration_inputs(cfg, dcu_cfg, result, fused)
+        result.cal_step = cal_model.step(cal_unit, cal_setup, result.cal_inputs)
+        cal_unit = result.cal_step.unit
+        result.cal_done = True
 
     # Label writes
     for sensor, address, words in label_writes:
@@ -986,6 +1061,17 @@ def run_frame(regs, mem, frame_number=1, read_error_bursts=(), write_error_burst
     if _error_positions(write_error_bursts, "ego", None):
         counters["bresp"] += 1
         axi_error = True
+
+    # Calibration record after the ego record
+    step = result.cal_step
+    if step is not None and step.rec_en:
+        result.cal_record = (step.rec_addr, list(step.beats))
+        for beat_index, beat in enumerate(step.beats):
+            for byte in range(BEAT_BYTES):
+                result.writes[step.rec_addr + BEAT_BYTES * beat_index + byte] = (beat >> (8 * byte)) & 0xFF
+        cal_unit = cal_model.record_response(cal_unit, any(item[0] == "cal" for item in write_error_bursts))
+    result.cal_state = cal_unit
+    result.cal_readouts = cal_readouts(cal_unit.readout_words(), cal_unit.steps, cal_unit.wr_err, cal_unit.status())
 
     # Read-outs
     readouts = {
