@@ -913,7 +913,9 @@ def run_frame(regs, mem, frame_number=1, read_error_bursts=(), write_error_burst
     result.cal_record ((address, beats) of a written record, else None),
     result.cal_done (CAL_DONE set by the frame) and result.cal_readouts
     (CAL_STATUS, CAL_STEPS, CAL_WR_ERR and every sensor's read-outs after the
-    frame, as offset -> value). The record's bytes are also in result.writes.
+    frame, as offset -> value). The record can land after FRAME_DONE, so it is
+    kept out of result.writes (the frame's labels and ego record) and is in
+    result.memory, the memory after the frame.
     """
     legal, reason = check_config(regs)
     if not legal:
@@ -1066,9 +1068,6 @@ def run_frame(regs, mem, frame_number=1, read_error_bursts=(), write_error_burst
     step = result.cal_step
     if step is not None and step.rec_en:
         result.cal_record = (step.rec_addr, list(step.beats))
-        for beat_index, beat in enumerate(step.beats):
-            for byte in range(BEAT_BYTES):
-                result.writes[step.rec_addr + BEAT_BYTES * beat_index + byte] = (beat >> (8 * byte)) & 0xFF
         cal_unit = cal_model.record_response(cal_unit, any(item[0] == "cal" for item in write_error_bursts))
     result.cal_state = cal_unit
     result.cal_readouts = cal_readouts(cal_unit.readout_words(), cal_unit.steps, cal_unit.wr_err, cal_unit.status())
@@ -1122,5 +1121,9 @@ def run_frame(regs, mem, frame_number=1, read_error_bursts=(), write_error_burst
     after = mem.copy()
     for address, value in result.writes.items():
         after.data[address] = value
+    if result.cal_record is not None:
+        address, beats = result.cal_record
+        for beat_index, beat in enumerate(beats):
+            after.write_beat(address + BEAT_BYTES * beat_index, beat)
     result.memory = after
     return result
