@@ -240,11 +240,15 @@ def expected_bursts(regs, memory, result, read_errors):
 
 
 def run_model(regs, memory, frame_number, read_errors=(), write_errors=(), monitor=None):
-    """Model of one frame. monitor is the previous result of the same run since reset, or None."""
+    """Model of one frame. monitor is the previous result of the same run since reset, or None.
+
+    The monitor and calibration states are carried over from that result.
+    """
     began = time.time()
     state = monitor.monitor_state if monitor is not None else None
+    cal_state = monitor.cal_state if monitor is not None else None
     result = hem_model.run_frame(regs, memory, frame_number=frame_number, read_error_bursts=read_errors,
-                                 write_error_bursts=write_errors, monitor_state=state)
+                                 write_error_bursts=write_errors, monitor_state=state, cal_state=cal_state)
     result.bursts = expected_bursts(regs, memory, result, read_errors)
     print(f"model frame {frame_number}: {len(result.writes)} bytes written, {time.time() - began:.1f} s", flush=True)
     for sensor, trail in enumerate(result.sensors):

@@ -72,6 +72,7 @@ class Bench:
         self.events = []
         self.frame_count = 0
         self.monitor = None
+        self.cal = None
         self.released = 0
         self.bresp_errors = {}
         self.stall = stall
@@ -135,8 +136,10 @@ class Bench:
         settings["rec_addr"] = REC_BASE + 64 * self.rec_index
         if settings["en"]:
             self.rec_index += 1
-        result = hem_model.run_frame(scene.regs, scene.mem, frame_number=number, monitor_state=self.monitor)
+        result = hem_model.run_frame(scene.regs, scene.mem, frame_number=number, monitor_state=self.monitor,
+                                     cal_state=self.cal)
         self.monitor = result.monitor_state
+        self.cal = result.cal_state
         fused = result.fusion
         meas = {"info": fused.kf_info, "infovec": fused.kf_infovec, "held": fused.kf_held,
                 "failed": fused.kf_failed, "status": fused.status_word, "twist_words": fused.twist_words[:3]}

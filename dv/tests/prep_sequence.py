@@ -45,11 +45,12 @@ def scene_overrides(options):
 
 
 class Sequence:
-    """Frames of one test with the monitor state carried from frame to frame."""
+    """Frames of one test with the monitor and calibration states carried from frame to frame."""
 
     def __init__(self, script):
         self.script = script
         self.monitor = None
+        self.cal = None
         self.frame = 0
         self.memories = 0
         self.fusion_frames = []
@@ -66,8 +67,9 @@ class Sequence:
         began = time.time()
         self.frame += 1
         result = hem_model.run_frame(regs, mem, frame_number=self.frame, read_error_bursts=read_errors,
-                                     monitor_state=self.monitor)
+                                     monitor_state=self.monitor, cal_state=self.cal)
         self.monitor = result.monitor_state
+        self.cal = result.cal_state
         self.fusion_frames.append(hem_model.fusion_fields(reg.Config(regs)))
         result.bursts = prep_frame.expected_bursts(regs, mem, result, read_errors)
         fused = result.fusion
