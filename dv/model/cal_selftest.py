@@ -540,6 +540,42 @@ def test_frame_integration():
     print(f"drive: {frames + 2} frames in {time.time() - began:.1f} s", flush=True)
 
 
+def test_frame_flags():
+    """MOUNT_MISALIGNED from the LIMIT flag, the CAL_CLEAR bit and the angles in use of the DCU."""
+    scene = frame_scene(2, [0, 0, 0, 0])
+    regs = {**scene.regs, reg.CAL_CTRL: 0x803}
+    cfg = reg.Config(regs)
+    unit = cal.keep_mount(cal.new_unit(), cfg.mount_yaw, cfg.mount_pitch, cfg.mount_roll)
+    unit.sensors[1].limit = True
+    unit.sensors[1].corr = [-40, 0, 0]
+    result = hem_model.run_frame(regs, scene.mem, cal_state=unit)
+    flags = [(result.ego_words[26] >> (8 * sensor)) & 0xFF for sensor in range(4)]
+    r_sets = (result.readouts[reg.sensor_reg(reg.R_SETS, 1)] >> 16) & 0xFF
+    check("limit_sets_misaligned", flags[1] & hem_model.FLAG_MOUNT_MISALIGNED and r_sets & hem_model.FLAG_MOUNT_MISALIGNED
+          and not flags[0] & hem_model.FLAG_MOUNT_MISALIGNED and result.ego_words[1] & hem_model.FLAG_MOUNT_MISALIGNED,
+          f"sensor flags {[hex(value) for value in flags]}")
+    held = hem_model.run_frame({**regs, reg.CAL_CTRL: 0x801}, scene.mem, cal_state=unit)
+    check("limit_needs_corrections", not (held.ego_words[26] >> 8) & hem_model.FLAG_MOUNT_MISALIGNED)
+
+    # The turned mount of sensor 1 turns its refined velocity by the correction
+    plain = held.sensors[1]["refiner"].vel
+    turned = result.sensors[1]["refiner"].vel
+    angle = math.atan2(turned[1], turned[0]) - math.atan2(plain[1], plain[0])
+    check("correction_turns_fit", abs(angle * 65536 / (2 * math.pi) + 40) < 2,
+          f"{angle * 65536 / (2 * math.pi):.1f} BAM for -40")
+
+    # CAL_CLEAR clears the state, and the monitor average only with CAL_EN
+    monitor = fusion.MonitorState(averages=[5 << 16] * 6, kept_yaw=list(cfg.mount_yaw))
+    for ctrl, average_cleared in ((0x800, False), (0x801, True)):
+        cleared = hem_model.run_frame({**regs, reg.CAL_CTRL: ctrl, reg.CAL_CLEAR: 0b000010}, scene.mem,
+                                      monitor_state=monitor, cal_state=unit)
+        state = cleared.cal_state.sensors[1]
+        before = cleared.fusion.monitor.get(1, {}).get("before")
+        check(f"cal_clear_bit_ctrl_{ctrl:03x}", cleared.cal_clear == 0b000010 and state.corr == [0, 0, 0]
+              and not state.limit and (before == 0) == average_cleared
+              and not (cleared.ego_words[26] >> 8) & hem_model.FLAG_MOUNT_MISALIGNED, f"average before {before}")
+
+
 def test_legality():
     base = frame_scene(1, [0, 0, 0, 0]).regs
     regs = {**base, reg.CAL_CTRL: 0x805, reg.CAL_REC_ADDR_LO: 0x40}
@@ -568,6 +604,7 @@ def main():
     test_step_scope()
     test_legality()
     test_frame_disabled()
+    test_frame_flags()
     test_frame_integration()
     print(f"cal_selftest: {RESULTS['passed']} passed, {RESULTS['failed']} failed in {time.time() - began:.1f} s")
     return 1 if RESULTS["failed"] else 0
