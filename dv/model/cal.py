@@ -39,6 +39,8 @@ ZERO = emf.ZERO
 ONE = emf.ONE
 RAD = (0, 843314857, -43)
 LARGEST = (0, (1 << 30) - 1, 511)
+SIXTEEN = (0, 1 << 29, -25)
+SIXTEENTH = (0, 1 << 29, -33)
 
 KIND_NONE = 0
 KIND_SENSORS = 1
@@ -444,44 +446,69 @@ def forget(state, shift):
     state.eta = [emf.fsub(value, emf.fmul(value, f)) for value in state.eta]
 
 
+def correction_radians(corr):
+    """mul(fl(c_j, 0), RAD) of each axis."""
+    return [emf.fmul(emf.fl(value, 0), RAD) for value in corr]
+
+
 def solve(state, eps):
-    """Ridge solve for the change of the estimate, relative pivot test off."""
+    """Ridge solve for the change, anchored at the correction, relative pivot test off.
+
+    Returns x, the failed set, P (the inverse as a full 3x3 list) and, for
+    debugging, the matrix and right-hand side given to the solve.
+    """
     matrix = [ZERO] * 15
     for j, k in PAIRS:
         value = state.lam[tri3(j, k)]
         matrix[emf.upper_index(j, k)] = emf.fadd(value, eps) if j == k else value
+    anchor = correction_radians(state.corr)
     rhs = [ZERO] * 5
     for j in range(AXES):
         value = state.eta[j]
         for k in range(AXES):
             value = emf.fsub(value, emf.fmul(state.lam[tri3(j, k)], state.dhat[k]))
-        rhs[j] = value
+        rhs[j] = emf.fadd(value, emf.fmul(eps, emf.fsub(anchor[j], state.dhat[j])))
     x, failed, inverse = emf.ldl_solve(AXES, matrix, rhs, [ZERO] * 5, 0, True, relative=False)
-    return x[:AXES], failed, [inverse[emf.upper_index(j, j)] for j in range(AXES)], matrix, rhs
+    P = [[inverse[emf.upper_index(j, k)] for k in range(AXES)] for j in range(AXES)]
+    return x[:AXES], failed, P, matrix, rhs
 
 
-def correct(state, settings):
-    """Move every observed axis of c toward the estimate, clamp it, set LIMIT."""
+def observed_axes(P, failed, eps, vthr):
+    """O and Q, the variance that the data give each axis, with the anchor's share test."""
+    observed = 0
+    data_variance = []
+    for j in range(AXES):
+        square = fsum(emf.fmul(P[j][k], P[j][k]) for k in range(AXES))
+        variance = emf.fsub(P[j][j], emf.fmul(eps, square))
+        data_variance.append(variance)
+        if not (failed >> j) & 1 and emf.lt(variance, vthr) and emf.le(emf.fmul(eps, P[j][j]), SIXTEENTH):
+            observed |= 1 << j
+    return observed, data_variance
+
+
+def correct(state, settings, data_variance):
+    """Move every observed axis of c toward the clamped estimate by at most STEP, then judge LIMIT."""
     if not settings["corr_en"]:
         state.limit = False
         return
     step = settings["step"]
     limit = settings["limit"]
-    cut = False
+    for axis in range(AXES):
+        if (state.observed >> axis) & 1:
+            target = max(-limit, min(limit, binary_angle(state.dhat[axis])))
+            state.corr[axis] += max(-step, min(step, target - state.corr[axis]))
+
+    # Flag an estimate four standard deviations beyond the limit, or a c above it
+    bound = emf.fmul(emf.fl(limit, 0), RAD)
+    flagged = any(abs(value) > limit for value in state.corr)
     for axis in range(AXES):
         if not (state.observed >> axis) & 1:
             continue
-        target = binary_angle(state.dhat[axis])
-        change = max(-step, min(step, target - state.corr[axis]))
-        value = state.corr[axis] + change
-        if value > limit:
-            value = limit
-            cut = True
-        if value < -limit:
-            value = -limit
-            cut = True
-        state.corr[axis] = value
-    state.limit = cut
+        size = magnitude(state.dhat[axis])
+        excess = emf.fsub(size, bound)
+        if emf.gt(size, bound) and emf.gt(emf.fmul(excess, excess), emf.fmul(SIXTEEN, data_variance[axis])):
+            flagged = True
+    state.limit = flagged
 
 
 def sensor_step(state, entry, u, consts, settings, sensor):
@@ -548,20 +575,16 @@ def sensor_step(state, entry, u, consts, settings, sensor):
     w = {i: fsum(emf.fmul(W[(i, l)], z[l]) for l in rows) for i in rows}
     state.eta = [emf.fadd(state.eta[j], fsum(emf.fmul(H[i][j], w[i]) for i in rows)) for j in range(AXES)]
 
-    # Ridge solve for the change
-    x, failed, variances, matrix, rhs = solve(state, consts.eps)
+    # Ridge solve for the change, anchored at the correction
+    x, failed, P, matrix, rhs = solve(state, consts.eps)
     state.dhat = [emf.fadd(state.dhat[j], x[j]) for j in range(AXES)]
-    detail.update(x=x, failed=failed, variances=variances, matrix=matrix, rhs=rhs)
-
-    # Observed axes
-    state.observed = 0
-    for axis in range(AXES):
-        if not (failed >> axis) & 1 and emf.lt(variances[axis], consts.vthr):
-            state.observed |= 1 << axis
+    state.observed, data_variance = observed_axes(P, failed, consts.eps, consts.vthr)
+    detail.update(x=x, failed=failed, P=P, variances=[P[j][j] for j in range(AXES)], data_variance=data_variance,
+                  matrix=matrix, rhs=rhs)
 
     state.updates = _sat_inc(state.updates)
     state.step_flags |= FLAG_UPDATED
-    correct(state, settings)
+    correct(state, settings, data_variance)
     detail["outcome"] = "updated"
     return detail
 
@@ -596,7 +619,7 @@ def step(unit, setup, inputs):
     for sensor in range(min(settings["sensor_count"], SENSORS)):
         entry = _inputs_of(inputs[sensor] if sensor < len(inputs) else None)
         if setup.apply:
-            u = [emf.fmul(emf.fl(value, 0), RAD) for value in setup.corr[sensor]]
+            u = correction_radians(setup.corr[sensor])
         else:
             u = [ZERO] * AXES
         details.append(sensor_step(unit.sensors[sensor], entry, u, consts, settings, sensor))

@@ -143,8 +143,8 @@ SHADOW = {
     CAL_REC_ADDR_HI: (0x00000000, 0x000000FF),
     CAL_SIGMA: (0x00F60033, 0x00FFFFFF),
     CAL_GATE: (0x0000038E, 0x0000FFFF),
-    CAL_EPS: (0x00000001, 0x00FFFFFF),
-    CAL_VAR_THR: (0x00E90001, 0x00FFFFFF),
+    CAL_EPS: (0x00070001, 0x00FFFFFF),
+    CAL_VAR_THR: (0x00ED0001, 0x00FFFFFF),
     CAL_STEP: (0x038E0004, 0x7FFFFFFF),
     CAL_ALAT: (0x00000200, 0x0000FFFF),
 }
@@ -371,4 +371,6 @@ def check_config(regs):
                 return False, f"ALIAS_STEP {cfg.alias_step} illegal for sensor {sensor}"
     if cfg.cal_en and cfg.rec_en and cfg.regs[CAL_REC_ADDR_LO] & 0x7F:
         return False, "CAL_REC_ADDR_LO bits 6:0 not zero with CAL_EN and REC_EN set"
+    if cfg.cal_en and not cfg.cal_eps & 0xFFFF:
+        return False, "CAL_EPS zero with CAL_EN set"
     return True, "legal"
