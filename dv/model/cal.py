@@ -642,6 +642,16 @@ def step(unit, setup, inputs):
     return result
 
 
+def counter_written(unit, offset):
+    """Unit after an APB write to CAL_STEPS (0x784) or CAL_WR_ERR (0x788), which clears the counter."""
+    unit = unit.copy()
+    if offset == 0x784:
+        unit.steps = 0
+    elif offset == 0x788:
+        unit.wr_err = 0
+    return unit
+
+
 def record_response(unit, error):
     """Unit after the write response of a calibration record."""
     unit = unit.copy()

@@ -548,6 +548,10 @@ def test_step_scope():
     answered = cal.record_response(answered, True)
     check("record_write_error", answered.wr_err == 2 and answered.status() == 0x4
           and cal.record_response(answered, False).status() == 0)
+    answered.steps = 3
+    written = cal.counter_written(answered, reg.CAL_STEPS)
+    check("counter_write_clears", written.steps == 0 and written.wr_err == 2 and answered.steps == 3
+          and cal.counter_written(written, reg.CAL_WR_ERR).wr_err == 0)
 
 
 # ---------------------------------------------------------------------------
@@ -682,6 +686,23 @@ def test_frame_flags():
               and not (cleared.ego_words[26] >> 8) & hem_model.FLAG_MOUNT_MISALIGNED, f"average before {before}")
 
 
+def test_frame_references():
+    """Kinds, vertical bits and rows of the monitor's references."""
+    cases = (
+        # Each centreline radar alone leaves the yaw rate open, so both take the prior
+        ("ref_prior_centreline", scenes_fusion.centreline(5, front_error=1.0), [(2, 0)] * 2, [[0, 1]] * 2),
+        ("ref_sensors_2d", scenes_fusion.mounted("four", 8, [1.0, 0, 0, 0], prior=False), [(1, 0)] * 4, [[0, 1]] * 4),
+        # The rear radar's reference comes from the two side radars at one x, which leave the pitch rate open
+        ("ref_sensors_3d", scenes_fusion.mounted("four", 7, [1.0, 0, 0, 0], mode="3d", n=96),
+         [(1, 1), (1, 0), (1, 1), (1, 1)], [[0, 1, 2], [0, 1], [0, 1, 2], [0, 1, 2]]),
+    )
+    for name, scene, kinds, rows in cases:
+        result = hem_model.run_frame({**scene.regs, reg.CAL_CTRL: 0x801}, scene.mem)
+        got = [(entry["kind"], entry["vert"]) for entry in result.cal_inputs]
+        got_rows = [detail.get("rows") for detail in result.cal_step.details]
+        check(name, got == kinds and got_rows == rows, f"kinds and vertical bits {got}, rows {got_rows}")
+
+
 def test_legality():
     base = frame_scene(1, [0, 0, 0, 0]).regs
     regs = {**base, reg.CAL_CTRL: 0x805, reg.CAL_REC_ADDR_LO: 0x40}
@@ -690,6 +711,10 @@ def test_legality():
     check("legal_rec_addr_without_rec_en", reg.check_config(regs)[0])
     regs[reg.CAL_CTRL] = 0x804
     check("legal_rec_addr_without_cal_en", reg.check_config(regs)[0])
+    regs = {**base, reg.CAL_CTRL: 0x801, reg.CAL_EPS: 0x00050000}
+    check("legal_eps_zero", not reg.check_config(regs)[0])
+    regs[reg.CAL_CTRL] = 0x800
+    check("legal_eps_zero_without_cal_en", reg.check_config(regs)[0])
 
 
 def main():
@@ -712,6 +737,7 @@ def main():
     test_legality()
     test_frame_disabled()
     test_frame_flags()
+    test_frame_references()
     test_frame_integration()
     print(f"cal_selftest: {RESULTS['passed']} passed, {RESULTS['failed']} failed, {RESULTS.get('known', 0)} known "
           f"issues in {time.time() - began:.1f} s")
