@@ -36,7 +36,6 @@ from .fixed import mount_matrix, to_signed, trig
 SENSORS = 6
 AXES = 3
 ZERO = emf.ZERO
-ONE = emf.ONE
 RAD = (0, 843314857, -43)
 LARGEST = (0, (1 << 30) - 1, 511)
 SIXTEEN = (0, 1 << 29, -25)
@@ -55,7 +54,6 @@ FLAG_UPDATED = 0x10
 FLAG_GATED = 0x20
 FLAG_PRIOR_REF = 0x40
 FLAG_ALAT_REFUSED = 0x80
-STEP_FLAGS = FLAG_UPDATED | FLAG_GATED | FLAG_PRIOR_REF | FLAG_ALAT_REFUSED
 
 # Upper triangle of a 3x3 in the order 00, 01, 02, 11, 12, 22
 PAIRS = ((0, 0), (0, 1), (0, 2), (1, 1), (1, 2), (2, 2))
@@ -63,7 +61,6 @@ TRI3 = {pair: index for index, pair in enumerate(PAIRS)}
 
 COUNTER_MAX = 0xFFFFFFFF
 RECORD_UPDATES_MAX = 0xFFFF
-READOUT_WORDS = 7
 REC_BEAT_BITS = 128
 
 

@@ -17,6 +17,7 @@ from .fixed import (
     vehicle_direction,
 )
 from . import cal as cal_model
+from . import emf
 from . import refiner as refiner_model
 from .registers import (
     DROP_ELEV,
@@ -880,18 +881,14 @@ def calibration_inputs(cfg, dcu_cfg, result, fused):
         inputs.append({
             "usable": int(bool(refined.refined and refined.usable)),
             "vel": tuple(refined.vel),
-            "info": [emf_pack(value) for value in refined.info],
-            "pred": [emf_pack(value) for value in pred],
+            "info": [emf.pack(value) for value in refined.info],
+            "pred": [emf.pack(value) for value in pred],
             "kind": kind,
             "vert": vert,
             "geom": cal_model.geometry(dcu_cfg.mount_yaw[sensor], dcu_cfg.mount_pitch[sensor],
                                        dcu_cfg.mount_roll[sensor]),
         })
     return inputs
-
-
-def emf_pack(value):
-    return cal_model.emf.pack(value)
 
 
 def run_frame(regs, mem, frame_number=1, read_error_bursts=(), write_error_bursts=(), monitor_state=None,
