@@ -90,7 +90,7 @@ def draw_settings(rng, profile, frame):
     limit = 0 if rng.random() < profile.limit_zero else rng.randint(*profile.limit)
     step = rng.randint(*profile.step)
     sigma = 0 if rng.random() < profile.sigma_zero else s16(rng.uniform(*profile.sigma), -10)
-    eps = s16(rng.choice((1, 1, 2, 0.25, 16)), -4)
+    eps = s16(rng.choice((1, 2, 16, 128, 128, 0.25)), -4)
     var_thr = s16(1, rng.randint(*profile.var_thr))
     prior_valid = int(rng.random() < profile.prior_valid)
     speed = rng.uniform(0, 35)
