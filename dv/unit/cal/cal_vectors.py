@@ -373,16 +373,16 @@ def edits_observe(total):
 
 
 SCENES = {
-    "random": (Profile(), 60, None, ("updated", "gated")),
-    "modes": (Profile(clear=0.1, mount_change=0.05, cal_en=0.8), 70, edits_modes, ("updated", "gated")),
+    "random": (Profile(), 200, None, ("updated", "gated")),
+    "modes": (Profile(clear=0.1, mount_change=0.05, cal_en=0.8), 200, edits_modes, ("updated", "gated")),
     "clamp": (Profile(limit=(0, 0x30), step=(0x40, 0x400), corr_en=1.0, gate=(0x600, 0x1000),
-                      var_thr=(-12, -8)), 50, None, ("limit",)),
+                      var_thr=(-12, -8)), 150, None, ("limit",)),
     "observe": (Profile(kinds=(0, 1, 0), usable=1.0, wrong_fit=0.0, slow=0.0, vert=1.0, turn=0.9,
-                        forget=(2, 3)), 60, edits_observe, ("observed", "unobserved")),
-    "prior": (Profile(kinds=(0.1, 0.2, 0.7), prior_valid=0.9, turn=0.5), 50, None, ("refused",)),
-    "backpressure": (Profile(hold_long=0.5, bresp_err=0.3, ego_soon=0.9), 40, None, ("records",)),
-    "reset": (Profile(reset=0.2, count=(4, 6)), 40, None, ("resets",)),
-    "cycles": (Profile(full=1.0, wrong_fit=0.0, slow=0.0, hold_long=0.0, ego_soon=1.0, forget=(1, 8)), 25,
+                        forget=(2, 3)), 120, edits_observe, ("observed", "unobserved")),
+    "prior": (Profile(kinds=(0.1, 0.2, 0.7), prior_valid=0.9, turn=0.5), 150, None, ("refused",)),
+    "backpressure": (Profile(hold_long=0.5, bresp_err=0.3, ego_soon=0.9), 100, None, ("records",)),
+    "reset": (Profile(reset=0.2, count=(4, 6)), 100, None, ("resets",)),
+    "cycles": (Profile(full=1.0, wrong_fit=0.0, slow=0.0, hold_long=0.0, ego_soon=1.0, forget=(1, 8)), 40,
                None, ("three_rows",)),
 }
 
