@@ -184,7 +184,8 @@ COVER_MODULES  ?=
 # and a fetch counts lines of instructions that are then discarded. Its instructions are
 # measured instead by kf_program_report.py, from the issue counts that a bound checker writes
 # in every test with the filter engine. A coverage_off line in exclusions.vlt did not remove
-# the points of this included file.
+# the points of this included file. The calibration program (hem_cal_program.vh) is taken out
+# and measured by cal_program_report.py in the same way.
 coverage:
 	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
 	@status=0; tests=$(COVERAGE_TESTS); \
@@ -204,7 +205,7 @@ coverage:
 	[ $${#data[@]} -gt 0 ] || { echo "coverage: no coverage data"; exit 1; }; \
 	echo "coverage: merging $${#data[@]} data files"; \
 	verilator_coverage --write $(COVERAGE_DIR)/merged.dat "$${data[@]}" || exit 1; \
-	grep -v -F "rtl/include/hem_kf_program.vh" $(COVERAGE_DIR)/merged.dat > $(COVERAGE_DIR)/kept.dat || exit 1; \
+	grep -v -F -e "rtl/include/hem_kf_program.vh" -e "rtl/include/hem_cal_program.vh" $(COVERAGE_DIR)/merged.dat > $(COVERAGE_DIR)/kept.dat || exit 1; \
 	mv $(COVERAGE_DIR)/kept.dat $(COVERAGE_DIR)/merged.dat; \
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $(COVERAGE_DIR)/merged.dat > /dev/null || exit 1; \
 	for kind in line branch; do \
@@ -220,6 +221,7 @@ coverage:
 	$(PYTHON) dv/coverage/cover_report.py $(COVERAGE_DIR)/merged.dat --sources rtl/hem_top.f $$modules \
 	    --by-test "$${data[@]}" --out $(COVERAGE_DIR)/cover_points.txt --files-out $(COVERAGE_DIR)/files.txt || status=1; \
 	$(PYTHON) dv/coverage/kf_program_report.py $$tests --names $$names --out $(COVERAGE_DIR) || status=1; \
+	$(PYTHON) dv/coverage/cal_program_report.py $$tests --names $$names --out $(COVERAGE_DIR) || status=1; \
 	echo "coverage: annotated sources in $(COVERAGE_DIR)/annotated"; \
 	if [ $$status -eq 0 ]; then echo "coverage: passed"; else echo "coverage: FAILED"; fi; \
 	exit $$status

@@ -141,6 +141,31 @@ def read_exclusions(path, rows):
     return excluded
 
 
+def collect_counts(folder, tests, count_file, known, tag, reader):
+    """Each test's counts by name, and status 1 when a test that is not a known failure left none.
+
+    reader gives None for the counts of another program, which are left out.
+    """
+    counts = {}
+    status = 0
+    for name in tests:
+        path = folder / name / count_file
+        if path.is_file():
+            count = reader(path)
+            if count is None:
+                print(f"{tag}: {name} ran a program other than the committed table, left out")
+            else:
+                counts[name] = count
+        elif name in known:
+            print(f"{tag}: no counts from {name}, a known failure")
+        else:
+            print(f"{tag}: no counts from {name}")
+            status = 1
+    if not counts:
+        raise ReportError("no count file of the committed program")
+    return counts, status
+
+
 def engine_tests(names, runner):
     """The tests among names whose sources hold the filter engine, and those among them with the whole filter."""
     by_name = {test.name: test for test in runner.read_lists()}
@@ -273,22 +298,8 @@ def main():
 
         # Read every test's counts
         print(f"kf_program_report: {len(tests)} tests with the filter engine in {options.tests}", flush=True)
-        counts = {}
-        for name in tests:
-            path = options.tests / name / COUNT_FILE
-            if path.is_file():
-                merged = read_counts(path, len(rows), signature)
-                if merged is None:
-                    print(f"kf_program_report: {name} ran a program other than the committed table, left out")
-                else:
-                    counts[name] = merged
-            elif name in known:
-                print(f"kf_program_report: no counts from {name}, a known failure")
-            else:
-                print(f"kf_program_report: no counts from {name}")
-                status = 1
-        if not counts:
-            raise ReportError("no count file of the committed program")
+        counts, status = collect_counts(options.tests, tests, COUNT_FILE, known, "kf_program_report",
+                                        lambda path: read_counts(path, len(rows), signature))
     except (ReportError, OSError, ValueError, subprocess.CalledProcessError) as error:
         print(f"kf_program_report: {error}")
         return 1

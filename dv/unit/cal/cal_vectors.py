@@ -70,6 +70,7 @@ class Profile:
         self.wrong_fit = 0.06
         self.slow = 0.05
         self.small_info = 0.2
+        self.tall = 0.1
         self.reset = 0.0
         self.hold_long = 0.05
         self.bresp_err = 0.08
@@ -168,7 +169,14 @@ def draw_sensor(rng, profile, words, sensor, geom, truth, used):
     if not three_d:
         vel[2] = 0
     scale = rng.uniform(0.05, 3.0) if rng.random() < profile.small_info else rng.choice((2.0e4, 4.0e5, 3.0e6))
-    info = [emf.pack(value) for value in fusion_vectors.information(rng, three_d, scale)]
+    info = fusion_vectors.information(rng, three_d, scale)
+
+    # Let the vertical row carry the largest weight now and then
+    if three_d and rng.random() < profile.tall:
+        factor = rng.uniform(3, 8)
+        for index, power in ((2, 1), (4, 1), (5, 2)):
+            info[index] = emf.fmul(info[index], emf.fl(int(factor ** power * 1024), -10))
+    info = [emf.pack(value) for value in info]
     return {
         "usable": usable,
         "vel": tuple(vel),
