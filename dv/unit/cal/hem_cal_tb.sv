@@ -146,6 +146,7 @@ module hem_cal_tb;
 
   // Expected results of the step that runs
   logic [         31:0] pend_word      [S] [WORDS];
+  logic [         31:0] pend_before    [S] [WORDS];
   logic [CAL_CORR_W-1:0] pend_corr     [S];
   logic                 pend_apply;
   logic [          7:0] pend_misaligned;
@@ -182,6 +183,7 @@ module hem_cal_tb;
   int                   step_worst_6x3d;
   int                   holds;
   bit                   clean_start;
+  bit                   words_in_step;
 
   // Clock and watchdog
   initial clk = 1'b0;
@@ -349,6 +351,20 @@ module hem_cal_tb;
     end
   endtask
 
+  // A read-out word read while the step runs holds its value before or after the sensor's update
+  function automatic void check_sensor_words();
+    for (int s = 0; s < S; s++) begin
+      for (int w = 0; w < WORDS; w++) begin
+        logic [31:0] word;
+        word = cal_readout[s*CAL_READOUT_W+w*32+:32];
+        if (word !== pend_before[s][w] && word !== pend_word[s][w]) begin
+          fail($sformatf("in the step of frame %0d", pend_frame),
+               $sformatf("sensor %0d word %0d %h, before %h, after %h", s, w, word, pend_before[s][w], pend_word[s][w]));
+        end
+      end
+    end
+  endfunction
+
   // Frame controller: START accepted, then the mount matrices start once no step runs
   task automatic start_frame();
     string where;
@@ -399,6 +415,7 @@ module hem_cal_tb;
     fus_done    = 1'b1;
     clean_start = exp_rec_addr.size() == 0 && !cal_rec_valid;
     pend_word       = want_step_word;
+    pend_before     = want_setup_word;
     pend_corr       = want_step_corr;
     pend_apply      = want_apply;
     pend_misaligned = want_misaligned;
@@ -552,6 +569,7 @@ module hem_cal_tb;
       since_resp <= dma_cal_bresp ? 0 : since_resp + 1;
       if (!dma_cal_bresp && since_resp > 2 && cal_status[2] !== want_wr_err) fail("cal_status", "WR_ERR differs from the last response");
       if (cal_status[0] !== cal_busy) fail("cal_status", "BUSY differs from cal_busy");
+      if (cal_busy && checking && words_in_step) check_sensor_words();
       if (cal_status[1] !== 1'b0) fail("cal_status", "HOLD set");
     end
   end
@@ -692,6 +710,7 @@ module hem_cal_tb;
     scramble_fusion();
     scramble_geometry();
     read_config();
+    words_in_step = $test$plusargs("words_in_step");
     fd = $fopen("stim.txt", "r");
     if (fd == 0) abort("stim.txt is missing");
     $display("cal_unit: scene %s, seed %0d, %0d frames", scene, seed, frame_total);
