@@ -732,6 +732,97 @@ the long drives the same way (a 60 s drive with a 30 s radar outage and six
 30 s drives) and then compares the records with the float64 filter and the
 truth.
 
+Mount autocalibration
+---------------------
+
+The calibration has its own bit-accurate model (``dv/model/cal.py``). A unit
+after reset is ``new_unit()``. Each accepted START goes through ``start()``
+with the frame's active settings and clear mask, which gives the correction in
+use, ``cal_corr_apply`` and ``cal_misaligned``, and ``step()`` takes the
+frame's per-sensor inputs in the encodings of the hand-overs and gives the
+read-outs, the corrections and the record beats after the step.
+
+Calibration unit tests
+~~~~~~~~~~~~~~~~~~~~~~
+
+The unit testbench (``dv/unit/cal/hem_cal_tb.sv``) drives ``hem_cal`` alone
+through the ports of its port table. A frame driver plays the frame
+controller, the DCU, the refiner and fusion: it changes the active copies and
+``reg_cal_clear`` at the frame's START, pulses ``frm_setup_start`` once no step
+runs, gives ``dcu_cal_geom`` some cycles later, pulses ``ref_done`` for every
+configured sensor with random gaps, and then ``fus_done`` with the references,
+which it holds until the next frame's first ``ref_done``. It scrambles the
+refiner, fusion and DCU outputs outside their valid windows. The ego record's
+``dma_ego_done`` follows ``fus_done`` after a random delay, mostly while the
+step still runs, and the next frame's START then comes during the step, so
+the active copies change while the step runs and the frame's
+``frm_setup_start`` waits for ``cal_busy`` to fall. A record responder holds
+off ``dma_cal_rec_ready`` for the frame's chosen stretch (up to 6,000 cycles,
+so a later step waits for the record) and answers each record in write order
+with a chosen write error.
+
+``dv/unit/cal/cal_vectors.py`` draws the frames of a scene from its seed and
+runs the model frame by frame. Each sensor gets random mount angles, a true
+mount error of up to 3 degrees in yaw and 2 degrees in pitch and roll, and a
+reference velocity of 0.5 to 38 m/s. Its fitted velocity is the reference
+turned by the true error less the correction in use, with noise, or by a
+further 12 to 40 degrees of yaw for a wrong fit. The geometry is the model's
+DCU geometry of the angles in use, and the information matrix a random
+positive one, some below and most above the weight cap. The usable bit, the
+kind of reference, the vertical bit and every setting are drawn per frame:
+``CAL_EN``, ``CORR_EN``, ``REC_EN``, ``FORGET``, 2-D and 3-D, the sensor
+count, ``PRIOR_VALID`` with lateral accelerations above and below
+``CAL_ALAT``, ``STEP`` and ``LIMIT`` (with ``LIMIT`` 0 and lowered limits),
+``CAL_SIGMA`` (0 among them), ``CAL_GATE``, ``CAL_EPS``, ``CAL_VAR_THR`` and
+clears by ``CAL_CLEAR`` or by a changed mount angle. The script refuses a
+scene whose model run does not reach its case.
+
+After every ``frm_setup_start`` the testbench compares ``cal_corr``,
+``cal_corr_apply``, ``cal_misaligned`` and every read-out word with the model.
+At the fall of ``cal_busy`` it compares the read-outs and ``cal_corr`` again,
+and then the pulses of the step (one ``cal_steps_inc``, one ``cal_done``
+without ``REC_EN``). It checks that ``cal_busy`` rises in the cycle after
+``fus_done`` of a frame with ``CAL_EN`` and stays low without it, compares the
+address, the beat count and every beat of each record at its handshake, and
+checks ``cal_done`` and ``cal_wr_err`` with each write response,
+``CAL_STATUS.WR_ERR`` after it, ``BUSY`` against ``cal_busy`` and ``HOLD``
+at zero in every cycle. An assertion checks that the testbench never pulses
+``frm_setup_start`` while a step runs. A step that starts with no record
+waiting is timed from the rise to the fall of ``cal_busy``, and a step of six
+sensors in 3-D must take under 4,000 cycles. A reset in the step checks that
+every output is zero, and the model then starts from reset. A mismatch names
+the frame, the place and the field.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test (``cal_unit.list``)
+     - Case
+   * - ``cal_random``
+     - 60 frames with every setting drawn at random
+   * - ``cal_modes``
+     - 70 frames with more clears and mount changes, a lowered ``LIMIT``,
+       ``LIMIT`` 0, a ``CAL_CLEAR`` bit and a changed pitch in turn every
+       nine frames, and ``CAL_EN`` clear in one frame of five
+   * - ``cal_clamp``
+     - ``CORR_EN`` always set, ``LIMIT`` below 0x30 and large steps, so
+       updates clamp and set ``LIMIT`` and ``MOUNT_MISALIGNED``
+   * - ``cal_observe``
+     - 30 frames of 3-D references with the vertical bit, then 30 frames in
+       2-D with strong forgetting, so axes become observed and lose it again
+   * - ``cal_prior``
+     - Mostly prior references in and out of turns, refused and taken
+   * - ``cal_backpressure``
+     - Long record hold-offs and many write errors, so steps wait for the
+       record of the step before
+   * - ``cal_reset``
+     - Resets within the first 120 cycles of a step, from a random start
+       state
+   * - ``cal_cycles``
+     - Six sensors in 3-D, every one a candidate with three rows, for the
+       step time
+
 Cover points
 ------------
 

@@ -574,6 +574,31 @@ module hem_cal_tb;
     end
   end
 
+  // Outputs that change only at frm_setup_start or while a step runs
+  logic [ S*CAL_CORR_W-1:0] corr_q;
+  logic                     apply_q;
+  logic [              S-1:0] misaligned_q;
+  logic [S*CAL_READOUT_W-1:0] readout_q;
+  logic                     setup_q;
+  logic                     running_q;
+
+  always @(posedge clk) begin
+    if (rst_n && !in_reset && !setup_q) begin
+      if (cal_misaligned !== misaligned_q) fail("cal_misaligned", "change without frm_setup_start");
+      if (!cal_busy && !running_q) begin
+        if (cal_corr !== corr_q) fail("cal_corr", "change outside a step");
+        if (cal_corr_apply !== apply_q) fail("cal_corr_apply", "change outside a step");
+        if (cal_readout !== readout_q) fail("cal_readout", "change outside a step");
+      end
+    end
+    corr_q       <= cal_corr;
+    apply_q      <= cal_corr_apply;
+    misaligned_q <= cal_misaligned;
+    readout_q    <= cal_readout;
+    setup_q      <= frm_setup_start;
+    running_q    <= cal_busy;
+  end
+
   // The frame controller never starts the mount matrices while a step runs
   a_setup_idle : assert property (@(posedge clk) disable iff (!rst_n) frm_setup_start |-> !cal_busy);
 
