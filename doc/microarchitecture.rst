@@ -792,7 +792,7 @@ states.
 Every unit has a fixed latency, so the cycle count of a run depends only on n,
 the input mask, the failed pivots and the inverse request, never on the values.
 The table gives the most cycles from ``in_start`` to ``out_done`` seen over the
-10,300 systems of the ``hem_ldl_*`` tests.
+12,911 systems of the ``hem_ldl_*`` tests, 2,611 of them with the relative test off.
 
 .. list-table::
    :header-rows: 1

@@ -616,6 +616,7 @@ module hem_kf_engine (
         .in_n       (kfe_ldl_n),
         .in_held    (kfe_ldl_held),
         .in_inverse (kfe_ldl_inverse),
+        .ldl_rel_off(1'b0),
         .in_matrix  (kfe_ldl_words[KFE_LDL_A_BASE*FW+:TRI*FW]),
         .in_rhs     (kfe_ldl_words[KFE_LDL_B_BASE*FW+:N*FW]),
         .in_fallback(kfe_ldl_words[KFE_LDL_F_BASE*FW+:N*FW]),

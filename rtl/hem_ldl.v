@@ -7,6 +7,7 @@ module hem_ldl (
     in_n,
     in_held,
     in_inverse,
+    ldl_rel_off,
     in_matrix,
     in_rhs,
     in_fallback,
@@ -38,6 +39,7 @@ module hem_ldl (
     input wire [HEM_LDL_N_W-1:0] in_n;
     input wire [N-1:0] in_held;
     input wire in_inverse;
+    input wire ldl_rel_off;
     input wire [TRI*FLT_W-1:0] in_matrix;
     input wire [N*FLT_W-1:0] in_rhs;
     input wire [N*FLT_W-1:0] in_fallback;
@@ -74,6 +76,7 @@ module hem_ldl (
     reg                             ldl_busy;
     reg                             ldl_done;
     reg                             ldl_inverse;
+    reg                             ldl_relative;
     reg         [            N-1:0] ldl_present;
     reg         [            N-1:0] ldl_active;
     reg         [            N-1:0] ldl_failed;
@@ -250,6 +253,7 @@ module hem_ldl (
             ldl_busy       <= 1'b0;
             ldl_done       <= 1'b0;
             ldl_inverse    <= 1'b0;
+            ldl_relative   <= 1'b1;
             ldl_present    <= {N{1'b0}};
             ldl_fetch_pc   <= {LDL_PC_W{1'b0}};
             ldl_inst_valid <= 1'b0;
@@ -258,6 +262,7 @@ module hem_ldl (
             if (ldl_start) begin
                 ldl_busy       <= 1'b1;
                 ldl_inverse    <= in_inverse;
+                ldl_relative   <= !ldl_rel_off;
                 ldl_fetch_pc   <= {LDL_PC_W{1'b0}};
                 ldl_inst_valid <= 1'b0;
             end else if (ldl_finish) begin
@@ -280,8 +285,8 @@ module hem_ldl (
     end
 
     // Active and failed states, changed only by a pivot test
-    assign ldl_pivot_fail = ldl_pivot_not_pos |
-                            (ldl_pivot_diag_pos & (ldl_pivot_exp_lt | (ldl_pivot_exp_eq & ldl_pivot_mag_lt)));
+    assign ldl_pivot_fail = ldl_pivot_not_pos | (ldl_relative & ldl_pivot_diag_pos &
+                            (ldl_pivot_exp_lt | (ldl_pivot_exp_eq & ldl_pivot_mag_lt)));
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

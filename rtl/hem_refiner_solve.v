@@ -772,6 +772,7 @@ module hem_refiner_solve (
         .in_n       (in_3d ? N_3D : N_2D),
         .in_held    ({{(HEM_LDL_MAX_N - STATES) {1'b0}}, est_held}),
         .in_inverse (sol_last),
+        .ldl_rel_off(1'b0),
         .in_matrix  (ldl_matrix),
         .in_rhs     (ldl_rhs),
         .in_fallback(ldl_fallback),

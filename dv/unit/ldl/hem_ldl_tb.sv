@@ -11,7 +11,8 @@ module hem_ldl_tb;
     localparam int FLT_W = HEM_FLT_W;
     localparam int CYCLE_LIMIT = 20000000;
     localparam int SOLVE_LIMIT = 4000;
-    localparam int WORDS = 3 + TRI + 2 * N + N + 1 + TRI;
+    localparam int HEAD = 4;
+    localparam int WORDS = HEAD + TRI + 2 * N + N + 1 + TRI;
     // Cycle budgets of the engine, start to done
     localparam int BUDGET_3_INVERSE = 1000;
     localparam int BUDGET_5_INVERSE = 1500;
@@ -22,6 +23,7 @@ module hem_ldl_tb;
     logic   [HEM_LDL_N_W-1:0] in_n;
     logic   [          N-1:0] in_held;
     logic                     in_inverse;
+    logic                     ldl_rel_off;
     logic   [  TRI*FLT_W-1:0] in_matrix;
     logic   [    N*FLT_W-1:0] in_rhs;
     logic   [    N*FLT_W-1:0] in_fallback;
@@ -36,6 +38,7 @@ module hem_ldl_tb;
     int                       passed;
     int                       failed;
     int                       gap_max;
+    int                       rel_off_solves;
     int                       worst       [2][N+1];
     longint                   total       [2][N+1];
     int                       solves      [2][N+1];
@@ -47,6 +50,7 @@ module hem_ldl_tb;
         .in_n       (in_n),
         .in_held    (in_held),
         .in_inverse (in_inverse),
+        .ldl_rel_off(ldl_rel_off),
         .in_matrix  (in_matrix),
         .in_rhs     (in_rhs),
         .in_fallback(in_fallback),
@@ -83,6 +87,7 @@ module hem_ldl_tb;
         in_n       <= $random(seed);
         in_held    <= $random(seed);
         in_inverse <= $random(seed);
+        ldl_rel_off <= $random(seed);
     endtask
 
     task automatic run_system(input logic [63:0] words[WORDS], input int index);
@@ -109,16 +114,20 @@ module hem_ldl_tb;
         in_n       <= words[0][HEM_LDL_N_W-1:0];
         in_held    <= words[1][N-1:0];
         in_inverse <= words[2][0];
-        for (int i = 0; i < TRI; i++) in_matrix[i*FLT_W+:FLT_W] <= words[3+i][FLT_W-1:0];
+        ldl_rel_off <= words[3][0];
+        rel_off_solves += int'(words[3][0]);
+        for (int i = 0; i < TRI; i++) in_matrix[i*FLT_W+:FLT_W] <= words[HEAD+i][FLT_W-1:0];
         for (int i = 0; i < N; i++) begin
-            in_rhs[i*FLT_W+:FLT_W]      <= words[3+TRI+i][FLT_W-1:0];
-            in_fallback[i*FLT_W+:FLT_W] <= words[3+TRI+N+i][FLT_W-1:0];
+            in_rhs[i*FLT_W+:FLT_W]      <= words[HEAD+TRI+i][FLT_W-1:0];
+            in_fallback[i*FLT_W+:FLT_W] <= words[HEAD+TRI+N+i][FLT_W-1:0];
         end
         @(posedge clk);
         start_cycle = cycles;
         in_start <= 1'b0;
         wait_cycles = 0;
         while (!out_done) begin
+            // The switch counts only at the start, so toggle it during the run
+            ldl_rel_off <= $random(seed);
             @(posedge clk);
             if (out_ready && !out_done) begin
                 failed++;
@@ -144,7 +153,7 @@ module hem_ldl_tb;
 
         errors = 0;
         for (int k = 0; k < N; k++) begin
-            want = words[3+TRI+2*N+k][FLT_W-1:0];
+            want = words[HEAD+TRI+2*N+k][FLT_W-1:0];
             got  = out_x[k*FLT_W+:FLT_W];
             if (got !== want) begin
                 errors++;
@@ -152,18 +161,18 @@ module hem_ldl_tb;
                     $display("Error: system %0d x[%0d] %h, expected %h", index, k, got, want);
             end
         end
-        if (out_failed !== words[3+TRI+3*N][N-1:0]) begin
+        if (out_failed !== words[HEAD+TRI+3*N][N-1:0]) begin
             errors++;
             if (failed < 20)
                 $display(
                     "Error: system %0d failed set %b, expected %b",
                     index,
                     out_failed,
-                    words[3+TRI+3*N][N-1:0]
+                    words[HEAD+TRI+3*N][N-1:0]
                 );
         end
         for (int i = 0; i < TRI; i++) begin
-            want = words[3+TRI+3*N+1+i][FLT_W-1:0];
+            want = words[HEAD+TRI+3*N+1+i][FLT_W-1:0];
             got  = out_inverse[i*FLT_W+:FLT_W];
             if (got !== want) begin
                 errors++;
@@ -204,13 +213,14 @@ module hem_ldl_tb;
                 $display("run: %0d systems, %0d passed, %0d failed", index, passed, failed);
         end
         $fclose(fd);
-        $display("run: %0d systems solved", index);
+        $display("run: %0d systems solved, %0d with the relative pivot test off", index, rel_off_solves);
     endtask
 
     initial begin
         passed = 0;
         failed = 0;
         cycles = 0;
+        rel_off_solves = 0;
         for (int v = 0; v < 2; v++) begin
             for (int n = 0; n <= N; n++) begin
                 worst[v][n]  = 0;

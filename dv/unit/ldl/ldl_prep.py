@@ -150,6 +150,43 @@ def make_case(rng, kind):
     return n, held, inverse, matrix, rhs, fallback
 
 
+def values(rng, count):
+    return [random_value(rng) for _ in range(count)]
+
+
+def relative_off_cases(rng, count):
+    """Systems solved with the relative pivot test off, as the calibration step solves."""
+    cases = []
+
+    # The relative threshold cases again, whose pivots below A[k][k] 2^-10 now pass
+    for n in range(2, N + 1):
+        for k in range(1, n):
+            cases.extend(threshold_cases(rng, n, k, 10))
+
+    # A = [[1, v], [v, v^2]] gives d = 0 exactly, which fails; one and two units more pass
+    for scale in (0, 5, -9, 60):
+        for n, held, first, second in ((2, 0, 0, 1), (3, 0b001, 1, 2), (5, 0b00100, 3, 4)):
+            matrix = values(rng, TRI)
+            matrix[tri_index(first, first)] = emf.ONE
+            side = (rng.randrange(2), rng.randrange(emf.MANT_MIN, emf.MANT_LIMIT), scale - 29)
+            matrix[tri_index(first, second)] = side
+            square = emf.fmul(side, side)
+            for nudge in (0, 1, 2, -1):
+                trial = list(matrix)
+                trial[tri_index(second, second)] = (0, square[1] + nudge, square[2])
+                cases.append((n, held, rng.randrange(2), trial, values(rng, N), values(rng, N)))
+
+    # Three states with the inverse and nothing held, the calibration's solve
+    for kind in ("spd", "deficient", "indefinite", "wide", "zero"):
+        for _ in range(6):
+            n, _, _, matrix, rhs, _ = make_case(rng, kind)
+            cases.append((3, 0, 1, matrix, rhs, [emf.ZERO] * N))
+    kinds = ("spd", "deficient", "deficient", "indefinite", "zero", "random", "wide")
+    while len(cases) < count:
+        cases.append(make_case(rng, rng.choice(kinds)))
+    return [(n, held, inverse, 1, matrix, rhs, fallback) for n, held, inverse, matrix, rhs, fallback in cases]
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True)
@@ -215,16 +252,22 @@ def main():
     kinds = ("spd", "spd", "spd", "deficient", "indefinite", "zero", "random", "wide")
     while len(cases) < count:
         cases.append(make_case(rng, rng.choice(kinds)))
+    cases = [(n, held, inverse, 0, matrix, rhs, fallback) for n, held, inverse, matrix, rhs, fallback in cases]
+
+    # Systems with the relative test off, drawn from a stream of their own
+    relative_off = relative_off_cases(random.Random(seed + 7919), count // 4)
+    print(f"ldl_prep: {len(relative_off)} systems with the relative pivot test off")
+    cases += relative_off
 
     out = Path(options.out)
     out.mkdir(parents=True, exist_ok=True)
     failures = [0] * N
     lines = []
-    for n, held, inverse, matrix, rhs, fallback in cases:
-        x5, failed, inverse15 = emf.ldl_solve(n, matrix, rhs, fallback, held, inverse)
+    for n, held, inverse, rel_off, matrix, rhs, fallback in cases:
+        x5, failed, inverse15 = emf.ldl_solve(n, matrix, rhs, fallback, held, inverse, relative=not rel_off)
         for k in range(N):
             failures[k] += (failed >> k) & 1
-        words = [n, held, inverse] + [emf.pack(v) for v in matrix + rhs + fallback]
+        words = [n, held, inverse, rel_off] + [emf.pack(v) for v in matrix + rhs + fallback]
         words += [emf.pack(v) for v in x5] + [failed] + [emf.pack(v) for v in inverse15]
         lines.append(" ".join("%x" % w for w in words) + "\n")
     (out / "systems.txt").write_text("".join(lines))
