@@ -39,9 +39,9 @@ module hem_ldl_tb;
     int                       failed;
     int                       gap_max;
     int                       rel_off_solves;
-    int                       worst       [2][N+1];
-    longint                   total       [2][N+1];
-    int                       solves      [2][N+1];
+    int                       worst          [2][N+1];
+    longint                   total          [2][N+1];
+    int                       solves         [2][N+1];
 
     hem_ldl u_dut (
         .clk        (clk),
@@ -84,9 +84,9 @@ module hem_ldl_tb;
             in_rhs[i*FLT_W+:FLT_W]      <= random_word();
             in_fallback[i*FLT_W+:FLT_W] <= random_word();
         end
-        in_n       <= $random(seed);
-        in_held    <= $random(seed);
-        in_inverse <= $random(seed);
+        in_n        <= $random(seed);
+        in_held     <= $random(seed);
+        in_inverse  <= $random(seed);
         ldl_rel_off <= $random(seed);
     endtask
 
@@ -110,10 +110,10 @@ module hem_ldl_tb;
                 $fatal(1, "ready");
             end
         end
-        in_start   <= 1'b1;
-        in_n       <= words[0][HEM_LDL_N_W-1:0];
-        in_held    <= words[1][N-1:0];
-        in_inverse <= words[2][0];
+        in_start    <= 1'b1;
+        in_n        <= words[0][HEM_LDL_N_W-1:0];
+        in_held     <= words[1][N-1:0];
+        in_inverse  <= words[2][0];
         ldl_rel_off <= words[3][0];
         rel_off_solves += int'(words[3][0]);
         for (int i = 0; i < TRI; i++) in_matrix[i*FLT_W+:FLT_W] <= words[HEAD+i][FLT_W-1:0];
@@ -213,7 +213,8 @@ module hem_ldl_tb;
                 $display("run: %0d systems, %0d passed, %0d failed", index, passed, failed);
         end
         $fclose(fd);
-        $display("run: %0d systems solved, %0d with the relative pivot test off", index, rel_off_solves);
+        $display("run: %0d systems solved, %0d with the relative pivot test off", index,
+                 rel_off_solves);
     endtask
 
     initial begin
