@@ -1118,13 +1118,16 @@ order, the flagged and member masks and the suspect's own set are kept in
 of every candidate is kept until the suspect is known, and with it the
 calibration reference that its solve gave (p with the vz row, the kind and the
 vertical bit), so the references of A(w, s) are handed over without solving
-again. Each candidate average
+again. ``hem_fusion_ref`` keeps them, and each sensor's hand-over register
+takes the reference without the suspect in the cycle that writes its average.
+The vz row costs one multiply and one add in the program of each candidate.
+Each candidate average
 passes a pipeline of five stages (difference, shift, sum, magnitude, score),
 and the shift has its own stage because the variable shift and the add do not
 fit in one cycle. After the last pair the scores are scanned in ascending
 sensor order, one sensor a cycle. The suspect's own set is then summed and
 solved, and the averages are written one sensor a cycle from the kept errors.
-With six usable sensors in 3-D, fusion ends at most 13,305 cycles after the
+With six usable sensors in 3-D, fusion ends at most 13,367 cycles after the
 last refiner result (``make test``, ``fusion_seed1`` and ``fusion_seed2``).
 
 Mount autocalibration
@@ -2108,7 +2111,7 @@ Fusion
   ``TWIST_STATUS`` word), ``fus_degenerate`` and ``fus_misaligned`` (one bit per
   sensor). ``fus_yaw_err`` (16 bits per sensor) is a level that changes only at
   ``fus_done``, at reset, and at the end of the cycle after ``frm_commit`` when
-  that START changed a ``MOUNT_YAW``.
+  that START cleared a monitor average (see Calibration below).
 * For the twist filter, with ``fus_done`` and until the next ``frm_commit``:
   ``fus_kf_info`` holds the information matrix A of the twist solve exactly as
   given to ``hem_ldl``, ``fus_kf_infovec`` its right-hand side b,

@@ -16,6 +16,8 @@ module hem_fusion (
     reg_alpha_shift,
     reg_min_speed,
     reg_monitor_thr,
+    reg_cal_en,
+    reg_cal_clear,
     ref_done,
     ref_sensor,
     ref_usable,
@@ -32,12 +34,16 @@ module hem_fusion (
     fus_kf_info,
     fus_kf_infovec,
     fus_kf_held,
-    fus_kf_failed
+    fus_kf_failed,
+    fus_cal_pred,
+    fus_cal_kind,
+    fus_cal_vert
 );
 
     `include "hem_params.vh"
     `include "hem_formats.vh"
     `include "hem_fusion_program.vh"
+    `include "hem_cal.vh"
 
     localparam integer S = HEM_SENSORS;
     localparam integer BANKS = 2;
@@ -52,6 +58,11 @@ module hem_fusion (
     localparam [HEM_LDL_MAX_N-1:0] NO_STATES = 5'b00000;
     localparam [HEM_LDL_MAX_N-1:0] PREDICT_STATES = 5'b01011;
     localparam integer INFO_ZZ = 5;
+    localparam integer STATE_VZ = 2;
+    localparam integer STATE_PITCH = 4;
+    localparam integer ENTRY_PZ = 10;
+    localparam integer ENTRY_PX = 11;
+    localparam integer ENTRY_PY = 12;
     localparam integer COUNT_W = HEM_SENSOR_W;
 
     // Sequencer states
@@ -93,6 +104,8 @@ module hem_fusion (
     input wire [HEM_ALPHA_W-1:0] reg_alpha_shift;
     input wire [HEM_MIN_SPEED_W-1:0] reg_min_speed;
     input wire [HEM_MONITOR_THR_W-1:0] reg_monitor_thr;
+    input wire reg_cal_en;
+    input wire [S-1:0] reg_cal_clear;
 
     // Refiner results
     input wire ref_done;
@@ -121,6 +134,11 @@ module hem_fusion (
     output reg [HEM_LDL_MAX_N*FW-1:0] fus_kf_infovec;
     output reg [HEM_LDL_MAX_N-1:0] fus_kf_held;
     output reg [HEM_LDL_MAX_N-1:0] fus_kf_failed;
+
+    // References for the calibration
+    output wire [S*CAL_PRED_W-1:0] fus_cal_pred;
+    output wire [S*CAL_KIND_W-1:0] fus_cal_kind;
+    output wire [S-1:0] fus_cal_vert;
 
     // Sequencer
     reg  [          STATE_W-1:0] fus_state;
@@ -206,6 +224,16 @@ module hem_fusion (
     reg                          fus_mon_prior;
     wire [          COUNT_W-1:0] fus_used_count;
 
+    // Calibration reference of a candidate
+    // The monitor reads only its own temporaries from the bank
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [           BANK_W-1:0] fus_mon_values;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire [       CAL_PRED_W-1:0] fus_ref_pred;
+    wire [       CAL_KIND_W-1:0] fus_ref_kind;
+    wire                         fus_ref_vert;
+    wire [    HEM_LDL_MAX_N-1:0] fus_ref_open;
+
     // Pair sequencing
     wire                         fus_pair_take;
     wire                         fus_pair_begin;
@@ -289,9 +317,10 @@ module hem_fusion (
     );
 
     // Read the monitor's temporaries
-    assign fus_speed_square = fus_mon_bank ? fus_bank1[13*FW+:FW] : fus_bank0[13*FW+:FW];
-    assign fus_floor_square = fus_mon_bank ? fus_bank1[15*FW+:FW] : fus_bank0[15*FW+:FW];
-    assign fus_dot = fus_mon_bank ? fus_bank1[16*FW+:FW] : fus_bank0[16*FW+:FW];
+    assign fus_mon_values = fus_mon_bank ? fus_bank1 : fus_bank0;
+    assign fus_speed_square = fus_mon_values[13*FW+:FW];
+    assign fus_floor_square = fus_mon_values[15*FW+:FW];
+    assign fus_dot = fus_mon_values[16*FW+:FW];
 
     // Count only the failures of vx, vy and yaw rate, a failed vz or pitch rate keeps its fallback
     assign fus_open = (fus_ldl_failed & PREDICT_STATES) != NO_STATES;
@@ -299,6 +328,14 @@ module hem_fusion (
 
     // Predict from the prior alone when the chosen sensors leave the twist open
     assign fus_post_x = fus_mon_prior ? fus_fallback : fus_ldl_x;
+
+    // Name the reference of the candidate, vertical only when vz and pitch rate were solved
+    assign fus_ref_pred = {
+        fus_mon_values[ENTRY_PZ*FW+:FW], fus_mon_values[ENTRY_PY*FW+:FW], fus_mon_values[ENTRY_PX*FW+:FW]
+    };
+    assign fus_ref_kind = !fus_open ? CAL_KIND_SENSORS : reg_prior_valid ? CAL_KIND_PRIOR : CAL_KIND_NONE;
+    assign fus_ref_open = fus_held | fus_ldl_failed;
+    assign fus_ref_vert = !fus_open && reg_mode_3d && !fus_ref_open[STATE_VZ] && !fus_ref_open[STATE_PITCH];
 
     // Collect the refiner results of the frame
     assign fus_ref_vertical = ref_info[INFO_ZZ*FW+:HEM_FLT_MAG_W] != {HEM_FLT_MAG_W{1'b0}};
@@ -686,6 +723,8 @@ module hem_fusion (
         .reg_sensor_count(reg_sensor_count),
         .reg_alpha_shift (reg_alpha_shift),
         .reg_monitor_thr (reg_monitor_thr),
+        .reg_cal_en      (reg_cal_en),
+        .reg_cal_clear   (reg_cal_clear),
         .fus_mon_start   (fus_mon_start),
         .fus_mon_usable  (fus_usable),
         .fus_mon_update  (fus_mon_update),
@@ -703,6 +742,23 @@ module hem_fusion (
         .fus_mon_done    (fus_done),
         .fus_yaw_err     (fus_yaw_err),
         .fus_misaligned  (fus_misaligned)
+    );
+
+    // References of the candidates without the suspect, cleared when the next monitor begins
+    hem_fusion_ref u_ref (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .fus_ref_clear (fus_pair_begin),
+        .fus_mon_update(fus_mon_update),
+        .fus_mon_write (fus_mon_write),
+        .fus_mon_sensor(fus_mon_sensor),
+        .fus_mon_left  (fus_mon_left),
+        .fus_ref_pred  (fus_ref_pred),
+        .fus_ref_kind  (fus_ref_kind),
+        .fus_ref_vert  (fus_ref_vert),
+        .fus_cal_pred  (fus_cal_pred),
+        .fus_cal_kind  (fus_cal_kind),
+        .fus_cal_vert  (fus_cal_vert)
     );
 
 endmodule

@@ -8,6 +8,8 @@ module hem_fusion_monitor (
     reg_sensor_count,
     reg_alpha_shift,
     reg_monitor_thr,
+    reg_cal_en,
+    reg_cal_clear,
     fus_mon_start,
     fus_mon_usable,
     fus_mon_update,
@@ -49,6 +51,8 @@ module hem_fusion_monitor (
     input wire [HEM_SENSOR_W-1:0] reg_sensor_count;
     input wire [HEM_ALPHA_W-1:0] reg_alpha_shift;
     input wire [HEM_MONITOR_THR_W-1:0] reg_monitor_thr;
+    input wire reg_cal_en;
+    input wire [S-1:0] reg_cal_clear;
 
     // Sequencer
     // A candidate (update without write) gives the error of sensor with left out, and an
@@ -306,6 +310,7 @@ module hem_fusion_monitor (
             localparam integer INDEX = sensor;
             localparam [HEM_SENSOR_W-1:0] SENSOR = INDEX[HEM_SENSOR_W-1:0];
             wire yaw_changed;
+            wire cleared;
             wire [AVG_W-1:0] average;
             wire [ERR_W-1:0] readout;
             wire [ERR_W-1:0] published;
@@ -316,14 +321,15 @@ module hem_fusion_monitor (
 
             assign yaw_changed = fus_yaw_check
                 && reg_mount_yaw[sensor*HEM_MOUNT_W+:HEM_MOUNT_W] != fus_kept_yaw[sensor*HEM_MOUNT_W+:HEM_MOUNT_W];
+            assign cleared = yaw_changed || (fus_yaw_check && reg_cal_en && reg_cal_clear[sensor]);
             assign average = fus_avg[sensor*AVG_W+:AVG_W];
 
-            // Clear on a new mount yaw, which cannot meet an update of the same frame
+            // Clear on a new mount yaw or a calibration clear, which cannot meet an update of the same frame
             always @(posedge clk or negedge rst_n) begin
                 if (!rst_n) begin
                     fus_avg[sensor*AVG_W+:AVG_W] <= {AVG_W{1'b0}};
                     fus_kept_yaw[sensor*HEM_MOUNT_W+:HEM_MOUNT_W] <= {HEM_MOUNT_W{1'b0}};
-                end else if (yaw_changed) begin
+                end else if (cleared) begin
                     fus_avg[sensor*AVG_W+:AVG_W] <= {AVG_W{1'b0}};
                     fus_kept_yaw[sensor*HEM_MOUNT_W+:HEM_MOUNT_W] <= reg_mount_yaw[sensor*HEM_MOUNT_W+:HEM_MOUNT_W];
                 end else if (fus_step_valid && fus_step_write && fus_step_sensor == SENSOR) begin
@@ -355,7 +361,7 @@ module hem_fusion_monitor (
                         fus_over[sensor] <= SENSOR < reg_sensor_count &&
                             magnitude_of(readout) > {1'b0, reg_monitor_thr};
                     end
-                    if (yaw_changed) begin
+                    if (cleared) begin
                         fus_yaw_err[sensor*ERR_W+:ERR_W] <= {ERR_W{1'b0}};
                     end else if (fus_pub_final) begin
                         fus_yaw_err[sensor*ERR_W+:ERR_W] <= readout;

@@ -43,6 +43,7 @@ module hem_fusion_program (
     // Entry numbers follow the solve's upper triangle, 15 to 19 the information vector.
     // Monitor of sensor s, temporaries in its own bank: the prediction from the solve without
     // s, its squared length, the dot and cross products with the measurement, and the angle.
+    // The prediction's vz row is formed beside it into entry 10 for the calibration reference.
     always @(*) begin
         case (fus_pc)
             7'd0:    fus_instr = instr(U_CIN, K_FIX, 0, K_FIX, 0, K_ACC, 0, F_NONE);
@@ -122,24 +123,26 @@ module hem_fusion_program (
             7'd71:   fus_instr = instr(U_MUL, K_ACC, 5, K_X, 3, K_ACC, 8, F_WAIT);
             7'd72:   fus_instr = instr(U_MUL, K_ACC, 6, K_X, 4, K_ACC, 9, F_NONE);
             7'd73:   fus_instr = instr(U_MUL, K_ACC, 7, K_X, 3, K_ACC, 10, F_NONE);
-            7'd74:   fus_instr = instr(U_ADD, K_X, 0, K_ACC, 8, K_ACC, 11, F_WAIT);
-            7'd75:   fus_instr = instr(U_ADD, K_X, 1, K_ACC, 10, K_ACC, 12, F_NONE);
-            7'd76:   fus_instr = instr(U_ADD, K_ACC, 11, K_ACC, 9, K_ACC, 11, F_WAIT);
-            7'd77:   fus_instr = instr(U_MUL, K_ACC, 11, K_ACC, 11, K_ACC, 13, F_WAIT);
-            7'd78:   fus_instr = instr(U_MUL, K_ACC, 12, K_ACC, 12, K_ACC, 14, F_NONE);
-            7'd79:   fus_instr = instr(U_MUL, K_MISC, 2, K_MISC, 2, K_ACC, 15, F_NONE);
-            7'd80:   fus_instr = instr(U_MUL, K_ACC, 11, K_ACC, 3, K_ACC, 16, F_NONE);
-            7'd81:   fus_instr = instr(U_MUL, K_ACC, 12, K_ACC, 4, K_ACC, 17, F_NONE);
-            7'd82:   fus_instr = instr(U_MUL, K_ACC, 11, K_ACC, 4, K_ACC, 18, F_NONE);
-            7'd83:   fus_instr = instr(U_MUL, K_ACC, 12, K_ACC, 3, K_ACC, 19, F_NONE);
-            7'd84:   fus_instr = instr(U_ADD, K_ACC, 13, K_ACC, 14, K_ACC, 13, F_WAIT);
-            7'd85:   fus_instr = instr(U_ADD, K_ACC, 16, K_ACC, 17, K_ACC, 16, F_NONE);
-            7'd86:   fus_instr = instr(U_SUB, K_ACC, 18, K_ACC, 19, K_ACC, 18, F_LAST);
+            7'd74:   fus_instr = instr(U_MUL, K_ACC, 7, K_X, 4, K_ACC, 19, F_NEG);
+            7'd75:   fus_instr = instr(U_ADD, K_X, 0, K_ACC, 8, K_ACC, 11, F_WAIT);
+            7'd76:   fus_instr = instr(U_ADD, K_X, 1, K_ACC, 10, K_ACC, 12, F_NONE);
+            7'd77:   fus_instr = instr(U_ADD, K_X, 2, K_ACC, 19, K_ACC, 10, F_NONE);
+            7'd78:   fus_instr = instr(U_ADD, K_ACC, 11, K_ACC, 9, K_ACC, 11, F_WAIT);
+            7'd79:   fus_instr = instr(U_MUL, K_ACC, 11, K_ACC, 11, K_ACC, 13, F_WAIT);
+            7'd80:   fus_instr = instr(U_MUL, K_ACC, 12, K_ACC, 12, K_ACC, 14, F_NONE);
+            7'd81:   fus_instr = instr(U_MUL, K_MISC, 2, K_MISC, 2, K_ACC, 15, F_NONE);
+            7'd82:   fus_instr = instr(U_MUL, K_ACC, 11, K_ACC, 3, K_ACC, 16, F_NONE);
+            7'd83:   fus_instr = instr(U_MUL, K_ACC, 12, K_ACC, 4, K_ACC, 17, F_NONE);
+            7'd84:   fus_instr = instr(U_MUL, K_ACC, 11, K_ACC, 4, K_ACC, 18, F_NONE);
+            7'd85:   fus_instr = instr(U_MUL, K_ACC, 12, K_ACC, 3, K_ACC, 19, F_NONE);
+            7'd86:   fus_instr = instr(U_ADD, K_ACC, 13, K_ACC, 14, K_ACC, 13, F_WAIT);
+            7'd87:   fus_instr = instr(U_ADD, K_ACC, 16, K_ACC, 17, K_ACC, 16, F_NONE);
+            7'd88:   fus_instr = instr(U_SUB, K_ACC, 18, K_ACC, 19, K_ACC, 18, F_LAST);
             // Angle between prediction and measurement
-            7'd87:   fus_instr = instr(U_RECIP, K_ACC, 16, K_ACC, 0, K_ACC, 0, F_WAIT);
-            7'd88:   fus_instr = instr(U_MUL, K_ACC, 18, K_ACC, 0, K_ACC, 1, F_WAIT);
-            7'd89:   fus_instr = instr(U_MUL, K_ACC, 1, K_MISC, 1, K_ACC, 2, F_WAIT);
-            7'd90:   fus_instr = instr(U_COUT, K_ACC, 2, K_ACC, 0, K_OUT, 20, F_WAIT | F_LAST);
+            7'd89:   fus_instr = instr(U_RECIP, K_ACC, 16, K_ACC, 0, K_ACC, 0, F_WAIT);
+            7'd90:   fus_instr = instr(U_MUL, K_ACC, 18, K_ACC, 0, K_ACC, 1, F_WAIT);
+            7'd91:   fus_instr = instr(U_MUL, K_ACC, 1, K_MISC, 1, K_ACC, 2, F_WAIT);
+            7'd92:   fus_instr = instr(U_COUT, K_ACC, 2, K_ACC, 0, K_OUT, 20, F_WAIT | F_LAST);
             default: fus_instr = instr(U_NONE, K_ACC, 0, K_ACC, 0, K_ACC, 0, F_LAST);
         endcase
     end

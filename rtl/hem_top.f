@@ -45,6 +45,7 @@ rtl/hem_refiner.v
 rtl/hem_fusion_store.v
 rtl/hem_fusion_monitor.v
 rtl/hem_fusion_pairs.v
+rtl/hem_fusion_ref.v
 rtl/hem_fusion_program.v
 rtl/hem_fusion_engine.v
 rtl/hem_fusion.v

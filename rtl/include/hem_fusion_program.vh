@@ -44,4 +44,4 @@ localparam [FUS_PC_W-1:0] P_CONTRIB = 7'd0;
 localparam [FUS_PC_W-1:0] P_SETUP = 7'd40;
 localparam [FUS_PC_W-1:0] P_CONVERT = 7'd43;
 localparam [FUS_PC_W-1:0] P_POST = 7'd63;
-localparam [FUS_PC_W-1:0] P_RECIP = 7'd87;
+localparam [FUS_PC_W-1:0] P_RECIP = 7'd89;

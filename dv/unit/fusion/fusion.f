@@ -12,6 +12,7 @@ rtl/hem_fusion_program.v
 rtl/hem_fusion_engine.v
 rtl/hem_fusion_monitor.v
 rtl/hem_fusion_pairs.v
+rtl/hem_fusion_ref.v
 rtl/hem_fusion.v
 dv/checkers/hem_ldl_chk.sv
 dv/checkers/hem_fusion_chk.sv
