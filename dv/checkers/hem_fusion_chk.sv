@@ -21,6 +21,9 @@ module hem_fusion_chk #(
     input logic [ 5*41-1:0] fus_kf_infovec,
     input logic [      4:0] fus_kf_held,
     input logic [      4:0] fus_kf_failed,
+    input logic [S*123-1:0] fus_cal_pred,
+    input logic [  S*2-1:0] fus_cal_kind,
+    input logic [    S-1:0] fus_cal_vert,
     input logic             fus_ldl_start,
     input logic             fus_ldl_ready,
     input logic             fus_ldl_done,
@@ -48,6 +51,7 @@ module hem_fusion_chk #(
   int solves;
   logic [S-1:0] written;
   int usable_count;
+  bit references_held;
 
   // Count the usable sensors
   always_comb begin
@@ -76,6 +80,33 @@ module hem_fusion_chk #(
       if (fus_ldl_start) solves <= solves + 1;
       if (fus_mon_update && fus_mon_write) written[fus_mon_sensor] <= 1'b1;
     end
+  end
+
+  // The calibration references hold from fus_done to the next frame's first refiner result
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) references_held <= 1'b0;
+    else if (fus_done) references_held <= 1'b1;
+    else if (ref_done) references_held <= 1'b0;
+  end
+
+  a_references_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) references_held |-> $stable(
+      fus_cal_pred
+  ) && $stable(
+      fus_cal_kind
+  ) && $stable(
+      fus_cal_vert
+  ))
+  else $error("hem_fusion_chk: references changed before the next accumulation in %m");
+
+  // A reference without a kind is zero, and only a reference from sensors is vertical
+  for (genvar s = 0; s < S; s++) begin : g_reference
+    a_reference_kind :
+    assert property (@(posedge clk) disable iff (!rst_n) fus_done |->
+        fus_cal_kind[2*s+:2] != 2'd3
+        && (fus_cal_kind[2*s+:2] != 2'd0 || (fus_cal_pred[123*s+:123] == '0 && !fus_cal_vert[s]))
+        && (!fus_cal_vert[s] || fus_cal_kind[2*s+:2] == 2'd1))
+    else $error("hem_fusion_chk: reference of sensor %0d malformed in %m", s);
   end
 
   // One fus_done per frame, after the last refiner result
@@ -220,6 +251,9 @@ bind hem_fusion hem_fusion_chk #(
     .fus_kf_infovec  (fus_kf_infovec),
     .fus_kf_held     (fus_kf_held),
     .fus_kf_failed   (fus_kf_failed),
+    .fus_cal_pred    (fus_cal_pred),
+    .fus_cal_kind    (fus_cal_kind),
+    .fus_cal_vert    (fus_cal_vert),
     .fus_ldl_start   (fus_ldl_start),
     .fus_ldl_ready   (fus_ldl_ready),
     .fus_ldl_done    (fus_ldl_done),

@@ -44,6 +44,8 @@ class Frame:
         self.mount_y = [m[1] for m in MOUNTS]
         self.mount_z = [m[2] for m in MOUNTS]
         self.mount_yaw = [m[3] & 0xFFFF for m in MOUNTS]
+        self.cal_en = 0
+        self.cal_clear = 0
         self.sensors = []
 
 
@@ -328,6 +330,37 @@ def centreline_frames(rng):
     return frames
 
 
+def calibration_frames(rng):
+    """Monitor clears by CAL_CLEAR with and without CAL_EN, and references in 3-D."""
+    frames = []
+
+    # Build up averages, then clear some of them at STARTs with and without CAL_EN
+    steps = ((1, 0), (1, 0), (1, 0), (1, 0b100101), (0, 0b111111), (1, 0), (1, 0b001010), (0, 0), (1, 0b010000))
+    for index, (cal_en, cal_clear) in enumerate(steps):
+        frame = Frame(f"cal clear {index} en {cal_en} mask {cal_clear:02x}", fit3d=0, prior_valid=1,
+                      prior_speed=30720, alpha_shift=1, monitor_thr=0x7FFF)
+        frame.cal_en = cal_en
+        frame.cal_clear = cal_clear
+        if index == 6:
+            frame.mount_yaw[1] = (frame.mount_yaw[1] + 5) & 0xFFFF
+            frame.mount_yaw[2] = (frame.mount_yaw[2] - 5) & 0xFFFF
+        fill_sensors(frame, rng, (28.0, 0.2, 0.0, 2.0, 0.0), yaw_errors=[1.5, -1.0, 0.5, 0, 2.0, -0.5],
+                     noise=0.5)
+        frames.append(frame)
+
+    # 3-D frames: vertical references, some sets without vertical information, prior and none
+    for index in range(6):
+        frame = Frame(f"cal references 3d {index}", fit3d=1, prior_valid=index % 2, prior_speed=25600,
+                      prior_yaw=rng.randrange(-3000, 3000), count=6 if index < 4 else 3, alpha_shift=2)
+        frame.mount_z = [rng.randrange(0, 2000) for _ in range(SENSORS)]
+        frame.cal_en = 1
+        two_d = [rng.random() < 0.3 * (index % 3) for _ in range(SENSORS)]
+        fill_sensors(frame, rng, random_twist(rng, 1), two_d=two_d,
+                     yaw_errors=[rng.uniform(-2, 2) for _ in range(SENSORS)], noise=0.5)
+        frames.append(frame)
+    return frames
+
+
 def value_hex(value):
     return f"{emf.pack(value):011x}"
 
@@ -347,6 +380,7 @@ def main():
     state = fusion.new_monitor_state()
     lines = []
     updates = 0
+    reference_counts = [0] * 4
     boundary_added = False
     index = 0
     while index < len(frames):
@@ -354,9 +388,13 @@ def main():
         if getattr(frame, "reset_before", False):
             state = fusion.new_monitor_state()
             lines.append("R")
-        state = fusion.commit_monitor(state, frame)
+        state = fusion.commit_monitor(state, frame, frame.cal_clear if frame.cal_en else 0)
         after_commit = [state.readout(sensor) for sensor in range(SENSORS)]
         result, state = fusion.fuse_frame(frame, frame.sensors, state)
+        references = fusion.calibration_references(frame, result)
+        for _, kind, vertical in references:
+            reference_counts[kind] += 1
+            reference_counts[3] += vertical
         updates += sum(1 for step in result.monitor.values() if step["updated"])
         lines.append("N " + frame.name.replace(" ", "_"))
         lines.append("F {} {} {} {:05x} {:05x} {} {} {} {}".format(
@@ -364,6 +402,7 @@ def main():
             frame.prior_yaw & 0xFFFFF, frame.alpha_shift, frame.min_speed, frame.monitor_thr,
             " ".join(f"{frame.mount_x[s] & 0xFFFF:04x} {frame.mount_y[s] & 0xFFFF:04x} "
                      f"{frame.mount_z[s] & 0xFFFF:04x} {frame.mount_yaw[s]:04x}" for s in range(SENSORS))))
+        lines.append(f"L {frame.cal_en} {frame.cal_clear:02x}")
         for sensor in range(SENSORS):
             entry = frame.sensors[sensor]
             vel = entry["vel"]
@@ -381,14 +420,20 @@ def main():
         lines.append("K {} {} {:02x} {:02x}".format(
             " ".join(f"{w:011x}" for w in result.kf_info), " ".join(f"{w:011x}" for w in result.kf_infovec),
             result.kf_held, result.kf_failed))
+        lines.append("P " + " ".join(f"{kind} {vertical} " + " ".join(value_hex(v) for v in p)
+                                     for p, kind, vertical in references))
         index += 1
         if index == len(frames) and not boundary_added:
             frames += boundary_frames(rng, state)
             frames += vertical_frames(random.Random(options.seed + 1000))
             frames += centreline_frames(random.Random(options.seed + 2000))
+            frames += calibration_frames(random.Random(options.seed + 3000))
             boundary_added = True
     (options.out / "fusion_frames.txt").write_text("\n".join(lines) + "\n")
     print(f"fusion_vectors: {len(frames)} frames, {updates} monitor updates, in {options.out}")
+    print("fusion_vectors: references {} none, {} from sensors ({} vertical), {} from the prior".format(
+        reference_counts[fusion.KIND_NONE], reference_counts[fusion.KIND_SENSORS], reference_counts[3],
+        reference_counts[fusion.KIND_PRIOR]))
 
 
 if __name__ == "__main__":

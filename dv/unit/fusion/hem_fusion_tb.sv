@@ -31,6 +31,8 @@ module hem_fusion_tb;
   logic  [                      HEM_ALPHA_W-1:0] reg_alpha_shift;
   logic  [                  HEM_MIN_SPEED_W-1:0] reg_min_speed;
   logic  [                HEM_MONITOR_THR_W-1:0] reg_monitor_thr;
+  logic                                          reg_cal_en;
+  logic  [                                S-1:0] reg_cal_clear;
   logic                                          ref_done;
   logic  [                     HEM_SENSOR_W-1:0] ref_sensor;
   logic                                          ref_usable;
@@ -50,6 +52,9 @@ module hem_fusion_tb;
   logic  [                 HEM_LDL_MAX_N*FW-1:0] fus_kf_infovec;
   logic  [                    HEM_LDL_MAX_N-1:0] fus_kf_held;
   logic  [                    HEM_LDL_MAX_N-1:0] fus_kf_failed;
+  logic  [                           S*3*FW-1:0] fus_cal_pred;
+  logic  [                              S*2-1:0] fus_cal_kind;
+  logic  [                                S-1:0] fus_cal_vert;
 
   // One frame of the vector file
   string                                         frame_name;
@@ -71,6 +76,14 @@ module hem_fusion_tb;
   logic  [                               FW-1:0] want_kf_infovec  [ 5];
   logic  [                                  7:0] want_kf_held;
   logic  [                                  7:0] want_kf_failed;
+  logic                                          cfg_cal_en;
+  logic  [                                  7:0] cfg_cal_clear;
+  logic  [                                  1:0] want_ref_kind    [ S];
+  logic                                          want_ref_vert    [ S];
+  logic  [                               FW-1:0] want_ref_pred    [ S] [3];
+  logic  [                                  1:0] held_ref_kind    [ S];
+  logic                                          held_ref_vert    [ S];
+  logic  [                               FW-1:0] held_ref_pred    [ S] [3];
   int                                            done_count;
   int                                            last_ref_cycle;
   int                                            latency_6x3d;
@@ -111,6 +124,8 @@ module hem_fusion_tb;
       .reg_alpha_shift (reg_alpha_shift),
       .reg_min_speed   (reg_min_speed),
       .reg_monitor_thr (reg_monitor_thr),
+      .reg_cal_en      (reg_cal_en),
+      .reg_cal_clear   (reg_cal_clear),
       .ref_done        (ref_done),
       .ref_sensor      (ref_sensor),
       .ref_usable      (ref_usable),
@@ -127,7 +142,10 @@ module hem_fusion_tb;
       .fus_kf_info     (fus_kf_info),
       .fus_kf_infovec  (fus_kf_infovec),
       .fus_kf_held     (fus_kf_held),
-      .fus_kf_failed   (fus_kf_failed)
+      .fus_kf_failed   (fus_kf_failed),
+      .fus_cal_pred    (fus_cal_pred),
+      .fus_cal_kind    (fus_cal_kind),
+      .fus_cal_vert    (fus_cal_vert)
   );
 
   hem_fusion_monitor u_monitor (
@@ -138,6 +156,8 @@ module hem_fusion_tb;
       .reg_sensor_count(3'd6),
       .reg_alpha_shift (mon_alpha_shift),
       .reg_monitor_thr (16'h0100),
+      .reg_cal_en      (1'b0),
+      .reg_cal_clear   ({S{1'b0}}),
       .fus_mon_start   (mon_start),
       .fus_mon_usable  (mon_usable),
       .fus_mon_update  (mon_update),
@@ -197,6 +217,9 @@ module hem_fusion_tb;
     for (int s = 0; s < S; s++) begin
       for (int f = 0; f < 4; f++) count += $fscanf(file, "%h", cfg_mount[s][f]);
     end
+    void'($fscanf(file, "%s", tag));
+    count += $fscanf(file, "%d", cfg_cal_en);
+    count += $fscanf(file, "%h", cfg_cal_clear);
     for (int s = 0; s < S; s++) begin
       void'($fscanf(file, "%s", tag));
       count += $fscanf(file, "%d", in_usable[s]);
@@ -218,7 +241,13 @@ module hem_fusion_tb;
     for (int i = 0; i < 5; i++) count += $fscanf(file, "%h", want_kf_infovec[i]);
     count += $fscanf(file, "%h", want_kf_held);
     count += $fscanf(file, "%h", want_kf_failed);
-    if (count != 8 + 4 * S + 11 * S + S + 20 + 3 + S + 22) begin
+    void'($fscanf(file, "%s", tag));
+    for (int s = 0; s < S; s++) begin
+      count += $fscanf(file, "%d", want_ref_kind[s]);
+      count += $fscanf(file, "%d", want_ref_vert[s]);
+      for (int i = 0; i < 3; i++) count += $fscanf(file, "%h", want_ref_pred[s][i]);
+    end
+    if (count != 8 + 4 * S + 2 + 11 * S + S + 20 + 3 + S + 22 + 5 * S) begin
       $display("MISMATCH frame %s: %0d fields read", frame_name, count);
       failed++;
       return 1'b0;
@@ -236,6 +265,8 @@ module hem_fusion_tb;
     reg_alpha_shift  = cfg_word[5][HEM_ALPHA_W-1:0];
     reg_min_speed    = cfg_word[6][HEM_MIN_SPEED_W-1:0];
     reg_monitor_thr  = cfg_word[7][HEM_MONITOR_THR_W-1:0];
+    reg_cal_en       = cfg_cal_en;
+    reg_cal_clear    = cfg_cal_clear[S-1:0];
     for (int s = 0; s < S; s++) begin
       reg_mount_x[s*16+:16]   = cfg_mount[s][0];
       reg_mount_y[s*16+:16]   = cfg_mount[s][1];
@@ -264,6 +295,31 @@ module hem_fusion_tb;
     for (int s = 0; s < S; s++) begin
       check($sformatf("%s yaw error %0d after commit", frame_name, s), fus_yaw_err[s*16+:16],
             want_commit_err[s]);
+    end
+    check_references("after commit", held_ref_kind, held_ref_vert, held_ref_pred);
+  endtask
+
+  // Compare the calibration references of every sensor
+  task automatic check_references(input string where, input logic [1:0] kind[S],
+                                  input logic vert[S], input logic [FW-1:0] pred[S][3]);
+    for (int s = 0; s < S; s++) begin
+      check($sformatf("%s %s reference kind %0d", frame_name, where, s), fus_cal_kind[s*2+:2],
+            kind[s]);
+      check($sformatf("%s %s reference vertical %0d", frame_name, where, s), fus_cal_vert[s],
+            vert[s]);
+      for (int i = 0; i < 3; i++) begin
+        check($sformatf("%s %s reference p%0d %0d", frame_name, where, i, s),
+              fus_cal_pred[(3*s+i)*FW+:FW], pred[s][i]);
+      end
+    end
+  endtask
+
+  // Note the references that must hold into the next frame, or their reset values
+  task automatic hold_references(input bit from_frame);
+    for (int s = 0; s < S; s++) begin
+      held_ref_kind[s] = from_frame ? want_ref_kind[s] : 2'd0;
+      held_ref_vert[s] = from_frame ? want_ref_vert[s] : 1'b0;
+      for (int i = 0; i < 3; i++) held_ref_pred[s][i] = from_frame ? want_ref_pred[s][i] : '0;
     end
   endtask
 
@@ -321,6 +377,7 @@ module hem_fusion_tb;
     check($sformatf("%s %s filter input mask", frame_name, where), fus_kf_held, want_kf_held[4:0]);
     check($sformatf("%s %s filter failed pivots", frame_name, where), fus_kf_failed,
           want_kf_failed[4:0]);
+    check_references(where, want_ref_kind, want_ref_vert, want_ref_pred);
   endtask
 
   // Run one frame from commit to results
@@ -347,6 +404,7 @@ module hem_fusion_tb;
     repeat ($urandom_range(1, 40)) @(negedge clk);
     check_results("held");
     check($sformatf("%s one fus_done", frame_name), done_count - dones, 1);
+    hold_references(1'b1);
     $display("frame %s: %0d cycles from the last ref_done, %0d passed, %0d failed", frame_name,
              latency, passed, failed);
   endtask
@@ -372,6 +430,8 @@ module hem_fusion_tb;
     check("yaw errors cleared by reset", fus_yaw_err, 0);
     check("filter hand-over cleared by reset",
           |{fus_kf_info, fus_kf_infovec, fus_kf_held, fus_kf_failed}, 0);
+    check("references cleared by reset", |{fus_cal_pred, fus_cal_kind, fus_cal_vert}, 0);
+    hold_references(1'b0);
     rst_n = 1'b1;
     $display("reset in mid-frame");
   endtask
@@ -532,6 +592,8 @@ module hem_fusion_tb;
     reg_alpha_shift  = 4'd4;
     reg_min_speed    = 16'h0A00;
     reg_monitor_thr  = 16'h00B6;
+    reg_cal_en       = 1'b0;
+    reg_cal_clear    = '0;
     mon_start        = 1'b0;
     mon_usable       = '0;
     mon_update       = 1'b0;
@@ -552,6 +614,8 @@ module hem_fusion_tb;
     check("filter hand-over after reset",
           |{fus_kf_info, fus_kf_infovec, fus_kf_held, fus_kf_failed}, 0);
     check("misaligned after reset", fus_misaligned, 0);
+    check("references after reset", |{fus_cal_pred, fus_cal_kind, fus_cal_vert}, 0);
+    hold_references(1'b0);
     monitor_case();
     monitor_suspect_case();
 
