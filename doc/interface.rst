@@ -630,7 +630,8 @@ At the end of an update with ``CORR_EN`` set, every observed axis of c moves
 toward the estimate clamped to ``LIMIT`` in magnitude, by at most ``STEP``.
 Axes that are not observed keep their c. A c above a newly lowered ``LIMIT``
 therefore returns by ``STEP`` per update once its axis is observed. Every
-update sets or clears the ``LIMIT`` flag of the sensor. It is set when the
+update with ``CORR_EN`` set sets or clears the ``LIMIT`` flag of the sensor,
+and an update with ``CORR_EN`` clear clears it. It is set when the
 estimate of an observed axis exceeds ``LIMIT`` by more than four standard
 deviations of the estimate, or when the magnitude of c exceeds ``LIMIT`` on
 any axis. A noisy estimate near a small ``LIMIT`` (even 0) therefore does not
@@ -1754,7 +1755,8 @@ maximum and are cleared by any write. The read-outs of sensor s are at
 when the state of the sensor is cleared, so they hold the result of the last
 step while ``BUSY`` is clear. Software that restarts at once after
 ``FRAME_DONE`` can meet the next step, and should take the calibration record
-instead. A sensor that was never updated since its last clear reads zero.
+instead. Right after a clear every read-out of the sensor reads zero. Bits
+31:16 of ``CAL_EST_ROLL`` and ``CAL_CORR_ROLL`` read zero.
 
 .. list-table::
    :header-rows: 1

@@ -1332,7 +1332,8 @@ value is p\ :sub:`r` = sum over q of ``mul(J_rq, t_q)`` for the rows r = 0
 fallback values) or ft. Rows 0 and 1 are the monitor's own p\ :sub:`x` and
 p\ :sub:`y`. The vertical bit is set when the kind is sensors, ``FIT3D`` is set
 and neither vz nor pitch rate of x\ :sub:`S` was held or failed. A prior
-reference has p\ :sub:`2` = 0. The reference does not depend on whether the
+reference has p\ :sub:`2` = 0, and a reference of kind none has p = 0 and the
+vertical bit clear. The reference does not depend on whether the
 prediction gives an error, on ``CAL_EN`` or on ``MONITOR_THR`` beyond the
 choice of F.
 
