@@ -144,6 +144,9 @@ model-test:
 	@mkdir -p build
 	$(PYTHON) rtl/include/gen_kf_program.py --out build/hem_kf_program.vh
 	cmp build/hem_kf_program.vh rtl/include/hem_kf_program.vh
+	$(PYTHON) rtl/include/gen_cal_program.py --check 20 --seed 1
+	$(PYTHON) rtl/include/gen_cal_program.py --out build/hem_cal_program.vh
+	cmp build/hem_cal_program.vh rtl/include/hem_cal_program.vh
 
 # Twist filter figures over generated drives: records against the float64 filter, RMS against truth
 kf-accuracy:
