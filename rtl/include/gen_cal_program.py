@@ -40,7 +40,7 @@ STATE_COUNT = SENSORS * STATE_WORDS
 REGION_BASE = STATE_COUNT
 REGION_WORDS = 9
 TEMP_BASE = REGION_BASE + 2 * REGION_WORDS
-REG_LIMIT = 384
+REG_LIMIT = 256
 
 # Read-only sources at the top of the address space
 SRC_INFO = 384
@@ -1002,14 +1002,19 @@ def random_settings(rng):
     }
 
 
-def random_inputs(rng, emf, cal, mounts, errors, settings):
-    """Per-sensor inputs as the model takes them, for sensors with the given mounts and mount errors."""
+def random_inputs(rng, emf, cal, mounts, errors, settings, full=False):
+    """Per-sensor inputs as the model takes them, for sensors with the given mounts and mount errors.
+
+    With full set, every sensor is a candidate with three rows, the longest step.
+    """
     inputs = []
     for s in range(SENSORS):
         yaw, pitch, roll = mounts[s]
-        kind = rng.choice((0, 1, 1, 1, 2, 2))
+        kind = 1 if full else rng.choice((0, 1, 1, 1, 2, 2))
         p = [rng.uniform(-35.0, 35.0), rng.uniform(-35.0, 35.0), rng.uniform(-1.5, 1.5) if kind == 1 else 0.0]
-        if rng.randrange(12) == 0:
+        if full:
+            p[0] = rng.choice((-1, 1)) * rng.uniform(8.0, 35.0)
+        elif rng.randrange(12) == 0:
             p = [rng.uniform(-0.5, 0.5), rng.uniform(-0.5, 0.5), 0.0]
         geom = cal.geometry(yaw, pitch, roll)
         cy, sy = geom[1] / 2.0 ** 18, geom[0] / 2.0 ** 18
@@ -1018,10 +1023,10 @@ def random_inputs(rng, emf, cal, mounts, errors, settings):
         turn = [p[1] * d[0] - p[2] * cy * d[1] + (p[1] * b[2] - p[2] * b[1]) * d[2],
                 -p[0] * d[0] - p[2] * sy * d[1] + (p[2] * b[0] - p[0] * b[2]) * d[2],
                 (p[0] * cy + p[1] * sy) * d[1] + (p[0] * b[1] - p[1] * b[0]) * d[2]]
-        noise = 0.3 if rng.randrange(10) == 0 else 0.02
+        noise = 0.3 if rng.randrange(10) == 0 and not full else 0.02
         vel = [max(-(1 << 19), min((1 << 19) - 1, round((p[i] + turn[i] + rng.gauss(0.0, noise)) * 2048)))
                for i in range(AXES)]
-        flat = not settings["fit3d"] or rng.randrange(4) == 0
+        flat = not full and (not settings["fit3d"] or rng.randrange(4) == 0)
         diagonal = [rng.uniform(2e2, 4e5) for _ in range(AXES)]
         info = []
         for j, k in PAIRS:
@@ -1033,8 +1038,9 @@ def random_inputs(rng, emf, cal, mounts, errors, settings):
                 value = rng.uniform(-0.3, 0.3) * (diagonal[j] * diagonal[k]) ** 0.5
             info.append(emf.pack(emf.fl(round(value * 2 ** 12), -12)))
         pred = [emf.pack(emf.fl(round(value * 2 ** 16), -16)) for value in p]
-        inputs.append({"usable": int(rng.randrange(10) != 0), "vel": tuple(vel), "info": info, "pred": pred,
-                       "kind": kind, "vert": rng.choice((0, 1, 1)), "geom": tuple(geom)})
+        inputs.append({"usable": int(full or rng.randrange(10) != 0), "vel": tuple(vel), "info": info,
+                       "pred": pred, "kind": kind, "vert": 1 if full else rng.choice((0, 1, 1)),
+                       "geom": tuple(geom)})
     return inputs
 
 
@@ -1070,7 +1076,8 @@ def frame_of(settings, setup, inputs):
 class Sequence:
     """Frames of one random drive: settings, clears and inputs, with the model's unit beside them."""
 
-    def __init__(self, rng, emf, cal):
+    def __init__(self, rng, emf, cal, full=False):
+        self.full = full
         self.rng = rng
         self.emf = emf
         self.cal = cal
@@ -1083,6 +1090,8 @@ class Sequence:
         """Returns the clear mask, the engine frame and the model's step result of the next frame."""
         rng, cal = self.rng, self.cal
         words = random_settings(rng)
+        if self.full:
+            words.update(mode_3d=1, sensor_count=SENSORS, gate=0x2000, min_speed=512)
         settings = cal.settings_from_ports(words["cal_ctrl"], words["cal_step"], words["sigma"], words["eps"],
                                            words["var_thr"], words["gate"], words["alat"], words["mode_3d"],
                                            words["sensor_count"], words["prior_valid"], words["prior_speed"],
@@ -1090,7 +1099,7 @@ class Sequence:
         clear = rng.getrandbits(SENSORS) if rng.randrange(15) == 0 else 0
         self.settings = settings
         self.unit, setup = cal.start(self.unit, settings, clear)
-        inputs = random_inputs(rng, self.emf, cal, self.mounts, self.errors, settings)
+        inputs = random_inputs(rng, self.emf, cal, self.mounts, self.errors, settings, self.full)
         result = cal.step(self.unit, setup, inputs)
         self.unit = result.unit
         return clear, frame_of(words, setup, inputs), result
