@@ -212,6 +212,7 @@ module hem_cal_engine (
     // Result words of the conversions out
     reg     [               ANGLE_W-1:0] cle_word         [     0:AXES-1];
     reg     [                AXES-1:0] cle_word_pending;
+    wire                               cle_word_busy;
     integer                            axis;
 
     // Register file ports
@@ -263,6 +264,8 @@ module hem_cal_engine (
         (cle_op == CLE_OP_COPY) | (cle_op == CLE_OP_CIN);
     assign cle_cond_wait = cle_cond_en & cle_flag_pending[cle_cond_flag];
     assign cle_cond_ok = ~cle_cond_en | (cle_flag[cle_cond_flag] ^ cle_cond_inv);
+    assign cle_word_busy = (cle_dst[1:0] == 2'd0) ? cle_word_pending[0] :
+        (cle_dst[1:0] == 2'd1) ? cle_word_pending[1] : cle_word_pending[2];
     assign cle_quiet = ~cle_rd_valid & ~cle_ex_valid & ~cle_recip_busy & ~cle_ldl_run & ~|cle_flag_busy &
         ~|cle_word_pending & ~cle_any_pending;
 
@@ -272,7 +275,7 @@ module hem_cal_engine (
             CLE_OP_RECIP: cle_ready_op = ~cle_wait_a & ~cle_wait_dst & ~cle_recip_busy & cle_recip_ready;
             CLE_OP_COPY: cle_ready_op = ~cle_wait_a & ~cle_wait_dst;
             CLE_OP_CIN: cle_ready_op = ~cle_wait_dst;
-            CLE_OP_COUT: cle_ready_op = ~cle_wait_a & ~cle_word_pending[cle_dst[1:0]];
+            CLE_OP_COUT: cle_ready_op = ~cle_wait_a & ~cle_word_busy;
             CLE_OP_CMP: begin
                 cle_ready_op = ~cle_wait_a & ~cle_wait_b & ~cle_flag_pending[cle_dst[CLE_FLAG_W-1:0]];
             end

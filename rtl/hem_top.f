@@ -61,6 +61,10 @@ rtl/hem_kf_timeout.v
 rtl/hem_kf_rec.v
 rtl/hem_kf_seq.v
 rtl/hem_kf.v
+rtl/hem_cal_regfile.v
+rtl/hem_cal_operands.v
+rtl/hem_cal_scoreboard.v
+rtl/hem_cal_engine.v
 rtl/hem_labeler.v
 rtl/hem_top.v
 rtl/hem_regs_status.v
