@@ -1319,6 +1319,40 @@ high. ``hem_cal`` also takes the settings of the frame and forms a, the
 correction in use and the per-sensor ``MOUNT_MISALIGNED`` bits (``LIMIT`` when
 a = 1) in that cycle.
 
+Engine
+~~~~~~
+
+The float arithmetic of the step runs in ``hem_cal_engine``, in the way the
+filter's engine runs its own. It issues one instruction a cycle in program
+order and holds an instruction while an operand or its destination is in
+flight. Its register file keeps Λ, η and δ̂ of the six sensors in flip-flops,
+which reset and a clear from ``hem_cal`` set to zero. The program is generated
+by ``rtl/include/gen_cal_program.py``, whose ``--check`` option runs it beside
+the calibration model in ``make model-test``. It holds the instructions of
+every sensor, and conditions (candidate, three rows, capped weight, updated)
+skip what a sensor does not do. A skipped instruction costs one cycle. For a
+sensor with two rows the engine multiplies row 2 of W, e and p by zero, which
+leaves every sum as given above because adding zero is exact.
+
+The solves run one after another on ``hem_ldl``. A sensor writes its system to
+one of two solve regions of the register file, chosen by the parity of the
+sensor, so the arithmetic of sensor s + 1 up to its solve runs while the solve
+of sensor s is in flight. After each solve the engine copies x, P and the
+failed set before the next solve starts.
+
+For every configured sensor, in ascending order, the engine hands ``hem_cal``
+one result: whether the sensor was updated or gated, ``PRIOR_REF``,
+``ALAT_REFUSED``, O, the observed axes whose estimate lies beyond ``LIMIT`` by
+more than four standard deviations (the test of "Correction and read-outs"),
+and ``tofix(mul(dhat_j, BAM), 0, 16)`` of the estimate after the step. O and
+the limit test are zero for a sensor that was not updated. ``hem_cal`` forms c
+and the ``LIMIT`` flag from them.
+
+Every unit has a fixed latency, so the cycle count of a step depends only on
+the conditions, never on the values. A step that updates all six sensors in
+3-D takes 3,499 cycles from ``eng_start`` to ``eng_done``, measured by the
+``cal_engine_budget`` test of ``make test``.
+
 Reference of the monitor
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
