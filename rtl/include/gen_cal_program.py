@@ -989,7 +989,7 @@ def random_settings(rng):
         "cal_ctrl": 1 | (rng.choice((0, 1, 1)) << 1) | (rng.choice((0, 0, 2, 5, 9, 15)) << 8),
         "cal_step": rng.choice((4, 20, 200)) | (rng.choice((0x38E, 0x100, 20, 0)) << 16),
         "sigma": rng.choice((s16_word(51, -10), s16_word(51, -10), s16_word(1, -16), 0, s16_word(200, -4))),
-        "eps": rng.choice((s16_word(1, 7), s16_word(1, 7), s16_word(3, 2), s16_word(1, 12))),
+        "eps": rng.choice((s16_word(1, 7), s16_word(1, 7), s16_word(3, 2), s16_word(1, 12), s16_word(1, -40))),
         "var_thr": rng.choice((s16_word(1, -19), s16_word(1, -19), s16_word(1, -12), s16_word(7, -30))),
         "gate": rng.choice((0x38E, 0x38E, 0x40, 0x2000)),
         "alat": rng.choice((0x200, 0x200, 0, 0x40)),
