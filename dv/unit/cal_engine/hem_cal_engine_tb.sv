@@ -169,6 +169,13 @@ module hem_cal_engine_tb;
       eng_vert[s] = field[5][0];
       eng_geom[s*CAL_GEOM_W+:CAL_GEOM_W] = field[6][CAL_GEOM_W-1:0];
       eng_corr[s*CAL_CORR_W+:CAL_CORR_W] = field[7][CAL_CORR_W-1:0];
+      // Leave the values of a sensor without a reference undefined, as a unit may hold them
+      if ($test$plusargs("x_unused") && (s >= eng_sensor_count || !eng_usable[s] || eng_kind[s*2+:2] == 2'd0)) begin
+        eng_vel[s*60+:60] = 'x;
+        eng_info[s*6*FW+:6*FW] = 'x;
+        eng_pred[s*CAL_PRED_W+:CAL_PRED_W] = 'x;
+        eng_geom[s*CAL_GEOM_W+:CAL_GEOM_W] = 'x;
+      end
     end
   endtask
 
