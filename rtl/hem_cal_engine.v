@@ -112,135 +112,135 @@ module hem_cal_engine (
     output reg [AXES*ANGLE_W-1:0] eng_res_target;
 
     // Run control and fetch
-    reg                                cle_busy;
-    reg                                cle_done;
-    reg     [            CLE_PC_W-1:0] cle_fetch_pc;
-    reg                                cle_inst_valid;
-    reg     [          CLE_INST_W-1:0] cle_inst;
+    reg                                   cle_busy;
+    reg                                   cle_done;
+    reg     [               CLE_PC_W-1:0] cle_fetch_pc;
+    reg                                   cle_inst_valid;
+    reg     [             CLE_INST_W-1:0] cle_inst;
 
     // Instruction fields
-    wire    [            CLE_OP_W-1:0] cle_op;
-    wire    [          CLE_ADDR_W-1:0] cle_dst;
-    wire    [          CLE_ADDR_W-1:0] cle_src_a;
-    wire    [          CLE_ADDR_W-1:0] cle_src_b;
-    wire                               cle_neg_a;
-    wire                               cle_neg_b;
-    wire                               cle_abs_a;
-    wire                               cle_cond_en;
-    wire                               cle_cond_inv;
-    wire    [          CLE_FLAG_W-1:0] cle_cond_flag;
-    wire    [           CLE_IMM_W-1:0] cle_imm;
+    wire    [               CLE_OP_W-1:0] cle_op;
+    wire    [             CLE_ADDR_W-1:0] cle_dst;
+    wire    [             CLE_ADDR_W-1:0] cle_src_a;
+    wire    [             CLE_ADDR_W-1:0] cle_src_b;
+    wire                                  cle_neg_a;
+    wire                                  cle_neg_b;
+    wire                                  cle_abs_a;
+    wire                                  cle_cond_en;
+    wire                                  cle_cond_inv;
+    wire    [             CLE_FLAG_W-1:0] cle_cond_flag;
+    wire    [              CLE_IMM_W-1:0] cle_imm;
 
     // Flags and scoreboard
-    wire    [               FLAGS-1:0] cle_flag;
-    wire    [               FLAGS-1:0] cle_flag_pending;
-    wire    [   CLE_PROGRAM_FLAGS-1:0] cle_flag_reg;
-    wire    [   CLE_PROGRAM_FLAGS-1:0] cle_flag_busy;
-    wire    [                     1:0] cle_region_busy;
-    wire                               cle_wait_a;
-    wire                               cle_wait_b;
-    wire                               cle_wait_dst;
-    wire                               cle_recip_busy;
-    wire                               cle_any_pending;
+    wire    [                  FLAGS-1:0] cle_flag;
+    wire    [                  FLAGS-1:0] cle_flag_pending;
+    wire    [      CLE_PROGRAM_FLAGS-1:0] cle_flag_reg;
+    wire    [      CLE_PROGRAM_FLAGS-1:0] cle_flag_busy;
+    wire    [                        1:0] cle_region_busy;
+    wire                                  cle_wait_a;
+    wire                                  cle_wait_b;
+    wire                                  cle_wait_dst;
+    wire                                  cle_recip_busy;
+    wire                                  cle_any_pending;
     wire    [S*CLE_INPUTS_PER_SENSOR-1:0] cle_in_flags;
 
     // Issue
-    wire                               cle_start;
-    wire                               cle_writes;
-    wire                               cle_run;
-    wire                               cle_cond_wait;
-    wire                               cle_cond_ok;
-    reg                                cle_ready_op;
-    wire                               cle_execute;
-    wire                               cle_advance;
-    wire                               cle_finish;
-    wire                               cle_quiet;
-    wire                               cle_issue_ldl;
-    wire                               cle_issue_flag;
-    wire                               cle_issue_cmp;
-    wire                               cle_issue_recip;
-    wire                               cle_issue_cout;
-    wire                               cle_issue_res;
+    wire                                  cle_start;
+    wire                                  cle_writes;
+    wire                                  cle_run;
+    wire                                  cle_cond_wait;
+    wire                                  cle_cond_ok;
+    reg                                   cle_ready_op;
+    wire                                  cle_execute;
+    wire                                  cle_advance;
+    wire                                  cle_finish;
+    wire                                  cle_quiet;
+    wire                                  cle_issue_ldl;
+    wire                                  cle_issue_flag;
+    wire                                  cle_issue_cmp;
+    wire                                  cle_issue_recip;
+    wire                                  cle_issue_cout;
+    wire                                  cle_issue_res;
 
     // Read stage
-    reg                                cle_rd_valid;
-    reg     [            CLE_OP_W-1:0] cle_rd_op;
-    reg     [          CLE_ADDR_W-1:0] cle_rd_dst;
-    reg     [          CLE_ADDR_W-1:0] cle_rd_a;
-    reg     [          CLE_ADDR_W-1:0] cle_rd_b;
-    reg                                cle_rd_neg_a;
-    reg                                cle_rd_neg_b;
-    reg                                cle_rd_abs_a;
-    reg     [           CLE_IMM_W-1:0] cle_rd_imm;
-    wire    [                  FW-1:0] cle_reg_a;
-    wire    [                  FW-1:0] cle_reg_b;
-    wire    [                  FW-1:0] cle_value_a;
-    wire    [                  FW-1:0] cle_value_b;
-    wire    [                  FW-1:0] cle_high           [0:HIGH_COUNT-1];
-    wire    [               FIX_W-1:0] cle_fix_value;
-    wire    [                     7:0] cle_fix_exp;
+    reg                                   cle_rd_valid;
+    reg     [               CLE_OP_W-1:0] cle_rd_op;
+    reg     [             CLE_ADDR_W-1:0] cle_rd_dst;
+    reg     [             CLE_ADDR_W-1:0] cle_rd_a;
+    reg     [             CLE_ADDR_W-1:0] cle_rd_b;
+    reg                                   cle_rd_neg_a;
+    reg                                   cle_rd_neg_b;
+    reg                                   cle_rd_abs_a;
+    reg     [              CLE_IMM_W-1:0] cle_rd_imm;
+    wire    [                     FW-1:0] cle_reg_a;
+    wire    [                     FW-1:0] cle_reg_b;
+    wire    [                     FW-1:0] cle_value_a;
+    wire    [                     FW-1:0] cle_value_b;
+    wire    [                     FW-1:0] cle_high         [0:HIGH_COUNT-1];
+    wire    [                  FIX_W-1:0] cle_fix_value;
+    wire    [                        7:0] cle_fix_exp;
 
     // Execute stage
-    reg                                cle_ex_valid;
-    reg     [            CLE_OP_W-1:0] cle_ex_op;
-    reg     [          CLE_ADDR_W-1:0] cle_ex_dst;
-    reg     [                  FW-1:0] cle_ex_a;
-    reg     [                  FW-1:0] cle_ex_b;
-    reg     [               FIX_W-1:0] cle_ex_fix;
-    reg     [               EXP_W-1:0] cle_ex_exp;
-    reg     [                     1:0] cle_ex_mode;
+    reg                                   cle_ex_valid;
+    reg     [               CLE_OP_W-1:0] cle_ex_op;
+    reg     [             CLE_ADDR_W-1:0] cle_ex_dst;
+    reg     [                     FW-1:0] cle_ex_a;
+    reg     [                     FW-1:0] cle_ex_b;
+    reg     [                  FIX_W-1:0] cle_ex_fix;
+    reg     [                  EXP_W-1:0] cle_ex_exp;
+    reg     [                        1:0] cle_ex_mode;
 
     // Units and their destinations
-    wire                               cle_mul_valid;
-    wire    [                  FW-1:0] cle_mul_value;
-    wire                               cle_add_valid;
-    wire    [                  FW-1:0] cle_add_value;
-    wire                               cle_cin_valid;
-    wire    [                  FW-1:0] cle_cin_value;
-    wire                               cle_cout_valid;
-    wire    [             ANGLE_W-1:0] cle_cout_value;
-    wire                               cle_recip_ready;
-    wire                               cle_recip_valid;
-    wire    [                  FW-1:0] cle_recip_value;
-    reg     [          CLE_ADDR_W-1:0] cle_mul_tag        [ 0:MUL_LAT-1];
-    reg     [          CLE_ADDR_W-1:0] cle_add_tag        [ 0:ADD_LAT-1];
-    reg     [          CLE_ADDR_W-1:0] cle_cin_tag        [0:CONV_LAT-1];
-    reg     [                     1:0] cle_cout_tag       [0:CONV_LAT-1];
-    reg     [          CLE_ADDR_W-1:0] cle_recip_tag;
-    integer                            stage;
+    wire                                  cle_mul_valid;
+    wire    [                     FW-1:0] cle_mul_value;
+    wire                                  cle_add_valid;
+    wire    [                     FW-1:0] cle_add_value;
+    wire                                  cle_cin_valid;
+    wire    [                     FW-1:0] cle_cin_value;
+    wire                                  cle_cout_valid;
+    wire    [                ANGLE_W-1:0] cle_cout_value;
+    wire                                  cle_recip_ready;
+    wire                                  cle_recip_valid;
+    wire    [                     FW-1:0] cle_recip_value;
+    reg     [             CLE_ADDR_W-1:0] cle_mul_tag      [   0:MUL_LAT-1];
+    reg     [             CLE_ADDR_W-1:0] cle_add_tag      [   0:ADD_LAT-1];
+    reg     [             CLE_ADDR_W-1:0] cle_cin_tag      [  0:CONV_LAT-1];
+    reg     [                        1:0] cle_cout_tag     [  0:CONV_LAT-1];
+    reg     [             CLE_ADDR_W-1:0] cle_recip_tag;
+    integer                               stage;
 
     // Result words of the conversions out
-    reg     [               ANGLE_W-1:0] cle_word         [     0:AXES-1];
-    reg     [                AXES-1:0] cle_word_pending;
-    wire                               cle_word_busy;
-    integer                            axis;
+    reg     [                ANGLE_W-1:0] cle_word         [      0:AXES-1];
+    reg     [                   AXES-1:0] cle_word_pending;
+    wire                                  cle_word_busy;
+    integer                               axis;
 
     // Register file ports
-    wire    [               PORTS-1:0] cle_wb_valid;
-    wire    [    PORTS*CLE_ADDR_W-1:0] cle_wb_addr;
-    wire    [            PORTS*FW-1:0] cle_wb_data;
-    wire    [2*CLE_REGION_WORDS*FW-1:0] cle_region_words;
+    wire    [                  PORTS-1:0] cle_wb_valid;
+    wire    [       PORTS*CLE_ADDR_W-1:0] cle_wb_addr;
+    wire    [               PORTS*FW-1:0] cle_wb_data;
+    wire    [  2*CLE_REGION_WORDS*FW-1:0] cle_region_words;
 
     // Solve of a sensor
-    reg                                cle_ldl_run;
-    reg                                cle_ldl_go;
-    reg                                cle_ldl_region;
-    wire    [ CLE_REGION_WORDS*FW-1:0] cle_ldl_inputs;
-    wire    [              TRI*FW-1:0] cle_ldl_matrix;
-    wire    [                N*FW-1:0] cle_ldl_rhs;
-    wire                               cle_ldl_ready;
-    wire                               cle_ldl_done;
+    reg                                   cle_ldl_run;
+    reg                                   cle_ldl_go;
+    reg                                   cle_ldl_region;
+    wire    [    CLE_REGION_WORDS*FW-1:0] cle_ldl_inputs;
+    wire    [                 TRI*FW-1:0] cle_ldl_matrix;
+    wire    [                   N*FW-1:0] cle_ldl_rhs;
+    wire                                  cle_ldl_ready;
+    wire                                  cle_ldl_done;
     // The solve of n = 3 leaves the entries of states 3 and 4 at zero
     /* verilator lint_off UNUSEDSIGNAL */
-    wire    [                N*FW-1:0] cle_ldl_x;
-    wire    [                   N-1:0] cle_ldl_failed;
-    wire    [              TRI*FW-1:0] cle_ldl_inverse;
+    wire    [                   N*FW-1:0] cle_ldl_x;
+    wire    [                      N-1:0] cle_ldl_failed;
+    wire    [                 TRI*FW-1:0] cle_ldl_inverse;
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Flags of the result
-    reg     [    CLE_SENSOR_FLAGS-1:0] cle_res_flags;
-    reg                                cle_res_prior;
-    integer                            sensor;
+    reg     [       CLE_SENSOR_FLAGS-1:0] cle_res_flags;
+    reg                                   cle_res_prior;
+    integer                               sensor;
 
     genvar gi;
 
@@ -428,9 +428,7 @@ module hem_cal_engine (
         input negate;
         input magnitude;
         begin
-            modify = {
-                ((value[FW-1] & ~magnitude) ^ negate) & |value[MAG_W-1:0], value[FW-2:0]
-            };
+            modify = {((value[FW-1] & ~magnitude) ^ negate) & |value[MAG_W-1:0], value[FW-2:0]};
         end
     endfunction
 
@@ -445,11 +443,11 @@ module hem_cal_engine (
 
     always @(posedge clk) begin
         if (cle_rd_valid) begin
-            cle_ex_op   <= cle_rd_op;
-            cle_ex_dst  <= cle_rd_dst;
-            cle_ex_a    <= modify(cle_value_a, cle_rd_neg_a, cle_rd_abs_a);
-            cle_ex_b    <= modify(cle_value_b, cle_rd_neg_b, 1'b0);
-            cle_ex_fix  <= cle_fix_value;
+            cle_ex_op <= cle_rd_op;
+            cle_ex_dst <= cle_rd_dst;
+            cle_ex_a <= modify(cle_value_a, cle_rd_neg_a, cle_rd_abs_a);
+            cle_ex_b <= modify(cle_value_b, cle_rd_neg_b, 1'b0);
+            cle_ex_fix <= cle_fix_value;
             cle_ex_exp  <= {{(EXP_W - 8) {cle_rd_imm[7]}}, cle_rd_imm} +
                 ((cle_rd_op == CLE_OP_CIN) ? {{(EXP_W - 8) {cle_fix_exp[7]}}, cle_fix_exp} : {EXP_W{1'b0}});
             cle_ex_mode <= cle_rd_imm[1:0];

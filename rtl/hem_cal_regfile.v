@@ -45,14 +45,13 @@ module hem_cal_regfile (
 
     generate
         for (gw = 0; gw < CLE_REG_COUNT; gw = gw + 1) begin : g_word
-            reg  [   FW-1:0] clr_value;
-            wire [PORTS-1:0] clr_hit;
-            reg  [   FW-1:0] clr_data;
-            integer          port;
+            reg     [   FW-1:0] clr_value;
+            wire    [PORTS-1:0] clr_hit;
+            reg     [   FW-1:0] clr_data;
+            integer             port;
 
             for (gp = 0; gp < PORTS; gp = gp + 1) begin : g_port
-                assign clr_hit[gp] = clr_wr_valid[gp] &&
-                    clr_wr_addr[gp*CLE_ADDR_W+:CLE_ADDR_W] == gw[CLE_ADDR_W-1:0];
+                assign clr_hit[gp] = clr_wr_valid[gp] && clr_wr_addr[gp*CLE_ADDR_W+:CLE_ADDR_W] == gw[CLE_ADDR_W-1:0];
             end
 
             // Two ports never name one register in a cycle, because an

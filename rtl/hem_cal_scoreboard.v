@@ -110,16 +110,16 @@ module hem_cal_scoreboard (
     output reg cls_recip_busy;
     output wire cls_any_pending;
 
-    reg     [          AXES-1:0] cls_ldl_failed;
-    reg     [ CLE_REG_COUNT-1:0] cls_pending;
-    wire    [       SOURCES-1:0] cls_src_pending;
-    wire    [    CLE_ADDR_W-1:0] cls_region_low;
-    wire                         cls_dst_in_region;
-    wire                         cls_flag_x;
-    wire                         cls_flag_y;
-    wire                         cls_flag_result;
-    reg                          cls_cmp_result;
-    integer                      flag;
+    reg     [         AXES-1:0] cls_ldl_failed;
+    reg     [CLE_REG_COUNT-1:0] cls_pending;
+    wire    [      SOURCES-1:0] cls_src_pending;
+    wire    [   CLE_ADDR_W-1:0] cls_region_low;
+    wire                        cls_dst_in_region;
+    wire                        cls_flag_x;
+    wire                        cls_flag_y;
+    wire                        cls_flag_result;
+    reg                         cls_cmp_result;
+    integer                     flag;
 
     genvar gi;
     genvar gp;
@@ -135,9 +135,7 @@ module hem_cal_scoreboard (
         cls_in_flags,
         cls_flag_reg
     };
-    assign cls_flag_pending = {
-        {(FLAGS - CLE_FLAG_TRUE) {1'b0}}, {AXES{cls_ldl_run}}, {IN_FLAGS{1'b0}}, cls_flag_busy
-    };
+    assign cls_flag_pending = {{(FLAGS - CLE_FLAG_TRUE) {1'b0}}, {AXES{cls_ldl_run}}, {IN_FLAGS{1'b0}}, cls_flag_busy};
 
     // Sources in flight: registers by the scoreboard, solve results while it runs
     generate

@@ -15,44 +15,44 @@ module hem_cal_engine_tb;
   localparam int STEP_LIMIT = 4000;
 
   // Ports
-  logic                     clk;
-  logic                     rst_n;
-  logic                     eng_start;
-  logic [            S-1:0] eng_clear;
-  logic                     eng_clear_valid;
-  logic [              2:0] eng_sensor_count;
-  logic                     eng_fit3d;
-  logic                     eng_apply;
-  logic [              3:0] eng_forget;
-  logic [             23:0] eng_sigma;
-  logic [             15:0] eng_gate;
-  logic [             23:0] eng_eps;
-  logic [             23:0] eng_var_thr;
-  logic [             15:0] eng_alat;
-  logic [             15:0] eng_min_speed;
-  logic [             14:0] eng_limit;
-  logic                     eng_prior_valid;
-  logic [             19:0] eng_prior_speed;
-  logic [             19:0] eng_prior_yaw;
-  logic [            S-1:0] eng_usable;
-  logic [     S*3*20-1:0] eng_vel;
-  logic [     S*6*FW-1:0] eng_info;
-  logic [ S*CAL_PRED_W-1:0] eng_pred;
-  logic [          S*2-1:0] eng_kind;
-  logic [            S-1:0] eng_vert;
-  logic [ S*CAL_GEOM_W-1:0] eng_geom;
-  logic [ S*CAL_CORR_W-1:0] eng_corr;
-  wire                      eng_busy;
-  wire                      eng_done;
-  wire                      eng_res_valid;
-  wire  [              2:0] eng_res_sensor;
-  wire                      eng_res_updated;
-  wire                      eng_res_gated;
-  wire                      eng_res_prior_ref;
-  wire                      eng_res_alat_refused;
-  wire  [              2:0] eng_res_observed;
-  wire  [              2:0] eng_res_beyond;
-  wire  [             47:0] eng_res_target;
+  logic                    clk;
+  logic                    rst_n;
+  logic                    eng_start;
+  logic [           S-1:0] eng_clear;
+  logic                    eng_clear_valid;
+  logic [             2:0] eng_sensor_count;
+  logic                    eng_fit3d;
+  logic                    eng_apply;
+  logic [             3:0] eng_forget;
+  logic [            23:0] eng_sigma;
+  logic [            15:0] eng_gate;
+  logic [            23:0] eng_eps;
+  logic [            23:0] eng_var_thr;
+  logic [            15:0] eng_alat;
+  logic [            15:0] eng_min_speed;
+  logic [            14:0] eng_limit;
+  logic                    eng_prior_valid;
+  logic [            19:0] eng_prior_speed;
+  logic [            19:0] eng_prior_yaw;
+  logic [           S-1:0] eng_usable;
+  logic [      S*3*20-1:0] eng_vel;
+  logic [      S*6*FW-1:0] eng_info;
+  logic [S*CAL_PRED_W-1:0] eng_pred;
+  logic [         S*2-1:0] eng_kind;
+  logic [           S-1:0] eng_vert;
+  logic [S*CAL_GEOM_W-1:0] eng_geom;
+  logic [S*CAL_CORR_W-1:0] eng_corr;
+  wire                     eng_busy;
+  wire                     eng_done;
+  wire                     eng_res_valid;
+  wire  [             2:0] eng_res_sensor;
+  wire                     eng_res_updated;
+  wire                     eng_res_gated;
+  wire                     eng_res_prior_ref;
+  wire                     eng_res_alat_refused;
+  wire  [             2:0] eng_res_observed;
+  wire  [             2:0] eng_res_beyond;
+  wire  [            47:0] eng_res_target;
 
   hem_cal_engine u_dut (
       .clk                 (clk),
@@ -127,7 +127,7 @@ module hem_cal_engine_tb;
   always @(posedge clk) begin
     if (eng_res_valid) begin
       got.push_back('{eng_res_sensor, eng_res_updated, eng_res_gated, eng_res_prior_ref, eng_res_alat_refused,
-                      eng_res_observed, eng_res_beyond, eng_res_target});
+                    eng_res_observed, eng_res_beyond, eng_res_target});
     end
   end
 
@@ -141,8 +141,8 @@ module hem_cal_engine_tb;
 
   // Read the inputs of a frame
   task automatic read_frame(output logic [S-1:0] clear);
-    logic [31:0] value[15];
-    logic [255:0] field[8];
+    logic [ 31:0] value[15];
+    logic [255:0] field[ 8];
     for (int k = 0; k < 15; k++) void'($fscanf(fd, "%h", value[k]));
     clear = value[0][S-1:0];
     eng_sensor_count = value[1][2:0];
@@ -193,9 +193,25 @@ module hem_cal_engine_tb;
         if ({r.sensor, r.updated, r.gated, r.prior_ref, r.alat_refused, r.observed, r.beyond, r.target} !==
             {value[0][2:0], value[1][0], value[2][0], value[3][0], value[4][0], value[5][2:0], value[6][2:0],
              value[7]}) begin
-          fail($sformatf("frame %0d sensor %0d: result %0d %0d %0d %0d %0d %0d %h, model %0d %0d %0d %0d %0d %0d %h",
-                         frame, value[0], r.updated, r.gated, r.prior_ref, r.alat_refused, r.observed, r.beyond,
-                         r.target, value[1], value[2], value[3], value[4], value[5], value[6], value[7]));
+          fail($sformatf(
+               "frame %0d sensor %0d: result %0d %0d %0d %0d %0d %0d %h, model %0d %0d %0d %0d %0d %0d %h",
+               frame,
+               value[0],
+               r.updated,
+               r.gated,
+               r.prior_ref,
+               r.alat_refused,
+               r.observed,
+               r.beyond,
+               r.target,
+               value[1],
+               value[2],
+               value[3],
+               value[4],
+               value[5],
+               value[6],
+               value[7]
+               ));
         end
       end
     end
@@ -204,8 +220,9 @@ module hem_cal_engine_tb;
       for (int w = 0; w < STATE_WORDS; w++) begin
         void'($fscanf(fd, "%h", word));
         if (state_word(s * STATE_WORDS + w) !== word) begin
-          fail($sformatf("frame %0d sensor %0d state word %0d: %h, model %h", frame, s, w,
-                         state_word(s * STATE_WORDS + w), word));
+          fail($sformatf(
+               "frame %0d sensor %0d state word %0d: %h, model %h", frame, s, w, state_word(s * STATE_WORDS + w), word
+               ));
         end
       end
     end
