@@ -31,5 +31,6 @@ dv/checkers/hem_cover_sampler.sv
 dv/checkers/hem_cover_solver.sv
 dv/checkers/hem_cover_store.sv
 dv/checkers/hem_kf_engine_chk.sv
+dv/checkers/hem_cal_engine_chk.sv
 dv/checkers/hem_cover_kf_program.sv
 dv/checkers/hem_cover_kf.sv

@@ -12,4 +12,5 @@ rtl/hem_cal_operands.v
 rtl/hem_cal_scoreboard.v
 rtl/hem_cal_engine.v
 dv/checkers/hem_ldl_chk.sv
+dv/checkers/hem_cal_engine_chk.sv
 dv/unit/cal_engine/hem_cal_engine_tb.sv
