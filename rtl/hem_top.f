@@ -61,6 +61,8 @@ rtl/hem_kf_timeout.v
 rtl/hem_kf_rec.v
 rtl/hem_kf_seq.v
 rtl/hem_kf.v
+rtl/hem_cal_state.v
+rtl/hem_cal.v
 rtl/hem_labeler.v
 rtl/hem_top.v
 rtl/hem_regs_status.v
