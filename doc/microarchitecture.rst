@@ -60,7 +60,7 @@ Units
      - IMU stream, time checks, sample ring, measurement queue, twist filter,
        output stream, filter record
      - one IMU sample per cycle into the input FIFO, one job at a time
-   * - ``hem_cal`` (``hem_ldl``)
+   * - ``hem_cal`` (``hem_cal_state``, ``hem_ldl``)
      - mount autocalibration step, per-sensor state, correction, calibration
        record
      - once per frame, sequential, under 4,000 cycles
@@ -1312,6 +1312,17 @@ before, because the order of the operations of each sensor is fixed. The
 record words are copied at the end of the step, so a clear or the next step
 never changes a record that waits for the DMA. The next step does not start
 before the record of the one before has been handed to the DMA.
+
+``hem_cal_state`` keeps the integer state and takes each result of the engine
+through four stages. The first registers the result and clamps the target to
+``LIMIT``, the second forms the change against c and cuts it at ``STEP``, the
+third writes c, and the fourth forms the ``LIMIT`` flag from the new c. Each
+stage holds a different sensor, so results can arrive in consecutive cycles.
+The step ends once the engine is done and its last result has left the stages,
+so ``cal_busy`` falls six cycles after that result at the earliest. The
+sensors' refiner results are captured in ``hem_cal`` at each ``ref_done``,
+while the references and the geometry are read from fusion and the DCU, which
+hold them through the step.
 
 Each clear of an accepted START acts when that START's mount matrices start
 (``frm_setup_start``), which the frame controller holds while ``cal_busy`` is
