@@ -1316,7 +1316,8 @@ before the record of the one before has been handed to the DMA.
 ``hem_cal_state`` keeps the integer state and takes each result of the engine
 through four stages. The first registers the result and clamps the target to
 ``LIMIT``, the second forms the change against c and cuts it at ``STEP``, the
-third writes c, and the fourth forms the ``LIMIT`` flag from the new c. Each
+third writes c, and the fourth forms the ``LIMIT`` flag from the new c and
+from the engine's test of the estimate against ``LIMIT``. Each
 stage holds a different sensor, so results can arrive in consecutive cycles.
 The step ends once the engine is done and its last result has left the stages,
 so ``cal_busy`` falls six cycles after that result at the earliest. The

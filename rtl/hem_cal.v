@@ -197,6 +197,7 @@ module hem_cal (
     wire                            eng_res_prior_ref;
     wire                            eng_res_alat_refused;
     wire    [         CAL_AXES-1:0] eng_res_observed;
+    wire    [         CAL_AXES-1:0] eng_res_beyond;
     wire    [               CW-1:0] eng_res_target;
 
     integer                         sensor;
@@ -426,6 +427,7 @@ module hem_cal (
         .cal_res_prior_ref   (eng_res_prior_ref),
         .cal_res_alat_refused(eng_res_alat_refused),
         .cal_res_observed    (eng_res_observed),
+        .cal_res_beyond      (eng_res_beyond),
         .cal_res_target      (eng_res_target),
         .cal_corr_en         (cal_cfg_corr_en),
         .cal_step_max        (cal_cfg_step),
@@ -454,6 +456,7 @@ module hem_cal (
         .eng_var_thr         (cal_cfg_var_thr),
         .eng_alat            (cal_cfg_alat),
         .eng_min_speed       (cal_cfg_min_speed),
+        .eng_limit           (cal_cfg_limit),
         .eng_prior_valid     (cal_cfg_prior_valid),
         .eng_prior_speed     (cal_cfg_prior_speed),
         .eng_prior_yaw       (cal_cfg_prior_yaw),
@@ -474,6 +477,7 @@ module hem_cal (
         .eng_res_prior_ref   (eng_res_prior_ref),
         .eng_res_alat_refused(eng_res_alat_refused),
         .eng_res_observed    (eng_res_observed),
+        .eng_res_beyond      (eng_res_beyond),
         .eng_res_target      (eng_res_target)
     );
 

@@ -12,6 +12,7 @@ module hem_cal_state (
     cal_res_prior_ref,
     cal_res_alat_refused,
     cal_res_observed,
+    cal_res_beyond,
     cal_res_target,
     cal_corr_en,
     cal_step_max,
@@ -51,6 +52,7 @@ module hem_cal_state (
     input wire cal_res_prior_ref;
     input wire cal_res_alat_refused;
     input wire [CAL_AXES-1:0] cal_res_observed;
+    input wire [CAL_AXES-1:0] cal_res_beyond;
     input wire [CW-1:0] cal_res_target;
 
     // Settings of the frame
@@ -74,6 +76,7 @@ module hem_cal_state (
     reg                        cal_prior_ref_s1;
     reg                        cal_alat_refused_s1;
     reg     [    CAL_AXES-1:0] cal_observed_s1;
+    reg                        cal_beyond_s1;
     reg     [          CW-1:0] cal_target_s1;
 
     // Clamped target, correction and counter of the sensor
@@ -83,6 +86,7 @@ module hem_cal_state (
     reg     [ CAL_AXES*DW-1:0] cal_target_s2;
     reg     [          CW-1:0] cal_corr_s2;
     reg                        cal_update_s2;
+    reg                        cal_beyond_s2;
     reg                        cal_count_en_s2;
     reg     [       CNT_W-1:0] cal_count_s2;
 
@@ -93,11 +97,13 @@ module hem_cal_state (
     reg     [ CAL_AXES*DW-1:0] cal_diff_s3;
     reg     [          CW-1:0] cal_corr_s3;
     reg                        cal_update_s3;
+    reg                        cal_beyond_s3;
 
-    // LIMIT flag from the new correction
+    // LIMIT flag from the estimate and the new correction
     reg                        cal_valid_s4;
     reg     [HEM_SENSOR_W-1:0] cal_sensor_s4;
     reg                        cal_update_s4;
+    reg                        cal_beyond_s4;
 
     reg     [          CW-1:0] cal_corr_pick_s1;
     reg     [       CNT_W-1:0] cal_updates_pick_s1;
@@ -150,6 +156,7 @@ module hem_cal_state (
             cal_prior_ref_s1    <= 1'b0;
             cal_alat_refused_s1 <= 1'b0;
             cal_observed_s1     <= {CAL_AXES{1'b0}};
+            cal_beyond_s1       <= 1'b0;
             cal_target_s1       <= {CW{1'b0}};
         end else begin
             cal_valid_s1 <= cal_res_valid;
@@ -160,6 +167,7 @@ module hem_cal_state (
                 cal_prior_ref_s1    <= cal_res_prior_ref && (cal_res_updated || cal_res_gated);
                 cal_alat_refused_s1 <= cal_res_alat_refused;
                 cal_observed_s1     <= cal_res_observed;
+                cal_beyond_s1       <= |cal_res_beyond;
                 cal_target_s1       <= cal_res_target;
             end
         end
@@ -198,6 +206,7 @@ module hem_cal_state (
             cal_target_s2   <= {(CAL_AXES * DW) {1'b0}};
             cal_corr_s2     <= {CW{1'b0}};
             cal_update_s2   <= 1'b0;
+            cal_beyond_s2   <= 1'b0;
             cal_count_en_s2 <= 1'b0;
             cal_count_s2    <= {CNT_W{1'b0}};
         end else begin
@@ -206,6 +215,7 @@ module hem_cal_state (
             cal_count_en_s2 <= cal_valid_s1 && (cal_updated_s1 || cal_gated_s1);
             if (cal_valid_s1) begin
                 cal_sensor_s2 <= cal_sensor_s1;
+                cal_beyond_s2 <= cal_beyond_s1;
                 cal_move_s2   <= cal_updated_s1 && cal_corr_en ? cal_observed_s1 : {CAL_AXES{1'b0}};
                 cal_target_s2 <= cal_clamp_s1;
                 cal_corr_s2   <= cal_corr_pick_s1;
@@ -233,11 +243,13 @@ module hem_cal_state (
             cal_diff_s3   <= {(CAL_AXES * DW) {1'b0}};
             cal_corr_s3   <= {CW{1'b0}};
             cal_update_s3 <= 1'b0;
+            cal_beyond_s3 <= 1'b0;
         end else begin
             cal_valid_s3  <= cal_valid_s2;
             cal_update_s3 <= cal_update_s2;
             if (cal_valid_s2) begin
                 cal_sensor_s3 <= cal_sensor_s2;
+                cal_beyond_s3 <= cal_beyond_s2;
                 cal_move_s3   <= cal_move_s2;
                 cal_diff_s3   <= cal_cut_s2;
                 cal_corr_s3   <= cal_corr_s2;
@@ -257,11 +269,13 @@ module hem_cal_state (
             cal_valid_s4  <= 1'b0;
             cal_sensor_s4 <= {HEM_SENSOR_W{1'b0}};
             cal_update_s4 <= 1'b0;
+            cal_beyond_s4 <= 1'b0;
         end else begin
             cal_valid_s4  <= cal_valid_s3;
             cal_update_s4 <= cal_update_s3;
             if (cal_valid_s3) begin
                 cal_sensor_s4 <= cal_sensor_s3;
+                cal_beyond_s4 <= cal_beyond_s3;
             end
         end
     end
@@ -316,7 +330,7 @@ module hem_cal_state (
                         end
                     end
                     if (cal_update_s4 && cal_sensor_s4 == sensor[HEM_SENSOR_W-1:0]) begin
-                        cal_st_flags[sensor*FLW+CAL_FLAG_LIMIT] <= cal_corr_en && |cal_over_s4;
+                        cal_st_flags[sensor*FLW+CAL_FLAG_LIMIT] <= cal_corr_en && (cal_beyond_s4 || |cal_over_s4);
                     end
                 end
             end
