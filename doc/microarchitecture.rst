@@ -60,7 +60,7 @@ Units
      - IMU stream, time checks, sample ring, measurement queue, twist filter,
        output stream, filter record
      - one IMU sample per cycle into the input FIFO, one job at a time
-   * - ``hem_cal`` (``hem_cal_state``, ``hem_ldl``)
+   * - ``hem_cal`` (``hem_cal_state``, ``hem_cal_engine``, ``hem_ldl``)
      - mount autocalibration step, per-sensor state, correction, calibration
        record
      - once per frame, sequential, under 4,000 cycles
