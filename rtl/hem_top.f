@@ -66,6 +66,8 @@ rtl/hem_cal_regfile.v
 rtl/hem_cal_operands.v
 rtl/hem_cal_scoreboard.v
 rtl/hem_cal_engine.v
+rtl/hem_cal_state.v
+rtl/hem_cal.v
 rtl/hem_labeler.v
 rtl/hem_top.v
 rtl/hem_regs_status.v
