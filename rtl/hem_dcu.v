@@ -7,6 +7,8 @@ module hem_dcu (
     reg_mount_yaw,
     reg_mount_pitch,
     reg_mount_roll,
+    cal_corr,
+    cal_corr_apply,
     ing_det_valid,
     ing_det_end,
     ing_det_sensor,
@@ -17,6 +19,7 @@ module hem_dcu (
     ing_det_weight,
     ing_det_accepted,
     dcu_setup_done,
+    dcu_cal_geom,
     dcu_ent_valid,
     dcu_ent_end,
     dcu_ent_index,
@@ -26,6 +29,7 @@ module hem_dcu (
     `include "hem_params.vh"
 
     localparam integer ANGLES_W = HEM_SENSORS * HEM_ANGLE_W;
+    localparam integer CORR_W = HEM_SENSORS * 3 * HEM_ANGLE_W;
     localparam integer ROWS = 3;
     localparam integer ENTRIES = ROWS * ROWS;
 
@@ -36,6 +40,7 @@ module hem_dcu (
     localparam integer CORDIC_SHIFT = CORDIC_W - DIR_W;
     localparam integer MATRIX_W = ENTRIES * DIR_W;
     localparam integer MAT_BUS_W = HEM_SENSORS * MATRIX_W;
+    localparam integer GEOM_W = HEM_SENSORS * 5 * DIR_W;
 
     // A Q2.18 operand is split into an 18-bit signed high part and two low bits
     localparam integer HIGH_W = HEM_COS_W;
@@ -68,6 +73,8 @@ module hem_dcu (
     input wire [ANGLES_W-1:0] reg_mount_yaw;
     input wire [ANGLES_W-1:0] reg_mount_pitch;
     input wire [ANGLES_W-1:0] reg_mount_roll;
+    input wire [CORR_W-1:0] cal_corr;
+    input wire cal_corr_apply;
     input wire ing_det_valid;
     input wire ing_det_end;
     input wire [HEM_SENSOR_W-1:0] ing_det_sensor;
@@ -78,6 +85,7 @@ module hem_dcu (
     input wire [HEM_WEIGHT_W-1:0] ing_det_weight;
     input wire ing_det_accepted;
     output wire dcu_setup_done;
+    output wire [GEOM_W-1:0] dcu_cal_geom;
     output wire dcu_ent_valid;
     output wire dcu_ent_end;
     output wire [HEM_INDEX_W-1:0] dcu_ent_index;
@@ -239,12 +247,15 @@ module hem_dcu (
         .reg_mount_yaw  (reg_mount_yaw),
         .reg_mount_pitch(reg_mount_pitch),
         .reg_mount_roll (reg_mount_roll),
+        .cal_corr       (cal_corr),
+        .cal_corr_apply (cal_corr_apply),
         .cor_req_valid  (dcu_mount_req_valid),
         .cor_req_angle  (dcu_mount_req_angle),
         .cor_res_valid  (dcu_az_valid),
         .cor_res_cos    (dcu_ca),
         .cor_res_sin    (dcu_sa),
         .dcu_mount_mat  (dcu_mount_mat),
+        .dcu_cal_geom   (dcu_cal_geom),
         .dcu_setup_done (dcu_setup_done)
     );
 

@@ -7,12 +7,15 @@ module hem_mount (
     reg_mount_yaw,
     reg_mount_pitch,
     reg_mount_roll,
+    cal_corr,
+    cal_corr_apply,
     cor_req_valid,
     cor_req_angle,
     cor_res_valid,
     cor_res_cos,
     cor_res_sin,
     dcu_mount_mat,
+    dcu_cal_geom,
     dcu_setup_done
 );
 
@@ -23,12 +26,15 @@ module hem_mount (
     parameter integer ENTRY_W = 20;
 
     localparam integer ENTRIES = 9;
-    localparam integer COMBOS = 11;
+    localparam integer COMBOS = 12;
     localparam integer ANGLES_W = HEM_SENSORS * HEM_ANGLE_W;
     localparam integer MAT_W = HEM_SENSORS * ENTRIES * ENTRY_W;
+    localparam integer CORR_W = 3 * HEM_ANGLE_W;
+    localparam integer GEOM_W = 5 * ENTRY_W;
     localparam integer ACC_W = TRIG_W + 3;
     localparam integer ROUND_SHIFT = TRIG_W - ENTRY_W + 2;
     localparam [3:0] LAST_COMBO = COMBOS[3:0] - 4'd1;
+    localparam [3:0] YAW_COMBO = LAST_COMBO;
     localparam [HEM_SENSOR_W-1:0] LAST_SENSOR = HEM_SENSORS[HEM_SENSOR_W-1:0] - 1'b1;
 
     // Term of one entry: used, sine, subtract and left shift (weight 1, 2 or 4)
@@ -53,12 +59,15 @@ module hem_mount (
     input wire [ANGLES_W-1:0] reg_mount_yaw;
     input wire [ANGLES_W-1:0] reg_mount_pitch;
     input wire [ANGLES_W-1:0] reg_mount_roll;
+    input wire [HEM_SENSORS*CORR_W-1:0] cal_corr;
+    input wire cal_corr_apply;
     output reg cor_req_valid;
     output reg [HEM_ANGLE_W-1:0] cor_req_angle;
     input wire cor_res_valid;
     input wire [TRIG_W-1:0] cor_res_cos;
     input wire [TRIG_W-1:0] cor_res_sin;
     output wire [MAT_W-1:0] dcu_mount_mat;
+    output wire [HEM_SENSORS*GEOM_W-1:0] dcu_cal_geom;
     output reg dcu_setup_done;
 
     reg                            dcu_running;
@@ -67,6 +76,12 @@ module hem_mount (
     reg         [             3:0] dcu_req_combo;
     reg         [HEM_SENSOR_W-1:0] dcu_res_sensor;
     reg         [             3:0] dcu_res_combo;
+
+    reg                            dcu_use_valid;
+    reg         [             3:0] dcu_use_combo;
+    reg         [ HEM_ANGLE_W-1:0] dcu_use_yaw;
+    reg         [ HEM_ANGLE_W-1:0] dcu_use_pitch;
+    reg         [ HEM_ANGLE_W-1:0] dcu_use_roll;
 
     reg                            dcu_part_valid;
     reg         [             3:0] dcu_part_combo;
@@ -77,10 +92,16 @@ module hem_mount (
     reg                            dcu_round_valid;
     reg         [HEM_SENSOR_W-1:0] dcu_round_sensor;
     reg signed  [     ENTRY_W-1:0] dcu_entry        [0:HEM_SENSORS*ENTRIES-1];
+    reg signed  [     ENTRY_W-1:0] dcu_yaw_cos      [   0:HEM_SENSORS-1];
+    reg signed  [     ENTRY_W-1:0] dcu_yaw_sin      [   0:HEM_SENSORS-1];
 
     wire        [ HEM_ANGLE_W-1:0] dcu_yaw;
     wire        [ HEM_ANGLE_W-1:0] dcu_pitch;
     wire        [ HEM_ANGLE_W-1:0] dcu_roll;
+    wire        [ HEM_ANGLE_W-1:0] dcu_corr_yaw;
+    wire        [ HEM_ANGLE_W-1:0] dcu_corr_pitch;
+    wire        [ HEM_ANGLE_W-1:0] dcu_corr_roll;
+    wire                           dcu_res_yaw;
     wire                           dcu_res_take;
     wire                           dcu_res_last;
     wire                           dcu_res_first;
@@ -104,6 +125,23 @@ module hem_mount (
                 3'd3:    sensor_angle = angles[3*HEM_ANGLE_W+:HEM_ANGLE_W];
                 3'd4:    sensor_angle = angles[4*HEM_ANGLE_W+:HEM_ANGLE_W];
                 default: sensor_angle = angles[5*HEM_ANGLE_W+:HEM_ANGLE_W];
+            endcase
+        end
+    endfunction
+
+    // Pick one axis of one sensor's correction
+    function automatic [HEM_ANGLE_W-1:0] sensor_corr;
+        input [HEM_SENSORS*CORR_W-1:0] corr;
+        input [HEM_SENSOR_W-1:0] index;
+        input integer axis;
+        begin
+            case (index)
+                3'd0:    sensor_corr = corr[0*CORR_W+axis*HEM_ANGLE_W+:HEM_ANGLE_W];
+                3'd1:    sensor_corr = corr[1*CORR_W+axis*HEM_ANGLE_W+:HEM_ANGLE_W];
+                3'd2:    sensor_corr = corr[2*CORR_W+axis*HEM_ANGLE_W+:HEM_ANGLE_W];
+                3'd3:    sensor_corr = corr[3*CORR_W+axis*HEM_ANGLE_W+:HEM_ANGLE_W];
+                3'd4:    sensor_corr = corr[4*CORR_W+axis*HEM_ANGLE_W+:HEM_ANGLE_W];
+                default: sensor_corr = corr[5*CORR_W+axis*HEM_ANGLE_W+:HEM_ANGLE_W];
             endcase
         end
     endfunction
@@ -234,7 +272,12 @@ module hem_mount (
     assign dcu_pitch = sensor_angle(reg_mount_pitch, dcu_req_sensor);
     assign dcu_roll  = sensor_angle(reg_mount_roll, dcu_req_sensor);
 
-    // Run the eleven angles of every sensor through the CORDIC
+    // Add the correction in use, which holds still through the setup
+    assign dcu_corr_yaw   = cal_corr_apply ? sensor_corr(cal_corr, dcu_req_sensor, 0) : {HEM_ANGLE_W{1'b0}};
+    assign dcu_corr_pitch = cal_corr_apply ? sensor_corr(cal_corr, dcu_req_sensor, 1) : {HEM_ANGLE_W{1'b0}};
+    assign dcu_corr_roll  = cal_corr_apply ? sensor_corr(cal_corr, dcu_req_sensor, 2) : {HEM_ANGLE_W{1'b0}};
+
+    // Run the eleven angles and the yaw of every sensor through the CORDIC
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             dcu_running    <= 1'b0;
@@ -266,21 +309,27 @@ module hem_mount (
         end
     end
 
-    // Form the combined angle in two adds
+    // Form the angles in use, then the combined angle in two adds
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
+            dcu_use_valid  <= 1'b0;
             dcu_part_valid <= 1'b0;
             cor_req_valid  <= 1'b0;
         end else begin
-            dcu_part_valid <= dcu_running && dcu_requesting;
+            dcu_use_valid  <= dcu_running && dcu_requesting;
+            dcu_part_valid <= dcu_use_valid;
             cor_req_valid  <= dcu_part_valid;
         end
     end
 
     always @(posedge clk) begin
-        dcu_part_combo <= dcu_req_combo;
-        dcu_part_angle <= combo_part(dcu_req_combo, dcu_yaw, dcu_pitch);
-        dcu_part_roll  <= dcu_roll;
+        dcu_use_combo  <= dcu_req_combo;
+        dcu_use_yaw    <= dcu_yaw + dcu_corr_yaw;
+        dcu_use_pitch  <= dcu_pitch + dcu_corr_pitch;
+        dcu_use_roll   <= dcu_roll + dcu_corr_roll;
+        dcu_part_combo <= dcu_use_combo;
+        dcu_part_angle <= combo_part(dcu_use_combo, dcu_use_yaw, dcu_use_pitch);
+        dcu_part_roll  <= dcu_use_roll;
         cor_req_angle  <= combo_angle(dcu_part_combo, dcu_part_angle, dcu_part_roll);
     end
 
@@ -288,6 +337,7 @@ module hem_mount (
     assign dcu_res_take  = dcu_running && cor_res_valid;
     assign dcu_res_last  = dcu_res_take && (dcu_res_combo == LAST_COMBO);
     assign dcu_res_first = (dcu_res_combo == 4'd0);
+    assign dcu_res_yaw   = dcu_res_take && (dcu_res_combo == YAW_COMBO);
     assign dcu_res_cos   = $signed(cor_res_cos);
     assign dcu_res_sin   = $signed(cor_res_sin);
 
@@ -346,11 +396,34 @@ module hem_mount (
         end
     end
 
+    // Keep trig of the yaw in use for the calibration step
+    always @(posedge clk) begin
+        if (dcu_res_yaw) begin
+            for (sensor = 0; sensor < HEM_SENSORS; sensor = sensor + 1) begin
+                if (dcu_res_sensor == sensor[HEM_SENSOR_W-1:0]) begin
+                    dcu_yaw_cos[sensor] <= round_entry(cor_res_cos[TRIG_W-1:TRIG_W-ENTRY_W-1]);
+                    dcu_yaw_sin[sensor] <= round_entry(cor_res_sin[TRIG_W-1:TRIG_W-ENTRY_W-1]);
+                end
+            end
+        end
+    end
+
     // Flatten the matrices
     genvar flat;
     generate
         for (flat = 0; flat < HEM_SENSORS * ENTRIES; flat = flat + 1) begin : g_flat
             assign dcu_mount_mat[flat*ENTRY_W+:ENTRY_W] = $unsigned(dcu_entry[flat]);
+        end
+
+        // Geometry of each sensor for the calibration: sy, cy, r00, r10 and r20
+        for (flat = 0; flat < HEM_SENSORS; flat = flat + 1) begin : g_geom
+            assign dcu_cal_geom[flat*GEOM_W+:GEOM_W] = {
+                $unsigned(dcu_entry[flat*ENTRIES+6]),
+                $unsigned(dcu_entry[flat*ENTRIES+3]),
+                $unsigned(dcu_entry[flat*ENTRIES+0]),
+                $unsigned(dcu_yaw_cos[flat]),
+                $unsigned(dcu_yaw_sin[flat])
+            };
         end
     endgenerate
 

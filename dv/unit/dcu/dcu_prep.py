@@ -57,13 +57,20 @@ def main():
     seed = int(plusargs.get("seed", "1"))
     az_step = int(plusargs.get("az_step", "1"))
     random_count = int(plusargs.get("random", "20000"))
+    apply = int(plusargs.get("corr", "0"))
     rng = random.Random(seed)
+
+    # Corrections come from a stream of their own, so the detections stay as they were.
+    # Without +corr=1 they are offered with the apply bit clear and must have no effect.
+    corr_rng = random.Random(seed + 7919)
+    corrections = [tuple(corr_rng.randrange(65536) for _ in range(3)) for _ in range(SENSORS)]
 
     # Fixed mounts on sensors 0 and 1 reach the folds and the clamps
     mounts = [(0, 0, 0), (0x8000, 0x4000, 0xC000)]
     while len(mounts) < SENSORS:
         mounts.append(tuple(rng.randrange(65536) for _ in range(3)))
-    matrices = [dcu_ref.mount_matrix(*m) for m in mounts]
+    in_use = [tuple((a + apply * c) & 0xFFFF for a, c in zip(m, k)) for m, k in zip(mounts, corrections)]
+    matrices = [dcu_ref.mount_matrix(*m) for m in in_use]
 
     elevations = [0x0000, 0x0C00, 0xF400, 0x2000, 0x4000, 0xC000, 0x8000]
     detections = []
@@ -76,8 +83,15 @@ def main():
     out = Path(options.out)
     out.mkdir(parents=True, exist_ok=True)
     with open(out / "mount.txt", "w") as handle:
-        for yaw, pitch, roll in mounts:
-            handle.write(f"{yaw} {pitch} {roll}\n")
+        for (yaw, pitch, roll), (c_yaw, c_pitch, c_roll) in zip(mounts, corrections):
+            handle.write(f"{yaw} {pitch} {roll} {c_yaw} {c_pitch} {c_roll}\n")
+        handle.write(f"{apply}\n")
+
+    # Calibration geometry of the angles in use: sy, cy, r00, r10 and r20
+    with open(out / "geom.txt", "w") as handle:
+        for angles, matrix in zip(in_use, matrices):
+            cy, sy = dcu_ref.trig(angles[0])
+            handle.write(f"{sy} {cy} {matrix[0][0]} {matrix[1][0]} {matrix[2][0]}\n")
 
     # Lists of up to 4096 records, each closed by an end marker
     lines = 0
@@ -89,7 +103,7 @@ def main():
             accepted = rng.randrange(2)
             weight = rng.randrange(1, 256) if accepted else 0
             u = dcu_ref.vehicle_direction(matrices[sensor], azimuth, elevation)
-            ref = float_direction(mounts[sensor], azimuth, elevation)
+            ref = float_direction(in_use[sensor], azimuth, elevation)
             ref_fixed = [int(round(value * REF_SCALE)) for value in ref]
             entry = pack_entry(u, doppler, weight, accepted)
             handle.write(f"0 {sensor} {index} {azimuth} {elevation} {doppler & 0xFFFF} {weight} {accepted} "
@@ -103,7 +117,8 @@ def main():
                 list_size = rng.randrange(1, 4097)
         handle.write("1 0 0 0 0 0 0 0 0 0 0 0\n")
         lines += 1
-    print(f"dcu_prep: seed {seed}, {len(detections)} detections, {lines} lines in {out / 'vectors.txt'}")
+    print(f"dcu_prep: seed {seed}, corrections {'applied' if apply else 'offered unapplied'}, "
+          f"{len(detections)} detections, {lines} lines in {out / 'vectors.txt'}")
 
 
 if __name__ == "__main__":

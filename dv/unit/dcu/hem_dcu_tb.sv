@@ -14,6 +14,9 @@ module hem_dcu_tb;
     logic [95:0] reg_mount_yaw;
     logic [95:0] reg_mount_pitch;
     logic [95:0] reg_mount_roll;
+    logic [287:0] cal_corr;
+    logic        cal_corr_apply;
+    logic [599:0] dcu_cal_geom;
     logic        ing_det_valid;
     logic        ing_det_end;
     logic [ 2:0] ing_det_sensor;
@@ -47,6 +50,7 @@ module hem_dcu_tb;
     int     ends_seen;
     longint worst_frac;
     bit     driving_done;
+    int     geom_want [6][5];
 
     hem_dcu u_dut (
         .clk             (clk),
@@ -55,6 +59,8 @@ module hem_dcu_tb;
         .reg_mount_yaw   (reg_mount_yaw),
         .reg_mount_pitch (reg_mount_pitch),
         .reg_mount_roll  (reg_mount_roll),
+        .cal_corr        (cal_corr),
+        .cal_corr_apply  (cal_corr_apply),
         .ing_det_valid   (ing_det_valid),
         .ing_det_end     (ing_det_end),
         .ing_det_sensor  (ing_det_sensor),
@@ -65,6 +71,7 @@ module hem_dcu_tb;
         .ing_det_weight  (ing_det_weight),
         .ing_det_accepted(ing_det_accepted),
         .dcu_setup_done  (dcu_setup_done),
+        .dcu_cal_geom    (dcu_cal_geom),
         .dcu_ent_valid   (dcu_ent_valid),
         .dcu_ent_end     (dcu_ent_end),
         .dcu_ent_index   (dcu_ent_index),
@@ -130,27 +137,65 @@ module hem_dcu_tb;
         end
     end
 
-    // Load the mount angles
+    // Load the mount angles, the corrections and the geometry of the angles in use
     task automatic load_mounts();
         int fd;
         int yaw;
         int pitch;
         int roll;
+        int corr[3];
+        int apply;
         fd = $fopen("mount.txt", "r");
         if (fd == 0) begin
             $display("TEST FAILED: mount.txt is missing");
             $fatal(1, "no mount.txt");
         end
         for (int s = 0; s < 6; s++) begin
-            if ($fscanf(fd, "%d %d %d", yaw, pitch, roll) != 3) begin
+            if ($fscanf(fd, "%d %d %d %d %d %d", yaw, pitch, roll, corr[0], corr[1], corr[2]) != 6) begin
                 $display("TEST FAILED: mount.txt line %0d unreadable", s);
                 $fatal(1, "bad mount.txt");
             end
             reg_mount_yaw[16*s+:16]   = yaw[15:0];
             reg_mount_pitch[16*s+:16] = pitch[15:0];
             reg_mount_roll[16*s+:16]  = roll[15:0];
+            for (int a = 0; a < 3; a++) cal_corr[48*s+16*a+:16] = corr[a][15:0];
+        end
+        if ($fscanf(fd, "%d", apply) != 1) begin
+            $display("TEST FAILED: mount.txt has no apply line");
+            $fatal(1, "bad mount.txt");
+        end
+        cal_corr_apply = apply[0];
+        $fclose(fd);
+        fd = $fopen("geom.txt", "r");
+        if (fd == 0) begin
+            $display("TEST FAILED: geom.txt is missing");
+            $fatal(1, "no geom.txt");
+        end
+        for (int s = 0; s < 6; s++) begin
+            if ($fscanf(fd, "%d %d %d %d %d", geom_want[s][0], geom_want[s][1], geom_want[s][2],
+                        geom_want[s][3], geom_want[s][4]) != 5) begin
+                $display("TEST FAILED: geom.txt line %0d unreadable", s);
+                $fatal(1, "bad geom.txt");
+            end
         end
         $fclose(fd);
+        $display("mounts: corrections %s", cal_corr_apply ? "applied" : "offered unapplied");
+    endtask
+
+    // Compare the calibration geometry with the angles in use
+    task automatic check_geom(input string when);
+        string names[5] = '{"sy", "cy", "r00", "r10", "r20"};
+        for (int s = 0; s < 6; s++) begin
+            for (int f = 0; f < 5; f++) begin
+                if ($signed(dcu_cal_geom[100*s+20*f+:20]) == geom_want[s][f]) begin
+                    passed++;
+                end else begin
+                    failed++;
+                    $display("Error: %s, sensor %0d %s is %0d, expected %0d", when, s, names[f],
+                             $signed(dcu_cal_geom[100*s+20*f+:20]), geom_want[s][f]);
+                end
+            end
+        end
     endtask
 
     // Compute the mount matrices
@@ -279,14 +324,18 @@ module hem_dcu_tb;
         reg_mount_yaw    = '0;
         reg_mount_pitch  = '0;
         reg_mount_roll   = '0;
+        cal_corr         = '0;
+        cal_corr_apply   = 1'b0;
         load_mounts();
         repeat (3) @(posedge clk);
         rst_n <= 1'b1;
         repeat (2) @(posedge clk);
 
         run_setup();
+        check_geom("after setup");
         drive_vectors();
         repeat (100) @(posedge clk);
+        check_geom("after the detections");
 
         if (expect_queue.size() != 0) begin
             failed++;
