@@ -43,9 +43,12 @@ module hem_frame_ctrl (
     fus_status,
     fus_degenerate,
     fus_misaligned,
+    cal_busy,
+    cal_misaligned,
     frm_commit,
     frm_busy,
     frm_setup_start,
+    frm_cal_hold,
     frm_wrap_recip,
     frm_desc_start,
     frm_ego_valid,
@@ -145,10 +148,15 @@ module hem_frame_ctrl (
     input wire fus_degenerate;
     input wire [S-1:0] fus_misaligned;
 
+    // Calibration
+    input wire cal_busy;
+    input wire [S-1:0] cal_misaligned;
+
     // Frame sequence
     output reg frm_commit;
     output reg frm_busy;
     output reg frm_setup_start;
+    output reg frm_cal_hold;
     output reg [S*RECIP_W-1:0] frm_wrap_recip;
     output reg frm_desc_start;
     output reg frm_ego_valid;
@@ -218,6 +226,7 @@ module hem_frame_ctrl (
             frm_state        <= FRM_IDLE;
             frm_busy         <= 1'b0;
             frm_setup_start  <= 1'b0;
+            frm_cal_hold     <= 1'b0;
             frm_desc_start   <= 1'b0;
             frm_ego_valid    <= 1'b0;
             frm_done         <= 1'b0;
@@ -228,7 +237,10 @@ module hem_frame_ctrl (
             frm_frame_number <= 32'd0;
             frm_frame_count  <= 32'd0;
         end else begin
-            frm_setup_start <= frm_commit;
+            // Hold the mount setup of an accepted START while the last frame's calibration
+            // step runs, because the step's correction and clears must come first
+            frm_setup_start <= (frm_commit || frm_cal_hold) && !cal_busy;
+            frm_cal_hold    <= (frm_commit || frm_cal_hold) && cal_busy;
             frm_desc_start  <= 1'b0;
             frm_ego_valid   <= 1'b0;
             frm_done        <= 1'b0;
@@ -430,14 +442,14 @@ module hem_frame_ctrl (
                 end
             end
 
-            // Take the monitor verdict with the fusion results
+            // Take the monitor verdict with the fusion results, and the calibration limit
             always @(posedge clk or negedge rst_n) begin
                 if (!rst_n) begin
                     misaligned <= 1'b0;
                 end else if (frm_commit) begin
                     misaligned <= 1'b0;
                 end else if (fus_done && SENSOR < reg_sensor_count) begin
-                    misaligned <= fus_misaligned[sensor];
+                    misaligned <= fus_misaligned[sensor] || cal_misaligned[sensor];
                 end
             end
 

@@ -43,6 +43,12 @@ module hem_regs (
     kf_snap_live,
     kf_done,
     kf_err,
+    cal_status,
+    cal_steps_inc,
+    cal_wr_err,
+    cal_done,
+    cal_readout,
+    frm_cal_hold,
     reg_mode_3d,
     reg_unfold_en,
     reg_early_stop_en,
@@ -106,6 +112,15 @@ module hem_regs (
     reg_kf_p0_gbias,
     reg_kf_att_init,
     reg_kf_snap_req,
+    reg_cal_ctrl,
+    reg_cal_clear,
+    reg_cal_rec_addr,
+    reg_cal_sigma,
+    reg_cal_gate,
+    reg_cal_eps,
+    reg_cal_var_thr,
+    reg_cal_step,
+    reg_cal_alat,
     irq
 );
 
@@ -113,6 +128,7 @@ module hem_regs (
     `include "hem_formats.vh"
     `include "hem_regmap.vh"
     `include "hem_kf.vh"
+    `include "hem_cal.vh"
 
     localparam integer S = HEM_SENSORS;
     localparam integer STRB_W = HEM_APB_DATA_W / 8;
@@ -229,6 +245,14 @@ module hem_regs (
     input wire kf_done;
     input wire kf_err;
 
+    // Calibration
+    input wire [2:0] cal_status;
+    input wire cal_steps_inc;
+    input wire cal_wr_err;
+    input wire cal_done;
+    input wire [S*CAL_READOUT_W-1:0] cal_readout;
+    input wire frm_cal_hold;
+
     // Active configuration
     output reg reg_mode_3d;
     output reg reg_unfold_en;
@@ -296,6 +320,17 @@ module hem_regs (
     output wire [KF_S16_W-1:0] reg_kf_p0_gbias;
     output wire [HEM_APB_DATA_W-1:0] reg_kf_att_init;
     output wire reg_kf_snap_req;
+
+    // Active calibration configuration
+    output wire [HEM_APB_DATA_W-1:0] reg_cal_ctrl;
+    output wire [S-1:0] reg_cal_clear;
+    output wire [ADDR_W-1:0] reg_cal_rec_addr;
+    output wire [KF_S16_W-1:0] reg_cal_sigma;
+    output wire [GATE_W-1:0] reg_cal_gate;
+    output wire [KF_S16_W-1:0] reg_cal_eps;
+    output wire [KF_S16_W-1:0] reg_cal_var_thr;
+    output wire [HEM_APB_DATA_W-1:0] reg_cal_step;
+    output wire [GATE_W-1:0] reg_cal_alat;
 
     // Leave out the constant functions, which only elaboration evaluates
     /* verilator coverage_off */
@@ -434,6 +469,11 @@ module hem_regs (
     wire                      reg_kf_read_only;
     wire [HEM_APB_DATA_W-1:0] reg_kf_rdata;
     wire                      reg_kf_legal;
+    wire                      reg_hit_cal;
+    wire                      reg_cal_read_only;
+    wire [HEM_APB_DATA_W-1:0] reg_cal_rdata;
+    wire                      reg_cal_legal;
+    wire [             S-1:0] reg_mount_change;
 
     // Decode the word address
     assign reg_word = paddr[HEM_APB_ADDR_W-1:2];
@@ -451,13 +491,13 @@ module hem_regs (
     assign reg_hit_cnt = (paddr[11:5] == REG_ERR_BUSY[11:5]) && (reg_cnt_index < COUNTERS[2:0]);
     assign reg_hit_drop = (paddr[11:4] == REG_DROP_INVALID[11:4]);
     assign reg_hit = reg_hit_ctl || reg_hit_cfg || reg_hit_scfg || reg_hit_cnt || reg_hit_drop
-        || reg_hit_res || reg_hit_rf || reg_hit_kf;
+        || reg_hit_res || reg_hit_rf || reg_hit_kf || reg_hit_cal;
 
     // Mark read-only registers
     assign reg_read_only = reg_hit_drop || reg_hit_res || (reg_hit_ctl
         && (reg_word == REG_ID[11:2] || reg_word == REG_STATUS[11:2]
         || reg_word == REG_FRAME_COUNT[11:2] || reg_word == REG_FRAME_CYCLES[11:2])) || reg_hit_rf
-        || reg_kf_read_only;
+        || reg_kf_read_only || reg_cal_read_only;
 
     // Time the APB transfer
     // Ready, error and read data are registered in the setup phase, so every access takes two
@@ -547,6 +587,12 @@ module hem_regs (
             assign reg_vu_low[index] = (SENSOR < reg_count_shd) && (vunamb < VUNAMB_MIN);
             assign reg_step_bad[index] = (SENSOR < reg_count_shd)
                 && ({1'b0, reg_alias_shd} >= {vunamb, 1'b0});
+
+            // Note a mount angle that the START changes, to clear the calibration
+            assign reg_mount_change[index] =
+                (reg_scfg_flat[(index*SENSOR_REGS+FIELD_MOUNT_YAW)*16+:16] != reg_mount_yaw[index*16+:16])
+                || (reg_scfg_flat[(index*SENSOR_REGS+FIELD_MOUNT_PITCH)*16+:16] != reg_mount_pitch[index*16+:16])
+                || (reg_scfg_flat[(index*SENSOR_REGS+FIELD_MOUNT_ROLL)*16+:16] != reg_mount_roll[index*16+:16]);
         end
     endgenerate
 
@@ -560,7 +606,7 @@ module hem_regs (
         && !(reg_mode_shd[MODE_UNFOLD] && (reg_vu_low != {S{1'b0}}))
         && !(reg_mode_shd[MODE_UNFOLD] && (reg_mode_shd[MODE_ALIAS_MSB:MODE_ALIAS_LSB] != 2'd0)
         && ((reg_alias_shd == 16'd0) || (reg_step_bad != {S{1'b0}})))
-        && reg_kf_legal;
+        && reg_kf_legal && reg_cal_legal;
 
     // Pulse START and register the legality and the busy flag with it
     // All are registered, and the cycle that completes the CTRL write changes no shadow
@@ -693,6 +739,7 @@ module hem_regs (
         .dma_err_bresp_inc(dma_err_bresp_inc),
         .kf_done          (kf_done),
         .kf_err           (kf_err),
+        .cal_done         (cal_done),
         .reg_cnt_flat     (reg_cnt_flat),
         .reg_cfg_err      (reg_cfg_err),
         .reg_busy_err     (reg_busy_err),
@@ -763,6 +810,36 @@ module hem_regs (
         .reg_kf_rdata     (reg_kf_rdata)
     );
 
+    // Calibration registers
+    hem_regs_cal u_cal (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .reg_apb_write    (reg_apb_write),
+        .reg_word         (reg_word),
+        .pwdata           (pwdata),
+        .pstrb            (pstrb),
+        .frm_commit       (frm_commit),
+        .frm_cal_hold     (frm_cal_hold),
+        .reg_mount_change (reg_mount_change),
+        .cal_status       (cal_status),
+        .cal_steps_inc    (cal_steps_inc),
+        .cal_wr_err       (cal_wr_err),
+        .cal_readout      (cal_readout),
+        .reg_cal_ctrl     (reg_cal_ctrl),
+        .reg_cal_clear    (reg_cal_clear),
+        .reg_cal_rec_addr (reg_cal_rec_addr),
+        .reg_cal_sigma    (reg_cal_sigma),
+        .reg_cal_gate     (reg_cal_gate),
+        .reg_cal_eps      (reg_cal_eps),
+        .reg_cal_var_thr  (reg_cal_var_thr),
+        .reg_cal_step     (reg_cal_step),
+        .reg_cal_alat     (reg_cal_alat),
+        .reg_cal_legal    (reg_cal_legal),
+        .reg_cal_hit      (reg_hit_cal),
+        .reg_cal_read_only(reg_cal_read_only),
+        .reg_cal_rdata    (reg_cal_rdata)
+    );
+
     // Pad the word tables to a power of two, so that reads past the last word give zero
     assign reg_cfg_pad = {{((32 - CFG_WORDS) * 32) {1'b0}}, reg_cfg_flat};
     assign reg_scfg_pad = {{((64 - SCFG_WORDS) * 16) {1'b0}}, reg_scfg_flat};
@@ -808,6 +885,8 @@ module hem_regs (
             reg_read_mux = reg_readout_word;
         end else if (reg_hit_kf) begin
             reg_read_mux = reg_kf_rdata;
+        end else if (reg_hit_cal) begin
+            reg_read_mux = reg_cal_rdata;
         end
     end
 

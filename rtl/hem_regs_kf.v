@@ -224,48 +224,34 @@ module hem_regs_kf (
             localparam [WORD_ADDR_W-1:0] WORD = WORD_CFG_FIRST + STEP[11:2];
             localparam [31:0] MASK = kf_mask(index);
             localparam [31:0] RESET = kf_reset(index);
-            reg [31:0] shadow;
-            reg [31:0] active;
 
-            always @(posedge clk or negedge rst_n) begin
-                if (!rst_n) begin
-                    shadow <= RESET;
-                end else if (reg_apb_write && reg_word == WORD) begin
-                    shadow <= ((pwdata & {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}})
-                        | (shadow & ~{{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}}))
-                        & MASK;
-                end
-            end
-
-            always @(posedge clk or negedge rst_n) begin
-                if (!rst_n) begin
-                    active <= RESET;
-                end else if (frm_commit) begin
-                    active <= shadow;
-                end
-            end
-
-            assign kf_shadow_flat[index*32+:32] = shadow;
-            assign kf_active_flat[index*32+:32] = active;
+            hem_regs_word #(
+                .MASK (MASK),
+                .RESET(RESET)
+            ) u_word (
+                .clk   (clk),
+                .rst_n (rst_n),
+                .write (reg_apb_write && reg_word == WORD),
+                .pwdata(pwdata),
+                .pstrb (pstrb),
+                .commit(frm_commit),
+                .shadow(kf_shadow_flat[index*32+:32]),
+                .active(kf_active_flat[index*32+:32])
+            );
         end
 
-        // Counters clear on any write, which wins over an increment, and hold at the maximum
+        // Counters
         for (index = 0; index < HEM_KF_COUNTERS; index = index + 1) begin : g_cnt
             localparam [11:0] STEP = 4 * index;
             localparam [WORD_ADDR_W-1:0] WORD = WORD_CNT_FIRST + STEP[11:2];
-            reg [31:0] count;
 
-            always @(posedge clk or negedge rst_n) begin
-                if (!rst_n) begin
-                    count <= 32'd0;
-                end else if (reg_apb_write && reg_word == WORD) begin
-                    count <= 32'd0;
-                end else if (kf_cnt_inc[index] && count != 32'hFFFF_FFFF) begin
-                    count <= count + 32'd1;
-                end
-            end
-
-            assign kf_cnt_flat[index*32+:32] = count;
+            hem_regs_count u_count (
+                .clk  (clk),
+                .rst_n(rst_n),
+                .clear(reg_apb_write && reg_word == WORD),
+                .inc  (kf_cnt_inc[index]),
+                .count(kf_cnt_flat[index*32+:32])
+            );
         end
     endgenerate
 

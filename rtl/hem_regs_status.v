@@ -17,6 +17,7 @@ module hem_regs_status (
     dma_err_bresp_inc,
     kf_done,
     kf_err,
+    cal_done,
     reg_cnt_flat,
     reg_cfg_err,
     reg_busy_err,
@@ -53,6 +54,7 @@ module hem_regs_status (
     input wire dma_err_bresp_inc;
     input wire kf_done;
     input wire kf_err;
+    input wire cal_done;
 
     output wire [COUNTERS*WORD_W-1:0] reg_cnt_flat;
     output reg reg_cfg_err;
@@ -77,20 +79,14 @@ module hem_regs_status (
         for (index = 0; index < COUNTERS; index = index + 1) begin : g_cnt
             localparam integer STEP = 4 * index;
             localparam [11:0] OFFSET = REG_ERR_BUSY + STEP[11:0];
-            reg [31:0] count;
 
-            // Clear on any write, which wins over an increment, and hold at the maximum
-            always @(posedge clk or negedge rst_n) begin
-                if (!rst_n) begin
-                    count <= 32'd0;
-                end else if (reg_apb_write && reg_word == OFFSET[11:2]) begin
-                    count <= 32'd0;
-                end else if (reg_cnt_inc[index] && count != 32'hFFFF_FFFF) begin
-                    count <= count + 32'd1;
-                end
-            end
-
-            assign reg_cnt_flat[index*32+:32] = count;
+            hem_regs_count u_count (
+                .clk  (clk),
+                .rst_n(rst_n),
+                .clear(reg_apb_write && reg_word == OFFSET[11:2]),
+                .inc  (reg_cnt_inc[index]),
+                .count(reg_cnt_flat[index*32+:32])
+            );
         end
     endgenerate
 
@@ -113,6 +109,7 @@ module hem_regs_status (
     assign reg_irq_set[IRQ_AXI_ERR] = frm_axi_err;
     assign reg_irq_set[IRQ_FILTER_DONE] = kf_done;
     assign reg_irq_set[IRQ_FILTER_ERR] = kf_err;
+    assign reg_irq_set[IRQ_CAL_DONE] = cal_done;
     assign reg_irq_clear = (reg_apb_write && reg_word == REG_IRQ_STATUS[11:2] && reg_irq_wstrb)
         ? reg_irq_wdata : {IRQ_W{1'b0}};
 

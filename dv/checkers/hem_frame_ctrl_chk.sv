@@ -10,6 +10,8 @@ module hem_frame_ctrl_chk #(
     input logic            frm_commit,
     input logic            frm_busy,
     input logic            frm_setup_start,
+    input logic            frm_cal_hold,
+    input logic            cal_busy,
     input logic            frm_desc_start,
     input logic            frm_ego_valid,
     input logic            frm_done,
@@ -99,14 +101,25 @@ module hem_frame_ctrl_chk #(
   ))
   else $error("hem_frame_ctrl_chk: more than one START outcome in %m");
 
-  // Setup follows commit by one cycle
+  // Setup follows commit by one cycle, or the end of a calibration step after it
   a_setup_after_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) frm_commit |=> frm_setup_start)
+  assert property (@(posedge clk) disable iff (!rst_n)
+        (frm_commit || frm_cal_hold) && !cal_busy |=> frm_setup_start && !frm_cal_hold)
   else $error("hem_frame_ctrl_chk: setup did not follow commit in %m");
 
+  a_setup_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        (frm_commit || frm_cal_hold) && cal_busy |=> frm_cal_hold && !frm_setup_start)
+  else $error("hem_frame_ctrl_chk: setup not held for the calibration step in %m");
+
   a_setup_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) frm_setup_start |-> $past(frm_commit))
+  assert property (@(posedge clk) disable iff (!rst_n)
+        frm_setup_start |-> $past((frm_commit || frm_cal_hold) && !cal_busy))
   else $error("hem_frame_ctrl_chk: setup without commit in %m");
+
+  a_hold_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) frm_cal_hold |-> $past(frm_commit || frm_cal_hold))
+  else $error("hem_frame_ctrl_chk: setup held without commit in %m");
 
   // Descriptor read only after the setup
   a_desc_after_setup :
@@ -190,6 +203,7 @@ bind hem_frame_ctrl hem_frame_ctrl_inv u_hem_frame_ctrl_inv (
     .frm_commit      (frm_commit),
     .frm_busy        (frm_busy),
     .frm_setup_start (frm_setup_start),
+    .frm_cal_hold    (frm_cal_hold),
     .frm_desc_start  (frm_desc_start),
     .frm_ego_valid   (frm_ego_valid),
     .frm_done        (frm_done),
@@ -214,6 +228,8 @@ bind hem_frame_ctrl hem_frame_ctrl_chk #(
     .frm_commit      (frm_commit),
     .frm_busy        (frm_busy),
     .frm_setup_start (frm_setup_start),
+    .frm_cal_hold    (frm_cal_hold),
+    .cal_busy        (cal_busy),
     .frm_desc_start  (frm_desc_start),
     .frm_ego_valid   (frm_ego_valid),
     .frm_done        (frm_done),

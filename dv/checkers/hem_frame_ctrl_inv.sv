@@ -17,6 +17,7 @@ module hem_frame_ctrl_inv #(
     input logic       frm_commit,
     input logic       frm_busy,
     input logic       frm_setup_start,
+    input logic       frm_cal_hold,
     input logic       frm_desc_start,
     input logic       frm_ego_valid,
     input logic       frm_done,
@@ -133,7 +134,7 @@ module hem_frame_ctrl_inv #(
         !in_setup || (!desc_started && !desc_seen && !fus_seen && labs_done == 3'd0 && !ego_seen && !ego_answered
                       && frm_dcu_ready == dcu_seen && setup_late == 8'd0 && end_wait == 3'd0
                       && !frm_desc_seen && !frm_fus_seen && frm_lab_count == 3'd0
-                      && (frm_setup_start ? !setup_seen && since_setup == 8'd0 : setup_seen)));
+                      && ((frm_setup_start || frm_cal_hold) ? !setup_seen && since_setup == 8'd0 : setup_seen)));
     a_state_commit : assert property (@(posedge clk) disable iff (!rst_n)
         !frm_commit || (!frm_dcu_ready && !frm_desc_seen && !frm_fus_seen && frm_lab_count == 3'd0
                         && !frm_setup_start && !frm_div_run && end_wait == 3'd0
@@ -154,9 +155,11 @@ module hem_frame_ctrl_inv #(
         state != IDLE || (end_wait <= 3'd3 && (desc_started ? setup_seen && ego_seen && ego_answered
                           : end_wait == 3'd0 && !setup_seen && !dcu_seen && !desc_seen && !fus_seen && !ego_seen
                             && !ego_answered && labs_done == 3'd0)));
+    a_state_hold : assert property (@(posedge clk) disable iff (!rst_n)
+        !frm_cal_hold || (in_setup && !frm_setup_start && !frm_div_run && !frm_div_ready));
     a_setup_late : assert property (@(posedge clk) disable iff (!rst_n) frm_desc_start || setup_late == 8'd0);
     a_divider : assert property (@(posedge clk) disable iff (!rst_n)
-        in_setup && !frm_setup_start ?
+        in_setup && !frm_setup_start && !frm_cal_hold ?
             (frm_div_run ? !frm_div_ready && frm_div_sensor <= 3'd5 && frm_div_step <= 5'd27
                                  && since_setup == div_time
                                : frm_div_ready && since_setup >= 8'd169)

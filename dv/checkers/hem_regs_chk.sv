@@ -10,8 +10,8 @@ module hem_regs_chk (
     input logic        pready,
     input logic        pslverr,
     input logic        reg_start,
-    input logic [ 4:0] reg_irq_status,
-    input logic [ 4:0] reg_irq_enable,
+    input logic [ 5:0] reg_irq_status,
+    input logic [ 5:0] reg_irq_enable,
     input logic        irq,
     input logic        frm_done,
     input logic        frm_err_busy,
@@ -19,6 +19,7 @@ module hem_regs_chk (
     input logic        frm_axi_err,
     input logic        kf_done,
     input logic        kf_err,
+    input logic        cal_done,
     input logic        reg_kf_snap_req
 );
 
@@ -80,6 +81,10 @@ module hem_regs_chk (
   assert property (@(posedge clk) disable iff (!rst_n) kf_err |=> reg_irq_status[4])
   else $error("hem_regs_chk: FILTER_ERR not set in %m");
 
+  a_irq_cal_done :
+  assert property (@(posedge clk) disable iff (!rst_n) cal_done |=> reg_irq_status[5])
+  else $error("hem_regs_chk: CAL_DONE not set in %m");
+
   // The snapshot request is a pulse in the setup phase of a read
   a_snap_req :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -116,5 +121,6 @@ bind hem_regs hem_regs_chk u_hem_regs_chk (
     .frm_axi_err    (frm_axi_err),
     .kf_done        (kf_done),
     .kf_err         (kf_err),
+    .cal_done       (cal_done),
     .reg_kf_snap_req(reg_kf_snap_req)
 );

@@ -48,6 +48,7 @@ module hem_frame_ctrl_prop (
     logic          frm_commit;
     logic          frm_busy;
     logic          frm_setup_start;
+    logic          frm_cal_hold;
     logic [ 167:0] frm_wrap_recip;
     logic          frm_desc_start;
     logic          frm_ego_valid;
@@ -110,9 +111,13 @@ module hem_frame_ctrl_prop (
         .fus_status       (fus_status),
         .fus_degenerate   (fus_degenerate),
         .fus_misaligned   (fus_misaligned),
+        // The calibration step never holds the setup in this proof
+        .cal_busy         (1'b0),
+        .cal_misaligned   (6'd0),
         .frm_commit       (frm_commit),
         .frm_busy         (frm_busy),
         .frm_setup_start  (frm_setup_start),
+        .frm_cal_hold     (frm_cal_hold),
         .frm_wrap_recip   (frm_wrap_recip),
         .frm_desc_start   (frm_desc_start),
         .frm_ego_valid    (frm_ego_valid),
@@ -154,6 +159,7 @@ module hem_frame_ctrl_prop (
         .frm_commit      (frm_commit),
         .frm_busy        (frm_busy),
         .frm_setup_start (frm_setup_start),
+        .frm_cal_hold    (frm_cal_hold),
         .frm_desc_start  (frm_desc_start),
         .frm_ego_valid   (frm_ego_valid),
         .frm_done        (frm_done),

@@ -175,6 +175,25 @@ module hem_regs_tb;
   logic                          kf_done;
   logic                          kf_err;
 
+  // Calibration
+  logic [                  31:0] reg_cal_ctrl;
+  logic [                 S-1:0] reg_cal_clear;
+  logic [                  39:0] reg_cal_rec_addr;
+  logic [                  23:0] reg_cal_sigma;
+  logic [                  15:0] reg_cal_gate;
+  logic [                  23:0] reg_cal_eps;
+  logic [                  23:0] reg_cal_var_thr;
+  logic [                  31:0] reg_cal_step;
+  logic [                  15:0] reg_cal_alat;
+  logic [                   2:0] cal_status;
+  logic                          cal_steps_inc;
+  logic                          cal_wr_err;
+  logic                          cal_done;
+  logic [       S*7*32-1:0]      cal_readout;
+  logic                          cal_busy;
+  logic [                 S-1:0] cal_misaligned;
+  logic                          frm_cal_hold;
+
   typedef int queue_of_int[$];
 
   // Shadow and active model of the configuration, keyed by offset
@@ -205,6 +224,7 @@ module hem_regs_tb;
   logic [             31:0] plan_status;
   bit                       plan_degenerate;
   logic [            S-1:0] plan_misaligned;
+  logic [            S-1:0] plan_cal_misaligned;
   bit                       plan_fus_late;
   bit                       plan_rd_err;
   bit                       plan_ego_err;
@@ -267,6 +287,12 @@ module hem_regs_tb;
       .kf_snap_live     (kf_snap_live),
       .kf_done          (kf_done),
       .kf_err           (kf_err),
+      .cal_status       (cal_status),
+      .cal_steps_inc    (cal_steps_inc),
+      .cal_wr_err       (cal_wr_err),
+      .cal_done         (cal_done),
+      .cal_readout      (cal_readout),
+      .frm_cal_hold     (frm_cal_hold),
       .reg_mode_3d      (reg_mode_3d),
       .reg_unfold_en    (reg_unfold_en),
       .reg_early_stop_en(reg_early_stop_en),
@@ -330,6 +356,15 @@ module hem_regs_tb;
       .reg_kf_p0_gbias  (reg_kf_p0_gbias),
       .reg_kf_att_init  (reg_kf_att_init),
       .reg_kf_snap_req  (reg_kf_snap_req),
+      .reg_cal_ctrl     (reg_cal_ctrl),
+      .reg_cal_clear    (reg_cal_clear),
+      .reg_cal_rec_addr (reg_cal_rec_addr),
+      .reg_cal_sigma    (reg_cal_sigma),
+      .reg_cal_gate     (reg_cal_gate),
+      .reg_cal_eps      (reg_cal_eps),
+      .reg_cal_var_thr  (reg_cal_var_thr),
+      .reg_cal_step     (reg_cal_step),
+      .reg_cal_alat     (reg_cal_alat),
       .irq              (irq)
   );
 
@@ -376,9 +411,12 @@ module hem_regs_tb;
       .fus_status       (fus_status),
       .fus_degenerate   (fus_degenerate),
       .fus_misaligned   (fus_misaligned),
+      .cal_busy         (cal_busy),
+      .cal_misaligned   (cal_misaligned),
       .frm_commit       (frm_commit),
       .frm_busy         (frm_busy),
       .frm_setup_start  (frm_setup_start),
+      .frm_cal_hold     (frm_cal_hold),
       .frm_wrap_recip   (frm_wrap_recip),
       .frm_desc_start   (frm_desc_start),
       .frm_ego_valid    (frm_ego_valid),
@@ -525,6 +563,27 @@ module hem_regs_tb;
     reset_model[REG_KF_P0_ATT]       = 32'h00F7_0001;
     reset_model[REG_KF_P0_ABIAS]     = 32'h00FB_0001;
     reset_model[REG_KF_P0_GBIAS]     = 32'h00FE_0001;
+    // Calibration configuration, masks and reset values of the interface specification
+    mask_model[REG_CAL_CTRL]         = 32'h0000_0F07;
+    reset_model[REG_CAL_CTRL]        = 32'h0000_0800;
+    mask_model[REG_CAL_CLEAR]        = 32'h0000_003F;
+    reset_model[REG_CAL_CLEAR]       = 32'h0;
+    mask_model[REG_CAL_REC_ADDR_LO]  = 32'hFFFF_FFFF;
+    reset_model[REG_CAL_REC_ADDR_LO] = 32'h0;
+    mask_model[REG_CAL_REC_ADDR_HI]  = 32'h0000_00FF;
+    reset_model[REG_CAL_REC_ADDR_HI] = 32'h0;
+    mask_model[REG_CAL_SIGMA]        = 32'h00FF_FFFF;
+    reset_model[REG_CAL_SIGMA]       = 32'h00F6_0033;
+    mask_model[REG_CAL_GATE]         = 32'h0000_FFFF;
+    reset_model[REG_CAL_GATE]        = 32'h0000_038E;
+    mask_model[REG_CAL_EPS]          = 32'h00FF_FFFF;
+    reset_model[REG_CAL_EPS]         = 32'h0007_0001;
+    mask_model[REG_CAL_VAR_THR]      = 32'h00FF_FFFF;
+    reset_model[REG_CAL_VAR_THR]     = 32'h00ED_0001;
+    mask_model[REG_CAL_STEP]         = 32'h7FFF_FFFF;
+    reset_model[REG_CAL_STEP]        = 32'h038E_0004;
+    mask_model[REG_CAL_ALAT]         = 32'h0000_FFFF;
+    reset_model[REG_CAL_ALAT]        = 32'h0000_0200;
     for (int s = 0; s < S; s++) begin
       for (int f = 0; f < 7; f++) begin
         mask_model[REG_SENSOR_BASE+REG_SENSOR_STRIDE*s+4*f]  = 32'h0000_FFFF;
@@ -660,6 +719,15 @@ module hem_regs_tb;
     check({where, " KF_P0_ABIAS"}, reg_kf_p0_abias, active_model[REG_KF_P0_ABIAS][23:0]);
     check({where, " KF_P0_GBIAS"}, reg_kf_p0_gbias, active_model[REG_KF_P0_GBIAS][23:0]);
     check({where, " KF_ATT_INIT"}, reg_kf_att_init, active_model[REG_KF_ATT_INIT]);
+    check({where, " CAL_CTRL"}, reg_cal_ctrl, active_model[REG_CAL_CTRL]);
+    check({where, " CAL_REC_ADDR"}, reg_cal_rec_addr, {
+          active_model[REG_CAL_REC_ADDR_HI][7:0], active_model[REG_CAL_REC_ADDR_LO]});
+    check({where, " CAL_SIGMA"}, reg_cal_sigma, active_model[REG_CAL_SIGMA][23:0]);
+    check({where, " CAL_GATE"}, reg_cal_gate, active_model[REG_CAL_GATE][15:0]);
+    check({where, " CAL_EPS"}, reg_cal_eps, active_model[REG_CAL_EPS][23:0]);
+    check({where, " CAL_VAR_THR"}, reg_cal_var_thr, active_model[REG_CAL_VAR_THR][23:0]);
+    check({where, " CAL_STEP"}, reg_cal_step, active_model[REG_CAL_STEP]);
+    check({where, " CAL_ALAT"}, reg_cal_alat, active_model[REG_CAL_ALAT][15:0]);
     for (int s = 0; s < S; s++) begin
       int base;
       base = REG_SENSOR_BASE + REG_SENSOR_STRIDE * s;
@@ -721,7 +789,7 @@ module hem_regs_tb;
       flags[s] = 8'h0;
       if (s < plan_count) begin
         flags[s] = plan_flags[s] | (8'(plan_wr_err[s]) << FLG_WRITE_ERROR)
-            | (8'(plan_misaligned[s]) << FLG_MOUNT_MISALIGN);
+            | (8'(plan_misaligned[s] | plan_cal_misaligned[s]) << FLG_MOUNT_MISALIGN);
       end
     end
     word[0] = frame_number;
@@ -780,6 +848,7 @@ module hem_regs_tb;
   // Run the other units of one frame
   task automatic run_frame_stub();
     do @(negedge clk); while (!frm_setup_start);
+    cal_misaligned = plan_cal_misaligned;
     plan_count = reg_sensor_count;
     plan_fit3d = reg_mode_3d;
     build_ego(frames_done + 1);
@@ -947,7 +1016,7 @@ module hem_regs_tb;
       on    = s < plan_count;
       base  = REG_RESULT_BASE + REG_RESULT_STRIDE * s;
       flags = on ? plan_flags[s] | (8'(plan_wr_err[s]) << FLG_WRITE_ERROR)
-          | (8'(plan_misaligned[s]) << FLG_MOUNT_MISALIGN) : 8'h0;
+          | (8'(plan_misaligned[s] | plan_cal_misaligned[s]) << FLG_MOUNT_MISALIGN) : 8'h0;
       vx    = on ? 32'(signed'(plan_vel[s][19:0])) : 0;
       vy    = on ? 32'(signed'(plan_vel[s][39:20])) : 0;
       vz    = on ? 32'(signed'(plan_vel[s][59:40])) : 0;
@@ -1091,8 +1160,15 @@ module hem_regs_tb;
         12'h73C,
         12'h75C,
         12'h760,
+        12'h6A8,
+        12'h78C,
         12'h7FC,
-        12'h800,
+        12'h81C,
+        12'h83C,
+        12'h8BC,
+        12'h8C0,
+        12'h8FC,
+        12'h900,
         12'hFFC
     };
     foreach (unmapped[i]) begin
@@ -1112,9 +1188,13 @@ module hem_regs_tb;
         REG_DROP_RANGE,
         REG_DROP_SNR,
         REG_DROP_ELEV,
-        REG_KF_STATUS
+        REG_KF_STATUS,
+        REG_CAL_STATUS
     };
     for (int w = 0; w < REG_KF_SNAP_WORDS; w++) read_only.push_back(REG_KF_SNAP_TIME + 4 * w);
+    for (int s = 0; s < S; s++) begin
+      for (int f = 0; f < REG_C_WORDS; f++) read_only.push_back(REG_CAL_BASE + REG_CAL_STRIDE * s + 4 * f);
+    end
     for (int s = 0; s < S; s++) begin
       for (int f = 0; f < 7; f++) read_only.push_back(REG_RESULT_BASE + 32 * s + 4 * f);
       for (int f = 0; f < 5 + REG_RF_COV_WORDS; f++) begin
@@ -1285,6 +1365,7 @@ module hem_regs_tb;
 
     // Make the new shadow copy legal and commit it
     write_reg(REG_KF_CTRL, 32'h0000_0300);
+    write_reg(REG_CAL_CTRL, 32'h0000_0800);
     write_reg(REG_MODE, 32'h0000_0050);
     write_reg(REG_MIN_INLIERS, 32'h8);
     write_reg(REG_MOVE_THR, 32'h3FFF);
@@ -1513,18 +1594,18 @@ module hem_regs_tb;
       write_reg(REG_KF_SAMPLES + 4 * i, 0);
       @(negedge clk);
       case (i)
-        0: u_regs.u_kf.g_cnt[0].count = 32'hFFFF_FFFE;
-        1: u_regs.u_kf.g_cnt[1].count = 32'hFFFF_FFFE;
-        2: u_regs.u_kf.g_cnt[2].count = 32'hFFFF_FFFE;
-        3: u_regs.u_kf.g_cnt[3].count = 32'hFFFF_FFFE;
-        4: u_regs.u_kf.g_cnt[4].count = 32'hFFFF_FFFE;
-        5: u_regs.u_kf.g_cnt[5].count = 32'hFFFF_FFFE;
-        6: u_regs.u_kf.g_cnt[6].count = 32'hFFFF_FFFE;
-        7: u_regs.u_kf.g_cnt[7].count = 32'hFFFF_FFFE;
-        8: u_regs.u_kf.g_cnt[8].count = 32'hFFFF_FFFE;
-        9: u_regs.u_kf.g_cnt[9].count = 32'hFFFF_FFFE;
-        10: u_regs.u_kf.g_cnt[10].count = 32'hFFFF_FFFE;
-        default: u_regs.u_kf.g_cnt[11].count = 32'hFFFF_FFFE;
+        0: u_regs.u_kf.g_cnt[0].u_count.count = 32'hFFFF_FFFE;
+        1: u_regs.u_kf.g_cnt[1].u_count.count = 32'hFFFF_FFFE;
+        2: u_regs.u_kf.g_cnt[2].u_count.count = 32'hFFFF_FFFE;
+        3: u_regs.u_kf.g_cnt[3].u_count.count = 32'hFFFF_FFFE;
+        4: u_regs.u_kf.g_cnt[4].u_count.count = 32'hFFFF_FFFE;
+        5: u_regs.u_kf.g_cnt[5].u_count.count = 32'hFFFF_FFFE;
+        6: u_regs.u_kf.g_cnt[6].u_count.count = 32'hFFFF_FFFE;
+        7: u_regs.u_kf.g_cnt[7].u_count.count = 32'hFFFF_FFFE;
+        8: u_regs.u_kf.g_cnt[8].u_count.count = 32'hFFFF_FFFE;
+        9: u_regs.u_kf.g_cnt[9].u_count.count = 32'hFFFF_FFFE;
+        10: u_regs.u_kf.g_cnt[10].u_count.count = 32'hFFFF_FFFE;
+        default: u_regs.u_kf.g_cnt[11].u_count.count = 32'hFFFF_FFFE;
       endcase
       repeat (3) pulse_kf_counter(i);
       @(posedge clk);
@@ -1672,10 +1753,10 @@ module hem_regs_tb;
   // Interrupt status, enable and line
   task automatic test_interrupts();
     logic [31:0] data;
-    write_reg(REG_IRQ_STATUS, 32'h1F);
+    write_reg(REG_IRQ_STATUS, 32'h3F);
     expect_reg("IRQ_STATUS cleared", REG_IRQ_STATUS, 0);
     write_reg(REG_IRQ_ENABLE, 32'hFFFF_FFFF);
-    expect_reg("IRQ_ENABLE bits", REG_IRQ_ENABLE, 32'h1F);
+    expect_reg("IRQ_ENABLE bits", REG_IRQ_ENABLE, 32'h3F);
     write_reg(REG_IRQ_ENABLE, 32'h1);
     check("irq idle", irq, 0);
 
@@ -1797,7 +1878,7 @@ module hem_regs_tb;
     // Saturation from a counter one below the maximum
     write_reg(REG_ERR_BRESP, 0);
     @(negedge clk);
-    u_regs.u_status.g_cnt[4].count = 32'hFFFF_FFFE;
+    u_regs.u_status.g_cnt[4].u_count.count = 32'hFFFF_FFFE;
     repeat (3) begin
       @(negedge clk);
       dma_err_bresp_inc = 1'b1;
@@ -1818,6 +1899,251 @@ module hem_regs_tb;
     expect_reg("DROP_RANGE", REG_DROP_RANGE, ing_drop_range);
     expect_reg("DROP_SNR", REG_DROP_SNR, ing_drop_snr);
     expect_reg("DROP_ELEV", REG_DROP_ELEV, ing_drop_elev);
+  endtask
+
+  // Pulse one calibration event for a cycle
+  task automatic pulse_cal(input int which);
+    @(negedge clk);
+    case (which)
+      0: cal_steps_inc = 1'b1;
+      1: cal_wr_err = 1'b1;
+      default: cal_done = 1'b1;
+    endcase
+    @(negedge clk);
+    cal_steps_inc = 1'b0;
+    cal_wr_err    = 1'b0;
+    cal_done      = 1'b0;
+  endtask
+
+  // CAL_STATUS, counters, read-outs and CAL_DONE
+  task automatic test_cal_registers();
+    logic [31:0] data;
+    logic [11:0] counter [2];
+    counter = '{REG_CAL_STEPS, REG_CAL_WR_ERR};
+
+    // Status bits from the unit, HOLD clear while no START waits
+    for (int value = 0; value < 8; value++) begin
+      cal_status = 3'(value);
+      expect_reg($sformatf("CAL_STATUS for unit status %0d", value), REG_CAL_STATUS,
+                 32'(value) & 32'h5);
+    end
+    cal_status = 3'b000;
+
+    // Counters: own pulses, clear on any write, write wins, saturation
+    for (int i = 0; i < 2; i++) begin
+      write_reg(counter[i], $urandom, 4'($urandom));
+      expect_reg("calibration counter cleared by any write", counter[i], 0);
+    end
+    repeat (3) pulse_cal(0);
+    repeat (5) pulse_cal(1);
+    @(posedge clk);
+    expect_reg("CAL_STEPS counts", REG_CAL_STEPS, 3);
+    expect_reg("CAL_WR_ERR counts", REG_CAL_WR_ERR, 5);
+    for (int i = 0; i < 2; i++) begin
+      @(posedge clk);
+      psel    <= 1'b1;
+      penable <= 1'b0;
+      pwrite  <= 1'b1;
+      paddr   <= counter[i];
+      pwdata  <= $urandom;
+      pstrb   <= 4'($urandom);
+      @(posedge clk);
+      penable       <= 1'b1;
+      cal_steps_inc <= 1'b1;
+      cal_wr_err    <= 1'b1;
+      @(posedge clk);
+      psel          <= 1'b0;
+      penable       <= 1'b0;
+      cal_steps_inc <= 1'b0;
+      cal_wr_err    <= 1'b0;
+      @(posedge clk);
+      expect_reg($sformatf("calibration counter %0d: write wins over increment", i), counter[i], 0);
+      read_reg(counter[1-i], data);
+      check("other calibration counter still counts", data != 0, 1);
+    end
+    write_reg(REG_CAL_STEPS, 0);
+    @(negedge clk);
+    u_regs.u_cal.g_cnt[0].u_count.count = 32'hFFFF_FFFE;
+    repeat (3) pulse_cal(0);
+    @(posedge clk);
+    expect_reg("CAL_STEPS saturates", REG_CAL_STEPS, 32'hFFFF_FFFF);
+    write_reg(REG_CAL_STEPS, 0);
+    write_reg(REG_CAL_WR_ERR, 0);
+
+    // Read-outs of every sensor and word
+    repeat (3) begin
+      for (int w = 0; w < S * 7; w++) cal_readout[32*w+:32] = $urandom;
+      for (int s = 0; s < S; s++) begin
+        for (int f = 0; f < REG_C_WORDS; f++) begin
+          expect_reg($sformatf("calibration read-out sensor %0d word %0d", s, f),
+                     REG_CAL_BASE + REG_CAL_STRIDE * s + 4 * f, cal_readout[224*s+32*f+:32]);
+        end
+      end
+    end
+
+    // CAL_DONE, its enable, and set winning over a W1C
+    write_reg(REG_IRQ_STATUS, 32'h3F);
+    write_reg(REG_IRQ_ENABLE, 32'h0);
+    pulse_cal(2);
+    expect_reg("CAL_DONE set", REG_IRQ_STATUS, 32'h1 << IRQ_CAL_DONE);
+    check("CAL_DONE masked", irq, 0);
+    write_reg(REG_IRQ_ENABLE, 32'h1 << IRQ_CAL_DONE);
+    repeat (2) @(posedge clk);
+    check("irq from CAL_DONE", irq, 1);
+    @(posedge clk);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= 1'b1;
+    paddr   <= REG_IRQ_STATUS;
+    pwdata  <= 32'h3F;
+    pstrb   <= 4'hF;
+    @(posedge clk);
+    penable  <= 1'b1;
+    cal_done <= 1'b1;
+    @(posedge clk);
+    psel     <= 1'b0;
+    penable  <= 1'b0;
+    cal_done <= 1'b0;
+    expect_reg("CAL_DONE set wins over W1C", REG_IRQ_STATUS, 32'h1 << IRQ_CAL_DONE);
+    write_reg(REG_IRQ_STATUS, 32'h1 << IRQ_CAL_DONE);
+    repeat (2) @(posedge clk);
+    check("irq after CAL_DONE cleared", irq, 0);
+    write_reg(REG_IRQ_ENABLE, 32'h0);
+  endtask
+
+  // START is refused when CAL_EN is set with REC_EN and a record address that is not
+  // 128-byte aligned, or with a zero CAL_EPS mantissa
+  task automatic test_cal_legality();
+    logic [31:0] low [$];
+    logic [31:0] eps [$];
+    load_legal(3);
+    low = '{32'h0, 32'h80, 32'h1, 32'h40, 32'h7F, 32'hFFFF_FF80, 32'h8000_0020};
+    foreach (low[i]) begin
+      for (int ctrl = 0; ctrl < 8; ctrl++) begin
+        write_reg(REG_CAL_REC_ADDR_LO, low[i]);
+        write_reg(REG_CAL_REC_ADDR_HI, $urandom);
+        write_reg(REG_CAL_CTRL, 32'(ctrl) | 32'($urandom_range(0, 15) << 8));
+        start_filter_case($sformatf("calibration record address %h, CAL_CTRL bits %0d", low[i], ctrl),
+                          !(ctrl[0] && ctrl[2] && low[i][6:0] != 7'd0));
+      end
+    end
+    write_reg(REG_CAL_REC_ADDR_LO, 32'h0000_2000);
+    eps = '{32'h0, 32'h0001_0000, 32'h00FF_0000, 32'h1, 32'h0007_0001, 32'h0000_8000};
+    foreach (eps[i]) begin
+      for (int enable = 0; enable < 2; enable++) begin
+        write_reg(REG_CAL_EPS, eps[i]);
+        write_reg(REG_CAL_CTRL, 32'h0000_0806 | 32'(enable));
+        start_filter_case($sformatf("CAL_EPS %h, CAL_EN %0d", eps[i], enable),
+                          enable == 0 || eps[i][15:0] != 16'd0);
+      end
+    end
+    write_reg(REG_CAL_CTRL, 32'h0000_0800);
+    write_reg(REG_CAL_EPS, 32'h0007_0001);
+  endtask
+
+  // The clear mask names the sensors whose mount angles a START changes or whose CAL_CLEAR
+  // bit is set, from the cycle after commit to the next commit
+  task automatic test_cal_clear();
+    logic [S-1:0] want;
+    logic [11:0]  field [3];
+    field = '{REG_S_MOUNT_YAW, REG_S_MOUNT_PITCH, REG_S_MOUNT_ROLL};
+    load_legal(S);
+    run_frame("clear baseline", 1'b0);
+    for (int round = 0; round < 12; round++) begin
+      want = '0;
+      for (int s = 0; s < S; s++) begin
+        int f;
+        f = $urandom_range(0, 3);
+        if (f < 3 && $urandom_range(0, 1) == 1) begin
+          logic [31:0] old_angle;
+          logic [31:0] new_angle;
+          old_angle = shadow_model[REG_SENSOR_BASE+REG_SENSOR_STRIDE*s+field[f]];
+          new_angle = (round == 0) ? old_angle : $urandom;
+          write_reg(REG_SENSOR_BASE + REG_SENSOR_STRIDE * s + field[f], new_angle);
+          if (new_angle[15:0] != old_angle[15:0]) want[s] = 1'b1;
+        end
+      end
+      write_reg(REG_CAL_CLEAR, (round % 3 == 0) ? 32'h0 : $urandom);
+      want |= shadow_model[REG_CAL_CLEAR][S-1:0];
+      fork
+        run_frame_stub();
+        begin
+          write_reg(REG_CTRL, 32'h1);
+          active_model = shadow_model;
+          check($sformatf("clear mask before commit, round %0d", round), frm_commit, 0);
+          @(posedge clk);
+          while (!frm_commit) @(posedge clk);
+          @(negedge clk);
+          check($sformatf("clear mask after commit, round %0d", round), reg_cal_clear, want);
+          repeat ($urandom_range(5, 40)) @(negedge clk);
+          check($sformatf("clear mask held, round %0d", round), reg_cal_clear, want);
+        end
+      join
+      check($sformatf("clear mask held to the end, round %0d", round), reg_cal_clear, want);
+    end
+    write_reg(REG_CAL_CLEAR, 32'h0);
+    run_frame("after clear rounds", 1'b0);
+    check("clear mask of a START without changes", reg_cal_clear, 0);
+  endtask
+
+  // A START accepted while the calibration step runs waits for the step before its setup,
+  // shows HOLD, and takes the calibration limit into MOUNT_MISALIGNED
+  task automatic test_cal_hold();
+    logic [31:0] data;
+    int          wait_len;
+    load_legal(S);
+    for (int round = 0; round < 6; round++) begin
+      wait_len = (round == 0) ? 1 : $urandom_range(1, 60);
+      draw_plan(1'b0);
+      plan_cal_misaligned = (round % 2 == 0) ? S'($urandom) : '0;
+      plan_manual_ego = 1'b0;
+      cal_busy = 1'b1;
+      cal_status = 3'b001;
+      fork
+        run_frame_stub();
+        begin
+          write_reg(REG_CTRL, 32'h1);
+          active_model = shadow_model;
+          while (!frm_commit) @(negedge clk);
+          @(negedge clk);
+          for (int c = 0; c < wait_len; c++) begin
+            check($sformatf("setup held, round %0d", round), frm_setup_start, 0);
+            check($sformatf("hold shown, round %0d", round), frm_cal_hold, 1);
+            @(negedge clk);
+          end
+          read_reg(REG_CAL_STATUS, data);
+          check($sformatf("CAL_STATUS BUSY and HOLD, round %0d", round), data, 32'h3);
+          read_reg(REG_STATUS, data);
+          check($sformatf("STATUS.BUSY during the hold, round %0d", round), data[STATUS_BUSY], 1);
+          @(negedge clk);
+          cal_busy = 1'b0;
+          cal_status = 3'b000;
+          check($sformatf("setup not in the cycle busy falls, round %0d", round), frm_setup_start, 0);
+          @(negedge clk);
+          check($sformatf("setup in the cycle after busy falls, round %0d", round), frm_setup_start, 1);
+          check($sformatf("hold gone with the setup, round %0d", round), frm_cal_hold, 0);
+        end
+      join
+      repeat (2) @(posedge clk);
+      check_results($sformatf("held frame %0d", round));
+      read_reg(REG_CAL_STATUS, data);
+      check($sformatf("CAL_STATUS after the frame, round %0d", round), data, 0);
+    end
+    plan_cal_misaligned = '0;
+
+    // Without a running step the setup follows the commit at once
+    draw_plan(1'b0);
+    fork
+      run_frame_stub();
+      begin
+        write_reg(REG_CTRL, 32'h1);
+        active_model = shadow_model;
+        while (!frm_commit) @(negedge clk);
+        @(negedge clk);
+        check("setup right after commit", frm_setup_start, 1);
+        check("no hold without a step", frm_cal_hold, 0);
+      end
+    join
   endtask
 
   initial begin
@@ -1873,6 +2199,14 @@ module hem_regs_tb;
     kf_snap_live      = '0;
     kf_done           = 1'b0;
     kf_err            = 1'b0;
+    cal_status        = 3'b000;
+    cal_steps_inc     = 1'b0;
+    cal_wr_err        = 1'b0;
+    cal_done          = 1'b0;
+    cal_readout       = '0;
+    cal_busy          = 1'b0;
+    cal_misaligned    = '0;
+    plan_cal_misaligned = '0;
     scramble_refiner();
     scramble_fusion();
     rst_n             = 1'b0;
@@ -1921,6 +2255,14 @@ module hem_regs_tb;
     $display("filter interrupts: %0d passed, %0d failed", passed, failed);
     test_filter_legality();
     $display("filter legality: %0d passed, %0d failed", passed, failed);
+    test_cal_registers();
+    $display("calibration registers: %0d passed, %0d failed", passed, failed);
+    test_cal_legality();
+    $display("calibration legality: %0d passed, %0d failed", passed, failed);
+    test_cal_clear();
+    $display("calibration clear mask: %0d passed, %0d failed", passed, failed);
+    test_cal_hold();
+    $display("calibration hold: %0d passed, %0d failed", passed, failed);
 
     if (failed == 0) $display("TEST PASSED");
     else $display("TEST FAILED");

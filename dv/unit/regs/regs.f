@@ -1,8 +1,11 @@
 +incdir+rtl/include
 rtl/hem_rst_sync.v
+rtl/hem_regs_word.v
+rtl/hem_regs_count.v
 rtl/hem_regs_status.v
 rtl/hem_regs_readout.v
 rtl/hem_regs_kf.v
+rtl/hem_regs_cal.v
 rtl/hem_regs.v
 rtl/hem_frame_ctrl.v
 dv/checkers/hem_regs_chk.sv
