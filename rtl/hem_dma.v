@@ -74,12 +74,20 @@ module hem_dma (
     kf_rec_data,
     dma_kf_rec_ready,
     dma_kf_bresp,
-    dma_kf_bresp_err
+    dma_kf_bresp_err,
+    cal_rec_valid,
+    cal_rec_addr,
+    cal_rec_beats,
+    cal_rec_data,
+    dma_cal_rec_ready,
+    dma_cal_bresp,
+    dma_cal_bresp_err
 );
 
     `include "hem_params.vh"
     `include "hem_formats.vh"
     `include "hem_kf.vh"
+    `include "hem_cal.vh"
 
     // Port widths
     localparam integer AXI_LEN_W = 8;
@@ -90,6 +98,7 @@ module hem_dma (
     localparam integer AXI_RESP_W = 2;
     localparam integer FAIL_W = 2;
     localparam integer EGO_W = 32 * EGO_WORDS;
+    localparam integer CAL_BEATS_W = 3;
 
     input wire clk;
     input wire rst_n;
@@ -186,6 +195,15 @@ module hem_dma (
     output wire dma_kf_bresp;
     output wire dma_kf_bresp_err;
 
+    // Calibration record
+    input wire cal_rec_valid;
+    input wire [HEM_AXI_ADDR_W-1:0] cal_rec_addr;
+    input wire [CAL_BEATS_W-1:0] cal_rec_beats;
+    input wire [CAL_REC_W-1:0] cal_rec_data;
+    output wire dma_cal_rec_ready;
+    output wire dma_cal_bresp;
+    output wire dma_cal_bresp_err;
+
     // Descriptor and list reads
     hem_dma_rd u_rd (
         .clk                (clk),
@@ -267,7 +285,14 @@ module hem_dma (
         .kf_rec_data      (kf_rec_data),
         .dma_kf_rec_ready (dma_kf_rec_ready),
         .dma_kf_bresp     (dma_kf_bresp),
-        .dma_kf_bresp_err (dma_kf_bresp_err)
+        .dma_kf_bresp_err (dma_kf_bresp_err),
+        .cal_rec_valid    (cal_rec_valid),
+        .cal_rec_addr     (cal_rec_addr),
+        .cal_rec_beats    (cal_rec_beats),
+        .cal_rec_data     (cal_rec_data),
+        .dma_cal_rec_ready(dma_cal_rec_ready),
+        .dma_cal_bresp    (dma_cal_bresp),
+        .dma_cal_bresp_err(dma_cal_bresp_err)
     );
 
 endmodule

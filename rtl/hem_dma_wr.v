@@ -42,17 +42,29 @@ module hem_dma_wr (
     kf_rec_data,
     dma_kf_rec_ready,
     dma_kf_bresp,
-    dma_kf_bresp_err
+    dma_kf_bresp_err,
+    cal_rec_valid,
+    cal_rec_addr,
+    cal_rec_beats,
+    cal_rec_data,
+    dma_cal_rec_ready,
+    dma_cal_bresp,
+    dma_cal_bresp_err
 );
 
     `include "hem_params.vh"
     `include "hem_formats.vh"
     `include "hem_states.vh"
     `include "hem_kf.vh"
+    `include "hem_cal.vh"
 
+    // A burst shape is {calibration, record, ego, tail, length} and a tag
+    // {calibration, record, ego, sensor}. The record bit marks both record kinds.
     localparam integer BEAT_ADDR_W = HEM_AXI_ADDR_W - 4;
-    localparam integer TAG_W = HEM_SENSOR_W + 2;
-    localparam integer BURST_W = 8;
+    localparam integer TAG_W = HEM_SENSOR_W + 3;
+    localparam integer BURST_W = 9;
+    localparam integer CAL_BEATS_W = 3;
+    localparam integer CAL_PAD_W = 8 * HEM_AXI_DATA_W;
     localparam integer OPEN_W = 5;
     localparam integer BURST_DEPTH = 4;
     localparam integer LABEL_DEPTH = 2;
@@ -137,6 +149,18 @@ module hem_dma_wr (
     output reg dma_kf_bresp;
     output reg dma_kf_bresp_err;
 
+    // Calibration record
+    input wire cal_rec_valid;
+    // The record is aligned to 128 bytes, so address bits 3:0 are not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [HEM_AXI_ADDR_W-1:0] cal_rec_addr;
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [CAL_BEATS_W-1:0] cal_rec_beats;
+    input wire [CAL_REC_W-1:0] cal_rec_data;
+    output reg dma_cal_rec_ready;
+    output reg dma_cal_bresp;
+    output reg dma_cal_bresp_err;
+
     // Job
     reg  [  HEM_SENSOR_W-1:0] wr_job_sensor;
     reg                       wr_job_ego;
@@ -157,8 +181,10 @@ module hem_dma_wr (
     wire                      wr_aw_free;
     wire                      wr_aw_load;
     wire                      wr_kf_load;
+    wire                      wr_cal_load;
     wire                      wr_aw_push;
     reg                       wr_kf_issued;
+    reg                       wr_cal_issued;
 
     // Burst and tag queues
     wire [       BURST_W-1:0] wr_burst_push_data;
@@ -167,6 +193,8 @@ module hem_dma_wr (
     wire [       BURST_W-1:0] wr_burst_head;
     wire                      wr_burst_empty;
     wire                      wr_head_ego;
+    wire                      wr_head_rec;
+    wire                      wr_head_cal;
     wire                      wr_head_kf;
     wire [               1:0] wr_head_tail;
     wire [               3:0] wr_head_len;
@@ -189,6 +217,8 @@ module hem_dma_wr (
     wire                      wr_w_end;
     wire [HEM_AXI_DATA_W-1:0] wr_ego_beat;
     wire [HEM_AXI_DATA_W-1:0] wr_kf_beat;
+    wire [     CAL_PAD_W-1:0] wr_cal_pad;
+    wire [HEM_AXI_DATA_W-1:0] wr_cal_beat;
     reg  [HEM_AXI_STRB_W-1:0] wr_tail_strb;
 
     // Response channel
@@ -196,6 +226,8 @@ module hem_dma_wr (
     wire                      wr_bresp;
     wire                      wr_bresp_err;
     wire                      wr_tag_kf;
+    wire                      wr_tag_rec;
+    wire                      wr_tag_cal;
     wire                      wr_tag_ego;
     reg  [        OPEN_W-1:0] wr_frame_open;
 
@@ -235,13 +267,16 @@ module hem_dma_wr (
     );
 
     // Load the address register
-    // Frame bursts go first. The filter record takes the address register only while no
-    // label or ego job is split, so it falls between the bursts of the frame.
+    // The calibration record goes ahead of every burst not yet addressed, so that it is
+    // handed over before the next frame's ego record. Frame bursts come next. The filter
+    // record takes the address register only while no label or ego job is split, so it
+    // falls between the bursts of the frame.
     assign wr_aw_free = !wr_aw_valid || m_axi_awready;
-    assign wr_aw_load = wr_aw_free && wr_split_busy && !wr_burst_full && !wr_tag_full;
+    assign wr_cal_load = wr_aw_free && cal_rec_valid && !wr_cal_issued && !wr_burst_full && !wr_tag_full;
+    assign wr_aw_load = wr_aw_free && wr_split_busy && !wr_burst_full && !wr_tag_full && !wr_cal_load;
     assign wr_kf_load = wr_aw_free && !wr_split_busy && kf_rec_valid && !wr_kf_issued && !wr_burst_full
-        && !wr_tag_full;
-    assign wr_aw_push = wr_aw_load || wr_kf_load;
+        && !wr_tag_full && !wr_cal_load;
+    assign wr_aw_push = wr_aw_load || wr_kf_load || wr_cal_load;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -256,19 +291,27 @@ module hem_dma_wr (
             wr_aw_valid <= 1'b1;
             wr_aw_addr  <= kf_rec_addr[HEM_AXI_ADDR_W-1:4];
             wr_aw_len   <= HEM_KF_REC_BEATS[3:0] - 4'd1;
+        end else if (wr_cal_load) begin
+            wr_aw_valid <= 1'b1;
+            wr_aw_addr  <= cal_rec_addr[HEM_AXI_ADDR_W-1:4];
+            wr_aw_len   <= {1'b0, cal_rec_beats} - 4'd1;
         end else if (wr_aw_free) begin
             wr_aw_valid <= 1'b0;
         end
     end
 
-    // Hold the record until its last beat is in the data register
+    // Hold each record until its last beat is in the data register
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            wr_kf_issued     <= 1'b0;
-            dma_kf_rec_ready <= 1'b0;
+            wr_kf_issued      <= 1'b0;
+            dma_kf_rec_ready  <= 1'b0;
+            wr_cal_issued     <= 1'b0;
+            dma_cal_rec_ready <= 1'b0;
         end else begin
-            wr_kf_issued     <= wr_kf_load || (wr_kf_issued && !dma_kf_rec_ready);
-            dma_kf_rec_ready <= wr_w_load && wr_w_end && wr_head_kf;
+            wr_kf_issued      <= wr_kf_load || (wr_kf_issued && !dma_kf_rec_ready);
+            dma_kf_rec_ready  <= wr_w_load && wr_w_end && wr_head_kf;
+            wr_cal_issued     <= wr_cal_load || (wr_cal_issued && !dma_cal_rec_ready);
+            dma_cal_rec_ready <= wr_w_load && wr_w_end && wr_head_cal;
         end
     end
 
@@ -282,8 +325,9 @@ module hem_dma_wr (
     assign m_axi_awvalid = wr_aw_valid;
 
     // Queue burst shapes for the data channel
-    assign wr_burst_push_data = wr_kf_load ? {1'b1, 1'b0, 2'd0, HEM_KF_REC_BEATS[3:0] - 4'd1}
-        : {1'b0, wr_job_ego, wr_split_final ? wr_job_tail : 2'd0, wr_split_len};
+    assign wr_burst_push_data = wr_cal_load ? {2'b11, 1'b0, 2'd0, {1'b0, cal_rec_beats} - 4'd1}
+        : wr_kf_load ? {2'b01, 1'b0, 2'd0, HEM_KF_REC_BEATS[3:0] - 4'd1}
+        : {2'b00, wr_job_ego, wr_split_final ? wr_job_tail : 2'd0, wr_split_len};
 
     hem_fifo #(
         .WIDTH(BURST_W),
@@ -304,13 +348,16 @@ module hem_dma_wr (
         // slang lint_on empty-output-connection
     );
 
-    assign wr_head_kf = wr_burst_head[7];
+    assign wr_head_cal = wr_burst_head[8];
+    assign wr_head_rec = wr_burst_head[7];
+    assign wr_head_kf = wr_head_rec && !wr_head_cal;
     assign wr_head_ego = wr_burst_head[6];
     assign wr_head_tail = wr_burst_head[5:4];
     assign wr_head_len = wr_burst_head[3:0];
 
     // Queue burst owners for the responses
-    assign wr_tag_push_data = wr_kf_load ? {2'b10, {HEM_SENSOR_W{1'b0}}} : {1'b0, wr_job_ego, wr_job_sensor};
+    assign wr_tag_push_data = wr_cal_load ? {3'b110, {HEM_SENSOR_W{1'b0}}}
+        : wr_kf_load ? {3'b010, {HEM_SENSOR_W{1'b0}}} : {2'b00, wr_job_ego, wr_job_sensor};
 
     hem_fifo #(
         .WIDTH(TAG_W),
@@ -366,6 +413,8 @@ module hem_dma_wr (
     // Pick the beat source
     assign wr_ego_beat = frm_ego_data[{wr_beat[2:0], 7'd0}+:HEM_AXI_DATA_W];
     assign wr_kf_beat  = kf_rec_data[{wr_beat[1:0], 7'd0}+:HEM_AXI_DATA_W];
+    assign wr_cal_pad  = {{(CAL_PAD_W - CAL_REC_W) {1'b0}}, cal_rec_data};
+    assign wr_cal_beat = wr_cal_pad[{wr_beat[2:0], 7'd0}+:HEM_AXI_DATA_W];
 
     always @(*) begin
         case (wr_head_tail)
@@ -378,10 +427,10 @@ module hem_dma_wr (
 
     // Load the data register
     assign wr_w_load = (!m_axi_wvalid || m_axi_wready) && !wr_burst_empty
-        && (wr_head_ego || wr_head_kf || !wr_label_empty);
+        && (wr_head_ego || wr_head_rec || !wr_label_empty);
     assign wr_w_end = (wr_beat == wr_head_len);
     assign wr_burst_pop = wr_w_load && wr_w_end;
-    assign wr_label_pop = wr_w_load && !wr_head_ego && !wr_head_kf;
+    assign wr_label_pop = wr_w_load && !wr_head_ego && !wr_head_rec;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -401,7 +450,8 @@ module hem_dma_wr (
 
     always @(posedge clk) begin
         if (wr_w_load) begin
-            m_axi_wdata <= wr_head_kf ? wr_kf_beat : wr_head_ego ? wr_ego_beat : wr_label_head;
+            m_axi_wdata <= wr_head_cal ? wr_cal_beat : wr_head_kf ? wr_kf_beat
+                : wr_head_ego ? wr_ego_beat : wr_label_head;
         end
     end
 
@@ -420,10 +470,12 @@ module hem_dma_wr (
     assign wr_bresp = m_axi_bvalid && wr_bready;
     assign wr_bresp_err = wr_bresp && m_axi_bresp[1];
     assign wr_tag_pop = wr_bresp;
-    assign wr_tag_kf = wr_tag_head[TAG_W-1];
-    assign wr_tag_ego = wr_tag_head[TAG_W-2];
+    assign wr_tag_cal = wr_tag_head[TAG_W-1];
+    assign wr_tag_rec = wr_tag_head[TAG_W-2];
+    assign wr_tag_kf = wr_tag_rec && !wr_tag_cal;
+    assign wr_tag_ego = wr_tag_head[TAG_W-3];
 
-    // A filter record response goes to the filter only, never to the frame
+    // A record response goes to its owner only, never to the frame
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             dma_ego_done      <= 1'b0;
@@ -433,27 +485,31 @@ module hem_dma_wr (
             dma_err_bresp_inc <= 1'b0;
             dma_kf_bresp      <= 1'b0;
             dma_kf_bresp_err  <= 1'b0;
+            dma_cal_bresp     <= 1'b0;
+            dma_cal_bresp_err <= 1'b0;
         end else begin
             dma_ego_done      <= wr_bresp && wr_tag_ego;
-            dma_bresp_err     <= wr_bresp_err && !wr_tag_kf;
-            dma_err_bresp_inc <= wr_bresp_err && !wr_tag_kf;
+            dma_bresp_err     <= wr_bresp_err && !wr_tag_rec;
+            dma_err_bresp_inc <= wr_bresp_err && !wr_tag_rec;
             dma_kf_bresp      <= wr_bresp && wr_tag_kf;
             dma_kf_bresp_err  <= wr_bresp_err && wr_tag_kf;
-            if (wr_bresp_err && !wr_tag_kf) begin
+            dma_cal_bresp     <= wr_bresp && wr_tag_cal;
+            dma_cal_bresp_err <= wr_bresp_err && wr_tag_cal;
+            if (wr_bresp_err && !wr_tag_rec) begin
                 dma_bresp_sensor <= wr_tag_head[HEM_SENSOR_W-1:0];
                 dma_bresp_ego    <= wr_tag_ego;
             end
         end
     end
 
-    // Count the frame bursts not yet answered, so that a filter record in flight never
-    // holds back the ego record
+    // Count the frame bursts not yet answered, so that a record in flight never holds
+    // back the ego record
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             wr_frame_open <= {OPEN_W{1'b0}};
         end else begin
             wr_frame_open <= wr_frame_open + {{(OPEN_W - 1) {1'b0}}, wr_aw_load}
-                - {{(OPEN_W - 1) {1'b0}}, wr_bresp && !wr_tag_kf};
+                - {{(OPEN_W - 1) {1'b0}}, wr_bresp && !wr_tag_rec};
         end
     end
 

@@ -424,11 +424,11 @@ module hem_dma_wr_chk (
     input logic [ 2:0] burst_level,
     input logic [ 1:0] burst_rd,
     input logic [ 1:0] burst_wr,
-    input logic [ 7:0] burst_mem     [ 4],
+    input logic [ 8:0] burst_mem     [ 4],
     input logic [ 4:0] tag_level,
     input logic [ 3:0] tag_rd,
     input logic [ 3:0] tag_wr,
-    input logic [ 4:0] tag_mem       [16],
+    input logic [ 5:0] tag_mem       [16],
     input logic [ 3:0] wr_beat,
     input logic        split_busy,
     input logic        job_ego,
@@ -446,8 +446,16 @@ module hem_dma_wr_chk (
     input logic        dma_kf_rec_ready,
     input logic        dma_kf_bresp,
     input logic        dma_kf_bresp_err,
+    input logic        cal_rec_valid,
+    input logic [39:0] cal_rec_addr,
+    input logic [ 2:0] cal_rec_beats,
+    input logic [767:0] cal_rec_data,
+    input logic        dma_cal_rec_ready,
+    input logic        dma_cal_bresp,
+    input logic        dma_cal_bresp_err,
     input logic        aw_push,
-    input logic        kf_push
+    input logic        kf_push,
+    input logic        cal_push
 );
 
     int   aw_lead;
@@ -463,19 +471,23 @@ module hem_dma_wr_chk (
     int   frame_tags;
     logic queue_match;
 
-    // Filter records: kinds of the bursts in address, data and response order
+    // Records: kinds of the bursts in address, data and response order
     typedef struct {
         logic         kf;
+        logic         cal;
+        logic [2:0]   beats;
         logic [39:0]  addr;
-        logic [511:0] data;
+        logic [767:0] data;
     } burst_t;
-    burst_t aw_order [$];
-    burst_t w_order  [$];
-    logic   b_order  [$];
-    logic   kf_answer;
-    logic   kf_answer_err;
-    logic   frame_answer_err;
-    int     kf_w_beat;
+    burst_t     aw_order [$];
+    burst_t     w_order  [$];
+    logic [1:0] b_order  [$];
+    logic       kf_answer;
+    logic       kf_answer_err;
+    logic       cal_answer;
+    logic       cal_answer_err;
+    logic       frame_answer_err;
+    int         rec_w_beat;
 
     assign w_done = m_axi_wvalid && m_axi_wready && m_axi_wlast;
     assign wlast_pending = m_axi_wvalid && m_axi_wlast;
@@ -516,32 +528,43 @@ module hem_dma_wr_chk (
             b_order.delete();
             kf_answer        <= 1'b0;
             kf_answer_err    <= 1'b0;
+            cal_answer       <= 1'b0;
+            cal_answer_err   <= 1'b0;
             frame_answer_err <= 1'b0;
-            kf_w_beat        <= 0;
+            rec_w_beat        <= 0;
         end else begin
             kf_answer        <= 1'b0;
             kf_answer_err    <= 1'b0;
+            cal_answer       <= 1'b0;
+            cal_answer_err   <= 1'b0;
             frame_answer_err <= 1'b0;
             if (aw_push) begin
-                aw_order.push_back('{kf_push, kf_rec_addr, kf_rec_data});
-                w_order.push_back('{kf_push, kf_rec_addr, kf_rec_data});
+                if (cal_push) begin
+                    aw_order.push_back('{1'b0, 1'b1, cal_rec_beats, cal_rec_addr, cal_rec_data});
+                    w_order.push_back('{1'b0, 1'b1, cal_rec_beats, cal_rec_addr, cal_rec_data});
+                end else begin
+                    aw_order.push_back('{kf_push, 1'b0, 3'd4, kf_rec_addr, {256'd0, kf_rec_data}});
+                    w_order.push_back('{kf_push, 1'b0, 3'd4, kf_rec_addr, {256'd0, kf_rec_data}});
+                end
             end
             if (m_axi_awvalid && m_axi_awready && aw_order.size() != 0) begin
-                b_order.push_back(aw_order[0].kf);
+                b_order.push_back({aw_order[0].cal, aw_order[0].kf});
                 void'(aw_order.pop_front());
             end
             if (m_axi_wvalid && m_axi_wready && w_order.size() != 0) begin
                 if (m_axi_wlast) begin
                     void'(w_order.pop_front());
-                    kf_w_beat <= 0;
+                    rec_w_beat <= 0;
                 end else begin
-                    kf_w_beat <= kf_w_beat + 1;
+                    rec_w_beat <= rec_w_beat + 1;
                 end
             end
             if (m_axi_bvalid && m_axi_bready && b_order.size() != 0) begin
-                kf_answer        <= b_order[0];
-                kf_answer_err    <= b_order[0] && m_axi_bresp_err;
-                frame_answer_err <= !b_order[0] && m_axi_bresp_err;
+                kf_answer        <= b_order[0][0];
+                kf_answer_err    <= b_order[0][0] && m_axi_bresp_err;
+                cal_answer       <= b_order[0][1];
+                cal_answer_err   <= b_order[0][1] && m_axi_bresp_err;
+                frame_answer_err <= b_order[0] == 2'b00 && m_axi_bresp_err;
                 void'(b_order.pop_front());
             end
         end
@@ -715,8 +738,8 @@ module hem_dma_wr_chk (
     a_kf_beat :
     assert property (@(posedge clk) disable iff (!rst_n)
         m_axi_wvalid && w_order.size() != 0 && w_order[0].kf |->
-            m_axi_wstrb == 16'hFFFF && m_axi_wdata == w_order[0].data[128*kf_w_beat+:128])
-    else $error("hem_dma_wr_chk: filter record beat %0d wrong", kf_w_beat);
+            m_axi_wstrb == 16'hFFFF && m_axi_wdata == w_order[0].data[128*rec_w_beat+:128])
+    else $error("hem_dma_wr_chk: filter record beat %0d wrong", rec_w_beat);
 
     a_kf_taken :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -731,8 +754,53 @@ module hem_dma_wr_chk (
 
     a_kf_frame_clean :
     assert property (@(posedge clk) disable iff (!rst_n)
-        dma_bresp_err == frame_answer_err && dma_err_bresp_inc == frame_answer_err && !(kf_answer && dma_ego_done))
-    else $error("hem_dma_wr_chk: filter record response reached the frame");
+        dma_bresp_err == frame_answer_err && dma_err_bresp_inc == frame_answer_err
+        && !((kf_answer || cal_answer) && dma_ego_done))
+    else $error("hem_dma_wr_chk: record response reached the frame");
+
+    // Calibration record hand-over: held until taken, aligned, 1 to 6 beats
+    a_cal_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cal_rec_valid && !dma_cal_rec_ready |=> cal_rec_valid && $stable(cal_rec_addr)
+            && $stable(cal_rec_beats) && $stable(cal_rec_data))
+    else $error("hem_dma_wr_chk: calibration record withdrawn or changed before it was taken");
+
+    a_cal_shape :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cal_rec_valid |-> cal_rec_addr[6:0] == 7'd0 && cal_rec_beats >= 3'd1 && cal_rec_beats <= 3'd6)
+    else $error("hem_dma_wr_chk: calibration record at %h with %0d beats", cal_rec_addr, cal_rec_beats);
+
+    a_cal_ready :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dma_cal_rec_ready |-> cal_rec_valid && !$past(dma_cal_rec_ready))
+    else $error("hem_dma_wr_chk: calibration record ready without a request or longer than a pulse");
+
+    // A calibration record is one burst of its beats at its address, never inside another burst
+    a_cal_push :
+    assert property (@(posedge clk) disable iff (!rst_n) cal_push |-> aw_push && cal_rec_valid && !kf_push)
+    else $error("hem_dma_wr_chk: calibration record burst pushed with another");
+
+    a_cal_address :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_axi_awvalid && aw_order.size() != 0 && aw_order[0].cal |->
+            m_axi_awaddr == aw_order[0].addr && m_axi_awlen == 8'(aw_order[0].beats) - 8'd1)
+    else $error("hem_dma_wr_chk: calibration record burst at %h length %0d", m_axi_awaddr, m_axi_awlen + 1);
+
+    a_cal_beat :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_axi_wvalid && w_order.size() != 0 && w_order[0].cal |->
+            m_axi_wstrb == 16'hFFFF && m_axi_wdata == w_order[0].data[128*rec_w_beat+:128])
+    else $error("hem_dma_wr_chk: calibration record beat %0d wrong", rec_w_beat);
+
+    a_cal_taken :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dma_cal_rec_ready |-> w_order.size() != 0 && w_order[0].cal && m_axi_wvalid && m_axi_wlast)
+    else $error("hem_dma_wr_chk: calibration record taken before its last beat was loaded");
+
+    a_cal_bresp :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dma_cal_bresp == cal_answer && dma_cal_bresp_err == cal_answer_err)
+    else $error("hem_dma_wr_chk: calibration record response reported as %0b, expected %0b", dma_cal_bresp, cal_answer);
 
 endmodule
 
@@ -781,6 +849,14 @@ bind hem_dma_wr hem_dma_wr_chk u_hem_dma_wr_chk (
     .dma_kf_rec_ready(dma_kf_rec_ready),
     .dma_kf_bresp  (dma_kf_bresp),
     .dma_kf_bresp_err(dma_kf_bresp_err),
+    .cal_rec_valid (cal_rec_valid),
+    .cal_rec_addr  (cal_rec_addr),
+    .cal_rec_beats (cal_rec_beats),
+    .cal_rec_data  (cal_rec_data),
+    .dma_cal_rec_ready(dma_cal_rec_ready),
+    .dma_cal_bresp (dma_cal_bresp),
+    .dma_cal_bresp_err(dma_cal_bresp_err),
     .aw_push       (wr_aw_push),
-    .kf_push       (wr_kf_load)
+    .kf_push       (wr_kf_load),
+    .cal_push      (wr_cal_load)
 );

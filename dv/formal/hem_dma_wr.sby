@@ -15,6 +15,7 @@ rtl/include/hem_params.vh
 rtl/include/hem_formats.vh
 rtl/include/hem_states.vh
 rtl/include/hem_kf.vh
+rtl/include/hem_cal.vh
 rtl/hem_fifo.v
 rtl/hem_dma_burst.v
 rtl/hem_dma_wr.v

@@ -89,7 +89,15 @@ module hem_dma_wr_prop (
         .kf_rec_data      (kf_rec_data),
         .dma_kf_rec_ready (dma_kf_rec_ready),
         .dma_kf_bresp     (dma_kf_bresp),
-        .dma_kf_bresp_err (dma_kf_bresp_err)
+        .dma_kf_bresp_err (dma_kf_bresp_err),
+        // No calibration record in this proof
+        .cal_rec_valid    (1'b0),
+        .cal_rec_addr     (40'd0),
+        .cal_rec_beats    (3'd0),
+        .cal_rec_data     (768'd0),
+        .dma_cal_rec_ready(),
+        .dma_cal_bresp    (),
+        .dma_cal_bresp_err()
     );
 
     logic        started = 1'b0;
@@ -274,7 +282,7 @@ module hem_dma_wr_prop (
     logic [2:0] burst_level;
     logic [1:0] burst_rd;
     logic [1:0] burst_wr;
-    logic [7:0] burst_mem [4];
+    logic [8:0] burst_mem [4];
     logic [4:0] tag_level;
     logic [3:0] tag_rd;
     logic [3:0] tag_wr;
@@ -319,10 +327,12 @@ module hem_dma_wr_prop (
                       ((wlast_pending && watch_ahead == 3'd0) ? w_beat == {1'b0, watch_len} : watch_slot_len == watch_len)));
 
     // Tie the ego record to its single burst and keep label bursts free of the ego tag
-    logic [4:0] tag_mem [16];
+    logic [5:0] tag_mem [16];
     logic [15:0] tag_ego;
     logic [15:0] tag_kf;
     logic [15:0] tag_frame;
+    logic [15:0] tag_cal;
+    logic [3:0]  burst_cal;
     logic [3:0]  burst_kf;
     logic [4:0]  frame_tags;
     logic [4:0]  burst_kf_count;
@@ -335,10 +345,12 @@ module hem_dma_wr_prop (
         assign tag_ego[slot] = 5'(4'(slot - tag_rd)) < tag_level && tag_mem[slot][3];
         assign tag_kf[slot]  = 5'(4'(slot - tag_rd)) < tag_level && tag_mem[slot][4];
         assign tag_frame[slot] = 5'(4'(slot - tag_rd)) < tag_level && !tag_mem[slot][4];
+        assign tag_cal[slot] = 5'(4'(slot - tag_rd)) < tag_level && tag_mem[slot][5];
     end
 
     for (genvar slot = 0; slot < 4; slot++) begin : g_burst_kf
         assign burst_kf[slot] = 3'(2'(slot - burst_rd)) < burst_level && burst_mem[slot][7];
+        assign burst_cal[slot] = 3'(2'(slot - burst_rd)) < burst_level && burst_mem[slot][8];
     end
 
     always_comb begin
@@ -347,6 +359,10 @@ module hem_dma_wr_prop (
         burst_kf_count = '0;
         for (int slot = 0; slot < 4; slot++) burst_kf_count = burst_kf_count + 5'(burst_kf[slot]);
     end
+
+    // No calibration burst or tag while the calibration record is tied off
+    a_no_cal : assert property (@(posedge clk) disable iff (!rst_n)
+        tag_cal == 16'd0 && burst_cal == 4'd0 && !u_dut.wr_cal_issued);
 
     // Filter record: one request in flight, a burst of 4 beats, taken after its last beat
     a_kf_open : assert property (@(posedge clk) disable iff (!rst_n) u_dut.wr_frame_open == frame_tags);

@@ -86,6 +86,13 @@ module hem_dma_tb;
     logic            dma_kf_rec_ready;
     logic            dma_kf_bresp;
     logic            dma_kf_bresp_err;
+    logic            cal_rec_valid;
+    logic   [  39:0] cal_rec_addr;
+    logic   [   2:0] cal_rec_beats;
+    logic   [ 767:0] cal_rec_data;
+    logic            dma_cal_rec_ready;
+    logic            dma_cal_bresp;
+    logic            dma_cal_bresp_err;
 
     // Bus timing settings
     integer          seed;
@@ -99,6 +106,7 @@ module hem_dma_tb;
     int              lab_gap;
     int              random_frames;
     int              kf_gap;
+    int              cal_records;
     bit              measure;
 
     // Results
@@ -180,7 +188,14 @@ module hem_dma_tb;
         .kf_rec_data        (kf_rec_data),
         .dma_kf_rec_ready   (dma_kf_rec_ready),
         .dma_kf_bresp       (dma_kf_bresp),
-        .dma_kf_bresp_err   (dma_kf_bresp_err)
+        .dma_kf_bresp_err   (dma_kf_bresp_err),
+        .cal_rec_valid      (cal_rec_valid),
+        .cal_rec_addr       (cal_rec_addr),
+        .cal_rec_beats      (cal_rec_beats),
+        .cal_rec_data       (cal_rec_data),
+        .dma_cal_rec_ready  (dma_cal_rec_ready),
+        .dma_cal_bresp      (dma_cal_bresp),
+        .dma_cal_bresp_err  (dma_cal_bresp_err)
     );
 
     // Clock and watchdog
@@ -209,6 +224,16 @@ module hem_dma_tb;
     function automatic int kf_draw(input int n);
         int value;
         value = $random(kf_seed);
+        if (value < 0) value = -value;
+        return (n <= 0) ? 0 : value % n;
+    endfunction
+
+    // The calibration records draw from a stream of their own as well
+    integer cal_seed;
+
+    function automatic int cal_draw(input int n);
+        int value;
+        value = $random(cal_seed);
         if (value < 0) value = -value;
         return (n <= 0) ? 0 : value % n;
     endfunction
@@ -390,6 +415,25 @@ module hem_dma_tb;
     int         kf_err_pulses;
     int         kf_err_expected;
 
+    // Calibration records, as the filter records
+    typedef struct {
+        logic [39:0]  addr;
+        int           beats;
+        logic [767:0] data;
+    } cal_record_t;
+    cal_record_t cal_waiting      [$];
+    cal_record_t cal_frame        [$];
+    int          cal_beat         [longint];
+    bit          cal_resp_expect  [$];
+    bit          cal_took;
+    int          cal_next;
+    int          cal_bursts_open;
+    int          cal_done_pulses;
+    int          cal_err_pulses;
+    int          cal_err_expected;
+    int          cal_overtaken;
+    bit          cal_addressed;
+
     function automatic owner_t owner_of(input longint beat);
         owner_t owner;
         owner.ego = 1'b0;
@@ -430,7 +474,14 @@ module hem_dma_tb;
                 aw.due  = 0;
                 aw_queue.push_back(aw);
                 wr_bursts_open++;
-                if (kf_beat.exists(aw.beat)) begin
+                if (cal_beat.exists(aw.beat)) begin
+                    cal_bursts_open++;
+                    if (aw.len != cal_beat[aw.beat] || m_axi_awaddr[6:0] != 7'd0) begin
+                        failed++;
+                        $display("Error: calibration record burst at %h of %0d beats", m_axi_awaddr,
+                                 aw.len);
+                    end
+                end else if (kf_beat.exists(aw.beat)) begin
                     kf_bursts_open++;
                     if (aw.len != 4 || m_axi_awaddr[5:0] != 6'd0) begin
                         failed++;
@@ -466,7 +517,7 @@ module hem_dma_tb;
                                  aw.len);
                     end
                     if (poison_write.exists(aw.beat + i)) bad = 1'b1;
-                    if (kf_beat.exists(aw.beat) && wb.strb != 16'hFFFF) begin
+                    if ((kf_beat.exists(aw.beat) || cal_beat.exists(aw.beat)) && wb.strb != 16'hFFFF) begin
                         failed++;
                         $display("Error: filter record beat %0d with strobes %h", i, wb.strb);
                     end
@@ -486,7 +537,11 @@ module hem_dma_tb;
             if (m_axi_bvalid && m_axi_bready) begin
                 resp = b_queue.pop_front();
                 wr_bursts_open--;
-                if (kf_beat.exists(resp.beat)) begin
+                if (cal_beat.exists(resp.beat)) begin
+                    cal_bursts_open--;
+                    cal_resp_expect.push_back(resp.resp[1]);
+                    cal_beat.delete(resp.beat);
+                end else if (kf_beat.exists(resp.beat)) begin
                     kf_bursts_open--;
                     kf_resp_expect.push_back(resp.resp[1]);
                     for (int i = 0; i < 4; i++) kf_beat.delete(resp.beat + i);
@@ -668,9 +723,9 @@ module hem_dma_tb;
                         ));
                 end
             end
-            if (dma_wr_idle && (frame_bursts_open != 0 || (m_axi_awvalid && !kf_beat.exists(
-                    longint'(m_axi_awaddr >> 4)
-                )))) begin
+            if (dma_wr_idle && (frame_bursts_open != 0 || (m_axi_awvalid
+                    && !kf_beat.exists(longint'(m_axi_awaddr >> 4))
+                    && !cal_beat.exists(longint'(m_axi_awaddr >> 4))))) begin
                 check(1'b0, "write side idle with a frame burst still open");
             end
             if (dma_kf_bresp) begin
@@ -693,6 +748,39 @@ module hem_dma_tb;
                 if (kf_waiting.size() != 0) void'(kf_waiting.pop_front());
                 kf_took = 1'b1;
             end
+            if (dma_cal_bresp) begin
+                cal_done_pulses++;
+                if (cal_resp_expect.size() == 0) begin
+                    check(1'b0, "calibration record response with no record answered");
+                end else begin
+                    bit want;
+                    want = cal_resp_expect.pop_front();
+                    check(dma_cal_bresp_err == want, $sformatf(
+                          "calibration record response error %0b, expected %0b", dma_cal_bresp_err,
+                          want));
+                    if (want) cal_err_expected++;
+                end
+            end
+            if (dma_cal_bresp_err) cal_err_pulses++;
+            check(!dma_cal_bresp_err || dma_cal_bresp, "calibration record error without its response");
+            check(!dma_cal_bresp || !(dma_bresp_err || dma_err_bresp_inc || dma_kf_bresp),
+                  "calibration record response reported to the frame or the filter");
+
+            // A waiting calibration record goes ahead of every burst not yet addressed, so
+            // at most the burst already in the address register passes it
+            if (cal_rec_valid && !cal_addressed && m_axi_awvalid && m_axi_awready
+                && !cal_beat.exists(longint'(m_axi_awaddr >> 4))) begin
+                cal_overtaken++;
+                check(cal_overtaken <= 1, $sformatf(
+                      "%0d bursts addressed ahead of a waiting calibration record", cal_overtaken));
+            end
+            if (cal_rec_valid && dma_cal_rec_ready) begin
+                check(cal_waiting.size() != 0, "calibration record taken with none offered");
+                if (cal_waiting.size() != 0) void'(cal_waiting.pop_front());
+                cal_took = 1'b1;
+            end
+            if (m_axi_awvalid && m_axi_awready && cal_beat.exists(longint'(m_axi_awaddr >> 4)))
+                cal_addressed = 1'b1;
         end
     end
 
@@ -757,6 +845,42 @@ module hem_dma_tb;
         end
     end
 
+    // Offer the waiting calibration records one by one
+    always @(negedge clk) begin
+        if (rst_n) begin
+            if (cal_rec_valid && cal_took) begin
+                cal_rec_valid = 1'b0;
+                cal_rec_addr  = {$random(cal_seed), 8'(cal_draw(256))};
+                cal_rec_beats = 3'(cal_draw(8));
+                cal_rec_data  = {24{$random(cal_seed)}};
+            end
+            cal_took = 1'b0;
+            if (!cal_rec_valid && cal_waiting.size() != 0 && cal_draw(100) >= kf_gap) begin
+                cal_rec_valid = 1'b1;
+                cal_rec_addr  = cal_waiting[0].addr;
+                cal_rec_beats = 3'(cal_waiting[0].beats);
+                cal_rec_data  = cal_waiting[0].data;
+                cal_overtaken = 0;
+                cal_addressed = 1'b0;
+            end
+        end
+    end
+
+    // Queue a calibration record of 1 to 6 beats at a fresh 128-byte aligned address,
+    // sometimes with a write error
+    task automatic push_cal_record();
+        cal_record_t record;
+        if (cal_draw(100) >= cal_records) return;
+        record.addr  = 40'h00_F800_0000 + 40'(128 * cal_next) + 40'(4096 * cal_draw(16));
+        record.beats = 1 + cal_draw(6);
+        cal_next++;
+        for (int w = 0; w < 24; w++) record.data[32*w+:32] = $random(cal_seed);
+        cal_beat[longint'(record.addr)>>4] = record.beats;
+        if (cal_draw(100) < 15) poison_write[(longint'(record.addr)>>4)+cal_draw(record.beats)] = 1'b1;
+        cal_waiting.push_back(record);
+        cal_frame.push_back(record);
+    endtask
+
     // Queue a filter record at a fresh 64-byte aligned address, sometimes with a write error
     task automatic push_record();
         kf_record_t record;
@@ -787,6 +911,7 @@ module hem_dma_tb;
         logic [127:0] data;
         int beats;
         int kf_at;
+        int cal_at;
         lab_wr_start  = 1'b1;
         lab_wr_sensor = 3'(s);
         lab_wr_addr   = plan_label[s][39:0];
@@ -798,8 +923,10 @@ module hem_dma_tb;
         lab_wr_count = 13'(draw(8192));
         beats = (plan_count[s] + 3) / 4;
         kf_at = (!measure && kf_draw(100) < 40) ? kf_draw(beats) : -1;
+        cal_at = (cal_records > 0) ? cal_draw(beats) : -1;
         for (int j = 0; j < beats; j++) begin
             if (j == kf_at) push_record();
+            if (j == cal_at) push_cal_record();
             data = '0;
             for (int q = 0; q < 4; q++) begin
                 if (4 * j + q < plan_count[s]) data[32*q+:32] = plan_labels[s][4*j+q];
@@ -850,6 +977,10 @@ module hem_dma_tb;
         kf_err_pulses    = 0;
         kf_err_expected  = 0;
         kf_frame.delete();
+        cal_done_pulses  = 0;
+        cal_err_pulses   = 0;
+        cal_err_expected = 0;
+        cal_frame.delete();
         bresp_expect.delete();
         $display("frame %s: %0d sensors, descriptors at %h", name, plan_sensors, plan_desc);
 
@@ -861,6 +992,7 @@ module hem_dma_tb;
         // Records of an earlier frame may fall between this frame's label bursts, except in
         // the rate measurement, which counts label beats only
         if (!measure) repeat (kf_draw(3)) push_record();
+        if (cal_records > 0) push_cal_record();
 
         // Read lists and write labels side by side
         fork
@@ -886,9 +1018,11 @@ module hem_dma_tb;
         wait_cycles(draw(5));
         write_ego();
         push_record();
+        if (cal_records > 0) push_cal_record();
         // Wait for every record's response. A record leaves kf_waiting when its last beat
         // is loaded, which can be before its address is taken under address backpressure.
-        while (kf_waiting.size() != 0 || kf_bursts_open != 0 || kf_done_pulses != kf_frame.size())
+        while (kf_waiting.size() != 0 || kf_bursts_open != 0 || kf_done_pulses != kf_frame.size()
+               || cal_waiting.size() != 0 || cal_bursts_open != 0 || cal_done_pulses != cal_frame.size())
             @(negedge clk);
         wait_cycles(30);
 
@@ -952,6 +1086,22 @@ module hem_dma_tb;
             kf_err_pulses == kf_err_expected, $sformatf(
             "%0d filter record errors reported, slave returned %0d", kf_err_pulses, kf_err_expected
             ));
+
+        foreach (cal_frame[r]) begin
+            ok = 1'b1;
+            for (int w = 0; w < 4 * cal_frame[r].beats; w++) begin
+                if (mem_word(cal_frame[r].addr + 4 * w) !== cal_frame[r].data[32*w+:32]) ok = 1'b0;
+            end
+            check(ok, $sformatf("calibration record at %h in memory", cal_frame[r].addr));
+        end
+        check(cal_done_pulses == cal_frame.size() && cal_resp_expect.size() == 0, $sformatf(
+              "%0d calibration record responses for %0d records", cal_done_pulses, cal_frame.size()));
+        check(cal_err_pulses == cal_err_expected, $sformatf(
+              "%0d calibration record errors reported, slave returned %0d", cal_err_pulses,
+              cal_err_expected));
+        if (cal_records > 0)
+            $display("frame %s: %0d calibration records, %0d with a write error", name,
+                     cal_frame.size(), cal_err_expected);
 
         if (measure) report_rates();
         verdict = (failed == frame_failed) ? "ok" : "FAILED";
@@ -1080,6 +1230,7 @@ module hem_dma_tb;
     initial begin
         if (!$value$plusargs("seed=%d", seed)) seed = 1;
         kf_seed = seed + 7919;
+        cal_seed = seed + 104729;
         if (!$value$plusargs("lat_min=%d", lat_min)) lat_min = 1;
         if (!$value$plusargs("lat_max=%d", lat_max)) lat_max = 80;
         if (!$value$plusargs("bp_ar=%d", bp_ar)) bp_ar = 30;
@@ -1090,6 +1241,7 @@ module hem_dma_tb;
         if (!$value$plusargs("lab_gap=%d", lab_gap)) lab_gap = 20;
         if (!$value$plusargs("random_frames=%d", random_frames)) random_frames = 6;
         if (!$value$plusargs("kf_gap=%d", kf_gap)) kf_gap = 30;
+        if (!$value$plusargs("cal_records=%d", cal_records)) cal_records = 0;
         measure = $test$plusargs("measure");
         $display(
             "settings: seed %0d latency %0d to %0d backpressure ar %0d r %0d aw %0d w %0d b %0d",
@@ -1119,6 +1271,15 @@ module hem_dma_tb;
         kf_rec_addr = '0;
         kf_rec_data = '0;
         kf_took = 1'b0;
+        cal_rec_valid = 1'b0;
+        cal_rec_addr = '0;
+        cal_rec_beats = '0;
+        cal_rec_data = '0;
+        cal_took = 1'b0;
+        cal_next = 0;
+        cal_bursts_open = 0;
+        cal_overtaken = 0;
+        cal_addressed = 1'b0;
         kf_next = 0;
         kf_bursts_open = 0;
         frame_bursts_open = 0;
