@@ -4,7 +4,7 @@
 #define HEM_REGS_H
 
 /* Identification */
-#define HEM_ID_VALUE 0x454D0101u
+#define HEM_ID_VALUE 0x454D0102u
 
 /* Control and status */
 #define HEM_REG_ID           0x000u
@@ -37,6 +37,8 @@
 #define HEM_IRQ_FILTER_DONE_MASK  0x00000008u
 #define HEM_IRQ_FILTER_ERR_SHIFT  4u
 #define HEM_IRQ_FILTER_ERR_MASK   0x00000010u
+#define HEM_IRQ_CAL_DONE_SHIFT    5u
+#define HEM_IRQ_CAL_DONE_MASK     0x00000020u
 
 /* Frame configuration, shadowed */
 #define HEM_REG_MODE         0x040u
@@ -316,6 +318,85 @@
 #define HEM_KF_STATUS_RING_SHIFT    16u
 #define HEM_KF_STATUS_RING_MASK     0x03FF0000u
 
+/* Calibration configuration, shadowed */
+#define HEM_REG_CAL_CTRL        0x680u
+#define HEM_REG_CAL_CLEAR       0x684u
+#define HEM_REG_CAL_REC_ADDR_LO 0x688u
+#define HEM_REG_CAL_REC_ADDR_HI 0x68Cu
+#define HEM_REG_CAL_SIGMA       0x690u
+#define HEM_REG_CAL_GATE        0x694u
+#define HEM_REG_CAL_EPS         0x698u
+#define HEM_REG_CAL_VAR_THR     0x69Cu
+#define HEM_REG_CAL_STEP        0x6A0u
+#define HEM_REG_CAL_ALAT        0x6A4u
+
+#define HEM_CAL_CTRL_EN_SHIFT        0u
+#define HEM_CAL_CTRL_EN_MASK         0x00000001u
+#define HEM_CAL_CTRL_CORR_EN_SHIFT   1u
+#define HEM_CAL_CTRL_CORR_EN_MASK    0x00000002u
+#define HEM_CAL_CTRL_REC_EN_SHIFT    2u
+#define HEM_CAL_CTRL_REC_EN_MASK     0x00000004u
+#define HEM_CAL_CTRL_FORGET_SHIFT    8u
+#define HEM_CAL_CTRL_FORGET_MASK     0x00000F00u
+#define HEM_CAL_CLEAR_MASK           0x0000003Fu
+#define HEM_CAL_REC_ADDR_ALIGN_MASK  0x0000007Fu
+/* CAL_SIGMA, CAL_EPS and CAL_VAR_THR are S16 values, as the filter's */
+#define HEM_CAL_GATE_MASK            0x0000FFFFu
+#define HEM_CAL_STEP_STEP_SHIFT      0u
+#define HEM_CAL_STEP_STEP_MASK       0x0000FFFFu
+#define HEM_CAL_STEP_LIMIT_SHIFT     16u
+#define HEM_CAL_STEP_LIMIT_MASK      0x7FFF0000u
+#define HEM_CAL_ALAT_MASK            0x0000FFFFu
+
+/* Reset values of the calibration configuration */
+#define HEM_CAL_CTRL_RESET     0x00000800u
+#define HEM_CAL_SIGMA_RESET    0x00F60033u
+#define HEM_CAL_GATE_RESET     0x0000038Eu
+#define HEM_CAL_EPS_RESET      0x00070001u
+#define HEM_CAL_VAR_THR_RESET  0x00ED0001u
+#define HEM_CAL_STEP_RESET     0x038E0004u
+#define HEM_CAL_ALAT_RESET     0x00000200u
+
+/* Calibration status, counters and per-sensor read-outs */
+#define HEM_REG_CAL_STATUS    0x780u
+#define HEM_REG_CAL_STEPS     0x784u
+#define HEM_REG_CAL_WR_ERR    0x788u
+
+#define HEM_CAL_STATUS_BUSY_SHIFT   0u
+#define HEM_CAL_STATUS_BUSY_MASK    0x00000001u
+#define HEM_CAL_STATUS_HOLD_SHIFT   1u
+#define HEM_CAL_STATUS_HOLD_MASK    0x00000002u
+#define HEM_CAL_STATUS_WR_ERR_SHIFT 2u
+#define HEM_CAL_STATUS_WR_ERR_MASK  0x00000004u
+
+#define HEM_CAL_BASE          0x800u
+#define HEM_CAL_STRIDE        0x020u
+#define HEM_C_EST             0x000u
+#define HEM_C_EST_ROLL        0x004u
+#define HEM_C_CORR            0x008u
+#define HEM_C_CORR_ROLL       0x00Cu
+#define HEM_C_FLAGS           0x010u
+#define HEM_C_UPDATES         0x014u
+#define HEM_C_REJECTS         0x018u
+#define HEM_CAL_REG(s, r)     (HEM_CAL_BASE + HEM_CAL_STRIDE * (s) + (r))
+
+/* CAL_EST and CAL_CORR: yaw in bits 15:0 and pitch in bits 31:16, roll in the _ROLL word */
+#define HEM_C_YAW_SHIFT       0u
+#define HEM_C_YAW_MASK        0x0000FFFFu
+#define HEM_C_PITCH_SHIFT     16u
+#define HEM_C_PITCH_MASK      0xFFFF0000u
+#define HEM_C_ROLL_SHIFT      0u
+#define HEM_C_ROLL_MASK       0x0000FFFFu
+
+#define HEM_CAL_FLAG_OBS_YAW      0x01u
+#define HEM_CAL_FLAG_OBS_PITCH    0x02u
+#define HEM_CAL_FLAG_OBS_ROLL     0x04u
+#define HEM_CAL_FLAG_LIMIT        0x08u
+#define HEM_CAL_FLAG_UPDATED      0x10u
+#define HEM_CAL_FLAG_GATED        0x20u
+#define HEM_CAL_FLAG_PRIOR_REF    0x40u
+#define HEM_CAL_FLAG_ALAT_REFUSED 0x80u
+
 /* Descriptor, 16 bytes, as 32-bit words */
 #define HEM_DESC_BYTES            16u
 #define HEM_DESC_W_LIST_ADDR_LO   0u
@@ -422,6 +503,20 @@
 #define HEM_KF_REC_LO_MASK          0x0000FFFFu
 #define HEM_KF_REC_HI_SHIFT         16u
 #define HEM_KF_REC_HI_MASK          0xFFFF0000u
+
+/* Calibration record, one 16-byte beat per sensor, as 16-bit halfwords */
+#define HEM_CAL_REC_BEAT_BYTES   16u
+#define HEM_CAL_REC_ALIGN        128u
+#define HEM_CAL_REC_H_EST_YAW    0u
+#define HEM_CAL_REC_H_EST_PITCH  1u
+#define HEM_CAL_REC_H_EST_ROLL   2u
+#define HEM_CAL_REC_H_CORR_YAW   3u
+#define HEM_CAL_REC_H_CORR_PITCH 4u
+#define HEM_CAL_REC_H_CORR_ROLL  5u
+/* FLAGS in the low byte of halfword 6, as CAL_FLAGS bits 7:0 */
+#define HEM_CAL_REC_H_FLAGS      6u
+#define HEM_CAL_REC_FLAGS_MASK   0x00FFu
+#define HEM_CAL_REC_H_UPDATES    7u
 
 /* IMU sample beat, 128 bits, as 16-bit halfwords after the 32-bit timestamp */
 #define HEM_IMU_BEAT_BYTES  16u
