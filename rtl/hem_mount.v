@@ -92,8 +92,8 @@ module hem_mount (
     reg                            dcu_round_valid;
     reg         [HEM_SENSOR_W-1:0] dcu_round_sensor;
     reg signed  [     ENTRY_W-1:0] dcu_entry        [0:HEM_SENSORS*ENTRIES-1];
-    reg signed  [     ENTRY_W-1:0] dcu_yaw_cos      [   0:HEM_SENSORS-1];
-    reg signed  [     ENTRY_W-1:0] dcu_yaw_sin      [   0:HEM_SENSORS-1];
+    reg signed  [     ENTRY_W-1:0] dcu_yaw_cos      [        0:HEM_SENSORS-1];
+    reg signed  [     ENTRY_W-1:0] dcu_yaw_sin      [        0:HEM_SENSORS-1];
 
     wire        [ HEM_ANGLE_W-1:0] dcu_yaw;
     wire        [ HEM_ANGLE_W-1:0] dcu_pitch;

@@ -139,27 +139,27 @@ module hem_regs_cal (
     endfunction
     /* verilator coverage_on */
 
-    wire [   CFG_WORDS*32-1:0] cal_shadow_flat;
+    wire    [   CFG_WORDS*32-1:0] cal_shadow_flat;
     // Bits outside the fields are constant zero and not handed on
     /* verilator lint_off UNUSEDSIGNAL */
-    wire [   CFG_WORDS*32-1:0] cal_active_flat;
-    wire [         WORD_W-1:0] cal_shadow_ctrl;
+    wire    [   CFG_WORDS*32-1:0] cal_active_flat;
+    wire    [         WORD_W-1:0] cal_shadow_ctrl;
     /* verilator lint_on UNUSEDSIGNAL */
-    wire [          16*32-1:0] cal_shadow_pad;
-    wire [COUNTERS*WORD_W-1:0] cal_cnt_flat;
-    wire [       COUNTERS-1:0] cal_cnt_inc;
-    wire                       cal_hit_cfg;
-    wire                       cal_hit_status;
-    wire                       cal_hit_cnt;
-    wire                       cal_hit_readout;
-    wire [                3:0] cal_cfg_offset;
-    wire [   HEM_SENSOR_W-1:0] cal_sensor_sel;
-    wire [                2:0] cal_field_sel;
-    reg  [  CAL_READOUT_W-1:0] cal_sensor_words;
-    wire [       8*WORD_W-1:0] cal_sensor_pad;
-    wire [         WORD_W-1:0] cal_status_word;
+    wire    [          16*32-1:0] cal_shadow_pad;
+    wire    [COUNTERS*WORD_W-1:0] cal_cnt_flat;
+    wire    [       COUNTERS-1:0] cal_cnt_inc;
+    wire                          cal_hit_cfg;
+    wire                          cal_hit_status;
+    wire                          cal_hit_cnt;
+    wire                          cal_hit_readout;
+    wire    [                3:0] cal_cfg_offset;
+    wire    [   HEM_SENSOR_W-1:0] cal_sensor_sel;
+    wire    [                2:0] cal_field_sel;
+    reg     [  CAL_READOUT_W-1:0] cal_sensor_words;
+    wire    [       8*WORD_W-1:0] cal_sensor_pad;
+    wire    [         WORD_W-1:0] cal_status_word;
 
-    integer slot;
+    integer                       slot;
 
     // Decode the word address
     assign cal_sensor_sel = reg_word[5:3];
@@ -254,10 +254,7 @@ module hem_regs_cal (
 
     // Status word, the hold from the frame controller
     assign cal_status_word = {
-        {(WORD_W - STATUS_W) {1'b0}},
-        cal_status[CAL_STATUS_WR_ERR],
-        frm_cal_hold,
-        cal_status[CAL_STATUS_BUSY]
+        {(WORD_W - STATUS_W) {1'b0}}, cal_status[CAL_STATUS_WR_ERR], frm_cal_hold, cal_status[CAL_STATUS_BUSY]
     };
 
     // Pad the word tables to a power of two, so that reads past the last word give zero
