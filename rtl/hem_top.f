@@ -7,7 +7,10 @@ rtl/hem_csa.v
 rtl/hem_ram_sp.v
 rtl/hem_recip.v
 rtl/hem_regs_readout.v
+rtl/hem_regs_word.v
+rtl/hem_regs_count.v
 rtl/hem_regs_kf.v
+rtl/hem_regs_cal.v
 rtl/hem_regs.v
 rtl/hem_frame_ctrl.v
 rtl/hem_dma_burst.v

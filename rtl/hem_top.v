@@ -59,6 +59,7 @@ module hem_top (
     `include "hem_formats.vh"
     `include "hem_kf.vh"
     `include "hem_regmap.vh"
+    `include "hem_cal.vh"
 
     localparam integer S = HEM_SENSORS;
     localparam integer WORD_W = HEM_APB_DATA_W;
@@ -87,6 +88,8 @@ module hem_top (
     localparam integer KF_SNAP_W = REG_KF_SNAP_WORDS * WORD_W;
     localparam integer KF_INFO_W = HEM_TWIST_TRI * HEM_FLT_W;
     localparam integer KF_INFOVEC_W = HEM_TWIST_STATES * HEM_FLT_W;
+    localparam integer CAL_BEATS_W = 3;
+    localparam integer CAL_STATUS_W = 3;
 
     input wire clk;
     input wire rst_n;
@@ -466,12 +469,50 @@ module hem_top (
     wire [            HEM_TWIST_STATES-1:0] fus_kf_held;
     wire [            HEM_TWIST_STATES-1:0] fus_kf_failed;
 
+    // Calibration configuration
+    wire [                      WORD_W-1:0] reg_cal_ctrl;
+    wire                                    reg_cal_en;
+    wire [                           S-1:0] reg_cal_clear;
+    wire [              HEM_AXI_ADDR_W-1:0] reg_cal_rec_addr;
+    wire [                    KF_S16_W-1:0] reg_cal_sigma;
+    wire [                 CAL_ANGLE_W-1:0] reg_cal_gate;
+    wire [                    KF_S16_W-1:0] reg_cal_eps;
+    wire [                    KF_S16_W-1:0] reg_cal_var_thr;
+    wire [                      WORD_W-1:0] reg_cal_step;
+    wire [                 CAL_ANGLE_W-1:0] reg_cal_alat;
+    wire                                    frm_cal_hold;
+
+    // Calibration hand-overs
+    wire [                S*CAL_GEOM_W-1:0] dcu_cal_geom;
+    wire [                S*CAL_PRED_W-1:0] fus_cal_pred;
+    wire [                S*CAL_KIND_W-1:0] fus_cal_kind;
+    wire [                           S-1:0] fus_cal_vert;
+    wire                                    cal_busy;
+    wire [                S*CAL_CORR_W-1:0] cal_corr;
+    wire                                    cal_corr_apply;
+    wire [                           S-1:0] cal_misaligned;
+    wire                                    cal_rec_valid;
+    wire [              HEM_AXI_ADDR_W-1:0] cal_rec_addr;
+    wire [                 CAL_BEATS_W-1:0] cal_rec_beats;
+    wire [                   CAL_REC_W-1:0] cal_rec_data;
+    wire                                    dma_cal_rec_ready;
+    wire                                    dma_cal_bresp;
+    wire                                    dma_cal_bresp_err;
+    wire                                    cal_done;
+    wire                                    cal_wr_err;
+    wire                                    cal_steps_inc;
+    wire [                CAL_STATUS_W-1:0] cal_status;
+    wire [             S*CAL_READOUT_W-1:0] cal_readout;
+
     // Share the fit scan port, the refiner owns it from its start to its done
     assign fit_scan_valid  = scr_scan_valid || ref_scan_valid;
     assign fit_scan_row    = ref_scan_valid ? ref_scan_row : scr_scan_row;
 
     // Hand the scorer only the rows returned outside a refinement
     assign scr_fscan_valid = sto_fscan_valid && ref_ready;
+
+    // Tell fusion whether the active copy enables calibration
+    assign reg_cal_en      = reg_cal_ctrl[CAL_CTRL_EN];
 
     // Reset synchronizer
     hem_rst_sync u_rst_sync (
@@ -523,6 +564,12 @@ module hem_top (
         .kf_snap_live     (kf_snap_live),
         .kf_done          (kf_done),
         .kf_err           (kf_err),
+        .cal_status       (cal_status),
+        .cal_steps_inc    (cal_steps_inc),
+        .cal_wr_err       (cal_wr_err),
+        .cal_done         (cal_done),
+        .cal_readout      (cal_readout),
+        .frm_cal_hold     (frm_cal_hold),
         .reg_mode_3d      (reg_mode_3d),
         .reg_unfold_en    (reg_unfold_en),
         .reg_early_stop_en(reg_early_stop_en),
@@ -586,6 +633,15 @@ module hem_top (
         .reg_kf_p0_gbias  (reg_kf_p0_gbias),
         .reg_kf_att_init  (reg_kf_att_init),
         .reg_kf_snap_req  (reg_kf_snap_req),
+        .reg_cal_ctrl     (reg_cal_ctrl),
+        .reg_cal_clear    (reg_cal_clear),
+        .reg_cal_rec_addr (reg_cal_rec_addr),
+        .reg_cal_sigma    (reg_cal_sigma),
+        .reg_cal_gate     (reg_cal_gate),
+        .reg_cal_eps      (reg_cal_eps),
+        .reg_cal_var_thr  (reg_cal_var_thr),
+        .reg_cal_step     (reg_cal_step),
+        .reg_cal_alat     (reg_cal_alat),
         .irq              (irq)
     );
 
@@ -632,9 +688,12 @@ module hem_top (
         .fus_status       (fus_status),
         .fus_degenerate   (fus_degenerate),
         .fus_misaligned   (fus_misaligned),
+        .cal_busy         (cal_busy),
+        .cal_misaligned   (cal_misaligned),
         .frm_commit       (frm_commit),
         .frm_busy         (frm_busy),
         .frm_setup_start  (frm_setup_start),
+        .frm_cal_hold     (frm_cal_hold),
         .frm_wrap_recip   (frm_wrap_recip),
         .frm_desc_start   (frm_desc_start),
         .frm_ego_valid    (frm_ego_valid),
@@ -729,7 +788,14 @@ module hem_top (
         .kf_rec_data        (kf_rec_data),
         .dma_kf_rec_ready   (dma_kf_rec_ready),
         .dma_kf_bresp       (dma_kf_bresp),
-        .dma_kf_bresp_err   (dma_kf_bresp_err)
+        .dma_kf_bresp_err   (dma_kf_bresp_err),
+        .cal_rec_valid      (cal_rec_valid),
+        .cal_rec_addr       (cal_rec_addr),
+        .cal_rec_beats      (cal_rec_beats),
+        .cal_rec_data       (cal_rec_data),
+        .dma_cal_rec_ready  (dma_cal_rec_ready),
+        .dma_cal_bresp      (dma_cal_bresp),
+        .dma_cal_bresp_err  (dma_cal_bresp_err)
     );
 
     hem_ingest u_ingest (
@@ -781,6 +847,8 @@ module hem_top (
         .reg_mount_yaw   (reg_mount_yaw),
         .reg_mount_pitch (reg_mount_pitch),
         .reg_mount_roll  (reg_mount_roll),
+        .cal_corr        (cal_corr),
+        .cal_corr_apply  (cal_corr_apply),
         .ing_det_valid   (ing_det_valid),
         .ing_det_end     (ing_det_end),
         .ing_det_sensor  (ing_det_sensor),
@@ -791,6 +859,7 @@ module hem_top (
         .ing_det_weight  (ing_det_weight),
         .ing_det_accepted(ing_det_accepted),
         .dcu_setup_done  (dcu_setup_done),
+        .dcu_cal_geom    (dcu_cal_geom),
         .dcu_ent_valid   (dcu_ent_valid),
         .dcu_ent_end     (dcu_ent_end),
         .dcu_ent_index   (dcu_ent_index),
@@ -1061,6 +1130,8 @@ module hem_top (
         .reg_alpha_shift (reg_alpha_shift),
         .reg_min_speed   (reg_min_speed),
         .reg_monitor_thr (reg_monitor_thr),
+        .reg_cal_en      (reg_cal_en),
+        .reg_cal_clear   (reg_cal_clear),
         .ref_done        (ref_done),
         .ref_sensor      (ref_sensor),
         .ref_usable      (ref_usable),
@@ -1077,7 +1148,58 @@ module hem_top (
         .fus_kf_info     (fus_kf_info),
         .fus_kf_infovec  (fus_kf_infovec),
         .fus_kf_held     (fus_kf_held),
-        .fus_kf_failed   (fus_kf_failed)
+        .fus_kf_failed   (fus_kf_failed),
+        .fus_cal_pred    (fus_cal_pred),
+        .fus_cal_kind    (fus_cal_kind),
+        .fus_cal_vert    (fus_cal_vert)
+    );
+
+    hem_cal u_cal (
+        .clk              (clk),
+        .rst_n            (rst_sync_n),
+        .frm_setup_start  (frm_setup_start),
+        .reg_cal_ctrl     (reg_cal_ctrl),
+        .reg_cal_step     (reg_cal_step),
+        .reg_cal_rec_addr (reg_cal_rec_addr),
+        .reg_cal_sigma    (reg_cal_sigma),
+        .reg_cal_eps      (reg_cal_eps),
+        .reg_cal_var_thr  (reg_cal_var_thr),
+        .reg_cal_gate     (reg_cal_gate),
+        .reg_cal_alat     (reg_cal_alat),
+        .reg_cal_clear    (reg_cal_clear),
+        .reg_mode_3d      (reg_mode_3d),
+        .reg_sensor_count (reg_sensor_count),
+        .reg_prior_valid  (reg_prior_valid),
+        .reg_prior_speed  (reg_prior_speed),
+        .reg_prior_yaw    (reg_prior_yaw),
+        .reg_min_speed    (reg_min_speed),
+        .ref_done         (ref_done),
+        .ref_sensor       (ref_sensor),
+        .ref_usable       (ref_usable),
+        .ref_vel          (ref_vel),
+        .ref_info         (ref_info),
+        .fus_done         (fus_done),
+        .fus_cal_pred     (fus_cal_pred),
+        .fus_cal_kind     (fus_cal_kind),
+        .fus_cal_vert     (fus_cal_vert),
+        .dcu_cal_geom     (dcu_cal_geom),
+        .dma_ego_done     (dma_ego_done),
+        .cal_busy         (cal_busy),
+        .cal_corr         (cal_corr),
+        .cal_corr_apply   (cal_corr_apply),
+        .cal_misaligned   (cal_misaligned),
+        .cal_rec_valid    (cal_rec_valid),
+        .cal_rec_addr     (cal_rec_addr),
+        .cal_rec_beats    (cal_rec_beats),
+        .cal_rec_data     (cal_rec_data),
+        .dma_cal_rec_ready(dma_cal_rec_ready),
+        .dma_cal_bresp    (dma_cal_bresp),
+        .dma_cal_bresp_err(dma_cal_bresp_err),
+        .cal_done         (cal_done),
+        .cal_wr_err       (cal_wr_err),
+        .cal_steps_inc    (cal_steps_inc),
+        .cal_status       (cal_status),
+        .cal_readout      (cal_readout)
     );
 
     hem_labeler u_labeler (
