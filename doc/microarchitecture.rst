@@ -60,7 +60,7 @@ Units
      - IMU stream, time checks, sample ring, measurement queue, twist filter,
        output stream, filter record
      - one IMU sample per cycle into the input FIFO, one job at a time
-   * - ``hem_cal`` (``hem_ldl``)
+   * - ``hem_cal`` (``hem_cal_state``, ``hem_cal_engine``, ``hem_ldl``)
      - mount autocalibration step, per-sensor state, correction, calibration
        record
      - once per frame, sequential, under 4,000 cycles
@@ -792,7 +792,7 @@ states.
 Every unit has a fixed latency, so the cycle count of a run depends only on n,
 the input mask, the failed pivots and the inverse request, never on the values.
 The table gives the most cycles from ``in_start`` to ``out_done`` seen over the
-10,300 systems of the ``hem_ldl_*`` tests.
+12,911 systems of the ``hem_ldl_*`` tests, 2,611 of them with the relative test off.
 
 .. list-table::
    :header-rows: 1
@@ -1118,13 +1118,16 @@ order, the flagged and member masks and the suspect's own set are kept in
 of every candidate is kept until the suspect is known, and with it the
 calibration reference that its solve gave (p with the vz row, the kind and the
 vertical bit), so the references of A(w, s) are handed over without solving
-again. Each candidate average
+again. ``hem_fusion_ref`` keeps them, and each sensor's hand-over register
+takes the reference without the suspect in the cycle that writes its average.
+The vz row costs one multiply and one add in the program of each candidate.
+Each candidate average
 passes a pipeline of five stages (difference, shift, sum, magnitude, score),
 and the shift has its own stage because the variable shift and the add do not
 fit in one cycle. After the last pair the scores are scanned in ascending
 sensor order, one sensor a cycle. The suspect's own set is then summed and
 solved, and the averages are written one sensor a cycle from the kept errors.
-With six usable sensors in 3-D, fusion ends at most 13,305 cycles after the
+With six usable sensors in 3-D, fusion ends at most 13,367 cycles after the
 last refiner result (``make test``, ``fusion_seed1`` and ``fusion_seed2``).
 
 Mount autocalibration
@@ -1313,11 +1316,57 @@ record words are copied at the end of the step, so a clear or the next step
 never changes a record that waits for the DMA. The next step does not start
 before the record of the one before has been handed to the DMA.
 
+``hem_cal_state`` keeps the integer state and takes each result of the engine
+through four stages. The first registers the result and clamps the target to
+``LIMIT``, the second forms the change against c and cuts it at ``STEP``, the
+third writes c, and the fourth forms the ``LIMIT`` flag from the new c and
+from the engine's test of the estimate against ``LIMIT``. Each
+stage holds a different sensor, so results can arrive in consecutive cycles.
+The step ends once the engine is done and its last result has left the stages,
+so ``cal_busy`` falls six cycles after that result at the earliest. The
+sensors' refiner results are captured in ``hem_cal`` at each ``ref_done``,
+while the references and the geometry are read from fusion and the DCU, which
+hold them through the step.
+
 Each clear of an accepted START acts when that START's mount matrices start
 (``frm_setup_start``), which the frame controller holds while ``cal_busy`` is
 high. ``hem_cal`` also takes the settings of the frame and forms a, the
 correction in use and the per-sensor ``MOUNT_MISALIGNED`` bits (``LIMIT`` when
 a = 1) in that cycle.
+
+Engine
+~~~~~~
+
+The float arithmetic of the step runs in ``hem_cal_engine``, in the way the
+filter's engine runs its own. It issues one instruction a cycle in program
+order and holds an instruction while an operand or its destination is in
+flight. Its register file keeps Λ, η and δ̂ of the six sensors in flip-flops,
+which reset and a clear from ``hem_cal`` set to zero. The program is generated
+by ``rtl/include/gen_cal_program.py``, whose ``--check`` option runs it beside
+the calibration model in ``make model-test``. It holds the instructions of
+every sensor, and conditions (candidate, three rows, capped weight, updated)
+skip what a sensor does not do. A skipped instruction costs one cycle. For a
+sensor with two rows the engine multiplies row 2 of W, e and p by zero, which
+leaves every sum as given above because adding zero is exact.
+
+The solves run one after another on ``hem_ldl``. A sensor writes its system to
+one of two solve regions of the register file, chosen by the parity of the
+sensor, so the arithmetic of sensor s + 1 up to its solve runs while the solve
+of sensor s is in flight. After each solve the engine copies x, P and the
+failed set before the next solve starts.
+
+For every configured sensor, in ascending order, the engine hands ``hem_cal``
+one result: whether the sensor was updated or gated, ``PRIOR_REF``,
+``ALAT_REFUSED``, O, the observed axes whose estimate lies beyond ``LIMIT`` by
+more than four standard deviations (the test of "Correction and read-outs"),
+and ``tofix(mul(dhat_j, BAM), 0, 16)`` of the estimate after the step. O and
+the limit test are zero for a sensor that was not updated. ``hem_cal`` forms c
+and the ``LIMIT`` flag from them.
+
+Every unit has a fixed latency, so the cycle count of a step depends only on
+the conditions, never on the values. A step that updates all six sensors in
+3-D takes 3,499 cycles from ``eng_start`` to ``eng_done``, measured by the
+``cal_engine_budget`` test of ``make test``.
 
 Reference of the monitor
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1332,7 +1381,8 @@ value is p\ :sub:`r` = sum over q of ``mul(J_rq, t_q)`` for the rows r = 0
 fallback values) or ft. Rows 0 and 1 are the monitor's own p\ :sub:`x` and
 p\ :sub:`y`. The vertical bit is set when the kind is sensors, ``FIT3D`` is set
 and neither vz nor pitch rate of x\ :sub:`S` was held or failed. A prior
-reference has p\ :sub:`2` = 0. The reference does not depend on whether the
+reference has p\ :sub:`2` = 0, and a reference of kind none has p = 0 and the
+vertical bit clear. The reference does not depend on whether the
 prediction gives an error, on ``CAL_EN`` or on ``MONITOR_THR`` beyond the
 choice of F.
 
@@ -2108,7 +2158,7 @@ Fusion
   ``TWIST_STATUS`` word), ``fus_degenerate`` and ``fus_misaligned`` (one bit per
   sensor). ``fus_yaw_err`` (16 bits per sensor) is a level that changes only at
   ``fus_done``, at reset, and at the end of the cycle after ``frm_commit`` when
-  that START changed a ``MOUNT_YAW``.
+  that START cleared a monitor average (see Calibration below).
 * For the twist filter, with ``fus_done`` and until the next ``frm_commit``:
   ``fus_kf_info`` holds the information matrix A of the twist solve exactly as
   given to ``hem_ldl``, ``fus_kf_infovec`` its right-hand side b,

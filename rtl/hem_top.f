@@ -7,7 +7,10 @@ rtl/hem_csa.v
 rtl/hem_ram_sp.v
 rtl/hem_recip.v
 rtl/hem_regs_readout.v
+rtl/hem_regs_word.v
+rtl/hem_regs_count.v
 rtl/hem_regs_kf.v
+rtl/hem_regs_cal.v
 rtl/hem_regs.v
 rtl/hem_frame_ctrl.v
 rtl/hem_dma_burst.v
@@ -45,6 +48,7 @@ rtl/hem_refiner.v
 rtl/hem_fusion_store.v
 rtl/hem_fusion_monitor.v
 rtl/hem_fusion_pairs.v
+rtl/hem_fusion_ref.v
 rtl/hem_fusion_program.v
 rtl/hem_fusion_engine.v
 rtl/hem_fusion.v
@@ -61,6 +65,12 @@ rtl/hem_kf_timeout.v
 rtl/hem_kf_rec.v
 rtl/hem_kf_seq.v
 rtl/hem_kf.v
+rtl/hem_cal_regfile.v
+rtl/hem_cal_operands.v
+rtl/hem_cal_scoreboard.v
+rtl/hem_cal_engine.v
+rtl/hem_cal_state.v
+rtl/hem_cal.v
 rtl/hem_labeler.v
 rtl/hem_top.v
 rtl/hem_regs_status.v
