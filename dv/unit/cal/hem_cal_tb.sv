@@ -200,8 +200,8 @@ module hem_cal_tb;
   end
 
   // Report a comparison by field name
-  task automatic compare(input string where, input string field, input logic [127:0] got,
-                         input logic [127:0] want);
+  function automatic void compare(input string where, input string field, input logic [127:0] got,
+                                  input logic [127:0] want);
     if (got === want) begin
       passed++;
       return;
@@ -215,11 +215,11 @@ module hem_cal_tb;
       $display("MISMATCH scene %s seed %0d frame %0d: %s field %s (expected %0h, got %0h) at cycle %0d",
                scene, seed, frame, where, field, want, got, cycles);
     end
-  endtask
+  endfunction
 
-  task automatic fail(input string where, input string text);
+  function automatic void fail(input string where, input string text);
     compare(where, text, 0, 1);
-  endtask
+  endfunction
 
   // Stop on an unreadable input file
   function automatic void abort(input string text);
