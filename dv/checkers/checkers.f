@@ -34,3 +34,6 @@ dv/checkers/hem_kf_engine_chk.sv
 dv/checkers/hem_cal_engine_chk.sv
 dv/checkers/hem_cover_kf_program.sv
 dv/checkers/hem_cover_kf.sv
+dv/checkers/hem_cover_cal_program.sv
+dv/checkers/hem_cover_cal.sv
+dv/checkers/hem_cover_cal_clear.sv
