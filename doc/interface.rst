@@ -1465,7 +1465,11 @@ shows the outcome of the START (``BUSY`` for an accepted one, ``CFG_ERR`` or
 ``BUSY_ERR`` for a refused or ignored one). ``IRQ_STATUS``, the counters,
 ``irq`` and the read-outs that an accepted START clears show it from the second
 access after the ``CTRL`` write. ``R_YAW_ERR`` shows the clear of a changed
-``MOUNT_YAW`` from the third access.
+``MOUNT_YAW`` from the third access, and so does it for the other calibration
+clears. ``CAL_STATUS.HOLD`` shows the wait of an accepted START from the second
+access after the ``CTRL`` write. The calibration read-outs show the clears of a
+START from the second access when no step runs, and otherwise once ``HOLD`` has
+cleared.
 
 Filter configuration
 ~~~~~~~~~~~~~~~~~~~~
