@@ -1735,9 +1735,9 @@ filter configuration. Angles are binary angles (2\ :sup:`16` per turn).
        ``CAL_EN`` is set.
    * - 0x69C
      - ``CAL_VAR_THR``
-     - 0x00ED0001
+     - 0x00EB0001
      - Largest variance of an observed axis, rad\ :sup:`2`, S16 (reset value
-       2\ :sup:`-19`, about (0.08 degree)\ :sup:`2`).
+       2\ :sup:`-21`, about (0.04 degree)\ :sup:`2`).
    * - 0x6A0
      - ``CAL_STEP``
      - 0x038E0004
