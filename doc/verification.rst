@@ -747,19 +747,21 @@ Calibration unit tests
 
 The unit testbench (``dv/unit/cal/hem_cal_tb.sv``) drives ``hem_cal`` alone
 through the ports of its port table. A frame driver plays the frame
-controller, the DCU, the refiner and fusion: it changes the active copies and
+controller, the DCU, the refiner and fusion. It changes the active copies and
 ``reg_cal_clear`` at the frame's START, pulses ``frm_setup_start`` once no step
 runs, gives ``dcu_cal_geom`` some cycles later, pulses ``ref_done`` for every
 configured sensor with random gaps, and then ``fus_done`` with the references,
 which it holds until the next frame's first ``ref_done``. It scrambles the
 refiner, fusion and DCU outputs outside their valid windows. The ego record's
 ``dma_ego_done`` follows ``fus_done`` after a random delay, mostly while the
-step still runs, and the next frame's START then comes during the step, so
-the active copies change while the step runs and the frame's
-``frm_setup_start`` waits for ``cal_busy`` to fall. A record responder holds
-off ``dma_cal_rec_ready`` for the frame's chosen stretch (up to 6,000 cycles,
-so a later step waits for the record) and answers each record in write order
-with a chosen write error.
+step still runs. The next frame's START then comes during the step, so the
+active copies change while the step runs and the frame's ``frm_setup_start``
+waits for ``cal_busy`` to fall. A record responder holds off
+``dma_cal_rec_ready`` for the frame's chosen stretch and answers each record
+in write order, with a chosen write error. A stretch of up to 6,000 cycles
+lets a later step start while the record before it waits. The DMA's priority
+for calibration records keeps that from happening in the whole block, but the
+unit must still wait for the handover.
 
 ``dv/unit/cal/cal_vectors.py`` draws the frames of a scene from its seed and
 runs the model frame by frame. Each sensor gets random mount angles, a true
@@ -767,31 +769,44 @@ mount error of up to 3 degrees in yaw and 2 degrees in pitch and roll, and a
 reference velocity of 0.5 to 38 m/s. Its fitted velocity is the reference
 turned by the true error less the correction in use, with noise, or by a
 further 12 to 40 degrees of yaw for a wrong fit. The geometry is the model's
-DCU geometry of the angles in use, and the information matrix a random
-positive one, some below and most above the weight cap. The usable bit, the
-kind of reference, the vertical bit and every setting are drawn per frame:
-``CAL_EN``, ``CORR_EN``, ``REC_EN``, ``FORGET``, 2-D and 3-D, the sensor
-count, ``PRIOR_VALID`` with lateral accelerations above and below
-``CAL_ALAT``, ``STEP`` and ``LIMIT`` (with ``LIMIT`` 0 and lowered limits),
-``CAL_SIGMA`` (0 among them), ``CAL_GATE``, ``CAL_EPS``, ``CAL_VAR_THR`` and
-clears by ``CAL_CLEAR`` or by a changed mount angle. The script refuses a
-scene whose model run does not reach its case.
+DCU geometry of the angles in use. The information matrix is a random positive
+one, some below and most above the weight cap, and now and then with the
+largest weight on the vertical row. The usable bit, the kind of reference, the
+vertical bit and every setting are drawn per frame: ``CAL_EN``, ``CORR_EN``,
+``REC_EN``, ``FORGET``, 2-D and 3-D, the sensor count, ``PRIOR_VALID`` with
+lateral accelerations above and below ``CAL_ALAT``, ``STEP`` and ``LIMIT``
+(with ``LIMIT`` 0 and lowered limits), ``CAL_SIGMA`` (0 among them),
+``CAL_GATE``, ``CAL_EPS`` (1/16 to 128), ``CAL_VAR_THR`` and clears by
+``CAL_CLEAR`` or by a changed mount angle. The script refuses a scene whose
+model run does not reach its case.
 
 After every ``frm_setup_start`` the testbench compares ``cal_corr``,
 ``cal_corr_apply``, ``cal_misaligned`` and every read-out word with the model.
-At the fall of ``cal_busy`` it compares the read-outs and ``cal_corr`` again,
-and then the pulses of the step (one ``cal_steps_inc``, one ``cal_done``
-without ``REC_EN``). It checks that ``cal_busy`` rises in the cycle after
-``fus_done`` of a frame with ``CAL_EN`` and stays low without it, compares the
-address, the beat count and every beat of each record at its handshake, and
-checks ``cal_done`` and ``cal_wr_err`` with each write response,
-``CAL_STATUS.WR_ERR`` after it, ``BUSY`` against ``cal_busy`` and ``HOLD``
-at zero in every cycle. An assertion checks that the testbench never pulses
-``frm_setup_start`` while a step runs. A step that starts with no record
-waiting is timed from the rise to the fall of ``cal_busy``, and a step of six
-sensors in 3-D must take under 4,000 cycles. A reset in the step checks that
-every output is zero, and the model then starts from reset. A mismatch names
-the frame, the place and the field.
+At the fall of ``cal_busy`` it compares the read-outs, ``cal_corr``, ``a`` and
+the misaligned bits again, and then the pulses of the step (one
+``cal_steps_inc``, and one ``cal_done`` without ``REC_EN``). It checks that
+``cal_busy`` rises in the cycle after ``fus_done`` of a frame with ``CAL_EN``
+and stays low without it. It compares the address, the beat count and every
+beat of each record at its handshake, and ``cal_done`` and ``cal_wr_err`` with
+each write response. In every cycle it checks ``CAL_STATUS.WR_ERR`` against
+the last response, ``BUSY`` against ``cal_busy`` and ``HOLD`` at zero, that
+``cal_misaligned`` changes only after ``frm_setup_start``, and that
+``cal_corr``, ``a`` and the read-outs change only then or in a step. An
+assertion checks that the testbench never pulses ``frm_setup_start`` while a
+step runs. A step that starts with no record waiting is timed from the rise to
+the fall of ``cal_busy``, and a step of six sensors in 3-D must take under
+4,000 cycles. A reset in the step checks that every output is zero, and the
+model then starts from reset. A mismatch names the frame, the place and the
+field. ``cal_words_in_step`` also compares every read-out word in every cycle
+of the step with its value before and after its sensor's update.
+
+The unit tests carry the bound checkers ``hem_ldl_chk``,
+``hem_cal_engine_chk``, ``hem_cover_cal`` and ``hem_cover_cal_program``. The
+unit checker ``hem_cal_chk`` is left out, because two of its assertions
+(no record request while a step runs, and a beat count equal to the sensor
+count of the running step) hold only while the DMA takes every record before
+the next ``fus_done``, as the whole block does. With the long hold-offs above
+they fail in every scene but ``cal_cycles``.
 
 .. list-table::
    :header-rows: 1
@@ -800,28 +815,44 @@ the frame, the place and the field.
    * - Test (``cal_unit.list``)
      - Case
    * - ``cal_random``
-     - 60 frames with every setting drawn at random
+     - 200 frames with every setting drawn at random
    * - ``cal_modes``
-     - 70 frames with more clears and mount changes, a lowered ``LIMIT``,
-       ``LIMIT`` 0, a ``CAL_CLEAR`` bit and a changed pitch in turn every
-       nine frames, and ``CAL_EN`` clear in one frame of five
+     - 200 frames with more clears and mount changes, and in turn every nine
+       frames a lowered ``LIMIT``, ``LIMIT`` 0, a ``CAL_CLEAR`` bit and a
+       changed pitch. ``CAL_EN`` is clear in one frame of five
    * - ``cal_clamp``
-     - ``CORR_EN`` always set, ``LIMIT`` below 0x30 and large steps, so
-       updates clamp and set ``LIMIT`` and ``MOUNT_MISALIGNED``
+     - 150 frames with ``CORR_EN`` always set, ``LIMIT`` below 0x30 and large
+       steps, so updates set the ``LIMIT`` flag and ``MOUNT_MISALIGNED``
    * - ``cal_observe``
-     - 30 frames of 3-D references with the vertical bit, then 30 frames in
+     - 60 frames of 3-D references with the vertical bit, then 60 frames in
        2-D with strong forgetting, so axes become observed and lose it again
    * - ``cal_prior``
-     - Mostly prior references in and out of turns, refused and taken
+     - 150 frames of mostly prior references in and out of turns, refused and
+       taken
    * - ``cal_backpressure``
-     - Long record hold-offs and many write errors, so steps wait for the
-       record of the step before
+     - 100 frames with long record hold-offs and many write errors, so steps
+       wait for the record of the step before
    * - ``cal_reset``
-     - Resets within the first 120 cycles of a step, from a random start
-       state
+     - 100 frames with resets within the first 120 cycles of a step, from a
+       random start state
    * - ``cal_cycles``
-     - Six sensors in 3-D, every one a candidate with three rows, for the
-       step time
+     - 40 frames of six sensors in 3-D, every one a candidate with three
+       rows, for the step time
+   * - ``cal_words_in_step``
+     - ``cal_random``'s scene on another seed, with every read-out word
+       checked in every cycle of the step
+
+All nine tests ran in the simulator and in Verilator (``dv/run_tests.py`` with
+``--only`` for each, as ``make test`` runs them). The eight tests without the
+word check passed in both. The longest step of six sensors in 3-D took 3,505
+cycles from the rise to the fall of ``cal_busy`` (``cal_modes``, ``cal_clamp``
+and four more, the ``longest`` line of the test log). ``cal_words_in_step``
+fails and is listed as a known failure: while a step runs, ``CAL_FLAGS`` of an
+updated sensor holds for three cycles a value that is neither the one before
+nor the one after the update (``0x11`` between ``0x17`` and ``0x19``, for
+example), because its ``LIMIT`` bit is written three cycles after the other
+bits. A read of that word in those cycles is the mix that the contention rules
+of the interface specification exclude.
 
 Cover points
 ------------
@@ -863,6 +894,7 @@ at one port, the cover module counts handshakes over the fit or the frame.
 The cover modules are listed in ``dv/checkers/checkers.f``, so they are
 bound in every top-level test. The filter's cover modules are also listed in
 ``dv/unit/kf/kf_rtl.f``, so they are bound in the filter unit and drive
+tests, and ``hem_cover_cal`` in ``dv/unit/cal/cal.f`` for the calibration unit
 tests. ``dv/coverage/cover_points.txt`` lists every point of the plan and
 ``dv/coverage/cover_report.py`` prints its hit count from the merged data.
 
@@ -949,6 +981,26 @@ tests. ``dv/coverage/cover_points.txt`` lists every point of the plan and
      - ``hem_cover_kf``: the ``KF_REJECT`` pulse, and the flags word of a
        filter record as the DMA takes it (``REJECTED`` with ``UNINIT``,
        ``INIT`` with ``REINIT``).
+   * - Calibration: a gate rejection, a clamp at the limit, an axis becoming
+       observed and unobserved again, a prior reference refused for lateral
+       acceleration, a step of six sensors in 3-D
+     - ``hem_cover_cal`` keeps the read-outs at ``fus_done`` and compares
+       them with those at the fall of ``cal_busy``. A sensor whose
+       ``CAL_REJECTS`` changed was rejected. A sensor whose ``CAL_UPDATES``
+       changed was updated, with the ``LIMIT`` flag set for a clamp, and
+       with an ``OBS_*`` bit gained or lost. ``ALAT_REFUSED`` of a sensor
+       below the frame's ``SENSOR_COUNT`` is the refusal.
+   * - Calibration clears and waits: a clear of a sensor with a state, a
+       clear by a changed mount angle and by the ``CAL_CLEAR`` bit alone, a
+       START held by a step, a step that waits for the record before it, a
+       record write error
+     - ``hem_cover_cal``: ``frm_setup_start`` with a ``reg_cal_clear`` bit of
+       a sensor whose read-outs are not zero, ``frm_setup_start`` in the
+       cycle after the fall of ``cal_busy``, ``fus_done`` while a record
+       waits, and ``cal_wr_err``. ``hem_cover_cal_clear``, bound to
+       ``hem_top``: in the cycle after ``frm_commit``, a ``reg_cal_clear``
+       bit of a sensor whose active mount angles changed in that START, or
+       did not change.
 
 In the coverage build of the 54 filter tests (``make coverage`` with
 ``COVERAGE_ONLY`` and ``COVER_MODULES``), all 15 filter points were hit. A
@@ -958,6 +1010,18 @@ repeated sample only from ``kf_backward_repeated``, and a stream held off by
 a full ring only from ``kf_ring_full`` and ``kf_cycles``. That run failed the
 target on the line figure alone (88.1% of the lines compiled into these
 tests), as a restricted run does.
+
+In a Verilator coverage build of the eight calibration unit tests without
+the word check (``dv/run_tests.py --sim verilator --coverage`` with
+``--only`` for each, then ``cover_report.py`` on their merged data), all ten
+points of ``hem_cover_cal`` were hit, each by six to eight of the tests. The two
+points of ``hem_cover_cal_clear`` need the whole block, and
+``top_cal_mount_clear`` (``cal_top.list``) hit both in a coverage run of its
+own. ``make coverage`` itself was not run. In the unit tests' merged data every line of
+``hem_cal*.v`` was hit, and two branches were not: the ``then`` arm of a
+conditional at ``hem_cal.v`` line 346 and at ``hem_cal_state.v`` line 228.
+They were not analysed further, because the unit tests are written from the
+specifications without reading the RTL.
 
 Filter program coverage
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1027,6 +1091,40 @@ the same instructions in the same jobs. The counts themselves were identical
 in 30 tests and differed in eight (``kf_queue_full`` ran 2,430 current-state
 steps in Verilator and 2,453 in the simulator, for example), which was not
 analysed further.
+
+Calibration program coverage
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The calibration engine runs the generated program of ``hem_cal_program.vh``,
+one straight program for the six sensors in which conditions skip what a
+sensor does not do. ``dv/checkers/hem_cover_cal_program.sv`` follows the
+engine's fetch in the way the filter's checker does, counts for every address
+the instructions executed and those skipped by their condition, asserts at
+every decided instruction that the tracked address holds the instruction at
+issue, and writes ``cal_program.cnt`` into the test's run folder with a
+signature of the table. ``dv/coverage/cal_program_report.py`` lists the
+program with ``gen_cal_program.py --listing-out``, checks the listing against
+the table, merges the count files and reports the executed and skipped shares
+of every sensor block and program step, the instructions never executed and
+the conditional instructions seen with one outcome only, for all tests and for
+those through ``hem_cal``. It fails when fewer than 90% of the instructions
+outside ``dv/coverage/cal_program_exclusions.txt`` (empty today) are executed,
+or when a test with the checker leaves no count file and is not a known
+failure. A test that builds the engine without the checker, such as the
+engine's own testbench, is named in the report and not counted. ``make
+coverage`` runs the report after the filter's and takes the table out of the
+merged line data, as it does the filter's.
+
+Over the eight calibration unit tests without the word check, in the
+simulator (``dv/run_tests.py`` with ``--only`` for each, then the report on
+``build/tests``), all 2,077 instructions were executed in 989 steps, and 312
+of the 313 conditional instructions were seen executed and skipped. The one
+seen executed only is the result of sensor 0, whose condition is that the
+sensor is configured, and ``SENSOR_COUNT`` is never 0 in a legal START. The
+same tests in Verilator gave the same steps and shares. The
+instruction that takes the vertical weight as the largest was executed only
+after the generator gave some information matrices the largest weight on
+their vertical row.
 
 Formal proofs
 -------------
@@ -1473,23 +1571,25 @@ row elaborates after all.
      - Rows
      - Rows by id
    * - Killed by its test
-     - 32
+     - 39
      - M001 to M004, M006 to M010, M013, M015, M017 to M019, M022,
-       M024 to M032, M034 to M036, M039, M042, M045, M047, M048
+       M024 to M032, M034 to M036, M039, M042, M045, M047, M048,
+       M049 to M051, M053, M055, M056, M058
    * - Proved equivalent
-     - 4
-     - M020 and M037 with eqy, M033 and M038 with SymbiYosys miters
+     - 6
+     - M020, M037 and M057 with eqy, M033, M038 and M054 with SymbiYosys
+       miters
    * - Waived
      - 2
      - M016 and M021, reset values whose bounded miters hold but whose
        unbounded proofs did not close
    * - Does not build (no-build)
-     - 7
-     - M005, M023, M040, M041, M043 and M044 (inverted asynchronous reset),
-       M046 (endless loop)
+     - 8
+     - M005, M023, M040, M041, M043, M044 and M052 (inverted asynchronous
+       reset), M046 (endless loop)
    * - Total
-     - 45
-     - every row of the table, in 18 of the 20 units of ``units.txt``
+     - 55
+     - every row of the table, in 19 of the 21 units of ``units.txt``
        (``hem_cordic`` and ``hem_mount`` have no row), all of them run by
        ``make mutants``
 
@@ -1522,7 +1622,21 @@ shipped program never makes an accumulation wait, so ``kf_basic_2d``,
 M047 into ``hem_kf_scoreboard.v`` and ``hem_kf_rec.v`` and renamed their
 signals, and their rows follow the lines there.
 
-``make mutants`` with ``JOBS=2`` ran the 45 rows in 203 s on the development
+The calibration unit's rows (M049 to M058, unit ``hem_cal``) were drawn with
+the same script over ``hem_cal.v``, ``hem_cal_state.v`` and the engine's four
+files, and the draw was committed before its first run. They run against
+``cal_random``. Six are killed by wrong results and M053 by a ``hem_ldl_chk``
+assertion (an input of the solve changed while it ran). M052 inverts a reset
+test and does not build. M054 changes the reset value of a stage of the
+``LIMIT`` test in ``hem_cal_state``, and survived every calibration unit test.
+Its miter proves by k-induction that no other signal of the unit can differ.
+M057 widens the zero padding of a flag vector in ``hem_cal_scoreboard``, which
+the assignment drops, and eqy proves the copies equal. The ten rows were run
+with ``dv/mutants/run.py`` and their ids, ``JOBS`` 2, not with the whole
+``make mutants``, and the two proofs with their own ``eqy`` and ``sby``
+commands, not with ``make mutant-proofs``.
+
+``make mutants`` with ``JOBS=2`` ran the 45 rows of release 1.1 in 203 s on the development
 machine, with the synthesis lint of each copy taking 1 to 3 s of it. Before
 the lint was added, the 38 rows of release 1.0 took 94 s. ``make
 mutant-proofs`` ran its six jobs one after another in 5 minutes 18 seconds
