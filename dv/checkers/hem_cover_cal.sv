@@ -70,19 +70,29 @@ module hem_cover_cal #(
   end
 
   // Step outcomes
-  c_cal_gate_reject : cover property (@(posedge clk) disable iff (!rst_n) step_end && |rejected);
-  c_cal_clamp_limit : cover property (@(posedge clk) disable iff (!rst_n) step_end && |clamped);
-  c_cal_axis_observed : cover property (@(posedge clk) disable iff (!rst_n) step_end && |gained);
-  c_cal_axis_unobserved : cover property (@(posedge clk) disable iff (!rst_n) step_end && |lost);
-  c_cal_prior_refused : cover property (@(posedge clk) disable iff (!rst_n) step_end && |refused);
-  c_cal_full_step : cover property (@(posedge clk) disable iff (!rst_n) step_end && full);
+  c_cal_gate_reject :
+  cover property (@(posedge clk) disable iff (!rst_n) step_end && |rejected);
+  c_cal_clamp_limit :
+  cover property (@(posedge clk) disable iff (!rst_n) step_end && |clamped);
+  c_cal_axis_observed :
+  cover property (@(posedge clk) disable iff (!rst_n) step_end && |gained);
+  c_cal_axis_unobserved :
+  cover property (@(posedge clk) disable iff (!rst_n) step_end && |lost);
+  c_cal_prior_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) step_end && |refused);
+  c_cal_full_step :
+  cover property (@(posedge clk) disable iff (!rst_n) step_end && full);
 
   // Clears and waits
-  c_cal_clear_state : cover property (@(posedge clk) disable iff (!rst_n) frm_setup_start && |stateful);
-  c_cal_start_held : cover property (@(posedge clk) disable iff (!rst_n) frm_setup_start && busy_q);
-  c_cal_step_waits_record : cover property (@(posedge clk) disable iff (!rst_n)
+  c_cal_clear_state :
+  cover property (@(posedge clk) disable iff (!rst_n) frm_setup_start && |stateful);
+  c_cal_start_held :
+  cover property (@(posedge clk) disable iff (!rst_n) frm_setup_start && busy_q);
+  c_cal_step_waits_record :
+  cover property (@(posedge clk) disable iff (!rst_n)
       fus_done && cal_rec_valid && !dma_cal_rec_ready);
-  c_cal_record_wr_err : cover property (@(posedge clk) disable iff (!rst_n) cal_wr_err);
+  c_cal_record_wr_err :
+  cover property (@(posedge clk) disable iff (!rst_n) cal_wr_err);
 
 endmodule
 

@@ -37,10 +37,10 @@ module hem_cover_cal_clear #(
   end
 
   // A START's clear, by a changed mount angle or by CAL_CLEAR alone
-  c_cal_clear_by_mount : cover property (@(posedge clk) disable iff (!rst_n)
-      commit_q && |(reg_cal_clear & moved));
-  c_cal_clear_by_bit : cover property (@(posedge clk) disable iff (!rst_n)
-      commit_q && |(reg_cal_clear & ~moved));
+  c_cal_clear_by_mount :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_q && |(reg_cal_clear & moved));
+  c_cal_clear_by_bit :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_q && |(reg_cal_clear & ~moved));
 
 endmodule
 

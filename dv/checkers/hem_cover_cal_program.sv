@@ -22,8 +22,8 @@ module hem_cover_cal_program #(
 
   logic        [PC_W-1:0] at_pc;
   logic                   at_known;
-  int unsigned            taken   [CLE_PROG_LEN];
-  int unsigned            passed  [CLE_PROG_LEN];
+  int unsigned            taken      [CLE_PROG_LEN];
+  int unsigned            passed     [CLE_PROG_LEN];
   int unsigned            steps;
   logic        [    63:0] table_sign;
 
@@ -62,8 +62,13 @@ module hem_cover_cal_program #(
   else $error("hem_cover_cal_program: issue from an address outside the program in %m");
 
   a_cal_issue_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) cle_run && at_known |-> cle_inst == hem_cal_fetch(at_pc))
-  else $error("hem_cover_cal_program: address %0d does not hold the instruction at issue in %m", at_pc);
+  assert property (@(posedge clk) disable iff (!rst_n) cle_run && at_known |-> cle_inst == hem_cal_fetch(
+      at_pc
+  ))
+  else
+    $error(
+        "hem_cover_cal_program: address %0d does not hold the instruction at issue in %m", at_pc
+    );
 
   // Write the counts into the run folder
   final begin
@@ -76,7 +81,8 @@ module hem_cover_cal_program #(
       $fdisplay(fd, "program %0d %016h", CLE_PROG_LEN, table_sign);
       $fdisplay(fd, "steps %0d", steps);
       for (int pc = 0; pc < CLE_PROG_LEN; pc++) begin
-        if (taken[pc] != 0 || passed[pc] != 0) $fdisplay(fd, "%0d %0d %0d", pc, taken[pc], passed[pc]);
+        if (taken[pc] != 0 || passed[pc] != 0)
+          $fdisplay(fd, "%0d %0d %0d", pc, taken[pc], passed[pc]);
       end
       $fdisplay(fd, "end");
       $fclose(fd);

@@ -41,13 +41,13 @@ module hem_cal_tb;
   logic [     HEM_VEL3_W-1:0] ref_vel;
   logic [ HEM_REF_TRI*FW-1:0] ref_info;
   logic                       fus_done;
-  logic [ S*CAL_PRED_W-1:0]   fus_cal_pred;
-  logic [ S*CAL_KIND_W-1:0]   fus_cal_kind;
+  logic [   S*CAL_PRED_W-1:0] fus_cal_pred;
+  logic [   S*CAL_KIND_W-1:0] fus_cal_kind;
   logic [              S-1:0] fus_cal_vert;
-  logic [ S*CAL_GEOM_W-1:0]   dcu_cal_geom;
+  logic [   S*CAL_GEOM_W-1:0] dcu_cal_geom;
   logic                       dma_ego_done;
   logic                       cal_busy;
-  logic [ S*CAL_CORR_W-1:0]   cal_corr;
+  logic [   S*CAL_CORR_W-1:0] cal_corr;
   logic                       cal_corr_apply;
   logic [              S-1:0] cal_misaligned;
   logic                       cal_rec_valid;
@@ -112,78 +112,78 @@ module hem_cal_tb;
   );
 
   // Test settings
-  string                scene;
-  int                   seed;
-  int                   frame_total;
-  int                   passed;
-  int                   failed;
-  bit                   first_reported;
-  longint               cycles;
+  string                   scene;
+  int                      seed;
+  int                      frame_total;
+  int                      passed;
+  int                      failed;
+  bit                      first_reported;
+  longint                  cycles;
 
   // One frame of the stimulus file
-  int                   frame;
-  int                   fr_reset_at;
-  int                   fr_ego_delay;
-  int                   fr_commit_delay;
-  int                   fr_rec_hold;
-  int                   fr_bresp_err;
-  logic [         39:0] fr_set         [16];
-  logic [CAL_GEOM_W-1:0] fr_geom       [S];
-  logic                 fr_usable      [S];
-  logic [HEM_VEL3_W-1:0] fr_vel        [S];
-  logic [       FW-1:0] fr_info        [S] [HEM_REF_TRI];
-  logic [       FW-1:0] fr_pred        [S] [3];
-  logic [          1:0] fr_kind        [S];
-  logic                 fr_vert        [S];
-  logic [CAL_CORR_W-1:0] want_setup_corr [S];
-  logic                 want_apply;
-  logic [          7:0] want_misaligned;
-  logic [         31:0] want_setup_word [S] [WORDS];
-  logic [         31:0] want_step_word [S] [WORDS];
-  logic [CAL_CORR_W-1:0] want_step_corr [S];
-  int                   want_beats;
-  logic [        127:0] want_beat      [S];
+  int                      frame;
+  int                      fr_reset_at;
+  int                      fr_ego_delay;
+  int                      fr_commit_delay;
+  int                      fr_rec_hold;
+  int                      fr_bresp_err;
+  logic   [          39:0] fr_set          [16];
+  logic   [CAL_GEOM_W-1:0] fr_geom         [ S];
+  logic                    fr_usable       [ S];
+  logic   [HEM_VEL3_W-1:0] fr_vel          [ S];
+  logic   [        FW-1:0] fr_info         [ S] [HEM_REF_TRI];
+  logic   [        FW-1:0] fr_pred         [ S] [          3];
+  logic   [           1:0] fr_kind         [ S];
+  logic                    fr_vert         [ S];
+  logic   [CAL_CORR_W-1:0] want_setup_corr [ S];
+  logic                    want_apply;
+  logic   [           7:0] want_misaligned;
+  logic   [          31:0] want_setup_word [ S] [      WORDS];
+  logic   [          31:0] want_step_word  [ S] [      WORDS];
+  logic   [CAL_CORR_W-1:0] want_step_corr  [ S];
+  int                      want_beats;
+  logic   [         127:0] want_beat       [ S];
 
   // Expected results of the step that runs
-  logic [         31:0] pend_word      [S] [WORDS];
-  logic [         31:0] pend_before    [S] [WORDS];
-  logic [CAL_CORR_W-1:0] pend_corr     [S];
-  logic                 pend_apply;
-  logic [          7:0] pend_misaligned;
-  bit                   pend_rec_en;
-  bit                   pend_full;
-  int                   pend_frame;
-  bit                   checking;
+  logic   [          31:0] pend_word       [ S] [      WORDS];
+  logic   [          31:0] pend_before     [ S] [      WORDS];
+  logic   [CAL_CORR_W-1:0] pend_corr       [ S];
+  logic                    pend_apply;
+  logic   [           7:0] pend_misaligned;
+  bit                      pend_rec_en;
+  bit                      pend_full;
+  int                      pend_frame;
+  bit                      checking;
 
   // Expected records and responses in flight
-  logic [         39:0] exp_rec_addr   [$];
-  int                   exp_rec_beats  [$];
-  logic [  CAL_REC_W-1:0] exp_rec_data [$];
-  bit                   exp_rec_err    [$];
-  int                   exp_rec_hold   [$];
-  string                exp_rec_frame  [$];
+  logic   [          39:0] exp_rec_addr    [ $];
+  int                      exp_rec_beats   [ $];
+  logic   [ CAL_REC_W-1:0] exp_rec_data    [ $];
+  bit                      exp_rec_err     [ $];
+  int                      exp_rec_hold    [ $];
+  string                   exp_rec_frame   [ $];
 
   // Observed pulses and step times
-  bit                   in_reset;
-  bit                   step_on;
-  bit                   want_wr_err;
-  int                   steps_seen;
-  int                   done_seen;
-  int                   wr_err_seen;
-  int                   resp_seen;
-  int                   records_seen;
-  int                   errors_sent;
-  int                   pending;
-  longint               last_due;
-  int                   since_resp;
-  longint               busy_rise;
-  longint               fus_cycle;
-  int                   step_cycles;
-  int                   step_worst;
-  int                   step_worst_6x3d;
-  int                   holds;
-  bit                   clean_start;
-  bit                   words_in_step;
+  bit                      in_reset;
+  bit                      step_on;
+  bit                      want_wr_err;
+  int                      steps_seen;
+  int                      done_seen;
+  int                      wr_err_seen;
+  int                      resp_seen;
+  int                      records_seen;
+  int                      errors_sent;
+  int                      pending;
+  longint                  last_due;
+  int                      since_resp;
+  longint                  busy_rise;
+  longint                  fus_cycle;
+  int                      step_cycles;
+  int                      step_worst;
+  int                      step_worst_6x3d;
+  int                      holds;
+  bit                      clean_start;
+  bit                      words_in_step;
 
   // Clock and watchdog
   initial clk = 1'b0;
@@ -193,8 +193,8 @@ module hem_cal_tb;
   always @(posedge clk) begin
     cycles <= cycles + 1;
     if (cycles > CYCLE_LIMIT) begin
-      $display("TEST FAILED: watchdog at %0d cycles (scene %s, seed %0d, frame %0d)", cycles, scene,
-               seed, frame);
+      $display("TEST FAILED: watchdog at %0d cycles (scene %s, seed %0d, frame %0d)", cycles,
+               scene, seed, frame);
       $finish;
     end
   end
@@ -209,11 +209,13 @@ module hem_cal_tb;
     failed++;
     if (!first_reported) begin
       first_reported = 1'b1;
-      $display("FIRST MISMATCH scene %s seed %0d frame %0d: %s field %s (expected %0h, got %0h) at cycle %0d",
-               scene, seed, frame, where, field, want, got, cycles);
+      $display(
+          "FIRST MISMATCH scene %s seed %0d frame %0d: %s field %s (expected %0h, got %0h) at cycle %0d",
+          scene, seed, frame, where, field, want, got, cycles);
     end else if (failed <= 40) begin
-      $display("MISMATCH scene %s seed %0d frame %0d: %s field %s (expected %0h, got %0h) at cycle %0d",
-               scene, seed, frame, where, field, want, got, cycles);
+      $display(
+          "MISMATCH scene %s seed %0d frame %0d: %s field %s (expected %0h, got %0h) at cycle %0d",
+          scene, seed, frame, where, field, want, got, cycles);
     end
   endfunction
 
@@ -234,12 +236,14 @@ module hem_cal_tb;
     string text;
     fd = $fopen("config.txt", "r");
     if (fd == 0) abort("config.txt is missing");
-    while ($fscanf(fd, "%s %s", key, text) == 2) begin
+    while ($fscanf(
+        fd, "%s %s", key, text
+    ) == 2) begin
       case (key)
-        "scene": scene = text;
-        "seed": seed = text.atoi();
+        "scene":  scene = text;
+        "seed":   seed = text.atoi();
         "frames": frame_total = text.atoi();
-        default: ;
+        default:  ;
       endcase
     end
     $fclose(fd);
@@ -251,8 +255,16 @@ module hem_cal_tb;
     int    count;
     int    want;
     if ($fscanf(fd, "%s", tag) != 1 || tag != "F") return 1'b0;
-    count = $fscanf(fd, "%d %d %d %d %d %d", frame, fr_reset_at, fr_ego_delay, fr_commit_delay,
-                    fr_rec_hold, fr_bresp_err);
+    count = $fscanf(
+        fd,
+        "%d %d %d %d %d %d",
+        frame,
+        fr_reset_at,
+        fr_ego_delay,
+        fr_commit_delay,
+        fr_rec_hold,
+        fr_bresp_err
+    );
     void'($fscanf(fd, "%s", tag));
     for (int i = 0; i < 16; i++) count += $fscanf(fd, "%h", fr_set[i]);
     void'($fscanf(fd, "%s", tag));
@@ -279,7 +291,8 @@ module hem_cal_tb;
     for (int b = 0; b < want_beats; b++) count += $fscanf(fd, "%h", want_beat[b]);
     want = 6 + 16 + S + S * (2 + HEM_REF_TRI + 3 + 2) + S + 2 + S * WORDS + S * WORDS + S + 1 +
         want_beats;
-    if (count != want) abort($sformatf("frame %0d of stim.txt has %0d of %0d fields", frame, count, want));
+    if (count != want)
+      abort($sformatf("frame %0d of stim.txt has %0d of %0d fields", frame, count, want));
     return 1'b1;
   endfunction
 
@@ -335,8 +348,15 @@ module hem_cal_tb;
 
   // Compare the read-out words of every sensor
   task automatic check_readouts(input string where, input logic [31:0] words[S][WORDS]);
-    string names[WORDS] = '{"CAL_EST", "CAL_EST_ROLL", "CAL_CORR", "CAL_CORR_ROLL", "CAL_FLAGS",
-                            "CAL_UPDATES", "CAL_REJECTS"};
+    string names[WORDS] = '{
+        "CAL_EST",
+        "CAL_EST_ROLL",
+        "CAL_CORR",
+        "CAL_CORR_ROLL",
+        "CAL_FLAGS",
+        "CAL_UPDATES",
+        "CAL_REJECTS"
+    };
     for (int s = 0; s < S; s++) begin
       for (int w = 0; w < WORDS; w++) begin
         compare(where, $sformatf("sensor %0d %s", s, names[w]),
@@ -347,7 +367,8 @@ module hem_cal_tb;
 
   task automatic check_corr(input string where, input logic [CAL_CORR_W-1:0] corr[S]);
     for (int s = 0; s < S; s++) begin
-      compare(where, $sformatf("sensor %0d cal_corr", s), cal_corr[s*CAL_CORR_W+:CAL_CORR_W], corr[s]);
+      compare(where, $sformatf("sensor %0d cal_corr", s), cal_corr[s*CAL_CORR_W+:CAL_CORR_W],
+              corr[s]);
     end
   endtask
 
@@ -358,8 +379,14 @@ module hem_cal_tb;
         logic [31:0] word;
         word = cal_readout[s*CAL_READOUT_W+w*32+:32];
         if (word !== pend_before[s][w] && word !== pend_word[s][w]) begin
-          fail($sformatf("in the step of frame %0d", pend_frame),
-               $sformatf("sensor %0d word %0d %h, before %h, after %h", s, w, word, pend_before[s][w], pend_word[s][w]));
+          fail($sformatf("in the step of frame %0d", pend_frame), $sformatf(
+               "sensor %0d word %0d %h, before %h, after %h",
+               s,
+               w,
+               word,
+               pend_before[s][w],
+               pend_word[s][w]
+               ));
         end
       end
     end
@@ -391,7 +418,14 @@ module hem_cal_tb;
     repeat ($urandom_range(8, 120)) @(negedge clk);
     for (int s = 0; s < S; s++) dcu_cal_geom[s*CAL_GEOM_W+:CAL_GEOM_W] = fr_geom[s];
     for (int s = 0; s < sensor_count(); s++) begin
-      repeat ($urandom_range(0, 3) == 0 ? $urandom_range(30, 400) : $urandom_range(1, 12)) @(negedge clk);
+      repeat ($urandom_range(
+          0, 3
+      ) == 0 ? $urandom_range(
+          30, 400
+      ) : $urandom_range(
+          1, 12
+      ))
+      @(negedge clk);
       ref_done   = 1'b1;
       ref_sensor = HEM_SENSOR_W'(s);
       ref_usable = fr_usable[s];
@@ -412,8 +446,8 @@ module hem_cal_tb;
       fus_cal_kind[s*CAL_KIND_W+:CAL_KIND_W] = fr_kind[s];
       fus_cal_vert[s] = fr_vert[s];
     end
-    fus_done    = 1'b1;
-    clean_start = exp_rec_addr.size() == 0 && !cal_rec_valid;
+    fus_done        = 1'b1;
+    clean_start     = exp_rec_addr.size() == 0 && !cal_rec_valid;
     pend_word       = want_step_word;
     pend_before     = want_setup_word;
     pend_corr       = want_step_corr;
@@ -564,10 +598,12 @@ module hem_cal_tb;
         compare("at dma_cal_bresp", "cal_wr_err", cal_wr_err, dma_cal_bresp_err);
       end else begin
         if (cal_wr_err) fail("cal_wr_err", "pulse without a write response");
-        if (cal_done && !cal_steps_inc) fail("cal_done", "pulse without a write response or a step end");
+        if (cal_done && !cal_steps_inc)
+          fail("cal_done", "pulse without a write response or a step end");
       end
       since_resp <= dma_cal_bresp ? 0 : since_resp + 1;
-      if (!dma_cal_bresp && since_resp > 2 && cal_status[2] !== want_wr_err) fail("cal_status", "WR_ERR differs from the last response");
+      if (!dma_cal_bresp && since_resp > 2 && cal_status[2] !== want_wr_err)
+        fail("cal_status", "WR_ERR differs from the last response");
       if (cal_status[0] !== cal_busy) fail("cal_status", "BUSY differs from cal_busy");
       if (cal_busy && checking && words_in_step) check_sensor_words();
       if (cal_status[1] !== 1'b0) fail("cal_status", "HOLD set");
@@ -575,12 +611,12 @@ module hem_cal_tb;
   end
 
   // Outputs that change only at frm_setup_start or while a step runs
-  logic [ S*CAL_CORR_W-1:0] corr_q;
-  logic                     apply_q;
+  logic [   S*CAL_CORR_W-1:0] corr_q;
+  logic                       apply_q;
   logic [              S-1:0] misaligned_q;
   logic [S*CAL_READOUT_W-1:0] readout_q;
-  logic                     setup_q;
-  logic                     running_q;
+  logic                       setup_q;
+  logic                       running_q;
 
   always @(posedge clk) begin
     if (rst_n && !in_reset && !setup_q) begin
@@ -600,7 +636,8 @@ module hem_cal_tb;
   end
 
   // The frame controller never starts the mount matrices while a step runs
-  a_setup_idle : assert property (@(posedge clk) disable iff (!rst_n) frm_setup_start |-> !cal_busy);
+  a_setup_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) frm_setup_start |-> !cal_busy);
 
   // DMA record writer with held-off ready and write responses
   initial begin : dma_records
@@ -614,7 +651,8 @@ module hem_cal_tb;
         hold  = exp_rec_hold.size() > 0 ? exp_rec_hold[0] : 0;
         repeat (hold) begin
           @(negedge clk);
-          if (!cal_rec_valid && !in_reset) fail(where, "cal_rec_valid fell before dma_cal_rec_ready");
+          if (!cal_rec_valid && !in_reset)
+            fail(where, "cal_rec_valid fell before dma_cal_rec_ready");
         end
         if (!cal_rec_valid || in_reset) continue;
         dma_cal_rec_ready = 1'b1;
@@ -646,9 +684,9 @@ module hem_cal_tb;
   // Answer a taken record in write order after a random delay
   task automatic respond(input bit error);
     longint due;
-    due       = cycles + $urandom_range(4, 300);
+    due = cycles + $urandom_range(4, 300);
     if (due <= last_due) due = last_due + 1;
-    last_due  = due;
+    last_due = due;
     pending++;
     fork
       begin
@@ -682,7 +720,8 @@ module hem_cal_tb;
       waited++;
     end
     repeat (4) @(negedge clk);
-    if (exp_rec_addr.size() > 0) fail("at the end", $sformatf("%0d records not written", exp_rec_addr.size()));
+    if (exp_rec_addr.size() > 0)
+      fail("at the end", $sformatf("%0d records not written", exp_rec_addr.size()));
     compare("at the end", "cal_rec_valid", cal_rec_valid, 0);
     check_wr_err("at the end");
   endtask
@@ -746,12 +785,15 @@ module hem_cal_tb;
     repeat (3) @(negedge clk);
 
     // Frames
-    while (read_frame(fd)) begin
+    while (read_frame(
+        fd
+    )) begin
       run_frame();
       frames++;
       if (frames % 10 == 0 || frames == frame_total) begin
-        $display("cal_unit: %0d of %0d frames, %0d steps, %0d records, %0d held STARTs, %0d passed, %0d failed",
-                 frames, frame_total, steps_seen, records_seen, holds, passed, failed);
+        $display(
+            "cal_unit: %0d of %0d frames, %0d steps, %0d records, %0d held STARTs, %0d passed, %0d failed",
+            frames, frame_total, steps_seen, records_seen, holds, passed, failed);
       end
     end
     $fclose(fd);
@@ -760,8 +802,9 @@ module hem_cal_tb;
     compare("at the end", "cal_wr_err pulses", wr_err_seen, errors_sent);
     $display("cal_unit: longest step %0d cycles, longest 6-sensor 3-D step %0d cycles (limit %0d)",
              step_worst, step_worst_6x3d, STEP_LIMIT);
-    $display("cal_unit: %0d frames, %0d steps, %0d records, %0d responses, %0d write errors, %0d held STARTs",
-             frames, steps_seen, records_seen, resp_seen, wr_err_seen, holds);
+    $display(
+        "cal_unit: %0d frames, %0d steps, %0d records, %0d responses, %0d write errors, %0d held STARTs",
+        frames, steps_seen, records_seen, resp_seen, wr_err_seen, holds);
     $display("cal_unit: %0d passed, %0d failed", passed, failed);
     if (failed == 0 && passed > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
