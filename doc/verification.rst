@@ -1571,10 +1571,10 @@ row elaborates after all.
      - Rows
      - Rows by id
    * - Killed by its test
-     - 39
+     - 43
      - M001 to M004, M006 to M010, M013, M015, M017 to M019, M022,
        M024 to M032, M034 to M036, M039, M042, M045, M047, M048,
-       M049 to M051, M053, M055, M056, M058
+       M049 to M051, M053, M055, M056, M058, M060, M062, M063, M066
    * - Proved equivalent
      - 6
      - M020, M037 and M057 with eqy, M033, M038 and M054 with SymbiYosys
@@ -1584,11 +1584,14 @@ row elaborates after all.
      - M016 and M021, reset values whose bounded miters hold but whose
        unbounded proofs did not close
    * - Does not build (no-build)
-     - 8
-     - M005, M023, M040, M041, M043, M044 and M052 (inverted asynchronous
-       reset), M046 (endless loop)
+     - 9
+     - M005, M023, M040, M041, M043, M044, M052 and M059 (inverted
+       asynchronous reset), M046 (endless loop)
+   * - Survived, neither proved nor waived
+     - 3
+     - M061, M064 and M065 (see below)
    * - Total
-     - 55
+     - 63
      - every row of the table, in 19 of the 21 units of ``units.txt``
        (``hem_cordic`` and ``hem_mount`` have no row), all of them run by
        ``make mutants``
@@ -1635,6 +1638,31 @@ the assignment drops, and eqy proves the copies equal. The ten rows were run
 with ``dv/mutants/run.py`` and their ids, ``JOBS`` 2, not with the whole
 ``make mutants``, and the two proofs with their own ``eqy`` and ``sby``
 commands, not with ``make mutant-proofs``.
+
+A second draw of eight rows (M059 to M066) runs against ``cal_modes``, and it
+too was committed before its first run. M060 and M063 are killed by wrong
+results, M062 by a ``hem_cal_engine_chk`` assertion (a step started while the
+engine was busy) and M066 by another (a result with more than one outcome).
+M059 inverts a reset test and does not build. Three rows survived every
+calibration unit test and both engine tests, and none of them is proved or
+waived, so ``make mutants`` fails on them:
+
+* M064 and M065 change the reset values of the ``CAL_VAR_THR`` and
+  ``PRIOR_SPEED`` settings that ``hem_cal`` captures at every
+  ``frm_setup_start``. A step runs only after a ``fus_done`` that follows a
+  setup, so no legal stimulus reads the reset value. ``m064.sby`` and
+  ``m065.sby`` cut the engine out of both copies, compare every other signal
+  in every cycle and the setting whenever the engine runs, and assume frames
+  in order (no ``fus_done`` before the first setup). Their ``bmc`` tasks pass
+  to 24 cycles (about 16 and 8 minutes). The ``prove`` task of ``m064.sby``
+  fails its induction step at depth 6 from a state that reset never reaches,
+  and ``abc pdr`` had not decided after 15 minutes. The waiver file already
+  holds its limit of two rows.
+* M061 turns the AND of the engine's ``cle_rd_valid`` into an OR.
+  ``m061.eqy`` (the float units and ``hem_ldl`` kept as black boxes) proved
+  the partition of ``cle_rd_valid`` and about 5,200 of its 27,600 partitions,
+  none failing, before it was stopped after 25 minutes. With every signal in
+  one partition the solver failed on a problem of 30 million variables.
 
 ``make mutants`` with ``JOBS=2`` ran the 45 rows of release 1.1 in 203 s on the development
 machine, with the synthesis lint of each copy taking 1 to 3 s of it. Before
