@@ -6,7 +6,7 @@ module hem_tb_top;
   localparam logic [11:0] ADDR_CTRL = 12'h004;
   localparam logic [11:0] ADDR_IRQ_STATUS = 12'h00C;
   localparam logic [11:0] ADDR_FRAME_CYCLES = 12'h018;
-  localparam logic [31:0] ID_VALUE = 32'h454D_0101;
+  localparam logic [31:0] ID_VALUE = 32'h454D_0102;
   localparam int REPORT_LIMIT = 8;
 
   // Clock and reset
@@ -232,8 +232,9 @@ module hem_tb_top;
   longint unsigned kf_base = 0;
   longint unsigned kf_size = 0;
   longint unsigned kf_aw_addr[$];
-  logic [511:0] kf_w_data[$];
-  logic [511:0] kf_w_beats = '0;
+  logic [767:0] kf_w_data[$];
+  int unsigned kf_w_len[$];
+  logic [767:0] kf_w_beats = '0;
   int unsigned kf_w_count = 0;
   longint unsigned kf_rec_addr[$];
   logic [511:0] kf_rec_data[$];
@@ -248,6 +249,7 @@ module hem_tb_top;
     u_mem.clear_counters();
     kf_aw_before.delete();
     kf_responses_base = kf_responses;
+    cal_clear_counters();
   endfunction
 
   function automatic bit in_kf_region(longint unsigned addr);
@@ -258,6 +260,7 @@ module hem_tb_top;
     if (!rst_n) begin
       kf_aw_addr.delete();
       kf_w_data.delete();
+      kf_w_len.delete();
       kf_w_count = 0;
     end else begin
       if (m_axi_awvalid && m_axi_awready) begin
@@ -265,23 +268,26 @@ module hem_tb_top;
         kf_aw_before.push_back(kf_responses - kf_responses_base);
       end
       if (m_axi_wvalid && m_axi_wready) begin
-        if (kf_w_count < 4) kf_w_beats[128*kf_w_count+:128] = m_axi_wdata;
+        if (kf_w_count < 6) kf_w_beats[128*kf_w_count+:128] = m_axi_wdata;
         kf_w_count++;
         if (m_axi_wlast) begin
           kf_w_data.push_back(kf_w_beats);
+          kf_w_len.push_back(kf_w_count);
           kf_w_beats = '0;
           kf_w_count = 0;
         end
       end
       while (kf_aw_addr.size() > 0 && kf_w_data.size() > 0) begin
         longint unsigned addr;
-        logic [511:0] data;
-        addr = kf_aw_addr.pop_front();
-        data = kf_w_data.pop_front();
+        logic [767:0] data;
+        int unsigned beats;
+        addr  = kf_aw_addr.pop_front();
+        data  = kf_w_data.pop_front();
+        beats = kf_w_len.pop_front();
         if (in_kf_region(addr)) begin
           kf_rec_addr.push_back(addr);
-          kf_rec_data.push_back(data);
-        end
+          kf_rec_data.push_back(data[511:0]);
+        end else if (in_cal_region(addr)) cal_capture(addr, beats, data);
       end
     end
   end
@@ -293,6 +299,8 @@ module hem_tb_top;
       if (m_axi_bresp[1]) kf_response_errors++;
     end
   end
+
+`include "hem_tb_cal.svh"
 
   // Refiner and fusion hand-overs printed with +trace_handover, for triage against the model
   bit trace_handover = 1'b0;
@@ -342,6 +350,8 @@ module hem_tb_top;
       if (diff[0]) text = {text, " FRAME_DONE"};
       if (diff[1]) text = {text, " START_ERR"};
       if (diff[2]) text = {text, " AXI_ERR"};
+    end else if (addr >= 12'h800) begin
+      text = cal_register_fields(addr, expected, got);
     end else if (addr >= 12'h300 && addr < 12'h3C0) begin
       case (addr[4:0])
         5'h0C: begin
@@ -675,7 +685,7 @@ module hem_tb_top;
     // Bytes written outside the expected image
     extra = 0;
     foreach (u_mem.write_log[byte_addr]) begin
-      if (!expected_byte.exists(byte_addr) && !in_kf_region(byte_addr)) begin
+      if (!expected_byte.exists(byte_addr) && !in_kf_region(byte_addr) && !in_cal_region(byte_addr)) begin
         extra++;
         if (extra <= REPORT_LIMIT)
           $display(
@@ -708,11 +718,12 @@ module hem_tb_top;
     int unsigned frame_aw_len[$];
     int unsigned frame_aw_before[$];
     foreach (u_mem.aw_log[burst]) begin
-      if (in_kf_region(u_mem.aw_log[burst])) continue;
+      if (in_kf_region(u_mem.aw_log[burst]) || in_cal_region(u_mem.aw_log[burst])) continue;
       frame_aw.push_back(u_mem.aw_log[burst]);
       frame_aw_len.push_back(u_mem.aw_len_log[burst]);
       frame_aw_before.push_back(u_mem.aw_responses_before[burst] -
-                                (burst < kf_aw_before.size() ? kf_aw_before[burst] : 0));
+                                (burst < kf_aw_before.size() ? kf_aw_before[burst] : 0) -
+                                (burst < cal_aw_before.size() ? cal_aw_before[burst] : 0));
     end
     fd = $fopen(file, "r");
     if (fd == 0) begin
@@ -1057,8 +1068,11 @@ module hem_tb_top;
         check_writes(text);
       end
       default: begin
-        score(1'b0, $sformatf("script line not understood: %s", line));
-        aborted = 1'b1;
+        if (cal_known(command)) cal_run_line(command, line);
+        else begin
+          score(1'b0, $sformatf("script line not understood: %s", line));
+          aborted = 1'b1;
+        end
       end
     endcase
   endtask
