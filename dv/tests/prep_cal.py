@@ -1,0 +1,757 @@
+#!/usr/bin/env python3
+"""Mount autocalibration top-level test preparation."""
+
+import argparse
+import inspect
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
+sys.path.insert(0, str(ROOT / "dv" / "tests"))
+
+import prep_frame  # noqa: E402
+from model import cal_drive, hem_model, scenes  # noqa: E402
+from model import registers as reg  # noqa: E402
+
+# Calibration registers
+CAL_CTRL, CAL_CLEAR, CAL_REC_ADDR_LO, CAL_REC_ADDR_HI = 0x680, 0x684, 0x688, 0x68C
+CAL_SIGMA, CAL_GATE, CAL_EPS, CAL_VAR_THR, CAL_STEP, CAL_ALAT = 0x690, 0x694, 0x698, 0x69C, 0x6A0, 0x6A4
+CAL_STATUS, CAL_STEPS, CAL_WR_ERR = 0x780, 0x784, 0x788
+CAL_READOUT, CAL_STRIDE, CAL_WORDS = 0x800, 0x20, 7
+CAL_CONFIG = (CAL_CTRL, CAL_CLEAR, CAL_REC_ADDR_LO, CAL_REC_ADDR_HI, CAL_SIGMA, CAL_GATE, CAL_EPS, CAL_VAR_THR,
+              CAL_STEP, CAL_ALAT)
+CAL_EN, CORR_EN, REC_EN = 0x1, 0x2, 0x4
+STATUS_BUSY, STATUS_HOLD, STATUS_WR_ERR = 0x1, 0x2, 0x4
+FLAG_OBS = 0x7
+FLAG_LIMIT, FLAG_UPDATED, FLAG_GATED, FLAG_PRIOR_REF, FLAG_ALAT_REFUSED = 0x08, 0x10, 0x20, 0x40, 0x80
+IRQ_FRAME_DONE, IRQ_AXI_ERR, IRQ_CAL_DONE, IRQ_ALL = 0x01, 0x04, 0x20, 0x3F
+SENSORS = reg.MAX_SENSORS
+READOUT_NAMES = ("CAL_EST", "CAL_EST_ROLL", "CAL_CORR", "CAL_CORR_ROLL", "CAL_FLAGS", "CAL_UPDATES",
+                 "CAL_REJECTS")
+NAMES = {CAL_STATUS: "CAL_STATUS", CAL_STEPS: "CAL_STEPS", CAL_WR_ERR: "CAL_WR_ERR", CAL_CTRL: "CAL_CTRL",
+         CAL_CLEAR: "CAL_CLEAR", CAL_REC_ADDR_LO: "CAL_REC_ADDR_LO", CAL_REC_ADDR_HI: "CAL_REC_ADDR_HI",
+         CAL_SIGMA: "CAL_SIGMA", CAL_GATE: "CAL_GATE", CAL_EPS: "CAL_EPS", CAL_VAR_THR: "CAL_VAR_THR",
+         CAL_STEP: "CAL_STEP", CAL_ALAT: "CAL_ALAT"}
+for _sensor in range(SENSORS):
+    for _index, _name in enumerate(READOUT_NAMES):
+        NAMES[CAL_READOUT + CAL_STRIDE * _sensor + 4 * _index] = f"{_name}.s{_sensor}"
+
+CAL_MODEL = "cal_state" in inspect.signature(hem_model.run_frame).parameters
+
+# Record region, clear of the drives' memory and of the filter's records
+REC_BASE = 0xFF_8000_0000
+REC_SIZE = 0x10_0000
+# The second bank of a frame's descriptors, lists, labels and ego record
+BANK_OFFSET = 0x1_0000_0000
+LIMIT = 4_000_000
+STEP_WAIT = 200_000
+# Longer than any step, to show that no CAL_DONE follows a frame without calibration
+QUIET = 8000
+
+FLOW_KEYS = ("flow", "seed", "kind", "layout", "mode", "frames", "every", "n", "bus", "buses", "cal", "prior",
+             "errors", "limit", "step", "speed", "at", "latency", "wall", "sensor", "first")
+
+
+def parse_plusargs(words):
+    options = {}
+    for word in words:
+        if not word.startswith("+"):
+            raise SystemExit(f"prep_cal: '{word}' is not a plusarg")
+        key, _, value = word[1:].partition("=")
+        if key not in FLOW_KEYS:
+            raise SystemExit(f"prep_cal: unknown option +{key}")
+        options[key] = value
+    return options
+
+
+def name_of(offset):
+    return NAMES.get(offset) or reg.register_name(offset)
+
+
+def require(condition, text):
+    """Stop when a scene does not exercise what its test claims."""
+    if not condition:
+        raise SystemExit(f"prep_cal: the scene does not exercise the case: {text}")
+
+
+def signed16(value):
+    value &= 0xFFFF
+    return value - 0x10000 if value & 0x8000 else value
+
+
+# ---------------------------------------------------------------------------
+# Frame model with its state since reset
+
+
+class Model:
+    """The frame model with the monitor and calibration states carried from frame to frame."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.monitor = None
+        self.cal = None
+        self.number = 0
+        self.steps = 0
+        self.wr_errors = 0
+        self.last_record_error = False
+
+    def frame(self, regs, mem, read_errors=(), write_errors=(), record_error=False):
+        began = time.time()
+        self.number += 1
+        calibrating = bool(regs.get(CAL_CTRL, 0) & CAL_EN)
+        extra = {}
+        if CAL_MODEL:
+            extra = dict(cal_state=self.cal, cal_record_error=record_error)
+        else:
+            require(not calibrating, "the frame model has no calibration")
+        result = hem_model.run_frame(regs, mem, frame_number=self.number, read_error_bursts=read_errors,
+                                     write_error_bursts=write_errors, monitor_state=self.monitor, **extra)
+        self.monitor = result.monitor_state
+        self.cal = getattr(result, "cal_state", None)
+        if calibrating:
+            self.steps += 1
+            if regs.get(CAL_CTRL, 0) & REC_EN:
+                self.last_record_error = record_error
+                self.wr_errors += 1 if record_error else 0
+        fused = result.fusion
+        print(f"model frame {self.number}: twist {[word / 1024 for word in fused.twist_words]}, flags "
+              f"{[hex(trail['flags']) for trail in result.sensors]}, suspect {fused.suspect}, "
+              f"{time.time() - began:.1f} s", flush=True)
+        if calibrating:
+            for sensor in range(len(result.sensors)):
+                words = cal_words(result, sensor)
+                print(f"  cal sensor {sensor}: est {[signed16(words[0]), signed16(words[0] >> 16), signed16(words[1])]} "
+                      f"corr {[signed16(words[2]), signed16(words[2] >> 16), signed16(words[3])]} "
+                      f"flags 0x{words[4]:02x} updates {words[5]} rejects {words[6]}", flush=True)
+        return result
+
+
+def cal_words(result, sensor):
+    """The seven read-out words of a sensor after the frame's step."""
+    return [result.readouts[CAL_READOUT + CAL_STRIDE * sensor + 4 * index] for index in range(CAL_WORDS)]
+
+
+def cal_flags(result, sensor):
+    return cal_words(result, sensor)[4]
+
+
+def cal_corr(result, sensor):
+    words = cal_words(result, sensor)
+    return signed16(words[2]), signed16(words[2] >> 16), signed16(words[3])
+
+
+def cal_record(result):
+    """(address, beats) of the frame's calibration record, or None."""
+    record = getattr(result, "cal_record", None)
+    if not record:
+        return None
+    addr, beats = record
+    return addr, list(beats)
+
+
+# ---------------------------------------------------------------------------
+# Drives
+
+
+def relocate(regs, mem, offset):
+    """A frame moved by offset: descriptors, lists, labels and ego record."""
+    regs = dict(regs)
+    desc = regs[reg.DESC_ADDR_LO] | (regs.get(reg.DESC_ADDR_HI, 0) << 32)
+    ego = regs[reg.EGO_ADDR_LO] | (regs.get(reg.EGO_ADDR_HI, 0) << 32)
+    sensor_count = (regs[reg.MODE] >> 4) & 7
+    moved = hem_model.Memory()
+    for addr, value in mem.beats():
+        moved.write_beat(addr + offset, value)
+    for sensor in range(sensor_count):
+        descriptor = hem_model.parse_descriptor(mem.read_beat(desc + 16 * sensor))
+        moved.write_beat(desc + offset + 16 * sensor, scenes.pack_descriptor(
+            descriptor["list_addr"] + offset, descriptor["count"], descriptor["label_addr"] + offset,
+            descriptor["enable"]))
+    for low, value in ((reg.DESC_ADDR_LO, desc + offset), (reg.EGO_ADDR_LO, ego + offset)):
+        regs[low] = value & 0xFFFFFFFF
+        regs[low + 4] = value >> 32
+    return regs, moved
+
+
+def rotate_list(regs, mem, sensor, degrees):
+    """Turn every detection of one sensor by an azimuth offset, which makes its fit wrong by that angle."""
+    desc = regs[reg.DESC_ADDR_LO] | (regs.get(reg.DESC_ADDR_HI, 0) << 32)
+    descriptor = hem_model.parse_descriptor(mem.read_beat(desc + 16 * sensor))
+    turn = scenes.binary_angle(degrees)
+    for index in range(descriptor["count"]):
+        addr = descriptor["list_addr"] + 16 * index
+        fields = hem_model.decode_record(mem.read_beat(addr))
+        mem.write_beat(addr, scenes.pack_record(fields["range"], fields["azimuth"] + turn, fields["elevation"],
+                                                fields["doppler"], fields["snr"], fields["flags"]))
+
+
+class Drive:
+    """Frames of a generated drive, every few frames of it, in two alternating memory banks."""
+
+    def __init__(self, options, count=None, **settings):
+        low, _, high = options.get("n", "32:64").partition(":")
+        values = dict(seed=int(options.get("seed", "1")), detections=(int(low), int(high or low)))
+        kind = options.get("kind")
+        if kind:
+            values.update(cal_drive.kinds()[kind](values["seed"]))
+            values["detections"] = (int(low), int(high or low))
+        if "layout" in options:
+            values["layout"] = options["layout"]
+        if "mode" in options:
+            values["fit3d"] = options["mode"] == "3d"
+        if "prior" in options:
+            values["prior"] = options["prior"] == "1"
+        if "speed" in options:
+            values["start_speed"] = float(options["speed"])
+        if "errors" in options:
+            values["mount_errors"] = [tuple(float(part) if index else int(part) for index, part in
+                                            enumerate(item.split(":"))) for item in options["errors"].split(",")
+                                      if item]
+        values.update(settings)
+        self.every = int(options.get("every", "1"))
+        self.first = int(options.get("first", "0"))
+        frames = max(count or 0, int(options.get("frames", "6")))
+        values.setdefault("duration", (self.first + self.every * frames + 1) / cal_drive.FRAME_RATE)
+        self.drive = cal_drive.generate(**values)
+        self.sensors = len(self.drive.layout)
+        print(f"prep_cal: drive {values}, errors {self.drive.errors}, turns {self.drive.turns}", flush=True)
+
+    def frame(self, index):
+        """Registers and memory of the index-th frame used, in bank index % 2."""
+        number = self.first + self.every * index
+        regs, mem = self.drive.frame_input(number)
+        if index % 2:
+            regs, mem = relocate(regs, mem, BANK_OFFSET)
+        return regs, mem
+
+    def describe(self, index):
+        frame = self.drive.frames[self.first + self.every * index]
+        twist = ", ".join(f"{value:.2f}" for value in frame["twist"])
+        return f"drive frame {frame['number']} at {frame['time']:.2f} s, twist ({twist}), lateral " \
+               f"{frame['lateral']:.2f} m/s^2"
+
+
+# ---------------------------------------------------------------------------
+# Script
+
+
+def list_burst(regs, mem, sensor, index):
+    """Start address of a burst of a sensor's list read."""
+    desc = regs[reg.DESC_ADDR_LO] | (regs.get(reg.DESC_ADDR_HI, 0) << 32)
+    descriptor = hem_model.parse_descriptor(mem.read_beat(desc + 16 * sensor))
+    return hem_model.burst_split(descriptor["list_addr"], descriptor["count"])[index][0]
+
+
+class Bench:
+    """Script lines and model frames of one test."""
+
+    def __init__(self, out, options):
+        self.out = out
+        self.options = options
+        self.script = prep_frame.Script(out)
+        self.model = Model()
+        self.records = []
+        self.rec_index = 0
+        self.memories = 0
+        self.record_files = 0
+        self.written = {}
+        self.calibration = options.get("cal") != "none"
+        self.add(f"calregion {REC_BASE:x} {REC_SIZE:x}")
+        self.add("calclear")
+
+    def add(self, text):
+        self.script.add(text)
+
+    def read(self, offset, value, mask=0xFFFFFFFF):
+        self.add(f"read {offset:03x} {value & 0xFFFFFFFF:08x} {mask:08x} {name_of(offset)}")
+
+    def write(self, offset, value):
+        self.script.write(offset, value)
+
+    def timing(self, preset):
+        self.add(f"note AXI timing {preset}")
+        self.add("timing " + " ".join(str(value) for value in prep_frame.timing_of({}, preset)))
+
+    def reset(self, hold=4):
+        """Reset, then the reset values of the calibration registers."""
+        self.add(f"reset {hold}")
+        self.model.reset()
+        self.written = {}
+        self.records = []
+        self.add("calclear")
+        if not self.calibration:
+            return
+        self.read(CAL_STATUS, 0)
+        for offset in CAL_CONFIG + (CAL_STEPS, CAL_WR_ERR):
+            self.read(offset, reg.SHADOW[offset][0] if offset in reg.SHADOW else 0)
+        for sensor in range(SENSORS):
+            for index in range(CAL_WORDS):
+                self.read(CAL_READOUT + CAL_STRIDE * sensor + 4 * index, 0)
+
+    def cal_settings(self, ctrl, **changes):
+        """Calibration registers of a frame: reset values, CAL_CTRL bits 2:0, a record slot and changes."""
+        values = {offset: reg.SHADOW[offset][0] for offset in CAL_CONFIG}
+        values[CAL_CTRL] = (values[CAL_CTRL] & ~0x7) | ctrl
+        addr = REC_BASE + 0x80 * (self.rec_index % (REC_SIZE // 0x80))
+        values[CAL_REC_ADDR_LO] = addr & 0xFFFFFFFF
+        values[CAL_REC_ADDR_HI] = addr >> 32
+        values.update(changes)
+        return values
+
+    def load(self, mem, clear=True):
+        self.memories += 1
+        name = f"memory_{self.memories}.txt"
+        prep_frame.write_memory(self.out, name, mem)
+        if clear:
+            self.add("memclear")
+        self.add(f"mem {name}")
+
+    def configure(self, regs):
+        """Shadow writes of the registers whose value the block does not hold yet."""
+        for offset in sorted(regs):
+            if self.written.get(offset) != regs[offset]:
+                self.write(offset, regs[offset])
+                self.written[offset] = regs[offset]
+
+    def run(self, regs, mem, note, read_errors=(), record_error=False):
+        """Model of a frame; the record it expects joins the record checks."""
+        result = self.model.frame(regs, mem, read_errors, (), record_error)
+        result.bursts = prep_frame.expected_bursts(regs, mem, result, read_errors)
+        result.regs = regs
+        result.mem = mem
+        result.note = note
+        result.ego_addr = regs[reg.EGO_ADDR_LO] | (regs.get(reg.EGO_ADDR_HI, 0) << 32)
+        result.read_errors = read_errors
+        result.calibrating = bool(regs.get(CAL_CTRL, 0) & CAL_EN)
+        result.recording = result.calibrating and bool(regs.get(CAL_CTRL, 0) & REC_EN)
+        result.record_error = record_error and result.recording
+        if result.recording:
+            record = cal_record(result)
+            require(record is not None, "the model wrote no calibration record")
+            self.records.append(record)
+            self.rec_index += 1
+        return result
+
+    def prepare(self, regs, mem, note, clear_memory=True, **errors):
+        """Model a frame, load its memory and write its registers, short of the START."""
+        result = self.run(regs, mem, note, **errors)
+        self.add(f"note frame {self.model.number}: {note}")
+        self.load(mem, clear_memory)
+        self.configure(regs)
+        return result
+
+    def start(self, result):
+        """Clear the interrupt and counters, arm the frame's errors and START."""
+        self.add("logclear")
+        self.write(prep_frame.IRQ_STATUS, IRQ_ALL)
+        for offset in (prep_frame.ERR_BUSY, prep_frame.ERR_CONFIG, prep_frame.ERR_DESC, prep_frame.ERR_RRESP,
+                       prep_frame.ERR_BRESP):
+            self.write(offset, 0)
+        self.write(prep_frame.IRQ_ENABLE, IRQ_FRAME_DONE)
+        for kind, sensor, index in result.read_errors:
+            self.add(f"rerr {list_burst(result.regs, result.mem, sensor, index):x}")
+        if result.record_error:
+            self.add(f"werr {self.records[-1][0]:x}")
+        self.add("start")
+
+    def wait_frame(self, result):
+        """Wait for FRAME_DONE and for the frame's CAL_DONE; without a step, for none."""
+        self.add(f"wait_irq {LIMIT}")
+        if result.calibrating:
+            self.add(f"poll {prep_frame.IRQ_STATUS:03x} {IRQ_CAL_DONE:08x} {IRQ_CAL_DONE:08x} {STEP_WAIT}")
+        else:
+            self.add(f"wait {QUIET}")
+        self.add("drained")
+
+    def expected_status(self, result):
+        """CAL_STATUS once the step and its record are done."""
+        error = self.model.last_record_error
+        return STATUS_WR_ERR if error else 0
+
+    def check(self, result, previous=(), irq=None):
+        """Compare the interrupt, the written image, the bursts, every read-out and the records."""
+        self.script.frames += 1
+        frame = self.script.frames
+        readouts = dict(result.readouts)
+        axi = readouts[prep_frame.STATUS] & 0x8
+        if irq is None:
+            irq = IRQ_FRAME_DONE | (IRQ_AXI_ERR if axi else 0) | (IRQ_CAL_DONE if result.calibrating else 0)
+        self.read(prep_frame.IRQ_STATUS, irq, IRQ_ALL)
+        self.write(prep_frame.IRQ_STATUS, IRQ_ALL)
+        self.add("irq 0")
+        name = f"expect_{frame}.txt"
+        with open(self.out / name, "w") as expect:
+            for item in list(previous) + [result]:
+                for kind, sensor, index, addr, value, mask in prep_frame.expected_words(item, item.ego_addr):
+                    expect.write(f"{kind} {sensor} {index} {addr:010x} {value:08x} {mask:x}\n")
+        self.add(f"expect {name}")
+        bursts = f"bursts_{frame}.txt"
+        with open(self.out / bursts, "w") as sequence:
+            for kind, addr, beats in result.bursts:
+                sequence.write(f"{kind} {addr:010x} {beats}\n")
+        self.add(f"bursts {bursts}")
+        if self.calibration:
+            readouts.setdefault(CAL_STATUS, self.expected_status(result))
+            readouts[CAL_STEPS] = self.model.steps
+            readouts[CAL_WR_ERR] = self.model.wr_errors
+        for offset in sorted(readouts):
+            self.read(offset, readouts[offset])
+        self.check_records()
+        self.add("cycles")
+
+    def check_records(self):
+        self.record_files += 1
+        name = f"cal_records_{self.record_files}.txt"
+        with open(self.out / name, "w") as handle:
+            for addr, beats in self.records:
+                handle.write(f"{addr:010x} {len(beats)} " + " ".join(f"{beat:032x}" for beat in beats) + "\n")
+        self.add(f"calwait {len(self.records)} {STEP_WAIT}")
+        self.add(f"calrec {name}")
+
+    def frame(self, regs, mem, note, **errors):
+        """One frame from its registers to its checks."""
+        result = self.prepare(regs, mem, note, **errors)
+        self.start(result)
+        self.wait_frame(result)
+        self.check(result)
+        return result
+
+    def at_once(self, first, regs, mem, note, same_memory=False):
+        """A frame STARTed at once after FRAME_DONE of the frame before, while its step runs.
+
+        The frame's memory and registers go in while the first frame runs, so
+        the START follows FRAME_DONE by two APB writes. The two frames are
+        checked together after the second.
+        """
+        second = self.run(regs, mem, note)
+        self.add(f"note frame {self.model.number} at once after FRAME_DONE: {note}")
+        if not same_memory:
+            self.load(mem, clear=False)
+        self.configure(regs)
+        self.add(f"wait_irq {LIMIT}")
+        self.write(prep_frame.IRQ_STATUS, IRQ_FRAME_DONE)
+        self.add("start")
+        if first.calibrating:
+            self.add("note the START waits for the step of the frame before")
+            self.read(CAL_STATUS, STATUS_BUSY | STATUS_HOLD, STATUS_BUSY | STATUS_HOLD)
+            self.read(prep_frame.STATUS, 0x1, 0x1)
+            self.add("idle 0")
+        self.add(f"wait_irq {LIMIT}")
+        if second.calibrating:
+            self.add(f"poll {CAL_STATUS:03x} {STATUS_BUSY:08x} 00000000 {STEP_WAIT}")
+        self.add(f"calwait {len(self.records)} {STEP_WAIT}")
+        self.add("drained")
+        irq = IRQ_FRAME_DONE | (IRQ_CAL_DONE if first.calibrating or second.calibrating else 0)
+        irq |= IRQ_AXI_ERR if second.readouts[prep_frame.STATUS] & 0x8 else 0
+        self.check(second, () if same_memory else (first,), irq=irq)
+        return second
+
+    def save(self):
+        self.script.save()
+
+
+def cal_ctrl(options, default="7"):
+    """CAL_CTRL bits 2:0, or None to leave every calibration register at its reset value."""
+    text = options.get("cal", default)
+    return None if text == "none" else int(text, 0)
+
+
+def drive_regs(bench, drive, index, ctrl, overrides=None, **cal):
+    regs, mem = drive.frame(index)
+    if ctrl is not None:
+        regs.update(bench.cal_settings(ctrl, **cal))
+    regs.update(overrides or {})
+    return regs, mem
+
+
+# ---------------------------------------------------------------------------
+# Flows
+
+
+def drive_flow(bench, options):
+    """Frames of a drive with calibration, compared frame by frame."""
+    drive = Drive(options)
+    bench.timing(options.get("bus", "random"))
+    ctrl = cal_ctrl(options)
+    results = []
+    for index in range(int(options.get("frames", "6"))):
+        regs, mem = drive_regs(bench, drive, index, ctrl, **cal_changes(options))
+        results.append(bench.frame(regs, mem, drive.describe(index)))
+    return drive, results
+
+
+def cal_changes(options):
+    """Calibration settings given as options."""
+    changes = {}
+    if "step" in options:
+        changes[CAL_STEP] = (reg.SHADOW[CAL_STEP][0] & 0x7FFF0000) | int(options["step"], 0)
+    if "limit" in options:
+        step = changes.get(CAL_STEP, reg.SHADOW[CAL_STEP][0])
+        changes[CAL_STEP] = (step & 0xFFFF) | (int(options["limit"], 0) << 16)
+    return changes
+
+
+def determinism_flow(bench, options):
+    """One drive under several AXI timings, each run from reset against the model."""
+    for run, preset in enumerate(options.get("buses", "fast,stall,random").split(",")):
+        if run:
+            bench.reset(3)
+        drive_flow(bench, dict(options, bus=preset))
+
+
+# Settings of each frame of the toggle flow: CAL_CTRL bits 2:0
+TOGGLE = (7, 7, 7, 5, 5, 7, 6, 6, 7, 1, 3, 7)
+
+
+def toggle_flow(bench, options):
+    """Correction on, off and on again, calibration disabled in mid-drive, and steps without a record."""
+    drive = Drive(options, len(TOGGLE))
+    bench.timing(options.get("bus", "random"))
+    sequence = TOGGLE[:int(options.get("frames", str(len(TOGGLE))))]
+    for index, ctrl in enumerate(sequence):
+        regs, mem = drive_regs(bench, drive, index, ctrl, **cal_changes(options))
+        bench.frame(regs, mem, f"{drive.describe(index)}, CAL_CTRL bits 0b{ctrl:03b}")
+
+
+def mount_flow(bench, options):
+    """Mount registers rewritten and the clear bit, with calibration on and off."""
+    drive = Drive(options, 12)
+    bench.timing(options.get("bus", "random"))
+    sensor = int(options.get("sensor", "0"))
+    yaw = reg.sensor_reg(reg.MOUNT_YAW, sensor)
+    pitch = reg.sensor_reg(reg.MOUNT_PITCH, sensor)
+    roll = reg.sensor_reg(reg.MOUNT_ROLL, sensor)
+    other = (sensor + 1) % drive.sensors
+    base, _ = drive.frame(0)
+    learned = {}
+    steps = [
+        ("calibrate", 7, {}),
+        ("calibrate", 7, {}),
+        ("calibrate", 7, {}),
+        (f"MOUNT_YAW of sensor {sensor} rewritten", 7, {yaw: (base[yaw] + 40) & 0xFFFF}),
+        ("calibrate", 7, {}),
+        (f"CAL_CLEAR bit of sensor {other}", 7, {CAL_CLEAR: 1 << other}),
+        (f"CAL_CLEAR bit of sensor {other} still set", 7, {CAL_CLEAR: 1 << other}),
+        ("CAL_CLEAR cleared", 7, {CAL_CLEAR: 0}),
+        (f"MOUNT_PITCH and the CAL_CLEAR bit of sensor {sensor} at one START", 7,
+         {pitch: (base[pitch] + 20) & 0xFFFF, CAL_CLEAR: 1 << sensor}),
+        ("CAL_CLEAR cleared", 7, {CAL_CLEAR: 0}),
+        (f"calibration off, MOUNT_ROLL of sensor {sensor} rewritten", 0, {roll: (base[roll] - 20) & 0xFFFF}),
+        ("calibration on again", 7, {}),
+    ]
+    for index, (text, ctrl, changes) in enumerate(steps[:int(options.get("frames", str(len(steps))))]):
+        learned.update(changes)
+        regs, mem = drive_regs(bench, drive, index, ctrl, learned, **cal_changes(options))
+        bench.frame(regs, mem, f"{drive.describe(index)}: {text}")
+
+
+def dropout_flow(bench, options):
+    """A sensor dropping out for a read error, and the sensor count reduced and restored."""
+    drive = Drive(options, 8)
+    bench.timing(options.get("bus", "random"))
+    sensor = int(options.get("sensor", "1"))
+    count = drive.sensors
+    fewer = max(1, count - 2)
+    plan = [("", ()), ("", ()), (f"list read error on sensor {sensor}", (("list", sensor, 0),)), ("", ()),
+            (f"SENSOR_COUNT {fewer}", ()), (f"SENSOR_COUNT {fewer}", ()), (f"SENSOR_COUNT {count} again", ()),
+            ("", ())]
+    for index, (text, errors) in enumerate(plan[:int(options.get("frames", str(len(plan))))]):
+        regs, mem = drive_regs(bench, drive, index, cal_ctrl(options), **cal_changes(options))
+        if text.startswith(f"SENSOR_COUNT {fewer}"):
+            regs[reg.MODE] = (regs[reg.MODE] & ~0x70) | (fewer << 4)
+        bench.frame(regs, mem, f"{drive.describe(index)} {text}", read_errors=errors)
+
+
+def prior_turn_flow(bench, options):
+    """One radar with the prior, frames straight and in turns (C4)."""
+    drive = Drive(options)
+    bench.timing(options.get("bus", "random"))
+    limit = 0.5 * 1.0
+    frames = int(options.get("frames", "8"))
+    straight = [index for index, frame in enumerate(drive.drive.frames) if abs(frame["lateral"]) < 0.3]
+    turning = [index for index, frame in enumerate(drive.drive.frames) if abs(frame["lateral"]) > 2.0 * limit]
+    require(straight and turning, "the drive has no straight part or no turn")
+    chosen = sorted(straight[::max(1, len(straight) // (frames - frames // 2))][:frames - frames // 2] +
+                    turning[::max(1, len(turning) // (frames // 2))][:frames // 2])
+    results = []
+    for position, number in enumerate(chosen):
+        regs, mem = drive.drive.frame_input(number)
+        if position % 2:
+            regs, mem = relocate(regs, mem, BANK_OFFSET)
+        regs.update(bench.cal_settings(cal_ctrl(options), **cal_changes(options)))
+        frame = drive.drive.frames[number]
+        results.append(bench.frame(regs, mem, f"drive frame {number}, lateral {frame['lateral']:.2f} m/s^2"))
+    flags = [cal_flags(result, 0) for result in results]
+    require(any(flag & FLAG_ALAT_REFUSED for flag in flags), "no frame refused the prior in a turn")
+    require(any(flag & FLAG_PRIOR_REF and flag & FLAG_UPDATED for flag in flags),
+            "no frame updated against the prior")
+
+
+def suspect_flow(bench, options):
+    """Misaligned radars, one of them the monitor's suspect in some frame."""
+    drive, results = drive_flow(bench, options)
+    misaligned = {sensor for sensor, error in enumerate(drive.drive.errors) if any(error)}
+    suspects = [result.fusion.suspect for result in results]
+    print(f"prep_cal: misaligned {sorted(misaligned)}, suspects {suspects}", flush=True)
+    require(any(suspect in misaligned for suspect in suspects), "no misaligned radar was the suspect")
+
+
+def limit_flow(bench, options):
+    """A small LIMIT cuts the correction: LIMIT flag and MOUNT_MISALIGNED, then LIMIT raised."""
+    drive = Drive(options)
+    bench.timing(options.get("bus", "random"))
+    frames = int(options.get("frames", "8"))
+    small = int(options.get("limit", "6"), 0)
+    step = int(options.get("step", "0x40"), 0)
+    # Observe the axes early with a large variance threshold
+    fast = {CAL_VAR_THR: 0x00FA0001}
+    results = []
+    for index in range(frames):
+        limit = small if index < frames - 2 else reg.SHADOW[CAL_STEP][0] >> 16
+        cal = dict(fast, **{CAL_STEP: (limit << 16) | step})
+        regs, mem = drive_regs(bench, drive, index, cal_ctrl(options), **cal)
+        results.append(bench.frame(regs, mem, f"{drive.describe(index)}, LIMIT {limit}"))
+    cut = [sensor for sensor in range(drive.sensors) if any(cal_flags(result, sensor) & FLAG_LIMIT
+                                                           for result in results)]
+    print(f"prep_cal: LIMIT flags on sensors {cut}", flush=True)
+    if small:
+        require(cut, "no update was cut at LIMIT")
+        require(any(result.sensors[sensor]["flags"] & hem_model.FLAG_MOUNT_MISALIGNED
+                    for result in results for sensor in cut), "no MOUNT_MISALIGNED from the LIMIT flag")
+
+
+def gate_flow(bench, options):
+    """A wrong fit (the detections of one radar turned by 30 degrees) is rejected at the gate."""
+    drive = Drive(options)
+    bench.timing(options.get("bus", "random"))
+    sensor = int(options.get("sensor", "0"))
+    wrong = int(options.get("at", "3"))
+    results = []
+    for index in range(int(options.get("frames", "6"))):
+        regs, mem = drive_regs(bench, drive, index, cal_ctrl(options), **cal_changes(options))
+        text = drive.describe(index)
+        if index == wrong:
+            rotate_list(regs, mem, sensor, 30.0)
+            text += f", detections of sensor {sensor} turned by 30 degrees"
+        results.append(bench.frame(regs, mem, text))
+    require(cal_flags(results[wrong], sensor) & FLAG_GATED, "the wrong fit was not gated")
+
+
+def bresp_flow(bench, options):
+    """A write error on a calibration record, then records without error (C7)."""
+    drive = Drive(options)
+    bench.timing(options.get("bus", "random"))
+    wrong = int(options.get("at", "2"))
+    for index in range(int(options.get("frames", "4"))):
+        regs, mem = drive_regs(bench, drive, index, cal_ctrl(options), **cal_changes(options))
+        text = drive.describe(index) + (", write error on the calibration record" if index == wrong else "")
+        bench.frame(regs, mem, text, record_error=index == wrong)
+
+
+def busy_flow(bench, options):
+    """STARTs at once after FRAME_DONE while the step runs (C5)."""
+    drive = Drive(options)
+    bench.timing(options.get("bus", "random"))
+    frames = int(options.get("frames", "6"))
+    index = 0
+    while index < frames:
+        regs, mem = drive_regs(bench, drive, index, cal_ctrl(options), **cal_changes(options))
+        first = bench.prepare(regs, mem, drive.describe(index))
+        bench.start(first)
+        if index + 1 < frames:
+            regs, mem = drive_regs(bench, drive, index + 1, cal_ctrl(options), **cal_changes(options))
+            bench.at_once(first, regs, mem, drive.describe(index + 1))
+        else:
+            bench.wait_frame(first)
+            bench.check(first)
+        index += 2
+
+
+def reset_flow(bench, options):
+    """Reset in mid-step and in mid-frame, each followed by the drive from a cleared state."""
+    drive = Drive(options, 9)
+    bench.timing(options.get("bus", "random"))
+    ctrl = cal_ctrl(options)
+    interruptions = (
+        (", reset while its step runs", (f"wait_irq {LIMIT}", f"read {CAL_STATUS:03x} {STATUS_BUSY:08x} "
+                                          f"{STATUS_BUSY:08x} CAL_STATUS"), 5),
+        (", reset during its list reads", ("wait_ar 3 200000",), 4),
+        None,
+    )
+    index = 0
+    for interruption in interruptions:
+        for _ in range(2):
+            regs, mem = drive_regs(bench, drive, index, ctrl)
+            bench.frame(regs, mem, drive.describe(index))
+            index += 1
+        if interruption is None:
+            break
+        text, lines, hold = interruption
+        regs, mem = drive_regs(bench, drive, index, ctrl)
+        bench.start(bench.prepare(regs, mem, drive.describe(index) + text))
+        for line in lines:
+            bench.add(line)
+        bench.reset(hold)
+        index += 1
+
+
+def latency_flow(bench, options):
+    """Full-size frames with calibration and correction on, the second STARTed at once (C5)."""
+    bench.timing("lat64")
+    scene = scenes.generate("static", int(options.get("seed", "99")), sensors=6, n=4096, mode="3d", budget=256,
+                            early_stop=False)
+    ctrl = cal_ctrl(options)
+    regs = dict(scene.regs)
+    if ctrl is not None:
+        regs.update(bench.cal_settings(ctrl))
+    first = bench.prepare(regs, scene.mem, "6 x 4,096 detections, 3-D, budget 256")
+    bench.start(first)
+    regs = dict(regs)
+    if ctrl is not None:
+        regs.update(bench.cal_settings(ctrl))
+    bench.at_once(first, regs, scene.mem, "the same lists at once after FRAME_DONE", same_memory=True)
+    bench.add(f"latency {int(options.get('latency', '150000'))}")
+
+
+FLOWS = {
+    "drive": drive_flow,
+    "determinism": determinism_flow,
+    "toggle": toggle_flow,
+    "mount": mount_flow,
+    "dropout": dropout_flow,
+    "prior_turn": prior_turn_flow,
+    "suspect": suspect_flow,
+    "limit": limit_flow,
+    "gate": gate_flow,
+    "bresp": bresp_flow,
+    "busy": busy_flow,
+    "reset": reset_flow,
+    "latency": latency_flow,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Write the script, memory images and expected results of a "
+                                     "mount autocalibration top-level test.")
+    parser.add_argument("--out", required=True, help="test folder")
+    arguments, rest = parser.parse_known_args()
+    options = parse_plusargs(rest)
+    out = Path(arguments.out)
+    out.mkdir(parents=True, exist_ok=True)
+    flow = options.get("flow", "drive")
+    if flow not in FLOWS:
+        raise SystemExit(f"prep_cal: unknown flow {flow}")
+    print(f"prep_cal: flow {flow}, options {options}", flush=True)
+    bench = Bench(out, options)
+    FLOWS[flow](bench, options)
+    bench.save()
+    print(f"prep_cal: {len(bench.script.lines)} script lines, {bench.script.frames} frames checked", flush=True)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
