@@ -228,13 +228,15 @@ module hem_cal_chk #(
     else $error("hem_cal_chk: sensor %0d update or reject count does not follow its flags in %m", sensor);
 
     for (genvar axis = 0; axis < AXES; axis++) begin : g_axis
-      // At the end of a step an axis moves by at most STEP, stays within LIMIT, and only when observed
+      // At the end of a step an axis moves by at most STEP, only when observed, and ends within LIMIT
+      // unless it comes back from above a lowered LIMIT
       a_step_size :
       assert property (@(posedge clk) disable iff (!rst_n)
           $changed(cal_corr[48*sensor+ANGLE_W*axis+:ANGLE_W]) && !$past(frm_setup_start) |->
           step_corr_en &&
           magnitude(angle_of(cal_corr, sensor, axis) - angle_of($past(cal_corr), sensor, axis)) <= {1'b0, step_step} &&
-          magnitude(angle_of(cal_corr, sensor, axis)) <= {2'b0, step_limit} &&
+          (magnitude(angle_of(cal_corr, sensor, axis)) <= {2'b0, step_limit} ||
+           magnitude(angle_of(cal_corr, sensor, axis)) < magnitude(angle_of($past(cal_corr), sensor, axis))) &&
           flag_of(cal_readout, sensor, axis) && flag_of(cal_readout, sensor, FLAG_UPDATED))
       else $error("hem_cal_chk: sensor %0d axis %0d correction moved from %0d to %0d (STEP %0d, LIMIT %0d, flags 0x%02h) in %m",
                   sensor, axis, angle_of($past(cal_corr), sensor, axis), angle_of(cal_corr, sensor, axis),

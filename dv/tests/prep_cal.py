@@ -2,7 +2,6 @@
 """Mount autocalibration top-level test preparation."""
 
 import argparse
-import inspect
 import sys
 import time
 from pathlib import Path
@@ -12,7 +11,7 @@ sys.path.insert(0, str(ROOT / "dv"))
 sys.path.insert(0, str(ROOT / "dv" / "tests"))
 
 import prep_frame  # noqa: E402
-from model import cal_drive, hem_model, scenes  # noqa: E402
+from model import cal_drive, emf, hem_model, scenes  # noqa: E402
 from model import registers as reg  # noqa: E402
 
 # Calibration registers
@@ -38,8 +37,6 @@ for _sensor in range(SENSORS):
     for _index, _name in enumerate(READOUT_NAMES):
         NAMES[CAL_READOUT + CAL_STRIDE * _sensor + 4 * _index] = f"{_name}.s{_sensor}"
 
-CAL_MODEL = "cal_state" in inspect.signature(hem_model.run_frame).parameters
-
 # Record region, clear of the drives' memory and of the filter's records
 REC_BASE = 0xFF_8000_0000
 REC_SIZE = 0x10_0000
@@ -51,7 +48,7 @@ STEP_WAIT = 200_000
 QUIET = 8000
 
 FLOW_KEYS = ("flow", "seed", "kind", "layout", "mode", "frames", "every", "n", "bus", "buses", "cal", "prior",
-             "errors", "limit", "step", "speed", "at", "latency", "wall", "sensor", "first")
+             "errors", "limit", "step", "speed", "at", "latency", "wall", "sensor", "first", "expect")
 
 
 def parse_plusargs(words):
@@ -95,28 +92,18 @@ class Model:
         self.monitor = None
         self.cal = None
         self.number = 0
-        self.steps = 0
-        self.wr_errors = 0
-        self.last_record_error = False
 
     def frame(self, regs, mem, read_errors=(), write_errors=(), record_error=False):
         began = time.time()
         self.number += 1
         calibrating = bool(regs.get(CAL_CTRL, 0) & CAL_EN)
-        extra = {}
-        if CAL_MODEL:
-            extra = dict(cal_state=self.cal, cal_record_error=record_error)
-        else:
-            require(not calibrating, "the frame model has no calibration")
+        if record_error:
+            write_errors = tuple(write_errors) + (("cal", 0, 0),)
         result = hem_model.run_frame(regs, mem, frame_number=self.number, read_error_bursts=read_errors,
-                                     write_error_bursts=write_errors, monitor_state=self.monitor, **extra)
+                                     write_error_bursts=write_errors, monitor_state=self.monitor,
+                                     cal_state=self.cal)
         self.monitor = result.monitor_state
-        self.cal = getattr(result, "cal_state", None)
-        if calibrating:
-            self.steps += 1
-            if regs.get(CAL_CTRL, 0) & REC_EN:
-                self.last_record_error = record_error
-                self.wr_errors += 1 if record_error else 0
+        self.cal = result.cal_state
         fused = result.fusion
         print(f"model frame {self.number}: twist {[word / 1024 for word in fused.twist_words]}, flags "
               f"{[hex(trail['flags']) for trail in result.sensors]}, suspect {fused.suspect}, "
@@ -132,7 +119,7 @@ class Model:
 
 def cal_words(result, sensor):
     """The seven read-out words of a sensor after the frame's step."""
-    return [result.readouts[CAL_READOUT + CAL_STRIDE * sensor + 4 * index] for index in range(CAL_WORDS)]
+    return [result.cal_readouts[CAL_READOUT + CAL_STRIDE * sensor + 4 * index] for index in range(CAL_WORDS)]
 
 
 def cal_flags(result, sensor):
@@ -292,14 +279,14 @@ class Bench:
             for index in range(CAL_WORDS):
                 self.read(CAL_READOUT + CAL_STRIDE * sensor + 4 * index, 0)
 
-    def cal_settings(self, ctrl, **changes):
+    def cal_settings(self, ctrl, changes=None):
         """Calibration registers of a frame: reset values, CAL_CTRL bits 2:0, a record slot and changes."""
         values = {offset: reg.SHADOW[offset][0] for offset in CAL_CONFIG}
         values[CAL_CTRL] = (values[CAL_CTRL] & ~0x7) | ctrl
         addr = REC_BASE + 0x80 * (self.rec_index % (REC_SIZE // 0x80))
         values[CAL_REC_ADDR_LO] = addr & 0xFFFFFFFF
         values[CAL_REC_ADDR_HI] = addr >> 32
-        values.update(changes)
+        values.update(changes or {})
         return values
 
     def load(self, mem, clear=True):
@@ -367,11 +354,6 @@ class Bench:
             self.add(f"wait {QUIET}")
         self.add("drained")
 
-    def expected_status(self, result):
-        """CAL_STATUS once the step and its record are done."""
-        error = self.model.last_record_error
-        return STATUS_WR_ERR if error else 0
-
     def check(self, result, previous=(), irq=None):
         """Compare the interrupt, the written image, the bursts, every read-out and the records."""
         self.script.frames += 1
@@ -395,9 +377,7 @@ class Bench:
                 sequence.write(f"{kind} {addr:010x} {beats}\n")
         self.add(f"bursts {bursts}")
         if self.calibration:
-            readouts.setdefault(CAL_STATUS, self.expected_status(result))
-            readouts[CAL_STEPS] = self.model.steps
-            readouts[CAL_WR_ERR] = self.model.wr_errors
+            readouts.update(result.cal_readouts)
         for offset in sorted(readouts):
             self.read(offset, readouts[offset])
         self.check_records()
@@ -460,10 +440,10 @@ def cal_ctrl(options, default="7"):
     return None if text == "none" else int(text, 0)
 
 
-def drive_regs(bench, drive, index, ctrl, overrides=None, **cal):
+def drive_regs(bench, drive, index, ctrl, overrides=None, cal=None):
     regs, mem = drive.frame(index)
     if ctrl is not None:
-        regs.update(bench.cal_settings(ctrl, **cal))
+        regs.update(bench.cal_settings(ctrl, cal))
     regs.update(overrides or {})
     return regs, mem
 
@@ -473,15 +453,58 @@ def drive_regs(bench, drive, index, ctrl, overrides=None, **cal):
 
 
 def drive_flow(bench, options):
-    """Frames of a drive with calibration, compared frame by frame."""
-    drive = Drive(options)
-    bench.timing(options.get("bus", "random"))
-    ctrl = cal_ctrl(options)
-    results = []
-    for index in range(int(options.get("frames", "6"))):
-        regs, mem = drive_regs(bench, drive, index, ctrl, **cal_changes(options))
-        results.append(bench.frame(regs, mem, drive.describe(index)))
+    """Frames of a drive with calibration, compared frame by frame; several drive kinds run from reset each."""
+    for run, kind in enumerate(options.get("kind", "").split(",")):
+        if run:
+            bench.reset(3)
+        drive = Drive(dict(options, kind=kind) if kind else options)
+        bench.timing(options.get("bus", "random"))
+        ctrl = cal_ctrl(options)
+        results = []
+        for index in range(int(options.get("frames", "6"))):
+            regs, mem = drive_regs(bench, drive, index, ctrl, cal=cal_changes(options))
+            results.append(bench.frame(regs, mem, drive.describe(index)))
+        expect(options, results)
     return drive, results
+
+
+AXIS_NAMES = {"y": 0, "p": 1, "r": 2}
+
+
+def relative_test_fails(detail):
+    """Whether the step's solve has a pivot that the relative test would fail and the calibration keeps."""
+    if "matrix" not in detail:
+        return False
+    _, failed_relative, _ = emf.ldl_solve(3, detail["matrix"], detail["rhs"], [emf.ZERO] * 5, 0, True)
+    return bool(failed_relative & ~detail["failed"])
+
+
+def expect(options, results):
+    """Properties of the drive that the test is named after, checked on the model's results.
+
+    updated:S   sensor S updated in every frame and never gated
+    still:S:AX  the correction of sensor S stays zero on the axes AX (y, p, r)
+    pivot       some solve has a pivot below the relative test that the calibration keeps
+    """
+    for item in filter(None, options.get("expect", "").split(",")):
+        parts = item.split(":")
+        if parts[0] == "updated":
+            sensor = int(parts[1])
+            flags = [cal_flags(result, sensor) for result in results]
+            print(f"prep_cal: flags of sensor {sensor}: {[hex(flag) for flag in flags]}", flush=True)
+            require(all(flag & FLAG_UPDATED and not flag & FLAG_GATED for flag in flags),
+                    f"sensor {sensor} was not updated in every frame")
+        elif parts[0] == "still":
+            sensor = int(parts[1])
+            corrections = [cal_corr(result, sensor) for result in results]
+            print(f"prep_cal: corrections of sensor {sensor}: {corrections}", flush=True)
+            require(all(corr[AXIS_NAMES[axis]] == 0 for corr in corrections for axis in parts[2]),
+                    f"the correction of sensor {sensor} moved on an axis of {parts[2]}")
+        elif parts[0] == "pivot":
+            require(any(relative_test_fails(detail) for result in results if result.cal_step is not None
+                        for detail in result.cal_step.details), "no solve with a pivot below the relative test")
+        else:
+            raise SystemExit(f"prep_cal: unknown expectation {item}")
 
 
 def cal_changes(options):
@@ -513,7 +536,7 @@ def toggle_flow(bench, options):
     bench.timing(options.get("bus", "random"))
     sequence = TOGGLE[:int(options.get("frames", str(len(TOGGLE))))]
     for index, ctrl in enumerate(sequence):
-        regs, mem = drive_regs(bench, drive, index, ctrl, **cal_changes(options))
+        regs, mem = drive_regs(bench, drive, index, ctrl, cal=cal_changes(options))
         bench.frame(regs, mem, f"{drive.describe(index)}, CAL_CTRL bits 0b{ctrl:03b}")
 
 
@@ -545,7 +568,7 @@ def mount_flow(bench, options):
     ]
     for index, (text, ctrl, changes) in enumerate(steps[:int(options.get("frames", str(len(steps))))]):
         learned.update(changes)
-        regs, mem = drive_regs(bench, drive, index, ctrl, learned, **cal_changes(options))
+        regs, mem = drive_regs(bench, drive, index, ctrl, learned, cal=cal_changes(options))
         bench.frame(regs, mem, f"{drive.describe(index)}: {text}")
 
 
@@ -560,7 +583,7 @@ def dropout_flow(bench, options):
             (f"SENSOR_COUNT {fewer}", ()), (f"SENSOR_COUNT {fewer}", ()), (f"SENSOR_COUNT {count} again", ()),
             ("", ())]
     for index, (text, errors) in enumerate(plan[:int(options.get("frames", str(len(plan))))]):
-        regs, mem = drive_regs(bench, drive, index, cal_ctrl(options), **cal_changes(options))
+        regs, mem = drive_regs(bench, drive, index, cal_ctrl(options), cal=cal_changes(options))
         if text.startswith(f"SENSOR_COUNT {fewer}"):
             regs[reg.MODE] = (regs[reg.MODE] & ~0x70) | (fewer << 4)
         bench.frame(regs, mem, f"{drive.describe(index)} {text}", read_errors=errors)
@@ -582,7 +605,7 @@ def prior_turn_flow(bench, options):
         regs, mem = drive.drive.frame_input(number)
         if position % 2:
             regs, mem = relocate(regs, mem, BANK_OFFSET)
-        regs.update(bench.cal_settings(cal_ctrl(options), **cal_changes(options)))
+        regs.update(bench.cal_settings(cal_ctrl(options), cal_changes(options)))
         frame = drive.drive.frames[number]
         results.append(bench.frame(regs, mem, f"drive frame {number}, lateral {frame['lateral']:.2f} m/s^2"))
     flags = [cal_flags(result, 0) for result in results]
@@ -601,7 +624,10 @@ def suspect_flow(bench, options):
 
 
 def limit_flow(bench, options):
-    """A small LIMIT cuts the correction: LIMIT flag and MOUNT_MISALIGNED, then LIMIT raised."""
+    """A small LIMIT holds the correction: LIMIT flag and MOUNT_MISALIGNED, then LIMIT raised.
+
+    With LIMIT 0 and correctly mounted radars (C6) the LIMIT stays and no sensor may be flagged.
+    """
     drive = Drive(options)
     bench.timing(options.get("bus", "random"))
     frames = int(options.get("frames", "8"))
@@ -611,17 +637,20 @@ def limit_flow(bench, options):
     fast = {CAL_VAR_THR: 0x00FA0001}
     results = []
     for index in range(frames):
-        limit = small if index < frames - 2 else reg.SHADOW[CAL_STEP][0] >> 16
-        cal = dict(fast, **{CAL_STEP: (limit << 16) | step})
-        regs, mem = drive_regs(bench, drive, index, cal_ctrl(options), **cal)
+        limit = small if index < frames - 2 or not small else reg.SHADOW[CAL_STEP][0] >> 16
+        cal = dict(fast)
+        cal[CAL_STEP] = (limit << 16) | step
+        regs, mem = drive_regs(bench, drive, index, cal_ctrl(options), cal=cal)
         results.append(bench.frame(regs, mem, f"{drive.describe(index)}, LIMIT {limit}"))
     cut = [sensor for sensor in range(drive.sensors) if any(cal_flags(result, sensor) & FLAG_LIMIT
                                                            for result in results)]
     print(f"prep_cal: LIMIT flags on sensors {cut}", flush=True)
     if small:
-        require(cut, "no update was cut at LIMIT")
+        require(cut, "no update set the LIMIT flag")
         require(any(result.sensors[sensor]["flags"] & hem_model.FLAG_MOUNT_MISALIGNED
                     for result in results for sensor in cut), "no MOUNT_MISALIGNED from the LIMIT flag")
+    else:
+        require(not cut, "LIMIT 0 flagged a correctly mounted radar")
 
 
 def gate_flow(bench, options):
@@ -632,7 +661,7 @@ def gate_flow(bench, options):
     wrong = int(options.get("at", "3"))
     results = []
     for index in range(int(options.get("frames", "6"))):
-        regs, mem = drive_regs(bench, drive, index, cal_ctrl(options), **cal_changes(options))
+        regs, mem = drive_regs(bench, drive, index, cal_ctrl(options), cal=cal_changes(options))
         text = drive.describe(index)
         if index == wrong:
             rotate_list(regs, mem, sensor, 30.0)
@@ -647,7 +676,7 @@ def bresp_flow(bench, options):
     bench.timing(options.get("bus", "random"))
     wrong = int(options.get("at", "2"))
     for index in range(int(options.get("frames", "4"))):
-        regs, mem = drive_regs(bench, drive, index, cal_ctrl(options), **cal_changes(options))
+        regs, mem = drive_regs(bench, drive, index, cal_ctrl(options), cal=cal_changes(options))
         text = drive.describe(index) + (", write error on the calibration record" if index == wrong else "")
         bench.frame(regs, mem, text, record_error=index == wrong)
 
@@ -659,11 +688,11 @@ def busy_flow(bench, options):
     frames = int(options.get("frames", "6"))
     index = 0
     while index < frames:
-        regs, mem = drive_regs(bench, drive, index, cal_ctrl(options), **cal_changes(options))
+        regs, mem = drive_regs(bench, drive, index, cal_ctrl(options), cal=cal_changes(options))
         first = bench.prepare(regs, mem, drive.describe(index))
         bench.start(first)
         if index + 1 < frames:
-            regs, mem = drive_regs(bench, drive, index + 1, cal_ctrl(options), **cal_changes(options))
+            regs, mem = drive_regs(bench, drive, index + 1, cal_ctrl(options), cal=cal_changes(options))
             bench.at_once(first, regs, mem, drive.describe(index + 1))
         else:
             bench.wait_frame(first)
