@@ -144,7 +144,8 @@
 
   // Script lines of the calibration tests; returns 0 for a line it does not know
   function automatic bit cal_known(string command);
-    return command == "calregion" || command == "calclear" || command == "calwait" || command == "calrec";
+    return command == "calregion" || command == "calclear" || command == "calwait" || command == "calrec" ||
+        command == "busclear";
   endfunction
 
   task automatic cal_run_line(string command, string line);
@@ -167,6 +168,7 @@
         cal_responses_base = 0;
         cal_aw_before.delete();
       end
+      "busclear": clear_bus_counters();
       "calwait": begin
         count = $sscanf(line, "%s %d %d", text, a, b);
         cal_wait(a, b);

@@ -400,26 +400,34 @@ class Bench:
         self.check(result)
         return result
 
-    def at_once(self, first, regs, mem, note, same_memory=False):
+    def at_once(self, first, regs, mem, note, same_memory=False, aim=None):
         """A frame STARTed at once after FRAME_DONE of the frame before, while its step runs.
 
         The frame's memory and registers go in while the first frame runs, so
-        the START follows FRAME_DONE by two APB writes. The two frames are
-        checked together after the second.
+        the START follows FRAME_DONE by two APB writes, or lands aim cycles
+        from the end of the step. The two frames are checked together after
+        the second.
         """
         second = self.run(regs, mem, note)
         self.add(f"note frame {self.model.number} at once after FRAME_DONE: {note}")
         if not same_memory:
             self.load(mem, clear=False)
         self.configure(regs)
-        self.add(f"wait_irq {LIMIT}")
-        self.write(prep_frame.IRQ_STATUS, IRQ_FRAME_DONE)
-        self.add("start")
-        if first.calibrating:
-            self.add("note the START waits for the step of the frame before")
-            self.read(CAL_STATUS, STATUS_BUSY | STATUS_HOLD, STATUS_BUSY | STATUS_HOLD)
-            self.read(prep_frame.STATUS, 0x1, 0x1)
-            self.add("idle 0")
+        if aim is not None:
+            self.add(f"aim calend {aim} {prep_frame.CTRL:03x} 00000001")
+            self.add(f"wait_irq {LIMIT}")
+            self.add("busclear")
+            self.add(f"aimcheck {aim} {LIMIT}")
+            self.write(prep_frame.IRQ_STATUS, IRQ_FRAME_DONE)
+        else:
+            self.add(f"wait_irq {LIMIT}")
+            self.write(prep_frame.IRQ_STATUS, IRQ_FRAME_DONE)
+            self.add("start")
+            if first.calibrating:
+                self.add("note the START waits for the step of the frame before")
+                self.read(CAL_STATUS, STATUS_BUSY | STATUS_HOLD, STATUS_BUSY | STATUS_HOLD)
+                self.read(prep_frame.STATUS, 0x1, 0x1)
+                self.add("idle 0")
         self.add(f"wait_irq {LIMIT}")
         if second.calibrating:
             self.add(f"poll {CAL_STATUS:03x} {STATUS_BUSY:08x} 00000000 {STEP_WAIT}")
@@ -700,6 +708,27 @@ def busy_flow(bench, options):
         index += 2
 
 
+def step_end_flow(bench, options):
+    """STARTs aimed at the last cycles of a step and just after it (C5).
+
+    The first run finds the cycle of the step's end from the START, under an
+    AXI timing without random stalls. Every later run repeats that frame from
+    reset and aims the next START at a cycle near the end of its step.
+    """
+    drive = Drive(options, 2)
+    bench.timing("lat64")
+    ctrl = cal_ctrl(options)
+    frames = [drive_regs(bench, drive, index, ctrl) for index in range(2)]
+    bench.frame(*frames[0], drive.describe(0) + ", finding the end of its step")
+    bench.add("calib calend")
+    for delta in (int(text) for text in options.get("at", "-3,-2,-1,0,1").split(",")):
+        bench.reset(3)
+        first = bench.prepare(*frames[0], drive.describe(0))
+        bench.start(first)
+        bench.at_once(first, *frames[1], f"{drive.describe(1)}, START {delta} cycles from the end of the step",
+                      aim=delta)
+
+
 def reset_flow(bench, options):
     """Reset in mid-step and in mid-frame, each followed by the drive from a cleared state."""
     drive = Drive(options, 9)
@@ -758,6 +787,7 @@ FLOWS = {
     "gate": gate_flow,
     "bresp": bresp_flow,
     "busy": busy_flow,
+    "step_end": step_end_flow,
     "reset": reset_flow,
     "latency": latency_flow,
 }
