@@ -11,6 +11,7 @@ module hem_cal_chk #(
     input logic [  S - 1:0] reg_cal_clear,
     input logic [      2:0] reg_sensor_count,
     input logic             fus_done,
+    input logic             dma_ego_done,
     input logic             cal_busy,
     input logic [48*S-1:0]  cal_corr,
     input logic             cal_corr_apply,
@@ -74,6 +75,7 @@ module hem_cal_chk #(
   // Step boundaries and the read-outs before the step
   logic                 busy_before;
   logic                 step_ended;
+  logic                 ego_since_step;
   logic [224*S-1:0]     readout_before;
 
   assign step_ended = busy_before && !cal_busy;
@@ -81,6 +83,7 @@ module hem_cal_chk #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_before    <= 1'b0;
+      ego_since_step <= 1'b0;
       readout_before <= '0;
       step_count     <= '0;
       step_corr_en   <= 1'b0;
@@ -88,6 +91,8 @@ module hem_cal_chk #(
       step_limit     <= '0;
     end else begin
       busy_before <= cal_busy;
+      if (cal_busy && !busy_before) ego_since_step <= 1'b0;
+      else if (dma_ego_done) ego_since_step <= 1'b1;
       if (cal_busy && !busy_before) begin
         readout_before <= cal_readout;
         step_count     <= frame_count;
@@ -161,6 +166,10 @@ module hem_cal_chk #(
   a_rec_not_busy :
   assert property (@(posedge clk) disable iff (!rst_n) !(cal_rec_valid && cal_busy))
   else $error("hem_cal_chk: record request while a step runs in %m");
+
+  a_rec_after_ego :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(cal_rec_valid) |-> ego_since_step || dma_ego_done)
+  else $error("hem_cal_chk: record request before the ego record's response in %m");
 
   a_rec_beats :
   assert property (@(posedge clk) disable iff (!rst_n) cal_rec_valid |->
@@ -255,6 +264,7 @@ bind hem_cal hem_cal_chk u_hem_cal_chk (
     .reg_cal_clear    (reg_cal_clear),
     .reg_sensor_count (reg_sensor_count),
     .fus_done         (fus_done),
+    .dma_ego_done     (dma_ego_done),
     .cal_busy         (cal_busy),
     .cal_corr         (cal_corr),
     .cal_corr_apply   (cal_corr_apply),

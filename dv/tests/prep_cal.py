@@ -400,7 +400,7 @@ class Bench:
         self.check(result)
         return result
 
-    def at_once(self, first, regs, mem, note, same_memory=False, aim=None):
+    def at_once(self, first, regs, mem, note, same_memory=False, aim=None, latency=None):
         """A frame STARTed at once after FRAME_DONE of the frame before, while its step runs.
 
         The frame's memory and registers go in while the first frame runs, so
@@ -421,6 +421,8 @@ class Bench:
             self.write(prep_frame.IRQ_STATUS, IRQ_FRAME_DONE)
         else:
             self.add(f"wait_irq {LIMIT}")
+            if latency is not None:
+                self.add(f"latency {latency}")
             self.write(prep_frame.IRQ_STATUS, IRQ_FRAME_DONE)
             self.add("start")
             if first.calibrating:
@@ -771,8 +773,10 @@ def latency_flow(bench, options):
     regs = dict(regs)
     if ctrl is not None:
         regs.update(bench.cal_settings(ctrl))
-    bench.at_once(first, regs, scene.mem, "the same lists at once after FRAME_DONE", same_memory=True)
-    bench.add(f"latency {int(options.get('latency', '150000'))}")
+    limit = int(options.get("latency", "150000"))
+    bench.at_once(first, regs, scene.mem, "the same lists at once after FRAME_DONE", same_memory=True,
+                  latency=limit)
+    bench.add(f"latency {limit}")
 
 
 FLOWS = {
