@@ -48,7 +48,7 @@ STEP_WAIT = 200_000
 QUIET = 8000
 
 FLOW_KEYS = ("flow", "seed", "kind", "layout", "mode", "frames", "every", "n", "bus", "buses", "cal", "prior",
-             "errors", "limit", "step", "speed", "at", "latency", "wall", "sensor", "first", "expect")
+             "errors", "limit", "step", "speed", "at", "latency", "wall", "sensor", "first", "expect", "eps")
 
 
 def parse_plusargs(words):
@@ -522,6 +522,8 @@ def cal_changes(options):
     changes = {}
     if "step" in options:
         changes[CAL_STEP] = (reg.SHADOW[CAL_STEP][0] & 0x7FFF0000) | int(options["step"], 0)
+    if "eps" in options:
+        changes[CAL_EPS] = int(options["eps"], 0)
     if "limit" in options:
         step = changes.get(CAL_STEP, reg.SHADOW[CAL_STEP][0])
         changes[CAL_STEP] = (step & 0xFFFF) | (int(options["limit"], 0) << 16)
