@@ -419,11 +419,13 @@ class Bench:
             self.add("busclear")
             self.add(f"aimcheck {aim} {LIMIT}")
             self.write(prep_frame.IRQ_STATUS, IRQ_FRAME_DONE)
+            self.add("irq 0")
         else:
             self.add(f"wait_irq {LIMIT}")
             if latency is not None:
                 self.add(f"latency {latency}")
             self.write(prep_frame.IRQ_STATUS, IRQ_FRAME_DONE)
+            self.add("irq 0")
             self.add("start")
             if first.calibrating:
                 self.add("note the START waits for the step of the frame before")
