@@ -39,6 +39,17 @@
     end
   end
 
+`ifndef HEM_NETLIST
+  // End of every step, and no read burst while a step runs
+  bit cal_busy_before = 1'b0;
+  always @(negedge clk) begin
+    if (u_dut.cal_busy !== 1'b1 && cal_busy_before) event_cycle["calend"] = u_apb.cycle_count;
+    if (m_axi_arvalid === 1'b1 && u_dut.cal_busy === 1'b1)
+      score(1'b0, $sformatf("read burst 0x%010h requested while a calibration step runs", m_axi_araddr));
+    cal_busy_before = u_dut.cal_busy === 1'b1;
+  end
+`endif
+
   function automatic string cal_flag_names(logic [7:0] bits);
     string text;
     string names[8];
