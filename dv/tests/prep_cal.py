@@ -14,28 +14,18 @@ import prep_frame  # noqa: E402
 from model import cal_drive, emf, hem_model, scenes  # noqa: E402
 from model import registers as reg  # noqa: E402
 
-# Calibration registers
-CAL_CTRL, CAL_CLEAR, CAL_REC_ADDR_LO, CAL_REC_ADDR_HI = 0x680, 0x684, 0x688, 0x68C
-CAL_SIGMA, CAL_GATE, CAL_EPS, CAL_VAR_THR, CAL_STEP, CAL_ALAT = 0x690, 0x694, 0x698, 0x69C, 0x6A0, 0x6A4
-CAL_STATUS, CAL_STEPS, CAL_WR_ERR = 0x780, 0x784, 0x788
-CAL_READOUT, CAL_STRIDE, CAL_WORDS = 0x800, 0x20, 7
-CAL_CONFIG = (CAL_CTRL, CAL_CLEAR, CAL_REC_ADDR_LO, CAL_REC_ADDR_HI, CAL_SIGMA, CAL_GATE, CAL_EPS, CAL_VAR_THR,
-              CAL_STEP, CAL_ALAT)
-CAL_EN, CORR_EN, REC_EN = 0x1, 0x2, 0x4
-STATUS_BUSY, STATUS_HOLD, STATUS_WR_ERR = 0x1, 0x2, 0x4
-FLAG_OBS = 0x7
+# Calibration registers and fields
+CAL_CTRL, CAL_CLEAR, CAL_EPS, CAL_VAR_THR, CAL_STEP = reg.CAL_CTRL, reg.CAL_CLEAR, reg.CAL_EPS, reg.CAL_VAR_THR, \
+    reg.CAL_STEP
+CAL_STATUS, CAL_STEPS, CAL_WR_ERR = reg.CAL_STATUS, reg.CAL_STEPS, reg.CAL_WR_ERR
+CAL_READOUT, CAL_STRIDE, CAL_WORDS = reg.CAL_EST, reg.CAL_STRIDE, 7
+CAL_CONFIG = (reg.CAL_CTRL, reg.CAL_CLEAR, reg.CAL_REC_ADDR_LO, reg.CAL_REC_ADDR_HI, reg.CAL_SIGMA, reg.CAL_GATE,
+              reg.CAL_EPS, reg.CAL_VAR_THR, reg.CAL_STEP, reg.CAL_ALAT)
+CAL_EN, REC_EN = 0x1, 0x4
+STATUS_BUSY, STATUS_HOLD = 0x1, 0x2
 FLAG_LIMIT, FLAG_UPDATED, FLAG_GATED, FLAG_PRIOR_REF, FLAG_ALAT_REFUSED = 0x08, 0x10, 0x20, 0x40, 0x80
 IRQ_FRAME_DONE, IRQ_AXI_ERR, IRQ_CAL_DONE, IRQ_ALL = 0x01, 0x04, 0x20, 0x3F
 SENSORS = reg.MAX_SENSORS
-READOUT_NAMES = ("CAL_EST", "CAL_EST_ROLL", "CAL_CORR", "CAL_CORR_ROLL", "CAL_FLAGS", "CAL_UPDATES",
-                 "CAL_REJECTS")
-NAMES = {CAL_STATUS: "CAL_STATUS", CAL_STEPS: "CAL_STEPS", CAL_WR_ERR: "CAL_WR_ERR", CAL_CTRL: "CAL_CTRL",
-         CAL_CLEAR: "CAL_CLEAR", CAL_REC_ADDR_LO: "CAL_REC_ADDR_LO", CAL_REC_ADDR_HI: "CAL_REC_ADDR_HI",
-         CAL_SIGMA: "CAL_SIGMA", CAL_GATE: "CAL_GATE", CAL_EPS: "CAL_EPS", CAL_VAR_THR: "CAL_VAR_THR",
-         CAL_STEP: "CAL_STEP", CAL_ALAT: "CAL_ALAT"}
-for _sensor in range(SENSORS):
-    for _index, _name in enumerate(READOUT_NAMES):
-        NAMES[CAL_READOUT + CAL_STRIDE * _sensor + 4 * _index] = f"{_name}.s{_sensor}"
 
 # Record region, clear of the drives' memory and of the filter's records
 REC_BASE = 0xFF_8000_0000
@@ -61,10 +51,6 @@ def parse_plusargs(words):
             raise SystemExit(f"prep_cal: unknown option +{key}")
         options[key] = value
     return options
-
-
-def name_of(offset):
-    return NAMES.get(offset) or reg.register_name(offset)
 
 
 def require(condition, text):
@@ -254,7 +240,7 @@ class Bench:
         self.script.add(text)
 
     def read(self, offset, value, mask=0xFFFFFFFF):
-        self.add(f"read {offset:03x} {value & 0xFFFFFFFF:08x} {mask:08x} {name_of(offset)}")
+        self.add(f"read {offset:03x} {value & 0xFFFFFFFF:08x} {mask:08x} {reg.register_name(offset)}")
 
     def write(self, offset, value):
         self.script.write(offset, value)
@@ -284,8 +270,8 @@ class Bench:
         values = {offset: reg.SHADOW[offset][0] for offset in CAL_CONFIG}
         values[CAL_CTRL] = (values[CAL_CTRL] & ~0x7) | ctrl
         addr = REC_BASE + 0x80 * (self.rec_index % (REC_SIZE // 0x80))
-        values[CAL_REC_ADDR_LO] = addr & 0xFFFFFFFF
-        values[CAL_REC_ADDR_HI] = addr >> 32
+        values[reg.CAL_REC_ADDR_LO] = addr & 0xFFFFFFFF
+        values[reg.CAL_REC_ADDR_HI] = addr >> 32
         values.update(changes or {})
         return values
 
