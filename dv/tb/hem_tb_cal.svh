@@ -39,16 +39,58 @@
     end
   end
 
+  longint unsigned cal_step_longest = 0;
+
 `ifndef HEM_NETLIST
-  // End of every step, and no read burst while a step runs
+  // Ends and lengths of the steps, and no read burst while a step runs
   bit cal_busy_before = 1'b0;
+  longint unsigned cal_step_begin = 0;
   always @(negedge clk) begin
-    if (u_dut.cal_busy !== 1'b1 && cal_busy_before) event_cycle["calend"] = u_apb.cycle_count;
+    if (u_dut.cal_busy === 1'b1 && !cal_busy_before) cal_step_begin = u_apb.cycle_count;
+    if (u_dut.cal_busy !== 1'b1 && cal_busy_before) begin
+      event_cycle["calend"] = u_apb.cycle_count;
+      if (u_apb.cycle_count - cal_step_begin > cal_step_longest)
+        cal_step_longest = u_apb.cycle_count - cal_step_begin;
+    end
     if (m_axi_arvalid === 1'b1 && u_dut.cal_busy === 1'b1)
       score(1'b0, $sformatf("read burst 0x%010h requested while a calibration step runs", m_axi_araddr));
     cal_busy_before = u_dut.cal_busy === 1'b1;
   end
 `endif
+
+  // First read burst after the last START, and the wait of a START
+  longint unsigned cal_start_ar_kept = 0;
+
+  always @(negedge clk) begin
+    if (m_axi_arvalid === 1'b1 && m_axi_arready === 1'b1 &&
+        (!event_cycle.exists("firstar") || event_cycle["firstar"] <= start_cycle))
+      event_cycle["firstar"] = u_apb.cycle_count;
+  end
+
+  task automatic cal_start_ar(string mode, longint unsigned limit);
+    longint unsigned waited;
+    longint unsigned gap;
+    waited = 0;
+    while (!event_cycle.exists("firstar") || event_cycle["firstar"] <= start_cycle) begin
+      @(posedge clk);
+      waited++;
+      if (waited > limit) begin
+        score(1'b0, $sformatf("no read burst within %0d cycles of the START", limit));
+        aborted = 1'b1;
+        return;
+      end
+    end
+    gap = event_cycle["firstar"] - start_cycle;
+    if (mode == "keep") begin
+      cal_start_ar_kept = gap;
+      $display("[%0t] first read burst %0d cycles after a START that does not wait", $time, gap);
+    end else begin
+      $display("[%0t] first read burst %0d cycles after the START, %0d more than without a wait, limit %s", $time,
+               gap, longint'(gap) - longint'(cal_start_ar_kept), mode);
+      score(gap <= cal_start_ar_kept + mode.atoi(), $sformatf(
+            "the START waited %0d cycles for the step, limit %s", longint'(gap) - longint'(cal_start_ar_kept), mode));
+    end
+  endtask
 
   function automatic string cal_flag_names(logic [7:0] bits);
     string text;
@@ -156,11 +198,12 @@
   // Script lines of the calibration tests; returns 0 for a line it does not know
   function automatic bit cal_known(string command);
     return command == "calregion" || command == "calclear" || command == "calwait" || command == "calrec" ||
-        command == "busclear";
+        command == "busclear" || command == "startar" || command == "steplen";
   endfunction
 
   task automatic cal_run_line(string command, string line);
     string text;
+    string word;
     longint unsigned a;
     longint unsigned b;
     int count;
@@ -180,13 +223,23 @@
         cal_aw_before.delete();
       end
       "busclear": clear_bus_counters();
+      "steplen": begin
+        count = $sscanf(line, "%s %d", text, a);
+        $display("[%0t] longest calibration step %0d cycles, limit %0d", $time, cal_step_longest, a);
+        score(cal_step_longest > 0 && cal_step_longest < a, $sformatf(
+              "longest calibration step %0d cycles, limit %0d", cal_step_longest, a));
+      end
+      "startar": begin
+        count = $sscanf(line, "%s %s %d", text, word, a);
+        cal_start_ar(word, a);
+      end
       "calwait": begin
         count = $sscanf(line, "%s %d %d", text, a, b);
         cal_wait(a, b);
       end
       default: begin
-        count = $sscanf(line, "%s %s", command, text);
-        cal_check_records(text);
+        count = $sscanf(line, "%s %s", text, word);
+        cal_check_records(word);
       end
     endcase
   endtask

@@ -37,6 +37,13 @@ STEP_WAIT = 200_000
 # Longer than any step, to show that no CAL_DONE follows a frame without calibration
 QUIET = 8000
 
+# Reads quick, the write channel held off most of the time
+TIMING = {"wr_stall": (1, 8, 0, 0, 80, 80, 60)}
+
+# A front radar at a mount pitch of -3 degrees beside the other radars of the six-radar layout
+cal_drive.LAYOUTS.setdefault("six_pitched", ((cal_drive.LAYOUTS["six"][0][:4] + (-3.0,) + cal_drive.LAYOUTS["six"][0][5:]),)
+                             + cal_drive.LAYOUTS["six"][1:])
+
 FLOW_KEYS = ("flow", "seed", "kind", "layout", "mode", "frames", "every", "n", "bus", "buses", "cal", "prior",
              "errors", "limit", "step", "speed", "at", "latency", "wall", "sensor", "first", "expect", "eps")
 
@@ -247,7 +254,8 @@ class Bench:
 
     def timing(self, preset):
         self.add(f"note AXI timing {preset}")
-        self.add("timing " + " ".join(str(value) for value in prep_frame.timing_of({}, preset)))
+        values = TIMING[preset] if preset in TIMING else prep_frame.timing_of({}, preset)
+        self.add("timing " + " ".join(str(value) for value in values))
 
     def reset(self, hold=4):
         """Reset, then the reset values of the calibration registers."""
@@ -389,10 +397,18 @@ class Bench:
     def at_once(self, first, regs, mem, note, same_memory=False, aim=None, latency=None):
         """A frame STARTed at once after FRAME_DONE of the frame before, while its step runs.
 
-        The frame's memory and registers go in while the first frame runs, so
-        the START follows FRAME_DONE by two APB writes, or lands aim cycles
-        from the end of the step. The two frames are checked together after
-        the second.
+        The two frames are checked together after the second.
+        """
+        second = self.start_at_once(first, regs, mem, note, same_memory, aim, latency)
+        self.finish_at_once(first, second, same_memory)
+        return second
+
+    def start_at_once(self, first, regs, mem, note, same_memory=False, aim=None, latency=None, logclear=False):
+        """Model a frame and START it at once after FRAME_DONE of the frame before.
+
+        The frame's memory and registers go in while the frame before runs, so
+        the START follows FRAME_DONE by one APB write, or lands aim cycles from
+        the end of the step.
         """
         second = self.run(regs, mem, note)
         self.add(f"note frame {self.model.number} at once after FRAME_DONE: {note}")
@@ -406,18 +422,24 @@ class Bench:
             self.add(f"aimcheck {aim} {LIMIT}")
             self.write(prep_frame.IRQ_STATUS, IRQ_FRAME_DONE)
             self.add("irq 0")
-        else:
-            self.add(f"wait_irq {LIMIT}")
-            if latency is not None:
-                self.add(f"latency {latency}")
-            self.write(prep_frame.IRQ_STATUS, IRQ_FRAME_DONE)
-            self.add("irq 0")
-            self.add("start")
-            if first.calibrating:
-                self.add("note the START waits for the step of the frame before")
-                self.read(CAL_STATUS, STATUS_BUSY | STATUS_HOLD, STATUS_BUSY | STATUS_HOLD)
-                self.read(prep_frame.STATUS, 0x1, 0x1)
-                self.add("idle 0")
+            return second
+        self.add(f"wait_irq {LIMIT}")
+        if latency is not None:
+            self.add(f"latency {latency}")
+        self.write(prep_frame.IRQ_STATUS, IRQ_FRAME_DONE)
+        self.add("irq 0")
+        if logclear:
+            self.add("logclear")
+        self.add("start")
+        if first.calibrating:
+            self.add("note the START waits for the step of the frame before")
+            self.read(CAL_STATUS, STATUS_BUSY | STATUS_HOLD, STATUS_BUSY | STATUS_HOLD)
+            self.read(prep_frame.STATUS, 0x1, 0x1)
+            self.add("idle 0")
+        return second
+
+    def finish_at_once(self, first, second, same_memory=False):
+        """Wait for a frame STARTed at once, then check it together with the frame before."""
         self.add(f"wait_irq {LIMIT}")
         if second.calibrating:
             self.add(f"poll {CAL_STATUS:03x} {STATUS_BUSY:08x} 00000000 {STEP_WAIT}")
@@ -426,7 +448,6 @@ class Bench:
         irq = IRQ_FRAME_DONE | (IRQ_CAL_DONE if first.calibrating or second.calibrating else 0)
         irq |= IRQ_AXI_ERR if second.readouts[prep_frame.STATUS] & 0x8 else 0
         self.check(second, () if same_memory else (first,), irq=irq)
-        return second
 
     def save(self):
         self.script.save()
@@ -463,6 +484,8 @@ def drive_flow(bench, options):
             regs, mem = drive_regs(bench, drive, index, ctrl, cal=cal_changes(options))
             results.append(bench.frame(regs, mem, drive.describe(index)))
         expect(options, results)
+    if "steplen" in options.get("expect", ""):
+        bench.add("steplen 4000")
     return drive, results
 
 
@@ -482,7 +505,9 @@ def expect(options, results):
 
     updated:S   sensor S updated in every frame and never gated
     still:S:AX  the correction of sensor S stays zero on the axes AX (y, p, r)
+    observed:S:AX  some update of sensor S finds the axes AX observed
     pivot       some solve has a pivot below the relative test that the calibration keeps
+    steplen     every step takes under 4,000 cycles (checked in the testbench)
     """
     for item in filter(None, options.get("expect", "").split(",")):
         parts = item.split(":")
@@ -498,6 +523,14 @@ def expect(options, results):
             print(f"prep_cal: corrections of sensor {sensor}: {corrections}", flush=True)
             require(all(corr[AXIS_NAMES[axis]] == 0 for corr in corrections for axis in parts[2]),
                     f"the correction of sensor {sensor} moved on an axis of {parts[2]}")
+        elif parts[0] == "observed":
+            sensor = int(parts[1])
+            mask = sum(1 << AXIS_NAMES[axis] for axis in parts[2])
+            flags = [cal_flags(result, sensor) for result in results]
+            print(f"prep_cal: flags of sensor {sensor}: {[hex(flag) for flag in flags]}", flush=True)
+            require(any(flag & mask == mask for flag in flags), f"sensor {sensor} never had {parts[2]} observed")
+        elif parts[0] == "steplen":
+            continue
         elif parts[0] == "pivot":
             require(any(relative_test_fails(detail) for result in results if result.cal_step is not None
                         for detail in result.cal_step.details), "no solve with a pivot below the relative test")
@@ -653,6 +686,29 @@ def limit_flow(bench, options):
         require(not cut, "LIMIT 0 flagged a correctly mounted radar")
 
 
+def limit_lowered_flow(bench, options):
+    """A correction near LIMIT, then LIMIT lowered: c returns by STEP per update with the LIMIT flag set."""
+    drive = Drive(options)
+    bench.timing(options.get("bus", "random"))
+    frames = int(options.get("frames", "10"))
+    lowered = int(options.get("at", "6"))
+    low = int(options.get("limit", "400"), 0)
+    step = int(options.get("step", "0x100"), 0)
+    high = reg.SHADOW[CAL_STEP][0] >> 16
+    results = []
+    for index in range(frames):
+        limit = high if index < lowered else low
+        cal = {CAL_VAR_THR: 0x00FA0001, CAL_STEP: (limit << 16) | step}
+        regs, mem = drive_regs(bench, drive, index, cal_ctrl(options), cal=cal)
+        results.append(bench.frame(regs, mem, f"{drive.describe(index)}, LIMIT {limit}"))
+    sensor = int(options.get("sensor", "0"))
+    yaws = [cal_corr(result, sensor)[0] for result in results]
+    print(f"prep_cal: yaw corrections of sensor {sensor}: {yaws}", flush=True)
+    require(abs(yaws[lowered - 1]) > low, f"the yaw correction of sensor {sensor} did not pass {low} before the change")
+    require(any(abs(yaw) > low and cal_flags(result, sensor) & FLAG_LIMIT
+                for yaw, result in zip(yaws[lowered:], results[lowered:])), "no LIMIT flag above the lowered LIMIT")
+
+
 def gate_flow(bench, options):
     """A wrong fit (the detections of one radar turned by 30 degrees) is rejected at the gate."""
     drive = Drive(options)
@@ -698,6 +754,28 @@ def busy_flow(bench, options):
             bench.wait_frame(first)
             bench.check(first)
         index += 2
+
+
+def chain_flow(bench, options):
+    """Every START at once after FRAME_DONE, the write channel held off; the wait of each START is bounded.
+
+    The records of every frame, and the images and read-outs of the last two, are compared.
+    """
+    drive = Drive(options)
+    bench.timing(options.get("bus", "wr_stall"))
+    frames = int(options.get("frames", "6"))
+    ctrl = cal_ctrl(options)
+    first = bench.prepare(*drive_regs(bench, drive, 0, ctrl), drive.describe(0))
+    bench.start(first)
+    bench.add(f"startar keep {LIMIT}")
+    before = first
+    for index in range(1, frames):
+        second = bench.start_at_once(before, *drive_regs(bench, drive, index, ctrl), drive.describe(index),
+                                     logclear=index == frames - 2)
+        bench.add(f"startar {int(options.get('latency', '4000'))} {LIMIT}")
+        first, before = before, second
+    bench.finish_at_once(first, before)
+    bench.add("steplen 4000")
 
 
 def step_end_flow(bench, options):
@@ -781,6 +859,8 @@ FLOWS = {
     "gate": gate_flow,
     "bresp": bresp_flow,
     "busy": busy_flow,
+    "chain": chain_flow,
+    "limit_lowered": limit_lowered_flow,
     "step_end": step_end_flow,
     "reset": reset_flow,
     "latency": latency_flow,
