@@ -239,7 +239,6 @@ class Bench:
         self.memories = 0
         self.record_files = 0
         self.written = {}
-        self.calibration = options.get("cal") != "none"
         self.add(f"calregion {REC_BASE:x} {REC_SIZE:x}")
         self.add("calclear")
 
@@ -264,8 +263,6 @@ class Bench:
         self.written = {}
         self.records = []
         self.add("calclear")
-        if not self.calibration:
-            return
         self.read(CAL_STATUS, 0)
         for offset in CAL_CONFIG + (CAL_STEPS, CAL_WR_ERR):
             self.read(offset, reg.SHADOW[offset][0] if offset in reg.SHADOW else 0)
@@ -370,8 +367,7 @@ class Bench:
             for kind, addr, beats in result.bursts:
                 sequence.write(f"{kind} {addr:010x} {beats}\n")
         self.add(f"bursts {bursts}")
-        if self.calibration:
-            readouts.update(result.cal_readouts)
+        readouts.update(result.cal_readouts)
         for offset in sorted(readouts):
             self.read(offset, readouts[offset])
         self.check_records()
