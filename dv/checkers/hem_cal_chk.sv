@@ -13,7 +13,7 @@ module hem_cal_chk #(
     input logic             fus_done,
     input logic             dma_ego_done,
     input logic             cal_busy,
-    input logic [48*S-1:0]  cal_corr,
+    input logic [ 48*S-1:0] cal_corr,
     input logic             cal_corr_apply,
     input logic [  S - 1:0] cal_misaligned,
     input logic             cal_rec_valid,
@@ -55,7 +55,7 @@ module hem_cal_chk #(
   logic [ 2:0] frame_count;
   logic [ 2:0] step_count;
   logic        step_corr_en;
-  logic [15:0] step_step;
+  logic [15:0] step_max;
   logic [14:0] step_limit;
 
   always @(posedge clk or negedge rst_n) begin
@@ -73,10 +73,10 @@ module hem_cal_chk #(
   end
 
   // Step boundaries and the read-outs before the step
-  logic                 busy_before;
-  logic                 step_ended;
-  logic                 ego_since_step;
-  logic [224*S-1:0]     readout_before;
+  logic             busy_before;
+  logic             step_ended;
+  logic             ego_since_step;
+  logic [224*S-1:0] readout_before;
 
   assign step_ended = busy_before && !cal_busy;
 
@@ -87,7 +87,7 @@ module hem_cal_chk #(
       readout_before <= '0;
       step_count     <= '0;
       step_corr_en   <= 1'b0;
-      step_step      <= '0;
+      step_max       <= '0;
       step_limit     <= '0;
     end else begin
       busy_before <= cal_busy;
@@ -97,7 +97,7 @@ module hem_cal_chk #(
         readout_before <= cal_readout;
         step_count     <= frame_count;
         step_corr_en   <= frame_ctrl[1];
-        step_step      <= frame_step;
+        step_max       <= frame_step;
         step_limit     <= frame_limit;
       end
     end
@@ -138,29 +138,55 @@ module hem_cal_chk #(
 
   a_status_busy :
   assert property (@(posedge clk) disable iff (!rst_n) cal_status[0] == cal_busy && !cal_status[1])
-  else $error("hem_cal_chk: CAL_STATUS bits 1:0 0b%02b with cal_busy %b in %m", cal_status[1:0], cal_busy);
+  else
+    $error(
+        "hem_cal_chk: CAL_STATUS bits 1:0 0b%02b with cal_busy %b in %m", cal_status[1:0], cal_busy
+    );
 
   // The correction moves only at a setup or at the end of a step
   a_corr_when :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $changed({cal_corr, cal_corr_apply}) && !$past(frm_setup_start) && !step_ended |-> cal_busy ##1 !cal_busy)
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      {cal_corr, cal_corr_apply}
+  ) && !$past(
+      frm_setup_start
+  ) && !step_ended |-> cal_busy ##1 !cal_busy)
   else $error("hem_cal_chk: correction changed outside a setup and the end of a step in %m");
 
   a_apply_when :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$past(frm_setup_start) |-> $stable(cal_misaligned))
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      frm_setup_start
+  ) |-> $stable(
+      cal_misaligned
+  ))
   else $error("hem_cal_chk: misaligned bits changed outside a setup in %m");
 
   a_apply_value :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(frm_setup_start) |->
-      cal_corr_apply == ($past(reg_cal_ctrl[0]) && $past(reg_cal_ctrl[1])))
-  else $error("hem_cal_chk: cal_corr_apply %b against CAL_CTRL 0x%08h of the setup in %m", cal_corr_apply,
-              $past(reg_cal_ctrl));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      frm_setup_start
+  ) |-> cal_corr_apply == ($past(
+      reg_cal_ctrl[0]
+  ) && $past(
+      reg_cal_ctrl[1]
+  )))
+  else
+    $error(
+        "hem_cal_chk: cal_corr_apply %b against CAL_CTRL 0x%08h of the setup in %m",
+        cal_corr_apply,
+        $past(
+            reg_cal_ctrl
+        )
+    );
 
   // Record request held until taken, never while a step runs
   a_rec_stable :
   assert property (@(posedge clk) disable iff (!rst_n) cal_rec_valid && !dma_cal_rec_ready |=>
-      cal_rec_valid && $stable(cal_rec_addr) && $stable(cal_rec_beats) && $stable(cal_rec_data))
+      cal_rec_valid && $stable(
+      cal_rec_addr
+  ) && $stable(
+      cal_rec_beats
+  ) && $stable(
+      cal_rec_data
+  ))
   else $error("hem_cal_chk: record request changed before it was taken in %m");
 
   a_rec_not_busy :
@@ -168,14 +194,21 @@ module hem_cal_chk #(
   else $error("hem_cal_chk: record request while a step runs in %m");
 
   a_rec_after_ego :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(cal_rec_valid) |-> ego_since_step || dma_ego_done)
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      cal_rec_valid
+  ) |-> ego_since_step || dma_ego_done)
   else $error("hem_cal_chk: record request before the ego record's response in %m");
 
   a_rec_beats :
   assert property (@(posedge clk) disable iff (!rst_n) cal_rec_valid |->
       cal_rec_beats == step_count && cal_rec_addr[6:0] == 7'd0)
-  else $error("hem_cal_chk: record of %0d beats at 0x%010h after a step of %0d sensors in %m", cal_rec_beats,
-              cal_rec_addr, step_count);
+  else
+    $error(
+        "hem_cal_chk: record of %0d beats at 0x%010h after a step of %0d sensors in %m",
+        cal_rec_beats,
+        cal_rec_addr,
+        step_count
+    );
 
   // Record responses
   a_done_at_response :
@@ -184,72 +217,140 @@ module hem_cal_chk #(
 
   a_wr_err_response :
   assert property (@(posedge clk) disable iff (!rst_n) cal_wr_err |->
-      (dma_cal_bresp && dma_cal_bresp_err) || $past(dma_cal_bresp && dma_cal_bresp_err))
+      (dma_cal_bresp && dma_cal_bresp_err) || $past(
+      dma_cal_bresp && dma_cal_bresp_err
+  ))
   else $error("hem_cal_chk: record write error without an error response in %m");
 
   for (genvar sensor = 0; sensor < S; sensor++) begin : g_sensor
     // Each misaligned bit follows the LIMIT flag of a frame that applies corrections
     a_misaligned :
-    assert property (@(posedge clk) disable iff (!rst_n) $past(frm_setup_start) |->
-        cal_misaligned[sensor] == (cal_corr_apply && flag_of(cal_readout, sensor, FLAG_LIMIT)))
-    else $error("hem_cal_chk: sensor %0d misaligned bit %b against its LIMIT flag in %m", sensor,
-                cal_misaligned[sensor]);
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        frm_setup_start
+    ) |-> cal_misaligned[sensor] == (cal_corr_apply && flag_of(
+        cal_readout, sensor, FLAG_LIMIT
+    )))
+    else
+      $error(
+          "hem_cal_chk: sensor %0d misaligned bit %b against its LIMIT flag in %m",
+          sensor,
+          cal_misaligned[sensor]
+      );
 
     // A cleared sensor reads zero
     a_cleared :
-    assert property (@(posedge clk) disable iff (!rst_n) $past(frm_setup_start && reg_cal_clear[sensor]) |->
-        cal_readout[224*sensor+:224] == '0 && cal_corr[48*sensor+:48] == '0)
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        frm_setup_start && reg_cal_clear[sensor]
+    ) |-> cal_readout[224*sensor+:224] == '0 && cal_corr[48*sensor+:48] == '0)
     else $error("hem_cal_chk: sensor %0d not zero after its clear in %m", sensor);
 
     // The correction port follows the read-outs once a step and a setup are over
     a_corr_readout :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !cal_busy && !busy_before && !$past(frm_setup_start) && !$past(frm_setup_start, 2) |->
-        cal_corr[48*sensor+:32] == word_of(cal_readout, sensor, WORD_CORR) &&
-        cal_corr[48*sensor+32+:16] == cal_readout[224*sensor+32*WORD_CORR_ROLL+:16])
+    assert property (@(posedge clk) disable iff (!rst_n) !cal_busy && !busy_before && !$past(
+        frm_setup_start
+    ) && !$past(
+        frm_setup_start, 2
+    ) |-> cal_corr[48*sensor+:32] == word_of(
+        cal_readout, sensor, WORD_CORR
+    ) && cal_corr[48*sensor+32+:16] == cal_readout[224*sensor+32*WORD_CORR_ROLL+:16])
     else $error("hem_cal_chk: sensor %0d correction port against CAL_CORR in %m", sensor);
 
     // A sensor without an update keeps its state, a sensor above the count every read-out
     a_kept :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        step_ended && !flag_of(cal_readout, sensor, FLAG_UPDATED) |->
-        word_of(cal_readout, sensor, WORD_EST) == word_of(readout_before, sensor, WORD_EST) &&
-        word_of(cal_readout, sensor, WORD_EST_ROLL) == word_of(readout_before, sensor, WORD_EST_ROLL) &&
-        word_of(cal_readout, sensor, WORD_CORR) == word_of(readout_before, sensor, WORD_CORR) &&
-        word_of(cal_readout, sensor, WORD_CORR_ROLL) == word_of(readout_before, sensor, WORD_CORR_ROLL) &&
-        word_of(cal_readout, sensor, WORD_UPDATES) == word_of(readout_before, sensor, WORD_UPDATES) &&
-        cal_readout[224*sensor+32*WORD_FLAGS+:4] == readout_before[224*sensor+32*WORD_FLAGS+:4])
-    else $error("hem_cal_chk: sensor %0d changed its state in a step without an update in %m", sensor);
+    assert property (@(posedge clk) disable iff (!rst_n) step_ended && !flag_of(
+        cal_readout, sensor, FLAG_UPDATED
+    ) |-> word_of(
+        cal_readout, sensor, WORD_EST
+    ) == word_of(
+        readout_before, sensor, WORD_EST
+    ) && word_of(
+        cal_readout, sensor, WORD_EST_ROLL
+    ) == word_of(
+        readout_before, sensor, WORD_EST_ROLL
+    ) && word_of(
+        cal_readout, sensor, WORD_CORR
+    ) == word_of(
+        readout_before, sensor, WORD_CORR
+    ) && word_of(
+        cal_readout, sensor, WORD_CORR_ROLL
+    ) == word_of(
+        readout_before, sensor, WORD_CORR_ROLL
+    ) && word_of(
+        cal_readout, sensor, WORD_UPDATES
+    ) == word_of(
+        readout_before, sensor, WORD_UPDATES
+    ) && cal_readout[224*sensor+32*WORD_FLAGS+:4] == readout_before[224*sensor+32*WORD_FLAGS+:4])
+    else
+      $error("hem_cal_chk: sensor %0d changed its state in a step without an update in %m", sensor);
 
     a_kept_above_count :
     assert property (@(posedge clk) disable iff (!rst_n) step_ended && sensor >= step_count |->
         cal_readout[224*sensor+:224] == readout_before[224*sensor+:224])
-    else $error("hem_cal_chk: sensor %0d above the step's sensor count changed a read-out in %m", sensor);
+    else
+      $error(
+          "hem_cal_chk: sensor %0d above the step's sensor count changed a read-out in %m", sensor
+      );
 
     a_counts :
     assert property (@(posedge clk) disable iff (!rst_n) step_ended && sensor < step_count |->
-        word_of(cal_readout, sensor, WORD_UPDATES) == word_of(readout_before, sensor, WORD_UPDATES) +
-        ((flag_of(cal_readout, sensor, FLAG_UPDATED) &&
-          word_of(readout_before, sensor, WORD_UPDATES) != '1) ? 32'd1 : 32'd0) &&
-        word_of(cal_readout, sensor, WORD_REJECTS) == word_of(readout_before, sensor, WORD_REJECTS) +
-        ((flag_of(cal_readout, sensor, FLAG_GATED) &&
-          word_of(readout_before, sensor, WORD_REJECTS) != '1) ? 32'd1 : 32'd0))
-    else $error("hem_cal_chk: sensor %0d update or reject count does not follow its flags in %m", sensor);
+        word_of(
+        cal_readout, sensor, WORD_UPDATES
+    ) == word_of(
+        readout_before, sensor, WORD_UPDATES
+    ) + ((flag_of(
+        cal_readout, sensor, FLAG_UPDATED
+    ) && word_of(
+        readout_before, sensor, WORD_UPDATES
+    ) != '1) ? 32'd1 : 32'd0) && word_of(
+        cal_readout, sensor, WORD_REJECTS
+    ) == word_of(
+        readout_before, sensor, WORD_REJECTS
+    ) + ((flag_of(
+        cal_readout, sensor, FLAG_GATED
+    ) && word_of(
+        readout_before, sensor, WORD_REJECTS
+    ) != '1) ? 32'd1 : 32'd0))
+    else
+      $error(
+          "hem_cal_chk: sensor %0d update or reject count does not follow its flags in %m", sensor
+      );
 
     for (genvar axis = 0; axis < AXES; axis++) begin : g_axis
       // At the end of a step an axis moves by at most STEP, only when observed, and ends within LIMIT
       // unless it comes back from above a lowered LIMIT
       a_step_size :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          $changed(cal_corr[48*sensor+ANGLE_W*axis+:ANGLE_W]) && !$past(frm_setup_start) |->
-          step_corr_en &&
-          magnitude(angle_of(cal_corr, sensor, axis) - angle_of($past(cal_corr), sensor, axis)) <= {1'b0, step_step} &&
-          (magnitude(angle_of(cal_corr, sensor, axis)) <= {2'b0, step_limit} ||
-           magnitude(angle_of(cal_corr, sensor, axis)) < magnitude(angle_of($past(cal_corr), sensor, axis))) &&
-          flag_of(cal_readout, sensor, axis) && flag_of(cal_readout, sensor, FLAG_UPDATED))
-      else $error("hem_cal_chk: sensor %0d axis %0d correction moved from %0d to %0d (STEP %0d, LIMIT %0d, flags 0x%02h) in %m",
-                  sensor, axis, angle_of($past(cal_corr), sensor, axis), angle_of(cal_corr, sensor, axis),
-                  step_step, step_limit, cal_readout[224*sensor+32*WORD_FLAGS+:8]);
+      assert property (@(posedge clk) disable iff (!rst_n) $changed(
+          cal_corr[48*sensor+ANGLE_W*axis+:ANGLE_W]
+      ) && !$past(
+          frm_setup_start
+      ) |-> step_corr_en && magnitude(
+          angle_of(cal_corr, sensor, axis) - angle_of($past(cal_corr), sensor, axis)
+      ) <= {1'b0, step_max} && (magnitude(
+          angle_of(cal_corr, sensor, axis)
+      ) <= {2'b0, step_limit} || magnitude(
+          angle_of(cal_corr, sensor, axis)
+      ) < magnitude(
+          angle_of($past(cal_corr), sensor, axis)
+      )) && flag_of(
+          cal_readout, sensor, axis
+      ) && flag_of(
+          cal_readout, sensor, FLAG_UPDATED
+      ))
+      else
+        $error(
+            "hem_cal_chk: sensor %0d axis %0d correction moved from %0d to %0d (STEP %0d, LIMIT %0d, flags 0x%02h) in %m",
+            sensor,
+            axis,
+            angle_of(
+                $past(cal_corr), sensor, axis
+            ),
+            angle_of(
+                cal_corr, sensor, axis
+            ),
+            step_max,
+            step_limit,
+            cal_readout[224*sensor+32*WORD_FLAGS+:8]
+        );
     end
   end
 
