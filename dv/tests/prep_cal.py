@@ -428,9 +428,9 @@ class Bench:
             self.add("logclear")
         self.add("start")
         if first.calibrating:
-            self.add("note the START waits for the step of the frame before")
-            self.read(CAL_STATUS, STATUS_BUSY | STATUS_HOLD, STATUS_BUSY | STATUS_HOLD)
+            self.add("note the START waits for the step of the frame before, HOLD from the second access")
             self.read(prep_frame.STATUS, 0x1, 0x1)
+            self.read(CAL_STATUS, STATUS_BUSY | STATUS_HOLD, STATUS_BUSY | STATUS_HOLD)
             self.add("idle 0")
         return second
 
