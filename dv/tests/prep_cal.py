@@ -45,7 +45,7 @@ cal_drive.LAYOUTS.setdefault("six_pitched", ((cal_drive.LAYOUTS["six"][0][:4] + 
                              + cal_drive.LAYOUTS["six"][1:])
 
 FLOW_KEYS = ("flow", "seed", "kind", "layout", "mode", "frames", "every", "n", "bus", "buses", "cal", "prior",
-             "errors", "limit", "step", "speed", "at", "latency", "wall", "sensor", "first", "expect", "eps")
+             "errors", "limit", "step", "speed", "at", "latency", "wall", "sensor", "first", "expect", "eps", "var_thr")
 
 
 def parse_plusargs(words):
@@ -541,6 +541,8 @@ def cal_changes(options):
         changes[CAL_STEP] = (reg.SHADOW[CAL_STEP][0] & 0x7FFF0000) | int(options["step"], 0)
     if "eps" in options:
         changes[CAL_EPS] = int(options["eps"], 0)
+    if "var_thr" in options:
+        changes[CAL_VAR_THR] = int(options["var_thr"], 0)
     if "limit" in options:
         step = changes.get(CAL_STEP, reg.SHADOW[CAL_STEP][0])
         changes[CAL_STEP] = (step & 0xFFFF) | (int(options["limit"], 0) << 16)
