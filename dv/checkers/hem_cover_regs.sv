@@ -29,6 +29,9 @@ module hem_cover_regs (
   localparam logic [11:0] KF_CTRL = 12'h600;
   localparam logic [11:0] KF_REC_ADDR_LO = 12'h608;
   localparam logic [11:0] KF_GAP = 12'h614;
+  localparam logic [11:0] CAL_CTRL = 12'h680;
+  localparam logic [11:0] CAL_REC_ADDR_LO = 12'h688;
+  localparam logic [11:0] CAL_EPS = 12'h698;
 
   // Rules of the legal configuration, one bit each
   localparam int COUNT_ZERO = 0;
@@ -46,7 +49,9 @@ module hem_cover_regs (
   localparam int KF_REC_ALIGN = 12;
   localparam int KF_GAP_ZERO = 13;
   localparam int KF_GAP_HIGH = 14;
-  localparam int RULES = 15;
+  localparam int CAL_REC_ALIGN = 15;
+  localparam int CAL_EPS_ZERO = 16;
+  localparam int RULES = 17;
 
   logic             write_fire;
   logic [     31:0] strobe_mask;
@@ -62,6 +67,9 @@ module hem_cover_regs (
   logic [     31:0] kf_ctrl;
   logic [     31:0] kf_rec_lo;
   logic [     31:0] kf_gap;
+  logic [     31:0] cal_ctrl;
+  logic [     31:0] cal_rec_lo;
+  logic [     31:0] cal_eps;
   logic [      2:0] count;
   logic [SENSORS-1:0] vunamb_low;
   logic [SENSORS-1:0] step_wide;
@@ -90,6 +98,9 @@ module hem_cover_regs (
       kf_ctrl <= 32'h0000_0300;
       kf_rec_lo <= '0;
       kf_gap <= 32'h0001_86A0;
+      cal_ctrl <= 32'h0000_0800;
+      cal_rec_lo <= '0;
+      cal_eps <= 32'h0007_0001;
     end else if (write_fire) begin
       case (paddr)
         MODE: mode <= merge(mode, strobe_mask, pwdata);
@@ -103,6 +114,9 @@ module hem_cover_regs (
         KF_CTRL: kf_ctrl <= merge(kf_ctrl, strobe_mask, pwdata);
         KF_REC_ADDR_LO: kf_rec_lo <= merge(kf_rec_lo, strobe_mask, pwdata);
         KF_GAP: kf_gap <= merge(kf_gap, strobe_mask, pwdata);
+        CAL_CTRL: cal_ctrl <= merge(cal_ctrl, strobe_mask, pwdata);
+        CAL_REC_ADDR_LO: cal_rec_lo <= merge(cal_rec_lo, strobe_mask, pwdata);
+        CAL_EPS: cal_eps <= merge(cal_eps, strobe_mask, pwdata);
         default: ;
       endcase
       for (int s = 0; s < SENSORS; s++) begin
@@ -133,6 +147,8 @@ module hem_cover_regs (
   assign broken[KF_REC_ALIGN] = kf_ctrl[0] && kf_rec_lo[5:0] != 6'd0;
   assign broken[KF_GAP_ZERO] = kf_ctrl[0] && kf_gap == 32'd0;
   assign broken[KF_GAP_HIGH] = kf_ctrl[0] && kf_gap[31];
+  assign broken[CAL_REC_ALIGN] = cal_ctrl[0] && cal_ctrl[2] && cal_rec_lo[6:0] != 7'd0;
+  assign broken[CAL_EPS_ZERO] = cal_ctrl[0] && cal_eps[15:0] == 16'd0;
 
   // The shadow model agrees with the design, so the points below mean what they say
   a_legal_model :

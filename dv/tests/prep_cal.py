@@ -11,7 +11,7 @@ sys.path.insert(0, str(ROOT / "dv"))
 sys.path.insert(0, str(ROOT / "dv" / "tests"))
 
 import prep_frame  # noqa: E402
-from model import cal_drive, emf, hem_model, scenes  # noqa: E402
+from model import cal, cal_drive, emf, hem_model, scenes  # noqa: E402
 from model import registers as reg  # noqa: E402
 
 # Calibration registers and fields
@@ -354,6 +354,14 @@ class Bench:
         if irq is None:
             irq = IRQ_FRAME_DONE | (IRQ_AXI_ERR if axi else 0) | (IRQ_CAL_DONE if result.calibrating else 0)
         self.read(prep_frame.IRQ_STATUS, irq, IRQ_ALL)
+        if irq & IRQ_CAL_DONE:
+            self.add("note CAL_DONE alone raises irq, and its W1C lowers it")
+            self.write(prep_frame.IRQ_ENABLE, IRQ_CAL_DONE)
+            self.add("irq 1")
+            self.write(prep_frame.IRQ_STATUS, IRQ_CAL_DONE)
+            self.add("irq 0")
+            self.write(prep_frame.IRQ_ENABLE, IRQ_FRAME_DONE)
+            self.add("irq 1")
         self.write(prep_frame.IRQ_STATUS, IRQ_ALL)
         self.add("irq 0")
         name = f"expect_{frame}.txt"
@@ -733,6 +741,54 @@ def bresp_flow(bench, options):
         regs, mem = drive_regs(bench, drive, index, cal_ctrl(options), cal=cal_changes(options))
         text = drive.describe(index) + (", write error on the calibration record" if index == wrong else "")
         bench.frame(regs, mem, text, record_error=index == wrong)
+        if index == wrong:
+            bench.add("note any write clears the calibration counters")
+            for offset, value in ((CAL_WR_ERR, 0x12345678), (CAL_STEPS, 0xFFFFFFFF)):
+                bench.write(offset, value)
+                bench.read(offset, 0)
+                bench.model.cal = cal.counter_written(bench.model.cal, offset)
+
+
+def illegal_flow(bench, options):
+    """Calibration settings that refuse a START, then the same settings legal with CAL_EN clear."""
+    drive = Drive(options, 2)
+    bench.timing(options.get("bus", "random"))
+    regs, mem = drive_regs(bench, drive, 0, 0x7)
+    addr = regs[reg.CAL_REC_ADDR_LO]
+    eps = regs[CAL_EPS]
+    cases = [
+        ("CAL_REC_ADDR_LO bit 4 with CAL_EN and REC_EN", {reg.CAL_REC_ADDR_LO: addr | 0x10}),
+        ("CAL_REC_ADDR_LO bit 6 with CAL_EN and REC_EN", {reg.CAL_REC_ADDR_LO: addr | 0x40}),
+        ("CAL_EPS with M zero and CAL_EN", {CAL_EPS: eps & 0xFF0000}),
+    ]
+    bench.load(mem)
+    refused = 0
+    for text, changes in cases:
+        wrong = dict(regs)
+        wrong.update(changes)
+        legal, reason = hem_model.check_config(wrong)
+        require(not legal, f"the model takes {text} as legal")
+        refused += 1
+        bench.add(f"note illegal: {text} ({reason})")
+        bench.configure(wrong)
+        bench.write(prep_frame.IRQ_STATUS, IRQ_ALL)
+        bench.add("logclear")
+        bench.add("start")
+        bench.read(prep_frame.STATUS, 0x2)
+        bench.add("idle 64")
+        bench.read(prep_frame.STATUS, 0x2)
+        bench.read(prep_frame.IRQ_STATUS, 0x2, IRQ_ALL)
+        bench.read(prep_frame.ERR_CONFIG, refused)
+        bench.read(prep_frame.FRAME_COUNT, 0)
+        bench.read(CAL_STATUS, 0)
+    regs_off = dict(regs)
+    regs_off.update(cases[0][1])
+    regs_off[CAL_CTRL] = (regs[CAL_CTRL] & ~0x7) | 0x6
+    regs_off[CAL_EPS] = eps & 0xFF0000
+    bench.frame(regs_off, mem, drive.describe(0) + ", CORR_EN and REC_EN with a misaligned record and no ridge, "
+                "legal with CAL_EN clear")
+    regs, mem = drive_regs(bench, drive, 1, 0x7)
+    bench.frame(regs, mem, drive.describe(1) + ", calibration on")
 
 
 def busy_flow(bench, options):
@@ -856,6 +912,7 @@ FLOWS = {
     "limit": limit_flow,
     "gate": gate_flow,
     "bresp": bresp_flow,
+    "illegal": illegal_flow,
     "busy": busy_flow,
     "chain": chain_flow,
     "limit_lowered": limit_lowered_flow,
