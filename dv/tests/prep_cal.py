@@ -11,6 +11,7 @@ sys.path.insert(0, str(ROOT / "dv"))
 sys.path.insert(0, str(ROOT / "dv" / "tests"))
 
 import prep_frame  # noqa: E402
+import prep_kf  # noqa: E402
 from model import cal, cal_drive, emf, hem_model, scenes  # noqa: E402
 from model import registers as reg  # noqa: E402
 
@@ -45,7 +46,7 @@ cal_drive.LAYOUTS.setdefault("six_pitched", ((cal_drive.LAYOUTS["six"][0][:4] + 
                              + cal_drive.LAYOUTS["six"][1:])
 
 FLOW_KEYS = ("flow", "seed", "kind", "layout", "mode", "frames", "every", "n", "bus", "buses", "cal", "prior",
-             "errors", "limit", "step", "speed", "at", "latency", "wall", "sensor", "first", "expect", "eps", "var_thr")
+             "errors", "limit", "step", "speed", "at", "latency", "wall", "sensor", "first", "expect", "eps", "var_thr", "sensors")
 
 
 def parse_plusargs(words):
@@ -901,6 +902,58 @@ def latency_flow(bench, options):
     bench.add(f"latency {limit}")
 
 
+class FilterBench(prep_kf.Bench):
+    """The twist filter's bench with calibration, correction and records in every frame."""
+
+    def __init__(self, out, options, calibration):
+        super().__init__(out, options)
+        self.calibration = calibration
+        self.records = []
+        self.last = None
+        self.add(f"calregion {REC_BASE:x} {REC_SIZE:x}")
+
+    def begin(self, *args, **kwargs):
+        super().begin(*args, **kwargs)
+        self.add("calclear")
+        self.records = []
+
+    def scene(self, when, seed, **extra):
+        scene = super().scene(when, seed, **extra)
+        scene.regs.update(self.calibration.cal_settings(0x7))
+        self.calibration.rec_index += 1
+        return scene
+
+    def frame(self, *args, **kwargs):
+        result = super().frame(*args, **kwargs)
+        if result.cal_record is not None:
+            self.records.append(result.cal_record)
+        self.last = result
+        return result
+
+    def check_calibration(self):
+        """The records of the run in write order and the read-outs after its last step."""
+        name = f"cal_records_{self.run}.txt"
+        with open(self.out / name, "w") as handle:
+            for addr, beats in self.records:
+                handle.write(f"{addr:010x} {len(beats)} " + " ".join(f"{beat:032x}" for beat in beats) + "\n")
+        self.add(f"calwait {len(self.records)} {STEP_WAIT}")
+        self.add(f"calrec {name}")
+        for offset, value in sorted(self.last.cal_readouts.items()):
+            self.read(offset, value, name=reg.register_name(offset))
+
+
+def filter_flow(bench, options):
+    """The twist filter and the calibration in every frame: both records, in either order, against the model."""
+    settings = {"seed": options.get("seed", "1"), "sensors": options.get("sensors", "4"), "n": options.get("n", "48"),
+                "mode": options.get("mode", "3d"), "frames": options.get("frames", "5")}
+    filtered = FilterBench(bench.out, settings, bench)
+    for bus in options.get("buses", "random").split(","):
+        prep_kf.run_stream(filtered, settings, bus, (0, 200))
+        filtered.finish(beats_minimum=1, out_drop=0)
+        filtered.check_calibration()
+    bench.script = filtered.script
+
+
 FLOWS = {
     "drive": drive_flow,
     "determinism": determinism_flow,
@@ -913,6 +966,7 @@ FLOWS = {
     "gate": gate_flow,
     "bresp": bresp_flow,
     "illegal": illegal_flow,
+    "filter": filter_flow,
     "busy": busy_flow,
     "chain": chain_flow,
     "limit_lowered": limit_lowered_flow,
