@@ -384,12 +384,7 @@ class Bench:
 
     def check_records(self):
         self.record_files += 1
-        name = f"cal_records_{self.record_files}.txt"
-        with open(self.out / name, "w") as handle:
-            for addr, beats in self.records:
-                handle.write(f"{addr:010x} {len(beats)} " + " ".join(f"{beat:032x}" for beat in beats) + "\n")
-        self.add(f"calwait {len(self.records)} {STEP_WAIT}")
-        self.add(f"calrec {name}")
+        check_records(self, f"cal_records_{self.record_files}.txt", self.records)
 
     def frame(self, regs, mem, note, **errors):
         """One frame from its registers to its checks."""
@@ -456,6 +451,15 @@ class Bench:
 
     def save(self):
         self.script.save()
+
+
+def check_records(bench, name, records):
+    """Wait for the records and compare them, in write order, with the model's."""
+    with open(bench.out / name, "w") as handle:
+        for addr, beats in records:
+            handle.write(f"{addr:010x} {len(beats)} " + " ".join(f"{beat:032x}" for beat in beats) + "\n")
+    bench.add(f"calwait {len(records)} {STEP_WAIT}")
+    bench.add(f"calrec {name}")
 
 
 def cal_ctrl(options, default="7"):
@@ -932,12 +936,7 @@ class FilterBench(prep_kf.Bench):
 
     def check_calibration(self):
         """The records of the run in write order and the read-outs after its last step."""
-        name = f"cal_records_{self.run}.txt"
-        with open(self.out / name, "w") as handle:
-            for addr, beats in self.records:
-                handle.write(f"{addr:010x} {len(beats)} " + " ".join(f"{beat:032x}" for beat in beats) + "\n")
-        self.add(f"calwait {len(self.records)} {STEP_WAIT}")
-        self.add(f"calrec {name}")
+        check_records(self, f"cal_records_{self.run}.txt", self.records)
         for offset, value in sorted(self.last.cal_readouts.items()):
             self.read(offset, value, name=reg.register_name(offset))
 
