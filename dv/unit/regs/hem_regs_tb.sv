@@ -2131,6 +2131,26 @@ module hem_regs_tb;
     end
     plan_cal_misaligned = '0;
 
+    // The access right after the CTRL write already shows the hold
+    draw_plan(1'b0);
+    cal_busy   = 1'b1;
+    cal_status = 3'b001;
+    fork
+      run_frame_stub();
+      begin
+        write_reg(REG_CTRL, 32'h1);
+        active_model = shadow_model;
+        read_reg(REG_CAL_STATUS, data);
+        check("CAL_STATUS HOLD in the access after the CTRL write", data, 32'h3);
+        read_reg(REG_CAL_STATUS, data);
+        check("CAL_STATUS HOLD in the second access", data, 32'h3);
+        check("hold from the frame controller", frm_cal_hold, 1);
+        @(negedge clk);
+        cal_busy   = 1'b0;
+        cal_status = 3'b000;
+      end
+    join
+
     // Without a running step the setup follows the commit at once
     draw_plan(1'b0);
     fork
