@@ -150,16 +150,19 @@ reaches: a supply that ends on a multiple of four hypotheses below the budget,
 and a sensor that becomes low-consensus in its last refinement pass.
 
 Unit tests cover what is hard to reach from the top: the CORDIC and mount
-rotation against float64 trigonometry (``dcu_*``), the sampler's draw sequence
-and index histogram at an awkward accepted count (``hem_sampler_*``), the
-solver against exact rational arithmetic (``hem_solver_*``), the scorer,
+rotation against float64 trigonometry, with and without calibration
+corrections, and the calibration geometry (``dcu_*``), the sampler's draw
+sequence and index histogram at an awkward accepted count (``hem_sampler_*``),
+the solver against exact rational arithmetic (``hem_solver_*``), the scorer,
 labeler, residual lane and controller (``hem_scorer_*``, ``hem_labeler_*``,
 ``hem_residual_*``, ``hem_hypctl_*``), the store and ingest (``store_*``,
-``ingest_*``), the DMA with its own memory model (``dma_*``), the register file
-(``regs_*``), the refiner with its LDL engine against the model's passes
-(``hem_refiner_*``: 2-D and 3-D, unfolding, failing pivots, inliers at the
-threshold, Huber knee and weights at their limits, lists of m and m + 1
-inliers, a full half at full weight), the floating-point units and the LDL
+``ingest_*``), the DMA with its own memory model and calibration records
+(``dma_*``), the register file and frame controller with the calibration
+registers and the hold of a START for a calibration step (``regs_*``), the
+refiner with its LDL engine against the model's passes (``hem_refiner_*``:
+2-D and 3-D, unfolding, failing pivots, inliers at the threshold, Huber knee
+and weights at their limits, lists of m and m + 1 inliers, a full half at full
+weight), the floating-point units and the LDL
 engine against the model's operations (``hem_float_*``, ``hem_ldl_*``),
 fusion and the monitor over frame sequences (``fusion_*``) and the leaf
 modules, among them the shared normalizer of the adder and the fixed-point
@@ -1134,7 +1137,9 @@ concurrent assertion in simulation.
        once in the setup. Descriptor done and fusion done come once per
        frame and ``lab_done`` at most ``SENSOR_COUNT`` times, all after the
        descriptor start, and ego done once after the ego record, none of
-       them in the cycle of ``frm_commit``.
+       them in the cycle of ``frm_commit``. No calibration step runs
+       (``cal_busy`` is tied low), so the hold of a START for a step is left
+       to the register-file test (``regs_*``) and ``a_setup_hold``.
      - ``hem_frame_ctrl_chk`` (``a_start_judged``, ``a_start_busy_pulse``,
        ``a_count_stable``, ``a_dcu_once``, ``a_desc_done_once``,
        ``a_fus_done_once``, ``a_lab_done_count``, ``a_ego_done_once``)
@@ -1144,7 +1149,9 @@ concurrent assertion in simulation.
        16-byte aligned address, and hands over ceil(count / 4) beats, each
        held until taken. The frame controller asks for the ego record only
        when the writer is idle and no label job runs, with a 128-byte
-       aligned address held until the record is done.
+       aligned address held until the record is done. No calibration record
+       is offered, so its burst is left to the DMA test (``dma_cal_*``) and
+       the ``a_cal_*`` assertions of ``hem_dma_wr_chk``.
      - ``hem_dma_wr_chk`` (``a_bresp_after_write``, ``a_label_start``,
        ``a_label_beats``, ``a_label_held``, ``a_ego_request``,
        ``a_ego_held``), ``hem_dma_chk`` (``a_ego_when_idle``,
