@@ -8,7 +8,9 @@ import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 import dcu_ref  # noqa: E402
+from model import cal as cal_model  # noqa: E402
 
 SENSORS = 6
 REF_SCALE = 1 << 27  # float reference in 1/1024 of a Q1.17 LSB
@@ -87,11 +89,15 @@ def main():
             handle.write(f"{yaw} {pitch} {roll} {c_yaw} {c_pitch} {c_roll}\n")
         handle.write(f"{apply}\n")
 
-    # Calibration geometry of the angles in use: sy, cy, r00, r10 and r20
+    # Calibration geometry of the angles in use from the model: sy, cy, r00, r10 and r20.
+    # The unit's own reference must give the same values.
     with open(out / "geom.txt", "w") as handle:
         for angles, matrix in zip(in_use, matrices):
+            geom = cal_model.geometry(*angles)
             cy, sy = dcu_ref.trig(angles[0])
-            handle.write(f"{sy} {cy} {matrix[0][0]} {matrix[1][0]} {matrix[2][0]}\n")
+            if tuple(geom) != (sy, cy, matrix[0][0], matrix[1][0], matrix[2][0]):
+                raise SystemExit(f"dcu_prep: model geometry {geom} differs from the DCU reference")
+            handle.write(" ".join(str(value) for value in geom) + "\n")
 
     # Lists of up to 4096 records, each closed by an end marker
     lines = 0
