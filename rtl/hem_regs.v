@@ -150,6 +150,7 @@ module hem_regs (
     localparam [5:0] SCFG_STRIDE = 6'd7;
     localparam [HEM_VU_W-1:0] VUNAMB_MIN = 16'd512;
     localparam integer KF_SNAP_W = REG_KF_SNAP_WORDS * HEM_APB_DATA_W;
+    localparam integer CAL_STATUS_W = 3;
 
     // Frame configuration words, counted from MODE
     localparam integer CFG_MODE = 0;
@@ -246,7 +247,7 @@ module hem_regs (
     input wire kf_err;
 
     // Calibration
-    input wire [2:0] cal_status;
+    input wire [CAL_STATUS_W-1:0] cal_status;
     input wire cal_steps_inc;
     input wire cal_wr_err;
     input wire cal_done;
