@@ -1038,7 +1038,8 @@ for every reachable state at the sizes given.
        ``hem_dma_wr``: every write beat within an announced burst, WLAST on
        the last beat of each burst, idle only when every burst is written
        and answered, at most 16 bursts unanswered, one ego done for the ego
-       record. ``hem_store``: every entry and compaction write reaches the
+       record, each filter and calibration record one burst of its own
+       length whose response reaches its owner only. ``hem_store``: every entry and compaction write reaches the
        LOADING half. ``hem_labeler``: one beat per four records, lab_done
        after the last. ``hem_hypctl``: never more than ``BUDGET`` hypotheses
        scored, at most two batches in flight. ``hem_dma_rd``: at most 16
@@ -1149,13 +1150,14 @@ concurrent assertion in simulation.
        16-byte aligned address, and hands over ceil(count / 4) beats, each
        held until taken. The frame controller asks for the ego record only
        when the writer is idle and no label job runs, with a 128-byte
-       aligned address held until the record is done. No calibration record
-       is offered, so its burst is left to the DMA test (``dma_cal_*``) and
-       the ``a_cal_*`` assertions of ``hem_dma_wr_chk``.
+       aligned address held until the record is done. The filter offers a
+       64-byte aligned record and the calibration unit a 128-byte aligned
+       record of 1 to 6 beats, each held with its payload until taken.
      - ``hem_dma_wr_chk`` (``a_bresp_after_write``, ``a_label_start``,
        ``a_label_beats``, ``a_label_held``, ``a_ego_request``,
-       ``a_ego_held``), ``hem_dma_chk`` (``a_ego_when_idle``,
-       ``a_label_stable``)
+       ``a_ego_held``, ``a_kf_held``, ``a_kf_aligned``, ``a_cal_held``,
+       ``a_cal_shape``),
+       ``hem_dma_chk`` (``a_ego_when_idle``, ``a_label_stable``)
    * - ``hem_readside``
      - Memory returns read data only for beats it was asked for, with any
        latency, any ``RRESP`` and any ``RLAST``. A frame is committed only

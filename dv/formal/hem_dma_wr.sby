@@ -1,4 +1,4 @@
-# DMA write channel rules, filter record bursts and write responses, unbounded (k-induction of length 3)
+# DMA write channel rules, filter and calibration record bursts and write responses, unbounded (k-induction of length 3)
 [options]
 mode prove
 depth 3

@@ -20,6 +20,10 @@ module hem_dma_wr_prop (
     input logic          kf_rec_valid,
     input logic [  39:0] kf_rec_addr,
     input logic [ 511:0] kf_rec_data,
+    input logic          cal_rec_valid,
+    input logic [  39:0] cal_rec_addr,
+    input logic [   2:0] cal_rec_beats,
+    input logic [ 767:0] cal_rec_data,
     input logic          watch
 );
 
@@ -46,6 +50,9 @@ module hem_dma_wr_prop (
     logic         dma_kf_rec_ready;
     logic         dma_kf_bresp;
     logic         dma_kf_bresp_err;
+    logic         dma_cal_rec_ready;
+    logic         dma_cal_bresp;
+    logic         dma_cal_bresp_err;
 
     hem_dma_wr u_dut (
         .clk              (clk),
@@ -90,14 +97,13 @@ module hem_dma_wr_prop (
         .dma_kf_rec_ready (dma_kf_rec_ready),
         .dma_kf_bresp     (dma_kf_bresp),
         .dma_kf_bresp_err (dma_kf_bresp_err),
-        // No calibration record in this proof
-        .cal_rec_valid    (1'b0),
-        .cal_rec_addr     (40'd0),
-        .cal_rec_beats    (3'd0),
-        .cal_rec_data     (768'd0),
-        .dma_cal_rec_ready(),
-        .dma_cal_bresp    (),
-        .dma_cal_bresp_err()
+        .cal_rec_valid    (cal_rec_valid),
+        .cal_rec_addr     (cal_rec_addr),
+        .cal_rec_beats    (cal_rec_beats),
+        .cal_rec_data     (cal_rec_data),
+        .dma_cal_rec_ready(dma_cal_rec_ready),
+        .dma_cal_bresp    (dma_cal_bresp),
+        .dma_cal_bresp_err(dma_cal_bresp_err)
     );
 
     logic        started = 1'b0;
@@ -232,6 +238,19 @@ module hem_dma_wr_prop (
         end
     end
 
+    // Calibration unit: a record of 1 to 6 beats, 128-byte aligned, held with its payload
+    // until taken (Unit hand-overs)
+    always_comb assume (cal_rec_addr[6:0] == 7'd0 && cal_rec_beats >= 3'd1 && cal_rec_beats <= 3'd6);
+
+    always_ff @(posedge clk) begin
+        if (started && rst_n && $past(rst_n) && $past(cal_rec_valid && !dma_cal_rec_ready)) begin
+            assume (cal_rec_valid);
+            assume (cal_rec_addr == $past(cal_rec_addr));
+            assume (cal_rec_beats == $past(cal_rec_beats));
+            assume (cal_rec_data == $past(cal_rec_data));
+        end
+    end
+
     always_ff @(posedge clk) begin
         if (started && rst_n && $past(rst_n) && $past(lab_beat_valid && !dma_lbl_ready)) begin
             assume (lab_beat_valid);
@@ -333,6 +352,7 @@ module hem_dma_wr_prop (
     logic [15:0] tag_frame;
     logic [15:0] tag_cal;
     logic [3:0]  burst_cal;
+    logic [4:0]  burst_cal_count;
     logic [3:0]  burst_kf;
     logic [4:0]  frame_tags;
     logic [4:0]  burst_kf_count;
@@ -343,13 +363,13 @@ module hem_dma_wr_prop (
     for (genvar slot = 0; slot < 16; slot++) begin : g_tag_mem
         assign tag_mem[slot] = u_dut.u_tag_fifo.fifo_mem[slot];
         assign tag_ego[slot] = 5'(4'(slot - tag_rd)) < tag_level && tag_mem[slot][3];
-        assign tag_kf[slot]  = 5'(4'(slot - tag_rd)) < tag_level && tag_mem[slot][4];
+        assign tag_kf[slot]  = 5'(4'(slot - tag_rd)) < tag_level && tag_mem[slot][4] && !tag_mem[slot][5];
         assign tag_frame[slot] = 5'(4'(slot - tag_rd)) < tag_level && !tag_mem[slot][4];
         assign tag_cal[slot] = 5'(4'(slot - tag_rd)) < tag_level && tag_mem[slot][5];
     end
 
     for (genvar slot = 0; slot < 4; slot++) begin : g_burst_kf
-        assign burst_kf[slot] = 3'(2'(slot - burst_rd)) < burst_level && burst_mem[slot][7];
+        assign burst_kf[slot] = 3'(2'(slot - burst_rd)) < burst_level && burst_mem[slot][7] && !burst_mem[slot][8];
         assign burst_cal[slot] = 3'(2'(slot - burst_rd)) < burst_level && burst_mem[slot][8];
     end
 
@@ -358,11 +378,29 @@ module hem_dma_wr_prop (
         for (int slot = 0; slot < 16; slot++) frame_tags = frame_tags + 5'(tag_frame[slot]);
         burst_kf_count = '0;
         for (int slot = 0; slot < 4; slot++) burst_kf_count = burst_kf_count + 5'(burst_kf[slot]);
+        burst_cal_count = '0;
+        for (int slot = 0; slot < 4; slot++) burst_cal_count = burst_cal_count + 5'(burst_cal[slot]);
     end
 
-    // No calibration burst or tag while the calibration record is tied off
-    a_no_cal : assert property (@(posedge clk) disable iff (!rst_n)
-        tag_cal == 16'd0 && burst_cal == 4'd0 && !u_dut.wr_cal_issued);
+    // Calibration record: one request in flight, one burst of its beats, taken after its last
+    // beat, its tags marked as records and never as ego
+    a_cal_issued : assert property (@(posedge clk) disable iff (!rst_n)
+        u_dut.wr_cal_issued == (burst_cal_count == 5'd1 || dma_cal_rec_ready) && burst_cal_count <= 5'd1
+        && !(dma_cal_rec_ready && burst_cal_count != 5'd0) && (!u_dut.wr_cal_issued || cal_rec_valid));
+    a_cal_shape : assert property (@(posedge clk) disable iff (!rst_n)
+        (!burst_cal[0] || (burst_mem[0][7:4] == 4'h8 && burst_mem[0][3:0] == 4'(cal_rec_beats) - 4'd1))
+        && (!burst_cal[1] || (burst_mem[1][7:4] == 4'h8 && burst_mem[1][3:0] == 4'(cal_rec_beats) - 4'd1))
+        && (!burst_cal[2] || (burst_mem[2][7:4] == 4'h8 && burst_mem[2][3:0] == 4'(cal_rec_beats) - 4'd1))
+        && (!burst_cal[3] || (burst_mem[3][7:4] == 4'h8 && burst_mem[3][3:0] == 4'(cal_rec_beats) - 4'd1)));
+    a_cal_tag_shape : assert property (@(posedge clk) disable iff (!rst_n)
+        (tag_cal & tag_ego) == 16'd0 && (tag_cal & tag_frame) == 16'd0);
+    a_cal_ready : assert property (@(posedge clk) disable iff (!rst_n) !dma_cal_rec_ready || cal_rec_valid);
+    always_ff @(posedge clk) begin
+        if (started && rst_n && $past(rst_n)) begin
+            a_cal_bresp : assert (dma_cal_bresp == $past(b_take && u_dut.wr_tag_cal)
+                && dma_cal_bresp_err == $past(b_take && u_dut.wr_tag_cal && m_axi_bresp[1]));
+        end
+    end
 
     // Filter record: one request in flight, a burst of 4 beats, taken after its last beat
     a_kf_open : assert property (@(posedge clk) disable iff (!rst_n) u_dut.wr_frame_open == frame_tags);
@@ -380,7 +418,7 @@ module hem_dma_wr_prop (
         if (started && rst_n && $past(rst_n)) begin
             a_kf_bresp : assert (dma_kf_bresp == $past(b_take && u_dut.wr_tag_kf)
                 && dma_kf_bresp_err == $past(b_take && u_dut.wr_tag_kf && m_axi_bresp[1])
-                && dma_bresp_err == $past(b_take && !u_dut.wr_tag_kf && m_axi_bresp[1]));
+                && dma_bresp_err == $past(b_take && !u_dut.wr_tag_rec && m_axi_bresp[1]));
         end
     end
 
@@ -389,7 +427,7 @@ module hem_dma_wr_prop (
     a_idle : assert property (@(posedge clk) disable iff (!rst_n)
         !dma_wr_idle || (frame_tags == 5'd0 && !split_busy));
     a_idle_bare : assert property (@(posedge clk) disable iff (!rst_n)
-        !dma_wr_idle || tag_kf != 16'd0 || burst_kf != 4'd0
+        !dma_wr_idle || tag_kf != 16'd0 || burst_kf != 4'd0 || tag_cal != 16'd0 || burst_cal != 4'd0
         || (!m_axi_awvalid && !m_axi_wvalid && aw_unanswered == 5'd0 && aw_lead == 4'd0));
 
     a_ego_tags : assert property (@(posedge clk) disable iff (!rst_n)
@@ -408,5 +446,6 @@ module hem_dma_wr_prop (
     c_w_early : cover property (@(posedge clk) disable iff (!rst_n) w_done && aw_lead == 4'd0);
     c_ego_done : cover property (@(posedge clk) disable iff (!rst_n) dma_ego_done);
     c_kf_done : cover property (@(posedge clk) disable iff (!rst_n) dma_kf_bresp);
+    c_cal_done : cover property (@(posedge clk) disable iff (!rst_n) dma_cal_bresp);
 
 endmodule
