@@ -1138,9 +1138,9 @@ concurrent assertion in simulation.
        once in the setup. Descriptor done and fusion done come once per
        frame and ``lab_done`` at most ``SENSOR_COUNT`` times, all after the
        descriptor start, and ego done once after the ego record, none of
-       them in the cycle of ``frm_commit``. No calibration step runs
-       (``cal_busy`` is tied low), so the hold of a START for a step is left
-       to the register-file test (``regs_*``) and ``a_setup_hold``.
+       them in the cycle of ``frm_commit``. ``cal_busy`` is free, and the
+       proof asserts that the setup follows the commit, or the cycle in
+       which ``cal_busy`` is low after it, by one cycle.
      - ``hem_frame_ctrl_chk`` (``a_start_judged``, ``a_start_busy_pulse``,
        ``a_count_stable``, ``a_dcu_once``, ``a_desc_done_once``,
        ``a_fus_done_once``, ``a_lab_done_count``, ``a_ego_done_once``)

@@ -8,6 +8,7 @@ module hem_frame_ctrl_prop (
     input logic          reg_cfg_legal,
     input logic [   2:0] reg_sensor_count,
     input logic [  95:0] reg_vunamb,
+    input logic          cal_busy,
     input logic          dcu_setup_done,
     input logic          dma_desc_ar_done,
     input logic          dma_desc_done,
@@ -111,8 +112,7 @@ module hem_frame_ctrl_prop (
         .fus_status       (fus_status),
         .fus_degenerate   (fus_degenerate),
         .fus_misaligned   (fus_misaligned),
-        // The calibration step never holds the setup in this proof
-        .cal_busy         (1'b0),
+        .cal_busy         (cal_busy),
         .cal_misaligned   (6'd0),
         .frm_commit       (frm_commit),
         .frm_busy         (frm_busy),
@@ -143,6 +143,14 @@ module hem_frame_ctrl_prop (
     // Start in reset
     always_ff @(posedge clk) started <= 1'b1;
     always_comb if (!started) assume (!rst_n);
+
+    // The setup follows the commit, or the end of a calibration step after it, by one cycle
+    always_ff @(posedge clk) begin
+        if (started && rst_n && $past(rst_n)) begin
+            a_setup_hold : assert (frm_setup_start == $past((frm_commit || frm_cal_hold) && !cal_busy)
+                && frm_cal_hold == $past((frm_commit || frm_cal_hold) && cal_busy));
+        end
+    end
 
     // Bounds, invariants and the frame as they track it
     hem_frame_ctrl_inv u_inv (
