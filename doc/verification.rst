@@ -1139,8 +1139,9 @@ concurrent assertion in simulation.
        frame and ``lab_done`` at most ``SENSOR_COUNT`` times, all after the
        descriptor start, and ego done once after the ego record, none of
        them in the cycle of ``frm_commit``. ``cal_busy`` is free, and the
-       proof asserts that the setup follows the commit, or the cycle in
-       which ``cal_busy`` is low after it, by one cycle.
+       proof asserts that the setup starts in the cycle after the commit when
+       ``cal_busy`` is low, and otherwise in the cycle after ``cal_busy``
+       falls.
      - ``hem_frame_ctrl_chk`` (``a_start_judged``, ``a_start_busy_pulse``,
        ``a_count_stable``, ``a_dcu_once``, ``a_desc_done_once``,
        ``a_fus_done_once``, ``a_lab_done_count``, ``a_ego_done_once``)
