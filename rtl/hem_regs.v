@@ -821,7 +821,6 @@ module hem_regs (
         .pstrb            (pstrb),
         .frm_commit       (frm_commit),
         .frm_cal_hold     (frm_cal_hold),
-        .reg_start_accept (reg_start_accept),
         .reg_mount_change (reg_mount_change),
         .cal_status       (cal_status),
         .cal_steps_inc    (cal_steps_inc),

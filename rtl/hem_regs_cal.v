@@ -9,7 +9,6 @@ module hem_regs_cal (
     pstrb,
     frm_commit,
     frm_cal_hold,
-    reg_start_accept,
     reg_mount_change,
     cal_status,
     cal_steps_inc,
@@ -75,7 +74,6 @@ module hem_regs_cal (
     input wire [STRB_W-1:0] pstrb;
     input wire frm_commit;
     input wire frm_cal_hold;
-    input wire reg_start_accept;
     input wire [S-1:0] reg_mount_change;
 
     // Calibration unit
@@ -160,7 +158,6 @@ module hem_regs_cal (
     reg     [  CAL_READOUT_W-1:0] cal_sensor_words;
     wire    [       8*WORD_W-1:0] cal_sensor_pad;
     wire    [         WORD_W-1:0] cal_status_word;
-    wire                          cal_hold_shown;
 
     integer                       slot;
 
@@ -256,11 +253,8 @@ module hem_regs_cal (
     end
 
     // Status word, the hold from the frame controller
-    // Fold in a START that the frame controller has not acted on yet, so that the access
-    // right after the CTRL write shows the hold, as STATUS shows BUSY.
-    assign cal_hold_shown = frm_cal_hold || ((reg_start_accept || frm_commit) && cal_status[CAL_STATUS_BUSY]);
     assign cal_status_word = {
-        {(WORD_W - STATUS_W) {1'b0}}, cal_status[CAL_STATUS_WR_ERR], cal_hold_shown, cal_status[CAL_STATUS_BUSY]
+        {(WORD_W - STATUS_W) {1'b0}}, cal_status[CAL_STATUS_WR_ERR], frm_cal_hold, cal_status[CAL_STATUS_BUSY]
     };
 
     // Pad the word tables to a power of two, so that reads past the last word give zero

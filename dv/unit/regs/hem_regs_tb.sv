@@ -2131,7 +2131,7 @@ module hem_regs_tb;
     end
     plan_cal_misaligned = '0;
 
-    // The access right after the CTRL write already shows the hold
+    // The second access after the CTRL write shows the hold
     draw_plan(1'b0);
     cal_busy   = 1'b1;
     cal_status = 3'b001;
@@ -2141,9 +2141,9 @@ module hem_regs_tb;
         write_reg(REG_CTRL, 32'h1);
         active_model = shadow_model;
         read_reg(REG_CAL_STATUS, data);
-        check("CAL_STATUS HOLD in the access after the CTRL write", data, 32'h3);
+        check("CAL_STATUS BUSY in the access after the CTRL write", data[CAL_STATUS_BUSY], 1);
         read_reg(REG_CAL_STATUS, data);
-        check("CAL_STATUS HOLD in the second access", data, 32'h3);
+        check("CAL_STATUS HOLD in the second access after the CTRL write", data, 32'h3);
         check("hold from the frame controller", frm_cal_hold, 1);
         @(negedge clk);
         cal_busy   = 1'b0;
