@@ -1317,11 +1317,15 @@ never changes a record that waits for the DMA. The next step does not start
 before the record of the one before has been handed to the DMA.
 
 ``hem_cal_state`` keeps the integer state and takes each result of the engine
-through four stages. The first registers the result and clamps the target to
-``LIMIT``, the second forms the change against c and cuts it at ``STEP``, the
-third writes c, and the fourth forms the ``LIMIT`` flag from the new c and
-from the engine's test of the estimate against ``LIMIT``. Each
-stage holds a different sensor, so results can arrive in consecutive cycles.
+through four stages. The first registers the result, clamps the target to
+``LIMIT`` and forms the new flag bits other than ``LIMIT``, the second forms
+the change against c, cuts it at ``STEP`` and counts the update or rejection,
+the third adds the change to c, and the fourth forms the ``LIMIT`` flag from
+the new c and from the engine's test of the estimate against ``LIMIT``. The
+estimate, c, the flags and the counter of the sensor are all written at the
+end of the fourth stage, in one cycle, so a read-out read during the step
+holds either the old or the new value of every word. Each stage holds a
+different sensor, so results can arrive in consecutive cycles.
 The step ends once the engine is done and its last result has left the stages,
 so ``cal_busy`` falls six cycles after that result at the earliest. The
 sensors' refiner results are captured in ``hem_cal`` at each ``ref_done``,

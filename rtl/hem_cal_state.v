@@ -89,6 +89,8 @@ module hem_cal_state (
     reg                        cal_beyond_s2;
     reg                        cal_count_en_s2;
     reg     [       CNT_W-1:0] cal_count_s2;
+    reg     [          CW-1:0] cal_est_s2;
+    reg     [         FLW-1:0] cal_flags_s2;
 
     // Change of the correction, cut at STEP
     reg                        cal_valid_s3;
@@ -98,20 +100,31 @@ module hem_cal_state (
     reg     [          CW-1:0] cal_corr_s3;
     reg                        cal_update_s3;
     reg                        cal_beyond_s3;
+    reg                        cal_count_en_s3;
+    reg     [       CNT_W-1:0] cal_count_s3;
+    reg     [          CW-1:0] cal_est_s3;
+    reg     [         FLW-1:0] cal_flags_s3;
 
-    // LIMIT flag from the estimate and the new correction
+    // New state of the sensor, written in one cycle with the LIMIT flag
     reg                        cal_valid_s4;
     reg     [HEM_SENSOR_W-1:0] cal_sensor_s4;
     reg                        cal_update_s4;
     reg                        cal_beyond_s4;
+    reg                        cal_count_en_s4;
+    reg     [       CNT_W-1:0] cal_count_s4;
+    reg     [          CW-1:0] cal_corr_s4;
+    reg     [          CW-1:0] cal_est_s4;
+    reg     [         FLW-1:0] cal_flags_s4;
 
     reg     [          CW-1:0] cal_corr_pick_s1;
     reg     [       CNT_W-1:0] cal_updates_pick_s1;
     reg     [       CNT_W-1:0] cal_rejects_pick_s1;
-    reg     [          CW-1:0] cal_corr_pick_s4;
+    reg     [         FLW-1:0] cal_flags_pick_s1;
+    reg     [         FLW-1:0] cal_flags_next_s1;
     reg     [ CAL_AXES*DW-1:0] cal_clamp_s1;
     reg     [ CAL_AXES*DW-1:0] cal_cut_s2;
     reg     [          CW-1:0] cal_sum_s3;
+    wire    [         FLW-1:0] cal_flags_limit_s4;
     reg     [    CAL_AXES-1:0] cal_over_s4;
     wire    [       CNT_W-1:0] cal_count_next_s2;
     wire    [          DW-1:0] cal_limit_bound;
@@ -178,16 +191,26 @@ module hem_cal_state (
         cal_corr_pick_s1    = {CW{1'b0}};
         cal_updates_pick_s1 = {CNT_W{1'b0}};
         cal_rejects_pick_s1 = {CNT_W{1'b0}};
-        cal_corr_pick_s4    = {CW{1'b0}};
+        cal_flags_pick_s1   = {FLW{1'b0}};
         for (sensor = 0; sensor < S; sensor = sensor + 1) begin
             if (cal_sensor_s1 == sensor[HEM_SENSOR_W-1:0]) begin
                 cal_corr_pick_s1    = cal_st_corr[sensor*CW+:CW];
                 cal_updates_pick_s1 = cal_st_updates[sensor*CNT_W+:CNT_W];
                 cal_rejects_pick_s1 = cal_st_rejects[sensor*CNT_W+:CNT_W];
+                cal_flags_pick_s1   = cal_st_flags[sensor*FLW+:FLW];
             end
-            if (cal_sensor_s4 == sensor[HEM_SENSOR_W-1:0]) begin
-                cal_corr_pick_s4 = cal_st_corr[sensor*CW+:CW];
-            end
+        end
+    end
+
+    // Form the flags of the result, LIMIT still the old one
+    always @* begin
+        cal_flags_next_s1                        = cal_flags_pick_s1;
+        cal_flags_next_s1[CAL_FLAG_UPDATED]      = cal_updated_s1;
+        cal_flags_next_s1[CAL_FLAG_GATED]        = cal_gated_s1;
+        cal_flags_next_s1[CAL_FLAG_PRIOR_REF]    = cal_prior_ref_s1;
+        cal_flags_next_s1[CAL_FLAG_ALAT_REFUSED] = cal_alat_refused_s1;
+        if (cal_updated_s1) begin
+            cal_flags_next_s1[CAL_FLAG_OBS_YAW+:CAL_AXES] = cal_observed_s1;
         end
     end
 
@@ -209,6 +232,8 @@ module hem_cal_state (
             cal_beyond_s2   <= 1'b0;
             cal_count_en_s2 <= 1'b0;
             cal_count_s2    <= {CNT_W{1'b0}};
+            cal_est_s2      <= {CW{1'b0}};
+            cal_flags_s2    <= {FLW{1'b0}};
         end else begin
             cal_valid_s2    <= cal_valid_s1;
             cal_update_s2   <= cal_valid_s1 && cal_updated_s1;
@@ -220,6 +245,8 @@ module hem_cal_state (
                 cal_target_s2 <= cal_clamp_s1;
                 cal_corr_s2   <= cal_corr_pick_s1;
                 cal_count_s2  <= cal_updated_s1 ? cal_updates_pick_s1 : cal_rejects_pick_s1;
+                cal_est_s2    <= cal_target_s1;
+                cal_flags_s2  <= cal_flags_next_s1;
             end
         end
     end
@@ -237,45 +264,64 @@ module hem_cal_state (
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            cal_valid_s3  <= 1'b0;
-            cal_sensor_s3 <= {HEM_SENSOR_W{1'b0}};
-            cal_move_s3   <= {CAL_AXES{1'b0}};
-            cal_diff_s3   <= {(CAL_AXES * DW) {1'b0}};
-            cal_corr_s3   <= {CW{1'b0}};
-            cal_update_s3 <= 1'b0;
-            cal_beyond_s3 <= 1'b0;
+            cal_valid_s3    <= 1'b0;
+            cal_sensor_s3   <= {HEM_SENSOR_W{1'b0}};
+            cal_move_s3     <= {CAL_AXES{1'b0}};
+            cal_diff_s3     <= {(CAL_AXES * DW) {1'b0}};
+            cal_corr_s3     <= {CW{1'b0}};
+            cal_update_s3   <= 1'b0;
+            cal_beyond_s3   <= 1'b0;
+            cal_count_en_s3 <= 1'b0;
+            cal_count_s3    <= {CNT_W{1'b0}};
+            cal_est_s3      <= {CW{1'b0}};
+            cal_flags_s3    <= {FLW{1'b0}};
         end else begin
-            cal_valid_s3  <= cal_valid_s2;
-            cal_update_s3 <= cal_update_s2;
+            cal_valid_s3    <= cal_valid_s2;
+            cal_update_s3   <= cal_update_s2;
+            cal_count_en_s3 <= cal_count_en_s2;
             if (cal_valid_s2) begin
                 cal_sensor_s3 <= cal_sensor_s2;
                 cal_beyond_s3 <= cal_beyond_s2;
                 cal_move_s3   <= cal_move_s2;
                 cal_diff_s3   <= cal_cut_s2;
                 cal_corr_s3   <= cal_corr_s2;
+                cal_count_s3  <= cal_count_next_s2;
+                cal_est_s3    <= cal_est_s2;
+                cal_flags_s3  <= cal_flags_s2;
             end
         end
     end
 
-    // Add the change. The sum lies between c and the clamped target, so 16 bits hold it.
+    // Add the change on the moving axes. The sum lies between c and the clamped target, so 16 bits hold it.
     always @* begin
         for (axis = 0; axis < CAL_AXES; axis = axis + 1) begin
-            cal_sum_s3[axis*AW+:AW] = cal_corr_s3[axis*AW+:AW] + cal_diff_s3[axis*DW+:AW];
+            cal_sum_s3[axis*AW+:AW] = cal_move_s3[axis] ? cal_corr_s3[axis*AW+:AW] + cal_diff_s3[axis*DW+:AW]
+                : cal_corr_s3[axis*AW+:AW];
         end
     end
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            cal_valid_s4  <= 1'b0;
-            cal_sensor_s4 <= {HEM_SENSOR_W{1'b0}};
-            cal_update_s4 <= 1'b0;
-            cal_beyond_s4 <= 1'b0;
+            cal_valid_s4    <= 1'b0;
+            cal_sensor_s4   <= {HEM_SENSOR_W{1'b0}};
+            cal_update_s4   <= 1'b0;
+            cal_beyond_s4   <= 1'b0;
+            cal_count_en_s4 <= 1'b0;
+            cal_count_s4    <= {CNT_W{1'b0}};
+            cal_corr_s4     <= {CW{1'b0}};
+            cal_est_s4      <= {CW{1'b0}};
+            cal_flags_s4    <= {FLW{1'b0}};
         end else begin
-            cal_valid_s4  <= cal_valid_s3;
-            cal_update_s4 <= cal_update_s3;
+            cal_valid_s4    <= cal_valid_s3;
+            cal_update_s4   <= cal_update_s3;
+            cal_count_en_s4 <= cal_count_en_s3;
             if (cal_valid_s3) begin
                 cal_sensor_s4 <= cal_sensor_s3;
                 cal_beyond_s4 <= cal_beyond_s3;
+                cal_count_s4  <= cal_count_s3;
+                cal_corr_s4   <= cal_sum_s3;
+                cal_est_s4    <= cal_est_s3;
+                cal_flags_s4  <= cal_flags_s3;
             end
         end
     end
@@ -283,12 +329,19 @@ module hem_cal_state (
     // Compare every axis of the new correction with LIMIT
     always @* begin
         for (axis = 0; axis < CAL_AXES; axis = axis + 1) begin
-            cal_over_s4[axis] = cal_clamp(cal_widen(cal_corr_pick_s4[axis*AW+:AW]), cal_limit_bound) !=
-                cal_widen(cal_corr_pick_s4[axis*AW+:AW]);
+            cal_over_s4[axis] = cal_clamp(cal_widen(cal_corr_s4[axis*AW+:AW]), cal_limit_bound) !=
+                cal_widen(cal_corr_s4[axis*AW+:AW]);
         end
     end
 
-    // Write the state of each sensor
+    // Set or clear LIMIT at an update
+    assign cal_flags_limit_s4 = {
+        cal_flags_s4[FLW-1:CAL_FLAG_LIMIT+1],
+        cal_update_s4 ? cal_corr_en && (cal_beyond_s4 || |cal_over_s4) : cal_flags_s4[CAL_FLAG_LIMIT],
+        cal_flags_s4[CAL_FLAG_LIMIT-1:0]
+    };
+
+    // Write every read-out word of a sensor in one cycle, so that a read never sees a mix
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             cal_st_corr    <= {(S * CW) {1'b0}};
@@ -304,33 +357,15 @@ module hem_cal_state (
                     cal_st_flags[sensor*FLW+:FLW]       <= {FLW{1'b0}};
                     cal_st_updates[sensor*CNT_W+:CNT_W] <= {CNT_W{1'b0}};
                     cal_st_rejects[sensor*CNT_W+:CNT_W] <= {CNT_W{1'b0}};
-                end else begin
-                    if (cal_valid_s1 && cal_sensor_s1 == sensor[HEM_SENSOR_W-1:0]) begin
-                        cal_st_est[sensor*CW+:CW] <= cal_target_s1;
-                        cal_st_flags[sensor*FLW+CAL_FLAG_UPDATED] <= cal_updated_s1;
-                        cal_st_flags[sensor*FLW+CAL_FLAG_GATED] <= cal_gated_s1;
-                        cal_st_flags[sensor*FLW+CAL_FLAG_PRIOR_REF] <= cal_prior_ref_s1;
-                        cal_st_flags[sensor*FLW+CAL_FLAG_ALAT_REFUSED] <= cal_alat_refused_s1;
-                        if (cal_updated_s1) begin
-                            cal_st_flags[sensor*FLW+CAL_FLAG_OBS_YAW+:CAL_AXES] <= cal_observed_s1;
-                        end
+                end else if (cal_valid_s4 && cal_sensor_s4 == sensor[HEM_SENSOR_W-1:0]) begin
+                    cal_st_corr[sensor*CW+:CW]    <= cal_corr_s4;
+                    cal_st_est[sensor*CW+:CW]     <= cal_est_s4;
+                    cal_st_flags[sensor*FLW+:FLW] <= cal_flags_limit_s4;
+                    if (cal_count_en_s4 && cal_update_s4) begin
+                        cal_st_updates[sensor*CNT_W+:CNT_W] <= cal_count_s4;
                     end
-                    if (cal_count_en_s2 && cal_sensor_s2 == sensor[HEM_SENSOR_W-1:0]) begin
-                        if (cal_update_s2) begin
-                            cal_st_updates[sensor*CNT_W+:CNT_W] <= cal_count_next_s2;
-                        end else begin
-                            cal_st_rejects[sensor*CNT_W+:CNT_W] <= cal_count_next_s2;
-                        end
-                    end
-                    if (cal_valid_s3 && cal_sensor_s3 == sensor[HEM_SENSOR_W-1:0]) begin
-                        for (axis = 0; axis < CAL_AXES; axis = axis + 1) begin
-                            if (cal_move_s3[axis]) begin
-                                cal_st_corr[sensor*CW+axis*AW+:AW] <= cal_sum_s3[axis*AW+:AW];
-                            end
-                        end
-                    end
-                    if (cal_update_s4 && cal_sensor_s4 == sensor[HEM_SENSOR_W-1:0]) begin
-                        cal_st_flags[sensor*FLW+CAL_FLAG_LIMIT] <= cal_corr_en && (cal_beyond_s4 || |cal_over_s4);
+                    if (cal_count_en_s4 && !cal_update_s4) begin
+                        cal_st_rejects[sensor*CNT_W+:CNT_W] <= cal_count_s4;
                     end
                 end
             end
