@@ -14,28 +14,18 @@ import prep_frame  # noqa: E402
 from model import cal_drive, emf, hem_model, scenes  # noqa: E402
 from model import registers as reg  # noqa: E402
 
-# Calibration registers
-CAL_CTRL, CAL_CLEAR, CAL_REC_ADDR_LO, CAL_REC_ADDR_HI = 0x680, 0x684, 0x688, 0x68C
-CAL_SIGMA, CAL_GATE, CAL_EPS, CAL_VAR_THR, CAL_STEP, CAL_ALAT = 0x690, 0x694, 0x698, 0x69C, 0x6A0, 0x6A4
-CAL_STATUS, CAL_STEPS, CAL_WR_ERR = 0x780, 0x784, 0x788
-CAL_READOUT, CAL_STRIDE, CAL_WORDS = 0x800, 0x20, 7
-CAL_CONFIG = (CAL_CTRL, CAL_CLEAR, CAL_REC_ADDR_LO, CAL_REC_ADDR_HI, CAL_SIGMA, CAL_GATE, CAL_EPS, CAL_VAR_THR,
-              CAL_STEP, CAL_ALAT)
-CAL_EN, CORR_EN, REC_EN = 0x1, 0x2, 0x4
-STATUS_BUSY, STATUS_HOLD, STATUS_WR_ERR = 0x1, 0x2, 0x4
-FLAG_OBS = 0x7
+# Calibration registers and fields
+CAL_CTRL, CAL_CLEAR, CAL_EPS, CAL_VAR_THR, CAL_STEP = reg.CAL_CTRL, reg.CAL_CLEAR, reg.CAL_EPS, reg.CAL_VAR_THR, \
+    reg.CAL_STEP
+CAL_STATUS, CAL_STEPS, CAL_WR_ERR = reg.CAL_STATUS, reg.CAL_STEPS, reg.CAL_WR_ERR
+CAL_READOUT, CAL_STRIDE, CAL_WORDS = reg.CAL_EST, reg.CAL_STRIDE, 7
+CAL_CONFIG = (reg.CAL_CTRL, reg.CAL_CLEAR, reg.CAL_REC_ADDR_LO, reg.CAL_REC_ADDR_HI, reg.CAL_SIGMA, reg.CAL_GATE,
+              reg.CAL_EPS, reg.CAL_VAR_THR, reg.CAL_STEP, reg.CAL_ALAT)
+CAL_EN, REC_EN = 0x1, 0x4
+STATUS_BUSY, STATUS_HOLD = 0x1, 0x2
 FLAG_LIMIT, FLAG_UPDATED, FLAG_GATED, FLAG_PRIOR_REF, FLAG_ALAT_REFUSED = 0x08, 0x10, 0x20, 0x40, 0x80
 IRQ_FRAME_DONE, IRQ_AXI_ERR, IRQ_CAL_DONE, IRQ_ALL = 0x01, 0x04, 0x20, 0x3F
 SENSORS = reg.MAX_SENSORS
-READOUT_NAMES = ("CAL_EST", "CAL_EST_ROLL", "CAL_CORR", "CAL_CORR_ROLL", "CAL_FLAGS", "CAL_UPDATES",
-                 "CAL_REJECTS")
-NAMES = {CAL_STATUS: "CAL_STATUS", CAL_STEPS: "CAL_STEPS", CAL_WR_ERR: "CAL_WR_ERR", CAL_CTRL: "CAL_CTRL",
-         CAL_CLEAR: "CAL_CLEAR", CAL_REC_ADDR_LO: "CAL_REC_ADDR_LO", CAL_REC_ADDR_HI: "CAL_REC_ADDR_HI",
-         CAL_SIGMA: "CAL_SIGMA", CAL_GATE: "CAL_GATE", CAL_EPS: "CAL_EPS", CAL_VAR_THR: "CAL_VAR_THR",
-         CAL_STEP: "CAL_STEP", CAL_ALAT: "CAL_ALAT"}
-for _sensor in range(SENSORS):
-    for _index, _name in enumerate(READOUT_NAMES):
-        NAMES[CAL_READOUT + CAL_STRIDE * _sensor + 4 * _index] = f"{_name}.s{_sensor}"
 
 # Record region, clear of the drives' memory and of the filter's records
 REC_BASE = 0xFF_8000_0000
@@ -46,6 +36,13 @@ LIMIT = 4_000_000
 STEP_WAIT = 200_000
 # Longer than any step, to show that no CAL_DONE follows a frame without calibration
 QUIET = 8000
+
+# Reads quick, the write channel held off most of the time
+TIMING = {"wr_stall": (1, 8, 0, 0, 80, 80, 60)}
+
+# A front radar at a mount pitch of -3 degrees beside the other radars of the six-radar layout
+cal_drive.LAYOUTS.setdefault("six_pitched", ((cal_drive.LAYOUTS["six"][0][:4] + (-3.0,) + cal_drive.LAYOUTS["six"][0][5:]),)
+                             + cal_drive.LAYOUTS["six"][1:])
 
 FLOW_KEYS = ("flow", "seed", "kind", "layout", "mode", "frames", "every", "n", "bus", "buses", "cal", "prior",
              "errors", "limit", "step", "speed", "at", "latency", "wall", "sensor", "first", "expect", "eps")
@@ -61,10 +58,6 @@ def parse_plusargs(words):
             raise SystemExit(f"prep_cal: unknown option +{key}")
         options[key] = value
     return options
-
-
-def name_of(offset):
-    return NAMES.get(offset) or reg.register_name(offset)
 
 
 def require(condition, text):
@@ -246,7 +239,6 @@ class Bench:
         self.memories = 0
         self.record_files = 0
         self.written = {}
-        self.calibration = options.get("cal") != "none"
         self.add(f"calregion {REC_BASE:x} {REC_SIZE:x}")
         self.add("calclear")
 
@@ -254,14 +246,15 @@ class Bench:
         self.script.add(text)
 
     def read(self, offset, value, mask=0xFFFFFFFF):
-        self.add(f"read {offset:03x} {value & 0xFFFFFFFF:08x} {mask:08x} {name_of(offset)}")
+        self.add(f"read {offset:03x} {value & 0xFFFFFFFF:08x} {mask:08x} {reg.register_name(offset)}")
 
     def write(self, offset, value):
         self.script.write(offset, value)
 
     def timing(self, preset):
         self.add(f"note AXI timing {preset}")
-        self.add("timing " + " ".join(str(value) for value in prep_frame.timing_of({}, preset)))
+        values = TIMING[preset] if preset in TIMING else prep_frame.timing_of({}, preset)
+        self.add("timing " + " ".join(str(value) for value in values))
 
     def reset(self, hold=4):
         """Reset, then the reset values of the calibration registers."""
@@ -270,8 +263,6 @@ class Bench:
         self.written = {}
         self.records = []
         self.add("calclear")
-        if not self.calibration:
-            return
         self.read(CAL_STATUS, 0)
         for offset in CAL_CONFIG + (CAL_STEPS, CAL_WR_ERR):
             self.read(offset, reg.SHADOW[offset][0] if offset in reg.SHADOW else 0)
@@ -284,8 +275,8 @@ class Bench:
         values = {offset: reg.SHADOW[offset][0] for offset in CAL_CONFIG}
         values[CAL_CTRL] = (values[CAL_CTRL] & ~0x7) | ctrl
         addr = REC_BASE + 0x80 * (self.rec_index % (REC_SIZE // 0x80))
-        values[CAL_REC_ADDR_LO] = addr & 0xFFFFFFFF
-        values[CAL_REC_ADDR_HI] = addr >> 32
+        values[reg.CAL_REC_ADDR_LO] = addr & 0xFFFFFFFF
+        values[reg.CAL_REC_ADDR_HI] = addr >> 32
         values.update(changes or {})
         return values
 
@@ -376,8 +367,7 @@ class Bench:
             for kind, addr, beats in result.bursts:
                 sequence.write(f"{kind} {addr:010x} {beats}\n")
         self.add(f"bursts {bursts}")
-        if self.calibration:
-            readouts.update(result.cal_readouts)
+        readouts.update(result.cal_readouts)
         for offset in sorted(readouts):
             self.read(offset, readouts[offset])
         self.check_records()
@@ -403,10 +393,18 @@ class Bench:
     def at_once(self, first, regs, mem, note, same_memory=False, aim=None, latency=None):
         """A frame STARTed at once after FRAME_DONE of the frame before, while its step runs.
 
-        The frame's memory and registers go in while the first frame runs, so
-        the START follows FRAME_DONE by two APB writes, or lands aim cycles
-        from the end of the step. The two frames are checked together after
-        the second.
+        The two frames are checked together after the second.
+        """
+        second = self.start_at_once(first, regs, mem, note, same_memory, aim, latency)
+        self.finish_at_once(first, second, same_memory)
+        return second
+
+    def start_at_once(self, first, regs, mem, note, same_memory=False, aim=None, latency=None, logclear=False):
+        """Model a frame and START it at once after FRAME_DONE of the frame before.
+
+        The frame's memory and registers go in while the frame before runs, so
+        the START follows FRAME_DONE by one APB write, or lands aim cycles from
+        the end of the step.
         """
         second = self.run(regs, mem, note)
         self.add(f"note frame {self.model.number} at once after FRAME_DONE: {note}")
@@ -420,18 +418,24 @@ class Bench:
             self.add(f"aimcheck {aim} {LIMIT}")
             self.write(prep_frame.IRQ_STATUS, IRQ_FRAME_DONE)
             self.add("irq 0")
-        else:
-            self.add(f"wait_irq {LIMIT}")
-            if latency is not None:
-                self.add(f"latency {latency}")
-            self.write(prep_frame.IRQ_STATUS, IRQ_FRAME_DONE)
-            self.add("irq 0")
-            self.add("start")
-            if first.calibrating:
-                self.add("note the START waits for the step of the frame before")
-                self.read(CAL_STATUS, STATUS_BUSY | STATUS_HOLD, STATUS_BUSY | STATUS_HOLD)
-                self.read(prep_frame.STATUS, 0x1, 0x1)
-                self.add("idle 0")
+            return second
+        self.add(f"wait_irq {LIMIT}")
+        if latency is not None:
+            self.add(f"latency {latency}")
+        self.write(prep_frame.IRQ_STATUS, IRQ_FRAME_DONE)
+        self.add("irq 0")
+        if logclear:
+            self.add("logclear")
+        self.add("start")
+        if first.calibrating:
+            self.add("note the START waits for the step of the frame before")
+            self.read(CAL_STATUS, STATUS_BUSY | STATUS_HOLD, STATUS_BUSY | STATUS_HOLD)
+            self.read(prep_frame.STATUS, 0x1, 0x1)
+            self.add("idle 0")
+        return second
+
+    def finish_at_once(self, first, second, same_memory=False):
+        """Wait for a frame STARTed at once, then check it together with the frame before."""
         self.add(f"wait_irq {LIMIT}")
         if second.calibrating:
             self.add(f"poll {CAL_STATUS:03x} {STATUS_BUSY:08x} 00000000 {STEP_WAIT}")
@@ -440,7 +444,6 @@ class Bench:
         irq = IRQ_FRAME_DONE | (IRQ_CAL_DONE if first.calibrating or second.calibrating else 0)
         irq |= IRQ_AXI_ERR if second.readouts[prep_frame.STATUS] & 0x8 else 0
         self.check(second, () if same_memory else (first,), irq=irq)
-        return second
 
     def save(self):
         self.script.save()
@@ -477,6 +480,8 @@ def drive_flow(bench, options):
             regs, mem = drive_regs(bench, drive, index, ctrl, cal=cal_changes(options))
             results.append(bench.frame(regs, mem, drive.describe(index)))
         expect(options, results)
+    if "steplen" in options.get("expect", ""):
+        bench.add("steplen 4000")
     return drive, results
 
 
@@ -496,7 +501,9 @@ def expect(options, results):
 
     updated:S   sensor S updated in every frame and never gated
     still:S:AX  the correction of sensor S stays zero on the axes AX (y, p, r)
+    observed:S:AX  some update of sensor S finds the axes AX observed
     pivot       some solve has a pivot below the relative test that the calibration keeps
+    steplen     every step takes under 4,000 cycles (checked in the testbench)
     """
     for item in filter(None, options.get("expect", "").split(",")):
         parts = item.split(":")
@@ -512,6 +519,14 @@ def expect(options, results):
             print(f"prep_cal: corrections of sensor {sensor}: {corrections}", flush=True)
             require(all(corr[AXIS_NAMES[axis]] == 0 for corr in corrections for axis in parts[2]),
                     f"the correction of sensor {sensor} moved on an axis of {parts[2]}")
+        elif parts[0] == "observed":
+            sensor = int(parts[1])
+            mask = sum(1 << AXIS_NAMES[axis] for axis in parts[2])
+            flags = [cal_flags(result, sensor) for result in results]
+            print(f"prep_cal: flags of sensor {sensor}: {[hex(flag) for flag in flags]}", flush=True)
+            require(any(flag & mask == mask for flag in flags), f"sensor {sensor} never had {parts[2]} observed")
+        elif parts[0] == "steplen":
+            continue
         elif parts[0] == "pivot":
             require(any(relative_test_fails(detail) for result in results if result.cal_step is not None
                         for detail in result.cal_step.details), "no solve with a pivot below the relative test")
@@ -667,6 +682,29 @@ def limit_flow(bench, options):
         require(not cut, "LIMIT 0 flagged a correctly mounted radar")
 
 
+def limit_lowered_flow(bench, options):
+    """A correction near LIMIT, then LIMIT lowered: c returns by STEP per update with the LIMIT flag set."""
+    drive = Drive(options)
+    bench.timing(options.get("bus", "random"))
+    frames = int(options.get("frames", "10"))
+    lowered = int(options.get("at", "6"))
+    low = int(options.get("limit", "400"), 0)
+    step = int(options.get("step", "0x100"), 0)
+    high = reg.SHADOW[CAL_STEP][0] >> 16
+    results = []
+    for index in range(frames):
+        limit = high if index < lowered else low
+        cal = {CAL_VAR_THR: 0x00FA0001, CAL_STEP: (limit << 16) | step}
+        regs, mem = drive_regs(bench, drive, index, cal_ctrl(options), cal=cal)
+        results.append(bench.frame(regs, mem, f"{drive.describe(index)}, LIMIT {limit}"))
+    sensor = int(options.get("sensor", "0"))
+    yaws = [cal_corr(result, sensor)[0] for result in results]
+    print(f"prep_cal: yaw corrections of sensor {sensor}: {yaws}", flush=True)
+    require(abs(yaws[lowered - 1]) > low, f"the yaw correction of sensor {sensor} did not pass {low} before the change")
+    require(any(abs(yaw) > low and cal_flags(result, sensor) & FLAG_LIMIT
+                for yaw, result in zip(yaws[lowered:], results[lowered:])), "no LIMIT flag above the lowered LIMIT")
+
+
 def gate_flow(bench, options):
     """A wrong fit (the detections of one radar turned by 30 degrees) is rejected at the gate."""
     drive = Drive(options)
@@ -712,6 +750,28 @@ def busy_flow(bench, options):
             bench.wait_frame(first)
             bench.check(first)
         index += 2
+
+
+def chain_flow(bench, options):
+    """Every START at once after FRAME_DONE, the write channel held off; the wait of each START is bounded.
+
+    The records of every frame, and the images and read-outs of the last two, are compared.
+    """
+    drive = Drive(options)
+    bench.timing(options.get("bus", "wr_stall"))
+    frames = int(options.get("frames", "6"))
+    ctrl = cal_ctrl(options)
+    first = bench.prepare(*drive_regs(bench, drive, 0, ctrl), drive.describe(0))
+    bench.start(first)
+    bench.add(f"startar keep {LIMIT}")
+    before = first
+    for index in range(1, frames):
+        second = bench.start_at_once(before, *drive_regs(bench, drive, index, ctrl), drive.describe(index),
+                                     logclear=index == frames - 2)
+        bench.add(f"startar {int(options.get('latency', '4000'))} {LIMIT}")
+        first, before = before, second
+    bench.finish_at_once(first, before)
+    bench.add("steplen 4000")
 
 
 def step_end_flow(bench, options):
@@ -795,6 +855,8 @@ FLOWS = {
     "gate": gate_flow,
     "bresp": bresp_flow,
     "busy": busy_flow,
+    "chain": chain_flow,
+    "limit_lowered": limit_lowered_flow,
     "step_end": step_end_flow,
     "reset": reset_flow,
     "latency": latency_flow,
