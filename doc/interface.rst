@@ -1729,9 +1729,9 @@ filter configuration. Angles are binary angles (2\ :sup:`16` per turn).
        5 degrees).
    * - 0x698
      - ``CAL_EPS``
-     - 0x00070001
-     - Ridge ε of the solve, rad\ :sup:`-2`, S16 (reset value 128, a spread
-       of about 5 degrees around the correction). M must not be zero while
+     - 0x000B0001
+     - Ridge ε of the solve, rad\ :sup:`-2`, S16 (reset value 2,048, a spread
+       of about 1.3 degrees around the correction). M must not be zero while
        ``CAL_EN`` is set.
    * - 0x69C
      - ``CAL_VAR_THR``
