@@ -129,7 +129,7 @@ module hem_regs_cal (
                 CFG_CTRL:    cal_reset = 32'h0000_0800;
                 CFG_SIGMA:   cal_reset = 32'h00F6_0033;
                 CFG_GATE:    cal_reset = 32'h0000_038E;
-                CFG_EPS:     cal_reset = 32'h0007_0001;
+                CFG_EPS:     cal_reset = 32'h000B_0001;
                 CFG_VAR_THR: cal_reset = 32'h00EB_0001;
                 CFG_STEP:    cal_reset = 32'h038E_0004;
                 CFG_ALAT:    cal_reset = 32'h0000_0200;

@@ -29,7 +29,7 @@ def f64(value):
 
 def settings(**changes):
     """Frame settings at the register reset values, calibration and corrections on."""
-    words = dict(cal_ctrl=0x803, cal_step=0x038E0004, sigma=0x00F60033, eps=0x00070001, var_thr=0x00ED0001,
+    words = dict(cal_ctrl=0x803, cal_step=0x038E0004, sigma=0x00F60033, eps=0x000B0001, var_thr=0x00EB0001,
                  gate=0x038E, alat=0x0200, mode_3d=0, sensor_count=1, prior_valid=1, prior_speed=20 << 10,
                  prior_yaw=0, min_speed=0x0A00, rec_addr=0x1000)
     words.update(changes)
@@ -117,7 +117,7 @@ def test_constants():
     gate = 0x38E * 2 * math.pi / 65536
     check("gate_square", abs(f64(consts.g2) / gate ** 2 - 1) < 1e-8)
     check("min_speed_square", abs(f64(consts.ms2) - (0x0A00 / 512) ** 2) < 1e-9)
-    check("reset_var_thr_eps", consts.vthr == emf.fl(1, -19) and consts.eps == emf.fl(128, 0))
+    check("reset_var_thr_eps", consts.vthr == emf.fl(1, -21) and consts.eps == emf.fl(2048, 0))
     check("rad_constant", abs(f64(cal.RAD) * 65536 / (2 * math.pi) - 1) < 1e-9)
     zero_sigma = cal.Constants(settings(sigma=0))
     check("wmax_sigma_zero_largest", zero_sigma.wmax == cal.LARGEST)
@@ -291,7 +291,7 @@ def test_observed():
     entry = sensor_input(p, p, np.diag([300.0, 300.0, 0.0]))
     result, _ = run_step(cal.new_unit(), settings(), [entry])
     variance = f64(result.details[0]["data_variance"][0])
-    check("observed_not_yet", result.unit.sensors[0].observed == 0, f"yaw variance {variance:.2e} against 2^-19")
+    check("observed_not_yet", result.unit.sensors[0].observed == 0, f"yaw variance {variance:.2e} against 2^-21")
     result, _ = run_step(cal.new_unit(), settings(var_thr=0x00F00001), [entry])
     check("observed_yaw_only", result.unit.sensors[0].observed == 0b001 and variance < 2.0 ** -16,
           "against 2^-16, pitch and roll held by the anchor")

@@ -577,7 +577,7 @@ module hem_regs_tb;
     mask_model[REG_CAL_GATE]         = 32'h0000_FFFF;
     reset_model[REG_CAL_GATE]        = 32'h0000_038E;
     mask_model[REG_CAL_EPS]          = 32'h00FF_FFFF;
-    reset_model[REG_CAL_EPS]         = 32'h0007_0001;
+    reset_model[REG_CAL_EPS]         = 32'h000B_0001;
     mask_model[REG_CAL_VAR_THR]      = 32'h00FF_FFFF;
     reset_model[REG_CAL_VAR_THR]     = 32'h00EB_0001;
     mask_model[REG_CAL_STEP]         = 32'h7FFF_FFFF;
