@@ -404,7 +404,7 @@ def test_weak_combination():
     """Front radar at a mount pitch of -3 degrees: the unexcited roll stays at its anchor."""
     began = time.time()
     pitched = (0, (-546) & 0xFFFF, 0)
-    bound = 1 / math.sqrt(128) / DEG
+    bound = 1 / math.sqrt(2048) / DEG
     for seed in (1, 2):
         trace = lane_keeping(4000, (0.0, 0.0, 0.0), pitched, seed)
         roll = max(abs(estimate[2] - corr[2] * 360 / 65536) for estimate, corr, _ in trace)
@@ -413,27 +413,17 @@ def test_weak_combination():
               f"4,000 steps: roll within {roll:.2f} deg of c (anchor spread {bound:.2f}), yaw within {yaw:.3f} deg "
               f"({time.time() - began:.1f} s)")
 
-    # Known issue: the yaw correction of the pitched radar stalls
+    # Yaw correction of the pitched radar
     trace = lane_keeping(2000, (1.0, 0.0, 0.0), pitched, 1, lateral=0.0)
     corr = trace[-1][1][0] * 360 / 65536
-    lost = next((index + 1 for index, (_, _, observed) in enumerate(trace) if index > 10 and not observed & 1), None)
-    known("cal_pitched_yaw_stall", abs(corr - 1.0) < 0.05,
-          f"1 deg yaw error, pitch -3 deg, straight at 20 m/s: c is {corr:.3f} deg after 2,000 steps and yaw "
-          f"is no longer observed from step {lost}, because c turns the boresight and couples roll into the "
-          f"vertical row")
+    lost = sum(1 for _, _, observed in trace[-500:] if not observed & 1)
+    check("cal_pitched_yaw_corrected", abs(corr - 1.0) < 0.05 and lost == 0,
+          f"1 deg yaw error, pitch -3 deg, straight at 20 m/s: c is {corr:.3f} deg after 2,000 steps, yaw "
+          f"unobserved in {lost} of the last 500")
     pitch_zero = lane_keeping(2000, (1.0, 0.0, 0.0), (0, 0, 0), 1, lateral=0.0)
     corr = pitch_zero[-1][1][0] * 360 / 65536
     check("cal_level_yaw_corrected", abs(corr - 1.0) < 0.05, f"level front radar: c is {corr:.3f} deg after 2,000 "
           f"steps for 1 deg")
-
-
-def known(name, condition, detail):
-    """A check that fails today by a weakness of the specification, reported and not counted as a failure."""
-    if condition:
-        check(name, True, detail)
-    else:
-        RESULTS["known"] = RESULTS.get("known", 0) + 1
-        print(f"KNOWN {name} {detail}", flush=True)
 
 
 def test_prior_refusal():
@@ -739,8 +729,7 @@ def main():
     test_frame_flags()
     test_frame_references()
     test_frame_integration()
-    print(f"cal_selftest: {RESULTS['passed']} passed, {RESULTS['failed']} failed, {RESULTS.get('known', 0)} known "
-          f"issues in {time.time() - began:.1f} s")
+    print(f"cal_selftest: {RESULTS['passed']} passed, {RESULTS['failed']} failed in {time.time() - began:.1f} s")
     return 1 if RESULTS["failed"] else 0
 
 
