@@ -100,7 +100,7 @@ module hem_cover_regs (
       kf_gap <= 32'h0001_86A0;
       cal_ctrl <= 32'h0000_0800;
       cal_rec_lo <= '0;
-      cal_eps <= 32'h0007_0001;
+      cal_eps <= 32'h000B_0001;
     end else if (write_fire) begin
       case (paddr)
         MODE: mode <= merge(mode, strobe_mask, pwdata);

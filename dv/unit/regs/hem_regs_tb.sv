@@ -577,7 +577,7 @@ module hem_regs_tb;
     mask_model[REG_CAL_GATE]         = 32'h0000_FFFF;
     reset_model[REG_CAL_GATE]        = 32'h0000_038E;
     mask_model[REG_CAL_EPS]          = 32'h00FF_FFFF;
-    reset_model[REG_CAL_EPS]         = 32'h0007_0001;
+    reset_model[REG_CAL_EPS]         = 32'h000B_0001;
     mask_model[REG_CAL_VAR_THR]      = 32'h00FF_FFFF;
     reset_model[REG_CAL_VAR_THR]     = 32'h00EB_0001;
     mask_model[REG_CAL_STEP]         = 32'h7FFF_FFFF;
@@ -2130,6 +2130,26 @@ module hem_regs_tb;
       check($sformatf("CAL_STATUS after the frame, round %0d", round), data, 0);
     end
     plan_cal_misaligned = '0;
+
+    // The second access after the CTRL write shows the hold
+    draw_plan(1'b0);
+    cal_busy   = 1'b1;
+    cal_status = 3'b001;
+    fork
+      run_frame_stub();
+      begin
+        write_reg(REG_CTRL, 32'h1);
+        active_model = shadow_model;
+        read_reg(REG_CAL_STATUS, data);
+        check("CAL_STATUS BUSY in the access after the CTRL write", data[CAL_STATUS_BUSY], 1);
+        read_reg(REG_CAL_STATUS, data);
+        check("CAL_STATUS HOLD in the second access after the CTRL write", data, 32'h3);
+        check("hold from the frame controller", frm_cal_hold, 1);
+        @(negedge clk);
+        cal_busy   = 1'b0;
+        cal_status = 3'b000;
+      end
+    join
 
     // Without a running step the setup follows the commit at once
     draw_plan(1'b0);
