@@ -11,7 +11,8 @@ sys.path.insert(0, str(ROOT / "dv"))
 sys.path.insert(0, str(ROOT / "dv" / "tests"))
 
 import prep_frame  # noqa: E402
-from model import cal_drive, emf, hem_model, scenes  # noqa: E402
+import prep_kf  # noqa: E402
+from model import cal, cal_drive, emf, hem_model, scenes  # noqa: E402
 from model import registers as reg  # noqa: E402
 
 # Calibration registers and fields
@@ -45,7 +46,7 @@ cal_drive.LAYOUTS.setdefault("six_pitched", ((cal_drive.LAYOUTS["six"][0][:4] + 
                              + cal_drive.LAYOUTS["six"][1:])
 
 FLOW_KEYS = ("flow", "seed", "kind", "layout", "mode", "frames", "every", "n", "bus", "buses", "cal", "prior",
-             "errors", "limit", "step", "speed", "at", "latency", "wall", "sensor", "first", "expect", "eps")
+             "errors", "limit", "step", "speed", "at", "latency", "wall", "sensor", "first", "expect", "eps", "var_thr", "sensors")
 
 
 def parse_plusargs(words):
@@ -354,6 +355,14 @@ class Bench:
         if irq is None:
             irq = IRQ_FRAME_DONE | (IRQ_AXI_ERR if axi else 0) | (IRQ_CAL_DONE if result.calibrating else 0)
         self.read(prep_frame.IRQ_STATUS, irq, IRQ_ALL)
+        if irq & IRQ_CAL_DONE:
+            self.add("note CAL_DONE alone raises irq, and its W1C lowers it")
+            self.write(prep_frame.IRQ_ENABLE, IRQ_CAL_DONE)
+            self.add("irq 1")
+            self.write(prep_frame.IRQ_STATUS, IRQ_CAL_DONE)
+            self.add("irq 0")
+            self.write(prep_frame.IRQ_ENABLE, IRQ_FRAME_DONE)
+            self.add("irq 1")
         self.write(prep_frame.IRQ_STATUS, IRQ_ALL)
         self.add("irq 0")
         name = f"expect_{frame}.txt"
@@ -375,12 +384,7 @@ class Bench:
 
     def check_records(self):
         self.record_files += 1
-        name = f"cal_records_{self.record_files}.txt"
-        with open(self.out / name, "w") as handle:
-            for addr, beats in self.records:
-                handle.write(f"{addr:010x} {len(beats)} " + " ".join(f"{beat:032x}" for beat in beats) + "\n")
-        self.add(f"calwait {len(self.records)} {STEP_WAIT}")
-        self.add(f"calrec {name}")
+        check_records(self, f"cal_records_{self.record_files}.txt", self.records)
 
     def frame(self, regs, mem, note, **errors):
         """One frame from its registers to its checks."""
@@ -447,6 +451,15 @@ class Bench:
 
     def save(self):
         self.script.save()
+
+
+def check_records(bench, name, records):
+    """Wait for the records and compare them, in write order, with the model's."""
+    with open(bench.out / name, "w") as handle:
+        for addr, beats in records:
+            handle.write(f"{addr:010x} {len(beats)} " + " ".join(f"{beat:032x}" for beat in beats) + "\n")
+    bench.add(f"calwait {len(records)} {STEP_WAIT}")
+    bench.add(f"calrec {name}")
 
 
 def cal_ctrl(options, default="7"):
@@ -541,6 +554,8 @@ def cal_changes(options):
         changes[CAL_STEP] = (reg.SHADOW[CAL_STEP][0] & 0x7FFF0000) | int(options["step"], 0)
     if "eps" in options:
         changes[CAL_EPS] = int(options["eps"], 0)
+    if "var_thr" in options:
+        changes[CAL_VAR_THR] = int(options["var_thr"], 0)
     if "limit" in options:
         step = changes.get(CAL_STEP, reg.SHADOW[CAL_STEP][0])
         changes[CAL_STEP] = (step & 0xFFFF) | (int(options["limit"], 0) << 16)
@@ -731,6 +746,54 @@ def bresp_flow(bench, options):
         regs, mem = drive_regs(bench, drive, index, cal_ctrl(options), cal=cal_changes(options))
         text = drive.describe(index) + (", write error on the calibration record" if index == wrong else "")
         bench.frame(regs, mem, text, record_error=index == wrong)
+        if index == wrong:
+            bench.add("note any write clears the calibration counters")
+            for offset, value in ((CAL_WR_ERR, 0x12345678), (CAL_STEPS, 0xFFFFFFFF)):
+                bench.write(offset, value)
+                bench.read(offset, 0)
+                bench.model.cal = cal.counter_written(bench.model.cal, offset)
+
+
+def illegal_flow(bench, options):
+    """Calibration settings that refuse a START, then the same settings legal with CAL_EN clear."""
+    drive = Drive(options, 2)
+    bench.timing(options.get("bus", "random"))
+    regs, mem = drive_regs(bench, drive, 0, 0x7)
+    addr = regs[reg.CAL_REC_ADDR_LO]
+    eps = regs[CAL_EPS]
+    cases = [
+        ("CAL_REC_ADDR_LO bit 4 with CAL_EN and REC_EN", {reg.CAL_REC_ADDR_LO: addr | 0x10}),
+        ("CAL_REC_ADDR_LO bit 6 with CAL_EN and REC_EN", {reg.CAL_REC_ADDR_LO: addr | 0x40}),
+        ("CAL_EPS with M zero and CAL_EN", {CAL_EPS: eps & 0xFF0000}),
+    ]
+    bench.load(mem)
+    refused = 0
+    for text, changes in cases:
+        wrong = dict(regs)
+        wrong.update(changes)
+        legal, reason = hem_model.check_config(wrong)
+        require(not legal, f"the model takes {text} as legal")
+        refused += 1
+        bench.add(f"note illegal: {text} ({reason})")
+        bench.configure(wrong)
+        bench.write(prep_frame.IRQ_STATUS, IRQ_ALL)
+        bench.add("logclear")
+        bench.add("start")
+        bench.read(prep_frame.STATUS, 0x2)
+        bench.add("idle 64")
+        bench.read(prep_frame.STATUS, 0x2)
+        bench.read(prep_frame.IRQ_STATUS, 0x2, IRQ_ALL)
+        bench.read(prep_frame.ERR_CONFIG, refused)
+        bench.read(prep_frame.FRAME_COUNT, 0)
+        bench.read(CAL_STATUS, 0)
+    regs_off = dict(regs)
+    regs_off.update(cases[0][1])
+    regs_off[CAL_CTRL] = (regs[CAL_CTRL] & ~0x7) | 0x6
+    regs_off[CAL_EPS] = eps & 0xFF0000
+    bench.frame(regs_off, mem, drive.describe(0) + ", CORR_EN and REC_EN with a misaligned record and no ridge, "
+                "legal with CAL_EN clear")
+    regs, mem = drive_regs(bench, drive, 1, 0x7)
+    bench.frame(regs, mem, drive.describe(1) + ", calibration on")
 
 
 def busy_flow(bench, options):
@@ -843,6 +906,53 @@ def latency_flow(bench, options):
     bench.add(f"latency {limit}")
 
 
+class FilterBench(prep_kf.Bench):
+    """The twist filter's bench with calibration, correction and records in every frame."""
+
+    def __init__(self, out, options, calibration):
+        super().__init__(out, options)
+        self.calibration = calibration
+        self.records = []
+        self.last = None
+        self.add(f"calregion {REC_BASE:x} {REC_SIZE:x}")
+
+    def begin(self, *args, **kwargs):
+        super().begin(*args, **kwargs)
+        self.add("calclear")
+        self.records = []
+
+    def scene(self, when, seed, **extra):
+        scene = super().scene(when, seed, **extra)
+        scene.regs.update(self.calibration.cal_settings(0x7))
+        self.calibration.rec_index += 1
+        return scene
+
+    def frame(self, *args, **kwargs):
+        result = super().frame(*args, **kwargs)
+        if result.cal_record is not None:
+            self.records.append(result.cal_record)
+        self.last = result
+        return result
+
+    def check_calibration(self):
+        """The records of the run in write order and the read-outs after its last step."""
+        check_records(self, f"cal_records_{self.run}.txt", self.records)
+        for offset, value in sorted(self.last.cal_readouts.items()):
+            self.read(offset, value, name=reg.register_name(offset))
+
+
+def filter_flow(bench, options):
+    """The twist filter and the calibration in every frame: both records, in either order, against the model."""
+    settings = {"seed": options.get("seed", "1"), "sensors": options.get("sensors", "4"), "n": options.get("n", "48"),
+                "mode": options.get("mode", "3d"), "frames": options.get("frames", "5")}
+    filtered = FilterBench(bench.out, settings, bench)
+    for bus in options.get("buses", "random").split(","):
+        prep_kf.run_stream(filtered, settings, bus, (0, 200))
+        filtered.finish(beats_minimum=1, out_drop=0)
+        filtered.check_calibration()
+    bench.script = filtered.script
+
+
 FLOWS = {
     "drive": drive_flow,
     "determinism": determinism_flow,
@@ -854,6 +964,8 @@ FLOWS = {
     "limit": limit_flow,
     "gate": gate_flow,
     "bresp": bresp_flow,
+    "illegal": illegal_flow,
+    "filter": filter_flow,
     "busy": busy_flow,
     "chain": chain_flow,
     "limit_lowered": limit_lowered_flow,
