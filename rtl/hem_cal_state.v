@@ -294,9 +294,11 @@ module hem_cal_state (
 
     // Add the change on the moving axes. The sum lies between c and the clamped target, so 16 bits hold it.
     always @* begin
+        cal_sum_s3 = cal_corr_s3;
         for (axis = 0; axis < CAL_AXES; axis = axis + 1) begin
-            cal_sum_s3[axis*AW+:AW] = cal_move_s3[axis] ? cal_corr_s3[axis*AW+:AW] + cal_diff_s3[axis*DW+:AW]
-                : cal_corr_s3[axis*AW+:AW];
+            if (cal_move_s3[axis]) begin
+                cal_sum_s3[axis*AW+:AW] = cal_corr_s3[axis*AW+:AW] + cal_diff_s3[axis*DW+:AW];
+            end
         end
     end
 
