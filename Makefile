@@ -70,11 +70,11 @@ ELAB_FILES ?= rtl/hem_top.f
 
 COVERAGE_MIN ?= 90
 
-.PHONY: venv kf-accuracy mutant-proofs model-test robustness accuracy help lint lint-unit filelist-check test test-long elab elab-unit coverage formal mutants synth synth-unit netlist-sim pnr pnr-unit pnr-flow equiv equiv-unit clean
+.PHONY: venv kf-accuracy cal-accuracy cal-accuracy-short mutant-proofs model-test robustness accuracy help lint lint-unit filelist-check test test-long elab elab-unit coverage formal mutants synth synth-unit netlist-sim pnr pnr-unit pnr-flow equiv equiv-unit clean
 
 help:
 	@echo "CI runs: make lint elab mutants mutant-proofs test coverage formal"
-	@echo "Targets: lint lint-unit UNIT=m test test-long elab elab-unit UNIT=m coverage formal mutants mutant-proofs robustness accuracy kf-accuracy synth synth-unit UNIT=m netlist-sim pnr pnr-unit UNIT=m equiv equiv-unit UNIT=m clean filelist-check"
+	@echo "Targets: lint lint-unit UNIT=m test test-long elab elab-unit UNIT=m coverage formal mutants mutant-proofs robustness accuracy kf-accuracy cal-accuracy cal-accuracy-short synth synth-unit UNIT=m netlist-sim pnr pnr-unit UNIT=m equiv equiv-unit UNIT=m clean filelist-check"
 
 # Virtual environment with the Python packages of the model and the tests. It sees
 # the interpreter's own packages too, and pip writes only into build/venv.
@@ -148,6 +148,13 @@ model-test:
 # Twist filter figures over generated drives: records against the float64 filter, RMS against truth
 kf-accuracy:
 	$(PYTHON) dv/model/kf_accuracy.py
+
+# Mount calibration convergence over generated drives through the frame model, with the float64 step beside it
+cal-accuracy:
+	$(PYTHON) dv/model/cal_accuracy.py
+
+cal-accuracy-short:
+	$(PYTHON) dv/model/cal_accuracy.py --short
 
 # Ego-speed and label figures of the RTL and the model over generated scenes, 50 frames per simulation
 robustness:

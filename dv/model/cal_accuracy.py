@@ -18,7 +18,7 @@ from model import cal_drive, cal_float, emf, hem_model  # noqa: E402
 from model import registers as reg  # noqa: E402
 
 DEG = math.pi / 180.0
-BAM = cal_float.BAM
+BAM = 1.0 / cal_float.RAD
 AXES = ("yaw", "pitch", "roll")
 
 # Targets, degrees and m/s
@@ -35,111 +35,96 @@ FIXED_TARGET = 0.01
 # Frame hand-over
 
 
-def signed(value, bits):
-    value &= (1 << bits) - 1
-    return value - (1 << bits) if value >> (bits - 1) else value
+def to_float(word):
+    return emf.to_float(emf.unpack(word))
 
 
-def lever(cfg, sensor):
-    x, y, z = cfg.mount_x[sensor] / 1024.0, cfg.mount_y[sensor] / 1024.0, cfg.mount_z[sensor] / 1024.0
-    return np.array([[1.0, 0.0, 0.0, -y * DEG, z * DEG],
-                     [0.0, 1.0, 0.0, x * DEG, 0.0],
-                     [0.0, 0.0, 1.0, 0.0, -x * DEG]])
-
-
-def information(refined):
-    values = [emf.to_float(value) for value in refined.info]
-    return np.array([[values[0], values[1], values[2]],
-                     [values[1], values[3], values[4]],
-                     [values[2], values[4], values[5]]])
-
-
-def handover(regs, result, applied):
-    """Per usable radar the inputs of the calibration step, from a model frame result."""
-    cfg = reg.Config(regs)
-    fused = result.fusion
-    prior_lateral = 0.0
-    if cfg.prior_valid:
-        prior_lateral = abs(cfg.prior_speed / 1024.0 * cfg.prior_yaw / 1024.0 * DEG)
-    items = {}
-    for sensor in fused.usable:
-        trail = result.sensors[sensor]
-        refined = trail["refiner"]
-        step = fused.monitor[sensor]
-        twist = None if step.get("t") is None else np.array([emf.to_float(value) for value in step["t"]])
-        predicted = None if twist is None else lever(cfg, sensor) @ twist
-        angles = tuple(signed(value, 16) / BAM for value in
-                       (cfg.mount_yaw[sensor], cfg.mount_pitch[sensor], cfg.mount_roll[sensor]))
-        items[sensor] = {
-            "measured": np.array(refined.vel) / 2048.0,
-            "info": information(refined),
-            "predicted": predicted,
-            "source": step["source"] if twist is not None else "none",
-            "fit3d": bool(cfg.fit3d),
-            "sensor3d": trail["mode"] == 3 and not refined.fixed & 4,
-            "angles": angles,
-            "applied": applied,
-            "prior_lateral": prior_lateral,
-        }
+def handover(inputs):
+    """The bit-accurate step's inputs of a frame in float64, one dict or None per configured sensor."""
+    items = []
+    for entry in inputs:
+        if entry is None:
+            items.append(None)
+            continue
+        info = [to_float(word) for word in entry["info"]]
+        sy, cy, r00, r10, r20 = (value / float(1 << 18) for value in entry["geom"])
+        items.append({
+            "usable": bool(entry["usable"]),
+            "measured": np.array(entry["vel"], dtype=float) / 2048.0,
+            "info": np.array([[info[0], info[1], info[2]], [info[1], info[3], info[4]], [info[2], info[4], info[5]]]),
+            "predicted": np.array([to_float(word) for word in entry["pred"]]),
+            "kind": entry["kind"],
+            "vertical": bool(entry["vert"]),
+            "geometry": (cy, sy, np.array([r00, r10, r20])),
+        })
     return items
+
+
+def calibration_registers(correct, overrides=None):
+    """Calibration registers of every frame: reset settings with the step on, and the correction on or off."""
+    regs = {reg.CAL_CTRL: (reg.SHADOW[reg.CAL_CTRL][0] & ~0x7) | 0x1 | (0x2 if correct else 0)}
+    regs.update(overrides or {})
+    return regs
 
 
 # ---------------------------------------------------------------------------
 # Drives
 
 
-def run_drive(scene, settings, correct, log=None):
-    """Frame model and float64 step over a drive, correction emulated through the mount registers.
+def model_view(unit, count):
+    """Estimate (rad), correction, observed mask and LIMIT flag of the bit-accurate unit."""
+    sensors = unit.sensors[:count]
+    return (np.array([[emf.to_float(value) for value in state.dhat] for state in sensors]),
+            np.array([list(state.corr) for state in sensors]),
+            np.array([[bool((state.observed >> axis) & 1) for axis in range(3)] for state in sensors]),
+            [bool(state.limit) for state in sensors])
 
-    Returns per-frame records: time, truth twist, fused twist, hand-over,
-    estimates, corrections, observed masks and step events.
+
+def run_drive(scene, correct, overrides=None, log=None):
+    """Frame model with its calibration step over a drive, and the float64 step beside it.
+
+    Returns per frame: time, truth and fused twist, the outcome of each
+    sensor, and estimate, correction, observed and limit of the model and of
+    the float64 step.
     """
-    settings = cal_float.Settings(**{**settings.__dict__, "correct": correct})
-    states = cal_float.new_state(len(scene.layout))
+    count = len(scene.layout)
+    states = cal_float.new_state(count)
     monitor = None
+    unit = None
     frames = []
     began = time.time()
     for frame in scene.frames:
         number = frame["number"]
-        correction = {sensor: state.correction for sensor, state in enumerate(states)} if correct else None
-        regs, mem = scene.frame_input(number, correction)
-        if monitor is not None:
-            # A change of c must not clear the monitor average
-            cfg = reg.Config(regs)
-            monitor.kept_yaw = [cfg.mount_yaw[sensor] & 0xFFFF for sensor in range(reg.MAX_SENSORS)]
-        result = hem_model.run_frame(regs, mem, number + 1, monitor_state=monitor)
+        regs = scene.frame_registers(number)
+        regs.update(calibration_registers(correct, overrides))
+        result = hem_model.run_frame(regs, scene.frame_memory(number), number + 1, monitor_state=monitor,
+                                     cal_state=unit)
         monitor = result.monitor_state
-        items = handover(regs, result, correct)
-        states, events = cal_float.step(states, items, settings)
+        unit = result.cal_state
+        settings = cal_float.Settings.from_config(reg.Config(regs))
+        setup = result.cal_setup
+        states, outcomes = cal_float.step(states, handover(result.cal_inputs), settings,
+                                          setup.corr if setup.apply else None)
+        estimate, correction, observed, limit = model_view(unit, count)
         frames.append({
             "time": frame["time"],
             "truth": frame["twist"],
             "twist": np.array(result.fusion.twist) / 1024.0,
-            "items": items,
-            "events": events,
-            "estimate": np.array([state.estimate for state in states]),
-            "correction": np.array([state.correction for state in states]),
-            "observed": np.array([state.observed for state in states]),
-            "limited": [state.limited for state in states],
+            "outcomes": outcomes,
+            "estimate": estimate,
+            "correction": correction,
+            "observed": observed,
+            "limit": limit,
+            "misaligned": [bool(trail["flags"] & hem_model.FLAG_MOUNT_MISALIGNED) for trail in result.sensors],
+            "updates": [state.updates for state in unit.sensors[:count]],
+            "rejects": [state.rejects for state in unit.sensors[:count]],
+            "float_estimate": np.array([state.estimate for state in states]),
+            "float_correction": np.array([state.correction for state in states]),
+            "float_observed": np.array([state.observed for state in states]),
         })
         if log and (number + 1) % 200 == 0:
             log(f"    frame {number + 1}/{len(scene.frames)} at {time.time() - began:.0f} s")
     return frames
-
-
-def replay(frames, scene, settings):
-    """Float64 step over stored hand-overs of a drive without correction."""
-    settings = cal_float.Settings(**{**settings.__dict__, "correct": True})
-    states = cal_float.new_state(len(scene.layout))
-    out = []
-    for frame in frames:
-        states, events = cal_float.step(states, frame["items"], settings)
-        out.append(dict(frame, events=events,
-                        estimate=np.array([state.estimate for state in states]),
-                        correction=np.array([state.correction for state in states]),
-                        observed=np.array([state.observed for state in states]),
-                        limited=[state.limited for state in states]))
-    return out
 
 
 # ---------------------------------------------------------------------------
@@ -161,12 +146,18 @@ def convergence(scene, frames):
             wrong = np.abs(frame["estimate"][sensor] - truth[sensor]) / DEG
             wrong = np.where(frame["observed"][sensor], wrong, 0.0)
             worst = max(worst, float(np.max(wrong)))
-        updates = sum(1 for frame in frames if frame["events"].get(sensor, {}).get("updated"))
-        gated = sum(1 for frame in frames if frame["events"].get(sensor, {}).get("gated"))
+        updates = final["updates"][sensor]
+        gated = final["rejects"][sensor]
         figures.append({"sensor": sensor, "misaligned": misaligned, "error": error, "observed": observed,
                         "max_correction": correction, "worst_observed": worst, "updates": updates,
                         "gated": gated})
     return figures
+
+
+def fixed_point_error(frames):
+    """Largest difference of the bit-accurate estimate from the float64 step, per axis in degrees."""
+    return np.max([np.max(np.abs(frame["estimate"] - frame["float_estimate"]), axis=0) for frame in frames],
+                  axis=0) / DEG
 
 
 def speed_share(frames, window=SPEED_WINDOW):
@@ -213,6 +204,12 @@ def estimate_checks(scene, frames):
     return checks
 
 
+def fixed_point_check(frames):
+    error = fixed_point_error(frames)
+    return ("fixed point", bool(np.all(error <= FIXED_TARGET)),
+            "largest estimate difference from float64 " + " ".join(f"{value:.4f}" for value in error) + " deg")
+
+
 def speed_check(frames, label="speed"):
     share, errors = speed_share(frames)
     return (label, share >= SPEED_SHARE, f"{100 * share:.1f} % of {len(errors)} frames within {SPEED_TARGET} m/s, "
@@ -232,6 +229,25 @@ def yaw_check(scene, frames):
     return checks
 
 
+def startup_checks(scene, frames):
+    """Yaw estimate and correction of the misaligned radar at its true error by the end."""
+    checks = yaw_check(scene, frames)
+    for figure in convergence(scene, frames):
+        if figure["misaligned"]:
+            sensor = figure["sensor"]
+            error = degrees(frames[-1]["correction"][sensor][0]) - scene.errors[sensor][0]
+            checks.append((f"yaw correction s{sensor}", abs(error) <= ESTIMATE_TARGET,
+                           f"c {degrees(frames[-1]['correction'][sensor][0]):+.3f} deg, {error:+.3f} deg from the error"))
+    return checks
+
+
+def flag_shares(scene, frames):
+    """Share of frames with MOUNT_MISALIGNED for every radar, as text."""
+    shares = [100.0 * np.mean([frame["misaligned"][sensor] for frame in frames]) for sensor in range(len(scene.layout))]
+    return "MOUNT_MISALIGNED in " + ", ".join(f"s{sensor} {share:.1f} %" for sensor, share in enumerate(shares)) \
+        + " of frames"
+
+
 def roll_held_check(scene, frames):
     """Roll correction of fore and aft radars stays at zero."""
     checks = []
@@ -242,32 +258,39 @@ def roll_held_check(scene, frames):
     return checks
 
 
-def straight_then_turn_checks(scene, frames):
-    """Pitch and roll corrections unmoved while straight, converged after the turns."""
-    straight = [frame for frame in frames if frame["time"] < scene.options.straight_time]
+def corner_checks(scene, frames):
+    """Pitch and roll corrections of the misaligned corner radar unmoved through the whole drive."""
     checks = []
     for figure in convergence(scene, frames):
         if not figure["misaligned"]:
             continue
         sensor = figure["sensor"]
-        moved = max(int(np.max(np.abs(correction_history(straight, sensor, axis)))) for axis in (1, 2))
+        moved = max(int(np.max(np.abs(correction_history(frames, sensor, axis)))) for axis in (1, 2))
         checks.append((f"pitch and roll held s{sensor}", moved == 0,
-                       f"largest pitch or roll |c| {moved} binary angles in the first {scene.options.straight_time:g} s"))
-        converged = all(figure["observed"][axis] and abs(figure["error"][axis]) <= ESTIMATE_TARGET for axis in (1, 2))
-        checks.append((f"pitch and roll converged s{sensor}", converged,
-                       "observed " + "".join("pr"[index] if figure["observed"][axis] else "-"
-                                             for index, axis in enumerate((1, 2)))
-                       + f", error {figure['error'][1]:+.3f} {figure['error'][2]:+.3f} deg at the end"))
+                       f"largest pitch or roll |c| {moved} binary angles, straight for "
+                       f"{scene.options.straight_time:g} s and then turning"))
     return checks
+
+
+def first_observed(scene, frames):
+    """Per radar the time at which each axis was first marked observed, as text."""
+    lines = []
+    for sensor in range(len(scene.layout)):
+        times = []
+        for axis in range(3):
+            seen = [frame["time"] for frame in frames if frame["observed"][sensor][axis]]
+            times.append(f"{AXES[axis]} {seen[0]:.2f} s" if seen else f"{AXES[axis]} never")
+        lines.append(f"s{sensor} first observed: " + ", ".join(times))
+    return lines
 
 
 KIND_CHECKS = {
     "turns": lambda scene, frames: estimate_checks(scene, frames) + [speed_check(frames)],
     "straight": lambda scene, frames: yaw_check(scene, frames) + estimate_checks(scene, frames),
     "front_prior": estimate_checks,
-    "corner_roll": lambda scene, frames: straight_then_turn_checks(scene, frames) + estimate_checks(scene, frames),
+    "corner_roll": lambda scene, frames: corner_checks(scene, frames) + estimate_checks(scene, frames),
     "weak": lambda scene, frames: roll_held_check(scene, frames) + estimate_checks(scene, frames),
-    "startup": lambda scene, frames: yaw_check(scene, frames) + estimate_checks(scene, frames),
+    "startup": lambda scene, frames: startup_checks(scene, frames) + estimate_checks(scene, frames),
 }
 
 
@@ -298,19 +321,31 @@ def describe(scene):
 
 
 def run_job(job):
-    kind, seed, settings, compare_off = job
+    kind, seed, overrides, compare_off = job
     began = time.time()
     scene = cal_drive.generate(**cal_drive.kinds()[kind](seed))
-    frames = run_drive(scene, settings, True)
+    frames = run_drive(scene, True, overrides)
     elapsed = time.time() - began
-    checks = KIND_CHECKS[check_family(kind)](scene, frames)
-    notes = [f"model and step {elapsed:.0f} s for {len(frames)} frames ({1000 * elapsed / len(frames):.0f} ms a frame)"]
+    checks = KIND_CHECKS[check_family(kind)](scene, frames) + [fixed_point_check(frames)]
+    notes = first_observed(scene, frames) + [flag_shares(scene, frames)]
+    notes.append(f"model and steps {elapsed:.0f} s for {len(frames)} frames ({1000 * elapsed / len(frames):.0f} ms a frame)")
     if compare_off:
-        off = run_drive(scene, settings, False)
+        off = run_drive(scene, False, overrides)
         share, errors = speed_share(off)
         notes.append(f"correction off: {100 * share:.1f} % of {len(errors)} frames within {SPEED_TARGET} m/s, "
                      f"worst {errors.max():.3f} m/s")
     return kind, seed, describe(scene), checks, notes
+
+
+def register_overrides(items):
+    """Register values from NAME=VALUE words."""
+    overrides = {}
+    for item in items or []:
+        name, _, value = item.partition("=")
+        if not hasattr(reg, name):
+            raise SystemExit(f"cal_accuracy: unknown register {name}")
+        overrides[getattr(reg, name)] = int(value, 0)
+    return overrides
 
 
 def main():
@@ -318,6 +353,7 @@ def main():
     parser.add_argument("--short", action="store_true", help="four drives, for CI")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--drive", action="append", help="KIND:SEED instead of the drive set")
+    parser.add_argument("--reg", action="append", help="NAME=VALUE written in every frame, after the reset values")
     args = parser.parse_args()
 
     began = time.time()
@@ -325,9 +361,15 @@ def main():
         drives = [(item.split(":")[0], int(item.split(":")[1])) for item in args.drive]
     else:
         drives = SHORT_DRIVES if args.short else FULL_DRIVES
-    settings = cal_float.Settings()
-    print(f"cal_accuracy: {len(drives)} drives, {args.jobs} at a time, settings {settings}", flush=True)
-    jobs = [(kind, seed, settings, not args.short and check_family(kind) == "turns") for kind, seed in drives]
+    overrides = register_overrides(args.reg)
+    settings = {offset: cal_drive.base_registers(cal_drive.CalDriveOptions(), ()).get(offset, reg.SHADOW[offset][0])
+                for offset in (reg.CAL_SIGMA, reg.CAL_GATE, reg.CAL_EPS, reg.CAL_VAR_THR, reg.CAL_STEP, reg.CAL_ALAT,
+                               reg.MONITOR, reg.MONITOR_THR)}
+    settings[reg.CAL_CTRL] = calibration_registers(True)[reg.CAL_CTRL]
+    settings.update(overrides)
+    print(f"cal_accuracy: {len(drives)} drives, {args.jobs} at a time, "
+          + " ".join(f"{reg.register_name(offset)}=0x{value:08X}" for offset, value in settings.items()), flush=True)
+    jobs = [(kind, seed, overrides, not args.short and check_family(kind) == "turns") for kind, seed in drives]
     passed = failed = 0
     with Pool(args.jobs) as pool:
         for kind, seed, text, checks, notes in pool.imap_unordered(run_job, jobs):

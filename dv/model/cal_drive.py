@@ -37,6 +37,12 @@ LAYOUTS = {
     ),
 }
 
+# Software settings of the calibration drives: a monitor threshold of 0.15 degree keeps a radar
+# whose yaw is still being corrected out of the others' references, and an observed variance of
+# 2^-21 rad^2 keeps vertical axes unobserved against references that other radars' pitch can bias
+MONITOR_THRESHOLD = 27
+VARIANCE_THRESHOLD = 0x00EB0001
+
 # Memory map of every frame
 DESC_ADDR = 0x10_0000_0000
 EGO_ADDR = 0x10_0000_2000
@@ -44,9 +50,6 @@ LIST_BASE = 0x10_0010_0000
 LIST_STRIDE = 0x2_0000
 LABEL_BASE = 0x10_0030_0000
 LABEL_STRIDE = 0x8000
-
-# Monitor threshold of 0.3 degrees, so that a radar still misaligned in yaw stays out of the references
-MONITOR_THRESHOLD = 55
 
 @dataclass
 class CalDriveOptions:
@@ -213,6 +216,7 @@ def base_registers(options, layout):
     regs[reg.MIN_INLIERS] = 8
     regs[reg.MONITOR] = 4 | (0x0A00 << 16)
     regs[reg.MONITOR_THR] = MONITOR_THRESHOLD
+    regs[reg.CAL_VAR_THR] = VARIANCE_THRESHOLD
     for sensor, mount in enumerate(layout):
         for base, value in zip((reg.MOUNT_X, reg.MOUNT_Y, reg.MOUNT_Z), mount[:3]):
             regs[reg.sensor_reg(base, sensor)] = int(round(value * 1024)) & 0xFFFF
@@ -376,10 +380,10 @@ def kinds():
         "weak": lambda seed: dict(seed=seed, duration=60.0, motion="weak", start_speed=25.0,
                                   mount_errors=[]),
         # start-up with 3 degrees of yaw error at constant speed
-        "startup10": lambda seed: dict(seed=seed, duration=10.0, motion="cruise", start_speed=10.0,
+        "startup10": lambda seed: dict(seed=seed, duration=20.0, motion="cruise", start_speed=10.0,
                                        mount_errors=[(0, 3.0, 0.0, 0.0)]),
-        "startup25": lambda seed: dict(seed=seed, duration=10.0, motion="cruise", start_speed=25.0,
+        "startup25": lambda seed: dict(seed=seed, duration=20.0, motion="cruise", start_speed=25.0,
                                        mount_errors=[(0, 3.0, 0.0, 0.0)]),
-        "startup40": lambda seed: dict(seed=seed, duration=10.0, motion="cruise", start_speed=40.0,
+        "startup40": lambda seed: dict(seed=seed, duration=20.0, motion="cruise", start_speed=40.0,
                                        mount_errors=[(0, 3.0, 0.0, 0.0)]),
     }

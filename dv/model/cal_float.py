@@ -5,28 +5,74 @@ from dataclasses import dataclass
 
 import numpy as np
 
-BAM = 65536.0 / (2.0 * math.pi)
+RAD = 2.0 * math.pi / 65536.0
 DEG = math.pi / 180.0
 SENSORS = 6
+KIND_NONE = 0
+KIND_SENSORS = 1
+KIND_PRIOR = 2
+
+
+def s16(word):
+    """Value of an S16 register word: M (bits 15:0) times 2^E (bits 23:16), both signed."""
+    mantissa = word & 0xFFFF
+    exponent = (word >> 16) & 0xFF
+    mantissa -= 0x10000 if mantissa & 0x8000 else 0
+    exponent -= 0x100 if exponent & 0x80 else 0
+    return math.ldexp(mantissa, exponent)
+
+
+def signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
 
 
 @dataclass
 class Settings:
-    """Calibration settings in SI units (angles in radians, speeds in m/s)."""
-    sigma_c: float = 0.05
-    gate: float = 8.0 * DEG
-    ridge: float = 1.0 / (5.0 * DEG) ** 2
-    variance: float = (0.03 * DEG) ** 2
-    forget_shift: int = 9
-    step: int = 2
+    """Step settings of one frame in SI units (angles in radians, speeds in m/s)."""
+    sigma: float = 0.05
+    gate: float = 5.0 * DEG
+    eps: float = 128.0
+    var_thr: float = 2.0 ** -19
+    forget: int = 8
+    step: int = 4
     limit: int = 910
-    lateral_limit: float = 0.5
+    alat: float = 0.5
     min_speed: float = 5.0
+    fit3d: bool = True
+    sensor_count: int = 6
+    prior_valid: bool = False
+    prior_speed: float = 0.0
+    prior_yaw: float = 0.0
     correct: bool = True
+
+    @classmethod
+    def from_config(cls, cfg):
+        """Settings of a registers.Config of the frame's active copy."""
+        return cls(
+            sigma=s16(cfg.cal_sigma),
+            gate=(cfg.cal_gate & 0xFFFF) * RAD,
+            eps=s16(cfg.cal_eps),
+            var_thr=s16(cfg.cal_var_thr),
+            forget=cfg.forget,
+            step=cfg.cal_step & 0xFFFF,
+            limit=(cfg.cal_step >> 16) & 0x7FFF,
+            alat=(cfg.cal_alat & 0xFFFF) / 1024.0,
+            min_speed=cfg.min_speed / 512.0,
+            fit3d=bool(cfg.fit3d),
+            sensor_count=cfg.sensor_count,
+            prior_valid=bool(cfg.prior_valid),
+            prior_speed=cfg.prior_speed / 1024.0,
+            prior_yaw=cfg.prior_yaw / 1024.0,
+            correct=bool(cfg.cal_en and cfg.corr_en),
+        )
+
+    def prior_refused(self):
+        return self.prior_valid and abs(self.prior_speed * self.prior_yaw * DEG) >= self.alat
 
 
 class SensorState:
-    """Information form of one radar's mount error, angles in radians and c in binary angles."""
+    """Information form of one radar's mount error: angles in radians, c in binary angles."""
 
     def __init__(self):
         self.info = np.zeros((3, 3))
@@ -34,22 +80,15 @@ class SensorState:
         self.estimate = np.zeros(3)
         self.correction = np.zeros(3, dtype=np.int64)
         self.observed = np.zeros(3, dtype=bool)
-        self.limited = False
-        self.gated = False
+        self.variance = np.zeros(3)
+        self.limit = False
         self.updates = 0
-        self.rejections = 0
+        self.rejects = 0
 
     def copy(self):
         other = SensorState()
-        other.info = self.info.copy()
-        other.vector = self.vector.copy()
-        other.estimate = self.estimate.copy()
-        other.correction = self.correction.copy()
-        other.observed = self.observed.copy()
-        other.limited = self.limited
-        other.gated = self.gated
-        other.updates = self.updates
-        other.rejections = self.rejections
+        for name, value in self.__dict__.items():
+            setattr(other, name, value.copy() if isinstance(value, np.ndarray) else value)
         return other
 
 
@@ -57,101 +96,107 @@ def new_state(count=SENSORS):
     return [SensorState() for _ in range(count)]
 
 
+def axes(geometry):
+    """G of the mount in use: yaw axis, pitch axis after yaw, boresight."""
+    cy, sy, boresight = geometry
+    return np.column_stack([(0.0, 0.0, 1.0), (-sy, cy, 0.0), boresight])
+
+
 def cross_matrix(vector):
     x, y, z = vector
     return np.array([[0.0, -z, y], [z, 0.0, -x], [-y, x, 0.0]])
 
 
-def axes(yaw, pitch, roll):
-    """G of a mount in use: yaw axis, pitch axis after yaw, boresight (radians in)."""
-    cy, sy = math.cos(yaw), math.sin(yaw)
-    cp, sp = math.cos(pitch), math.sin(pitch)
-    return np.array([[0.0, -sy, cy * cp],
-                     [0.0, cy, sy * cp],
-                     [1.0, 0.0, -sp]])
+def candidate(item, settings):
+    """Whether a sensor is updated or gated in this frame."""
+    if not item["usable"] or item["kind"] == KIND_NONE:
+        return False
+    if item["kind"] == KIND_PRIOR and settings.prior_refused():
+        return False
+    p = item["predicted"]
+    return p[0] * p[0] + p[1] * p[1] > settings.min_speed ** 2
 
 
-def weight(info, sigma_c):
-    """I scaled down so that no diagonal entry exceeds 1 / sigma_c^2."""
-    cap = 1.0 / sigma_c ** 2
-    largest = max(float(np.max(np.diag(info))), 0.0)
-    if largest <= cap:
-        return info.copy()
-    return info * (cap / largest)
+def rows_of(item, settings):
+    if item["kind"] == KIND_SENSORS and settings.fit3d and item["vertical"] and item["info"][2, 2] != 0.0:
+        return [0, 1, 2]
+    return [0, 1]
 
 
-def rows_used(item):
-    """Rows of the residual that the step takes: all three, or the horizontal two."""
-    if item["source"] == "prior" or not item["fit3d"] or not item["sensor3d"]:
-        return [0, 1]
-    return [0, 1, 2]
+def weight(info, rows, sigma):
+    """I on the used rows, scaled down so that no diagonal entry exceeds 1 / sigma^2."""
+    used = info[np.ix_(rows, rows)]
+    largest = float(np.max(np.diag(used)))
+    cap = 1.0 / sigma ** 2 if sigma > 0.0 else math.inf
+    return used * (cap / largest) if largest > cap else used.copy()
 
 
-def step_sensor(state, item, settings):
-    """One step of one radar. item holds measured (m), info (3 x 3), predicted (p), source, fit3d,
-    sensor3d, angles (mount yaw, pitch, roll in use, radians) and applied (c was in force)."""
+def correct(state, settings):
+    """c toward the estimate on observed axes, and the LIMIT flag."""
+    if not settings.correct:
+        state.limit = False
+        return
+    target = (np.sign(state.estimate) * np.floor(np.abs(state.estimate) / RAD + 0.5)).astype(np.int64)
+    target = np.clip(target, -settings.limit, settings.limit)
+    change = np.clip(target - state.correction, -settings.step, settings.step)
+    state.correction = np.where(state.observed, state.correction + change, state.correction)
+    beyond = np.abs(state.estimate) - settings.limit * RAD
+    far = state.observed & (beyond > 0.0) & (beyond * beyond > 16.0 * state.variance)
+    state.limit = bool(np.any(far) or np.any(np.abs(state.correction) > settings.limit))
+
+
+def update(state, item, used, settings):
+    """One step of one candidate sensor; returns (state, 'updated' or 'gated')."""
     state = state.copy()
-    state.gated = False
-    rows = rows_used(item)
-    predicted = np.asarray(item["predicted"], dtype=float)
-    measured = np.asarray(item["measured"], dtype=float)
-    jacobian = cross_matrix(predicted) @ axes(*item["angles"])
-    w = weight(np.asarray(item["info"], dtype=float), settings.sigma_c)
-    used = np.ix_(rows, rows)
-    h = jacobian[rows]
-    w = w[used]
+    rows = rows_of(item, settings)
+    p = np.asarray(item["predicted"], dtype=float)
+    h = (cross_matrix(p) @ axes(item["geometry"]))[rows]
+    w = weight(item["info"], rows, settings.sigma)
 
-    # Residual referred to the configured mount
-    applied = state.correction / BAM if item["applied"] else np.zeros(3)
-    z = (measured - predicted)[rows] + h @ applied
+    # Residual against the configured mount
+    z = (np.asarray(item["measured"], dtype=float) - p)[rows] + h @ used
 
     # Gate in angle
-    misfit = np.linalg.norm(z - h @ state.estimate)
-    if misfit > settings.gate * np.linalg.norm(predicted[rows]):
-        state.gated = True
-        state.rejections += 1
-        return state, {"updated": False, "gated": True}
+    misfit = z - h @ state.estimate
+    if misfit @ misfit > settings.gate ** 2 * (p[rows] @ p[rows]):
+        state.rejects += 1
+        return state, "gated"
 
-    # Forgetting and new information
-    keep = 1.0 - 2.0 ** -settings.forget_shift
+    # Forgetting and the new information
+    keep = 1.0 - 2.0 ** -settings.forget if settings.forget else 1.0
     state.info = keep * state.info + h.T @ w @ h
     state.vector = keep * state.vector + h.T @ w @ z
 
-    # Ridge solve for the change
-    ridged = state.info + settings.ridge * np.eye(3)
-    inverse = np.linalg.inv(ridged)
-    change = inverse @ (state.vector - state.info @ state.estimate)
-    state.estimate = state.estimate + change
-    state.observed = np.diag(inverse) < settings.variance
+    # Ridge solve anchored at the correction
+    anchor = state.correction * RAD
+    inverse = np.linalg.inv(state.info + settings.eps * np.eye(3))
+    rhs = state.vector - state.info @ state.estimate + settings.eps * (anchor - state.estimate)
+    state.estimate = state.estimate + inverse @ rhs
+
+    # Observed axes from the data variance and the anchor share
+    state.variance = np.diag(inverse @ state.info @ inverse)
+    share = settings.eps * np.diag(inverse)
+    state.observed = (state.variance < settings.var_thr) & (share <= 1.0 / 16.0)
     state.updates += 1
-
-    # Correction toward the estimate
-    state.limited = False
-    if settings.correct:
-        target = np.round(state.estimate * BAM).astype(np.int64)
-        move = np.clip(target - state.correction, -settings.step, settings.step)
-        moved = np.where(state.observed, state.correction + move, state.correction)
-        clamped = np.clip(moved, -settings.limit, settings.limit)
-        state.limited = bool(np.any(clamped != moved))
-        state.correction = clamped
-    return state, {"updated": True, "gated": False, "variance": np.diag(inverse)}
+    correct(state, settings)
+    return state, "updated"
 
 
-def eligible(item, settings):
-    """Whether a usable radar steps in this frame."""
-    if item["source"] not in ("others", "prior"):
-        return False
-    if item["source"] == "prior" and item["prior_lateral"] >= settings.lateral_limit:
-        return False
-    return float(np.hypot(*item["predicted"][:2])) > settings.min_speed
+def step(states, items, settings, applied):
+    """Step of one frame.
 
-
-def step(states, items, settings):
-    """Step of one frame: items maps each usable radar to its hand-over. Returns new states and events."""
+    items holds per configured sensor a dict with usable, measured (m/s),
+    info (3 x 3), predicted (m/s), kind, vertical and geometry ((cy, sy, b)),
+    or None. applied holds per sensor the correction in use (binary angles),
+    None when the frame applied none. Returns the new states and the outcome
+    of each sensor ('updated', 'gated' or None).
+    """
     states = [state.copy() for state in states]
-    events = {}
-    for sensor, item in items.items():
-        if not eligible(item, settings):
+    outcomes = [None] * len(states)
+    for sensor in range(min(settings.sensor_count, len(states))):
+        item = items[sensor] if sensor < len(items) else None
+        if item is None or not candidate(item, settings):
             continue
-        states[sensor], events[sensor] = step_sensor(states[sensor], item, settings)
-    return states, events
+        used = np.zeros(3) if applied is None else np.asarray(applied[sensor], dtype=float) * RAD
+        states[sensor], outcomes[sensor] = update(states[sensor], item, used, settings)
+    return states, outcomes
