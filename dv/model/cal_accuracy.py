@@ -30,6 +30,9 @@ SPEED_SHARE = 0.99
 SPEED_WINDOW = 30.0
 FIXED_TARGET = 0.01
 
+KNOWN_FILE = ROOT / "dv" / "tests" / "known_failures.txt"
+KNOWN_PREFIX = "cal_accuracy:"
+
 
 # ---------------------------------------------------------------------------
 # Frame hand-over
@@ -320,13 +323,25 @@ def describe(scene):
             f"{scene.turns} turns, prior {'on' if options.prior else 'off'}, mount errors (yaw pitch roll deg) {errors}")
 
 
+def determinism_check(kind, seed, scene):
+    """A second drive of the same seed gives the same registers and memory image in its middle frame."""
+    again = cal_drive.generate(**cal_drive.kinds()[kind](seed))
+    number = len(scene.frames) // 2
+    regs, mem = scene.frame_input(number)
+    regs_again, mem_again = again.frame_input(number)
+    same = regs == regs_again and mem.data == mem_again.data
+    return ("deterministic", same, f"frame {number} registers and {len(mem.data)} memory bytes "
+            + ("identical" if same else "differ") + " in a second generation")
+
+
 def run_job(job):
     kind, seed, overrides, compare_off = job
     began = time.time()
     scene = cal_drive.generate(**cal_drive.kinds()[kind](seed))
     frames = run_drive(scene, True, overrides)
     elapsed = time.time() - began
-    checks = KIND_CHECKS[check_family(kind)](scene, frames) + [fixed_point_check(frames)]
+    checks = KIND_CHECKS[check_family(kind)](scene, frames) + [fixed_point_check(frames),
+                                                                determinism_check(kind, seed, scene)]
     notes = first_observed(scene, frames) + [flag_shares(scene, frames)]
     notes.append(f"model and steps {elapsed:.0f} s for {len(frames)} frames ({1000 * elapsed / len(frames):.0f} ms a frame)")
     if compare_off:
@@ -335,6 +350,21 @@ def run_job(job):
         notes.append(f"correction off: {100 * share:.1f} % of {len(errors)} frames within {SPEED_TARGET} m/s, "
                      f"worst {errors.max():.3f} m/s")
     return kind, seed, describe(scene), checks, notes
+
+
+def known_failures():
+    """Checks listed as known failures, as 'KIND:SEED:CHECK' -> reason."""
+    known = {}
+    if KNOWN_FILE.exists():
+        for line in KNOWN_FILE.read_text().splitlines():
+            words = line.split("#", 1)[0].split(None, 1)
+            if words and words[0].startswith(KNOWN_PREFIX):
+                known[words[0][len(KNOWN_PREFIX):]] = words[1] if len(words) > 1 else ""
+    return known
+
+
+def check_key(kind, seed, name):
+    return f"{kind}:{seed}:{name.replace(' ', '_')}"
 
 
 def register_overrides(items):
@@ -370,17 +400,23 @@ def main():
     print(f"cal_accuracy: {len(drives)} drives, {args.jobs} at a time, "
           + " ".join(f"{reg.register_name(offset)}=0x{value:08X}" for offset, value in settings.items()), flush=True)
     jobs = [(kind, seed, overrides, not args.short and check_family(kind) == "turns") for kind, seed in drives]
-    passed = failed = 0
+    known = known_failures()
+    passed = failed = expected = 0
     with Pool(args.jobs) as pool:
         for kind, seed, text, checks, notes in pool.imap_unordered(run_job, jobs):
             print(f"{kind}:{seed} {text}", flush=True)
             for name, ok, detail in checks:
+                key = check_key(kind, seed, name)
+                if not ok and key in known:
+                    print(f"  KNOWN {name}: {detail} (known failure {KNOWN_PREFIX}{key})", flush=True)
+                    expected += 1
+                    continue
                 print(f"  {'PASS' if ok else 'FAIL'} {name}: {detail}", flush=True)
                 passed += ok
                 failed += not ok
             for note in notes:
                 print(f"  {note}", flush=True)
-    print(f"cal_accuracy: {time.time() - began:.0f} s")
+    print(f"cal_accuracy: {time.time() - began:.0f} s, {expected} known failures")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 

@@ -191,7 +191,7 @@ def draw_mount_errors(options, rng):
 
 
 def base_registers(options, layout):
-    """Shadow registers of every frame, before the prior and any correction."""
+    """Shadow registers of every frame, before the prior."""
     regs = {}
     fit3d = options.fit3d
     mode = (1 if fit3d else 0) | (4 if options.early_stop else 0) | (len(layout) << 4)
@@ -276,17 +276,8 @@ class CalDrive:
                                  "prior": prior, "lateral": float(values["lateral"][number]),
                                  "speed": float(values["speed"][number])})
 
-    def error_bam(self, sensor):
-        """True mount error of a radar in binary-angle units (yaw, pitch, roll)."""
-        return np.array(self.errors[sensor]) * BAM
-
-    def frame_registers(self, number, correction=None):
-        """Shadow registers of a frame.
-
-        correction maps a sensor to (yaw, pitch, roll) binary angles added to
-        its mount registers, for running the frame model without the
-        calibration step.
-        """
+    def frame_registers(self, number):
+        """Shadow registers of a frame, with the prior of the frame when the drive has one."""
         frame = self.frames[number]
         regs = dict(self.regs)
         if frame["prior"] is not None:
@@ -294,10 +285,6 @@ class CalDrive:
             regs[reg.MODE] |= 8
             regs[reg.PRIOR_SPEED] = int(round(speed * 1024)) & 0xFFFFF
             regs[reg.PRIOR_YAW] = int(round(yaw_rate * 1024)) & 0xFFFFF
-        for sensor, angles in (correction or {}).items():
-            for base, angle in zip((reg.MOUNT_YAW, reg.MOUNT_PITCH, reg.MOUNT_ROLL), angles):
-                offset = reg.sensor_reg(base, sensor)
-                regs[offset] = (regs[offset] + int(angle)) & 0xFFFF
         return regs
 
     def sensor_velocity(self, number, sensor):
@@ -346,9 +333,9 @@ class CalDrive:
             mem.write_beat(DESC_ADDR + 16 * sensor, pack_descriptor(list_addr, count, label_addr, True))
         return mem
 
-    def frame_input(self, number, correction=None):
+    def frame_input(self, number):
         """(registers, memory) of a frame."""
-        return self.frame_registers(number, correction), self.frame_memory(number)
+        return self.frame_registers(number), self.frame_memory(number)
 
 
 def generate(**settings):
