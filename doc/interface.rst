@@ -630,7 +630,8 @@ At the end of an update with ``CORR_EN`` set, every observed axis of c moves
 toward the estimate clamped to ``LIMIT`` in magnitude, by at most ``STEP``.
 Axes that are not observed keep their c. A c above a newly lowered ``LIMIT``
 therefore returns by ``STEP`` per update once its axis is observed. Every
-update sets or clears the ``LIMIT`` flag of the sensor. It is set when the
+update with ``CORR_EN`` set sets or clears the ``LIMIT`` flag of the sensor,
+and an update with ``CORR_EN`` clear clears it. It is set when the
 estimate of an observed axis exceeds ``LIMIT`` by more than four standard
 deviations of the estimate, or when the magnitude of c exceeds ``LIMIT`` on
 any axis. A noisy estimate near a small ``LIMIT`` (even 0) therefore does not
@@ -1464,7 +1465,11 @@ shows the outcome of the START (``BUSY`` for an accepted one, ``CFG_ERR`` or
 ``BUSY_ERR`` for a refused or ignored one). ``IRQ_STATUS``, the counters,
 ``irq`` and the read-outs that an accepted START clears show it from the second
 access after the ``CTRL`` write. ``R_YAW_ERR`` shows the clear of a changed
-``MOUNT_YAW`` from the third access.
+``MOUNT_YAW`` from the third access, and so does it for the other calibration
+clears. ``CAL_STATUS.HOLD`` shows the wait of an accepted START from the second
+access after the ``CTRL`` write. The calibration read-outs show the clears of a
+START from the second access when no step runs, and otherwise once ``HOLD`` has
+cleared.
 
 Filter configuration
 ~~~~~~~~~~~~~~~~~~~~
@@ -1730,9 +1735,9 @@ filter configuration. Angles are binary angles (2\ :sup:`16` per turn).
        ``CAL_EN`` is set.
    * - 0x69C
      - ``CAL_VAR_THR``
-     - 0x00ED0001
+     - 0x00EB0001
      - Largest variance of an observed axis, rad\ :sup:`2`, S16 (reset value
-       2\ :sup:`-19`, about (0.08 degree)\ :sup:`2`).
+       2\ :sup:`-21`, about (0.04 degree)\ :sup:`2`).
    * - 0x6A0
      - ``CAL_STEP``
      - 0x038E0004
@@ -1754,7 +1759,8 @@ maximum and are cleared by any write. The read-outs of sensor s are at
 when the state of the sensor is cleared, so they hold the result of the last
 step while ``BUSY`` is clear. Software that restarts at once after
 ``FRAME_DONE`` can meet the next step, and should take the calibration record
-instead. A sensor that was never updated since its last clear reads zero.
+instead. Right after a clear every read-out of the sensor reads zero. Bits
+31:16 of ``CAL_EST_ROLL`` and ``CAL_CORR_ROLL`` read zero.
 
 .. list-table::
    :header-rows: 1
