@@ -209,8 +209,12 @@ def estimate_checks(scene, frames):
 
 def fixed_point_check(frames):
     error = fixed_point_error(frames)
+    corrections = sum(bool(np.any(frame["correction"] != frame["float_correction"])) for frame in frames)
+    observed = sum(bool(np.any(frame["observed"] != frame["float_observed"])) for frame in frames)
     return ("fixed point", bool(np.all(error <= FIXED_TARGET)),
-            "largest estimate difference from float64 " + " ".join(f"{value:.4f}" for value in error) + " deg")
+            "largest estimate difference from float64 " + " ".join(f"{value:.1e}" for value in error)
+            + f" deg (yaw pitch roll), c differs in {corrections} and the observed mask in {observed} "
+            f"of {len(frames)} frames")
 
 
 def speed_check(frames, label="speed"):
@@ -392,12 +396,12 @@ def main():
     else:
         drives = SHORT_DRIVES if args.short else FULL_DRIVES
     overrides = register_overrides(args.reg)
-    settings = {offset: cal_drive.base_registers(cal_drive.CalDriveOptions(), ()).get(offset, reg.SHADOW[offset][0])
+    settings = {offset: cal_drive.base_registers(cal_drive.CalDriveOptions(), cal_drive.LAYOUTS["six"]).get(offset, reg.SHADOW[offset][0])
                 for offset in (reg.CAL_SIGMA, reg.CAL_GATE, reg.CAL_EPS, reg.CAL_VAR_THR, reg.CAL_STEP, reg.CAL_ALAT,
                                reg.MONITOR, reg.MONITOR_THR)}
     settings[reg.CAL_CTRL] = calibration_registers(True)[reg.CAL_CTRL]
     settings.update(overrides)
-    print(f"cal_accuracy: {len(drives)} drives, {args.jobs} at a time, "
+    print(f"cal_accuracy: {len(drives)} drives, {args.jobs} at a time, six-radar settings "
           + " ".join(f"{reg.register_name(offset)}=0x{value:08X}" for offset, value in settings.items()), flush=True)
     jobs = [(kind, seed, overrides, not args.short and check_family(kind) == "turns") for kind, seed in drives]
     known = known_failures()

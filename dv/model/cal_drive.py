@@ -37,10 +37,11 @@ LAYOUTS = {
     ),
 }
 
-# Software settings of the calibration drives: a monitor threshold of 0.15 degree keeps a radar
-# whose yaw is still being corrected out of the others' references, and an observed variance of
-# 2^-21 rad^2 keeps vertical axes unobserved against references that other radars' pitch can bias
+# Software settings of the calibration drives. With four radars or more, a monitor threshold of
+# 0.15 degree keeps a radar whose yaw is still being corrected out of the others' references. A
+# single radar against the prior keeps 1 degree, because sideslip in turns would flag it.
 MONITOR_THRESHOLD = 27
+MONITOR_THRESHOLD_ONE = 0xB6
 VARIANCE_THRESHOLD = 0x00EB0001
 
 # Memory map of every frame
@@ -215,7 +216,7 @@ def base_registers(options, layout):
     regs[reg.CONSENSUS] = 0x20 | (0x4D << 8)
     regs[reg.MIN_INLIERS] = 8
     regs[reg.MONITOR] = 4 | (0x0A00 << 16)
-    regs[reg.MONITOR_THR] = MONITOR_THRESHOLD
+    regs[reg.MONITOR_THR] = MONITOR_THRESHOLD if len(layout) >= 4 else MONITOR_THRESHOLD_ONE
     regs[reg.CAL_VAR_THR] = VARIANCE_THRESHOLD
     for sensor, mount in enumerate(layout):
         for base, value in zip((reg.MOUNT_X, reg.MOUNT_Y, reg.MOUNT_Z), mount[:3]):
