@@ -3,7 +3,6 @@
 
 import argparse
 import math
-import pickle
 import sys
 import time
 from multiprocessing import Pool
@@ -18,7 +17,6 @@ from model import cal_drive, cal_float, emf, hem_model  # noqa: E402
 from model import registers as reg  # noqa: E402
 
 DEG = math.pi / 180.0
-BAM = 1.0 / cal_float.RAD
 AXES = ("yaw", "pitch", "roll")
 
 # Targets, degrees and m/s
@@ -125,8 +123,8 @@ def run_drive(scene, correct, overrides=None, log=None):
             "float_correction": np.array([state.correction for state in states]),
             "float_observed": np.array([state.observed for state in states]),
         })
-        if log and (number + 1) % 200 == 0:
-            log(f"    frame {number + 1}/{len(scene.frames)} at {time.time() - began:.0f} s")
+        if log and (number + 1) % 400 == 0:
+            log(f"frame {number + 1} of {len(scene.frames)} after {time.time() - began:.0f} s")
     return frames
 
 
@@ -342,7 +340,8 @@ def run_job(job):
     kind, seed, overrides, compare_off = job
     began = time.time()
     scene = cal_drive.generate(**cal_drive.kinds()[kind](seed))
-    frames = run_drive(scene, True, overrides)
+    frames = run_drive(scene, True, overrides, log=lambda text: print(f"  {kind}:{seed} correction on, {text}",
+                                                                         flush=True))
     elapsed = time.time() - began
     checks = KIND_CHECKS[check_family(kind)](scene, frames) + [fixed_point_check(frames),
                                                                 determinism_check(kind, seed, scene)]

@@ -164,11 +164,6 @@ def rotation(yaw, pitch, roll):
     return rz @ ry @ rx
 
 
-def signed_angle(binary):
-    binary &= 0xFFFF
-    return binary - 0x10000 if binary >= 0x8000 else binary
-
-
 def draw_mount_errors(options, rng):
     """One or two misaligned radars with errors up to max_error (degrees)."""
     count = len(LAYOUTS[options.layout])

@@ -22,11 +22,6 @@ def s16(word):
     return math.ldexp(mantissa, exponent)
 
 
-def signed(value, bits):
-    value &= (1 << bits) - 1
-    return value - (1 << bits) if value >> (bits - 1) else value
-
-
 @dataclass
 class Settings:
     """Step settings of one frame in SI units (angles in radians, speeds in m/s)."""
