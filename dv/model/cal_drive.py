@@ -42,6 +42,9 @@ LAYOUTS = {
 # single radar against the prior keeps 1 degree, because sideslip in turns would flag it.
 MONITOR_THRESHOLD = 27
 MONITOR_THRESHOLD_ONE = 0xB6
+
+# Ridge and observed variance of the specification, written in every frame
+RIDGE = 0x000B0001
 VARIANCE_THRESHOLD = 0x00EB0001
 
 # Memory map of every frame
@@ -212,6 +215,7 @@ def base_registers(options, layout):
     regs[reg.MIN_INLIERS] = 8
     regs[reg.MONITOR] = 4 | (0x0A00 << 16)
     regs[reg.MONITOR_THR] = MONITOR_THRESHOLD if len(layout) >= 4 else MONITOR_THRESHOLD_ONE
+    regs[reg.CAL_EPS] = RIDGE
     regs[reg.CAL_VAR_THR] = VARIANCE_THRESHOLD
     for sensor, mount in enumerate(layout):
         for base, value in zip((reg.MOUNT_X, reg.MOUNT_Y, reg.MOUNT_Z), mount[:3]):
