@@ -37,6 +37,16 @@ LAYOUTS = {
     ),
 }
 
+# Software settings of the calibration drives. With four radars or more, a monitor threshold of
+# 0.15 degree keeps a radar whose yaw is still being corrected out of the others' references. A
+# single radar against the prior keeps 1 degree, because sideslip in turns would flag it.
+MONITOR_THRESHOLD = 27
+MONITOR_THRESHOLD_ONE = 0xB6
+
+# Ridge and observed variance of the specification, written in every frame
+RIDGE = 0x000B0001
+VARIANCE_THRESHOLD = 0x00EB0001
+
 # Memory map of every frame
 DESC_ADDR = 0x10_0000_0000
 EGO_ADDR = 0x10_0000_2000
@@ -44,9 +54,6 @@ LIST_BASE = 0x10_0010_0000
 LIST_STRIDE = 0x2_0000
 LABEL_BASE = 0x10_0030_0000
 LABEL_STRIDE = 0x8000
-
-# Monitor threshold of 0.3 degrees, so that a radar still misaligned in yaw stays out of the references
-MONITOR_THRESHOLD = 55
 
 @dataclass
 class CalDriveOptions:
@@ -160,11 +167,6 @@ def rotation(yaw, pitch, roll):
     return rz @ ry @ rx
 
 
-def signed_angle(binary):
-    binary &= 0xFFFF
-    return binary - 0x10000 if binary >= 0x8000 else binary
-
-
 def draw_mount_errors(options, rng):
     """One or two misaligned radars with errors up to max_error (degrees)."""
     count = len(LAYOUTS[options.layout])
@@ -188,7 +190,7 @@ def draw_mount_errors(options, rng):
 
 
 def base_registers(options, layout):
-    """Shadow registers of every frame, before the prior and any correction."""
+    """Shadow registers of every frame, before the prior."""
     regs = {}
     fit3d = options.fit3d
     mode = (1 if fit3d else 0) | (4 if options.early_stop else 0) | (len(layout) << 4)
@@ -212,7 +214,9 @@ def base_registers(options, layout):
     regs[reg.CONSENSUS] = 0x20 | (0x4D << 8)
     regs[reg.MIN_INLIERS] = 8
     regs[reg.MONITOR] = 4 | (0x0A00 << 16)
-    regs[reg.MONITOR_THR] = MONITOR_THRESHOLD
+    regs[reg.MONITOR_THR] = MONITOR_THRESHOLD if len(layout) >= 4 else MONITOR_THRESHOLD_ONE
+    regs[reg.CAL_EPS] = RIDGE
+    regs[reg.CAL_VAR_THR] = VARIANCE_THRESHOLD
     for sensor, mount in enumerate(layout):
         for base, value in zip((reg.MOUNT_X, reg.MOUNT_Y, reg.MOUNT_Z), mount[:3]):
             regs[reg.sensor_reg(base, sensor)] = int(round(value * 1024)) & 0xFFFF
@@ -272,17 +276,8 @@ class CalDrive:
                                  "prior": prior, "lateral": float(values["lateral"][number]),
                                  "speed": float(values["speed"][number])})
 
-    def error_bam(self, sensor):
-        """True mount error of a radar in binary-angle units (yaw, pitch, roll)."""
-        return np.array(self.errors[sensor]) * BAM
-
-    def frame_registers(self, number, correction=None):
-        """Shadow registers of a frame.
-
-        correction maps a sensor to (yaw, pitch, roll) binary angles added to
-        its mount registers, for running the frame model without the
-        calibration step.
-        """
+    def frame_registers(self, number):
+        """Shadow registers of a frame, with the prior of the frame when the drive has one."""
         frame = self.frames[number]
         regs = dict(self.regs)
         if frame["prior"] is not None:
@@ -290,10 +285,6 @@ class CalDrive:
             regs[reg.MODE] |= 8
             regs[reg.PRIOR_SPEED] = int(round(speed * 1024)) & 0xFFFFF
             regs[reg.PRIOR_YAW] = int(round(yaw_rate * 1024)) & 0xFFFFF
-        for sensor, angles in (correction or {}).items():
-            for base, angle in zip((reg.MOUNT_YAW, reg.MOUNT_PITCH, reg.MOUNT_ROLL), angles):
-                offset = reg.sensor_reg(base, sensor)
-                regs[offset] = (regs[offset] + int(angle)) & 0xFFFF
         return regs
 
     def sensor_velocity(self, number, sensor):
@@ -342,9 +333,9 @@ class CalDrive:
             mem.write_beat(DESC_ADDR + 16 * sensor, pack_descriptor(list_addr, count, label_addr, True))
         return mem
 
-    def frame_input(self, number, correction=None):
+    def frame_input(self, number):
         """(registers, memory) of a frame."""
-        return self.frame_registers(number, correction), self.frame_memory(number)
+        return self.frame_registers(number), self.frame_memory(number)
 
 
 def generate(**settings):
@@ -376,10 +367,10 @@ def kinds():
         "weak": lambda seed: dict(seed=seed, duration=60.0, motion="weak", start_speed=25.0,
                                   mount_errors=[]),
         # start-up with 3 degrees of yaw error at constant speed
-        "startup10": lambda seed: dict(seed=seed, duration=10.0, motion="cruise", start_speed=10.0,
+        "startup10": lambda seed: dict(seed=seed, duration=20.0, motion="cruise", start_speed=10.0,
                                        mount_errors=[(0, 3.0, 0.0, 0.0)]),
-        "startup25": lambda seed: dict(seed=seed, duration=10.0, motion="cruise", start_speed=25.0,
+        "startup25": lambda seed: dict(seed=seed, duration=20.0, motion="cruise", start_speed=25.0,
                                        mount_errors=[(0, 3.0, 0.0, 0.0)]),
-        "startup40": lambda seed: dict(seed=seed, duration=10.0, motion="cruise", start_speed=40.0,
+        "startup40": lambda seed: dict(seed=seed, duration=20.0, motion="cruise", start_speed=40.0,
                                        mount_errors=[(0, 3.0, 0.0, 0.0)]),
     }
