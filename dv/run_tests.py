@@ -507,8 +507,10 @@ def main():
     # Leave out of a coverage run the tests that repeat a scene under other timings
     if options.coverage:
         selected = [test for test in selected if test.coverage]
+    # Entries with a colon name a figure of a make target, such as cal_accuracy:DRIVE:SEED:CHECK
     for name in sorted(set(known) - {test.name for test in tests}):
-        print(f"run_tests: known failure {name} names no test")
+        if ":" not in name:
+            print(f"run_tests: known failure {name} names no test")
 
     if options.list:
         for test in selected:
