@@ -129,7 +129,7 @@ lint-unit:
 	@$(SLANG_LINT) -y rtl -y rtl/macros --libext .v rtl/$(UNIT).v --top $(UNIT)
 	@echo "lint-unit: $(UNIT) passed"
 
-test: model-test
+test: model-test cal-accuracy-short
 	$(PYTHON) dv/run_tests.py --group ci --sim $(SIM) -j $(JOBS)
 
 # Self-checks of the reference model, independent of the RTL
