@@ -721,9 +721,10 @@ estimated by hand.
        δ̂ = (Λ + ε I)\ :sup:`-1` (η + ε uc). Reset ``CAL_EPS`` to 128
        rad\ :sup:`-2` (0x00070001, a spread of about 5 degrees, the reset
        ``LIMIT``), because at ε = 1 the anchored estimate still scattered by
-       up to 3.3 degrees in yaw in the pitched case.
-     - ``cal_weak_combination_hold`` (model self-test, lane keeping for
-       4,000 frames) and ``top_cal_corner_lane_keeping``
+       up to 3.3 degrees in yaw in the pitched case. The reset value is now
+       2,048 (see the findings of the model and the drives below).
+     - ``cal_weak_combination_hold_seed1`` and ``_seed2`` (model self-test,
+       lane keeping for 4,000 frames) and ``top_cal_corner_lane_keeping``
    * - The reset ``CAL_VAR_THR`` of 2\ :sup:`-23` rad\ :sup:`2` is below what
        the weight cap and ``FORGET`` of 8 can reach. Front radar, pitch 0,
        straight: the yaw variance settles at 2.3 10\ :sup:`-7` at 10 m/s, so
@@ -735,9 +736,11 @@ estimated by hand.
        about (0.08 degree)\ :sup:`2`). With the present test, yaw is then observed after 34 frames at
        10 m/s and 168 frames at 5 m/s, and a front radar's pitch in 3-D after
        516 frames at 20 m/s. With all three fixes a 3 degree yaw error at
-       10 m/s was corrected to within 0.05 degree in float64.
+       10 m/s was corrected to within 0.05 degree in float64. The reset
+       value is now 2\ :sup:`-21` (see the findings of the model and the
+       drives below).
      - ``top_cal_startup_yaw`` at 10 m/s, and ``make cal-accuracy``, which
-       must report the first observed frame of every axis
+       reports the first observed time of every axis
    * - C6 is not fixed. With ``LIMIT`` 0 every update of an observed axis
        whose estimate rounds to a nonzero binary angle is cut. An observed
        axis has a standard deviation of up to 3.6 binary-angle units, so a
@@ -764,7 +767,7 @@ estimated by hand.
        driving. The C2 test checks that pitch and roll corrections stay
        unmoved through the turns.
      - ``top_cal_corner_roll`` (unmoved) and ``make cal-accuracy``, which
-       must list the axes that each drive observes
+       lists the axes that each drive observes
    * - ``LIMIT`` lowered from 910 to 400 with c = 900 on yaw. At the next
        update c jumps by 500 units (2.7 degrees) although ``STEP`` is 4. On
        an axis that is not observed, c stays at 900 above the new limit with
@@ -821,7 +824,8 @@ estimated by hand.
      - minor (garbage estimate)
      - A START with ``CAL_EN`` set and M = 0 in ``CAL_EPS`` is refused as
        illegal.
-     - ``regs_cal_legal`` (refused START, ``CFG_ERR``)
+     - ``regs_seed1`` and ``regs_seed2`` (refused START, ``CFG_ERR``) and
+       ``top_cal_limit`` (legality at the top level)
 
 Plan review C1 to C8 against the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -849,10 +853,12 @@ Hronov-EME microarchitecture specification.
    * - C2. Corner radar, straight driving, roll error passed to pitch.
      - Microarchitecture, "Step of a sensor" (ridge solve for the change),
        "LDL solve" (relative test off), and interface, "Estimate" (an
-       unexcited combination keeps its estimate). The text holds only with
-       the first two findings above, and the test cannot expect convergence
-       after a turn (fifth finding).
-     - ``top_cal_corner_roll``
+       unexcited combination stays near c), with the first two findings
+       above applied (anchored ridge, observed test on the data variance).
+       Turns do not separate pitch and roll of a corner radar (fifth
+       finding), so the test checks that both corrections stay unmoved.
+     - ``top_cal_corner_roll``, ``top_cal_corner_roll_long`` and
+       ``make cal-accuracy`` (drive ``corner_roll``)
    * - C3. Weak lateral excitation, roll passing on noise.
      - Interface, "Estimate" (observed only below ``CAL_VAR_THR``) and
        "Correction", and microarchitecture, "Step of a sensor" and
@@ -867,14 +873,16 @@ Hronov-EME microarchitecture specification.
    * - C5. The step inside the frame latency.
      - Interface, "Frame sequence", "Contention" (START while the step runs)
        and "Ordering", and microarchitecture, "Sequencing" and the
-       "Calibration" hand-over (``cal_busy``, ``frm_setup_start``). The
-       wait bound needs the seventh finding above.
-     - ``top_latency`` with calibration and correction on, and
-       ``top_cal_back_to_back``
+       "Calibration" hand-over (``cal_busy``, ``frm_setup_start``), with the
+       seventh finding above applied (a ready calibration record goes ahead
+       of every write burst that has not started).
+     - ``top_cal_latency`` (calibration and correction on),
+       ``top_cal_back_to_back`` and ``top_cal_back_to_back_wr_stall``
    * - C6. ``LIMIT`` of 0 flags every sensor.
      - Interface, "Correction" and the ``MOUNT_MISALIGNED`` flag, and
-       microarchitecture, "Correction and read-outs". Not fixed by the text,
-       see the fourth finding above.
+       microarchitecture, "Correction and read-outs", with the fourth finding
+       above applied (the ``LIMIT`` flag marks an estimate beyond the limit
+       by four standard deviations, not a cut).
      - ``top_cal_limit_zero``
    * - C7. Write error on the calibration record.
      - Interface, "Errors" (counted in ``CAL_WR_ERR``, ``CAL_STATUS.WR_ERR``,
@@ -884,5 +892,64 @@ Hronov-EME microarchitecture specification.
      - Microarchitecture, "LDL solve" (relative test off for the calibration
        step) and the "Calibration" hand-over (``ldl_rel_off``), with the
        observed test of "Step of a sensor".
-     - ``hem_ldl`` unit tests with ``ldl_rel_off`` high
-       (``hem_ldl_rel_off``)
+     - ``hem_ldl`` unit tests, whose systems include 2,611 with
+       ``ldl_rel_off`` high (``hem_ldl_seed1`` to ``hem_ldl_seed6_long``),
+       and ``top_cal_ridge_pivot``
+
+Findings of the calibration model and drives
+--------------------------------------------
+
+The bit-accurate model's self-test and the closed-loop drives of
+``make cal-accuracy`` (the frame model with its calibration step, six radars,
+20 frames a second, 40% moving targets) found three more faults after the
+review's fixes were applied. The reset values were changed for the first two.
+The third is a setting of ``MONITOR_THR`` that the drives use and the
+README recommends, and its remainder is a known issue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 32 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Front radar at a mount pitch of -3 degrees, 3-D, straight at 20 m/s, a
+       1 degree yaw error, corrections on, ``CAL_EPS`` 128. The correction
+       stopped at 0.615 degree after 2,000 steps, and yaw was no longer
+       observed from step 20. Once c turns the yaw in use, the boresight
+       gains a y component and roll enters the vertical row. A combination
+       whose information is near ε has a data variance of up to
+       1 / (4 ε) along it, and its yaw share of sin\ :sup:`2` (pitch) lifted
+       the yaw's Q above the threshold.
+     - serious (partial correction)
+     - Reset ``CAL_EPS`` to 2,048 (0x000B0001, a spread of about
+       1.3 degrees around c). The yaw is then observed throughout and c
+       reaches 1.000 degree, also with 0.03 m/s of lateral sway, and a
+       3 degree yaw error at 10 m/s is corrected to within 0.01 degree on
+       both a level and a pitched radar (model, linearized steps).
+     - ``cal_pitched_yaw_corrected`` (model self-test) and
+       ``top_cal_pitched_yaw``
+   * - Six radars, 60 s with turns, ``CAL_VAR_THR`` 2\ :sup:`-19`. The
+       pitch of a correctly mounted front or rear radar and the roll of a
+       side radar were marked observed after about 20 s against vertical
+       references that another radar's unobserved pitch or roll error
+       biases, and correctly mounted radars took up to 0.54 degree of
+       correction.
+     - serious (wrong correction)
+     - Reset ``CAL_VAR_THR`` to 2\ :sup:`-21` (0x00EB0001). No vertical axis
+       is then observed in the drives below 40 m/s, and yaw is first
+       observed after 0.35 to 8.4 s above 10 m/s.
+     - ``make cal-accuracy`` (every drive), ``top_cal_startup_yaw``
+   * - Two radars off in yaw in the same sense, ``MONITOR_THR`` at its reset
+       value of about 1 degree. Both stay in the other radars' references
+       until their read-outs exceed the threshold, so every radar's yaw
+       drifted together by about 0.25 degree and correctly mounted radars
+       took 0.25 to 0.5 degree of correction. A rotation common to every
+       sensor is not observable from sensor references.
+     - serious (wrong correction)
+     - No rule change. With four radars or more the drives set
+       ``MONITOR_THR`` to 27 (0.15 degree), and the README recommends it
+       while calibration runs. A remainder of up to 0.132 degree on correctly
+       mounted radars is a known issue (drive ``straight``, seed 2).
+     - ``make cal-accuracy`` (drives ``straight`` and ``turns``)
