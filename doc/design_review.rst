@@ -825,7 +825,7 @@ estimated by hand.
      - A START with ``CAL_EN`` set and M = 0 in ``CAL_EPS`` is refused as
        illegal.
      - ``regs_seed1`` and ``regs_seed2`` (refused START, ``CFG_ERR``) and
-       ``top_cal_limit`` (legality at the top level)
+       ``top_cal_illegal`` (legality at the top level)
 
 Plan review C1 to C8 against the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
