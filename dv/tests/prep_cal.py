@@ -264,6 +264,9 @@ class Bench:
         self.written = {}
         self.records = []
         self.add("calclear")
+        self.reset_values()
+
+    def reset_values(self):
         self.read(CAL_STATUS, 0)
         for offset in CAL_CONFIG + (CAL_STEPS, CAL_WR_ERR):
             self.read(offset, reg.SHADOW[offset][0] if offset in reg.SHADOW else 0)
@@ -862,6 +865,8 @@ def reset_flow(bench, options):
     """Reset in mid-step and in mid-frame, each followed by the drive from a cleared state."""
     drive = Drive(options, 9)
     bench.timing(options.get("bus", "random"))
+    bench.add("note calibration registers after the first reset")
+    bench.reset_values()
     ctrl = cal_ctrl(options)
     interruptions = (
         (", reset while its step runs", (f"wait_irq {LIMIT}", f"read {CAL_STATUS:03x} {STATUS_BUSY:08x} "
