@@ -10,7 +10,9 @@ covariance. It writes the labels and an ego record back to memory, keeps a
 mount-yaw monitor per radar, and raises a level interrupt at the end of each
 frame. A twist Kalman filter beside the frame pipeline fuses an IMU stream
 with every frame's twist, writes a filter record per frame and streams the
-filtered twist per IMU sample. Software configures it over APB4. The block is
+filtered twist per IMU sample. After every frame it can also estimate each
+radar's mount error in yaw, pitch and roll while the car drives, and correct
+the mount angles of the next frames with it. Software configures it over APB4. The block is
 written in Verilog-2005 for ASAP7 at 360 MHz.
 
 ```
@@ -47,6 +49,12 @@ written in Verilog-2005 for ASAP7 at 360 MHz.
    ---------------------->| hem_kf                   |-------------------------->
    fusion information --->| sample ring, queue,      |  output stream (m_kf_*)
                           | sequencer, float engine  |-------------------------->
+                          +--------------------------+
+
+   refined fits,          +--------------------------+  calibration record to hem_dma
+   fusion references ---->| hem_cal                  |-------------------------->
+   DCU geometry           | per-radar estimate and   |  corrections to hem_dcu
+                          | correction, float engine |-------------------------->
                           +--------------------------+
 ```
 
@@ -102,9 +110,25 @@ model:
   re-initialization, timeout extrapolation, a 4-beat filter record per frame
   after its ego record, and an AXI4-Stream output of the filtered twist per
   sample. The filter never holds up the frame, and it is disabled after reset.
+- Mount autocalibration (`hem_cal`): after every frame with `CAL_EN`, each
+  usable radar's fitted velocity is compared with the monitor's reference (a
+  twist solved without it and without the suspect, or the prior), and a
+  per-radar yaw, pitch and roll estimate in information form with forgetting
+  is updated by a ridge solve anchored at the correction, on one float engine
+  with a generated program and one `hem_ldl` (relative pivot test off) in
+  under 4,000 cycles for six radars. An axis counts as observed only when the
+  data decide its estimate. A correction per radar follows the estimate on
+  observed axes by at most `STEP` within `LIMIT` and is added to the mount
+  angles at the next START. An angle gate, a lateral-acceleration limit on
+  prior references, clears by a mount register change or a clear bit, a
+  one-beat-per-radar calibration record after the ego record, a `CAL_DONE`
+  interrupt and read-outs and counters per radar complete it. The step runs
+  beside the ego record, and a START that arrives during it waits only for
+  its mount matrices. Calibration is disabled after reset, and disabled it
+  leaves every output as before.
 
 The LDLᵀ solves of the refiner and fusion, and every step of the twist
-filter, run in a 41-bit floating-point format with exactly defined rounding,
+filter and of the calibration, run in a 41-bit floating-point format with exactly defined rounding,
 so the reference model matches them bit for bit. Mode (2-D or 3-D), sensor count, unfolding, early stop and budget are
 register settings of the one build. The interface is specified in
 [doc/interface.rst](doc/interface.rst) and the arithmetic in
@@ -127,7 +151,7 @@ make lint elab mutants mutant-proofs test coverage formal
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build, waivers in `rtl/lint/` |
-| `make test` | reference-model self-tests, then every unit and top-level test of the ci group |
+| `make test` | reference-model self-tests, the short calibration drives (`make cal-accuracy-short`), then every unit and top-level test of the ci group |
 | `make elab` | synthesis lint of `hem_top`: no latch, loop, undriven or multiply driven net, and no read whose index can pass the end of its vector |
 | `make mutants` | planted faults (deliberate test bugs, applied to copies) against their tests |
 | `make mutant-proofs` | equivalence proofs of the planted faults that no test can catch |
@@ -136,6 +160,7 @@ make lint elab mutants mutant-proofs test coverage formal
 | `make test-long` | long tests (random scenes, frame sequences, exhaustive DCU sweep) |
 | `make robustness`, `make accuracy` | generated scenes through the RTL against the requirement figures (outside CI) |
 | `make kf-accuracy` | generated drives through the twist filter's RTL against a float64 filter and the truth (outside CI) |
+| `make cal-accuracy` | 18 generated radar drives with mount errors through the frame model and its calibration step, beside a float64 step, against the calibration targets (outside CI; four of them run in `make test`) |
 | `make synth` | synthesis of the whole block at the ASAP7 slow corner (outside CI) |
 | `make netlist-sim` | the netlist of `make synth` from unknown and random start states through reset, and one frame against the model (outside CI) |
 | `make pnr`, `make equiv` | layout of every unit, its report table, and equivalence of every routed netlist with its RTL (outside CI) |
@@ -184,7 +209,18 @@ measured there.
 
 ## Release status
 
-This is release 1.1. It adds the twist filter to release 1.0, which had every
+This is release 1.1 with mount autocalibration added. The calibration runs at
+the top level, its unit and top-level tests match the reference model bit for
+bit, and its figures are given below with the make target that measured them.
+Its sign-off has not been run: no synthesis of the whole block with
+`hem_cal`, no layout or equivalence proof of `hem_cal` and of the units it
+changed (fusion, DCU, frame controller, register file, DMA), no netlist
+simulation with calibration on, no formal proof and no cover points of its
+own beyond those below. Release 1.2 will be stated once that is done. The
+layout, equivalence, synthesis and netlist figures below are those of
+release 1.1, whose RTL of the changed units differs from this one.
+
+Release 1.1 adds the twist filter to release 1.0, which had every
 feature of the requirements running at the top level. For release 1.1 the
 filter runs at the top level and every filter test of the ci group matches the
 reference model bit for bit. Its accuracy and cycle targets are met on the
@@ -204,7 +240,7 @@ Targets are the figures of the requirements.
 
 | measure | target | measured | make target |
 |---|---|---|---|
-| Frame latency, 6 sensors x 4,096 detections, 3-D, budget 256, read latency 64, first descriptor read to interrupt | 150,000 cycles | 135,731 cycles, and 135,733 with the twist filter enabled and an IMU stream running | `make test` (`top_latency`, `top_kf_latency`) |
+| Frame latency, 6 sensors x 4,096 detections, 3-D, budget 256, read latency 64, first descriptor read to interrupt | 150,000 cycles | 135,788 cycles, 135,793 with the twist filter enabled and an IMU stream running, and 135,789 with calibration and correction on | `make test` (`top_latency`, `top_kf_latency`, `top_cal_latency`) |
 | Top-level frames and filter records bit-identical with the reference model | all | 185 top-level and 111 unit tests of the ci group in the simulator, and all of them but the `+no_coverage` tests also in Verilator (coverage build); the 50 tests of the long group in the simulator | `make test`, `make test-long` |
 | Seed determinism under three bus timings | bit-identical | bit-identical | `make test` (`top_determinism`) |
 | Ego speed error of 0.05 m/s or less, 500 scenes, 0.05 m/s noise, 40% movers | 99% of scenes | 100% (RTL, p99 error 0.0084 m/s), RTL identical to the model in all 500 | `make robustness` |
@@ -269,6 +305,49 @@ test with the engine, and `dv/coverage/kf_program_report.py` writes
 The target fails when a job executes less than 90% of the instructions it can
 reach, or when a test runs an instruction that the exclusion file says no
 legal sequence can run (a held vy or yaw rate, which fusion never hands over).
+
+### Mount autocalibration
+
+The calibration's targets come from its specification. `make cal-accuracy`
+measures them over generated drives (`dv/model/cal_drive.py`): radar frames at
+20 Hz from the vehicle motion of the filter drives (speed changes, cornering up
+to 0.3 g, braking, a 6% grade, body roll and pitch), with 48 to 96 detections
+per radar and frame, 40% of them moving targets, and 0.05 m/s of Doppler noise.
+The detections follow each radar's actual mount while the registers hold the
+configured one, and one or two radars per drive are off by up to 3 degrees in
+yaw and 1.5 degrees in pitch and roll, the others exactly. The lists are kept
+this short so that the bit-accurate frame model runs a 60 s drive of six
+radars in about 75 s (53 to 80 ms a frame on an idle core). The frame model
+with its calibration step runs each drive in closed loop, and an independent
+float64 step (`dv/model/cal_float.py`) runs beside it on the same per-frame
+inputs. The 18 drives are 60 s with six to eight turns (six radars with and
+without the prior, four radars, 2-D), 20 s straight above 10 m/s, one front
+radar with the prior in turns, a corner radar with 1 degree of roll error, 60 s
+of lane keeping, and start-up with 3 degrees of yaw error at 10, 25 and 40 m/s.
+With four radars or more the drives set `MONITOR_THR` to 27 (0.15 degree), the
+setting recommended while calibration runs. `make cal-accuracy-short` runs four
+of the drives in about 100 s as part of `make test`. The RTL runs the same
+drives at the top level in shorter form (`dv/tests/lists/cal_top.list`, and
+`cal_long.list` in `make test-long`), frame by frame against the model.
+
+| measure | target | measured | make target |
+|---|---|---|---|
+| Observed axis of a misaligned radar after 60 s with turns | within 0.1 degree of the true error | 0.036 degree at most (21 observed axes, all yaw) | `make cal-accuracy` |
+| Correction of a correctly mounted radar | within 0.05 degree | met in every drive but one: 0.126 and 0.132 degree on two radars of drive `straight`, seed 2 | `make cal-accuracy` |
+| Yaw after 20 s straight above 10 m/s | within 0.1 degree | 0.036 degree at most | `make cal-accuracy` |
+| An axis marked observed while its estimate is more than 0.3 degree off | never | never (0.166 degree at most) | `make cal-accuracy` |
+| Ego speed error of 0.05 m/s or less over the last 30 s, correction on | 99% of frames | met in 5 of 9 drives, 88.5 to 96.7% in the other four | `make cal-accuracy` |
+| The same with correction off | (comparison) | 31.3 to 92.8% | `make cal-accuracy` |
+| Estimate of the bit-accurate step against the float64 step, per axis | 0.01 degree | 1.0e-5 degree at most, corrections and observed masks identical in every frame | `make cal-accuracy` |
+| Start-up with 3 degrees of yaw error (C1 of the plan review) | converges | yaw first observed after 8.4 s at 10 m/s, 0.95 s at 25 m/s, 0.35 s at 40 m/s, each correction ending at 2.999 degrees, no gate rejection | `make cal-accuracy` |
+| Step of six radars in 3-D | under 4,000 cycles | 3,499 cycles in the engine, 3,505 from `fus_done` to the end of the step | `make test` (`cal_engine_budget`, `cal_cycles`) |
+| Frame latency with calibration and correction on | 150,000 cycles | 135,789 cycles | `make test` (`top_cal_latency`) |
+| RTL against the model | bit-identical | every calibration test of the ci and long groups: records, read-outs, counters, corrections, labels and ego records of every frame | `make test`, `make test-long` |
+
+Pitch and roll are not marked observed in any of these drives below 40 m/s.
+A corner radar's pitch and roll, and any radar's roll, need lateral or
+vertical velocity at the radar that ordinary driving does not give, so their
+corrections stay where they are (see the known issues).
 
 ### Layout
 
@@ -402,6 +481,41 @@ against the RTL with `LANES` = 2.
 
 ## Known issues
 
+- Mount autocalibration misses its speed target in four of the nine drives
+  that measure it (`make cal-accuracy`): 96.7, 96.7, 88.5 and 95.5% of frames
+  within 0.05 m/s, against 99%. In each, a corner radar has a pitch error
+  (-1.11 or 1.43 degrees) that no drive observes, and its vertical error
+  reaches vx through the fused pitch rate and the mount heights. With
+  correction off the same drives give 31.3 to 92.8%. Two attempts (the
+  observed-variance threshold and the ridge) did not change this, because the
+  error is in an axis that the references cannot see.
+- With two radars off in yaw in the same sense at start-up, both enter the
+  other radars' references until the monitor flags them, and correctly mounted
+  radars then keep up to 0.132 degree of yaw correction against the target of
+  0.05 degree (`make cal-accuracy`, drive `straight`, seed 2). Forgetting
+  shifts of 7 and 6 did not remove it. At the reset `MONITOR_THR` of about
+  1 degree the drift reaches 0.25 to 0.5 degree, so set `MONITOR_THR` to about
+  0.15 degree while calibration runs with four radars or more. A rotation
+  common to every radar cannot be observed from sensor references at all.
+- The monitor screens the references for yaw errors only, so another radar's
+  pitch or roll error still biases a radar's vertical reference. The reset
+  `CAL_VAR_THR` keeps vertical axes unobserved in ordinary drives, which hides
+  this. At 40 m/s correctly mounted radars have pitch or roll observed after
+  about 12 s (within the targets in the drives run).
+- The calibration checker's rule that no record waits while a step runs
+  (`a_rec_not_busy`, `a_rec_beats` in `hem_cal_chk`) holds at the top level
+  only, where the DMA takes a ready calibration record ahead of every burst.
+  The unit testbench, which holds records off for longer, runs without that
+  checker.
+- The saturation of `CAL_UPDATES`, `CAL_REJECTS` and the record's `UPDATES`
+  field is not reached in any test.
+- A `CAL_DONE` at the end of a step without a record and the write response
+  of the previous record in the same cycle give one `cal_done` pulse. The
+  interrupt bit loses nothing.
+- The calibration has no formal proof, no layout, no equivalence proof and no
+  netlist simulation yet (its sign-off). Fusion grew by about 20% in area
+  (96,268 cells in `make synth-unit UNIT=hem_fusion`, 283 ps of slack) for the
+  table of 30 references that the monitor keeps.
 - The filter's formal proof (`hem_kf_ring`) is bounded at 26 cycles from
   reset, at a ring of 4 samples with the float engine free. It reaches the
   first ring write and an anchor held at a frame time, but no anchor step, no
