@@ -150,16 +150,19 @@ reaches: a supply that ends on a multiple of four hypotheses below the budget,
 and a sensor that becomes low-consensus in its last refinement pass.
 
 Unit tests cover what is hard to reach from the top: the CORDIC and mount
-rotation against float64 trigonometry (``dcu_*``), the sampler's draw sequence
-and index histogram at an awkward accepted count (``hem_sampler_*``), the
-solver against exact rational arithmetic (``hem_solver_*``), the scorer,
+rotation against float64 trigonometry, with and without calibration
+corrections, and the calibration geometry (``dcu_*``), the sampler's draw
+sequence and index histogram at an awkward accepted count (``hem_sampler_*``),
+the solver against exact rational arithmetic (``hem_solver_*``), the scorer,
 labeler, residual lane and controller (``hem_scorer_*``, ``hem_labeler_*``,
 ``hem_residual_*``, ``hem_hypctl_*``), the store and ingest (``store_*``,
-``ingest_*``), the DMA with its own memory model (``dma_*``), the register file
-(``regs_*``), the refiner with its LDL engine against the model's passes
-(``hem_refiner_*``: 2-D and 3-D, unfolding, failing pivots, inliers at the
-threshold, Huber knee and weights at their limits, lists of m and m + 1
-inliers, a full half at full weight), the floating-point units and the LDL
+``ingest_*``), the DMA with its own memory model and calibration records
+(``dma_*``), the register file and frame controller with the calibration
+registers and the hold of a START for a calibration step (``regs_*``), the
+refiner with its LDL engine against the model's passes (``hem_refiner_*``:
+2-D and 3-D, unfolding, failing pivots, inliers at the threshold, Huber knee
+and weights at their limits, lists of m and m + 1 inliers, a full half at full
+weight), the floating-point units and the LDL
 engine against the model's operations (``hem_float_*``, ``hem_ldl_*``),
 fusion and the monitor over frame sequences (``fusion_*``) and the leaf
 modules, among them the shared normalizer of the adder and the fixed-point
@@ -1224,7 +1227,8 @@ for every reachable state at the sizes given.
        ``hem_dma_wr``: every write beat within an announced burst, WLAST on
        the last beat of each burst, idle only when every burst is written
        and answered, at most 16 bursts unanswered, one ego done for the ego
-       record. ``hem_store``: every entry and compaction write reaches the
+       record, each filter and calibration record one burst of its own
+       length whose response reaches its owner only. ``hem_store``: every entry and compaction write reaches the
        LOADING half. ``hem_labeler``: one beat per four records, lab_done
        after the last. ``hem_hypctl``: never more than ``BUDGET`` hypotheses
        scored, at most two batches in flight. ``hem_dma_rd``: at most 16
@@ -1323,7 +1327,10 @@ concurrent assertion in simulation.
        once in the setup. Descriptor done and fusion done come once per
        frame and ``lab_done`` at most ``SENSOR_COUNT`` times, all after the
        descriptor start, and ego done once after the ego record, none of
-       them in the cycle of ``frm_commit``.
+       them in the cycle of ``frm_commit``. ``cal_busy`` is free, and the
+       proof asserts that the setup starts in the cycle after the commit when
+       ``cal_busy`` is low, and otherwise in the cycle after ``cal_busy``
+       falls.
      - ``hem_frame_ctrl_chk`` (``a_start_judged``, ``a_start_busy_pulse``,
        ``a_count_stable``, ``a_dcu_once``, ``a_desc_done_once``,
        ``a_fus_done_once``, ``a_lab_done_count``, ``a_ego_done_once``)
@@ -1333,11 +1340,14 @@ concurrent assertion in simulation.
        16-byte aligned address, and hands over ceil(count / 4) beats, each
        held until taken. The frame controller asks for the ego record only
        when the writer is idle and no label job runs, with a 128-byte
-       aligned address held until the record is done.
+       aligned address held until the record is done. The filter offers a
+       64-byte aligned record and the calibration unit a 128-byte aligned
+       record of 1 to 6 beats, each held with its payload until taken.
      - ``hem_dma_wr_chk`` (``a_bresp_after_write``, ``a_label_start``,
        ``a_label_beats``, ``a_label_held``, ``a_ego_request``,
-       ``a_ego_held``), ``hem_dma_chk`` (``a_ego_when_idle``,
-       ``a_label_stable``)
+       ``a_ego_held``, ``a_kf_held``, ``a_kf_aligned``, ``a_cal_held``,
+       ``a_cal_shape``),
+       ``hem_dma_chk`` (``a_ego_when_idle``, ``a_label_stable``)
    * - ``hem_readside``
      - Memory returns read data only for beats it was asked for, with any
        latency, any ``RRESP`` and any ``RLAST``. A frame is committed only
