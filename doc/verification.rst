@@ -846,16 +846,16 @@ they fail in every scene but ``cal_cycles``.
        checked in every cycle of the step
 
 All nine tests ran in the simulator and in Verilator (``dv/run_tests.py`` with
-``--only`` for each, as ``make test`` runs them). The eight tests without the
-word check passed in both. The longest step of six sensors in 3-D took 3,505
-cycles from the rise to the fall of ``cal_busy`` (``cal_modes``, ``cal_clamp``
-and four more, the ``longest`` line of the test log). ``cal_words_in_step``
-fails and is listed as a known failure: while a step runs, ``CAL_FLAGS`` of an
-updated sensor holds for three cycles a value that is neither the one before
-nor the one after the update (``0x11`` between ``0x17`` and ``0x19``, for
-example), because its ``LIMIT`` bit is written three cycles after the other
-bits. A read of that word in those cycles is the mix that the contention rules
-of the interface specification exclude.
+``--only`` for each, as ``make test`` runs them) and passed in both. The
+longest step of six sensors in 3-D took 3,505 cycles from the rise to the fall
+of ``cal_busy`` (``cal_modes``, ``cal_clamp`` and three more, the ``longest``
+line of the test log). ``cal_words_in_step`` first failed: while a step ran,
+``CAL_FLAGS`` of an updated sensor held for three cycles a value that was
+neither the one before nor the one after the update (``0x11`` between
+``0x17`` and ``0x19``, for example), because its ``LIMIT`` bit was written
+three cycles after the other bits. A read of that word in those cycles is the
+mix that the contention rules of the interface specification exclude. Every
+read-out word of a sensor now changes in one cycle, and the test passes.
 
 Cover points
 ------------
@@ -1581,10 +1581,10 @@ row elaborates after all.
      - Rows
      - Rows by id
    * - Killed by its test
-     - 43
+     - 42
      - M001 to M004, M006 to M010, M013, M015, M017 to M019, M022,
        M024 to M032, M034 to M036, M039, M042, M045, M047, M048,
-       M049 to M051, M053, M055, M056, M058, M060, M062, M063, M066
+       M049, M051, M053, M055, M056, M058, M060, M062, M063, M066
    * - Proved equivalent
      - 6
      - M020, M037 and M057 with eqy, M033, M038 and M054 with SymbiYosys
@@ -1600,16 +1600,19 @@ row elaborates after all.
    * - Survived, neither proved nor waived
      - 3
      - M061, M064 and M065 (see below)
+   * - Stale (line gone)
+     - 1
+     - M050 (see below)
    * - Total
      - 63
      - every row of the table, in 19 of the 21 units of ``units.txt``
        (``hem_cordic`` and ``hem_mount`` have no row), all of them run by
        ``make mutants``
 
-Six rows invert the test of an asynchronous reset (``if (!(!rst_n))``), which
-leaves no flip-flop that synthesis can build. The lint finds latches in M005,
-M041, M043 and M044, and a register fed from itself under its asynchronous
-control in M023 and M040. The simulator runs these copies, and they were
+Eight rows invert the test of an asynchronous reset (``if (!(!rst_n))``),
+which leaves no flip-flop that synthesis can build. The lint finds latches in
+M005, M041, M043, M044, M052 and M059, and a register fed from itself under its
+asynchronous control in M023 and M040. The simulator runs these copies, and they were
 counted as killed until the runner elaborated every copy. M046 stops the
 counter of a loop in ``hem_kf_engine``, so the loop never ends. The lint
 refuses it, and in its first run the simulator ran out of memory at the first
@@ -1638,41 +1641,39 @@ signals, and their rows follow the lines there.
 The calibration unit's rows (M049 to M058, unit ``hem_cal``) were drawn with
 the same script over ``hem_cal.v``, ``hem_cal_state.v`` and the engine's four
 files, and the draw was committed before its first run. They run against
-``cal_random``. Six are killed by wrong results and M053 by a ``hem_ldl_chk``
-assertion (an input of the solve changed while it ran). M052 inverts a reset
-test and does not build. M054 changes the reset value of a stage of the
-``LIMIT`` test in ``hem_cal_state``, and survived every calibration unit test.
-Its miter proves by k-induction that no other signal of the unit can differ.
-M057 widens the zero padding of a flag vector in ``hem_cal_scoreboard``, which
-the assignment drops, and eqy proves the copies equal. The ten rows were run
-with ``dv/mutants/run.py`` and their ids, ``JOBS`` 2, not with the whole
-``make mutants``, and the two proofs with their own ``eqy`` and ``sby``
-commands, not with ``make mutant-proofs``.
+``cal_random``. A second draw of eight rows (M059 to M066) runs against
+``cal_modes``, and it too was committed before its first run. After the fix
+of the mixed ``CAL_FLAGS`` word above, the 18 rows were run again with
+``dv/mutants/run.py`` and their ids, ``JOBS`` 2, not with the whole ``make
+mutants``:
 
-A second draw of eight rows (M059 to M066) runs against ``cal_modes``, and it
-too was committed before its first run. M060 and M063 are killed by wrong
-results, M062 by a ``hem_cal_engine_chk`` assertion (a step started while the
-engine was busy) and M066 by another (a result with more than one outcome).
-M059 inverts a reset test and does not build. Three rows survived every
-calibration unit test and both engine tests, and none of them is proved or
-waived, so ``make mutants`` fails on them:
-
-* M064 and M065 change the reset values of the ``CAL_VAR_THR`` and
+* Killed: M049, M051, M055, M058, M060 and M063 by wrong results, and M053,
+  M056, M062 and M066 by ``hem_cal_engine_chk`` assertions (a solve input
+  written while the solve ran, a result with more than one outcome, a step
+  started while the engine was busy). In the first run, before the fix, M050
+  was killed by a wrong result as well.
+* No-build: M052 and M059 invert a reset test.
+* Proved equivalent: M054 changes the reset value of a stage of the ``LIMIT``
+  test in ``hem_cal_state``. Its miter proves by k-induction that no other
+  signal of the unit can differ, on the RTL before and after the fix. M057
+  widens the zero padding of a flag vector in ``hem_cal_scoreboard``, which
+  the assignment drops, and eqy proves the copies equal. Both proofs ran with
+  their own ``sby`` and ``eqy`` commands, not with ``make mutant-proofs``.
+* Stale: the fix rewrote the line of M050, so the runner no longer finds it
+  and reports the row as failed. The row stays in the table and must follow
+  the new line or leave it.
+* Survived, neither proved nor waived, so ``make mutants`` fails on them as
+  well. M064 and M065 change the reset values of the ``CAL_VAR_THR`` and
   ``PRIOR_SPEED`` settings that ``hem_cal`` captures at every
   ``frm_setup_start``. A step runs only after a ``fus_done`` that follows a
-  setup, so no legal stimulus reads the reset value. ``m064.sby`` and
-  ``m065.sby`` cut the engine out of both copies, compare every other signal
-  in every cycle and the setting whenever the engine runs, and assume frames
-  in order (no ``fus_done`` before the first setup). Their ``bmc`` tasks pass
-  to 24 cycles (about 16 and 8 minutes). The ``prove`` task of ``m064.sby``
-  fails its induction step at depth 6 from a state that reset never reaches,
-  and ``abc pdr`` had not decided after 15 minutes. The waiver file already
-  holds its limit of two rows.
-* M061 turns the AND of the engine's ``cle_rd_valid`` into an OR.
-  ``m061.eqy`` (the float units and ``hem_ldl`` kept as black boxes) proved
-  the partition of ``cle_rd_valid`` and about 5,200 of its 27,600 partitions,
-  none failing, before it was stopped after 25 minutes. With every signal in
-  one partition the solver failed on a problem of 30 million variables.
+  setup, so no legal stimulus reads the reset value. Their miters (see Mutant
+  proofs, Unproved calibration rows) hold to 24 cycles, but
+  k-induction did not close, and the waiver file already holds its limit of
+  two rows. M061 turns the AND of the engine's ``cle_rd_valid`` into an OR.
+  eqy proved the partition of that register and about 5,200 of the job's
+  27,600 partitions without a failure before it was stopped after 25 minutes,
+  and neither eqy with one partition nor the equivalence passes of Yosys
+  finished.
 
 ``make mutants`` with ``JOBS=2`` ran the 45 rows of release 1.1 in 203 s on the development
 machine, with the synthesis lint of each copy taking 1 to 3 s of it. Before
