@@ -779,7 +779,7 @@ vertical bit and every setting are drawn per frame: ``CAL_EN``, ``CORR_EN``,
 ``REC_EN``, ``FORGET``, 2-D and 3-D, the sensor count, ``PRIOR_VALID`` with
 lateral accelerations above and below ``CAL_ALAT``, ``STEP`` and ``LIMIT``
 (with ``LIMIT`` 0 and lowered limits), ``CAL_SIGMA`` (0 among them),
-``CAL_GATE``, ``CAL_EPS`` (1/16 to 128), ``CAL_VAR_THR`` and clears by
+``CAL_GATE``, ``CAL_EPS`` (1/4 to 2,048), ``CAL_VAR_THR`` and clears by
 ``CAL_CLEAR`` or by a changed mount angle. The script refuses a scene whose
 model run does not reach its case.
 
@@ -1014,15 +1014,15 @@ a full ring only from ``kf_ring_full`` and ``kf_cycles``. That run failed the
 target on the line figure alone (88.1% of the lines compiled into these
 tests), as a restricted run does.
 
-In a Verilator coverage build of the eight calibration unit tests without
-the word check (``dv/run_tests.py --sim verilator --coverage`` with
-``--only`` for each, then ``cover_report.py`` on their merged data), all ten
-points of ``hem_cover_cal`` were hit, each by six to eight of the tests. The two
+In a Verilator coverage build of the nine calibration unit tests
+(``dv/run_tests.py --sim verilator --coverage`` with ``--only`` for each, then
+``cover_report.py`` on their merged data), all ten points of
+``hem_cover_cal`` were hit. The two
 points of ``hem_cover_cal_clear`` need the whole block, and
 ``top_cal_mount_clear`` (``cal_top.list``) hit both in a coverage run of its
 own. ``make coverage`` itself was not run. In the unit tests' merged data every line of
 ``hem_cal*.v`` was hit, and two branches were not: the ``then`` arm of a
-conditional at ``hem_cal.v`` line 346 and at ``hem_cal_state.v`` line 228.
+conditional at ``hem_cal.v`` line 346 and at ``hem_cal_state.v`` line 255.
 They were not analysed further, because the unit tests are written from the
 specifications without reading the RTL.
 
@@ -1118,9 +1118,9 @@ engine's own testbench, is named in the report and not counted. ``make
 coverage`` runs the report after the filter's and takes the table out of the
 merged line data, as it does the filter's.
 
-Over the eight calibration unit tests without the word check, in the
-simulator (``dv/run_tests.py`` with ``--only`` for each, then the report on
-``build/tests``), all 2,077 instructions were executed in 989 steps, and 312
+Over the nine calibration unit tests, in the simulator and in Verilator
+(``dv/run_tests.py`` with ``--only`` for each, then the report on
+``build/tests``), all 2,077 instructions were executed in 1,175 steps, and 312
 of the 313 conditional instructions were seen executed and skipped. The one
 seen executed only is the result of sensor 0, whose condition is that the
 sensor is configured, and ``SENSOR_COUNT`` is never 0 in a legal START. The
