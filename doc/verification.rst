@@ -1019,7 +1019,7 @@ In a Verilator coverage build of the nine calibration unit tests
 ``cover_report.py`` on their merged data), all ten points of
 ``hem_cover_cal`` were hit. The two
 points of ``hem_cover_cal_clear`` need the whole block, and
-``top_cal_mount_clear`` (``cal_top.list``) hit both in a coverage run of its
+``top_cal_clear_monitor`` (``cal_top.list``) hit both in a coverage run of its
 own. ``make coverage`` itself was not run. In the unit tests' merged data every line of
 ``hem_cal*.v`` was hit, and two branches were not: the ``then`` arm of a
 conditional at ``hem_cal.v`` line 346 and at ``hem_cal_state.v`` line 255.
