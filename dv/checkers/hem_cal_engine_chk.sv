@@ -22,6 +22,7 @@ module hem_cal_engine_chk #(
     input logic                eng_res_prior_ref,
     input logic [         2:0] eng_res_observed,
     input logic [         2:0] eng_res_beyond,
+    input logic                cle_issue_write,
     input logic                cle_rd_reads,
     input logic [  ADDR_W-1:0] cle_rd_a,
     input logic [  ADDR_W-1:0] cle_rd_b,
@@ -35,6 +36,7 @@ module hem_cal_engine_chk #(
 
   int step_cycles;
   logic [3:0] results;
+  int in_flight;
 
   // Cycles of the step and results given so far
   always_ff @(posedge clk or negedge rst_n) begin
@@ -46,6 +48,12 @@ module hem_cal_engine_chk #(
       if (eng_start && !eng_busy) results <= '0;
       else if (eng_res_valid) results <= results + 1'b1;
     end
+  end
+
+  // Issued float results not yet written back
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) in_flight <= 0;
+    else in_flight <= in_flight + int'(cle_issue_write) - $countones(cle_wb_valid);
   end
 
   function automatic logic in_region(input logic [ADDR_W-1:0] addr, input logic region);
@@ -78,6 +86,20 @@ module hem_cal_engine_chk #(
   a_step_limit :
   assert property (@(posedge clk) disable iff (!rst_n) step_cycles < STEP_LIMIT)
   else $error("hem_cal_engine_chk: step longer than %0d cycles in %m", STEP_LIMIT);
+
+  // Every issued result is written back once, before the step ends
+  a_write_back_issued :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(cle_wb_valid) <= in_flight)
+  else
+    $error(
+        "hem_cal_engine_chk: %0d write-backs with %0d results in flight in %m",
+        $sampled($countones(cle_wb_valid)),
+        $sampled(in_flight)
+    );
+
+  a_write_back_done :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_done |-> in_flight == 0)
+  else $error("hem_cal_engine_chk: step ended with %0d results in flight in %m", $sampled(in_flight));
 
   // One result per configured sensor, in ascending order
   a_result_order :
@@ -139,6 +161,7 @@ bind hem_cal_engine hem_cal_engine_chk #(
     .eng_res_prior_ref(eng_res_prior_ref),
     .eng_res_observed (eng_res_observed),
     .eng_res_beyond   (eng_res_beyond),
+    .cle_issue_write  (cle_execute && cle_writes),
     .cle_rd_reads     (cle_rd_valid && cle_rd_op != CLE_OP_CIN),
     .cle_rd_a         (cle_rd_a),
     .cle_rd_b         (cle_rd_b),
