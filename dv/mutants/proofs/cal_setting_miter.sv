@@ -50,6 +50,10 @@ module cal_setting_miter (
   wire [`SETTING_W-1:0] setting_gate;
   wire cal_eng_start;
   wire cal_busy;
+  wire cal_cfg_en;
+  wire [1:0] cal_state;
+
+  localparam [1:0] ST_IDLE = 2'd0;
 
   cal_setting_equiv u_equiv (
       .clk(clk),
@@ -96,11 +100,13 @@ module cal_setting_miter (
       .dma_cal_bresp_err(dma_cal_bresp_err),
       .cal_eng_start(cal_eng_start),
       .cal_busy(cal_busy),
+      .cal_cfg_en(cal_cfg_en),
+      .cal_state(cal_state),
       .`SETTING_GOLD(setting_gold),
       .`SETTING_GATE(setting_gate)
   );
 
-  // Hold reset in the first cycle
+  // Hold reset in the first cycle, the only assumption on the inputs
   reg started = 1'b0;
 
   always @(posedge clk) begin
@@ -111,16 +117,12 @@ module cal_setting_miter (
     if (!started) assume (!rst_n);
   end
 
-  // Frames in order: no fus_done before the first frm_setup_start after reset
+  // Track the first frm_setup_start after reset
   reg set_up = 1'b0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) set_up <= 1'b0;
     else if (frm_setup_start) set_up <= 1'b1;
-  end
-
-  always @(*) begin
-    if (!set_up) assume (!fus_done);
   end
 
   // The engine reads the setting from its start to its end
@@ -136,9 +138,11 @@ module cal_setting_miter (
     if (rst_n && (cal_eng_start || running)) assert (setting_gold == setting_gate);
   end
 
-  // Invariants for the induction: the setting is equal from the first setup on, and no step runs before it
+  // Invariants for the induction
+  // Until the first setup the captured CAL_EN is 0 and the step is idle, so fus_done can't start a step.
   always @(*) begin
     if (rst_n && set_up) assert (setting_gold == setting_gate);
+    if (rst_n && !set_up) assert (!cal_cfg_en && cal_state == ST_IDLE);
     if (rst_n && !set_up) assert (!cal_busy && !cal_eng_start && !running);
   end
 

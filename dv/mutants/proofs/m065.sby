@@ -1,12 +1,12 @@
 # M065: reset value of the captured PRIOR_SPEED in the calibration unit, the engine cut out
 
 [tasks]
-prove
+prove: default
 bmc
 
 [options]
 prove: mode prove
-prove: depth 6
+prove: depth 1
 bmc: mode bmc
 bmc: depth 24
 
@@ -46,6 +46,7 @@ memory_map
 opt_clean
 expose t:hem_cal_engine %ci1 w:* %i i:* %d
 delete t:hem_cal_engine
+expose w:cal_cfg_en w:cal_state
 setundef -undriven -expose
 opt_clean
 
