@@ -1581,14 +1581,14 @@ row elaborates after all.
      - Rows
      - Rows by id
    * - Killed by its test
-     - 42
+     - 43
      - M001 to M004, M006 to M010, M013, M015, M017 to M019, M022,
        M024 to M032, M034 to M036, M039, M042, M045, M047, M048,
-       M049, M051, M053, M055, M056, M058, M060, M062, M063, M066
+       M049, M051, M053, M055, M056, M058, M060 to M063, M066
    * - Proved equivalent
-     - 6
-     - M020, M037 and M057 with eqy, M033, M038 and M054 with SymbiYosys
-       miters
+     - 8
+     - M020, M037 and M057 with eqy, M033, M038, M054, M064 and M065 with
+       SymbiYosys miters
    * - Waived
      - 2
      - M016 and M021, reset values whose bounded miters hold but whose
@@ -1597,14 +1597,8 @@ row elaborates after all.
      - 9
      - M005, M023, M040, M041, M043, M044, M052 and M059 (inverted
        asynchronous reset), M046 (endless loop)
-   * - Survived, neither proved nor waived
-     - 3
-     - M061, M064 and M065 (see below)
-   * - Stale (line gone)
-     - 1
-     - M050 (see below)
    * - Total
-     - 63
+     - 62
      - every row of the table, in 19 of the 21 units of ``units.txt``
        (``hem_cordic`` and ``hem_mount`` have no row), all of them run by
        ``make mutants``
@@ -1650,8 +1644,7 @@ mutants``:
 * Killed: M049, M051, M055, M058, M060 and M063 by wrong results, and M053,
   M056, M062 and M066 by ``hem_cal_engine_chk`` assertions (a solve input
   written while the solve ran, a result with more than one outcome, a step
-  started while the engine was busy). In the first run, before the fix, M050
-  was killed by a wrong result as well.
+  started while the engine was busy).
 * No-build: M052 and M059 invert a reset test.
 * Proved equivalent: M054 changes the reset value of a stage of the ``LIMIT``
   test in ``hem_cal_state``. Its miter proves by k-induction that no other
@@ -1659,24 +1652,40 @@ mutants``:
   widens the zero padding of a flag vector in ``hem_cal_scoreboard``, which
   the assignment drops, and eqy proves the copies equal. Both proofs ran with
   their own ``sby`` and ``eqy`` commands, not with ``make mutant-proofs``.
-* Stale: the fix rewrote the line of M050, so the runner no longer finds it
-  and reports the row as failed. The row stays in the table and must follow
-  the new line or leave it.
-* Survived, neither proved nor waived, so ``make mutants`` fails on them as
-  well. M064 and M065 change the reset values of the ``CAL_VAR_THR`` and
-  ``PRIOR_SPEED`` settings that ``hem_cal`` captures at every
-  ``frm_setup_start``. A step runs only after a ``fus_done`` that follows a
-  setup, so no legal stimulus reads the reset value. Their miters (see Mutant
-  proofs, Unproved calibration rows) hold to 24 cycles, but
-  k-induction did not close, and the waiver file already holds its limit of
-  two rows. M061 turns the AND of the engine's ``cle_rd_valid`` into an OR.
-  eqy proved the partition of that register and about 5,200 of the job's
-  27,600 partitions without a failure before it was stopped after 25 minutes,
-  and neither eqy with one partition nor the equivalence passes of Yosys
-  finished.
+
+M050 was killed by a wrong result in the first run, before the fix. The fix
+rewrote its line in ``hem_cal_state.v``, so the row has left the table.
+
+M064 and M065 change the reset values of the ``CAL_VAR_THR`` and
+``PRIOR_SPEED`` settings that ``hem_cal`` captures at every
+``frm_setup_start``. No test reads the reset values, because a step starts
+only when the captured ``CAL_EN`` is set, which only a setup can do. Their
+miters (see Mutant proofs) prove by k-induction of depth 1 that every other
+signal of the unit and the setting while the engine runs are equal in both
+copies. The induction closes with two invariants that the miter proves as
+well: until the first setup after reset ``cal_cfg_en`` is 0 and ``cal_state``
+is idle, and from that setup on both copies hold the same setting. The only
+assumption is reset in the first cycle. Both jobs were run with ``make
+mutant-proofs`` and ended with ``DONE (PASS, rc=0)``.
+
+M061 turns the AND of the engine's ``cle_rd_valid`` into an OR, so the read
+stage replays the last issued instruction whenever the held instruction is a
+writer that waits or is skipped, and after every issued instruction. A
+replay writes its destination again, mostly with the same value, and it is
+not seen by the scoreboard. With the shipped program no result that the unit
+and engine tests compare changed, so every test passed with the fault. ``hem_cal_engine_chk`` now counts the issued float results that are
+not yet written back and fails on a write-back with none in flight or on a
+step that ends with results in flight. ``dv/mutants/run.py M061`` reports the
+row killed in ``cal_modes`` by that assertion. ``cal_random``, ``cal_modes``
+and the three ``calibration_engine.list`` tests pass with the new assertion
+on the product RTL, ``cal_engine_random`` and ``cal_modes`` also with
+``SIM=verilator``.
 
 ``make mutants`` with ``JOBS=2`` ran the 45 rows of release 1.1 in 203 s on the development
 machine, with the synthesis lint of each copy taking 1 to 3 s of it. Before
 the lint was added, the 38 rows of release 1.0 took 94 s. ``make
-mutant-proofs`` ran its six jobs one after another in 5 minutes 18 seconds
-while other work shared the machine, and in 3 minutes 35 seconds before.
+mutant-proofs`` ran its six jobs of release 1.1 one after another in 5 minutes
+18 seconds while other work shared the machine, and in 3 minutes 35 seconds
+before. With the ten jobs of the calibration rows it ran in 10 minutes 5
+seconds, every job ending with ``DONE (PASS, rc=0)``, M064 and M065 in 109 and
+104 seconds.
