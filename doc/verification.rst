@@ -1670,16 +1670,19 @@ mutant-proofs`` and ended with ``DONE (PASS, rc=0)``.
 
 M061 turns the AND of the engine's ``cle_rd_valid`` into an OR, so the read
 stage replays the last issued instruction whenever the held instruction is a
-writer that waits or is skipped, and after every issued instruction. A
-replay writes its destination again, mostly with the same value, and it is
-not seen by the scoreboard. With the shipped program no result that the unit
-and engine tests compare changed, so every test passed with the fault. ``hem_cal_engine_chk`` now counts the issued float results that are
-not yet written back and fails on a write-back with none in flight or on a
-step that ends with results in flight. ``dv/mutants/run.py M061`` reports the
-row killed in ``cal_modes`` by that assertion. ``cal_random``, ``cal_modes``
-and the three ``calibration_engine.list`` tests pass with the new assertion
-on the product RTL, ``cal_engine_random`` and ``cal_modes`` also with
-``SIM=verilator``.
+writer that waits or is skipped, and after every issued instruction. A replay
+writes its destination again, mostly with the same value, and it is not seen
+by the scoreboard. With the shipped program no result that the unit and engine
+tests compare changed, so every test passed with the fault.
+``hem_cal_engine_chk`` now counts the issued float results that are not yet
+written back. Its assertions ``a_write_back_issued`` and
+``a_write_back_done`` fail on a write-back with none in flight and on a step
+that ends with results in flight. ``dv/mutants/run.py M061`` reports the row
+killed in ``cal_modes`` by the first of them. With the new assertions on the
+product RTL, the nine tests of ``cal_unit.list``, the three of
+``calibration_engine.list`` and the 27 CI tests of ``cal_top.list`` pass in
+the project simulator, and ``cal_engine_random`` and ``cal_modes`` with
+``SIM=verilator``. The other top-level tests were not run with them.
 
 ``make mutants`` with ``JOBS=2`` ran the 45 rows of release 1.1 in 203 s on the development
 machine, with the synthesis lint of each copy taking 1 to 3 s of it. Before
@@ -1688,4 +1691,6 @@ mutant-proofs`` ran its six jobs of release 1.1 one after another in 5 minutes
 18 seconds while other work shared the machine, and in 3 minutes 35 seconds
 before. With the ten jobs of the calibration rows it ran in 10 minutes 5
 seconds, every job ending with ``DONE (PASS, rc=0)``, M064 and M065 in 109 and
-104 seconds.
+104 seconds. ``make mutants`` with ``JOBS=2`` then ran the
+62 rows in 3 minutes 35 seconds and passed, with 43 killed, 8 proved
+equivalent, 2 waived, 9 no-build and none failed.
