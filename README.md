@@ -241,7 +241,7 @@ Targets are the figures of the requirements.
 | measure | target | measured | make target |
 |---|---|---|---|
 | Frame latency, 6 sensors x 4,096 detections, 3-D, budget 256, read latency 64, first descriptor read to interrupt | 150,000 cycles | 135,788 cycles, 135,793 with the twist filter enabled and an IMU stream running, and 135,789 with calibration and correction on | `make test` (`top_latency`, `top_kf_latency`, `top_cal_latency`) |
-| Top-level frames and filter records bit-identical with the reference model | all | 185 top-level and 111 unit tests of the ci group in the simulator, and all of them but the `+no_coverage` tests also in Verilator (coverage build); the 50 tests of the long group in the simulator | `make test`, `make test-long` |
+| Top-level frames, filter records and calibration records bit-identical with the reference model | all | 212 top-level and 127 unit tests of the ci group in the simulator, and all of them but the `+no_coverage` tests also in Verilator (coverage build); of the 58 tests of the long group, the 8 calibration tests on this RTL, and the other 50 on the release 1.1 RTL | `make test`, `make test-long` |
 | Seed determinism under three bus timings | bit-identical | bit-identical | `make test` (`top_determinism`) |
 | Ego speed error of 0.05 m/s or less, 500 scenes, 0.05 m/s noise, 40% movers | 99% of scenes | 100% (RTL, p99 error 0.0084 m/s), RTL identical to the model in all 500 | `make robustness` |
 | Labels correct within 1 sigma or beyond 4 sigma of the stationary curve, same scenes | 98% | 100% of 373,940 (RTL) | `make robustness` |
@@ -253,9 +253,9 @@ Targets are the figures of the requirements.
 | Layout of every unit at WC and BC, 2,780 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all 17 layouts (table below): `hem_kf` and the 10 layouts whose units changed since release 1.0 on this release's RTL, and 6 unchanged units on the release 1.0 RTL | `make pnr` |
 | Routed netlists equal to their RTL | all | 17 of 17 proved, on the same RTL as the layouts (the 11 of this release by `make equiv-unit`, one unit at a time) | `make equiv` |
 | Synthesized netlist from unknown and random start states | every control and stream output known and low in reset, one frame matching the model | 6 of 6 runs passed with the filter | `make netlist-sim` |
-| Planted faults | 30, at most 2 waived | 45 rows in 18 units, all run, each elaborated in synthesis first: 32 killed, 4 proved equivalent (M020, M037, M033, M038), 2 waived (M016, M021), 7 do not build and are no kill (M005, M023, M040, M041, M043, M044, M046) | `make mutants`, `make mutant-proofs` |
+| Planted faults | 30, at most 2 waived | 62 rows in 19 units, all run, each elaborated in synthesis first: 43 killed, 8 proved equivalent (M020, M037, M057 by eqy; M033, M038, M054, M064, M065 by SymbiYosys miters), 2 waived (M016, M021), 9 do not build and are no kill (M005, M023, M040, M041, M043, M044, M046, M052, M059) | `make mutants`, `make mutant-proofs` |
 | Line and branch coverage of the ci group | 90% | 96.8% of lines (6,478 of 6,695), 98.5% of branches (4,179 of 4,244), 83 of 83 cover points, from the 290 ci tests of the coverage build (the ci group less its `+no_coverage` tests), with the filter's program table measured by instruction instead (row below) | `make coverage` |
-| Formal proofs | | 10 jobs proved: FIFO, store, DMA write, read side, hypothesis controller and frame controller unbounded; DMA read, labeler and sampler bounded (depths 30, 24 and 26); filter ring, replay order and anchor hold at a ring of 4 and a queue of 2 with the engine free, bounded at 26 cycles from reset (`hem_kf_ring`) | `make formal` |
+| Formal proofs | | 10 jobs proved: FIFO, store, DMA write (with a calibration record offered freely), read side (calibration corrections tied off), hypothesis controller and frame controller (with the calibration step's busy free) unbounded; DMA read, labeler and sampler bounded (depths 30, 24 and 26); filter ring, replay order and anchor hold at a ring of 4 and a queue of 2 with the engine free, bounded at 26 cycles from reset (`hem_kf_ring`) | `make formal` |
 
 The synthesis builds the netlist for 80% of the period (`SYNTH_AIM` in
 `tools/tools.mk`) and reports every slack against the SDC's 2,780 ps, because
@@ -598,8 +598,8 @@ against the RTL with `LANES` = 2.
   register pairs cannot express. The miters name internal signals of the
   refiner solve and the LDL engine, so a redesign of either fails them until
   they are updated.
-- Seven planted faults do not build as designs: six invert an asynchronous
-  reset test and M046 never ends a loop. The synthesis elaboration that the
+- Nine planted faults do not build as designs: eight invert an asynchronous
+  reset test (two of them in the calibration unit) and M046 never ends a loop. The synthesis elaboration that the
   runner now runs in every copy refuses them, so they stay in the table as
   no-build rows and count as no kill. Before this check, six of them had been
   counted as killed by the simulator alone. The draw script can still pick a
