@@ -599,11 +599,12 @@ against the RTL with `LANES` = 2.
   refiner solve and the LDL engine, so a redesign of either fails them until
   they are updated.
 - Nine planted faults do not build as designs: eight invert an asynchronous
-  reset test (two of them in the calibration unit) and M046 never ends a loop. The synthesis elaboration that the
-  runner now runs in every copy refuses them, so they stay in the table as
-  no-build rows and count as no kill. Before this check, six of them had been
-  counted as killed by the simulator alone. The draw script can still pick a
-  reset test, so a later draw may add such a row.
+  reset test (two of them in the calibration unit) and M046 never ends a
+  loop. The synthesis elaboration that the runner runs in every copy refuses
+  them, so they stay in the table as no-build rows and count as no kill.
+  Before this check, six of them had been counted as killed by the simulator
+  alone. The draw script can still pick a reset test, as it did twice in the
+  calibration's draw, so a later draw may add such a row.
 - The mutant runner follows a moved line by its text. The old text of M015,
   M028, M029 and M031 now stands on two or three lines of its file, and the
   runner takes the nearest, so such a row could move to another statement
