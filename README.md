@@ -187,25 +187,25 @@ keeps their case: `kf_basic_2d` and `kf_basic_3d` (every other 2-D scene and
 `top_kf_settings_change_timing` (repeated by `kf_settings_change`). The last
 `make test-long` passed 50 of 50 tests on this release's RTL.
 
-For this release `.ci/run` was run once, in a fresh clone with an empty HOME
-and only the system directories on PATH, so that the distribution's
-`/usr/bin/python3` (3.13) ran everything, on eight cores. Every target passed
-in 28 minutes: lint, elab, mutants (38 passed, 7 no-build), mutant-proofs,
-model-test and test (296 tests), coverage (290 tests, 96.8% of lines, 98.5% of
-branches, 83 of 83 cover points, the filter program at 100% in every job) and
-formal (10 jobs). That run was of the RTL and tests of this release. The
-commits after it change only documents and one Makefile line that drops make's
-built-in suffix rules, after which `make lint`, `make elab` and a dry run of
-the CI targets were repeated.
+With mount autocalibration `.ci/run` was run once, in a fresh clone with an
+empty HOME and only the system directories on PATH, so that the
+distribution's `/usr/bin/python3` (3.13) ran everything, on eight cores.
+Every target passed in 39 minutes: lint, elab, mutants (53 passed, 9
+no-build), mutant-proofs (10 jobs), model-test, the short calibration drives
+and test (339 tests), coverage (331 tests, 96.2% of lines, 98.5% of branches,
+95 of 95 cover points, the filter program at 100% in every job and the
+calibration program at 100%) and formal (10 jobs). That run was of the RTL
+and tests of this README's commit less its last document changes.
 
-On two cores of the shared eight-core machine (`taskset`, `JOBS=2`) the CI
-targets took: lint 24 s, elab 2 s, mutants 220 s, mutant-proofs 450 s, test 25
-minutes (296 tests), coverage 40 minutes (290 tests) and formal 4 minutes,
-81 minutes in all, or about 57 minutes of processor time for two cores. That
-measurement was taken before the program-coverage report and the filter proof
-joined the targets, which add about 5 minutes. The two cores were shared with
-other work, so a dedicated two-core machine should take less; it has not been
-measured there.
+For release 1.1, on two cores of the shared eight-core machine (`taskset`,
+`JOBS=2`), the CI targets took 81 minutes in all (lint 24 s, elab 2 s,
+mutants 220 s, mutant-proofs 450 s, test 25 minutes for 296 tests, coverage
+40 minutes for 290 tests, formal 4 minutes), or about 57 minutes of
+processor time for two cores, before the program-coverage report and the
+filter proof joined the targets. The calibration adds 43 ci tests, 17
+planted faults, two proofs of planted faults (about 3.5 minutes) and the
+short drives (about 100 s on two cores), and its two-core time has not been
+measured.
 
 ## Release status
 
@@ -254,7 +254,7 @@ Targets are the figures of the requirements.
 | Routed netlists equal to their RTL | all | 17 of 17 proved, on the same RTL as the layouts (the 11 of this release by `make equiv-unit`, one unit at a time) | `make equiv` |
 | Synthesized netlist from unknown and random start states | every control and stream output known and low in reset, one frame matching the model | 6 of 6 runs passed with the filter | `make netlist-sim` |
 | Planted faults | 30, at most 2 waived | 62 rows in 19 units, all run, each elaborated in synthesis first: 43 killed, 8 proved equivalent (M020, M037, M057 by eqy; M033, M038, M054, M064, M065 by SymbiYosys miters), 2 waived (M016, M021), 9 do not build and are no kill (M005, M023, M040, M041, M043, M044, M046, M052, M059) | `make mutants`, `make mutant-proofs` |
-| Line and branch coverage of the ci group | 90% | 96.8% of lines (6,478 of 6,695), 98.5% of branches (4,179 of 4,244), 83 of 83 cover points, from the 290 ci tests of the coverage build (the ci group less its `+no_coverage` tests), with the filter's program table measured by instruction instead (row below) | `make coverage` |
+| Line and branch coverage of the ci group | 90% | 96.2% of lines (8,028 of 8,347), 98.5% of branches (4,907 of 4,980), 95 of 95 cover points, from the 331 ci tests of the coverage build (the ci group less its `+no_coverage` tests), with the generated program tables of the filter and the calibration measured by instruction instead (rows below) | `make coverage` |
 | Formal proofs | | 10 jobs proved: FIFO, store, DMA write (with a calibration record offered freely), read side (calibration corrections tied off), hypothesis controller and frame controller (with the calibration step's busy free) unbounded; DMA read, labeler and sampler bounded (depths 30, 24 and 26); filter ring, replay order and anchor hold at a ring of 4 and a queue of 2 with the engine free, bounded at 26 cycles from reset (`hem_kf_ring`) | `make formal` |
 
 The synthesis builds the netlist for 80% of the period (`SYNTH_AIM` in
@@ -294,7 +294,7 @@ reference model, a float64 filter of the same equations and the truth.
 | Update with 512 re-propagated samples | under 100,000 cycles | 67,266 cycles | `make test` (`kf_cycles`) |
 | Frame latency with the filter enabled and an IMU stream running | 150,000 cycles | 135,733 cycles | `make test` (`top_kf_latency`) |
 | Synthesis of `hem_kf` alone at the slow corner | no negative slack | +313.1 ps worst slack before repair, 166,806 cells, 26,772 µm² | `make synth-unit UNIT=hem_kf` |
-| Filter program instructions executed, per job (2,698 generated instructions, 2 that no legal sequence runs excluded) | 90% of each job's instructions | 100% in every job (2,696 of 2,696), and every instruction with a condition seen both run and skipped, over the 215 tests of the coverage build that contain the engine | `make coverage` |
+| Filter program instructions executed, per job (2,698 generated instructions, 2 that no legal sequence runs excluded) | 90% of each job's instructions | 100% in every job (2,696 of 2,696), and every instruction with a condition seen both run and skipped, over the 240 tests of the coverage build that contain the engine | `make coverage` |
 
 The `make kf-accuracy` figures were measured on this release's RTL and match
 those of the first filter RTL exactly. `make coverage` also measures which
@@ -342,6 +342,7 @@ drives at the top level in shorter form (`dv/tests/lists/cal_top.list`, and
 | Start-up with 3 degrees of yaw error (C1 of the plan review) | converges | yaw first observed after 8.4 s at 10 m/s, 0.95 s at 25 m/s, 0.35 s at 40 m/s, each correction ending at 2.999 degrees, no gate rejection | `make cal-accuracy` |
 | Step of six radars in 3-D | under 4,000 cycles | 3,499 cycles in the engine, 3,505 from `fus_done` to the end of the step | `make test` (`cal_engine_budget`, `cal_cycles`) |
 | Frame latency with calibration and correction on | 150,000 cycles | 135,789 cycles | `make test` (`top_cal_latency`) |
+| Calibration program instructions executed (2,077 generated instructions, none excluded) | 90% | 100% (2,077 of 2,077), 312 of them also seen skipped by a false condition, over the 215 tests of the coverage build that contain the engine | `make coverage` |
 | RTL against the model | bit-identical | every calibration test of the ci and long groups: records, read-outs, counters, corrections, labels and ego records of every frame | `make test`, `make test-long` |
 
 Pitch and roll are not marked observed in any of these drives below 40 m/s.
