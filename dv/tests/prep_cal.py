@@ -49,18 +49,6 @@ FLOW_KEYS = ("flow", "seed", "kind", "layout", "mode", "frames", "every", "n", "
              "errors", "limit", "step", "speed", "at", "latency", "wall", "sensor", "first", "expect", "eps", "var_thr", "sensors")
 
 
-def parse_plusargs(words):
-    options = {}
-    for word in words:
-        if not word.startswith("+"):
-            raise SystemExit(f"prep_cal: '{word}' is not a plusarg")
-        key, _, value = word[1:].partition("=")
-        if key not in FLOW_KEYS:
-            raise SystemExit(f"prep_cal: unknown option +{key}")
-        options[key] = value
-    return options
-
-
 def require(condition, text):
     """Stop when a scene does not exercise what its test claims."""
     if not condition:
@@ -985,7 +973,7 @@ def main():
                                      "mount autocalibration top-level test.")
     parser.add_argument("--out", required=True, help="test folder")
     arguments, rest = parser.parse_known_args()
-    options = parse_plusargs(rest)
+    options = prep_frame.read_plusargs(rest, "prep_cal", FLOW_KEYS)
     out = Path(arguments.out)
     out.mkdir(parents=True, exist_ok=True)
     flow = options.get("flow", "drive")

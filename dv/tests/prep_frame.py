@@ -100,14 +100,15 @@ FLOW_KEYS = ("flow", "exokay", "kinds", "overlap", "ignored_bits", "kind", "scen
              "random_init", "wall", "truth_sigma") + TIMING_KEYS + tuple(REGISTER_OPTIONS)
 
 
-def parse_plusargs(words):
+def read_plusargs(words, tool, allowed):
+    """Options of a test from its plusargs, each key one of allowed."""
     options = {}
     for word in words:
         if not word.startswith("+"):
-            raise SystemExit(f"prep_frame: '{word}' is not a plusarg")
+            raise SystemExit(f"{tool}: '{word}' is not a plusarg")
         key, _, value = word[1:].partition("=")
-        if key not in OVERRIDES and key not in FLOW_KEYS and key not in SCENE_ONLY:
-            raise SystemExit(f"prep_frame: unknown option +{key}")
+        if key not in allowed:
+            raise SystemExit(f"{tool}: unknown option +{key}")
         options[key] = value
     return options
 
@@ -729,7 +730,7 @@ def main():
     parser = argparse.ArgumentParser(description="Write the script, memory image and expected results of a test.")
     parser.add_argument("--out", required=True, help="test folder")
     arguments, rest = parser.parse_known_args()
-    options = parse_plusargs(rest)
+    options = read_plusargs(rest, "prep_frame", (*OVERRIDES, *FLOW_KEYS, *SCENE_ONLY))
     out = Path(arguments.out)
     out.mkdir(parents=True, exist_ok=True)
     flow = options.get("flow", "frame")

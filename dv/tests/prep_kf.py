@@ -31,18 +31,6 @@ FLOW_KEYS = ("flow", "seed", "sensors", "n", "mode", "frames", "rate", "period",
              "stall", "speed", "yaw", "first_tick", "latency", "wall", "gate", "reject_max", "runs")
 
 
-def parse_plusargs(words):
-    options = {}
-    for word in words:
-        if not word.startswith("+"):
-            raise SystemExit(f"prep_kf: '{word}' is not a plusarg")
-        key, _, value = word[1:].partition("=")
-        if key not in FLOW_KEYS:
-            raise SystemExit(f"prep_kf: unknown option +{key}")
-        options[key] = value
-    return options
-
-
 class Bench:
     """Script lines and model events of one test, built side by side."""
 
@@ -767,7 +755,7 @@ def main():
                                      "results of a twist filter top-level test.")
     parser.add_argument("--out", required=True, help="test folder")
     arguments, rest = parser.parse_known_args()
-    options = parse_plusargs(rest)
+    options = prep_frame.read_plusargs(rest, "prep_kf", FLOW_KEYS)
     out = Path(arguments.out)
     out.mkdir(parents=True, exist_ok=True)
     flow = options.get("flow", "stream")

@@ -29,15 +29,7 @@ FLOW_KEYS = ("flow", "seed", "kind", "frames", "bus", "alpha", "thr", "error", "
 
 
 def parse_plusargs(words):
-    options = {}
-    for word in words:
-        if not word.startswith("+"):
-            raise SystemExit(f"prep_sequence: '{word}' is not a plusarg")
-        key, _, value = word[1:].partition("=")
-        if key not in SCENE_KEYS and key not in FLOW_KEYS:
-            raise SystemExit(f"prep_sequence: unknown option +{key}")
-        options[key] = value
-    return options
+    return prep_frame.read_plusargs(words, "prep_sequence", (*SCENE_KEYS, *FLOW_KEYS))
 
 
 def scene_overrides(options):
