@@ -506,6 +506,7 @@ def expect(options, results):
     updated:S   sensor S updated in every frame and never gated
     still:S:AX  the correction of sensor S stays zero on the axes AX (y, p, r)
     observed:S:AX  some update of sensor S finds the axes AX observed
+    corrected:S the first frame moves the correction of sensor S, so the next START applies it
     pivot       some solve has a pivot below the relative test that the calibration keeps
     steplen     every step takes under 4,000 cycles (checked in the testbench)
     """
@@ -529,6 +530,12 @@ def expect(options, results):
             flags = [cal_flags(result, sensor) for result in results]
             print(f"prep_cal: flags of sensor {sensor}: {[hex(flag) for flag in flags]}", flush=True)
             require(any(flag & mask == mask for flag in flags), f"sensor {sensor} never had {parts[2]} observed")
+        elif parts[0] == "corrected":
+            sensor = int(parts[1])
+            corrections = [cal_corr(result, sensor) for result in results]
+            print(f"prep_cal: corrections of sensor {sensor}: {corrections}", flush=True)
+            require(len(results) > 1 and any(corrections[0]),
+                    f"no correction of sensor {sensor} from the first frame reaches a later START")
         elif parts[0] == "steplen":
             continue
         elif parts[0] == "pivot":
