@@ -13,7 +13,8 @@ sys.path.insert(0, str(ROOT / "dv"))
 import run_tests  # noqa: E402
 
 TB_LIST = "dv/tb/tb_netlist.f"
-PREP = ROOT / "dv" / "tests" / "prep_frame.py"
+PREP_FRAME = ROOT / "dv" / "tests" / "prep_frame.py"
+PREP_CAL = ROOT / "dv" / "tests" / "prep_cal.py"
 DUT = "hem_top"
 
 
@@ -45,14 +46,29 @@ def run(name, command, folder, wall):
     return ok
 
 
+def frame_run(name, prep, plusargs, out, sim, wall):
+    """Prepare a top-level test against the model and run it on the netlist."""
+    folder = out / name
+    folder.mkdir()
+    status = run_tests.run_logged([sys.executable, prep, "--out", folder] + plusargs, folder / "prep.log", ROOT,
+                                  wall)
+    if status != 0:
+        print(f"run_netlist: {name} preparation failed, see {folder / 'prep.log'}", flush=True)
+        return False
+    seed = next((word.split("=", 1)[1] for word in plusargs if word.startswith("+seed=")), "1")
+    command = [sim, "--netlist", "--top", "hem_tb_top", "--files", out / "files.f", "--seed", seed] + plusargs
+    return run(name, command, folder, wall)
+
+
 def main():
     parser = argparse.ArgumentParser(description="Simulate a netlist of hem_top from an unknown and from random "
-                                                 "start states, and run one top-level frame against the model.")
+                                                 "start states, and run top-level frames against the model.")
     parser.add_argument("--netlist", required=True)
     parser.add_argument("--cells", nargs="*", default=[], help="cell models of the library")
     parser.add_argument("--sim", default=str(run_tests.SIM_WRAPPER), help="simulator wrapper")
     parser.add_argument("--out", default="build/netlist")
     parser.add_argument("--frame", default="", help="plusargs of the frame test, as for prep_frame.py")
+    parser.add_argument("--cal-frame", default="", help="plusargs of the calibration frames, as for prep_cal.py")
     parser.add_argument("--random-seeds", nargs="*", type=int, default=[1],
                         help="seeds of the random starts of the cells' flip-flops")
     parser.add_argument("--two-state-seeds", nargs="*", type=int, default=[],
@@ -91,21 +107,10 @@ def main():
                    "--seed", str(seed)] + extra
         results.append((name, run(name, command, folder, options.wall)))
 
-    # One frame against the model
-    if options.frame:
-        folder = out / "frame"
-        folder.mkdir()
-        plusargs = options.frame.split()
-        status = run_tests.run_logged([sys.executable, PREP, "--out", folder] + plusargs, folder / "prep.log",
-                                      ROOT, options.wall)
-        if status != 0:
-            print(f"run_netlist: frame preparation failed, see {folder / 'prep.log'}", flush=True)
-            results.append(("frame", False))
-        else:
-            seed = next((word.split("=", 1)[1] for word in plusargs if word.startswith("+seed=")), "1")
-            command = [sim, "--netlist", "--top", "hem_tb_top", "--files", out / "files.f",
-                       "--seed", seed] + plusargs
-            results.append(("frame", run("frame", command, folder, options.wall)))
+    # Frames against the model, without and with calibration
+    for name, prep, text in (("frame", PREP_FRAME, options.frame), ("cal_frame", PREP_CAL, options.cal_frame)):
+        if text:
+            results.append((name, frame_run(name, prep, text.split(), out, sim, options.wall)))
 
     passed = sum(1 for _, ok in results if ok)
     failed = [name for name, ok in results if not ok]
