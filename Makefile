@@ -59,7 +59,7 @@ NETLIST        ?= $(SYN_OUT)/$(SYN_TOP).v
 NETLIST_RVT     = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v))
 NETLIST_CELLS   = $(NETLIST_RVT) $(ASAP7_DIR)/verilog/stdcell/empty.v
 NETLIST_FRAME  ?= +seed=11 +flow=frame +kind=static +sensors=1 +n=32 +bus=fast
-NETLIST_CAL_FRAME ?= +seed=640 +flow=drive +kind=startup25 +layout=four +mode=2d +n=24 +frames=2 \
+NETLIST_CAL_FRAME ?= +seed=640 +flow=cold_drive +kind=startup25 +layout=four +mode=2d +n=24 +frames=2 \
                      +var_thr=0x00FA0001 +step=0x100 +expect=updated:0,corrected:0 +bus=fast
 NETLIST_SEEDS  ?= 1 2 3
 NETLIST_TWO_STATE_SEEDS ?= 1

@@ -489,6 +489,16 @@ def drive_flow(bench, options):
     return drive, results
 
 
+def cold_drive_flow(bench, options):
+    """The calibration registers at their reset values after the first reset, then a drive.
+
+    A netlist starts from unknown values, so the read-outs are read before any step has written them.
+    """
+    bench.add("note calibration registers after the first reset")
+    bench.reset_values()
+    return drive_flow(bench, options)
+
+
 AXIS_NAMES = {"y": 0, "p": 1, "r": 2}
 
 
@@ -955,6 +965,7 @@ def filter_flow(bench, options):
 
 FLOWS = {
     "drive": drive_flow,
+    "cold_drive": cold_drive_flow,
     "determinism": determinism_flow,
     "toggle": toggle_flow,
     "mount": mount_flow,
