@@ -204,6 +204,12 @@ a netlist.
      - Every flip-flop and RAM word unknown
      - One 2-D frame of one sensor with 32 detections and fast bus timing, in
        the top-level testbench against the model (``NETLIST_FRAME``)
+   * - ``cal_frame``
+     - Every flip-flop and RAM word unknown
+     - The calibration registers at their reset values, then two 2-D frames
+       of a four-radar drive with 24 detections per radar, calibration,
+       correction and records on, and fast bus timing, in the top-level
+       testbench against the model (``NETLIST_CAL_FRAME``)
 
 The reset testbench (``dv/tb/hem_reset_tb.sv``) holds ``rst_n`` low for four
 cycles and releases it. For the next 400 cycles it checks in every cycle that
@@ -213,9 +219,25 @@ that the three valid outputs and ``irq`` stay low, because no START is
 written. Every 32 cycles it reads ``ID`` and checks the value and ``pslverr``.
 In the two-state run every net of the netlist holds 0 or 1, so there the X
 and Z checks say little and the low outputs and the ``ID`` reads carry the
-check. This run takes about ten minutes
-and the other runs under a minute each, so the seeds of each kind are set
-apart (``NETLIST_SEEDS``, ``NETLIST_TWO_STATE_SEEDS``).
+check. With ``make netlist-sim`` on the netlist of the block with calibration
+this run took 17 minutes, the calibration run under five and the other runs
+under a minute each, so the seeds of each kind are set apart
+(``NETLIST_SEEDS``, ``NETLIST_TWO_STATE_SEEDS``).
+
+The calibration run uses the ``cold_drive`` flow of ``dv/tests/prep_cal.py``.
+After the first reset it reads ``CAL_STATUS``, every calibration setting and
+counter and the read-outs of all six sensors at their reset values. The drive
+then runs at 25 m/s with a yaw error of 3 degrees on sensor 0. ``CAL_VAR_THR``
+is set to 0x00FA0001 so that the first update already marks yaw observed, and
+``STEP`` to 256, so the first step moves the correction of sensor 0 to 256 LSB
+and the second START applies it to that frame's fits, labels and twist. After
+each frame the testbench compares the interrupt status, the labels and the
+ego record, the bursts, every read-out (the calibration read-outs included)
+and the calibration records, in write order, with the model. The preparation
+refuses the scene unless sensor 0 is updated in both frames and its
+correction has moved after the first. The testbench's check that no read
+burst is requested while a step runs, and its step-length bound, watch
+``cal_busy`` inside the block, so they do not run on a netlist.
 
 A missing netlist or cell model, or a run that does not print its pass line
 within ``NETLIST_WALL`` seconds, fails the target.
