@@ -489,6 +489,16 @@ def drive_flow(bench, options):
     return drive, results
 
 
+def cold_drive_flow(bench, options):
+    """The calibration registers at their reset values after the first reset, then a drive.
+
+    A netlist starts from unknown values, so the read-outs are read before any step has written them.
+    """
+    bench.add("note calibration registers after the first reset")
+    bench.reset_values()
+    return drive_flow(bench, options)
+
+
 AXIS_NAMES = {"y": 0, "p": 1, "r": 2}
 
 
@@ -506,6 +516,7 @@ def expect(options, results):
     updated:S   sensor S updated in every frame and never gated
     still:S:AX  the correction of sensor S stays zero on the axes AX (y, p, r)
     observed:S:AX  some update of sensor S finds the axes AX observed
+    corrected:S the first frame moves the correction of sensor S, so the next START applies it
     pivot       some solve has a pivot below the relative test that the calibration keeps
     steplen     every step takes under 4,000 cycles (checked in the testbench)
     """
@@ -529,6 +540,12 @@ def expect(options, results):
             flags = [cal_flags(result, sensor) for result in results]
             print(f"prep_cal: flags of sensor {sensor}: {[hex(flag) for flag in flags]}", flush=True)
             require(any(flag & mask == mask for flag in flags), f"sensor {sensor} never had {parts[2]} observed")
+        elif parts[0] == "corrected":
+            sensor = int(parts[1])
+            corrections = [cal_corr(result, sensor) for result in results]
+            print(f"prep_cal: corrections of sensor {sensor}: {corrections}", flush=True)
+            require(len(results) > 1 and any(corrections[0]),
+                    f"no correction of sensor {sensor} from the first frame reaches a later START")
         elif parts[0] == "steplen":
             continue
         elif parts[0] == "pivot":
@@ -948,6 +965,7 @@ def filter_flow(bench, options):
 
 FLOWS = {
     "drive": drive_flow,
+    "cold_drive": cold_drive_flow,
     "determinism": determinism_flow,
     "toggle": toggle_flow,
     "mount": mount_flow,
