@@ -24,6 +24,8 @@ CONTROL = re.compile(r"\b(if|else|case|casez|casex|state|valid|ready|enable|star
 SKIP = re.compile(r"^\s*(//|`|module\b|endmodule\b|input\b|output\b|inout\b|parameter\b|localparam\b|"
                   r"wire\b|reg\b|integer\b|genvar\b|begin\b|end\b|endcase\b|endgenerate\b|generate\b|"
                   r"default\s*:\s*;|\)|\(|$)")
+RESET_EDGE = re.compile(r"\bnegedge\s+(\w+)")
+RESET_TEST = re.compile(r"^\s*if\s*\(\s*!\s*(\w+)\s*\)\s*(begin)?\s*$")
 
 
 # Fault operators in a fixed order
@@ -134,9 +136,15 @@ def random_source(unit):
 def candidates(files, taken):
     result = {"control": [], "data": []}
     for path in files:
-        for number, line in enumerate(path.read_text().splitlines(), 1):
+        text = path.read_text()
+        resets = set(RESET_EDGE.findall(text))
+        for number, line in enumerate(text.splitlines(), 1):
             code = line.split("//", 1)[0].rstrip()
             if SKIP.match(code) or f"{path.relative_to(ROOT)}:{number}" in taken:
+                continue
+            # Leave out the test of an asynchronous reset, because its inversion never builds
+            reset_test = RESET_TEST.match(code)
+            if reset_test and reset_test.group(1) in resets:
                 continue
             if not any(operator(code) for operator in OPERATORS):
                 continue
