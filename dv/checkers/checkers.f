@@ -38,3 +38,4 @@ dv/checkers/hem_cover_kf.sv
 dv/checkers/hem_cover_cal_program.sv
 dv/checkers/hem_cover_cal.sv
 dv/checkers/hem_cover_cal_clear.sv
+dv/checkers/hem_cover_cal_hold.sv
