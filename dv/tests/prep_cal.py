@@ -25,6 +25,8 @@ CAL_CONFIG = (reg.CAL_CTRL, reg.CAL_CLEAR, reg.CAL_REC_ADDR_LO, reg.CAL_REC_ADDR
 CAL_EN, REC_EN = 0x1, 0x4
 STATUS_BUSY, STATUS_HOLD = 0x1, 0x2
 FLAG_LIMIT, FLAG_UPDATED, FLAG_GATED, FLAG_PRIOR_REF, FLAG_ALAT_REFUSED = 0x08, 0x10, 0x20, 0x40, 0x80
+OBSERVED_AXES = 0x07
+FORGET_FIELD, FORGET_SHIFT = 0xF00, 8
 IRQ_FRAME_DONE, IRQ_AXI_ERR, IRQ_CAL_DONE, IRQ_ALL = 0x01, 0x04, 0x20, 0x3F
 SENSORS = reg.MAX_SENSORS
 
@@ -711,6 +713,38 @@ def limit_lowered_flow(bench, options):
                 for yaw, result in zip(yaws[lowered:], results[lowered:])), "no LIMIT flag above the lowered LIMIT")
 
 
+def unobserve_flow(bench, options):
+    """Axes observed under a large variance threshold, then lost again under strong forgetting.
+
+    From frame +at on, FORGET is 1 and CAL_VAR_THR is +var_thr (its reset value unless given).
+    """
+    drive = Drive(options)
+    bench.timing(options.get("bus", "random"))
+    frames = int(options.get("frames", "10"))
+    weak = int(options.get("at", "5"))
+    ctrl = cal_ctrl(options)
+    results = []
+    for index in range(frames):
+        cal = {CAL_VAR_THR: 0x00FA0001}
+        text = drive.describe(index)
+        if index >= weak:
+            cal = {CAL_VAR_THR: int(options.get("var_thr", hex(reg.SHADOW[CAL_VAR_THR][0])), 0),
+                   CAL_CTRL: (reg.SHADOW[CAL_CTRL][0] & ~FORGET_FIELD) | (1 << FORGET_SHIFT) | ctrl}
+            text += f", FORGET 1, CAL_VAR_THR 0x{cal[CAL_VAR_THR]:08x}"
+        regs, mem = drive_regs(bench, drive, index, ctrl, cal=cal)
+        results.append(bench.frame(regs, mem, text))
+
+    # Find an update that drops an axis observed at the update before
+    lost = []
+    for sensor in range(drive.sensors):
+        flags = [cal_flags(result, sensor) for result in results]
+        print(f"prep_cal: flags of sensor {sensor}: {[hex(flag) for flag in flags]}", flush=True)
+        lost += [(index, sensor) for index in range(1, frames) if flags[index] & FLAG_UPDATED
+                 and flags[index - 1] & ~flags[index] & OBSERVED_AXES]
+    print(f"prep_cal: observed axes lost at (frame, sensor) {lost}", flush=True)
+    require(lost, "no update lost an observed axis")
+
+
 def gate_flow(bench, options):
     """A wrong fit (the detections of one radar turned by 30 degrees) is rejected at the gate."""
     drive = Drive(options)
@@ -956,6 +990,7 @@ FLOWS = {
     "suspect": suspect_flow,
     "limit": limit_flow,
     "gate": gate_flow,
+    "unobserve": unobserve_flow,
     "bresp": bresp_flow,
     "illegal": illegal_flow,
     "filter": filter_flow,
