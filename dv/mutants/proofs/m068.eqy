@@ -19,6 +19,14 @@ prep -top hem_cal_engine
 memory_map
 opt_clean
 
+# One partition per wide signal, not one per bit
+[collect hem_cal_engine]
+group cle_high*
+group cle_ldl_matrix*
+group cle_ldl_rhs*
+group cle_wb_data*
+group cle_wb_addr*
+
 [strategy sat]
 use sat
 depth 5
