@@ -714,7 +714,7 @@ def limit_lowered_flow(bench, options):
 
 
 def unobserve_flow(bench, options):
-    """Axes observed under a large variance threshold, then lost again under strong forgetting.
+    """Axes observed under a large variance threshold, then lost again under a smaller one.
 
     From frame +at on, FORGET is 1 and CAL_VAR_THR is +var_thr (its reset value unless given).
     """
