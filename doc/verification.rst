@@ -998,12 +998,15 @@ tests. ``dv/coverage/cover_points.txt`` lists every point of the plan and
        START held by a step, a step that waits for the record before it, a
        record write error
      - ``hem_cover_cal``: ``frm_setup_start`` with a ``reg_cal_clear`` bit of
-       a sensor whose read-outs are not zero, ``frm_setup_start`` in the
-       cycle after the fall of ``cal_busy``, ``fus_done`` while a record
-       waits, and ``cal_wr_err``. ``hem_cover_cal_clear``, bound to
-       ``hem_top``: in the cycle after ``frm_commit``, a ``reg_cal_clear``
-       bit of a sensor whose active mount angles changed in that START, or
-       did not change.
+       a sensor whose read-outs are not zero, ``frm_setup_start`` in a cycle
+       after one with ``cal_busy`` high (``c_cal_start_held``), ``fus_done``
+       while a record waits, and ``cal_wr_err``. ``hem_cover_cal_clear``,
+       bound to ``hem_top``: in the cycle after ``frm_commit``, a
+       ``reg_cal_clear`` bit of a sensor whose active mount angles changed in
+       that START, or did not change. ``hem_cover_cal_hold``, bound to
+       ``hem_frame_ctrl``: a ``frm_commit`` with ``cal_busy`` high, then
+       ``frm_cal_hold`` and a cycle with ``cal_busy`` low, up to the
+       ``frm_setup_start`` of that START (``c_cal_start_waits_step``).
 
 In the coverage build of the 54 filter tests (``make coverage`` with
 ``COVERAGE_ONLY`` and ``COVER_MODULES``), all 15 filter points were hit. A
@@ -1014,17 +1017,95 @@ a full ring only from ``kf_ring_full`` and ``kf_cycles``. That run failed the
 target on the line figure alone (88.1% of the lines compiled into these
 tests), as a restricted run does.
 
-In a Verilator coverage build of the nine calibration unit tests
-(``dv/run_tests.py --sim verilator --coverage`` with ``--only`` for each, then
-``cover_report.py`` on their merged data), all ten points of
-``hem_cover_cal`` were hit. The two
-points of ``hem_cover_cal_clear`` need the whole block, and
-``top_cal_clear_monitor`` (``cal_top.list``) hit both in a coverage run of its
-own. ``make coverage`` itself was not run. In the unit tests' merged data every line of
-``hem_cal*.v`` was hit, and two branches were not: the ``then`` arm of a
-conditional at ``hem_cal.v`` line 346 and at ``hem_cal_state.v`` line 255.
-They were not analysed further, because the unit tests are written from the
-specifications without reading the RTL.
+``c_cal_start_held`` cannot be hit in the whole block. The frame controller
+registers ``frm_setup_start`` from a cycle in which ``cal_busy`` is low (see
+the calibration hand-overs of the microarchitecture specification, asserted
+by ``a_setup_cause`` of ``hem_frame_ctrl_chk``), so ``cal_busy`` is never
+high in the cycle before a setup. The unit testbench pulses
+``frm_setup_start`` in the cycle in which ``cal_busy`` falls, and only the
+unit tests reach the point. ``c_cal_start_waits_step`` covers the held START
+in the whole block instead. ``c_cal_step_waits_record`` needs a record that
+the DMA has not taken by the next ``fus_done``. The DMA takes a valid record
+ahead of every write burst that has not started, and no top-level test
+reached the point, but it was not shown to be unreachable there.
+
+``make coverage`` with ``COVERAGE_ONLY`` set to the 37 ci tests of
+``cal_top.list`` and ``cal_unit.list`` and ``COVER_MODULES`` set to
+``hem_cover_cal``, ``hem_cover_cal_clear`` and ``hem_cover_cal_hold`` ran 35
+of them (``top_cal_determinism_short`` and ``top_cal_latency`` are marked
+``+no_coverage``). All 35 passed and all 13 calibration points were hit. The
+target failed on the filter program report alone, because these tests run no
+filter job. The table gives the hits of each point in the merged data and the
+tests whose own data hit it, the nine unit tests of ``cal_unit.list`` named
+as one group.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Point
+     - Hits
+     - Tests
+   * - ``c_cal_gate_reject``
+     - 134
+     - ``top_cal_wrong_fit_gated``, and eight unit tests (all but
+       ``cal_cycles``)
+   * - ``c_cal_clamp_limit``
+     - 190
+     - ``top_cal_limit``, ``top_cal_limit_lowered``, the unit tests
+   * - ``c_cal_axis_observed``
+     - 510
+     - ``top_cal_limit``, ``top_cal_limit_lowered``, ``top_cal_limit_zero``,
+       ``top_cal_pitched_yaw``, ``top_cal_startup_yaw``,
+       ``top_cal_unobserved``, the unit tests
+   * - ``c_cal_axis_unobserved``
+     - 276
+     - ``top_cal_unobserved``, the unit tests
+   * - ``c_cal_prior_refused``
+     - 96
+     - ``top_cal_one_radar_turns``, seven unit tests (not ``cal_observe``
+       and ``cal_cycles``)
+   * - ``c_cal_full_step``
+     - 301
+     - 11 top-level tests of six sensors in 3-D, the unit tests
+   * - ``c_cal_clear_state``
+     - 223
+     - ``top_cal_clear_monitor``, the unit tests
+   * - ``c_cal_start_held``
+     - 824
+     - the unit tests only
+   * - ``c_cal_step_waits_record``
+     - 65
+     - eight unit tests (not ``cal_cycles``) only
+   * - ``c_cal_record_wr_err``
+     - 65
+     - ``top_cal_rec_bresp_err``, the unit tests
+   * - ``c_cal_clear_by_mount``
+     - 38
+     - 25 top-level tests, 20 of them once, ``top_cal_clear_monitor`` four
+       times
+   * - ``c_cal_clear_by_bit``
+     - 2
+     - ``top_cal_clear_monitor``
+   * - ``c_cal_start_waits_step``
+     - 17
+     - ``top_cal_back_to_back``, ``top_cal_back_to_back_wr_stall``,
+       ``top_cal_step_end``, ``top_cal_with_filter``
+
+No top-level test reached ``c_cal_axis_unobserved`` before
+``top_cal_unobserved`` was added. Its flow observes the yaw of every sensor
+under a ``CAL_VAR_THR`` of 2\ :sup:`-6`, and from the sixth frame on (``+at=5``) it runs with
+``FORGET`` 1 and the reset threshold, so the next update finds the yaw of
+each updated sensor no longer observed. The lower threshold drops the yaw,
+because in the model the same drive with ``FORGET`` 1 alone
+(``+var_thr=0x00FA0001``) kept it observed, since every update excites the
+yaw. The preparation refuses a scene in which no update loses an observed
+axis. The test passed in the simulator and
+in this Verilator run. In the merged data of the run every line of the six
+``hem_cal*.v`` files was hit, and three branches of ``hem_cal.v`` and two of
+``hem_cal_state.v`` were not. They were not analysed, because the tests are
+written from the specifications without reading the RTL. The whole ``make
+coverage`` was not run.
 
 Filter program coverage
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1567,7 +1648,7 @@ either killed, proved equivalent to the product RTL
 runs every proof job named in ``proved.txt`` and fails unless each one
 passes. How each proof works is described in Mutant proofs.
 
-A row whose mutant does not build as a design keeps its place in the table
+A row whose mutant does not build as a design can keep its place in the table
 with the status ``no-build`` and the reason in its note column. The runner
 plants and elaborates such a row, reports it as no-build and never simulates
 it. It is neither a kill nor a survivor, and the target fails when a no-build
@@ -1581,37 +1662,40 @@ row elaborates after all.
      - Rows
      - Rows by id
    * - Killed by its test
-     - 43
+     - 44
      - M001 to M004, M006 to M010, M013, M015, M017 to M019, M022,
        M024 to M032, M034 to M036, M039, M042, M045, M047, M048,
-       M049, M051, M053, M055, M056, M058, M060 to M063, M066
+       M049, M051, M053, M055, M056, M058, M060 to M063, M066, M067
    * - Proved equivalent
-     - 8
-     - M020, M037 and M057 with eqy, M033, M038, M054, M064 and M065 with
-       SymbiYosys miters
+     - 9
+     - M020, M037, M057 and M068 with eqy, M033, M038, M054, M064 and M065
+       with SymbiYosys miters
    * - Waived
      - 2
      - M016 and M021, reset values whose bounded miters hold but whose
        unbounded proofs did not close
    * - Does not build (no-build)
-     - 9
-     - M005, M023, M040, M041, M043, M044, M052 and M059 (inverted
-       asynchronous reset), M046 (endless loop)
+     - 7
+     - M005, M023, M040, M041, M043 and M044 (inverted asynchronous reset),
+       M046 (endless loop)
    * - Total
      - 62
      - every row of the table, in 19 of the 21 units of ``units.txt``
        (``hem_cordic`` and ``hem_mount`` have no row), all of them run by
        ``make mutants``
 
-Eight rows invert the test of an asynchronous reset (``if (!(!rst_n))``),
+Six rows invert the test of an asynchronous reset (``if (!(!rst_n))``),
 which leaves no flip-flop that synthesis can build. The lint finds latches in
-M005, M041, M043, M044, M052 and M059, and a register fed from itself under its
+M005, M041, M043 and M044, and a register fed from itself under its
 asynchronous control in M023 and M040. The simulator runs these copies, and they were
 counted as killed until the runner elaborated every copy. M046 stops the
 counter of a loop in ``hem_kf_engine``, so the loop never ends. The lint
 refuses it, and in its first run the simulator ran out of memory at the first
-clock edge. The draw script can still pick the reset test of a unit as a
-control line, so a later draw may add another no-build row.
+clock edge. The draw script now leaves out every ``if (!name)`` line whose
+``name`` is on a ``negedge`` in the same file, because inverting the test of
+an asynchronous reset never builds. The two calibration rows of this kind,
+M052 and M059, have left the table for that reason. The six rows above were
+drawn before this rule and keep their places.
 
 The M033 proof assumes that the refiner solve keeps its mode and estimate
 while a solve runs. The bound checker ``hem_refiner_solve_chk`` asserts the
@@ -1645,7 +1729,8 @@ mutants``:
   M056, M062 and M066 by ``hem_cal_engine_chk`` assertions (a solve input
   written while the solve ran, a result with more than one outcome, a step
   started while the engine was busy).
-* No-build: M052 and M059 invert a reset test.
+* No-build: M052 and M059 inverted a reset test. They have since left the
+  table (see below).
 * Proved equivalent: M054 changes the reset value of a stage of the ``LIMIT``
   test in ``hem_cal_state``. Its miter proves by k-induction that no other
   signal of the unit can differ, on the RTL before and after the fix. M057
@@ -1683,6 +1768,26 @@ product RTL, the nine tests of ``cal_unit.list``, the three of
 ``calibration_engine.list`` and the 27 CI tests of ``cal_top.list`` pass in
 the project simulator, and ``cal_engine_random`` and ``cal_modes`` with
 ``SIM=verilator``. The other top-level tests were not run with them.
+
+M052 and M059 left the table because they never build, and a third draw of
+two rows against ``cal_modes`` (M067 and M068) was committed before its first
+run. M067 inverts the condition ``cal_step_end && cal_cfg_rec_en`` of an ``if`` in
+``hem_cal.v``. In ``cal_modes`` the ``cal_busy`` of the first step did not
+fall, which the testbench reports as its first mismatch, and its cycle
+watchdog then ended the test in frame 1. M068 widens the zero padding at
+the top of the concatenation that places the 3 x 3 system in the solve matrix
+of ``hem_cal_engine``. The assignment drops the bits above the matrix's
+width, ``cal_modes`` passes with the fault, and ``m068.eqy`` proves the
+copies equal (see Mutant proofs). ``make mutant-proofs`` then ran its eleven
+jobs in 11 minutes 16 seconds, each ending with ``DONE (PASS, rc=0)``, M068
+in 164 s.
+
+Every calibration row was then run once with ``dv/mutants/run.py`` and the 17
+ids of unit ``hem_cal``, ``-j 2``, in the project simulator. The run took
+52 s and ended with 12 killed (M049, M051, M053, M055, M056, M058,
+M060 to M063, M066 and M067), 5 proved equivalent (M054, M057, M064, M065
+and M068), none waived and none failed. The whole ``make mutants`` was not
+run on this table.
 
 ``make mutants`` with ``JOBS=2`` ran the 45 rows of release 1.1 in 203 s on the development
 machine, with the synthesis lint of each copy taking 1 to 3 s of it. Before
