@@ -205,7 +205,8 @@ class Bench:
     def read_poll(self, offset, value, mask=0xFFFFFFFF):
         self.add(f"poll {offset:03x} {mask:08x} {value & 0xFFFFFFFF:08x} {ENGINE_WAIT}")
 
-    def finish(self, beats_minimum=1, out_drop=None, snapshot=True, release_all=True, skip=()):
+    def finish(self, beats_minimum=1, out_drop=None, snapshot=True, release_all=True, skip=(), settle=200,
+               snapshot_wait=100000):
         """Drain the stream and compare records, beats, counters and status with the model."""
         if release_all:
             self.release(len(self.imu), wait=True)
@@ -215,7 +216,7 @@ class Bench:
         result = kf.run(self.events + responses)
         records = len(result.records)
         self.add(f"kfwait {records} {LIMIT}")
-        self.add("wait 200")
+        self.add(f"wait {settle}")
         self.add("drained")
         name = f"records_{self.run}.txt"
         with open(self.out / name, "w") as handle:
@@ -257,7 +258,7 @@ class Bench:
             irq |= FILTER_ERR
         self.read(prep_frame.IRQ_STATUS, irq, FILTER_DONE | FILTER_ERR)
         if snapshot:
-            self.snapshot(result)
+            self.snapshot(result, snapshot_wait)
         print(f"prep_kf: run {self.run}: {len(result.samples)} accepted samples, {records} records, "
               f"{len(result.beats)} model beats, {expected} expected beat lines, counters {result.counters}, "
               f"KF_STATUS 0x{result.status:08x}, ring peak {result.ring_peak}", flush=True)
@@ -266,17 +267,18 @@ class Bench:
                   f"twist {[kf.signed(word, 32) for word in words[2:7]]}", flush=True)
         return result
 
-    def snapshot(self, result):
+    def snapshot(self, result, wait):
         """Snapshot of the quiet current state.
 
         The last record is written before its re-propagation ends, and no
         status bit shows the re-propagation, so the read waits out the longest
-        one (512 steps of under 175 cycles).
+        one (512 steps of under 175 cycles unless the stream is shorter).
         """
         model = result.filter
         if model.current_time is None:
             return
-        self.add("wait 100000")
+        if wait:
+            self.add(f"wait {wait}")
         self.read(KF_SNAP_TIME, model.current_time, name="KF_SNAP_TIME")
         words = [0] * 5
         if model.initialized and model.current is not None:
@@ -710,6 +712,25 @@ def first_cycle_flow(bench, options):
     bench.finish(beats_minimum=1, out_drop=0)
 
 
+def short_flow(bench, options):
+    """Two frames beside a short IMU stream, so that the second frame updates the filter.
+
+    Every sample has arrived before the update, so its beats come out in the
+    re-propagation after the record. That covers at most the samples accepted
+    from the enabling START on, so the beats and the snapshot are read 175
+    cycles for each of them after the records instead of after the longest
+    re-propagation.
+    """
+    options.setdefault("period", "20")
+    options.setdefault("delay", "10")
+    plan = frame_plan(options, count=2)
+    bench.begin(drive_options(options, duration=plan[-1][1] + 0.02), bus=options.get("bus", "fast"),
+                gaps=gaps_of(options.get("gaps", "0:20")))
+    bench.first_frames(plan, bench.settings())
+    accepted = len(bench.imu) - bench.samples_before(plan[0][1])
+    bench.finish(beats_minimum=1, out_drop=0, settle=175 * accepted + 1000, snapshot_wait=0)
+
+
 def latency_flow(bench, options):
     """Full-size frame with the filter enabled and an IMU stream running."""
     plan = frame_plan(options, count=3)
@@ -747,6 +768,7 @@ FLOWS = {
     "reset_mid": reset_mid_flow,
     "first_cycle": first_cycle_flow,
     "latency": latency_flow,
+    "short": short_flow,
 }
 
 
