@@ -54,13 +54,16 @@ PNR_NETLIST ?= $(CURDIR)/$(SYN_OUT)/$(SYN_TOP).v
 PNR_WORK    ?= $(CURDIR)/build/pnr
 PNR_DESIGN  ?= $(SYN_TOP)
 
+# Plusargs of a listed test
+listed_plusargs = $(shell $(PYTHON) dv/run_tests.py --only $(1) --list | awk '{ for (i = 4; i <= NF; i++) printf "%s ", $$i }')
+
 # Netlist simulation inputs
 NETLIST        ?= $(SYN_OUT)/$(SYN_TOP).v
 NETLIST_RVT     = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v))
 NETLIST_CELLS   = $(NETLIST_RVT) $(ASAP7_DIR)/verilog/stdcell/empty.v
 NETLIST_FRAME  ?= +seed=11 +flow=frame +kind=static +sensors=1 +n=32 +bus=fast
-NETLIST_CAL_FRAME ?= +seed=640 +flow=cold_drive +kind=startup25 +layout=four +mode=2d +n=24 +frames=2 \
-                     +var_thr=0x00FA0001 +step=0x100 +expect=updated:0,corrected:0 +bus=fast
+NETLIST_CAL_FRAME ?= $(call listed_plusargs,top_cal_cold_corrected)
+NETLIST_KF_FRAME  ?= $(call listed_plusargs,top_kf_short_stream)
 NETLIST_SEEDS  ?= 1 2 3
 NETLIST_TWO_STATE_SEEDS ?= 1
 NETLIST_OUT    ?= build/netlist
@@ -289,14 +292,18 @@ synth:
 	@[ -s $(SYN_OUT)/$(SYN_TOP).v ] || { echo "synth: no netlist"; exit 1; }
 	@echo "synth: netlist $(SYN_OUT)/$(SYN_TOP).v, reports in $(SYN_OUT)/$(SYN_TOP).log"
 
-# Reset, one frame and two calibration frames of the synthesized netlist, zero delay, from unknown and random
-# start states
+# Reset, one frame, two calibration frames and two filter frames of the synthesized netlist, zero delay, from
+# unknown and random start states
 netlist-sim:
 	@[ -n "$(FLOW_HOME)" ] || { echo "netlist-sim: FLOW_HOME is not set"; exit 1; }
 	@[ -n "$(NETLIST_RVT)" ] || { echo "netlist-sim: no RVT cell model in $(ASAP7_DIR)/verilog/stdcell"; exit 1; }
 	@[ -s $(NETLIST) ] || { echo "netlist-sim: $(NETLIST) is missing, run make synth first"; exit 1; }
+	@[ -n "$(strip $(NETLIST_FRAME))" ] || { echo "netlist-sim: NETLIST_FRAME is empty"; exit 1; }
+	@[ -n "$(strip $(NETLIST_CAL_FRAME))" ] || { echo "netlist-sim: NETLIST_CAL_FRAME is empty"; exit 1; }
+	@[ -n "$(strip $(NETLIST_KF_FRAME))" ] || { echo "netlist-sim: NETLIST_KF_FRAME is empty"; exit 1; }
 	$(PYTHON) dv/run_netlist.py --netlist $(NETLIST) --cells $(NETLIST_CELLS) --sim $(SIM_RUN) \
-	    --frame "$(NETLIST_FRAME)" --cal-frame "$(NETLIST_CAL_FRAME)" --random-seeds $(NETLIST_SEEDS) \
+	    --frame "$(strip $(NETLIST_FRAME))" --cal-frame "$(strip $(NETLIST_CAL_FRAME))" \
+	    --kf-frame "$(strip $(NETLIST_KF_FRAME))" --random-seeds $(NETLIST_SEEDS) \
 	    --two-state-seeds $(NETLIST_TWO_STATE_SEEDS) --out $(NETLIST_OUT) --wall $(NETLIST_WALL)
 
 # File list of one unit: the include folder and every source it reaches, in the order of rtl/hem_top.f.

@@ -15,6 +15,7 @@ import run_tests  # noqa: E402
 TB_LIST = "dv/tb/tb_netlist.f"
 PREP_FRAME = ROOT / "dv" / "tests" / "prep_frame.py"
 PREP_CAL = ROOT / "dv" / "tests" / "prep_cal.py"
+PREP_KF = ROOT / "dv" / "tests" / "prep_kf.py"
 DUT = "hem_top"
 
 
@@ -69,6 +70,7 @@ def main():
     parser.add_argument("--out", default="build/netlist")
     parser.add_argument("--frame", default="", help="plusargs of the frame test, as for prep_frame.py")
     parser.add_argument("--cal-frame", default="", help="plusargs of the calibration frames, as for prep_cal.py")
+    parser.add_argument("--kf-frame", default="", help="plusargs of the filter frames, as for prep_kf.py")
     parser.add_argument("--random-seeds", nargs="*", type=int, default=[1],
                         help="seeds of the random starts of the cells' flip-flops")
     parser.add_argument("--two-state-seeds", nargs="*", type=int, default=[],
@@ -107,8 +109,10 @@ def main():
                    "--seed", str(seed)] + extra
         results.append((name, run(name, command, folder, options.wall)))
 
-    # Frames against the model, without and with calibration
-    for name, prep, text in (("frame", PREP_FRAME, options.frame), ("cal_frame", PREP_CAL, options.cal_frame)):
+    # Frames against the model, alone, with calibration and with the filter
+    frames = (("frame", PREP_FRAME, options.frame), ("cal_frame", PREP_CAL, options.cal_frame),
+              ("kf_frame", PREP_KF, options.kf_frame))
+    for name, prep, text in frames:
         if text:
             results.append((name, frame_run(name, prep, text.split(), out, sim, options.wall)))
 
