@@ -210,6 +210,11 @@ a netlist.
        of a four-radar drive with 24 detections per radar, calibration,
        correction and records on, and fast bus timing, in the top-level
        testbench against the model (``NETLIST_CAL_FRAME``)
+   * - ``kf_frame``
+     - Every flip-flop and RAM word unknown
+     - Two 2-D frames of one sensor with 16 detections beside an IMU stream
+       of 40 samples, the filter enabled, in the top-level testbench against
+       the model (``NETLIST_KF_FRAME``)
 
 The reset testbench (``dv/tb/hem_reset_tb.sv``) holds ``rst_n`` low for four
 cycles and releases it. For the next 400 cycles it checks in every cycle that
@@ -219,12 +224,18 @@ that the three valid outputs and ``irq`` stay low, because no START is
 written. Every 32 cycles it reads ``ID`` and checks the value and ``pslverr``.
 In the two-state run every net of the netlist holds 0 or 1, so there the X
 and Z checks say little and the low outputs and the ``ID`` reads carry the
-check. With ``make netlist-sim`` on the netlist of the block with calibration
-this run took 17 minutes, the calibration run under five and the other runs
-under a minute each, so the seeds of each kind are set apart
+check. In two runs of ``make netlist-sim`` on the netlist of the block with
+calibration while other work shared the machine, this run took 17 and 12
+minutes, the calibration run 275 and 320 s, the filter run 77 s (second run
+only) and the other runs under a minute each. The whole target took 20
+minutes in the second run. The seeds of each kind are therefore set apart
 (``NETLIST_SEEDS``, ``NETLIST_TWO_STATE_SEEDS``).
 
-The calibration run uses the ``cold_drive`` flow of ``dv/tests/prep_cal.py``.
+The calibration run and the filter run take the plusargs of the CI tests
+``top_cal_cold_corrected`` (``cal_top.list``) and ``top_kf_short_stream``
+(``kf_top.list``), so ``make test`` runs the same two scenes on the RTL in the
+simulator and in Verilator. The calibration run uses the ``cold_drive`` flow
+of ``dv/tests/prep_cal.py``.
 After the first reset it reads ``CAL_STATUS``, every calibration setting and
 counter and the read-outs of all six sensors at their reset values. The drive
 then runs at 25 m/s with a yaw error of 3 degrees on sensor 0. ``CAL_VAR_THR``
@@ -238,6 +249,23 @@ refuses the scene unless sensor 0 is updated in both frames and its
 correction has moved after the first. The testbench's check that no read
 burst is requested while a step runs, and its step-length bound, watch
 ``cal_busy`` inside the block, so they do not run on a netlist.
+
+The filter run uses the ``short`` flow of ``dv/tests/prep_kf.py``. The drive
+runs at 15 m/s with the IMU at 400 Hz and a gap of 0 to 20 cycles after each
+beat. The first START enables the filter after the first 24 samples, which are
+discarded. Its record shows the filter still uninitialized (``UNINIT``). The
+second START comes 20 ms later with the samples up to it released, so its
+measurement initializes the filter at once (``INIT`` and ``APPLIED``, one
+count of ``KF_UPDATES``) and its record carries the twist. The last 8 samples
+follow. At most the 16 samples sent after the enabling START are in the ring,
+so the re-propagation after the update is over within 175 cycles for each. The
+testbench therefore waits 3,800 cycles after the second record's write
+response instead of the 100,000 of the longer filter tests. It then compares
+both records with the model, every output beat with the model's beat of its
+sample (8 of them), the counters, ``KF_STATUS``, the filter bits of
+``IRQ_STATUS`` and the snapshot, and after each frame the labels, ego record,
+bursts and read-outs as in the frame run. No command of the flow waits for or
+aims at an internal pulse.
 
 A missing netlist or cell model, or a run that does not print its pass line
 within ``NETLIST_WALL`` seconds, fails the target.
@@ -520,6 +548,10 @@ record, bursts and read-outs are checked as in the other top-level tests.
      - ``top_latency``'s frame (6 x 4,096 detections, 3-D, budget 256, read
        latency 64) with the filter enabled and a 1 kHz stream running, against
        the requirement's 150,000 cycles
+   * - ``top_kf_short_stream``
+     - Two frames of one radar with 16 detections beside 40 samples: the
+       second frame's update, its record, the beats of its re-propagation and
+       the snapshot. ``make netlist-sim`` runs the same scene on the netlist
 
 With the filter enabled and the stream running, the full-size frame of
 ``top_kf_latency`` took 135,733 cycles from the first descriptor read to the
