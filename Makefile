@@ -267,20 +267,24 @@ formal:
 mutants:
 	$(PYTHON) dv/mutants/run.py --all -j $(JOBS)
 
-# Equivalence proofs of the mutants listed in dv/mutants/proved.txt, eqy or sby jobs, each once
+# Equivalence proofs of the mutants listed in dv/mutants/proved.txt, eqy or sby jobs, each once.
+# At most four run at a time, because the largest takes about 7 GB.
+PROOF_JOBS ?= $(if $(filter 1 2 3,$(JOBS)),$(JOBS),4)
 mutant-proofs:
 	@mkdir -p build
-	@status=0; for job in $$(grep -v '^#' dv/mutants/proved.txt | awk '{for (i = 2; i <= NF; i++) print $$i}' | sort -u); do \
-	    name=$$(basename $$job); name=$${name%.*}; log=build/mutant-proofs-$$name.log; \
-	    echo "mutant-proofs: $$job"; \
+	@jobs=$$(grep -v '^#' dv/mutants/proved.txt | awk '{for (i = 2; i <= NF; i++) print $$i}' | sort -u); \
+	[ -n "$$jobs" ] || { echo "mutant-proofs: no job in dv/mutants/proved.txt"; exit 1; }; \
+	echo "mutant-proofs: $$(echo $$jobs | wc -w) jobs, $(PROOF_JOBS) at a time"; \
+	printf '%s\n' $$jobs | xargs -P $(PROOF_JOBS) -I{} bash -c ' \
+	    job={}; name=$$(basename $$job); name=$${name%.*}; log=build/mutant-proofs-$$name.log; start=$$(date +%s); \
 	    code=0; case $$job in \
 	        *.eqy) timeout $(FORMAL_TIMEOUT) eqy -f -d build/mutant-proofs/$$name $$job > $$log 2>&1 ;; \
 	        *.sby) timeout $(FORMAL_TIMEOUT) sby -f -d build/mutant-proofs/$$name $$job > $$log 2>&1 ;; \
 	        *) echo "mutant-proofs: $$job is neither an eqy nor an sby job" > $$log; false ;; \
-	    esac || code=$$?; \
-	    if [ $$code -eq 0 ] && grep -q "DONE (PASS, rc=0)" $$log; then tail -1 $$log; \
-	    else echo "mutant-proofs: $$job NOT proved (exit $$code, see $$log)"; status=1; fi; \
-	done; exit $$status
+	    esac || code=$$?; took=$$(( $$(date +%s) - start )); \
+	    if [ $$code -eq 0 ] && grep -q "DONE (PASS, rc=0)" $$log; then echo "mutant-proofs: $$job proved ($$took s)"; \
+	    else echo "mutant-proofs: $$job NOT proved (exit $$code, $$took s, see $$log)"; exit 1; fi' \
+	    && echo "mutant-proofs: passed" || { echo "mutant-proofs: FAILED"; exit 1; }
 
 # Full-size synthesis at the slow corner
 synth:
