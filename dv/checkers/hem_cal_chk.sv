@@ -13,6 +13,7 @@ module hem_cal_chk #(
     input logic             fus_done,
     input logic             dma_ego_done,
     input logic             cal_busy,
+    input logic [      1:0] cal_state,
     input logic [ 48*S-1:0] cal_corr,
     input logic             cal_corr_apply,
     input logic [  S - 1:0] cal_misaligned,
@@ -129,6 +130,18 @@ module hem_cal_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) frm_setup_start |-> !cal_busy)
   else $error("hem_cal_chk: mount matrices started while a step runs in %m");
 
+  // Nor in the cycle of fusion's done, the only cycle from which a step starts
+  a_setup_no_step :
+  assert property (@(posedge clk) disable iff (!rst_n) frm_setup_start |-> cal_state == 2'd0 && !fus_done)
+  else
+    $error(
+        "hem_cal_chk: mount matrices started in step state %0d or with fusion done in %m", cal_state
+    );
+
+  a_busy_state :
+  assert property (@(posedge clk) disable iff (!rst_n) cal_busy == (cal_state != 2'd0))
+  else $error("hem_cal_chk: cal_busy %b in step state %0d in %m", cal_busy, cal_state);
+
   // A step starts only after fusion of a frame with CAL_EN
   a_step_start :
   assert property (@(posedge clk) disable iff (!rst_n) cal_busy && !busy_before |-> $past(
@@ -150,6 +163,17 @@ module hem_cal_chk #(
   ) && !$past(
       frm_setup_start
   ) && !step_ended |-> cal_busy ##1 !cal_busy)
+  else $error("hem_cal_chk: correction changed outside a setup and the end of a step in %m");
+
+  // The same, in the cycle of the change: at a setup, or at the end of a step with the apply bit kept
+  a_corr_moment :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      {cal_corr, cal_corr_apply}
+  ) |-> $past(
+      frm_setup_start
+  ) || (step_ended && $stable(
+      cal_corr_apply
+  )))
   else $error("hem_cal_chk: correction changed outside a setup and the end of a step in %m");
 
   a_apply_when :
@@ -243,6 +267,20 @@ module hem_cal_chk #(
         frm_setup_start && reg_cal_clear[sensor]
     ) |-> cal_readout[224*sensor+:224] == '0 && cal_corr[48*sensor+:48] == '0)
     else $error("hem_cal_chk: sensor %0d not zero after its clear in %m", sensor);
+
+    // A setup keeps the correction or clears it to zero, as its START asked
+    a_corr_setup :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        frm_setup_start
+    ) |-> cal_corr[48*sensor+:48] == ($past(
+        reg_cal_clear[sensor]
+    ) ? 48'd0 : $past(
+        cal_corr[48*sensor+:48]
+    )))
+    else
+      $error(
+          "hem_cal_chk: sensor %0d correction changed at a setup without its clear in %m", sensor
+      );
 
     // The correction port follows the read-outs once a step and a setup are over
     a_corr_readout :
@@ -367,6 +405,7 @@ bind hem_cal hem_cal_chk u_hem_cal_chk (
     .fus_done         (fus_done),
     .dma_ego_done     (dma_ego_done),
     .cal_busy         (cal_busy),
+    .cal_state        (cal_state),
     .cal_corr         (cal_corr),
     .cal_corr_apply   (cal_corr_apply),
     .cal_misaligned   (cal_misaligned),
