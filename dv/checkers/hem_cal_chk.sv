@@ -27,7 +27,12 @@ module hem_cal_chk #(
     input logic             cal_done,
     input logic             cal_wr_err,
     input logic [      2:0] cal_status,
-    input logic [224*S-1:0] cal_readout
+    input logic [224*S-1:0] cal_readout,
+    input logic             eng_res_valid,
+    input logic [      2:0] eng_res_sensor,
+    input logic             eng_res_updated,
+    input logic [      2:0] eng_res_observed,
+    input logic [     47:0] eng_res_target
 );
 
   localparam int ANGLE_W = 16;
@@ -103,6 +108,43 @@ module hem_cal_chk #(
       end
     end
   end
+
+  // Result of every sensor in the step, as the engine handed it over
+  logic [   S-1:0] res_seen;
+  logic [ 3*S-1:0] res_move;
+  logic [48*S-1:0] res_target;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_seen   <= '0;
+      res_move   <= '0;
+      res_target <= '0;
+    end else if (cal_busy && !busy_before) begin
+      res_seen <= '0;
+    end else if (eng_res_valid && eng_res_sensor < 3'(S)) begin
+      res_seen[eng_res_sensor]          <= 1'b1;
+      res_move[3*eng_res_sensor+:3]     <= eng_res_observed & {3{eng_res_updated}};
+      res_target[48*eng_res_sensor+:48] <= eng_res_target;
+    end
+  end
+
+  // Correction after a move: the target clamped to LIMIT, the change towards it cut at STEP
+  function automatic logic [15:0] moved(logic [15:0] old_angle, logic [15:0] target, logic move,
+                                        logic [15:0] step, logic [14:0] limit);
+    logic signed [17:0] bound;
+    logic signed [17:0] cut;
+    logic signed [17:0] goal;
+    logic signed [17:0] change;
+    bound = 18'(limit);
+    cut   = 18'(step);
+    goal  = 18'($signed(target));
+    if (goal > bound) goal = bound;
+    if (goal < -bound) goal = -bound;
+    change = goal - 18'($signed(old_angle));
+    if (change > cut) change = cut;
+    if (change < -cut) change = -cut;
+    return move ? old_angle + change[15:0] : old_angle;
+  endfunction
 
   function automatic logic [31:0] word_of(logic [224*S-1:0] words, int sensor, int index);
     return words[224*sensor+32*index+:32];
@@ -389,6 +431,28 @@ module hem_cal_chk #(
             step_limit,
             cal_readout[224*sensor+32*WORD_FLAGS+:8]
         );
+
+      // At the end of a step every axis holds exactly the value of its move
+      a_corr_value :
+      assert property (@(posedge clk) disable iff (!rst_n) step_ended |->
+          cal_corr[48*sensor+ANGLE_W*axis+:ANGLE_W] == moved(
+          $past(
+              cal_corr[48*sensor+ANGLE_W*axis+:ANGLE_W]
+          ),
+          res_target[48*sensor+ANGLE_W*axis+:ANGLE_W],
+          step_corr_en && res_seen[sensor] && res_move[3*sensor+axis],
+          step_max,
+          step_limit
+      ))
+      else
+        $error(
+            "hem_cal_chk: sensor %0d axis %0d correction %0d after the step, not the value of its move in %m",
+            sensor,
+            axis,
+            angle_of(
+                cal_corr, sensor, axis
+            )
+        );
     end
   end
 
@@ -419,5 +483,10 @@ bind hem_cal hem_cal_chk u_hem_cal_chk (
     .cal_done         (cal_done),
     .cal_wr_err       (cal_wr_err),
     .cal_status       (cal_status),
-    .cal_readout      (cal_readout)
+    .cal_readout      (cal_readout),
+    .eng_res_valid    (eng_res_valid),
+    .eng_res_sensor   (eng_res_sensor),
+    .eng_res_updated  (eng_res_updated),
+    .eng_res_observed (eng_res_observed),
+    .eng_res_target   (eng_res_target)
 );
