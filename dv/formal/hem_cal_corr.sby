@@ -14,23 +14,7 @@ proc
 hierarchy -top hem_cal_prop
 flatten
 # Tie the proof's stage wires to the stage registers of hem_cal_state
-connect -set g_corr.st_valid_s1 u_dut.u_state.cal_valid_s1
-connect -set g_corr.st_valid_s2 u_dut.u_state.cal_valid_s2
-connect -set g_corr.st_valid_s3 u_dut.u_state.cal_valid_s3
-connect -set g_corr.st_valid_s4 u_dut.u_state.cal_valid_s4
-connect -set g_corr.st_sensor_s1 u_dut.u_state.cal_sensor_s1
-connect -set g_corr.st_sensor_s2 u_dut.u_state.cal_sensor_s2
-connect -set g_corr.st_sensor_s3 u_dut.u_state.cal_sensor_s3
-connect -set g_corr.st_sensor_s4 u_dut.u_state.cal_sensor_s4
-connect -set g_corr.st_corr_s2 u_dut.u_state.cal_corr_s2
-connect -set g_corr.st_target_s2 u_dut.u_state.cal_target_s2
-connect -set g_corr.st_move_s2 u_dut.u_state.cal_move_s2
-connect -set g_corr.st_flags_s2 u_dut.u_state.cal_flags_s2
-connect -set g_corr.st_corr_s3 u_dut.u_state.cal_corr_s3
-connect -set g_corr.st_sum_s3 u_dut.u_state.cal_sum_s3
-connect -set g_corr.st_flags_s3 u_dut.u_state.cal_flags_s3
-connect -set g_corr.st_corr_s4 u_dut.u_state.cal_corr_s4
-connect -set g_corr.st_flags_s4 u_dut.u_state.cal_flags_s4
+script hem_cal_stages.ys
 # Give every free engine result one driver before any pass reads it as undefined
 setundef -undriven -anyseq
 prep -top hem_cal_prop
@@ -43,3 +27,4 @@ rtl/hem_cal_state.v
 rtl/hem_cal.v
 dv/formal/hem_cal_engine_free.sv
 dv/formal/hem_cal_prop.sv
+dv/formal/hem_cal_stages.ys

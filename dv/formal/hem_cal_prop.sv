@@ -2,7 +2,8 @@
 
 module hem_cal_prop #(
     parameter int S = 6,
-    parameter bit FRAME_CTRL = 1'b0
+    parameter bit FRAME_CTRL = 1'b0,
+    parameter bit EXACT = 1'b0
 ) (
     input logic           clk,
     input logic           rst_n,
@@ -190,7 +191,7 @@ module hem_cal_prop #(
 
         // The correction moves only in the cycle after a setup or at the end of a step
         always_comb begin
-            if (rst_n && live) begin
+            if (rst_n && live && !EXACT) begin
                 a_corr_moment : assert (({cal_corr, cal_corr_apply} == {corr_before, apply_before}) || setup_before
                     || (step_ended && cal_corr_apply == apply_before));
             end
@@ -207,7 +208,7 @@ module hem_cal_prop #(
         for (genvar sensor = 0; sensor < S; sensor++) begin : g_sensor
             // A setup keeps the correction of a sensor or clears it to zero, as its START asked
             always_comb begin
-                if (rst_n && live && setup_before) begin
+                if (rst_n && live && setup_before && !EXACT) begin
                     a_corr_setup : assert (cal_corr[48*sensor+:48] == (clear_before[sensor] ? 48'd0 : corr_before[48*sensor+:48]));
                 end
             end
@@ -222,12 +223,67 @@ module hem_cal_prop #(
                 // At the end of a step an axis moves by at most STEP, only when observed, and ends within
                 // LIMIT unless it comes back from above a lowered LIMIT
                 always_comb begin
-                    if (rst_n && live && angle_now != angle_old && !setup_before) begin
+                    if (rst_n && live && angle_now != angle_old && !setup_before && !EXACT) begin
                         a_step_size : assert (step_corr_en && magnitude(angle_now - angle_old) <= {1'b0, step_max}
                             && (magnitude(angle_now) <= {2'b0, step_limit} || magnitude(angle_now) < magnitude(angle_old))
                             && cal_readout[224*sensor+32*WORD_FLAGS+axis]
                             && cal_readout[224*sensor+32*WORD_FLAGS+FLAG_UPDATED]);
                     end
+                end
+            end
+        end
+
+        // Sensor whose moves the exact-value properties follow, free and constant. All sensors
+        // share the same logic, so the properties hold for every sensor.
+        logic [2:0] watched;
+
+        always_ff @(posedge clk) watched <= watched;
+        always_comb assume (watched < 3'(S));
+
+        // Result of the watched sensor in the step, as the engine handed it over
+        logic        res_seen;
+        logic [ 2:0] res_move;
+        logic [47:0] res_target;
+
+        always_ff @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+                res_seen   <= 1'b0;
+                res_move   <= '0;
+                res_target <= '0;
+            end else if (cal_busy && !busy_before) begin
+                res_seen <= 1'b0;
+            end else if (u_dut.eng_res_valid && u_dut.eng_res_sensor == watched) begin
+                res_seen   <= 1'b1;
+                res_move   <= u_dut.eng_res_observed & {3{u_dut.eng_res_updated}};
+                res_target <= u_dut.eng_res_target;
+            end
+        end
+
+        // Correction after a move: the target clamped to LIMIT, the change towards it cut at STEP
+        function automatic logic [15:0] moved(logic [15:0] old_angle, logic [15:0] target, logic move, logic [15:0] step,
+                                              logic [14:0] limit);
+            logic signed [17:0] bound;
+            logic signed [17:0] cut;
+            logic signed [17:0] goal;
+            logic signed [17:0] change;
+            bound  = 18'(limit);
+            cut    = 18'(step);
+            goal   = 18'($signed(target));
+            if (goal > bound) goal = bound;
+            if (goal < -bound) goal = -bound;
+            change = goal - 18'($signed(old_angle));
+            if (change > cut) change = cut;
+            if (change < -cut) change = -cut;
+            return move ? old_angle + change[15:0] : old_angle;
+        endfunction
+
+        for (genvar axis = 0; axis < AXES; axis++) begin : g_value
+            // At the end of a step every axis holds exactly the value of its move
+            always_comb begin
+                if (rst_n && live && step_ended && EXACT) begin
+                    a_corr_value : assert (cal_corr[48*watched+16*axis+:16] == moved(
+                        corr_before[48*watched+16*axis+:16], res_target[16*axis+:16],
+                        step_corr_en && res_seen && res_move[axis], step_max, step_limit));
                 end
             end
         end
@@ -249,6 +305,9 @@ module hem_cal_prop #(
         (* keep *) logic [      2:0] st_sensor_s2;
         (* keep *) logic [      2:0] st_sensor_s3;
         (* keep *) logic [      2:0] st_sensor_s4;
+        (* keep *) logic [     47:0] st_target_s1;
+        (* keep *) logic [      2:0] st_observed_s1;
+        (* keep *) logic             st_updated_s1;
         (* keep *) logic [     47:0] st_corr_s2;
         (* keep *) logic [     50:0] st_target_s2;
         (* keep *) logic [      2:0] st_move_s2;
@@ -296,12 +355,31 @@ module hem_cal_prop #(
             return $signed(target) <= $signed({2'b0, frame_limit}) && $signed(target) >= -$signed({2'b0, frame_limit});
         endfunction
 
+        function automatic logic [16:0] clamped(logic [15:0] target);
+            logic signed [17:0] bound;
+            logic signed [17:0] goal;
+            bound = 18'(frame_limit);
+            goal  = 18'($signed(target));
+            if (goal > bound) goal = bound;
+            if (goal < -bound) goal = -bound;
+            return goal[16:0];
+        endfunction
+
+        function automatic logic [47:0] moved_all(logic [47:0] old_corr, logic [47:0] target, logic [2:0] move);
+            return {moved(old_corr[32+:16], target[32+:16], frame_corr_en && move[2], frame_step, frame_limit),
+                    moved(old_corr[16+:16], target[16+:16], frame_corr_en && move[1], frame_step, frame_limit),
+                    moved(old_corr[0+:16], target[0+:16], frame_corr_en && move[0], frame_step, frame_limit)};
+        endfunction
+
         always_comb begin
             if (rst_n && live) begin
                 a_inv_busy : assert (cal_busy == (state != IDLE));
                 a_inv_engine : assert ((!running || state == RUN) && (!u_dut.cal_eng_start || (state == RUN && !running))
                     && (state != RUN || running || u_dut.cal_eng_start));
                 a_inv_quiet : assert (counting || !(st_valid_s1 || st_valid_s2 || st_valid_s3 || st_valid_s4));
+                if (!counting && cal_busy && busy_before && EXACT) begin
+                    a_inv_unseen : assert (!res_seen);
+                end
                 a_inv_settings : assert (frame_step == u_dut.cal_cfg_step && frame_limit == u_dut.cal_cfg_limit
                     && frame_corr_en == u_dut.cal_cfg_corr_en
                     && (!(cal_busy && busy_before) || {step_corr_en, step_max, step_limit} == {frame_corr_en, frame_step, frame_limit}));
@@ -317,16 +395,32 @@ module hem_cal_prop #(
                     && (!(st_valid_s3 && st_valid_s4) || st_sensor_s4 < st_sensor_s3));
 
                 // Each stage holds the correction of the step's start and a change within the rules
-                if (st_valid_s2 && st_sensor_s2 < S) begin
+                if (st_valid_s2 && st_sensor_s2 < S && !EXACT) begin
                     a_inv_stage2 : assert (st_corr_s2 == cal_corr[48*st_sensor_s2+:48] && within_limit(st_target_s2[0+:17])
                         && within_limit(st_target_s2[17+:17]) && within_limit(st_target_s2[34+:17])
                         && (st_move_s2 & ~(st_flags_s2[2:0] & {3{frame_corr_en && st_flags_s2[FLAG_UPDATED]}})) == 3'd0);
                 end
-                if (st_valid_s3 && st_sensor_s3 < S) begin
+                if (st_valid_s3 && st_sensor_s3 < S && !EXACT) begin
                     a_inv_stage3 : assert (st_corr_s3 == cal_corr[48*st_sensor_s3+:48] && kept_rules(st_corr_s3, st_sum_s3, st_flags_s3));
                 end
-                if (st_valid_s4 && st_sensor_s4 < S) begin
+                if (st_valid_s4 && st_sensor_s4 < S && !EXACT) begin
                     a_inv_stage4 : assert (kept_rules(cal_corr[48*st_sensor_s4+:48], st_corr_s4, st_flags_s4));
+                end
+
+                // Each stage carries the result of its sensor and the exact value of its move
+                if (st_valid_s1 && st_sensor_s1 == watched && EXACT) begin
+                    a_inv_result1 : assert (st_target_s1 == res_target && (st_observed_s1 & {3{st_updated_s1}}) == res_move);
+                end
+                if (st_valid_s2 && st_sensor_s2 == watched && EXACT) begin
+                    a_inv_result2 : assert (st_corr_s2 == cal_corr[48*watched+:48] && st_move_s2 == (res_move & {3{frame_corr_en}})
+                        && st_target_s2 == {clamped(res_target[32+:16]), clamped(res_target[16+:16]), clamped(res_target[0+:16])});
+                end
+                if (st_valid_s3 && st_sensor_s3 == watched && EXACT) begin
+                    a_inv_result3 : assert (st_corr_s3 == cal_corr[48*watched+:48]
+                        && st_sum_s3 == moved_all(st_corr_s3, res_target, res_move));
+                end
+                if (st_valid_s4 && st_sensor_s4 == watched && EXACT) begin
+                    a_inv_result4 : assert (st_corr_s4 == moved_all(cal_corr[48*watched+:48], res_target, res_move));
                 end
             end
         end
@@ -341,9 +435,14 @@ module hem_cal_prop #(
 
             // A sensor keeps the correction of the step's start until its result is written
             always_comb begin
-                if (rst_n && live) begin
+                if (rst_n && live && !EXACT) begin
                     a_inv_sensor : assert (written ? kept_rules(cal_corr[48*sensor+:48], st_corr[48*sensor+:48],
                         st_flags[FLAG_W*sensor+:FLAG_W]) : st_corr[48*sensor+:48] == cal_corr[48*sensor+:48]);
+                end
+                if (rst_n && live && sensor == watched && EXACT) begin
+                    a_inv_value : assert (st_corr[48*sensor+:48] == (written ? moved_all(cal_corr[48*sensor+:48],
+                        res_target, res_move) : cal_corr[48*sensor+:48]));
+                    a_inv_seen : assert (!counting || res_seen == (sensor < given));
                 end
             end
         end
