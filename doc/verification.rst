@@ -1162,6 +1162,19 @@ proof module instantiates and the checker file binds to the unit. The DMA
 write checker (``hem_dma_wr_chk``) compares the length of every burst still to
 be written with the burst queue, where the proof follows one burst.
 
+The calibration proofs replace the float engine by a free model, as the filter
+proof does, so that they hold for any estimate the engine could produce.
+``hem_cal_corr`` proves the rules of a move and of a clear on ``hem_cal``, and
+``hem_cal_value`` the exact value of every move. Both assume the frame
+controller's rule for ``frm_setup_start``. ``hem_cal_start`` joins the frame
+controller's proof module and ``hem_cal`` and proves that rule, so the
+assumption is discharged. The first two share one proof module
+(``hem_cal_prop``) whose parameter selects the properties. Their invariants
+name registers of ``hem_cal``, ``hem_cal_state`` and the free model, so they
+stay in the proof module, as those of the read-side proof do. Their properties
+are concurrent assertions of ``hem_cal_chk``, which is bound in the top-level
+tests only (see Calibration unit tests).
+
 Property classes
 ~~~~~~~~~~~~~~~~
 
@@ -1289,6 +1302,30 @@ for every reachable state at the sizes given.
        ``a_solve_results``, ``a_result_expected``, ``a_results_differ``,
        ``a_recip_ready``)
      - Simulation only, in every top-level test.
+   * - Calibration correction and mount-matrix start
+     - ``hem_cal_corr``: ``cal_corr`` changes only in the cycle after
+       ``frm_setup_start`` and in the cycle in which ``cal_busy`` falls, and
+       ``cal_corr_apply`` only after ``frm_setup_start``. At a setup the
+       correction of every sensor keeps its value, or becomes zero when the
+       START's ``reg_cal_clear`` bit of that sensor is set. At the end of a
+       step an axis moves only when ``CORR_EN`` of the step is set and the
+       sensor's update observed that axis (its O bit and ``UPDATED`` set in
+       ``CAL_FLAGS``), by at most ``STEP``, and it ends within ``LIMIT`` or
+       nearer to zero than before, which a correction above a lowered
+       ``LIMIT`` does. ``hem_cal_value``: at the end of a step every axis of
+       every sensor holds c + d, where d is the difference between the
+       engine's target clamped to ``LIMIT`` and c, cut at ``STEP``, when the
+       step's ``CORR_EN`` is set and the sensor's result was an update that
+       observed the axis, and c otherwise. ``hem_cal_start``:
+       ``frm_setup_start`` never comes while ``cal_busy`` is high, outside
+       the idle step state, or in the cycle of ``fus_done``, the only cycle
+       from which a step starts, and ``cal_busy`` is high exactly while the
+       step state is not idle.
+     - ``hem_cal_chk`` (``a_corr_moment``, ``a_corr_setup``,
+       ``a_step_size``, ``a_corr_value``, ``a_setup_idle``,
+       ``a_setup_no_step``, ``a_busy_state``)
+     - All three unbounded, six sensors, engine free. In every top-level
+       test.
 
 A cycle of the controller's own is a cycle of the fit in which no batch waits
 at the scorer or for its result, and in which the controller does not wait
@@ -1373,6 +1410,25 @@ concurrent assertion in simulation.
        before last is delivered as current when a fit of one cycle lies in
        between.
      - ``hem_hypctl_inv`` (``a_fit_length``)
+   * - ``hem_cal_corr``
+     - The frame controller pulses ``frm_setup_start`` only while ``cal_busy``
+       is low and not in the cycle of ``fus_done``, which ``hem_cal_start``
+       proves. The engine answers a start with one result per configured
+       sensor in ascending order while it runs, and with one ``eng_done`` in
+       a later cycle than the last result, each after any delay. Every field
+       of a result is free. The settings, the clears, ``fus_done``, the
+       refiner results and the DMA handshake are free.
+     - ``hem_cal_chk`` (``a_setup_idle``, ``a_setup_no_step``),
+       ``hem_cal_engine_chk`` (``a_done_once``, ``a_result_order``,
+       ``a_result_count``)
+   * - ``hem_cal_value``
+     - As for ``hem_cal_corr``
+     - As for ``hem_cal_corr``
+   * - ``hem_cal_start``
+     - The assumptions of ``hem_frame_ctrl`` and the engine rules of
+       ``hem_cal_corr``. ``cal_busy`` comes from ``hem_cal``, and
+       ``fus_done``, ``dma_ego_done`` and ``SENSOR_COUNT`` reach both units.
+     - As for ``hem_frame_ctrl`` and ``hem_cal_corr``
 
 Jobs
 ~~~~
@@ -1482,6 +1538,62 @@ Jobs
        only because nothing triggers them, and a full ring, a parked
        sample, a re-propagation and a timeout lie beyond its depth. Those
        properties are checked in simulation only.
+   * - ``hem_cal_corr``
+     - ``hem_cal`` at six sensors, unbounded (k-induction of length 2),
+       engine free
+     - The float engine (``hem_cal_engine``) is replaced by a free model
+       (``hem_cal_engine_free.sv``) that gives every field of a result a free
+       value (updated, gated, the observed axes, the axes beyond ``LIMIT``
+       and the three target angles) and raises the results and ``eng_done``
+       after any delays within the engine's rules. The job covers every
+       reachable state of ``hem_cal`` and ``hem_cal_state`` for any
+       settings, clears, STARTs and fusion timing that the frame
+       controller's rule allows. Its invariants tie the step state, the
+       model's result count and the four stages of ``hem_cal_state`` to the
+       correction at the start of the step: a sensor keeps that correction
+       until its result is written, and every stage holds a change within
+       the rules. They name internal registers and must follow a change of
+       that logic. ``hem_cal_state`` is read by ``read_verilog``, because
+       ``read_slang`` gives the variables of its static clamp function one
+       driver shared by three processes, and ``hem_cal_stages.ys`` connects
+       the proof's stage wires to its registers after flattening. In cover
+       mode (``smtbmc bitwuzla``) a step that moves a correction ends at
+       cycle 11 and a setup clears a correction at cycle 12. Five one-line
+       faults planted in copies of the RTL (``CORR_EN`` left out of the
+       move, ``STEP`` taken one too large, the target not clamped to
+       ``LIMIT``, ``cal_corr`` copied in every cycle of the step, the clear
+       left out of ``cal_corr``) each failed a bounded run of the job's
+       properties, without its invariants, at cycle 11 or 12.
+   * - ``hem_cal_value``
+     - ``hem_cal`` at six sensors, one sensor followed, unbounded
+       (k-induction of length 2), engine free
+     - The same proof module and free engine as ``hem_cal_corr``. The proof
+       follows one sensor, chosen freely and held constant, and records the
+       result the engine hands over for it in each step. Every sensor passes
+       the same stages, so the property holds for each of them. The
+       invariants tie the stage that holds the followed sensor to its result
+       and to the exact value of its move. A move cut at ``STEP`` - 1
+       instead of ``STEP``, planted in a copy of ``hem_cal_state``, keeps to
+       the rules of ``hem_cal_corr``, which still passes, and leaves this job
+       unproved. The same job with all six sensors recorded at once also
+       passed, in 417 s beside another proof.
+   * - ``hem_cal_start``
+     - ``hem_frame_ctrl`` and ``hem_cal`` at six sensors, ``SENSOR_COUNT`` 1
+       to 6, unbounded (k-induction of length 2), engine free
+     - The frame controller's proof module (``hem_frame_ctrl_prop`` with
+       ``hem_frame_ctrl_inv``) and ``hem_cal`` with the free engine. The
+       frame controller's own properties and invariants are proved again,
+       with ``cal_busy`` from the step instead of a free input. No engine
+       result reaches ``cal_busy``, so the free results leave nothing out.
+       The job covers every reachable state of both units for any timing of
+       the neighbours that their rules allow. Two planted faults (the setup
+       not held for ``cal_busy`` in the frame controller, and ``cal_busy``
+       not raised at the start of a step) each left the job unproved. In
+       cover mode (``smtbmc bitwuzla``, on an earlier form of the job with
+       the same units and assumptions) the descriptor start after the
+       reciprocals is reached at cycle 174, the end of a frame at 180 and a
+       START held while the step runs at 182. The run was stopped after 40
+       minutes at cycle 182, before the setup that follows the step.
 
 Each bounded depth was checked by running the same job in cover mode. The
 cover statements of every bounded proof module are reached within its depth.
@@ -1504,6 +1616,16 @@ processor time). On a busier machine the same run took 13 minutes, with
 passed in ``make formal JOBS=2`` in about 6 minutes. ``hem_kf_ring`` took
 288 s there beside the other jobs and 129 s run alone, and its time grows
 steeply with the depth (47 s at 22 cycles, about 290 s at 28).
+
+With the three calibration jobs the thirteen jobs passed in ``make formal
+JOBS=2`` in 4 minutes 38 seconds. There ``hem_cal_value`` took 220 s,
+``hem_cal_corr`` 125 s and ``hem_cal_start`` 2 s, each beside another job.
+Run alone, ``hem_cal_value`` took 207 s, and earlier forms of
+``hem_cal_corr`` with the same properties took 123 s and 176 s, depending on
+the load of the machine. Almost all of their time is the induction step.
+Before the proof followed one sensor, one job with the exact-value
+invariants of all six sensors and the rule invariants together had not
+finished its induction step after 10 minutes.
 
 Gaps
 ~~~~
@@ -1535,6 +1657,13 @@ Gaps
   fixed in the RTL, and the proof runs without an assumption about them.
   Only the bounded proof and the unit tests with random IMU timing reach
   them. No directed test aims at either window.
+* The calibration proofs hold for any engine result, so they say nothing
+  about the estimate, the observed axes, the ``LIMIT`` flag, the counters or
+  the record, which are compared with the model in the unit and top-level
+  tests only. The engine's own rules (one result per configured sensor in
+  ascending order, then one done) are assumed and are checked by
+  ``hem_cal_engine_chk`` in simulation only. The calibration assertions of
+  ``hem_cal_chk`` do not run in the unit tests (see Calibration unit tests).
 * The progress bounds count only the unit's own cycles. No proof bounds the
   time that the solver takes to supply hypotheses, the time of the scorer,
   or the time of the DCU setup, the list loads, the label writes, fusion and
