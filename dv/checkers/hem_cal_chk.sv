@@ -13,6 +13,7 @@ module hem_cal_chk #(
     input logic             fus_done,
     input logic             dma_ego_done,
     input logic             cal_busy,
+    input logic [      1:0] cal_state,
     input logic [ 48*S-1:0] cal_corr,
     input logic             cal_corr_apply,
     input logic [  S - 1:0] cal_misaligned,
@@ -26,7 +27,12 @@ module hem_cal_chk #(
     input logic             cal_done,
     input logic             cal_wr_err,
     input logic [      2:0] cal_status,
-    input logic [224*S-1:0] cal_readout
+    input logic [224*S-1:0] cal_readout,
+    input logic             eng_res_valid,
+    input logic [      2:0] eng_res_sensor,
+    input logic             eng_res_updated,
+    input logic [      2:0] eng_res_observed,
+    input logic [     47:0] eng_res_target
 );
 
   localparam int ANGLE_W = 16;
@@ -103,6 +109,43 @@ module hem_cal_chk #(
     end
   end
 
+  // Result of every sensor in the step, as the engine handed it over
+  logic [   S-1:0] res_seen;
+  logic [ 3*S-1:0] res_move;
+  logic [48*S-1:0] res_target;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_seen   <= '0;
+      res_move   <= '0;
+      res_target <= '0;
+    end else if (cal_busy && !busy_before) begin
+      res_seen <= '0;
+    end else if (eng_res_valid && eng_res_sensor < 3'(S)) begin
+      res_seen[eng_res_sensor]          <= 1'b1;
+      res_move[3*eng_res_sensor+:3]     <= eng_res_observed & {3{eng_res_updated}};
+      res_target[48*eng_res_sensor+:48] <= eng_res_target;
+    end
+  end
+
+  // Correction after a move: the target clamped to LIMIT, the change towards it cut at STEP
+  function automatic logic [15:0] moved(logic [15:0] old_angle, logic [15:0] target, logic move,
+                                        logic [15:0] step, logic [14:0] limit);
+    logic signed [17:0] bound;
+    logic signed [17:0] cut;
+    logic signed [17:0] goal;
+    logic signed [17:0] change;
+    bound = 18'(limit);
+    cut   = 18'(step);
+    goal  = 18'($signed(target));
+    if (goal > bound) goal = bound;
+    if (goal < -bound) goal = -bound;
+    change = goal - 18'($signed(old_angle));
+    if (change > cut) change = cut;
+    if (change < -cut) change = -cut;
+    return move ? old_angle + change[15:0] : old_angle;
+  endfunction
+
   function automatic logic [31:0] word_of(logic [224*S-1:0] words, int sensor, int index);
     return words[224*sensor+32*index+:32];
   endfunction
@@ -129,6 +172,18 @@ module hem_cal_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) frm_setup_start |-> !cal_busy)
   else $error("hem_cal_chk: mount matrices started while a step runs in %m");
 
+  // Nor in the cycle of fusion's done, the only cycle from which a step starts
+  a_setup_no_step :
+  assert property (@(posedge clk) disable iff (!rst_n) frm_setup_start |-> cal_state == 2'd0 && !fus_done)
+  else
+    $error(
+        "hem_cal_chk: mount matrices started in step state %0d or with fusion done in %m", cal_state
+    );
+
+  a_busy_state :
+  assert property (@(posedge clk) disable iff (!rst_n) cal_busy == (cal_state != 2'd0))
+  else $error("hem_cal_chk: cal_busy %b in step state %0d in %m", cal_busy, cal_state);
+
   // A step starts only after fusion of a frame with CAL_EN
   a_step_start :
   assert property (@(posedge clk) disable iff (!rst_n) cal_busy && !busy_before |-> $past(
@@ -150,6 +205,17 @@ module hem_cal_chk #(
   ) && !$past(
       frm_setup_start
   ) && !step_ended |-> cal_busy ##1 !cal_busy)
+  else $error("hem_cal_chk: correction changed outside a setup and the end of a step in %m");
+
+  // The same, in the cycle of the change: at a setup, or at the end of a step with the apply bit kept
+  a_corr_moment :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      {cal_corr, cal_corr_apply}
+  ) |-> $past(
+      frm_setup_start
+  ) || (step_ended && $stable(
+      cal_corr_apply
+  )))
   else $error("hem_cal_chk: correction changed outside a setup and the end of a step in %m");
 
   a_apply_when :
@@ -243,6 +309,20 @@ module hem_cal_chk #(
         frm_setup_start && reg_cal_clear[sensor]
     ) |-> cal_readout[224*sensor+:224] == '0 && cal_corr[48*sensor+:48] == '0)
     else $error("hem_cal_chk: sensor %0d not zero after its clear in %m", sensor);
+
+    // A setup keeps the correction or clears it to zero, as its START asked
+    a_corr_setup :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        frm_setup_start
+    ) |-> cal_corr[48*sensor+:48] == ($past(
+        reg_cal_clear[sensor]
+    ) ? 48'd0 : $past(
+        cal_corr[48*sensor+:48]
+    )))
+    else
+      $error(
+          "hem_cal_chk: sensor %0d correction changed at a setup without its clear in %m", sensor
+      );
 
     // The correction port follows the read-outs once a step and a setup are over
     a_corr_readout :
@@ -351,6 +431,28 @@ module hem_cal_chk #(
             step_limit,
             cal_readout[224*sensor+32*WORD_FLAGS+:8]
         );
+
+      // At the end of a step every axis holds exactly the value of its move
+      a_corr_value :
+      assert property (@(posedge clk) disable iff (!rst_n) step_ended |->
+          cal_corr[48*sensor+ANGLE_W*axis+:ANGLE_W] == moved(
+          $past(
+              cal_corr[48*sensor+ANGLE_W*axis+:ANGLE_W]
+          ),
+          res_target[48*sensor+ANGLE_W*axis+:ANGLE_W],
+          step_corr_en && res_seen[sensor] && res_move[3*sensor+axis],
+          step_max,
+          step_limit
+      ))
+      else
+        $error(
+            "hem_cal_chk: sensor %0d axis %0d correction %0d after the step, not the value of its move in %m",
+            sensor,
+            axis,
+            angle_of(
+                cal_corr, sensor, axis
+            )
+        );
     end
   end
 
@@ -367,6 +469,7 @@ bind hem_cal hem_cal_chk u_hem_cal_chk (
     .fus_done         (fus_done),
     .dma_ego_done     (dma_ego_done),
     .cal_busy         (cal_busy),
+    .cal_state        (cal_state),
     .cal_corr         (cal_corr),
     .cal_corr_apply   (cal_corr_apply),
     .cal_misaligned   (cal_misaligned),
@@ -380,5 +483,10 @@ bind hem_cal hem_cal_chk u_hem_cal_chk (
     .cal_done         (cal_done),
     .cal_wr_err       (cal_wr_err),
     .cal_status       (cal_status),
-    .cal_readout      (cal_readout)
+    .cal_readout      (cal_readout),
+    .eng_res_valid    (eng_res_valid),
+    .eng_res_sensor   (eng_res_sensor),
+    .eng_res_updated  (eng_res_updated),
+    .eng_res_observed (eng_res_observed),
+    .eng_res_target   (eng_res_target)
 );
