@@ -162,7 +162,7 @@ make lint elab mutants mutant-proofs test coverage formal
 | `make kf-accuracy` | generated drives through the twist filter's RTL against a float64 filter and the truth (outside CI) |
 | `make cal-accuracy` | 18 generated radar drives with mount errors through the frame model and its calibration step, beside a float64 step, against the calibration targets (outside CI; four of them run in `make test`) |
 | `make synth` | synthesis of the whole block at the ASAP7 slow corner (outside CI) |
-| `make netlist-sim` | the netlist of `make synth` from unknown and random start states through reset, and one frame against the model (outside CI) |
+| `make netlist-sim` | the netlist of `make synth` from unknown and random start states through reset, then one frame, two calibration frames and two filter frames beside an IMU stream against the model (outside CI) |
 | `make pnr`, `make equiv` | layout of every unit, its report table, and equivalence of every routed netlist with its RTL (outside CI) |
 
 Tests are listed in `dv/tests/lists/`. `SIM=verilator make test` runs the same
@@ -209,16 +209,21 @@ measured.
 
 ## Release status
 
-This is release 1.1 with mount autocalibration added. The calibration runs at
-the top level, its unit and top-level tests match the reference model bit for
-bit, and its figures are given below with the make target that measured them.
-Its sign-off has not been run: no synthesis of the whole block with
-`hem_cal`, no layout or equivalence proof of `hem_cal` and of the units it
-changed (fusion, DCU, frame controller, register file, DMA), no netlist
-simulation with calibration on, no formal proof and no cover points of its
-own beyond those below. Release 1.2 will be stated once that is done. The
-layout, equivalence, synthesis and netlist figures below are those of
-release 1.1, whose RTL of the changed units differs from this one.
+This is release 1.2, which adds mount autocalibration to release 1.1. The
+calibration runs at the top level, and every calibration test of the ci and
+long groups matches the reference model bit for bit. Its cycle and latency
+targets are met on the RTL, and its accuracy targets are met in the generated
+drives except two, which the known issues list with their best figures (ego
+speed within 0.05 m/s in 99% of frames, met in 5 of 9 drives, and the
+correction of correctly mounted radars, missed in one drive). The correction's
+rules and the hold of a START while a step runs are proved without a bound,
+with the calibration engine free. Every calibration cover point is reached,
+and every planted fault of the calibration is killed by a test or proved
+equivalent. The whole block synthesizes with no negative slack, every unit
+including `hem_cal` is laid out from one commit at WC and BC with every
+criterion met and proved equal to its RTL, and the synthesized block leaves
+reset cleanly and runs a frame, two calibration frames and two filter frames
+against the model. The known issues hold no data corruption and no hang.
 
 Release 1.1 adds the twist filter to release 1.0, which had every
 feature of the requirements running at the top level. For release 1.1 the
@@ -248,14 +253,14 @@ Targets are the figures of the requirements.
 | Refined sensor velocity against float64 least squares over the same inliers and weights, 500 scenes plus 500 in 3-D mode, 60 degrees of azimuth span or more (worst / 99th percentile, fits) | 2 mm/s | vx 0.33 / 0.28, vy 0.35 / 0.28 (5,642 fits), vz 0.47 / 0.36 mm/s (2,915 fits) (RTL) | `make accuracy` |
 | Fused twist against a float64 joint solve, same scenes (worst / 99th percentile, fits) | 2 mm/s, 0.01 deg/s | vx 0.65 / 0.49, vy 0.52 / 0.48 mm/s (999 fits), vz 1.68 / 0.78 mm/s (523 fits), yaw rate 0.003 / 0.001 deg/s (977 fits) (RTL) | `make accuracy` |
 | Vehicle-frame cosines against float64 trigonometry | 4 LSB (test bound) | 1.34 LSB of Q1.17 worst case | `make test-long` (`dcu_exhaustive_seed3`) |
-| Clock at the ASAP7 slow corner | 360 MHz (2,780 ps), no negative slack | +354.4 ps worst slack before repair, total negative slack 0 (with the filter) | `make synth` |
-| Cells and area | | 1,403,650 cells (216,449 registers), 256,865 µm² (with the filter) | `make synth` |
-| Layout of every unit at WC and BC, 2,780 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all 17 layouts (table below): `hem_kf` and the 10 layouts whose units changed since release 1.0 on this release's RTL, and 6 unchanged units on the release 1.0 RTL | `make pnr` |
-| Routed netlists equal to their RTL | all | 17 of 17 proved, on the same RTL as the layouts (the 11 of this release by `make equiv-unit`, one unit at a time) | `make equiv` |
-| Synthesized netlist from unknown and random start states | every control and stream output known and low in reset, one frame matching the model | 6 of 6 runs passed with the filter | `make netlist-sim` |
-| Planted faults | 30, at most 2 waived | 62 rows in 19 units, all run, each elaborated in synthesis first: 43 killed, 8 proved equivalent (M020, M037, M057 by eqy; M033, M038, M054, M064, M065 by SymbiYosys miters), 2 waived (M016, M021), 9 do not build and are no kill (M005, M023, M040, M041, M043, M044, M046, M052, M059) | `make mutants`, `make mutant-proofs` |
+| Clock at the ASAP7 slow corner | 360 MHz (2,780 ps), no negative slack | +272.9 ps worst slack before repair, total negative slack 0 (with calibration) | `make synth` |
+| Cells and area | | 1,509,440 cells (237,444 registers), 272,821 µm² (with calibration) | `make synth` |
+| Layout of every unit at WC and BC, 2,780 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all 18 layouts (table below), each on this release's RTL | `make pnr` (each layout by `make pnr-unit`) |
+| Routed netlists equal to their RTL | all | 18 of 18 proved, on the same RTL as the layouts | `make equiv` (each netlist by `make equiv-unit`) |
+| Synthesized netlist from unknown and random start states | every control and stream output known and low in reset, one frame matching the model | 8 of 8 runs passed on the netlist of the block with calibration: reset from unknown, three random and one two-state start, one frame, two calibration frames with correction and records on (the first step's correction applied at the second START), and two filter frames beside 40 IMU samples, each matching the model | `make netlist-sim` |
+| Planted faults | 30, at most 2 waived | 62 rows in 19 units, all run, each elaborated in synthesis first: 44 killed, 9 proved equivalent (M020, M037, M057, M068 by eqy; M033, M038, M054, M064, M065 by SymbiYosys miters), 2 waived (M016, M021), 7 do not build and are no kill (M005, M023, M040, M041, M043, M044, M046). Every calibration row (17) is killed or proved | `make mutants`, `make mutant-proofs` |
 | Line and branch coverage of the ci group | 90% | 96.2% of lines (8,028 of 8,347), 98.5% of branches (4,907 of 4,980), 95 of 95 cover points, from the 331 ci tests of the coverage build (the ci group less its `+no_coverage` tests), with the generated program tables of the filter and the calibration measured by instruction instead (rows below) | `make coverage` |
-| Formal proofs | | 10 jobs proved: FIFO, store, DMA write (with a calibration record offered freely), read side (calibration corrections tied off), hypothesis controller and frame controller (with the calibration step's busy free) unbounded; DMA read, labeler and sampler bounded (depths 30, 24 and 26); filter ring, replay order and anchor hold at a ring of 4 and a queue of 2 with the engine free, bounded at 26 cycles from reset (`hem_kf_ring`) | `make formal` |
+| Formal proofs | | 13 jobs proved: FIFO, store, DMA write (with a calibration record offered freely), read side (calibration corrections tied off), hypothesis controller and frame controller (with the calibration step's busy free) unbounded; DMA read, labeler and sampler bounded (depths 30, 24 and 26); filter ring, replay order and anchor hold at a ring of 4 and a queue of 2 with the engine free, bounded at 26 cycles from reset (`hem_kf_ring`); calibration correction rules at a START and at the end of a step (`hem_cal_corr`), the exact correction after a step (`hem_cal_value`), and no mount-matrix start while a calibration step runs or can start, frame controller with `hem_cal` (`hem_cal_start`), all three unbounded (k-induction of length 2) at six sensors with the calibration engine replaced by a free model | `make formal` |
 
 The synthesis builds the netlist for 80% of the period (`SYNTH_AIM` in
 `tools/tools.mk`) and reports every slack against the SDC's 2,780 ps, because
@@ -265,16 +270,24 @@ at the slow corner:
 
 | path group | worst slack |
 |---|---|
-| refiner lane, residual square (stage 2) | +354.4 ps |
-| scorer residual lane, x direction times hypothesis velocity (stage 1) | +359.2 ps |
-| refiner lane, gradient term product (stage 6) | +401.3 ps |
-| refiner lane, Huber knee product (stage 2) | +407.0 ps |
-| refiner lane, state gradient product (stage 6) | +408.2 ps |
+| refiner solve, float multiply high-by-low mantissa partial product (stage 1) | +272.9 ps |
+| refiner solve, float multiply low-by-low mantissa partial product (stage 1) | +329.2 ps |
+| sampler, spread check product of the x cosines of the first and third detection (stage 1) | +340.1 ps |
+| scorer residual lane, z direction times hypothesis velocity (stage 1) | +347.2 ps |
+| refiner solve, float multiply low-by-high mantissa partial product (stage 1) | +349.5 ps |
 
-The worst path of the twist filter is in its engine's fixed-to-float
-conversion (stage 3), at +415.7 ps. The synthesis results vary between runs of
-nearly the same RTL (+231.7 ps and +343.3 ps on two earlier commits of this
-release), so read the figures as a margin, not as an exact value.
+The three refiner solve groups start at the solve's state register and pass
+its operand select before the multiplier. That logic has not changed since
+release 1.1, where it was not among the five worst (every group above
++408 ps then), so the change comes from the synthesis of the larger block.
+Registering the operand select, at one more cycle of solve latency, would
+give the margin back. The worst path of the calibration is in its engine's
+LDLᵀ solve multiply (stage 1), at +404.1 ps, and that of fusion in its own
+LDLᵀ solve multiply, at +384.8 ps. The synthesis gives the same netlist for
+the same RTL, but its results vary between nearly equal designs (+231.7,
++343.3 and +354.4 ps on three commits of release 1.1), so read the figures
+as a margin, not as an exact value. The whole-block run took 6 minutes on
+four threads and 8.9 GB.
 
 ### Twist filter
 
@@ -342,6 +355,8 @@ drives at the top level in shorter form (`dv/tests/lists/cal_top.list`, and
 | Start-up with 3 degrees of yaw error (C1 of the plan review) | converges | yaw first observed after 8.4 s at 10 m/s, 0.95 s at 25 m/s, 0.35 s at 40 m/s, each correction ending at 2.999 degrees, no gate rejection | `make cal-accuracy` |
 | Step of six radars in 3-D | under 4,000 cycles | 3,499 cycles in the engine, 3,505 from `fus_done` to the end of the step | `make test` (`cal_engine_budget`, `cal_cycles`) |
 | Frame latency with calibration and correction on | 150,000 cycles | 135,789 cycles | `make test` (`top_cal_latency`) |
+| Synthesis of `hem_cal` alone at the slow corner | no negative slack | +365.4 ps worst slack before repair, 91,606 cells, 13,498 µm² | `make synth-unit UNIT=hem_cal` |
+| Layout of `hem_cal` at WC and BC, and its routed netlist against its RTL | every net routed, no DRC violation, no negative slack; equal | met (+692.5 ps WC setup, +16.2 ps BC hold, 138,015 cells); proved equal in 168 s | `make pnr-unit UNIT=hem_cal`, `make equiv-unit UNIT=hem_cal` |
 | Calibration program instructions executed (2,077 generated instructions, none excluded) | 90% | 100% (2,077 of 2,077), 312 of them also seen skipped by a false condition, over the 215 tests of the coverage build that contain the engine | `make coverage` |
 | RTL against the model | bit-identical | every calibration test of the ci and long groups: records, read-outs, counters, corrections, labels and ego records of every frame | `make test`, `make test-long` |
 
@@ -372,10 +387,10 @@ they reach, the SDC or the synthesis change. After a change of `syn/config.mk`, 
 `make pnr-unit UNIT=name`, or remove `build/pnr`. With `make -j2 pnr
 PNR_THREADS=2` two layouts run at a time.
 
-Twelve units are laid out whole: hem_regs, hem_frame_ctrl, hem_dma,
+Thirteen units are laid out whole: hem_regs, hem_frame_ctrl, hem_dma,
 hem_ingest, hem_dcu, hem_store (with its 32 `fakeram_256x128` and two
 `fakeram7_2048x39` macros), hem_sampler, hem_solver, hem_hypctl, hem_fusion,
-hem_labeler and hem_kf (with the two `fakeram_256x128` of its sample ring,
+hem_labeler, hem_kf (with the two `fakeram_256x128` of its sample ring,
 which the flow's macro placer places as it does the store's memories). The register file, frame controller and DMA have thousands of
 port bits, so their cores are 25% full at the start of placement, the others
 40%. The scorer and the refiner are each more than 400,000 cells, so their
@@ -410,20 +425,21 @@ layout (`make pnr`):
 
 | unit | cells | area (µm²) |
 |---|---:|---:|
-| hem_regs | 17,048 | 2,692 |
-| hem_frame_ctrl | 10,498 | 1,723 |
-| hem_dma | 6,971 | 1,018 |
+| hem_regs | 19,779 | 3,139 |
+| hem_frame_ctrl | 10,506 | 1,723 |
+| hem_dma | 7,616 | 1,091 |
 | hem_ingest | 9,697 | 1,584 |
-| hem_dcu | 34,865 | 5,499 |
+| hem_dcu | 36,054 | 5,667 |
 | hem_store | 9,796 | 52,298 |
 | hem_sampler | 16,369 | 2,723 |
 | hem_solver | 44,309 | 6,767 |
 | hem_scorer | 422,290 | 58,672 |
 | hem_hypctl | 9,073 | 1,367 |
 | hem_refiner | 500,077 | 71,642 |
-| hem_fusion | 80,359 | 11,831 |
+| hem_fusion | 96,268 | 14,247 |
 | hem_labeler | 92,743 | 13,318 |
 | hem_kf | 166,806 | 26,772 |
+| hem_cal | 91,606 | 13,498 |
 
 Figures of the layouts (`make pnr`). Cells are the standard cells and macros
 of the routed layout without fill cells, and the area is theirs. Slacks are in
@@ -432,34 +448,40 @@ its last pass, and the commit is the one each layout was run from.
 
 | module | cells | area (µm²) | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | met | commit |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---|---|
-| hem_regs | 33,287 | 3,894 | 666.0 | 90.4 | 876.8 | 16.7 | 0 | 0 | yes | 66da03c |
-| hem_frame_ctrl | 24,415 | 2,739 | 848.0 | 50.8 | 1011.1 | 19.1 | 0 | 0 | yes | 07f0d40 |
-| hem_dma | 16,034 | 1,710 | 799.2 | 93.6 | 937.3 | 18.1 | 0 | 0 | yes | 66da03c |
-| hem_ingest | 15,413 | 2,021 | 1076.1 | 66.0 | 1529.4 | 19.2 | 0 | 0 | yes | 07f0d40 |
-| hem_dcu | 55,383 | 7,220 | 647.2 | 85.8 | 1333.0 | 17.4 | 0 | 0 | yes | 07f0d40 |
-| hem_store | 43,462 | 55,221 | 683.7 | 90.9 | 1022.7 | 14.7 | 0 | 0 | yes | 07f0d40 |
-| hem_sampler | 28,098 | 3,703 | 654.0 | 89.8 | 1345.8 | 16.5 | 0 | 0 | yes | 08c09d0 |
-| hem_solver | 70,677 | 9,011 | 614.4 | 79.8 | 955.8 | 16.4 | 0 | 0 | yes | a8cc1e8 |
-| hem_hypctl | 18,654 | 2,132 | 644.5 | 93.3 | 938.9 | 16.9 | 0 | 0 | yes | 07f0d40 |
-| hem_fusion | 124,288 | 15,341 | 736.4 | 87.3 | 1361.3 | 15.7 | 0 | 0 | yes | 16266ba |
-| hem_labeler | 139,277 | 17,148 | 580.5 | 83.3 | 1301.6 | 15.1 | 0 | 0 | yes | cd312b1 |
-| hem_kf | 262,503 | 34,586 | 142.2 | 84.6 | 1080.1 | 11.7 | 0 | 0 | yes | 4ba64c4 |
-| hem_residual | 7,483 | 894 | 540.8 | 63.4 | 1247.0 | 17.3 | 0 | 0 | yes | a8cc1e8 |
-| hem_refiner_lane | 37,940 | 4,603 | 454.4 | 85.1 | 1222.9 | 14.3 | 0 | 0 | yes | 61c66dd |
-| hem_refiner_solve | 53,578 | 6,688 | 588.4 | 87.0 | 1285.7 | 15.9 | 0 | 0 | yes | 61c66dd |
-| hem_scorer_lanes2 | 79,845 | 9,805 | 590.3 | 85.7 | 858.1 | 16.9 | 0 | 0 | yes | 61c66dd |
-| hem_refiner_lanes2 | 146,102 | 18,417 | 615.3 | 82.9 | 1341.8 | 13.8 | 0 | 0 | yes | 66da03c |
+| hem_regs | 38,431 | 4,516 | 720.1 | 94.0 | 899.3 | 16.5 | 0 | 0 | yes | 7d5e2a2 |
+| hem_frame_ctrl | 24,674 | 2,764 | 801.1 | 67.9 | 1010.5 | 19.0 | 0 | 0 | yes | 7d5e2a2 |
+| hem_dma | 17,390 | 1,830 | 888.4 | 78.2 | 1015.6 | 18.5 | 0 | 0 | yes | 7d5e2a2 |
+| hem_ingest | 15,413 | 2,021 | 1076.1 | 66.0 | 1529.4 | 19.2 | 0 | 0 | yes | 7d5e2a2 |
+| hem_dcu | 58,213 | 7,507 | 608.6 | 86.7 | 1289.4 | 15.2 | 0 | 0 | yes | 7d5e2a2 |
+| hem_store | 43,462 | 55,221 | 683.7 | 90.9 | 1022.7 | 14.7 | 0 | 0 | yes | 7d5e2a2 |
+| hem_sampler | 28,098 | 3,703 | 654.0 | 89.8 | 1345.8 | 16.5 | 0 | 0 | yes | 7d5e2a2 |
+| hem_solver | 70,677 | 9,011 | 614.4 | 79.8 | 955.8 | 16.4 | 0 | 0 | yes | 7d5e2a2 |
+| hem_hypctl | 18,654 | 2,132 | 644.5 | 93.3 | 938.9 | 16.9 | 0 | 0 | yes | 7d5e2a2 |
+| hem_fusion | 156,702 | 19,013 | 685.5 | 92.1 | 1354.0 | 17.3 | 0 | 0 | yes | 7d5e2a2 |
+| hem_labeler | 139,277 | 17,148 | 580.5 | 83.3 | 1301.6 | 15.1 | 0 | 0 | yes | 7d5e2a2 |
+| hem_kf | 262,503 | 34,586 | 142.2 | 84.6 | 1080.1 | 11.7 | 0 | 0 | yes | 7d5e2a2 |
+| hem_cal | 138,015 | 17,165 | 692.5 | 83.9 | 1016.0 | 16.2 | 0 | 0 | yes | 7d5e2a2 |
+| hem_residual | 7,483 | 894 | 540.8 | 63.4 | 1247.0 | 17.3 | 0 | 0 | yes | 7d5e2a2 |
+| hem_refiner_lane | 37,940 | 4,603 | 454.4 | 85.1 | 1222.9 | 14.3 | 0 | 0 | yes | 7d5e2a2 |
+| hem_refiner_solve | 53,578 | 6,688 | 588.4 | 87.0 | 1285.7 | 15.9 | 0 | 0 | yes | 7d5e2a2 |
+| hem_scorer_lanes2 | 79,845 | 9,805 | 590.3 | 85.7 | 858.1 | 16.9 | 0 | 0 | yes | 7d5e2a2 |
+| hem_refiner_lanes2 | 146,102 | 18,417 | 615.3 | 82.9 | 1341.8 | 13.8 | 0 | 0 | yes | 7d5e2a2 |
 
-The filter and the ten layouts of units that changed since release 1.0 were
-laid out on this release's RTL. For each of them, none of its sources or the
-include files they reach changed between the commit in its row and this
-release. hem_frame_ctrl, hem_ingest, hem_dcu, hem_store, hem_sampler and
-hem_hypctl keep their release 1.0 layouts. The only file under them that has
-changed since is `hem_params.vh`, which gained localparams they do not use,
-and their syntheses give the release 1.0 cell counts and areas. hem_kf has the
-least setup margin of all layouts. Its clock-tree hold repair inserts about
-69,000 hold buffers, and the second pass of `syn/hold_repair.tcl` completes
-what the first leaves at the flow's cap.
+Every layout was run on the RTL of this release, from one commit, with
+`make pnr-unit` for each module, several at a time on the eight-core
+machine with two threads each (`PNR_THREADS=2`). hem_cal, which is new, and
+the units that the calibration changed (hem_fusion, hem_dcu, hem_regs,
+hem_frame_ctrl, hem_dma, and hem_kf and the refiner's solve, whose LDLᵀ solve
+gained the `ldl_rel_off` input that they tie low) took 1.5 to 12 minutes
+each, hem_kf the longest. The nine modules that did not change give exactly
+the cells, areas and slacks of their release 1.0 and 1.1 layouts, and so do
+hem_kf, hem_refiner_solve and hem_refiner_lanes2, in which the tied input is
+removed by synthesis. hem_kf has the least setup margin of all layouts, on a
+path from an input port whose timing the SDC's port budget sets. Its
+clock-tree hold repair inserts about 68,000 hold buffers, fusion's about
+38,500 and the calibration's about 27,000, and the second pass of
+`syn/hold_repair.tcl` completes what the first leaves at the flow's cap. The
+largest layout process took 3.3 GB (hem_kf).
 
 Every layout above meets all criteria: every net routed, no router DRC
 violation, and no negative setup or hold slack at WC or BC. All were laid out
@@ -473,12 +495,12 @@ the equivalence checker, one module at a time under a wall-clock budget of
 1,800 s (`EQUIV_WALL`). Only a proved equivalence passes. A difference, an
 undecided proof or a run out of time fails the target and is listed in
 `build/equiv/summary.txt`. `make equiv-unit UNIT=name` proves one module.
-All 17 routed netlists were proved equivalent, each with every x of the RTL
+All 18 routed netlists were proved equivalent with `make equiv-unit` on the
+same commit as the layouts, each by its first proof with every x of the RTL
 left free, and the memories of the store and the filter compared at their
-pins. The 11 of this release were proved one at a time with
-`make equiv-unit`, hem_kf in 346 s and hem_refiner_lanes2 in 330 s on two
-threads, and the other six for release 1.0. The two reduced entries are proved
-against the RTL with `LANES` = 2.
+pins. On two threads hem_cal took 168 s, hem_refiner_lanes2 258 s, hem_kf
+119 s and hem_labeler 115 s, the others less. The two reduced entries are
+proved against the RTL with `LANES` = 2.
 
 ## Known issues
 
@@ -503,20 +525,36 @@ against the RTL with `LANES` = 2.
   `CAL_VAR_THR` keeps vertical axes unobserved in ordinary drives, which hides
   this. At 40 m/s correctly mounted radars have pitch or roll observed after
   about 12 s (within the targets in the drives run).
-- The calibration checker's rule that no record waits while a step runs
-  (`a_rec_not_busy`, `a_rec_beats` in `hem_cal_chk`) holds at the top level
-  only, where the DMA takes a ready calibration record ahead of every burst.
-  The unit testbench, which holds records off for longer, runs without that
-  checker.
+- The calibration checker (`hem_cal_chk`) runs in the top-level tests only.
+  Its rule that no record waits while a step runs (`a_rec_not_busy`,
+  `a_rec_beats`) holds only where the DMA takes a ready calibration record
+  ahead of every burst, and the unit testbench holds records off for longer.
+  So the assertions that the calibration proofs share with it, such as the
+  exact correction after a step (`a_corr_value`), are not checked in the unit
+  tests.
+- The calibration proofs hold for any result of the float engine, so the
+  estimate, the observed axes, the `LIMIT` flag, the counters and the record
+  are checked in simulation only. In a cover run of `hem_cal_start`, a START
+  held while a step runs was reached at cycle 182 from reset, and the setup
+  after that step was not reached within the run (stopped after 40 minutes).
+  The proof itself is unbounded.
 - The saturation of `CAL_UPDATES`, `CAL_REJECTS` and the record's `UPDATES`
   field is not reached in any test.
 - A `CAL_DONE` at the end of a step without a record and the write response
   of the previous record in the same cycle give one `cal_done` pulse. The
   interrupt bit loses nothing.
-- The calibration has no formal proof, no layout, no equivalence proof and no
-  netlist simulation yet (its sign-off). Fusion grew by about 20% in area
-  (96,268 cells in `make synth-unit UNIT=hem_fusion`, 283 ps of slack) for the
-  table of 30 references that the monitor keeps.
+- Fusion grew by about 20% in area for the table of 30 references that the
+  monitor keeps (96,268 cells in `make synth-unit UNIT=hem_fusion`, against
+  80,359 in release 1.1).
+- The cover point `c_cal_start_held` is reached only by the calibration unit
+  tests, because in the whole block the frame controller starts a held
+  START's mount setup one cycle after `cal_busy` falls. `c_cal_start_waits_step`
+  covers the held START in the whole block. `c_cal_step_waits_record` is also
+  reached in the unit tests only, and `c_cal_clear_by_bit` by one top-level
+  test (`top_cal_clear_monitor`).
+- `top_cal_unobserved` loses the observed yaw by lowering `CAL_VAR_THR` from
+  2^-6 to its reset value. No top-level test loses an axis through
+  forgetting alone or through a change of mode.
 - The filter's formal proof (`hem_kf_ring`) is bounded at 26 cycles from
   reset, at a ring of 4 samples with the float engine free. It reaches the
   first ring write and an anchor held at a frame time, but no anchor step, no
@@ -531,8 +569,6 @@ against the RTL with `LANES` = 2.
   time (`a_anchor_held`) leaves out the cycle of a ring flush, because a
   time-base reset takes the new origin in that cycle and the queue drops its
   flushed entries in the next.
-- `make netlist-sim` takes the filter's ports through reset only. No IMU
-  stream has run on a netlist.
 - A filter record is written as one 4-beat burst between the frame's bursts,
   so it can delay the later label bursts and the ego record of a running frame
   by a few cycles (`top_kf_latency` takes 135,733 cycles against 135,731 of
@@ -599,21 +635,26 @@ against the RTL with `LANES` = 2.
   register pairs cannot express. The miters name internal signals of the
   refiner solve and the LDL engine, so a redesign of either fails them until
   they are updated.
-- Nine planted faults do not build as designs: eight invert an asynchronous
-  reset test (two of them in the calibration unit) and M046 never ends a
-  loop. The synthesis elaboration that the runner runs in every copy refuses
-  them, so they stay in the table as no-build rows and count as no kill.
-  Before this check, six of them had been counted as killed by the simulator
-  alone. The draw script can still pick a reset test, as it did twice in the
-  calibration's draw, so a later draw may add such a row.
+- Seven planted faults do not build as designs: six invert an asynchronous
+  reset test and M046 never ends a loop. The synthesis elaboration that the
+  runner runs in every copy refuses them, so they stay in the table as
+  no-build rows and count as no kill. Before this check, six of them had been
+  counted as killed by the simulator alone. The draw script now leaves out
+  the test of an asynchronous reset, and the calibration's two such rows
+  (M052, M059) left the table for two new draws (M067, M068).
+- The equivalence proof of planted fault M068 needs about 7 GB of memory in
+  `make mutant-proofs`.
 - The mutant runner follows a moved line by its text. The old text of M015,
   M028, M029 and M031 now stands on two or three lines of its file, and the
   runner takes the nearest, so such a row could move to another statement
   after a large edit. It follows a line only within its own file, so a line
   that moves to another file shows as stale until its row is edited.
-- `make netlist-sim` runs at zero delay without SDF and runs one short frame.
-  RAM words stay unknown in the random-cell runs, and test flows that aim an
-  access at an internal pulse cannot run on a netlist.
+- `make netlist-sim` runs at zero delay without SDF and runs short scenes:
+  one frame, two calibration frames with a yaw step, and two filter frames
+  beside 40 IMU samples with one update and no gate test, late measurement or
+  timeout. RAM words stay unknown in the random-cell runs, and test flows that
+  aim an access at an internal pulse, or check the calibration step by its
+  internal busy signal, cannot run on a netlist.
 - There is no layout of the whole block, nor of the scorer or refiner at 16
   lanes. Each unit is laid out alone with the block SDC's port budgets of 30%
   of the period, so the paths between units are not timed as they run in
