@@ -1,4 +1,5 @@
 // Bound checkers
++incdir+dv/checkers
 dv/checkers/hem_fifo_chk.sv
 dv/checkers/hem_dma_chk.sv
 dv/checkers/hem_ingest_chk.sv

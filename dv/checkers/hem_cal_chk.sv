@@ -128,23 +128,7 @@ module hem_cal_chk #(
     end
   end
 
-  // Correction after a move: the target clamped to LIMIT, the change towards it cut at STEP
-  function automatic logic [15:0] moved(logic [15:0] old_angle, logic [15:0] target, logic move,
-                                        logic [15:0] step, logic [14:0] limit);
-    logic signed [17:0] bound;
-    logic signed [17:0] cut;
-    logic signed [17:0] goal;
-    logic signed [17:0] change;
-    bound = 18'(limit);
-    cut   = 18'(step);
-    goal  = 18'($signed(target));
-    if (goal > bound) goal = bound;
-    if (goal < -bound) goal = -bound;
-    change = goal - 18'($signed(old_angle));
-    if (change > cut) change = cut;
-    if (change < -cut) change = -cut;
-    return move ? old_angle + change[15:0] : old_angle;
-  endfunction
+  `include "hem_cal_moved.svh"
 
   function automatic logic [31:0] word_of(logic [224*S-1:0] words, int sensor, int index);
     return words[224*sensor+32*index+:32];

@@ -27,4 +27,5 @@ rtl/hem_cal_state.v
 rtl/hem_cal.v
 dv/formal/hem_cal_engine_free.sv
 dv/formal/hem_cal_prop.sv
+dv/checkers/hem_cal_moved.svh
 dv/formal/hem_cal_stages.ys

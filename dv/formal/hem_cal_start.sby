@@ -28,4 +28,5 @@ dv/checkers/hem_frame_ctrl_inv.sv
 dv/formal/hem_frame_ctrl_prop.sv
 dv/formal/hem_cal_engine_free.sv
 dv/formal/hem_cal_prop.sv
+dv/checkers/hem_cal_moved.svh
 dv/formal/hem_cal_start_prop.sv
