@@ -187,25 +187,26 @@ keeps their case: `kf_basic_2d` and `kf_basic_3d` (every other 2-D scene and
 `top_kf_settings_change_timing` (repeated by `kf_settings_change`). The last
 `make test-long` passed 50 of 50 tests on this release's RTL.
 
-With mount autocalibration `.ci/run` was run once, in a fresh clone with an
-empty HOME and only the system directories on PATH, so that the
-distribution's `/usr/bin/python3` (3.13) ran everything, on eight cores.
-Every target passed in 39 minutes: lint, elab, mutants (53 passed, 9
-no-build), mutant-proofs (10 jobs), model-test, the short calibration drives
-and test (339 tests), coverage (331 tests, 96.2% of lines, 98.5% of branches,
-95 of 95 cover points, the filter program at 100% in every job and the
-calibration program at 100%) and formal (10 jobs). That run was of the RTL
-and tests of this README's commit less its last document changes.
+For release 1.2 `.ci/run` was run once, in a fresh clone with an empty HOME
+and only the system directories on PATH, so that the distribution's
+`/usr/bin/python3` (3.13) ran everything, on eight cores. Every target passed
+in 37 minutes: lint, elab, mutants (55 passed, 7 no-build), mutant-proofs (11
+jobs, four at a time, about 4 minutes), model-test, the short calibration
+drives and test (342 tests), coverage (334 tests, 96.2% of lines, 98.5% of
+branches, 96 of 96 cover points, the filter program at 100% in every job and
+the calibration program at 100%) and formal (13 jobs). That run was of the
+RTL and tests of this README's commit less its last document changes.
 
 For release 1.1, on two cores of the shared eight-core machine (`taskset`,
 `JOBS=2`), the CI targets took 81 minutes in all (lint 24 s, elab 2 s,
 mutants 220 s, mutant-proofs 450 s, test 25 minutes for 296 tests, coverage
 40 minutes for 290 tests, formal 4 minutes), or about 57 minutes of
 processor time for two cores, before the program-coverage report and the
-filter proof joined the targets. The calibration adds 43 ci tests, 17
-planted faults, two proofs of planted faults (about 3.5 minutes) and the
-short drives (about 100 s on two cores), and its two-core time has not been
-measured.
+filter proof joined the targets. The calibration adds 45 ci tests, 17
+planted faults, three proofs of planted faults, three formal jobs (about 7.5
+minutes of processor time) and the short drives (about 100 s on two cores),
+and the netlist scenes add one filter test. The two-core time of release 1.2
+has not been measured.
 
 ## Release status
 
@@ -246,7 +247,7 @@ Targets are the figures of the requirements.
 | measure | target | measured | make target |
 |---|---|---|---|
 | Frame latency, 6 sensors x 4,096 detections, 3-D, budget 256, read latency 64, first descriptor read to interrupt | 150,000 cycles | 135,788 cycles, 135,793 with the twist filter enabled and an IMU stream running, and 135,789 with calibration and correction on | `make test` (`top_latency`, `top_kf_latency`, `top_cal_latency`) |
-| Top-level frames, filter records and calibration records bit-identical with the reference model | all | 212 top-level and 127 unit tests of the ci group in the simulator, and all of them but the `+no_coverage` tests also in Verilator (coverage build); of the 58 tests of the long group, the 8 calibration tests on this RTL, and the other 50 on the release 1.1 RTL | `make test`, `make test-long` |
+| Top-level frames, filter records and calibration records bit-identical with the reference model | all | 215 top-level and 127 unit tests of the ci group in the simulator, and all of them but the `+no_coverage` tests also in Verilator (coverage build); of the 58 tests of the long group, the 8 calibration tests on this RTL, and the other 50 on the release 1.1 RTL | `make test`, `make test-long` |
 | Seed determinism under three bus timings | bit-identical | bit-identical | `make test` (`top_determinism`) |
 | Ego speed error of 0.05 m/s or less, 500 scenes, 0.05 m/s noise, 40% movers | 99% of scenes | 100% (RTL, p99 error 0.0084 m/s), RTL identical to the model in all 500 | `make robustness` |
 | Labels correct within 1 sigma or beyond 4 sigma of the stationary curve, same scenes | 98% | 100% of 373,940 (RTL) | `make robustness` |
@@ -259,7 +260,7 @@ Targets are the figures of the requirements.
 | Routed netlists equal to their RTL | all | 18 of 18 proved, on the same RTL as the layouts | `make equiv` (each netlist by `make equiv-unit`) |
 | Synthesized netlist from unknown and random start states | every control and stream output known and low in reset, one frame matching the model | 8 of 8 runs passed on the netlist of the block with calibration: reset from unknown, three random and one two-state start, one frame, two calibration frames with correction and records on (the first step's correction applied at the second START), and two filter frames beside 40 IMU samples, each matching the model | `make netlist-sim` |
 | Planted faults | 30, at most 2 waived | 62 rows in 19 units, all run, each elaborated in synthesis first: 44 killed, 9 proved equivalent (M020, M037, M057, M068 by eqy; M033, M038, M054, M064, M065 by SymbiYosys miters), 2 waived (M016, M021), 7 do not build and are no kill (M005, M023, M040, M041, M043, M044, M046). Every calibration row (17) is killed or proved | `make mutants`, `make mutant-proofs` |
-| Line and branch coverage of the ci group | 90% | 96.2% of lines (8,028 of 8,347), 98.5% of branches (4,907 of 4,980), 95 of 95 cover points, from the 331 ci tests of the coverage build (the ci group less its `+no_coverage` tests), with the generated program tables of the filter and the calibration measured by instruction instead (rows below) | `make coverage` |
+| Line and branch coverage of the ci group | 90% | 96.2% of lines (8,028 of 8,347), 98.5% of branches (4,907 of 4,980), 96 of 96 cover points, from the 334 ci tests of the coverage build (the ci group less its `+no_coverage` tests), with the generated program tables of the filter and the calibration measured by instruction instead (rows below) | `make coverage` |
 | Formal proofs | | 13 jobs proved: FIFO, store, DMA write (with a calibration record offered freely), read side (calibration corrections tied off), hypothesis controller and frame controller (with the calibration step's busy free) unbounded; DMA read, labeler and sampler bounded (depths 30, 24 and 26); filter ring, replay order and anchor hold at a ring of 4 and a queue of 2 with the engine free, bounded at 26 cycles from reset (`hem_kf_ring`); calibration correction rules at a START and at the end of a step (`hem_cal_corr`), the exact correction after a step (`hem_cal_value`), and no mount-matrix start while a calibration step runs or can start, frame controller with `hem_cal` (`hem_cal_start`), all three unbounded (k-induction of length 2) at six sensors with the calibration engine replaced by a free model | `make formal` |
 
 The synthesis builds the netlist for 80% of the period (`SYNTH_AIM` in
@@ -307,7 +308,7 @@ reference model, a float64 filter of the same equations and the truth.
 | Update with 512 re-propagated samples | under 100,000 cycles | 67,266 cycles | `make test` (`kf_cycles`) |
 | Frame latency with the filter enabled and an IMU stream running | 150,000 cycles | 135,733 cycles | `make test` (`top_kf_latency`) |
 | Synthesis of `hem_kf` alone at the slow corner | no negative slack | +313.1 ps worst slack before repair, 166,806 cells, 26,772 µm² | `make synth-unit UNIT=hem_kf` |
-| Filter program instructions executed, per job (2,698 generated instructions, 2 that no legal sequence runs excluded) | 90% of each job's instructions | 100% in every job (2,696 of 2,696), and every instruction with a condition seen both run and skipped, over the 240 tests of the coverage build that contain the engine | `make coverage` |
+| Filter program instructions executed, per job (2,698 generated instructions, 2 that no legal sequence runs excluded) | 90% of each job's instructions | 100% in every job (2,696 of 2,696), and every instruction with a condition seen both run and skipped, over the 243 tests of the coverage build that contain the engine | `make coverage` |
 
 The `make kf-accuracy` figures were measured on this release's RTL and match
 those of the first filter RTL exactly. `make coverage` also measures which
@@ -357,7 +358,7 @@ drives at the top level in shorter form (`dv/tests/lists/cal_top.list`, and
 | Frame latency with calibration and correction on | 150,000 cycles | 135,789 cycles | `make test` (`top_cal_latency`) |
 | Synthesis of `hem_cal` alone at the slow corner | no negative slack | +365.4 ps worst slack before repair, 91,606 cells, 13,498 µm² | `make synth-unit UNIT=hem_cal` |
 | Layout of `hem_cal` at WC and BC, and its routed netlist against its RTL | every net routed, no DRC violation, no negative slack; equal | met (+692.5 ps WC setup, +16.2 ps BC hold, 138,015 cells); proved equal in 168 s | `make pnr-unit UNIT=hem_cal`, `make equiv-unit UNIT=hem_cal` |
-| Calibration program instructions executed (2,077 generated instructions, none excluded) | 90% | 100% (2,077 of 2,077), 312 of them also seen skipped by a false condition, over the 215 tests of the coverage build that contain the engine | `make coverage` |
+| Calibration program instructions executed (2,077 generated instructions, none excluded) | 90% | 100% (2,077 of 2,077), 312 of them also seen skipped by a false condition, over the 218 tests of the coverage build that contain the engine | `make coverage` |
 | RTL against the model | bit-identical | every calibration test of the ci and long groups: records, read-outs, counters, corrections, labels and ego records of every frame | `make test`, `make test-long` |
 
 Pitch and roll are not marked observed in any of these drives below 40 m/s.
