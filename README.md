@@ -184,8 +184,9 @@ keeps their case: `kf_basic_2d` and `kf_basic_3d` (every other 2-D scene and
 `top_kf_timeout_during_catchup`), `top_kf_determinism_axi` and
 `top_kf_determinism_imu` (replaced by `top_kf_determinism_short`),
 `top_kf_ring_near_full_timing` (replaced by `top_kf_ring_near_full`) and
-`top_kf_settings_change_timing` (repeated by `kf_settings_change`). The last
-`make test-long` passed 50 of 50 tests on this release's RTL.
+`top_kf_settings_change_timing` (repeated by `kf_settings_change`). On this
+release's RTL `make test-long` passed 58 of 58 tests in 5 minutes on eight
+cores.
 
 For release 1.2 `.ci/run` was run once, in a fresh clone with an empty HOME
 and only the system directories on PATH, so that the distribution's
@@ -247,7 +248,7 @@ Targets are the figures of the requirements.
 | measure | target | measured | make target |
 |---|---|---|---|
 | Frame latency, 6 sensors x 4,096 detections, 3-D, budget 256, read latency 64, first descriptor read to interrupt | 150,000 cycles | 135,788 cycles, 135,793 with the twist filter enabled and an IMU stream running, and 135,789 with calibration and correction on | `make test` (`top_latency`, `top_kf_latency`, `top_cal_latency`) |
-| Top-level frames, filter records and calibration records bit-identical with the reference model | all | 215 top-level and 127 unit tests of the ci group in the simulator, and all of them but the `+no_coverage` tests also in Verilator (coverage build); of the 58 tests of the long group, the 8 calibration tests on this RTL, and the other 50 on the release 1.1 RTL | `make test`, `make test-long` |
+| Top-level frames, filter records and calibration records bit-identical with the reference model | all | 215 top-level and 127 unit tests of the ci group in the simulator, and all of them but the `+no_coverage` tests also in Verilator (coverage build); all 58 tests of the long group | `make test`, `make test-long` |
 | Seed determinism under three bus timings | bit-identical | bit-identical | `make test` (`top_determinism`) |
 | Ego speed error of 0.05 m/s or less, 500 scenes, 0.05 m/s noise, 40% movers | 99% of scenes | 100% (RTL, p99 error 0.0084 m/s), RTL identical to the model in all 500 | `make robustness` |
 | Labels correct within 1 sigma or beyond 4 sigma of the stationary curve, same scenes | 98% | 100% of 373,940 (RTL) | `make robustness` |
@@ -468,7 +469,8 @@ its last pass, and the commit is the one each layout was run from.
 | hem_scorer_lanes2 | 79,845 | 9,805 | 590.3 | 85.7 | 858.1 | 16.9 | 0 | 0 | yes | 7d5e2a2 |
 | hem_refiner_lanes2 | 146,102 | 18,417 | 615.3 | 82.9 | 1341.8 | 13.8 | 0 | 0 | yes | 7d5e2a2 |
 
-Every layout was run on the RTL of this release, from one commit, with
+Every layout was run from one commit (7d5e2a2), whose RTL, include files,
+settings and constraints are those of this release, with
 `make pnr-unit` for each module, several at a time on the eight-core
 machine with two threads each (`PNR_THREADS=2`). hem_cal, which is new, and
 the units that the calibration changed (hem_fusion, hem_dcu, hem_regs,
