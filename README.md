@@ -206,8 +206,12 @@ processor time for two cores, before the program-coverage report and the
 filter proof joined the targets. The calibration adds 45 ci tests, 17
 planted faults, three proofs of planted faults, three formal jobs (about 7.5
 minutes of processor time) and the short drives (about 100 s on two cores),
-and the netlist scenes add one filter test. The two-core time of release 1.2
-has not been measured.
+and the netlist scenes add one filter test. For release 1.2 `.ci/run` was
+also run once on two cores of the eight-core machine (`taskset`, so `nproc`
+gave 2), in a fresh clone of this README's commit less its last change, with
+the rest of the machine nearly idle. Every target passed in 85 minutes for
+the make targets, the same counts and figures as the eight-core run, test
+21 minutes for 342 tests.
 
 ## Release status
 
