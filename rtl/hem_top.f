@@ -11,6 +11,8 @@ rtl/hem_regs_word.v
 rtl/hem_regs_count.v
 rtl/hem_regs_kf.v
 rtl/hem_regs_cal.v
+rtl/hem_regs_frame.v
+rtl/hem_regs_sensor.v
 rtl/hem_regs.v
 rtl/hem_frame_ctrl.v
 rtl/hem_dma_burst.v
