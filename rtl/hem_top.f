@@ -53,6 +53,7 @@ rtl/hem_fusion_pairs.v
 rtl/hem_fusion_ref.v
 rtl/hem_fusion_program.v
 rtl/hem_fusion_engine.v
+rtl/hem_fusion_seq.v
 rtl/hem_fusion.v
 rtl/hem_kf_regfile.v
 rtl/hem_kf_words.v

@@ -266,5 +266,5 @@ bind hem_fusion hem_fusion_chk #(
     .fus_mon_sensor  (fus_mon_sensor),
     .fus_mon_busy    (fus_mon_busy),
     .fus_mon_suspect (fus_mon_suspect),
-    .fus_state       (fus_state)
+    .fus_state       (u_seq.fus_state)
 );
