@@ -18,7 +18,9 @@ Units
    * - Unit
      - Job
      - Rate
-   * - ``hem_regs``
+   * - ``hem_regs`` (``hem_regs_frame``, ``hem_regs_sensor``,
+       ``hem_regs_status``, ``hem_regs_readout``, ``hem_regs_kf``,
+       ``hem_regs_cal``)
      - APB4 slave, shadow and active copies, counters, interrupt
      - one access per two cycles
    * - ``hem_frame_ctrl``
@@ -51,7 +53,9 @@ Units
    * - ``hem_refiner`` (``hem_ldl``)
      - three weighted least-squares passes, variance, information, covariance
      - 16 detections per cycle per pass
-   * - ``hem_fusion`` (``hem_ldl``)
+   * - ``hem_fusion`` (``hem_fusion_seq``, ``hem_fusion_engine``,
+       ``hem_fusion_pairs``, ``hem_fusion_monitor``, ``hem_fusion_ref``,
+       ``hem_ldl``)
      - twist solve, covariance, mount-yaw monitor
      - once per frame, sequential
    * - ``hem_kf`` (``hem_kf_in``, ``hem_kf_ring``, ``hem_kf_queue``,
@@ -1114,7 +1118,7 @@ number first, and predicts both sensors of the pair from that solution, so six
 usable sensors take 15 pair solves and one for the suspect. The sum of the next
 pair is formed in the second bank while the current pair is solved. The pair
 order, the flagged and member masks and the suspect's own set are kept in
-``hem_fusion_pairs``, which the sequencer of ``hem_fusion`` steps. The error
+``hem_fusion_pairs``, which the frame sequencer ``hem_fusion_seq`` steps. The error
 of every candidate is kept until the suspect is known, and with it the
 calibration reference that its solve gave (p with the vz row, the kind and the
 vertical bit), so the references of A(w, s) are handed over without solving

@@ -1899,6 +1899,14 @@ shipped program never makes an accumulation wait, so ``kf_basic_2d``,
 M047 into ``hem_kf_scoreboard.v`` and ``hem_kf_rec.v`` and renamed their
 signals, and their rows follow the lines there.
 
+The register file and fusion were split into more files in the same way. The
+line of M001 moved into ``hem_regs_frame.v`` unchanged, and its row follows
+it there. M002 stays in ``hem_regs.v``, and the fusion rows (M035 to M037 and
+M041) stand in ``hem_fusion_monitor.v`` and ``hem_fusion_store.v``, which the
+split left as they were. After the split these six rows were run again with
+``dv/mutants/run.py`` and their ids, ``JOBS`` 2. M001, M002, M035 and M036
+are killed, M037 survives and its eqy proof passes, and M041 does not build.
+
 The calibration unit's rows (M049 to M058, unit ``hem_cal``) were drawn with
 the same script over ``hem_cal.v``, ``hem_cal_state.v`` and the engine's four
 files, and the draw was committed before its first run. They run against
