@@ -8,7 +8,9 @@ writes one ego record, and raises a level interrupt. Beside the frames, a twist
 filter fuses an IMU sample stream with the twist of every frame, gives a filtered
 twist for every sample on an output stream and writes one filter record per
 frame. The block can also estimate the mount error of every radar while the car
-drives and correct the mount angles with it. Software configures it over APB4. This document specifies everything that can be seen at the ports, in the
+drives and correct the mount angles with it. It can also fit the road surface
+seen by each radar, mark road returns in the labels, and give the calibration
+each radar's pitch and roll against the others. Software configures it over APB4. This document specifies everything that can be seen at the ports, in the
 registers and in memory. The arithmetic behind the results is given to the bit in
 the Hronov-EME microarchitecture specification.
 
@@ -45,6 +47,9 @@ sees no beat that was queued before the reset.
 
 After reset the calibration state of every sensor (information, estimate,
 correction, flags and counters) is zero and no calibration step runs.
+
+After reset no sensor has a ground seed, every height average and both running
+means of the road plane are zero, and the ground unit is disabled.
 
 Ports
 -----
@@ -298,13 +303,16 @@ A frame runs as follows.
    ``DESC_ADDR``. The first handshake on the read address channel starts the
    frame cycle count (``FRAME_CYCLES``).
 5. Sensors 0 to ``SENSOR_COUNT`` - 1 are then processed in order. Each sensor's
-   list is read, fitted, refined and labeled. The labels of sensor s are written before
-   those of sensor s + 1. Reading the list of sensor s + 1 overlaps fitting
-   sensor s.
+   list is read, fitted, refined, fitted to the road when the ground unit is
+   active (see Ground plane and vertical mount) and labeled. The labels of
+   sensor s are written before those of sensor s + 1. Reading the list of
+   sensor s + 1 overlaps fitting sensor s.
 6. After the last sensor is refined, the block fuses the sensor fits into the
    vehicle twist and updates the mount-yaw monitor. After that and the write
    response of the last label burst of the frame, it writes the ego record to
-   ``EGO_ADDR`` as one burst of 8 beats.
+   ``EGO_ADDR`` as one burst of 8 beats. In a ground frame the ego record
+   also waits for the ground unit's fused job and for the write response of
+   the ground record.
 7. After the write response of the ego record, ``FRAME_COUNT`` is incremented,
    ``FRAME_CYCLES`` is updated, ``STATUS.BUSY`` clears and
    ``IRQ_STATUS.FRAME_DONE`` is set.
@@ -623,6 +631,11 @@ fitted in 3-D, against a reference from sensors whose twist solve had vz and
 pitch rate. Otherwise only the horizontal components are used. A sensor that
 is not updated keeps its whole state, forgetting included.
 
+In a ground frame a sensor can also be updated by its ground rows, which have
+conditions of their own (see Ground plane and vertical mount). A sensor whose
+velocity rows are rejected at the gate, or which is not updated by the list
+above, is then still updated when its ground rows pass their gate.
+
 Correction
 ~~~~~~~~~~
 
@@ -657,8 +670,9 @@ active copy.
 1. The calibration settings of the frame are taken with the rest of the active
    copy at the accepted START. They apply to this frame's step, even when a
    later START changes the active copy while the step runs.
-2. After the twist solve and the monitor of the frame, the step updates the
-   configured sensors in ascending order. It runs beside the ego record, and
+2. After the twist solve and the monitor of the frame, and in a ground frame
+   after the ground unit's fused job, the step updates the configured sensors
+   in ascending order. It runs beside the ego record, and
    neither the ego record nor ``FRAME_DONE`` waits for it.
 3. When ``REC_EN`` is set, the calibration record is written at the
    ``CAL_REC_ADDR`` captured at the START, after the end of the step and after
@@ -670,8 +684,8 @@ A START accepted while the step of the previous frame runs copies the shadow
 registers at once, as always, and sets ``BUSY``. Its mount matrices and its
 descriptor read wait for the end of the step, and ``CAL_STATUS.HOLD`` is set
 meanwhile. The correction of a step therefore always applies from the next
-START. The wait takes under 4,000 cycles and occurs only when software
-restarts at once. It lies before the first read address handshake, so it is
+START. The wait takes under 4,000 cycles, or under 5,000 with ground rows, and
+occurs only when software restarts at once. It lies before the first read address handshake, so it is
 outside ``FRAME_CYCLES``.
 
 Clearing
@@ -705,6 +719,225 @@ the memory contents of the frames. They are bit-identical whatever the latency
 and backpressure of the memory and the timing of the STARTs. The cycle of
 ``CAL_DONE``, the place of the calibration record among the next frame's
 writes and the length of the wait of a START are free.
+
+Ground plane and vertical mount
+-------------------------------
+
+When ``GND_EN`` is set, the block fits the road surface seen by the stationary
+near returns of each radar, combines the radars' planes into the road plane
+under the vehicle, averages each radar's mount height above the road, marks
+road returns in the labels, and gives the calibration step the two mount-error
+components that the velocity references see poorly: the rotations about the
+vehicle's x and y axes. The ground unit works only in frames whose active copy
+has both ``GND_EN`` and ``FIT3D`` set. Such a frame is a ground frame. Every
+other frame runs exactly as with ``GND_EN`` clear: no ground pass, job, label
+bit or record, and no ground state changes apart from the clears below. The
+arithmetic is given to the bit in the Hronov-EME microarchitecture
+specification.
+
+Geometry and signs
+~~~~~~~~~~~~~~~~~~
+
+A detection at range ρ with vehicle-frame direction u lies at d = ρ u from its
+radar. The coordinates dx, dy and dz use the vehicle axes (x forward, y left,
+z up) with the origin at the radar's configured mount position. Road returns
+within a few tens of metres lie on a plane
+
+   dz = h + a dx + b dy,
+
+where -h is the radar's height above the road under it, a the slope along x
+and b the slope along y. With a correct mount on a level road the plane is the
+nominal plane h = (``GROUND_Z`` - ``MOUNT_Z``), a = b = 0, where ``GROUND_Z``
+is the road's height in the vehicle frame.
+
+If the radar is turned from its configured mount by the small rotation φ
+(vehicle frame, right-hand rule, as in Mount autocalibration), the block sees
+every point turned by -φ about the radar, and the fitted plane has
+
+   a = φy,   b = -φx.
+
+A radar whose nose is turned down (φy > 0) sees the road rise ahead of it, and
+a radar whose right side is turned down (φx > 0) sees the road rise to its
+right. These slopes do not depend on the speed, so they are measured at
+standstill too. A yaw error does not tilt a plane, and h does not depend on φ
+to first order. The body's own pitch and roll against the road (load, braking,
+cornering, a grade change) tilt every radar's plane alike, so the block
+compares the radars with each other, never with a level road. A tilt common
+to every radar cannot be told from the body's attitude and is not observable.
+It is reported as the road plane's slopes.
+
+Passes
+~~~~~~
+
+In a ground frame, a sensor gets a ground fit when it is not missing, is
+fitted in 3-D and has a labeling velocity (see the Hronov-EME
+microarchitecture specification). Its list then makes two passes between its
+refinement and its labels. A candidate of a pass is an accepted detection
+that:
+
+* is stationary by the labeler's rule against the labeling velocity
+  (wrapping and unfolding index included),
+* has a ``RANGE`` from ``GND_RANGE_MIN`` to ``GND_RANGE_MAX``,
+* lies within the pass's gate of the pass's reference plane. The gate is the
+  gate angle times ρ, and never less than the gate floor (``GND_GATE1`` for
+  pass 1, ``GND_GATE2`` for pass 2).
+
+Each candidate is weighted by its SNR weight and a Huber weight of its height
+residual against the reference plane, with the knee ``GND_HUBER``. Each pass
+solves the weighted least-squares plane of its candidates.
+
+The reference of pass 2 is the plane of pass 1. The reference of pass 1 is the
+sensor's seed, the last final plane that was valid with neither slope held.
+The nominal plane stands in when there is no seed (after reset, a clear, or a
+final plane that was not valid), and when the seed strays from the nominal
+plane by more than ``GND_STRAY`` in either slope or in height. A radar
+mis-pitched by 2 degrees therefore keeps its own road after the first frames,
+and a guardrail near the nominal plane does not capture the fit.
+
+A pass with fewer than ``GND_MIN_COUNT`` candidates gives no plane. When
+pass 1 gives no plane, pass 2 is not made. The final plane is pass 2's plane.
+It is valid when pass 2 gave one. A slope whose candidates do not span enough
+distance along its axis is held at zero (flag ``HELD_X`` or ``HELD_Y``), and
+pass 2 holds every slope that pass 1 held. A held slope gives no information
+to the comparisons below. The residual variance of the final plane is floored
+at ``GND_NOISE``.
+
+Road plane, references and heights
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After the last configured sensor, one fused job combines the valid final
+planes of the frame. Each plane's slopes are weighted by their information
+with h eliminated, so a radar whose candidates sit far from it does not claim
+pitch information that belongs to its height.
+
+* Suspects. Starting from every valid plane, the job forms the weighted mean
+  of the slopes and marks as suspect the plane that differs most from it, when
+  it differs by more than ``GND_SUSPECT`` in either slope. It then repeats the
+  test with the remaining planes. A plane is marked only while at least three
+  remain, and fewer than half of the valid planes are marked.
+* References. The reference of a valid, non-suspect sensor is the weighted
+  mean of the slopes of every other valid, non-suspect sensor. It needs at
+  least two of them.
+* Road plane. The road plane's slopes are the weighted mean over the valid,
+  non-suspect sensors. Its height is the road's height at the vehicle origin
+  (vehicle frame), the mean of each such sensor's plane height carried from
+  the radar to the origin along the road plane's slopes, weighted by the
+  information of that height. Its covariance holds the height variance and the
+  2 x 2 slope covariance. The height and the slopes are taken as
+  uncorrelated.
+* Frame gate. The frame passes when the road plane is valid with neither slope
+  held, and each of its slopes lies within ``GND_FRAME_GATE`` of its running
+  mean. The running means are updated after the test with weight
+  2\ :sup:`-k`, k = ``ROAD_SHIFT``. A ramp transition, a crest or hard
+  braking moves the road plane away from its mean, and the frame then gives no
+  ground rows.
+* Height averages. For every valid final plane, the height error
+  -h - (``MOUNT_Z`` - ``GROUND_Z``), positive when the radar sits higher
+  than configured, enters the sensor's average with weight 2\ :sup:`-k`,
+  k = ``HEIGHT_SHIFT``. The average includes any change of the body's own
+  height over the road, which the road plane's height shows.
+
+Slopes are fused without heights, so a height error never tilts another
+radar's reference. The fused job runs whether or not ``CAL_EN`` is set, and
+the height averages and running means are ground state, not calibration state.
+
+Vertical mount in the calibration
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In a ground frame with ``CAL_EN`` set, the calibration step adds up to two
+ground rows to the update of a sensor whose final plane is valid and not
+suspect, which has a reference, when the frame passes the frame gate. The
+rows measure φx = -(b - b\ :sub:`ref`) and φy = a - a\ :sub:`ref` plus the
+correction in use, with a weight of the plane's slope information capped at
+1 / σ\ :sub:`g`\ :sup:`2` (``GND_SIGMA``). A row exists only where the slope is
+not held and the reference determines it. The ground rows have their own
+gate: they are rejected when their misfit against the current estimate
+exceeds the angle ``GND_CAL_GATE``. They do not depend on the speed, on the
+velocity reference or on the number of usable sensors, so a pitched or rolled
+radar is corrected at standstill and with three radars.
+
+A sensor update may carry velocity rows, ground rows or both. Forgetting, the
+ridge solve, the observed test, the correction and its limit then apply as
+before, once per update. ``CAL_UPDATES`` counts updates with any rows,
+``CAL_REJECTS`` counts rejections of velocity rows, and ``G_CAL`` counts
+updates with ground rows and rejections of ground rows. The step of a ground
+frame waits for the fused job, so it always sees its own frame's planes.
+
+With ``GND_EN`` clear the calibration runs exactly as without the ground unit.
+With ``CAL_EN`` clear the planes, heights, road plane, labels and ground record
+are still produced.
+
+Labels
+~~~~~~
+
+Label bit 2 (``GROUND``) is set for a stationary label of a sensor whose final
+plane is valid, when its ``RANGE`` lies from ``GND_RANGE_MIN`` to
+``GND_RANGE_MAX`` and its height lies within the band of the final plane. The
+band is the angle of ``GND_BAND`` times ρ, and never less than its floor. The
+bit is zero for every other label, and in every frame that is not a ground
+frame.
+
+Frame sequence
+~~~~~~~~~~~~~~
+
+A ground frame runs as a frame does, with these additions.
+
+1. The ground settings of the frame are taken with the active copy at the
+   accepted START, and ``GND_REC_ADDR`` is captured there.
+2. After the refinement of each sensor with a ground fit, the two passes run
+   before its labels. They overlap the fit of the next sensor, so only the
+   last sensor's passes lengthen the frame.
+3. After the last configured sensor, the fused job runs. It updates the road
+   plane, the suspects, the references, the frame gate, the running means and
+   the height averages.
+4. When ``GREC_EN`` is set, the ground record is written at the captured
+   address after the fused job and after the write response of the frame's
+   last label burst. The ego record is written only after the fused job and
+   after the ground record's write response, so ``FRAME_DONE`` covers both.
+5. When ``CAL_EN`` is set, the calibration step starts after the twist solve
+   and the fused job, and runs as before. ``CAL_STATUS.BUSY`` is set while it
+   waits for the fused job.
+
+No interrupt status bit is added. ``FRAME_DONE`` marks the end of the fused job
+and of the ground record.
+
+Clearing
+~~~~~~~~
+
+The ground state of a sensor is its seed and its height average. It is
+cleared (no seed, average zero) by reset, by an accepted START that changes
+any of the sensor's ``MOUNT_X``, ``MOUNT_Y``, ``MOUNT_Z``, ``MOUNT_YAW``,
+``MOUNT_PITCH`` or ``MOUNT_ROLL`` from the previous active copy, and by an
+accepted START with the sensor's bit set in ``CAL_CLEAR``. An accepted START
+that changes ``GROUND_Z`` clears the height average of every sensor. The
+running means of the road plane are cleared by reset only. These STARTs clear
+whatever ``GND_EN`` and ``CAL_EN`` hold, and the clears act when the START's
+mount matrices are computed, as the calibration clears do. The ground-row
+counters of ``G_CAL`` are calibration state and are cleared with it.
+
+Limitations
+~~~~~~~~~~~
+
+* A tilt common to every radar is not observable. It is reported as the road
+  plane's slopes, and the calibration never corrects it.
+* A crowned road (a cross slope that changes sign under the car) tilts the
+  planes of the left and right radars apart in roll. Their slopes then differ
+  by twice the cross slope, which can mark them suspect or enter their roll
+  corrections. Ground calibration is meant for roads without crown within the
+  range window, or with a window that keeps each radar on its own side.
+* A return on a surface parallel to the road near the nominal plane (a low
+  curb, a kerbside verge) can pass the gate and the band.
+* The slopes are given as dz/dx and dz/dy. Read as angles they differ from the
+  angle by less than 0.1 % up to 3 degrees.
+
+Ordering
+~~~~~~~~
+
+The planes, the road plane, the references, the height averages, the running
+means, the ``GROUND`` bits, the ground record and the ground rows of the step
+depend only on the sequence of accepted STARTs with their active copies and on
+the memory contents of the frames. They are bit-identical whatever the
+latency and backpressure of the memory and the timing of the STARTs.
 
 Memory formats
 --------------
@@ -803,7 +1036,11 @@ never written.
    * - 1:0
      - ``CLASS``
      - 0 stationary, 1 moving, 2 ambiguous, 3 gated.
-   * - 3:2
+   * - 2
+     - ``GROUND``
+     - The detection lies on its sensor's road plane, see Ground plane and
+       vertical mount. Zero in a frame that is not a ground frame.
+   * - 3
      - reserved
      - Zero.
    * - 7:4
@@ -838,7 +1075,8 @@ The ego record is 32 words (128 bytes, 8 beats) at ``EGO_ADDR``. Word w is at
      - ``FRAME_FLAGS``
      - Bits 7:0 are the OR of the per-sensor flags of every configured sensor.
        Bit 0 is also set when a twist state holds its fallback (see
-       ``TWIST_STATUS``). Bits 31:8 are
+       ``TWIST_STATUS``). Bit 6 is also set when the frame's ground record
+       got a write error. Bits 31:8 are
        zero.
    * - 2
      - ``VX``
@@ -1078,19 +1316,70 @@ per turn).
    * - 103:96
      - ``FLAGS``
      - As ``CAL_FLAGS`` bits 7:0.
-   * - 111:104
+   * - 105:104
+     - ``GND_FLAGS``
+     - As ``CAL_FLAGS`` bits 9:8.
+   * - 111:106
      - reserved
      - Zero.
    * - 127:112
      - ``UPDATES``
      - ``CAL_UPDATES`` of the sensor, saturated at 65,535.
 
+Ground record
+~~~~~~~~~~~~~
+
+The ground record holds 2 + ``SENSOR_COUNT`` beats, written as one burst at the
+``GND_REC_ADDR`` captured at the frame's START. Beats 0 and 1 give the road
+plane, and beat 2 + s gives sensor s. Each word of beats 0 and 1 is the
+register named, as it reads after the fused job.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Beat
+     - Bits
+     - Field
+   * - 0
+     - 31:0, 63:32, 95:64, 127:96
+     - ``ROAD_HEIGHT``, ``ROAD_SLOPE_X``, ``ROAD_SLOPE_Y``, ``ROAD_STAT``
+   * - 1
+     - 31:0, 63:32, 95:64, 127:96
+     - ``ROAD_VAR_H``, ``ROAD_VAR_X``, ``ROAD_COV_XY``, ``ROAD_VAR_Y``
+   * - 2 + s
+     - 23:0
+     - ``HEIGHT``, h of the final plane, as bits 23:0 of ``G_HEIGHT``.
+   * - 
+     - 31:24
+     - ``FLAGS``, as ``G_FLAGS`` bits 7:0.
+   * - 
+     - 63:32
+     - ``SLOPE_X``, as ``G_SLOPE_X``.
+   * - 
+     - 95:64
+     - ``SLOPE_Y``, as ``G_SLOPE_Y``.
+   * - 
+     - 108:96
+     - ``COUNT``, candidates of pass 2, as ``G_STAT`` bits 12:0.
+   * - 
+     - 111:109
+     - Zero.
+   * - 
+     - 127:112
+     - ``HEIGHT_ERR``, the height average after the fused job, as bits 15:0
+       of ``G_HEIGHT_ERR``.
+
+A sensor without a valid final plane has zero ``HEIGHT``, ``SLOPE_X``,
+``SLOPE_Y`` and ``COUNT``, and its ``FLAGS`` and ``HEIGHT_ERR`` as the
+registers give them.
+
 Registers
 ---------
 
 Every register is 32 bits wide. Bits not listed read as zero and ignore writes.
-The configuration registers at 0x040 to 0x1BF, 0x600 to 0x64B and 0x680 to
-0x6A7 are shadow registers. A write
+The configuration registers at 0x040 to 0x1BF, 0x600 to 0x64B, 0x680 to
+0x6A7 and 0x6C0 to 0x6FB are shadow registers. A write
 changes only the shadow copy, and a read returns the shadow copy. Every shadow
 register is copied to its active copy when a START is accepted, and the running
 frame sees only the active copy. An APB write during a frame therefore takes
@@ -1111,8 +1400,9 @@ Control and status
    * - 0x000
      - ``ID``
      - RO
-     - 0x454D0102
-     - Block identifier and version.
+     - 0x454D0103
+     - Block identifier and version (release 1.3, the first with the ground
+       unit).
    * - 0x004
      - ``CTRL``
      - WO
@@ -1773,7 +2063,8 @@ instead. Right after a clear every read-out of the sensor reads zero. Bits
    * - 0x780
      - ``CAL_STATUS``
      - RO
-     - Bit 0 ``BUSY`` (a step runs). Bit 1 ``HOLD`` (an accepted START waits
+     - Bit 0 ``BUSY`` (a step runs, or waits for the fused job of the
+       ground unit). Bit 1 ``HOLD`` (an accepted START waits
        for the step). Bit 2 ``WR_ERR`` (the last calibration record got a
        write error).
    * - 0x784
@@ -1809,13 +2100,15 @@ instead. Right after a clear every read-out of the sensor reads zero. Bits
    * - 0x814 + 0x20 s
      - ``CAL_UPDATES``
      - RO
-     - Updates of the sensor, 32 bits, saturating.
+     - Updates of the sensor with velocity rows, ground rows or both,
+       32 bits, saturating.
    * - 0x818 + 0x20 s
      - ``CAL_REJECTS``
      - RO
-     - Gate rejections of the sensor, 32 bits, saturating.
+     - Rejections of the sensor's velocity rows at ``CAL_GATE``, 32 bits,
+       saturating.
 
-Bits 3:0 of ``CAL_FLAGS`` change only at an update of the sensor. Bits 7:4 are
+Bits 3:0 of ``CAL_FLAGS`` change only at an update of the sensor. Bits 9:4 are
 written for every configured sensor at every step. Sensors at or above the
 frame's ``SENSOR_COUNT`` keep every read-out.
 
@@ -1843,7 +2136,7 @@ frame's ``SENSOR_COUNT`` keep every read-out.
      - The last step updated the sensor.
    * - 5
      - ``GATED``
-     - The last step rejected the sensor at the gate.
+     - The last step rejected the sensor's velocity rows at the gate.
    * - 6
      - ``PRIOR_REF``
      - The reference of the last step was the prior, and the sensor was
@@ -1852,6 +2145,285 @@ frame's ``SENSOR_COUNT`` keep every read-out.
      - ``ALAT_REFUSED``
      - The last step refused the prior as the reference because of its lateral
        acceleration.
+   * - 8
+     - ``GND_UPDATED``
+     - The last step updated the sensor with ground rows.
+   * - 9
+     - ``GND_GATED``
+     - The last step rejected the sensor's ground rows at ``GND_CAL_GATE``.
+
+Ground configuration
+~~~~~~~~~~~~~~~~~~~~
+
+All registers in this table are shadowed and RW. Heights of the vehicle frame
+are in 1/1024 m as the mount position, and distances that a pass compares
+with a detection are in 1/128 m as ``RANGE``. Angles are unsigned binary
+angles (2\ :sup:`16` per turn). The gates, the band and the other slope limits
+take their angle in radians as a slope, which is within 1 % of its tangent up
+to 10 degrees. Their angle fields have 12 bits, up to 22.5 degrees.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 17 12 62
+
+   * - Offset
+     - Register
+     - Reset
+     - Fields
+   * - 0x6C0
+     - ``GND_CTRL``
+     - 0x00004600
+     - Bit 0 ``GND_EN`` (ground unit, in frames with ``FIT3D``). Bit 1
+       ``GREC_EN`` (ground record). Bits 11:8 ``HEIGHT_SHIFT``, the shift k of
+       the height averages' weight 2\ :sup:`-k`. Bits 15:12 ``ROAD_SHIFT``,
+       the shift of the road plane's running means. A shift of 0 replaces the
+       average with each new value.
+   * - 0x6C4
+     - ``GND_REC_ADDR_LO``
+     - 0
+     - Bits 31:0 of the ground record address. Bits 6:0 must be zero.
+   * - 0x6C8
+     - ``GND_REC_ADDR_HI``
+     - 0
+     - Bits 7:0 hold address bits 39:32.
+   * - 0x6CC
+     - ``GROUND_Z``
+     - 0
+     - Bits 15:0, signed height of the road in the vehicle frame, 1/1024 m.
+   * - 0x6D0
+     - ``GND_WINDOW``
+     - 0x14000280
+     - Bits 15:0 ``GND_RANGE_MIN`` and bits 31:16 ``GND_RANGE_MAX``, 1/128 m
+       (reset values 5 m and 40 m). ``GND_RANGE_MAX`` must not exceed 8,192
+       (64 m).
+   * - 0x6D4
+     - ``GND_GATE1``
+     - 0x002600B6
+     - Pass 1 gate. Bits 11:0 the angle, bits 31:16 the floor, unsigned,
+       1/128 m (reset values about 1 degree and 0.3 m).
+   * - 0x6D8
+     - ``GND_GATE2``
+     - 0x0013005B
+     - Pass 2 gate, as ``GND_GATE1`` (reset values about 0.5 degree and
+       0.15 m).
+   * - 0x6DC
+     - ``GND_BAND``
+     - 0x0013005B
+     - Band of the ``GROUND`` label bit, as ``GND_GATE1`` (reset values about
+       0.5 degree and 0.15 m).
+   * - 0x6E0
+     - ``GND_FIT``
+     - 0x0014000D
+     - Bits 13:0 ``GND_HUBER``, the Huber knee of the height residual,
+       1/128 m (reset value about 0.1 m). A value of 0 acts as 1. Bits 28:16
+       ``GND_MIN_COUNT``, the fewest candidates of a plane, at least 4
+       (reset value 20).
+   * - 0x6E4
+     - ``GND_NOISE``
+     - 0x00000004
+     - Bits 15:0, floor of the residual variance of a plane, in
+       (1/128 m)\ :sup:`2` for a detection of SNR weight 1. A value of 0 acts
+       as 1.
+   * - 0x6E8
+     - ``GND_STRAY``
+     - 0x00260222
+     - Bits 11:0, the largest slope angle of a seed, and bits 31:16, the
+       largest distance of its height from the nominal plane, 1/128 m. A seed
+       beyond either is replaced by the nominal plane (reset values about
+       3 degrees and 0.3 m).
+   * - 0x6EC
+     - ``GND_SUSPECT``
+     - 0x00000024
+     - Bits 11:0, the slope angle by which a plane must differ from the mean
+       to be marked suspect (reset value about 0.2 degree).
+   * - 0x6F0
+     - ``GND_SIGMA``
+     - 0x00F60001
+     - Own error σ\ :sub:`g` of a reference slope, rad, S16 as in the filter
+       configuration (reset value 2\ :sup:`-10`, about 0.06 degree). The
+       weight of a ground row never exceeds 1 / σ\ :sub:`g`\ :sup:`2`.
+   * - 0x6F4
+     - ``GND_FRAME_GATE``
+     - 0x0000005B
+     - Bits 11:0, the largest change of a road-plane slope against its
+       running mean in a frame that gives ground rows (reset value about
+       0.5 degree).
+   * - 0x6F8
+     - ``GND_CAL_GATE``
+     - 0x0000038E
+     - Bits 15:0, gate angle of the ground rows in the calibration step
+       (reset value about 5 degrees).
+
+``MOUNT_Z`` of each sensor (frame configuration) gives the radar's height in
+the vehicle frame, and the nominal plane of sensor s has
+h = ``GROUND_Z`` - ``MOUNT_Z``\ :sub:`s`.
+
+Ground status and read-outs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The counters ``GND_FRAMES``, ``GND_GATED`` and ``GND_WR_ERR`` are 32 bits,
+saturate at their maximum and are cleared by any write. The plane read-outs
+of sensor s are at 0x900 + 0x20 s and the road read-outs at 0x9C0. ``G_HEIGHT``
+to ``G_VAR`` and ``G_FLAGS`` bits 4:0 are written when the sensor's ground
+passes end. ``G_FLAGS`` bits 7:5, ``G_HEIGHT_ERR`` and the road read-outs are
+written at the end of the fused job. All of them except ``G_HEIGHT_ERR``,
+``G_CAL``, ``ROAD_MEAN_X`` and ``ROAD_MEAN_Y`` are cleared when a START is
+accepted, so they read zero for a frame that is not a ground frame and for a
+sensor without a ground fit. ``G_HEIGHT_ERR`` changes only at the end of a
+fused job and at a clear, ``G_CAL`` only in a calibration step and at a
+clear, and the running means only at the end of a fused job and at reset.
+
+Heights are signed, 2\ :sup:`-16` m, in 24 bits sign-extended. Slopes are
+signed, 2\ :sup:`-24`, in 32 bits, and saturate. Variances saturate at their
+largest value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 17 9 60
+
+   * - Offset
+     - Register
+     - Access
+     - Contents
+   * - 0x790
+     - ``GND_STATUS``
+     - RO
+     - Bit 0 ``BUSY`` (from the first ground pass of the frame to the end of
+       its fused job). Bit 1 ``WR_ERR`` (the ground record of the current or
+       last ground frame got a write error). Bit 2 ``GATED`` (the last fused
+       job found the road plane outside the frame gate or not valid). Bits 1
+       and 2 clear when a START is accepted.
+   * - 0x794
+     - ``GND_FRAMES``
+     - RW0C
+     - Fused jobs completed.
+   * - 0x798
+     - ``GND_GATED``
+     - RW0C
+     - Fused jobs whose frame did not pass the frame gate.
+   * - 0x79C
+     - ``GND_WR_ERR``
+     - RW0C
+     - Ground records that got a write error response.
+   * - 0x900 + 0x20 s
+     - ``G_HEIGHT``
+     - RO
+     - h of the final plane, the road's height under the radar relative to
+       the radar (negative for a road below it).
+   * - 0x904 + 0x20 s
+     - ``G_SLOPE_X``
+     - RO
+     - Slope a of the final plane, dz/dx. Equals φy of the radar against
+       the road.
+   * - 0x908 + 0x20 s
+     - ``G_SLOPE_Y``
+     - RO
+     - Slope b of the final plane, dz/dy. Equals -φx of the radar against
+       the road.
+   * - 0x90C + 0x20 s
+     - ``G_STAT``
+     - RO
+     - Bits 12:0 candidates of pass 2, bits 28:16 candidates of pass 1.
+   * - 0x910 + 0x20 s
+     - ``G_FLAGS``
+     - RO
+     - Flags of the sensor's plane, see below.
+   * - 0x914 + 0x20 s
+     - ``G_VAR``
+     - RO
+     - Residual variance of the final plane after the ``GND_NOISE`` floor,
+       unsigned, (1/128 m)\ :sup:`2` for a detection of SNR weight 1,
+       saturated at 2\ :sup:`32` - 1.
+   * - 0x918 + 0x20 s
+     - ``G_HEIGHT_ERR``
+     - RO
+     - Averaged height error, signed, 1/1024 m, sign-extended. Positive when
+       the radar sits higher above the road than ``MOUNT_Z`` - ``GROUND_Z``.
+   * - 0x91C + 0x20 s
+     - ``G_CAL``
+     - RO
+     - Bits 15:0 calibration updates with ground rows, bits 31:16 rejections
+       of ground rows at ``GND_CAL_GATE``, each saturating at 65,535.
+   * - 0x9C0
+     - ``ROAD_HEIGHT``
+     - RO
+     - Height of the road plane at the vehicle origin, in the vehicle frame.
+   * - 0x9C4
+     - ``ROAD_SLOPE_X``
+     - RO
+     - Slope of the road plane along x. Equals the body's pitch against the
+       road, positive nose down.
+   * - 0x9C8
+     - ``ROAD_SLOPE_Y``
+     - RO
+     - Slope of the road plane along y. Equals minus the body's roll against
+       the road, whose positive sense lowers the right side.
+   * - 0x9CC
+     - ``ROAD_STAT``
+     - RO
+     - Bit 0 ``VALID`` (at least one valid, non-suspect plane). Bit 1
+       ``HELD_X`` and bit 2 ``HELD_Y`` (the slope is not determined and reads
+       zero). Bit 3 ``GATE_PASS`` (the frame passed the frame gate). Bits
+       13:8 the sensors with a valid final plane, bits 21:16 the valid,
+       non-suspect sensors that form the road plane, bits 29:24 the suspects.
+   * - 0x9D0
+     - ``ROAD_VAR_H``
+     - RO
+     - Variance of the road height, signed, 2\ :sup:`-32` m\ :sup:`2`.
+   * - 0x9D4
+     - ``ROAD_VAR_X``
+     - RO
+     - Variance of the x slope, signed, 2\ :sup:`-40`.
+   * - 0x9D8
+     - ``ROAD_COV_XY``
+     - RO
+     - Covariance of the two slopes, signed, 2\ :sup:`-40`.
+   * - 0x9DC
+     - ``ROAD_VAR_Y``
+     - RO
+     - Variance of the y slope, signed, 2\ :sup:`-40`.
+   * - 0x9E0
+     - ``ROAD_MEAN_X``
+     - RO
+     - Running mean of ``ROAD_SLOPE_X``, signed, 2\ :sup:`-24`.
+   * - 0x9E4
+     - ``ROAD_MEAN_Y``
+     - RO
+     - Running mean of ``ROAD_SLOPE_Y``, signed, 2\ :sup:`-24`.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - Bit
+     - Flag
+     - Meaning
+   * - 0
+     - ``RUN``
+     - The sensor had a ground fit in the frame.
+   * - 1
+     - ``VALID``
+     - The final plane is valid.
+   * - 2
+     - ``HELD_X``
+     - Slope a of the final plane is held at zero.
+   * - 3
+     - ``HELD_Y``
+     - Slope b of the final plane is held at zero.
+   * - 4
+     - ``SEED_NOMINAL``
+     - Pass 1 used the nominal plane as its reference.
+   * - 5
+     - ``SUSPECT``
+     - The fused job marked the plane suspect.
+   * - 6
+     - ``REF``
+     - The sensor has a reference that determines at least one slope.
+   * - 7
+     - ``ROWS``
+     - The sensor's ground rows may enter the calibration step of the frame
+       (valid, not suspect, a reference, a slope not held that the reference
+       determines, and the frame gate passed).
 
 Legal configuration
 ~~~~~~~~~~~~~~~~~~~
@@ -1871,7 +2443,11 @@ A START is refused as illegal when, in the shadow registers:
 * ``KF_EN`` is set and ``KF_GAP`` is 0 or at least 2\ :sup:`31`,
 * ``CAL_EN`` and ``REC_EN`` are set and bits 6:0 of ``CAL_REC_ADDR_LO`` are
   not zero,
-* ``CAL_EN`` is set and bits 15:0 of ``CAL_EPS`` are zero.
+* ``CAL_EN`` is set and bits 15:0 of ``CAL_EPS`` are zero,
+* ``GND_EN`` and ``GREC_EN`` are set and bits 6:0 of ``GND_REC_ADDR_LO`` are
+  not zero,
+* ``GND_EN`` is set and ``GND_RANGE_MAX`` is above 8,192,
+* ``GND_EN`` is set and ``GND_MIN_COUNT`` is below 4.
 
 Errors
 ------
@@ -1905,6 +2481,11 @@ Errors
        goes on.
    * - Write error on the ego record
      - ``ERR_BRESP`` counts it. The frame completes.
+   * - Write error on the ground record
+     - ``ERR_BRESP`` and ``GND_WR_ERR`` count it, ``GND_STATUS.WR_ERR`` is
+       set, and bit 6 of the frame's ``FRAME_FLAGS`` is set. The ego record
+       waits for this response, so its flag never depends on the bus timing.
+       The frame completes.
    * - Any AXI error response except on a filter or calibration record
      - ``STATUS.AXI_ERR`` and ``IRQ_STATUS.AXI_ERR`` are set.
    * - Write error on a filter record
@@ -1926,6 +2507,12 @@ Errors
 
 A list with count 0 is not an error. Such a sensor writes no labels and gets
 ``LOW_CONSENSUS``.
+
+A reset during a ground pass, a ground job or the ground record abandons the
+frame as any reset does. The ground state and the running means return to
+their reset values, so the next ground frame starts from the nominal planes.
+Too few candidates for a plane is not an error. The plane is then not valid,
+and the sensor's labels have ``GROUND`` clear.
 
 Contention
 ----------
@@ -2016,7 +2603,29 @@ Contention
        a mix of the two.
    * - A change of a mount register and the sensor's ``CAL_CLEAR`` bit at the
        same START
-     - One clear.
+     - One clear, of the calibration state and of the ground state.
+   * - A change of ``GROUND_Z`` and a clear of a sensor at the same START
+     - Every height average is cleared, and the sensor's seed.
+   * - START while a ground pass, a ground job or the ground record runs
+     - The frame is busy, so the START is ignored and counted, see Errors.
+   * - A ground job and a calibration step
+     - Never meet. The step of a frame waits for its fused job, and the step
+       of the previous frame ends before the mount matrices of the frame, and
+       so before its first ground job.
+   * - The ground record and the label writes, the ego record, a filter or a
+       calibration record
+     - The ground record is written after the write response of the frame's
+       last label burst, and the ego record after the ground record's write
+       response. A ready calibration record goes first, as before. The order
+       of the ground record and a ready filter record is free, and no record
+       is written inside another burst. The ground record may overlap the
+       lists and the descriptor table, because it is written after every read
+       of the frame, and must not overlap the ego record, a label array or
+       another record, or the outcome is undefined.
+   * - A read of a ground read-out while the fused job ends
+     - The road read-outs, ``G_FLAGS`` bits 7:5 and every ``G_HEIGHT_ERR``
+       change in one cycle, so a read returns the value before or after the
+       job, never a mix.
    * - A read of ``KF_SNAP_TIME`` while the current state steps
      - The snapshot holds the state after a whole step, never a mix of two.
    * - AXI reads and writes

@@ -62,8 +62,12 @@ Units
      - one IMU sample per cycle into the input FIFO, one job at a time
    * - ``hem_cal`` (``hem_cal_state``, ``hem_cal_engine``, ``hem_ldl``)
      - mount autocalibration step, per-sensor state, correction, calibration
-       record
-     - once per frame, sequential, under 4,000 cycles
+       record, and the ground unit's plane and fused jobs
+     - once per frame, sequential, under 4,000 cycles (5,000 with ground rows)
+   * - ``hem_ground``
+     - ground candidates and sums, pass sequencing, seeds, height averages,
+       road-plane running means, frame gate, ground record
+     - four entries per cycle per pass
    * - ``hem_labeler``
      - classification, unfolding, compensation, label packing
      - 16 detections per cycle, bounded by 4 labels per write beat
@@ -117,6 +121,18 @@ Number formats
    * - Inlier count, accepted count A
      - 13
      - unsigned
+   * - Range ρ (stored)
+     - 16
+     - unsigned, 2\ :sup:`-7` m
+   * - Ground coordinate dx, dy, dz, height residual e
+     - 15, 20
+     - signed, 2\ :sup:`-7` m
+   * - Plane height hq, slopes aq and bq (fixed point)
+     - 18
+     - signed, 2\ :sup:`-7` m and Q1.17
+   * - Ground sums S0 to Szz
+     - 48
+     - signed, weight times 2\ :sup:`-7` m or 2\ :sup:`-14` m\ :sup:`2`
 
 Ingest
 ------
@@ -304,18 +320,21 @@ rounding.
 Detection store
 ---------------
 
-A store entry holds ux, uy, uz, the Doppler, the weight and the accepted bit
-(79 bits, field positions in the shared include file). Entry i of a list sits in
+A store entry holds ux, uy, uz, the Doppler, the weight, the accepted bit and
+the record's ``RANGE`` (95 bits, range in bits 94:79, field positions in the
+shared include file). Ingest passes the range through the DCU beside the
+direction, for gated records too. Entry i of a list sits in
 bank i mod 16 at row i / 16. The compaction RAM holds ordinal k in word k / 2,
 bits 11:0 for even k and bits 23:12 for odd k.
 
-Each half moves through EMPTY, LOADING, READY, FITTING, LABELING and back to
-EMPTY. The state READY is not in the architecture plan. It holds a loaded half
+Each half moves through EMPTY, LOADING, READY, FITTING, GROUND (only for a
+sensor with a ground fit, see Ground plane), LABELING and back to EMPTY. The state READY is not in the architecture plan. It holds a loaded half
 whose sensor the fit side has not yet taken, so that ingest can finish a list
 while the previous sensor is still being fitted. Sensor s always uses half
 s mod 2. Only the owner of a state is connected to a half. The fit side owns a
 FITTING half (scan port, random-read port and compaction port) and the labeler
-owns a LABELING half (its own scan port). A random read takes the whole half for
+owns a LABELING half (its own scan port), and the ground unit owns a GROUND
+half (the ground scan port). A random read takes the whole half for
 one cycle, so a scan request in that cycle is not accepted and is presented
 again. Scan consumers rely only on valid bits.
 
@@ -1130,6 +1149,302 @@ solved, and the averages are written one sensor a cycle from the kept errors.
 With six usable sensors in 3-D, fusion ends at most 13,367 cycles after the
 last refiner result (``make test``, ``fusion_seed1`` and ``fusion_seed2``).
 
+Ground plane
+------------
+
+``hem_ground`` fits a plane to the road returns of every sensor with a ground
+fit, in two passes over its half, and hands the sums of each pass to the float
+engine of ``hem_cal`` as a job. After the last configured sensor, a fused job
+on the same engine combines the planes. The integer state (seeds, height
+averages, running means, counters) is kept in ``hem_ground``, and the float
+results of the jobs in the engine's register file. Every arithmetic step of a
+job is one of the operations of "Floating-point arithmetic" or the LDL solve,
+in exactly the order given. A sum over sensors is formed from zero in
+ascending sensor order.
+
+Activity
+~~~~~~~~
+
+A frame is a ground frame when its active copy has ``GND_EN`` and ``FIT3D``
+set. In a ground frame, sensor s has a ground fit (``RUN``) when it is below
+``SENSOR_COUNT``, not missing, fitted in 3-D (see Effective mode) and has a
+labeling velocity. Its half then goes from FITTING to GROUND after its
+refinement and to LABELING after its pass-2 job. A half of any other sensor
+goes from FITTING to LABELING as before. The ground unit takes the sensors in
+order, one at a time, so at most one half is in GROUND.
+
+Settings enter as integers: A1, F1 (``GND_GATE1`` angle and floor), A2, F2
+(``GND_GATE2``), AB, FB (``GND_BAND``), HK = ``GND_HUBER``, NMIN =
+``GND_MIN_COUNT``, AS, FS (``GND_STRAY``), and the window LO =
+``GND_RANGE_MIN``, HI = ``GND_RANGE_MAX``. The slope of an angle field A is
+``slope(A)`` = ``rnd(A * 51472, 12)``, its angle in radians in Q1.17
+(51,472 is ``round(pi * 2^14)``).
+
+Lanes
+~~~~~
+
+A pass scans the rows of the half below ``COUNT`` through the ground scan
+port and judges four entries a cycle, so a row is held for four cycles. A pass
+has a reference plane (hr, ar, br), with hr signed in 2\ :sup:`-7` m and ar,
+br signed Q1.17, all 18 bits, and a gate (A, F). For entry i with direction
+u, weight w, range ρ (``RANGE``, 2\ :sup:`-7` m):
+
+* dx = ``rnd(rho * ux, 17)``, dy = ``rnd(rho * uy, 17)`` and
+  dz = ``rnd(rho * uz, 17)``, signed, 2\ :sup:`-7` m,
+* e = dz - hr - ``rnd(ar * dx + br * dy, 17)``, the height residual, with the
+  two products summed exactly before the rounding,
+* tol = ``max(F, rnd(slope(A) * rho, 17))``.
+
+The entry is a candidate when it is accepted, i < ``COUNT``, the residual and
+wrap of "Residual and wrap" against the labeling velocity give k in range and
+``|r_w| <= 4 T``, LO <= ρ <= HI, and ``|e| <= tol``. A candidate takes
+
+* j = ``min(63, floor(|e| * KG / 2^20))`` with KG = ``floor(2^24 / max(1, HK))``,
+  so j counts ``|e|`` in sixteenths of the knee,
+* q = ``floor((w * HW[j] + 255) / 256)``, from 1 to 255, with HW the Huber
+  table of the refiner (``rtl/include/hem_huber_table.vh``),
+
+and adds to the eleven sums of the pass: n += 1, S0 += q, Sx += q dx,
+Sy += q dy, Sz += q dz, Sxx += q dx dx, Sxy += q dx dy, Syy += q dy dy,
+Sxz += q dx dz, Syz += q dy dz and Szz += q dz dz. The sums are exact and do
+not depend on the order of the entries.
+
+Bound. HI is at most 8,192 and every cosine is below 1 in magnitude, so
+``|dx|``, ``|dy|`` and ``|dz|`` are at most 8,192 = 2\ :sup:`13` inside the
+window. With q <= 255 and n <= 4,096 = 2\ :sup:`12`, every product sum is at
+most 255 2\ :sup:`38` < 2\ :sup:`46` in magnitude, so the ten sums S0 to Szz
+fit 48-bit signed accumulators with two bits to spare, and n fits 13 bits.
+Outside the window dx, dy and dz are not used. A window above 64 m (a
+``GND_RANGE_MAX`` above 8,192) is refused at START, because at 512 m and with
+the same weights Σ q dx dx would reach 2\ :sup:`52`.
+
+Pass references. The nominal plane of sensor s is (hn, 0, 0) with
+hn = ``rnd(GROUND_Z - MOUNT_Z_s, 3)``. Pass 1 uses the sensor's seed
+(hs, as, bs) when it has one and ``|as| <= slope(AS)``,
+``|bs| <= slope(AS)`` and ``|hs - hn| <= FS``, with the gate (A1, F1).
+Otherwise it uses the nominal plane and sets ``SEED_NOMINAL``. Pass 2 uses
+the fixed-point plane of pass 1 with the gate (A2, F2).
+
+Pass jobs
+~~~~~~~~~
+
+After the scan of pass p the unit starts the job of the pass with its sums.
+When n < NMIN the pass gives no plane and the job does nothing else. After a
+pass 1 without a plane, pass 2 is not scanned, and the final plane is not
+valid. Otherwise:
+
+1. Convert the sums: A00 = ``fl(S0, 0)``, A01 = ``fl(Sx, -7)``,
+   A02 = ``fl(Sy, -7)``, A11 = ``fl(Sxx, -14)``, A12 = ``fl(Sxy, -14)``,
+   A22 = ``fl(Syy, -14)``, c0 = ``fl(Sz, -7)``, c1 = ``fl(Sxz, -14)``,
+   c2 = ``fl(Syz, -14)`` and zz = ``fl(Szz, -14)``. The plane is then in
+   metres.
+2. Solve with ``hem_ldl``: n = 3, states 0 h, 1 a, 2 b, the upper triangle A,
+   right-hand side c, fallback 0, relative test on, input mask H0 (empty for
+   pass 1, the held slopes of pass 1 for pass 2), and the inverse requested in
+   pass 2 only. The plane is θ = x, and the held slopes are H = H0 + F. The
+   pivot of h never fails, because its pivot is A00 > 0.
+3. The fixed-point plane is hq = ``tofix(theta_0, -7, 18)``,
+   aq = ``tofix(theta_1, -17, 18)`` and bq = ``tofix(theta_2, -17, 18)``.
+
+Pass 2 then forms the final plane's outputs. Active states are h and the
+slopes not in H.
+
+.. code-block:: text
+
+   # weighted residual sum at the solution
+   R = zz
+   for each active j, ascending: R = sub(R, mul(theta[j], c[j]))
+
+   # variance per unit weight, floored
+   nv = fl(max(1, GND_NOISE), -14)
+   V = mul(R, recip(fl(n - 3, 0)))
+   if not (V > nv): V = nv
+
+   # information, zero in held rows and columns
+   iv = recip(V)
+   for active j <= k: I[j][k] = mul(A[j][k], iv)
+
+   # slope information with h eliminated
+   r0 = recip(I[0][0])
+   ta = mul(I[0][1], r0);  tb = mul(I[0][2], r0)
+   Maa = sub(I[1][1], mul(ta, I[0][1]))
+   Mab = sub(I[1][2], mul(ta, I[0][2]))
+   Mbb = sub(I[2][2], mul(tb, I[0][2]))
+
+   # information of the height at the radar
+   om = recip(mul(P[0][0], V))
+
+   # height error against the configured height
+   eh = tofix(neg(add(theta[0], fl(MOUNT_Z - GROUND_Z, -10))), -10, 16)
+
+I[j][k] with j > k means I[k][j], and held entries are zero, so a held slope
+gives zero rows and columns of M exactly. P is the inverse from ``hem_ldl``.
+The read-outs are ``G_HEIGHT`` = ``tofix(theta_0, -16, 24)``,
+``G_SLOPE_X`` = ``tofix(theta_1, -24, 32)``, ``G_SLOPE_Y`` =
+``tofix(theta_2, -24, 32)`` and ``G_VAR`` = ``min(2^32 - 1, tofix(V, -14, 40))``.
+``HELD_X`` and ``HELD_Y`` are states 1 and 2 of H.
+
+Seed. At the end of pass 2's job a valid final plane with H empty becomes the
+seed (hq, aq, bq). A valid final plane with a held slope leaves the seed as
+it was. A final plane that is not valid removes the seed. A sensor without a
+ground fit keeps its seed.
+
+Two-by-two solve
+~~~~~~~~~~~~~~~~
+
+The fused job solves 2 x 2 systems for the slopes (a, b) with
+``solve2(p, r, t, ma, mb)``, where (p, r, t) is the upper triangle of a sum of
+M and (ma, mb) the matching sum of M θ. It returns x, the determined axes D and
+the covariance C (upper triangle). TINY is (0, 2\ :sup:`29`, -39), 2\ :sup:`-10`.
+
+.. code-block:: text
+
+   if p > 0 and t > 0:
+       pt = mul(p, t)
+       det = sub(pt, mul(r, r))
+       if det > 0 and not (det < mul(pt, TINY)):
+           id = recip(det)
+           xa = mul(sub(mul(t, ma), mul(r, mb)), id)
+           xb = mul(sub(mul(p, mb), mul(r, ma)), id)
+           C = (mul(t, id), neg(mul(r, id)), mul(p, id));  D = {a, b}
+           return
+   if p > 0:   ip = recip(p);  x = (mul(ma, ip), 0);  C = (ip, 0, 0);  D = {a}
+   elif t > 0: it = recip(t);  x = (0, mul(mb, it));  C = (0, 0, it);  D = {b}
+   else:       x = (0, 0);  C = (0, 0, 0);  D = {}
+
+This is the LDL solve of the same system with the same relative test, with a
+held at 0 when its information is zero.
+
+Fused job
+~~~~~~~~~
+
+The fused job starts once the unit has handled sensor ``SENSOR_COUNT`` - 1 of
+a ground frame. It also runs when no plane is valid. VS is the set of sensors
+with a valid final plane in the frame. For each s in VS it uses θ\ :sub:`s`,
+M\ :sub:`s` = (Maa, Mab, Mbb), om\ :sub:`s` and the held slopes, and forms
+m\ :sub:`s` = (``add(mul(Maa, a_s), mul(Mab, b_s))``,
+``add(mul(Mab, a_s), mul(Mbb, b_s))``) with a\ :sub:`s` = θ\ :sub:`s,1` and
+b\ :sub:`s` = θ\ :sub:`s,2`. For a set S, ΣM(S) and Σm(S) are the sums over S
+of M and m, entry by entry. For an axis i, theta[t][a] is a\ :sub:`t`,
+theta[t][b] is b\ :sub:`t`, and M[t][a][a] and M[t][b][b] are Maa and Mbb of
+t. sus = ``mul(fl(GND_SUSPECT, 0), RAD)`` with RAD of the calibration step.
+
+.. code-block:: text
+
+   # suspects by successive removal
+   S = VS;  SUS = {};  kmax = floor((|VS| - 1) / 2)
+   while |S| >= 3 and |SUS| < kmax:
+       mu, Dm, C = solve2(sum M(S), sum m(S))
+       for t in S, ascending:
+           dev[t] = 0
+           for axis i in (a, b) with i in Dm and M[t][i][i] > 0:
+               d = |sub(theta[t][i], mu[i])|      # sign cleared
+               if d > dev[t]: dev[t] = d
+       w = the lowest t in S whose dev[t] is the largest
+       if dev[w] > sus: SUS = SUS + {w};  S = S - {w}
+       else: stop
+   N = VS - SUS
+
+   # references of the non-suspect sensors
+   for s in N, ascending:
+       Rs = N - {s}
+       if |Rs| >= 2: ref[s], Dref[s], _ = solve2(sum M(Rs), sum m(Rs))
+       else: no reference
+
+   # road plane
+   if N is not empty:
+       (ar, br), Dr, Cr = solve2(sum M(N), sum m(N))
+       for t in N: z0[t] = sub(add(Z[t], theta[t][0]), add(mul(ar, X[t]), mul(br, Y[t])))
+       W = sum over t in N of om[t]
+       z0r = mul(sum over t in N of mul(om[t], z0[t]), recip(W))
+       vz = recip(W)
+
+X, Y and Z are ``fl(MOUNT_X, -10)``, ``fl(MOUNT_Y, -10)`` and
+``fl(MOUNT_Z, -10)`` of the sensor. The road words are ``ROAD_HEIGHT`` =
+``tofix(z0r, -16, 24)``, ``ROAD_SLOPE_X`` = ``tofix(ar, -24, 32)``,
+``ROAD_SLOPE_Y`` = ``tofix(br, -24, 32)``, ``ROAD_VAR_H`` =
+``tofix(vz, -32, 32)``, and ``ROAD_VAR_X``, ``ROAD_COV_XY``, ``ROAD_VAR_Y`` =
+``tofix(Cr_j, -40, 32)`` of the three entries of Cr. ``VALID`` is set when N
+is not empty, and ``HELD_X`` and ``HELD_Y`` mark the axes not in Dr. With N
+empty every road word is zero, and ``ROAD_STAT`` holds only its masks.
+
+Then ``hem_ground`` finishes the job in integers:
+
+* Frame gate. With SX and SY the road slope words, MX and MY the running
+  means (32-bit signed, 2\ :sup:`-24`) and G = ``slope(GND_FRAME_GATE) * 2^7``,
+  the frame passes (``GATE_PASS``) when ``VALID`` is set, neither slope is
+  held, ``|SX - MX| <= G`` and ``|SY - MY| <= G``. After the test, when
+  ``VALID`` is set and neither slope is held, MX becomes
+  MX + ``floor((SX - MX) / 2^k)`` with k = ``ROAD_SHIFT``, and MY likewise.
+  ``GND_GATED`` counts a frame that does not pass.
+* Height averages. For every s in VS, the average E\ :sub:`s` (32-bit
+  signed, 2\ :sup:`-26` m) becomes E + ``floor((eh * 2^16 - E) / 2^k)`` with
+  k = ``HEIGHT_SHIFT``. ``G_HEIGHT_ERR`` reads ``sat(rnd(E, 16), 16)``.
+* Flags. ``SUSPECT`` for SUS, ``REF`` for a sensor of N with a reference whose
+  Dref is not empty, and ``ROWS`` for a sensor of N whose row set Rg below is
+  not empty when the frame passes the gate.
+
+The rows of sensor s of N with a reference are Rg = {0 when b is not held and
+b is in Dref, 1 when a is not held and a is in Dref}. Row 0 measures φx and
+row 1 φy. The job leaves in the register file, for the calibration step,
+zg\ :sub:`0` = ``sub(ref_b, b_s)``, zg\ :sub:`1` = ``sub(a_s, ref_a)`` and the
+row information Wg = (Mbb, ``neg(Mab)``, Maa) in the order (0,0), (0,1),
+(1,1), the slope information turned to the axes of φ.
+
+Ground state and clears
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The ground state of sensor s is its seed (a valid bit and hq, aq, bq) and its
+height average E\ :sub:`s`. The running means MX and MY belong to the frame.
+Reset clears all of them. At ``frm_setup_start`` of an accepted START,
+sensor s is cleared (no seed, E\ :sub:`s` = 0) when the START changed any of
+its six mount registers from the previous active copy or had bit s of
+``CAL_CLEAR`` set, and every E\ :sub:`s` is cleared when the START changed
+``GROUND_Z``. The clears act whatever ``GND_EN`` and ``CAL_EN`` hold. The
+running means are cleared by reset only, so on a slope the frame gate refuses
+the first frames after reset until the means have followed the road plane.
+
+Sequencing and the shared engine
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The jobs of frame n run in this order on ``hem_cal_engine``: pass 1 and pass 2
+of each sensor with a ground fit, in sensor order, then the fused job, then
+the calibration step of frame n when ``CAL_EN`` is set. A sensor's pass 2
+starts after its pass-1 job ends, and its labels start after its pass-2 job
+ends. The step starts in the cycle after the later of ``fus_done`` and the
+end of the fused job, and ``cal_busy`` is high from the cycle after
+``fus_done`` to the end of the step, so it covers the wait. The step of frame
+n - 1 ends before the mount matrices of frame n start, and no ground job of
+frame n can start before them, so a ground job never meets a step. A bound
+checker asserts that a ground job and a step are never in the engine at the
+same time and that the step of a ground frame never starts before its fused
+job ends.
+
+The ego record of a ground frame is written after the end of the fused job
+and, when ``GREC_EN`` is set, after the write response of the ground record.
+The ground record is handed to the DMA after the fused job and after the
+write response of the frame's last label burst.
+
+Cycles
+~~~~~~
+
+A pass takes ``COUNT`` / 4 cycles plus a pipeline drain of a few cycles, so
+the two passes of a 4,096-entry list take about 2,050 cycles. The pass-1 job
+(conversions, a 3 x 3 solve without the inverse, three conversions back) takes
+about 400 cycles, and the pass-2 job (a solve with the inverse, the variance,
+the information and the read-outs) about 700. The fused job takes under 1,200
+cycles for six sensors. Only the last sensor's passes and jobs and the fused
+job follow the last refinement, about 4,300 cycles with the record, and they
+run beside fusion's tail of up to 13,367 cycles, so the frame latency with
+ground on is expected within a few cycles of the latency without it, and at
+most about 140,100 cycles if none of it overlapped. The ground rows add about
+70 operations per sensor to the calibration step, so a step of six sensors
+with ground rows takes under 5,000 cycles. The lanes need about 60
+multipliers (dx, dy, dz, the two slope products, the tolerance, three
+weighted first moments and six second moments per lane, the wider ones as
+two 18x18 parts) and the ``GROUND`` test of the labeler one more set of six
+per label lane.
+
 Mount autocalibration
 ---------------------
 
@@ -1156,7 +1471,8 @@ The step of a frame uses the settings of that frame's active copy: ``CAL_EN``,
 ``CORR_EN``, ``REC_EN``, ``FORGET`` k, ``CAL_REC_ADDR``, ``CAL_SIGMA``,
 ``CAL_GATE``, ``CAL_EPS``, ``CAL_VAR_THR``, ``STEP``, ``LIMIT``, ``CAL_ALAT``,
 ``FIT3D``, ``SENSOR_COUNT``, ``PRIOR_VALID``, ``PRIOR_SPEED``, ``PRIOR_YAW``
-and ``MIN_SPEED``. The frame applies corrections (a = 1) when ``CAL_EN`` and
+and ``MIN_SPEED``, and in a ground frame ``GND_SIGMA`` and ``GND_CAL_GATE``.
+The frame applies corrections (a = 1) when ``CAL_EN`` and
 ``CORR_EN`` are both set, else a = 0. With RAD = (0, 843,314,857, -43)
 (2 pi / 2\ :sup:`16`, radians per binary-angle unit) and an S16 register
 value read as ``fl(M, E)``, the step first forms, once:
@@ -1186,7 +1502,7 @@ For sensor s the step takes:
   zero, where c is the correction with which the frame's mount matrices were
   computed.
 
-Sensor s is a candidate when it is below ``SENSOR_COUNT``, usable, its kind is
+Sensor s is a velocity candidate when it is below ``SENSOR_COUNT``, usable, its kind is
 not none, it is not a prior reference while the prior is refused, and
 ``add(mul(p0, p0), mul(p1, p1))`` > ms2. The rows R of the sensor are
 {0, 1, 2} when the kind is sensors, ``FIT3D`` is set, the vertical bit is set
@@ -1225,7 +1541,10 @@ Step of a sensor
        for j in 0..2: e[i] = sub(e[i], mul(H[i][j], dhat[j]))
    qe = sum over i in R of mul(e[i], e[i])
    qp = sum over i in R of mul(p[i], p[i])
-   if qe > mul(g2, qp): the sensor is gated, stop here
+   if qe > mul(g2, qp): the velocity rows are gated, R becomes empty
+
+   # ground rows, see Ground rows below
+   if neither the velocity rows nor the ground rows remain: stop here
 
    # forgetting, skipped for k = 0
    f = (0, 2^29, -29 - k)
@@ -1269,9 +1588,74 @@ spread along unexcited combinations, so the yaw of a pitched radar, whose roll
 axis has a vertical component, is still observed, and the share test keeps
 out an axis that an unexcited combination holds in part.
 
-A gated sensor counts in ``CAL_REJECTS`` and keeps Λ, η, δ̂, c, O and
-``LIMIT``. An updated sensor counts in ``CAL_UPDATES`` and then takes the
-correction below.
+A sensor that is not a velocity candidate starts at the ground rows. A
+velocity candidate whose rows are gated counts in ``CAL_REJECTS``. A sensor
+that is not updated keeps Λ, η, δ̂, c, O and ``LIMIT``. An updated sensor
+counts in ``CAL_UPDATES`` and then takes the correction below. The
+accumulation of H\ :sup:`T` W H and H\ :sup:`T` W z is skipped when R is
+empty, which leaves every sum as given because adding zero is exact.
+
+Ground rows
+~~~~~~~~~~~
+
+In a ground frame, sensor s is a ground candidate when it is below
+``SENSOR_COUNT`` and has ``ROWS`` set by the fused job (see Ground plane). It
+does not need to be usable, to move or to have a velocity reference. The step
+forms, once, wgmax = ``recip(mul(sg, sg))`` with sg = ``fl`` of
+``GND_SIGMA`` (the largest value when sg is zero) and gg2 = ``mul(gg, gg)``
+with gg = ``mul(fl(GND_CAL_GATE, 0), RAD)``. For a ground candidate, with Rg,
+zg and Wg from the fused job, and b, cy and sy as for the velocity rows:
+
+.. code-block:: text
+
+   # rows 0 and 1 of G, the x and y components of phi
+   Hg[0][0] = 0;  Hg[0][1] = neg(sy);  Hg[0][2] = b0
+   Hg[1][0] = 0;  Hg[1][1] = cy;       Hg[1][2] = b1
+
+   # weight, capped at 1 / sigma_g^2
+   dmax = the larger of Wg[i][i] over i in Rg (the first on a tie)
+   if dmax > wgmax:
+       q = mul(wgmax, recip(dmax))
+       for i <= l in Rg: Wg[i][l] = mul(Wg[i][l], q)
+
+   # measured rotation with the correction in use added back
+   for i in Rg:
+       for j in 0..2: zg[i] = add(zg[i], mul(Hg[i][j], u[j]))
+
+   # own gate on the misfit against the estimate
+   for i in Rg:
+       eg[i] = zg[i]
+       for j in 0..2: eg[i] = sub(eg[i], mul(Hg[i][j], dhat[j]))
+   qg = sum over i in Rg of mul(eg[i], eg[i])
+   if qg > gg2: the ground rows are gated
+
+Entries of Wg in a row or column outside Rg are zero, and Wg[1][0] means
+Wg[0][1]. A ground candidate whose rows are gated counts in the rejection
+half of ``G_CAL`` and gets ``GND_GATED``.
+
+The update. A sensor is updated when its velocity rows pass the gate or its
+ground rows pass their gate, or both. For a sensor that is updated, the step
+of "Step of a sensor" runs from the forgetting on, once, with the velocity
+rows R (empty when the velocity rows were gated or the sensor is not a
+velocity candidate), and the ground rows are added to the sums right after
+the velocity rows:
+
+.. code-block:: text
+
+   for i in Rg, for j in 0..2: Tg[i][j] = sum over l in Rg of mul(Wg[i][l], Hg[l][j])
+   for (j, k') in (0,0) (0,1) (0,2) (1,1) (1,2) (2,2):
+       L[j][k'] = add(L[j][k'], sum over i in Rg of mul(Hg[i][j], Tg[i][k']))
+   for i in Rg: wg[i] = sum over l in Rg of mul(Wg[i][l], zg[l])
+   for j in 0..2: eta[j] = add(eta[j], sum over i in Rg of mul(Hg[i][j], wg[i]))
+
+The ridge solve, the observed test and the correction then follow unchanged.
+An update with ground rows counts in the update half of ``G_CAL`` and gets
+``GND_UPDATED``. ``CAL_UPDATES`` counts every update, and ``CAL_REJECTS``
+every velocity candidate whose velocity rows were gated. The gates of both
+kinds of rows are judged against δ̂ before the update. Outside a ground frame
+no sensor is a ground candidate, and every step is bit-identical to the step
+without the ground unit.
+
 
 Correction and read-outs
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1298,19 +1682,22 @@ small ``LIMIT`` does not set it. With ``CORR_EN`` clear, c is unchanged and
 ``EST_*`` of the record are ``tofix(mul(dhat_j, BAM), 0, 16)`` of the current
 δ̂, and ``CAL_CORR`` is c.
 
-Flag bits 7:4 of every sensor below ``SENSOR_COUNT`` are written at every
-step: ``UPDATED`` for an updated sensor, ``GATED`` for a gated one,
-``PRIOR_REF`` when the kind is prior and the sensor was updated or gated, and
-``ALAT_REFUSED`` when the kind is prior and the prior is refused.
+Flag bits 9:4 of every sensor below ``SENSOR_COUNT`` are written at every
+step: ``UPDATED`` for an updated sensor, ``GATED`` for a velocity candidate
+whose rows were gated, ``PRIOR_REF`` when the kind is prior and the sensor is
+a velocity candidate, ``ALAT_REFUSED`` when the kind is prior and the prior
+is refused, ``GND_UPDATED`` for an update with ground rows and ``GND_GATED``
+for a ground candidate whose rows were gated.
 
 Sequencing
 ~~~~~~~~~~
 
 ``hem_cal`` captures each sensor's ``ref_usable``, ``ref_vel`` and
 ``ref_info`` at its ``ref_done``. It starts the step in the cycle after
-``fus_done`` of a frame with ``CAL_EN`` and holds ``cal_busy`` high from then
-to the end of the step. The step takes under 4,000 cycles for six sensors in
-3-D. The pre-solve arithmetic of one sensor may overlap the solve of the one
+``fus_done`` of a frame with ``CAL_EN``, or in a ground frame in the cycle
+after the later of ``fus_done`` and ``gnd_fused_done``, and holds ``cal_busy``
+high from the cycle after ``fus_done`` to the end of the step. The step takes
+under 4,000 cycles for six sensors in 3-D, and under 5,000 with ground rows. The pre-solve arithmetic of one sensor may overlap the solve of the one
 before, because the order of the operations of each sensor is fixed. The
 record words are copied at the end of the step, so a clear or the next step
 never changes a record that waits for the DMA. The next step does not start
@@ -1348,8 +1735,10 @@ flight. Its register file keeps Λ, η and δ̂ of the six sensors in flip-flops
 which reset and a clear from ``hem_cal`` set to zero. The program is generated
 by ``rtl/include/gen_cal_program.py``, whose ``--check`` option runs it beside
 the calibration model in ``make model-test``. It holds the instructions of
-every sensor, and conditions (candidate, three rows, capped weight, updated)
-skip what a sensor does not do. A skipped instruction costs one cycle. For a
+every sensor, and conditions (candidate, three rows, capped weight, updated,
+ground candidate, ground rows, capped ground weight) skip what a sensor does
+not do. The ground jobs run from their own program, ``hem_ground_program.vh``,
+on the same units and register file. A skipped instruction costs one cycle. For a
 sensor with two rows the engine multiplies row 2 of W, e and p by zero, which
 leaves every sum as given above because adding zero is exact.
 
@@ -1987,6 +2376,12 @@ velocity, and g = ``sat(rnd(r_w, 2), 16)`` is the ground-relative radial
 velocity d + 2 v\ :sub:`u` k + u . v in 1/512 m/s. A stationary reflector has g
 near 0.
 
+Bit 2 of every label is ``GROUND``. It is set when the frame is a ground frame,
+the sensor's final plane (hq, aq, bq) is valid, ``CLASS`` is stationary,
+LO <= ρ <= HI, and ``|e| <= max(FB, rnd(slope(AB) * rho, 17))``, with e, LO,
+HI, FB, AB and ``slope`` as in the lanes of "Ground plane", against the final
+plane. It is zero otherwise.
+
 Frame results
 -------------
 
@@ -2383,9 +2778,211 @@ Calibration
        - out
        - 224 S
        - Read-out words of every sensor.
+* ``hem_cal`` takes the ground jobs and gives ``G_CAL``, see Ground plane
+  below. Its ports grow by the job interface, ``gnd_active``,
+  ``gnd_fused_done`` and ``gnd_cal_rows``, and ``cal_readout`` grows to eight
+  words per sensor (256 S bits) with ``G_CAL`` last. ``cal_rec_data`` gains
+  ``GND_FLAGS`` in bits 105:104 of every beat.
 * ``hem_ldl`` has an input ``ldl_rel_off``. When it is high at ``in_start``,
   the pivot of state k fails only when d <= 0. The refiner and fusion tie it
   low, so their solves are unchanged.
+
+Ground plane
+~~~~~~~~~~~~
+
+* ``hem_ground`` reads the active copies ``reg_gnd_*`` (whole words of the
+  ground configuration, ``reg_gnd_rec_addr`` as the 40-bit address),
+  ``reg_ground_z``, the mount heights and the frame settings it names in the
+  cycle of ``frm_setup_start`` and keeps them for the frame. The register
+  file refuses a START with ``GND_EN`` set and an illegal ground setting
+  through ``reg_cfg_legal``.
+* ``reg_gnd_clear`` (one bit per sensor) and ``reg_gnd_clear_z`` are levels
+  from the cycle after ``frm_commit`` to the next ``frm_commit``. Bit s is set
+  when that START changed any of the six mount registers of sensor s or had
+  bit s of ``CAL_CLEAR`` set, and ``reg_gnd_clear_z`` when it changed
+  ``GROUND_Z``. ``hem_ground`` clears at ``frm_setup_start``.
+* In a frame that is not a ground frame, ``hem_ground`` passes
+  ``hyp_lab_start`` and its fields to the labeler and ``lab_ready`` back,
+  unregistered, so the labeler's timing is unchanged, and drives
+  ``gnd_lab_ground_valid`` low. ``hyp_lab_start`` is then also the store's
+  FITTING to LABELING transition, as before.
+* In a ground frame the hypothesis controller's ``hyp_lab_start`` goes to
+  ``hem_ground`` only while ``gnd_ready`` is high, with ``hyp_lab_skip``,
+  ``hyp_lab_vel_valid``, ``hyp_lab_vel`` and ``hyp_lab_count`` and with
+  ``hyp_lab_3d`` (the effective mode). For a sensor with a ground fit,
+  ``gnd_half_take`` pulses in the next cycle and the store moves the FITTING
+  half to GROUND. After the pass-2 job, or at once for a sensor without a
+  ground fit, ``hem_ground`` pulses ``gnd_lab_start`` while ``lab_ready`` is
+  high, with the sensor's fields and the final plane (``gnd_lab_plane``,
+  hq in bits 17:0, aq in 35:18, bq in 53:36, and ``gnd_lab_ground_valid``).
+  ``gnd_lab_start`` moves the FITTING or GROUND half to LABELING. The plane
+  is stable until the labeler's ``lab_done``.
+* The ground scan port of the GROUND half (``gnd_scan_valid``,
+  ``gnd_scan_row``) behaves as the label scan port: every request is
+  accepted and its 16 entries return on ``sto_gscan_valid`` and
+  ``sto_gscan_data`` (95 bits per entry) two cycles later. It is connected
+  to no half in any other state.
+* A job is a valid-ready transfer from ``hem_ground`` to ``hem_cal``
+  (``gnd_job_valid``, ``cal_gjob_ready``) with ``gnd_job_kind`` (0 pass 1,
+  1 pass 2, 2 fused), ``gnd_job_sensor``, ``gnd_job_count`` (n),
+  ``gnd_job_held`` (bit 0 slope a, bit 1 slope b, the input mask of pass 2)
+  and ``gnd_job_sums`` (ten 48-bit sums, S0 in bits 47:0, then Sx, Sy, Sz,
+  Sxx, Sxy, Syy, Sxz, Syz, Szz). ``cal_gjob_done`` pulses at the end of the
+  job, with ``cal_gjob_valid`` (the pass gave a plane), ``cal_gjob_plane``
+  (hq, aq, bq as in ``gnd_lab_plane``), ``cal_gjob_held``, and after pass 2
+  ``cal_gjob_words`` (``G_HEIGHT``, ``G_SLOPE_X``, ``G_SLOPE_Y``, ``G_VAR``,
+  32 bits each, then eh in bits 143:128). After the fused job it holds
+  ``cal_gjob_road`` (the eight road words in register order, ``ROAD_HEIGHT``
+  in bits 31:0), ``cal_gjob_suspect``, ``cal_gjob_ref`` and
+  ``cal_gjob_rows`` (2 bits per sensor, Rg). These hold until the next
+  ``gnd_job_valid``. ``cal_gjob_ready`` is low while a step runs, but by the
+  sequencing above it is never low when a job is offered.
+* ``gnd_fused_done`` pulses in the cycle after the frame gate and the height
+  averages are written, with ``gnd_cal_rows`` (2 bits per sensor, Rg where
+  ``ROWS`` is set, else zero) stable until the next ``frm_setup_start``.
+  ``gnd_active`` is high from ``frm_setup_start`` of a ground frame to the
+  next ``frm_setup_start``. ``hem_cal`` starts the step after ``fus_done``
+  and, when ``gnd_active`` is high, after ``gnd_fused_done``.
+* The frame controller writes the ego record of a ground frame only after
+  ``gnd_fused_done`` and, when ``GREC_EN`` is set, ``dma_gnd_bresp``.
+  ``hem_ground`` raises ``gnd_rec_valid`` after ``gnd_fused_done`` and once
+  ``dma_wr_idle`` is high after every ``lab_done`` of the frame, holds
+  ``gnd_rec_addr``, ``gnd_rec_beats`` (3 to 8) and ``gnd_rec_data``
+  (1,024 bits, beat b in bits 128 b + 127 to 128 b) until
+  ``dma_gnd_rec_ready``. The DMA writes it as one burst and pulses
+  ``dma_gnd_bresp`` at its write response with ``dma_gnd_bresp_err``. An
+  error response also pulses ``dma_bresp_err`` with ``dma_bresp_ground``, so
+  ``ERR_BRESP`` and ``AXI_ERR`` count it, and the frame controller sets bit 6
+  of ``FRAME_FLAGS``.
+* ``gnd_status`` is the ``GND_STATUS`` word, ``gnd_cnt_inc`` holds one
+  increment pulse for each of ``GND_FRAMES``, ``GND_GATED`` and
+  ``GND_WR_ERR``, ``gnd_readout`` holds ``G_HEIGHT`` to ``G_HEIGHT_ERR`` of
+  every sensor (sensor s in bits 224 s + 223 to 224 s) and ``gnd_road`` the
+  ten road words. ``G_CAL`` comes from ``hem_cal`` in ``cal_readout``, which
+  grows to eight words per sensor.
+* The ports of ``hem_ground`` are, with S = 6 sensors and E = 95 bits per
+  entry:
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 30 8 14 48
+
+     * - Port
+       - Dir
+       - Width
+       - Source or use
+     * - ``clk``, ``rst_n``
+       - in
+       - 1
+       - Clock and synchronized reset.
+     * - ``frm_setup_start``
+       - in
+       - 1
+       - Frame controller.
+     * - ``reg_gnd_ctrl``, ``reg_gnd_window``, ``reg_gnd_gate1``,
+         ``reg_gnd_gate2``, ``reg_gnd_band``, ``reg_gnd_fit``,
+         ``reg_gnd_noise``, ``reg_gnd_stray``, ``reg_gnd_frame_gate``
+       - in
+       - 32
+       - Active ground configuration words.
+     * - ``reg_gnd_rec_addr``
+       - in
+       - 40
+       - Active ``GND_REC_ADDR``.
+     * - ``reg_ground_z``, ``reg_mount_z``
+       - in
+       - 16, 16 S
+       - Active ``GROUND_Z`` and ``MOUNT_Z`` of every sensor.
+     * - ``reg_gnd_clear``, ``reg_gnd_clear_z``
+       - in
+       - S, 1
+       - Clears of the last accepted START.
+     * - ``reg_mode_3d``, ``reg_sensor_count``, ``reg_unfold_en``,
+         ``reg_inlier_thr``, ``reg_vunamb``, ``frm_wrap_recip``
+       - in
+       - 1, 3, 1, 14, 16 S, 28 S
+       - Frame settings for the stationary test, as the labeler takes them.
+     * - ``hyp_lab_start``, ``hyp_lab_sensor``, ``hyp_lab_count``,
+         ``hyp_lab_label_addr``, ``hyp_lab_skip``, ``hyp_lab_vel_valid``,
+         ``hyp_lab_vel``, ``hyp_lab_3d``
+       - in
+       - 1, 3, 13, 40, 1, 1, 60, 1
+       - Hypothesis controller, see above.
+     * - ``gnd_ready``
+       - out
+       - 1
+       - The unit can take a sensor.
+     * - ``gnd_half_take``
+       - out
+       - 1
+       - To the store, FITTING to GROUND.
+     * - ``gnd_scan_valid``, ``gnd_scan_row``
+       - out
+       - 1, 8
+       - Ground scan port request.
+     * - ``sto_gscan_valid``, ``sto_gscan_data``
+       - in
+       - 1, 16 E
+       - Ground scan port data.
+     * - ``gnd_lab_start``, ``gnd_lab_sensor``, ``gnd_lab_count``,
+         ``gnd_lab_label_addr``, ``gnd_lab_skip``, ``gnd_lab_vel_valid``,
+         ``gnd_lab_vel``
+       - out
+       - 1, 3, 13, 40, 1, 1, 60
+       - To the labeler and the store, in place of ``hyp_lab_*``.
+     * - ``gnd_lab_plane``, ``gnd_lab_ground_valid``, ``gnd_lab_band``,
+         ``gnd_lab_window``
+       - out
+       - 54, 1, 32, 32
+       - Final plane, band (slope in bits 15:0, floor in 31:16) and window
+         for the ``GROUND`` bit.
+     * - ``lab_ready``
+       - in
+       - 1
+       - Labeler.
+     * - ``gnd_job_valid``, ``gnd_job_kind``, ``gnd_job_sensor``,
+         ``gnd_job_count``, ``gnd_job_held``, ``gnd_job_sums``
+       - out
+       - 1, 2, 3, 13, 2, 480
+       - Job to the engine.
+     * - ``cal_gjob_ready``, ``cal_gjob_done``, ``cal_gjob_valid``,
+         ``cal_gjob_plane``, ``cal_gjob_held``, ``cal_gjob_words``,
+         ``cal_gjob_road``, ``cal_gjob_suspect``, ``cal_gjob_ref``,
+         ``cal_gjob_rows``
+       - in
+       - 1, 1, 1, 54, 2, 144, 256, S, S, 2 S
+       - Engine results.
+     * - ``gnd_active``, ``gnd_fused_done``, ``gnd_cal_rows``
+       - out
+       - 1, 1, 2 S
+       - To ``hem_cal`` and the frame controller.
+     * - ``dma_wr_idle``, ``lab_done``
+       - in
+       - 1
+       - Label writes of the frame are complete.
+     * - ``gnd_rec_valid``, ``gnd_rec_addr``, ``gnd_rec_beats``,
+         ``gnd_rec_data``
+       - out
+       - 1, 40, 4, 1,024
+       - Ground record to the DMA.
+     * - ``dma_gnd_rec_ready``, ``dma_gnd_bresp``, ``dma_gnd_bresp_err``
+       - in
+       - 1
+       - DMA handshake and response.
+     * - ``gnd_status``, ``gnd_cnt_inc``, ``gnd_readout``, ``gnd_road``
+       - out
+       - 3, 3, 224 S, 320
+       - To the register file.
+
+* ``hem_ground`` uses the new include files ``rtl/include/hem_ground.vh``
+  (widths, job codes, flag bits, read-out and record fields) and
+  ``rtl/include/hem_ground_program.vh`` (the engine programs of the three
+  jobs, generated by ``rtl/include/gen_ground_program.py``, whose
+  ``--check`` option runs them against the ground model). The store entry's
+  range field, the GROUND half state, the ``GROUND`` label bit and the
+  registers are added to ``hem_formats.vh``, ``hem_states.vh`` and
+  ``hem_regmap.vh``. The Huber table is the refiner's
+  ``hem_huber_table.vh``.
 
 Differences from the architecture plan
 --------------------------------------
@@ -2460,3 +3057,26 @@ Differences from the architecture plan
        disabled.
    * - The calibration record is copied at the end of the step
      - Its beats then never depend on when the DMA takes them.
+   * - A GROUND half has a scan port of its own
+     - While a sensor is in GROUND, the next sensor's fit holds the fit scan
+       port and the previous sensor's labels can hold the label scan port.
+   * - Suspect planes are removed one at a time, the worst first, each time
+       against the mean of the planes left
+     - A radar off by 2 degrees among four moves the mean of all planes by
+       0.5 degree, so a single test against that mean marks every radar or
+       lets a smaller error into the references.
+   * - The road height comes from each plane's height at its radar, carried
+       to the origin along the road plane's slopes
+     - A radar's own tilt moves its distant points by the tilt times the
+       distance, but not its height under it.
+   * - The frame gate compares the road plane's slopes only
+     - The ground rows use only slopes, and the body's heave under braking
+       changes the height without tilting the planes.
+   * - A plane with a held slope leaves the seed unchanged
+     - A slope held at zero would seed the next frame's gate at the nominal
+       attitude of a mis-pitched radar.
+   * - The sensor's ``CAL_CLEAR`` bit also clears its ground state
+     - One clear bit per radar covers every learned mount value.
+   * - No interrupt status bit for the ground unit
+     - The ground record is written before the ego record, so ``FRAME_DONE``
+       covers it.
