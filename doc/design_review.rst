@@ -953,3 +953,238 @@ README recommends, and its remainder is a known issue.
        while calibration runs. A remainder of up to 0.132 degree on correctly
        mounted radars is a known issue (drive ``straight``, seed 2).
      - ``make cal-accuracy`` (drives ``straight`` and ``turns``)
+
+Ground plane and vertical mount
+-------------------------------
+
+The ground plane and vertical-mount feature was specified before any of its
+RTL or model was written. The plan's own review (G1 to G11 below) was fixed in
+the plan, and each case was then worked again against the finished sections
+of the Hronov-EME interface specification ("Ground plane and vertical mount",
+"Ground record", "Ground configuration", "Ground status and read-outs") and
+the Hronov-EME microarchitecture specification ("Ground plane", "Ground rows",
+the ``hem_ground`` hand-over). The text was then reviewed by a reviewer who
+had no part in it, against G1 to G11 and the mode changes, and the second
+table gives the findings. No ground test, checker, model or RTL exists yet. Every test
+named in the last column is planned and not yet written, and nothing in these
+tables is covered today.
+
+Plan review G1 to G11 against the specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 10 34 28
+
+   * - Failing case
+     - Severity
+     - Fix in the specification
+     - Test that will cover it
+   * - G1. Six radars, ground and calibration on. The step starts after
+       fusion and holds the float engine, and the last sensor's pass-2 job
+       finds it busy, so the step runs without that plane or the road plane.
+     - serious (wrong result, latency)
+     - The jobs of a frame run in a fixed order on the engine: each sensor's
+       pass jobs, the fused job, then the step. The step of a ground frame
+       starts after the later of ``fus_done`` and ``gnd_fused_done``, and
+       ``cal_busy`` covers the wait. A ground job cannot meet a step, and a
+       bound checker asserts it (microarchitecture, "Sequencing and the
+       shared engine").
+     - Planned, not yet written: ``top_gnd_cal_six`` (six radars, ground and
+       calibration on, step inputs against the model) and the checker
+       assertion on the engine.
+   * - G2. The ground record carries height averages that the step would
+       update beside the ego record, so the record depends on write
+       backpressure.
+     - serious (nondeterminism)
+     - The height averages are ground state, updated at the end of the fused
+       job, which the record and the ego record wait for, whatever
+       ``CAL_EN`` holds (interface, "Road plane, references and heights",
+       "Ordering").
+     - Planned, not yet written: ``top_gnd_determinism`` (ground records
+       bit-identical under three bus timings).
+   * - G3. Four correct radars on a body 0.3 degree nose-up: every plane
+       shows the tilt, and a comparison with a level road corrects every
+       radar by it.
+     - serious (wrong result)
+     - Radars are compared only with the other non-suspect radars, a common
+       tilt is stated as not observable and reported as the road plane's
+       slopes, and the frame gate compares the road plane with its running
+       mean (interface, "Geometry and signs", "Road plane, references and
+       heights", "Limitations"). With R1 and R2 below applied, a mis-mounted
+       radar is judged against the others' mean and keeps its own ground
+       rows when it is marked suspect.
+     - Planned, not yet written: ``top_gnd_loaded_body`` (correct radars stay
+       within 0.05 degree) and ``top_gnd_one_pitched`` (one radar off by
+       2 degrees among four converges).
+   * - G4. Front radar pitched 2 degrees beside a 0.6 m guardrail: a fixed
+       0.5 m gate around the nominal plane takes the rail and gives false
+       roll.
+     - serious (wrong result)
+     - Pass 1 is seeded from the last valid plane with neither slope held,
+       with the nominal plane after reset, a clear, ``SEED_HOLD`` invalid
+       planes in a row (R3 below), a change of whether corrections are
+       applied (R4 below) or a seed beyond ``GND_STRAY``. The gates are an angle times range with a
+       floor, and both passes weight by a Huber weight of the height residual
+       (microarchitecture, "Lanes", "Pass jobs").
+     - Planned, not yet written: ``top_gnd_guardrail_pitched``.
+   * - G5. Height noise grows with range, so a fixed band either misses road
+       returns far away or labels a guardrail far away as ground.
+     - serious (target unreachable)
+     - ``GROUND`` only inside the range window, the band an angle times range
+       with a floor (interface, "Labels", microarchitecture, "Labeler").
+     - Planned, not yet written: the label figure of a ground accuracy run
+       (no make target exists yet) and ``top_gnd_labels`` against the model.
+   * - G6. The ego record's write-error flag would depend on whether the
+       ground record's response had arrived.
+     - minor
+     - The ego record waits for the ground record's write response, and an
+       error sets bit 6 of ``FRAME_FLAGS`` (interface, "Errors").
+     - Planned, not yet written: ``top_gnd_rec_bresp_err``.
+   * - G7. A 512 m window with 8-bit weights overflows the 48-bit sum of
+       q dx dx.
+     - minor
+     - ``GND_RANGE_MAX`` above 8,192 (64 m) is refused at START, and the bound
+       255 2\ :sup:`38` < 2\ :sup:`46` is given for every sum
+       (microarchitecture, "Lanes").
+     - Planned, not yet written: ``top_gnd_window_max`` (every candidate at
+       64 m with weight 255) and ``regs`` legality cases.
+   * - G8. The ``GROUND`` test in 16 label lanes needs multipliers that the
+       budget did not count.
+     - minor
+     - The budget counts the lanes and the label test (microarchitecture,
+       "Cycles"). Where the test runs is left to the design.
+     - Planned, not yet written: the multiplier count of ``make synth`` once
+       the unit is built.
+   * - G9. Ground rows under the velocity rows' conditions never run at
+       standstill or with fewer than four radars and no prior.
+     - minor
+     - Ground rows have their own conditions and gate (microarchitecture,
+       "Ground rows").
+     - Planned, not yet written: ``top_gnd_standstill`` (a pitched radar
+       converges at standstill with three radars).
+   * - G10. Taking the (a, b) block of the plane information as the slope
+       weight overstates the pitch information about six times.
+     - minor
+     - The slope information has h eliminated (Maa, Mab, Mbb of "Pass jobs").
+     - Planned, not yet written: the float64 check of the weight in the
+       ground model's self-test.
+   * - G11. A change of ``MOUNT_Z`` or ``GROUND_Z`` leaves the height average
+       offset for about 2\ :sup:`k` frames.
+     - minor
+     - A change of any mount register clears the sensor's ground state, and a
+       change of ``GROUND_Z`` clears every height average (interface,
+       "Clearing").
+     - Planned, not yet written: ``top_gnd_height_rewrite``.
+
+Review of the ground specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The review worked the text against G1 to G11, the mode changes (ground and
+calibration switched at START, 2-D frames and 2-D fallbacks, missing, failed
+and empty lists, corrections switched on and off) and the rules whose outcome
+could depend on bus or START timing. The numbers below come from the
+specification's rules with its reset settings, worked by hand and in a short
+float64 sketch of the passes and the fused job, not in the project's model.
+The review found G1, G2, G5 to G8, G10 and G11, the signs a = φy and
+b = -φx, the rows of G, the ownership of the GROUND half, the record order,
+the register map and the latency estimate sound. Every finding is fixed in
+the text.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 10 34 28
+
+   * - Failing case
+     - Severity
+     - Fix in the specification
+     - Test that will cover it
+   * - R1. A suspect gets no reference and no ground rows. Four radars at
+       standstill, one pitched 2 degrees, ``GND_SUSPECT`` 0.2 degree: the
+       pitched radar is marked in every frame and its c stays 0. Any error
+       above about 0.27 degree among four radars is never corrected.
+     - serious (never corrects)
+     - Every sensor with a valid plane, a suspect included, gets a reference
+       from the non-suspect planes without itself (at least two) and its own
+       ground rows under ``GND_CAL_GATE``. Suspects stay out of every other
+       reference and the road plane (interface, "Road plane, references and
+       heights", "Vertical mount in the calibration", ``ROWS``;
+       microarchitecture, "Fused job").
+     - Planned, not yet written: ``top_gnd_standstill`` (one radar pitched
+       2 degrees among four at standstill) and ``top_gnd_side_pitched``
+       (straight drive, side radar pitched 2 degrees), each converging within
+       0.1 degree in 30 s with correct radars within 0.05 degree.
+   * - R2. Suspects judged against the weighted mean of all remaining
+       planes: a mis-pitched radar with four times the slope information of
+       each other radar pulls the mean to 1.14 degrees, a correct radar is
+       marked, and the correct radars are then driven toward the bad one.
+     - serious (wrong correction)
+     - Each plane is judged against the weighted mean of the other remaining
+       planes (leave one out), so the bad radar deviates 2.0 degrees and a
+       correct one 1.33, and the bad one is marked (microarchitecture,
+       "Fused job"). The fused job's budget grows to under 2,000 cycles,
+       still inside fusion's tail.
+     - Planned, not yet written: ``top_gnd_dominant_bad`` (four radars, the
+       mis-pitched long-range front radar holds most road returns; only it is
+       ``SUSPECT``, correct radars within 0.05 degree).
+   * - R3. A final plane that is not valid removed the seed, so one sparse
+       frame (a truck alongside, a short list) brings back the nominal plane
+       and the guardrail capture of G4, with 0.4 to 0.8 degree of false roll
+       for three or four frames and the rail labeled ``GROUND``.
+     - minor (wrong result for a few frames)
+     - An invalid final plane keeps the seed, and the seed is dropped only
+       after ``SEED_HOLD`` ground fits in a row without a valid plane (new
+       field of ``GND_CTRL``, reset value 4), by a clear or by reset. A seed
+       that fails the stray test is not used (interface, "Passes",
+       "Clearing", microarchitecture, "Pass jobs", "Ground state and
+       clears").
+     - Planned, not yet written: ``top_gnd_guardrail_sparse`` (G4's scene
+       with a sparse frame every ten frames, no plane with more than
+       0.1 degree of false roll after the first frames).
+   * - R4. The seed survived a START that switches corrections on or off.
+       With c = 2 degrees learned and ``CORR_EN`` cleared, the road appears
+       tilted 2 degrees against the seed, which still passes the stray test,
+       and pass 1 meets the situation of R3.
+     - minor (wrong result for a few frames)
+     - A START after which the frame applies corrections while the previous
+       frame did not, or the reverse, removes the seed of every sensor whose
+       c is not zero (interface, "Clearing", microarchitecture, "Ground state
+       and clears", ``cal_corr_apply`` in the ``hem_ground`` ports).
+     - Planned, not yet written: ``top_gnd_corr_toggle`` (``CORR_EN``
+       toggled with c = 2 degrees beside a guardrail, against the model).
+   * - R5. The text said that every frame that is not a ground frame runs as
+       with ``GND_EN`` clear, while the legality list refuses a START with
+       ``GND_EN`` set and an illegal ground setting in 2-D mode too.
+     - minor (contradiction)
+     - The checks apply whenever ``GND_EN`` is set, in 2-D mode too, and the
+       sentence speaks of accepted frames (interface, "Ground plane and
+       vertical mount").
+     - Planned, not yet written: ``top_gnd_illegal`` (START in 2-D mode with
+       ``GND_EN`` and a window above 64 m is refused, and accepted with
+       ``GND_EN`` clear).
+   * - R6. The pass jobs need the relative pivot test on, a held mask in
+       pass 2 and the inverse in pass 2 only, while the engine of release 1.2
+       ties these for the calibration step. A pass-2 job whose pass 1 held b
+       would solve b again and differ from the model in ``HELD_Y``, the plane
+       and the ``GROUND`` bits.
+     - minor (model and RTL differ)
+     - The calibration hand-over states that the engine's ``hem_ldl`` takes
+       n, the input mask, the inverse request and the relative test from each
+       solve of a program, and that an engine fixing any of them per instance
+       cannot run the pass jobs.
+     - Planned, not yet written: an engine unit test with a pass-2 job whose
+       pass 1 held a slope, a pass on near-collinear candidates and a step
+       solve with the test off, against the model.
+   * - Note. If the ground instructions of the step were skipped at one cycle
+       each in frames without ground rows, the step of six sensors would grow
+       from 3,499 cycles by about 420, close to its 4,000-cycle limit.
+     - note
+     - Outside a ground frame the engine does not fetch the step's ground
+       instructions, and the budget test measures the step with and without
+       ground rows (microarchitecture, "Cycles").
+     - Planned, not yet written: ``cal_engine_budget`` extended to a step
+       with ground rows.
+
+One more slip was found while these fixes were applied: the lane
+multiplier count left out the stationary residual, its wrap, the Huber index
+and the weight. The count now gives about 84 multipliers in the lanes.

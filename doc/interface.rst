@@ -730,8 +730,10 @@ road returns in the labels, and gives the calibration step the two mount-error
 components that the velocity references see poorly: the rotations about the
 vehicle's x and y axes. The ground unit works only in frames whose active copy
 has both ``GND_EN`` and ``FIT3D`` set. Such a frame is a ground frame. Every
-other frame runs exactly as with ``GND_EN`` clear: no ground pass, job, label
-bit or record, and no ground state changes apart from the clears below. The
+other accepted frame runs exactly as with ``GND_EN`` clear: no ground pass,
+job, label bit or record, and no ground state changes apart from the clears
+below. The legality checks of the ground settings apply whenever ``GND_EN``
+is set, in 2-D mode too (see Legal configuration). The
 arithmetic is given to the bit in the Hronov-EME microarchitecture
 specification.
 
@@ -788,9 +790,10 @@ solves the weighted least-squares plane of its candidates.
 
 The reference of pass 2 is the plane of pass 1. The reference of pass 1 is the
 sensor's seed, the last final plane that was valid with neither slope held.
-The nominal plane stands in when there is no seed (after reset, a clear, or a
-final plane that was not valid), and when the seed strays from the nominal
-plane by more than ``GND_STRAY`` in either slope or in height. A radar
+The nominal plane stands in when there is no seed (after reset, a clear, a
+change of whether corrections are applied, or ``SEED_HOLD`` ground fits in a
+row whose final plane was not valid), and when the seed strays from the
+nominal plane by more than ``GND_STRAY`` in either slope or in height. A radar
 mis-pitched by 2 degrees therefore keeps its own road after the first frames,
 and a guardrail near the nominal plane does not capture the fit.
 
@@ -810,14 +813,17 @@ planes of the frame. Each plane's slopes are weighted by their information
 with h eliminated, so a radar whose candidates sit far from it does not claim
 pitch information that belongs to its height.
 
-* Suspects. Starting from every valid plane, the job forms the weighted mean
-  of the slopes and marks as suspect the plane that differs most from it, when
-  it differs by more than ``GND_SUSPECT`` in either slope. It then repeats the
-  test with the remaining planes. A plane is marked only while at least three
+* Suspects. Starting from every valid plane, the job compares each plane with
+  the weighted mean of the slopes of the other planes, and marks as suspect
+  the plane that differs most from its mean, when it differs by more than
+  ``GND_SUSPECT`` in either slope. It then repeats the test with the
+  remaining planes. A plane is marked only while at least three
   remain, and fewer than half of the valid planes are marked.
-* References. The reference of a valid, non-suspect sensor is the weighted
+* References. The reference of a sensor with a valid plane is the weighted
   mean of the slopes of every other valid, non-suspect sensor. It needs at
-  least two of them.
+  least two of them. A suspect keeps its reference, so a radar that is
+  marked because it is mis-mounted is still corrected, while it is left out
+  of every other radar's reference and of the road plane.
 * Road plane. The road plane's slopes are the weighted mean over the valid,
   non-suspect sensors. Its height is the road's height at the vehicle origin
   (vehicle frame), the mean of each such sensor's plane height carried from
@@ -845,8 +851,8 @@ Vertical mount in the calibration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 In a ground frame with ``CAL_EN`` set, the calibration step adds up to two
-ground rows to the update of a sensor whose final plane is valid and not
-suspect, which has a reference, when the frame passes the frame gate. The
+ground rows to the update of a sensor whose final plane is valid (a suspect
+included), which has a reference, when the frame passes the frame gate. The
 rows measure φx = -(b - b\ :sub:`ref`) and φy = a - a\ :sub:`ref` plus the
 correction in use, with a weight of the plane's slope information capped at
 1 / σ\ :sub:`g`\ :sup:`2` (``GND_SIGMA``). A row exists only where the slope is
@@ -904,15 +910,19 @@ and of the ground record.
 Clearing
 ~~~~~~~~
 
-The ground state of a sensor is its seed and its height average. It is
-cleared (no seed, average zero) by reset, by an accepted START that changes
+The ground state of a sensor is its seed, the count of its ground fits in a
+row without a valid plane, and its height average. It is cleared (no seed,
+count and average zero) by reset, by an accepted START that changes
 any of the sensor's ``MOUNT_X``, ``MOUNT_Y``, ``MOUNT_Z``, ``MOUNT_YAW``,
 ``MOUNT_PITCH`` or ``MOUNT_ROLL`` from the previous active copy, and by an
 accepted START with the sensor's bit set in ``CAL_CLEAR``. An accepted START
 that changes ``GROUND_Z`` clears the height average of every sensor. The
 running means of the road plane are cleared by reset only. These STARTs clear
 whatever ``GND_EN`` and ``CAL_EN`` hold, and the clears act when the START's
-mount matrices are computed, as the calibration clears do. The ground-row
+mount matrices are computed, as the calibration clears do. An accepted START
+after which the frame applies corrections while the previous one did not, or
+the reverse, also removes the seed of every sensor whose correction c is not
+zero, because the seed was measured with the other mount angles. The ground-row
 counters of ``G_CAL`` are calibration state and are cleared with it.
 
 Limitations
@@ -1996,7 +2006,7 @@ filter configuration. Angles are binary angles (2\ :sup:`16` per turn).
      - ``CAL_CLEAR``
      - 0
      - Bits 5:0, one bit per sensor. An accepted START with the bit set clears
-       the calibration state of the sensor. The bit stays set until software
+       the calibration state and the ground state of the sensor. The bit stays set until software
        clears it, and every START clears the state while it is set.
    * - 0x688
      - ``CAL_REC_ADDR_LO``
@@ -2172,12 +2182,14 @@ to 10 degrees. Their angle fields have 12 bits, up to 22.5 degrees.
      - Fields
    * - 0x6C0
      - ``GND_CTRL``
-     - 0x00004600
+     - 0x00044600
      - Bit 0 ``GND_EN`` (ground unit, in frames with ``FIT3D``). Bit 1
        ``GREC_EN`` (ground record). Bits 11:8 ``HEIGHT_SHIFT``, the shift k of
        the height averages' weight 2\ :sup:`-k`. Bits 15:12 ``ROAD_SHIFT``,
        the shift of the road plane's running means. A shift of 0 replaces the
-       average with each new value.
+       average with each new value. Bits 19:16 ``SEED_HOLD``, the number of
+       ground fits in a row without a valid final plane after which a sensor's
+       seed is dropped (reset value 4). A value of 0 acts as 1.
    * - 0x6C4
      - ``GND_REC_ADDR_LO``
      - 0
@@ -2422,8 +2434,8 @@ largest value.
    * - 7
      - ``ROWS``
      - The sensor's ground rows may enter the calibration step of the frame
-       (valid, not suspect, a reference, a slope not held that the reference
-       determines, and the frame gate passed).
+       (valid, a reference, a slope not held that the reference determines,
+       and the frame gate passed).
 
 Legal configuration
 ~~~~~~~~~~~~~~~~~~~

@@ -1284,10 +1284,15 @@ The read-outs are ``G_HEIGHT`` = ``tofix(theta_0, -16, 24)``,
 ``tofix(theta_2, -24, 32)`` and ``G_VAR`` = ``min(2^32 - 1, tofix(V, -14, 40))``.
 ``HELD_X`` and ``HELD_Y`` are states 1 and 2 of H.
 
-Seed. At the end of pass 2's job a valid final plane with H empty becomes the
-seed (hq, aq, bq). A valid final plane with a held slope leaves the seed as
-it was. A final plane that is not valid removes the seed. A sensor without a
-ground fit keeps its seed.
+Seed. At the end of pass 2's job, or of pass 1's job when pass 2 is not
+scanned, a valid final plane with H empty becomes the seed (hq, aq, bq), and a
+valid final plane sets the sensor's miss count to 0. A final plane that is not
+valid leaves the seed and adds 1 to the miss count, and when the count reaches
+``max(1, SEED_HOLD)`` the seed is removed and the count set to 0. A valid
+final plane with a held slope leaves the seed as it was. A sensor without a
+ground fit keeps its seed and its miss count. A seed that fails the stray test
+is not used but is kept, so the next valid plane without a held slope
+replaces it.
 
 Two-by-two solve
 ~~~~~~~~~~~~~~~~
@@ -1331,11 +1336,11 @@ t. sus = ``mul(fl(GND_SUSPECT, 0), RAD)`` with RAD of the calibration step.
 
 .. code-block:: text
 
-   # suspects by successive removal
+   # suspects by successive removal, each plane against the others
    S = VS;  SUS = {};  kmax = floor((|VS| - 1) / 2)
    while |S| >= 3 and |SUS| < kmax:
-       mu, Dm, C = solve2(sum M(S), sum m(S))
        for t in S, ascending:
+           mu, Dm, C = solve2(sum M(S - {t}), sum m(S - {t}))
            dev[t] = 0
            for axis i in (a, b) with i in Dm and M[t][i][i] > 0:
                d = |sub(theta[t][i], mu[i])|      # sign cleared
@@ -1345,8 +1350,8 @@ t. sus = ``mul(fl(GND_SUSPECT, 0), RAD)`` with RAD of the calibration step.
        else: stop
    N = VS - SUS
 
-   # references of the non-suspect sensors
-   for s in N, ascending:
+   # references, suspects included
+   for s in VS, ascending:
        Rs = N - {s}
        if |Rs| >= 2: ref[s], Dref[s], _ = solve2(sum M(Rs), sum m(Rs))
        else: no reference
@@ -1380,11 +1385,11 @@ Then ``hem_ground`` finishes the job in integers:
 * Height averages. For every s in VS, the average E\ :sub:`s` (32-bit
   signed, 2\ :sup:`-26` m) becomes E + ``floor((eh * 2^16 - E) / 2^k)`` with
   k = ``HEIGHT_SHIFT``. ``G_HEIGHT_ERR`` reads ``sat(rnd(E, 16), 16)``.
-* Flags. ``SUSPECT`` for SUS, ``REF`` for a sensor of N with a reference whose
-  Dref is not empty, and ``ROWS`` for a sensor of N whose row set Rg below is
-  not empty when the frame passes the gate.
+* Flags. ``SUSPECT`` for SUS, ``REF`` for a sensor of VS with a reference
+  whose Dref is not empty, and ``ROWS`` for a sensor of VS whose row set Rg
+  below is not empty when the frame passes the gate.
 
-The rows of sensor s of N with a reference are Rg = {0 when b is not held and
+The rows of sensor s of VS with a reference are Rg = {0 when b is not held and
 b is in Dref, 1 when a is not held and a is in Dref}. Row 0 measures φx and
 row 1 φy. The job leaves in the register file, for the calibration step,
 zg\ :sub:`0` = ``sub(ref_b, b_s)``, zg\ :sub:`1` = ``sub(a_s, ref_a)`` and the
@@ -1394,14 +1399,20 @@ row information Wg = (Mbb, ``neg(Mab)``, Maa) in the order (0,0), (0,1),
 Ground state and clears
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The ground state of sensor s is its seed (a valid bit and hq, aq, bq) and its
-height average E\ :sub:`s`. The running means MX and MY belong to the frame.
-Reset clears all of them. At ``frm_setup_start`` of an accepted START,
-sensor s is cleared (no seed, E\ :sub:`s` = 0) when the START changed any of
-its six mount registers from the previous active copy or had bit s of
-``CAL_CLEAR`` set, and every E\ :sub:`s` is cleared when the START changed
-``GROUND_Z``. The clears act whatever ``GND_EN`` and ``CAL_EN`` hold. The
-running means are cleared by reset only, so on a slope the frame gate refuses
+The ground state of sensor s is its seed (a valid bit and hq, aq, bq), its
+miss count (4 bits) and its height average E\ :sub:`s`. The running means MX
+and MY are shared by all sensors. Reset clears all of them. At ``frm_setup_start`` of an accepted START,
+sensor s is cleared (no seed, miss count 0, E\ :sub:`s` = 0) when the START
+changed any of its six mount registers from the previous active copy or had
+bit s of ``CAL_CLEAR`` set, and every E\ :sub:`s` is cleared when the START
+changed ``GROUND_Z``. The seed and the miss count of sensor s are also
+cleared when the correction flag a of the calibration (``cal_corr_apply``)
+after this ``frm_setup_start`` differs from its value after the previous one
+and the correction c of s (``cal_corr``) after it is not zero, because the
+seed was measured with the other mount angles. ``hem_ground`` reads both in
+the cycle after ``frm_setup_start`` and keeps a for the next START. Reset
+sets the kept a to 0. The clears act whatever ``GND_EN`` and ``CAL_EN`` hold.
+The running means are cleared by reset only, so on a slope the frame gate refuses
 the first frames after reset until the means have followed the road plane.
 
 Sequencing and the shared engine
@@ -1432,18 +1443,23 @@ A pass takes ``COUNT`` / 4 cycles plus a pipeline drain of a few cycles, so
 the two passes of a 4,096-entry list take about 2,050 cycles. The pass-1 job
 (conversions, a 3 x 3 solve without the inverse, three conversions back) takes
 about 400 cycles, and the pass-2 job (a solve with the inverse, the variance,
-the information and the read-outs) about 700. The fused job takes under 1,200
-cycles for six sensors. Only the last sensor's passes and jobs and the fused
-job follow the last refinement, about 4,300 cycles with the record, and they
-run beside fusion's tail of up to 13,367 cycles, so the frame latency with
-ground on is expected within a few cycles of the latency without it, and at
-most about 140,100 cycles if none of it overlapped. The ground rows add about
+the information and the read-outs) about 700. The fused job takes under 2,000
+cycles for six sensors, most of it in the leave-one-out means of the suspect
+test. Only the last sensor's passes and jobs and the fused job follow the
+last refinement, about 5,300 cycles with the record, and they run beside
+fusion's tail of up to 13,367 cycles, so the frame latency with ground on is
+expected within a few cycles of the latency without it, and at most about
+141,100 cycles if none of it overlapped. The ground rows add about
 70 operations per sensor to the calibration step, so a step of six sensors
-with ground rows takes under 5,000 cycles. The lanes need about 60
-multipliers (dx, dy, dz, the two slope products, the tolerance, three
-weighted first moments and six second moments per lane, the wider ones as
-two 18x18 parts) and the ``GROUND`` test of the labeler one more set of six
-per label lane.
+with ground rows takes under 5,000 cycles. In a frame that is not a ground
+frame the engine does not fetch the ground instructions of the step, as
+``hem_ldl`` does not fetch the inverse when none is requested, so the step
+without ground rows stays under 4,000 cycles, and the budget test measures
+both cases. The lanes need about 84 multipliers: per lane dx, dy and dz, the
+two slope products, the tolerance, the three of the stationary residual and
+one of its wrap, the Huber index, the weight, three weighted first moments
+and six second moments, the wider ones as two 18x18 parts. The ``GROUND``
+test of the labeler adds six per label lane.
 
 Mount autocalibration
 ---------------------
@@ -2779,7 +2795,12 @@ Calibration
        - 224 S
        - Read-out words of every sensor.
 * ``hem_cal`` takes the ground jobs and gives ``G_CAL``, see Ground plane
-  below. Its ports grow by the job interface, ``gnd_active``,
+  below. The engine's ``hem_ldl`` takes n, the input mask, the inverse
+  request and ``ldl_rel_off`` from each solve of a program: the pass jobs
+  solve with n = 3, the held slopes of pass 1 as the mask in pass 2, the
+  inverse in pass 2 only and the relative test on, while the step keeps
+  n = 3, no mask, the inverse and the test off. An engine that fixes any of
+  these per instance cannot run the pass jobs. Its ports grow by the job interface, ``gnd_active``,
   ``gnd_fused_done`` and ``gnd_cal_rows``, and ``cal_readout`` grows to eight
   words per sensor (256 S bits) with ``G_CAL`` last. ``cal_rec_data`` gains
   ``GND_FLAGS`` in bits 105:104 of every beat.
@@ -2800,7 +2821,9 @@ Ground plane
   from the cycle after ``frm_commit`` to the next ``frm_commit``. Bit s is set
   when that START changed any of the six mount registers of sensor s or had
   bit s of ``CAL_CLEAR`` set, and ``reg_gnd_clear_z`` when it changed
-  ``GROUND_Z``. ``hem_ground`` clears at ``frm_setup_start``.
+  ``GROUND_Z``. ``hem_ground`` clears at ``frm_setup_start``, and clears the
+  seeds of a change of ``cal_corr_apply`` in the cycle after it (see Ground
+  state and clears).
 * In a frame that is not a ground frame, ``hem_ground`` passes
   ``hyp_lab_start`` and its fields to the labeler and ``lab_ready`` back,
   unregistered, so the labeler's timing is unchanged, and drives
@@ -2897,6 +2920,10 @@ Ground plane
        - in
        - S, 1
        - Clears of the last accepted START.
+     * - ``cal_corr``, ``cal_corr_apply``
+       - in
+       - 48 S, 1
+       - Corrections and their use, for the seed clear.
      * - ``reg_mode_3d``, ``reg_sensor_count``, ``reg_unfold_en``,
          ``reg_inlier_thr``, ``reg_vunamb``, ``frm_wrap_recip``
        - in
@@ -3060,11 +3087,16 @@ Differences from the architecture plan
    * - A GROUND half has a scan port of its own
      - While a sensor is in GROUND, the next sensor's fit holds the fit scan
        port and the previous sensor's labels can hold the label scan port.
-   * - Suspect planes are removed one at a time, the worst first, each time
-       against the mean of the planes left
+   * - Suspect planes are removed one at a time, the worst first, each plane
+       judged against the mean of the other planes left
      - A radar off by 2 degrees among four moves the mean of all planes by
        0.5 degree, so a single test against that mean marks every radar or
-       lets a smaller error into the references.
+       lets a smaller error into the references. Against a mean that
+       includes it, a mis-mounted radar with most of the slope information
+       pulls the mean to itself and a correct radar is marked instead.
+   * - A suspect keeps its reference and its ground rows
+     - A radar marked because it is mis-mounted must still be corrected. Its
+       own gate ``GND_CAL_GATE`` keeps out a plane that is wrong by more.
    * - The road height comes from each plane's height at its radar, carried
        to the origin along the road plane's slopes
      - A radar's own tilt moves its distant points by the tilt times the
@@ -3072,9 +3104,11 @@ Differences from the architecture plan
    * - The frame gate compares the road plane's slopes only
      - The ground rows use only slopes, and the body's heave under braking
        changes the height without tilting the planes.
-   * - A plane with a held slope leaves the seed unchanged
+   * - A plane with a held slope leaves the seed unchanged, and a plane that
+       is not valid removes it only after ``SEED_HOLD`` such frames in a row
      - A slope held at zero would seed the next frame's gate at the nominal
-       attitude of a mis-pitched radar.
+       attitude of a mis-pitched radar, and a single sparse frame would bring
+       back the nominal plane and its capture of a guardrail.
    * - The sensor's ``CAL_CLEAR`` bit also clears its ground state
      - One clear bit per radar covers every learned mount value.
    * - No interrupt status bit for the ground unit
