@@ -2217,7 +2217,8 @@ to 10 degrees. Their angle fields have 12 bits, up to 22.5 degrees.
      - ``GND_GATE2``
      - 0x0013005B
      - Pass 2 gate, as ``GND_GATE1`` (reset values about 0.5 degree and
-       0.15 m).
+       0.15 m). It is meant to be narrower than the pass 1 gate, and a wider
+       one is legal.
    * - 0x6DC
      - ``GND_BAND``
      - 0x0013005B
