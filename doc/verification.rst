@@ -857,13 +857,20 @@ model then starts from reset. A mismatch names the frame, the place and the
 field. ``cal_words_in_step`` also compares every read-out word in every cycle
 of the step with its value before and after its sensor's update.
 
-The unit tests carry the bound checkers ``hem_ldl_chk``,
-``hem_cal_engine_chk``, ``hem_cover_cal`` and ``hem_cover_cal_program``. The
-unit checker ``hem_cal_chk`` is left out, because two of its assertions
-(no record request while a step runs, and a beat count equal to the sensor
-count of the running step) hold only while the DMA takes every record before
-the next ``fus_done``, as the whole block does. With the long hold-offs above
-they fail in every scene but ``cal_cycles``.
+The unit tests carry the bound checkers ``hem_ldl_chk``, ``hem_cal_chk``,
+``hem_cal_engine_chk``, ``hem_cover_cal`` and ``hem_cover_cal_program``.
+``hem_cal_chk`` is bound to ``hem_cal`` by its own binding file, with the
+parameter ``REC_TAKEN_BEFORE_NEXT_STEP`` set for the top-level tests
+(``dv/checkers/hem_cal_chk_bind.sv``) and clear for the unit tests
+(``dv/unit/cal/hem_cal_chk_bind.sv``). The parameter states that the DMA takes
+every calibration record before the next ``fus_done``, as the whole block's
+DMA does, and it enables ``a_rec_not_busy`` (no record request while a step
+runs). With the long hold-offs above that assertion fails in every scene but
+``cal_cycles``, so the unit binding leaves it out. The other assertions run in
+both bindings. ``a_rec_beats`` compares the beat count with the sensor count
+of the step that ended last, which is the step that made the record even when
+the next step has already started, and ``a_rec_step_waits`` checks that a
+step with a record request still pending stays in its wait state.
 
 .. list-table::
    :header-rows: 1
@@ -1308,7 +1315,7 @@ assumption is discharged. The first two share one proof module
 name registers of ``hem_cal``, ``hem_cal_state`` and the free model, so they
 stay in the proof module, as those of the read-side proof do. Their properties
 are concurrent assertions of ``hem_cal_chk``, which is bound in the top-level
-tests only (see Calibration unit tests).
+and the calibration unit tests (see Calibration unit tests).
 
 Property classes
 ~~~~~~~~~~~~~~~~
@@ -1460,7 +1467,7 @@ for every reachable state at the sizes given.
        ``a_step_size``, ``a_corr_value``, ``a_setup_idle``,
        ``a_setup_no_step``, ``a_busy_state``)
      - All three unbounded, six sensors, engine free. In every top-level
-       test.
+       and calibration unit test.
 
 A cycle of the controller's own is a cycle of the fit in which no batch waits
 at the scorer or for its result, and in which the controller does not wait
@@ -1797,8 +1804,10 @@ Gaps
   the record, which are compared with the model in the unit and top-level
   tests only. The engine's own rules (one result per configured sensor in
   ascending order, then one done) are assumed and are checked by
-  ``hem_cal_engine_chk`` in simulation only. The calibration assertions of
-  ``hem_cal_chk`` do not run in the unit tests (see Calibration unit tests).
+  ``hem_cal_engine_chk`` in simulation only. In the unit tests
+  ``hem_cal_chk`` runs without ``a_rec_not_busy``, because the unit
+  testbench holds records back past the next ``fus_done`` (see Calibration
+  unit tests).
 * The progress bounds count only the unit's own cycles. No proof bounds the
   time that the solver takes to supply hypotheses, the time of the scorer,
   or the time of the DCU setup, the list loads, the label writes, fusion and

@@ -22,6 +22,7 @@ dv/checkers/hem_fusion_engine_chk.sv
 dv/checkers/hem_kf_inv.sv
 dv/checkers/hem_kf_chk.sv
 dv/checkers/hem_cal_chk.sv
+dv/checkers/hem_cal_chk_bind.sv
 dv/checkers/hem_cover_dma.sv
 dv/checkers/hem_cover_fusion.sv
 dv/checkers/hem_cover_hypctl.sv

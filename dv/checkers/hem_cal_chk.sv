@@ -1,7 +1,11 @@
 // Mount autocalibration checker
 
 module hem_cal_chk #(
-    parameter int S = 6
+    parameter int S = 6,
+    // Set where the DMA takes every calibration record before the next fus_done, as the whole
+    // block's DMA does. Clear it in a testbench that holds records back for longer, where a step
+    // may start and wait with a record still pending.
+    parameter bit REC_TAKEN_BEFORE_NEXT_STEP = 1'b1
 ) (
     input logic             clk,
     input logic             rst_n,
@@ -60,6 +64,7 @@ module hem_cal_chk #(
   logic [14:0] frame_limit;
   logic [ 2:0] frame_count;
   logic [ 2:0] step_count;
+  logic [ 2:0] rec_count;
   logic        step_corr_en;
   logic [15:0] step_max;
   logic [14:0] step_limit;
@@ -95,8 +100,10 @@ module hem_cal_chk #(
       step_corr_en   <= 1'b0;
       step_max       <= '0;
       step_limit     <= '0;
+      rec_count      <= '0;
     end else begin
       busy_before <= cal_busy;
+      if (step_ended) rec_count <= step_count;
       if (cal_busy && !busy_before) ego_since_step <= 1'b0;
       else if (dma_ego_done) ego_since_step <= 1'b1;
       if (cal_busy && !busy_before) begin
@@ -239,9 +246,16 @@ module hem_cal_chk #(
   ))
   else $error("hem_cal_chk: record request changed before it was taken in %m");
 
-  a_rec_not_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) !(cal_rec_valid && cal_busy))
-  else $error("hem_cal_chk: record request while a step runs in %m");
+  if (REC_TAKEN_BEFORE_NEXT_STEP) begin : g_rec_taken
+    a_rec_not_busy :
+    assert property (@(posedge clk) disable iff (!rst_n) !(cal_rec_valid && cal_busy))
+    else $error("hem_cal_chk: record request while a step runs in %m");
+  end
+
+  // A step with a record still pending stays in its wait state
+  a_rec_step_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) cal_rec_valid |-> cal_state inside {2'd0, 2'd1})
+  else $error("hem_cal_chk: step state %0d with a record request in %m", cal_state);
 
   a_rec_after_ego :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
@@ -249,15 +263,16 @@ module hem_cal_chk #(
   ) |-> ego_since_step || dma_ego_done)
   else $error("hem_cal_chk: record request before the ego record's response in %m");
 
+  // Beats of the step that made the record, which the next step may already have replaced
   a_rec_beats :
   assert property (@(posedge clk) disable iff (!rst_n) cal_rec_valid |->
-      cal_rec_beats == step_count && cal_rec_addr[6:0] == 7'd0)
+      cal_rec_beats == rec_count && cal_rec_addr[6:0] == 7'd0)
   else
     $error(
         "hem_cal_chk: record of %0d beats at 0x%010h after a step of %0d sensors in %m",
         cal_rec_beats,
         cal_rec_addr,
-        step_count
+        rec_count
     );
 
   // Record responses
@@ -441,36 +456,3 @@ module hem_cal_chk #(
   end
 
 endmodule
-
-bind hem_cal hem_cal_chk u_hem_cal_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .frm_setup_start  (frm_setup_start),
-    .reg_cal_ctrl     (reg_cal_ctrl),
-    .reg_cal_step     (reg_cal_step),
-    .reg_cal_clear    (reg_cal_clear),
-    .reg_sensor_count (reg_sensor_count),
-    .fus_done         (fus_done),
-    .dma_ego_done     (dma_ego_done),
-    .cal_busy         (cal_busy),
-    .cal_state        (cal_state),
-    .cal_corr         (cal_corr),
-    .cal_corr_apply   (cal_corr_apply),
-    .cal_misaligned   (cal_misaligned),
-    .cal_rec_valid    (cal_rec_valid),
-    .cal_rec_addr     (cal_rec_addr),
-    .cal_rec_beats    (cal_rec_beats),
-    .cal_rec_data     (cal_rec_data),
-    .dma_cal_rec_ready(dma_cal_rec_ready),
-    .dma_cal_bresp    (dma_cal_bresp),
-    .dma_cal_bresp_err(dma_cal_bresp_err),
-    .cal_done         (cal_done),
-    .cal_wr_err       (cal_wr_err),
-    .cal_status       (cal_status),
-    .cal_readout      (cal_readout),
-    .eng_res_valid    (eng_res_valid),
-    .eng_res_sensor   (eng_res_sensor),
-    .eng_res_updated  (eng_res_updated),
-    .eng_res_observed (eng_res_observed),
-    .eng_res_target   (eng_res_target)
-);

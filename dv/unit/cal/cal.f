@@ -14,6 +14,8 @@ rtl/hem_cal_engine.v
 rtl/hem_cal_state.v
 rtl/hem_cal.v
 dv/checkers/hem_ldl_chk.sv
+dv/checkers/hem_cal_chk.sv
+dv/unit/cal/hem_cal_chk_bind.sv
 dv/checkers/hem_cal_engine_chk.sv
 dv/checkers/hem_cover_cal_program.sv
 dv/checkers/hem_cover_cal.sv
