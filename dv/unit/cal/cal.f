@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/checkers
 rtl/hem_add_cs.v
 rtl/hem_fmul.v
 rtl/hem_fnorm.v
