@@ -1168,6 +1168,27 @@ in this Verilator run. In the merged data of the run every line of the six
 written from the specifications without reading the RTL. The whole ``make
 coverage`` was not run.
 
+``top_cal_forget_lost`` loses an axis through forgetting alone. Every frame
+runs with the same calibration settings, ``FORGET`` 1 and a ``CAL_VAR_THR`` of
+2\ :sup:`-17`, and only the drive's own registers and the record address
+change from frame to frame. The drive is every tenth frame of the first 2.5 s
+of ``turns_four`` (seed 650, six frames), in which the car brakes from 15 m/s
+to 9 m/s. The yaw information that an update adds grows with the square of
+the speed. In the model each sensor has its yaw observed from its first or
+second update at 15 m/s and loses it in the fifth or sixth frame, at 11.6 or
+9.1 m/s, because forgetting halves the information of the earlier updates and
+the slower ones do not replace it. The preparation requires such a loss, and
+it runs the same frames through the model with ``FORGET`` 0, where it
+requires that no update loses an observed axis and that each lost axis is
+still observed in the frame of its loss. The testbench compares every
+read-out, ``CAL_FLAGS`` among them, and every record with the model after
+each frame, so the observed mask is checked before and after the loss. The
+test passed in the simulator and in Verilator (``dv/run_tests.py --only
+top_cal_forget_lost``, with ``--sim verilator --coverage`` for the second). In
+its own coverage data ``dv/coverage/cover_report.py`` found
+``c_cal_axis_observed`` and ``c_cal_axis_unobserved`` hit twice each. It was
+added after the coverage run of the table above and is not counted there.
+
 Filter program coverage
 ~~~~~~~~~~~~~~~~~~~~~~~
 

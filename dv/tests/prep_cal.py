@@ -48,7 +48,8 @@ cal_drive.LAYOUTS.setdefault("six_pitched", ((cal_drive.LAYOUTS["six"][0][:4] + 
                              + cal_drive.LAYOUTS["six"][1:])
 
 FLOW_KEYS = ("flow", "seed", "kind", "layout", "mode", "frames", "every", "n", "bus", "buses", "cal", "prior",
-             "errors", "limit", "step", "speed", "at", "latency", "wall", "sensor", "first", "expect", "eps", "var_thr", "sensors")
+             "errors", "limit", "step", "speed", "at", "latency", "wall", "sensor", "first", "expect", "eps", "var_thr", "sensors",
+             "forget")
 
 
 def require(condition, text):
@@ -730,6 +731,18 @@ def limit_lowered_flow(bench, options):
                 for yaw, result in zip(yaws[lowered:], results[lowered:])), "no LIMIT flag above the lowered LIMIT")
 
 
+def lost_axes(results, sensors):
+    """(frame, sensor, axes) of every update that drops axes observed at the frame before."""
+    lost = []
+    for sensor in range(sensors):
+        flags = [cal_flags(result, sensor) for result in results]
+        print(f"prep_cal: flags of sensor {sensor}: {[hex(flag) for flag in flags]}", flush=True)
+        lost += [(index, sensor, flags[index - 1] & ~flags[index] & OBSERVED_AXES) for index in range(1, len(results))
+                 if flags[index] & FLAG_UPDATED and flags[index - 1] & ~flags[index] & OBSERVED_AXES]
+    print(f"prep_cal: observed axes lost at (frame, sensor, axes) {lost}", flush=True)
+    return lost
+
+
 def unobserve_flow(bench, options):
     """Axes observed under a large variance threshold, then lost again under a smaller one.
 
@@ -752,14 +765,43 @@ def unobserve_flow(bench, options):
         results.append(bench.frame(regs, mem, text))
 
     # Find an update that drops an axis observed at the update before
-    lost = []
-    for sensor in range(drive.sensors):
-        flags = [cal_flags(result, sensor) for result in results]
-        print(f"prep_cal: flags of sensor {sensor}: {[hex(flag) for flag in flags]}", flush=True)
-        lost += [(index, sensor) for index in range(1, frames) if flags[index] & FLAG_UPDATED
-                 and flags[index - 1] & ~flags[index] & OBSERVED_AXES]
-    print(f"prep_cal: observed axes lost at (frame, sensor) {lost}", flush=True)
+    lost = lost_axes(results, drive.sensors)
     require(lost, "no update lost an observed axis")
+
+
+def forget_flow(bench, options):
+    """An axis observed while the drive excites it and lost through forgetting alone once it stops.
+
+    Every frame runs with the same calibration settings: FORGET +forget and CAL_VAR_THR +var_thr (their
+    reset values unless given). Only the drive's own registers change from frame to frame.
+    """
+    drive = Drive(options)
+    bench.timing(options.get("bus", "random"))
+    frames = int(options.get("frames", "8"))
+    ctrl = cal_ctrl(options)
+    cal = cal_changes(options)
+    forget = int(options.get("forget", "8"), 0)
+    cal[CAL_CTRL] = (reg.SHADOW[CAL_CTRL][0] & ~FORGET_FIELD & ~0x7) | (forget << FORGET_SHIFT) | ctrl
+    frame_inputs = []
+    results = []
+    for index in range(frames):
+        regs, mem = drive_regs(bench, drive, index, ctrl, cal=cal)
+        frame_inputs.append((regs, mem))
+        results.append(bench.frame(regs, mem, drive.describe(index) + f", FORGET {forget}"))
+
+    # Find an axis that was observed, then dropped by an update
+    lost = lost_axes(results, drive.sensors)
+    require(lost, "no update lost an observed axis")
+
+    # Run the same frames without forgetting, where no observed axis may be lost
+    print("prep_cal: the same frames with FORGET 0", flush=True)
+    kept = Model()
+    kept_results = [kept.frame({**regs, CAL_CTRL: regs[CAL_CTRL] & ~FORGET_FIELD}, mem)
+                    for regs, mem in frame_inputs]
+    kept_lost = lost_axes(kept_results, drive.sensors)
+    require(not kept_lost, "the drive loses an observed axis without forgetting too")
+    require(all(cal_flags(kept_results[index], sensor) & axes == axes for index, sensor, axes in lost),
+            "an axis lost with forgetting is not observed at the same frame without it")
 
 
 def gate_flow(bench, options):
@@ -1009,6 +1051,7 @@ FLOWS = {
     "limit": limit_flow,
     "gate": gate_flow,
     "unobserve": unobserve_flow,
+    "forget": forget_flow,
     "bresp": bresp_flow,
     "illegal": illegal_flow,
     "filter": filter_flow,
