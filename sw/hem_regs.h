@@ -5,6 +5,8 @@
 
 /* Identification */
 #define HEM_ID_VALUE 0x454D0102u
+/* Value of the release with the ground unit */
+#define HEM_ID_GROUND 0x454D0103u
 
 /* Control and status */
 #define HEM_REG_ID           0x000u
@@ -396,6 +398,138 @@
 #define HEM_CAL_FLAG_GATED        0x20u
 #define HEM_CAL_FLAG_PRIOR_REF    0x40u
 #define HEM_CAL_FLAG_ALAT_REFUSED 0x80u
+#define HEM_CAL_FLAG_GND_UPDATED  0x100u
+#define HEM_CAL_FLAG_GND_GATED    0x200u
+
+/* Ground configuration, shadowed */
+#define HEM_REG_GND_CTRL        0x6C0u
+#define HEM_REG_GND_REC_ADDR_LO 0x6C4u
+#define HEM_REG_GND_REC_ADDR_HI 0x6C8u
+#define HEM_REG_GROUND_Z        0x6CCu
+#define HEM_REG_GND_WINDOW      0x6D0u
+#define HEM_REG_GND_GATE1       0x6D4u
+#define HEM_REG_GND_GATE2       0x6D8u
+#define HEM_REG_GND_BAND        0x6DCu
+#define HEM_REG_GND_FIT         0x6E0u
+#define HEM_REG_GND_NOISE       0x6E4u
+#define HEM_REG_GND_STRAY       0x6E8u
+#define HEM_REG_GND_SUSPECT     0x6ECu
+#define HEM_REG_GND_SIGMA       0x6F0u
+#define HEM_REG_GND_FRAME_GATE  0x6F4u
+#define HEM_REG_GND_CAL_GATE    0x6F8u
+
+#define HEM_GND_CTRL_EN_SHIFT           0u
+#define HEM_GND_CTRL_EN_MASK            0x00000001u
+#define HEM_GND_CTRL_GREC_EN_SHIFT      1u
+#define HEM_GND_CTRL_GREC_EN_MASK       0x00000002u
+#define HEM_GND_CTRL_HEIGHT_SHIFT_SHIFT 8u
+#define HEM_GND_CTRL_HEIGHT_SHIFT_MASK  0x00000F00u
+#define HEM_GND_CTRL_ROAD_SHIFT_SHIFT   12u
+#define HEM_GND_CTRL_ROAD_SHIFT_MASK    0x0000F000u
+#define HEM_GND_CTRL_SEED_HOLD_SHIFT    16u
+#define HEM_GND_CTRL_SEED_HOLD_MASK     0x000F0000u
+#define HEM_GND_REC_ADDR_ALIGN_MASK     0x0000007Fu
+#define HEM_GND_REC_ADDR_HI_MASK        0x000000FFu
+#define HEM_GROUND_Z_MASK               0x0000FFFFu
+#define HEM_GND_WINDOW_MIN_SHIFT        0u
+#define HEM_GND_WINDOW_MIN_MASK         0x0000FFFFu
+#define HEM_GND_WINDOW_MAX_SHIFT        16u
+#define HEM_GND_WINDOW_MAX_MASK         0xFFFF0000u
+#define HEM_GND_RANGE_MAX_LIMIT         8192u
+/* Angle and floor of GND_GATE1, GND_GATE2, GND_BAND and GND_STRAY, the angle alone of GND_SUSPECT and GND_FRAME_GATE */
+#define HEM_GND_ANGLE_SHIFT             0u
+#define HEM_GND_ANGLE_MASK              0x00000FFFu
+#define HEM_GND_FLOOR_SHIFT             16u
+#define HEM_GND_FLOOR_MASK              0xFFFF0000u
+#define HEM_GND_FIT_HUBER_SHIFT         0u
+#define HEM_GND_FIT_HUBER_MASK          0x00003FFFu
+#define HEM_GND_FIT_MIN_COUNT_SHIFT     16u
+#define HEM_GND_FIT_MIN_COUNT_MASK      0x1FFF0000u
+#define HEM_GND_MIN_COUNT_LEAST         4u
+#define HEM_GND_NOISE_MASK              0x0000FFFFu
+/* GND_SIGMA is an S16 value, as the filter's */
+#define HEM_GND_CAL_GATE_MASK           0x0000FFFFu
+
+/* Ground configuration reset values */
+#define HEM_GND_CTRL_RESET       0x00044600u
+#define HEM_GND_WINDOW_RESET     0x14000280u
+#define HEM_GND_GATE1_RESET      0x002600B6u
+#define HEM_GND_GATE2_RESET      0x0013005Bu
+#define HEM_GND_BAND_RESET       0x0013005Bu
+#define HEM_GND_FIT_RESET        0x0014000Du
+#define HEM_GND_NOISE_RESET      0x00000004u
+#define HEM_GND_STRAY_RESET      0x00260222u
+#define HEM_GND_SUSPECT_RESET    0x00000024u
+#define HEM_GND_SIGMA_RESET      0x00F60001u
+#define HEM_GND_FRAME_GATE_RESET 0x0000005Bu
+#define HEM_GND_CAL_GATE_RESET   0x0000038Eu
+
+/* Ground status and counters */
+#define HEM_REG_GND_STATUS    0x790u
+#define HEM_REG_GND_FRAMES    0x794u
+#define HEM_REG_GND_GATED     0x798u
+#define HEM_REG_GND_WR_ERR    0x79Cu
+
+#define HEM_GND_STATUS_BUSY_SHIFT   0u
+#define HEM_GND_STATUS_BUSY_MASK    0x00000001u
+#define HEM_GND_STATUS_WR_ERR_SHIFT 1u
+#define HEM_GND_STATUS_WR_ERR_MASK  0x00000002u
+#define HEM_GND_STATUS_GATED_SHIFT  2u
+#define HEM_GND_STATUS_GATED_MASK   0x00000004u
+
+/* Ground read-outs of sensor s */
+#define HEM_GND_BASE          0x900u
+#define HEM_GND_STRIDE        0x020u
+#define HEM_G_HEIGHT          0x000u
+#define HEM_G_SLOPE_X         0x004u
+#define HEM_G_SLOPE_Y         0x008u
+#define HEM_G_STAT            0x00Cu
+#define HEM_G_FLAGS           0x010u
+#define HEM_G_VAR             0x014u
+#define HEM_G_HEIGHT_ERR      0x018u
+#define HEM_G_CAL             0x01Cu
+#define HEM_GND_REG(s, r)     (HEM_GND_BASE + HEM_GND_STRIDE * (s) + (r))
+
+#define HEM_G_STAT_N2_SHIFT        0u
+#define HEM_G_STAT_N2_MASK         0x00001FFFu
+#define HEM_G_STAT_N1_SHIFT        16u
+#define HEM_G_STAT_N1_MASK         0x1FFF0000u
+#define HEM_G_CAL_UPDATES_SHIFT    0u
+#define HEM_G_CAL_UPDATES_MASK     0x0000FFFFu
+#define HEM_G_CAL_REJECTS_SHIFT    16u
+#define HEM_G_CAL_REJECTS_MASK     0xFFFF0000u
+
+#define HEM_G_FLAG_RUN          0x01u
+#define HEM_G_FLAG_VALID        0x02u
+#define HEM_G_FLAG_HELD_X       0x04u
+#define HEM_G_FLAG_HELD_Y       0x08u
+#define HEM_G_FLAG_SEED_NOMINAL 0x10u
+#define HEM_G_FLAG_SUSPECT      0x20u
+#define HEM_G_FLAG_REF          0x40u
+#define HEM_G_FLAG_ROWS         0x80u
+
+/* Road read-outs */
+#define HEM_REG_ROAD_HEIGHT   0x9C0u
+#define HEM_REG_ROAD_SLOPE_X  0x9C4u
+#define HEM_REG_ROAD_SLOPE_Y  0x9C8u
+#define HEM_REG_ROAD_STAT     0x9CCu
+#define HEM_REG_ROAD_VAR_H    0x9D0u
+#define HEM_REG_ROAD_VAR_X    0x9D4u
+#define HEM_REG_ROAD_COV_XY   0x9D8u
+#define HEM_REG_ROAD_VAR_Y    0x9DCu
+#define HEM_REG_ROAD_MEAN_X   0x9E0u
+#define HEM_REG_ROAD_MEAN_Y   0x9E4u
+
+#define HEM_ROAD_STAT_VALID_MASK     0x00000001u
+#define HEM_ROAD_STAT_HELD_X_MASK    0x00000002u
+#define HEM_ROAD_STAT_HELD_Y_MASK    0x00000004u
+#define HEM_ROAD_STAT_GATE_PASS_MASK 0x00000008u
+#define HEM_ROAD_STAT_PLANES_SHIFT   8u
+#define HEM_ROAD_STAT_PLANES_MASK    0x00003F00u
+#define HEM_ROAD_STAT_USED_SHIFT     16u
+#define HEM_ROAD_STAT_USED_MASK      0x003F0000u
+#define HEM_ROAD_STAT_SUSPECTS_SHIFT 24u
+#define HEM_ROAD_STAT_SUSPECTS_MASK  0x3F000000u
 
 /* Descriptor, 16 bytes, as 32-bit words */
 #define HEM_DESC_BYTES            16u
@@ -425,6 +559,8 @@
 /* Label word */
 #define HEM_LABEL_CLASS_SHIFT      0u
 #define HEM_LABEL_CLASS_MASK       0x00000003u
+#define HEM_LABEL_GROUND_SHIFT     2u
+#define HEM_LABEL_GROUND_MASK      0x00000004u
 #define HEM_LABEL_UNFOLD_SHIFT     4u
 #define HEM_LABEL_UNFOLD_MASK      0x000000F0u
 #define HEM_LABEL_GROUND_VEL_SHIFT 16u
@@ -513,10 +649,25 @@
 #define HEM_CAL_REC_H_CORR_YAW   3u
 #define HEM_CAL_REC_H_CORR_PITCH 4u
 #define HEM_CAL_REC_H_CORR_ROLL  5u
-/* FLAGS in the low byte of halfword 6, as CAL_FLAGS bits 7:0 */
+/* FLAGS in bits 9:0 of halfword 6, as CAL_FLAGS bits 9:0 */
 #define HEM_CAL_REC_H_FLAGS      6u
-#define HEM_CAL_REC_FLAGS_MASK   0x00FFu
+#define HEM_CAL_REC_FLAGS_MASK   0x03FFu
 #define HEM_CAL_REC_H_UPDATES    7u
+
+/* Ground record: beats 0 and 1 hold the road words, beat 2 + s sensor s */
+#define HEM_GND_REC_BEAT_BYTES     16u
+#define HEM_GND_REC_ALIGN          128u
+#define HEM_GND_REC_ROAD_BEATS     2u
+#define HEM_GND_REC_W_HEIGHT_FLAGS 0u
+#define HEM_GND_REC_HEIGHT_MASK    0x00FFFFFFu
+#define HEM_GND_REC_FLAGS_SHIFT    24u
+#define HEM_GND_REC_FLAGS_MASK     0xFF000000u
+#define HEM_GND_REC_W_SLOPE_X      1u
+#define HEM_GND_REC_W_SLOPE_Y      2u
+#define HEM_GND_REC_W_COUNT_ERR    3u
+#define HEM_GND_REC_COUNT_MASK     0x00001FFFu
+#define HEM_GND_REC_HEIGHT_ERR_SHIFT 16u
+#define HEM_GND_REC_HEIGHT_ERR_MASK  0xFFFF0000u
 
 /* IMU sample beat, 128 bits, as 16-bit halfwords after the 32-bit timestamp */
 #define HEM_IMU_BEAT_BYTES  16u

@@ -24,6 +24,12 @@ localparam integer CAL_FLAG_PRIOR_REF = 6;
 localparam integer CAL_FLAG_ALAT_REFUSED = 7;
 localparam integer CAL_FLAGS_W      = 8;
 
+// Ground bits of CAL_FLAGS, also record bits 105:104
+localparam integer CAL_FLAG_GND_UPDATED = 8;
+localparam integer CAL_FLAG_GND_GATED = 9;
+localparam integer CAL_FLAGS_GND_W  = 10;
+localparam integer CAL_REC_GND_FLAGS_LSB = 104;
+
 // Record beat fields
 localparam integer CAL_REC_EST_LSB  = 0;
 localparam integer CAL_REC_CORR_LSB = 48;
@@ -38,6 +44,12 @@ localparam integer CAL_GEOM_FIELD_W = 20;
 localparam integer CAL_GEOM_W       = 5 * CAL_GEOM_FIELD_W;
 localparam integer CAL_PRED_W       = 3 * HEM_FLT_W;
 localparam integer CAL_READOUT_W    = 7 * 32;
+localparam integer CAL_READOUT_GND_W = 8 * 32;
+
+// G_CAL halves, each saturating
+localparam integer CAL_GCAL_UPDATES_LSB = 0;
+localparam integer CAL_GCAL_REJECTS_LSB = 16;
+localparam integer CAL_GCAL_COUNT_W = 16;
 
 // Constants of the step: radians per binary-angle unit
 localparam [40:0] CAL_RAD_PER_BAM   = {1'b0, 10'h3D5, 30'h3243_F6A9};

@@ -27,6 +27,7 @@ localparam integer REC_FLAG_INVALID    = 80;
 // Label word
 localparam integer LBL_CLASS_LSB       = 0;
 localparam integer LBL_CLASS_MSB       = 1;
+localparam integer LBL_GROUND_BIT      = 2;
 localparam integer LBL_UNFOLD_LSB      = 4;
 localparam integer LBL_UNFOLD_MSB      = 7;
 localparam integer LBL_VEL_LSB         = 16;
@@ -50,6 +51,8 @@ localparam integer ENT_DOPPLER_MSB     = 69;
 localparam integer ENT_WEIGHT_LSB      = 70;
 localparam integer ENT_WEIGHT_MSB      = 77;
 localparam integer ENT_ACCEPTED_BIT    = 78;
+localparam integer ENT_RANGE_LSB       = 79;
+localparam integer ENT_RANGE_MSB       = 94;
 
 // Sensor and frame flags
 localparam integer FLG_DEGENERATE      = 0;

@@ -50,6 +50,8 @@ localparam integer HEM_DEG2RAD_Q22   = 73204;
 
 // Store entry
 localparam integer HEM_ENTRY_W       = 79;
+// The store, ingest and DCU move to this width when the range is carried
+localparam integer HEM_ENTRY_GND_W   = 95;
 localparam integer HEM_RAM_W         = 128;
 localparam integer HEM_RAM_DEPTH     = 256;
 localparam integer HEM_RAM_ADDR_W    = 8;

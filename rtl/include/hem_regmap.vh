@@ -138,8 +138,72 @@ localparam [11:0] REG_C_UPDATES     = 12'h014;
 localparam [11:0] REG_C_REJECTS     = 12'h018;
 localparam integer REG_C_WORDS      = 7;
 
-// Identification value
+// Ground configuration, shadowed
+localparam [11:0] REG_GND_CTRL      = 12'h6C0;
+localparam [11:0] REG_GND_REC_ADDR_LO = 12'h6C4;
+localparam [11:0] REG_GND_REC_ADDR_HI = 12'h6C8;
+localparam [11:0] REG_GROUND_Z      = 12'h6CC;
+localparam [11:0] REG_GND_WINDOW    = 12'h6D0;
+localparam [11:0] REG_GND_GATE1     = 12'h6D4;
+localparam [11:0] REG_GND_GATE2     = 12'h6D8;
+localparam [11:0] REG_GND_BAND      = 12'h6DC;
+localparam [11:0] REG_GND_FIT       = 12'h6E0;
+localparam [11:0] REG_GND_NOISE     = 12'h6E4;
+localparam [11:0] REG_GND_STRAY     = 12'h6E8;
+localparam [11:0] REG_GND_SUSPECT   = 12'h6EC;
+localparam [11:0] REG_GND_SIGMA     = 12'h6F0;
+localparam [11:0] REG_GND_FRAME_GATE = 12'h6F4;
+localparam [11:0] REG_GND_CAL_GATE  = 12'h6F8;
+
+// Ground configuration reset values
+localparam [31:0] REG_GND_CTRL_RESET = 32'h0004_4600;
+localparam [31:0] REG_GND_WINDOW_RESET = 32'h1400_0280;
+localparam [31:0] REG_GND_GATE1_RESET = 32'h0026_00B6;
+localparam [31:0] REG_GND_GATE2_RESET = 32'h0013_005B;
+localparam [31:0] REG_GND_BAND_RESET = 32'h0013_005B;
+localparam [31:0] REG_GND_FIT_RESET = 32'h0014_000D;
+localparam [31:0] REG_GND_NOISE_RESET = 32'h0000_0004;
+localparam [31:0] REG_GND_STRAY_RESET = 32'h0026_0222;
+localparam [31:0] REG_GND_SUSPECT_RESET = 32'h0000_0024;
+localparam [31:0] REG_GND_SIGMA_RESET = 32'h00F6_0001;
+localparam [31:0] REG_GND_FRAME_GATE_RESET = 32'h0000_005B;
+localparam [31:0] REG_GND_CAL_GATE_RESET = 32'h0000_038E;
+
+// Ground status and counters
+localparam [11:0] REG_GND_STATUS    = 12'h790;
+localparam [11:0] REG_GND_FRAMES    = 12'h794;
+localparam [11:0] REG_GND_GATED     = 12'h798;
+localparam [11:0] REG_GND_WR_ERR    = 12'h79C;
+
+// Ground read-outs, stride 0x20
+localparam [11:0] REG_GND_BASE      = 12'h900;
+localparam [11:0] REG_GND_STRIDE    = 12'h020;
+localparam [11:0] REG_G_HEIGHT      = 12'h000;
+localparam [11:0] REG_G_SLOPE_X     = 12'h004;
+localparam [11:0] REG_G_SLOPE_Y     = 12'h008;
+localparam [11:0] REG_G_STAT        = 12'h00C;
+localparam [11:0] REG_G_FLAGS       = 12'h010;
+localparam [11:0] REG_G_VAR         = 12'h014;
+localparam [11:0] REG_G_HEIGHT_ERR  = 12'h018;
+localparam [11:0] REG_G_CAL         = 12'h01C;
+localparam integer REG_G_WORDS      = 8;
+
+// Road read-outs
+localparam [11:0] REG_ROAD_HEIGHT   = 12'h9C0;
+localparam [11:0] REG_ROAD_SLOPE_X  = 12'h9C4;
+localparam [11:0] REG_ROAD_SLOPE_Y  = 12'h9C8;
+localparam [11:0] REG_ROAD_STAT     = 12'h9CC;
+localparam [11:0] REG_ROAD_VAR_H    = 12'h9D0;
+localparam [11:0] REG_ROAD_VAR_X    = 12'h9D4;
+localparam [11:0] REG_ROAD_COV_XY   = 12'h9D8;
+localparam [11:0] REG_ROAD_VAR_Y    = 12'h9DC;
+localparam [11:0] REG_ROAD_MEAN_X   = 12'h9E0;
+localparam [11:0] REG_ROAD_MEAN_Y   = 12'h9E4;
+localparam integer REG_ROAD_WORDS   = 10;
+
+// Identification value, and the value of the release with the ground unit
 localparam [31:0] HEM_ID_VALUE      = 32'h454D_0102;
+localparam [31:0] HEM_ID_GROUND     = 32'h454D_0103;
 
 // CTRL fields
 localparam integer CTRL_START       = 0;
@@ -207,3 +271,36 @@ localparam integer CAL_STATUS_WR_ERR = 2;
 // Calibration register widths
 localparam integer CAL_REC_ALIGN_W  = 7;
 localparam integer CAL_CLEAR_W      = 6;
+
+// GND_CTRL fields
+localparam integer GND_CTRL_EN      = 0;
+localparam integer GND_CTRL_REC_EN  = 1;
+localparam integer GND_CTRL_HEIGHT_SHIFT_LSB = 8;
+localparam integer GND_CTRL_ROAD_SHIFT_LSB = 12;
+localparam integer GND_CTRL_SEED_HOLD_LSB = 16;
+localparam integer GND_CTRL_FIELD_W = 4;
+
+// GND_WINDOW fields
+localparam integer GND_WINDOW_MIN_LSB = 0;
+localparam integer GND_WINDOW_MAX_LSB = 16;
+localparam integer GND_WINDOW_FIELD_W = 16;
+
+// Angle and floor of GND_GATE1, GND_GATE2, GND_BAND, GND_STRAY, and the angle
+// alone of GND_SUSPECT and GND_FRAME_GATE
+localparam integer GND_CFG_ANGLE_LSB = 0;
+localparam integer GND_CFG_ANGLE_W  = 12;
+localparam integer GND_CFG_FLOOR_LSB = 16;
+localparam integer GND_CFG_FLOOR_W  = 16;
+
+// GND_FIT fields
+localparam integer GND_FIT_HUBER_LSB = 0;
+localparam integer GND_FIT_HUBER_W  = 14;
+localparam integer GND_FIT_MIN_COUNT_LSB = 16;
+localparam integer GND_FIT_MIN_COUNT_W = 13;
+
+// Ground register widths
+localparam integer GND_GROUND_Z_W   = 16;
+localparam integer GND_NOISE_W      = 16;
+localparam integer GND_SIGMA_W      = KF_S16_W;
+localparam integer GND_CAL_GATE_W   = 16;
+localparam integer GND_REC_ADDR_HI_W = 8;

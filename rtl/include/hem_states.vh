@@ -6,6 +6,7 @@ localparam [2:0] HALF_LOADING  = 3'd1;
 localparam [2:0] HALF_READY    = 3'd2;
 localparam [2:0] HALF_FITTING  = 3'd3;
 localparam [2:0] HALF_LABELING = 3'd4;
+localparam [2:0] HALF_GROUND   = 3'd5;
 
 // AXI response codes
 localparam [1:0] AXI_RESP_OKAY   = 2'b00;
