@@ -2482,8 +2482,9 @@ Fit side
 
 * ``sto_fit_ready`` is high when the half of the next sensor to fit is READY
   and no half is FITTING, and ``sto_fit_*`` shows that half's metadata while it is READY or FITTING.
-  ``hyp_fit_take`` makes it FITTING. ``hyp_lab_start`` makes the FITTING half
-  LABELING, and ``lab_done`` makes the LABELING half EMPTY.
+  ``hyp_fit_take`` makes it FITTING. ``gnd_lab_start`` (``hyp_lab_start``
+  passed on by ``hem_ground``, see Ground plane) makes the FITTING or GROUND
+  half LABELING, and ``lab_done`` makes the LABELING half EMPTY.
 * The fit scan port accepts a row request (``scr_scan_valid``,
   ``scr_scan_row``) when ``sto_fscan_ready`` is high. It is low exactly in the
   cycles with a random read. The 16 entries of an accepted row return with
@@ -2517,7 +2518,9 @@ Labeler and writes
 
 * ``hyp_res_valid`` pulses once per sensor, in sensor order, no later than the
   sensor's ``hyp_lab_start``.
-* ``hyp_lab_start`` pulses only while ``lab_ready`` is high. The labeler scans
+* ``hyp_lab_start`` pulses only while ``gnd_ready`` is high, which outside a
+  ground frame is ``lab_ready``. The labeler takes it and its fields as
+  ``gnd_lab_*`` through ``hem_ground`` (see Ground plane). The labeler scans
   the LABELING half, pulses ``lab_wr_start`` with the label address and count
   before its first beat, and hands over beats of four labels (label 4 j + q in
   bits 32 q + 31 to 32 q, padding zero) on ``lab_beat_valid`` and
@@ -2531,8 +2534,8 @@ Labeler and writes
 * When every configured sensor has pulsed ``lab_done`` and ``dma_wr_idle`` is
   high, the frame controller pulses ``frm_ego_valid`` and holds
   ``frm_ego_data`` until ``dma_ego_done``. ``dma_bresp_err`` pulses for every
-  error response, with the sensor of a label burst or ``dma_bresp_ego`` for
-  the ego record.
+  error response, with the sensor of a label burst, ``dma_bresp_ego`` for
+  the ego record or ``dma_bresp_ground`` for the ground record.
 
 Refiner
 ~~~~~~~
@@ -2804,10 +2807,9 @@ Calibration
   solve with n = 3, the held slopes of pass 1 as the mask in pass 2, the
   inverse in pass 2 only and the relative test on, while the step keeps
   n = 3, no mask, the inverse and the test off. An engine that fixes any of
-  these per instance cannot run the pass jobs. Its ports grow by the job interface, ``gnd_active``,
-  ``gnd_fused_done`` and ``gnd_cal_rows``, and ``cal_readout`` grows to eight
-  words per sensor (256 S bits) with ``G_CAL`` last. ``cal_rec_data`` gains
-  ``GND_FLAGS`` in bits 105:104 of every beat.
+  these per instance cannot run the pass jobs. The ports that the ground
+  unit adds to ``hem_cal`` and ``hem_cal_engine`` are listed under Ground
+  plane below.
 * ``hem_ldl`` has an input ``ldl_rel_off``. When it is high at ``in_start``,
   the pivot of state k fails only when d <= 0. The refiner and fusion tie it
   low, so their solves are unchanged.
@@ -2818,75 +2820,108 @@ Ground plane
 * ``hem_ground`` reads the active copies ``reg_gnd_*`` (whole words of the
   ground configuration, ``reg_gnd_rec_addr`` as the 40-bit address),
   ``reg_ground_z``, the mount heights and the frame settings it names in the
-  cycle of ``frm_setup_start`` and keeps them for the frame. The register
-  file refuses a START with ``GND_EN`` set and an illegal ground setting
-  through ``reg_cfg_legal``.
+  cycle of ``frm_setup_start`` and keeps them for the frame. It does not use
+  ``GND_NOISE``, ``GND_SUSPECT``, ``GND_SIGMA`` and ``GND_CAL_GATE``, which
+  ``hem_cal`` takes for the engine in the same cycle. The register file
+  refuses a START with ``GND_EN`` set and an illegal ground setting through
+  ``reg_cfg_legal``.
+
+* ``frm_commit`` clears the plane read-outs, ``G_FLAGS``, the road read-outs
+  except ``ROAD_MEAN_X`` and ``ROAD_MEAN_Y``, and ``GND_STATUS`` bits 2:1 at
+  the end of its cycle, with the status bits of the register file that clear
+  on an accepted START.
+
 * ``reg_gnd_clear`` (one bit per sensor) and ``reg_gnd_clear_z`` are levels
-  from the cycle after ``frm_commit`` to the next ``frm_commit``. Bit s is set
-  when that START changed any of the six mount registers of sensor s or had
-  bit s of ``CAL_CLEAR`` set, and ``reg_gnd_clear_z`` when it changed
+  from the cycle after ``frm_commit`` to the next ``frm_commit``. Bit s is
+  set when that START changed any of the six mount registers of sensor s or
+  had bit s of ``CAL_CLEAR`` set, and ``reg_gnd_clear_z`` when it changed
   ``GROUND_Z``. ``hem_ground`` clears at ``frm_setup_start``, and clears the
   seeds of a change of ``cal_corr_apply`` in the cycle after it (see Ground
   state and clears).
+
 * In a frame that is not a ground frame, ``hem_ground`` passes
-  ``hyp_lab_start`` and its fields to the labeler and ``lab_ready`` back,
-  unregistered, so the labeler's timing is unchanged, and drives
-  ``gnd_lab_ground_valid`` low. ``hyp_lab_start`` is then also the store's
-  FITTING to LABELING transition, as before.
-* In a ground frame the hypothesis controller's ``hyp_lab_start`` goes to
-  ``hem_ground`` only while ``gnd_ready`` is high, with ``hyp_lab_skip``,
-  ``hyp_lab_vel_valid``, ``hyp_lab_vel`` and ``hyp_lab_count`` and with
-  ``hyp_lab_3d`` (the effective mode). For a sensor with a ground fit,
-  ``gnd_half_take`` pulses in the next cycle and the store moves the FITTING
-  half to GROUND. After the pass-2 job, or at once for a sensor without a
-  ground fit, ``hem_ground`` pulses ``gnd_lab_start`` while ``lab_ready`` is
-  high, with the sensor's fields and the final plane (``gnd_lab_plane``,
-  hq in bits 17:0, aq in 35:18, bq in 53:36, and ``gnd_lab_ground_valid``).
-  ``gnd_lab_start`` moves the FITTING or GROUND half to LABELING. The plane
-  is stable until the labeler's ``lab_done``.
+  ``hyp_lab_start`` and its fields to the labeler as ``gnd_lab_*`` and
+  ``lab_ready`` back as ``gnd_ready``, unregistered, so the labeler's timing
+  is unchanged, and drives ``gnd_lab_ground_valid`` low. ``gnd_lab_start`` is
+  then ``hyp_lab_start`` and makes the store's FITTING half LABELING, as
+  before.
+
+* In a ground frame ``gnd_ready`` is high while the unit holds no sensor, and
+  the hypothesis controller pulses ``hyp_lab_start`` only while it is high,
+  with ``hyp_lab_skip``, ``hyp_lab_vel_valid``, ``hyp_lab_vel``,
+  ``hyp_lab_count`` and ``hyp_lab_3d`` (the effective mode). For a sensor
+  with a ground fit, ``gnd_half_take`` pulses in the next cycle and the store
+  moves the FITTING half to GROUND. After the pass-2 job, or after pass 1's
+  job when pass 2 is not scanned, or at once for a sensor without a ground
+  fit, ``hem_ground`` pulses ``gnd_lab_start`` while ``lab_ready`` is high,
+  with the sensor's fields and the final plane (``gnd_lab_plane``, hq in bits
+  17:0, aq in 35:18, bq in 53:36, and ``gnd_lab_ground_valid``).
+  ``gnd_lab_start`` moves the FITTING or GROUND half to LABELING. The plane,
+  the band and the window are stable until the labeler's ``lab_done``.
+
 * The ground scan port of the GROUND half (``gnd_scan_valid``,
-  ``gnd_scan_row``) behaves as the label scan port: every request is
-  accepted and its 16 entries return on ``sto_gscan_valid`` and
-  ``sto_gscan_data`` (95 bits per entry) two cycles later. It is connected
-  to no half in any other state.
+  ``gnd_scan_row``) behaves as the label scan port: every request is accepted
+  and its 16 entries return on ``sto_gscan_valid`` and ``sto_gscan_data`` (95
+  bits per entry, entry q in bits 95 q + 94 to 95 q) two cycles later. It is
+  connected to no half in any other state, and ``sto_gscan_valid`` stays low
+  for a request made while no half is GROUND.
+
 * A job is a valid-ready transfer from ``hem_ground`` to ``hem_cal``
-  (``gnd_job_valid``, ``cal_gjob_ready``) with ``gnd_job_kind`` (0 pass 1,
-  1 pass 2, 2 fused), ``gnd_job_sensor``, ``gnd_job_count`` (n),
-  ``gnd_job_held`` (bit 0 slope a, bit 1 slope b, the input mask of pass 2)
-  and ``gnd_job_sums`` (ten 48-bit sums, S0 in bits 47:0, then Sx, Sy, Sz,
-  Sxx, Sxy, Syy, Sxz, Syz, Szz). ``cal_gjob_done`` pulses at the end of the
-  job, with ``cal_gjob_valid`` (the pass gave a plane), ``cal_gjob_plane``
-  (hq, aq, bq as in ``gnd_lab_plane``), ``cal_gjob_held``, and after pass 2
+  (``gnd_job_valid``, ``cal_gjob_ready``) with ``gnd_job_kind`` (0 pass 1, 1
+  pass 2, 2 fused), ``gnd_job_sensor``, ``gnd_job_count`` (n),
+  ``gnd_job_enough`` (n >= NMIN), ``gnd_job_held`` (bit 0 slope a, bit 1
+  slope b, the input mask of pass 2, zero for pass 1) and ``gnd_job_sums``
+  (ten 48-bit sums, S0 in bits 47:0, then Sx, Sy, Sz, Sxx, Sxy, Syy, Sxz,
+  Syz, Szz). A fused job carries VS in ``gnd_job_planes`` and the held slopes
+  of every sensor in ``gnd_job_held_all`` (sensor s in bits 2 s + 1 to 2 s),
+  and its other fields are zero. The fields are stable while
+  ``gnd_job_valid`` is high. ``cal_gjob_ready`` is high while the engine runs
+  neither a job nor a step, and by the sequencing above it is never low for a
+  step when a job is offered. ``cal_gjob_done`` pulses at the end of the job,
+  with ``cal_gjob_valid`` (the pass gave a plane), ``cal_gjob_plane`` (hq,
+  aq, bq as in ``gnd_lab_plane``), ``cal_gjob_held``, and after pass 2
   ``cal_gjob_words`` (``G_HEIGHT``, ``G_SLOPE_X``, ``G_SLOPE_Y``, ``G_VAR``,
   32 bits each, then eh in bits 143:128). After the fused job it holds
   ``cal_gjob_road`` (the eight road words in register order, ``ROAD_HEIGHT``
-  in bits 31:0), ``cal_gjob_suspect``, ``cal_gjob_ref`` and
-  ``cal_gjob_rows`` (2 bits per sensor, Rg). These hold until the next
-  ``gnd_job_valid``. ``cal_gjob_ready`` is low while a step runs, but by the
-  sequencing above it is never low when a job is offered.
-* ``gnd_fused_done`` pulses in the cycle after the frame gate and the height
-  averages are written, with ``gnd_cal_rows`` (2 bits per sensor, Rg where
-  ``ROWS`` is set, else zero) stable until the next ``frm_setup_start``.
-  ``gnd_active`` is high from ``frm_setup_start`` of a ground frame to the
-  next ``frm_setup_start``. ``hem_cal`` starts the step after ``fus_done``
-  and, when ``gnd_active`` is high, after ``gnd_fused_done``.
-* The frame controller writes the ego record of a ground frame only after
-  ``gnd_fused_done`` and, when ``GREC_EN`` is set, ``dma_gnd_bresp``.
+  in bits 31:0, ``ROAD_STAT`` with ``GATE_PASS`` zero), ``cal_gjob_suspect``,
+  ``cal_gjob_ref`` and ``cal_gjob_rows`` (2 bits per sensor, Rg, bit 0 the
+  row of φx). Fields that a job kind does not produce are zero. They hold
+  from ``cal_gjob_done`` until the next ``gnd_job_valid`` is accepted.
+
+* ``gnd_fused_done`` pulses in the cycle after the frame gate, the running
+  means, the height averages and the road read-outs are written, with
+  ``gnd_cal_rows`` (2 bits per sensor, Rg where ``ROWS`` is set, else zero)
+  stable until the next ``frm_setup_start``. ``gnd_active`` is high from the
+  cycle after ``frm_setup_start`` of a ground frame to the next
+  ``frm_setup_start``, and ``gnd_rec_en`` shows that frame's ``GREC_EN`` over
+  the same cycles. ``hem_cal`` starts the step after ``fus_done`` and, when
+  ``gnd_active`` is high, after ``gnd_fused_done``.
+
+* The frame controller raises ``frm_ego_valid`` of a ground frame only after
+  ``gnd_fused_done`` and, when ``gnd_rec_en`` is high, ``dma_gnd_bresp``.
   ``hem_ground`` raises ``gnd_rec_valid`` after ``gnd_fused_done`` and once
-  ``dma_wr_idle`` is high after every ``lab_done`` of the frame, holds
-  ``gnd_rec_addr``, ``gnd_rec_beats`` (3 to 8) and ``gnd_rec_data``
-  (1,024 bits, beat b in bits 128 b + 127 to 128 b) until
-  ``dma_gnd_rec_ready``. The DMA writes it as one burst and pulses
-  ``dma_gnd_bresp`` at its write response with ``dma_gnd_bresp_err``. An
-  error response also pulses ``dma_bresp_err`` with ``dma_bresp_ground``, so
-  ``ERR_BRESP`` and ``AXI_ERR`` count it, and the frame controller sets bit 6
-  of ``FRAME_FLAGS``.
+  ``dma_wr_idle`` is high after the ``SENSOR_COUNT``-th ``lab_done`` of the
+  frame, and holds ``gnd_rec_addr``, ``gnd_rec_beats`` (2 + ``SENSOR_COUNT``,
+  3 to 8) and ``gnd_rec_data`` (1,024 bits, beat b in bits 128 b + 127 to 128
+  b, beats past the last zero) until ``dma_gnd_rec_ready``. The record is
+  copied at ``gnd_fused_done``. The DMA writes it as one burst between its
+  other bursts, never inside one, after a ready calibration record and in
+  either order with a ready filter record, and pulses ``dma_gnd_bresp`` at
+  its write response with ``dma_gnd_bresp_err``. An error response also
+  pulses ``dma_bresp_err`` with ``dma_bresp_ground`` and
+  ``dma_err_bresp_inc``, so ``ERR_BRESP`` and ``AXI_ERR`` count it, and the
+  frame controller sets bit 6 of ``FRAME_FLAGS``. ``hem_ground`` then sets
+  ``GND_STATUS.WR_ERR`` and pulses the ``GND_WR_ERR`` increment.
+
 * ``gnd_status`` is the ``GND_STATUS`` word, ``gnd_cnt_inc`` holds one
-  increment pulse for each of ``GND_FRAMES``, ``GND_GATED`` and
-  ``GND_WR_ERR``, ``gnd_readout`` holds ``G_HEIGHT`` to ``G_HEIGHT_ERR`` of
-  every sensor (sensor s in bits 224 s + 223 to 224 s) and ``gnd_road`` the
-  ten road words. ``G_CAL`` comes from ``hem_cal`` in ``cal_readout``, which
-  grows to eight words per sensor.
+  increment pulse for each of ``GND_FRAMES`` (bit 0), ``GND_GATED`` (bit 1)
+  and ``GND_WR_ERR`` (bit 2), ``gnd_readout`` holds ``G_HEIGHT`` to
+  ``G_HEIGHT_ERR`` of every sensor (sensor s in bits 224 s + 223 to 224 s,
+  ``G_HEIGHT`` lowest) and ``gnd_road`` the ten road words (``ROAD_HEIGHT``
+  in bits 31:0). The road words, ``G_FLAGS`` bits 7:5 and every
+  ``G_HEIGHT_ERR`` change in the same cycle. ``G_CAL`` comes from ``hem_cal``
+  in ``cal_readout``.
+
 * The ports of ``hem_ground`` are, with S = 6 sensors and E = 95 bits per
   entry:
 
@@ -2897,18 +2932,22 @@ Ground plane
      * - Port
        - Dir
        - Width
-       - Source or use
+       - Source, use and timing
      * - ``clk``, ``rst_n``
        - in
        - 1
        - Clock and synchronized reset.
+     * - ``frm_commit``
+       - in
+       - 1
+       - Accepted START, clears the read-outs.
      * - ``frm_setup_start``
        - in
        - 1
-       - Frame controller.
+       - Takes the frame settings, and the clears act.
      * - ``reg_gnd_ctrl``, ``reg_gnd_window``, ``reg_gnd_gate1``,
          ``reg_gnd_gate2``, ``reg_gnd_band``, ``reg_gnd_fit``,
-         ``reg_gnd_noise``, ``reg_gnd_stray``, ``reg_gnd_frame_gate``
+         ``reg_gnd_stray``, ``reg_gnd_frame_gate``
        - in
        - 32
        - Active ground configuration words.
@@ -2927,26 +2966,27 @@ Ground plane
      * - ``cal_corr``, ``cal_corr_apply``
        - in
        - 48 S, 1
-       - Corrections and their use, for the seed clear.
+       - Corrections and their use, read in the cycle after
+         ``frm_setup_start`` for the seed clear.
      * - ``reg_mode_3d``, ``reg_sensor_count``, ``reg_unfold_en``,
          ``reg_inlier_thr``, ``reg_vunamb``, ``frm_wrap_recip``
        - in
        - 1, 3, 1, 14, 16 S, 28 S
        - Frame settings for the stationary test, as the labeler takes them.
      * - ``hyp_lab_start``, ``hyp_lab_sensor``, ``hyp_lab_count``,
-         ``hyp_lab_label_addr``, ``hyp_lab_skip``, ``hyp_lab_vel_valid``,
-         ``hyp_lab_vel``, ``hyp_lab_3d``
+         ``hyp_lab_label_addr``, ``hyp_lab_skip``,
+         ``hyp_lab_vel_valid``, ``hyp_lab_vel``, ``hyp_lab_3d``
        - in
        - 1, 3, 13, 40, 1, 1, 60, 1
-       - Hypothesis controller, see above.
+       - Hypothesis controller, a pulse with its fields.
      * - ``gnd_ready``
        - out
        - 1
-       - The unit can take a sensor.
+       - To the hypothesis controller in place of ``lab_ready``.
      * - ``gnd_half_take``
        - out
        - 1
-       - To the store, FITTING to GROUND.
+       - To the store, FITTING to GROUND, the cycle after ``hyp_lab_start``.
      * - ``gnd_scan_valid``, ``gnd_scan_row``
        - out
        - 1, 8
@@ -2954,28 +2994,35 @@ Ground plane
      * - ``sto_gscan_valid``, ``sto_gscan_data``
        - in
        - 1, 16 E
-       - Ground scan port data.
+       - Ground scan port data, two cycles after the request.
      * - ``gnd_lab_start``, ``gnd_lab_sensor``, ``gnd_lab_count``,
-         ``gnd_lab_label_addr``, ``gnd_lab_skip``, ``gnd_lab_vel_valid``,
-         ``gnd_lab_vel``
+         ``gnd_lab_label_addr``, ``gnd_lab_skip``,
+         ``gnd_lab_vel_valid``, ``gnd_lab_vel``
        - out
        - 1, 3, 13, 40, 1, 1, 60
-       - To the labeler and the store, in place of ``hyp_lab_*``.
-     * - ``gnd_lab_plane``, ``gnd_lab_ground_valid``, ``gnd_lab_band``,
-         ``gnd_lab_window``
+       - To the labeler and the store, in place of ``hyp_lab_*``, a pulse
+         while ``lab_ready`` is high.
+     * - ``gnd_lab_plane``, ``gnd_lab_ground_valid``,
+         ``gnd_lab_band``, ``gnd_lab_window``
        - out
        - 54, 1, 32, 32
-       - Final plane, band (slope in bits 15:0, floor in 31:16) and window
-         for the ``GROUND`` bit.
-     * - ``lab_ready``
+       - Final plane, band (``slope(AB)`` in bits 15:0, FB in 31:16) and
+         window (as ``GND_WINDOW``) for the ``GROUND`` bit, stable to
+         ``lab_done``.
+     * - ``lab_ready``, ``lab_done``
        - in
        - 1
        - Labeler.
      * - ``gnd_job_valid``, ``gnd_job_kind``, ``gnd_job_sensor``,
-         ``gnd_job_count``, ``gnd_job_held``, ``gnd_job_sums``
+         ``gnd_job_count``, ``gnd_job_enough``, ``gnd_job_held``,
+         ``gnd_job_sums``
        - out
-       - 1, 2, 3, 13, 2, 480
-       - Job to the engine.
+       - 1, 2, 3, 13, 1, 2, 480
+       - Pass job to the engine, valid-ready.
+     * - ``gnd_job_planes``, ``gnd_job_held_all``
+       - out
+       - S, 2 S
+       - Fused job inputs, with ``gnd_job_valid``.
      * - ``cal_gjob_ready``, ``cal_gjob_done``, ``cal_gjob_valid``,
          ``cal_gjob_plane``, ``cal_gjob_held``, ``cal_gjob_words``,
          ``cal_gjob_road``, ``cal_gjob_suspect``, ``cal_gjob_ref``,
@@ -2983,11 +3030,12 @@ Ground plane
        - in
        - 1, 1, 1, 54, 2, 144, 256, S, S, 2 S
        - Engine results.
-     * - ``gnd_active``, ``gnd_fused_done``, ``gnd_cal_rows``
+     * - ``gnd_active``, ``gnd_rec_en``, ``gnd_fused_done``,
+         ``gnd_cal_rows``
        - out
-       - 1, 1, 2 S
+       - 1, 1, 1, 2 S
        - To ``hem_cal`` and the frame controller.
-     * - ``dma_wr_idle``, ``lab_done``
+     * - ``dma_wr_idle``
        - in
        - 1
        - Label writes of the frame are complete.
@@ -2996,23 +3044,356 @@ Ground plane
        - out
        - 1, 40, 4, 1,024
        - Ground record to the DMA.
-     * - ``dma_gnd_rec_ready``, ``dma_gnd_bresp``, ``dma_gnd_bresp_err``
+     * - ``dma_gnd_rec_ready``, ``dma_gnd_bresp``,
+         ``dma_gnd_bresp_err``
        - in
        - 1
        - DMA handshake and response.
-     * - ``gnd_status``, ``gnd_cnt_inc``, ``gnd_readout``, ``gnd_road``
+     * - ``gnd_status``, ``gnd_cnt_inc``, ``gnd_readout``,
+         ``gnd_road``
        - out
        - 3, 3, 224 S, 320
        - To the register file.
 
-* ``hem_ground`` uses the new include files ``rtl/include/hem_ground.vh``
-  (widths, job codes, flag bits, read-out and record fields) and
+* The units that meet ``hem_ground`` gain the ports below. A port that
+  replaces an existing one says so, and every other port keeps its name,
+  width and timing. The store, ingest and DCU carry an entry of E = 95 bits
+  (``HEM_ENTRY_GND_W``) with ``RANGE`` in bits 94:79, and the fit side keeps
+  its 79-bit entries (bits 78:0), so the scorer, the sampler and the refiner
+  do not change.
+
+* New and changed ports of ``hem_store``:
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 30 8 14 48
+
+     * - Port
+       - Dir
+       - Width
+       - Source, use and timing
+     * - ``dcu_ent_data``
+       - in
+       - E
+       - Widened, range in bits 94:79.
+     * - ``gnd_half_take``
+       - in
+       - 1
+       - FITTING half to GROUND.
+     * - ``gnd_lab_start``
+       - in
+       - 1
+       - Replaces ``hyp_lab_start``: FITTING or GROUND half to LABELING.
+     * - ``gnd_scan_valid``, ``gnd_scan_row``
+       - in
+       - 1, 8
+       - Ground scan port request, always accepted.
+     * - ``sto_gscan_valid``, ``sto_gscan_data``
+       - out
+       - 1, 16 E
+       - Ground scan port data, two cycles later.
+     * - ``sto_lscan_data``
+       - out
+       - 16 E
+       - Widened, the labeler reads the range.
+     * - ``sto_half_state``
+       - out
+       - 6
+       - Unchanged width, GROUND is 5.
+
+* New and changed ports of ``hem_ingest`` and ``hem_dcu``:
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 30 8 14 48
+
+     * - Port
+       - Dir
+       - Width
+       - Source, use and timing
+     * - ``ing_det_range``
+       - out
+       - 16
+       - ``hem_ingest``: ``RANGE`` of the record, with ``ing_det_valid`` for
+         every record, gated or not.
+     * - ``ing_det_range``
+       - in
+       - 16
+       - ``hem_dcu``: carried through the fixed latency beside the direction.
+     * - ``dcu_ent_data``
+       - out
+       - E
+       - ``hem_dcu``: widened, range in bits 94:79.
+
+* New and changed ports of ``hem_hypctl``:
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 30 8 14 48
+
+     * - Port
+       - Dir
+       - Width
+       - Source, use and timing
+     * - ``gnd_ready``
+       - in
+       - 1
+       - Replaces ``lab_ready``. ``hyp_lab_start`` pulses only while it is
+         high.
+     * - ``hyp_lab_3d``
+       - out
+       - 1
+       - Effective mode of the sensor, with ``hyp_lab_start``.
+
+* New and changed ports of ``hem_labeler``:
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 30 8 14 48
+
+     * - Port
+       - Dir
+       - Width
+       - Source, use and timing
+     * - ``gnd_lab_start``, ``gnd_lab_sensor``, ``gnd_lab_count``,
+         ``gnd_lab_label_addr``, ``gnd_lab_skip``,
+         ``gnd_lab_vel_valid``, ``gnd_lab_vel``
+       - in
+       - 1, 3, 13, 40, 1, 1, 60
+       - Replace ``hyp_lab_*`` with the same meaning and timing.
+     * - ``gnd_lab_plane``, ``gnd_lab_ground_valid``,
+         ``gnd_lab_band``, ``gnd_lab_window``
+       - in
+       - 54, 1, 32, 32
+       - Plane, band and window of the ``GROUND`` bit, stable from
+         ``gnd_lab_start`` to ``lab_done``. With ``gnd_lab_ground_valid`` low
+         the bit is zero.
+     * - ``sto_lscan_data``
+       - in
+       - 16 E
+       - Widened.
+     * - ``lab_ready``, ``lab_done``
+       - out
+       - 1
+       - Unchanged, now to ``hem_ground`` as well.
+
+* New ports of ``hem_dma_wr`` and of ``hem_dma``, which passes them
+  through:
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 30 8 14 48
+
+     * - Port
+       - Dir
+       - Width
+       - Source, use and timing
+     * - ``gnd_rec_valid``, ``gnd_rec_addr``, ``gnd_rec_beats``,
+         ``gnd_rec_data``
+       - in
+       - 1, 40, 4, 1,024
+       - Ground record, held until ``dma_gnd_rec_ready``.
+     * - ``dma_gnd_rec_ready``
+       - out
+       - 1
+       - The record is taken, one cycle.
+     * - ``dma_gnd_bresp``, ``dma_gnd_bresp_err``
+       - out
+       - 1
+       - Write response of the record and its error.
+     * - ``dma_bresp_ground``
+       - out
+       - 1
+       - With ``dma_bresp_err`` for an error on the ground record.
+
+* New and changed ports of ``hem_regs``. ``reg_cfg_legal`` adds the
+  ground checks of the legality rules, and ``ID`` reads ``HEM_ID_GROUND``
+  once the ground unit is in the block:
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 30 8 14 48
+
+     * - Port
+       - Dir
+       - Width
+       - Source, use and timing
+     * - ``reg_gnd_ctrl``, ``reg_gnd_window``, ``reg_gnd_gate1``,
+         ``reg_gnd_gate2``, ``reg_gnd_band``, ``reg_gnd_fit``,
+         ``reg_gnd_noise``, ``reg_gnd_stray``, ``reg_gnd_suspect``,
+         ``reg_gnd_frame_gate``
+       - out
+       - 32
+       - Active ground configuration words.
+     * - ``reg_gnd_rec_addr``
+       - out
+       - 40
+       - Active ``GND_REC_ADDR``.
+     * - ``reg_ground_z``, ``reg_gnd_cal_gate``
+       - out
+       - 16
+       - Active ``GROUND_Z`` and ``GND_CAL_GATE``.
+     * - ``reg_gnd_sigma``
+       - out
+       - 24
+       - Active ``GND_SIGMA``, S16.
+     * - ``reg_gnd_clear``, ``reg_gnd_clear_z``
+       - out
+       - S, 1
+       - Clears of the last accepted START, levels from the cycle after
+         ``frm_commit``.
+     * - ``gnd_status``, ``gnd_cnt_inc``
+       - in
+       - 3, 3
+       - ``GND_STATUS`` word and counter increments.
+     * - ``gnd_readout``, ``gnd_road``
+       - in
+       - 224 S, 320
+       - Plane and road read-outs.
+     * - ``cal_readout``
+       - in
+       - 256 S
+       - Widened, ``G_CAL`` in the eighth word.
+
+* New ports of ``hem_frame_ctrl``:
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 30 8 14 48
+
+     * - Port
+       - Dir
+       - Width
+       - Source, use and timing
+     * - ``gnd_active``, ``gnd_rec_en``
+       - in
+       - 1
+       - Ground frame and its ``GREC_EN``.
+     * - ``gnd_fused_done``
+       - in
+       - 1
+       - The ego record waits for it in a ground frame.
+     * - ``dma_gnd_bresp``
+       - in
+       - 1
+       - The ego record waits for it when ``gnd_rec_en`` is high.
+     * - ``dma_bresp_ground``
+       - in
+       - 1
+       - With ``dma_bresp_err``: ``WRITE_ERROR`` (bit 6) of ``FRAME_FLAGS``
+         and ``frm_axi_err``.
+
+* New and changed ports of ``hem_cal``. It takes the ``reg_gnd_*`` and
+  mount settings at ``frm_setup_start`` with its own, and ``cal_busy``
+  keeps its timing:
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 30 8 14 48
+
+     * - Port
+       - Dir
+       - Width
+       - Source, use and timing
+     * - ``gnd_job_valid``, ``gnd_job_kind``, ``gnd_job_sensor``,
+         ``gnd_job_count``, ``gnd_job_enough``, ``gnd_job_held``,
+         ``gnd_job_sums``, ``gnd_job_planes``, ``gnd_job_held_all``
+       - in
+       - 1, 2, 3, 13, 1, 2, 480, S, 2 S
+       - Jobs from ``hem_ground``.
+     * - ``cal_gjob_ready``, ``cal_gjob_done``, ``cal_gjob_valid``,
+         ``cal_gjob_plane``, ``cal_gjob_held``, ``cal_gjob_words``,
+         ``cal_gjob_road``, ``cal_gjob_suspect``, ``cal_gjob_ref``,
+         ``cal_gjob_rows``
+       - out
+       - 1, 1, 1, 54, 2, 144, 256, S, S, 2 S
+       - Job handshake and results.
+     * - ``gnd_active``, ``gnd_fused_done``, ``gnd_cal_rows``
+       - in
+       - 1, 1, 2 S
+       - Ground frame, end of its fused job and the ground rows.
+     * - ``reg_gnd_noise``, ``reg_gnd_suspect``
+       - in
+       - 32
+       - Active ``GND_NOISE`` and ``GND_SUSPECT`` for the jobs.
+     * - ``reg_gnd_sigma``, ``reg_gnd_cal_gate``
+       - in
+       - 24, 16
+       - Active ``GND_SIGMA`` and ``GND_CAL_GATE`` for the step.
+     * - ``reg_ground_z``, ``reg_mount_x``, ``reg_mount_y``,
+         ``reg_mount_z``
+       - in
+       - 16, 16 S, 16 S, 16 S
+       - Heights and positions for eh and the road height.
+     * - ``cal_readout``
+       - out
+       - 256 S
+       - Widened, ``G_CAL`` in bits 256 s + 255 to 256 s + 224.
+     * - ``cal_rec_data``
+       - out
+       - 768
+       - Unchanged width, ``CAL_FLAGS`` bits 9:8 in bits 105:104 of each beat.
+
+* New ports of ``hem_cal_engine``. ``hem_cal_state`` takes
+  ``cal_res_gnd_updated`` and ``cal_res_gnd_gated``, gives the flags 10 bits
+  wide and adds ``cal_st_gcal`` (32 S, ``G_CAL`` of every sensor):
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 30 8 14 48
+
+     * - Port
+       - Dir
+       - Width
+       - Source, use and timing
+     * - ``eng_gjob_start``
+       - in
+       - 1
+       - Pulse, a job is accepted. The job fields are stable to
+         ``eng_gjob_done``.
+     * - ``eng_gjob_kind``, ``eng_gjob_sensor``, ``eng_gjob_count``,
+         ``eng_gjob_enough``, ``eng_gjob_held``, ``eng_gjob_sums``,
+         ``eng_gjob_planes``, ``eng_gjob_held_all``
+       - in
+       - 2, 3, 13, 1, 2, 480, S, 2 S
+       - Job fields, as ``gnd_job_*``.
+     * - ``eng_gnd_noise``, ``eng_gnd_suspect``, ``eng_ground_z``,
+         ``eng_mount``
+       - in
+       - 16, 12, 16, 48 S
+       - Job settings of the frame, ``eng_mount`` with x, y and z of sensor s
+         in bits 48 s + 47 to 48 s, x lowest.
+     * - ``eng_gnd_frame``, ``eng_gnd_rows``, ``eng_gnd_sigma``,
+         ``eng_gnd_gate``
+       - in
+       - 1, 2 S, 24, 16
+       - Step of a ground frame: fetch the ground instructions, the rows of
+         every sensor, sg and the gate angle.
+     * - ``eng_gjob_done``, ``eng_gjob_valid``, ``eng_gjob_plane``,
+         ``eng_gjob_held``, ``eng_gjob_words``, ``eng_gjob_road``,
+         ``eng_gjob_suspect``, ``eng_gjob_ref``, ``eng_gjob_rows``
+       - out
+       - 1, 1, 54, 2, 144, 256, S, S, 2 S
+       - Results, as ``cal_gjob_*``.
+     * - ``eng_res_gnd_updated``, ``eng_res_gnd_gated``
+       - out
+       - 1
+       - With ``eng_res_valid``: an update with ground rows, gated ground
+         rows.
+     * - ``eng_busy``
+       - out
+       - 1
+       - Also high while a job runs.
+
+* ``hem_ground`` uses the include file ``rtl/include/hem_ground.vh`` (widths,
+  job codes, flag bits, read-out and record fields) and
   ``rtl/include/hem_ground_program.vh`` (the engine programs of the three
-  jobs, generated by ``rtl/include/gen_ground_program.py``, whose
-  ``--check`` option runs them against the ground model). The store entry's
-  range field, the GROUND half state, the ``GROUND`` label bit and the
-  registers are added to ``hem_formats.vh``, ``hem_states.vh`` and
-  ``hem_regmap.vh``. The Huber table is the refiner's
+  jobs, generated by ``rtl/include/gen_ground_program.py``, whose ``--check``
+  option runs them against the ground model). The store entry's range field,
+  the GROUND half state, the ``GROUND`` label bit and the registers are in
+  ``hem_params.vh``, ``hem_formats.vh``, ``hem_states.vh`` and
+  ``hem_regmap.vh``, and the ground bits of the calibration flags and
+  ``G_CAL`` in ``hem_cal.vh``. The Huber table is the refiner's
   ``hem_huber_table.vh``.
 
 Differences from the architecture plan
