@@ -45,6 +45,11 @@ module hem_frame_ctrl (
     fus_misaligned,
     cal_busy,
     cal_misaligned,
+    gnd_active,
+    gnd_rec_en,
+    gnd_fused_done,
+    dma_gnd_bresp,
+    dma_bresp_ground,
     frm_commit,
     frm_busy,
     frm_setup_start,
@@ -152,6 +157,13 @@ module hem_frame_ctrl (
     input wire cal_busy;
     input wire [S-1:0] cal_misaligned;
 
+    // Ground plane
+    input wire gnd_active;
+    input wire gnd_rec_en;
+    input wire gnd_fused_done;
+    input wire dma_gnd_bresp;
+    input wire dma_bresp_ground;
+
     // Frame sequence
     output reg frm_commit;
     output reg frm_busy;
@@ -183,6 +195,10 @@ module hem_frame_ctrl (
     reg                       frm_dcu_ready;
     reg                       frm_desc_seen;
     reg                       frm_fus_seen;
+    reg                       frm_gnd_fused_seen;
+    reg                       frm_gnd_rec_seen;
+    reg                       frm_gnd_wr_err;
+    wire                      frm_gnd_ready;
     reg  [  HEM_SENSOR_W-1:0] frm_lab_count;
     reg                       frm_cycles_run;
     reg  [              31:0] frm_cycles_count;
@@ -218,8 +234,11 @@ module hem_frame_ctrl (
     end
 
     // Sequence the frame
+    // A ground frame also waits for the fused job and the ground record's response, so that
+    // the record's write error is in the ego record whatever the bus timing
+    assign frm_gnd_ready = !gnd_active || (frm_gnd_fused_seen && (!gnd_rec_en || frm_gnd_rec_seen));
     assign frm_ego_ready = frm_lab_count == reg_sensor_count && dma_wr_idle && frm_desc_seen
-        && frm_fus_seen;
+        && frm_fus_seen && frm_gnd_ready;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -292,6 +311,29 @@ module hem_frame_ctrl (
                     frm_frame_count <= frm_frame_number;
                 end
             endcase
+        end
+    end
+
+    // Note the fused job, the ground record's response and its error
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            frm_gnd_fused_seen <= 1'b0;
+            frm_gnd_rec_seen   <= 1'b0;
+            frm_gnd_wr_err     <= 1'b0;
+        end else if (frm_commit) begin
+            frm_gnd_fused_seen <= 1'b0;
+            frm_gnd_rec_seen   <= 1'b0;
+            frm_gnd_wr_err     <= 1'b0;
+        end else begin
+            if (gnd_fused_done) begin
+                frm_gnd_fused_seen <= 1'b1;
+            end
+            if (dma_gnd_bresp) begin
+                frm_gnd_rec_seen <= 1'b1;
+            end
+            if (dma_bresp_err && dma_bresp_ground) begin
+                frm_gnd_wr_err <= 1'b1;
+            end
         end
     end
 
@@ -436,7 +478,7 @@ module hem_frame_ctrl (
                     write_err <= 1'b0;
                 end else if (frm_commit) begin
                     write_err <= 1'b0;
-                end else if (dma_bresp_err && !dma_bresp_ego && dma_bresp_sensor == SENSOR
+                end else if (dma_bresp_err && !dma_bresp_ego && !dma_bresp_ground && dma_bresp_sensor == SENSOR
                              && SENSOR < reg_sensor_count) begin
                     write_err <= 1'b1;
                 end
@@ -561,7 +603,9 @@ module hem_frame_ctrl (
             end else if (word == EGO_W_FLAGS) begin : g_flags
                 assign frm_ego_data[word*32+:32] = {
                     {(32 - FLG_W) {1'b0}},
-                    frm_flags_or[FLG_W-1:1],
+                    frm_flags_or[FLG_W-1:FLG_WRITE_ERROR+1],
+                    frm_flags_or[FLG_WRITE_ERROR] | frm_gnd_wr_err,
+                    frm_flags_or[FLG_WRITE_ERROR-1:1],
                     frm_flags_or[FLG_DEGENERATE] | fus_degenerate
                 };
             end else if (word >= EGO_W_VX && word < EGO_W_VX + HEM_TWIST_STATES) begin : g_twist

@@ -14,6 +14,10 @@ module hem_frame_ctrl_inv #(
     input logic       dma_ego_done,
     input logic       lab_done,
     input logic       fus_done,
+    input logic       gnd_active,
+    input logic       gnd_rec_en,
+    input logic       gnd_fused_done,
+    input logic       dma_gnd_bresp,
     input logic       frm_commit,
     input logic       frm_busy,
     input logic       frm_setup_start,
@@ -26,6 +30,8 @@ module hem_frame_ctrl_inv #(
     input logic       frm_desc_seen,
     input logic       frm_fus_seen,
     input logic [2:0] frm_lab_count,
+    input logic       frm_gnd_fused_seen,
+    input logic       frm_gnd_rec_seen,
     input logic       frm_div_run,
     input logic       frm_div_ready,
     input logic [2:0] frm_div_sensor,
@@ -39,6 +45,8 @@ module hem_frame_ctrl_inv #(
     logic       desc_started;
     logic       desc_seen;
     logic       fus_seen;
+    logic       gnd_fused_seen;
+    logic       gnd_rec_seen;
     logic [2:0] labs_done;
     logic       ego_seen;
     logic       ego_answered;
@@ -55,6 +63,7 @@ module hem_frame_ctrl_inv #(
             busy_before  <= 1'b0;
             start_before <= 1'b0;
             {setup_seen, dcu_seen, desc_started, desc_seen, fus_seen, ego_seen, ego_answered} <= '0;
+            {gnd_fused_seen, gnd_rec_seen} <= '0;
             labs_done    <= '0;
             since_setup  <= '0;
         end else begin
@@ -62,9 +71,12 @@ module hem_frame_ctrl_inv #(
             start_before <= reg_start;
             if (frm_commit) begin
                 {setup_seen, dcu_seen, desc_started, desc_seen, fus_seen, ego_seen, ego_answered} <= '0;
+                {gnd_fused_seen, gnd_rec_seen} <= '0;
                 labs_done    <= '0;
                 since_setup  <= '0;
             end else begin
+                if (gnd_fused_done) gnd_fused_seen <= 1'b1;
+                if (dma_gnd_bresp) gnd_rec_seen <= 1'b1;
                 if (frm_setup_start) setup_seen <= 1'b1;
                 if (dcu_setup_done) dcu_seen <= 1'b1;
                 if (frm_desc_start) desc_started <= 1'b1;
@@ -78,8 +90,10 @@ module hem_frame_ctrl_inv #(
         end
     end
 
-    // Every hand-over of the frame is in and the writer is idle
-    assign handovers_in = desc_started && desc_seen && fus_seen && labs_done == reg_sensor_count && dma_wr_idle;
+    // Every hand-over of the frame is in and the writer is idle, in a ground frame with the
+    // fused job and, when the record is enabled, the ground record's response
+    assign handovers_in = desc_started && desc_seen && fus_seen && labs_done == reg_sensor_count && dma_wr_idle
+        && (!gnd_active || (gnd_fused_seen && (!gnd_rec_en || gnd_rec_seen)));
     assign ego_due      = frm_busy && !frm_commit && handovers_in && !ego_seen && !frm_ego_valid;
 
     // Count the cycles from the last hand-over to the end of the frame, without the ego write
@@ -134,6 +148,7 @@ module hem_frame_ctrl_inv #(
         !in_setup || (!desc_started && !desc_seen && !fus_seen && labs_done == 3'd0 && !ego_seen && !ego_answered
                       && frm_dcu_ready == dcu_seen && setup_late == 8'd0 && end_wait == 3'd0
                       && !frm_desc_seen && !frm_fus_seen && frm_lab_count == 3'd0
+                      && !gnd_fused_seen && !gnd_rec_seen && !frm_gnd_fused_seen && !frm_gnd_rec_seen
                       && ((frm_setup_start || frm_cal_hold) ? !setup_seen && since_setup == 8'd0 : setup_seen)));
     a_state_commit : assert property (@(posedge clk) disable iff (!rst_n)
         !frm_commit || (!frm_dcu_ready && !frm_desc_seen && !frm_fus_seen && frm_lab_count == 3'd0
@@ -145,6 +160,7 @@ module hem_frame_ctrl_inv #(
         state != RUN || (desc_started != frm_desc_start && setup_seen && !ego_seen
                          && (!frm_desc_start || (!desc_seen && !fus_seen && labs_done == 3'd0)) && !ego_answered && end_wait == 3'd0
                          && frm_desc_seen == desc_seen && frm_fus_seen == fus_seen
+                         && frm_gnd_fused_seen == gnd_fused_seen && frm_gnd_rec_seen == gnd_rec_seen
                          && frm_lab_count == labs_done && labs_done <= reg_sensor_count));
     a_state_ego : assert property (@(posedge clk) disable iff (!rst_n)
         state != EGO || (desc_started && setup_seen && !ego_answered && ego_seen != frm_ego_valid

@@ -43,7 +43,12 @@ module hem_frame_ctrl_prop (
     input logic [ 479:0] fus_cov,
     input logic [  31:0] fus_status,
     input logic          fus_degenerate,
-    input logic [   5:0] fus_misaligned
+    input logic [   5:0] fus_misaligned,
+    input logic          gnd_active,
+    input logic          gnd_rec_en,
+    input logic          gnd_fused_done,
+    input logic          dma_gnd_bresp,
+    input logic          dma_bresp_ground
 );
 
     logic          frm_commit;
@@ -114,6 +119,11 @@ module hem_frame_ctrl_prop (
         .fus_misaligned   (fus_misaligned),
         .cal_busy         (cal_busy),
         .cal_misaligned   (6'd0),
+        .gnd_active       (gnd_active),
+        .gnd_rec_en       (gnd_rec_en),
+        .gnd_fused_done   (gnd_fused_done),
+        .dma_gnd_bresp    (dma_gnd_bresp),
+        .dma_bresp_ground (dma_bresp_ground),
         .frm_commit       (frm_commit),
         .frm_busy         (frm_busy),
         .frm_setup_start  (frm_setup_start),
@@ -164,6 +174,10 @@ module hem_frame_ctrl_prop (
         .dma_ego_done    (dma_ego_done),
         .lab_done        (lab_done),
         .fus_done        (fus_done),
+        .gnd_active      (gnd_active),
+        .gnd_rec_en      (gnd_rec_en),
+        .gnd_fused_done  (gnd_fused_done),
+        .dma_gnd_bresp   (dma_gnd_bresp),
         .frm_commit      (frm_commit),
         .frm_busy        (frm_busy),
         .frm_setup_start (frm_setup_start),
@@ -176,6 +190,8 @@ module hem_frame_ctrl_prop (
         .frm_desc_seen   (u_dut.frm_desc_seen),
         .frm_fus_seen    (u_dut.frm_fus_seen),
         .frm_lab_count   (u_dut.frm_lab_count),
+        .frm_gnd_fused_seen(u_dut.frm_gnd_fused_seen),
+        .frm_gnd_rec_seen(u_dut.frm_gnd_rec_seen),
         .frm_div_run     (u_dut.frm_div_run),
         .frm_div_ready   (u_dut.frm_div_ready),
         .frm_div_sensor  (u_dut.frm_div_sensor),
@@ -202,6 +218,14 @@ module hem_frame_ctrl_prop (
         if (fus_done) assume (u_inv.desc_started && !u_inv.fus_seen && !frm_commit);
         if (lab_done) assume (u_inv.desc_started && u_inv.labs_done < reg_sensor_count && !frm_commit);
         if (dma_ego_done) assume (u_inv.ego_seen && !u_inv.ego_answered && !frm_commit);
+        if (gnd_fused_done) assume (u_inv.desc_started && gnd_active && !u_inv.gnd_fused_seen && !frm_commit);
+        if (dma_gnd_bresp) assume (u_inv.gnd_fused_seen && gnd_rec_en && !u_inv.gnd_rec_seen && !frm_commit);
+    end
+
+    // The ground unit's frame and record flags change only in the cycle after the setup (Ground plane)
+    always_ff @(posedge clk) begin
+        if (started && rst_n && $past(rst_n) && !$past(frm_setup_start))
+            assume (gnd_active == $past(gnd_active) && gnd_rec_en == $past(gnd_rec_en));
     end
 
 endmodule
