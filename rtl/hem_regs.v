@@ -49,6 +49,10 @@ module hem_regs (
     cal_done,
     cal_readout,
     frm_cal_hold,
+    gnd_status,
+    gnd_cnt_inc,
+    gnd_readout,
+    gnd_road,
     reg_mode_3d,
     reg_unfold_en,
     reg_early_stop_en,
@@ -121,6 +125,22 @@ module hem_regs (
     reg_cal_var_thr,
     reg_cal_step,
     reg_cal_alat,
+    reg_gnd_ctrl,
+    reg_gnd_window,
+    reg_gnd_gate1,
+    reg_gnd_gate2,
+    reg_gnd_band,
+    reg_gnd_fit,
+    reg_gnd_noise,
+    reg_gnd_stray,
+    reg_gnd_suspect,
+    reg_gnd_frame_gate,
+    reg_gnd_rec_addr,
+    reg_ground_z,
+    reg_gnd_cal_gate,
+    reg_gnd_sigma,
+    reg_gnd_clear,
+    reg_gnd_clear_z,
     irq
 );
 
@@ -129,6 +149,7 @@ module hem_regs (
     `include "hem_regmap.vh"
     `include "hem_kf.vh"
     `include "hem_cal.vh"
+    `include "hem_ground.vh"
 
     localparam integer S = HEM_SENSORS;
     localparam integer STRB_W = HEM_APB_DATA_W / 8;
@@ -214,8 +235,14 @@ module hem_regs (
     input wire cal_steps_inc;
     input wire cal_wr_err;
     input wire cal_done;
-    input wire [S*CAL_READOUT_W-1:0] cal_readout;
+    input wire [S*CAL_READOUT_GND_W-1:0] cal_readout;
     input wire frm_cal_hold;
+
+    // Ground plane
+    input wire [GND_STATUS_W-1:0] gnd_status;
+    input wire [GND_CNT_W-1:0] gnd_cnt_inc;
+    input wire [S*GND_READOUT_W-1:0] gnd_readout;
+    input wire [GND_ROAD_OUT_W-1:0] gnd_road;
 
     // Active configuration
     output wire reg_mode_3d;
@@ -296,6 +323,24 @@ module hem_regs (
     output wire [HEM_APB_DATA_W-1:0] reg_cal_step;
     output wire [GATE_W-1:0] reg_cal_alat;
 
+    // Active ground configuration
+    output wire [HEM_APB_DATA_W-1:0] reg_gnd_ctrl;
+    output wire [HEM_APB_DATA_W-1:0] reg_gnd_window;
+    output wire [HEM_APB_DATA_W-1:0] reg_gnd_gate1;
+    output wire [HEM_APB_DATA_W-1:0] reg_gnd_gate2;
+    output wire [HEM_APB_DATA_W-1:0] reg_gnd_band;
+    output wire [HEM_APB_DATA_W-1:0] reg_gnd_fit;
+    output wire [HEM_APB_DATA_W-1:0] reg_gnd_noise;
+    output wire [HEM_APB_DATA_W-1:0] reg_gnd_stray;
+    output wire [HEM_APB_DATA_W-1:0] reg_gnd_suspect;
+    output wire [HEM_APB_DATA_W-1:0] reg_gnd_frame_gate;
+    output wire [ADDR_W-1:0] reg_gnd_rec_addr;
+    output wire [GND_GROUND_Z_W-1:0] reg_ground_z;
+    output wire [GND_CAL_GATE_W-1:0] reg_gnd_cal_gate;
+    output wire [GND_SIGMA_W-1:0] reg_gnd_sigma;
+    output wire [S-1:0] reg_gnd_clear;
+    output wire reg_gnd_clear_z;
+
     reg                       reg_apb_ready;
     reg                       reg_apb_err;
     reg  [HEM_APB_DATA_W-1:0] reg_apb_rdata;
@@ -348,6 +393,14 @@ module hem_regs (
     wire [HEM_APB_DATA_W-1:0] reg_cal_rdata;
     wire                      reg_cal_legal;
     wire [             S-1:0] reg_mount_change;
+    wire [             S-1:0] reg_mount_moved;
+    wire [             S-1:0] reg_cal_clear_shd;
+    wire [S*CAL_READOUT_W-1:0] reg_cal_words;
+    wire [ S*HEM_APB_DATA_W-1:0] reg_gcal_words;
+    wire                      reg_hit_gnd;
+    wire                      reg_gnd_read_only;
+    wire [HEM_APB_DATA_W-1:0] reg_gnd_rdata;
+    wire                      reg_gnd_legal;
 
     // Decode the word address
     assign reg_word = paddr[HEM_APB_ADDR_W-1:2];
@@ -365,13 +418,13 @@ module hem_regs (
     assign reg_hit_cnt = (paddr[11:5] == REG_ERR_BUSY[11:5]) && (reg_cnt_index < COUNTERS[2:0]);
     assign reg_hit_drop = (paddr[11:4] == REG_DROP_INVALID[11:4]);
     assign reg_hit = reg_hit_ctl || reg_hit_cfg || reg_hit_scfg || reg_hit_cnt || reg_hit_drop
-        || reg_hit_res || reg_hit_rf || reg_hit_kf || reg_hit_cal;
+        || reg_hit_res || reg_hit_rf || reg_hit_kf || reg_hit_cal || reg_hit_gnd;
 
     // Mark read-only registers
     assign reg_read_only = reg_hit_drop || reg_hit_res || (reg_hit_ctl
         && (reg_word == REG_ID[11:2] || reg_word == REG_STATUS[11:2]
         || reg_word == REG_FRAME_COUNT[11:2] || reg_word == REG_FRAME_CYCLES[11:2])) || reg_hit_rf
-        || reg_kf_read_only || reg_cal_read_only;
+        || reg_kf_read_only || reg_cal_read_only || reg_gnd_read_only;
 
     // Time the APB transfer
     // Ready, error and read data are registered in the setup phase, so every access takes two
@@ -409,6 +462,7 @@ module hem_regs (
         .reg_step_bad     (reg_step_bad),
         .reg_kf_legal     (reg_kf_legal),
         .reg_cal_legal    (reg_cal_legal),
+        .reg_gnd_legal    (reg_gnd_legal),
         .reg_mode_3d      (reg_mode_3d),
         .reg_unfold_en    (reg_unfold_en),
         .reg_early_stop_en(reg_early_stop_en),
@@ -468,7 +522,8 @@ module hem_regs (
         .reg_scfg_flat   (reg_scfg_flat),
         .reg_vu_low      (reg_vu_low),
         .reg_step_bad    (reg_step_bad),
-        .reg_mount_change(reg_mount_change)
+        .reg_mount_change(reg_mount_change),
+        .reg_mount_moved (reg_mount_moved)
     );
 
     // Pulse START and register the legality and the busy flag with it
@@ -589,9 +644,10 @@ module hem_regs (
         .cal_status       (cal_status),
         .cal_steps_inc    (cal_steps_inc),
         .cal_wr_err       (cal_wr_err),
-        .cal_readout      (cal_readout),
+        .cal_readout      (reg_cal_words),
         .reg_cal_ctrl     (reg_cal_ctrl),
         .reg_cal_clear    (reg_cal_clear),
+        .reg_cal_clear_shd(reg_cal_clear_shd),
         .reg_cal_rec_addr (reg_cal_rec_addr),
         .reg_cal_sigma    (reg_cal_sigma),
         .reg_cal_gate     (reg_cal_gate),
@@ -603,6 +659,56 @@ module hem_regs (
         .reg_cal_hit      (reg_hit_cal),
         .reg_cal_read_only(reg_cal_read_only),
         .reg_cal_rdata    (reg_cal_rdata)
+    );
+
+    // Split the calibration read-outs from G_CAL, the eighth word of each sensor
+    genvar sensor;
+    generate
+        for (sensor = 0; sensor < S; sensor = sensor + 1) begin : g_cal_words
+            assign reg_cal_words[sensor*CAL_READOUT_W+:CAL_READOUT_W] =
+                cal_readout[sensor*CAL_READOUT_GND_W+:CAL_READOUT_W];
+            assign reg_gcal_words[sensor*HEM_APB_DATA_W+:HEM_APB_DATA_W] =
+                cal_readout[sensor*CAL_READOUT_GND_W+CAL_READOUT_W+:HEM_APB_DATA_W];
+        end
+    endgenerate
+
+    // Ground plane registers
+    hem_regs_gnd u_gnd (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .reg_apb_write     (reg_apb_write),
+        .reg_word          (reg_word),
+        .pwdata            (pwdata),
+        .pstrb             (pstrb),
+        .frm_commit        (frm_commit),
+        .reg_mount_change  (reg_mount_change),
+        .reg_mount_moved   (reg_mount_moved),
+        .reg_cal_clear_shd (reg_cal_clear_shd),
+        .gnd_status        (gnd_status),
+        .gnd_cnt_inc       (gnd_cnt_inc),
+        .gnd_readout       (gnd_readout),
+        .gnd_road          (gnd_road),
+        .cal_gcal          (reg_gcal_words),
+        .reg_gnd_ctrl      (reg_gnd_ctrl),
+        .reg_gnd_window    (reg_gnd_window),
+        .reg_gnd_gate1     (reg_gnd_gate1),
+        .reg_gnd_gate2     (reg_gnd_gate2),
+        .reg_gnd_band      (reg_gnd_band),
+        .reg_gnd_fit       (reg_gnd_fit),
+        .reg_gnd_noise     (reg_gnd_noise),
+        .reg_gnd_stray     (reg_gnd_stray),
+        .reg_gnd_suspect   (reg_gnd_suspect),
+        .reg_gnd_frame_gate(reg_gnd_frame_gate),
+        .reg_gnd_rec_addr  (reg_gnd_rec_addr),
+        .reg_ground_z      (reg_ground_z),
+        .reg_gnd_cal_gate  (reg_gnd_cal_gate),
+        .reg_gnd_sigma     (reg_gnd_sigma),
+        .reg_gnd_clear     (reg_gnd_clear),
+        .reg_gnd_clear_z   (reg_gnd_clear_z),
+        .reg_gnd_legal     (reg_gnd_legal),
+        .reg_gnd_hit       (reg_hit_gnd),
+        .reg_gnd_read_only (reg_gnd_read_only),
+        .reg_gnd_rdata     (reg_gnd_rdata)
     );
 
     // Pad the word tables to a power of two, so that reads past the last word give zero
@@ -624,7 +730,7 @@ module hem_regs (
         reg_read_mux = 32'd0;
         if (reg_hit_ctl) begin
             case (reg_field_sel)
-                REG_ID[4:2]:           reg_read_mux = HEM_ID_VALUE;
+                REG_ID[4:2]:           reg_read_mux = HEM_ID_GROUND;
                 REG_STATUS[4:2]: begin
                     reg_read_mux = 32'd0;
                     reg_read_mux[STATUS_BUSY] = frm_busy || reg_start_accept;
@@ -652,6 +758,8 @@ module hem_regs (
             reg_read_mux = reg_kf_rdata;
         end else if (reg_hit_cal) begin
             reg_read_mux = reg_cal_rdata;
+        end else if (reg_hit_gnd) begin
+            reg_read_mux = reg_gnd_rdata;
         end
     end
 

@@ -16,6 +16,7 @@ module hem_regs_cal (
     cal_readout,
     reg_cal_ctrl,
     reg_cal_clear,
+    reg_cal_clear_shd,
     reg_cal_rec_addr,
     reg_cal_sigma,
     reg_cal_gate,
@@ -85,6 +86,7 @@ module hem_regs_cal (
     // Active configuration
     output wire [WORD_W-1:0] reg_cal_ctrl;
     output reg [S-1:0] reg_cal_clear;
+    output wire [S-1:0] reg_cal_clear_shd;
     output wire [ADDR_W-1:0] reg_cal_rec_addr;
     output wire [KF_S16_W-1:0] reg_cal_sigma;
     output wire [GATE_W-1:0] reg_cal_gate;
@@ -221,9 +223,11 @@ module hem_regs_cal (
         if (!rst_n) begin
             reg_cal_clear <= {S{1'b0}};
         end else if (frm_commit) begin
-            reg_cal_clear <= reg_mount_change | cal_shadow_flat[CFG_CLEAR*32+:S];
+            reg_cal_clear <= reg_mount_change | reg_cal_clear_shd;
         end
     end
+
+    assign reg_cal_clear_shd = cal_shadow_flat[CFG_CLEAR*32+:S];
 
     // Hand the active copies to the calibration unit
     assign reg_cal_ctrl = cal_active_flat[CFG_CTRL*32+:32];

@@ -12,6 +12,7 @@ module hem_regs_frame (
     reg_step_bad,
     reg_kf_legal,
     reg_cal_legal,
+    reg_gnd_legal,
     reg_mode_3d,
     reg_unfold_en,
     reg_early_stop_en,
@@ -107,6 +108,7 @@ module hem_regs_frame (
     input wire [S-1:0] reg_step_bad;
     input wire reg_kf_legal;
     input wire reg_cal_legal;
+    input wire reg_gnd_legal;
 
     // Active configuration
     output reg reg_mode_3d;
@@ -282,7 +284,7 @@ module hem_regs_frame (
         && !(reg_mode_shd[MODE_UNFOLD] && (reg_vu_low != {S{1'b0}}))
         && !(reg_mode_shd[MODE_UNFOLD] && (reg_mode_shd[MODE_ALIAS_MSB:MODE_ALIAS_LSB] != 2'd0)
         && ((reg_alias_shd == 16'd0) || (reg_step_bad != {S{1'b0}})))
-        && reg_kf_legal && reg_cal_legal;
+        && reg_kf_legal && reg_cal_legal && reg_gnd_legal;
 
     // Copy the shadow registers at commit
     always @(posedge clk or negedge rst_n) begin

@@ -20,7 +20,8 @@ module hem_regs_sensor (
     reg_scfg_flat,
     reg_vu_low,
     reg_step_bad,
-    reg_mount_change
+    reg_mount_change,
+    reg_mount_moved
 );
 
     `include "hem_params.vh"
@@ -72,6 +73,7 @@ module hem_regs_sensor (
     output wire [S-1:0] reg_vu_low;
     output wire [S-1:0] reg_step_bad;
     output wire [S-1:0] reg_mount_change;
+    output wire [S-1:0] reg_mount_moved;
 
     // Per-sensor shadow registers
     genvar index;
@@ -114,6 +116,12 @@ module hem_regs_sensor (
                 (reg_scfg_flat[(index*SENSOR_REGS+FIELD_MOUNT_YAW)*16+:16] != reg_mount_yaw[index*16+:16])
                 || (reg_scfg_flat[(index*SENSOR_REGS+FIELD_MOUNT_PITCH)*16+:16] != reg_mount_pitch[index*16+:16])
                 || (reg_scfg_flat[(index*SENSOR_REGS+FIELD_MOUNT_ROLL)*16+:16] != reg_mount_roll[index*16+:16]);
+
+            // Note a mount position that the START changes, to clear the ground state
+            assign reg_mount_moved[index] =
+                (reg_scfg_flat[(index*SENSOR_REGS+FIELD_MOUNT_X)*16+:16] != reg_mount_x[index*16+:16])
+                || (reg_scfg_flat[(index*SENSOR_REGS+FIELD_MOUNT_Y)*16+:16] != reg_mount_y[index*16+:16])
+                || (reg_scfg_flat[(index*SENSOR_REGS+FIELD_MOUNT_Z)*16+:16] != reg_mount_z[index*16+:16]);
         end
     endgenerate
 

@@ -32,6 +32,10 @@ module hem_cover_regs (
   localparam logic [11:0] CAL_CTRL = 12'h680;
   localparam logic [11:0] CAL_REC_ADDR_LO = 12'h688;
   localparam logic [11:0] CAL_EPS = 12'h698;
+  localparam logic [11:0] GND_CTRL = 12'h6C0;
+  localparam logic [11:0] GND_REC_ADDR_LO = 12'h6C4;
+  localparam logic [11:0] GND_WINDOW = 12'h6D0;
+  localparam logic [11:0] GND_FIT = 12'h6E0;
 
   // Rules of the legal configuration, one bit each
   localparam int COUNT_ZERO = 0;
@@ -51,7 +55,10 @@ module hem_cover_regs (
   localparam int KF_GAP_HIGH = 14;
   localparam int CAL_REC_ALIGN = 15;
   localparam int CAL_EPS_ZERO = 16;
-  localparam int RULES = 17;
+  localparam int GND_REC_ALIGN = 17;
+  localparam int GND_RANGE_HIGH = 18;
+  localparam int GND_COUNT_LOW = 19;
+  localparam int RULES = 20;
 
   logic             write_fire;
   logic [     31:0] strobe_mask;
@@ -70,6 +77,10 @@ module hem_cover_regs (
   logic [     31:0] cal_ctrl;
   logic [     31:0] cal_rec_lo;
   logic [     31:0] cal_eps;
+  logic [     31:0] gnd_ctrl;
+  logic [     31:0] gnd_rec_lo;
+  logic [     31:0] gnd_window;
+  logic [     31:0] gnd_fit;
   logic [      2:0] count;
   logic [SENSORS-1:0] vunamb_low;
   logic [SENSORS-1:0] step_wide;
@@ -101,6 +112,10 @@ module hem_cover_regs (
       cal_ctrl <= 32'h0000_0800;
       cal_rec_lo <= '0;
       cal_eps <= 32'h000B_0001;
+      gnd_ctrl <= 32'h0004_4600;
+      gnd_rec_lo <= '0;
+      gnd_window <= 32'h1400_0280;
+      gnd_fit <= 32'h0014_000D;
     end else if (write_fire) begin
       case (paddr)
         MODE: mode <= merge(mode, strobe_mask, pwdata);
@@ -117,6 +132,10 @@ module hem_cover_regs (
         CAL_CTRL: cal_ctrl <= merge(cal_ctrl, strobe_mask, pwdata);
         CAL_REC_ADDR_LO: cal_rec_lo <= merge(cal_rec_lo, strobe_mask, pwdata);
         CAL_EPS: cal_eps <= merge(cal_eps, strobe_mask, pwdata);
+        GND_CTRL: gnd_ctrl <= merge(gnd_ctrl, strobe_mask, pwdata);
+        GND_REC_ADDR_LO: gnd_rec_lo <= merge(gnd_rec_lo, strobe_mask, pwdata);
+        GND_WINDOW: gnd_window <= merge(gnd_window, strobe_mask, pwdata);
+        GND_FIT: gnd_fit <= merge(gnd_fit, strobe_mask, pwdata);
         default: ;
       endcase
       for (int s = 0; s < SENSORS; s++) begin
@@ -149,6 +168,9 @@ module hem_cover_regs (
   assign broken[KF_GAP_HIGH] = kf_ctrl[0] && kf_gap[31];
   assign broken[CAL_REC_ALIGN] = cal_ctrl[0] && cal_ctrl[2] && cal_rec_lo[6:0] != 7'd0;
   assign broken[CAL_EPS_ZERO] = cal_ctrl[0] && cal_eps[15:0] == 16'd0;
+  assign broken[GND_REC_ALIGN] = gnd_ctrl[0] && gnd_ctrl[1] && gnd_rec_lo[6:0] != 7'd0;
+  assign broken[GND_RANGE_HIGH] = gnd_ctrl[0] && gnd_window[31:16] > 16'd8192;
+  assign broken[GND_COUNT_LOW] = gnd_ctrl[0] && gnd_fit[28:16] < 13'd4;
 
   // The shadow model agrees with the design, so the points below mean what they say
   a_legal_model :
@@ -187,6 +209,12 @@ module hem_cover_regs (
       reg_start && !reg_cfg_legal && broken == RULES'(1 << KF_GAP_ZERO));
   c_illegal_kf_gap_high : cover property (@(posedge clk) disable iff (!rst_n)
       reg_start && !reg_cfg_legal && broken == RULES'(1 << KF_GAP_HIGH));
+  c_illegal_gnd_rec_align : cover property (@(posedge clk) disable iff (!rst_n)
+      reg_start && !reg_cfg_legal && broken == RULES'(1 << GND_REC_ALIGN));
+  c_illegal_gnd_range_high : cover property (@(posedge clk) disable iff (!rst_n)
+      reg_start && !reg_cfg_legal && broken == RULES'(1 << GND_RANGE_HIGH));
+  c_illegal_gnd_count_low : cover property (@(posedge clk) disable iff (!rst_n)
+      reg_start && !reg_cfg_legal && broken == RULES'(1 << GND_COUNT_LOW));
 
 endmodule
 

@@ -189,10 +189,37 @@ module hem_regs_tb;
   logic                          cal_steps_inc;
   logic                          cal_wr_err;
   logic                          cal_done;
-  logic [       S*7*32-1:0]      cal_readout;
+  logic [       S*8*32-1:0]      cal_readout;
   logic                          cal_busy;
   logic [                 S-1:0] cal_misaligned;
   logic                          frm_cal_hold;
+
+  // Ground plane
+  logic [                  31:0] reg_gnd_ctrl;
+  logic [                  31:0] reg_gnd_window;
+  logic [                  31:0] reg_gnd_gate1;
+  logic [                  31:0] reg_gnd_gate2;
+  logic [                  31:0] reg_gnd_band;
+  logic [                  31:0] reg_gnd_fit;
+  logic [                  31:0] reg_gnd_noise;
+  logic [                  31:0] reg_gnd_stray;
+  logic [                  31:0] reg_gnd_suspect;
+  logic [                  31:0] reg_gnd_frame_gate;
+  logic [                  39:0] reg_gnd_rec_addr;
+  logic [                  15:0] reg_ground_z;
+  logic [                  15:0] reg_gnd_cal_gate;
+  logic [                  23:0] reg_gnd_sigma;
+  logic [                 S-1:0] reg_gnd_clear;
+  logic                          reg_gnd_clear_z;
+  logic [                   2:0] gnd_status;
+  logic [                   2:0] gnd_cnt_inc;
+  logic [          S*7*32-1:0]   gnd_readout;
+  logic [                 319:0] gnd_road;
+  logic                          gnd_active;
+  logic                          gnd_rec_en;
+  logic                          gnd_fused_done;
+  logic                          dma_gnd_bresp;
+  logic                          dma_bresp_ground;
 
   typedef int queue_of_int[$];
 
@@ -226,6 +253,10 @@ module hem_regs_tb;
   logic [            S-1:0] plan_misaligned;
   logic [            S-1:0] plan_cal_misaligned;
   bit                       plan_fus_late;
+  bit                       ground_frames;
+  bit                       plan_gnd;
+  bit                       plan_gnd_rec;
+  bit                       plan_gnd_err;
   bit                       plan_rd_err;
   bit                       plan_ego_err;
   bit                       plan_manual_ego;
@@ -293,6 +324,10 @@ module hem_regs_tb;
       .cal_done         (cal_done),
       .cal_readout      (cal_readout),
       .frm_cal_hold     (frm_cal_hold),
+      .gnd_status       (gnd_status),
+      .gnd_cnt_inc      (gnd_cnt_inc),
+      .gnd_readout      (gnd_readout),
+      .gnd_road         (gnd_road),
       .reg_mode_3d      (reg_mode_3d),
       .reg_unfold_en    (reg_unfold_en),
       .reg_early_stop_en(reg_early_stop_en),
@@ -365,6 +400,22 @@ module hem_regs_tb;
       .reg_cal_var_thr  (reg_cal_var_thr),
       .reg_cal_step     (reg_cal_step),
       .reg_cal_alat     (reg_cal_alat),
+      .reg_gnd_ctrl     (reg_gnd_ctrl),
+      .reg_gnd_window   (reg_gnd_window),
+      .reg_gnd_gate1    (reg_gnd_gate1),
+      .reg_gnd_gate2    (reg_gnd_gate2),
+      .reg_gnd_band     (reg_gnd_band),
+      .reg_gnd_fit      (reg_gnd_fit),
+      .reg_gnd_noise    (reg_gnd_noise),
+      .reg_gnd_stray    (reg_gnd_stray),
+      .reg_gnd_suspect  (reg_gnd_suspect),
+      .reg_gnd_frame_gate(reg_gnd_frame_gate),
+      .reg_gnd_rec_addr (reg_gnd_rec_addr),
+      .reg_ground_z     (reg_ground_z),
+      .reg_gnd_cal_gate (reg_gnd_cal_gate),
+      .reg_gnd_sigma    (reg_gnd_sigma),
+      .reg_gnd_clear    (reg_gnd_clear),
+      .reg_gnd_clear_z  (reg_gnd_clear_z),
       .irq              (irq)
   );
 
@@ -413,6 +464,11 @@ module hem_regs_tb;
       .fus_misaligned   (fus_misaligned),
       .cal_busy         (cal_busy),
       .cal_misaligned   (cal_misaligned),
+      .gnd_active       (gnd_active),
+      .gnd_rec_en       (gnd_rec_en),
+      .gnd_fused_done   (gnd_fused_done),
+      .dma_gnd_bresp    (dma_gnd_bresp),
+      .dma_bresp_ground (dma_bresp_ground),
       .frm_commit       (frm_commit),
       .frm_busy         (frm_busy),
       .frm_setup_start  (frm_setup_start),
@@ -778,6 +834,14 @@ module hem_regs_tb;
     plan_degenerate = 1'($urandom);
     plan_misaligned = S'($urandom);
     plan_fus_late   = 1'($urandom);
+    plan_gnd        = 1'b0;
+    plan_gnd_rec    = 1'b0;
+    plan_gnd_err    = 1'b0;
+    if (ground_frames) begin
+      plan_gnd     = $urandom_range(0, 3) != 0;
+      plan_gnd_rec = plan_gnd && $urandom_range(0, 3) != 0;
+      plan_gnd_err = plan_gnd_rec && with_errors && $urandom_range(0, 1) == 0;
+    end
   endtask
 
   // Build the ego record from the interface specification
@@ -795,6 +859,7 @@ module hem_regs_tb;
     word[0] = frame_number;
     for (int s = 0; s < plan_count; s++) word[1] |= {24'h0, flags[s]};
     word[1] |= 32'(plan_degenerate);
+    word[1] |= 32'(plan_gnd_err) << FLG_WRITE_ERROR;
     for (int i = 0; i < HEM_TWIST_STATES; i++) word[2+i] = plan_twist[32*i+:32];
     word[7] = plan_status;
     for (int i = 0; i < HEM_TWIST_TRI; i++) word[8+i] = plan_cov[32*i+:32];
@@ -848,6 +913,8 @@ module hem_regs_tb;
   // Run the other units of one frame
   task automatic run_frame_stub();
     do @(negedge clk); while (!frm_setup_start);
+    gnd_active = plan_gnd;
+    gnd_rec_en = plan_gnd_rec;
     cal_misaligned = plan_cal_misaligned;
     plan_count = reg_sensor_count;
     plan_fit3d = reg_mode_3d;
@@ -928,6 +995,35 @@ module hem_regs_tb;
       dma_wr_idle = 1'b1;
     end
 
+    // The fused job and the ground record hold the ego record back in a ground frame
+    if (plan_gnd) begin
+      repeat ($urandom_range(2, 30)) begin
+        @(negedge clk);
+        check("no ego record before the fused job", frm_ego_valid, 0);
+      end
+      gnd_fused_done = 1'b1;
+      @(negedge clk);
+      gnd_fused_done = 1'b0;
+      if (plan_gnd_rec) begin
+        repeat ($urandom_range(2, 30)) begin
+          @(negedge clk);
+          check("no ego record before the ground record response", frm_ego_valid, 0);
+        end
+        dma_gnd_bresp = 1'b1;
+        if (plan_gnd_err) begin
+          dma_bresp_err     = 1'b1;
+          dma_bresp_ground  = 1'b1;
+          dma_bresp_sensor  = HEM_SENSOR_W'($urandom);
+          dma_err_bresp_inc = 1'b1;
+        end
+        @(negedge clk);
+        dma_gnd_bresp     = 1'b0;
+        dma_bresp_err     = 1'b0;
+        dma_bresp_ground  = 1'b0;
+        dma_err_bresp_inc = 1'b0;
+      end
+    end
+
     // A late fus_done holds the ego record back
     if (plan_fus_late) begin
       repeat ($urandom_range(2, 30)) begin
@@ -997,7 +1093,7 @@ module hem_regs_tb;
     expect_reg({name, " FRAME_CYCLES"}, REG_FRAME_CYCLES, done_cycle - ar_cycle);
     read_reg(REG_STATUS, data);
     check({name, " STATUS.BUSY"}, data[STATUS_BUSY], 0);
-    any_error = plan_rd_err || plan_ego_err;
+    any_error = plan_rd_err || plan_ego_err || plan_gnd_err;
     for (int s = 0; s < plan_count; s++) any_error |= plan_wr_err[s];
     check({name, " STATUS.AXI_ERR"}, data[STATUS_AXI_ERR], any_error);
     check_results(name);
@@ -1075,7 +1171,7 @@ module hem_regs_tb;
   // Reset values of every mapped register
   task automatic test_reset_values();
     int offsets[$];
-    expect_reg("ID", REG_ID, HEM_ID_VALUE);
+    expect_reg("ID", REG_ID, HEM_ID_GROUND);
     expect_reg("CTRL", REG_CTRL, 0);
     expect_reg("STATUS", REG_STATUS, 0);
     expect_reg("IRQ_STATUS", REG_IRQ_STATUS, 0);
@@ -1168,7 +1264,9 @@ module hem_regs_tb;
         12'h8BC,
         12'h8C0,
         12'h8FC,
-        12'h900,
+        12'h7A0,
+        12'h9E8,
+        12'h9FC,
         12'hFFC
     };
     foreach (unmapped[i]) begin
@@ -1972,11 +2070,11 @@ module hem_regs_tb;
 
     // Read-outs of every sensor and word
     repeat (3) begin
-      for (int w = 0; w < S * 7; w++) cal_readout[32*w+:32] = $urandom;
+      for (int w = 0; w < S * 8; w++) cal_readout[32*w+:32] = $urandom;
       for (int s = 0; s < S; s++) begin
         for (int f = 0; f < REG_C_WORDS; f++) begin
           expect_reg($sformatf("calibration read-out sensor %0d word %0d", s, f),
-                     REG_CAL_BASE + REG_CAL_STRIDE * s + 4 * f, cal_readout[224*s+32*f+:32]);
+                     REG_CAL_BASE + REG_CAL_STRIDE * s + 4 * f, cal_readout[256*s+32*f+:32]);
         end
       end
     end
@@ -2086,6 +2184,243 @@ module hem_regs_tb;
     check("clear mask of a START without changes", reg_cal_clear, 0);
   endtask
 
+  // Ground configuration words from GND_CTRL, with the writable bits and reset values of the
+  // interface specification
+  localparam int GND_CFG_WORDS = 15;
+  localparam logic [31:0] GND_MASKS[GND_CFG_WORDS] = '{
+      32'h000F_FF03, 32'hFFFF_FFFF, 32'h0000_00FF, 32'h0000_FFFF, 32'hFFFF_FFFF,
+      32'hFFFF_0FFF, 32'hFFFF_0FFF, 32'hFFFF_0FFF, 32'h1FFF_3FFF, 32'h0000_FFFF,
+      32'hFFFF_0FFF, 32'h0000_0FFF, 32'h00FF_FFFF, 32'h0000_0FFF, 32'h0000_FFFF
+  };
+  localparam logic [31:0] GND_RESETS[GND_CFG_WORDS] = '{
+      32'h0004_4600, 32'h0, 32'h0, 32'h0, 32'h1400_0280,
+      32'h0026_00B6, 32'h0013_005B, 32'h0013_005B, 32'h0014_000D, 32'h0000_0004,
+      32'h0026_0222, 32'h0000_0024, 32'h00F6_0001, 32'h0000_005B, 32'h0000_038E
+  };
+
+  // Compare the active ground outputs with the words of the last accepted START
+  task automatic check_ground_active(input string where, input logic [31:0] words[GND_CFG_WORDS]);
+    check({where, " GND_CTRL"}, reg_gnd_ctrl, words[0]);
+    check({where, " GND_REC_ADDR"}, reg_gnd_rec_addr, {words[2][7:0], words[1]});
+    check({where, " GROUND_Z"}, reg_ground_z, words[3][15:0]);
+    check({where, " GND_WINDOW"}, reg_gnd_window, words[4]);
+    check({where, " GND_GATE1"}, reg_gnd_gate1, words[5]);
+    check({where, " GND_GATE2"}, reg_gnd_gate2, words[6]);
+    check({where, " GND_BAND"}, reg_gnd_band, words[7]);
+    check({where, " GND_FIT"}, reg_gnd_fit, words[8]);
+    check({where, " GND_NOISE"}, reg_gnd_noise, words[9]);
+    check({where, " GND_STRAY"}, reg_gnd_stray, words[10]);
+    check({where, " GND_SUSPECT"}, reg_gnd_suspect, words[11]);
+    check({where, " GND_SIGMA"}, reg_gnd_sigma, words[12][23:0]);
+    check({where, " GND_FRAME_GATE"}, reg_gnd_frame_gate, words[13]);
+    check({where, " GND_CAL_GATE"}, reg_gnd_cal_gate, words[14][15:0]);
+  endtask
+
+  // Reset values, writable bits, active copies, status, counters and read-outs
+  task automatic test_ground_registers();
+    logic [31:0] words[GND_CFG_WORDS];
+    logic [31:0] data;
+    bit          err_flag;
+    for (int w = 0; w < GND_CFG_WORDS; w++) begin
+      expect_reg($sformatf("ground word %0d reset value", w), REG_GND_CTRL + 4 * w, GND_RESETS[w]);
+      words[w] = GND_RESETS[w];
+    end
+    check_ground_active("ground reset", words);
+    for (int w = 0; w < GND_CFG_WORDS; w++) begin
+      write_reg(REG_GND_CTRL + 4 * w, 32'hFFFF_FFFF);
+      expect_reg($sformatf("ground word %0d writable bits", w), REG_GND_CTRL + 4 * w, GND_MASKS[w]);
+      write_reg(REG_GND_CTRL + 4 * w, 32'h0);
+      expect_reg($sformatf("ground word %0d cleared", w), REG_GND_CTRL + 4 * w, 32'h0);
+    end
+    check_ground_active("ground shadow writes", words);
+
+    // Random legal words reach the active copies at START only
+    repeat (4) begin
+      for (int w = 0; w < GND_CFG_WORDS; w++) words[w] = $urandom & GND_MASKS[w];
+      words[1][6:0] = 7'd0;
+      words[4][31:16] = 16'($urandom_range(0, 8192));
+      words[8][28:16] = 13'($urandom_range(4, 8191));
+      for (int w = 0; w < GND_CFG_WORDS; w++) begin
+        write_reg(REG_GND_CTRL + 4 * w, words[w], 4'hF);
+        expect_reg($sformatf("ground word %0d read back", w), REG_GND_CTRL + 4 * w, words[w]);
+      end
+      run_frame("ground configuration", 1'b0);
+      check_ground_active("ground after START", words);
+    end
+    for (int w = 0; w < GND_CFG_WORDS; w++) write_reg(REG_GND_CTRL + 4 * w, GND_RESETS[w]);
+
+    // Status from the unit, read-only
+    for (int value = 0; value < 8; value++) begin
+      gnd_status = 3'(value);
+      expect_reg($sformatf("GND_STATUS for unit status %0d", value), REG_GND_STATUS, 32'(value));
+    end
+    apb(1'b1, REG_GND_STATUS, 32'hFFFF_FFFF, 4'hF, data, err_flag);
+    check("GND_STATUS is read-only", err_flag, 1);
+    gnd_status = 3'b000;
+
+    // Counters: own pulses, clear on any write, saturation
+    for (int i = 0; i < 3; i++) begin
+      write_reg(REG_GND_FRAMES + 4 * i, $urandom, 4'($urandom));
+      expect_reg("ground counter cleared by any write", REG_GND_FRAMES + 4 * i, 0);
+    end
+    for (int i = 0; i < 3; i++) begin
+      repeat (i + 2) begin
+        @(negedge clk);
+        gnd_cnt_inc = 3'b1 << i;
+        @(negedge clk);
+        gnd_cnt_inc = 3'b000;
+      end
+    end
+    expect_reg("GND_FRAMES counts", REG_GND_FRAMES, 2);
+    expect_reg("GND_GATED counts", REG_GND_GATED, 3);
+    expect_reg("GND_WR_ERR counts", REG_GND_WR_ERR, 4);
+    @(negedge clk);
+    u_regs.u_gnd.g_cnt[1].u_count.count = 32'hFFFF_FFFE;
+    repeat (3) begin
+      gnd_cnt_inc = 3'b010;
+      @(negedge clk);
+      gnd_cnt_inc = 3'b000;
+      @(negedge clk);
+    end
+    expect_reg("GND_GATED saturates", REG_GND_GATED, 32'hFFFF_FFFF);
+    for (int i = 0; i < 3; i++) write_reg(REG_GND_FRAMES + 4 * i, 0);
+
+    // Plane and road read-outs, G_CAL from the calibration's eighth word
+    repeat (2) begin
+      for (int w = 0; w < S * 7; w++) gnd_readout[32*w+:32] = $urandom;
+      for (int w = 0; w < 10; w++) gnd_road[32*w+:32] = $urandom;
+      for (int w = 0; w < S * 8; w++) cal_readout[32*w+:32] = $urandom;
+      for (int s = 0; s < S; s++) begin
+        for (int f = 0; f < 7; f++) begin
+          expect_reg($sformatf("ground read-out sensor %0d word %0d", s, f),
+                     REG_GND_BASE + REG_GND_STRIDE * s + 4 * f, gnd_readout[224*s+32*f+:32]);
+        end
+        expect_reg($sformatf("G_CAL sensor %0d", s), REG_GND_BASE + REG_GND_STRIDE * s + REG_G_CAL,
+                   cal_readout[256*s+224+:32]);
+        apb(1'b1, REG_GND_BASE + REG_GND_STRIDE * s + 4 * $urandom_range(0, 7), $urandom, 4'hF, data,
+            err_flag);
+        check("ground read-out is read-only", err_flag, 1);
+      end
+      for (int w = 0; w < 10; w++) begin
+        expect_reg($sformatf("road word %0d", w), REG_ROAD_HEIGHT + 4 * w, gnd_road[32*w+:32]);
+      end
+      apb(1'b1, REG_ROAD_HEIGHT + 4 * $urandom_range(0, 9), $urandom, 4'hF, data, err_flag);
+      check("road read-out is read-only", err_flag, 1);
+    end
+  endtask
+
+  // START is refused when GND_EN is set with an unaligned record address and GREC_EN, a
+  // window beyond 64 m or fewer than 4 candidates, whatever the mode
+  task automatic test_ground_legality();
+    logic [31:0] low [$];
+    logic [31:0] window [$];
+    logic [31:0] fit [$];
+    load_legal(3);
+    low = '{32'h0, 32'h80, 32'h1, 32'h40, 32'h7F, 32'hFFFF_FF80, 32'h8000_0020};
+    foreach (low[i]) begin
+      for (int ctrl = 0; ctrl < 4; ctrl++) begin
+        write_reg(REG_GND_REC_ADDR_LO, low[i]);
+        write_reg(REG_GND_REC_ADDR_HI, $urandom);
+        write_reg(REG_GND_CTRL, 32'(ctrl) | 32'h0004_4600);
+        start_filter_case($sformatf("ground record address %h, GND_CTRL bits %0d", low[i], ctrl),
+                          !(ctrl == 3 && low[i][6:0] != 7'd0));
+      end
+    end
+    write_reg(REG_GND_REC_ADDR_LO, 32'h0000_4000);
+    window = '{32'h2000_0000, 32'h2001_0000, 32'hFFFF_0000, 32'h1400_0280, 32'h0000_FFFF,
+               32'h1FFF_2000, 32'h8000_0001};
+    foreach (window[i]) begin
+      for (int enable = 0; enable < 2; enable++) begin
+        write_reg(REG_GND_WINDOW, window[i]);
+        write_reg(REG_GND_CTRL, 32'h0004_4602 | 32'(enable));
+        start_filter_case($sformatf("GND_WINDOW %h, GND_EN %0d", window[i], enable),
+                          enable == 0 || window[i][31:16] <= 16'd8192);
+      end
+    end
+    write_reg(REG_GND_WINDOW, 32'h1400_0280);
+    fit = '{32'h0000_000D, 32'h0003_000D, 32'h0004_0000, 32'h1FFF_3FFF, 32'h0001_3FFF,
+            32'h0014_000D, 32'h0005_0001};
+    foreach (fit[i]) begin
+      for (int enable = 0; enable < 2; enable++) begin
+        write_reg(REG_GND_FIT, fit[i]);
+        write_reg(REG_GND_CTRL, 32'h0004_4600 | 32'(enable));
+        start_filter_case($sformatf("GND_FIT %h, GND_EN %0d", fit[i], enable),
+                          enable == 0 || fit[i][28:16] >= 13'd4);
+      end
+    end
+    write_reg(REG_GND_FIT, 32'h0014_000D);
+    write_reg(REG_GND_CTRL, 32'h0004_4600);
+    write_reg(REG_GND_REC_ADDR_LO, 32'h0);
+    write_reg(REG_GND_REC_ADDR_HI, 32'h0);
+  endtask
+
+  // The ground clear mask names the sensors whose mount registers a START changes or whose
+  // CAL_CLEAR bit is set, and the height clear follows a change of GROUND_Z
+  task automatic test_ground_clear();
+    logic [S-1:0] want;
+    logic         want_z;
+    logic [11:0]  field [6];
+    field = '{REG_S_MOUNT_X, REG_S_MOUNT_Y, REG_S_MOUNT_Z, REG_S_MOUNT_YAW, REG_S_MOUNT_PITCH,
+              REG_S_MOUNT_ROLL};
+    load_legal(S);
+    run_frame("ground clear baseline", 1'b0);
+    for (int round = 0; round < 16; round++) begin
+      logic [31:0] old_z;
+      logic [31:0] new_z;
+      want = '0;
+      for (int s = 0; s < S; s++) begin
+        int f;
+        f = $urandom_range(0, 7);
+        if (f < 6 && $urandom_range(0, 1) == 1) begin
+          logic [31:0] old_value;
+          logic [31:0] new_value;
+          old_value = shadow_model[REG_SENSOR_BASE+REG_SENSOR_STRIDE*s+field[f]];
+          new_value = (round == 0) ? old_value : $urandom;
+          write_reg(REG_SENSOR_BASE + REG_SENSOR_STRIDE * s + field[f], new_value);
+          if (new_value[15:0] != old_value[15:0]) want[s] = 1'b1;
+        end
+      end
+      write_reg(REG_CAL_CLEAR, (round % 3 == 0) ? 32'h0 : $urandom);
+      want |= shadow_model[REG_CAL_CLEAR][S-1:0];
+      read_reg(REG_GROUND_Z, old_z);
+      new_z = (round % 2 == 0) ? old_z : $urandom;
+      write_reg(REG_GROUND_Z, new_z);
+      want_z = new_z[15:0] != old_z[15:0];
+      fork
+        run_frame_stub();
+        begin
+          write_reg(REG_CTRL, 32'h1);
+          active_model = shadow_model;
+          @(posedge clk);
+          while (!frm_commit) @(posedge clk);
+          @(negedge clk);
+          check($sformatf("ground clear mask after commit, round %0d", round), reg_gnd_clear, want);
+          check($sformatf("height clear after commit, round %0d", round), reg_gnd_clear_z, want_z);
+          repeat ($urandom_range(5, 40)) @(negedge clk);
+          check($sformatf("ground clear mask held, round %0d", round), reg_gnd_clear, want);
+        end
+      join
+      check($sformatf("ground clear mask held to the end, round %0d", round), reg_gnd_clear, want);
+      check($sformatf("height clear held to the end, round %0d", round), reg_gnd_clear_z, want_z);
+    end
+    write_reg(REG_CAL_CLEAR, 32'h0);
+    run_frame("after ground clear rounds", 1'b0);
+    check("ground clear mask of a START without changes", reg_gnd_clear, 0);
+    check("height clear of a START without changes", reg_gnd_clear_z, 0);
+  endtask
+
+  // Ground frames: the ego record waits for the fused job and the ground record's response,
+  // and a ground record write error sets WRITE_ERROR in FRAME_FLAGS and AXI_ERR
+  task automatic test_ground_frames();
+    load_legal(S);
+    ground_frames = 1'b1;
+    for (int i = 0; i < 12; i++) run_frame($sformatf("ground frame %0d", i), i % 2 == 1);
+    ground_frames = 1'b0;
+    run_frame("frame after the ground frames", 1'b0);
+    gnd_active = 1'b0;
+    gnd_rec_en = 1'b0;
+  endtask
+
   // A START accepted while the calibration step runs waits for the step before its setup,
   // shows HOLD, and takes the calibration limit into MOUNT_MISALIGNED
   task automatic test_cal_hold();
@@ -2192,6 +2527,16 @@ module hem_regs_tb;
     dma_bresp_err     = 1'b0;
     dma_bresp_sensor  = '0;
     dma_bresp_ego     = 1'b0;
+    dma_bresp_ground  = 1'b0;
+    dma_gnd_bresp     = 1'b0;
+    gnd_active        = 1'b0;
+    gnd_rec_en        = 1'b0;
+    gnd_fused_done    = 1'b0;
+    gnd_status        = 3'b000;
+    gnd_cnt_inc       = 3'b000;
+    gnd_readout       = '0;
+    gnd_road          = '0;
+    ground_frames     = 1'b0;
     dma_err_desc_inc  = 1'b0;
     dma_err_rresp_inc = 1'b0;
     dma_err_bresp_inc = 1'b0;
@@ -2235,7 +2580,7 @@ module hem_regs_tb;
     apply_reset();
     wait (rst_sync_n === 1'b1);
     apb(1'b0, REG_ID, 32'h0, 4'h0, data, err);
-    check("first access after reset", data, HEM_ID_VALUE);
+    check("first access after reset", data, HEM_ID_GROUND);
     check("first access no error", err, 0);
     $display("first access: %0d passed, %0d failed", passed, failed);
 
@@ -2283,6 +2628,14 @@ module hem_regs_tb;
     $display("calibration clear mask: %0d passed, %0d failed", passed, failed);
     test_cal_hold();
     $display("calibration hold: %0d passed, %0d failed", passed, failed);
+    test_ground_registers();
+    $display("ground registers: %0d passed, %0d failed", passed, failed);
+    test_ground_legality();
+    $display("ground legality: %0d passed, %0d failed", passed, failed);
+    test_ground_clear();
+    $display("ground clear masks: %0d passed, %0d failed", passed, failed);
+    test_ground_frames();
+    $display("ground frames: %0d passed, %0d failed", passed, failed);
 
     if (failed == 0) $display("TEST PASSED");
     else $display("TEST FAILED");

@@ -6,6 +6,7 @@ rtl/hem_regs_status.v
 rtl/hem_regs_readout.v
 rtl/hem_regs_kf.v
 rtl/hem_regs_cal.v
+rtl/hem_regs_gnd.v
 rtl/hem_regs_frame.v
 rtl/hem_regs_sensor.v
 rtl/hem_regs.v
