@@ -81,13 +81,22 @@ module hem_dma (
     cal_rec_data,
     dma_cal_rec_ready,
     dma_cal_bresp,
-    dma_cal_bresp_err
+    dma_cal_bresp_err,
+    gnd_rec_valid,
+    gnd_rec_addr,
+    gnd_rec_beats,
+    gnd_rec_data,
+    dma_gnd_rec_ready,
+    dma_gnd_bresp,
+    dma_gnd_bresp_err,
+    dma_bresp_ground
 );
 
     `include "hem_params.vh"
     `include "hem_formats.vh"
     `include "hem_kf.vh"
     `include "hem_cal.vh"
+    `include "hem_ground.vh"
 
     // Port widths
     localparam integer AXI_LEN_W = 8;
@@ -204,6 +213,16 @@ module hem_dma (
     output wire dma_cal_bresp;
     output wire dma_cal_bresp_err;
 
+    // Ground record
+    input wire gnd_rec_valid;
+    input wire [HEM_AXI_ADDR_W-1:0] gnd_rec_addr;
+    input wire [GND_REC_BEATS_W-1:0] gnd_rec_beats;
+    input wire [GND_REC_W-1:0] gnd_rec_data;
+    output wire dma_gnd_rec_ready;
+    output wire dma_gnd_bresp;
+    output wire dma_gnd_bresp_err;
+    output wire dma_bresp_ground;
+
     // Descriptor and list reads
     hem_dma_rd u_rd (
         .clk                (clk),
@@ -292,7 +311,15 @@ module hem_dma (
         .cal_rec_data     (cal_rec_data),
         .dma_cal_rec_ready(dma_cal_rec_ready),
         .dma_cal_bresp    (dma_cal_bresp),
-        .dma_cal_bresp_err(dma_cal_bresp_err)
+        .dma_cal_bresp_err(dma_cal_bresp_err),
+        .gnd_rec_valid    (gnd_rec_valid),
+        .gnd_rec_addr     (gnd_rec_addr),
+        .gnd_rec_beats    (gnd_rec_beats),
+        .gnd_rec_data     (gnd_rec_data),
+        .dma_gnd_rec_ready(dma_gnd_rec_ready),
+        .dma_gnd_bresp    (dma_gnd_bresp),
+        .dma_gnd_bresp_err(dma_gnd_bresp_err),
+        .dma_bresp_ground (dma_bresp_ground)
     );
 
 endmodule

@@ -49,7 +49,15 @@ module hem_dma_wr (
     cal_rec_data,
     dma_cal_rec_ready,
     dma_cal_bresp,
-    dma_cal_bresp_err
+    dma_cal_bresp_err,
+    gnd_rec_valid,
+    gnd_rec_addr,
+    gnd_rec_beats,
+    gnd_rec_data,
+    dma_gnd_rec_ready,
+    dma_gnd_bresp,
+    dma_gnd_bresp_err,
+    dma_bresp_ground
 );
 
     `include "hem_params.vh"
@@ -57,12 +65,13 @@ module hem_dma_wr (
     `include "hem_states.vh"
     `include "hem_kf.vh"
     `include "hem_cal.vh"
+    `include "hem_ground.vh"
 
-    // A burst shape is {calibration, record, ego, tail, length} and a tag
-    // {calibration, record, ego, sensor}. The record bit marks both record kinds.
+    // A burst shape is {ground, calibration, record, ego, tail, length} and a tag
+    // {ground, calibration, record, ego, sensor}. The record bit marks every record kind.
     localparam integer BEAT_ADDR_W = HEM_AXI_ADDR_W - 4;
-    localparam integer TAG_W = HEM_SENSOR_W + 3;
-    localparam integer BURST_W = 9;
+    localparam integer TAG_W = HEM_SENSOR_W + 4;
+    localparam integer BURST_W = 10;
     localparam integer CAL_BEATS_W = 3;
     localparam integer CAL_PAD_W = 8 * HEM_AXI_DATA_W;
     localparam integer OPEN_W = 5;
@@ -161,6 +170,19 @@ module hem_dma_wr (
     output reg dma_cal_bresp;
     output reg dma_cal_bresp_err;
 
+    // Ground record
+    input wire gnd_rec_valid;
+    // The record is aligned to 128 bytes, so address bits 3:0 are not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [HEM_AXI_ADDR_W-1:0] gnd_rec_addr;
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [GND_REC_BEATS_W-1:0] gnd_rec_beats;
+    input wire [GND_REC_W-1:0] gnd_rec_data;
+    output reg dma_gnd_rec_ready;
+    output reg dma_gnd_bresp;
+    output reg dma_gnd_bresp_err;
+    output reg dma_bresp_ground;
+
     // Job
     reg  [  HEM_SENSOR_W-1:0] wr_job_sensor;
     reg                       wr_job_ego;
@@ -182,9 +204,11 @@ module hem_dma_wr (
     wire                      wr_aw_load;
     wire                      wr_kf_load;
     wire                      wr_cal_load;
+    wire                      wr_gnd_load;
     wire                      wr_aw_push;
     reg                       wr_kf_issued;
     reg                       wr_cal_issued;
+    reg                       wr_gnd_issued;
 
     // Burst and tag queues
     wire [       BURST_W-1:0] wr_burst_push_data;
@@ -196,6 +220,7 @@ module hem_dma_wr (
     wire                      wr_head_rec;
     wire                      wr_head_cal;
     wire                      wr_head_kf;
+    wire                      wr_head_gnd;
     wire [               1:0] wr_head_tail;
     wire [               3:0] wr_head_len;
     wire [         TAG_W-1:0] wr_tag_push_data;
@@ -219,6 +244,7 @@ module hem_dma_wr (
     wire [HEM_AXI_DATA_W-1:0] wr_kf_beat;
     wire [     CAL_PAD_W-1:0] wr_cal_pad;
     wire [HEM_AXI_DATA_W-1:0] wr_cal_beat;
+    wire [HEM_AXI_DATA_W-1:0] wr_gnd_beat;
     reg  [HEM_AXI_STRB_W-1:0] wr_tail_strb;
 
     // Response channel
@@ -229,6 +255,7 @@ module hem_dma_wr (
     wire                      wr_tag_rec;
     wire                      wr_tag_cal;
     wire                      wr_tag_ego;
+    wire                      wr_tag_gnd;
     reg  [        OPEN_W-1:0] wr_frame_open;
 
     // Start a label or ego job
@@ -270,13 +297,16 @@ module hem_dma_wr (
     // The calibration record goes ahead of every burst not yet addressed, so that it is
     // handed over before the next frame's ego record. Frame bursts come next. The filter
     // record takes the address register only while no label or ego job is split, so it
-    // falls between the bursts of the frame.
+    // falls between the bursts of the frame. The ground record follows the same rule
+    // after the filter record.
     assign wr_aw_free = !wr_aw_valid || m_axi_awready;
     assign wr_cal_load = wr_aw_free && cal_rec_valid && !wr_cal_issued && !wr_burst_full && !wr_tag_full;
     assign wr_aw_load = wr_aw_free && wr_split_busy && !wr_burst_full && !wr_tag_full && !wr_cal_load;
     assign wr_kf_load = wr_aw_free && !wr_split_busy && kf_rec_valid && !wr_kf_issued && !wr_burst_full
         && !wr_tag_full && !wr_cal_load;
-    assign wr_aw_push = wr_aw_load || wr_kf_load || wr_cal_load;
+    assign wr_gnd_load = wr_aw_free && !wr_split_busy && gnd_rec_valid && !wr_gnd_issued && !wr_burst_full
+        && !wr_tag_full && !wr_cal_load && !wr_kf_load;
+    assign wr_aw_push = wr_aw_load || wr_kf_load || wr_cal_load || wr_gnd_load;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -295,6 +325,10 @@ module hem_dma_wr (
             wr_aw_valid <= 1'b1;
             wr_aw_addr  <= cal_rec_addr[HEM_AXI_ADDR_W-1:4];
             wr_aw_len   <= {1'b0, cal_rec_beats} - 4'd1;
+        end else if (wr_gnd_load) begin
+            wr_aw_valid <= 1'b1;
+            wr_aw_addr  <= gnd_rec_addr[HEM_AXI_ADDR_W-1:4];
+            wr_aw_len   <= gnd_rec_beats - 4'd1;
         end else if (wr_aw_free) begin
             wr_aw_valid <= 1'b0;
         end
@@ -307,11 +341,15 @@ module hem_dma_wr (
             dma_kf_rec_ready  <= 1'b0;
             wr_cal_issued     <= 1'b0;
             dma_cal_rec_ready <= 1'b0;
+            wr_gnd_issued     <= 1'b0;
+            dma_gnd_rec_ready <= 1'b0;
         end else begin
             wr_kf_issued      <= wr_kf_load || (wr_kf_issued && !dma_kf_rec_ready);
             dma_kf_rec_ready  <= wr_w_load && wr_w_end && wr_head_kf;
             wr_cal_issued     <= wr_cal_load || (wr_cal_issued && !dma_cal_rec_ready);
             dma_cal_rec_ready <= wr_w_load && wr_w_end && wr_head_cal;
+            wr_gnd_issued     <= wr_gnd_load || (wr_gnd_issued && !dma_gnd_rec_ready);
+            dma_gnd_rec_ready <= wr_w_load && wr_w_end && wr_head_gnd;
         end
     end
 
@@ -325,9 +363,10 @@ module hem_dma_wr (
     assign m_axi_awvalid = wr_aw_valid;
 
     // Queue burst shapes for the data channel
-    assign wr_burst_push_data = wr_cal_load ? {2'b11, 1'b0, 2'd0, {1'b0, cal_rec_beats} - 4'd1}
-        : wr_kf_load ? {2'b01, 1'b0, 2'd0, HEM_KF_REC_BEATS[3:0] - 4'd1}
-        : {2'b00, wr_job_ego, wr_split_final ? wr_job_tail : 2'd0, wr_split_len};
+    assign wr_burst_push_data = wr_cal_load ? {3'b011, 1'b0, 2'd0, {1'b0, cal_rec_beats} - 4'd1}
+        : wr_kf_load ? {3'b001, 1'b0, 2'd0, HEM_KF_REC_BEATS[3:0] - 4'd1}
+        : wr_gnd_load ? {3'b101, 1'b0, 2'd0, gnd_rec_beats - 4'd1}
+        : {3'b000, wr_job_ego, wr_split_final ? wr_job_tail : 2'd0, wr_split_len};
 
     hem_fifo #(
         .WIDTH(BURST_W),
@@ -348,16 +387,18 @@ module hem_dma_wr (
         // slang lint_on empty-output-connection
     );
 
+    assign wr_head_gnd = wr_burst_head[9];
     assign wr_head_cal = wr_burst_head[8];
     assign wr_head_rec = wr_burst_head[7];
-    assign wr_head_kf = wr_head_rec && !wr_head_cal;
+    assign wr_head_kf = wr_head_rec && !wr_head_cal && !wr_head_gnd;
     assign wr_head_ego = wr_burst_head[6];
     assign wr_head_tail = wr_burst_head[5:4];
     assign wr_head_len = wr_burst_head[3:0];
 
     // Queue burst owners for the responses
-    assign wr_tag_push_data = wr_cal_load ? {3'b110, {HEM_SENSOR_W{1'b0}}}
-        : wr_kf_load ? {3'b010, {HEM_SENSOR_W{1'b0}}} : {2'b00, wr_job_ego, wr_job_sensor};
+    assign wr_tag_push_data = wr_cal_load ? {4'b0110, {HEM_SENSOR_W{1'b0}}}
+        : wr_kf_load ? {4'b0010, {HEM_SENSOR_W{1'b0}}}
+        : wr_gnd_load ? {4'b1010, {HEM_SENSOR_W{1'b0}}} : {3'b000, wr_job_ego, wr_job_sensor};
 
     hem_fifo #(
         .WIDTH(TAG_W),
@@ -415,6 +456,7 @@ module hem_dma_wr (
     assign wr_kf_beat  = kf_rec_data[{wr_beat[1:0], 7'd0}+:HEM_AXI_DATA_W];
     assign wr_cal_pad  = {{(CAL_PAD_W - CAL_REC_W) {1'b0}}, cal_rec_data};
     assign wr_cal_beat = wr_cal_pad[{wr_beat[2:0], 7'd0}+:HEM_AXI_DATA_W];
+    assign wr_gnd_beat = gnd_rec_data[{wr_beat[2:0], 7'd0}+:HEM_AXI_DATA_W];
 
     always @(*) begin
         case (wr_head_tail)
@@ -451,7 +493,7 @@ module hem_dma_wr (
     always @(posedge clk) begin
         if (wr_w_load) begin
             m_axi_wdata <= wr_head_cal ? wr_cal_beat : wr_head_kf ? wr_kf_beat
-                : wr_head_ego ? wr_ego_beat : wr_label_head;
+                : wr_head_gnd ? wr_gnd_beat : wr_head_ego ? wr_ego_beat : wr_label_head;
         end
     end
 
@@ -470,12 +512,14 @@ module hem_dma_wr (
     assign wr_bresp = m_axi_bvalid && wr_bready;
     assign wr_bresp_err = wr_bresp && m_axi_bresp[1];
     assign wr_tag_pop = wr_bresp;
-    assign wr_tag_cal = wr_tag_head[TAG_W-1];
-    assign wr_tag_rec = wr_tag_head[TAG_W-2];
-    assign wr_tag_kf = wr_tag_rec && !wr_tag_cal;
-    assign wr_tag_ego = wr_tag_head[TAG_W-3];
+    assign wr_tag_gnd = wr_tag_head[TAG_W-1];
+    assign wr_tag_cal = wr_tag_head[TAG_W-2];
+    assign wr_tag_rec = wr_tag_head[TAG_W-3];
+    assign wr_tag_kf = wr_tag_rec && !wr_tag_cal && !wr_tag_gnd;
+    assign wr_tag_ego = wr_tag_head[TAG_W-4];
 
-    // A record response goes to its owner only, never to the frame
+    // A filter or calibration record response goes to its owner only, never to the frame.
+    // A ground record error is also a frame error.
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             dma_ego_done      <= 1'b0;
@@ -487,17 +531,23 @@ module hem_dma_wr (
             dma_kf_bresp_err  <= 1'b0;
             dma_cal_bresp     <= 1'b0;
             dma_cal_bresp_err <= 1'b0;
+            dma_gnd_bresp     <= 1'b0;
+            dma_gnd_bresp_err <= 1'b0;
+            dma_bresp_ground  <= 1'b0;
         end else begin
             dma_ego_done      <= wr_bresp && wr_tag_ego;
-            dma_bresp_err     <= wr_bresp_err && !wr_tag_rec;
-            dma_err_bresp_inc <= wr_bresp_err && !wr_tag_rec;
+            dma_bresp_err     <= wr_bresp_err && (!wr_tag_rec || wr_tag_gnd);
+            dma_err_bresp_inc <= wr_bresp_err && (!wr_tag_rec || wr_tag_gnd);
             dma_kf_bresp      <= wr_bresp && wr_tag_kf;
             dma_kf_bresp_err  <= wr_bresp_err && wr_tag_kf;
             dma_cal_bresp     <= wr_bresp && wr_tag_cal;
             dma_cal_bresp_err <= wr_bresp_err && wr_tag_cal;
-            if (wr_bresp_err && !wr_tag_rec) begin
+            dma_gnd_bresp     <= wr_bresp && wr_tag_gnd;
+            dma_gnd_bresp_err <= wr_bresp_err && wr_tag_gnd;
+            if (wr_bresp_err && (!wr_tag_rec || wr_tag_gnd)) begin
                 dma_bresp_sensor <= wr_tag_head[HEM_SENSOR_W-1:0];
                 dma_bresp_ego    <= wr_tag_ego;
+                dma_bresp_ground <= wr_tag_gnd;
             end
         end
     end

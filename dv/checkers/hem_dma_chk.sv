@@ -424,11 +424,11 @@ module hem_dma_wr_chk (
     input logic [ 2:0] burst_level,
     input logic [ 1:0] burst_rd,
     input logic [ 1:0] burst_wr,
-    input logic [ 8:0] burst_mem     [ 4],
+    input logic [ 9:0] burst_mem     [ 4],
     input logic [ 4:0] tag_level,
     input logic [ 3:0] tag_rd,
     input logic [ 3:0] tag_wr,
-    input logic [ 5:0] tag_mem       [16],
+    input logic [ 6:0] tag_mem       [16],
     input logic [ 3:0] wr_beat,
     input logic        split_busy,
     input logic        job_ego,
@@ -453,9 +453,18 @@ module hem_dma_wr_chk (
     input logic        dma_cal_rec_ready,
     input logic        dma_cal_bresp,
     input logic        dma_cal_bresp_err,
+    input logic        gnd_rec_valid,
+    input logic [39:0] gnd_rec_addr,
+    input logic [ 3:0] gnd_rec_beats,
+    input logic [1023:0] gnd_rec_data,
+    input logic        dma_gnd_rec_ready,
+    input logic        dma_gnd_bresp,
+    input logic        dma_gnd_bresp_err,
+    input logic        dma_bresp_ground,
     input logic        aw_push,
     input logic        kf_push,
-    input logic        cal_push
+    input logic        cal_push,
+    input logic        gnd_push
 );
 
     int   aw_lead;
@@ -469,23 +478,28 @@ module hem_dma_wr_chk (
     logic w_done;
     int   ego_tags;
     int   frame_tags;
+    int   gnd_tags;
+    logic gnd_open;
     logic queue_match;
 
     // Records: kinds of the bursts in address, data and response order
     typedef struct {
-        logic         kf;
-        logic         cal;
-        logic [2:0]   beats;
-        logic [39:0]  addr;
-        logic [767:0] data;
+        logic          kf;
+        logic          cal;
+        logic          gnd;
+        logic [3:0]    beats;
+        logic [39:0]   addr;
+        logic [1023:0] data;
     } burst_t;
     burst_t     aw_order [$];
     burst_t     w_order  [$];
-    logic [1:0] b_order  [$];
+    logic [2:0] b_order  [$];
     logic       kf_answer;
     logic       kf_answer_err;
     logic       cal_answer;
     logic       cal_answer_err;
+    logic       gnd_answer;
+    logic       gnd_answer_err;
     logic       frame_answer_err;
     int         rec_w_beat;
 
@@ -530,6 +544,8 @@ module hem_dma_wr_chk (
             kf_answer_err    <= 1'b0;
             cal_answer       <= 1'b0;
             cal_answer_err   <= 1'b0;
+            gnd_answer       <= 1'b0;
+            gnd_answer_err   <= 1'b0;
             frame_answer_err <= 1'b0;
             rec_w_beat        <= 0;
         end else begin
@@ -537,18 +553,23 @@ module hem_dma_wr_chk (
             kf_answer_err    <= 1'b0;
             cal_answer       <= 1'b0;
             cal_answer_err   <= 1'b0;
+            gnd_answer       <= 1'b0;
+            gnd_answer_err   <= 1'b0;
             frame_answer_err <= 1'b0;
             if (aw_push) begin
                 if (cal_push) begin
-                    aw_order.push_back('{1'b0, 1'b1, cal_rec_beats, cal_rec_addr, cal_rec_data});
-                    w_order.push_back('{1'b0, 1'b1, cal_rec_beats, cal_rec_addr, cal_rec_data});
+                    aw_order.push_back('{1'b0, 1'b1, 1'b0, {1'b0, cal_rec_beats}, cal_rec_addr, {256'd0, cal_rec_data}});
+                    w_order.push_back('{1'b0, 1'b1, 1'b0, {1'b0, cal_rec_beats}, cal_rec_addr, {256'd0, cal_rec_data}});
+                end else if (gnd_push) begin
+                    aw_order.push_back('{1'b0, 1'b0, 1'b1, gnd_rec_beats, gnd_rec_addr, gnd_rec_data});
+                    w_order.push_back('{1'b0, 1'b0, 1'b1, gnd_rec_beats, gnd_rec_addr, gnd_rec_data});
                 end else begin
-                    aw_order.push_back('{kf_push, 1'b0, 3'd4, kf_rec_addr, {256'd0, kf_rec_data}});
-                    w_order.push_back('{kf_push, 1'b0, 3'd4, kf_rec_addr, {256'd0, kf_rec_data}});
+                    aw_order.push_back('{kf_push, 1'b0, 1'b0, 4'd4, kf_rec_addr, {512'd0, kf_rec_data}});
+                    w_order.push_back('{kf_push, 1'b0, 1'b0, 4'd4, kf_rec_addr, {512'd0, kf_rec_data}});
                 end
             end
             if (m_axi_awvalid && m_axi_awready && aw_order.size() != 0) begin
-                b_order.push_back({aw_order[0].cal, aw_order[0].kf});
+                b_order.push_back({aw_order[0].gnd, aw_order[0].cal, aw_order[0].kf});
                 void'(aw_order.pop_front());
             end
             if (m_axi_wvalid && m_axi_wready && w_order.size() != 0) begin
@@ -564,7 +585,9 @@ module hem_dma_wr_chk (
                 kf_answer_err    <= b_order[0][0] && m_axi_bresp_err;
                 cal_answer       <= b_order[0][1];
                 cal_answer_err   <= b_order[0][1] && m_axi_bresp_err;
-                frame_answer_err <= b_order[0] == 2'b00 && m_axi_bresp_err;
+                gnd_answer       <= b_order[0][2];
+                gnd_answer_err   <= b_order[0][2] && m_axi_bresp_err;
+                frame_answer_err <= b_order[0][1:0] == 2'b00 && m_axi_bresp_err;
                 void'(b_order.pop_front());
             end
         end
@@ -585,10 +608,13 @@ module hem_dma_wr_chk (
     always_comb begin
         ego_tags = 0;
         frame_tags = 0;
+        gnd_tags = 0;
         for (int slot = 0; slot < 16; slot++) begin
             if ({1'b0, 4'(slot) - tag_rd} < tag_level && tag_mem[slot][3]) ego_tags++;
             if ({1'b0, 4'(slot) - tag_rd} < tag_level && !tag_mem[slot][4]) frame_tags++;
+            if ({1'b0, 4'(slot) - tag_rd} < tag_level && tag_mem[slot][6]) gnd_tags++;
         end
+        gnd_open = gnd_rec_valid || gnd_tags != 0;
     end
 
     // Neighbours: memory answers only written bursts, one label job or ego record at a time
@@ -755,7 +781,7 @@ module hem_dma_wr_chk (
     a_kf_frame_clean :
     assert property (@(posedge clk) disable iff (!rst_n)
         dma_bresp_err == frame_answer_err && dma_err_bresp_inc == frame_answer_err
-        && !((kf_answer || cal_answer) && dma_ego_done))
+        && !((kf_answer || cal_answer || gnd_answer) && dma_ego_done))
     else $error("hem_dma_wr_chk: record response reached the frame");
 
     // Calibration record hand-over: held until taken, aligned, 1 to 6 beats
@@ -801,6 +827,63 @@ module hem_dma_wr_chk (
     assert property (@(posedge clk) disable iff (!rst_n)
         dma_cal_bresp == cal_answer && dma_cal_bresp_err == cal_answer_err)
     else $error("hem_dma_wr_chk: calibration record response reported as %0b, expected %0b", dma_cal_bresp, cal_answer);
+
+    // Ground record hand-over: held until taken, aligned, 3 to 8 beats
+    a_gnd_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        gnd_rec_valid && !dma_gnd_rec_ready |=> gnd_rec_valid && $stable(gnd_rec_addr)
+            && $stable(gnd_rec_beats) && $stable(gnd_rec_data))
+    else $error("hem_dma_wr_chk: ground record withdrawn or changed before it was taken");
+
+    a_gnd_shape :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        gnd_rec_valid |-> gnd_rec_addr[6:0] == 7'd0 && gnd_rec_beats >= 4'd3 && gnd_rec_beats <= 4'd8)
+    else $error("hem_dma_wr_chk: ground record at %h with %0d beats", gnd_rec_addr, gnd_rec_beats);
+
+    a_gnd_ready :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dma_gnd_rec_ready |-> gnd_rec_valid && !$past(dma_gnd_rec_ready))
+    else $error("hem_dma_wr_chk: ground record ready without a request or longer than a pulse");
+
+    // The ground record follows the last label response and is one burst, never inside another
+    a_gnd_request :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $rose(gnd_rec_valid) |-> dma_wr_idle && !ego_pending && lab_remaining == 0)
+    else $error("hem_dma_wr_chk: ground record offered before the label writes were answered");
+
+    a_gnd_push :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        gnd_push |-> aw_push && gnd_rec_valid && !split_busy && !kf_push && !cal_push)
+    else $error("hem_dma_wr_chk: ground record burst pushed with another or inside a frame job");
+
+    a_gnd_address :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_axi_awvalid && aw_order.size() != 0 && aw_order[0].gnd |->
+            m_axi_awaddr == aw_order[0].addr && m_axi_awlen == 8'(aw_order[0].beats) - 8'd1)
+    else $error("hem_dma_wr_chk: ground record burst at %h length %0d", m_axi_awaddr, m_axi_awlen + 1);
+
+    a_gnd_beat :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_axi_wvalid && w_order.size() != 0 && w_order[0].gnd |->
+            m_axi_wstrb == 16'hFFFF && m_axi_wdata == w_order[0].data[128*rec_w_beat+:128])
+    else $error("hem_dma_wr_chk: ground record beat %0d wrong", rec_w_beat);
+
+    a_gnd_taken :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dma_gnd_rec_ready |-> w_order.size() != 0 && w_order[0].gnd && m_axi_wvalid && m_axi_wlast)
+    else $error("hem_dma_wr_chk: ground record taken before its last beat was loaded");
+
+    // Its response goes to its owner, and an error also to the frame as a ground error
+    a_gnd_bresp :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dma_gnd_bresp == gnd_answer && dma_gnd_bresp_err == gnd_answer_err
+        && (!dma_bresp_err || dma_bresp_ground == gnd_answer_err))
+    else $error("hem_dma_wr_chk: ground record response reported as %0b, expected %0b", dma_gnd_bresp, gnd_answer);
+
+    // The ego record waits for the ground record's response
+    a_ego_after_ground :
+    assert property (@(posedge clk) disable iff (!rst_n) frm_ego_valid |-> !gnd_open)
+    else $error("hem_dma_wr_chk: ego record requested before the ground record was answered");
 
 endmodule
 
@@ -856,7 +939,16 @@ bind hem_dma_wr hem_dma_wr_chk u_hem_dma_wr_chk (
     .dma_cal_rec_ready(dma_cal_rec_ready),
     .dma_cal_bresp (dma_cal_bresp),
     .dma_cal_bresp_err(dma_cal_bresp_err),
+    .gnd_rec_valid (gnd_rec_valid),
+    .gnd_rec_addr  (gnd_rec_addr),
+    .gnd_rec_beats (gnd_rec_beats),
+    .gnd_rec_data  (gnd_rec_data),
+    .dma_gnd_rec_ready(dma_gnd_rec_ready),
+    .dma_gnd_bresp (dma_gnd_bresp),
+    .dma_gnd_bresp_err(dma_gnd_bresp_err),
+    .dma_bresp_ground(dma_bresp_ground),
     .aw_push       (wr_aw_push),
     .kf_push       (wr_kf_load),
-    .cal_push      (wr_cal_load)
+    .cal_push      (wr_cal_load),
+    .gnd_push      (wr_gnd_load)
 );

@@ -1,4 +1,4 @@
-# DMA write channel rules, filter and calibration record bursts and write responses, unbounded (k-induction of length 3)
+# DMA write channel rules, filter, calibration and ground record bursts and write responses, unbounded (k-induction of length 3)
 [options]
 mode prove
 depth 3
@@ -16,6 +16,7 @@ rtl/include/hem_formats.vh
 rtl/include/hem_states.vh
 rtl/include/hem_kf.vh
 rtl/include/hem_cal.vh
+rtl/include/hem_ground.vh
 rtl/hem_fifo.v
 rtl/hem_dma_burst.v
 rtl/hem_dma_wr.v

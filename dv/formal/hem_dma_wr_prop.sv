@@ -24,6 +24,10 @@ module hem_dma_wr_prop (
     input logic [  39:0] cal_rec_addr,
     input logic [   2:0] cal_rec_beats,
     input logic [ 767:0] cal_rec_data,
+    input logic          gnd_rec_valid,
+    input logic [  39:0] gnd_rec_addr,
+    input logic [   3:0] gnd_rec_beats,
+    input logic [1023:0] gnd_rec_data,
     input logic          watch
 );
 
@@ -53,6 +57,10 @@ module hem_dma_wr_prop (
     logic         dma_cal_rec_ready;
     logic         dma_cal_bresp;
     logic         dma_cal_bresp_err;
+    logic         dma_gnd_rec_ready;
+    logic         dma_gnd_bresp;
+    logic         dma_gnd_bresp_err;
+    logic         dma_bresp_ground;
 
     hem_dma_wr u_dut (
         .clk              (clk),
@@ -103,7 +111,15 @@ module hem_dma_wr_prop (
         .cal_rec_data     (cal_rec_data),
         .dma_cal_rec_ready(dma_cal_rec_ready),
         .dma_cal_bresp    (dma_cal_bresp),
-        .dma_cal_bresp_err(dma_cal_bresp_err)
+        .dma_cal_bresp_err(dma_cal_bresp_err),
+        .gnd_rec_valid    (gnd_rec_valid),
+        .gnd_rec_addr     (gnd_rec_addr),
+        .gnd_rec_beats    (gnd_rec_beats),
+        .gnd_rec_data     (gnd_rec_data),
+        .dma_gnd_rec_ready(dma_gnd_rec_ready),
+        .dma_gnd_bresp    (dma_gnd_bresp),
+        .dma_gnd_bresp_err(dma_gnd_bresp_err),
+        .dma_bresp_ground (dma_bresp_ground)
     );
 
     logic        started = 1'b0;
@@ -128,6 +144,7 @@ module hem_dma_wr_prop (
     logic        ego_pending;
     logic [10:0] lab_remaining;
     logic        long_done;
+    logic        gnd_open;
 
     // Start in reset
     always_ff @(posedge clk) started <= 1'b1;
@@ -203,10 +220,11 @@ module hem_dma_wr_prop (
         if (rst_n && m_axi_bvalid) assume (aw_unanswered != 0 && wlast_unanswered != 0);
     end
 
-    // Frame controller: ego record after the last label beat and an idle writer, address stable (Unit hand-overs)
+    // Frame controller: ego record after the last label beat, an idle writer and the ground
+    // record's response, address stable (Unit hand-overs)
     always_comb begin
         assume (reg_ego_addr[6:0] == 7'd0);
-        if (frm_ego_valid) assume (!ego_pending && lab_remaining == 0 && dma_wr_idle && !lab_wr_start);
+        if (frm_ego_valid) assume (!ego_pending && lab_remaining == 0 && dma_wr_idle && !lab_wr_start && !gnd_open);
     end
 
     always_ff @(posedge clk) begin
@@ -216,10 +234,11 @@ module hem_dma_wr_prop (
         end
     end
 
-    // Labeler: one sensor at a time, ceil(count / 4) beats after the start (Labeler and writes)
+    // Labeler: one sensor at a time, ceil(count / 4) beats after the start, never while the
+    // frame's ground record is open (Labeler and writes)
     always_comb begin
         if (lab_wr_start) begin
-            assume (!ego_pending && !frm_ego_valid && lab_remaining == 0);
+            assume (!ego_pending && !frm_ego_valid && lab_remaining == 0 && !gnd_open);
             assume (lab_wr_count != 0 && lab_wr_count <= 13'd4096);
             assume (lab_wr_addr[3:0] == 4'd0);
             assume (!lab_beat_valid);
@@ -249,6 +268,24 @@ module hem_dma_wr_prop (
             assume (cal_rec_beats == $past(cal_rec_beats));
             assume (cal_rec_data == $past(cal_rec_data));
         end
+    end
+
+    // Ground unit: a record of 3 to 8 beats, 128-byte aligned, offered once the label writes are
+    // answered and held with its payload until taken (Ground plane)
+    always_comb begin
+        assume (gnd_rec_addr[6:0] == 7'd0 && gnd_rec_beats >= 4'd3 && gnd_rec_beats <= 4'd8);
+        if (gnd_rec_valid) assume (!ego_pending && !frm_ego_valid && lab_remaining == 0 && !lab_wr_start);
+    end
+
+    always_ff @(posedge clk) begin
+        if (started && rst_n && $past(rst_n) && $past(gnd_rec_valid && !dma_gnd_rec_ready)) begin
+            assume (gnd_rec_valid);
+            assume (gnd_rec_addr == $past(gnd_rec_addr));
+            assume (gnd_rec_beats == $past(gnd_rec_beats));
+            assume (gnd_rec_data == $past(gnd_rec_data));
+        end
+        if (started && rst_n && $past(rst_n) && gnd_rec_valid && !$past(gnd_rec_valid))
+            assume ($past(dma_wr_idle));
     end
 
     always_ff @(posedge clk) begin
@@ -301,7 +338,7 @@ module hem_dma_wr_prop (
     logic [2:0] burst_level;
     logic [1:0] burst_rd;
     logic [1:0] burst_wr;
-    logic [8:0] burst_mem [4];
+    logic [9:0] burst_mem [4];
     logic [4:0] tag_level;
     logic [3:0] tag_rd;
     logic [3:0] tag_wr;
@@ -346,13 +383,16 @@ module hem_dma_wr_prop (
                       ((wlast_pending && watch_ahead == 3'd0) ? w_beat == {1'b0, watch_len} : watch_slot_len == watch_len)));
 
     // Tie the ego record to its single burst and keep label bursts free of the ego tag
-    logic [5:0] tag_mem [16];
+    logic [6:0] tag_mem [16];
     logic [15:0] tag_ego;
     logic [15:0] tag_kf;
     logic [15:0] tag_frame;
     logic [15:0] tag_cal;
+    logic [15:0] tag_gnd;
     logic [3:0]  burst_cal;
     logic [4:0]  burst_cal_count;
+    logic [3:0]  burst_gnd;
+    logic [4:0]  burst_gnd_count;
     logic [3:0]  burst_kf;
     logic [4:0]  frame_tags;
     logic [4:0]  burst_kf_count;
@@ -363,15 +403,21 @@ module hem_dma_wr_prop (
     for (genvar slot = 0; slot < 16; slot++) begin : g_tag_mem
         assign tag_mem[slot] = u_dut.u_tag_fifo.fifo_mem[slot];
         assign tag_ego[slot] = 5'(4'(slot - tag_rd)) < tag_level && tag_mem[slot][3];
-        assign tag_kf[slot]  = 5'(4'(slot - tag_rd)) < tag_level && tag_mem[slot][4] && !tag_mem[slot][5];
+        assign tag_kf[slot]  = 5'(4'(slot - tag_rd)) < tag_level && tag_mem[slot][4] && !tag_mem[slot][5]
+            && !tag_mem[slot][6];
         assign tag_frame[slot] = 5'(4'(slot - tag_rd)) < tag_level && !tag_mem[slot][4];
         assign tag_cal[slot] = 5'(4'(slot - tag_rd)) < tag_level && tag_mem[slot][5];
+        assign tag_gnd[slot] = 5'(4'(slot - tag_rd)) < tag_level && tag_mem[slot][6];
     end
 
     for (genvar slot = 0; slot < 4; slot++) begin : g_burst_kf
-        assign burst_kf[slot] = 3'(2'(slot - burst_rd)) < burst_level && burst_mem[slot][7] && !burst_mem[slot][8];
+        assign burst_kf[slot] = 3'(2'(slot - burst_rd)) < burst_level && burst_mem[slot][7] && !burst_mem[slot][8]
+            && !burst_mem[slot][9];
         assign burst_cal[slot] = 3'(2'(slot - burst_rd)) < burst_level && burst_mem[slot][8];
+        assign burst_gnd[slot] = 3'(2'(slot - burst_rd)) < burst_level && burst_mem[slot][9];
     end
+
+    assign gnd_open = gnd_rec_valid || tag_gnd != 16'd0 || u_dut.wr_gnd_issued;
 
     always_comb begin
         frame_tags = '0;
@@ -380,6 +426,31 @@ module hem_dma_wr_prop (
         for (int slot = 0; slot < 4; slot++) burst_kf_count = burst_kf_count + 5'(burst_kf[slot]);
         burst_cal_count = '0;
         for (int slot = 0; slot < 4; slot++) burst_cal_count = burst_cal_count + 5'(burst_cal[slot]);
+        burst_gnd_count = '0;
+        for (int slot = 0; slot < 4; slot++) burst_gnd_count = burst_gnd_count + 5'(burst_gnd[slot]);
+    end
+
+    // Ground record: one request in flight, one burst of its beats, taken after its last beat,
+    // its tags marked as ground records, never as ego or calibration
+    a_gnd_issued : assert property (@(posedge clk) disable iff (!rst_n)
+        u_dut.wr_gnd_issued == (burst_gnd_count == 5'd1 || dma_gnd_rec_ready) && burst_gnd_count <= 5'd1
+        && !(dma_gnd_rec_ready && burst_gnd_count != 5'd0) && (!u_dut.wr_gnd_issued || gnd_rec_valid));
+    a_gnd_shape : assert property (@(posedge clk) disable iff (!rst_n)
+        (!burst_gnd[0] || (burst_mem[0][9:4] == 6'h28 && burst_mem[0][3:0] == gnd_rec_beats - 4'd1))
+        && (!burst_gnd[1] || (burst_mem[1][9:4] == 6'h28 && burst_mem[1][3:0] == gnd_rec_beats - 4'd1))
+        && (!burst_gnd[2] || (burst_mem[2][9:4] == 6'h28 && burst_mem[2][3:0] == gnd_rec_beats - 4'd1))
+        && (!burst_gnd[3] || (burst_mem[3][9:4] == 6'h28 && burst_mem[3][3:0] == gnd_rec_beats - 4'd1)));
+    a_gnd_tag_shape : assert property (@(posedge clk) disable iff (!rst_n)
+        (tag_gnd & tag_ego) == 16'd0 && (tag_gnd & tag_frame) == 16'd0 && (tag_gnd & tag_cal) == 16'd0
+        && (tag_gnd & tag_kf) == 16'd0);
+    a_gnd_ready : assert property (@(posedge clk) disable iff (!rst_n) !dma_gnd_rec_ready || gnd_rec_valid);
+    a_gnd_between : assert property (@(posedge clk) disable iff (!rst_n) !u_dut.wr_gnd_load || !split_busy);
+    always_ff @(posedge clk) begin
+        if (started && rst_n && $past(rst_n)) begin
+            a_gnd_bresp : assert (dma_gnd_bresp == $past(b_take && u_dut.wr_tag_gnd)
+                && dma_gnd_bresp_err == $past(b_take && u_dut.wr_tag_gnd && m_axi_bresp[1])
+                && (!dma_gnd_bresp_err || (dma_bresp_err && dma_bresp_ground && dma_err_bresp_inc)));
+        end
     end
 
     // Calibration record: one request in flight, one burst of its beats, taken after its last
@@ -418,7 +489,7 @@ module hem_dma_wr_prop (
         if (started && rst_n && $past(rst_n)) begin
             a_kf_bresp : assert (dma_kf_bresp == $past(b_take && u_dut.wr_tag_kf)
                 && dma_kf_bresp_err == $past(b_take && u_dut.wr_tag_kf && m_axi_bresp[1])
-                && dma_bresp_err == $past(b_take && !u_dut.wr_tag_rec && m_axi_bresp[1]));
+                && dma_bresp_err == $past(b_take && (!u_dut.wr_tag_rec || u_dut.wr_tag_gnd) && m_axi_bresp[1]));
         end
     end
 
@@ -428,6 +499,7 @@ module hem_dma_wr_prop (
         !dma_wr_idle || (frame_tags == 5'd0 && !split_busy));
     a_idle_bare : assert property (@(posedge clk) disable iff (!rst_n)
         !dma_wr_idle || tag_kf != 16'd0 || burst_kf != 4'd0 || tag_cal != 16'd0 || burst_cal != 4'd0
+        || tag_gnd != 16'd0 || burst_gnd != 4'd0
         || (!m_axi_awvalid && !m_axi_wvalid && aw_unanswered == 5'd0 && aw_lead == 4'd0));
 
     a_ego_tags : assert property (@(posedge clk) disable iff (!rst_n)
@@ -447,5 +519,6 @@ module hem_dma_wr_prop (
     c_ego_done : cover property (@(posedge clk) disable iff (!rst_n) dma_ego_done);
     c_kf_done : cover property (@(posedge clk) disable iff (!rst_n) dma_kf_bresp);
     c_cal_done : cover property (@(posedge clk) disable iff (!rst_n) dma_cal_bresp);
+    c_gnd_done : cover property (@(posedge clk) disable iff (!rst_n) dma_gnd_bresp);
 
 endmodule

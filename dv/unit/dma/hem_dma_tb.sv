@@ -93,6 +93,14 @@ module hem_dma_tb;
     logic            dma_cal_rec_ready;
     logic            dma_cal_bresp;
     logic            dma_cal_bresp_err;
+    logic            gnd_rec_valid;
+    logic   [  39:0] gnd_rec_addr;
+    logic   [   3:0] gnd_rec_beats;
+    logic   [1023:0] gnd_rec_data;
+    logic            dma_gnd_rec_ready;
+    logic            dma_gnd_bresp;
+    logic            dma_gnd_bresp_err;
+    logic            dma_bresp_ground;
 
     // Bus timing settings
     integer          seed;
@@ -107,6 +115,7 @@ module hem_dma_tb;
     int              random_frames;
     int              kf_gap;
     int              cal_records;
+    int              gnd_records;
     bit              measure;
 
     // Results
@@ -195,7 +204,15 @@ module hem_dma_tb;
         .cal_rec_data       (cal_rec_data),
         .dma_cal_rec_ready  (dma_cal_rec_ready),
         .dma_cal_bresp      (dma_cal_bresp),
-        .dma_cal_bresp_err  (dma_cal_bresp_err)
+        .dma_cal_bresp_err  (dma_cal_bresp_err),
+        .gnd_rec_valid      (gnd_rec_valid),
+        .gnd_rec_addr       (gnd_rec_addr),
+        .gnd_rec_beats      (gnd_rec_beats),
+        .gnd_rec_data       (gnd_rec_data),
+        .dma_gnd_rec_ready  (dma_gnd_rec_ready),
+        .dma_gnd_bresp      (dma_gnd_bresp),
+        .dma_gnd_bresp_err  (dma_gnd_bresp_err),
+        .dma_bresp_ground   (dma_bresp_ground)
     );
 
     // Clock and watchdog
@@ -394,6 +411,7 @@ module hem_dma_tb;
     int     label_w_beats;
     typedef struct {
         bit ego;
+        bit ground;
         int sensor;
     } owner_t;
     owner_t bresp_expect[$];
@@ -434,10 +452,26 @@ module hem_dma_tb;
     int          cal_overtaken;
     bit          cal_addressed;
 
+    // Ground record of the frame: its first beat, beat count and response
+    int          gnd_beat         [longint];
+    int          gnd_bursts_open;
+    bit          gnd_resp_expect  [$];
+    int          gnd_done_pulses;
+    int          gnd_err_pulses;
+    int          gnd_took_pulses;
+    int          gnd_next;
+    bit          gnd_answered;
+
     function automatic owner_t owner_of(input longint beat);
         owner_t owner;
         owner.ego = 1'b0;
+        owner.ground = 1'b0;
         owner.sensor = -1;
+        if (gnd_beat.exists(beat)) begin
+            owner.ground = 1'b1;
+            owner.sensor = 0;
+            return owner;
+        end
         if (beat >= (longint'(reg_ego_addr) >> 4) && beat < (longint'(reg_ego_addr) >> 4) + 8) begin
             owner.ego = 1'b1;
             owner.sensor = 0;
@@ -481,6 +515,13 @@ module hem_dma_tb;
                         $display("Error: calibration record burst at %h of %0d beats", m_axi_awaddr,
                                  aw.len);
                     end
+                end else if (gnd_beat.exists(aw.beat)) begin
+                    gnd_bursts_open++;
+                    if (aw.len != gnd_beat[aw.beat] || m_axi_awaddr[6:0] != 7'd0) begin
+                        failed++;
+                        $display("Error: ground record burst at %h of %0d beats", m_axi_awaddr,
+                                 aw.len);
+                    end
                 end else if (kf_beat.exists(aw.beat)) begin
                     kf_bursts_open++;
                     if (aw.len != 4 || m_axi_awaddr[5:0] != 6'd0) begin
@@ -517,7 +558,8 @@ module hem_dma_tb;
                                  aw.len);
                     end
                     if (poison_write.exists(aw.beat + i)) bad = 1'b1;
-                    if ((kf_beat.exists(aw.beat) || cal_beat.exists(aw.beat)) && wb.strb != 16'hFFFF) begin
+                    if ((kf_beat.exists(aw.beat) || cal_beat.exists(aw.beat) || gnd_beat.exists(aw.beat))
+                        && wb.strb != 16'hFFFF) begin
                         failed++;
                         $display("Error: filter record beat %0d with strobes %h", i, wb.strb);
                     end
@@ -541,6 +583,14 @@ module hem_dma_tb;
                     cal_bursts_open--;
                     cal_resp_expect.push_back(resp.resp[1]);
                     cal_beat.delete(resp.beat);
+                end else if (gnd_beat.exists(resp.beat)) begin
+                    gnd_bursts_open--;
+                    gnd_resp_expect.push_back(resp.resp[1]);
+                    if (resp.resp[1]) begin
+                        wr_err_bursts++;
+                        bresp_expect.push_back(owner_of(resp.beat));
+                    end
+                    gnd_beat.delete(resp.beat);
                 end else if (kf_beat.exists(resp.beat)) begin
                     kf_bursts_open--;
                     kf_resp_expect.push_back(resp.resp[1]);
@@ -713,18 +763,22 @@ module hem_dma_tb;
                     owner_t owner;
                     owner = bresp_expect.pop_front();
                     check(
-                        dma_bresp_ego == owner.ego && (owner.ego || dma_bresp_sensor == owner.sensor),
+                        dma_bresp_ego == owner.ego && dma_bresp_ground == owner.ground
+                            && (owner.ego || owner.ground || dma_bresp_sensor == owner.sensor),
                         $sformatf(
-                        "write error for ego %0b sensor %0d, expected ego %0b sensor %0d",
+                        "write error for ego %0b ground %0b sensor %0d, expected ego %0b ground %0b sensor %0d",
                         dma_bresp_ego,
+                        dma_bresp_ground,
                         dma_bresp_sensor,
                         owner.ego,
+                        owner.ground,
                         owner.sensor
                         ));
                 end
             end
             if (dma_wr_idle && (frame_bursts_open != 0 || (m_axi_awvalid
                     && !kf_beat.exists(longint'(m_axi_awaddr >> 4))
+                    && !gnd_beat.exists(longint'(m_axi_awaddr >> 4))
                     && !cal_beat.exists(longint'(m_axi_awaddr >> 4))))) begin
                 check(1'b0, "write side idle with a frame burst still open");
             end
@@ -761,6 +815,25 @@ module hem_dma_tb;
                     if (want) cal_err_expected++;
                 end
             end
+            if (dma_gnd_bresp) begin
+                gnd_done_pulses++;
+                gnd_answered = 1'b1;
+                if (gnd_resp_expect.size() == 0) begin
+                    check(1'b0, "ground record response with no record answered");
+                end else begin
+                    bit want;
+                    want = gnd_resp_expect.pop_front();
+                    check(dma_gnd_bresp_err == want, $sformatf(
+                          "ground record response error %0b, expected %0b", dma_gnd_bresp_err, want));
+                    check(dma_bresp_err == want && dma_err_bresp_inc == want,
+                          "ground record error not reported to the frame");
+                end
+            end
+            if (dma_gnd_bresp_err) gnd_err_pulses++;
+            check(!dma_gnd_bresp_err || dma_gnd_bresp, "ground record error without its response");
+            check(!dma_gnd_bresp || !(dma_kf_bresp || dma_cal_bresp || dma_ego_done),
+                  "ground record response reported to another owner");
+            if (gnd_rec_valid && dma_gnd_rec_ready) gnd_took_pulses++;
             if (dma_cal_bresp_err) cal_err_pulses++;
             check(!dma_cal_bresp_err || dma_cal_bresp, "calibration record error without its response");
             check(!dma_cal_bresp || !(dma_bresp_err || dma_err_bresp_inc || dma_kf_bresp),
@@ -881,6 +954,37 @@ module hem_dma_tb;
         cal_frame.push_back(record);
     endtask
 
+    // Offer a ground record of 3 to 8 beats at a fresh 128-byte aligned address after the
+    // label writes, sometimes with a write error, and wait for its response as the ego record does
+    task automatic write_ground();
+        int beats;
+        bit poisoned;
+        gnd_rec_addr  = 40'h00_FC00_0000 + 40'(128 * gnd_next) + 40'(4096 * draw(16));
+        gnd_next++;
+        beats = 3 + draw(6);
+        gnd_rec_beats = 4'(beats);
+        for (int w = 0; w < 32; w++) gnd_rec_data[32*w+:32] = $random(seed);
+        gnd_beat[longint'(gnd_rec_addr)>>4] = beats;
+        poisoned = draw(100) < 20;
+        if (poisoned) poison_write[(longint'(gnd_rec_addr)>>4)+draw(beats)] = 1'b1;
+        gnd_took_pulses = 0;
+        gnd_answered = 1'b0;
+        gnd_rec_valid = 1'b1;
+        while (gnd_took_pulses == 0) @(negedge clk);
+        gnd_rec_valid = 1'b0;
+        check(gnd_took_pulses == 1, "ground record taken once");
+        while (!gnd_answered) @(negedge clk);
+        for (int w = 0; w < 4 * beats; w++) begin
+            if (mem_word(gnd_rec_addr + 4 * w) !== gnd_rec_data[32*w+:32]) begin
+                check(1'b0, $sformatf("ground record word %0d at %h", w, gnd_rec_addr));
+                break;
+            end
+        end
+        $display("ground record at %h: %0d beats, write error %0b", gnd_rec_addr, beats, gnd_err_pulses != 0);
+        gnd_rec_addr = {$random(seed), 8'(draw(256))};
+        gnd_rec_data = {32{$random(seed)}};
+    endtask
+
     // Queue a filter record at a fresh 64-byte aligned address, sometimes with a write error
     task automatic push_record();
         kf_record_t record;
@@ -981,6 +1085,8 @@ module hem_dma_tb;
         cal_err_pulses   = 0;
         cal_err_expected = 0;
         cal_frame.delete();
+        gnd_done_pulses  = 0;
+        gnd_err_pulses   = 0;
         bresp_expect.delete();
         $display("frame %s: %0d sensors, descriptors at %h", name, plan_sensors, plan_desc);
 
@@ -1016,6 +1122,7 @@ module hem_dma_tb;
         label_w_beats = w_beats;
         label_w_last  = w_last_cycle;
         wait_cycles(draw(5));
+        if (!measure && gnd_records > 0 && draw(100) < gnd_records) write_ground();
         write_ego();
         push_record();
         if (cal_records > 0) push_cal_record();
@@ -1242,6 +1349,7 @@ module hem_dma_tb;
         if (!$value$plusargs("random_frames=%d", random_frames)) random_frames = 6;
         if (!$value$plusargs("kf_gap=%d", kf_gap)) kf_gap = 30;
         if (!$value$plusargs("cal_records=%d", cal_records)) cal_records = 0;
+        if (!$value$plusargs("gnd_records=%d", gnd_records)) gnd_records = 0;
         measure = $test$plusargs("measure");
         $display(
             "settings: seed %0d latency %0d to %0d backpressure ar %0d r %0d aw %0d w %0d b %0d",
@@ -1277,6 +1385,14 @@ module hem_dma_tb;
         cal_rec_data = '0;
         cal_took = 1'b0;
         cal_next = 0;
+        gnd_rec_valid = 1'b0;
+        gnd_rec_addr = '0;
+        gnd_rec_beats = '0;
+        gnd_rec_data = '0;
+        gnd_next = 0;
+        gnd_bursts_open = 0;
+        gnd_took_pulses = 0;
+        gnd_answered = 1'b0;
         cal_bursts_open = 0;
         cal_overtaken = 0;
         cal_addressed = 1'b0;
