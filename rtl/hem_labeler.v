@@ -8,13 +8,17 @@ module hem_labeler (
     reg_unfold_en,
     reg_vunamb,
     frm_wrap_recip,
-    hyp_lab_start,
-    hyp_lab_sensor,
-    hyp_lab_count,
-    hyp_lab_label_addr,
-    hyp_lab_skip,
-    hyp_lab_vel_valid,
-    hyp_lab_vel,
+    gnd_lab_start,
+    gnd_lab_sensor,
+    gnd_lab_count,
+    gnd_lab_label_addr,
+    gnd_lab_skip,
+    gnd_lab_vel_valid,
+    gnd_lab_vel,
+    gnd_lab_plane,
+    gnd_lab_ground_valid,
+    gnd_lab_band,
+    gnd_lab_window,
     lab_ready,
     lab_done,
     lab_scan_valid,
@@ -32,6 +36,8 @@ module hem_labeler (
 
     `include "hem_params.vh"
     `include "hem_formats.vh"
+    `include "hem_regmap.vh"
+    `include "hem_ground.vh"
 
     input wire clk;
     input wire rst_n;
@@ -40,19 +46,23 @@ module hem_labeler (
     input wire reg_unfold_en;
     input wire [HEM_SENSORS*HEM_VU_W-1:0] reg_vunamb;
     input wire [HEM_SENSORS*HEM_WRAP_RECIP_W-1:0] frm_wrap_recip;
-    input wire hyp_lab_start;
-    input wire [HEM_SENSOR_W-1:0] hyp_lab_sensor;
-    input wire [HEM_COUNT_W-1:0] hyp_lab_count;
-    input wire [HEM_AXI_ADDR_W-1:0] hyp_lab_label_addr;
-    input wire hyp_lab_skip;
-    input wire hyp_lab_vel_valid;
-    input wire [HEM_VEL3_W-1:0] hyp_lab_vel;
+    input wire gnd_lab_start;
+    input wire [HEM_SENSOR_W-1:0] gnd_lab_sensor;
+    input wire [HEM_COUNT_W-1:0] gnd_lab_count;
+    input wire [HEM_AXI_ADDR_W-1:0] gnd_lab_label_addr;
+    input wire gnd_lab_skip;
+    input wire gnd_lab_vel_valid;
+    input wire [HEM_VEL3_W-1:0] gnd_lab_vel;
+    input wire [GND_PLANE_W-1:0] gnd_lab_plane;
+    input wire gnd_lab_ground_valid;
+    input wire [GND_TOL_W-1:0] gnd_lab_band;
+    input wire [GND_TOL_W-1:0] gnd_lab_window;
     output wire lab_ready;
     output wire lab_done;
     output wire lab_scan_valid;
     output wire [HEM_ROW_W-1:0] lab_scan_row;
     input wire sto_lscan_valid;
-    input wire [HEM_LANES*HEM_ENTRY_W-1:0] sto_lscan_data;
+    input wire [HEM_LANES*HEM_ENTRY_GND_W-1:0] sto_lscan_data;
     output wire lab_wr_start;
     output wire [HEM_SENSOR_W-1:0] lab_wr_sensor;
     output wire [HEM_AXI_ADDR_W-1:0] lab_wr_addr;
@@ -77,6 +87,7 @@ module hem_labeler (
     localparam integer GROUP_LANES = 2;
     localparam integer GROUPS = LANES / GROUP_LANES;
     localparam integer PERIOD_W = HEM_VU_W + 5;
+    localparam integer TOL_FIELD_W = GND_TOL_W / 2;
 
     // Sensor job
     reg                          lab_busy;
@@ -124,6 +135,15 @@ module hem_labeler (
     wire [            LANES-1:0] lane_valid;
     /* verilator lint_on UNUSEDSIGNAL */
     wire [            LANES-1:0] lane_in_range;
+    wire [            LANES-1:0] lane_on_road;
+
+    // Plane, band and window of the GROUND bit
+    reg                          lab_ground_valid;
+    reg  [          GND_PLANE_W-1:0] lab_plane;
+    reg  [          TOL_FIELD_W-1:0] lab_band_slope;
+    reg  [          TOL_FIELD_W-1:0] lab_band_floor;
+    reg  [          TOL_FIELD_W-1:0] lab_range_lo;
+    reg  [          TOL_FIELD_W-1:0] lab_range_hi;
 
     // Classified row
     reg                          cls_valid;
@@ -157,7 +177,7 @@ module hem_labeler (
     genvar gg;
 
     // Row geometry
-    assign lab_rows_up = hyp_lab_count + 13'd15;
+    assign lab_rows_up = gnd_lab_count + 13'd15;
     assign lab_row_first = {1'b0, lab_row, 4'd0};
     assign lab_row_remaining = lab_count - lab_row_first;
     assign lab_row_beats_up = lab_row_remaining + 13'd3;
@@ -183,6 +203,7 @@ module hem_labeler (
             lab_sensor      <= {HEM_SENSOR_W{1'b0}};
             lab_count       <= {HEM_COUNT_W{1'b0}};
             lab_vel_valid   <= 1'b0;
+            lab_ground_valid <= 1'b0;
             lab_row         <= {HEM_ROW_W{1'b0}};
             lab_rows_left   <= {ROWS_W{1'b0}};
             buf_beats_left  <= {BEATS_W{1'b0}};
@@ -190,15 +211,16 @@ module hem_labeler (
             lab_start_pulse <= 1'b0;
             lab_done_pulse  <= 1'b0;
 
-            if (hyp_lab_start && !lab_busy) begin
-                lab_sensor     <= hyp_lab_sensor;
-                lab_count      <= hyp_lab_count;
-                lab_vel_valid  <= hyp_lab_vel_valid;
+            if (gnd_lab_start && !lab_busy) begin
+                lab_sensor     <= gnd_lab_sensor;
+                lab_count      <= gnd_lab_count;
+                lab_vel_valid  <= gnd_lab_vel_valid;
+                lab_ground_valid <= gnd_lab_ground_valid;
                 lab_row        <= {HEM_ROW_W{1'b0}};
                 lab_rows_left  <= lab_rows_up[HEM_COUNT_W-1:4];
                 buf_beats_left <= lab_beats_up[HEM_COUNT_W-1:2];
                 lab_busy       <= 1'b1;
-                if (hyp_lab_skip || hyp_lab_count == {HEM_COUNT_W{1'b0}}) begin
+                if (gnd_lab_skip || gnd_lab_count == {HEM_COUNT_W{1'b0}}) begin
                     lab_done_pulse <= 1'b1;
                 end else begin
                     lab_scanning    <= 1'b1;
@@ -227,7 +249,7 @@ module hem_labeler (
         end
     end
 
-    assign lab_beats_up = hyp_lab_count + 13'd3;
+    assign lab_beats_up = gnd_lab_count + 13'd3;
 
     // Pick the wrap constants of the sensor, zero past the last sensor
     always @(*) begin : p_sensor
@@ -235,7 +257,7 @@ module hem_labeler (
         lab_vu_pick    = {HEM_VU_W{1'b0}};
         lab_recip_pick = {HEM_WRAP_RECIP_W{1'b0}};
         for (sensor = 0; sensor < HEM_SENSORS; sensor = sensor + 1) begin
-            if (hyp_lab_sensor == sensor[HEM_SENSOR_W-1:0]) begin
+            if (gnd_lab_sensor == sensor[HEM_SENSOR_W-1:0]) begin
                 lab_vu_pick    = reg_vunamb[sensor*HEM_VU_W+:HEM_VU_W];
                 lab_recip_pick = frm_wrap_recip[sensor*HEM_WRAP_RECIP_W+:HEM_WRAP_RECIP_W];
             end
@@ -246,8 +268,13 @@ module hem_labeler (
     always @(posedge clk) begin
         lab_thr4  <= {reg_inlier_thr, 2'b00};
         lab_move4 <= {reg_move_thr, 2'b00};
-        if (hyp_lab_start && !lab_busy) begin
-            lab_addr <= hyp_lab_label_addr;
+        if (gnd_lab_start && !lab_busy) begin
+            lab_addr       <= gnd_lab_label_addr;
+            lab_plane      <= gnd_lab_plane;
+            lab_band_slope <= gnd_lab_band[GND_TOL_SLOPE_LSB+:TOL_FIELD_W];
+            lab_band_floor <= gnd_lab_band[GND_TOL_FLOOR_LSB+:TOL_FIELD_W];
+            lab_range_lo   <= gnd_lab_window[GND_WINDOW_MIN_LSB+:TOL_FIELD_W];
+            lab_range_hi   <= gnd_lab_window[GND_WINDOW_MAX_LSB+:TOL_FIELD_W];
         end
     end
 
@@ -286,8 +313,8 @@ module hem_labeler (
             (* keep = "true" *) reg [HEM_WRAP_RECIP_W-1:0] lab_recip;
 
             always @(posedge clk) begin
-                if (hyp_lab_start && !lab_busy) begin
-                    lab_vel    <= hyp_lab_vel_valid ? hyp_lab_vel : {HEM_VEL3_W{1'b0}};
+                if (gnd_lab_start && !lab_busy) begin
+                    lab_vel    <= gnd_lab_vel_valid ? gnd_lab_vel : {HEM_VEL3_W{1'b0}};
                     lab_period <= {2'b00, lab_vu_pick, 3'b000};
                     lab_recip  <= lab_recip_pick;
                 end
@@ -302,14 +329,15 @@ module hem_labeler (
     // Residual bank against the labeling velocity
     generate
         for (gl = 0; gl < LANES; gl = gl + 1) begin : g_lane
-            wire [HEM_ENTRY_W-1:0] entry;
+            wire [HEM_ENTRY_GND_W-1:0] entry;
+            reg [GND_RANGE_W-1:0] lab_range_d3;
             reg [HEM_COS_W-1:0] lab_ux_d3;
             reg [HEM_COS_W-1:0] lab_uy_d3;
             reg [HEM_COS_W-1:0] lab_uz_d3;
             reg [HEM_DOPPLER_W-1:0] lab_doppler_d3;
             reg [LANE_TAG_W-1:0] lab_flags_d3;
 
-            assign entry = sto_lscan_data[gl*HEM_ENTRY_W+:HEM_ENTRY_W];
+            assign entry = sto_lscan_data[gl*HEM_ENTRY_GND_W+:HEM_ENTRY_GND_W];
 
             // Register the entry in front of the multipliers
             always @(posedge clk) begin
@@ -319,8 +347,23 @@ module hem_labeler (
                     lab_uz_d3      <= entry[ENT_UZ_MSB:ENT_UZ_LSB];
                     lab_doppler_d3 <= entry[ENT_DOPPLER_MSB:ENT_DOPPLER_LSB];
                     lab_flags_d3   <= {lab_lanes_d2[gl], entry[ENT_ACCEPTED_BIT]};
+                    lab_range_d3   <= entry[ENT_RANGE_MSB:ENT_RANGE_LSB];
                 end
             end
+
+            hem_labeler_ground u_ground (
+                .clk        (clk),
+                .lab_range  (lab_range_d3),
+                .lab_ux     (lab_ux_d3),
+                .lab_uy     (lab_uy_d3),
+                .lab_uz     (lab_uz_d3),
+                .lab_plane  (lab_plane),
+                .lab_slope  (lab_band_slope),
+                .lab_floor  (lab_band_floor),
+                .lab_lo     (lab_range_lo),
+                .lab_hi     (lab_range_hi),
+                .lab_on_road(lane_on_road[gl])
+            );
 
             if (gl == 0) begin : g_first
                 hem_residual #(
@@ -409,6 +452,7 @@ module hem_labeler (
         reg     [          1:0] label_class;
         reg     [          3:0] label_unfold;
         reg     [         15:0] label_ground;
+        reg                     label_road;
         if (lane_valid[0]) begin
             cls_beats_m1 <= lane_tag[LANE_TAG_W+:2];
             thr4  = {{(HEM_RES_W - THR4_W) {1'b0}}, lab_thr4};
@@ -450,11 +494,12 @@ module hem_labeler (
                         label_class = LBL_AMBIGUOUS;
                     end
                 end
+                label_road = lab_ground_valid && (label_class == LBL_STATIONARY) && lane_on_road[lane];
                 if (!lane_tag[lane*FIRST_TAG_W+1]) begin
                     cls_labels[lane*LABEL_W+:LABEL_W] <= {LABEL_W{1'b0}};
                 end else begin
                     cls_labels[lane*LABEL_W+:LABEL_W] <= {
-                        label_ground, 8'd0, label_unfold, 2'b00, label_class
+                        label_ground, 8'd0, label_unfold, 1'b0, label_road, label_class
                     };
                 end
             end

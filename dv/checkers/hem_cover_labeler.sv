@@ -23,6 +23,7 @@ module hem_cover_labeler (
   logic [ 3:0] lane_unfold_pos;
   logic [ 3:0] lane_unfold_neg;
   logic [ 3:0] lane_unfold_invalid;
+  logic [ 3:0] lane_ground;
 
   assign beat_fire = lab_beat_valid && dma_lbl_ready;
 
@@ -51,6 +52,7 @@ module hem_cover_labeler (
     assign lane_unfold_pos[lane] = lane_used[lane] && !unfold[3] && unfold != 4'd0;
     assign lane_unfold_neg[lane] = lane_used[lane] && unfold[3] && unfold != UNFOLD_INVALID;
     assign lane_unfold_invalid[lane] = lane_used[lane] && unfold == UNFOLD_INVALID;
+    assign lane_ground[lane] = lane_used[lane] && label[2];
   end
 
   // Label classes
@@ -63,6 +65,9 @@ module hem_cover_labeler (
   c_unfold_positive : cover property (@(posedge clk) disable iff (!rst_n) |lane_unfold_pos);
   c_unfold_negative : cover property (@(posedge clk) disable iff (!rst_n) |lane_unfold_neg);
   c_unfold_out_of_range : cover property (@(posedge clk) disable iff (!rst_n) |lane_unfold_invalid);
+
+  // Road returns
+  c_label_ground : cover property (@(posedge clk) disable iff (!rst_n) |lane_ground);
 
 endmodule
 

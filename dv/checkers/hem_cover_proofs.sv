@@ -49,14 +49,14 @@ bind hem_dma hem_proof_dma_chk u_hem_proof_dma_chk (
 module hem_proof_labeler_chk (
     input logic          clk,
     input logic          rst_n,
-    input logic          hyp_lab_start,
-    input logic [  12:0] hyp_lab_count,
+    input logic          gnd_lab_start,
+    input logic [  12:0] gnd_lab_count,
     input logic          lab_ready,
     input logic          lab_done,
     input logic          lab_scan_valid,
     input logic [   7:0] lab_scan_row,
     input logic          sto_lscan_valid,
-    input logic [1263:0] sto_lscan_data,
+    input logic [1519:0] sto_lscan_data,
     input logic          lab_wr_start,
     input logic          lab_beat_valid,
     input logic [ 127:0] lab_beat_data,
@@ -64,7 +64,7 @@ module hem_proof_labeler_chk (
 );
 
   localparam int LANES = 16;
-  localparam int ENTRY_W = 79;
+  localparam int ENTRY_W = 95;
   localparam int ACCEPTED_BIT = 78;
   localparam logic [1:0] GATED = 2'd3;
 
@@ -77,7 +77,7 @@ module hem_proof_labeler_chk (
   // Track the job from start to done
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) job_active <= 1'b0;
-    else if (hyp_lab_start) job_active <= 1'b1;
+    else if (gnd_lab_start) job_active <= 1'b1;
     else if (lab_done) job_active <= 1'b0;
   end
 
@@ -89,10 +89,10 @@ module hem_proof_labeler_chk (
       job_count <= '0;
       beats <= '0;
     end else begin
-      if (hyp_lab_start) begin
+      if (gnd_lab_start) begin
         rows_asked.delete();
         accepted.delete();
-        job_count <= hyp_lab_count;
+        job_count <= gnd_lab_count;
       end
       if (sto_lscan_valid && rows_asked.size() != 0) begin
         logic [7:0] row;
@@ -128,8 +128,8 @@ endmodule
 bind hem_labeler hem_proof_labeler_chk u_hem_proof_labeler_chk (
     .clk            (clk),
     .rst_n          (rst_n),
-    .hyp_lab_start  (hyp_lab_start),
-    .hyp_lab_count  (hyp_lab_count),
+    .gnd_lab_start  (gnd_lab_start),
+    .gnd_lab_count  (gnd_lab_count),
     .lab_ready      (lab_ready),
     .lab_done       (lab_done),
     .lab_scan_valid (lab_scan_valid),

@@ -3,11 +3,12 @@
 module hem_labeler_chk (
     input logic         clk,
     input logic         rst_n,
-    input logic         hyp_lab_start,
-    input logic [2:0]   hyp_lab_sensor,
-    input logic [12:0]  hyp_lab_count,
-    input logic [39:0]  hyp_lab_label_addr,
-    input logic         hyp_lab_skip,
+    input logic         gnd_lab_start,
+    input logic [2:0]   gnd_lab_sensor,
+    input logic [12:0]  gnd_lab_count,
+    input logic [39:0]  gnd_lab_label_addr,
+    input logic         gnd_lab_skip,
+    input logic         gnd_lab_ground_valid,
     input logic         lab_ready,
     input logic         lab_done,
     input logic         lab_wr_start,
@@ -31,6 +32,7 @@ module hem_labeler_chk (
     logic [12:0] job_count;
     logic [2:0]  job_sensor;
     logic [39:0] job_addr;
+    logic        job_ground;
     logic [10:0] job_beats;
     logic [10:0] job_beats_due;
 
@@ -44,12 +46,14 @@ module hem_labeler_chk (
             job_count <= '0;
             job_sensor <= '0;
             job_addr <= '0;
+            job_ground <= 1'b0;
             job_beats <= '0;
-        end else if (hyp_lab_start) begin
-            job_skip <= hyp_lab_skip;
-            job_count <= hyp_lab_count;
-            job_sensor <= hyp_lab_sensor;
-            job_addr <= hyp_lab_label_addr;
+        end else if (gnd_lab_start) begin
+            job_skip <= gnd_lab_skip;
+            job_count <= gnd_lab_count;
+            job_sensor <= gnd_lab_sensor;
+            job_addr <= gnd_lab_label_addr;
+            job_ground <= gnd_lab_ground_valid;
             job_beats <= '0;
         end else if (beat_fire) begin
             job_beats <= job_beats + 1'b1;
@@ -64,9 +68,9 @@ module hem_labeler_chk (
             chk_started <= 1'b0;
             chk_beats_left <= '0;
         end else begin
-            if (hyp_lab_start) begin
+            if (gnd_lab_start) begin
                 chk_job_open <= 1'b1;
-                chk_job_quiet <= hyp_lab_skip || (hyp_lab_count == 13'd0);
+                chk_job_quiet <= gnd_lab_skip || (gnd_lab_count == 13'd0);
                 chk_started <= 1'b0;
             end
             if (lab_wr_start) begin
@@ -83,7 +87,7 @@ module hem_labeler_chk (
 
     // The controller starts a sensor only while the labeler is ready
     a_start_ready: assert property (@(posedge clk) disable iff (!rst_n)
-        hyp_lab_start |-> (lab_ready && !chk_job_open))
+        gnd_lab_start |-> (lab_ready && !chk_job_open))
         else $error("hem_labeler_chk: start while busy");
 
     // A skipped sensor or an empty list sends no write and no beat
@@ -127,6 +131,18 @@ module hem_labeler_chk (
                         $sampled(lab_beat_data[32*slot+:32]));
     end
 
+    // GROUND marks only stationary labels of a job with a valid plane, and bit 3 stays zero
+    for (genvar slot = 0; slot < 4; slot++) begin : g_ground
+        a_ground_stationary: assert property (@(posedge clk) disable iff (!rst_n)
+            (lab_beat_valid && lab_beat_data[32*slot+2]) |-> (job_ground && lab_beat_data[32*slot+:2] == 2'd0))
+            else $error("hem_labeler_chk: GROUND on label %h of beat %0d, plane valid %0b",
+                        $sampled(lab_beat_data[32*slot+:32]), $sampled(job_beats), $sampled(job_ground));
+
+        a_reserved_zero: assert property (@(posedge clk) disable iff (!rst_n)
+            lab_beat_valid |-> !lab_beat_data[32*slot+3])
+            else $error("hem_labeler_chk: reserved bit 3 set in label %h", $sampled(lab_beat_data[32*slot+:32]));
+    end
+
     // A stalled beat holds its labels
     a_beat_stable: assert property (@(posedge clk) disable iff (!rst_n)
         (lab_beat_valid && !dma_lbl_ready) |=> (lab_beat_valid && $stable(lab_beat_data)))
@@ -146,11 +162,12 @@ endmodule
 bind hem_labeler hem_labeler_chk u_hem_labeler_chk (
     .clk               (clk),
     .rst_n             (rst_n),
-    .hyp_lab_start     (hyp_lab_start),
-    .hyp_lab_sensor    (hyp_lab_sensor),
-    .hyp_lab_count     (hyp_lab_count),
-    .hyp_lab_label_addr(hyp_lab_label_addr),
-    .hyp_lab_skip      (hyp_lab_skip),
+    .gnd_lab_start     (gnd_lab_start),
+    .gnd_lab_sensor    (gnd_lab_sensor),
+    .gnd_lab_count     (gnd_lab_count),
+    .gnd_lab_label_addr(gnd_lab_label_addr),
+    .gnd_lab_skip      (gnd_lab_skip),
+    .gnd_lab_ground_valid(gnd_lab_ground_valid),
     .lab_ready         (lab_ready),
     .lab_done          (lab_done),
     .lab_wr_start      (lab_wr_start),

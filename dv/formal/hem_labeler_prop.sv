@@ -10,14 +10,18 @@ module hem_labeler_prop #(
     input logic          reg_unfold_en,
     input logic [  95:0] reg_vunamb,
     input logic [ 167:0] frm_wrap_recip,
-    input logic          hyp_lab_start,
-    input logic [   2:0] hyp_lab_sensor,
-    input logic [  12:0] hyp_lab_count,
-    input logic [  39:0] hyp_lab_label_addr,
-    input logic          hyp_lab_skip,
-    input logic          hyp_lab_vel_valid,
-    input logic [  59:0] hyp_lab_vel,
-    input logic [1263:0] sto_lscan_data,
+    input logic          gnd_lab_start,
+    input logic [   2:0] gnd_lab_sensor,
+    input logic [  12:0] gnd_lab_count,
+    input logic [  39:0] gnd_lab_label_addr,
+    input logic          gnd_lab_skip,
+    input logic          gnd_lab_vel_valid,
+    input logic [  59:0] gnd_lab_vel,
+    input logic [  53:0] gnd_lab_plane,
+    input logic          gnd_lab_ground_valid,
+    input logic [  31:0] gnd_lab_band,
+    input logic [  31:0] gnd_lab_window,
+    input logic [1519:0] sto_lscan_data,
     input logic          dma_lbl_ready,
     input logic [  11:0] track_index,
     input logic          track_accepted
@@ -43,13 +47,17 @@ module hem_labeler_prop #(
         .reg_unfold_en     (reg_unfold_en),
         .reg_vunamb        (reg_vunamb),
         .frm_wrap_recip    (frm_wrap_recip),
-        .hyp_lab_start     (hyp_lab_start),
-        .hyp_lab_sensor    (hyp_lab_sensor),
-        .hyp_lab_count     (hyp_lab_count),
-        .hyp_lab_label_addr(hyp_lab_label_addr),
-        .hyp_lab_skip      (hyp_lab_skip),
-        .hyp_lab_vel_valid (hyp_lab_vel_valid),
-        .hyp_lab_vel       (hyp_lab_vel),
+        .gnd_lab_start     (gnd_lab_start),
+        .gnd_lab_sensor    (gnd_lab_sensor),
+        .gnd_lab_count     (gnd_lab_count),
+        .gnd_lab_label_addr(gnd_lab_label_addr),
+        .gnd_lab_skip      (gnd_lab_skip),
+        .gnd_lab_vel_valid (gnd_lab_vel_valid),
+        .gnd_lab_vel       (gnd_lab_vel),
+        .gnd_lab_plane     (gnd_lab_plane),
+        .gnd_lab_ground_valid(gnd_lab_ground_valid),
+        .gnd_lab_band      (gnd_lab_band),
+        .gnd_lab_window    (gnd_lab_window),
         .lab_ready         (lab_ready),
         .lab_done          (lab_done),
         .lab_scan_valid    (lab_scan_valid),
@@ -108,7 +116,7 @@ module hem_labeler_prop #(
     // Store: the tracked record keeps its accepted bit, lane i mod 16 of row i / 16
     always_comb begin
         if (sto_lscan_valid && scan_row_s2 == {4'd0, track_index[11:4]})
-            assume (sto_lscan_data[79*track_lane+78] == track_accepted);
+            assume (sto_lscan_data[95*track_lane+78] == track_accepted);
     end
 
     // Track each labeling job
@@ -121,12 +129,12 @@ module hem_labeler_prop #(
             job_addr   <= '0;
             wr_started <= 1'b0;
             beats      <= '0;
-        end else if (hyp_lab_start) begin
+        end else if (gnd_lab_start) begin
             job_active <= 1'b1;
-            job_skip   <= hyp_lab_skip;
-            job_count  <= hyp_lab_count;
-            job_sensor <= hyp_lab_sensor;
-            job_addr   <= hyp_lab_label_addr;
+            job_skip   <= gnd_lab_skip;
+            job_count  <= gnd_lab_count;
+            job_sensor <= gnd_lab_sensor;
+            job_addr   <= gnd_lab_label_addr;
             wr_started <= 1'b0;
             beats      <= '0;
         end else begin
@@ -138,9 +146,9 @@ module hem_labeler_prop #(
 
     // Hypothesis controller: start only while ready, small lists, one tracked record (Unit hand-overs)
     always_comb begin
-        if (hyp_lab_start) assume (lab_ready && !job_active);
-        if (hyp_lab_start) assume (hyp_lab_count <= 13'(COUNT_MAX) && hyp_lab_label_addr[3:0] == 4'd0);
-        if (hyp_lab_start) assume ({1'b0, track_index} < hyp_lab_count || hyp_lab_count == 13'd0);
+        if (gnd_lab_start) assume (lab_ready && !job_active);
+        if (gnd_lab_start) assume (gnd_lab_count <= 13'(COUNT_MAX) && gnd_lab_label_addr[3:0] == 4'd0);
+        if (gnd_lab_start) assume ({1'b0, track_index} < gnd_lab_count || gnd_lab_count == 13'd0);
     end
 
     always_ff @(posedge clk) begin

@@ -5,7 +5,7 @@
 module hem_labeler_tb;
 
     localparam int LANES = 16;
-    localparam int ENTRY_W = 79;
+    localparam int ENTRY_W = 95;
     localparam int MAX_DET = 4096;
     localparam int CYCLE_LIMIT = 2000000;
 
@@ -16,19 +16,23 @@ module hem_labeler_tb;
     logic          reg_unfold_en;
     logic [95:0]   reg_vunamb;
     logic [167:0]  frm_wrap_recip;
-    logic          hyp_lab_start;
-    logic [2:0]    hyp_lab_sensor;
-    logic [12:0]   hyp_lab_count;
-    logic [39:0]   hyp_lab_label_addr;
-    logic          hyp_lab_skip;
-    logic          hyp_lab_vel_valid;
-    logic [59:0]   hyp_lab_vel;
+    logic          gnd_lab_start;
+    logic [2:0]    gnd_lab_sensor;
+    logic [12:0]   gnd_lab_count;
+    logic [39:0]   gnd_lab_label_addr;
+    logic          gnd_lab_skip;
+    logic          gnd_lab_vel_valid;
+    logic [59:0]   gnd_lab_vel;
+    logic [53:0]   gnd_lab_plane;
+    logic          gnd_lab_ground_valid;
+    logic [31:0]   gnd_lab_band;
+    logic [31:0]   gnd_lab_window;
     logic          lab_ready;
     logic          lab_done;
     logic          lab_scan_valid;
     logic [7:0]    lab_scan_row;
     logic          sto_lscan_valid;
-    logic [1263:0] sto_lscan_data;
+    logic [1519:0] sto_lscan_data;
     logic          lab_wr_start;
     logic [2:0]    lab_wr_sensor;
     logic [39:0]   lab_wr_addr;
@@ -43,6 +47,7 @@ module hem_labeler_tb;
     int                 failed;
     longint             cycles;
     int                 job_count;
+    int                 ground_labels;
     int                 beats_seen;
     int                 starts_seen;
     int                 dones_seen;
@@ -59,13 +64,17 @@ module hem_labeler_tb;
         .reg_unfold_en     (reg_unfold_en),
         .reg_vunamb        (reg_vunamb),
         .frm_wrap_recip    (frm_wrap_recip),
-        .hyp_lab_start     (hyp_lab_start),
-        .hyp_lab_sensor    (hyp_lab_sensor),
-        .hyp_lab_count     (hyp_lab_count),
-        .hyp_lab_label_addr(hyp_lab_label_addr),
-        .hyp_lab_skip      (hyp_lab_skip),
-        .hyp_lab_vel_valid (hyp_lab_vel_valid),
-        .hyp_lab_vel       (hyp_lab_vel),
+        .gnd_lab_start     (gnd_lab_start),
+        .gnd_lab_sensor    (gnd_lab_sensor),
+        .gnd_lab_count     (gnd_lab_count),
+        .gnd_lab_label_addr(gnd_lab_label_addr),
+        .gnd_lab_skip      (gnd_lab_skip),
+        .gnd_lab_vel_valid (gnd_lab_vel_valid),
+        .gnd_lab_vel       (gnd_lab_vel),
+        .gnd_lab_plane     (gnd_lab_plane),
+        .gnd_lab_ground_valid(gnd_lab_ground_valid),
+        .gnd_lab_band      (gnd_lab_band),
+        .gnd_lab_window    (gnd_lab_window),
         .lab_ready         (lab_ready),
         .lab_done          (lab_done),
         .lab_scan_valid    (lab_scan_valid),
@@ -119,14 +128,15 @@ module hem_labeler_tb;
                 int index;
                 logic [31:0] expected;
                 index = 4 * beats_seen + slot;
-                expected = (index < hyp_lab_count) ? expect_label[index] : 32'd0;
+                expected = (index < gnd_lab_count) ? expect_label[index] : 32'd0;
                 if (lab_beat_data[32*slot+:32] !== expected) begin
                     failed = failed + 1;
                     if (failed < 20)
                         $display("ERROR: sensor job %0d label %0d is %08h, expected %08h",
                                  job_count, index, lab_beat_data[32*slot+:32], expected);
-                end else if (index < hyp_lab_count) begin
+                end else if (index < gnd_lab_count) begin
                     passed = passed + 1;
+                    if (expected[2]) ground_labels = ground_labels + 1;
                 end
             end
             beats_seen = beats_seen + 1;
@@ -135,7 +145,7 @@ module hem_labeler_tb;
         if (rst_n && lab_wr_start) begin
             starts_seen = starts_seen + 1;
             if (lab_wr_sensor !== job_sensor || lab_wr_addr !== job_address
-                || lab_wr_count !== hyp_lab_count) begin
+                || lab_wr_count !== gnd_lab_count) begin
                 $display("ERROR: lab_wr_start with sensor %0d address %h count %0d", lab_wr_sensor,
                          lab_wr_addr, lab_wr_count);
                 failed = failed + 1;
@@ -165,7 +175,15 @@ module hem_labeler_tb;
         int          move_value;
         int          unfold;
         int          beats;
-        logic [78:0] word;
+        logic [94:0] word;
+        int          ground_valid;
+        logic [17:0] plane_h;
+        logic [17:0] plane_a;
+        logic [17:0] plane_b;
+        int          band_slope;
+        int          band_floor;
+        int          range_lo;
+        int          range_hi;
         logic [31:0] label;
 
         if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -173,11 +191,16 @@ module hem_labeler_tb;
         passed = 0;
         failed = 0;
         job_count = 0;
+        ground_labels = 0;
         ready_pressure = 20;
         rst_n = 1'b0;
-        hyp_lab_start = 1'b0;
-        hyp_lab_skip = 1'b0;
-        hyp_lab_count = '0;
+        gnd_lab_start = 1'b0;
+        gnd_lab_skip = 1'b0;
+        gnd_lab_count = '0;
+        gnd_lab_ground_valid = 1'b0;
+        gnd_lab_plane = '0;
+        gnd_lab_band = '0;
+        gnd_lab_window = '0;
         reg_vunamb = '0;
         frm_wrap_recip = '0;
         fd = $fopen("labeler_vectors.txt", "r");
@@ -200,9 +223,11 @@ module hem_labeler_tb;
             void'($fscanf(fd, " %d %h %h %h %d %d", sensor, count, vunamb, recip, skip, vel_valid));
             for (int slot = 0; slot < 3; slot++) begin
                 void'($fscanf(fd, " %h", component));
-                hyp_lab_vel[slot*20+:20] = component;
+                gnd_lab_vel[slot*20+:20] = component;
             end
             void'($fscanf(fd, " %h", address));
+            void'($fscanf(fd, " %d %h %h %h %h %h %h %h", ground_valid, plane_h, plane_a, plane_b, band_slope,
+                          band_floor, range_lo, range_hi));
 
             // Load the half, with stale data past the count
             for (int index = 0; index < MAX_DET; index++) begin
@@ -225,19 +250,27 @@ module hem_labeler_tb;
             // Start the sensor when the labeler is ready
             @(negedge clk);
             while (!lab_ready) @(negedge clk);
-            hyp_lab_start = 1'b1;
-            hyp_lab_sensor = 3'(sensor);
-            hyp_lab_count = 13'(count);
-            hyp_lab_label_addr = address;
+            gnd_lab_start = 1'b1;
+            gnd_lab_sensor = 3'(sensor);
+            gnd_lab_count = 13'(count);
+            gnd_lab_label_addr = address;
             job_sensor = 3'(sensor);
             job_address = address;
-            hyp_lab_skip = skip[0];
-            hyp_lab_vel_valid = vel_valid[0];
+            gnd_lab_skip = skip[0];
+            gnd_lab_vel_valid = vel_valid[0];
+            gnd_lab_ground_valid = ground_valid[0];
+            gnd_lab_plane = {plane_b, plane_a, plane_h};
+            gnd_lab_band = {16'(band_floor), 16'(band_slope)};
+            gnd_lab_window = {16'(range_hi), 16'(range_lo)};
             @(negedge clk);
-            hyp_lab_start = 1'b0;
-            hyp_lab_sensor = 3'($urandom);
-            hyp_lab_label_addr = {$urandom, $urandom};
-            hyp_lab_vel = {$urandom, $urandom};
+            gnd_lab_start = 1'b0;
+            gnd_lab_sensor = 3'($urandom);
+            gnd_lab_label_addr = {$urandom, $urandom};
+            gnd_lab_vel = {$urandom, $urandom};
+            gnd_lab_plane = {$urandom, $urandom};
+            gnd_lab_band = $urandom;
+            gnd_lab_window = $urandom;
+            gnd_lab_ground_valid = 1'($urandom);
             while (dones_seen == 0) @(negedge clk);
             repeat ($urandom_range(0, 6)) @(negedge clk);
 
@@ -248,14 +281,14 @@ module hem_labeler_tb;
                          job_count, count, skip, beats_seen, starts_seen, dones_seen);
                 failed = failed + 1;
             end
-            $display("sensor job %0d: count %0d, skip %0d, velocity %0d, %0d beats, %0d passed, %0d failed so far",
-                     job_count, count, skip, vel_valid, beats_seen, passed, failed);
+            $display("sensor job %0d: count %0d, skip %0d, velocity %0d, plane %0d, %0d beats, %0d passed, %0d failed so far",
+                     job_count, count, skip, vel_valid, ground_valid, beats_seen, passed, failed);
             job_count = job_count + 1;
         end
         $fclose(fd);
 
         repeat (20) @(posedge clk);
-        $display("%0d passed, %0d failed", passed, failed);
+        $display("%0d passed (%0d with GROUND), %0d failed", passed, ground_labels, failed);
         if (failed == 0 && job_count > 0) $display("TEST PASSED");
         else $display("TEST FAILED");
         $finish;
