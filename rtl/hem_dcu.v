@@ -18,6 +18,7 @@ module hem_dcu (
     ing_det_doppler,
     ing_det_weight,
     ing_det_accepted,
+    ing_det_range,
     dcu_setup_done,
     dcu_cal_geom,
     dcu_ent_valid,
@@ -57,7 +58,8 @@ module hem_dcu (
     localparam signed [SUM_W-1:0] COS_TOP = (1 <<< HEM_COS_FRAC) - 1;
     localparam signed [SUM_W-1:0] COS_BOTTOM = -(1 <<< HEM_COS_FRAC);
 
-    localparam integer TAG_W = HEM_INDEX_W + HEM_DOPPLER_W + HEM_WEIGHT_W + 1;
+    localparam integer RANGE_W = HEM_ENTRY_GND_W - HEM_ENTRY_W;
+    localparam integer TAG_W = HEM_INDEX_W + HEM_DOPPLER_W + HEM_WEIGHT_W + 1 + RANGE_W;
 
     // Stage numbers, counted from the input cycle
     localparam integer CORDIC_LAT = 23;
@@ -84,12 +86,13 @@ module hem_dcu (
     input wire [HEM_DOPPLER_W-1:0] ing_det_doppler;
     input wire [HEM_WEIGHT_W-1:0] ing_det_weight;
     input wire ing_det_accepted;
+    input wire [RANGE_W-1:0] ing_det_range;
     output wire dcu_setup_done;
     output wire [GEOM_W-1:0] dcu_cal_geom;
     output wire dcu_ent_valid;
     output wire dcu_ent_end;
     output wire [HEM_INDEX_W-1:0] dcu_ent_index;
-    output wire [HEM_ENTRY_W-1:0] dcu_ent_data;
+    output wire [HEM_ENTRY_GND_W-1:0] dcu_ent_data;
 
     wire                          dcu_mount_req_valid;
     wire       [ HEM_ANGLE_W-1:0] dcu_mount_req_angle;
@@ -305,7 +308,7 @@ module hem_dcu (
     end
 
     always @(posedge clk) begin
-        dcu_tag_d[1]    <= {ing_det_accepted, ing_det_weight, ing_det_doppler, ing_det_index};
+        dcu_tag_d[1]    <= {ing_det_range, ing_det_accepted, ing_det_weight, ing_det_doppler, ing_det_index};
         dcu_sensor_d[1] <= ing_det_sensor;
         for (stage = 2; stage <= LATENCY; stage = stage + 1) begin
             dcu_tag_d[stage] <= dcu_tag_d[stage-1];

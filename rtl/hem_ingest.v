@@ -26,6 +26,7 @@ module hem_ingest (
     ing_det_doppler,
     ing_det_weight,
     ing_det_accepted,
+    ing_det_range,
     ing_cmp_valid,
     ing_cmp_addr,
     ing_cmp_data,
@@ -92,6 +93,7 @@ module hem_ingest (
     output reg [HEM_DOPPLER_W-1:0] ing_det_doppler;
     output reg [HEM_WEIGHT_W-1:0] ing_det_weight;
     output reg ing_det_accepted;
+    output reg [FIELD_W-1:0] ing_det_range;
 
     // Compaction index and list results
     output reg ing_cmp_valid;
@@ -130,6 +132,7 @@ module hem_ingest (
     reg     [  HEM_ANGLE_W-1:0] ing_az_s2;
     reg     [  HEM_ANGLE_W-1:0] ing_el_s2;
     reg     [HEM_DOPPLER_W-1:0] ing_doppler_s2;
+    reg     [             15:0] ing_range_s2;
     reg                         ing_gate_invalid_s2;
     reg                         ing_gate_range_s2;
     reg                         ing_gate_snr_s2;
@@ -245,6 +248,7 @@ module hem_ingest (
         ing_az_s2           <= ing_az_s1;
         ing_el_s2           <= ing_el_s1;
         ing_doppler_s2      <= ing_doppler_s1;
+        ing_range_s2        <= ing_range_s1;
         ing_gate_invalid_s2 <= ing_invalid_s1;
         ing_gate_range_s2   <= (ing_range_s1 < reg_range_min) || (ing_range_s1 > reg_range_max);
         ing_gate_snr_s2     <= (ing_snr_s1 < reg_snr_min);
@@ -270,6 +274,7 @@ module hem_ingest (
         ing_det_el       <= ing_el_s2;
         ing_det_doppler  <= ing_doppler_s2;
         ing_det_accepted <= ing_accept_s2;
+        ing_det_range    <= ing_range_s2;
         ing_det_weight   <= ing_accept_s2 ? ing_weight_s2 : 8'd0;
     end
 
