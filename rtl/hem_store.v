@@ -20,7 +20,8 @@ module hem_store (
     ing_meta_az_span,
     ing_meta_el_span,
     hyp_fit_take,
-    hyp_lab_start,
+    gnd_half_take,
+    gnd_lab_start,
     lab_done,
     scr_scan_valid,
     scr_scan_row,
@@ -30,6 +31,8 @@ module hem_store (
     smp_cmp_addr,
     lab_scan_valid,
     lab_scan_row,
+    gnd_scan_valid,
+    gnd_scan_row,
     sto_load_ready,
     sto_fit_ready,
     sto_fit_sensor,
@@ -48,6 +51,8 @@ module hem_store (
     sto_cmp_data,
     sto_lscan_valid,
     sto_lscan_data,
+    sto_gscan_valid,
+    sto_gscan_data,
     sto_half_state
 );
 
@@ -57,6 +62,7 @@ module hem_store (
     localparam integer HALVES = 2;
     localparam integer BANK_W = 4;
     localparam integer SCAN_W = HEM_LANES * HEM_ENTRY_W;
+    localparam integer GND_SCAN_W = HEM_LANES * HEM_ENTRY_GND_W;
     localparam integer META_W = HEM_SENSOR_W + 2 * HEM_COUNT_W + 2 + HEM_AXI_ADDR_W + 2 * HEM_SPAN_W;
 
     // Port widths
@@ -72,7 +78,7 @@ module hem_store (
     input wire dcu_ent_valid;
     input wire dcu_ent_end;
     input wire [HEM_INDEX_W-1:0] dcu_ent_index;
-    input wire [HEM_ENTRY_W-1:0] dcu_ent_data;
+    input wire [HEM_ENTRY_GND_W-1:0] dcu_ent_data;
     input wire ing_cmp_valid;
     input wire [HEM_CMP_ADDR_W-1:0] ing_cmp_addr;
     input wire [HEM_CMP_W-1:0] ing_cmp_data;
@@ -86,7 +92,8 @@ module hem_store (
 
     // Ownership hand-overs
     input wire hyp_fit_take;
-    input wire hyp_lab_start;
+    input wire gnd_half_take;
+    input wire gnd_lab_start;
     input wire lab_done;
 
     // Read requests
@@ -98,6 +105,8 @@ module hem_store (
     input wire [HEM_CMP_ADDR_W-1:0] smp_cmp_addr;
     input wire lab_scan_valid;
     input wire [HEM_ROW_W-1:0] lab_scan_row;
+    input wire gnd_scan_valid;
+    input wire [HEM_ROW_W-1:0] gnd_scan_row;
 
     // Half status
     output wire sto_load_ready;
@@ -119,7 +128,9 @@ module hem_store (
     output wire sto_cmp_valid;
     output wire [HEM_CMP_W-1:0] sto_cmp_data;
     output wire sto_lscan_valid;
-    output wire [SCAN_W-1:0] sto_lscan_data;
+    output wire [GND_SCAN_W-1:0] sto_lscan_data;
+    output wire sto_gscan_valid;
+    output wire [GND_SCAN_W-1:0] sto_gscan_data;
     output wire [HALVES*STATE_W-1:0] sto_half_state;
 
     reg     [               2:0] sto_state            [   0:HALVES-1];
@@ -132,7 +143,7 @@ module hem_store (
     reg                          sto_wr_valid_s1;
     reg                          sto_wr_end_s1;
     reg     [   HEM_INDEX_W-1:0] sto_wr_index_s1;
-    reg     [   HEM_ENTRY_W-1:0] sto_wr_data_s1;
+    reg     [HEM_ENTRY_GND_W-1:0] sto_wr_data_s1;
     reg                          sto_cmp_valid_s1;
     reg     [HEM_CMP_ADDR_W-1:0] sto_cmp_addr_s1;
     reg     [     HEM_CMP_W-1:0] sto_cmp_data_s1;
@@ -140,6 +151,7 @@ module hem_store (
     wire                         sto_any_loading;
     wire                         sto_fit_owned;
     wire                         sto_lab_owned;
+    wire                         sto_gnd_owned;
     wire                         sto_fit_meta_shown;
     wire    [        META_W-1:0] sto_fit_meta;
 
@@ -147,14 +159,22 @@ module hem_store (
     wire    [        HALVES-1:0] sto_half_cmp_wr;
     wire    [        HALVES-1:0] sto_half_scan;
     wire    [        HALVES-1:0] sto_half_scan_label;
+    wire    [        HALVES-1:0] sto_half_scan_ground;
     wire    [     HEM_ROW_W-1:0] sto_half_row         [   0:HALVES-1];
     wire    [        HALVES-1:0] sto_half_rd;
     wire    [        HALVES-1:0] sto_half_cmp_rd;
     wire    [        HALVES-1:0] sto_half_fit_load;
     wire    [        HALVES-1:0] sto_half_lab_load;
-    wire    [        SCAN_W-1:0] sto_half_bank_data   [   0:HALVES-1];
+    wire    [        HALVES-1:0] sto_half_gnd_load;
+    wire    [    GND_SCAN_W-1:0] sto_half_bank_data   [   0:HALVES-1];
+    // The fit side reads no range bits
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire    [    GND_SCAN_W-1:0] sto_fit_bank;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire    [        SCAN_W-1:0] sto_fit_lanes;
     wire    [        HALVES-1:0] sto_half_fscan_valid;
     wire    [        HALVES-1:0] sto_half_lscan_valid;
+    wire    [        HALVES-1:0] sto_half_gscan_valid;
     wire    [        HALVES-1:0] sto_half_rd_valid;
     wire    [        HALVES-1:0] sto_half_cmp_valid;
     wire    [     HEM_CMP_W-1:0] sto_half_cmp_data    [   0:HALVES-1];
@@ -162,7 +182,8 @@ module hem_store (
     reg     [        BANK_W-1:0] sto_rd_bank_s1;
     reg     [        BANK_W-1:0] sto_rd_bank_s2;
     reg     [        SCAN_W-1:0] sto_fit_data_s2;
-    reg     [        SCAN_W-1:0] sto_lab_data_s2;
+    reg     [    GND_SCAN_W-1:0] sto_lab_data_s2;
+    reg     [    GND_SCAN_W-1:0] sto_gnd_data_s2;
     wire    [   HEM_ENTRY_W-1:0] sto_fit_word         [0:HEM_LANES-1];
 
     integer                      half;
@@ -213,7 +234,11 @@ module hem_store (
                 if (hyp_fit_take && sto_state[sto_fit_half] == HALF_READY) begin
                     sto_state[sto_fit_half] <= HALF_FITTING;
                 end
-                if (hyp_lab_start && sto_state[sto_fit_half] == HALF_FITTING) begin
+                if (gnd_half_take && sto_state[sto_fit_half] == HALF_FITTING) begin
+                    sto_state[sto_fit_half] <= HALF_GROUND;
+                end
+                if (gnd_lab_start &&
+                    (sto_state[sto_fit_half] == HALF_FITTING || sto_state[sto_fit_half] == HALF_GROUND)) begin
                     sto_state[sto_fit_half] <= HALF_LABELING;
                     sto_lab_half            <= sto_fit_half;
                     sto_fit_half            <= ~sto_fit_half;
@@ -253,6 +278,7 @@ module hem_store (
     // Connect each half to its owner only
     assign sto_fit_owned = (sto_state[sto_fit_half] == HALF_FITTING);
     assign sto_lab_owned = (sto_state[sto_lab_half] == HALF_LABELING);
+    assign sto_gnd_owned = (sto_state[sto_fit_half] == HALF_GROUND);
     assign sto_fscan_ready = !smp_rd_valid;
 
     genvar part;
@@ -260,14 +286,17 @@ module hem_store (
         for (part = 0; part < HALVES; part = part + 1) begin : g_half
             wire sto_is_fit = sto_fit_owned && (sto_fit_half == part);
             wire sto_is_lab = sto_lab_owned && (sto_lab_half == part);
+            wire sto_is_gnd = sto_gnd_owned && (sto_fit_half == part);
 
             assign sto_half_wr[part] = sto_wr_valid_s1 && (sto_state[part] == HALF_LOADING);
             assign sto_half_cmp_wr[part] = sto_cmp_valid_s1 && (sto_state[part] == HALF_LOADING);
             assign sto_half_rd[part] = sto_is_fit && smp_rd_valid;
             assign sto_half_cmp_rd[part] = sto_is_fit && smp_cmp_valid;
-            assign sto_half_scan[part] = (sto_is_fit && scr_scan_valid) || (sto_is_lab && lab_scan_valid);
+            assign sto_half_scan[part] = (sto_is_fit && scr_scan_valid) || (sto_is_lab && lab_scan_valid) ||
+                                         (sto_is_gnd && gnd_scan_valid);
             assign sto_half_scan_label[part] = sto_is_lab;
-            assign sto_half_row[part] = sto_is_lab ? lab_scan_row : scr_scan_row;
+            assign sto_half_scan_ground[part] = sto_is_gnd;
+            assign sto_half_row[part] = sto_is_lab ? lab_scan_row : sto_is_gnd ? gnd_scan_row : scr_scan_row;
 
             hem_store_half u_half (
                 .clk          (clk),
@@ -280,6 +309,7 @@ module hem_store (
                 .cmp_wr_data  (sto_cmp_data_s1),
                 .scan_valid   (sto_half_scan[part]),
                 .scan_label   (sto_half_scan_label[part]),
+                .scan_ground  (sto_half_scan_ground[part]),
                 .scan_row     (sto_half_row[part]),
                 .rd_valid     (sto_half_rd[part]),
                 .rd_index     (smp_rd_index),
@@ -287,9 +317,11 @@ module hem_store (
                 .cmp_rd_addr  (smp_cmp_addr),
                 .fit_load     (sto_half_fit_load[part]),
                 .lab_load     (sto_half_lab_load[part]),
+                .gnd_load     (sto_half_gnd_load[part]),
                 .bank_data    (sto_half_bank_data[part]),
                 .fscan_valid  (sto_half_fscan_valid[part]),
                 .lscan_valid  (sto_half_lscan_valid[part]),
+                .gscan_valid  (sto_half_gscan_valid[part]),
                 .rd_out_valid (sto_half_rd_valid[part]),
                 .cmp_out_valid(sto_half_cmp_valid[part]),
                 .cmp_out_data (sto_half_cmp_data[part])
@@ -304,16 +336,23 @@ module hem_store (
         sto_rd_bank_s1 <= smp_rd_index[BANK_W-1:0];
         sto_rd_bank_s2 <= sto_rd_bank_s1;
         if (|sto_half_fit_load) begin
-            sto_fit_data_s2 <= sto_half_fit_load[1] ? sto_half_bank_data[1] : sto_half_bank_data[0];
+            sto_fit_data_s2 <= sto_fit_lanes;
         end
         if (|sto_half_lab_load) begin
             sto_lab_data_s2 <= sto_half_lab_load[1] ? sto_half_bank_data[1] : sto_half_bank_data[0];
         end
+        if (|sto_half_gnd_load) begin
+            sto_gnd_data_s2 <= sto_half_gnd_load[1] ? sto_half_bank_data[1] : sto_half_bank_data[0];
+        end
     end
+
+    // Drop the range from the fit side
+    assign sto_fit_bank = sto_half_fit_load[1] ? sto_half_bank_data[1] : sto_half_bank_data[0];
 
     genvar flat;
     generate
         for (flat = 0; flat < HEM_LANES; flat = flat + 1) begin : g_word
+            assign sto_fit_lanes[flat*HEM_ENTRY_W+:HEM_ENTRY_W] = sto_fit_bank[flat*HEM_ENTRY_GND_W+:HEM_ENTRY_W];
             assign sto_fit_word[flat] = sto_fit_data_s2[flat*HEM_ENTRY_W+:HEM_ENTRY_W];
         end
     endgenerate
@@ -323,6 +362,8 @@ module hem_store (
     assign sto_fscan_data = sto_fit_data_s2;
     assign sto_lscan_valid = |sto_half_lscan_valid;
     assign sto_lscan_data = sto_lab_data_s2;
+    assign sto_gscan_valid = |sto_half_gscan_valid;
+    assign sto_gscan_data = sto_gnd_data_s2;
     assign sto_rd_valid = |sto_half_rd_valid;
     assign sto_rd_data = sto_fit_word[sto_rd_bank_s2];
     assign sto_cmp_valid = |sto_half_cmp_valid;

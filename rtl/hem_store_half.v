@@ -11,6 +11,7 @@ module hem_store_half (
     cmp_wr_data,
     scan_valid,
     scan_label,
+    scan_ground,
     scan_row,
     rd_valid,
     rd_index,
@@ -18,9 +19,11 @@ module hem_store_half (
     cmp_rd_addr,
     fit_load,
     lab_load,
+    gnd_load,
     bank_data,
     fscan_valid,
     lscan_valid,
+    gscan_valid,
     rd_out_valid,
     cmp_out_valid,
     cmp_out_data
@@ -29,10 +32,10 @@ module hem_store_half (
     `include "hem_params.vh"
 
     localparam integer BANK_W = 4;
-    localparam integer PAD_W = HEM_RAM_W - HEM_ENTRY_W;
+    localparam integer PAD_W = HEM_RAM_W - HEM_ENTRY_GND_W;
 
     // Port widths
-    localparam integer SCAN_W = HEM_LANES * HEM_ENTRY_W;
+    localparam integer SCAN_W = HEM_LANES * HEM_ENTRY_GND_W;
 
     input wire clk;
     input wire rst_n;
@@ -40,7 +43,7 @@ module hem_store_half (
     // Writes
     input wire wr_valid;
     input wire [HEM_INDEX_W-1:0] wr_index;
-    input wire [HEM_ENTRY_W-1:0] wr_data;
+    input wire [HEM_ENTRY_GND_W-1:0] wr_data;
     input wire cmp_wr_valid;
     input wire [HEM_CMP_ADDR_W-1:0] cmp_wr_addr;
     input wire [HEM_CMP_W-1:0] cmp_wr_data;
@@ -48,6 +51,7 @@ module hem_store_half (
     // Reads
     input wire scan_valid;
     input wire scan_label;
+    input wire scan_ground;
     input wire [HEM_ROW_W-1:0] scan_row;
     input wire rd_valid;
     input wire [HEM_INDEX_W-1:0] rd_index;
@@ -57,9 +61,11 @@ module hem_store_half (
     // Read data
     output wire fit_load;
     output wire lab_load;
+    output wire gnd_load;
     output wire [SCAN_W-1:0] bank_data;
     output wire fscan_valid;
     output wire lscan_valid;
+    output wire gscan_valid;
     output wire rd_out_valid;
     output wire cmp_out_valid;
     output wire [HEM_CMP_W-1:0] cmp_out_data;
@@ -76,10 +82,12 @@ module hem_store_half (
 
     reg                       sto_fscan_s1;
     reg                       sto_lscan_s1;
+    reg                       sto_gscan_s1;
     reg                       sto_rd_s1;
     reg                       sto_cmp_s1;
     reg                       sto_fscan_s2;
     reg                       sto_lscan_s2;
+    reg                       sto_gscan_s2;
     reg                       sto_rd_s2;
     reg                       sto_cmp_s2;
     reg  [     HEM_CMP_W-1:0] sto_cmp_data_s2;
@@ -130,19 +138,23 @@ module hem_store_half (
         if (!rst_n) begin
             sto_fscan_s1 <= 1'b0;
             sto_lscan_s1 <= 1'b0;
+            sto_gscan_s1 <= 1'b0;
             sto_rd_s1    <= 1'b0;
             sto_cmp_s1   <= 1'b0;
             sto_fscan_s2 <= 1'b0;
             sto_lscan_s2 <= 1'b0;
+            sto_gscan_s2 <= 1'b0;
             sto_rd_s2    <= 1'b0;
             sto_cmp_s2   <= 1'b0;
         end else begin
-            sto_fscan_s1 <= scan_valid && !rd_valid && !scan_label;
+            sto_fscan_s1 <= scan_valid && !rd_valid && !scan_label && !scan_ground;
             sto_lscan_s1 <= scan_valid && !rd_valid && scan_label;
+            sto_gscan_s1 <= scan_valid && !rd_valid && scan_ground;
             sto_rd_s1    <= rd_valid;
             sto_cmp_s1   <= cmp_rd_valid && !cmp_wr_valid;
             sto_fscan_s2 <= sto_fscan_s1;
             sto_lscan_s2 <= sto_lscan_s1;
+            sto_gscan_s2 <= sto_gscan_s1;
             sto_rd_s2    <= sto_rd_s1;
             sto_cmp_s2   <= sto_cmp_s1;
         end
@@ -161,14 +173,16 @@ module hem_store_half (
     genvar flat;
     generate
         for (flat = 0; flat < HEM_LANES; flat = flat + 1) begin : g_flat
-            assign bank_data[flat*HEM_ENTRY_W+:HEM_ENTRY_W] = sto_bank_rdata[flat][HEM_ENTRY_W-1:0];
+            assign bank_data[flat*HEM_ENTRY_GND_W+:HEM_ENTRY_GND_W] = sto_bank_rdata[flat][HEM_ENTRY_GND_W-1:0];
         end
     endgenerate
 
     assign fit_load      = sto_fscan_s1 || sto_rd_s1;
     assign lab_load      = sto_lscan_s1;
+    assign gnd_load      = sto_gscan_s1;
     assign fscan_valid   = sto_fscan_s2;
     assign lscan_valid   = sto_lscan_s2;
+    assign gscan_valid   = sto_gscan_s2;
     assign rd_out_valid  = sto_rd_s2;
     assign cmp_out_valid = sto_cmp_s2;
     assign cmp_out_data  = sto_cmp_data_s2;
