@@ -43,7 +43,7 @@ module hem_hypctl (
     input  wire         scr_res_valid,
     input  wire [191:0] scr_res_cost,
     input  wire [ 51:0] scr_res_inliers,
-    input  wire         lab_ready,
+    input  wire         gnd_ready,
     output wire         hyp_lab_start,
     output wire [  2:0] hyp_lab_sensor,
     output wire [ 12:0] hyp_lab_count,
@@ -51,6 +51,7 @@ module hem_hypctl (
     output wire         hyp_lab_skip,
     output wire         hyp_lab_vel_valid,
     output wire [ 59:0] hyp_lab_vel,
+    output wire         hyp_lab_3d,
     output wire         hyp_res_valid,
     output wire [  2:0] hyp_res_sensor,
     output wire [  7:0] hyp_res_flags,
@@ -504,7 +505,7 @@ module hem_hypctl (
         {{HEM_VEL_W{1'b0}}, end_prior_vel[2*HEM_VEL_W-1:0]} : {HEM_VEL3_W{1'b0}};
 
     // Start the labeler in a cycle where it is ready
-    assign seq_lab_go = (seq_state == SEQ_LABEL) && lab_ready && (end_gap == 3'd0) && !seq_res_valid;
+    assign seq_lab_go = (seq_state == SEQ_LABEL) && gnd_ready && (end_gap == 3'd0) && !seq_res_valid;
 
     // Sensor sequence
     always @(posedge clk or negedge rst_n) begin
@@ -714,6 +715,7 @@ module hem_hypctl (
     assign hyp_lab_skip       = seq_missing;
     assign hyp_lab_vel_valid  = end_lab_vel_valid;
     assign hyp_lab_vel        = end_lab_vel;
+    assign hyp_lab_3d         = seq_fit_3d;
 
     assign hyp_ref_start      = end_ref_start;
     assign hyp_ref_sensor     = seq_sensor;
