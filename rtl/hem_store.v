@@ -139,6 +139,7 @@ module hem_store (
     reg                          sto_fill_half;
     reg                          sto_fit_half;
     reg                          sto_lab_half;
+    reg                          sto_gnd_half;
 
     reg                          sto_wr_valid_s1;
     reg                          sto_wr_end_s1;
@@ -221,6 +222,7 @@ module hem_store (
             sto_fill_half <= 1'b0;
             sto_fit_half  <= 1'b0;
             sto_lab_half  <= 1'b0;
+            sto_gnd_half  <= 1'b0;
         end else begin
             if (frm_commit) begin
                 sto_load_half <= 1'b0;
@@ -236,9 +238,15 @@ module hem_store (
                 end
                 if (gnd_half_take && sto_state[sto_fit_half] == HALF_FITTING) begin
                     sto_state[sto_fit_half] <= HALF_GROUND;
+                    sto_gnd_half            <= sto_fit_half;
+                    sto_fit_half            <= ~sto_fit_half;
                 end
-                if (gnd_lab_start &&
-                    (sto_state[sto_fit_half] == HALF_FITTING || sto_state[sto_fit_half] == HALF_GROUND)) begin
+
+                // Label the GROUND half when there is one, else the FITTING half
+                if (gnd_lab_start && sto_state[sto_gnd_half] == HALF_GROUND) begin
+                    sto_state[sto_gnd_half] <= HALF_LABELING;
+                    sto_lab_half            <= sto_gnd_half;
+                end else if (gnd_lab_start && sto_state[sto_fit_half] == HALF_FITTING) begin
                     sto_state[sto_fit_half] <= HALF_LABELING;
                     sto_lab_half            <= sto_fit_half;
                     sto_fit_half            <= ~sto_fit_half;
@@ -278,7 +286,7 @@ module hem_store (
     // Connect each half to its owner only
     assign sto_fit_owned = (sto_state[sto_fit_half] == HALF_FITTING);
     assign sto_lab_owned = (sto_state[sto_lab_half] == HALF_LABELING);
-    assign sto_gnd_owned = (sto_state[sto_fit_half] == HALF_GROUND);
+    assign sto_gnd_owned = (sto_state[sto_gnd_half] == HALF_GROUND);
     assign sto_fscan_ready = !smp_rd_valid;
 
     genvar part;
@@ -286,7 +294,7 @@ module hem_store (
         for (part = 0; part < HALVES; part = part + 1) begin : g_half
             wire sto_is_fit = sto_fit_owned && (sto_fit_half == part);
             wire sto_is_lab = sto_lab_owned && (sto_lab_half == part);
-            wire sto_is_gnd = sto_gnd_owned && (sto_fit_half == part);
+            wire sto_is_gnd = sto_gnd_owned && (sto_gnd_half == part);
 
             assign sto_half_wr[part] = sto_wr_valid_s1 && (sto_state[part] == HALF_LOADING);
             assign sto_half_cmp_wr[part] = sto_cmp_valid_s1 && (sto_state[part] == HALF_LOADING);
