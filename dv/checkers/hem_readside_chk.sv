@@ -22,7 +22,7 @@ module hem_readside_chk (
     input logic         dma_load_end,
     input logic [  1:0] half_wr,
     input logic [ 11:0] wr_index,
-    input logic [ 78:0] wr_data,
+    input logic [ 94:0] wr_data,
     input logic [  1:0] half_cmp_wr,
     input logic [ 10:0] cmp_addr,
     input logic [ 38:0] cmp_data,
@@ -52,7 +52,7 @@ module hem_readside_chk (
     logic [12:0] ref_good;
     logic [12:0] ref_accepted;
     logic        ref_err;
-    logic [16:0] ref_record    [0:4095];
+    logic [32:0] ref_record    [0:4095];
     logic [11:0] ref_index     [0:4095];
 
     logic        wr_any;
@@ -60,7 +60,7 @@ module hem_readside_chk (
     logic [12:0] wr_count;
     logic [12:0] cmp_count;
     logic [12:0] cmp_words;
-    logic [16:0] wr_expect;
+    logic [32:0] wr_expect;
     logic [12:0] cmp_even;
     logic [12:0] cmp_odd;
     logic        cmp_low_ok;
@@ -138,7 +138,7 @@ module hem_readside_chk (
 
     always_ff @(posedge clk) begin
         if (list_beat && !beat_err && !ref_err && !ref_good[12]) begin
-            ref_record[ref_good[11:0]] <= {beat_accepted, m_axi_rdata[63:48]};
+            ref_record[ref_good[11:0]] <= {beat_range, beat_accepted, m_axi_rdata[63:48]};
             if (beat_accepted && !ref_accepted[12]) ref_index[ref_accepted[11:0]] <= ref_good[11:0];
         end
     end
@@ -216,18 +216,24 @@ module hem_readside_chk (
 
     a_wr_record :
     assert property (@(posedge clk) disable iff (!rst_n)
-        wr_any && {1'b0, wr_index} < ref_good |-> {wr_data[78], wr_data[69:54]} == wr_expect)
+        wr_any && {1'b0, wr_index} < ref_good |-> {wr_data[94:79], wr_data[78], wr_data[69:54]} == wr_expect)
     else
         $error(
-            "hem_readside_chk: entry %0d carries accepted %0b Doppler %0h, the record has %0b %0h in %m",
+            "hem_readside_chk: entry %0d carries range %0h accepted %0b Doppler %0h, the record has %0h %0b %0h in %m",
             $sampled(
                 wr_index
+            ),
+            $sampled(
+                wr_data[94:79]
             ),
             $sampled(
                 wr_data[78]
             ),
             $sampled(
                 wr_data[69:54]
+            ),
+            $sampled(
+                wr_expect[32:17]
             ),
             $sampled(
                 wr_expect[16]

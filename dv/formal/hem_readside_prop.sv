@@ -20,7 +20,7 @@ module hem_readside_prop (
     input logic [ 15:0] reg_snr_min,
     input logic [ 15:0] reg_elev_max,
     input logic         hyp_fit_take,
-    input logic         hyp_lab_start,
+    input logic         gnd_lab_start,
     input logic         lab_done,
     input logic [  3:0] watch
 );
@@ -105,6 +105,7 @@ module hem_readside_prop (
     logic [15:0] ing_det_doppler;
     logic [ 7:0] ing_det_weight;
     logic        ing_det_accepted;
+    logic [15:0] ing_det_range;
     logic        ing_cmp_valid;
     logic [10:0] ing_cmp_addr;
     logic [38:0] ing_cmp_data;
@@ -146,6 +147,7 @@ module hem_readside_prop (
         .ing_det_doppler    (ing_det_doppler),
         .ing_det_weight     (ing_det_weight),
         .ing_det_accepted   (ing_det_accepted),
+        .ing_det_range      (ing_det_range),
         .ing_cmp_valid      (ing_cmp_valid),
         .ing_cmp_addr       (ing_cmp_addr),
         .ing_cmp_data       (ing_cmp_data),
@@ -167,7 +169,7 @@ module hem_readside_prop (
     logic        dcu_ent_valid;
     logic        dcu_ent_end;
     logic [11:0] dcu_ent_index;
-    logic [78:0] dcu_ent_data;
+    logic [94:0] dcu_ent_data;
 
     hem_dcu u_dcu (
         .clk             (clk),
@@ -187,6 +189,7 @@ module hem_readside_prop (
         .ing_det_doppler (ing_det_doppler),
         .ing_det_weight  (ing_det_weight),
         .ing_det_accepted(ing_det_accepted),
+        .ing_det_range   (ing_det_range),
         .dcu_setup_done  (dcu_setup_done),
         .dcu_cal_geom    (),
         .dcu_ent_valid   (dcu_ent_valid),
@@ -212,7 +215,7 @@ module hem_readside_prop (
     logic          sto_cmp_valid;
     logic [  38:0] sto_cmp_data;
     logic          sto_lscan_valid;
-    logic [1263:0] sto_lscan_data;
+    logic [1519:0] sto_lscan_data;
     logic [   5:0] sto_half_state;
 
     hem_store u_store (
@@ -235,7 +238,8 @@ module hem_readside_prop (
         .ing_meta_az_span   (ing_meta_az_span),
         .ing_meta_el_span   (ing_meta_el_span),
         .hyp_fit_take       (hyp_fit_take),
-        .hyp_lab_start      (hyp_lab_start),
+        .gnd_half_take      (1'b0),
+        .gnd_lab_start      (gnd_lab_start),
         .lab_done           (lab_done),
         .scr_scan_valid     (1'b0),
         .scr_scan_row       (8'd0),
@@ -245,6 +249,8 @@ module hem_readside_prop (
         .smp_cmp_addr       (11'd0),
         .lab_scan_valid     (1'b0),
         .lab_scan_row       (8'd0),
+        .gnd_scan_valid     (1'b0),
+        .gnd_scan_row       (8'd0),
         .sto_load_ready     (sto_load_ready),
         .sto_fit_ready      (sto_fit_ready),
         .sto_fit_sensor     (sto_fit_sensor),
@@ -263,6 +269,8 @@ module hem_readside_prop (
         .sto_cmp_data       (sto_cmp_data),
         .sto_lscan_valid    (sto_lscan_valid),
         .sto_lscan_data     (sto_lscan_data),
+        .sto_gscan_valid    (),
+        .sto_gscan_data     (),
         .sto_half_state     (sto_half_state)
     );
 
@@ -294,13 +302,14 @@ module hem_readside_prop (
     logic             watch_seen;
     logic             watch_accepted;
     logic [     15:0] watch_doppler;
+    logic [     15:0] watch_range;
     logic [REF_W-1:0] watch_ordinal;
 
     logic             wr_any;
     logic             cmp_any;
     logic             list_end;
     logic [     11:0] wr_index;
-    logic [     78:0] wr_data;
+    logic [     94:0] wr_data;
     logic [     10:0] cmp_addr;
     logic [     38:0] cmp_data;
     logic [     11:0] cmp_watch;
@@ -399,6 +408,7 @@ module hem_readside_prop (
             watch_seen     <= 1'b0;
             watch_accepted <= 1'b0;
             watch_doppler  <= '0;
+            watch_range    <= '0;
             watch_ordinal  <= '0;
         end else if (dma_load_start) begin
             list_open    <= 1'b1;
@@ -418,6 +428,7 @@ module hem_readside_prop (
                     watch_seen     <= 1'b1;
                     watch_accepted <= beat_accepted;
                     watch_doppler  <= m_axi_rdata[63:48];
+                    watch_range    <= m_axi_rdata[15:0];
                     watch_ordinal  <= ref_accepted;
                 end
             end
@@ -461,11 +472,12 @@ module hem_readside_prop (
     assert property (@(posedge clk) disable iff (!rst_n)
         !wr_any || (wr_index == 12'(wr_count) && wr_count < ref_good));
 
-    // The watched record keeps its Doppler and its gate result
+    // The watched record keeps its Doppler, its gate result and its range
     a_wr_record :
     assert property (@(posedge clk) disable iff (!rst_n)
         !(wr_any && wr_index == 12'(watch))
-        || (watch_seen && wr_data[69:54] == watch_doppler && wr_data[78] == watch_accepted));
+        || (watch_seen && wr_data[69:54] == watch_doppler && wr_data[78] == watch_accepted
+            && wr_data[94:79] == watch_range));
 
     // Compaction words in order, the watched record under its ordinal
     a_cmp_order :
@@ -526,6 +538,7 @@ module hem_readside_prop (
     logic [     11:0] dcu_idx      [1:DCU_LAT];
     logic [     15:0] dcu_doppler  [1:DCU_LAT];
     logic             dcu_acc      [1:DCU_LAT];
+    logic [     15:0] dcu_range    [1:DCU_LAT];
     logic [      5:0] dcu_ahead    [0:DCU_LAT];
     logic [      5:0] dcu_ends;
     logic [DCU_LAT:1] dcu_e_from;
@@ -586,6 +599,7 @@ module hem_readside_prop (
         assign dcu_idx[stage]     = u_dcu.dcu_tag_d[stage][11:0];
         assign dcu_doppler[stage] = u_dcu.dcu_tag_d[stage][27:12];
         assign dcu_acc[stage]     = u_dcu.dcu_tag_d[stage][36];
+        assign dcu_range[stage]   = u_dcu.dcu_tag_d[stage][52:37];
     end
 
     always_comb begin
@@ -757,25 +771,31 @@ module hem_readside_prop (
             assert (watch_seen == (ref_good > watch));
             if (watch_seen) assert (watch_ordinal + REF_W'(watch_accepted) <= ref_accepted);
             if (watch_at_rec)
-                assert (dma_rec_data[63:48] == watch_doppler && acc_rec == watch_accepted
+                assert (dma_rec_data[63:48] == watch_doppler && dma_rec_data[15:0] == watch_range
+                    && acc_rec == watch_accepted
                     && (!watch_accepted || ordinal + 13'(acc_s1) + 13'(acc_s2) == 13'(watch_ordinal)));
             if (watch_at_s1)
-                assert (u_ingest.ing_doppler_s1 == watch_doppler && acc_s1 == watch_accepted
+                assert (u_ingest.ing_doppler_s1 == watch_doppler && u_ingest.ing_range_s1 == watch_range
+                    && acc_s1 == watch_accepted
                     && (!watch_accepted || ordinal + 13'(acc_s2) == 13'(watch_ordinal)));
             if (watch_at_s2)
-                assert (u_ingest.ing_doppler_s2 == watch_doppler && acc_s2 == watch_accepted
+                assert (u_ingest.ing_doppler_s2 == watch_doppler && u_ingest.ing_range_s2 == watch_range
+                    && acc_s2 == watch_accepted
                     && (!watch_accepted || ordinal == 13'(watch_ordinal)));
             if (watch_past && watch_accepted) assert (ordinal > 13'(watch_ordinal));
             if (watch_past && watch_accepted && ordinal[0] && ordinal == 13'(watch_ordinal) + 13'd1)
                 assert (u_ingest.ing_even_index == 12'(watch));
             if (ing_det_valid && ing_det_index == 12'(watch))
-                assert (ing_det_doppler == watch_doppler && ing_det_accepted == watch_accepted);
+                assert (ing_det_doppler == watch_doppler && ing_det_accepted == watch_accepted
+                    && ing_det_range == watch_range);
             for (int stage = 1; stage <= DCU_LAT; stage++) begin
                 if (dcu_v[stage] && dcu_idx[stage] == 12'(watch))
-                    assert (dcu_doppler[stage] == watch_doppler && dcu_acc[stage] == watch_accepted);
+                    assert (dcu_doppler[stage] == watch_doppler && dcu_acc[stage] == watch_accepted
+                        && dcu_range[stage] == watch_range);
             end
             if (u_store.sto_wr_valid_s1 && wr_index == 12'(watch))
-                assert (watch_seen && wr_data[69:54] == watch_doppler && wr_data[78] == watch_accepted);
+                assert (watch_seen && wr_data[69:54] == watch_doppler && wr_data[78] == watch_accepted
+                    && wr_data[94:79] == watch_range);
             if (ing_cmp_valid && watch_seen && watch_accepted && ing_cmp_addr == 11'(watch_ordinal >> 1))
                 assert ((watch_ordinal[0] ? ing_cmp_data[23:12] : ing_cmp_data[11:0]) == 12'(watch));
             if (u_store.sto_cmp_valid_s1 && watch_seen && watch_accepted && cmp_addr == 11'(watch_ordinal >> 1))

@@ -26,13 +26,14 @@ def parse_plusargs(items):
     return values
 
 
-def pack_entry(u, doppler, weight, accepted):
+def pack_entry(u, doppler, weight, accepted, distance):
     word = 0
     for k, value in enumerate(u):
         word |= (value & 0x3FFFF) << (18 * k)
     word |= (doppler & 0xFFFF) << 54
     word |= (weight & 0xFF) << 70
     word |= (accepted & 1) << 78
+    word |= (distance & 0xFFFF) << 79
     return word
 
 
@@ -66,6 +67,7 @@ def main():
     # Without +corr=1 they are offered with the apply bit clear and must have no effect.
     corr_rng = random.Random(seed + 7919)
     corrections = [tuple(corr_rng.randrange(65536) for _ in range(3)) for _ in range(SENSORS)]
+    range_rng = random.Random(seed + 104729)
 
     # Fixed mounts on sensors 0 and 1 reach the folds and the clamps
     mounts = [(0, 0, 0), (0x8000, 0x4000, 0xC000)]
@@ -111,17 +113,18 @@ def main():
             u = dcu_ref.vehicle_direction(matrices[sensor], azimuth, elevation)
             ref = float_direction(in_use[sensor], azimuth, elevation)
             ref_fixed = [int(round(value * REF_SCALE)) for value in ref]
-            entry = pack_entry(u, doppler, weight, accepted)
-            handle.write(f"0 {sensor} {index} {azimuth} {elevation} {doppler & 0xFFFF} {weight} {accepted} "
-                         f"{entry:020x} {ref_fixed[0]} {ref_fixed[1]} {ref_fixed[2]}\n")
+            distance = range_rng.choice([0, 0xFFFF, range_rng.randrange(65536)])
+            entry = pack_entry(u, doppler, weight, accepted, distance)
+            handle.write(f"0 {sensor} {index} {azimuth} {elevation} {doppler & 0xFFFF} {weight} {accepted} {distance} "
+                         f"{entry:024x} {ref_fixed[0]} {ref_fixed[1]} {ref_fixed[2]}\n")
             lines += 1
             index += 1
             if index == list_size:
-                handle.write("1 0 0 0 0 0 0 0 0 0 0 0\n")
+                handle.write("1 0 0 0 0 0 0 0 0 0 0 0 0\n")
                 lines += 1
                 index = 0
                 list_size = rng.randrange(1, 4097)
-        handle.write("1 0 0 0 0 0 0 0 0 0 0 0\n")
+        handle.write("1 0 0 0 0 0 0 0 0 0 0 0 0\n")
         lines += 1
     print(f"dcu_prep: seed {seed}, corrections {'applied' if apply else 'offered unapplied'}, "
           f"{len(detections)} detections, {lines} lines in {out / 'vectors.txt'}")

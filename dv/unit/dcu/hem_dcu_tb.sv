@@ -26,16 +26,17 @@ module hem_dcu_tb;
     logic [15:0] ing_det_doppler;
     logic [ 7:0] ing_det_weight;
     logic        ing_det_accepted;
+    logic [15:0] ing_det_range;
     logic        dcu_setup_done;
     logic        dcu_ent_valid;
     logic        dcu_ent_end;
     logic [11:0] dcu_ent_index;
-    logic [78:0] dcu_ent_data;
+    logic [94:0] dcu_ent_data;
 
     typedef struct {
         bit          is_end;
         logic [11:0] index;
-        logic [78:0] entry;
+        logic [94:0] entry;
         longint      ref_u[3];
         int          cycle;
     } item_t;
@@ -70,6 +71,7 @@ module hem_dcu_tb;
         .ing_det_doppler (ing_det_doppler),
         .ing_det_weight  (ing_det_weight),
         .ing_det_accepted(ing_det_accepted),
+        .ing_det_range   (ing_det_range),
         .dcu_setup_done  (dcu_setup_done),
         .dcu_cal_geom    (dcu_cal_geom),
         .dcu_ent_valid   (dcu_ent_valid),
@@ -229,7 +231,8 @@ module hem_dcu_tb;
         int            doppler;
         int            weight;
         int            accepted;
-        logic   [79:0] entry;
+        int            distance;
+        logic   [95:0] entry;
         longint        ref_x;
         longint        ref_y;
         longint        ref_z;
@@ -246,7 +249,7 @@ module hem_dcu_tb;
         )) begin
             fields = $fscanf(
                 fd,
-                "%d %d %d %d %d %d %d %d %h %d %d %d\n",
+                "%d %d %d %d %d %d %d %d %d %h %d %d %d\n",
                 kind,
                 sensor,
                 index,
@@ -255,13 +258,14 @@ module hem_dcu_tb;
                 doppler,
                 weight,
                 accepted,
+                distance,
                 entry,
                 ref_x,
                 ref_y,
                 ref_z
             );
             if (fields <= 0) break;
-            if (fields != 12) begin
+            if (fields != 13) begin
                 failed++;
                 $display("Error: vectors.txt line %0d has %0d fields", lines + 1, fields);
                 break;
@@ -282,9 +286,10 @@ module hem_dcu_tb;
             ing_det_doppler  <= doppler[15:0];
             ing_det_weight   <= weight[7:0];
             ing_det_accepted <= accepted[0];
+            ing_det_range    <= distance[15:0];
             item.is_end = (kind == 1);
             item.index = index[11:0];
-            item.entry = entry[78:0];
+            item.entry = entry[94:0];
             item.ref_u[0] = ref_x;
             item.ref_u[1] = ref_y;
             item.ref_u[2] = ref_z;
@@ -321,6 +326,7 @@ module hem_dcu_tb;
         ing_det_doppler  = '0;
         ing_det_weight   = '0;
         ing_det_accepted = 1'b0;
+        ing_det_range    = '0;
         reg_mount_yaw    = '0;
         reg_mount_pitch  = '0;
         reg_mount_roll   = '0;

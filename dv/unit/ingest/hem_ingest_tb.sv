@@ -32,6 +32,7 @@ module hem_ingest_tb;
     logic [ 15:0] ing_det_doppler;
     logic [  7:0] ing_det_weight;
     logic         ing_det_accepted;
+    logic [ 15:0] ing_det_range;
     logic         ing_cmp_valid;
     logic [ 10:0] ing_cmp_addr;
     logic [ 38:0] ing_cmp_data;
@@ -52,6 +53,7 @@ module hem_ingest_tb;
         int           index;
         int           accepted;
         int           weight;
+        int           range;
     } det_t;
 
     typedef struct {
@@ -64,6 +66,7 @@ module hem_ingest_tb;
     det_t   list_recs  [$];
     integer seed;
     int     passed;
+    int     range_checks;
     int     failed;
     longint cycles;
     int     bubbles;
@@ -112,6 +115,9 @@ module hem_ingest_tb;
                         want.accepted,
                         want.weight
                         ));
+                    check(ing_det_range == 16'(want.range), $sformatf(
+                          "detection %0d: range %0d, expected %0d", want.index, ing_det_range, want.range));
+                    range_checks++;
                 end
             end
             if (ing_cmp_valid) begin
@@ -149,6 +155,7 @@ module hem_ingest_tb;
         int           index;
         int           accepted;
         int           weight;
+        int           range;
         int           addr;
         logic [ 38:0] data;
         int           want_accepted;
@@ -162,8 +169,8 @@ module hem_ingest_tb;
         ));
         list_recs.delete();
         for (int i = 0; i < delivered; i++) begin
-            void'($fscanf(fd, "%d %h %d %d %d\n", code, record, index, accepted, weight));
-            list_recs.push_back('{record, index, accepted, weight});
+            void'($fscanf(fd, "%d %h %d %d %d %d\n", code, record, index, accepted, weight, range));
+            list_recs.push_back('{record, index, accepted, weight, range});
         end
         forever begin
             void'($fscanf(fd, "%d", code));
@@ -254,6 +261,7 @@ module hem_ingest_tb;
         int code;
         int values[4];
         passed    = 0;
+        range_checks = 0;
         failed    = 0;
         ends_seen = 0;
         if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -331,6 +339,8 @@ module hem_ingest_tb;
             ing_drop_invalid == 0 && ing_drop_range == 0 && ing_drop_snr == 0 && ing_drop_elev == 0,
             "drop counts cleared at commit");
 
+        $display("ranges compared %0d", range_checks);
+        check(range_checks > 0, "ranges compared");
         $display("%0d passed, %0d failed", passed, failed);
         if (failed == 0) $display("TEST PASSED");
         else $display("TEST FAILED");

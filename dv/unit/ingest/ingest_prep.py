@@ -141,10 +141,10 @@ def main():
                 failed_gate = gate(record, config)
                 if failed_gate is None:
                     accepted.append((index, record))
-                    handle.write(f"2 {pack(record, rng):032x} {index} 1 {weight(record[4], config['snr_min'])}\n")
+                    handle.write(f"2 {pack(record, rng):032x} {index} 1 {weight(record[4], config['snr_min'])} {record[0]}\n")
                 else:
                     drops[failed_gate] += 1
-                    handle.write(f"2 {pack(record, rng):032x} {index} 0 0\n")
+                    handle.write(f"2 {pack(record, rng):032x} {index} 0 0 {record[0]}\n")
             for word in range((len(accepted) + 1) // 2):
                 even = accepted[2 * word][0]
                 odd = accepted[2 * word + 1][0] if 2 * word + 1 < len(accepted) else 0
