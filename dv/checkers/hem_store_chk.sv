@@ -12,7 +12,9 @@ module hem_store_chk (
     input logic       hyp_fit_take,
     input logic       sto_fit_ready,
     input logic [2:0] sto_fit_sensor,
-    input logic       hyp_lab_start,
+    input logic       gnd_half_take,
+    input logic       gnd_lab_start,
+    input logic       gnd_scan_valid,
     input logic       lab_done,
     input logic       scr_scan_valid,
     input logic       sto_fscan_ready,
@@ -22,6 +24,7 @@ module hem_store_chk (
     input logic [5:0] sto_half_state,
     input logic       fit_half,
     input logic       lab_half,
+    input logic       gnd_half,
     input logic       fill_half,
     input logic       wr_end,
     input logic       wr_valid,
@@ -29,10 +32,12 @@ module hem_store_chk (
     input logic [1:0] half_cmp_wr,
     input logic [1:0] half_scan,
     input logic [1:0] half_scan_label,
+    input logic [1:0] half_scan_ground,
     input logic [1:0] half_rd,
     input logic [1:0] half_cmp_rd,
     input logic [1:0] half_fit_load,
-    input logic [1:0] half_lab_load
+    input logic [1:0] half_lab_load,
+    input logic [1:0] half_gnd_load
 );
 
     localparam logic [2:0] EMPTY = 3'd0;
@@ -40,6 +45,7 @@ module hem_store_chk (
     localparam logic [2:0] READY = 3'd2;
     localparam logic [2:0] FITTING = 3'd3;
     localparam logic [2:0] LABELING = 3'd4;
+    localparam logic [2:0] GROUND = 3'd5;
 
     logic [1:0][2:0] chk_state;
     logic [2:0] chk_next_fit;
@@ -53,7 +59,8 @@ module hem_store_chk (
             EMPTY:    return later == EMPTY || later == LOADING;
             LOADING:  return later == LOADING || later == READY;
             READY:    return later == READY || later == FITTING;
-            FITTING:  return later == FITTING || later == LABELING;
+            FITTING:  return later == FITTING || later == GROUND || later == LABELING;
+            GROUND:   return later == GROUND || later == LABELING;
             LABELING: return later == LABELING || later == EMPTY;
             default:  return 1'b0;
         endcase
@@ -156,10 +163,20 @@ module hem_store_chk (
             "hem_store_chk: fit takes sensor %0d, expected %0d in %m", sto_fit_sensor, chk_next_fit
         );
 
-    a_lab_start_fitting :
+    a_lab_start_owned :
     assert property (@(posedge clk) disable iff (!rst_n)
-        hyp_lab_start |-> chk_state[fit_half] == FITTING)
-    else $error("hem_store_chk: label start while no half is FITTING in %m");
+        gnd_lab_start |-> (chk_state[fit_half] == FITTING || chk_state[gnd_half] == GROUND))
+    else $error("hem_store_chk: label start while no half is FITTING or GROUND in %m");
+
+    a_ground_take_fitting :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        gnd_half_take |-> (chk_state[fit_half] == FITTING && chk_state[!fit_half] != GROUND))
+    else $error("hem_store_chk: ground take while no half is FITTING or one is GROUND in %m");
+
+    a_ground_scan_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (gnd_scan_valid && chk_state[gnd_half] == GROUND) |-> half_scan[gnd_half] && half_scan_ground[gnd_half])
+    else $error("hem_store_chk: ground scan dropped in %m");
 
     a_lab_done_labeling :
     assert property (@(posedge clk) disable iff (!rst_n) lab_done |-> chk_state[lab_half] == LABELING)
@@ -180,6 +197,11 @@ module hem_store_chk (
         !(chk_state[0] == LABELING && chk_state[1] == LABELING))
     else $error("hem_store_chk: both halves LABELING in %m");
 
+    a_one_ground :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(chk_state[0] == GROUND && chk_state[1] == GROUND))
+    else $error("hem_store_chk: both halves GROUND in %m");
+
     a_empty_at_commit :
     assert property (@(posedge clk) disable iff (!rst_n)
         frm_commit |-> (chk_state[0] == EMPTY && chk_state[1] == EMPTY))
@@ -194,6 +216,10 @@ module hem_store_chk (
     assert property (@(posedge clk) disable iff (!rst_n) half_lab_load != 2'b11)
     else $error("hem_store_chk: both halves answer a label scan in %m");
 
+    a_gnd_load_one :
+    assert property (@(posedge clk) disable iff (!rst_n) half_gnd_load != 2'b11)
+    else $error("hem_store_chk: both halves answer a ground scan in %m");
+
     // Per-half ownership and one-port use
     for (genvar h = 0; h < 2; h++) begin : g_half
         a_write_owner :
@@ -203,13 +229,23 @@ module hem_store_chk (
 
         a_fit_owner :
         assert property (@(posedge clk) disable iff (!rst_n)
-            ((half_scan[h] && !half_scan_label[h]) || half_rd[h] || half_cmp_rd[h]) |-> chk_state[h] == FITTING)
+            ((half_scan[h] && !half_scan_label[h] && !half_scan_ground[h]) || half_rd[h] || half_cmp_rd[h])
+                |-> chk_state[h] == FITTING)
         else $error("hem_store_chk: fit read of half %0d in state %0d in %m", h, chk_state[h]);
 
         a_lab_owner :
         assert property (@(posedge clk) disable iff (!rst_n)
             (half_scan[h] && half_scan_label[h]) |-> chk_state[h] == LABELING)
         else $error("hem_store_chk: label read of half %0d in state %0d in %m", h, chk_state[h]);
+
+        a_gnd_owner :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            (half_scan[h] && half_scan_ground[h]) |-> chk_state[h] == GROUND)
+        else $error("hem_store_chk: ground read of half %0d in state %0d in %m", h, chk_state[h]);
+
+        a_one_kind :
+        assert property (@(posedge clk) disable iff (!rst_n) !(half_scan_label[h] && half_scan_ground[h]))
+        else $error("hem_store_chk: half %0d scanned for the labeler and the ground unit in %m", h);
 
         a_one_port :
         assert property (@(posedge clk) disable iff (!rst_n)
@@ -245,7 +281,9 @@ bind hem_store hem_store_chk u_hem_store_chk (
     .hyp_fit_take   (hyp_fit_take),
     .sto_fit_ready  (sto_fit_ready),
     .sto_fit_sensor (sto_fit_sensor),
-    .hyp_lab_start  (hyp_lab_start),
+    .gnd_half_take  (gnd_half_take),
+    .gnd_lab_start  (gnd_lab_start),
+    .gnd_scan_valid (gnd_scan_valid),
     .lab_done       (lab_done),
     .scr_scan_valid (scr_scan_valid),
     .sto_fscan_ready(sto_fscan_ready),
@@ -255,6 +293,7 @@ bind hem_store hem_store_chk u_hem_store_chk (
     .sto_half_state (sto_half_state),
     .fit_half       (sto_fit_half),
     .lab_half       (sto_lab_half),
+    .gnd_half       (sto_gnd_half),
     .fill_half      (sto_fill_half),
     .wr_end         (sto_wr_end_s1),
     .wr_valid       (sto_wr_valid_s1),
@@ -262,8 +301,10 @@ bind hem_store hem_store_chk u_hem_store_chk (
     .half_cmp_wr    (sto_half_cmp_wr),
     .half_scan      (sto_half_scan),
     .half_scan_label(sto_half_scan_label),
+    .half_scan_ground(sto_half_scan_ground),
     .half_rd        (sto_half_rd),
     .half_cmp_rd    (sto_half_cmp_rd),
     .half_fit_load  (sto_half_fit_load),
-    .half_lab_load  (sto_half_lab_load)
+    .half_lab_load  (sto_half_lab_load),
+    .half_gnd_load  (sto_half_gnd_load)
 );

@@ -10,7 +10,7 @@ module hem_store_prop (
     input logic         dcu_ent_valid,
     input logic         dcu_ent_end,
     input logic [ 11:0] dcu_ent_index,
-    input logic [ 78:0] dcu_ent_data,
+    input logic [ 94:0] dcu_ent_data,
     input logic         ing_cmp_valid,
     input logic [ 10:0] ing_cmp_addr,
     input logic [ 38:0] ing_cmp_data,
@@ -22,7 +22,8 @@ module hem_store_prop (
     input logic [  5:0] ing_meta_az_span,
     input logic [  5:0] ing_meta_el_span,
     input logic         hyp_fit_take,
-    input logic         hyp_lab_start,
+    input logic         gnd_half_take,
+    input logic         gnd_lab_start,
     input logic         lab_done,
     input logic         scr_scan_valid,
     input logic [  7:0] scr_scan_row,
@@ -31,7 +32,9 @@ module hem_store_prop (
     input logic         smp_cmp_valid,
     input logic [ 10:0] smp_cmp_addr,
     input logic         lab_scan_valid,
-    input logic [  7:0] lab_scan_row
+    input logic [  7:0] lab_scan_row,
+    input logic         gnd_scan_valid,
+    input logic [  7:0] gnd_scan_row
 );
 
     logic          sto_load_ready;
@@ -51,7 +54,9 @@ module hem_store_prop (
     logic          sto_cmp_valid;
     logic [  38:0] sto_cmp_data;
     logic          sto_lscan_valid;
-    logic [1263:0] sto_lscan_data;
+    logic [1519:0] sto_lscan_data;
+    logic          sto_gscan_valid;
+    logic [1519:0] sto_gscan_data;
     logic [   5:0] sto_half_state;
 
     hem_store u_dut (
@@ -74,7 +79,8 @@ module hem_store_prop (
         .ing_meta_az_span   (ing_meta_az_span),
         .ing_meta_el_span   (ing_meta_el_span),
         .hyp_fit_take       (hyp_fit_take),
-        .hyp_lab_start      (hyp_lab_start),
+        .gnd_half_take      (gnd_half_take),
+        .gnd_lab_start      (gnd_lab_start),
         .lab_done           (lab_done),
         .scr_scan_valid     (scr_scan_valid),
         .scr_scan_row       (scr_scan_row),
@@ -84,6 +90,8 @@ module hem_store_prop (
         .smp_cmp_addr       (smp_cmp_addr),
         .lab_scan_valid     (lab_scan_valid),
         .lab_scan_row       (lab_scan_row),
+        .gnd_scan_valid     (gnd_scan_valid),
+        .gnd_scan_row       (gnd_scan_row),
         .sto_load_ready     (sto_load_ready),
         .sto_fit_ready      (sto_fit_ready),
         .sto_fit_sensor     (sto_fit_sensor),
@@ -102,6 +110,8 @@ module hem_store_prop (
         .sto_cmp_data       (sto_cmp_data),
         .sto_lscan_valid    (sto_lscan_valid),
         .sto_lscan_data     (sto_lscan_data),
+        .sto_gscan_valid    (sto_gscan_valid),
+        .sto_gscan_data     (sto_gscan_data),
         .sto_half_state     (sto_half_state)
     );
 
@@ -115,13 +125,16 @@ module hem_store_prop (
     logic       load_active;
     logic       fit_busy;
     logic       lab_busy;
+    logic       gnd_busy;
     logic       load_half;
     logic       fit_half;
+    logic       gnd_half;
     logic [1:0] half_ent_wr;
     logic [1:0] half_cmp_wr;
     logic [1:0] half_wr;
     logic [1:0] half_fit_rd;
     logic [1:0] half_lab_rd;
+    logic [1:0] half_gnd_rd;
     logic [1:0] half_rd;
 
     // Start in reset
@@ -143,6 +156,7 @@ module hem_store_prop (
             load_active <= 1'b0;
             fit_busy    <= 1'b0;
             lab_busy    <= 1'b0;
+            gnd_busy    <= 1'b0;
         end else if (frm_commit) begin
             loads  <= '0;
             fits   <= '0;
@@ -154,20 +168,23 @@ module hem_store_prop (
             if (dma_load_start) load_active <= 1'b1;
             else if (dcu_ent_end) load_active <= 1'b0;
             if (hyp_fit_take) fit_busy <= 1'b1;
-            else if (hyp_lab_start) fit_busy <= 1'b0;
-            if (hyp_lab_start) lab_busy <= 1'b1;
+            else if (gnd_half_take || (gnd_lab_start && !gnd_busy)) fit_busy <= 1'b0;
+            if (gnd_half_take) gnd_busy <= 1'b1;
+            else if (gnd_lab_start) gnd_busy <= 1'b0;
+            if (gnd_lab_start) lab_busy <= 1'b1;
             else if (lab_done) lab_busy <= 1'b0;
         end
     end
 
     assign load_half = loads[0] ^ load_active;
     assign fit_half  = fits[0] ^ fit_busy;
+    assign gnd_half  = fits[0] ^ fit_busy ^ 1'b1;
 
     // Frame controller: a frame starts with every sensor of the last one labeled (Unit hand-overs)
     always_comb begin
-        if (frm_commit) assume (!load_active && !fit_busy && !lab_busy && loads == fits && fits == labels);
+        if (frm_commit) assume (!load_active && !fit_busy && !gnd_busy && !lab_busy && loads == fits && fits == labels);
         if (frm_commit) assume (!dma_load_start && !dcu_ent_valid && !ing_cmp_valid && !dcu_ent_end);
-        if (frm_commit) assume (!hyp_fit_take && !hyp_lab_start && !lab_done);
+        if (frm_commit) assume (!hyp_fit_take && !gnd_half_take && !gnd_lab_start && !lab_done);
     end
 
     // DMA, ingest and DCU: one list at a time, entries and end between the start and the end
@@ -178,13 +195,17 @@ module hem_store_prop (
         if (dcu_ent_end) assume (fits != loads + 3'd1 || labels != fits);
     end
 
-    // Hypothesis controller and labeler: take a READY half, one fit and one labeling at a time
+    // Hypothesis controller, ground unit and labeler: take a READY half, one fit, one ground
+    // sensor and one labeling at a time, the ground sensor labeled before the next hand-over
+    // Ground scan requests are left free, so they may come while no half is GROUND.
     always_comb begin
         if (hyp_fit_take) assume (sto_fit_ready && !fit_busy && fits != loads);
-        if (hyp_lab_start) assume (fit_busy && !lab_busy && !hyp_fit_take);
-        if (lab_done) assume (lab_busy && !hyp_lab_start);
-        if (scr_scan_valid || smp_rd_valid || smp_cmp_valid) assume (fit_busy && !hyp_fit_take && !hyp_lab_start);
-        if (lab_scan_valid) assume (lab_busy && !hyp_lab_start && !lab_done);
+        if (gnd_half_take) assume (fit_busy && !gnd_busy && !hyp_fit_take && !gnd_lab_start);
+        if (gnd_lab_start) assume ((fit_busy || gnd_busy) && !lab_busy && !hyp_fit_take);
+        if (lab_done) assume (lab_busy && !gnd_lab_start);
+        if (scr_scan_valid || smp_rd_valid || smp_cmp_valid)
+            assume (fit_busy && !hyp_fit_take && !gnd_half_take && !(gnd_lab_start && !gnd_busy));
+        if (lab_scan_valid) assume (lab_busy && !gnd_lab_start && !lab_done);
     end
 
     // Ports of each half
@@ -193,9 +214,11 @@ module hem_store_prop (
         assign half_cmp_wr[half] = u_dut.g_half[half].u_half.cmp_wr_valid;
         assign half_wr[half]     = half_ent_wr[half] || half_cmp_wr[half];
         assign half_fit_rd[half] = u_dut.g_half[half].u_half.rd_valid || u_dut.g_half[half].u_half.cmp_rd_valid ||
-                                   (u_dut.g_half[half].u_half.scan_valid && !u_dut.g_half[half].u_half.scan_label);
+                                   (u_dut.g_half[half].u_half.scan_valid && !u_dut.g_half[half].u_half.scan_label &&
+                                    !u_dut.g_half[half].u_half.scan_ground);
         assign half_lab_rd[half] = u_dut.g_half[half].u_half.scan_valid && u_dut.g_half[half].u_half.scan_label;
-        assign half_rd[half]     = half_fit_rd[half] || half_lab_rd[half];
+        assign half_gnd_rd[half] = u_dut.g_half[half].u_half.scan_valid && u_dut.g_half[half].u_half.scan_ground;
+        assign half_rd[half]     = half_fit_rd[half] || half_lab_rd[half] || half_gnd_rd[half];
     end
 
     // Exclusive ownership
@@ -205,8 +228,10 @@ module hem_store_prop (
         !(state0 == HALF_FITTING && state1 == HALF_FITTING));
     a_one_labeling : assert property (@(posedge clk) disable iff (!rst_n)
         !(state0 == HALF_LABELING && state1 == HALF_LABELING));
+    a_one_ground : assert property (@(posedge clk) disable iff (!rst_n)
+        !(state0 == HALF_GROUND && state1 == HALF_GROUND));
     a_state_code : assert property (@(posedge clk) disable iff (!rst_n)
-        state0 <= HALF_LABELING && state1 <= HALF_LABELING);
+        state0 <= HALF_GROUND && state1 <= HALF_GROUND);
 
     // Writes only into a LOADING half, reads only by the owner
     a_wr_loading0 : assert property (@(posedge clk) disable iff (!rst_n) !half_wr[0] || state0 == HALF_LOADING);
@@ -215,6 +240,10 @@ module hem_store_prop (
     a_fit_rd1 : assert property (@(posedge clk) disable iff (!rst_n) !half_fit_rd[1] || state1 == HALF_FITTING);
     a_lab_rd0 : assert property (@(posedge clk) disable iff (!rst_n) !half_lab_rd[0] || state0 == HALF_LABELING);
     a_lab_rd1 : assert property (@(posedge clk) disable iff (!rst_n) !half_lab_rd[1] || state1 == HALF_LABELING);
+    a_gnd_rd0 : assert property (@(posedge clk) disable iff (!rst_n) !half_gnd_rd[0] || state0 == HALF_GROUND);
+    a_gnd_rd1 : assert property (@(posedge clk) disable iff (!rst_n) !half_gnd_rd[1] || state1 == HALF_GROUND);
+    a_gnd_kept : assert property (@(posedge clk) disable iff (!rst_n)
+        !(gnd_scan_valid && gnd_busy) || (state_at[gnd_half] == HALF_GROUND && half_gnd_rd[gnd_half]));
     a_rd_wr0 : assert property (@(posedge clk) disable iff (!rst_n) !(half_wr[0] && half_rd[0]));
     a_rd_wr1 : assert property (@(posedge clk) disable iff (!rst_n) !(half_wr[1] && half_rd[1]));
 
@@ -239,6 +268,10 @@ module hem_store_prop (
         half_wr[1] && state0 == HALF_FITTING && half_fit_rd[0]);
     c_fit_while_label : cover property (@(posedge clk) disable iff (!rst_n)
         half_fit_rd[1] && half_lab_rd[0] && loads == 3'd4);
+    c_fit_while_ground : cover property (@(posedge clk) disable iff (!rst_n)
+        half_fit_rd[1] && half_gnd_rd[0] && loads == 3'd2);
+    c_ground_while_label : cover property (@(posedge clk) disable iff (!rst_n)
+        half_gnd_rd[1] && half_lab_rd[0]);
 
     // Legal transitions only
     for (genvar half = 0; half < 2; half++) begin : g_step
@@ -248,7 +281,8 @@ module hem_store_prop (
                     HALF_EMPTY:    assert (state_at[half] == HALF_LOADING);
                     HALF_LOADING:  assert (state_at[half] == HALF_READY);
                     HALF_READY:    assert (state_at[half] == HALF_FITTING);
-                    HALF_FITTING:  assert (state_at[half] == HALF_LABELING);
+                    HALF_FITTING:  assert (state_at[half] == HALF_GROUND || state_at[half] == HALF_LABELING);
+                    HALF_GROUND:   assert (state_at[half] == HALF_LABELING);
                     HALF_LABELING: assert (state_at[half] == HALF_EMPTY);
                     default:       assert (1'b0);
                 endcase

@@ -6,7 +6,8 @@ module hem_store_tb;
 
     localparam int CYCLE_LIMIT = 400000;
     localparam int LANES = 16;
-    localparam int ENT_W = 79;
+    localparam int FIT_W = 79;
+    localparam int ENT_W = 95;
     localparam int MAX_SENSORS = 6;
 
     logic          clk;
@@ -16,7 +17,7 @@ module hem_store_tb;
     logic          dcu_ent_valid;
     logic          dcu_ent_end;
     logic [  11:0] dcu_ent_index;
-    logic [  78:0] dcu_ent_data;
+    logic [  94:0] dcu_ent_data;
     logic          ing_cmp_valid;
     logic [  10:0] ing_cmp_addr;
     logic [  38:0] ing_cmp_data;
@@ -28,7 +29,8 @@ module hem_store_tb;
     logic [   5:0] ing_meta_az_span;
     logic [   5:0] ing_meta_el_span;
     logic          hyp_fit_take;
-    logic          hyp_lab_start;
+    logic          gnd_half_take;
+    logic          gnd_lab_start;
     logic          lab_done;
     logic          scr_scan_valid;
     logic [   7:0] scr_scan_row;
@@ -38,6 +40,8 @@ module hem_store_tb;
     logic [  10:0] smp_cmp_addr;
     logic          lab_scan_valid;
     logic [   7:0] lab_scan_row;
+    logic          gnd_scan_valid;
+    logic [   7:0] gnd_scan_row;
     logic          sto_load_ready;
     logic          sto_fit_ready;
     logic [   2:0] sto_fit_sensor;
@@ -55,7 +59,9 @@ module hem_store_tb;
     logic          sto_cmp_valid;
     logic [  38:0] sto_cmp_data;
     logic          sto_lscan_valid;
-    logic [1263:0] sto_lscan_data;
+    logic [1519:0] sto_lscan_data;
+    logic          sto_gscan_valid;
+    logic [1519:0] sto_gscan_data;
     logic [   5:0] sto_half_state;
 
     typedef struct {
@@ -65,7 +71,7 @@ module hem_store_tb;
     } request_t;
 
     // Model of what was loaded, per sensor of the running frame
-    logic     [78:0] model_entry    [MAX_SENSORS] [4096];
+    logic     [94:0] model_entry    [MAX_SENSORS] [4096];
     logic     [38:0] model_cmp      [MAX_SENSORS] [2048];
     int              model_count    [MAX_SENSORS];
     int              model_words    [MAX_SENSORS];
@@ -75,6 +81,7 @@ module hem_store_tb;
     request_t        rd_q           [          $];
     request_t        cmp_q          [          $];
     request_t        lscan_q        [          $];
+    request_t        gscan_q        [          $];
 
     integer          seed;
     int              passed;
@@ -88,6 +95,15 @@ module hem_store_tb;
     bit              lab_busy;
     int              fscan_accepts;
     int              rd_stalls;
+    int              ground_frames;
+    bit              ground_frame;
+    bit              ground_take    [MAX_SENSORS];
+    bit              handed         [MAX_SENSORS];
+    bit              gnd_holding;
+    int              gnd_sensor_now;
+    int              gscan_accepts;
+    int              gscan_strays;
+    int              range_checks;
 
     hem_store u_dut (.*);
 
@@ -115,6 +131,27 @@ module hem_store_tb;
         end
     endtask
 
+    // Compare a row of whole entries, range included, with the model
+    task automatic check_wide_scan(ref request_t queue[$], input logic [LANES*ENT_W-1:0] data,
+                                   input string port);
+        request_t req;
+        int       index;
+        if (queue.size() == 0) begin
+            check(0, $sformatf("%s scan answer without request", port));
+            return;
+        end
+        req = queue.pop_front();
+        check(cycles == req.cycle + 2, $sformatf("%s scan answer timing", port));
+        for (int lane = 0; lane < LANES; lane++) begin
+            index = req.key * LANES + lane;
+            if (index < model_count[req.sensor]) begin
+                check(data[lane*ENT_W+:ENT_W] === model_entry[req.sensor][index], $sformatf(
+                      "%s scan sensor %0d entry %0d", port, req.sensor, index));
+                range_checks++;
+            end
+        end
+    endtask
+
     // Record accepted requests and check the answers two cycles later
     always @(posedge clk) begin
         request_t req;
@@ -128,6 +165,12 @@ module hem_store_tb;
             if (smp_rd_valid) rd_q.push_back('{fit_sensor_now, smp_rd_index, cycles});
             if (smp_cmp_valid) cmp_q.push_back('{fit_sensor_now, smp_cmp_addr, cycles});
             if (lab_scan_valid) lscan_q.push_back('{lab_sensor_now, lab_scan_row, cycles});
+            if (gnd_scan_valid && (half_state(0) == 3'd5 || half_state(1) == 3'd5)) begin
+                gscan_q.push_back('{gnd_sensor_now, gnd_scan_row, cycles});
+                gscan_accepts++;
+            end else if (gnd_scan_valid) begin
+                gscan_strays++;
+            end
 
             if (sto_fscan_valid) begin
                 if (fscan_q.size() == 0) check(0, "fit scan answer without request");
@@ -138,33 +181,20 @@ module hem_store_tb;
                         index = req.key * LANES + lane;
                         if (index < model_count[req.sensor]) begin
                             check(
-                                sto_fscan_data[lane*ENT_W+:ENT_W] === model_entry[req.sensor][index],
+                                sto_fscan_data[lane*FIT_W+:FIT_W] === model_entry[req.sensor][index][FIT_W-1:0],
                                 $sformatf("fit scan sensor %0d entry %0d", req.sensor, index));
                         end
                     end
                 end
             end
-            if (sto_lscan_valid) begin
-                if (lscan_q.size() == 0) check(0, "label scan answer without request");
-                else begin
-                    req = lscan_q.pop_front();
-                    check(cycles == req.cycle + 2, "label scan answer timing");
-                    for (int lane = 0; lane < LANES; lane++) begin
-                        index = req.key * LANES + lane;
-                        if (index < model_count[req.sensor]) begin
-                            check(
-                                sto_lscan_data[lane*ENT_W+:ENT_W] === model_entry[req.sensor][index],
-                                $sformatf("label scan sensor %0d entry %0d", req.sensor, index));
-                        end
-                    end
-                end
-            end
+            if (sto_lscan_valid) check_wide_scan(lscan_q, sto_lscan_data, "label");
+            if (sto_gscan_valid) check_wide_scan(gscan_q, sto_gscan_data, "ground");
             if (sto_rd_valid) begin
                 if (rd_q.size() == 0) check(0, "random read answer without request");
                 else begin
                     req = rd_q.pop_front();
                     check(cycles == req.cycle + 2, "random read answer timing");
-                    check(sto_rd_data === model_entry[req.sensor][req.key], $sformatf(
+                    check(sto_rd_data === model_entry[req.sensor][req.key][FIT_W-1:0], $sformatf(
                           "random read sensor %0d entry %0d", req.sensor, req.key));
                 end
             end
@@ -179,6 +209,32 @@ module hem_store_tb;
             end
         end
     end
+
+    // Request rows 0 to rows - 1 in order, with bubbles
+    // Driven at the falling edge with blocking writes, since a ref argument takes no nonblocking write.
+    task automatic scan_rows(ref logic valid, ref logic [7:0] row, input int rows);
+        int next_row;
+        next_row = 0;
+        while (next_row < rows) begin
+            valid = (draw(100) >= bubbles);
+            row   = 8'(next_row);
+            @(posedge clk);
+            if (valid) next_row++;
+            @(negedge clk);
+        end
+        valid = 1'b0;
+    endtask
+
+    // Pass sensor s to the labeler once it is free
+    task automatic start_labeling(input int s);
+        while (lab_busy) @(negedge clk);
+        lab_pending = s;
+        gnd_lab_start <= 1'b1;
+        @(negedge clk);
+        gnd_lab_start <= 1'b0;
+        lab_busy = 1'b1;
+        check(half_state(s % 2) == 3'd4, $sformatf("half %0d LABELING after label start", s % 2));
+    endtask
 
     // Ingest side: load every sensor of the frame in order
     task automatic load_frame();
@@ -299,17 +355,22 @@ module hem_store_tb;
                 @(negedge clk);
             end
 
-            // Hand over to the labeler once it is free
+            // Hand over to the ground unit, or to the labeler once it is free
             repeat (4) @(negedge clk);
             wait_cycles = 0;
-            while (lab_busy) @(negedge clk);
-            lab_pending = s;
-            hyp_lab_start <= 1'b1;
-            @(negedge clk);
-            hyp_lab_start <= 1'b0;
-            lab_busy = 1'b1;
-            check(half_state(s % 2) == 3'd4, $sformatf("half %0d LABELING after label start", s % 2
-                  ));
+            while (gnd_holding) @(negedge clk);
+            if (ground_take[s]) begin
+                gnd_sensor_now = s;
+                gnd_holding = 1'b1;
+                gnd_half_take <= 1'b1;
+                @(negedge clk);
+                gnd_half_take <= 1'b0;
+                check(half_state(s % 2) == 3'd5, $sformatf("half %0d GROUND after ground take", s % 2));
+                check(!sto_fit_ready || sto_fit_sensor == 3'(s + 1), "next sensor shown while GROUND");
+            end else begin
+                start_labeling(s);
+            end
+            handed[s] = 1'b1;
             $display("fit: sensor %0d, %0d rows twice, %0d passed, %0d failed", s, rows, passed,
                      failed);
         end
@@ -318,20 +379,11 @@ module hem_store_tb;
     // Labeler: one scan of the labeling half
     task automatic label_frame();
         int rows;
-        int next_row;
         for (int s = 0; s < sensor_count; s++) begin
             while (!lab_busy || lab_pending != s) @(negedge clk);
             lab_sensor_now = s;
             rows = (model_count[s] + LANES - 1) / LANES;
-            next_row = 0;
-            while (next_row < rows) begin
-                lab_scan_valid <= (draw(100) >= bubbles);
-                lab_scan_row   <= 8'(next_row);
-                @(posedge clk);
-                if (lab_scan_valid) next_row++;
-                @(negedge clk);
-            end
-            lab_scan_valid <= 1'b0;
+            scan_rows(lab_scan_valid, lab_scan_row, rows);
             repeat (3) @(negedge clk);
             lab_done <= 1'b1;
             @(negedge clk);
@@ -343,10 +395,43 @@ module hem_store_tb;
         end
     endtask
 
-    task automatic run_frame(input int count);
+    // Ground unit: scan the GROUND half, then pass it to the labeler
+    task automatic ground_frame_side();
+        int rows;
+        int passes;
+        for (int s = 0; s < sensor_count; s++) begin
+            // Requests while no half is GROUND must not be answered
+            while (!handed[s]) begin
+                gnd_scan_valid <= ground_frame && !gnd_holding && (draw(100) < 10);
+                gnd_scan_row   <= 8'(draw(256));
+                @(negedge clk);
+            end
+            gnd_scan_valid <= 1'b0;
+            if (!ground_take[s]) continue;
+            rows = (model_count[s] + LANES - 1) / LANES;
+            passes = 1 + draw(2);
+            for (int pass = 0; pass < passes; pass++) begin
+                scan_rows(gnd_scan_valid, gnd_scan_row, rows);
+                @(negedge clk);
+            end
+            check(half_state(s % 2) == 3'd5, $sformatf("half %0d GROUND through its scans", s % 2));
+            start_labeling(s);
+            gnd_holding = 1'b0;
+            $display("ground: sensor %0d, %0d rows %0d times, %0d passed, %0d failed", s, rows, passes,
+                     passed, failed);
+        end
+    endtask
+
+    task automatic run_frame(input int count, input bit ground);
         sensor_count = count;
         lab_busy     = 1'b0;
         lab_pending  = -1;
+        ground_frame = ground;
+        gnd_holding  = 1'b0;
+        for (int s = 0; s < MAX_SENSORS; s++) begin
+            ground_take[s] = ground && (s == 0 || s == 1 || draw(2) == 0);
+            handed[s] = 1'b0;
+        end
         @(negedge clk);
         frm_commit <= 1'b1;
         @(negedge clk);
@@ -355,10 +440,12 @@ module hem_store_tb;
             load_frame();
             fit_frame();
             label_frame();
+            ground_frame_side();
         join
         repeat (4) @(negedge clk);
         check(sto_half_state == 6'd0, "both halves EMPTY at frame end");
-        check(fscan_q.size() == 0 && rd_q.size() == 0 && cmp_q.size() == 0 && lscan_q.size() == 0,
+        check(fscan_q.size() == 0 && rd_q.size() == 0 && cmp_q.size() == 0 && lscan_q.size() == 0 &&
+              gscan_q.size() == 0,
               "every request answered");
     endtask
 
@@ -369,8 +456,15 @@ module hem_store_tb;
         rd_stalls      = 0;
         fit_sensor_now = 0;
         lab_sensor_now = 0;
+        gnd_sensor_now = 0;
+        gscan_accepts  = 0;
+        gscan_strays   = 0;
+        range_checks   = 0;
+        ground_frame   = 1'b0;
+        gnd_holding    = 1'b0;
         if (!$value$plusargs("seed=%d", seed)) seed = 1;
         if (!$value$plusargs("bubbles=%d", bubbles)) bubbles = 20;
+        if (!$value$plusargs("ground=%d", ground_frames)) ground_frames = 1;
         $display("hem_store_tb: seed %0d, bubbles %0d%%", seed, bubbles);
         rst_n               = 1'b0;
         frm_commit          = 1'b0;
@@ -390,7 +484,8 @@ module hem_store_tb;
         ing_meta_az_span    = '0;
         ing_meta_el_span    = '0;
         hyp_fit_take        = 1'b0;
-        hyp_lab_start       = 1'b0;
+        gnd_half_take       = 1'b0;
+        gnd_lab_start       = 1'b0;
         lab_done            = 1'b0;
         scr_scan_valid      = 1'b0;
         scr_scan_row        = '0;
@@ -400,16 +495,30 @@ module hem_store_tb;
         smp_cmp_addr        = '0;
         lab_scan_valid      = 1'b0;
         lab_scan_row        = '0;
+        gnd_scan_valid      = 1'b0;
+        gnd_scan_row        = '0;
         repeat (3) @(negedge clk);
         rst_n = 1'b1;
         repeat (2) @(negedge clk);
         check(sto_half_state == 6'd0 && sto_load_ready && !sto_fit_ready, "idle after reset");
 
         // An odd count leaves the next half at 1, so the second frame checks the restart at half 0
-        run_frame(3);
+        run_frame(3, 1'b0);
         $display("frame 1: %0d passed, %0d failed", passed, failed);
-        run_frame(2 + draw(5));
+        run_frame(2 + draw(5), 1'b0);
         $display("frame 2: %0d passed, %0d failed", passed, failed);
+
+        // Ground frames: sensors 0 and 1 always go through GROUND, the others at random
+        for (int frame = 0; frame < ground_frames; frame++) begin
+            run_frame(frame == 0 ? MAX_SENSORS : 2 + draw(5), 1'b1);
+            $display("ground frame %0d: %0d passed, %0d failed", frame + 1, passed, failed);
+        end
+        $display("ground scan rows accepted %0d, requests with no GROUND half %0d, full entries with range compared %0d",
+                 gscan_accepts, gscan_strays, range_checks);
+        if (ground_frames > 0) begin
+            check(gscan_accepts > 0, "ground scan rows answered");
+            check(gscan_strays > 0, "ground scan requested while no half is GROUND");
+        end
         $display("fit scan rows accepted %0d, refused in random-read cycles %0d", fscan_accepts,
                  rd_stalls);
         check(rd_stalls > 0, "scan refused at least once for a random read");
