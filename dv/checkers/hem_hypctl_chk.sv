@@ -18,7 +18,7 @@ module hem_hypctl_chk (
     input logic [3:0]  hyp_batch_mask,
     input logic        scr_batch_ready,
     input logic        scr_res_valid,
-    input logic        lab_ready,
+    input logic        gnd_ready,
     input logic        hyp_lab_start,
     input logic [2:0]  hyp_lab_sensor,
     input logic        hyp_res_valid,
@@ -135,8 +135,8 @@ module hem_hypctl_chk (
 
     // Labeler hand-over
     a_lab_ready: assert property (@(posedge clk) disable iff (!rst_n)
-        hyp_lab_start |-> lab_ready)
-        else $error("hem_hypctl_chk: labeler started while not ready");
+        hyp_lab_start |-> gnd_ready)
+        else $error("hem_hypctl_chk: labeling started while gnd_ready is low");
 
     a_lab_gap: assert property (@(posedge clk) disable iff (!rst_n)
         hyp_lab_start |-> (chk_since_stop >= 4'd4))
@@ -223,7 +223,7 @@ bind hem_hypctl hem_hypctl_chk u_hem_hypctl_chk (
     .hyp_batch_mask  (hyp_batch_mask),
     .scr_batch_ready (scr_batch_ready),
     .scr_res_valid   (scr_res_valid),
-    .lab_ready       (lab_ready),
+    .gnd_ready       (gnd_ready),
     .hyp_lab_start   (hyp_lab_start),
     .hyp_lab_sensor  (hyp_lab_sensor),
     .hyp_res_valid   (hyp_res_valid),

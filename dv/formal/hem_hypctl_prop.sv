@@ -32,7 +32,7 @@ module hem_hypctl_prop #(
     input logic scr_batch_ready,
     input logic [191:0] scr_res_cost,
     input logic [51:0] scr_res_inliers,
-    input logic lab_ready,
+    input logic gnd_ready,
     input logic res_free,
     input logic ref_ready,
     input logic ref_done,
@@ -61,6 +61,7 @@ module hem_hypctl_prop #(
     logic hyp_lab_skip;
     logic hyp_lab_vel_valid;
     logic [59:0] hyp_lab_vel;
+    logic hyp_lab_3d;
     logic hyp_res_valid;
     logic [2:0] hyp_res_sensor;
     logic [7:0] hyp_res_flags;
@@ -122,7 +123,7 @@ module hem_hypctl_prop #(
         .scr_res_valid      (scr_res_valid),
         .scr_res_cost       (scr_res_cost),
         .scr_res_inliers    (scr_res_inliers),
-        .lab_ready          (lab_ready),
+        .gnd_ready          (gnd_ready),
         .hyp_lab_start      (hyp_lab_start),
         .hyp_lab_sensor     (hyp_lab_sensor),
         .hyp_lab_count      (hyp_lab_count),
@@ -130,6 +131,7 @@ module hem_hypctl_prop #(
         .hyp_lab_skip       (hyp_lab_skip),
         .hyp_lab_vel_valid  (hyp_lab_vel_valid),
         .hyp_lab_vel        (hyp_lab_vel),
+        .hyp_lab_3d         (hyp_lab_3d),
         .hyp_res_valid      (hyp_res_valid),
         .hyp_res_sensor     (hyp_res_sensor),
         .hyp_res_flags      (hyp_res_flags),

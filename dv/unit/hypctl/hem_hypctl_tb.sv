@@ -49,7 +49,7 @@ module hem_hypctl_tb;
     logic         scr_res_valid;
     logic [191:0] scr_res_cost;
     logic [51:0]  scr_res_inliers;
-    logic         lab_ready;
+    logic         gnd_ready;
     logic         hyp_lab_start;
     logic [2:0]   hyp_lab_sensor;
     logic [12:0]  hyp_lab_count;
@@ -57,6 +57,7 @@ module hem_hypctl_tb;
     logic         hyp_lab_skip;
     logic         hyp_lab_vel_valid;
     logic [59:0]  hyp_lab_vel;
+    logic         hyp_lab_3d;
     logic         hyp_res_valid;
     logic [2:0]   hyp_res_sensor;
     logic [7:0]   hyp_res_flags;
@@ -264,15 +265,15 @@ module hem_hypctl_tb;
         end
     end
 
-    // Labeler: busy for a while after every start
+    // Ground unit and labeler: busy for a while after every start
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            lab_ready <= 1'b1;
+            gnd_ready <= 1'b1;
             lab_busy = 0;
         end else begin
             if (hyp_lab_start) begin
                 sensor_t e;
-                check(lab_ready, "labeler start while not ready");
+                check(gnd_ready, "labeling start while the ground unit or labeler is not ready");
                 e = lab_queue.pop_front();
                 check(hyp_lab_sensor == 3'(e.sensor) && hyp_lab_count == 13'(e.count)
                       && hyp_lab_label_addr == e.addr && hyp_lab_skip == e.x_skip,
@@ -282,15 +283,17 @@ module hem_hypctl_tb;
                           && (!e.x_lab_valid || hyp_lab_vel == e.x_lab_vel),
                           $sformatf("labeling velocity of sensor %0d: %0b %h, expected %0b %h", e.sensor,
                                     hyp_lab_vel_valid, hyp_lab_vel, e.x_lab_valid, e.x_lab_vel));
+                    check(hyp_lab_3d == e.x_3d, $sformatf("labeling mode of sensor %0d: %0b, expected %0b",
+                                                           e.sensor, hyp_lab_3d, e.x_3d));
                 end
                 labs_seen = labs_seen + 1;
-                lab_ready <= 1'b0;
+                gnd_ready <= 1'b0;
                 lab_busy = $urandom_range(1, 60);
             end else if (lab_busy > 0) begin
                 lab_busy = lab_busy - 1;
-                if (lab_busy == 0) lab_ready <= 1'b1;
+                if (lab_busy == 0) gnd_ready <= 1'b1;
             end else begin
-                lab_ready <= $urandom_range(0, 9) != 0;
+                gnd_ready <= $urandom_range(0, 9) != 0;
             end
         end
     end
