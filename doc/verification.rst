@@ -156,7 +156,10 @@ sequence and index histogram at an awkward accepted count (``hem_sampler_*``),
 the solver against exact rational arithmetic (``hem_solver_*``), the scorer,
 labeler, residual lane and controller (``hem_scorer_*``, ``hem_labeler_*``,
 ``hem_residual_*``, ``hem_hypctl_*``), the store and ingest (``store_*``,
-``ingest_*``), the DMA with its own memory model and calibration records
+``ingest_*``, with the record's range checked at the ingest output against the
+preparation script and through the DCU and the store in whole 95-bit entries,
+and ground frames that hand halves to the GROUND state and scan them on the
+ground scan port, ``store_seed6_ground``), the DMA with its own memory model and calibration records
 (``dma_*``), the register file and frame controller with the calibration
 registers and the hold of a START for a calibration step (``regs_*``), the
 refiner with its LDL engine against the model's passes (``hem_refiner_*``:
@@ -997,6 +1000,10 @@ tests. ``dv/coverage/cover_points.txt`` lists every point of the plan and
    * - Both halves in every state, loading overlapping fitting
      - ``hem_cover_store``: ``sto_half_state``, each half in each of the five
        states, and one half LOADING while the other is FITTING, both ways.
+       The GROUND points (each half in GROUND, GROUND beside FITTING and
+       beside LABELING, a ground scan of the GROUND half and one while no
+       half is GROUND) are in the checker but not yet in the plan, because
+       no top-level test runs a ground frame yet.
    * - Every failure code
      - ``hem_cover_store``: ``ing_meta_fail`` at ``dcu_ent_end`` (none,
        descriptor, read).
@@ -1358,8 +1365,8 @@ for every reachable state at the sizes given.
      - ``hem_readside``: from the AXI read data through the DMA, ingest and
        the DCU, the k-th entry written to the store is record k of the list,
        each record is written once and only after its beat, and a freely
-       chosen record keeps its Doppler field and the gate decision of the
-       specification. Compaction words are written in order, and when that
+       chosen record keeps its Doppler field, its ``RANGE`` (entry bits
+       94:79) and the gate decision of the specification. Compaction words are written in order, and when that
        record is accepted, its input index stands in word j / 2 (low half
        for even j), where its ordinal j is the number of accepted records
        before it.
@@ -1377,12 +1384,17 @@ for every reachable state at the sizes given.
      - Read side unbounded, lists of at most 8 records. Labeler bounded, 24
        cycles, ``COUNT`` at most 12. Store unbounded.
    * - Exclusive ownership of the store halves
-     - ``hem_store``: one half per role, writes only into the LOADING half,
-       reads only by the owner, no read and write of one half in a cycle,
-       legal state steps, ready flags.
+     - ``hem_store``: one half per role, at most one half in GROUND,
+       writes only into the LOADING half (never into a FITTING, GROUND or
+       LABELING half), reads only by the owner, the ground scan port only
+       into the GROUND half and every ground request while a half is GROUND
+       reaching it, no read and write of one half in a cycle, legal state
+       steps (GROUND only from FITTING and only to LABELING), ready flags.
+       Ground scan requests are left free, so they may come in any state.
      - ``hem_store_chk`` (``a_one_loading``, ``a_one_fitting``,
-       ``a_one_labeling``, ``a_write_owner``, ``a_fit_owner``,
-       ``a_lab_owner``, ``a_one_port``, ``a_legal_step``),
+       ``a_one_labeling``, ``a_one_ground``, ``a_write_owner``,
+       ``a_fit_owner``, ``a_lab_owner``, ``a_gnd_owner``,
+       ``a_ground_scan_kept``, ``a_one_port``, ``a_legal_step``),
        ``hem_proof_store_chk`` (``a_state_code``)
      - Unbounded, RAM read data free.
    * - Sampler distinctness and range
