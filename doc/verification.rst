@@ -155,13 +155,19 @@ corrections, and the calibration geometry (``dcu_*``), the sampler's draw
 sequence and index histogram at an awkward accepted count (``hem_sampler_*``),
 the solver against exact rational arithmetic (``hem_solver_*``), the scorer,
 labeler, residual lane and controller (``hem_scorer_*``, ``hem_labeler_*``,
-``hem_residual_*``, ``hem_hypctl_*``), the store and ingest (``store_*``,
+with a final plane, band and window per job and the ``GROUND`` bit computed
+in the preparation script from the rule of the microarchitecture
+specification, ``hem_residual_*``, ``hem_hypctl_*``), the store and ingest (``store_*``,
 ``ingest_*``, with the record's range checked at the ingest output against the
 preparation script and through the DCU and the store in whole 95-bit entries,
 and ground frames that hand halves to the GROUND state and scan them on the
-ground scan port, ``store_seed6_ground``), the DMA with its own memory model and calibration records
-(``dma_*``), the register file and frame controller with the calibration
-registers and the hold of a START for a calibration step (``regs_*``), the
+ground scan port, ``store_seed6_ground``), the DMA with its own memory model, calibration records
+and ground records with write errors between the last label response and the
+ego record (``dma_*``, ``dma_gnd_*``), the register file and frame controller with the calibration
+registers, the hold of a START for a calibration step, the ground
+registers with their reset values, legality rules, clear masks, counters and
+read-outs, and ground frames whose ego record waits for the fused job and the
+ground record's response (``regs_*``), the
 refiner with its LDL engine against the model's passes (``hem_refiner_*``:
 2-D and 3-D, unfolding, failing pivots, inliers at the threshold, Huber knee
 and weights at their limits, lists of m and m + 1 inliers, a full half at full
@@ -1374,6 +1380,7 @@ for every reachable state at the sizes given.
        with the job's sensor, address and count, one beat per four records,
        the label of a freely chosen record i in lane i mod 4 of beat i / 4
        and gated exactly when the record was not accepted, zero padding.
+       The 16 road band tests of the labeler are cut to free values.
        ``hem_store``: sensor s is loaded into half s mod 2.
      - ``hem_readside_chk`` (``a_wr_order``, ``a_wr_record``,
        ``a_cmp_order``, ``a_cmp_record``),
@@ -1415,8 +1422,9 @@ for every reachable state at the sizes given.
        ``hem_dma_wr``: every write beat within an announced burst, WLAST on
        the last beat of each burst, idle only when every burst is written
        and answered, at most 16 bursts unanswered, one ego done for the ego
-       record, each filter and calibration record one burst of its own
-       length whose response reaches its owner only. ``hem_store``: every entry and compaction write reaches the
+       record, each filter, calibration and ground record one burst of its
+       own length whose response reaches its owner only, a ground record
+       error also reaching the frame as a ground error. ``hem_store``: every entry and compaction write reaches the
        LOADING half. ``hem_labeler``: one beat per four records, lab_done
        after the last. ``hem_hypctl``: never more than ``BUDGET`` hypotheses
        scored, at most two batches in flight. ``hem_dma_rd``: at most 16
@@ -1436,7 +1444,8 @@ for every reachable state at the sizes given.
      - ``hem_hypctl``: a fit ends within 48 + 6 ``BUDGET`` cycles of the
        controller's own, and within 81 of them after the end-of-supply
        marker, and lasts at least 17 cycles. ``hem_frame_ctrl``: the ego record follows the last hand-over
-       of the frame in the next cycle, the frame ends within 3 cycles of that
+       of the frame in the next cycle (in a ground frame the fused job and,
+       with ``GREC_EN``, the ground record's response are hand-overs too), the frame ends within 3 cycles of that
        hand-over apart from the ego write, and the descriptor read starts no
        later than the cycle after both the DCU setup and 169 cycles from the
        setup start.
