@@ -43,6 +43,7 @@ module hem_ground_state (
     localparam integer DIFF_W = AVG_W + 1;
     localparam integer GATE_W = GND_ANGLE_SLOPE_W + GND_GATE_SHIFT;
     localparam integer CORR_W = 48;
+    localparam integer DIFFS = 2 + S;
     localparam integer FLAGS_FUSED_W = GND_FLAGS_W - GND_FLAGS_PASS_W;
 
     input wire clk;
@@ -122,7 +123,10 @@ module hem_ground_state (
     wire [31:0] job_slope_y;
     wire [31:0] job_stat;
     wire job_follow;
-    wire signed [DIFF_W-1:0] fin_gate;
+    wire [DIFF_W-1:0] dif_minuend [0:DIFFS-1];
+    wire [DIFF_W-1:0] dif_subtrahend [0:DIFFS-1];
+    wire [DIFF_W-1:0] dif_result [0:DIFFS-1];
+    reg [GATE_W:0] fin_neg_gate;
     wire [GND_MISS_W-1:0] sta_hold;
 
     integer s;
@@ -187,28 +191,80 @@ module hem_ground_state (
     assign job_slope_y = fin_road[GND_ROAD_SLOPE_Y*32+:32];
     assign job_stat    = fin_road[GND_ROAD_STAT*32+:32];
     assign job_follow  = job_stat[GND_ROAD_VALID] && !job_stat[GND_ROAD_HELD_X] && !job_stat[GND_ROAD_HELD_Y];
-    assign fin_gate    = $signed({{(DIFF_W - GATE_W) {1'b0}}, cfg_frame_gate});
 
-    // Fused finish, stage 1: differences to the means and averages
-    always @(posedge clk) begin
-        fin_dx_s1 <= $signed({job_slope_x[31], job_slope_x}) - $signed({sta_mean_x[31], sta_mean_x});
-        fin_dy_s1 <= $signed({job_slope_y[31], job_slope_y}) - $signed({sta_mean_y[31], sta_mean_y});
-        for (s = 0; s < S; s = s + 1) begin
-            fin_de_s1[s] <= $signed({fin_eh[s*GND_EH_W+GND_EH_W-1], fin_eh[s*GND_EH_W+:GND_EH_W], 16'd0})
-                          - $signed({sta_avg[s][AVG_W-1], sta_avg[s]});
+    // Fused finish, stage 1: differences to the means and averages, each
+    // formed as a + ~b + 1 through a carry-save layer and a split adder
+    assign dif_minuend[0]    = {job_slope_x[31], job_slope_x};
+    assign dif_subtrahend[0] = {sta_mean_x[GND_MEAN_W-1], sta_mean_x};
+    assign dif_minuend[1]    = {job_slope_y[31], job_slope_y};
+    assign dif_subtrahend[1] = {sta_mean_y[GND_MEAN_W-1], sta_mean_y};
+
+    generate
+        for (gs = 0; gs < S; gs = gs + 1) begin : g_avg_diff
+            assign dif_minuend[2+gs]    = {fin_eh[gs*GND_EH_W+GND_EH_W-1], fin_eh[gs*GND_EH_W+:GND_EH_W], 16'd0};
+            assign dif_subtrahend[2+gs] = {sta_avg[gs][AVG_W-1], sta_avg[gs]};
         end
+        for (gs = 0; gs < DIFFS; gs = gs + 1) begin : g_diff
+            wire [2*DIFF_W-1:0] partial;
+
+            hem_csa #(
+                .WIDTH(DIFF_W)
+            ) u_cs (
+                .a    (dif_minuend[gs]),
+                .b    (~dif_subtrahend[gs]),
+                .c    ({{(DIFF_W - 1) {1'b0}}, 1'b1}),
+                .sum  (partial[DIFF_W-1:0]),
+                .carry(partial[2*DIFF_W-1:DIFF_W])
+            );
+
+            hem_add_cs #(
+                .WIDTH(DIFF_W),
+                .SPLIT(DIFF_W / 2)
+            ) u_add (
+                .a  (partial[DIFF_W-1:0]),
+                .b  (partial[2*DIFF_W-1:DIFF_W]),
+                .sum(dif_result[gs])
+            );
+        end
+    endgenerate
+
+    always @(posedge clk) begin
+        fin_dx_s1 <= $signed(dif_result[0]);
+        fin_dy_s1 <= $signed(dif_result[1]);
+        for (s = 0; s < S; s = s + 1) begin
+            fin_de_s1[s] <= $signed(dif_result[2+s]);
+        end
+        fin_neg_gate <= {1'b1, {GATE_W{1'b0}}} - {1'b0, cfg_frame_gate};
     end
 
-    // Stage 2: gate test and the weighted steps
+    // Stage 2: gate test and the weighted steps. The gate is below 2^23, so
+    // each bound is tested on the low bits and a sign run of the high bits.
     always @(posedge clk) begin
-        fin_in_x_s2 <= (fin_dx_s1 <= fin_gate) && (fin_dx_s1 >= -fin_gate);
-        fin_in_y_s2 <= (fin_dy_s1 <= fin_gate) && (fin_dy_s1 >= -fin_gate);
+        fin_in_x_s2 <= hem_in_gate($unsigned(fin_dx_s1), cfg_frame_gate, fin_neg_gate);
+        fin_in_y_s2 <= hem_in_gate($unsigned(fin_dy_s1), cfg_frame_gate, fin_neg_gate);
         fin_sx_s2   <= fin_dx_s1 >>> cfg_road_shift;
         fin_sy_s2   <= fin_dy_s1 >>> cfg_road_shift;
         for (s = 0; s < S; s = s + 1) begin
             fin_se_s2[s] <= fin_de_s1[s] >>> cfg_height_shift;
         end
     end
+
+    // -G <= d <= G for a 33-bit d and 0 <= G < 2^23, with 2^23 - G given
+    function hem_in_gate;
+        input [DIFF_W-1:0] difference;
+        input [GATE_W-1:0] gate;
+        input [GATE_W:0] neg_gate;
+        reg below;
+        reg above;
+        begin
+            below = difference[DIFF_W-1]
+                 || ((difference[DIFF_W-1:GATE_W] == {(DIFF_W - GATE_W) {1'b0}}) && (difference[GATE_W-1:0] <= gate));
+            above = !difference[DIFF_W-1]
+                 || ((difference[DIFF_W-1:GATE_W] == {(DIFF_W - GATE_W) {1'b1}})
+                     && ({1'b0, difference[GATE_W-1:0]} >= neg_gate));
+            hem_in_gate = below && above;
+        end
+    endfunction
 
     // Stage 3: new means and averages, the frame gate
     always @(posedge clk) begin
