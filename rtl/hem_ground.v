@@ -376,36 +376,47 @@ module hem_ground (
             cfg_rec_en       <= 1'b0;
             cfg_sensor_count <= {HEM_SENSOR_W{1'b0}};
             cfg_setup_d1     <= 1'b0;
+            cfg_height_shift <= {GND_MISS_W{1'b0}};
+            cfg_road_shift   <= {GND_MISS_W{1'b0}};
+            cfg_seed_hold    <= {GND_MISS_W{1'b0}};
+            cfg_window       <= 32'd0;
+            cfg_floor1       <= {GND_CFG_FLOOR_W{1'b0}};
+            cfg_floor2       <= {GND_CFG_FLOOR_W{1'b0}};
+            cfg_floor_band   <= {GND_CFG_FLOOR_W{1'b0}};
+            cfg_floor_stray  <= {GND_CFG_FLOOR_W{1'b0}};
+            cfg_huber        <= {GND_FIT_HUBER_W{1'b0}};
+            cfg_min_count    <= {GND_FIT_MIN_COUNT_W{1'b0}};
+            cfg_rec_addr     <= {HEM_AXI_ADDR_W{1'b0}};
+            cfg_ground_z     <= {GND_GROUND_Z_W{1'b0}};
+            cfg_mount_z      <= {(S * HEM_MOUNT_W) {1'b0}};
+            for (a = 0; a < ANGLES; a = a + 1) begin
+                cfg_angle[a] <= {ANGLE_W{1'b0}};
+            end
         end else begin
             cfg_setup_d1 <= frm_setup_start;
             if (frm_setup_start) begin
-                cfg_frame        <= reg_gnd_ctrl[GND_CTRL_EN] && reg_mode_3d;
-                cfg_rec_en       <= reg_gnd_ctrl[GND_CTRL_REC_EN];
-                cfg_sensor_count <= reg_sensor_count;
+                cfg_frame            <= reg_gnd_ctrl[GND_CTRL_EN] && reg_mode_3d;
+                cfg_rec_en           <= reg_gnd_ctrl[GND_CTRL_REC_EN];
+                cfg_sensor_count     <= reg_sensor_count;
+                cfg_height_shift     <= reg_gnd_ctrl[GND_CTRL_HEIGHT_SHIFT_LSB+:GND_CTRL_FIELD_W];
+                cfg_road_shift       <= reg_gnd_ctrl[GND_CTRL_ROAD_SHIFT_LSB+:GND_CTRL_FIELD_W];
+                cfg_seed_hold        <= reg_gnd_ctrl[GND_CTRL_SEED_HOLD_LSB+:GND_CTRL_FIELD_W];
+                cfg_window           <= reg_gnd_window;
+                cfg_floor1           <= reg_gnd_gate1[GND_CFG_FLOOR_LSB+:GND_CFG_FLOOR_W];
+                cfg_floor2           <= reg_gnd_gate2[GND_CFG_FLOOR_LSB+:GND_CFG_FLOOR_W];
+                cfg_floor_band       <= reg_gnd_band[GND_CFG_FLOOR_LSB+:GND_CFG_FLOOR_W];
+                cfg_floor_stray      <= reg_gnd_stray[GND_CFG_FLOOR_LSB+:GND_CFG_FLOOR_W];
+                cfg_huber            <= reg_gnd_fit[GND_FIT_HUBER_LSB+:GND_FIT_HUBER_W];
+                cfg_min_count        <= reg_gnd_fit[GND_FIT_MIN_COUNT_LSB+:GND_FIT_MIN_COUNT_W];
+                cfg_rec_addr         <= reg_gnd_rec_addr;
+                cfg_ground_z         <= reg_ground_z;
+                cfg_mount_z          <= reg_mount_z;
+                cfg_angle[ANG_GATE1] <= reg_gnd_gate1[GND_CFG_ANGLE_LSB+:ANGLE_W];
+                cfg_angle[ANG_GATE2] <= reg_gnd_gate2[GND_CFG_ANGLE_LSB+:ANGLE_W];
+                cfg_angle[ANG_BAND]  <= reg_gnd_band[GND_CFG_ANGLE_LSB+:ANGLE_W];
+                cfg_angle[ANG_STRAY] <= reg_gnd_stray[GND_CFG_ANGLE_LSB+:ANGLE_W];
+                cfg_angle[ANG_FRAME] <= reg_gnd_frame_gate[GND_CFG_ANGLE_LSB+:ANGLE_W];
             end
-        end
-    end
-
-    always @(posedge clk) begin
-        if (frm_setup_start) begin
-            cfg_height_shift        <= reg_gnd_ctrl[GND_CTRL_HEIGHT_SHIFT_LSB+:GND_CTRL_FIELD_W];
-            cfg_road_shift          <= reg_gnd_ctrl[GND_CTRL_ROAD_SHIFT_LSB+:GND_CTRL_FIELD_W];
-            cfg_seed_hold           <= reg_gnd_ctrl[GND_CTRL_SEED_HOLD_LSB+:GND_CTRL_FIELD_W];
-            cfg_window              <= reg_gnd_window;
-            cfg_floor1              <= reg_gnd_gate1[GND_CFG_FLOOR_LSB+:GND_CFG_FLOOR_W];
-            cfg_floor2              <= reg_gnd_gate2[GND_CFG_FLOOR_LSB+:GND_CFG_FLOOR_W];
-            cfg_floor_band          <= reg_gnd_band[GND_CFG_FLOOR_LSB+:GND_CFG_FLOOR_W];
-            cfg_floor_stray         <= reg_gnd_stray[GND_CFG_FLOOR_LSB+:GND_CFG_FLOOR_W];
-            cfg_huber               <= reg_gnd_fit[GND_FIT_HUBER_LSB+:GND_FIT_HUBER_W];
-            cfg_min_count           <= reg_gnd_fit[GND_FIT_MIN_COUNT_LSB+:GND_FIT_MIN_COUNT_W];
-            cfg_rec_addr            <= reg_gnd_rec_addr;
-            cfg_ground_z            <= reg_ground_z;
-            cfg_mount_z             <= reg_mount_z;
-            cfg_angle[ANG_GATE1]    <= reg_gnd_gate1[GND_CFG_ANGLE_LSB+:ANGLE_W];
-            cfg_angle[ANG_GATE2]    <= reg_gnd_gate2[GND_CFG_ANGLE_LSB+:ANGLE_W];
-            cfg_angle[ANG_BAND]     <= reg_gnd_band[GND_CFG_ANGLE_LSB+:ANGLE_W];
-            cfg_angle[ANG_STRAY]    <= reg_gnd_stray[GND_CFG_ANGLE_LSB+:ANGLE_W];
-            cfg_angle[ANG_FRAME]    <= reg_gnd_frame_gate[GND_CFG_ANGLE_LSB+:ANGLE_W];
         end
     end
 
@@ -418,10 +429,17 @@ module hem_ground (
         end
     endgenerate
 
-    always @(posedge clk) begin
-        for (a = 0; a < ANGLES; a = a + 1) begin
-            cfg_angle_prod[a] <= {{(SLOPE_W - ANGLE_W) {1'b0}}, cfg_angle[a]} * ANGLE_SLOPE;
-            cfg_slope[a]      <= cfg_angle_round[a][GND_ANGLE_SHIFT+:SLOPE_W];
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            for (a = 0; a < ANGLES; a = a + 1) begin
+                cfg_angle_prod[a] <= {ANGLE_PROD_W{1'b0}};
+                cfg_slope[a]      <= {SLOPE_W{1'b0}};
+            end
+        end else begin
+            for (a = 0; a < ANGLES; a = a + 1) begin
+                cfg_angle_prod[a] <= {{(SLOPE_W - ANGLE_W) {1'b0}}, cfg_angle[a]} * ANGLE_SLOPE;
+                cfg_slope[a]      <= cfg_angle_round[a][GND_ANGLE_SHIFT+:SLOPE_W];
+            end
         end
     end
 
@@ -511,6 +529,7 @@ module hem_ground (
             frm_eh           <= {(S * GND_EH_W) {1'b0}};
             fz_pending       <= 1'b0;
             lab_ground_valid <= 1'b0;
+            lab_plane        <= {GND_PLANE_W{1'b0}};
         end else begin
             seq_half_take  <= seq_take && seq_run_now;
             seq_pass_start <= 1'b0;
@@ -609,6 +628,7 @@ module hem_ground (
                 end
                 ST_LAB: begin
                     if (lab_ready) begin
+                        lab_plane        <= (seq_run && res_valid) ? res_plane : {GND_PLANE_W{1'b0}};
                         lab_ground_valid <= seq_run && res_valid;
                         seq_state        <= ST_LAB_GO;
                     end
@@ -661,9 +681,6 @@ module hem_ground (
         if ((seq_state == ST_WAIT2) && cal_gjob_done) begin
             res_plane <= cal_gjob_plane;
             res_words <= cal_gjob_words;
-        end
-        if ((seq_state == ST_LAB) && lab_ready) begin
-            lab_plane <= (seq_run && res_valid) ? res_plane : {GND_PLANE_W{1'b0}};
         end
     end
 
@@ -885,8 +902,10 @@ module hem_ground (
         end
     end
 
-    always @(posedge clk) begin
-        if (sta_fin_done) begin
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            rec_data <= {GND_REC_W{1'b0}};
+        end else if (sta_fin_done) begin
             rec_data <= rec_build;
         end
     end
