@@ -26,10 +26,8 @@ module hem_cover_ground (
     input logic        cal_gjob_valid,
     input logic [1:0]  cal_gjob_held,
     input logic        seq_final,
-    input logic        seq_nominal,
     input logic        seq_seed_stray,
-    input logic        res_valid,
-    input logic [1:0]  res_held,
+    input logic [1343:0] gnd_readout,
     input logic        pas_start,
     input logic [12:0] pas_count_in,
     input logic        gnd_fused_done,
@@ -51,6 +49,10 @@ module hem_cover_ground (
   logic [5:0] suspect;
   logic [5:0] reference;
   logic [5:0] rows;
+  logic [5:0] run;
+  logic [5:0] valid;
+  logic [5:0] held;
+  logic [5:0] nominal;
 
   // Keep the kind of the job in the engine and the seeds before a fit
   always_ff @(posedge clk or negedge rst_n) begin
@@ -71,6 +73,10 @@ module hem_cover_ground (
     assign suspect[s]   = fused_flags[3*s];
     assign reference[s] = fused_flags[3*s+1];
     assign rows[s]      = fused_flags[3*s+2];
+    assign run[s]       = gnd_readout[224*s+128];
+    assign valid[s]     = gnd_readout[224*s+129];
+    assign held[s]      = gnd_readout[224*s+130] || gnd_readout[224*s+131];
+    assign nominal[s]   = gnd_readout[224*s+132];
   end
 
   // Sensors with and without a ground fit
@@ -94,17 +100,16 @@ module hem_cover_ground (
       gnd_job_valid && gnd_job_kind == PASS2 && !gnd_job_enough);
   c_pass1_held : cover property (@(posedge clk) disable iff (!rst_n)
       cal_gjob_done && job_kind == PASS1 && cal_gjob_valid && cal_gjob_held != 2'd0);
-  c_final_valid : cover property (@(posedge clk) disable iff (!rst_n) seq_final && res_valid);
-  c_final_held : cover property (@(posedge clk) disable iff (!rst_n)
-      seq_final && res_valid && res_held != 2'd0);
-  c_final_not_valid : cover property (@(posedge clk) disable iff (!rst_n) seq_final && !res_valid);
+  c_final_valid : cover property (@(posedge clk) disable iff (!rst_n) gnd_fused_done && |(run & valid));
+  c_final_held : cover property (@(posedge clk) disable iff (!rst_n) gnd_fused_done && |(valid & held));
+  c_final_not_valid : cover property (@(posedge clk) disable iff (!rst_n) gnd_fused_done && |(run & ~valid));
 
-  // Pass 1 reference
-  c_seed_used : cover property (@(posedge clk) disable iff (!rst_n) seq_final && !seq_nominal);
-  c_seed_nominal : cover property (@(posedge clk) disable iff (!rst_n) seq_final && seq_nominal);
+  // Pass 1 reference, the stray seed and its removal only show inside the unit
+  c_seed_used : cover property (@(posedge clk) disable iff (!rst_n) gnd_fused_done && |(run & ~nominal));
+  c_seed_nominal : cover property (@(posedge clk) disable iff (!rst_n) gnd_fused_done && |(run & nominal));
   c_seed_stray : cover property (@(posedge clk) disable iff (!rst_n) seq_final && seq_seed_stray);
   c_seed_dropped : cover property (@(posedge clk) disable iff (!rst_n)
-      seq_final && !res_valid ##1 |(seed_q & ~seed_valid));
+      seq_final ##1 |(seed_q & ~seed_valid));
 
   // Clears of the ground state
   c_clear_sensor : cover property (@(posedge clk) disable iff (!rst_n)
@@ -205,10 +210,8 @@ bind hem_ground hem_cover_ground u_hem_cover_ground (
     .cal_gjob_valid      (cal_gjob_valid),
     .cal_gjob_held       (cal_gjob_held),
     .seq_final           (seq_state == 4'd8),
-    .seq_nominal         (seq_nominal),
     .seq_seed_stray      (seq_nominal && prp_seed_valid),
-    .res_valid           (res_valid),
-    .res_held            (res_held),
+    .gnd_readout         (gnd_readout),
     .pas_start           (seq_pass_start),
     .pas_count_in        (seq_count),
     .gnd_fused_done      (gnd_fused_done),
