@@ -109,14 +109,6 @@ module hem_ground (
     localparam [SLOPE_W-1:0] ANGLE_SLOPE = GND_ANGLE_SLOPE[SLOPE_W-1:0];
     localparam integer DH_W = FIELD_W + 1;
     localparam integer FLAGS_FUSED_W = GND_FLAGS_W - GND_FLAGS_PASS_W;
-    localparam integer LABS_W = 3;
-    localparam integer RO_HEIGHT_LSB = 0;
-    localparam integer RO_SLOPE_X_LSB = 32;
-    localparam integer RO_SLOPE_Y_LSB = 64;
-    localparam integer RO_STAT_LSB = 96;
-    localparam integer RO_FLAGS_LSB = 128;
-    localparam integer RO_VAR_LSB = RO_FLAGS_LSB + GND_FLAGS_PASS_W;
-    localparam integer RO_PLANE_W = RO_VAR_LSB + 32;
 
     // Angle fields whose slope is formed at the START
     localparam integer ANG_GATE1 = 0;
@@ -306,23 +298,6 @@ module hem_ground (
     reg [GND_PLANE_W-1:0] lab_plane;
     reg lab_ground_valid;
 
-    // Plane read-outs, G_HEIGHT to G_VAR with G_FLAGS bits 4:0
-    reg [RO_PLANE_W-1:0] ro_plane [0:S-1];
-    wire [31:0] ro_height [0:S-1];
-    wire [31:0] ro_slope_x [0:S-1];
-    wire [31:0] ro_slope_y [0:S-1];
-    wire [31:0] ro_stat [0:S-1];
-    wire [GND_FLAGS_PASS_W-1:0] ro_flags [0:S-1];
-    wire [31:0] ro_var [0:S-1];
-
-    // Status and record
-    reg st_busy;
-    reg st_wr_err;
-    reg [LABS_W-1:0] rec_labs;
-    reg rec_wait;
-    reg rec_valid;
-    reg [GND_REC_W-1:0] rec_data;
-
     // Pass and state outputs
     wire pas_done;
     wire [GND_N_W-1:0] pas_count;
@@ -354,8 +329,6 @@ module hem_ground (
     /* verilator lint_off UNUSEDSIGNAL */
     wire [HDIFF_W:0] prp_hn_round;
     /* verilator lint_on UNUSEDSIGNAL */
-    wire [GND_REC_W-1:0] rec_build;
-    wire [31:0] rec_road_word [0:GND_ROAD_JOB_WORDS-1];
     // Each angle product keeps the bits above the rounding point
     /* verilator lint_off UNUSEDSIGNAL */
     wire [ANGLE_PROD_W-1:0] cfg_angle_round [0:ANGLES-1];
@@ -366,7 +339,6 @@ module hem_ground (
 
     integer s;
     integer a;
-    genvar gs;
     genvar ga;
 
     // Take the frame settings
@@ -777,138 +749,43 @@ module hem_ground (
         .cal_rows        (gnd_cal_rows)
     );
 
-    // Plane read-outs, written at the end of the sensor's passes
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            for (s = 0; s < S; s = s + 1) begin
-                ro_plane[s] <= {RO_PLANE_W{1'b0}};
-            end
-        end else if (frm_commit) begin
-            for (s = 0; s < S; s = s + 1) begin
-                ro_plane[s] <= {RO_PLANE_W{1'b0}};
-            end
-        end else if (seq_state == ST_FINAL) begin
-            for (s = 0; s < S; s = s + 1) begin
-                if (seq_sensor == s[HEM_SENSOR_W-1:0]) begin
-                    ro_plane[s] <= {
-                        res_valid ? res_words[GND_JOB_VAR_LSB+:32] : 32'd0,
-                        seq_nominal,
-                        res_held[GND_HELD_B],
-                        res_held[GND_HELD_A],
-                        res_valid,
-                        1'b1,
-                        3'b000,
-                        res_n1,
-                        3'b000,
-                        res_n2,
-                        res_valid ? res_words[GND_JOB_SLOPE_Y_LSB+:32] : 32'd0,
-                        res_valid ? res_words[GND_JOB_SLOPE_X_LSB+:32] : 32'd0,
-                        res_valid ? res_words[GND_JOB_HEIGHT_LSB+:32] : 32'd0
-                    };
-                end
-            end
-        end
-    end
-
-    generate
-        for (gs = 0; gs < S; gs = gs + 1) begin : g_plane
-            assign ro_height[gs]  = ro_plane[gs][RO_HEIGHT_LSB+:32];
-            assign ro_slope_x[gs] = ro_plane[gs][RO_SLOPE_X_LSB+:32];
-            assign ro_slope_y[gs] = ro_plane[gs][RO_SLOPE_Y_LSB+:32];
-            assign ro_stat[gs]    = ro_plane[gs][RO_STAT_LSB+:32];
-            assign ro_flags[gs]   = ro_plane[gs][RO_FLAGS_LSB+:GND_FLAGS_PASS_W];
-            assign ro_var[gs]     = ro_plane[gs][RO_VAR_LSB+:32];
-        end
-    endgenerate
-
-    // Status: busy from the first pass to the end of the fused job
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            st_busy   <= 1'b0;
-            st_wr_err <= 1'b0;
-        end else begin
-            if ((seq_state == ST_PREP) || fz_job) begin
-                st_busy <= 1'b1;
-            end else if (sta_fin_done) begin
-                st_busy <= 1'b0;
-            end
-            if (frm_commit) begin
-                st_wr_err <= 1'b0;
-            end else if (dma_gnd_bresp && dma_gnd_bresp_err) begin
-                st_wr_err <= 1'b1;
-            end
-        end
-    end
-
-    // Record beats, copied at the end of the fused job
-    generate
-        for (gs = 0; gs < GND_ROAD_JOB_WORDS; gs = gs + 1) begin : g_rec_road
-            assign rec_road_word[gs] = sta_road[gs*32+:32];
-        end
-    endgenerate
-
-    assign rec_build[0+:GND_REC_BEAT_W] = {
-        rec_road_word[GND_ROAD_STAT],
-        rec_road_word[GND_ROAD_SLOPE_Y],
-        rec_road_word[GND_ROAD_SLOPE_X],
-        rec_road_word[GND_ROAD_HEIGHT]
-    };
-    assign rec_build[GND_REC_BEAT_W+:GND_REC_BEAT_W] = {
-        rec_road_word[GND_ROAD_VAR_Y],
-        rec_road_word[GND_ROAD_COV_XY],
-        rec_road_word[GND_ROAD_VAR_X],
-        rec_road_word[GND_ROAD_VAR_H]
-    };
-
-    generate
-        for (gs = 0; gs < S; gs = gs + 1) begin : g_rec_sensor
-            wire in_frame;
-            wire plane_valid;
-            assign in_frame = (gs < cfg_sensor_count);
-            assign plane_valid = ro_flags[gs][GND_FLAG_VALID];
-            assign rec_build[(GND_REC_ROAD_BEATS+gs)*GND_REC_BEAT_W+:GND_REC_BEAT_W] = !in_frame ? {GND_REC_BEAT_W{1'b0}} : {
-                sta_height_err[gs*32+:16],
-                3'b000,
-                plane_valid ? ro_stat[gs][GND_STAT_N2_LSB+:GND_REC_COUNT_W] : {GND_REC_COUNT_W{1'b0}},
-                ro_slope_y[gs],
-                ro_slope_x[gs],
-                sta_fused_flags[gs*FLAGS_FUSED_W+:FLAGS_FUSED_W],
-                ro_flags[gs],
-                ro_height[gs][GND_HEIGHT_W-1:0]
-            };
-        end
-    endgenerate
-
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            rec_labs  <= {LABS_W{1'b0}};
-            rec_wait  <= 1'b0;
-            rec_valid <= 1'b0;
-        end else begin
-            if (frm_setup_start) begin
-                rec_labs <= {LABS_W{1'b0}};
-            end else if (lab_done) begin
-                rec_labs <= rec_labs + 1'b1;
-            end
-            if (sta_fin_done && cfg_rec_en) begin
-                rec_wait <= 1'b1;
-            end else if (rec_wait && !rec_valid && (rec_labs == cfg_sensor_count) && dma_wr_idle) begin
-                rec_wait  <= 1'b0;
-                rec_valid <= 1'b1;
-            end
-            if (rec_valid && dma_gnd_rec_ready) begin
-                rec_valid <= 1'b0;
-            end
-        end
-    end
-
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            rec_data <= {GND_REC_W{1'b0}};
-        end else if (sta_fin_done) begin
-            rec_data <= rec_build;
-        end
-    end
+    // Read-outs, status and record
+    hem_ground_out u_out (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .frm_commit       (frm_commit),
+        .frm_setup_start  (frm_setup_start),
+        .cfg_sensor_count (cfg_sensor_count),
+        .cfg_rec_en       (cfg_rec_en),
+        .cfg_rec_addr     (cfg_rec_addr),
+        .pln_write        (sta_upd),
+        .pln_sensor       (seq_sensor),
+        .pln_valid        (res_valid),
+        .pln_held         (res_held),
+        .pln_nominal      (seq_nominal),
+        .pln_n1           (res_n1),
+        .pln_n2           (res_n2),
+        .pln_words        (res_words),
+        .busy_set         ((seq_state == ST_PREP) || fz_job),
+        .fused_done       (sta_fin_done),
+        .fused_gated      (sta_fin_gated),
+        .road_words       (sta_road),
+        .height_err       (sta_height_err),
+        .fused_flags      (sta_fused_flags),
+        .lab_done         (lab_done),
+        .dma_wr_idle      (dma_wr_idle),
+        .gnd_rec_valid    (gnd_rec_valid),
+        .gnd_rec_addr     (gnd_rec_addr),
+        .gnd_rec_beats    (gnd_rec_beats),
+        .gnd_rec_data     (gnd_rec_data),
+        .dma_gnd_rec_ready(dma_gnd_rec_ready),
+        .dma_gnd_bresp    (dma_gnd_bresp),
+        .dma_gnd_bresp_err(dma_gnd_bresp_err),
+        .gnd_status       (gnd_status),
+        .gnd_cnt_inc      (gnd_cnt_inc),
+        .gnd_readout      (gnd_readout),
+        .gnd_road         (gnd_road)
+    );
 
     // Within a symmetric limit: -limit <= value <= limit
     function hem_within;
@@ -946,38 +823,9 @@ module hem_ground (
     assign gnd_job_planes   = fz_job ? frm_planes : {S{1'b0}};
     assign gnd_job_held_all = fz_job ? frm_held : {(S * GND_HELD_W) {1'b0}};
 
-    // Calibration, frame controller and DMA
+    // Calibration and frame controller
     assign gnd_active     = cfg_frame;
     assign gnd_rec_en     = cfg_frame && cfg_rec_en;
     assign gnd_fused_done = sta_fin_done;
-    assign gnd_rec_valid  = rec_valid;
-    assign gnd_rec_addr   = cfg_rec_addr;
-    assign gnd_rec_beats  = {1'b0, cfg_sensor_count} + GND_REC_ROAD_BEATS[GND_REC_BEATS_W-1:0];
-    assign gnd_rec_data   = rec_data;
-
-    // Register file
-    assign gnd_status[GND_STATUS_BUSY]   = st_busy;
-    assign gnd_status[GND_STATUS_WR_ERR] = st_wr_err;
-    assign gnd_status[GND_STATUS_GATED]  = sta_fin_gated;
-    assign gnd_cnt_inc[GND_CNT_FRAMES]   = sta_fin_done;
-    assign gnd_cnt_inc[GND_CNT_GATED]    = sta_fin_done && sta_fin_gated;
-    assign gnd_cnt_inc[GND_CNT_WR_ERR]   = dma_gnd_bresp && dma_gnd_bresp_err;
-    assign gnd_road                      = sta_road;
-
-    generate
-        for (gs = 0; gs < S; gs = gs + 1) begin : g_readout
-            assign gnd_readout[gs*GND_READOUT_W+:GND_READOUT_W] = {
-                sta_height_err[gs*32+:32],
-                ro_var[gs],
-                {(32 - GND_FLAGS_W) {1'b0}},
-                sta_fused_flags[gs*FLAGS_FUSED_W+:FLAGS_FUSED_W],
-                ro_flags[gs],
-                ro_stat[gs],
-                ro_slope_y[gs],
-                ro_slope_x[gs],
-                ro_height[gs]
-            };
-        end
-    endgenerate
 
 endmodule
