@@ -56,11 +56,11 @@ Units
      - once per frame, sequential
    * - ``hem_kf`` (``hem_kf_in``, ``hem_kf_ring``, ``hem_kf_queue``,
        ``hem_kf_seq``, ``hem_kf_timeout``, ``hem_kf_rec``, ``hem_kf_out``,
-       ``hem_kf_engine``)
+       ``hem_kf_engine``, ``hem_float_engine``)
      - IMU stream, time checks, sample ring, measurement queue, twist filter,
        output stream, filter record
      - one IMU sample per cycle into the input FIFO, one job at a time
-   * - ``hem_cal`` (``hem_cal_state``, ``hem_cal_engine``, ``hem_ldl``)
+   * - ``hem_cal`` (``hem_cal_state``, ``hem_cal_engine``, ``hem_float_engine``)
      - mount autocalibration step, per-sensor state, correction, calibration
        record
      - once per frame, sequential, under 4,000 cycles
@@ -814,6 +814,365 @@ The table gives the most cycles from ``in_start`` to ``out_done`` seen over the
      - 498
      - 630
 
+Float program engine
+--------------------
+
+The twist filter and the calibration step run their float arithmetic as
+generated programs on one engine, ``hem_float_engine``. Each job has a thin
+module of its own, ``hem_kf_engine`` and ``hem_cal_engine``, that holds the
+job's program table, the fixed-point sources of its conversions, its flag
+layout and its results, and instantiates the engine with the parameters of its
+program. The engine holds fetch and issue, the scoreboard and program flags
+(``hem_float_scoreboard``), the register file (``hem_float_regfile``), the
+read and execute stages, one ``hem_fmul``, one ``hem_fadd``, one
+``hem_frecip``, ``hem_fconv_in``, ``hem_fconv_out``, the write-back and one
+``hem_ldl``.
+
+Program and issue
+~~~~~~~~~~~~~~~~~
+
+The engine drives ``fen_fetch_pc`` and the job module returns the table's word
+at that address on ``fen_fetch_inst`` in the same cycle, from the fetch
+function of its generated include. The engine loads the word into its
+instruction register, so the table stays a constant function and the fetch
+costs no extra stage. A job starts at ``fen_start`` from the address
+``fen_entry``, which the filter takes from its job table and the calibration
+sets to 0. An instruction holds, from the most significant bit down, the
+operation, the destination, operands a and b, the negation bits of a and b,
+the magnitude bit of a (only when ``ABS_EN`` is set), the condition enable and
+inversion, the condition flag and the immediate.
+
+The engine issues at most one instruction a cycle, in program order. An
+instruction whose condition flag is pending waits. One whose condition fails is
+skipped in one cycle. Any other instruction issues once it is ready:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Operation
+     - Ready when
+   * - ``MUL``, ``ADD``
+     - a, b and the destination are not in flight
+   * - ``RECIP``
+     - a and the destination are not in flight, and the reciprocal unit is
+       free and ready
+   * - ``COPY``
+     - a and the destination are not in flight
+   * - ``CIN``
+     - the destination is not in flight
+   * - ``COUT``
+     - a is not in flight
+   * - ``CMP``
+     - a and b are not in flight and the destination flag is not pending
+   * - ``FLAG``
+     - neither source flag nor the destination flag is pending
+   * - ``LDL``
+     - the solve is idle and ready, and no word of the solve's region is in
+       flight
+   * - ``END``
+     - nothing is in flight in the engine and ``fen_job_quiet`` is high
+   * - ``JUMP`` (with ``JUMP_EN``), a job's own operation
+     - always
+
+The job module ANDs a hold of its own into every operation through
+``fen_job_ready``, computed from the issue fields that the engine exports
+(``fen_op``, ``fen_dst``, ``fen_src_a``, ``fen_src_b``, ``fen_imm`` and
+``fen_wait_a``). An operation code that the engine does not know is the job's
+own. It issues when ``fen_job_ready`` is high, and it enters the read and
+execute stages when ``fen_job_read`` is high. ``JUMP`` loads the fetch address
+from the immediate. ``END`` ends the job, and ``fen_done`` is high for one
+cycle after it.
+
+An issued instruction passes a read stage and an execute stage. The read stage
+reads a and b from the register file or from the read-only sources, and the
+job's fixed-point source of a ``CIN`` (selected by ``fen_rd_a``). The execute
+stage negates a and b (and takes the magnitude of a), adds the immediate and
+the source's exponent for a conversion, compares, and starts a unit. Each unit
+carries its destination beside the operation, and its result is written back
+on a port of its own:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Port
+     - Result
+     - Written
+   * - 0
+     - ``COPY``
+     - at the end of the execute stage
+   * - 1
+     - ``hem_fmul``
+     - ``HEM_FMUL_LAT`` cycles later
+   * - 2
+     - ``hem_fadd``
+     - ``HEM_FADD_LAT`` cycles later
+   * - 3
+     - ``hem_fconv_in``
+     - ``HEM_FCONV_LAT`` cycles later
+   * - 4
+     - ``hem_frecip``
+     - when the unit is done
+
+Two ports never write one register in a cycle, because an instruction waits
+while its destination is in flight. ``hem_fconv_out`` gives its result with
+its destination (the low ``COUT_TAG_W`` bits) to the job module, which decides
+where it goes. It takes every ``COUT`` and every job operation that the job
+marks with ``fen_ex_convert``. The tag pipelines follow the latencies of
+``hem_params.vh``, the include that also sets the units, so a unit with another
+latency changes the engine and its scoreboard together.
+
+Every unit has a fixed latency and the issue rules depend only on the program,
+the flags and the units in flight, so a job's cycle count depends on its
+conditions and never on the values.
+
+Registers and sources
+~~~~~~~~~~~~~~~~~~~~~
+
+``hem_float_regfile`` keeps ``REG_COUNT`` words in flip-flops at addresses 0
+up. The words below ``CLEAR_WORDS`` are set to zero at reset and, in groups of
+``CLEAR_GROUP`` words, when ``fen_clear_valid`` is high with the group's bit of
+``fen_clear`` set. The other words have no reset. A read of an address at or
+above ``REG_COUNT`` gives zero. The top quarter of the address space (both top
+address bits set) reads the job's ``fen_high`` vector instead, which holds the
+solve's results, the job's inputs and its constants.
+
+A register is in flight from the issue of the instruction that writes it to
+its write-back. A source in ``LDL_SRC_BASE`` to ``LDL_SRC_BASE`` +
+``LDL_SRC_COUNT`` - 1 (the solve's x and P) is in flight while the solve runs.
+
+Flags
+~~~~~
+
+The engine keeps ``PROGRAM_FLAGS`` program flags and a pending bit for each. A
+``FLAG`` writes its flag at issue, from two flags, each optionally inverted,
+combined by AND or OR (and XOR when ``FLAG_XOR`` is set), and optionally
+inverted again. A ``CMP`` marks its flag pending at issue and writes it in the
+execute stage. The job module forms the whole flag vector ``fen_flag``
+(2\ :sup:`FLAG_W` flags) and its pending vector ``fen_flag_pending``, with the
+program flags at the bottom and, above them, its inputs, the solve's failed
+set, the constant TRUE and its settings. A condition, a ``FLAG`` operand and
+the filter's held mask read this vector.
+
+Solve
+~~~~~
+
+The solve reads one region of ``REGION_WORDS`` words of the register file. With
+``REGIONS`` of 2, bit 0 of the immediate of the ``LDL`` chooses the region at
+``REGION_BASE`` or the one after it, so the job can write the next system while
+a solve runs. An ``LDL`` waits until no word of its region is in flight. It
+starts ``hem_ldl`` in the next cycle. Until the solve is done the engine holds
+every instruction that writes a word of that region or reads one of the
+solve's sources, and the job marks the failed flags pending with
+``fen_ldl_run``. The engine passes the regions
+(``fen_region_words``) and the immediate of the ``LDL`` (``fen_ldl_imm``) to the
+job module, which forms n, the held mask, the inverse request, the matrix, the
+right-hand side and the fallback values from them. The failed set is taken at
+the end of the solve (``fen_ldl_failed``), and is cleared at the start of a job
+when ``LDL_FAILED_CLEAR`` is set.
+
+Parameters and ports
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 15 15
+
+   * - Parameter
+     - Meaning
+     - Filter
+     - Calibration
+   * - ``PC_W``, ``OP_W``, ``ADDR_W``, ``FLAG_W``, ``IMM_W``
+     - field widths of the program
+     - 12, 4, 9, 6, 12
+     - 12, 4, 9, 8, 8
+   * - ``ABS_EN``
+     - the instruction has the magnitude bit of a
+     - 0
+     - 1
+   * - ``OP_END`` to ``OP_LDL``, ``OP_JUMP``
+     - operation codes of the engine's operations
+     - from ``hem_kf_program.vh``
+     - from ``hem_cal_program.vh``
+   * - ``JUMP_EN``
+     - ``JUMP`` is an operation of the program
+     - 1
+     - 0
+   * - ``CMP_LT``, ``CMP_LE``, ``FOP_AND``, ``FOP_OR``
+     - compare modes and flag operations
+     - 0, 1, 0, 1
+     - 0, 1, 0, 1
+   * - ``FLAG_XOR``
+     - flag operations other than AND and OR are XOR (else AND)
+     - 1
+     - 0
+   * - ``FLAG_DST_W``
+     - low destination bits that name a flag at issue
+     - 6
+     - 9
+   * - ``EQ_BITWISE``
+     - an equal compare compares all 41 bits (else the sign and the ordered
+       value, so every zero of one sign is equal)
+     - 0
+     - 1
+   * - ``ZERO_SIGN_CLEAR``
+     - a negated operand with zero magnitude gets sign 0 (else it keeps the
+       sign it has)
+     - 0
+     - 1
+   * - ``REG_COUNT``
+     - registers
+     - 320
+     - 137
+   * - ``CLEAR_WORDS``, ``CLEAR_GROUP``, ``CLEARS``
+     - words with reset and clear, words a clear bit, clear bits
+     - 0, 1, 1
+     - 72, 12, 6
+   * - ``PROGRAM_FLAGS``
+     - program flags
+     - 32
+     - 128
+   * - ``REGION_BASE``, ``REGION_WORDS``, ``REGIONS``
+     - solve regions
+     - 0, 25, 1
+     - 72, 9, 2
+   * - ``LDL_SRC_BASE``, ``LDL_SRC_COUNT``
+     - sources that hold the solve's results
+     - 384, 20
+     - 438, 9
+   * - ``LDL_REL_OFF``
+     - the solve's relative pivot test is off
+     - 0
+     - 1
+   * - ``LDL_FAILED_CLEAR``
+     - the failed set is cleared at the start of a job
+     - 0
+     - 1
+   * - ``FIX_W``
+     - width of a conversion's fixed-point source
+     - 48
+     - 21
+   * - ``COUT_W``, ``COUT_TAG_W``
+     - width of a conversion out and of its destination tag
+     - 48, 8
+     - 16, 2
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``fen_start``, ``fen_entry``
+     - in
+     - start a job at an address, taken when the engine is idle
+   * - ``fen_fetch_pc``, ``fen_fetch_inst``
+     - out, in
+     - fetch address and the table's word at it
+   * - ``fen_clear_valid``, ``fen_clear``
+     - in
+     - clear groups of register words
+   * - ``fen_flag``, ``fen_flag_pending``
+     - in
+     - flag vector and its pending bits
+   * - ``fen_job_ready``, ``fen_job_read``, ``fen_job_quiet``
+     - in
+     - the job's hold of the instruction at issue, its operation passes the
+       read stage, nothing of the job is in flight
+   * - ``fen_ex_convert``
+     - in
+     - the job's operation in the execute stage starts a conversion out
+   * - ``fen_high``
+     - in
+     - the read-only sources of the top quarter
+   * - ``fen_fix_value``, ``fen_fix_exp``
+     - in
+     - fixed-point source of the read stage's ``CIN`` and its exponent
+   * - ``fen_ldl_n``, ``fen_ldl_held``, ``fen_ldl_inverse``,
+       ``fen_ldl_matrix``, ``fen_ldl_rhs``, ``fen_ldl_fallback``
+     - in
+     - the solve's inputs, held from the cycle after the ``LDL``
+   * - ``fen_busy``, ``fen_done``
+     - out
+     - a job runs, and the job ended
+   * - ``fen_execute``, ``fen_op``, ``fen_dst``, ``fen_src_a``,
+       ``fen_src_b``, ``fen_imm``, ``fen_wait_a``
+     - out
+     - the instruction at issue, whether it issues, and whether a is in flight
+   * - ``fen_rd_valid``, ``fen_rd_a``
+     - out
+     - the read stage and its operand a
+   * - ``fen_ex_valid``, ``fen_ex_op``, ``fen_ex_dst``
+     - out
+     - the execute stage
+   * - ``fen_cout_valid``, ``fen_cout_value``, ``fen_cout_tag``
+     - out
+     - result of a conversion out and its destination
+   * - ``fen_flag_reg``, ``fen_flag_busy``
+     - out
+     - program flags and their pending bits
+   * - ``fen_ldl_run``, ``fen_ldl_imm``, ``fen_ldl_failed``
+     - out
+     - the solve runs, the immediate of its ``LDL``, its failed set
+   * - ``fen_ldl_x``, ``fen_ldl_p``, ``fen_region_words``
+     - out
+     - the solve's results and the solve regions
+
+Job modules
+~~~~~~~~~~~
+
+``hem_kf_engine`` and ``hem_cal_engine`` keep their ports, so ``hem_kf``,
+``hem_cal`` and the free engine models of the formal harnesses see no change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Part
+     - ``hem_kf_engine``
+     - ``hem_cal_engine``
+   * - program
+     - ``hem_kf_fetch``, entry of the job from ``hem_kf_entry``, constants
+     - ``hem_cal_fetch`` from address 0, constants
+   * - fixed-point sources
+     - ``hem_kf_operands``, taken at the start
+     - ``hem_cal_operands``, live inputs
+   * - own operations
+     - ``ACC``, ``VMOV``, ``VOUT`` with the six velocity sums of
+       ``hem_kf_words``, and the holds of ``CIN`` on a sum in flight
+     - ``RES``, the hand-over of a sensor's result, and the hold of ``COUT``
+       on its angle word
+   * - conversions out
+     - velocity sums and result words (``hem_kf_words``)
+     - three binary angles of the estimate
+   * - flags
+     - measurement masks, failed set, TRUE, twist valid
+     - input flags of every sensor, failed set, TRUE, forget, prior, apply
+   * - solve
+     - n, inverse request and held mask (five flags from operand a) of the
+       ``LDL``, one region of A, b and fallback
+     - n = 3 with the inverse, the 3 x 3 system of the region placed in the
+       solve's upper triangle
+   * - extra hold
+     - ``LDL`` waits for every pending program flag
+     - ``RES`` waits for the angle words and every pending program flag
+   * - results
+     - record and current words, flags, initialized
+     - ``eng_res_*``
+
+Cycle behaviour
+~~~~~~~~~~~~~~~
+
+The shared engine has the stages, holds and latencies of the two engines it
+replaces, and every register of those engines keeps its next-state function,
+so every job takes the same cycles and gives the same bits. The parameters
+``FLAG_XOR``, ``FLAG_DST_W``, ``EQ_BITWISE`` and ``ZERO_SIGN_CLEAR`` keep the
+two engines' differences in encodings that their programs do not use and in
+operands that are not values of the float format (a zero with its sign or
+exponent set), so that the old and the new engines agree in every state.
+
 Refiner
 -------
 
@@ -1341,11 +1700,10 @@ a = 1) in that cycle.
 Engine
 ~~~~~~
 
-The float arithmetic of the step runs in ``hem_cal_engine``, in the way the
-filter's engine runs its own. It issues one instruction a cycle in program
-order and holds an instruction while an operand or its destination is in
-flight. Its register file keeps Λ, η and δ̂ of the six sensors in flip-flops,
-which reset and a clear from ``hem_cal`` set to zero. The program is generated
+The float arithmetic of the step runs as a program of ``hem_cal_engine`` on the
+float program engine (see Float program engine). Its register file keeps Λ, η
+and δ̂ of the six sensors in its first 72 words, which reset and a clear from
+``hem_cal`` set to zero, one group of 12 words a sensor. The program is generated
 by ``rtl/include/gen_cal_program.py``, whose ``--check`` option runs it beside
 the calibration model in ``make model-test``. It holds the instructions of
 every sensor, and conditions (candidate, three rows, capped weight, updated)
@@ -1353,11 +1711,13 @@ skip what a sensor does not do. A skipped instruction costs one cycle. For a
 sensor with two rows the engine multiplies row 2 of W, e and p by zero, which
 leaves every sum as given above because adding zero is exact.
 
-The solves run one after another on ``hem_ldl``. A sensor writes its system to
-one of two solve regions of the register file, chosen by the parity of the
-sensor, so the arithmetic of sensor s + 1 up to its solve runs while the solve
-of sensor s is in flight. After each solve the engine copies x, P and the
-failed set before the next solve starts.
+The solves run one after another on the engine's ``hem_ldl`` with n = 3 and the
+inverse. A sensor writes its system (the six entries of the upper triangle and
+the right-hand side) to one of two solve regions of nine words, chosen by the
+parity of the sensor, so the arithmetic of sensor s + 1 up to its solve runs
+while the solve of sensor s is in flight. ``hem_cal_engine`` places the system
+in the solve's 5 x 5 upper triangle. After each solve the program copies x, P
+and the failed set before the next solve starts.
 
 For every configured sensor, in ascending order, the engine hands ``hem_cal``
 one result: whether the sensor was updated or gated, ``PRIOR_REF``,
@@ -1397,11 +1757,11 @@ Twist filter
 (``hem_kf_seq``) judges the samples, keeps the sample ring and the measurement
 queue, and starts one job at a time on ``hem_kf_engine``. The timeout count of
 the measurement at the head is kept in ``hem_kf_timeout``, and the finished
-record waits in ``hem_kf_rec`` for the frame's ego record and the DMA. The
-engine runs a generated program on one ``hem_fmul``, one ``hem_fadd``, one
-``hem_frecip``, the two format converters and one ``hem_ldl``, in the way
-``hem_ldl`` runs its own. Its operand scoreboard, unit busy marks, flags and
-compare are in ``hem_kf_scoreboard``. Every
+record waits in ``hem_kf_rec`` for the frame's ego record and the DMA.
+``hem_kf_engine`` runs the job's part of a generated program on the float
+program engine (see Float program engine). Besides the engine's operations it
+has three of its own for the velocity sums (``ACC``, ``VMOV`` and ``VOUT``),
+which ``hem_kf_words`` keeps with the record and current words. Every
 arithmetic step below is one of the operations of "Floating-point arithmetic",
 the LDL solve of ``hem_ldl``, or the accumulate defined here. A sum over an
 index is formed from zero in the stated order, ascending unless a list gives
