@@ -953,3 +953,54 @@ README recommends, and its remainder is a known issue.
        while calibration runs. A remainder of up to 0.132 degree on correctly
        mounted radars is a known issue (drive ``straight``, seed 2).
      - ``make cal-accuracy`` (drives ``straight`` and ``turns``)
+
+Review of the shared float program engine
+-----------------------------------------
+
+The design of the float program engine that the filter and the calibration
+step share (see Float program engine in the microarchitecture specification)
+was reviewed before its RTL was written, against the two engines of release
+1.2 and the ground-plane part of the architecture.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 32 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A ground pass on the calibration's engine with 8 candidates on one lane
+       line (dy = 1.80 m, spread 0.01 m). The slope pivot is about 3e-5 of
+       its diagonal and the model fails it, so the plane is partial. With the
+       relative pivot test tied off for the whole calibration instance, the
+       pivot passes and the plane is fitted at a roll of some 40 degrees.
+     - serious (wrong plane)
+     - The relative test's switch is an input of each solve,
+       ``fen_ldl_rel_off``, formed by the job module and held from the cycle
+       after the ``LDL`` like n and the held mask. The filter ties it low and
+       the calibration step sets it for its own solves.
+     - The step's solves with the test off: ``cal_unit``,
+       ``calibration_engine`` and ``cal_top``. A solve with the test on in
+       the calibration's instance comes with the ground jobs and has no test
+       yet.
+   * - An input word of the calibration with its sign set and zero magnitude,
+       read by ``CMP LT`` against zero. The old engine clears the sign of every
+       zero operand, negated or not, so the compare is false. The design's
+       text cleared it only for a negated operand, which makes the compare
+       true.
+     - minor (text)
+     - ``ZERO_SIGN_CLEAR`` is defined as the old function: every operand a
+       and b with zero magnitude gets sign 0 after its negation and magnitude
+       bits. The RTL implements that function.
+     - No test drives such a word. It is left to an equivalence check of the
+       old engines against the new one.
+   * - ``CIN MIN_SPEED`` with exponent -9, encoded 0xF7 in the calibration's
+       8-bit immediate. Read as unsigned, it converts 1 m/s to 2\ :sup:`256`
+       m/s and no sensor is ever updated.
+     - minor (text)
+     - The text states the rule: the immediate is signed, sign-extended or
+       truncated to the 10 bits of the exponent, then added to the source's
+       exponent for ``CIN``.
+     - ``cal_engine_budget`` and ``cal_engine_random`` (calibration) and
+       ``kf_engine_random`` (filter) against the generators' interpreters.

@@ -887,8 +887,11 @@ cycle after it.
 An issued instruction passes a read stage and an execute stage. The read stage
 reads a and b from the register file or from the read-only sources, and the
 job's fixed-point source of a ``CIN`` (selected by ``fen_rd_a``). The execute
-stage negates a and b (and takes the magnitude of a), adds the immediate and
-the source's exponent for a conversion, compares, and starts a unit. Each unit
+stage negates a and b (and takes the magnitude of a), forms the exponent of a
+conversion, compares, and starts a unit. The exponent is the immediate read as
+a signed ``IMM_W``-bit value and sign-extended or truncated to the 10 bits of
+the float exponent, plus, for ``CIN``, the exponent that the job gives with its
+fixed-point source. The low two bits of the immediate select the compare mode. Each unit
 carries its destination beside the operation, and its result is written back
 on a port of its own:
 
@@ -963,14 +966,15 @@ The solve reads one region of ``REGION_WORDS`` words of the register file. With
 ``REGION_BASE`` or the one after it, so the job can write the next system while
 a solve runs. An ``LDL`` waits until no word of its region is in flight. It
 starts ``hem_ldl`` in the next cycle. Until the solve is done the engine holds
-every instruction that writes a word of that region or reads one of the
-solve's sources, and the job marks the failed flags pending with
-``fen_ldl_run``. The engine passes the regions
-(``fen_region_words``) and the immediate of the ``LDL`` (``fen_ldl_imm``) to the
-job module, which forms n, the held mask, the inverse request, the matrix, the
-right-hand side and the fallback values from them. The failed set is taken at
-the end of the solve (``fen_ldl_failed``), and is cleared at the start of a job
-when ``LDL_FAILED_CLEAR`` is set.
+every instruction that writes a word of that region or reads one of the solve's
+sources, and the job marks the failed flags pending with ``fen_ldl_run``. The
+engine passes the regions (``fen_region_words``) and the immediate of the
+``LDL`` (``fen_ldl_imm``) to the job module, which forms n, the held mask, the
+inverse request, the relative pivot test's switch, the matrix, the right-hand
+side and the fallback values from them, so one instance can run solves with and
+without the relative test. The failed set is taken at the end of the solve
+(``fen_ldl_failed``), and is cleared at the start of a job when
+``LDL_FAILED_CLEAR`` is set.
 
 Parameters and ports
 ~~~~~~~~~~~~~~~~~~~~
@@ -1017,8 +1021,9 @@ Parameters and ports
      - 0
      - 1
    * - ``ZERO_SIGN_CLEAR``
-     - a negated operand with zero magnitude gets sign 0 (else it keeps the
-       sign it has)
+     - every operand a and b with zero magnitude gets sign 0 after its
+       negation and magnitude bits (else negation flips the sign of a nonzero
+       magnitude only, and a zero keeps its sign)
      - 0
      - 1
    * - ``REG_COUNT``
@@ -1041,10 +1046,6 @@ Parameters and ports
      - sources that hold the solve's results
      - 384, 20
      - 438, 9
-   * - ``LDL_REL_OFF``
-     - the solve's relative pivot test is off
-     - 0
-     - 1
    * - ``LDL_FAILED_CLEAR``
      - the failed set is cleared at the start of a job
      - 0
@@ -1091,7 +1092,8 @@ Parameters and ports
      - in
      - fixed-point source of the read stage's ``CIN`` and its exponent
    * - ``fen_ldl_n``, ``fen_ldl_held``, ``fen_ldl_inverse``,
-       ``fen_ldl_matrix``, ``fen_ldl_rhs``, ``fen_ldl_fallback``
+       ``fen_ldl_rel_off``, ``fen_ldl_matrix``, ``fen_ldl_rhs``,
+       ``fen_ldl_fallback``
      - in
      - the solve's inputs, held from the cycle after the ``LDL``
    * - ``fen_busy``, ``fen_done``
@@ -1152,9 +1154,9 @@ Job modules
      - input flags of every sensor, failed set, TRUE, forget, prior, apply
    * - solve
      - n, inverse request and held mask (five flags from operand a) of the
-       ``LDL``, one region of A, b and fallback
-     - n = 3 with the inverse, the 3 x 3 system of the region placed in the
-       solve's upper triangle
+       ``LDL``, one region of A, b and fallback, relative pivot test on
+     - n = 3 with the inverse and the relative pivot test off, the 3 x 3 system
+       of the region placed in the solve's upper triangle
    * - extra hold
      - ``LDL`` waits for every pending program flag
      - ``RES`` waits for the angle words and every pending program flag
