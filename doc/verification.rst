@@ -1164,15 +1164,17 @@ coverage`` was not run.
 Filter program coverage
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The filter engine runs the generated program of ``hem_kf_program.vh``, so the
-lines of ``hem_kf_engine.v`` tell little about which of the filter's operations
-a test exercised. The bound checker ``dv/checkers/hem_cover_kf_program.sv``
-follows the engine's fetch to know the address of the instruction at issue.
-The instruction register is loaded from ``kfe_fetch_pc`` when ``kfe_busy`` is
-set and either ``kfe_advance`` is set or no instruction is valid, and a jump
-or a new job drops the instruction fetched behind it. For every job code and
-address the checker counts the instructions executed (``kfe_execute``) and
-those skipped by their condition (``kfe_run`` with ``kfe_cond_ok`` low), and
+The filter runs the generated program of ``hem_kf_program.vh`` on the shared
+float program engine, so the lines of ``hem_kf_engine.v`` and
+``hem_float_engine.v`` tell little about which of the filter's operations a
+test exercised. The bound checker ``dv/checkers/hem_cover_kf_program.sv``,
+bound to ``hem_kf_engine``, follows the fetch of its engine instance
+(``u_engine``) to know the address of the instruction at issue. The
+instruction register is loaded from ``fen_fetch_pc`` when ``fen_busy`` is set
+and either ``fen_advance`` is set or no instruction is valid, and a jump or a
+new job drops the instruction fetched behind it. For every job code and
+address the checker counts the instructions executed (``fen_execute``) and
+those skipped by their condition (``fen_run`` with ``fen_cond_ok`` low), and
 an assertion checks at every decided instruction that the tracked address
 holds the instruction at issue. At the end of the simulation the checker
 writes ``kf_program.cnt`` into the test's run folder, in the simulator and in

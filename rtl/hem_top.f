@@ -52,10 +52,11 @@ rtl/hem_fusion_ref.v
 rtl/hem_fusion_program.v
 rtl/hem_fusion_engine.v
 rtl/hem_fusion.v
-rtl/hem_kf_regfile.v
+rtl/hem_float_regfile.v
+rtl/hem_float_scoreboard.v
+rtl/hem_float_engine.v
 rtl/hem_kf_words.v
 rtl/hem_kf_operands.v
-rtl/hem_kf_scoreboard.v
 rtl/hem_kf_engine.v
 rtl/hem_kf_in.v
 rtl/hem_kf_ring.v
@@ -65,9 +66,7 @@ rtl/hem_kf_timeout.v
 rtl/hem_kf_rec.v
 rtl/hem_kf_seq.v
 rtl/hem_kf.v
-rtl/hem_cal_regfile.v
 rtl/hem_cal_operands.v
-rtl/hem_cal_scoreboard.v
 rtl/hem_cal_engine.v
 rtl/hem_cal_state.v
 rtl/hem_cal.v

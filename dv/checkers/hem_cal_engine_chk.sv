@@ -161,12 +161,12 @@ bind hem_cal_engine hem_cal_engine_chk #(
     .eng_res_prior_ref(eng_res_prior_ref),
     .eng_res_observed (eng_res_observed),
     .eng_res_beyond   (eng_res_beyond),
-    .cle_issue_write  (cle_execute && cle_writes),
-    .cle_rd_reads     (cle_rd_valid && cle_rd_op != CLE_OP_CIN),
-    .cle_rd_a         (cle_rd_a),
-    .cle_rd_b         (cle_rd_b),
-    .cle_wb_valid     (cle_wb_valid),
-    .cle_wb_addr      (cle_wb_addr),
-    .cle_ldl_run      (cle_ldl_run),
-    .cle_ldl_region   (cle_ldl_region)
+    .cle_issue_write  (u_engine.fen_execute && u_engine.fen_writes),
+    .cle_rd_reads     (u_engine.fen_rd_valid && u_engine.fen_rd_op != CLE_OP_CIN),
+    .cle_rd_a         (u_engine.fen_rd_a),
+    .cle_rd_b         (u_engine.fen_rd_b),
+    .cle_wb_valid     (u_engine.fen_wb_valid),
+    .cle_wb_addr      (u_engine.fen_wb_addr),
+    .cle_ldl_run      (u_engine.fen_ldl_run),
+    .cle_ldl_region   (u_engine.fen_ldl_region)
 );

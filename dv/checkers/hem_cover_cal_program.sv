@@ -98,12 +98,12 @@ bind hem_cal_engine hem_cover_cal_program #(
     .clk           (clk),
     .rst_n         (rst_n),
     .eng_start     (eng_start),
-    .cle_busy      (cle_busy),
-    .cle_fetch_pc  (cle_fetch_pc),
-    .cle_inst_valid(cle_inst_valid),
-    .cle_inst      (cle_inst),
-    .cle_run       (cle_run),
-    .cle_execute   (cle_execute),
-    .cle_advance   (cle_advance),
-    .cle_cond_ok   (cle_cond_ok)
+    .cle_busy      (u_engine.fen_busy),
+    .cle_fetch_pc  (u_engine.fen_fetch_pc),
+    .cle_inst_valid(u_engine.fen_inst_valid),
+    .cle_inst      (u_engine.fen_inst),
+    .cle_run       (u_engine.fen_run),
+    .cle_execute   (u_engine.fen_execute),
+    .cle_advance   (u_engine.fen_advance),
+    .cle_cond_ok   (u_engine.fen_cond_ok)
 );

@@ -118,12 +118,12 @@ bind hem_kf_engine hem_cover_kf_program #(
     .rst_n         (rst_n),
     .eng_start     (eng_start),
     .eng_job       (eng_job),
-    .kfe_busy      (kfe_busy),
-    .kfe_fetch_pc  (kfe_fetch_pc),
-    .kfe_inst_valid(kfe_inst_valid),
-    .kfe_inst      (kfe_inst),
-    .kfe_run       (kfe_run),
-    .kfe_execute   (kfe_execute),
-    .kfe_advance   (kfe_advance),
-    .kfe_cond_ok   (kfe_cond_ok)
+    .kfe_busy      (u_engine.fen_busy),
+    .kfe_fetch_pc  (u_engine.fen_fetch_pc),
+    .kfe_inst_valid(u_engine.fen_inst_valid),
+    .kfe_inst      (u_engine.fen_inst),
+    .kfe_run       (u_engine.fen_run),
+    .kfe_execute   (u_engine.fen_execute),
+    .kfe_advance   (u_engine.fen_advance),
+    .kfe_cond_ok   (u_engine.fen_cond_ok)
 );

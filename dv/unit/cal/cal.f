@@ -7,9 +7,10 @@ rtl/hem_frecip.v
 rtl/hem_fconv_in.v
 rtl/hem_fconv_out.v
 rtl/hem_ldl.v
-rtl/hem_cal_regfile.v
+rtl/hem_float_regfile.v
+rtl/hem_float_scoreboard.v
+rtl/hem_float_engine.v
 rtl/hem_cal_operands.v
-rtl/hem_cal_scoreboard.v
 rtl/hem_cal_engine.v
 rtl/hem_cal_state.v
 rtl/hem_cal.v

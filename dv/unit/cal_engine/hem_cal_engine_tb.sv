@@ -232,7 +232,7 @@ module hem_cal_engine_tb;
     logic [FW-1:0] value;
     value = 'x;
     for (int k = 0; k < S * STATE_WORDS; k++) begin
-      if (k == index) value = u_dut.u_regfile.clr_word[k];
+      if (k == index) value = u_dut.u_engine.u_regfile.frf_word[k];
     end
     return value;
   endfunction

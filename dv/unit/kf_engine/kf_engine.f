@@ -8,10 +8,11 @@ rtl/hem_frecip.v
 rtl/hem_fconv_in.v
 rtl/hem_fconv_out.v
 rtl/hem_ldl.v
-rtl/hem_kf_regfile.v
+rtl/hem_float_regfile.v
+rtl/hem_float_scoreboard.v
+rtl/hem_float_engine.v
 rtl/hem_kf_words.v
 rtl/hem_kf_operands.v
-rtl/hem_kf_scoreboard.v
 rtl/hem_kf_engine.v
 dv/checkers/hem_ldl_chk.sv
 dv/checkers/hem_kf_engine_chk.sv
