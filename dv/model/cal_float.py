@@ -157,10 +157,15 @@ def update(state, item, used, settings):
         state.rejects += 1
         return state, "gated"
 
-    # Forgetting and the new information
+    absorb(state, h.T @ w @ h, h.T @ w @ z, settings)
+    return state, "updated"
+
+
+def absorb(state, information, vector, settings):
+    """Forgetting, the new information, the ridge solve, the observed test and the correction."""
     keep = 1.0 - 2.0 ** -settings.forget if settings.forget else 1.0
-    state.info = keep * state.info + h.T @ w @ h
-    state.vector = keep * state.vector + h.T @ w @ z
+    state.info = keep * state.info + information
+    state.vector = keep * state.vector + vector
 
     # Ridge solve anchored at the correction
     anchor = state.correction * RAD
@@ -174,7 +179,6 @@ def update(state, item, used, settings):
     state.observed = (state.variance < settings.var_thr) & (share <= 1.0 / 16.0)
     state.updates += 1
     correct(state, settings)
-    return state, "updated"
 
 
 def step(states, items, settings, applied):
