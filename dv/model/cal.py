@@ -54,6 +54,8 @@ FLAG_UPDATED = 0x10
 FLAG_GATED = 0x20
 FLAG_PRIOR_REF = 0x40
 FLAG_ALAT_REFUSED = 0x80
+FLAG_GND_UPDATED = 0x100
+FLAG_GND_GATED = 0x200
 
 # Upper triangle of a 3x3 in the order 00, 01, 02, 11, 12, 22
 PAIRS = ((0, 0), (0, 1), (0, 2), (1, 1), (1, 2), (2, 2))
@@ -61,6 +63,7 @@ TRI3 = {pair: index for index, pair in enumerate(PAIRS)}
 
 COUNTER_MAX = 0xFFFFFFFF
 RECORD_UPDATES_MAX = 0xFFFF
+GROUND_COUNTER_MAX = 0xFFFF
 REC_BEAT_BITS = 128
 
 
@@ -121,6 +124,8 @@ class SensorState:
         self.updates = 0
         self.rejects = 0
         self.step_flags = 0
+        self.ground_updates = 0
+        self.ground_rejects = 0
 
     def copy(self):
         other = SensorState()
@@ -129,7 +134,7 @@ class SensorState:
         return other
 
     def flags(self):
-        """CAL_FLAGS bits 7:0."""
+        """CAL_FLAGS bits 9:0 (bits 9:8 only set by ground rows)."""
         return (self.observed & 7) | (FLAG_LIMIT if self.limit else 0) | self.step_flags
 
     def estimate(self):
@@ -148,6 +153,10 @@ class SensorState:
             self.updates,
             self.rejects,
         ]
+
+    def ground_word(self):
+        """G_CAL: ground-row updates and rejections."""
+        return self.ground_updates | (self.ground_rejects << 16)
 
     def record_beat(self):
         """Beat of the calibration record."""
@@ -508,8 +517,68 @@ def correct(state, settings, data_variance):
     state.limit = flagged
 
 
-def sensor_step(state, entry, u, consts, settings, sensor):
-    """Step of one sensor. Updates state in place and returns the detail dict."""
+def ground_constants(sigma_word, gate_word):
+    """wgmax and gg2 of GND_SIGMA and GND_CAL_GATE."""
+    sg = s16(sigma_word)
+    gg = emf.fmul(emf.fl(gate_word & 0xFFFF, 0), RAD)
+    return {"wgmax": recip_unit(emf.fmul(sg, sg)), "gg2": emf.fmul(gg, gg)}
+
+
+def ground_rows(state, entry, u, constants, rows_in):
+    """Ground rows of a ground candidate: (Rg, Hg, Wg, zg, gated), judged against the current estimate.
+
+    rows_in holds Rg (rows 0 phi_x and 1 phi_y), zg (two floats) and wg (the
+    upper triangle (0,0), (0,1), (1,1)) as the fused job leaves them.
+    """
+    rows = list(rows_in["rows"])
+    b = entry["b"]
+    Hg = [[ZERO, emf.neg(entry["sy"]), b[0]], [ZERO, entry["cy"], b[1]]]
+    wg = rows_in["wg"]
+    Wg = {(0, 0): wg[0], (0, 1): wg[1], (1, 0): wg[1], (1, 1): wg[2]}
+    for i in (0, 1):
+        for l in (0, 1):
+            if i not in rows or l not in rows:
+                Wg[(i, l)] = ZERO
+
+    # Weight capped at 1 / sigma_g^2
+    dmax = None
+    for i in rows:
+        if dmax is None or emf.gt(Wg[(i, i)], dmax):
+            dmax = Wg[(i, i)]
+    if dmax is not None and emf.gt(dmax, constants["wgmax"]):
+        q = emf.fmul(constants["wgmax"], recip_unit(dmax))
+        for i in rows:
+            for l in rows:
+                if i <= l:
+                    Wg[(i, l)] = emf.fmul(Wg[(i, l)], q)
+        if 0 in rows and 1 in rows:
+            Wg[(1, 0)] = Wg[(0, 1)]
+
+    # Rotation with the correction in use added back
+    zg = {}
+    for i in rows:
+        value = rows_in["zg"][i]
+        for j in range(AXES):
+            value = emf.fadd(value, emf.fmul(Hg[i][j], u[j]))
+        zg[i] = value
+
+    # Own gate against the estimate
+    qg = ZERO
+    for i in rows:
+        value = zg[i]
+        for j in range(AXES):
+            value = emf.fsub(value, emf.fmul(Hg[i][j], state.dhat[j]))
+        qg = emf.fadd(qg, emf.fmul(value, value))
+    gated = emf.gt(qg, constants["gg2"])
+    return rows, Hg, Wg, zg, gated, qg
+
+
+def sensor_step(state, entry, u, consts, settings, sensor, ground=None, ground_limits=None):
+    """Step of one sensor. Updates state in place and returns the detail dict.
+
+    ground holds the sensor's ground rows from the fused job (None when the
+    sensor is no ground candidate), ground_limits the frame's wgmax and gg2.
+    """
     detail = {"sensor": sensor, "outcome": "skipped"}
     kind = entry["kind"]
     p = entry["p"]
@@ -520,45 +589,61 @@ def sensor_step(state, entry, u, consts, settings, sensor):
     # Candidate test
     speed2 = emf.fadd(emf.fmul(p[0], p[0]), emf.fmul(p[1], p[1]))
     detail["speed2"] = speed2
-    if not entry["usable"] or kind == KIND_NONE or kind == KIND_PRIOR and consts.refused \
-            or not emf.gt(speed2, consts.ms2):
+    velocity = not (not entry["usable"] or kind == KIND_NONE or kind == KIND_PRIOR and consts.refused
+                    or not emf.gt(speed2, consts.ms2))
+    if not velocity and ground is None:
         return detail
-    info = entry["info"]
-    rows = [0, 1, 2] if (kind == KIND_SENSORS and settings["fit3d"] and entry["vert"]
-                         and info[tri3(2, 2)][1] != 0) else [0, 1]
-    detail["rows"] = rows
+    rows = []
+    if velocity:
+        info = entry["info"]
+        rows = [0, 1, 2] if (kind == KIND_SENSORS and settings["fit3d"] and entry["vert"]
+                             and info[tri3(2, 2)][1] != 0) else [0, 1]
+        detail["rows"] = rows
 
-    # Weight, capped at 1 / sigma_c^2
-    W, capped = weights(info, rows, consts.wmax)
-    detail["capped"] = capped
-    H = jacobian(p, entry["cy"], entry["sy"], entry["b"])
-    detail["H"] = H
+        # Weight, capped at 1 / sigma_c^2
+        W, capped = weights(info, rows, consts.wmax)
+        detail["capped"] = capped
+        H = jacobian(p, entry["cy"], entry["sy"], entry["b"])
+        detail["H"] = H
 
-    # Residual with the correction in use taken back out
-    z = {}
-    for i in rows:
-        value = emf.fsub(entry["m"][i], p[i])
-        for j in range(AXES):
-            value = emf.fadd(value, emf.fmul(H[i][j], u[j]))
-        z[i] = value
-    detail["z"] = z
+        # Residual with the correction in use taken back out
+        z = {}
+        for i in rows:
+            value = emf.fsub(entry["m"][i], p[i])
+            for j in range(AXES):
+                value = emf.fadd(value, emf.fmul(H[i][j], u[j]))
+            z[i] = value
+        detail["z"] = z
 
-    # Gate on the misfit against the estimate
-    e = {}
-    for i in rows:
-        value = z[i]
-        for j in range(AXES):
-            value = emf.fsub(value, emf.fmul(H[i][j], state.dhat[j]))
-        e[i] = value
-    qe = fsum(emf.fmul(e[i], e[i]) for i in rows)
-    qp = fsum(emf.fmul(p[i], p[i]) for i in rows)
-    detail.update(qe=qe, qp=qp)
-    if kind == KIND_PRIOR:
-        state.step_flags |= FLAG_PRIOR_REF
-    if emf.gt(qe, emf.fmul(consts.g2, qp)):
-        state.rejects = _sat_inc(state.rejects)
-        state.step_flags |= FLAG_GATED
-        detail["outcome"] = "gated"
+        # Gate on the misfit against the estimate
+        e = {}
+        for i in rows:
+            value = z[i]
+            for j in range(AXES):
+                value = emf.fsub(value, emf.fmul(H[i][j], state.dhat[j]))
+            e[i] = value
+        qe = fsum(emf.fmul(e[i], e[i]) for i in rows)
+        qp = fsum(emf.fmul(p[i], p[i]) for i in rows)
+        detail.update(qe=qe, qp=qp)
+        if kind == KIND_PRIOR:
+            state.step_flags |= FLAG_PRIOR_REF
+        if emf.gt(qe, emf.fmul(consts.g2, qp)):
+            state.rejects = _sat_inc(state.rejects)
+            state.step_flags |= FLAG_GATED
+            detail["outcome"] = "gated"
+            rows = []
+
+    # Ground rows with their own gate
+    ground_used = []
+    if ground is not None:
+        ground_used, Hg, Wg, zg, gated, qg = ground_rows(state, entry, u, ground_limits, ground)
+        detail.update(ground_rows=ground_used, Hg=Hg, Wg=Wg, zg=zg, qg=qg)
+        if gated:
+            state.ground_rejects = _sat_inc(state.ground_rejects, GROUND_COUNTER_MAX)
+            state.step_flags |= FLAG_GND_GATED
+            detail["ground_outcome"] = "gated"
+            ground_used = []
+    if not rows and not ground_used:
         return detail
 
     # Forgetting
@@ -566,11 +651,25 @@ def sensor_step(state, entry, u, consts, settings, sensor):
         forget(state, consts.forget)
 
     # Accumulate H^T W H and H^T W z
-    T = {(i, j): fsum(emf.fmul(W[(i, l)], H[l][j]) for l in rows) for i in rows for j in range(AXES)}
-    state.lam = [emf.fadd(state.lam[tri3(j, k)], fsum(emf.fmul(H[i][j], T[(i, k)]) for i in rows))
-                 for j, k in PAIRS]
-    w = {i: fsum(emf.fmul(W[(i, l)], z[l]) for l in rows) for i in rows}
-    state.eta = [emf.fadd(state.eta[j], fsum(emf.fmul(H[i][j], w[i]) for i in rows)) for j in range(AXES)]
+    if rows:
+        T = {(i, j): fsum(emf.fmul(W[(i, l)], H[l][j]) for l in rows) for i in rows for j in range(AXES)}
+        state.lam = [emf.fadd(state.lam[tri3(j, k)], fsum(emf.fmul(H[i][j], T[(i, k)]) for i in rows))
+                     for j, k in PAIRS]
+        w = {i: fsum(emf.fmul(W[(i, l)], z[l]) for l in rows) for i in rows}
+        state.eta = [emf.fadd(state.eta[j], fsum(emf.fmul(H[i][j], w[i]) for i in rows)) for j in range(AXES)]
+
+    # Ground rows right after the velocity rows
+    if ground_used:
+        Tg = {(i, j): fsum(emf.fmul(Wg[(i, l)], Hg[l][j]) for l in ground_used)
+              for i in ground_used for j in range(AXES)}
+        state.lam = [emf.fadd(state.lam[tri3(j, k)], fsum(emf.fmul(Hg[i][j], Tg[(i, k)]) for i in ground_used))
+                     for j, k in PAIRS]
+        wg = {i: fsum(emf.fmul(Wg[(i, l)], zg[l]) for l in ground_used) for i in ground_used}
+        state.eta = [emf.fadd(state.eta[j], fsum(emf.fmul(Hg[i][j], wg[i]) for i in ground_used))
+                     for j in range(AXES)]
+        state.ground_updates = _sat_inc(state.ground_updates, GROUND_COUNTER_MAX)
+        state.step_flags |= FLAG_GND_UPDATED
+        detail["ground_outcome"] = "updated"
 
     # Ridge solve for the change, anchored at the correction
     x, failed, P, matrix, rhs = solve(state, consts.eps)
@@ -600,11 +699,13 @@ class StepResult:
     """
 
 
-def step(unit, setup, inputs):
+def step(unit, setup, inputs, ground=None):
     """One calibration step over the configured sensors.
 
     setup is the Setup of the frame's START (its settings and correction in
     use), inputs the six per-sensor dicts described in the module docstring.
+    In a ground frame, ground holds wgmax and gg2 (ground_constants) and
+    "sensors", per sensor the ground rows of a ground candidate or None.
     Returns None when the frame's CAL_EN is clear (no step runs).
     """
     settings = setup.settings
@@ -619,7 +720,8 @@ def step(unit, setup, inputs):
             u = correction_radians(setup.corr[sensor])
         else:
             u = [ZERO] * AXES
-        details.append(sensor_step(unit.sensors[sensor], entry, u, consts, settings, sensor))
+        rows = ground["sensors"][sensor] if ground is not None else None
+        details.append(sensor_step(unit.sensors[sensor], entry, u, consts, settings, sensor, rows, ground))
     unit.steps = _sat_inc(unit.steps)
 
     result = StepResult()

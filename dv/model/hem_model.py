@@ -1114,13 +1114,18 @@ def run_frame(regs, mem, frame_number=1, read_error_bursts=(), write_error_burst
             readouts[base + 4 * index] = value
     result.readouts = readouts
 
-    # Memory after the frame
-    after = mem.copy()
-    for address, value in result.writes.items():
-        after.data[address] = value
-    if result.cal_record is not None:
-        address, beats = result.cal_record
-        for beat_index, beat in enumerate(beats):
-            after.write_beat(address + BEAT_BYTES * beat_index, beat)
-    result.memory = after
+    result.memory = memory_after(mem, result.writes, [result.cal_record])
     return result
+
+
+def memory_after(mem, writes, records):
+    """Memory with a frame's byte writes and then its records ((address, beats) or None) applied."""
+    after = mem.copy()
+    for address, value in writes.items():
+        after.data[address] = value
+    for record in records:
+        if record is not None:
+            address, beats = record
+            for index, beat in enumerate(beats):
+                after.write_beat(address + BEAT_BYTES * index, beat)
+    return after
