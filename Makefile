@@ -145,6 +145,7 @@ model-test:
 	$(PYTHON) dv/model/monitor_sweep.py
 	$(PYTHON) dv/model/kf_selftest.py
 	$(PYTHON) dv/model/cal_selftest.py
+	$(PYTHON) dv/model/ground_selftest.py
 	$(PYTHON) rtl/include/gen_kf_program.py --check 20 --seed 1
 	@mkdir -p build
 	$(PYTHON) rtl/include/gen_kf_program.py --out build/hem_kf_program.vh

@@ -87,8 +87,8 @@ def fit_plane(d, w, noise=0.0, min_count=8, pivot=2.0 ** -10, held=()):
     variance = max(residual_square / (n - 3), noise)
     info = np.zeros((3, 3))
     info[np.ix_(free, free)] = matrix[np.ix_(free, free)] / variance
-    result.update(valid=True, partial=len(free) < 3, held=[k for k in (1, 2) if k not in free], h=float(x[0]), a=float(x[1]), b=float(x[2]),
-                  info=info, marginal=marginal(info), variance=variance)
+    result.update(valid=True, partial=len(free) < 3, held=[k for k in (1, 2) if k not in free], h=float(x[0]),
+                  a=float(x[1]), b=float(x[2]), info=info, marginal=marginal(info), variance=variance)
     return result
 
 

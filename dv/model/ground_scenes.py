@@ -39,10 +39,10 @@ class GroundOptions:
     # road returns per radar and their range
     road_count: tuple = (150, 400)
     road_range: tuple = (5.0, 40.0)
-    # measurement noise
+    # measurement noise (the targets' drives have elevation and Doppler noise only)
     el_noise: float = 0.2
-    az_noise: float = 0.2
-    range_noise: float = 0.02
+    az_noise: float = 0.0
+    range_noise: float = 0.0
     noise: float = 0.05
     mover_fraction: float = 0.4
     gate_fraction: float = 0.02
@@ -222,7 +222,7 @@ class GroundDrive:
         lift = np.tan(rng.uniform(1.0, 12.0, clutter) * DEG) * reach + mount[2]
         parts.append((CLUTTER, xy, lift))
 
-        # Moving targets, a fixed share of every list
+        # Moving targets, more than the list keeps
         stationary = sum(part[1].shape[1] for part in parts)
         movers = int(round(stationary * options.mover_fraction / (1.0 - options.mover_fraction)))
         bearing = yaw + rng.uniform(-fov, fov, movers) * DEG
@@ -264,6 +264,12 @@ class GroundDrive:
             elevation = np.arcsin(np.clip(local[2], -1.0, 1.0)) / DEG
             fov = self.layout[sensor][6]
             seen = (np.abs(azimuth) <= fov) & (np.abs(elevation) < 24.0) & (distance > 1.5) & (distance < 190.0)
+
+            # Keep the share of movers among the returns in view
+            stationary = int(np.count_nonzero(seen & (kinds != MOVER)))
+            movers = np.flatnonzero(seen & (kinds == MOVER))
+            wanted = int(round(stationary * options.mover_fraction / (1.0 - options.mover_fraction)))
+            seen[movers[wanted:]] = False
             order = rng.permutation(np.flatnonzero(seen))
             count = order.size
             azimuth = azimuth[order] + rng.normal(0.0, options.az_noise, count)

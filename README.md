@@ -511,6 +511,16 @@ proved against the RTL with `LANES` = 2.
 
 ## Known issues
 
+- The ground model follows the specification, which gives a radar marked
+  suspect no reference and so no ground rows. A radar whose pitch or roll is
+  off by more than `GND_SUSPECT` (about 0.2 degree at reset) is marked
+  suspect, so at standstill, where only ground rows update the calibration, a
+  radar pitched 2 degrees among four keeps an estimate of zero, against the
+  target of 0.1 degree after 30 s (`make model-test`, `ground_selftest`, check
+  `calibration_ground_rows_standstill`). Radars off by less than
+  `GND_SUSPECT` stay in the others' references and share their error with
+  them (a radar off by 0.15 degree settles near 0.11 degree and the others
+  near -0.04 degree).
 - Mount autocalibration misses its speed target in four of the nine drives
   that measure it (`make cal-accuracy`): 96.7, 96.7, 88.5 and 95.5% of frames
   within 0.05 m/s, against 99%. In each, a corner radar has a pitch error
