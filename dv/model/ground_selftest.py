@@ -424,6 +424,19 @@ def test_seed_convergence():
           "slope error by frame " + " ".join(f"{value / DEG:.2f}" for value in errors) + " deg")
 
 
+def test_suspects_heavy_plane():
+    """Two radars off among six, one of them with the most information: both are marked suspect."""
+    drive = gs.scene("braking", 5)
+    results = run_sequence(drive, range(0, 20, 4))
+    fused = results[-1].ground["fused"]
+    truth = drive.frame_truth(16)
+    off = sorted(s for s, radar in enumerate(truth["radars"]) if np.max(np.abs(radar["phi"][:2])) > 0.3 * DEG)
+    road = fused["road"]
+    error = max(abs(emf.to_float(road["a"]) - truth["road"][1]), abs(emf.to_float(road["b"]) - truth["road"][2]))
+    check_listed("suspects_heavy_plane", sorted(fused["suspects"]) == off and error < 0.1 * DEG,
+                 f"radars off {off}, suspects {fused['suspects']}, road plane off by {error / DEG:.3f} deg")
+
+
 def test_no_road():
     drive, regs, mem, truth, detections, result = run_scene("no_road", 1)
     fits = result.ground["fits"]
@@ -582,6 +595,7 @@ def main():
     test_ground_bits(frames)
     test_disabled()
     test_seed_convergence()
+    test_suspects_heavy_plane()
     test_no_road()
     test_record_and_errors()
     test_clears()

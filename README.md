@@ -521,6 +521,12 @@ proved against the RTL with `LANES` = 2.
   `GND_SUSPECT` stay in the others' references and share their error with
   them (a radar off by 0.15 degree settles near 0.11 degree and the others
   near -0.04 degree).
+- The ground model's suspect search (as specified) removes the plane farthest
+  from the weighted mean of the planes left. When one of two mis-mounted
+  radars among six has the most information, it drags that mean, a correctly
+  mounted radar is marked in its place, and the road plane is off by about
+  1 degree (`ground_selftest`, check `suspects_heavy_plane`, drive `braking`,
+  seed 5, frame 16). The frame gate then refuses ground rows in that frame.
 - Mount autocalibration misses its speed target in four of the nine drives
   that measure it (`make cal-accuracy`): 96.7, 96.7, 88.5 and 95.5% of frames
   within 0.05 m/s, against 99%. In each, a corner radar has a pitch error
