@@ -153,6 +153,9 @@ model-test:
 	$(PYTHON) rtl/include/gen_cal_program.py --check 20 --seed 1
 	$(PYTHON) rtl/include/gen_cal_program.py --out build/hem_cal_program.vh
 	cmp build/hem_cal_program.vh rtl/include/hem_cal_program.vh
+	$(PYTHON) rtl/include/gen_ground_program.py --check 40 --seed 1
+	$(PYTHON) rtl/include/gen_ground_program.py --out build/hem_ground_program.vh
+	cmp build/hem_ground_program.vh rtl/include/hem_ground_program.vh
 
 # Twist filter figures over generated drives: records against the float64 filter, RMS against truth
 kf-accuracy:
@@ -201,7 +204,8 @@ COVER_MODULES  ?=
 # measured instead by kf_program_report.py, from the issue counts that a bound checker writes
 # in every test with the filter engine. A coverage_off line in exclusions.vlt did not remove
 # the points of this included file. The calibration program (hem_cal_program.vh) is taken out
-# and measured by cal_program_report.py in the same way.
+# and measured by cal_program_report.py in the same way. The ground job table (hem_ground_program.vh)
+# is taken out too, and its instructions are not measured by a report.
 coverage:
 	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
 	@status=0; tests=$(COVERAGE_TESTS); \
@@ -221,7 +225,7 @@ coverage:
 	[ $${#data[@]} -gt 0 ] || { echo "coverage: no coverage data"; exit 1; }; \
 	echo "coverage: merging $${#data[@]} data files"; \
 	verilator_coverage --write $(COVERAGE_DIR)/merged.dat "$${data[@]}" || exit 1; \
-	grep -v -F -e "rtl/include/hem_kf_program.vh" -e "rtl/include/hem_cal_program.vh" $(COVERAGE_DIR)/merged.dat > $(COVERAGE_DIR)/kept.dat || exit 1; \
+	grep -v -F -e "rtl/include/hem_kf_program.vh" -e "rtl/include/hem_cal_program.vh" -e "rtl/include/hem_ground_program.vh" $(COVERAGE_DIR)/merged.dat > $(COVERAGE_DIR)/kept.dat || exit 1; \
 	mv $(COVERAGE_DIR)/kept.dat $(COVERAGE_DIR)/merged.dat; \
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $(COVERAGE_DIR)/merged.dat > /dev/null || exit 1; \
 	for kind in line branch; do \

@@ -216,8 +216,8 @@ class Program:
         self.emit(Inst("CIN", dst, FIX[source], imm=exp))
         return dst
 
-    def cout(self, word, a, cond=None):
-        self.emit(Inst("COUT", word, a, imm=0, cond=cond))
+    def cout(self, word, a, exp=0, cond=None):
+        self.emit(Inst("COUT", word, a, imm=exp, cond=cond))
 
     def cmp(self, flag, a, b, mode=CMP_LT, na=0, cond=None):
         self.emit(Inst("CMP", flag, a, b, na=na, cond=cond, imm=mode))
@@ -413,12 +413,14 @@ class Step:
         qp = prog.sum([(p[0], p[0]), (p[1], p[1]), (p2, p2)], name="qp")
         prog.cmp(F("misfit"), prog.mul(G["g2"], qp), qe)
         prog.flag(F("GATED"), F("CAND"), F("misfit"))
-        prog.flag(F("UPDATED"), F("CAND"), F("misfit"), py=1)
+        velocity = self.velocity_flag(s)
+        prog.flag(velocity, F("CAND"), F("misfit"), py=1)
+        self.ground_rows(s, {"sy": sy, "cy": cy, "b": b, "u": u})
         prog.flag(F("FU"), F("UPDATED"), FLAG_FORGET_ON)
 
         # Forgetting, skipped for k = 0
         prog.part("forgetting")
-        updated = (F("UPDATED"), 1)
+        updated = (velocity, 1)
         for reg in self.lam[s] + self.eta[s]:
             prog.sub(reg, prog.mul(reg, G["f"]), dst=reg, cond=(F("FU"), 1))
 
@@ -450,6 +452,7 @@ class Step:
         w = [prog.sum([(W[(i, l)], z[l]) for l in range(AXES)], name="w") for i in range(AXES)]
         for j in range(AXES):
             prog.add(self.eta[s][j], hsum(j, w, "S"), dst=self.eta[s][j], cond=updated)
+        self.ground_accumulate(s)
 
         # Ridge solve anchored at the correction, into the region of the sensor
         prog.part("solve inputs")
@@ -465,6 +468,15 @@ class Step:
                 value = prog.sub(value, prog.mul(self.L(s, j, kk), self.dhat[s][kk]), name="rhs")
             anchor = prog.mul(G["eps"], prog.sub(uc[j], self.dhat[s][j]))
             prog.add(value, anchor, dst=region[6 + j])
+
+    def velocity_flag(self, s):
+        return self.sflag(s, "UPDATED")
+
+    def ground_rows(self, s, values):
+        """Ground rows of a ground frame's step, none in this program."""
+
+    def ground_accumulate(self, s):
+        """Sums of the ground rows of a ground frame's step, none in this program."""
 
     def solve(self, s):
         prog = self.prog
@@ -524,9 +536,9 @@ class Step:
         inst.extra_writes = [("o", "result")]
 
 
-def build():
+def build(step_class=Step):
     prog = Program()
-    step = Step(prog)
+    step = step_class(prog)
     prog.start("sensor 0")
     step.preamble()
     step.pre(0)
@@ -618,14 +630,14 @@ def schedule(block):
     return [body[index] for index in order] + tail
 
 
-def allocate(code):
+def allocate(code, addresses=None):
     """Give every temporary a register, free again after its last use."""
     last = {}
     for index, inst in enumerate(code):
         for item in inst.reads() + inst.writes():
             if isinstance(item, Reg) and item.addr is None or id(item) in last:
                 last[id(item)] = index
-    free = list(range(REG_LIMIT - 1, TEMP_BASE - 1, -1))
+    free = sorted(addresses or range(TEMP_BASE, REG_LIMIT), reverse=True)
     release = {}
     high = TEMP_BASE
     for index, inst in enumerate(code):
@@ -641,14 +653,14 @@ def allocate(code):
     return high
 
 
-def allocate_flags(code):
+def allocate_flags(code, numbers=None):
     """Give every scratch flag a number, free again after its last use."""
     last = {}
     for index, inst in enumerate(code):
         for item in inst.reads() + inst.writes():
             if isinstance(item, tuple) and isinstance(item[1], Flag):
                 last[id(item[1])] = index
-    free = list(range(PROGRAM_FLAGS - 1, FLAG_SCRATCH - 1, -1))
+    free = sorted(numbers or range(FLAG_SCRATCH, PROGRAM_FLAGS), reverse=True)
     release = {}
     for index, inst in enumerate(code):
         for item in inst.reads() + inst.writes():
@@ -661,11 +673,11 @@ def allocate_flags(code):
         free.sort(reverse=True)
 
 
-def assemble(prog):
+def assemble(prog, addresses=None, numbers=None):
     """Schedule and place the blocks. Returns the code and the register count."""
     code = [inst for block in prog.blocks for inst in schedule(block)]
-    high = allocate(code)
-    allocate_flags(code)
+    high = allocate(code, addresses)
+    allocate_flags(code, numbers)
     if len(code) > (1 << PC_W):
         raise SystemExit("gen_cal_program: program too long")
     return code, high
@@ -686,6 +698,7 @@ def encode(inst):
         imm = sign_field(inst.imm, IMM_W)
     elif inst.op == "COUT":
         dst = inst.dst
+        imm = sign_field(inst.imm, IMM_W)
     elif inst.op == "CMP":
         dst = flag_number(inst.dst)
         imm = inst.imm
@@ -929,7 +942,7 @@ class Machine:
                 value, exp = self.fixed(inst.a)
                 self.regs[inst.dst.addr] = emf.fl(value, exp + inst.imm)
             elif op == "COUT":
-                self.words[inst.dst] = emf.tofix(self.operand(inst.a.addr, 0), inst.imm, 16)
+                self.words[inst.dst] = self.convert_out(inst)
             elif op == "CMP":
                 a = self.operand(inst.a.addr, inst.na, inst.absa)
                 b = self.operand(inst.b.addr, inst.nb)
@@ -941,19 +954,26 @@ class Machine:
                 value = (x & y) if inst.imm["op"] == FOP_AND else (x | y)
                 self.flags[flag_number(inst.dst)] = value ^ inst.imm["inv"]
             elif op == "LDL":
-                base = REGION_BASE + REGION_WORDS * inst.imm
-                matrix = [emf.ZERO] * 15
-                for index, (j, k) in enumerate(PAIRS):
-                    matrix[ldl_index(j, k)] = self.regs[base + index]
-                rhs = [self.regs[base + 6 + j] for j in range(AXES)] + [emf.ZERO] * 2
-                x5, failed, inverse = emf.ldl_solve(AXES, matrix, rhs, [emf.ZERO] * 5, 0, True, relative=False)
-                self.ldl_x = list(x5[:AXES])
-                self.ldl_p = [inverse[ldl_index(j, k)] for j, k in PAIRS]
-                for j in range(AXES):
-                    self.flags[FLAG_FAILED + j] = (failed >> j) & 1
+                self.solve(inst.imm)
             elif op == "RES":
                 results.append(self.result(inst.imm))
         return results
+
+    def convert_out(self, inst):
+        return self.emf.tofix(self.operand(inst.a.addr, 0), inst.imm, 16)
+
+    def solve(self, imm, held=0, inverse=True, relative=False):
+        emf = self.emf
+        base = REGION_BASE + REGION_WORDS * (imm & 1)
+        matrix = [emf.ZERO] * 15
+        for index, (j, k) in enumerate(PAIRS):
+            matrix[ldl_index(j, k)] = self.regs[base + index]
+        rhs = [self.regs[base + 6 + j] for j in range(AXES)] + [emf.ZERO] * 2
+        x5, failed, P = emf.ldl_solve(AXES, matrix, rhs, [emf.ZERO] * 5, held, inverse, relative=relative)
+        self.ldl_x = list(x5[:AXES])
+        self.ldl_p = [P[ldl_index(j, k)] for j, k in PAIRS]
+        for j in range(AXES):
+            self.flags[FLAG_FAILED + j] = (failed >> j) & 1
 
     def result(self, s):
         flags = self.flags
@@ -1086,6 +1106,9 @@ class Sequence:
                        for _ in range(SENSORS)]
         self.errors = [[rng.uniform(-0.05, 0.05) for _ in range(AXES)] for _ in range(SENSORS)]
 
+    def model_step(self, setup, inputs):
+        return self.cal.step(self.unit, setup, inputs)
+
     def next(self):
         """Returns the clear mask, the engine frame and the model's step result of the next frame."""
         rng, cal = self.rng, self.cal
@@ -1100,7 +1123,7 @@ class Sequence:
         self.settings = settings
         self.unit, setup = cal.start(self.unit, settings, clear)
         inputs = random_inputs(rng, self.emf, cal, self.mounts, self.errors, settings, self.full)
-        result = cal.step(self.unit, setup, inputs)
+        result = self.model_step(setup, inputs)
         self.unit = result.unit
         return clear, frame_of(words, setup, inputs), result
 
