@@ -45,12 +45,43 @@ module hem_cal (
     cal_wr_err,
     cal_steps_inc,
     cal_status,
-    cal_readout
+    cal_readout,
+    gnd_job_valid,
+    gnd_job_kind,
+    gnd_job_sensor,
+    gnd_job_count,
+    gnd_job_enough,
+    gnd_job_held,
+    gnd_job_sums,
+    gnd_job_planes,
+    gnd_job_held_all,
+    cal_gjob_ready,
+    cal_gjob_done,
+    cal_gjob_valid,
+    cal_gjob_plane,
+    cal_gjob_held,
+    cal_gjob_words,
+    cal_gjob_road,
+    cal_gjob_suspect,
+    cal_gjob_ref,
+    cal_gjob_rows,
+    gnd_active,
+    gnd_fused_done,
+    gnd_cal_rows,
+    reg_gnd_noise,
+    reg_gnd_suspect,
+    reg_gnd_sigma,
+    reg_gnd_cal_gate,
+    reg_ground_z,
+    reg_mount_x,
+    reg_mount_y,
+    reg_mount_z
 );
 
     `include "hem_params.vh"
     `include "hem_regmap.vh"
     `include "hem_cal.vh"
+    `include "hem_ground.vh"
 
     localparam integer S = HEM_SENSORS;
     localparam integer FW = HEM_FLT_W;
@@ -58,7 +89,10 @@ module hem_cal (
     localparam integer SW = HEM_RES_W;
     localparam integer AXIS_W = CAL_ANGLE_W;
     localparam integer CW = CAL_CORR_W;
-    localparam integer FLW = CAL_FLAGS_W;
+    localparam integer FLW = CAL_FLAGS_GND_W;
+    localparam integer READ_W = CAL_READOUT_GND_W;
+    localparam integer SUMS_W = 10 * 48;
+    localparam integer MOUNT_W = 16;
     localparam integer INFO_W = HEM_REF_TRI * FW;
     localparam integer CNT_W = 32;
     localparam integer WORD_W = 32;
@@ -134,7 +168,44 @@ module hem_cal (
     output wire cal_wr_err;
     output reg cal_steps_inc;
     output wire [2:0] cal_status;
-    output wire [S*CAL_READOUT_W-1:0] cal_readout;
+    output wire [S*READ_W-1:0] cal_readout;
+
+    // Ground jobs and the ground rows of the step
+    input wire gnd_job_valid;
+    input wire [GND_JOB_KIND_W-1:0] gnd_job_kind;
+    input wire [HEM_SENSOR_W-1:0] gnd_job_sensor;
+    input wire [12:0] gnd_job_count;
+    input wire gnd_job_enough;
+    input wire [1:0] gnd_job_held;
+    input wire [SUMS_W-1:0] gnd_job_sums;
+    input wire [S-1:0] gnd_job_planes;
+    input wire [2*S-1:0] gnd_job_held_all;
+    output wire cal_gjob_ready;
+    output wire cal_gjob_done;
+    output wire cal_gjob_valid;
+    output wire [GND_PLANE_W-1:0] cal_gjob_plane;
+    output wire [1:0] cal_gjob_held;
+    output wire [GND_JOB_WORDS_W-1:0] cal_gjob_words;
+    output wire [GND_ROAD_JOB_W-1:0] cal_gjob_road;
+    output wire [S-1:0] cal_gjob_suspect;
+    output wire [S-1:0] cal_gjob_ref;
+    output wire [2*S-1:0] cal_gjob_rows;
+    input wire gnd_active;
+    input wire gnd_fused_done;
+    input wire [2*S-1:0] gnd_cal_rows;
+    // Only the fields of the jobs are used from the noise and suspect words
+    /* verilator lint_off UNUSEDSIGNAL */
+    // slang lint_off unused-port
+    input wire [WORD_W-1:0] reg_gnd_noise;
+    input wire [WORD_W-1:0] reg_gnd_suspect;
+    // slang lint_on unused-port
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [SW-1:0] reg_gnd_sigma;
+    input wire [15:0] reg_gnd_cal_gate;
+    input wire [15:0] reg_ground_z;
+    input wire [S*MOUNT_W-1:0] reg_mount_x;
+    input wire [S*MOUNT_W-1:0] reg_mount_y;
+    input wire [S*MOUNT_W-1:0] reg_mount_z;
 
     // Settings of the frame
     reg                             cal_cfg_en;
@@ -155,6 +226,27 @@ module hem_cal (
     reg     [        HEM_VEL_W-1:0] cal_cfg_prior_speed;
     reg     [        HEM_VEL_W-1:0] cal_cfg_prior_yaw;
     reg     [  HEM_MIN_SPEED_W-1:0] cal_cfg_min_speed;
+    reg     [                 15:0] cal_cfg_gnd_noise;
+    reg     [                 11:0] cal_cfg_gnd_suspect;
+    reg     [               SW-1:0] cal_cfg_gnd_sigma;
+    reg     [                 15:0] cal_cfg_gnd_gate;
+    reg     [                 15:0] cal_cfg_ground_z;
+    reg     [      S*3*MOUNT_W-1:0] cal_cfg_mount;
+
+    // Ground job in the engine, and the end of the frame's fused job
+    reg                             cal_gjob_busy;
+    reg                             cal_gjob_start;
+    reg     [   GND_JOB_KIND_W-1:0] cal_gjob_kind;
+    reg     [     HEM_SENSOR_W-1:0] cal_gjob_sensor;
+    reg     [                 12:0] cal_gjob_count;
+    reg                             cal_gjob_enough;
+    reg     [                  1:0] cal_gjob_held_in;
+    reg     [           SUMS_W-1:0] cal_gjob_sums;
+    reg     [                S-1:0] cal_gjob_planes;
+    reg     [              2*S-1:0] cal_gjob_held_all;
+    reg                             cal_fused_seen;
+    wire                            cal_step_go;
+    wire                            cal_gjob_accept;
 
     // Refiner results of the frame
     reg     [                S-1:0] cal_usable;
@@ -178,6 +270,7 @@ module hem_cal (
     wire    [            S*FLW-1:0] cal_st_flags;
     wire    [          S*CNT_W-1:0] cal_st_updates;
     wire    [          S*CNT_W-1:0] cal_st_rejects;
+    wire    [          S*WORD_W-1:0] cal_st_gcal;
     wire                            cal_st_idle;
     reg     [             S*CW-1:0] cal_corr_cleared;
     reg     [                S-1:0] cal_limit_cleared;
@@ -199,6 +292,8 @@ module hem_cal (
     wire    [         CAL_AXES-1:0] eng_res_observed;
     wire    [         CAL_AXES-1:0] eng_res_beyond;
     wire    [               CW-1:0] eng_res_target;
+    wire                            eng_res_gnd_updated;
+    wire                            eng_res_gnd_gated;
 
     integer                         sensor;
 
@@ -225,6 +320,12 @@ module hem_cal (
             cal_cfg_prior_speed <= {HEM_VEL_W{1'b0}};
             cal_cfg_prior_yaw   <= {HEM_VEL_W{1'b0}};
             cal_cfg_min_speed   <= {HEM_MIN_SPEED_W{1'b0}};
+            cal_cfg_gnd_noise   <= 16'd0;
+            cal_cfg_gnd_suspect <= 12'd0;
+            cal_cfg_gnd_sigma   <= {SW{1'b0}};
+            cal_cfg_gnd_gate    <= 16'd0;
+            cal_cfg_ground_z    <= 16'd0;
+            cal_cfg_mount       <= {(S * 3 * MOUNT_W) {1'b0}};
         end else if (frm_setup_start) begin
             cal_cfg_en          <= reg_cal_ctrl[CAL_CTRL_EN];
             cal_cfg_corr_en     <= reg_cal_ctrl[CAL_CTRL_CORR_EN];
@@ -244,6 +345,67 @@ module hem_cal (
             cal_cfg_prior_speed <= reg_prior_speed;
             cal_cfg_prior_yaw   <= reg_prior_yaw;
             cal_cfg_min_speed   <= reg_min_speed;
+            cal_cfg_gnd_noise   <= reg_gnd_noise[15:0];
+            cal_cfg_gnd_suspect <= reg_gnd_suspect[11:0];
+            cal_cfg_gnd_sigma   <= reg_gnd_sigma;
+            cal_cfg_gnd_gate    <= reg_gnd_cal_gate;
+            cal_cfg_ground_z    <= reg_ground_z;
+            for (sensor = 0; sensor < S; sensor = sensor + 1) begin
+                cal_cfg_mount[(3*sensor+0)*MOUNT_W+:MOUNT_W] <= reg_mount_x[sensor*MOUNT_W+:MOUNT_W];
+                cal_cfg_mount[(3*sensor+1)*MOUNT_W+:MOUNT_W] <= reg_mount_y[sensor*MOUNT_W+:MOUNT_W];
+                cal_cfg_mount[(3*sensor+2)*MOUNT_W+:MOUNT_W] <= reg_mount_z[sensor*MOUNT_W+:MOUNT_W];
+            end
+        end
+    end
+
+    // Take a ground job while the engine runs neither a job nor a step
+    assign cal_gjob_ready = !cal_gjob_busy && (cal_state == ST_IDLE || (cal_state == ST_WAIT && !cal_step_go));
+    assign cal_gjob_accept = gnd_job_valid && cal_gjob_ready;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            cal_gjob_busy  <= 1'b0;
+            cal_gjob_start <= 1'b0;
+        end else begin
+            cal_gjob_start <= cal_gjob_accept;
+            if (cal_gjob_accept) begin
+                cal_gjob_busy <= 1'b1;
+            end else if (cal_gjob_done) begin
+                cal_gjob_busy <= 1'b0;
+            end
+        end
+    end
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            cal_gjob_kind     <= {GND_JOB_KIND_W{1'b0}};
+            cal_gjob_sensor   <= {HEM_SENSOR_W{1'b0}};
+            cal_gjob_count    <= 13'd0;
+            cal_gjob_enough   <= 1'b0;
+            cal_gjob_held_in  <= 2'd0;
+            cal_gjob_sums     <= {SUMS_W{1'b0}};
+            cal_gjob_planes   <= {S{1'b0}};
+            cal_gjob_held_all <= {2 * S{1'b0}};
+        end else if (cal_gjob_accept) begin
+            cal_gjob_kind     <= gnd_job_kind;
+            cal_gjob_sensor   <= gnd_job_sensor;
+            cal_gjob_count    <= gnd_job_count;
+            cal_gjob_enough   <= gnd_job_enough || gnd_job_kind == GND_JOB_FUSED;
+            cal_gjob_held_in  <= gnd_job_held;
+            cal_gjob_sums     <= gnd_job_sums;
+            cal_gjob_planes   <= gnd_job_planes;
+            cal_gjob_held_all <= gnd_job_held_all;
+        end
+    end
+
+    // Note the end of the fused job of a ground frame
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            cal_fused_seen <= 1'b0;
+        end else if (frm_setup_start) begin
+            cal_fused_seen <= 1'b0;
+        end else if (gnd_fused_done) begin
+            cal_fused_seen <= 1'b1;
         end
     end
 
@@ -291,6 +453,7 @@ module hem_cal (
     // Run the step once the last record is handed over
     assign cal_rec_pending = cal_rec_valid || cal_rec_wait;
     assign cal_step_end = cal_state == ST_DRAIN && cal_st_idle;
+    assign cal_step_go = !cal_rec_pending && !cal_gjob_busy && (!gnd_active || cal_fused_seen);
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -311,7 +474,7 @@ module hem_cal (
                     end
                 end
                 ST_WAIT: begin
-                    if (!cal_rec_pending) begin
+                    if (cal_step_go) begin
                         cal_state     <= ST_RUN;
                         cal_eng_start <= 1'b1;
                     end
@@ -398,7 +561,7 @@ module hem_cal (
     genvar readout;
     generate
         for (readout = 0; readout < S; readout = readout + 1) begin : g_readout
-            localparam integer BASE = readout * CAL_READOUT_W;
+            localparam integer BASE = readout * READ_W;
             localparam integer ANGLES = readout * CW;
 
             assign cal_readout[BASE+0*WORD_W+:WORD_W] = cal_st_est[ANGLES+:2*AXIS_W];
@@ -412,6 +575,7 @@ module hem_cal (
             assign cal_readout[BASE+4*WORD_W+:WORD_W] = {{(WORD_W - FLW) {1'b0}}, cal_st_flags[readout*FLW+:FLW]};
             assign cal_readout[BASE+5*WORD_W+:WORD_W] = cal_st_updates[readout*CNT_W+:CNT_W];
             assign cal_readout[BASE+6*WORD_W+:WORD_W] = cal_st_rejects[readout*CNT_W+:CNT_W];
+            assign cal_readout[BASE+7*WORD_W+:WORD_W] = cal_st_gcal[readout*WORD_W+:WORD_W];
         end
     endgenerate
 
@@ -429,6 +593,8 @@ module hem_cal (
         .cal_res_observed    (eng_res_observed),
         .cal_res_beyond      (eng_res_beyond),
         .cal_res_target      (eng_res_target),
+        .cal_res_gnd_updated (eng_res_gnd_updated),
+        .cal_res_gnd_gated   (eng_res_gnd_gated),
         .cal_corr_en         (cal_cfg_corr_en),
         .cal_step_max        (cal_cfg_step),
         .cal_limit           (cal_cfg_limit),
@@ -437,6 +603,7 @@ module hem_cal (
         .cal_st_flags        (cal_st_flags),
         .cal_st_updates      (cal_st_updates),
         .cal_st_rejects      (cal_st_rejects),
+        .cal_st_gcal         (cal_st_gcal),
         .cal_st_idle         (cal_st_idle)
     );
 
@@ -468,6 +635,23 @@ module hem_cal (
         .eng_vert            (fus_cal_vert),
         .eng_geom            (dcu_cal_geom),
         .eng_corr            (cal_corr),
+        .eng_gjob_start      (cal_gjob_start),
+        .eng_gjob_kind       (cal_gjob_kind),
+        .eng_gjob_sensor     (cal_gjob_sensor),
+        .eng_gjob_count      (cal_gjob_count),
+        .eng_gjob_enough     (cal_gjob_enough),
+        .eng_gjob_held       (cal_gjob_held_in),
+        .eng_gjob_sums       (cal_gjob_sums),
+        .eng_gjob_planes     (cal_gjob_planes),
+        .eng_gjob_held_all   (cal_gjob_held_all),
+        .eng_gnd_noise       (cal_cfg_gnd_noise),
+        .eng_gnd_suspect     (cal_cfg_gnd_suspect),
+        .eng_ground_z        (cal_cfg_ground_z),
+        .eng_mount           (cal_cfg_mount),
+        .eng_gnd_frame       (gnd_active),
+        .eng_gnd_rows        (gnd_cal_rows),
+        .eng_gnd_sigma       (cal_cfg_gnd_sigma),
+        .eng_gnd_gate        (cal_cfg_gnd_gate),
         .eng_busy            (eng_busy),
         .eng_done            (eng_done),
         .eng_res_valid       (eng_res_valid),
@@ -478,7 +662,18 @@ module hem_cal (
         .eng_res_alat_refused(eng_res_alat_refused),
         .eng_res_observed    (eng_res_observed),
         .eng_res_beyond      (eng_res_beyond),
-        .eng_res_target      (eng_res_target)
+        .eng_res_target      (eng_res_target),
+        .eng_res_gnd_updated (eng_res_gnd_updated),
+        .eng_res_gnd_gated   (eng_res_gnd_gated),
+        .eng_gjob_done       (cal_gjob_done),
+        .eng_gjob_valid      (cal_gjob_valid),
+        .eng_gjob_plane      (cal_gjob_plane),
+        .eng_gjob_held_out   (cal_gjob_held),
+        .eng_gjob_words      (cal_gjob_words),
+        .eng_gjob_road       (cal_gjob_road),
+        .eng_gjob_suspect    (cal_gjob_suspect),
+        .eng_gjob_ref        (cal_gjob_ref),
+        .eng_gjob_rows       (cal_gjob_rows)
     );
 
 endmodule

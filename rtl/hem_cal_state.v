@@ -14,6 +14,8 @@ module hem_cal_state (
     cal_res_observed,
     cal_res_beyond,
     cal_res_target,
+    cal_res_gnd_updated,
+    cal_res_gnd_gated,
     cal_corr_en,
     cal_step_max,
     cal_limit,
@@ -22,6 +24,7 @@ module hem_cal_state (
     cal_st_flags,
     cal_st_updates,
     cal_st_rejects,
+    cal_st_gcal,
     cal_st_idle
 );
 
@@ -33,7 +36,8 @@ module hem_cal_state (
     localparam integer AW = CAL_ANGLE_W;
     localparam integer DW = CAL_ANGLE_W + 1;
     localparam integer CW = CAL_CORR_W;
-    localparam integer FLW = CAL_FLAGS_W;
+    localparam integer FLW = CAL_FLAGS_GND_W;
+    localparam integer GW = CAL_GCAL_COUNT_W;
     localparam integer CNT_W = 32;
     localparam [CNT_W-1:0] CNT_ONE = {{(CNT_W - 1) {1'b0}}, 1'b1};
 
@@ -54,6 +58,8 @@ module hem_cal_state (
     input wire [CAL_AXES-1:0] cal_res_observed;
     input wire [CAL_AXES-1:0] cal_res_beyond;
     input wire [CW-1:0] cal_res_target;
+    input wire cal_res_gnd_updated;
+    input wire cal_res_gnd_gated;
 
     // Settings of the frame
     input wire cal_corr_en;
@@ -66,6 +72,7 @@ module hem_cal_state (
     output reg [S*FLW-1:0] cal_st_flags;
     output reg [S*CNT_W-1:0] cal_st_updates;
     output reg [S*CNT_W-1:0] cal_st_rejects;
+    output reg [S*2*GW-1:0] cal_st_gcal;
     output wire cal_st_idle;
 
     // Result, registered
@@ -75,6 +82,15 @@ module hem_cal_state (
     reg                        cal_gated_s1;
     reg                        cal_prior_ref_s1;
     reg                        cal_alat_refused_s1;
+    reg                        cal_gnd_updated_s1;
+    reg                        cal_gnd_gated_s1;
+    reg     [        2*GW-1:0] cal_gcal_pick_s1;
+    reg     [        2*GW-1:0] cal_gcal_s2;
+    reg     [        2*GW-1:0] cal_gcal_s3;
+    reg     [        2*GW-1:0] cal_gcal_s4;
+    reg     [        2*GW-1:0] cal_gcal_next_s2;
+    reg                        cal_gup_s2;
+    reg                        cal_ggate_s2;
     reg     [    CAL_AXES-1:0] cal_observed_s1;
     reg                        cal_beyond_s1;
     reg     [          CW-1:0] cal_target_s1;
@@ -168,6 +184,8 @@ module hem_cal_state (
             cal_gated_s1        <= 1'b0;
             cal_prior_ref_s1    <= 1'b0;
             cal_alat_refused_s1 <= 1'b0;
+            cal_gnd_updated_s1  <= 1'b0;
+            cal_gnd_gated_s1    <= 1'b0;
             cal_observed_s1     <= {CAL_AXES{1'b0}};
             cal_beyond_s1       <= 1'b0;
             cal_target_s1       <= {CW{1'b0}};
@@ -179,6 +197,8 @@ module hem_cal_state (
                 cal_gated_s1        <= cal_res_gated;
                 cal_prior_ref_s1    <= cal_res_prior_ref && (cal_res_updated || cal_res_gated);
                 cal_alat_refused_s1 <= cal_res_alat_refused;
+                cal_gnd_updated_s1  <= cal_res_gnd_updated;
+                cal_gnd_gated_s1    <= cal_res_gnd_gated;
                 cal_observed_s1     <= cal_res_observed;
                 cal_beyond_s1       <= |cal_res_beyond;
                 cal_target_s1       <= cal_res_target;
@@ -192,12 +212,14 @@ module hem_cal_state (
         cal_updates_pick_s1 = {CNT_W{1'b0}};
         cal_rejects_pick_s1 = {CNT_W{1'b0}};
         cal_flags_pick_s1   = {FLW{1'b0}};
+        cal_gcal_pick_s1    = {2 * GW{1'b0}};
         for (sensor = 0; sensor < S; sensor = sensor + 1) begin
             if (cal_sensor_s1 == sensor[HEM_SENSOR_W-1:0]) begin
                 cal_corr_pick_s1    = cal_st_corr[sensor*CW+:CW];
                 cal_updates_pick_s1 = cal_st_updates[sensor*CNT_W+:CNT_W];
                 cal_rejects_pick_s1 = cal_st_rejects[sensor*CNT_W+:CNT_W];
                 cal_flags_pick_s1   = cal_st_flags[sensor*FLW+:FLW];
+                cal_gcal_pick_s1    = cal_st_gcal[sensor*2*GW+:2*GW];
             end
         end
     end
@@ -209,6 +231,8 @@ module hem_cal_state (
         cal_flags_next_s1[CAL_FLAG_GATED]        = cal_gated_s1;
         cal_flags_next_s1[CAL_FLAG_PRIOR_REF]    = cal_prior_ref_s1;
         cal_flags_next_s1[CAL_FLAG_ALAT_REFUSED] = cal_alat_refused_s1;
+        cal_flags_next_s1[CAL_FLAG_GND_UPDATED]  = cal_gnd_updated_s1;
+        cal_flags_next_s1[CAL_FLAG_GND_GATED]    = cal_gnd_gated_s1;
         if (cal_updated_s1) begin
             cal_flags_next_s1[CAL_FLAG_OBS_YAW+:CAL_AXES] = cal_observed_s1;
         end
@@ -234,6 +258,9 @@ module hem_cal_state (
             cal_count_s2    <= {CNT_W{1'b0}};
             cal_est_s2      <= {CW{1'b0}};
             cal_flags_s2    <= {FLW{1'b0}};
+            cal_gcal_s2     <= {2 * GW{1'b0}};
+            cal_gup_s2      <= 1'b0;
+            cal_ggate_s2    <= 1'b0;
         end else begin
             cal_valid_s2    <= cal_valid_s1;
             cal_update_s2   <= cal_valid_s1 && cal_updated_s1;
@@ -247,12 +274,26 @@ module hem_cal_state (
                 cal_count_s2  <= cal_updated_s1 ? cal_updates_pick_s1 : cal_rejects_pick_s1;
                 cal_est_s2    <= cal_target_s1;
                 cal_flags_s2  <= cal_flags_next_s1;
+                cal_gcal_s2   <= cal_gcal_pick_s1;
+                cal_gup_s2    <= cal_gnd_updated_s1;
+                cal_ggate_s2  <= cal_gnd_gated_s1;
             end
         end
     end
 
     // Count the update or the rejection, saturating
     assign cal_count_next_s2 = &cal_count_s2 ? cal_count_s2 : cal_count_s2 + CNT_ONE;
+
+    // Count ground updates and rejections in the halves of G_CAL, each saturating
+    always @* begin
+        cal_gcal_next_s2 = cal_gcal_s2;
+        if (cal_gup_s2 && !(&cal_gcal_s2[CAL_GCAL_UPDATES_LSB+:GW])) begin
+            cal_gcal_next_s2[CAL_GCAL_UPDATES_LSB+:GW] = cal_gcal_s2[CAL_GCAL_UPDATES_LSB+:GW] + 1'b1;
+        end
+        if (cal_ggate_s2 && !(&cal_gcal_s2[CAL_GCAL_REJECTS_LSB+:GW])) begin
+            cal_gcal_next_s2[CAL_GCAL_REJECTS_LSB+:GW] = cal_gcal_s2[CAL_GCAL_REJECTS_LSB+:GW] + 1'b1;
+        end
+    end
 
     // Take the correction from the clamped target and cut the change at STEP
     always @* begin
@@ -275,6 +316,7 @@ module hem_cal_state (
             cal_count_s3    <= {CNT_W{1'b0}};
             cal_est_s3      <= {CW{1'b0}};
             cal_flags_s3    <= {FLW{1'b0}};
+            cal_gcal_s3     <= {2 * GW{1'b0}};
         end else begin
             cal_valid_s3    <= cal_valid_s2;
             cal_update_s3   <= cal_update_s2;
@@ -288,6 +330,7 @@ module hem_cal_state (
                 cal_count_s3  <= cal_count_next_s2;
                 cal_est_s3    <= cal_est_s2;
                 cal_flags_s3  <= cal_flags_s2;
+                cal_gcal_s3   <= cal_gcal_next_s2;
             end
         end
     end
@@ -313,6 +356,7 @@ module hem_cal_state (
             cal_corr_s4     <= {CW{1'b0}};
             cal_est_s4      <= {CW{1'b0}};
             cal_flags_s4    <= {FLW{1'b0}};
+            cal_gcal_s4     <= {2 * GW{1'b0}};
         end else begin
             cal_valid_s4    <= cal_valid_s3;
             cal_update_s4   <= cal_update_s3;
@@ -324,6 +368,7 @@ module hem_cal_state (
                 cal_corr_s4   <= cal_sum_s3;
                 cal_est_s4    <= cal_est_s3;
                 cal_flags_s4  <= cal_flags_s3;
+                cal_gcal_s4   <= cal_gcal_s3;
             end
         end
     end
@@ -351,6 +396,7 @@ module hem_cal_state (
             cal_st_flags   <= {(S * FLW) {1'b0}};
             cal_st_updates <= {(S * CNT_W) {1'b0}};
             cal_st_rejects <= {(S * CNT_W) {1'b0}};
+            cal_st_gcal    <= {(S * 2 * GW) {1'b0}};
         end else begin
             for (sensor = 0; sensor < S; sensor = sensor + 1) begin
                 if (cal_clear_valid && cal_clear[sensor]) begin
@@ -359,10 +405,12 @@ module hem_cal_state (
                     cal_st_flags[sensor*FLW+:FLW]       <= {FLW{1'b0}};
                     cal_st_updates[sensor*CNT_W+:CNT_W] <= {CNT_W{1'b0}};
                     cal_st_rejects[sensor*CNT_W+:CNT_W] <= {CNT_W{1'b0}};
+                    cal_st_gcal[sensor*2*GW+:2*GW]      <= {2 * GW{1'b0}};
                 end else if (cal_valid_s4 && cal_sensor_s4 == sensor[HEM_SENSOR_W-1:0]) begin
                     cal_st_corr[sensor*CW+:CW]    <= cal_corr_s4;
                     cal_st_est[sensor*CW+:CW]     <= cal_est_s4;
                     cal_st_flags[sensor*FLW+:FLW] <= cal_flags_limit_s4;
+                    cal_st_gcal[sensor*2*GW+:2*GW] <= cal_gcal_s4;
                     if (cal_count_en_s4 && cal_update_s4) begin
                         cal_st_updates[sensor*CNT_W+:CNT_W] <= cal_count_s4;
                     end

@@ -31,7 +31,7 @@ module hem_cal_chk #(
     input logic             cal_done,
     input logic             cal_wr_err,
     input logic [      2:0] cal_status,
-    input logic [224*S-1:0] cal_readout,
+    input logic [256*S-1:0] cal_readout,
     input logic             eng_res_valid,
     input logic [      2:0] eng_res_sensor,
     input logic             eng_res_updated,
@@ -87,7 +87,7 @@ module hem_cal_chk #(
   logic             busy_before;
   logic             step_ended;
   logic             ego_since_step;
-  logic [224*S-1:0] readout_before;
+  logic [256*S-1:0] readout_before;
 
   assign step_ended = busy_before && !cal_busy;
 
@@ -137,12 +137,12 @@ module hem_cal_chk #(
 
   `include "hem_cal_moved.svh"
 
-  function automatic logic [31:0] word_of(logic [224*S-1:0] words, int sensor, int index);
-    return words[224*sensor+32*index+:32];
+  function automatic logic [31:0] word_of(logic [256*S-1:0] words, int sensor, int index);
+    return words[256*sensor+32*index+:32];
   endfunction
 
-  function automatic logic flag_of(logic [224*S-1:0] words, int sensor, int index);
-    return words[224*sensor+32*WORD_FLAGS+index];
+  function automatic logic flag_of(logic [256*S-1:0] words, int sensor, int index);
+    return words[256*sensor+32*WORD_FLAGS+index];
   endfunction
 
   function automatic logic signed [ANGLE_W:0] angle_of(logic [48*S-1:0] corr, int sensor, int axis);
@@ -306,7 +306,7 @@ module hem_cal_chk #(
     a_cleared :
     assert property (@(posedge clk) disable iff (!rst_n) $past(
         frm_setup_start && reg_cal_clear[sensor]
-    ) |-> cal_readout[224*sensor+:224] == '0 && cal_corr[48*sensor+:48] == '0)
+    ) |-> cal_readout[256*sensor+:256] == '0 && cal_corr[48*sensor+:48] == '0)
     else $error("hem_cal_chk: sensor %0d not zero after its clear in %m", sensor);
 
     // A setup keeps the correction or clears it to zero, as its START asked
@@ -331,7 +331,7 @@ module hem_cal_chk #(
         frm_setup_start, 2
     ) |-> cal_corr[48*sensor+:32] == word_of(
         cal_readout, sensor, WORD_CORR
-    ) && cal_corr[48*sensor+32+:16] == cal_readout[224*sensor+32*WORD_CORR_ROLL+:16])
+    ) && cal_corr[48*sensor+32+:16] == cal_readout[256*sensor+32*WORD_CORR_ROLL+:16])
     else $error("hem_cal_chk: sensor %0d correction port against CAL_CORR in %m", sensor);
 
     // A sensor without an update keeps its state, a sensor above the count every read-out
@@ -358,13 +358,13 @@ module hem_cal_chk #(
         cal_readout, sensor, WORD_UPDATES
     ) == word_of(
         readout_before, sensor, WORD_UPDATES
-    ) && cal_readout[224*sensor+32*WORD_FLAGS+:4] == readout_before[224*sensor+32*WORD_FLAGS+:4])
+    ) && cal_readout[256*sensor+32*WORD_FLAGS+:4] == readout_before[256*sensor+32*WORD_FLAGS+:4])
     else
       $error("hem_cal_chk: sensor %0d changed its state in a step without an update in %m", sensor);
 
     a_kept_above_count :
     assert property (@(posedge clk) disable iff (!rst_n) step_ended && sensor >= step_count |->
-        cal_readout[224*sensor+:224] == readout_before[224*sensor+:224])
+        cal_readout[256*sensor+:256] == readout_before[256*sensor+:256])
     else
       $error(
           "hem_cal_chk: sensor %0d above the step's sensor count changed a read-out in %m", sensor
@@ -428,7 +428,7 @@ module hem_cal_chk #(
             ),
             step_max,
             step_limit,
-            cal_readout[224*sensor+32*WORD_FLAGS+:8]
+            cal_readout[256*sensor+32*WORD_FLAGS+:8]
         );
 
       // At the end of a step every axis holds exactly the value of its move

@@ -2,6 +2,7 @@
 
 module hem_cal_engine_chk #(
     parameter int STEP_LIMIT = 4000,
+    parameter int GROUND_STEP_LIMIT = 5000,
     parameter int ADDR_W = 9,
     parameter int REGION_BASE = 72,
     parameter int REGION_WORDS = 9,
@@ -15,6 +16,9 @@ module hem_cal_engine_chk #(
     input logic [         2:0] eng_sensor_count,
     input logic                eng_busy,
     input logic                eng_done,
+    input logic                eng_gjob_start,
+    input logic                eng_gjob_done,
+    input logic                eng_gnd_frame,
     input logic                eng_res_valid,
     input logic [         2:0] eng_res_sensor,
     input logic                eng_res_updated,
@@ -37,6 +41,27 @@ module hem_cal_engine_chk #(
   int step_cycles;
   logic [3:0] results;
   int in_flight;
+  logic step;
+  logic job;
+  logic ground_step;
+
+  // A step from its start to its done, a ground job from its start to its done
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step <= 1'b0;
+      job <= 1'b0;
+      ground_step <= 1'b0;
+    end else begin
+      if (eng_start) begin
+        step <= 1'b1;
+        ground_step <= eng_gnd_frame;
+      end else if (eng_done) begin
+        step <= 1'b0;
+      end
+      if (eng_gjob_start) job <= 1'b1;
+      else if (eng_gjob_done) job <= 1'b0;
+    end
+  end
 
   // Cycles of the step and results given so far
   always_ff @(posedge clk or negedge rst_n) begin
@@ -44,7 +69,7 @@ module hem_cal_engine_chk #(
       step_cycles <= 0;
       results <= '0;
     end else begin
-      step_cycles <= eng_busy ? step_cycles + 1 : 0;
+      step_cycles <= eng_busy && step ? step_cycles + 1 : 0;
       if (eng_start && !eng_busy) results <= '0;
       else if (eng_res_valid) results <= results + 1'b1;
     end
@@ -80,12 +105,25 @@ module hem_cal_engine_chk #(
   else $error("hem_cal_engine_chk: clear while a step runs in %m");
 
   a_done_once :
-  assert property (@(posedge clk) disable iff (!rst_n) eng_done == (!eng_busy && $past(eng_busy)))
+  assert property (@(posedge clk) disable iff (!rst_n) eng_done == (!eng_busy && $past(eng_busy) && step))
   else $error("hem_cal_engine_chk: done is not the end of exactly one step in %m");
 
   a_step_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) step_cycles < STEP_LIMIT)
-  else $error("hem_cal_engine_chk: step longer than %0d cycles in %m", STEP_LIMIT);
+  assert property (@(posedge clk) disable iff (!rst_n) step_cycles < (ground_step ? GROUND_STEP_LIMIT : STEP_LIMIT))
+  else $error("hem_cal_engine_chk: step longer than its cycle limit in %m");
+
+  // A ground job and a step are never in the engine together
+  a_job_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_gjob_start |-> !eng_busy && !step && !job)
+  else $error("hem_cal_engine_chk: ground job started while the engine is busy in %m");
+
+  a_step_no_job :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_start |-> !job)
+  else $error("hem_cal_engine_chk: step started while a ground job runs in %m");
+
+  a_job_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) job && !eng_gjob_done |-> !step)
+  else $error("hem_cal_engine_chk: ground job and step in the engine together in %m");
 
   // Every issued result is written back once, before the step ends
   a_write_back_issued :
@@ -154,6 +192,9 @@ bind hem_cal_engine hem_cal_engine_chk #(
     .eng_sensor_count (eng_sensor_count),
     .eng_busy         (eng_busy),
     .eng_done         (eng_done),
+    .eng_gjob_start   (eng_gjob_start),
+    .eng_gjob_done    (eng_gjob_done),
+    .eng_gnd_frame    (eng_gnd_frame),
     .eng_res_valid    (eng_res_valid),
     .eng_res_sensor   (eng_res_sensor),
     .eng_res_updated  (eng_res_updated),

@@ -28,6 +28,23 @@ module hem_cal_engine (
     eng_vert,
     eng_geom,
     eng_corr,
+    eng_gjob_start,
+    eng_gjob_kind,
+    eng_gjob_sensor,
+    eng_gjob_count,
+    eng_gjob_enough,
+    eng_gjob_held,
+    eng_gjob_sums,
+    eng_gjob_planes,
+    eng_gjob_held_all,
+    eng_gnd_noise,
+    eng_gnd_suspect,
+    eng_ground_z,
+    eng_mount,
+    eng_gnd_frame,
+    eng_gnd_rows,
+    eng_gnd_sigma,
+    eng_gnd_gate,
     eng_busy,
     eng_done,
     eng_res_valid,
@@ -38,7 +55,18 @@ module hem_cal_engine (
     eng_res_alat_refused,
     eng_res_observed,
     eng_res_beyond,
-    eng_res_target
+    eng_res_target,
+    eng_res_gnd_updated,
+    eng_res_gnd_gated,
+    eng_gjob_done,
+    eng_gjob_valid,
+    eng_gjob_plane,
+    eng_gjob_held_out,
+    eng_gjob_words,
+    eng_gjob_road,
+    eng_gjob_suspect,
+    eng_gjob_ref,
+    eng_gjob_rows
 );
 
     `include "hem_params.vh"
@@ -88,6 +116,50 @@ module hem_cal_engine (
     output wire [AXES-1:0] eng_res_observed;
     output wire [AXES-1:0] eng_res_beyond;
     output wire [AXES*ANGLE_W-1:0] eng_res_target;
+
+    // Ground jobs are not offered in these proofs
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire eng_gjob_start;
+    input wire [1:0] eng_gjob_kind;
+    input wire [2:0] eng_gjob_sensor;
+    input wire [12:0] eng_gjob_count;
+    input wire eng_gjob_enough;
+    input wire [1:0] eng_gjob_held;
+    input wire [479:0] eng_gjob_sums;
+    input wire [S-1:0] eng_gjob_planes;
+    input wire [2*S-1:0] eng_gjob_held_all;
+    input wire [15:0] eng_gnd_noise;
+    input wire [11:0] eng_gnd_suspect;
+    input wire [15:0] eng_ground_z;
+    input wire [S*48-1:0] eng_mount;
+    input wire eng_gnd_frame;
+    input wire [2*S-1:0] eng_gnd_rows;
+    input wire [23:0] eng_gnd_sigma;
+    input wire [15:0] eng_gnd_gate;
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire eng_res_gnd_updated;
+    output wire eng_res_gnd_gated;
+    output wire eng_gjob_done;
+    output wire eng_gjob_valid;
+    output wire [53:0] eng_gjob_plane;
+    output wire [1:0] eng_gjob_held_out;
+    output wire [143:0] eng_gjob_words;
+    output wire [255:0] eng_gjob_road;
+    output wire [S-1:0] eng_gjob_suspect;
+    output wire [S-1:0] eng_gjob_ref;
+    output wire [2*S-1:0] eng_gjob_rows;
+
+    assign eng_res_gnd_updated = 1'b0;
+    assign eng_res_gnd_gated = 1'b0;
+    assign eng_gjob_done = 1'b0;
+    assign eng_gjob_valid = 1'b0;
+    assign eng_gjob_plane = 54'd0;
+    assign eng_gjob_held_out = 2'd0;
+    assign eng_gjob_words = 144'd0;
+    assign eng_gjob_road = 256'd0;
+    assign eng_gjob_suspect = {S{1'b0}};
+    assign eng_gjob_ref = {S{1'b0}};
+    assign eng_gjob_rows = {2 * S{1'b0}};
 
     (* anyseq *) reg free_done;
     (* anyseq *) reg free_res_valid;

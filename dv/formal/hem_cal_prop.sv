@@ -56,7 +56,7 @@ module hem_cal_prop #(
     logic             cal_wr_err;
     logic             cal_steps_inc;
     logic [      2:0] cal_status;
-    logic [224*S-1:0] cal_readout;
+    logic [256*S-1:0] cal_readout;
 
     hem_cal u_dut (
         .clk              (clk),
@@ -103,7 +103,37 @@ module hem_cal_prop #(
         .cal_wr_err       (cal_wr_err),
         .cal_steps_inc    (cal_steps_inc),
         .cal_status       (cal_status),
-        .cal_readout      (cal_readout)
+        .cal_readout      (cal_readout),
+        .gnd_job_valid    (1'b0),
+        .gnd_job_kind     (2'd0),
+        .gnd_job_sensor   (3'd0),
+        .gnd_job_count    (13'd0),
+        .gnd_job_enough   (1'b0),
+        .gnd_job_held     (2'd0),
+        .gnd_job_sums     (480'd0),
+        .gnd_job_planes   ({S{1'b0}}),
+        .gnd_job_held_all ({2 * S{1'b0}}),
+        .cal_gjob_ready   (),
+        .cal_gjob_done    (),
+        .cal_gjob_valid   (),
+        .cal_gjob_plane   (),
+        .cal_gjob_held    (),
+        .cal_gjob_words   (),
+        .cal_gjob_road    (),
+        .cal_gjob_suspect (),
+        .cal_gjob_ref     (),
+        .cal_gjob_rows    (),
+        .gnd_active       (1'b0),
+        .gnd_fused_done   (1'b0),
+        .gnd_cal_rows     ({2 * S{1'b0}}),
+        .reg_gnd_noise    (32'd0),
+        .reg_gnd_suspect  (32'd0),
+        .reg_gnd_sigma    (24'd0),
+        .reg_gnd_cal_gate (16'd0),
+        .reg_ground_z     (16'd0),
+        .reg_mount_x      ({16 * S{1'b0}}),
+        .reg_mount_y      ({16 * S{1'b0}}),
+        .reg_mount_z      ({16 * S{1'b0}})
     );
 
     logic started = 1'b0;
@@ -226,8 +256,8 @@ module hem_cal_prop #(
                     if (rst_n && live && angle_now != angle_old && !setup_before && !EXACT) begin
                         a_step_size : assert (step_corr_en && magnitude(angle_now - angle_old) <= {1'b0, step_max}
                             && (magnitude(angle_now) <= {2'b0, step_limit} || magnitude(angle_now) < magnitude(angle_old))
-                            && cal_readout[224*sensor+32*WORD_FLAGS+axis]
-                            && cal_readout[224*sensor+32*WORD_FLAGS+FLAG_UPDATED]);
+                            && cal_readout[256*sensor+32*WORD_FLAGS+axis]
+                            && cal_readout[256*sensor+32*WORD_FLAGS+FLAG_UPDATED]);
                     end
                 end
             end

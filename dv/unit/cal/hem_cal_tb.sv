@@ -61,7 +61,7 @@ module hem_cal_tb;
   logic                       cal_wr_err;
   logic                       cal_steps_inc;
   logic [                2:0] cal_status;
-  logic [S*CAL_READOUT_W-1:0] cal_readout;
+  logic [S*CAL_READOUT_GND_W-1:0] cal_readout;
 
   hem_cal u_dut (
       .clk              (clk),
@@ -108,7 +108,37 @@ module hem_cal_tb;
       .cal_wr_err       (cal_wr_err),
       .cal_steps_inc    (cal_steps_inc),
       .cal_status       (cal_status),
-      .cal_readout      (cal_readout)
+      .cal_readout      (cal_readout),
+      .gnd_job_valid    (1'b0),
+      .gnd_job_kind     (2'd0),
+      .gnd_job_sensor   (3'd0),
+      .gnd_job_count    (13'd0),
+      .gnd_job_enough   (1'b0),
+      .gnd_job_held     (2'd0),
+      .gnd_job_sums     (480'd0),
+      .gnd_job_planes   ({S{1'b0}}),
+      .gnd_job_held_all ({2 * S{1'b0}}),
+      .cal_gjob_ready   (),
+      .cal_gjob_done    (),
+      .cal_gjob_valid   (),
+      .cal_gjob_plane   (),
+      .cal_gjob_held    (),
+      .cal_gjob_words   (),
+      .cal_gjob_road    (),
+      .cal_gjob_suspect (),
+      .cal_gjob_ref     (),
+      .cal_gjob_rows    (),
+      .gnd_active       (1'b0),
+      .gnd_fused_done   (1'b0),
+      .gnd_cal_rows     ({2 * S{1'b0}}),
+      .reg_gnd_noise    (32'd0),
+      .reg_gnd_suspect  (32'd0),
+      .reg_gnd_sigma    (24'd0),
+      .reg_gnd_cal_gate (16'd0),
+      .reg_ground_z     (16'd0),
+      .reg_mount_x      ({16 * S{1'b0}}),
+      .reg_mount_y      ({16 * S{1'b0}}),
+      .reg_mount_z      ({16 * S{1'b0}})
   );
 
   // Test settings
@@ -360,7 +390,7 @@ module hem_cal_tb;
     for (int s = 0; s < S; s++) begin
       for (int w = 0; w < WORDS; w++) begin
         compare(where, $sformatf("sensor %0d %s", s, names[w]),
-                cal_readout[s*CAL_READOUT_W+w*32+:32], words[s][w]);
+                cal_readout[s*CAL_READOUT_GND_W+w*32+:32], words[s][w]);
       end
     end
   endtask
@@ -377,7 +407,7 @@ module hem_cal_tb;
     for (int s = 0; s < S; s++) begin
       for (int w = 0; w < WORDS; w++) begin
         logic [31:0] word;
-        word = cal_readout[s*CAL_READOUT_W+w*32+:32];
+        word = cal_readout[s*CAL_READOUT_GND_W+w*32+:32];
         if (word !== pend_before[s][w] && word !== pend_word[s][w]) begin
           fail($sformatf("in the step of frame %0d", pend_frame), $sformatf(
                "sensor %0d word %0d %h, before %h, after %h",
@@ -614,7 +644,7 @@ module hem_cal_tb;
   logic [   S*CAL_CORR_W-1:0] corr_q;
   logic                       apply_q;
   logic [              S-1:0] misaligned_q;
-  logic [S*CAL_READOUT_W-1:0] readout_q;
+  logic [S*CAL_READOUT_GND_W-1:0] readout_q;
   logic                       setup_q;
   logic                       running_q;
 

@@ -11,7 +11,8 @@ sys.path.insert(0, str(ROOT / "rtl" / "include"))
 sys.path.insert(0, str(ROOT))
 
 import gen_cal_program as gen  # noqa: E402
-from dv.model import cal, emf  # noqa: E402
+import gen_ground_program as ground_gen  # noqa: E402
+from dv.model import cal, emf, ground  # noqa: E402
 
 
 def packed(values, width):
@@ -36,7 +37,7 @@ def beyond(state, detail, settings):
     return axes
 
 
-def frame_lines(clear, frame, result, settings):
+def frame_lines(clear, frame, result, settings, with_ground=False):
     """Text of one frame: inputs, expected results and the state after the step."""
     lines = [" ".join(f"{value:x}" for value in (
         clear, frame["sensor_count"], frame["fit3d"], frame["apply"], frame["forget"], frame["sigma"],
@@ -54,13 +55,144 @@ def frame_lines(clear, frame, result, settings):
         s = want["sensor"]
         state = result.unit.sensors[s]
         axes = beyond(state, details[s], settings) if want["updated"] else 0
-        lines.append(" ".join(f"{value:x}" for value in (
-            s, want["updated"], want["gated"], want["prior_ref"], want["alat_refused"], want["observed"], axes,
-            packed(want["target"], 16))))
+        fields = [s, want["updated"], want["gated"], want["prior_ref"], want["alat_refused"], want["observed"], axes,
+                  packed(want["target"], 16)]
+        if with_ground:
+            flags = state.flags()
+            fields += [flags >> 8 & 1, flags >> 9 & 1]
+        lines.append(" ".join(f"{value:x}" for value in fields))
     for s in range(gen.SENSORS):
         state = result.unit.sensors[s]
         lines.append(" ".join(f"{emf.pack(value):x}" for value in state.lam + state.eta + state.dhat))
     return lines
+
+
+class RowSequence(gen.Sequence):
+    """Random drive whose steps take the ground rows that the fused job left."""
+
+    rows = [None] * gen.SENSORS
+    gsigma = 0
+    ggate = 0
+
+    def model_step(self, setup, inputs):
+        limits = self.cal.ground_constants(self.gsigma, self.ggate)
+        return self.cal.step(self.unit, setup, inputs, dict(limits, sensors=self.rows))
+
+
+def sat(value, width):
+    return max(-(1 << (width - 1)), min((1 << (width - 1)) - 1, value))
+
+
+def job_line(kind, sensor, count, enough, held, sums, planes, held_all):
+    return "P " + " ".join(f"{value:x}" for value in (kind, sensor, count, enough, held, packed(sums, 48), planes,
+                                                        held_all))
+
+
+def pass_expect(job, held_in):
+    """Expected results of a pass job: valid, plane, held, words."""
+    if not job["valid"]:
+        return f"{0:x} {0:x} {held_in:x} {0:x} {0:x} {0:x} {0:x} {0:x}"
+    plane = packed(job["fixed"], 18)
+    held = (job["held"] >> 1) & 3
+    words = 0
+    if "words" in job:
+        words = packed([job["words"][0], job["words"][1], job["words"][2], job["words"][4]], 32) | \
+            ((job["eh"] & 0xFFFF) << 128)
+    return " ".join(f"{value:x}" for value in (1, plane, held, words, 0, 0, 0, 0))
+
+
+def ground_frame_lines(rng, sequence, setting, full):
+    """Pass jobs of every sensor, the fused job and the step with its ground rows."""
+    lines = []
+    planes = {}
+    held_all = 0
+    outcomes = {}
+    for sensor in range(gen.SENSORS):
+        job = ground_gen.pass_case(rng, setting, sensor, True, 0)
+        if full:
+            job["count"] = 600
+            job["sums"] = ground_gen.random_sums(rng, 600, "plane")
+        count, sums = job["count"], job["sums"]
+        enough = int(count >= setting["min_count"])
+        first = ground.plane_job(sums, count, setting["min_count"], 0, False)
+        lines += [job_line(0, sensor, count, enough, 0, sums, 0, 0), pass_expect(first, 0)]
+        if not first["valid"]:
+            outcomes["count below minimum"] = outcomes.get("count below minimum", 0) + 1
+            continue
+        if rng.randrange(5) == 0:
+            sums = ground_gen.random_sums(rng, count, rng.choice(("line", "point", "plane")))
+        held_in = first["held"]
+        final = ground.plane_job(sums, count, setting["min_count"], held_in, True, setting["mount"][sensor][2],
+                                 setting["ground_z"], setting["noise"])
+        lines += [job_line(1, sensor, count, enough, held_in >> 1, sums, 0, 0), pass_expect(final, held_in >> 1)]
+        name = "held slope" if final["held"] else "plane"
+        outcomes[name] = outcomes.get(name, 0) + 1
+        maa, mab, mbb = final["M"]
+        a, b = final["theta"][1], final["theta"][2]
+        planes[sensor] = {"theta": final["theta"], "M": final["M"], "om": final["om"], "held": final["held"],
+                          "m": (emf.fadd(emf.fmul(maa, a), emf.fmul(mab, b)),
+                                emf.fadd(emf.fmul(mab, a), emf.fmul(mbb, b)))}
+        held_all |= ((final["held"] >> 1) & 3) << (2 * sensor)
+
+    # Fused job
+    mask = sum(1 << s for s in planes)
+    fused = ground_gen.spec_fused(ground, emf, planes, setting["mount"], setting["suspect"])
+    lines.append(job_line(2, 0, 0, 1, 0, [0] * 10, mask, held_all))
+    trusted = sum(1 << s for s in fused["trusted"])
+    suspects = sum(1 << s for s in fused["suspects"])
+    stat = (mask << 8) | (trusted << 16) | (suspects << 24)
+    road = [0] * 8
+    if fused["road"]["valid"]:
+        determined = fused["road"]["determined"]
+        stat |= 1 | (0 if "a" in determined else 2) | (0 if "b" in determined else 4)
+        words = fused["words"]
+        road = [sat(words[0], 24), sat(words[1], 32), sat(words[2], 32), stat, sat(words[3], 32),
+                sat(words[4], 32), sat(words[5], 32), sat(words[6], 32)]
+    road[3] = stat
+    refs = sum(1 << s for s, row in fused["rows"].items() if row["ref"])
+    rows_mask = 0
+    for s, row in fused["rows"].items():
+        for index in row["rows"]:
+            rows_mask |= 1 << (2 * s + index)
+    lines.append(" ".join(f"{value:x}" for value in (int(fused["road"]["valid"]), 0, 0, 0, packed(road, 32),
+                                                      suspects, refs, rows_mask)))
+    key = f"fused {len(planes)} planes, {len(fused['suspects'])} suspects"
+    outcomes[key] = outcomes.get(key, 0) + 1
+
+    # Step with the rows of a frame that passes the gate
+    passed = full or rng.randrange(4) != 0
+    sequence.rows = [None] * gen.SENSORS
+    step_rows = 0
+    if passed:
+        for s, row in fused["rows"].items():
+            if row["rows"]:
+                sequence.rows[s] = {"rows": row["rows"], "zg": row["regs"][:2], "wg": row["regs"][2:]}
+        step_rows = rows_mask
+    sequence.gsigma = rng.choice((0x00F60001, 0x00F60001, 0x00FA0003, 0x00F00001))
+    sequence.ggate = rng.choice((0x38E, 0x38E, 0x40, 0x2000))
+    clear, frame, result = sequence.next()
+    lines.append(f"G {sequence.gsigma:x} {sequence.ggate:x} {step_rows:x}")
+    lines += frame_lines(clear, frame, result, sequence.settings, with_ground=True)
+    for detail in result.details:
+        name = detail.get("ground_outcome")
+        if name:
+            outcomes["ground rows " + name] = outcomes.get("ground rows " + name, 0) + 1
+    return lines, outcomes
+
+
+def ground_drive(rng, frames, full):
+    setting = ground_gen.random_setting(rng)
+    sequence = RowSequence(rng, emf, cal, full)
+    mount = packed([value for triple in setting["mount"] for value in triple], 16)
+    lines = ["DG", " ".join(f"{value:x}" for value in (setting["noise"], setting["suspect"],
+                                                      setting["ground_z"] & 0xFFFF, mount))]
+    outcomes = {}
+    for _ in range(frames):
+        more, counts = ground_frame_lines(rng, sequence, setting, full)
+        lines += more
+        for name, value in counts.items():
+            outcomes[name] = outcomes.get(name, 0) + value
+    return lines, outcomes
 
 
 def main():
@@ -73,6 +205,7 @@ def main():
     drives = int(values.get("drives", "10"))
     frames = int(values.get("frames", "12"))
     full = "+budget" in args.plusargs
+    with_ground = "+ground" in args.plusargs
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     print(f"cal_engine_vectors: seed {seed}, {drives} drives of {frames} frames"
@@ -82,7 +215,12 @@ def main():
     rng = random.Random(seed)
     lines = []
     outcomes = {}
-    for _ in range(drives):
+    for _ in range(drives if with_ground else 0):
+        more, counts = ground_drive(rng, frames, full)
+        lines += more
+        for name, value in counts.items():
+            outcomes[name] = outcomes.get(name, 0) + value
+    for _ in range(0 if with_ground else drives):
         sequence = gen.Sequence(rng, emf, cal, full)
         lines.append("D")
         for _ in range(frames):
