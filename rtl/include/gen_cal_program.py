@@ -566,7 +566,7 @@ def key_of(item):
         (("t", id(item)) if isinstance(item, Reg) else item)
 
 
-def schedule(block):
+def schedule(block, recip_gap=0):
     """Order a block by list scheduling on the engine's latencies, END last.
 
     The engine issues in program order and holds an instruction whose operands
@@ -615,9 +615,18 @@ def schedule(block):
     ready = [index for index in range(count) if waiting[index] == 0]
     order = []
     cycle = 0
+    recip_free = 0
+
+    def earliest(index):
+        """Issue cycle of a ready instruction; a marked reciprocal also waits for the unit."""
+        start = max(cycle, ready_at[index])
+        return max(start, recip_free) if getattr(body[index], "occupies", False) else start
+
     while ready:
-        choice = min(ready, key=lambda index: (max(cycle, ready_at[index]), -height[index], index))
-        cycle = max(cycle, ready_at[choice]) + 1
+        choice = min(ready, key=lambda index: (earliest(index), -height[index], index))
+        cycle = earliest(choice) + 1
+        if getattr(body[choice], "occupies", False):
+            recip_free = cycle - 1 + recip_gap
         order.append(choice)
         ready.remove(choice)
         for after, delay in succs[choice]:
@@ -673,9 +682,9 @@ def allocate_flags(code, numbers=None):
         free.sort(reverse=True)
 
 
-def assemble(prog, addresses=None, numbers=None):
+def assemble(prog, addresses=None, numbers=None, recip_gap=0):
     """Schedule and place the blocks. Returns the code and the register count."""
-    code = [inst for block in prog.blocks for inst in schedule(block)]
+    code = [inst for block in prog.blocks for inst in schedule(block, recip_gap)]
     high = allocate(code, addresses)
     allocate_flags(code, numbers)
     if len(code) > (1 << PC_W):

@@ -83,6 +83,9 @@ LDL_INVERSE = 4
 WORD_HQ, WORD_AQ, WORD_BQ, WORD_HEIGHT, WORD_SLOPE_X, WORD_SLOPE_Y, WORD_VAR, WORD_EH = range(8)
 ROAD_OUT = ((-16, 24), (-24, 32), (-24, 32), (-32, 32), (-40, 32), (-40, 32), (-40, 32))
 
+# Cycles that the reciprocal unit is held by one operation, for the scheduler
+RECIP_GAP = 36
+
 # Suspect removals that the unrolled search allows: |VS| >= 2 k + 3 for removal k
 REMOVALS = max(0, (SENSORS - 1) // 2)
 
@@ -200,8 +203,8 @@ class Jobs:
                 prog.copy(value, dst=dst, cond=(GIN_SENSOR + s, 1))
 
     # Fused job
-    def solve2(self, prog, sums, enable, tag):
-        """solve2 of (p, r, t, ma, mb), skipped where enable is clear. Returns x, (Da, Db), C."""
+    def solve2(self, prog, sums, enable, tag, covariance=False):
+        """solve2 of (p, r, t, ma, mb), skipped where enable is clear. Returns x, (Da, Db) and C when asked."""
         k = self.const
         p, r, t, ma, mb = sums
         cp, ct, good, small, full, only_p, only_t, da, db = (Flag(f"{name}{tag}") for name in (
@@ -222,20 +225,23 @@ class Jobs:
         prog.flag(only_t, cp, ct, px=1)
         xa = prog.copy(k[ZERO], name="xa")
         xb = prog.copy(k[ZERO], name="xb")
-        C = [prog.copy(k[ZERO], name="C") for _ in range(3)]
+        C = [prog.copy(k[ZERO], name="C") for _ in range(3)] if covariance else None
         on = (full, 1)
         inverse = prog.recip(det, cond=on)
+        prog.block[-1].occupies = True
         prog.mul(prog.sub(prog.mul(t, ma), prog.mul(r, mb)), inverse, dst=xa, cond=on)
         prog.mul(prog.sub(prog.mul(p, mb), prog.mul(r, ma)), inverse, dst=xb, cond=on)
-        prog.mul(t, inverse, dst=C[0], cond=on)
-        prog.copy(prog.mul(r, inverse, cond=on), na=1, dst=C[1], cond=on)
-        prog.mul(p, inverse, dst=C[2], cond=on)
+        if covariance:
+            prog.mul(t, inverse, dst=C[0], cond=on)
+            prog.copy(prog.mul(r, inverse, cond=on), na=1, dst=C[1], cond=on)
+            prog.mul(p, inverse, dst=C[2], cond=on)
         inverse_p = prog.recip(p, cond=(only_p, 1))
         prog.mul(ma, inverse_p, dst=xa, cond=(only_p, 1))
-        prog.copy(inverse_p, dst=C[0], cond=(only_p, 1))
         inverse_t = prog.recip(t, cond=(only_t, 1))
         prog.mul(mb, inverse_t, dst=xb, cond=(only_t, 1))
-        prog.copy(inverse_t, dst=C[2], cond=(only_t, 1))
+        if covariance:
+            prog.copy(inverse_p, dst=C[0], cond=(only_p, 1))
+            prog.copy(inverse_t, dst=C[2], cond=(only_t, 1))
         prog.flag(da, full, only_p, fop=cal_gen.FOP_OR)
         prog.flag(db, full, only_t, fop=cal_gen.FOP_OR)
         return (xa, xb), (da, db), C
@@ -297,7 +303,7 @@ class Jobs:
             prog.flag(GF_SUS + s, FLAG_TRUE, FLAG_TRUE, invert=1)
         removed = []
         for step in range(REMOVALS):
-            prog.part(f"suspect search {step}")
+            prog.start(f"suspect search {step}")
             run = Flag(f"run{step}")
             if step == 0:
                 prog.flag(run, GIN_VS_GE + 2, FLAG_TRUE)
@@ -306,7 +312,6 @@ class Jobs:
             devs = []
             acts = []
             for t in range(SENSORS):
-                prog.start(f"suspect search {step} sensor {t}")
                 act = Flag(f"act{step}_{t}")
                 prog.flag(act, members[t], run)
                 others = [(u, members[u]) for u in range(SENSORS) if u != t]
@@ -349,11 +354,10 @@ class Jobs:
             removed.append(out)
 
         # References, suspects included
-        prog.part("references")
+        prog.start("references")
         trusted = members
         at_least = {count: self.count_at_least(prog, removed, count, "n") for count in (1, 2, 3)}
         for s in range(SENSORS):
-            prog.start(f"reference {s}")
             ok = Flag(f"ok{s}")
             inside = Flag(f"inside{s}")
             prog.flag(inside, trusted[s], at_least[3])
@@ -379,7 +383,7 @@ class Jobs:
         prog.flag(GF_VALID, at_least[1], FLAG_TRUE)
         road = (GF_VALID, 1)
         (ar, br), determined, C = self.solve2(prog, self.set_sums(prog, moments, list(enumerate(trusted))),
-                                              GF_VALID, "road")
+                                              GF_VALID, "road", covariance=True)
         prog.flag(GF_DR_A, determined[0], FLAG_TRUE)
         prog.flag(GF_DR_B, determined[1], FLAG_TRUE)
         weight = prog.copy(k[ZERO], name="W")
@@ -520,7 +524,7 @@ def build():
     programs = [jobs.pass_job(False), jobs.pass_job(True), jobs.fused_job()]
     codes = []
     for prog in programs:
-        code, _ = cal_gen.assemble(prog, TEMP_ADDRESSES, SCRATCH_FLAGS)
+        code, _ = cal_gen.assemble(prog, TEMP_ADDRESSES, SCRATCH_FLAGS, RECIP_GAP)
         codes.append(code)
     step = cal_gen.build(GroundStep)
     step_code, _ = cal_gen.assemble(step, TEMP_ADDRESSES, STEP_FLAGS)
