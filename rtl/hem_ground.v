@@ -392,7 +392,7 @@ module hem_ground (
         end
     end
 
-    // Slopes of the angle fields, rnd(A * 51472, 12), product and rounding
+    // Form the slopes of the angle fields, rnd(A * 51472, 12), product and rounding
     // in stages of their own
     generate
         for (ga = 0; ga < ANGLES; ga = ga + 1) begin : g_angle
@@ -415,7 +415,7 @@ module hem_ground (
         end
     end
 
-    // Knee reciprocal, floor(2^24 / max(1, HK))
+    // Divide for the knee reciprocal, floor(2^24 / max(1, HK))
     assign kg_divisor = (cfg_huber == {GND_FIT_HUBER_W{1'b0}}) ? {{(GND_FIT_HUBER_W - 1) {1'b0}}, 1'b1}
                                                                : cfg_huber;
 
@@ -656,7 +656,7 @@ module hem_ground (
         end
     end
 
-    // Two passes over the GROUND half
+    // Scan the GROUND half, once per pass
     hem_ground_pass u_pass (
         .clk            (clk),
         .rst_n          (rst_n),
@@ -682,7 +682,7 @@ module hem_ground (
         .out_sums       (pas_sums)
     );
 
-    // Fused job
+    // Offer the fused job and finish it
     assign sta_fin_start = (fz_state == FZ_WAIT) && cal_gjob_done;
 
     always @(posedge clk or negedge rst_n) begin
@@ -812,7 +812,7 @@ module hem_ground (
     assign gnd_lab_band         = {cfg_floor_band, cfg_slope[ANG_BAND]};
     assign gnd_lab_window       = cfg_window;
 
-    // Jobs to the engine
+    // Offer the jobs to the engine
     assign gnd_job_valid    = seq_job || fz_job;
     assign gnd_job_kind     = fz_job ? GND_JOB_FUSED : (seq_state == ST_JOB2) ? GND_JOB_PASS2 : GND_JOB_PASS1;
     assign gnd_job_sensor   = fz_job ? {HEM_SENSOR_W{1'b0}} : seq_sensor;

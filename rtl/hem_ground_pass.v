@@ -178,7 +178,7 @@ module hem_ground_pass (
         end
     end
 
-    // Entries of the quarter and their position against COUNT
+    // Select the quarter and mask the entries past COUNT
     assign fed_valid = buf_feeding;
     assign fed_last = (buf_quarter == {GND_LANE_W{1'b1}}) && (buf_rows_left == {{(ROWS_W - 1) {1'b0}}, 1'b1});
     assign fed_first = {1'b0, buf_row_index, buf_quarter, 2'b00};

@@ -103,7 +103,7 @@ module hem_ground_sums (
         end
     end
 
-    // Pair sums, row sum and accumulator of every sum
+    // Add the pairs, the row and the accumulator of every sum
     generate
         for (gs = 0; gs < GND_SUMS; gs = gs + 1) begin : g_sum
             wire [SUM_W-1:0] pair_low;
