@@ -249,6 +249,7 @@ module hem_ground (
     reg [ANGLE_PROD_W-1:0] cfg_angle_prod [0:ANGLES-1];
     reg [SLOPE_W-1:0] cfg_slope [0:ANGLES-1];
     reg [GND_KNEE_RECIP_W-1:0] cfg_kg;
+    reg cfg_kg_ready;
 
     // Sensor fields from the hypothesis controller
     reg [3:0] seq_state;
@@ -433,11 +434,17 @@ module hem_ground (
         .out_quotient  (kg_quotient)
     );
 
+    // The passes wait for the reciprocal, which is ready 28 cycles after
+    // frm_setup_start, so a hand-over soon after the START is still exact
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            cfg_kg <= {GND_KNEE_RECIP_W{1'b0}};
+            cfg_kg       <= {GND_KNEE_RECIP_W{1'b0}};
+            cfg_kg_ready <= 1'b0;
+        end else if (frm_setup_start) begin
+            cfg_kg_ready <= 1'b0;
         end else if (kg_done) begin
-            cfg_kg <= kg_quotient;
+            cfg_kg       <= kg_quotient;
+            cfg_kg_ready <= 1'b1;
         end
     end
 
@@ -537,8 +544,9 @@ module hem_ground (
                     end
                 end
                 ST_PREP: begin
-                    seq_prep <= seq_prep + 1'b1;
-                    if (seq_prep == 2'd3) begin
+                    if (seq_prep != 2'd3) begin
+                        seq_prep <= seq_prep + 1'b1;
+                    end else if (cfg_kg_ready) begin
                         seq_pass_start <= 1'b1;
                         seq_nominal    <= !(prp_seed_valid && prp_slopes_ok && prp_height_ok);
                         seq_state      <= ST_SCAN1;
@@ -640,7 +648,7 @@ module hem_ground (
             seq_period    <= {2'b00, seq_vu_pick, 3'b000};
             seq_recip     <= seq_recip_pick;
         end
-        if ((seq_state == ST_PREP) && (seq_prep == 2'd3)) begin
+        if ((seq_state == ST_PREP) && (seq_prep == 2'd3) && cfg_kg_ready) begin
             seq_ref        <= (prp_seed_valid && prp_slopes_ok && prp_height_ok) ? prp_seed : prp_nominal;
             seq_gate_slope <= cfg_slope[ANG_GATE1];
             seq_gate_floor <= cfg_floor1;

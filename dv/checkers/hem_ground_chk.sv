@@ -32,6 +32,7 @@ module hem_ground_chk (
     input logic [3:0]   gnd_rec_beats,
     input logic [1023:0] gnd_rec_data,
     input logic         dma_gnd_rec_ready,
+    input logic         kg_ready,
     input logic         pas_start,
     input logic         pas_busy,
     input logic         pas_done,
@@ -115,6 +116,11 @@ module hem_ground_chk (
         pas_busy |-> !gnd_job_valid)
         else $error("hem_ground_chk: job offered during a pass");
 
+    // A pass starts only with the knee reciprocal of the frame
+    a_pass_settings: assert property (@(posedge clk) disable iff (!rst_n)
+        pas_start |-> kg_ready)
+        else $error("hem_ground_chk: pass started before the knee reciprocal");
+
     // At most two passes per sensor, the second only after pass 1's job gave a plane
     a_pass_count: assert property (@(posedge clk) disable iff (!rst_n)
         pas_start |-> (sensor_open && passes < 2'd2))
@@ -187,8 +193,10 @@ module hem_ground_chk (
     end
 
     // Labels start only after the sensor's last job, and while the labeler is ready
+    // The fused job may run beside the last sensor's hand-over
     a_lab_after_jobs: assert property (@(posedge clk) disable iff (!rst_n)
-        (gnd_active && gnd_lab_start) |-> (!job_open && !gnd_job_valid && !pas_busy && lab_ready
+        (gnd_active && gnd_lab_start) |-> (!(job_open && job_kind != FUSED)
+            && !(gnd_job_valid && gnd_job_kind != FUSED) && !pas_busy && lab_ready
             && (!sensor_open || (pass1_done && (!pass1_plane || pass2_done)))))
         else $error("hem_ground_chk: labels of sensor %0d started before its last job",
                     $sampled(gnd_lab_sensor));
@@ -281,6 +289,7 @@ bind hem_ground hem_ground_chk u_hem_ground_chk (
     .gnd_rec_beats    (gnd_rec_beats),
     .gnd_rec_data     (gnd_rec_data),
     .dma_gnd_rec_ready(dma_gnd_rec_ready),
+    .kg_ready         (cfg_kg_ready),
     .pas_start        (seq_pass_start),
     .pas_busy         (u_pass.pas_busy),
     .pas_done         (pas_done),
