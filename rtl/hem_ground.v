@@ -249,6 +249,7 @@ module hem_ground (
     reg [ANGLE_PROD_W-1:0] cfg_angle_prod [0:ANGLES-1];
     reg [SLOPE_W-1:0] cfg_slope [0:ANGLES-1];
     reg [GND_KNEE_RECIP_W-1:0] cfg_kg;
+    reg cfg_kg_ready;
 
     // Sensor fields from the hypothesis controller
     reg [3:0] seq_state;
@@ -392,7 +393,7 @@ module hem_ground (
         end
     end
 
-    // Slopes of the angle fields, rnd(A * 51472, 12), product and rounding
+    // Form the slopes of the angle fields, rnd(A * 51472, 12), product and rounding
     // in stages of their own
     generate
         for (ga = 0; ga < ANGLES; ga = ga + 1) begin : g_angle
@@ -415,7 +416,7 @@ module hem_ground (
         end
     end
 
-    // Knee reciprocal, floor(2^24 / max(1, HK))
+    // Divide for the knee reciprocal, floor(2^24 / max(1, HK))
     assign kg_divisor = (cfg_huber == {GND_FIT_HUBER_W{1'b0}}) ? {{(GND_FIT_HUBER_W - 1) {1'b0}}, 1'b1}
                                                                : cfg_huber;
 
@@ -433,11 +434,17 @@ module hem_ground (
         .out_quotient  (kg_quotient)
     );
 
+    // The passes wait for the reciprocal, which is ready 28 cycles after
+    // frm_setup_start, so a hand-over soon after the START is still exact
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            cfg_kg <= {GND_KNEE_RECIP_W{1'b0}};
+            cfg_kg       <= {GND_KNEE_RECIP_W{1'b0}};
+            cfg_kg_ready <= 1'b0;
+        end else if (frm_setup_start) begin
+            cfg_kg_ready <= 1'b0;
         end else if (kg_done) begin
-            cfg_kg <= kg_quotient;
+            cfg_kg       <= kg_quotient;
+            cfg_kg_ready <= 1'b1;
         end
     end
 
@@ -537,8 +544,9 @@ module hem_ground (
                     end
                 end
                 ST_PREP: begin
-                    seq_prep <= seq_prep + 1'b1;
-                    if (seq_prep == 2'd3) begin
+                    if (seq_prep != 2'd3) begin
+                        seq_prep <= seq_prep + 1'b1;
+                    end else if (cfg_kg_ready) begin
                         seq_pass_start <= 1'b1;
                         seq_nominal    <= !(prp_seed_valid && prp_slopes_ok && prp_height_ok);
                         seq_state      <= ST_SCAN1;
@@ -640,7 +648,7 @@ module hem_ground (
             seq_period    <= {2'b00, seq_vu_pick, 3'b000};
             seq_recip     <= seq_recip_pick;
         end
-        if ((seq_state == ST_PREP) && (seq_prep == 2'd3)) begin
+        if ((seq_state == ST_PREP) && (seq_prep == 2'd3) && cfg_kg_ready) begin
             seq_ref        <= (prp_seed_valid && prp_slopes_ok && prp_height_ok) ? prp_seed : prp_nominal;
             seq_gate_slope <= cfg_slope[ANG_GATE1];
             seq_gate_floor <= cfg_floor1;
@@ -656,7 +664,7 @@ module hem_ground (
         end
     end
 
-    // Two passes over the GROUND half
+    // Scan the GROUND half, once per pass
     hem_ground_pass u_pass (
         .clk            (clk),
         .rst_n          (rst_n),
@@ -682,7 +690,7 @@ module hem_ground (
         .out_sums       (pas_sums)
     );
 
-    // Fused job
+    // Offer the fused job and finish it
     assign sta_fin_start = (fz_state == FZ_WAIT) && cal_gjob_done;
 
     always @(posedge clk or negedge rst_n) begin
@@ -812,7 +820,7 @@ module hem_ground (
     assign gnd_lab_band         = {cfg_floor_band, cfg_slope[ANG_BAND]};
     assign gnd_lab_window       = cfg_window;
 
-    // Jobs to the engine
+    // Offer the jobs to the engine
     assign gnd_job_valid    = seq_job || fz_job;
     assign gnd_job_kind     = fz_job ? GND_JOB_FUSED : (seq_state == ST_JOB2) ? GND_JOB_PASS2 : GND_JOB_PASS1;
     assign gnd_job_sensor   = fz_job ? {HEM_SENSOR_W{1'b0}} : seq_sensor;
