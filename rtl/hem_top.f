@@ -11,6 +11,7 @@ rtl/hem_regs_word.v
 rtl/hem_regs_count.v
 rtl/hem_regs_kf.v
 rtl/hem_regs_cal.v
+rtl/hem_regs_gnd.v
 rtl/hem_regs_frame.v
 rtl/hem_regs_sensor.v
 rtl/hem_regs.v
@@ -73,6 +74,13 @@ rtl/hem_cal_operands.v
 rtl/hem_cal_engine.v
 rtl/hem_cal_state.v
 rtl/hem_cal.v
+rtl/hem_ground_lane.v
+rtl/hem_ground_sums.v
+rtl/hem_ground_pass.v
+rtl/hem_ground_state.v
+rtl/hem_ground_out.v
+rtl/hem_ground.v
+rtl/hem_labeler_ground.v
 rtl/hem_labeler.v
 rtl/hem_top.v
 rtl/hem_regs_status.v

@@ -60,6 +60,7 @@ module hem_top (
     `include "hem_kf.vh"
     `include "hem_regmap.vh"
     `include "hem_cal.vh"
+    `include "hem_ground.vh"
 
     localparam integer S = HEM_SENSORS;
     localparam integer WORD_W = HEM_APB_DATA_W;
@@ -83,6 +84,8 @@ module hem_top (
     localparam integer HALVES = 2;
     localparam integer SET_SIZE = 3;
     localparam integer ENT16_W = HEM_LANES * HEM_ENTRY_W;
+    localparam integer ENT16_GND_W = HEM_LANES * HEM_ENTRY_GND_W;
+    localparam integer RANGE_W = ENT_RANGE_MSB - ENT_RANGE_LSB + 1;
     localparam integer TWIST_W = HEM_TWIST_STATES * HEM_TWIST_WORD_W;
     localparam integer TWIST_COV_W = HEM_TWIST_TRI * HEM_TWIST_WORD_W;
     localparam integer KF_SNAP_W = REG_KF_SNAP_WORDS * WORD_W;
@@ -252,6 +255,7 @@ module hem_top (
     wire                                    dma_err_desc_inc;
     wire                                    dma_err_rresp_inc;
     wire                                    dma_err_bresp_inc;
+    wire                                    dma_bresp_ground;
 
     // Ingest
     wire                                    ing_det_valid;
@@ -263,6 +267,7 @@ module hem_top (
     wire [               HEM_DOPPLER_W-1:0] ing_det_doppler;
     wire [                HEM_WEIGHT_W-1:0] ing_det_weight;
     wire                                    ing_det_accepted;
+    wire [                     RANGE_W-1:0] ing_det_range;
     wire                                    ing_cmp_valid;
     wire [              HEM_CMP_ADDR_W-1:0] ing_cmp_addr;
     wire [                   HEM_CMP_W-1:0] ing_cmp_data;
@@ -283,7 +288,7 @@ module hem_top (
     wire                                    dcu_ent_valid;
     wire                                    dcu_ent_end;
     wire [                 HEM_INDEX_W-1:0] dcu_ent_index;
-    wire [                 HEM_ENTRY_W-1:0] dcu_ent_data;
+    wire [             HEM_ENTRY_GND_W-1:0] dcu_ent_data;
 
     // Store
     wire                                    sto_load_ready;
@@ -303,7 +308,9 @@ module hem_top (
     wire                                    sto_cmp_valid;
     wire [                   HEM_CMP_W-1:0] sto_cmp_data;
     wire                                    sto_lscan_valid;
-    wire [                     ENT16_W-1:0] sto_lscan_data;
+    wire [                 ENT16_GND_W-1:0] sto_lscan_data;
+    wire                                    sto_gscan_valid;
+    wire [                 ENT16_GND_W-1:0] sto_gscan_data;
     // Half states are observed by the bound checkers only
     /* verilator lint_off UNUSEDSIGNAL */
     // slang lint_off unused-but-set-net
@@ -362,6 +369,7 @@ module hem_top (
     wire                                    hyp_lab_skip;
     wire                                    hyp_lab_vel_valid;
     wire [                  HEM_VEL3_W-1:0] hyp_lab_vel;
+    wire                                    hyp_lab_3d;
     wire                                    hyp_res_valid;
     wire [                HEM_SENSOR_W-1:0] hyp_res_sensor;
     wire [                       FLG_W-1:0] hyp_res_flags;
@@ -502,7 +510,76 @@ module hem_top (
     wire                                    cal_wr_err;
     wire                                    cal_steps_inc;
     wire [                CAL_STATUS_W-1:0] cal_status;
-    wire [             S*CAL_READOUT_W-1:0] cal_readout;
+    wire [         S*CAL_READOUT_GND_W-1:0] cal_readout;
+
+    // Ground configuration
+    wire [                      WORD_W-1:0] reg_gnd_ctrl;
+    wire [                      WORD_W-1:0] reg_gnd_window;
+    wire [                      WORD_W-1:0] reg_gnd_gate1;
+    wire [                      WORD_W-1:0] reg_gnd_gate2;
+    wire [                      WORD_W-1:0] reg_gnd_band;
+    wire [                      WORD_W-1:0] reg_gnd_fit;
+    wire [                      WORD_W-1:0] reg_gnd_noise;
+    wire [                      WORD_W-1:0] reg_gnd_stray;
+    wire [                      WORD_W-1:0] reg_gnd_suspect;
+    wire [                      WORD_W-1:0] reg_gnd_frame_gate;
+    wire [              HEM_AXI_ADDR_W-1:0] reg_gnd_rec_addr;
+    wire [              GND_GROUND_Z_W-1:0] reg_ground_z;
+    wire [              GND_CAL_GATE_W-1:0] reg_gnd_cal_gate;
+    wire [                 GND_SIGMA_W-1:0] reg_gnd_sigma;
+    wire [                           S-1:0] reg_gnd_clear;
+    wire                                    reg_gnd_clear_z;
+
+    // Ground unit
+    wire                                    gnd_ready;
+    wire                                    gnd_half_take;
+    wire                                    gnd_scan_valid;
+    wire [                   HEM_ROW_W-1:0] gnd_scan_row;
+    wire                                    gnd_lab_start;
+    wire [                HEM_SENSOR_W-1:0] gnd_lab_sensor;
+    wire [                 HEM_COUNT_W-1:0] gnd_lab_count;
+    wire [              HEM_AXI_ADDR_W-1:0] gnd_lab_label_addr;
+    wire                                    gnd_lab_skip;
+    wire                                    gnd_lab_vel_valid;
+    wire [                  HEM_VEL3_W-1:0] gnd_lab_vel;
+    wire [                 GND_PLANE_W-1:0] gnd_lab_plane;
+    wire                                    gnd_lab_ground_valid;
+    wire [                   GND_TOL_W-1:0] gnd_lab_band;
+    wire [                      WORD_W-1:0] gnd_lab_window;
+    wire                                    gnd_job_valid;
+    wire [              GND_JOB_KIND_W-1:0] gnd_job_kind;
+    wire [                HEM_SENSOR_W-1:0] gnd_job_sensor;
+    wire [                     GND_N_W-1:0] gnd_job_count;
+    wire                                    gnd_job_enough;
+    wire [                  GND_HELD_W-1:0] gnd_job_held;
+    wire [                  GND_SUMS_W-1:0] gnd_job_sums;
+    wire [                           S-1:0] gnd_job_planes;
+    wire [                S*GND_HELD_W-1:0] gnd_job_held_all;
+    wire                                    cal_gjob_ready;
+    wire                                    cal_gjob_done;
+    wire                                    cal_gjob_valid;
+    wire [                 GND_PLANE_W-1:0] cal_gjob_plane;
+    wire [                  GND_HELD_W-1:0] cal_gjob_held;
+    wire [             GND_JOB_WORDS_W-1:0] cal_gjob_words;
+    wire [              GND_ROAD_JOB_W-1:0] cal_gjob_road;
+    wire [                           S-1:0] cal_gjob_suspect;
+    wire [                           S-1:0] cal_gjob_ref;
+    wire [                S*GND_ROWS_W-1:0] cal_gjob_rows;
+    wire                                    gnd_active;
+    wire                                    gnd_rec_en;
+    wire                                    gnd_fused_done;
+    wire [                S*GND_ROWS_W-1:0] gnd_cal_rows;
+    wire                                    gnd_rec_valid;
+    wire [              HEM_AXI_ADDR_W-1:0] gnd_rec_addr;
+    wire [             GND_REC_BEATS_W-1:0] gnd_rec_beats;
+    wire [                   GND_REC_W-1:0] gnd_rec_data;
+    wire                                    dma_gnd_rec_ready;
+    wire                                    dma_gnd_bresp;
+    wire                                    dma_gnd_bresp_err;
+    wire [                GND_STATUS_W-1:0] gnd_status;
+    wire [                   GND_CNT_W-1:0] gnd_cnt_inc;
+    wire [           S*GND_READOUT_W-1:0] gnd_readout;
+    wire [              GND_ROAD_OUT_W-1:0] gnd_road;
 
     // Share the fit scan port, the refiner owns it from its start to its done
     assign fit_scan_valid  = scr_scan_valid || ref_scan_valid;
@@ -570,6 +647,10 @@ module hem_top (
         .cal_done         (cal_done),
         .cal_readout      (cal_readout),
         .frm_cal_hold     (frm_cal_hold),
+        .gnd_status       (gnd_status),
+        .gnd_cnt_inc      (gnd_cnt_inc),
+        .gnd_readout      (gnd_readout),
+        .gnd_road         (gnd_road),
         .reg_mode_3d      (reg_mode_3d),
         .reg_unfold_en    (reg_unfold_en),
         .reg_early_stop_en(reg_early_stop_en),
@@ -642,6 +723,22 @@ module hem_top (
         .reg_cal_var_thr  (reg_cal_var_thr),
         .reg_cal_step     (reg_cal_step),
         .reg_cal_alat     (reg_cal_alat),
+        .reg_gnd_ctrl     (reg_gnd_ctrl),
+        .reg_gnd_window   (reg_gnd_window),
+        .reg_gnd_gate1    (reg_gnd_gate1),
+        .reg_gnd_gate2    (reg_gnd_gate2),
+        .reg_gnd_band     (reg_gnd_band),
+        .reg_gnd_fit      (reg_gnd_fit),
+        .reg_gnd_noise    (reg_gnd_noise),
+        .reg_gnd_stray    (reg_gnd_stray),
+        .reg_gnd_suspect  (reg_gnd_suspect),
+        .reg_gnd_frame_gate(reg_gnd_frame_gate),
+        .reg_gnd_rec_addr (reg_gnd_rec_addr),
+        .reg_ground_z     (reg_ground_z),
+        .reg_gnd_cal_gate (reg_gnd_cal_gate),
+        .reg_gnd_sigma    (reg_gnd_sigma),
+        .reg_gnd_clear    (reg_gnd_clear),
+        .reg_gnd_clear_z  (reg_gnd_clear_z),
         .irq              (irq)
     );
 
@@ -690,6 +787,11 @@ module hem_top (
         .fus_misaligned   (fus_misaligned),
         .cal_busy         (cal_busy),
         .cal_misaligned   (cal_misaligned),
+        .gnd_active       (gnd_active),
+        .gnd_rec_en       (gnd_rec_en),
+        .gnd_fused_done   (gnd_fused_done),
+        .dma_gnd_bresp    (dma_gnd_bresp),
+        .dma_bresp_ground (dma_bresp_ground),
         .frm_commit       (frm_commit),
         .frm_busy         (frm_busy),
         .frm_setup_start  (frm_setup_start),
@@ -795,7 +897,15 @@ module hem_top (
         .cal_rec_data       (cal_rec_data),
         .dma_cal_rec_ready  (dma_cal_rec_ready),
         .dma_cal_bresp      (dma_cal_bresp),
-        .dma_cal_bresp_err  (dma_cal_bresp_err)
+        .dma_cal_bresp_err  (dma_cal_bresp_err),
+        .gnd_rec_valid      (gnd_rec_valid),
+        .gnd_rec_addr       (gnd_rec_addr),
+        .gnd_rec_beats      (gnd_rec_beats),
+        .gnd_rec_data       (gnd_rec_data),
+        .dma_gnd_rec_ready  (dma_gnd_rec_ready),
+        .dma_gnd_bresp      (dma_gnd_bresp),
+        .dma_gnd_bresp_err  (dma_gnd_bresp_err),
+        .dma_bresp_ground   (dma_bresp_ground)
     );
 
     hem_ingest u_ingest (
@@ -824,6 +934,7 @@ module hem_top (
         .ing_det_doppler    (ing_det_doppler),
         .ing_det_weight     (ing_det_weight),
         .ing_det_accepted   (ing_det_accepted),
+        .ing_det_range      (ing_det_range),
         .ing_cmp_valid      (ing_cmp_valid),
         .ing_cmp_addr       (ing_cmp_addr),
         .ing_cmp_data       (ing_cmp_data),
@@ -858,6 +969,7 @@ module hem_top (
         .ing_det_doppler (ing_det_doppler),
         .ing_det_weight  (ing_det_weight),
         .ing_det_accepted(ing_det_accepted),
+        .ing_det_range   (ing_det_range),
         .dcu_setup_done  (dcu_setup_done),
         .dcu_cal_geom    (dcu_cal_geom),
         .dcu_ent_valid   (dcu_ent_valid),
@@ -886,7 +998,8 @@ module hem_top (
         .ing_meta_az_span   (ing_meta_az_span),
         .ing_meta_el_span   (ing_meta_el_span),
         .hyp_fit_take       (hyp_fit_take),
-        .hyp_lab_start      (hyp_lab_start),
+        .gnd_half_take      (gnd_half_take),
+        .gnd_lab_start      (gnd_lab_start),
         .lab_done           (lab_done),
         .scr_scan_valid     (fit_scan_valid),
         .scr_scan_row       (fit_scan_row),
@@ -896,6 +1009,8 @@ module hem_top (
         .smp_cmp_addr       (smp_cmp_addr),
         .lab_scan_valid     (lab_scan_valid),
         .lab_scan_row       (lab_scan_row),
+        .gnd_scan_valid     (gnd_scan_valid),
+        .gnd_scan_row       (gnd_scan_row),
         .sto_load_ready     (sto_load_ready),
         .sto_fit_ready      (sto_fit_ready),
         .sto_fit_sensor     (sto_fit_sensor),
@@ -914,6 +1029,8 @@ module hem_top (
         .sto_cmp_data       (sto_cmp_data),
         .sto_lscan_valid    (sto_lscan_valid),
         .sto_lscan_data     (sto_lscan_data),
+        .sto_gscan_valid    (sto_gscan_valid),
+        .sto_gscan_data     (sto_gscan_data),
         .sto_half_state     (sto_half_state)
     );
 
@@ -1022,7 +1139,7 @@ module hem_top (
         .scr_res_valid     (scr_res_valid),
         .scr_res_cost      (scr_res_cost),
         .scr_res_inliers   (scr_res_inliers),
-        .lab_ready         (lab_ready),
+        .gnd_ready         (gnd_ready),
         .hyp_lab_start     (hyp_lab_start),
         .hyp_lab_sensor    (hyp_lab_sensor),
         .hyp_lab_count     (hyp_lab_count),
@@ -1030,6 +1147,7 @@ module hem_top (
         .hyp_lab_skip      (hyp_lab_skip),
         .hyp_lab_vel_valid (hyp_lab_vel_valid),
         .hyp_lab_vel       (hyp_lab_vel),
+        .hyp_lab_3d        (hyp_lab_3d),
         .hyp_res_valid     (hyp_res_valid),
         .hyp_res_sensor    (hyp_res_sensor),
         .hyp_res_flags     (hyp_res_flags),
@@ -1199,7 +1317,127 @@ module hem_top (
         .cal_wr_err       (cal_wr_err),
         .cal_steps_inc    (cal_steps_inc),
         .cal_status       (cal_status),
-        .cal_readout      (cal_readout)
+        .cal_readout      (cal_readout),
+        .gnd_job_valid    (gnd_job_valid),
+        .gnd_job_kind     (gnd_job_kind),
+        .gnd_job_sensor   (gnd_job_sensor),
+        .gnd_job_count    (gnd_job_count),
+        .gnd_job_enough   (gnd_job_enough),
+        .gnd_job_held     (gnd_job_held),
+        .gnd_job_sums     (gnd_job_sums),
+        .gnd_job_planes   (gnd_job_planes),
+        .gnd_job_held_all (gnd_job_held_all),
+        .cal_gjob_ready   (cal_gjob_ready),
+        .cal_gjob_done    (cal_gjob_done),
+        .cal_gjob_valid   (cal_gjob_valid),
+        .cal_gjob_plane   (cal_gjob_plane),
+        .cal_gjob_held    (cal_gjob_held),
+        .cal_gjob_words   (cal_gjob_words),
+        .cal_gjob_road    (cal_gjob_road),
+        .cal_gjob_suspect (cal_gjob_suspect),
+        .cal_gjob_ref     (cal_gjob_ref),
+        .cal_gjob_rows    (cal_gjob_rows),
+        .gnd_active       (gnd_active),
+        .gnd_fused_done   (gnd_fused_done),
+        .gnd_cal_rows     (gnd_cal_rows),
+        .reg_gnd_noise    (reg_gnd_noise),
+        .reg_gnd_suspect  (reg_gnd_suspect),
+        .reg_gnd_sigma    (reg_gnd_sigma),
+        .reg_gnd_cal_gate (reg_gnd_cal_gate),
+        .reg_ground_z     (reg_ground_z),
+        .reg_mount_x      (reg_mount_x),
+        .reg_mount_y      (reg_mount_y),
+        .reg_mount_z      (reg_mount_z)
+    );
+
+    hem_ground u_ground (
+        .clk                 (clk),
+        .rst_n               (rst_sync_n),
+        .frm_commit          (frm_commit),
+        .frm_setup_start     (frm_setup_start),
+        .reg_gnd_ctrl        (reg_gnd_ctrl),
+        .reg_gnd_window      (reg_gnd_window),
+        .reg_gnd_gate1       (reg_gnd_gate1),
+        .reg_gnd_gate2       (reg_gnd_gate2),
+        .reg_gnd_band        (reg_gnd_band),
+        .reg_gnd_fit         (reg_gnd_fit),
+        .reg_gnd_stray       (reg_gnd_stray),
+        .reg_gnd_frame_gate  (reg_gnd_frame_gate),
+        .reg_gnd_rec_addr    (reg_gnd_rec_addr),
+        .reg_ground_z        (reg_ground_z),
+        .reg_mount_z         (reg_mount_z),
+        .reg_gnd_clear       (reg_gnd_clear),
+        .reg_gnd_clear_z     (reg_gnd_clear_z),
+        .cal_corr            (cal_corr),
+        .cal_corr_apply      (cal_corr_apply),
+        .reg_mode_3d         (reg_mode_3d),
+        .reg_sensor_count    (reg_sensor_count),
+        .reg_unfold_en       (reg_unfold_en),
+        .reg_inlier_thr      (reg_inlier_thr),
+        .reg_vunamb          (reg_vunamb),
+        .frm_wrap_recip      (frm_wrap_recip),
+        .hyp_lab_start       (hyp_lab_start),
+        .hyp_lab_sensor      (hyp_lab_sensor),
+        .hyp_lab_count       (hyp_lab_count),
+        .hyp_lab_label_addr  (hyp_lab_label_addr),
+        .hyp_lab_skip        (hyp_lab_skip),
+        .hyp_lab_vel_valid   (hyp_lab_vel_valid),
+        .hyp_lab_vel         (hyp_lab_vel),
+        .hyp_lab_3d          (hyp_lab_3d),
+        .gnd_ready           (gnd_ready),
+        .gnd_half_take       (gnd_half_take),
+        .gnd_scan_valid      (gnd_scan_valid),
+        .gnd_scan_row        (gnd_scan_row),
+        .sto_gscan_valid     (sto_gscan_valid),
+        .sto_gscan_data      (sto_gscan_data),
+        .gnd_lab_start       (gnd_lab_start),
+        .gnd_lab_sensor      (gnd_lab_sensor),
+        .gnd_lab_count       (gnd_lab_count),
+        .gnd_lab_label_addr  (gnd_lab_label_addr),
+        .gnd_lab_skip        (gnd_lab_skip),
+        .gnd_lab_vel_valid   (gnd_lab_vel_valid),
+        .gnd_lab_vel         (gnd_lab_vel),
+        .gnd_lab_plane       (gnd_lab_plane),
+        .gnd_lab_ground_valid(gnd_lab_ground_valid),
+        .gnd_lab_band        (gnd_lab_band),
+        .gnd_lab_window      (gnd_lab_window),
+        .lab_ready           (lab_ready),
+        .lab_done            (lab_done),
+        .gnd_job_valid       (gnd_job_valid),
+        .gnd_job_kind        (gnd_job_kind),
+        .gnd_job_sensor      (gnd_job_sensor),
+        .gnd_job_count       (gnd_job_count),
+        .gnd_job_enough      (gnd_job_enough),
+        .gnd_job_held        (gnd_job_held),
+        .gnd_job_sums        (gnd_job_sums),
+        .gnd_job_planes      (gnd_job_planes),
+        .gnd_job_held_all    (gnd_job_held_all),
+        .cal_gjob_ready      (cal_gjob_ready),
+        .cal_gjob_done       (cal_gjob_done),
+        .cal_gjob_valid      (cal_gjob_valid),
+        .cal_gjob_plane      (cal_gjob_plane),
+        .cal_gjob_held       (cal_gjob_held),
+        .cal_gjob_words      (cal_gjob_words),
+        .cal_gjob_road       (cal_gjob_road),
+        .cal_gjob_suspect    (cal_gjob_suspect),
+        .cal_gjob_ref        (cal_gjob_ref),
+        .cal_gjob_rows       (cal_gjob_rows),
+        .gnd_active          (gnd_active),
+        .gnd_rec_en          (gnd_rec_en),
+        .gnd_fused_done      (gnd_fused_done),
+        .gnd_cal_rows        (gnd_cal_rows),
+        .dma_wr_idle         (dma_wr_idle),
+        .gnd_rec_valid       (gnd_rec_valid),
+        .gnd_rec_addr        (gnd_rec_addr),
+        .gnd_rec_beats       (gnd_rec_beats),
+        .gnd_rec_data        (gnd_rec_data),
+        .dma_gnd_rec_ready   (dma_gnd_rec_ready),
+        .dma_gnd_bresp       (dma_gnd_bresp),
+        .dma_gnd_bresp_err   (dma_gnd_bresp_err),
+        .gnd_status          (gnd_status),
+        .gnd_cnt_inc         (gnd_cnt_inc),
+        .gnd_readout         (gnd_readout),
+        .gnd_road            (gnd_road)
     );
 
     hem_labeler u_labeler (
@@ -1210,13 +1448,17 @@ module hem_top (
         .reg_unfold_en     (reg_unfold_en),
         .reg_vunamb        (reg_vunamb),
         .frm_wrap_recip    (frm_wrap_recip),
-        .hyp_lab_start     (hyp_lab_start),
-        .hyp_lab_sensor    (hyp_lab_sensor),
-        .hyp_lab_count     (hyp_lab_count),
-        .hyp_lab_label_addr(hyp_lab_label_addr),
-        .hyp_lab_skip      (hyp_lab_skip),
-        .hyp_lab_vel_valid (hyp_lab_vel_valid),
-        .hyp_lab_vel       (hyp_lab_vel),
+        .gnd_lab_start     (gnd_lab_start),
+        .gnd_lab_sensor    (gnd_lab_sensor),
+        .gnd_lab_count     (gnd_lab_count),
+        .gnd_lab_label_addr(gnd_lab_label_addr),
+        .gnd_lab_skip      (gnd_lab_skip),
+        .gnd_lab_vel_valid (gnd_lab_vel_valid),
+        .gnd_lab_vel       (gnd_lab_vel),
+        .gnd_lab_plane     (gnd_lab_plane),
+        .gnd_lab_ground_valid(gnd_lab_ground_valid),
+        .gnd_lab_band      (gnd_lab_band),
+        .gnd_lab_window    (gnd_lab_window),
         .lab_ready         (lab_ready),
         .lab_done          (lab_done),
         .lab_scan_valid    (lab_scan_valid),

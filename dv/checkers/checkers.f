@@ -41,3 +41,5 @@ dv/checkers/hem_cover_cal_program.sv
 dv/checkers/hem_cover_cal.sv
 dv/checkers/hem_cover_cal_clear.sv
 dv/checkers/hem_cover_cal_hold.sv
+dv/checkers/hem_ground_chk.sv
+dv/checkers/hem_cover_ground.sv

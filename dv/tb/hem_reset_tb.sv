@@ -6,7 +6,7 @@ module hem_reset_tb;
   localparam int SETTLE_CYCLES = 4;
   localparam int CHECK_CYCLES = 400;
   localparam int READ_EVERY = 32;
-  localparam logic [31:0] ID_VALUE = 32'h454D_0102;
+  localparam logic [31:0] ID_VALUE = 32'h454D_0103;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;

@@ -6,7 +6,7 @@ module hem_tb_top;
   localparam logic [11:0] ADDR_CTRL = 12'h004;
   localparam logic [11:0] ADDR_IRQ_STATUS = 12'h00C;
   localparam logic [11:0] ADDR_FRAME_CYCLES = 12'h018;
-  localparam logic [31:0] ID_VALUE = 32'h454D_0102;
+  localparam logic [31:0] ID_VALUE = 32'h454D_0103;
   localparam int REPORT_LIMIT = 8;
 
   // Clock and reset
