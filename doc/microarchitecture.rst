@@ -1013,7 +1013,7 @@ Parameters and ports
    * - ``PC_W``, ``OP_W``, ``ADDR_W``, ``FLAG_W``, ``IMM_W``
      - field widths of the program
      - 12, 4, 9, 6, 12
-     - 12, 4, 9, 8, 8
+     - 13, 4, 9, 8, 8
    * - ``ABS_EN``
      - the instruction has the magnitude bit of a
      - 0
@@ -1052,7 +1052,7 @@ Parameters and ports
    * - ``REG_COUNT``
      - registers
      - 320
-     - 137
+     - 256
    * - ``CLEAR_WORDS``, ``CLEAR_GROUP``, ``CLEARS``
      - words with reset and clear, words a clear bit, clear bits
      - 0, 1, 1
@@ -1076,11 +1076,11 @@ Parameters and ports
    * - ``FIX_W``
      - width of a conversion's fixed-point source
      - 48
-     - 21
+     - 48
    * - ``COUT_W``, ``COUT_TAG_W``
      - width of a conversion out and of its destination tag
      - 48, 8
-     - 16, 2
+     - 40, 3
 
 .. list-table::
    :header-rows: 1
@@ -1160,10 +1160,13 @@ Job modules
      - ``hem_cal_engine``
    * - program
      - ``hem_kf_fetch``, entry of the job from ``hem_kf_entry``, constants
-     - ``hem_cal_fetch`` from address 0, constants
+     - ``hem_cal_fetch`` from address 0, ``hem_ground_fetch`` for the ground
+       jobs and ``hem_ground_step_fetch`` for the step of a ground frame,
+       constants
    * - fixed-point sources
      - ``hem_kf_operands``, taken at the start
-     - ``hem_cal_operands``, live inputs
+     - ``hem_cal_operands``, live inputs, with the sums, settings and
+       positions of the ground jobs
    * - own operations
      - ``ACC``, ``VMOV``, ``VOUT`` with the six velocity sums of
        ``hem_kf_words``, and the holds of ``CIN`` on a sum in flight
@@ -1171,21 +1174,25 @@ Job modules
        on its angle word
    * - conversions out
      - velocity sums and result words (``hem_kf_words``)
-     - three binary angles of the estimate
+     - three binary angles of the estimate, and the words of a ground job
    * - flags
      - measurement masks, failed set, TRUE, twist valid
-     - input flags of every sensor, failed set, TRUE, forget, prior, apply
+     - input flags of every sensor, failed set, TRUE, forget, prior, apply,
+       and the ground inputs (job mask, job sensor, planes, held slopes,
+       counts of planes, rows of the step)
    * - solve
      - n, inverse request and held mask (five flags from operand a) of the
        ``LDL``, one region of A, b and fallback, relative pivot test on
-     - n = 3 with the inverse and the relative pivot test off, the 3 x 3 system
-       of the region placed in the solve's upper triangle
+     - n = 3, the 3 x 3 system of the region placed in the solve's upper
+       triangle. The immediate of the ``LDL`` selects the step's solve (the
+       inverse, no mask, relative pivot test off) or a ground solve (relative
+       pivot test on, the job's mask in pass 2, the inverse when asked)
    * - extra hold
      - ``LDL`` waits for every pending program flag
      - ``RES`` waits for the angle words and every pending program flag
    * - results
      - record and current words, flags, initialized
-     - ``eng_res_*``
+     - ``eng_res_*`` and ``eng_gjob_*``
 
 Cycle behaviour
 ~~~~~~~~~~~~~~~
@@ -1810,7 +1817,9 @@ the two passes of a 4,096-entry list take about 2,050 cycles. The pass-1 job
 about 400 cycles, and the pass-2 job (a solve with the inverse, the variance,
 the information and the read-outs) about 700. The fused job takes under 2,000
 cycles for six sensors, most of it in the leave-one-out means of the suspect
-test. Only the last sensor's passes and jobs and the fused job follow the
+test. The ``cal_engine_ground`` and ``cal_engine_ground_budget`` tests of the
+unit group measure 334 cycles for a pass-1 job, at most 718 for a pass-2 job
+and at most 1,839 for a fused job of six planes. Only the last sensor's passes and jobs and the fused job follow the
 last refinement, about 5,300 cycles with the record, and they run beside
 fusion's tail of up to 13,367 cycles, so the frame latency with ground on is
 expected within a few cycles of the latency without it, and at most about
@@ -2115,12 +2124,37 @@ and δ̂ of the six sensors in its first 72 words, which reset and a clear from
 ``hem_cal`` set to zero, one group of 12 words a sensor. The program is generated
 by ``rtl/include/gen_cal_program.py``, whose ``--check`` option runs it beside
 the calibration model in ``make model-test``. It holds the instructions of
-every sensor, and conditions (candidate, three rows, capped weight, updated,
-ground candidate, ground rows, capped ground weight) skip what a sensor does
-not do. The ground jobs run from their own program, ``hem_ground_program.vh``,
-on the same units and register file. A skipped instruction costs one cycle. For a
+every sensor, and conditions (candidate, three rows, capped weight, updated)
+skip what a sensor does not do. A skipped instruction costs one cycle. For a
 sensor with two rows the engine multiplies row 2 of W, e and p by zero, which
 leaves every sum as given above because adding zero is exact.
+
+The step of a ground frame runs a second table: the same program with the
+ground rows of every sensor added, whose conditions (ground candidate, ground
+rows, capped ground weight) skip what a sensor does not do. The ground jobs
+run from programs of their own on the same units and register file. Both are
+generated by ``rtl/include/gen_ground_program.py`` into
+``rtl/include/hem_ground_program.vh``. Its ``--check`` option runs the jobs
+beside the ground model and the step beside the calibration model with ground
+rows in ``make model-test``, and ``make model-test`` also compares the
+committed table with a fresh one. The engine starts a step at address 0
+outside a ground frame and at 4,608 in a ground frame, so a step outside a
+ground frame fetches exactly the instructions of the table without ground rows
+and keeps its cycles and results. The fetch address has 13 bits: the step's
+table from 0, the jobs from 2,560 and the step of a ground frame from 4,608.
+
+The register file has 256 words. Besides the state and the two solve regions,
+it keeps the plane of every sensor (θ, Maa, Mab, Mbb and om, seven words a
+sensor from word 184) from its pass-2 job to the fused job, and the rows of
+every sensor for the step (zg\ :sub:`0`, zg\ :sub:`1` and the three entries of
+Wg, five words a sensor from word 226) from the fused job to the step. The
+temporaries of the jobs use words 90 to 183, which the step uses for its own
+temporaries, so no temporary lives from a job into a step. A pass job copies
+its plane into the words of its sensor under the input flag of the job's
+sensor, because the program is the same for every sensor. The fused job forms
+the leave-one-out sums of a pass from the sums over the sensors below t, which
+keeps the order of every sum, and one reciprocal serves the branch of solve2
+that is taken (of det, of p alone or of t alone), with the same values.
 
 The solves run one after another on the engine's ``hem_ldl`` with n = 3 and the
 inverse. A sensor writes its system (the six entries of the upper triangle and
@@ -2141,7 +2175,10 @@ and the ``LIMIT`` flag from them.
 Every unit has a fixed latency, so the cycle count of a step depends only on
 the conditions, never on the values. A step that updates all six sensors in
 3-D takes 3,499 cycles from ``eng_start`` to ``eng_done``, measured by the
-``cal_engine_budget`` test of ``make test``.
+``cal_engine_budget`` test of ``make test``. With ground rows for the sensors
+with a reference it takes 3,619 cycles, measured by the
+``cal_engine_ground_budget`` test of the unit group
+(``dv/run_tests.py --group unit``).
 
 Reference of the monitor
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3732,11 +3769,13 @@ Ground plane
        - Step of a ground frame: fetch the ground instructions, the rows of
          every sensor, sg and the gate angle.
      * - ``eng_gjob_done``, ``eng_gjob_valid``, ``eng_gjob_plane``,
-         ``eng_gjob_held``, ``eng_gjob_words``, ``eng_gjob_road``,
+         ``eng_gjob_held_out``, ``eng_gjob_words``, ``eng_gjob_road``,
          ``eng_gjob_suspect``, ``eng_gjob_ref``, ``eng_gjob_rows``
        - out
        - 1, 1, 54, 2, 144, 256, S, S, 2 S
-       - Results, as ``cal_gjob_*``.
+       - Results, as ``cal_gjob_*``. The held slopes are
+         ``eng_gjob_held_out``, because ``eng_gjob_held`` is the job's input
+         mask.
      * - ``eng_res_gnd_updated``, ``eng_res_gnd_gated``
        - out
        - 1

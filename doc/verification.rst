@@ -918,6 +918,50 @@ three cycles after the other bits. A read of that word in those cycles is the
 mix that the contention rules of the interface specification exclude. Every
 read-out word of a sensor now changes in one cycle, and the test passes.
 
+Ground jobs on the calibration engine
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine testbench (``dv/unit/cal_engine/hem_cal_engine_tb.sv``) also runs
+the ground jobs and the step of a ground frame. With ``+ground``,
+``cal_engine_vectors.py`` draws drives of ground frames. Each frame runs the
+pass-1 job of every sensor, the pass-2 job of every sensor whose pass 1 gave a
+plane (with the held slopes of pass 1 as its mask, and new sums in one job of
+five), the fused job over the valid planes, and then a calibration step with
+the ground rows that the fused job left, in three frames of four as if the
+frame gate passed. The sums come from weighted points near a random plane, on
+a line (a failed slope pivot) or at one point, with counts below and above
+``GND_MIN_COUNT``. The expected words and flags of the pass jobs come from
+``plane_job`` of the ground model, those of the fused job from the model's
+``solve2`` and ``solve_set`` arranged as the text of "Fused job" specifies
+(the model's own ``fused_job`` differs in the suspect test and in the
+references of suspects), and those of the step from the calibration model with
+ground rows. The first drive starts with frames of no, one and two valid
+planes, and the script refuses vectors that miss any of: a count below the
+minimum, a failed slope pivot in pass 1, held slopes into pass 2, a fused job
+with a suspect, without a valid plane and with a plane without a reference,
+and ground rows used and gated. ``hem_cal_engine_chk`` checks that a ground job
+and a step are never in the engine together.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test (``calibration_engine.list``, unit group)
+     - Case
+   * - ``cal_engine_ground``
+     - 6 drives of 4 ground frames, 283 jobs and 24 steps with ground rows
+   * - ``cal_engine_ground_budget``
+     - 2 drives of 3 frames with six planes and six sensors in 3-D, for the
+       cycles of the jobs and of the step with ground rows
+
+Both passed in the project simulator. The longest pass-1 job took 334 cycles,
+pass-2 job 718, fused job 1,839 and step with ground rows 3,619 (the summary
+lines of the test log). The nine calibration unit tests and the three engine
+tests of ``make test`` passed unchanged in the project simulator, with the
+step of six sensors in 3-D at 3,499 cycles from ``eng_start`` to ``eng_done``
+and 3,505 from the rise to the fall of ``cal_busy``, as before. The unit testbench of ``hem_cal`` ties the ground inputs
+low, so no test drives ground jobs through ``hem_cal`` itself yet.
+
 Cover points
 ------------
 

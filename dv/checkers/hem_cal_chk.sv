@@ -36,7 +36,20 @@ module hem_cal_chk #(
     input logic [      2:0] eng_res_sensor,
     input logic             eng_res_updated,
     input logic [      2:0] eng_res_observed,
-    input logic [     47:0] eng_res_target
+    input logic [     47:0] eng_res_target,
+    input logic             eng_res_gnd_updated,
+    input logic             eng_res_gnd_gated,
+    input logic             cal_eng_start,
+    input logic             gnd_job_valid,
+    input logic             cal_gjob_ready,
+    input logic             cal_gjob_start,
+    input logic             cal_gjob_busy,
+    input logic             cal_gjob_done,
+    input logic [2*S-1:0]   cal_gjob_rows,
+    input logic             cal_fused_seen,
+    input logic             gnd_active,
+    input logic             gnd_fused_done,
+    input logic [2*S-1:0]   gnd_cal_rows
 );
 
   localparam int ANGLE_W = 16;
@@ -454,5 +467,37 @@ module hem_cal_chk #(
         );
     end
   end
+
+  // A ground job and a step are never in the engine together
+  a_gjob_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cal_gjob_ready |-> !cal_gjob_busy && (cal_state == 2'd0 || cal_state == 2'd1))
+  else $error("hem_cal_chk: ground job taken while the engine is busy in %m");
+
+  a_gjob_not_in_step :
+  assert property (@(posedge clk) disable iff (!rst_n) cal_gjob_start |-> cal_state == 2'd0 || cal_state == 2'd1)
+  else $error("hem_cal_chk: ground job started during a step in %m");
+
+  a_step_not_in_gjob :
+  assert property (@(posedge clk) disable iff (!rst_n) cal_eng_start |-> !cal_gjob_busy)
+  else $error("hem_cal_chk: step started while a ground job runs in %m");
+
+  // The step of a ground frame starts after its fused job
+  a_step_after_fused :
+  assert property (@(posedge clk) disable iff (!rst_n) cal_eng_start && gnd_active |-> cal_fused_seen)
+  else $error("hem_cal_chk: step of a ground frame started before its fused job ended in %m");
+
+  // Ground rows of a step: used, gated, and refused by the frame gate
+  c_ground_rows_used :
+  cover property (@(posedge clk) disable iff (!rst_n) eng_res_valid && eng_res_gnd_updated);
+
+  c_ground_rows_gated :
+  cover property (@(posedge clk) disable iff (!rst_n) eng_res_valid && eng_res_gnd_gated);
+
+  c_ground_rows_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) gnd_fused_done && cal_gjob_rows != '0 && gnd_cal_rows == '0);
+
+  c_ground_job_in_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) cal_gjob_start && cal_state == 2'd1);
 
 endmodule

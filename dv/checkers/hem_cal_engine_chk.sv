@@ -23,6 +23,7 @@ module hem_cal_engine_chk #(
     input logic [         2:0] eng_res_sensor,
     input logic                eng_res_updated,
     input logic                eng_res_gated,
+    input logic                eng_res_gnd_updated,
     input logic                eng_res_prior_ref,
     input logic [         2:0] eng_res_observed,
     input logic [         2:0] eng_res_beyond,
@@ -149,10 +150,10 @@ module hem_cal_engine_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) eng_done |-> results == eng_sensor_count)
   else $error("hem_cal_engine_chk: %0d results for %0d sensors in %m", results, eng_sensor_count);
 
-  // A result is one outcome
+  // A result is one outcome, but ground rows can update a sensor whose velocity rows were gated
   a_result_outcome :
   assert property (@(posedge clk) disable iff (!rst_n)
-      eng_res_valid |-> !(eng_res_updated && eng_res_gated) &&
+      eng_res_valid |-> !(eng_res_updated && eng_res_gated && !eng_res_gnd_updated) &&
           (!eng_res_prior_ref || eng_res_updated || eng_res_gated) &&
           (eng_res_updated || (eng_res_observed == '0 && eng_res_beyond == '0)) &&
           (eng_res_beyond & ~eng_res_observed) == '0)
@@ -199,6 +200,7 @@ bind hem_cal_engine hem_cal_engine_chk #(
     .eng_res_sensor   (eng_res_sensor),
     .eng_res_updated  (eng_res_updated),
     .eng_res_gated    (eng_res_gated),
+    .eng_res_gnd_updated(eng_res_gnd_updated),
     .eng_res_prior_ref(eng_res_prior_ref),
     .eng_res_observed (eng_res_observed),
     .eng_res_beyond   (eng_res_beyond),

@@ -207,8 +207,8 @@ class Jobs:
         """solve2 of (p, r, t, ma, mb), skipped where enable is clear. Returns x, (Da, Db) and C when asked."""
         k = self.const
         p, r, t, ma, mb = sums
-        cp, ct, good, small, full, only_p, only_t, da, db = (Flag(f"{name}{tag}") for name in (
-            "cp", "ct", "good", "small", "full", "onlyp", "onlyt", "da", "db"))
+        cp, ct, good, small, full, only_p, only_t, db = (Flag(f"{name}{tag}") for name in (
+            "cp", "ct", "good", "small", "full", "onlyp", "onlyt", "db"))
         positive = Flag(f"pp{tag}")
         prog.cmp(positive, k[ZERO], p)
         prog.flag(cp, positive, enable)
@@ -226,8 +226,14 @@ class Jobs:
         xa = prog.copy(k[ZERO], name="xa")
         xb = prog.copy(k[ZERO], name="xb")
         C = [prog.copy(k[ZERO], name="C") for _ in range(3)] if covariance else None
+        # One reciprocal serves the branch taken: of det, of p alone or of t alone
         on = (full, 1)
-        inverse = prog.recip(det, cond=on)
+        solved = Flag(f"solved{tag}")
+        prog.flag(solved, cp, ct, fop=cal_gen.FOP_OR)
+        divisor = prog.copy(det, name="den")
+        prog.copy(p, dst=divisor, cond=(only_p, 1))
+        prog.copy(t, dst=divisor, cond=(only_t, 1))
+        inverse = prog.recip(divisor, cond=(solved, 1))
         prog.block[-1].occupies = True
         prog.mul(prog.sub(prog.mul(t, ma), prog.mul(r, mb)), inverse, dst=xa, cond=on)
         prog.mul(prog.sub(prog.mul(p, mb), prog.mul(r, ma)), inverse, dst=xb, cond=on)
@@ -235,16 +241,33 @@ class Jobs:
             prog.mul(t, inverse, dst=C[0], cond=on)
             prog.copy(prog.mul(r, inverse, cond=on), na=1, dst=C[1], cond=on)
             prog.mul(p, inverse, dst=C[2], cond=on)
-        inverse_p = prog.recip(p, cond=(only_p, 1))
-        prog.mul(ma, inverse_p, dst=xa, cond=(only_p, 1))
-        inverse_t = prog.recip(t, cond=(only_t, 1))
-        prog.mul(mb, inverse_t, dst=xb, cond=(only_t, 1))
+        prog.mul(ma, inverse, dst=xa, cond=(only_p, 1))
+        prog.mul(mb, inverse, dst=xb, cond=(only_t, 1))
         if covariance:
-            prog.copy(inverse_p, dst=C[0], cond=(only_p, 1))
-            prog.copy(inverse_t, dst=C[2], cond=(only_t, 1))
-        prog.flag(da, full, only_p, fop=cal_gen.FOP_OR)
+            prog.copy(inverse, dst=C[0], cond=(only_p, 1))
+            prog.copy(inverse, dst=C[2], cond=(only_t, 1))
         prog.flag(db, full, only_t, fop=cal_gen.FOP_OR)
-        return (xa, xb), (da, db), C
+        # a is determined exactly when p > 0
+        return (xa, xb), (cp, db), C
+
+    def excluded_sums(self, prog, moments, members, wanted):
+        """Sums over the members without t, for every t of wanted, sharing the sums over the members below t."""
+        k = self.const
+        below = [prog.copy(k[ZERO], name="pre") for _ in range(5)]
+        result = {}
+        for t in range(SENSORS):
+            values = self.plane[t][3:6] + list(moments[t])
+            if t in wanted:
+                sums = [prog.copy(value, name="sum") for value in below]
+                for u in range(t + 1, SENSORS):
+                    for index in range(5):
+                        prog.add(sums[index], (self.plane[u][3:6] + list(moments[u]))[index], dst=sums[index],
+                                 cond=(members[u], 1))
+                result[t] = sums
+            if t < SENSORS - 1:
+                for index in range(5):
+                    prog.add(below[index], values[index], dst=below[index], cond=(members[t], 1))
+        return result
 
     def set_sums(self, prog, moments, members):
         """Sums of M and m over the sensors whose flag in members is set, from zero in ascending order."""
@@ -311,11 +334,11 @@ class Jobs:
                 prog.flag(run, removed[-1], GIN_VS_GE + 2 * step + 2)
             devs = []
             acts = []
+            excluded = self.excluded_sums(prog, moments, members, range(SENSORS))
             for t in range(SENSORS):
                 act = Flag(f"act{step}_{t}")
                 prog.flag(act, members[t], run)
-                others = [(u, members[u]) for u in range(SENSORS) if u != t]
-                mu, determined, _ = self.solve2(prog, self.set_sums(prog, moments, others), act, f"{step}_{t}")
+                mu, determined, _ = self.solve2(prog, excluded[t], act, f"{step}_{t}")
                 dev = prog.copy(k[ZERO], name="dev")
                 for index, diagonal in ((0, self.plane[t][3]), (1, self.plane[t][5])):
                     positive = Flag(f"pos{step}_{t}_{index}")
@@ -357,6 +380,7 @@ class Jobs:
         prog.start("references")
         trusted = members
         at_least = {count: self.count_at_least(prog, removed, count, "n") for count in (1, 2, 3)}
+        excluded = self.excluded_sums(prog, moments, trusted, range(SENSORS))
         for s in range(SENSORS):
             ok = Flag(f"ok{s}")
             inside = Flag(f"inside{s}")
@@ -364,8 +388,7 @@ class Jobs:
             prog.flag(ok, trusted[s], at_least[2], px=1)
             prog.flag(ok, ok, inside, fop=cal_gen.FOP_OR)
             prog.flag(ok, ok, GIN_PLANE + s)
-            others = [(u, trusted[u]) for u in range(SENSORS) if u != s]
-            ref, determined, _ = self.solve2(prog, self.set_sums(prog, moments, others), ok, f"r{s}")
+            ref, determined, _ = self.solve2(prog, excluded[s], ok, f"r{s}")
             prog.flag(GF_REF + s, determined[0], determined[1], fop=cal_gen.FOP_OR)
             prog.flag(GF_ROW0 + s, determined[1], GIN_HB + s, py=1)
             prog.flag(GF_ROW1 + s, determined[0], GIN_HA + s, py=1)

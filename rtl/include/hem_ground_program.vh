@@ -5,7 +5,7 @@ localparam integer GRP_PC_W = 13;
 localparam integer GRP_PC_BASE = 2560;
 localparam integer GRP_STEP_BASE = 4608;
 localparam integer GRP_STEP_LEN = 2587;
-localparam integer GRP_PROG_LEN = 1858;
+localparam integer GRP_PROG_LEN = 1742;
 localparam integer GRP_ENTRY_PASS1 = 2560;
 localparam integer GRP_ENTRY_PASS2 = 2576;
 localparam integer GRP_ENTRY_FUSED = 2679;
@@ -252,1695 +252,1579 @@ function [CLE_INST_W-1:0] hem_ground_fetch;
             12'd166: hem_ground_fetch = 52'h92926d3600010;  // FLAG f82 f155 and f155
             12'd167: hem_ground_fetch = 52'h902ab53600000;  // FLAG f5 f173 and f155
             12'd168: hem_ground_fetch = 52'h929a6d3600010;  // FLAG f83 f155 and f155
-            12'd169: hem_ground_fetch = 52'h5336fc0000000;  // COPY sum39=102 k0
-            12'd170: hem_ground_fetch = 52'h533efc0000000;  // COPY sum40=103 k0
-            12'd171: hem_ground_fetch = 52'h5346fc0000000;  // COPY sum41=104 k0
-            12'd172: hem_ground_fetch = 52'h534efc0000000;  // COPY sum64=105 k0
-            12'd173: hem_ground_fetch = 52'h5356fc0000000;  // COPY sum65=106 k0
-            12'd174: hem_ground_fetch = 52'h535efc0000000;  // COPY sum66=107 k0
-            12'd175: hem_ground_fetch = 52'h5366fc0000000;  // COPY sum89=108 k0
-            12'd176: hem_ground_fetch = 52'h536efc0000000;  // COPY sum90=109 k0
-            12'd177: hem_ground_fetch = 52'h5376fc0000000;  // COPY sum91=110 k0
-            12'd178: hem_ground_fetch = 52'h537efc0000000;  // COPY sum114=111 k0
-            12'd179: hem_ground_fetch = 52'h5386fc0000000;  // COPY sum115=112 k0
-            12'd180: hem_ground_fetch = 52'h538efc0000000;  // COPY sum116=113 k0
-            12'd181: hem_ground_fetch = 52'h5396fc0000000;  // COPY sum139=114 k0
-            12'd182: hem_ground_fetch = 52'h53a6fc0000000;  // COPY sum140=116 k0
-            12'd183: hem_ground_fetch = 52'h53aefc0000000;  // COPY sum141=117 k0
-            12'd184: hem_ground_fetch = 52'h53b6fc0000000;  // COPY sum164=118 k0
-            12'd185: hem_ground_fetch = 52'h53befc0000000;  // COPY sum165=119 k0
-            12'd186: hem_ground_fetch = 52'h53c6fc0000000;  // COPY sum166=120 k0
-            12'd187: hem_ground_fetch = 52'h3331998420100;  // ADD sum39=102 sum39 g1_Maa if f1
-            12'd188: hem_ground_fetch = 52'h33399d8620100;  // ADD sum40=103 sum40 g1_Mab if f1
-            12'd189: hem_ground_fetch = 52'h3341a18820100;  // ADD sum41=104 sum41 g1_Mbb if f1
-            12'd190: hem_ground_fetch = 52'h3349a57620000;  // ADD sum64=105 sum64 g0_Maa if f0
-            12'd191: hem_ground_fetch = 52'h3351a97820000;  // ADD sum65=106 sum65 g0_Mab if f0
-            12'd192: hem_ground_fetch = 52'h3359ad7a20000;  // ADD sum66=107 sum66 g0_Mbb if f0
-            12'd193: hem_ground_fetch = 52'h3361b17620000;  // ADD sum89=108 sum89 g0_Maa if f0
-            12'd194: hem_ground_fetch = 52'h3369b57820000;  // ADD sum90=109 sum90 g0_Mab if f0
-            12'd195: hem_ground_fetch = 52'h3371b97a20000;  // ADD sum91=110 sum91 g0_Mbb if f0
-            12'd196: hem_ground_fetch = 52'h3379bd7620000;  // ADD sum114=111 sum114 g0_Maa if f0
-            12'd197: hem_ground_fetch = 52'h3381c17820000;  // ADD sum115=112 sum115 g0_Mab if f0
-            12'd198: hem_ground_fetch = 52'h3389c57a20000;  // ADD sum116=113 sum116 g0_Mbb if f0
-            12'd199: hem_ground_fetch = 52'h3391c97620000;  // ADD sum139=114 sum139 g0_Maa if f0
-            12'd200: hem_ground_fetch = 52'h33a1d17820000;  // ADD sum140=116 sum140 g0_Mab if f0
-            12'd201: hem_ground_fetch = 52'h33a9d57a20000;  // ADD sum141=117 sum141 g0_Mbb if f0
-            12'd202: hem_ground_fetch = 52'h33b1d97620000;  // ADD sum164=118 sum164 g0_Maa if f0
-            12'd203: hem_ground_fetch = 52'h33b9dd7820000;  // ADD sum165=119 sum165 g0_Mab if f0
-            12'd204: hem_ground_fetch = 52'h33c1e17a20000;  // ADD sum166=120 sum166 g0_Mbb if f0
-            12'd205: hem_ground_fetch = 52'h3331999220200;  // ADD sum39=102 sum39 g2_Maa if f2
-            12'd206: hem_ground_fetch = 52'h33399d9420200;  // ADD sum40=103 sum40 g2_Mab if f2
-            12'd207: hem_ground_fetch = 52'h3341a19620200;  // ADD sum41=104 sum41 g2_Mbb if f2
-            12'd208: hem_ground_fetch = 52'h3349a59220200;  // ADD sum64=105 sum64 g2_Maa if f2
-            12'd209: hem_ground_fetch = 52'h3351a99420200;  // ADD sum65=106 sum65 g2_Mab if f2
-            12'd210: hem_ground_fetch = 52'h3359ad9620200;  // ADD sum66=107 sum66 g2_Mbb if f2
-            12'd211: hem_ground_fetch = 52'h3361b18420100;  // ADD sum89=108 sum89 g1_Maa if f1
-            12'd212: hem_ground_fetch = 52'h3369b58620100;  // ADD sum90=109 sum90 g1_Mab if f1
-            12'd213: hem_ground_fetch = 52'h3371b98820100;  // ADD sum91=110 sum91 g1_Mbb if f1
-            12'd214: hem_ground_fetch = 52'h3379bd8420100;  // ADD sum114=111 sum114 g1_Maa if f1
-            12'd215: hem_ground_fetch = 52'h3381c18620100;  // ADD sum115=112 sum115 g1_Mab if f1
-            12'd216: hem_ground_fetch = 52'h3389c58820100;  // ADD sum116=113 sum116 g1_Mbb if f1
-            12'd217: hem_ground_fetch = 52'h3391c98420100;  // ADD sum139=114 sum139 g1_Maa if f1
-            12'd218: hem_ground_fetch = 52'h33a1d18620100;  // ADD sum140=116 sum140 g1_Mab if f1
-            12'd219: hem_ground_fetch = 52'h33a9d58820100;  // ADD sum141=117 sum141 g1_Mbb if f1
-            12'd220: hem_ground_fetch = 52'h33b1d98420100;  // ADD sum164=118 sum164 g1_Maa if f1
-            12'd221: hem_ground_fetch = 52'h33b9dd8620100;  // ADD sum165=119 sum165 g1_Mab if f1
-            12'd222: hem_ground_fetch = 52'h33c1e18820100;  // ADD sum166=120 sum166 g1_Mbb if f1
-            12'd223: hem_ground_fetch = 52'h333199a020300;  // ADD sum39=102 sum39 g3_Maa if f3
-            12'd224: hem_ground_fetch = 52'h33399da220300;  // ADD sum40=103 sum40 g3_Mab if f3
-            12'd225: hem_ground_fetch = 52'h3341a1a420300;  // ADD sum41=104 sum41 g3_Mbb if f3
-            12'd226: hem_ground_fetch = 52'h3349a5a020300;  // ADD sum64=105 sum64 g3_Maa if f3
-            12'd227: hem_ground_fetch = 52'h3351a9a220300;  // ADD sum65=106 sum65 g3_Mab if f3
-            12'd228: hem_ground_fetch = 52'h3359ada420300;  // ADD sum66=107 sum66 g3_Mbb if f3
-            12'd229: hem_ground_fetch = 52'h3361b1a020300;  // ADD sum89=108 sum89 g3_Maa if f3
-            12'd230: hem_ground_fetch = 52'h3369b5a220300;  // ADD sum90=109 sum90 g3_Mab if f3
-            12'd231: hem_ground_fetch = 52'h3371b9a420300;  // ADD sum91=110 sum91 g3_Mbb if f3
-            12'd232: hem_ground_fetch = 52'h3379bd9220200;  // ADD sum114=111 sum114 g2_Maa if f2
-            12'd233: hem_ground_fetch = 52'h3381c19420200;  // ADD sum115=112 sum115 g2_Mab if f2
-            12'd234: hem_ground_fetch = 52'h3389c59620200;  // ADD sum116=113 sum116 g2_Mbb if f2
-            12'd235: hem_ground_fetch = 52'h3391c99220200;  // ADD sum139=114 sum139 g2_Maa if f2
-            12'd236: hem_ground_fetch = 52'h33a1d19420200;  // ADD sum140=116 sum140 g2_Mab if f2
-            12'd237: hem_ground_fetch = 52'h33a9d59620200;  // ADD sum141=117 sum141 g2_Mbb if f2
-            12'd238: hem_ground_fetch = 52'h33b1d99220200;  // ADD sum164=118 sum164 g2_Maa if f2
-            12'd239: hem_ground_fetch = 52'h33b9dd9420200;  // ADD sum165=119 sum165 g2_Mab if f2
-            12'd240: hem_ground_fetch = 52'h33c1e19620200;  // ADD sum166=120 sum166 g2_Mbb if f2
-            12'd241: hem_ground_fetch = 52'h333199ae20400;  // ADD sum39=102 sum39 g4_Maa if f4
-            12'd242: hem_ground_fetch = 52'h33399db020400;  // ADD sum40=103 sum40 g4_Mab if f4
-            12'd243: hem_ground_fetch = 52'h3341a1b220400;  // ADD sum41=104 sum41 g4_Mbb if f4
-            12'd244: hem_ground_fetch = 52'h3349a5ae20400;  // ADD sum64=105 sum64 g4_Maa if f4
-            12'd245: hem_ground_fetch = 52'h3351a9b020400;  // ADD sum65=106 sum65 g4_Mab if f4
-            12'd246: hem_ground_fetch = 52'h3359adb220400;  // ADD sum66=107 sum66 g4_Mbb if f4
-            12'd247: hem_ground_fetch = 52'h3361b1ae20400;  // ADD sum89=108 sum89 g4_Maa if f4
-            12'd248: hem_ground_fetch = 52'h3369b5b020400;  // ADD sum90=109 sum90 g4_Mab if f4
-            12'd249: hem_ground_fetch = 52'h3371b9b220400;  // ADD sum91=110 sum91 g4_Mbb if f4
-            12'd250: hem_ground_fetch = 52'h3379bdae20400;  // ADD sum114=111 sum114 g4_Maa if f4
-            12'd251: hem_ground_fetch = 52'h3381c1b020400;  // ADD sum115=112 sum115 g4_Mab if f4
-            12'd252: hem_ground_fetch = 52'h3389c5b220400;  // ADD sum116=113 sum116 g4_Mbb if f4
-            12'd253: hem_ground_fetch = 52'h3391c9a020300;  // ADD sum139=114 sum139 g3_Maa if f3
-            12'd254: hem_ground_fetch = 52'h33a1d1a220300;  // ADD sum140=116 sum140 g3_Mab if f3
-            12'd255: hem_ground_fetch = 52'h33a9d5a420300;  // ADD sum141=117 sum141 g3_Mbb if f3
-            12'd256: hem_ground_fetch = 52'h33b1d9a020300;  // ADD sum164=118 sum164 g3_Maa if f3
-            12'd257: hem_ground_fetch = 52'h33b9dda220300;  // ADD sum165=119 sum165 g3_Mab if f3
-            12'd258: hem_ground_fetch = 52'h33c1e1a420300;  // ADD sum166=120 sum166 g3_Mbb if f3
-            12'd259: hem_ground_fetch = 52'h333199bc20500;  // ADD sum39=102 sum39 g5_Maa if f5
-            12'd260: hem_ground_fetch = 52'h33399dbe20500;  // ADD sum40=103 sum40 g5_Mab if f5
-            12'd261: hem_ground_fetch = 52'h3341a1c020500;  // ADD sum41=104 sum41 g5_Mbb if f5
-            12'd262: hem_ground_fetch = 52'h3349a5bc20500;  // ADD sum64=105 sum64 g5_Maa if f5
-            12'd263: hem_ground_fetch = 52'h3351a9be20500;  // ADD sum65=106 sum65 g5_Mab if f5
-            12'd264: hem_ground_fetch = 52'h3359adc020500;  // ADD sum66=107 sum66 g5_Mbb if f5
-            12'd265: hem_ground_fetch = 52'h3361b1bc20500;  // ADD sum89=108 sum89 g5_Maa if f5
-            12'd266: hem_ground_fetch = 52'h3369b5be20500;  // ADD sum90=109 sum90 g5_Mab if f5
-            12'd267: hem_ground_fetch = 52'h3371b9c020500;  // ADD sum91=110 sum91 g5_Mbb if f5
-            12'd268: hem_ground_fetch = 52'h3379bdbc20500;  // ADD sum114=111 sum114 g5_Maa if f5
-            12'd269: hem_ground_fetch = 52'h3381c1be20500;  // ADD sum115=112 sum115 g5_Mab if f5
-            12'd270: hem_ground_fetch = 52'h3389c5c020500;  // ADD sum116=113 sum116 g5_Mbb if f5
-            12'd271: hem_ground_fetch = 52'h3391c9bc20500;  // ADD sum139=114 sum139 g5_Maa if f5
-            12'd272: hem_ground_fetch = 52'h33a1d1be20500;  // ADD sum140=116 sum140 g5_Mab if f5
-            12'd273: hem_ground_fetch = 52'h33a9d5c020500;  // ADD sum141=117 sum141 g5_Mbb if f5
-            12'd274: hem_ground_fetch = 52'h33b1d9ae20400;  // ADD sum164=118 sum164 g4_Maa if f4
-            12'd275: hem_ground_fetch = 52'h33b9ddb020400;  // ADD sum165=119 sum165 g4_Mab if f4
-            12'd276: hem_ground_fetch = 52'h33c1e1b220400;  // ADD sum166=120 sum166 g4_Mbb if f4
-            12'd277: hem_ground_fetch = 52'h23c998d000000;  // MUL pt44=121 sum39 sum41
-            12'd278: hem_ground_fetch = 52'h23d19cce00000;  // MUL m45=122 sum40 sum40
-            12'd279: hem_ground_fetch = 52'h23d9a4d600000;  // MUL pt69=123 sum64 sum66
-            12'd280: hem_ground_fetch = 52'h23e1a8d400000;  // MUL m70=124 sum65 sum65
-            12'd281: hem_ground_fetch = 52'h23e9b0dc00000;  // MUL pt94=125 sum89 sum91
-            12'd282: hem_ground_fetch = 52'h23f1b4da00000;  // MUL m95=126 sum90 sum90
-            12'd283: hem_ground_fetch = 52'h23f9bce200000;  // MUL pt119=127 sum114 sum116
-            12'd284: hem_ground_fetch = 52'h2401c0e000000;  // MUL m120=128 sum115 sum115
-            12'd285: hem_ground_fetch = 52'h2409c8ea00000;  // MUL pt144=129 sum139 sum141
-            12'd286: hem_ground_fetch = 52'h2411d0e800000;  // MUL m145=130 sum140 sum140
-            12'd287: hem_ground_fetch = 52'h2419d8f000000;  // MUL pt169=131 sum164 sum166
-            12'd288: hem_ground_fetch = 52'h2421dcee00000;  // MUL m170=132 sum165 sum165
-            12'd289: hem_ground_fetch = 52'h542efc0000000;  // COPY sum42=133 k0
-            12'd290: hem_ground_fetch = 52'h5436fc0000000;  // COPY sum43=134 k0
-            12'd291: hem_ground_fetch = 52'h543efc0000000;  // COPY sum67=135 k0
-            12'd292: hem_ground_fetch = 52'h5446fc0000000;  // COPY sum68=136 k0
-            12'd293: hem_ground_fetch = 52'h544efc0000000;  // COPY sum92=137 k0
-            12'd294: hem_ground_fetch = 52'h5456fc0000000;  // COPY sum93=138 k0
-            12'd295: hem_ground_fetch = 52'h545efc0000000;  // COPY sum117=139 k0
-            12'd296: hem_ground_fetch = 52'h5466fc0000000;  // COPY sum118=140 k0
-            12'd297: hem_ground_fetch = 52'h546efc0000000;  // COPY sum142=141 k0
-            12'd298: hem_ground_fetch = 52'h5476fc0000000;  // COPY sum143=142 k0
-            12'd299: hem_ground_fetch = 52'h547efc0000000;  // COPY sum167=143 k0
-            12'd300: hem_ground_fetch = 52'h5486fc0000000;  // COPY sum168=144 k0
-            12'd301: hem_ground_fetch = 52'h342a14b620100;  // ADD sum42=133 sum42 ma9 if f1
-            12'd302: hem_ground_fetch = 52'h343218b820100;  // ADD sum43=134 sum43 mb12 if f1
-            12'd303: hem_ground_fetch = 52'h343a1ce620000;  // ADD sum67=135 sum67 ma3 if f0
-            12'd304: hem_ground_fetch = 52'h344220b420000;  // ADD sum68=136 sum68 mb6 if f0
-            12'd305: hem_ground_fetch = 52'h344a24e620000;  // ADD sum92=137 sum92 ma3 if f0
-            12'd306: hem_ground_fetch = 52'h345228b420000;  // ADD sum93=138 sum93 mb6 if f0
-            12'd307: hem_ground_fetch = 52'h345a2ce620000;  // ADD sum117=139 sum117 ma3 if f0
-            12'd308: hem_ground_fetch = 52'h346230b420000;  // ADD sum118=140 sum118 mb6 if f0
-            12'd309: hem_ground_fetch = 52'h346a34e620000;  // ADD sum142=141 sum142 ma3 if f0
-            12'd310: hem_ground_fetch = 52'h347238b420000;  // ADD sum143=142 sum143 mb6 if f0
-            12'd311: hem_ground_fetch = 52'h347a3ce620000;  // ADD sum167=143 sum167 ma3 if f0
-            12'd312: hem_ground_fetch = 52'h348240b420000;  // ADD sum168=144 sum168 mb6 if f0
-            12'd313: hem_ground_fetch = 52'h3489e4f480000;  // ADD det46=145 pt44 -m45
-            12'd314: hem_ground_fetch = 52'h23d1e78e00000;  // MUL m47=122 pt44 tiny
-            12'd315: hem_ground_fetch = 52'h33c9ecf880000;  // ADD det71=121 pt69 -m70
-            12'd316: hem_ground_fetch = 52'h23e1ef8e00000;  // MUL m72=124 pt69 tiny
-            12'd317: hem_ground_fetch = 52'h33d9f4fc80000;  // ADD det96=123 pt94 -m95
-            12'd318: hem_ground_fetch = 52'h23f1f78e00000;  // MUL m97=126 pt94 tiny
-            12'd319: hem_ground_fetch = 52'h33e9fd0080000;  // ADD det121=125 pt119 -m120
-            12'd320: hem_ground_fetch = 52'h2401ff8e00000;  // MUL m122=128 pt119 tiny
-            12'd321: hem_ground_fetch = 52'h33fa050480000;  // ADD det146=127 pt144 -m145
-            12'd322: hem_ground_fetch = 52'h2412078e00000;  // MUL m147=130 pt144 tiny
-            12'd323: hem_ground_fetch = 52'h340a0d0880000;  // ADD det171=129 pt169 -m170
-            12'd324: hem_ground_fetch = 52'h24220f8e00000;  // MUL m172=132 pt169 tiny
-            12'd325: hem_ground_fetch = 52'h9032f13600000;  // FLAG f6 f188 and f155
-            12'd326: hem_ground_fetch = 52'h803efccc00000;  // CMP f7 k0 sum39
-            12'd327: hem_ground_fetch = 52'h8046fcd200000;  // CMP f8 k0 sum64
-            12'd328: hem_ground_fetch = 52'h804efcd800000;  // CMP f9 k0 sum89
-            12'd329: hem_ground_fetch = 52'h8056fcde00000;  // CMP f10 k0 sum114
-            12'd330: hem_ground_fetch = 52'h805efce400000;  // CMP f11 k0 sum139
-            12'd331: hem_ground_fetch = 52'h8066fcec00000;  // CMP f12 k0 sum164
-            12'd332: hem_ground_fetch = 52'h9068000c00000;  // FLAG f13 f0 and f6
-            12'd333: hem_ground_fetch = 52'h9070040c00000;  // FLAG f14 f1 and f6
-            12'd334: hem_ground_fetch = 52'h9078080c00000;  // FLAG f15 f2 and f6
-            12'd335: hem_ground_fetch = 52'h90800c0c00000;  // FLAG f16 f3 and f6
-            12'd336: hem_ground_fetch = 52'h9088100c00000;  // FLAG f17 f4 and f6
-            12'd337: hem_ground_fetch = 52'h9090140c00000;  // FLAG f18 f5 and f6
-            12'd338: hem_ground_fetch = 52'h90981c1a00000;  // FLAG f19 f7 and f13
-            12'd339: hem_ground_fetch = 52'h90a0201c00000;  // FLAG f20 f8 and f14
-            12'd340: hem_ground_fetch = 52'h90a8241e00000;  // FLAG f21 f9 and f15
-            12'd341: hem_ground_fetch = 52'h90b0282000000;  // FLAG f22 f10 and f16
-            12'd342: hem_ground_fetch = 52'h90b82c2200000;  // FLAG f23 f11 and f17
-            12'd343: hem_ground_fetch = 52'h90c0302400000;  // FLAG f24 f12 and f18
-            12'd344: hem_ground_fetch = 52'h342a14ba20200;  // ADD sum42=133 sum42 ma15 if f2
-            12'd345: hem_ground_fetch = 52'h343218bc20200;  // ADD sum43=134 sum43 mb18 if f2
-            12'd346: hem_ground_fetch = 52'h803efcd000000;  // CMP f7 k0 sum41
-            12'd347: hem_ground_fetch = 52'h343a1cba20200;  // ADD sum67=135 sum67 ma15 if f2
-            12'd348: hem_ground_fetch = 52'h344220bc20200;  // ADD sum68=136 sum68 mb18 if f2
-            12'd349: hem_ground_fetch = 52'h8046fcd600000;  // CMP f8 k0 sum66
-            12'd350: hem_ground_fetch = 52'h344a24b620100;  // ADD sum92=137 sum92 ma9 if f1
-            12'd351: hem_ground_fetch = 52'h345228b820100;  // ADD sum93=138 sum93 mb12 if f1
-            12'd352: hem_ground_fetch = 52'h804efcdc00000;  // CMP f9 k0 sum91
-            12'd353: hem_ground_fetch = 52'h345a2cb620100;  // ADD sum117=139 sum117 ma9 if f1
-            12'd354: hem_ground_fetch = 52'h346230b820100;  // ADD sum118=140 sum118 mb12 if f1
-            12'd355: hem_ground_fetch = 52'h8056fce200000;  // CMP f10 k0 sum116
-            12'd356: hem_ground_fetch = 52'h346a34b620100;  // ADD sum142=141 sum142 ma9 if f1
-            12'd357: hem_ground_fetch = 52'h347238b820100;  // ADD sum143=142 sum143 mb12 if f1
-            12'd358: hem_ground_fetch = 52'h805efcea00000;  // CMP f11 k0 sum141
-            12'd359: hem_ground_fetch = 52'h347a3cb620100;  // ADD sum167=143 sum167 ma9 if f1
-            12'd360: hem_ground_fetch = 52'h348240b820100;  // ADD sum168=144 sum168 mb12 if f1
-            12'd361: hem_ground_fetch = 52'h8066fcf000000;  // CMP f12 k0 sum166
-            12'd362: hem_ground_fetch = 52'h80cefd2200000;  // CMP f25 k0 det46
-            12'd363: hem_ground_fetch = 52'h80d244f400000;  // CMP f26 det46 m47
-            12'd364: hem_ground_fetch = 52'h80defcf200000;  // CMP f27 k0 det71
-            12'd365: hem_ground_fetch = 52'h80e1e4f800000;  // CMP f28 det71 m72
-            12'd366: hem_ground_fetch = 52'h80eefcf600000;  // CMP f29 k0 det96
-            12'd367: hem_ground_fetch = 52'h80f1ecfc00000;  // CMP f30 det96 m97
-            12'd368: hem_ground_fetch = 52'h80fefcfa00000;  // CMP f31 k0 det121
-            12'd369: hem_ground_fetch = 52'h8101f50000000;  // CMP f32 det121 m122
-            12'd370: hem_ground_fetch = 52'h810efcfe00000;  // CMP f33 k0 det146
-            12'd371: hem_ground_fetch = 52'h8111fd0400000;  // CMP f34 det146 m147
-            12'd372: hem_ground_fetch = 52'h811efd0200000;  // CMP f35 k0 det171
-            12'd373: hem_ground_fetch = 52'h8122050800000;  // CMP f36 det171 m172
-            12'd374: hem_ground_fetch = 52'h91281c1a00000;  // FLAG f37 f7 and f13
-            12'd375: hem_ground_fetch = 52'h9038201c00000;  // FLAG f7 f8 and f14
-            12'd376: hem_ground_fetch = 52'h9040241e00000;  // FLAG f8 f9 and f15
-            12'd377: hem_ground_fetch = 52'h9048282000000;  // FLAG f9 f10 and f16
-            12'd378: hem_ground_fetch = 52'h90502c2200000;  // FLAG f10 f11 and f17
-            12'd379: hem_ground_fetch = 52'h9058302400000;  // FLAG f11 f12 and f18
-            12'd380: hem_ground_fetch = 52'h90c8643400008;  // FLAG f25 f25 and !f26
-            12'd381: hem_ground_fetch = 52'h90604c4a00000;  // FLAG f12 f19 and f37
-            12'd382: hem_ground_fetch = 52'h90d86c3800008;  // FLAG f27 f27 and !f28
-            12'd383: hem_ground_fetch = 52'h90d0500e00000;  // FLAG f26 f20 and f7
-            12'd384: hem_ground_fetch = 52'h90e8743c00008;  // FLAG f29 f29 and !f30
-            12'd385: hem_ground_fetch = 52'h90e0541000000;  // FLAG f28 f21 and f8
-            12'd386: hem_ground_fetch = 52'h90f87c4000008;  // FLAG f31 f31 and !f32
-            12'd387: hem_ground_fetch = 52'h90f0581200000;  // FLAG f30 f22 and f9
-            12'd388: hem_ground_fetch = 52'h9108844400008;  // FLAG f33 f33 and !f34
-            12'd389: hem_ground_fetch = 52'h91005c1400000;  // FLAG f32 f23 and f10
-            12'd390: hem_ground_fetch = 52'h91188c4800008;  // FLAG f35 f35 and !f36
-            12'd391: hem_ground_fetch = 52'h9110601600000;  // FLAG f34 f24 and f11
-            12'd392: hem_ground_fetch = 52'h342a14be20300;  // ADD sum42=133 sum42 ma21 if f3
-            12'd393: hem_ground_fetch = 52'h343218c020300;  // ADD sum43=134 sum43 mb24 if f3
-            12'd394: hem_ground_fetch = 52'h9060303200000;  // FLAG f12 f12 and f25
-            12'd395: hem_ground_fetch = 52'h343a1cbe20300;  // ADD sum67=135 sum67 ma21 if f3
-            12'd396: hem_ground_fetch = 52'h344220c020300;  // ADD sum68=136 sum68 mb24 if f3
-            12'd397: hem_ground_fetch = 52'h90d0683600000;  // FLAG f26 f26 and f27
-            12'd398: hem_ground_fetch = 52'h344a24be20300;  // ADD sum92=137 sum92 ma21 if f3
-            12'd399: hem_ground_fetch = 52'h345228c020300;  // ADD sum93=138 sum93 mb24 if f3
-            12'd400: hem_ground_fetch = 52'h90e0703a00000;  // FLAG f28 f28 and f29
-            12'd401: hem_ground_fetch = 52'h345a2cba20200;  // ADD sum117=139 sum117 ma15 if f2
-            12'd402: hem_ground_fetch = 52'h346230bc20200;  // ADD sum118=140 sum118 mb18 if f2
-            12'd403: hem_ground_fetch = 52'h90f0783e00000;  // FLAG f30 f30 and f31
-            12'd404: hem_ground_fetch = 52'h346a34ba20200;  // ADD sum142=141 sum142 ma15 if f2
-            12'd405: hem_ground_fetch = 52'h347238bc20200;  // ADD sum143=142 sum143 mb18 if f2
-            12'd406: hem_ground_fetch = 52'h9100804200000;  // FLAG f32 f32 and f33
-            12'd407: hem_ground_fetch = 52'h347a3cba20200;  // ADD sum167=143 sum167 ma15 if f2
-            12'd408: hem_ground_fetch = 52'h348240bc20200;  // ADD sum168=144 sum168 mb18 if f2
-            12'd409: hem_ground_fetch = 52'h9110884600000;  // FLAG f34 f34 and f35
-            12'd410: hem_ground_fetch = 52'h43d2440020c00;  // RECIP r50=122 det46 if f12
-            12'd411: hem_ground_fetch = 52'h342a14c220400;  // ADD sum42=133 sum42 ma27 if f4
-            12'd412: hem_ground_fetch = 52'h343218c420400;  // ADD sum43=134 sum43 mb30 if f4
-            12'd413: hem_ground_fetch = 52'h90c84c1800008;  // FLAG f25 f19 and !f12
-            12'd414: hem_ground_fetch = 52'h343a1cc220400;  // ADD sum67=135 sum67 ma27 if f4
-            12'd415: hem_ground_fetch = 52'h344220c420400;  // ADD sum68=136 sum68 mb30 if f4
-            12'd416: hem_ground_fetch = 52'h90d8503400008;  // FLAG f27 f20 and !f26
-            12'd417: hem_ground_fetch = 52'h344a24c220400;  // ADD sum92=137 sum92 ma27 if f4
-            12'd418: hem_ground_fetch = 52'h345228c420400;  // ADD sum93=138 sum93 mb30 if f4
-            12'd419: hem_ground_fetch = 52'h90e8543800008;  // FLAG f29 f21 and !f28
-            12'd420: hem_ground_fetch = 52'h345a2cc220400;  // ADD sum117=139 sum117 ma27 if f4
-            12'd421: hem_ground_fetch = 52'h346230c420400;  // ADD sum118=140 sum118 mb30 if f4
-            12'd422: hem_ground_fetch = 52'h90f8583c00008;  // FLAG f31 f22 and !f30
-            12'd423: hem_ground_fetch = 52'h346a34be20300;  // ADD sum142=141 sum142 ma21 if f3
-            12'd424: hem_ground_fetch = 52'h347238c020300;  // ADD sum143=142 sum143 mb24 if f3
-            12'd425: hem_ground_fetch = 52'h91085c4000008;  // FLAG f33 f23 and !f32
-            12'd426: hem_ground_fetch = 52'h347a3cbe20300;  // ADD sum167=143 sum167 ma21 if f3
-            12'd427: hem_ground_fetch = 52'h348240c020300;  // ADD sum168=144 sum168 mb24 if f3
-            12'd428: hem_ground_fetch = 52'h9118604400008;  // FLAG f35 f24 and !f34
-            12'd429: hem_ground_fetch = 52'h43e1980021900;  // RECIP r57=124 sum39 if f25
-            12'd430: hem_ground_fetch = 52'h43f1a40021b00;  // RECIP r82=126 sum64 if f27
-            12'd431: hem_ground_fetch = 52'h4401b00021d00;  // RECIP r107=128 sum89 if f29
-            12'd432: hem_ground_fetch = 52'h4411bc0021f00;  // RECIP r132=130 sum114 if f31
-            12'd433: hem_ground_fetch = 52'h4419c80022100;  // RECIP r157=131 sum139 if f33
-            12'd434: hem_ground_fetch = 52'h4421d80022300;  // RECIP r182=132 sum164 if f35
-            12'd435: hem_ground_fetch = 52'h342a14c620500;  // ADD sum42=133 sum42 ma33 if f5
-            12'd436: hem_ground_fetch = 52'h343218c820500;  // ADD sum43=134 sum43 mb36 if f5
-            12'd437: hem_ground_fetch = 52'h343a1cc620500;  // ADD sum67=135 sum67 ma33 if f5
-            12'd438: hem_ground_fetch = 52'h344220c820500;  // ADD sum68=136 sum68 mb36 if f5
-            12'd439: hem_ground_fetch = 52'h344a24c620500;  // ADD sum92=137 sum92 ma33 if f5
-            12'd440: hem_ground_fetch = 52'h345228c820500;  // ADD sum93=138 sum93 mb36 if f5
-            12'd441: hem_ground_fetch = 52'h345a2cc620500;  // ADD sum117=139 sum117 ma33 if f5
-            12'd442: hem_ground_fetch = 52'h346230c820500;  // ADD sum118=140 sum118 mb36 if f5
-            12'd443: hem_ground_fetch = 52'h346a34c620500;  // ADD sum142=141 sum142 ma33 if f5
-            12'd444: hem_ground_fetch = 52'h347238c820500;  // ADD sum143=142 sum143 mb36 if f5
-            12'd445: hem_ground_fetch = 52'h347a3cc220400;  // ADD sum167=143 sum167 ma27 if f4
-            12'd446: hem_ground_fetch = 52'h4489e40021a00;  // RECIP r75=145 det71 if f26
-            12'd447: hem_ground_fetch = 52'h348240c420400;  // ADD sum168=144 sum168 mb30 if f4
-            12'd448: hem_ground_fetch = 52'h91204c4a00004;  // FLAG f36 !f19 and f37
-            12'd449: hem_ground_fetch = 52'h9098500e00004;  // FLAG f19 !f20 and f7
-            12'd450: hem_ground_fetch = 52'h9038541000004;  // FLAG f7 !f21 and f8
-            12'd451: hem_ground_fetch = 52'h9040581200004;  // FLAG f8 !f22 and f9
-            12'd452: hem_ground_fetch = 52'h90485c1400004;  // FLAG f9 !f23 and f10
-            12'd453: hem_ground_fetch = 52'h9050601600004;  // FLAG f10 !f24 and f11
-            12'd454: hem_ground_fetch = 52'h43c9a00022400;  // RECIP r58=121 sum41 if f36
-            12'd455: hem_ground_fetch = 52'h4491ac0021300;  // RECIP r83=146 sum66 if f19
-            12'd456: hem_ground_fetch = 52'h4499b80020700;  // RECIP r108=147 sum91 if f7
-            12'd457: hem_ground_fetch = 52'h44a1c40020800;  // RECIP r133=148 sum116 if f8
-            12'd458: hem_ground_fetch = 52'h44a9d40020900;  // RECIP r158=149 sum141 if f9
-            12'd459: hem_ground_fetch = 52'h44b1e00020a00;  // RECIP r183=150 sum166 if f10
-            12'd460: hem_ground_fetch = 52'h24b9a10a00000;  // MUL m51=151 sum41 sum42
-            12'd461: hem_ground_fetch = 52'h23419d0c00000;  // MUL m52=104 sum40 sum43
-            12'd462: hem_ground_fetch = 52'h24c1ad0e00000;  // MUL m76=152 sum66 sum67
-            12'd463: hem_ground_fetch = 52'h2359a91000000;  // MUL m77=107 sum65 sum68
-            12'd464: hem_ground_fetch = 52'h24c9b91200000;  // MUL m101=153 sum91 sum92
-            12'd465: hem_ground_fetch = 52'h2371b51400000;  // MUL m102=110 sum90 sum93
-            12'd466: hem_ground_fetch = 52'h24d1c51600000;  // MUL m126=154 sum116 sum117
-            12'd467: hem_ground_fetch = 52'h2389c11800000;  // MUL m127=113 sum115 sum118
-            12'd468: hem_ground_fetch = 52'h24d9d51a00000;  // MUL m151=155 sum141 sum142
-            12'd469: hem_ground_fetch = 52'h23a9d11c00000;  // MUL m152=117 sum140 sum143
-            12'd470: hem_ground_fetch = 52'h24e1e11e00000;  // MUL m176=156 sum166 sum167
-            12'd471: hem_ground_fetch = 52'h23c1dd2000000;  // MUL m177=120 sum165 sum168
-            12'd472: hem_ground_fetch = 52'h34ea5cd080000;  // ADD a53=157 m51 -m52
-            12'd473: hem_ground_fetch = 52'h334260d680000;  // ADD a78=104 m76 -m77
-            12'd474: hem_ground_fetch = 52'h335a64dc80000;  // ADD a103=107 m101 -m102
-            12'd475: hem_ground_fetch = 52'h337268e280000;  // ADD a128=110 m126 -m127
-            12'd476: hem_ground_fetch = 52'h338a6cea80000;  // ADD a153=113 m151 -m152
-            12'd477: hem_ground_fetch = 52'h23a9990c00000;  // MUL m54=117 sum39 sum43
-            12'd478: hem_ground_fetch = 52'h333270f080000;  // ADD a178=102 m176 -m177
-            12'd479: hem_ground_fetch = 52'h23c19d0a00000;  // MUL m55=120 sum40 sum42
-            12'd480: hem_ground_fetch = 52'h2339a51000000;  // MUL m79=103 sum64 sum68
-            12'd481: hem_ground_fetch = 52'h2349a90e00000;  // MUL m80=105 sum65 sum67
-            12'd482: hem_ground_fetch = 52'h4351ec0021c00;  // RECIP r100=106 det96 if f28
-            12'd483: hem_ground_fetch = 52'h23d9b11400000;  // MUL m104=123 sum89 sum93
-            12'd484: hem_ground_fetch = 52'h2361b51200000;  // MUL m105=108 sum90 sum92
-            12'd485: hem_ground_fetch = 52'h2369bd1800000;  // MUL m129=109 sum114 sum118
-            12'd486: hem_ground_fetch = 52'h2379c11600000;  // MUL m130=111 sum115 sum117
-            12'd487: hem_ground_fetch = 52'h2381c91c00000;  // MUL m154=112 sum139 sum143
-            12'd488: hem_ground_fetch = 52'h2391d11a00000;  // MUL m155=114 sum140 sum142
-            12'd489: hem_ground_fetch = 52'h23a1d92000000;  // MUL m179=116 sum164 sum168
-            12'd490: hem_ground_fetch = 52'h23b1dd1e00000;  // MUL m180=118 sum165 sum167
-            12'd491: hem_ground_fetch = 52'h53befc0000000;  // COPY xa48=119 k0
-            12'd492: hem_ground_fetch = 52'h54befc0000000;  // COPY xa73=151 k0
-            12'd493: hem_ground_fetch = 52'h54c6fc0000000;  // COPY xa98=152 k0
-            12'd494: hem_ground_fetch = 52'h54cefc0000000;  // COPY xa123=153 k0
-            12'd495: hem_ground_fetch = 52'h54d6fc0000000;  // COPY xa148=154 k0
-            12'd496: hem_ground_fetch = 52'h54defc0000000;  // COPY xa173=155 k0
-            12'd497: hem_ground_fetch = 52'h23ba74f420c00;  // MUL xa48=119 a53 r50 if f12
-            12'd498: hem_ground_fetch = 52'h24b9a12221a00;  // MUL xa73=151 a78 r75 if f26
-            12'd499: hem_ground_fetch = 52'h3341d4f080000;  // ADD a56=104 m54 -m55
-            12'd500: hem_ground_fetch = 52'h33a99cd280000;  // ADD a81=117 m79 -m80
-            12'd501: hem_ground_fetch = 52'h3339ecd880000;  // ADD a106=103 m104 -m105
-            12'd502: hem_ground_fetch = 52'h3349b4de80000;  // ADD a131=105 m129 -m130
-            12'd503: hem_ground_fetch = 52'h3361c0e480000;  // ADD a156=108 m154 -m155
-            12'd504: hem_ground_fetch = 52'h3369d0ec80000;  // ADD a181=109 m179 -m180
-            12'd505: hem_ground_fetch = 52'h537efc0000000;  // COPY xb49=111 k0
-            12'd506: hem_ground_fetch = 52'h5386fc0000000;  // COPY xb74=112 k0
-            12'd507: hem_ground_fetch = 52'h5396fc0000000;  // COPY xb99=114 k0
-            12'd508: hem_ground_fetch = 52'h53a6fc0000000;  // COPY xb124=116 k0
-            12'd509: hem_ground_fetch = 52'h53b6fc0000000;  // COPY xb149=118 k0
-            12'd510: hem_ground_fetch = 52'h53c6fc0000000;  // COPY xb174=120 k0
-            12'd511: hem_ground_fetch = 52'h23ba14f821900;  // MUL xa48=119 sum42 r57 if f25
-            12'd512: hem_ground_fetch = 52'h24ba1cfc21b00;  // MUL xa73=151 sum67 r82 if f27
-            12'd513: hem_ground_fetch = 52'h2379a0f420c00;  // MUL xb49=111 a56 r50 if f12
-            12'd514: hem_ground_fetch = 52'h805efd7620d00;  // CMP f11 k0 g0_Maa if f13
-            12'd515: hem_ground_fetch = 52'h2381d52221a00;  // MUL xb74=112 a81 r75 if f26
-            12'd516: hem_ground_fetch = 52'h80a6fd8420e00;  // CMP f20 k0 g1_Maa if f14
-            12'd517: hem_ground_fetch = 52'h80aefd9220f00;  // CMP f21 k0 g2_Maa if f15
-            12'd518: hem_ground_fetch = 52'h4341f40021e00;  // RECIP r125=104 det121 if f30
-            12'd519: hem_ground_fetch = 52'h24c1acd421c00;  // MUL xa98=152 a103 r100 if f28
-            12'd520: hem_ground_fetch = 52'h23919cd421c00;  // MUL xb99=114 a106 r100 if f28
-            12'd521: hem_ground_fetch = 52'h80b6fda021000;  // CMP f22 k0 g3_Maa if f16
-            12'd522: hem_ground_fetch = 52'h80befdae21100;  // CMP f23 k0 g4_Maa if f17
-            12'd523: hem_ground_fetch = 52'h80c6fdbc21200;  // CMP f24 k0 g5_Maa if f18
-            12'd524: hem_ground_fetch = 52'h9128303200001;  // FLAG f37 f12 or f25
-            12'd525: hem_ground_fetch = 52'h90c8683600001;  // FLAG f25 f26 or f27
-            12'd526: hem_ground_fetch = 52'h24c2250021d00;  // MUL xa98=152 sum92 r107 if f29
-            12'd527: hem_ground_fetch = 52'h90d8703a00001;  // FLAG f27 f28 or f29
-            12'd528: hem_ground_fetch = 52'h90e8783e00001;  // FLAG f29 f30 or f31
-            12'd529: hem_ground_fetch = 52'h9130804200001;  // FLAG f38 f32 or f33
-            12'd530: hem_ground_fetch = 52'h9138884600001;  // FLAG f39 f34 or f35
-            12'd531: hem_ground_fetch = 52'h91402c4a00000;  // FLAG f40 f11 and f37
-            12'd532: hem_ground_fetch = 52'h9058503200000;  // FLAG f11 f20 and f25
-            12'd533: hem_ground_fetch = 52'h90a0543600000;  // FLAG f20 f21 and f27
-            12'd534: hem_ground_fetch = 52'h90a8583a00000;  // FLAG f21 f22 and f29
-            12'd535: hem_ground_fetch = 52'h90b05c4c00000;  // FLAG f22 f23 and f38
-            12'd536: hem_ground_fetch = 52'h90b8604e00000;  // FLAG f23 f24 and f39
-            12'd537: hem_ground_fetch = 52'h333ae4eea2800;  // ADD a60=103 g0_a -xa48 if f40
-            12'd538: hem_ground_fetch = 52'h3353012ea0b00;  // ADD a85=106 g1_a -xa73 if f11
-            12'd539: hem_ground_fetch = 52'h335b1d30a1400;  // ADD a110=107 g2_a -xa98 if f20
-            12'd540: hem_ground_fetch = 52'h237a18f222400;  // MUL xb49=111 sum43 r58 if f36
-            12'd541: hem_ground_fetch = 52'h2382212421300;  // MUL xb74=112 sum68 r83 if f19
-            12'd542: hem_ground_fetch = 52'h2392292620700;  // MUL xb99=114 sum93 r108 if f7
-            12'd543: hem_ground_fetch = 52'h80c6fd7a20d00;  // CMP f24 k0 g0_Mbb if f13
-            12'd544: hem_ground_fetch = 52'h80cefd8820e00;  // CMP f25 k0 g1_Mbb if f14
-            12'd545: hem_ground_fetch = 52'h80defd9620f00;  // CMP f27 k0 g2_Mbb if f15
-            12'd546: hem_ground_fetch = 52'h80eefda421000;  // CMP f29 k0 g3_Mbb if f16
-            12'd547: hem_ground_fetch = 52'h812efdb221100;  // CMP f37 k0 g4_Mbb if f17
-            12'd548: hem_ground_fetch = 52'h8136fdc021200;  // CMP f38 k0 g5_Mbb if f18
-            12'd549: hem_ground_fetch = 52'h9138304800001;  // FLAG f39 f12 or f36
-            12'd550: hem_ground_fetch = 52'h9060682600001;  // FLAG f12 f26 or f19
-            12'd551: hem_ground_fetch = 52'h9098700e00001;  // FLAG f19 f28 or f7
-            12'd552: hem_ground_fetch = 52'h9038781000001;  // FLAG f7 f30 or f8
-            12'd553: hem_ground_fetch = 52'h90d0801200001;  // FLAG f26 f32 or f9
-            12'd554: hem_ground_fetch = 52'h43a9fc0022000;  // RECIP r150=117 det146 if f32
-            12'd555: hem_ground_fetch = 52'h24c9b8d021e00;  // MUL xa123=153 a128 r125 if f30
-            12'd556: hem_ground_fetch = 52'h23a1a4d021e00;  // MUL xb124=116 a131 r125 if f30
-            12'd557: hem_ground_fetch = 52'h90e0881400001;  // FLAG f28 f34 or f10
-            12'd558: hem_ground_fetch = 52'h5346fc0000000;  // COPY dev59=104 k0
-            12'd559: hem_ground_fetch = 52'h53499c0062800;  // COPY d61=105 |a60| if f40
-            12'd560: hem_ground_fetch = 52'h90f0604e00000;  // FLAG f30 f24 and f39
-            12'd561: hem_ground_fetch = 52'h533efc0000000;  // COPY dev84=103 k0
-            12'd562: hem_ground_fetch = 52'h24ca2d0421f00;  // MUL xa123=153 sum117 r132 if f31
-            12'd563: hem_ground_fetch = 52'h23a2312820800;  // MUL xb124=116 sum118 r133 if f8
-            12'd564: hem_ground_fetch = 52'h5371a80060b00;  // COPY d86=110 |a85| if f11
-            12'd565: hem_ground_fetch = 52'h9040641800000;  // FLAG f8 f25 and f12
-            12'd566: hem_ground_fetch = 52'h5356fc0000000;  // COPY dev109=106 k0
-            12'd567: hem_ground_fetch = 52'h53b9ac0061400;  // COPY d111=119 |a110| if f20
-            12'd568: hem_ground_fetch = 52'h90606c2600000;  // FLAG f12 f27 and f19
-            12'd569: hem_ground_fetch = 52'h335b3932a1500;  // ADD a135=107 g3_a -xa123 if f21
-            12'd570: hem_ground_fetch = 52'h53cefc0000000;  // COPY dev134=121 k0
-            12'd571: hem_ground_fetch = 52'h9098740e00000;  // FLAG f19 f29 and f7
-            12'd572: hem_ground_fetch = 52'h53d6fc0000000;  // COPY dev159=122 k0
-            12'd573: hem_ground_fetch = 52'h9038943400000;  // FLAG f7 f37 and f26
-            12'd574: hem_ground_fetch = 52'h53defc0000000;  // COPY dev184=123 k0
-            12'd575: hem_ground_fetch = 52'h90c0983800000;  // FLAG f24 f38 and f28
-            12'd576: hem_ground_fetch = 52'h53e1ac0061500;  // COPY d136=124 |a135| if f21
-            12'd577: hem_ground_fetch = 52'h335ae8dea1e00;  // ADD a62=107 g0_b -xb49 if f30
-            12'd578: hem_ground_fetch = 52'h337b04e0a0800;  // ADD a87=111 g1_b -xb74 if f8
-            12'd579: hem_ground_fetch = 52'h338320e4a0c00;  // ADD a112=112 g2_b -xb99 if f12
-            12'd580: hem_ground_fetch = 52'h33933ce8a1300;  // ADD a137=114 g3_b -xb124 if f19
-            12'd581: hem_ground_fetch = 52'h80c9a0d222800;  // CMP f25 dev59 d61 if f40
-            12'd582: hem_ground_fetch = 52'h80d19cdc20b00;  // CMP f26 dev84 d86 if f11
-            12'd583: hem_ground_fetch = 52'h80d9a8ee21400;  // CMP f27 dev109 d111 if f20
-            12'd584: hem_ground_fetch = 52'h80e1e4f821500;  // CMP f28 dev134 d136 if f21
-            12'd585: hem_ground_fetch = 52'h90c8645000000;  // FLAG f25 f25 and f40
-            12'd586: hem_ground_fetch = 52'h90d0681600000;  // FLAG f26 f26 and f11
-            12'd587: hem_ground_fetch = 52'h90d86c2800000;  // FLAG f27 f27 and f20
-            12'd588: hem_ground_fetch = 52'h90e0702a00000;  // FLAG f28 f28 and f21
-            12'd589: hem_ground_fetch = 52'h5341a40021900;  // COPY dev59=104 d61 if f25
-            12'd590: hem_ground_fetch = 52'h434a040022200;  // RECIP r175=105 det171 if f34
-            12'd591: hem_ground_fetch = 52'h24d1c4ea22000;  // MUL xa148=154 a153 r150 if f32
-            12'd592: hem_ground_fetch = 52'h23b1b0ea22000;  // MUL xb149=118 a156 r150 if f32
-            12'd593: hem_ground_fetch = 52'h5361ac0061e00;  // COPY d63=108 |a62| if f30
-            12'd594: hem_ground_fetch = 52'h5339b80021a00;  // COPY dev84=103 d86 if f26
-            12'd595: hem_ground_fetch = 52'h5359bc0060800;  // COPY d88=107 |a87| if f8
-            12'd596: hem_ground_fetch = 52'h5351dc0021b00;  // COPY dev109=106 d111 if f27
-            12'd597: hem_ground_fetch = 52'h5371c00060c00;  // COPY d113=110 |a112| if f12
-            12'd598: hem_ground_fetch = 52'h24d2350622100;  // MUL xa148=154 sum142 r157 if f33
-            12'd599: hem_ground_fetch = 52'h23b2392a20900;  // MUL xb149=118 sum143 r158 if f9
-            12'd600: hem_ground_fetch = 52'h53c9f00021c00;  // COPY dev134=121 d136 if f28
-            12'd601: hem_ground_fetch = 52'h5379c80061300;  // COPY d138=111 |a137| if f19
-            12'd602: hem_ground_fetch = 52'h8049a0d821e00;  // CMP f9 dev59 d63 if f30
-            12'd603: hem_ground_fetch = 52'h80599cd620800;  // CMP f11 dev84 d88 if f8
-            12'd604: hem_ground_fetch = 52'h80a1a8dc20c00;  // CMP f20 dev109 d113 if f12
-            12'd605: hem_ground_fetch = 52'h33835534a1600;  // ADD a160=112 g4_a -xa148 if f22
-            12'd606: hem_ground_fetch = 52'h338b58eca0700;  // ADD a162=113 g4_b -xb149 if f7
-            12'd607: hem_ground_fetch = 52'h80a9e4de21300;  // CMP f21 dev134 d138 if f19
-            12'd608: hem_ground_fetch = 52'h9048243c00000;  // FLAG f9 f9 and f30
-            12'd609: hem_ground_fetch = 52'h90582c1000000;  // FLAG f11 f11 and f8
-            12'd610: hem_ground_fetch = 52'h90a0501800000;  // FLAG f20 f20 and f12
-            12'd611: hem_ground_fetch = 52'h90a8542600000;  // FLAG f21 f21 and f19
-            12'd612: hem_ground_fetch = 52'h5391c00061600;  // COPY d161=114 |a160| if f22
-            12'd613: hem_ground_fetch = 52'h5381c40060700;  // COPY d163=112 |a162| if f7
-            12'd614: hem_ground_fetch = 52'h5341b00020900;  // COPY dev59=104 d63 if f9
-            12'd615: hem_ground_fetch = 52'h8041e8e421600;  // CMP f8 dev159 d161 if f22
-            12'd616: hem_ground_fetch = 52'h5339ac0020b00;  // COPY dev84=103 d88 if f11
-            12'd617: hem_ground_fetch = 52'h5351b80021400;  // COPY dev109=106 d113 if f20
-            12'd618: hem_ground_fetch = 52'h9040202c00000;  // FLAG f8 f8 and f22
-            12'd619: hem_ground_fetch = 52'h53d1c80020800;  // COPY dev159=122 d161 if f8
-            12'd620: hem_ground_fetch = 52'h53c9bc0021500;  // COPY dev134=121 d138 if f21
-            12'd621: hem_ground_fetch = 52'h8041e8e020700;  // CMP f8 dev159 d163 if f7
-            12'd622: hem_ground_fetch = 52'h9040200e00000;  // FLAG f8 f8 and f7
-            12'd623: hem_ground_fetch = 52'h53d1c00020800;  // COPY dev159=122 d163 if f8
-            12'd624: hem_ground_fetch = 52'h24d998d222200;  // MUL xa173=155 a178 r175 if f34
-            12'd625: hem_ground_fetch = 52'h23c1b4d222200;  // MUL xb174=120 a181 r175 if f34
-            12'd626: hem_ground_fetch = 52'h24da3d0822300;  // MUL xa173=155 sum167 r182 if f35
-            12'd627: hem_ground_fetch = 52'h23c2412c20a00;  // MUL xb174=120 sum168 r183 if f10
-            12'd628: hem_ground_fetch = 52'h33337136a1700;  // ADD a185=102 g5_a -xa173 if f23
-            12'd629: hem_ground_fetch = 52'h334b74f0a1800;  // ADD a187=105 g5_b -xb174 if f24
-            12'd630: hem_ground_fetch = 52'h5359980061700;  // COPY d186=107 |a185| if f23
-            12'd631: hem_ground_fetch = 52'h5331a40061800;  // COPY d188=102 |a187| if f24
-            12'd632: hem_ground_fetch = 52'h8039ecd621700;  // CMP f7 dev184 d186 if f23
-            12'd633: hem_ground_fetch = 52'h90381c2e00000;  // FLAG f7 f7 and f23
-            12'd634: hem_ground_fetch = 52'h53d9ac0020700;  // COPY dev184=123 d186 if f7
-            12'd635: hem_ground_fetch = 52'h8039eccc21800;  // CMP f7 dev184 d188 if f24
-            12'd636: hem_ground_fetch = 52'h90381c3000000;  // FLAG f7 f7 and f24
-            12'd637: hem_ground_fetch = 52'h53d9980020700;  // COPY dev184=123 d188 if f7
-            12'd638: hem_ground_fetch = 52'h5336fc0000000;  // COPY best189=102 k0
-            12'd639: hem_ground_fetch = 52'h803998d000000;  // CMP f7 best189 dev59
-            12'd640: hem_ground_fetch = 52'h90381c1a00000;  // FLAG f7 f7 and f13
-            12'd641: hem_ground_fetch = 52'h5331a00020700;  // COPY best189=102 dev59 if f7
-            12'd642: hem_ground_fetch = 52'h90401c0e00000;  // FLAG f8 f7 and f7
-            12'd643: hem_ground_fetch = 52'h803998ce00000;  // CMP f7 best189 dev84
-            12'd644: hem_ground_fetch = 52'h90381c1c00000;  // FLAG f7 f7 and f14
-            12'd645: hem_ground_fetch = 52'h53319c0020700;  // COPY best189=102 dev84 if f7
-            12'd646: hem_ground_fetch = 52'h9040200e00008;  // FLAG f8 f8 and !f7
-            12'd647: hem_ground_fetch = 52'h90481c0e00000;  // FLAG f9 f7 and f7
-            12'd648: hem_ground_fetch = 52'h803998d400000;  // CMP f7 best189 dev109
-            12'd649: hem_ground_fetch = 52'h90381c1e00000;  // FLAG f7 f7 and f15
-            12'd650: hem_ground_fetch = 52'h5331a80020700;  // COPY best189=102 dev109 if f7
-            12'd651: hem_ground_fetch = 52'h9040200e00008;  // FLAG f8 f8 and !f7
-            12'd652: hem_ground_fetch = 52'h9048240e00008;  // FLAG f9 f9 and !f7
-            12'd653: hem_ground_fetch = 52'h805198f200000;  // CMP f10 best189 dev134
-            12'd654: hem_ground_fetch = 52'h90581c0e00000;  // FLAG f11 f7 and f7
-            12'd655: hem_ground_fetch = 52'h9050282000000;  // FLAG f10 f10 and f16
-            12'd656: hem_ground_fetch = 52'h5331e40020a00;  // COPY best189=102 dev134 if f10
-            12'd657: hem_ground_fetch = 52'h9040201400008;  // FLAG f8 f8 and !f10
-            12'd658: hem_ground_fetch = 52'h9048241400008;  // FLAG f9 f9 and !f10
-            12'd659: hem_ground_fetch = 52'h803998f400000;  // CMP f7 best189 dev159
-            12'd660: hem_ground_fetch = 52'h90582c1400008;  // FLAG f11 f11 and !f10
-            12'd661: hem_ground_fetch = 52'h9060281400000;  // FLAG f12 f10 and f10
-            12'd662: hem_ground_fetch = 52'h90381c2200000;  // FLAG f7 f7 and f17
-            12'd663: hem_ground_fetch = 52'h5331e80020700;  // COPY best189=102 dev159 if f7
-            12'd664: hem_ground_fetch = 52'h9040200e00008;  // FLAG f8 f8 and !f7
-            12'd665: hem_ground_fetch = 52'h9048240e00008;  // FLAG f9 f9 and !f7
-            12'd666: hem_ground_fetch = 52'h805198f600000;  // CMP f10 best189 dev184
-            12'd667: hem_ground_fetch = 52'h90582c0e00008;  // FLAG f11 f11 and !f7
-            12'd668: hem_ground_fetch = 52'h9060300e00008;  // FLAG f12 f12 and !f7
-            12'd669: hem_ground_fetch = 52'h9050282400000;  // FLAG f10 f10 and f18
-            12'd670: hem_ground_fetch = 52'h5331ec0020a00;  // COPY best189=102 dev184 if f10
-            12'd671: hem_ground_fetch = 52'h90681c0e00000;  // FLAG f13 f7 and f7
-            12'd672: hem_ground_fetch = 52'h9040201400008;  // FLAG f8 f8 and !f10
-            12'd673: hem_ground_fetch = 52'h803994cc00000;  // CMP f7 sus38 best189
-            12'd674: hem_ground_fetch = 52'h9048241400008;  // FLAG f9 f9 and !f10
-            12'd675: hem_ground_fetch = 52'h90582c1400008;  // FLAG f11 f11 and !f10
-            12'd676: hem_ground_fetch = 52'h9060301400008;  // FLAG f12 f12 and !f10
-            12'd677: hem_ground_fetch = 52'h9068341400008;  // FLAG f13 f13 and !f10
-            12'd678: hem_ground_fetch = 52'h9070281400000;  // FLAG f14 f10 and f10
-            12'd679: hem_ground_fetch = 52'h90381c0c00000;  // FLAG f7 f7 and f6
-            12'd680: hem_ground_fetch = 52'h9030200e00000;  // FLAG f6 f8 and f7
-            12'd681: hem_ground_fetch = 52'h9040240e00000;  // FLAG f8 f9 and f7
-            12'd682: hem_ground_fetch = 52'h90482c0e00000;  // FLAG f9 f11 and f7
-            12'd683: hem_ground_fetch = 52'h9050300e00000;  // FLAG f10 f12 and f7
-            12'd684: hem_ground_fetch = 52'h9058340e00000;  // FLAG f11 f13 and f7
-            12'd685: hem_ground_fetch = 52'h9060380e00000;  // FLAG f12 f14 and f7
-            12'd686: hem_ground_fetch = 52'h9271380c00001;  // FLAG f78 f78 or f6
-            12'd687: hem_ground_fetch = 52'h9000000c00008;  // FLAG f0 f0 and !f6
-            12'd688: hem_ground_fetch = 52'h92793c1000001;  // FLAG f79 f79 or f8
-            12'd689: hem_ground_fetch = 52'h9008041000008;  // FLAG f1 f1 and !f8
-            12'd690: hem_ground_fetch = 52'h9281401200001;  // FLAG f80 f80 or f9
-            12'd691: hem_ground_fetch = 52'h9010081200008;  // FLAG f2 f2 and !f9
-            12'd692: hem_ground_fetch = 52'h9289441400001;  // FLAG f81 f81 or f10
-            12'd693: hem_ground_fetch = 52'h90180c1400008;  // FLAG f3 f3 and !f10
-            12'd694: hem_ground_fetch = 52'h9291481600001;  // FLAG f82 f82 or f11
-            12'd695: hem_ground_fetch = 52'h9020101600008;  // FLAG f4 f4 and !f11
-            12'd696: hem_ground_fetch = 52'h92994c1800001;  // FLAG f83 f83 or f12
-            12'd697: hem_ground_fetch = 52'h9028141800008;  // FLAG f5 f5 and !f12
-            12'd698: hem_ground_fetch = 52'h5336fc0000000;  // COPY sum190=102 k0
-            12'd699: hem_ground_fetch = 52'h533efc0000000;  // COPY sum191=103 k0
-            12'd700: hem_ground_fetch = 52'h5346fc0000000;  // COPY sum192=104 k0
-            12'd701: hem_ground_fetch = 52'h534efc0000000;  // COPY sum215=105 k0
-            12'd702: hem_ground_fetch = 52'h5356fc0000000;  // COPY sum216=106 k0
-            12'd703: hem_ground_fetch = 52'h535efc0000000;  // COPY sum217=107 k0
-            12'd704: hem_ground_fetch = 52'h5366fc0000000;  // COPY sum240=108 k0
-            12'd705: hem_ground_fetch = 52'h536efc0000000;  // COPY sum241=109 k0
-            12'd706: hem_ground_fetch = 52'h5376fc0000000;  // COPY sum242=110 k0
-            12'd707: hem_ground_fetch = 52'h537efc0000000;  // COPY sum265=111 k0
-            12'd708: hem_ground_fetch = 52'h5386fc0000000;  // COPY sum266=112 k0
-            12'd709: hem_ground_fetch = 52'h538efc0000000;  // COPY sum267=113 k0
-            12'd710: hem_ground_fetch = 52'h5396fc0000000;  // COPY sum290=114 k0
-            12'd711: hem_ground_fetch = 52'h53a6fc0000000;  // COPY sum291=116 k0
-            12'd712: hem_ground_fetch = 52'h53aefc0000000;  // COPY sum292=117 k0
-            12'd713: hem_ground_fetch = 52'h53b6fc0000000;  // COPY sum315=118 k0
-            12'd714: hem_ground_fetch = 52'h53befc0000000;  // COPY sum316=119 k0
-            12'd715: hem_ground_fetch = 52'h53c6fc0000000;  // COPY sum317=120 k0
-            12'd716: hem_ground_fetch = 52'h3331998420100;  // ADD sum190=102 sum190 g1_Maa if f1
-            12'd717: hem_ground_fetch = 52'h33399d8620100;  // ADD sum191=103 sum191 g1_Mab if f1
-            12'd718: hem_ground_fetch = 52'h3341a18820100;  // ADD sum192=104 sum192 g1_Mbb if f1
-            12'd719: hem_ground_fetch = 52'h3349a57620000;  // ADD sum215=105 sum215 g0_Maa if f0
-            12'd720: hem_ground_fetch = 52'h3351a97820000;  // ADD sum216=106 sum216 g0_Mab if f0
-            12'd721: hem_ground_fetch = 52'h3359ad7a20000;  // ADD sum217=107 sum217 g0_Mbb if f0
-            12'd722: hem_ground_fetch = 52'h3361b17620000;  // ADD sum240=108 sum240 g0_Maa if f0
-            12'd723: hem_ground_fetch = 52'h3369b57820000;  // ADD sum241=109 sum241 g0_Mab if f0
-            12'd724: hem_ground_fetch = 52'h3371b97a20000;  // ADD sum242=110 sum242 g0_Mbb if f0
-            12'd725: hem_ground_fetch = 52'h3379bd7620000;  // ADD sum265=111 sum265 g0_Maa if f0
-            12'd726: hem_ground_fetch = 52'h3381c17820000;  // ADD sum266=112 sum266 g0_Mab if f0
-            12'd727: hem_ground_fetch = 52'h3389c57a20000;  // ADD sum267=113 sum267 g0_Mbb if f0
-            12'd728: hem_ground_fetch = 52'h3391c97620000;  // ADD sum290=114 sum290 g0_Maa if f0
-            12'd729: hem_ground_fetch = 52'h33a1d17820000;  // ADD sum291=116 sum291 g0_Mab if f0
-            12'd730: hem_ground_fetch = 52'h33a9d57a20000;  // ADD sum292=117 sum292 g0_Mbb if f0
-            12'd731: hem_ground_fetch = 52'h33b1d97620000;  // ADD sum315=118 sum315 g0_Maa if f0
-            12'd732: hem_ground_fetch = 52'h33b9dd7820000;  // ADD sum316=119 sum316 g0_Mab if f0
-            12'd733: hem_ground_fetch = 52'h33c1e17a20000;  // ADD sum317=120 sum317 g0_Mbb if f0
-            12'd734: hem_ground_fetch = 52'h3331999220200;  // ADD sum190=102 sum190 g2_Maa if f2
-            12'd735: hem_ground_fetch = 52'h33399d9420200;  // ADD sum191=103 sum191 g2_Mab if f2
-            12'd736: hem_ground_fetch = 52'h3341a19620200;  // ADD sum192=104 sum192 g2_Mbb if f2
-            12'd737: hem_ground_fetch = 52'h3349a59220200;  // ADD sum215=105 sum215 g2_Maa if f2
-            12'd738: hem_ground_fetch = 52'h3351a99420200;  // ADD sum216=106 sum216 g2_Mab if f2
-            12'd739: hem_ground_fetch = 52'h3359ad9620200;  // ADD sum217=107 sum217 g2_Mbb if f2
-            12'd740: hem_ground_fetch = 52'h3361b18420100;  // ADD sum240=108 sum240 g1_Maa if f1
-            12'd741: hem_ground_fetch = 52'h3369b58620100;  // ADD sum241=109 sum241 g1_Mab if f1
-            12'd742: hem_ground_fetch = 52'h3371b98820100;  // ADD sum242=110 sum242 g1_Mbb if f1
-            12'd743: hem_ground_fetch = 52'h3379bd8420100;  // ADD sum265=111 sum265 g1_Maa if f1
-            12'd744: hem_ground_fetch = 52'h3381c18620100;  // ADD sum266=112 sum266 g1_Mab if f1
-            12'd745: hem_ground_fetch = 52'h3389c58820100;  // ADD sum267=113 sum267 g1_Mbb if f1
-            12'd746: hem_ground_fetch = 52'h3391c98420100;  // ADD sum290=114 sum290 g1_Maa if f1
-            12'd747: hem_ground_fetch = 52'h33a1d18620100;  // ADD sum291=116 sum291 g1_Mab if f1
-            12'd748: hem_ground_fetch = 52'h33a9d58820100;  // ADD sum292=117 sum292 g1_Mbb if f1
-            12'd749: hem_ground_fetch = 52'h33b1d98420100;  // ADD sum315=118 sum315 g1_Maa if f1
-            12'd750: hem_ground_fetch = 52'h33b9dd8620100;  // ADD sum316=119 sum316 g1_Mab if f1
-            12'd751: hem_ground_fetch = 52'h33c1e18820100;  // ADD sum317=120 sum317 g1_Mbb if f1
-            12'd752: hem_ground_fetch = 52'h333199a020300;  // ADD sum190=102 sum190 g3_Maa if f3
-            12'd753: hem_ground_fetch = 52'h33399da220300;  // ADD sum191=103 sum191 g3_Mab if f3
-            12'd754: hem_ground_fetch = 52'h3341a1a420300;  // ADD sum192=104 sum192 g3_Mbb if f3
-            12'd755: hem_ground_fetch = 52'h3349a5a020300;  // ADD sum215=105 sum215 g3_Maa if f3
-            12'd756: hem_ground_fetch = 52'h3351a9a220300;  // ADD sum216=106 sum216 g3_Mab if f3
-            12'd757: hem_ground_fetch = 52'h3359ada420300;  // ADD sum217=107 sum217 g3_Mbb if f3
-            12'd758: hem_ground_fetch = 52'h3361b1a020300;  // ADD sum240=108 sum240 g3_Maa if f3
-            12'd759: hem_ground_fetch = 52'h3369b5a220300;  // ADD sum241=109 sum241 g3_Mab if f3
-            12'd760: hem_ground_fetch = 52'h3371b9a420300;  // ADD sum242=110 sum242 g3_Mbb if f3
-            12'd761: hem_ground_fetch = 52'h3379bd9220200;  // ADD sum265=111 sum265 g2_Maa if f2
-            12'd762: hem_ground_fetch = 52'h3381c19420200;  // ADD sum266=112 sum266 g2_Mab if f2
-            12'd763: hem_ground_fetch = 52'h3389c59620200;  // ADD sum267=113 sum267 g2_Mbb if f2
-            12'd764: hem_ground_fetch = 52'h3391c99220200;  // ADD sum290=114 sum290 g2_Maa if f2
-            12'd765: hem_ground_fetch = 52'h33a1d19420200;  // ADD sum291=116 sum291 g2_Mab if f2
-            12'd766: hem_ground_fetch = 52'h33a9d59620200;  // ADD sum292=117 sum292 g2_Mbb if f2
-            12'd767: hem_ground_fetch = 52'h33b1d99220200;  // ADD sum315=118 sum315 g2_Maa if f2
-            12'd768: hem_ground_fetch = 52'h33b9dd9420200;  // ADD sum316=119 sum316 g2_Mab if f2
-            12'd769: hem_ground_fetch = 52'h33c1e19620200;  // ADD sum317=120 sum317 g2_Mbb if f2
-            12'd770: hem_ground_fetch = 52'h333199ae20400;  // ADD sum190=102 sum190 g4_Maa if f4
-            12'd771: hem_ground_fetch = 52'h33399db020400;  // ADD sum191=103 sum191 g4_Mab if f4
-            12'd772: hem_ground_fetch = 52'h3341a1b220400;  // ADD sum192=104 sum192 g4_Mbb if f4
-            12'd773: hem_ground_fetch = 52'h3349a5ae20400;  // ADD sum215=105 sum215 g4_Maa if f4
-            12'd774: hem_ground_fetch = 52'h3351a9b020400;  // ADD sum216=106 sum216 g4_Mab if f4
-            12'd775: hem_ground_fetch = 52'h3359adb220400;  // ADD sum217=107 sum217 g4_Mbb if f4
-            12'd776: hem_ground_fetch = 52'h3361b1ae20400;  // ADD sum240=108 sum240 g4_Maa if f4
-            12'd777: hem_ground_fetch = 52'h3369b5b020400;  // ADD sum241=109 sum241 g4_Mab if f4
-            12'd778: hem_ground_fetch = 52'h3371b9b220400;  // ADD sum242=110 sum242 g4_Mbb if f4
-            12'd779: hem_ground_fetch = 52'h3379bdae20400;  // ADD sum265=111 sum265 g4_Maa if f4
-            12'd780: hem_ground_fetch = 52'h3381c1b020400;  // ADD sum266=112 sum266 g4_Mab if f4
-            12'd781: hem_ground_fetch = 52'h3389c5b220400;  // ADD sum267=113 sum267 g4_Mbb if f4
-            12'd782: hem_ground_fetch = 52'h3391c9a020300;  // ADD sum290=114 sum290 g3_Maa if f3
-            12'd783: hem_ground_fetch = 52'h33a1d1a220300;  // ADD sum291=116 sum291 g3_Mab if f3
-            12'd784: hem_ground_fetch = 52'h33a9d5a420300;  // ADD sum292=117 sum292 g3_Mbb if f3
-            12'd785: hem_ground_fetch = 52'h33b1d9a020300;  // ADD sum315=118 sum315 g3_Maa if f3
-            12'd786: hem_ground_fetch = 52'h33b9dda220300;  // ADD sum316=119 sum316 g3_Mab if f3
-            12'd787: hem_ground_fetch = 52'h33c1e1a420300;  // ADD sum317=120 sum317 g3_Mbb if f3
-            12'd788: hem_ground_fetch = 52'h333199bc20500;  // ADD sum190=102 sum190 g5_Maa if f5
-            12'd789: hem_ground_fetch = 52'h33399dbe20500;  // ADD sum191=103 sum191 g5_Mab if f5
-            12'd790: hem_ground_fetch = 52'h3341a1c020500;  // ADD sum192=104 sum192 g5_Mbb if f5
-            12'd791: hem_ground_fetch = 52'h3349a5bc20500;  // ADD sum215=105 sum215 g5_Maa if f5
-            12'd792: hem_ground_fetch = 52'h3351a9be20500;  // ADD sum216=106 sum216 g5_Mab if f5
-            12'd793: hem_ground_fetch = 52'h3359adc020500;  // ADD sum217=107 sum217 g5_Mbb if f5
-            12'd794: hem_ground_fetch = 52'h3361b1bc20500;  // ADD sum240=108 sum240 g5_Maa if f5
-            12'd795: hem_ground_fetch = 52'h3369b5be20500;  // ADD sum241=109 sum241 g5_Mab if f5
-            12'd796: hem_ground_fetch = 52'h3371b9c020500;  // ADD sum242=110 sum242 g5_Mbb if f5
-            12'd797: hem_ground_fetch = 52'h3379bdbc20500;  // ADD sum265=111 sum265 g5_Maa if f5
-            12'd798: hem_ground_fetch = 52'h3381c1be20500;  // ADD sum266=112 sum266 g5_Mab if f5
-            12'd799: hem_ground_fetch = 52'h3389c5c020500;  // ADD sum267=113 sum267 g5_Mbb if f5
-            12'd800: hem_ground_fetch = 52'h3391c9bc20500;  // ADD sum290=114 sum290 g5_Maa if f5
-            12'd801: hem_ground_fetch = 52'h33a1d1be20500;  // ADD sum291=116 sum291 g5_Mab if f5
-            12'd802: hem_ground_fetch = 52'h33a9d5c020500;  // ADD sum292=117 sum292 g5_Mbb if f5
-            12'd803: hem_ground_fetch = 52'h33b1d9ae20400;  // ADD sum315=118 sum315 g4_Maa if f4
-            12'd804: hem_ground_fetch = 52'h33b9ddb020400;  // ADD sum316=119 sum316 g4_Mab if f4
-            12'd805: hem_ground_fetch = 52'h33c1e1b220400;  // ADD sum317=120 sum317 g4_Mbb if f4
-            12'd806: hem_ground_fetch = 52'h23c998d000000;  // MUL pt195=121 sum190 sum192
-            12'd807: hem_ground_fetch = 52'h23d19cce00000;  // MUL m196=122 sum191 sum191
-            12'd808: hem_ground_fetch = 52'h23d9a4d600000;  // MUL pt220=123 sum215 sum217
-            12'd809: hem_ground_fetch = 52'h23e1a8d400000;  // MUL m221=124 sum216 sum216
-            12'd810: hem_ground_fetch = 52'h23e9b0dc00000;  // MUL pt245=125 sum240 sum242
-            12'd811: hem_ground_fetch = 52'h23f1b4da00000;  // MUL m246=126 sum241 sum241
-            12'd812: hem_ground_fetch = 52'h23f9bce200000;  // MUL pt270=127 sum265 sum267
-            12'd813: hem_ground_fetch = 52'h2401c0e000000;  // MUL m271=128 sum266 sum266
-            12'd814: hem_ground_fetch = 52'h2409c8ea00000;  // MUL pt295=129 sum290 sum292
-            12'd815: hem_ground_fetch = 52'h2411d0e800000;  // MUL m296=130 sum291 sum291
-            12'd816: hem_ground_fetch = 52'h2419d8f000000;  // MUL pt320=131 sum315 sum317
-            12'd817: hem_ground_fetch = 52'h2421dcee00000;  // MUL m321=132 sum316 sum316
-            12'd818: hem_ground_fetch = 52'h542efc0000000;  // COPY sum193=133 k0
-            12'd819: hem_ground_fetch = 52'h5436fc0000000;  // COPY sum194=134 k0
-            12'd820: hem_ground_fetch = 52'h543efc0000000;  // COPY sum218=135 k0
-            12'd821: hem_ground_fetch = 52'h5446fc0000000;  // COPY sum219=136 k0
-            12'd822: hem_ground_fetch = 52'h544efc0000000;  // COPY sum243=137 k0
-            12'd823: hem_ground_fetch = 52'h5456fc0000000;  // COPY sum244=138 k0
-            12'd824: hem_ground_fetch = 52'h545efc0000000;  // COPY sum268=139 k0
-            12'd825: hem_ground_fetch = 52'h5466fc0000000;  // COPY sum269=140 k0
-            12'd826: hem_ground_fetch = 52'h546efc0000000;  // COPY sum293=141 k0
-            12'd827: hem_ground_fetch = 52'h5476fc0000000;  // COPY sum294=142 k0
-            12'd828: hem_ground_fetch = 52'h547efc0000000;  // COPY sum318=143 k0
-            12'd829: hem_ground_fetch = 52'h5486fc0000000;  // COPY sum319=144 k0
-            12'd830: hem_ground_fetch = 52'h342a14b620100;  // ADD sum193=133 sum193 ma9 if f1
-            12'd831: hem_ground_fetch = 52'h343218b820100;  // ADD sum194=134 sum194 mb12 if f1
-            12'd832: hem_ground_fetch = 52'h343a1ce620000;  // ADD sum218=135 sum218 ma3 if f0
-            12'd833: hem_ground_fetch = 52'h344220b420000;  // ADD sum219=136 sum219 mb6 if f0
-            12'd834: hem_ground_fetch = 52'h344a24e620000;  // ADD sum243=137 sum243 ma3 if f0
-            12'd835: hem_ground_fetch = 52'h345228b420000;  // ADD sum244=138 sum244 mb6 if f0
-            12'd836: hem_ground_fetch = 52'h345a2ce620000;  // ADD sum268=139 sum268 ma3 if f0
-            12'd837: hem_ground_fetch = 52'h346230b420000;  // ADD sum269=140 sum269 mb6 if f0
-            12'd838: hem_ground_fetch = 52'h346a34e620000;  // ADD sum293=141 sum293 ma3 if f0
-            12'd839: hem_ground_fetch = 52'h347238b420000;  // ADD sum294=142 sum294 mb6 if f0
-            12'd840: hem_ground_fetch = 52'h347a3ce620000;  // ADD sum318=143 sum318 ma3 if f0
-            12'd841: hem_ground_fetch = 52'h348240b420000;  // ADD sum319=144 sum319 mb6 if f0
-            12'd842: hem_ground_fetch = 52'h3489e4f480000;  // ADD det197=145 pt195 -m196
-            12'd843: hem_ground_fetch = 52'h23d1e78e00000;  // MUL m198=122 pt195 tiny
-            12'd844: hem_ground_fetch = 52'h33c9ecf880000;  // ADD det222=121 pt220 -m221
-            12'd845: hem_ground_fetch = 52'h23e1ef8e00000;  // MUL m223=124 pt220 tiny
-            12'd846: hem_ground_fetch = 52'h33d9f4fc80000;  // ADD det247=123 pt245 -m246
-            12'd847: hem_ground_fetch = 52'h23f1f78e00000;  // MUL m248=126 pt245 tiny
-            12'd848: hem_ground_fetch = 52'h33e9fd0080000;  // ADD det272=125 pt270 -m271
-            12'd849: hem_ground_fetch = 52'h2401ff8e00000;  // MUL m273=128 pt270 tiny
-            12'd850: hem_ground_fetch = 52'h33fa050480000;  // ADD det297=127 pt295 -m296
-            12'd851: hem_ground_fetch = 52'h2412078e00000;  // MUL m298=130 pt295 tiny
-            12'd852: hem_ground_fetch = 52'h340a0d0880000;  // ADD det322=129 pt320 -m321
-            12'd853: hem_ground_fetch = 52'h24220f8e00000;  // MUL m323=132 pt320 tiny
-            12'd854: hem_ground_fetch = 52'h90301d7c00000;  // FLAG f6 f7 and f190
-            12'd855: hem_ground_fetch = 52'h8046fccc00000;  // CMP f8 k0 sum190
-            12'd856: hem_ground_fetch = 52'h804efcd200000;  // CMP f9 k0 sum215
-            12'd857: hem_ground_fetch = 52'h8056fcd800000;  // CMP f10 k0 sum240
-            12'd858: hem_ground_fetch = 52'h805efcde00000;  // CMP f11 k0 sum265
-            12'd859: hem_ground_fetch = 52'h8066fce400000;  // CMP f12 k0 sum290
-            12'd860: hem_ground_fetch = 52'h806efcec00000;  // CMP f13 k0 sum315
-            12'd861: hem_ground_fetch = 52'h9070000c00000;  // FLAG f14 f0 and f6
-            12'd862: hem_ground_fetch = 52'h9078040c00000;  // FLAG f15 f1 and f6
-            12'd863: hem_ground_fetch = 52'h9080080c00000;  // FLAG f16 f2 and f6
-            12'd864: hem_ground_fetch = 52'h90880c0c00000;  // FLAG f17 f3 and f6
-            12'd865: hem_ground_fetch = 52'h9090100c00000;  // FLAG f18 f4 and f6
-            12'd866: hem_ground_fetch = 52'h9098140c00000;  // FLAG f19 f5 and f6
-            12'd867: hem_ground_fetch = 52'h90a0201c00000;  // FLAG f20 f8 and f14
-            12'd868: hem_ground_fetch = 52'h90a8241e00000;  // FLAG f21 f9 and f15
-            12'd869: hem_ground_fetch = 52'h90b0282000000;  // FLAG f22 f10 and f16
-            12'd870: hem_ground_fetch = 52'h90b82c2200000;  // FLAG f23 f11 and f17
-            12'd871: hem_ground_fetch = 52'h90c0302400000;  // FLAG f24 f12 and f18
-            12'd872: hem_ground_fetch = 52'h90c8342600000;  // FLAG f25 f13 and f19
-            12'd873: hem_ground_fetch = 52'h342a14ba20200;  // ADD sum193=133 sum193 ma15 if f2
-            12'd874: hem_ground_fetch = 52'h343218bc20200;  // ADD sum194=134 sum194 mb18 if f2
-            12'd875: hem_ground_fetch = 52'h8046fcd000000;  // CMP f8 k0 sum192
-            12'd876: hem_ground_fetch = 52'h343a1cba20200;  // ADD sum218=135 sum218 ma15 if f2
-            12'd877: hem_ground_fetch = 52'h344220bc20200;  // ADD sum219=136 sum219 mb18 if f2
-            12'd878: hem_ground_fetch = 52'h804efcd600000;  // CMP f9 k0 sum217
-            12'd879: hem_ground_fetch = 52'h344a24b620100;  // ADD sum243=137 sum243 ma9 if f1
-            12'd880: hem_ground_fetch = 52'h345228b820100;  // ADD sum244=138 sum244 mb12 if f1
-            12'd881: hem_ground_fetch = 52'h8056fcdc00000;  // CMP f10 k0 sum242
-            12'd882: hem_ground_fetch = 52'h345a2cb620100;  // ADD sum268=139 sum268 ma9 if f1
-            12'd883: hem_ground_fetch = 52'h346230b820100;  // ADD sum269=140 sum269 mb12 if f1
-            12'd884: hem_ground_fetch = 52'h805efce200000;  // CMP f11 k0 sum267
-            12'd885: hem_ground_fetch = 52'h346a34b620100;  // ADD sum293=141 sum293 ma9 if f1
-            12'd886: hem_ground_fetch = 52'h347238b820100;  // ADD sum294=142 sum294 mb12 if f1
-            12'd887: hem_ground_fetch = 52'h8066fcea00000;  // CMP f12 k0 sum292
-            12'd888: hem_ground_fetch = 52'h347a3cb620100;  // ADD sum318=143 sum318 ma9 if f1
-            12'd889: hem_ground_fetch = 52'h348240b820100;  // ADD sum319=144 sum319 mb12 if f1
-            12'd890: hem_ground_fetch = 52'h806efcf000000;  // CMP f13 k0 sum317
-            12'd891: hem_ground_fetch = 52'h80d6fd2200000;  // CMP f26 k0 det197
-            12'd892: hem_ground_fetch = 52'h80da44f400000;  // CMP f27 det197 m198
-            12'd893: hem_ground_fetch = 52'h80e6fcf200000;  // CMP f28 k0 det222
-            12'd894: hem_ground_fetch = 52'h80e9e4f800000;  // CMP f29 det222 m223
-            12'd895: hem_ground_fetch = 52'h80f6fcf600000;  // CMP f30 k0 det247
-            12'd896: hem_ground_fetch = 52'h80f9ecfc00000;  // CMP f31 det247 m248
-            12'd897: hem_ground_fetch = 52'h8106fcfa00000;  // CMP f32 k0 det272
-            12'd898: hem_ground_fetch = 52'h8109f50000000;  // CMP f33 det272 m273
-            12'd899: hem_ground_fetch = 52'h8116fcfe00000;  // CMP f34 k0 det297
-            12'd900: hem_ground_fetch = 52'h8119fd0400000;  // CMP f35 det297 m298
-            12'd901: hem_ground_fetch = 52'h8126fd0200000;  // CMP f36 k0 det322
-            12'd902: hem_ground_fetch = 52'h812a050800000;  // CMP f37 det322 m323
-            12'd903: hem_ground_fetch = 52'h9130201c00000;  // FLAG f38 f8 and f14
-            12'd904: hem_ground_fetch = 52'h9040241e00000;  // FLAG f8 f9 and f15
-            12'd905: hem_ground_fetch = 52'h9048282000000;  // FLAG f9 f10 and f16
-            12'd906: hem_ground_fetch = 52'h90502c2200000;  // FLAG f10 f11 and f17
-            12'd907: hem_ground_fetch = 52'h9058302400000;  // FLAG f11 f12 and f18
-            12'd908: hem_ground_fetch = 52'h9060342600000;  // FLAG f12 f13 and f19
-            12'd909: hem_ground_fetch = 52'h90d0683600008;  // FLAG f26 f26 and !f27
-            12'd910: hem_ground_fetch = 52'h9068504c00000;  // FLAG f13 f20 and f38
-            12'd911: hem_ground_fetch = 52'h90e0703a00008;  // FLAG f28 f28 and !f29
-            12'd912: hem_ground_fetch = 52'h90d8541000000;  // FLAG f27 f21 and f8
-            12'd913: hem_ground_fetch = 52'h90f0783e00008;  // FLAG f30 f30 and !f31
-            12'd914: hem_ground_fetch = 52'h90e8581200000;  // FLAG f29 f22 and f9
-            12'd915: hem_ground_fetch = 52'h9100804200008;  // FLAG f32 f32 and !f33
-            12'd916: hem_ground_fetch = 52'h90f85c1400000;  // FLAG f31 f23 and f10
-            12'd917: hem_ground_fetch = 52'h9110884600008;  // FLAG f34 f34 and !f35
-            12'd918: hem_ground_fetch = 52'h9108601600000;  // FLAG f33 f24 and f11
-            12'd919: hem_ground_fetch = 52'h9120904a00008;  // FLAG f36 f36 and !f37
-            12'd920: hem_ground_fetch = 52'h9118641800000;  // FLAG f35 f25 and f12
-            12'd921: hem_ground_fetch = 52'h342a14be20300;  // ADD sum193=133 sum193 ma21 if f3
-            12'd922: hem_ground_fetch = 52'h343218c020300;  // ADD sum194=134 sum194 mb24 if f3
-            12'd923: hem_ground_fetch = 52'h9068343400000;  // FLAG f13 f13 and f26
-            12'd924: hem_ground_fetch = 52'h343a1cbe20300;  // ADD sum218=135 sum218 ma21 if f3
-            12'd925: hem_ground_fetch = 52'h344220c020300;  // ADD sum219=136 sum219 mb24 if f3
-            12'd926: hem_ground_fetch = 52'h90d86c3800000;  // FLAG f27 f27 and f28
-            12'd927: hem_ground_fetch = 52'h344a24be20300;  // ADD sum243=137 sum243 ma21 if f3
-            12'd928: hem_ground_fetch = 52'h345228c020300;  // ADD sum244=138 sum244 mb24 if f3
-            12'd929: hem_ground_fetch = 52'h90e8743c00000;  // FLAG f29 f29 and f30
-            12'd930: hem_ground_fetch = 52'h345a2cba20200;  // ADD sum268=139 sum268 ma15 if f2
-            12'd931: hem_ground_fetch = 52'h346230bc20200;  // ADD sum269=140 sum269 mb18 if f2
-            12'd932: hem_ground_fetch = 52'h90f87c4000000;  // FLAG f31 f31 and f32
-            12'd933: hem_ground_fetch = 52'h346a34ba20200;  // ADD sum293=141 sum293 ma15 if f2
-            12'd934: hem_ground_fetch = 52'h347238bc20200;  // ADD sum294=142 sum294 mb18 if f2
-            12'd935: hem_ground_fetch = 52'h9108844400000;  // FLAG f33 f33 and f34
-            12'd936: hem_ground_fetch = 52'h347a3cba20200;  // ADD sum318=143 sum318 ma15 if f2
-            12'd937: hem_ground_fetch = 52'h348240bc20200;  // ADD sum319=144 sum319 mb18 if f2
-            12'd938: hem_ground_fetch = 52'h91188c4800000;  // FLAG f35 f35 and f36
-            12'd939: hem_ground_fetch = 52'h43d2440020d00;  // RECIP r201=122 det197 if f13
-            12'd940: hem_ground_fetch = 52'h342a14c220400;  // ADD sum193=133 sum193 ma27 if f4
-            12'd941: hem_ground_fetch = 52'h343218c420400;  // ADD sum194=134 sum194 mb30 if f4
-            12'd942: hem_ground_fetch = 52'h90d0501a00008;  // FLAG f26 f20 and !f13
-            12'd943: hem_ground_fetch = 52'h343a1cc220400;  // ADD sum218=135 sum218 ma27 if f4
-            12'd944: hem_ground_fetch = 52'h344220c420400;  // ADD sum219=136 sum219 mb30 if f4
-            12'd945: hem_ground_fetch = 52'h90e0543600008;  // FLAG f28 f21 and !f27
-            12'd946: hem_ground_fetch = 52'h344a24c220400;  // ADD sum243=137 sum243 ma27 if f4
-            12'd947: hem_ground_fetch = 52'h345228c420400;  // ADD sum244=138 sum244 mb30 if f4
-            12'd948: hem_ground_fetch = 52'h90f0583a00008;  // FLAG f30 f22 and !f29
-            12'd949: hem_ground_fetch = 52'h345a2cc220400;  // ADD sum268=139 sum268 ma27 if f4
-            12'd950: hem_ground_fetch = 52'h346230c420400;  // ADD sum269=140 sum269 mb30 if f4
-            12'd951: hem_ground_fetch = 52'h91005c3e00008;  // FLAG f32 f23 and !f31
-            12'd952: hem_ground_fetch = 52'h346a34be20300;  // ADD sum293=141 sum293 ma21 if f3
-            12'd953: hem_ground_fetch = 52'h347238c020300;  // ADD sum294=142 sum294 mb24 if f3
-            12'd954: hem_ground_fetch = 52'h9110604200008;  // FLAG f34 f24 and !f33
-            12'd955: hem_ground_fetch = 52'h347a3cbe20300;  // ADD sum318=143 sum318 ma21 if f3
-            12'd956: hem_ground_fetch = 52'h348240c020300;  // ADD sum319=144 sum319 mb24 if f3
-            12'd957: hem_ground_fetch = 52'h9120644600008;  // FLAG f36 f25 and !f35
-            12'd958: hem_ground_fetch = 52'h43e1980021a00;  // RECIP r208=124 sum190 if f26
-            12'd959: hem_ground_fetch = 52'h43f1a40021c00;  // RECIP r233=126 sum215 if f28
-            12'd960: hem_ground_fetch = 52'h4401b00021e00;  // RECIP r258=128 sum240 if f30
-            12'd961: hem_ground_fetch = 52'h4411bc0022000;  // RECIP r283=130 sum265 if f32
-            12'd962: hem_ground_fetch = 52'h4419c80022200;  // RECIP r308=131 sum290 if f34
-            12'd963: hem_ground_fetch = 52'h4421d80022400;  // RECIP r333=132 sum315 if f36
-            12'd964: hem_ground_fetch = 52'h342a14c620500;  // ADD sum193=133 sum193 ma33 if f5
-            12'd965: hem_ground_fetch = 52'h343218c820500;  // ADD sum194=134 sum194 mb36 if f5
-            12'd966: hem_ground_fetch = 52'h343a1cc620500;  // ADD sum218=135 sum218 ma33 if f5
-            12'd967: hem_ground_fetch = 52'h344220c820500;  // ADD sum219=136 sum219 mb36 if f5
-            12'd968: hem_ground_fetch = 52'h344a24c620500;  // ADD sum243=137 sum243 ma33 if f5
-            12'd969: hem_ground_fetch = 52'h345228c820500;  // ADD sum244=138 sum244 mb36 if f5
-            12'd970: hem_ground_fetch = 52'h345a2cc620500;  // ADD sum268=139 sum268 ma33 if f5
-            12'd971: hem_ground_fetch = 52'h346230c820500;  // ADD sum269=140 sum269 mb36 if f5
-            12'd972: hem_ground_fetch = 52'h346a34c620500;  // ADD sum293=141 sum293 ma33 if f5
-            12'd973: hem_ground_fetch = 52'h347238c820500;  // ADD sum294=142 sum294 mb36 if f5
-            12'd974: hem_ground_fetch = 52'h347a3cc220400;  // ADD sum318=143 sum318 ma27 if f4
-            12'd975: hem_ground_fetch = 52'h4489e40021b00;  // RECIP r226=145 det222 if f27
-            12'd976: hem_ground_fetch = 52'h348240c420400;  // ADD sum319=144 sum319 mb30 if f4
-            12'd977: hem_ground_fetch = 52'h9128504c00004;  // FLAG f37 !f20 and f38
-            12'd978: hem_ground_fetch = 52'h90a0541000004;  // FLAG f20 !f21 and f8
-            12'd979: hem_ground_fetch = 52'h9040581200004;  // FLAG f8 !f22 and f9
-            12'd980: hem_ground_fetch = 52'h90485c1400004;  // FLAG f9 !f23 and f10
-            12'd981: hem_ground_fetch = 52'h9050601600004;  // FLAG f10 !f24 and f11
-            12'd982: hem_ground_fetch = 52'h9058641800004;  // FLAG f11 !f25 and f12
-            12'd983: hem_ground_fetch = 52'h43c9a00022500;  // RECIP r209=121 sum192 if f37
-            12'd984: hem_ground_fetch = 52'h4491ac0021400;  // RECIP r234=146 sum217 if f20
-            12'd985: hem_ground_fetch = 52'h4499b80020800;  // RECIP r259=147 sum242 if f8
-            12'd986: hem_ground_fetch = 52'h44a1c40020900;  // RECIP r284=148 sum267 if f9
-            12'd987: hem_ground_fetch = 52'h44a9d40020a00;  // RECIP r309=149 sum292 if f10
-            12'd988: hem_ground_fetch = 52'h44b1e00020b00;  // RECIP r334=150 sum317 if f11
-            12'd989: hem_ground_fetch = 52'h24b9a10a00000;  // MUL m202=151 sum192 sum193
-            12'd990: hem_ground_fetch = 52'h23419d0c00000;  // MUL m203=104 sum191 sum194
-            12'd991: hem_ground_fetch = 52'h24c1ad0e00000;  // MUL m227=152 sum217 sum218
-            12'd992: hem_ground_fetch = 52'h2359a91000000;  // MUL m228=107 sum216 sum219
-            12'd993: hem_ground_fetch = 52'h24c9b91200000;  // MUL m252=153 sum242 sum243
-            12'd994: hem_ground_fetch = 52'h2371b51400000;  // MUL m253=110 sum241 sum244
-            12'd995: hem_ground_fetch = 52'h24d1c51600000;  // MUL m277=154 sum267 sum268
-            12'd996: hem_ground_fetch = 52'h2389c11800000;  // MUL m278=113 sum266 sum269
-            12'd997: hem_ground_fetch = 52'h24d9d51a00000;  // MUL m302=155 sum292 sum293
-            12'd998: hem_ground_fetch = 52'h23a9d11c00000;  // MUL m303=117 sum291 sum294
-            12'd999: hem_ground_fetch = 52'h24e1e11e00000;  // MUL m327=156 sum317 sum318
-            12'd1000: hem_ground_fetch = 52'h23c1dd2000000;  // MUL m328=120 sum316 sum319
-            12'd1001: hem_ground_fetch = 52'h34ea5cd080000;  // ADD a204=157 m202 -m203
-            12'd1002: hem_ground_fetch = 52'h334260d680000;  // ADD a229=104 m227 -m228
-            12'd1003: hem_ground_fetch = 52'h335a64dc80000;  // ADD a254=107 m252 -m253
-            12'd1004: hem_ground_fetch = 52'h337268e280000;  // ADD a279=110 m277 -m278
-            12'd1005: hem_ground_fetch = 52'h338a6cea80000;  // ADD a304=113 m302 -m303
-            12'd1006: hem_ground_fetch = 52'h23a9990c00000;  // MUL m205=117 sum190 sum194
-            12'd1007: hem_ground_fetch = 52'h333270f080000;  // ADD a329=102 m327 -m328
-            12'd1008: hem_ground_fetch = 52'h23c19d0a00000;  // MUL m206=120 sum191 sum193
-            12'd1009: hem_ground_fetch = 52'h2339a51000000;  // MUL m230=103 sum215 sum219
-            12'd1010: hem_ground_fetch = 52'h2349a90e00000;  // MUL m231=105 sum216 sum218
-            12'd1011: hem_ground_fetch = 52'h4351ec0021d00;  // RECIP r251=106 det247 if f29
-            12'd1012: hem_ground_fetch = 52'h23d9b11400000;  // MUL m255=123 sum240 sum244
-            12'd1013: hem_ground_fetch = 52'h2361b51200000;  // MUL m256=108 sum241 sum243
-            12'd1014: hem_ground_fetch = 52'h2369bd1800000;  // MUL m280=109 sum265 sum269
-            12'd1015: hem_ground_fetch = 52'h2379c11600000;  // MUL m281=111 sum266 sum268
-            12'd1016: hem_ground_fetch = 52'h2381c91c00000;  // MUL m305=112 sum290 sum294
-            12'd1017: hem_ground_fetch = 52'h2391d11a00000;  // MUL m306=114 sum291 sum293
-            12'd1018: hem_ground_fetch = 52'h23a1d92000000;  // MUL m330=116 sum315 sum319
-            12'd1019: hem_ground_fetch = 52'h23b1dd1e00000;  // MUL m331=118 sum316 sum318
-            12'd1020: hem_ground_fetch = 52'h53befc0000000;  // COPY xa199=119 k0
-            12'd1021: hem_ground_fetch = 52'h54befc0000000;  // COPY xa224=151 k0
-            12'd1022: hem_ground_fetch = 52'h54c6fc0000000;  // COPY xa249=152 k0
-            12'd1023: hem_ground_fetch = 52'h54cefc0000000;  // COPY xa274=153 k0
-            12'd1024: hem_ground_fetch = 52'h54d6fc0000000;  // COPY xa299=154 k0
-            12'd1025: hem_ground_fetch = 52'h54defc0000000;  // COPY xa324=155 k0
-            12'd1026: hem_ground_fetch = 52'h23ba74f420d00;  // MUL xa199=119 a204 r201 if f13
-            12'd1027: hem_ground_fetch = 52'h24b9a12221b00;  // MUL xa224=151 a229 r226 if f27
-            12'd1028: hem_ground_fetch = 52'h3341d4f080000;  // ADD a207=104 m205 -m206
-            12'd1029: hem_ground_fetch = 52'h33a99cd280000;  // ADD a232=117 m230 -m231
-            12'd1030: hem_ground_fetch = 52'h3339ecd880000;  // ADD a257=103 m255 -m256
-            12'd1031: hem_ground_fetch = 52'h3349b4de80000;  // ADD a282=105 m280 -m281
-            12'd1032: hem_ground_fetch = 52'h3361c0e480000;  // ADD a307=108 m305 -m306
-            12'd1033: hem_ground_fetch = 52'h3369d0ec80000;  // ADD a332=109 m330 -m331
-            12'd1034: hem_ground_fetch = 52'h537efc0000000;  // COPY xb200=111 k0
-            12'd1035: hem_ground_fetch = 52'h5386fc0000000;  // COPY xb225=112 k0
-            12'd1036: hem_ground_fetch = 52'h5396fc0000000;  // COPY xb250=114 k0
-            12'd1037: hem_ground_fetch = 52'h53a6fc0000000;  // COPY xb275=116 k0
-            12'd1038: hem_ground_fetch = 52'h53b6fc0000000;  // COPY xb300=118 k0
-            12'd1039: hem_ground_fetch = 52'h53c6fc0000000;  // COPY xb325=120 k0
-            12'd1040: hem_ground_fetch = 52'h23ba14f821a00;  // MUL xa199=119 sum193 r208 if f26
-            12'd1041: hem_ground_fetch = 52'h24ba1cfc21c00;  // MUL xa224=151 sum218 r233 if f28
-            12'd1042: hem_ground_fetch = 52'h2379a0f420d00;  // MUL xb200=111 a207 r201 if f13
-            12'd1043: hem_ground_fetch = 52'h8066fd7620e00;  // CMP f12 k0 g0_Maa if f14
-            12'd1044: hem_ground_fetch = 52'h2381d52221b00;  // MUL xb225=112 a232 r226 if f27
-            12'd1045: hem_ground_fetch = 52'h80aefd8420f00;  // CMP f21 k0 g1_Maa if f15
-            12'd1046: hem_ground_fetch = 52'h80b6fd9221000;  // CMP f22 k0 g2_Maa if f16
-            12'd1047: hem_ground_fetch = 52'h4341f40021f00;  // RECIP r276=104 det272 if f31
-            12'd1048: hem_ground_fetch = 52'h24c1acd421d00;  // MUL xa249=152 a254 r251 if f29
-            12'd1049: hem_ground_fetch = 52'h23919cd421d00;  // MUL xb250=114 a257 r251 if f29
-            12'd1050: hem_ground_fetch = 52'h80befda021100;  // CMP f23 k0 g3_Maa if f17
-            12'd1051: hem_ground_fetch = 52'h80c6fdae21200;  // CMP f24 k0 g4_Maa if f18
-            12'd1052: hem_ground_fetch = 52'h80cefdbc21300;  // CMP f25 k0 g5_Maa if f19
-            12'd1053: hem_ground_fetch = 52'h9130343400001;  // FLAG f38 f13 or f26
-            12'd1054: hem_ground_fetch = 52'h90d06c3800001;  // FLAG f26 f27 or f28
-            12'd1055: hem_ground_fetch = 52'h24c2250021e00;  // MUL xa249=152 sum243 r258 if f30
-            12'd1056: hem_ground_fetch = 52'h90e0743c00001;  // FLAG f28 f29 or f30
-            12'd1057: hem_ground_fetch = 52'h90f07c4000001;  // FLAG f30 f31 or f32
-            12'd1058: hem_ground_fetch = 52'h9138844400001;  // FLAG f39 f33 or f34
-            12'd1059: hem_ground_fetch = 52'h91408c4800001;  // FLAG f40 f35 or f36
-            12'd1060: hem_ground_fetch = 52'h9148304c00000;  // FLAG f41 f12 and f38
-            12'd1061: hem_ground_fetch = 52'h9060543400000;  // FLAG f12 f21 and f26
-            12'd1062: hem_ground_fetch = 52'h90a8583800000;  // FLAG f21 f22 and f28
-            12'd1063: hem_ground_fetch = 52'h90b05c3c00000;  // FLAG f22 f23 and f30
-            12'd1064: hem_ground_fetch = 52'h90b8604e00000;  // FLAG f23 f24 and f39
-            12'd1065: hem_ground_fetch = 52'h90c0645000000;  // FLAG f24 f25 and f40
-            12'd1066: hem_ground_fetch = 52'h333ae4eea2900;  // ADD a211=103 g0_a -xa199 if f41
-            12'd1067: hem_ground_fetch = 52'h3353012ea0c00;  // ADD a236=106 g1_a -xa224 if f12
-            12'd1068: hem_ground_fetch = 52'h335b1d30a1500;  // ADD a261=107 g2_a -xa249 if f21
-            12'd1069: hem_ground_fetch = 52'h237a18f222500;  // MUL xb200=111 sum194 r209 if f37
-            12'd1070: hem_ground_fetch = 52'h2382212421400;  // MUL xb225=112 sum219 r234 if f20
-            12'd1071: hem_ground_fetch = 52'h2392292620800;  // MUL xb250=114 sum244 r259 if f8
-            12'd1072: hem_ground_fetch = 52'h80cefd7a20e00;  // CMP f25 k0 g0_Mbb if f14
-            12'd1073: hem_ground_fetch = 52'h80d6fd8820f00;  // CMP f26 k0 g1_Mbb if f15
-            12'd1074: hem_ground_fetch = 52'h80e6fd9621000;  // CMP f28 k0 g2_Mbb if f16
-            12'd1075: hem_ground_fetch = 52'h80f6fda421100;  // CMP f30 k0 g3_Mbb if f17
-            12'd1076: hem_ground_fetch = 52'h8136fdb221200;  // CMP f38 k0 g4_Mbb if f18
-            12'd1077: hem_ground_fetch = 52'h813efdc021300;  // CMP f39 k0 g5_Mbb if f19
-            12'd1078: hem_ground_fetch = 52'h9140344a00001;  // FLAG f40 f13 or f37
-            12'd1079: hem_ground_fetch = 52'h90686c2800001;  // FLAG f13 f27 or f20
-            12'd1080: hem_ground_fetch = 52'h90a0741000001;  // FLAG f20 f29 or f8
-            12'd1081: hem_ground_fetch = 52'h90407c1200001;  // FLAG f8 f31 or f9
-            12'd1082: hem_ground_fetch = 52'h90d8841400001;  // FLAG f27 f33 or f10
-            12'd1083: hem_ground_fetch = 52'h43a9fc0022100;  // RECIP r301=117 det297 if f33
-            12'd1084: hem_ground_fetch = 52'h24c9b8d021f00;  // MUL xa274=153 a279 r276 if f31
-            12'd1085: hem_ground_fetch = 52'h23a1a4d021f00;  // MUL xb275=116 a282 r276 if f31
-            12'd1086: hem_ground_fetch = 52'h90e88c1600001;  // FLAG f29 f35 or f11
-            12'd1087: hem_ground_fetch = 52'h5346fc0000000;  // COPY dev210=104 k0
-            12'd1088: hem_ground_fetch = 52'h53499c0062900;  // COPY d212=105 |a211| if f41
-            12'd1089: hem_ground_fetch = 52'h90f8645000000;  // FLAG f31 f25 and f40
-            12'd1090: hem_ground_fetch = 52'h533efc0000000;  // COPY dev235=103 k0
-            12'd1091: hem_ground_fetch = 52'h24ca2d0422000;  // MUL xa274=153 sum268 r283 if f32
-            12'd1092: hem_ground_fetch = 52'h23a2312820900;  // MUL xb275=116 sum269 r284 if f9
-            12'd1093: hem_ground_fetch = 52'h5371a80060c00;  // COPY d237=110 |a236| if f12
-            12'd1094: hem_ground_fetch = 52'h9048681a00000;  // FLAG f9 f26 and f13
-            12'd1095: hem_ground_fetch = 52'h5356fc0000000;  // COPY dev260=106 k0
-            12'd1096: hem_ground_fetch = 52'h53b9ac0061500;  // COPY d262=119 |a261| if f21
-            12'd1097: hem_ground_fetch = 52'h9068702800000;  // FLAG f13 f28 and f20
-            12'd1098: hem_ground_fetch = 52'h335b3932a1600;  // ADD a286=107 g3_a -xa274 if f22
-            12'd1099: hem_ground_fetch = 52'h53cefc0000000;  // COPY dev285=121 k0
-            12'd1100: hem_ground_fetch = 52'h90a0781000000;  // FLAG f20 f30 and f8
-            12'd1101: hem_ground_fetch = 52'h53d6fc0000000;  // COPY dev310=122 k0
-            12'd1102: hem_ground_fetch = 52'h9040983600000;  // FLAG f8 f38 and f27
-            12'd1103: hem_ground_fetch = 52'h53defc0000000;  // COPY dev335=123 k0
-            12'd1104: hem_ground_fetch = 52'h90c89c3a00000;  // FLAG f25 f39 and f29
-            12'd1105: hem_ground_fetch = 52'h53e1ac0061600;  // COPY d287=124 |a286| if f22
-            12'd1106: hem_ground_fetch = 52'h335ae8dea1f00;  // ADD a213=107 g0_b -xb200 if f31
-            12'd1107: hem_ground_fetch = 52'h337b04e0a0900;  // ADD a238=111 g1_b -xb225 if f9
-            12'd1108: hem_ground_fetch = 52'h338320e4a0d00;  // ADD a263=112 g2_b -xb250 if f13
-            12'd1109: hem_ground_fetch = 52'h33933ce8a1400;  // ADD a288=114 g3_b -xb275 if f20
-            12'd1110: hem_ground_fetch = 52'h80d1a0d222900;  // CMP f26 dev210 d212 if f41
-            12'd1111: hem_ground_fetch = 52'h80d99cdc20c00;  // CMP f27 dev235 d237 if f12
-            12'd1112: hem_ground_fetch = 52'h80e1a8ee21500;  // CMP f28 dev260 d262 if f21
-            12'd1113: hem_ground_fetch = 52'h80e9e4f821600;  // CMP f29 dev285 d287 if f22
-            12'd1114: hem_ground_fetch = 52'h90d0685200000;  // FLAG f26 f26 and f41
-            12'd1115: hem_ground_fetch = 52'h90d86c1800000;  // FLAG f27 f27 and f12
-            12'd1116: hem_ground_fetch = 52'h90e0702a00000;  // FLAG f28 f28 and f21
-            12'd1117: hem_ground_fetch = 52'h90e8742c00000;  // FLAG f29 f29 and f22
-            12'd1118: hem_ground_fetch = 52'h5341a40021a00;  // COPY dev210=104 d212 if f26
-            12'd1119: hem_ground_fetch = 52'h434a040022300;  // RECIP r326=105 det322 if f35
-            12'd1120: hem_ground_fetch = 52'h24d1c4ea22100;  // MUL xa299=154 a304 r301 if f33
-            12'd1121: hem_ground_fetch = 52'h23b1b0ea22100;  // MUL xb300=118 a307 r301 if f33
-            12'd1122: hem_ground_fetch = 52'h5361ac0061f00;  // COPY d214=108 |a213| if f31
-            12'd1123: hem_ground_fetch = 52'h5339b80021b00;  // COPY dev235=103 d237 if f27
-            12'd1124: hem_ground_fetch = 52'h5359bc0060900;  // COPY d239=107 |a238| if f9
-            12'd1125: hem_ground_fetch = 52'h5351dc0021c00;  // COPY dev260=106 d262 if f28
-            12'd1126: hem_ground_fetch = 52'h5371c00060d00;  // COPY d264=110 |a263| if f13
-            12'd1127: hem_ground_fetch = 52'h24d2350622200;  // MUL xa299=154 sum293 r308 if f34
-            12'd1128: hem_ground_fetch = 52'h23b2392a20a00;  // MUL xb300=118 sum294 r309 if f10
-            12'd1129: hem_ground_fetch = 52'h53c9f00021d00;  // COPY dev285=121 d287 if f29
-            12'd1130: hem_ground_fetch = 52'h5379c80061400;  // COPY d289=111 |a288| if f20
-            12'd1131: hem_ground_fetch = 52'h8051a0d821f00;  // CMP f10 dev210 d214 if f31
-            12'd1132: hem_ground_fetch = 52'h80619cd620900;  // CMP f12 dev235 d239 if f9
-            12'd1133: hem_ground_fetch = 52'h80a9a8dc20d00;  // CMP f21 dev260 d264 if f13
-            12'd1134: hem_ground_fetch = 52'h33835534a1700;  // ADD a311=112 g4_a -xa299 if f23
-            12'd1135: hem_ground_fetch = 52'h338b58eca0800;  // ADD a313=113 g4_b -xb300 if f8
-            12'd1136: hem_ground_fetch = 52'h80b1e4de21400;  // CMP f22 dev285 d289 if f20
-            12'd1137: hem_ground_fetch = 52'h9050283e00000;  // FLAG f10 f10 and f31
-            12'd1138: hem_ground_fetch = 52'h9060301200000;  // FLAG f12 f12 and f9
-            12'd1139: hem_ground_fetch = 52'h90a8541a00000;  // FLAG f21 f21 and f13
-            12'd1140: hem_ground_fetch = 52'h90b0582800000;  // FLAG f22 f22 and f20
-            12'd1141: hem_ground_fetch = 52'h5391c00061700;  // COPY d312=114 |a311| if f23
-            12'd1142: hem_ground_fetch = 52'h5381c40060800;  // COPY d314=112 |a313| if f8
-            12'd1143: hem_ground_fetch = 52'h5341b00020a00;  // COPY dev210=104 d214 if f10
-            12'd1144: hem_ground_fetch = 52'h8049e8e421700;  // CMP f9 dev310 d312 if f23
-            12'd1145: hem_ground_fetch = 52'h5339ac0020c00;  // COPY dev235=103 d239 if f12
-            12'd1146: hem_ground_fetch = 52'h5351b80021500;  // COPY dev260=106 d264 if f21
-            12'd1147: hem_ground_fetch = 52'h9048242e00000;  // FLAG f9 f9 and f23
-            12'd1148: hem_ground_fetch = 52'h53d1c80020900;  // COPY dev310=122 d312 if f9
-            12'd1149: hem_ground_fetch = 52'h53c9bc0021600;  // COPY dev285=121 d289 if f22
-            12'd1150: hem_ground_fetch = 52'h8049e8e020800;  // CMP f9 dev310 d314 if f8
-            12'd1151: hem_ground_fetch = 52'h9048241000000;  // FLAG f9 f9 and f8
-            12'd1152: hem_ground_fetch = 52'h53d1c00020900;  // COPY dev310=122 d314 if f9
-            12'd1153: hem_ground_fetch = 52'h24d998d222300;  // MUL xa324=155 a329 r326 if f35
-            12'd1154: hem_ground_fetch = 52'h23c1b4d222300;  // MUL xb325=120 a332 r326 if f35
-            12'd1155: hem_ground_fetch = 52'h24da3d0822400;  // MUL xa324=155 sum318 r333 if f36
-            12'd1156: hem_ground_fetch = 52'h23c2412c20b00;  // MUL xb325=120 sum319 r334 if f11
-            12'd1157: hem_ground_fetch = 52'h33337136a1800;  // ADD a336=102 g5_a -xa324 if f24
-            12'd1158: hem_ground_fetch = 52'h334b74f0a1900;  // ADD a338=105 g5_b -xb325 if f25
-            12'd1159: hem_ground_fetch = 52'h5359980061800;  // COPY d337=107 |a336| if f24
-            12'd1160: hem_ground_fetch = 52'h5331a40061900;  // COPY d339=102 |a338| if f25
-            12'd1161: hem_ground_fetch = 52'h8041ecd621800;  // CMP f8 dev335 d337 if f24
-            12'd1162: hem_ground_fetch = 52'h9040203000000;  // FLAG f8 f8 and f24
-            12'd1163: hem_ground_fetch = 52'h53d9ac0020800;  // COPY dev335=123 d337 if f8
-            12'd1164: hem_ground_fetch = 52'h8041eccc21900;  // CMP f8 dev335 d339 if f25
-            12'd1165: hem_ground_fetch = 52'h9040203200000;  // FLAG f8 f8 and f25
-            12'd1166: hem_ground_fetch = 52'h53d9980020800;  // COPY dev335=123 d339 if f8
-            12'd1167: hem_ground_fetch = 52'h5336fc0000000;  // COPY best340=102 k0
-            12'd1168: hem_ground_fetch = 52'h804198d000000;  // CMP f8 best340 dev210
-            12'd1169: hem_ground_fetch = 52'h9040201c00000;  // FLAG f8 f8 and f14
-            12'd1170: hem_ground_fetch = 52'h5331a00020800;  // COPY best340=102 dev210 if f8
-            12'd1171: hem_ground_fetch = 52'h9048201000000;  // FLAG f9 f8 and f8
-            12'd1172: hem_ground_fetch = 52'h804198ce00000;  // CMP f8 best340 dev235
-            12'd1173: hem_ground_fetch = 52'h9040201e00000;  // FLAG f8 f8 and f15
-            12'd1174: hem_ground_fetch = 52'h53319c0020800;  // COPY best340=102 dev235 if f8
-            12'd1175: hem_ground_fetch = 52'h9048241000008;  // FLAG f9 f9 and !f8
-            12'd1176: hem_ground_fetch = 52'h9050201000000;  // FLAG f10 f8 and f8
-            12'd1177: hem_ground_fetch = 52'h804198d400000;  // CMP f8 best340 dev260
-            12'd1178: hem_ground_fetch = 52'h9040202000000;  // FLAG f8 f8 and f16
-            12'd1179: hem_ground_fetch = 52'h5331a80020800;  // COPY best340=102 dev260 if f8
-            12'd1180: hem_ground_fetch = 52'h9048241000008;  // FLAG f9 f9 and !f8
-            12'd1181: hem_ground_fetch = 52'h9050281000008;  // FLAG f10 f10 and !f8
-            12'd1182: hem_ground_fetch = 52'h805998f200000;  // CMP f11 best340 dev285
-            12'd1183: hem_ground_fetch = 52'h9060201000000;  // FLAG f12 f8 and f8
-            12'd1184: hem_ground_fetch = 52'h90582c2200000;  // FLAG f11 f11 and f17
-            12'd1185: hem_ground_fetch = 52'h5331e40020b00;  // COPY best340=102 dev285 if f11
-            12'd1186: hem_ground_fetch = 52'h9048241600008;  // FLAG f9 f9 and !f11
-            12'd1187: hem_ground_fetch = 52'h9050281600008;  // FLAG f10 f10 and !f11
-            12'd1188: hem_ground_fetch = 52'h804198f400000;  // CMP f8 best340 dev310
-            12'd1189: hem_ground_fetch = 52'h9060301600008;  // FLAG f12 f12 and !f11
-            12'd1190: hem_ground_fetch = 52'h90682c1600000;  // FLAG f13 f11 and f11
-            12'd1191: hem_ground_fetch = 52'h9040202400000;  // FLAG f8 f8 and f18
-            12'd1192: hem_ground_fetch = 52'h5331e80020800;  // COPY best340=102 dev310 if f8
-            12'd1193: hem_ground_fetch = 52'h9048241000008;  // FLAG f9 f9 and !f8
-            12'd1194: hem_ground_fetch = 52'h9050281000008;  // FLAG f10 f10 and !f8
-            12'd1195: hem_ground_fetch = 52'h805998f600000;  // CMP f11 best340 dev335
-            12'd1196: hem_ground_fetch = 52'h9060301000008;  // FLAG f12 f12 and !f8
-            12'd1197: hem_ground_fetch = 52'h9068341000008;  // FLAG f13 f13 and !f8
-            12'd1198: hem_ground_fetch = 52'h90582c2600000;  // FLAG f11 f11 and f19
-            12'd1199: hem_ground_fetch = 52'h5331ec0020b00;  // COPY best340=102 dev335 if f11
-            12'd1200: hem_ground_fetch = 52'h9070201000000;  // FLAG f14 f8 and f8
-            12'd1201: hem_ground_fetch = 52'h9048241600008;  // FLAG f9 f9 and !f11
-            12'd1202: hem_ground_fetch = 52'h804194cc00000;  // CMP f8 sus38 best340
-            12'd1203: hem_ground_fetch = 52'h9050281600008;  // FLAG f10 f10 and !f11
-            12'd1204: hem_ground_fetch = 52'h9060301600008;  // FLAG f12 f12 and !f11
-            12'd1205: hem_ground_fetch = 52'h9068341600008;  // FLAG f13 f13 and !f11
-            12'd1206: hem_ground_fetch = 52'h9070381600008;  // FLAG f14 f14 and !f11
-            12'd1207: hem_ground_fetch = 52'h90782c1600000;  // FLAG f15 f11 and f11
-            12'd1208: hem_ground_fetch = 52'h9040200c00000;  // FLAG f8 f8 and f6
-            12'd1209: hem_ground_fetch = 52'h9030241000000;  // FLAG f6 f9 and f8
-            12'd1210: hem_ground_fetch = 52'h9048281000000;  // FLAG f9 f10 and f8
-            12'd1211: hem_ground_fetch = 52'h9050301000000;  // FLAG f10 f12 and f8
-            12'd1212: hem_ground_fetch = 52'h9058341000000;  // FLAG f11 f13 and f8
-            12'd1213: hem_ground_fetch = 52'h9060381000000;  // FLAG f12 f14 and f8
-            12'd1214: hem_ground_fetch = 52'h90683c1000000;  // FLAG f13 f15 and f8
-            12'd1215: hem_ground_fetch = 52'h9271380c00001;  // FLAG f78 f78 or f6
-            12'd1216: hem_ground_fetch = 52'h9000000c00008;  // FLAG f0 f0 and !f6
-            12'd1217: hem_ground_fetch = 52'h92793c1200001;  // FLAG f79 f79 or f9
-            12'd1218: hem_ground_fetch = 52'h9008041200008;  // FLAG f1 f1 and !f9
-            12'd1219: hem_ground_fetch = 52'h9281401400001;  // FLAG f80 f80 or f10
-            12'd1220: hem_ground_fetch = 52'h9010081400008;  // FLAG f2 f2 and !f10
-            12'd1221: hem_ground_fetch = 52'h9289441600001;  // FLAG f81 f81 or f11
-            12'd1222: hem_ground_fetch = 52'h90180c1600008;  // FLAG f3 f3 and !f11
-            12'd1223: hem_ground_fetch = 52'h9291481800001;  // FLAG f82 f82 or f12
-            12'd1224: hem_ground_fetch = 52'h9020101800008;  // FLAG f4 f4 and !f12
-            12'd1225: hem_ground_fetch = 52'h92994c1a00001;  // FLAG f83 f83 or f13
-            12'd1226: hem_ground_fetch = 52'h9028141a00008;  // FLAG f5 f5 and !f13
-            12'd1227: hem_ground_fetch = 52'h532efc0000000;  // COPY sum341=101 k0
-            12'd1228: hem_ground_fetch = 52'h5336fc0000000;  // COPY sum342=102 k0
-            12'd1229: hem_ground_fetch = 52'h533efc0000000;  // COPY sum343=103 k0
-            12'd1230: hem_ground_fetch = 52'h5346fc0000000;  // COPY sum361=104 k0
-            12'd1231: hem_ground_fetch = 52'h534efc0000000;  // COPY sum362=105 k0
-            12'd1232: hem_ground_fetch = 52'h5356fc0000000;  // COPY sum363=106 k0
-            12'd1233: hem_ground_fetch = 52'h535efc0000000;  // COPY sum381=107 k0
-            12'd1234: hem_ground_fetch = 52'h5366fc0000000;  // COPY sum382=108 k0
-            12'd1235: hem_ground_fetch = 52'h536efc0000000;  // COPY sum383=109 k0
-            12'd1236: hem_ground_fetch = 52'h5376fc0000000;  // COPY sum401=110 k0
-            12'd1237: hem_ground_fetch = 52'h537efc0000000;  // COPY sum402=111 k0
-            12'd1238: hem_ground_fetch = 52'h5386fc0000000;  // COPY sum403=112 k0
-            12'd1239: hem_ground_fetch = 52'h538efc0000000;  // COPY sum421=113 k0
-            12'd1240: hem_ground_fetch = 52'h5396fc0000000;  // COPY sum422=114 k0
-            12'd1241: hem_ground_fetch = 52'h53a6fc0000000;  // COPY sum423=116 k0
-            12'd1242: hem_ground_fetch = 52'h53aefc0000000;  // COPY sum441=117 k0
-            12'd1243: hem_ground_fetch = 52'h53b6fc0000000;  // COPY sum442=118 k0
-            12'd1244: hem_ground_fetch = 52'h53befc0000000;  // COPY sum443=119 k0
-            12'd1245: hem_ground_fetch = 52'h3329958420100;  // ADD sum341=101 sum341 g1_Maa if f1
-            12'd1246: hem_ground_fetch = 52'h3331998620100;  // ADD sum342=102 sum342 g1_Mab if f1
-            12'd1247: hem_ground_fetch = 52'h33399d8820100;  // ADD sum343=103 sum343 g1_Mbb if f1
-            12'd1248: hem_ground_fetch = 52'h3341a17620000;  // ADD sum361=104 sum361 g0_Maa if f0
-            12'd1249: hem_ground_fetch = 52'h3349a57820000;  // ADD sum362=105 sum362 g0_Mab if f0
-            12'd1250: hem_ground_fetch = 52'h3351a97a20000;  // ADD sum363=106 sum363 g0_Mbb if f0
-            12'd1251: hem_ground_fetch = 52'h3359ad7620000;  // ADD sum381=107 sum381 g0_Maa if f0
-            12'd1252: hem_ground_fetch = 52'h3361b17820000;  // ADD sum382=108 sum382 g0_Mab if f0
-            12'd1253: hem_ground_fetch = 52'h3369b57a20000;  // ADD sum383=109 sum383 g0_Mbb if f0
-            12'd1254: hem_ground_fetch = 52'h3371b97620000;  // ADD sum401=110 sum401 g0_Maa if f0
-            12'd1255: hem_ground_fetch = 52'h3379bd7820000;  // ADD sum402=111 sum402 g0_Mab if f0
-            12'd1256: hem_ground_fetch = 52'h3381c17a20000;  // ADD sum403=112 sum403 g0_Mbb if f0
-            12'd1257: hem_ground_fetch = 52'h3389c57620000;  // ADD sum421=113 sum421 g0_Maa if f0
-            12'd1258: hem_ground_fetch = 52'h3391c97820000;  // ADD sum422=114 sum422 g0_Mab if f0
-            12'd1259: hem_ground_fetch = 52'h33a1d17a20000;  // ADD sum423=116 sum423 g0_Mbb if f0
-            12'd1260: hem_ground_fetch = 52'h33a9d57620000;  // ADD sum441=117 sum441 g0_Maa if f0
-            12'd1261: hem_ground_fetch = 52'h33b1d97820000;  // ADD sum442=118 sum442 g0_Mab if f0
-            12'd1262: hem_ground_fetch = 52'h33b9dd7a20000;  // ADD sum443=119 sum443 g0_Mbb if f0
-            12'd1263: hem_ground_fetch = 52'h3329959220200;  // ADD sum341=101 sum341 g2_Maa if f2
-            12'd1264: hem_ground_fetch = 52'h3331999420200;  // ADD sum342=102 sum342 g2_Mab if f2
-            12'd1265: hem_ground_fetch = 52'h33399d9620200;  // ADD sum343=103 sum343 g2_Mbb if f2
-            12'd1266: hem_ground_fetch = 52'h3341a19220200;  // ADD sum361=104 sum361 g2_Maa if f2
-            12'd1267: hem_ground_fetch = 52'h3349a59420200;  // ADD sum362=105 sum362 g2_Mab if f2
-            12'd1268: hem_ground_fetch = 52'h3351a99620200;  // ADD sum363=106 sum363 g2_Mbb if f2
-            12'd1269: hem_ground_fetch = 52'h3359ad8420100;  // ADD sum381=107 sum381 g1_Maa if f1
-            12'd1270: hem_ground_fetch = 52'h3361b18620100;  // ADD sum382=108 sum382 g1_Mab if f1
-            12'd1271: hem_ground_fetch = 52'h3369b58820100;  // ADD sum383=109 sum383 g1_Mbb if f1
-            12'd1272: hem_ground_fetch = 52'h3371b98420100;  // ADD sum401=110 sum401 g1_Maa if f1
-            12'd1273: hem_ground_fetch = 52'h3379bd8620100;  // ADD sum402=111 sum402 g1_Mab if f1
-            12'd1274: hem_ground_fetch = 52'h3381c18820100;  // ADD sum403=112 sum403 g1_Mbb if f1
-            12'd1275: hem_ground_fetch = 52'h3389c58420100;  // ADD sum421=113 sum421 g1_Maa if f1
-            12'd1276: hem_ground_fetch = 52'h3391c98620100;  // ADD sum422=114 sum422 g1_Mab if f1
-            12'd1277: hem_ground_fetch = 52'h33a1d18820100;  // ADD sum423=116 sum423 g1_Mbb if f1
-            12'd1278: hem_ground_fetch = 52'h33a9d58420100;  // ADD sum441=117 sum441 g1_Maa if f1
-            12'd1279: hem_ground_fetch = 52'h33b1d98620100;  // ADD sum442=118 sum442 g1_Mab if f1
-            12'd1280: hem_ground_fetch = 52'h33b9dd8820100;  // ADD sum443=119 sum443 g1_Mbb if f1
-            12'd1281: hem_ground_fetch = 52'h332995a020300;  // ADD sum341=101 sum341 g3_Maa if f3
-            12'd1282: hem_ground_fetch = 52'h333199a220300;  // ADD sum342=102 sum342 g3_Mab if f3
-            12'd1283: hem_ground_fetch = 52'h33399da420300;  // ADD sum343=103 sum343 g3_Mbb if f3
-            12'd1284: hem_ground_fetch = 52'h3341a1a020300;  // ADD sum361=104 sum361 g3_Maa if f3
-            12'd1285: hem_ground_fetch = 52'h3349a5a220300;  // ADD sum362=105 sum362 g3_Mab if f3
-            12'd1286: hem_ground_fetch = 52'h3351a9a420300;  // ADD sum363=106 sum363 g3_Mbb if f3
-            12'd1287: hem_ground_fetch = 52'h3359ada020300;  // ADD sum381=107 sum381 g3_Maa if f3
-            12'd1288: hem_ground_fetch = 52'h3361b1a220300;  // ADD sum382=108 sum382 g3_Mab if f3
-            12'd1289: hem_ground_fetch = 52'h3369b5a420300;  // ADD sum383=109 sum383 g3_Mbb if f3
-            12'd1290: hem_ground_fetch = 52'h3371b99220200;  // ADD sum401=110 sum401 g2_Maa if f2
-            12'd1291: hem_ground_fetch = 52'h3379bd9420200;  // ADD sum402=111 sum402 g2_Mab if f2
-            12'd1292: hem_ground_fetch = 52'h3381c19620200;  // ADD sum403=112 sum403 g2_Mbb if f2
-            12'd1293: hem_ground_fetch = 52'h3389c59220200;  // ADD sum421=113 sum421 g2_Maa if f2
-            12'd1294: hem_ground_fetch = 52'h3391c99420200;  // ADD sum422=114 sum422 g2_Mab if f2
-            12'd1295: hem_ground_fetch = 52'h33a1d19620200;  // ADD sum423=116 sum423 g2_Mbb if f2
-            12'd1296: hem_ground_fetch = 52'h33a9d59220200;  // ADD sum441=117 sum441 g2_Maa if f2
-            12'd1297: hem_ground_fetch = 52'h33b1d99420200;  // ADD sum442=118 sum442 g2_Mab if f2
-            12'd1298: hem_ground_fetch = 52'h33b9dd9620200;  // ADD sum443=119 sum443 g2_Mbb if f2
-            12'd1299: hem_ground_fetch = 52'h332995ae20400;  // ADD sum341=101 sum341 g4_Maa if f4
-            12'd1300: hem_ground_fetch = 52'h333199b020400;  // ADD sum342=102 sum342 g4_Mab if f4
-            12'd1301: hem_ground_fetch = 52'h33399db220400;  // ADD sum343=103 sum343 g4_Mbb if f4
-            12'd1302: hem_ground_fetch = 52'h3341a1ae20400;  // ADD sum361=104 sum361 g4_Maa if f4
-            12'd1303: hem_ground_fetch = 52'h3349a5b020400;  // ADD sum362=105 sum362 g4_Mab if f4
-            12'd1304: hem_ground_fetch = 52'h3351a9b220400;  // ADD sum363=106 sum363 g4_Mbb if f4
-            12'd1305: hem_ground_fetch = 52'h3359adae20400;  // ADD sum381=107 sum381 g4_Maa if f4
-            12'd1306: hem_ground_fetch = 52'h3361b1b020400;  // ADD sum382=108 sum382 g4_Mab if f4
-            12'd1307: hem_ground_fetch = 52'h3369b5b220400;  // ADD sum383=109 sum383 g4_Mbb if f4
-            12'd1308: hem_ground_fetch = 52'h3371b9ae20400;  // ADD sum401=110 sum401 g4_Maa if f4
-            12'd1309: hem_ground_fetch = 52'h3379bdb020400;  // ADD sum402=111 sum402 g4_Mab if f4
-            12'd1310: hem_ground_fetch = 52'h3381c1b220400;  // ADD sum403=112 sum403 g4_Mbb if f4
-            12'd1311: hem_ground_fetch = 52'h3389c5a020300;  // ADD sum421=113 sum421 g3_Maa if f3
-            12'd1312: hem_ground_fetch = 52'h3391c9a220300;  // ADD sum422=114 sum422 g3_Mab if f3
-            12'd1313: hem_ground_fetch = 52'h33a1d1a420300;  // ADD sum423=116 sum423 g3_Mbb if f3
-            12'd1314: hem_ground_fetch = 52'h33a9d5a020300;  // ADD sum441=117 sum441 g3_Maa if f3
-            12'd1315: hem_ground_fetch = 52'h33b1d9a220300;  // ADD sum442=118 sum442 g3_Mab if f3
-            12'd1316: hem_ground_fetch = 52'h33b9dda420300;  // ADD sum443=119 sum443 g3_Mbb if f3
-            12'd1317: hem_ground_fetch = 52'h332995bc20500;  // ADD sum341=101 sum341 g5_Maa if f5
-            12'd1318: hem_ground_fetch = 52'h333199be20500;  // ADD sum342=102 sum342 g5_Mab if f5
-            12'd1319: hem_ground_fetch = 52'h33399dc020500;  // ADD sum343=103 sum343 g5_Mbb if f5
-            12'd1320: hem_ground_fetch = 52'h3341a1bc20500;  // ADD sum361=104 sum361 g5_Maa if f5
-            12'd1321: hem_ground_fetch = 52'h3349a5be20500;  // ADD sum362=105 sum362 g5_Mab if f5
-            12'd1322: hem_ground_fetch = 52'h3351a9c020500;  // ADD sum363=106 sum363 g5_Mbb if f5
-            12'd1323: hem_ground_fetch = 52'h3359adbc20500;  // ADD sum381=107 sum381 g5_Maa if f5
-            12'd1324: hem_ground_fetch = 52'h3361b1be20500;  // ADD sum382=108 sum382 g5_Mab if f5
-            12'd1325: hem_ground_fetch = 52'h3369b5c020500;  // ADD sum383=109 sum383 g5_Mbb if f5
-            12'd1326: hem_ground_fetch = 52'h3371b9bc20500;  // ADD sum401=110 sum401 g5_Maa if f5
-            12'd1327: hem_ground_fetch = 52'h3379bdbe20500;  // ADD sum402=111 sum402 g5_Mab if f5
-            12'd1328: hem_ground_fetch = 52'h3381c1c020500;  // ADD sum403=112 sum403 g5_Mbb if f5
-            12'd1329: hem_ground_fetch = 52'h3389c5bc20500;  // ADD sum421=113 sum421 g5_Maa if f5
-            12'd1330: hem_ground_fetch = 52'h3391c9be20500;  // ADD sum422=114 sum422 g5_Mab if f5
-            12'd1331: hem_ground_fetch = 52'h33a1d1c020500;  // ADD sum423=116 sum423 g5_Mbb if f5
-            12'd1332: hem_ground_fetch = 52'h33a9d5ae20400;  // ADD sum441=117 sum441 g4_Maa if f4
-            12'd1333: hem_ground_fetch = 52'h33b1d9b020400;  // ADD sum442=118 sum442 g4_Mab if f4
-            12'd1334: hem_ground_fetch = 52'h33b9ddb220400;  // ADD sum443=119 sum443 g4_Mbb if f4
-            12'd1335: hem_ground_fetch = 52'h90301c0e0000c;  // FLAG f6 !f7 and !f7
-            12'd1336: hem_ground_fetch = 52'h90481c0e0000c;  // FLAG f9 !f7 and !f7
-            12'd1337: hem_ground_fetch = 52'h90526d3600010;  // FLAG f10 f155 and f155
-            12'd1338: hem_ground_fetch = 52'h9058197600000;  // FLAG f11 f6 and f187
-            12'd1339: hem_ground_fetch = 52'h90301c1000008;  // FLAG f6 f7 and !f8
-            12'd1340: hem_ground_fetch = 52'h90626d3600010;  // FLAG f12 f155 and f155
-            12'd1341: hem_ground_fetch = 52'h9068257800000;  // FLAG f13 f9 and f188
-            12'd1342: hem_ground_fetch = 52'h90481c1000008;  // FLAG f9 f7 and !f8
-            12'd1343: hem_ground_fetch = 52'h23c194ce00000;  // MUL pt346=120 sum341 sum343
-            12'd1344: hem_ground_fetch = 52'h23c998cc00000;  // MUL m347=121 sum342 sum342
-            12'd1345: hem_ground_fetch = 52'h23d1a0d400000;  // MUL pt366=122 sum361 sum363
-            12'd1346: hem_ground_fetch = 52'h23d9a4d200000;  // MUL m367=123 sum362 sum362
-            12'd1347: hem_ground_fetch = 52'h23e1acda00000;  // MUL pt386=124 sum381 sum383
-            12'd1348: hem_ground_fetch = 52'h23e9b0d800000;  // MUL m387=125 sum382 sum382
-            12'd1349: hem_ground_fetch = 52'h23f1b8e000000;  // MUL pt406=126 sum401 sum403
-            12'd1350: hem_ground_fetch = 52'h23f9bcde00000;  // MUL m407=127 sum402 sum402
-            12'd1351: hem_ground_fetch = 52'h2401c4e800000;  // MUL pt426=128 sum421 sum423
-            12'd1352: hem_ground_fetch = 52'h2409c8e400000;  // MUL m427=129 sum422 sum422
-            12'd1353: hem_ground_fetch = 52'h2411d4ee00000;  // MUL pt446=130 sum441 sum443
-            12'd1354: hem_ground_fetch = 52'h2419d8ec00000;  // MUL m447=131 sum442 sum442
-            12'd1355: hem_ground_fetch = 52'h9050281600001;  // FLAG f10 f10 or f11
-            12'd1356: hem_ground_fetch = 52'h9058197800000;  // FLAG f11 f6 and f188
-            12'd1357: hem_ground_fetch = 52'h9030201000000;  // FLAG f6 f8 and f8
-            12'd1358: hem_ground_fetch = 52'h9060301a00001;  // FLAG f12 f12 or f13
-            12'd1359: hem_ground_fetch = 52'h9068257a00000;  // FLAG f13 f9 and f189
-            12'd1360: hem_ground_fetch = 52'h9048201000000;  // FLAG f9 f8 and f8
-            12'd1361: hem_ground_fetch = 52'h5426fc0000000;  // COPY sum344=132 k0
-            12'd1362: hem_ground_fetch = 52'h542efc0000000;  // COPY sum345=133 k0
-            12'd1363: hem_ground_fetch = 52'h5436fc0000000;  // COPY sum364=134 k0
-            12'd1364: hem_ground_fetch = 52'h543efc0000000;  // COPY sum365=135 k0
-            12'd1365: hem_ground_fetch = 52'h5446fc0000000;  // COPY sum384=136 k0
-            12'd1366: hem_ground_fetch = 52'h544efc0000000;  // COPY sum385=137 k0
-            12'd1367: hem_ground_fetch = 52'h5456fc0000000;  // COPY sum404=138 k0
-            12'd1368: hem_ground_fetch = 52'h545efc0000000;  // COPY sum405=139 k0
-            12'd1369: hem_ground_fetch = 52'h5466fc0000000;  // COPY sum424=140 k0
-            12'd1370: hem_ground_fetch = 52'h546efc0000000;  // COPY sum425=141 k0
-            12'd1371: hem_ground_fetch = 52'h5476fc0000000;  // COPY sum444=142 k0
-            12'd1372: hem_ground_fetch = 52'h547efc0000000;  // COPY sum445=143 k0
-            12'd1373: hem_ground_fetch = 52'h9050281600001;  // FLAG f10 f10 or f11
-            12'd1374: hem_ground_fetch = 52'h9058197a00000;  // FLAG f11 f6 and f189
-            12'd1375: hem_ground_fetch = 52'h9060301a00001;  // FLAG f12 f12 or f13
-            12'd1376: hem_ground_fetch = 52'h9030257c00000;  // FLAG f6 f9 and f190
-            12'd1377: hem_ground_fetch = 52'h9050281600001;  // FLAG f10 f10 or f11
-            12'd1378: hem_ground_fetch = 52'h9060300c00001;  // FLAG f12 f12 or f6
-            12'd1379: hem_ground_fetch = 52'h342210b620100;  // ADD sum344=132 sum344 ma9 if f1
-            12'd1380: hem_ground_fetch = 52'h342a14b820100;  // ADD sum345=133 sum345 mb12 if f1
-            12'd1381: hem_ground_fetch = 52'h343218e620000;  // ADD sum364=134 sum364 ma3 if f0
-            12'd1382: hem_ground_fetch = 52'h343a1cb420000;  // ADD sum365=135 sum365 mb6 if f0
-            12'd1383: hem_ground_fetch = 52'h344220e620000;  // ADD sum384=136 sum384 ma3 if f0
-            12'd1384: hem_ground_fetch = 52'h344a24b420000;  // ADD sum385=137 sum385 mb6 if f0
-            12'd1385: hem_ground_fetch = 52'h345228e620000;  // ADD sum404=138 sum404 ma3 if f0
-            12'd1386: hem_ground_fetch = 52'h345a2cb420000;  // ADD sum405=139 sum405 mb6 if f0
-            12'd1387: hem_ground_fetch = 52'h346230e620000;  // ADD sum424=140 sum424 ma3 if f0
-            12'd1388: hem_ground_fetch = 52'h346a34b420000;  // ADD sum425=141 sum425 mb6 if f0
-            12'd1389: hem_ground_fetch = 52'h347238e620000;  // ADD sum444=142 sum444 ma3 if f0
-            12'd1390: hem_ground_fetch = 52'h347a3cb420000;  // ADD sum445=143 sum445 mb6 if f0
-            12'd1391: hem_ground_fetch = 52'h9030001800000;  // FLAG f6 f0 and f12
-            12'd1392: hem_ground_fetch = 52'h9048001400004;  // FLAG f9 !f0 and f10
-            12'd1393: hem_ground_fetch = 52'h9058041800000;  // FLAG f11 f1 and f12
-            12'd1394: hem_ground_fetch = 52'h9068041400004;  // FLAG f13 !f1 and f10
-            12'd1395: hem_ground_fetch = 52'h9070081800000;  // FLAG f14 f2 and f12
-            12'd1396: hem_ground_fetch = 52'h9078081400004;  // FLAG f15 !f2 and f10
-            12'd1397: hem_ground_fetch = 52'h90800c1800000;  // FLAG f16 f3 and f12
-            12'd1398: hem_ground_fetch = 52'h90880c1400004;  // FLAG f17 !f3 and f10
-            12'd1399: hem_ground_fetch = 52'h9090101800000;  // FLAG f18 f4 and f12
-            12'd1400: hem_ground_fetch = 52'h9098101400004;  // FLAG f19 !f4 and f10
-            12'd1401: hem_ground_fetch = 52'h90a0141800000;  // FLAG f20 f5 and f12
-            12'd1402: hem_ground_fetch = 52'h9060141400004;  // FLAG f12 !f5 and f10
-            12'd1403: hem_ground_fetch = 52'h3481e0f280000;  // ADD det348=144 pt346 -m347
-            12'd1404: hem_ground_fetch = 52'h23c9e38e00000;  // MUL m349=121 pt346 tiny
-            12'd1405: hem_ground_fetch = 52'h33c1e8f680000;  // ADD det368=120 pt366 -m367
-            12'd1406: hem_ground_fetch = 52'h23d9eb8e00000;  // MUL m369=123 pt366 tiny
-            12'd1407: hem_ground_fetch = 52'h33d1f0fa80000;  // ADD det388=122 pt386 -m387
-            12'd1408: hem_ground_fetch = 52'h23e9f38e00000;  // MUL m389=125 pt386 tiny
-            12'd1409: hem_ground_fetch = 52'h33e1f8fe80000;  // ADD det408=124 pt406 -m407
-            12'd1410: hem_ground_fetch = 52'h23f9fb8e00000;  // MUL m409=127 pt406 tiny
-            12'd1411: hem_ground_fetch = 52'h33f2010280000;  // ADD det428=126 pt426 -m427
-            12'd1412: hem_ground_fetch = 52'h240a038e00000;  // MUL m429=129 pt426 tiny
-            12'd1413: hem_ground_fetch = 52'h3402090680000;  // ADD det448=128 pt446 -m447
-            12'd1414: hem_ground_fetch = 52'h241a0b8e00000;  // MUL m449=131 pt446 tiny
-            12'd1415: hem_ground_fetch = 52'h9048240c00001;  // FLAG f9 f9 or f6
-            12'd1416: hem_ground_fetch = 52'h8036fcca00000;  // CMP f6 k0 sum341
-            12'd1417: hem_ground_fetch = 52'h9068341600001;  // FLAG f13 f13 or f11
-            12'd1418: hem_ground_fetch = 52'h8056fcd000000;  // CMP f10 k0 sum361
-            12'd1419: hem_ground_fetch = 52'h90783c1c00001;  // FLAG f15 f15 or f14
-            12'd1420: hem_ground_fetch = 52'h805efcd600000;  // CMP f11 k0 sum381
-            12'd1421: hem_ground_fetch = 52'h9088442000001;  // FLAG f17 f17 or f16
-            12'd1422: hem_ground_fetch = 52'h8076fcdc00000;  // CMP f14 k0 sum401
-            12'd1423: hem_ground_fetch = 52'h90984c2400001;  // FLAG f19 f19 or f18
-            12'd1424: hem_ground_fetch = 52'h8086fce200000;  // CMP f16 k0 sum421
-            12'd1425: hem_ground_fetch = 52'h9060302800001;  // FLAG f12 f12 or f20
-            12'd1426: hem_ground_fetch = 52'h8096fcea00000;  // CMP f18 k0 sum441
-            12'd1427: hem_ground_fetch = 52'h9048255000000;  // FLAG f9 f9 and f168
-            12'd1428: hem_ground_fetch = 52'h9068355200000;  // FLAG f13 f13 and f169
-            12'd1429: hem_ground_fetch = 52'h90783d5400000;  // FLAG f15 f15 and f170
-            12'd1430: hem_ground_fetch = 52'h9088455600000;  // FLAG f17 f17 and f171
-            12'd1431: hem_ground_fetch = 52'h90984d5800000;  // FLAG f19 f19 and f172
-            12'd1432: hem_ground_fetch = 52'h9060315a00000;  // FLAG f12 f12 and f173
-            12'd1433: hem_ground_fetch = 52'h90a0181200000;  // FLAG f20 f6 and f9
-            12'd1434: hem_ground_fetch = 52'h90a8281a00000;  // FLAG f21 f10 and f13
-            12'd1435: hem_ground_fetch = 52'h90b02c1e00000;  // FLAG f22 f11 and f15
-            12'd1436: hem_ground_fetch = 52'h90b8382200000;  // FLAG f23 f14 and f17
-            12'd1437: hem_ground_fetch = 52'h90c0402600000;  // FLAG f24 f16 and f19
-            12'd1438: hem_ground_fetch = 52'h90c8481800000;  // FLAG f25 f18 and f12
-            12'd1439: hem_ground_fetch = 52'h342210ba20200;  // ADD sum344=132 sum344 ma15 if f2
-            12'd1440: hem_ground_fetch = 52'h342a14bc20200;  // ADD sum345=133 sum345 mb18 if f2
-            12'd1441: hem_ground_fetch = 52'h8036fcce00000;  // CMP f6 k0 sum343
-            12'd1442: hem_ground_fetch = 52'h343218ba20200;  // ADD sum364=134 sum364 ma15 if f2
-            12'd1443: hem_ground_fetch = 52'h343a1cbc20200;  // ADD sum365=135 sum365 mb18 if f2
-            12'd1444: hem_ground_fetch = 52'h8056fcd400000;  // CMP f10 k0 sum363
-            12'd1445: hem_ground_fetch = 52'h344220b620100;  // ADD sum384=136 sum384 ma9 if f1
-            12'd1446: hem_ground_fetch = 52'h344a24b820100;  // ADD sum385=137 sum385 mb12 if f1
-            12'd1447: hem_ground_fetch = 52'h805efcda00000;  // CMP f11 k0 sum383
-            12'd1448: hem_ground_fetch = 52'h345228b620100;  // ADD sum404=138 sum404 ma9 if f1
-            12'd1449: hem_ground_fetch = 52'h345a2cb820100;  // ADD sum405=139 sum405 mb12 if f1
-            12'd1450: hem_ground_fetch = 52'h8076fce000000;  // CMP f14 k0 sum403
-            12'd1451: hem_ground_fetch = 52'h346230b620100;  // ADD sum424=140 sum424 ma9 if f1
-            12'd1452: hem_ground_fetch = 52'h346a34b820100;  // ADD sum425=141 sum425 mb12 if f1
-            12'd1453: hem_ground_fetch = 52'h8086fce800000;  // CMP f16 k0 sum423
-            12'd1454: hem_ground_fetch = 52'h347238b620100;  // ADD sum444=142 sum444 ma9 if f1
-            12'd1455: hem_ground_fetch = 52'h347a3cb820100;  // ADD sum445=143 sum445 mb12 if f1
-            12'd1456: hem_ground_fetch = 52'h8096fcee00000;  // CMP f18 k0 sum443
-            12'd1457: hem_ground_fetch = 52'h80d6fd2000000;  // CMP f26 k0 det348
-            12'd1458: hem_ground_fetch = 52'h80da40f200000;  // CMP f27 det348 m349
-            12'd1459: hem_ground_fetch = 52'h80e6fcf000000;  // CMP f28 k0 det368
-            12'd1460: hem_ground_fetch = 52'h80e9e0f600000;  // CMP f29 det368 m369
-            12'd1461: hem_ground_fetch = 52'h80f6fcf400000;  // CMP f30 k0 det388
-            12'd1462: hem_ground_fetch = 52'h80f9e8fa00000;  // CMP f31 det388 m389
-            12'd1463: hem_ground_fetch = 52'h8106fcf800000;  // CMP f32 k0 det408
-            12'd1464: hem_ground_fetch = 52'h8109f0fe00000;  // CMP f33 det408 m409
-            12'd1465: hem_ground_fetch = 52'h8116fcfc00000;  // CMP f34 k0 det428
-            12'd1466: hem_ground_fetch = 52'h8119f90200000;  // CMP f35 det428 m429
-            12'd1467: hem_ground_fetch = 52'h8126fd0000000;  // CMP f36 k0 det448
-            12'd1468: hem_ground_fetch = 52'h812a010600000;  // CMP f37 det448 m449
-            12'd1469: hem_ground_fetch = 52'h9130181200000;  // FLAG f38 f6 and f9
-            12'd1470: hem_ground_fetch = 52'h9030281a00000;  // FLAG f6 f10 and f13
-            12'd1471: hem_ground_fetch = 52'h90502c1e00000;  // FLAG f10 f11 and f15
-            12'd1472: hem_ground_fetch = 52'h9058382200000;  // FLAG f11 f14 and f17
-            12'd1473: hem_ground_fetch = 52'h9070402600000;  // FLAG f14 f16 and f19
-            12'd1474: hem_ground_fetch = 52'h9080481800000;  // FLAG f16 f18 and f12
-            12'd1475: hem_ground_fetch = 52'h90d0683600008;  // FLAG f26 f26 and !f27
-            12'd1476: hem_ground_fetch = 52'h9090504c00000;  // FLAG f18 f20 and f38
-            12'd1477: hem_ground_fetch = 52'h90e0703a00008;  // FLAG f28 f28 and !f29
-            12'd1478: hem_ground_fetch = 52'h90d8540c00000;  // FLAG f27 f21 and f6
-            12'd1479: hem_ground_fetch = 52'h90f0783e00008;  // FLAG f30 f30 and !f31
-            12'd1480: hem_ground_fetch = 52'h90e8581400000;  // FLAG f29 f22 and f10
-            12'd1481: hem_ground_fetch = 52'h9100804200008;  // FLAG f32 f32 and !f33
-            12'd1482: hem_ground_fetch = 52'h90f85c1600000;  // FLAG f31 f23 and f11
-            12'd1483: hem_ground_fetch = 52'h9110884600008;  // FLAG f34 f34 and !f35
-            12'd1484: hem_ground_fetch = 52'h9108601c00000;  // FLAG f33 f24 and f14
-            12'd1485: hem_ground_fetch = 52'h9120904a00008;  // FLAG f36 f36 and !f37
-            12'd1486: hem_ground_fetch = 52'h9118642000000;  // FLAG f35 f25 and f16
-            12'd1487: hem_ground_fetch = 52'h342210be20300;  // ADD sum344=132 sum344 ma21 if f3
-            12'd1488: hem_ground_fetch = 52'h342a14c020300;  // ADD sum345=133 sum345 mb24 if f3
-            12'd1489: hem_ground_fetch = 52'h9090483400000;  // FLAG f18 f18 and f26
-            12'd1490: hem_ground_fetch = 52'h343218be20300;  // ADD sum364=134 sum364 ma21 if f3
-            12'd1491: hem_ground_fetch = 52'h343a1cc020300;  // ADD sum365=135 sum365 mb24 if f3
-            12'd1492: hem_ground_fetch = 52'h90d86c3800000;  // FLAG f27 f27 and f28
-            12'd1493: hem_ground_fetch = 52'h344220be20300;  // ADD sum384=136 sum384 ma21 if f3
-            12'd1494: hem_ground_fetch = 52'h344a24c020300;  // ADD sum385=137 sum385 mb24 if f3
-            12'd1495: hem_ground_fetch = 52'h90e8743c00000;  // FLAG f29 f29 and f30
-            12'd1496: hem_ground_fetch = 52'h345228ba20200;  // ADD sum404=138 sum404 ma15 if f2
-            12'd1497: hem_ground_fetch = 52'h345a2cbc20200;  // ADD sum405=139 sum405 mb18 if f2
-            12'd1498: hem_ground_fetch = 52'h90f87c4000000;  // FLAG f31 f31 and f32
-            12'd1499: hem_ground_fetch = 52'h346230ba20200;  // ADD sum424=140 sum424 ma15 if f2
-            12'd1500: hem_ground_fetch = 52'h346a34bc20200;  // ADD sum425=141 sum425 mb18 if f2
-            12'd1501: hem_ground_fetch = 52'h9108844400000;  // FLAG f33 f33 and f34
-            12'd1502: hem_ground_fetch = 52'h347238ba20200;  // ADD sum444=142 sum444 ma15 if f2
-            12'd1503: hem_ground_fetch = 52'h347a3cbc20200;  // ADD sum445=143 sum445 mb18 if f2
-            12'd1504: hem_ground_fetch = 52'h91188c4800000;  // FLAG f35 f35 and f36
-            12'd1505: hem_ground_fetch = 52'h43ca400021200;  // RECIP r352=121 det348 if f18
-            12'd1506: hem_ground_fetch = 52'h342210c220400;  // ADD sum344=132 sum344 ma27 if f4
-            12'd1507: hem_ground_fetch = 52'h342a14c420400;  // ADD sum345=133 sum345 mb30 if f4
-            12'd1508: hem_ground_fetch = 52'h90d0502400008;  // FLAG f26 f20 and !f18
-            12'd1509: hem_ground_fetch = 52'h90e0504c00004;  // FLAG f28 !f20 and f38
-            12'd1510: hem_ground_fetch = 52'h343218c220400;  // ADD sum364=134 sum364 ma27 if f4
-            12'd1511: hem_ground_fetch = 52'h343a1cc420400;  // ADD sum365=135 sum365 mb30 if f4
-            12'd1512: hem_ground_fetch = 52'h90a0543600008;  // FLAG f20 f21 and !f27
-            12'd1513: hem_ground_fetch = 52'h90f0540c00004;  // FLAG f30 !f21 and f6
-            12'd1514: hem_ground_fetch = 52'h344220c220400;  // ADD sum384=136 sum384 ma27 if f4
-            12'd1515: hem_ground_fetch = 52'h344a24c420400;  // ADD sum385=137 sum385 mb30 if f4
-            12'd1516: hem_ground_fetch = 52'h9030583a00008;  // FLAG f6 f22 and !f29
-            12'd1517: hem_ground_fetch = 52'h90a8581400004;  // FLAG f21 !f22 and f10
-            12'd1518: hem_ground_fetch = 52'h345228c220400;  // ADD sum404=138 sum404 ma27 if f4
-            12'd1519: hem_ground_fetch = 52'h345a2cc420400;  // ADD sum405=139 sum405 mb30 if f4
-            12'd1520: hem_ground_fetch = 52'h90505c3e00008;  // FLAG f10 f23 and !f31
-            12'd1521: hem_ground_fetch = 52'h90b05c1600004;  // FLAG f22 !f23 and f11
-            12'd1522: hem_ground_fetch = 52'h346230be20300;  // ADD sum424=140 sum424 ma21 if f3
-            12'd1523: hem_ground_fetch = 52'h346a34c020300;  // ADD sum425=141 sum425 mb24 if f3
-            12'd1524: hem_ground_fetch = 52'h9058604200008;  // FLAG f11 f24 and !f33
-            12'd1525: hem_ground_fetch = 52'h90b8601c00004;  // FLAG f23 !f24 and f14
-            12'd1526: hem_ground_fetch = 52'h347238be20300;  // ADD sum444=142 sum444 ma21 if f3
-            12'd1527: hem_ground_fetch = 52'h347a3cc020300;  // ADD sum445=143 sum445 mb24 if f3
-            12'd1528: hem_ground_fetch = 52'h9070644600008;  // FLAG f14 f25 and !f35
-            12'd1529: hem_ground_fetch = 52'h90c0642000004;  // FLAG f24 !f25 and f16
-            12'd1530: hem_ground_fetch = 52'h43d9940021a00;  // RECIP r359=123 sum341 if f26
-            12'd1531: hem_ground_fetch = 52'h43e99c0021c00;  // RECIP r360=125 sum343 if f28
-            12'd1532: hem_ground_fetch = 52'h43f9a00021400;  // RECIP r379=127 sum361 if f20
-            12'd1533: hem_ground_fetch = 52'h4409a80021e00;  // RECIP r380=129 sum363 if f30
-            12'd1534: hem_ground_fetch = 52'h4411ac0020600;  // RECIP r399=130 sum381 if f6
-            12'd1535: hem_ground_fetch = 52'h4419b40021500;  // RECIP r400=131 sum383 if f21
-            12'd1536: hem_ground_fetch = 52'h4481b80020a00;  // RECIP r419=144 sum401 if f10
-            12'd1537: hem_ground_fetch = 52'h4489c00021600;  // RECIP r420=145 sum403 if f22
-            12'd1538: hem_ground_fetch = 52'h4491c40020b00;  // RECIP r439=146 sum421 if f11
-            12'd1539: hem_ground_fetch = 52'h4499d00021700;  // RECIP r440=147 sum423 if f23
-            12'd1540: hem_ground_fetch = 52'h44a1d40020e00;  // RECIP r459=148 sum441 if f14
-            12'd1541: hem_ground_fetch = 52'h44a9e00021b00;  // RECIP r372=149 det368 if f27
-            12'd1542: hem_ground_fetch = 52'h43c1dc0021800;  // RECIP r460=120 sum443 if f24
-            12'd1543: hem_ground_fetch = 52'h342210c620500;  // ADD sum344=132 sum344 ma33 if f5
-            12'd1544: hem_ground_fetch = 52'h342a14c820500;  // ADD sum345=133 sum345 mb36 if f5
-            12'd1545: hem_ground_fetch = 52'h343218c620500;  // ADD sum364=134 sum364 ma33 if f5
-            12'd1546: hem_ground_fetch = 52'h343a1cc820500;  // ADD sum365=135 sum365 mb36 if f5
-            12'd1547: hem_ground_fetch = 52'h344220c620500;  // ADD sum384=136 sum384 ma33 if f5
-            12'd1548: hem_ground_fetch = 52'h344a24c820500;  // ADD sum385=137 sum385 mb36 if f5
-            12'd1549: hem_ground_fetch = 52'h345228c620500;  // ADD sum404=138 sum404 ma33 if f5
-            12'd1550: hem_ground_fetch = 52'h345a2cc820500;  // ADD sum405=139 sum405 mb36 if f5
-            12'd1551: hem_ground_fetch = 52'h346230c620500;  // ADD sum424=140 sum424 ma33 if f5
-            12'd1552: hem_ground_fetch = 52'h346a34c820500;  // ADD sum425=141 sum425 mb36 if f5
-            12'd1553: hem_ground_fetch = 52'h347238c220400;  // ADD sum444=142 sum444 ma27 if f4
-            12'd1554: hem_ground_fetch = 52'h347a3cc420400;  // ADD sum445=143 sum445 mb30 if f4
-            12'd1555: hem_ground_fetch = 52'h24b19d0800000;  // MUL m353=150 sum343 sum344
-            12'd1556: hem_ground_fetch = 52'h2339990a00000;  // MUL m354=103 sum342 sum345
-            12'd1557: hem_ground_fetch = 52'h24b9950a00000;  // MUL m356=151 sum341 sum345
-            12'd1558: hem_ground_fetch = 52'h2329990800000;  // MUL m357=101 sum342 sum344
-            12'd1559: hem_ground_fetch = 52'h2331a90c00000;  // MUL m373=102 sum363 sum364
-            12'd1560: hem_ground_fetch = 52'h2351a50e00000;  // MUL m374=106 sum362 sum365
-            12'd1561: hem_ground_fetch = 52'h24c1a10e00000;  // MUL m376=152 sum361 sum365
-            12'd1562: hem_ground_fetch = 52'h2341a50c00000;  // MUL m377=104 sum362 sum364
-            12'd1563: hem_ground_fetch = 52'h2349b51000000;  // MUL m393=105 sum383 sum384
-            12'd1564: hem_ground_fetch = 52'h2369b11200000;  // MUL m394=109 sum382 sum385
-            12'd1565: hem_ground_fetch = 52'h24c9ad1200000;  // MUL m396=153 sum381 sum385
-            12'd1566: hem_ground_fetch = 52'h2359b11000000;  // MUL m397=107 sum382 sum384
-            12'd1567: hem_ground_fetch = 52'h2361c11400000;  // MUL m413=108 sum403 sum404
-            12'd1568: hem_ground_fetch = 52'h2381bd1600000;  // MUL m414=112 sum402 sum405
-            12'd1569: hem_ground_fetch = 52'h24d1b91600000;  // MUL m416=154 sum401 sum405
-            12'd1570: hem_ground_fetch = 52'h2371bd1400000;  // MUL m417=110 sum402 sum404
-            12'd1571: hem_ground_fetch = 52'h2379d11800000;  // MUL m433=111 sum423 sum424
-            12'd1572: hem_ground_fetch = 52'h23a1c91a00000;  // MUL m434=116 sum422 sum425
-            12'd1573: hem_ground_fetch = 52'h24d9c51a00000;  // MUL m436=155 sum421 sum425
-            12'd1574: hem_ground_fetch = 52'h2389c91800000;  // MUL m437=113 sum422 sum424
-            12'd1575: hem_ground_fetch = 52'h2391dd1c00000;  // MUL m453=114 sum443 sum444
-            12'd1576: hem_ground_fetch = 52'h23b9d91e00000;  // MUL m454=119 sum442 sum445
-            12'd1577: hem_ground_fetch = 52'h44e1e80021d00;  // RECIP r392=156 det388 if f29
-            12'd1578: hem_ground_fetch = 52'h23d1d51e00000;  // MUL m456=122 sum441 sum445
-            12'd1579: hem_ground_fetch = 52'h23a9d91c00000;  // MUL m457=117 sum442 sum444
-            12'd1580: hem_ground_fetch = 52'h33b258ce80000;  // ADD a355=118 m353 -m354
-            12'd1581: hem_ground_fetch = 52'h333a5cca80000;  // ADD a358=103 m356 -m357
-            12'd1582: hem_ground_fetch = 52'h332998d480000;  // ADD a375=101 m373 -m374
-            12'd1583: hem_ground_fetch = 52'h333260d080000;  // ADD a378=102 m376 -m377
-            12'd1584: hem_ground_fetch = 52'h3341a4da80000;  // ADD a395=104 m393 -m394
-            12'd1585: hem_ground_fetch = 52'h334a64d680000;  // ADD a398=105 m396 -m397
-            12'd1586: hem_ground_fetch = 52'h3351b0e080000;  // ADD a415=106 m413 -m414
-            12'd1587: hem_ground_fetch = 52'h335a68dc80000;  // ADD a418=107 m416 -m417
-            12'd1588: hem_ground_fetch = 52'h3361bce880000;  // ADD a435=108 m433 -m434
-            12'd1589: hem_ground_fetch = 52'h336a6ce280000;  // ADD a438=109 m436 -m437
-            12'd1590: hem_ground_fetch = 52'h3371c8ee80000;  // ADD a455=110 m453 -m454
-            12'd1591: hem_ground_fetch = 52'h3379e8ea80000;  // ADD a458=111 m456 -m457
-            12'd1592: hem_ground_fetch = 52'h5386fc0000000;  // COPY xa350=112 k0
-            12'd1593: hem_ground_fetch = 52'h538efc0000000;  // COPY xb351=113 k0
-            12'd1594: hem_ground_fetch = 52'h5396fc0000000;  // COPY xa370=114 k0
-            12'd1595: hem_ground_fetch = 52'h53a6fc0000000;  // COPY xb371=116 k0
-            12'd1596: hem_ground_fetch = 52'h53aefc0000000;  // COPY xa390=117 k0
-            12'd1597: hem_ground_fetch = 52'h53befc0000000;  // COPY xb391=119 k0
-            12'd1598: hem_ground_fetch = 52'h53d6fc0000000;  // COPY xa410=122 k0
-            12'd1599: hem_ground_fetch = 52'h54b6fc0000000;  // COPY xb411=150 k0
-            12'd1600: hem_ground_fetch = 52'h54befc0000000;  // COPY xa430=151 k0
-            12'd1601: hem_ground_fetch = 52'h54c6fc0000000;  // COPY xb431=152 k0
-            12'd1602: hem_ground_fetch = 52'h54cefc0000000;  // COPY xa450=153 k0
-            12'd1603: hem_ground_fetch = 52'h54d6fc0000000;  // COPY xb451=154 k0
-            12'd1604: hem_ground_fetch = 52'h2381d8f221200;  // MUL xa350=112 a355 r352 if f18
-            12'd1605: hem_ground_fetch = 52'h23899cf221200;  // MUL xb351=113 a358 r352 if f18
-            12'd1606: hem_ground_fetch = 52'h2391952a21b00;  // MUL xa370=114 a375 r372 if f27
-            12'd1607: hem_ground_fetch = 52'h23a1992a21b00;  // MUL xb371=116 a378 r372 if f27
-            12'd1608: hem_ground_fetch = 52'h90801c0e0000c;  // FLAG f16 !f7 and !f7
-            12'd1609: hem_ground_fetch = 52'h90ca6d3600010;  // FLAG f25 f155 and f155
-            12'd1610: hem_ground_fetch = 52'h9100417400000;  // FLAG f32 f16 and f186
-            12'd1611: hem_ground_fetch = 52'h238210f621a00;  // MUL xa350=112 sum344 r359 if f26
-            12'd1612: hem_ground_fetch = 52'h238a14fa21c00;  // MUL xb351=113 sum345 r360 if f28
-            12'd1613: hem_ground_fetch = 52'h4329f00021f00;  // RECIP r412=101 det408 if f31
-            12'd1614: hem_ground_fetch = 52'h23a9a13821d00;  // MUL xa390=117 a395 r392 if f29
-            12'd1615: hem_ground_fetch = 52'h23b9a53821d00;  // MUL xb391=119 a398 r392 if f29
-            12'd1616: hem_ground_fetch = 52'h239218fe21400;  // MUL xa370=114 sum364 r379 if f20
-            12'd1617: hem_ground_fetch = 52'h23a21d0221e00;  // MUL xb371=116 sum365 r380 if f30
-            12'd1618: hem_ground_fetch = 52'h90801c1000008;  // FLAG f16 f7 and !f8
-            12'd1619: hem_ground_fetch = 52'h3711c574a0900;  // ADD r0_zg0=226 xb351 -g0_b if f9
-            12'd1620: hem_ground_fetch = 52'h371ae4e0a0900;  // ADD r0_zg1=227 g0_a -xa350 if f9
-            12'd1621: hem_ground_fetch = 52'h23aa210420600;  // MUL xa390=117 sum384 r399 if f6
-            12'd1622: hem_ground_fetch = 52'h23ba250621500;  // MUL xb391=119 sum385 r400 if f21
-            12'd1623: hem_ground_fetch = 52'h374300e4a0d00;  // ADD r1_zg1=232 g1_a -xa370 if f13
-            12'd1624: hem_ground_fetch = 52'h3739d182a0d00;  // ADD r1_zg0=231 xb371 -g1_b if f13
-            12'd1625: hem_ground_fetch = 52'h90c8644000001;  // FLAG f25 f25 or f32
-            12'd1626: hem_ground_fetch = 52'h9038417600000;  // FLAG f7 f16 and f187
-            12'd1627: hem_ground_fetch = 52'h9080201000000;  // FLAG f16 f8 and f8
-            12'd1628: hem_ground_fetch = 52'h376b1ceaa0f00;  // ADD r2_zg1=237 g2_a -xa390 if f15
-            12'd1629: hem_ground_fetch = 52'h3761dd90a0f00;  // ADD r2_zg0=236 xb391 -g2_b if f15
-            12'd1630: hem_ground_fetch = 52'h90c8640e00001;  // FLAG f25 f25 or f7
-            12'd1631: hem_ground_fetch = 52'h9038417800000;  // FLAG f7 f16 and f188
-            12'd1632: hem_ground_fetch = 52'h9040483400001;  // FLAG f8 f18 or f26
-            12'd1633: hem_ground_fetch = 52'h9080483800001;  // FLAG f16 f18 or f28
-            12'd1634: hem_ground_fetch = 52'h5722f40020900;  // COPY r0_wg00=228 g0_Mbb if f9
-            12'd1635: hem_ground_fetch = 52'h572af00120900;  // COPY r0_wg01=229 -g0_Mab if f9
-            12'd1636: hem_ground_fetch = 52'h5732ec0020900;  // COPY r0_wg11=230 g0_Maa if f9
-            12'd1637: hem_ground_fetch = 52'h90486c2800001;  // FLAG f9 f27 or f20
-            12'd1638: hem_ground_fetch = 52'h90906c3c00001;  // FLAG f18 f27 or f30
-            12'd1639: hem_ground_fetch = 52'h574b100020d00;  // COPY r1_wg00=233 g1_Mbb if f13
-            12'd1640: hem_ground_fetch = 52'h57530c0120d00;  // COPY r1_wg01=234 -g1_Mab if f13
-            12'd1641: hem_ground_fetch = 52'h575b080020d00;  // COPY r1_wg11=235 g1_Maa if f13
-            12'd1642: hem_ground_fetch = 52'h9068740c00001;  // FLAG f13 f29 or f6
-            12'd1643: hem_ground_fetch = 52'h9030742a00001;  // FLAG f6 f29 or f21
-            12'd1644: hem_ground_fetch = 52'h57732c0020f00;  // COPY r2_wg00=238 g2_Mbb if f15
-            12'd1645: hem_ground_fetch = 52'h577b280120f00;  // COPY r2_wg01=239 -g2_Mab if f15
-            12'd1646: hem_ground_fetch = 52'h5783240020f00;  // COPY r2_wg11=240 g2_Maa if f15
-            12'd1647: hem_ground_fetch = 52'h90787c1400001;  // FLAG f15 f31 or f10
-            12'd1648: hem_ground_fetch = 52'h90a07c2c00001;  // FLAG f20 f31 or f22
-            12'd1649: hem_ground_fetch = 52'h4331f80022100;  // RECIP r432=102 det428 if f33
-            12'd1650: hem_ground_fetch = 52'h23d1a8ca21f00;  // MUL xa410=122 a415 r412 if f31
-            12'd1651: hem_ground_fetch = 52'h24b1acca21f00;  // MUL xb411=150 a418 r412 if f31
-            12'd1652: hem_ground_fetch = 52'h579b480021100;  // COPY r3_wg00=243 g3_Mbb if f17
-            12'd1653: hem_ground_fetch = 52'h57a3440121100;  // COPY r3_wg01=244 -g3_Mab if f17
-            12'd1654: hem_ground_fetch = 52'h57ab400021100;  // COPY r3_wg11=245 g3_Maa if f17
-            12'd1655: hem_ground_fetch = 52'h90a8841600001;  // FLAG f21 f33 or f11
-            12'd1656: hem_ground_fetch = 52'h90d0842e00001;  // FLAG f26 f33 or f23
-            12'd1657: hem_ground_fetch = 52'h23d2292020a00;  // MUL xa410=122 sum404 r419 if f10
-            12'd1658: hem_ground_fetch = 52'h24b22d2221600;  // MUL xb411=150 sum405 r420 if f22
-            12'd1659: hem_ground_fetch = 52'h57c3640021300;  // COPY r4_wg00=248 g4_Mbb if f19
-            12'd1660: hem_ground_fetch = 52'h57cb600121300;  // COPY r4_wg01=249 -g4_Mab if f19
-            12'd1661: hem_ground_fetch = 52'h57d35c0021300;  // COPY r4_wg11=250 g4_Maa if f19
-            12'd1662: hem_ground_fetch = 52'h90508c1c00001;  // FLAG f10 f35 or f14
-            12'd1663: hem_ground_fetch = 52'h90b08c3000001;  // FLAG f22 f35 or f24
-            12'd1664: hem_ground_fetch = 52'h379338f4a1100;  // ADD r3_zg1=242 g3_a -xa410 if f17
-            12'd1665: hem_ground_fetch = 52'h378a599ea1100;  // ADD r3_zg0=241 xb411 -g3_b if f17
-            12'd1666: hem_ground_fetch = 52'h57eb800020c00;  // COPY r5_wg00=253 g5_Mbb if f12
-            12'd1667: hem_ground_fetch = 52'h57f37c0120c00;  // COPY r5_wg01=254 -g5_Mab if f12
-            12'd1668: hem_ground_fetch = 52'h57fb780020c00;  // COPY r5_wg11=255 g5_Maa if f12
-            12'd1669: hem_ground_fetch = 52'h90c8640e00001;  // FLAG f25 f25 or f7
-            12'd1670: hem_ground_fetch = 52'h92a0202000001;  // FLAG f84 f8 or f16
-            12'd1671: hem_ground_fetch = 52'h92d0416800008;  // FLAG f90 f16 and !f180
-            12'd1672: hem_ground_fetch = 52'h9300215c00008;  // FLAG f96 f8 and !f174
-            12'd1673: hem_ground_fetch = 52'h92a8242400001;  // FLAG f85 f9 or f18
-            12'd1674: hem_ground_fetch = 52'h92d8496a00008;  // FLAG f91 f18 and !f181
-            12'd1675: hem_ground_fetch = 52'h9308255e00008;  // FLAG f97 f9 and !f175
-            12'd1676: hem_ground_fetch = 52'h92b0340c00001;  // FLAG f86 f13 or f6
-            12'd1677: hem_ground_fetch = 52'h92e0196c00008;  // FLAG f92 f6 and !f182
-            12'd1678: hem_ground_fetch = 52'h9310356000008;  // FLAG f98 f13 and !f176
-            12'd1679: hem_ground_fetch = 52'h92b83c2800001;  // FLAG f87 f15 or f20
-            12'd1680: hem_ground_fetch = 52'h92e8516e00008;  // FLAG f93 f20 and !f183
-            12'd1681: hem_ground_fetch = 52'h93183d6200008;  // FLAG f99 f15 and !f177
-            12'd1682: hem_ground_fetch = 52'h92c0543400001;  // FLAG f88 f21 or f26
-            12'd1683: hem_ground_fetch = 52'h92f0697000008;  // FLAG f94 f26 and !f184
-            12'd1684: hem_ground_fetch = 52'h9320556400008;  // FLAG f100 f21 and !f178
-            12'd1685: hem_ground_fetch = 52'h432a000022300;  // RECIP r452=101 det448 if f35
-            12'd1686: hem_ground_fetch = 52'h24b9b0cc22100;  // MUL xa430=151 a435 r432 if f33
-            12'd1687: hem_ground_fetch = 52'h24c1b4cc22100;  // MUL xb431=152 a438 r432 if f33
-            12'd1688: hem_ground_fetch = 52'h92c8282c00001;  // FLAG f89 f10 or f22
-            12'd1689: hem_ground_fetch = 52'h92f8597200008;  // FLAG f95 f22 and !f185
-            12'd1690: hem_ground_fetch = 52'h9328296600008;  // FLAG f101 f10 and !f179
-            12'd1691: hem_ground_fetch = 52'h24ba312420b00;  // MUL xa430=151 sum424 r439 if f11
-            12'd1692: hem_ground_fetch = 52'h24c2352621700;  // MUL xb431=152 sum425 r440 if f23
-            12'd1693: hem_ground_fetch = 52'h37bb552ea1300;  // ADD r4_zg1=247 g4_a -xa430 if f19
-            12'd1694: hem_ground_fetch = 52'h37b261aca1300;  // ADD r4_zg0=246 xb431 -g4_b if f19
-            12'd1695: hem_ground_fetch = 52'h24c9b8ca22300;  // MUL xa450=153 a455 r452 if f35
-            12'd1696: hem_ground_fetch = 52'h24d1bcca22300;  // MUL xb451=154 a458 r452 if f35
-            12'd1697: hem_ground_fetch = 52'h24ca392820e00;  // MUL xa450=153 sum444 r459 if f14
-            12'd1698: hem_ground_fetch = 52'h24d23cf021800;  // MUL xb451=154 sum445 r460 if f24
-            12'd1699: hem_ground_fetch = 52'h37e37132a0c00;  // ADD r5_zg1=252 g5_a -xa450 if f12
-            12'd1700: hem_ground_fetch = 52'h37da69baa0c00;  // ADD r5_zg0=251 xb451 -g5_b if f12
-            12'd1701: hem_ground_fetch = 52'h532efc0000000;  // COPY sum461=101 k0
-            12'd1702: hem_ground_fetch = 52'h5336fc0000000;  // COPY sum462=102 k0
-            12'd1703: hem_ground_fetch = 52'h533efc0000000;  // COPY sum463=103 k0
-            12'd1704: hem_ground_fetch = 52'h3329957620000;  // ADD sum461=101 sum461 g0_Maa if f0
-            12'd1705: hem_ground_fetch = 52'h3331997820000;  // ADD sum462=102 sum462 g0_Mab if f0
-            12'd1706: hem_ground_fetch = 52'h33399d7a20000;  // ADD sum463=103 sum463 g0_Mbb if f0
-            12'd1707: hem_ground_fetch = 52'h5346fc0000000;  // COPY sum464=104 k0
-            12'd1708: hem_ground_fetch = 52'h534efc0000000;  // COPY sum465=105 k0
-            12'd1709: hem_ground_fetch = 52'h9258653600000;  // FLAG f75 f25 and f155
-            12'd1710: hem_ground_fetch = 52'h3341a0e620000;  // ADD sum464=104 sum464 ma3 if f0
-            12'd1711: hem_ground_fetch = 52'h3329958420100;  // ADD sum461=101 sum461 g1_Maa if f1
-            12'd1712: hem_ground_fetch = 52'h3331998620100;  // ADD sum462=102 sum462 g1_Mab if f1
-            12'd1713: hem_ground_fetch = 52'h33399d8820100;  // ADD sum463=103 sum463 g1_Mbb if f1
-            12'd1714: hem_ground_fetch = 52'h3349a4b420000;  // ADD sum465=105 sum465 mb6 if f0
-            12'd1715: hem_ground_fetch = 52'h52d6fc0000000;  // COPY xa470=90 k0
-            12'd1716: hem_ground_fetch = 52'h5356fc0000000;  // COPY xb471=106 k0
-            12'd1717: hem_ground_fetch = 52'h3341a0b620100;  // ADD sum464=104 sum464 ma9 if f1
-            12'd1718: hem_ground_fetch = 52'h3329959220200;  // ADD sum461=101 sum461 g2_Maa if f2
-            12'd1719: hem_ground_fetch = 52'h3331999420200;  // ADD sum462=102 sum462 g2_Mab if f2
-            12'd1720: hem_ground_fetch = 52'h33399d9620200;  // ADD sum463=103 sum463 g2_Mbb if f2
-            12'd1721: hem_ground_fetch = 52'h3349a4b820100;  // ADD sum465=105 sum465 mb12 if f1
-            12'd1722: hem_ground_fetch = 52'h52defc0000000;  // COPY W485=91 k0
-            12'd1723: hem_ground_fetch = 52'h62e16800000f6;  // CIN mx0487=92 MX0 e-10
-            12'd1724: hem_ground_fetch = 52'h3341a0ba20200;  // ADD sum464=104 sum464 ma15 if f2
-            12'd1725: hem_ground_fetch = 52'h332995a020300;  // ADD sum461=101 sum461 g3_Maa if f3
-            12'd1726: hem_ground_fetch = 52'h333199a220300;  // ADD sum462=102 sum462 g3_Mab if f3
-            12'd1727: hem_ground_fetch = 52'h33399da420300;  // ADD sum463=103 sum463 g3_Mbb if f3
-            12'd1728: hem_ground_fetch = 52'h3349a4bc20200;  // ADD sum465=105 sum465 mb18 if f2
-            12'd1729: hem_ground_fetch = 52'h62e98000000f6;  // CIN my0488=93 MY0 e-10
-            12'd1730: hem_ground_fetch = 52'h32d96d7c20000;  // ADD W485=91 W485 g0_om if f0
-            12'd1731: hem_ground_fetch = 52'h3341a0be20300;  // ADD sum464=104 sum464 ma21 if f3
-            12'd1732: hem_ground_fetch = 52'h332995ae20400;  // ADD sum461=101 sum461 g4_Maa if f4
-            12'd1733: hem_ground_fetch = 52'h333199b020400;  // ADD sum462=102 sum462 g4_Mab if f4
-            12'd1734: hem_ground_fetch = 52'h33399db220400;  // ADD sum463=103 sum463 g4_Mbb if f4
-            12'd1735: hem_ground_fetch = 52'h3349a4c020300;  // ADD sum465=105 sum465 mb24 if f3
-            12'd1736: hem_ground_fetch = 52'h62f19800000f6;  // CIN mz0489=94 MZ0 e-10
-            12'd1737: hem_ground_fetch = 52'h62f96c00000f6;  // CIN mx1496=95 MX1 e-10
-            12'd1738: hem_ground_fetch = 52'h3341a0c220400;  // ADD sum464=104 sum464 ma27 if f4
-            12'd1739: hem_ground_fetch = 52'h332995bc20500;  // ADD sum461=101 sum461 g5_Maa if f5
-            12'd1740: hem_ground_fetch = 52'h333199be20500;  // ADD sum462=102 sum462 g5_Mab if f5
-            12'd1741: hem_ground_fetch = 52'h33399dc020500;  // ADD sum463=103 sum463 g5_Mbb if f5
-            12'd1742: hem_ground_fetch = 52'h3349a4c420400;  // ADD sum465=105 sum465 mb30 if f4
-            12'd1743: hem_ground_fetch = 52'h63018400000f6;  // CIN my1497=96 MY1 e-10
-            12'd1744: hem_ground_fetch = 52'h32d96d8a20100;  // ADD W485=91 W485 g1_om if f1
-            12'd1745: hem_ground_fetch = 52'h3341a0c620500;  // ADD sum464=104 sum464 ma33 if f5
-            12'd1746: hem_ground_fetch = 52'h8036fcca00000;  // CMP f6 k0 sum461
-            12'd1747: hem_ground_fetch = 52'h230998cc00000;  // MUL m467=97 sum462 sum462
-            12'd1748: hem_ground_fetch = 52'h231194ce00000;  // MUL pt466=98 sum461 sum463
-            12'd1749: hem_ground_fetch = 52'h9038189600000;  // FLAG f7 f6 and f75
-            12'd1750: hem_ground_fetch = 52'h8036fcce00000;  // CMP f6 k0 sum463
-            12'd1751: hem_ground_fetch = 52'h3349a4c820500;  // ADD sum465=105 sum465 mb36 if f5
-            12'd1752: hem_ground_fetch = 52'h23199cd000000;  // MUL m476=99 sum463 sum464
-            12'd1753: hem_ground_fetch = 52'h9040189600000;  // FLAG f8 f6 and f75
-            12'd1754: hem_ground_fetch = 52'h90301c1000000;  // FLAG f6 f7 and f8
-            12'd1755: hem_ground_fetch = 52'h332188c280000;  // ADD det468=100 pt466 -m467
-            12'd1756: hem_ground_fetch = 52'h23098b8e00000;  // MUL m469=97 pt466 tiny
-            12'd1757: hem_ground_fetch = 52'h90481c1000004;  // FLAG f9 !f7 and f8
-            12'd1758: hem_ground_fetch = 52'h43119c0020900;  // RECIP r484=98 sum463 if f9
-            12'd1759: hem_ground_fetch = 52'h235998d200000;  // MUL m477=107 sum462 sum465
-            12'd1760: hem_ground_fetch = 52'h236194d200000;  // MUL m479=108 sum461 sum465
-            12'd1761: hem_ground_fetch = 52'h236998d000000;  // MUL m480=109 sum462 sum464
-            12'd1762: hem_ground_fetch = 52'h8046fcc800000;  // CMP f8 k0 det468
-            12'd1763: hem_ground_fetch = 52'h805190c200000;  // CMP f10 det468 m469
-            12'd1764: hem_ground_fetch = 52'h3309797020000;  // ADD a493=97 mz0489 g0_h if f0
-            12'd1765: hem_ground_fetch = 52'h62f19c00000f6;  // CIN mz1498=94 MZ1 e-10
-            12'd1766: hem_ground_fetch = 52'h9040201400008;  // FLAG f8 f8 and !f10
-            12'd1767: hem_ground_fetch = 52'h9030181000000;  // FLAG f6 f6 and f8
-            12'd1768: hem_ground_fetch = 52'h4371900020600;  // RECIP r475=110 det468 if f6
-            12'd1769: hem_ground_fetch = 52'h90401c0c00008;  // FLAG f8 f7 and !f6
-            12'd1770: hem_ground_fetch = 52'h4321940020800;  // RECIP r483=100 sum461 if f8
-            12'd1771: hem_ground_fetch = 52'h33798cd680000;  // ADD a478=111 m476 -m477
-            12'd1772: hem_ground_fetch = 52'h3319b0da80000;  // ADD a481=99 m479 -m480
-            12'd1773: hem_ground_fetch = 52'h63597000000f6;  // CIN mx2505=107 MX2 e-10
-            12'd1774: hem_ground_fetch = 52'h63618800000f6;  // CIN my2506=108 MY2 e-10
-            12'd1775: hem_ground_fetch = 52'h32d96d9820200;  // ADD W485=91 W485 g2_om if f2
-            12'd1776: hem_ground_fetch = 52'h3369797e20100;  // ADD a502=109 mz1498 g1_h if f1
-            12'd1777: hem_ground_fetch = 52'h62f1a000000f6;  // CIN mz2507=94 MZ2 e-10
-            12'd1778: hem_ground_fetch = 52'h63817400000f6;  // CIN mx3514=112 MX3 e-10
-            12'd1779: hem_ground_fetch = 52'h63898c00000f6;  // CIN my3515=113 MY3 e-10
-            12'd1780: hem_ground_fetch = 52'h6391a400000f6;  // CIN mz3516=114 MZ3 e-10
-            12'd1781: hem_ground_fetch = 52'h63997800000f6;  // CIN mx4523=115 MX4 e-10
-            12'd1782: hem_ground_fetch = 52'h32d96da620300;  // ADD W485=91 W485 g3_om if f3
-            12'd1783: hem_ground_fetch = 52'h33a1798c20200;  // ADD a511=116 mz2507 g2_h if f2
-            12'd1784: hem_ground_fetch = 52'h62f19000000f6;  // CIN my4524=94 MY4 e-10
-            12'd1785: hem_ground_fetch = 52'h53aefc0000000;  // COPY tot486=117 k0
-            12'd1786: hem_ground_fetch = 52'h33b1c99a20300;  // ADD a520=118 mz3516 g3_h if f3
-            12'd1787: hem_ground_fetch = 52'h6391a800000f6;  // CIN mz4525=114 MZ4 e-10
-            12'd1788: hem_ground_fetch = 52'h63b97c00000f6;  // CIN mx5532=119 MX5 e-10
-            12'd1789: hem_ground_fetch = 52'h32d96db420400;  // ADD W485=91 W485 g4_om if f4
-            12'd1790: hem_ground_fetch = 52'h63c19400000f6;  // CIN my5533=120 MY5 e-10
-            12'd1791: hem_ground_fetch = 52'h63c9ac00000f6;  // CIN mz5534=121 MZ5 e-10
-            12'd1792: hem_ground_fetch = 52'h53d6fc0000000;  // COPY C472=122 k0
-            12'd1793: hem_ground_fetch = 52'h33d9c9a820400;  // ADD a529=123 mz4525 g4_h if f4
-            12'd1794: hem_ground_fetch = 52'h5396fc0000000;  // COPY C474=114 k0
-            12'd1795: hem_ground_fetch = 52'h53e6fc0000000;  // COPY C473=124 k0
-            12'd1796: hem_ground_fetch = 52'h32d96dc220500;  // ADD W485=91 W485 g5_om if f5
-            12'd1797: hem_ground_fetch = 52'h33e9e5b620500;  // ADD a538=125 mz5534 g5_h if f5
-            12'd1798: hem_ground_fetch = 52'h9038181000001;  // FLAG f7 f6 or f8
-            12'd1799: hem_ground_fetch = 52'h9050181200001;  // FLAG f10 f6 or f9
-            12'd1800: hem_ground_fetch = 52'h92601d3600000;  // FLAG f76 f7 and f155
-            12'd1801: hem_ground_fetch = 52'h9268293600000;  // FLAG f77 f10 and f155
-            12'd1802: hem_ground_fetch = 52'h43c96c0024b00;  // RECIP r541=121 W485 if f75
-            12'd1803: hem_ground_fetch = 52'h22d1bcdc20600;  // MUL xa470=90 a478 r475 if f6
-            12'd1804: hem_ground_fetch = 52'h23518cdc20600;  // MUL xb471=106 a481 r475 if f6
-            12'd1805: hem_ground_fetch = 52'h23d19cdc20600;  // MUL C472=122 sum463 r475 if f6
-            12'd1806: hem_ground_fetch = 52'h22d998dc20600;  // MUL m482=91 sum462 r475 if f6
-            12'd1807: hem_ground_fetch = 52'h239194dc20600;  // MUL C474=114 sum461 r475 if f6
-            12'd1808: hem_ground_fetch = 52'h22d1a0c820800;  // MUL xa470=90 sum464 r483 if f8
-            12'd1809: hem_ground_fetch = 52'h2351a4c420900;  // MUL xb471=106 sum465 r484 if f9
-            12'd1810: hem_ground_fetch = 52'h53d1900020800;  // COPY C472=122 r483 if f8
-            12'd1811: hem_ground_fetch = 52'h53e16c0120600;  // COPY C473=124 -m482 if f6
-            12'd1812: hem_ground_fetch = 52'h5391880020900;  // COPY C474=114 r484 if f9
-            12'd1813: hem_ground_fetch = 52'h7021e80024bd8;  // COUT w4 C472 if f75
-            12'd1814: hem_ground_fetch = 52'h7029f00024bd8;  // COUT w5 C473 if f75
-            12'd1815: hem_ground_fetch = 52'h22d968b820000;  // MUL m490=91 xa470 mx0487 if f0
-            12'd1816: hem_ground_fetch = 52'h22e1a8ba20000;  // MUL m491=92 xb471 my0488 if f0
-            12'd1817: hem_ground_fetch = 52'h22e968be20100;  // MUL m499=93 xa470 mx1496 if f1
-            12'd1818: hem_ground_fetch = 52'h22f9a8c020100;  // MUL m500=95 xb471 my1497 if f1
-            12'd1819: hem_ground_fetch = 52'h230168d620200;  // MUL m508=96 xa470 mx2505 if f2
-            12'd1820: hem_ground_fetch = 52'h2311a8d820200;  // MUL m509=98 xb471 my2506 if f2
-            12'd1821: hem_ground_fetch = 52'h231968e020300;  // MUL m517=99 xa470 mx3514 if f3
-            12'd1822: hem_ground_fetch = 52'h2321a8e220300;  // MUL m518=100 xb471 my3515 if f3
-            12'd1823: hem_ground_fetch = 52'h33296cb820000;  // ADD tilt492=101 m490 m491 if f0
-            12'd1824: hem_ground_fetch = 52'h22d968e620400;  // MUL m526=91 xa470 mx4523 if f4
-            12'd1825: hem_ground_fetch = 52'h32e174be20100;  // ADD tilt501=92 m499 m500 if f1
-            12'd1826: hem_ground_fetch = 52'h22e9a8bc20400;  // MUL m527=93 xb471 my4524 if f4
-            12'd1827: hem_ground_fetch = 52'h32f180c420200;  // ADD tilt510=94 m508 m509 if f2
-            12'd1828: hem_ground_fetch = 52'h22f968ee20500;  // MUL m535=95 xa470 mx5532 if f5
-            12'd1829: hem_ground_fetch = 52'h33018cc820300;  // ADD tilt519=96 m517 m518 if f3
-            12'd1830: hem_ground_fetch = 52'h331184caa0000;  // ADD z0494=98 a493 -tilt492 if f0
-            12'd1831: hem_ground_fetch = 52'h2309a8f020500;  // MUL m536=97 xb471 my5533 if f5
-            12'd1832: hem_ground_fetch = 52'h3319b4b8a0100;  // ADD z0503=99 a502 -tilt501 if f1
-            12'd1833: hem_ground_fetch = 52'h32e16cba20400;  // ADD tilt528=92 m526 m527 if f4
-            12'd1834: hem_ground_fetch = 52'h32d9d0bca0200;  // ADD z0512=91 a511 -tilt510 if f2
-            12'd1835: hem_ground_fetch = 52'h7009680024be8;  // COUT w1 xa470 if f75
-            12'd1836: hem_ground_fetch = 52'h32d1d8c0a0300;  // ADD z0521=90 a520 -tilt519 if f3
-            12'd1837: hem_ground_fetch = 52'h22eaf8c420000;  // MUL m495=93 g0_om z0494 if f0
-            12'd1838: hem_ground_fetch = 52'h32f17cc220500;  // ADD tilt537=94 m535 m536 if f5
-            12'd1839: hem_ground_fetch = 52'h22fb14c620100;  // MUL m504=95 g1_om z0503 if f1
-            12'd1840: hem_ground_fetch = 52'h3301ecb8a0400;  // ADD z0530=96 a529 -tilt528 if f4
-            12'd1841: hem_ground_fetch = 52'h22e330b620200;  // MUL m513=92 g2_om z0512 if f2
-            12'd1842: hem_ground_fetch = 52'h7011a80024be8;  // COUT w2 xb471 if f75
-            12'd1843: hem_ground_fetch = 52'h22db4cb420300;  // MUL m522=91 g3_om z0521 if f3
-            12'd1844: hem_ground_fetch = 52'h33a9d4ba20000;  // ADD tot486=117 tot486 m495 if f0
-            12'd1845: hem_ground_fetch = 52'h32d1f4bca0500;  // ADD z0539=90 a538 -tilt537 if f5
-            12'd1846: hem_ground_fetch = 52'h7019e40024be0;  // COUT w3 r541 if f75
-            12'd1847: hem_ground_fetch = 52'h22eb68c020400;  // MUL m531=93 g4_om z0530 if f4
-            12'd1848: hem_ground_fetch = 52'h7031c80024bd8;  // COUT w6 C474 if f75
-            12'd1849: hem_ground_fetch = 52'h33a9d4be20100;  // ADD tot486=117 tot486 m504 if f1
-            12'd1850: hem_ground_fetch = 52'h22f384b420500;  // MUL m540=94 g5_om z0539 if f5
-            12'd1851: hem_ground_fetch = 52'h33a9d4b820200;  // ADD tot486=117 tot486 m513 if f2
-            12'd1852: hem_ground_fetch = 52'h33a9d4b620300;  // ADD tot486=117 tot486 m522 if f3
-            12'd1853: hem_ground_fetch = 52'h33a9d4ba20400;  // ADD tot486=117 tot486 m531 if f4
-            12'd1854: hem_ground_fetch = 52'h33a9d4bc20500;  // ADD tot486=117 tot486 m540 if f5
-            12'd1855: hem_ground_fetch = 52'h22d1d4f224b00;  // MUL z0r542=90 tot486 r541 if f75
-            12'd1856: hem_ground_fetch = 52'h7001680024bf0;  // COUT w0 z0r542 if f75
-            12'd1857: hem_ground_fetch = 52'h1000000000000;  // END
+            12'd169: hem_ground_fetch = 52'h5336fc0000000;  // COPY pre39=102 k0
+            12'd170: hem_ground_fetch = 52'h533efc0000000;  // COPY pre40=103 k0
+            12'd171: hem_ground_fetch = 52'h5346fc0000000;  // COPY pre41=104 k0
+            12'd172: hem_ground_fetch = 52'h5349980000000;  // COPY sum44=105 pre39
+            12'd173: hem_ground_fetch = 52'h53519c0000000;  // COPY sum45=106 pre40
+            12'd174: hem_ground_fetch = 52'h5359a00000000;  // COPY sum46=107 pre41
+            12'd175: hem_ground_fetch = 52'h3331997620000;  // ADD pre39=102 pre39 g0_Maa if f0
+            12'd176: hem_ground_fetch = 52'h33399d7820000;  // ADD pre40=103 pre40 g0_Mab if f0
+            12'd177: hem_ground_fetch = 52'h3341a17a20000;  // ADD pre41=104 pre41 g0_Mbb if f0
+            12'd178: hem_ground_fetch = 52'h3349a58420100;  // ADD sum44=105 sum44 g1_Maa if f1
+            12'd179: hem_ground_fetch = 52'h3351a98620100;  // ADD sum45=106 sum45 g1_Mab if f1
+            12'd180: hem_ground_fetch = 52'h3359ad8820100;  // ADD sum46=107 sum46 g1_Mbb if f1
+            12'd181: hem_ground_fetch = 52'h5366fc0000000;  // COPY pre42=108 k0
+            12'd182: hem_ground_fetch = 52'h5369980000000;  // COPY sum49=109 pre39
+            12'd183: hem_ground_fetch = 52'h53719c0000000;  // COPY sum50=110 pre40
+            12'd184: hem_ground_fetch = 52'h5379a00000000;  // COPY sum51=111 pre41
+            12'd185: hem_ground_fetch = 52'h3331998420100;  // ADD pre39=102 pre39 g1_Maa if f1
+            12'd186: hem_ground_fetch = 52'h33399d8620100;  // ADD pre40=103 pre40 g1_Mab if f1
+            12'd187: hem_ground_fetch = 52'h3341a18820100;  // ADD pre41=104 pre41 g1_Mbb if f1
+            12'd188: hem_ground_fetch = 52'h3349a59220200;  // ADD sum44=105 sum44 g2_Maa if f2
+            12'd189: hem_ground_fetch = 52'h3351a99420200;  // ADD sum45=106 sum45 g2_Mab if f2
+            12'd190: hem_ground_fetch = 52'h3359ad9620200;  // ADD sum46=107 sum46 g2_Mbb if f2
+            12'd191: hem_ground_fetch = 52'h3369b59220200;  // ADD sum49=109 sum49 g2_Maa if f2
+            12'd192: hem_ground_fetch = 52'h3371b99420200;  // ADD sum50=110 sum50 g2_Mab if f2
+            12'd193: hem_ground_fetch = 52'h3379bd9620200;  // ADD sum51=111 sum51 g2_Mbb if f2
+            12'd194: hem_ground_fetch = 52'h5381980000000;  // COPY sum54=112 pre39
+            12'd195: hem_ground_fetch = 52'h53899c0000000;  // COPY sum55=113 pre40
+            12'd196: hem_ground_fetch = 52'h5391a00000000;  // COPY sum56=114 pre41
+            12'd197: hem_ground_fetch = 52'h3331999220200;  // ADD pre39=102 pre39 g2_Maa if f2
+            12'd198: hem_ground_fetch = 52'h33399d9420200;  // ADD pre40=103 pre40 g2_Mab if f2
+            12'd199: hem_ground_fetch = 52'h3341a19620200;  // ADD pre41=104 pre41 g2_Mbb if f2
+            12'd200: hem_ground_fetch = 52'h3349a5a020300;  // ADD sum44=105 sum44 g3_Maa if f3
+            12'd201: hem_ground_fetch = 52'h3351a9a220300;  // ADD sum45=106 sum45 g3_Mab if f3
+            12'd202: hem_ground_fetch = 52'h3359ada420300;  // ADD sum46=107 sum46 g3_Mbb if f3
+            12'd203: hem_ground_fetch = 52'h3369b5a020300;  // ADD sum49=109 sum49 g3_Maa if f3
+            12'd204: hem_ground_fetch = 52'h3371b9a220300;  // ADD sum50=110 sum50 g3_Mab if f3
+            12'd205: hem_ground_fetch = 52'h3379bda420300;  // ADD sum51=111 sum51 g3_Mbb if f3
+            12'd206: hem_ground_fetch = 52'h3381c1a020300;  // ADD sum54=112 sum54 g3_Maa if f3
+            12'd207: hem_ground_fetch = 52'h3389c5a220300;  // ADD sum55=113 sum55 g3_Mab if f3
+            12'd208: hem_ground_fetch = 52'h3391c9a420300;  // ADD sum56=114 sum56 g3_Mbb if f3
+            12'd209: hem_ground_fetch = 52'h53a1980000000;  // COPY sum59=116 pre39
+            12'd210: hem_ground_fetch = 52'h53a99c0000000;  // COPY sum60=117 pre40
+            12'd211: hem_ground_fetch = 52'h53b1a00000000;  // COPY sum61=118 pre41
+            12'd212: hem_ground_fetch = 52'h333199a020300;  // ADD pre39=102 pre39 g3_Maa if f3
+            12'd213: hem_ground_fetch = 52'h33399da220300;  // ADD pre40=103 pre40 g3_Mab if f3
+            12'd214: hem_ground_fetch = 52'h3341a1a420300;  // ADD pre41=104 pre41 g3_Mbb if f3
+            12'd215: hem_ground_fetch = 52'h3349a5ae20400;  // ADD sum44=105 sum44 g4_Maa if f4
+            12'd216: hem_ground_fetch = 52'h3351a9b020400;  // ADD sum45=106 sum45 g4_Mab if f4
+            12'd217: hem_ground_fetch = 52'h3359adb220400;  // ADD sum46=107 sum46 g4_Mbb if f4
+            12'd218: hem_ground_fetch = 52'h3369b5ae20400;  // ADD sum49=109 sum49 g4_Maa if f4
+            12'd219: hem_ground_fetch = 52'h3371b9b020400;  // ADD sum50=110 sum50 g4_Mab if f4
+            12'd220: hem_ground_fetch = 52'h3379bdb220400;  // ADD sum51=111 sum51 g4_Mbb if f4
+            12'd221: hem_ground_fetch = 52'h3381c1ae20400;  // ADD sum54=112 sum54 g4_Maa if f4
+            12'd222: hem_ground_fetch = 52'h3389c5b020400;  // ADD sum55=113 sum55 g4_Mab if f4
+            12'd223: hem_ground_fetch = 52'h3391c9b220400;  // ADD sum56=114 sum56 g4_Mbb if f4
+            12'd224: hem_ground_fetch = 52'h33a1d1ae20400;  // ADD sum59=116 sum59 g4_Maa if f4
+            12'd225: hem_ground_fetch = 52'h33a9d5b020400;  // ADD sum60=117 sum60 g4_Mab if f4
+            12'd226: hem_ground_fetch = 52'h33b1d9b220400;  // ADD sum61=118 sum61 g4_Mbb if f4
+            12'd227: hem_ground_fetch = 52'h53b9980000000;  // COPY sum64=119 pre39
+            12'd228: hem_ground_fetch = 52'h53c19c0000000;  // COPY sum65=120 pre40
+            12'd229: hem_ground_fetch = 52'h53c9a00000000;  // COPY sum66=121 pre41
+            12'd230: hem_ground_fetch = 52'h333199ae20400;  // ADD pre39=102 pre39 g4_Maa if f4
+            12'd231: hem_ground_fetch = 52'h33399db020400;  // ADD pre40=103 pre40 g4_Mab if f4
+            12'd232: hem_ground_fetch = 52'h3341a1b220400;  // ADD pre41=104 pre41 g4_Mbb if f4
+            12'd233: hem_ground_fetch = 52'h3349a5bc20500;  // ADD sum44=105 sum44 g5_Maa if f5
+            12'd234: hem_ground_fetch = 52'h3351a9be20500;  // ADD sum45=106 sum45 g5_Mab if f5
+            12'd235: hem_ground_fetch = 52'h3359adc020500;  // ADD sum46=107 sum46 g5_Mbb if f5
+            12'd236: hem_ground_fetch = 52'h3369b5bc20500;  // ADD sum49=109 sum49 g5_Maa if f5
+            12'd237: hem_ground_fetch = 52'h3371b9be20500;  // ADD sum50=110 sum50 g5_Mab if f5
+            12'd238: hem_ground_fetch = 52'h3379bdc020500;  // ADD sum51=111 sum51 g5_Mbb if f5
+            12'd239: hem_ground_fetch = 52'h3381c1bc20500;  // ADD sum54=112 sum54 g5_Maa if f5
+            12'd240: hem_ground_fetch = 52'h3389c5be20500;  // ADD sum55=113 sum55 g5_Mab if f5
+            12'd241: hem_ground_fetch = 52'h3391c9c020500;  // ADD sum56=114 sum56 g5_Mbb if f5
+            12'd242: hem_ground_fetch = 52'h33a1d1bc20500;  // ADD sum59=116 sum59 g5_Maa if f5
+            12'd243: hem_ground_fetch = 52'h33a9d5be20500;  // ADD sum60=117 sum60 g5_Mab if f5
+            12'd244: hem_ground_fetch = 52'h33b1d9c020500;  // ADD sum61=118 sum61 g5_Mbb if f5
+            12'd245: hem_ground_fetch = 52'h33b9ddbc20500;  // ADD sum64=119 sum64 g5_Maa if f5
+            12'd246: hem_ground_fetch = 52'h33c1e1be20500;  // ADD sum65=120 sum65 g5_Mab if f5
+            12'd247: hem_ground_fetch = 52'h33c9e5c020500;  // ADD sum66=121 sum66 g5_Mbb if f5
+            12'd248: hem_ground_fetch = 52'h53d1980000000;  // COPY sum69=122 pre39
+            12'd249: hem_ground_fetch = 52'h53319c0000000;  // COPY sum70=102 pre40
+            12'd250: hem_ground_fetch = 52'h5339a00000000;  // COPY sum71=103 pre41
+            12'd251: hem_ground_fetch = 52'h2341a4d600000;  // MUL pt74=104 sum44 sum46
+            12'd252: hem_ground_fetch = 52'h23d9a8d400000;  // MUL m75=123 sum45 sum45
+            12'd253: hem_ground_fetch = 52'h23e1b4de00000;  // MUL pt93=124 sum49 sum51
+            12'd254: hem_ground_fetch = 52'h23e9b8dc00000;  // MUL m94=125 sum50 sum50
+            12'd255: hem_ground_fetch = 52'h23f1c0e400000;  // MUL pt112=126 sum54 sum56
+            12'd256: hem_ground_fetch = 52'h23f9c4e200000;  // MUL m113=127 sum55 sum55
+            12'd257: hem_ground_fetch = 52'h2401d0ec00000;  // MUL pt131=128 sum59 sum61
+            12'd258: hem_ground_fetch = 52'h2409d4ea00000;  // MUL m132=129 sum60 sum60
+            12'd259: hem_ground_fetch = 52'h2411dcf200000;  // MUL pt150=130 sum64 sum66
+            12'd260: hem_ground_fetch = 52'h2419e0f000000;  // MUL m151=131 sum65 sum65
+            12'd261: hem_ground_fetch = 52'h2421e8ce00000;  // MUL pt169=132 sum69 sum71
+            12'd262: hem_ground_fetch = 52'h242998cc00000;  // MUL m170=133 sum70 sum70
+            12'd263: hem_ground_fetch = 52'h5436fc0000000;  // COPY pre43=134 k0
+            12'd264: hem_ground_fetch = 52'h5439b00000000;  // COPY sum47=135 pre42
+            12'd265: hem_ground_fetch = 52'h3361b0e620000;  // ADD pre42=108 pre42 ma3 if f0
+            12'd266: hem_ground_fetch = 52'h5442180000000;  // COPY sum48=136 pre43
+            12'd267: hem_ground_fetch = 52'h343218b420000;  // ADD pre43=134 pre43 mb6 if f0
+            12'd268: hem_ground_fetch = 52'h3449a0f680000;  // ADD det76=137 pt74 -m75
+            12'd269: hem_ground_fetch = 52'h23d9a38e00000;  // MUL m77=123 pt74 tiny
+            12'd270: hem_ground_fetch = 52'h3341f0fa80000;  // ADD det95=104 pt93 -m94
+            12'd271: hem_ground_fetch = 52'h23e9f38e00000;  // MUL m96=125 pt93 tiny
+            12'd272: hem_ground_fetch = 52'h33e1f8fe80000;  // ADD det114=124 pt112 -m113
+            12'd273: hem_ground_fetch = 52'h23f9fb8e00000;  // MUL m115=127 pt112 tiny
+            12'd274: hem_ground_fetch = 52'h33f2010280000;  // ADD det133=126 pt131 -m132
+            12'd275: hem_ground_fetch = 52'h240a038e00000;  // MUL m134=129 pt131 tiny
+            12'd276: hem_ground_fetch = 52'h3402090680000;  // ADD det152=128 pt150 -m151
+            12'd277: hem_ground_fetch = 52'h241a0b8e00000;  // MUL m153=131 pt150 tiny
+            12'd278: hem_ground_fetch = 52'h3412110a80000;  // ADD det171=130 pt169 -m170
+            12'd279: hem_ground_fetch = 52'h242a138e00000;  // MUL m172=133 pt169 tiny
+            12'd280: hem_ground_fetch = 52'h9032f13600000;  // FLAG f6 f188 and f155
+            12'd281: hem_ground_fetch = 52'h803efcd200000;  // CMP f7 k0 sum44
+            12'd282: hem_ground_fetch = 52'h8046fcda00000;  // CMP f8 k0 sum49
+            12'd283: hem_ground_fetch = 52'h804efce000000;  // CMP f9 k0 sum54
+            12'd284: hem_ground_fetch = 52'h8056fce800000;  // CMP f10 k0 sum59
+            12'd285: hem_ground_fetch = 52'h805efcee00000;  // CMP f11 k0 sum64
+            12'd286: hem_ground_fetch = 52'h8066fcf400000;  // CMP f12 k0 sum69
+            12'd287: hem_ground_fetch = 52'h9068000c00000;  // FLAG f13 f0 and f6
+            12'd288: hem_ground_fetch = 52'h9070040c00000;  // FLAG f14 f1 and f6
+            12'd289: hem_ground_fetch = 52'h9078080c00000;  // FLAG f15 f2 and f6
+            12'd290: hem_ground_fetch = 52'h90800c0c00000;  // FLAG f16 f3 and f6
+            12'd291: hem_ground_fetch = 52'h9088100c00000;  // FLAG f17 f4 and f6
+            12'd292: hem_ground_fetch = 52'h9090140c00000;  // FLAG f18 f5 and f6
+            12'd293: hem_ground_fetch = 52'h90981c1a00000;  // FLAG f19 f7 and f13
+            12'd294: hem_ground_fetch = 52'h90a0201c00000;  // FLAG f20 f8 and f14
+            12'd295: hem_ground_fetch = 52'h90a8241e00000;  // FLAG f21 f9 and f15
+            12'd296: hem_ground_fetch = 52'h90b0282000000;  // FLAG f22 f10 and f16
+            12'd297: hem_ground_fetch = 52'h90b82c2200000;  // FLAG f23 f11 and f17
+            12'd298: hem_ground_fetch = 52'h90c0302400000;  // FLAG f24 f12 and f18
+            12'd299: hem_ground_fetch = 52'h803efcd600000;  // CMP f7 k0 sum46
+            12'd300: hem_ground_fetch = 52'h8046fcde00000;  // CMP f8 k0 sum51
+            12'd301: hem_ground_fetch = 52'h804efce400000;  // CMP f9 k0 sum56
+            12'd302: hem_ground_fetch = 52'h8056fcec00000;  // CMP f10 k0 sum61
+            12'd303: hem_ground_fetch = 52'h805efcf200000;  // CMP f11 k0 sum66
+            12'd304: hem_ground_fetch = 52'h8066fcce00000;  // CMP f12 k0 sum71
+            12'd305: hem_ground_fetch = 52'h343a1cb620100;  // ADD sum47=135 sum47 ma9 if f1
+            12'd306: hem_ground_fetch = 52'h344220b820100;  // ADD sum48=136 sum48 mb12 if f1
+            12'd307: hem_ground_fetch = 52'h5421b00000000;  // COPY sum52=132 pre42
+            12'd308: hem_ground_fetch = 52'h5452180000000;  // COPY sum53=138 pre43
+            12'd309: hem_ground_fetch = 52'h80cefd1200000;  // CMP f25 k0 det76
+            12'd310: hem_ground_fetch = 52'h80d224f600000;  // CMP f26 det76 m77
+            12'd311: hem_ground_fetch = 52'h80defcd000000;  // CMP f27 k0 det95
+            12'd312: hem_ground_fetch = 52'h80e1a0fa00000;  // CMP f28 det95 m96
+            12'd313: hem_ground_fetch = 52'h80eefcf800000;  // CMP f29 k0 det114
+            12'd314: hem_ground_fetch = 52'h80f1f0fe00000;  // CMP f30 det114 m115
+            12'd315: hem_ground_fetch = 52'h80fefcfc00000;  // CMP f31 k0 det133
+            12'd316: hem_ground_fetch = 52'h8101f90200000;  // CMP f32 det133 m134
+            12'd317: hem_ground_fetch = 52'h810efd0000000;  // CMP f33 k0 det152
+            12'd318: hem_ground_fetch = 52'h8112010600000;  // CMP f34 det152 m153
+            12'd319: hem_ground_fetch = 52'h811efd0400000;  // CMP f35 k0 det171
+            12'd320: hem_ground_fetch = 52'h8122090a00000;  // CMP f36 det171 m172
+            12'd321: hem_ground_fetch = 52'h3361b0b620100;  // ADD pre42=108 pre42 ma9 if f1
+            12'd322: hem_ground_fetch = 52'h343218b820100;  // ADD pre43=134 pre43 mb12 if f1
+            12'd323: hem_ground_fetch = 52'h91281c1a00000;  // FLAG f37 f7 and f13
+            12'd324: hem_ground_fetch = 52'h9038201c00000;  // FLAG f7 f8 and f14
+            12'd325: hem_ground_fetch = 52'h9040241e00000;  // FLAG f8 f9 and f15
+            12'd326: hem_ground_fetch = 52'h9048282000000;  // FLAG f9 f10 and f16
+            12'd327: hem_ground_fetch = 52'h90502c2200000;  // FLAG f10 f11 and f17
+            12'd328: hem_ground_fetch = 52'h9058302400000;  // FLAG f11 f12 and f18
+            12'd329: hem_ground_fetch = 52'h90c8643400008;  // FLAG f25 f25 and !f26
+            12'd330: hem_ground_fetch = 52'h90604c4a00000;  // FLAG f12 f19 and f37
+            12'd331: hem_ground_fetch = 52'h90d86c3800008;  // FLAG f27 f27 and !f28
+            12'd332: hem_ground_fetch = 52'h90d0500e00000;  // FLAG f26 f20 and f7
+            12'd333: hem_ground_fetch = 52'h90e8743c00008;  // FLAG f29 f29 and !f30
+            12'd334: hem_ground_fetch = 52'h90e0541000000;  // FLAG f28 f21 and f8
+            12'd335: hem_ground_fetch = 52'h90f87c4000008;  // FLAG f31 f31 and !f32
+            12'd336: hem_ground_fetch = 52'h90f0581200000;  // FLAG f30 f22 and f9
+            12'd337: hem_ground_fetch = 52'h9108844400008;  // FLAG f33 f33 and !f34
+            12'd338: hem_ground_fetch = 52'h91005c1400000;  // FLAG f32 f23 and f10
+            12'd339: hem_ground_fetch = 52'h91188c4800008;  // FLAG f35 f35 and !f36
+            12'd340: hem_ground_fetch = 52'h9110601600000;  // FLAG f34 f24 and f11
+            12'd341: hem_ground_fetch = 52'h9060303200000;  // FLAG f12 f12 and f25
+            12'd342: hem_ground_fetch = 52'h53da240000000;  // COPY den80=123 det76
+            12'd343: hem_ground_fetch = 52'h90d0683600000;  // FLAG f26 f26 and f27
+            12'd344: hem_ground_fetch = 52'h53e9a00000000;  // COPY den99=125 det95
+            12'd345: hem_ground_fetch = 52'h90e0703a00000;  // FLAG f28 f28 and f29
+            12'd346: hem_ground_fetch = 52'h5341f00000000;  // COPY den118=104 det114
+            12'd347: hem_ground_fetch = 52'h90f0783e00000;  // FLAG f30 f30 and f31
+            12'd348: hem_ground_fetch = 52'h53e1f80000000;  // COPY den137=124 det133
+            12'd349: hem_ground_fetch = 52'h9100804200000;  // FLAG f32 f32 and f33
+            12'd350: hem_ground_fetch = 52'h53f2000000000;  // COPY den156=126 det152
+            12'd351: hem_ground_fetch = 52'h9110884600000;  // FLAG f34 f34 and f35
+            12'd352: hem_ground_fetch = 52'h53fa080000000;  // COPY den175=127 det171
+            12'd353: hem_ground_fetch = 52'h343a1cba20200;  // ADD sum47=135 sum47 ma15 if f2
+            12'd354: hem_ground_fetch = 52'h344220bc20200;  // ADD sum48=136 sum48 mb18 if f2
+            12'd355: hem_ground_fetch = 52'h342210ba20200;  // ADD sum52=132 sum52 ma15 if f2
+            12'd356: hem_ground_fetch = 52'h345228bc20200;  // ADD sum53=138 sum53 mb18 if f2
+            12'd357: hem_ground_fetch = 52'h90c84c1800008;  // FLAG f25 f19 and !f12
+            12'd358: hem_ground_fetch = 52'h90d8503400008;  // FLAG f27 f20 and !f26
+            12'd359: hem_ground_fetch = 52'h90e8543800008;  // FLAG f29 f21 and !f28
+            12'd360: hem_ground_fetch = 52'h90f8583c00008;  // FLAG f31 f22 and !f30
+            12'd361: hem_ground_fetch = 52'h91085c4000008;  // FLAG f33 f23 and !f32
+            12'd362: hem_ground_fetch = 52'h9118604400008;  // FLAG f35 f24 and !f34
+            12'd363: hem_ground_fetch = 52'h5401b00000000;  // COPY sum57=128 pre42
+            12'd364: hem_ground_fetch = 52'h540a180000000;  // COPY sum58=129 pre43
+            12'd365: hem_ground_fetch = 52'h3361b0ba20200;  // ADD pre42=108 pre42 ma15 if f2
+            12'd366: hem_ground_fetch = 52'h343218bc20200;  // ADD pre43=134 pre43 mb18 if f2
+            12'd367: hem_ground_fetch = 52'h53d9a40021900;  // COPY den80=123 sum44 if f25
+            12'd368: hem_ground_fetch = 52'h53e9b40021b00;  // COPY den99=125 sum49 if f27
+            12'd369: hem_ground_fetch = 52'h5341c00021d00;  // COPY den118=104 sum54 if f29
+            12'd370: hem_ground_fetch = 52'h53e1d00021f00;  // COPY den137=124 sum59 if f31
+            12'd371: hem_ground_fetch = 52'h53f1dc0022100;  // COPY den156=126 sum64 if f33
+            12'd372: hem_ground_fetch = 52'h53f9e80022300;  // COPY den175=127 sum69 if f35
+            12'd373: hem_ground_fetch = 52'h91204c4a00004;  // FLAG f36 !f19 and f37
+            12'd374: hem_ground_fetch = 52'h9130500e00004;  // FLAG f38 !f20 and f7
+            12'd375: hem_ground_fetch = 52'h9138541000004;  // FLAG f39 !f21 and f8
+            12'd376: hem_ground_fetch = 52'h9140581200004;  // FLAG f40 !f22 and f9
+            12'd377: hem_ground_fetch = 52'h91485c1400004;  // FLAG f41 !f23 and f10
+            12'd378: hem_ground_fetch = 52'h9150601600004;  // FLAG f42 !f24 and f11
+            12'd379: hem_ground_fetch = 52'h53d9ac0022400;  // COPY den80=123 sum46 if f36
+            12'd380: hem_ground_fetch = 52'h53e9bc0022600;  // COPY den99=125 sum51 if f38
+            12'd381: hem_ground_fetch = 52'h5341c80022700;  // COPY den118=104 sum56 if f39
+            12'd382: hem_ground_fetch = 52'h53e1d80022800;  // COPY den137=124 sum61 if f40
+            12'd383: hem_ground_fetch = 52'h53f1e40022900;  // COPY den156=126 sum66 if f41
+            12'd384: hem_ground_fetch = 52'h53f99c0022a00;  // COPY den175=127 sum71 if f42
+            12'd385: hem_ground_fetch = 52'h343a1cbe20300;  // ADD sum47=135 sum47 ma21 if f3
+            12'd386: hem_ground_fetch = 52'h344220c020300;  // ADD sum48=136 sum48 mb24 if f3
+            12'd387: hem_ground_fetch = 52'h342210be20300;  // ADD sum52=132 sum52 ma21 if f3
+            12'd388: hem_ground_fetch = 52'h345228c020300;  // ADD sum53=138 sum53 mb24 if f3
+            12'd389: hem_ground_fetch = 52'h340200be20300;  // ADD sum57=128 sum57 ma21 if f3
+            12'd390: hem_ground_fetch = 52'h340a04c020300;  // ADD sum58=129 sum58 mb24 if f3
+            12'd391: hem_ground_fetch = 52'h91584c4a00001;  // FLAG f43 f19 or f37
+            12'd392: hem_ground_fetch = 52'h9128500e00001;  // FLAG f37 f20 or f7
+            12'd393: hem_ground_fetch = 52'h9038541000001;  // FLAG f7 f21 or f8
+            12'd394: hem_ground_fetch = 52'h9040581200001;  // FLAG f8 f22 or f9
+            12'd395: hem_ground_fetch = 52'h90485c1400001;  // FLAG f9 f23 or f10
+            12'd396: hem_ground_fetch = 52'h9050601600001;  // FLAG f10 f24 or f11
+            12'd397: hem_ground_fetch = 52'h5411b00000000;  // COPY sum62=130 pre42
+            12'd398: hem_ground_fetch = 52'h541a180000000;  // COPY sum63=131 pre43
+            12'd399: hem_ground_fetch = 52'h4429ec0022b00;  // RECIP r81=133 den80 if f43
+            12'd400: hem_ground_fetch = 52'h3361b0be20300;  // ADD pre42=108 pre42 ma21 if f3
+            12'd401: hem_ground_fetch = 52'h343218c020300;  // ADD pre43=134 pre43 mb24 if f3
+            12'd402: hem_ground_fetch = 52'h343a1cc220400;  // ADD sum47=135 sum47 ma27 if f4
+            12'd403: hem_ground_fetch = 52'h344220c420400;  // ADD sum48=136 sum48 mb30 if f4
+            12'd404: hem_ground_fetch = 52'h342210c220400;  // ADD sum52=132 sum52 ma27 if f4
+            12'd405: hem_ground_fetch = 52'h345228c420400;  // ADD sum53=138 sum53 mb30 if f4
+            12'd406: hem_ground_fetch = 52'h340200c220400;  // ADD sum57=128 sum57 ma27 if f4
+            12'd407: hem_ground_fetch = 52'h340a04c420400;  // ADD sum58=129 sum58 mb30 if f4
+            12'd408: hem_ground_fetch = 52'h341208c220400;  // ADD sum62=130 sum62 ma27 if f4
+            12'd409: hem_ground_fetch = 52'h341a0cc420400;  // ADD sum63=131 sum63 mb30 if f4
+            12'd410: hem_ground_fetch = 52'h53d9b00000000;  // COPY sum67=123 pre42
+            12'd411: hem_ground_fetch = 52'h544a180000000;  // COPY sum68=137 pre43
+            12'd412: hem_ground_fetch = 52'h3361b0c220400;  // ADD pre42=108 pre42 ma27 if f4
+            12'd413: hem_ground_fetch = 52'h343218c420400;  // ADD pre43=134 pre43 mb30 if f4
+            12'd414: hem_ground_fetch = 52'h343a1cc620500;  // ADD sum47=135 sum47 ma33 if f5
+            12'd415: hem_ground_fetch = 52'h344220c820500;  // ADD sum48=136 sum48 mb36 if f5
+            12'd416: hem_ground_fetch = 52'h342210c620500;  // ADD sum52=132 sum52 ma33 if f5
+            12'd417: hem_ground_fetch = 52'h345228c820500;  // ADD sum53=138 sum53 mb36 if f5
+            12'd418: hem_ground_fetch = 52'h340200c620500;  // ADD sum57=128 sum57 ma33 if f5
+            12'd419: hem_ground_fetch = 52'h340a04c820500;  // ADD sum58=129 sum58 mb36 if f5
+            12'd420: hem_ground_fetch = 52'h341208c620500;  // ADD sum62=130 sum62 ma33 if f5
+            12'd421: hem_ground_fetch = 52'h341a0cc820500;  // ADD sum63=131 sum63 mb36 if f5
+            12'd422: hem_ground_fetch = 52'h33d9ecc620500;  // ADD sum67=123 sum67 ma33 if f5
+            12'd423: hem_ground_fetch = 52'h344a24c820500;  // ADD sum68=137 sum68 mb36 if f5
+            12'd424: hem_ground_fetch = 52'h5459b00000000;  // COPY sum72=139 pre42
+            12'd425: hem_ground_fetch = 52'h5362180000000;  // COPY sum73=108 pre43
+            12'd426: hem_ground_fetch = 52'h2431ad0e00000;  // MUL m82=134 sum46 sum47
+            12'd427: hem_ground_fetch = 52'h2359a91000000;  // MUL m83=107 sum45 sum48
+            12'd428: hem_ground_fetch = 52'h2461bd0800000;  // MUL m101=140 sum51 sum52
+            12'd429: hem_ground_fetch = 52'h2379b91400000;  // MUL m102=111 sum50 sum53
+            12'd430: hem_ground_fetch = 52'h2469c90000000;  // MUL m120=141 sum56 sum57
+            12'd431: hem_ground_fetch = 52'h2391c50200000;  // MUL m121=114 sum55 sum58
+            12'd432: hem_ground_fetch = 52'h2471d90400000;  // MUL m139=142 sum61 sum62
+            12'd433: hem_ground_fetch = 52'h23b1d50600000;  // MUL m140=118 sum60 sum63
+            12'd434: hem_ground_fetch = 52'h2479e4f600000;  // MUL m158=143 sum66 sum67
+            12'd435: hem_ground_fetch = 52'h43c9f40022500;  // RECIP r100=121 den99 if f37
+            12'd436: hem_ground_fetch = 52'h23e9e11200000;  // MUL m159=125 sum65 sum68
+            12'd437: hem_ground_fetch = 52'h24819d1600000;  // MUL m177=144 sum71 sum72
+            12'd438: hem_ground_fetch = 52'h233998d800000;  // MUL m178=103 sum70 sum73
+            12'd439: hem_ground_fetch = 52'h348a18d680000;  // ADD a84=145 m82 -m83
+            12'd440: hem_ground_fetch = 52'h335a30de80000;  // ADD a103=107 m101 -m102
+            12'd441: hem_ground_fetch = 52'h337a34e480000;  // ADD a122=111 m120 -m121
+            12'd442: hem_ground_fetch = 52'h339238ec80000;  // ADD a141=114 m139 -m140
+            12'd443: hem_ground_fetch = 52'h33b23cfa80000;  // ADD a160=118 m158 -m159
+            12'd444: hem_ground_fetch = 52'h23e9a51000000;  // MUL m85=125 sum44 sum48
+            12'd445: hem_ground_fetch = 52'h334a40ce80000;  // ADD a179=105 m177 -m178
+            12'd446: hem_ground_fetch = 52'h2339a90e00000;  // MUL m86=103 sum45 sum47
+            12'd447: hem_ground_fetch = 52'h2351b51400000;  // MUL m104=106 sum49 sum53
+            12'd448: hem_ground_fetch = 52'h2369b90800000;  // MUL m105=109 sum50 sum52
+            12'd449: hem_ground_fetch = 52'h2371c10200000;  // MUL m123=110 sum54 sum58
+            12'd450: hem_ground_fetch = 52'h2381c50000000;  // MUL m124=112 sum55 sum57
+            12'd451: hem_ground_fetch = 52'h2389d10600000;  // MUL m142=113 sum59 sum63
+            12'd452: hem_ground_fetch = 52'h23a1d50400000;  // MUL m143=116 sum60 sum62
+            12'd453: hem_ground_fetch = 52'h23a9dd1200000;  // MUL m161=117 sum64 sum68
+            12'd454: hem_ground_fetch = 52'h23b9e0f600000;  // MUL m162=119 sum65 sum67
+            12'd455: hem_ground_fetch = 52'h23c1e8d800000;  // MUL m180=120 sum69 sum73
+            12'd456: hem_ground_fetch = 52'h23d1991600000;  // MUL m181=122 sum70 sum72
+            12'd457: hem_ground_fetch = 52'h5336fc0000000;  // COPY xa78=102 k0
+            12'd458: hem_ground_fetch = 52'h5436fc0000000;  // COPY xa97=134 k0
+            12'd459: hem_ground_fetch = 52'h5466fc0000000;  // COPY xa116=140 k0
+            12'd460: hem_ground_fetch = 52'h546efc0000000;  // COPY xa135=141 k0
+            12'd461: hem_ground_fetch = 52'h5476fc0000000;  // COPY xa154=142 k0
+            12'd462: hem_ground_fetch = 52'h547efc0000000;  // COPY xa173=143 k0
+            12'd463: hem_ground_fetch = 52'h2332450a20c00;  // MUL xa78=102 a84 r81 if f12
+            12'd464: hem_ground_fetch = 52'h3481f4ce80000;  // ADD a87=144 m85 -m86
+            12'd465: hem_ground_fetch = 52'h3339a8da80000;  // ADD a106=103 m104 -m105
+            12'd466: hem_ground_fetch = 52'h3351b8e080000;  // ADD a125=106 m123 -m124
+            12'd467: hem_ground_fetch = 52'h3369c4e880000;  // ADD a144=109 m142 -m143
+            12'd468: hem_ground_fetch = 52'h3371d4ee80000;  // ADD a163=110 m161 -m162
+            12'd469: hem_ground_fetch = 52'h3381e0f480000;  // ADD a182=112 m180 -m181
+            12'd470: hem_ground_fetch = 52'h538efc0000000;  // COPY xb79=113 k0
+            12'd471: hem_ground_fetch = 52'h43a1a00020700;  // RECIP r119=116 den118 if f7
+            12'd472: hem_ground_fetch = 52'h2431acf221a00;  // MUL xa97=134 a103 r100 if f26
+            12'd473: hem_ground_fetch = 52'h5346fc0000000;  // COPY xb98=104 k0
+            12'd474: hem_ground_fetch = 52'h535efc0000000;  // COPY xb117=107 k0
+            12'd475: hem_ground_fetch = 52'h53aefc0000000;  // COPY xb136=117 k0
+            12'd476: hem_ground_fetch = 52'h53befc0000000;  // COPY xb155=119 k0
+            12'd477: hem_ground_fetch = 52'h53c6fc0000000;  // COPY xb174=120 k0
+            12'd478: hem_ground_fetch = 52'h23321d0a21900;  // MUL xa78=102 sum47 r81 if f25
+            12'd479: hem_ground_fetch = 52'h243210f221b00;  // MUL xa97=134 sum52 r100 if f27
+            12'd480: hem_ground_fetch = 52'h238a410a20c00;  // MUL xb79=113 a87 r81 if f12
+            12'd481: hem_ground_fetch = 52'h803efd7620d00;  // CMP f7 k0 g0_Maa if f13
+            12'd482: hem_ground_fetch = 52'h23419cf221a00;  // MUL xb98=104 a106 r100 if f26
+            12'd483: hem_ground_fetch = 52'h805efd8420e00;  // CMP f11 k0 g1_Maa if f14
+            12'd484: hem_ground_fetch = 52'h80cefd9220f00;  // CMP f25 k0 g2_Maa if f15
+            12'd485: hem_ground_fetch = 52'h80defda021000;  // CMP f27 k0 g3_Maa if f16
+            12'd486: hem_ground_fetch = 52'h812efdae21100;  // CMP f37 k0 g4_Maa if f17
+            12'd487: hem_ground_fetch = 52'h815efdbc21200;  // CMP f43 k0 g5_Maa if f18
+            12'd488: hem_ground_fetch = 52'h91601c2600000;  // FLAG f44 f7 and f19
+            12'd489: hem_ground_fetch = 52'h90382c2800000;  // FLAG f7 f11 and f20
+            12'd490: hem_ground_fetch = 52'h9058642a00000;  // FLAG f11 f25 and f21
+            12'd491: hem_ground_fetch = 52'h90986c2c00000;  // FLAG f19 f27 and f22
+            12'd492: hem_ground_fetch = 52'h90a0942e00000;  // FLAG f20 f37 and f23
+            12'd493: hem_ground_fetch = 52'h90a8ac3000000;  // FLAG f21 f43 and f24
+            12'd494: hem_ground_fetch = 52'h333ae4cca2c00;  // ADD a89=103 g0_a -xa78 if f44
+            12'd495: hem_ground_fetch = 52'h3333010ca0700;  // ADD a108=102 g1_a -xa97 if f7
+            12'd496: hem_ground_fetch = 52'h238a210a22400;  // MUL xb79=113 sum48 r81 if f36
+            12'd497: hem_ground_fetch = 52'h234228f222600;  // MUL xb98=104 sum53 r100 if f38
+            12'd498: hem_ground_fetch = 52'h80b6fd7a20d00;  // CMP f22 k0 g0_Mbb if f13
+            12'd499: hem_ground_fetch = 52'h80befd8820e00;  // CMP f23 k0 g1_Mbb if f14
+            12'd500: hem_ground_fetch = 52'h80c6fd9620f00;  // CMP f24 k0 g2_Mbb if f15
+            12'd501: hem_ground_fetch = 52'h80cefda421000;  // CMP f25 k0 g3_Mbb if f16
+            12'd502: hem_ground_fetch = 52'h80defdb221100;  // CMP f27 k0 g4_Mbb if f17
+            12'd503: hem_ground_fetch = 52'h812efdc021200;  // CMP f37 k0 g5_Mbb if f18
+            12'd504: hem_ground_fetch = 52'h9158304800001;  // FLAG f43 f12 or f36
+            12'd505: hem_ground_fetch = 52'h9060684c00001;  // FLAG f12 f26 or f38
+            12'd506: hem_ground_fetch = 52'h90d0704e00001;  // FLAG f26 f28 or f39
+            12'd507: hem_ground_fetch = 52'h43c9f00020800;  // RECIP r138=121 den137 if f8
+            12'd508: hem_ground_fetch = 52'h2461bce821c00;  // MUL xa116=140 a122 r119 if f28
+            12'd509: hem_ground_fetch = 52'h2359a8e821c00;  // MUL xb117=107 a125 r119 if f28
+            12'd510: hem_ground_fetch = 52'h9040785000001;  // FLAG f8 f30 or f40
+            12'd511: hem_ground_fetch = 52'h90e0805200001;  // FLAG f28 f32 or f41
+            12'd512: hem_ground_fetch = 52'h9120885400001;  // FLAG f36 f34 or f42
+            12'd513: hem_ground_fetch = 52'h5356fc0000000;  // COPY dev88=106 k0
+            12'd514: hem_ground_fetch = 52'h53799c0062c00;  // COPY d90=111 |a89| if f44
+            12'd515: hem_ground_fetch = 52'h246200e821d00;  // MUL xa116=140 sum57 r119 if f29
+            12'd516: hem_ground_fetch = 52'h235a04e822700;  // MUL xb117=107 sum58 r119 if f39
+            12'd517: hem_ground_fetch = 52'h90e8585600000;  // FLAG f29 f22 and f43
+            12'd518: hem_ground_fetch = 52'h533efc0000000;  // COPY dev107=103 k0
+            12'd519: hem_ground_fetch = 52'h53a1980060700;  // COPY d109=116 |a108| if f7
+            12'd520: hem_ground_fetch = 52'h90b05c1800000;  // FLAG f22 f23 and f12
+            12'd521: hem_ground_fetch = 52'h5336fc0000000;  // COPY dev126=102 k0
+            12'd522: hem_ground_fetch = 52'h33d31d18a0b00;  // ADD a127=122 g2_a -xa116 if f11
+            12'd523: hem_ground_fetch = 52'h9060603400000;  // FLAG f12 f24 and f26
+            12'd524: hem_ground_fetch = 52'h53e6fc0000000;  // COPY dev145=124 k0
+            12'd525: hem_ground_fetch = 52'h90b8641000000;  // FLAG f23 f25 and f8
+            12'd526: hem_ground_fetch = 52'h53eefc0000000;  // COPY dev164=125 k0
+            12'd527: hem_ground_fetch = 52'h90406c3800000;  // FLAG f8 f27 and f28
+            12'd528: hem_ground_fetch = 52'h5406fc0000000;  // COPY dev183=128 k0
+            12'd529: hem_ground_fetch = 52'h5409e80060b00;  // COPY d128=129 |a127| if f11
+            12'd530: hem_ground_fetch = 52'h90c0944800000;  // FLAG f24 f37 and f36
+            12'd531: hem_ground_fetch = 52'h33d2e8e2a1d00;  // ADD a91=122 g0_b -xb79 if f29
+            12'd532: hem_ground_fetch = 52'h338b04d0a1600;  // ADD a110=113 g1_b -xb98 if f22
+            12'd533: hem_ground_fetch = 52'h334320d6a0c00;  // ADD a129=104 g2_b -xb117 if f12
+            12'd534: hem_ground_fetch = 52'h80c9a8de22c00;  // CMP f25 dev88 d90 if f44
+            12'd535: hem_ground_fetch = 52'h80d19ce820700;  // CMP f26 dev107 d109 if f7
+            12'd536: hem_ground_fetch = 52'h80d9990220b00;  // CMP f27 dev126 d128 if f11
+            12'd537: hem_ground_fetch = 52'h90c8645800000;  // FLAG f25 f25 and f44
+            12'd538: hem_ground_fetch = 52'h90d0680e00000;  // FLAG f26 f26 and f7
+            12'd539: hem_ground_fetch = 52'h90d86c1600000;  // FLAG f27 f27 and f11
+            12'd540: hem_ground_fetch = 52'h5351bc0021900;  // COPY dev88=106 d90 if f25
+            12'd541: hem_ground_fetch = 52'h5359e80061d00;  // COPY d92=107 |a91| if f29
+            12'd542: hem_ground_fetch = 52'h5339d00021a00;  // COPY dev107=103 d109 if f26
+            12'd543: hem_ground_fetch = 52'h4379f80020900;  // RECIP r157=111 den156 if f9
+            12'd544: hem_ground_fetch = 52'h2469c8f221e00;  // MUL xa135=141 a141 r138 if f30
+            12'd545: hem_ground_fetch = 52'h23a9b4f221e00;  // MUL xb136=117 a144 r138 if f30
+            12'd546: hem_ground_fetch = 52'h5369c40061600;  // COPY d111=109 |a110| if f22
+            12'd547: hem_ground_fetch = 52'h5332040021b00;  // COPY dev126=102 d128 if f27
+            12'd548: hem_ground_fetch = 52'h5389a00060c00;  // COPY d130=113 |a129| if f12
+            12'd549: hem_ground_fetch = 52'h8039a8d621d00;  // CMP f7 dev88 d92 if f29
+            12'd550: hem_ground_fetch = 52'h80499cda21600;  // CMP f9 dev107 d111 if f22
+            12'd551: hem_ground_fetch = 52'h246a08f221f00;  // MUL xa135=141 sum62 r138 if f31
+            12'd552: hem_ground_fetch = 52'h23aa0cf222800;  // MUL xb136=117 sum63 r138 if f40
+            12'd553: hem_ground_fetch = 52'h805998e220c00;  // CMP f11 dev126 d130 if f12
+            12'd554: hem_ground_fetch = 52'h90381c3a00000;  // FLAG f7 f7 and f29
+            12'd555: hem_ground_fetch = 52'h9048242c00000;  // FLAG f9 f9 and f22
+            12'd556: hem_ground_fetch = 52'h90582c1800000;  // FLAG f11 f11 and f12
+            12'd557: hem_ground_fetch = 52'h5351ac0020700;  // COPY dev88=106 d92 if f7
+            12'd558: hem_ground_fetch = 52'h3343391aa1300;  // ADD a146=104 g3_a -xa135 if f19
+            12'd559: hem_ground_fetch = 52'h335b3ceaa1700;  // ADD a148=107 g3_b -xb136 if f23
+            12'd560: hem_ground_fetch = 52'h5339b40020900;  // COPY dev107=103 d111 if f9
+            12'd561: hem_ground_fetch = 52'h5331c40020b00;  // COPY dev126=102 d130 if f11
+            12'd562: hem_ground_fetch = 52'h5369a00061300;  // COPY d147=109 |a146| if f19
+            12'd563: hem_ground_fetch = 52'h5341ac0061700;  // COPY d149=104 |a148| if f23
+            12'd564: hem_ground_fetch = 52'h8039f0da21300;  // CMP f7 dev145 d147 if f19
+            12'd565: hem_ground_fetch = 52'h90381c2600000;  // FLAG f7 f7 and f19
+            12'd566: hem_ground_fetch = 52'h53e1b40020700;  // COPY dev145=124 d147 if f7
+            12'd567: hem_ground_fetch = 52'h8039f0d021700;  // CMP f7 dev145 d149 if f23
+            12'd568: hem_ground_fetch = 52'h90381c2e00000;  // FLAG f7 f7 and f23
+            12'd569: hem_ground_fetch = 52'h4359fc0020a00;  // RECIP r176=107 den175 if f10
+            12'd570: hem_ground_fetch = 52'h2471d8de22000;  // MUL xa154=142 a160 r157 if f32
+            12'd571: hem_ground_fetch = 52'h23b9b8de22000;  // MUL xb155=119 a163 r157 if f32
+            12'd572: hem_ground_fetch = 52'h53e1a00020700;  // COPY dev145=124 d149 if f7
+            12'd573: hem_ground_fetch = 52'h2471ecde22100;  // MUL xa154=142 sum67 r157 if f33
+            12'd574: hem_ground_fetch = 52'h23ba24de22900;  // MUL xb155=119 sum68 r157 if f41
+            12'd575: hem_ground_fetch = 52'h3343551ca1400;  // ADD a165=104 g4_a -xa154 if f20
+            12'd576: hem_ground_fetch = 52'h336b58eea0800;  // ADD a167=109 g4_b -xb155 if f8
+            12'd577: hem_ground_fetch = 52'h5371a00061400;  // COPY d166=110 |a165| if f20
+            12'd578: hem_ground_fetch = 52'h5341b40060800;  // COPY d168=104 |a167| if f8
+            12'd579: hem_ground_fetch = 52'h8039f4dc21400;  // CMP f7 dev164 d166 if f20
+            12'd580: hem_ground_fetch = 52'h90381c2800000;  // FLAG f7 f7 and f20
+            12'd581: hem_ground_fetch = 52'h53e9b80020700;  // COPY dev164=125 d166 if f7
+            12'd582: hem_ground_fetch = 52'h8039f4d020800;  // CMP f7 dev164 d168 if f8
+            12'd583: hem_ground_fetch = 52'h90381c1000000;  // FLAG f7 f7 and f8
+            12'd584: hem_ground_fetch = 52'h53e9a00020700;  // COPY dev164=125 d168 if f7
+            12'd585: hem_ground_fetch = 52'h2479a4d622200;  // MUL xa173=143 a179 r176 if f34
+            12'd586: hem_ground_fetch = 52'h23c1c0d622200;  // MUL xb174=120 a182 r176 if f34
+            12'd587: hem_ground_fetch = 52'h247a2cd622300;  // MUL xa173=143 sum72 r176 if f35
+            12'd588: hem_ground_fetch = 52'h23c1b0d622a00;  // MUL xb174=120 sum73 r176 if f42
+            12'd589: hem_ground_fetch = 52'h3343711ea1500;  // ADD a184=104 g5_a -xa173 if f21
+            12'd590: hem_ground_fetch = 52'h334b74f0a1800;  // ADD a186=105 g5_b -xb174 if f24
+            12'd591: hem_ground_fetch = 52'h5359a00061500;  // COPY d185=107 |a184| if f21
+            12'd592: hem_ground_fetch = 52'h5341a40061800;  // COPY d187=104 |a186| if f24
+            12'd593: hem_ground_fetch = 52'h803a00d621500;  // CMP f7 dev183 d185 if f21
+            12'd594: hem_ground_fetch = 52'h90381c2a00000;  // FLAG f7 f7 and f21
+            12'd595: hem_ground_fetch = 52'h5401ac0020700;  // COPY dev183=128 d185 if f7
+            12'd596: hem_ground_fetch = 52'h803a00d021800;  // CMP f7 dev183 d187 if f24
+            12'd597: hem_ground_fetch = 52'h90381c3000000;  // FLAG f7 f7 and f24
+            12'd598: hem_ground_fetch = 52'h5401a00020700;  // COPY dev183=128 d187 if f7
+            12'd599: hem_ground_fetch = 52'h5346fc0000000;  // COPY best188=104 k0
+            12'd600: hem_ground_fetch = 52'h8039a0d400000;  // CMP f7 best188 dev88
+            12'd601: hem_ground_fetch = 52'h90381c1a00000;  // FLAG f7 f7 and f13
+            12'd602: hem_ground_fetch = 52'h5341a80020700;  // COPY best188=104 dev88 if f7
+            12'd603: hem_ground_fetch = 52'h90401c0e00000;  // FLAG f8 f7 and f7
+            12'd604: hem_ground_fetch = 52'h8039a0ce00000;  // CMP f7 best188 dev107
+            12'd605: hem_ground_fetch = 52'h90381c1c00000;  // FLAG f7 f7 and f14
+            12'd606: hem_ground_fetch = 52'h53419c0020700;  // COPY best188=104 dev107 if f7
+            12'd607: hem_ground_fetch = 52'h9040200e00008;  // FLAG f8 f8 and !f7
+            12'd608: hem_ground_fetch = 52'h90481c0e00000;  // FLAG f9 f7 and f7
+            12'd609: hem_ground_fetch = 52'h8039a0cc00000;  // CMP f7 best188 dev126
+            12'd610: hem_ground_fetch = 52'h90381c1e00000;  // FLAG f7 f7 and f15
+            12'd611: hem_ground_fetch = 52'h5341980020700;  // COPY best188=104 dev126 if f7
+            12'd612: hem_ground_fetch = 52'h9040200e00008;  // FLAG f8 f8 and !f7
+            12'd613: hem_ground_fetch = 52'h9048240e00008;  // FLAG f9 f9 and !f7
+            12'd614: hem_ground_fetch = 52'h8051a0f800000;  // CMP f10 best188 dev145
+            12'd615: hem_ground_fetch = 52'h90581c0e00000;  // FLAG f11 f7 and f7
+            12'd616: hem_ground_fetch = 52'h9050282000000;  // FLAG f10 f10 and f16
+            12'd617: hem_ground_fetch = 52'h5341f00020a00;  // COPY best188=104 dev145 if f10
+            12'd618: hem_ground_fetch = 52'h9040201400008;  // FLAG f8 f8 and !f10
+            12'd619: hem_ground_fetch = 52'h9048241400008;  // FLAG f9 f9 and !f10
+            12'd620: hem_ground_fetch = 52'h8039a0fa00000;  // CMP f7 best188 dev164
+            12'd621: hem_ground_fetch = 52'h90582c1400008;  // FLAG f11 f11 and !f10
+            12'd622: hem_ground_fetch = 52'h9060281400000;  // FLAG f12 f10 and f10
+            12'd623: hem_ground_fetch = 52'h90381c2200000;  // FLAG f7 f7 and f17
+            12'd624: hem_ground_fetch = 52'h5341f40020700;  // COPY best188=104 dev164 if f7
+            12'd625: hem_ground_fetch = 52'h9040200e00008;  // FLAG f8 f8 and !f7
+            12'd626: hem_ground_fetch = 52'h9048240e00008;  // FLAG f9 f9 and !f7
+            12'd627: hem_ground_fetch = 52'h8051a10000000;  // CMP f10 best188 dev183
+            12'd628: hem_ground_fetch = 52'h90582c0e00008;  // FLAG f11 f11 and !f7
+            12'd629: hem_ground_fetch = 52'h9060300e00008;  // FLAG f12 f12 and !f7
+            12'd630: hem_ground_fetch = 52'h9050282400000;  // FLAG f10 f10 and f18
+            12'd631: hem_ground_fetch = 52'h5342000020a00;  // COPY best188=104 dev183 if f10
+            12'd632: hem_ground_fetch = 52'h90681c0e00000;  // FLAG f13 f7 and f7
+            12'd633: hem_ground_fetch = 52'h9040201400008;  // FLAG f8 f8 and !f10
+            12'd634: hem_ground_fetch = 52'h803994d000000;  // CMP f7 sus38 best188
+            12'd635: hem_ground_fetch = 52'h9048241400008;  // FLAG f9 f9 and !f10
+            12'd636: hem_ground_fetch = 52'h90582c1400008;  // FLAG f11 f11 and !f10
+            12'd637: hem_ground_fetch = 52'h9060301400008;  // FLAG f12 f12 and !f10
+            12'd638: hem_ground_fetch = 52'h9068341400008;  // FLAG f13 f13 and !f10
+            12'd639: hem_ground_fetch = 52'h9070281400000;  // FLAG f14 f10 and f10
+            12'd640: hem_ground_fetch = 52'h90381c0c00000;  // FLAG f7 f7 and f6
+            12'd641: hem_ground_fetch = 52'h9030200e00000;  // FLAG f6 f8 and f7
+            12'd642: hem_ground_fetch = 52'h9040240e00000;  // FLAG f8 f9 and f7
+            12'd643: hem_ground_fetch = 52'h90482c0e00000;  // FLAG f9 f11 and f7
+            12'd644: hem_ground_fetch = 52'h9050300e00000;  // FLAG f10 f12 and f7
+            12'd645: hem_ground_fetch = 52'h9058340e00000;  // FLAG f11 f13 and f7
+            12'd646: hem_ground_fetch = 52'h9060380e00000;  // FLAG f12 f14 and f7
+            12'd647: hem_ground_fetch = 52'h9271380c00001;  // FLAG f78 f78 or f6
+            12'd648: hem_ground_fetch = 52'h9000000c00008;  // FLAG f0 f0 and !f6
+            12'd649: hem_ground_fetch = 52'h92793c1000001;  // FLAG f79 f79 or f8
+            12'd650: hem_ground_fetch = 52'h9008041000008;  // FLAG f1 f1 and !f8
+            12'd651: hem_ground_fetch = 52'h9281401200001;  // FLAG f80 f80 or f9
+            12'd652: hem_ground_fetch = 52'h9010081200008;  // FLAG f2 f2 and !f9
+            12'd653: hem_ground_fetch = 52'h9289441400001;  // FLAG f81 f81 or f10
+            12'd654: hem_ground_fetch = 52'h90180c1400008;  // FLAG f3 f3 and !f10
+            12'd655: hem_ground_fetch = 52'h9291481600001;  // FLAG f82 f82 or f11
+            12'd656: hem_ground_fetch = 52'h9020101600008;  // FLAG f4 f4 and !f11
+            12'd657: hem_ground_fetch = 52'h92994c1800001;  // FLAG f83 f83 or f12
+            12'd658: hem_ground_fetch = 52'h9028141800008;  // FLAG f5 f5 and !f12
+            12'd659: hem_ground_fetch = 52'h5336fc0000000;  // COPY pre189=102 k0
+            12'd660: hem_ground_fetch = 52'h533efc0000000;  // COPY pre190=103 k0
+            12'd661: hem_ground_fetch = 52'h5346fc0000000;  // COPY pre191=104 k0
+            12'd662: hem_ground_fetch = 52'h5349980000000;  // COPY sum194=105 pre189
+            12'd663: hem_ground_fetch = 52'h53519c0000000;  // COPY sum195=106 pre190
+            12'd664: hem_ground_fetch = 52'h5359a00000000;  // COPY sum196=107 pre191
+            12'd665: hem_ground_fetch = 52'h3331997620000;  // ADD pre189=102 pre189 g0_Maa if f0
+            12'd666: hem_ground_fetch = 52'h33399d7820000;  // ADD pre190=103 pre190 g0_Mab if f0
+            12'd667: hem_ground_fetch = 52'h3341a17a20000;  // ADD pre191=104 pre191 g0_Mbb if f0
+            12'd668: hem_ground_fetch = 52'h3349a58420100;  // ADD sum194=105 sum194 g1_Maa if f1
+            12'd669: hem_ground_fetch = 52'h3351a98620100;  // ADD sum195=106 sum195 g1_Mab if f1
+            12'd670: hem_ground_fetch = 52'h3359ad8820100;  // ADD sum196=107 sum196 g1_Mbb if f1
+            12'd671: hem_ground_fetch = 52'h5366fc0000000;  // COPY pre192=108 k0
+            12'd672: hem_ground_fetch = 52'h5369980000000;  // COPY sum199=109 pre189
+            12'd673: hem_ground_fetch = 52'h53719c0000000;  // COPY sum200=110 pre190
+            12'd674: hem_ground_fetch = 52'h5379a00000000;  // COPY sum201=111 pre191
+            12'd675: hem_ground_fetch = 52'h3331998420100;  // ADD pre189=102 pre189 g1_Maa if f1
+            12'd676: hem_ground_fetch = 52'h33399d8620100;  // ADD pre190=103 pre190 g1_Mab if f1
+            12'd677: hem_ground_fetch = 52'h3341a18820100;  // ADD pre191=104 pre191 g1_Mbb if f1
+            12'd678: hem_ground_fetch = 52'h3349a59220200;  // ADD sum194=105 sum194 g2_Maa if f2
+            12'd679: hem_ground_fetch = 52'h3351a99420200;  // ADD sum195=106 sum195 g2_Mab if f2
+            12'd680: hem_ground_fetch = 52'h3359ad9620200;  // ADD sum196=107 sum196 g2_Mbb if f2
+            12'd681: hem_ground_fetch = 52'h3369b59220200;  // ADD sum199=109 sum199 g2_Maa if f2
+            12'd682: hem_ground_fetch = 52'h3371b99420200;  // ADD sum200=110 sum200 g2_Mab if f2
+            12'd683: hem_ground_fetch = 52'h3379bd9620200;  // ADD sum201=111 sum201 g2_Mbb if f2
+            12'd684: hem_ground_fetch = 52'h5381980000000;  // COPY sum204=112 pre189
+            12'd685: hem_ground_fetch = 52'h53899c0000000;  // COPY sum205=113 pre190
+            12'd686: hem_ground_fetch = 52'h5391a00000000;  // COPY sum206=114 pre191
+            12'd687: hem_ground_fetch = 52'h3331999220200;  // ADD pre189=102 pre189 g2_Maa if f2
+            12'd688: hem_ground_fetch = 52'h33399d9420200;  // ADD pre190=103 pre190 g2_Mab if f2
+            12'd689: hem_ground_fetch = 52'h3341a19620200;  // ADD pre191=104 pre191 g2_Mbb if f2
+            12'd690: hem_ground_fetch = 52'h3349a5a020300;  // ADD sum194=105 sum194 g3_Maa if f3
+            12'd691: hem_ground_fetch = 52'h3351a9a220300;  // ADD sum195=106 sum195 g3_Mab if f3
+            12'd692: hem_ground_fetch = 52'h3359ada420300;  // ADD sum196=107 sum196 g3_Mbb if f3
+            12'd693: hem_ground_fetch = 52'h3369b5a020300;  // ADD sum199=109 sum199 g3_Maa if f3
+            12'd694: hem_ground_fetch = 52'h3371b9a220300;  // ADD sum200=110 sum200 g3_Mab if f3
+            12'd695: hem_ground_fetch = 52'h3379bda420300;  // ADD sum201=111 sum201 g3_Mbb if f3
+            12'd696: hem_ground_fetch = 52'h3381c1a020300;  // ADD sum204=112 sum204 g3_Maa if f3
+            12'd697: hem_ground_fetch = 52'h3389c5a220300;  // ADD sum205=113 sum205 g3_Mab if f3
+            12'd698: hem_ground_fetch = 52'h3391c9a420300;  // ADD sum206=114 sum206 g3_Mbb if f3
+            12'd699: hem_ground_fetch = 52'h53a1980000000;  // COPY sum209=116 pre189
+            12'd700: hem_ground_fetch = 52'h53a99c0000000;  // COPY sum210=117 pre190
+            12'd701: hem_ground_fetch = 52'h53b1a00000000;  // COPY sum211=118 pre191
+            12'd702: hem_ground_fetch = 52'h333199a020300;  // ADD pre189=102 pre189 g3_Maa if f3
+            12'd703: hem_ground_fetch = 52'h33399da220300;  // ADD pre190=103 pre190 g3_Mab if f3
+            12'd704: hem_ground_fetch = 52'h3341a1a420300;  // ADD pre191=104 pre191 g3_Mbb if f3
+            12'd705: hem_ground_fetch = 52'h3349a5ae20400;  // ADD sum194=105 sum194 g4_Maa if f4
+            12'd706: hem_ground_fetch = 52'h3351a9b020400;  // ADD sum195=106 sum195 g4_Mab if f4
+            12'd707: hem_ground_fetch = 52'h3359adb220400;  // ADD sum196=107 sum196 g4_Mbb if f4
+            12'd708: hem_ground_fetch = 52'h3369b5ae20400;  // ADD sum199=109 sum199 g4_Maa if f4
+            12'd709: hem_ground_fetch = 52'h3371b9b020400;  // ADD sum200=110 sum200 g4_Mab if f4
+            12'd710: hem_ground_fetch = 52'h3379bdb220400;  // ADD sum201=111 sum201 g4_Mbb if f4
+            12'd711: hem_ground_fetch = 52'h3381c1ae20400;  // ADD sum204=112 sum204 g4_Maa if f4
+            12'd712: hem_ground_fetch = 52'h3389c5b020400;  // ADD sum205=113 sum205 g4_Mab if f4
+            12'd713: hem_ground_fetch = 52'h3391c9b220400;  // ADD sum206=114 sum206 g4_Mbb if f4
+            12'd714: hem_ground_fetch = 52'h33a1d1ae20400;  // ADD sum209=116 sum209 g4_Maa if f4
+            12'd715: hem_ground_fetch = 52'h33a9d5b020400;  // ADD sum210=117 sum210 g4_Mab if f4
+            12'd716: hem_ground_fetch = 52'h33b1d9b220400;  // ADD sum211=118 sum211 g4_Mbb if f4
+            12'd717: hem_ground_fetch = 52'h53b9980000000;  // COPY sum214=119 pre189
+            12'd718: hem_ground_fetch = 52'h53c19c0000000;  // COPY sum215=120 pre190
+            12'd719: hem_ground_fetch = 52'h53c9a00000000;  // COPY sum216=121 pre191
+            12'd720: hem_ground_fetch = 52'h333199ae20400;  // ADD pre189=102 pre189 g4_Maa if f4
+            12'd721: hem_ground_fetch = 52'h33399db020400;  // ADD pre190=103 pre190 g4_Mab if f4
+            12'd722: hem_ground_fetch = 52'h3341a1b220400;  // ADD pre191=104 pre191 g4_Mbb if f4
+            12'd723: hem_ground_fetch = 52'h3349a5bc20500;  // ADD sum194=105 sum194 g5_Maa if f5
+            12'd724: hem_ground_fetch = 52'h3351a9be20500;  // ADD sum195=106 sum195 g5_Mab if f5
+            12'd725: hem_ground_fetch = 52'h3359adc020500;  // ADD sum196=107 sum196 g5_Mbb if f5
+            12'd726: hem_ground_fetch = 52'h3369b5bc20500;  // ADD sum199=109 sum199 g5_Maa if f5
+            12'd727: hem_ground_fetch = 52'h3371b9be20500;  // ADD sum200=110 sum200 g5_Mab if f5
+            12'd728: hem_ground_fetch = 52'h3379bdc020500;  // ADD sum201=111 sum201 g5_Mbb if f5
+            12'd729: hem_ground_fetch = 52'h3381c1bc20500;  // ADD sum204=112 sum204 g5_Maa if f5
+            12'd730: hem_ground_fetch = 52'h3389c5be20500;  // ADD sum205=113 sum205 g5_Mab if f5
+            12'd731: hem_ground_fetch = 52'h3391c9c020500;  // ADD sum206=114 sum206 g5_Mbb if f5
+            12'd732: hem_ground_fetch = 52'h33a1d1bc20500;  // ADD sum209=116 sum209 g5_Maa if f5
+            12'd733: hem_ground_fetch = 52'h33a9d5be20500;  // ADD sum210=117 sum210 g5_Mab if f5
+            12'd734: hem_ground_fetch = 52'h33b1d9c020500;  // ADD sum211=118 sum211 g5_Mbb if f5
+            12'd735: hem_ground_fetch = 52'h33b9ddbc20500;  // ADD sum214=119 sum214 g5_Maa if f5
+            12'd736: hem_ground_fetch = 52'h33c1e1be20500;  // ADD sum215=120 sum215 g5_Mab if f5
+            12'd737: hem_ground_fetch = 52'h33c9e5c020500;  // ADD sum216=121 sum216 g5_Mbb if f5
+            12'd738: hem_ground_fetch = 52'h53d1980000000;  // COPY sum219=122 pre189
+            12'd739: hem_ground_fetch = 52'h53319c0000000;  // COPY sum220=102 pre190
+            12'd740: hem_ground_fetch = 52'h5339a00000000;  // COPY sum221=103 pre191
+            12'd741: hem_ground_fetch = 52'h2341a4d600000;  // MUL pt224=104 sum194 sum196
+            12'd742: hem_ground_fetch = 52'h23d9a8d400000;  // MUL m225=123 sum195 sum195
+            12'd743: hem_ground_fetch = 52'h23e1b4de00000;  // MUL pt243=124 sum199 sum201
+            12'd744: hem_ground_fetch = 52'h23e9b8dc00000;  // MUL m244=125 sum200 sum200
+            12'd745: hem_ground_fetch = 52'h23f1c0e400000;  // MUL pt262=126 sum204 sum206
+            12'd746: hem_ground_fetch = 52'h23f9c4e200000;  // MUL m263=127 sum205 sum205
+            12'd747: hem_ground_fetch = 52'h2401d0ec00000;  // MUL pt281=128 sum209 sum211
+            12'd748: hem_ground_fetch = 52'h2409d4ea00000;  // MUL m282=129 sum210 sum210
+            12'd749: hem_ground_fetch = 52'h2411dcf200000;  // MUL pt300=130 sum214 sum216
+            12'd750: hem_ground_fetch = 52'h2419e0f000000;  // MUL m301=131 sum215 sum215
+            12'd751: hem_ground_fetch = 52'h2421e8ce00000;  // MUL pt319=132 sum219 sum221
+            12'd752: hem_ground_fetch = 52'h242998cc00000;  // MUL m320=133 sum220 sum220
+            12'd753: hem_ground_fetch = 52'h5436fc0000000;  // COPY pre193=134 k0
+            12'd754: hem_ground_fetch = 52'h5439b00000000;  // COPY sum197=135 pre192
+            12'd755: hem_ground_fetch = 52'h3361b0e620000;  // ADD pre192=108 pre192 ma3 if f0
+            12'd756: hem_ground_fetch = 52'h5442180000000;  // COPY sum198=136 pre193
+            12'd757: hem_ground_fetch = 52'h343218b420000;  // ADD pre193=134 pre193 mb6 if f0
+            12'd758: hem_ground_fetch = 52'h3449a0f680000;  // ADD det226=137 pt224 -m225
+            12'd759: hem_ground_fetch = 52'h23d9a38e00000;  // MUL m227=123 pt224 tiny
+            12'd760: hem_ground_fetch = 52'h3341f0fa80000;  // ADD det245=104 pt243 -m244
+            12'd761: hem_ground_fetch = 52'h23e9f38e00000;  // MUL m246=125 pt243 tiny
+            12'd762: hem_ground_fetch = 52'h33e1f8fe80000;  // ADD det264=124 pt262 -m263
+            12'd763: hem_ground_fetch = 52'h23f9fb8e00000;  // MUL m265=127 pt262 tiny
+            12'd764: hem_ground_fetch = 52'h33f2010280000;  // ADD det283=126 pt281 -m282
+            12'd765: hem_ground_fetch = 52'h240a038e00000;  // MUL m284=129 pt281 tiny
+            12'd766: hem_ground_fetch = 52'h3402090680000;  // ADD det302=128 pt300 -m301
+            12'd767: hem_ground_fetch = 52'h241a0b8e00000;  // MUL m303=131 pt300 tiny
+            12'd768: hem_ground_fetch = 52'h3412110a80000;  // ADD det321=130 pt319 -m320
+            12'd769: hem_ground_fetch = 52'h242a138e00000;  // MUL m322=133 pt319 tiny
+            12'd770: hem_ground_fetch = 52'h90301d7c00000;  // FLAG f6 f7 and f190
+            12'd771: hem_ground_fetch = 52'h8046fcd200000;  // CMP f8 k0 sum194
+            12'd772: hem_ground_fetch = 52'h804efcda00000;  // CMP f9 k0 sum199
+            12'd773: hem_ground_fetch = 52'h8056fce000000;  // CMP f10 k0 sum204
+            12'd774: hem_ground_fetch = 52'h805efce800000;  // CMP f11 k0 sum209
+            12'd775: hem_ground_fetch = 52'h8066fcee00000;  // CMP f12 k0 sum214
+            12'd776: hem_ground_fetch = 52'h806efcf400000;  // CMP f13 k0 sum219
+            12'd777: hem_ground_fetch = 52'h9070000c00000;  // FLAG f14 f0 and f6
+            12'd778: hem_ground_fetch = 52'h9078040c00000;  // FLAG f15 f1 and f6
+            12'd779: hem_ground_fetch = 52'h9080080c00000;  // FLAG f16 f2 and f6
+            12'd780: hem_ground_fetch = 52'h90880c0c00000;  // FLAG f17 f3 and f6
+            12'd781: hem_ground_fetch = 52'h9090100c00000;  // FLAG f18 f4 and f6
+            12'd782: hem_ground_fetch = 52'h9098140c00000;  // FLAG f19 f5 and f6
+            12'd783: hem_ground_fetch = 52'h90a0201c00000;  // FLAG f20 f8 and f14
+            12'd784: hem_ground_fetch = 52'h90a8241e00000;  // FLAG f21 f9 and f15
+            12'd785: hem_ground_fetch = 52'h90b0282000000;  // FLAG f22 f10 and f16
+            12'd786: hem_ground_fetch = 52'h90b82c2200000;  // FLAG f23 f11 and f17
+            12'd787: hem_ground_fetch = 52'h90c0302400000;  // FLAG f24 f12 and f18
+            12'd788: hem_ground_fetch = 52'h90c8342600000;  // FLAG f25 f13 and f19
+            12'd789: hem_ground_fetch = 52'h8046fcd600000;  // CMP f8 k0 sum196
+            12'd790: hem_ground_fetch = 52'h804efcde00000;  // CMP f9 k0 sum201
+            12'd791: hem_ground_fetch = 52'h8056fce400000;  // CMP f10 k0 sum206
+            12'd792: hem_ground_fetch = 52'h805efcec00000;  // CMP f11 k0 sum211
+            12'd793: hem_ground_fetch = 52'h8066fcf200000;  // CMP f12 k0 sum216
+            12'd794: hem_ground_fetch = 52'h806efcce00000;  // CMP f13 k0 sum221
+            12'd795: hem_ground_fetch = 52'h343a1cb620100;  // ADD sum197=135 sum197 ma9 if f1
+            12'd796: hem_ground_fetch = 52'h344220b820100;  // ADD sum198=136 sum198 mb12 if f1
+            12'd797: hem_ground_fetch = 52'h5421b00000000;  // COPY sum202=132 pre192
+            12'd798: hem_ground_fetch = 52'h5452180000000;  // COPY sum203=138 pre193
+            12'd799: hem_ground_fetch = 52'h80d6fd1200000;  // CMP f26 k0 det226
+            12'd800: hem_ground_fetch = 52'h80da24f600000;  // CMP f27 det226 m227
+            12'd801: hem_ground_fetch = 52'h80e6fcd000000;  // CMP f28 k0 det245
+            12'd802: hem_ground_fetch = 52'h80e9a0fa00000;  // CMP f29 det245 m246
+            12'd803: hem_ground_fetch = 52'h80f6fcf800000;  // CMP f30 k0 det264
+            12'd804: hem_ground_fetch = 52'h80f9f0fe00000;  // CMP f31 det264 m265
+            12'd805: hem_ground_fetch = 52'h8106fcfc00000;  // CMP f32 k0 det283
+            12'd806: hem_ground_fetch = 52'h8109f90200000;  // CMP f33 det283 m284
+            12'd807: hem_ground_fetch = 52'h8116fd0000000;  // CMP f34 k0 det302
+            12'd808: hem_ground_fetch = 52'h811a010600000;  // CMP f35 det302 m303
+            12'd809: hem_ground_fetch = 52'h8126fd0400000;  // CMP f36 k0 det321
+            12'd810: hem_ground_fetch = 52'h812a090a00000;  // CMP f37 det321 m322
+            12'd811: hem_ground_fetch = 52'h3361b0b620100;  // ADD pre192=108 pre192 ma9 if f1
+            12'd812: hem_ground_fetch = 52'h343218b820100;  // ADD pre193=134 pre193 mb12 if f1
+            12'd813: hem_ground_fetch = 52'h9130201c00000;  // FLAG f38 f8 and f14
+            12'd814: hem_ground_fetch = 52'h9040241e00000;  // FLAG f8 f9 and f15
+            12'd815: hem_ground_fetch = 52'h9048282000000;  // FLAG f9 f10 and f16
+            12'd816: hem_ground_fetch = 52'h90502c2200000;  // FLAG f10 f11 and f17
+            12'd817: hem_ground_fetch = 52'h9058302400000;  // FLAG f11 f12 and f18
+            12'd818: hem_ground_fetch = 52'h9060342600000;  // FLAG f12 f13 and f19
+            12'd819: hem_ground_fetch = 52'h90d0683600008;  // FLAG f26 f26 and !f27
+            12'd820: hem_ground_fetch = 52'h9068504c00000;  // FLAG f13 f20 and f38
+            12'd821: hem_ground_fetch = 52'h90e0703a00008;  // FLAG f28 f28 and !f29
+            12'd822: hem_ground_fetch = 52'h90d8541000000;  // FLAG f27 f21 and f8
+            12'd823: hem_ground_fetch = 52'h90f0783e00008;  // FLAG f30 f30 and !f31
+            12'd824: hem_ground_fetch = 52'h90e8581200000;  // FLAG f29 f22 and f9
+            12'd825: hem_ground_fetch = 52'h9100804200008;  // FLAG f32 f32 and !f33
+            12'd826: hem_ground_fetch = 52'h90f85c1400000;  // FLAG f31 f23 and f10
+            12'd827: hem_ground_fetch = 52'h9110884600008;  // FLAG f34 f34 and !f35
+            12'd828: hem_ground_fetch = 52'h9108601600000;  // FLAG f33 f24 and f11
+            12'd829: hem_ground_fetch = 52'h9120904a00008;  // FLAG f36 f36 and !f37
+            12'd830: hem_ground_fetch = 52'h9118641800000;  // FLAG f35 f25 and f12
+            12'd831: hem_ground_fetch = 52'h9068343400000;  // FLAG f13 f13 and f26
+            12'd832: hem_ground_fetch = 52'h53da240000000;  // COPY den230=123 det226
+            12'd833: hem_ground_fetch = 52'h90d86c3800000;  // FLAG f27 f27 and f28
+            12'd834: hem_ground_fetch = 52'h53e9a00000000;  // COPY den249=125 det245
+            12'd835: hem_ground_fetch = 52'h90e8743c00000;  // FLAG f29 f29 and f30
+            12'd836: hem_ground_fetch = 52'h5341f00000000;  // COPY den268=104 det264
+            12'd837: hem_ground_fetch = 52'h90f87c4000000;  // FLAG f31 f31 and f32
+            12'd838: hem_ground_fetch = 52'h53e1f80000000;  // COPY den287=124 det283
+            12'd839: hem_ground_fetch = 52'h9108844400000;  // FLAG f33 f33 and f34
+            12'd840: hem_ground_fetch = 52'h53f2000000000;  // COPY den306=126 det302
+            12'd841: hem_ground_fetch = 52'h91188c4800000;  // FLAG f35 f35 and f36
+            12'd842: hem_ground_fetch = 52'h53fa080000000;  // COPY den325=127 det321
+            12'd843: hem_ground_fetch = 52'h343a1cba20200;  // ADD sum197=135 sum197 ma15 if f2
+            12'd844: hem_ground_fetch = 52'h344220bc20200;  // ADD sum198=136 sum198 mb18 if f2
+            12'd845: hem_ground_fetch = 52'h342210ba20200;  // ADD sum202=132 sum202 ma15 if f2
+            12'd846: hem_ground_fetch = 52'h345228bc20200;  // ADD sum203=138 sum203 mb18 if f2
+            12'd847: hem_ground_fetch = 52'h90d0501a00008;  // FLAG f26 f20 and !f13
+            12'd848: hem_ground_fetch = 52'h90e0543600008;  // FLAG f28 f21 and !f27
+            12'd849: hem_ground_fetch = 52'h90f0583a00008;  // FLAG f30 f22 and !f29
+            12'd850: hem_ground_fetch = 52'h91005c3e00008;  // FLAG f32 f23 and !f31
+            12'd851: hem_ground_fetch = 52'h9110604200008;  // FLAG f34 f24 and !f33
+            12'd852: hem_ground_fetch = 52'h9120644600008;  // FLAG f36 f25 and !f35
+            12'd853: hem_ground_fetch = 52'h5401b00000000;  // COPY sum207=128 pre192
+            12'd854: hem_ground_fetch = 52'h540a180000000;  // COPY sum208=129 pre193
+            12'd855: hem_ground_fetch = 52'h3361b0ba20200;  // ADD pre192=108 pre192 ma15 if f2
+            12'd856: hem_ground_fetch = 52'h343218bc20200;  // ADD pre193=134 pre193 mb18 if f2
+            12'd857: hem_ground_fetch = 52'h53d9a40021a00;  // COPY den230=123 sum194 if f26
+            12'd858: hem_ground_fetch = 52'h53e9b40021c00;  // COPY den249=125 sum199 if f28
+            12'd859: hem_ground_fetch = 52'h5341c00021e00;  // COPY den268=104 sum204 if f30
+            12'd860: hem_ground_fetch = 52'h53e1d00022000;  // COPY den287=124 sum209 if f32
+            12'd861: hem_ground_fetch = 52'h53f1dc0022200;  // COPY den306=126 sum214 if f34
+            12'd862: hem_ground_fetch = 52'h53f9e80022400;  // COPY den325=127 sum219 if f36
+            12'd863: hem_ground_fetch = 52'h9128504c00004;  // FLAG f37 !f20 and f38
+            12'd864: hem_ground_fetch = 52'h9138541000004;  // FLAG f39 !f21 and f8
+            12'd865: hem_ground_fetch = 52'h9140581200004;  // FLAG f40 !f22 and f9
+            12'd866: hem_ground_fetch = 52'h91485c1400004;  // FLAG f41 !f23 and f10
+            12'd867: hem_ground_fetch = 52'h9150601600004;  // FLAG f42 !f24 and f11
+            12'd868: hem_ground_fetch = 52'h9158641800004;  // FLAG f43 !f25 and f12
+            12'd869: hem_ground_fetch = 52'h53d9ac0022500;  // COPY den230=123 sum196 if f37
+            12'd870: hem_ground_fetch = 52'h53e9bc0022700;  // COPY den249=125 sum201 if f39
+            12'd871: hem_ground_fetch = 52'h5341c80022800;  // COPY den268=104 sum206 if f40
+            12'd872: hem_ground_fetch = 52'h53e1d80022900;  // COPY den287=124 sum211 if f41
+            12'd873: hem_ground_fetch = 52'h53f1e40022a00;  // COPY den306=126 sum216 if f42
+            12'd874: hem_ground_fetch = 52'h53f99c0022b00;  // COPY den325=127 sum221 if f43
+            12'd875: hem_ground_fetch = 52'h343a1cbe20300;  // ADD sum197=135 sum197 ma21 if f3
+            12'd876: hem_ground_fetch = 52'h344220c020300;  // ADD sum198=136 sum198 mb24 if f3
+            12'd877: hem_ground_fetch = 52'h342210be20300;  // ADD sum202=132 sum202 ma21 if f3
+            12'd878: hem_ground_fetch = 52'h345228c020300;  // ADD sum203=138 sum203 mb24 if f3
+            12'd879: hem_ground_fetch = 52'h340200be20300;  // ADD sum207=128 sum207 ma21 if f3
+            12'd880: hem_ground_fetch = 52'h340a04c020300;  // ADD sum208=129 sum208 mb24 if f3
+            12'd881: hem_ground_fetch = 52'h9160504c00001;  // FLAG f44 f20 or f38
+            12'd882: hem_ground_fetch = 52'h9130541000001;  // FLAG f38 f21 or f8
+            12'd883: hem_ground_fetch = 52'h9040581200001;  // FLAG f8 f22 or f9
+            12'd884: hem_ground_fetch = 52'h90485c1400001;  // FLAG f9 f23 or f10
+            12'd885: hem_ground_fetch = 52'h9050601600001;  // FLAG f10 f24 or f11
+            12'd886: hem_ground_fetch = 52'h9058641800001;  // FLAG f11 f25 or f12
+            12'd887: hem_ground_fetch = 52'h5411b00000000;  // COPY sum212=130 pre192
+            12'd888: hem_ground_fetch = 52'h541a180000000;  // COPY sum213=131 pre193
+            12'd889: hem_ground_fetch = 52'h4429ec0022c00;  // RECIP r231=133 den230 if f44
+            12'd890: hem_ground_fetch = 52'h3361b0be20300;  // ADD pre192=108 pre192 ma21 if f3
+            12'd891: hem_ground_fetch = 52'h343218c020300;  // ADD pre193=134 pre193 mb24 if f3
+            12'd892: hem_ground_fetch = 52'h343a1cc220400;  // ADD sum197=135 sum197 ma27 if f4
+            12'd893: hem_ground_fetch = 52'h344220c420400;  // ADD sum198=136 sum198 mb30 if f4
+            12'd894: hem_ground_fetch = 52'h342210c220400;  // ADD sum202=132 sum202 ma27 if f4
+            12'd895: hem_ground_fetch = 52'h345228c420400;  // ADD sum203=138 sum203 mb30 if f4
+            12'd896: hem_ground_fetch = 52'h340200c220400;  // ADD sum207=128 sum207 ma27 if f4
+            12'd897: hem_ground_fetch = 52'h340a04c420400;  // ADD sum208=129 sum208 mb30 if f4
+            12'd898: hem_ground_fetch = 52'h341208c220400;  // ADD sum212=130 sum212 ma27 if f4
+            12'd899: hem_ground_fetch = 52'h341a0cc420400;  // ADD sum213=131 sum213 mb30 if f4
+            12'd900: hem_ground_fetch = 52'h53d9b00000000;  // COPY sum217=123 pre192
+            12'd901: hem_ground_fetch = 52'h544a180000000;  // COPY sum218=137 pre193
+            12'd902: hem_ground_fetch = 52'h3361b0c220400;  // ADD pre192=108 pre192 ma27 if f4
+            12'd903: hem_ground_fetch = 52'h343218c420400;  // ADD pre193=134 pre193 mb30 if f4
+            12'd904: hem_ground_fetch = 52'h343a1cc620500;  // ADD sum197=135 sum197 ma33 if f5
+            12'd905: hem_ground_fetch = 52'h344220c820500;  // ADD sum198=136 sum198 mb36 if f5
+            12'd906: hem_ground_fetch = 52'h342210c620500;  // ADD sum202=132 sum202 ma33 if f5
+            12'd907: hem_ground_fetch = 52'h345228c820500;  // ADD sum203=138 sum203 mb36 if f5
+            12'd908: hem_ground_fetch = 52'h340200c620500;  // ADD sum207=128 sum207 ma33 if f5
+            12'd909: hem_ground_fetch = 52'h340a04c820500;  // ADD sum208=129 sum208 mb36 if f5
+            12'd910: hem_ground_fetch = 52'h341208c620500;  // ADD sum212=130 sum212 ma33 if f5
+            12'd911: hem_ground_fetch = 52'h341a0cc820500;  // ADD sum213=131 sum213 mb36 if f5
+            12'd912: hem_ground_fetch = 52'h33d9ecc620500;  // ADD sum217=123 sum217 ma33 if f5
+            12'd913: hem_ground_fetch = 52'h344a24c820500;  // ADD sum218=137 sum218 mb36 if f5
+            12'd914: hem_ground_fetch = 52'h5459b00000000;  // COPY sum222=139 pre192
+            12'd915: hem_ground_fetch = 52'h5362180000000;  // COPY sum223=108 pre193
+            12'd916: hem_ground_fetch = 52'h2431ad0e00000;  // MUL m232=134 sum196 sum197
+            12'd917: hem_ground_fetch = 52'h2359a91000000;  // MUL m233=107 sum195 sum198
+            12'd918: hem_ground_fetch = 52'h2461bd0800000;  // MUL m251=140 sum201 sum202
+            12'd919: hem_ground_fetch = 52'h2379b91400000;  // MUL m252=111 sum200 sum203
+            12'd920: hem_ground_fetch = 52'h2469c90000000;  // MUL m270=141 sum206 sum207
+            12'd921: hem_ground_fetch = 52'h2391c50200000;  // MUL m271=114 sum205 sum208
+            12'd922: hem_ground_fetch = 52'h2471d90400000;  // MUL m289=142 sum211 sum212
+            12'd923: hem_ground_fetch = 52'h23b1d50600000;  // MUL m290=118 sum210 sum213
+            12'd924: hem_ground_fetch = 52'h2479e4f600000;  // MUL m308=143 sum216 sum217
+            12'd925: hem_ground_fetch = 52'h43c9f40022600;  // RECIP r250=121 den249 if f38
+            12'd926: hem_ground_fetch = 52'h23e9e11200000;  // MUL m309=125 sum215 sum218
+            12'd927: hem_ground_fetch = 52'h24819d1600000;  // MUL m327=144 sum221 sum222
+            12'd928: hem_ground_fetch = 52'h233998d800000;  // MUL m328=103 sum220 sum223
+            12'd929: hem_ground_fetch = 52'h348a18d680000;  // ADD a234=145 m232 -m233
+            12'd930: hem_ground_fetch = 52'h335a30de80000;  // ADD a253=107 m251 -m252
+            12'd931: hem_ground_fetch = 52'h337a34e480000;  // ADD a272=111 m270 -m271
+            12'd932: hem_ground_fetch = 52'h339238ec80000;  // ADD a291=114 m289 -m290
+            12'd933: hem_ground_fetch = 52'h33b23cfa80000;  // ADD a310=118 m308 -m309
+            12'd934: hem_ground_fetch = 52'h23e9a51000000;  // MUL m235=125 sum194 sum198
+            12'd935: hem_ground_fetch = 52'h334a40ce80000;  // ADD a329=105 m327 -m328
+            12'd936: hem_ground_fetch = 52'h2339a90e00000;  // MUL m236=103 sum195 sum197
+            12'd937: hem_ground_fetch = 52'h2351b51400000;  // MUL m254=106 sum199 sum203
+            12'd938: hem_ground_fetch = 52'h2369b90800000;  // MUL m255=109 sum200 sum202
+            12'd939: hem_ground_fetch = 52'h2371c10200000;  // MUL m273=110 sum204 sum208
+            12'd940: hem_ground_fetch = 52'h2381c50000000;  // MUL m274=112 sum205 sum207
+            12'd941: hem_ground_fetch = 52'h2389d10600000;  // MUL m292=113 sum209 sum213
+            12'd942: hem_ground_fetch = 52'h23a1d50400000;  // MUL m293=116 sum210 sum212
+            12'd943: hem_ground_fetch = 52'h23a9dd1200000;  // MUL m311=117 sum214 sum218
+            12'd944: hem_ground_fetch = 52'h23b9e0f600000;  // MUL m312=119 sum215 sum217
+            12'd945: hem_ground_fetch = 52'h23c1e8d800000;  // MUL m330=120 sum219 sum223
+            12'd946: hem_ground_fetch = 52'h23d1991600000;  // MUL m331=122 sum220 sum222
+            12'd947: hem_ground_fetch = 52'h5336fc0000000;  // COPY xa228=102 k0
+            12'd948: hem_ground_fetch = 52'h5436fc0000000;  // COPY xa247=134 k0
+            12'd949: hem_ground_fetch = 52'h5466fc0000000;  // COPY xa266=140 k0
+            12'd950: hem_ground_fetch = 52'h546efc0000000;  // COPY xa285=141 k0
+            12'd951: hem_ground_fetch = 52'h5476fc0000000;  // COPY xa304=142 k0
+            12'd952: hem_ground_fetch = 52'h547efc0000000;  // COPY xa323=143 k0
+            12'd953: hem_ground_fetch = 52'h2332450a20d00;  // MUL xa228=102 a234 r231 if f13
+            12'd954: hem_ground_fetch = 52'h3481f4ce80000;  // ADD a237=144 m235 -m236
+            12'd955: hem_ground_fetch = 52'h3339a8da80000;  // ADD a256=103 m254 -m255
+            12'd956: hem_ground_fetch = 52'h3351b8e080000;  // ADD a275=106 m273 -m274
+            12'd957: hem_ground_fetch = 52'h3369c4e880000;  // ADD a294=109 m292 -m293
+            12'd958: hem_ground_fetch = 52'h3371d4ee80000;  // ADD a313=110 m311 -m312
+            12'd959: hem_ground_fetch = 52'h3381e0f480000;  // ADD a332=112 m330 -m331
+            12'd960: hem_ground_fetch = 52'h538efc0000000;  // COPY xb229=113 k0
+            12'd961: hem_ground_fetch = 52'h43a1a00020800;  // RECIP r269=116 den268 if f8
+            12'd962: hem_ground_fetch = 52'h2431acf221b00;  // MUL xa247=134 a253 r250 if f27
+            12'd963: hem_ground_fetch = 52'h5346fc0000000;  // COPY xb248=104 k0
+            12'd964: hem_ground_fetch = 52'h535efc0000000;  // COPY xb267=107 k0
+            12'd965: hem_ground_fetch = 52'h53aefc0000000;  // COPY xb286=117 k0
+            12'd966: hem_ground_fetch = 52'h53befc0000000;  // COPY xb305=119 k0
+            12'd967: hem_ground_fetch = 52'h53c6fc0000000;  // COPY xb324=120 k0
+            12'd968: hem_ground_fetch = 52'h23321d0a21a00;  // MUL xa228=102 sum197 r231 if f26
+            12'd969: hem_ground_fetch = 52'h243210f221c00;  // MUL xa247=134 sum202 r250 if f28
+            12'd970: hem_ground_fetch = 52'h238a410a20d00;  // MUL xb229=113 a237 r231 if f13
+            12'd971: hem_ground_fetch = 52'h8046fd7620e00;  // CMP f8 k0 g0_Maa if f14
+            12'd972: hem_ground_fetch = 52'h23419cf221b00;  // MUL xb248=104 a256 r250 if f27
+            12'd973: hem_ground_fetch = 52'h8066fd8420f00;  // CMP f12 k0 g1_Maa if f15
+            12'd974: hem_ground_fetch = 52'h80d6fd9221000;  // CMP f26 k0 g2_Maa if f16
+            12'd975: hem_ground_fetch = 52'h80e6fda021100;  // CMP f28 k0 g3_Maa if f17
+            12'd976: hem_ground_fetch = 52'h8136fdae21200;  // CMP f38 k0 g4_Maa if f18
+            12'd977: hem_ground_fetch = 52'h8166fdbc21300;  // CMP f44 k0 g5_Maa if f19
+            12'd978: hem_ground_fetch = 52'h9168202800000;  // FLAG f45 f8 and f20
+            12'd979: hem_ground_fetch = 52'h9040302a00000;  // FLAG f8 f12 and f21
+            12'd980: hem_ground_fetch = 52'h9060682c00000;  // FLAG f12 f26 and f22
+            12'd981: hem_ground_fetch = 52'h90a0702e00000;  // FLAG f20 f28 and f23
+            12'd982: hem_ground_fetch = 52'h90a8983000000;  // FLAG f21 f38 and f24
+            12'd983: hem_ground_fetch = 52'h90b0b03200000;  // FLAG f22 f44 and f25
+            12'd984: hem_ground_fetch = 52'h333ae4cca2d00;  // ADD a239=103 g0_a -xa228 if f45
+            12'd985: hem_ground_fetch = 52'h3333010ca0800;  // ADD a258=102 g1_a -xa247 if f8
+            12'd986: hem_ground_fetch = 52'h238a210a22500;  // MUL xb229=113 sum198 r231 if f37
+            12'd987: hem_ground_fetch = 52'h234228f222700;  // MUL xb248=104 sum203 r250 if f39
+            12'd988: hem_ground_fetch = 52'h80befd7a20e00;  // CMP f23 k0 g0_Mbb if f14
+            12'd989: hem_ground_fetch = 52'h80c6fd8820f00;  // CMP f24 k0 g1_Mbb if f15
+            12'd990: hem_ground_fetch = 52'h80cefd9621000;  // CMP f25 k0 g2_Mbb if f16
+            12'd991: hem_ground_fetch = 52'h80d6fda421100;  // CMP f26 k0 g3_Mbb if f17
+            12'd992: hem_ground_fetch = 52'h80e6fdb221200;  // CMP f28 k0 g4_Mbb if f18
+            12'd993: hem_ground_fetch = 52'h8136fdc021300;  // CMP f38 k0 g5_Mbb if f19
+            12'd994: hem_ground_fetch = 52'h9160344a00001;  // FLAG f44 f13 or f37
+            12'd995: hem_ground_fetch = 52'h90686c4e00001;  // FLAG f13 f27 or f39
+            12'd996: hem_ground_fetch = 52'h90d8745000001;  // FLAG f27 f29 or f40
+            12'd997: hem_ground_fetch = 52'h43c9f00020900;  // RECIP r288=121 den287 if f9
+            12'd998: hem_ground_fetch = 52'h2461bce821d00;  // MUL xa266=140 a272 r269 if f29
+            12'd999: hem_ground_fetch = 52'h2359a8e821d00;  // MUL xb267=107 a275 r269 if f29
+            12'd1000: hem_ground_fetch = 52'h90487c5200001;  // FLAG f9 f31 or f41
+            12'd1001: hem_ground_fetch = 52'h90e8845400001;  // FLAG f29 f33 or f42
+            12'd1002: hem_ground_fetch = 52'h91288c5600001;  // FLAG f37 f35 or f43
+            12'd1003: hem_ground_fetch = 52'h5356fc0000000;  // COPY dev238=106 k0
+            12'd1004: hem_ground_fetch = 52'h53799c0062d00;  // COPY d240=111 |a239| if f45
+            12'd1005: hem_ground_fetch = 52'h246200e821e00;  // MUL xa266=140 sum207 r269 if f30
+            12'd1006: hem_ground_fetch = 52'h235a04e822800;  // MUL xb267=107 sum208 r269 if f40
+            12'd1007: hem_ground_fetch = 52'h90f05c5800000;  // FLAG f30 f23 and f44
+            12'd1008: hem_ground_fetch = 52'h533efc0000000;  // COPY dev257=103 k0
+            12'd1009: hem_ground_fetch = 52'h53a1980060800;  // COPY d259=116 |a258| if f8
+            12'd1010: hem_ground_fetch = 52'h90b8601a00000;  // FLAG f23 f24 and f13
+            12'd1011: hem_ground_fetch = 52'h5336fc0000000;  // COPY dev276=102 k0
+            12'd1012: hem_ground_fetch = 52'h33d31d18a0c00;  // ADD a277=122 g2_a -xa266 if f12
+            12'd1013: hem_ground_fetch = 52'h9068643600000;  // FLAG f13 f25 and f27
+            12'd1014: hem_ground_fetch = 52'h53e6fc0000000;  // COPY dev295=124 k0
+            12'd1015: hem_ground_fetch = 52'h90c0681200000;  // FLAG f24 f26 and f9
+            12'd1016: hem_ground_fetch = 52'h53eefc0000000;  // COPY dev314=125 k0
+            12'd1017: hem_ground_fetch = 52'h9048703a00000;  // FLAG f9 f28 and f29
+            12'd1018: hem_ground_fetch = 52'h5406fc0000000;  // COPY dev333=128 k0
+            12'd1019: hem_ground_fetch = 52'h5409e80060c00;  // COPY d278=129 |a277| if f12
+            12'd1020: hem_ground_fetch = 52'h90c8984a00000;  // FLAG f25 f38 and f37
+            12'd1021: hem_ground_fetch = 52'h33d2e8e2a1e00;  // ADD a241=122 g0_b -xb229 if f30
+            12'd1022: hem_ground_fetch = 52'h338b04d0a1700;  // ADD a260=113 g1_b -xb248 if f23
+            12'd1023: hem_ground_fetch = 52'h334320d6a0d00;  // ADD a279=104 g2_b -xb267 if f13
+            12'd1024: hem_ground_fetch = 52'h80d1a8de22d00;  // CMP f26 dev238 d240 if f45
+            12'd1025: hem_ground_fetch = 52'h80d99ce820800;  // CMP f27 dev257 d259 if f8
+            12'd1026: hem_ground_fetch = 52'h80e1990220c00;  // CMP f28 dev276 d278 if f12
+            12'd1027: hem_ground_fetch = 52'h90d0685a00000;  // FLAG f26 f26 and f45
+            12'd1028: hem_ground_fetch = 52'h90d86c1000000;  // FLAG f27 f27 and f8
+            12'd1029: hem_ground_fetch = 52'h90e0701800000;  // FLAG f28 f28 and f12
+            12'd1030: hem_ground_fetch = 52'h5351bc0021a00;  // COPY dev238=106 d240 if f26
+            12'd1031: hem_ground_fetch = 52'h5359e80061e00;  // COPY d242=107 |a241| if f30
+            12'd1032: hem_ground_fetch = 52'h5339d00021b00;  // COPY dev257=103 d259 if f27
+            12'd1033: hem_ground_fetch = 52'h4379f80020a00;  // RECIP r307=111 den306 if f10
+            12'd1034: hem_ground_fetch = 52'h2469c8f221f00;  // MUL xa285=141 a291 r288 if f31
+            12'd1035: hem_ground_fetch = 52'h23a9b4f221f00;  // MUL xb286=117 a294 r288 if f31
+            12'd1036: hem_ground_fetch = 52'h5369c40061700;  // COPY d261=109 |a260| if f23
+            12'd1037: hem_ground_fetch = 52'h5332040021c00;  // COPY dev276=102 d278 if f28
+            12'd1038: hem_ground_fetch = 52'h5389a00060d00;  // COPY d280=113 |a279| if f13
+            12'd1039: hem_ground_fetch = 52'h8041a8d621e00;  // CMP f8 dev238 d242 if f30
+            12'd1040: hem_ground_fetch = 52'h80519cda21700;  // CMP f10 dev257 d261 if f23
+            12'd1041: hem_ground_fetch = 52'h246a08f222000;  // MUL xa285=141 sum212 r288 if f32
+            12'd1042: hem_ground_fetch = 52'h23aa0cf222900;  // MUL xb286=117 sum213 r288 if f41
+            12'd1043: hem_ground_fetch = 52'h806198e220d00;  // CMP f12 dev276 d280 if f13
+            12'd1044: hem_ground_fetch = 52'h9040203c00000;  // FLAG f8 f8 and f30
+            12'd1045: hem_ground_fetch = 52'h9050282e00000;  // FLAG f10 f10 and f23
+            12'd1046: hem_ground_fetch = 52'h9060301a00000;  // FLAG f12 f12 and f13
+            12'd1047: hem_ground_fetch = 52'h5351ac0020800;  // COPY dev238=106 d242 if f8
+            12'd1048: hem_ground_fetch = 52'h3343391aa1400;  // ADD a296=104 g3_a -xa285 if f20
+            12'd1049: hem_ground_fetch = 52'h335b3ceaa1800;  // ADD a298=107 g3_b -xb286 if f24
+            12'd1050: hem_ground_fetch = 52'h5339b40020a00;  // COPY dev257=103 d261 if f10
+            12'd1051: hem_ground_fetch = 52'h5331c40020c00;  // COPY dev276=102 d280 if f12
+            12'd1052: hem_ground_fetch = 52'h5369a00061400;  // COPY d297=109 |a296| if f20
+            12'd1053: hem_ground_fetch = 52'h5341ac0061800;  // COPY d299=104 |a298| if f24
+            12'd1054: hem_ground_fetch = 52'h8041f0da21400;  // CMP f8 dev295 d297 if f20
+            12'd1055: hem_ground_fetch = 52'h9040202800000;  // FLAG f8 f8 and f20
+            12'd1056: hem_ground_fetch = 52'h53e1b40020800;  // COPY dev295=124 d297 if f8
+            12'd1057: hem_ground_fetch = 52'h8041f0d021800;  // CMP f8 dev295 d299 if f24
+            12'd1058: hem_ground_fetch = 52'h9040203000000;  // FLAG f8 f8 and f24
+            12'd1059: hem_ground_fetch = 52'h4359fc0020b00;  // RECIP r326=107 den325 if f11
+            12'd1060: hem_ground_fetch = 52'h2471d8de22100;  // MUL xa304=142 a310 r307 if f33
+            12'd1061: hem_ground_fetch = 52'h23b9b8de22100;  // MUL xb305=119 a313 r307 if f33
+            12'd1062: hem_ground_fetch = 52'h53e1a00020800;  // COPY dev295=124 d299 if f8
+            12'd1063: hem_ground_fetch = 52'h2471ecde22200;  // MUL xa304=142 sum217 r307 if f34
+            12'd1064: hem_ground_fetch = 52'h23ba24de22a00;  // MUL xb305=119 sum218 r307 if f42
+            12'd1065: hem_ground_fetch = 52'h3343551ca1500;  // ADD a315=104 g4_a -xa304 if f21
+            12'd1066: hem_ground_fetch = 52'h336b58eea0900;  // ADD a317=109 g4_b -xb305 if f9
+            12'd1067: hem_ground_fetch = 52'h5371a00061500;  // COPY d316=110 |a315| if f21
+            12'd1068: hem_ground_fetch = 52'h5341b40060900;  // COPY d318=104 |a317| if f9
+            12'd1069: hem_ground_fetch = 52'h8041f4dc21500;  // CMP f8 dev314 d316 if f21
+            12'd1070: hem_ground_fetch = 52'h9040202a00000;  // FLAG f8 f8 and f21
+            12'd1071: hem_ground_fetch = 52'h53e9b80020800;  // COPY dev314=125 d316 if f8
+            12'd1072: hem_ground_fetch = 52'h8041f4d020900;  // CMP f8 dev314 d318 if f9
+            12'd1073: hem_ground_fetch = 52'h9040201200000;  // FLAG f8 f8 and f9
+            12'd1074: hem_ground_fetch = 52'h53e9a00020800;  // COPY dev314=125 d318 if f8
+            12'd1075: hem_ground_fetch = 52'h2479a4d622300;  // MUL xa323=143 a329 r326 if f35
+            12'd1076: hem_ground_fetch = 52'h23c1c0d622300;  // MUL xb324=120 a332 r326 if f35
+            12'd1077: hem_ground_fetch = 52'h247a2cd622400;  // MUL xa323=143 sum222 r326 if f36
+            12'd1078: hem_ground_fetch = 52'h23c1b0d622b00;  // MUL xb324=120 sum223 r326 if f43
+            12'd1079: hem_ground_fetch = 52'h3343711ea1600;  // ADD a334=104 g5_a -xa323 if f22
+            12'd1080: hem_ground_fetch = 52'h334b74f0a1900;  // ADD a336=105 g5_b -xb324 if f25
+            12'd1081: hem_ground_fetch = 52'h5359a00061600;  // COPY d335=107 |a334| if f22
+            12'd1082: hem_ground_fetch = 52'h5341a40061900;  // COPY d337=104 |a336| if f25
+            12'd1083: hem_ground_fetch = 52'h804200d621600;  // CMP f8 dev333 d335 if f22
+            12'd1084: hem_ground_fetch = 52'h9040202c00000;  // FLAG f8 f8 and f22
+            12'd1085: hem_ground_fetch = 52'h5401ac0020800;  // COPY dev333=128 d335 if f8
+            12'd1086: hem_ground_fetch = 52'h804200d021900;  // CMP f8 dev333 d337 if f25
+            12'd1087: hem_ground_fetch = 52'h9040203200000;  // FLAG f8 f8 and f25
+            12'd1088: hem_ground_fetch = 52'h5401a00020800;  // COPY dev333=128 d337 if f8
+            12'd1089: hem_ground_fetch = 52'h5346fc0000000;  // COPY best338=104 k0
+            12'd1090: hem_ground_fetch = 52'h8041a0d400000;  // CMP f8 best338 dev238
+            12'd1091: hem_ground_fetch = 52'h9040201c00000;  // FLAG f8 f8 and f14
+            12'd1092: hem_ground_fetch = 52'h5341a80020800;  // COPY best338=104 dev238 if f8
+            12'd1093: hem_ground_fetch = 52'h9048201000000;  // FLAG f9 f8 and f8
+            12'd1094: hem_ground_fetch = 52'h8041a0ce00000;  // CMP f8 best338 dev257
+            12'd1095: hem_ground_fetch = 52'h9040201e00000;  // FLAG f8 f8 and f15
+            12'd1096: hem_ground_fetch = 52'h53419c0020800;  // COPY best338=104 dev257 if f8
+            12'd1097: hem_ground_fetch = 52'h9048241000008;  // FLAG f9 f9 and !f8
+            12'd1098: hem_ground_fetch = 52'h9050201000000;  // FLAG f10 f8 and f8
+            12'd1099: hem_ground_fetch = 52'h8041a0cc00000;  // CMP f8 best338 dev276
+            12'd1100: hem_ground_fetch = 52'h9040202000000;  // FLAG f8 f8 and f16
+            12'd1101: hem_ground_fetch = 52'h5341980020800;  // COPY best338=104 dev276 if f8
+            12'd1102: hem_ground_fetch = 52'h9048241000008;  // FLAG f9 f9 and !f8
+            12'd1103: hem_ground_fetch = 52'h9050281000008;  // FLAG f10 f10 and !f8
+            12'd1104: hem_ground_fetch = 52'h8059a0f800000;  // CMP f11 best338 dev295
+            12'd1105: hem_ground_fetch = 52'h9060201000000;  // FLAG f12 f8 and f8
+            12'd1106: hem_ground_fetch = 52'h90582c2200000;  // FLAG f11 f11 and f17
+            12'd1107: hem_ground_fetch = 52'h5341f00020b00;  // COPY best338=104 dev295 if f11
+            12'd1108: hem_ground_fetch = 52'h9048241600008;  // FLAG f9 f9 and !f11
+            12'd1109: hem_ground_fetch = 52'h9050281600008;  // FLAG f10 f10 and !f11
+            12'd1110: hem_ground_fetch = 52'h8041a0fa00000;  // CMP f8 best338 dev314
+            12'd1111: hem_ground_fetch = 52'h9060301600008;  // FLAG f12 f12 and !f11
+            12'd1112: hem_ground_fetch = 52'h90682c1600000;  // FLAG f13 f11 and f11
+            12'd1113: hem_ground_fetch = 52'h9040202400000;  // FLAG f8 f8 and f18
+            12'd1114: hem_ground_fetch = 52'h5341f40020800;  // COPY best338=104 dev314 if f8
+            12'd1115: hem_ground_fetch = 52'h9048241000008;  // FLAG f9 f9 and !f8
+            12'd1116: hem_ground_fetch = 52'h9050281000008;  // FLAG f10 f10 and !f8
+            12'd1117: hem_ground_fetch = 52'h8059a10000000;  // CMP f11 best338 dev333
+            12'd1118: hem_ground_fetch = 52'h9060301000008;  // FLAG f12 f12 and !f8
+            12'd1119: hem_ground_fetch = 52'h9068341000008;  // FLAG f13 f13 and !f8
+            12'd1120: hem_ground_fetch = 52'h90582c2600000;  // FLAG f11 f11 and f19
+            12'd1121: hem_ground_fetch = 52'h5342000020b00;  // COPY best338=104 dev333 if f11
+            12'd1122: hem_ground_fetch = 52'h9070201000000;  // FLAG f14 f8 and f8
+            12'd1123: hem_ground_fetch = 52'h9048241600008;  // FLAG f9 f9 and !f11
+            12'd1124: hem_ground_fetch = 52'h804194d000000;  // CMP f8 sus38 best338
+            12'd1125: hem_ground_fetch = 52'h9050281600008;  // FLAG f10 f10 and !f11
+            12'd1126: hem_ground_fetch = 52'h9060301600008;  // FLAG f12 f12 and !f11
+            12'd1127: hem_ground_fetch = 52'h9068341600008;  // FLAG f13 f13 and !f11
+            12'd1128: hem_ground_fetch = 52'h9070381600008;  // FLAG f14 f14 and !f11
+            12'd1129: hem_ground_fetch = 52'h90782c1600000;  // FLAG f15 f11 and f11
+            12'd1130: hem_ground_fetch = 52'h9040200c00000;  // FLAG f8 f8 and f6
+            12'd1131: hem_ground_fetch = 52'h9030241000000;  // FLAG f6 f9 and f8
+            12'd1132: hem_ground_fetch = 52'h9048281000000;  // FLAG f9 f10 and f8
+            12'd1133: hem_ground_fetch = 52'h9050301000000;  // FLAG f10 f12 and f8
+            12'd1134: hem_ground_fetch = 52'h9058341000000;  // FLAG f11 f13 and f8
+            12'd1135: hem_ground_fetch = 52'h9060381000000;  // FLAG f12 f14 and f8
+            12'd1136: hem_ground_fetch = 52'h90683c1000000;  // FLAG f13 f15 and f8
+            12'd1137: hem_ground_fetch = 52'h9271380c00001;  // FLAG f78 f78 or f6
+            12'd1138: hem_ground_fetch = 52'h9000000c00008;  // FLAG f0 f0 and !f6
+            12'd1139: hem_ground_fetch = 52'h92793c1200001;  // FLAG f79 f79 or f9
+            12'd1140: hem_ground_fetch = 52'h9008041200008;  // FLAG f1 f1 and !f9
+            12'd1141: hem_ground_fetch = 52'h9281401400001;  // FLAG f80 f80 or f10
+            12'd1142: hem_ground_fetch = 52'h9010081400008;  // FLAG f2 f2 and !f10
+            12'd1143: hem_ground_fetch = 52'h9289441600001;  // FLAG f81 f81 or f11
+            12'd1144: hem_ground_fetch = 52'h90180c1600008;  // FLAG f3 f3 and !f11
+            12'd1145: hem_ground_fetch = 52'h9291481800001;  // FLAG f82 f82 or f12
+            12'd1146: hem_ground_fetch = 52'h9020101800008;  // FLAG f4 f4 and !f12
+            12'd1147: hem_ground_fetch = 52'h92994c1a00001;  // FLAG f83 f83 or f13
+            12'd1148: hem_ground_fetch = 52'h9028141a00008;  // FLAG f5 f5 and !f13
+            12'd1149: hem_ground_fetch = 52'h532efc0000000;  // COPY pre339=101 k0
+            12'd1150: hem_ground_fetch = 52'h5336fc0000000;  // COPY pre340=102 k0
+            12'd1151: hem_ground_fetch = 52'h533efc0000000;  // COPY pre341=103 k0
+            12'd1152: hem_ground_fetch = 52'h5341940000000;  // COPY sum344=104 pre339
+            12'd1153: hem_ground_fetch = 52'h5349980000000;  // COPY sum345=105 pre340
+            12'd1154: hem_ground_fetch = 52'h53519c0000000;  // COPY sum346=106 pre341
+            12'd1155: hem_ground_fetch = 52'h3329957620000;  // ADD pre339=101 pre339 g0_Maa if f0
+            12'd1156: hem_ground_fetch = 52'h3331997820000;  // ADD pre340=102 pre340 g0_Mab if f0
+            12'd1157: hem_ground_fetch = 52'h33399d7a20000;  // ADD pre341=103 pre341 g0_Mbb if f0
+            12'd1158: hem_ground_fetch = 52'h3341a18420100;  // ADD sum344=104 sum344 g1_Maa if f1
+            12'd1159: hem_ground_fetch = 52'h3349a58620100;  // ADD sum345=105 sum345 g1_Mab if f1
+            12'd1160: hem_ground_fetch = 52'h3351a98820100;  // ADD sum346=106 sum346 g1_Mbb if f1
+            12'd1161: hem_ground_fetch = 52'h90301c0e0000c;  // FLAG f6 !f7 and !f7
+            12'd1162: hem_ground_fetch = 52'h5359940000000;  // COPY sum349=107 pre339
+            12'd1163: hem_ground_fetch = 52'h5361980000000;  // COPY sum350=108 pre340
+            12'd1164: hem_ground_fetch = 52'h53699c0000000;  // COPY sum351=109 pre341
+            12'd1165: hem_ground_fetch = 52'h3329958420100;  // ADD pre339=101 pre339 g1_Maa if f1
+            12'd1166: hem_ground_fetch = 52'h3331998620100;  // ADD pre340=102 pre340 g1_Mab if f1
+            12'd1167: hem_ground_fetch = 52'h33399d8820100;  // ADD pre341=103 pre341 g1_Mbb if f1
+            12'd1168: hem_ground_fetch = 52'h3341a19220200;  // ADD sum344=104 sum344 g2_Maa if f2
+            12'd1169: hem_ground_fetch = 52'h3349a59420200;  // ADD sum345=105 sum345 g2_Mab if f2
+            12'd1170: hem_ground_fetch = 52'h3351a99620200;  // ADD sum346=106 sum346 g2_Mbb if f2
+            12'd1171: hem_ground_fetch = 52'h3359ad9220200;  // ADD sum349=107 sum349 g2_Maa if f2
+            12'd1172: hem_ground_fetch = 52'h3361b19420200;  // ADD sum350=108 sum350 g2_Mab if f2
+            12'd1173: hem_ground_fetch = 52'h3369b59620200;  // ADD sum351=109 sum351 g2_Mbb if f2
+            12'd1174: hem_ground_fetch = 52'h5371940000000;  // COPY sum354=110 pre339
+            12'd1175: hem_ground_fetch = 52'h5379980000000;  // COPY sum355=111 pre340
+            12'd1176: hem_ground_fetch = 52'h53819c0000000;  // COPY sum356=112 pre341
+            12'd1177: hem_ground_fetch = 52'h3329959220200;  // ADD pre339=101 pre339 g2_Maa if f2
+            12'd1178: hem_ground_fetch = 52'h3331999420200;  // ADD pre340=102 pre340 g2_Mab if f2
+            12'd1179: hem_ground_fetch = 52'h33399d9620200;  // ADD pre341=103 pre341 g2_Mbb if f2
+            12'd1180: hem_ground_fetch = 52'h3341a1a020300;  // ADD sum344=104 sum344 g3_Maa if f3
+            12'd1181: hem_ground_fetch = 52'h3349a5a220300;  // ADD sum345=105 sum345 g3_Mab if f3
+            12'd1182: hem_ground_fetch = 52'h3351a9a420300;  // ADD sum346=106 sum346 g3_Mbb if f3
+            12'd1183: hem_ground_fetch = 52'h3359ada020300;  // ADD sum349=107 sum349 g3_Maa if f3
+            12'd1184: hem_ground_fetch = 52'h3361b1a220300;  // ADD sum350=108 sum350 g3_Mab if f3
+            12'd1185: hem_ground_fetch = 52'h3369b5a420300;  // ADD sum351=109 sum351 g3_Mbb if f3
+            12'd1186: hem_ground_fetch = 52'h3371b9a020300;  // ADD sum354=110 sum354 g3_Maa if f3
+            12'd1187: hem_ground_fetch = 52'h3379bda220300;  // ADD sum355=111 sum355 g3_Mab if f3
+            12'd1188: hem_ground_fetch = 52'h3381c1a420300;  // ADD sum356=112 sum356 g3_Mbb if f3
+            12'd1189: hem_ground_fetch = 52'h5389940000000;  // COPY sum359=113 pre339
+            12'd1190: hem_ground_fetch = 52'h5391980000000;  // COPY sum360=114 pre340
+            12'd1191: hem_ground_fetch = 52'h53a19c0000000;  // COPY sum361=116 pre341
+            12'd1192: hem_ground_fetch = 52'h332995a020300;  // ADD pre339=101 pre339 g3_Maa if f3
+            12'd1193: hem_ground_fetch = 52'h333199a220300;  // ADD pre340=102 pre340 g3_Mab if f3
+            12'd1194: hem_ground_fetch = 52'h33399da420300;  // ADD pre341=103 pre341 g3_Mbb if f3
+            12'd1195: hem_ground_fetch = 52'h3341a1ae20400;  // ADD sum344=104 sum344 g4_Maa if f4
+            12'd1196: hem_ground_fetch = 52'h3349a5b020400;  // ADD sum345=105 sum345 g4_Mab if f4
+            12'd1197: hem_ground_fetch = 52'h3351a9b220400;  // ADD sum346=106 sum346 g4_Mbb if f4
+            12'd1198: hem_ground_fetch = 52'h3359adae20400;  // ADD sum349=107 sum349 g4_Maa if f4
+            12'd1199: hem_ground_fetch = 52'h3361b1b020400;  // ADD sum350=108 sum350 g4_Mab if f4
+            12'd1200: hem_ground_fetch = 52'h3369b5b220400;  // ADD sum351=109 sum351 g4_Mbb if f4
+            12'd1201: hem_ground_fetch = 52'h3371b9ae20400;  // ADD sum354=110 sum354 g4_Maa if f4
+            12'd1202: hem_ground_fetch = 52'h3379bdb020400;  // ADD sum355=111 sum355 g4_Mab if f4
+            12'd1203: hem_ground_fetch = 52'h3381c1b220400;  // ADD sum356=112 sum356 g4_Mbb if f4
+            12'd1204: hem_ground_fetch = 52'h3389c5ae20400;  // ADD sum359=113 sum359 g4_Maa if f4
+            12'd1205: hem_ground_fetch = 52'h3391c9b020400;  // ADD sum360=114 sum360 g4_Mab if f4
+            12'd1206: hem_ground_fetch = 52'h33a1d1b220400;  // ADD sum361=116 sum361 g4_Mbb if f4
+            12'd1207: hem_ground_fetch = 52'h53a9940000000;  // COPY sum364=117 pre339
+            12'd1208: hem_ground_fetch = 52'h53b1980000000;  // COPY sum365=118 pre340
+            12'd1209: hem_ground_fetch = 52'h53b99c0000000;  // COPY sum366=119 pre341
+            12'd1210: hem_ground_fetch = 52'h332995ae20400;  // ADD pre339=101 pre339 g4_Maa if f4
+            12'd1211: hem_ground_fetch = 52'h333199b020400;  // ADD pre340=102 pre340 g4_Mab if f4
+            12'd1212: hem_ground_fetch = 52'h33399db220400;  // ADD pre341=103 pre341 g4_Mbb if f4
+            12'd1213: hem_ground_fetch = 52'h3341a1bc20500;  // ADD sum344=104 sum344 g5_Maa if f5
+            12'd1214: hem_ground_fetch = 52'h3349a5be20500;  // ADD sum345=105 sum345 g5_Mab if f5
+            12'd1215: hem_ground_fetch = 52'h3351a9c020500;  // ADD sum346=106 sum346 g5_Mbb if f5
+            12'd1216: hem_ground_fetch = 52'h3359adbc20500;  // ADD sum349=107 sum349 g5_Maa if f5
+            12'd1217: hem_ground_fetch = 52'h3361b1be20500;  // ADD sum350=108 sum350 g5_Mab if f5
+            12'd1218: hem_ground_fetch = 52'h3369b5c020500;  // ADD sum351=109 sum351 g5_Mbb if f5
+            12'd1219: hem_ground_fetch = 52'h3371b9bc20500;  // ADD sum354=110 sum354 g5_Maa if f5
+            12'd1220: hem_ground_fetch = 52'h3379bdbe20500;  // ADD sum355=111 sum355 g5_Mab if f5
+            12'd1221: hem_ground_fetch = 52'h3381c1c020500;  // ADD sum356=112 sum356 g5_Mbb if f5
+            12'd1222: hem_ground_fetch = 52'h3389c5bc20500;  // ADD sum359=113 sum359 g5_Maa if f5
+            12'd1223: hem_ground_fetch = 52'h3391c9be20500;  // ADD sum360=114 sum360 g5_Mab if f5
+            12'd1224: hem_ground_fetch = 52'h33a1d1c020500;  // ADD sum361=116 sum361 g5_Mbb if f5
+            12'd1225: hem_ground_fetch = 52'h33a9d5bc20500;  // ADD sum364=117 sum364 g5_Maa if f5
+            12'd1226: hem_ground_fetch = 52'h33b1d9be20500;  // ADD sum365=118 sum365 g5_Mab if f5
+            12'd1227: hem_ground_fetch = 52'h33b9ddc020500;  // ADD sum366=119 sum366 g5_Mbb if f5
+            12'd1228: hem_ground_fetch = 52'h53c1940000000;  // COPY sum369=120 pre339
+            12'd1229: hem_ground_fetch = 52'h5329980000000;  // COPY sum370=101 pre340
+            12'd1230: hem_ground_fetch = 52'h53319c0000000;  // COPY sum371=102 pre341
+            12'd1231: hem_ground_fetch = 52'h90481c0e0000c;  // FLAG f9 !f7 and !f7
+            12'd1232: hem_ground_fetch = 52'h90526d3600010;  // FLAG f10 f155 and f155
+            12'd1233: hem_ground_fetch = 52'h9058197600000;  // FLAG f11 f6 and f187
+            12'd1234: hem_ground_fetch = 52'h90301c1000008;  // FLAG f6 f7 and !f8
+            12'd1235: hem_ground_fetch = 52'h90626d3600010;  // FLAG f12 f155 and f155
+            12'd1236: hem_ground_fetch = 52'h9068257800000;  // FLAG f13 f9 and f188
+            12'd1237: hem_ground_fetch = 52'h90481c1000008;  // FLAG f9 f7 and !f8
+            12'd1238: hem_ground_fetch = 52'h2339a0d400000;  // MUL pt374=103 sum344 sum346
+            12'd1239: hem_ground_fetch = 52'h23c9a4d200000;  // MUL m375=121 sum345 sum345
+            12'd1240: hem_ground_fetch = 52'h23d1acda00000;  // MUL pt388=122 sum349 sum351
+            12'd1241: hem_ground_fetch = 52'h23d9b0d800000;  // MUL m389=123 sum350 sum350
+            12'd1242: hem_ground_fetch = 52'h23e1b8e000000;  // MUL pt402=124 sum354 sum356
+            12'd1243: hem_ground_fetch = 52'h23e9bcde00000;  // MUL m403=125 sum355 sum355
+            12'd1244: hem_ground_fetch = 52'h23f1c4e800000;  // MUL pt416=126 sum359 sum361
+            12'd1245: hem_ground_fetch = 52'h23f9c8e400000;  // MUL m417=127 sum360 sum360
+            12'd1246: hem_ground_fetch = 52'h2401d4ee00000;  // MUL pt430=128 sum364 sum366
+            12'd1247: hem_ground_fetch = 52'h2409d8ec00000;  // MUL m431=129 sum365 sum365
+            12'd1248: hem_ground_fetch = 52'h2411e0cc00000;  // MUL pt444=130 sum369 sum371
+            12'd1249: hem_ground_fetch = 52'h241994ca00000;  // MUL m445=131 sum370 sum370
+            12'd1250: hem_ground_fetch = 52'h9050281600001;  // FLAG f10 f10 or f11
+            12'd1251: hem_ground_fetch = 52'h9058197800000;  // FLAG f11 f6 and f188
+            12'd1252: hem_ground_fetch = 52'h9030201000000;  // FLAG f6 f8 and f8
+            12'd1253: hem_ground_fetch = 52'h9060301a00001;  // FLAG f12 f12 or f13
+            12'd1254: hem_ground_fetch = 52'h9068257a00000;  // FLAG f13 f9 and f189
+            12'd1255: hem_ground_fetch = 52'h9048201000000;  // FLAG f9 f8 and f8
+            12'd1256: hem_ground_fetch = 52'h9050281600001;  // FLAG f10 f10 or f11
+            12'd1257: hem_ground_fetch = 52'h9058197a00000;  // FLAG f11 f6 and f189
+            12'd1258: hem_ground_fetch = 52'h9060301a00001;  // FLAG f12 f12 or f13
+            12'd1259: hem_ground_fetch = 52'h9030257c00000;  // FLAG f6 f9 and f190
+            12'd1260: hem_ground_fetch = 52'h5426fc0000000;  // COPY pre342=132 k0
+            12'd1261: hem_ground_fetch = 52'h542efc0000000;  // COPY pre343=133 k0
+            12'd1262: hem_ground_fetch = 52'h9050281600001;  // FLAG f10 f10 or f11
+            12'd1263: hem_ground_fetch = 52'h9060300c00001;  // FLAG f12 f12 or f6
+            12'd1264: hem_ground_fetch = 52'h5432100000000;  // COPY sum347=134 pre342
+            12'd1265: hem_ground_fetch = 52'h543a140000000;  // COPY sum348=135 pre343
+            12'd1266: hem_ground_fetch = 52'h9030001800000;  // FLAG f6 f0 and f12
+            12'd1267: hem_ground_fetch = 52'h9048001400004;  // FLAG f9 !f0 and f10
+            12'd1268: hem_ground_fetch = 52'h9058041800000;  // FLAG f11 f1 and f12
+            12'd1269: hem_ground_fetch = 52'h9068041400004;  // FLAG f13 !f1 and f10
+            12'd1270: hem_ground_fetch = 52'h9070081800000;  // FLAG f14 f2 and f12
+            12'd1271: hem_ground_fetch = 52'h9078081400004;  // FLAG f15 !f2 and f10
+            12'd1272: hem_ground_fetch = 52'h90800c1800000;  // FLAG f16 f3 and f12
+            12'd1273: hem_ground_fetch = 52'h90880c1400004;  // FLAG f17 !f3 and f10
+            12'd1274: hem_ground_fetch = 52'h9090101800000;  // FLAG f18 f4 and f12
+            12'd1275: hem_ground_fetch = 52'h9098101400004;  // FLAG f19 !f4 and f10
+            12'd1276: hem_ground_fetch = 52'h90a0141800000;  // FLAG f20 f5 and f12
+            12'd1277: hem_ground_fetch = 52'h9060141400004;  // FLAG f12 !f5 and f10
+            12'd1278: hem_ground_fetch = 52'h342210e620000;  // ADD pre342=132 pre342 ma3 if f0
+            12'd1279: hem_ground_fetch = 52'h342a14b420000;  // ADD pre343=133 pre343 mb6 if f0
+            12'd1280: hem_ground_fetch = 52'h34419cf280000;  // ADD det376=136 pt374 -m375
+            12'd1281: hem_ground_fetch = 52'h23c99f8e00000;  // MUL m377=121 pt374 tiny
+            12'd1282: hem_ground_fetch = 52'h3339e8f680000;  // ADD det390=103 pt388 -m389
+            12'd1283: hem_ground_fetch = 52'h23d9eb8e00000;  // MUL m391=123 pt388 tiny
+            12'd1284: hem_ground_fetch = 52'h33d1f0fa80000;  // ADD det404=122 pt402 -m403
+            12'd1285: hem_ground_fetch = 52'h23e9f38e00000;  // MUL m405=125 pt402 tiny
+            12'd1286: hem_ground_fetch = 52'h33e1f8fe80000;  // ADD det418=124 pt416 -m417
+            12'd1287: hem_ground_fetch = 52'h23f9fb8e00000;  // MUL m419=127 pt416 tiny
+            12'd1288: hem_ground_fetch = 52'h33f2010280000;  // ADD det432=126 pt430 -m431
+            12'd1289: hem_ground_fetch = 52'h240a038e00000;  // MUL m433=129 pt430 tiny
+            12'd1290: hem_ground_fetch = 52'h3402090680000;  // ADD det446=128 pt444 -m445
+            12'd1291: hem_ground_fetch = 52'h241a0b8e00000;  // MUL m447=131 pt444 tiny
+            12'd1292: hem_ground_fetch = 52'h9048240c00001;  // FLAG f9 f9 or f6
+            12'd1293: hem_ground_fetch = 52'h8036fcd000000;  // CMP f6 k0 sum344
+            12'd1294: hem_ground_fetch = 52'h9068341600001;  // FLAG f13 f13 or f11
+            12'd1295: hem_ground_fetch = 52'h8056fcd600000;  // CMP f10 k0 sum349
+            12'd1296: hem_ground_fetch = 52'h90783c1c00001;  // FLAG f15 f15 or f14
+            12'd1297: hem_ground_fetch = 52'h805efcdc00000;  // CMP f11 k0 sum354
+            12'd1298: hem_ground_fetch = 52'h9088442000001;  // FLAG f17 f17 or f16
+            12'd1299: hem_ground_fetch = 52'h8076fce200000;  // CMP f14 k0 sum359
+            12'd1300: hem_ground_fetch = 52'h90984c2400001;  // FLAG f19 f19 or f18
+            12'd1301: hem_ground_fetch = 52'h8086fcea00000;  // CMP f16 k0 sum364
+            12'd1302: hem_ground_fetch = 52'h9060302800001;  // FLAG f12 f12 or f20
+            12'd1303: hem_ground_fetch = 52'h8096fcf000000;  // CMP f18 k0 sum369
+            12'd1304: hem_ground_fetch = 52'h9048255000000;  // FLAG f9 f9 and f168
+            12'd1305: hem_ground_fetch = 52'h9068355200000;  // FLAG f13 f13 and f169
+            12'd1306: hem_ground_fetch = 52'h90783d5400000;  // FLAG f15 f15 and f170
+            12'd1307: hem_ground_fetch = 52'h9088455600000;  // FLAG f17 f17 and f171
+            12'd1308: hem_ground_fetch = 52'h90984d5800000;  // FLAG f19 f19 and f172
+            12'd1309: hem_ground_fetch = 52'h9060315a00000;  // FLAG f12 f12 and f173
+            12'd1310: hem_ground_fetch = 52'h90a0181200000;  // FLAG f20 f6 and f9
+            12'd1311: hem_ground_fetch = 52'h90a8281a00000;  // FLAG f21 f10 and f13
+            12'd1312: hem_ground_fetch = 52'h90b02c1e00000;  // FLAG f22 f11 and f15
+            12'd1313: hem_ground_fetch = 52'h90b8382200000;  // FLAG f23 f14 and f17
+            12'd1314: hem_ground_fetch = 52'h90c0402600000;  // FLAG f24 f16 and f19
+            12'd1315: hem_ground_fetch = 52'h90c8481800000;  // FLAG f25 f18 and f12
+            12'd1316: hem_ground_fetch = 52'h8036fcd400000;  // CMP f6 k0 sum346
+            12'd1317: hem_ground_fetch = 52'h8056fcda00000;  // CMP f10 k0 sum351
+            12'd1318: hem_ground_fetch = 52'h805efce000000;  // CMP f11 k0 sum356
+            12'd1319: hem_ground_fetch = 52'h8076fce800000;  // CMP f14 k0 sum361
+            12'd1320: hem_ground_fetch = 52'h8086fcee00000;  // CMP f16 k0 sum366
+            12'd1321: hem_ground_fetch = 52'h8096fccc00000;  // CMP f18 k0 sum371
+            12'd1322: hem_ground_fetch = 52'h343218b620100;  // ADD sum347=134 sum347 ma9 if f1
+            12'd1323: hem_ground_fetch = 52'h343a1cb820100;  // ADD sum348=135 sum348 mb12 if f1
+            12'd1324: hem_ground_fetch = 52'h5412100000000;  // COPY sum352=130 pre342
+            12'd1325: hem_ground_fetch = 52'h544a140000000;  // COPY sum353=137 pre343
+            12'd1326: hem_ground_fetch = 52'h80d6fd1000000;  // CMP f26 k0 det376
+            12'd1327: hem_ground_fetch = 52'h80da20f200000;  // CMP f27 det376 m377
+            12'd1328: hem_ground_fetch = 52'h80e6fcce00000;  // CMP f28 k0 det390
+            12'd1329: hem_ground_fetch = 52'h80e99cf600000;  // CMP f29 det390 m391
+            12'd1330: hem_ground_fetch = 52'h80f6fcf400000;  // CMP f30 k0 det404
+            12'd1331: hem_ground_fetch = 52'h80f9e8fa00000;  // CMP f31 det404 m405
+            12'd1332: hem_ground_fetch = 52'h8106fcf800000;  // CMP f32 k0 det418
+            12'd1333: hem_ground_fetch = 52'h8109f0fe00000;  // CMP f33 det418 m419
+            12'd1334: hem_ground_fetch = 52'h8116fcfc00000;  // CMP f34 k0 det432
+            12'd1335: hem_ground_fetch = 52'h8119f90200000;  // CMP f35 det432 m433
+            12'd1336: hem_ground_fetch = 52'h8126fd0000000;  // CMP f36 k0 det446
+            12'd1337: hem_ground_fetch = 52'h812a010600000;  // CMP f37 det446 m447
+            12'd1338: hem_ground_fetch = 52'h342210b620100;  // ADD pre342=132 pre342 ma9 if f1
+            12'd1339: hem_ground_fetch = 52'h342a14b820100;  // ADD pre343=133 pre343 mb12 if f1
+            12'd1340: hem_ground_fetch = 52'h9130181200000;  // FLAG f38 f6 and f9
+            12'd1341: hem_ground_fetch = 52'h9030281a00000;  // FLAG f6 f10 and f13
+            12'd1342: hem_ground_fetch = 52'h90502c1e00000;  // FLAG f10 f11 and f15
+            12'd1343: hem_ground_fetch = 52'h9058382200000;  // FLAG f11 f14 and f17
+            12'd1344: hem_ground_fetch = 52'h9070402600000;  // FLAG f14 f16 and f19
+            12'd1345: hem_ground_fetch = 52'h9080481800000;  // FLAG f16 f18 and f12
+            12'd1346: hem_ground_fetch = 52'h90d0683600008;  // FLAG f26 f26 and !f27
+            12'd1347: hem_ground_fetch = 52'h9090504c00000;  // FLAG f18 f20 and f38
+            12'd1348: hem_ground_fetch = 52'h90e0703a00008;  // FLAG f28 f28 and !f29
+            12'd1349: hem_ground_fetch = 52'h90d8540c00000;  // FLAG f27 f21 and f6
+            12'd1350: hem_ground_fetch = 52'h90f0783e00008;  // FLAG f30 f30 and !f31
+            12'd1351: hem_ground_fetch = 52'h90e8581400000;  // FLAG f29 f22 and f10
+            12'd1352: hem_ground_fetch = 52'h9100804200008;  // FLAG f32 f32 and !f33
+            12'd1353: hem_ground_fetch = 52'h90f85c1600000;  // FLAG f31 f23 and f11
+            12'd1354: hem_ground_fetch = 52'h9110884600008;  // FLAG f34 f34 and !f35
+            12'd1355: hem_ground_fetch = 52'h9108601c00000;  // FLAG f33 f24 and f14
+            12'd1356: hem_ground_fetch = 52'h9120904a00008;  // FLAG f36 f36 and !f37
+            12'd1357: hem_ground_fetch = 52'h9118642000000;  // FLAG f35 f25 and f16
+            12'd1358: hem_ground_fetch = 52'h9090483400000;  // FLAG f18 f18 and f26
+            12'd1359: hem_ground_fetch = 52'h53ca200000000;  // COPY den380=121 det376
+            12'd1360: hem_ground_fetch = 52'h90d86c3800000;  // FLAG f27 f27 and f28
+            12'd1361: hem_ground_fetch = 52'h53d99c0000000;  // COPY den394=123 det390
+            12'd1362: hem_ground_fetch = 52'h90e8743c00000;  // FLAG f29 f29 and f30
+            12'd1363: hem_ground_fetch = 52'h5339e80000000;  // COPY den408=103 det404
+            12'd1364: hem_ground_fetch = 52'h90f87c4000000;  // FLAG f31 f31 and f32
+            12'd1365: hem_ground_fetch = 52'h53d1f00000000;  // COPY den422=122 det418
+            12'd1366: hem_ground_fetch = 52'h9108844400000;  // FLAG f33 f33 and f34
+            12'd1367: hem_ground_fetch = 52'h53e1f80000000;  // COPY den436=124 det432
+            12'd1368: hem_ground_fetch = 52'h91188c4800000;  // FLAG f35 f35 and f36
+            12'd1369: hem_ground_fetch = 52'h53ea000000000;  // COPY den450=125 det446
+            12'd1370: hem_ground_fetch = 52'h343218ba20200;  // ADD sum347=134 sum347 ma15 if f2
+            12'd1371: hem_ground_fetch = 52'h343a1cbc20200;  // ADD sum348=135 sum348 mb18 if f2
+            12'd1372: hem_ground_fetch = 52'h341208ba20200;  // ADD sum352=130 sum352 ma15 if f2
+            12'd1373: hem_ground_fetch = 52'h344a24bc20200;  // ADD sum353=137 sum353 mb18 if f2
+            12'd1374: hem_ground_fetch = 52'h90d0502400008;  // FLAG f26 f20 and !f18
+            12'd1375: hem_ground_fetch = 52'h90e0543600008;  // FLAG f28 f21 and !f27
+            12'd1376: hem_ground_fetch = 52'h90f0583a00008;  // FLAG f30 f22 and !f29
+            12'd1377: hem_ground_fetch = 52'h91005c3e00008;  // FLAG f32 f23 and !f31
+            12'd1378: hem_ground_fetch = 52'h9110604200008;  // FLAG f34 f24 and !f33
+            12'd1379: hem_ground_fetch = 52'h9120644600008;  // FLAG f36 f25 and !f35
+            12'd1380: hem_ground_fetch = 52'h53f2100000000;  // COPY sum357=126 pre342
+            12'd1381: hem_ground_fetch = 52'h53fa140000000;  // COPY sum358=127 pre343
+            12'd1382: hem_ground_fetch = 52'h342210ba20200;  // ADD pre342=132 pre342 ma15 if f2
+            12'd1383: hem_ground_fetch = 52'h342a14bc20200;  // ADD pre343=133 pre343 mb18 if f2
+            12'd1384: hem_ground_fetch = 52'h53c9a00021a00;  // COPY den380=121 sum344 if f26
+            12'd1385: hem_ground_fetch = 52'h53d9ac0021c00;  // COPY den394=123 sum349 if f28
+            12'd1386: hem_ground_fetch = 52'h5339b80021e00;  // COPY den408=103 sum354 if f30
+            12'd1387: hem_ground_fetch = 52'h53d1c40022000;  // COPY den422=122 sum359 if f32
+            12'd1388: hem_ground_fetch = 52'h53e1d40022200;  // COPY den436=124 sum364 if f34
+            12'd1389: hem_ground_fetch = 52'h53e9e00022400;  // COPY den450=125 sum369 if f36
+            12'd1390: hem_ground_fetch = 52'h9128504c00004;  // FLAG f37 !f20 and f38
+            12'd1391: hem_ground_fetch = 52'h9138540c00004;  // FLAG f39 !f21 and f6
+            12'd1392: hem_ground_fetch = 52'h9140581400004;  // FLAG f40 !f22 and f10
+            12'd1393: hem_ground_fetch = 52'h91485c1600004;  // FLAG f41 !f23 and f11
+            12'd1394: hem_ground_fetch = 52'h9150601c00004;  // FLAG f42 !f24 and f14
+            12'd1395: hem_ground_fetch = 52'h9158642000004;  // FLAG f43 !f25 and f16
+            12'd1396: hem_ground_fetch = 52'h53c9a80022500;  // COPY den380=121 sum346 if f37
+            12'd1397: hem_ground_fetch = 52'h53d9b40022700;  // COPY den394=123 sum351 if f39
+            12'd1398: hem_ground_fetch = 52'h5339c00022800;  // COPY den408=103 sum356 if f40
+            12'd1399: hem_ground_fetch = 52'h53d1d00022900;  // COPY den422=122 sum361 if f41
+            12'd1400: hem_ground_fetch = 52'h53e1dc0022a00;  // COPY den436=124 sum366 if f42
+            12'd1401: hem_ground_fetch = 52'h53e9980022b00;  // COPY den450=125 sum371 if f43
+            12'd1402: hem_ground_fetch = 52'h343218be20300;  // ADD sum347=134 sum347 ma21 if f3
+            12'd1403: hem_ground_fetch = 52'h343a1cc020300;  // ADD sum348=135 sum348 mb24 if f3
+            12'd1404: hem_ground_fetch = 52'h341208be20300;  // ADD sum352=130 sum352 ma21 if f3
+            12'd1405: hem_ground_fetch = 52'h344a24c020300;  // ADD sum353=137 sum353 mb24 if f3
+            12'd1406: hem_ground_fetch = 52'h33f1f8be20300;  // ADD sum357=126 sum357 ma21 if f3
+            12'd1407: hem_ground_fetch = 52'h33f9fcc020300;  // ADD sum358=127 sum358 mb24 if f3
+            12'd1408: hem_ground_fetch = 52'h9160504c00001;  // FLAG f44 f20 or f38
+            12'd1409: hem_ground_fetch = 52'h9130540c00001;  // FLAG f38 f21 or f6
+            12'd1410: hem_ground_fetch = 52'h9030581400001;  // FLAG f6 f22 or f10
+            12'd1411: hem_ground_fetch = 52'h90505c1600001;  // FLAG f10 f23 or f11
+            12'd1412: hem_ground_fetch = 52'h9058601c00001;  // FLAG f11 f24 or f14
+            12'd1413: hem_ground_fetch = 52'h9070642000001;  // FLAG f14 f25 or f16
+            12'd1414: hem_ground_fetch = 52'h5402100000000;  // COPY sum362=128 pre342
+            12'd1415: hem_ground_fetch = 52'h540a140000000;  // COPY sum363=129 pre343
+            12'd1416: hem_ground_fetch = 52'h4419e40022c00;  // RECIP r381=131 den380 if f44
+            12'd1417: hem_ground_fetch = 52'h342210be20300;  // ADD pre342=132 pre342 ma21 if f3
+            12'd1418: hem_ground_fetch = 52'h342a14c020300;  // ADD pre343=133 pre343 mb24 if f3
+            12'd1419: hem_ground_fetch = 52'h343218c220400;  // ADD sum347=134 sum347 ma27 if f4
+            12'd1420: hem_ground_fetch = 52'h343a1cc420400;  // ADD sum348=135 sum348 mb30 if f4
+            12'd1421: hem_ground_fetch = 52'h341208c220400;  // ADD sum352=130 sum352 ma27 if f4
+            12'd1422: hem_ground_fetch = 52'h344a24c420400;  // ADD sum353=137 sum353 mb30 if f4
+            12'd1423: hem_ground_fetch = 52'h33f1f8c220400;  // ADD sum357=126 sum357 ma27 if f4
+            12'd1424: hem_ground_fetch = 52'h33f9fcc420400;  // ADD sum358=127 sum358 mb30 if f4
+            12'd1425: hem_ground_fetch = 52'h340200c220400;  // ADD sum362=128 sum362 ma27 if f4
+            12'd1426: hem_ground_fetch = 52'h340a04c420400;  // ADD sum363=129 sum363 mb30 if f4
+            12'd1427: hem_ground_fetch = 52'h53ca100000000;  // COPY sum367=121 pre342
+            12'd1428: hem_ground_fetch = 52'h5442140000000;  // COPY sum368=136 pre343
+            12'd1429: hem_ground_fetch = 52'h342210c220400;  // ADD pre342=132 pre342 ma27 if f4
+            12'd1430: hem_ground_fetch = 52'h342a14c420400;  // ADD pre343=133 pre343 mb30 if f4
+            12'd1431: hem_ground_fetch = 52'h343218c620500;  // ADD sum347=134 sum347 ma33 if f5
+            12'd1432: hem_ground_fetch = 52'h343a1cc820500;  // ADD sum348=135 sum348 mb36 if f5
+            12'd1433: hem_ground_fetch = 52'h341208c620500;  // ADD sum352=130 sum352 ma33 if f5
+            12'd1434: hem_ground_fetch = 52'h344a24c820500;  // ADD sum353=137 sum353 mb36 if f5
+            12'd1435: hem_ground_fetch = 52'h33f1f8c620500;  // ADD sum357=126 sum357 ma33 if f5
+            12'd1436: hem_ground_fetch = 52'h33f9fcc820500;  // ADD sum358=127 sum358 mb36 if f5
+            12'd1437: hem_ground_fetch = 52'h340200c620500;  // ADD sum362=128 sum362 ma33 if f5
+            12'd1438: hem_ground_fetch = 52'h340a04c820500;  // ADD sum363=129 sum363 mb36 if f5
+            12'd1439: hem_ground_fetch = 52'h33c9e4c620500;  // ADD sum367=121 sum367 ma33 if f5
+            12'd1440: hem_ground_fetch = 52'h344220c820500;  // ADD sum368=136 sum368 mb36 if f5
+            12'd1441: hem_ground_fetch = 52'h5452100000000;  // COPY sum372=138 pre342
+            12'd1442: hem_ground_fetch = 52'h5422140000000;  // COPY sum373=132 pre343
+            12'd1443: hem_ground_fetch = 52'h2429a90c00000;  // MUL m382=133 sum346 sum347
+            12'd1444: hem_ground_fetch = 52'h2351a50e00000;  // MUL m383=106 sum345 sum348
+            12'd1445: hem_ground_fetch = 52'h2459a10e00000;  // MUL m385=139 sum344 sum348
+            12'd1446: hem_ground_fetch = 52'h2341a50c00000;  // MUL m386=104 sum345 sum347
+            12'd1447: hem_ground_fetch = 52'h2349b50400000;  // MUL m396=105 sum351 sum352
+            12'd1448: hem_ground_fetch = 52'h2369b11200000;  // MUL m397=109 sum350 sum353
+            12'd1449: hem_ground_fetch = 52'h2461ad1200000;  // MUL m399=140 sum349 sum353
+            12'd1450: hem_ground_fetch = 52'h2359b10400000;  // MUL m400=107 sum350 sum352
+            12'd1451: hem_ground_fetch = 52'h2361c0fc00000;  // MUL m410=108 sum356 sum357
+            12'd1452: hem_ground_fetch = 52'h4381ec0022600;  // RECIP r395=112 den394 if f38
+            12'd1453: hem_ground_fetch = 52'h23d9bcfe00000;  // MUL m411=123 sum355 sum358
+            12'd1454: hem_ground_fetch = 52'h2469b8fe00000;  // MUL m413=141 sum354 sum358
+            12'd1455: hem_ground_fetch = 52'h2371bcfc00000;  // MUL m414=110 sum355 sum357
+            12'd1456: hem_ground_fetch = 52'h2379d10000000;  // MUL m424=111 sum361 sum362
+            12'd1457: hem_ground_fetch = 52'h23a1c90200000;  // MUL m425=116 sum360 sum363
+            12'd1458: hem_ground_fetch = 52'h2471c50200000;  // MUL m427=142 sum359 sum363
+            12'd1459: hem_ground_fetch = 52'h2389c90000000;  // MUL m428=113 sum360 sum362
+            12'd1460: hem_ground_fetch = 52'h2391dcf200000;  // MUL m438=114 sum366 sum367
+            12'd1461: hem_ground_fetch = 52'h23b9d91000000;  // MUL m439=119 sum365 sum368
+            12'd1462: hem_ground_fetch = 52'h2479d51000000;  // MUL m441=143 sum364 sum368
+            12'd1463: hem_ground_fetch = 52'h23a9d8f200000;  // MUL m442=117 sum365 sum367
+            12'd1464: hem_ground_fetch = 52'h23b1991400000;  // MUL m452=118 sum371 sum372
+            12'd1465: hem_ground_fetch = 52'h2331950800000;  // MUL m453=102 sum370 sum373
+            12'd1466: hem_ground_fetch = 52'h2481e10800000;  // MUL m455=144 sum369 sum373
+            12'd1467: hem_ground_fetch = 52'h23c1951400000;  // MUL m456=120 sum370 sum372
+            12'd1468: hem_ground_fetch = 52'h332a14d480000;  // ADD a384=101 m382 -m383
+            12'd1469: hem_ground_fetch = 52'h33522cd080000;  // ADD a387=106 m385 -m386
+            12'd1470: hem_ground_fetch = 52'h3341a4da80000;  // ADD a398=104 m396 -m397
+            12'd1471: hem_ground_fetch = 52'h334a30d680000;  // ADD a401=105 m399 -m400
+            12'd1472: hem_ground_fetch = 52'h3359b0f680000;  // ADD a412=107 m410 -m411
+            12'd1473: hem_ground_fetch = 52'h336234dc80000;  // ADD a415=108 m413 -m414
+            12'd1474: hem_ground_fetch = 52'h3369bce880000;  // ADD a426=109 m424 -m425
+            12'd1475: hem_ground_fetch = 52'h337238e280000;  // ADD a429=110 m427 -m428
+            12'd1476: hem_ground_fetch = 52'h3379c8ee80000;  // ADD a440=111 m438 -m439
+            12'd1477: hem_ground_fetch = 52'h338a3cea80000;  // ADD a443=113 m441 -m442
+            12'd1478: hem_ground_fetch = 52'h3391d8cc80000;  // ADD a454=114 m452 -m453
+            12'd1479: hem_ground_fetch = 52'h333240f080000;  // ADD a457=102 m455 -m456
+            12'd1480: hem_ground_fetch = 52'h53a6fc0000000;  // COPY xa378=116 k0
+            12'd1481: hem_ground_fetch = 52'h53aefc0000000;  // COPY xb379=117 k0
+            12'd1482: hem_ground_fetch = 52'h53b6fc0000000;  // COPY xa392=118 k0
+            12'd1483: hem_ground_fetch = 52'h53befc0000000;  // COPY xb393=119 k0
+            12'd1484: hem_ground_fetch = 52'h53c6fc0000000;  // COPY xa406=120 k0
+            12'd1485: hem_ground_fetch = 52'h53defc0000000;  // COPY xb407=123 k0
+            12'd1486: hem_ground_fetch = 52'h542efc0000000;  // COPY xa420=133 k0
+            12'd1487: hem_ground_fetch = 52'h545efc0000000;  // COPY xb421=139 k0
+            12'd1488: hem_ground_fetch = 52'h44619c0020600;  // RECIP r409=140 den408 if f6
+            12'd1489: hem_ground_fetch = 52'h533efc0000000;  // COPY xa434=103 k0
+            12'd1490: hem_ground_fetch = 52'h546efc0000000;  // COPY xb435=141 k0
+            12'd1491: hem_ground_fetch = 52'h5476fc0000000;  // COPY xa448=142 k0
+            12'd1492: hem_ground_fetch = 52'h547efc0000000;  // COPY xb449=143 k0
+            12'd1493: hem_ground_fetch = 52'h23a1950621200;  // MUL xa378=116 a384 r381 if f18
+            12'd1494: hem_ground_fetch = 52'h23a9a90621200;  // MUL xb379=117 a387 r381 if f18
+            12'd1495: hem_ground_fetch = 52'h23b1a0e021b00;  // MUL xa392=118 a398 r395 if f27
+            12'd1496: hem_ground_fetch = 52'h23b9a4e021b00;  // MUL xb393=119 a401 r395 if f27
+            12'd1497: hem_ground_fetch = 52'h90301c0e0000c;  // FLAG f6 !f7 and !f7
+            12'd1498: hem_ground_fetch = 52'h90826d3600010;  // FLAG f16 f155 and f155
+            12'd1499: hem_ground_fetch = 52'h9130197400000;  // FLAG f38 f6 and f186
+            12'd1500: hem_ground_fetch = 52'h23a2190621a00;  // MUL xa378=116 sum347 r381 if f26
+            12'd1501: hem_ground_fetch = 52'h23aa1d0622500;  // MUL xb379=117 sum348 r381 if f37
+            12'd1502: hem_ground_fetch = 52'h23b208e021c00;  // MUL xa392=118 sum352 r395 if f28
+            12'd1503: hem_ground_fetch = 52'h23ba24e022700;  // MUL xb393=119 sum353 r395 if f39
+            12'd1504: hem_ground_fetch = 52'h90301c1000008;  // FLAG f6 f7 and !f8
+            12'd1505: hem_ground_fetch = 52'h9080404c00001;  // FLAG f16 f16 or f38
+            12'd1506: hem_ground_fetch = 52'h9038197600000;  // FLAG f7 f6 and f187
+            12'd1507: hem_ground_fetch = 52'h371ae4e8a0900;  // ADD r0_zg1=227 g0_a -xa378 if f9
+            12'd1508: hem_ground_fetch = 52'h3711d574a0900;  // ADD r0_zg0=226 xb379 -g0_b if f9
+            12'd1509: hem_ground_fetch = 52'h374300eca0d00;  // ADD r1_zg1=232 g1_a -xa392 if f13
+            12'd1510: hem_ground_fetch = 52'h3739dd82a0d00;  // ADD r1_zg0=231 xb393 -g1_b if f13
+            12'd1511: hem_ground_fetch = 52'h9030201000000;  // FLAG f6 f8 and f8
+            12'd1512: hem_ground_fetch = 52'h9080400e00001;  // FLAG f16 f16 or f7
+            12'd1513: hem_ground_fetch = 52'h9038197800000;  // FLAG f7 f6 and f188
+            12'd1514: hem_ground_fetch = 52'h9030484a00001;  // FLAG f6 f18 or f37
+            12'd1515: hem_ground_fetch = 52'h5722f40020900;  // COPY r0_wg00=228 g0_Mbb if f9
+            12'd1516: hem_ground_fetch = 52'h572af00120900;  // COPY r0_wg01=229 -g0_Mab if f9
+            12'd1517: hem_ground_fetch = 52'h5732ec0020900;  // COPY r0_wg11=230 g0_Maa if f9
+            12'd1518: hem_ground_fetch = 52'h90406c4e00001;  // FLAG f8 f27 or f39
+            12'd1519: hem_ground_fetch = 52'h574b100020d00;  // COPY r1_wg00=233 g1_Mbb if f13
+            12'd1520: hem_ground_fetch = 52'h57530c0120d00;  // COPY r1_wg01=234 -g1_Mab if f13
+            12'd1521: hem_ground_fetch = 52'h575b080020d00;  // COPY r1_wg11=235 g1_Maa if f13
+            12'd1522: hem_ground_fetch = 52'h9048745000001;  // FLAG f9 f29 or f40
+            12'd1523: hem_ground_fetch = 52'h57732c0020f00;  // COPY r2_wg00=238 g2_Mbb if f15
+            12'd1524: hem_ground_fetch = 52'h4329e80020a00;  // RECIP r423=101 den422 if f10
+            12'd1525: hem_ground_fetch = 52'h23c1ad1821d00;  // MUL xa406=120 a412 r409 if f29
+            12'd1526: hem_ground_fetch = 52'h23d9b11821d00;  // MUL xb407=123 a415 r409 if f29
+            12'd1527: hem_ground_fetch = 52'h577b280120f00;  // COPY r2_wg01=239 -g2_Mab if f15
+            12'd1528: hem_ground_fetch = 52'h5783240020f00;  // COPY r2_wg11=240 g2_Maa if f15
+            12'd1529: hem_ground_fetch = 52'h90507c5200001;  // FLAG f10 f31 or f41
+            12'd1530: hem_ground_fetch = 52'h579b480021100;  // COPY r3_wg00=243 g3_Mbb if f17
+            12'd1531: hem_ground_fetch = 52'h57a3440121100;  // COPY r3_wg01=244 -g3_Mab if f17
+            12'd1532: hem_ground_fetch = 52'h23c1f91821e00;  // MUL xa406=120 sum357 r409 if f30
+            12'd1533: hem_ground_fetch = 52'h23d9fd1822800;  // MUL xb407=123 sum358 r409 if f40
+            12'd1534: hem_ground_fetch = 52'h57ab400021100;  // COPY r3_wg11=245 g3_Maa if f17
+            12'd1535: hem_ground_fetch = 52'h9068845400001;  // FLAG f13 f33 or f42
+            12'd1536: hem_ground_fetch = 52'h57c3640021300;  // COPY r4_wg00=248 g4_Mbb if f19
+            12'd1537: hem_ground_fetch = 52'h57cb600121300;  // COPY r4_wg01=249 -g4_Mab if f19
+            12'd1538: hem_ground_fetch = 52'h57d35c0021300;  // COPY r4_wg11=250 g4_Maa if f19
+            12'd1539: hem_ground_fetch = 52'h376b1cf0a0f00;  // ADD r2_zg1=237 g2_a -xa406 if f15
+            12'd1540: hem_ground_fetch = 52'h3761ed90a0f00;  // ADD r2_zg0=236 xb407 -g2_b if f15
+            12'd1541: hem_ground_fetch = 52'h90788c5600001;  // FLAG f15 f35 or f43
+            12'd1542: hem_ground_fetch = 52'h57eb800020c00;  // COPY r5_wg00=253 g5_Mbb if f12
+            12'd1543: hem_ground_fetch = 52'h57f37c0120c00;  // COPY r5_wg01=254 -g5_Mab if f12
+            12'd1544: hem_ground_fetch = 52'h57fb780020c00;  // COPY r5_wg11=255 g5_Maa if f12
+            12'd1545: hem_ground_fetch = 52'h9080400e00001;  // FLAG f16 f16 or f7
+            12'd1546: hem_ground_fetch = 52'h92a0500c00001;  // FLAG f84 f20 or f6
+            12'd1547: hem_ground_fetch = 52'h92d0196800008;  // FLAG f90 f6 and !f180
+            12'd1548: hem_ground_fetch = 52'h9300515c00008;  // FLAG f96 f20 and !f174
+            12'd1549: hem_ground_fetch = 52'h92a8541000001;  // FLAG f85 f21 or f8
+            12'd1550: hem_ground_fetch = 52'h92d8216a00008;  // FLAG f91 f8 and !f181
+            12'd1551: hem_ground_fetch = 52'h9308555e00008;  // FLAG f97 f21 and !f175
+            12'd1552: hem_ground_fetch = 52'h92b0581200001;  // FLAG f86 f22 or f9
+            12'd1553: hem_ground_fetch = 52'h92e0256c00008;  // FLAG f92 f9 and !f182
+            12'd1554: hem_ground_fetch = 52'h9310596000008;  // FLAG f98 f22 and !f176
+            12'd1555: hem_ground_fetch = 52'h92b85c1400001;  // FLAG f87 f23 or f10
+            12'd1556: hem_ground_fetch = 52'h92e8296e00008;  // FLAG f93 f10 and !f183
+            12'd1557: hem_ground_fetch = 52'h93185d6200008;  // FLAG f99 f23 and !f177
+            12'd1558: hem_ground_fetch = 52'h92c0601a00001;  // FLAG f88 f24 or f13
+            12'd1559: hem_ground_fetch = 52'h92f0357000008;  // FLAG f94 f13 and !f184
+            12'd1560: hem_ground_fetch = 52'h4341f00020b00;  // RECIP r437=104 den436 if f11
+            12'd1561: hem_ground_fetch = 52'h2429b4ca21f00;  // MUL xa420=133 a426 r423 if f31
+            12'd1562: hem_ground_fetch = 52'h2459b8ca21f00;  // MUL xb421=139 a429 r423 if f31
+            12'd1563: hem_ground_fetch = 52'h9320616400008;  // FLAG f100 f24 and !f178
+            12'd1564: hem_ground_fetch = 52'h92c8641e00001;  // FLAG f89 f25 or f15
+            12'd1565: hem_ground_fetch = 52'h92f83d7200008;  // FLAG f95 f15 and !f185
+            12'd1566: hem_ground_fetch = 52'h9328656600008;  // FLAG f101 f25 and !f179
+            12'd1567: hem_ground_fetch = 52'h242a00ca22000;  // MUL xa420=133 sum362 r423 if f32
+            12'd1568: hem_ground_fetch = 52'h245a04ca22900;  // MUL xb421=139 sum363 r423 if f41
+            12'd1569: hem_ground_fetch = 52'h3793390aa1100;  // ADD r3_zg1=242 g3_a -xa420 if f17
+            12'd1570: hem_ground_fetch = 52'h378a2d9ea1100;  // ADD r3_zg0=241 xb421 -g3_b if f17
+            12'd1571: hem_ground_fetch = 52'h4329f40020e00;  // RECIP r451=101 den450 if f14
+            12'd1572: hem_ground_fetch = 52'h2339bcd022100;  // MUL xa434=103 a440 r437 if f33
+            12'd1573: hem_ground_fetch = 52'h2469c4d022100;  // MUL xb435=141 a443 r437 if f33
+            12'd1574: hem_ground_fetch = 52'h2339e4d022200;  // MUL xa434=103 sum367 r437 if f34
+            12'd1575: hem_ground_fetch = 52'h246a20d022a00;  // MUL xb435=141 sum368 r437 if f42
+            12'd1576: hem_ground_fetch = 52'h37bb54cea1300;  // ADD r4_zg1=247 g4_a -xa434 if f19
+            12'd1577: hem_ground_fetch = 52'h37b235aca1300;  // ADD r4_zg0=246 xb435 -g4_b if f19
+            12'd1578: hem_ground_fetch = 52'h2471c8ca22300;  // MUL xa448=142 a454 r451 if f35
+            12'd1579: hem_ground_fetch = 52'h247998ca22300;  // MUL xb449=143 a457 r451 if f35
+            12'd1580: hem_ground_fetch = 52'h247228ca22400;  // MUL xa448=142 sum372 r451 if f36
+            12'd1581: hem_ground_fetch = 52'h247a10ca22b00;  // MUL xb449=143 sum373 r451 if f43
+            12'd1582: hem_ground_fetch = 52'h37e3711ca0c00;  // ADD r5_zg1=252 g5_a -xa448 if f12
+            12'd1583: hem_ground_fetch = 52'h37da3dbaa0c00;  // ADD r5_zg0=251 xb449 -g5_b if f12
+            12'd1584: hem_ground_fetch = 52'h532efc0000000;  // COPY sum458=101 k0
+            12'd1585: hem_ground_fetch = 52'h5336fc0000000;  // COPY sum459=102 k0
+            12'd1586: hem_ground_fetch = 52'h533efc0000000;  // COPY sum460=103 k0
+            12'd1587: hem_ground_fetch = 52'h3329957620000;  // ADD sum458=101 sum458 g0_Maa if f0
+            12'd1588: hem_ground_fetch = 52'h3331997820000;  // ADD sum459=102 sum459 g0_Mab if f0
+            12'd1589: hem_ground_fetch = 52'h33399d7a20000;  // ADD sum460=103 sum460 g0_Mbb if f0
+            12'd1590: hem_ground_fetch = 52'h5346fc0000000;  // COPY sum461=104 k0
+            12'd1591: hem_ground_fetch = 52'h534efc0000000;  // COPY sum462=105 k0
+            12'd1592: hem_ground_fetch = 52'h9258413600000;  // FLAG f75 f16 and f155
+            12'd1593: hem_ground_fetch = 52'h3341a0e620000;  // ADD sum461=104 sum461 ma3 if f0
+            12'd1594: hem_ground_fetch = 52'h3329958420100;  // ADD sum458=101 sum458 g1_Maa if f1
+            12'd1595: hem_ground_fetch = 52'h3331998620100;  // ADD sum459=102 sum459 g1_Mab if f1
+            12'd1596: hem_ground_fetch = 52'h33399d8820100;  // ADD sum460=103 sum460 g1_Mbb if f1
+            12'd1597: hem_ground_fetch = 52'h3349a4b420000;  // ADD sum462=105 sum462 mb6 if f0
+            12'd1598: hem_ground_fetch = 52'h52d6fc0000000;  // COPY xa467=90 k0
+            12'd1599: hem_ground_fetch = 52'h5356fc0000000;  // COPY xb468=106 k0
+            12'd1600: hem_ground_fetch = 52'h3341a0b620100;  // ADD sum461=104 sum461 ma9 if f1
+            12'd1601: hem_ground_fetch = 52'h3329959220200;  // ADD sum458=101 sum458 g2_Maa if f2
+            12'd1602: hem_ground_fetch = 52'h3331999420200;  // ADD sum459=102 sum459 g2_Mab if f2
+            12'd1603: hem_ground_fetch = 52'h33399d9620200;  // ADD sum460=103 sum460 g2_Mbb if f2
+            12'd1604: hem_ground_fetch = 52'h3349a4b820100;  // ADD sum462=105 sum462 mb12 if f1
+            12'd1605: hem_ground_fetch = 52'h52defc0000000;  // COPY W481=91 k0
+            12'd1606: hem_ground_fetch = 52'h62e16800000f6;  // CIN mx0483=92 MX0 e-10
+            12'd1607: hem_ground_fetch = 52'h3341a0ba20200;  // ADD sum461=104 sum461 ma15 if f2
+            12'd1608: hem_ground_fetch = 52'h332995a020300;  // ADD sum458=101 sum458 g3_Maa if f3
+            12'd1609: hem_ground_fetch = 52'h333199a220300;  // ADD sum459=102 sum459 g3_Mab if f3
+            12'd1610: hem_ground_fetch = 52'h33399da420300;  // ADD sum460=103 sum460 g3_Mbb if f3
+            12'd1611: hem_ground_fetch = 52'h3349a4bc20200;  // ADD sum462=105 sum462 mb18 if f2
+            12'd1612: hem_ground_fetch = 52'h62e98000000f6;  // CIN my0484=93 MY0 e-10
+            12'd1613: hem_ground_fetch = 52'h32d96d7c20000;  // ADD W481=91 W481 g0_om if f0
+            12'd1614: hem_ground_fetch = 52'h3341a0be20300;  // ADD sum461=104 sum461 ma21 if f3
+            12'd1615: hem_ground_fetch = 52'h332995ae20400;  // ADD sum458=101 sum458 g4_Maa if f4
+            12'd1616: hem_ground_fetch = 52'h333199b020400;  // ADD sum459=102 sum459 g4_Mab if f4
+            12'd1617: hem_ground_fetch = 52'h33399db220400;  // ADD sum460=103 sum460 g4_Mbb if f4
+            12'd1618: hem_ground_fetch = 52'h3349a4c020300;  // ADD sum462=105 sum462 mb24 if f3
+            12'd1619: hem_ground_fetch = 52'h62f19800000f6;  // CIN mz0485=94 MZ0 e-10
+            12'd1620: hem_ground_fetch = 52'h62f96c00000f6;  // CIN mx1492=95 MX1 e-10
+            12'd1621: hem_ground_fetch = 52'h3341a0c220400;  // ADD sum461=104 sum461 ma27 if f4
+            12'd1622: hem_ground_fetch = 52'h332995bc20500;  // ADD sum458=101 sum458 g5_Maa if f5
+            12'd1623: hem_ground_fetch = 52'h333199be20500;  // ADD sum459=102 sum459 g5_Mab if f5
+            12'd1624: hem_ground_fetch = 52'h33399dc020500;  // ADD sum460=103 sum460 g5_Mbb if f5
+            12'd1625: hem_ground_fetch = 52'h3349a4c420400;  // ADD sum462=105 sum462 mb30 if f4
+            12'd1626: hem_ground_fetch = 52'h63018400000f6;  // CIN my1493=96 MY1 e-10
+            12'd1627: hem_ground_fetch = 52'h32d96d8a20100;  // ADD W481=91 W481 g1_om if f1
+            12'd1628: hem_ground_fetch = 52'h3341a0c620500;  // ADD sum461=104 sum461 ma33 if f5
+            12'd1629: hem_ground_fetch = 52'h8036fcca00000;  // CMP f6 k0 sum458
+            12'd1630: hem_ground_fetch = 52'h230998cc00000;  // MUL m464=97 sum459 sum459
+            12'd1631: hem_ground_fetch = 52'h231194ce00000;  // MUL pt463=98 sum458 sum460
+            12'd1632: hem_ground_fetch = 52'h9038189600000;  // FLAG f7 f6 and f75
+            12'd1633: hem_ground_fetch = 52'h8036fcce00000;  // CMP f6 k0 sum460
+            12'd1634: hem_ground_fetch = 52'h3349a4c820500;  // ADD sum462=105 sum462 mb36 if f5
+            12'd1635: hem_ground_fetch = 52'h23199cd000000;  // MUL m474=99 sum460 sum461
+            12'd1636: hem_ground_fetch = 52'h9040189600000;  // FLAG f8 f6 and f75
+            12'd1637: hem_ground_fetch = 52'h90301c1000000;  // FLAG f6 f7 and f8
+            12'd1638: hem_ground_fetch = 52'h332188c280000;  // ADD det465=100 pt463 -m464
+            12'd1639: hem_ground_fetch = 52'h23098b8e00000;  // MUL m466=97 pt463 tiny
+            12'd1640: hem_ground_fetch = 52'h90481c1000004;  // FLAG f9 !f7 and f8
+            12'd1641: hem_ground_fetch = 52'h90501c1000001;  // FLAG f10 f7 or f8
+            12'd1642: hem_ground_fetch = 52'h231198d200000;  // MUL m475=98 sum459 sum462
+            12'd1643: hem_ground_fetch = 52'h235994d200000;  // MUL m477=107 sum458 sum462
+            12'd1644: hem_ground_fetch = 52'h236198d000000;  // MUL m478=108 sum459 sum461
+            12'd1645: hem_ground_fetch = 52'h8046fcc800000;  // CMP f8 k0 det465
+            12'd1646: hem_ground_fetch = 52'h805990c200000;  // CMP f11 det465 m466
+            12'd1647: hem_ground_fetch = 52'h5309900000000;  // COPY den472=97 det465
+            12'd1648: hem_ground_fetch = 52'h3321797020000;  // ADD a489=100 mz0485 g0_h if f0
+            12'd1649: hem_ground_fetch = 52'h9040201600008;  // FLAG f8 f8 and !f11
+            12'd1650: hem_ground_fetch = 52'h9030181000000;  // FLAG f6 f6 and f8
+            12'd1651: hem_ground_fetch = 52'h90401c0c00008;  // FLAG f8 f7 and !f6
+            12'd1652: hem_ground_fetch = 52'h5309940020800;  // COPY den472=97 sum458 if f8
+            12'd1653: hem_ground_fetch = 52'h32f18cc480000;  // ADD a476=94 m474 -m475
+            12'd1654: hem_ground_fetch = 52'h3311acd880000;  // ADD a479=98 m477 -m478
+            12'd1655: hem_ground_fetch = 52'h53099c0020900;  // COPY den472=97 sum460 if f9
+            12'd1656: hem_ground_fetch = 52'h63199c00000f6;  // CIN mz1494=99 MZ1 e-10
+            12'd1657: hem_ground_fetch = 52'h63597000000f6;  // CIN mx2501=107 MX2 e-10
+            12'd1658: hem_ground_fetch = 52'h4361840020a00;  // RECIP r473=108 den472 if f10
+            12'd1659: hem_ground_fetch = 52'h63098800000f6;  // CIN my2502=97 MY2 e-10
+            12'd1660: hem_ground_fetch = 52'h32d96d9820200;  // ADD W481=91 W481 g2_om if f2
+            12'd1661: hem_ground_fetch = 52'h6369a000000f6;  // CIN mz2503=109 MZ2 e-10
+            12'd1662: hem_ground_fetch = 52'h33718d7e20100;  // ADD a498=110 mz1494 g1_h if f1
+            12'd1663: hem_ground_fetch = 52'h63197400000f6;  // CIN mx3510=99 MX3 e-10
+            12'd1664: hem_ground_fetch = 52'h63798c00000f6;  // CIN my3511=111 MY3 e-10
+            12'd1665: hem_ground_fetch = 52'h6381a400000f6;  // CIN mz3512=112 MZ3 e-10
+            12'd1666: hem_ground_fetch = 52'h63897800000f6;  // CIN mx4519=113 MX4 e-10
+            12'd1667: hem_ground_fetch = 52'h32d96da620300;  // ADD W481=91 W481 g3_om if f3
+            12'd1668: hem_ground_fetch = 52'h3391b58c20200;  // ADD a507=114 mz2503 g2_h if f2
+            12'd1669: hem_ground_fetch = 52'h63699000000f6;  // CIN my4520=109 MY4 e-10
+            12'd1670: hem_ground_fetch = 52'h539efc0000000;  // COPY tot482=115 k0
+            12'd1671: hem_ground_fetch = 52'h33a1c19a20300;  // ADD a516=116 mz3512 g3_h if f3
+            12'd1672: hem_ground_fetch = 52'h6381a800000f6;  // CIN mz4521=112 MZ4 e-10
+            12'd1673: hem_ground_fetch = 52'h63a97c00000f6;  // CIN mx5528=117 MX5 e-10
+            12'd1674: hem_ground_fetch = 52'h32d96db420400;  // ADD W481=91 W481 g4_om if f4
+            12'd1675: hem_ground_fetch = 52'h63b19400000f6;  // CIN my5529=118 MY5 e-10
+            12'd1676: hem_ground_fetch = 52'h63b9ac00000f6;  // CIN mz5530=119 MZ5 e-10
+            12'd1677: hem_ground_fetch = 52'h53c6fc0000000;  // COPY C469=120 k0
+            12'd1678: hem_ground_fetch = 52'h33c9c1a820400;  // ADD a525=121 mz4521 g4_h if f4
+            12'd1679: hem_ground_fetch = 52'h5386fc0000000;  // COPY C471=112 k0
+            12'd1680: hem_ground_fetch = 52'h53d6fc0000000;  // COPY C470=122 k0
+            12'd1681: hem_ground_fetch = 52'h32d96dc220500;  // ADD W481=91 W481 g5_om if f5
+            12'd1682: hem_ground_fetch = 52'h33d9ddb620500;  // ADD a534=123 mz5530 g5_h if f5
+            12'd1683: hem_ground_fetch = 52'h9050181200001;  // FLAG f10 f6 or f9
+            12'd1684: hem_ground_fetch = 52'h92601d3600000;  // FLAG f76 f7 and f155
+            12'd1685: hem_ground_fetch = 52'h9268293600000;  // FLAG f77 f10 and f155
+            12'd1686: hem_ground_fetch = 52'h43b96c0024b00;  // RECIP r537=119 W481 if f75
+            12'd1687: hem_ground_fetch = 52'h22d178d820600;  // MUL xa467=90 a476 r473 if f6
+            12'd1688: hem_ground_fetch = 52'h235188d820600;  // MUL xb468=106 a479 r473 if f6
+            12'd1689: hem_ground_fetch = 52'h23c19cd820600;  // MUL C469=120 sum460 r473 if f6
+            12'd1690: hem_ground_fetch = 52'h22d998d820600;  // MUL m480=91 sum459 r473 if f6
+            12'd1691: hem_ground_fetch = 52'h238194d820600;  // MUL C471=112 sum458 r473 if f6
+            12'd1692: hem_ground_fetch = 52'h22d1a0d820800;  // MUL xa467=90 sum461 r473 if f8
+            12'd1693: hem_ground_fetch = 52'h2351a4d820900;  // MUL xb468=106 sum462 r473 if f9
+            12'd1694: hem_ground_fetch = 52'h53c1b00020800;  // COPY C469=120 r473 if f8
+            12'd1695: hem_ground_fetch = 52'h53d16c0120600;  // COPY C470=122 -m480 if f6
+            12'd1696: hem_ground_fetch = 52'h5381b00020900;  // COPY C471=112 r473 if f9
+            12'd1697: hem_ground_fetch = 52'h7021e00024bd8;  // COUT w4 C469 if f75
+            12'd1698: hem_ground_fetch = 52'h7029e80024bd8;  // COUT w5 C470 if f75
+            12'd1699: hem_ground_fetch = 52'h22d968b820000;  // MUL m486=91 xa467 mx0483 if f0
+            12'd1700: hem_ground_fetch = 52'h22e1a8ba20000;  // MUL m487=92 xb468 my0484 if f0
+            12'd1701: hem_ground_fetch = 52'h22e968be20100;  // MUL m495=93 xa467 mx1492 if f1
+            12'd1702: hem_ground_fetch = 52'h22f1a8c020100;  // MUL m496=94 xb468 my1493 if f1
+            12'd1703: hem_ground_fetch = 52'h22f968d620200;  // MUL m504=95 xa467 mx2501 if f2
+            12'd1704: hem_ground_fetch = 52'h2301a8c220200;  // MUL m505=96 xb468 my2502 if f2
+            12'd1705: hem_ground_fetch = 52'h230968c620300;  // MUL m513=97 xa467 mx3510 if f3
+            12'd1706: hem_ground_fetch = 52'h2311a8de20300;  // MUL m514=98 xb468 my3511 if f3
+            12'd1707: hem_ground_fetch = 52'h33196cb820000;  // ADD tilt488=99 m486 m487 if f0
+            12'd1708: hem_ground_fetch = 52'h22d968e220400;  // MUL m522=91 xa467 mx4519 if f4
+            12'd1709: hem_ground_fetch = 52'h32e174bc20100;  // ADD tilt497=92 m495 m496 if f1
+            12'd1710: hem_ground_fetch = 52'h22e9a8da20400;  // MUL m523=93 xb468 my4520 if f4
+            12'd1711: hem_ground_fetch = 52'h32f17cc020200;  // ADD tilt506=94 m504 m505 if f2
+            12'd1712: hem_ground_fetch = 52'h22f968ea20500;  // MUL m531=95 xa467 mx5528 if f5
+            12'd1713: hem_ground_fetch = 52'h330184c420300;  // ADD tilt515=96 m513 m514 if f3
+            12'd1714: hem_ground_fetch = 52'h330990c6a0000;  // ADD z0490=97 a489 -tilt488 if f0
+            12'd1715: hem_ground_fetch = 52'h2311a8ec20500;  // MUL m532=98 xb468 my5529 if f5
+            12'd1716: hem_ground_fetch = 52'h3319b8b8a0100;  // ADD z0499=99 a498 -tilt497 if f1
+            12'd1717: hem_ground_fetch = 52'h32e16cba20400;  // ADD tilt524=92 m522 m523 if f4
+            12'd1718: hem_ground_fetch = 52'h32d9c8bca0200;  // ADD z0508=91 a507 -tilt506 if f2
+            12'd1719: hem_ground_fetch = 52'h7009680024be8;  // COUT w1 xa467 if f75
+            12'd1720: hem_ground_fetch = 52'h32d1d0c0a0300;  // ADD z0517=90 a516 -tilt515 if f3
+            12'd1721: hem_ground_fetch = 52'h22eaf8c220000;  // MUL m491=93 g0_om z0490 if f0
+            12'd1722: hem_ground_fetch = 52'h32f17cc420500;  // ADD tilt533=94 m531 m532 if f5
+            12'd1723: hem_ground_fetch = 52'h22fb14c620100;  // MUL m500=95 g1_om z0499 if f1
+            12'd1724: hem_ground_fetch = 52'h3301e4b8a0400;  // ADD z0526=96 a525 -tilt524 if f4
+            12'd1725: hem_ground_fetch = 52'h22e330b620200;  // MUL m509=92 g2_om z0508 if f2
+            12'd1726: hem_ground_fetch = 52'h7011a80024be8;  // COUT w2 xb468 if f75
+            12'd1727: hem_ground_fetch = 52'h22db4cb420300;  // MUL m518=91 g3_om z0517 if f3
+            12'd1728: hem_ground_fetch = 52'h3399ccba20000;  // ADD tot482=115 tot482 m491 if f0
+            12'd1729: hem_ground_fetch = 52'h32d1ecbca0500;  // ADD z0535=90 a534 -tilt533 if f5
+            12'd1730: hem_ground_fetch = 52'h7019dc0024be0;  // COUT w3 r537 if f75
+            12'd1731: hem_ground_fetch = 52'h22eb68c020400;  // MUL m527=93 g4_om z0526 if f4
+            12'd1732: hem_ground_fetch = 52'h7031c00024bd8;  // COUT w6 C471 if f75
+            12'd1733: hem_ground_fetch = 52'h3399ccbe20100;  // ADD tot482=115 tot482 m500 if f1
+            12'd1734: hem_ground_fetch = 52'h22f384b420500;  // MUL m536=94 g5_om z0535 if f5
+            12'd1735: hem_ground_fetch = 52'h3399ccb820200;  // ADD tot482=115 tot482 m509 if f2
+            12'd1736: hem_ground_fetch = 52'h3399ccb620300;  // ADD tot482=115 tot482 m518 if f3
+            12'd1737: hem_ground_fetch = 52'h3399ccba20400;  // ADD tot482=115 tot482 m527 if f4
+            12'd1738: hem_ground_fetch = 52'h3399ccbc20500;  // ADD tot482=115 tot482 m536 if f5
+            12'd1739: hem_ground_fetch = 52'h22d1ccee24b00;  // MUL z0r538=90 tot482 r537 if f75
+            12'd1740: hem_ground_fetch = 52'h7001680024bf0;  // COUT w0 z0r538 if f75
+            12'd1741: hem_ground_fetch = 52'h1000000000000;  // END
             default: hem_ground_fetch = 52'h0;
         endcase
     end

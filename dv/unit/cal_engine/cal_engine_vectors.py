@@ -101,8 +101,15 @@ def pass_expect(job, held_in):
     return " ".join(f"{value:x}" for value in (1, plane, held, words, 0, 0, 0, 0))
 
 
-def ground_frame_lines(rng, sequence, setting, full):
-    """Pass jobs of every sensor, the fused job and the step with its ground rows."""
+def tally(outcomes, name):
+    outcomes[name] = outcomes.get(name, 0) + 1
+
+
+def ground_frame_lines(rng, sequence, setting, full, planes_wanted=None):
+    """Pass jobs of every sensor, the fused job and the step with its ground rows.
+
+    planes_wanted, when given, is the number of sensors whose pass 1 has enough entries.
+    """
     lines = []
     planes = {}
     held_all = 0
@@ -112,21 +119,29 @@ def ground_frame_lines(rng, sequence, setting, full):
         if full:
             job["count"] = 600
             job["sums"] = ground_gen.random_sums(rng, 600, "plane")
+        if planes_wanted is not None:
+            job["count"] = 600 if sensor < planes_wanted else 2
+            job["sums"] = ground_gen.random_sums(rng, job["count"], "plane")
         count, sums = job["count"], job["sums"]
         enough = int(count >= setting["min_count"])
         first = ground.plane_job(sums, count, setting["min_count"], 0, False)
         lines += [job_line(0, sensor, count, enough, 0, sums, 0, 0), pass_expect(first, 0)]
         if not first["valid"]:
-            outcomes["count below minimum"] = outcomes.get("count below minimum", 0) + 1
+            tally(outcomes, "count below minimum")
             continue
+        if first["held"]:
+            tally(outcomes, "pass 1 failed slope pivot")
         if rng.randrange(5) == 0:
             sums = ground_gen.random_sums(rng, count, rng.choice(("line", "point", "plane")))
         held_in = first["held"]
         final = ground.plane_job(sums, count, setting["min_count"], held_in, True, setting["mount"][sensor][2],
                                  setting["ground_z"], setting["noise"])
         lines += [job_line(1, sensor, count, enough, held_in >> 1, sums, 0, 0), pass_expect(final, held_in >> 1)]
-        name = "held slope" if final["held"] else "plane"
-        outcomes[name] = outcomes.get(name, 0) + 1
+        if held_in:
+            tally(outcomes, "pass 2 held slopes in")
+        if final["valid"] and final["held"] & ~held_in:
+            tally(outcomes, "pass 2 failed slope pivot")
+        tally(outcomes, "held slope" if final["held"] else "plane")
         maa, mab, mbb = final["M"]
         a, b = final["theta"][1], final["theta"][2]
         planes[sensor] = {"theta": final["theta"], "M": final["M"], "om": final["om"], "held": final["held"],
@@ -156,8 +171,13 @@ def ground_frame_lines(rng, sequence, setting, full):
             rows_mask |= 1 << (2 * s + index)
     lines.append(" ".join(f"{value:x}" for value in (int(fused["road"]["valid"]), 0, 0, 0, packed(road, 32),
                                                       suspects, refs, rows_mask)))
-    key = f"fused {len(planes)} planes, {len(fused['suspects'])} suspects"
-    outcomes[key] = outcomes.get(key, 0) + 1
+    tally(outcomes, f"fused {len(planes)} planes, {len(fused['suspects'])} suspects")
+    if not planes:
+        tally(outcomes, "fused without a valid plane")
+    if fused["suspects"]:
+        tally(outcomes, "fused with a suspect")
+    if planes and len(fused["rows"]) < len(planes):
+        tally(outcomes, "fused with a plane without a reference")
 
     # Step with the rows of a frame that passes the gate
     passed = full or rng.randrange(4) != 0
@@ -180,15 +200,17 @@ def ground_frame_lines(rng, sequence, setting, full):
     return lines, outcomes
 
 
-def ground_drive(rng, frames, full):
+def ground_drive(rng, frames, full, directed=False):
+    """A drive of ground frames; a directed drive starts with frames of no, one and two planes."""
     setting = ground_gen.random_setting(rng)
     sequence = RowSequence(rng, emf, cal, full)
     mount = packed([value for triple in setting["mount"] for value in triple], 16)
     lines = ["DG", " ".join(f"{value:x}" for value in (setting["noise"], setting["suspect"],
                                                       setting["ground_z"] & 0xFFFF, mount))]
     outcomes = {}
-    for _ in range(frames):
-        more, counts = ground_frame_lines(rng, sequence, setting, full)
+    for frame in range(frames):
+        wanted = (0, 1, 2)[frame] if directed and frame < 3 else None
+        more, counts = ground_frame_lines(rng, sequence, setting, full, wanted)
         lines += more
         for name, value in counts.items():
             outcomes[name] = outcomes.get(name, 0) + value
@@ -215,8 +237,8 @@ def main():
     rng = random.Random(seed)
     lines = []
     outcomes = {}
-    for _ in range(drives if with_ground else 0):
-        more, counts = ground_drive(rng, frames, full)
+    for drive in range(drives if with_ground else 0):
+        more, counts = ground_drive(rng, frames, full, directed=drive == 0 and not full)
         lines += more
         for name, value in counts.items():
             outcomes[name] = outcomes.get(name, 0) + value
@@ -229,6 +251,12 @@ def main():
             lines += frame_lines(clear, frame, result, sequence.settings)
             for detail in result.details:
                 outcomes[detail["outcome"]] = outcomes.get(detail["outcome"], 0) + 1
+    required = ("count below minimum", "pass 1 failed slope pivot", "pass 2 held slopes in", "fused with a suspect",
+                "fused without a valid plane", "fused with a plane without a reference", "ground rows updated",
+                "ground rows gated")
+    missing = [name for name in required if with_ground and not full and not outcomes.get(name)]
+    if missing:
+        raise SystemExit("cal_engine_vectors: the drives miss the cases: " + ", ".join(missing))
     lines.append("E")
     (out / "frames.txt").write_text("\n".join(lines) + "\n")
     print("cal_engine_vectors: sensor steps " + ", ".join(f"{name} {count}" for name, count in sorted(outcomes.items())))
