@@ -959,8 +959,26 @@ pass-2 job 718, fused job 1,839 and step with ground rows 3,619 (the summary
 lines of the test log). The nine calibration unit tests and the three engine
 tests of ``make test`` passed unchanged in the project simulator, with the
 step of six sensors in 3-D at 3,499 cycles from ``eng_start`` to ``eng_done``
-and 3,505 from the rise to the fall of ``cal_busy``, as before. The unit testbench of ``hem_cal`` ties the ground inputs
-low, so no test drives ground jobs through ``hem_cal`` itself yet.
+and 3,505 from the rise to the fall of ``cal_busy``, as before.
+
+``cal_ground_frames`` (``cal_unit.list``, unit group) runs ``cal_random``'s
+scene on another seed with ``+ground_frames``: ``gnd_active`` is high in every
+frame, and a ground agent offers the pass jobs of every sensor (with counts
+below and above the minimum and random sums) and then the fused job through
+``gnd_job_valid`` and ``cal_gjob_ready``, and pulses ``gnd_fused_done`` a few
+cycles after ``cal_gjob_done``, in one frame of four after ``fus_done``. The
+frame driver waits for the agent before the next START. ``gnd_cal_rows`` stays
+zero, so the step of a ground frame runs the table with ground rows, none of
+which is taken, and every read-out, correction and record must equal the
+model's as in ``cal_random``. The agent checks ``cal_gjob_valid`` of every
+pass job against its count test, and ``hem_cal_chk`` checks that no job is
+taken during a step (``a_gjob_ready``, ``a_gjob_not_in_step``,
+``a_step_not_in_gjob``) and that the step of a ground frame starts only after
+its fused job (``a_step_after_fused``). The step limit is not checked in this
+test, because the step also waits for the fused job. It passed in the project
+simulator with 2,354 jobs over 200 frames, 52 of them with the fused job after
+``fus_done``. The values of the ground rows, ``G_CAL`` and flag bits 9:8 are
+checked only at the engine (``cal_engine_ground``), not through ``hem_cal``.
 
 Cover points
 ------------

@@ -8,6 +8,7 @@ module hem_cover_cal_program #(
     input logic              clk,
     input logic              rst_n,
     input logic              eng_start,
+    input logic              eng_gnd_frame,
     input logic              cle_busy,
     input logic [  PC_W-1:0] cle_fetch_pc,
     input logic              cle_inst_valid,
@@ -19,9 +20,11 @@ module hem_cover_cal_program #(
 );
 
   `include "hem_cal_program.vh"
+  `include "hem_ground_program.vh"
 
   logic        [PC_W-1:0] at_pc;
   logic                   at_known;
+  logic                   at_ground;
   int unsigned            taken      [CLE_PROG_LEN];
   int unsigned            passed     [CLE_PROG_LEN];
   int unsigned            steps;
@@ -38,10 +41,16 @@ module hem_cover_cal_program #(
     end
   end
 
-  // Track the address of the instruction register from the fetch
+  // Track the address of the instruction register from the fetch. The ground tables lie above
+  // GRP_PC_BASE and are not counted here.
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) at_known <= 1'b0;
-    else if (cle_busy && (cle_advance || !cle_inst_valid)) at_known <= cle_fetch_pc < CLE_PROG_LEN;
+    if (!rst_n) begin
+      at_known  <= 1'b0;
+      at_ground <= 1'b0;
+    end else if (cle_busy && (cle_advance || !cle_inst_valid)) begin
+      at_known  <= cle_fetch_pc < CLE_PROG_LEN;
+      at_ground <= cle_fetch_pc >= GRP_PC_BASE;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -51,14 +60,14 @@ module hem_cover_cal_program #(
   // Count steps and every instruction decided at issue
   always @(posedge clk) begin
     if (rst_n) begin
-      if (eng_start && !cle_busy) steps <= steps + 1;
+      if (eng_start && !eng_gnd_frame && !cle_busy) steps <= steps + 1;
       if (cle_run && at_known && cle_execute) taken[at_pc] <= taken[at_pc] + 1;
       if (cle_run && at_known && !cle_execute && !cle_cond_ok) passed[at_pc] <= passed[at_pc] + 1;
     end
   end
 
   a_cal_issue_known :
-  assert property (@(posedge clk) disable iff (!rst_n) cle_run |-> at_known)
+  assert property (@(posedge clk) disable iff (!rst_n) cle_run |-> at_known || at_ground)
   else $error("hem_cover_cal_program: issue from an address outside the program in %m");
 
   a_cal_issue_matches :
@@ -92,12 +101,13 @@ module hem_cover_cal_program #(
 endmodule
 
 bind hem_cal_engine hem_cover_cal_program #(
-    .PC_W  (CLE_PC_W),
+    .PC_W  (GRP_PC_W),
     .INST_W(CLE_INST_W)
 ) u_hem_cover_cal_program (
     .clk           (clk),
     .rst_n         (rst_n),
     .eng_start     (eng_start),
+    .eng_gnd_frame (eng_gnd_frame),
     .cle_busy      (u_engine.fen_busy),
     .cle_fetch_pc  (u_engine.fen_fetch_pc),
     .cle_inst_valid(u_engine.fen_inst_valid),

@@ -23,6 +23,7 @@ prep -top hem_cal_prop
 rtl/include/hem_params.vh
 rtl/include/hem_regmap.vh
 rtl/include/hem_cal.vh
+rtl/include/hem_ground.vh
 rtl/hem_cal_state.v
 rtl/hem_cal.v
 dv/formal/hem_cal_engine_free.sv

@@ -307,7 +307,7 @@ module hem_cal_prop #(
         localparam logic [1:0] IDLE = 2'd0;
         localparam logic [1:0] RUN = 2'd2;
         localparam logic [1:0] DRAIN = 2'd3;
-        localparam int FLAG_W = 8;
+        localparam int FLAG_W = 10;
 
         // Stage registers of hem_cal_state, connected by the job's script after flattening, because
         // that unit is read by another front end
@@ -325,12 +325,12 @@ module hem_cal_prop #(
         (* keep *) logic [     47:0] st_corr_s2;
         (* keep *) logic [     50:0] st_target_s2;
         (* keep *) logic [      2:0] st_move_s2;
-        (* keep *) logic [      7:0] st_flags_s2;
+        (* keep *) logic [ FLAG_W-1:0] st_flags_s2;
         (* keep *) logic [     47:0] st_corr_s3;
         (* keep *) logic [     47:0] st_sum_s3;
-        (* keep *) logic [      7:0] st_flags_s3;
+        (* keep *) logic [ FLAG_W-1:0] st_flags_s3;
         (* keep *) logic [     47:0] st_corr_s4;
-        (* keep *) logic [      7:0] st_flags_s4;
+        (* keep *) logic [ FLAG_W-1:0] st_flags_s4;
 
         logic [      1:0] state;
         logic [      2:0] given;

@@ -21,6 +21,7 @@ rtl/include/hem_formats.vh
 rtl/include/hem_states.vh
 rtl/include/hem_regmap.vh
 rtl/include/hem_cal.vh
+rtl/include/hem_ground.vh
 rtl/hem_frame_ctrl.v
 rtl/hem_cal_state.v
 rtl/hem_cal.v

@@ -63,6 +63,22 @@ module hem_cal_tb;
   logic [                2:0] cal_status;
   logic [S*CAL_READOUT_GND_W-1:0] cal_readout;
 
+  // Ground jobs of a ground frame, with no ground rows for the step
+  logic                       gnd_job_valid;
+  logic [                1:0] gnd_job_kind;
+  logic [                2:0] gnd_job_sensor;
+  logic [               12:0] gnd_job_count;
+  logic                       gnd_job_enough;
+  logic [                1:0] gnd_job_held;
+  logic [              479:0] gnd_job_sums;
+  logic [              S-1:0] gnd_job_planes;
+  logic [            2*S-1:0] gnd_job_held_all;
+  logic                       gnd_active;
+  logic                       gnd_fused_done;
+  wire                        cal_gjob_ready;
+  wire                        cal_gjob_done;
+  wire                        cal_gjob_valid;
+
   hem_cal u_dut (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -109,18 +125,18 @@ module hem_cal_tb;
       .cal_steps_inc    (cal_steps_inc),
       .cal_status       (cal_status),
       .cal_readout      (cal_readout),
-      .gnd_job_valid    (1'b0),
-      .gnd_job_kind     (2'd0),
-      .gnd_job_sensor   (3'd0),
-      .gnd_job_count    (13'd0),
-      .gnd_job_enough   (1'b0),
-      .gnd_job_held     (2'd0),
-      .gnd_job_sums     (480'd0),
-      .gnd_job_planes   ({S{1'b0}}),
-      .gnd_job_held_all ({2 * S{1'b0}}),
-      .cal_gjob_ready   (),
-      .cal_gjob_done    (),
-      .cal_gjob_valid   (),
+      .gnd_job_valid    (gnd_job_valid),
+      .gnd_job_kind     (gnd_job_kind),
+      .gnd_job_sensor   (gnd_job_sensor),
+      .gnd_job_count    (gnd_job_count),
+      .gnd_job_enough   (gnd_job_enough),
+      .gnd_job_held     (gnd_job_held),
+      .gnd_job_sums     (gnd_job_sums),
+      .gnd_job_planes   (gnd_job_planes),
+      .gnd_job_held_all (gnd_job_held_all),
+      .cal_gjob_ready   (cal_gjob_ready),
+      .cal_gjob_done    (cal_gjob_done),
+      .cal_gjob_valid   (cal_gjob_valid),
       .cal_gjob_plane   (),
       .cal_gjob_held    (),
       .cal_gjob_words   (),
@@ -128,17 +144,17 @@ module hem_cal_tb;
       .cal_gjob_suspect (),
       .cal_gjob_ref     (),
       .cal_gjob_rows    (),
-      .gnd_active       (1'b0),
-      .gnd_fused_done   (1'b0),
+      .gnd_active       (gnd_active),
+      .gnd_fused_done   (gnd_fused_done),
       .gnd_cal_rows     ({2 * S{1'b0}}),
-      .reg_gnd_noise    (32'd0),
-      .reg_gnd_suspect  (32'd0),
-      .reg_gnd_sigma    (24'd0),
-      .reg_gnd_cal_gate (16'd0),
+      .reg_gnd_noise    (32'd4),
+      .reg_gnd_suspect  (32'h24),
+      .reg_gnd_sigma    (24'hF60001),
+      .reg_gnd_cal_gate (16'h038E),
       .reg_ground_z     (16'd0),
       .reg_mount_x      ({16 * S{1'b0}}),
       .reg_mount_y      ({16 * S{1'b0}}),
-      .reg_mount_z      ({16 * S{1'b0}})
+      .reg_mount_z      ({S{16'd300}})
   );
 
   // Test settings
@@ -429,6 +445,7 @@ module hem_cal_tb;
     repeat (fr_commit_delay) @(negedge clk);
     commit_settings();
     @(negedge clk);
+    while (ground_busy) @(negedge clk);
     if (cal_busy) begin
       holds++;
       while (cal_busy) @(negedge clk);
@@ -545,7 +562,8 @@ module hem_cal_tb;
       if (step_cycles > step_worst) step_worst = step_cycles;
       if (pend_full) begin
         if (step_cycles > step_worst_6x3d) step_worst_6x3d = step_cycles;
-        if (step_cycles >= STEP_LIMIT) fail(where, $sformatf("step of %0d cycles", step_cycles));
+        // A step of a ground frame also waits for the fused job, so only a step without ground is timed
+        if (step_cycles >= STEP_LIMIT && !ground_frames) fail(where, $sformatf("step of %0d cycles", step_cycles));
       end
     end
     checking = 1'b0;
@@ -756,6 +774,92 @@ module hem_cal_tb;
     check_wr_err("at the end");
   endtask
 
+  // Ground frames: every frame offers the pass jobs and the fused job, and ends the fused job
+  // before or after fus_done. Without ground rows the step must match the model as before.
+  bit ground_frames;
+  bit ground_busy;
+  bit fus_seen;
+
+  always @(posedge clk) begin
+    if (frm_setup_start) fus_seen <= 1'b0;
+    else if (fus_done) fus_seen <= 1'b1;
+  end
+
+  int ground_jobs;
+  int ground_late;
+
+  task automatic offer_job(input logic [1:0] kind, input logic [2:0] sensor, input bit enough);
+    int waited;
+    gnd_job_kind = kind;
+    gnd_job_sensor = sensor;
+    gnd_job_count = enough ? 13'($urandom_range(20, 4000)) : 13'($urandom_range(0, 3));
+    gnd_job_enough = enough;
+    gnd_job_held = kind == 2'd1 ? 2'($urandom_range(0, 3)) : 2'd0;
+    for (int w = 0; w < 15; w++) gnd_job_sums[w*32+:32] = $urandom;
+    gnd_job_sums[47:0] = 48'($urandom_range(1, 1 << 20));
+    gnd_job_planes = kind == 2'd2 ? S'($urandom) : '0;
+    gnd_job_held_all = kind == 2'd2 ? (2 * S)'($urandom) : '0;
+    gnd_job_valid = 1'b1;
+    while (!cal_gjob_ready) @(negedge clk);
+    @(negedge clk);
+    gnd_job_valid = 1'b0;
+    waited = 0;
+    while (!cal_gjob_done && waited < WAIT_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!cal_gjob_done) fail("ground job", "no cal_gjob_done");
+    if (kind != 2'd2 && cal_gjob_valid !== enough) fail("ground job", "cal_gjob_valid differs from the count test");
+    ground_jobs++;
+  endtask
+
+  initial begin : ground_agent
+    gnd_job_valid = 1'b0;
+    gnd_job_kind = '0;
+    gnd_job_sensor = '0;
+    gnd_job_count = '0;
+    gnd_job_enough = 1'b0;
+    gnd_job_held = '0;
+    gnd_job_sums = '0;
+    gnd_job_planes = '0;
+    gnd_job_held_all = '0;
+    gnd_active = 1'b0;
+    gnd_fused_done = 1'b0;
+    ground_jobs = 0;
+    ground_late = 0;
+    ground_busy = 1'b0;
+    ground_frames = $test$plusargs("ground_frames");
+    if (ground_frames) begin
+      forever begin
+        @(negedge clk);
+        if (frm_setup_start) begin
+          bit late;
+          ground_busy = 1'b1;
+          gnd_active = 1'b1;
+          repeat ($urandom_range(20, 200)) @(negedge clk);
+          for (int s = 0; s < S; s++) begin
+            bit enough;
+            enough = $urandom_range(0, 4) != 0;
+            offer_job(2'd0, 3'(s), enough);
+            if (enough) offer_job(2'd1, 3'(s), $urandom_range(0, 4) != 0);
+          end
+          late = $urandom_range(0, 3) == 0;
+          if (late) begin
+            while (!fus_seen) @(negedge clk);
+            repeat ($urandom_range(1, 300)) @(negedge clk);
+            ground_late++;
+          end
+          offer_job(2'd2, 3'd0, 1'b1);
+          repeat ($urandom_range(1, 4)) @(negedge clk);
+          gnd_fused_done = 1'b1;
+          @(negedge clk);
+          gnd_fused_done = 1'b0;
+          ground_busy = 1'b0;
+        end
+      end
+    end
+  end
+
   initial begin : main
     int fd;
     int frames;
@@ -830,6 +934,7 @@ module hem_cal_tb;
     drain();
     compare("at the end", "frames", frames, frame_total);
     compare("at the end", "cal_wr_err pulses", wr_err_seen, errors_sent);
+    if (ground_frames) $display("cal_unit: %0d ground jobs, %0d fused jobs after fus_done", ground_jobs, ground_late);
     $display("cal_unit: longest step %0d cycles, longest 6-sensor 3-D step %0d cycles (limit %0d)",
              step_worst, step_worst_6x3d, STEP_LIMIT);
     $display(
