@@ -782,6 +782,22 @@ and the expected words come from the interpreter of the same program. The
 anchor cycle limit is not checked in this order, and the test stays out of
 the coverage build because the second program table would count as RTL lines.
 
+The filter and the calibration step run on one shared engine,
+``hem_float_engine`` (see Float program engine in the microarchitecture
+specification). When the two engines were merged into it, ``kf_engine_budget``,
+``kf_engine_random``, ``cal_engine_budget`` and ``cal_engine_random`` were run
+in the project simulator on the RTL before and after the merge, and printed the
+same cycle counts for every job and step (63,227 cycles for the update, copy,
+512 current steps and output of the budget test, and 3,499 for the longest
+calibration step). On the merged RTL the ci tests of ``kf_unit.list``,
+``kf_engine.list``, ``kf_cycle.list``, ``kf_gaps.list``, ``kf_late.list``,
+``cal_unit.list`` and ``calibration_engine.list`` were run in Verilator with
+``dv/run_tests.py --sim verilator --coverage``, and the two program reports on
+their folders measured every filter job at 100% of the instructions it reaches
+(34 tests, all 25 conditional instructions seen both ways) and all 2,077
+calibration instructions executed in 1,175 steps (the nine calibration unit
+tests). The whole ``make coverage`` was not run.
+
 ``kf_accuracy_short`` (``dv/tests/lists/kf_drive.list``) plays a 6 s drive
 with a 2 s radar outage through ``dv/unit/kf/hem_kf_drive_tb.sv`` and requires
 the RTL records and counters to equal the model's. ``make kf-accuracy`` plays
