@@ -88,6 +88,8 @@ module hem_cal_operands (
     reg  [ FIX_W-1:0] clo_ground_value;
     reg  [       7:0] clo_ground_exp;
     reg  [MOUNT_W-1:0] clo_mount_z;
+    wire [        13:0] clo_count_less;
+    wire [   MOUNT_W:0] clo_height;
     wire              clo_ground;
     integer           index;
 
@@ -171,6 +173,10 @@ module hem_cal_operands (
         end
     end
 
+    // Count less the three states, and the mount height over the ground of the job's sensor
+    assign clo_count_less = {1'b0, eng_gjob_count} - 14'd3;
+    assign clo_height = {clo_mount_z[MOUNT_W-1], clo_mount_z} - {eng_ground_z[15], eng_ground_z};
+
     always @(*) begin
         clo_ground_value = {FIX_W{1'b0}};
         clo_ground_exp   = 8'd0;
@@ -192,14 +198,13 @@ module hem_cal_operands (
             end
         end
         case (clo_select)
-            GRP_FIX_NM3[SELECT_W-1:0]: clo_ground_value = {{(FIX_W - 13) {1'b0}}, eng_gjob_count} - 48'd3;
+            GRP_FIX_NM3[SELECT_W-1:0]: clo_ground_value = {{(FIX_W - 14) {clo_count_less[13]}}, clo_count_less};
             GRP_FIX_NOISE[SELECT_W-1:0]: begin
                 clo_ground_value = {{(FIX_W - 16) {1'b0}}, eng_gnd_noise};
                 if (eng_gnd_noise == 16'd0) clo_ground_value = {{(FIX_W - 1) {1'b0}}, 1'b1};
             end
             GRP_FIX_MZG[SELECT_W-1:0]: begin
-                clo_ground_value = {{(FIX_W - MOUNT_W) {clo_mount_z[MOUNT_W-1]}}, clo_mount_z} -
-                    {{(FIX_W - 16) {eng_ground_z[15]}}, eng_ground_z};
+                clo_ground_value = {{(FIX_W - MOUNT_W - 1) {clo_height[MOUNT_W]}}, clo_height};
             end
             GRP_FIX_SUSPECT[SELECT_W-1:0]: clo_ground_value = {{(FIX_W - 12) {1'b0}}, eng_gnd_suspect};
             GRP_FIX_GSIGMA[SELECT_W-1:0]: begin
