@@ -995,6 +995,10 @@ test, because the step also waits for the fused job. It passed in the project
 simulator with 2,354 jobs over 200 frames, 52 of them with the fused job after
 ``fus_done``. The values of the ground rows, ``G_CAL`` and flag bits 9:8 are
 checked only at the engine (``cal_engine_ground``), not through ``hem_cal``.
+``hem_cal_chk`` also checks that ``G_CAL`` moves only with a written ground
+bit, by one and saturating (``a_gcal_step``). No unit test writes a ground
+bit through ``hem_cal``, so that assertion is exercised only by the
+top-level tests with ground rows.
 
 Cover points
 ------------

@@ -500,4 +500,25 @@ module hem_cal_chk #(
   c_ground_job_in_wait :
   cover property (@(posedge clk) disable iff (!rst_n) cal_gjob_start && cal_state == 2'd1);
 
+  // G_CAL moves only with a written ground bit: the update half with GND_UPDATED, the rejection half with
+  // GND_GATED, each by one and saturating
+  function automatic logic [31:0] gcal_next(logic [31:0] gcal, logic updated, logic gated);
+    gcal_next = gcal;
+    if (updated && gcal[15:0] != 16'hFFFF) gcal_next[15:0] = gcal[15:0] + 16'd1;
+    if (gated && gcal[31:16] != 16'hFFFF) gcal_next[31:16] = gcal[31:16] + 16'd1;
+  endfunction
+
+  for (genvar sensor = 0; sensor < S; sensor++) begin : g_gcal
+    a_gcal_step :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !$past(frm_setup_start && reg_cal_clear[sensor]) && $past(rst_n)
+            && cal_readout[256*sensor+:256] != $past(cal_readout[256*sensor+:256])
+        |-> cal_readout[256*sensor+224+:32] == gcal_next(
+            $past(cal_readout[256*sensor+224+:32]),
+            cal_readout[256*sensor+32*WORD_FLAGS+8],
+            cal_readout[256*sensor+32*WORD_FLAGS+9]
+        ))
+    else $error("hem_cal_chk: G_CAL of sensor %0d does not follow its ground flags in %m", sensor);
+  end
+
 endmodule
