@@ -46,7 +46,7 @@ GND_SIGMA = 0x6F0
 GND_FRAME_GATE = 0x6F4
 GND_CAL_GATE = 0x6F8
 RESETS = {
-    GND_CTRL: 0x00004600, GND_REC_ADDR_LO: 0, GND_REC_ADDR_HI: 0, GROUND_Z: 0, GND_WINDOW: 0x14000280,
+    GND_CTRL: 0x00044600, GND_REC_ADDR_LO: 0, GND_REC_ADDR_HI: 0, GROUND_Z: 0, GND_WINDOW: 0x14000280,
     GND_GATE1: 0x002600B6, GND_GATE2: 0x0013005B, GND_BAND: 0x0013005B, GND_FIT: 0x0014000D,
     GND_NOISE: 0x00000004, GND_STRAY: 0x00260222, GND_SUSPECT: 0x00000024, GND_SIGMA: 0x00F60001,
     GND_FRAME_GATE: 0x0000005B, GND_CAL_GATE: 0x0000038E,
@@ -118,6 +118,7 @@ class Settings:
         self.record = (ctrl >> 1) & 1
         self.height_shift = (ctrl >> 8) & 0xF
         self.road_shift = (ctrl >> 12) & 0xF
+        self.seed_hold = max(1, (ctrl >> 16) & 0xF)
         self.rec_addr = register(regs, GND_REC_ADDR_LO) | ((register(regs, GND_REC_ADDR_HI) & 0xFF) << 32)
         self.ground_z = to_signed(register(regs, GROUND_Z), 16)
         window = register(regs, GND_WINDOW)
@@ -164,6 +165,7 @@ def legal(regs):
 class SensorGround:
     def __init__(self):
         self.seed = None
+        self.misses = 0
         self.average = 0
 
 
@@ -176,6 +178,7 @@ class Unit:
         self.mean_y = 0
         self.kept_mount = [(0,) * 6] * MAX_SENSORS
         self.kept_ground_z = 0
+        self.kept_apply = 0
         self.frames = 0
         self.gated = 0
         self.wr_err = 0
@@ -192,7 +195,7 @@ class Unit:
         other.sensors = []
         for state in self.sensors:
             copy = SensorGround()
-            copy.seed, copy.average = state.seed, state.average
+            copy.seed, copy.misses, copy.average = state.seed, state.misses, state.average
             other.sensors.append(copy)
         return other
 
@@ -236,8 +239,12 @@ def mount_words(regs, sensor):
                  for base in (MOUNT_X, MOUNT_Y, MOUNT_Z, MOUNT_YAW, MOUNT_PITCH, MOUNT_ROLL))
 
 
-def start(unit, regs):
-    """Clears and read-out clears of an accepted START; returns (unit, clear mask, GROUND_Z changed)."""
+def start(unit, regs, setup=None):
+    """Clears and read-out clears of an accepted START; returns (unit, clear mask, GROUND_Z changed).
+
+    setup is the calibration's Setup of the same START (cal_corr_apply and
+    cal_corr after its clears), None for a frame model without calibration.
+    """
     unit = unit.copy()
     cfg = Config(regs)
     settings = Settings(regs)
@@ -255,6 +262,15 @@ def start(unit, regs):
             unit.sensors[sensor] = SensorGround()
         if z_changed:
             unit.sensors[sensor].average = 0
+
+    # Seeds measured with the other mount angles
+    apply = setup.apply if setup is not None else 0
+    if setup is not None and apply != unit.kept_apply:
+        for sensor in range(MAX_SENSORS):
+            if any(setup.corr[sensor]):
+                unit.sensors[sensor].seed = None
+                unit.sensors[sensor].misses = 0
+    unit.kept_apply = apply
     unit.planes = [None] * MAX_SENSORS
     unit.flags = [0] * MAX_SENSORS
     unit.road = [0] * 8
@@ -411,16 +427,20 @@ def sensor_fit(lanes, labeling, t, period, settings, seed, hn, mount_z):
     return fit
 
 
-def next_seed(seed, fit):
-    """Seed after a sensor's pass-2 job."""
+def next_seed(state, fit, hold):
+    """Seed and miss count after a sensor's last pass job."""
     if fit is None:
-        return seed
+        return
     final = fit["job2"]
     if not final["valid"]:
-        return None
-    if final["held"]:
-        return seed
-    return final["fixed"]
+        state.misses += 1
+        if state.misses >= hold:
+            state.seed = None
+            state.misses = 0
+        return
+    state.misses = 0
+    if not final["held"]:
+        state.seed = final["fixed"]
 
 
 # ---------------------------------------------------------------------------
@@ -486,10 +506,10 @@ def fused_job(fits, cfg, settings):
     suspects = []
     most = (len(valid) - 1) // 2
     while len(remaining) >= 3 and len(suspects) < most:
-        mean, determined, _ = solve_set(planes, remaining)
         worst = None
         worst_dev = None
         for t in remaining:
+            mean, determined, _ = solve_set(planes, [other for other in remaining if other != t])
             dev = ZERO
             for index, axis in enumerate(("a", "b")):
                 diagonal = planes[t]["M"][0 if axis == "a" else 2]
@@ -506,9 +526,9 @@ def fused_job(fits, cfg, settings):
             break
     trusted = [s for s in valid if s not in suspects]
 
-    # References of the non-suspect sensors
+    # References, suspects included
     references = {}
-    for sensor in trusted:
+    for sensor in valid:
         others = [t for t in trusted if t != sensor]
         if len(others) >= 2:
             references[sensor] = solve_set(planes, others)
@@ -675,7 +695,7 @@ def ground_frame(regs, mem, result, unit, cal_state=None):
         state = unit.sensors[sensor]
         fit = sensor_fit(lanes, trail["labeling"], cfg.t, period, settings, state.seed,
                          nominal_height(cfg, settings, sensor), cfg.mount_z[sensor])
-        state.seed = next_seed(state.seed, fit)
+        next_seed(state, fit, settings.seed_hold)
         fits[sensor] = fit
         unit.planes[sensor] = {"valid": fit["valid"], "words": fit["words"]}
         unit.flags[sensor] = fit["flags"]
@@ -705,7 +725,7 @@ def run_frame(regs, mem, frame_number=1, read_error_bursts=(), write_error_burst
                                  cal_state)
     cfg = Config(regs)
     settings = Settings(regs)
-    unit, clear, _ = start(ground_state if ground_state is not None else new_unit(), regs)
+    unit, clear, _ = start(ground_state if ground_state is not None else new_unit(), regs, result.cal_setup)
     result.ground_clear = clear
     result.ground = None
     result.ground_record = None

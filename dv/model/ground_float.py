@@ -175,11 +175,12 @@ def height_information(plane):
 def fuse(planes, mounts, suspect_limit):
     """Suspects, per-sensor reference slopes and the road plane of the valid planes.
 
-    planes holds a fit_plane result per configured sensor. The plane that
-    differs most from the mean of those left is marked suspect while it
-    differs by more than suspect_limit (rad) in a slope, at least three
-    remain and fewer than half of the valid planes are marked. A reference
-    is the slope mean of the other valid, non-suspect sensors, at least two.
+    planes holds a fit_plane result per configured sensor. Of the planes
+    left, the one that differs most from the slope mean of the others is
+    marked suspect while it differs by more than suspect_limit (rad) in a
+    slope, at least three remain and fewer than half of the valid planes are
+    marked. A reference, suspects included, is the slope mean of the other
+    valid, non-suspect sensors, at least two.
     The road plane's slopes are the mean of the non-suspect sensors, and its
     height at the vehicle origin the mean of their heights carried along
     those slopes, weighted by the information of each height.
@@ -188,9 +189,9 @@ def fuse(planes, mounts, suspect_limit):
     remaining = list(valid)
     suspects = []
     while len(remaining) >= 3 and len(suspects) < (len(valid) - 1) // 2:
-        mean, determined, _ = slope_mean(planes, remaining)
         deviation = {}
         for sensor in remaining:
+            mean, determined, _ = slope_mean(planes, [other for other in remaining if other != sensor])
             values = [abs(planes[sensor][axis] - mean[index]) for index, axis in enumerate("ab")
                       if axis in determined and planes[sensor]["marginal"][index, index] > 0.0]
             deviation[sensor] = max(values, default=0.0)
@@ -201,7 +202,7 @@ def fuse(planes, mounts, suspect_limit):
         remaining.remove(worst)
     trusted = [s for s in valid if s not in suspects]
     references = [None] * len(planes)
-    for sensor in trusted:
+    for sensor in valid:
         others = [s for s in trusted if s != sensor]
         if len(others) >= 2:
             references[sensor] = slope_mean(planes, others)

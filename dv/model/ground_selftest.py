@@ -14,12 +14,10 @@ from model import cal, cal_float, emf, ground, hem_model  # noqa: E402
 from model import ground_float as gf  # noqa: E402
 from model import ground_scenes as gs  # noqa: E402
 from model import registers as reg  # noqa: E402
-from model.cal_accuracy import known_failures  # noqa: E402
 from model.selftest import RESULTS, check  # noqa: E402
 
 DEG = math.pi / 180.0
 NOISE = 4 * 2.0 ** -14
-KNOWN_PREFIX = "ground_selftest:"
 
 # Plane accuracy of the bit-accurate jobs against float64
 SLOPE_LIMIT = 0.005 * DEG
@@ -31,23 +29,10 @@ TARGET_SCENES = (("level", 1, 0), ("pitched", 2, 0), ("front_pitch_rail", 1, 0),
 WARM = 3
 
 
-KNOWN = known_failures(KNOWN_PREFIX)
-
-
-def check_listed(name, condition, detail=""):
-    """check, except that a failing check listed as a known failure is reported without failing."""
-    if not condition and name in KNOWN:
-        print(f"KNOWN {name} {detail} (known failure {KNOWN_PREFIX}{name})", flush=True)
-        return
-    if condition and name in KNOWN:
-        detail += f", listed as known failure {KNOWN_PREFIX}{name}"
-    check(name, condition, detail)
-
-
 def ground_regs(regs, **fields):
     """Frame registers with the ground unit on (reset settings unless given)."""
     regs = dict(regs)
-    regs[ground.GND_CTRL] = fields.pop("ctrl", 0x4601)
+    regs[ground.GND_CTRL] = fields.pop("ctrl", 0x44601)
     for offset, value in fields.items():
         regs[getattr(ground, offset.upper())] = value
     return regs
@@ -424,6 +409,38 @@ def test_seed_convergence():
           "slope error by frame " + " ".join(f"{value / DEG:.2f}" for value in errors) + " deg")
 
 
+def test_seed_hold():
+    """A seed outlives SEED_HOLD - 1 ground fits without a valid plane and is dropped at the next."""
+    drive = gs.generate(seed=31, layout="front1", mount_errors=[])
+    empty = {7, 8, 9, 11, 12, 13, 14}
+
+    def changes(index):
+        return {ground.GND_WINDOW: 1 | (1 << 16)} if index in empty else {}
+
+    results = run_sequence(drive, range(16), changes, same_frame=0)
+    flags = [result.ground_state.flags[0] for result in results]
+    valid = [bool(flag & ground.FLAG_VALID) for flag in flags]
+    nominal = [bool(flag & ground.FLAG_SEED_NOMINAL) for flag in flags]
+    misses = [result.ground_state.sensors[0].misses for result in results]
+    check("seed_hold", valid == [index not in empty for index in range(16)] and not nominal[10]
+          and nominal[15] and misses[13] == 3 and misses[14] == 0 and results[14].ground_state.sensors[0].seed is None,
+          f"nominal seed in frames {[index for index, value in enumerate(nominal) if value]}, misses {misses}")
+
+
+def test_seed_clear_on_apply():
+    """Turning corrections off clears the seed of a radar whose correction is not zero."""
+    drive, results = standstill_calibration(2.0, frames=1)
+    controls = (0x801, 0x803, 0x803, 0x803, 0x803, 0x801)
+    results = run_sequence(drive, range(6), lambda index: {reg.CAL_CTRL: controls[index]})
+    corrections = [results[4].cal_state.sensors[s].corr for s in range(4)]
+    nominal = [[bool(result.ground_state.flags[s] & ground.FLAG_SEED_NOMINAL) for s in range(4)]
+               for result in results]
+    check("seed_clear_on_apply", nominal[5] == [any(c) for c in corrections] and nominal[5][1]
+          and not any(nominal[1]) and not any(nominal[4]),
+          f"corrections {corrections}, nominal seeds when corrections were turned off {nominal[5]}, "
+          f"turned on with c zero {nominal[1]}")
+
+
 def test_suspects_heavy_plane():
     """Two radars off among six, one of them with the most information: both are marked suspect."""
     drive = gs.scene("braking", 5)
@@ -433,7 +450,7 @@ def test_suspects_heavy_plane():
     off = sorted(s for s, radar in enumerate(truth["radars"]) if np.max(np.abs(radar["phi"][:2])) > 0.3 * DEG)
     road = fused["road"]
     error = max(abs(emf.to_float(road["a"]) - truth["road"][1]), abs(emf.to_float(road["b"]) - truth["road"][2]))
-    check_listed("suspects_heavy_plane", sorted(fused["suspects"]) == off and error < 0.1 * DEG,
+    check("suspects_heavy_plane", sorted(fused["suspects"]) == off and error < 0.1 * DEG,
                  f"radars off {off}, suspects {fused['suspects']}, road plane off by {error / DEG:.3f} deg")
 
 
@@ -548,7 +565,7 @@ def test_calibration_rows():
     values = estimates(results[-1])
     counts = [sensor.ground_updates for sensor in results[-1].cal_state.sensors[:4]]
     others = max(max(abs(value) for value in estimate[1:]) for s, estimate in enumerate(values) if s != 1)
-    check_listed("calibration_ground_rows_standstill", abs(values[1][1] - 2.0) < 0.1 and abs(values[1][2]) < 0.1
+    check("calibration_ground_rows_standstill", abs(values[1][1] - 2.0) < 0.1 and abs(values[1][2]) < 0.1
                  and others < 0.05,
                  f"radar 1 off 2 deg: estimate {values[1][1]:+.3f} pitch {values[1][2]:+.3f} roll deg, others "
                  f"within {others:.3f} deg, ground updates {counts}, "
@@ -595,6 +612,8 @@ def main():
     test_ground_bits(frames)
     test_disabled()
     test_seed_convergence()
+    test_seed_hold()
+    test_seed_clear_on_apply()
     test_suspects_heavy_plane()
     test_no_road()
     test_record_and_errors()

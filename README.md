@@ -511,22 +511,6 @@ proved against the RTL with `LANES` = 2.
 
 ## Known issues
 
-- The ground model follows the specification, which gives a radar marked
-  suspect no reference and so no ground rows. A radar whose pitch or roll is
-  off by more than `GND_SUSPECT` (about 0.2 degree at reset) is marked
-  suspect, so at standstill, where only ground rows update the calibration, a
-  radar pitched 2 degrees among four keeps an estimate of zero, against the
-  target of 0.1 degree after 30 s (`make model-test`, `ground_selftest`, check
-  `calibration_ground_rows_standstill`). Radars off by less than
-  `GND_SUSPECT` stay in the others' references and share their error with
-  them (a radar off by 0.15 degree settles near 0.11 degree and the others
-  near -0.04 degree).
-- The ground model's suspect search (as specified) removes the plane farthest
-  from the weighted mean of the planes left. When one of two mis-mounted
-  radars among six has the most information, it drags that mean, a correctly
-  mounted radar is marked in its place, and the road plane is off by about
-  1 degree (`ground_selftest`, check `suspects_heavy_plane`, drive `braking`,
-  seed 5, frame 16). The frame gate then refuses ground rows in that frame.
 - Mount autocalibration misses its speed target in four of the nine drives
   that measure it (`make cal-accuracy`): 96.7, 96.7, 88.5 and 95.5% of frames
   within 0.05 m/s, against 99%. In each, a corner radar has a pitch error
