@@ -14,10 +14,12 @@ from model import cal, cal_float, emf, ground, hem_model  # noqa: E402
 from model import ground_float as gf  # noqa: E402
 from model import ground_scenes as gs  # noqa: E402
 from model import registers as reg  # noqa: E402
+from model.cal_accuracy import known_failures  # noqa: E402
 from model.selftest import RESULTS, check  # noqa: E402
 
 DEG = math.pi / 180.0
 NOISE = 4 * 2.0 ** -14
+KNOWN_PREFIX = "ground_selftest:"
 
 # Plane accuracy of the bit-accurate jobs against float64
 SLOPE_LIMIT = 0.005 * DEG
@@ -27,6 +29,19 @@ HEIGHT_LIMIT = 0.002
 TARGET_SCENES = (("level", 1, 0), ("pitched", 2, 0), ("front_pitch_rail", 1, 0), ("loaded_pitched", 3, 0),
                  ("standstill", 4, 0), ("braking", 5, 40), ("roll_errors", 6, 0))
 WARM = 3
+
+
+KNOWN = known_failures(KNOWN_PREFIX)
+
+
+def check_listed(name, condition, detail=""):
+    """check, except that a failing check listed as a known failure is reported without failing."""
+    if not condition and name in KNOWN:
+        print(f"KNOWN {name} {detail} (known failure {KNOWN_PREFIX}{name})", flush=True)
+        return
+    if condition and name in KNOWN:
+        detail += f", listed as known failure {KNOWN_PREFIX}{name}"
+    check(name, condition, detail)
 
 
 def ground_regs(regs, **fields):
@@ -454,6 +469,19 @@ def test_suspects_heavy_plane():
                  f"radars off {off}, suspects {fused['suspects']}, road plane off by {error / DEG:.3f} deg")
 
 
+def test_ramp_rows():
+    """A grade change 15 m ahead, correct mounts: no radar takes a pitch or roll correction from it."""
+    drive = gs.scene("ramp", 1)
+    results = run_sequence(drive, range(4), lambda index: {reg.CAL_CTRL: 0x803})
+    values = estimates(results[-1], len(drive.layout))
+    largest = max(max(abs(value) for value in estimate[1:]) for estimate in values)
+    worst = max(range(len(values)), key=lambda s: max(abs(value) for value in values[s][1:]))
+    check_listed("ramp_rows", largest < 0.1,
+                 f"largest pitch or roll estimate {largest:.3f} deg (radar {worst}) after {len(results)} frames, "
+                 f"suspects {results[-1].ground['fused']['suspects']}, frame gate passed "
+                 f"{[result.ground['passed'] for result in results]}")
+
+
 def test_no_road():
     drive, regs, mem, truth, detections, result = run_scene("no_road", 1)
     fits = result.ground["fits"]
@@ -615,6 +643,7 @@ def main():
     test_seed_hold()
     test_seed_clear_on_apply()
     test_suspects_heavy_plane()
+    test_ramp_rows()
     test_no_road()
     test_record_and_errors()
     test_clears()

@@ -511,6 +511,13 @@ proved against the RTL with `LANES` = 2.
 
 ## Known issues
 
+- In the ground model, a grade change ahead within the range window tilts the
+  planes of the radars that see it. The suspect test marks them, which keeps
+  them out of the road plane, so the frame gate (road plane against its
+  running mean) passes, and since suspects keep their own ground rows the
+  calibration takes the ramp as mount error: a correctly mounted front radar
+  reaches 2.2 degrees of pitch estimate in 4 frames with a 6% grade change
+  15 m ahead (`make model-test`, `ground_selftest`, check `ramp_rows`).
 - Mount autocalibration misses its speed target in four of the nine drives
   that measure it (`make cal-accuracy`): 96.7, 96.7, 88.5 and 95.5% of frames
   within 0.05 m/s, against 99%. In each, a corner radar has a pitch error
