@@ -469,6 +469,24 @@ def test_suspects_heavy_plane():
                  f"radars off {off}, suspects {fused['suspects']}, road plane off by {error / DEG:.3f} deg")
 
 
+def test_braking_gate():
+    """Hard braking pitches the body: frames whose road plane has left its running mean give no ground rows."""
+    drive = gs.scene("braking", 5)
+    numbers = list(range(0, 48, 4))
+    results = run_sequence(drive, numbers)
+    pitched = []
+    for number, result in zip(numbers, results):
+        slope = drive.frame_truth(number)["road"][1]
+        if abs(slope) > 0.6 * DEG:
+            rows = any(flags & ground.FLAG_ROWS for flags in result.ground_state.flags)
+            pitched.append(not result.ground["passed"] and not rows
+                           and result.ground_readouts[ground.GND_STATUS] & 0x4)
+    passed = [result.ground["passed"] for result in results]
+    check("braking_frame_gate", pitched and all(pitched) and passed[0],
+          f"{len(pitched)} frames with the body pitched over 0.6 degree, all gated: {all(pitched)}; gate passed "
+          f"by frame {passed}")
+
+
 def test_ramp_rows():
     """A grade change 15 m ahead, correct mounts: no radar takes a pitch or roll correction from it."""
     drive = gs.scene("ramp", 1)
@@ -495,10 +513,23 @@ def test_no_road():
           f"valid planes from furniture alone: {valid}, flags "
           + " ".join(f"{result.ground_state.flags[s]:02x}" for s in range(len(fits))))
 
+    # Record of a frame without planes: flags and height averages only
+    regs = ground_regs(regs, ctrl=0x44603, gnd_rec_addr_lo=0x9000, gnd_rec_addr_hi=0x10)
+    result = ground.run_frame(regs, mem, 1)
+    beats = result.ground_record[1]
+    words = result.ground_readouts
+    ok = beats[0] == 0 and beats[1] == 0 and words[ground.GND_STATUS] == 0x4
+    for sensor in range(len(fits)):
+        if sensor in valid:
+            continue
+        flags = words[ground.G_BASE + ground.G_STRIDE * sensor + ground.G_FLAGS]
+        ok = ok and beats[2 + sensor] == flags << 24 and flags & (ground.FLAG_RUN | ground.FLAG_VALID) == 1
+    check("no_road_record", ok, f"{len(beats)} beats, GND_STATUS 0x{words[ground.GND_STATUS]:x}")
+
 
 def test_record_and_errors():
     drive, regs, mem, truth, detections = scene_frame("level", 2)
-    regs = ground_regs(regs, ctrl=0x4603, gnd_rec_addr_lo=0x9000, gnd_rec_addr_hi=0x10)
+    regs = ground_regs(regs, ctrl=0x44603, gnd_rec_addr_lo=0x9000, gnd_rec_addr_hi=0x10)
     result = ground.run_frame(regs, mem, 1)
     address, beats = result.ground_record
     words = result.ground_readouts
@@ -643,6 +674,7 @@ def main():
     test_seed_hold()
     test_seed_clear_on_apply()
     test_suspects_heavy_plane()
+    test_braking_gate()
     test_ramp_rows()
     test_no_road()
     test_record_and_errors()
