@@ -518,6 +518,12 @@ proved against the RTL with `LANES` = 2.
   calibration takes the ramp as mount error: a correctly mounted front radar
   reaches 2.2 degrees of pitch estimate in 4 frames with a 6% grade change
   15 m ahead (`make model-test`, `ground_selftest`, check `ramp_rows`).
+- The ground planes hold 0.005 degree of slope against a float64 fit of the
+  same candidates and weights only where the candidates spread well along
+  both axes. With road returns in a sector of +-2 degrees the 2^-7 m
+  coordinates leave 0.012 degree on the ill-determined slope, 4% of that
+  slope's own standard deviation (`ground_selftest`, check
+  `planes_narrow_against_float64`, scene `narrow`, seed 1).
 - Mount autocalibration misses its speed target in four of the nine drives
   that measure it (`make cal-accuracy`): 96.7, 96.7, 88.5 and 95.5% of frames
   within 0.05 m/s, against 99%. In each, a corner radar has a pitch error
