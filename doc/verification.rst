@@ -791,6 +791,22 @@ and the expected words come from the interpreter of the same program. The
 anchor cycle limit is not checked in this order, and the test stays out of
 the coverage build because the second program table would count as RTL lines.
 
+The filter and the calibration step run on one shared engine,
+``hem_float_engine`` (see Float program engine in the microarchitecture
+specification). When the two engines were merged into it, ``kf_engine_budget``,
+``kf_engine_random``, ``cal_engine_budget`` and ``cal_engine_random`` were run
+in the project simulator on the RTL before and after the merge, and printed the
+same cycle counts for every job and step (63,227 cycles for the update, copy,
+512 current steps and output of the budget test, and 3,499 for the longest
+calibration step). On the merged RTL the ci tests of ``kf_unit.list``,
+``kf_engine.list``, ``kf_cycle.list``, ``kf_gaps.list``, ``kf_late.list``,
+``cal_unit.list`` and ``calibration_engine.list`` were run in Verilator with
+``dv/run_tests.py --sim verilator --coverage``, and the two program reports on
+their folders measured every filter job at 100% of the instructions it reaches
+(34 tests, all 25 conditional instructions seen both ways) and all 2,077
+calibration instructions executed in 1,175 steps (the nine calibration unit
+tests). The whole ``make coverage`` was not run.
+
 ``kf_accuracy_short`` (``dv/tests/lists/kf_drive.list``) plays a 6 s drive
 with a 2 s radar outage through ``dv/unit/kf/hem_kf_drive_tb.sv`` and requires
 the RTL records and counters to equal the model's. ``make kf-accuracy`` plays
@@ -926,6 +942,72 @@ neither the one before nor the one after the update (``0x11`` between
 three cycles after the other bits. A read of that word in those cycles is the
 mix that the contention rules of the interface specification exclude. Every
 read-out word of a sensor now changes in one cycle, and the test passes.
+
+Ground jobs on the calibration engine
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine testbench (``dv/unit/cal_engine/hem_cal_engine_tb.sv``) also runs
+the ground jobs and the step of a ground frame. With ``+ground``,
+``cal_engine_vectors.py`` draws drives of ground frames. Each frame runs the
+pass-1 job of every sensor, the pass-2 job of every sensor whose pass 1 gave a
+plane (with the held slopes of pass 1 as its mask, and new sums in one job of
+five), the fused job over the valid planes, and then a calibration step with
+the ground rows that the fused job left, in three frames of four as if the
+frame gate passed. The sums come from weighted points near a random plane, on
+a line (a failed slope pivot) or at one point, with counts below and above
+``GND_MIN_COUNT``. The expected words and flags of the pass jobs come from
+``plane_job`` of the ground model, those of the fused job from the model's
+``solve2`` and ``solve_set`` arranged as the text of "Fused job" specifies
+(the model's own ``fused_job`` differs in the suspect test and in the
+references of suspects), and those of the step from the calibration model with
+ground rows. The first drive starts with frames of no, one and two valid
+planes, and the script refuses vectors that miss any of: a count below the
+minimum, a failed slope pivot in pass 1, held slopes into pass 2, a fused job
+with a suspect, without a valid plane and with a plane without a reference,
+and ground rows used and gated. ``hem_cal_engine_chk`` checks that a ground job
+and a step are never in the engine together.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test (``calibration_engine.list``, unit group)
+     - Case
+   * - ``cal_engine_ground``
+     - 6 drives of 4 ground frames, 283 jobs and 24 steps with ground rows
+   * - ``cal_engine_ground_budget``
+     - 2 drives of 3 frames with six planes and six sensors in 3-D, for the
+       cycles of the jobs and of the step with ground rows
+
+Both passed in the project simulator. The longest pass-1 job took 334 cycles,
+pass-2 job 718, fused job 1,839 and step with ground rows 3,619 (the summary
+lines of the test log). The nine calibration unit tests and the three engine
+tests of ``make test`` passed unchanged in the project simulator, with the
+step of six sensors in 3-D at 3,499 cycles from ``eng_start`` to ``eng_done``
+and 3,505 from the rise to the fall of ``cal_busy``, as before.
+
+``cal_ground_frames`` (``cal_unit.list``, unit group) runs ``cal_random``'s
+scene on another seed with ``+ground_frames``: ``gnd_active`` is high in every
+frame, and a ground agent offers the pass jobs of every sensor (with counts
+below and above the minimum and random sums) and then the fused job through
+``gnd_job_valid`` and ``cal_gjob_ready``, and pulses ``gnd_fused_done`` a few
+cycles after ``cal_gjob_done``, in one frame of four after ``fus_done``. The
+frame driver waits for the agent before the next START. ``gnd_cal_rows`` stays
+zero, so the step of a ground frame runs the table with ground rows, none of
+which is taken, and every read-out, correction and record must equal the
+model's as in ``cal_random``. The agent checks ``cal_gjob_valid`` of every
+pass job against its count test, and ``hem_cal_chk`` checks that no job is
+taken during a step (``a_gjob_ready``, ``a_gjob_not_in_step``,
+``a_step_not_in_gjob``) and that the step of a ground frame starts only after
+its fused job (``a_step_after_fused``). The step limit is not checked in this
+test, because the step also waits for the fused job. It passed in the project
+simulator with 2,354 jobs over 200 frames, 52 of them with the fused job after
+``fus_done``. The values of the ground rows, ``G_CAL`` and flag bits 9:8 are
+checked only at the engine (``cal_engine_ground``), not through ``hem_cal``.
+``hem_cal_chk`` also checks that ``G_CAL`` moves only with a written ground
+bit, by one and saturating (``a_gcal_step``). No unit test writes a ground
+bit through ``hem_cal``, so that assertion is exercised only by the
+top-level tests with ground rows.
 
 Cover points
 ------------

@@ -47,7 +47,7 @@ def check_listed(name, condition, detail=""):
 def ground_regs(regs, **fields):
     """Frame registers with the ground unit on (reset settings unless given)."""
     regs = dict(regs)
-    regs[ground.GND_CTRL] = fields.pop("ctrl", 0x4601)
+    regs[ground.GND_CTRL] = fields.pop("ctrl", 0x44601)
     for offset, value in fields.items():
         regs[getattr(ground, offset.upper())] = value
     return regs
@@ -424,6 +424,38 @@ def test_seed_convergence():
           "slope error by frame " + " ".join(f"{value / DEG:.2f}" for value in errors) + " deg")
 
 
+def test_seed_hold():
+    """A seed outlives SEED_HOLD - 1 ground fits without a valid plane and is dropped at the next."""
+    drive = gs.generate(seed=31, layout="front1", mount_errors=[])
+    empty = {7, 8, 9, 11, 12, 13, 14}
+
+    def changes(index):
+        return {ground.GND_WINDOW: 1 | (1 << 16)} if index in empty else {}
+
+    results = run_sequence(drive, range(16), changes, same_frame=0)
+    flags = [result.ground_state.flags[0] for result in results]
+    valid = [bool(flag & ground.FLAG_VALID) for flag in flags]
+    nominal = [bool(flag & ground.FLAG_SEED_NOMINAL) for flag in flags]
+    misses = [result.ground_state.sensors[0].misses for result in results]
+    check("seed_hold", valid == [index not in empty for index in range(16)] and not nominal[10]
+          and nominal[15] and misses[13] == 3 and misses[14] == 0 and results[14].ground_state.sensors[0].seed is None,
+          f"nominal seed in frames {[index for index, value in enumerate(nominal) if value]}, misses {misses}")
+
+
+def test_seed_clear_on_apply():
+    """Turning corrections off clears the seed of a radar whose correction is not zero."""
+    drive, results = standstill_calibration(2.0, frames=1)
+    controls = (0x801, 0x803, 0x803, 0x803, 0x803, 0x801)
+    results = run_sequence(drive, range(6), lambda index: {reg.CAL_CTRL: controls[index]})
+    corrections = [results[4].cal_state.sensors[s].corr for s in range(4)]
+    nominal = [[bool(result.ground_state.flags[s] & ground.FLAG_SEED_NOMINAL) for s in range(4)]
+               for result in results]
+    check("seed_clear_on_apply", nominal[5] == [any(c) for c in corrections] and nominal[5][1]
+          and not any(nominal[1]) and not any(nominal[4]),
+          f"corrections {corrections}, nominal seeds when corrections were turned off {nominal[5]}, "
+          f"turned on with c zero {nominal[1]}")
+
+
 def test_suspects_heavy_plane():
     """Two radars off among six, one of them with the most information: both are marked suspect."""
     drive = gs.scene("braking", 5)
@@ -433,8 +465,39 @@ def test_suspects_heavy_plane():
     off = sorted(s for s, radar in enumerate(truth["radars"]) if np.max(np.abs(radar["phi"][:2])) > 0.3 * DEG)
     road = fused["road"]
     error = max(abs(emf.to_float(road["a"]) - truth["road"][1]), abs(emf.to_float(road["b"]) - truth["road"][2]))
-    check_listed("suspects_heavy_plane", sorted(fused["suspects"]) == off and error < 0.1 * DEG,
+    check("suspects_heavy_plane", sorted(fused["suspects"]) == off and error < 0.1 * DEG,
                  f"radars off {off}, suspects {fused['suspects']}, road plane off by {error / DEG:.3f} deg")
+
+
+def test_braking_gate():
+    """Hard braking pitches the body: frames whose road plane has left its running mean give no ground rows."""
+    drive = gs.scene("braking", 5)
+    numbers = list(range(0, 48, 4))
+    results = run_sequence(drive, numbers)
+    pitched = []
+    for number, result in zip(numbers, results):
+        slope = drive.frame_truth(number)["road"][1]
+        if abs(slope) > 0.6 * DEG:
+            rows = any(flags & ground.FLAG_ROWS for flags in result.ground_state.flags)
+            pitched.append(not result.ground["passed"] and not rows
+                           and result.ground_readouts[ground.GND_STATUS] & 0x4)
+    passed = [result.ground["passed"] for result in results]
+    check("braking_frame_gate", pitched and all(pitched) and passed[0],
+          f"{len(pitched)} frames with the body pitched over 0.6 degree, all gated: {all(pitched)}; gate passed "
+          f"by frame {passed}")
+
+
+def test_ramp_rows():
+    """A grade change 15 m ahead, correct mounts: no radar takes a pitch or roll correction from it."""
+    drive = gs.scene("ramp", 1)
+    results = run_sequence(drive, range(4), lambda index: {reg.CAL_CTRL: 0x803})
+    values = estimates(results[-1], len(drive.layout))
+    largest = max(max(abs(value) for value in estimate[1:]) for estimate in values)
+    worst = max(range(len(values)), key=lambda s: max(abs(value) for value in values[s][1:]))
+    check_listed("ramp_rows", largest < 0.1,
+                 f"largest pitch or roll estimate {largest:.3f} deg (radar {worst}) after {len(results)} frames, "
+                 f"suspects {results[-1].ground['fused']['suspects']}, frame gate passed "
+                 f"{[result.ground['passed'] for result in results]}")
 
 
 def test_no_road():
@@ -450,10 +513,23 @@ def test_no_road():
           f"valid planes from furniture alone: {valid}, flags "
           + " ".join(f"{result.ground_state.flags[s]:02x}" for s in range(len(fits))))
 
+    # Record of a frame without planes: flags and height averages only
+    regs = ground_regs(regs, ctrl=0x44603, gnd_rec_addr_lo=0x9000, gnd_rec_addr_hi=0x10)
+    result = ground.run_frame(regs, mem, 1)
+    beats = result.ground_record[1]
+    words = result.ground_readouts
+    ok = beats[0] == 0 and beats[1] == 0 and words[ground.GND_STATUS] == 0x4
+    for sensor in range(len(fits)):
+        if sensor in valid:
+            continue
+        flags = words[ground.G_BASE + ground.G_STRIDE * sensor + ground.G_FLAGS]
+        ok = ok and beats[2 + sensor] == flags << 24 and flags & (ground.FLAG_RUN | ground.FLAG_VALID) == 1
+    check("no_road_record", ok, f"{len(beats)} beats, GND_STATUS 0x{words[ground.GND_STATUS]:x}")
+
 
 def test_record_and_errors():
     drive, regs, mem, truth, detections = scene_frame("level", 2)
-    regs = ground_regs(regs, ctrl=0x4603, gnd_rec_addr_lo=0x9000, gnd_rec_addr_hi=0x10)
+    regs = ground_regs(regs, ctrl=0x44603, gnd_rec_addr_lo=0x9000, gnd_rec_addr_hi=0x10)
     result = ground.run_frame(regs, mem, 1)
     address, beats = result.ground_record
     words = result.ground_readouts
@@ -548,7 +624,7 @@ def test_calibration_rows():
     values = estimates(results[-1])
     counts = [sensor.ground_updates for sensor in results[-1].cal_state.sensors[:4]]
     others = max(max(abs(value) for value in estimate[1:]) for s, estimate in enumerate(values) if s != 1)
-    check_listed("calibration_ground_rows_standstill", abs(values[1][1] - 2.0) < 0.1 and abs(values[1][2]) < 0.1
+    check("calibration_ground_rows_standstill", abs(values[1][1] - 2.0) < 0.1 and abs(values[1][2]) < 0.1
                  and others < 0.05,
                  f"radar 1 off 2 deg: estimate {values[1][1]:+.3f} pitch {values[1][2]:+.3f} roll deg, others "
                  f"within {others:.3f} deg, ground updates {counts}, "
@@ -595,7 +671,11 @@ def main():
     test_ground_bits(frames)
     test_disabled()
     test_seed_convergence()
+    test_seed_hold()
+    test_seed_clear_on_apply()
     test_suspects_heavy_plane()
+    test_braking_gate()
+    test_ramp_rows()
     test_no_road()
     test_record_and_errors()
     test_clears()
