@@ -918,6 +918,44 @@ three cycles after the other bits. A read of that word in those cycles is the
 mix that the contention rules of the interface specification exclude. Every
 read-out word of a sensor now changes in one cycle, and the test passes.
 
+Ground plane checker
+--------------------
+
+``hem_ground`` carries the bound checker ``hem_ground_chk``
+(``dv/checkers/hem_ground_chk.sv``), which also binds
+``hem_ground_lane_chk`` to every lane. It asserts that:
+
+* every candidate's dx, dy and dz lie within 8,192 of zero, and every pass sum
+  within 2\ :sup:`46` of zero with S0, Sxx, Syy and Szz not negative, which
+  are the bounds that keep the 48-bit accumulators exact at the window limits,
+* one pass runs at a time and never beside a pass job, a sensor makes at most
+  two passes, and pass 2 and its job follow a pass-1 job that gave a plane,
+* a pass starts only once the knee reciprocal of the frame is ready,
+* an offered job and an offered record hold their fields until they are
+  taken, a pass job carries the count and sums of its pass, and a fused job
+  carries none,
+* in a ground frame ``gnd_lab_start`` comes while ``lab_ready`` is high,
+  after the sensor's last pass job and with no pass or pass job running. The
+  fused job may be offered in the same cycle,
+* ``gnd_half_take`` pulses for a sensor with a ground fit in a ground frame,
+  the cycle after its hand-over, and for no other sensor,
+* no pass or job runs at ``frm_setup_start``.
+
+The cover module ``hem_cover_ground`` (``dv/checkers/hem_cover_ground.sv``)
+names a point for every rule of the unit: a sensor with and without a ground
+fit, pass jobs with and without a plane and with held slopes, the seed used,
+replaced by the nominal plane, refused as stray and removed after
+``SEED_HOLD`` misses, the three clears, the frame gate passed and failed, a
+road plane that is not valid or holds a slope, suspects, references and
+ground rows, and the record with a hold-off and an error response. The lane
+points (``hem_cover_ground_lane``) cover a candidate, each reason to refuse
+one, the Huber weight below 1 and at its last index, and the gate floor. The
+lane points, the stray seed, the seed removal and the clear by a change of the
+correction use read signals inside the unit, because no port shows them.
+Both files enter ``dv/checkers/checkers.f`` when the top level instantiates
+``hem_ground``, and the points enter ``dv/coverage/cover_points.txt`` once a
+listed test reaches them.
+
 Cover points
 ------------
 
