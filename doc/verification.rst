@@ -155,10 +155,19 @@ corrections, and the calibration geometry (``dcu_*``), the sampler's draw
 sequence and index histogram at an awkward accepted count (``hem_sampler_*``),
 the solver against exact rational arithmetic (``hem_solver_*``), the scorer,
 labeler, residual lane and controller (``hem_scorer_*``, ``hem_labeler_*``,
-``hem_residual_*``, ``hem_hypctl_*``), the store and ingest (``store_*``,
-``ingest_*``), the DMA with its own memory model and calibration records
-(``dma_*``), the register file and frame controller with the calibration
-registers and the hold of a START for a calibration step (``regs_*``), the
+with a final plane, band and window per job and the ``GROUND`` bit computed
+in the preparation script from the rule of the microarchitecture
+specification, ``hem_residual_*``, ``hem_hypctl_*``), the store and ingest (``store_*``,
+``ingest_*``, with the record's range checked at the ingest output against the
+preparation script and through the DCU and the store in whole 95-bit entries,
+and ground frames that hand halves to the GROUND state and scan them on the
+ground scan port, ``store_seed6_ground``), the DMA with its own memory model, calibration records
+and ground records with write errors between the last label response and the
+ego record (``dma_*``, ``dma_gnd_*``), the register file and frame controller with the calibration
+registers, the hold of a START for a calibration step, the ground
+registers with their reset values, legality rules, clear masks, counters and
+read-outs, and ground frames whose ego record waits for the fused job and the
+ground record's response (``regs_*``), the
 refiner with its LDL engine against the model's passes (``hem_refiner_*``:
 2-D and 3-D, unfolding, failing pivots, inliers at the threshold, Huber knee
 and weights at their limits, lists of m and m + 1 inliers, a full half at full
@@ -934,6 +943,110 @@ three cycles after the other bits. A read of that word in those cycles is the
 mix that the contention rules of the interface specification exclude. Every
 read-out word of a sensor now changes in one cycle, and the test passes.
 
+Ground jobs on the calibration engine
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine testbench (``dv/unit/cal_engine/hem_cal_engine_tb.sv``) also runs
+the ground jobs and the step of a ground frame. With ``+ground``,
+``cal_engine_vectors.py`` draws drives of ground frames. Each frame runs the
+pass-1 job of every sensor, the pass-2 job of every sensor whose pass 1 gave a
+plane (with the held slopes of pass 1 as its mask, and new sums in one job of
+five), the fused job over the valid planes, and then a calibration step with
+the ground rows that the fused job left, in three frames of four as if the
+frame gate passed. The sums come from weighted points near a random plane, on
+a line (a failed slope pivot) or at one point, with counts below and above
+``GND_MIN_COUNT``. The expected words and flags of the pass jobs come from
+``plane_job`` of the ground model, those of the fused job from the model's
+``solve2`` and ``solve_set`` arranged as the text of "Fused job" specifies
+(the model's own ``fused_job`` differs in the suspect test and in the
+references of suspects), and those of the step from the calibration model with
+ground rows. The first drive starts with frames of no, one and two valid
+planes, and the script refuses vectors that miss any of: a count below the
+minimum, a failed slope pivot in pass 1, held slopes into pass 2, a fused job
+with a suspect, without a valid plane and with a plane without a reference,
+and ground rows used and gated. ``hem_cal_engine_chk`` checks that a ground job
+and a step are never in the engine together.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test (``calibration_engine.list``, unit group)
+     - Case
+   * - ``cal_engine_ground``
+     - 6 drives of 4 ground frames, 283 jobs and 24 steps with ground rows
+   * - ``cal_engine_ground_budget``
+     - 2 drives of 3 frames with six planes and six sensors in 3-D, for the
+       cycles of the jobs and of the step with ground rows
+
+Both passed in the project simulator. The longest pass-1 job took 334 cycles,
+pass-2 job 718, fused job 1,839 and step with ground rows 3,619 (the summary
+lines of the test log). The nine calibration unit tests and the three engine
+tests of ``make test`` passed unchanged in the project simulator, with the
+step of six sensors in 3-D at 3,499 cycles from ``eng_start`` to ``eng_done``
+and 3,505 from the rise to the fall of ``cal_busy``, as before.
+
+``cal_ground_frames`` (``cal_unit.list``, unit group) runs ``cal_random``'s
+scene on another seed with ``+ground_frames``: ``gnd_active`` is high in every
+frame, and a ground agent offers the pass jobs of every sensor (with counts
+below and above the minimum and random sums) and then the fused job through
+``gnd_job_valid`` and ``cal_gjob_ready``, and pulses ``gnd_fused_done`` a few
+cycles after ``cal_gjob_done``, in one frame of four after ``fus_done``. The
+frame driver waits for the agent before the next START. ``gnd_cal_rows`` stays
+zero, so the step of a ground frame runs the table with ground rows, none of
+which is taken, and every read-out, correction and record must equal the
+model's as in ``cal_random``. The agent checks ``cal_gjob_valid`` of every
+pass job against its count test, and ``hem_cal_chk`` checks that no job is
+taken during a step (``a_gjob_ready``, ``a_gjob_not_in_step``,
+``a_step_not_in_gjob``) and that the step of a ground frame starts only after
+its fused job (``a_step_after_fused``). The step limit is not checked in this
+test, because the step also waits for the fused job. It passed in the project
+simulator with 2,354 jobs over 200 frames, 52 of them with the fused job after
+``fus_done``. The values of the ground rows, ``G_CAL`` and flag bits 9:8 are
+checked only at the engine (``cal_engine_ground``), not through ``hem_cal``.
+``hem_cal_chk`` also checks that ``G_CAL`` moves only with a written ground
+bit, by one and saturating (``a_gcal_step``). No unit test writes a ground
+bit through ``hem_cal``, so that assertion is exercised only by the
+top-level tests with ground rows.
+
+Ground plane checker
+--------------------
+
+``hem_ground`` carries the bound checker ``hem_ground_chk``
+(``dv/checkers/hem_ground_chk.sv``), which also binds
+``hem_ground_lane_chk`` to every lane. It asserts that:
+
+* every candidate's dx, dy and dz lie within 8,192 of zero, and every pass sum
+  within 2\ :sup:`46` of zero with S0, Sxx, Syy and Szz not negative, which
+  are the bounds that keep the 48-bit accumulators exact at the window limits,
+* one pass runs at a time and never beside a pass job, a sensor makes at most
+  two passes, and pass 2 and its job follow a pass-1 job that gave a plane,
+* a pass starts only once the knee reciprocal of the frame is ready,
+* an offered job and an offered record hold their fields until they are
+  taken, a pass job carries the count and sums of its pass, and a fused job
+  carries none,
+* in a ground frame ``gnd_lab_start`` comes while ``lab_ready`` is high,
+  after the sensor's last pass job and with no pass or pass job running. The
+  fused job may be offered in the same cycle,
+* ``gnd_half_take`` pulses for a sensor with a ground fit in a ground frame,
+  the cycle after its hand-over, and for no other sensor,
+* no pass or job runs at ``frm_setup_start``.
+
+The cover module ``hem_cover_ground`` (``dv/checkers/hem_cover_ground.sv``)
+names a point for every rule of the unit: a sensor with and without a ground
+fit, pass jobs with and without a plane and with held slopes, the seed used,
+replaced by the nominal plane, refused as stray and removed after
+``SEED_HOLD`` misses, the three clears, the frame gate passed and failed, a
+road plane that is not valid or holds a slope, suspects, references and
+ground rows, and the record with a hold-off and an error response. The lane
+points (``hem_cover_ground_lane``) cover a candidate, each reason to refuse
+one, the Huber weight below 1 and at its last index, and the gate floor. The
+lane points, the stray seed, the seed removal and the clear by a change of the
+correction use read signals inside the unit, because no port shows them.
+Both files enter ``dv/checkers/checkers.f`` when the top level instantiates
+``hem_ground``, and the points enter ``dv/coverage/cover_points.txt`` once a
+listed test reaches them.
+
 Cover points
 ------------
 
@@ -1013,6 +1126,10 @@ tests. ``dv/coverage/cover_points.txt`` lists every point of the plan and
    * - Both halves in every state, loading overlapping fitting
      - ``hem_cover_store``: ``sto_half_state``, each half in each of the five
        states, and one half LOADING while the other is FITTING, both ways.
+       The GROUND points (each half in GROUND, GROUND beside FITTING and
+       beside LABELING, a ground scan of the GROUND half and one while no
+       half is GROUND) are in the checker but not yet in the plan, because
+       no top-level test runs a ground frame yet.
    * - Every failure code
      - ``hem_cover_store``: ``ing_meta_fail`` at ``dcu_ent_end`` (none,
        descriptor, read).
@@ -1376,8 +1493,8 @@ for every reachable state at the sizes given.
      - ``hem_readside``: from the AXI read data through the DMA, ingest and
        the DCU, the k-th entry written to the store is record k of the list,
        each record is written once and only after its beat, and a freely
-       chosen record keeps its Doppler field and the gate decision of the
-       specification. Compaction words are written in order, and when that
+       chosen record keeps its Doppler field, its ``RANGE`` (entry bits
+       94:79) and the gate decision of the specification. Compaction words are written in order, and when that
        record is accepted, its input index stands in word j / 2 (low half
        for even j), where its ordinal j is the number of accepted records
        before it.
@@ -1385,6 +1502,7 @@ for every reachable state at the sizes given.
        with the job's sensor, address and count, one beat per four records,
        the label of a freely chosen record i in lane i mod 4 of beat i / 4
        and gated exactly when the record was not accepted, zero padding.
+       The 16 road band tests of the labeler are cut to free values.
        ``hem_store``: sensor s is loaded into half s mod 2.
      - ``hem_readside_chk`` (``a_wr_order``, ``a_wr_record``,
        ``a_cmp_order``, ``a_cmp_record``),
@@ -1395,12 +1513,17 @@ for every reachable state at the sizes given.
      - Read side unbounded, lists of at most 8 records. Labeler bounded, 24
        cycles, ``COUNT`` at most 12. Store unbounded.
    * - Exclusive ownership of the store halves
-     - ``hem_store``: one half per role, writes only into the LOADING half,
-       reads only by the owner, no read and write of one half in a cycle,
-       legal state steps, ready flags.
+     - ``hem_store``: one half per role, at most one half in GROUND,
+       writes only into the LOADING half (never into a FITTING, GROUND or
+       LABELING half), reads only by the owner, the ground scan port only
+       into the GROUND half and every ground request while a half is GROUND
+       reaching it, no read and write of one half in a cycle, legal state
+       steps (GROUND only from FITTING and only to LABELING), ready flags.
+       Ground scan requests are left free, so they may come in any state.
      - ``hem_store_chk`` (``a_one_loading``, ``a_one_fitting``,
-       ``a_one_labeling``, ``a_write_owner``, ``a_fit_owner``,
-       ``a_lab_owner``, ``a_one_port``, ``a_legal_step``),
+       ``a_one_labeling``, ``a_one_ground``, ``a_write_owner``,
+       ``a_fit_owner``, ``a_lab_owner``, ``a_gnd_owner``,
+       ``a_ground_scan_kept``, ``a_one_port``, ``a_legal_step``),
        ``hem_proof_store_chk`` (``a_state_code``)
      - Unbounded, RAM read data free.
    * - Sampler distinctness and range
@@ -1421,8 +1544,9 @@ for every reachable state at the sizes given.
        ``hem_dma_wr``: every write beat within an announced burst, WLAST on
        the last beat of each burst, idle only when every burst is written
        and answered, at most 16 bursts unanswered, one ego done for the ego
-       record, each filter and calibration record one burst of its own
-       length whose response reaches its owner only. ``hem_store``: every entry and compaction write reaches the
+       record, each filter, calibration and ground record one burst of its
+       own length whose response reaches its owner only, a ground record
+       error also reaching the frame as a ground error. ``hem_store``: every entry and compaction write reaches the
        LOADING half. ``hem_labeler``: one beat per four records, lab_done
        after the last. ``hem_hypctl``: never more than ``BUDGET`` hypotheses
        scored, at most two batches in flight. ``hem_dma_rd``: at most 16
@@ -1442,7 +1566,8 @@ for every reachable state at the sizes given.
      - ``hem_hypctl``: a fit ends within 48 + 6 ``BUDGET`` cycles of the
        controller's own, and within 81 of them after the end-of-supply
        marker, and lasts at least 17 cycles. ``hem_frame_ctrl``: the ego record follows the last hand-over
-       of the frame in the next cycle, the frame ends within 3 cycles of that
+       of the frame in the next cycle (in a ground frame the fused job and,
+       with ``GREC_EN``, the ground record's response are hand-overs too), the frame ends within 3 cycles of that
        hand-over apart from the ego write, and the descriptor read starts no
        later than the cycle after both the DCU setup and 169 cycles from the
        setup start.

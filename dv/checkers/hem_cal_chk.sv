@@ -31,12 +31,25 @@ module hem_cal_chk #(
     input logic             cal_done,
     input logic             cal_wr_err,
     input logic [      2:0] cal_status,
-    input logic [224*S-1:0] cal_readout,
+    input logic [256*S-1:0] cal_readout,
     input logic             eng_res_valid,
     input logic [      2:0] eng_res_sensor,
     input logic             eng_res_updated,
     input logic [      2:0] eng_res_observed,
-    input logic [     47:0] eng_res_target
+    input logic [     47:0] eng_res_target,
+    input logic             eng_res_gnd_updated,
+    input logic             eng_res_gnd_gated,
+    input logic             cal_eng_start,
+    input logic             gnd_job_valid,
+    input logic             cal_gjob_ready,
+    input logic             cal_gjob_start,
+    input logic             cal_gjob_busy,
+    input logic             cal_gjob_done,
+    input logic [2*S-1:0]   cal_gjob_rows,
+    input logic             cal_fused_seen,
+    input logic             gnd_active,
+    input logic             gnd_fused_done,
+    input logic [2*S-1:0]   gnd_cal_rows
 );
 
   localparam int ANGLE_W = 16;
@@ -87,7 +100,7 @@ module hem_cal_chk #(
   logic             busy_before;
   logic             step_ended;
   logic             ego_since_step;
-  logic [224*S-1:0] readout_before;
+  logic [256*S-1:0] readout_before;
 
   assign step_ended = busy_before && !cal_busy;
 
@@ -137,12 +150,12 @@ module hem_cal_chk #(
 
   `include "hem_cal_moved.svh"
 
-  function automatic logic [31:0] word_of(logic [224*S-1:0] words, int sensor, int index);
-    return words[224*sensor+32*index+:32];
+  function automatic logic [31:0] word_of(logic [256*S-1:0] words, int sensor, int index);
+    return words[256*sensor+32*index+:32];
   endfunction
 
-  function automatic logic flag_of(logic [224*S-1:0] words, int sensor, int index);
-    return words[224*sensor+32*WORD_FLAGS+index];
+  function automatic logic flag_of(logic [256*S-1:0] words, int sensor, int index);
+    return words[256*sensor+32*WORD_FLAGS+index];
   endfunction
 
   function automatic logic signed [ANGLE_W:0] angle_of(logic [48*S-1:0] corr, int sensor, int axis);
@@ -306,7 +319,7 @@ module hem_cal_chk #(
     a_cleared :
     assert property (@(posedge clk) disable iff (!rst_n) $past(
         frm_setup_start && reg_cal_clear[sensor]
-    ) |-> cal_readout[224*sensor+:224] == '0 && cal_corr[48*sensor+:48] == '0)
+    ) |-> cal_readout[256*sensor+:256] == '0 && cal_corr[48*sensor+:48] == '0)
     else $error("hem_cal_chk: sensor %0d not zero after its clear in %m", sensor);
 
     // A setup keeps the correction or clears it to zero, as its START asked
@@ -331,7 +344,7 @@ module hem_cal_chk #(
         frm_setup_start, 2
     ) |-> cal_corr[48*sensor+:32] == word_of(
         cal_readout, sensor, WORD_CORR
-    ) && cal_corr[48*sensor+32+:16] == cal_readout[224*sensor+32*WORD_CORR_ROLL+:16])
+    ) && cal_corr[48*sensor+32+:16] == cal_readout[256*sensor+32*WORD_CORR_ROLL+:16])
     else $error("hem_cal_chk: sensor %0d correction port against CAL_CORR in %m", sensor);
 
     // A sensor without an update keeps its state, a sensor above the count every read-out
@@ -358,13 +371,13 @@ module hem_cal_chk #(
         cal_readout, sensor, WORD_UPDATES
     ) == word_of(
         readout_before, sensor, WORD_UPDATES
-    ) && cal_readout[224*sensor+32*WORD_FLAGS+:4] == readout_before[224*sensor+32*WORD_FLAGS+:4])
+    ) && cal_readout[256*sensor+32*WORD_FLAGS+:4] == readout_before[256*sensor+32*WORD_FLAGS+:4])
     else
       $error("hem_cal_chk: sensor %0d changed its state in a step without an update in %m", sensor);
 
     a_kept_above_count :
     assert property (@(posedge clk) disable iff (!rst_n) step_ended && sensor >= step_count |->
-        cal_readout[224*sensor+:224] == readout_before[224*sensor+:224])
+        cal_readout[256*sensor+:256] == readout_before[256*sensor+:256])
     else
       $error(
           "hem_cal_chk: sensor %0d above the step's sensor count changed a read-out in %m", sensor
@@ -428,7 +441,7 @@ module hem_cal_chk #(
             ),
             step_max,
             step_limit,
-            cal_readout[224*sensor+32*WORD_FLAGS+:8]
+            cal_readout[256*sensor+32*WORD_FLAGS+:8]
         );
 
       // At the end of a step every axis holds exactly the value of its move
@@ -453,6 +466,59 @@ module hem_cal_chk #(
             )
         );
     end
+  end
+
+  // A ground job and a step are never in the engine together
+  a_gjob_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cal_gjob_ready |-> !cal_gjob_busy && (cal_state == 2'd0 || cal_state == 2'd1))
+  else $error("hem_cal_chk: ground job taken while the engine is busy in %m");
+
+  a_gjob_not_in_step :
+  assert property (@(posedge clk) disable iff (!rst_n) cal_gjob_start |-> cal_state == 2'd0 || cal_state == 2'd1)
+  else $error("hem_cal_chk: ground job started during a step in %m");
+
+  a_step_not_in_gjob :
+  assert property (@(posedge clk) disable iff (!rst_n) cal_eng_start |-> !cal_gjob_busy)
+  else $error("hem_cal_chk: step started while a ground job runs in %m");
+
+  // The step of a ground frame starts after its fused job
+  a_step_after_fused :
+  assert property (@(posedge clk) disable iff (!rst_n) cal_eng_start && gnd_active |-> cal_fused_seen)
+  else $error("hem_cal_chk: step of a ground frame started before its fused job ended in %m");
+
+  // Ground rows of a step: used, gated, and refused by the frame gate
+  c_ground_rows_used :
+  cover property (@(posedge clk) disable iff (!rst_n) eng_res_valid && eng_res_gnd_updated);
+
+  c_ground_rows_gated :
+  cover property (@(posedge clk) disable iff (!rst_n) eng_res_valid && eng_res_gnd_gated);
+
+  c_ground_rows_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) gnd_fused_done && cal_gjob_rows != '0 && gnd_cal_rows == '0);
+
+  c_ground_job_in_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) cal_gjob_start && cal_state == 2'd1);
+
+  // G_CAL moves only with a written ground bit: the update half with GND_UPDATED, the rejection half with
+  // GND_GATED, each by one and saturating
+  function automatic logic [31:0] gcal_next(logic [31:0] gcal, logic updated, logic gated);
+    gcal_next = gcal;
+    if (updated && gcal[15:0] != 16'hFFFF) gcal_next[15:0] = gcal[15:0] + 16'd1;
+    if (gated && gcal[31:16] != 16'hFFFF) gcal_next[31:16] = gcal[31:16] + 16'd1;
+  endfunction
+
+  for (genvar sensor = 0; sensor < S; sensor++) begin : g_gcal
+    a_gcal_step :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !$past(frm_setup_start && reg_cal_clear[sensor]) && $past(rst_n)
+            && cal_readout[256*sensor+:256] != $past(cal_readout[256*sensor+:256])
+        |-> cal_readout[256*sensor+224+:32] == gcal_next(
+            $past(cal_readout[256*sensor+224+:32]),
+            cal_readout[256*sensor+32*WORD_FLAGS+8],
+            cal_readout[256*sensor+32*WORD_FLAGS+9]
+        ))
+    else $error("hem_cal_chk: G_CAL of sensor %0d does not follow its ground flags in %m", sensor);
   end
 
 endmodule
