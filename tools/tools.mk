@@ -36,6 +36,18 @@ EQUIV_RUN      = $(TOOLS_DIR)equiv.sh $(UNIT) $(UNIT_DIR)/$(UNIT).f \
                  $(PNR_WORK)/results/asap7/$(UNIT)/base/6_final.v $(UNIT_DIR)/$(UNIT)/stages \
                  $(EQUIV_DIR)/$(UNIT) $(EQUIV_WALL) $(EQUIV_THREADS) $(SYN_LIBS)
 
+# Equivalence of one unit's RTL with the synthesized netlist of the same unit at another revision
+EQUIV_RTL_RUN  = $(TOOLS_DIR)equiv.sh $(UNIT) $(UNIT_DIR)/$(UNIT).f \
+                 $(BASE_UNITS)/$(UNIT)/$(UNIT).v $(BASE_UNITS)/$(UNIT)/stages \
+                 $(EQUIV_RTL_DIR)/$(UNIT) $(EQUIV_WALL) $(EQUIV_THREADS) $(SYN_LIBS)
+
+# Cell, register and area figures of a synthesis log, given as the last argument
+SYNTH_FIGURES  = awk '/^== results/ { part = 1; next } /^== / { part = 0 } \
+                 part && $$1 == "cells" { cells = $$2 } part && $$1 == "registers" { registers = $$2 } \
+                 part && $$1 == "area" { area = $$2 } \
+                 END { if (cells == "") { print "no results section"; exit 1 } \
+                       printf "%s cells, %s registers, %s um2\n", cells, registers, area }'
+
 # Layout: the stock flow, with the router as its OpenROAD
 PNR_EXE       := $(shell command -v laypnr 2>/dev/null)
 PNR_THREADS   ?= $(SYNTH_THREADS)
