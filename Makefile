@@ -75,11 +75,11 @@ ELAB_FILES ?= rtl/hem_top.f
 
 COVERAGE_MIN ?= 90
 
-.PHONY: venv kf-accuracy cal-accuracy cal-accuracy-short mutant-proofs model-test robustness accuracy help lint lint-unit filelist-check test test-long elab elab-unit coverage formal mutants synth synth-unit netlist-sim pnr pnr-unit pnr-flow equiv equiv-unit clean
+.PHONY: venv kf-accuracy cal-accuracy cal-accuracy-short mutant-proofs model-test robustness accuracy help lint lint-unit filelist-check test test-long elab elab-unit coverage formal mutants synth synth-unit netlist-sim pnr pnr-unit pnr-flow equiv equiv-unit equiv-rtl equiv-rtl-unit clean
 
 help:
 	@echo "CI runs: make lint elab mutants mutant-proofs test coverage formal"
-	@echo "Targets: lint lint-unit UNIT=m test test-long elab elab-unit UNIT=m coverage formal mutants mutant-proofs robustness accuracy kf-accuracy cal-accuracy cal-accuracy-short synth synth-unit UNIT=m netlist-sim pnr pnr-unit UNIT=m equiv equiv-unit UNIT=m clean filelist-check"
+	@echo "Targets: lint lint-unit UNIT=m test test-long elab elab-unit UNIT=m coverage formal mutants mutant-proofs robustness accuracy kf-accuracy cal-accuracy cal-accuracy-short synth synth-unit UNIT=m netlist-sim pnr pnr-unit UNIT=m equiv equiv-unit UNIT=m equiv-rtl [UNIT=m] [BASE=rev] clean filelist-check"
 
 # Virtual environment with the Python packages of the model and the tests. It sees
 # the interpreter's own packages too, and pip writes only into build/venv.
@@ -425,21 +425,59 @@ pnr: $(patsubst %,$(PNR_WORK)/%.done,$(PNR_LAYOUTS)) $(patsubst %,$(UNIT_DIR)/%.
 EQUIV_DIR     ?= build/equiv
 EQUIV_WALL    ?= 1800
 EQUIV_THREADS ?= 2
-equiv:
-	@mkdir -p $(EQUIV_DIR)
-	@status=0; : > $(EQUIV_DIR)/summary.txt; \
-	for unit in $(PNR_LAYOUTS); do \
-	    $(MAKE) --no-print-directory equiv-unit UNIT=$$unit 2>&1 | tee $(EQUIV_DIR)/$$unit.out || status=1; \
-	    verdict=$$(grep -E "^equiv: $$unit: .*, exit [0-9]+" $(EQUIV_DIR)/$$unit.out | tail -1); \
-	    echo "$${verdict:-equiv: $$unit: no verdict}" >> $(EQUIV_DIR)/summary.txt; \
+
+# Run one proof target per unit (1), keeping each output and the verdicts in folder 2.
+# A line that starts with the target's name and the unit goes into the summary too.
+define equiv_units
+@mkdir -p $(2)
+@status=0; : > $(2)/summary.txt; \
+	for unit in $(1); do \
+	    $(MAKE) --no-print-directory $@-unit UNIT=$$unit 2>&1 | tee $(2)/$$unit.out || status=1; \
+	    grep -E "^$@: $$unit at " $(2)/$$unit.out >> $(2)/summary.txt || true; \
+	    verdict=$$(grep -E "^equiv: $$unit: .*, exit [0-9]+" $(2)/$$unit.out | tail -1); \
+	    echo "$${verdict:-equiv: $$unit: no verdict}" >> $(2)/summary.txt; \
 	done; \
-	echo "equiv: results"; cat $(EQUIV_DIR)/summary.txt; \
-	if [ $$status -eq 0 ]; then echo "equiv: passed"; else echo "equiv: FAILED"; fi; \
+	echo "$@: results"; cat $(2)/summary.txt; \
+	if [ $$status -eq 0 ]; then echo "$@: passed"; else echo "$@: FAILED"; fi; \
 	exit $$status
+endef
+
+equiv:
+	$(call equiv_units,$(PNR_LAYOUTS),$(EQUIV_DIR))
 
 equiv-unit:
 	@[ -n "$(UNIT)" ] || { echo "equiv-unit: set UNIT=hem_name"; exit 1; }
 	@$(EQUIV_RUN)
+
+# Equivalence of the working RTL with a synthesis of another revision (BASE), unit by unit.
+# The revision is unpacked under build/base and synthesized there by its own Makefile,
+# and its netlist is proved against a reference written from the working RTL.
+BASE            ?= 6477bbe
+BASE_COMMIT      = $(shell git rev-parse --short --verify --quiet '$(BASE)^{commit}')
+BASE_TREE        = build/base/$(BASE_COMMIT)
+BASE_UNITS       = $(BASE_TREE)/build/units
+BASE_THREADS    ?= 3
+EQUIV_RTL_DIR    = build/equiv-rtl/$(BASE_COMMIT)
+EQUIV_RTL_UNITS ?= $(or $(UNIT),hem_kf hem_cal hem_regs hem_fusion)
+equiv-rtl:
+	@[ -n "$(BASE_COMMIT)" ] || { echo "equiv-rtl: $(BASE) is not a commit"; exit 1; }
+	@echo "equiv-rtl: $(EQUIV_RTL_UNITS) against $(BASE_COMMIT)"
+	$(call equiv_units,$(EQUIV_RTL_UNITS),$(EQUIV_RTL_DIR))
+
+equiv-rtl-unit: $(UNIT_DIR)/$(UNIT).f
+	@[ -n "$(BASE_COMMIT)" ] || { echo "equiv-rtl: $(BASE) is not a commit"; exit 1; }
+	@if [ ! -f $(BASE_TREE)/Makefile ]; then \
+	    echo "equiv-rtl: unpacking $(BASE_COMMIT) into $(BASE_TREE)"; \
+	    rm -rf $(BASE_TREE).new && mkdir -p $(BASE_TREE).new; \
+	    git archive $(BASE_COMMIT) | tar -x -C $(BASE_TREE).new; \
+	    mv $(BASE_TREE).new $(BASE_TREE); \
+	fi
+	@echo "equiv-rtl: synthesis of $(UNIT) at $(BASE_COMMIT), log in $(BASE_UNITS)/$(UNIT)/$(UNIT).log"
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -C $(BASE_TREE) build/units/$(UNIT).synth SYNTH_THREADS=$(BASE_THREADS) > /dev/null \
+	    || { echo "equiv-rtl: synthesis of $(UNIT) at $(BASE_COMMIT) FAILED"; exit 1; }; \
+	echo "equiv-rtl: $(UNIT) at $(BASE_COMMIT): $$($(SYNTH_FIGURES) $(BASE_UNITS)/$(UNIT)/$(UNIT).log), synthesis $$(( $$(date +%s) - start )) s in this run"
+	@$(EQUIV_RTL_RUN)
 
 clean:
 	rm -rf build
