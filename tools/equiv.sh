@@ -11,6 +11,19 @@ top=$1 filelist=$2 netlist=$3 stages=$4 work=$5 wall=$6 threads=$7
 shift 7
 libs=("$@")
 
+# An optional reset as NAME=LEVEL (EQUIV_RESET), held for two clocks, limits the claim to
+# the states after that reset
+reset_key="" reset_note=""
+if [ -n "${EQUIV_RESET:-}" ]; then
+    case "$EQUIV_RESET" in
+        *=0 | *=1) ;;
+        *) echo "equiv: $top: EQUIV_RESET must read NAME=0 or NAME=1, not $EQUIV_RESET"; exit 5 ;;
+    esac
+    reset_key="reset: {${EQUIV_RESET%=*}: ${EQUIV_RESET##*=}}
+reset_cycles: 2"
+    reset_note=", after reset $EQUIV_RESET"
+fi
+
 for path in "$filelist" "$netlist" "${libs[@]}"; do
     [ -f "$path" ] || { echo "equiv: $top: $path is missing"; exit 5; }
 done
@@ -54,13 +67,14 @@ mode: replace
 golden_x: $golden_x
 coarse_cells: true
 clock: ['clk']
+$reset_key
 hints: ['in/stages']
 budget_wall_s: $wall
 threads: $threads
 report_json: report.json
 log_file: eqcheck.log
 JOB
-    echo "equiv: $top: eqcheck on $netlist, golden_x $golden_x, at most $wall s"
+    echo "equiv: $top: eqcheck on $netlist, golden_x $golden_x$reset_note, at most $wall s"
     (cd "$work" && eqcheck --config job.yaml > "run_$golden_x.log" 2>&1)
 }
 
@@ -89,6 +103,6 @@ case $code in
     4) verdict="job, library or reference refused" ;;
     *) verdict="eqcheck could not run" ;;
 esac
-echo "equiv: $top: $verdict, $how, exit $code, $took s (log $work/$log)"
+echo "equiv: $top: $verdict, $how$reset_note, exit $code, $took s (log $work/$log)"
 tail -1 "$work/$log" | cut -c1-400 | sed 's/^/equiv:     /'
 exit $code

@@ -37,7 +37,7 @@ EQUIV_RUN      = $(TOOLS_DIR)equiv.sh $(UNIT) $(UNIT_DIR)/$(UNIT).f \
                  $(EQUIV_DIR)/$(UNIT) $(EQUIV_WALL) $(EQUIV_THREADS) $(SYN_LIBS)
 
 # Equivalence of one unit's RTL with the synthesized netlist of the same unit at another revision
-EQUIV_RTL_RUN  = $(TOOLS_DIR)equiv.sh $(UNIT) $(UNIT_DIR)/$(UNIT).f \
+EQUIV_RTL_RUN  = EQUIV_RESET=$(EQUIV_RESET) $(TOOLS_DIR)equiv.sh $(UNIT) $(UNIT_DIR)/$(UNIT).f \
                  $(BASE_UNITS)/$(UNIT)/$(UNIT).v $(BASE_UNITS)/$(UNIT)/stages \
                  $(EQUIV_RTL_DIR)/$(UNIT) $(EQUIV_WALL) $(EQUIV_THREADS) $(SYN_LIBS)
 
