@@ -79,7 +79,7 @@ COVERAGE_MIN ?= 90
 
 help:
 	@echo "CI runs: make lint elab mutants mutant-proofs test coverage formal"
-	@echo "Targets: lint lint-unit UNIT=m test test-long elab elab-unit UNIT=m coverage formal mutants mutant-proofs robustness accuracy kf-accuracy cal-accuracy cal-accuracy-short synth synth-unit UNIT=m netlist-sim pnr pnr-unit UNIT=m equiv equiv-unit UNIT=m equiv-rtl [UNIT=m] [BASE=rev] clean filelist-check"
+	@echo "Targets: lint lint-unit UNIT=m test test-long elab elab-unit UNIT=m coverage formal mutants mutant-proofs robustness accuracy kf-accuracy cal-accuracy cal-accuracy-short synth synth-unit UNIT=m netlist-sim pnr pnr-unit UNIT=m equiv equiv-unit UNIT=m equiv-rtl [UNIT=m] [BASE=rev] [EQUIV_RESET=rst_n=0] clean filelist-check"
 
 # Virtual environment with the Python packages of the model and the tests. It sees
 # the interpreter's own packages too, and pip writes only into build/venv.
@@ -459,6 +459,9 @@ BASE_UNITS       = $(BASE_TREE)/build/units
 BASE_THREADS    ?= 3
 EQUIV_RTL_DIR    = build/equiv-rtl/$(BASE_COMMIT)
 EQUIV_RTL_UNITS ?= $(or $(UNIT),hem_kf hem_cal hem_regs hem_fusion)
+# A reset as NAME=LEVEL (rst_n=0) proves only the states after it, for a unit whose proof
+# from every power-up state does not close
+EQUIV_RESET     ?=
 equiv-rtl:
 	@[ -n "$(BASE_COMMIT)" ] || { echo "equiv-rtl: $(BASE) is not a commit"; exit 1; }
 	@echo "equiv-rtl: $(EQUIV_RTL_UNITS) against $(BASE_COMMIT)"
