@@ -12,7 +12,8 @@ shift 7
 libs=("$@")
 
 # An optional reset as NAME=LEVEL (EQUIV_RESET), held for two clocks, limits the claim to
-# the states after that reset
+# the states after that reset. Registers that the reset leaves unset may then take any
+# value after it.
 reset_key="" reset_note=""
 if [ -n "${EQUIV_RESET:-}" ]; then
     case "$EQUIV_RESET" in
@@ -20,7 +21,8 @@ if [ -n "${EQUIV_RESET:-}" ]; then
         *) echo "equiv: $top: EQUIV_RESET must read NAME=0 or NAME=1, not $EQUIV_RESET"; exit 5 ;;
     esac
     reset_key="reset: {${EQUIV_RESET%=*}: ${EQUIV_RESET##*=}}
-reset_cycles: 2"
+reset_cycles: 2
+unset_registers: chosen_after_reset"
     reset_note=", after reset $EQUIV_RESET"
 fi
 
