@@ -1807,6 +1807,93 @@ Gaps
   the ego write within a frame. A hang in one of those units is caught by
   the simulation watchdog only.
 
+Equivalence with an earlier revision
+------------------------------------
+
+A change that must keep the behaviour of a unit, such as a module split into
+files or two engines merged into one, is proved at the unit's ports with
+``make equiv-rtl``. The target unpacks the revision named by ``BASE``
+(``6477bbe``, release 1.2, by default) under ``build/base``, synthesizes each
+unit there with that revision's own Makefile on ``BASE_THREADS`` threads (3),
+and proves the netlist equal to a reference written from the RTL of your
+working tree. It runs ``hem_kf``, ``hem_cal``, ``hem_regs`` and
+``hem_fusion`` in turn (``EQUIV_RTL_UNITS``), or one unit with
+``UNIT=name``, and gathers the verdicts in
+``build/equiv-rtl/COMMIT/summary.txt``. A synthesis of the base is reused
+until its sources change.
+
+The proof is the one of ``make equiv-unit``. Registers are matched freely, not
+one to one, so a register that moved into a submodule or was renamed needs no
+map, and every power-up state of the netlist must act as some state of the
+RTL. Every x of the reference is left free first, and taken as don't care
+only where that proof finds a difference. Memories are compared at their
+pins. Each proof runs under ``EQUIV_WALL`` (1,800 s) on ``EQUIV_THREADS``
+threads (2). Only a proved equivalence passes. A difference, an undecided
+proof or a run out of time fails the target.
+
+Where the proof from every power-up state does not close, you can limit it to
+the states after reset with ``EQUIV_RESET=rst_n=0``. The reset is then held
+for two clocks before the designs are compared, registers that it leaves unset
+may take any value after it, and the result line names the reset. Such a
+proof says nothing about a netlist that runs without a reset.
+
+Results against release 1.2
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The four units were run against release 1.2 after the register file and
+fusion were split into more files and after the filter and calibration engines
+became job modules on the shared float engine. Before those changes, runs of
+the release RTL against its own netlists checked the flow (for ``hem_kf`` and
+``hem_fusion`` by the equivalence script of the tools folder, called with the
+release's file lists). The times
+are wall-clock times on the development machine while other work loaded it
+well past its cores. The base synthesis took 40 s (``hem_kf``), 49 s
+(``hem_cal``), 8 s (``hem_regs``) and 46 s (``hem_fusion``) on three threads.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 22 44
+
+   * - Unit
+     - Release 1.2 netlist
+     - Release 1.2 RTL
+     - Changed RTL
+   * - ``hem_regs``
+     - 19,779 cells, 4,199 registers
+     - equivalent, 16 s
+     - equivalent, 29 s after the split and 38 s with both changes
+   * - ``hem_fusion``
+     - 96,268 cells, 19,426 registers
+     - equivalent, 97 s
+     - undecided: 1,338 s, then 1,800 s after reset, then 1,794 s after
+       reset with unset registers free
+   * - ``hem_kf``
+     - 166,806 cells, 28,743 registers
+     - equivalent, 187 s
+     - undecided: 1,800 s, then 1,533 s after reset with unset registers free
+   * - ``hem_cal``
+     - 91,606 cells, 15,703 registers
+     - equivalent, 204 s
+     - undecided: 1,006 s, then 1,597 s after reset with unset registers free
+
+Only ``hem_regs`` is proved equal to release 1.2. The other three proofs did
+not close, and an undecided proof is not a pass. In each first run the checker
+found no relation between the registers of the two designs: 441 register bits
+of the reference had no partner in ``hem_fusion``, 13,478 in ``hem_kf`` and
+21,905 in ``hem_cal``. The shared engine renamed every register of the two
+engines and moved it into a new level of hierarchy, so the synthesis stages of
+the release, which guide the search, name none of the new registers. That is
+the likely cause for the filter and the calibration. The fusion split kept
+the register names and moved the sequencer into ``hem_fusion_seq``, as the
+register file split moved its registers, and only the register file closed,
+so the cause there is not known. Each first run ended with the checker's
+advice to name the reset. The retry of ``hem_fusion`` with a reset alone ran
+out of its budget and advised letting the registers that the reset leaves
+unset take any value after it, which ``EQUIV_RESET`` now does. The last run of each unit did this and ran
+out of its budget with no relation found (36,430 register bits without a
+partner in ``hem_kf``). For these three units the equivalence with release
+1.2 is not proved, and no difference was found either.
+
 Planted faults
 --------------
 
@@ -1849,12 +1936,12 @@ row elaborates after all.
    * - Killed by its test
      - 44
      - M001 to M004, M006 to M010, M013, M015, M017 to M019, M022,
-       M024 to M032, M034 to M036, M039, M042, M045, M047, M048,
-       M049, M051, M053, M055, M056, M058, M060 to M063, M066, M067
+       M024 to M032, M034 to M036, M039, M042, M045, M049, M051, M055,
+       M056, M058, M060, M062, M063, M066, M067, M069 to M071, M074
    * - Proved equivalent
      - 9
-     - M020, M037, M057 and M068 with eqy, M033, M038, M054, M064 and M065
-       with SymbiYosys miters
+     - M020, M037 and M068 with eqy, M033, M038, M054, M064 and M065
+       with SymbiYosys miters, M073 with a SymbiYosys property proof
    * - Waived
      - 2
      - M016 and M021, reset values whose bounded miters hold but whose
@@ -1862,10 +1949,10 @@ row elaborates after all.
    * - Does not build (no-build)
      - 7
      - M005, M023, M040, M041, M043 and M044 (inverted asynchronous reset),
-       M046 (endless loop)
+       M072 (endless generate loop)
    * - Total
      - 62
-     - every row of the table, in 19 of the 21 units of ``units.txt``
+     - every row of the table, in 20 of the 22 units of ``units.txt``
        (``hem_cordic`` and ``hem_mount`` have no row), all of them run by
        ``make mutants``
 
@@ -1984,3 +2071,51 @@ seconds, every job ending with ``DONE (PASS, rc=0)``, M064 and M065 in 109 and
 104 seconds. ``make mutants`` with ``JOBS=2`` then ran the
 62 rows in 3 minutes 35 seconds and passed, with 43 killed, 8 proved
 equivalent, 2 waived, 9 no-build and none failed.
+
+The filter and calibration engines were then rebuilt as thin job modules on
+the shared float engine (``hem_float_engine``, ``hem_float_scoreboard`` and
+``hem_float_regfile``). Their rows follow the table's rule. M044, the inverted
+reset test of the pending bits, moved unchanged into
+``hem_float_scoreboard.v``, and M056, M066 and M068 stay in
+``hem_cal_engine.v`` at other lines. The lines of M046, M047, M048, M053, M057
+and M061 are gone, because the shared engine renamed their signals or
+rewrote them, so these six rows and the proof job of M057 have left the table.
+A draw of six rows in the shared engine (M069 to M074, unit ``hem_float``,
+three in control and three in data logic) against ``kf_engine_random`` was
+committed before its first run, and ``hem_float`` was added to
+``units.txt``. The new and moved rows were run with ``dv/mutants/run.py`` and
+their ids, ``-j 3``, in the project simulator:
+
+* Killed: M056 and M066 by ``hem_cal_engine_chk`` assertions, M069 and M074
+  by ``hem_kf_engine_chk`` assertions, and M071 by a wrong flag result.
+* No-build: M044 as before, and M072, whose generate loop counts down from 0
+  and never ends, so the synthesis lint refuses it.
+* Survived: M068 (proved with ``m068.eqy``, which now reads the shared engine
+  and ``hem_cal_operands`` as black boxes), M070 and M073.
+
+M070 sets the execute stage's valid bit at reset, so the engine executes the
+power-up contents of its execute registers once after reset. In four-state
+simulation those registers are x and no unit starts, so every listed test
+passed. The new test ``cal_engine_random_init`` runs the calibration engine
+from a random two-state power-up of the engine. There the spurious operation
+writes a result back with none in flight, and ``a_write_back_issued`` of
+``hem_cal_engine_chk`` fails, so the row now names this test and is killed.
+A run of the filter engine's testbench from the same kind of start (seed 5,
+200 jobs, not listed) passed with the fault, and ``hem_kf_engine_chk`` does
+not count the results in flight. The new test passes on the product RTL in the project simulator and
+in Verilator.
+
+M073 resets the solve's failed set to ones. The calibration engine clears the
+set at the start of every job, and the filter's program never reads those
+five flags, which ``m073.sby`` proves by k-induction (see Mutant proofs). The row is
+listed in ``proved.txt``.
+
+After the merge the other rows of ``hem_kf`` and ``hem_cal`` were run once
+with ``dv/mutants/run.py`` and their 14 ids, ``-j 2``: 10 killed, M054, M064
+and M065 proved equivalent and M043 no-build, as before. The rows of
+``hem_regs`` and ``hem_fusion`` (M001, M002, M035 to M037 and M041) were run
+after their files were split, with M001 in ``hem_regs_frame.v``: 4 killed,
+M037 proved equivalent and M041 no-build. The proof jobs ``m064.sby``,
+``m065.sby``, ``m068.eqy`` and ``m073.sby`` were run on the merged RTL and
+ended with ``DONE (PASS, rc=0)``. The whole ``make mutants`` and ``make
+mutant-proofs`` were not run on this table.
