@@ -774,7 +774,7 @@ module hem_ground (
         .pln_n1           (res_n1),
         .pln_n2           (res_n2),
         .pln_words        (res_words),
-        .busy_set         ((seq_state == ST_PREP) || fz_job),
+        .busy_set         (seq_pass_start),
         .fused_done       (sta_fin_done),
         .fused_gated      (sta_fin_gated),
         .road_words       (sta_road),

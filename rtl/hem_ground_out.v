@@ -155,7 +155,7 @@ module hem_ground_out (
         end
     endgenerate
 
-    // Status: busy from the first pass to the end of the fused job
+    // Status: busy from the first pass of the frame to the end of its fused job
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             st_busy   <= 1'b0;

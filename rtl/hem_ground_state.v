@@ -348,17 +348,18 @@ module hem_ground_state (
         end
     end
 
-    // G_HEIGHT_ERR of an average: sat(rnd(E, 16), 16), sign-extended
+    // G_HEIGHT_ERR of an average, rnd(E, 16) sign-extended. E always lies
+    // between two values of eh 2^16, so the rounding stays within 16 bits
+    // and the saturation of the read-out never acts.
     function [31:0] hem_height_err;
         input [AVG_W-1:0] average;
+        // The rounded value's top bit only repeats its sign
+        /* verilator lint_off UNUSEDSIGNAL */
         reg [AVG_W-16:0] rounded;
+        /* verilator lint_on UNUSEDSIGNAL */
         begin
             rounded = {average[AVG_W-1], average[AVG_W-1:16]} + {{(AVG_W - 16) {1'b0}}, average[15]};
-            if (rounded[AVG_W-16] != rounded[AVG_W-17]) begin
-                hem_height_err = rounded[AVG_W-16] ? 32'hFFFF_8000 : 32'h0000_7FFF;
-            end else begin
-                hem_height_err = {{16{rounded[15]}}, rounded[15:0]};
-            end
+            hem_height_err = {{16{rounded[15]}}, rounded[15:0]};
         end
     endfunction
 
