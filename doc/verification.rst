@@ -953,8 +953,9 @@ one, the Huber weight below 1 and at its last index, and the gate floor. The
 lane points, the stray seed, the seed removal and the clear by a change of the
 correction use read signals inside the unit, because no port shows them.
 Both files enter ``dv/checkers/checkers.f`` when the top level instantiates
-``hem_ground``, and the points enter ``dv/coverage/cover_points.txt`` once a
-listed test reaches them.
+``hem_ground``. The points are listed in ``dv/coverage/cover_points.txt`` for
+the ground unit tests (``dv/tests/lists/ground_unit.list``), whose file list
+binds both modules.
 
 Cover points
 ------------
