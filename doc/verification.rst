@@ -947,11 +947,9 @@ the ground rows that the fused job left, in three frames of four as if the
 frame gate passed. The sums come from weighted points near a random plane, on
 a line (a failed slope pivot) or at one point, with counts below and above
 ``GND_MIN_COUNT``. The expected words and flags of the pass jobs come from
-``plane_job`` of the ground model, those of the fused job from the model's
-``solve2`` and ``solve_set`` arranged as the text of "Fused job" specifies
-(the model's own ``fused_job`` differs in the suspect test and in the
-references of suspects), and those of the step from the calibration model with
-ground rows. The first drive starts with frames of no, one and two valid
+``plane_job`` of the ground model, those of the fused job from its
+``fused_job`` and ``road_words``, and those of the step from the calibration
+model with ground rows. The first drive starts with frames of no, one and two valid
 planes, and the script refuses vectors that miss any of: a count below the
 minimum, a failed slope pivot in pass 1, held slopes into pass 2, a fused job
 with a suspect, without a valid plane and with a plane without a reference,

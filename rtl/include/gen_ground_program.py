@@ -720,68 +720,15 @@ class GroundMachine(Machine):
         return list(self.words)
 
 
-# Reference of the fused job by the text of the specification
+# The model's fused job on the planes of a frame
 
-def spec_fused(ground, emf, planes, mount, suspect):
-    """Suspects by leave-one-out solves, references of every plane, road plane and rows."""
-    valid = sorted(planes)
-    sus_limit = emf.fmul(emf.fl(suspect, 0), RAD)
-    remaining = list(valid)
-    suspects = []
-    most = (len(valid) - 1) // 2
-    while len(remaining) >= 3 and len(suspects) < most:
-        worst, worst_dev = None, None
-        for t in remaining:
-            mean, determined, _ = ground.solve_set(planes, [u for u in remaining if u != t])
-            dev = ZERO
-            for index, axis in enumerate(("a", "b")):
-                if axis in determined and emf.gt(planes[t]["M"][2 * index], ZERO):
-                    d = ground.magnitude(emf.fsub(planes[t]["theta"][1 + index], mean[index]))
-                    if emf.gt(d, dev):
-                        dev = d
-            if worst is None or emf.gt(dev, worst_dev):
-                worst, worst_dev = t, dev
-        if not emf.gt(worst_dev, sus_limit):
-            break
-        suspects.append(worst)
-        remaining.remove(worst)
-    trusted = [s for s in valid if s not in suspects]
-    references = {}
-    for s in valid:
-        others = [t for t in trusted if t != s]
-        if len(others) >= 2:
-            references[s] = ground.solve_set(planes, others)
-    road = {"valid": bool(trusted)}
-    words = [0] * 7
-    if trusted:
-        (ar, br), determined, covariance = ground.solve_set(planes, trusted)
-        weight = ZERO
-        total = ZERO
-        for t in trusted:
-            x, y, z = (emf.fl(value, -10) for value in mount[t])
-            z0 = emf.fsub(emf.fadd(z, planes[t]["theta"][0]), emf.fadd(emf.fmul(ar, x), emf.fmul(br, y)))
-            weight = emf.fadd(weight, planes[t]["om"])
-            total = emf.fadd(total, emf.fmul(planes[t]["om"], z0))
-        inverse = cal_recip(emf, weight)
-        height = emf.fmul(total, inverse)
-        road.update(determined=determined)
-        words = [emf.tofix(value, exp, 40) for value, (exp, _) in
-                 zip([height, ar, br, inverse] + list(covariance), ROAD_OUT)]
-    rows = {}
-    for s, (reference, determined, _) in references.items():
-        theta = planes[s]["theta"]
-        maa, mab, mbb = planes[s]["M"]
-        held = planes[s]["held"]
-        rows[s] = {"rows": [row for row, axis, mask in ((0, "b", 4), (1, "a", 2))
-                            if axis in determined and not held & mask],
-                   "ref": bool(determined),
-                   "regs": [emf.fsub(reference[1], theta[2]), emf.fsub(theta[1], reference[0]), mbb, emf.neg(mab),
-                            maa]}
-    return {"suspects": suspects, "trusted": trusted, "road": road, "words": words, "rows": rows}
-
-
-def cal_recip(emf, value):
-    return (0, (1 << 30) - 1, 511) if value[1] == 0 else emf.frecip(value)
+def model_fused(ground, planes, mount, suspect):
+    """ground.fused_job on the pass-2 results of the sensors in planes, with the frame's positions."""
+    from types import SimpleNamespace
+    fits = [{"valid": True, "job2": planes[s]} if s in planes else None for s in range(SENSORS)]
+    cfg = SimpleNamespace(mount_x=[m[0] for m in mount], mount_y=[m[1] for m in mount],
+                          mount_z=[m[2] for m in mount])
+    return ground.fused_job(fits, cfg, SimpleNamespace(suspect=suspect))
 
 
 # Random jobs for the check
@@ -863,11 +810,7 @@ def check(codes, count, seed):
                 if regs != list(model["theta"]) + list(model["M"]) + [model["om"]]:
                     problems.append("plane registers")
                 outcome = "held" if held_out else "plane"
-                planes[sensor] = {"theta": model["theta"], "M": model["M"], "om": model["om"], "held": held_out}
-                maa, mab, mbb = model["M"]
-                a, b = model["theta"][1], model["theta"][2]
-                planes[sensor]["m"] = (emf.fadd(emf.fmul(maa, a), emf.fmul(mab, b)),
-                                       emf.fadd(emf.fmul(mab, a), emf.fmul(mbb, b)))
+                planes[sensor] = model
                 held_all |= (held_out >> 1) << (2 * sensor)
             else:
                 outcome = "count below minimum"
@@ -879,7 +822,7 @@ def check(codes, count, seed):
         mask = sum(1 << s for s in planes)
         fused = dict(setting, sensor=0, count=0, sums=[0] * 10, held=0, planes=mask, held_all=held_all)
         words = machine.job(codes[2], fused)
-        want = spec_fused(ground, emf, planes, setting["mount"], setting["suspect"])
+        want = model_fused(ground, planes, setting["mount"], setting["suspect"])
         flags = machine.flags
         problems = []
         suspects = [s for s in range(SENSORS) if flags[GF_SUS + s]]
@@ -888,20 +831,23 @@ def check(codes, count, seed):
         if flags[GF_VALID] != int(want["road"]["valid"]):
             problems.append("road valid")
         if want["road"]["valid"]:
-            if words[:7] != want["words"]:
-                problems.append(f"road words {words[:7]} != {want['words']}")
+            road = ground.road_words(want)
+            got = [ground_sat(value, width) & 0xFFFFFFFF for value, (_, width) in zip(words[:7], ROAD_OUT)]
+            if got != road[:3] + road[4:]:
+                problems.append(f"road words {got} != {road}")
             determined = want["road"]["determined"]
             if (flags[GF_DR_A], flags[GF_DR_B]) != (int("a" in determined), int("b" in determined)):
                 problems.append("road axes")
         for s in range(SENSORS):
             row = want["rows"].get(s)
+            reference = want["references"].get(s)
             got_rows = [row_index for row_index in (0, 1) if flags[(GF_ROW0, GF_ROW1)[row_index] + s]]
-            if flags[GF_REF + s] != int(row is not None and row["ref"]) or \
+            if flags[GF_REF + s] != int(reference is not None and bool(reference[1])) or \
                     got_rows != (row["rows"] if row is not None else []):
                 problems.append(f"sensor {s} reference or rows")
             if row is not None:
                 regs = [machine.regs[ROW_BASE + ROW_WORDS * s + index] for index in range(ROW_WORDS)]
-                if regs != row["regs"]:
+                if regs != row["zg"] + row["wg"]:
                     problems.append(f"sensor {s} row registers")
         outcome = f"fused {len(planes)} planes, {len(want['suspects'])} suspects"
         outcomes[outcome] = outcomes.get(outcome, 0) + 1

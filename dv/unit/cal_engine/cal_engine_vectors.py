@@ -79,10 +79,6 @@ class RowSequence(gen.Sequence):
         return self.cal.step(self.unit, setup, inputs, dict(limits, sensors=self.rows))
 
 
-def sat(value, width):
-    return max(-(1 << (width - 1)), min((1 << (width - 1)) - 1, value))
-
-
 def job_line(kind, sensor, count, enough, held, sums, planes, held_all):
     return "P " + " ".join(f"{value:x}" for value in (kind, sensor, count, enough, held, packed(sums, 48), planes,
                                                         held_all))
@@ -142,29 +138,16 @@ def ground_frame_lines(rng, sequence, setting, full, planes_wanted=None):
         if final["valid"] and final["held"] & ~held_in:
             tally(outcomes, "pass 2 failed slope pivot")
         tally(outcomes, "held slope" if final["held"] else "plane")
-        maa, mab, mbb = final["M"]
-        a, b = final["theta"][1], final["theta"][2]
-        planes[sensor] = {"theta": final["theta"], "M": final["M"], "om": final["om"], "held": final["held"],
-                          "m": (emf.fadd(emf.fmul(maa, a), emf.fmul(mab, b)),
-                                emf.fadd(emf.fmul(mab, a), emf.fmul(mbb, b)))}
+        planes[sensor] = final
         held_all |= ((final["held"] >> 1) & 3) << (2 * sensor)
 
     # Fused job
     mask = sum(1 << s for s in planes)
-    fused = ground_gen.spec_fused(ground, emf, planes, setting["mount"], setting["suspect"])
+    fused = ground_gen.model_fused(ground, planes, setting["mount"], setting["suspect"])
     lines.append(job_line(2, 0, 0, 1, 0, [0] * 10, mask, held_all))
-    trusted = sum(1 << s for s in fused["trusted"])
     suspects = sum(1 << s for s in fused["suspects"])
-    stat = (mask << 8) | (trusted << 16) | (suspects << 24)
-    road = [0] * 8
-    if fused["road"]["valid"]:
-        determined = fused["road"]["determined"]
-        stat |= 1 | (0 if "a" in determined else 2) | (0 if "b" in determined else 4)
-        words = fused["words"]
-        road = [sat(words[0], 24), sat(words[1], 32), sat(words[2], 32), stat, sat(words[3], 32),
-                sat(words[4], 32), sat(words[5], 32), sat(words[6], 32)]
-    road[3] = stat
-    refs = sum(1 << s for s, row in fused["rows"].items() if row["ref"])
+    road = ground.road_words(fused)
+    refs = sum(1 << s for s, reference in fused["references"].items() if reference[1])
     rows_mask = 0
     for s, row in fused["rows"].items():
         for index in row["rows"]:
@@ -186,7 +169,7 @@ def ground_frame_lines(rng, sequence, setting, full, planes_wanted=None):
     if passed:
         for s, row in fused["rows"].items():
             if row["rows"]:
-                sequence.rows[s] = {"rows": row["rows"], "zg": row["regs"][:2], "wg": row["regs"][2:]}
+                sequence.rows[s] = {"rows": row["rows"], "zg": row["zg"], "wg": row["wg"]}
         step_rows = rows_mask
     sequence.gsigma = rng.choice((0x00F60001, 0x00F60001, 0x00FA0003, 0x00F00001))
     sequence.ggate = rng.choice((0x38E, 0x38E, 0x40, 0x2000))
