@@ -9,7 +9,7 @@ module hem_ground_tb;
     localparam int LANES = 16;
     localparam int MAX_DET = 4096;
     localparam int MAX_JOBS = 16;
-    localparam int CYCLE_LIMIT = 3000000;
+    localparam int CYCLE_LIMIT = 400000;
     localparam int REPORT_LIMIT = 40;
 
     logic              clk;
@@ -197,6 +197,9 @@ module hem_ground_tb;
     logic              idle_after_last;
     int                lab_done_count;
     logic              frame_setup;
+    logic              holding;
+    logic              holding_d;
+    int                hand_overs;
     logic              start_at_once;
     logic              hyp_start_d1;
     logic              hyp_run_d1;
@@ -623,6 +626,17 @@ module hem_ground_tb;
             if (frm_setup_start) active_expect <= f_ground;
             if (frm_setup_start) frame_setup <= 1'b1;
             if (frm_commit) frame_setup <= 1'b0;
+
+            // One sensor held at a time
+            if (f_ground && frame_live && frame_setup) begin
+                if (holding && gnd_ready) fail("gnd_ready high while the unit holds a sensor");
+                if (!holding && !holding_d && !gnd_ready && hand_overs < f_sensor_count)
+                    fail("gnd_ready low while the unit holds no sensor");
+            end
+            if (hyp_lab_start) holding <= 1'b1;
+            if (gnd_lab_start && lab_ready) holding <= 1'b0;
+            if (frm_commit) holding <= 1'b0;
+            holding_d <= holding;
             if (gnd_cnt_inc[0]) inc_frames = inc_frames + 1;
             if (gnd_cnt_inc[1]) inc_gated = inc_gated + 1;
             if (gnd_cnt_inc[2]) inc_wr_err = inc_wr_err + 1;
@@ -652,6 +666,8 @@ module hem_ground_tb;
         end else begin
             active_expect <= 1'b0;
             frame_setup <= 1'b0;
+            holding <= 1'b0;
+            holding_d <= 1'b0;
         end
     end
 
@@ -824,6 +840,7 @@ module hem_ground_tb;
             hyp_lab_vel_valid = s_vel_valid[sensor];
             hyp_lab_vel = s_vel[sensor];
             hyp_lab_3d = s_3d[sensor];
+            hand_overs = sensor + 1;
             @(negedge clk);
             hyp_lab_start = 1'b0;
             hyp_lab_sensor = 3'($urandom);
@@ -870,6 +887,7 @@ module hem_ground_tb;
         lab_starts = 0;
         lab_dones = 0;
         scans = 0;
+        hand_overs = 0;
         fused_seen = 0;
         records_taken = 0;
         bresps = 0;
@@ -944,6 +962,7 @@ module hem_ground_tb;
         start_at_once = 1'b0;
         job_total = 0;
         jobs_answered = 0;
+        hand_overs = 0;
         for (int s = 0; s < S; s++) s_run[s] = 1'b0;
         rst_n = 1'b0;
         frm_commit = 1'b0;
