@@ -226,6 +226,7 @@ module hem_ground_tb;
     logic              labeler_busy;
     int                labeler_wait;
     int                idle_wait;
+    int                ready_wait;
     logic              lab_hold_valid;
     logic [53:0]       lab_hold_plane;
     logic [31:0]       lab_hold_band;
@@ -494,6 +495,7 @@ module hem_ground_tb;
             lab_hold_valid <= 1'b0;
             dma_wr_idle <= 1'b1;
             idle_wait <= 0;
+            ready_wait <= $urandom_range(0, 8);
             lab_done_count <= 0;
             idle_after_last <= 1'b0;
         end else begin
@@ -547,9 +549,13 @@ module hem_ground_tb;
                     lab_dones = lab_dones + 1;
                     lab_hold_valid <= 1'b0;
                     idle_wait <= $urandom_range(0, 24);
+                    ready_wait <= ($urandom_range(0, 99) < ready_pressure) ? $urandom_range(1, 40) : 0;
                 end
             end else begin
-                lab_ready <= ($urandom_range(0, 99) >= ready_pressure);
+                if (!lab_ready) begin
+                    if (ready_wait == 0) lab_ready <= 1'b1;
+                    else ready_wait <= ready_wait - 1;
+                end
                 if (!dma_wr_idle) begin
                     if (idle_wait == 0) dma_wr_idle <= 1'b1;
                     else idle_wait <= idle_wait - 1;
@@ -821,7 +827,14 @@ module hem_ground_tb;
         frm_setup_start = 1'b0;
         cal_corr = f_corr;
         cal_corr_apply = f_apply;
-        repeat (2) @(negedge clk);
+
+        // Corrections are read only in the cycle after frm_setup_start
+        @(negedge clk);
+        cal_corr = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+        cal_corr_apply = $urandom;
+
+        // Mount matrices and wrap reciprocals take some tens of cycles before the descriptor read
+        repeat ($urandom_range(24, 60)) @(negedge clk);
         frm_wrap_recip = f_recip;
     endtask
 
