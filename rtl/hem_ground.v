@@ -109,14 +109,6 @@ module hem_ground (
     localparam [SLOPE_W-1:0] ANGLE_SLOPE = GND_ANGLE_SLOPE[SLOPE_W-1:0];
     localparam integer DH_W = FIELD_W + 1;
     localparam integer FLAGS_FUSED_W = GND_FLAGS_W - GND_FLAGS_PASS_W;
-    localparam integer LABS_W = 3;
-    localparam integer RO_HEIGHT_LSB = 0;
-    localparam integer RO_SLOPE_X_LSB = 32;
-    localparam integer RO_SLOPE_Y_LSB = 64;
-    localparam integer RO_STAT_LSB = 96;
-    localparam integer RO_FLAGS_LSB = 128;
-    localparam integer RO_VAR_LSB = RO_FLAGS_LSB + GND_FLAGS_PASS_W;
-    localparam integer RO_PLANE_W = RO_VAR_LSB + 32;
 
     // Angle fields whose slope is formed at the START
     localparam integer ANG_GATE1 = 0;
@@ -257,6 +249,7 @@ module hem_ground (
     reg [ANGLE_PROD_W-1:0] cfg_angle_prod [0:ANGLES-1];
     reg [SLOPE_W-1:0] cfg_slope [0:ANGLES-1];
     reg [GND_KNEE_RECIP_W-1:0] cfg_kg;
+    reg cfg_kg_ready;
 
     // Sensor fields from the hypothesis controller
     reg [3:0] seq_state;
@@ -306,23 +299,6 @@ module hem_ground (
     reg [GND_PLANE_W-1:0] lab_plane;
     reg lab_ground_valid;
 
-    // Plane read-outs, G_HEIGHT to G_VAR with G_FLAGS bits 4:0
-    reg [RO_PLANE_W-1:0] ro_plane [0:S-1];
-    wire [31:0] ro_height [0:S-1];
-    wire [31:0] ro_slope_x [0:S-1];
-    wire [31:0] ro_slope_y [0:S-1];
-    wire [31:0] ro_stat [0:S-1];
-    wire [GND_FLAGS_PASS_W-1:0] ro_flags [0:S-1];
-    wire [31:0] ro_var [0:S-1];
-
-    // Status and record
-    reg st_busy;
-    reg st_wr_err;
-    reg [LABS_W-1:0] rec_labs;
-    reg rec_wait;
-    reg rec_valid;
-    reg [GND_REC_W-1:0] rec_data;
-
     // Pass and state outputs
     wire pas_done;
     wire [GND_N_W-1:0] pas_count;
@@ -354,8 +330,6 @@ module hem_ground (
     /* verilator lint_off UNUSEDSIGNAL */
     wire [HDIFF_W:0] prp_hn_round;
     /* verilator lint_on UNUSEDSIGNAL */
-    wire [GND_REC_W-1:0] rec_build;
-    wire [31:0] rec_road_word [0:GND_ROAD_JOB_WORDS-1];
     // Each angle product keeps the bits above the rounding point
     /* verilator lint_off UNUSEDSIGNAL */
     wire [ANGLE_PROD_W-1:0] cfg_angle_round [0:ANGLES-1];
@@ -366,7 +340,6 @@ module hem_ground (
 
     integer s;
     integer a;
-    genvar gs;
     genvar ga;
 
     // Take the frame settings
@@ -376,40 +349,51 @@ module hem_ground (
             cfg_rec_en       <= 1'b0;
             cfg_sensor_count <= {HEM_SENSOR_W{1'b0}};
             cfg_setup_d1     <= 1'b0;
+            cfg_height_shift <= {GND_MISS_W{1'b0}};
+            cfg_road_shift   <= {GND_MISS_W{1'b0}};
+            cfg_seed_hold    <= {GND_MISS_W{1'b0}};
+            cfg_window       <= 32'd0;
+            cfg_floor1       <= {GND_CFG_FLOOR_W{1'b0}};
+            cfg_floor2       <= {GND_CFG_FLOOR_W{1'b0}};
+            cfg_floor_band   <= {GND_CFG_FLOOR_W{1'b0}};
+            cfg_floor_stray  <= {GND_CFG_FLOOR_W{1'b0}};
+            cfg_huber        <= {GND_FIT_HUBER_W{1'b0}};
+            cfg_min_count    <= {GND_FIT_MIN_COUNT_W{1'b0}};
+            cfg_rec_addr     <= {HEM_AXI_ADDR_W{1'b0}};
+            cfg_ground_z     <= {GND_GROUND_Z_W{1'b0}};
+            cfg_mount_z      <= {(S * HEM_MOUNT_W) {1'b0}};
+            for (a = 0; a < ANGLES; a = a + 1) begin
+                cfg_angle[a] <= {ANGLE_W{1'b0}};
+            end
         end else begin
             cfg_setup_d1 <= frm_setup_start;
             if (frm_setup_start) begin
-                cfg_frame        <= reg_gnd_ctrl[GND_CTRL_EN] && reg_mode_3d;
-                cfg_rec_en       <= reg_gnd_ctrl[GND_CTRL_REC_EN];
-                cfg_sensor_count <= reg_sensor_count;
+                cfg_frame            <= reg_gnd_ctrl[GND_CTRL_EN] && reg_mode_3d;
+                cfg_rec_en           <= reg_gnd_ctrl[GND_CTRL_REC_EN];
+                cfg_sensor_count     <= reg_sensor_count;
+                cfg_height_shift     <= reg_gnd_ctrl[GND_CTRL_HEIGHT_SHIFT_LSB+:GND_CTRL_FIELD_W];
+                cfg_road_shift       <= reg_gnd_ctrl[GND_CTRL_ROAD_SHIFT_LSB+:GND_CTRL_FIELD_W];
+                cfg_seed_hold        <= reg_gnd_ctrl[GND_CTRL_SEED_HOLD_LSB+:GND_CTRL_FIELD_W];
+                cfg_window           <= reg_gnd_window;
+                cfg_floor1           <= reg_gnd_gate1[GND_CFG_FLOOR_LSB+:GND_CFG_FLOOR_W];
+                cfg_floor2           <= reg_gnd_gate2[GND_CFG_FLOOR_LSB+:GND_CFG_FLOOR_W];
+                cfg_floor_band       <= reg_gnd_band[GND_CFG_FLOOR_LSB+:GND_CFG_FLOOR_W];
+                cfg_floor_stray      <= reg_gnd_stray[GND_CFG_FLOOR_LSB+:GND_CFG_FLOOR_W];
+                cfg_huber            <= reg_gnd_fit[GND_FIT_HUBER_LSB+:GND_FIT_HUBER_W];
+                cfg_min_count        <= reg_gnd_fit[GND_FIT_MIN_COUNT_LSB+:GND_FIT_MIN_COUNT_W];
+                cfg_rec_addr         <= reg_gnd_rec_addr;
+                cfg_ground_z         <= reg_ground_z;
+                cfg_mount_z          <= reg_mount_z;
+                cfg_angle[ANG_GATE1] <= reg_gnd_gate1[GND_CFG_ANGLE_LSB+:ANGLE_W];
+                cfg_angle[ANG_GATE2] <= reg_gnd_gate2[GND_CFG_ANGLE_LSB+:ANGLE_W];
+                cfg_angle[ANG_BAND]  <= reg_gnd_band[GND_CFG_ANGLE_LSB+:ANGLE_W];
+                cfg_angle[ANG_STRAY] <= reg_gnd_stray[GND_CFG_ANGLE_LSB+:ANGLE_W];
+                cfg_angle[ANG_FRAME] <= reg_gnd_frame_gate[GND_CFG_ANGLE_LSB+:ANGLE_W];
             end
         end
     end
 
-    always @(posedge clk) begin
-        if (frm_setup_start) begin
-            cfg_height_shift        <= reg_gnd_ctrl[GND_CTRL_HEIGHT_SHIFT_LSB+:GND_CTRL_FIELD_W];
-            cfg_road_shift          <= reg_gnd_ctrl[GND_CTRL_ROAD_SHIFT_LSB+:GND_CTRL_FIELD_W];
-            cfg_seed_hold           <= reg_gnd_ctrl[GND_CTRL_SEED_HOLD_LSB+:GND_CTRL_FIELD_W];
-            cfg_window              <= reg_gnd_window;
-            cfg_floor1              <= reg_gnd_gate1[GND_CFG_FLOOR_LSB+:GND_CFG_FLOOR_W];
-            cfg_floor2              <= reg_gnd_gate2[GND_CFG_FLOOR_LSB+:GND_CFG_FLOOR_W];
-            cfg_floor_band          <= reg_gnd_band[GND_CFG_FLOOR_LSB+:GND_CFG_FLOOR_W];
-            cfg_floor_stray         <= reg_gnd_stray[GND_CFG_FLOOR_LSB+:GND_CFG_FLOOR_W];
-            cfg_huber               <= reg_gnd_fit[GND_FIT_HUBER_LSB+:GND_FIT_HUBER_W];
-            cfg_min_count           <= reg_gnd_fit[GND_FIT_MIN_COUNT_LSB+:GND_FIT_MIN_COUNT_W];
-            cfg_rec_addr            <= reg_gnd_rec_addr;
-            cfg_ground_z            <= reg_ground_z;
-            cfg_mount_z             <= reg_mount_z;
-            cfg_angle[ANG_GATE1]    <= reg_gnd_gate1[GND_CFG_ANGLE_LSB+:ANGLE_W];
-            cfg_angle[ANG_GATE2]    <= reg_gnd_gate2[GND_CFG_ANGLE_LSB+:ANGLE_W];
-            cfg_angle[ANG_BAND]     <= reg_gnd_band[GND_CFG_ANGLE_LSB+:ANGLE_W];
-            cfg_angle[ANG_STRAY]    <= reg_gnd_stray[GND_CFG_ANGLE_LSB+:ANGLE_W];
-            cfg_angle[ANG_FRAME]    <= reg_gnd_frame_gate[GND_CFG_ANGLE_LSB+:ANGLE_W];
-        end
-    end
-
-    // Slopes of the angle fields, rnd(A * 51472, 12), product and rounding
+    // Form the slopes of the angle fields, rnd(A * 51472, 12), product and rounding
     // in stages of their own
     generate
         for (ga = 0; ga < ANGLES; ga = ga + 1) begin : g_angle
@@ -418,14 +402,21 @@ module hem_ground (
         end
     endgenerate
 
-    always @(posedge clk) begin
-        for (a = 0; a < ANGLES; a = a + 1) begin
-            cfg_angle_prod[a] <= {{(SLOPE_W - ANGLE_W) {1'b0}}, cfg_angle[a]} * ANGLE_SLOPE;
-            cfg_slope[a]      <= cfg_angle_round[a][GND_ANGLE_SHIFT+:SLOPE_W];
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            for (a = 0; a < ANGLES; a = a + 1) begin
+                cfg_angle_prod[a] <= {ANGLE_PROD_W{1'b0}};
+                cfg_slope[a]      <= {SLOPE_W{1'b0}};
+            end
+        end else begin
+            for (a = 0; a < ANGLES; a = a + 1) begin
+                cfg_angle_prod[a] <= {{(SLOPE_W - ANGLE_W) {1'b0}}, cfg_angle[a]} * ANGLE_SLOPE;
+                cfg_slope[a]      <= cfg_angle_round[a][GND_ANGLE_SHIFT+:SLOPE_W];
+            end
         end
     end
 
-    // Knee reciprocal, floor(2^24 / max(1, HK))
+    // Divide for the knee reciprocal, floor(2^24 / max(1, HK))
     assign kg_divisor = (cfg_huber == {GND_FIT_HUBER_W{1'b0}}) ? {{(GND_FIT_HUBER_W - 1) {1'b0}}, 1'b1}
                                                                : cfg_huber;
 
@@ -443,11 +434,17 @@ module hem_ground (
         .out_quotient  (kg_quotient)
     );
 
+    // The passes wait for the reciprocal, which is ready 28 cycles after
+    // frm_setup_start, so a hand-over soon after the START is still exact
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            cfg_kg <= {GND_KNEE_RECIP_W{1'b0}};
+            cfg_kg       <= {GND_KNEE_RECIP_W{1'b0}};
+            cfg_kg_ready <= 1'b0;
+        end else if (frm_setup_start) begin
+            cfg_kg_ready <= 1'b0;
         end else if (kg_done) begin
-            cfg_kg <= kg_quotient;
+            cfg_kg       <= kg_quotient;
+            cfg_kg_ready <= 1'b1;
         end
     end
 
@@ -511,6 +508,7 @@ module hem_ground (
             frm_eh           <= {(S * GND_EH_W) {1'b0}};
             fz_pending       <= 1'b0;
             lab_ground_valid <= 1'b0;
+            lab_plane        <= {GND_PLANE_W{1'b0}};
         end else begin
             seq_half_take  <= seq_take && seq_run_now;
             seq_pass_start <= 1'b0;
@@ -546,8 +544,9 @@ module hem_ground (
                     end
                 end
                 ST_PREP: begin
-                    seq_prep <= seq_prep + 1'b1;
-                    if (seq_prep == 2'd3) begin
+                    if (seq_prep != 2'd3) begin
+                        seq_prep <= seq_prep + 1'b1;
+                    end else if (cfg_kg_ready) begin
                         seq_pass_start <= 1'b1;
                         seq_nominal    <= !(prp_seed_valid && prp_slopes_ok && prp_height_ok);
                         seq_state      <= ST_SCAN1;
@@ -609,6 +608,7 @@ module hem_ground (
                 end
                 ST_LAB: begin
                     if (lab_ready) begin
+                        lab_plane        <= (seq_run && res_valid) ? res_plane : {GND_PLANE_W{1'b0}};
                         lab_ground_valid <= seq_run && res_valid;
                         seq_state        <= ST_LAB_GO;
                     end
@@ -648,7 +648,7 @@ module hem_ground (
             seq_period    <= {2'b00, seq_vu_pick, 3'b000};
             seq_recip     <= seq_recip_pick;
         end
-        if ((seq_state == ST_PREP) && (seq_prep == 2'd3)) begin
+        if ((seq_state == ST_PREP) && (seq_prep == 2'd3) && cfg_kg_ready) begin
             seq_ref        <= (prp_seed_valid && prp_slopes_ok && prp_height_ok) ? prp_seed : prp_nominal;
             seq_gate_slope <= cfg_slope[ANG_GATE1];
             seq_gate_floor <= cfg_floor1;
@@ -662,12 +662,9 @@ module hem_ground (
             res_plane <= cal_gjob_plane;
             res_words <= cal_gjob_words;
         end
-        if ((seq_state == ST_LAB) && lab_ready) begin
-            lab_plane <= (seq_run && res_valid) ? res_plane : {GND_PLANE_W{1'b0}};
-        end
     end
 
-    // Two passes over the GROUND half
+    // Scan the GROUND half, once per pass
     hem_ground_pass u_pass (
         .clk            (clk),
         .rst_n          (rst_n),
@@ -693,7 +690,7 @@ module hem_ground (
         .out_sums       (pas_sums)
     );
 
-    // Fused job
+    // Offer the fused job and finish it
     assign sta_fin_start = (fz_state == FZ_WAIT) && cal_gjob_done;
 
     always @(posedge clk or negedge rst_n) begin
@@ -760,136 +757,43 @@ module hem_ground (
         .cal_rows        (gnd_cal_rows)
     );
 
-    // Plane read-outs, written at the end of the sensor's passes
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            for (s = 0; s < S; s = s + 1) begin
-                ro_plane[s] <= {RO_PLANE_W{1'b0}};
-            end
-        end else if (frm_commit) begin
-            for (s = 0; s < S; s = s + 1) begin
-                ro_plane[s] <= {RO_PLANE_W{1'b0}};
-            end
-        end else if (seq_state == ST_FINAL) begin
-            for (s = 0; s < S; s = s + 1) begin
-                if (seq_sensor == s[HEM_SENSOR_W-1:0]) begin
-                    ro_plane[s] <= {
-                        res_valid ? res_words[GND_JOB_VAR_LSB+:32] : 32'd0,
-                        seq_nominal,
-                        res_held[GND_HELD_B],
-                        res_held[GND_HELD_A],
-                        res_valid,
-                        1'b1,
-                        3'b000,
-                        res_n1,
-                        3'b000,
-                        res_n2,
-                        res_valid ? res_words[GND_JOB_SLOPE_Y_LSB+:32] : 32'd0,
-                        res_valid ? res_words[GND_JOB_SLOPE_X_LSB+:32] : 32'd0,
-                        res_valid ? res_words[GND_JOB_HEIGHT_LSB+:32] : 32'd0
-                    };
-                end
-            end
-        end
-    end
-
-    generate
-        for (gs = 0; gs < S; gs = gs + 1) begin : g_plane
-            assign ro_height[gs]  = ro_plane[gs][RO_HEIGHT_LSB+:32];
-            assign ro_slope_x[gs] = ro_plane[gs][RO_SLOPE_X_LSB+:32];
-            assign ro_slope_y[gs] = ro_plane[gs][RO_SLOPE_Y_LSB+:32];
-            assign ro_stat[gs]    = ro_plane[gs][RO_STAT_LSB+:32];
-            assign ro_flags[gs]   = ro_plane[gs][RO_FLAGS_LSB+:GND_FLAGS_PASS_W];
-            assign ro_var[gs]     = ro_plane[gs][RO_VAR_LSB+:32];
-        end
-    endgenerate
-
-    // Status: busy from the first pass to the end of the fused job
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            st_busy   <= 1'b0;
-            st_wr_err <= 1'b0;
-        end else begin
-            if ((seq_state == ST_PREP) || fz_job) begin
-                st_busy <= 1'b1;
-            end else if (sta_fin_done) begin
-                st_busy <= 1'b0;
-            end
-            if (frm_commit) begin
-                st_wr_err <= 1'b0;
-            end else if (dma_gnd_bresp && dma_gnd_bresp_err) begin
-                st_wr_err <= 1'b1;
-            end
-        end
-    end
-
-    // Record beats, copied at the end of the fused job
-    generate
-        for (gs = 0; gs < GND_ROAD_JOB_WORDS; gs = gs + 1) begin : g_rec_road
-            assign rec_road_word[gs] = sta_road[gs*32+:32];
-        end
-    endgenerate
-
-    assign rec_build[0+:GND_REC_BEAT_W] = {
-        rec_road_word[GND_ROAD_STAT],
-        rec_road_word[GND_ROAD_SLOPE_Y],
-        rec_road_word[GND_ROAD_SLOPE_X],
-        rec_road_word[GND_ROAD_HEIGHT]
-    };
-    assign rec_build[GND_REC_BEAT_W+:GND_REC_BEAT_W] = {
-        rec_road_word[GND_ROAD_VAR_Y],
-        rec_road_word[GND_ROAD_COV_XY],
-        rec_road_word[GND_ROAD_VAR_X],
-        rec_road_word[GND_ROAD_VAR_H]
-    };
-
-    generate
-        for (gs = 0; gs < S; gs = gs + 1) begin : g_rec_sensor
-            wire in_frame;
-            wire plane_valid;
-            assign in_frame = (gs < cfg_sensor_count);
-            assign plane_valid = ro_flags[gs][GND_FLAG_VALID];
-            assign rec_build[(GND_REC_ROAD_BEATS+gs)*GND_REC_BEAT_W+:GND_REC_BEAT_W] = !in_frame ? {GND_REC_BEAT_W{1'b0}} : {
-                sta_height_err[gs*32+:16],
-                3'b000,
-                plane_valid ? ro_stat[gs][GND_STAT_N2_LSB+:GND_REC_COUNT_W] : {GND_REC_COUNT_W{1'b0}},
-                ro_slope_y[gs],
-                ro_slope_x[gs],
-                sta_fused_flags[gs*FLAGS_FUSED_W+:FLAGS_FUSED_W],
-                ro_flags[gs],
-                ro_height[gs][GND_HEIGHT_W-1:0]
-            };
-        end
-    endgenerate
-
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            rec_labs  <= {LABS_W{1'b0}};
-            rec_wait  <= 1'b0;
-            rec_valid <= 1'b0;
-        end else begin
-            if (frm_setup_start) begin
-                rec_labs <= {LABS_W{1'b0}};
-            end else if (lab_done) begin
-                rec_labs <= rec_labs + 1'b1;
-            end
-            if (sta_fin_done && cfg_rec_en) begin
-                rec_wait <= 1'b1;
-            end else if (rec_wait && !rec_valid && (rec_labs == cfg_sensor_count) && dma_wr_idle) begin
-                rec_wait  <= 1'b0;
-                rec_valid <= 1'b1;
-            end
-            if (rec_valid && dma_gnd_rec_ready) begin
-                rec_valid <= 1'b0;
-            end
-        end
-    end
-
-    always @(posedge clk) begin
-        if (sta_fin_done) begin
-            rec_data <= rec_build;
-        end
-    end
+    // Read-outs, status and record
+    hem_ground_out u_out (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .frm_commit       (frm_commit),
+        .frm_setup_start  (frm_setup_start),
+        .cfg_sensor_count (cfg_sensor_count),
+        .cfg_rec_en       (cfg_rec_en),
+        .cfg_rec_addr     (cfg_rec_addr),
+        .pln_write        (sta_upd),
+        .pln_sensor       (seq_sensor),
+        .pln_valid        (res_valid),
+        .pln_held         (res_held),
+        .pln_nominal      (seq_nominal),
+        .pln_n1           (res_n1),
+        .pln_n2           (res_n2),
+        .pln_words        (res_words),
+        .busy_set         ((seq_state == ST_PREP) || fz_job),
+        .fused_done       (sta_fin_done),
+        .fused_gated      (sta_fin_gated),
+        .road_words       (sta_road),
+        .height_err       (sta_height_err),
+        .fused_flags      (sta_fused_flags),
+        .lab_done         (lab_done),
+        .dma_wr_idle      (dma_wr_idle),
+        .gnd_rec_valid    (gnd_rec_valid),
+        .gnd_rec_addr     (gnd_rec_addr),
+        .gnd_rec_beats    (gnd_rec_beats),
+        .gnd_rec_data     (gnd_rec_data),
+        .dma_gnd_rec_ready(dma_gnd_rec_ready),
+        .dma_gnd_bresp    (dma_gnd_bresp),
+        .dma_gnd_bresp_err(dma_gnd_bresp_err),
+        .gnd_status       (gnd_status),
+        .gnd_cnt_inc      (gnd_cnt_inc),
+        .gnd_readout      (gnd_readout),
+        .gnd_road         (gnd_road)
+    );
 
     // Within a symmetric limit: -limit <= value <= limit
     function hem_within;
@@ -916,7 +820,7 @@ module hem_ground (
     assign gnd_lab_band         = {cfg_floor_band, cfg_slope[ANG_BAND]};
     assign gnd_lab_window       = cfg_window;
 
-    // Jobs to the engine
+    // Offer the jobs to the engine
     assign gnd_job_valid    = seq_job || fz_job;
     assign gnd_job_kind     = fz_job ? GND_JOB_FUSED : (seq_state == ST_JOB2) ? GND_JOB_PASS2 : GND_JOB_PASS1;
     assign gnd_job_sensor   = fz_job ? {HEM_SENSOR_W{1'b0}} : seq_sensor;
@@ -927,38 +831,9 @@ module hem_ground (
     assign gnd_job_planes   = fz_job ? frm_planes : {S{1'b0}};
     assign gnd_job_held_all = fz_job ? frm_held : {(S * GND_HELD_W) {1'b0}};
 
-    // Calibration, frame controller and DMA
+    // Calibration and frame controller
     assign gnd_active     = cfg_frame;
     assign gnd_rec_en     = cfg_frame && cfg_rec_en;
     assign gnd_fused_done = sta_fin_done;
-    assign gnd_rec_valid  = rec_valid;
-    assign gnd_rec_addr   = cfg_rec_addr;
-    assign gnd_rec_beats  = {1'b0, cfg_sensor_count} + GND_REC_ROAD_BEATS[GND_REC_BEATS_W-1:0];
-    assign gnd_rec_data   = rec_data;
-
-    // Register file
-    assign gnd_status[GND_STATUS_BUSY]   = st_busy;
-    assign gnd_status[GND_STATUS_WR_ERR] = st_wr_err;
-    assign gnd_status[GND_STATUS_GATED]  = sta_fin_gated;
-    assign gnd_cnt_inc[GND_CNT_FRAMES]   = sta_fin_done;
-    assign gnd_cnt_inc[GND_CNT_GATED]    = sta_fin_done && sta_fin_gated;
-    assign gnd_cnt_inc[GND_CNT_WR_ERR]   = dma_gnd_bresp && dma_gnd_bresp_err;
-    assign gnd_road                      = sta_road;
-
-    generate
-        for (gs = 0; gs < S; gs = gs + 1) begin : g_readout
-            assign gnd_readout[gs*GND_READOUT_W+:GND_READOUT_W] = {
-                sta_height_err[gs*32+:32],
-                ro_var[gs],
-                {(32 - GND_FLAGS_W) {1'b0}},
-                sta_fused_flags[gs*FLAGS_FUSED_W+:FLAGS_FUSED_W],
-                ro_flags[gs],
-                ro_stat[gs],
-                ro_slope_y[gs],
-                ro_slope_x[gs],
-                ro_height[gs]
-            };
-        end
-    endgenerate
 
 endmodule
