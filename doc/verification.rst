@@ -1227,6 +1227,71 @@ its own coverage data ``dv/coverage/cover_report.py`` found
 ``c_cal_axis_observed`` and ``c_cal_axis_unobserved`` hit twice each. It was
 added after the coverage run of the table above and is not counted there.
 
+Ground unit tests
+~~~~~~~~~~~~~~~~~
+
+The unit testbench (``dv/unit/ground/hem_ground_tb.sv``) drives ``hem_ground``
+alone through the ports of its port table. A frame driver plays the register
+file, the frame controller and the hypothesis controller. It pulses
+``frm_commit`` and ``frm_setup_start`` with the frame's active copies and
+clears, drives ``cal_corr`` and ``cal_corr_apply`` only in the cycle after
+``frm_setup_start`` and scrambles them afterwards, gives ``frm_wrap_recip`` 1
+to 61 cycles later, and then hands over every configured sensor with
+``hyp_lab_start`` while ``gnd_ready`` is high, scrambling the fields after the
+pulse. A store model answers the ground scan port two cycles after each
+request from the held sensor's list, with stale entries past ``COUNT``, and
+only while a half is GROUND. An engine model takes each job, compares it with
+the model and answers after a random latency with the model's results,
+scrambling its result fields while the job runs. A labeler model takes each
+hand-over and answers ``lab_done`` after a random latency, and a DMA model
+drives ``dma_wr_idle`` after the label writes, takes the ground record with
+random back-pressure and answers with the frame's chosen write response.
+
+``dv/unit/ground/ground_prep.py`` draws a six-radar car with mount heights,
+pitch and roll errors and a body attitude, and for each sensor a list of road
+returns with clutter above the road, movers, rejected entries and ranges
+outside the window, over a wide sector, near the radar or along one line so
+that a slope is held. It draws the ground settings, the sensor count, 2-D or
+3-D per sensor, missing sensors, sensors without a labeling velocity, clears by
+a changed mount register, ``CAL_CLEAR``, ``GROUND_Z`` and a toggled
+correction flag, and runs the ground model frame by frame from reset. The
+scenes are ``random``, ``seeds`` (a fixed configuration over 14 frames, so
+seeds, stray seeds and miss counts act through the next frames' pass-1 sums),
+``fused`` (six radars with most planes valid, so suspects, references, held
+road slopes and both outcomes of the frame gate occur), ``clears``,
+``noground`` (every second frame has ``GND_EN`` clear or is 2-D),
+``reset`` (a reset in the middle of a pass, with the next START in the first
+cycle after it) and ``backpressure`` (engine and labeler latencies up to 600
+cycles and 80 % back-pressure).
+
+The testbench compares, for every job at its handshake, the kind, the sensor,
+n, the enough flag, the held mask and each of the ten sums, and for the fused
+job the plane set and the held slopes of each plane in it. It checks the job
+fields stable while a job waits, ``GND_STATUS.BUSY`` while a job runs, and
+that the labels of a sensor start only after its last pass job. It compares
+each hand-over's fields, the ground valid bit, and for a valid plane the plane,
+the band and the window, and checks them stable to ``lab_done``. It checks
+``gnd_half_take`` in every cycle, that ``gnd_ready`` is low exactly while the
+unit holds a sensor, that no scan request comes while no half is GROUND, and
+``gnd_active`` and ``gnd_rec_en`` in every cycle. At ``gnd_fused_done`` and at
+the end of each frame it compares every read-out word, the road words,
+``GND_STATUS`` and ``gnd_cal_rows`` with the model, and it counts the
+increments of ``GND_FRAMES``, ``GND_GATED`` and ``GND_WR_ERR``. It compares the
+address, the beat count and every beat of the ground record at its handshake,
+and checks that the record waits for ``gnd_fused_done`` and for
+``dma_wr_idle`` after the last ``lab_done``. In the cycle after each
+``frm_commit`` it checks the cleared read-outs with the height errors and
+means kept. Outside a ground frame it checks in every cycle that the hand-over
+passes through unregistered, with no job, scan, half take, fused job or
+record, and the next ground frames show that the seeds were kept. In and just
+after a reset every output is checked at zero. The tests carry
+``hem_ground_chk`` and ``hem_cover_ground``.
+
+The fused job's own arithmetic and the plane jobs run on the engine, so this
+testbench checks the unit's use of their results, not the results. The held
+slopes of a sensor outside the fused job's plane set are not compared,
+because the port table does not say what they hold.
+
 Filter program coverage
 ~~~~~~~~~~~~~~~~~~~~~~~
 

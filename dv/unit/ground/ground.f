@@ -7,6 +7,7 @@ rtl/hem_ground_lane.v
 rtl/hem_ground_sums.v
 rtl/hem_ground_pass.v
 rtl/hem_ground_state.v
+rtl/hem_ground_out.v
 rtl/hem_ground.v
 dv/checkers/hem_ground_chk.sv
 dv/checkers/hem_cover_ground.sv

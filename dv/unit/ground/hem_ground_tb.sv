@@ -832,9 +832,7 @@ module hem_ground_tb;
         @(negedge clk);
         cal_corr = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
         cal_corr_apply = $urandom;
-
-        // Mount matrices and wrap reciprocals take some tens of cycles before the descriptor read
-        repeat ($urandom_range(24, 60)) @(negedge clk);
+        repeat ($urandom_range(0, 60)) @(negedge clk);
         frm_wrap_recip = f_recip;
     endtask
 
