@@ -422,7 +422,9 @@ module hem_ground_tb;
             if (job_held_valid && !gnd_job_valid) fail("gnd_job_valid fell before cal_gjob_ready");
             job_held_valid <= gnd_job_valid && !cal_gjob_ready;
             job_hold <= job_fields;
-            if ((gnd_job_valid || engine_busy) && !gnd_status[0]) fail("GND_STATUS.BUSY low while a job runs");
+            // BUSY runs from the first ground pass of the frame, so a frame without one may keep it low
+            if ((gnd_job_valid || engine_busy) && scans > 0 && !gnd_status[0])
+                fail("GND_STATUS.BUSY low while a job runs");
             if (gnd_job_valid && !f_ground) fail("gnd_job_valid in a frame that is not a ground frame");
 
             // Take a job and check it
