@@ -2,7 +2,6 @@
 """Ground unit test vectors: frames, sensor lists, engine answers and expected results from the ground model."""
 
 import argparse
-import inspect
 import math
 import random
 import sys
@@ -152,58 +151,6 @@ def control_word(rng, enable, record):
 
 
 # ---------------------------------------------------------------------------
-# Seed rules of the ground state
-#
-# A model whose start() takes no calibration setup and whose next_seed() keeps no
-# miss count gets both rules of "Ground state and clears" and "Seed" here, with the
-# miss counts and the kept correction flag held beside the model's unit.
-
-MODEL_HAS_MISSES = len(inspect.signature(ground.next_seed).parameters) == 3
-
-
-class Extra:
-    def __init__(self):
-        self.misses = [0] * MAX_SENSORS
-        self.apply = 0
-
-
-def seed_hold(regs):
-    return max(1, (ground.register(regs, ground.GND_CTRL) >> 16) & 0xF)
-
-
-def start_frame(unit, extra, regs, frame):
-    """Clears of the START, with the seed clear of a changed correction flag."""
-    setup = SimpleNamespace(apply=frame["apply"], corr=[(c,) for c in frame["corr"]])
-    if MODEL_HAS_MISSES:
-        return ground.start(unit, regs, setup)
-    unit, clear, z_changed = ground.start(unit, regs)
-    for sensor in range(MAX_SENSORS):
-        if (clear >> sensor) & 1:
-            extra.misses[sensor] = 0
-        if frame["apply"] != extra.apply and frame["corr"][sensor]:
-            unit.sensors[sensor].seed = None
-            extra.misses[sensor] = 0
-    extra.apply = frame["apply"]
-    return unit, clear, z_changed
-
-
-def end_of_passes(unit, extra, sensor, fit, hold):
-    """Seed and miss count after the sensor's last pass job."""
-    state = unit.sensors[sensor]
-    if MODEL_HAS_MISSES:
-        ground.next_seed(state, fit, hold)
-        return
-    if not fit["job2"]["valid"]:
-        extra.misses[sensor] += 1
-        if extra.misses[sensor] >= hold:
-            state.seed = None
-            extra.misses[sensor] = 0
-        return
-    extra.misses[sensor] = 0
-    state.seed = ground.next_seed(state.seed, fit)
-
-
-# ---------------------------------------------------------------------------
 # Model run of a frame
 
 
@@ -219,12 +166,13 @@ def engine_answer(job, kind):
     return 1, plane, (job["held"] >> 1) & 3, words
 
 
-def run_frame(unit, extra, frame, out):
+def run_frame(unit, frame, out):
     """Model of one frame on the unit's state; writes the frame's block and returns the new state."""
     regs = frame["regs"]
     cfg = Config(regs)
     settings = ground.Settings(regs)
-    unit, clear, z_changed = start_frame(unit, extra, regs, frame)
+    setup = SimpleNamespace(apply=frame["apply"], corr=[(c,) for c in frame["corr"]])
+    unit, clear, z_changed = ground.start(unit, regs, setup)
     ground_frame = bool(settings.enable and cfg.fit3d)
     band = ground.slope(settings.band[0]) | settings.band[1] << 16
     window = regs.get(ground.GND_WINDOW, ground.RESETS[ground.GND_WINDOW])
@@ -245,7 +193,7 @@ def run_frame(unit, extra, frame, out):
         state = unit.sensors[sensor]
         fit = ground.sensor_fit(lanes, item["vel"], cfg.t, period, settings, state.seed,
                                 ground.nominal_height(cfg, settings, sensor), cfg.mount_z[sensor])
-        end_of_passes(unit, extra, sensor, fit, seed_hold(regs))
+        ground.next_seed(state, fit, settings.seed_hold)
         fits[sensor] = fit
         unit.planes[sensor] = {"valid": fit["valid"], "words": fit["words"]}
         unit.flags[sensor] = fit["flags"]
@@ -443,14 +391,10 @@ def main():
     rng = random.Random(seed * 7919 + SCENES.index(scene))
     frames = make_frames(rng, scene, count)
     unit = ground.new_unit()
-    extra = Extra()
     out = []
     for frame in frames:
-        after = run_frame(unit, extra, frame, out)
-        if frame["reset_at"]:
-            after = ground.new_unit()
-            extra = Extra()
-        unit = after
+        after = run_frame(unit, frame, out)
+        unit = ground.new_unit() if frame["reset_at"] else after
     out.append("Q")
     Path(args.out, "ground_vectors.txt").write_text("\n".join(out) + "\n")
     print(f"ground_prep: scene {scene}, seed {seed}, {count} frames")
