@@ -1277,8 +1277,10 @@ seeds, stray seeds and miss counts act through the next frames' pass-1 sums),
 road slopes and both outcomes of the frame gate occur), ``clears``,
 ``noground`` (every second frame has ``GND_EN`` clear or is 2-D),
 ``reset`` (a reset in the middle of a pass, with the next START in the first
-cycle after it) and ``backpressure`` (engine and labeler latencies up to 600
-cycles and 80 % back-pressure).
+cycle after it), ``backpressure`` (engine and labeler latencies up to 600
+cycles and 80 % back-pressure) and ``full`` (lists of 4,081 to 4,096 entries
+at full weight from 60 to 64 m with gates that pass every entry, so n reaches
+4,096 and the largest sum about 2\ :sup:`45`).
 
 The testbench compares, for every job at its handshake, the kind, the sensor,
 n, the enough flag, the held mask and each of the ten sums, and for the fused

@@ -17,7 +17,7 @@ from model.registers import CAL_CLEAR, INLIER_THR, MAX_SENSORS, MODE, MOUNT_PITC
 COS_MAX = (1 << 17) - 1
 VEL_LIMIT = (1 << 19) - 1
 DEG = math.pi / 180.0
-SCENES = ("random", "seeds", "fused", "clears", "reset", "noground", "backpressure")
+SCENES = ("random", "seeds", "fused", "clears", "reset", "noground", "backpressure", "full")
 
 # Radar positions (m) and boresights (degrees) of a six-radar car
 LAYOUT = ((3.7, 0.8, 0.0), (3.7, -0.8, 0.0), (3.5, 0.9, 70.0), (3.5, -0.9, -70.0),
@@ -81,7 +81,7 @@ def road_list(rng, radar, plane, velocity, count, vunamb, unfold, shape):
     entries = []
     for _ in range(count):
         kind = rng.random()
-        rho = rng.uniform(2.0, 48.0) if shape != "near" else rng.uniform(1.0, 12.0)
+        rho = {"near": rng.uniform(1.0, 12.0), "full": rng.uniform(60.0, 63.9)}.get(shape, rng.uniform(2.0, 48.0))
         azimuth = (radar.boresight + rng.uniform(-sector, sector)) * DEG
         if shape == "line":
             azimuth = radar.boresight * DEG
@@ -91,16 +91,18 @@ def road_list(rng, radar, plane, velocity, count, vunamb, unfold, shape):
             r = math.sqrt(max(rho * rho - dz * dz, 0.01))
         dx, dy = r * math.cos(azimuth), r * math.sin(azimuth)
         dz = h + a * dx + b * dy + rng.gauss(0, 0.03)
-        if kind < 0.12:
+        if kind < 0.12 and shape != "full":
             dz += rng.uniform(0.2, 3.0)
         rho, u = direction(dx, dy, dz)
-        moving = kind > 0.92
+        moving = kind > 0.92 and shape != "full"
         doppler = doppler_of(u, velocity, 30, rng, vunamb, unfold)
         if moving:
             doppler = clamp(doppler + rng.choice((-1, 1)) * rng.randint(400, 4000), 32767)
         weight = 0 if rng.random() < 0.08 else rng.randint(1, 255)
         rho_word = min(0xFFFF, round(rho * 128))
-        if rng.random() < 0.01:
+        if shape == "full":
+            weight = 255
+        elif rng.random() < 0.01:
             rho_word = rng.choice((0, 0xFFFF))
         entries.append({"u": u, "doppler": doppler, "weight": weight, "range": rho_word})
     return entries
@@ -123,6 +125,10 @@ def entry_word(entry):
 def ground_settings(rng, scene):
     """Register dict of the ground configuration, reset values or random legal ones."""
     regs = {}
+    if scene == "full":
+        wide = 0xFFF | 0xFFFF << 16
+        return {ground.GND_WINDOW: 8192 << 16, ground.GND_GATE1: wide, ground.GND_GATE2: wide,
+                ground.GND_FIT: 0x3FFF | 4 << 16}
     if scene == "seeds":
         return {ground.GND_FIT: 13 | rng.choice((20, 20, 60, 150)) << 16}
     if rng.random() < (0.6 if scene == "fused" else 0.3):
@@ -343,7 +349,7 @@ def make_frames(rng, scene, count):
 
         # Sensor hand-overs and lists
         body = (rng.uniform(-0.3, 0.3), rng.uniform(-0.3, 0.3))
-        speed = rng.choice((0.0, rng.uniform(0, 30)))
+        speed = 0.0 if scene == "full" else rng.choice((0.0, rng.uniform(0, 30)))
         truth = (clamp(round(speed * 2048), VEL_LIMIT), clamp(round(rng.gauss(0, 0.3) * 2048), VEL_LIMIT), 0)
         sensors = []
         for s in range(MAX_SENSORS):
@@ -355,6 +361,8 @@ def make_frames(rng, scene, count):
             if scene == "backpressure":
                 count = rng.randint(0, 200)
             shape = rng.choice(("wide", "wide", "wide", "near", "line")) if scene != "seeds" else "wide"
+            if scene == "full":
+                count, shape = rng.choice((4096, 4096, 4095, 4081)), "full"
             vunamb = regs[sensor_reg(VUNAMB, s)]
             entries = road_list(rng, radar, plane, truth, count, vunamb, unfold, shape)
             skip = rng.random() < 0.08
