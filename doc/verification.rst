@@ -1303,7 +1303,12 @@ means kept. Outside a ground frame it checks in every cycle that the hand-over
 passes through unregistered, with no job, scan, half take, fused job or
 record, and the next ground frames show that the seeds were kept. In and just
 after a reset every output is checked at zero. The tests carry
-``hem_ground_chk`` and ``hem_cover_ground``.
+``hem_ground_chk`` and ``hem_cover_ground``. In a coverage run of the ten
+tests of ``ground_unit.list`` (``dv/run_tests.py --sim verilator --coverage``)
+every point of ``hem_cover_ground`` is hit. ``GND_STATUS.BUSY`` is checked
+only once a pass of the frame has scanned, because the interface gives it from
+the first ground pass, and a frame without one may keep it low during its fused
+job.
 
 The fused job's own arithmetic and the plane jobs run on the engine, so this
 testbench checks the unit's use of their results, not the results. The held
