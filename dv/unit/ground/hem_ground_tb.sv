@@ -347,6 +347,22 @@ module hem_ground_tb;
         else passed = passed + 1;
     endtask
 
+    // Compare every read-out and road word by name
+    task automatic check_readouts(input string when);
+        string sensor_names[7] = '{"G_HEIGHT", "G_SLOPE_X", "G_SLOPE_Y", "G_STAT", "G_FLAGS", "G_VAR", "G_HEIGHT_ERR"};
+        string road_names[10] = '{"ROAD_HEIGHT", "ROAD_SLOPE_X", "ROAD_SLOPE_Y", "ROAD_STAT", "ROAD_VAR_H", "ROAD_VAR_X",
+                                  "ROAD_COV_XY", "ROAD_VAR_Y", "ROAD_MEAN_X", "ROAD_MEAN_Y"};
+        for (int s = 0; s < S; s++) begin
+            for (int word = 0; word < 7; word++) begin
+                check_field($sformatf("%s of sensor %0d %s", sensor_names[word], s, when),
+                            gnd_readout[224*s+32*word+:32], x_readout[224*s+32*word+:32]);
+            end
+        end
+        for (int word = 0; word < 10; word++) begin
+            check_field($sformatf("%s %s", road_names[word], when), gnd_road[32*word+:32], x_road[32*word+:32]);
+        end
+    endtask
+
     // -----------------------------------------------------------------------
     // Store: ground scan port of the GROUND half, two cycles
 
@@ -654,8 +670,7 @@ module hem_ground_tb;
                 if (!f_ground) fail("gnd_fused_done in a frame that is not a ground frame");
                 if (jobs_answered != job_total)
                     fail($sformatf("gnd_fused_done after %0d of %0d jobs", jobs_answered, job_total));
-                check_field("read-outs at gnd_fused_done", gnd_readout, x_readout);
-                check_field("road words at gnd_fused_done", gnd_road, x_road);
+                check_readouts("at gnd_fused_done");
                 check_field("GND_STATUS.GATED at gnd_fused_done", gnd_status[2], x_status[2]);
                 check_field("gnd_cal_rows at gnd_fused_done", gnd_cal_rows, x_cal_rows);
             end
@@ -934,8 +949,7 @@ module hem_ground_tb;
         check_field("GND_FRAMES increments", inc_frames, x_frames);
         check_field("GND_GATED increments", inc_gated, x_gated);
         check_field("GND_WR_ERR increments", inc_wr_err, wr_err_expect);
-        check_field("read-outs at the end of the frame", gnd_readout, x_readout);
-        check_field("road words at the end of the frame", gnd_road, x_road);
+        check_readouts("at the end of the frame");
         check_field("GND_STATUS at the end of the frame", gnd_status, x_status);
         if (f_ground) check_field("gnd_cal_rows at the end of the frame", gnd_cal_rows, x_cal_rows);
         if (!f_ground) check_field("scan requests outside a ground frame", scans, 0);
