@@ -1288,7 +1288,9 @@ job the plane set and the held slopes of each plane in it. It checks the job
 fields stable while a job waits, ``GND_STATUS.BUSY`` while a job runs, and
 that the labels of a sensor start only after its last pass job. It compares
 each hand-over's fields, the ground valid bit, and for a valid plane the plane,
-the band and the window, and checks them stable to ``lab_done``. It checks
+the band and the window, and checks them stable to ``lab_done``. At each
+hand-over it also compares the sensor's ``G_HEIGHT`` to ``G_VAR`` and
+``G_FLAGS`` bits 4:0, which are written when the passes end. It checks
 ``gnd_half_take`` in every cycle, that ``gnd_ready`` is low exactly while the
 unit holds a sensor, that no scan request comes while no half is GROUND, and
 ``gnd_active`` and ``gnd_rec_en`` in every cycle. At ``gnd_fused_done`` and at

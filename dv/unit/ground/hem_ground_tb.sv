@@ -550,6 +550,14 @@ module hem_ground_tb;
                 end
                 if (f_ground && s_run[sensor] && jobs_answered <= s_last_job[sensor])
                     fail($sformatf("labels of sensor %0d start before its last pass job ends", sensor));
+
+                // Plane read-outs written when the passes end
+                check_field($sformatf("G_HEIGHT to G_STAT of sensor %0d at its hand-over", sensor),
+                            gnd_readout[224*sensor+:128], x_readout[224*sensor+:128]);
+                check_field($sformatf("G_FLAGS bits 4:0 of sensor %0d at its hand-over", sensor),
+                            gnd_readout[224*sensor+128+:5], x_readout[224*sensor+128+:5]);
+                check_field($sformatf("G_VAR of sensor %0d at its hand-over", sensor),
+                            gnd_readout[224*sensor+160+:32], x_readout[224*sensor+160+:32]);
                 lab_ready <= 1'b0;
                 labeler_busy <= 1'b1;
                 labeler_wait = $urandom_range(1, labeler_latency_max);
