@@ -672,9 +672,11 @@ module hem_tb_top;
           string where;
           string what;
           if (kind == "label") where = $sformatf("sensor %0d label %0d", sensor, index);
+          else if (kind == "ground") where = $sformatf("ground record beat %0d word %0d", sensor, index);
           else where = $sformatf("ego word %0d", index);
           if (missing) what = $sformatf("not written (expected 0x%08h)", expected);
           else if (kind == "label") what = label_fields(expected, got);
+          else if (kind == "ground") what = $sformatf("expected 0x%08h got 0x%08h", expected, got);
           else what = ego_fields(index, expected, got);
           $display("[%0t] MISMATCH %s at 0x%010h: %s", $time, where, addr, what);
         end

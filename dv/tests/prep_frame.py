@@ -188,16 +188,20 @@ def parse_errors(scene, text):
 
 
 def expected_words(result, ego_addr):
-    """Expected writes as named 32-bit words, labels in sensor order, then the ego record."""
+    """Expected writes as named 32-bit words, labels in sensor order, then the ground and ego records."""
     words = {}
     for addr, value in result.writes.items():
         word = words.setdefault(addr & ~3, [0, 0])
         word[0] |= value << (8 * (addr & 3))
         word[1] |= 1 << (addr & 3)
     named = []
+    record = getattr(result, "ground_record", None)
     for addr, (value, mask) in words.items():
         if ego_addr <= addr < ego_addr + 128:
             named.append(("ego", 0, (addr - ego_addr) // 4, addr, value, mask))
+            continue
+        if record is not None and record[0] <= addr < record[0] + 16 * len(record[1]):
+            named.append(("ground", (addr - record[0]) // 16, (addr - record[0]) % 16 // 4, addr, value, mask))
             continue
         for sensor in sorted(result.label_addr, reverse=True):
             base = result.label_addr[sensor]
@@ -206,7 +210,7 @@ def expected_words(result, ego_addr):
                 break
         else:
             named.append(("other", 0, 0, addr, value, mask))
-    order = {"label": 0, "ego": 1, "other": 2}
+    order = {"label": 0, "ground": 1, "ego": 2, "other": 3}
     named.sort(key=lambda item: (order[item[0]], item[1], item[2], item[3]))
     return named
 
