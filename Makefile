@@ -75,11 +75,11 @@ ELAB_FILES ?= rtl/hem_top.f
 
 COVERAGE_MIN ?= 90
 
-.PHONY: venv kf-accuracy cal-accuracy cal-accuracy-short mutant-proofs model-test robustness accuracy help lint lint-unit filelist-check test test-long elab elab-unit coverage formal mutants synth synth-unit netlist-sim pnr pnr-unit pnr-flow equiv equiv-unit clean
+.PHONY: venv kf-accuracy cal-accuracy cal-accuracy-short ground-accuracy ground-accuracy-short mutant-proofs model-test robustness accuracy help lint lint-unit filelist-check test test-long elab elab-unit coverage formal mutants synth synth-unit netlist-sim pnr pnr-unit pnr-flow equiv equiv-unit clean
 
 help:
 	@echo "CI runs: make lint elab mutants mutant-proofs test coverage formal"
-	@echo "Targets: lint lint-unit UNIT=m test test-long elab elab-unit UNIT=m coverage formal mutants mutant-proofs robustness accuracy kf-accuracy cal-accuracy cal-accuracy-short synth synth-unit UNIT=m netlist-sim pnr pnr-unit UNIT=m equiv equiv-unit UNIT=m clean filelist-check"
+	@echo "Targets: lint lint-unit UNIT=m test test-long elab elab-unit UNIT=m coverage formal mutants mutant-proofs robustness accuracy kf-accuracy cal-accuracy cal-accuracy-short ground-accuracy ground-accuracy-short synth synth-unit UNIT=m netlist-sim pnr pnr-unit UNIT=m equiv equiv-unit UNIT=m clean filelist-check"
 
 # Virtual environment with the Python packages of the model and the tests. It sees
 # the interpreter's own packages too, and pip writes only into build/venv.
@@ -134,7 +134,7 @@ lint-unit:
 	@$(SLANG_LINT) -y rtl -y rtl/macros --libext .v rtl/$(UNIT).v --top $(UNIT)
 	@echo "lint-unit: $(UNIT) passed"
 
-test: model-test cal-accuracy-short
+test: model-test cal-accuracy-short ground-accuracy-short
 	$(PYTHON) dv/run_tests.py --group ci --sim $(SIM) -j $(JOBS)
 
 # Self-checks of the reference model, independent of the RTL
@@ -167,6 +167,14 @@ cal-accuracy:
 
 cal-accuracy-short:
 	$(PYTHON) dv/model/cal_accuracy.py --short
+
+# Ground plane figures over generated road drives: road plane against the truth, planes against float64,
+# GROUND bits, and mount errors corrected by the ground rows
+ground-accuracy:
+	$(PYTHON) dv/model/ground_accuracy.py
+
+ground-accuracy-short:
+	$(PYTHON) dv/model/ground_accuracy.py --short --jobs 1
 
 # Ego-speed and label figures of the RTL and the model over generated scenes, 50 frames per simulation
 robustness:

@@ -355,14 +355,14 @@ def run_job(job):
     return kind, seed, describe(scene), checks, notes
 
 
-def known_failures():
-    """Checks listed as known failures, as 'KIND:SEED:CHECK' -> reason."""
+def known_failures(prefix=KNOWN_PREFIX):
+    """Checks listed as known failures under a prefix, as 'KIND:SEED:CHECK' -> reason."""
     known = {}
     if KNOWN_FILE.exists():
         for line in KNOWN_FILE.read_text().splitlines():
             words = line.split("#", 1)[0].split(None, 1)
-            if words and words[0].startswith(KNOWN_PREFIX):
-                known[words[0][len(KNOWN_PREFIX):]] = words[1] if len(words) > 1 else ""
+            if words and words[0].startswith(prefix):
+                known[words[0][len(prefix):]] = words[1] if len(words) > 1 else ""
     return known
 
 
