@@ -60,7 +60,7 @@ for _index, _name in enumerate(ground.ROAD_WORDS):
     NAMES[ground.ROAD_BASE + 4 * _index] = _name
 READ_ONLY = sorted(offset for offset in NAMES if offset >= ground.G_BASE or offset == ground.GND_STATUS)
 
-FLOW_KEYS = ("flow", "seed", "kind", "layout", "frames", "every", "bus", "buses", "cal", "gnd", "mode", "expect",
+FLOW_KEYS = ("flow", "seed", "kind", "layout", "frames", "first", "every", "bus", "buses", "cal", "gnd", "mode", "expect",
              "regs", "sensor", "at", "wall", "road_range", "speed", "errors")
 
 
@@ -125,9 +125,9 @@ class Drive(prep_cal.Drive):
         kind = options.get("kind", "level")
         seed = int(options.get("seed", "1"))
         self.every = int(options.get("every", "1"))
-        self.first = 0
+        self.first = int(options.get("first", "0"))
         frames = max(count or 0, int(options.get("frames", "3")))
-        overrides = {"duration": (self.every * frames + 1) / gs.FRAME_RATE}
+        overrides = {"duration": (self.first + self.every * frames + 1) / gs.FRAME_RATE}
         if "layout" in options:
             overrides["layout"] = options["layout"]
         if "road_range" in options:
@@ -145,15 +145,18 @@ class Drive(prep_cal.Drive):
         print(f"prep_ground: scene {kind} seed {seed}, {self.sensors} radars, errors {self.drive.errors}",
               flush=True)
 
+    def number(self, index):
+        return self.first + self.every * index
+
     def frame(self, index):
-        regs, mem, _ = self.drive.frame_input(self.every * index)
+        regs, mem, _ = self.drive.frame_input(self.number(index))
         if index % 2:
             regs, mem = prep_cal.relocate(regs, mem, prep_cal.BANK_OFFSET)
         return regs, mem
 
     def describe(self, index):
-        state = self.drive.state(self.every * index)
-        return f"{self.kind} frame {self.every * index} at {state['time']:.2f} s, speed {state['speed']:.1f} m/s, " \
+        state = self.drive.state(self.number(index))
+        return f"{self.kind} frame {self.number(index)} at {state['time']:.2f} s, speed {state['speed']:.1f} m/s, " \
                f"body pitch {state['pitch'] / gs.DEG:.2f} deg roll {state['roll'] / gs.DEG:.2f} deg"
 
 
@@ -228,10 +231,10 @@ class Bench(prep_cal.Bench):
             self.read(offset, value)
 
 
-def frame_regs(bench, drive, index, options, gnd_ctrl=GND_ON, cal_ctrl=None, changes=None):
+def frame_regs(bench, drive, index, options, gnd_ctrl=GND_ON, cal_ctrl=False, changes=None):
     """Registers and memory of a drive frame with the test's ground and calibration settings."""
     regs, mem = drive.frame(index)
-    ctrl = prep_cal.cal_ctrl(options, "none") if cal_ctrl is None else cal_ctrl
+    ctrl = sequence_of(options, "cal", index + 1, "none")[index] if cal_ctrl is False else cal_ctrl
     if ctrl is not None:
         regs.update(bench.cal_settings(ctrl))
     regs.update(bench.ground_settings(gnd_ctrl, register_changes(options.get("regs"))))
@@ -262,6 +265,9 @@ def expect(options, results):
     suspect:S    sensor S is marked suspect in some frame
     invalid      no sensor has a valid final plane in any frame
     held         some final plane holds a slope
+    gated        some frame fails the frame gate, and its step has no ground rows
+    rejects      some ground rows are rejected at GND_CAL_GATE (G_CAL bits 31:16)
+    seed_clear   some sensor returns to the nominal plane after a START that changes whether corrections apply
     """
     for item in filter(None, options.get("expect", "").split(",")):
         parts = item.split(":")
@@ -287,6 +293,21 @@ def expect(options, results):
         elif parts[0] == "held":
             require(any(ground_flags(result, sensor) & (ground.FLAG_HELD_X | ground.FLAG_HELD_Y)
                         for result in results for sensor in range(SENSORS)), "no held slope")
+        elif parts[0] == "gated":
+            gated = [result for result in results if result.ground_readouts[ground.GND_STATUS] & 0x4]
+            require(gated and not any(prep_cal.cal_flags(result, sensor) & (cal.FLAG_GND_UPDATED | cal.FLAG_GND_GATED)
+                                      for result in gated if result.cal_step is not None
+                                      for sensor in range(len(result.sensors))), "no gated frame without rows")
+        elif parts[0] == "rejects":
+            require(any(result.ground_readouts[ground.G_BASE + ground.G_STRIDE * sensor + ground.G_CAL] >> 16
+                        for result in results for sensor in range(SENSORS)), "no ground row rejected")
+        elif parts[0] == "seed_clear":
+            applied = [result.cal_setup.apply for result in results]
+            require(any(applied[index] != applied[index - 1] and any(
+                ground_flags(results[index], sensor) & ground.FLAG_SEED_NOMINAL
+                and not ground_flags(results[index - 1], sensor) & ground.FLAG_SEED_NOMINAL
+                and any(results[index].cal_setup.corr[sensor]) for sensor in range(SENSORS))
+                for index in range(1, len(results))), "no seed cleared by a change of applied corrections")
         else:
             raise SystemExit(f"prep_ground: unknown expectation {item}")
 
@@ -295,10 +316,15 @@ def expect(options, results):
 # Flows
 
 
-def gnd_sequence(options, frames):
-    """GND_CTRL bits 1:0 of each frame: +gnd=3,3,0,1 repeats its last value."""
-    values = [int(text, 0) for text in options.get("gnd", "3").split(",")]
+def sequence_of(options, key, frames, default):
+    """Values of each frame: +key=3,3,0,1 repeats its last value, and 'none' stands for None."""
+    values = [None if text == "none" else int(text, 0) for text in options.get(key, default).split(",")]
     return [values[min(index, len(values) - 1)] for index in range(frames)]
+
+
+def gnd_sequence(options, frames):
+    """GND_CTRL bits 1:0 of each frame."""
+    return sequence_of(options, "gnd", frames, "3")
 
 
 def drive_flow(bench, options):
@@ -307,9 +333,12 @@ def drive_flow(bench, options):
     bench.timing(options.get("bus", "random"))
     frames = int(options.get("frames", "3"))
     results = []
-    for index, gnd_ctrl in enumerate(gnd_sequence(options, frames)):
-        regs, mem = frame_regs(bench, drive, index, options, gnd_ctrl)
+    sequence = zip(gnd_sequence(options, frames), sequence_of(options, "cal", frames, "none"))
+    for index, (gnd_ctrl, cal_ctrl) in enumerate(sequence):
+        regs, mem = frame_regs(bench, drive, index, options, gnd_ctrl, cal_ctrl)
         text = f"{drive.describe(index)}, GND_CTRL bits 0b{gnd_ctrl:02b}"
+        if cal_ctrl is not None:
+            text += f", CAL_CTRL bits 0b{cal_ctrl:03b}"
         results.append(bench.frame(regs, mem, text))
     expect(options, results)
     return drive, results
@@ -546,6 +575,55 @@ def regs_flow(bench, options):
     require(not results[2].ground_readouts[ground.GND_STATUS] & 0x4, "the next frame was gated too")
 
 
+def seed_hold_flow(bench, options):
+    """SEED_HOLD 2: one frame without a valid plane keeps the seeds, two in a row drop them."""
+    drive = Drive(options, 7)
+    bench.timing(options.get("bus", "random"))
+    hold = {ground.GND_CTRL: (RESET[ground.GND_CTRL] & ~0xF0003) | (2 << 16) | GND_ON}
+    starve = dict(hold)
+    starve[ground.GND_FIT] = (RESET[ground.GND_FIT] & 0xFFFF) | (0xFFF << 16)
+    plan = (hold, hold, starve, hold, starve, starve, hold)
+    results = []
+    for index, changes in enumerate(plan):
+        regs, mem = frame_regs(bench, drive, index, options, changes=changes)
+        text = ", GND_MIN_COUNT 4,095" if changes is starve else ""
+        results.append(bench.frame(regs, mem, f"{drive.describe(index)}, SEED_HOLD 2{text}"))
+    flags = [ground_flags(result, 0) for result in results]
+    print(f"prep_ground: G_FLAGS of sensor 0: {[hex(flag) for flag in flags]}", flush=True)
+    require(not flags[3] & ground.FLAG_SEED_NOMINAL and flags[6] & ground.FLAG_SEED_NOMINAL
+            and flags[3] & ground.FLAG_VALID and not flags[2] & ground.FLAG_VALID,
+            "the seed is not kept after one miss and dropped after two")
+
+
+def busy_flow(bench, options):
+    """A START while the ground passes or jobs run is ignored and counted."""
+    drive = Drive(options)
+    bench.timing(options.get("bus", "random"))
+    for index in range(int(options.get("frames", "2"))):
+        regs, mem = frame_regs(bench, drive, index, options)
+        result = bench.prepare(regs, mem, drive.describe(index) + ", START while GND_STATUS.BUSY")
+        bench.start(result)
+        bench.add(f"poll {ground.GND_STATUS:03x} {STATUS_BUSY:08x} {STATUS_BUSY:08x} {prep_cal.LIMIT}")
+        bench.write(prep_frame.CTRL, 1)
+        bench.read(prep_frame.STATUS, 0x5, 0x5)
+        bench.read(prep_frame.ERR_BUSY, 1)
+        bench.wait_frame(result)
+        result.readouts[prep_frame.STATUS] |= 0x4
+        result.readouts[prep_frame.ERR_BUSY] = 1
+        irq = prep_cal.IRQ_FRAME_DONE | 0x2 | (prep_cal.IRQ_AXI_ERR if result.readouts[prep_frame.STATUS] & 0x8 else 0)
+        bench.check(result, irq=irq | (prep_cal.IRQ_CAL_DONE if result.calibrating else 0))
+
+
+def at_once_flow(bench, options):
+    """STARTs at once after FRAME_DONE of a ground frame, while its calibration step runs."""
+    drive = Drive(options)
+    bench.timing(options.get("bus", "random"))
+    for index in range(0, int(options.get("frames", "4")), 2):
+        first = bench.prepare(*frame_regs(bench, drive, index, options), drive.describe(index))
+        bench.start(first)
+        bench.at_once(first, *frame_regs(bench, drive, index + 1, options), drive.describe(index + 1))
+
+
 FLOWS = {
     "drive": drive_flow,
     "sensor2d": sensor2d_flow,
@@ -556,6 +634,9 @@ FLOWS = {
     "reset": reset_flow,
     "illegal": illegal_flow,
     "regs": regs_flow,
+    "seed_hold": seed_hold_flow,
+    "busy": busy_flow,
+    "at_once": at_once_flow,
 }
 
 
