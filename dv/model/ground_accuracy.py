@@ -46,8 +46,9 @@ ROAD_DRIVES = {
             ("loaded", 16), ("roll_errors", 17)),
 }
 SHORT_FRAMES = 60
-# Calibration drives: pitch and roll errors up to 2 degrees drawn on fewer than half of the radars
-CAL_DRIVES = (("four", 21), ("six", 22))
+# Calibration drives as (kind, layout, seed): pitch and roll errors up to 2 degrees drawn on fewer than half
+# of the radars (kind None), a loaded body with one radar off by 2 degrees in pitch, and a standstill
+CAL_DRIVES = ((None, "four", 21), (None, "six", 22), ("loaded_pitched", "four", 23), ("standstill", "six", 24))
 
 KNOWN_PREFIX = "ground_accuracy:"
 
@@ -138,9 +139,11 @@ def run_road(job):
 
 def run_calibration(job):
     """A drive of CAL_SECONDS with the step and the correction on; corrections and height averages at its end."""
-    layout, seed, frames = job
+    kind, layout, seed, frames = job
     began = time.time()
-    drive = gs.generate(seed=seed, layout=layout, duration=(frames + 1) / gs.FRAME_RATE)
+    duration = (frames + 1) / gs.FRAME_RATE
+    drive = gs.scene(kind, seed, layout=layout, duration=duration) if kind else \
+        gs.generate(seed=seed, layout=layout, duration=duration)
     state = monitor = cal_state = None
     result = truth = None
     for number in range(frames):
@@ -200,7 +203,8 @@ def road_checks(layout, outcomes, frames):
 
 
 def calibration_checks(outcome):
-    layout, seed, _ = outcome["job"]
+    kind, layout, seed, _ = outcome["job"]
+    layout = f"{kind}:{layout}" if kind else layout
     checks = []
     for sensor, (error, correction) in enumerate(zip(outcome["errors"], outcome["corrections"])):
         misaligned = any(error[1:])
@@ -260,10 +264,11 @@ def main():
 
         if not args.short:
             count = int(round(CAL_SECONDS * gs.FRAME_RATE))
-            for outcome in pool.imap_unordered(run_calibration, [(layout, seed, count) for layout, seed in CAL_DRIVES]):
-                layout, seed, _ = outcome["job"]
-                print(f"calibration, {layout} radars, seed {seed}, {count} frames in {outcome['seconds']:.0f} s",
-                      flush=True)
+            jobs = [(kind, layout, seed, count) for kind, layout, seed in CAL_DRIVES]
+            for outcome in pool.imap_unordered(run_calibration, jobs):
+                kind, layout, seed, _ = outcome["job"]
+                print(f"calibration, {kind or 'drawn errors'}, {layout} radars, seed {seed}, {count} frames in "
+                      f"{outcome['seconds']:.0f} s", flush=True)
                 report(calibration_checks(outcome), known, counts, args.short)
     print(f"ground_accuracy: {time.time() - began:.0f} s, {counts['known']} known failures")
     print(f"{counts['passed']} passed, {counts['failed']} failed")
