@@ -14,10 +14,12 @@ from model import cal, cal_float, emf, ground, hem_model  # noqa: E402
 from model import ground_float as gf  # noqa: E402
 from model import ground_scenes as gs  # noqa: E402
 from model import registers as reg  # noqa: E402
+from model.cal_accuracy import known_failures  # noqa: E402
 from model.selftest import RESULTS, check  # noqa: E402
 
 DEG = math.pi / 180.0
 NOISE = 4 * 2.0 ** -14
+KNOWN_PREFIX = "ground_selftest:"
 
 # Plane accuracy of the bit-accurate jobs against float64
 SLOPE_LIMIT = 0.005 * DEG
@@ -27,6 +29,19 @@ HEIGHT_LIMIT = 0.002
 TARGET_SCENES = (("level", 1, 0), ("pitched", 2, 0), ("front_pitch_rail", 1, 0), ("loaded_pitched", 3, 0),
                  ("standstill", 4, 0), ("braking", 5, 40), ("roll_errors", 6, 0))
 WARM = 3
+
+
+KNOWN = known_failures(KNOWN_PREFIX)
+
+
+def check_listed(name, condition, detail=""):
+    """check, except that a failing check listed as a known failure is reported without failing."""
+    if not condition and name in KNOWN:
+        print(f"KNOWN {name} {detail} (known failure {KNOWN_PREFIX}{name})", flush=True)
+        return
+    if condition and name in KNOWN:
+        detail += f", listed as known failure {KNOWN_PREFIX}{name}"
+    check(name, condition, detail)
 
 
 def ground_regs(regs, **fields):
@@ -454,6 +469,37 @@ def test_suspects_heavy_plane():
                  f"radars off {off}, suspects {fused['suspects']}, road plane off by {error / DEG:.3f} deg")
 
 
+def test_braking_gate():
+    """Hard braking pitches the body: frames whose road plane has left its running mean give no ground rows."""
+    drive = gs.scene("braking", 5)
+    numbers = list(range(0, 48, 4))
+    results = run_sequence(drive, numbers)
+    pitched = []
+    for number, result in zip(numbers, results):
+        slope = drive.frame_truth(number)["road"][1]
+        if abs(slope) > 0.6 * DEG:
+            rows = any(flags & ground.FLAG_ROWS for flags in result.ground_state.flags)
+            pitched.append(not result.ground["passed"] and not rows
+                           and result.ground_readouts[ground.GND_STATUS] & 0x4)
+    passed = [result.ground["passed"] for result in results]
+    check("braking_frame_gate", pitched and all(pitched) and passed[0],
+          f"{len(pitched)} frames with the body pitched over 0.6 degree, all gated: {all(pitched)}; gate passed "
+          f"by frame {passed}")
+
+
+def test_ramp_rows():
+    """A grade change 15 m ahead, correct mounts: no radar takes a pitch or roll correction from it."""
+    drive = gs.scene("ramp", 1)
+    results = run_sequence(drive, range(4), lambda index: {reg.CAL_CTRL: 0x803})
+    values = estimates(results[-1], len(drive.layout))
+    largest = max(max(abs(value) for value in estimate[1:]) for estimate in values)
+    worst = max(range(len(values)), key=lambda s: max(abs(value) for value in values[s][1:]))
+    check_listed("ramp_rows", largest < 0.1,
+                 f"largest pitch or roll estimate {largest:.3f} deg (radar {worst}) after {len(results)} frames, "
+                 f"suspects {results[-1].ground['fused']['suspects']}, frame gate passed "
+                 f"{[result.ground['passed'] for result in results]}")
+
+
 def test_no_road():
     drive, regs, mem, truth, detections, result = run_scene("no_road", 1)
     fits = result.ground["fits"]
@@ -467,10 +513,23 @@ def test_no_road():
           f"valid planes from furniture alone: {valid}, flags "
           + " ".join(f"{result.ground_state.flags[s]:02x}" for s in range(len(fits))))
 
+    # Record of a frame without planes: flags and height averages only
+    regs = ground_regs(regs, ctrl=0x44603, gnd_rec_addr_lo=0x9000, gnd_rec_addr_hi=0x10)
+    result = ground.run_frame(regs, mem, 1)
+    beats = result.ground_record[1]
+    words = result.ground_readouts
+    ok = beats[0] == 0 and beats[1] == 0 and words[ground.GND_STATUS] == 0x4
+    for sensor in range(len(fits)):
+        if sensor in valid:
+            continue
+        flags = words[ground.G_BASE + ground.G_STRIDE * sensor + ground.G_FLAGS]
+        ok = ok and beats[2 + sensor] == flags << 24 and flags & (ground.FLAG_RUN | ground.FLAG_VALID) == 1
+    check("no_road_record", ok, f"{len(beats)} beats, GND_STATUS 0x{words[ground.GND_STATUS]:x}")
+
 
 def test_record_and_errors():
     drive, regs, mem, truth, detections = scene_frame("level", 2)
-    regs = ground_regs(regs, ctrl=0x4603, gnd_rec_addr_lo=0x9000, gnd_rec_addr_hi=0x10)
+    regs = ground_regs(regs, ctrl=0x44603, gnd_rec_addr_lo=0x9000, gnd_rec_addr_hi=0x10)
     result = ground.run_frame(regs, mem, 1)
     address, beats = result.ground_record
     words = result.ground_readouts
@@ -615,6 +674,8 @@ def main():
     test_seed_hold()
     test_seed_clear_on_apply()
     test_suspects_heavy_plane()
+    test_braking_gate()
+    test_ramp_rows()
     test_no_road()
     test_record_and_errors()
     test_clears()
