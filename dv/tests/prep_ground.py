@@ -267,6 +267,7 @@ def expect(options, results):
     held         some final plane holds a slope
     gated        some frame fails the frame gate, and its step has no ground rows
     rejects      some ground rows are rejected at GND_CAL_GATE (G_CAL bits 31:16)
+    seeded:S     sensor S has a valid plane from its own seed (SEED_NOMINAL clear) in the last frame
     seed_clear   some sensor returns to the nominal plane after a START that changes whether corrections apply
     """
     for item in filter(None, options.get("expect", "").split(",")):
@@ -293,6 +294,10 @@ def expect(options, results):
         elif parts[0] == "held":
             require(any(ground_flags(result, sensor) & (ground.FLAG_HELD_X | ground.FLAG_HELD_Y)
                         for result in results for sensor in range(SENSORS)), "no held slope")
+        elif parts[0] == "seeded":
+            flags = ground_flags(results[-1], int(parts[1]))
+            require(flags & ground.FLAG_VALID and not flags & ground.FLAG_SEED_NOMINAL,
+                    f"sensor {parts[1]} does not follow its own seed")
         elif parts[0] == "gated":
             gated = [result for result in results if result.ground_readouts[ground.GND_STATUS] & 0x4]
             require(gated and not any(prep_cal.cal_flags(result, sensor) & (cal.FLAG_GND_UPDATED | cal.FLAG_GND_GATED)
