@@ -41,9 +41,9 @@ ELEVATION_NOISE = gs.GroundOptions().el_noise * DEG
 # Road drives of each layout: (kind, seed); every drive gives its share of the frames
 ROAD_DRIVES = {
     "four": (("loaded", 1), ("loaded_pitched", 2), ("roll_errors", 3), ("level", 4), ("pitched", 5),
-             ("braking", 6), ("standstill", 7)),
+             ("braking", 6), ("standstill", 7), ("narrow", 8)),
     "six": (("level", 11), ("pitched", 12), ("braking", 13), ("standstill", 14), ("pitched", 15),
-            ("loaded", 16), ("roll_errors", 17)),
+            ("loaded", 16), ("roll_errors", 17), ("narrow", 18)),
 }
 SHORT_FRAMES = 60
 # Calibration drives as (kind, layout, seed): pitch and roll errors up to 2 degrees drawn on fewer than half
@@ -169,6 +169,11 @@ def run_calibration(job):
 # Checks
 
 
+def plane_within(planes):
+    return (planes[:, 0] <= PLANE_HEIGHT_TARGET) & (planes[:, 1] <= PLANE_SLOPE_TARGET) \
+        & (planes[:, 2] <= PLANE_SLOPE_TARGET)
+
+
 def road_checks(layout, outcomes, frames):
     checks = []
     roads = [value for outcome in outcomes for value in outcome["roads"]]
@@ -179,19 +184,32 @@ def road_checks(layout, outcomes, frames):
                                       & (np.abs(valid[:, 1]) <= ROAD_SLOPE_TARGET)
                                       & (np.abs(valid[:, 2]) <= ROAD_HEIGHT_TARGET)))
     share = within / max(1, len(roads))
+    outside = {}
+    for outcome in outcomes:
+        kept = [value for value in outcome["roads"] if value is not None]
+        if kept:
+            values = np.abs(np.array(kept))
+            count = int(np.count_nonzero((values[:, 0] > ROAD_SLOPE_TARGET) | (values[:, 1] > ROAD_SLOPE_TARGET)
+                                         | (values[:, 2] > ROAD_HEIGHT_TARGET)))
+            if count:
+                outside[f"{outcome['job'][0]}:{outcome['job'][1]}"] = count
     worst = np.abs(valid).max(axis=0) if valid.size else (0.0, 0.0, 0.0)
     checks.append((f"{layout}:road_plane", len(roads) >= frames and share >= ROAD_SHARE,
                    f"{within} of {len(roads)} frames ({100 * share:.1f} %) within {ROAD_SLOPE_TARGET} deg and "
                    f"{100 * ROAD_HEIGHT_TARGET:.0f} cm, {len(roads) - len(valid)} without a road plane with both "
-                   f"slopes, worst pitch {worst[0]:.3f} roll {worst[1]:.3f} deg height {100 * worst[2]:.1f} cm"))
+                   f"slopes, worst pitch {worst[0]:.3f} roll {worst[1]:.3f} deg height {100 * worst[2]:.1f} cm"
+                   + ("".join(f", {count} outside in {name}" for name, count in sorted(outside.items())))))
 
     planes = np.array([value for outcome in outcomes for value in outcome["planes"]])
-    good = int(np.count_nonzero((planes[:, 0] <= PLANE_HEIGHT_TARGET) & (planes[:, 1] <= PLANE_SLOPE_TARGET)
-                                & (planes[:, 2] <= PLANE_SLOPE_TARGET))) if planes.size else 0
+    good = int(np.count_nonzero(plane_within(planes))) if planes.size else 0
+    misses = {f"{outcome['job'][0]}:{outcome['job'][1]}": int(np.count_nonzero(~plane_within(np.array(outcome["planes"]))))
+              for outcome in outcomes if outcome["planes"]}
+    missed = ", ".join(f"{count} in {name}" for name, count in sorted(misses.items()) if count)
     checks.append((f"{layout}:planes_float64", planes.size > 0 and good == len(planes),
                    f"{good} of {len(planes)} planes within {PLANE_SLOPE_TARGET} deg and "
                    f"{1000 * PLANE_HEIGHT_TARGET:.0f} mm, worst h {1000 * planes[:, 0].max():.2f} mm, "
-                   f"a {planes[:, 1].max():.5f}, b {planes[:, 2].max():.5f} deg" if planes.size else "no plane"))
+                   f"a {planes[:, 1].max():.5f}, b {planes[:, 2].max():.5f} deg"
+                   + (f", beyond: {missed}" if missed else "") if planes.size else "no plane"))
 
     right = sum(outcome["labels"][0] for outcome in outcomes)
     scored = sum(outcome["labels"][1] for outcome in outcomes)
