@@ -1047,6 +1047,237 @@ Both files enter ``dv/checkers/checkers.f`` when the top level instantiates
 ``hem_ground``, and the points enter ``dv/coverage/cover_points.txt`` once a
 listed test reaches them.
 
+Ground plane model and tests
+----------------------------
+
+The ground unit has its own bit-accurate model (``dv/model/ground.py``). Its
+``run_frame`` runs the frame model and, in a ground frame, adds the passes, the
+plane and fused jobs, the ``GROUND`` label bits, the ground rows of the
+calibration step and the ground record. Outside a ground frame it applies only
+the ground clears and read-out clears of the START. The ground state (seeds,
+miss counts, height averages, running means and counters) is carried from frame
+to frame like the monitor and calibration states. ``ground_float.py`` is the
+float64 reference, and ``ground_scenes.py`` generates road drives with curbs, a
+guardrail, clutter, movers, body attitude and mount errors, with their truth.
+
+Ground top-level tests
+~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tests/prep_ground.py`` prepares the ground tests of
+``dv/tests/lists/ground_top.list`` (ci group) and ``ground_long.list`` (long
+group). Each frame of a road drive is run through the ground model, with the
+calibration registers when the test calibrates, and the testbench compares:
+
+* every label, with the ``GROUND`` bit, and every word of the ground record
+  (reported as ground record beat and word) and of the ego record,
+* the burst order, with the ground record as one burst of 2 + ``SENSOR_COUNT``
+  beats after the last label burst, and the ego record address issued only
+  after the ground record's write response,
+* every frame read-out, every calibration read-out and the calibration
+  records in write order,
+* every ground read-out: ``GND_STATUS``, the three counters, the eight words
+  of each sensor and the ten road words.
+
+Expected values come from the model only. A test also checks on the model
+that its scene exercises the case it is named after (for example that a
+sensor had ground rows or was marked suspect) and stops otherwise. The ground
+record slot changes from frame to frame, so the captured address is checked
+too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``top_gnd_3d_6s``, ``top_gnd_3d_4s``
+     - Ground on in 3-D with six radars on a level road and with four radars
+       under a loaded body, three frames each, with valid road planes and
+       ``GROUND`` labels in every frame
+   * - ``top_gnd_2d``
+     - ``GND_EN`` and ``GREC_EN`` set with ``FIT3D`` clear: no ground work,
+       label bit 2 clear, no ground record, ground read-outs zero
+   * - ``top_gnd_sensor_2d``
+     - One radar's list flat in elevation, so its fit falls back to 2-D in a
+       ground frame: no ground fit for it (``G_FLAGS`` zero), planes for the
+       others
+   * - ``top_gnd_lists``
+     - A descriptor in error, an empty list, a list read error and every list
+       empty in ground frames, then the lists back
+   * - ``top_gnd_toggle``
+     - ``GND_CTRL`` bits 1:0 of 3, 3, 0, 1, 2 and 3 at successive STARTs on a
+       drive with a pitched radar: the seeds and averages kept through frames
+       that are not ground frames, records only with both bits set
+   * - ``top_gnd_cal_on``, ``top_gnd_cal_off``
+     - Calibration on (``CAL_CTRL`` 7, a radar off by 2 degrees in roll, with
+       ground rows) and off (6) in ground frames
+   * - ``top_gnd_no_road``
+     - A drive without road returns: no valid plane, no road plane
+   * - ``top_gnd_standstill``
+     - Four radars at standstill with the calibration on
+   * - ``top_gnd_g1_six_cal``
+     - Six radars, two of them mis-mounted and marked suspect, ground and
+       calibration on: the suspects keep their references and ground rows,
+       and the calibration read-outs, ``G_CAL`` and the records after each
+       step match
+   * - ``top_gnd_g2_determinism``
+     - One drive from reset under the fast, stall and random AXI timings: each
+       run against the model, and the written image and read-outs of every run
+       equal to the first
+   * - ``top_gnd_g3_loaded_pitched``
+     - A loaded body (pitch -0.3 degree) and one radar of four off by 2 degrees
+       in pitch, four frames with ground rows for it. Its convergence is a
+       figure of ``make ground-accuracy``
+   * - ``top_gnd_g4_pitched_rail``
+     - A front radar pitched by 2 degrees beside a guardrail 2 m to the side
+   * - ``top_gnd_g6_bresp``
+     - A write error on the ground record: ``FRAME_FLAGS`` bit 6 in the ego
+       record written after it, ``ERR_BRESP``, ``GND_WR_ERR``,
+       ``GND_STATUS.WR_ERR``, ``AXI_ERR``, and the status cleared at the next
+       START. Writes clear ``GND_WR_ERR`` and ``GND_FRAMES``
+   * - ``top_gnd_g7_full_window``
+     - ``GND_RANGE_MIN`` 0 and ``GND_RANGE_MAX`` 8,192 (64 m) with road returns
+       from 1 m to 70 m
+   * - ``top_gnd_g11_mount``
+     - ``HEIGHT_SHIFT`` 1, then ``MOUNT_Z`` of a sensor raised by 5 cm,
+       ``GROUND_Z`` set to -2 cm and a ``CAL_CLEAR`` bit: the seed, miss
+       count and height average of the sensor, and every height average at
+       the ``GROUND_Z`` change, cleared
+   * - ``top_gnd_reset_mid``
+     - Reset while ``GND_STATUS.BUSY`` is set, with an APB read in the first
+       cycle after reset and random initial values, then the ground reset
+       values and clean frames from the nominal planes
+   * - ``top_gnd_illegal``
+     - Each illegal ground setting (record address bit 4 or 6 with
+       ``GREC_EN``, ``GND_RANGE_MAX`` 8,193, ``GND_MIN_COUNT`` 3 and 0, and
+       ``GND_MIN_COUNT`` 3 in 2-D) refuses the START, and the same registers
+       with one field made legal run a frame
+   * - ``top_gnd_regs``
+     - Reset values and implemented bits of the ground configuration, byte
+       strobes, ``PSLVERR`` on writes to the read-outs and at unmapped
+       addresses, and a frame with ``GND_FRAME_GATE`` 0 that counts in
+       ``GND_GATED`` and sets ``GND_STATUS.GATED``, cleared by a write and by
+       the next frame
+   * - ``top_gnd_seed_hold``
+     - ``SEED_HOLD`` 2 with frames whose ``GND_MIN_COUNT`` 4,095 leaves no
+       valid plane: one miss keeps the seeds, two in a row drop them
+   * - ``top_gnd_corr_toggle``
+     - ``CORR_EN`` cleared and set again after corrections have moved: the
+       seeds of the corrected sensors return to the nominal plane
+   * - ``top_gnd_braking_gated``
+     - Hard braking moves the road plane out of the frame gate, and the step of
+       that frame has no ground rows
+   * - ``top_gnd_ramp``
+     - A grade change 15 m ahead, with the calibration on
+   * - ``top_gnd_cal_gate``
+     - ``GND_CAL_GATE`` 1: ground rows rejected and counted in ``G_CAL`` bits
+       31:16 and ``CAL_FLAGS`` bit 9
+   * - ``top_gnd_busy``
+     - A START while ``GND_STATUS.BUSY`` is set is ignored and counted
+   * - ``top_gnd_at_once``
+     - STARTs at once after ``FRAME_DONE`` of a ground frame while its
+       calibration step runs
+
+The long group adds ``top_gnd_determinism_six`` (six radars with the
+calibration under the three AXI timings), ``top_gnd_pitched_30s`` and
+``top_gnd_g3_loaded_30s`` (30 s drives, every 15th or 20th frame, with the
+correction on) and ``top_gnd_standstill_long``.
+
+Ground plane accuracy
+~~~~~~~~~~~~~~~~~~~~~
+
+``make ground-accuracy`` (``dv/model/ground_accuracy.py``) runs generated
+drives of ``ground_scenes.py`` through the bit-accurate model, with four and
+with six radars, and measures these targets:
+
+* the road plane's pitch and roll within 0.1 degree and its height within
+  3 cm of the truth in at least 95 % of 500 frames of each layout,
+* every valid final plane within 0.005 degree and 2 mm of a float64 fit of the
+  same candidates and weights,
+* the ``GROUND`` bit correct for at least 98 % of the stationary returns in the
+  window that lie within 1 σz of the road (bit set) or beyond 4 σz from it
+  (bit clear). σz is the height noise of a return, its range times the
+  scenes' elevation noise of 0.2 degree,
+* with the calibration and correction on, pitch and roll errors of up to
+  2 degrees on fewer than half of the radars corrected within 0.1 degree after
+  30 s, the correct radars' pitch and roll corrections within 0.05 degree,
+  and the height averages within 2 cm of the true height errors.
+
+The road frames come from eight drives per layout with the calibration off:
+level, pitched, loaded, roll errors, braking, standstill and a narrow sector
+of road returns, with a loaded body and a pitched radar as the eighth drive
+for four radars and a second pitched drive for six. The calibration figures come from four 30 s drives at 20 frames a second:
+drawn errors with four and with six radars, the loaded body with one radar off
+by 2 degrees in pitch (review case G3), and six radars at standstill.
+``make ground-accuracy-short`` runs two drives of 30 frames per layout for the
+first three targets, takes about 30 s on one core, and is part of
+``make test``. A figure that misses its target is listed in
+``dv/tests/known_failures.txt`` as ``ground_accuracy:NAME``. The RTL is not
+run by these targets. The top-level tests compare it bit for bit with the
+same model, frame by frame, so on the frames they run the RTL gives the
+model's figures.
+
+The figures below were measured by ``make ground-accuracy`` (bit-accurate
+model, 504 road frames a layout in eight drives, four 30 s calibration drives).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - Figure
+     - Target
+     - Result
+   * - Road plane, four radars
+     - 95 %
+     - 96.2 % of 504 frames. All 19 frames outside are in the narrow-sector
+       drive (worst 0.25 degree)
+   * - Road plane, six radars
+     - 95 %
+     - 96.8 % of 504 frames, all 16 outside in the narrow-sector drive (worst
+       0.20 degree)
+   * - Planes against float64, four radars
+     - every plane
+     - 1,997 of 2,011. The 14 beyond (worst 0.0095 degree) are in the
+       narrow-sector drive, a known issue
+   * - Planes against float64, six radars
+     - every plane
+     - 2,839 of 3,015. The 176 beyond (worst 0.052 degree) are in the
+       narrow-sector drive, a known issue
+   * - ``GROUND`` bits, four and six radars
+     - 98 %
+     - 98.49 % of 639,856 and 98.49 % of 960,064 returns
+   * - Mis-mounted radars after 30 s (drawn errors, loaded body,
+       standstill)
+     - 0.1 degree
+     - Six radars corrected, worst 0.037 degree (roll, four radars with
+       drawn errors)
+   * - Correct radars after 30 s
+     - 0.05 degree
+     - Worst correction 0.027 degree in 14 radars
+   * - Height averages after 30 s
+     - 2 cm
+     - Worst 0.8 cm
+
+The narrow-sector drive puts every road return within 2 degrees of the
+radar's boresight, so one slope of each plane is determined by the 2\ :sup:`-7`
+m coordinates of a thin strip. It is listed in ``dv/tests/known_failures.txt``
+with its figures.
+
+What is not tested:
+
+* The frame model's wrapping and unfolding index in the stationary test of a
+  pass (no ground test sets ``UNFOLD``).
+* Crowned roads and low curbs inside the band, which the specification lists
+  as limitations, are not measured apart from the ``GROUND`` figure. A grade
+  change ahead runs in ``top_gnd_ramp`` for three frames, and no figure
+  measures the mount correction it causes (a known issue of the model's
+  self-test, ``ramp_rows``).
+* The cycle counts of the passes and jobs at the top level, ``CAL_STATUS.BUSY``
+  while the step waits for the fused job, and a read of the road read-outs in
+  the cycle in which the fused job ends.
+* The ground tests have run in the project simulator only, not in Verilator
+  or on the netlist, and their cover points have not been collected.
+
 Cover points
 ------------
 
