@@ -1129,7 +1129,8 @@ too.
        in pitch, four frames with ground rows for it. Its convergence is a
        figure of ``make ground-accuracy``
    * - ``top_gnd_g4_pitched_rail``
-     - A front radar pitched by 2 degrees beside a guardrail 2 m to the side
+     - A front radar pitched by 2 degrees beside a guardrail 2 m to the side,
+       which follows its own road from its seed after the first frame
    * - ``top_gnd_g6_bresp``
      - A write error on the ground record: ``FRAME_FLAGS`` bit 6 in the ego
        record written after it, ``ERR_BRESP``, ``GND_WR_ERR``,
