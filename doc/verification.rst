@@ -1276,8 +1276,9 @@ What is not tested:
 * The cycle counts of the passes and jobs at the top level, ``CAL_STATUS.BUSY``
   while the step waits for the fused job, and a read of the road read-outs in
   the cycle in which the fused job ends.
-* The ground tests have run in the project simulator only, not in Verilator
-  or on the netlist, and their cover points have not been collected.
+* The ci ground tests have run in the project simulator and in Verilator,
+  the long ones in the project simulator only. None has run on the netlist,
+  and their line, branch and cover points have not been collected.
 
 Cover points
 ------------
