@@ -169,6 +169,8 @@ def main():
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--test", required=True, help="the test that should catch the faults")
     parser.add_argument("--table", type=Path, default=TABLE)
+    parser.add_argument("--first", type=int, default=1,
+                        help="lowest row number to give, which keeps apart the draws of parallel branches")
     options = parser.parse_args()
 
     files = sorted({ROOT / "rtl" / f"{options.unit}.v", *(ROOT / "rtl").glob(f"{options.unit}_*.v")})
@@ -190,6 +192,7 @@ def main():
 
     # Apply one operator from the fixed list to each line
     next_id = 1 + max((int(row["id"][1:]) for row in rows if row["id"][1:].isdigit()), default=0)
+    next_id = max(next_id, options.first)
     new_rows = []
     for kind, item in picked:
         file_name, number = item.rsplit(":", 1)
