@@ -52,6 +52,8 @@ def make_copy(row):
 
     # Plant the fault
     target = copy / row["file"]
+    if not target.is_file():
+        return None, f"{row['file']} no longer exists"
     lines = target.read_text().splitlines(keepends=True)
     # Find the drawn line, following it when later edits have moved it
     index = int(row["line"]) - 1
