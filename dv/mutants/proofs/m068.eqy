@@ -1,9 +1,7 @@
 # M068: wider zero padding above the calibration engine's solve matrix
 
 [gold]
-read_verilog -lib -I rtl/include rtl/hem_cal_regfile.v rtl/hem_cal_operands.v rtl/hem_cal_scoreboard.v
-read_verilog -lib -I rtl/include rtl/hem_fmul.v rtl/hem_fadd.v rtl/hem_frecip.v rtl/hem_fconv_in.v rtl/hem_fconv_out.v
-read_verilog -lib -I rtl/include rtl/hem_ldl.v
+read_verilog -lib -I rtl/include rtl/hem_cal_operands.v rtl/hem_float_engine.v
 read_verilog -I rtl/include rtl/hem_cal_engine.v
 prep -top hem_cal_engine
 memory_map
@@ -11,9 +9,7 @@ opt_clean
 
 [gate]
 exec -expect-return 0 -- python3 dv/mutants/proofs/plant.py dv/mutants/mutants.tsv M068 rtl/hem_cal_engine.v build/mut/planted/M068/hem_cal_engine.v
-read_verilog -lib -I rtl/include rtl/hem_cal_regfile.v rtl/hem_cal_operands.v rtl/hem_cal_scoreboard.v
-read_verilog -lib -I rtl/include rtl/hem_fmul.v rtl/hem_fadd.v rtl/hem_frecip.v rtl/hem_fconv_in.v rtl/hem_fconv_out.v
-read_verilog -lib -I rtl/include rtl/hem_ldl.v
+read_verilog -lib -I rtl/include rtl/hem_cal_operands.v rtl/hem_float_engine.v
 read_verilog -I rtl/include build/mut/planted/M068/hem_cal_engine.v
 prep -top hem_cal_engine
 memory_map
