@@ -2092,25 +2092,27 @@ row elaborates after all.
      - Rows
      - Rows by id
    * - Killed by its test
-     - 44
+     - 50
      - M001 to M004, M006 to M010, M013, M015, M017 to M019, M022,
        M024 to M032, M034 to M036, M039, M042, M045, M047, M048,
-       M049, M051, M053, M055, M056, M058, M060 to M063, M066, M067
+       M049, M051, M055, M056, M058, M060, M062, M063, M066, M067,
+       M082 to M085, M087 to M090
    * - Proved equivalent
      - 9
-     - M020, M037, M057 and M068 with eqy, M033, M038, M054, M064 and M065
-       with SymbiYosys miters
+     - M020, M037 and M068 with eqy, M033, M038, M054, M064, M065 and M081
+       with SymbiYosys miters (the job of M068 does not pass on the RTL with
+       the ground feature, see below)
    * - Waived
      - 2
      - M016 and M021, reset values whose bounded miters hold but whose
        unbounded proofs did not close
    * - Does not build (no-build)
-     - 7
+     - 8
      - M005, M023, M040, M041, M043 and M044 (inverted asynchronous reset),
-       M046 (endless loop)
+       M046 and M086 (endless loop)
    * - Total
-     - 62
-     - every row of the table, in 19 of the 21 units of ``units.txt``
+     - 69
+     - every row of the table, in 20 of the 22 units of ``units.txt``
        (``hem_cordic`` and ``hem_mount`` have no row), all of them run by
        ``make mutants``
 
@@ -2226,6 +2228,87 @@ ids of unit ``hem_cal``, ``-j 2``, in the project simulator. The run took
 M060 to M063, M066 and M067), 5 proved equivalent (M054, M057, M064, M065
 and M068), none waived and none failed. The whole ``make mutants`` was not
 run on this table.
+
+The ground unit's rows (M081 to M090, unit ``hem_ground``) were drawn with
+the same script over the six ``hem_ground`` files against ``ground_random``,
+five in control logic and five in data logic, and the draw was committed
+before its first run. The draw took its ids from M081 up (``--first 81``) to
+keep them apart from a parallel draw. The rows were run with
+``dv/mutants/run.py`` and their ids, ``-j 3``, in the project simulator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 40 20
+
+   * - Row
+     - Line
+     - Fault
+     - Outcome
+   * - M081
+     - ``hem_ground_sums.v`` 79
+     - reset value of ``sum_valid`` 1
+     - proved equivalent (``m081.sby``)
+   * - M082
+     - ``hem_ground.v`` 828
+     - ``gnd_job_enough`` AND made OR
+     - killed by ``hem_ground_chk`` (fused job with pass fields)
+   * - M083
+     - ``hem_ground_pass.v`` 166
+     - ``if (buf_feeding)`` inverted
+     - killed (wrong job count)
+   * - M084
+     - ``hem_ground_state.v`` 357
+     - height error saturation test ``!=`` made ``==``
+     - killed (wrong ``G_HEIGHT_ERR``)
+   * - M085
+     - ``hem_ground_state.v`` 335
+     - ``if (fin_planes[s])`` inverted
+     - killed (wrong ``G_HEIGHT_ERR``)
+   * - M086
+     - ``hem_ground_lane.v`` 446
+     - loop counter not advanced
+     - no-build (endless loop)
+   * - M087
+     - ``hem_ground_pass.v`` 168
+     - row count up instead of down
+     - killed (cycle watchdog)
+   * - M088
+     - ``hem_ground_state.v`` 294
+     - reset value of ``sta_mean_y`` all ones
+     - killed (road words in reset)
+   * - M089
+     - ``hem_ground.v`` 737
+     - low bits of the frame gate set to ones
+     - killed by ``ground_gate_edge`` (wrong ``G_FLAGS``)
+   * - M090
+     - ``hem_ground_out.v`` 226
+     - the record's count of labelled sensors falls instead of rising
+     - killed (cycle watchdog)
+
+M089 widens the frame gate by 127 in units of 2^-24, so a frame is passed
+in error only when the road's step from its running means lies just above the
+gate. Every test of ``ground_unit.list`` passed with the fault. The new test
+``ground_gate_edge`` (prep ``ground_gate_prep.py``) runs each frame of the
+model on a copy first, reads the step and sets ``GND_FRAME_GATE`` to the
+largest gate under it, which it finds in frames 11, 12 and 15 of its 16. The
+test passes on the product RTL and kills M089 in frame 11, and the row's test
+was changed from ``ground_random`` to it after the first run.
+
+On the RTL that integrates the ground feature, the 31 earlier rows of the
+changed units (``hem_regs``, ``hem_frame_ctrl``, ``hem_dma``, ``hem_ingest``,
+``hem_dcu``, ``hem_store``, ``hem_hypctl``, ``hem_labeler`` and ``hem_cal``)
+were run again with ``dv/mutants/run.py`` and their ids, ``-j 3``. M001 to
+M004, M006 to M010, M013, M028 to M030, M049, M051, M055, M056, M058, M060,
+M062, M063, M066 and M067 are killed (M067 by the cycle watchdog), M005 does
+not build, and M054, M064, M065 and M068 survive. The proofs of M054, M064
+and M065 were run again with their own ``sby`` commands and passed. The eqy
+job of M068 does not pass on this RTL (see Mutant proofs), so M068 is an
+open survivor here, although ``dv/mutants/run.py`` counts it as proved
+because ``proved.txt`` lists it. The shared float
+engine had replaced the lines of M053 and M061 in ``hem_cal_engine.v`` and
+removed ``hem_cal_scoreboard.v`` with the line of M057, so these three rows
+have left the table, and the eqy job of M057 with them. The rows of the other
+units were not run on this RTL.
 
 ``make mutants`` with ``JOBS=2`` ran the 45 rows of release 1.1 in 203 s on the development
 machine, with the synthesis lint of each copy taking 1 to 3 s of it. Before
