@@ -134,7 +134,9 @@ lint-unit:
 	@$(SLANG_LINT) -y rtl -y rtl/macros --libext .v rtl/$(UNIT).v --top $(UNIT)
 	@echo "lint-unit: $(UNIT) passed"
 
-test: model-test cal-accuracy-short
+# Run the model self-tests beside the short calibration drives, because the self-tests take one core
+test:
+	@$(MAKE) --no-print-directory -j $(JOBS) --output-sync=target model-test cal-accuracy-short
 	$(PYTHON) dv/run_tests.py --group ci --sim $(SIM) -j $(JOBS)
 
 # Self-checks of the reference model, independent of the RTL

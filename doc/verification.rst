@@ -66,6 +66,18 @@ list files give the same reasons:
 In the coverage build, the data of each test of the first four rows showed no
 line, branch or cover point that the ci tests miss. The tests of the other
 rows are marked ``+no_coverage`` and were not compared in this way.
+
+The runner starts the longest tests first, so that no long test is left to
+run alone at the end of a run. It takes each test's time from the last run in
+the same test folder (``build/tests/durations.txt``, which it writes after
+every run) and otherwise from ``dv/tests/durations.txt``, and a test with no
+time at all starts before the others. In Verilator a worker takes the next
+test whose build is ready or not yet started, so that one worker compiles a
+testbench while the other runs tests. In the simulator each worker keeps the
+compiled image of every testbench it has run, in a folder of its own under
+``build/tests/_sim/``, and the simulator compiles a testbench again when a
+source or include file has changed. A run of one test keeps nothing.
+
 ``make robustness`` runs 500 generated
 scenes through the RTL and the model against the ego-speed and label figures of
 the requirements, and ``make accuracy`` runs 500 scenes with at least 60 degrees

@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import hashlib
 import os
+import queue
 import re
 import shutil
 import signal
@@ -17,6 +18,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[1]
 LIST_DIR = ROOT / "dv" / "tests" / "lists"
 KNOWN_FILE = ROOT / "dv" / "tests" / "known_failures.txt"
+DURATIONS_FILE = ROOT / "dv" / "tests" / "durations.txt"
 BUILD_DIR = Path(os.environ["HEM_TEST_DIR"]).resolve() if os.environ.get("HEM_TEST_DIR") else ROOT / "build" / "tests"
 SIM_WRAPPER = ROOT / "tools" / "sim"
 COVERAGE_CONFIG = ROOT / "dv" / "coverage" / "exclusions.vlt"
@@ -27,6 +29,9 @@ DEFAULT_SEED = 1
 BUILD_WALL = 1800
 BUILD_STAMP = "build.key"
 CPU_USED = threading.local()
+BUILD_WAIT = threading.local()
+WORKER = threading.local()
+SIM_COLUMNS = ("primary", "verilator")
 
 # Build the coverage model's per-cycle code at -O1 and its one-time code at -O0. Against -O0
 # throughout, the top's build takes about 150 CPU seconds more, and the filter tests run six to
@@ -118,6 +123,58 @@ def read_known():
             raise ListError(f"{KNOWN_FILE.relative_to(ROOT)}:{number}: a known failure needs a reason")
         known[parts[0]] = parts[1]
     return known
+
+
+def read_durations(path):
+    """Seconds each test took in each simulator, as NAME PRIMARY VERILATOR with '-' for none."""
+    durations = {}
+    if not path.is_file():
+        return durations
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        text = line.split("#", 1)[0].split()
+        if not text:
+            continue
+        if len(text) != 1 + len(SIM_COLUMNS):
+            raise ListError(f"{path.relative_to(ROOT) if path.is_relative_to(ROOT) else path}:{number}: "
+                            f"expected NAME {' '.join(column.upper() for column in SIM_COLUMNS)}")
+        try:
+            durations[text[0]] = {column: float(value) for column, value in zip(SIM_COLUMNS, text[1:]) if value != "-"}
+        except ValueError as error:
+            raise ListError(f"{path.name}:{number}: {error}") from error
+    return durations
+
+
+def write_durations(path, durations):
+    lines = ["# Seconds of each test in the simulator and in Verilator, without the build. The runner starts the",
+             "# longest tests first. It writes this file to its test folder after every run, and a copy of that",
+             "# file in dv/tests/ serves runs in an empty folder. A figure only orders the tests.",
+             "# NAME PRIMARY VERILATOR"]
+    for name in sorted(durations):
+        values = [f"{durations[name][column]:.1f}" if column in durations[name] else "-" for column in SIM_COLUMNS]
+        lines.append(f"{name} {' '.join(values)}")
+    path.write_text("\n".join(lines) + "\n")
+
+
+def longest_first(tests, durations, column):
+    """Order tests by their expected time, longest first, and tests with no figure before all others.
+
+    A figure of the other simulator stands in for a missing one, scaled by the ratio of the two
+    simulators over the tests that have both.
+    """
+    other = [name for name in SIM_COLUMNS if name != column][0]
+    both = [entry for entry in durations.values() if column in entry and other in entry]
+    scale = sum(entry[column] for entry in both) / max(1e-9, sum(entry[other] for entry in both)) if both else 1.0
+
+    def expected(test):
+        entry = durations.get(test.name, {})
+        if column in entry:
+            return entry[column]
+        if other in entry:
+            return entry[other] * scale
+        return float("inf")
+
+    known = sum(1 for test in tests if expected(test) != float("inf"))
+    return sorted(tests, key=expected, reverse=True), known
 
 
 def flatten_filelist(path, out, seen=None):
@@ -243,6 +300,8 @@ class Runner:
         self.build_locks = {}
         self.build_results = {}
         self.build_keys = {}
+        self.claimed = set()
+        self.test_keys = {}
         self.lock = threading.Lock()
         # Give each build at least two compilers, because the tests of a top all wait for its build
         cores = usable_cores()
@@ -270,12 +329,7 @@ class Runner:
                 self.build_keys[text] = key
         return key
 
-    def verilator_build(self, test, files, test_dir):
-        """Build a Verilator binary once for each top, source set and option set.
-
-        A build finished by an earlier run with the same key is reused. A build has
-        its own wall-clock limit, which the tests waiting for it do not share.
-        """
+    def build_options(self, test):
         options = [
             "--main", "--exe", "--timing", "--assert", "--timescale", "1ns/1ps",
             "-Wno-fatal", "-Wno-lint", "-Wno-style",
@@ -287,6 +341,52 @@ class Runner:
                 raise FileNotFoundError(f"{COVERAGE_CONFIG.relative_to(ROOT)} is missing")
             options += ["--coverage-line", "--coverage-user", str(COVERAGE_CONFIG)]
         makeflags = COVERAGE_MAKEFLAGS.split() if self.options.coverage else []
+        return options, makeflags
+
+    def test_key(self, test):
+        """Key of the Verilator build a test needs, or None where its sources can't be resolved."""
+        pair = (test.top, test.filelist)
+        if pair not in self.test_keys:
+            try:
+                options, makeflags = self.build_options(test)
+                key = self.build_key(options + makeflags, flatten_filelist(test.filelist, []))
+            except (OSError, ListError):
+                key = None
+            with self.lock:
+                self.test_keys[pair] = key
+        return self.test_keys[pair]
+
+    def take(self, pending):
+        """Take the next test whose build is done or not yet started by another worker.
+
+        A test whose build another worker is making waits only when every pending test does,
+        so that the other worker runs the tests of other builds in the meantime.
+        """
+        with self.lock:
+            if not pending:
+                return None
+            if self.options.sim != "verilator":
+                return pending.pop(0)
+        for index, test in enumerate(list(pending)):
+            key = self.test_key(test)
+            with self.lock:
+                if test not in pending:
+                    continue
+                if key is None or key in self.build_results or key not in self.claimed:
+                    if key is not None:
+                        self.claimed.add(key)
+                    pending.remove(test)
+                    return test
+        with self.lock:
+            return pending.pop(0) if pending else None
+
+    def verilator_build(self, test, files, test_dir):
+        """Build a Verilator binary once for each top, source set and option set.
+
+        A build finished by an earlier run with the same key is reused. A build has
+        its own wall-clock limit, which the tests waiting for it do not share.
+        """
+        options, makeflags = self.build_options(test)
         key = self.build_key(options + makeflags, files)
         obj_dir = BUILD_DIR / "_verilator" / key
         stamp = obj_dir / BUILD_STAMP
@@ -411,6 +511,9 @@ class Runner:
                 command += ["--random-init", f"{test.top}.{test.random_init}"]
             if self.options.compile_only:
                 command.append("--compile-only")
+            elif self.options.keep_compiled:
+                # Give each worker a folder of its own, so that no two simulators write one at once
+                command += ["--cache", BUILD_DIR / "_sim" / f"worker{WORKER.index}"]
             command += test.plusargs
         else:
             # Start the test's own limit once its shared build is ready
@@ -419,7 +522,8 @@ class Runner:
                 binary, problem = self.verilator_build(test, files, test_dir)
             except FileNotFoundError as error:
                 return False, str(error)
-            deadline += time.time() - build_start
+            BUILD_WAIT.seconds = time.time() - build_start
+            deadline += BUILD_WAIT.seconds
             if problem:
                 return False, problem
             if self.options.compile_only:
@@ -444,11 +548,21 @@ class Runner:
 def timed_run(runner, test):
     start = time.time()
     CPU_USED.seconds = 0.0
+    BUILD_WAIT.seconds = 0.0
     try:
         ok, reason = runner.run_test(test)
     except Exception as error:  # a crash of the runner is a failure of the test
         ok, reason = False, f"runner error: {error!r}"
-    return ok, reason, time.time() - start, CPU_USED.seconds
+    return ok, reason, time.time() - start, CPU_USED.seconds, BUILD_WAIT.seconds
+
+
+def worker(runner, pending, results, index):
+    WORKER.index = index
+    while True:
+        test = runner.take(pending)
+        if test is None:
+            return
+        results.put((test, timed_run(runner, test)))
 
 
 def judge_log(log_path, status):
@@ -478,12 +592,15 @@ def main():
     parser.add_argument("--build-wall", type=int, default=BUILD_WALL, metavar="SECONDS",
                         help=f"wall-clock limit of each Verilator build (default {BUILD_WALL})")
     options = parser.parse_args()
+    options.keep_compiled = False
     if options.coverage and options.sim != "verilator":
         parser.error("--coverage needs --sim verilator")
 
     try:
         tests = read_lists()
         known = read_known()
+        durations = read_durations(DURATIONS_FILE)
+        measured = read_durations(BUILD_DIR / DURATIONS_FILE.name)
     except (ListError, ValueError) as error:
         print(f"run_tests: {error}")
         print("0 passed, 1 failed")
@@ -517,19 +634,38 @@ def main():
             print(f"{test.group:5} {test.name:32} {test.top:24} {' '.join(test.plusargs)}")
         return 0
 
-    print(f"run_tests: {len(selected)} tests, simulator {options.sim}, {options.jobs} jobs", flush=True)
+    # Start the longest tests first, from the figures of the last run in this folder where there are any
+    column = options.sim
+    for name, entry in measured.items():
+        durations.setdefault(name, {}).update(entry)
+    pending, timed = longest_first(selected, durations, column)
+    print(f"run_tests: {len(selected)} tests, simulator {options.sim}, {options.jobs} jobs, longest first "
+          f"({timed} with a time from {DURATIONS_FILE.relative_to(ROOT)} or the last run)", flush=True)
+    # Keep the simulator's compiled designs for the later tests of a run. A run of a single test, such
+    # as a planted fault's, compiles its own copy of the design and keeps nothing.
+    options.keep_compiled = len(selected) > 1
     runner = Runner(options)
     counts = {"passed": 0, "failed": 0, "known": 0}
     failures = []
     done = 0
     total_cpu = 0.0
     start = time.time()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        futures = {pool.submit(timed_run, runner, test): test for test in selected}
-        for future in concurrent.futures.as_completed(futures):
-            test = futures[future]
-            ok, reason, elapsed, cpu = future.result()
+    results = queue.Queue()
+    workers = max(1, min(options.jobs, len(pending)))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        futures = [pool.submit(worker, runner, pending, results, index) for index in range(workers)]
+        while done < len(selected):
+            try:
+                test, (ok, reason, elapsed, cpu, waited) = results.get(timeout=1)
+            except queue.Empty:
+                # Stop on a worker that died outside a test, which would otherwise leave its tests unreported
+                for future in futures:
+                    if future.done() and future.exception():
+                        raise future.exception()
+                continue
             total_cpu += cpu
+            if ok and not options.compile_only:
+                measured.setdefault(test.name, {})[column] = elapsed - waited
             done += 1
             took = f"{elapsed:.1f} s, CPU {cpu:.1f} s"
             tag = f"[{done}/{len(selected)}]"
@@ -551,6 +687,11 @@ def main():
                 counts["failed"] += 1
                 failures.append(test.name)
                 print(f"{tag} FAIL  {test.name}: {reason} (see {log})", flush=True)
+        for future in futures:
+            future.result()
+
+    BUILD_DIR.mkdir(parents=True, exist_ok=True)
+    write_durations(BUILD_DIR / DURATIONS_FILE.name, measured)
 
     print(f"run_tests: {time.time() - start:.0f} s wall, {total_cpu:.0f} s CPU in the tests and their builds")
     if failures:
