@@ -34,8 +34,8 @@ Test groups
 
 ``make test`` runs the model self-tests and the ci group of every list in
 ``dv/tests/lists/``. ``make test-long`` runs the long group (30 more random
-scenes, longer frame sequences, and filter tests whose scenes a shorter ci
-test repeats). The filter tests below run in the long group only, and the
+scenes, longer frame sequences, and filter and mount-monitor tests whose
+scenes a ci test repeats). The tests below run in the long group only, and the
 list files give the same reasons:
 
 .. list-table::
@@ -62,10 +62,22 @@ list files give the same reasons:
    * - ``top_kf_settings_change_timing``
      - ``kf_settings_change`` changes the same settings under two IMU arrival
        timings
+   * - ``fus_mon4_straight_prior_half_deg``,
+       ``fus_mon4_straight_no_prior_half_deg``,
+       ``fus_mon4_curve_prior_half_deg``, ``fus_mon4_curve_no_prior_half_deg``,
+       ``fus_mon6_straight_prior_half_deg``,
+       ``fus_mon6_straight_no_prior_half_deg``,
+       ``fus_mon6_curve_prior_half_deg``, ``fus_mon6_curve_no_prior_half_deg``
+     - The ``1deg`` test of the same name (``fus_mon4_straight_prior_1deg``
+       for ``fus_mon4_straight_prior_half_deg``, and so on) runs the same
+       layout, turned radar, yaw rate and prior setting for ten frames, with
+       the error and ``MONITOR_THR`` doubled, and checks the same flags,
+       suspects and read-outs. As with ``fus_misalign_half_deg``, the
+       0.5 degree error runs in the long group only.
 
 In the coverage build, the data of each test of the first four rows showed no
-line, branch or cover point that the ci tests miss. The tests of the other
-rows are marked ``+no_coverage`` and were not compared in this way.
+line, branch or cover point that the ci tests miss. The tests of the next
+three rows are marked ``+no_coverage`` and were not compared in this way.
 
 The runner starts the longest tests first, so that no long test is left to
 run alone at the end of a run. It takes each test's time from the last run in
@@ -303,7 +315,8 @@ radar's ``R_YAW_ERR`` is below a quarter of the turned radar's. In every frame
 the turned radar must be the model's suspect and no correct radar may be
 flagged. A name ends in ``prior`` (``PRIOR_VALID`` set,
 the prior equal to the true twist) or ``no_prior``, and in ``1deg`` or
-``half_deg``.
+``half_deg``. The ``1deg`` tests run in the ci group and the ``half_deg``
+tests in the long group.
 
 .. list-table::
    :header-rows: 1
