@@ -77,7 +77,10 @@ list files give the same reasons:
 
 In the coverage build, the data of each test of the first four rows showed no
 line, branch or cover point that the ci tests miss. The tests of the next
-three rows are marked ``+no_coverage`` and were not compared in this way.
+three rows are marked ``+no_coverage`` and were not compared in this way. The
+``half_deg`` tests of the last row were compared with the merged data of
+``make coverage`` without them, and they hit no line, branch or cover point
+that it misses.
 
 The runner starts the longest tests first, so that no long test is left to
 run alone at the end of a run. It takes each test's time from the last run in
