@@ -71,6 +71,18 @@ module hem_cal_start_prop (
     logic frm_setup_start;
     logic frm_cal_hold;
     logic hold_before;
+    logic gnd_active;
+    logic gnd_rec_en;
+    logic gnd_fused_done;
+    logic dma_gnd_bresp;
+    logic dma_bresp_ground;
+
+    // Keep the ground unit off, as the calibration wrapper does
+    assign gnd_active       = 1'b0;
+    assign gnd_rec_en       = 1'b0;
+    assign gnd_fused_done   = 1'b0;
+    assign dma_gnd_bresp    = 1'b0;
+    assign dma_bresp_ground = 1'b0;
 
     // Frame controller under the assumptions of its own proof, with the busy flag of the step
     hem_frame_ctrl_prop u_frame (.*);
