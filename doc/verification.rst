@@ -956,11 +956,9 @@ the ground rows that the fused job left, in three frames of four as if the
 frame gate passed. The sums come from weighted points near a random plane, on
 a line (a failed slope pivot) or at one point, with counts below and above
 ``GND_MIN_COUNT``. The expected words and flags of the pass jobs come from
-``plane_job`` of the ground model, those of the fused job from the model's
-``solve2`` and ``solve_set`` arranged as the text of "Fused job" specifies
-(the model's own ``fused_job`` differs in the suspect test and in the
-references of suspects), and those of the step from the calibration model with
-ground rows. The first drive starts with frames of no, one and two valid
+``plane_job`` of the ground model, those of the fused job from its
+``fused_job`` and ``road_words``, and those of the step from the calibration
+model with ground rows. The first drive starts with frames of no, one and two valid
 planes, and the script refuses vectors that miss any of: a count below the
 minimum, a failed slope pivot in pass 1, held slopes into pass 2, a fused job
 with a suspect, without a valid plane and with a plane without a reference,
@@ -1044,8 +1042,9 @@ one, the Huber weight below 1 and at its last index, and the gate floor. The
 lane points, the stray seed, the seed removal and the clear by a change of the
 correction use read signals inside the unit, because no port shows them.
 Both files enter ``dv/checkers/checkers.f`` when the top level instantiates
-``hem_ground``, and the points enter ``dv/coverage/cover_points.txt`` once a
-listed test reaches them.
+``hem_ground``. The points are listed in ``dv/coverage/cover_points.txt`` for
+the ground unit tests (``dv/tests/lists/ground_unit.list``), whose file list
+binds both modules.
 
 Cover points
 ------------
