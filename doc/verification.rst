@@ -2091,11 +2091,11 @@ row elaborates after all.
      - Rows
      - Rows by id
    * - Killed by its test
-     - 50
+     - 49
      - M001 to M004, M006 to M010, M013, M015, M017 to M019, M022,
        M024 to M032, M034 to M036, M039, M042, M045, M047, M048,
        M049, M051, M055, M056, M058, M060, M062, M063, M066, M067,
-       M082 to M085, M087 to M090
+       M082, M083, M085, M087 to M090
    * - Proved equivalent
      - 9
      - M020, M037 and M068 with eqy, M033, M038, M054, M064, M065 and M081
@@ -2110,7 +2110,7 @@ row elaborates after all.
      - M005, M023, M040, M041, M043 and M044 (inverted asynchronous reset),
        M046 and M086 (endless loop)
    * - Total
-     - 69
+     - 68
      - every row of the table, in 20 of the 22 units of ``units.txt``
        (``hem_cordic`` and ``hem_mount`` have no row), all of them run by
        ``make mutants``
@@ -2255,10 +2255,6 @@ keep them apart from a parallel draw. The rows were run with
      - ``hem_ground_pass.v`` 166
      - ``if (buf_feeding)`` inverted
      - killed (wrong job count)
-   * - M084
-     - ``hem_ground_state.v`` 357
-     - height error saturation test ``!=`` made ``==``
-     - killed (wrong ``G_HEIGHT_ERR``)
    * - M085
      - ``hem_ground_state.v`` 335
      - ``if (fin_planes[s])`` inverted
@@ -2283,6 +2279,12 @@ keep them apart from a parallel draw. The rows were run with
      - ``hem_ground_out.v`` 226
      - the record's count of labelled sensors falls instead of rising
      - killed (cycle watchdog)
+
+M084 made the saturation test of the ``G_HEIGHT_ERR`` read-out an equality.
+``ground_random`` killed it by a wrong ``G_HEIGHT_ERR``, and a later fix of
+``hem_ground_state.v`` removed the saturation, which never acts, so the row
+has left the table. The other rows were run again on the fixed RTL with the
+same outcomes.
 
 M089 widens the frame gate by 127 in units of 2^-24, so a frame is passed
 in error only when the road's step from its running means lies just above the
