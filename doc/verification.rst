@@ -956,11 +956,9 @@ the ground rows that the fused job left, in three frames of four as if the
 frame gate passed. The sums come from weighted points near a random plane, on
 a line (a failed slope pivot) or at one point, with counts below and above
 ``GND_MIN_COUNT``. The expected words and flags of the pass jobs come from
-``plane_job`` of the ground model, those of the fused job from the model's
-``solve2`` and ``solve_set`` arranged as the text of "Fused job" specifies
-(the model's own ``fused_job`` differs in the suspect test and in the
-references of suspects), and those of the step from the calibration model with
-ground rows. The first drive starts with frames of no, one and two valid
+``plane_job`` of the ground model, those of the fused job from its
+``fused_job`` and ``road_words``, and those of the step from the calibration
+model with ground rows. The first drive starts with frames of no, one and two valid
 planes, and the script refuses vectors that miss any of: a count below the
 minimum, a failed slope pivot in pass 1, held slopes into pass 2, a fused job
 with a suspect, without a valid plane and with a plane without a reference,
@@ -1044,8 +1042,9 @@ one, the Huber weight below 1 and at its last index, and the gate floor. The
 lane points, the stray seed, the seed removal and the clear by a change of the
 correction use read signals inside the unit, because no port shows them.
 Both files enter ``dv/checkers/checkers.f`` when the top level instantiates
-``hem_ground``, and the points enter ``dv/coverage/cover_points.txt`` once a
-listed test reaches them.
+``hem_ground``. The points are listed in ``dv/coverage/cover_points.txt`` for
+the ground unit tests (``dv/tests/lists/ground_unit.list``), whose file list
+binds both modules.
 
 Ground plane model and tests
 ----------------------------
@@ -1554,6 +1553,80 @@ top_cal_forget_lost``, with ``--sim verilator --coverage`` for the second). In
 its own coverage data ``dv/coverage/cover_report.py`` found
 ``c_cal_axis_observed`` and ``c_cal_axis_unobserved`` hit twice each. It was
 added after the coverage run of the table above and is not counted there.
+
+Ground unit tests
+~~~~~~~~~~~~~~~~~
+
+The unit testbench (``dv/unit/ground/hem_ground_tb.sv``) drives ``hem_ground``
+alone through the ports of its port table. A frame driver plays the register
+file, the frame controller and the hypothesis controller. It pulses
+``frm_commit`` and ``frm_setup_start`` with the frame's active copies and
+clears, drives ``cal_corr`` and ``cal_corr_apply`` only in the cycle after
+``frm_setup_start`` and scrambles them afterwards, gives ``frm_wrap_recip`` 1
+to 61 cycles later, and then hands over every configured sensor with
+``hyp_lab_start`` while ``gnd_ready`` is high, scrambling the fields after the
+pulse. A store model answers the ground scan port two cycles after each
+request from the held sensor's list, with stale entries past ``COUNT``, and
+only while a half is GROUND. An engine model takes each job, compares it with
+the model and answers after a random latency with the model's results,
+scrambling its result fields while the job runs. A labeler model takes each
+hand-over and answers ``lab_done`` after a random latency, and a DMA model
+drives ``dma_wr_idle`` after the label writes, takes the ground record with
+random back-pressure and answers with the frame's chosen write response.
+
+``dv/unit/ground/ground_prep.py`` draws a six-radar car with mount heights,
+pitch and roll errors and a body attitude, and for each sensor a list of road
+returns with clutter above the road, movers, rejected entries and ranges
+outside the window, over a wide sector, near the radar or along one line so
+that a slope is held. It draws the ground settings, the sensor count, 2-D or
+3-D per sensor, missing sensors, sensors without a labeling velocity, clears by
+a changed mount register, ``CAL_CLEAR``, ``GROUND_Z`` and a toggled
+correction flag, and runs the ground model frame by frame from reset. The
+scenes are ``random``, ``seeds`` (a fixed configuration over 14 frames, so
+seeds, stray seeds and miss counts act through the next frames' pass-1 sums),
+``fused`` (six radars with most planes valid, so suspects, references, held
+road slopes and both outcomes of the frame gate occur), ``clears``,
+``noground`` (every second frame has ``GND_EN`` clear or is 2-D),
+``reset`` (a reset in the middle of a pass, with the next START in the first
+cycle after it), ``backpressure`` (engine and labeler latencies up to 600
+cycles and 80 % back-pressure) and ``full`` (lists of 4,081 to 4,096 entries
+at full weight from 60 to 64 m with gates that pass every entry, so n reaches
+4,096 and the largest sum about 2\ :sup:`45`).
+
+The testbench compares, for every job at its handshake, the kind, the sensor,
+n, the enough flag, the held mask and each of the ten sums, and for the fused
+job the plane set and the held slopes of each plane in it. It checks the job
+fields stable while a job waits, ``GND_STATUS.BUSY`` while a job runs, and
+that the labels of a sensor start only after its last pass job. It compares
+each hand-over's fields, the ground valid bit, and for a valid plane the plane,
+the band and the window, and checks them stable to ``lab_done``. At each
+hand-over it also compares the sensor's ``G_HEIGHT`` to ``G_VAR`` and
+``G_FLAGS`` bits 4:0, which are written when the passes end. It checks
+``gnd_half_take`` in every cycle, that ``gnd_ready`` is low exactly while the
+unit holds a sensor, that no scan request comes while no half is GROUND, and
+``gnd_active`` and ``gnd_rec_en`` in every cycle. At ``gnd_fused_done`` and at
+the end of each frame it compares every read-out word, the road words,
+``GND_STATUS`` and ``gnd_cal_rows`` with the model, and it counts the
+increments of ``GND_FRAMES``, ``GND_GATED`` and ``GND_WR_ERR``. It compares the
+address, the beat count and every beat of the ground record at its handshake,
+and checks that the record waits for ``gnd_fused_done`` and for
+``dma_wr_idle`` after the last ``lab_done``. In the cycle after each
+``frm_commit`` it checks the cleared read-outs with the height errors and
+means kept. Outside a ground frame it checks in every cycle that the hand-over
+passes through unregistered, with no job, scan, half take, fused job or
+record, and the next ground frames show that the seeds were kept. In and just
+after a reset every output is checked at zero. The tests carry
+``hem_ground_chk`` and ``hem_cover_ground``. In a coverage run of the ten
+tests of ``ground_unit.list`` (``dv/run_tests.py --sim verilator --coverage``)
+every point of ``hem_cover_ground`` is hit. ``GND_STATUS.BUSY`` is checked
+only once a pass of the frame has scanned, because the interface gives it from
+the first ground pass, and a frame without one may keep it low during its fused
+job.
+
+The fused job's own arithmetic and the plane jobs run on the engine, so this
+testbench checks the unit's use of their results, not the results. The held
+slopes of a sensor outside the fused job's plane set are not compared,
+because the port table does not say what they hold.
 
 Filter program coverage
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -2211,6 +2284,93 @@ Gaps
   the ego write within a frame. A hang in one of those units is caught by
   the simulation watchdog only.
 
+Equivalence with an earlier revision
+------------------------------------
+
+A change that must keep the behaviour of a unit, such as a module split into
+files or two engines merged into one, is proved at the unit's ports with
+``make equiv-rtl``. The target unpacks the revision named by ``BASE``
+(``6477bbe``, release 1.2, by default) under ``build/base``, synthesizes each
+unit there with that revision's own Makefile on ``BASE_THREADS`` threads (3),
+and proves the netlist equal to a reference written from the RTL of your
+working tree. It runs ``hem_kf``, ``hem_cal``, ``hem_regs`` and
+``hem_fusion`` in turn (``EQUIV_RTL_UNITS``), or one unit with
+``UNIT=name``, and gathers the verdicts in
+``build/equiv-rtl/COMMIT/summary.txt``. A synthesis of the base is reused
+until its sources change.
+
+The proof is the one of ``make equiv-unit``. Registers are matched freely, not
+one to one, so a register that moved into a submodule or was renamed needs no
+map, and every power-up state of the netlist must act as some state of the
+RTL. Every x of the reference is left free first, and taken as don't care
+only where that proof finds a difference. Memories are compared at their
+pins. Each proof runs under ``EQUIV_WALL`` (1,800 s) on ``EQUIV_THREADS``
+threads (2). Only a proved equivalence passes. A difference, an undecided
+proof or a run out of time fails the target.
+
+Where the proof from every power-up state does not close, you can limit it to
+the states after reset with ``EQUIV_RESET=rst_n=0``. The reset is then held
+for two clocks before the designs are compared, registers that it leaves unset
+may take any value after it, and the result line names the reset. Such a
+proof says nothing about a netlist that runs without a reset.
+
+Results against release 1.2
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The four units were run against release 1.2 after the register file and
+fusion were split into more files and after the filter and calibration engines
+became job modules on the shared float engine. Before those changes, runs of
+the release RTL against its own netlists checked the flow (for ``hem_kf`` and
+``hem_fusion`` by the equivalence script of the tools folder, called with the
+release's file lists). The times
+are wall-clock times on the development machine while other work loaded it
+well past its cores. The base synthesis took 40 s (``hem_kf``), 49 s
+(``hem_cal``), 8 s (``hem_regs``) and 46 s (``hem_fusion``) on three threads.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 22 44
+
+   * - Unit
+     - Release 1.2 netlist
+     - Release 1.2 RTL
+     - Changed RTL
+   * - ``hem_regs``
+     - 19,779 cells, 4,199 registers
+     - equivalent, 16 s
+     - equivalent, 29 s after the split and 38 s with both changes
+   * - ``hem_fusion``
+     - 96,268 cells, 19,426 registers
+     - equivalent, 97 s
+     - undecided: 1,338 s, then 1,800 s after reset, then 1,794 s after
+       reset with unset registers free
+   * - ``hem_kf``
+     - 166,806 cells, 28,743 registers
+     - equivalent, 187 s
+     - undecided: 1,800 s, then 1,533 s after reset with unset registers free
+   * - ``hem_cal``
+     - 91,606 cells, 15,703 registers
+     - equivalent, 204 s
+     - undecided: 1,006 s, then 1,597 s after reset with unset registers free
+
+Only ``hem_regs`` is proved equal to release 1.2. The other three proofs did
+not close, and an undecided proof is not a pass. In each first run the checker
+found no relation between the registers of the two designs: 441 register bits
+of the reference had no partner in ``hem_fusion``, 13,478 in ``hem_kf`` and
+21,905 in ``hem_cal``. The shared engine renamed every register of the two
+engines and moved it into a new level of hierarchy, so the synthesis stages of
+the release, which guide the search, name none of the new registers. That is
+the likely cause for the filter and the calibration. The fusion split kept
+the register names and moved the sequencer into ``hem_fusion_seq``, as the
+register file split moved its registers, and only the register file closed,
+so the cause there is not known. Each first run ended with the checker's
+advice to name the reset. The retry of ``hem_fusion`` with a reset alone ran
+out of its budget and advised letting the registers that the reset leaves
+unset take any value after it, which ``EQUIV_RESET`` now does. The last run of each unit did this and ran
+out of its budget with no relation found (36,430 register bits without a
+partner in ``hem_kf``). For these three units the equivalence with release
+1.2 is not proved, and no difference was found either.
+
 Planted faults
 --------------
 
@@ -2253,12 +2413,12 @@ row elaborates after all.
    * - Killed by its test
      - 44
      - M001 to M004, M006 to M010, M013, M015, M017 to M019, M022,
-       M024 to M032, M034 to M036, M039, M042, M045, M047, M048,
-       M049, M051, M053, M055, M056, M058, M060 to M063, M066, M067
+       M024 to M032, M034 to M036, M039, M042, M045, M049, M051, M055,
+       M056, M058, M060, M062, M063, M066, M067, M069 to M071, M074
    * - Proved equivalent
      - 9
-     - M020, M037, M057 and M068 with eqy, M033, M038, M054, M064 and M065
-       with SymbiYosys miters
+     - M020, M037 and M068 with eqy, M033, M038, M054, M064 and M065
+       with SymbiYosys miters, M073 with a SymbiYosys property proof
    * - Waived
      - 2
      - M016 and M021, reset values whose bounded miters hold but whose
@@ -2266,10 +2426,10 @@ row elaborates after all.
    * - Does not build (no-build)
      - 7
      - M005, M023, M040, M041, M043 and M044 (inverted asynchronous reset),
-       M046 (endless loop)
+       M072 (endless generate loop)
    * - Total
      - 62
-     - every row of the table, in 19 of the 21 units of ``units.txt``
+     - every row of the table, in 20 of the 22 units of ``units.txt``
        (``hem_cordic`` and ``hem_mount`` have no row), all of them run by
        ``make mutants``
 
@@ -2396,3 +2556,51 @@ seconds, every job ending with ``DONE (PASS, rc=0)``, M064 and M065 in 109 and
 104 seconds. ``make mutants`` with ``JOBS=2`` then ran the
 62 rows in 3 minutes 35 seconds and passed, with 43 killed, 8 proved
 equivalent, 2 waived, 9 no-build and none failed.
+
+The filter and calibration engines were then rebuilt as thin job modules on
+the shared float engine (``hem_float_engine``, ``hem_float_scoreboard`` and
+``hem_float_regfile``). Their rows follow the table's rule. M044, the inverted
+reset test of the pending bits, moved unchanged into
+``hem_float_scoreboard.v``, and M056, M066 and M068 stay in
+``hem_cal_engine.v`` at other lines. The lines of M046, M047, M048, M053, M057
+and M061 are gone, because the shared engine renamed their signals or
+rewrote them, so these six rows and the proof job of M057 have left the table.
+A draw of six rows in the shared engine (M069 to M074, unit ``hem_float``,
+three in control and three in data logic) against ``kf_engine_random`` was
+committed before its first run, and ``hem_float`` was added to
+``units.txt``. The new and moved rows were run with ``dv/mutants/run.py`` and
+their ids, ``-j 3``, in the project simulator:
+
+* Killed: M056 and M066 by ``hem_cal_engine_chk`` assertions, M069 and M074
+  by ``hem_kf_engine_chk`` assertions, and M071 by a wrong flag result.
+* No-build: M044 as before, and M072, whose generate loop counts down from 0
+  and never ends, so the synthesis lint refuses it.
+* Survived: M068 (proved with ``m068.eqy``, which now reads the shared engine
+  and ``hem_cal_operands`` as black boxes), M070 and M073.
+
+M070 sets the execute stage's valid bit at reset, so the engine executes the
+power-up contents of its execute registers once after reset. In four-state
+simulation those registers are x and no unit starts, so every listed test
+passed. The new test ``cal_engine_random_init`` runs the calibration engine
+from a random two-state power-up of the engine. There the spurious operation
+writes a result back with none in flight, and ``a_write_back_issued`` of
+``hem_cal_engine_chk`` fails, so the row now names this test and is killed.
+A run of the filter engine's testbench from the same kind of start (seed 5,
+200 jobs, not listed) passed with the fault, and ``hem_kf_engine_chk`` does
+not count the results in flight. The new test passes on the product RTL in the project simulator and
+in Verilator.
+
+M073 resets the solve's failed set to ones. The calibration engine clears the
+set at the start of every job, and the filter's program never reads those
+five flags, which ``m073.sby`` proves by k-induction (see Mutant proofs). The row is
+listed in ``proved.txt``.
+
+After the merge the other rows of ``hem_kf`` and ``hem_cal`` were run once
+with ``dv/mutants/run.py`` and their 14 ids, ``-j 2``: 10 killed, M054, M064
+and M065 proved equivalent and M043 no-build, as before. The rows of
+``hem_regs`` and ``hem_fusion`` (M001, M002, M035 to M037 and M041) were run
+after their files were split, with M001 in ``hem_regs_frame.v``: 4 killed,
+M037 proved equivalent and M041 no-build. The proof jobs ``m064.sby``,
+``m065.sby``, ``m068.eqy`` and ``m073.sby`` were run on the merged RTL and
+ended with ``DONE (PASS, rc=0)``. The whole ``make mutants`` and ``make
+mutant-proofs`` were not run on this table.
