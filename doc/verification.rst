@@ -2649,10 +2649,12 @@ were run again with ``dv/mutants/run.py`` and their ids, ``-j 3``. M001 to
 M004, M006 to M010, M013, M028 to M030, M049, M051, M055, M056, M058, M060,
 M062, M063, M066 and M067 are killed (M067 by the cycle watchdog), M005 does
 not build, and M054, M064, M065 and M068 survive. The proofs of M054, M064
-and M065 were run again with their own ``sby`` commands and passed. The eqy
-job of M068 does not pass on this RTL (see Mutant proofs), so M068 is an
-open survivor here, although ``dv/mutants/run.py`` counts it as proved
-because ``proved.txt`` lists it. The shared float
+and M065 were run again with their own ``sby`` commands and passed. M068
+also survives ``cal_engine_ground``, whose ground jobs run solves in both
+regions, because the widened padding is cut off by the assignment. Its eqy
+job ran out of memory on the program fetch under the ``sat`` strategy with
+the ground program, so that partition is now proved with ``abc pdr``, and
+the job passes on this RTL (see dv/mutants/proofs/README.rst). The shared float
 engine had replaced the lines of M053 and M061 in ``hem_cal_engine.v`` and
 removed ``hem_cal_scoreboard.v`` with the line of M057, so these three rows
 have left the table, and the eqy job of M057 with them. The rows of the other

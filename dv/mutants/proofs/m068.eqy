@@ -23,6 +23,15 @@ group cle_ldl_rhs*
 group cle_ldl_inputs*
 group cle_region_words*
 
+# The program table grew with the ground jobs, and a SAT unrolling of the fetch runs out of
+# memory, so that one partition is proved by abc pdr instead
 [strategy sat]
 use sat
 depth 5
+noapply hem_cal_engine.cle_fetch_inst
+
+[strategy fetch]
+use sby
+depth 2
+engine abc pdr
+apply hem_cal_engine.cle_fetch_inst
