@@ -2654,7 +2654,7 @@ also survives ``cal_engine_ground``, whose ground jobs run solves in both
 regions, because the widened padding is cut off by the assignment. Its eqy
 job ran out of memory on the program fetch under the ``sat`` strategy with
 the ground program, so that partition is now proved with ``abc pdr``, and
-the job passes on this RTL (see dv/mutants/proofs/README.rst). The shared float
+the job passes on this RTL (the notes beside the proof jobs give the run). The shared float
 engine had replaced the lines of M053 and M061 in ``hem_cal_engine.v`` and
 removed ``hem_cal_scoreboard.v`` with the line of M057, so these three rows
 have left the table, and the eqy job of M057 with them. The rows of the other

@@ -12,8 +12,12 @@ frame. A twist Kalman filter beside the frame pipeline fuses an IMU stream
 with every frame's twist, writes a filter record per frame and streams the
 filtered twist per IMU sample. After every frame it can also estimate each
 radar's mount error in yaw, pitch and roll while the car drives, and correct
-the mount angles of the next frames with it. Software configures it over APB4. The block is
-written in Verilog-2005 for ASAP7 at 360 MHz.
+the mount angles of the next frames with it. In 3-D frames it can also fit the
+road plane seen by each radar's stationary near returns, mark road returns in
+the labels, average each radar's mount height above the road, and give the
+calibration each radar's pitch and roll against the other radars. Software
+configures it over APB4. The block is written in Verilog-2005 for ASAP7 at
+360 MHz.
 
 ```
             APB4                                               AXI4 master (128-bit)
@@ -55,7 +59,13 @@ written in Verilog-2005 for ASAP7 at 360 MHz.
    fusion references ---->| hem_cal                  |-------------------------->
    DCU geometry           | per-radar estimate and   |  corrections to hem_dcu
                           | correction, float engine |-------------------------->
-                          +--------------------------+
+                          +------------^-------------+
+                                       | plane and fused jobs, ground rows
+                          +------------+-------------+  ground record to hem_dma
+   store half in GROUND ->| hem_ground               |-------------------------->
+   labeling velocity ---->| 2 passes x 4 entries,    |  plane and band to
+                          | seeds, heights, road     |  hem_labeler (GROUND bit)
+                          +--------------------------+-------------------------->
 ```
 
 ## Features
@@ -126,10 +136,34 @@ model:
   beside the ego record, and a START that arrives during it waits only for
   its mount matrices. Calibration is disabled after reset, and disabled it
   leaves every output as before.
+- Ground plane and vertical mount (`hem_ground`): in 3-D frames with
+  `GND_EN`, each radar fitted in 3-D takes its store half into a GROUND state
+  after its refinement, and two passes at four entries per cycle collect the
+  stationary returns inside a range window of up to 64 m whose height lies
+  within a gate (an angle times range with a floor) of a reference plane: the
+  radar's last valid plane, or the nominal plane from `MOUNT_Z` and
+  `GROUND_Z`. Huber-weighted sums in 48-bit split accumulators go to the
+  calibration's float engine, which solves each pass's plane (height and two
+  slopes) with the pivot test and the variance floor. After the last sensor a
+  fused job judges each plane against the others (suspects), forms each
+  radar's reference slopes from at least two other radars, and gives the road
+  plane under the vehicle with its covariance. Per-radar height averages,
+  a frame gate against the road plane's running mean, a `GROUND` label bit
+  (bit 2) for stationary returns within a band of their radar's plane, a
+  ground record before the ego record, and read-outs and counters complete
+  it. With calibration on, a radar's pitch and roll against the other radars
+  enter its calibration update as ground rows with their own gate, also at
+  standstill. Ground is disabled after reset, and disabled (or in 2-D) it
+  leaves every output as before.
 
 The LDLᵀ solves of the refiner and fusion, and every step of the twist
-filter and of the calibration, run in a 41-bit floating-point format with exactly defined rounding,
-so the reference model matches them bit for bit. Mode (2-D or 3-D), sensor count, unfolding, early stop and budget are
+filter, of the calibration and of the ground jobs, run in a 41-bit
+floating-point format with exactly defined rounding, so the reference model
+matches them bit for bit. The filter and the calibration run their generated
+programs on two instances of one float program engine (`hem_float_engine`,
+with `hem_float_scoreboard` and `hem_float_regfile`), and `hem_kf_engine` and
+`hem_cal_engine` hold only each job's program table, flags, fixed-point
+sources and results. Mode (2-D or 3-D), sensor count, unfolding, early stop and budget are
 register settings of the one build. The interface is specified in
 [doc/interface.rst](doc/interface.rst) and the arithmetic in
 [doc/microarchitecture.rst](doc/microarchitecture.rst). Software sees the
@@ -151,7 +185,7 @@ make lint elab mutants mutant-proofs test coverage formal
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build, waivers in `rtl/lint/` |
-| `make test` | reference-model self-tests, the short calibration drives (`make cal-accuracy-short`), then every unit and top-level test of the ci group |
+| `make test` | reference-model self-tests beside the short calibration and ground drives (`make cal-accuracy-short`, `make ground-accuracy-short`), then every unit and top-level test of the ci group |
 | `make elab` | synthesis lint of `hem_top`: no latch, loop, undriven or multiply driven net, and no read whose index can pass the end of its vector |
 | `make mutants` | planted faults (deliberate test bugs, applied to copies) against their tests |
 | `make mutant-proofs` | equivalence proofs of the planted faults that no test can catch |
@@ -161,9 +195,11 @@ make lint elab mutants mutant-proofs test coverage formal
 | `make robustness`, `make accuracy` | generated scenes through the RTL against the requirement figures (outside CI) |
 | `make kf-accuracy` | generated drives through the twist filter's RTL against a float64 filter and the truth (outside CI) |
 | `make cal-accuracy` | 18 generated radar drives with mount errors through the frame model and its calibration step, beside a float64 step, against the calibration targets (outside CI; four of them run in `make test`) |
+| `make ground-accuracy` | generated road drives with four and six radars through the bit-accurate ground model, beside a float64 plane fit, against the ground-plane targets (outside CI; a short form runs in `make test`) |
 | `make synth` | synthesis of the whole block at the ASAP7 slow corner (outside CI) |
 | `make netlist-sim` | the netlist of `make synth` from unknown and random start states through reset, then one frame, two calibration frames and two filter frames beside an IMU stream against the model (outside CI) |
 | `make pnr`, `make equiv` | layout of every unit, its report table, and equivalence of every routed netlist with its RTL (outside CI) |
+| `make equiv-rtl` | equivalence of the RTL of `hem_kf`, `hem_cal`, `hem_regs` and `hem_fusion` with the synthesis of the same units at another revision (`BASE`, release 1.2 by default) (outside CI) |
 
 Tests are listed in `dv/tests/lists/`. `SIM=verilator make test` runs the same
 tests in Verilator. The tools behind each step, their versions and how to swap
@@ -177,16 +213,29 @@ times faster and the top-level tests about three times, and the coverage data
 of 28 tests of 11 testbenches were identical point for point and count for
 count.
 
-Eight filter tests run in `make test-long` only, because a shorter ci test
-keeps their case: `kf_basic_2d` and `kf_basic_3d` (every other 2-D scene and
+Sixteen tests run in `make test-long` only, because a shorter ci test keeps
+their case: `kf_basic_2d` and `kf_basic_3d` (every other 2-D scene and
 `kf_vz_held_3d` run the same drives), `kf_ring_full` (repeated by
 `kf_cycles`), `top_kf_catchup_tready` (repeated by
 `top_kf_timeout_during_catchup`), `top_kf_determinism_axi` and
 `top_kf_determinism_imu` (replaced by `top_kf_determinism_short`),
-`top_kf_ring_near_full_timing` (replaced by `top_kf_ring_near_full`) and
-`top_kf_settings_change_timing` (repeated by `kf_settings_change`). On this
-release's RTL `make test-long` passed 58 of 58 tests in 5 minutes on eight
-cores.
+`top_kf_ring_near_full_timing` (replaced by `top_kf_ring_near_full`),
+`top_kf_settings_change_timing` (repeated by `kf_settings_change`), and the
+eight half-degree mount-monitor tests (`fus_mon4_*_half_deg`,
+`fus_mon6_*_half_deg`), whose one-degree test of the same layout, turned
+radar, yaw rate and prior runs the same checks with the error and
+`MONITOR_THR` doubled. In the coverage build the eight monitor tests reach no
+line, branch or cover point that the ci group misses. The long group also
+holds four 30 s ground drives and a six-radar ground determinism run
+(`dv/tests/lists/ground_long.list`), 70 tests in all.
+
+The test runner starts the longest tests first, from `dv/tests/durations.txt`
+or the last run's times. In Verilator a worker passes over a test whose build
+another worker is making, and in the simulator each worker keeps the
+testbenches it has compiled for its later tests (see tools/README.rst), which
+took the 58 ci tests of `top.list` from 143 s to 60 s on two cores. The logs
+of all 334 tests of the coverage build were byte-identical with and without
+the kept images, apart from the command line.
 
 For release 1.2 `.ci/run` was run once, in a fresh clone with an empty HOME
 and only the system directories on PATH, so that the distribution's
