@@ -1205,6 +1205,11 @@ too.
    * - ``top_gnd_at_once``
      - STARTs at once after ``FRAME_DONE`` of a ground frame while its
        calibration step runs
+   * - ``top_gnd_latency``
+     - ``top_latency``'s frame with the ground plane on and the calibration
+       with correction on, the second frame STARTed at once after
+       ``FRAME_DONE`` into the same memory and ground record slot, against the
+       requirement's 150,000 cycles
 
 The long group adds ``top_gnd_determinism_six`` (six radars with the
 calibration under the three AXI timings), ``top_gnd_pitched_30s`` and

@@ -972,24 +972,31 @@ def reset_flow(bench, options):
         index += 1
 
 
-def latency_flow(bench, options):
-    """Full-size frames with calibration and correction on, the second STARTed at once (C5)."""
+def latency_flow(bench, options, settings=None, text=""):
+    """Full-size frames with calibration and correction on, the second STARTed at once (C5).
+
+    settings, when given, returns further registers of each frame, and text names them in the notes.
+    """
     bench.timing("lat64")
     scene = scenes.generate("static", int(options.get("seed", "99")), sensors=6, n=4096, mode="3d", budget=256,
                             early_stop=False)
     ctrl = cal_ctrl(options)
-    regs = dict(scene.regs)
-    if ctrl is not None:
-        regs.update(bench.cal_settings(ctrl))
-    first = bench.prepare(regs, scene.mem, "6 x 4,096 detections, 3-D, budget 256")
+
+    def frame_regs():
+        regs = dict(scene.regs)
+        if ctrl is not None:
+            regs.update(bench.cal_settings(ctrl))
+        if settings is not None:
+            regs.update(settings())
+        return regs
+
+    first = bench.prepare(frame_regs(), scene.mem, "6 x 4,096 detections, 3-D, budget 256" + text)
     bench.start(first)
-    regs = dict(regs)
-    if ctrl is not None:
-        regs.update(bench.cal_settings(ctrl))
     limit = int(options.get("latency", "150000"))
-    bench.at_once(first, regs, scene.mem, "the same lists at once after FRAME_DONE", same_memory=True,
-                  latency=limit)
+    second = bench.at_once(first, frame_regs(), scene.mem, "the same lists at once after FRAME_DONE" + text,
+                           same_memory=True, latency=limit)
     bench.add(f"latency {limit}")
+    return first, second
 
 
 class FilterBench(prep_kf.Bench):

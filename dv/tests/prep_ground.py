@@ -61,7 +61,7 @@ for _index, _name in enumerate(ground.ROAD_WORDS):
 READ_ONLY = sorted(offset for offset in NAMES if offset >= ground.G_BASE or offset == ground.GND_STATUS)
 
 FLOW_KEYS = ("flow", "seed", "kind", "layout", "frames", "first", "every", "bus", "buses", "cal", "gnd", "mode", "expect",
-             "regs", "sensor", "at", "wall", "road_range", "speed", "errors")
+             "regs", "sensor", "at", "wall", "road_range", "speed", "errors", "latency")
 
 
 def require(condition, text):
@@ -629,6 +629,16 @@ def at_once_flow(bench, options):
         bench.at_once(first, *frame_regs(bench, drive, index + 1, options), drive.describe(index + 1))
 
 
+def latency_flow(bench, options):
+    """The full-size latency frames with the ground plane on and calibration with correction on."""
+    # Keep one record slot, because the second frame's image replaces the first's in the same memory
+    settings = bench.ground_settings(GND_ON)
+    results = prep_cal.latency_flow(bench, options, lambda: settings, ", ground plane on")
+    for result in results:
+        require(result.ground is not None and result.ground_record is not None, "a frame without a ground pass")
+        print(f"prep_ground: {marked(result)} GROUND labels, ROAD_STAT 0x{road_stat(result):08x}", flush=True)
+
+
 FLOWS = {
     "drive": drive_flow,
     "sensor2d": sensor2d_flow,
@@ -642,6 +652,7 @@ FLOWS = {
     "seed_hold": seed_hold_flow,
     "busy": busy_flow,
     "at_once": at_once_flow,
+    "latency": latency_flow,
 }
 
 
