@@ -75,11 +75,11 @@ ELAB_FILES ?= rtl/hem_top.f
 
 COVERAGE_MIN ?= 90
 
-.PHONY: venv kf-accuracy cal-accuracy cal-accuracy-short mutant-proofs model-test robustness accuracy help lint lint-unit filelist-check test test-long elab elab-unit coverage formal mutants synth synth-unit netlist-sim pnr pnr-unit pnr-flow equiv equiv-unit equiv-rtl equiv-rtl-unit clean
+.PHONY: venv kf-accuracy cal-accuracy cal-accuracy-short mutant-proofs model-test robustness accuracy help lint lint-unit filelist-check test test-long elab elab-unit coverage formal mutants synth synth-unit netlist-sim pnr pnr-unit pnr-flow equiv equiv-unit equiv-rtl equiv-rtl-unit equiv-release clean
 
 help:
 	@echo "CI runs: make lint elab mutants mutant-proofs test coverage formal"
-	@echo "Targets: lint lint-unit UNIT=m test test-long elab elab-unit UNIT=m coverage formal mutants mutant-proofs robustness accuracy kf-accuracy cal-accuracy cal-accuracy-short synth synth-unit UNIT=m netlist-sim pnr pnr-unit UNIT=m equiv equiv-unit UNIT=m equiv-rtl [UNIT=m] [BASE=rev] [EQUIV_RESET=rst_n=0] clean filelist-check"
+	@echo "Targets: lint lint-unit UNIT=m test test-long elab elab-unit UNIT=m coverage formal mutants mutant-proofs robustness accuracy kf-accuracy cal-accuracy cal-accuracy-short synth synth-unit UNIT=m netlist-sim pnr pnr-unit UNIT=m equiv equiv-unit UNIT=m equiv-rtl [UNIT=m] [BASE=rev] [EQUIV_RESET=rst_n=0] equiv-release clean filelist-check"
 
 # Virtual environment with the Python packages of the model and the tests. It sees
 # the interpreter's own packages too, and pip writes only into build/venv.
@@ -481,6 +481,35 @@ equiv-rtl-unit: $(UNIT_DIR)/$(UNIT).f
 	    || { echo "equiv-rtl: synthesis of $(UNIT) at $(BASE_COMMIT) FAILED"; exit 1; }; \
 	echo "equiv-rtl: $(UNIT) at $(BASE_COMMIT): $$($(SYNTH_FIGURES) $(BASE_UNITS)/$(UNIT)/$(UNIT).log), synthesis $$(( $$(date +%s) - start )) s in this run"
 	@$(EQUIV_RTL_RUN)
+
+# RTL against RTL of release 1.2 with eqy, for the units whose netlist proof did not close.
+# The jobs in dv/equiv read the release from build/equiv-release/base and pair renamed registers
+# by rule, with the unchanged arithmetic units as black boxes. One job at a time.
+EQUIV_RELEASE_BASE = 6477bbe
+EQUIV_RELEASE_DIR  = build/equiv-release
+EQUIV_RELEASE_JOBS ?= $(sort $(wildcard dv/equiv/*.eqy))
+# Address space of each proof process in KiB, so a partition that outgrows it fails alone
+EQUIV_RELEASE_MEM  ?= 8000000
+equiv-release:
+	@[ -n "$(EQUIV_RELEASE_JOBS)" ] || { echo "equiv-release: no job in dv/equiv"; exit 1; }
+	@mkdir -p $(EQUIV_RELEASE_DIR)
+	@if [ ! -f $(EQUIV_RELEASE_DIR)/base/rtl/hem_top.f ]; then \
+	    echo "equiv-release: unpacking $(EQUIV_RELEASE_BASE) into $(EQUIV_RELEASE_DIR)/base"; \
+	    rm -rf $(EQUIV_RELEASE_DIR)/base && mkdir -p $(EQUIV_RELEASE_DIR)/base; \
+	    git archive $(EQUIV_RELEASE_BASE) rtl | tar -x -C $(EQUIV_RELEASE_DIR)/base; \
+	fi
+	@status=0; : > $(EQUIV_RELEASE_DIR)/summary.txt; \
+	for job in $(EQUIV_RELEASE_JOBS); do \
+	    name=$$(basename $$job .eqy); log=$(EQUIV_RELEASE_DIR)/$$name.log; start=$$(date +%s); \
+	    echo "equiv-release: $$name running, log in $$log"; \
+	    code=0; (ulimit -v $(EQUIV_RELEASE_MEM); timeout $(EQUIV_WALL) eqy -f -j $(EQUIV_THREADS) -d $(EQUIV_RELEASE_DIR)/$$name $$job > $$log 2>&1) || code=$$?; \
+	    took=$$(( $$(date +%s) - start )); \
+	    if [ $$code -eq 0 ] && grep -q "DONE (PASS, rc=0)" $$log; then line="equiv-release: $$name proved equivalent ($$took s)"; \
+	    else line="equiv-release: $$name NOT proved (exit $$code, $$took s)"; status=1; fi; \
+	    echo "$$line"; echo "$$line" >> $(EQUIV_RELEASE_DIR)/summary.txt; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "equiv-release: passed"; else echo "equiv-release: FAILED"; fi; \
+	exit $$status
 
 clean:
 	rm -rf build

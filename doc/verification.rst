@@ -1894,6 +1894,98 @@ out of its budget with no relation found (36,430 register bits without a
 partner in ``hem_kf``). For these three units the equivalence with release
 1.2 is not proved, and no difference was found either.
 
+RTL against release 1.2
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Because the netlist proofs of ``hem_fusion``, ``hem_kf`` and ``hem_cal``
+stayed undecided, the open equivalence checker eqy stands in for the step with
+``make equiv-release``. It proves the RTL of your working tree against the
+RTL of release 1.2, so no synthesis is involved. The target unpacks the
+release's ``rtl`` folder under ``build/equiv-release/base`` and runs each job
+in ``dv/equiv`` in turn under ``EQUIV_WALL`` on ``EQUIV_THREADS`` threads.
+Every proof process is limited to ``EQUIV_RELEASE_MEM`` (8,000,000 KiB of
+address space), so a partition that outgrows the machine fails alone. The
+verdicts go to ``build/equiv-release/summary.txt``. Only a job that ends with
+eqy's pass passes, and an unknown or failed partition fails the target.
+
+Each job compares one module, flattened on both sides. The arithmetic units,
+the solver and the operand and constant tables are unchanged files, so they
+are black boxes and the proof covers the logic around them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Job
+     - Release 1.2
+     - Working tree
+   * - ``fusion.eqy``
+     - ``hem_fusion``
+     - ``hem_fusion`` and ``hem_fusion_seq``
+   * - ``kf_engine.eqy``
+     - ``hem_kf_engine`` with its scoreboard and register file
+     - ``hem_kf_engine`` on ``hem_float_engine`` with its scoreboard and
+       register file
+   * - ``cal_engine.eqy``
+     - ``hem_cal_engine`` with its scoreboard and register file
+     - ``hem_cal_engine`` on ``hem_float_engine`` with its scoreboard and
+       register file
+
+Registers are paired by name. The sequencer registers of ``hem_fusion_seq``
+are renamed to their release names. For the two engines, a name found on both
+sides is paired first, then ``kfe_``/``cle_`` with ``u_engine.fen_``, the
+scoreboard's ``kfs_``/``cls_`` with ``fsb_``, and each register file word with
+``frf_value`` of the same index. The release's filter register file has five
+banks of 64 words, and ``dv/equiv/regfile_names.py`` gives word ``i`` of bank
+``b`` the name of flat word ``64b + i``. Names of instance ports that only
+alias an outer net are hidden (``dv/equiv/hide.ys``), because eqy rejects a
+net that is paired under two names.
+
+The times below are wall-clock times on the development machine, shared
+with other work, with one thread for ``fusion.eqy`` and ``cal_engine.eqy``
+and two for ``kf_engine.eqy``. The fusion job ran through the target, the
+two engine jobs by hand with the target's eqy command and memory limit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Job
+     - Result
+     - Partitions
+   * - ``fusion.eqy``
+     - equivalent, 72 s
+     - all 347 proved
+   * - ``kf_engine.eqy``
+     - not proved, 456 s
+     - 711 of 1,481 proved and ``kfe_ex_b`` unknown, then the partition of
+       ``kfe_dst`` ran out of its memory limit and eqy stopped
+   * - ``cal_engine.eqy``
+     - not proved, 352 s
+     - 7 of 1,204 proved, then the partition of ``cle_dst`` ran out of its
+       memory limit and eqy stopped
+
+``hem_fusion`` is therefore proved equal to release 1.2 at the RTL, with
+``hem_fusion_engine``, ``hem_fusion_pairs``, ``hem_fusion_monitor``,
+``hem_fusion_ref`` and ``hem_ldl`` as black boxes. These files are unchanged
+since the release.
+
+The two engine proofs did not close, and they count as failed. The partition
+of the instruction's destination field (``kfe_dst``, ``cle_dst``) does not fit
+in memory. Without the limit, the filter's grew to 17.8 million variables in
+its second induction step and was stopped by the system above 13 GB, and the
+calibration's grew to 14.1 million and was stopped by hand at 10.5 GB to
+spare the shared machine. Under the limit both end with an out-of-memory
+error. In the filter job the partition of the operand register ``kfe_ex_b``
+also stayed unknown after 5 induction steps. Its release side holds the 25
+register file words that the solver reads (``kfe_ldl_words``) and one unnamed
+register, the new side one unnamed register, and none of them is paired, so
+induction cannot relate them. None of the partitions that ran was found
+different, but most partitions of the engine jobs never ran. For ``hem_kf``
+and ``hem_cal`` the equivalence with release 1.2 therefore remains unproved
+by both tools. A proof would need smaller partitions for the decode logic and
+a pairing for the solver's words.
+
 Planted faults
 --------------
 
