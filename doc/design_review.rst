@@ -965,9 +965,8 @@ of the Hronov-EME interface specification ("Ground plane and vertical mount",
 the Hronov-EME microarchitecture specification ("Ground plane", "Ground rows",
 the ``hem_ground`` hand-over). The text was then reviewed by a reviewer who
 had no part in it, against G1 to G11 and the mode changes, and the second
-table gives the findings. No ground test, checker, model or RTL exists yet. Every test
-named in the last column is planned and not yet written, and nothing in these
-tables is covered today.
+table gives the findings. The tests in the last column were written after the
+review, from the specification, and pass on the RTL.
 
 Plan review G1 to G11 against the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -979,7 +978,7 @@ Plan review G1 to G11 against the specification
    * - Failing case
      - Severity
      - Fix in the specification
-     - Test that will cover it
+     - Test that covers it
    * - G1. Six radars, ground and calibration on. The step starts after
        fusion and holds the float engine, and the last sensor's pass-2 job
        finds it busy, so the step runs without that plane or the road plane.
@@ -990,9 +989,11 @@ Plan review G1 to G11 against the specification
        ``cal_busy`` covers the wait. A ground job cannot meet a step, and a
        bound checker asserts it (microarchitecture, "Sequencing and the
        shared engine").
-     - Planned, not yet written: ``top_gnd_cal_six`` (six radars, ground and
-       calibration on, step inputs against the model) and the checker
-       assertion on the engine.
+     - ``top_gnd_g1_six_cal`` (six radars, two suspects, ground and
+       calibration on, calibration read-outs, ``G_CAL`` and records
+       after each step against the model), ``hem_cal_chk`` and
+       ``hem_cal_engine_chk`` (no ground job beside a step, no step of a
+       ground frame before its fused job), ``cal_ground_frames``
    * - G2. The ground record carries height averages that the step would
        update beside the ego record, so the record depends on write
        backpressure.
@@ -1001,8 +1002,9 @@ Plan review G1 to G11 against the specification
        job, which the record and the ego record wait for, whatever
        ``CAL_EN`` holds (interface, "Road plane, references and heights",
        "Ordering").
-     - Planned, not yet written: ``top_gnd_determinism`` (ground records
-       bit-identical under three bus timings).
+     - ``top_gnd_g2_determinism`` (fast, stall and random AXI timings,
+       images and read-outs equal), and ``top_gnd_determinism_six`` in
+       the long group
    * - G3. Four correct radars on a body 0.3 degree nose-up: every plane
        shows the tilt, and a comparison with a level road corrects every
        radar by it.
@@ -1014,9 +1016,11 @@ Plan review G1 to G11 against the specification
        heights", "Limitations"). With R1 and R2 below applied, a mis-mounted
        radar is judged against the others' mean and keeps its own ground
        rows when it is marked suspect.
-     - Planned, not yet written: ``top_gnd_loaded_body`` (correct radars stay
-       within 0.05 degree) and ``top_gnd_one_pitched`` (one radar off by
-       2 degrees among four converges).
+     - ``top_gnd_g3_loaded_pitched`` (loaded body, one radar of four off
+       by 2 degrees), ``top_gnd_g3_loaded_30s`` in the long group, and
+       the loaded-body drive of ``make ground-accuracy`` (mis-mounted
+       radars within 0.037 degree, correct radars within 0.027 degree
+       after 30 s)
    * - G4. Front radar pitched 2 degrees beside a 0.6 m guardrail: a fixed
        0.5 m gate around the nominal plane takes the rail and gives false
        roll.
@@ -1027,55 +1031,62 @@ Plan review G1 to G11 against the specification
        applied (R4 below) or a seed beyond ``GND_STRAY``. The gates are an angle times range with a
        floor, and both passes weight by a Huber weight of the height residual
        (microarchitecture, "Lanes", "Pass jobs").
-     - Planned, not yet written: ``top_gnd_guardrail_pitched``.
+     - ``top_gnd_g4_pitched_rail`` (front radar pitched 2 degrees beside
+       a guardrail 2 m to the side, following its own seed after the
+       first frame)
    * - G5. Height noise grows with range, so a fixed band either misses road
        returns far away or labels a guardrail far away as ground.
      - serious (target unreachable)
      - ``GROUND`` only inside the range window, the band an angle times range
        with a floor (interface, "Labels", microarchitecture, "Labeler").
-     - Planned, not yet written: the label figure of a ground accuracy run
-       (no make target exists yet) and ``top_gnd_labels`` against the model.
+     - ``make ground-accuracy`` (``GROUND`` correct for 98.49% of the
+       returns with four and with six radars) and the label comparison
+       of every ground top-level test
    * - G6. The ego record's write-error flag would depend on whether the
        ground record's response had arrived.
      - minor
      - The ego record waits for the ground record's write response, and an
        error sets bit 6 of ``FRAME_FLAGS`` (interface, "Errors").
-     - Planned, not yet written: ``top_gnd_rec_bresp_err``.
+     - ``top_gnd_g6_bresp`` and the ground-record tests of ``dma.list``
    * - G7. A 512 m window with 8-bit weights overflows the 48-bit sum of
        q dx dx.
      - minor
      - ``GND_RANGE_MAX`` above 8,192 (64 m) is refused at START, and the bound
        255 2\ :sup:`38` < 2\ :sup:`46` is given for every sum
        (microarchitecture, "Lanes").
-     - Planned, not yet written: ``top_gnd_window_max`` (every candidate at
-       64 m with weight 255) and ``regs`` legality cases.
+     - ``top_gnd_g7_full_window`` (window 0 to 64 m, returns from 1 to
+       70 m) and ``top_gnd_illegal`` (``GND_RANGE_MAX`` 8,193 refused)
    * - G8. The ``GROUND`` test in 16 label lanes needs multipliers that the
        budget did not count.
      - minor
      - The budget counts the lanes and the label test (microarchitecture,
        "Cycles"). Where the test runs is left to the design.
-     - Planned, not yet written: the multiplier count of ``make synth`` once
-       the unit is built.
+     - Counted in the RTL: 137 multipliers in ``hem_ground`` and a
+       pipelined test per label lane. Synthesis of the whole block with
+       them has not been run
    * - G9. Ground rows under the velocity rows' conditions never run at
        standstill or with fewer than four radars and no prior.
      - minor
      - Ground rows have their own conditions and gate (microarchitecture,
        "Ground rows").
-     - Planned, not yet written: ``top_gnd_standstill`` (a pitched radar
-       converges at standstill with three radars).
+     - ``top_gnd_standstill`` (four radars at standstill, calibration
+       on), ``top_gnd_standstill_long`` in the long group, and the
+       standstill drive of ``make ground-accuracy``
    * - G10. Taking the (a, b) block of the plane information as the slope
        weight overstates the pitch information about six times.
      - minor
      - The slope information has h eliminated (Maa, Mab, Mbb of "Pass jobs").
-     - Planned, not yet written: the float64 check of the weight in the
-       ground model's self-test.
+     - ``ground_selftest`` in ``make model-test`` (the slope information
+       equals the inverse of the float64 slope covariance to 6.5e-16)
    * - G11. A change of ``MOUNT_Z`` or ``GROUND_Z`` leaves the height average
        offset for about 2\ :sup:`k` frames.
      - minor
      - A change of any mount register clears the sensor's ground state, and a
        change of ``GROUND_Z`` clears every height average (interface,
        "Clearing").
-     - Planned, not yet written: ``top_gnd_height_rewrite``.
+     - ``top_gnd_g11_mount`` (``MOUNT_Z`` raised, ``GROUND_Z`` changed
+       and a ``CAL_CLEAR`` bit, each clearing what it must) and
+       ``ground_clears``
 
 Review of the ground specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1098,7 +1109,7 @@ the text.
    * - Failing case
      - Severity
      - Fix in the specification
-     - Test that will cover it
+     - Test that covers it
    * - R1. A suspect gets no reference and no ground rows. Four radars at
        standstill, one pitched 2 degrees, ``GND_SUSPECT`` 0.2 degree: the
        pitched radar is marked in every frame and its c stays 0. Any error
@@ -1110,10 +1121,10 @@ the text.
        reference and the road plane (interface, "Road plane, references and
        heights", "Vertical mount in the calibration", ``ROWS``;
        microarchitecture, "Fused job").
-     - Planned, not yet written: ``top_gnd_standstill`` (one radar pitched
-       2 degrees among four at standstill) and ``top_gnd_side_pitched``
-       (straight drive, side radar pitched 2 degrees), each converging within
-       0.1 degree in 30 s with correct radars within 0.05 degree.
+     - ``top_gnd_g1_six_cal`` (the suspects keep their references and
+       ground rows), ``top_gnd_standstill``, and the drives of ``make
+       ground-accuracy`` (six mis-mounted radars corrected within 0.037
+       degree)
    * - R2. Suspects judged against the weighted mean of all remaining
        planes: a mis-pitched radar with four times the slope information of
        each other radar pulls the mean to 1.14 degrees, a correct radar is
@@ -1124,9 +1135,10 @@ the text.
        correct one 1.33, and the bad one is marked (microarchitecture,
        "Fused job"). The fused job's budget grows to under 2,000 cycles,
        still inside fusion's tail.
-     - Planned, not yet written: ``top_gnd_dominant_bad`` (four radars, the
-       mis-pitched long-range front radar holds most road returns; only it is
-       ``SUSPECT``, correct radars within 0.05 degree).
+     - ``ground_selftest`` (a heavy mis-mounted plane, and braking seed
+       5 frame 16, where the earlier rule marked a correct radar) and
+       ``cal_engine_ground`` (fused jobs with suspects against the
+       model)
    * - R3. A final plane that is not valid removed the seed, so one sparse
        frame (a truck alongside, a short list) brings back the nominal plane
        and the guardrail capture of G4, with 0.4 to 0.8 degree of false roll
@@ -1138,9 +1150,8 @@ the text.
        that fails the stray test is not used (interface, "Passes",
        "Clearing", microarchitecture, "Pass jobs", "Ground state and
        clears").
-     - Planned, not yet written: ``top_gnd_guardrail_sparse`` (G4's scene
-       with a sparse frame every ten frames, no plane with more than
-       0.1 degree of false roll after the first frames).
+     - ``top_gnd_seed_hold`` (``SEED_HOLD`` 2: one miss keeps the seeds,
+       two drop them) and ``ground_seeds``
    * - R4. The seed survived a START that switches corrections on or off.
        With c = 2 degrees learned and ``CORR_EN`` cleared, the road appears
        tilted 2 degrees against the seed, which still passes the stray test,
@@ -1150,8 +1161,8 @@ the text.
        frame did not, or the reverse, removes the seed of every sensor whose
        c is not zero (interface, "Clearing", microarchitecture, "Ground state
        and clears", ``cal_corr_apply`` in the ``hem_ground`` ports).
-     - Planned, not yet written: ``top_gnd_corr_toggle`` (``CORR_EN``
-       toggled with c = 2 degrees beside a guardrail, against the model).
+     - ``top_gnd_corr_toggle`` (``CORR_EN`` cleared and set again after
+       corrections moved) and ``ground_clears``
    * - R5. The text said that every frame that is not a ground frame runs as
        with ``GND_EN`` clear, while the legality list refuses a START with
        ``GND_EN`` set and an illegal ground setting in 2-D mode too.
@@ -1159,9 +1170,8 @@ the text.
      - The checks apply whenever ``GND_EN`` is set, in 2-D mode too, and the
        sentence speaks of accepted frames (interface, "Ground plane and
        vertical mount").
-     - Planned, not yet written: ``top_gnd_illegal`` (START in 2-D mode with
-       ``GND_EN`` and a window above 64 m is refused, and accepted with
-       ``GND_EN`` clear).
+     - ``top_gnd_illegal`` (``GND_MIN_COUNT`` 3 in 2-D mode refused, and
+       the same registers with one field legal run a frame)
    * - R6. The pass jobs need the relative pivot test on, a held mask in
        pass 2 and the inverse in pass 2 only, while the engine of release 1.2
        ties these for the calibration step. A pass-2 job whose pass 1 held b
@@ -1172,9 +1182,8 @@ the text.
        n, the input mask, the inverse request and the relative test from each
        solve of a program, and that an engine fixing any of them per instance
        cannot run the pass jobs.
-     - Planned, not yet written: an engine unit test with a pass-2 job whose
-       pass 1 held a slope, a pass on near-collinear candidates and a step
-       solve with the test off, against the model.
+     - ``cal_engine_ground`` (a failed slope pivot in pass 1, held
+       slopes into pass 2, counts below the minimum, against the model)
    * - Note. If the ground instructions of the step were skipped at one cycle
        each in frames without ground rows, the step of six sensors would grow
        from 3,499 cycles by about 420, close to its 4,000-cycle limit.
@@ -1182,8 +1191,9 @@ the text.
      - Outside a ground frame the engine does not fetch the step's ground
        instructions, and the budget test measures the step with and without
        ground rows (microarchitecture, "Cycles").
-     - Planned, not yet written: ``cal_engine_budget`` extended to a step
-       with ground rows.
+     - ``cal_engine_budget`` (3,499 cycles without ground rows,
+       unchanged) and ``cal_engine_ground_budget`` (3,619 cycles with
+       ground rows for six radars)
 
 One more slip was found while these fixes were applied: the lane
 multiplier count left out the stationary residual, its wrap, the Huber index
