@@ -237,34 +237,43 @@ took the 58 ci tests of `top.list` from 143 s to 60 s on two cores. The logs
 of all 334 tests of the coverage build were byte-identical with and without
 the kept images, apart from the command line.
 
-For release 1.2 `.ci/run` was run once, in a fresh clone with an empty HOME
+`.ci/run` was run once on this tree, in a fresh clone with an empty HOME
 and only the system directories on PATH, so that the distribution's
-`/usr/bin/python3` (3.13) ran everything, on eight cores. Every target passed
-in 37 minutes: lint, elab, mutants (55 passed, 7 no-build), mutant-proofs (11
-jobs, four at a time, about 4 minutes), model-test, the short calibration
-drives and test (342 tests), coverage (334 tests, 96.2% of lines, 98.5% of
-branches, 96 of 96 cover points, the filter program at 100% in every job and
-the calibration program at 100%) and formal (13 jobs). That run was of the
-RTL and tests of this README's commit less its last document changes.
+`/usr/bin/python3` (3.13) ran everything, on two cores of the eight-core
+machine (`taskset -c 0,1`, so `nproc` gave 2). Every target passed in
+100 minutes (5,974 s) for the make targets: lint, elab, mutants (63 passed, 8
+no-build), mutant-proofs (12 jobs), model-test with the short calibration and
+ground drives, test (381 tests in 23 minutes), coverage (371 tests in
+61 minutes, 97.5% of lines, 98.3% of branches, 136 of 136 cover points,
+the filter program at 100% in every job and the calibration step at 100%)
+and formal (13 jobs). That is above the 95 minutes that a two-core run may
+take (see the known issues). The run was of the RTL, tests and documents of
+this README's commit less its README changes. `make test-long` passed all 70
+tests of the long group in 5 minutes on six cores.
 
-For release 1.1, on two cores of the shared eight-core machine (`taskset`,
-`JOBS=2`), the CI targets took 81 minutes in all (lint 24 s, elab 2 s,
-mutants 220 s, mutant-proofs 450 s, test 25 minutes for 296 tests, coverage
-40 minutes for 290 tests, formal 4 minutes), or about 57 minutes of
-processor time for two cores, before the program-coverage report and the
-filter proof joined the targets. The calibration adds 45 ci tests, 17
-planted faults, three proofs of planted faults, three formal jobs (about 7.5
-minutes of processor time) and the short drives (about 100 s on two cores),
-and the netlist scenes add one filter test. For release 1.2 `.ci/run` was
-also run once on two cores of the eight-core machine (`taskset`, so `nproc`
-gave 2), in a fresh clone of this README's commit less its last change, with
-the rest of the machine nearly idle. Every target passed in 85 minutes for
-the make targets, the same counts and figures as the eight-core run, test
-21 minutes for 342 tests.
+For release 1.2 the same run took 37 minutes on eight cores and 85 minutes
+on two (test 21 minutes for 342 tests), and for release 1.1 81 minutes on
+two cores (test 25 minutes for 296 tests, coverage 40 minutes for 290 tests).
 
 ## Release status
 
-This is release 1.2, which adds mount autocalibration to release 1.1. The
+This tree is release 1.2 with the ground plane and vertical mount added, and
+with the filter and the calibration moved onto one shared float engine. It is
+not a new release: the ground feature has not been signed off (see the known
+issues). The ground plane runs at the top level, and every ground test of the
+ci and long groups matches the reference model bit for bit, labels with the
+`GROUND` bit, ground and ego records, burst order and read-outs included.
+With ground disabled, or in 2-D frames, every earlier test passes unchanged,
+and the step of a frame without ground rows keeps its program and its
+cycles. `make ground-accuracy` meets every ground target on the bit-accurate
+model except the plane accuracy against float64 in one drive whose road
+returns lie in a sector of +-2 degrees. The shared engine gives the filter
+and the calibration the same records and cycle counts as the two engines it
+replaces in every test, but its equivalence with the release 1.2 RTL did not
+close (see the known issues). The register file and fusion, split into more
+files, are proved equal to release 1.2.
+
+Release 1.2 adds mount autocalibration to release 1.1. The
 calibration runs at the top level, and every calibration test of the ci and
 long groups matches the reference model bit for bit. Its cycle and latency
 targets are met on the RTL, and its accuracy targets are met in the generated
@@ -300,8 +309,8 @@ Targets are the figures of the requirements.
 
 | measure | target | measured | make target |
 |---|---|---|---|
-| Frame latency, 6 sensors x 4,096 detections, 3-D, budget 256, read latency 64, first descriptor read to interrupt | 150,000 cycles | 135,788 cycles, 135,793 with the twist filter enabled and an IMU stream running, and 135,789 with calibration and correction on | `make test` (`top_latency`, `top_kf_latency`, `top_cal_latency`) |
-| Top-level frames, filter records and calibration records bit-identical with the reference model | all | 215 top-level and 127 unit tests of the ci group in the simulator, and all of them but the `+no_coverage` tests also in Verilator (coverage build); all 58 tests of the long group | `make test`, `make test-long` |
+| Frame latency, 6 sensors x 4,096 detections, 3-D, budget 256, read latency 64, first descriptor read to interrupt | 150,000 cycles | 135,788 cycles, 135,793 with the twist filter enabled and an IMU stream running, 135,789 with calibration and correction on, and 135,798 with the ground plane, its record, calibration and correction on | `make test` (`top_latency`, `top_kf_latency`, `top_cal_latency`, `top_gnd_latency`) |
+| Top-level frames, filter records and calibration records bit-identical with the reference model | all | 236 top-level and 145 unit tests of the ci group in the simulator, and all of them but the `+no_coverage` tests also in Verilator (coverage build); the long group (70 tests) as given in the CI section below | `make test`, `make test-long` |
 | Seed determinism under three bus timings | bit-identical | bit-identical | `make test` (`top_determinism`) |
 | Ego speed error of 0.05 m/s or less, 500 scenes, 0.05 m/s noise, 40% movers | 99% of scenes | 100% (RTL, p99 error 0.0084 m/s), RTL identical to the model in all 500 | `make robustness` |
 | Labels correct within 1 sigma or beyond 4 sigma of the stationary curve, same scenes | 98% | 100% of 373,940 (RTL) | `make robustness` |
@@ -313,9 +322,9 @@ Targets are the figures of the requirements.
 | Layout of every unit at WC and BC, 2,780 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all 18 layouts (table below), each on this release's RTL | `make pnr` (each layout by `make pnr-unit`) |
 | Routed netlists equal to their RTL | all | 18 of 18 proved, on the same RTL as the layouts | `make equiv` (each netlist by `make equiv-unit`) |
 | Synthesized netlist from unknown and random start states | every control and stream output known and low in reset, one frame matching the model | 8 of 8 runs passed on the netlist of the block with calibration: reset from unknown, three random and one two-state start, one frame, two calibration frames with correction and records on (the first step's correction applied at the second START), and two filter frames beside 40 IMU samples, each matching the model | `make netlist-sim` |
-| Planted faults | 30, at most 2 waived | 62 rows in 19 units, all run, each elaborated in synthesis first: 44 killed, 9 proved equivalent (M020, M037, M057, M068 by eqy; M033, M038, M054, M064, M065 by SymbiYosys miters), 2 waived (M016, M021), 7 do not build and are no kill (M005, M023, M040, M041, M043, M044, M046). Every calibration row (17) is killed or proved | `make mutants`, `make mutant-proofs` |
-| Line and branch coverage of the ci group | 90% | 96.2% of lines (8,028 of 8,347), 98.5% of branches (4,907 of 4,980), 96 of 96 cover points, from the 334 ci tests of the coverage build (the ci group less its `+no_coverage` tests), with the generated program tables of the filter and the calibration measured by instruction instead (rows below) | `make coverage` |
-| Formal proofs | | 13 jobs proved: FIFO, store, DMA write (with a calibration record offered freely), read side (calibration corrections tied off), hypothesis controller and frame controller (with the calibration step's busy free) unbounded; DMA read, labeler and sampler bounded (depths 30, 24 and 26); filter ring, replay order and anchor hold at a ring of 4 and a queue of 2 with the engine free, bounded at 26 cycles from reset (`hem_kf_ring`); calibration correction rules at a START and at the end of a step (`hem_cal_corr`), the exact correction after a step (`hem_cal_value`), and no mount-matrix start while a calibration step runs or can start, frame controller with `hem_cal` (`hem_cal_start`), all three unbounded (k-induction of length 2) at six sensors with the calibration engine replaced by a free model | `make formal` |
+| Planted faults | 30, at most 2 waived | 71 rows in 21 units, all run, each elaborated in synthesis first: 51 killed, 10 proved equivalent (M020, M037, M068 by eqy; M033, M038, M054, M064, M065, M081 by SymbiYosys miters; M073 by a SymbiYosys property proof of the product RTL), 2 waived (M016, M021), 8 do not build and are no kill (M005, M023, M040, M041, M043, M044, M072, M086). Every row of the shared float engine (M069 to M074) and of `hem_ground` (M081 to M090 less M084, whose line is gone) is killed, proved or does not build | `make mutants`, `make mutant-proofs` |
+| Line and branch coverage of the ci group | 90% | 97.5% of lines (8,773 of 9,001), 98.3% of branches (5,643 of 5,742), 136 of 136 cover points, from the 371 ci tests of the coverage build (the ci group less its `+no_coverage` tests), with the generated program tables of the filter, the calibration step and the ground jobs left out of the line figures and the first two measured by instruction instead (rows below). The ground jobs' instructions are not measured | `make coverage` |
+| Formal proofs | | 13 jobs proved: FIFO, store, DMA write (with a calibration record offered freely), read side (calibration corrections tied off), hypothesis controller and frame controller (with the calibration step's busy free and the ground record's response) unbounded, the store with the GROUND state by abc pdr; DMA read, labeler and sampler bounded (depths 30, 24 and 26); filter ring, replay order and anchor hold at a ring of 4 and a queue of 2 with the engine free, bounded at 26 cycles from reset (`hem_kf_ring`); calibration correction rules at a START and at the end of a step (`hem_cal_corr`), the exact correction after a step (`hem_cal_value`), and no mount-matrix start while a calibration step runs or can start, frame controller with `hem_cal` (`hem_cal_start`), all three unbounded (k-induction of length 2) at six sensors with the calibration engine replaced by a free model | `make formal` |
 
 The synthesis builds the netlist for 80% of the period (`SYNTH_AIM` in
 `tools/tools.mk`) and reports every slack against the SDC's 2,780 ps, because
@@ -362,7 +371,7 @@ reference model, a float64 filter of the same equations and the truth.
 | Update with 512 re-propagated samples | under 100,000 cycles | 67,266 cycles | `make test` (`kf_cycles`) |
 | Frame latency with the filter enabled and an IMU stream running | 150,000 cycles | 135,733 cycles | `make test` (`top_kf_latency`) |
 | Synthesis of `hem_kf` alone at the slow corner | no negative slack | +313.1 ps worst slack before repair, 166,806 cells, 26,772 µm² | `make synth-unit UNIT=hem_kf` |
-| Filter program instructions executed, per job (2,698 generated instructions, 2 that no legal sequence runs excluded) | 90% of each job's instructions | 100% in every job (2,696 of 2,696), and every instruction with a condition seen both run and skipped, over the 243 tests of the coverage build that contain the engine | `make coverage` |
+| Filter program instructions executed, per job (2,698 generated instructions, 2 that no legal sequence runs excluded) | 90% of each job's instructions | 100% in every job (2,696 of 2,696), and every instruction with a condition seen both run and skipped, over the 262 tests of the coverage build that contain the engine | `make coverage` |
 
 The `make kf-accuracy` figures were measured on this release's RTL and match
 those of the first filter RTL exactly. `make coverage` also measures which
@@ -412,13 +421,45 @@ drives at the top level in shorter form (`dv/tests/lists/cal_top.list`, and
 | Frame latency with calibration and correction on | 150,000 cycles | 135,789 cycles | `make test` (`top_cal_latency`) |
 | Synthesis of `hem_cal` alone at the slow corner | no negative slack | +365.4 ps worst slack before repair, 91,606 cells, 13,498 µm² | `make synth-unit UNIT=hem_cal` |
 | Layout of `hem_cal` at WC and BC, and its routed netlist against its RTL | every net routed, no DRC violation, no negative slack; equal | met (+692.5 ps WC setup, +16.2 ps BC hold, 138,015 cells); proved equal in 168 s | `make pnr-unit UNIT=hem_cal`, `make equiv-unit UNIT=hem_cal` |
-| Calibration program instructions executed (2,077 generated instructions, none excluded) | 90% | 100% (2,077 of 2,077), 312 of them also seen skipped by a false condition, over the 218 tests of the coverage build that contain the engine | `make coverage` |
+| Calibration program instructions executed (2,077 generated instructions, none excluded) | 90% | 100% (2,077 of 2,077), 312 of them also seen skipped by a false condition, over the 238 tests of the coverage build that contain the engine | `make coverage` |
 | RTL against the model | bit-identical | every calibration test of the ci and long groups: records, read-outs, counters, corrections, labels and ego records of every frame | `make test`, `make test-long` |
 
 Pitch and roll are not marked observed in any of these drives below 40 m/s.
 A corner radar's pitch and roll, and any radar's roll, need lateral or
 vertical velocity at the radar that ordinary driving does not give, so their
 corrections stay where they are (see the known issues).
+
+### Ground plane and vertical mount
+
+The ground plane's targets come from its specification. `make
+ground-accuracy` runs generated road drives (150 to 400 road returns per
+radar between 5 and 40 m, 0.2 degree elevation noise, 0.05 m/s Doppler noise,
+40% movers, curbs, a guardrail and clutter, a loaded body, braking, a ramp,
+standstill and a narrow sector of road returns) with four and with six radars
+through the bit-accurate ground model, beside a float64 plane fit of the
+same candidates and weights and against the scenes' truth. The RTL is not
+run by this target. The top-level tests compare it with the same model frame
+by frame, so on the frames they run it gives the model's figures.
+
+| measure | target | measured | make target |
+|---|---|---|---|
+| Road plane pitch and roll within 0.1 degree and height within 3 cm of the truth, four radars | 95% of 500 frames | 96.2% of 504 frames (all 19 misses in the narrow-sector drive) | `make ground-accuracy` |
+| The same, six radars | 95% of 500 frames | 96.8% of 504 frames (all 16 misses in the narrow-sector drive) | `make ground-accuracy` |
+| Planes against float64 of the same candidates and weights | 0.005 degree in slope, 2 mm in height | met by 1,997 of 2,011 planes (four radars) and 2,839 of 3,015 (six); the rest, all in the narrow-sector drive, up to 0.0095 and 0.052 degree | `make ground-accuracy` |
+| `GROUND` bit correct for stationary returns in the window within 1 sigma of the road or beyond 4 sigma of the band | 98% | 98.49% of 639,856 (four radars) and of 960,064 (six) | `make ground-accuracy` |
+| Pitch and roll errors up to 2 degrees on fewer than half of the radars, after 30 s with correction on | within 0.1 degree | six radars corrected, worst 0.037 degree | `make ground-accuracy` |
+| Correctly mounted radars after 30 s | within 0.05 degree | worst 0.027 degree (14 radars) | `make ground-accuracy` |
+| Height averages after 30 s | within 2 cm | worst 0.8 cm | `make ground-accuracy` |
+| Frame latency with the ground plane, its record, calibration and correction on | 150,000 cycles | 135,798 cycles (135,788 without) | `make test` (`top_gnd_latency`) |
+| Calibration step of six radars in 3-D with ground rows | under 5,000 cycles | 3,619 cycles (3,499 without ground rows, unchanged) | `make test` (`cal_engine_ground_budget`, `cal_engine_budget`) |
+| Fused job of six planes | under 2,000 cycles | 1,839 cycles at most | `make test` (`cal_engine_ground`) |
+| RTL against the model | bit-identical | 28 ci and 4 long top-level ground tests, 11 ground unit tests and 3 calibration engine and unit tests with ground jobs | `make test`, `make test-long` |
+| Seed determinism with ground on, three bus timings | bit-identical | bit-identical | `make test` (`top_gnd_g2_determinism`) |
+
+A tilt common to every radar is not observable from the radars' planes, so it
+is reported as the road plane's slopes, and a crowned road tilts the left
+and right radars' planes apart. The specification states both as
+limitations.
 
 ### Layout
 
@@ -560,6 +601,45 @@ proved against the RTL with `LANES` = 2.
 
 ## Known issues
 
+- The ground plane feature has not been signed off: the whole block has not
+  been synthesized with it, the units it changed (`hem_ground`, ingest, DCU,
+  store, labeler, DMA, register file, frame controller, calibration with its
+  engine) have not been laid out or proved equal to their routed netlists, no
+  netlist run has a ground frame, and no formal proof covers the ground job
+  against the calibration step or the ego record after the ground record's
+  response (the bound checkers assert both in simulation). The store
+  ownership proof with the GROUND state is unbounded (`make formal`,
+  `hem_store`). So whether the ground lanes and the labeler's `GROUND` test
+  (two slope products summed in one 37-bit add) meet 360 MHz in the whole
+  block is not known. `hem_ground` alone synthesized with +407 ps of slack
+  (`make synth` with its own file list, 93,627 cells).
+- The ground lanes use 137 multipliers (33 per lane and five for the
+  per-frame slopes) against the plan's estimate of about 84, mostly because
+  the stationary test reuses the labeler's residual module, which splits the
+  20-bit velocity into 18-bit parts.
+- The calibration's speed target with ground on (99% of frames within
+  0.05 m/s in the last 30 s with correction on, in every calibration drive)
+  has not been measured: `make cal-accuracy` runs its drives without ground,
+  and `make ground-accuracy` measures the mount angles and heights, not the
+  ego speed.
+- `.ci/run` took 100 minutes (5,974 s) on two cores, above the 95 minutes that a
+  two-core run may take. The test target took 23 minutes for 381 tests,
+  because the simulator now keeps each compiled testbench for the later tests
+  of a run, but the coverage target's 371 tests took 61 minutes. The
+  filter and calibration unit and top-level tests run three to seven times
+  slower in the Verilator coverage build since the two engines share
+  `hem_float_engine`, whose register file holds one register and write
+  process per word where the filter's engine had five arrays (for example
+  `kf_settings_change` took 37 s of Verilator time before and 200 s now,
+  `top_cal_pitched_yaw` 193 s and 519 s), and the ground plane added 45 ci
+  tests. The project simulator's times grew by about 14% only. This is the first attempt at the limit; an array
+  register file or moving engine-heavy cases to the long group are the next
+  steps.
+- No test measures the cycles of a ground pass. The frame latency with
+  ground on is measured (`top_gnd_latency`), but the pass's own count
+  (4 ceil(A / 16) + 22 cycles by the design) is checked by no test.
+- No ground test runs with `UNFOLD` set, so the wrapped stationary test of a
+  pass is checked only in the ground unit tests.
 - In the ground model, a grade change ahead within the range window tilts the
   planes of the radars that see it. The suspect test marks them, which keeps
   them out of the road plane, so the frame gate (road plane against its
@@ -569,10 +649,13 @@ proved against the RTL with `LANES` = 2.
   15 m ahead (`make model-test`, `ground_selftest`, check `ramp_rows`).
 - The ground planes hold 0.005 degree of slope against a float64 fit of the
   same candidates and weights only where the candidates spread well along
-  both axes. With road returns in a sector of +-2 degrees the 2^-7 m
-  coordinates leave 0.012 degree on the ill-determined slope, 4% of that
-  slope's own standard deviation (`ground_selftest`, check
-  `planes_narrow_against_float64`, scene `narrow`, seed 1).
+  both axes. With road returns only in a sector of +-2 degrees about the
+  boresight, the 2^-7 m coordinates leave up to 0.0095 degree (four radars,
+  14 of 2,011 planes beyond the target) and 0.052 degree (six radars, 176 of
+  3,015) on the ill-determined slope, and the road plane is outside 0.1
+  degree in 19 and 16 of 504 frames, all in that drive (`make
+  ground-accuracy`, drive `narrow`). The 95% road-plane target is still met
+  over all drives.
 - Mount autocalibration misses its speed target in four of the nine drives
   that measure it (`make cal-accuracy`): 96.7, 96.7, 88.5 and 95.5% of frames
   within 0.05 m/s, against 99%. In each, a corner radar has a pitch error
@@ -594,13 +677,12 @@ proved against the RTL with `LANES` = 2.
   `CAL_VAR_THR` keeps vertical axes unobserved in ordinary drives, which hides
   this. At 40 m/s correctly mounted radars have pitch or roll observed after
   about 12 s (within the targets in the drives run).
-- The calibration checker (`hem_cal_chk`) runs in the top-level tests only.
-  Its rule that no record waits while a step runs (`a_rec_not_busy`,
-  `a_rec_beats`) holds only where the DMA takes a ready calibration record
-  ahead of every burst, and the unit testbench holds records off for longer.
-  So the assertions that the calibration proofs share with it, such as the
-  exact correction after a step (`a_corr_value`), are not checked in the unit
-  tests.
+- In the calibration unit tests the calibration checker (`hem_cal_chk`)
+  runs without its rule that no record request waits while a step runs
+  (`a_rec_not_busy`), because the unit testbench holds records back past the
+  next `fus_done`. The parameter `REC_TAKEN_BEFORE_NEXT_STEP` enables that
+  rule in the top-level binding only. All other assertions, including those
+  shared with the calibration proofs, run in both.
 - The calibration proofs hold for any result of the float engine, so the
   estimate, the observed axes, the `LIMIT` flag, the counters and the record
   are checked in simulation only. In a cover run of `hem_cal_start`, a START
@@ -622,8 +704,19 @@ proved against the RTL with `LANES` = 2.
   reached in the unit tests only, and `c_cal_clear_by_bit` by one top-level
   test (`top_cal_clear_monitor`).
 - `top_cal_unobserved` loses the observed yaw by lowering `CAL_VAR_THR` from
-  2^-6 to its reset value. No top-level test loses an axis through
-  forgetting alone or through a change of mode.
+  2^-6 to its reset value, and `top_cal_forget_lost` loses it through
+  forgetting alone, with `FORGET` 1 and `CAL_VAR_THR` 2^-17 held in every
+  frame while the car brakes from 15 m/s. No top-level test loses an axis
+  through a change of mode.
+- The filter and the calibration now run on one shared float engine. Every
+  filter and calibration test passes with the same records, and the engine
+  tests give the same cycle counts as before, but neither the team's
+  equivalence checker (`make equiv-rtl`, undecided after 1,000 to 1,800 s,
+  with no relation found between the renamed registers) nor eqy (`make
+  equiv-release`, out of memory on the destination-field partition) proved
+  `hem_kf` or `hem_cal` equal to their release 1.2 RTL. `hem_regs` (by the
+  equivalence checker) and `hem_fusion` (by eqy, after the checker stayed
+  undecided) are proved equal to release 1.2 after their split.
 - The filter's formal proof (`hem_kf_ring`) is bounded at 26 cycles from
   reset, at a ring of 4 samples with the float engine free. It reaches the
   first ring write and an anchor held at a frame time, but no anchor step, no
