@@ -632,9 +632,9 @@ proved against the RTL with `LANES` = 2.
   process per word where the filter's engine had five arrays (for example
   `kf_settings_change` took 37 s of Verilator time before and 200 s now,
   `top_cal_pitched_yaw` 193 s and 519 s), and the ground plane added 45 ci
-  tests. The project simulator's times grew by about 14% only. This is the first attempt at the limit; an array
-  register file or moving engine-heavy cases to the long group are the next
-  steps.
+  tests. The project simulator's times grew by about 14% only. An array
+  register file, or engine-heavy cases moved to the long group, would bring
+  the run back under the limit. Neither has been tried yet.
 - No test measures the cycles of a ground pass. The frame latency with
   ground on is measured (`top_gnd_latency`), but the pass's own count
   (4 ceil(A / 16) + 22 cycles by the design) is checked by no test.
