@@ -1158,7 +1158,9 @@ Sensor flags
    * - 1
      - ``PRIOR_REJECTED``
      - The prior was valid and the best in-envelope inlier ratio fell below
-       ``PRIOR_REJECT``.
+       ``PRIOR_REJECT``. When at least as many usable sensors kept the prior
+       as rejected it, such a sensor is left out of the twist. Otherwise the
+       sensors that kept it are left out.
    * - 2
      - ``LOW_CONSENSUS``
      - The fit produced no hypothesis, or the winner has fewer inliers than
@@ -1535,7 +1537,9 @@ All registers in this table are shadowed and RW.
      - ``SPAN_MIN``
      - 0x00000104
      - Bits 5:0 ``AZ_SPAN_MIN``, bits 13:8 ``EL_SPAN_MIN``, in histogram bins of
-       5.625 degrees.
+       5.625 degrees. A span is the trimmed extent of the accepted records on
+       two grids of bins, half a bin apart, and the smaller of the two, so
+       records within 2.8 degrees of each other always give a span of 0.
    * - 0x07C
      - ``PRIOR_SPEED``
      - 0

@@ -161,14 +161,24 @@ discarded. They are neither gated nor counted, and the sensor is marked missing.
 Spans
 ~~~~~
 
-Ingest keeps two 64-bin histograms of the accepted records of a list, one of
-azimuth and one of elevation. The bin of an angle a is bits 15:10 of
-``a + 0x8000`` (modulo 2\ :sup:`16`), so bin 0 starts at -180 degrees and bin 32
-at 0 degrees. With t = ``floor(A / 32)``, lo is the lowest bin whose cumulative
-count from bin 0 exceeds t, and hi is the highest bin whose cumulative count
-from bin 63 down exceeds t. The span is hi - lo, or 0 when A is 0 or hi is
-below lo. Trimming t records at each end keeps a few stray detections (an
-overhead sign over a flat guardrail scene) from hiding a degenerate geometry.
+Ingest keeps histograms of 64 bins of the azimuth and of the elevation of the
+accepted records of a list, each on two grids. On grid 0 the bin of an angle a
+is bits 15:10 of ``a + 0x8000`` (modulo 2\ :sup:`16`), so bin 0 starts at -180
+degrees and bin 32 at 0 degrees. Grid 1 is shifted by half a bin: its bin is
+bits 15:10 of ``a + 0x8200``, so every bin edge of one grid lies in the middle
+of a bin of the other. On each grid, with t = ``floor(A / 32)``, lo is the
+lowest bin whose cumulative count from bin 0 exceeds t, and hi is the highest
+bin whose cumulative count from bin 63 down exceeds t. The grid's span is
+hi - lo, or 0 when A is 0 or hi is below lo. The span of the angle is the
+smaller of the spans of its two grids. Trimming t records at each end keeps a
+few stray detections (an overhead sign over a flat guardrail scene) from hiding
+a degenerate geometry.
+
+Records that lie within half a bin (512 binary-angle units, about 2.8 degrees)
+of each other give a span of 0 wherever they lie, because one of the two grids
+has no edge between them. On one grid alone, a spread of a fraction of a
+degree about a bin edge, such as a flat scene about 0 degrees of elevation or a
+narrow sector about the boresight, would give a span of 1.
 
 Direction cosines
 -----------------
@@ -753,9 +763,11 @@ for j <= k, and A[k][j] means A[j][k].
       for each active j < k, ascending:
           d = sub(d, mul(W[k][j], L[k][j]))
 
-   The pivot of state k fails when d <= 0 or d < A[k][k] 2\ :sup:`-10` (an
-   exact comparison). With the relative test off, which only the calibration
-   step uses, it fails only when d <= 0. A failed state leaves the active list and joins the failed
+   The pivot of state k fails when d <= 0, or d < A[k][k] 2\ :sup:`-10`, or
+   d < TF, each an exact comparison. TF is a floor given with the solve, never
+   negative. Only the refiner gives a floor above zero (see Refiner). With the
+   relative test off, which only the calibration step uses, the second test
+   is left out. A failed state leaves the active list and joins the failed
    set F. Otherwise D[k] = d and R[k] = ``recip(d)``.
 
 2. Held right-hand side. The held set is H = H0 + F. For each active k in
@@ -785,9 +797,12 @@ for j <= k, and A[k][j] means A[j][k].
 
 The engine reports x, the failed set F and, when requested, P. A state at or
 above n reads as zero in x and P and is never in F. A pivot failure is the
-engine's signal of a direction without usable information. It compares the
-pivot with its own diagonal, so the test does not depend on the units of the
-state.
+engine's signal of a direction without usable information. The relative test
+compares the pivot with its own diagonal, so it does not depend on the units
+of the state. It cannot see a direction that is weak but uncorrelated with
+the states before it, because the pivot then stays near its own diagonal. The
+floor compares the pivot with the information of the whole solve, which is
+meaningful only where every state has the same unit.
 
 Engine
 ~~~~~~
@@ -1278,8 +1293,18 @@ After the scan of pass p:
   v\ :sup:`p-1` in m/s.
 * the fallback of the correction is f\ :sub:`j` = ``fl(fb_j - v_j^(p-1), -11)``
   with fb\ :sub:`j` the state's fallback.
-* ``hem_ldl`` solves with n = m, the input mask H\ :sub:`p` and this fallback,
-  and reports x and the failed set F\ :sub:`p`.
+* the floor is TF = ``fl(N_00 + N_11 + N_22, -27)``, the trace of Nf times
+  2\ :sup:`-10`, with N\ :sub:`22` only in 3-D. The sum is exact.
+* ``hem_ldl`` solves with n = m, the input mask H\ :sub:`p`, this fallback and
+  this floor, and reports x and the failed set F\ :sub:`p`.
+
+The floor holds a velocity direction that carries less than 2\ :sup:`-10` of
+the information of the whole solve, even where it is uncorrelated with the
+states before it. A sector of about +-3 degrees about the x axis gives the vy
+pivot about that share, so vy is held at its fallback and carries no
+information to fusion, where the relative test alone would solve vy on a
+lever of a few hundredths. The same holds for vx of a sector about the y
+axis. Wider sectors leave every pivot far above the floor.
 
 The new estimate is v\ :sub:`j`\ :sup:`p` = ``sat(v_j^(p-1) + tofix(x_j, -11, 21), 20)``
 for an active state and fb\ :sub:`j` for a held one. The held set of the next pass
@@ -1375,12 +1400,27 @@ vector iv from the refiner:
 * C\ :sub:`s,pq` = sum over i of ``mul(J_ip, T_iq)`` for p <= q, i from 0 to 2,
 * e\ :sub:`s,p` = sum over i of ``mul(J_ip, iv_i)``.
 
-The fused information is A = sum over the usable sensors s of C\ :sub:`s` and
-b = sum of e\ :sub:`s`, in ascending sensor order. C\ :sub:`s` and e\ :sub:`s` are formed
-when the sensor's refinement ends, so that only the last sensor's terms, the
-solves and the monitor follow the last refinement. Missing, low-consensus and
-unrefined sensors add nothing. A sensor fitted in 2-D has a zero vz row and
-column, so it adds no vertical information.
+The usable sensors of the frame form two groups. A sensor keeps the prior when
+its ``PRIOR_REJECTED`` flag is clear, which holds for every sensor when
+``PRIOR_VALID`` is clear, and rejects it otherwise. With K usable sensors that
+keep the prior and R that reject it, the twist is solved from the K sensors
+that keep it when K >= R, and from the R sensors that reject it when R > K.
+These are the sensors of the twist. The fused information is A = sum over the
+sensors of the twist of C\ :sub:`s` and b = sum of e\ :sub:`s`, in ascending
+sensor order. C\ :sub:`s` and e\ :sub:`s` are formed when the sensor's
+refinement ends, so that only the last sensor's terms, the solves and the
+monitor follow the last refinement. Missing, low-consensus and unrefined
+sensors add nothing. A sensor fitted in 2-D has a zero vz row and column, so it
+adds no vertical information.
+
+The vote keeps a truck that fills one radar's view out of the twist when the
+other radars agree with the prior, and it still overrules a wrong prior that
+most radars reject. A radar that agrees with a wrong prior (a vehicle that
+holds its view at the car's own speed) is then left out in turn. A tie goes to
+the prior. Because one group is always left out whole, fusion can keep one sum
+per group and take one of them, and the result equals the ascending sum over
+the sensors of the twist. The monitor and the calibration references take
+every usable sensor, whichever group it is in.
 
 Solve
 ~~~~~
@@ -1388,7 +1428,7 @@ Solve
 The fallback twist ft is (``fl(PRIOR_SPEED, -10)``, 0, 0,
 ``fl(PRIOR_YAW, -10)``, 0) when ``PRIOR_VALID`` is set, else zero. The input
 mask holds vz and pitch rate in 2-D mode. In 3-D mode it holds them when none of
-the sensors in the sum has vertical information (a nonzero zz entry of its
+the sensors of the twist has vertical information (a nonzero zz entry of its
 information matrix). Without that rule, mount heights that differ between
 sensors would let pitch rate pass its pivot on the vx rows alone and give a
 noisy pitch rate in a tunnel frame. ``hem_ldl`` solves A x = b with n = 5, this
@@ -1398,8 +1438,8 @@ the fallback twist.
 
 The ego record takes ``VX`` = ``tofix(x_0, -10, 32)``, ``VY``, ``VZ``,
 ``YAW_RATE`` and ``PITCH_RATE`` the same way, and the covariance word of (i, j)
-= ``tofix(P_ij, -24, 32)``. ``TWIST_VALID`` is set when at least one sensor was
-usable. The states whose pivot failed, and in 3-D mode vz and pitch rate when
+= ``tofix(P_ij, -24, 32)``. ``TWIST_VALID`` is set when at least one sensor entered
+the twist, and ``TWIST_STATUS`` bits 14:12 count the sensors of the twist. The states whose pivot failed, and in 3-D mode vz and pitch rate when
 they were held for lack of vertical information, show in ``TWIST_STATUS`` and
 set the frame's ``DEGENERATE`` flag.
 
@@ -2942,8 +2982,9 @@ Refiner
 * After the fit decision the hypothesis controller pulses ``hyp_ref_start``
   (only while ``ref_ready`` is high) with ``hyp_ref_sensor``, ``hyp_ref_run``
   (the sensor is refined), ``hyp_ref_3d`` (effective mode), ``hyp_ref_count``
-  (``COUNT`` of the list), ``hyp_ref_vel`` (the winner) and
-  ``hyp_ref_fallback`` (vp when ``PRIOR_VALID`` is set, else zero, vz zero).
+  (``COUNT`` of the list), ``hyp_ref_vel`` (the winner),
+  ``hyp_ref_fallback`` (vp when ``PRIOR_VALID`` is set, else zero, vz zero)
+  and ``hyp_ref_prior_rej`` (the sensor's ``PRIOR_REJECTED``).
   These stay stable until ``ref_done``. It pulses ``hyp_ref_start`` for every
   configured sensor in order, with ``hyp_ref_run`` low for a sensor that is not
   refined.
@@ -2970,7 +3011,9 @@ Fusion
 ~~~~~~
 
 * Fusion takes every ``ref_done`` of the frame with ``ref_sensor``,
-  ``ref_usable``, ``ref_vel``, ``ref_info`` and ``ref_infovec``. After the one
+  ``ref_usable``, ``ref_vel``, ``ref_info`` and ``ref_infovec``, and the
+  sensor's ``hyp_ref_prior_rej``, which is stable from ``hyp_ref_start`` to
+  ``ref_done``. After the one
   of sensor ``SENSOR_COUNT`` - 1 it solves and runs the monitor, then pulses
   ``fus_done`` once per frame.
 * With ``fus_done`` and until the next ``frm_commit``: ``fus_twist`` (five
@@ -3210,8 +3253,10 @@ Calibration
   unit adds to ``hem_cal`` and ``hem_cal_engine`` are listed under Ground
   plane below.
 * ``hem_ldl`` has an input ``ldl_rel_off``. When it is high at ``in_start``,
-  the pivot of state k fails only when d <= 0. The refiner and fusion tie it
-  low, so their solves are unchanged.
+  the relative pivot test is left out. The refiner and fusion tie it low.
+  Its input ``ldl_floor`` is the floor TF of the solve, a non-negative value
+  in the LDL format taken at ``in_start``. The refiner gives its trace floor,
+  and fusion and the float engine tie it to zero.
 
 Ground plane
 ~~~~~~~~~~~~
