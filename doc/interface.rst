@@ -19,8 +19,10 @@ Clock and reset
 
 The block has one clock, ``clk``, and one active-low asynchronous reset,
 ``rst_n``. The APB slave and the AXI master run on ``clk``. The reset is asserted
-asynchronously and released through a two-flop synchronizer, so the block leaves
-reset on the second rising edge of ``clk`` after ``rst_n`` rises.
+asynchronously and released through a two-flop synchronizer. The block's
+registers first change at the third rising edge of ``clk`` after ``rst_n``
+rises, so ``pready`` and ``s_imu_tready`` first go high after that edge, and an
+APB access whose setup phase lies in reset takes one wait state.
 
 While the synchronized reset is asserted:
 
@@ -85,7 +87,9 @@ Ports
    * - ``pstrb``
      - in
      - 4
-     - APB4 write strobes. A register byte is written only where its strobe is set.
+     - APB4 write strobes. A register byte is written only where its strobe is set,
+       but a write to a counter clears it whatever its strobes (see Counters
+       and read-outs).
    * - ``pprot``
      - in
      - 3
@@ -98,7 +102,8 @@ Ports
      - out
      - 1
      - High in every access phase once the block is out of reset, so every
-       access takes two cycles.
+       access takes two cycles. The first access may take one wait state (see
+       Clock and reset).
    * - ``pslverr``
      - out
      - 1
@@ -1445,7 +1450,8 @@ Control and status
      - RW
      - 0
      - One enable per ``IRQ_STATUS`` bit. ``irq`` is the OR of the enabled status
-       bits.
+       bits. It is registered, so it follows ``IRQ_STATUS`` and ``IRQ_ENABLE``
+       one cycle later.
    * - 0x014
      - ``FRAME_COUNT``
      - RO
@@ -1455,8 +1461,9 @@ Control and status
      - ``FRAME_CYCLES``
      - RO
      - 0
-     - Cycles from the first read address handshake of the last completed frame
-       to the cycle in which its ``FRAME_DONE`` was set.
+     - Cycles of the last completed frame: the number of rising edges of
+       ``clk`` after the one that takes its first read address handshake, up
+       to and including the one that sets its ``FRAME_DONE``.
 
 Frame configuration
 ~~~~~~~~~~~~~~~~~~~
@@ -1624,8 +1631,10 @@ All registers in this table are shadowed and RW.
 Counters and read-outs
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The error counters are 32 bits, saturate at their maximum and are cleared by any
-write. The drop counters count the records of the current or last frame and are
+The error counters are 32 bits and saturate at their maximum. Their access is
+RW0C (read, and cleared to zero by a write): any write clears the whole
+counter, whatever its data and strobes, even with no strobe set. ``CTRL`` and
+the W1C bits of ``IRQ_STATUS`` act only with the strobe of byte 0. The drop counters count the records of the current or last frame and are
 cleared when a START is accepted. The read-outs of sensor s are written when its
 fit completes and are cleared when a START is accepted.
 
@@ -2570,7 +2579,8 @@ Contention
      - The update counts as completed and its record is written. The
        re-propagation is abandoned.
    * - An IMU beat taken in the cycle in which the active copies of an
-       accepted START change
+       accepted START change, which is the second rising edge of ``clk``
+       after the one that completes the access phase of the ``CTRL`` write
      - The beat belongs to the setting before the START. It is discarded when
        the filter was disabled, and flushed with the input FIFO when the START
        disables the filter.
