@@ -1163,9 +1163,10 @@ Sensor flags
    * - 1
      - ``PRIOR_REJECTED``
      - The prior was valid and the best in-envelope inlier ratio fell below
-       ``PRIOR_REJECT``. When at least as many usable sensors kept the prior
-       as rejected it, such a sensor is left out of the twist. Otherwise the
-       sensors that kept it are left out.
+       ``PRIOR_REJECT``. Such a sensor is left out of the twist unless the
+       sensors with this flag outnumber twice the sensors that confirm the
+       prior, in which case every sensor without the flag is left out (see
+       the microarchitecture specification, Fusion).
    * - 2
      - ``LOW_CONSENSUS``
      - The fit produced no hypothesis, or the winner has fewer inliers than

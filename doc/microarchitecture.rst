@@ -481,7 +481,9 @@ Effective mode
 A sensor is fitted in 3-D when ``FIT3D`` is set and its elevation span is at
 least ``EL_SPAN_MIN``. Otherwise it is fitted in 2-D with vz fixed at 0 (the
 prior has no vertical component). A 3-D sensor fitted in 2-D gets
-``DEGENERATE`` and ``FALLBACK_2D``.
+``DEGENERATE`` and ``FALLBACK_2D``. Note that the spread check rejects every
+minimal set of a sector narrower than the angle of ``SPREAD_COS``, so without
+a valid prior such a sensor has no hypothesis and is low-consensus.
 
 Solver
 ------
@@ -627,7 +629,10 @@ When the fit ends:
 * the winner is the in-envelope best when ``PRIOR_VALID`` is set and the prior
   is not rejected, else the overall best,
 * the sensor is low-consensus when no hypothesis was scored, or the winner has
-  fewer than ``MIN_INLIERS`` inliers, or ``256 c_win < LOW_CONS * A``.
+  fewer than ``MIN_INLIERS`` inliers, or ``256 c_win < LOW_CONS * A``,
+* the sensor confirms the prior when ``PRIOR_VALID`` is set, the prior is not
+  rejected and the overall best is not tagged out of envelope, so that the
+  best consensus of the whole fit agrees with the prior.
 
 Labeling velocity
 ~~~~~~~~~~~~~~~~~
@@ -1240,7 +1245,10 @@ refiner outputs are zero and it is not usable for fusion.
 
 The states are vx and vy (m = 2) when the sensor's effective mode is 2-D, and vx,
 vy and vz (m = 3) in 3-D. In 2-D the velocity's vz is 0. The fallback of a state
-is its component of vp when ``PRIOR_VALID`` is set, else 0 (vp has vz = 0).
+is its component of vp when ``PRIOR_VALID`` is set (vp has vz = 0), else its
+component of the winner. A held state without a prior therefore keeps the value
+that the fit found, and the labels of a sector that leaves it unmeasured stay
+consistent with the data.
 
 Accumulation
 ~~~~~~~~~~~~
@@ -1326,9 +1334,28 @@ H\ :sub:`3` + F\ :sub:`3`:
   information. The floor of 1 applies when ``NOISE_VAR`` is 0, because a zero
   variance would saturate the information and zero the twist.
 * sv = ``fl(V, -10)`` is the variance per unit of q.
-* The information matrix is I\ :sub:`jl` = ``mul(Nf_jl, recip(sv))`` for active
-  j and l, zero in a held row or column, and zero in the vz row and column in
-  2-D. It is kept as its upper triangle in the order xx, xy, xz, yy, yz, zz.
+* The information matrix, with r = ``recip(sv)``, A the states active in
+  pass 3 (in neither H\ :sub:`3` nor F\ :sub:`3`) and G the held states of
+  pass 3 other than vz:
+
+  * I\ :sub:`jl` = ``mul(Nf_jl, r)`` for j and l in A, and for j in G and l in
+    A,
+  * I\ :sub:`hk` = ``mul(Q_hk, r)`` for h and k in G, where
+    Q\ :sub:`hk` = sum over j in A of ``mul(Nf_hj, T_jk)`` and
+    T\ :sub:`jk` = sum over l in A of ``mul(P_jl, Nf_lk)``, each sum in
+    ascending state order starting from its first term, P the inverse of
+    pass 3 with P\ :sub:`jl` = P\ :sub:`lj`, and Q\ :sub:`hk` = 0 when A is
+    empty,
+  * zero in the row and column of a held vz, and of vz in 2-D.
+
+  It is kept as its upper triangle in the order xx, xy, xz, yy, yz, zz. A held
+  horizontal state keeps the information of the combinations that the active
+  states measure (Nf projected onto them), so a narrow sector about 45 degrees
+  whose vy is held hands fusion the information of its boresight direction
+  alone, which does not depend on the held value. Zeroing the held row would
+  instead hand over vx solved as if the held vy were exact. A held vz keeps
+  zero information, so the vertical-information rule of fusion still holds vz
+  and pitch rate in a flat frame.
 * The information vector is iv\ :sub:`j` = sum over l of ``mul(I_jl, y_l)``, l
   from x to z, with I\ :sub:`jl` = I\ :sub:`lj`. y\ :sub:`l` is the unrounded
   result of pass 3, ``add(fl(v_l^(2), -11), x_l)`` with v\ :sup:`2` the estimate
@@ -1400,27 +1427,39 @@ vector iv from the refiner:
 * C\ :sub:`s,pq` = sum over i of ``mul(J_ip, T_iq)`` for p <= q, i from 0 to 2,
 * e\ :sub:`s,p` = sum over i of ``mul(J_ip, iv_i)``.
 
-The usable sensors of the frame form two groups. A sensor keeps the prior when
-its ``PRIOR_REJECTED`` flag is clear, which holds for every sensor when
-``PRIOR_VALID`` is clear, and rejects it otherwise. With K usable sensors that
-keep the prior and R that reject it, the twist is solved from the K sensors
-that keep it when K >= R, and from the R sensors that reject it when R > K.
-These are the sensors of the twist. The fused information is A = sum over the
-sensors of the twist of C\ :sub:`s` and b = sum of e\ :sub:`s`, in ascending
-sensor order. C\ :sub:`s` and e\ :sub:`s` are formed when the sensor's
-refinement ends, so that only the last sensor's terms, the solves and the
-monitor follow the last refinement. Missing, low-consensus and unrefined
-sensors add nothing. A sensor fitted in 2-D has a zero vz row and column, so it
-adds no vertical information.
+The usable sensors of the frame form two groups. A sensor is in the keep
+group when its ``PRIOR_REJECTED`` flag is clear, which holds for every sensor
+when ``PRIOR_VALID`` is clear, and in the reject group otherwise. With R the
+number of usable sensors in the reject group and K the number of usable sensors
+that confirm the prior (see Best hypotheses), the twist is solved from the
+reject group when R > 2 K, else from the keep group. These are the sensors of
+the twist. The fused information is A = sum over the sensors of the twist of
+C\ :sub:`s` and b = sum of e\ :sub:`s`, in ascending sensor order.
+C\ :sub:`s` and e\ :sub:`s` are formed when the sensor's refinement ends, so
+that only the last sensor's terms, the solves and the monitor follow the last
+refinement. Missing, low-consensus and unrefined sensors add nothing. A sensor
+fitted in 2-D has a zero vz row and column, so it adds no vertical
+information.
 
-The vote keeps a truck that fills one radar's view out of the twist when the
-other radars agree with the prior, and it still overrules a wrong prior that
-most radars reject. A radar that agrees with a wrong prior (a vehicle that
-holds its view at the car's own speed) is then left out in turn. A tie goes to
-the prior. Because one group is always left out whole, fusion can keep one sum
-per group and take one of them, and the result equals the ascending sum over
-the sensors of the twist. The monitor and the calibration references take
-every usable sensor, whichever group it is in.
+A sensor that confirms the prior counts twice, because its own best consensus
+agrees with the prior independently of the envelope, while a radar that
+rejects it may be filled by a mover. A truck alongside that fills one radar's
+view, or two trucks that fill the four corner radars of a six-radar layout, is
+therefore left out while the front and rear radars confirm the prior, and a
+wrong prior that most radars reject is still overruled. A radar that keeps a
+wrong prior because a vehicle holds part of its view at the car's own speed
+does not confirm it when its static world is the better consensus, so it
+cannot outvote the others, and it is left out with the keep group. Because one
+group is always left out whole, fusion can keep one sum per group and take one
+of them, and the result equals the ascending sum over the sensors of the twist.
+The monitor and the calibration references take every usable sensor, whichever
+group it is in.
+
+The vote acts on the twist only. A sensor of the group left out keeps its own
+winner, refined velocity, labels and ground candidates, so a truck that wins a
+radar's fit is still labeled stationary on that radar. With a single usable
+sensor, or when no sensor confirms the prior, a mover that fills the view of
+the reject group still gives the twist.
 
 Solve
 ~~~~~
@@ -2984,7 +3023,8 @@ Refiner
   (the sensor is refined), ``hyp_ref_3d`` (effective mode), ``hyp_ref_count``
   (``COUNT`` of the list), ``hyp_ref_vel`` (the winner),
   ``hyp_ref_fallback`` (vp when ``PRIOR_VALID`` is set, else zero, vz zero)
-  and ``hyp_ref_prior_rej`` (the sensor's ``PRIOR_REJECTED``).
+  ``hyp_ref_prior_rej`` (the sensor's ``PRIOR_REJECTED``) and
+  ``hyp_ref_prior_conf`` (the sensor confirms the prior).
   These stay stable until ``ref_done``. It pulses ``hyp_ref_start`` for every
   configured sensor in order, with ``hyp_ref_run`` low for a sensor that is not
   refined.
@@ -3012,8 +3052,8 @@ Fusion
 
 * Fusion takes every ``ref_done`` of the frame with ``ref_sensor``,
   ``ref_usable``, ``ref_vel``, ``ref_info`` and ``ref_infovec``, and the
-  sensor's ``hyp_ref_prior_rej``, which is stable from ``hyp_ref_start`` to
-  ``ref_done``. After the one
+  sensor's ``hyp_ref_prior_rej`` and ``hyp_ref_prior_conf``, which are stable
+  from ``hyp_ref_start`` to ``ref_done``. After the one
   of sensor ``SENSOR_COUNT`` - 1 it solves and runs the monitor, then pulses
   ``fus_done`` once per frame.
 * With ``fus_done`` and until the next ``frm_commit``: ``fus_twist`` (five
