@@ -2873,13 +2873,16 @@ Registers and frame controller
   of ``frm_done`` therefore sees the block busy and is counted with
   ``frm_err_busy``, although ``frm_busy`` is already low when ``reg_start``
   pulses. The register file makes this judgment once and passes it with the
-  pulse as ``reg_start_busy``, which the frame controller follows.
+  pulse as ``reg_start_busy``, which the frame controller follows. The
+  ``STATUS`` bits take the same judgment at the end of the ``reg_start`` cycle,
+  in which a ``STATUS`` read folds it in, so every read from the access right
+  after the ``CTRL`` write on shows the outcome.
 * ``frm_commit`` pulses for an accepted START. The active copies change at the
   end of that cycle, so every unit sees the new values from the next cycle on.
-  The status bits that clear on an accepted START clear with it.
 * ``frm_err_busy``, ``frm_err_config``, ``frm_done`` and ``frm_axi_err`` are
-  pulses that the register file turns into counters, status bits and interrupt
-  status. ``dma_err_*_inc`` are pulses counted by the register file.
+  pulses that the register file turns into counters and interrupt status, and
+  ``frm_axi_err`` also into ``STATUS.AXI_ERR``. ``dma_err_*_inc`` are pulses
+  counted by the register file.
 * ``frm_busy``, ``frm_frame_count``, ``frm_frame_cycles``, ``frm_res_*`` and
   ``ing_drop_*`` are levels read by the register file.
 * ``frm_setup_start`` pulses the cycle after ``frm_commit``. The DCU answers

@@ -377,6 +377,7 @@ module hem_regs (
     wire [         IRQ_W-1:0] reg_irq_status;
     wire                      reg_start_accept;
     wire                      reg_start_refuse;
+    reg  [HEM_APB_DATA_W-1:0] reg_status_word;
     reg                       reg_busy_last;
     wire [         IRQ_W-1:0] reg_irq_enable;
     wire [              15:0] reg_alias_shd;
@@ -549,7 +550,9 @@ module hem_regs (
         .reg_word         (reg_word),
         .reg_irq_wdata    (pwdata[IRQ_W-1:0]),
         .reg_irq_wstrb    (pstrb[0]),
-        .frm_commit       (frm_commit),
+        .reg_start_accept (reg_start_accept),
+        .reg_start_refuse (reg_start_refuse),
+        .reg_start_busy   (reg_start_busy),
         .frm_done         (frm_done),
         .frm_err_busy     (frm_err_busy),
         .frm_err_config   (frm_err_config),
@@ -716,14 +719,24 @@ module hem_regs (
     assign reg_scfg_pad = {{((64 - SCFG_WORDS) * 16) {1'b0}}, reg_scfg_flat};
     assign reg_cnt_pad = {{((8 - COUNTERS) * 32) {1'b0}}, reg_cnt_flat};
 
-    // Fold in a START that the frame controller has not acted on yet. The read
-    // data of the access right after the CTRL write is taken in that cycle, and
-    // software polls BUSY there. The START counts as busy when the block was busy in
-    // its access cycle, as the frame controller judges it, so a START that meets
-    // frame done reads as ignored although BUSY has cleared.
+    // Judge the START once for the frame controller and the status bits
+    // The START counts as busy when the block was busy in its access cycle, so a START
+    // that meets frame done reads as ignored although BUSY has cleared.
     assign reg_start_busy = reg_start && (frm_busy || reg_busy_last);
     assign reg_start_accept = reg_start && reg_cfg_legal && !reg_start_busy;
     assign reg_start_refuse = reg_start && !reg_cfg_legal && !reg_start_busy;
+
+    // Fold the START of this cycle into STATUS
+    // The read data of the access right after the CTRL write is taken in the cycle of
+    // reg_start, and the status bits take the START at its end, so every later read
+    // shows the same outcome.
+    always @(*) begin
+        reg_status_word = 32'd0;
+        reg_status_word[STATUS_BUSY] = frm_busy || reg_start_accept;
+        reg_status_word[STATUS_CFG_ERR] = reg_start_refuse || (reg_cfg_err && !reg_start_accept);
+        reg_status_word[STATUS_BUSY_ERR] = reg_start_busy || (reg_busy_err && !reg_start_accept);
+        reg_status_word[STATUS_AXI_ERR] = reg_axi_err && !reg_start_accept;
+    end
 
     // Select the read data
     always @(*) begin
@@ -731,13 +744,7 @@ module hem_regs (
         if (reg_hit_ctl) begin
             case (reg_field_sel)
                 REG_ID[4:2]:           reg_read_mux = HEM_ID_GROUND;
-                REG_STATUS[4:2]: begin
-                    reg_read_mux = 32'd0;
-                    reg_read_mux[STATUS_BUSY] = frm_busy || reg_start_accept;
-                    reg_read_mux[STATUS_CFG_ERR] = reg_start_refuse || (reg_cfg_err && !reg_start_accept);
-                    reg_read_mux[STATUS_BUSY_ERR] = reg_start_busy || (reg_busy_err && !reg_start_accept);
-                    reg_read_mux[STATUS_AXI_ERR] = reg_axi_err && !reg_start_accept;
-                end
+                REG_STATUS[4:2]:       reg_read_mux = reg_status_word;
                 REG_IRQ_STATUS[4:2]:   reg_read_mux = {{(32 - IRQ_W) {1'b0}}, reg_irq_status};
                 REG_IRQ_ENABLE[4:2]:   reg_read_mux = {{(32 - IRQ_W) {1'b0}}, reg_irq_enable};
                 REG_FRAME_COUNT[4:2]:  reg_read_mux = frm_frame_count;

@@ -7,7 +7,9 @@ module hem_regs_status (
     reg_word,
     reg_irq_wdata,
     reg_irq_wstrb,
-    frm_commit,
+    reg_start_accept,
+    reg_start_refuse,
+    reg_start_busy,
     frm_done,
     frm_err_busy,
     frm_err_config,
@@ -43,8 +45,12 @@ module hem_regs_status (
     input wire [IRQ_W-1:0] reg_irq_wdata;
     input wire reg_irq_wstrb;
 
+    // START as the register file judged it
+    input wire reg_start_accept;
+    input wire reg_start_refuse;
+    input wire reg_start_busy;
+
     // Events
-    input wire frm_commit;
     input wire frm_done;
     input wire frm_err_busy;
     input wire frm_err_config;
@@ -91,15 +97,18 @@ module hem_regs_status (
     endgenerate
 
     // Status bits
+    // Take the START in the cycle of reg_start, where STATUS reads fold it in, and not
+    // from the frame controller's outcome. That lands a cycle later and would leave a
+    // cycle in which a read shows the START neither way.
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             reg_cfg_err  <= 1'b0;
             reg_busy_err <= 1'b0;
             reg_axi_err  <= 1'b0;
         end else begin
-            reg_cfg_err  <= frm_err_config || (reg_cfg_err && !frm_commit);
-            reg_busy_err <= frm_err_busy || (reg_busy_err && !frm_commit);
-            reg_axi_err  <= frm_axi_err || (reg_axi_err && !frm_commit);
+            reg_cfg_err  <= reg_start_refuse || (reg_cfg_err && !reg_start_accept);
+            reg_busy_err <= reg_start_busy || (reg_busy_err && !reg_start_accept);
+            reg_axi_err  <= (frm_axi_err || reg_axi_err) && !reg_start_accept;
         end
     end
 

@@ -10,6 +10,8 @@ module hem_regs_chk (
     input logic        pready,
     input logic        pslverr,
     input logic        reg_start,
+    input logic [31:0] reg_status_word,
+    input logic        frm_commit,
     input logic [ 5:0] reg_irq_status,
     input logic [ 5:0] reg_irq_enable,
     input logic        irq,
@@ -58,6 +60,47 @@ module hem_regs_chk (
   a_start_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) reg_start |=> !reg_start)
   else $error("hem_regs_chk: reg_start longer than one cycle in %m");
+
+  // STATUS shows a START's outcome from the access right after the CTRL write and keeps it.
+  // The status word is what a read set up in the cycle returns. Its error bits change only
+  // with a START, AXI_ERR also rises after an AXI error, and BUSY rises only with a START.
+  localparam int STATUS_BUSY = 0;
+  localparam int STATUS_CFG_ERR = 1;
+  localparam int STATUS_BUSY_ERR = 2;
+  localparam int STATUS_AXI_ERR = 3;
+
+  a_status_start_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        !reg_start |-> reg_status_word[STATUS_BUSY_ERR:STATUS_CFG_ERR]
+        == $past(reg_status_word[STATUS_BUSY_ERR:STATUS_CFG_ERR]))
+  else $error("hem_regs_chk: STATUS.CFG_ERR or BUSY_ERR changed without a START in %m");
+
+  a_status_busy_rise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        $rose(reg_status_word[STATUS_BUSY]) |-> reg_start)
+  else $error("hem_regs_chk: STATUS.BUSY rose without a START in %m");
+
+  a_status_axi_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        !reg_start && !$past(frm_axi_err) |-> reg_status_word[STATUS_AXI_ERR]
+        == $past(reg_status_word[STATUS_AXI_ERR]))
+  else $error("hem_regs_chk: STATUS.AXI_ERR changed without a START or an AXI error in %m");
+
+  // The frame controller's outcome, registered a cycle after the START, is already in STATUS
+  a_status_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        frm_err_config |-> reg_status_word[STATUS_CFG_ERR])
+  else $error("hem_regs_chk: refused START not in STATUS.CFG_ERR in %m");
+
+  a_status_ignored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        frm_err_busy |-> reg_status_word[STATUS_BUSY_ERR])
+  else $error("hem_regs_chk: ignored START not in STATUS.BUSY_ERR in %m");
+
+  a_status_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        frm_commit |-> reg_status_word[STATUS_AXI_ERR:STATUS_BUSY] == 4'b0001)
+  else $error("hem_regs_chk: accepted START not in STATUS in %m");
 
   // Hardware sets always land
   a_irq_set :
@@ -112,6 +155,8 @@ bind hem_regs hem_regs_chk u_hem_regs_chk (
     .pready         (pready),
     .pslverr        (pslverr),
     .reg_start      (reg_start),
+    .reg_status_word(reg_status_word),
+    .frm_commit     (frm_commit),
     .reg_irq_status (reg_irq_status),
     .reg_irq_enable (reg_irq_enable),
     .irq            (irq),

@@ -2421,6 +2421,67 @@ module hem_regs_tb;
     gnd_rec_en = 1'b0;
   endtask
 
+  // Read STATUS with its setup phase gap cycles after the edge that completed the CTRL write,
+  // then once more, and expect the outcome of the START in both
+  task automatic expect_status_after(input string name, input int gap, input logic [31:0] want);
+    logic [31:0] data;
+    repeat (gap) @(posedge clk);
+    read_reg(REG_STATUS, data);
+    check($sformatf("%s: STATUS read %0d cycles after the CTRL write", name, gap), data, want);
+    read_reg(REG_STATUS, data);
+    check($sformatf("%s: STATUS read after that", name), data, want);
+  endtask
+
+  // Start a frame, with a second START while it runs when asked, and read STATUS after the last
+  task automatic start_frame_and_read(input string name, input int gap, input bit while_busy,
+                                      input logic [31:0] want);
+    draw_plan(1'b0);
+    plan_manual_ego = 1'b0;
+    fork
+      run_frame_stub();
+      begin
+        write_reg(REG_CTRL, 32'h1);
+        if (while_busy) write_reg(REG_CTRL, 32'h1);
+        expect_status_after(name, gap, want);
+      end
+    join
+    active_model = shadow_model;
+  endtask
+
+  // The outcome of a START shows in every STATUS read from the access right after the CTRL
+  // write on: refused, ignored while busy, accepted after a refusal, accepted after an AXI error
+  task automatic test_status_after_start();
+    logic [31:0] mode;
+    logic [31:0] data;
+    int          tries;
+    load_legal(S);
+    read_reg(REG_MODE, mode);
+    for (int gap = 0; gap < 4; gap++) begin
+      run_frame($sformatf("clean frame before gap %0d", gap), 1'b0);
+
+      // Refused for SENSOR_COUNT 0, then accepted
+      write_reg(REG_MODE, 32'h0);
+      write_reg(REG_CTRL, 32'h1);
+      expect_status_after($sformatf("refused START, gap %0d", gap), gap, 32'h2);
+      write_reg(REG_MODE, mode);
+      start_frame_and_read($sformatf("accepted START after a refused one, gap %0d", gap), gap, 1'b0, 32'h1);
+
+      // Ignored while busy
+      start_frame_and_read($sformatf("START while busy, gap %0d", gap), gap, 1'b1, 32'h5);
+
+      // Accepted after a frame with an AXI error
+      tries = 0;
+      do begin
+        run_frame($sformatf("frame with errors before gap %0d", gap), 1'b1);
+        read_reg(REG_STATUS, data);
+        tries++;
+      end while (!data[STATUS_AXI_ERR] && tries < 16);
+      check($sformatf("AXI_ERR set before gap %0d", gap), data[STATUS_AXI_ERR], 1);
+      start_frame_and_read($sformatf("accepted START after an AXI error, gap %0d", gap), gap, 1'b0, 32'h1);
+    end
+    check_active("after the STATUS reads");
+  endtask
+
   // A START accepted while the calibration step runs waits for the step before its setup,
   // shows HOLD, and takes the calibration limit into MOUNT_MISALIGNED
   task automatic test_cal_hold();
@@ -2636,6 +2697,8 @@ module hem_regs_tb;
     $display("ground clear masks: %0d passed, %0d failed", passed, failed);
     test_ground_frames();
     $display("ground frames: %0d passed, %0d failed", passed, failed);
+    test_status_after_start();
+    $display("STATUS after START: %0d passed, %0d failed", passed, failed);
 
     if (failed == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
