@@ -2136,10 +2136,11 @@ before the record of the one before has been handed to the DMA.
 ``hem_cal_state`` keeps the integer state and takes each result of the engine
 through four stages. The first registers the result, clamps the target to
 ``LIMIT`` and forms the new flag bits other than ``LIMIT``, the second forms
-the change against c, cuts it at ``STEP`` and counts the update or rejection,
-the third adds the change to c, and the fourth forms the ``LIMIT`` flag from
+the change against c, cuts it at ``STEP`` and counts the update and the
+rejection of velocity rows (one result can carry both, because ground rows
+update a sensor whose velocity rows were gated), the third adds the change to c, and the fourth forms the ``LIMIT`` flag from
 the new c and from the engine's test of the estimate against ``LIMIT``. The
-estimate, c, the flags and the counter of the sensor are all written at the
+estimate, c, the flags and the counters of the sensor are all written at the
 end of the fourth stage, in one cycle, so a read-out read during the step
 holds either the old or the new value of every word. Each stage holds a
 different sensor, so results can arrive in consecutive cycles.

@@ -95,16 +95,17 @@ module hem_cal_state (
     reg                        cal_beyond_s1;
     reg     [          CW-1:0] cal_target_s1;
 
-    // Clamped target, correction and counter of the sensor
+    // Clamped target, correction and counters of the sensor
     reg                        cal_valid_s2;
     reg     [HEM_SENSOR_W-1:0] cal_sensor_s2;
     reg     [    CAL_AXES-1:0] cal_move_s2;
     reg     [ CAL_AXES*DW-1:0] cal_target_s2;
     reg     [          CW-1:0] cal_corr_s2;
     reg                        cal_update_s2;
+    reg                        cal_reject_s2;
     reg                        cal_beyond_s2;
-    reg                        cal_count_en_s2;
-    reg     [       CNT_W-1:0] cal_count_s2;
+    reg     [       CNT_W-1:0] cal_updates_s2;
+    reg     [       CNT_W-1:0] cal_rejects_s2;
     reg     [          CW-1:0] cal_est_s2;
     reg     [         FLW-1:0] cal_flags_s2;
 
@@ -115,9 +116,10 @@ module hem_cal_state (
     reg     [ CAL_AXES*DW-1:0] cal_diff_s3;
     reg     [          CW-1:0] cal_corr_s3;
     reg                        cal_update_s3;
+    reg                        cal_reject_s3;
     reg                        cal_beyond_s3;
-    reg                        cal_count_en_s3;
-    reg     [       CNT_W-1:0] cal_count_s3;
+    reg     [       CNT_W-1:0] cal_updates_s3;
+    reg     [       CNT_W-1:0] cal_rejects_s3;
     reg     [          CW-1:0] cal_est_s3;
     reg     [         FLW-1:0] cal_flags_s3;
 
@@ -125,9 +127,10 @@ module hem_cal_state (
     reg                        cal_valid_s4;
     reg     [HEM_SENSOR_W-1:0] cal_sensor_s4;
     reg                        cal_update_s4;
+    reg                        cal_reject_s4;
     reg                        cal_beyond_s4;
-    reg                        cal_count_en_s4;
-    reg     [       CNT_W-1:0] cal_count_s4;
+    reg     [       CNT_W-1:0] cal_updates_s4;
+    reg     [       CNT_W-1:0] cal_rejects_s4;
     reg     [          CW-1:0] cal_corr_s4;
     reg     [          CW-1:0] cal_est_s4;
     reg     [         FLW-1:0] cal_flags_s4;
@@ -142,7 +145,8 @@ module hem_cal_state (
     reg     [          CW-1:0] cal_sum_s3;
     wire    [         FLW-1:0] cal_flags_limit_s4;
     reg     [    CAL_AXES-1:0] cal_over_s4;
-    wire    [       CNT_W-1:0] cal_count_next_s2;
+    wire    [       CNT_W-1:0] cal_updates_next_s2;
+    wire    [       CNT_W-1:0] cal_rejects_next_s2;
     wire    [          DW-1:0] cal_limit_bound;
     wire    [          DW-1:0] cal_step_bound;
     integer                    sensor;
@@ -253,9 +257,10 @@ module hem_cal_state (
             cal_target_s2   <= {(CAL_AXES * DW) {1'b0}};
             cal_corr_s2     <= {CW{1'b0}};
             cal_update_s2   <= 1'b0;
+            cal_reject_s2   <= 1'b0;
             cal_beyond_s2   <= 1'b0;
-            cal_count_en_s2 <= 1'b0;
-            cal_count_s2    <= {CNT_W{1'b0}};
+            cal_updates_s2  <= {CNT_W{1'b0}};
+            cal_rejects_s2  <= {CNT_W{1'b0}};
             cal_est_s2      <= {CW{1'b0}};
             cal_flags_s2    <= {FLW{1'b0}};
             cal_gcal_s2     <= {2 * GW{1'b0}};
@@ -264,14 +269,15 @@ module hem_cal_state (
         end else begin
             cal_valid_s2    <= cal_valid_s1;
             cal_update_s2   <= cal_valid_s1 && cal_updated_s1;
-            cal_count_en_s2 <= cal_valid_s1 && (cal_updated_s1 || cal_gated_s1);
+            cal_reject_s2   <= cal_valid_s1 && cal_gated_s1;
             if (cal_valid_s1) begin
                 cal_sensor_s2 <= cal_sensor_s1;
                 cal_beyond_s2 <= cal_beyond_s1;
                 cal_move_s2   <= cal_updated_s1 && cal_corr_en ? cal_observed_s1 : {CAL_AXES{1'b0}};
                 cal_target_s2 <= cal_clamp_s1;
                 cal_corr_s2   <= cal_corr_pick_s1;
-                cal_count_s2  <= cal_updated_s1 ? cal_updates_pick_s1 : cal_rejects_pick_s1;
+                cal_updates_s2 <= cal_updates_pick_s1;
+                cal_rejects_s2 <= cal_rejects_pick_s1;
                 cal_est_s2    <= cal_target_s1;
                 cal_flags_s2  <= cal_flags_next_s1;
                 cal_gcal_s2   <= cal_gcal_pick_s1;
@@ -281,8 +287,10 @@ module hem_cal_state (
         end
     end
 
-    // Count the update or the rejection, saturating
-    assign cal_count_next_s2 = &cal_count_s2 ? cal_count_s2 : cal_count_s2 + CNT_ONE;
+    // Count the update and the rejection of velocity rows, each saturating
+    // Both can come from one result, because ground rows update a sensor whose velocity rows were gated.
+    assign cal_updates_next_s2 = cal_update_s2 && !(&cal_updates_s2) ? cal_updates_s2 + CNT_ONE : cal_updates_s2;
+    assign cal_rejects_next_s2 = cal_reject_s2 && !(&cal_rejects_s2) ? cal_rejects_s2 + CNT_ONE : cal_rejects_s2;
 
     // Count ground updates and rejections in the halves of G_CAL, each saturating
     always @* begin
@@ -311,23 +319,25 @@ module hem_cal_state (
             cal_diff_s3     <= {(CAL_AXES * DW) {1'b0}};
             cal_corr_s3     <= {CW{1'b0}};
             cal_update_s3   <= 1'b0;
+            cal_reject_s3   <= 1'b0;
             cal_beyond_s3   <= 1'b0;
-            cal_count_en_s3 <= 1'b0;
-            cal_count_s3    <= {CNT_W{1'b0}};
+            cal_updates_s3  <= {CNT_W{1'b0}};
+            cal_rejects_s3  <= {CNT_W{1'b0}};
             cal_est_s3      <= {CW{1'b0}};
             cal_flags_s3    <= {FLW{1'b0}};
             cal_gcal_s3     <= {2 * GW{1'b0}};
         end else begin
             cal_valid_s3    <= cal_valid_s2;
             cal_update_s3   <= cal_update_s2;
-            cal_count_en_s3 <= cal_count_en_s2;
+            cal_reject_s3   <= cal_reject_s2;
             if (cal_valid_s2) begin
                 cal_sensor_s3 <= cal_sensor_s2;
                 cal_beyond_s3 <= cal_beyond_s2;
                 cal_move_s3   <= cal_move_s2;
                 cal_diff_s3   <= cal_cut_s2;
                 cal_corr_s3   <= cal_corr_s2;
-                cal_count_s3  <= cal_count_next_s2;
+                cal_updates_s3 <= cal_updates_next_s2;
+                cal_rejects_s3 <= cal_rejects_next_s2;
                 cal_est_s3    <= cal_est_s2;
                 cal_flags_s3  <= cal_flags_s2;
                 cal_gcal_s3   <= cal_gcal_next_s2;
@@ -350,9 +360,10 @@ module hem_cal_state (
             cal_valid_s4    <= 1'b0;
             cal_sensor_s4   <= {HEM_SENSOR_W{1'b0}};
             cal_update_s4   <= 1'b0;
+            cal_reject_s4   <= 1'b0;
             cal_beyond_s4   <= 1'b0;
-            cal_count_en_s4 <= 1'b0;
-            cal_count_s4    <= {CNT_W{1'b0}};
+            cal_updates_s4  <= {CNT_W{1'b0}};
+            cal_rejects_s4  <= {CNT_W{1'b0}};
             cal_corr_s4     <= {CW{1'b0}};
             cal_est_s4      <= {CW{1'b0}};
             cal_flags_s4    <= {FLW{1'b0}};
@@ -360,11 +371,12 @@ module hem_cal_state (
         end else begin
             cal_valid_s4    <= cal_valid_s3;
             cal_update_s4   <= cal_update_s3;
-            cal_count_en_s4 <= cal_count_en_s3;
+            cal_reject_s4   <= cal_reject_s3;
             if (cal_valid_s3) begin
                 cal_sensor_s4 <= cal_sensor_s3;
                 cal_beyond_s4 <= cal_beyond_s3;
-                cal_count_s4  <= cal_count_s3;
+                cal_updates_s4 <= cal_updates_s3;
+                cal_rejects_s4 <= cal_rejects_s3;
                 cal_corr_s4   <= cal_sum_s3;
                 cal_est_s4    <= cal_est_s3;
                 cal_flags_s4  <= cal_flags_s3;
@@ -411,11 +423,11 @@ module hem_cal_state (
                     cal_st_est[sensor*CW+:CW]     <= cal_est_s4;
                     cal_st_flags[sensor*FLW+:FLW] <= cal_flags_limit_s4;
                     cal_st_gcal[sensor*2*GW+:2*GW] <= cal_gcal_s4;
-                    if (cal_count_en_s4 && cal_update_s4) begin
-                        cal_st_updates[sensor*CNT_W+:CNT_W] <= cal_count_s4;
+                    if (cal_update_s4) begin
+                        cal_st_updates[sensor*CNT_W+:CNT_W] <= cal_updates_s4;
                     end
-                    if (cal_count_en_s4 && !cal_update_s4) begin
-                        cal_st_rejects[sensor*CNT_W+:CNT_W] <= cal_count_s4;
+                    if (cal_reject_s4) begin
+                        cal_st_rejects[sensor*CNT_W+:CNT_W] <= cal_rejects_s4;
                     end
                 end
             end
