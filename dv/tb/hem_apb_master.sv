@@ -27,6 +27,7 @@ module hem_apb_master #(
   // Cycle number, stable between rising edges, and the access cycle of the last transfer
   longint unsigned    cycle_count;
   longint unsigned    last_access_cycle;
+  longint unsigned    last_setup_cycle;
 
   always @(posedge clk) cycle_count <= cycle_count + 1;
 
@@ -45,6 +46,7 @@ module hem_apb_master #(
     failures = 0;
     cycle_count = 0;
     last_access_cycle = 0;
+    last_setup_cycle = 0;
   end
 
   // Run one transfer, driven a little after the rising edges
@@ -59,6 +61,7 @@ module hem_apb_master #(
     pwdata = write ? data : 32'h0;
     pstrb = write ? strb : 4'h0;
     pprot = 3'($urandom_range(7));
+    last_setup_cycle = cycle_count;
     @(posedge clk);
     #(SKEW);
     penable = 1'b1;
@@ -119,6 +122,11 @@ module hem_apb_master #(
       if (cycle_count + 1 >= access_cycle) break;
     end
     write(addr, data, strb);
+  endtask
+
+  // Hold psel low for a number of whole cycles before the next transfer
+  task automatic idle(input int unsigned cycles);
+    repeat (cycles) @(posedge clk);
   endtask
 
   task automatic read(input logic [11:0] addr, output logic [31:0] data);

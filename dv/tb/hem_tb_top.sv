@@ -882,6 +882,16 @@ module hem_tb_top;
         count = $sscanf(line, "%s %h %h %h %s", command, a, b, c, text);
         check_read(a[11:0], b[31:0], c[31:0], text, 1'b0);
       end
+      "gapread": begin
+        longint unsigned previous;
+        count = $sscanf(line, "%s %d %h %h %h %s", command, d, a, b, c, text);
+        previous = u_apb.last_access_cycle;
+        u_apb.idle(int'(d));
+        check_read(a[11:0], b[31:0], c[31:0], $sformatf("%s set up after %0d idle cycles", text, d), 1'b0);
+        score(u_apb.last_setup_cycle == previous + d + 1, $sformatf(
+              "%s read set up %0d cycles after the access before it, planned %0d", text,
+              u_apb.last_setup_cycle - previous, d + 1));
+      end
       "rbad": begin
         count = $sscanf(line, "%s %h %s", command, a, text);
         check_read(a[11:0], 32'h0, 32'hFFFF_FFFF, text, 1'b1);

@@ -96,7 +96,7 @@ REGISTER_OPTIONS = {
     "noise_var": 0x094, "huber": 0x098, "monitor": 0x09C, "monitor_thr": 0x0A0,
 }
 SCENE_ONLY = {"el_follow": float, "snr_max": float}
-FLOW_KEYS = ("flow", "exokay", "kinds", "overlap", "ignored_bits", "kind", "scene_seed", "seed", "bus", "frames", "rerr", "werr", "at", "limit", "latency",
+FLOW_KEYS = ("flow", "gaps", "exokay", "kinds", "overlap", "ignored_bits", "kind", "scene_seed", "seed", "bus", "frames", "rerr", "werr", "at", "limit", "latency",
              "random_init", "wall", "truth_sigma") + TIMING_KEYS + tuple(REGISTER_OPTIONS)
 
 
@@ -475,20 +475,31 @@ def reset_flow(script, options):
     script.read(SEED, 0)
 
 
-def busy_flow(script, options):
-    """START while a frame runs is ignored and counted."""
+def load_scene(script, options):
+    """The scene of the options and its one-frame model result, loaded into memory."""
     scene = scene_of(options)
     result = run_model(scene.regs, scene.mem, 1)
     write_memory(script.out, "memory.txt", scene.mem)
     script.add(f"note {describe(scene)}")
     script.add("timing " + " ".join(str(value) for value in timing_of(options)))
     script.add("mem memory.txt")
+    return scene, result
+
+
+def start_running(script, regs):
+    """An accepted START, then BUSY once the list reads have begun."""
     script.add("logclear")
-    configure(script, scene.regs)
+    configure(script, regs)
     script.add("start")
     script.read(STATUS, 0x1)
     script.add("wait_ar 2 100000")
     script.read(STATUS, 0x1)
+
+
+def busy_flow(script, options):
+    """START while a frame runs is ignored and counted."""
+    scene, result = load_scene(script, options)
+    start_running(script, scene.regs)
     script.add("note START while busy, during list reads")
     script.write(CTRL, 1)
     script.read(STATUS, 0x5)
@@ -602,6 +613,70 @@ def illegal_flow(script, options):
     check_frame(script, result, scene.meta["ego_addr"], int(options.get("limit", "2000000")))
 
 
+def status_reads(script, gap, value):
+    """STATUS read set up gap idle cycles after the CTRL write, then reads that must not go back."""
+    script.add(f"gapread {gap} {STATUS:03x} {value:08x} ffffffff STATUS")
+    script.read(STATUS, value)
+    for later in (1, 2):
+        script.add(f"gapread {later} {STATUS:03x} {value:08x} ffffffff STATUS")
+
+
+def status_timing_flow(script, options):
+    """The outcome of a START in STATUS from the access right after the CTRL write on, at each idle gap.
+
+    Every case runs from reset, so that STATUS holds a different value before the CTRL write.
+    """
+    scene, result = load_scene(script, options)
+    limit = int(options.get("limit", "2000000"))
+    illegal = scene.regs[MODE] & ~0x70
+    legal, reason = hem_model.check_config({**scene.regs, MODE: illegal})
+    if legal:
+        raise SystemExit("prep_frame: the model takes SENSOR_COUNT 0 as legal")
+    gaps = [int(text) for text in options.get("gaps", "0,1,2,3").split(",")]
+
+    # Refused START
+    for gap in gaps:
+        script.add(f"note refused START ({reason}), STATUS read after {gap} idle cycles")
+        script.add("reset 3")
+        script.write(MODE, illegal)
+        script.add("logclear")
+        script.add("start")
+        status_reads(script, gap, 0x2)
+        script.read(IRQ_STATUS, 0x2)
+        script.read(ERR_CONFIG, 1)
+        script.add("idle 32")
+        script.read(STATUS, 0x2)
+
+    # START while busy
+    for gap in gaps:
+        script.add(f"note START while busy, STATUS read after {gap} idle cycles")
+        script.add("reset 3")
+        start_running(script, scene.regs)
+        script.write(CTRL, 1)
+        status_reads(script, gap, 0x5)
+        script.read(IRQ_STATUS, 0x2, 0x2)
+        script.read(ERR_BUSY, 1)
+        check_frame(script, result, scene.meta["ego_addr"], limit, status_extra=0x4, irq_extra=0x2,
+                    counters={ERR_BUSY: 1})
+
+    # Accepted START after a refused one
+    for gap in gaps:
+        script.add(f"note accepted START after a refused one, STATUS read after {gap} idle cycles")
+        script.add("reset 3")
+        configure(script, {**scene.regs, MODE: illegal})
+        script.add("start")
+        script.read(STATUS, 0x2)
+        script.add("idle 32")
+        script.read(STATUS, 0x2)
+        script.write(MODE, scene.regs[MODE])
+        script.add("logclear")
+        script.add("start")
+        status_reads(script, gap, 0x1)
+        script.read(IRQ_STATUS, 0x2, 0x2)
+        script.read(ERR_CONFIG, 1)
+        check_frame(script, result, scene.meta["ego_addr"], limit, irq_extra=0x2, counters={ERR_CONFIG: 1})
+
+
 def determinism_flow(script, options):
     """One scene under several bus timings, each run compared with the model and the first run."""
     scene = scene_of(options)
@@ -624,12 +699,7 @@ def determinism_flow(script, options):
 
 def reset_mid_flow(script, options):
     """Reset during list reads or label writes, then a clean frame."""
-    scene = scene_of(options)
-    result = run_model(scene.regs, scene.mem, 1)
-    write_memory(script.out, "memory.txt", scene.mem)
-    script.add(f"note {describe(scene)}")
-    script.add("timing " + " ".join(str(value) for value in timing_of(options)))
-    script.add("mem memory.txt")
+    scene, result = load_scene(script, options)
     script.add("logclear")
     configure(script, scene.regs)
     script.add("start")
@@ -725,6 +795,7 @@ FLOWS = {
     "busy": busy_flow,
     "shadow": shadow_flow,
     "illegal": illegal_flow,
+    "status_timing": status_timing_flow,
     "determinism": determinism_flow,
     "reset_mid": reset_mid_flow,
 }
