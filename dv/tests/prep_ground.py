@@ -61,7 +61,7 @@ for _index, _name in enumerate(ground.ROAD_WORDS):
 READ_ONLY = sorted(offset for offset in NAMES if offset >= ground.G_BASE or offset == ground.GND_STATUS)
 
 FLOW_KEYS = ("flow", "seed", "kind", "layout", "frames", "first", "every", "bus", "buses", "cal", "gnd", "mode", "expect",
-             "regs", "sensor", "at", "wall", "road_range", "speed", "errors", "latency")
+             "regs", "sensor", "at", "wall", "road_range", "speed", "errors", "latency", "prior")
 
 
 def require(condition, text):
@@ -154,6 +154,12 @@ class Drive(prep_cal.Drive):
             regs, mem = prep_cal.relocate(regs, mem, prep_cal.BANK_OFFSET)
         return regs, mem
 
+    def prior(self, index):
+        """PRIOR_VALID with the frame's true speed and yaw rate as the odometry prior."""
+        state = self.drive.state(self.number(index))
+        return {reg.PRIOR_SPEED: int(round(state["velocity"][0] * 1024)) & 0xFFFFF,
+                reg.PRIOR_YAW: int(round(state["rates"][2] / gs.DEG * 1024)) & 0xFFFFF}
+
     def describe(self, index):
         state = self.drive.state(self.number(index))
         return f"{self.kind} frame {self.number(index)} at {state['time']:.2f} s, speed {state['speed']:.1f} m/s, " \
@@ -240,6 +246,9 @@ def frame_regs(bench, drive, index, options, gnd_ctrl=GND_ON, cal_ctrl=False, ch
     regs.update(bench.ground_settings(gnd_ctrl, register_changes(options.get("regs"))))
     if options.get("mode") == "2d":
         regs[reg.MODE] &= ~0x1
+    if options.get("prior") == "1":
+        regs[reg.MODE] |= 0x8
+        regs.update(drive.prior(index))
     regs.update(changes or {})
     return regs, mem
 
@@ -267,6 +276,8 @@ def expect(options, results):
     held         some final plane holds a slope
     gated        some frame fails the frame gate, and its step has no ground rows
     rejects      some ground rows are rejected at GND_CAL_GATE (G_CAL bits 31:16)
+    vel_gated:S  in every frame sensor S has its velocity rows rejected at CAL_GATE and is updated by its
+                 ground rows, so CAL_UPDATES and CAL_REJECTS both rise by one
     seeded:S     sensor S has a valid plane from its own seed (SEED_NOMINAL clear) in the last frame
     seed_clear   some sensor returns to the nominal plane after a START that changes whether corrections apply
     """
@@ -306,6 +317,17 @@ def expect(options, results):
         elif parts[0] == "rejects":
             require(any(result.ground_readouts[ground.G_BASE + ground.G_STRIDE * sensor + ground.G_CAL] >> 16
                         for result in results for sensor in range(SENSORS)), "no ground row rejected")
+        elif parts[0] == "vel_gated":
+            sensor = int(parts[1])
+            words = [prep_cal.cal_words(result, sensor) for result in results]
+            print(f"prep_ground: sensor {sensor} CAL_FLAGS {[hex(word[4]) for word in words]}, CAL_UPDATES "
+                  f"{[word[5] for word in words]}, CAL_REJECTS {[word[6] for word in words]}", flush=True)
+            both = cal.FLAG_UPDATED | cal.FLAG_GATED | cal.FLAG_GND_UPDATED
+            require(all(word[4] & both == both and not word[4] & cal.FLAG_GND_GATED for word in words),
+                    f"sensor {sensor} not gated on its velocity rows and updated by its ground rows in every frame")
+            require([word[5] for word in words] == list(range(1, len(words) + 1))
+                    and [word[6] for word in words] == list(range(1, len(words) + 1)),
+                    f"CAL_UPDATES and CAL_REJECTS of sensor {sensor} do not both rise by one a frame")
         elif parts[0] == "seed_clear":
             applied = [result.cal_setup.apply for result in results]
             require(any(applied[index] != applied[index - 1] and any(
