@@ -423,7 +423,7 @@ pnr-flow:
 # change. A change of the settings in syn/config.mk can be for one unit alone,
 # so it is taken up by make pnr-unit UNIT=name, or by removing build/pnr.
 SYN_SCRIPTS := $(TOOLS_DIR)tools.mk $(wildcard $(TOOLS_DIR)*.tcl)
-$(PNR_WORK)/%.done: $(UNIT_DIR)/%.f $(SYN_SDC) $(SYN_SCRIPTS) syn/layout_report.tcl
+$(PNR_WORK)/%.done: $(UNIT_DIR)/%.f $(SYN_SDC) $(SYN_SCRIPTS) syn/reset_release.tcl syn/hold_repair.tcl syn/layout_report.tcl
 	@$(MAKE) --no-print-directory pnr-unit UNIT=$*
 
 $(UNIT_DIR)/%.synth: $(UNIT_DIR)/%.f $(SYN_SDC) $(SYN_SCRIPTS)

@@ -32,6 +32,9 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 2 2
 
+# Reset release timed from the clock tree on
+export PRE_CTS_TCL = $(PROJECT_DIR)/syn/reset_release.tcl
+
 # Hold repair, with a second pass after the clock tree
 export HOLD_SLACK_MARGIN ?= 20
 export POST_CTS_TCL       = $(PROJECT_DIR)/syn/hold_repair.tcl

@@ -25,11 +25,19 @@ set_output_delay -max $port_max_delay -clock clk [all_outputs]
 set_output_delay -min $port_min_delay -clock clk [all_outputs]
 
 # Reset input
-# The reset is asserted asynchronously and released through the two-flop reset
-# synchronizer, so no path from the pin is timed. The synchronized reset net is
-# timed as a recovery and removal check once it has been buffered.
-set_false_path -from [get_ports rst_n]
+# A unit's rst_n is the synchronized reset, driven from the second flop of the
+# reset synchronizer, so it takes the port budget of a data input and its
+# release is a recovery and removal check at every clear pin. Synthesis and
+# placement see its net unbuffered, so the false path below holds it out of
+# them, and the layout lifts it at the start of the clock-tree step
+# (syn/reset_release.tcl). Only hem_top keeps the false path, because there
+# rst_n is the chip reset, asserted asynchronously and released through the
+# synchronizer.
+set reset_port [get_ports rst_n]
+set_input_delay -max $port_max_delay -clock clk $reset_port
+set_input_delay -min $port_min_delay -clock clk $reset_port
+set_false_path -from $reset_port
 
 # Drive and load at the ports
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [concat $data_inputs [get_ports rst_n]]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [concat $data_inputs $reset_port]
 set_load 2.0 [all_outputs]
