@@ -9,6 +9,7 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+RESET_CHECKS = ("recovery", "removal")
 
 
 class ReportError(Exception):
@@ -71,11 +72,31 @@ def constraint_gaps(report):
     gaps = []
     for line in block.group(1).splitlines():
         line = line.strip()
-        # The clock has no input delay, and the reset is a false path by design
-        if not line or line in ("clk", "rst_n") or re.match(r"^Warning: There (is|are) 1 input ports? missing", line):
+        # The clock has no input delay
+        if not line or line == "clk":
             continue
         gaps.append(line)
     return gaps
+
+
+def reset_checks(report):
+    text = read_text(report)
+    block = re.search(r"^reset check\n(.*?)^reset check end$", text, re.M | re.S)
+    if not block:
+        raise ReportError(f"{report}: no reset check section")
+    pins = re.search(r"^reset pins (\d+)$", block.group(1), re.M)
+    if not pins:
+        raise ReportError(f"{report}: no reset pin count")
+    checks = {}
+    for corner in CORNERS:
+        for check in RESET_CHECKS:
+            match = re.search(rf"^corner {corner} {check} checked (\d+) worst (-?[\d.]+|none)$",
+                              block.group(1), re.M)
+            if not match:
+                raise ReportError(f"{report}: no {check} line for corner {corner}")
+            worst = None if match.group(2) == "none" else float(match.group(2))
+            checks[(corner, check)] = (int(match.group(1)), worst)
+    return int(pins.group(1)), checks
 
 
 def count_line(report, label):
@@ -109,6 +130,7 @@ def layout_figures(work, unit):
         "area": area,
         "slacks": corner_slacks(layout_report),
         "gaps": constraint_gaps(layout_report),
+        "reset": reset_checks(layout_report),
         "unrouted": count_line(layout_report, "unrouted nets"),
         "wiring": count_line(layout_report, "wiring faults"),
         "drc": drc_count(logs / "5_2_route.json"),
@@ -117,6 +139,12 @@ def layout_figures(work, unit):
     figures["commit"] = read_text(commit_file).strip() if commit_file.is_file() else "unknown"
     misses = [f"{corner} {check} slack {value:.1f} ps"
               for (corner, check), value in figures["slacks"].items() if value < 0]
+    reset_pins, reset = figures["reset"]
+    for (corner, check), (checked, worst) in reset.items():
+        if checked < reset_pins:
+            misses.append(f"{corner} {check} checked at {checked} of {reset_pins} reset pins")
+        if worst is not None and worst < 0:
+            misses.append(f"{corner} {check} slack {worst:.1f} ps")
     if figures["drc"]:
         misses.append(f"{figures['drc']} router DRC violations")
     if figures["unrouted"]:
@@ -146,12 +174,14 @@ def main():
             lines.append(f"| {unit} | {cells:,} | {area:,.0f} |")
 
         lines += ["", "| module | cells | area (µm²) | WC setup | WC hold | BC setup | BC hold "
+                      "| reset pins | WC recovery | WC removal | BC recovery | BC removal "
                       "| DRC | unrouted | met | commit |",
-                  "|---|---:|---:|---:|---:|---:|---:|---:|---:|---|---|"]
+                  "|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|---|"]
         missed = []
         for unit in args.layouts:
             figures = layout_figures(args.work, unit)
             slacks = figures["slacks"]
+            reset_pins, reset = figures["reset"]
             met = "yes" if not figures["misses"] else "no"
             print(f"layout table: {unit}: {met}" +
                   ("" if not figures["misses"] else ", " + ", ".join(figures["misses"])))
@@ -160,6 +190,9 @@ def main():
             lines.append(
                 f"| {unit} | {figures['cells']:,} | {figures['area']:,.0f} | "
                 + " | ".join(f"{slacks[(corner, check)]:.1f}" for corner in CORNERS for check in CHECKS)
+                + f" | {reset_pins:,} | "
+                + " | ".join("none" if reset[(corner, check)][1] is None else f"{reset[(corner, check)][1]:.1f}"
+                             for corner in CORNERS for check in RESET_CHECKS)
                 + f" | {figures['drc']} | {figures['unrouted']} | {met} | {figures['commit']} |")
     except ReportError as error:
         print(f"layout table: FAILED, {error}")
