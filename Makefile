@@ -390,9 +390,10 @@ synth-unit: $(UNIT_DIR)/$(UNIT).f
 # layout, so their repeated submodules are laid out in their place, and the
 # rest of each at two lanes (see the README's Layout section).
 SYN_UNITS  := hem_regs hem_frame_ctrl hem_dma hem_ingest hem_dcu hem_store hem_sampler \
-              hem_solver hem_scorer hem_hypctl hem_refiner hem_fusion hem_labeler hem_kf hem_cal
+              hem_solver hem_scorer hem_hypctl hem_refiner hem_fusion hem_labeler hem_kf hem_cal \
+              hem_ground
 PNR_UNITS  ?= hem_regs hem_frame_ctrl hem_dma hem_ingest hem_dcu hem_store hem_sampler \
-              hem_solver hem_hypctl hem_fusion hem_labeler hem_kf hem_cal
+              hem_solver hem_hypctl hem_fusion hem_labeler hem_kf hem_cal hem_ground
 PNR_PARTS  ?= hem_residual hem_refiner_lane hem_refiner_solve $(REDUCED_NAMES)
 PNR_LAYOUTS = $(PNR_UNITS) $(PNR_PARTS)
 PNR_TABLE  ?= build/layout.md
