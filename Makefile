@@ -420,8 +420,8 @@ pnr-flow:
 	@mkdir -p $(PNR_WORK)
 	$(PNR_RUN)
 
-# Redo a layout or synthesis only when its sources, constraints or synthesis
-# change. A change of the settings in syn/config.mk can be for one unit alone,
+# Redo a layout or synthesis only when its sources, constraints, layout scripts
+# or synthesis change. A change of the settings in syn/config.mk can be for one unit alone,
 # so it is taken up by make pnr-unit UNIT=name, or by removing build/pnr.
 SYN_SCRIPTS := $(TOOLS_DIR)tools.mk $(wildcard $(TOOLS_DIR)*.tcl)
 $(PNR_WORK)/%.done: $(UNIT_DIR)/%.f $(SYN_SDC) $(SYN_SCRIPTS) syn/reset_release.tcl syn/hold_repair.tcl syn/layout_report.tcl

@@ -470,24 +470,36 @@ the stock flow at ASAP7 (the router and its version are in
 [tools/README.rst](tools/README.rst)). Every unit is laid out from the one
 settings file `syn/config.mk` and the one constraint file `syn/hem_top.sdc`,
 and timed at the WC and BC corners at 2,780 ps. The SDC puts a minimum and a
-maximum delay on every port of a unit but the clock and the reset, and the
-final report of each layout lists any port or pin left untimed (none was).
+maximum delay on every port of a unit but the clock. A unit's reset input
+(`rst_n`) is driven from the second flop of the reset synchronizer in
+`hem_top`, so it gets the same delays as a data input, and its release is
+checked for recovery and removal at every set and clear pin at WC and BC.
+Synthesis and placement see the reset net before it is buffered, so the SDC
+makes it a false path there, and `syn/reset_release.tcl` lifts that at the
+start of the clock-tree step, whose repair and every later one then meet
+recovery and removal. Only `hem_top` keeps the false path, on the chip reset
+into its synchronizer. The final report of each layout lists any port or pin
+left untimed. It also counts the set and clear pins that are not tied off,
+and of those the pins that have a recovery and a removal check at each
+corner, with the worst slack of each kind.
 Because the SDC's 50 ps clock uncertainty also applies to hold, hold repair
 is run once more after the clock tree without the flow's default cap on delay
 cells (`syn/hold_repair.tcl`). `syn/layout_table.py` reads every layout's
 reports into `build/layout.md`, and fails when a report section is missing or
-cannot be read.
+cannot be read. It marks a layout as missed when a port is untimed or a set
+or clear pin lacks either check.
 
 `make pnr` redoes a layout only when the unit's sources, the include files
-they reach, the SDC or the synthesis change. After a change of `syn/config.mk`, redo a unit with
+they reach, the SDC, the layout's hook scripts or the synthesis change. After a change of `syn/config.mk`, redo a unit with
 `make pnr-unit UNIT=name`, or remove `build/pnr`. With `make -j2 pnr
 PNR_THREADS=2` two layouts run at a time.
 
-Thirteen units are laid out whole: hem_regs, hem_frame_ctrl, hem_dma,
+Fourteen units are laid out whole: hem_regs, hem_frame_ctrl, hem_dma,
 hem_ingest, hem_dcu, hem_store (with its 32 `fakeram_256x128` and two
 `fakeram7_2048x39` macros), hem_sampler, hem_solver, hem_hypctl, hem_fusion,
 hem_labeler, hem_kf (with the two `fakeram_256x128` of its sample ring,
-which the flow's macro placer places as it does the store's memories). The register file, frame controller and DMA have thousands of
+which the flow's macro placer places as it does the store's memories),
+hem_cal and hem_ground. The register file, frame controller and DMA have thousands of
 port bits, so their cores are 25% full at the start of placement, the others
 40%. The scorer and the refiner are each more than 400,000 cells, so their
 repeated submodules are laid out in their place, and each of the two is laid
