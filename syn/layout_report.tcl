@@ -5,28 +5,28 @@ set handle [open $report_file w]
 puts $handle "design $::env(DESIGN_NAME)"
 close $handle
 
-proc write_lines {args} {
-    set handle [open $::report_file a]
+proc write_lines {report_file args} {
+    set handle [open $report_file a]
     foreach line $args { puts $handle $line }
     close $handle
 }
 
-proc write_checks {title args} {
-    write_lines $title
-    report_checks {*}$args >> $::report_file
+proc write_checks {report_file title args} {
+    write_lines $report_file $title
+    report_checks {*}$args >> $report_file
 }
 
 # Write the worst setup and hold slack of each corner
 foreach corner $::env(CORNERS) {
     foreach {check delay} {setup max hold min} {
-        write_checks "corner $corner $check" -path_delay $delay -corner $corner -format slack_only
+        write_checks $report_file "corner $corner $check" -path_delay $delay -corner $corner -format slack_only
     }
 }
 
 # List ports and pins that the constraints leave untimed
-write_lines "constraint check"
+write_lines $report_file "constraint check"
 check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints -no_clock >> $report_file
-write_lines "constraint check end"
+write_lines $report_file "constraint check end"
 
 # Find the set and clear pins of the registers that are not tied off
 proc tied_off {pin} {
@@ -44,7 +44,7 @@ foreach pin [all_registers -async_pins] {
 
 # Count the pins with a recovery and a removal check at each corner, so that
 # a pin left unchecked shows, and write the worst slack and path of each
-write_lines "reset check" "reset pins [llength $reset_pins]"
+write_lines $report_file "reset check" "reset pins [llength $reset_pins]"
 foreach corner $::env(CORNERS) {
     foreach {check delay} {recovery max removal min} {
         set checked 0
@@ -58,16 +58,16 @@ foreach corner $::env(CORNERS) {
             }
         }
         if {$worst ne "none"} { set worst [format %.1f $worst] }
-        write_lines "corner $corner $check checked $checked worst $worst"
+        write_lines $report_file "corner $corner $check checked $checked worst $worst"
     }
 }
 foreach corner $::env(CORNERS) {
     foreach {check delay} {recovery max removal min} {
-        write_checks "worst $corner $check path" -path_group asynchronous -path_delay $delay -corner $corner \
+        write_checks $report_file "worst $corner $check path" -path_group asynchronous -path_delay $delay -corner $corner \
             -fields {slew fanout}
     }
 }
-write_lines "reset check end"
+write_lines $report_file "reset check end"
 
 # Count signal nets with two or more pins and no wire
 set unrouted 0
@@ -82,4 +82,4 @@ foreach net [[ord::get_db_block] getNets] {
 # Count opens and dead ends in the metal
 set wiring_faults [check_wiring]
 
-write_lines "signal nets $signal_nets" "unrouted nets $unrouted" "wiring faults $wiring_faults"
+write_lines $report_file "signal nets $signal_nets" "unrouted nets $unrouted" "wiring faults $wiring_faults"
