@@ -390,9 +390,10 @@ synth-unit: $(UNIT_DIR)/$(UNIT).f
 # layout, so their repeated submodules are laid out in their place, and the
 # rest of each at two lanes (see the README's Layout section).
 SYN_UNITS  := hem_regs hem_frame_ctrl hem_dma hem_ingest hem_dcu hem_store hem_sampler \
-              hem_solver hem_scorer hem_hypctl hem_refiner hem_fusion hem_labeler hem_kf hem_cal
+              hem_solver hem_scorer hem_hypctl hem_refiner hem_fusion hem_labeler hem_kf hem_cal \
+              hem_ground
 PNR_UNITS  ?= hem_regs hem_frame_ctrl hem_dma hem_ingest hem_dcu hem_store hem_sampler \
-              hem_solver hem_hypctl hem_fusion hem_labeler hem_kf hem_cal
+              hem_solver hem_hypctl hem_fusion hem_labeler hem_kf hem_cal hem_ground
 PNR_PARTS  ?= hem_residual hem_refiner_lane hem_refiner_solve $(REDUCED_NAMES)
 PNR_LAYOUTS = $(PNR_UNITS) $(PNR_PARTS)
 PNR_TABLE  ?= build/layout.md
@@ -419,11 +420,11 @@ pnr-flow:
 	@mkdir -p $(PNR_WORK)
 	$(PNR_RUN)
 
-# Redo a layout or synthesis only when its sources, constraints or synthesis
-# change. A change of the settings in syn/config.mk can be for one unit alone,
+# Redo a layout or synthesis only when its sources, constraints, layout scripts
+# or synthesis change. A change of the settings in syn/config.mk can be for one unit alone,
 # so it is taken up by make pnr-unit UNIT=name, or by removing build/pnr.
 SYN_SCRIPTS := $(TOOLS_DIR)tools.mk $(wildcard $(TOOLS_DIR)*.tcl)
-$(PNR_WORK)/%.done: $(UNIT_DIR)/%.f $(SYN_SDC) $(SYN_SCRIPTS) syn/layout_report.tcl
+$(PNR_WORK)/%.done: $(UNIT_DIR)/%.f $(SYN_SDC) $(SYN_SCRIPTS) syn/reset_release.tcl syn/hold_repair.tcl syn/layout_report.tcl
 	@$(MAKE) --no-print-directory pnr-unit UNIT=$*
 
 $(UNIT_DIR)/%.synth: $(UNIT_DIR)/%.f $(SYN_SDC) $(SYN_SCRIPTS)
