@@ -182,14 +182,15 @@ def upper_index(j, k):
     return j * 5 - j * (j - 1) // 2 + (k - j)
 
 
-def ldl_solve(n, matrix15, rhs5, fallback5, held_mask, want_inverse, relative=True):
+def ldl_solve(n, matrix15, rhs5, fallback5, held_mask, want_inverse, relative=True, floor=ZERO):
     """Solve A x = b as the LDL engine does.
 
     matrix15 is the upper triangle of a 5x5 in row order, rhs5 and fallback5
     hold five values, held_mask bit k holds state k at its fallback. Returns
     (x5, failed_mask, inverse15). States at or above n read as zero, and the
     inverse is all zero unless requested. With relative False the pivot test
-    fails only a pivot at or below zero (the engine's ldl_rel_off).
+    leaves out the test against A[k][k] 2^-10 (the engine's ldl_rel_off). A
+    pivot below floor, the solve's non-negative TF (ldl_floor), fails too.
     """
     def A(j, k):
         return matrix15[upper_index(j, k)]
@@ -219,7 +220,7 @@ def ldl_solve(n, matrix15, rhs5, fallback5, held_mask, want_inverse, relative=Tr
             d = fsub(d, fmul(W[(k, j)], L[(k, j)]))
         diag = A(k, k)
         limit = (diag[0], diag[1], diag[2] - 10) if diag[1] else ZERO
-        if d[0] == 1 or d[1] == 0 or relative and lt(d, limit):
+        if d[0] == 1 or d[1] == 0 or relative and lt(d, limit) or lt(d, floor):
             failed.append(k)
         else:
             D[k] = d

@@ -230,8 +230,14 @@ def span_of(bins, accepted):
     return high - low if high >= low else 0
 
 
-def angle_bin(angle):
-    return ((angle + 0x8000) & 0xFFFF) >> 10
+def angle_bin(angle, grid=0):
+    """Bin of an angle on grid 0, or on grid 1 shifted by half a bin."""
+    return ((angle + 0x8000 + 0x200 * grid) & 0xFFFF) >> 10
+
+
+def angle_span(angles, accepted):
+    """Span of an angle, the smaller of its trimmed spans on the two grids."""
+    return min(span_of([angle_bin(angle, grid) for angle in angles], accepted) for grid in (0, 1))
 
 
 def ingest_list(records, regs, sensor=0):
@@ -245,8 +251,8 @@ def ingest_list(records, regs, sensor=0):
     entries = []
     ordinals = []
     drops = {"invalid": 0, "range": 0, "snr": 0, "elev": 0}
-    azimuth_bins = []
-    elevation_bins = []
+    azimuths = []
+    elevations = []
     for index, record in enumerate(records):
         fields = record if isinstance(record, dict) else decode_record(record)
         gate = gate_record(fields, cfg)
@@ -254,8 +260,8 @@ def ingest_list(records, regs, sensor=0):
         if gate is None:
             weight = min(255, 1 + ((fields["snr"] - cfg.snr_min) >> 8))
             ordinals.append(index)
-            azimuth_bins.append(angle_bin(fields["azimuth"]))
-            elevation_bins.append(angle_bin(fields["elevation"]))
+            azimuths.append(fields["azimuth"])
+            elevations.append(fields["elevation"])
         else:
             weight = 0
             drops[gate] += 1
@@ -264,8 +270,8 @@ def ingest_list(records, regs, sensor=0):
         entries.append(entry)
     accepted = len(ordinals)
     spans = {
-        "az": span_of(azimuth_bins, accepted),
-        "el": span_of(elevation_bins, accepted),
+        "az": angle_span(azimuths, accepted),
+        "el": angle_span(elevations, accepted),
     }
     return entries, ordinals, spans, drops
 
@@ -603,8 +609,8 @@ def list_geometry(entries):
     ordinals = [entry["index"] for entry in entries if entry["weight"] > 0]
     accepted = len(ordinals)
     spans = {
-        "az": span_of([angle_bin(entries[i]["azimuth"]) for i in ordinals], accepted),
-        "el": span_of([angle_bin(entries[i]["elevation"]) for i in ordinals], accepted),
+        "az": angle_span([entries[i]["azimuth"] for i in ordinals], accepted),
+        "el": angle_span([entries[i]["elevation"] for i in ordinals], accepted),
     }
     return ordinals, spans
 
@@ -708,7 +714,7 @@ def fit_sensor(entries, regs, sensor):
 def refine_fitted(entries, cfg, sensor, trail):
     """Refiner result of a fitted sensor, with its flags and labeling velocity applied to the trail."""
     run = not trail["flags"] & FLAG_LOW_CONSENSUS
-    fallback = trail["vp"] if cfg.prior_valid else (0, 0, 0)
+    fallback = trail["vp"] if cfg.prior_valid else trail["winner"]
     store = [(e["u"][0], e["u"][1], e["u"][2], e["doppler"], e["weight"], e["weight"] > 0) for e in entries]
     refined = refiner_model.refine_sensor(store, len(entries), cfg, sensor, run, trail["mode"] == 3,
                                           trail["winner"], fallback)

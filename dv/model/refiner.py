@@ -17,7 +17,8 @@ Arguments:
 * sensor: the sensor index, for the wrap constants.
 * run: hyp_ref_run. When false every output is zero.
 * three_d: the effective mode (hyp_ref_3d), m = 3 when true, else 2.
-* winner, fallback: three ints in 2^-11 m/s (hyp_ref_vel, hyp_ref_fallback).
+* winner, fallback: three ints in 2^-11 m/s (hyp_ref_vel, and the fallback of
+  the states: hyp_ref_fallback when PRIOR_VALID is set, else the winner).
 
 RefinerResult fields, all zero for a sensor that is not run:
 
@@ -90,6 +91,7 @@ class PassTrail:
         self.matrix = []
         self.rhs = []
         self.fallback = []
+        self.floor = emf.ZERO
         self.x = []
         self.failed = 0
         self.inverse = []
@@ -117,6 +119,7 @@ class RefinerResult:
         self.infovec = [emf.ZERO] * 3
         self.unrounded_vel = [emf.ZERO] * 3
         self.sv = emf.ZERO
+        self.projected = {}
         self.passes = []
 
     @property
@@ -245,8 +248,11 @@ def refine_sensor(entries, count, cfg, sensor, run, three_d, winner, fallback):
             matrix[emf.upper_index(row, col)] = emf.fl(value, -17)
         rhs = [emf.fl(-(value >> GRADIENT_BITS), -14) for value in trail.g] + [emf.ZERO] * (5 - m)
         correction_fallback = [emf.fl(fb[j] - estimate[j], -11) for j in range(m)] + [emf.ZERO] * (5 - m)
-        x, failed, inverse = emf.ldl_solve(m, matrix, rhs, correction_fallback, held, number == PASSES)
-        trail.matrix, trail.rhs, trail.fallback = matrix, rhs, correction_fallback
+        trace = trail.N[(0, 0)] + trail.N[(1, 1)] + (trail.N[(2, 2)] if m == 3 else 0)
+        floor = emf.fl(trace, -27)
+        x, failed, inverse = emf.ldl_solve(m, matrix, rhs, correction_fallback, held, number == PASSES,
+                                           floor=floor)
+        trail.matrix, trail.rhs, trail.fallback, trail.floor = matrix, rhs, correction_fallback, floor
         trail.x, trail.failed, trail.inverse = x, failed, inverse
 
         # Next estimate
@@ -282,11 +288,35 @@ def refine_sensor(entries, count, cfg, sensor, run, three_d, winner, fallback):
     def active(state):
         return state < m and not (held >> state) & 1
 
+    def normal(row, col):
+        return last.matrix[emf.upper_index(min(row, col), max(row, col))]
+
+    def inverse(row, col):
+        return last.inverse[emf.upper_index(min(row, col), max(row, col))]
+
+    def ordered_sum(terms):
+        total = emf.ZERO
+        for position, term in enumerate(terms):
+            total = term if position == 0 else emf.fadd(total, term)
+        return total
+
+    # Information of the held horizontal states projected onto the active ones
+    active_states = [state for state in range(3) if active(state)]
+    held_horizontal = [state for state in range(min(m, 2)) if (held >> state) & 1]
+    through = {(j, k): ordered_sum([emf.fmul(inverse(j, l), normal(l, k)) for l in active_states])
+               for j in active_states for k in held_horizontal}
+    projected = {(h, k): ordered_sum([emf.fmul(normal(h, j), through[(j, k)]) for j in active_states])
+                 for h in held_horizontal for k in held_horizontal}
+    result.projected = projected
+
     info = {}
     for position, (row, col) in enumerate(INFO_ORDER):
         value = emf.ZERO
-        if active(row) and active(col):
-            value = emf.fmul(last.matrix[emf.upper_index(row, col)], weight)
+        if (row in active_states or row in held_horizontal) and (col in active_states or col in held_horizontal):
+            if row in active_states or col in active_states:
+                value = emf.fmul(normal(row, col), weight)
+            else:
+                value = emf.fmul(projected[(row, col)], weight)
         info[(row, col)] = value
         result.info[position] = value
 
