@@ -648,6 +648,7 @@ module hem_float_engine #(
         .in_held    (fen_ldl_held),
         .in_inverse (fen_ldl_inverse),
         .ldl_rel_off(fen_ldl_rel_off),
+        .ldl_floor  ({FW{1'b0}}),
         .in_matrix  (fen_ldl_matrix),
         .in_rhs     (fen_ldl_rhs),
         .in_fallback(fen_ldl_fallback),

@@ -330,6 +330,7 @@ module hem_fusion (
         .in_held    (fus_held),
         .in_inverse (fus_ldl_inverse),
         .ldl_rel_off(1'b0),
+        .ldl_floor  ({FW{1'b0}}),
         .in_matrix  (fus_ldl_bank_value[0+:HEM_LDL_TRI*FW]),
         .in_rhs     (fus_ldl_bank_value[HEM_LDL_TRI*FW+:HEM_LDL_MAX_N*FW]),
         .in_fallback(fus_fallback),

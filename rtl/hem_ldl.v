@@ -8,6 +8,7 @@ module hem_ldl (
     in_held,
     in_inverse,
     ldl_rel_off,
+    ldl_floor,
     in_matrix,
     in_rhs,
     in_fallback,
@@ -40,6 +41,7 @@ module hem_ldl (
     input wire [N-1:0] in_held;
     input wire in_inverse;
     input wire ldl_rel_off;
+    input wire [FLT_W-1:0] ldl_floor;
     input wire [TRI*FLT_W-1:0] in_matrix;
     input wire [N*FLT_W-1:0] in_rhs;
     input wire [N*FLT_W-1:0] in_fallback;
@@ -77,6 +79,7 @@ module hem_ldl (
     reg                             ldl_done;
     reg                             ldl_inverse;
     reg                             ldl_relative;
+    reg         [        FLT_W-1:0] ldl_floor_value;
     reg         [            N-1:0] ldl_present;
     reg         [            N-1:0] ldl_active;
     reg         [            N-1:0] ldl_failed;
@@ -113,6 +116,10 @@ module hem_ldl (
     reg                             ldl_pivot_exp_lt;
     reg                             ldl_pivot_exp_eq;
     reg                             ldl_pivot_mag_lt;
+    reg                             ldl_floor_pos;
+    reg                             ldl_floor_exp_lt;
+    reg                             ldl_floor_exp_eq;
+    reg                             ldl_floor_mag_lt;
 
     // Arithmetic units
     wire                            ldl_mul_valid;
@@ -155,6 +162,7 @@ module hem_ldl (
     // Pivot compare inputs
     wire        [       XEXP_W-1:0] ldl_exp_d;
     wire        [       XEXP_W-1:0] ldl_exp_diag;
+    wire        [       XEXP_W-1:0] ldl_exp_floor;
     wire signed [       XEXP_W-1:0] ldl_exp_limit;
     wire                            ldl_pivot_fail;
 
@@ -284,9 +292,19 @@ module hem_ldl (
         if (ldl_busy && (ldl_advance || !ldl_inst_valid)) ldl_inst <= hem_ldl_fetch(ldl_fetch_pc);
     end
 
+    // Take the floor of the solve
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            ldl_floor_value <= {FLT_W{1'b0}};
+        end else if (ldl_start) begin
+            ldl_floor_value <= ldl_floor;
+        end
+    end
+
     // Active and failed states, changed only by a pivot test
     assign ldl_pivot_fail = ldl_pivot_not_pos | (ldl_relative & ldl_pivot_diag_pos &
-                            (ldl_pivot_exp_lt | (ldl_pivot_exp_eq & ldl_pivot_mag_lt)));
+                            (ldl_pivot_exp_lt | (ldl_pivot_exp_eq & ldl_pivot_mag_lt))) |
+                            (ldl_floor_pos & (ldl_floor_exp_lt | (ldl_floor_exp_eq & ldl_floor_mag_lt)));
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -308,10 +326,11 @@ module hem_ldl (
         end
     end
 
-    // Compare d with A[k][k] 2^-10 exactly, by exponent and then magnitude
+    // Compare d with A[k][k] 2^-10 and with the floor exactly, by exponent and then magnitude
     assign ldl_exp_d = {{2{ldl_pivot_d[FLT_W-2]}}, ldl_pivot_d[FLT_W-2:MAG_W]};
     assign ldl_exp_diag = {{2{ldl_pivot_diag[FLT_W-2]}}, ldl_pivot_diag[FLT_W-2:MAG_W]};
     assign ldl_exp_limit = $signed(ldl_exp_diag) - EXP_PIVOT;
+    assign ldl_exp_floor = {{2{ldl_floor_value[FLT_W-2]}}, ldl_floor_value[FLT_W-2:MAG_W]};
 
     always @(posedge clk) begin
         if (ldl_issue_pivot) begin
@@ -323,6 +342,10 @@ module hem_ldl (
         ldl_pivot_exp_lt   <= $signed(ldl_exp_d) < ldl_exp_limit;
         ldl_pivot_exp_eq   <= $signed(ldl_exp_d) == ldl_exp_limit;
         ldl_pivot_mag_lt   <= ldl_pivot_d[MAG_W-1:0] < ldl_pivot_diag[MAG_W-1:0];
+        ldl_floor_pos      <= ~ldl_floor_value[FLT_W-1] & |ldl_floor_value[MAG_W-1:0];
+        ldl_floor_exp_lt   <= $signed(ldl_exp_d) < $signed(ldl_exp_floor);
+        ldl_floor_exp_eq   <= ldl_exp_d == ldl_exp_floor;
+        ldl_floor_mag_lt   <= ldl_pivot_d[MAG_W-1:0] < ldl_floor_value[MAG_W-1:0];
     end
 
     // Register the operands of the multiplier and the adder

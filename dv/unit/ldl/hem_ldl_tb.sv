@@ -11,7 +11,7 @@ module hem_ldl_tb;
     localparam int FLT_W = HEM_FLT_W;
     localparam int CYCLE_LIMIT = 20000000;
     localparam int SOLVE_LIMIT = 4000;
-    localparam int HEAD = 4;
+    localparam int HEAD = 5;
     localparam int WORDS = HEAD + TRI + 2 * N + N + 1 + TRI;
     // Cycle budgets of the engine, start to done
     localparam int BUDGET_3_INVERSE = 1000;
@@ -24,6 +24,7 @@ module hem_ldl_tb;
     logic   [          N-1:0] in_held;
     logic                     in_inverse;
     logic                     ldl_rel_off;
+    logic   [      FLT_W-1:0] ldl_floor;
     logic   [  TRI*FLT_W-1:0] in_matrix;
     logic   [    N*FLT_W-1:0] in_rhs;
     logic   [    N*FLT_W-1:0] in_fallback;
@@ -39,6 +40,7 @@ module hem_ldl_tb;
     int                       failed;
     int                       gap_max;
     int                       rel_off_solves;
+    int                       floor_solves;
     int                       worst          [2][N+1];
     longint                   total          [2][N+1];
     int                       solves         [2][N+1];
@@ -51,6 +53,7 @@ module hem_ldl_tb;
         .in_held    (in_held),
         .in_inverse (in_inverse),
         .ldl_rel_off(ldl_rel_off),
+        .ldl_floor  (ldl_floor),
         .in_matrix  (in_matrix),
         .in_rhs     (in_rhs),
         .in_fallback(in_fallback),
@@ -88,6 +91,7 @@ module hem_ldl_tb;
         in_held     <= $random(seed);
         in_inverse  <= $random(seed);
         ldl_rel_off <= $random(seed);
+        ldl_floor   <= random_word();
     endtask
 
     task automatic run_system(input logic [63:0] words[WORDS], input int index);
@@ -115,7 +119,9 @@ module hem_ldl_tb;
         in_held     <= words[1][N-1:0];
         in_inverse  <= words[2][0];
         ldl_rel_off <= words[3][0];
+        ldl_floor   <= words[4][FLT_W-1:0];
         rel_off_solves += int'(words[3][0]);
+        floor_solves += int'(words[4][FLT_W-2:0] != 0);
         for (int i = 0; i < TRI; i++) in_matrix[i*FLT_W+:FLT_W] <= words[HEAD+i][FLT_W-1:0];
         for (int i = 0; i < N; i++) begin
             in_rhs[i*FLT_W+:FLT_W]      <= words[HEAD+TRI+i][FLT_W-1:0];
@@ -126,8 +132,9 @@ module hem_ldl_tb;
         in_start <= 1'b0;
         wait_cycles = 0;
         while (!out_done) begin
-            // The switch counts only at the start, so toggle it during the run
+            // The switch and the floor count only at the start, so change them during the run
             ldl_rel_off <= $random(seed);
+            ldl_floor   <= random_word();
             @(posedge clk);
             if (out_ready && !out_done) begin
                 failed++;
@@ -213,8 +220,8 @@ module hem_ldl_tb;
                 $display("run: %0d systems, %0d passed, %0d failed", index, passed, failed);
         end
         $fclose(fd);
-        $display("run: %0d systems solved, %0d with the relative pivot test off", index,
-                 rel_off_solves);
+        $display("run: %0d systems solved, %0d with the relative pivot test off, %0d with a floor", index,
+                 rel_off_solves, floor_solves);
     endtask
 
     initial begin
@@ -222,6 +229,7 @@ module hem_ldl_tb;
         failed = 0;
         cycles = 0;
         rel_off_solves = 0;
+        floor_solves = 0;
         for (int v = 0; v < 2; v++) begin
             for (int n = 0; n <= N; n++) begin
                 worst[v][n]  = 0;

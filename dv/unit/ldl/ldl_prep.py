@@ -187,6 +187,50 @@ def relative_off_cases(rng, count):
     return [(n, held, inverse, 1, matrix, rhs, fallback) for n, held, inverse, matrix, rhs, fallback in cases]
 
 
+def floor_cases(rng, count):
+    """Systems with a pivot floor: at the pivot of one state exactly, a unit either side, and trace floors."""
+    cases = []
+
+    # The pivot of state 0 is A[0][0], and of state 1 with nothing held sub(A11, mul(A01, mul(A01, recip(A00))))
+    for n in range(2, N + 1):
+        for k in (0, 1):
+            for _ in range(3):
+                scales = [2.0 ** rng.randint(-8, 8) for _ in range(N)]
+                full = spd(rng, n, scales)
+                matrix = [random_value(rng) for _ in range(TRI)]
+                for j in range(n):
+                    for m in range(j, n):
+                        matrix[tri_index(j, m)] = to_value(full[j][m])
+                a00 = matrix[tri_index(0, 0)]
+                if k == 0:
+                    pivot = a00
+                else:
+                    a01 = matrix[tri_index(0, 1)]
+                    pivot = emf.fsub(matrix[tri_index(1, 1)], emf.fmul(a01, emf.fmul(a01, emf.frecip(a00))))
+                if pivot[0] == 1 or pivot[1] == 0:
+                    continue
+                for nudge in (0, 1, -1):
+                    mant = pivot[1] + nudge
+                    if emf.MANT_MIN <= mant < emf.MANT_LIMIT:
+                        floor = (0, mant, pivot[2])
+                        cases.append((n, 0, rng.randrange(2), rng.randrange(2), floor, matrix,
+                                      values(rng, N), values(rng, N)))
+
+    # Floors of the trace times 2^-10 and 2^-4 on well and poorly conditioned systems
+    kinds = ("spd", "deficient", "wide", "indefinite")
+    while len(cases) < count:
+        n, held, inverse, matrix, rhs, fallback = make_case(rng, rng.choice(kinds))
+        trace = emf.ZERO
+        for j in range(n):
+            trace = emf.fadd(trace, matrix[tri_index(j, j)])
+        shift = rng.choice([-10, -10, -4, -2, 0])
+        floor = (trace[0], trace[1], trace[2] + shift) if trace[1] and not trace[0] else random_value(rng)
+        if floor[0] == 1:
+            floor = emf.ZERO
+        cases.append((n, held, inverse, rng.randrange(2), floor, matrix, rhs, fallback))
+    return cases
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True)
@@ -252,22 +296,30 @@ def main():
     kinds = ("spd", "spd", "spd", "deficient", "indefinite", "zero", "random", "wide")
     while len(cases) < count:
         cases.append(make_case(rng, rng.choice(kinds)))
-    cases = [(n, held, inverse, 0, matrix, rhs, fallback) for n, held, inverse, matrix, rhs, fallback in cases]
+    cases = [(n, held, inverse, 0, emf.ZERO, matrix, rhs, fallback)
+             for n, held, inverse, matrix, rhs, fallback in cases]
 
     # Systems with the relative test off, drawn from a stream of their own
     relative_off = relative_off_cases(random.Random(seed + 7919), count // 4)
     print(f"ldl_prep: {len(relative_off)} systems with the relative pivot test off")
-    cases += relative_off
+    cases += [(n, held, inverse, rel_off, emf.ZERO, matrix, rhs, fallback)
+              for n, held, inverse, rel_off, matrix, rhs, fallback in relative_off]
+
+    # Systems with a floor, from a stream of their own
+    floored = floor_cases(random.Random(seed + 104729), count // 4)
+    print(f"ldl_prep: {len(floored)} systems with a pivot floor")
+    cases += floored
 
     out = Path(options.out)
     out.mkdir(parents=True, exist_ok=True)
     failures = [0] * N
     lines = []
-    for n, held, inverse, rel_off, matrix, rhs, fallback in cases:
-        x5, failed, inverse15 = emf.ldl_solve(n, matrix, rhs, fallback, held, inverse, relative=not rel_off)
+    for n, held, inverse, rel_off, floor, matrix, rhs, fallback in cases:
+        x5, failed, inverse15 = emf.ldl_solve(n, matrix, rhs, fallback, held, inverse, relative=not rel_off,
+                                              floor=floor)
         for k in range(N):
             failures[k] += (failed >> k) & 1
-        words = [n, held, inverse, rel_off] + [emf.pack(v) for v in matrix + rhs + fallback]
+        words = [n, held, inverse, rel_off, emf.pack(floor)] + [emf.pack(v) for v in matrix + rhs + fallback]
         words += [emf.pack(v) for v in x5] + [failed] + [emf.pack(v) for v in inverse15]
         lines.append(" ".join("%x" % w for w in words) + "\n")
     (out / "systems.txt").write_text("".join(lines))
