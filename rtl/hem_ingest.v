@@ -50,6 +50,8 @@ module hem_ingest (
     localparam integer BIN_W = HEM_SPAN_W;
     localparam integer HIST_W = HEM_COUNT_W;
     localparam integer TRIM_W = HEM_COUNT_W - 5;
+    localparam integer GRIDS = 2;
+    localparam integer HALF_W = BIN_W + 1;
 
     // Span search states
     localparam [1:0] ING_IDLE = 2'd0;
@@ -150,38 +152,46 @@ module hem_ingest (
     reg     [  HEM_INDEX_W-1:0] ing_even_index;
     reg     [              1:0] ing_fail;
     reg                         ing_rd_err;
-    reg     [       HIST_W-1:0] ing_az_hist         [0:BINS-1];
-    reg     [       HIST_W-1:0] ing_el_hist         [0:BINS-1];
+    reg     [       HIST_W-1:0] ing_az_hist         [0:GRIDS*BINS-1];
+    reg     [       HIST_W-1:0] ing_el_hist         [0:GRIDS*BINS-1];
+    reg     [        BIN_W-1:0] ing_az_half_bin_s2;
+    reg     [        BIN_W-1:0] ing_el_half_bin_s2;
     wire    [        BIN_W-1:0] ing_az_bin_s2;
     wire    [        BIN_W-1:0] ing_el_bin_s2;
+    wire    [       HALF_W-1:0] ing_az_half_s1;
+    wire    [       HALF_W-1:0] ing_el_half_s1;
 
     // Span search
     reg     [        BIN_W-1:0] ing_scan_step;
     reg                         ing_scan_valid;
     reg     [        BIN_W-1:0] ing_scan_bin;
-    reg     [       HIST_W-1:0] ing_az_low_count;
-    reg     [       HIST_W-1:0] ing_az_high_count;
-    reg     [       HIST_W-1:0] ing_el_low_count;
-    reg     [       HIST_W-1:0] ing_el_high_count;
-    reg     [       HIST_W-1:0] ing_az_low_sum;
-    reg     [       HIST_W-1:0] ing_az_high_sum;
-    reg     [       HIST_W-1:0] ing_el_low_sum;
-    reg     [       HIST_W-1:0] ing_el_high_sum;
-    reg                         ing_az_low_found;
-    reg                         ing_az_high_found;
-    reg                         ing_el_low_found;
-    reg                         ing_el_high_found;
-    reg     [        BIN_W-1:0] ing_az_lo;
-    reg     [        BIN_W-1:0] ing_az_hi;
-    reg     [        BIN_W-1:0] ing_el_lo;
-    reg     [        BIN_W-1:0] ing_el_hi;
+    reg     [       HIST_W-1:0] ing_az_low_count    [0:GRIDS-1];
+    reg     [       HIST_W-1:0] ing_az_high_count   [0:GRIDS-1];
+    reg     [       HIST_W-1:0] ing_el_low_count    [0:GRIDS-1];
+    reg     [       HIST_W-1:0] ing_el_high_count   [0:GRIDS-1];
+    reg     [       HIST_W-1:0] ing_az_low_sum      [0:GRIDS-1];
+    reg     [       HIST_W-1:0] ing_az_high_sum     [0:GRIDS-1];
+    reg     [       HIST_W-1:0] ing_el_low_sum      [0:GRIDS-1];
+    reg     [       HIST_W-1:0] ing_el_high_sum     [0:GRIDS-1];
+    reg     [        GRIDS-1:0] ing_az_low_found;
+    reg     [        GRIDS-1:0] ing_az_high_found;
+    reg     [        GRIDS-1:0] ing_el_low_found;
+    reg     [        GRIDS-1:0] ing_el_high_found;
+    reg     [        BIN_W-1:0] ing_az_lo           [0:GRIDS-1];
+    reg     [        BIN_W-1:0] ing_az_hi           [0:GRIDS-1];
+    reg     [        BIN_W-1:0] ing_el_lo           [0:GRIDS-1];
+    reg     [        BIN_W-1:0] ing_el_hi           [0:GRIDS-1];
     wire    [       HIST_W-1:0] ing_trim;
-    wire    [       HIST_W-1:0] ing_az_low_next;
-    wire    [       HIST_W-1:0] ing_az_high_next;
-    wire    [       HIST_W-1:0] ing_el_low_next;
-    wire    [       HIST_W-1:0] ing_el_high_next;
+    wire    [       HIST_W-1:0] ing_az_low_next     [0:GRIDS-1];
+    wire    [       HIST_W-1:0] ing_az_high_next    [0:GRIDS-1];
+    wire    [       HIST_W-1:0] ing_el_low_next     [0:GRIDS-1];
+    wire    [       HIST_W-1:0] ing_el_high_next    [0:GRIDS-1];
+    wire    [        BIN_W-1:0] ing_az_span_grid    [0:GRIDS-1];
+    wire    [        BIN_W-1:0] ing_el_span_grid    [0:GRIDS-1];
+    wire                        ing_empty;
 
     integer                     bin;
+    genvar                      grid;
 
     // Saturating drop count
     function automatic [15:0] bump;
@@ -233,6 +243,10 @@ module hem_ingest (
                               (ing_el_s1 > reg_elev_max);
     assign ing_snr_step_s1  = ing_snr_s1[15:8] - reg_snr_min[15:8] - {7'd0, ing_snr_s1[7:0] < reg_snr_min[7:0]};
 
+    // Round each angle up by half a bin for grid 1, bits 15:9 of a + 0x200
+    assign ing_az_half_s1   = ing_az_s1[15:9] + 1'b1;
+    assign ing_el_half_s1   = ing_el_s1[15:9] + 1'b1;
+
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             ing_valid_s2 <= 1'b0;
@@ -254,6 +268,8 @@ module hem_ingest (
         ing_gate_snr_s2     <= (ing_snr_s1 < reg_snr_min);
         ing_gate_elev_s2    <= ing_gate_elev_s1;
         ing_snr_step_s2     <= ing_snr_step_s1;
+        ing_az_half_bin_s2  <= {~ing_az_half_s1[BIN_W], ing_az_half_s1[BIN_W-1:1]};
+        ing_el_half_bin_s2  <= {~ing_el_half_s1[BIN_W], ing_el_half_s1[BIN_W-1:1]};
     end
 
     // Accept and weigh
@@ -334,24 +350,26 @@ module hem_ingest (
         end
     end
 
-    // Histograms of accepted angles, bin 0 at -180 degrees
+    // Histograms of accepted angles on both grids, grid 0 in the low half
     assign ing_az_bin_s2 = {~ing_az_s2[15], ing_az_s2[14:10]};
     assign ing_el_bin_s2 = {~ing_el_s2[15], ing_el_s2[14:10]};
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            for (bin = 0; bin < BINS; bin = bin + 1) begin
+            for (bin = 0; bin < GRIDS * BINS; bin = bin + 1) begin
                 ing_az_hist[bin] <= {HIST_W{1'b0}};
                 ing_el_hist[bin] <= {HIST_W{1'b0}};
             end
         end else if (dma_load_start) begin
-            for (bin = 0; bin < BINS; bin = bin + 1) begin
+            for (bin = 0; bin < GRIDS * BINS; bin = bin + 1) begin
                 ing_az_hist[bin] <= {HIST_W{1'b0}};
                 ing_el_hist[bin] <= {HIST_W{1'b0}};
             end
         end else if (ing_valid_s2 && ing_accept_s2) begin
-            ing_az_hist[ing_az_bin_s2] <= ing_az_hist[ing_az_bin_s2] + 1'b1;
-            ing_el_hist[ing_el_bin_s2] <= ing_el_hist[ing_el_bin_s2] + 1'b1;
+            ing_az_hist[{1'b0, ing_az_bin_s2}] <= ing_az_hist[{1'b0, ing_az_bin_s2}] + 1'b1;
+            ing_el_hist[{1'b0, ing_el_bin_s2}] <= ing_el_hist[{1'b0, ing_el_bin_s2}] + 1'b1;
+            ing_az_hist[{1'b1, ing_az_half_bin_s2}] <= ing_az_hist[{1'b1, ing_az_half_bin_s2}] + 1'b1;
+            ing_el_hist[{1'b1, ing_el_half_bin_s2}] <= ing_el_hist[{1'b1, ing_el_half_bin_s2}] + 1'b1;
         end
     end
 
@@ -379,11 +397,8 @@ module hem_ingest (
     end
 
     // Search the trimmed spans after the list, from both ends at once
-    assign ing_trim         = {{(HIST_W - TRIM_W) {1'b0}}, ing_ordinal[HEM_COUNT_W-1:5]};
-    assign ing_az_low_next  = ing_az_low_sum + ing_az_low_count;
-    assign ing_az_high_next = ing_az_high_sum + ing_az_high_count;
-    assign ing_el_low_next  = ing_el_low_sum + ing_el_low_count;
-    assign ing_el_high_next = ing_el_high_sum + ing_el_high_count;
+    assign ing_trim  = {{(HIST_W - TRIM_W) {1'b0}}, ing_ordinal[HEM_COUNT_W-1:5]};
+    assign ing_empty = ing_ordinal == {HEM_COUNT_W{1'b0}};
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -422,61 +437,80 @@ module hem_ingest (
     end
 
     always @(posedge clk) begin
-        ing_scan_bin      <= ing_scan_step;
-        ing_az_low_count  <= ing_az_hist[ing_scan_step];
-        ing_az_high_count <= ing_az_hist[~ing_scan_step];
-        ing_el_low_count  <= ing_el_hist[ing_scan_step];
-        ing_el_high_count <= ing_el_hist[~ing_scan_step];
+        ing_scan_bin <= ing_scan_step;
     end
 
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            ing_az_low_sum    <= {HIST_W{1'b0}};
-            ing_az_high_sum   <= {HIST_W{1'b0}};
-            ing_el_low_sum    <= {HIST_W{1'b0}};
-            ing_el_high_sum   <= {HIST_W{1'b0}};
-            ing_az_low_found  <= 1'b0;
-            ing_az_high_found <= 1'b0;
-            ing_el_low_found  <= 1'b0;
-            ing_el_high_found <= 1'b0;
-            ing_az_lo         <= {BIN_W{1'b0}};
-            ing_az_hi         <= {BIN_W{1'b0}};
-            ing_el_lo         <= {BIN_W{1'b0}};
-            ing_el_hi         <= {BIN_W{1'b0}};
-        end else if (ing_state == ING_FLUSH) begin
-            ing_az_low_sum    <= {HIST_W{1'b0}};
-            ing_az_high_sum   <= {HIST_W{1'b0}};
-            ing_el_low_sum    <= {HIST_W{1'b0}};
-            ing_el_high_sum   <= {HIST_W{1'b0}};
-            ing_az_low_found  <= 1'b0;
-            ing_az_high_found <= 1'b0;
-            ing_el_low_found  <= 1'b0;
-            ing_el_high_found <= 1'b0;
-        end else if (ing_scan_valid) begin
-            ing_az_low_sum  <= ing_az_low_next;
-            ing_az_high_sum <= ing_az_high_next;
-            ing_el_low_sum  <= ing_el_low_next;
-            ing_el_high_sum <= ing_el_high_next;
-            if (!ing_az_low_found && ing_az_low_next > ing_trim) begin
-                ing_az_low_found <= 1'b1;
-                ing_az_lo        <= ing_scan_bin;
+    generate
+        for (grid = 0; grid < GRIDS; grid = grid + 1) begin : g_grid
+            localparam [0:0] GRID_INDEX = grid;
+
+            // Read both ends of the grid's histograms
+            always @(posedge clk) begin
+                ing_az_low_count[grid]  <= ing_az_hist[{GRID_INDEX, ing_scan_step}];
+                ing_az_high_count[grid] <= ing_az_hist[{GRID_INDEX, ~ing_scan_step}];
+                ing_el_low_count[grid]  <= ing_el_hist[{GRID_INDEX, ing_scan_step}];
+                ing_el_high_count[grid] <= ing_el_hist[{GRID_INDEX, ~ing_scan_step}];
             end
-            if (!ing_az_high_found && ing_az_high_next > ing_trim) begin
-                ing_az_high_found <= 1'b1;
-                ing_az_hi         <= ~ing_scan_bin;
+
+            assign ing_az_low_next[grid]  = ing_az_low_sum[grid] + ing_az_low_count[grid];
+            assign ing_az_high_next[grid] = ing_az_high_sum[grid] + ing_az_high_count[grid];
+            assign ing_el_low_next[grid]  = ing_el_low_sum[grid] + ing_el_low_count[grid];
+            assign ing_el_high_next[grid] = ing_el_high_sum[grid] + ing_el_high_count[grid];
+
+            // Find the first bin past the trim from each end
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    ing_az_low_sum[grid]    <= {HIST_W{1'b0}};
+                    ing_az_high_sum[grid]   <= {HIST_W{1'b0}};
+                    ing_el_low_sum[grid]    <= {HIST_W{1'b0}};
+                    ing_el_high_sum[grid]   <= {HIST_W{1'b0}};
+                    ing_az_low_found[grid]  <= 1'b0;
+                    ing_az_high_found[grid] <= 1'b0;
+                    ing_el_low_found[grid]  <= 1'b0;
+                    ing_el_high_found[grid] <= 1'b0;
+                    ing_az_lo[grid]         <= {BIN_W{1'b0}};
+                    ing_az_hi[grid]         <= {BIN_W{1'b0}};
+                    ing_el_lo[grid]         <= {BIN_W{1'b0}};
+                    ing_el_hi[grid]         <= {BIN_W{1'b0}};
+                end else if (ing_state == ING_FLUSH) begin
+                    ing_az_low_sum[grid]    <= {HIST_W{1'b0}};
+                    ing_az_high_sum[grid]   <= {HIST_W{1'b0}};
+                    ing_el_low_sum[grid]    <= {HIST_W{1'b0}};
+                    ing_el_high_sum[grid]   <= {HIST_W{1'b0}};
+                    ing_az_low_found[grid]  <= 1'b0;
+                    ing_az_high_found[grid] <= 1'b0;
+                    ing_el_low_found[grid]  <= 1'b0;
+                    ing_el_high_found[grid] <= 1'b0;
+                end else if (ing_scan_valid) begin
+                    ing_az_low_sum[grid]  <= ing_az_low_next[grid];
+                    ing_az_high_sum[grid] <= ing_az_high_next[grid];
+                    ing_el_low_sum[grid]  <= ing_el_low_next[grid];
+                    ing_el_high_sum[grid] <= ing_el_high_next[grid];
+                    if (!ing_az_low_found[grid] && ing_az_low_next[grid] > ing_trim) begin
+                        ing_az_low_found[grid] <= 1'b1;
+                        ing_az_lo[grid]        <= ing_scan_bin;
+                    end
+                    if (!ing_az_high_found[grid] && ing_az_high_next[grid] > ing_trim) begin
+                        ing_az_high_found[grid] <= 1'b1;
+                        ing_az_hi[grid]         <= ~ing_scan_bin;
+                    end
+                    if (!ing_el_low_found[grid] && ing_el_low_next[grid] > ing_trim) begin
+                        ing_el_low_found[grid] <= 1'b1;
+                        ing_el_lo[grid]        <= ing_scan_bin;
+                    end
+                    if (!ing_el_high_found[grid] && ing_el_high_next[grid] > ing_trim) begin
+                        ing_el_high_found[grid] <= 1'b1;
+                        ing_el_hi[grid]         <= ~ing_scan_bin;
+                    end
+                end
             end
-            if (!ing_el_low_found && ing_el_low_next > ing_trim) begin
-                ing_el_low_found <= 1'b1;
-                ing_el_lo        <= ing_scan_bin;
-            end
-            if (!ing_el_high_found && ing_el_high_next > ing_trim) begin
-                ing_el_high_found <= 1'b1;
-                ing_el_hi         <= ~ing_scan_bin;
-            end
+
+            assign ing_az_span_grid[grid] = span_of(ing_az_lo[grid], ing_az_hi[grid], ing_empty);
+            assign ing_el_span_grid[grid] = span_of(ing_el_lo[grid], ing_el_hi[grid], ing_empty);
         end
-    end
+    endgenerate
 
-    // Publish the list results with the end marker
+    // Publish the list results with the end marker, each span the smaller of its grids
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             ing_meta_accepted <= {HEM_COUNT_W{1'b0}};
@@ -486,8 +520,10 @@ module hem_ingest (
         end else if (ing_state == ING_SPAN && !ing_scan_valid) begin
             ing_meta_accepted <= ing_ordinal;
             ing_meta_fail <= (ing_fail != FAIL_NONE) ? ing_fail : (ing_rd_err ? FAIL_READ : FAIL_NONE);
-            ing_meta_az_span <= span_of(ing_az_lo, ing_az_hi, ing_ordinal == {HEM_COUNT_W{1'b0}});
-            ing_meta_el_span <= span_of(ing_el_lo, ing_el_hi, ing_ordinal == {HEM_COUNT_W{1'b0}});
+            ing_meta_az_span <= (ing_az_span_grid[1] < ing_az_span_grid[0]) ? ing_az_span_grid[1]
+                                                                             : ing_az_span_grid[0];
+            ing_meta_el_span <= (ing_el_span_grid[1] < ing_el_span_grid[0]) ? ing_el_span_grid[1]
+                                                                             : ing_el_span_grid[0];
         end
     end
 

@@ -41,17 +41,18 @@ def weight(snr, snr_min):
     return min(255, 1 + ((snr - snr_min) >> 8))
 
 
-def angle_bin(angle):
-    return ((angle + 0x8000) & 0xFFFF) >> 10
+def angle_bin(angle, grid):
+    """Bin on grid 0, or on grid 1 shifted by half a bin."""
+    return ((angle + 0x8000 + 0x200 * grid) & 0xFFFF) >> 10
 
 
-def span(angles):
+def grid_span(angles, grid):
     count = len(angles)
     if count == 0:
         return 0
     hist = [0] * BINS
     for angle in angles:
-        hist[angle_bin(angle)] += 1
+        hist[angle_bin(angle, grid)] += 1
     trim = count // 32
     total = 0
     lo = None
@@ -70,12 +71,16 @@ def span(angles):
     return 0 if hi < lo else hi - lo
 
 
+def span(angles):
+    return min(grid_span(angles, 0), grid_span(angles, 1))
+
+
 def make_record(rng, config):
     centre_az = config["az_centre"]
     az = (centre_az + rng.randrange(-config["az_width"], config["az_width"] + 1)) & 0xFFFF
-    if rng.random() < 0.03:
+    if rng.random() < 0.03 and not config["clean"]:
         az = rng.randrange(65536)
-    el_choice = rng.random()
+    el_choice = 1.0 if config["clean"] else rng.random()
     if el_choice < 0.1:
         el = rng.choice([0x8000, 0x7FFF, config["elev_max"] & 0xFFFF, (-config["elev_max"]) & 0xFFFF,
                          (config["elev_max"] + 1) & 0xFFFF, (-config["elev_max"] - 1) & 0xFFFF])
@@ -124,6 +129,13 @@ def main():
             config["az_centre"] = rng.randrange(65536)
             config["az_width"] = rng.choice([300, 4000, 20000, 32768])
             config["el_width"] = rng.choice([100, 1500, 6000])
+            config["clean"] = False
+            # Narrow lists about a bin edge of one grid, with no strays
+            if sensor in (0, 3):
+                config["az_centre"] = (rng.randrange(64) * 0x400 + rng.choice([0, 0x200])) & 0xFFFF
+                config["az_width"] = rng.choice([200, 511, 700])
+                config["el_width"] = rng.choice([100, 255, 600])
+                config["clean"] = True
             fail = FAIL_NONE
             delivered = count
             read_error = 0
