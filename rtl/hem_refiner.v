@@ -8,6 +8,7 @@ module hem_refiner (
     reg_noise_var,
     reg_min_inliers,
     reg_unfold_en,
+    reg_prior_valid,
     reg_vunamb,
     frm_wrap_recip,
     hyp_ref_start,
@@ -54,6 +55,7 @@ module hem_refiner (
     input wire [HEM_NOISE_VAR_W-1:0] reg_noise_var;
     input wire [HEM_COUNT_W-1:0] reg_min_inliers;
     input wire reg_unfold_en;
+    input wire reg_prior_valid;
     input wire [HEM_SENSORS*HEM_VU_W-1:0] reg_vunamb;
     input wire [HEM_SENSORS*HEM_WRAP_RECIP_W-1:0] frm_wrap_recip;
     input wire hyp_ref_start;
@@ -114,6 +116,7 @@ module hem_refiner (
     reg                                cfg_3d;
     reg  [            HEM_COUNT_W-1:0] cfg_count;
     reg  [             HEM_VEL3_W-1:0] cfg_fallback;
+    wire [             HEM_VEL3_W-1:0] cfg_fallback_pick;
     reg  [               PERIOD_W-1:0] cfg_period;
     reg  [       HEM_WRAP_RECIP_W-1:0] cfg_recip;
     reg  [                   T4_W-1:0] cfg_t4;
@@ -212,14 +215,17 @@ module hem_refiner (
     end
 
 
+    // Hold states at the prior, or without it at the winner
+    assign cfg_fallback_pick = reg_prior_valid ? hyp_ref_fallback : hyp_ref_vel;
+
     // Latch the sensor at the start
     always @(posedge clk) begin
         cfg_t4 <= {reg_inlier_thr, 2'b00};
         if (hyp_ref_start && ref_ready) begin
             cfg_sensor <= hyp_ref_sensor;
             cfg_count <= hyp_ref_count;
-            cfg_fallback <= hyp_ref_3d ? hyp_ref_fallback
-                                       : {{VEL_W{1'b0}}, hyp_ref_fallback[2*VEL_W-1:0]};
+            cfg_fallback <= hyp_ref_3d ? cfg_fallback_pick
+                                       : {{VEL_W{1'b0}}, cfg_fallback_pick[2*VEL_W-1:0]};
             cfg_period <= {2'b00, cfg_vu_pick, 3'b000};
             cfg_recip <= cfg_recip_pick;
         end

@@ -67,12 +67,18 @@ module hem_refiner_solve (
     localparam [EXP_W-1:0] EXP_VELOCITY = 10'h3F5;  // -11
     localparam [EXP_W-1:0] EXP_VARIANCE = 10'h3F6;  // -10
     localparam [EXP_W-1:0] EXP_COVARIANCE = 10'h3E8;  // -24
+    localparam [EXP_W-1:0] EXP_TRACE = 10'h3E5;  // -27
+
+    // Jobs of the projection of held states
+    localparam integer PROJ_PRODUCTS = 8;
+    localparam integer PROJ_THROUGH = 4;
+    localparam integer PROJ_PAIRS = 3;
 
     // Solve states
     `include "hem_refiner_solve_states.vh"
 
     // Sequence
-    reg  [                    3:0] sol_state;
+    reg  [                    4:0] sol_state;
     reg                            sol_last;
     reg                            sol_done;
     wire [             STATES-1:0] sol_states;
@@ -83,6 +89,17 @@ module hem_refiner_solve (
     reg  [             STATES-1:0] est_held;
     reg                            est_degenerate;
     wire [             STATES-1:0] est_active;
+    wire [             STATES-1:0] est_projected;
+
+    // Trace floor
+    reg  [              ACC_W-1:0] trc_pair;
+    reg  [              ACC_W-1:0] trc_sum;
+    reg  [              FLT_W-1:0] flt_floor;
+
+    // Projection of held states
+    reg  [PROJ_PRODUCTS*FLT_W-1:0] prj_product;
+    reg  [ PROJ_THROUGH*FLT_W-1:0] prj_through;
+    reg  [   PROJ_PAIRS*FLT_W-1:0] prj_q;
 
     // Variance quotient
     reg                            var_ready;
@@ -217,6 +234,13 @@ module hem_refiner_solve (
 
     assign sol_states = in_3d ? 3'b111 : 3'b011;
     assign est_active = sol_states & ~est_held;
+    assign est_projected = est_held & sol_states & 3'b011;
+
+    // Sum the diagonal of N in two steps, below 2^47 for every legal count
+    always @(posedge clk) begin
+        trc_pair <= in_normal[0*ACC_W+:ACC_W] + in_normal[3*ACC_W+:ACC_W];
+        trc_sum  <= trc_pair + (in_3d ? in_normal[5*ACC_W+:ACC_W] : {ACC_W{1'b0}});
+    end
 
     // Floor the variance at NOISE_VAR, and at 1 when NOISE_VAR is 0
     assign var_floor = (reg_noise_var == {HEM_NOISE_VAR_W{1'b0}}) ? {{(HEM_VAR_W - 1) {1'b0}}, 1'b1}
@@ -255,7 +279,11 @@ module hem_refiner_solve (
     // Set the length of each float job
     always @(*) begin
         case (sol_state)
-            SOL_CONVERT:   job_count = 4'd12;
+            SOL_CONVERT:   job_count = 4'd13;
+            SOL_PROJ_MUL:  job_count = 4'd8;
+            SOL_PROJ_SUM:  job_count = 4'd4;
+            SOL_PROJ_QMUL: job_count = 4'd5;
+            SOL_PROJ_QSUM: job_count = 4'd2;
             SOL_SHIFT:     job_count = 4'd3;
             SOL_SCALE:     job_count = 4'd4;
             SOL_POINT:     job_count = 4'd3;
@@ -282,6 +310,10 @@ module hem_refiner_solve (
         integer point;
         integer job_state;
         integer job_pair;
+        integer proj_h;
+        integer proj_k;
+        integer proj_j;
+        integer proj_l;
         index = $signed({{(32 - JOB_W) {1'b0}}, job_issue});
         job_state = bounded_index(index, STATES);
         job_pair = bounded_index(index, PAIRS);
@@ -292,6 +324,10 @@ module hem_refiner_solve (
                   - {est_vel[state*VEL_W+VEL_W-1], est_vel[state*VEL_W+:VEL_W]};
         row = (index < STATES) ? 0 : (index < 2 * STATES) ? 1 : 2;
         col = bounded_index(index - STATES * row, STATES);
+        proj_h = 0;
+        proj_k = (index >= 4) ? 1 : 0;
+        proj_j = (index % 4 >= 2) ? 2 : 1 - proj_k;
+        proj_l = (index % 2 == 1) ? 2 : 1 - proj_k;
         cvi_valid = 1'b0;
         cvi_value = {ACC_W{1'b0}};
         cvi_exp = EXP_NORMAL;
@@ -318,6 +354,9 @@ module hem_refiner_solve (
                 end else if (index < PAIRS + 2 * STATES) begin
                     cvi_value = {{(ACC_W - STEP_W) {cvi_step[STEP_W-1]}}, cvi_step};
                     cvi_exp   = EXP_VELOCITY;
+                end else begin
+                    cvi_value = trc_sum;
+                    cvi_exp   = EXP_TRACE;
                 end
             end
 
@@ -356,12 +395,53 @@ module hem_refiner_solve (
                 rcp_valid = job_issue_open && rcp_ready;
             end
 
-            // Information of the active pairs
+            // Products P_jl Nf_lk for held k, zero for a held l
+            SOL_PROJ_MUL: begin
+                mul_valid = job_issue_open;
+                if (est_active[proj_l]) begin
+                    mul_a = ldl_inverse[ldl_slot(pair_of(proj_j, proj_l))*FLT_W+:FLT_W];
+                end
+                mul_b = flt_normal[pair_of(proj_l, proj_k)*FLT_W+:FLT_W];
+            end
+
+            // T_jk, two terms each in ascending l
+            SOL_PROJ_SUM: begin
+                add_valid = job_issue_open;
+                add_a = prj_product[(2*bounded_index(index, PROJ_THROUGH))*FLT_W+:FLT_W];
+                add_b = prj_product[(2*bounded_index(index, PROJ_THROUGH)+1)*FLT_W+:FLT_W];
+            end
+
+            // Products Nf_hj T_jk for held h and k, zero for a held j. Jobs 0 to 3 form
+            // Q_00 and Q_11 two terms each, job 4 the single term of Q_01.
+            SOL_PROJ_QMUL: begin
+                mul_valid = job_issue_open;
+                proj_h = (index == 2 || index == 3) ? 1 : 0;
+                proj_j = (index == 2) ? 0 : (index == 0) ? 1 : 2;
+                if (est_active[proj_j]) begin
+                    mul_a = flt_normal[pair_of(proj_h, proj_j)*FLT_W+:FLT_W];
+                end
+                mul_b = prj_through[bounded_index((index == 4) ? 3 : index, PROJ_THROUGH)*FLT_W+:FLT_W];
+            end
+
+            // Q_00 and Q_11, two terms each in ascending j
+            SOL_PROJ_QSUM: begin
+                add_valid = job_issue_open;
+                add_a = prj_product[(2*bounded_index(index, 2))*FLT_W+:FLT_W];
+                add_b = prj_product[(2*bounded_index(index, 2)+1)*FLT_W+:FLT_W];
+            end
+
+            // Information of the active pairs, of a held and an active state, and projected between held ones
             SOL_INFO: begin
                 mul_valid = job_issue_open;
                 if (index < PAIRS) begin
                     if (est_active[pair_row(job_pair)] && est_active[pair_col(job_pair)]) begin
                         mul_a = flt_normal[job_pair*FLT_W+:FLT_W];
+                    end else if (est_active[pair_row(job_pair)] && est_projected[pair_col(job_pair)]) begin
+                        mul_a = flt_normal[job_pair*FLT_W+:FLT_W];
+                    end else if (est_projected[pair_row(job_pair)] && est_active[pair_col(job_pair)]) begin
+                        mul_a = flt_normal[job_pair*FLT_W+:FLT_W];
+                    end else if (est_projected[pair_row(job_pair)] && est_projected[pair_col(job_pair)]) begin
+                        mul_a = prj_q[bounded_index(pair_row(job_pair) + pair_col(job_pair), PROJ_PAIRS)*FLT_W+:FLT_W];
                     end
                 end
                 mul_b = flt_weight;
@@ -418,8 +498,9 @@ module hem_refiner_solve (
         case (sol_state)
             SOL_CONVERT, SOL_SCALE: job_last = cvi_out_valid && job_tail;
             SOL_SHIFT, SOL_COV_FIX: job_last = cvo_out_valid && job_tail;
-            SOL_INFO, SOL_TERMS, SOL_COV: job_last = mul_out_valid && job_tail;
-            SOL_SUM_FIRST, SOL_SUM_LAST, SOL_POINT: job_last = add_out_valid && job_tail;
+            SOL_INFO, SOL_TERMS, SOL_COV, SOL_PROJ_MUL, SOL_PROJ_QMUL: job_last = mul_out_valid && job_tail;
+            SOL_SUM_FIRST, SOL_SUM_LAST, SOL_POINT, SOL_PROJ_SUM, SOL_PROJ_QSUM:
+            job_last = add_out_valid && job_tail;
             SOL_RECIP: job_last = rcp_out_valid;
             default: job_last = 1'b0;
         endcase
@@ -458,6 +539,8 @@ module hem_refiner_solve (
                         };
                     end else if (index < PAIRS + 2 * STATES) begin
                         flt_fallback[(index-PAIRS-STATES)*FLT_W+:FLT_W] <= cvi_out_value;
+                    end else begin
+                        flt_floor <= cvi_out_value;
                     end
                 end
             end
@@ -487,6 +570,33 @@ module hem_refiner_solve (
             SOL_RECIP: begin
                 if (rcp_out_valid) begin
                     flt_weight <= rcp_out_value;
+                end
+            end
+
+            SOL_PROJ_MUL: begin
+                if (mul_out_valid) begin
+                    prj_product[bounded_index(index, PROJ_PRODUCTS)*FLT_W+:FLT_W] <= mul_out_value;
+                end
+            end
+
+            SOL_PROJ_SUM: begin
+                if (add_out_valid) begin
+                    prj_through[bounded_index(index, PROJ_THROUGH)*FLT_W+:FLT_W] <= add_out_value;
+                end
+            end
+
+            // Q_01 has a single term
+            SOL_PROJ_QMUL: begin
+                if (mul_out_valid && (index < 4)) begin
+                    prj_product[bounded_index(index, 4)*FLT_W+:FLT_W] <= mul_out_value;
+                end else if (mul_out_valid) begin
+                    prj_q[1*FLT_W+:FLT_W] <= mul_out_value;
+                end
+            end
+
+            SOL_PROJ_QSUM: begin
+                if (add_out_valid) begin
+                    prj_q[(2*bounded_index(index, 2))*FLT_W+:FLT_W] <= add_out_value;
                 end
             end
 
@@ -655,7 +765,32 @@ module hem_refiner_solve (
                     end
                 end
 
+                // Project held horizontal states only where there are any
                 SOL_POINT: begin
+                    if (job_last) begin
+                        sol_state <= (est_projected != {STATES{1'b0}}) ? SOL_PROJ_MUL : SOL_RECIP;
+                    end
+                end
+
+                SOL_PROJ_MUL: begin
+                    if (job_last) begin
+                        sol_state <= SOL_PROJ_SUM;
+                    end
+                end
+
+                SOL_PROJ_SUM: begin
+                    if (job_last) begin
+                        sol_state <= SOL_PROJ_QMUL;
+                    end
+                end
+
+                SOL_PROJ_QMUL: begin
+                    if (job_last) begin
+                        sol_state <= SOL_PROJ_QSUM;
+                    end
+                end
+
+                SOL_PROJ_QSUM: begin
                     if (job_last) begin
                         sol_state <= SOL_RECIP;
                     end
@@ -773,6 +908,7 @@ module hem_refiner_solve (
         .in_held    ({{(HEM_LDL_MAX_N - STATES) {1'b0}}, est_held}),
         .in_inverse (sol_last),
         .ldl_rel_off(1'b0),
+        .ldl_floor  (flt_floor),
         .in_matrix  (ldl_matrix),
         .in_rhs     (ldl_rhs),
         .in_fallback(ldl_fallback),

@@ -1203,6 +1203,7 @@ module hem_top (
         .reg_noise_var   (reg_noise_var),
         .reg_min_inliers (reg_min_inliers),
         .reg_unfold_en   (reg_unfold_en),
+        .reg_prior_valid (reg_prior_valid),
         .reg_vunamb      (reg_vunamb),
         .frm_wrap_recip  (frm_wrap_recip),
         .hyp_ref_start   (hyp_ref_start),

@@ -134,7 +134,7 @@ module hem_refiner_solve_chk (
     input logic       rst_n,
     input logic       in_load,
     input logic       in_3d,
-    input logic [3:0] sol_state
+    input logic [4:0] sol_state
 );
 
     `include "hem_refiner_solve_states.vh"

@@ -18,6 +18,7 @@ module hem_refiner_tb;
     logic [15:0]       reg_noise_var;
     logic [12:0]       reg_min_inliers;
     logic              reg_unfold_en;
+    logic              reg_prior_valid;
     logic [95:0]       reg_vunamb;
     logic [167:0]      frm_wrap_recip;
     logic              hyp_ref_start;
@@ -87,6 +88,7 @@ module hem_refiner_tb;
         .reg_noise_var   (reg_noise_var),
         .reg_min_inliers (reg_min_inliers),
         .reg_unfold_en   (reg_unfold_en),
+        .reg_prior_valid (reg_prior_valid),
         .reg_vunamb      (reg_vunamb),
         .frm_wrap_recip  (frm_wrap_recip),
         .hyp_ref_start   (hyp_ref_start),
@@ -246,6 +248,7 @@ module hem_refiner_tb;
         int          unfold;
         int          vunamb;
         int          recip;
+        int          prior_valid;
         logic [19:0] component;
         logic [78:0] word;
         logic [40:0] value;
@@ -278,6 +281,7 @@ module hem_refiner_tb;
         reg_noise_var = '0;
         reg_min_inliers = '0;
         reg_unfold_en = 1'b0;
+        reg_prior_valid = 1'b0;
         reg_vunamb = '0;
         frm_wrap_recip = '0;
         fd = $fopen("refiner_vectors.txt", "r");
@@ -293,8 +297,9 @@ module hem_refiner_tb;
         forever begin
             void'($fscanf(fd, " %s", token));
             if (token != "S") break;
-            void'($fscanf(fd, " %d %d %d %d %h %h %h %h %h %d %h %h", number, sensor, run, three_d, count,
-                          t_value, huber, noise_var, min_inliers, unfold, vunamb, recip));
+            void'($fscanf(fd, " %d %d %d %d %h %h %h %h %h %d %h %h %d", number, sensor, run, three_d, count,
+                          t_value, huber, noise_var, min_inliers, unfold, vunamb, recip, prior_valid));
+            reg_prior_valid = (prior_valid != 0);
             case_number = number;
             name = $sformatf("sensor %0d count %0d 3d %0d unfold %0d run %0d", sensor, count, three_d, unfold, run);
             for (int state = 0; state < 3; state++) begin
@@ -408,6 +413,7 @@ module hem_refiner_tb;
             compare(name, e);
             hyp_ref_vel = {$urandom, $urandom};
             hyp_ref_fallback = {$urandom, $urandom};
+            reg_prior_valid = $urandom_range(0, 1);
         end
 
         repeat (10) @(posedge clk);

@@ -67,6 +67,7 @@ class Case:
         self.vunamb = rng.randint(512, 32767)
         self.winner = (0, 0, 0)
         self.fallback = (0, 0, 0)
+        self.prior_valid = False
         self.entries = []
 
     def regs(self):
@@ -127,7 +128,8 @@ def make_random(rng, name, three_d, unfold, count=None):
     case.winner = near(rng, truth, 100)
     if not three_d:
         case.winner = (case.winner[0], case.winner[1], rng.randint(-5000, 5000))
-    case.fallback = near(rng, truth, 2000)[:2] + (0,) if rng.random() < 0.7 else (0, 0, 0)
+    case.prior_valid = rng.random() < 0.7
+    case.fallback = near(rng, truth, 2000)[:2] + (0,) if case.prior_valid else (0, 0, 0)
     count = rng.randint(1, 700) if count is None else count
     case.entries = scene(rng, case, count, truth, elevation=0.4 if three_d else 0.25)
     return case
@@ -139,12 +141,40 @@ def make_degenerate(rng, name, three_d):
     case.three_d = three_d
     truth = random_velocity(rng, three_d)
     case.winner = near(rng, truth, 50)
-    case.fallback = near(rng, truth, 500)[:2] + (0,)
+    case.prior_valid = rng.random() < 0.5
+    case.fallback = near(rng, truth, 500)[:2] + (0,) if case.prior_valid else (0, 0, 0)
     count = rng.randint(40, 300)
     if three_d:
         case.entries = scene(rng, case, count, truth, outliers=0.05, elevation=0.0)
     else:
         case.entries = scene(rng, case, count, truth, outliers=0.05, spread=0.0, elevation=0.0)
+    return case
+
+
+def make_sector(rng, name, three_d, azimuth, spread, elevation, prior, tilt=0.0):
+    """A narrow sector whose weak directions fall below the trace floor or the relative test."""
+    case = Case(name, rng)
+    case.three_d = three_d
+    case.t = rng.choice((64, 128, 400))
+    truth = random_velocity(rng, three_d, speed=30.0)
+    case.winner = near(rng, truth, 50)
+    if not three_d:
+        case.winner = (case.winner[0], case.winner[1], 0)
+    case.prior_valid = prior
+    case.fallback = near(rng, truth, 500)[:2] + (0,) if prior else (0, 0, 0)
+    for _ in range(rng.randint(60, 250)):
+        angle = azimuth + rng.uniform(-spread, spread)
+        lift = tilt + rng.uniform(-elevation, elevation)
+        u = tuple(clamp(round(c * (1 << 17)), 18) for c in (math.cos(lift) * math.cos(angle),
+                                                               math.cos(lift) * math.sin(angle), math.sin(lift)))
+        target = round(rng.gauss(0, case.t * 0.5))
+        if rng.random() < 0.05:
+            target += rng.choice((-1, 1)) * rng.randint(4 * case.t, 4 * case.t + 20000)
+        doppler = None
+        while doppler is None:
+            doppler = doppler_for(u, truth, target)
+            target += 1
+        case.entries.append(entry(u, clamp(doppler, 16), rng.choice((rng.randint(1, 255), 255))))
     return case
 
 
@@ -266,6 +296,15 @@ def make_cases(rng, profile):
             make_random(rng, "count_0", False, False, count=0),
             make_random(rng, "count_16", True, False, count=16),
             make_random(rng, "count_17", False, True, count=17),
+            make_sector(rng, "tunnel_2d_prior", False, 0.0, 0.03, 0.005, True),
+            make_sector(rng, "tunnel_2d", False, 0.0, 0.03, 0.005, False),
+            make_sector(rng, "tunnel_3d_prior", True, 0.0, 0.03, 0.3, True),
+            make_sector(rng, "tunnel_3d", True, 0.0, 0.02, 0.3, False),
+            make_sector(rng, "sector_45_2d", False, math.pi / 4, 0.03, 0.005, True),
+            make_sector(rng, "sector_45_3d", True, math.pi / 4, 0.03, 0.3, False),
+            make_sector(rng, "sector_y_2d", False, math.pi / 2, 0.03, 0.005, False),
+            make_sector(rng, "overhead_3d", True, 0.0, math.pi, 0.01, True, tilt=math.pi / 2 - 0.012),
+            make_sector(rng, "overhead_3d_no_prior", True, 0.0, math.pi, 0.01, False, tilt=math.pi / 2 - 0.012),
         ]
     if profile in ("random", "all"):
         for index in range(10):
@@ -306,13 +345,14 @@ def main():
     for number, case in enumerate(cases):
         count = len(case.entries)
         _, _, recip = hem_model.wrap_constants(case.vunamb)
+        fallback = case.fallback if case.prior_valid else case.winner
         result = refiner.refine_sensor(case.entries, count, case.regs(), case.sensor, case.run,
-                                       case.three_d, case.winner, case.fallback)
+                                       case.three_d, case.winner, fallback)
         vel_in = " ".join(f"{signed_bits(c, 20):x}" for c in case.winner)
         fb_in = " ".join(f"{signed_bits(c, 20):x}" for c in case.fallback)
         lines.append(f"S {number} {case.sensor} {int(case.run)} {int(case.three_d)} {count:x} "
                      f"{case.t:x} {case.huber:x} {case.noise_var:x} {case.min_inliers:x} "
-                     f"{int(case.unfold)} {case.vunamb:x} {recip:x} {vel_in} {fb_in}")
+                     f"{int(case.unfold)} {case.vunamb:x} {recip:x} {int(case.prior_valid)} {vel_in} {fb_in}")
         for item in case.entries:
             lines.append(f"{entry_word(item):020x}")
         for trail in result.passes:
