@@ -19,6 +19,7 @@ module hem_ldl_chk #(
     input logic [TRI*FLT_W-1:0] in_matrix,
     input logic [  N*FLT_W-1:0] in_rhs,
     input logic [  N*FLT_W-1:0] in_fallback,
+    input logic [    FLT_W-1:0] ldl_floor,
     input logic                 out_ready,
     input logic                 out_done,
     input logic [        N-1:0] out_failed,
@@ -135,6 +136,11 @@ module hem_ldl_chk #(
   c_inverse :
   cover property (@(posedge clk) disable iff (!rst_n) in_start && in_inverse && in_n == N);
 
+  // Take only a non-negative floor
+  a_floor_not_negative :
+  assert property (@(posedge clk) disable iff (!rst_n) in_start && out_ready |-> !ldl_floor[FLT_W-1])
+  else $error("hem_ldl_chk: negative pivot floor at start in %m");
+
 endmodule
 
 bind hem_ldl hem_ldl_chk #(
@@ -156,6 +162,7 @@ bind hem_ldl hem_ldl_chk #(
     .in_matrix    (in_matrix),
     .in_rhs       (in_rhs),
     .in_fallback  (in_fallback),
+    .ldl_floor    (ldl_floor),
     .out_ready    (out_ready),
     .out_done     (out_done),
     .out_failed   (out_failed),
