@@ -157,6 +157,19 @@ def input_mask(fields, vertical, members):
     return 0
 
 
+def twist_members(usable, rejected, confirming):
+    """Sensors of the twist by the prior vote, with the keep and reject groups and K.
+
+    rejected and confirming map a usable sensor to its PRIOR_REJECTED flag and
+    to its confirmation of the prior.
+    """
+    reject_group = [sensor for sensor in usable if rejected.get(sensor, False)]
+    keep_group = [sensor for sensor in usable if not rejected.get(sensor, False)]
+    confirms = sum(1 for sensor in usable if confirming.get(sensor, False))
+    members = reject_group if len(reject_group) > 2 * confirms else keep_group
+    return members, keep_group, reject_group, confirms
+
+
 def fallback_twist(fields):
     if not fields["prior_valid"]:
         return [ZERO] * STATES
@@ -326,8 +339,10 @@ def fuse_frame(cfg, sensors, monitor_state):
 
     sensors holds one entry per configured sensor, in sensor order, as an object
     or dict with usable (bool), vel (3 ints, 2^-11 m/s), info (6 float tuples in
-    the order xx, xy, xz, yy, yz, zz) and infovec (3 float tuples). Only usable
-    sensors need info and infovec.
+    the order xx, xy, xz, yy, yz, zz), infovec (3 float tuples), prior_rejected
+    (the sensor's PRIOR_REJECTED) and prior_confirmed (the sensor confirms the
+    prior). Only usable sensors need info and infovec, and both prior fields
+    read as False when left out.
 
     monitor_state comes from new_monitor_state() at reset and is passed through
     commit_monitor(monitor_state, cfg) at every accepted START, before the frame's
@@ -347,7 +362,8 @@ def fuse_frame(cfg, sensors, monitor_state):
       kf_infovec   the twist solve's b as 5 packed 41-bit words
       kf_held      the twist solve's input mask H0
       kf_failed    the twist solve's failed pivots F
-      and, for debugging, matrix (A, 15 floats), rhs (b, 5), fallback (5),
+      members      the sensors of the twist
+      and, for debugging, keep_group, reject_group, confirms (K), matrix (A, 15 floats), rhs (b, 5), fallback (5),
       held (input mask), x (5), failed (pivots that failed), fallback_states
       (the TWIST_STATUS mask), inverse (15), usable (list of
       sensor numbers), contributions (sensor -> (C 15, e 5)), monitor (sensor ->
@@ -364,10 +380,14 @@ def fuse_frame(cfg, sensors, monitor_state):
     contributions = {}
     vertical = {}
     usable = []
+    rejected = {}
+    confirming = {}
     for sensor in range(count):
         entry = sensors[sensor] if sensor < len(sensors) else None
         if entry is None or not _get(entry, "usable", False):
             continue
+        rejected[sensor] = bool(_get(entry, "prior_rejected", False))
+        confirming[sensor] = bool(_get(entry, "prior_confirmed", False))
         jacobians[sensor] = lever_matrix(fields, sensor)
         info = list(_get(entry, "info"))
         infovec = list(_get(entry, "infovec"))
@@ -375,9 +395,12 @@ def fuse_frame(cfg, sensors, monitor_state):
         vertical[sensor] = info[INFO_INDEX[(2, 2)]][1] != 0
         usable.append(sensor)
 
+    # Vote on the prior
+    members, keep_group, reject_group, confirms = twist_members(usable, rejected, confirming)
+
     # Solve for the twist
-    held = input_mask(fields, vertical, usable)
-    matrix, rhs = accumulate(contributions, usable)
+    held = input_mask(fields, vertical, members)
+    matrix, rhs = accumulate(contributions, members)
     x, failed, inverse = emf.ldl_solve(STATES, matrix, rhs, fallback, held, True)
     fallback_states = failed | (held if fields["fit3d"] else 0)
     twist = [emf.tofix(value, -10, 32) for value in x]
@@ -399,8 +422,8 @@ def fuse_frame(cfg, sensors, monitor_state):
     result.twist_words = [value & 0xFFFFFFFF for value in twist]
     result.cov = cov
     result.cov_words = [value & 0xFFFFFFFF for value in cov]
-    result.status_word = ((1 if usable else 0) | (fields["fit3d"] << 1) | ((count & 7) << 8)
-                          | ((len(usable) & 7) << 12) | ((fallback_states & 0x1F) << 16))
+    result.status_word = ((1 if members else 0) | (fields["fit3d"] << 1) | ((count & 7) << 8)
+                          | ((len(members) & 7) << 12) | ((fallback_states & 0x1F) << 16))
     result.degenerate = fallback_states != 0
     result.misaligned = misaligned
     result.yaw_err = yaw_err
@@ -417,6 +440,10 @@ def fuse_frame(cfg, sensors, monitor_state):
     result.fallback_states = fallback_states
     result.inverse = inverse
     result.usable = usable
+    result.members = members
+    result.keep_group = keep_group
+    result.reject_group = reject_group
+    result.confirms = confirms
     result.contributions = contributions
     result.monitor = monitor
     result.suspect = suspect

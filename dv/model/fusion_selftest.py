@@ -344,6 +344,70 @@ def suspect_cases():
           f"one sensor: suspect {result.suspect}, read-out {fusion.yaw_readout(state.averages[0])}")
 
 
+TRUCK_MOUNTS = [(3789, 0, 563, 0), (3482, 819, 512, 8192), (3482, -819, 512, -8192), (-922, 870, 614, 24576),
+                (-922, -870, 614, -24576), (-1024, 0, 717, -32768)]
+
+
+def vote_sensors(rng, fit3d, roles, truth, mover_share=0.1):
+    """Sensors of a vote case: roles holds 'c' (confirms), 'k' (keeps only), 'r' (rejects) or 'l' (low-consensus)."""
+    truck = [value * mover_share for value in truth]
+    sensors = []
+    for mount, role in zip(TRUCK_MOUNTS, roles):
+        sensor = make_sensor(rng, mount, truck if role in "rl" else truth, fit3d, noise=0.002)
+        sensor.update(prior_rejected=role in "rl", prior_confirmed=role == "c", usable=role != "l")
+        sensors.append(sensor)
+    return sensors
+
+
+def vote_case(name, roles, expected, fit3d=1, prior=1, twist=(25.0, 0.0, 0.0, 0.0, 0.0), held=None):
+    rng = np.random.default_rng(len(roles) * 97 + sum(map(ord, roles)))
+    cfg = Config(len(roles), fit3d=fit3d, prior=prior, speed=int(round(twist[0] * 1024)), mounts=TRUCK_MOUNTS)
+    sensors = vote_sensors(rng, fit3d, roles, twist)
+    result, _ = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
+    usable = [index for index, role in enumerate(roles) if role != "l"]
+    matrix, rhs = fusion.accumulate(result.contributions, expected)
+    expected_held = held if held is not None else (0 if fit3d else fusion.HELD_2D)
+    status = (1 if expected else 0) | (fit3d << 1) | (len(roles) << 8) | (len(expected) << 12)
+    truck = all(roles[index] in "rl" for index in expected)
+    target = twist[0] * (0.1 if truck else 1.0)
+    error = result.twist[0] / 1024 - target
+    check(result.members == expected and result.status_word & 0xFFFF == status and result.held == expected_held,
+          f"{name}: twist from {result.members}, expected {expected}, TWIST_STATUS 0x{result.status_word:08x}, "
+          f"held 0b{result.held:05b}")
+    check(result.kf_info == [emf.pack(value) for value in matrix]
+          and result.kf_infovec == [emf.pack(value) for value in rhs] and result.kf_held == result.held,
+          f"{name}: the filter hand-over is the sum over the sensors of the twist")
+    check(abs(error) < 0.05, f"{name}: vx {result.twist[0] / 1024:.3f} m/s, {error:+.4f} from the "
+          f"{'truck' if truck else 'truth'}")
+    check(sorted(result.monitor) == usable, f"{name}: the monitor takes every usable sensor, {sorted(result.monitor)}")
+    return result
+
+
+def prior_vote():
+    vote_case("5 confirming vs 1 rejecter", "ccrccc", [0, 1, 3, 4, 5])
+    vote_case("2 confirming vs 4 rejecters", "crrrrc", [0, 5])
+    vote_case("2 confirming vs 4 rejecters in 2-D", "crrrrc", [0, 5], fit3d=0)
+    vote_case("1 confirming vs 5 rejecters", "rrrrrc", [0, 1, 2, 3, 4])
+    vote_case("keeper that does not confirm vs 1 rejecter", "kr", [1])
+    vote_case("uncounted keeper, 1 confirming vs 3 rejecters", "krrrc", [1, 2, 3])
+    vote_case("tie 1-1", "cr", [0])
+    vote_case("1 confirming vs 2 rejecters", "crr", [0])
+    vote_case("no prior", "kkkkkk", [0, 1, 2, 3, 4, 5], prior=0)
+    vote_case("all rejecters", "rrrrrr", [0, 1, 2, 3, 4, 5])
+    vote_case("low-consensus rejecter not counted", "crrl", [0])
+
+    # Vertical information only in the sensor left out: vz and pitch rate held
+    rng = np.random.default_rng(31)
+    cfg = Config(3, fit3d=1, prior=1, speed=25 * 1024, mounts=TRUCK_MOUNTS)
+    sensors = [make_sensor(rng, mount, [25.0, 0.0, 0.0, 0.0, 0.0], fit3d) for mount, fit3d in
+               zip(TRUCK_MOUNTS[:3], (0, 0, 1))]
+    for sensor, rejected in zip(sensors, (False, False, True)):
+        sensor.update(prior_rejected=rejected, prior_confirmed=not rejected)
+    result, _ = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
+    check(result.members == [0, 1] and result.held == 0b10100 and (result.status_word >> 16) & 0x1F == 0b10100,
+          f"vertical information only in the rejecter: held 0b{result.held:05b}, status 0x{result.status_word:08x}")
+
+
 def main():
     print("fusion self test", flush=True)
     for seed in range(1, 7):
@@ -352,6 +416,7 @@ def main():
     no_usable()
     monitor()
     suspect_cases()
+    prior_vote()
     print(f"{'PASSED' if not failures else 'FAILED'}: {len(failures)} failures", flush=True)
     return 1 if failures else 0
 

@@ -677,6 +677,10 @@ def fit_sensor(entries, regs, sensor):
     if low:
         flags |= FLAG_LOW_CONSENSUS
 
+    # Confirm the prior when the overall best lies in the envelope
+    confirmed = bool(cfg.prior_valid) and not prior_rejected and best_all is not None and \
+        not stream[best_all[2]][3]
+
     # Labeling velocity until the refiner replaces it
     labeling = vp if cfg.prior_valid and not prior_rejected else None
 
@@ -700,6 +704,7 @@ def fit_sensor(entries, regs, sensor):
         "best_all": best_all,
         "best_env": best_env,
         "flags": flags,
+        "prior_confirmed": confirmed,
         "labeling": labeling,
         "prior_labeling": labeling,
     }
@@ -841,7 +846,7 @@ def _missing_trail(count, fail, flags):
         "vp": None, "hypotheses": [], "attempts": [], "batches": [], "H": 0, "I": 0,
         "early_stop_batch": None, "winner_index": None, "winner": (0, 0, 0),
         "winner_cost": None, "inliers": 0, "best_all": None, "best_env": None,
-        "flags": flags, "labeling": None,
+        "flags": flags, "prior_confirmed": False, "labeling": None,
     }
 
 
@@ -1000,6 +1005,8 @@ def run_frame(regs, mem, frame_number=1, read_error_bursts=(), write_error_burst
             refined.mount_y = cfg.mount_y[sensor]
             refined.mount_z = cfg.mount_z[sensor]
             refined.mount_yaw = cfg.mount_yaw[sensor]
+            refined.prior_rejected = bool(trail["flags"] & FLAG_PRIOR_REJECTED)
+            refined.prior_confirmed = bool(trail.get("prior_confirmed", False))
             members.append(refined)
         fused, monitor_state = fusion.fuse_frame(fusion_fields(cfg), members, monitor_state)
         for sensor, trail in enumerate(result.sensors):
