@@ -16,7 +16,7 @@ TURN = 65536
 KINDS = (
     "static", "movers", "truck", "odometry_scale", "standstill", "reversing",
     "highway_alias", "tunnel", "guardrail_sign", "all_degenerate", "empty",
-    "missing", "short", "all_gated", "random",
+    "missing", "short", "all_gated", "random", "truck_alongside",
 )
 
 # Six-sensor layout as (x, y, z in m, yaw, pitch, roll in degrees, half field of view)
@@ -28,6 +28,20 @@ LAYOUT = (
     (1.20, -0.92, 0.60, -90.0, 0.0, 0.0, 60.0),
     (-0.95, 0.00, 0.65, 180.0, 0.0, 0.0, 60.0),
 )
+
+# Corner layout of the truck-alongside case, and its front and rear radars alone
+CORNER_LAYOUT = (
+    (3.70, 0.00, 0.55, 0.0, 0.0, 0.0, 60.0),
+    (3.40, 0.80, 0.50, 45.0, 0.0, 0.0, 60.0),
+    (3.40, -0.80, 0.50, -45.0, 0.0, 0.0, 60.0),
+    (-0.90, 0.85, 0.60, 135.0, 0.0, 0.0, 60.0),
+    (-0.90, -0.85, 0.60, -135.0, 0.0, 0.0, 60.0),
+    (-1.00, 0.00, 0.70, 180.0, 0.0, 0.0, 60.0),
+)
+LAYOUTS = {
+    "corner": CORNER_LAYOUT,
+    "front_rear": (CORNER_LAYOUT[0], CORNER_LAYOUT[5]) + CORNER_LAYOUT[2:],
+}
 
 
 class Scene:
@@ -124,6 +138,13 @@ def default_params(kind, rng):
         "sign_sensor": None,
         "el_follow": None,
         "snr_max": 40.0,
+        "layout": None,
+        "vehicle_sensors": (),
+        "vehicle_fraction": 0.95,
+        "vehicle_ratio": 0.9,
+        "vehicle_range": (1.5, 6.0),
+        "straight": False,
+        "reset_registers": False,
     }
     if kind == "movers":
         params["outlier_fraction"] = 0.4
@@ -177,11 +198,17 @@ def default_params(kind, rng):
         if rng.random() < 0.25:
             params.update(unfold=True, alias_k=int(rng.integers(0, 4)),
                           vunamb=float(rng.uniform(12.0, 30.0)))
+    elif kind == "truck_alongside":
+        params.update(n=200, mode="3d", prior=True, budget=256, speed=float(rng.uniform(20.0, 30.0)),
+                      yaw_rate=0.0, outlier_fraction=0.1, gate_fraction=0.0, layout="corner",
+                      vehicle_sensors=(2,), straight=True, reset_registers=True)
     if params["mode"] == "3d":
         if params["el_spread"] > 0.0:
             params["el_spread"] = 12.0
         params["vz"] = float(rng.uniform(-0.3, 0.3))
         params["pitch_rate"] = float(rng.uniform(-2.0, 2.0))
+    if kind == "truck_alongside":
+        params["el_spread"] = 5.0
     return params
 
 
@@ -203,13 +230,19 @@ def wrap_doppler(value, vunamb):
     return value - period * math.floor((value + vunamb) / period)
 
 
-def make_detection(rng, params, sensor, rotation, v_sensor, fov, mover, truck_near):
+def make_detection(rng, params, sensor, rotation, v_sensor, fov, mover, truck_near, vehicle=False):
     """One detection as (record fields, truth)."""
     az_half = fov * params["az_spread"]
     centre = 0.0
     if params["az_spread"] < 0.5:
         centre = params["az_centre"][sensor]
-    if truck_near:
+    if vehicle:
+        azimuth_deg = float(rng.uniform(-az_half, az_half))
+        spread = params["el_spread"]
+        elevation_deg = float(rng.uniform(-spread, spread)) if spread > 0.0 else 0.0
+        target = params["vehicle_ratio"] * np.array([params["speed"], 0.0, params["vz"]])
+        range_m = float(rng.uniform(*params["vehicle_range"]))
+    elif truck_near:
         azimuth_deg = float(rng.uniform(-35.0, 35.0))
         elevation_deg = float(rng.uniform(-3.0, 3.0))
         target = np.array([params["speed"] + float(rng.uniform(-0.5, 0.5)), 0.0, 0.0])
@@ -248,7 +281,7 @@ def make_detection(rng, params, sensor, rotation, v_sensor, fov, mover, truck_ne
         "flags": 0,
     }
     truth = {
-        "kind": "moving" if (mover or truck_near) else "static",
+        "kind": "moving" if (mover or truck_near or vehicle) else "static",
         "radial": float(u @ target),
         "stationary_doppler": stationary,
         "measured_doppler": measured,
@@ -285,15 +318,19 @@ def generate(kind, seed, **overrides):
         if key not in params:
             raise ValueError(f"unknown scene override {key}")
         params[key] = value
-    if overrides.get("mode") == "3d" and "el_spread" not in overrides and params["el_spread"] > 0.0:
+    if overrides.get("mode") == "3d" and "el_spread" not in overrides and params["el_spread"] > 0.0 \
+            and kind != "truck_alongside":
         params["el_spread"] = 12.0
         if "vz" not in overrides:
             params["vz"] = float(rng.uniform(-0.3, 0.3))
         if "pitch_rate" not in overrides:
             params["pitch_rate"] = float(rng.uniform(-2.0, 2.0))
-    if params["mode"] == "2d":
+    if params["mode"] == "2d" or params["straight"]:
         params["vz"] = 0.0
         params["pitch_rate"] = 0.0
+    if params["straight"]:
+        params["yaw_rate"] = 0.0
+    layout = LAYOUTS[params["layout"]] if params["layout"] else LAYOUT
     sensor_count = params["sensors"]
     if not 1 <= sensor_count <= 6:
         raise ValueError("sensors must be 1 to 6")
@@ -340,7 +377,7 @@ def generate(kind, seed, **overrides):
     regs[reg.CONSENSUS] = 0x20 | (0x4D << 8)
     regs[reg.MIN_INLIERS] = 8
     for sensor in range(6):
-        x, y, z, yaw, pitch, roll, _ = LAYOUT[sensor]
+        x, y, z, yaw, pitch, roll, _ = layout[sensor]
         regs[reg.sensor_reg(reg.MOUNT_X, sensor)] = int(round(x * 1024)) & 0xFFFF
         regs[reg.sensor_reg(reg.MOUNT_Y, sensor)] = int(round(y * 1024)) & 0xFFFF
         regs[reg.sensor_reg(reg.MOUNT_Z, sensor)] = int(round(z * 1024)) & 0xFFFF
@@ -350,23 +387,38 @@ def generate(kind, seed, **overrides):
         regs[reg.sensor_reg(reg.VUNAMB, sensor)] = vunamb_raw
     params["vunamb"] = vunamb_raw * DOPPLER_LSB
 
+    # Leave the fit settings at their reset values
+    if params["reset_registers"]:
+        for offset in (reg.GATE_RANGE, reg.GATE_SNR, reg.GATE_ELEV, reg.INLIER_THR, reg.MOVE_THR, reg.SPREAD_COS,
+                       reg.COND_THR, reg.SPAN_MIN, reg.ENVELOPE, reg.ALIAS_STEP, reg.CONSENSUS, reg.MIN_INLIERS):
+            del regs[offset]
+        for sensor in range(6):
+            del regs[reg.sensor_reg(reg.VUNAMB, sensor)]
+
     # Sensors
     truth_sensors = []
     list_addr = {}
     label_addr = {}
     descriptors = []
     for sensor in range(sensor_count):
-        x, y, z, yaw, pitch, roll, fov = LAYOUT[sensor]
+        x, y, z, yaw, pitch, roll, fov = layout[sensor]
         position = np.array([round(x * 1024) / 1024, round(y * 1024) / 1024, round(z * 1024) / 1024])
         rotation = rotation_float(binary_angle(yaw), binary_angle(pitch), binary_angle(roll))
         v_sensor = sensor_velocity(params, position)
         count = int(counts[sensor])
         records = []
         detections = []
+        vehicle_records = set()
+        if sensor in params["vehicle_sensors"]:
+            share = params["vehicle_fraction"]
+            if isinstance(share, (tuple, list)):
+                share = float(rng.uniform(*share))
+            vehicle_records = set(int(index) for index in rng.permutation(count)[:int(round(share * count))])
         for index in range(count):
+            vehicle = index in vehicle_records
             truck_near = params["truck_sensor"] == sensor and rng.random() < 0.6
-            mover = (not truck_near) and rng.random() < params["outlier_fraction"]
-            fields, truth = make_detection(rng, params, sensor, rotation, v_sensor, fov, mover, truck_near)
+            mover = (not truck_near) and not vehicle_records and rng.random() < params["outlier_fraction"]
+            fields, truth = make_detection(rng, params, sensor, rotation, v_sensor, fov, mover, truck_near, vehicle)
             if params["sign_sensor"] == sensor and index < 2:
                 fields["elevation"] = binary_angle(10.0)
                 fields["azimuth"] = binary_angle(params["az_centre"][sensor])

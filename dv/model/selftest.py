@@ -574,6 +574,59 @@ def test_frames():
           and result.ego_words[1] == base.ego_words[1] | 0x40 and result.labels == base.labels)
 
 
+def vote_summary(scene, result):
+    fused = result.fusion
+    rejected = [sensor for sensor, trail in enumerate(result.sensors) if trail["flags"] & hem_model.FLAG_PRIOR_REJECTED]
+    confirmed = [sensor for sensor, trail in enumerate(result.sensors) if trail["prior_confirmed"]]
+    error = fused.twist[0] / 1024 - scene.truth["speed"]
+    return rejected, confirmed, error, (fused.status_word >> 12) & 7, (
+        f"rejected {rejected}, confirmed {confirmed}, twist from {fused.members}, vx {error:+.4f} m/s from the truth")
+
+
+def test_prior_vote():
+    # Confirmation follows the overall best's envelope tag
+    for kind, seed, overrides in (("truck_alongside", 1, {}), ("truck", 3, {}), ("odometry_scale", 4, {}),
+                                  ("highway_alias", 5, {"prior": True})):
+        scene = scenes.generate(kind, seed, **overrides)
+        result = hem_model.run_frame(scene.regs, scene.mem)
+        consistent = all(
+            trail["prior_confirmed"] == (not trail["flags"] & hem_model.FLAG_PRIOR_REJECTED
+                                         and not trail["hypotheses"][trail["best_all"][2]][3])
+            for trail in result.sensors if trail["best_all"] is not None)
+        check(f"prior_confirmed_{kind}", consistent, vote_summary(scene, result)[-1])
+
+    # One truck beside the car, in 3-D and in 2-D
+    for mode in ("3d", "2d"):
+        scene = scenes.generate("truck_alongside", 11, mode=mode)
+        result = hem_model.run_frame(scene.regs, scene.mem)
+        rejected, confirmed, error, members, detail = vote_summary(scene, result)
+        check(f"vote_one_truck_{mode}", rejected == [2] and confirmed == [0, 1, 3, 4, 5] and members == 5
+              and abs(error) < 0.05, detail)
+
+    # Trucks on both sides fill the four corner radars
+    scene = scenes.generate("truck_alongside", 12, vehicle_sensors=(1, 2, 3, 4))
+    result = hem_model.run_frame(scene.regs, scene.mem)
+    rejected, confirmed, error, members, detail = vote_summary(scene, result)
+    check("vote_two_trucks", rejected == [1, 2, 3, 4] and confirmed == [0, 5] and members == 2 and abs(error) < 0.05,
+          detail)
+
+    # A follower keeps a wrong prior on the rear radar without confirming it
+    scene = scenes.generate("highway_alias", 13, sensors=2, n=96, layout="front_rear", speed=40.0, prior=True,
+                            prior_error=-40.0, vunamb=15.0, vehicle_sensors=(1,), vehicle_fraction=0.4,
+                            vehicle_ratio=1.0)
+    result = hem_model.run_frame(scene.regs, scene.mem)
+    rejected, confirmed, error, members, detail = vote_summary(scene, result)
+    check("vote_wrong_prior_follower", rejected == [0] and confirmed == [] and result.fusion.members == [0]
+          and abs(error) < 0.05, detail)
+
+    # Without a prior no sensor confirms and every usable sensor enters the twist
+    scene = scenes.generate("truck_alongside", 14, prior=False)
+    result = hem_model.run_frame(scene.regs, scene.mem)
+    rejected, confirmed, error, members, detail = vote_summary(scene, result)
+    check("vote_no_prior", rejected == [] and confirmed == [] and result.fusion.members == result.fusion.usable,
+          detail)
+
+
 def test_error_injection():
     rng = random.Random(17)
     ok = True
@@ -608,7 +661,8 @@ def main():
     print("model self-test", flush=True)
     for test in (test_cordic, test_directions, test_lfsr, test_draw_sets, test_solve_set, test_wrap,
                  test_score_batch, test_nreq, test_label, test_config, test_memory,
-                 test_spans_and_batches, test_float_ref, test_emf_operations, test_ldl, test_refiner, test_frames, test_error_injection):
+                 test_spans_and_batches, test_float_ref, test_emf_operations, test_ldl, test_refiner, test_frames, test_prior_vote,
+                 test_error_injection):
         print(f"running {test.__name__}", flush=True)
         try:
             test()
