@@ -95,9 +95,13 @@ REGISTER_OPTIONS = {
     "envelope": 0x084, "alias_step": ALIAS_STEP, "consensus": 0x08C, "min_inliers": MIN_INLIERS,
     "noise_var": 0x094, "huber": 0x098, "monitor": 0x09C, "monitor_thr": 0x0A0,
 }
-SCENE_ONLY = {"el_follow": float, "snr_max": float}
+SCENE_ONLY = {
+    "el_follow": float, "snr_max": float, "layout": str, "vehicle_ratio": float,
+    "vehicle_sensors": lambda text: tuple(int(part) for part in text.split(",")),
+    "vehicle_fraction": lambda text: tuple(float(part) for part in text.split(":")) if ":" in text else float(text),
+}
 FLOW_KEYS = ("flow", "exokay", "kinds", "overlap", "ignored_bits", "kind", "scene_seed", "seed", "bus", "frames", "rerr", "werr", "at", "limit", "latency",
-             "random_init", "wall", "truth_sigma") + TIMING_KEYS + tuple(REGISTER_OPTIONS)
+             "random_init", "wall", "truth_sigma", "twist_tol", "twist_sensors") + TIMING_KEYS + tuple(REGISTER_OPTIONS)
 
 
 def read_plusargs(words, tool, allowed):
@@ -360,6 +364,19 @@ def check_truth(scene, result, sigmas):
     print(f"prep_frame: refined velocities within {worst:.2f} of their allowance from the truth", flush=True)
 
 
+def check_twist(scene, result, tolerance, sensors):
+    """Fused vx against the scene's speed, and the number of sensors of the twist."""
+    vx = result.fusion.twist[0] / 1024
+    error = vx - scene.truth["speed"]
+    count = (result.fusion.status_word >> 12) & 7
+    print(f"prep_frame: fused vx {vx:.4f} m/s, truth {scene.truth['speed']:.4f} m/s, error {1000 * error:+.1f} mm/s, "
+          f"{count} sensors of the twist {result.fusion.members}", flush=True)
+    if abs(error) > tolerance:
+        raise SystemExit(f"prep_frame: fused vx is {abs(error):.4f} m/s from the truth, allowed {tolerance} m/s")
+    if sensors is not None and count != sensors:
+        raise SystemExit(f"prep_frame: {count} sensors of the twist, expected {sensors}")
+
+
 def patch_scene(scene, options):
     """Overlapping label arrays and noise in the ignored descriptor and record bits."""
     rng = random.Random(int(options.get("scene_seed", options.get("seed", "1"))))
@@ -402,6 +419,9 @@ def frame_flow(script, options):
         result = run_model(scene.regs, scene.mem, frame, read_errors, write_errors, monitor=result)
         if "truth_sigma" in options:
             check_truth(scene, result, float(options["truth_sigma"]))
+        if "twist_tol" in options:
+            sensors = int(options["twist_sensors"]) if "twist_sensors" in options else None
+            check_twist(scene, result, float(options["twist_tol"]), sensors)
         script.add(f"note frame {frame}")
         script.add("logclear")
         configure(script, scene.regs)
