@@ -73,7 +73,9 @@ module hem_hypctl (
     output wire         hyp_ref_3d,
     output wire [ 12:0] hyp_ref_count,
     output wire [ 59:0] hyp_ref_vel,
-    output wire [ 59:0] hyp_ref_fallback
+    output wire [ 59:0] hyp_ref_fallback,
+    output wire         hyp_ref_prior_rej,
+    output wire         hyp_ref_prior_conf
 );
 
     `include "hem_params.vh"
@@ -191,6 +193,7 @@ module hem_hypctl (
     reg  [      HEM_COST_W-1:0] trk_all_cost;
     reg  [     HEM_COUNT_W-1:0] trk_all_inliers;
     reg  [      HEM_VEL3_W-1:0] trk_all_vel;
+    reg                         trk_all_tag;
     reg                         trk_env_valid;
     reg  [      HEM_COST_W-1:0] trk_env_cost;
     reg  [     HEM_COUNT_W-1:0] trk_env_inliers;
@@ -199,6 +202,7 @@ module hem_hypctl (
     // End-of-fit decision
     reg  [      HEM_VEL3_W-1:0] end_prior_vel;
     reg                         end_rejected;
+    reg                         end_confirmed;
     reg                         end_winner_valid;
     reg  [     HEM_COUNT_W-1:0] end_winner_inliers;
     reg  [      HEM_VEL3_W-1:0] end_winner_vel;
@@ -213,6 +217,7 @@ module hem_hypctl (
     wire [       PRODUCT_W-1:0] end_win_scaled;
     wire [       PRODUCT_W-1:0] end_low_limit;
     wire                        end_rejected_now;
+    wire                        end_confirmed_now;
     wire                        end_winner_env;
     wire                        end_fit_done;
     wire                        end_low_now;
@@ -405,6 +410,7 @@ module hem_hypctl (
             trk_all_cost    <= {HEM_COST_W{1'b0}};
             trk_all_inliers <= {HEM_COUNT_W{1'b0}};
             trk_all_vel     <= {HEM_VEL3_W{1'b0}};
+            trk_all_tag     <= 1'b0;
             trk_env_valid   <= 1'b0;
             trk_env_cost    <= {HEM_COST_W{1'b0}};
             trk_env_inliers <= {HEM_COUNT_W{1'b0}};
@@ -437,6 +443,7 @@ module hem_hypctl (
                             trk_all_cost    <= dec_cost;
                             trk_all_inliers <= dec_inliers;
                             trk_all_vel     <= dec_vel;
+                            trk_all_tag     <= flt_tag[flt_rd_ptr][dec_slot];
                         end
                         if (!flt_tag[flt_rd_ptr][dec_slot] && dec_beats_env) begin
                             trk_env_valid   <= 1'b1;
@@ -495,6 +502,7 @@ module hem_hypctl (
     assign end_reject_limit = {{(PRODUCT_W - 8) {1'b0}}, reg_prior_reject} * {8'd0, seq_accepted};
     assign end_rejected_now = reg_prior_valid && trk_env_valid && (end_env_scaled < end_reject_limit);
     assign end_winner_env = reg_prior_valid && !end_rejected_now;
+    assign end_confirmed_now = end_winner_env && trk_all_valid && !trk_all_tag;
     assign end_win_scaled = {end_winner_inliers, 8'd0};
     assign end_low_limit = {{(PRODUCT_W - 8) {1'b0}}, reg_low_cons} * {8'd0, seq_accepted};
     assign end_low_now      = !end_winner_valid || (end_winner_inliers < reg_min_inliers)
@@ -529,6 +537,7 @@ module hem_hypctl (
             seq_budget         <= {HEM_BUDGET_W{1'b0}};
             end_prior_vel      <= {HEM_VEL3_W{1'b0}};
             end_rejected       <= 1'b0;
+            end_confirmed      <= 1'b0;
             end_winner_valid   <= 1'b0;
             end_winner_inliers <= {HEM_COUNT_W{1'b0}};
             end_winner_vel     <= {HEM_VEL3_W{1'b0}};
@@ -595,6 +604,8 @@ module hem_hypctl (
                     if (seq_missing) begin
                         seq_state                     <= SEQ_REFINE;
                         end_ref_run                   <= 1'b0;
+                        end_rejected                  <= 1'b0;
+                        end_confirmed                 <= 1'b0;
                         end_lab_vel_valid             <= 1'b0;
                         end_lab_vel                   <= {HEM_VEL3_W{1'b0}};
                         res_flags                     <= {FLG_W{1'b0}};
@@ -631,6 +642,7 @@ module hem_hypctl (
                 SEQ_STOP: begin
                     seq_state          <= SEQ_DECIDE;
                     end_rejected       <= end_rejected_now;
+                    end_confirmed      <= end_confirmed_now;
                     end_winner_valid   <= end_winner_env ? trk_env_valid : trk_all_valid;
                     end_winner_inliers <= end_winner_env ? trk_env_inliers : trk_all_inliers;
                     end_winner_vel     <= end_winner_env ? trk_env_vel : trk_all_vel;
@@ -724,6 +736,8 @@ module hem_hypctl (
     assign hyp_ref_count      = seq_count;
     assign hyp_ref_vel        = res_vel;
     assign hyp_ref_fallback   = end_fallback;
+    assign hyp_ref_prior_rej  = end_rejected;
+    assign hyp_ref_prior_conf = end_confirmed;
 
     assign hyp_res_valid      = seq_res_valid;
     assign hyp_res_sensor     = seq_sensor;

@@ -5,6 +5,7 @@ module hem_hypctl_chk (
     input logic        rst_n,
     input logic        frm_commit,
     input logic [8:0]  reg_budget,
+    input logic        reg_prior_valid,
     input logic        hyp_fit_take,
     input logic        hyp_fit_start,
     input logic        hyp_fit_stop,
@@ -23,6 +24,11 @@ module hem_hypctl_chk (
     input logic [2:0]  hyp_lab_sensor,
     input logic        hyp_res_valid,
     input logic [2:0]  hyp_res_sensor,
+    input logic [7:0]  hyp_res_flags,
+    input logic        hyp_ref_start,
+    input logic        hyp_ref_prior_rej,
+    input logic        hyp_ref_prior_conf,
+    input logic        ref_done,
     input logic [2:0]  bat_fill
 );
 
@@ -35,6 +41,7 @@ module hem_hypctl_chk (
     logic        chk_any_result;
     logic [2:0]  batch_size;
     logic        chk_eos_taken;
+    logic        chk_refining;
 
     assign batch_size = 3'(hyp_batch_mask[0]) + 3'(hyp_batch_mask[1]) + 3'(hyp_batch_mask[2])
                       + 3'(hyp_batch_mask[3]);
@@ -82,6 +89,32 @@ module hem_hypctl_chk (
             chk_eos_taken <= 1'b1;
         end
     end
+
+    // Note the refinement window of a sensor
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            chk_refining <= 1'b0;
+        end else if (hyp_ref_start) begin
+            chk_refining <= 1'b1;
+        end else if (ref_done) begin
+            chk_refining <= 1'b0;
+        end
+    end
+
+    // A sensor confirms the prior only when the prior is valid and kept
+    a_prior_conf: assert property (@(posedge clk) disable iff (!rst_n)
+        (hyp_ref_start || chk_refining) |-> (!hyp_ref_prior_conf || (reg_prior_valid && !hyp_ref_prior_rej)))
+        else $error("hem_hypctl_chk: sensor confirms a prior that is not valid or was rejected");
+
+    // The vote flags hold from hyp_ref_start to ref_done
+    a_prior_vote_stable: assert property (@(posedge clk) disable iff (!rst_n)
+        chk_refining |-> ($stable(hyp_ref_prior_rej) && $stable(hyp_ref_prior_conf)))
+        else $error("hem_hypctl_chk: prior vote flags changed during the refinement");
+
+    // The rejection handed to fusion is the sensor's PRIOR_REJECTED flag
+    a_prior_rej_flag: assert property (@(posedge clk) disable iff (!rst_n)
+        hyp_res_valid |-> (hyp_res_flags[1] == hyp_ref_prior_rej))
+        else $error("hem_hypctl_chk: hyp_ref_prior_rej differs from PRIOR_REJECTED");
 
     // Hypotheses scored never exceed the budget
     a_budget: assert property (@(posedge clk) disable iff (!rst_n)
@@ -210,6 +243,7 @@ bind hem_hypctl hem_hypctl_chk u_hem_hypctl_chk (
     .rst_n           (rst_n),
     .frm_commit      (frm_commit),
     .reg_budget      (reg_budget),
+    .reg_prior_valid (reg_prior_valid),
     .hyp_fit_take    (hyp_fit_take),
     .hyp_fit_start   (hyp_fit_start),
     .hyp_fit_stop    (hyp_fit_stop),
@@ -228,5 +262,10 @@ bind hem_hypctl hem_hypctl_chk u_hem_hypctl_chk (
     .hyp_lab_sensor  (hyp_lab_sensor),
     .hyp_res_valid   (hyp_res_valid),
     .hyp_res_sensor  (hyp_res_sensor),
+    .hyp_res_flags   (hyp_res_flags),
+    .hyp_ref_start   (hyp_ref_start),
+    .hyp_ref_prior_rej(hyp_ref_prior_rej),
+    .hyp_ref_prior_conf(hyp_ref_prior_conf),
+    .ref_done        (ref_done),
     .bat_fill        (bat_fill)
 );

@@ -79,6 +79,8 @@ module hem_hypctl_prop #(
     logic [12:0] hyp_ref_count;
     logic [59:0] hyp_ref_vel;
     logic [59:0] hyp_ref_fallback;
+    logic hyp_ref_prior_rej;
+    logic hyp_ref_prior_conf;
 
     hem_hypctl u_dut (
         .clk                (clk),
@@ -153,7 +155,9 @@ module hem_hypctl_prop #(
         .hyp_ref_3d         (hyp_ref_3d),
         .hyp_ref_count      (hyp_ref_count),
         .hyp_ref_vel        (hyp_ref_vel),
-        .hyp_ref_fallback   (hyp_ref_fallback)
+        .hyp_ref_fallback   (hyp_ref_fallback),
+        .hyp_ref_prior_rej  (hyp_ref_prior_rej),
+        .hyp_ref_prior_conf (hyp_ref_prior_conf)
     );
 
     logic started = 1'b0;
@@ -233,5 +237,9 @@ module hem_hypctl_prop #(
     end
 
     // The refiner inputs stay free, so the properties hold whatever the refiner does
+
+    // A sensor that confirms the prior kept a valid prior (Best hypotheses)
+    a_prior_conf : assert property (@(posedge clk) disable iff (!rst_n)
+        !hyp_ref_prior_conf || (reg_prior_valid && !hyp_ref_prior_rej));
 
 endmodule

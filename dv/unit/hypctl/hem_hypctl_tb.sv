@@ -80,6 +80,8 @@ module hem_hypctl_tb;
     logic [12:0]  hyp_ref_count;
     logic [59:0]  hyp_ref_vel;
     logic [59:0]  hyp_ref_fallback;
+    logic         hyp_ref_prior_rej;
+    logic         hyp_ref_prior_conf;
 
     typedef struct {
         int          sensor;
@@ -112,6 +114,8 @@ module hem_hypctl_tb;
         logic [7:0]  y_flags;
         logic [59:0] y_vel;
         logic [59:0] y_fallback;
+        bit          y_prior_rej;
+        bit          y_prior_conf;
     } sensor_t;
 
     typedef struct {
@@ -319,11 +323,16 @@ module hem_hypctl_tb;
                       $sformatf("refiner start fields of sensor %0d: run %0b 3d %0b count %0d vel %h fallback %h",
                                 refining.sensor, hyp_ref_run, hyp_ref_3d, hyp_ref_count, hyp_ref_vel,
                                 hyp_ref_fallback));
+                check(hyp_ref_prior_rej == refining.y_prior_rej && hyp_ref_prior_conf == refining.y_prior_conf,
+                      $sformatf("prior vote of sensor %0d: rejected %0b confirmed %0b, expected %0b %0b",
+                                refining.sensor, hyp_ref_prior_rej, hyp_ref_prior_conf, refining.y_prior_rej,
+                                refining.y_prior_conf));
                 ref_ready <= 1'b0;
                 ref_busy = $urandom_range(1, 80);
             end else if (ref_busy > 0) begin
                 check($stable(hyp_ref_run) && $stable(hyp_ref_vel) && $stable(hyp_ref_fallback)
-                      && $stable(hyp_ref_count) && $stable(hyp_ref_3d) && $stable(hyp_ref_sensor),
+                      && $stable(hyp_ref_count) && $stable(hyp_ref_3d) && $stable(hyp_ref_sensor)
+                      && $stable(hyp_ref_prior_rej) && $stable(hyp_ref_prior_conf),
                       "refiner inputs changed before done");
                 ref_busy = ref_busy - 1;
                 if (ref_busy == 0) begin
@@ -445,6 +454,7 @@ module hem_hypctl_tb;
                 s.y_run = value[0];
                 s.y_vel = read_vel(fd);
                 s.y_fallback = read_vel(fd);
+                void'($fscanf(fd, " %d %d", s.y_prior_rej, s.y_prior_conf));
                 void'($fscanf(fd, " %s %h %h %h %h %h", token, s.x_flags, s.x_inliers, s.x_accepted, s.x_hyps, s.x_sets));
                 s.x_vel = read_vel(fd);
                 void'($fscanf(fd, " %d", value));

@@ -75,6 +75,7 @@ def fit(cfg, sensor):
         256 * best_env[1] < cfg["prior_reject"] * accepted
     winner = best_env if cfg["prior_valid"] and not rejected else best_all
     low = winner is None or winner[1] < cfg["min_inliers"] or 256 * winner[1] < cfg["low_cons"] * accepted
+    confirmed = cfg["prior_valid"] and not rejected and best_all is not None and not stream[best_all[2]]["tag"]
     if rejected:
         flags |= FLAG_PRIOR_REJECTED
     if low:
@@ -83,6 +84,7 @@ def fit(cfg, sensor):
     return {
         "flags": flags, "inliers": winner[1] if winner else 0, "accepted": accepted,
         "hyps": scored, "sets": sets, "vel": winner_vel, "low": low, "rejected": rejected,
+        "confirmed": confirmed,
         "az": sensor["az"], "el": sensor["el"], "m": m,
     }
 
@@ -196,12 +198,13 @@ def main():
                 lines.append(f"{vel_text(hyp['vel'])} {hyp['tag']} {hyp['first']} {hyp['cost']:x} {hyp['inliers']:x}")
             if fail:
                 flags = FLAG_SENSOR_MISSING | FLAG_LOW_CONSENSUS | (FLAG_READ_ERROR if fail == 2 else 0)
-                lines.append("Y 0 0 " + " ".join(["0"] * 6))
+                lines.append("Y 0 0 " + " ".join(["0"] * 6) + " 0 0")
                 lines.append(f"X {flags:x} " + " ".join(["0"] * 13) + " 1 0")
             else:
                 res = fit(cfg, sensor)
                 run, ref_flags, ref_vel, lab, fallback = refine(rng, cfg, sensor, res)
-                lines.append(f"Y {int(run)} {ref_flags:x} {vel_text(ref_vel)} {vel_text(fallback)}")
+                lines.append(f"Y {int(run)} {ref_flags:x} {vel_text(ref_vel)} {vel_text(fallback)} "
+                             f"{int(bool(res['rejected']))} {int(bool(res['confirmed']))}")
                 lines.append(f"X {res['flags'] | ref_flags:x} {res['inliers']:x} {res['accepted']:x} {res['hyps']:x} "
                              f"{res['sets']:x} {vel_text(res['vel'])} {lab[0]} {vel_text(lab[1])} "
                              f"{res['az']} {res['el']} 0 {res['m'] == 3:d}")
