@@ -150,6 +150,19 @@ def accumulate(contributions, members):
     return matrix, vector
 
 
+def twist_members(usable, rejected, confirmed):
+    """Sensors of the twist by the prior vote (Fusion, Accumulation).
+
+    The keep group holds the usable sensors without PRIOR_REJECTED, the reject group
+    the others. With R usable sensors in the reject group and K usable sensors that
+    confirm the prior, the twist takes the reject group when R > 2 K, else the keep group.
+    """
+    keep_group = [sensor for sensor in usable if not rejected[sensor]]
+    reject_group = [sensor for sensor in usable if rejected[sensor]]
+    confirms = sum(1 for sensor in usable if confirmed[sensor])
+    return reject_group if len(reject_group) > 2 * confirms else keep_group
+
+
 def input_mask(fields, vertical, members):
     """States held from the outset: vz and pitch rate in 2-D, and in 3-D without vertical information."""
     if not fields["fit3d"] or not any(vertical[sensor] for sensor in members):
@@ -326,8 +339,10 @@ def fuse_frame(cfg, sensors, monitor_state):
 
     sensors holds one entry per configured sensor, in sensor order, as an object
     or dict with usable (bool), vel (3 ints, 2^-11 m/s), info (6 float tuples in
-    the order xx, xy, xz, yy, yz, zz) and infovec (3 float tuples). Only usable
-    sensors need info and infovec.
+    the order xx, xy, xz, yy, yz, zz), infovec (3 float tuples), and optionally
+    prior_rejected (the sensor's PRIOR_REJECTED) and prior_confirmed (the sensor
+    confirms the prior), both False when absent. Only usable sensors need info
+    and infovec.
 
     monitor_state comes from new_monitor_state() at reset and is passed through
     commit_monitor(monitor_state, cfg) at every accepted START, before the frame's
@@ -350,7 +365,7 @@ def fuse_frame(cfg, sensors, monitor_state):
       and, for debugging, matrix (A, 15 floats), rhs (b, 5), fallback (5),
       held (input mask), x (5), failed (pivots that failed), fallback_states
       (the TWIST_STATUS mask), inverse (15), usable (list of
-      sensor numbers), contributions (sensor -> (C 15, e 5)), monitor (sensor ->
+      sensor numbers), members (the sensors of the twist), contributions (sensor -> (C 15, e 5)), monitor (sensor ->
       dict of the monitor step, see monitor_step), suspect (w, None when the
       monitor holds), flagged (F) and scores (c -> score).
     """
@@ -363,6 +378,8 @@ def fuse_frame(cfg, sensors, monitor_state):
     jacobians = {}
     contributions = {}
     vertical = {}
+    rejected = {}
+    confirmed = {}
     usable = []
     for sensor in range(count):
         entry = sensors[sensor] if sensor < len(sensors) else None
@@ -373,11 +390,14 @@ def fuse_frame(cfg, sensors, monitor_state):
         infovec = list(_get(entry, "infovec"))
         contributions[sensor] = contribution(jacobians[sensor], info, infovec)
         vertical[sensor] = info[INFO_INDEX[(2, 2)]][1] != 0
+        rejected[sensor] = bool(_get(entry, "prior_rejected", False))
+        confirmed[sensor] = bool(_get(entry, "prior_confirmed", False))
         usable.append(sensor)
 
-    # Solve for the twist
-    held = input_mask(fields, vertical, usable)
-    matrix, rhs = accumulate(contributions, usable)
+    # Solve for the twist from the group of the prior vote
+    members = twist_members(usable, rejected, confirmed)
+    held = input_mask(fields, vertical, members)
+    matrix, rhs = accumulate(contributions, members)
     x, failed, inverse = emf.ldl_solve(STATES, matrix, rhs, fallback, held, True)
     fallback_states = failed | (held if fields["fit3d"] else 0)
     twist = [emf.tofix(value, -10, 32) for value in x]
@@ -399,8 +419,8 @@ def fuse_frame(cfg, sensors, monitor_state):
     result.twist_words = [value & 0xFFFFFFFF for value in twist]
     result.cov = cov
     result.cov_words = [value & 0xFFFFFFFF for value in cov]
-    result.status_word = ((1 if usable else 0) | (fields["fit3d"] << 1) | ((count & 7) << 8)
-                          | ((len(usable) & 7) << 12) | ((fallback_states & 0x1F) << 16))
+    result.status_word = ((1 if members else 0) | (fields["fit3d"] << 1) | ((count & 7) << 8)
+                          | ((len(members) & 7) << 12) | ((fallback_states & 0x1F) << 16))
     result.degenerate = fallback_states != 0
     result.misaligned = misaligned
     result.yaw_err = yaw_err
@@ -417,6 +437,7 @@ def fuse_frame(cfg, sensors, monitor_state):
     result.fallback_states = fallback_states
     result.inverse = inverse
     result.usable = usable
+    result.members = members
     result.contributions = contributions
     result.monitor = monitor
     result.suspect = suspect
