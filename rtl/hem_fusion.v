@@ -24,6 +24,8 @@ module hem_fusion (
     ref_vel,
     ref_info,
     ref_infovec,
+    hyp_ref_prior_rej,
+    hyp_ref_prior_conf,
     fus_done,
     fus_twist,
     fus_cov,
@@ -62,7 +64,6 @@ module hem_fusion (
     localparam integer ENTRY_PZ = 10;
     localparam integer ENTRY_PX = 11;
     localparam integer ENTRY_PY = 12;
-    localparam integer COUNT_W = HEM_SENSOR_W;
 
     input wire clk;
     input wire rst_n;
@@ -92,6 +93,10 @@ module hem_fusion (
     input wire [HEM_REF_TRI*FW-1:0] ref_info;
     input wire [HEM_REF_STATES*FW-1:0] ref_infovec;
 
+    // Prior vote of the refined sensor
+    input wire hyp_ref_prior_rej;
+    input wire hyp_ref_prior_conf;
+
     // Results
     output wire fus_done;
     output wire [TWIST_W-1:0] fus_twist;
@@ -119,6 +124,7 @@ module hem_fusion (
     wire [      S*HEM_VEL_W-1:0] fus_vx;
     wire [      S*HEM_VEL_W-1:0] fus_vy;
     wire [            BANKS-1:0] fus_clear;
+    wire                         fus_clear_reject;
 
     // Monitor sequence
     wire                         fus_mon_run;
@@ -150,12 +156,14 @@ module hem_fusion (
     wire                         fus_acc_start;
     wire [     HEM_SENSOR_W-1:0] fus_acc_sensor;
     wire                         fus_acc_bank;
+    wire                         fus_acc_reject;
     wire                         fus_idle;
     wire                         fus_free;
 
     // Solve engine
     wire                         fus_ldl_start;
     wire                         fus_ldl_bank;
+    wire                         fus_ldl_reject;
     wire                         fus_ldl_inverse;
     wire                         fus_ldl_ready;
     wire                         fus_ldl_done;
@@ -164,6 +172,7 @@ module hem_fusion (
     wire [   HEM_LDL_TRI*FW-1:0] fus_ldl_inverse_out;
     wire [           BANK_W-1:0] fus_bank0;
     wire [           BANK_W-1:0] fus_bank1;
+    wire [           BANK_W-1:0] fus_bank_reject;
     wire [           BANK_W-1:0] fus_ldl_bank_value;
     wire [               FW-1:0] fus_fb_speed;
     wire [               FW-1:0] fus_fb_yaw;
@@ -180,7 +189,7 @@ module hem_fusion (
     wire                         fus_predicted;
     wire                         fus_open;
     wire                         fus_mon_prior;
-    wire [          COUNT_W-1:0] fus_used_count;
+    wire [     HEM_SENSOR_W-1:0] fus_used_count;
 
     // Calibration reference of a candidate
     // The monitor reads only its own temporaries from the bank
@@ -221,6 +230,8 @@ module hem_fusion (
         .ref_sensor      (ref_sensor),
         .ref_usable      (ref_usable),
         .ref_vel         (ref_vel),
+        .ref_prior_rej   (hyp_ref_prior_rej),
+        .ref_prior_conf  (hyp_ref_prior_conf),
         .fus_ref_vertical(fus_ref_vertical),
         .fus_idle        (fus_idle),
         .fus_free        (fus_free),
@@ -260,6 +271,7 @@ module hem_fusion (
         .fus_mon_publish (fus_mon_publish),
         .fus_mon_prior   (fus_mon_prior),
         .fus_clear       (fus_clear),
+        .fus_clear_reject(fus_clear_reject),
         .fus_prog_start  (fus_prog_start),
         .fus_prog_entry  (fus_prog_entry),
         .fus_prog_sensor (fus_prog_sensor),
@@ -267,8 +279,10 @@ module hem_fusion (
         .fus_acc_start   (fus_acc_start),
         .fus_acc_sensor  (fus_acc_sensor),
         .fus_acc_bank    (fus_acc_bank),
+        .fus_acc_reject  (fus_acc_reject),
         .fus_ldl_start   (fus_ldl_start),
         .fus_ldl_bank    (fus_ldl_bank),
+        .fus_ldl_reject  (fus_ldl_reject),
         .fus_ldl_inverse (fus_ldl_inverse),
         .fus_held        (fus_held),
         .fus_status      (fus_status),
@@ -291,7 +305,9 @@ module hem_fusion (
         .fus_acc_start      (fus_acc_start),
         .fus_acc_sensor     (fus_acc_sensor),
         .fus_acc_bank       (fus_acc_bank),
+        .fus_acc_reject     (fus_acc_reject),
         .fus_clear          (fus_clear),
+        .fus_clear_reject   (fus_clear_reject),
         .fus_capture        (ref_done && ref_sensor < reg_sensor_count),
         .fus_capture_sensor (ref_sensor),
         .ref_info           (ref_info),
@@ -310,6 +326,7 @@ module hem_fusion (
         .fus_free           (fus_free),
         .fus_bank0          (fus_bank0),
         .fus_bank1          (fus_bank1),
+        .fus_bank_reject    (fus_bank_reject),
         .fus_fb_speed       (fus_fb_speed),
         .fus_fb_yaw         (fus_fb_yaw),
         .fus_twist          (fus_twist),
@@ -317,8 +334,8 @@ module hem_fusion (
         .fus_mon_error      (fus_mon_error)
     );
 
-    // Solve engine
-    assign fus_ldl_bank_value = fus_ldl_bank ? fus_bank1 : fus_bank0;
+    // Solve engine, the twist from the group that won the prior vote
+    assign fus_ldl_bank_value = fus_ldl_reject ? fus_bank_reject : fus_ldl_bank ? fus_bank1 : fus_bank0;
     assign fus_fallback = reg_prior_valid
         ? {{FW{1'b0}}, fus_fb_yaw, {FW{1'b0}}, {FW{1'b0}}, fus_fb_speed} : {(HEM_LDL_MAX_N * FW) {1'b0}};
 
@@ -391,6 +408,7 @@ module hem_fusion (
         .reg_sensor_count(reg_sensor_count),
         .reg_prior_valid (reg_prior_valid),
         .fus_usable      (fus_usable),
+        .fus_used_count  (fus_used_count),
         .fus_mon_flagged (fus_mon_flagged),
         .fus_mon_suspect (fus_mon_suspect),
         .fus_mon_bank    (fus_mon_bank),
@@ -402,7 +420,6 @@ module hem_fusion (
         .fus_pair_advance(fus_pair_advance),
         .fus_pair_suspect(fus_pair_suspect),
         .fus_sum_step    (fus_sum_step),
-        .fus_used_count  (fus_used_count),
         .fus_mon_run     (fus_mon_run),
         .fus_first_pair  (fus_first_pair),
         .fus_next_pair   (fus_next_pair),

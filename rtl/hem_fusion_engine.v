@@ -10,7 +10,9 @@ module hem_fusion_engine (
     fus_acc_start,
     fus_acc_sensor,
     fus_acc_bank,
+    fus_acc_reject,
     fus_clear,
+    fus_clear_reject,
     fus_capture,
     fus_capture_sensor,
     ref_info,
@@ -29,6 +31,7 @@ module hem_fusion_engine (
     fus_free,
     fus_bank0,
     fus_bank1,
+    fus_bank_reject,
     fus_fb_speed,
     fus_fb_yaw,
     fus_twist,
@@ -75,7 +78,9 @@ module hem_fusion_engine (
     input wire fus_acc_start;
     input wire [HEM_SENSOR_W-1:0] fus_acc_sensor;
     input wire fus_acc_bank;
+    input wire fus_acc_reject;
     input wire [BANKS-1:0] fus_clear;
+    input wire fus_clear_reject;
 
     // Refiner hand-over
     input wire fus_capture;
@@ -102,6 +107,7 @@ module hem_fusion_engine (
     output wire fus_free;
     output wire [BANK_W-1:0] fus_bank0;
     output wire [BANK_W-1:0] fus_bank1;
+    output wire [BANK_W-1:0] fus_bank_reject;
     output wire [FW-1:0] fus_fb_speed;
     output wire [FW-1:0] fus_fb_yaw;
     output reg [TWIST_W-1:0] fus_twist;
@@ -118,6 +124,8 @@ module hem_fusion_engine (
     reg  [         FUS_INDEX_W-1:0] fus_acc_index;
     reg  [        HEM_SENSOR_W-1:0] fus_acc_run_sensor;
     reg                             fus_acc_run_bank;
+    reg                             fus_acc_run_reject;
+    wire [          FUS_KIND_W-1:0] fus_acc_kind;
     wire                            fus_busy;
     wire                            fus_issue;
     wire [          FUS_UNIT_W-1:0] fus_issue_unit;
@@ -199,6 +207,7 @@ module hem_fusion_engine (
             fus_acc_index      <= {FUS_INDEX_W{1'b0}};
             fus_acc_run_sensor <= {HEM_SENSOR_W{1'b0}};
             fus_acc_run_bank   <= 1'b0;
+            fus_acc_run_reject <= 1'b0;
         end else begin
             if (fus_prog_start) begin
                 fus_prog_run   <= 1'b1;
@@ -218,6 +227,7 @@ module hem_fusion_engine (
                 fus_acc_index      <= {FUS_INDEX_W{1'b0}};
                 fus_acc_run_sensor <= fus_acc_sensor;
                 fus_acc_run_bank   <= fus_acc_bank;
+                fus_acc_run_reject <= fus_acc_reject;
             end else if (fus_acc_run) begin
                 fus_acc_index <= fus_acc_index + {{(FUS_INDEX_W - 1) {1'b0}}, 1'b1};
                 if (fus_acc_index == LAST_ENTRY) begin
@@ -235,10 +245,11 @@ module hem_fusion_engine (
     assign fus_idle = !fus_busy && fus_free;
     assign fus_issue = fus_acc_run || (fus_prog_run && !(fus_instr_wait && fus_busy)
         && !(fus_issue_unit == U_RECIP && !fus_recip_ready));
+    assign fus_acc_kind = fus_acc_run_reject ? K_REJ : K_ACC;
     assign fus_issue_unit = fus_acc_run ? U_ADD : fus_instr[FUS_INSTR_W-1-:FUS_UNIT_W];
-    assign fus_issue_a = fus_acc_run ? {K_ACC, fus_acc_index} : fus_instr[FUS_A_LSB+:FUS_CODE_W];
+    assign fus_issue_a = fus_acc_run ? {fus_acc_kind, fus_acc_index} : fus_instr[FUS_A_LSB+:FUS_CODE_W];
     assign fus_issue_b = fus_acc_run ? {K_CS, fus_acc_index} : fus_instr[FUS_B_LSB+:FUS_CODE_W];
-    assign fus_issue_dst = fus_acc_run ? {K_ACC, fus_acc_index} : fus_instr[FUS_DST_LSB+:FUS_CODE_W];
+    assign fus_issue_dst = fus_acc_run ? {fus_acc_kind, fus_acc_index} : fus_instr[FUS_DST_LSB+:FUS_CODE_W];
     assign fus_issue_neg = !fus_acc_run && fus_instr[F_NEG_BIT];
     assign fus_issue_sensor = fus_acc_run ? fus_acc_run_sensor : fus_run_sensor;
     assign fus_issue_bank = fus_acc_run ? fus_acc_run_bank : fus_run_bank;
@@ -336,6 +347,7 @@ module hem_fusion_engine (
         .fus_capture_info   (ref_info),
         .fus_capture_infovec(ref_infovec),
         .fus_clear          (fus_clear),
+        .fus_clear_reject   (fus_clear_reject),
         .fus_wb_valid       (fus_wb_valid),
         .fus_wb_tag         (fus_wb_tag),
         .fus_wb_value       (fus_wb_value),
@@ -350,6 +362,7 @@ module hem_fusion_engine (
         .fus_operand_b      (fus_operand_b),
         .fus_bank0          (fus_bank0),
         .fus_bank1          (fus_bank1),
+        .fus_bank_reject    (fus_bank_reject),
         .fus_fb_speed       (fus_fb_speed),
         .fus_fb_yaw         (fus_fb_yaw)
     );

@@ -6,6 +6,7 @@ module hem_fusion_pairs (
     reg_sensor_count,
     reg_prior_valid,
     fus_usable,
+    fus_used_count,
     fus_mon_flagged,
     fus_mon_suspect,
     fus_mon_bank,
@@ -17,7 +18,6 @@ module hem_fusion_pairs (
     fus_pair_advance,
     fus_pair_suspect,
     fus_sum_step,
-    fus_used_count,
     fus_mon_run,
     fus_first_pair,
     fus_next_pair,
@@ -48,6 +48,7 @@ module hem_fusion_pairs (
 
     // Sensors of the frame and the monitor's choice
     input wire [S-1:0] fus_usable;
+    input wire [COUNT_W-1:0] fus_used_count;
     input wire [S-1:0] fus_mon_flagged;
     input wire [HEM_SENSOR_W-1:0] fus_mon_suspect;
     input wire fus_mon_bank;
@@ -63,7 +64,6 @@ module hem_fusion_pairs (
     input wire fus_sum_step;
 
     // Run condition of the monitor
-    output wire [COUNT_W-1:0] fus_used_count;
     output reg fus_mon_run;
 
     // Pair and prediction set
@@ -104,20 +104,6 @@ module hem_fusion_pairs (
     wire [     HEM_SENSOR_W-1:0] fus_after_new;
     wire [     HEM_SENSOR_W-1:0] fus_next_left;
     wire [     HEM_SENSOR_W-1:0] fus_next_sensor;
-
-    assign fus_used_count = popcount(fus_usable);
-
-    // Count the usable sensors
-    function [COUNT_W-1:0] popcount;
-        input [S-1:0] mask;
-        integer bit_index;
-        begin
-            popcount = {COUNT_W{1'b0}};
-            for (bit_index = 0; bit_index < S; bit_index = bit_index + 1) begin
-                popcount = popcount + {{(COUNT_W - 1) {1'b0}}, mask[bit_index]};
-            end
-        end
-    endfunction
 
     // Find the first pair of usable sensors, and the pair after the one in the sum bank
     assign {fus_first_found, fus_first_left} = first_set(fus_usable);

@@ -11,6 +11,8 @@ module hem_fusion_seq (
     ref_sensor,
     ref_usable,
     ref_vel,
+    ref_prior_rej,
+    ref_prior_conf,
     fus_ref_vertical,
     fus_idle,
     fus_free,
@@ -50,6 +52,7 @@ module hem_fusion_seq (
     fus_mon_publish,
     fus_mon_prior,
     fus_clear,
+    fus_clear_reject,
     fus_prog_start,
     fus_prog_entry,
     fus_prog_sensor,
@@ -57,8 +60,10 @@ module hem_fusion_seq (
     fus_acc_start,
     fus_acc_sensor,
     fus_acc_bank,
+    fus_acc_reject,
     fus_ldl_start,
     fus_ldl_bank,
+    fus_ldl_reject,
     fus_ldl_inverse,
     fus_held,
     fus_status,
@@ -122,6 +127,8 @@ module hem_fusion_seq (
     input wire [HEM_VEL3_W-1:0] ref_vel;
     // slang lint_on unused-port
     /* verilator lint_on UNUSEDSIGNAL */
+    input wire ref_prior_rej;
+    input wire ref_prior_conf;
     input wire fus_ref_vertical;
 
     // Engines
@@ -138,7 +145,7 @@ module hem_fusion_seq (
     input wire fus_ahead;
 
     // Pairs and prediction sets
-    input wire [COUNT_W-1:0] fus_used_count;
+    output wire [COUNT_W-1:0] fus_used_count;
     input wire fus_mon_run;
     input wire fus_first_pair;
     input wire fus_next_pair;
@@ -175,6 +182,7 @@ module hem_fusion_seq (
 
     // Engine requests
     output reg [BANKS-1:0] fus_clear;
+    output reg fus_clear_reject;
     output reg fus_prog_start;
     output reg [FUS_PC_W-1:0] fus_prog_entry;
     output reg [HEM_SENSOR_W-1:0] fus_prog_sensor;
@@ -182,10 +190,12 @@ module hem_fusion_seq (
     output reg fus_acc_start;
     output reg [HEM_SENSOR_W-1:0] fus_acc_sensor;
     output reg fus_acc_bank;
+    output reg fus_acc_reject;
 
     // Solve requests
     output reg fus_ldl_start;
     output reg fus_ldl_bank;
+    output reg fus_ldl_reject;
     output reg fus_ldl_inverse;
     output reg [HEM_LDL_MAX_N-1:0] fus_held;
 
@@ -205,6 +215,14 @@ module hem_fusion_seq (
     reg  [          STATE_W-1:0] fus_sums_return;
     reg  [                S-1:0] fus_arrived;
     reg  [                S-1:0] fus_vertical;
+    reg  [                S-1:0] fus_rejected;
+    reg  [                S-1:0] fus_confirmed;
+    reg                          fus_vote_reject;
+    wire [                S-1:0] fus_members;
+    wire [          COUNT_W-1:0] fus_member_count;
+    wire [          COUNT_W-1:0] fus_reject_count;
+    wire [            COUNT_W:0] fus_confirm_twice;
+    wire [(1<<HEM_SENSOR_W)-1:0] fus_rejected_pad;
     wire [(1<<HEM_SENSOR_W)-1:0] fus_arrived_pad;
     wire [(1<<HEM_SENSOR_W)-1:0] fus_usable_pad;
     reg  [     HEM_SENSOR_W-1:0] fus_next;
@@ -216,8 +234,24 @@ module hem_fusion_seq (
     wire [    HEM_LDL_MAX_N-1:0] fus_others_held;
     wire [    HEM_LDL_MAX_N-1:0] fus_fixed;
 
-    // Hold vz and pitch rate in 2-D, and in 3-D when no sensor of the sum sees vertically
-    assign fus_twist_held = reg_mode_3d && (|(fus_usable & fus_vertical)) ? NO_STATES : HELD_2D;
+    // Count the usable sensors and the prior vote
+    // The vote is registered. The last sensor's flags settle at least two cycles ahead of ST_SOLVE.
+    assign fus_used_count = popcount(fus_usable);
+    assign fus_reject_count = popcount(fus_usable & fus_rejected);
+    assign fus_confirm_twice = {popcount(fus_usable & fus_confirmed), 1'b0};
+    assign fus_members = fus_usable & (fus_vote_reject ? fus_rejected : ~fus_rejected);
+    assign fus_member_count = popcount(fus_members);
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            fus_vote_reject <= 1'b0;
+        end else begin
+            fus_vote_reject <= {1'b0, fus_reject_count} > fus_confirm_twice;
+        end
+    end
+
+    // Hold vz and pitch rate in 2-D, and in 3-D when no sensor of the twist sees vertically
+    assign fus_twist_held = reg_mode_3d && (|(fus_members & fus_vertical)) ? NO_STATES : HELD_2D;
     assign fus_others_held = reg_mode_3d && (|(fus_vertical & fus_pair_members)) ? NO_STATES : HELD_2D;
     assign fus_fixed = fus_ldl_failed | (reg_mode_3d ? fus_held : NO_STATES);
 
@@ -233,16 +267,22 @@ module hem_fusion_seq (
                     fus_arrived[sensor] <= 1'b0;
                     fus_usable[sensor] <= 1'b0;
                     fus_vertical[sensor] <= 1'b0;
+                    fus_rejected[sensor] <= 1'b0;
+                    fus_confirmed[sensor] <= 1'b0;
                     fus_vx[sensor*HEM_VEL_W+:HEM_VEL_W] <= {HEM_VEL_W{1'b0}};
                     fus_vy[sensor*HEM_VEL_W+:HEM_VEL_W] <= {HEM_VEL_W{1'b0}};
                 end else if (frm_commit) begin
                     fus_arrived[sensor]  <= 1'b0;
                     fus_usable[sensor]   <= 1'b0;
                     fus_vertical[sensor] <= 1'b0;
+                    fus_rejected[sensor] <= 1'b0;
+                    fus_confirmed[sensor] <= 1'b0;
                 end else if (ref_done && ref_sensor == SENSOR && SENSOR < reg_sensor_count) begin
                     fus_arrived[sensor] <= 1'b1;
                     fus_usable[sensor] <= ref_usable;
                     fus_vertical[sensor] <= fus_ref_vertical;
+                    fus_rejected[sensor] <= ref_prior_rej;
+                    fus_confirmed[sensor] <= ref_prior_conf;
                     fus_vx[sensor*HEM_VEL_W+:HEM_VEL_W] <= ref_vel[0+:HEM_VEL_W];
                     fus_vy[sensor*HEM_VEL_W+:HEM_VEL_W] <= ref_vel[HEM_VEL_W+:HEM_VEL_W];
                 end
@@ -253,6 +293,7 @@ module hem_fusion_seq (
     // Pad the masks to every sensor number
     assign fus_arrived_pad = {{((1 << HEM_SENSOR_W) - S) {1'b0}}, fus_arrived};
     assign fus_usable_pad  = {{((1 << HEM_SENSOR_W) - S) {1'b0}}, fus_usable};
+    assign fus_rejected_pad = {{((1 << HEM_SENSOR_W) - S) {1'b0}}, fus_rejected};
 
     // Sequence the frame
     always @(posedge clk or negedge rst_n) begin
@@ -275,6 +316,7 @@ module hem_fusion_seq (
             fus_mon_publish <= 1'b0;
             fus_mon_prior   <= 1'b0;
             fus_clear       <= 2'b00;
+            fus_clear_reject <= 1'b0;
             fus_prog_start  <= 1'b0;
             fus_prog_entry  <= {FUS_PC_W{1'b0}};
             fus_prog_sensor <= {HEM_SENSOR_W{1'b0}};
@@ -282,8 +324,10 @@ module hem_fusion_seq (
             fus_acc_start   <= 1'b0;
             fus_acc_sensor  <= {HEM_SENSOR_W{1'b0}};
             fus_acc_bank    <= 1'b0;
+            fus_acc_reject  <= 1'b0;
             fus_ldl_start   <= 1'b0;
             fus_ldl_bank    <= 1'b0;
+            fus_ldl_reject  <= 1'b0;
             fus_ldl_inverse <= 1'b0;
             fus_ldl_seen    <= 1'b0;
             fus_held        <= NO_STATES;
@@ -296,6 +340,7 @@ module hem_fusion_seq (
             fus_mon_choose  <= 1'b0;
             fus_mon_publish <= 1'b0;
             fus_clear       <= 2'b00;
+            fus_clear_reject <= 1'b0;
             fus_ldl_start   <= 1'b0;
 
             fus_prog_start  <= 1'b0;
@@ -310,6 +355,7 @@ module hem_fusion_seq (
                 fus_state     <= ST_SETUP;
                 fus_next      <= {HEM_SENSOR_W{1'b0}};
                 fus_clear     <= 2'b01;
+                fus_clear_reject <= 1'b1;
                 fus_mon_prior <= 1'b0;
             end else begin
                 case (fus_state)
@@ -346,6 +392,7 @@ module hem_fusion_seq (
                             fus_acc_start  <= 1'b1;
                             fus_acc_sensor <= fus_next;
                             fus_acc_bank   <= 1'b0;
+                            fus_acc_reject <= fus_rejected_pad[fus_next];
                             fus_state      <= ST_FUSE_ADD;
                         end
                     end
@@ -362,6 +409,7 @@ module hem_fusion_seq (
                             fus_ldl_start   <= 1'b1;
                             fus_ldl_seen    <= 1'b0;
                             fus_ldl_bank    <= 1'b0;
+                            fus_ldl_reject  <= fus_vote_reject;
                             fus_ldl_inverse <= 1'b1;
                             fus_held        <= fus_twist_held;
                             fus_sums_return <= ST_WAIT_TWIST;
@@ -386,6 +434,7 @@ module hem_fusion_seq (
                                 fus_acc_start  <= 1'b1;
                                 fus_acc_sensor <= fus_sum_sensor;
                                 fus_acc_bank   <= fus_sum_bank;
+                                fus_acc_reject <= 1'b0;
                             end
                         end
                     end
@@ -393,10 +442,10 @@ module hem_fusion_seq (
                         if (fus_ldl_seen && fus_idle) begin
                             fus_degenerate <= fus_fixed != NO_STATES;
                             fus_status <= {WORD_W{1'b0}};
-                            fus_status[TWS_VALID_BIT] <= fus_used_count != {COUNT_W{1'b0}};
+                            fus_status[TWS_VALID_BIT] <= fus_member_count != {COUNT_W{1'b0}};
                             fus_status[TWS_FIT3D_BIT] <= reg_mode_3d;
                             fus_status[TWS_COUNT_MSB:TWS_COUNT_LSB] <= reg_sensor_count;
-                            fus_status[TWS_FUSED_MSB:TWS_FUSED_LSB] <= fus_used_count;
+                            fus_status[TWS_FUSED_MSB:TWS_FUSED_LSB] <= fus_member_count;
                             fus_status[TWS_FIXED_MSB:TWS_FIXED_LSB] <= fus_fixed;
                             fus_prog_start <= 1'b1;
                             fus_prog_entry <= P_CONVERT;
@@ -420,6 +469,7 @@ module hem_fusion_seq (
                             fus_ldl_start   <= 1'b1;
                             fus_ldl_seen    <= 1'b0;
                             fus_ldl_bank    <= fus_mon_bank;
+                            fus_ldl_reject  <= 1'b0;
                             fus_ldl_inverse <= 1'b0;
                             fus_held        <= fus_others_held;
                             fus_sums_return <= ST_WAIT_MON;
@@ -534,6 +584,18 @@ module hem_fusion_seq (
             end
         end
     end
+
+    // Count the set bits of a sensor mask
+    function [COUNT_W-1:0] popcount;
+        input [S-1:0] mask;
+        integer bit_index;
+        begin
+            popcount = {COUNT_W{1'b0}};
+            for (bit_index = 0; bit_index < S; bit_index = bit_index + 1) begin
+                popcount = popcount + {{(COUNT_W - 1) {1'b0}}, mask[bit_index]};
+            end
+        end
+    endfunction
 
     // Steps that move the pair, its prediction set or the summing position
     assign fus_pair_take = !frm_commit && fus_state == ST_COLLECT && fus_idle && fus_next == reg_sensor_count;

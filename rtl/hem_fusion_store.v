@@ -8,6 +8,7 @@ module hem_fusion_store (
     fus_capture_info,
     fus_capture_infovec,
     fus_clear,
+    fus_clear_reject,
     fus_wb_valid,
     fus_wb_tag,
     fus_wb_value,
@@ -22,6 +23,7 @@ module hem_fusion_store (
     fus_operand_b,
     fus_bank0,
     fus_bank1,
+    fus_bank_reject,
     fus_fb_speed,
     fus_fb_yaw
 );
@@ -54,6 +56,7 @@ module hem_fusion_store (
 
     // Bank clears, bit b clears bank b
     input wire [BANKS-1:0] fus_clear;
+    input wire fus_clear_reject;
 
     // Result write-back, one port per arithmetic unit
     input wire [PORTS-1:0] fus_wb_valid;
@@ -74,11 +77,13 @@ module hem_fusion_store (
     // Solve inputs
     output wire [BANK_W-1:0] fus_bank0;
     output wire [BANK_W-1:0] fus_bank1;
+    output wire [BANK_W-1:0] fus_bank_reject;
     output reg [FW-1:0] fus_fb_speed;
     output reg [FW-1:0] fus_fb_yaw;
 
     reg [    S*BANK_W-1:0] fus_cs;
     reg [BANKS*BANK_W-1:0] fus_acc;
+    reg [      BANK_W-1:0] fus_reject;
     reg [          FW-1:0] fus_min_speed;
 
     // Sensor contributions
@@ -160,6 +165,32 @@ module hem_fusion_store (
                 end
             end
         end
+
+        // Twist sums of the sensors that rejected the prior
+        for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_reject
+            localparam [FUS_CODE_W-1:0] CODE = {K_REJ, entry[FUS_INDEX_W-1:0]};
+            reg [PORTS-1:0] hit;
+            integer port;
+
+            always @(*) begin
+                for (port = 0; port < PORTS; port = port + 1) begin
+                    hit[port] = fus_wb_valid[port]
+                        && fus_wb_tag[port*TAG_W+1+HEM_SENSOR_W+:FUS_CODE_W] == CODE;
+                end
+            end
+
+            always @(posedge clk) begin
+                if (fus_clear_reject) begin
+                    fus_reject[entry*FW+:FW] <= {FW{1'b0}};
+                end else begin
+                    for (port = 0; port < PORTS; port = port + 1) begin
+                        if (hit[port]) begin
+                            fus_reject[entry*FW+:FW] <= fus_wb_value[port*FW+:FW];
+                        end
+                    end
+                end
+            end
+        end
     endgenerate
 
     // Converted register values
@@ -187,6 +218,7 @@ module hem_fusion_store (
 
     assign fus_bank0 = fus_acc[0+:BANK_W];
     assign fus_bank1 = fus_acc[BANK_W+:BANK_W];
+    assign fus_bank_reject = fus_reject;
 
     // Select one entry of a row of values
     function [FW-1:0] pick;
@@ -227,6 +259,9 @@ module hem_fusion_store (
                 K_ACC: begin
                     row = bank ? fus_acc[BANK_W+:BANK_W] : fus_acc[0+:BANK_W];
                     operand = pick(row, index, ENTRIES);
+                end
+                K_REJ: begin
+                    operand = pick(fus_reject, index, ENTRIES);
                 end
                 K_X: begin
                     row[0+:HEM_LDL_MAX_N*FW] = ldl_x;

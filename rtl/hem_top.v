@@ -387,6 +387,8 @@ module hem_top (
     wire [                 HEM_COUNT_W-1:0] hyp_ref_count;
     wire [                  HEM_VEL3_W-1:0] hyp_ref_vel;
     wire [                  HEM_VEL3_W-1:0] hyp_ref_fallback;
+    wire                                    hyp_ref_prior_rej;
+    wire                                    hyp_ref_prior_conf;
 
     // Scorer
     wire                                    scr_batch_ready;
@@ -1169,7 +1171,9 @@ module hem_top (
         .hyp_ref_3d        (hyp_ref_3d),
         .hyp_ref_count     (hyp_ref_count),
         .hyp_ref_vel       (hyp_ref_vel),
-        .hyp_ref_fallback  (hyp_ref_fallback)
+        .hyp_ref_fallback  (hyp_ref_fallback),
+        .hyp_ref_prior_rej (hyp_ref_prior_rej),
+        .hyp_ref_prior_conf(hyp_ref_prior_conf)
     );
 
     hem_scorer u_scorer (
@@ -1256,6 +1260,8 @@ module hem_top (
         .ref_vel         (ref_vel),
         .ref_info        (ref_info),
         .ref_infovec     (ref_infovec),
+        .hyp_ref_prior_rej (hyp_ref_prior_rej),
+        .hyp_ref_prior_conf(hyp_ref_prior_conf),
         .fus_done        (fus_done),
         .fus_twist       (fus_twist),
         .fus_cov         (fus_cov),

@@ -10,6 +10,9 @@ module hem_fusion_chk #(
     input logic             reg_prior_valid,
     input logic             ref_done,
     input logic [      2:0] ref_sensor,
+    input logic             ref_usable,
+    input logic             hyp_ref_prior_rej,
+    input logic             hyp_ref_prior_conf,
     input logic             fus_done,
     input logic [ 5*32-1:0] fus_twist,
     input logic [15*32-1:0] fus_cov,
@@ -27,6 +30,12 @@ module hem_fusion_chk #(
     input logic             fus_ldl_start,
     input logic             fus_ldl_ready,
     input logic             fus_ldl_done,
+    input logic             fus_ldl_inverse,
+    input logic             fus_ldl_reject,
+    input logic             fus_acc_start,
+    input logic [      2:0] fus_acc_sensor,
+    input logic             fus_acc_bank,
+    input logic             fus_acc_reject,
     input logic [      4:0] fus_held,
     input logic             fus_mon_prior,
     input logic [    S-1:0] fus_usable,
@@ -40,6 +49,7 @@ module hem_fusion_chk #(
 );
 
   localparam logic [4:0] ST_IDLE = 5'd0;
+  localparam logic [4:0] ST_FUSE_ADD = 5'd4;
   localparam logic [4:0] ST_POST = 5'd11;
   localparam logic [4:0] ST_RECIP = 5'd12;
   localparam logic [4:0] ST_NEXT = 5'd13;
@@ -52,11 +62,62 @@ module hem_fusion_chk #(
   logic [S-1:0] written;
   int usable_count;
   bit references_held;
+  logic [S-1:0] vote_usable;
+  logic [S-1:0] vote_rejected;
+  logic [S-1:0] vote_confirmed;
+  logic [S-1:0] summed_keep;
+  logic [S-1:0] summed_reject;
+  logic [S-1:0] twist_members;
+  int reject_count;
+  int confirm_count;
+  int member_count;
+  bit vote_reject;
 
   // Count the usable sensors
   always_comb begin
     usable_count = 0;
     for (int s = 0; s < S; s++) usable_count += int'(fus_usable[s]);
+  end
+
+  // Count the prior vote from the hand-overs
+  always_comb begin
+    reject_count  = 0;
+    confirm_count = 0;
+    for (int s = 0; s < S; s++) begin
+      reject_count += int'(vote_usable[s] && vote_rejected[s]);
+      confirm_count += int'(vote_usable[s] && vote_confirmed[s]);
+    end
+    vote_reject   = reject_count > 2 * confirm_count;
+    twist_members = vote_usable & (vote_reject ? vote_rejected : ~vote_rejected);
+    member_count  = 0;
+    for (int s = 0; s < S; s++) member_count += int'(twist_members[s]);
+  end
+
+  // Note each sensor's vote and the twist sum it entered
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vote_usable    <= '0;
+      vote_rejected  <= '0;
+      vote_confirmed <= '0;
+      summed_keep    <= '0;
+      summed_reject  <= '0;
+    end else if (frm_commit) begin
+      vote_usable    <= '0;
+      vote_rejected  <= '0;
+      vote_confirmed <= '0;
+      summed_keep    <= '0;
+      summed_reject  <= '0;
+    end else begin
+      if (ref_done && ref_sensor < reg_sensor_count) begin
+        vote_usable[ref_sensor]    <= ref_usable;
+        vote_rejected[ref_sensor]  <= hyp_ref_prior_rej;
+        vote_confirmed[ref_sensor] <= hyp_ref_prior_conf;
+      end
+      if (fus_acc_start && fus_state == ST_FUSE_ADD) begin
+        if (fus_acc_reject) summed_reject[fus_acc_sensor] <= 1'b1;
+        else summed_keep[fus_acc_sensor] <= 1'b1;
+      end
+    end
   end
 
   // Track the frame
@@ -108,6 +169,44 @@ module hem_fusion_chk #(
         && (!fus_cal_vert[s] || fus_cal_kind[2*s+:2] == 2'd1))
     else $error("hem_fusion_chk: reference of sensor %0d malformed in %m", s);
   end
+
+  // Each usable sensor enters the sum of its own group, once, and a confirming sensor keeps the prior
+  a_group_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) fus_acc_start && fus_state == ST_FUSE_ADD |->
+      !fus_acc_bank && vote_usable[fus_acc_sensor] && fus_acc_reject == vote_rejected[fus_acc_sensor]
+      && !summed_keep[fus_acc_sensor] && !summed_reject[fus_acc_sensor])
+  else $error("hem_fusion_chk: sensor %0d summed into the wrong group in %m", fus_acc_sensor);
+
+  a_confirm_keeps :
+  assert property (@(posedge clk) disable iff (!rst_n) (vote_confirmed & vote_rejected) == '0)
+  else $error("hem_fusion_chk: a sensor both confirms and rejects the prior in %m");
+
+  a_monitor_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) fus_acc_start && fus_state != ST_FUSE_ADD |->
+      !fus_acc_reject)
+  else $error("hem_fusion_chk: monitor sum written to the reject group in %m");
+
+  // The twist is solved from exactly one group, the one the vote chose
+  a_twist_group :
+  assert property (@(posedge clk) disable iff (!rst_n) fus_ldl_start && fus_ldl_inverse |->
+      fus_ldl_reject == vote_reject && summed_keep == (vote_usable & ~vote_rejected)
+      && summed_reject == (vote_usable & vote_rejected))
+  else
+    $error(
+        "hem_fusion_chk: twist group wrong, reject %0d confirm %0d, keep sums %b, reject sums %b in %m",
+        reject_count, confirm_count, summed_keep, summed_reject
+    );
+
+  a_monitor_group :
+  assert property (@(posedge clk) disable iff (!rst_n) fus_ldl_start && !fus_ldl_inverse |->
+      !fus_ldl_reject)
+  else $error("hem_fusion_chk: monitor solve read the reject group in %m");
+
+  a_twist_count :
+  assert property (@(posedge clk) disable iff (!rst_n) fus_done |->
+      fus_status[14:12] == 3'(member_count) && fus_status[0] == (member_count != 0))
+  else $error("hem_fusion_chk: TWIST_STATUS counts %0d sensors, the vote chose %0d in %m",
+              fus_status[14:12], member_count);
 
   // One fus_done per frame, after the last refiner result
   a_done_once :
@@ -240,6 +339,9 @@ bind hem_fusion hem_fusion_chk #(
     .reg_prior_valid (reg_prior_valid),
     .ref_done        (ref_done),
     .ref_sensor      (ref_sensor),
+    .ref_usable      (ref_usable),
+    .hyp_ref_prior_rej(hyp_ref_prior_rej),
+    .hyp_ref_prior_conf(hyp_ref_prior_conf),
     .fus_done        (fus_done),
     .fus_twist       (fus_twist),
     .fus_cov         (fus_cov),
@@ -257,6 +359,12 @@ bind hem_fusion hem_fusion_chk #(
     .fus_ldl_start   (fus_ldl_start),
     .fus_ldl_ready   (fus_ldl_ready),
     .fus_ldl_done    (fus_ldl_done),
+    .fus_ldl_inverse (fus_ldl_inverse),
+    .fus_ldl_reject  (fus_ldl_reject),
+    .fus_acc_start   (fus_acc_start),
+    .fus_acc_sensor  (fus_acc_sensor),
+    .fus_acc_bank    (fus_acc_bank),
+    .fus_acc_reject  (fus_acc_reject),
     .fus_held        (fus_held),
     .fus_mon_prior   (fus_mon_prior),
     .fus_usable      (fus_usable),

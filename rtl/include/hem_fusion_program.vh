@@ -29,6 +29,7 @@ localparam [FUS_KIND_W-1:0] K_P = 3'd3;
 localparam [FUS_KIND_W-1:0] K_MISC = 3'd4;
 localparam [FUS_KIND_W-1:0] K_OUT = 3'd5;
 localparam [FUS_KIND_W-1:0] K_FIX = 3'd6;
+localparam [FUS_KIND_W-1:0] K_REJ = 3'd7;
 
 // Instruction flags and their bits
 localparam [FUS_FLAGS_W-1:0] F_NONE = 3'b000;

@@ -361,6 +361,59 @@ def calibration_frames(rng):
     return frames
 
 
+def vote_frames(rng):
+    """Frames of the prior vote, each sensor confirming (c), keeping (k) or rejecting (r) the prior.
+
+    A sensor marked l is not usable. The twist takes the rejecting sensors only when
+    they outnumber twice the confirming ones.
+    """
+    frames = []
+    cases = (
+        ("ccrccc", 0), ("ccrccc", 1), ("kkrkkk", 0), ("kkrkkk", 1), ("rrkkkk", 1), ("rrckkk", 0),
+        ("rrrckk", 1), ("rrrcck", 0), ("rrrrrr", 1), ("r", 0), ("r", 1), ("rk", 0), ("rlc", 1),
+        ("lrrlcl", 1), ("krlrkr", 0), ("rrrrrc", 1),
+    )
+    for index, (roles, fit3d) in enumerate(cases):
+        frame = Frame(f"vote {roles} {'3d' if fit3d else '2d'} {index}", fit3d=fit3d, count=len(roles),
+                      prior_valid=1, prior_speed=rng.randrange(0, 40000), prior_yaw=rng.randrange(-3000, 3000),
+                      alpha_shift=2)
+        usable = [sensor < len(roles) and roles[sensor] != "l" for sensor in range(SENSORS)]
+        two_d = [rng.random() < 0.3 for _ in range(SENSORS)]
+        fill_sensors(frame, rng, random_twist(rng, fit3d), usable=usable, two_d=two_d)
+        for sensor, role in enumerate(roles):
+            frame.sensors[sensor]["prior_rejected"] = role == "r"
+            frame.sensors[sensor]["prior_confirmed"] = role == "c"
+        frames.append(frame)
+
+    # Vertical information only in the group left out, so vz and pitch rate are held
+    for roles in ("rrkc", "rrrk"):
+        frame = Frame(f"vote vertical {roles}", fit3d=1, count=4, prior_valid=1, prior_speed=25600)
+        two_d = [role != "r" for role in roles] + [False, False]
+        fill_sensors(frame, rng, random_twist(rng, 1), two_d=two_d)
+        for sensor, role in enumerate(roles):
+            frame.sensors[sensor]["prior_rejected"] = role == "r"
+            frame.sensors[sensor]["prior_confirmed"] = role == "c"
+        frames.append(frame)
+
+    # Random votes
+    for index in range(10):
+        count = rng.randrange(1, SENSORS + 1)
+        roles = "".join(rng.choice("ccckkrrrl") for _ in range(count))
+        fit3d = rng.randrange(2)
+        frame = Frame(f"vote random {roles} {index}", fit3d=fit3d, count=count, prior_valid=1,
+                      prior_speed=rng.randrange(-20000, 40000), prior_yaw=rng.randrange(-9000, 9000),
+                      alpha_shift=rng.randrange(16))
+        usable = [sensor < count and roles[sensor] != "l" for sensor in range(SENSORS)]
+        fill_sensors(frame, rng, random_twist(rng, fit3d), usable=usable,
+                     yaw_errors=[rng.uniform(-2, 2) for _ in range(SENSORS)],
+                     two_d=[rng.random() < 0.2 for _ in range(SENSORS)])
+        for sensor, role in enumerate(roles):
+            frame.sensors[sensor]["prior_rejected"] = role in "rl" and rng.random() < 0.9
+            frame.sensors[sensor]["prior_confirmed"] = role == "c"
+        frames.append(frame)
+    return frames
+
+
 def value_hex(value):
     return f"{emf.pack(value):011x}"
 
@@ -381,6 +434,7 @@ def main():
     lines = []
     updates = 0
     reference_counts = [0] * 4
+    vote_counts = [0, 0]
     boundary_added = False
     index = 0
     while index < len(frames):
@@ -396,6 +450,8 @@ def main():
             reference_counts[kind] += 1
             reference_counts[3] += vertical
         updates += sum(1 for step in result.monitor.values() if step["updated"])
+        if result.members != result.usable:
+            vote_counts[any(frame.sensors[s].get("prior_rejected", False) for s in result.members)] += 1
         lines.append("N " + frame.name.replace(" ", "_"))
         lines.append("F {} {} {} {:05x} {:05x} {} {} {} {}".format(
             frame.fit3d, frame.sensor_count, frame.prior_valid, frame.prior_speed & 0xFFFFF,
@@ -407,8 +463,9 @@ def main():
             entry = frame.sensors[sensor]
             vel = entry["vel"]
             bundle = (vel[0] & 0xFFFFF) | ((vel[1] & 0xFFFFF) << 20) | ((vel[2] & 0xFFFFF) << 40)
-            lines.append("S {} {:015x} {} {}".format(
-                int(entry["usable"]), bundle, " ".join(value_hex(v) for v in entry["info"]),
+            lines.append("S {} {} {} {:015x} {} {}".format(
+                int(entry["usable"]), int(entry.get("prior_rejected", False)),
+                int(entry.get("prior_confirmed", False)), bundle, " ".join(value_hex(v) for v in entry["info"]),
                 " ".join(value_hex(v) for v in entry["infovec"])))
         lines.append("C " + " ".join(f"{v & 0xFFFF:04x}" for v in after_commit))
         lines.append("E {} {} {:08x} {} {:02x} {}".format(
@@ -428,9 +485,12 @@ def main():
             frames += vertical_frames(random.Random(options.seed + 1000))
             frames += centreline_frames(random.Random(options.seed + 2000))
             frames += calibration_frames(random.Random(options.seed + 3000))
+            frames += vote_frames(random.Random(options.seed + 4000))
             boundary_added = True
     (options.out / "fusion_frames.txt").write_text("\n".join(lines) + "\n")
     print(f"fusion_vectors: {len(frames)} frames, {updates} monitor updates, in {options.out}")
+    print(f"fusion_vectors: twist from the keep group in {vote_counts[0]} frames with rejecters, "
+          f"from the reject group in {vote_counts[1]}")
     print("fusion_vectors: references {} none, {} from sensors ({} vertical), {} from the prior".format(
         reference_counts[fusion.KIND_NONE], reference_counts[fusion.KIND_SENSORS], reference_counts[3],
         reference_counts[fusion.KIND_PRIOR]))

@@ -39,6 +39,8 @@ module hem_fusion_tb;
   logic  [                       HEM_VEL3_W-1:0] ref_vel;
   logic  [                   HEM_REF_TRI*FW-1:0] ref_info;
   logic  [                HEM_REF_STATES*FW-1:0] ref_infovec;
+  logic                                          ref_prior_rej;
+  logic                                          ref_prior_conf;
 
   // Outputs
   logic                                          fus_done;
@@ -62,6 +64,8 @@ module hem_fusion_tb;
   logic  [                                 31:0] cfg_word         [ 9];
   logic  [                                 15:0] cfg_mount        [ S] [4];
   logic                                          in_usable        [ S];
+  logic                                          in_prior_rej     [ S];
+  logic                                          in_prior_conf    [ S];
   logic  [                       HEM_VEL3_W-1:0] in_vel           [ S];
   logic  [                               FW-1:0] in_info          [ S] [6];
   logic  [                               FW-1:0] in_infovec       [ S] [3];
@@ -132,6 +136,8 @@ module hem_fusion_tb;
       .ref_vel         (ref_vel),
       .ref_info        (ref_info),
       .ref_infovec     (ref_infovec),
+      .hyp_ref_prior_rej (ref_prior_rej),
+      .hyp_ref_prior_conf(ref_prior_conf),
       .fus_done        (fus_done),
       .fus_twist       (fus_twist),
       .fus_cov         (fus_cov),
@@ -223,6 +229,8 @@ module hem_fusion_tb;
     for (int s = 0; s < S; s++) begin
       void'($fscanf(file, "%s", tag));
       count += $fscanf(file, "%d", in_usable[s]);
+      count += $fscanf(file, "%d", in_prior_rej[s]);
+      count += $fscanf(file, "%d", in_prior_conf[s]);
       count += $fscanf(file, "%h", in_vel[s]);
       for (int i = 0; i < 6; i++) count += $fscanf(file, "%h", in_info[s][i]);
       for (int i = 0; i < 3; i++) count += $fscanf(file, "%h", in_infovec[s][i]);
@@ -247,7 +255,7 @@ module hem_fusion_tb;
       count += $fscanf(file, "%d", want_ref_vert[s]);
       for (int i = 0; i < 3; i++) count += $fscanf(file, "%h", want_ref_pred[s][i]);
     end
-    if (count != 8 + 4 * S + 2 + 11 * S + S + 20 + 3 + S + 22 + 5 * S) begin
+    if (count != 8 + 4 * S + 2 + 13 * S + S + 20 + 3 + S + 22 + 5 * S) begin
       $display("MISMATCH frame %s: %0d fields read", frame_name, count);
       failed++;
       return 1'b0;
@@ -282,6 +290,8 @@ module hem_fusion_tb;
     ref_vel     = {$urandom, $urandom};
     ref_info    = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
     ref_infovec = {$urandom, $urandom, $urandom, $urandom};
+    ref_prior_rej  = 1'($urandom);
+    ref_prior_conf = 1'($urandom);
   endtask
 
   // Pulse the commit and load the frame's configuration
@@ -341,6 +351,8 @@ module hem_fusion_tb;
       ref_done   = 1'b1;
       ref_sensor = HEM_SENSOR_W'(s);
       ref_usable = in_usable[s];
+      ref_prior_rej  = in_prior_rej[s];
+      ref_prior_conf = in_prior_conf[s];
       ref_vel    = in_vel[s];
       for (int i = 0; i < 6; i++) ref_info[i*FW+:FW] = in_info[s][i];
       for (int i = 0; i < 3; i++) ref_infovec[i*FW+:FW] = in_infovec[s][i];
@@ -420,6 +432,8 @@ module hem_fusion_tb;
       ref_done   = 1'b1;
       ref_sensor = HEM_SENSOR_W'(s);
       ref_usable = 1'b1;
+      ref_prior_rej  = 1'b0;
+      ref_prior_conf = 1'b0;
       @(negedge clk);
       ref_done = 1'b0;
     end
