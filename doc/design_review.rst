@@ -1249,3 +1249,87 @@ was reviewed before its RTL was written, against the two engines of release
        exponent for ``CIN``.
      - ``cal_engine_budget`` and ``cal_engine_random`` (calibration) and
        ``kf_engine_random`` (filter) against the generators' interpreters.
+
+Review of the prior vote, the span grids and the pivot floor
+------------------------------------------------------------
+
+Three faults were found by running the block at its ports: a truck that
+fills one radar's view won its fit and entered the twist although the other
+radars agreed with a correct prior; a flat tunnel about 0 degrees of
+elevation gave an elevation span of 1 and was fitted in 3-D; and a narrow
+sector about the boresight handed fusion a vy solved on a lever of a few
+hundredths. The specification was changed (the prior vote in Fusion, two
+span grids in Spans, the pivot floor in LDL solve and Refiner) and the change
+was reviewed before its RTL was written, with the requirements and the
+changed text alone. The table gives the review's findings and the
+specification's answer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 32 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A side radar (yaw 90 degrees) without a prior and with a sector of
+       +-2 degrees. The floor fails the vx pivot, which the relative test never
+       fails as the first state, and vx is held at 0. The static returns then
+       show residuals of 20 sin(az) m/s at 20 m/s and are labeled moving or
+       ambiguous.
+     - serious (wrong labels)
+     - Without a prior the fallback of a state is the winner's component, so a
+       held state keeps the value that the fit found.
+     - Model self-test of the refiner fallback, and every top-level test with
+       a held state against the model.
+   * - Radars at yaw 0 and 45 degrees, 2-D, no prior, sectors of +-2 degrees,
+       20 m/s in a curve of 5 deg/s. The floor holds the 45-degree radar's vy
+       at 0, its vx absorbs the 0.297 m/s of true vy with a small
+       covariance, and the fused yaw rate reads -15 to -18 deg/s for a truth
+       of +5 deg/s. Zeroing the held row has the same fault under the
+       relative test alone for sectors below +-1.55 degrees.
+     - serious (wrong twist)
+     - A held horizontal state keeps the information projected onto the
+       active states, so the 45-degree radar hands fusion its boresight
+       direction alone, whatever the held value.
+     - ``top_narrow_corner_curve``, and the model self-test of the projected
+       information.
+   * - Six radars, a correct prior, trucks at 0.9 of the car's speed on both
+       sides filling the four corner radars. Four radars reject the prior
+       against two that keep it, and a simple majority solves the twist from
+       the trucks (2.5 m/s for 25 m/s).
+     - serious (wrong twist)
+     - A radar whose best consensus of the whole fit agrees with the prior
+       confirms it and counts twice. The reject group wins only when R > 2 K.
+     - ``top_two_trucks_prior_vote``
+   * - One radar, a correct prior, 95% truck. No other radar can outvote it,
+       so the truck still gives the twist.
+     - serious (not mended)
+     - Stated as a limit of the vote in the specification and in the known
+       issues. No rule of one radar can tell this case from a wrong prior.
+     - Not covered.
+   * - The radar left out of the twist keeps the truck's winner, so its truck
+       returns are labeled stationary, its read-outs show the truck and its
+       ground candidates are truck returns.
+     - serious (not mended)
+     - Stated in the specification (the vote acts on the twist only) and in
+       the known issues. Labels leave before the last radar is fitted, so the
+       vote cannot reach them without holding a store half.
+     - ``top_truck_prior_vote_3d`` checks that the twist stays on the truth,
+       not the labels of the truck radar.
+   * - Two radars, unfolding on, a prior of 0 m/s at a true 40 m/s, and a car
+       following at the car's own speed filling 40% of the rear radar. The
+       rear radar keeps the wrong prior, the vote is tied and the keep group
+       wins with vx about 0.
+     - minor (wrong twist)
+     - A keeper confirms only when its overall best is in the envelope. The
+       rear radar's static world is the better consensus, so it does not
+       confirm, K = 0 and the front radar gives the twist.
+     - ``top_wrong_prior_follower``
+   * - The flat tunnel of +-2.5 degrees without a prior falls back to 2-D but
+       the spread check rejects every 2-D set, so both radars are
+       low-consensus and the twist is not valid.
+     - minor (text)
+     - The specification states that without a prior a sector narrower than
+       the angle of ``SPREAD_COS`` has no hypothesis.
+     - ``top_flat_tunnel_no_prior``

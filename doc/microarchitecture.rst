@@ -3049,7 +3049,9 @@ Refiner
 * The hypothesis controller ORs ``ref_flags`` into the sensor's flags before
   ``hyp_res_valid`` and starts labeling only after ``ref_done``.
 * The refiner reads ``INLIER_THR``, ``HUBER``, ``NOISE_VAR``, ``MIN_INLIERS``,
-  ``UNFOLD`` and the per-sensor wrap constants from the active copies.
+  ``UNFOLD``, ``PRIOR_VALID`` and the per-sensor wrap constants from the active
+  copies. With ``PRIOR_VALID`` clear it takes ``hyp_ref_vel`` as the fallback
+  in place of ``hyp_ref_fallback``.
 
 Fusion
 ~~~~~~
@@ -3907,6 +3909,20 @@ Differences from the architecture plan
        world is sampled.
    * - Spans from trimmed histograms instead of minimum and maximum
      - A single stray detection would otherwise keep a flat scene in 3-D.
+   * - Each span is the smaller of two histogram grids half a bin apart
+     - On one grid a flat scene about 0 degrees of elevation, or a narrow
+       sector about the boresight, straddles a bin edge and gives a span of 1.
+   * - Fusion solves the twist from the sensors that keep the prior, or from
+       those that reject it, by a vote in which a confirming sensor counts
+       twice
+     - A truck that fills more than 7/8 of one radar's view rejects a correct
+       prior on that radar, and its fit would otherwise enter the twist.
+   * - The refiner's solves fail a pivot below 2\ :sup:`-10` of the trace, and a
+       held horizontal state keeps the information projected onto the active
+       states
+     - The relative test cannot see a narrow sector about a vehicle axis, and
+       a zeroed held row hands fusion the other states solved as if the held
+       value were exact.
    * - Mount-yaw monitor against a twist without the sensor
      - The full twist absorbs the sensor's own error.
    * - The refiner solves for the correction to the previous estimate
