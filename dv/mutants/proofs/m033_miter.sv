@@ -76,7 +76,7 @@ module m033_miter (
   input wire [HEM_LDL_TRI*FLT_W-1:0] ldl_inverse;
 
   // Probes, the same in both copies unless named by copy
-  wire [3:0] sol_state;
+  wire [4:0] sol_state;
   wire [3:0] job_issue;
   wire [3:0] job_collect;
   wire [STATES-1:0] est_active;
@@ -211,8 +211,10 @@ module m033_miter (
   // Check that each unit runs only in its own states, and only counted jobs
   wire cvi_state = (sol_state == SOL_CONVERT) || (sol_state == SOL_SCALE);
   wire cvo_state = (sol_state == SOL_SHIFT) || (sol_state == SOL_COV_FIX);
-  wire mul_state = (sol_state == SOL_INFO) || (sol_state == SOL_TERMS) || (sol_state == SOL_COV);
-  wire add_state = (sol_state == SOL_POINT) || (sol_state == SOL_SUM_FIRST) || (sol_state == SOL_SUM_LAST);
+  wire mul_state = (sol_state == SOL_INFO) || (sol_state == SOL_TERMS) || (sol_state == SOL_COV)
+                 || (sol_state == SOL_PROJ_MUL) || (sol_state == SOL_PROJ_QMUL);
+  wire add_state = (sol_state == SOL_POINT) || (sol_state == SOL_SUM_FIRST) || (sol_state == SOL_SUM_LAST)
+                 || (sol_state == SOL_PROJ_SUM) || (sol_state == SOL_PROJ_QSUM);
   wire quiet_state = (sol_state == SOL_IDLE) || (sol_state == SOL_SOLVE) || (sol_state == SOL_WAIT)
                    || (sol_state == SOL_UPDATE) || (sol_state == SOL_VARIANCE);
 
@@ -240,7 +242,11 @@ module m033_miter (
       if (cvo_state) assert (job_issue == job_collect + count_ones({{(8 - CVO_LAT) {1'b0}}, cvo_pipe}));
       if (mul_state) assert (job_issue == job_collect + count_ones({{(8 - MUL_LAT) {1'b0}}, mul_pipe}));
       if (add_state) assert (job_issue == job_collect + count_ones({{(8 - ADD_LAT) {1'b0}}, add_pipe}));
-      if (sol_state == SOL_CONVERT) assert (job_issue <= 4'd12);
+      if (sol_state == SOL_CONVERT) assert (job_issue <= 4'd13);
+      if (sol_state == SOL_PROJ_MUL) assert (job_issue <= 4'd8);
+      if (sol_state == SOL_PROJ_SUM) assert (job_issue <= 4'd4);
+      if (sol_state == SOL_PROJ_QMUL) assert (job_issue <= 4'd5);
+      if (sol_state == SOL_PROJ_QSUM) assert (job_issue <= 4'd2);
       if ((sol_state == SOL_SHIFT) || (sol_state == SOL_POINT) || (sol_state == SOL_SUM_FIRST)
           || (sol_state == SOL_SUM_LAST)) assert (job_issue <= 4'd3);
       if (sol_state == SOL_SCALE) assert (job_issue <= 4'd4);
@@ -269,6 +275,11 @@ module m033_miter (
       end
     end
   end
+
+  // States with information: the active ones and the held horizontal ones
+  wire [STATES-1:0] est_kept = est_active | {{(STATES - 2) {1'b0}}, 2'b11};
+  wire proj_state = (sol_state == SOL_PROJ_MUL) || (sol_state == SOL_PROJ_SUM) || (sol_state == SOL_PROJ_QMUL)
+                  || (sol_state == SOL_PROJ_QSUM);
 
   // Pairs in the order xx, xy, xz, yy, yz, zz
   function pair_active;
@@ -304,7 +315,7 @@ module m033_miter (
         end else begin
           assert (mul_same[stage]);
         end
-        if ((sol_state == SOL_INFO) && !pair_active(mul_index[4*stage+:4], est_active)) begin
+        if ((sol_state == SOL_INFO) && !pair_active(mul_index[4*stage+:4], est_kept)) begin
           assert (mul_zero_gold[stage] && mul_zero_gate[stage]);
         end
       end
@@ -313,18 +324,18 @@ module m033_miter (
 
   // Check the stored operands of the information terms: the point of an
   // active state is equal in both copies, and the information of a pair with
-  // an inactive state is zero
+  // a state that is neither active nor held horizontal is zero
   always @(*) begin : p_stored
     integer state;
     integer pair;
     for (state = 0; state < STATES; state = state + 1) begin
-      if (started && est_active[state] && ((sol_state == SOL_RECIP) || (sol_state == SOL_INFO)
+      if (started && est_active[state] && (proj_state || (sol_state == SOL_RECIP) || (sol_state == SOL_INFO)
           || (sol_state == SOL_TERMS) || ((sol_state == SOL_POINT) && (state < job_collect)))) begin
         assert (flt_point_gold[state*FLT_W+:FLT_W] == flt_point_gate[state*FLT_W+:FLT_W]);
       end
     end
     for (pair = 0; pair < PAIRS; pair = pair + 1) begin
-      if (started && !pair_active(pair, est_active)
+      if (started && !pair_active(pair, est_kept)
           && ((sol_state == SOL_TERMS) || ((sol_state == SOL_INFO) && (pair < job_collect)))) begin
         assert (flt_info[pair*FLT_W+:MAG_W] == {MAG_W{1'b0}});
       end
