@@ -139,8 +139,7 @@ module hem_refiner_solve_chk (
 
     `include "hem_refiner_solve_states.vh"
 
-    // Keep the estimate and the mode while a solve runs. The equivalence
-    // proof of the planted fault M033 takes both as given.
+    // Keep the estimate and the mode while a solve runs
     a_solve_no_load: assert property (@(posedge clk) disable iff (!rst_n)
         (sol_state != SOL_IDLE) |-> !in_load)
         else $error("hem_refiner_solve_chk: estimate loaded during a solve in %m");

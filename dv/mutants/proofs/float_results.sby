@@ -1,4 +1,4 @@
-# Float results that the M033 and M038 proofs share between the copies
+# Float results that the M038 proof shares between the copies
 
 [options]
 mode bmc

@@ -1,4 +1,4 @@
-# Float unit facts that the M033 and M038 proofs take as given
+# Float unit facts that the M038 proof takes as given
 
 [options]
 mode prove
