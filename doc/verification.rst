@@ -2536,14 +2536,14 @@ row elaborates after all.
      - Rows
      - Rows by id
    * - Killed by its test
-     - 51
+     - 52
      - M001 to M004, M006 to M010, M013, M015, M017 to M019, M022,
-       M024 to M032, M034 to M036, M039, M042, M045, M049, M051, M055,
+       M024 to M036, M039, M042, M045, M049, M051, M055,
        M056, M058, M060, M062, M063, M066, M067, M069 to M071, M074, M082,
        M083, M085, M087 to M090
    * - Proved equivalent
-     - 10
-     - M020, M037 and M068 with eqy, M033, M038, M054, M064, M065 and M081
+     - 9
+     - M020, M037 and M068 with eqy, M038, M054, M064, M065 and M081
        with SymbiYosys miters, M073 with a SymbiYosys property proof
    * - Waived
      - 2
@@ -2557,7 +2557,9 @@ row elaborates after all.
      - 71
      - every row of the table, in 20 of the 22 units of ``units.txt``
        (``hem_cordic`` and ``hem_mount`` have no row), all of them run by
-       ``make mutants``
+       ``make mutants`` before the refiner kept the projected information
+       of held states, and the rows of the files changed since run again
+       with ``dv/mutants/run.py`` (see the end of this section)
 
 Six rows invert the test of an asynchronous reset (``if (!(!rst_n))``),
 which leaves no flip-flop that synthesis can build. The lint finds latches in
@@ -2572,12 +2574,9 @@ an asynchronous reset never builds. The two calibration rows of this kind,
 M052 and M059, have left the table for that reason. The six rows above were
 drawn before this rule and keep their places.
 
-The M033 proof assumes that the refiner solve keeps its mode and estimate
-while a solve runs. The bound checker ``hem_refiner_solve_chk`` asserts the
-same rules in every simulation. The M033 and M038 proofs replace the float
-units by models, and two lemma jobs prove what the models take from the
-units: their latencies, the zero product and results that depend only on the
-operands of their own job.
+The M038 proof replaces the float units by models, and two lemma jobs prove
+what the models take from the units: their latencies, the zero product and
+results that depend only on the operands of their own job.
 
 The twist filter's rows (M042 to M048, unit ``hem_kf``) were drawn with the
 same script and each draw was committed before its first run. M042 is killed
@@ -2815,3 +2814,40 @@ M037 proved equivalent and M041 no-build. The proof jobs ``m064.sby``,
 ``m065.sby``, ``m068.eqy`` and ``m073.sby`` were run on the merged RTL and
 ended with ``DONE (PASS, rc=0)``. The whole ``make mutants`` and ``make
 mutant-proofs`` were not run on this table.
+
+The RTL then took a second histogram grid half a bin apart in
+``hem_ingest``, a pivot floor ``ldl_floor`` in ``hem_ldl``, the trace floor,
+the winner as fallback and the projected information of held horizontal
+states in the refiner (four more solve states, ``sol_state`` five bits
+wide), a change of the STATUS fold in ``hem_regs`` and ``hem_regs_status``,
+and a second count in ``hem_cal_state``. The old text of every row still
+stands in its file, so no row has left the table. The runner follows each
+moved row to the statement it was drawn on. The text of M031 stands on two
+lines of ``hem_refiner_solve.v``, and the runner takes the store of the
+``SOL_SCALE`` results, as drawn. The 17 rows whose RTL file or unit testbench
+changed (M002, M008, M009, M031 to M034, M038, M039, M049, M051, M054, M058,
+M060 and M069 to M071) were run with ``dv/mutants/run.py`` and their ids,
+``-j 2``, in the project simulator. Fifteen are killed, and M038 and M054
+survive and are proved equivalent. Every row has its earlier outcome except
+M033 and M009:
+
+* M033 is now killed in ``hem_refiner_all_seed5`` by a wrong information
+  vector. The information of a pair of an active and a held horizontal state
+  is no longer zero, so the pass-3 point of the held state, which M033
+  changes, reaches the information vector. Its miter, brought to the new
+  states, fails its induction on exactly such a product. The row has left
+  ``proved.txt``, and its proof job the repository.
+* M009 survived ``ingest_seed1``, which used to kill it. The test now starts
+  with a narrow list about a bin edge of one grid, and its two empty lists
+  follow it, so the stale span that the fault lets through is zero on one
+  grid and the smaller span is zero. ``ingest_seed2_streaming`` and
+  ``ingest_seed3_bubbles`` kill it by a nonzero span of the empty list 1,
+  so the row now names ``ingest_seed2_streaming``, a test of the ci group,
+  and is killed there.
+
+The M038 miter has ``ldl_floor`` and ``ldl_rel_off`` as free inputs and is
+otherwise unchanged. Without its L[1][0] invariant it fails its induction on
+this RTL too, so the job is not vacuous. ``make mutant-proofs`` with
+``JOBS=2`` then ran its 11 jobs in 5 minutes 33 seconds, each ending with
+``DONE (PASS, rc=0)``, M068 in 107 s. The whole ``make mutants`` was not run
+on this table.

@@ -322,7 +322,7 @@ Targets are the figures of the requirements.
 | Layout of every unit at WC and BC, 2,780 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all 18 layouts (table below), each on this release's RTL | `make pnr` (each layout by `make pnr-unit`) |
 | Routed netlists equal to their RTL | all | 18 of 18 proved, on the same RTL as the layouts | `make equiv` (each netlist by `make equiv-unit`) |
 | Synthesized netlist from unknown and random start states | every control and stream output known and low in reset, one frame matching the model | 8 of 8 runs passed on the netlist of the block with calibration: reset from unknown, three random and one two-state start, one frame, two calibration frames with correction and records on (the first step's correction applied at the second START), and two filter frames beside 40 IMU samples, each matching the model | `make netlist-sim` |
-| Planted faults | 30, at most 2 waived | 71 rows in 21 units, all run, each elaborated in synthesis first: 51 killed, 10 proved equivalent (M020, M037, M068 by eqy; M033, M038, M054, M064, M065, M081 by SymbiYosys miters; M073 by a SymbiYosys property proof of the product RTL), 2 waived (M016, M021), 8 do not build and are no kill (M005, M023, M040, M041, M043, M044, M072, M086). Every row of the shared float engine (M069 to M074) and of `hem_ground` (M081 to M090 less M084, whose line is gone) is killed, proved or does not build | `make mutants`, `make mutant-proofs` |
+| Planted faults | 30, at most 2 waived | 71 rows in 21 units, each elaborated in synthesis first: 52 killed, 9 proved equivalent (M020, M037, M068 by eqy; M038, M054, M064, M065, M081 by SymbiYosys miters; M073 by a SymbiYosys property proof of the product RTL), 2 waived (M016, M021), 8 do not build and are no kill (M005, M023, M040, M041, M043, M044, M072, M086). All rows were run together before the refiner kept the projected information of held horizontal states. Since then the 17 rows whose RTL file or unit testbench changed were run again with `dv/mutants/run.py`, not the whole target, and M033, proved equivalent before, is killed by its test. Every row of the shared float engine (M069 to M074) and of `hem_ground` (M081 to M090 less M084, whose line is gone) is killed, proved or does not build | `make mutants`, `make mutant-proofs` |
 | Line and branch coverage of the ci group | 90% | 97.5% of lines (8,773 of 9,001), 98.3% of branches (5,643 of 5,742), 136 of 136 cover points, from the 371 ci tests of the coverage build (the ci group less its `+no_coverage` tests), with the generated program tables of the filter, the calibration step and the ground jobs left out of the line figures and the first two measured by instruction instead (rows below). The ground jobs' instructions are not measured | `make coverage` |
 | Formal proofs | | 13 jobs proved: FIFO, store, DMA write (with a calibration record offered freely), read side (calibration corrections tied off), hypothesis controller and frame controller (with the calibration step's busy free and the ground record's response) unbounded, the store with the GROUND state by abc pdr; DMA read, labeler and sampler bounded (depths 30, 24 and 26); filter ring, replay order and anchor hold at a ring of 4 and a queue of 2 with the engine free, bounded at 26 cycles from reset (`hem_kf_ring`); calibration correction rules at a START and at the end of a step (`hem_cal_corr`), the exact correction after a step (`hem_cal_value`), and no mount-matrix start while a calibration step runs or can start, frame controller with `hem_cal` (`hem_cal_start`), all three unbounded (k-induction of length 2) at six sensors with the calibration engine replaced by a free model | `make formal` |
 
@@ -802,13 +802,15 @@ proved against the RTL with `LANES` = 2.
   is asserted at the controller, not in the sampler checker.
 - Two planted faults (M016, M021) are waived. Both change the reset value of
   a register that is rewritten before use. Their bounded proofs hold, and the
-  unbounded ones did not close. M033 and M038 are proved equivalent by
-  SymbiYosys miters (k-induction), not by eqy, because their mutated
-  registers do differ from the product's and only invariants over a whole run
-  show that the difference never reaches an output, which eqy's matching of
-  register pairs cannot express. The miters name internal signals of the
-  refiner solve and the LDL engine, so a redesign of either fails them until
-  they are updated.
+  unbounded ones did not close. M038 is proved equivalent by a SymbiYosys
+  miter (k-induction), not by eqy, because its mutated register does differ
+  from the product's and only invariants over a whole run show that the
+  difference never reaches an output, which eqy's matching of register pairs
+  cannot express. The miter names internal signals of the LDL engine, so a
+  redesign of it fails the miter until it is updated. M033 was proved the
+  same way until the refiner kept the projected information of held
+  horizontal states. Its changed point of a held state now reaches the
+  information vector, and its test kills it.
 - Seven planted faults do not build as designs: six invert an asynchronous
   reset test and M046 never ends a loop. The synthesis elaboration that the
   runner runs in every copy refuses them, so they stay in the table as
