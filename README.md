@@ -81,7 +81,9 @@ model:
   the ego-record write after the last label response, and every read and write
   error case of the specification.
 - Ingest at one record per cycle with range, SNR, elevation and invalid-flag
-  gates, SNR weights, a compaction index and trimmed-histogram angular spans.
+  gates, SNR weights, a compaction index and trimmed-histogram angular spans,
+  each the smaller of two grids half a bin apart, so a narrow spread about a
+  bin edge still reads as flat.
 - Pipelined 22-iteration CORDIC and mount rotation giving Q1.17 vehicle-frame
   cosines within 1.4 LSB of float64, with mount matrices recomputed at every
   START.
@@ -96,15 +98,20 @@ model:
 - Consensus scorer of 16 lanes times 4 hypotheses with wrapped residuals and an
   SNR-weighted truncated-quadratic cost.
 - Hypothesis controller with budget, early stop from a generated table, the
-  transaction-level batch rule, two best trackers and the prior rules.
+  transaction-level batch rule, two best trackers, the prior rules and the
+  prior's confirmation for the vote of fusion.
 - Least-squares refiner: three passes of 16 detections per cycle (SNR-weighted,
   then two Huber passes), 48- and 50-bit carry-select normal-equation
-  accumulators, an LDLᵀ solve with pivot thresholding and fallback, the
-  residual variance with its floor, the information matrix and vector, and the
-  covariance.
+  accumulators, an LDLᵀ solve with pivot thresholding against the pivot's
+  diagonal and against the trace, fallback to the prior or the fit's own
+  value, the residual variance with its floor, the information matrix and
+  vector (a held horizontal state keeps the information projected onto the
+  measured directions), and the covariance.
 - Twist fusion of vx, vy and yaw rate (plus vz and pitch rate in 3-D) from the
-  sensors' information and lever arms, with dropout, fallback to the prior
-  twist, the 15-word covariance and a mount-yaw monitor per radar. The monitor
+  sensors' information and lever arms, with dropout, a vote that leaves out
+  the radars that reject a prior which other radars confirm (a confirming
+  radar counts twice), fallback to the prior twist, the 15-word covariance
+  and a mount-yaw monitor per radar. The monitor
   compares each radar with a twist solved without it, without the radar whose
   removal best explains the others, and without radars already flagged, so a
   misaligned radar does not leak into the others' read-outs.
@@ -784,10 +791,13 @@ proved against the RTL with `LANES` = 2.
   other radars, so their `prior` and `no_prior` variants differ only in the
   fit. The prior fallback of the monitor runs in the two-radar tests, the
   fusion unit tests and the model self-test.
-- A refinement whose inliers lie within about 2 degrees of one azimuth near the
-  x axis can pass the vy pivot on rounding noise and give a large, finite vy
-  correction. The sensor carries `DEGENERATE` for its azimuth span and its
-  covariance shows the weak direction.
+- The prior vote of fusion keeps a radar filled by a mover out of the twist
+  only where other radars confirm the prior. With one radar, or where no radar
+  confirms it, a truck that fills the view of the radars that reject the prior
+  still gives the twist. A radar left out by the vote keeps its own fit, so a
+  truck that wins its fit is labeled stationary there, its refined read-outs
+  show the truck, and its ground candidates follow the truck's velocity. No
+  test checks the labels of such a radar.
 - Record order and completeness on the read side (DMA read to ingest, DCU and
   store) are proved for lists of at most 8 records and one or two sensors a
   frame, and of each entry only the index, the Doppler field and the accepted
