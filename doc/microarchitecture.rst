@@ -1246,9 +1246,11 @@ refiner outputs are zero and it is not usable for fusion.
 The states are vx and vy (m = 2) when the sensor's effective mode is 2-D, and vx,
 vy and vz (m = 3) in 3-D. In 2-D the velocity's vz is 0. The fallback of a state
 is its component of vp when ``PRIOR_VALID`` is set (vp has vz = 0), else its
-component of the winner. A held state without a prior therefore keeps the value
-that the fit found, and the labels of a sector that leaves it unmeasured stay
-consistent with the data.
+component of the winner for vx and vy and 0 for vz. A held horizontal state
+without a prior therefore keeps the value that the fit found, and the labels of
+a sector that leaves it unmeasured stay consistent with the data. A held vz
+stays at 0, because the vz of a minimal set is its least determined component,
+while the car's own vertical velocity is close to 0.
 
 Accumulation
 ~~~~~~~~~~~~
@@ -3050,8 +3052,8 @@ Refiner
   ``hyp_res_valid`` and starts labeling only after ``ref_done``.
 * The refiner reads ``INLIER_THR``, ``HUBER``, ``NOISE_VAR``, ``MIN_INLIERS``,
   ``UNFOLD``, ``PRIOR_VALID`` and the per-sensor wrap constants from the active
-  copies. With ``PRIOR_VALID`` clear it takes ``hyp_ref_vel`` as the fallback
-  in place of ``hyp_ref_fallback``.
+  copies. With ``PRIOR_VALID`` clear it takes vx and vy of ``hyp_ref_vel``
+  and a vz of 0 as the fallback in place of ``hyp_ref_fallback``.
 
 Fusion
 ~~~~~~

@@ -215,8 +215,9 @@ module hem_refiner (
     end
 
 
-    // Hold states at the prior, or without it at the winner
-    assign cfg_fallback_pick = reg_prior_valid ? hyp_ref_fallback : hyp_ref_vel;
+    // Hold states at the prior, or without it at the winner's vx and vy and a vz of 0
+    assign cfg_fallback_pick = reg_prior_valid ? hyp_ref_fallback
+                                               : {{VEL_W{1'b0}}, hyp_ref_vel[2*VEL_W-1:0]};
 
     // Latch the sensor at the start
     always @(posedge clk) begin

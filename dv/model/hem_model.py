@@ -719,7 +719,9 @@ def fit_sensor(entries, regs, sensor):
 def refine_fitted(entries, cfg, sensor, trail):
     """Refiner result of a fitted sensor, with its flags and labeling velocity applied to the trail."""
     run = not trail["flags"] & FLAG_LOW_CONSENSUS
-    fallback = trail["vp"] if cfg.prior_valid else trail["winner"]
+    # Without the prior, hold at the winner's vx and vy and at vz 0
+    winner = trail["winner"]
+    fallback = trail["vp"] if cfg.prior_valid else (winner[0], winner[1], 0)
     store = [(e["u"][0], e["u"][1], e["u"][2], e["doppler"], e["weight"], e["weight"] > 0) for e in entries]
     refined = refiner_model.refine_sensor(store, len(entries), cfg, sensor, run, trail["mode"] == 3,
                                           trail["winner"], fallback)

@@ -18,7 +18,8 @@ Arguments:
 * run: hyp_ref_run. When false every output is zero.
 * three_d: the effective mode (hyp_ref_3d), m = 3 when true, else 2.
 * winner, fallback: three ints in 2^-11 m/s (hyp_ref_vel, and the fallback of
-  the states: hyp_ref_fallback when PRIOR_VALID is set, else the winner).
+  the states: hyp_ref_fallback when PRIOR_VALID is set, else the winner's vx
+  and vy with vz 0).
 
 RefinerResult fields, all zero for a sensor that is not run:
 

@@ -345,7 +345,7 @@ def main():
     for number, case in enumerate(cases):
         count = len(case.entries)
         _, _, recip = hem_model.wrap_constants(case.vunamb)
-        fallback = case.fallback if case.prior_valid else case.winner
+        fallback = case.fallback if case.prior_valid else (case.winner[0], case.winner[1], 0)
         result = refiner.refine_sensor(case.entries, count, case.regs(), case.sensor, case.run,
                                        case.three_d, case.winner, fallback)
         vel_in = " ".join(f"{signed_bits(c, 20):x}" for c in case.winner)
