@@ -538,6 +538,121 @@ def test_refiner():
           f"fixed {refined.fixed} failed {refined.failed}")
 
 
+# Narrow sectors: span grids, pivot floor, fallback and held information
+
+def sector_entries(centre, half, count, velocity, seed, noise=0.02):
+    """2-D store entries of static returns within centre +- half degrees."""
+    rng = random.Random(seed)
+    entries = []
+    for _ in range(count):
+        azimuth = math.radians(centre + rng.uniform(-half, half))
+        u = (min(131071, round(math.cos(azimuth) * 131072)), min(131071, round(math.sin(azimuth) * 131072)), 0)
+        radial = -(u[0] * velocity[0] + u[1] * velocity[1]) / 131072.0 + rng.gauss(0.0, noise)
+        entries.append((u[0], u[1], u[2], round(radial * 512), 9, True))
+    return entries
+
+
+def sector_refine(centre, half, velocity, winner, prior=None, seed=1, noise_var=16):
+    """Refinement of a 2-D sector, with the prior's velocity as fallback when one is given."""
+    from model import refiner
+    regs = {registers.INLIER_THR: 2047, registers.NOISE_VAR: noise_var}
+    fallback = winner
+    if prior is not None:
+        regs[registers.MODE] = 0x18
+        fallback = prior
+    entries = sector_entries(centre, half, 150, velocity, seed)
+    return refiner.refine_sensor(entries, len(entries), regs, 0, True, False, winner, fallback)
+
+
+def test_narrow_sectors():
+    import numpy as np
+    from model import emf, refiner
+
+    # Spans on the two grids
+    rng = random.Random(3)
+    flat = [round(rng.uniform(-0.25, 0.25) / 360 * 65536) & 0xFFFF for _ in range(200)]
+    edge = [round((2.8125 + rng.uniform(-0.25, 0.25)) / 360 * 65536) & 0xFFFF for _ in range(200)]
+    wide = [round(rng.uniform(-5.5, 5.5) / 360 * 65536) & 0xFFFF for _ in range(200)]
+    single = hem_model.span_of([hem_model.angle_bin(a) for a in flat], len(flat))
+    check("span_grids_flat_zero", hem_model.angle_span(flat, len(flat)) == 0 and single == 1,
+          f"grid 0 alone {single}")
+    single = hem_model.span_of([hem_model.angle_bin(a, 1) for a in edge], len(edge))
+    check("span_grids_half_bin_edge", hem_model.angle_span(edge, len(edge)) == 0 and single == 1,
+          f"grid 1 alone {single}")
+    check("span_grids_11_degrees", hem_model.angle_span(wide, len(wide)) == 1,
+          f"span {hem_model.angle_span(wide, len(wide))}")
+
+    # Floor in the LDL solve
+    matrix = [emf.ZERO] * 15
+    matrix[0], matrix[5] = emf.fl(1024, 0), emf.fl(1, 0)
+    ones = [emf.ONE, emf.ONE] + [emf.ZERO] * 3
+    floors = ((emf.ZERO, 0), (emf.fl(1, 0), 0), (emf.fl(1025, -10), 2))
+    outcome = [emf.ldl_solve(2, matrix, ones, [emf.ZERO] * 5, 0, False, floor=floor)[1] for floor, _ in floors]
+    check("ldl_floor_exact", outcome == [expect for _, expect in floors], f"failed masks {outcome}")
+    outcome = emf.ldl_solve(2, matrix, ones, [emf.ZERO] * 5, 0, False, relative=False, floor=emf.fl(2, 0))[1]
+    check("ldl_floor_without_relative", outcome == 2, f"failed mask {outcome}")
+
+    # Floor in the refiner
+    truth = (20.0, 0.0)
+    winner = (round(20.0 * 2048), 0, 0)
+    along_x = sector_refine(0.0, 2.0, truth, winner)
+    first = along_x.passes[0]
+    relative_only = emf.ldl_solve(2, first.matrix, first.rhs, first.fallback, 0, False)[1]
+    check("refiner_floor_holds_vy", along_x.fixed == 2 and along_x.flags_added & 1 and relative_only == 0
+          and first.floor == emf.fl(first.N[(0, 0)] + first.N[(1, 1)], -27),
+          f"fixed {along_x.fixed}, relative test alone fails {relative_only}")
+    along_y = sector_refine(90.0, 2.0, (0.0, 20.0), (0, round(20.0 * 2048), 0))
+    check("refiner_floor_holds_vx", along_y.fixed == 1, f"fixed {along_y.fixed}")
+    diagonal = sector_refine(45.0, 1.0, (14.0, 14.0), (round(14.0 * 2048), round(14.0 * 2048), 0))
+    first = diagonal.passes[0]
+    relative_only = emf.ldl_solve(2, first.matrix, first.rhs, first.fallback, 0, False)[1]
+    check("refiner_diagonal_relative", diagonal.fixed == 2 and relative_only == 2,
+          f"fixed {diagonal.fixed}, relative test alone fails {relative_only}")
+    wide = sector_refine(0.0, 10.0, truth, winner)
+    check("refiner_floor_wide_passes", wide.fixed == 0 and not wide.flags_added & 1, f"fixed {wide.fixed}")
+
+    # Fallback of a held state, as the frame hands it to the refiner
+    side = (0.0, 20.0)
+    winner = (round(0.3 * 2048), round(20.0 * 2048), 0)
+    vp = (round(-0.2 * 2048), round(19.0 * 2048), 0)
+    entries = [{"u": entry[:3], "doppler": entry[3], "weight": entry[4]}
+               for entry in sector_entries(90.0, 2.0, 150, side, 1)]
+    held_vx = []
+    for mode in (0x10, 0x18):
+        regs = {registers.MODE: mode, registers.INLIER_THR: 2047}
+        trail = {"flags": 0, "mode": 2, "winner": winner, "vp": vp}
+        refined = hem_model.refine_fitted(entries, registers.Config(regs), 0, trail)
+        held_vx.append((refined.fixed, refined.vel[0]))
+    check("refiner_fallback_winner", held_vx == [(1, winner[0]), (1, vp[0])],
+          f"held vx without and with the prior {held_vx}, winner vx {winner[0]}, prior vx {vp[0]}")
+
+    # Held vy about 45 degrees keeps the boresight information. NOISE_VAR lies above
+    # the residual variance, so a wrong held value does not change the weight.
+    truth = (14.0, 14.0)
+    results = []
+    for offset in (0.0, 0.3, -0.3):
+        winner = (round(truth[0] * 2048), round((truth[1] + offset) * 2048), 0)
+        results.append(sector_refine(45.0, 2.0, truth, winner, seed=5, noise_var=8000))
+    held = results[0]
+    last = held.passes[-1]
+    weight = refiner.recip_or_saturate(held.sv)
+    nf_xx, nf_xy, nf_yy = last.matrix[0], last.matrix[1], last.matrix[5]
+    projection = emf.fmul(nf_xy, emf.fmul(last.inverse[0], nf_xy))
+    info = held.info
+    dense = np.array([[emf.to_float(info[0]), emf.to_float(info[1])],
+                      [emf.to_float(info[1]), emf.to_float(info[3])]])
+    rank = abs(np.linalg.det(dense)) / (dense[0, 0] * dense[1, 1])
+    check("refiner_held_information", held.fixed == 2 and info[0] == emf.fmul(nf_xx, weight)
+          and info[1] == emf.fmul(nf_xy, weight) and info[3] == emf.fmul(projection, weight)
+          and info[2] == info[4] == info[5] == emf.ZERO and rank < 1e-6 and held.cov_words[3] == 0,
+          f"det ratio {rank:.2e}")
+    vectors = [np.array([emf.to_float(v) for v in result.infovec[:2]]) for result in results]
+    moved = max(float(np.max(np.abs(vector - vectors[0]) / np.abs(vectors[0]))) for vector in vectors[1:])
+    values = [result.vel[1] for result in results]
+    check("refiner_held_vector_fixed", all(result.fixed == 2 and result.var == 8000 for result in results)
+          and len(set(values)) == 3 and moved < 1e-6, f"held vy {values}, largest relative change of iv {moved:.2e}")
+
+
 # Frame level
 
 def test_frames():
@@ -661,8 +776,8 @@ def main():
     print("model self-test", flush=True)
     for test in (test_cordic, test_directions, test_lfsr, test_draw_sets, test_solve_set, test_wrap,
                  test_score_batch, test_nreq, test_label, test_config, test_memory,
-                 test_spans_and_batches, test_float_ref, test_emf_operations, test_ldl, test_refiner, test_frames, test_prior_vote,
-                 test_error_injection):
+                 test_spans_and_batches, test_float_ref, test_emf_operations, test_ldl, test_refiner,
+                 test_narrow_sectors, test_frames, test_prior_vote, test_error_injection):
         print(f"running {test.__name__}", flush=True)
         try:
             test()
