@@ -16,7 +16,8 @@ TURN = 65536
 KINDS = (
     "static", "movers", "truck", "odometry_scale", "standstill", "reversing",
     "highway_alias", "tunnel", "guardrail_sign", "all_degenerate", "empty",
-    "missing", "short", "all_gated", "random", "truck_alongside",
+    "missing", "short", "all_gated", "random", "truck_alongside", "flat_tunnel", "tunnel_sector",
+    "narrow_corner",
 )
 
 # Six-sensor layout as (x, y, z in m, yaw, pitch, roll in degrees, half field of view)
@@ -145,6 +146,10 @@ def default_params(kind, rng):
         "vehicle_range": (1.5, 6.0),
         "straight": False,
         "reset_registers": False,
+        "az_half": None,
+        "el_sigma": None,
+        "el_band": None,
+        "registers": {},
     }
     if kind == "movers":
         params["outlier_fraction"] = 0.4
@@ -209,6 +214,21 @@ def default_params(kind, rng):
         params["pitch_rate"] = float(rng.uniform(-2.0, 2.0))
     if kind == "truck_alongside":
         params["el_spread"] = 5.0
+
+    # Narrow sectors about the boresight, driving straight unless a curve is given
+    if kind == "flat_tunnel":
+        params.update(sensors=2, n=120, mode="3d", budget=32, layout="corner", az_half=2.5, el_sigma=0.25,
+                      outlier_fraction=0.05, speed=float(rng.uniform(15.0, 25.0)), straight=True,
+                      registers={reg.SPAN_MIN: 0x104})
+    elif kind == "tunnel_sector":
+        params.update(sensors=1, n=150, mode="3d", budget=64, prior=True, layout="corner",
+                      az_half=float(rng.uniform(0.5, 2.0)), el_band=(0.05, 1.05), outlier_fraction=0.05,
+                      speed=float(rng.uniform(10.0, 35.0)), straight=True,
+                      registers={reg.INLIER_THR: 77, reg.MOVE_THR: 103, reg.SPAN_MIN: 0x104})
+    elif kind == "narrow_corner":
+        params.update(sensors=2, n=120, budget=64, layout="corner", az_half=2.0, el_sigma=0.25,
+                      outlier_fraction=0.05, speed=20.0, yaw_rate=5.0,
+                      registers={reg.SPREAD_COS: int(round(math.cos(math.radians(0.5)) * (1 << 17)))})
     return params
 
 
@@ -234,7 +254,9 @@ def make_detection(rng, params, sensor, rotation, v_sensor, fov, mover, truck_ne
     """One detection as (record fields, truth)."""
     az_half = fov * params["az_spread"]
     centre = 0.0
-    if params["az_spread"] < 0.5:
+    if params["az_half"] is not None:
+        az_half = params["az_half"]
+    elif params["az_spread"] < 0.5:
         centre = params["az_centre"][sensor]
     if vehicle:
         azimuth_deg = float(rng.uniform(-az_half, az_half))
@@ -251,6 +273,10 @@ def make_detection(rng, params, sensor, rotation, v_sensor, fov, mover, truck_ne
         azimuth_deg = centre + float(rng.uniform(-az_half, az_half))
         spread = params["el_spread"]
         elevation_deg = float(rng.uniform(-spread, spread)) if spread > 0.0 else 0.0
+        if params["el_sigma"] is not None:
+            elevation_deg = float(rng.normal(0.0, params["el_sigma"]))
+        elif params["el_band"] is not None:
+            elevation_deg = float(rng.uniform(*params["el_band"]))
         range_m = float(rng.uniform(2.0, 150.0))
         target = np.zeros(3)
         if mover:
@@ -400,6 +426,7 @@ def generate(kind, seed, **overrides):
     list_addr = {}
     label_addr = {}
     descriptors = []
+    regs.update(params["registers"])
     for sensor in range(sensor_count):
         x, y, z, yaw, pitch, roll, fov = layout[sensor]
         position = np.array([round(x * 1024) / 1024, round(y * 1024) / 1024, round(z * 1024) / 1024])
