@@ -101,7 +101,8 @@ SCENE_ONLY = {
     "vehicle_fraction": lambda text: tuple(float(part) for part in text.split(":")) if ":" in text else float(text),
 }
 FLOW_KEYS = ("flow", "gaps", "exokay", "kinds", "overlap", "ignored_bits", "kind", "scene_seed", "seed", "bus", "frames", "rerr", "werr", "at", "limit", "latency",
-             "random_init", "wall", "truth_sigma", "twist_tol", "twist_sensors") + TIMING_KEYS + tuple(REGISTER_OPTIONS)
+             "random_init", "wall", "truth_sigma", "twist_tol", "twist_sensors",
+             "expect") + TIMING_KEYS + tuple(REGISTER_OPTIONS)
 
 
 def read_plusargs(words, tool, allowed):
@@ -377,6 +378,44 @@ def check_twist(scene, result, tolerance, sensors):
         raise SystemExit(f"prep_frame: {count} sensors of the twist, expected {sensors}")
 
 
+def signed32(value):
+    return value - (1 << 32) if value & 0x80000000 else value
+
+
+def check_outcome(scene, result, names):
+    """Expected outcome of a narrow or flat scene, judged from the model's ego record."""
+    ego = result.ego_words
+    status = ego[7]
+    held = (status >> 16) & 0x1F
+    noise = 0.05
+    vx = signed32(ego[2]) / 1024.0
+    vy = signed32(ego[3]) / 1024.0
+    yaw_rate = signed32(ego[5]) / 1024.0
+    yaw_sigma = max(signed32(ego[20]), 0) ** 0.5 / 4096.0
+    flags = [trail["flags"] for trail in result.sensors]
+    fallback = all(flag & 0x81 == 0x81 for flag in flags)
+    print(f"  sensor flags {[f'0x{flag:02x}' for flag in flags]}, TWIST_STATUS 0x{status:08x}, "
+          f"VX {vx:.4f} (truth {scene.truth['speed']:.4f}), VY {vy:.4f}, yaw rate {yaw_rate:.4f} "
+          f"(truth {scene.truth['yaw_rate']:.4f}, sigma {yaw_sigma:.4f}) deg/s", flush=True)
+    verdicts = {
+        "fallback_2d": (fallback, "every sensor has DEGENERATE and FALLBACK_2D"),
+        "vx_truth": (status & 1 and abs(vx - scene.truth["speed"]) <= noise,
+                     f"the twist is valid and VX is within {noise} m/s of the truth"),
+        "vz_held": ((held >> 2) & 1, "vz is held (TWIST_STATUS bit 18)"),
+        "vy_held_or_zero": ((held >> 1) & 1 or abs(vy) <= noise,
+                            f"vy is held (TWIST_STATUS bit 17) or within {noise} m/s of 0"),
+        "yaw_held_or_3sigma": ((held >> 3) & 1 or abs(yaw_rate - scene.truth["yaw_rate"]) <= 3.0 * yaw_sigma,
+                               "the yaw rate is held (TWIST_STATUS bit 19) or within 3 sigma of the truth"),
+    }
+    for name in names.split(","):
+        if name not in verdicts:
+            raise SystemExit(f"prep_frame: unknown expected outcome {name}")
+        passed, text = verdicts[name]
+        if not passed:
+            raise SystemExit(f"prep_frame: the model breaks the expected outcome {name}: {text}")
+        print(f"prep_frame: expected outcome {name} holds: {text}", flush=True)
+
+
 def patch_scene(scene, options):
     """Overlapping label arrays and noise in the ignored descriptor and record bits."""
     rng = random.Random(int(options.get("scene_seed", options.get("seed", "1"))))
@@ -422,6 +461,8 @@ def frame_flow(script, options):
         if "twist_tol" in options:
             sensors = int(options["twist_sensors"]) if "twist_sensors" in options else None
             check_twist(scene, result, float(options["twist_tol"]), sensors)
+        if "expect" in options:
+            check_outcome(scene, result, options["expect"])
         script.add(f"note frame {frame}")
         script.add("logclear")
         configure(script, scene.regs)
