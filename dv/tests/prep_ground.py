@@ -265,7 +265,7 @@ def marked(result):
     return sum(1 for words in result.labels.values() for word in words if word & ground.LABEL_GROUND)
 
 
-def expect(options, results):
+def expect(options, results, drive=None):
     """Properties of the scene that the test is named after, checked on the model's results.
 
     ground       every frame is a ground frame with GROUND labels and a valid road plane
@@ -280,6 +280,7 @@ def expect(options, results):
                  ground rows, so CAL_UPDATES and CAL_REJECTS both rise by one
     seeded:S     sensor S has a valid plane from its own seed (SEED_NOMINAL clear) in the last frame
     seed_clear   some sensor returns to the nominal plane after a START that changes whether corrections apply
+    vx:T         the fused vx of every frame lies within T m/s of the true forward velocity
     """
     for item in filter(None, options.get("expect", "").split(",")):
         parts = item.split(":")
@@ -335,6 +336,18 @@ def expect(options, results):
                 and not ground_flags(results[index - 1], sensor) & ground.FLAG_SEED_NOMINAL
                 and any(results[index].cal_setup.corr[sensor]) for sensor in range(SENSORS))
                 for index in range(1, len(results))), "no seed cleared by a change of applied corrections")
+        elif parts[0] == "vx":
+            require(drive is not None, "vx needs the frames of a drive")
+            worst = 0.0
+            for index, result in enumerate(results):
+                truth = float(drive.drive.state(drive.number(index))["velocity"][0])
+                fused = result.fusion.twist[0] / 1024 if result.fusion else 0.0
+                held = [trail["refiner"].fixed for trail in result.sensors]
+                print(f"prep_ground: frame {index} fused vx {fused:.4f} m/s, truth {truth:.4f} m/s, "
+                      f"held refiner states {held}", flush=True)
+                worst = max(worst, abs(fused - truth))
+            if worst > float(parts[1]):
+                raise SystemExit(f"prep_ground: fused vx is {worst:.4f} m/s from the truth, allowed {parts[1]} m/s")
         else:
             raise SystemExit(f"prep_ground: unknown expectation {item}")
 
@@ -367,7 +380,7 @@ def drive_flow(bench, options):
         if cal_ctrl is not None:
             text += f", CAL_CTRL bits 0b{cal_ctrl:03b}"
         results.append(bench.frame(regs, mem, text))
-    expect(options, results)
+    expect(options, results, drive)
     return drive, results
 
 
