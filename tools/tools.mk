@@ -51,7 +51,7 @@ SYNTH_FIGURES  = awk '/^== results/ { part = 1; next } /^== / { part = 0 } \
 # Layout: the stock flow, with the router as its OpenROAD
 PNR_EXE       := $(shell command -v laypnr 2>/dev/null)
 PNR_THREADS   ?= $(SYNTH_THREADS)
-PNR_RUN        = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
+PNR_RUN        = $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
                  DESIGN_NAME=$(PNR_DESIGN) OPENROAD_EXE=$(PNR_EXE) SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
                  WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_THREADS)
 
