@@ -95,7 +95,7 @@ First review
    * - The multiplier and cycle budgets of the plan were too low.
      - minor (budget)
      - Budgets restated in the plan.
-     - ``top_latency`` measures 135,731 cycles at full size, refiner,
+     - ``top_latency`` measures 135,811 cycles at full size, refiner,
        fusion and the mount-yaw monitor's pair solves included, against the
        150,000 of the requirements.
 
@@ -1333,3 +1333,13 @@ specification's answer.
      - The specification states that without a prior a sector narrower than
        the angle of ``SPREAD_COS`` has no hypothesis.
      - ``top_flat_tunnel_no_prior``
+
+Two weaknesses of the changed rules were found by the tests written from the
+specification, after the review. Without a prior, the trace floor holds the
+vz of front radars whose road returns span only a few degrees of elevation.
+Holding it at the winner's vz put the fused vx of the first frame of a level
+ground drive 0.30 m/s off, so a held vz now stays at 0, which leaves 0.057
+m/s (``top_gnd_level_vx_held_vz``, a listed known failure). Where fusion
+holds the yaw rate of two narrow sectors in a curve, the lever-arm velocity
+passes into the fused vy (``top_narrow_corner_curve_vy``, a listed known
+failure). Both are in the README's known issues.

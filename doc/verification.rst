@@ -591,7 +591,7 @@ record, bursts and read-outs are checked as in the other top-level tests.
        the snapshot. ``make netlist-sim`` runs the same scene on the netlist
 
 With the filter enabled and the stream running, the full-size frame of
-``top_kf_latency`` took 135,733 cycles from the first descriptor read to the
+``top_kf_latency`` takes 135,811 cycles from the first descriptor read to the
 interrupt in the simulator (``make test``), within the requirement's 150,000.
 
 The exact-cycle cases of the review (a beat in the cycle in which the active

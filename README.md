@@ -244,19 +244,20 @@ took the 58 ci tests of `top.list` from 143 s to 60 s on two cores. The logs
 of all 334 tests of the coverage build were byte-identical with and without
 the kept images, apart from the command line.
 
-`.ci/run` was run once on this tree, in a fresh clone with an empty HOME
-and only the system directories on PATH, so that the distribution's
-`/usr/bin/python3` (3.13) ran everything, on two cores of the eight-core
-machine (`taskset -c 0,1`, so `nproc` gave 2). Every target passed in
-100 minutes (5,974 s) for the make targets: lint, elab, mutants (63 passed, 8
-no-build), mutant-proofs (12 jobs), model-test with the short calibration and
-ground drives, test (381 tests in 23 minutes), coverage (371 tests in
-61 minutes, 97.5% of lines, 98.3% of branches, 136 of 136 cover points,
-the filter program at 100% in every job and the calibration step at 100%)
-and formal (13 jobs). That is above the 95 minutes that a two-core run may
-take (see the known issues). The run was of the RTL, tests and documents of
-this README's commit less its README changes. `make test-long` passed all 70
-tests of the long group in 5 minutes on six cores.
+`.ci/run` was run once on this tree, in a fresh clone of commit b88e187 with
+an empty HOME and only the system directories on PATH, so that the
+distribution's `/usr/bin/python3` (3.13) ran everything, on all eight cores of
+the machine while unit layouts and equivalence proofs ran beside it. Every
+target passed in 40 minutes (2,386 s) for the make targets: lint, elab,
+mutants (63 passed, 8 no-build), mutant-proofs (11 jobs), model-test with the
+short calibration and ground drives, test (394 tests, 392 passed and the 2
+listed known failures, in 6 minutes), coverage (382 tests in 22 minutes,
+97.5% of lines, 98.4% of branches, 136 of 136 cover points, the filter
+program at 100% in every job and the calibration step at 100%) and formal
+(13 jobs). The commits after b88e187 change documents and the layout
+command only. The run was not repeated on two cores, so whether it now
+keeps within the 95 minutes that a two-core run may take is not known (see
+the known issues). `make test-long` passed all 70 tests of the long group on this tree in 4 minutes on six cores.
 
 For release 1.2 the same run took 37 minutes on eight cores and 85 minutes
 on two (test 21 minutes for 342 tests), and for release 1.1 81 minutes on
@@ -267,7 +268,26 @@ two cores (test 25 minutes for 296 tests, coverage 40 minutes for 290 tests).
 This tree is release 1.2 with the ground plane and vertical mount added, and
 with the filter and the calibration moved onto one shared float engine. It is
 not a new release: the ground feature has not been signed off (see the known
-issues). The ground plane runs at the top level, and every ground test of the
+issues).
+
+This tree also mends six faults of the frame path and of the sign-off that
+were found by running the block at its ports. A truck that fills one radar's
+view no longer enters the twist when other radars confirm a correct prior
+(the prior vote of fusion). A flat scene about 0 degrees of elevation, or a
+narrow sector about the boresight, now reads as flat (two span grids) and
+falls back to 2-D. A narrow sector no longer hands fusion a lateral velocity
+that it does not measure (the refiner's trace floor and the projected
+information of a held state). `STATUS` shows a START's outcome from the
+access after the `CTRL` write on. `CAL_REJECTS` counts a rejection of the
+velocity rows beside an update by ground rows. The release of the
+synchronized reset is now timed for recovery and removal in every unit
+layout. Each of these has a test that failed before the mend (the layout
+table for the last), every unit was laid out again with the timed reset
+release, and every routed netlist is proved equal to the RTL of this tree
+(see Layout). `make robustness` and `make accuracy` were not run again: in
+the reference model none of their 1,500 scenes has a sensor that rejects the
+prior, a span that the second grid changes or a pivot that the floor fails,
+so their figures stand. The ground plane runs at the top level, and every ground test of the
 ci and long groups matches the reference model bit for bit, labels with the
 `GROUND` bit, ground and ego records, burst order and read-outs included.
 With ground disabled, or in 2-D frames, every earlier test passes unchanged,
@@ -316,21 +336,21 @@ Targets are the figures of the requirements.
 
 | measure | target | measured | make target |
 |---|---|---|---|
-| Frame latency, 6 sensors x 4,096 detections, 3-D, budget 256, read latency 64, first descriptor read to interrupt | 150,000 cycles | 135,788 cycles, 135,793 with the twist filter enabled and an IMU stream running, 135,789 with calibration and correction on, and 135,798 with the ground plane, its record, calibration and correction on | `make test` (`top_latency`, `top_kf_latency`, `top_cal_latency`, `top_gnd_latency`) |
-| Top-level frames, filter records and calibration records bit-identical with the reference model | all | 236 top-level and 145 unit tests of the ci group in the simulator, and all of them but the `+no_coverage` tests also in Verilator (coverage build); the long group (70 tests) as given in the CI section below | `make test`, `make test-long` |
+| Frame latency, 6 sensors x 4,096 detections, 3-D, budget 256, read latency 64, first descriptor read to interrupt | 150,000 cycles | 135,811 cycles, 135,811 with the twist filter enabled and an IMU stream running, 135,813 at most with calibration and correction on, and 135,816 at most with the ground plane, its record, calibration and correction on | `make test` (`top_latency`, `top_kf_latency`, `top_cal_latency`, `top_gnd_latency`) |
+| Top-level frames, filter records and calibration records bit-identical with the reference model | all | 394 tests of the ci group in the simulator (392 and the 2 listed known failures), and all of them but the `+no_coverage` tests also in Verilator (coverage build); the long group (70 tests) as given in the CI section below | `make test`, `make test-long` |
 | Seed determinism under three bus timings | bit-identical | bit-identical | `make test` (`top_determinism`) |
 | Ego speed error of 0.05 m/s or less, 500 scenes, 0.05 m/s noise, 40% movers | 99% of scenes | 100% (RTL, p99 error 0.0084 m/s), RTL identical to the model in all 500 | `make robustness` |
 | Labels correct within 1 sigma or beyond 4 sigma of the stationary curve, same scenes | 98% | 100% of 373,940 (RTL) | `make robustness` |
 | Refined sensor velocity against float64 least squares over the same inliers and weights, 500 scenes plus 500 in 3-D mode, 60 degrees of azimuth span or more (worst / 99th percentile, fits) | 2 mm/s | vx 0.33 / 0.28, vy 0.35 / 0.28 (5,642 fits), vz 0.47 / 0.36 mm/s (2,915 fits) (RTL) | `make accuracy` |
 | Fused twist against a float64 joint solve, same scenes (worst / 99th percentile, fits) | 2 mm/s, 0.01 deg/s | vx 0.65 / 0.49, vy 0.52 / 0.48 mm/s (999 fits), vz 1.68 / 0.78 mm/s (523 fits), yaw rate 0.003 / 0.001 deg/s (977 fits) (RTL) | `make accuracy` |
 | Vehicle-frame cosines against float64 trigonometry | 4 LSB (test bound) | 1.34 LSB of Q1.17 worst case | `make test-long` (`dcu_exhaustive_seed3`) |
-| Clock at the ASAP7 slow corner | 360 MHz (2,780 ps), no negative slack | +272.9 ps worst slack before repair, total negative slack 0 (with calibration) | `make synth` |
-| Cells and area | | 1,509,440 cells (237,444 registers), 272,821 µm² (with calibration) | `make synth` |
-| Layout of every unit at WC and BC, 2,780 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all 18 layouts (table below), each on this release's RTL | `make pnr` (each layout by `make pnr-unit`) |
-| Routed netlists equal to their RTL | all | 18 of 18 proved, on the same RTL as the layouts | `make equiv` (each netlist by `make equiv-unit`) |
+| Clock at the ASAP7 slow corner | 360 MHz (2,780 ps), no negative slack | +292.9 ps worst slack before repair, total negative slack 0 (with calibration and the ground plane) | `make synth` |
+| Cells and area | | 1,749,561 cells (276,283 registers), 308,801 µm² (with calibration and the ground plane) | `make synth` |
+| Layout of every unit at WC and BC, 2,780 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all 19 layouts (table below), with recovery and removal checked at every reset pin, each on this tree's RTL | `make pnr` (each layout by `make pnr-unit`) |
+| Routed netlists equal to their RTL | all | 19 of 19 proved against this tree's RTL | `make equiv` (each netlist by `make equiv-unit`) |
 | Synthesized netlist from unknown and random start states | every control and stream output known and low in reset, one frame matching the model | 8 of 8 runs passed on the netlist of the block with calibration: reset from unknown, three random and one two-state start, one frame, two calibration frames with correction and records on (the first step's correction applied at the second START), and two filter frames beside 40 IMU samples, each matching the model | `make netlist-sim` |
-| Planted faults | 30, at most 2 waived | 71 rows in 21 units, each elaborated in synthesis first: 52 killed, 9 proved equivalent (M020, M037, M068 by eqy; M038, M054, M064, M065, M081 by SymbiYosys miters; M073 by a SymbiYosys property proof of the product RTL), 2 waived (M016, M021), 8 do not build and are no kill (M005, M023, M040, M041, M043, M044, M072, M086). All rows were run together before the refiner kept the projected information of held horizontal states. Since then the 17 rows whose RTL file or unit testbench changed were run again with `dv/mutants/run.py`, not the whole target, and M033, proved equivalent before, is killed by its test. Every row of the shared float engine (M069 to M074) and of `hem_ground` (M081 to M090 less M084, whose line is gone) is killed, proved or does not build | `make mutants`, `make mutant-proofs` |
-| Line and branch coverage of the ci group | 90% | 97.5% of lines (8,773 of 9,001), 98.3% of branches (5,643 of 5,742), 136 of 136 cover points, from the 371 ci tests of the coverage build (the ci group less its `+no_coverage` tests), with the generated program tables of the filter, the calibration step and the ground jobs left out of the line figures and the first two measured by instruction instead (rows below). The ground jobs' instructions are not measured | `make coverage` |
+| Planted faults | 30, at most 2 waived | 71 rows in 21 units, each elaborated in synthesis first: 52 killed, 9 proved equivalent (M020, M037, M068 by eqy; M038, M054, M064, M065, M081 by SymbiYosys miters; M073 by a SymbiYosys property proof of the product RTL), 2 waived (M016, M021), 8 do not build and are no kill (M005, M023, M040, M041, M043, M044, M072, M086). All rows were run together on this tree's RTL (`.ci/run`). M033, proved equivalent before the refiner kept the projected information of held horizontal states, is now killed by its test, and M009 is killed by `ingest_seed2_streaming`. Every row of the shared float engine (M069 to M074) and of `hem_ground` (M081 to M090 less M084, whose line is gone) is killed, proved or does not build | `make mutants`, `make mutant-proofs` |
+| Line and branch coverage of the ci group | 90% | 97.5% of lines (8,854 of 9,083), 98.4% of branches (5,755 of 5,850), 136 of 136 cover points, from the 382 ci tests of the coverage build (the ci group less its `+no_coverage` tests), with the generated program tables of the filter, the calibration step and the ground jobs left out of the line figures and the first two measured by instruction instead (rows below). The ground jobs' instructions are not measured | `make coverage` |
 | Formal proofs | | 13 jobs proved: FIFO, store, DMA write (with a calibration record offered freely), read side (calibration corrections tied off), hypothesis controller and frame controller (with the calibration step's busy free and the ground record's response) unbounded, the store with the GROUND state by abc pdr; DMA read, labeler and sampler bounded (depths 30, 24 and 26); filter ring, replay order and anchor hold at a ring of 4 and a queue of 2 with the engine free, bounded at 26 cycles from reset (`hem_kf_ring`); calibration correction rules at a START and at the end of a step (`hem_cal_corr`), the exact correction after a step (`hem_cal_value`), and no mount-matrix start while a calibration step runs or can start, frame controller with `hem_cal` (`hem_cal_start`), all three unbounded (k-induction of length 2) at six sensors with the calibration engine replaced by a free model | `make formal` |
 
 The synthesis builds the netlist for 80% of the period (`SYNTH_AIM` in
@@ -341,24 +361,23 @@ at the slow corner:
 
 | path group | worst slack |
 |---|---|
-| refiner solve, float multiply high-by-low mantissa partial product (stage 1) | +272.9 ps |
-| refiner solve, float multiply low-by-low mantissa partial product (stage 1) | +329.2 ps |
-| sampler, spread check product of the x cosines of the first and third detection (stage 1) | +340.1 ps |
-| scorer residual lane, z direction times hypothesis velocity (stage 1) | +347.2 ps |
-| refiner solve, float multiply low-by-high mantissa partial product (stage 1) | +349.5 ps |
+| labeler ground test, x slope product of lane 9 (first ground stage) | +292.9 ps |
+| ground pass lane 1, residual y partial product (stage 1) | +302.4 ps |
+| refiner lane 3, square of the residual (stage 2) | +310.2 ps |
+| scorer residual lane, x direction times hypothesis velocity (stage 1) | +325.7 ps |
+| calibration engine, float output conversion (stage 3) | +344.5 ps |
 
-The three refiner solve groups start at the solve's state register and pass
-its operand select before the multiplier. That logic has not changed since
-release 1.1, where it was not among the five worst (every group above
-+408 ps then), so the change comes from the synthesis of the larger block.
-Registering the operand select, at one more cycle of solve latency, would
-give the margin back. The worst path of the calibration is in its engine's
-LDLᵀ solve multiply (stage 1), at +404.1 ps, and that of fusion in its own
-LDLᵀ solve multiply, at +384.8 ps. The synthesis gives the same netlist for
-the same RTL, but its results vary between nearly equal designs (+231.7,
-+343.3 and +354.4 ps on three commits of release 1.1), so read the figures
-as a margin, not as an exact value. The whole-block run took 6 minutes on
-four threads and 8.9 GB.
+The two ground groups are new with the ground plane: the labeler's `GROUND`
+test and the ground pass lanes each start a slope or residual product from a
+registered operand. The refiner solve's multiply, the worst group before the
+ground plane (+272.9 ps), is now at +414.3 ps, and fusion's LDLᵀ multiply at
++413.6 ps. The synthesis gives the same netlist for the same RTL, but its
+results vary between nearly equal designs (+231.7, +343.3 and +354.4 ps on
+three commits of release 1.1), so read the figures as a margin, not as an
+exact value. The whole-block run took 7.5 minutes of CPU time on four threads
+and 10.3 GB, and was run on the RTL of this tree (commit 497453c). Run it
+alone on a machine of 24 GB: beside other jobs it was stopped once for lack
+of memory.
 
 ### Twist filter
 
@@ -376,7 +395,7 @@ reference model, a float64 filter of the same equations and the truth.
 | RTL records and counters against the model, same drives | bit-identical | bit-identical in all 7 drives | `make kf-accuracy` |
 | Anchor step | under 1,500 cycles | 840 cycles | `make test` (`kf_cycles`) |
 | Update with 512 re-propagated samples | under 100,000 cycles | 67,266 cycles | `make test` (`kf_cycles`) |
-| Frame latency with the filter enabled and an IMU stream running | 150,000 cycles | 135,733 cycles | `make test` (`top_kf_latency`) |
+| Frame latency with the filter enabled and an IMU stream running | 150,000 cycles | 135,811 cycles | `make test` (`top_kf_latency`) |
 | Synthesis of `hem_kf` alone at the slow corner | no negative slack | +313.1 ps worst slack before repair, 166,806 cells, 26,772 µm² | `make synth-unit UNIT=hem_kf` |
 | Filter program instructions executed, per job (2,698 generated instructions, 2 that no legal sequence runs excluded) | 90% of each job's instructions | 100% in every job (2,696 of 2,696), and every instruction with a condition seen both run and skipped, over the 262 tests of the coverage build that contain the engine | `make coverage` |
 
@@ -425,7 +444,7 @@ drives at the top level in shorter form (`dv/tests/lists/cal_top.list`, and
 | Estimate of the bit-accurate step against the float64 step, per axis | 0.01 degree | 1.0e-5 degree at most, corrections and observed masks identical in every frame | `make cal-accuracy` |
 | Start-up with 3 degrees of yaw error (C1 of the plan review) | converges | yaw first observed after 8.4 s at 10 m/s, 0.95 s at 25 m/s, 0.35 s at 40 m/s, each correction ending at 2.999 degrees, no gate rejection | `make cal-accuracy` |
 | Step of six radars in 3-D | under 4,000 cycles | 3,499 cycles in the engine, 3,505 from `fus_done` to the end of the step | `make test` (`cal_engine_budget`, `cal_cycles`) |
-| Frame latency with calibration and correction on | 150,000 cycles | 135,789 cycles | `make test` (`top_cal_latency`) |
+| Frame latency with calibration and correction on | 150,000 cycles | 135,813 cycles at most | `make test` (`top_cal_latency`) |
 | Synthesis of `hem_cal` alone at the slow corner | no negative slack | +365.4 ps worst slack before repair, 91,606 cells, 13,498 µm² | `make synth-unit UNIT=hem_cal` |
 | Layout of `hem_cal` at WC and BC, and its routed netlist against its RTL | every net routed, no DRC violation, no negative slack; equal | met (+692.5 ps WC setup, +16.2 ps BC hold, 138,015 cells); proved equal in 168 s | `make pnr-unit UNIT=hem_cal`, `make equiv-unit UNIT=hem_cal` |
 | Calibration program instructions executed (2,077 generated instructions, none excluded) | 90% | 100% (2,077 of 2,077), 312 of them also seen skipped by a false condition, over the 238 tests of the coverage build that contain the engine | `make coverage` |
@@ -457,7 +476,7 @@ by frame, so on the frames they run it gives the model's figures.
 | Pitch and roll errors up to 2 degrees on fewer than half of the radars, after 30 s with correction on | within 0.1 degree | six radars corrected, worst 0.037 degree | `make ground-accuracy` |
 | Correctly mounted radars after 30 s | within 0.05 degree | worst 0.027 degree (14 radars) | `make ground-accuracy` |
 | Height averages after 30 s | within 2 cm | worst 0.8 cm | `make ground-accuracy` |
-| Frame latency with the ground plane, its record, calibration and correction on | 150,000 cycles | 135,798 cycles (135,788 without) | `make test` (`top_gnd_latency`) |
+| Frame latency with the ground plane, its record, calibration and correction on | 150,000 cycles | 135,816 cycles at most (135,811 without) | `make test` (`top_gnd_latency`) |
 | Calibration step of six radars in 3-D with ground rows | under 5,000 cycles | 3,619 cycles (3,499 without ground rows, unchanged) | `make test` (`cal_engine_ground_budget`, `cal_engine_budget`) |
 | Fused job of six planes | under 2,000 cycles | 1,839 cycles at most | `make test` (`cal_engine_ground`) |
 | RTL against the model | bit-identical | 28 ci and 4 long top-level ground tests, 11 ground unit tests and 3 calibration engine and unit tests with ground jobs | `make test`, `make test-long` |
@@ -540,98 +559,98 @@ layout (`make pnr`):
 
 | unit | cells | area (µm²) |
 |---|---:|---:|
-| hem_regs | 19,779 | 3,139 |
-| hem_frame_ctrl | 10,506 | 1,723 |
-| hem_dma | 7,616 | 1,091 |
-| hem_ingest | 9,697 | 1,584 |
-| hem_dcu | 36,054 | 5,667 |
-| hem_store | 9,796 | 52,298 |
+| hem_regs | 24,278 | 3,825 |
+| hem_frame_ctrl | 10,508 | 1,725 |
+| hem_dma | 7,926 | 1,165 |
+| hem_ingest | 17,987 | 2,950 |
+| hem_dcu | 37,077 | 5,855 |
+| hem_store | 15,195 | 53,191 |
 | hem_sampler | 16,369 | 2,723 |
 | hem_solver | 44,309 | 6,767 |
 | hem_scorer | 422,290 | 58,672 |
-| hem_hypctl | 9,073 | 1,367 |
-| hem_refiner | 500,077 | 71,642 |
-| hem_fusion | 96,268 | 14,247 |
-| hem_labeler | 92,743 | 13,318 |
-| hem_kf | 166,806 | 26,772 |
-| hem_cal | 91,606 | 13,498 |
+| hem_hypctl | 9,097 | 1,368 |
+| hem_refiner | 496,321 | 71,359 |
+| hem_fusion | 101,621 | 15,071 |
+| hem_labeler | 158,520 | 23,122 |
+| hem_kf | 162,480 | 26,414 |
+| hem_cal | 156,014 | 21,956 |
+| hem_ground | 93,572 | 14,485 |
 
 Figures of the layouts (`make pnr`). Cells are the standard cells and macros
 of the routed layout without fill cells, and the area is theirs. Slacks are in
-ps against the 2,780 ps clock, DRC is the router's count of violations after
-its last pass, and the commit is the one each layout was run from.
+ps against the 2,780 ps clock. Reset pins are the set and clear pins that are
+not tied off, each with a recovery and a removal check at both corners, and
+the four columns after them are the worst slacks of those checks. DRC is the
+router's count of violations after its last pass, and the commit is the one
+each layout was run from.
 
-| module | cells | area (µm²) | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | met | commit |
-|---|---:|---:|---:|---:|---:|---:|---:|---:|---|---|
-| hem_regs | 38,431 | 4,516 | 720.1 | 94.0 | 899.3 | 16.5 | 0 | 0 | yes | 7d5e2a2 |
-| hem_frame_ctrl | 24,674 | 2,764 | 801.1 | 67.9 | 1010.5 | 19.0 | 0 | 0 | yes | 7d5e2a2 |
-| hem_dma | 17,390 | 1,830 | 888.4 | 78.2 | 1015.6 | 18.5 | 0 | 0 | yes | 7d5e2a2 |
-| hem_ingest | 15,413 | 2,021 | 1076.1 | 66.0 | 1529.4 | 19.2 | 0 | 0 | yes | 7d5e2a2 |
-| hem_dcu | 58,213 | 7,507 | 608.6 | 86.7 | 1289.4 | 15.2 | 0 | 0 | yes | 7d5e2a2 |
-| hem_store | 43,462 | 55,221 | 683.7 | 90.9 | 1022.7 | 14.7 | 0 | 0 | yes | 7d5e2a2 |
-| hem_sampler | 28,098 | 3,703 | 654.0 | 89.8 | 1345.8 | 16.5 | 0 | 0 | yes | 7d5e2a2 |
-| hem_solver | 70,677 | 9,011 | 614.4 | 79.8 | 955.8 | 16.4 | 0 | 0 | yes | 7d5e2a2 |
-| hem_hypctl | 18,654 | 2,132 | 644.5 | 93.3 | 938.9 | 16.9 | 0 | 0 | yes | 7d5e2a2 |
-| hem_fusion | 156,702 | 19,013 | 685.5 | 92.1 | 1354.0 | 17.3 | 0 | 0 | yes | 7d5e2a2 |
-| hem_labeler | 139,277 | 17,148 | 580.5 | 83.3 | 1301.6 | 15.1 | 0 | 0 | yes | 7d5e2a2 |
-| hem_kf | 262,503 | 34,586 | 142.2 | 84.6 | 1080.1 | 11.7 | 0 | 0 | yes | 7d5e2a2 |
-| hem_cal | 138,015 | 17,165 | 692.5 | 83.9 | 1016.0 | 16.2 | 0 | 0 | yes | 7d5e2a2 |
-| hem_residual | 7,483 | 894 | 540.8 | 63.4 | 1247.0 | 17.3 | 0 | 0 | yes | 7d5e2a2 |
-| hem_refiner_lane | 37,940 | 4,603 | 454.4 | 85.1 | 1222.9 | 14.3 | 0 | 0 | yes | 7d5e2a2 |
-| hem_refiner_solve | 53,578 | 6,688 | 588.4 | 87.0 | 1285.7 | 15.9 | 0 | 0 | yes | 7d5e2a2 |
-| hem_scorer_lanes2 | 79,845 | 9,805 | 590.3 | 85.7 | 858.1 | 16.9 | 0 | 0 | yes | 7d5e2a2 |
-| hem_refiner_lanes2 | 146,102 | 18,417 | 615.3 | 82.9 | 1341.8 | 13.8 | 0 | 0 | yes | 7d5e2a2 |
+| module | cells | area (µm²) | WC setup | WC hold | BC setup | BC hold | reset pins | WC recovery | WC removal | BC recovery | BC removal | DRC | unrouted | met | commit |
+|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|---|
+| hem_regs | 47,275 | 5,527 | 590.4 | 93.7 | 843.8 | 17.1 | 4,944 | 885.3 | 147.4 | 1422.4 | 53.1 | 0 | 0 | yes | e63c50a |
+| hem_frame_ctrl | 25,771 | 2,835 | 799.5 | 67.8 | 1012.7 | 19.6 | 2,952 | 1132.6 | 115.6 | 1532.6 | 39.9 | 0 | 0 | yes | e63c50a |
+| hem_dma | 19,147 | 2,028 | 790.1 | 82.0 | 933.8 | 18.2 | 463 | 1546.6 | 121.7 | 1749.1 | 47.8 | 0 | 0 | yes | e63c50a |
+| hem_ingest | 26,924 | 3,640 | 1014.5 | 95.1 | 1507.4 | 17.5 | 3,726 | 1285.3 | 162.3 | 1617.7 | 59.7 | 0 | 0 | yes | a485363 |
+| hem_dcu | 60,939 | 7,874 | 693.7 | 84.7 | 1338.7 | 15.5 | 113 | 1606.9 | 193.3 | 1781.4 | 78.6 | 0 | 0 | yes | e63c50a |
+| hem_store | 55,314 | 56,667 | 605.1 | 90.7 | 1012.0 | 15.3 | 34 | 1047.6 | 304.9 | 1492.8 | 122.1 | 0 | 0 | yes | e63c50a |
+| hem_sampler | 28,029 | 3,698 | 652.8 | 89.3 | 1332.7 | 16.9 | 581 | 1269.2 | 129.2 | 1605.4 | 52.2 | 0 | 0 | yes | e63c50a |
+| hem_solver | 70,737 | 9,012 | 611.3 | 83.2 | 956.4 | 14.1 | 1,377 | 1496.5 | 168.5 | 1713.5 | 70.1 | 0 | 0 | yes | e63c50a |
+| hem_hypctl | 18,997 | 2,142 | 623.1 | 93.5 | 950.0 | 16.7 | 799 | 1532.5 | 128.9 | 1723.3 | 49.1 | 0 | 0 | yes | 564b155 |
+| hem_fusion | 161,578 | 19,914 | 627.8 | 81.1 | 1310.5 | 17.3 | 3,964 | 1176.1 | 212.1 | 1559.0 | 84.2 | 0 | 0 | yes | 564b155 |
+| hem_labeler | 234,594 | 29,251 | 523.8 | 82.3 | 1245.1 | 10.4 | 327 | 1144.9 | 269.0 | 1549.6 | 108.5 | 0 | 0 | yes | e63c50a |
+| hem_kf | 255,521 | 34,129 | 174.2 | 74.8 | 1108.2 | 14.8 | 4,909 | 1025.1 | 171.7 | 1488.6 | 60.9 | 0 | 0 | yes | 497453c |
+| hem_cal | 242,397 | 28,914 | 496.4 | 82.6 | 803.3 | 15.4 | 9,690 | 824.4 | 230.0 | 1402.5 | 92.5 | 0 | 0 | yes | 497453c |
+| hem_ground | 167,384 | 20,880 | 23.0 | 68.3 | 842.4 | 13.5 | 4,376 | 948.7 | 136.0 | 1452.9 | 50.5 | 0 | 0 | yes | e63c50a |
+| hem_residual | 7,489 | 895 | 539.9 | 63.9 | 1246.0 | 16.9 | 15 | 1757.7 | 101.0 | 1836.7 | 47.2 | 0 | 0 | yes | e63c50a |
+| hem_refiner_lane | 37,959 | 4,605 | 454.5 | 84.5 | 1223.2 | 13.9 | 32 | 1436.3 | 126.8 | 1683.8 | 54.2 | 0 | 0 | yes | e63c50a |
+| hem_refiner_solve | 59,324 | 7,338 | 444.0 | 90.8 | 1216.0 | 15.5 | 392 | 1259.4 | 103.7 | 1601.8 | 35.9 | 0 | 0 | yes | a485363 |
+| hem_scorer_lanes2 | 79,987 | 9,817 | 596.9 | 85.8 | 955.6 | 16.6 | 187 | 799.2 | 160.3 | 1383.3 | 63.1 | 0 | 0 | yes | e63c50a |
+| hem_refiner_lanes2 | 151,782 | 19,113 | 615.1 | 78.5 | 1344.8 | 14.6 | 1,761 | 902.8 | 242.6 | 1425.2 | 102.4 | 0 | 0 | yes | 497453c |
 
-Every layout was run from one commit (7d5e2a2), whose RTL, include files,
-settings and constraints are those of this release, with
-`make pnr-unit` for each module, several at a time on the eight-core
-machine with two threads each (`PNR_THREADS=2`). hem_cal, which is new, and
-the units that the calibration changed (hem_fusion, hem_dcu, hem_regs,
-hem_frame_ctrl, hem_dma, and hem_kf and the refiner's solve, whose LDLᵀ solve
-gained the `ldl_rel_off` input that they tie low) took 1.5 to 12 minutes
-each, hem_kf the longest. The nine modules that did not change give exactly
-the cells, areas and slacks of their release 1.0 and 1.1 layouts, and so do
-hem_kf, hem_refiner_solve and hem_refiner_lanes2, in which the tied input is
-removed by synthesis. hem_kf has the least setup margin of all layouts, on a
-path from an input port whose timing the SDC's port budget sets. Its
-clock-tree hold repair inserts about 68,000 hold buffers, fusion's about
-38,500 and the calibration's about 27,000, and the second pass of
-`syn/hold_repair.tcl` completes what the first leaves at the flow's cap. The
-largest layout process took 3.3 GB (hem_kf).
+Every layout was run with `make pnr-unit` on the eight-core machine, two or
+three at a time with two threads each (`PNR_THREADS=2`), with the settings and
+constraints of this tree. No source file of a unit changed between its
+layout's commit and this tree. hem_kf and hem_cal were laid out again at
+497453c, because their routed netlists from e63c50a, whose LDLᵀ solve did not
+yet have the floor input that the float engine ties to zero, were not proved
+equal to the new RTL within the budget. The layouts took 1 to
+about 15 minutes each, hem_kf the longest.
 
 Every layout above meets all criteria: every net routed, no router DRC
-violation, and no negative setup or hold slack at WC or BC. All were laid out
-with the settings now in `syn/config.mk`. Earlier attempts without the second
-hold repair missed hold at BC in three units: hem_dma by 5.1 ps and
-hem_frame_ctrl by 3.9 ps with no hold margin, and hem_hypctl by 7.8 ps with
-a 20 ps margin.
+violation, no negative setup or hold slack at WC or BC, and a recovery and a
+removal check on every set and clear pin with no negative slack. hem_ground,
+laid out here for the first time, has the least setup margin (+23.0 ps at WC),
+then hem_kf (+174.2 ps), each on a path from an input port whose timing the
+SDC's port budget sets. Removal is met by hold buffers that the clock-tree
+hold repair places on the reset tree. hem_dma laid out with the earlier
+constraints, where the unit's `rst_n` was a false path, had none of its 463
+reset pins checked, and the layout table marks such a layout missed.
 
 `make equiv` proves each routed netlist equal to the RTL of its module with
 the equivalence checker, one module at a time under a wall-clock budget of
 1,800 s (`EQUIV_WALL`). Only a proved equivalence passes. A difference, an
 undecided proof or a run out of time fails the target and is listed in
 `build/equiv/summary.txt`. `make equiv-unit UNIT=name` proves one module.
-All 18 routed netlists were proved equivalent with `make equiv-unit` on the
-same commit as the layouts, each by its first proof with every x of the RTL
-left free, and the memories of the store and the filter compared at their
-pins. On two threads hem_cal took 168 s, hem_refiner_lanes2 258 s, hem_kf
-119 s and hem_labeler 115 s, the others less. The two reduced entries are
-proved against the RTL with `LANES` = 2.
+All 19 routed netlists were proved equivalent with `make equiv-unit` against
+the RTL of commit 497453c, whose RTL is that of this tree, each by its first
+proof with every x of the RTL left free, and the memories of the store and
+the filter compared at their pins. On two threads under load, hem_fusion took
+442 s, hem_refiner_solve 290 s, hem_refiner_lanes2 263 s, hem_kf 240 s and
+hem_cal 239 s, the others less. The two reduced entries are proved against
+the RTL with `LANES` = 2.
 
 ## Known issues
 
-- The ground plane feature has not been signed off: the whole block has not
-  been synthesized with it, the units it changed (`hem_ground`, ingest, DCU,
-  store, labeler, DMA, register file, frame controller, calibration with its
-  engine) have not been laid out or proved equal to their routed netlists, no
-  netlist run has a ground frame, and no formal proof covers the ground job
-  against the calibration step or the ego record after the ground record's
-  response (the bound checkers assert both in simulation). The store
-  ownership proof with the GROUND state is unbounded (`make formal`,
-  `hem_store`). So whether the ground lanes and the labeler's `GROUND` test
-  (two slope products summed in one 37-bit add) meet 360 MHz in the whole
-  block is not known. `hem_ground` alone synthesized with +407 ps of slack
-  (`make synth` with its own file list, 93,627 cells).
+- The ground plane feature has not been signed off as a release. The whole
+  block now synthesizes with it at +292.9 ps (`make synth`), and every unit
+  it changed is laid out with every criterion met and proved equal to its
+  RTL (`make pnr`, `make equiv`, see Layout), but `make netlist-sim` was not
+  run on this tree, so no netlist run has a ground frame, and no formal proof
+  covers the ground job against the calibration step or the ego record after
+  the ground record's response (the bound checkers assert both in
+  simulation). The store ownership proof with the GROUND state is unbounded
+  (`make formal`, `hem_store`). `hem_ground` has the least setup margin of
+  all layouts, +23.0 ps at WC on a path from an input port, against +407 ps
+  in its own synthesis.
 - The ground lanes use 137 multipliers (33 per lane and five for the
   per-frame slopes) against the plan's estimate of about 84, mostly because
   the stationary test reuses the labeler's residual module, which splits the
@@ -641,8 +660,10 @@ proved against the RTL with `LANES` = 2.
   has not been measured: `make cal-accuracy` runs its drives without ground,
   and `make ground-accuracy` measures the mount angles and heights, not the
   ego speed.
-- `.ci/run` took 100 minutes (5,974 s) on two cores, above the 95 minutes that a
-  two-core run may take. The test target took 23 minutes for 381 tests,
+- `.ci/run` took 100 minutes (5,974 s) on two cores before the changes of this
+  tree, above the 95 minutes that a two-core run may take. On this tree it
+  took 40 minutes on eight cores with other jobs beside it, and it was not
+  measured on two cores. The test target took 23 minutes for 381 tests,
   because the simulator now keeps each compiled testbench for the later tests
   of a run, but the coverage target's 371 tests took 61 minutes. The
   filter and calibration unit and top-level tests run three to seven times
@@ -752,8 +773,8 @@ proved against the RTL with `LANES` = 2.
   flushed entries in the next.
 - A filter record is written as one 4-beat burst between the frame's bursts,
   so it can delay the later label bursts and the ego record of a running frame
-  by a few cycles (`top_kf_latency` takes 135,733 cycles against 135,731 of
-  `top_latency`). The latency target holds.
+  by a few cycles. The latency target holds (`top_kf_latency` and
+  `top_latency` both take 135,811 cycles).
 - The unit tests of `kf_cycle.list` aim an IMU beat at the cycle of an
   enabling or disabling START, a disabling START at an update's end, a
   snapshot read at the cycle the filter becomes uninitialized, and a timeout
@@ -798,6 +819,20 @@ proved against the RTL with `LANES` = 2.
   truck that wins its fit is labeled stationary there, its refined read-outs
   show the truck, and its ground candidates follow the truck's velocity. No
   test checks the labels of such a radar.
+- The refiner's trace floor also holds vz where the elevations of a radar's
+  inliers lie within a few degrees, as the road returns of a front radar do.
+  Without a prior vz is then held at 0, and in the first frame of a level
+  ground drive with four radars (`top_gnd_level_vx_held_vz`, a listed known
+  failure) the fused vx is 0.057 m/s below the truth, against 0.001 m/s with
+  vz solved and the test's bound of 0.05 m/s. Later frames of the drive are
+  within 0.005 m/s.
+- Where fusion holds the yaw rate because no radar pair measures it (two
+  narrow sectors in a curve without a prior, `top_narrow_corner_curve_vy`, a
+  listed known failure), the lever-arm velocity of the curve passes into the
+  fused vy, which reads 0.22 m/s for a truth of 0 with `TWIST_STATUS` bit 17
+  clear. The held yaw rate shows in bit 19 and in the frame's `DEGENERATE`
+  flag. Fusion holds a failed state at its fallback and solves the others as
+  if that value were exact.
 - Record order and completeness on the read side (DMA read to ingest, DCU and
   store) are proved for lists of at most 8 records and one or two sensors a
   frame, and of each entry only the index, the Doppler field and the accepted
