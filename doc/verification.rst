@@ -133,7 +133,9 @@ requirement and is printed without a verdict.
    * - Registers and contention
      - ``top_busy_start``, ``top_shadow_write``, ``top_illegal_config``,
        ``top_ignored_bits``, ``top_label_overlap``, ``top_stale_constants``,
-       ``top_sequence``, unit test ``regs_seed2``
+       ``top_sequence``, ``top_status_timing`` (STATUS read after each idle
+       gap of 0 to 3 cycles behind the ``CTRL`` write), unit tests
+       ``regs_seed2`` and ``regs_seed1``
    * - Reset
      - ``top_reset`` (reset alone), ``top_reset_lists`` and
        ``top_reset_labels`` (reset in mid-traffic, then a clean frame), each
@@ -143,7 +145,14 @@ requirement and is printed without a verdict.
        ``top_seed0_6s``, ``top_truck``, ``top_truck_3d_es``,
        ``top_odometry_scale``, ``top_short_budget1`` to ``_5``,
        ``top_lists_0123``, ``top_all_gated``, ``top_standstill``,
-       ``top_reversing``
+       ``top_reversing``, ``top_flat_tunnel_prior``,
+       ``top_flat_tunnel_no_prior``, ``top_tunnel_sector_vy``,
+       ``top_narrow_corner_curve`` and ``top_narrow_corner_curve_vy`` (span
+       grids, trace floor and projected information), and
+       ``top_truck_prior_vote_3d``, ``top_truck_prior_vote_2d``,
+       ``top_two_trucks_prior_vote``, ``top_wrong_prior_follower`` and
+       ``top_wrong_prior_twist`` (the prior vote, each with the model's twist
+       checked against the truth)
    * - Refiner
      - ``refine.list``: lists of m and m + 1 detections in 2-D and 3-D, a
        vertical pivot that fails, a winner off by half the threshold, ``HUBER``
@@ -1200,6 +1209,14 @@ too.
    * - ``top_gnd_cal_gate``
      - ``GND_CAL_GATE`` 1: ground rows rejected and counted in ``G_CAL`` bits
        31:16 and ``CAL_FLAGS`` bit 9
+   * - ``top_gnd_cal_vel_gated``
+     - Radar 1 turned 6 degrees in yaw with ``CAL_GATE`` 0x0100: its velocity
+       rows are rejected while its ground rows update it, and ``CAL_UPDATES``
+       and ``CAL_REJECTS`` both count the step
+   * - ``top_gnd_level_vx_held_vz``
+     - Level drive without a prior whose front radars hold vz by the trace
+       floor, with the fused vx checked against the truth (a listed known
+       failure)
    * - ``top_gnd_busy``
      - A START while ``GND_STATUS.BUSY`` is set is ignored and counted
    * - ``top_gnd_at_once``
