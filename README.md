@@ -348,7 +348,7 @@ Targets are the figures of the requirements.
 | Cells and area | | 1,749,561 cells (276,283 registers), 308,801 µm² (with calibration and the ground plane) | `make synth` |
 | Layout of every unit at WC and BC, 2,780 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all 19 layouts (table below), with recovery and removal checked at every reset pin, each on this tree's RTL | `make pnr` (each layout by `make pnr-unit`) |
 | Routed netlists equal to their RTL | all | 19 of 19 proved against this tree's RTL | `make equiv` (each netlist by `make equiv-unit`) |
-| Synthesized netlist from unknown and random start states | every control and stream output known and low in reset, one frame matching the model | 8 of 8 runs passed on the netlist of the block with calibration: reset from unknown, three random and one two-state start, one frame, two calibration frames with correction and records on (the first step's correction applied at the second START), and two filter frames beside 40 IMU samples, each matching the model | `make netlist-sim` |
+| Synthesized netlist from unknown and random start states | every control and stream output known and low in reset, one frame matching the model | 8 of 8 runs passed on the netlist of this tree (the block with calibration and the ground plane, ground disabled in every run): reset from unknown, three random and one two-state start, one frame, two calibration frames with correction and records on (the first step's correction applied at the second START), and two filter frames beside 40 IMU samples, each matching the model | `make netlist-sim` |
 | Planted faults | 30, at most 2 waived | 71 rows in 21 units, each elaborated in synthesis first: 52 killed, 9 proved equivalent (M020, M037, M068 by eqy; M038, M054, M064, M065, M081 by SymbiYosys miters; M073 by a SymbiYosys property proof of the product RTL), 2 waived (M016, M021), 8 do not build and are no kill (M005, M023, M040, M041, M043, M044, M072, M086). All rows were run together on this tree's RTL (`.ci/run`). M033, proved equivalent before the refiner kept the projected information of held horizontal states, is now killed by its test, and M009 is killed by `ingest_seed2_streaming`. Every row of the shared float engine (M069 to M074) and of `hem_ground` (M081 to M090 less M084, whose line is gone) is killed, proved or does not build | `make mutants`, `make mutant-proofs` |
 | Line and branch coverage of the ci group | 90% | 97.5% of lines (8,854 of 9,083), 98.4% of branches (5,755 of 5,850), 136 of 136 cover points, from the 382 ci tests of the coverage build (the ci group less its `+no_coverage` tests), with the generated program tables of the filter, the calibration step and the ground jobs left out of the line figures and the first two measured by instruction instead (rows below). The ground jobs' instructions are not measured | `make coverage` |
 | Formal proofs | | 13 jobs proved: FIFO, store, DMA write (with a calibration record offered freely), read side (calibration corrections tied off), hypothesis controller and frame controller (with the calibration step's busy free and the ground record's response) unbounded, the store with the GROUND state by abc pdr; DMA read, labeler and sampler bounded (depths 30, 24 and 26); filter ring, replay order and anchor hold at a ring of 4 and a queue of 2 with the engine free, bounded at 26 cycles from reset (`hem_kf_ring`); calibration correction rules at a START and at the end of a step (`hem_cal_corr`), the exact correction after a step (`hem_cal_value`), and no mount-matrix start while a calibration step runs or can start, frame controller with `hem_cal` (`hem_cal_start`), all three unbounded (k-induction of length 2) at six sensors with the calibration engine replaced by a free model | `make formal` |
@@ -643,8 +643,8 @@ the RTL with `LANES` = 2.
 - The ground plane feature has not been signed off as a release. The whole
   block now synthesizes with it at +292.9 ps (`make synth`), and every unit
   it changed is laid out with every criterion met and proved equal to its
-  RTL (`make pnr`, `make equiv`, see Layout), but `make netlist-sim` was not
-  run on this tree, so no netlist run has a ground frame, and no formal proof
+  RTL (`make pnr`, `make equiv`, see Layout), and `make netlist-sim` passes
+  on its netlist, but no netlist run has a ground frame, and no formal proof
   covers the ground job against the calibration step or the ego record after
   the ground record's response (the bound checkers assert both in
   simulation). The store ownership proof with the GROUND state is unbounded
