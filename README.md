@@ -298,7 +298,8 @@ returns lie in a sector of +-2 degrees. The shared engine gives the filter
 and the calibration the same records and cycle counts as the two engines it
 replaces in every test, but its equivalence with the release 1.2 RTL did not
 close (see the known issues). The register file and fusion, split into more
-files, are proved equal to release 1.2.
+files, were proved equal to release 1.2 before the mends below, which change
+both on purpose.
 
 Release 1.2 adds mount autocalibration to release 1.1. The
 calibration runs at the top level, and every calibration test of the ci and
@@ -756,7 +757,10 @@ the RTL with `LANES` = 2.
   equiv-release`, out of memory on the destination-field partition) proved
   `hem_kf` or `hem_cal` equal to their release 1.2 RTL. `hem_regs` (by the
   equivalence checker) and `hem_fusion` (by eqy, after the checker stayed
-  undecided) are proved equal to release 1.2 after their split.
+  undecided) were proved equal to release 1.2 after their split. The STATUS
+  fold and the prior vote have since changed both on purpose, so
+  `make equiv-rtl` and `make equiv-release` now fail for them against
+  release 1.2. Neither was run on this tree.
 - The filter's formal proof (`hem_kf_ring`) is bounded at 26 cycles from
   reset, at a ring of 4 samples with the float engine free. It reaches the
   first ring write and an anchor held at a frame time, but no anchor step, no
