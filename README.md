@@ -758,9 +758,9 @@ the RTL with `LANES` = 2.
   `hem_kf` or `hem_cal` equal to their release 1.2 RTL. `hem_regs` (by the
   equivalence checker) and `hem_fusion` (by eqy, after the checker stayed
   undecided) were proved equal to release 1.2 after their split. The STATUS
-  fold and the prior vote have since changed both on purpose, so
-  `make equiv-rtl` and `make equiv-release` now fail for them against
-  release 1.2. Neither was run on this tree.
+  fold and the prior vote have since changed both on purpose, so they can no
+  longer be equal to release 1.2. `make equiv-rtl` and `make equiv-release`
+  were not run on this tree.
 - The filter's formal proof (`hem_kf_ring`) is bounded at 26 cycles from
   reset, at a ring of 4 samples with the float engine free. It reaches the
   first ring write and an anchor held at a frame time, but no anchor step, no
