@@ -313,7 +313,12 @@ A frame runs as follows.
    sensor s are written before those of sensor s + 1. Reading the list of
    sensor s + 1 overlaps fitting sensor s.
 6. After the last sensor is refined, the block fuses the sensor fits into the
-   vehicle twist and updates the mount-yaw monitor. After that and the write
+   vehicle twist and updates the mount-yaw monitor. When the prior vote of
+   fusion leaves sensors out of the twist (``TWIST_STATUS`` bits 29:24), the
+   list of each of them is read again after the last sensor, in ascending
+   sensor order, and its labels are written again at its ``LABEL_ADDR``,
+   judged against the velocity that the twist predicts for the sensor. In a
+   ground frame its ground passes run again in the same pass. After that and the write
    response of the last label burst of the frame, it writes the ego record to
    ``EGO_ADDR`` as one burst of 8 beats. In a ground frame the ego record
    also waits for the ground unit's fused job and for the write response of
@@ -897,8 +902,12 @@ A ground frame runs as a frame does, with these additions.
    accepted START, and ``GND_REC_ADDR`` is captured there.
 2. After the refinement of each sensor with a ground fit, the two passes run
    before its labels. They overlap the fit of the next sensor, so only the
-   last sensor's passes lengthen the frame.
-3. After the last configured sensor, the fused job runs. It updates the road
+   last sensor's passes lengthen the frame. A sensor that the prior vote
+   leaves out runs its passes again in its second pass, against the velocity
+   that the twist predicts for it, and their results replace those of its
+   first passes. The seed of every sensor is updated once, at the start of
+   the fused job, from its final plane.
+3. After the last configured sensor and the second passes, the fused job runs. It updates the road
    plane, the suspects, the references, the frame gate, the running means and
    the height averages.
 4. When ``GREC_EN`` is set, the ground record is written at the captured
@@ -1041,6 +1050,15 @@ of whole beats of four labels. In a last beat that is only partly filled, the
 strobes of the unused labels are zero, so memory beyond label ``COUNT`` - 1 is
 never written.
 
+A sensor that the prior vote leaves out of the twist has its labels written a
+second time, after every other label of the frame, from a second read of its
+list. The second pass writes every label of the list again, in input order,
+against the velocity that the twist predicts for the sensor, so the labels in
+memory at ``FRAME_DONE`` are those of the second pass. Both passes use write
+ID 0, so the second pass's data reaches memory after the first's. When the
+second read of the list gets a read error, the second pass writes no label
+and the labels of the first pass stay.
+
 .. list-table::
    :header-rows: 1
    :widths: 15 15 70
@@ -1114,8 +1132,12 @@ The ego record is 32 words (128 bytes, 8 beats) at ``EGO_ADDR``. Word w is at
        bit 1 ``FIT3D`` (the active mode), bits 10:8 ``SENSOR_COUNT``, bits 14:12
        the number of sensors that entered the twist solve, bits 20:16 the twist
        states that hold their fallback because their pivot failed or, in 3-D
-       mode, because no sensor in the solve had vertical information (bit 16 vx,
-       17 vy, 18 vz, 19 yaw rate, 20 pitch rate). Other bits zero.
+       mode, because no sensor in the solve had vertical information, or,
+       without a prior, because they take a share of the information of a
+       yaw rate whose pivot failed (bit 16 vx, 17 vy, 18 vz, 19 yaw rate, 20
+       pitch rate). Bits 29:24 the sensors left out of the twist by the prior
+       vote, bit 24 for sensor 0, whose labels were written a second time.
+       Other bits zero.
    * - 8 to 22
      - ``COV``
      - Upper triangle of the twist covariance in row order (vx vx, vx vy, vx vz,
@@ -1166,7 +1188,8 @@ Sensor flags
        ``PRIOR_REJECT``. Such a sensor is left out of the twist unless the
        sensors with this flag outnumber twice the sensors that confirm the
        prior, in which case every sensor without the flag is left out (see
-       the microarchitecture specification, Fusion).
+       the microarchitecture specification, Fusion). A sensor left out is
+       labeled again against the twist.
    * - 2
      - ``LOW_CONSENSUS``
      - The fit produced no hypothesis, or the winner has fewer inliers than
@@ -1185,7 +1208,8 @@ Sensor flags
        set when the frame's mount matrices were computed.
    * - 5
      - ``READ_ERROR``
-     - A read error hit the descriptor table or the sensor's list.
+     - A read error hit the descriptor table or the sensor's list, in its
+       first read or in its second read after the prior vote.
    * - 6
      - ``WRITE_ERROR``
      - A write error response was received for one of the sensor's label bursts.
@@ -1635,8 +1659,9 @@ Counters and read-outs
 The error counters are 32 bits and saturate at their maximum. Their access is
 RW0C (read, and cleared to zero by a write): any write clears the whole
 counter, whatever its data and strobes, even with no strobe set. ``CTRL`` and
-the W1C bits of ``IRQ_STATUS`` act only with the strobe of byte 0. The drop counters count the records of the current or last frame and are
-cleared when a START is accepted. The read-outs of sensor s are written when its
+the W1C bits of ``IRQ_STATUS`` act only with the strobe of byte 0. The drop counters count the records of the current or last frame, each record
+once, and are cleared when a START is accepted. The second read of a list
+after the prior vote adds nothing to them. The read-outs of sensor s are written when its
 fit completes and are cleared when a START is accepted.
 
 .. list-table::
@@ -2292,7 +2317,8 @@ The counters ``GND_FRAMES``, ``GND_GATED`` and ``GND_WR_ERR`` are 32 bits,
 saturate at their maximum and are cleared by any write. The plane read-outs
 of sensor s are at 0x900 + 0x20 s and the road read-outs at 0x9C0. ``G_HEIGHT``
 to ``G_VAR`` and ``G_FLAGS`` bits 4:0 are written when the sensor's ground
-passes end. ``G_FLAGS`` bits 7:5, ``G_HEIGHT_ERR`` and the road read-outs are
+passes end, and again when its passes end in the second pass of a sensor that
+the prior vote leaves out. ``G_FLAGS`` bits 7:5, ``G_HEIGHT_ERR`` and the road read-outs are
 written at the end of the fused job. All of them except ``G_HEIGHT_ERR``,
 ``G_CAL``, ``ROAD_MEAN_X`` and ``ROAD_MEAN_Y`` are cleared when a START is
 accepted, so they read zero for a frame that is not a ground frame and for a

@@ -1457,11 +1457,17 @@ of them, and the result equals the ascending sum over the sensors of the twist.
 The monitor and the calibration references take every usable sensor, whichever
 group it is in.
 
-The vote acts on the twist only. A sensor of the group left out keeps its own
-winner, refined velocity, labels and ground candidates, so a truck that wins a
-radar's fit is still labeled stationary on that radar. With a single usable
-sensor, or when no sensor confirms the prior, a mover that fills the view of
-the reject group still gives the twist.
+The usable sensors of the group that does not give the twist are left out by
+the vote. They form the set O, which is empty when ``PRIOR_VALID`` is clear. A
+sensor of O keeps its own winner, refined velocity, flags and read-outs, but
+its labels and ground candidates are formed again after the twist solve,
+against the velocity that the twist predicts for it (see Relabel passes). A
+truck that wins one radar's fit while the other radars confirm the prior is
+therefore labeled moving on that radar, and so is a vehicle at the car's own
+speed on a radar that keeps a wrong prior which the other radars reject. With
+a single usable sensor, or when no sensor confirms the prior, a mover that
+fills the view of the reject group still gives the twist and the labels of
+those sensors, because no rule can then tell a mover from a wrong prior.
 
 Solve
 ~~~~~
@@ -1477,12 +1483,58 @@ fallback, this input mask and the inverse requested. A failed pivot leaves its
 state at the fallback. With no usable sensor every pivot fails and the twist is
 the fallback twist.
 
+Without a prior the yaw rate falls back to 0, which no measurement supports,
+while a zero vy, vz or pitch rate is the car's usual motion at the vehicle
+origin. A state that the sensors measure only together with the yaw rate
+would then take the whole combination: two narrow sectors in a curve measure
+vy plus a lever arm times the yaw rate, and vy would carry the lever-arm
+velocity. When ``PRIOR_VALID`` is clear and the yaw rate (state 3) is in the
+failed set F of the twist solve, fusion therefore holds every state that
+depends on it. With P the inverse of that solve and a the list of active
+states (in neither H0 nor F) in ascending order:
+
+.. code-block:: text
+
+   c = mul(A[3][3], (0, 2^29, -33))           # 2^-4 of the yaw information
+   C = {}
+   for each i in a:
+       z = ZERO
+       for each j in a:
+           z = add(z, mul(P[i][j], A[j][3]))
+       if mul(mul(z, z), A[i][i]) > c:
+           C = C + {i}
+
+P[i][j] with i > j means P[j][i], and A[j][3] with j > 3 means A[3][j]. The
+value z is the change of state i per unit change of the held yaw rate, with
+its sign reversed, and the test compares the share of the yaw-rate
+information that state i takes with 2\ :sup:`-4`. When C is not empty,
+``hem_ldl`` solves A x = b again with the input mask H0 + F + C, the same
+fallback and the inverse requested. The twist and its covariance then come
+from this second solve, and the states held in the frame are H0 + F + C + F2,
+with F2 the failed set of the second solve. With a prior the yaw rate holds
+``PRIOR_YAW``, an odometry value, and the other states are solved against it.
+The monitor needs no such rule, because a pair solve predicts a sensor only
+when vx, vy and the yaw rate all pass their pivots. The twist filter receives
+A, b, H0 and F of the first solve, whose rows measure the combination itself.
+
+Relabel velocities. After the twist (and the second solve, when there is one),
+fusion forms for every sensor s of O the velocity that the twist predicts for
+it, p\ :sub:`r` = sum over q of ``mul(J_rq, x_q)`` for the rows r = 0 (vx),
+1 (vy) and, in 3-D mode, 2 (vz) of J\ :sub:`s`, with x the twist including
+its fallback values. Its relabel velocity is the bundle of
+``tofix(p_r, -11, 20)`` for r = 0 to 2, with vz = 0 in 2-D mode. Fusion then
+pulses ``fus_vote_valid`` with O and the relabel velocities, before the
+monitor starts. It pulses it in every frame, with O empty when no sensor is
+left out.
+
 The ego record takes ``VX`` = ``tofix(x_0, -10, 32)``, ``VY``, ``VZ``,
 ``YAW_RATE`` and ``PITCH_RATE`` the same way, and the covariance word of (i, j)
 = ``tofix(P_ij, -24, 32)``. ``TWIST_VALID`` is set when at least one sensor entered
-the twist, and ``TWIST_STATUS`` bits 14:12 count the sensors of the twist. The states whose pivot failed, and in 3-D mode vz and pitch rate when
-they were held for lack of vertical information, show in ``TWIST_STATUS`` and
-set the frame's ``DEGENERATE`` flag.
+the twist, and ``TWIST_STATUS`` bits 14:12 count the sensors of the twist. The
+states whose pivot failed, the states of C and F2, and in 3-D mode vz and
+pitch rate when they were held for lack of vertical information, show in
+``TWIST_STATUS`` and set the frame's ``DEGENERATE`` flag. ``TWIST_STATUS``
+bits 29:24 hold O.
 
 Mount-yaw monitor
 ~~~~~~~~~~~~~~~~~
@@ -1673,7 +1725,7 @@ the same weights Σ q dx dx would reach 2\ :sup:`52`.
 
 Pass references. The nominal plane of sensor s is (hn, 0, 0) with
 hn = ``rnd(GROUND_Z - MOUNT_Z_s, 3)``. Pass 1 uses the sensor's seed
-(hs, as, bs) when it has one and ``|as| <= slope(AS)``,
+(hs, as, bs), as it stood at the start of the frame, when it has one and ``|as| <= slope(AS)``,
 ``|bs| <= slope(AS)`` and ``|hs - hn| <= FS``, with the gate (A1, F1).
 Otherwise it uses the nominal plane and sets ``SEED_NOMINAL``. Pass 2 uses
 the fixed-point plane of pass 1 with the gate (A2, F2).
@@ -1737,9 +1789,10 @@ The read-outs are ``G_HEIGHT`` = ``tofix(theta_0, -16, 24)``,
 ``tofix(theta_2, -24, 32)`` and ``G_VAR`` = ``min(2^32 - 1, tofix(V, -14, 40))``.
 ``HELD_X`` and ``HELD_Y`` are states 1 and 2 of H.
 
-Seed. At the end of pass 2's job, or of pass 1's job when pass 2 is not
-scanned, a valid final plane with H empty becomes the seed (hq, aq, bq), and a
-valid final plane sets the sensor's miss count to 0. A final plane that is not
+Seed. At the start of the fused job, for every sensor with a ground fit in
+the frame, its final plane (of its relabel pass, when it had one) updates the
+seed and the miss count. A valid final plane with H empty becomes the seed
+(hq, aq, bq), and a valid final plane sets the sensor's miss count to 0. A final plane that is not
 valid leaves the seed and adds 1 to the miss count, and when the count reaches
 ``max(1, SEED_HOLD)`` the seed is removed and the count set to 0. A valid
 final plane with a held slope leaves the seed as it was. A sensor without a
@@ -1777,7 +1830,8 @@ Fused job
 ~~~~~~~~~
 
 The fused job starts once the unit has handled sensor ``SENSOR_COUNT`` - 1 of
-a ground frame. It also runs when no plane is valid. VS is the set of sensors
+a ground frame and, after ``fus_vote_valid``, every relabel pass of the frame
+(see Relabel passes). It also runs when no plane is valid. VS is the set of sensors
 with a valid final plane in the frame. For each s in VS it uses θ\ :sub:`s`,
 M\ :sub:`s` = (Maa, Mab, Mbb), om\ :sub:`s` and the held slopes, and forms
 m\ :sub:`s` = (``add(mul(Maa, a_s), mul(Mab, b_s))``,
@@ -1872,8 +1926,9 @@ Sequencing and the shared engine
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The jobs of frame n run in this order on ``hem_cal_engine``: pass 1 and pass 2
-of each sensor with a ground fit, in sensor order, then the fused job, then
-the calibration step of frame n when ``CAL_EN`` is set. A sensor's pass 2
+of each sensor with a ground fit, in sensor order, then those of the relabel
+passes with a ground fit, in their order, then the fused job, then the
+calibration step of frame n when ``CAL_EN`` is set. A sensor's pass 2
 starts after its pass-1 job ends, and its labels start after its pass-2 job
 ends. The step starts in the cycle after the later of ``fus_done`` and the
 end of the fused job, and ``cal_busy`` is high from the cycle after
@@ -2883,6 +2938,49 @@ LO <= ρ <= HI, and ``|e| <= max(FB, rnd(slope(AB) * rho, 17))``, with e, LO,
 HI, FB, AB and ``slope`` as in the lanes of "Ground plane", against the final
 plane. It is zero otherwise.
 
+Relabel passes
+--------------
+
+A sensor left out by the vote (the set O of Fusion) is read and labeled a
+second time after the configured sensors, in a relabel pass, against its
+relabel velocity from fusion. In a ground frame its ground passes run again
+in the same pass. Its fit, refinement, flags, hypothesis count and read-outs
+are not formed again. The passes run in ascending sensor order and move
+through the store halves, the ground unit and the labeler as the sensors of
+the frame do:
+
+1. After the load of sensor ``SENSOR_COUNT`` - 1 and after
+   ``fus_vote_valid``, the DMA reads the list of each sensor of O again, from
+   the descriptor read at the start of the frame, as a load with
+   ``dma_load_relabel`` set.
+2. Ingest gates, weighs and spans the records exactly as in the first load,
+   so the half holds the same entries and metadata. A relabel load adds
+   nothing to the drop counters.
+3. After the fit side has handled sensor ``SENSOR_COUNT`` - 1 and after
+   ``fus_vote_valid``, the hypothesis controller takes each relabel half in
+   turn and starts its labels. The labeling velocity is the sensor's relabel
+   velocity, and the effective mode follows the half's spans as in Effective
+   mode. A half that carries a failure code (a read error in the relabel
+   load) is skipped, so the sensor keeps the labels of its first pass.
+4. In a ground frame, a relabel pass whose sensor has a ground fit by the rule
+   of Activity (the relabel velocity is its labeling velocity) runs pass 1 and
+   pass 2 with their jobs again. Their results replace those of the sensor's
+   first passes: its final plane, the plane read-outs and ``G_FLAGS``
+   bits 4:0, and the inputs of the fused job.
+5. The labeler labels the half against the relabel velocity and the sensor's
+   final plane, and the DMA writes the labels at the sensor's ``LABEL_ADDR``
+   again, after every earlier label burst of the frame.
+
+A read error in a relabel load is counted as any read error, sets the
+sensor's ``READ_ERROR`` flag, and leaves its labels and ground results as the
+first pass gave them.
+
+Each relabel load takes about ``COUNT`` cycles of read data and runs beside
+fusion's monitor, which takes up to 13,367 cycles after the last refinement
+in a six-sensor frame, so about three relabel passes of 4,096 detections fit
+before the ego record would be written anyway. The vote leaves out at most
+four of six sensors.
+
 Frame results
 -------------
 
@@ -2891,7 +2989,8 @@ count, sets scored (I at the end of the fit), winner velocity, spans, accepted
 count and refiner results for the read-out registers and the ego record, and
 takes the twist, its covariance and the monitor results from fusion. ``WRITE_ERROR``
 is added to a sensor's flags when one of its label bursts gets an error
-response. Every sensor flag is known before the ego record is written.
+response, and ``READ_ERROR`` when its relabel load ends with
+``dma_load_rd_err``. Every sensor flag is known before the ego record is written.
 
 Unit hand-overs
 ---------------
@@ -2948,6 +3047,12 @@ DMA, ingest, DCU and store
   and ``dma_load_rd_err`` is valid with it. After a read error the DMA passes no
   more records of that list. The next ``dma_load_start`` comes only after
   ``dma_load_end`` and a new ``sto_load_ready``.
+* ``dma_load_relabel`` is valid with ``dma_load_start`` and stays until the
+  next ``dma_load_start``. It is set for the loads of the relabel passes, which
+  the DMA starts after the load of sensor ``SENSOR_COUNT`` - 1 and after
+  ``fus_vote_valid``, one for each sensor of ``fus_vote_out`` in ascending
+  order, each with the sensor's number, count and label address as in its
+  first load. Ingest counts no drop of a relabel load.
 * Ingest passes every record, gated or not, to the DCU with its input index.
   After ``dma_load_end`` it finishes the spans and then pulses ``ing_det_end``
   (with ``ing_det_valid`` low). ``ing_meta_*`` is valid from that cycle until
@@ -3001,7 +3106,17 @@ Labeler and writes
 ~~~~~~~~~~~~~~~~~~
 
 * ``hyp_res_valid`` pulses once per sensor, in sensor order, no later than the
-  sensor's ``hyp_lab_start``.
+  sensor's ``hyp_lab_start``. It does not pulse for a relabel pass.
+* After the last configured sensor's ``hyp_lab_start`` and after
+  ``fus_vote_valid``, the hypothesis controller takes the half of each relabel
+  pass with ``hyp_fit_take`` when ``sto_fit_ready`` is high and pulses
+  ``hyp_lab_start`` for it with ``hyp_lab_relabel`` set, the sensor of the
+  half, the count and label address of its metadata, ``hyp_lab_vel_valid``
+  set and ``hyp_lab_vel`` the sensor's ``fus_vote_vel``, and ``hyp_lab_skip``
+  set when the metadata carries a failure code. It pulses no
+  ``hyp_fit_start``, ``hyp_ref_start`` or ``hyp_res_valid`` for it.
+  ``hyp_lab_relabel`` is low for the configured sensors' labels, and
+  ``hem_ground`` passes it on as ``gnd_lab_relabel``.
 * ``hyp_lab_start`` pulses only while ``gnd_ready`` is high, which outside a
   ground frame is ``lab_ready``. The labeler takes it and its fields as
   ``gnd_lab_*`` through ``hem_ground`` (see Ground plane). The labeler scans
@@ -3015,8 +3130,9 @@ Labeler and writes
   cross 4 KB, with zero strobes for the unused labels of a last beat.
   ``dma_wr_idle`` is low from the cycle after ``lab_wr_start`` until the write
   response of that sensor's last burst.
-* When every configured sensor has pulsed ``lab_done`` and ``dma_wr_idle`` is
-  high, the frame controller pulses ``frm_ego_valid`` and holds
+* When every configured sensor and every relabel pass (one for each sensor of
+  ``fus_vote_out``, known from ``fus_vote_valid`` on) has pulsed ``lab_done``
+  and ``dma_wr_idle`` is high, the frame controller pulses ``frm_ego_valid`` and holds
   ``frm_ego_data`` until ``dma_ego_done``. ``dma_bresp_err`` pulses for every
   error response, with the sensor of a label burst, ``dma_bresp_ego`` for
   the ego record or ``dma_bresp_ground`` for the ground record.
@@ -3064,6 +3180,10 @@ Fusion
   from ``hyp_ref_start`` to ``ref_done``. After the one
   of sensor ``SENSOR_COUNT`` - 1 it solves and runs the monitor, then pulses
   ``fus_done`` once per frame.
+* ``fus_vote_valid`` pulses once per frame, after the twist solve and before
+  ``fus_done``. With it and until the next ``frm_commit``, ``fus_vote_out``
+  holds O (bit s for sensor s) and ``fus_vote_vel`` the relabel velocity of
+  sensor s in bits 60 s + 59 to 60 s (zero for a sensor outside O).
 * With ``fus_done`` and until the next ``frm_commit``: ``fus_twist`` (five
   32-bit words in ego-record order, vx in bits 31:0), ``fus_cov`` (fifteen
   32-bit covariance words in ego-record order), ``fus_status`` (the whole
@@ -3919,6 +4039,14 @@ Differences from the architecture plan
        twice
      - A truck that fills more than 7/8 of one radar's view rejects a correct
        prior on that radar, and its fit would otherwise enter the twist.
+   * - The sensors left out by the vote are read and labeled a second time
+       after the twist solve, against the velocity that the twist predicts
+     - A sensor is labeled before fusion has seen the later sensors, so the
+       labels of a radar that a truck fills would otherwise follow the truck.
+   * - Without a prior, a failed yaw-rate pivot also holds the twist states
+       that take a share of its information
+     - A state measured only together with the yaw rate would otherwise carry
+       the lever-arm velocity of a curve.
    * - The refiner's solves fail a pivot below 2\ :sup:`-10` of the trace, and a
        held horizontal state keeps the information projected onto the active
        states
