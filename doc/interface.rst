@@ -1133,11 +1133,12 @@ The ego record is 32 words (128 bytes, 8 beats) at ``EGO_ADDR``. Word w is at
        the number of sensors that entered the twist solve, bits 20:16 the twist
        states that hold their fallback because their pivot failed or, in 3-D
        mode, because no sensor in the solve had vertical information, or,
-       without a prior, because they take a share of the information of a
-       yaw rate whose pivot failed (bit 16 vx, 17 vy, 18 vz, 19 yaw rate, 20
-       pitch rate). Bits 29:24 the sensors left out of the twist by the prior
-       vote, bit 24 for sensor 0, whose labels were written a second time.
-       Other bits zero.
+       without a prior, because they depend on a yaw or pitch rate whose
+       pivot failed (bit 16 vx, 17 vy, 18 vz, 19 yaw rate, 20 pitch rate).
+       Bit 21 is set when, without a prior, vx or the yaw rate depends on a
+       rate whose pivot failed and keeps its solved value. Bits 29:24 the
+       sensors left out of the twist by the prior vote, bit 24 for sensor 0,
+       whose lists are read and labeled a second time. Other bits zero.
    * - 8 to 22
      - ``COV``
      - Upper triangle of the twist covariance in row order (vx vx, vx vy, vx vz,
@@ -1163,7 +1164,10 @@ The ego record is 32 words (128 bytes, 8 beats) at ``EGO_ADDR``. Word w is at
 
 A twist state whose pivot failed holds its fallback: the prior (``PRIOR_SPEED``
 as vx, ``PRIOR_YAW`` as yaw rate, zero for the others) when ``PRIOR_VALID`` is
-set, else zero. Its covariance row and column are zero. With no usable sensor
+set, else zero. Without a prior, vy, vz or pitch rate also holds its fallback
+when it depends on a yaw or pitch rate whose pivot failed (see the
+microarchitecture specification, Fusion, Solve). A held state's covariance
+row and column are zero. With no usable sensor
 every state holds its fallback and ``TWIST_VALID`` is clear. In 2-D mode ``VZ``,
 ``PITCH_RATE`` and their covariance words are zero.
 
@@ -1729,8 +1733,9 @@ fit completes and are cleared when a START is accepted.
      - ``R_SETS``
      - RO
      - Bits 10:0 sets scored, as defined for early stop. Bits 23:16 sensor
-       flags, ``WRITE_ERROR`` included as soon as the error response arrives
-       and ``MOUNT_MISALIGNED`` once the frame's monitor step ends.
+       flags, ``WRITE_ERROR`` included as soon as the error response arrives,
+       ``READ_ERROR`` of a second read when that read ends, and
+       ``MOUNT_MISALIGNED`` once the frame's monitor step ends.
    * - 0x314 + 0x20 s
      - ``R_SPAN``
      - RO
@@ -2529,6 +2534,12 @@ Errors
      - ``ERR_RRESP`` counts the burst. The rest of the list is still read and
        discarded. The sensor gets ``SENSOR_MISSING``, ``READ_ERROR`` and
        ``LOW_CONSENSUS`` and no labels. Other sensors are not affected.
+   * - Read error on a list burst of the second read of a sensor left out by
+       the prior vote
+     - ``ERR_RRESP`` counts the burst. The rest of the list is still read and
+       discarded. The sensor gets ``READ_ERROR`` when the read ends. Its
+       labels and ground results stay those of its first pass, and its other
+       flags, results and read-outs do not change.
    * - Write error on a label burst
      - ``ERR_BRESP`` counts it and the sensor gets ``WRITE_ERROR``. The frame
        goes on.
@@ -2594,8 +2605,9 @@ Contention
      - The ego record is written only after the write response of the last label
        burst, so the two never overlap.
    * - Label writes of consecutive sensors
-     - Written in sensor order. If two label arrays overlap, the later sensor's
-       labels remain.
+     - Written in sensor order, and the second passes of the sensors left out
+       by the prior vote after every first pass, in ascending sensor order.
+       If two label arrays overlap, the labels written last remain.
    * - A START that disables the filter while a measurement waits for its
        update
      - The measurement is flushed and counted, with ``FILTER_ERR`` and without

@@ -344,8 +344,10 @@ bits 11:0 for even k and bits 23:12 for odd k.
 Each half moves through EMPTY, LOADING, READY, FITTING, GROUND (only for a
 sensor with a ground fit, see Ground plane), LABELING and back to EMPTY. The state READY is not in the architecture plan. It holds a loaded half
 whose sensor the fit side has not yet taken, so that ingest can finish a list
-while the previous sensor is still being fitted. Sensor s always uses half
-s mod 2. Only the owner of a state is connected to a half. The fit side owns a
+while the previous sensor is still being fitted. The k-th load of a frame
+(k from 0, the loads of relabel passes included) uses half k mod 2, and the
+fit side takes the halves in load order, so sensor s of the first pass uses
+half s mod 2. Only the owner of a state is connected to a half. The fit side owns a
 FITTING half (scan port, random-read port and compaction port) and the labeler
 owns a LABELING half (its own scan port), and the ground unit owns a GROUND
 half (the ground scan port). A random read takes the whole half for
@@ -1485,56 +1487,67 @@ the fallback twist.
 
 Without a prior the yaw rate falls back to 0, which no measurement supports,
 while a zero vy, vz or pitch rate is the car's usual motion at the vehicle
-origin. A state that the sensors measure only together with the yaw rate
+origin. A state that the sensors measure only together with a held rate
 would then take the whole combination: two narrow sectors in a curve measure
 vy plus a lever arm times the yaw rate, and vy would carry the lever-arm
-velocity. When ``PRIOR_VALID`` is clear and the yaw rate (state 3) is in the
-failed set F of the twist solve, fusion therefore holds every state that
-depends on it. With P the inverse of that solve and a the list of active
-states (in neither H0 nor F) in ascending order:
+velocity of the curve, as vz carries that of a pitch rate when one sensor
+alone gives vertical information. When ``PRIOR_VALID`` is clear, fusion
+therefore finds the states that depend on a failed rate. For each rate k of
+the yaw rate (state 3) and the pitch rate (state 4) that is in the failed set
+F of the twist solve, in that order, with P the inverse of the solve and a
+the list of active states (in neither H0 nor F) in ascending order:
 
 .. code-block:: text
 
-   c = mul(A[3][3], (0, 2^29, -33))           # 2^-4 of the yaw information
-   C = {}
+   c = mul(A[k][k], (0, 2^29, -33))           # 2^-4 of the rate's information
    for each i in a:
-       z = ZERO
+       z = (0, 0, 0)
        for each j in a:
-           z = add(z, mul(P[i][j], A[j][3]))
-       if mul(mul(z, z), A[i][i]) > c:
-           C = C + {i}
+           z = add(z, mul(P[i][j], A[j][k]))
+       if A[k][k] > 0 and mul(mul(z, z), A[i][i]) > c:
+           if i is vy, vz or pitch rate:  C = C + {i}
+           else:                          E = E + {i}
 
-P[i][j] with i > j means P[j][i], and A[j][3] with j > 3 means A[3][j]. The
-value z is the change of state i per unit change of the held yaw rate, with
-its sign reversed, and the test compares the share of the yaw-rate
-information that state i takes with 2\ :sup:`-4`. When C is not empty,
-``hem_ldl`` solves A x = b again with the input mask H0 + F + C, the same
-fallback and the inverse requested. The twist and its covariance then come
-from this second solve, and the states held in the frame are H0 + F + C + F2,
-with F2 the failed set of the second solve. With a prior the yaw rate holds
-``PRIOR_YAW``, an odometry value, and the other states are solved against it.
-The monitor needs no such rule, because a pair solve predicts a sensor only
-when vx, vy and the yaw rate all pass their pivots. The twist filter receives
-A, b, H0 and F of the first solve, whose rows measure the combination itself.
+P[i][j] with i > j means P[j][i], and A[j][k] with j > k means A[k][j]. The
+value z is the change of state i per unit change of the held rate, with its
+sign reversed, and the test compares the share of the rate's information
+that state i takes with 2\ :sup:`-4`. A state of C takes its fallback (zero)
+and zero covariance rows and columns. Every other state keeps its value and
+covariance from the twist solve, which the test has just found independent of
+the held rates, so no second solve is needed. vx and the yaw rate are never
+held this way, because their zero fallback would be further from the truth
+than the combination: a state of E keeps its solved value, and
+``TWIST_STATUS`` bit 21 reports that E is not empty. With a prior the yaw
+rate holds ``PRIOR_YAW``, an odometry value, and the other states are solved
+against it. The monitor needs no such rule: a pair solve predicts a sensor
+only when vx, vy and the yaw rate pass their pivots, the vertical bit of a
+reference needs vz and the pitch rate solved, and the few hundredths of a
+metre per second that a failed pitch rate can leave in vx through the mount
+height turn a prediction by far less than ``MONITOR_THR``. The refiner keeps
+its own rule: its held vz has the car's vertical velocity of about 0 as
+fallback. The twist filter receives A, b, H0 and F of the twist solve, whose
+rows measure the combinations themselves.
 
-Relabel velocities. After the twist (and the second solve, when there is one),
-fusion forms for every sensor s of O the velocity that the twist predicts for
+Vote and relabel velocities. O depends only on the flags and results of the
+refinements, so fusion pulses ``fus_vote_valid`` with O once it has taken the
+result of sensor ``SENSOR_COUNT`` - 1, before the twist solve, in every frame
+(with O empty when no sensor is left out). After the twist solve and the test
+above, fusion forms for every sensor s of O the velocity that the twist predicts for
 it, p\ :sub:`r` = sum over q of ``mul(J_rq, x_q)`` for the rows r = 0 (vx),
 1 (vy) and, in 3-D mode, 2 (vz) of J\ :sub:`s`, with x the twist including
 its fallback values. Its relabel velocity is the bundle of
 ``tofix(p_r, -11, 20)`` for r = 0 to 2, with vz = 0 in 2-D mode. Fusion then
-pulses ``fus_vote_valid`` with O and the relabel velocities, before the
-monitor starts. It pulses it in every frame, with O empty when no sensor is
-left out.
+pulses ``fus_relabel_valid`` with the relabel velocities, before the monitor
+starts, in every frame.
 
 The ego record takes ``VX`` = ``tofix(x_0, -10, 32)``, ``VY``, ``VZ``,
 ``YAW_RATE`` and ``PITCH_RATE`` the same way, and the covariance word of (i, j)
 = ``tofix(P_ij, -24, 32)``. ``TWIST_VALID`` is set when at least one sensor entered
 the twist, and ``TWIST_STATUS`` bits 14:12 count the sensors of the twist. The
-states whose pivot failed, the states of C and F2, and in 3-D mode vz and
-pitch rate when they were held for lack of vertical information, show in
-``TWIST_STATUS`` and set the frame's ``DEGENERATE`` flag. ``TWIST_STATUS``
-bits 29:24 hold O.
+states whose pivot failed, the states of C, and in 3-D mode vz and pitch rate
+when they were held for lack of vertical information, show in
+``TWIST_STATUS`` bits 20:16 and set the frame's ``DEGENERATE`` flag.
+``TWIST_STATUS`` bit 21 is set when E is not empty, and bits 29:24 hold O.
 
 Mount-yaw monitor
 ~~~~~~~~~~~~~~~~~
@@ -1652,7 +1665,9 @@ fit in one cycle. After the last pair the scores are scanned in ascending
 sensor order, one sensor a cycle. The suspect's own set is then summed and
 solved, and the averages are written one sensor a cycle from the kept errors.
 With six usable sensors in 3-D, fusion ends at most 13,367 cycles after the
-last refiner result (``make test``, ``fusion_seed1`` and ``fusion_seed2``).
+last refiner result (``make test``, ``fusion_seed1`` and ``fusion_seed2``)
+without the relabel velocities and the dependence test, which add a few
+hundred cycles in the frames where they act.
 
 Ground plane
 ------------
@@ -2950,7 +2965,8 @@ through the store halves, the ground unit and the labeler as the sensors of
 the frame do:
 
 1. After the load of sensor ``SENSOR_COUNT`` - 1 and after
-   ``fus_vote_valid``, the DMA reads the list of each sensor of O again, from
+   ``fus_vote_valid`` (which comes with the last refinement, before the
+   twist solve), the DMA reads the list of each sensor of O again, from
    the descriptor read at the start of the frame, as a load with
    ``dma_load_relabel`` set.
 2. Ingest gates, weighs and spans the records exactly as in the first load,
@@ -2958,7 +2974,7 @@ the frame do:
    nothing to the drop counters.
 3. After the fit side has handled sensor ``SENSOR_COUNT`` - 1 and after
    ``fus_vote_valid``, the hypothesis controller takes each relabel half in
-   turn and starts its labels. The labeling velocity is the sensor's relabel
+   turn and, after ``fus_relabel_valid``, starts its labels. The labeling velocity is the sensor's relabel
    velocity, and the effective mode follows the half's spans as in Effective
    mode. A half that carries a failure code (a read error in the relabel
    load) is skipped, so the sensor keeps the labels of its first pass.
@@ -2975,11 +2991,15 @@ A read error in a relabel load is counted as any read error, sets the
 sensor's ``READ_ERROR`` flag, and leaves its labels and ground results as the
 first pass gave them.
 
-Each relabel load takes about ``COUNT`` cycles of read data and runs beside
-fusion's monitor, which takes up to 13,367 cycles after the last refinement
-in a six-sensor frame, so about three relabel passes of 4,096 detections fit
-before the ego record would be written anyway. The vote leaves out at most
-four of six sensors.
+Each relabel load takes about ``COUNT`` cycles of read data plus the read
+latency, and the loads run one after another beside fusion's twist solve and
+monitor (up to 13,367 cycles after the last refinement in a six-sensor
+frame). The vote leaves out at most five of six sensors (one sensor rejects
+the prior and none confirms it). Five loads of 4,096 detections end about
+21,000 cycles after the last refinement, so such a frame takes about 8,000
+cycles more than one without relabel passes, and a ground frame about 12,000
+more, which stays within the latency target of 150,000 cycles (see the
+verification plan for the measured figures).
 
 Frame results
 -------------
@@ -3061,15 +3081,15 @@ DMA, ingest, DCU and store
   words are written whole, and the last one before ``ing_det_end``.
 * The DCU has a fixed latency and passes ``ing_det_end`` through as
   ``dcu_ent_end`` behind the last entry.
-* The store allocates half ``s mod 2`` to the LOADING state at
-  ``dma_load_start``. ``sto_load_ready`` is high when that next half is EMPTY
+* The store allocates half ``k mod 2`` to the LOADING state at the k-th
+  ``dma_load_start`` of the frame (k from 0). ``sto_load_ready`` is high when that next half is EMPTY
   and no half is LOADING. At ``dcu_ent_end`` the store latches ``ing_meta_*``
   and the half becomes READY.
 
 Fit side
 ~~~~~~~~
 
-* ``sto_fit_ready`` is high when the half of the next sensor to fit is READY
+* ``sto_fit_ready`` is high when the half of the next load to fit is READY
   and no half is FITTING, and ``sto_fit_*`` shows that half's metadata while it is READY or FITTING.
   ``hyp_fit_take`` makes it FITTING. ``gnd_lab_start`` (``hyp_lab_start``
   passed on by ``hem_ground``, see Ground plane) makes the FITTING or GROUND
@@ -3109,14 +3129,15 @@ Labeler and writes
   sensor's ``hyp_lab_start``. It does not pulse for a relabel pass.
 * After the last configured sensor's ``hyp_lab_start`` and after
   ``fus_vote_valid``, the hypothesis controller takes the half of each relabel
-  pass with ``hyp_fit_take`` when ``sto_fit_ready`` is high and pulses
-  ``hyp_lab_start`` for it with ``hyp_lab_relabel`` set, the sensor of the
-  half, the count and label address of its metadata, ``hyp_lab_vel_valid``
-  set and ``hyp_lab_vel`` the sensor's ``fus_vote_vel``, and ``hyp_lab_skip``
-  set when the metadata carries a failure code. It pulses no
-  ``hyp_fit_start``, ``hyp_ref_start`` or ``hyp_res_valid`` for it.
-  ``hyp_lab_relabel`` is low for the configured sensors' labels, and
-  ``hem_ground`` passes it on as ``gnd_lab_relabel``.
+  pass with ``hyp_fit_take`` when ``sto_fit_ready`` is high, and after
+  ``fus_relabel_valid`` pulses ``hyp_lab_start`` for it with
+  ``hyp_lab_relabel`` set, the sensor of the half, the count and label
+  address of its metadata, ``hyp_lab_vel_valid`` set, ``hyp_lab_vel`` the
+  sensor's ``fus_relabel_vel``, ``hyp_lab_3d`` the effective mode of the
+  half's spans, and ``hyp_lab_skip`` set when the metadata carries a failure
+  code. It pulses no ``hyp_fit_start``, ``hyp_ref_start`` or
+  ``hyp_res_valid`` for it. ``hyp_lab_relabel`` is low for the configured
+  sensors' labels.
 * ``hyp_lab_start`` pulses only while ``gnd_ready`` is high, which outside a
   ground frame is ``lab_ready``. The labeler takes it and its fields as
   ``gnd_lab_*`` through ``hem_ground`` (see Ground plane). The labeler scans
@@ -3180,10 +3201,14 @@ Fusion
   from ``hyp_ref_start`` to ``ref_done``. After the one
   of sensor ``SENSOR_COUNT`` - 1 it solves and runs the monitor, then pulses
   ``fus_done`` once per frame.
-* ``fus_vote_valid`` pulses once per frame, after the twist solve and before
-  ``fus_done``. With it and until the next ``frm_commit``, ``fus_vote_out``
-  holds O (bit s for sensor s) and ``fus_vote_vel`` the relabel velocity of
-  sensor s in bits 60 s + 59 to 60 s (zero for a sensor outside O).
+* ``fus_vote_valid`` pulses once per frame, after fusion has taken the
+  ``ref_done`` of sensor ``SENSOR_COUNT`` - 1 and before its twist solve.
+  With it and until the next ``frm_commit``, ``fus_vote_out`` holds O (bit s
+  for sensor s). ``fus_relabel_valid`` pulses once per frame, after the twist
+  solve and before ``fus_done``. With it and until the next ``frm_commit``,
+  ``fus_relabel_vel`` holds the relabel velocity of sensor s in bits
+  60 s + 59 to 60 s (zero for a sensor outside O). Both read as zero after
+  reset and from ``frm_commit`` until they are written.
 * With ``fus_done`` and until the next ``frm_commit``: ``fus_twist`` (five
   32-bit words in ego-record order, vx in bits 31:0), ``fus_cov`` (fifteen
   32-bit covariance words in ego-record order), ``fus_status`` (the whole
@@ -3199,8 +3224,9 @@ Fusion
   solve's own inputs and result, before any fallback value takes the place of
   a state. Fusion copies them into registers at the start and the end of the
   twist solve, because the monitor reuses the banks and ``hem_ldl`` after it,
-  and they read as zero after reset. The fallback states of ``TWIST_STATUS``
-  are F, joined by H0 in 3-D mode.
+  and they read as zero after reset. They do not include the states held by
+  the dependence test (C). The fallback states of ``TWIST_STATUS`` are F and
+  C, joined by H0 in 3-D mode.
 * Fusion reads ``FIT3D``, ``SENSOR_COUNT``, ``PRIOR_VALID``, ``PRIOR_SPEED``,
   ``PRIOR_YAW``, the mount positions and yaws, ``ALPHA_SHIFT``, ``MIN_SPEED``
   and ``MONITOR_THR`` from the active copies. In the cycle after ``frm_commit``
@@ -3512,8 +3538,8 @@ Ground plane
 * The frame controller raises ``frm_ego_valid`` of a ground frame only after
   ``gnd_fused_done`` and, when ``gnd_rec_en`` is high, ``dma_gnd_bresp``.
   ``hem_ground`` raises ``gnd_rec_valid`` after ``gnd_fused_done`` and once
-  ``dma_wr_idle`` is high after the ``SENSOR_COUNT``-th ``lab_done`` of the
-  frame, and holds ``gnd_rec_addr``, ``gnd_rec_beats`` (2 + ``SENSOR_COUNT``,
+  ``dma_wr_idle`` is high after the last ``lab_done`` of the frame (the
+  ``SENSOR_COUNT``-th plus one for each sensor of ``fus_vote_out``), and holds ``gnd_rec_addr``, ``gnd_rec_beats`` (2 + ``SENSOR_COUNT``,
   3 to 8) and ``gnd_rec_data`` (1,024 bits, beat b in bits 128 b + 127 to 128
   b, beats past the last zero) until ``dma_gnd_rec_ready``. The record is
   copied at ``gnd_fused_done``. The DMA writes it as one burst between its
