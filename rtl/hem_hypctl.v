@@ -52,6 +52,7 @@ module hem_hypctl (
     output wire         hyp_lab_vel_valid,
     output wire [ 59:0] hyp_lab_vel,
     output wire         hyp_lab_3d,
+    output wire         hyp_lab_relabel,
     output wire         hyp_res_valid,
     output wire [  2:0] hyp_res_sensor,
     output wire [  7:0] hyp_res_flags,
@@ -67,6 +68,9 @@ module hem_hypctl (
     input  wire         ref_refined,
     input  wire [  7:0] ref_flags,
     input  wire [ 59:0] ref_vel,
+    input  wire         fus_vote_valid,
+    input  wire         fus_relabel_valid,
+    input  wire [359:0] fus_relabel_vel,
     output wire         hyp_ref_start,
     output wire [  2:0] hyp_ref_sensor,
     output wire         hyp_ref_run,
@@ -101,6 +105,7 @@ module hem_hypctl (
     localparam [3:0] SEQ_LABEL = 4'd6;
     localparam [3:0] SEQ_REFINE = 4'd7;
     localparam [3:0] SEQ_REFINE_WAIT = 4'd8;
+    localparam [3:0] SEQ_RELABEL = 4'd9;
 
     // Batch decision states
     localparam [2:0] DEC_IDLE = 3'd0;
@@ -128,6 +133,12 @@ module hem_hypctl (
     reg  [           FLG_W-1:0] seq_geometry;
     reg  [                 4:0] seq_wait;
     reg  [    HEM_BUDGET_W-1:0] seq_budget;
+    reg                         seq_relabel;
+
+    // Relabel passes
+    reg                         rel_vote_seen;
+    reg                         rel_vel_seen;
+    reg  [      HEM_VEL3_W-1:0] rel_vel;
 
     // Hypothesis queue
     reg  [           HYP_W-1:0] que_mem             [0:QUEUE_DEPTH-1];
@@ -512,6 +523,36 @@ module hem_hypctl (
     assign end_fallback = (reg_prior_valid && !seq_missing) ?
         {{HEM_VEL_W{1'b0}}, end_prior_vel[2*HEM_VEL_W-1:0]} : {HEM_VEL3_W{1'b0}};
 
+    // Note the vote and the relabel velocities of the frame
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            rel_vote_seen <= 1'b0;
+            rel_vel_seen  <= 1'b0;
+        end else if (frm_commit) begin
+            rel_vote_seen <= 1'b0;
+            rel_vel_seen  <= 1'b0;
+        end else begin
+            if (fus_vote_valid) begin
+                rel_vote_seen <= 1'b1;
+            end
+            if (fus_relabel_valid) begin
+                rel_vel_seen <= 1'b1;
+            end
+        end
+    end
+
+    // Relabel velocity of the taken sensor
+    integer sensor;
+
+    always @(*) begin
+        rel_vel = {HEM_VEL3_W{1'b0}};
+        for (sensor = 0; sensor < HEM_SENSORS; sensor = sensor + 1) begin
+            if (seq_sensor == sensor[HEM_SENSOR_W-1:0]) begin
+                rel_vel = fus_relabel_vel[sensor*HEM_VEL3_W+:HEM_VEL3_W];
+            end
+        end
+    end
+
     // Start the labeler in a cycle where it is ready
     assign seq_lab_go = (seq_state == SEQ_LABEL) && gnd_ready && (end_gap == 3'd0) && !seq_res_valid;
 
@@ -535,6 +576,7 @@ module hem_hypctl (
             seq_geometry       <= {FLG_W{1'b0}};
             seq_wait           <= 5'd0;
             seq_budget         <= {HEM_BUDGET_W{1'b0}};
+            seq_relabel        <= 1'b0;
             end_prior_vel      <= {HEM_VEL3_W{1'b0}};
             end_rejected       <= 1'b0;
             end_confirmed      <= 1'b0;
@@ -577,9 +619,11 @@ module hem_hypctl (
                         res_az_span  <= {HEM_SPAN_W{1'b0}};
                         res_el_span  <= {HEM_SPAN_W{1'b0}};
                     end
+                    // Every half taken after the vote belongs to a relabel pass
                     if (sto_fit_ready) begin
                         seq_take <= 1'b1;
-                        seq_state <= SEQ_TAKE;
+                        seq_state <= rel_vote_seen ? SEQ_RELABEL : SEQ_TAKE;
+                        seq_relabel <= rel_vote_seen;
                         seq_sensor <= sto_fit_sensor;
                         seq_count <= sto_fit_count;
                         seq_accepted <= sto_fit_accepted;
@@ -695,6 +739,15 @@ module hem_hypctl (
                     seq_state     <= SEQ_LABEL;
                 end
 
+                // Label a relabel half once fusion has its velocity
+                SEQ_RELABEL: begin
+                    if (rel_vel_seen) begin
+                        seq_state         <= SEQ_LABEL;
+                        end_lab_vel_valid <= 1'b1;
+                        end_lab_vel       <= rel_vel;
+                    end
+                end
+
                 // Hand the half to the labeler
                 SEQ_LABEL: begin
                     if (seq_lab_go) begin
@@ -728,6 +781,7 @@ module hem_hypctl (
     assign hyp_lab_vel_valid  = end_lab_vel_valid;
     assign hyp_lab_vel        = end_lab_vel;
     assign hyp_lab_3d         = seq_fit_3d;
+    assign hyp_lab_relabel    = seq_relabel;
 
     assign hyp_ref_start      = end_ref_start;
     assign hyp_ref_sensor     = seq_sensor;

@@ -22,6 +22,13 @@ module hem_hypctl_chk (
     input logic        gnd_ready,
     input logic        hyp_lab_start,
     input logic [2:0]  hyp_lab_sensor,
+    input logic        hyp_lab_skip,
+    input logic        hyp_lab_vel_valid,
+    input logic [59:0] hyp_lab_vel,
+    input logic        hyp_lab_relabel,
+    input logic        fus_vote_valid,
+    input logic        fus_relabel_valid,
+    input logic [359:0] fus_relabel_vel,
     input logic        hyp_res_valid,
     input logic [2:0]  hyp_res_sensor,
     input logic [7:0]  hyp_res_flags,
@@ -42,6 +49,11 @@ module hem_hypctl_chk (
     logic [2:0]  batch_size;
     logic        chk_eos_taken;
     logic        chk_refining;
+    logic        chk_vote_seen;
+    logic        chk_vel_seen;
+    logic        chk_relabel_half;
+    logic        chk_relabel_any;
+    logic [2:0]  chk_relabel_sensor;
 
     assign batch_size = 3'(hyp_batch_mask[0]) + 3'(hyp_batch_mask[1]) + 3'(hyp_batch_mask[2])
                       + 3'(hyp_batch_mask[3]);
@@ -100,6 +112,54 @@ module hem_hypctl_chk (
             chk_refining <= 1'b0;
         end
     end
+
+    // Note the vote, the relabel velocities and the relabel halves of the frame
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            chk_vote_seen <= 1'b0;
+            chk_vel_seen <= 1'b0;
+            chk_relabel_half <= 1'b0;
+            chk_relabel_any <= 1'b0;
+            chk_relabel_sensor <= '0;
+        end else if (frm_commit) begin
+            chk_vote_seen <= 1'b0;
+            chk_vel_seen <= 1'b0;
+            chk_relabel_half <= 1'b0;
+            chk_relabel_any <= 1'b0;
+        end else begin
+            if (fus_vote_valid) chk_vote_seen <= 1'b1;
+            if (fus_relabel_valid) chk_vel_seen <= 1'b1;
+            if (hyp_fit_take) chk_relabel_half <= chk_vote_seen;
+            if (hyp_lab_start && hyp_lab_relabel) begin
+                chk_relabel_any <= 1'b1;
+                chk_relabel_sensor <= hyp_lab_sensor;
+            end
+        end
+    end
+
+    // Relabel passes: every half taken after the vote, labeled against fusion's velocity
+    a_relabel_flag: assert property (@(posedge clk) disable iff (!rst_n)
+        hyp_lab_start |-> (hyp_lab_relabel == chk_relabel_half))
+        else $error("hem_hypctl_chk: relabel flag %0b on a half taken %s the vote", hyp_lab_relabel,
+                    chk_relabel_half ? "after" : "before");
+
+    a_relabel_after_velocity: assert property (@(posedge clk) disable iff (!rst_n)
+        (hyp_lab_start && hyp_lab_relabel) |-> (chk_vote_seen && chk_vel_seen))
+        else $error("hem_hypctl_chk: relabel pass started before the relabel velocities");
+
+    a_relabel_velocity: assert property (@(posedge clk) disable iff (!rst_n)
+        (hyp_lab_start && hyp_lab_relabel) |-> (hyp_lab_sensor < 3'd6 && hyp_lab_vel_valid
+                                                && hyp_lab_vel == fus_relabel_vel[hyp_lab_sensor*60+:60]))
+        else $error("hem_hypctl_chk: relabel pass of sensor %0d labeled against %0b %h", hyp_lab_sensor,
+                    hyp_lab_vel_valid, hyp_lab_vel);
+
+    a_relabel_order: assert property (@(posedge clk) disable iff (!rst_n)
+        (hyp_lab_start && hyp_lab_relabel && chk_relabel_any) |-> (hyp_lab_sensor > chk_relabel_sensor))
+        else $error("hem_hypctl_chk: relabel passes out of sensor order");
+
+    a_relabel_no_fit: assert property (@(posedge clk) disable iff (!rst_n)
+        chk_relabel_half |-> (!hyp_fit_start && !hyp_ref_start && !hyp_res_valid))
+        else $error("hem_hypctl_chk: fit, refinement or result for a relabel pass");
 
     // A sensor confirms the prior only when the prior is valid and kept
     a_prior_conf: assert property (@(posedge clk) disable iff (!rst_n)
@@ -176,7 +236,7 @@ module hem_hypctl_chk (
         else $error("hem_hypctl_chk: labeler started within four cycles of the stop");
 
     a_lab_after_result: assert property (@(posedge clk) disable iff (!rst_n)
-        hyp_lab_start |-> (chk_result_done && chk_result_sensor == hyp_lab_sensor))
+        (hyp_lab_start && !hyp_lab_relabel) |-> (chk_result_done && chk_result_sensor == hyp_lab_sensor))
         else $error("hem_hypctl_chk: labeler started before the sensor's result");
 
     // One result per sensor, in sensor order
@@ -260,6 +320,13 @@ bind hem_hypctl hem_hypctl_chk u_hem_hypctl_chk (
     .gnd_ready       (gnd_ready),
     .hyp_lab_start   (hyp_lab_start),
     .hyp_lab_sensor  (hyp_lab_sensor),
+    .hyp_lab_skip    (hyp_lab_skip),
+    .hyp_lab_vel_valid(hyp_lab_vel_valid),
+    .hyp_lab_vel     (hyp_lab_vel),
+    .hyp_lab_relabel (hyp_lab_relabel),
+    .fus_vote_valid  (fus_vote_valid),
+    .fus_relabel_valid(fus_relabel_valid),
+    .fus_relabel_vel (fus_relabel_vel),
     .hyp_res_valid   (hyp_res_valid),
     .hyp_res_sensor  (hyp_res_sensor),
     .hyp_res_flags   (hyp_res_flags),

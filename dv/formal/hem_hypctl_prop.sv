@@ -38,7 +38,10 @@ module hem_hypctl_prop #(
     input logic ref_done,
     input logic ref_refined,
     input logic [7:0] ref_flags,
-    input logic [59:0] ref_vel
+    input logic [59:0] ref_vel,
+    input logic fus_vote_valid,
+    input logic fus_relabel_valid,
+    input logic [359:0] fus_relabel_vel
 );
 
     logic hyp_fit_take;
@@ -62,6 +65,7 @@ module hem_hypctl_prop #(
     logic hyp_lab_vel_valid;
     logic [59:0] hyp_lab_vel;
     logic hyp_lab_3d;
+    logic hyp_lab_relabel;
     logic hyp_res_valid;
     logic [2:0] hyp_res_sensor;
     logic [7:0] hyp_res_flags;
@@ -134,6 +138,7 @@ module hem_hypctl_prop #(
         .hyp_lab_vel_valid  (hyp_lab_vel_valid),
         .hyp_lab_vel        (hyp_lab_vel),
         .hyp_lab_3d         (hyp_lab_3d),
+        .hyp_lab_relabel    (hyp_lab_relabel),
         .hyp_res_valid      (hyp_res_valid),
         .hyp_res_sensor     (hyp_res_sensor),
         .hyp_res_flags      (hyp_res_flags),
@@ -157,7 +162,10 @@ module hem_hypctl_prop #(
         .hyp_ref_vel        (hyp_ref_vel),
         .hyp_ref_fallback   (hyp_ref_fallback),
         .hyp_ref_prior_rej  (hyp_ref_prior_rej),
-        .hyp_ref_prior_conf (hyp_ref_prior_conf)
+        .hyp_ref_prior_conf (hyp_ref_prior_conf),
+        .fus_vote_valid     (fus_vote_valid),
+        .fus_relabel_valid  (fus_relabel_valid),
+        .fus_relabel_vel    (fus_relabel_vel)
     );
 
     logic started = 1'b0;
@@ -236,10 +244,17 @@ module hem_hypctl_prop #(
         end
     end
 
-    // The refiner inputs stay free, so the properties hold whatever the refiner does
+    // The refiner and fusion inputs stay free, so the properties hold whatever they do
 
     // A sensor that confirms the prior kept a valid prior (Best hypotheses)
     a_prior_conf : assert property (@(posedge clk) disable iff (!rst_n)
         !hyp_ref_prior_conf || (reg_prior_valid && !hyp_ref_prior_rej));
+
+    // A relabel half gets no fit, refinement or result, whenever the vote comes (Unit hand-overs)
+    a_relabel_no_fit : assert property (@(posedge clk) disable iff (!rst_n)
+        !hyp_lab_relabel || (!hyp_fit_start && !hyp_ref_start && !hyp_res_valid));
+    a_relabel_state : assert property (@(posedge clk) disable iff (!rst_n)
+        !hyp_lab_relabel || ((u_dut.seq_state == 4'd0 || u_dut.seq_state == 4'd6 || u_dut.seq_state == 4'd9)
+                             && !u_dut.seq_start && !u_dut.seq_res_valid && !u_dut.end_ref_start));
 
 endmodule

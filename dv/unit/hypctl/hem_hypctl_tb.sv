@@ -82,6 +82,10 @@ module hem_hypctl_tb;
     logic [59:0]  hyp_ref_fallback;
     logic         hyp_ref_prior_rej;
     logic         hyp_ref_prior_conf;
+    logic         fus_vote_valid;
+    logic         fus_relabel_valid;
+    logic [359:0] fus_relabel_vel;
+    logic         hyp_lab_relabel;
 
     typedef struct {
         int          sensor;
@@ -116,6 +120,7 @@ module hem_hypctl_tb;
         logic [59:0] y_fallback;
         bit          y_prior_rej;
         bit          y_prior_conf;
+        bit          relabel;
     } sensor_t;
 
     typedef struct {
@@ -129,6 +134,17 @@ module hem_hypctl_tb;
     sensor_t res_queue[$];
     sensor_t lab_queue[$];
     sensor_t ref_queue[$];
+    sensor_t rel_queue[$];
+    sensor_t rel_pending[$];
+    logic [5:0]   vote_out;
+    logic [359:0] vote_vel;
+    int      frame_sensors;
+    int      refs_seen;
+    int      relabels_seen;
+    int      vote_due;
+    int      relabel_due;
+    bit      vote_sent;
+    bit      relabel_sent;
     sensor_t refining;
     int      ref_busy;
     sensor_t fitting;
@@ -174,7 +190,8 @@ module hem_hypctl_tb;
         end else if (hyp_fit_take) begin
             check(sto_fit_ready, "take without a ready half");
             sto_fit_ready <= 1'b0;
-            if (store_queue[0].fail == 0) fit_queue.push_back(store_queue[0]);
+            check(store_queue[0].relabel == vote_sent, "half taken as a relabel pass before the vote");
+            if (store_queue[0].fail == 0 && !store_queue[0].relabel) fit_queue.push_back(store_queue[0]);
             void'(store_queue.pop_front());
         end else if (!sto_fit_ready && store_queue.size() > 0 && $urandom_range(0, 3) == 0) begin
             sto_fit_ready      <= 1'b1;
@@ -196,6 +213,7 @@ module hem_hypctl_tb;
             slv_prior_vel <= 'x;
         end else begin
             if (hyp_fit_start) begin
+                check(fit_queue.size() > 0, "fit started with no sensor to fit");
                 fitting = fit_queue.pop_front();
                 fitting_valid <= 1'b1;
                 check(hyp_fit_sensor == 3'(fitting.sensor) && hyp_fit_accepted == 13'(fitting.accepted)
@@ -275,9 +293,28 @@ module hem_hypctl_tb;
             gnd_ready <= 1'b1;
             lab_busy = 0;
         end else begin
-            if (hyp_lab_start) begin
+            if (hyp_lab_start && hyp_lab_relabel) begin
                 sensor_t e;
                 check(gnd_ready, "labeling start while the ground unit or labeler is not ready");
+                check(rel_queue.size() > 0 && labs_seen >= frame_sensors && relabel_sent,
+                      $sformatf("relabel start with %0d passes due, %0d of %0d sensors labeled, velocities %0b",
+                                rel_queue.size(), labs_seen, frame_sensors, relabel_sent));
+                if (rel_queue.size() > 0) begin
+                    e = rel_queue.pop_front();
+                    check(hyp_lab_sensor == 3'(e.sensor) && hyp_lab_count == 13'(e.count)
+                          && hyp_lab_label_addr == e.addr && hyp_lab_skip == e.x_skip && hyp_lab_3d == e.x_3d
+                          && hyp_lab_vel_valid && hyp_lab_vel == e.x_lab_vel,
+                          $sformatf("relabel start of sensor %0d: sensor %0d count %0d skip %0b 3-D %0b vel %0b %h",
+                                    e.sensor, hyp_lab_sensor, hyp_lab_count, hyp_lab_skip, hyp_lab_3d,
+                                    hyp_lab_vel_valid, hyp_lab_vel));
+                end
+                relabels_seen = relabels_seen + 1;
+                gnd_ready <= 1'b0;
+                lab_busy = $urandom_range(1, 60);
+            end else if (hyp_lab_start) begin
+                sensor_t e;
+                check(gnd_ready, "labeling start while the ground unit or labeler is not ready");
+                check(lab_queue.size() > 0, "labeler start with no sensor result");
                 e = lab_queue.pop_front();
                 check(hyp_lab_sensor == 3'(e.sensor) && hyp_lab_count == 13'(e.count)
                       && hyp_lab_label_addr == e.addr && hyp_lab_skip == e.x_skip,
@@ -314,7 +351,7 @@ module hem_hypctl_tb;
         end else begin
             ref_done <= 1'b0;
             if (hyp_ref_start) begin
-                check(ref_ready && ref_busy == 0, "refiner start while not ready");
+                check(ref_ready && ref_busy == 0 && ref_queue.size() > 0, "refiner start while not ready or unexpected");
                 refining = ref_queue.pop_front();
                 check(hyp_ref_sensor == 3'(refining.sensor) && hyp_ref_run == refining.y_run
                       && (!refining.y_run || (hyp_ref_3d == refining.x_3d && hyp_ref_count == 13'(refining.count)
@@ -336,6 +373,7 @@ module hem_hypctl_tb;
                       "refiner inputs changed before done");
                 ref_busy = ref_busy - 1;
                 if (ref_busy == 0) begin
+                    refs_seen = refs_seen + 1;
                     ref_ready <= 1'b1;
                     ref_done <= 1'b1;
                     ref_refined <= refining.y_run;
@@ -350,6 +388,7 @@ module hem_hypctl_tb;
     always @(posedge clk) begin
         if (rst_n && hyp_res_valid) begin
             sensor_t e;
+            check(res_queue.size() > 0, "result with no sensor due");
             e = res_queue.pop_front();
             lab_queue.push_back(e);
             check(hyp_res_sensor == 3'(e.sensor) && hyp_res_flags == e.x_flags
@@ -367,6 +406,44 @@ module hem_hypctl_tb;
                                                          e.sensor, dispatched, e.x_hyps));
             end
         end
+    end
+
+    // Fusion: the vote after the last refinement, the relabel velocities after the solve
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            fus_vote_valid <= 1'b0;
+            fus_relabel_valid <= 1'b0;
+            fus_relabel_vel <= '0;
+        end else begin
+            fus_vote_valid <= 1'b0;
+            fus_relabel_valid <= 1'b0;
+            if (frm_commit) begin
+                fus_relabel_vel <= '0;
+            end else if (frame_sensors > 0 && refs_seen == frame_sensors && !vote_sent) begin
+                if (vote_due < 0) begin
+                    vote_due = cycles + $urandom_range(1, 30);
+                end else if (cycles >= vote_due) begin
+                    fus_vote_valid <= 1'b1;
+                    vote_sent = 1'b1;
+                    relabel_due = cycles + (($urandom_range(0, 3) == 0) ? $urandom_range(300, 2000)
+                                                                         : $urandom_range(1, 200));
+                    foreach (rel_pending[index]) begin
+                        store_queue.push_back(rel_pending[index]);
+                        rel_queue.push_back(rel_pending[index]);
+                    end
+                    rel_pending.delete();
+                end
+            end else if (vote_sent && !relabel_sent && cycles >= relabel_due) begin
+                fus_relabel_valid <= 1'b1;
+                fus_relabel_vel <= vote_vel;
+                relabel_sent = 1'b1;
+            end
+        end
+    end
+
+    // A sensor's own result never carries the relabel flag
+    always @(posedge clk) begin
+        if (rst_n && hyp_res_valid) check(!hyp_lab_relabel, "relabel flag on a sensor's result");
     end
 
     function automatic logic [59:0] read_vel(input int fd);
@@ -391,6 +468,7 @@ module hem_hypctl_tb;
         int      el_min;
         int      frame;
         int      sensors;
+        int      relabels;
         int      value;
         sensor_t s;
 
@@ -400,6 +478,12 @@ module hem_hypctl_tb;
         failed = 0;
         cycles = 0;
         labs_seen = 0;
+        relabels_seen = 0;
+        refs_seen = 0;
+        frame_sensors = 0;
+        vote_sent = 1'b0;
+        relabel_sent = 1'b1;
+        vote_due = -1;
         frame = 0;
         rst_n = 1'b0;
         frm_commit = 1'b0;
@@ -462,17 +546,48 @@ module hem_hypctl_tb;
                 s.x_lab_vel = read_vel(fd);
                 void'($fscanf(fd, " %d %d %d %d", s.x_az, s.x_el, value, s.x_3d));
                 s.x_skip = value[0];
+                s.relabel = 1'b0;
                 store_queue.push_back(s);
                 res_queue.push_back(s);
                 ref_queue.push_back(s);
                 sensors = sensors + 1;
             end
 
+            // Vote and the relabel halves behind it
+            if (token != "V") $fatal(1, "expected the vote of the frame, got '%s'", token);
+            void'($fscanf(fd, " %h", vote_out));
+            for (int index = 0; index < 6; index++) vote_vel[index*60+:60] = read_vel(fd);
+            forever begin
+                void'($fscanf(fd, " %s", token));
+                if (token != "R") break;
+                void'($fscanf(fd, " %d %h %d %d %d %h %d %d", s.sensor, s.count, s.fail, s.az, s.el, s.addr,
+                              s.x_3d, value));
+                s.x_skip = value[0];
+                s.x_lab_vel = read_vel(fd);
+                s.x_lab_valid = 1'b1;
+                s.accepted = s.count;
+                s.length = 0;
+                s.relabel = 1'b1;
+                check(vote_out[s.sensor] && s.x_lab_vel == vote_vel[s.sensor*60+:60], "relabel vector outside the vote");
+                rel_pending.push_back(s);
+            end
+            relabels = rel_pending.size();
+            frame_sensors = sensors;
+            refs_seen = 0;
+            vote_sent = 1'b0;
+            relabel_sent = 1'b0;
+            vote_due = -1;
+
             // Wait for every sensor of the frame to reach the labeler
-            while (labs_seen < sensors) @(posedge clk);
+            while (labs_seen < sensors || relabels_seen < relabels || !relabel_sent) @(posedge clk);
+            repeat (80) @(posedge clk);
+            check(relabels_seen == relabels && rel_queue.size() == 0 && store_queue.size() == 0,
+                  $sformatf("frame %0d: %0d relabel passes labeled, %0d expected", frame, relabels_seen, relabels));
             labs_seen = 0;
-            $display("frame %0d: %0d sensors, budget %0d, early stop %0d, prior %0d, 3-D %0d, %0d passed, %0d failed so far",
-                     frame, sensors, budget, early_stop, prior_valid, mode_3d, passed, failed);
+            relabels_seen = 0;
+            frame_sensors = 0;
+            $display("frame %0d: %0d sensors, %0d relabel passes, budget %0d, early stop %0d, prior %0d, 3-D %0d, %0d passed, %0d failed so far",
+                     frame, sensors, relabels, budget, early_stop, prior_valid, mode_3d, passed, failed);
             frame = frame + 1;
         end
         $fclose(fd);

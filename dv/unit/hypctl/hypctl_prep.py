@@ -106,6 +106,28 @@ def refine(rng, cfg, sensor, res):
     return run, ref_flags, ref_vel, lab, fallback
 
 
+def relabel_passes(rng, cfg, sensors):
+    """Vote of fusion and the relabel halves that follow it, in ascending sensor order."""
+    usable = [sensor for sensor in sensors if sensor["fail"] == 0]
+    left_out = []
+    if len(usable) > 1 and rng.random() < 0.6:
+        left_out = sorted(rng.sample(usable, rng.randint(1, len(usable) - 1)), key=lambda item: item["sensor"])
+    velocities = [(0, 0, 0)] * 6
+    lines = []
+    mask = 0
+    for sensor in left_out:
+        index = sensor["sensor"]
+        mask |= 1 << index
+        velocities[index] = tuple(rng.randrange(0, 1 << 20) for _ in range(3))
+        fail = 2 if rng.random() < 0.2 else 0
+        az, el = (sensor["az"], sensor["el"]) if fail == 0 else (rng.randint(0, 63), rng.randint(0, 63))
+        mode_3d = int(bool(cfg["mode_3d"]) and el >= cfg["el_min"])
+        lines.append(f"R {index} {sensor['count']:x} {fail} {az} {el} {sensor['addr']:x} {mode_3d} "
+                     f"{int(fail != 0)} {vel_text(velocities[index])}")
+    vote = f"V {mask:x} " + " ".join(vel_text(velocity) for velocity in velocities)
+    return vote, lines
+
+
 def vel_text(vel):
     return " ".join(f"{c & 0xFFFFF:x}" for c in vel)
 
@@ -150,9 +172,11 @@ def main():
     frames = int(options.get("frames", "24"))
     stop_heavy = options.get("profile") == "stop"
     rng = random.Random(seed)
+    vote_rng = random.Random(seed * 7919 + 1)
 
     lines = []
     sensors_total = 0
+    relabels_total = 0
     for frame in range(frames):
         cfg = {
             "mode_3d": rng.random() < 0.4,
@@ -171,6 +195,7 @@ def main():
         lines.append("F " + " ".join(str(int(cfg[key])) for key in (
             "mode_3d", "early_stop", "prior_valid", "budget", "prior_reject", "low_cons",
             "min_inliers", "az_min", "el_min")))
+        frame_sensors = []
         for sensor_index in range(rng.randint(1, 6)):
             count = rng.choice((0, rng.randint(1, 40), rng.randint(1, 4096)))
             accepted = rng.randint(0, count) if rng.random() < 0.3 else count - count // 10
@@ -208,11 +233,16 @@ def main():
                 lines.append(f"X {res['flags'] | ref_flags:x} {res['inliers']:x} {res['accepted']:x} {res['hyps']:x} "
                              f"{res['sets']:x} {vel_text(res['vel'])} {lab[0]} {vel_text(lab[1])} "
                              f"{res['az']} {res['el']} 0 {res['m'] == 3:d}")
+            frame_sensors.append(sensor)
             sensors_total += 1
+        vote, relabels = relabel_passes(vote_rng, cfg, frame_sensors)
+        lines.append(vote)
+        lines.extend(relabels)
+        relabels_total += len(relabels)
         lines.append("N")
     lines.append("E")
     Path(args.out, "hypctl_vectors.txt").write_text("\n".join(lines) + "\n")
-    print(f"hypctl_prep: seed {seed}, {frames} frames, {sensors_total} sensors")
+    print(f"hypctl_prep: seed {seed}, {frames} frames, {sensors_total} sensors, {relabels_total} relabel passes")
 
 
 if __name__ == "__main__":
