@@ -1395,6 +1395,11 @@ tests. ``dv/coverage/cover_points.txt`` lists every point of the plan and
      - ``hem_cover_hypctl``: ``hyp_res_flags`` of a fitted sensor. The winner
        is the in-envelope best exactly when the prior is valid and accepted,
        and the overall best when it is rejected or not valid.
+   * - A relabel pass labeled, a relabel pass skipped after a read error, and
+       a relabel half taken before the relabel velocities arrive
+     - ``hem_cover_hypctl``: ``hyp_lab_start`` with ``hyp_lab_relabel`` and
+       ``hyp_lab_skip``, and a ``hyp_fit_take`` between ``fus_vote_valid``
+       and ``fus_relabel_valid`` of the frame.
    * - A set dropped by a slot giving up, by the spread check and by the
        conditioning test
      - ``hem_cover_sampler`` counts random reads, m per attempt that passes
@@ -1859,13 +1864,15 @@ for every reachable state at the sizes given.
        the label of a freely chosen record i in lane i mod 4 of beat i / 4
        and gated exactly when the record was not accepted, zero padding.
        The 16 road band tests of the labeler are cut to free values.
-       ``hem_store``: sensor s is loaded into half s mod 2.
+       ``hem_store``: load k of a frame (relabel loads included) is written
+       into half k mod 2, and the fit side takes the halves in load order.
      - ``hem_readside_chk`` (``a_wr_order``, ``a_wr_record``,
        ``a_cmp_order``, ``a_cmp_record``),
        ``hem_labeler_chk`` (``a_wr_start_job``, ``a_beat_after_start``,
        ``a_beats_max``, ``a_done_count``, ``a_pad_zero``),
        ``hem_proof_labeler_chk`` (``a_gated_class``),
-       ``hem_store_chk`` (``a_fill_parity``, ``a_fit_order``)
+       ``hem_store_chk`` (``a_fill_parity``, ``a_fit_half_order``,
+       ``a_fit_order``)
      - Read side unbounded, lists of at most 8 records. Labeler bounded, 24
        cycles, ``COUNT`` at most 12. Store unbounded.
    * - Exclusive ownership of the store halves

@@ -48,8 +48,12 @@ module hem_store_chk (
     localparam logic [2:0] GROUND = 3'd5;
 
     logic [1:0][2:0] chk_state;
-    logic [2:0] chk_next_fit;
+    logic [3:0] chk_next_fit;
     logic       chk_next_load;
+    logic       chk_relabel_any;
+    logic [2:0] chk_relabel_last;
+    logic       chk_take;
+    logic       chk_first_pass;
 
     assign chk_state[0] = sto_half_state[2:0];
     assign chk_state[1] = sto_half_state[5:3];
@@ -66,14 +70,26 @@ module hem_store_chk (
         endcase
     endfunction
 
-    // Sensor expected at the next fit take
+    // Count the fit takes of the frame. The first pass takes sensor k at take k, and a take of
+    // a sensor already handled starts the relabel passes, which follow in ascending sensor order.
+    assign chk_take = hyp_fit_take && sto_fit_ready;
+    assign chk_first_pass = !chk_relabel_any && {1'b0, sto_fit_sensor} == chk_next_fit;
+
     always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             chk_next_fit <= '0;
+            chk_relabel_any <= 1'b0;
+            chk_relabel_last <= '0;
         end else if (frm_commit) begin
             chk_next_fit <= '0;
-        end else if (hyp_fit_take && sto_fit_ready) begin
-            chk_next_fit <= chk_next_fit + 3'd1;
+            chk_relabel_any <= 1'b0;
+            chk_relabel_last <= '0;
+        end else if (chk_take) begin
+            chk_next_fit <= chk_next_fit + 4'd1;
+            if (!chk_first_pass) begin
+                chk_relabel_any <= 1'b1;
+                chk_relabel_last <= sto_fit_sensor;
+            end
         end
     end
 
@@ -150,17 +166,23 @@ module hem_store_chk (
     assert property (@(posedge clk) disable iff (!rst_n) hyp_fit_take |-> sto_fit_ready)
     else $error("hem_store_chk: fit take while no half is READY in %m");
 
-    // Halves in sensor order
+    // Load k of the frame fills half k mod 2, and the fit side takes the halves in load order
     a_fill_parity :
-    assert property (@(posedge clk) disable iff (!rst_n) wr_end |-> ing_meta_sensor[0] == fill_half)
-    else $error("hem_store_chk: sensor %0d loaded into half %0d in %m", ing_meta_sensor, fill_half);
+    assert property (@(posedge clk) disable iff (!rst_n) wr_end |-> fill_half == !chk_next_load)
+    else $error("hem_store_chk: sensor %0d loaded into half %0d out of load order in %m", ing_meta_sensor, fill_half);
+
+    a_fit_half_order :
+    assert property (@(posedge clk) disable iff (!rst_n) chk_take |-> fit_half == chk_next_fit[0])
+    else $error("hem_store_chk: take %0d of the frame from half %0d in %m", chk_next_fit, fit_half);
 
     a_fit_order :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (hyp_fit_take && sto_fit_ready) |-> sto_fit_sensor == chk_next_fit)
+        chk_take |-> chk_first_pass || ({1'b0, sto_fit_sensor} < chk_next_fit
+                                        && (!chk_relabel_any || sto_fit_sensor > chk_relabel_last)))
     else
         $error(
-            "hem_store_chk: fit takes sensor %0d, expected %0d in %m", sto_fit_sensor, chk_next_fit
+            "hem_store_chk: fit takes sensor %0d at take %0d, after relabel %0b of sensor %0d in %m",
+            sto_fit_sensor, chk_next_fit, chk_relabel_any, chk_relabel_last
         );
 
     a_lab_start_owned :

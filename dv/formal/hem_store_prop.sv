@@ -247,7 +247,7 @@ module hem_store_prop (
     a_rd_wr0 : assert property (@(posedge clk) disable iff (!rst_n) !(half_wr[0] && half_rd[0]));
     a_rd_wr1 : assert property (@(posedge clk) disable iff (!rst_n) !(half_wr[1] && half_rd[1]));
 
-    // Sensor s loads into half s mod 2 and no write is lost
+    // Load k of the frame fills half k mod 2 and no write is lost
     a_load_half : assert property (@(posedge clk) disable iff (!rst_n)
         !load_active || state_at[load_half] == HALF_LOADING || state_at[load_half] == HALF_READY);
     always_ff @(posedge clk) begin
