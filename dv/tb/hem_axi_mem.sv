@@ -82,6 +82,10 @@ module hem_axi_mem #(
   int                      read_error_armed   [longint unsigned];
   int unsigned             write_error_armed  [longint unsigned];
 
+  // Bursts at an armed address that pass before the error, so that a later read or write of it errs
+  int unsigned             read_error_skip    [longint unsigned];
+  int unsigned             write_error_skip   [longint unsigned];
+
   // A write response held back until a chosen cycle, by burst address
   bit                      hold_armed;
   longint unsigned         hold_addr;
@@ -182,17 +186,22 @@ module hem_axi_mem #(
     memory.delete();
   endfunction
 
-  function automatic void arm_read_error(longint unsigned addr, int beat = -1);
+  function automatic void arm_read_error(longint unsigned addr, int beat = -1,
+                                         int unsigned skip = 0);
     read_error_armed[addr] = beat;
+    read_error_skip[addr]  = skip;
   endfunction
 
-  function automatic void arm_write_error(longint unsigned addr);
+  function automatic void arm_write_error(longint unsigned addr, int unsigned skip = 0);
     write_error_armed[addr] = 1;
+    write_error_skip[addr]  = skip;
   endfunction
 
   function automatic void disarm_errors();
     read_error_armed.delete();
     write_error_armed.delete();
+    read_error_skip.delete();
+    write_error_skip.delete();
   endfunction
 
   function automatic int unsigned armed_errors();
@@ -312,9 +321,14 @@ module hem_axi_mem #(
         burst.due = cycle + $urandom_range(read_latency_max, read_latency_min);
         burst.error = read_error_armed.exists(burst.addr);
         burst.error_beat = -1;
+        if (burst.error && read_error_skip[burst.addr] > 0) begin
+          read_error_skip[burst.addr]--;
+          burst.error = 1'b0;
+        end
         if (burst.error) begin
           burst.error_beat = read_error_armed[burst.addr];
           read_error_armed.delete(burst.addr);
+          read_error_skip.delete(burst.addr);
           read_errors_sent++;
         end
         read_queue.push_back(burst);
@@ -368,8 +382,13 @@ module hem_axi_mem #(
         burst.due = 0;
         burst.error = write_error_armed.exists(burst.addr);
         burst.error_beat = -1;
+        if (burst.error && write_error_skip[burst.addr] > 0) begin
+          write_error_skip[burst.addr]--;
+          burst.error = 1'b0;
+        end
         if (burst.error) begin
           write_error_armed.delete(burst.addr);
+          write_error_skip.delete(burst.addr);
           write_errors_sent++;
         end
         write_queue.push_back(burst);

@@ -860,13 +860,16 @@ module hem_tb_top;
       "same": check_same();
       "rerr": begin
         b = 0;
-        count = $sscanf(line, "%s %h %d", text, a, b);
-        if (count == 3) u_mem.arm_read_error(a, int'(b));
+        c = 0;
+        count = $sscanf(line, "%s %h %d %d", text, a, b, c);
+        if (count == 4) u_mem.arm_read_error(a, int'(b), int'(c));
+        else if (count == 3) u_mem.arm_read_error(a, int'(b));
         else u_mem.arm_read_error(a);
       end
       "werr": begin
-        count = $sscanf(line, "%s %h", text, a);
-        u_mem.arm_write_error(a);
+        b = 0;
+        count = $sscanf(line, "%s %h %d", text, a, b);
+        u_mem.arm_write_error(a, int'(b));
       end
       "write": begin
         b = 0;
