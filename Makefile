@@ -75,11 +75,11 @@ ELAB_FILES ?= rtl/hem_top.f
 
 COVERAGE_MIN ?= 90
 
-.PHONY: venv kf-accuracy cal-accuracy cal-accuracy-short ground-accuracy ground-accuracy-short mutant-proofs model-test robustness accuracy help lint lint-unit filelist-check test test-long elab elab-unit coverage formal mutants synth synth-unit netlist-sim pnr pnr-unit pnr-flow equiv equiv-unit equiv-rtl equiv-rtl-unit equiv-release clean
+.PHONY: venv relabel-sweep kf-accuracy cal-accuracy cal-accuracy-short ground-accuracy ground-accuracy-short mutant-proofs model-test robustness accuracy help lint lint-unit filelist-check test test-long elab elab-unit coverage formal mutants synth synth-unit netlist-sim pnr pnr-unit pnr-flow equiv equiv-unit equiv-rtl equiv-rtl-unit equiv-release clean
 
 help:
 	@echo "CI runs: make lint elab mutants mutant-proofs test coverage formal"
-	@echo "Targets: lint lint-unit UNIT=m test test-long elab elab-unit UNIT=m coverage formal mutants mutant-proofs robustness accuracy kf-accuracy cal-accuracy cal-accuracy-short ground-accuracy ground-accuracy-short synth synth-unit UNIT=m netlist-sim pnr pnr-unit UNIT=m equiv equiv-unit UNIT=m equiv-rtl [UNIT=m] [BASE=rev] [EQUIV_RESET=rst_n=0] equiv-release clean filelist-check"
+	@echo "Targets: lint lint-unit UNIT=m test test-long relabel-sweep elab elab-unit UNIT=m coverage formal mutants mutant-proofs robustness accuracy kf-accuracy cal-accuracy cal-accuracy-short ground-accuracy ground-accuracy-short synth synth-unit UNIT=m netlist-sim pnr pnr-unit UNIT=m equiv equiv-unit UNIT=m equiv-rtl [UNIT=m] [BASE=rev] [EQUIV_RESET=rst_n=0] equiv-release clean filelist-check"
 
 # Virtual environment with the Python packages of the model and the tests. It sees
 # the interpreter's own packages too, and pip writes only into build/venv.
@@ -188,6 +188,10 @@ accuracy:
 
 test-long:
 	$(PYTHON) dv/run_tests.py --group long --sim $(SIM) -j $(JOBS)
+
+# Truck and narrow-curve scenes of the relabel passes and the yaw-rate hold through the model, failures counted by class
+relabel-sweep:
+	$(PYTHON) dv/tests/relabel_sweep.py --jobs 2
 
 # Synthesis lint of the whole design, macros as black boxes
 elab:

@@ -100,7 +100,7 @@ SCENE_ONLY = {
     "vehicle_sensors": lambda text: tuple(int(part) for part in text.split(",")),
     "vehicle_fraction": lambda text: tuple(float(part) for part in text.split(":")) if ":" in text else float(text),
 }
-FLOW_KEYS = ("flow", "gaps", "exokay", "kinds", "overlap", "ignored_bits", "kind", "scene_seed", "seed", "bus", "frames", "rerr", "werr", "at", "limit", "latency",
+FLOW_KEYS = ("flow", "gaps", "buses", "sweep", "part", "exokay", "kinds", "overlap", "ignored_bits", "kind", "scene_seed", "seed", "bus", "frames", "rerr", "werr", "at", "limit", "latency",
              "random_init", "wall", "truth_sigma", "twist_tol", "twist_sensors",
              "expect") + TIMING_KEYS + tuple(REGISTER_OPTIONS)
 
@@ -152,14 +152,21 @@ def write_memory(out, name, memory):
 
 
 def error_address(scene, kind, sensor, index):
-    """Start address of the chosen burst, by the burst split rule."""
+    """Start address of the chosen burst, by the burst split rule.
+
+    'relist' and 'relabel' name the bursts of the second read and the second
+    label write of a sensor that the prior vote leaves out, at the same
+    addresses as the first.
+    """
     meta = scene.meta
     if kind == "desc":
         return meta["desc_addr"], 0
     if kind == "ego":
         return meta["ego_addr"], 0
+    if kind not in ("list", "label", "relist", "relabel"):
+        raise SystemExit(f"prep_frame: unknown error kind {kind}")
     count = scene.truth["sensors"][sensor]["count"]
-    if kind == "list":
+    if kind in ("list", "relist"):
         bursts = hem_model.burst_split(meta["list_addr"][sensor], count)
     else:
         bursts = hem_model.burst_split(meta["label_addr"][sensor], (count + 3) // 4)
@@ -174,7 +181,11 @@ def error_address(scene, kind, sensor, index):
 
 
 def parse_errors(scene, text):
-    """'kind:sensor:burst,...' to model tuples and burst addresses."""
+    """'kind:sensor:burst,...' to model tuples and burst addresses.
+
+    The burst of a second read or write ('relist', 'relabel') is armed with a
+    skip count of one, so that the first burst at its address passes.
+    """
     items = []
     addresses = []
     for part in filter(None, (text or "").split(",")):
@@ -182,13 +193,17 @@ def parse_errors(scene, text):
         kind, sensor, index = fields[:3]
         sensor = int(sensor)
         addr, index = error_address(scene, kind, sensor, index)
-        if len(fields) > 5 and kind == "list":
+        skip = 1 if kind in ("relist", "relabel") else 0
+        if len(fields) > 5 and kind in ("list", "relist"):
             beat = int(fields[3])
             items.append((kind, sensor, index, beat))
-            addresses.append(f"{addr:x} {beat}")
+            addresses.append(f"{addr:x} {beat}" + (f" {skip}" if skip else ""))
+        elif kind == "relist":
+            items.append((kind, sensor, index))
+            addresses.append(f"{addr:x} -1 {skip}")
         else:
             items.append((kind, sensor, index))
-            addresses.append(f"{addr:x}")
+            addresses.append(f"{addr:x}" + (f" {skip}" if skip else ""))
     return items, addresses
 
 
@@ -229,22 +244,48 @@ def configure(script, regs):
     script.write(IRQ_ENABLE, 0x1)
 
 
+def left_out(result):
+    """Sensors that the prior vote left out of the twist, from TWIST_STATUS bits 29:24, ascending."""
+    mask = (result.ego_words[7] >> 24) & 0x3F
+    return [sensor for sensor in range(SENSORS) if (mask >> sensor) & 1]
+
+
 def expected_bursts(regs, memory, result, read_errors):
-    """Read and write bursts of a frame in issue order, by the burst split rule."""
+    """Read and write bursts of a frame in issue order, by the burst split rule.
+
+    The relabel passes of the sensors left out by the prior vote read their
+    lists again after every first read, and write their labels again after
+    every first label burst, in ascending sensor order. A relabel pass whose
+    second read gets an error writes no label.
+    """
     desc_addr = regs.get(DESC_ADDR_LO, 0) | (regs.get(DESC_ADDR_LO + 4, 0) << 32)
     ego_addr = regs.get(EGO_ADDR_LO, 0) | (regs.get(EGO_ADDR_LO + 4, 0) << 32)
     sensor_count = (regs.get(MODE, RESET[MODE][0]) >> 4) & 7
     bursts = [("R", desc_addr, sensor_count)]
+    lists = {}
     if not any(item[0] == "desc" for item in read_errors):
         for sensor in range(sensor_count):
             descriptor = hem_model.parse_descriptor(memory.read_beat(desc_addr + 16 * sensor))
             if not descriptor["error"]:
-                bursts += [("R", addr, beats) for addr, beats in
-                           hem_model.burst_split(descriptor["list_addr"], descriptor["count"])]
+                lists[sensor] = hem_model.burst_split(descriptor["list_addr"], descriptor["count"])
+                bursts += [("R", addr, beats) for addr, beats in lists[sensor]]
+
+    # Second reads of the relabel passes
+    relabeled = [sensor for sensor in left_out(result) if sensor in lists and sensor in result.labels]
+    for sensor in relabeled:
+        bursts += [("R", addr, beats) for addr, beats in lists[sensor]]
+
+    label_bursts = {}
     for sensor in sorted(result.labels):
         count = len(result.labels[sensor])
-        bursts += [("W", addr, beats) for addr, beats in
-                   hem_model.burst_split(result.label_addr[sensor], (count + 3) // 4)]
+        label_bursts[sensor] = hem_model.burst_split(result.label_addr[sensor], (count + 3) // 4)
+        bursts += [("W", addr, beats) for addr, beats in label_bursts[sensor]]
+
+    # Second label writes, except after an error in the second read
+    refused = {item[1] for item in read_errors if item[0] == "relist" and item[2] < len(lists.get(item[1], ()))}
+    for sensor in relabeled:
+        if sensor not in refused:
+            bursts += [("W", addr, beats) for addr, beats in label_bursts[sensor]]
     bursts.append(("E", ego_addr, 8))
     return bursts
 
@@ -382,8 +423,47 @@ def signed32(value):
     return value - (1 << 32) if value & 0x80000000 else value
 
 
-def check_outcome(scene, result, names):
-    """Expected outcome of a narrow or flat scene, judged from the model's ego record."""
+def signed20(value):
+    return value - (1 << 20) if value & 0x80000 else value
+
+
+def label_truth(scene, result, sensor):
+    """Labels of one sensor against the true stationary curve, as (right, judged).
+
+    A return within one noise sigma of the curve is right when labeled
+    stationary, and one beyond four sigma when labeled moving or ambiguous.
+    The stationary threshold at reset lies at five sigma and the moving
+    threshold at ten, so a return in between is ambiguous by design. With
+    unfolding on, the distance is taken modulo the Doppler period, as the
+    labeler takes it. Gated records and returns in between are not judged.
+    """
+    params = scene.meta["params"]
+    sigma = scene.truth["sigma"]
+    period = 2.0 * params["vunamb"] if params["unfold"] else 0.0
+    right = 0
+    judged = 0
+    for truth, word in zip(scene.truth["sensors"][sensor]["detections"], result.labels[sensor]):
+        klass = word & 3
+        if truth["gate"] is not None or klass == hem_model.CLASS_GATED:
+            continue
+        distance = truth["measured_doppler"] - truth["stationary_doppler"]
+        if period:
+            distance -= period * round(distance / period)
+        if abs(distance) <= sigma:
+            judged += 1
+            right += klass == hem_model.CLASS_STATIONARY
+        elif abs(distance) > 4.0 * sigma:
+            judged += 1
+            right += klass in (hem_model.CLASS_MOVING, hem_model.CLASS_AMBIGUOUS)
+    return right, judged
+
+
+# Share of the judged labels of a sensor that must be right
+LABEL_TRUTH_SHARE = 0.98
+
+
+def outcome_verdict(scene, result, item):
+    """(passed, text) of one expected outcome NAME or NAME:ARGUMENT, with sensors joined by '+'."""
     ego = result.ego_words
     status = ego[7]
     held = (status >> 16) & 0x1F
@@ -393,27 +473,72 @@ def check_outcome(scene, result, names):
     yaw_rate = signed32(ego[5]) / 1024.0
     yaw_sigma = max(signed32(ego[20]), 0) ** 0.5 / 4096.0
     flags = [trail["flags"] for trail in result.sensors]
-    fallback = all(flag & 0x81 == 0x81 for flag in flags)
+    name, _, argument = item.partition(":")
+    sensors = [int(part) for part in argument.split("+")] if argument and name in ("rejected", "truth") else []
+    if name == "fallback_2d":
+        return all(flag & 0x81 == 0x81 for flag in flags), "every sensor has DEGENERATE and FALLBACK_2D"
+    if name == "vx_truth":
+        return (status & 1 and abs(vx - scene.truth["speed"]) <= noise,
+                f"the twist is valid and VX is within {noise} m/s of the truth")
+    if name == "vz_held":
+        return (held >> 2) & 1, "vz is held (TWIST_STATUS bit 18)"
+    if name == "vy_held_or_zero":
+        return (held >> 1) & 1 or abs(vy) <= noise, f"vy is held (TWIST_STATUS bit 17) or within {noise} m/s of 0"
+    if name == "yaw_held_or_3sigma":
+        return ((held >> 3) & 1 or abs(yaw_rate - scene.truth["yaw_rate"]) <= 3.0 * yaw_sigma,
+                "the yaw rate is held (TWIST_STATUS bit 19) or within 3 sigma of the truth")
+    if name == "vy":
+        # The scenes give the body no lateral velocity at the vehicle origin
+        limit = float(argument)
+        return ((held >> 1) & 1 or abs(vy) <= limit,
+                f"vy is held (TWIST_STATUS bit 17) or within {limit} m/s of the truth 0 (VY {vy:.4f} m/s)")
+    if name == "vy_solved":
+        limit = float(argument)
+        return (not (held >> 1) & 1 and abs(vy) <= limit,
+                f"vy is solved (TWIST_STATUS bit 17 clear) and within {limit} m/s of the truth 0 (VY {vy:.4f} m/s)")
+    if name == "yaw_prior":
+        prior = signed20(scene.regs.get(0x080, 0) & 0xFFFFF)
+        return ((held >> 3) & 1 and signed32(ego[5]) == prior,
+                f"the yaw rate is held (TWIST_STATUS bit 19) at PRIOR_YAW ({prior / 1024.0:.4f} deg/s)")
+    if name == "out":
+        mask = int(argument, 16)
+        return ((status >> 24) & 0x3F) == mask, f"TWIST_STATUS bits 29:24 are 0x{mask:02x}"
+    if name == "rejected":
+        return (all(flags[sensor] & hem_model.FLAG_PRIOR_REJECTED for sensor in sensors),
+                f"sensors {sensors} have PRIOR_REJECTED")
+    if name == "truth":
+        texts = []
+        passed = True
+        for sensor in sensors:
+            right, judged = label_truth(scene, result, sensor)
+            share = right / judged if judged else 0.0
+            passed = passed and judged > 0 and share >= LABEL_TRUTH_SHARE
+            texts.append(f"sensor {sensor} {right} of {judged} ({100.0 * share:.1f} %)")
+        return passed, (f"at least {100.0 * LABEL_TRUTH_SHARE:.0f} % of the judged labels are right: "
+                        + ", ".join(texts))
+    raise SystemExit(f"prep_frame: unknown expected outcome {item}")
+
+
+def check_outcome(scene, result, names):
+    """Expected outcome of a scene, judged from the model's ego record, flags and labels."""
+    ego = result.ego_words
+    status = ego[7]
+    vx = signed32(ego[2]) / 1024.0
+    vy = signed32(ego[3]) / 1024.0
+    yaw_rate = signed32(ego[5]) / 1024.0
+    yaw_sigma = max(signed32(ego[20]), 0) ** 0.5 / 4096.0
+    flags = [trail["flags"] for trail in result.sensors]
     print(f"  sensor flags {[f'0x{flag:02x}' for flag in flags]}, TWIST_STATUS 0x{status:08x}, "
           f"VX {vx:.4f} (truth {scene.truth['speed']:.4f}), VY {vy:.4f}, yaw rate {yaw_rate:.4f} "
           f"(truth {scene.truth['yaw_rate']:.4f}, sigma {yaw_sigma:.4f}) deg/s", flush=True)
-    verdicts = {
-        "fallback_2d": (fallback, "every sensor has DEGENERATE and FALLBACK_2D"),
-        "vx_truth": (status & 1 and abs(vx - scene.truth["speed"]) <= noise,
-                     f"the twist is valid and VX is within {noise} m/s of the truth"),
-        "vz_held": ((held >> 2) & 1, "vz is held (TWIST_STATUS bit 18)"),
-        "vy_held_or_zero": ((held >> 1) & 1 or abs(vy) <= noise,
-                            f"vy is held (TWIST_STATUS bit 17) or within {noise} m/s of 0"),
-        "yaw_held_or_3sigma": ((held >> 3) & 1 or abs(yaw_rate - scene.truth["yaw_rate"]) <= 3.0 * yaw_sigma,
-                               "the yaw rate is held (TWIST_STATUS bit 19) or within 3 sigma of the truth"),
-    }
+    broken = []
     for name in names.split(","):
-        if name not in verdicts:
-            raise SystemExit(f"prep_frame: unknown expected outcome {name}")
-        passed, text = verdicts[name]
+        passed, text = outcome_verdict(scene, result, name)
+        print(f"prep_frame: expected outcome {name} {'holds' if passed else 'BROKEN'}: {text}", flush=True)
         if not passed:
-            raise SystemExit(f"prep_frame: the model breaks the expected outcome {name}: {text}")
-        print(f"prep_frame: expected outcome {name} holds: {text}", flush=True)
+            broken.append(name)
+    if broken:
+        raise SystemExit(f"prep_frame: the model breaks the expected outcomes {', '.join(broken)}")
 
 
 def patch_scene(scene, options):
@@ -576,6 +701,33 @@ def busy_flow(script, options):
     script.read(ERR_BUSY, 3)
     check_frame(script, result, scene.meta["ego_addr"], int(options.get("limit", "2000000")), status_extra=0x4,
                 irq_extra=0x2, counters={ERR_BUSY: 3})
+
+
+def relabel_busy_flow(script, options):
+    """START in the second read and in the label writes of a relabel pass is ignored and counted."""
+    scene, result = load_scene(script, options)
+    if "expect" in options:
+        check_outcome(scene, result, options["expect"])
+    first_reads, first_beats = relabel_marks(scene, result)
+    script.add("logclear")
+    configure(script, scene.regs)
+    script.add("start")
+    script.read(STATUS, 0x1)
+    script.add("note START while busy, in the second read of the first relabel pass")
+    script.add(f"wait_ar {first_reads + 2} 2000000")
+    script.write(CTRL, 1)
+    script.read(STATUS, 0x5)
+    script.add("wait 4")
+    script.read(STATUS, 0x5)
+    script.read(ERR_BUSY, 1)
+    script.add("note START while busy, in the label writes of the first relabel pass")
+    script.add(f"wait_w {first_beats + 2} 2000000")
+    script.write(CTRL, 1)
+    script.add("wait 4")
+    script.read(STATUS, 0x5)
+    script.read(ERR_BUSY, 2)
+    check_frame(script, result, scene.meta["ego_addr"], int(options.get("limit", "2000000")), status_extra=0x4,
+                irq_extra=0x2, counters={ERR_BUSY: 2})
 
 
 def shadow_flow(script, options):
@@ -742,11 +894,15 @@ def determinism_flow(script, options):
     """One scene under several bus timings, each run compared with the model and the first run."""
     scene = scene_of(options)
     result = run_model(scene.regs, scene.mem, 1)
+    if "expect" in options:
+        check_outcome(scene, result, options["expect"])
     write_memory(script.out, "memory.txt", scene.mem)
     script.add(f"note {describe(scene)}")
     script.add("mem memory.txt")
     limit = int(options.get("limit", "2000000"))
-    for run, preset in enumerate(("fast", "stall", "lat64", "random")):
+    for run, preset in enumerate(options.get("buses", "fast,stall,lat64,random").split(",")):
+        if preset not in BUS:
+            raise SystemExit(f"prep_frame: unknown bus timing {preset}")
         script.add(f"note run {run + 1} with {preset} bus timing")
         if run:
             script.add("reset 3")
@@ -758,16 +914,49 @@ def determinism_flow(script, options):
         script.add("keep" if run == 0 else "same")
 
 
+def relabel_marks(scene, result):
+    """Read bursts and label beats of a frame before its first relabel pass, for waits aimed into it.
+
+    Stops the test when the model leaves no sensor out, because the flow would then not reach a relabel pass.
+    """
+    relabeled = left_out(result)
+    if not relabeled:
+        raise SystemExit("prep_frame: the prior vote leaves no sensor out, so the scene has no relabel pass")
+    counts = {sensor: scene.truth["sensors"][sensor]["count"] for sensor in relabeled}
+    second_reads = sum(len(hem_model.burst_split(scene.meta["list_addr"][sensor], count))
+                       for sensor, count in counts.items())
+    second_writes = sum(len(hem_model.burst_split(scene.meta["label_addr"][sensor], (count + 3) // 4))
+                        for sensor, count in counts.items())
+    reads = [item for item in result.bursts if item[0] == "R"]
+    writes = [item for item in result.bursts if item[0] == "W"]
+    first_reads = len(reads) - second_reads
+    first_beats = sum(beats for _, _, beats in writes[:len(writes) - second_writes])
+    print(f"prep_frame: sensors {relabeled} relabeled after {first_reads} read bursts and {first_beats} label beats",
+          flush=True)
+    return first_reads, first_beats
+
+
 def reset_mid_flow(script, options):
-    """Reset during list reads or label writes, then a clean frame."""
+    """Reset during list reads, label writes or a relabel pass's read or writes, then a clean frame."""
     scene, result = load_scene(script, options)
+    at = options.get("at", "list")
+    if at in ("relist", "relabel"):
+        first_reads, first_beats = relabel_marks(scene, result)
     script.add("logclear")
     configure(script, scene.regs)
     script.add("start")
-    if options.get("at", "list") == "list":
+    if at == "list":
         script.add("wait_ar 3 200000")
-    else:
+    elif at == "label":
         script.add("wait_w 6 2000000")
+    elif at == "relist":
+        script.add("note reset in the second read of the first relabel pass")
+        script.add(f"wait_ar {first_reads + 2} 2000000")
+    elif at == "relabel":
+        script.add("note reset in the label writes of the first relabel pass")
+        script.add(f"wait_w {first_beats + 2} 2000000")
+    else:
+        raise SystemExit(f"prep_frame: unknown reset point {at}")
     script.add("note reset in mid-traffic")
     script.add("reset 4")
     script.read(STATUS, 0)
@@ -848,7 +1037,39 @@ def sequence_flow(script, options):
         check_frame(script, result, scene.meta["ego_addr"], limit)
 
 
+def sweep_flow(script, options):
+    """A share of the scenes of a relabel or curve sweep, each from reset in one frame, against the model.
+
+    The expectations of the sweep are counted at model level by relabel_sweep.py. This flow shows that
+    the block writes exactly what the model writes in every scene of the share.
+    """
+    import relabel_sweep
+
+    part, parts = (int(text) for text in options.get("part", "1/1").split("/"))
+    items = [item for index, item in enumerate(relabel_sweep.scenes_of(options.get("sweep", "truck")))
+             if index % parts == part - 1]
+    if not items:
+        raise SystemExit("prep_frame: the sweep share holds no scene")
+    limit = int(options.get("limit", "2000000"))
+    script.add("timing " + " ".join(str(value) for value in timing_of(options)))
+    for number, (name, seed, scene_options) in enumerate(items, 1):
+        scene = scene_of(scene_options)
+        result = run_model(scene.regs, scene.mem, 1)
+        memory = f"memory_{number}.txt"
+        write_memory(script.out, memory, scene.mem)
+        if number > 1:
+            script.add("reset 3")
+        script.add(f"note scene {number} of {len(items)}, {name}: {describe(scene)}")
+        script.add("memclear")
+        script.add(f"mem {memory}")
+        script.add("logclear")
+        configure(script, scene.regs)
+        script.add("start")
+        check_frame(script, result, scene.meta["ego_addr"], limit)
+
+
 FLOWS = {
+    "sweep": sweep_flow,
     "sequence": sequence_flow,
     "stale": stale_flow,
     "frame": frame_flow,
@@ -859,6 +1080,7 @@ FLOWS = {
     "status_timing": status_timing_flow,
     "determinism": determinism_flow,
     "reset_mid": reset_mid_flow,
+    "relabel_busy": relabel_busy_flow,
 }
 
 
