@@ -100,7 +100,8 @@ SCENE_ONLY = {
     "vehicle_sensors": lambda text: tuple(int(part) for part in text.split(",")),
     "vehicle_fraction": lambda text: tuple(float(part) for part in text.split(":")) if ":" in text else float(text),
 }
-FLOW_KEYS = ("flow", "gaps", "buses", "sweep", "part", "exokay", "kinds", "overlap", "ignored_bits", "kind", "scene_seed", "seed", "bus", "frames", "rerr", "werr", "at", "limit", "latency",
+FLOW_KEYS = ("flow", "gaps", "buses", "sweep", "part", "exokay", "kinds", "overlap", "ignored_bits", "kind",
+             "scene_seed", "seed", "bus", "frames", "rerr", "werr", "at", "limit", "latency",
              "random_init", "wall", "truth_sigma", "twist_tol", "twist_sensors",
              "expect") + TIMING_KEYS + tuple(REGISTER_OPTIONS)
 
