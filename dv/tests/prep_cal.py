@@ -43,13 +43,16 @@ QUIET = 8000
 # Reads quick, the write channel held off most of the time
 TIMING = {"wr_stall": (1, 8, 0, 0, 80, 80, 60)}
 
+# Scene of the latency frames: its kind, the scene settings taken from the options and the vote set it must give
+LATENCY_KEYS = ("scene", "vehicle_sensors", "vehicle_fraction", "vehicle_ratio", "prior_error", "out")
+
 # A front radar at a mount pitch of -3 degrees beside the other radars of the six-radar layout
 cal_drive.LAYOUTS.setdefault("six_pitched", ((cal_drive.LAYOUTS["six"][0][:4] + (-3.0,) + cal_drive.LAYOUTS["six"][0][5:]),)
                              + cal_drive.LAYOUTS["six"][1:])
 
 FLOW_KEYS = ("flow", "seed", "kind", "layout", "mode", "frames", "every", "n", "bus", "buses", "cal", "prior",
              "errors", "limit", "step", "speed", "at", "latency", "wall", "sensor", "first", "expect", "eps", "var_thr", "sensors",
-             "forget")
+             "forget") + LATENCY_KEYS
 
 
 def require(condition, text):
@@ -978,8 +981,11 @@ def latency_flow(bench, options, settings=None, text=""):
     settings, when given, returns further registers of each frame, and text names them in the notes.
     """
     bench.timing("lat64")
-    scene = scenes.generate("static", int(options.get("seed", "99")), sensors=6, n=4096, mode="3d", budget=256,
-                            early_stop=False)
+    overrides = {key: prep_frame.SCENE_ONLY.get(key, prep_frame.OVERRIDES.get(key))(options[key])
+                 for key in ("vehicle_sensors", "vehicle_fraction", "vehicle_ratio", "prior_error", "speed")
+                 if key in options}
+    scene = scenes.generate(options.get("scene", "static"), int(options.get("seed", "99")), sensors=6, n=4096,
+                            mode="3d", budget=256, early_stop=False, **overrides)
     ctrl = cal_ctrl(options)
 
     def frame_regs():
@@ -990,7 +996,12 @@ def latency_flow(bench, options, settings=None, text=""):
             regs.update(settings())
         return regs
 
-    first = bench.prepare(frame_regs(), scene.mem, "6 x 4,096 detections, 3-D, budget 256" + text)
+    first = bench.prepare(frame_regs(), scene.mem, f"6 x 4,096 detections of a {scene.kind} scene, 3-D, budget 256"
+                          + text)
+    if "out" in options:
+        out = (first.ego_words[7] >> 24) & 0x3F
+        require(out == int(options["out"], 16), f"the prior vote leaves out 0x{out:02x}, not 0x{options['out']}")
+        print(f"prep_cal: the prior vote leaves out sensors 0x{out:02x}", flush=True)
     bench.start(first)
     limit = int(options.get("latency", "150000"))
     second = bench.at_once(first, frame_regs(), scene.mem, "the same lists at once after FRAME_DONE" + text,

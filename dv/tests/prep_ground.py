@@ -61,7 +61,7 @@ for _index, _name in enumerate(ground.ROAD_WORDS):
 READ_ONLY = sorted(offset for offset in NAMES if offset >= ground.G_BASE or offset == ground.GND_STATUS)
 
 FLOW_KEYS = ("flow", "seed", "kind", "layout", "frames", "first", "every", "bus", "buses", "cal", "gnd", "mode", "expect",
-             "regs", "sensor", "at", "wall", "road_range", "speed", "errors", "latency", "prior")
+             "regs", "sensor", "at", "wall", "road_range", "speed", "errors", "latency", "prior") + prep_cal.LATENCY_KEYS
 
 
 def require(condition, text):
