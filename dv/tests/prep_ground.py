@@ -2,9 +2,12 @@
 """Ground plane top-level test preparation."""
 
 import argparse
+import math
 import sys
 import time
 from pathlib import Path
+
+import numpy as np
 
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv"))
@@ -12,7 +15,7 @@ sys.path.insert(0, str(ROOT / "dv" / "tests"))
 
 import prep_cal  # noqa: E402
 import prep_frame  # noqa: E402
-from model import cal, ground, hem_model  # noqa: E402
+from model import cal, cal_drive, ground, hem_model, scenes  # noqa: E402
 from model import ground_scenes as gs  # noqa: E402
 from model import registers as reg  # noqa: E402
 
@@ -23,6 +26,8 @@ GND_ON = 0x3
 STATUS_BUSY = 0x1
 FRAME_FLAG_WRITE_ERROR = 0x40
 IRQ_ALL = prep_cal.IRQ_ALL
+# Largest distance of a truck radar's plane height from the true road, in m
+TRUCK_HEIGHT_LIMIT = 0.05
 SENSORS = reg.MAX_SENSORS
 
 CONFIG = (ground.GND_CTRL, ground.GND_REC_ADDR_LO, ground.GND_REC_ADDR_HI, ground.GROUND_Z, ground.GND_WINDOW,
@@ -61,7 +66,8 @@ for _index, _name in enumerate(ground.ROAD_WORDS):
 READ_ONLY = sorted(offset for offset in NAMES if offset >= ground.G_BASE or offset == ground.GND_STATUS)
 
 FLOW_KEYS = ("flow", "seed", "kind", "layout", "frames", "first", "every", "bus", "buses", "cal", "gnd", "mode", "expect",
-             "regs", "sensor", "at", "wall", "road_range", "speed", "errors", "latency", "prior") + prep_cal.LATENCY_KEYS
+             "regs", "sensor", "at", "wall", "road_range", "speed", "errors", "latency", "prior",
+             "road_kept") + prep_cal.LATENCY_KEYS
 
 
 def require(condition, text):
@@ -164,6 +170,134 @@ class Drive(prep_cal.Drive):
         state = self.drive.state(self.number(index))
         return f"{self.kind} frame {self.number(index)} at {state['time']:.2f} s, speed {state['speed']:.1f} m/s, " \
                f"body pitch {state['pitch'] / gs.DEG:.2f} deg roll {state['roll'] / gs.DEG:.2f} deg"
+
+
+class TruckDrive(Drive):
+    """A road drive in which a vehicle alongside fills most of one radar's list.
+
+    The radar keeps its first road returns and loses its other returns. Vehicle
+    returns 1.5 to 6 m away, within 5 degrees of its boresight plane, at a share
+    of the car's velocity, fill the given share of its list, so that it rejects
+    a prior at the true speed while its road returns still hold a plane.
+    """
+
+    def __init__(self, options, count=None):
+        super().__init__(options, count)
+        self.truck = int(options.get("sensor", "3"))
+        self.share = float(options.get("vehicle_fraction", "0.9"))
+        self.ratio = float(options.get("vehicle_ratio", "0.9"))
+        self.road_kept = int(options.get("road_kept", "60"))
+        self.truths = {}
+
+    def frame(self, index):
+        number = self.number(index)
+        drive = self.drive
+        regs, mem, _ = drive.frame_input(number)
+        radars = drive.frame_detections(number)
+        state = drive.state(number)
+        sensor = self.truck
+        radar = radars[sensor]
+        rng = np.random.default_rng([drive.frame_seed, number, 99])
+        mount = drive.positions[sensor]
+        velocity = drive.sensor_velocity(state, sensor)
+        noise = drive.options.noise
+
+        # Keep the first road returns, with their true directions
+        road = np.flatnonzero(radar["kind"] == gs.ROAD)[:self.road_kept]
+        require(road.size >= 20, f"sensor {sensor} has {road.size} road returns")
+        offsets = radar["points"][:, road] - mount[:, None]
+        directions = offsets / np.linalg.norm(offsets, axis=0)
+        fields = {key: list(values[road]) for key, values in radar["fields"].items()}
+        truth = [{"kind": "road", "direction": directions[:, column]} for column in range(road.size)]
+
+        # Add the vehicle returns
+        count = int(round(road.size * self.share / (1.0 - self.share)))
+        fov = drive.layout[sensor][6]
+        target = self.ratio * state["velocity"]
+        normal, offset = drive.road(state)
+        for _ in range(count):
+            bearing = math.radians(drive.layout[sensor][3] + float(rng.uniform(-fov, fov)))
+            reach = float(rng.uniform(1.5, 6.0))
+            point = mount + np.array([reach * math.cos(bearing), reach * math.sin(bearing), 0.0])
+            point[2] = float(drive.road_height(point[:2, None], normal, offset)[0]) + float(rng.uniform(0.3, 2.0))
+            distance = float(np.linalg.norm(point - mount))
+            direction = (point - mount) / distance
+            local = drive.actual[sensor].T @ direction
+            azimuth = math.degrees(math.atan2(local[1], local[0]))
+            elevation = math.degrees(math.asin(max(-1.0, min(1.0, local[2]))))
+            doppler = float(direction @ (target - velocity)) + float(rng.normal(0.0, noise))
+            fields["range"].append(int(round(distance / scenes.RANGE_LSB)))
+            fields["azimuth"].append(scenes.binary_angle(azimuth))
+            fields["elevation"].append(scenes.binary_angle(elevation))
+            fields["doppler"].append(max(-32768, min(32767, int(round(doppler / scenes.DOPPLER_LSB)))))
+            fields["snr"].append(int(round(float(rng.uniform(10.0, 40.0)) / scenes.SNR_LSB)))
+            fields["flags"].append(0)
+            truth.append({"kind": "vehicle", "direction": direction})
+
+        # Mix the list and write it over the radar's own
+        order = rng.permutation(len(truth))
+        list_addr = cal_drive.LIST_BASE + cal_drive.LIST_STRIDE * sensor
+        label_addr = cal_drive.LABEL_BASE + cal_drive.LABEL_STRIDE * sensor
+        for position, item in enumerate(order):
+            mem.write_beat(list_addr + 16 * position, scenes.pack_record(
+                int(fields["range"][item]), int(fields["azimuth"][item]) & 0xFFFF,
+                int(fields["elevation"][item]) & 0xFFFF, int(fields["doppler"][item]) & 0xFFFF,
+                int(fields["snr"][item]), int(fields["flags"][item])))
+        mem.write_beat(cal_drive.DESC_ADDR + 16 * sensor, scenes.pack_descriptor(list_addr, len(order), label_addr,
+                                                                                 True))
+        records = []
+        for item in order:
+            stationary = -float(truth[item]["direction"] @ velocity)
+            measured = fields["doppler"][item] * scenes.DOPPLER_LSB
+            records.append({"kind": truth[item]["kind"], "distance": measured - stationary,
+                            "gated": bool(fields["flags"][item] & 1)})
+        self.truths[index] = {"records": records, "plane": drive.frame_truth(number)["radars"][sensor]["plane"]}
+        print(f"prep_ground: sensor {sensor} holds {road.size} road returns and {count} vehicle returns at "
+              f"{self.ratio} of the car's velocity", flush=True)
+        if index % 2:
+            regs, mem = prep_cal.relocate(regs, mem, prep_cal.BANK_OFFSET)
+        return regs, mem
+
+
+def truck_checks(drive, index, result):
+    """The vote, the labels and the ground results of the truck radar against the truth of its frame."""
+    sensor = drive.truck
+    truth = drive.truths[index]
+    out = (result.ego_words[7] >> 24) & 0x3F
+    print(f"prep_ground: TWIST_STATUS 0x{result.ego_words[7]:08x}, sensor {sensor} flags "
+          f"0x{result.sensors[sensor]['flags']:02x}", flush=True)
+    require(out == 1 << sensor, f"the prior vote leaves out 0x{out:02x}, not sensor {sensor} alone")
+
+    # Classes against the true stationary curve, as prep_frame.label_truth judges them
+    sigma = drive.drive.options.noise
+    right = judged = 0
+    for record, word in zip(truth["records"], result.labels[sensor]):
+        klass = word & 3
+        if record["gated"] or klass == hem_model.CLASS_GATED:
+            continue
+        if abs(record["distance"]) <= sigma:
+            judged += 1
+            right += klass == hem_model.CLASS_STATIONARY
+        elif abs(record["distance"]) > 4.0 * sigma:
+            judged += 1
+            right += klass in (hem_model.CLASS_MOVING, hem_model.CLASS_AMBIGUOUS)
+    print(f"prep_ground: {right} of {judged} judged labels of sensor {sensor} right", flush=True)
+    require(judged and right >= prep_frame.LABEL_TRUTH_SHARE * judged,
+            f"{right} of {judged} judged labels of sensor {sensor} are right")
+
+    # Ground results from the road returns
+    marked = [record["kind"] for record, word in zip(truth["records"], result.labels[sensor])
+              if word & ground.LABEL_GROUND]
+    road = sum(1 for kind in marked if kind == "road")
+    print(f"prep_ground: {len(marked)} GROUND labels on sensor {sensor}, {road} of them road returns", flush=True)
+    require(marked and road == len(marked), f"sensor {sensor} marks {len(marked) - road} vehicle returns GROUND")
+    flags = ground_flags(result, sensor)
+    height = result.ground_readouts[ground.G_BASE + ground.G_STRIDE * sensor + ground.G_HEIGHT] & 0xFFFFFF
+    height = (height - (1 << 24) if height & 0x800000 else height) / 65536.0
+    print(f"prep_ground: sensor {sensor} G_FLAGS 0x{flags:02x}, plane height {height:.4f} m, truth "
+          f"{truth['plane'][0]:.4f} m", flush=True)
+    require(flags & ground.FLAG_VALID and abs(height - truth["plane"][0]) <= TRUCK_HEIGHT_LIMIT,
+            f"sensor {sensor} has no valid plane within {TRUCK_HEIGHT_LIMIT} m of the road")
 
 
 def register_changes(text):
@@ -382,6 +516,16 @@ def drive_flow(bench, options):
         results.append(bench.frame(regs, mem, text))
     expect(options, results, drive)
     return drive, results
+
+
+def truck_flow(bench, options):
+    """A vehicle alongside fills most of one radar's list in ground frames with a prior at the true speed."""
+    drive = TruckDrive(options)
+    bench.timing(options.get("bus", "random"))
+    for index in range(int(options.get("frames", "2"))):
+        regs, mem = frame_regs(bench, drive, index, options)
+        result = bench.frame(regs, mem, f"{drive.describe(index)}, vehicle alongside on sensor {drive.truck}")
+        truck_checks(drive, index, result)
 
 
 def flat_sensor(regs, mem, sensor):
@@ -676,6 +820,7 @@ def latency_flow(bench, options):
 
 FLOWS = {
     "drive": drive_flow,
+    "truck": truck_flow,
     "sensor2d": sensor2d_flow,
     "lists": lists_flow,
     "determinism": determinism_flow,
