@@ -390,13 +390,11 @@ def fuse(fields, sensors):
     held = fusion.input_mask(fields, vertical, members)
     matrix, rhs = fusion.accumulate(contributions, members)
     fallback = fusion.fallback_twist(fields)
-    x, failed, inverse = emf.ldl_solve(fusion.STATES, matrix, rhs, fallback, held, True)
-    fallback_states = failed | (held if fields["fit3d"] else 0)
-    twist = [emf.tofix(value, -10, 32) for value in x]
-    cov = [emf.tofix(value, -24, 32) for value in inverse]
-    count = fields["sensor_count"]
-    status = ((1 if members else 0) | (fields["fit3d"] << 1) | ((count & 7) << 8)
-              | ((len(members) & 7) << 12) | ((fallback_states & 0x1F) << 16))
+    solve = fusion.twist_solve(fields, matrix, rhs, held, fallback)
+    failed = solve["failed"]
+    twist = [emf.tofix(value, -10, 32) for value in solve["x"]]
+    cov = [emf.tofix(value, -24, 32) for value in solve["inverse"]]
+    status = fusion.status_word(fields, members, solve)
     return {
         "info": matrix, "infovec": rhs, "held": held, "failed": failed,
         "twist_words": [value & 0xFFFFFFFF for value in twist],

@@ -170,10 +170,95 @@ def twist_members(usable, rejected, confirming):
     return members, keep_group, reject_group, confirms
 
 
+def left_out(usable, members):
+    """O, the usable sensors of the group that does not give the twist."""
+    return [sensor for sensor in usable if sensor not in members]
+
+
 def fallback_twist(fields):
     if not fields["prior_valid"]:
         return [ZERO] * STATES
     return [emf.fl(fields["prior_speed"], -10), ZERO, ZERO, emf.fl(fields["prior_yaw"], -10), ZERO]
+
+
+# ---------------------------------------------------------------------------
+# Twist solve
+
+YAW = 3
+PITCH = 4
+HELD_RATES = (YAW, PITCH)
+RATE_SHARE = (0, 1 << 29, -33)
+ZERO_USUAL = (1 << 1) | (1 << 2) | (1 << 4)
+BUNDLE_BITS = 60
+VEL_MASK = (1 << 20) - 1
+
+
+def dependent_states(matrix, inverse, held, failed):
+    """(C, E): active states that take more than 2^-4 of the information of a failed rate.
+
+    C holds the states whose zero fallback is the car's usual motion (vy, vz,
+    pitch rate), E the others (vx, yaw rate).
+    """
+    active = [state for state in range(STATES) if not ((held | failed) >> state) & 1]
+    coupled = 0
+    kept = 0
+    for rate in HELD_RATES:
+        if not (failed >> rate) & 1:
+            continue
+        information = matrix[tri(rate, rate)]
+        limit = emf.fmul(information, RATE_SHARE)
+        for i in active:
+            z = ZERO
+            for j in active:
+                z = emf.fadd(z, emf.fmul(inverse[tri(i, j)], matrix[tri(j, rate)]))
+            if emf.gt(information, ZERO) and emf.gt(emf.fmul(emf.fmul(z, z), matrix[tri(i, i)]), limit):
+                if (ZERO_USUAL >> i) & 1:
+                    coupled |= 1 << i
+                else:
+                    kept |= 1 << i
+    return coupled, kept
+
+
+def twist_solve(fields, matrix, rhs, held, fallback):
+    """Twist solve with the hold of the states that depend on a failed rate without a prior.
+
+    Returns a dict with x, inverse, failed (F), coupled (C, held at the
+    fallback with zero covariance rows and columns), kept (E, states that
+    depend on a failed rate and keep their solved value) and fallback_states
+    (the mask of TWIST_STATUS bits 20:16).
+    """
+    x, failed, inverse = emf.ldl_solve(STATES, matrix, rhs, fallback, held, True)
+    coupled = 0
+    kept = 0
+    if not fields["prior_valid"]:
+        coupled, kept = dependent_states(matrix, inverse, held, failed)
+    if coupled:
+        x = [fallback[state] if (coupled >> state) & 1 else value for state, value in enumerate(x)]
+        inverse = [ZERO if (coupled >> row) & 1 or (coupled >> col) & 1 else value
+                   for (row, col), value in zip(TRI_INDEX, inverse)]
+    fallback_states = failed | coupled | (held if fields["fit3d"] else 0)
+    return {"x": x, "inverse": inverse, "failed": failed, "coupled": coupled, "kept": kept,
+            "fallback_states": fallback_states}
+
+
+def status_word(fields, members, solve, vote_mask=0):
+    """TWIST_STATUS of a twist solve."""
+    return ((1 if members else 0) | (fields["fit3d"] << 1) | ((fields["sensor_count"] & 7) << 8)
+            | ((len(members) & 7) << 12) | ((solve["fallback_states"] & 0x1F) << 16)
+            | ((1 if solve["kept"] else 0) << 21) | ((vote_mask & 0x3F) << 24))
+
+
+def relabel_velocity(fields, jacobian, twist):
+    """Velocity that the twist predicts for a sensor, 2^-11 m/s, vz 0 in 2-D mode."""
+    rows = 3 if fields["fit3d"] else 2
+    velocity = [emf.tofix(_sum(emf.fmul(jacobian[row][q], twist[q]) for q in range(STATES)), -11, 20)
+                for row in range(rows)]
+    return tuple(velocity + [0] * (3 - rows))
+
+
+def velocity_bundle(velocity):
+    """vx in bits 19:0, vy in 39:20 and vz in 59:40."""
+    return sum((component & VEL_MASK) << (20 * index) for index, component in enumerate(velocity))
 
 
 # ---------------------------------------------------------------------------
@@ -363,8 +448,15 @@ def fuse_frame(cfg, sensors, monitor_state):
       kf_held      the twist solve's input mask H0
       kf_failed    the twist solve's failed pivots F
       members      the sensors of the twist
+      vote_out     O, the usable sensors left out by the vote (ascending list),
+                   vote_mask the same as fus_vote_out and TWIST_STATUS bits 29:24
+      relabel_vel  sensor of O -> relabel velocity (vx, vy, vz), 2^-11 m/s,
+                   relabel_vel_word the same as the hand-over fus_relabel_vel
+      coupled      C, the states held because they depend on a failed rate
+                   without a prior, and kept (E) those that depend on one and
+                   keep their solved value (TWIST_STATUS bit 21)
       and, for debugging, keep_group, reject_group, confirms (K), matrix (A, 15 floats), rhs (b, 5), fallback (5),
-      held (input mask), x (5), failed (pivots that failed), fallback_states
+      held (input mask), x (5), failed (F, pivots that failed), fallback_states
       (the TWIST_STATUS mask), inverse (15), usable (list of
       sensor numbers), contributions (sensor -> (C 15, e 5)), monitor (sensor ->
       dict of the monitor step, see monitor_step), suspect (w, None when the
@@ -401,10 +493,16 @@ def fuse_frame(cfg, sensors, monitor_state):
     # Solve for the twist
     held = input_mask(fields, vertical, members)
     matrix, rhs = accumulate(contributions, members)
-    x, failed, inverse = emf.ldl_solve(STATES, matrix, rhs, fallback, held, True)
-    fallback_states = failed | (held if fields["fit3d"] else 0)
+    solve = twist_solve(fields, matrix, rhs, held, fallback)
+    x, failed, inverse = solve["x"], solve["failed"], solve["inverse"]
+    fallback_states = solve["fallback_states"]
     twist = [emf.tofix(value, -10, 32) for value in x]
     cov = [emf.tofix(value, -24, 32) for value in inverse]
+
+    # Relabel velocities of the sensors left out
+    vote_out = left_out(usable, members)
+    vote_mask = sum(1 << sensor for sensor in vote_out)
+    relabel_vel = {sensor: relabel_velocity(fields, jacobians[sensor], x) for sensor in vote_out}
 
     # Monitor from the averages at its start
     monitor, suspect, flagged, scores = monitor_step(fields, sensors, jacobians, contributions, vertical, usable,
@@ -422,8 +520,7 @@ def fuse_frame(cfg, sensors, monitor_state):
     result.twist_words = [value & 0xFFFFFFFF for value in twist]
     result.cov = cov
     result.cov_words = [value & 0xFFFFFFFF for value in cov]
-    result.status_word = ((1 if members else 0) | (fields["fit3d"] << 1) | ((count & 7) << 8)
-                          | ((len(members) & 7) << 12) | ((fallback_states & 0x1F) << 16))
+    result.status_word = status_word(fields, members, solve, vote_mask)
     result.degenerate = fallback_states != 0
     result.misaligned = misaligned
     result.yaw_err = yaw_err
@@ -437,7 +534,14 @@ def fuse_frame(cfg, sensors, monitor_state):
     result.held = held
     result.x = x
     result.failed = failed
+    result.coupled = solve["coupled"]
+    result.kept = solve["kept"]
     result.fallback_states = fallback_states
+    result.vote_out = vote_out
+    result.vote_mask = vote_mask
+    result.relabel_vel = relabel_vel
+    result.relabel_vel_word = sum(velocity_bundle(relabel_vel[sensor]) << (BUNDLE_BITS * sensor)
+                                  for sensor in vote_out)
     result.inverse = inverse
     result.usable = usable
     result.members = members

@@ -642,13 +642,16 @@ def test_front_radar():
           f"{len(applied)} updates, {result.counters[kf.REJECT]} rejections")
     check("front_radar_yaw_from_gyro", yaw_error < 0.5, f"worst yaw error {yaw_error:.3f} deg/s over the last 15")
 
-    # Initialization in the turn, after the IMU restart
+    # Initialization in the turn, after the IMU restart. Without a prior the
+    # fused twist holds vy at 0, because vy shares the failed yaw rate's row.
     frame, words = [(frame, words) for frame, words in records if words[1] & kf.INIT][-1]
     turning = abs(frame["truth"][3]) > 5.0
     error = abs(kf.signed(words[3], 32) / 1024.0 - frame["truth"][1])
     radar = abs(frame["radar"][1] - frame["truth"][1])
-    check("front_radar_init_in_turn", turning and error < 0.1 and radar > 0.3,
-          f"yaw rate {frame['truth'][3]:.1f} deg/s, vy error {error:.3f} m/s, fused vy error {radar:.3f} m/s")
+    held_vy = (frame["meas"]["status"] >> 17) & 1 and frame["radar"][1] == 0.0
+    check("front_radar_init_in_turn", turning and error < 0.1 and held_vy,
+          f"yaw rate {frame['truth'][3]:.1f} deg/s, vy error {error:.3f} m/s, fused vy held at 0 "
+          f"({'yes' if held_vy else 'no'}), {radar:.3f} m/s from the truth")
 
 
 def test_time_base():
