@@ -428,7 +428,7 @@ def sensor_fit(lanes, labeling, t, period, settings, seed, hn, mount_z):
 
 
 def next_seed(state, fit, hold):
-    """Seed and miss count after a sensor's last pass job."""
+    """Seed and miss count from a sensor's final plane, at the start of the fused job."""
     if fit is None:
         return
     final = fit["job2"]
@@ -691,25 +691,52 @@ def ground_frame(regs, mem, result, unit, cal_state=None):
             continue
         lanes = Lanes(entries[sensor])
         lanes_of[sensor] = lanes
-        period = hem_model.wrap_constants(cfg.vunamb[sensor])[0] if cfg.unfold else 0
-        state = unit.sensors[sensor]
-        fit = sensor_fit(lanes, trail["labeling"], cfg.t, period, settings, state.seed,
-                         nominal_height(cfg, settings, sensor), cfg.mount_z[sensor])
-        next_seed(state, fit, settings.seed_hold)
+        fits[sensor] = sensor_fit(lanes, trail["labeling"], cfg.t, wrap_period(cfg, sensor), settings,
+                                  unit.sensors[sensor].seed, nominal_height(cfg, settings, sensor),
+                                  cfg.mount_z[sensor])
+        unit.planes[sensor] = {"valid": fits[sensor]["valid"], "words": fits[sensor]["words"]}
+        unit.flags[sensor] = fits[sensor]["flags"]
+    first_fits = list(fits)
+
+    # Passes again in each relabel pass, against the relabel velocity and the seed of the frame's start
+    relabel_fits = {}
+    for sensor, relabel in result.relabel.items():
+        if relabel["labels"] is None or sensor not in entries or result.sensors[sensor]["mode"] != 3:
+            continue
+        if sensor not in lanes_of:
+            lanes_of[sensor] = Lanes(entries[sensor])
+        fit = sensor_fit(lanes_of[sensor], relabel["velocity"], cfg.t, wrap_period(cfg, sensor), settings,
+                         unit.sensors[sensor].seed, nominal_height(cfg, settings, sensor), cfg.mount_z[sensor])
         fits[sensor] = fit
+        relabel_fits[sensor] = fit
         unit.planes[sensor] = {"valid": fit["valid"], "words": fit["words"]}
         unit.flags[sensor] = fit["flags"]
+
+    # Seeds from the final planes at the start of the fused job
+    for sensor, fit in enumerate(fits):
+        next_seed(unit.sensors[sensor], fit, settings.seed_hold)
     fused = fused_job(fits, cfg, settings)
     passed, cal_rows = finish_fused(unit, fits, fused, settings, cfg.sensor_count)
 
-    # GROUND bits against each final plane
-    labels = {}
-    for sensor, words in result.labels.items():
-        fit = fits[sensor] if sensor < len(fits) else None
-        plane = fit["job2"]["fixed"] if fit is not None and fit["valid"] else None
-        labels[sensor] = ground_bits(lanes_of[sensor], words, plane, settings) if plane is not None else list(words)
-    return unit, {"fits": fits, "fused": fused, "passed": passed, "cal_rows": cal_rows, "labels": labels,
+    # GROUND bits against the final plane of each pass
+    labels = {sensor: label_ground(lanes_of, fits, sensor, words, settings) for sensor, words in result.labels.items()}
+    first_labels = {sensor: label_ground(lanes_of, first_fits, sensor, words, settings)
+                    for sensor, words in result.first_labels.items()}
+    return unit, {"fits": fits, "first_fits": first_fits, "relabel_fits": relabel_fits, "fused": fused,
+                  "passed": passed, "cal_rows": cal_rows, "labels": labels, "first_labels": first_labels,
                   "settings": settings}
+
+
+def wrap_period(cfg, sensor):
+    return hem_model.wrap_constants(cfg.vunamb[sensor])[0] if cfg.unfold else 0
+
+
+def label_ground(lanes_of, fits, sensor, words, settings):
+    """Label words with GROUND against the sensor's final plane in the given fits."""
+    fit = fits[sensor] if sensor < len(fits) else None
+    if fit is None or not fit["valid"]:
+        return list(words)
+    return ground_bits(lanes_of[sensor], words, fit["job2"]["fixed"], settings)
 
 
 def run_frame(regs, mem, frame_number=1, read_error_bursts=(), write_error_bursts=(), monitor_state=None,
@@ -737,9 +764,14 @@ def run_frame(regs, mem, frame_number=1, read_error_bursts=(), write_error_burst
     result.ground = detail
 
     # Labels with GROUND
+    for sensor, words in detail["first_labels"].items():
+        result.first_labels[sensor] = words
+        result.sensors[sensor]["first_labels"] = words
     for sensor, words in detail["labels"].items():
         result.labels[sensor] = words
         result.sensors[sensor]["labels"] = words
+        if sensor in result.relabel and result.relabel[sensor]["labels"] is not None:
+            result.relabel[sensor]["labels"] = words
         address = result.label_addr[sensor]
         for index, word in enumerate(words):
             result.writes[address + 4 * index] = word & 0xFF

@@ -815,6 +815,8 @@ class FrameResult:
         self.sensors = []
         self.memory = None
         self.label_addr = {}
+        self.first_labels = {}
+        self.relabel = {}
 
 
 def parse_descriptor(value):
@@ -909,8 +911,11 @@ def run_frame(regs, mem, frame_number=1, read_error_bursts=(), write_error_burst
     """One frame as seen at the ports, registers and memory.
 
     Error bursts are (kind, sensor, burst_index) with kind 'desc', 'list',
-    'label', 'ego' or 'cal' (the calibration record). A 'list' item may carry
-    a fourth element, the first error beat within the burst (0 when left out).
+    'relist' (the second read of the list of a sensor left out by the vote),
+    'label', 'relabel' (the label bursts of that second pass), 'ego' or 'cal'
+    (the calibration record). A 'list' or 'relist' item may carry a fourth
+    element, the first error beat within the burst (0 when left out). A
+    'relist' or 'relabel' item of a sensor without a relabel pass does nothing.
     monitor_state is the mount-yaw monitor state left by the previous frame
     since reset (None after reset); the state after this frame is
     result.monitor_state. cal_state is the calibration unit (cal.Unit) left by
@@ -926,6 +931,12 @@ def run_frame(regs, mem, frame_number=1, read_error_bursts=(), write_error_burst
     frame, as offset -> value). The record can land after FRAME_DONE, so it is
     kept out of result.writes (the frame's labels and ego record) and is in
     result.memory, the memory after the frame.
+
+    result.labels holds the labels in memory at FRAME_DONE, those of the
+    relabel pass for a sensor that had one, and result.first_labels those of
+    the first pass. result.relabel maps each sensor left out by the vote, in
+    pass order, to its relabel velocity, read error and labels (None after a
+    read error).
     """
     legal, reason = check_config(regs)
     if not legal:
@@ -953,6 +964,7 @@ def run_frame(regs, mem, frame_number=1, read_error_bursts=(), write_error_burst
 
     # Sensors in order
     label_writes = []
+    fitted = {}
     for sensor in range(sensor_count):
         descriptor = descriptors[sensor]
         if desc_failed:
@@ -992,9 +1004,12 @@ def run_frame(regs, mem, frame_number=1, read_error_bursts=(), write_error_burst
         words = [label_entry(entry, trail["labeling"], cfg.t, cfg.t_move, cfg.unfold, period)
                  for entry in entries]
         trail["labels"] = words
+        trail["first_labels"] = words
         result.labels[sensor] = words
+        result.first_labels[sensor] = words
         result.label_addr[sensor] = descriptor["label_addr"]
         result.sensors.append(trail)
+        fitted[sensor] = entries
         if count:
             label_writes.append((sensor, descriptor["label_addr"], words))
 
@@ -1023,6 +1038,32 @@ def run_frame(regs, mem, frame_number=1, read_error_bursts=(), write_error_burst
     result.fusion = fused
     result.monitor_state = monitor_state
 
+    # Relabel passes of the sensors left out by the vote, in ascending order
+    relabel_writes = []
+    for sensor in (fused.vote_out if fused else []):
+        descriptor = descriptors[sensor]
+        trail = result.sensors[sensor]
+        velocity = fused.relabel_vel[sensor]
+        bursts = burst_split(descriptor["list_addr"], descriptor["count"])
+        errors = _error_positions(read_error_bursts, "relist", sensor)
+        errors = {index: beat for index, beat in errors.items() if index < len(bursts)}
+        relabel = {"velocity": velocity, "read_error": bool(errors), "labels": None}
+        if errors:
+            # Keep the labels of the first pass
+            counters["rresp"] += len(errors)
+            axi_error = True
+            trail["flags"] |= FLAG_READ_ERROR
+        else:
+            period = wrap_constants(cfg.vunamb[sensor])[0]
+            words = [label_entry(entry, velocity, cfg.t, cfg.t_move, cfg.unfold, period)
+                     for entry in fitted[sensor]]
+            relabel["labels"] = words
+            trail["labels"] = words
+            result.labels[sensor] = words
+            relabel_writes.append((sensor, descriptor["label_addr"], words))
+        trail["relabel"] = relabel
+        result.relabel[sensor] = relabel
+
     # Calibration step
     result.cal_setup = cal_setup
     result.cal_clear = cal_clear
@@ -1036,10 +1077,11 @@ def run_frame(regs, mem, frame_number=1, read_error_bursts=(), write_error_burst
         cal_unit = result.cal_step.unit
         result.cal_done = True
 
-    # Label writes
-    for sensor, address, words in label_writes:
+    # Label writes, those of the relabel passes after every other
+    passes = [("label", item) for item in label_writes] + [("relabel", item) for item in relabel_writes]
+    for kind, (sensor, address, words) in passes:
         beat_count = (len(words) + 3) // 4
-        failed = _error_positions(write_error_bursts, "label", sensor)
+        failed = _error_positions(write_error_bursts, kind, sensor)
         failed = [index for index in failed if index < len(burst_split(address, beat_count))]
         if failed:
             counters["bresp"] += len(failed)
