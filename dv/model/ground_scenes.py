@@ -21,7 +21,8 @@ CURB = 1
 RAIL = 2
 CLUTTER = 3
 MOVER = 4
-KIND_NAMES = ("road", "curb", "rail", "clutter", "mover")
+VEHICLE = 5
+KIND_NAMES = ("road", "curb", "rail", "clutter", "mover", "vehicle")
 
 
 @dataclass
@@ -64,6 +65,12 @@ class GroundOptions:
     ramp: tuple = None
     # half width of the azimuth sector of the road returns, None for the whole field of view
     narrow: float = None
+    # vehicle alongside: (radars, share of each of their lists, speed as a share of the car's), None for none
+    vehicle: tuple = None
+    vehicle_range: tuple = (1.5, 6.0)
+    vehicle_height: tuple = (0.3, 2.0)
+    # longest list of a radar beside the vehicle, its other returns thinned to keep the share
+    vehicle_list: int = 4096
     budget: int = 32
     early_stop: bool = True
     regs: dict = field(default_factory=dict)
@@ -222,9 +229,12 @@ class GroundDrive:
         lift = np.tan(rng.uniform(1.0, 12.0, clutter) * DEG) * reach + mount[2]
         parts.append((CLUTTER, xy, lift))
 
-        # Moving targets, more than the list keeps
+        # Moving targets, more than the list keeps, and none beside a vehicle
         stationary = sum(part[1].shape[1] for part in parts)
         movers = int(round(stationary * options.mover_fraction / (1.0 - options.mover_fraction)))
+        beside = self.vehicle_share(sensor)
+        if beside:
+            movers = 0
         bearing = yaw + rng.uniform(-fov, fov, movers) * DEG
         reach = rng.uniform(5.0, 80.0, movers)
         xy = mount[:2, None] + reach * np.stack([np.cos(bearing), np.sin(bearing)])
@@ -244,7 +254,30 @@ class GroundDrive:
         heading = rng.uniform(0.0, 2.0 * math.pi, kinds.size)
         targets[0] = np.where(moving, speed * np.cos(heading), 0.0)
         targets[1] = np.where(moving, speed * np.sin(heading), 0.0)
+
+        # Vehicle alongside, in view and close, at a share of the car's velocity
+        if beside:
+            share, ratio = beside
+            count = 2 * int(round(stationary * share / (1.0 - share))) + 20
+            bearing = yaw + rng.uniform(-0.95 * fov, 0.95 * fov, count) * DEG
+            reach = rng.uniform(options.vehicle_range[0] + 0.1, options.vehicle_range[1], count)
+            height = rng.uniform(*options.vehicle_height, count)
+            lift = height + self.road_height(mount[:2, None], normal, offset) - mount[2]
+            flat = np.sqrt(np.maximum(reach ** 2 - lift ** 2, 0.01))
+            body = mount[:, None] + np.stack([flat * np.cos(bearing), flat * np.sin(bearing), lift])
+            height = body[2] - self.road_height(body[:2], normal, offset)
+            kinds = np.concatenate([kinds, np.full(count, VEHICLE)])
+            points = np.hstack([points, body])
+            above = np.concatenate([above, height])
+            targets = np.hstack([targets, np.repeat(ratio * state["velocity"][:, None], count, axis=1)])
         return points, kinds, above, targets
+
+    def vehicle_share(self, sensor):
+        """(share of the list, speed ratio) of a radar beside the vehicle, else None."""
+        if self.options.vehicle is None:
+            return None
+        radars, share, ratio = self.options.vehicle
+        return (share, ratio) if sensor in radars else None
 
     def frame_detections(self, number):
         """Per radar: record fields as int arrays and the truth of every record, in list order."""
@@ -266,10 +299,18 @@ class GroundDrive:
             seen = (np.abs(azimuth) <= fov) & (np.abs(elevation) < 24.0) & (distance > 1.5) & (distance < 190.0)
 
             # Keep the share of movers among the returns in view
-            stationary = int(np.count_nonzero(seen & (kinds != MOVER)))
+            stationary = int(np.count_nonzero(seen & (kinds != MOVER) & (kinds != VEHICLE)))
             movers = np.flatnonzero(seen & (kinds == MOVER))
             wanted = int(round(stationary * options.mover_fraction / (1.0 - options.mover_fraction)))
             seen[movers[wanted:]] = False
+            beside = self.vehicle_share(sensor)
+            if beside:
+                share = beside[0]
+                others = np.flatnonzero(seen & (kinds != VEHICLE))
+                keep = min(others.size, int(options.vehicle_list * (1.0 - share)))
+                seen[rng.permutation(others)[keep:]] = False
+                vehicle = np.flatnonzero(seen & (kinds == VEHICLE))
+                seen[vehicle[int(round(keep * share / (1.0 - share))):]] = False
             order = rng.permutation(np.flatnonzero(seen))
             count = order.size
             azimuth = azimuth[order] + rng.normal(0.0, options.az_noise, count)
