@@ -408,6 +408,166 @@ def prior_vote():
           f"vertical information only in the rejecter: held 0b{result.held:05b}, status 0x{result.status_word:08x}")
 
 
+def vote_set_and_velocities():
+    """O, TWIST_STATUS bits 29:24 and the relabel velocities against float64."""
+    for name, roles, left, fit3d in (("one rejecter left out", "ccrccc", [2], 1),
+                                     ("four rejecters left out in 2-D", "crrrrc", [1, 2, 3, 4], 0),
+                                     ("keepers left out", "rrrrrc", [5], 1),
+                                     ("five keepers left out by one rejecter", "kkkkkr", [0, 1, 2, 3, 4], 1),
+                                     ("low-consensus sensor not in O", "crrl", [1, 2], 1)):
+        twist = (25.0, 0.3, 0.1 if fit3d else 0.0, 4.0, 1.0 if fit3d else 0.0)
+        rng = np.random.default_rng(len(roles) * 53 + sum(map(ord, roles)))
+        cfg = Config(len(roles), fit3d=fit3d, prior=1, speed=25 * 1024, yaw=4 * 1024, mounts=TRUCK_MOUNTS)
+        sensors = vote_sensors(rng, fit3d, roles, twist)
+        result, _ = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
+        x = np.array(result.twist) / 1024
+        worst = 0.0
+        bundle = 0
+        for sensor in left:
+            mount = TRUCK_MOUNTS[sensor]
+            expect = jacobian_float(mount[0] / 1024, mount[1] / 1024, mount[2] / 1024) @ x * 2048
+            if not fit3d:
+                expect[2] = 0.0
+            worst = max(worst, float(np.max(np.abs(np.array(result.relabel_vel[sensor]) - expect))))
+            for index, value in enumerate(result.relabel_vel[sensor]):
+                bundle |= (value & 0xFFFFF) << (60 * sensor + 20 * index)
+        mask = sum(1 << sensor for sensor in left)
+        check(result.vote_out == left and (result.status_word >> 24) & 0x3F == mask and result.vote_mask == mask
+              and sorted(result.relabel_vel) == left and result.relabel_vel_word == bundle and worst <= 2.0
+              and (fit3d or all(result.relabel_vel[sensor][2] == 0 for sensor in left)),
+              f"{name}: O {result.vote_out}, TWIST_STATUS 0x{result.status_word:08x}, relabel velocities within "
+              f"{worst:.2f} LSB of J x in float64")
+
+    # Without a prior nobody is left out
+    rng = np.random.default_rng(77)
+    cfg = Config(6, fit3d=1, mounts=TRUCK_MOUNTS)
+    sensors = vote_sensors(rng, 1, "kkkkkk", (20.0, 0.0, 0.0, 0.0, 0.0))
+    result, _ = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
+    check(result.vote_out == [] and result.status_word >> 24 == 0 and result.relabel_vel_word == 0,
+          f"no prior: O empty, TWIST_STATUS 0x{result.status_word:08x}")
+
+
+def sector_sensor(mount, heading, twist, fit3d, weight=2e4, elevation=0.0):
+    """Refiner output of a narrow sector: information along its boresight only, as a held lateral state leaves it."""
+    x, y, z = (value / 1024 for value in mount[:3])
+    velocity = jacobian_float(x, y, z) @ np.array(twist)
+    if not fit3d:
+        velocity[2] = 0.0
+    raw = [int(round(value * 2048)) for value in velocity]
+    level = math.cos(elevation * DEG)
+    u = np.array([math.cos(heading * DEG) * level, math.sin(heading * DEG) * level, math.sin(elevation * DEG)])
+    info = weight * np.outer(u, u)
+    tri = [emf.fl(int(round(info[i, j] * 2 ** 20)), -20) for i, j in ((0, 0), (0, 1), (0, 2), (1, 1), (1, 2), (2, 2))]
+    vel = [emf.fl(value, -11) for value in raw]
+    infovec = [fusion._sum(emf.fmul(fusion.info_at(tri, row, col), vel[col]) for col in range(3)) for row in range(3)]
+    return {"usable": True, "vel": raw, "info": tri, "infovec": infovec}
+
+
+def float_dependence(result):
+    """C and E by the rule in float64 from the solve's A and F, with the smallest distance of a share to 2^-4."""
+    matrix = np.array([[emf.to_float(result.matrix[fusion.tri(i, j)]) for j in range(5)] for i in range(5)])
+    active = [k for k in range(5) if not ((result.held | result.failed) >> k) & 1]
+    coupled = kept = 0
+    margin = math.inf
+    for rate in (3, 4):
+        if not (result.failed >> rate) & 1 or matrix[rate, rate] <= 0.0 or not active:
+            continue
+        inverse = np.linalg.inv(matrix[np.ix_(active, active)])
+        z = inverse @ matrix[active, rate]
+        for position, state in enumerate(active):
+            share = z[position] ** 2 * matrix[state, state] / matrix[rate, rate]
+            margin = min(margin, abs(math.log2(max(share, 1e-300)) + 4.0))
+            if share > 1.0 / 16:
+                if state in (1, 2, 4):
+                    coupled |= 1 << state
+                else:
+                    kept |= 1 << state
+    return coupled, kept, margin
+
+
+def dependence_case(name, mounts, headings, twist, fit3d=0, prior=0, expect=(0, 0, 0)):
+    """Frame of narrow sectors (heading None for a full-rank sensor); expect is (F, C, E)."""
+    rng = np.random.default_rng(sum(map(ord, name)))
+    cfg = Config(len(mounts), fit3d=fit3d, prior=prior, speed=int(round(twist[0] * 1024)),
+                 yaw=int(round(twist[3] * 1024)), mounts=mounts)
+    sensors = [make_sensor(rng, mount, twist, fit3d) if heading is None else
+               sector_sensor(mount, heading, twist, fit3d) for mount, heading in zip(mounts, headings)]
+    result, _ = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
+    fallback = fusion.fallback_twist(fusion._fields(cfg))
+    x, failed, inverse = emf.ldl_solve(5, result.matrix, result.rhs, fallback, result.held, True)
+    coupled = result.coupled
+    kept_value = all(result.x[k] == x[k] for k in range(5) if not (coupled >> k) & 1)
+    cov_rows = all(result.inverse[fusion.tri(i, j)] == (emf.ZERO if (coupled >> i) & 1 or (coupled >> j) & 1
+                                                        else inverse[fusion.tri(i, j)])
+                   for i in range(5) for j in range(i, 5))
+    held_zero = all(result.twist[k] == 0 for k in range(5) if (coupled >> k) & 1)
+    shown = result.failed | coupled | (result.held if fit3d else 0)
+    status = (result.status_word >> 16) & 0x3F
+    check((result.failed, coupled, result.kept) == expect and kept_value and cov_rows and held_zero
+          and status == shown | ((1 if result.kept else 0) << 5) and result.degenerate == bool(shown)
+          and result.kf_failed == failed and result.kf_held == result.held,
+          f"{name}: F 0b{result.failed:05b}, C 0b{coupled:05b}, E 0b{result.kept:05b} (expected "
+          f"{' '.join(f'0b{value:05b}' for value in expect)}), twist {[value / 1024 for value in result.twist]}, "
+          f"TWIST_STATUS 0x{result.status_word:08x}")
+    if not prior:
+        float_coupled, float_kept, margin = float_dependence(result)
+        check(margin < 0.05 or (float_coupled, float_kept) == (coupled, result.kept),
+              f"{name}: C and E as the float64 rule gives them (shares {margin:.2f} octaves from 2^-4 at least)")
+    return result
+
+
+def dependence():
+    front, corner, rear_corner = (3789, 0, 563, 0), (3482, 819, 512, 8192), (-922, 870, 614, 24576)
+    curve = (20.0, 0.0, 0.0, 5.0, 0.0)
+    result = dependence_case("two narrow sectors in a curve", [front, corner], [0.0, 45.0], curve,
+                             expect=(0b01000, 0b00010, 0))
+    check(abs(result.twist[0] / 1024 - 20.0) < 0.01 and result.twist[1] == 0 and result.twist[3] == 0,
+          f"two narrow sectors: vx {result.twist[0] / 1024:.4f} from the front radar alone, vy held at 0")
+    dependence_case("two narrow sectors in a curve in 3-D", [front, corner], [0.0, 45.0], curve, fit3d=1,
+                    expect=(0b01000, 0b00010, 0))
+    result = dependence_case("two narrow sectors with a prior", [front, corner], [0.0, 45.0], curve, prior=1,
+                             expect=(0b01000, 0, 0))
+    check(result.twist[3] == 5 * 1024 and abs(result.twist[1] / 1024) < 0.01,
+          f"with a prior: yaw rate at PRIOR_YAW, vy {result.twist[1] / 1024:.4f} solved against it")
+    result = dependence_case("two narrow left corners", [corner, rear_corner], [45.0, 135.0], curve,
+                             expect=(0b01000, 0b00010, 0b00001))
+    check(result.twist[0] != 0 and (result.status_word >> 21) & 1,
+          f"two narrow left corners: vx keeps its solved value {result.twist[0] / 1024:.4f}, bit 21 set")
+    dependence_case("one narrow front sector 1 degree off the axis", [front], [1.0], curve,
+                    expect=(0b01010, 0, 0b00001))
+    dependence_case("one wide front radar in a curve", [front], [None], curve, expect=(0b01000, 0b00010, 0))
+    result = dependence_case("sensor at the origin, no yaw-rate information", [(0, 0, 500, 0)], [None],
+                             (15.0, 0.5, 0.0, 3.0, 0.0), expect=(0b01000, 0, 0))
+    check(result.matrix[fusion.tri(3, 3)] == emf.ZERO, "sensor at the origin: A[3][3] is zero, so nothing depends")
+    dependence_case("one 3-D front radar, yaw and pitch rates failed", [front], [None], (20.0, 0.0, 0.2, 5.0, 1.0),
+                    fit3d=1, expect=(0b11000, 0b00110, 0))
+    dependence_case("six radars", [mount for mount in TRUCK_MOUNTS], [None] * 6, curve, expect=(0, 0, 0))
+
+    # Random layouts of narrow and wide sensors against the float64 rule
+    rng = np.random.default_rng(41)
+    acted = 0
+    agree = 0
+    cases = 60
+    for trial in range(cases):
+        count = int(rng.integers(1, 4))
+        fit3d = int(rng.integers(0, 2))
+        mounts = [(int(rng.integers(-1500, 4000)), int(rng.integers(-1000, 1000)), int(rng.integers(300, 900)), 0)
+                  for _ in range(count)]
+        headings = [None if rng.random() < 0.3 else float(rng.uniform(-180.0, 180.0)) for _ in range(count)]
+        twist = (float(rng.uniform(5, 30)), float(rng.uniform(-0.5, 0.5)), 0.2 * fit3d, float(rng.uniform(-8, 8)),
+                 1.0 * fit3d)
+        cfg = Config(count, fit3d=fit3d, mounts=mounts)
+        sensors = [make_sensor(rng, mount, twist, fit3d) if heading is None else
+                   sector_sensor(mount, heading, twist, fit3d, elevation=float(rng.uniform(-3, 3)) * fit3d)
+                   for mount, heading in zip(mounts, headings)]
+        result, _ = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
+        float_coupled, float_kept, margin = float_dependence(result)
+        acted += bool(result.coupled | result.kept)
+        agree += margin < 0.05 or (float_coupled, float_kept) == (result.coupled, result.kept)
+    check(agree == cases and acted >= 10, f"random layouts: C and E as float64 in {agree} of {cases}, "
+          f"the rule acts in {acted}")
+
+
 def main():
     print("fusion self test", flush=True)
     for seed in range(1, 7):
@@ -417,6 +577,8 @@ def main():
     monitor()
     suspect_cases()
     prior_vote()
+    vote_set_and_velocities()
+    dependence()
     print(f"{'PASSED' if not failures else 'FAILED'}: {len(failures)} failures", flush=True)
     return 1 if failures else 0
 

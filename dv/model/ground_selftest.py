@@ -652,6 +652,81 @@ def test_calibration_rows():
           f"rows {rows}, estimate differs by {error / DEG * 1000:.4f} mdeg")
 
 
+def vehicle_frames(seed, numbers, errors=()):
+    """Straight drive at 25 m/s with a vehicle filling 90 % of radar 2's list, the prior at the truth."""
+    drive = gs.generate(seed=seed, mount_errors=[], motion="cruise", start_speed=25.0, vehicle=((2,), 0.9, 0.9))
+    results = []
+    monitor = cal_state = state = None
+    for index, number in enumerate(numbers):
+        regs, mem, truth = drive.frame_input(number)
+        regs = ground_regs(regs)
+        motion = drive.state(number)
+        regs[reg.MODE] |= 8
+        regs[reg.PRIOR_SPEED] = int(round(motion["velocity"][0] * 1024)) & 0xFFFFF
+        regs[reg.PRIOR_YAW] = int(round(motion["rates"][2] / DEG * 1024)) & 0xFFFFF
+        result = ground.run_frame(regs, mem, index + 1, read_error_bursts=errors, monitor_state=monitor,
+                                  cal_state=cal_state, ground_state=state)
+        result.start_seeds = [sensor.seed for sensor in state.sensors] if state is not None else [None] * 6
+        monitor, cal_state, state = result.monitor_state, result.cal_state, result.ground_state
+        results.append((regs, mem, truth, result))
+    return drive, results
+
+
+def test_relabel_ground():
+    """The radar beside a vehicle is fitted to its road again in its relabel pass, against the twist."""
+    drive, results = vehicle_frames(1, range(2))
+    regs, mem, truth, result = results[-1]
+    detail = result.ground
+    first = detail["first_fits"][2]
+    fit = detail["fits"][2]
+    plane = truth["radars"][2]["plane"]
+    theta = floats(fit["job2"]["theta"]) if fit["valid"] else [math.nan] * 3
+    errors = [abs(theta[0] - plane[0]), abs(theta[1] - plane[1]), abs(theta[2] - plane[2])]
+    check("relabel_ground_plane", result.fusion.vote_out == [2] and not first["valid"] and fit["valid"]
+          and detail["relabel_fits"].get(2) is fit and errors[0] < 0.03 and max(errors[1:]) < 0.3 * DEG,
+          f"O {result.fusion.vote_out}, first pass {first['pass1']['n']} candidates, relabel pass "
+          f"{fit['pass1']['n']} and {fit['pass2']['n'] if fit['pass2'] else 0}, plane off by "
+          f"{errors[0] * 1000:.1f} mm, {errors[1] / DEG:.3f} and {errors[2] / DEG:.3f} deg")
+
+    # Read-outs, fused-job inputs and the seed come from the relabel pass
+    words = result.ground_readouts
+    base = ground.G_BASE + 2 * ground.G_STRIDE
+    seed = result.ground_state.sensors[2].seed
+    expect_seed = fit["job2"]["fixed"] if not fit["job2"]["held"] else result.start_seeds[2]
+    check("relabel_ground_results", words[base + ground.G_HEIGHT] == fit["words"][0]
+          and words[base + ground.G_FLAGS] & 0x1F == fit["flags"] & 0x1F and 2 in detail["fused"]["valid"]
+          and detail["fused"]["planes"][2]["theta"] == fit["job2"]["theta"] and seed == expect_seed
+          and not fit["nominal"] and fit["reference"] == result.start_seeds[2],
+          f"G_FLAGS 0x{words[base + ground.G_FLAGS]:02x}, seed {seed}, reference {fit['reference']} "
+          f"(seed at the frame's start {result.start_seeds[2]})")
+
+    # GROUND bits of the second pass against the relabel plane
+    kinds = truth["radars"][2]["kind"]
+    road = kinds == gs.ROAD
+    second = np.array(result.labels[2])
+    first_words = np.array(result.first_labels[2])
+    memory = [int.from_bytes(result.memory.read_bytes(result.label_addr[2] + 4 * i, 4), "little")
+              for i in range(len(second))]
+    on_road = float(np.mean((second[road] & ground.LABEL_GROUND) > 0))
+    vehicle = float(np.mean((second[kinds == gs.VEHICLE] & 3) == hem_model.CLASS_MOVING))
+    check("relabel_ground_bits", on_road > 0.9 and not np.any(first_words & ground.LABEL_GROUND) and vehicle > 0.9
+          and memory == list(second),
+          f"GROUND on {on_road:.3f} of the road returns, vehicle returns moving {vehicle:.3f}")
+
+    # A read error in the second read keeps the first pass's ground results
+    _, failed = vehicle_frames(1, range(2), errors=[("relist", 2, 2)])
+    regs, mem, truth, other = failed[-1]
+    words = other.ground_readouts
+    state = other.ground_state.sensors[2]
+    previous = failed[0][3].ground_state.sensors[2]
+    kept = other.ground["fits"][2]
+    check("relabel_ground_read_error", other.relabel[2]["read_error"] and kept is other.ground["first_fits"][2]
+          and words[base + ground.G_FLAGS] & 0x1F == kept["flags"] & 0x1F and not kept["valid"]
+          and other.labels[2] == other.first_labels[2] and 2 not in other.ground["fused"]["valid"]
+          and state.seed == previous.seed and state.misses == previous.misses + 1,
+          f"G_FLAGS 0x{words[base + ground.G_FLAGS]:02x}, seed kept, misses {previous.misses} to {state.misses}")
+
+
 def main():
     began = time.time()
     test_scenes()
@@ -680,6 +755,7 @@ def main():
     test_record_and_errors()
     test_clears()
     test_calibration_rows()
+    test_relabel_ground()
     print(f"ground_selftest: {RESULTS['passed']} passed, {RESULTS['failed']} failed in {time.time() - began:.1f} s")
     return 1 if RESULTS["failed"] else 0
 

@@ -742,6 +742,146 @@ def test_prior_vote():
           detail)
 
 
+def label_truth(scene, labels, sensor):
+    """Returns within 1 sigma of the stationary curve and of them stationary, and returns beyond MOVE_THR
+    plus 4 sigma and of them moving."""
+    cfg = registers.Config(scene.regs)
+    sigma = scene.truth["sigma"]
+    near = near_right = far = far_right = 0
+    for truth, word in zip(scene.truth["sensors"][sensor]["detections"], labels):
+        if truth["gate"] is not None:
+            continue
+        deviation = abs(truth["measured_doppler"] - truth["stationary_doppler"])
+        klass = word & 3
+        if deviation <= sigma:
+            near += 1
+            near_right += klass == hem_model.CLASS_STATIONARY
+        elif deviation > cfg.t_move / 512 + 4 * sigma:
+            far += 1
+            far_right += klass == hem_model.CLASS_MOVING
+    return near, near_right, far, far_right
+
+
+def share_right(counts):
+    near, near_right, far, far_right = counts
+    return min(near_right / max(1, near), far_right / max(1, far))
+
+
+def memory_labels(result, sensor):
+    base = result.label_addr[sensor]
+    count = len(result.labels[sensor])
+    return [int.from_bytes(result.memory.read_bytes(base + 4 * index, 4), "little") for index in range(count)]
+
+
+def test_relabel():
+    # A vehicle alongside fills the view of the radars left out
+    for name, seed, overrides, left in (("one_truck_3d", 11, {}, [2]), ("one_truck_2d", 11, {"mode": "2d"}, [2]),
+                                        ("truck_first_radar", 15, {"vehicle_sensors": (0,)}, [0]),
+                                        ("four_corner_trucks", 12, {"vehicle_sensors": (1, 2, 3, 4)}, [1, 2, 3, 4])):
+        scene = scenes.generate("truck_alongside", seed, **overrides)
+        result = hem_model.run_frame(scene.regs, scene.mem)
+        fused = result.fusion
+        status = fused.status_word
+        rejected = [s for s, trail in enumerate(result.sensors) if trail["flags"] & hem_model.FLAG_PRIOR_REJECTED]
+        error = fused.twist[0] / 1024 - scene.truth["speed"]
+        second = [label_truth(scene, result.labels[s], s) for s in left]
+        first = [label_truth(scene, result.first_labels[s], s) for s in left]
+        kept = all(result.labels[s] == result.first_labels[s] for s in range(6) if s not in left)
+        check(f"relabel_{name}", fused.vote_out == left and status >> 24 == sum(1 << s for s in left)
+              and (status >> 12) & 7 == 6 - len(left) and rejected == left and abs(error) < 0.02
+              and all(share_right(counts) >= 0.98 for counts in second)
+              and all(counts[3] < 0.5 * counts[2] for counts in first) and kept
+              and all(memory_labels(result, s) == result.labels[s] for s in range(6)),
+              f"O {fused.vote_out}, TWIST_STATUS 0x{status:08x}, vx {error:+.4f} m/s, second pass (near, "
+              f"stationary, far, moving) {second}, first pass {first}")
+
+    # A follower keeps a wrong prior on the rear radar, which is left out with the keep group
+    scene = scenes.generate("highway_alias", 13, sensors=2, n=96, layout="front_rear", speed=40.0, prior=True,
+                            prior_error=-40.0, vunamb=15.0, vehicle_sensors=(1,), vehicle_fraction=0.4,
+                            vehicle_ratio=1.0)
+    result = hem_model.run_frame(scene.regs, scene.mem)
+    second = label_truth(scene, result.labels[1], 1)
+    first = label_truth(scene, result.first_labels[1], 1)
+    check("relabel_wrong_prior_follower", result.fusion.vote_out == [1] and share_right(second) >= 0.98
+          and first[3] < 0.5 * first[2] and result.relabel[1]["velocity"][0] > 38 * 2048,
+          f"O {result.fusion.vote_out}, relabel velocity {result.relabel[1]['velocity']}, second pass {second}, "
+          f"first pass {first}")
+
+    # Read error in the second read: READ_ERROR only, first-pass labels stay
+    scene = scenes.generate("truck_alongside", 11, gate_fraction=0.05)
+    base = hem_model.run_frame(scene.regs, scene.mem)
+    cfg = registers.Config(scene.regs)
+    gated = {"invalid": 0, "range": 0, "snr": 0, "elev": 0}
+    left_out_drops = 0
+    for sensor in range(6):
+        descriptor = hem_model.parse_descriptor(scene.mem.read_beat(scene.meta["desc_addr"] + 16 * sensor))
+        records = [scene.mem.read_beat(descriptor["list_addr"] + 16 * index) for index in range(descriptor["count"])]
+        counts = hem_model.ingest_list(records, cfg, sensor)[3]
+        gated = {kind: gated[kind] + counts[kind] for kind in gated}
+        left_out_drops += sum(counts.values()) if sensor == 2 else 0
+    drops = dict(zip(gated, (base.readouts[offset] for offset in (registers.DROP_INVALID, registers.DROP_RANGE,
+                                                                   registers.DROP_SNR, registers.DROP_ELEV))))
+    check("relabel_drop_counters_once", base.fusion.vote_out == [2] and drops == gated and left_out_drops > 0,
+          f"{drops}, each list once {gated}, {left_out_drops} of them in the list read twice")
+    result = hem_model.run_frame(scene.regs, scene.mem, read_error_bursts=[("relist", 2, 1, 3)])
+    flags = result.sensors[2]["flags"]
+    sets = result.readouts[registers.sensor_reg(registers.R_SETS, 2)]
+    check("relabel_read_error", flags == base.sensors[2]["flags"] | hem_model.FLAG_READ_ERROR
+          and result.labels[2] == base.first_labels[2] and memory_labels(result, 2) == base.first_labels[2]
+          and result.relabel[2]["read_error"] and result.readouts[registers.ERR_RRESP] == 1
+          and result.readouts[registers.STATUS] == 8 and (sets >> 16) & 0xFF == flags
+          and result.ego_words[1] & hem_model.FLAG_READ_ERROR and result.ego_words[7] == base.ego_words[7]
+          and all(result.readouts[offset] == base.readouts[offset] for offset in
+                  (registers.DROP_INVALID, registers.DROP_RANGE, registers.DROP_SNR, registers.DROP_ELEV)),
+          f"flags {flags:#x}, R_SETS 0x{sets:08x}")
+    result = hem_model.run_frame(scene.regs, scene.mem, read_error_bursts=[("relist", 3, 0)],
+                                 write_error_bursts=[("relabel", 4, 0)])
+    check("relabel_errors_outside_o", result.writes == base.writes and result.readouts == base.readouts)
+
+    # Write errors on either pass of a sensor of O
+    for kind in ("relabel", "label"):
+        result = hem_model.run_frame(scene.regs, scene.mem, write_error_bursts=[(kind, 2, 0)])
+        check(f"relabel_write_error_{kind}", result.sensors[2]["flags"] & hem_model.FLAG_WRITE_ERROR
+              and result.readouts[registers.ERR_BRESP] == 1 and result.labels[2] == base.labels[2]
+              and memory_labels(result, 2) == base.labels[2])
+
+    # Overlapping label arrays: the labels written last remain
+    mem = scene.mem.copy()
+    desc = scene.meta["desc_addr"]
+    value = mem.read_beat(desc + 16 * 3)
+    value = (value & ~(((1 << 40) - 1) << 64)) | (scene.meta["label_addr"][2] << 64)
+    mem.write_beat(desc + 16 * 3, value)
+    result = hem_model.run_frame(scene.regs, mem)
+    check("relabel_written_last", result.fusion.vote_out == [2] and memory_labels(result, 2) == result.labels[2]
+          and result.labels[2] != result.first_labels[3])
+
+
+def test_dependence():
+    # Two narrow sectors in a curve without a prior hold vy
+    worst = 0.0
+    ok = True
+    for seed in range(1, 7):
+        mode = "3d" if seed % 2 else "2d"
+        scene = scenes.generate("narrow_corner", 30 + seed, mode=mode, speed=15.0 + 2 * seed, yaw_rate=3.0 + seed)
+        fused = hem_model.run_frame(scene.regs, scene.mem).fusion
+        ok &= (fused.status_word >> 17) & 1 and (fused.status_word >> 19) & 1 and fused.twist[1] == 0
+        worst = max(worst, abs(fused.twist[0] / 1024 - scene.truth["speed"]))
+    check("dependence_narrow_curve", ok and worst < 0.05, f"vy held in every frame, vx within {worst:.4f} m/s")
+
+    # With a prior the yaw rate holds PRIOR_YAW and vy is solved against it
+    scene = scenes.generate("narrow_corner", 41, prior=True)
+    fused = hem_model.run_frame(scene.regs, scene.mem).fusion
+    check("dependence_prior", not fused.coupled and not fused.kept and fused.twist[3] == scene.regs[registers.PRIOR_YAW]
+          and abs(fused.twist[1]) / 1024 < 0.05, f"TWIST_STATUS 0x{fused.status_word:08x}, vy {fused.twist[1] / 1024}")
+
+    # One wide front radar in a curve
+    scene = scenes.generate("narrow_corner", 42, sensors=1, n=200, az_half=None, az_spread=1.0)
+    fused = hem_model.run_frame(scene.regs, scene.mem).fusion
+    check("dependence_front_radar", fused.coupled == 0b10 and (fused.status_word >> 16) & 0x3F == 0b001010
+          and abs(fused.twist[0] / 1024 - scene.truth["speed"]) < 0.05,
+          f"TWIST_STATUS 0x{fused.status_word:08x}, vx {fused.twist[0] / 1024:.4f}")
+
+
 def test_error_injection():
     rng = random.Random(17)
     ok = True
@@ -777,7 +917,8 @@ def main():
     for test in (test_cordic, test_directions, test_lfsr, test_draw_sets, test_solve_set, test_wrap,
                  test_score_batch, test_nreq, test_label, test_config, test_memory,
                  test_spans_and_batches, test_float_ref, test_emf_operations, test_ldl, test_refiner,
-                 test_narrow_sectors, test_frames, test_prior_vote, test_error_injection):
+                 test_narrow_sectors, test_frames, test_prior_vote, test_relabel, test_dependence,
+                 test_error_injection):
         print(f"running {test.__name__}", flush=True)
         try:
             test()
