@@ -2,7 +2,6 @@
 """Ground plane top-level test preparation."""
 
 import argparse
-import math
 import sys
 import time
 from pathlib import Path
@@ -15,7 +14,7 @@ sys.path.insert(0, str(ROOT / "dv" / "tests"))
 
 import prep_cal  # noqa: E402
 import prep_frame  # noqa: E402
-from model import cal, cal_drive, ground, hem_model, scenes  # noqa: E402
+from model import cal, ground, hem_model, scenes  # noqa: E402
 from model import ground_scenes as gs  # noqa: E402
 from model import registers as reg  # noqa: E402
 
@@ -26,8 +25,9 @@ GND_ON = 0x3
 STATUS_BUSY = 0x1
 FRAME_FLAG_WRITE_ERROR = 0x40
 IRQ_ALL = prep_cal.IRQ_ALL
-# Largest distance of a truck radar's plane height from the true road, in m
+# Largest distance of a truck radar's plane height from the true road, in m, and its fewest GROUND road returns
 TRUCK_HEIGHT_LIMIT = 0.05
+TRUCK_ROAD_MIN = 20
 SENSORS = reg.MAX_SENSORS
 
 CONFIG = (ground.GND_CTRL, ground.GND_REC_ADDR_LO, ground.GND_REC_ADDR_HI, ground.GROUND_Z, ground.GND_WINDOW,
@@ -66,8 +66,7 @@ for _index, _name in enumerate(ground.ROAD_WORDS):
 READ_ONLY = sorted(offset for offset in NAMES if offset >= ground.G_BASE or offset == ground.GND_STATUS)
 
 FLOW_KEYS = ("flow", "seed", "kind", "layout", "frames", "first", "every", "bus", "buses", "cal", "gnd", "mode", "expect",
-             "regs", "sensor", "at", "wall", "road_range", "speed", "errors", "latency", "prior",
-             "road_kept") + prep_cal.LATENCY_KEYS
+             "regs", "sensor", "at", "wall", "road_range", "speed", "errors", "latency", "prior") + prep_cal.LATENCY_KEYS
 
 
 def require(condition, text):
@@ -127,7 +126,7 @@ class Model(prep_cal.Model):
 class Drive(prep_cal.Drive):
     """Frames of a generated road scene, every few frames, in two alternating memory banks."""
 
-    def __init__(self, options, count=None):
+    def __init__(self, options, count=None, **extra):
         kind = options.get("kind", "level")
         seed = int(options.get("seed", "1"))
         self.every = int(options.get("every", "1"))
@@ -145,6 +144,7 @@ class Drive(prep_cal.Drive):
             overrides["mount_errors"] = [tuple(float(part) if index else int(part) for index, part in
                                                enumerate(item.split(":"))) for item in options["errors"].split(",")
                                          if item]
+        overrides.update(extra)
         self.drive = gs.scene(kind, seed, **overrides)
         self.sensors = len(self.drive.layout)
         self.kind = kind
@@ -173,90 +173,29 @@ class Drive(prep_cal.Drive):
 
 
 class TruckDrive(Drive):
-    """A road drive in which a vehicle alongside fills most of one radar's list.
-
-    The radar keeps its first road returns and loses its other returns. Vehicle
-    returns 1.5 to 6 m away, within 5 degrees of its boresight plane, at a share
-    of the car's velocity, fill the given share of its list, so that it rejects
-    a prior at the true speed while its road returns still hold a plane.
-    """
+    """A road drive in which a vehicle alongside fills most of one radar's list, with the truth of its records."""
 
     def __init__(self, options, count=None):
-        super().__init__(options, count)
         self.truck = int(options.get("sensor", "3"))
-        self.share = float(options.get("vehicle_fraction", "0.9"))
-        self.ratio = float(options.get("vehicle_ratio", "0.9"))
-        self.road_kept = int(options.get("road_kept", "60"))
+        vehicle = ((self.truck,), float(options.get("vehicle_fraction", "0.9")),
+                   float(options.get("vehicle_ratio", "0.9")))
+        super().__init__(options, count, vehicle=vehicle)
         self.truths = {}
 
     def frame(self, index):
         number = self.number(index)
         drive = self.drive
-        regs, mem, _ = drive.frame_input(number)
-        radars = drive.frame_detections(number)
-        state = drive.state(number)
-        sensor = self.truck
-        radar = radars[sensor]
-        rng = np.random.default_rng([drive.frame_seed, number, 99])
-        mount = drive.positions[sensor]
-        velocity = drive.sensor_velocity(state, sensor)
-        noise = drive.options.noise
-
-        # Keep the first road returns, with their true directions
-        road = np.flatnonzero(radar["kind"] == gs.ROAD)[:self.road_kept]
-        require(road.size >= 20, f"sensor {sensor} has {road.size} road returns")
-        offsets = radar["points"][:, road] - mount[:, None]
-        directions = offsets / np.linalg.norm(offsets, axis=0)
-        fields = {key: list(values[road]) for key, values in radar["fields"].items()}
-        truth = [{"kind": "road", "direction": directions[:, column]} for column in range(road.size)]
-
-        # Add the vehicle returns
-        count = int(round(road.size * self.share / (1.0 - self.share)))
-        fov = drive.layout[sensor][6]
-        target = self.ratio * state["velocity"]
-        normal, offset = drive.road(state)
-        for _ in range(count):
-            bearing = math.radians(drive.layout[sensor][3] + float(rng.uniform(-fov, fov)))
-            reach = float(rng.uniform(1.5, 6.0))
-            point = mount + np.array([reach * math.cos(bearing), reach * math.sin(bearing), 0.0])
-            point[2] = float(drive.road_height(point[:2, None], normal, offset)[0]) + float(rng.uniform(0.3, 2.0))
-            distance = float(np.linalg.norm(point - mount))
-            direction = (point - mount) / distance
-            local = drive.actual[sensor].T @ direction
-            azimuth = math.degrees(math.atan2(local[1], local[0]))
-            elevation = math.degrees(math.asin(max(-1.0, min(1.0, local[2]))))
-            doppler = float(direction @ (target - velocity)) + float(rng.normal(0.0, noise))
-            fields["range"].append(int(round(distance / scenes.RANGE_LSB)))
-            fields["azimuth"].append(scenes.binary_angle(azimuth))
-            fields["elevation"].append(scenes.binary_angle(elevation))
-            fields["doppler"].append(max(-32768, min(32767, int(round(doppler / scenes.DOPPLER_LSB)))))
-            fields["snr"].append(int(round(float(rng.uniform(10.0, 40.0)) / scenes.SNR_LSB)))
-            fields["flags"].append(0)
-            truth.append({"kind": "vehicle", "direction": direction})
-
-        # Mix the list and write it over the radar's own
-        order = rng.permutation(len(truth))
-        list_addr = cal_drive.LIST_BASE + cal_drive.LIST_STRIDE * sensor
-        label_addr = cal_drive.LABEL_BASE + cal_drive.LABEL_STRIDE * sensor
-        for position, item in enumerate(order):
-            mem.write_beat(list_addr + 16 * position, scenes.pack_record(
-                int(fields["range"][item]), int(fields["azimuth"][item]) & 0xFFFF,
-                int(fields["elevation"][item]) & 0xFFFF, int(fields["doppler"][item]) & 0xFFFF,
-                int(fields["snr"][item]), int(fields["flags"][item])))
-        mem.write_beat(cal_drive.DESC_ADDR + 16 * sensor, scenes.pack_descriptor(list_addr, len(order), label_addr,
-                                                                                 True))
-        records = []
-        for item in order:
-            stationary = -float(truth[item]["direction"] @ velocity)
-            measured = fields["doppler"][item] * scenes.DOPPLER_LSB
-            records.append({"kind": truth[item]["kind"], "distance": measured - stationary,
-                            "gated": bool(fields["flags"][item] & 1)})
-        self.truths[index] = {"records": records, "plane": drive.frame_truth(number)["radars"][sensor]["plane"]}
-        print(f"prep_ground: sensor {sensor} holds {road.size} road returns and {count} vehicle returns at "
-              f"{self.ratio} of the car's velocity", flush=True)
-        if index % 2:
-            regs, mem = prep_cal.relocate(regs, mem, prep_cal.BANK_OFFSET)
-        return regs, mem
+        radar = drive.frame_detections(number)[self.truck]
+        offsets = radar["points"] - drive.positions[self.truck][:, None]
+        stationary = -(radar["velocity"] @ (offsets / np.linalg.norm(offsets, axis=0)))
+        measured = radar["fields"]["doppler"] * scenes.DOPPLER_LSB
+        records = [{"kind": gs.KIND_NAMES[kind], "distance": float(distance), "gated": bool(flags & 1)}
+                   for kind, distance, flags in zip(radar["kind"], measured - stationary, radar["fields"]["flags"])]
+        vehicles = sum(1 for record in records if record["kind"] == "vehicle")
+        print(f"prep_ground: sensor {self.truck} lists {len(records)} returns, {vehicles} of them on the vehicle",
+              flush=True)
+        self.truths[index] = {"records": records, "plane": drive.frame_truth(number)["radars"][self.truck]["plane"]}
+        return super().frame(index)
 
 
 def truck_checks(drive, index, result):
@@ -288,9 +227,12 @@ def truck_checks(drive, index, result):
     # Ground results from the road returns
     marked = [record["kind"] for record, word in zip(truth["records"], result.labels[sensor])
               if word & ground.LABEL_GROUND]
-    road = sum(1 for kind in marked if kind == "road")
-    print(f"prep_ground: {len(marked)} GROUND labels on sensor {sensor}, {road} of them road returns", flush=True)
-    require(marked and road == len(marked), f"sensor {sensor} marks {len(marked) - road} vehicle returns GROUND")
+    road = marked.count("road")
+    vehicle = marked.count("vehicle")
+    print(f"prep_ground: {len(marked)} GROUND labels on sensor {sensor}, {road} of them on road returns and "
+          f"{vehicle} on vehicle returns", flush=True)
+    require(road >= TRUCK_ROAD_MIN and not vehicle,
+            f"sensor {sensor} marks {road} road returns and {vehicle} vehicle returns GROUND")
     flags = ground_flags(result, sensor)
     height = result.ground_readouts[ground.G_BASE + ground.G_STRIDE * sensor + ground.G_HEIGHT] & 0xFFFFFF
     height = (height - (1 << 24) if height & 0x800000 else height) / 65536.0
