@@ -475,7 +475,7 @@ def outcome_verdict(scene, result, item):
     yaw_sigma = max(signed32(ego[20]), 0) ** 0.5 / 4096.0
     flags = [trail["flags"] for trail in result.sensors]
     name, _, argument = item.partition(":")
-    sensors = [int(part) for part in argument.split("+")] if argument and name in ("rejected", "truth") else []
+    sensors = [int(part) for part in argument.split("+")] if argument and name in ("rejected", "truth", "kept") else []
     if name == "fallback_2d":
         return all(flag & 0x81 == 0x81 for flag in flags), "every sensor has DEGENERATE and FALLBACK_2D"
     if name == "vx_truth":
@@ -507,6 +507,11 @@ def outcome_verdict(scene, result, item):
     if name == "rejected":
         return (all(flags[sensor] & hem_model.FLAG_PRIOR_REJECTED for sensor in sensors),
                 f"sensors {sensors} have PRIOR_REJECTED")
+    if name == "kept":
+        # A read error in the second read leaves the labels of the first pass
+        kept = all(result.labels[sensor] == result.first_labels[sensor] and result.relabel[sensor]["read_error"]
+                   for sensor in sensors)
+        return kept, f"sensors {sensors} keep the labels of their first pass after a read error in the second read"
     if name == "truth":
         texts = []
         passed = True
