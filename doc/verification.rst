@@ -74,13 +74,20 @@ list files give the same reasons:
        the error and ``MONITOR_THR`` doubled, and checks the same flags,
        suspects and read-outs. As with ``fus_misalign_half_deg``, the
        0.5 degree error runs in the long group only.
+   * - ``top_relabel_truck_sweep_1`` to ``_4``, ``top_relabel_curve_sweep_1``
+       and ``_2``
+     - The directed truck and curve tests of ``relabel.list`` run the same
+       scene kinds, and ``make relabel-sweep`` counts the expectations of
+       every sweep scene on the model (see Relabel passes and the dependence
+       hold)
 
 In the coverage build, the data of each test of the first four rows showed no
 line, branch or cover point that the ci tests miss. The tests of the next
 three rows are marked ``+no_coverage`` and were not compared in this way. The
-``half_deg`` tests of the last row were compared with the merged data of
+``half_deg`` tests of the eighth row were compared with the merged data of
 ``make coverage`` without them, and they hit no line, branch or cover point
-that it misses.
+that it misses. The sweep tests of the last row are marked ``+no_coverage``
+and were not compared.
 
 The runner starts the longest tests first, so that no long test is left to
 run alone at the end of a run. It takes each test's time from the last run in
@@ -171,9 +178,13 @@ requirement and is printed without a verdict.
        ``fus_monitor_correct`` and ``fus_monitor_correct_long`` (correct mounts
        over long sequences), and ``fus_mon4_*`` and ``fus_mon6_*`` (four and six
        radars with one or two of them mis-mounted, described below)
+   * - Relabel passes and the dependence hold
+     - ``relabel.list``, described in Relabel passes and the dependence hold
    * - Latency target
      - ``top_latency`` (6 x 4,096 detections, 3-D, budget 256, read latency
-       64)
+       64), and with relabel passes ``top_relabel_latency``,
+       ``top_relabel_latency_odd``, ``top_relabel_latency_five``,
+       ``top_relabel_gnd_latency_odd`` and ``top_relabel_gnd_latency_five``
 
 Three further lists push at the limits. ``review_front.list`` holds
 front-end cases such as a count of exactly 4,096, label arrays ending on a 4 KB
@@ -314,6 +325,203 @@ aims at an internal pulse.
 
 A missing netlist or cell model, or a run that does not print its pass line
 within ``NETLIST_WALL`` seconds, fails the target.
+
+Relabel passes and the dependence hold
+--------------------------------------
+
+The tests of ``dv/tests/lists/relabel.list`` cover the sensors that the prior
+vote leaves out of the twist (the set O), which are read and labeled a second
+time against the velocity that the twist predicts for them, and the hold of
+vy, vz and pitch rate when they depend on a failed yaw or pitch rate without a
+prior. As in every frame test, each frame's labels, ego record, burst order and
+read-outs must match the model bit for bit. The expected burst order has the
+second reads of the sensors of O after every first read and their second label
+writes after every first label burst, both in ascending sensor order, and no
+second label write after a read error in the second read. O comes from
+``TWIST_STATUS`` bits 29:24 of the model's ego record.
+
+The preparation script also checks on the model that each scene shows what its
+test claims, and the test fails otherwise. The checks are named in the
+``+expect`` option:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Check
+     - Holds when
+   * - ``out:MASK``
+     - ``TWIST_STATUS`` bits 29:24 equal the mask
+   * - ``rejected:S``
+     - The sensors have ``PRIOR_REJECTED``
+   * - ``truth:S``
+     - At least 98 % of the judged labels of each sensor are right. A return
+       whose measured Doppler lies within one noise sigma of the true
+       stationary curve is right when labeled stationary, and one beyond four
+       sigma is right when labeled moving or ambiguous. Returns in between and
+       gated records are not judged. With unfolding on, the distance is taken
+       modulo the Doppler period
+   * - ``kept:S``
+     - After a read error in the second read, the sensors keep the labels of
+       their first pass
+   * - ``vy:T``
+     - vy is held (``TWIST_STATUS`` bit 17) or within T m/s of the truth
+   * - ``yaw_prior``
+     - The yaw rate is held (bit 19) at ``PRIOR_YAW``
+   * - ``vx_truth``
+     - The twist is valid and ``VX`` is within 0.05 m/s of the truth
+
+Ambiguous counts as right beyond four sigma because, with the fit settings at
+their reset values and 0.05 m/s of noise, the stationary threshold lies at five
+sigma and the moving threshold at ten. In five truck scenes, labels formed
+against the truck radar's true velocity left up to 2.1 % of its returns beyond
+four sigma outside the moving class, so a check of the moving class alone could
+not reach 98 %.
+
+The truck scenes use the corner layout of six radars at (3.7, 0, 0.55 m, 0
+degrees), (3.4, 0.8, 0.5, 45), (3.4, -0.8, 0.5, -45), (-0.9, 0.85, 0.6, 135),
+(-0.9, -0.85, 0.6, -135) and (-1.0, 0, 0.7, 180), with ``FIT3D``,
+``EARLY_STOP`` and ``PRIOR_VALID``, a budget of 256, the other fit settings at
+their reset values, 200 records per radar within 60 degrees of azimuth and 5
+degrees of elevation, and 0.05 m/s of Doppler noise. The car drives straight
+at 20 to 30 m/s, and ``PRIOR_SPEED`` holds the true speed. The truck radar
+sees 95 % truck at 0.9 of the car's speed, and the other radars a static
+world with 10 % movers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - What it checks
+   * - ``top_relabel_truck_3d``, ``top_relabel_truck_2d``
+     - A truck on radar 2: ``VX`` within 0.02 m/s of the truth, five sensors
+       in the twist, O = {2}, ``PRIOR_REJECTED`` on radar 2 and its labels
+       right (``truth:2``)
+   * - ``top_relabel_truck_front``
+     - The truck on radar 0, the first sensor of the frame
+   * - ``top_relabel_two_trucks``, ``top_relabel_four_corners``
+     - Trucks on radars 1 and 2 (O = {1, 2}, 3-D) and on the four corner
+       radars (O = {1, 2, 3, 4}, 2-D, twist from the front and rear radars)
+   * - ``top_relabel_truck_60_off``
+     - 60 % truck and a prior 0.5 m/s above the truth: the prior is not
+       rejected, O is empty and six sensors enter the twist. The rules of the
+       relabel passes do not act, so this test passed on the RTL without them
+       as well
+   * - ``top_relabel_truck_80_off``
+     - 80 % truck and a prior 0.5 m/s below the truth. A listed known failure
+       (see below)
+   * - ``top_relabel_truck_ground``
+     - Two ground frames of a level road drive with the six-radar layout and
+       the prior at the true speed, with a vehicle alongside that fills 90 %
+       of the left side radar's list at 0.9 of the car's speed. The radar must
+       be the only sensor of O, its labels right against the truth, at least
+       20 of its road returns and none of its vehicle returns marked
+       ``GROUND``, and its plane valid with a height within 0.05 m of the
+       true road. The second frame starts from the seed of the first
+   * - ``top_relabel_wrong_prior_follower``
+     - Two radars (front and rear) at 40 m/s with the prior at 0 and a
+       vehicle at the car's own speed in 40 % of the rear radar's view. The
+       rear radar keeps the wrong prior without confirming it and is left out
+       with the keep group (O = {1}), and its labels are right against the
+       twist
+   * - ``top_relabel_wrong_prior_five``
+     - Six radars at 25 m/s with the prior at 0 and a vehicle at the car's
+       own speed beside five of them, so that one radar rejects the prior and
+       none confirms it. The twist comes from that radar, and the other five
+       are relabeled (O = {0, 1, 2, 3, 5})
+   * - ``top_relabel_rerr_first``, ``top_relabel_rerr_last_beat``
+     - A read error on the first burst, and on one beat of the last burst,
+       of a second read: ``READ_ERROR`` and ``ERR_RRESP``, no second label
+       write, and the labels of the first pass in memory
+   * - ``top_relabel_werr``
+     - A write error on a burst of a second label write: ``WRITE_ERROR`` and
+       ``ERR_BRESP``
+   * - ``top_relabel_reset_relist``, ``top_relabel_reset_relabel``
+     - Reset in the second read and in the second label writes, with an APB
+       read in the first cycle after reset and random initial values, then a
+       clean frame
+   * - ``top_relabel_busy``
+     - A START in the second read and another in the second label writes,
+       both ignored and counted (``ERR_BUSY`` 2)
+   * - ``top_relabel_determinism``
+     - The four-corner scene under the fast, stall and lat64 timings, each
+       run against the model and equal to the first
+   * - ``top_relabel_latency``, ``top_relabel_latency_odd``,
+       ``top_relabel_latency_five``
+     - 6 x 4,096 detections, 3-D, budget 256 without early stop, read latency
+       64, with O = {1, 2, 3, 4}, O = {1, 3, 5} and O = {0, 1, 2, 3, 5},
+       against the requirement's 150,000 cycles
+   * - ``top_relabel_gnd_latency_odd``, ``top_relabel_gnd_latency_five``
+     - The same frames with O = {1, 3, 5} and O = {0, 1, 2, 3, 5}, the ground
+       plane on and the calibration with correction on, the second frame
+       STARTed at once after ``FRAME_DONE``, as ``top_gnd_latency`` runs them
+   * - ``top_relabel_narrow_curve_2d``, ``top_relabel_narrow_curve_3d``,
+       ``top_relabel_narrow_curve_fast``
+     - Two radars (front and front left corner) within 2 degrees of azimuth
+       and 0.25 degree (sigma) of elevation, 120 records each, 5 % movers, a
+       budget of 64, ``SPREAD_COS`` of 0.5 degree, no prior, 15 to 25 m/s in
+       a curve of 4 to 8 degrees per second: vy held or within 0.1 m/s of the
+       truth, and ``VX`` within 0.05 m/s
+   * - ``top_relabel_narrow_curve_prior``
+     - The same with the prior: the yaw rate held at ``PRIOR_YAW`` and vy
+       within 0.05 m/s. The hold does not act with a prior, so this test
+       passed on the RTL without it as well
+   * - ``top_relabel_front_curve``
+     - The front radar alone in a curve without a prior: vy held or within
+       0.1 m/s, and the model's ``TWIST_STATUS`` with bit 21 for the kept vx
+   * - ``top_narrow_corner_curve_vy``
+     - In ``top.list``. Listed as a known failure until the hold is in the
+       RTL, and must pass with it
+
+``make relabel-sweep`` (``dv/tests/relabel_sweep.py``) runs 440 generated
+scenes through the model and counts, for each class of scenes and each
+expectation, the scenes that break it. A figure passes when no scene breaks
+it. The long-group tests ``top_relabel_truck_sweep_1`` to ``_4`` and
+``top_relabel_curve_sweep_1`` and ``_2`` run the same scenes through the
+block, one frame each from reset, and compare every frame with the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 32 44
+
+   * - Class
+     - Scenes
+     - Expectations
+   * - ``truck_exact_2d``, ``truck_exact_3d``
+     - 60 each, 90 % to 100 % truck on radar 2, exact prior
+     - ``VX`` within 0.02 m/s, five sensors in the twist, O = {2},
+       ``PRIOR_REJECTED`` on radar 2, its labels right
+   * - ``truck_60_off``, ``truck_80_off``
+     - 60 each, half of them 2-D, 60 % or 80 % truck, prior up to 0.5 m/s off
+     - ``VX`` within 0.02 m/s, O = {2} when radar 2 rejects the prior and
+       empty otherwise, its labels right
+   * - ``curve_2d``, ``curve_3d``
+     - 100 each, the narrow curve scenes above
+     - vy held or within 0.1 m/s of the truth
+
+On the model of this tree the sweep took 25 s at two jobs. Every figure passed
+except two, which are listed as known failures. In ``truck_80_off`` 34 of the
+60 scenes have fewer than 98 % of the truck radar's labels right. At 80 %
+truck the static world on that radar holds only 20 % of its records, below
+``LOW_CONS`` (77/256), so the radar is low-consensus, not usable and not in O.
+It is labeled against the prior, which is up to 0.5 m/s off, although the twist
+is within 0.02 m/s. ``top_relabel_truck_80_off`` is the directed test of that
+case. In ``truck_exact_3d`` one scene has ``VX`` 0.0246 m/s from the truth.
+With elevations within 5 degrees the fused pitch rate rests on noisy vertical
+components and passes about 0.025 m/s into vx through the mount heights, while
+every radar's refined vx is within 0.009 m/s.
+
+Before the relabel passes and the hold were in the model, every scene of the
+exact classes broke O and the label check, and every curve scene broke the vy
+check, so the sweep tells the two behaviours apart.
+
+The tests of this section were run against the RTL of the specification before
+the relabel passes. There every test failed at its first compared frame,
+except ``top_relabel_truck_60_off`` and ``top_relabel_narrow_curve_prior``,
+which passed as described above, and ``top_relabel_truck_80_off``, which
+failed in its preparation. They have not yet been run against an RTL with the
+relabel passes, so no latency figure with relabel passes is given here.
 
 Mount-yaw monitor sequences
 ---------------------------
