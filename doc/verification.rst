@@ -516,11 +516,14 @@ Before the relabel passes and the hold were in the model, every scene of the
 exact classes broke O and the label check, and every curve scene broke the vy
 check, so the sweep tells the two behaviours apart.
 
-The tests of this section were run against the RTL of the specification before
-the relabel passes. There every test failed at its first compared frame,
-except ``top_relabel_truck_60_off`` and ``top_relabel_narrow_curve_prior``,
-which passed as described above, and ``top_relabel_truck_80_off``, which
-failed in its preparation. They have not yet been run against an RTL with the
+The ci tests of this section were run in the simulator against the RTL of the
+specification before the relabel passes. There every test failed, with a label,
+``VY`` or ``TWIST_STATUS`` mismatch, an armed error response that was never
+sent or a second read that never came, except ``top_relabel_truck_60_off`` and
+``top_relabel_narrow_curve_prior``, which passed as described above, and
+``top_relabel_truck_80_off``, which failed in its preparation. The sweep tests
+passed there against the model before the change, and were not run against the
+model of this tree. They have not yet been run against an RTL with the
 relabel passes, so no latency figure with relabel passes is given here.
 
 Mount-yaw monitor sequences
