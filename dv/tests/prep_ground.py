@@ -6,13 +6,15 @@ import sys
 import time
 from pathlib import Path
 
+import numpy as np
+
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv"))
 sys.path.insert(0, str(ROOT / "dv" / "tests"))
 
 import prep_cal  # noqa: E402
 import prep_frame  # noqa: E402
-from model import cal, ground, hem_model  # noqa: E402
+from model import cal, ground, hem_model, scenes  # noqa: E402
 from model import ground_scenes as gs  # noqa: E402
 from model import registers as reg  # noqa: E402
 
@@ -23,6 +25,9 @@ GND_ON = 0x3
 STATUS_BUSY = 0x1
 FRAME_FLAG_WRITE_ERROR = 0x40
 IRQ_ALL = prep_cal.IRQ_ALL
+# Largest distance of a truck radar's plane height from the true road, in m, and its fewest GROUND road returns
+TRUCK_HEIGHT_LIMIT = 0.05
+TRUCK_ROAD_MIN = 20
 SENSORS = reg.MAX_SENSORS
 
 CONFIG = (ground.GND_CTRL, ground.GND_REC_ADDR_LO, ground.GND_REC_ADDR_HI, ground.GROUND_Z, ground.GND_WINDOW,
@@ -61,7 +66,7 @@ for _index, _name in enumerate(ground.ROAD_WORDS):
 READ_ONLY = sorted(offset for offset in NAMES if offset >= ground.G_BASE or offset == ground.GND_STATUS)
 
 FLOW_KEYS = ("flow", "seed", "kind", "layout", "frames", "first", "every", "bus", "buses", "cal", "gnd", "mode", "expect",
-             "regs", "sensor", "at", "wall", "road_range", "speed", "errors", "latency", "prior")
+             "regs", "sensor", "at", "wall", "road_range", "speed", "errors", "latency", "prior") + prep_cal.LATENCY_KEYS
 
 
 def require(condition, text):
@@ -121,7 +126,7 @@ class Model(prep_cal.Model):
 class Drive(prep_cal.Drive):
     """Frames of a generated road scene, every few frames, in two alternating memory banks."""
 
-    def __init__(self, options, count=None):
+    def __init__(self, options, count=None, **extra):
         kind = options.get("kind", "level")
         seed = int(options.get("seed", "1"))
         self.every = int(options.get("every", "1"))
@@ -139,6 +144,7 @@ class Drive(prep_cal.Drive):
             overrides["mount_errors"] = [tuple(float(part) if index else int(part) for index, part in
                                                enumerate(item.split(":"))) for item in options["errors"].split(",")
                                          if item]
+        overrides.update(extra)
         self.drive = gs.scene(kind, seed, **overrides)
         self.sensors = len(self.drive.layout)
         self.kind = kind
@@ -164,6 +170,76 @@ class Drive(prep_cal.Drive):
         state = self.drive.state(self.number(index))
         return f"{self.kind} frame {self.number(index)} at {state['time']:.2f} s, speed {state['speed']:.1f} m/s, " \
                f"body pitch {state['pitch'] / gs.DEG:.2f} deg roll {state['roll'] / gs.DEG:.2f} deg"
+
+
+class TruckDrive(Drive):
+    """A road drive in which a vehicle alongside fills most of one radar's list, with the truth of its records."""
+
+    def __init__(self, options, count=None):
+        self.truck = int(options.get("sensor", "3"))
+        vehicle = ((self.truck,), float(options.get("vehicle_fraction", "0.9")),
+                   float(options.get("vehicle_ratio", "0.9")))
+        super().__init__(options, count, vehicle=vehicle)
+        self.truths = {}
+
+    def frame(self, index):
+        number = self.number(index)
+        drive = self.drive
+        radar = drive.frame_detections(number)[self.truck]
+        offsets = radar["points"] - drive.positions[self.truck][:, None]
+        stationary = -(radar["velocity"] @ (offsets / np.linalg.norm(offsets, axis=0)))
+        measured = radar["fields"]["doppler"] * scenes.DOPPLER_LSB
+        records = [{"kind": gs.KIND_NAMES[kind], "distance": float(distance), "gated": bool(flags & 1)}
+                   for kind, distance, flags in zip(radar["kind"], measured - stationary, radar["fields"]["flags"])]
+        vehicles = sum(1 for record in records if record["kind"] == "vehicle")
+        print(f"prep_ground: sensor {self.truck} lists {len(records)} returns, {vehicles} of them on the vehicle",
+              flush=True)
+        self.truths[index] = {"records": records, "plane": drive.frame_truth(number)["radars"][self.truck]["plane"]}
+        return super().frame(index)
+
+
+def truck_checks(drive, index, result):
+    """The vote, the labels and the ground results of the truck radar against the truth of its frame."""
+    sensor = drive.truck
+    truth = drive.truths[index]
+    out = (result.ego_words[7] >> 24) & 0x3F
+    print(f"prep_ground: TWIST_STATUS 0x{result.ego_words[7]:08x}, sensor {sensor} flags "
+          f"0x{result.sensors[sensor]['flags']:02x}", flush=True)
+    require(out == 1 << sensor, f"the prior vote leaves out 0x{out:02x}, not sensor {sensor} alone")
+
+    # Classes against the true stationary curve, as prep_frame.label_truth judges them
+    sigma = drive.drive.options.noise
+    right = judged = 0
+    for record, word in zip(truth["records"], result.labels[sensor]):
+        klass = word & 3
+        if record["gated"] or klass == hem_model.CLASS_GATED:
+            continue
+        if abs(record["distance"]) <= sigma:
+            judged += 1
+            right += klass == hem_model.CLASS_STATIONARY
+        elif abs(record["distance"]) > 4.0 * sigma:
+            judged += 1
+            right += klass in (hem_model.CLASS_MOVING, hem_model.CLASS_AMBIGUOUS)
+    print(f"prep_ground: {right} of {judged} judged labels of sensor {sensor} right", flush=True)
+    require(judged and right >= prep_frame.LABEL_TRUTH_SHARE * judged,
+            f"{right} of {judged} judged labels of sensor {sensor} are right")
+
+    # Ground results from the road returns
+    marked = [record["kind"] for record, word in zip(truth["records"], result.labels[sensor])
+              if word & ground.LABEL_GROUND]
+    road = marked.count("road")
+    vehicle = marked.count("vehicle")
+    print(f"prep_ground: {len(marked)} GROUND labels on sensor {sensor}, {road} of them on road returns and "
+          f"{vehicle} on vehicle returns", flush=True)
+    require(road >= TRUCK_ROAD_MIN and not vehicle,
+            f"sensor {sensor} marks {road} road returns and {vehicle} vehicle returns GROUND")
+    flags = ground_flags(result, sensor)
+    height = result.ground_readouts[ground.G_BASE + ground.G_STRIDE * sensor + ground.G_HEIGHT] & 0xFFFFFF
+    height = (height - (1 << 24) if height & 0x800000 else height) / 65536.0
+    print(f"prep_ground: sensor {sensor} G_FLAGS 0x{flags:02x}, plane height {height:.4f} m, truth "
+          f"{truth['plane'][0]:.4f} m", flush=True)
+    require(flags & ground.FLAG_VALID and abs(height - truth["plane"][0]) <= TRUCK_HEIGHT_LIMIT,
+            f"sensor {sensor} has no valid plane within {TRUCK_HEIGHT_LIMIT} m of the road")
 
 
 def register_changes(text):
@@ -382,6 +458,16 @@ def drive_flow(bench, options):
         results.append(bench.frame(regs, mem, text))
     expect(options, results, drive)
     return drive, results
+
+
+def truck_flow(bench, options):
+    """A vehicle alongside fills most of one radar's list in ground frames with a prior at the true speed."""
+    drive = TruckDrive(options)
+    bench.timing(options.get("bus", "random"))
+    for index in range(int(options.get("frames", "2"))):
+        regs, mem = frame_regs(bench, drive, index, options)
+        result = bench.frame(regs, mem, f"{drive.describe(index)}, vehicle alongside on sensor {drive.truck}")
+        truck_checks(drive, index, result)
 
 
 def flat_sensor(regs, mem, sensor):
@@ -676,6 +762,7 @@ def latency_flow(bench, options):
 
 FLOWS = {
     "drive": drive_flow,
+    "truck": truck_flow,
     "sensor2d": sensor2d_flow,
     "lists": lists_flow,
     "determinism": determinism_flow,
