@@ -763,8 +763,9 @@ def label_truth(scene, labels, sensor):
 
 
 def share_right(counts):
+    """The smaller share of right labels of the two groups, an empty group counting as right."""
     near, near_right, far, far_right = counts
-    return min(near_right / max(1, near), far_right / max(1, far))
+    return min(near_right / near if near else 1.0, far_right / far if far else 1.0)
 
 
 def memory_labels(result, sensor):
