@@ -34,6 +34,9 @@ module hem_ground (
     hyp_lab_vel_valid,
     hyp_lab_vel,
     hyp_lab_3d,
+    hyp_lab_relabel,
+    fus_vote_valid,
+    fus_vote_out,
     gnd_ready,
     gnd_half_take,
     gnd_scan_valid,
@@ -109,6 +112,7 @@ module hem_ground (
     localparam [SLOPE_W-1:0] ANGLE_SLOPE = GND_ANGLE_SLOPE[SLOPE_W-1:0];
     localparam integer DH_W = FIELD_W + 1;
     localparam integer FLAGS_FUSED_W = GND_FLAGS_W - GND_FLAGS_PASS_W;
+    localparam integer LABS_W = 4;
 
     // Angle fields whose slope is formed at the START
     localparam integer ANG_GATE1 = 0;
@@ -172,6 +176,9 @@ module hem_ground (
     input wire hyp_lab_vel_valid;
     input wire [HEM_VEL3_W-1:0] hyp_lab_vel;
     input wire hyp_lab_3d;
+    input wire hyp_lab_relabel;
+    input wire fus_vote_valid;
+    input wire [S-1:0] fus_vote_out;
     output wire gnd_ready;
     output wire gnd_half_take;
     output wire gnd_scan_valid;
@@ -256,6 +263,7 @@ module hem_ground (
     reg [1:0] seq_prep;
     reg seq_run;
     reg seq_half_take;
+    reg seq_relabel;
     reg [HEM_SENSOR_W-1:0] seq_sensor;
     reg [HEM_COUNT_W-1:0] seq_count;
     reg [HEM_AXI_ADDR_W-1:0] seq_addr;
@@ -288,12 +296,21 @@ module hem_ground (
     reg [GND_PLANE_W-1:0] res_plane;
     reg [GND_JOB_WORDS_W-1:0] res_words;
 
-    // Frame results
+    // Frame results, the final plane of each sensor with a ground fit
+    reg [S-1:0] frm_run;
     reg [S-1:0] frm_planes;
     reg [S*GND_HELD_W-1:0] frm_held;
+    reg [S*GND_PLANE_W-1:0] frm_plane;
     reg [S*GND_EH_W-1:0] frm_eh;
-    reg fz_pending;
+    reg frm_last_done;
+    reg [HEM_SENSOR_W-1:0] frm_relabels;
+    reg [LABS_W-1:0] frm_lab_total;
+    reg fz_issued;
     reg [1:0] fz_state;
+
+    // Vote of fusion and the relabel passes still to run
+    reg vot_seen;
+    reg [S-1:0] vot_left;
 
     // Labeler hand-over of a ground frame
     reg [GND_PLANE_W-1:0] lab_plane;
@@ -319,6 +336,8 @@ module hem_ground (
     wire seq_last;
     wire seq_job;
     wire fz_job;
+    wire fz_due;
+    wire sta_commit;
     wire [GND_PLANE_W-1:0] prp_nominal;
     wire prp_height_ok;
     reg [HEM_MOUNT_W-1:0] prp_mount_pick;
@@ -495,6 +514,7 @@ module hem_ground (
             seq_prep         <= 2'd0;
             seq_run          <= 1'b0;
             seq_half_take    <= 1'b0;
+            seq_relabel      <= 1'b0;
             seq_sensor       <= {HEM_SENSOR_W{1'b0}};
             seq_pass_start   <= 1'b0;
             seq_nominal      <= 1'b0;
@@ -503,28 +523,38 @@ module hem_ground (
             res_held1        <= {GND_HELD_W{1'b0}};
             res_n1           <= {GND_N_W{1'b0}};
             res_n2           <= {GND_N_W{1'b0}};
+            frm_run          <= {S{1'b0}};
             frm_planes       <= {S{1'b0}};
             frm_held         <= {(S * GND_HELD_W) {1'b0}};
             frm_eh           <= {(S * GND_EH_W) {1'b0}};
-            fz_pending       <= 1'b0;
+            frm_last_done    <= 1'b0;
+            frm_relabels     <= {HEM_SENSOR_W{1'b0}};
+            vot_seen         <= 1'b0;
+            vot_left         <= {S{1'b0}};
             lab_ground_valid <= 1'b0;
             lab_plane        <= {GND_PLANE_W{1'b0}};
         end else begin
             seq_half_take  <= seq_take && seq_run_now;
             seq_pass_start <= 1'b0;
             if (frm_setup_start) begin
-                frm_planes <= {S{1'b0}};
-                frm_held   <= {(S * GND_HELD_W) {1'b0}};
-                frm_eh     <= {(S * GND_EH_W) {1'b0}};
-                fz_pending <= 1'b0;
+                frm_run       <= {S{1'b0}};
+                frm_planes    <= {S{1'b0}};
+                frm_held      <= {(S * GND_HELD_W) {1'b0}};
+                frm_eh        <= {(S * GND_EH_W) {1'b0}};
+                frm_last_done <= 1'b0;
+                frm_relabels  <= {HEM_SENSOR_W{1'b0}};
+                vot_seen      <= 1'b0;
+                vot_left      <= {S{1'b0}};
             end
-            if (fz_state == FZ_OFFER) begin
-                fz_pending <= 1'b0;
+            if (fus_vote_valid) begin
+                vot_seen <= 1'b1;
+                vot_left <= fus_vote_out;
             end
             case (seq_state)
                 ST_IDLE: begin
                     if (seq_take) begin
                         seq_sensor  <= hyp_lab_sensor;
+                        seq_relabel <= hyp_lab_relabel;
                         seq_run     <= seq_run_now;
                         seq_nominal <= 1'b0;
                         res_valid   <= 1'b0;
@@ -533,12 +563,17 @@ module hem_ground (
                         res_n1      <= {GND_N_W{1'b0}};
                         res_n2      <= {GND_N_W{1'b0}};
                         seq_prep    <= 2'd0;
+                        if (hyp_lab_relabel) begin
+                            frm_relabels <= frm_relabels + 1'b1;
+                        end
                         if (seq_run_now) begin
                             seq_state <= ST_PREP;
                         end else begin
                             seq_state <= ST_LAB;
-                            if (hyp_lab_sensor == cfg_sensor_count - 1'b1) begin
-                                fz_pending <= 1'b1;
+                            if (hyp_lab_relabel) begin
+                                vot_left <= vot_left & ~hem_onehot(hyp_lab_sensor);
+                            end else if (hyp_lab_sensor == cfg_sensor_count - 1'b1) begin
+                                frm_last_done <= 1'b1;
                             end
                         end
                     end
@@ -595,14 +630,17 @@ module hem_ground (
                 ST_FINAL: begin
                     for (s = 0; s < S; s = s + 1) begin
                         if (seq_sensor == s[HEM_SENSOR_W-1:0]) begin
+                            frm_run[s] <= 1'b1;
                             frm_planes[s] <= res_valid;
                             frm_held[s*GND_HELD_W+:GND_HELD_W] <= res_held;
                             frm_eh[s*GND_EH_W+:GND_EH_W] <= res_valid ? res_words[GND_JOB_EH_LSB+:GND_EH_W]
                                                                       : {GND_EH_W{1'b0}};
                         end
                     end
-                    if (seq_last) begin
-                        fz_pending <= 1'b1;
+                    if (seq_relabel) begin
+                        vot_left <= vot_left & ~hem_onehot(seq_sensor);
+                    end else if (seq_last) begin
+                        frm_last_done <= 1'b1;
                     end
                     seq_state <= ST_LAB;
                 end
@@ -662,6 +700,23 @@ module hem_ground (
             res_plane <= cal_gjob_plane;
             res_words <= cal_gjob_words;
         end
+        if (sta_upd) begin
+            for (s = 0; s < S; s = s + 1) begin
+                if (seq_sensor == s[HEM_SENSOR_W-1:0]) begin
+                    frm_plane[s*GND_PLANE_W+:GND_PLANE_W] <= res_plane;
+                end
+            end
+        end
+    end
+
+    // Count the label passes that the record waits for, one per sensor and relabel pass
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            frm_lab_total <= {LABS_W{1'b0}};
+        end else begin
+            frm_lab_total <= {{(LABS_W - HEM_SENSOR_W) {1'b0}}, cfg_sensor_count}
+                           + {{(LABS_W - HEM_SENSOR_W) {1'b0}}, frm_relabels};
+        end
     end
 
     // Scan the GROUND half, once per pass
@@ -690,16 +745,25 @@ module hem_ground (
         .out_sums       (pas_sums)
     );
 
-    // Offer the fused job and finish it
+    // Offer the fused job once the last sensor, the vote and every relabel pass are handled,
+    // and finish it
+    assign fz_due        = cfg_frame && frm_last_done && vot_seen && (vot_left == {S{1'b0}}) && !fz_issued;
+    assign sta_commit    = (fz_state == FZ_IDLE) && fz_due;
     assign sta_fin_start = (fz_state == FZ_WAIT) && cal_gjob_done;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            fz_state <= FZ_IDLE;
+            fz_state  <= FZ_IDLE;
+            fz_issued <= 1'b0;
         end else begin
+            if (frm_setup_start) begin
+                fz_issued <= 1'b0;
+            end else if (sta_commit) begin
+                fz_issued <= 1'b1;
+            end
             case (fz_state)
                 FZ_IDLE: begin
-                    if (fz_pending) begin
+                    if (fz_due) begin
                         fz_state <= FZ_OFFER;
                     end
                 end
@@ -735,11 +799,10 @@ module hem_ground (
         .cfg_height_shift(cfg_height_shift),
         .cfg_road_shift  (cfg_road_shift),
         .cfg_frame_gate  ({cfg_slope[ANG_FRAME], {GND_GATE_SHIFT{1'b0}}}),
-        .upd_valid       (sta_upd),
-        .upd_sensor      (seq_sensor),
-        .upd_plane_valid (res_valid),
-        .upd_held        (res_held),
-        .upd_plane       (res_plane),
+        .upd_commit      (sta_commit),
+        .upd_run         (frm_run),
+        .upd_held        (frm_held),
+        .upd_plane       (frm_plane),
         .fin_start       (sta_fin_start),
         .fin_road        (cal_gjob_road),
         .fin_planes      (frm_planes),
@@ -766,6 +829,7 @@ module hem_ground (
         .cfg_sensor_count (cfg_sensor_count),
         .cfg_rec_en       (cfg_rec_en),
         .cfg_rec_addr     (cfg_rec_addr),
+        .cfg_lab_total    (frm_lab_total),
         .pln_write        (sta_upd),
         .pln_sensor       (seq_sensor),
         .pln_valid        (res_valid),
@@ -794,6 +858,18 @@ module hem_ground (
         .gnd_readout      (gnd_readout),
         .gnd_road         (gnd_road)
     );
+
+    // One bit per sensor
+    function [S-1:0] hem_onehot;
+        input [HEM_SENSOR_W-1:0] sensor;
+        integer bit_index;
+        begin
+            hem_onehot = {S{1'b0}};
+            for (bit_index = 0; bit_index < S; bit_index = bit_index + 1) begin
+                hem_onehot[bit_index] = (sensor == bit_index[HEM_SENSOR_W-1:0]);
+            end
+        end
+    endfunction
 
     // Within a symmetric limit: -limit <= value <= limit
     function hem_within;

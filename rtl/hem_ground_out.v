@@ -8,6 +8,7 @@ module hem_ground_out (
     cfg_sensor_count,
     cfg_rec_en,
     cfg_rec_addr,
+    cfg_lab_total,
     pln_write,
     pln_sensor,
     pln_valid,
@@ -42,7 +43,7 @@ module hem_ground_out (
 
     localparam integer S = HEM_SENSORS;
     localparam integer FLAGS_FUSED_W = GND_FLAGS_W - GND_FLAGS_PASS_W;
-    localparam integer LABS_W = 3;
+    localparam integer LABS_W = 4;
     localparam integer RO_HEIGHT_LSB = 0;
     localparam integer RO_SLOPE_X_LSB = 32;
     localparam integer RO_SLOPE_Y_LSB = 64;
@@ -58,6 +59,7 @@ module hem_ground_out (
     input wire [HEM_SENSOR_W-1:0] cfg_sensor_count;
     input wire cfg_rec_en;
     input wire [HEM_AXI_ADDR_W-1:0] cfg_rec_addr;
+    input wire [LABS_W-1:0] cfg_lab_total;
     input wire pln_write;
     input wire [HEM_SENSOR_W-1:0] pln_sensor;
     input wire pln_valid;
@@ -213,7 +215,7 @@ module hem_ground_out (
         end
     endgenerate
 
-    // Offer the record once the frame's label writes are complete
+    // Offer the record once the label writes of every sensor and relabel pass are complete
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             rec_labs  <= {LABS_W{1'b0}};
@@ -227,7 +229,7 @@ module hem_ground_out (
             end
             if (fused_done && cfg_rec_en) begin
                 rec_wait <= 1'b1;
-            end else if (rec_wait && !rec_valid && (rec_labs == cfg_sensor_count) && dma_wr_idle) begin
+            end else if (rec_wait && !rec_valid && (rec_labs == cfg_lab_total) && dma_wr_idle) begin
                 rec_wait  <= 1'b0;
                 rec_valid <= 1'b1;
             end

@@ -13,9 +13,8 @@ module hem_ground_state (
     cfg_height_shift,
     cfg_road_shift,
     cfg_frame_gate,
-    upd_valid,
-    upd_sensor,
-    upd_plane_valid,
+    upd_commit,
+    upd_run,
     upd_held,
     upd_plane,
     fin_start,
@@ -58,11 +57,10 @@ module hem_ground_state (
     input wire [GND_MISS_W-1:0] cfg_height_shift;
     input wire [GND_MISS_W-1:0] cfg_road_shift;
     input wire [GATE_W-1:0] cfg_frame_gate;
-    input wire upd_valid;
-    input wire [HEM_SENSOR_W-1:0] upd_sensor;
-    input wire upd_plane_valid;
-    input wire [GND_HELD_W-1:0] upd_held;
-    input wire [GND_PLANE_W-1:0] upd_plane;
+    input wire upd_commit;
+    input wire [S-1:0] upd_run;
+    input wire [S*GND_HELD_W-1:0] upd_held;
+    input wire [S*GND_PLANE_W-1:0] upd_plane;
     input wire fin_start;
     input wire [GND_ROAD_JOB_W-1:0] fin_road;
     input wire [S-1:0] fin_planes;
@@ -136,7 +134,7 @@ module hem_ground_state (
     assign sta_hold = (cfg_seed_hold == {GND_MISS_W{1'b0}}) ? {{(GND_MISS_W - 1) {1'b0}}, 1'b1} : cfg_seed_hold;
 
     // Seeds: clears at the START, after a change of the correction use, and
-    // the update at the end of a sensor's passes
+    // the update from every final plane of the frame at the start of the fused job
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             sta_seed_valid <= {S{1'b0}};
@@ -165,14 +163,14 @@ module hem_ground_state (
                     end
                 end
             end
-            if (upd_valid) begin
+            if (upd_commit) begin
                 for (s = 0; s < S; s = s + 1) begin
-                    if (upd_sensor == s[HEM_SENSOR_W-1:0]) begin
-                        if (upd_plane_valid) begin
+                    if (upd_run[s]) begin
+                        if (fin_planes[s]) begin
                             sta_miss[s] <= {GND_MISS_W{1'b0}};
-                            if (upd_held == {GND_HELD_W{1'b0}}) begin
+                            if (upd_held[s*GND_HELD_W+:GND_HELD_W] == {GND_HELD_W{1'b0}}) begin
                                 sta_seed_valid[s] <= 1'b1;
-                                sta_seed[s]       <= upd_plane;
+                                sta_seed[s]       <= upd_plane[s*GND_PLANE_W+:GND_PLANE_W];
                             end
                         end else if (sta_miss[s] + 1'b1 >= sta_hold) begin
                             sta_seed_valid[s] <= 1'b0;
