@@ -172,6 +172,36 @@ def engine_answer(job, kind):
     return 1, plane, (job["held"] >> 1) & 3, words
 
 
+def hand_over_words(fit, previous=None):
+    """G_HEIGHT, G_SLOPE_X, G_SLOPE_Y, G_STAT, G_FLAGS and G_VAR as a sensor's hand-over leaves them."""
+    if fit is None:
+        return previous if previous is not None else [0] * 6
+    words = fit["words"]
+    return [words[0], words[1], words[2], words[3], fit["flags"], words[4]]
+
+
+def sensor_run(unit, cfg, settings, sensor, entries, velocity):
+    """Both passes of a sensor against a labeling velocity, pass 1 against the sensor's current seed."""
+    lanes = ground.Lanes(entries)
+    period = hem_model.wrap_constants(cfg.vunamb[sensor])[0] if cfg.unfold else 0
+    return ground.sensor_fit(lanes, velocity, cfg.t, period, settings, unit.sensors[sensor].seed,
+                             ground.nominal_height(cfg, settings, sensor), cfg.mount_z[sensor])
+
+
+def fit_jobs(tag, sensor, fit, settings):
+    """Job lines of a sensor's two passes."""
+    lines = []
+    for kind, sums, job, held_in in ((0, fit["pass1"], fit["job1"], 0),
+                                     (1, fit["pass2"], fit["job2"], fit["job1"]["held"])):
+        if sums is None:
+            break
+        valid, plane, held, words = engine_answer(job, kind)
+        lines.append(f"{tag} {kind} {sensor} {sums['n']:x} {int(sums['n'] >= settings.min_count)} "
+                     f"{(held_in >> 1) & 3:x} {pack(sums['sums'], 48):x} 0 0 "
+                     f"{valid} {plane:x} {held:x} {words:x} 0 0 0 0")
+    return lines
+
+
 def run_frame(unit, frame, out):
     """Model of one frame on the unit's state; writes the frame's block and returns the new state."""
     regs = frame["regs"]
@@ -184,36 +214,50 @@ def run_frame(unit, frame, out):
     window = regs.get(ground.GND_WINDOW, ground.RESETS[ground.GND_WINDOW])
     sensors = frame["sensors"]
 
-    # Passes and jobs of every sensor with a ground fit
+    # Passes and jobs of every sensor with a ground fit, each pass 1 against the seed of the frame start
     fits = [None] * cfg.sensor_count
     jobs = []
+    hand_overs = {}
     for sensor in range(cfg.sensor_count):
         item = sensors[sensor]
         item["run"] = ground_frame and not item["skip"] and item["3d"] and item["vel_valid"]
         item["gvalid"] = 0
         item["plane"] = 0
-        if not item["run"]:
-            continue
-        lanes = ground.Lanes(item["entries"])
-        period = hem_model.wrap_constants(cfg.vunamb[sensor])[0] if cfg.unfold else 0
-        state = unit.sensors[sensor]
-        fit = ground.sensor_fit(lanes, item["vel"], cfg.t, period, settings, state.seed,
-                                ground.nominal_height(cfg, settings, sensor), cfg.mount_z[sensor])
-        ground.next_seed(state, fit, settings.seed_hold)
-        fits[sensor] = fit
-        unit.planes[sensor] = {"valid": fit["valid"], "words": fit["words"]}
-        unit.flags[sensor] = fit["flags"]
-        for kind, sums, job, held_in in ((0, fit["pass1"], fit["job1"], 0),
-                                         (1, fit["pass2"], fit["job2"], fit["job1"]["held"])):
-            if sums is None:
-                break
-            valid, plane, held, words = engine_answer(job, kind)
-            jobs.append(f"J {kind} {sensor} {sums['n']:x} {int(sums['n'] >= settings.min_count)} "
-                        f"{(held_in >> 1) & 3:x} {pack(sums['sums'], 48):x} 0 0 "
-                        f"{valid} {plane:x} {held:x} {words:x} 0 0 0 0")
-        if fit["valid"]:
-            item["gvalid"] = 1
-            item["plane"] = pack(fit["job2"]["fixed"], 18)
+        if item["run"]:
+            fits[sensor] = sensor_run(unit, cfg, settings, sensor, item["entries"], item["vel"])
+            jobs += fit_jobs("J", sensor, fits[sensor], settings)
+            if fits[sensor]["valid"]:
+                item["gvalid"] = 1
+                item["plane"] = pack(fits[sensor]["job2"]["fixed"], 18)
+        hand_overs[sensor] = hand_over_words(fits[sensor])
+    first_words = dict(hand_overs)
+
+    # Relabel passes: a sensor with a ground fit replaces its results
+    relabels = []
+    for sensor in frame["vote"]:
+        item = sensors[sensor]
+        again = item["relabel"]
+        again["run"] = ground_frame and not again["skip"] and item["3d"]
+        again["gvalid"] = 0
+        again["plane"] = 0
+        fit = None
+        if again["run"]:
+            fit = sensor_run(unit, cfg, settings, sensor, item["entries"], again["vel"])
+            jobs += fit_jobs("K", sensor, fit, settings)
+            fits[sensor] = fit
+            if fit["valid"]:
+                again["gvalid"] = 1
+                again["plane"] = pack(fit["job2"]["fixed"], 18)
+        hand_overs[sensor] = hand_over_words(fit, hand_overs[sensor])
+        relabels.append((sensor, list(hand_overs[sensor])))
+
+    # Seeds and miss counts from the final planes, once at the start of the fused job
+    for sensor in range(cfg.sensor_count):
+        fit = fits[sensor]
+        ground.next_seed(unit.sensors[sensor], fit, settings.seed_hold)
+        if fit is not None:
+            unit.planes[sensor] = {"valid": fit["valid"], "words": fit["words"]}
+            unit.flags[sensor] = fit["flags"]
 
     # Fused job and its integer end
     detail = ""
@@ -264,8 +308,13 @@ def run_frame(unit, frame, out):
         item = sensors[sensor]
         lines.append(f"S {sensor} {len(item['entries']):x} {int(item['skip'])} {int(item['vel_valid'])} "
                      f"{pack(item['vel'], 20):x} {item['address']:x} {int(item['3d'])} {int(item['run'])} "
-                     f"{item['gvalid']} {item['plane']:x}")
+                     f"{item['gvalid']} {item['plane']:x} {pack(first_words[sensor], 32):x}")
         lines.extend(f"{entry_word(entry):024x}" for entry in item["entries"])
+    lines.append(f"O {sum(1 << s for s in frame['vote']):x}")
+    for sensor, words in relabels:
+        again = sensors[sensor]["relabel"]
+        lines.append(f"L {sensor} {int(again['skip'])} {pack(again['vel'], 20):x} {int(again['run'])} "
+                     f"{again['gvalid']} {again['plane']:x} {pack(words, 32):x}")
     lines.extend(jobs)
     readouts = unit.readouts()
     sensor_words = []
@@ -284,8 +333,10 @@ def run_frame(unit, frame, out):
     kinds = "ground" if ground_frame else ("2-D" if settings.enable else "off")
     runs = sum(1 for s in range(cfg.sensor_count) if sensors[s]["run"])
     seeded = sum(1 for fit in fits if fit is not None and not fit["nominal"])
+    again = sum(1 for s in frame["vote"] if sensors[s]["relabel"]["run"])
     print(f"ground_prep: frame {frame['index']} {kinds}, {cfg.sensor_count} sensors, {runs} fits, "
-          f"{seeded} from a seed, {len(jobs)} jobs, clear {clear:02x}{' z' if z_changed else ''} {detail}")
+          f"{seeded} from a seed, relabel {sum(1 << s for s in frame['vote']):02x} with {again} fits, "
+          f"{len(jobs)} jobs, clear {clear:02x}{' z' if z_changed else ''} {detail}")
     return unit
 
 
@@ -293,7 +344,29 @@ def run_frame(unit, frame, out):
 # Frame sequence
 
 
-def make_frames(rng, scene, count):
+def relabel_passes(rng, sensors, sensor_count, truth):
+    """Sensors left out by the vote, each with its relabel velocity and read error, ascending."""
+    usable = [s for s in range(sensor_count) if not sensors[s]["skip"] and sensors[s]["vel_valid"]]
+    if not usable or rng.random() < 0.2:
+        return []
+    vote = sorted(rng.sample(usable, rng.randint(1, min(5, len(usable)))))
+    for s in vote:
+        choice = rng.random()
+        if choice < 0.3:
+            # The first pass followed a vehicle alongside, the relabel pass the twist
+            sensors[s]["vel"] = tuple(clamp(round(c * rng.uniform(0.5, 0.95)), VEL_LIMIT) for c in truth)
+            velocity = tuple(clamp(c + round(rng.gauss(0, 20)), VEL_LIMIT) for c in truth)
+        elif choice < 0.6:
+            velocity = tuple(clamp(c + round(rng.gauss(0, 60)), VEL_LIMIT) for c in truth)
+        elif choice < 0.85:
+            velocity = tuple(clamp(round(c * rng.uniform(0.5, 0.95)), VEL_LIMIT) for c in truth)
+        else:
+            velocity = tuple(rng.randint(-VEL_LIMIT, VEL_LIMIT) for _ in range(3))
+        sensors[s]["relabel"] = {"vel": velocity, "skip": rng.random() < 0.15}
+    return vote
+
+
+def make_frames(rng, scene, count, relabel_rng=None):
     radars = [Radar(rng, s) for s in range(MAX_SENSORS)]
     ground_z = rng.choice((0, -200, 150))
     cal_clear = 0
@@ -380,8 +453,11 @@ def make_frames(rng, scene, count):
                                 regs[sensor_reg(VUNAMB, 0)], unfold, "wide")
             sensors[0].update(entries=entries, skip=False, vel_valid=True, vel=truth)
             sensors[0]["3d"] = True
-        frames.append({"index": index, "regs": regs, "apply": apply, "corr": corr, "sensors": sensors,
-                       "reset_at": reset_at, "bresp_err": int(rng.random() < 0.25)})
+        frame = {"index": index, "regs": regs, "apply": apply, "corr": corr, "sensors": sensors,
+                 "reset_at": reset_at, "bresp_err": int(rng.random() < 0.25), "vote": []}
+        if relabel_rng is not None:
+            frame["vote"] = relabel_passes(relabel_rng, sensors, sensor_count, truth)
+        frames.append(frame)
     return frames
 
 
@@ -397,7 +473,8 @@ def main():
         raise SystemExit(f"ground_prep: unknown scene {scene}")
     count = int(options.get("frames", "8"))
     rng = random.Random(seed * 7919 + SCENES.index(scene))
-    frames = make_frames(rng, scene, count)
+    relabel_rng = random.Random(seed * 104729 + 17) if options.get("relabel", "0") != "0" else None
+    frames = make_frames(rng, scene, count, relabel_rng)
     unit = ground.new_unit()
     out = []
     for frame in frames:
@@ -405,7 +482,7 @@ def main():
         unit = ground.new_unit() if frame["reset_at"] else after
     out.append("Q")
     Path(args.out, "ground_vectors.txt").write_text("\n".join(out) + "\n")
-    print(f"ground_prep: scene {scene}, seed {seed}, {count} frames")
+    print(f"ground_prep: scene {scene}, seed {seed}, {count} frames{', relabel passes' if relabel_rng else ''}")
 
 
 if __name__ == "__main__":

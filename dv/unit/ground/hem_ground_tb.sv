@@ -8,7 +8,7 @@ module hem_ground_tb;
     localparam int E = 95;
     localparam int LANES = 16;
     localparam int MAX_DET = 4096;
-    localparam int MAX_JOBS = 16;
+    localparam int MAX_JOBS = 32;
     localparam int CYCLE_LIMIT = 400000;
     localparam int REPORT_LIMIT = 40;
 
@@ -46,6 +46,9 @@ module hem_ground_tb;
     logic              hyp_lab_vel_valid;
     logic [59:0]       hyp_lab_vel;
     logic              hyp_lab_3d;
+    logic              hyp_lab_relabel;
+    logic              fus_vote_valid;
+    logic [S-1:0]      fus_vote_out;
     logic              gnd_ready;
     logic              gnd_half_take;
     logic              gnd_scan_valid;
@@ -141,7 +144,20 @@ module hem_ground_tb;
     logic              s_run [0:S-1];
     logic              s_gvalid [0:S-1];
     logic [53:0]       s_plane [0:S-1];
+    logic [191:0]      s_words [0:S-1];
     int                s_last_job [0:S-1];
+
+    // Relabel passes of the frame, in hand-over order
+    logic [S-1:0]      o_mask;
+    int                o_total;
+    int                r_sensor [0:S-1];
+    logic              r_skip [0:S-1];
+    logic [59:0]       r_vel [0:S-1];
+    logic              r_run [0:S-1];
+    logic              r_gvalid [0:S-1];
+    logic [53:0]       r_plane [0:S-1];
+    logic [191:0]      r_words [0:S-1];
+    int                r_last_job [0:S-1];
 
     // Jobs of the frame and the engine's answers
     int                job_total;
@@ -200,6 +216,8 @@ module hem_ground_tb;
     logic              holding;
     logic              holding_d;
     int                hand_overs;
+    int                vote_pulses;
+    logic              hand_run;
     logic              start_at_once;
     logic              hyp_start_d1;
     logic              hyp_run_d1;
@@ -272,6 +290,9 @@ module hem_ground_tb;
         .hyp_lab_vel_valid   (hyp_lab_vel_valid),
         .hyp_lab_vel         (hyp_lab_vel),
         .hyp_lab_3d          (hyp_lab_3d),
+        .hyp_lab_relabel     (hyp_lab_relabel),
+        .fus_vote_valid      (fus_vote_valid),
+        .fus_vote_out        (fus_vote_out),
         .gnd_ready           (gnd_ready),
         .gnd_half_take       (gnd_half_take),
         .gnd_scan_valid      (gnd_scan_valid),
@@ -395,7 +416,7 @@ module hem_ground_tb;
             hyp_run_d1 <= 1'b0;
         end else begin
             hyp_start_d1 <= hyp_lab_start;
-            hyp_run_d1 <= hyp_lab_start && f_ground && s_run[hyp_lab_sensor];
+            hyp_run_d1 <= hyp_lab_start && f_ground && hand_run;
             if (gnd_half_take !== (hyp_start_d1 && hyp_run_d1))
                 fail($sformatf("gnd_half_take is %b, expected %b", gnd_half_take, hyp_start_d1 && hyp_run_d1));
             if (gnd_half_take) ground_half <= 1'b1;
@@ -452,6 +473,9 @@ module hem_ground_tb;
                                    gnd_job_kind, gnd_job_sensor, job_total));
                     engine_job = job_total - 1;
                 end else begin
+                    if (gnd_job_kind == 2'd2 && (vote_pulses == 0 || hand_overs < f_sensor_count + o_total))
+                        fail($sformatf("fused job after %0d votes and %0d of %0d hand-overs", vote_pulses,
+                                       hand_overs, f_sensor_count + o_total));
                     check_field($sformatf("job %0d kind", engine_job), gnd_job_kind, j_kind[engine_job]);
                     check_field($sformatf("job %0d sensor", engine_job), gnd_job_sensor, j_sensor[engine_job]);
                     check_field($sformatf("job %0d count", engine_job), gnd_job_count, j_count[engine_job]);
@@ -527,37 +551,70 @@ module hem_ground_tb;
             end
             if (gnd_lab_start && !lab_ready) fail("gnd_lab_start while lab_ready is low");
             if (gnd_lab_start && lab_ready) begin : take
-                int sensor;
-                sensor = lab_starts;
+                int           index;
+                int           sensor;
+                string        pass;
+                logic         skip;
+                logic         vel_valid;
+                logic [59:0]  vel;
+                logic         gvalid;
+                logic [53:0]  plane;
+                logic         run;
+                int           last_job;
+                logic [191:0] words;
+
+                index = lab_starts;
                 lab_starts = lab_starts + 1;
-                if (sensor >= f_sensor_count) begin
-                    fail("gnd_lab_start past SENSOR_COUNT");
-                    sensor = f_sensor_count - 1;
+                if (index >= f_sensor_count + o_total) begin
+                    fail("gnd_lab_start past the hand-overs of the frame");
+                    index = f_sensor_count + o_total - 1;
                 end
-                check_field($sformatf("lab sensor of hand-over %0d", sensor), gnd_lab_sensor, sensor);
-                check_field($sformatf("lab count of sensor %0d", sensor), gnd_lab_count, s_count[sensor]);
-                check_field($sformatf("lab address of sensor %0d", sensor), gnd_lab_label_addr, s_addr[sensor]);
-                check_field($sformatf("lab skip of sensor %0d", sensor), gnd_lab_skip, s_skip[sensor]);
-                check_field($sformatf("lab velocity valid of sensor %0d", sensor), gnd_lab_vel_valid,
-                            s_vel_valid[sensor]);
-                check_field($sformatf("lab velocity of sensor %0d", sensor), gnd_lab_vel, s_vel[sensor]);
-                check_field($sformatf("lab ground valid of sensor %0d", sensor), gnd_lab_ground_valid,
-                            f_ground && s_gvalid[sensor]);
-                if (f_ground && s_gvalid[sensor]) begin
-                    check_field($sformatf("lab plane of sensor %0d", sensor), gnd_lab_plane, s_plane[sensor]);
-                    check_field($sformatf("lab band of sensor %0d", sensor), gnd_lab_band, f_band);
-                    check_field($sformatf("lab window of sensor %0d", sensor), gnd_lab_window, f_window);
+                if (index < f_sensor_count) begin
+                    sensor = index;
+                    pass = "sensor";
+                    skip = s_skip[sensor];
+                    vel_valid = s_vel_valid[sensor];
+                    vel = s_vel[sensor];
+                    gvalid = s_gvalid[sensor];
+                    plane = s_plane[sensor];
+                    run = s_run[sensor];
+                    last_job = s_last_job[sensor];
+                    words = s_words[sensor];
+                end else begin
+                    sensor = r_sensor[index-f_sensor_count];
+                    pass = "relabel pass of sensor";
+                    skip = r_skip[index-f_sensor_count];
+                    vel_valid = 1'b1;
+                    vel = r_vel[index-f_sensor_count];
+                    gvalid = r_gvalid[index-f_sensor_count];
+                    plane = r_plane[index-f_sensor_count];
+                    run = r_run[index-f_sensor_count];
+                    last_job = r_last_job[sensor];
+                    words = r_words[index-f_sensor_count];
                 end
-                if (f_ground && s_run[sensor] && jobs_answered <= s_last_job[sensor])
-                    fail($sformatf("labels of sensor %0d start before its last pass job ends", sensor));
+                check_field($sformatf("lab sensor of hand-over %0d", index), gnd_lab_sensor, sensor);
+                check_field($sformatf("lab count of %s %0d", pass, sensor), gnd_lab_count, s_count[sensor]);
+                check_field($sformatf("lab address of %s %0d", pass, sensor), gnd_lab_label_addr, s_addr[sensor]);
+                check_field($sformatf("lab skip of %s %0d", pass, sensor), gnd_lab_skip, skip);
+                check_field($sformatf("lab velocity valid of %s %0d", pass, sensor), gnd_lab_vel_valid, vel_valid);
+                check_field($sformatf("lab velocity of %s %0d", pass, sensor), gnd_lab_vel, vel);
+                check_field($sformatf("lab ground valid of %s %0d", pass, sensor), gnd_lab_ground_valid,
+                            f_ground && gvalid);
+                if (f_ground && gvalid) begin
+                    check_field($sformatf("lab plane of %s %0d", pass, sensor), gnd_lab_plane, plane);
+                    check_field($sformatf("lab band of %s %0d", pass, sensor), gnd_lab_band, f_band);
+                    check_field($sformatf("lab window of %s %0d", pass, sensor), gnd_lab_window, f_window);
+                end
+                if (f_ground && run && jobs_answered <= last_job)
+                    fail($sformatf("labels of %s %0d start before its last pass job ends", pass, sensor));
 
                 // Plane read-outs written when the passes end
-                check_field($sformatf("G_HEIGHT to G_STAT of sensor %0d at its hand-over", sensor),
-                            gnd_readout[224*sensor+:128], x_readout[224*sensor+:128]);
-                check_field($sformatf("G_FLAGS bits 4:0 of sensor %0d at its hand-over", sensor),
-                            gnd_readout[224*sensor+128+:5], x_readout[224*sensor+128+:5]);
-                check_field($sformatf("G_VAR of sensor %0d at its hand-over", sensor),
-                            gnd_readout[224*sensor+160+:32], x_readout[224*sensor+160+:32]);
+                check_field($sformatf("G_HEIGHT to G_STAT of %s %0d at its hand-over", pass, sensor),
+                            gnd_readout[224*sensor+:128], words[127:0]);
+                check_field($sformatf("G_FLAGS bits 4:0 of %s %0d at its hand-over", pass, sensor),
+                            gnd_readout[224*sensor+128+:5], words[132:128]);
+                check_field($sformatf("G_VAR of %s %0d at its hand-over", pass, sensor),
+                            gnd_readout[224*sensor+160+:32], words[191:160]);
                 lab_ready <= 1'b0;
                 labeler_busy <= 1'b1;
                 labeler_wait = $urandom_range(1, labeler_latency_max);
@@ -588,7 +645,7 @@ module hem_ground_tb;
                 end
             end
             lab_done_count <= lab_done_count + int'(lab_done);
-            if (dma_wr_idle && lab_done_count == f_sensor_count) idle_after_last <= 1'b1;
+            if (dma_wr_idle && lab_done_count == f_sensor_count + o_total) idle_after_last <= 1'b1;
             if (frm_commit) begin
                 lab_done_count <= 0;
                 idle_after_last <= 1'b0;
@@ -612,7 +669,7 @@ module hem_ground_tb;
             if (gnd_rec_valid) begin
                 if (!f_ground || !f_record) fail("gnd_rec_valid without GREC_EN in a ground frame");
                 if (fused_seen == 0 || fused_cycle >= cycles) fail("gnd_rec_valid before gnd_fused_done");
-                if (!idle_after_last && !(dma_wr_idle && lab_done_count == f_sensor_count))
+                if (!idle_after_last && !(dma_wr_idle && lab_done_count == f_sensor_count + o_total))
                     fail($sformatf("gnd_rec_valid before the label writes of the frame are complete (%0d lab_done, idle %b)", lab_done_count, dma_wr_idle));
                 if (rec_seen && {gnd_rec_addr, gnd_rec_beats, gnd_rec_data}
                                 !== {rec_hold_addr, rec_hold_beats, rec_hold_data})
@@ -662,7 +719,7 @@ module hem_ground_tb;
             // One sensor held at a time
             if (f_ground && frame_live && frame_setup) begin
                 if (holding && gnd_ready) fail("gnd_ready high while the unit holds a sensor");
-                if (!holding && !holding_d && !gnd_ready && hand_overs < f_sensor_count)
+                if (!holding && !holding_d && !gnd_ready && hand_overs < f_sensor_count + o_total)
                     fail("gnd_ready low while the unit holds no sensor");
             end
             if (hyp_lab_start) holding <= 1'b1;
@@ -764,7 +821,10 @@ module hem_ground_tb;
             s_run[s] = 1'b0;
             s_gvalid[s] = 1'b0;
             s_last_job[s] = -1;
+            r_last_job[s] = -1;
         end
+        o_mask = '0;
+        o_total = 0;
         job_total = 0;
         r_beats = 0;
         r_data = '0;
@@ -773,20 +833,29 @@ module hem_ground_tb;
             if (token == "S") begin
                 void'($fscanf(fd, " %h %h", sensor, count));
                 s_count[sensor] = count;
-                void'($fscanf(fd, " %h %h %h %h %h %h %h %h", s_skip[sensor], s_vel_valid[sensor], s_vel[sensor],
-                              s_addr[sensor], s_3d[sensor], s_run[sensor], s_gvalid[sensor], s_plane[sensor]));
+                void'($fscanf(fd, " %h %h %h %h %h %h %h %h %h", s_skip[sensor], s_vel_valid[sensor], s_vel[sensor],
+                              s_addr[sensor], s_3d[sensor], s_run[sensor], s_gvalid[sensor], s_plane[sensor],
+                              s_words[sensor]));
                 for (int index = 0; index < count; index++) begin
                     void'($fscanf(fd, " %h", word));
                     s_entry[sensor][index] = word;
                 end
-            end else if (token == "J") begin
+            end else if (token == "O") begin
+                void'($fscanf(fd, " %h", o_mask));
+            end else if (token == "L") begin
+                void'($fscanf(fd, " %h %h %h %h %h %h %h", r_sensor[o_total], r_skip[o_total], r_vel[o_total],
+                              r_run[o_total], r_gvalid[o_total], r_plane[o_total], r_words[o_total]));
+                o_total = o_total + 1;
+            end else if (token == "J" || token == "K") begin
+                if (job_total >= MAX_JOBS) $fatal(1, "more than %0d jobs in frame %0d", MAX_JOBS, frame_index);
                 void'($fscanf(fd, " %h %h %h %h %h %h %h %h", j_kind[job_total], j_sensor[job_total],
                               j_count[job_total], j_enough[job_total], j_held[job_total], j_sums[job_total],
                               j_planes[job_total], j_held_all[job_total]));
                 void'($fscanf(fd, " %h %h %h %h %h %h %h %h", a_valid[job_total], a_plane[job_total],
                               a_held[job_total], a_words[job_total], a_road[job_total], a_suspect[job_total],
                               a_ref[job_total], a_rows[job_total]));
-                if (j_kind[job_total] != 2) s_last_job[j_sensor[job_total]] = job_total;
+                if (token == "K") r_last_job[j_sensor[job_total]] = job_total;
+                else if (j_kind[job_total] != 2) s_last_job[j_sensor[job_total]] = job_total;
                 job_total = job_total + 1;
             end else if (token == "X") begin
                 void'($fscanf(fd, " %h %h %h %h %d %d", x_status, x_cal_rows, x_readout, x_road, x_frames,
@@ -818,6 +887,7 @@ module hem_ground_tb;
         frm_commit = 1'b0;
         frm_setup_start = 1'b1;
         frame_live = 1'b1;
+        fus_vote_out = S'($urandom);
         reg_gnd_ctrl = f_ctrl;
         reg_gnd_window = f_window;
         reg_gnd_gate1 = f_gate1;
@@ -861,32 +931,71 @@ module hem_ground_tb;
         frm_wrap_recip = f_recip;
     endtask
 
-    // Hand over every configured sensor as the hypothesis controller does
+    // Offer one sensor or relabel pass as the hypothesis controller does
+    task automatic offer(input int sensor, input logic relabel, input logic skip, input logic vel_valid,
+                         input logic [59:0] vel, input logic run);
+        load_half(sensor);
+        hyp_lab_start = 1'b1;
+        hyp_lab_relabel = relabel;
+        hyp_lab_sensor = 3'(sensor);
+        hyp_lab_count = 13'(s_count[sensor]);
+        hyp_lab_label_addr = s_addr[sensor];
+        hyp_lab_skip = skip;
+        hyp_lab_vel_valid = vel_valid;
+        hyp_lab_vel = vel;
+        hyp_lab_3d = s_3d[sensor];
+        hand_run = run;
+        hand_overs = hand_overs + 1;
+        @(negedge clk);
+        hyp_lab_start = 1'b0;
+        hyp_lab_relabel = $urandom;
+        hyp_lab_sensor = 3'($urandom);
+        hyp_lab_count = 13'($urandom);
+        hyp_lab_label_addr = {$urandom, $urandom};
+        hyp_lab_skip = $urandom;
+        hyp_lab_vel_valid = $urandom;
+        hyp_lab_vel = {$urandom, $urandom};
+        hyp_lab_3d = $urandom;
+    endtask
+
+    // Hand over every configured sensor, then after the vote every relabel pass
     task automatic hand_over();
         for (int sensor = 0; sensor < f_sensor_count && !abort; sensor++) begin
             repeat ($urandom_range(0, 40)) @(negedge clk);
             while (!gnd_ready && !abort) @(negedge clk);
             if (abort) break;
-            load_half(sensor);
-            hyp_lab_start = 1'b1;
-            hyp_lab_sensor = 3'(sensor);
-            hyp_lab_count = 13'(s_count[sensor]);
-            hyp_lab_label_addr = s_addr[sensor];
-            hyp_lab_skip = s_skip[sensor];
-            hyp_lab_vel_valid = s_vel_valid[sensor];
-            hyp_lab_vel = s_vel[sensor];
-            hyp_lab_3d = s_3d[sensor];
-            hand_overs = sensor + 1;
-            @(negedge clk);
-            hyp_lab_start = 1'b0;
-            hyp_lab_sensor = 3'($urandom);
-            hyp_lab_count = 13'($urandom);
-            hyp_lab_label_addr = {$urandom, $urandom};
-            hyp_lab_skip = $urandom;
-            hyp_lab_vel_valid = $urandom;
-            hyp_lab_vel = {$urandom, $urandom};
-            hyp_lab_3d = $urandom;
+            offer(sensor, 1'b0, s_skip[sensor], s_vel_valid[sensor], s_vel[sensor], s_run[sensor]);
         end
+        // Relabel passes start after the relabel velocities, which follow the twist solve
+        while (vote_pulses == 0 && !abort) @(negedge clk);
+        if (o_total > 0) begin
+            for (int cycle = $urandom_range(0, 1200); cycle > 0 && !abort; cycle--) @(negedge clk);
+        end
+        for (int pass = 0; pass < o_total && !abort; pass++) begin
+            repeat ($urandom_range(0, 40)) @(negedge clk);
+            while (!gnd_ready && !abort) @(negedge clk);
+            if (abort) break;
+            offer(r_sensor[pass], 1'b1, r_skip[pass], 1'b1, r_vel[pass], r_run[pass]);
+        end
+    endtask
+
+    // Pulse the vote after the last refinement, so it comes before or after the last sensor's
+    // hand-over and its ground passes
+    task automatic vote();
+        int wait_cycles;
+        int choice;
+
+        while (!abort && hand_overs < f_sensor_count - 1) @(negedge clk);
+        choice = $urandom_range(0, 9);
+        wait_cycles = (choice < 5) ? $urandom_range(0, 40) : (choice < 8) ? $urandom_range(40, 600)
+                                                                          : $urandom_range(600, 3000);
+        for (int cycle = 0; cycle < wait_cycles && !abort; cycle++) @(negedge clk);
+        if (abort) return;
+        fus_vote_valid = 1'b1;
+        fus_vote_out = o_mask;
+        vote_pulses = vote_pulses + 1;
+        @(negedge clk);
+        fus_vote_valid = 1'b0;
     endtask
 
     // Outputs of a block in reset or just out of it
@@ -905,6 +1014,8 @@ module hem_ground_tb;
         rst_n = 1'b0;
         frame_live = 1'b0;
         hyp_lab_start = 1'b0;
+        fus_vote_valid = 1'b0;
+        fus_vote_out = '0;
         #0.5;
         check_reset_values("in reset");
         repeat (3) @(negedge clk);
@@ -924,6 +1035,7 @@ module hem_ground_tb;
         lab_dones = 0;
         scans = 0;
         hand_overs = 0;
+        vote_pulses = 0;
         fused_seen = 0;
         records_taken = 0;
         bresps = 0;
@@ -933,10 +1045,13 @@ module hem_ground_tb;
         abort = 1'b0;
         start_cycle = cycles;
         start_frame();
-        hand_over();
+        fork
+            hand_over();
+            vote();
+        join
 
         // Wait for the labels, the fused job, the record and its response
-        while (!abort && !(lab_dones == f_sensor_count
+        while (!abort && !(lab_dones == f_sensor_count + o_total
                            && (!f_ground || fused_seen > 0)
                            && (!(f_ground && f_record) || bresps > 0)))
             @(negedge clk);
@@ -951,7 +1066,8 @@ module hem_ground_tb;
         // Whole frame accounted for
         wr_err_expect = (f_ground && f_record && f_bresp_err) ? 1 : 0;
         check_field("jobs of the frame", jobs_taken, job_total);
-        check_field("hand-overs of the frame", lab_starts, f_sensor_count);
+        check_field("hand-overs of the frame", lab_starts, f_sensor_count + o_total);
+        check_field("votes of the frame", vote_pulses, 1);
         check_field("fused jobs of the frame", fused_seen, f_ground ? 1 : 0);
         check_field("records of the frame", records_taken, (f_ground && f_record) ? 1 : 0);
         check_field("GND_FRAMES increments", inc_frames, x_frames);
@@ -962,8 +1078,8 @@ module hem_ground_tb;
         if (f_ground) check_field("gnd_cal_rows at the end of the frame", gnd_cal_rows, x_cal_rows);
         if (!f_ground) check_field("scan requests outside a ground frame", scans, 0);
         frames_done = frames_done + 1;
-        $display("frame %0d: %s, %0d sensors, %0d jobs, %0d scan rows, %0d cycles, %0d passed, %0d failed so far",
-                 frame_index, f_ground ? "ground" : "no ground", f_sensor_count, jobs_taken, scans,
+        $display("frame %0d: %s, %0d sensors, %0d relabel passes, %0d jobs, %0d scan rows, %0d cycles, %0d passed, %0d failed so far",
+                 frame_index, f_ground ? "ground" : "no ground", f_sensor_count, o_total, jobs_taken, scans,
                  cycles - start_cycle, passed, failed);
     endtask
 
@@ -1010,6 +1126,12 @@ module hem_ground_tb;
         hyp_lab_vel_valid = 1'b0;
         hyp_lab_vel = '0;
         hyp_lab_3d = 1'b0;
+        hyp_lab_relabel = 1'b0;
+        hand_run = 1'b0;
+        vote_pulses = 0;
+        o_total = 0;
+        fus_vote_valid = 1'b0;
+        fus_vote_out = '0;
         reg_gnd_clear = '0;
         reg_gnd_clear_z = 1'b0;
         cal_corr = '0;
