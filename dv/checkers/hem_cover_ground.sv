@@ -12,6 +12,7 @@ module hem_cover_ground (
     input logic [5:0]  seed_valid,
     input logic        gnd_active,
     input logic        hyp_lab_start,
+    input logic        hyp_lab_relabel,
     input logic        gnd_ready,
     input logic        gnd_half_take,
     input logic        gnd_lab_start,
@@ -27,6 +28,18 @@ module hem_cover_ground (
     input logic [1:0]  cal_gjob_held,
     input logic        seq_final,
     input logic        seq_seed_stray,
+    input logic        seq_relabel,
+    input logic        seq_nominal,
+    input logic        seq_was_valid,
+    input logic        res_valid,
+    input logic        seed_commit,
+    input logic        last_done,
+    input logic        vote_seen,
+    input logic [5:0]  vote_left,
+    input logic        rec_wait,
+    input logic [3:0]  rec_labs,
+    input logic [2:0]  sensor_count,
+    input logic [3:0]  lab_total,
     input logic [1343:0] gnd_readout,
     input logic        pas_start,
     input logic [12:0] pas_count_in,
@@ -109,7 +122,7 @@ module hem_cover_ground (
   c_seed_nominal : cover property (@(posedge clk) disable iff (!rst_n) gnd_fused_done && |(run & nominal));
   c_seed_stray : cover property (@(posedge clk) disable iff (!rst_n) seq_final && seq_seed_stray);
   c_seed_dropped : cover property (@(posedge clk) disable iff (!rst_n)
-      seq_final ##1 |(seed_q & ~seed_valid));
+      seed_commit ##1 |(seed_q & ~seed_valid));
 
   // Clears of the ground state
   c_clear_sensor : cover property (@(posedge clk) disable iff (!rst_n)
@@ -130,6 +143,21 @@ module hem_cover_ground (
   c_suspect : cover property (@(posedge clk) disable iff (!rst_n) gnd_fused_done && |suspect);
   c_reference : cover property (@(posedge clk) disable iff (!rst_n) gnd_fused_done && |reference);
   c_rows : cover property (@(posedge clk) disable iff (!rst_n) gnd_fused_done && |rows);
+
+  // Relabel passes and the fused job's wait for them
+  c_relabel_fit : cover property (@(posedge clk) disable iff (!rst_n) gnd_half_take && seq_relabel);
+  c_relabel_no_fit : cover property (@(posedge clk) disable iff (!rst_n)
+      gnd_active && hyp_lab_start && hyp_lab_relabel && gnd_ready ##1 !gnd_half_take);
+  c_relabel_seeded : cover property (@(posedge clk) disable iff (!rst_n) seq_final && seq_relabel && !seq_nominal);
+  c_relabel_lost : cover property (@(posedge clk) disable iff (!rst_n)
+      seq_final && seq_relabel && seq_was_valid && !res_valid);
+  c_relabel_gained : cover property (@(posedge clk) disable iff (!rst_n)
+      seq_final && seq_relabel && !seq_was_valid && res_valid);
+  c_fused_wait_vote : cover property (@(posedge clk) disable iff (!rst_n) gnd_active && last_done && !vote_seen);
+  c_fused_wait_relabel : cover property (@(posedge clk) disable iff (!rst_n)
+      gnd_active && last_done && vote_seen && vote_left != 6'd0);
+  c_record_wait_relabel : cover property (@(posedge clk) disable iff (!rst_n)
+      rec_wait && rec_labs >= {1'b0, sensor_count} && rec_labs != lab_total);
 
   // Ground record
   c_record : cover property (@(posedge clk) disable iff (!rst_n) gnd_rec_valid && dma_gnd_rec_ready);
@@ -196,6 +224,7 @@ bind hem_ground hem_cover_ground u_hem_cover_ground (
     .seed_valid          (sta_seed_valid),
     .gnd_active          (gnd_active),
     .hyp_lab_start       (hyp_lab_start),
+    .hyp_lab_relabel     (hyp_lab_relabel),
     .gnd_ready           (gnd_ready),
     .gnd_half_take       (gnd_half_take),
     .gnd_lab_start       (gnd_lab_start),
@@ -211,6 +240,18 @@ bind hem_ground hem_cover_ground u_hem_cover_ground (
     .cal_gjob_held       (cal_gjob_held),
     .seq_final           (seq_state == 4'd8),
     .seq_seed_stray      (seq_nominal && prp_seed_valid),
+    .seq_relabel         (seq_relabel),
+    .seq_nominal         (seq_nominal),
+    .seq_was_valid       (|(frm_planes & hem_onehot(seq_sensor))),
+    .res_valid           (res_valid),
+    .seed_commit         (sta_commit),
+    .last_done           (frm_last_done),
+    .vote_seen           (vot_seen),
+    .vote_left           (vot_left),
+    .rec_wait            (u_out.rec_wait),
+    .rec_labs            (u_out.rec_labs),
+    .sensor_count        (cfg_sensor_count),
+    .lab_total           (frm_lab_total),
     .gnd_readout         (gnd_readout),
     .pas_start           (seq_pass_start),
     .pas_count_in        (seq_count),

@@ -8,12 +8,18 @@ module hem_ground_chk (
     input logic         hyp_lab_skip,
     input logic         hyp_lab_vel_valid,
     input logic         hyp_lab_3d,
+    input logic         hyp_lab_relabel,
+    input logic [2:0]   hyp_lab_sensor,
+    input logic         fus_vote_valid,
+    input logic [5:0]   fus_vote_out,
+    input logic [2:0]   sensor_count,
     input logic         gnd_ready,
     input logic         gnd_half_take,
     input logic         gnd_active,
     input logic         gnd_lab_start,
     input logic [2:0]   gnd_lab_sensor,
     input logic         lab_ready,
+    input logic         lab_done,
     input logic         gnd_job_valid,
     input logic [1:0]   gnd_job_kind,
     input logic [2:0]   gnd_job_sensor,
@@ -37,7 +43,9 @@ module hem_ground_chk (
     input logic         pas_busy,
     input logic         pas_done,
     input logic [12:0]  pas_count,
-    input logic [479:0] pas_sums
+    input logic [479:0] pas_sums,
+    input logic [5:0]   seed_valid,
+    input logic [323:0] seed_plane
 );
 
     localparam logic [1:0] PASS1 = 2'd0;
@@ -55,6 +63,14 @@ module hem_ground_chk (
     logic [1:0] passes;
     logic       half_due;
     logic       fused_open;
+    logic       vote_seen;
+    logic [5:0] vote_mask;
+    logic [5:0] relabel_given;
+    logic [3:0] sensors_given;
+    logic [3:0] starts;
+    logic [3:0] dones;
+    logic       work_open;
+    logic       fused_offer;
 
     assign job_fire = gnd_job_valid && cal_gjob_ready;
 
@@ -70,7 +86,37 @@ module hem_ground_chk (
             passes      <= '0;
             half_due    <= 1'b0;
             fused_open  <= 1'b0;
+            vote_seen     <= 1'b0;
+            vote_mask     <= '0;
+            relabel_given <= '0;
+            sensors_given <= '0;
+            starts        <= '0;
+            dones         <= '0;
         end else begin
+            if (frm_setup_start) begin
+                vote_seen     <= 1'b0;
+                vote_mask     <= '0;
+                relabel_given <= '0;
+                sensors_given <= '0;
+                starts        <= '0;
+                dones         <= '0;
+            end else begin
+                if (fus_vote_valid) begin
+                    vote_seen <= 1'b1;
+                    vote_mask <= fus_vote_out;
+                end
+                if (hyp_lab_start && hyp_lab_relabel) begin
+                    relabel_given[hyp_lab_sensor] <= 1'b1;
+                end else if (hyp_lab_start) begin
+                    sensors_given <= sensors_given + 1'b1;
+                end
+                if (gnd_lab_start) begin
+                    starts <= starts + 1'b1;
+                end
+                if (lab_done) begin
+                    dones <= dones + 1'b1;
+                end
+            end
             half_due <= gnd_active && hyp_lab_start && gnd_ready && !hyp_lab_skip && hyp_lab_3d
                         && hyp_lab_vel_valid;
             if (job_fire) begin
@@ -106,6 +152,9 @@ module hem_ground_chk (
             end
         end
     end
+
+    assign work_open   = sensor_open && !(pass1_done && (!pass1_plane || pass2_done));
+    assign fused_offer = gnd_job_valid && gnd_job_kind == FUSED;
 
     // One pass at a time, never beside a job
     a_one_pass: assert property (@(posedge clk) disable iff (!rst_n)
@@ -214,6 +263,31 @@ module hem_ground_chk (
         half_due |-> gnd_half_take)
         else $error("hem_ground_chk: half of a ground fit not taken");
 
+    // Relabel passes come after the configured sensors and the vote, once for each sensor of the
+    // vote, in ascending order
+    a_relabel_order: assert property (@(posedge clk) disable iff (!rst_n)
+        (hyp_lab_start && hyp_lab_relabel) |-> (vote_seen && vote_mask[hyp_lab_sensor]
+            && (relabel_given >> hyp_lab_sensor) == 6'd0 && sensors_given == {1'b0, sensor_count}))
+        else $error("hem_ground_chk: relabel pass of sensor %0d out of order", $sampled(hyp_lab_sensor));
+
+    // The fused job follows the last sensor, the vote and every relabel pass's ground passes
+    a_fused_after_relabel: assert property (@(posedge clk) disable iff (!rst_n)
+        fused_offer |-> (vote_seen && relabel_given == vote_mask && sensors_given == {1'b0, sensor_count}
+            && !work_open))
+        else $error("hem_ground_chk: fused job before the vote or a relabel pass");
+
+    // Seeds change only at the START's clears and where the fused job starts
+    a_seed_update: assert property (@(posedge clk) disable iff (!rst_n)
+        !$stable({seed_valid, seed_plane}) |-> ($rose(fused_offer) || $past(frm_setup_start)
+            || $past(frm_setup_start, 2)))
+        else $error("hem_ground_chk: seed changed outside the fused job start and the clears");
+
+    // The record waits for the labels of every sensor and relabel pass
+    a_rec_after_labels: assert property (@(posedge clk) disable iff (!rst_n)
+        $rose(gnd_rec_valid) |-> (starts == dones
+            && {1'b0, starts} == {2'b00, sensor_count} + 5'($countones(vote_mask))))
+        else $error("hem_ground_chk: record offered after %0d of the frame's label passes", $sampled(dones));
+
     // The controller starts a sensor only while the unit is ready
     a_start_ready: assert property (@(posedge clk) disable iff (!rst_n)
         hyp_lab_start |-> gnd_ready)
@@ -265,12 +339,18 @@ bind hem_ground hem_ground_chk u_hem_ground_chk (
     .hyp_lab_skip     (hyp_lab_skip),
     .hyp_lab_vel_valid(hyp_lab_vel_valid),
     .hyp_lab_3d       (hyp_lab_3d),
+    .hyp_lab_relabel  (hyp_lab_relabel),
+    .hyp_lab_sensor   (hyp_lab_sensor),
+    .fus_vote_valid   (fus_vote_valid),
+    .fus_vote_out     (fus_vote_out),
+    .sensor_count     (cfg_sensor_count),
     .gnd_ready        (gnd_ready),
     .gnd_half_take    (gnd_half_take),
     .gnd_active       (gnd_active),
     .gnd_lab_start    (gnd_lab_start),
     .gnd_lab_sensor   (gnd_lab_sensor),
     .lab_ready        (lab_ready),
+    .lab_done         (lab_done),
     .gnd_job_valid    (gnd_job_valid),
     .gnd_job_kind     (gnd_job_kind),
     .gnd_job_sensor   (gnd_job_sensor),
@@ -294,5 +374,7 @@ bind hem_ground hem_ground_chk u_hem_ground_chk (
     .pas_busy         (u_pass.pas_busy),
     .pas_done         (pas_done),
     .pas_count        (pas_count),
-    .pas_sums         (pas_sums)
+    .pas_sums         (pas_sums),
+    .seed_valid       (sta_seed_valid),
+    .seed_plane       (sta_seed_plane)
 );
