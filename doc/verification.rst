@@ -1065,6 +1065,15 @@ Ground plane checker
   fused job may be offered in the same cycle,
 * ``gnd_half_take`` pulses for a sensor with a ground fit in a ground frame,
   the cycle after its hand-over, and for no other sensor,
+* a relabel pass (``hyp_lab_relabel``) is handed over only after every
+  configured sensor and ``fus_vote_valid``, for a sensor of ``fus_vote_out``,
+  in ascending order,
+* the fused job is offered only after the last configured sensor, the vote and
+  every relabel pass, with no pass or pass job of a sensor still to come,
+* the seeds change only in the two cycles of the START's clears and in the
+  cycle in which the fused job is first offered,
+* the ground record is offered only after the ``lab_done`` of every
+  configured sensor and every relabel pass of the frame,
 * no pass or job runs at ``frm_setup_start``.
 
 The cover module ``hem_cover_ground`` (``dv/checkers/hem_cover_ground.sv``)
@@ -1073,11 +1082,16 @@ fit, pass jobs with and without a plane and with held slopes, the seed used,
 replaced by the nominal plane, refused as stray and removed after
 ``SEED_HOLD`` misses, the three clears, the frame gate passed and failed, a
 road plane that is not valid or holds a slope, suspects, references and
-ground rows, and the record with a hold-off and an error response. The lane
-points (``hem_cover_ground_lane``) cover a candidate, each reason to refuse
-one, the Huber weight below 1 and at its last index, and the gate floor. The
-lane points, the stray seed, the seed removal and the clear by a change of the
-correction use read signals inside the unit, because no port shows them.
+ground rows, and the record with a hold-off and an error response. For the
+relabel passes it names a pass with and without a ground fit, a pass 1 against
+the seed of the frame start, a final plane lost and one gained against the
+first pass, the fused job waiting for the vote and for the relabel passes, and
+the record waiting for their labels. The lane points
+(``hem_cover_ground_lane``) cover a candidate, each reason to refuse one, the
+Huber weight below 1 and at its last index, and the gate floor. The lane
+points, the stray seed, the seed removal, the clear by a change of the
+correction use and the relabel points other than the half take read signals
+inside the unit, because no port shows them.
 Both files enter ``dv/checkers/checkers.f`` when the top level instantiates
 ``hem_ground``. The points are listed in ``dv/coverage/cover_points.txt`` for
 the ground unit tests (``dv/tests/lists/ground_unit.list``), whose file list
@@ -1623,6 +1637,12 @@ scrambling its result fields while the job runs. A labeler model takes each
 hand-over and answers ``lab_done`` after a random latency, and a DMA model
 drives ``dma_wr_idle`` after the label writes, takes the ground record with
 random back-pressure and answers with the frame's chosen write response.
+The driver pulses ``fus_vote_valid`` with O in every frame, at a random time
+from the hand-over of sensor ``SENSOR_COUNT`` - 2 to 3,000 cycles later, so
+the vote comes before or after the last sensor's ground passes, and keeps
+``fus_vote_out`` random before the pulse. After the vote and a random wait of
+up to 1,200 cycles it hands over each relabel pass with ``hyp_lab_relabel`` set, the sensor's count
+and label address, and the relabel velocity.
 
 ``dv/unit/ground/ground_prep.py`` draws a six-radar car with mount heights,
 pitch and roll errors and a body attitude, and for each sensor a list of road
@@ -1643,6 +1663,19 @@ cycles and 80 % back-pressure) and ``full`` (lists of 4,081 to 4,096 entries
 at full weight from 60 to 64 m with gates that pass every entry, so n reaches
 4,096 and the largest sum about 2\ :sup:`45`).
 
+With ``+relabel=1`` the prep also draws the set O that the vote leaves out. In four frames of five it holds one to five of
+the sensors that are not missing and have a labeling velocity, and it is empty
+otherwise. Each sensor of O gets a relabel velocity near the true one, scaled
+down from it, or random, and a read error in its relabel load in 15 % of the
+passes. In 30 % of them the sensor's first labeling velocity is scaled down
+instead, as for a radar that a vehicle alongside fills, and the relabel
+velocity is near the true one. The prep fits each relabel pass with a ground
+fit against the seed of the frame start, lets it replace the sensor's results,
+and then updates every seed and miss count once from the final planes. Without
+the option O is empty. The option draws from a stream of its own, so the other
+draws of a scene are the same with it, apart from the first labeling
+velocities that it scales down.
+
 The testbench compares, for every job at its handshake, the kind, the sensor,
 n, the enough flag, the held mask and each of the ten sums, and for the fused
 job the plane set and the held slopes of each plane in it. It checks the job
@@ -1651,7 +1684,9 @@ that the labels of a sensor start only after its last pass job. It compares
 each hand-over's fields, the ground valid bit, and for a valid plane the plane,
 the band and the window, and checks them stable to ``lab_done``. At each
 hand-over it also compares the sensor's ``G_HEIGHT`` to ``G_VAR`` and
-``G_FLAGS`` bits 4:0, which are written when the passes end. It checks
+``G_FLAGS`` bits 4:0, which are written when the passes end. A relabel
+pass is compared in the same way, with the read-outs of its own passes, or of
+the first pass when it has no ground fit. It checks
 ``gnd_half_take`` in every cycle, that ``gnd_ready`` is low exactly while the
 unit holds a sensor, that no scan request comes while no half is GROUND, and
 ``gnd_active`` and ``gnd_rec_en`` in every cycle. At ``gnd_fused_done`` and at
@@ -1660,13 +1695,15 @@ the end of each frame it compares every read-out word, the road words,
 increments of ``GND_FRAMES``, ``GND_GATED`` and ``GND_WR_ERR``. It compares the
 address, the beat count and every beat of the ground record at its handshake,
 and checks that the record waits for ``gnd_fused_done`` and for
-``dma_wr_idle`` after the last ``lab_done``. In the cycle after each
+``dma_wr_idle`` after the last ``lab_done``, that of the last relabel pass
+included. It checks that the fused job is taken only after the vote and every
+hand-over of the frame. In the cycle after each
 ``frm_commit`` it checks the cleared read-outs with the height errors and
 means kept. Outside a ground frame it checks in every cycle that the hand-over
 passes through unregistered, with no job, scan, half take, fused job or
 record, and the next ground frames show that the seeds were kept. In and just
 after a reset every output is checked at zero. The tests carry
-``hem_ground_chk`` and ``hem_cover_ground``. In a coverage run of the ten
+``hem_ground_chk`` and ``hem_cover_ground``. In a coverage run of the 18
 tests of ``ground_unit.list`` (``dv/run_tests.py --sim verilator --coverage``)
 every point of ``hem_cover_ground`` is hit. ``GND_STATUS.BUSY`` is checked
 only once a pass of the frame has scanned, because the interface gives it from
