@@ -303,13 +303,13 @@ module hem_ground (
     reg [S*GND_PLANE_W-1:0] frm_plane;
     reg [S*GND_EH_W-1:0] frm_eh;
     reg frm_last_done;
-    reg [HEM_SENSOR_W-1:0] frm_relabels;
     reg [LABS_W-1:0] frm_lab_total;
     reg fz_issued;
     reg [1:0] fz_state;
 
     // Vote of fusion and the relabel passes still to run
     reg vot_seen;
+    reg [S-1:0] vot_out;
     reg [S-1:0] vot_left;
 
     // Labeler hand-over of a ground frame
@@ -528,8 +528,8 @@ module hem_ground (
             frm_held         <= {(S * GND_HELD_W) {1'b0}};
             frm_eh           <= {(S * GND_EH_W) {1'b0}};
             frm_last_done    <= 1'b0;
-            frm_relabels     <= {HEM_SENSOR_W{1'b0}};
             vot_seen         <= 1'b0;
+            vot_out          <= {S{1'b0}};
             vot_left         <= {S{1'b0}};
             lab_ground_valid <= 1'b0;
             lab_plane        <= {GND_PLANE_W{1'b0}};
@@ -542,12 +542,13 @@ module hem_ground (
                 frm_held      <= {(S * GND_HELD_W) {1'b0}};
                 frm_eh        <= {(S * GND_EH_W) {1'b0}};
                 frm_last_done <= 1'b0;
-                frm_relabels  <= {HEM_SENSOR_W{1'b0}};
                 vot_seen      <= 1'b0;
+                vot_out       <= {S{1'b0}};
                 vot_left      <= {S{1'b0}};
             end
             if (fus_vote_valid) begin
                 vot_seen <= 1'b1;
+                vot_out  <= fus_vote_out;
                 vot_left <= fus_vote_out;
             end
             case (seq_state)
@@ -563,18 +564,10 @@ module hem_ground (
                         res_n1      <= {GND_N_W{1'b0}};
                         res_n2      <= {GND_N_W{1'b0}};
                         seq_prep    <= 2'd0;
-                        if (hyp_lab_relabel) begin
-                            frm_relabels <= frm_relabels + 1'b1;
-                        end
                         if (seq_run_now) begin
                             seq_state <= ST_PREP;
                         end else begin
                             seq_state <= ST_LAB;
-                            if (hyp_lab_relabel) begin
-                                vot_left <= vot_left & ~hem_onehot(hyp_lab_sensor);
-                            end else if (hyp_lab_sensor == cfg_sensor_count - 1'b1) begin
-                                frm_last_done <= 1'b1;
-                            end
                         end
                     end
                 end
@@ -637,14 +630,15 @@ module hem_ground (
                                                                       : {GND_EH_W{1'b0}};
                         end
                     end
+                    seq_state <= ST_LAB;
+                end
+                ST_LAB: begin
+                    // Mark the sensor or relabel pass handled for the fused job
                     if (seq_relabel) begin
                         vot_left <= vot_left & ~hem_onehot(seq_sensor);
                     end else if (seq_last) begin
                         frm_last_done <= 1'b1;
                     end
-                    seq_state <= ST_LAB;
-                end
-                ST_LAB: begin
                     if (lab_ready) begin
                         lab_plane        <= (seq_run && res_valid) ? res_plane : {GND_PLANE_W{1'b0}};
                         lab_ground_valid <= seq_run && res_valid;
@@ -714,8 +708,7 @@ module hem_ground (
         if (!rst_n) begin
             frm_lab_total <= {LABS_W{1'b0}};
         end else begin
-            frm_lab_total <= {{(LABS_W - HEM_SENSOR_W) {1'b0}}, cfg_sensor_count}
-                           + {{(LABS_W - HEM_SENSOR_W) {1'b0}}, frm_relabels};
+            frm_lab_total <= {{(LABS_W - HEM_SENSOR_W) {1'b0}}, cfg_sensor_count} + hem_count(vot_out);
         end
     end
 
@@ -867,6 +860,18 @@ module hem_ground (
             hem_onehot = {S{1'b0}};
             for (bit_index = 0; bit_index < S; bit_index = bit_index + 1) begin
                 hem_onehot[bit_index] = (sensor == bit_index[HEM_SENSOR_W-1:0]);
+            end
+        end
+    endfunction
+
+    // Number of sensors in a mask
+    function [LABS_W-1:0] hem_count;
+        input [S-1:0] mask;
+        integer bit_index;
+        begin
+            hem_count = {LABS_W{1'b0}};
+            for (bit_index = 0; bit_index < S; bit_index = bit_index + 1) begin
+                hem_count = hem_count + {{(LABS_W - 1) {1'b0}}, mask[bit_index]};
             end
         end
     endfunction
