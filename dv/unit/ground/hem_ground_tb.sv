@@ -517,7 +517,7 @@ module hem_ground_tb;
                     cal_gjob_ref <= a_ref[engine_job];
                     cal_gjob_rows <= a_rows[engine_job];
                     jobs_answered = jobs_answered + 1;
-                    engine_rest <= $urandom_range(0, 3);
+                    engine_rest <= $urandom_range(0, 8);
                 end
             end else if (!cal_gjob_ready) begin
                 if (engine_rest == 0) cal_gjob_ready <= 1'b1;
