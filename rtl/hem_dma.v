@@ -40,6 +40,8 @@ module hem_dma (
     reg_desc_addr,
     reg_sensor_count,
     sto_load_ready,
+    fus_vote_valid,
+    fus_vote_out,
     lab_wr_start,
     lab_wr_sensor,
     lab_wr_addr,
@@ -56,6 +58,7 @@ module hem_dma (
     dma_load_count,
     dma_load_fail,
     dma_load_label_addr,
+    dma_load_relabel,
     dma_rec_valid,
     dma_rec_data,
     dma_load_end,
@@ -161,6 +164,10 @@ module hem_dma (
     input wire [HEM_SENSOR_W-1:0] reg_sensor_count;
     input wire sto_load_ready;
 
+    // Prior vote of fusion
+    input wire fus_vote_valid;
+    input wire [HEM_SENSORS-1:0] fus_vote_out;
+
     // Labeler
     input wire lab_wr_start;
     input wire [HEM_SENSOR_W-1:0] lab_wr_sensor;
@@ -182,6 +189,7 @@ module hem_dma (
     output wire [HEM_COUNT_W-1:0] dma_load_count;
     output wire [FAIL_W-1:0] dma_load_fail;
     output wire [HEM_AXI_ADDR_W-1:0] dma_load_label_addr;
+    output wire dma_load_relabel;
     output wire dma_rec_valid;
     output wire [HEM_AXI_DATA_W-1:0] dma_rec_data;
     output wire dma_load_end;
@@ -246,6 +254,8 @@ module hem_dma (
         .reg_desc_addr      (reg_desc_addr),
         .reg_sensor_count   (reg_sensor_count),
         .sto_load_ready     (sto_load_ready),
+        .fus_vote_valid     (fus_vote_valid),
+        .fus_vote_out       (fus_vote_out),
         .dma_desc_ar_done   (dma_desc_ar_done),
         .dma_desc_done      (dma_desc_done),
         .dma_load_start     (dma_load_start),
@@ -253,6 +263,7 @@ module hem_dma (
         .dma_load_count     (dma_load_count),
         .dma_load_fail      (dma_load_fail),
         .dma_load_label_addr(dma_load_label_addr),
+        .dma_load_relabel   (dma_load_relabel),
         .dma_rec_valid      (dma_rec_valid),
         .dma_rec_data       (dma_rec_data),
         .dma_load_end       (dma_load_end),

@@ -22,6 +22,8 @@ module hem_dma_rd (
     reg_desc_addr,
     reg_sensor_count,
     sto_load_ready,
+    fus_vote_valid,
+    fus_vote_out,
     dma_desc_ar_done,
     dma_desc_done,
     dma_load_start,
@@ -29,6 +31,7 @@ module hem_dma_rd (
     dma_load_count,
     dma_load_fail,
     dma_load_label_addr,
+    dma_load_relabel,
     dma_rec_valid,
     dma_rec_data,
     dma_load_end,
@@ -52,6 +55,7 @@ module hem_dma_rd (
     localparam [2:0] RD_SKIP = 3'd3;
     localparam [2:0] RD_LIST = 3'd4;
     localparam [2:0] RD_END = 3'd5;
+    localparam [2:0] RD_VOTE = 3'd6;
 
     // Port widths
     localparam integer AXI_LEN_W = 8;
@@ -99,6 +103,10 @@ module hem_dma_rd (
     input wire [HEM_SENSOR_W-1:0] reg_sensor_count;
     input wire sto_load_ready;
 
+    // Prior vote of fusion
+    input wire fus_vote_valid;
+    input wire [HEM_SENSORS-1:0] fus_vote_out;
+
     // Sensor loads
     output wire dma_desc_ar_done;
     output reg dma_desc_done;
@@ -107,6 +115,7 @@ module hem_dma_rd (
     output reg [HEM_COUNT_W-1:0] dma_load_count;
     output reg [FAIL_W-1:0] dma_load_fail;
     output reg [HEM_AXI_ADDR_W-1:0] dma_load_label_addr;
+    output reg dma_load_relabel;
     output reg dma_rec_valid;
     output reg [HEM_AXI_DATA_W-1:0] dma_rec_data;
     output reg dma_load_end;
@@ -121,6 +130,14 @@ module hem_dma_rd (
     reg  [HEM_SENSOR_W-1:0] rd_desc_beat;
     reg                     rd_desc_err;
     wire                    rd_last_sensor;
+
+    // Relabel passes
+    reg                     rd_vote_seen;
+    reg  [ HEM_SENSORS-1:0] rd_vote_left;
+    reg                     rd_relabel;
+    reg  [ HEM_SENSORS-1:0] rd_configured;
+    wire [ HEM_SENSORS-1:0] rd_vote_first;
+    reg  [HEM_SENSOR_W-1:0] rd_vote_sensor;
 
     // Descriptor table
     reg  [ BEAT_ADDR_W-1:0] rd_list_addr       [0:HEM_SENSORS-1];
@@ -179,6 +196,38 @@ module hem_dma_rd (
     assign rd_sel_count = (rd_desc_err || rd_sel_bad) ? {HEM_COUNT_W{1'b0}} : rd_cur_count;
     assign rd_sel_reads = (rd_sel_count != {HEM_COUNT_W{1'b0}});
     assign rd_last_sensor = ({1'b0, rd_sensor} + 4'd1 >= {1'b0, reg_sensor_count});
+
+    // Mask the configured sensors and find the lowest one of the vote set still to relabel
+    integer vote_sensor;
+
+    always @(*) begin
+        rd_configured  = {HEM_SENSORS{1'b0}};
+        rd_vote_sensor = {HEM_SENSOR_W{1'b0}};
+        for (vote_sensor = HEM_SENSORS - 1; vote_sensor >= 0; vote_sensor = vote_sensor - 1) begin
+            rd_configured[vote_sensor] = (vote_sensor[HEM_SENSOR_W-1:0] < reg_sensor_count);
+            if (rd_vote_left[vote_sensor]) begin
+                rd_vote_sensor = vote_sensor[HEM_SENSOR_W-1:0];
+            end
+        end
+    end
+
+    assign rd_vote_first = rd_vote_left & (~rd_vote_left + 1'b1);
+
+    // Keep the vote set of the frame until its relabel loads are started
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            rd_vote_seen <= 1'b0;
+            rd_vote_left <= {HEM_SENSORS{1'b0}};
+        end else if (rd_state == RD_IDLE && frm_desc_start) begin
+            rd_vote_seen <= 1'b0;
+            rd_vote_left <= {HEM_SENSORS{1'b0}};
+        end else if (fus_vote_valid) begin
+            rd_vote_seen <= 1'b1;
+            rd_vote_left <= fus_vote_out & rd_configured;
+        end else if (rd_state == RD_VOTE && rd_vote_seen) begin
+            rd_vote_left <= rd_vote_left & ~rd_vote_first;
+        end
+    end
 
     // Split the list into bursts
     assign rd_split_load = (rd_state == RD_WAIT) && sto_load_ready && rd_sel_reads;
@@ -317,6 +366,8 @@ module hem_dma_rd (
             dma_load_count      <= {HEM_COUNT_W{1'b0}};
             dma_load_fail       <= FAIL_NONE;
             dma_load_label_addr <= {HEM_AXI_ADDR_W{1'b0}};
+            dma_load_relabel    <= 1'b0;
+            rd_relabel          <= 1'b0;
             dma_load_end        <= 1'b0;
             dma_load_rd_err     <= 1'b0;
             dma_err_desc_inc    <= 1'b0;
@@ -338,6 +389,7 @@ module hem_dma_rd (
                         rd_desc_beat       <= {HEM_SENSOR_W{1'b0}};
                         rd_desc_err        <= 1'b0;
                         rd_sensor          <= {HEM_SENSOR_W{1'b0}};
+                        rd_relabel         <= 1'b0;
                     end
                 end
 
@@ -358,14 +410,16 @@ module hem_dma_rd (
                         dma_load_sensor     <= rd_sensor;
                         dma_load_count      <= rd_sel_count;
                         dma_load_label_addr <= {rd_cur_label_addr, 4'd0};
+                        dma_load_relabel    <= rd_relabel;
                         dma_load_rd_err     <= 1'b0;
                         rd_list_left        <= rd_sel_count;
                         rd_list_err         <= 1'b0;
                         if (rd_desc_err) begin
                             dma_load_fail <= FAIL_READ;
                         end else if (rd_sel_bad) begin
+                            // A failed descriptor is counted at its first load only
                             dma_load_fail    <= FAIL_DESCRIPTOR;
-                            dma_err_desc_inc <= 1'b1;
+                            dma_err_desc_inc <= !rd_relabel;
                         end else begin
                             dma_load_fail <= FAIL_NONE;
                         end
@@ -392,8 +446,22 @@ module hem_dma_rd (
                 end
 
                 RD_END: begin
-                    rd_sensor <= rd_sensor + 1'b1;
-                    rd_state  <= rd_last_sensor ? RD_IDLE : RD_WAIT;
+                    if (!rd_relabel) begin
+                        rd_sensor <= rd_sensor + 1'b1;
+                    end
+                    rd_state <= (rd_relabel || rd_last_sensor) ? RD_VOTE : RD_WAIT;
+                end
+
+                RD_VOTE: begin
+                    if (rd_vote_seen) begin
+                        if (rd_vote_left == {HEM_SENSORS{1'b0}}) begin
+                            rd_state <= RD_IDLE;
+                        end else begin
+                            rd_sensor  <= rd_vote_sensor;
+                            rd_relabel <= 1'b1;
+                            rd_state   <= RD_WAIT;
+                        end
+                    end
                 end
 
                 default: begin

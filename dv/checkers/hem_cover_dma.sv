@@ -14,6 +14,7 @@ module hem_cover_dma (
     input logic       dma_load_start,
     input logic       dma_load_end,
     input logic       dma_load_rd_err,
+    input logic       dma_load_relabel,
     input logic       dma_bresp_err,
     input logic       dma_bresp_ego
 );
@@ -73,6 +74,12 @@ module hem_cover_dma (
       burst_end && !m_axi_rresp[1] && list_phase && list_error);
   c_list_end_read_error : cover property (@(posedge clk) disable iff (!rst_n) dma_load_end && dma_load_rd_err);
 
+  // Second reads after the vote
+  c_relabel_load : cover property (@(posedge clk) disable iff (!rst_n)
+      dma_load_end && dma_load_relabel && !dma_load_rd_err);
+  c_relabel_read_error : cover property (@(posedge clk) disable iff (!rst_n)
+      dma_load_end && dma_load_relabel && dma_load_rd_err);
+
   // Write errors
   c_bresp_label : cover property (@(posedge clk) disable iff (!rst_n) dma_bresp_err && !dma_bresp_ego);
   c_bresp_ego : cover property (@(posedge clk) disable iff (!rst_n) dma_bresp_err && dma_bresp_ego);
@@ -96,6 +103,7 @@ bind hem_dma hem_cover_dma u_hem_cover_dma (
     .dma_load_start (dma_load_start),
     .dma_load_end   (dma_load_end),
     .dma_load_rd_err(dma_load_rd_err),
+    .dma_load_relabel(dma_load_relabel),
     .dma_bresp_err  (dma_bresp_err),
     .dma_bresp_ego  (dma_bresp_ego)
 );

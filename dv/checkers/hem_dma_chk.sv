@@ -32,7 +32,10 @@ module hem_dma_chk (
     input logic         m_axi_bvalid,
     input logic         m_axi_bready,
     input logic         frm_desc_start,
+    input logic [  2:0] reg_sensor_count,
     input logic         sto_load_ready,
+    input logic         fus_vote_valid,
+    input logic [  5:0] fus_vote_out,
     input logic         lab_wr_start,
     input logic         lab_beat_valid,
     input logic [127:0] lab_beat_data,
@@ -40,8 +43,11 @@ module hem_dma_chk (
     input logic         dma_desc_ar_done,
     input logic         dma_desc_done,
     input logic         dma_load_start,
+    input logic [  2:0] dma_load_sensor,
     input logic [ 12:0] dma_load_count,
     input logic [  1:0] dma_load_fail,
+    input logic [ 39:0] dma_load_label_addr,
+    input logic         dma_load_relabel,
     input logic         dma_rec_valid,
     input logic         dma_load_end,
     input logic         dma_lbl_ready,
@@ -56,6 +62,7 @@ module hem_dma_chk (
     localparam int MAX_OUTST = 16;
     localparam int MAX_LEN = 15;
     localparam int PAGE_BYTES = 4096;
+    localparam int SENSORS = 6;
 
     // Shadow state
     int          read_outst;
@@ -77,6 +84,18 @@ module hem_dma_chk (
     int          aw_head_len;
     logic        w_len_known;
     int          w_len;
+
+    // Loads of the frame, first reads and relabel passes
+    logic        frame_open;
+    int          frame_sensors;
+    int          first_loads;
+    logic        vote_seen;
+    logic [ 5:0] vote_left;
+    logic [ 5:0] configured;
+    logic [ 5:0] below_load;
+    logic [12:0] first_count [SENSORS];
+    logic [ 1:0] first_fail  [SENSORS];
+    logic [39:0] first_label [SENSORS];
 
     assign ar_new = m_axi_arvalid && !ar_pending;
     assign aw_new = m_axi_awvalid && !aw_pending;
@@ -145,6 +164,41 @@ module hem_dma_chk (
                 if (dma_rec_valid) begin
                     records_seen <= records_seen + 1;
                 end
+            end
+        end
+    end
+
+    assign configured = 6'((7'd1 << reg_sensor_count) - 7'd1);
+    assign below_load = 6'((7'd1 << dma_load_sensor) - 7'd1);
+
+    // Follow the loads of a frame and the vote set
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            frame_open  <= 1'b0;
+            frame_sensors <= 0;
+            first_loads <= 0;
+            vote_seen   <= 1'b0;
+            vote_left   <= '0;
+        end else begin
+            if (frm_desc_start) begin
+                frame_open  <= 1'b1;
+                frame_sensors <= int'(reg_sensor_count);
+                first_loads <= 0;
+                vote_seen   <= 1'b0;
+                vote_left   <= '0;
+            end else begin
+                if (fus_vote_valid) begin
+                    vote_seen <= 1'b1;
+                    vote_left <= fus_vote_out & configured;
+                end
+                if (dma_load_start && !dma_load_relabel) first_loads <= first_loads + 1;
+                if (dma_load_start && dma_load_relabel && dma_load_sensor < 3'd6)
+                    vote_left[dma_load_sensor] <= 1'b0;
+            end
+            if (dma_load_start && !dma_load_relabel && dma_load_sensor < 3'd6) begin
+                first_count[dma_load_sensor] <= dma_load_count;
+                first_fail[dma_load_sensor]  <= dma_load_fail;
+                first_label[dma_load_sensor] <= dma_load_label_addr;
             end
         end
     end
@@ -313,8 +367,48 @@ module hem_dma_chk (
 
     a_desc_inc_at_start :
     assert property (@(posedge clk) disable iff (!rst_n)
-        dma_err_desc_inc |-> dma_load_start && dma_load_fail == 2'd1)
-    else $error("hem_dma_chk: descriptor error counted without a failed load");
+        dma_err_desc_inc |-> dma_load_start && dma_load_fail == 2'd1 && !dma_load_relabel)
+    else $error("hem_dma_chk: descriptor error counted without a failed first load");
+
+    // First reads in sensor order, then one relabel load per sensor of the vote set, ascending
+    a_first_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dma_load_start && !dma_load_relabel |->
+            frame_open && int'(dma_load_sensor) == first_loads && first_loads < int'(reg_sensor_count))
+    else $error("hem_dma_chk: first load of sensor %0d after %0d loads", dma_load_sensor, first_loads);
+
+    a_relabel_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dma_load_start && dma_load_relabel |->
+            first_loads == int'(reg_sensor_count) && vote_seen && !fus_vote_valid && dma_load_sensor < 3'd6
+            && vote_left[dma_load_sensor] && (vote_left & below_load) == 6'd0)
+    else $error("hem_dma_chk: relabel load of sensor %0d outside the vote set %b or its order", dma_load_sensor,
+                vote_left);
+
+    a_relabel_same :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dma_load_start && dma_load_relabel && dma_load_sensor < 3'd6 |->
+            dma_load_count == first_count[dma_load_sensor] && dma_load_fail == first_fail[dma_load_sensor]
+            && dma_load_label_addr == first_label[dma_load_sensor])
+    else $error("hem_dma_chk: relabel load of sensor %0d differs from its first load", dma_load_sensor);
+
+    a_relabel_held :
+    assert property (@(posedge clk) disable iff (!rst_n) !dma_load_start |=> dma_load_start || $stable(
+        dma_load_relabel
+    ))
+    else $error("hem_dma_chk: relabel flag changed away from a load start");
+
+    // Neighbours: one vote per frame, within the configured sensors, and every load done at the next frame
+    a_vote_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fus_vote_valid |-> frame_open && !vote_seen && !frm_desc_start && (fus_vote_out & ~configured) == 6'd0)
+    else $error("hem_dma_chk: vote repeated, outside a frame or naming sensor set %b", fus_vote_out);
+
+    a_frame_complete :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        frm_desc_start && frame_open |->
+            vote_seen && vote_left == 6'd0 && first_loads == frame_sensors && !loading)
+    else $error("hem_dma_chk: next frame before every load of the last one");
 
     a_bresp_inc :
     assert property (@(posedge clk) disable iff (!rst_n) dma_err_bresp_inc == dma_bresp_err)
@@ -378,7 +472,10 @@ bind hem_dma hem_dma_chk u_hem_dma_chk (
     .m_axi_bvalid     (m_axi_bvalid),
     .m_axi_bready     (m_axi_bready),
     .frm_desc_start   (frm_desc_start),
+    .reg_sensor_count (reg_sensor_count),
     .sto_load_ready   (sto_load_ready),
+    .fus_vote_valid   (fus_vote_valid),
+    .fus_vote_out     (fus_vote_out),
     .lab_wr_start     (lab_wr_start),
     .lab_beat_valid   (lab_beat_valid),
     .lab_beat_data    (lab_beat_data),
@@ -386,8 +483,11 @@ bind hem_dma hem_dma_chk u_hem_dma_chk (
     .dma_desc_ar_done (dma_desc_ar_done),
     .dma_desc_done    (dma_desc_done),
     .dma_load_start   (dma_load_start),
+    .dma_load_sensor  (dma_load_sensor),
     .dma_load_count   (dma_load_count),
     .dma_load_fail    (dma_load_fail),
+    .dma_load_label_addr(dma_load_label_addr),
+    .dma_load_relabel (dma_load_relabel),
     .dma_rec_valid    (dma_rec_valid),
     .dma_load_end     (dma_load_end),
     .dma_lbl_ready    (dma_lbl_ready),

@@ -13,6 +13,8 @@ module hem_dma_rd_prop (
     input logic [ 39:0] reg_desc_addr,
     input logic [  2:0] reg_sensor_count,
     input logic         sto_load_ready,
+    input logic         fus_vote_valid,
+    input logic [  5:0] fus_vote_out,
     input logic         frame_close
 );
 
@@ -32,6 +34,7 @@ module hem_dma_rd_prop (
     logic [ 12:0] dma_load_count;
     logic [  1:0] dma_load_fail;
     logic [ 39:0] dma_load_label_addr;
+    logic         dma_load_relabel;
     logic         dma_rec_valid;
     logic [127:0] dma_rec_data;
     logic         dma_load_end;
@@ -61,6 +64,8 @@ module hem_dma_rd_prop (
         .reg_desc_addr      (reg_desc_addr),
         .reg_sensor_count   (reg_sensor_count),
         .sto_load_ready     (sto_load_ready),
+        .fus_vote_valid     (fus_vote_valid),
+        .fus_vote_out       (fus_vote_out),
         .dma_desc_ar_done   (dma_desc_ar_done),
         .dma_desc_done      (dma_desc_done),
         .dma_load_start     (dma_load_start),
@@ -68,6 +73,7 @@ module hem_dma_rd_prop (
         .dma_load_count     (dma_load_count),
         .dma_load_fail      (dma_load_fail),
         .dma_load_label_addr(dma_load_label_addr),
+        .dma_load_relabel   (dma_load_relabel),
         .dma_rec_valid      (dma_rec_valid),
         .dma_rec_data       (dma_rec_data),
         .dma_load_end       (dma_load_end),
@@ -85,7 +91,10 @@ module hem_dma_rd_prop (
     logic [ 3:0] rd_beat;
     logic [ 5:0] rd_outstanding;
     logic        frame_active;
-    logic [ 2:0] loads_done;
+    logic [ 3:0] loads_done;
+    logic        vote_seen;
+    logic [ 3:0] loads_due;
+    logic [ 5:0] configured;
 
     // Start in reset
     always_ff @(posedge clk) started <= 1'b1;
@@ -117,17 +126,27 @@ module hem_dma_rd_prop (
         if (ar_take) rd_len[rd_tail] <= m_axi_arlen[3:0];
     end
 
-    // Track the frame until every sensor is loaded
+    // Track the frame until every sensor and every relabel pass is loaded
+    assign configured = 6'((7'd1 << reg_sensor_count) - 7'd1);
+
     always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             frame_active <= 1'b0;
             loads_done   <= '0;
+            vote_seen    <= 1'b0;
+            loads_due    <= '0;
         end else if (frm_desc_start) begin
             frame_active <= 1'b1;
             loads_done   <= '0;
+            vote_seen    <= 1'b0;
+            loads_due    <= '0;
         end else begin
             if (frame_close) frame_active <= 1'b0;
             if (dma_load_end) loads_done <= loads_done + 1'b1;
+            if (fus_vote_valid) begin
+                vote_seen <= 1'b1;
+                loads_due <= 4'(reg_sensor_count) + 4'($countones(fus_vote_out));
+            end
         end
     end
 
@@ -144,7 +163,13 @@ module hem_dma_rd_prop (
         assume (reg_sensor_count >= 3'd1 && reg_sensor_count <= 3'd6);
         assume (reg_desc_addr[6:0] == 7'd0);
         if (frm_desc_start) assume (!frame_active);
-        if (frame_close) assume (frame_active && !frm_desc_start && loads_done == reg_sensor_count && rd_outstanding == 0);
+        if (frame_close) assume (frame_active && !frm_desc_start && vote_seen && loads_done == loads_due && rd_outstanding == 0);
+    end
+
+    // Fusion: one vote per frame, naming configured sensors only (Unit hand-overs, Fusion). Its time
+    // in the frame is left free, before or after the last first load.
+    always_comb begin
+        if (fus_vote_valid) assume (frame_active && !frm_desc_start && !vote_seen && (fus_vote_out & ~configured) == 6'd0);
     end
 
     always_ff @(posedge clk) begin
@@ -178,7 +203,38 @@ module hem_dma_rd_prop (
     // Outstanding read bursts
     a_rd_outstanding : assert property (@(posedge clk) disable iff (!rst_n) rd_outstanding <= 6'd16);
 
-    // Reach the limit
+    // Relabel loads only after the vote and the last first load, in ascending sensor order
+    logic [3:0] loads_started;
+    logic [2:0] last_relabel;
+    logic       relabel_started;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            loads_started   <= '0;
+            relabel_started <= 1'b0;
+            last_relabel    <= '0;
+        end else if (frm_desc_start) begin
+            loads_started   <= '0;
+            relabel_started <= 1'b0;
+        end else if (dma_load_start) begin
+            loads_started <= loads_started + 1'b1;
+            if (dma_load_relabel) begin
+                relabel_started <= 1'b1;
+                last_relabel    <= dma_load_sensor;
+            end
+        end
+    end
+
+    a_relabel_load : assert property (@(posedge clk) disable iff (!rst_n)
+        !(dma_load_start && dma_load_relabel)
+        || (vote_seen && loads_started >= 4'(reg_sensor_count) && loads_started < loads_due
+            && dma_load_sensor < reg_sensor_count && (!relabel_started || dma_load_sensor > last_relabel)));
+    a_first_load : assert property (@(posedge clk) disable iff (!rst_n)
+        !(dma_load_start && !dma_load_relabel) || (4'(dma_load_sensor) == loads_started && dma_load_sensor < reg_sensor_count));
+
+    // Reach the limit, and a frame with two relabel loads
     c_rd_full : cover property (@(posedge clk) disable iff (!rst_n) rd_outstanding == 6'd16);
+    c_relabel_two : cover property (@(posedge clk) disable iff (!rst_n)
+        dma_load_start && dma_load_relabel && relabel_started);
 
 endmodule

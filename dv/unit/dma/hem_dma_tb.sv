@@ -51,6 +51,8 @@ module hem_dma_tb;
     logic   [  39:0] reg_desc_addr;
     logic   [   2:0] reg_sensor_count;
     logic            sto_load_ready;
+    logic            fus_vote_valid;
+    logic   [   5:0] fus_vote_out;
     logic            lab_wr_start;
     logic   [   2:0] lab_wr_sensor;
     logic   [  39:0] lab_wr_addr;
@@ -67,6 +69,7 @@ module hem_dma_tb;
     logic   [  12:0] dma_load_count;
     logic   [   1:0] dma_load_fail;
     logic   [  39:0] dma_load_label_addr;
+    logic            dma_load_relabel;
     logic            dma_rec_valid;
     logic   [ 127:0] dma_rec_data;
     logic            dma_load_end;
@@ -163,6 +166,8 @@ module hem_dma_tb;
         .reg_desc_addr      (reg_desc_addr),
         .reg_sensor_count   (reg_sensor_count),
         .sto_load_ready     (sto_load_ready),
+        .fus_vote_valid     (fus_vote_valid),
+        .fus_vote_out       (fus_vote_out),
         .lab_wr_start       (lab_wr_start),
         .lab_wr_sensor      (lab_wr_sensor),
         .lab_wr_addr        (lab_wr_addr),
@@ -179,6 +184,7 @@ module hem_dma_tb;
         .dma_load_count     (dma_load_count),
         .dma_load_fail      (dma_load_fail),
         .dma_load_label_addr(dma_load_label_addr),
+        .dma_load_relabel   (dma_load_relabel),
         .dma_rec_valid      (dma_rec_valid),
         .dma_rec_data       (dma_rec_data),
         .dma_load_end       (dma_load_end),
@@ -264,6 +270,16 @@ module hem_dma_tb;
         end
     endtask
 
+    // The vote draws from a stream of its own too
+    integer vote_seed;
+
+    function automatic int vote_draw(input int n);
+        int value;
+        value = $random(vote_seed);
+        if (value < 0) value = -value;
+        return (n <= 0) ? 0 : value % n;
+    endfunction
+
     // Memory
 
     // Frame plan
@@ -275,12 +291,17 @@ module hem_dma_tb;
     int              plan_count    [SENSORS];
     bit              plan_enable   [SENSORS];
     bit              plan_labeled  [SENSORS];
+    logic   [   5:0] plan_vote;
+    int              plan_relabels [$];
+    bit              relabel_ended [SENSORS];
     logic   [  31:0] plan_labels   [SENSORS] [$];
     logic   [1023:0] plan_ego_data;
     bit              lab_busy;
 
     logic   [ 127:0] mem           [longint];
     bit              poison_read   [longint];
+    bit              poison_relist [longint];
+    bit              relist_now;
     bit              poison_write  [longint];
 
     // Give unwritten memory a content that differs at every beat
@@ -374,7 +395,8 @@ module hem_dma_tb;
                     m_axi_rdata  <= mem_beat(beat);
                     m_axi_rlast  <= (rd_index == rd_queue[0].len - 1);
                     m_axi_rid    <= 4'd0;
-                    if (poison_read.exists(beat)) m_axi_rresp <= chance(50) ? 2'b10 : 2'b11;
+                    if (poison_read.exists(beat) || (relist_now && poison_relist.exists(beat)))
+                        m_axi_rresp <= chance(50) ? 2'b10 : 2'b11;
                     else m_axi_rresp <= chance(10) ? 2'b01 : 2'b00;
                 end else begin
                     m_axi_rvalid <= 1'b0;
@@ -620,6 +642,9 @@ module hem_dma_tb;
     task automatic plan_clear();
         mem.delete();
         poison_read.delete();
+        poison_relist.delete();
+        plan_vote = 6'd0;
+        plan_relabels.delete();
         poison_write.delete();
         for (int s = 0; s < SENSORS; s++) begin
             plan_list[s]    = 0;
@@ -627,6 +652,7 @@ module hem_dma_tb;
             plan_count[s]   = 0;
             plan_enable[s]  = 1'b0;
             plan_labeled[s] = 1'b0;
+            relabel_ended[s] = 1'b0;
             plan_labels[s].delete();
         end
     endtask
@@ -658,6 +684,20 @@ module hem_dma_tb;
         return plan_count[s];
     endfunction
 
+    // First record of the second read that meets a poisoned beat, or the count
+    function automatic int first_bad_relist(input int s);
+        for (int i = 0; i < plan_count[s]; i++) begin
+            if (poison_read.exists((plan_list[s] >> 4) + i) || poison_relist.exists((plan_list[s] >> 4) + i))
+                return i;
+        end
+        return plan_count[s];
+    endfunction
+
+    // A second pass writes labels when its read delivers the whole list
+    function automatic bit relabel_labeled(input int s);
+        return plan_labeled[s] && first_bad_relist(s) == plan_count[s];
+    endfunction
+
     // Write descriptors, sentinels and expected labels into memory
     task automatic plan_commit();
         logic [127:0] desc;
@@ -681,11 +721,17 @@ module hem_dma_tb;
             end
         end
         for (int w = 0; w < 32; w++) plan_ego_data[32*w+:32] = $random(seed);
+        for (int s = 0; s < plan_sensors; s++) begin
+            if (plan_vote[s]) plan_relabels.push_back(s);
+        end
     endtask
 
     // Store side: load readiness and record capture
 
     int             load_seen;
+    int             vote_pulses;
+    bit             load_relabel_now;
+    bit             load_ever;
     int             load_sensor_now;
     logic   [  1:0] load_fail_now;
     int             load_count_now;
@@ -737,15 +783,28 @@ module hem_dma_tb;
                     m_axi_arvalid && m_axi_arready && m_axi_araddr == plan_desc[39:0] && m_axi_arlen == plan_sensors - 1,
                     "descriptor address handshake and ar_done pulse disagree");
             end
+            if (fus_vote_valid) vote_pulses++;
             if (dma_load_start) begin
-                load_sensor_now = dma_load_sensor;
-                load_fail_now   = dma_load_fail;
-                load_count_now  = dma_load_count;
-                load_label_now  = dma_load_label_addr;
+                int want;
+                bit relabel;
+                relabel          = load_seen >= plan_sensors;
+                want             = relabel ? (load_seen - plan_sensors < plan_relabels.size()
+                    ? plan_relabels[load_seen-plan_sensors] : -1) : load_seen;
+                load_sensor_now  = dma_load_sensor;
+                load_relabel_now = dma_load_relabel;
+                load_fail_now    = dma_load_fail;
+                load_count_now   = dma_load_count;
+                load_label_now   = dma_load_label_addr;
+                relist_now       = dma_load_relabel;
+                load_ever        = 1'b1;
                 load_records.delete();
-                check(dma_load_sensor == load_seen, $sformatf(
-                      "load of sensor %0d, expected sensor %0d", dma_load_sensor, load_seen));
+                check(dma_load_sensor == want && dma_load_relabel == relabel, $sformatf(
+                      "load %0d of sensor %0d relabel %0b, expected sensor %0d relabel %0b",
+                      load_seen, dma_load_sensor, dma_load_relabel, want, relabel));
+                if (relabel) check(vote_pulses == 1, "relabel load before the vote");
             end
+            if (!dma_load_start && load_ever)
+                check(dma_load_relabel == load_relabel_now, "relabel flag changed within a load");
             if (dma_rec_valid) begin
                 load_records.push_back(dma_rec_data);
                 if (rec_total == 0) rec_first_cycle = cycle;
@@ -753,7 +812,8 @@ module hem_dma_tb;
                 rec_total++;
             end
             if (dma_load_end) begin
-                check_load(load_seen, dma_load_rd_err);
+                check_load(load_sensor_now, load_relabel_now, dma_load_rd_err);
+                if (load_relabel_now) relabel_ended[load_sensor_now] = 1'b1;
                 load_seen++;
             end
             if (dma_bresp_err) begin
@@ -858,7 +918,7 @@ module hem_dma_tb;
     end
 
     // Compare one finished load with the plan
-    task automatic check_load(input int s, input logic rd_err);
+    task automatic check_load(input int s, input bit relabel, input logic rd_err);
         logic [1:0] fail;
         int         good;
         bit         ok;
@@ -880,7 +940,7 @@ module hem_dma_tb;
               plan_count[s],
               plan_label[s]
               ));
-        good = first_bad_record(s);
+        good = relabel ? first_bad_relist(s) : first_bad_record(s);
         check(rd_err == (good != plan_count[s]), $sformatf(
               "sensor %0d read error flag %0b", s, rd_err));
         ok = (load_records.size() == good);
@@ -1066,6 +1126,7 @@ module hem_dma_tb;
         desc_beat_base   = plan_desc >> 4;
         desc_beats       = plan_sensors;
         load_seen        = 0;
+        vote_pulses      = 0;
         desc_inc_pulses  = 0;
         rresp_inc_pulses = 0;
         bresp_inc_pulses = 0;
@@ -1091,6 +1152,7 @@ module hem_dma_tb;
         $display("frame %s: %0d sensors, descriptors at %h", name, plan_sensors, plan_desc);
 
         @(negedge clk);
+        fus_vote_out   = 6'd0;
         frm_desc_start = 1'b1;
         @(negedge clk);
         frm_desc_start = 1'b0;
@@ -1100,10 +1162,16 @@ module hem_dma_tb;
         if (!measure) repeat (kf_draw(3)) push_record();
         if (cal_records > 0) push_cal_record();
 
-        // Read lists and write labels side by side
+        // Read lists and write labels side by side, then the second passes after the vote
         fork
             begin
                 while (load_seen < plan_sensors) @(negedge clk);
+                wait_cycles(vote_draw(4) == 0 ? 0 : vote_draw(300));
+                fus_vote_valid = 1'b1;
+                fus_vote_out   = plan_vote;
+                @(negedge clk);
+                fus_vote_valid = 1'b0;
+                while (load_seen < plan_sensors + plan_relabels.size()) @(negedge clk);
             end
             begin
                 lab_busy = 1'b1;
@@ -1113,9 +1181,20 @@ module hem_dma_tb;
                         write_labels(s);
                     end
                 end
+                foreach (plan_relabels[i]) begin
+                    int s;
+                    s = plan_relabels[i];
+                    while (!relabel_ended[s]) @(negedge clk);
+                    if (relabel_labeled(s)) begin
+                        for (int j = 0; j < plan_count[s]; j++) plan_labels[s][j] = $random(vote_seed);
+                        wait_cycles(draw(30));
+                        write_labels(s);
+                    end
+                end
                 lab_busy = 1'b0;
             end
         join
+        $display("frame %s: vote %b, %0d relabel loads", name, plan_vote, plan_relabels.size());
 
         // Write the ego record once label writes have drained
         while (!dma_wr_idle) @(negedge clk);
@@ -1155,6 +1234,8 @@ module hem_dma_tb;
         check(bresp_expect.size() == 0, $sformatf(
               "%0d write errors not reported", bresp_expect.size()));
         check(ego_done_pulses == 1, $sformatf("%0d ego_done pulses", ego_done_pulses));
+        check(load_seen == plan_sensors + plan_relabels.size(), $sformatf(
+              "%0d loads, expected %0d", load_seen, plan_sensors + plan_relabels.size()));
         if (desc_burst_bad())
             check(ar_count == 1, $sformatf("%0d reads after a descriptor read error", ar_count));
 
@@ -1303,6 +1384,39 @@ module hem_dma_tb;
         run_frame("rate");
     endtask
 
+    // Second reads after the vote: a whole list, a read error in the second read only, a list
+    // across 4 KB and a failed descriptor, which the vote never names but the DMA must pass
+    task automatic frame_relabel();
+        plan_clear();
+        plan_sensors = 5;
+        plan_desc = 40'h00_3100_0000;
+        plan_ego = 40'h00_3100_1000;
+        plan_sensor(0, 40'h00_3200_0000, 40, 40'h00_3300_0000, 1'b1);
+        plan_sensor(1, 40'h00_3200_1000, 17, 40'h00_3300_1000, 1'b1);
+        plan_sensor(2, 40'h00_3200_2000, 100, 40'h00_3300_2000, 1'b1);
+        plan_sensor(3, 40'h00_3200_3800, 4096, 40'h00_3301_0000, 1'b1);
+        plan_sensor(4, 40'h00_3200_4000, 12, 40'h00_3300_4000, 1'b0);
+        poison_relist[(plan_list[2]>>4)+33] = 1'b1;
+        poison_relist[(plan_list[2]>>4)+34] = 1'b1;
+        plan_vote = 6'b01_1101;
+        run_frame("relabel");
+    endtask
+
+    // Five of six sensors left out, the largest set the vote can give
+    task automatic frame_relabel_five();
+        plan_clear();
+        plan_sensors = 6;
+        plan_desc = 40'h00_3400_0080;
+        plan_ego = 40'h00_3400_1000;
+        for (int s = 0; s < 6; s++) begin
+            plan_sensor(s, 40'h00_3500_0000 + 40'h2000 * s, 30 + 7 * s, 40'h00_3600_0000 + 40'h2000 * s,
+                        1'b1);
+        end
+        poison_relist[(plan_list[5]>>4)+plan_count[5]-1] = 1'b1;
+        plan_vote = 6'b11_1110;
+        run_frame("relabel five");
+    endtask
+
     // Random sensors, lengths, addresses near page ends and errors
     function automatic longint near_page(input longint base);
         longint page;
@@ -1329,6 +1443,13 @@ module hem_dma_tb;
         end
         if (chance(5)) poison_read[(plan_desc>>4)+draw(plan_sensors)] = 1'b1;
         if (chance(10)) poison_write[(plan_ego>>4)+draw(8)] = 1'b1;
+        if (vote_draw(2) == 0) begin
+            plan_vote = 6'(vote_draw(64)) & 6'((1 << plan_sensors) - 1);
+            for (int s = 0; s < plan_sensors; s++) begin
+                if (plan_vote[s] && plan_count[s] > 0 && plan_count[s] <= 4096 && vote_draw(100) < 15)
+                    poison_relist[(plan_list[s]>>4)+vote_draw(plan_count[s])] = 1'b1;
+            end
+        end
         run_frame($sformatf("random %0d", number));
     endtask
 
@@ -1337,6 +1458,7 @@ module hem_dma_tb;
     initial begin
         if (!$value$plusargs("seed=%d", seed)) seed = 1;
         kf_seed = seed + 7919;
+        vote_seed = seed + 15485863;
         cal_seed = seed + 104729;
         if (!$value$plusargs("lat_min=%d", lat_min)) lat_min = 1;
         if (!$value$plusargs("lat_max=%d", lat_max)) lat_max = 80;
@@ -1364,6 +1486,10 @@ module hem_dma_tb;
         ar_count = 0;
         lab_busy = 1'b0;
         frm_desc_start = 1'b0;
+        fus_vote_valid = 1'b0;
+        fus_vote_out = 6'd0;
+        relist_now = 1'b0;
+        load_ever = 1'b0;
         reg_desc_addr = '0;
         reg_ego_addr = '0;
         reg_sensor_count = 3'd1;
@@ -1405,6 +1531,7 @@ module hem_dma_tb;
         wait_cycles(5);
         check(!m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready,
               "valid and ready outputs low in reset");
+        check(!dma_load_start && !dma_load_relabel, "load outputs low in reset");
         rst_n = 1'b1;
         wait_cycles(5);
 
@@ -1415,6 +1542,8 @@ module hem_dma_tb;
             frame_descriptors();
             frame_desc_read_error();
             frame_bus_errors();
+            frame_relabel();
+            frame_relabel_five();
             for (int i = 0; i < random_frames; i++) frame_random(i);
         end
 
