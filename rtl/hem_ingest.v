@@ -13,6 +13,7 @@ module hem_ingest (
     dma_load_count,
     dma_load_fail,
     dma_load_label_addr,
+    dma_load_relabel,
     dma_rec_valid,
     dma_rec_data,
     dma_load_end,
@@ -80,6 +81,7 @@ module hem_ingest (
     input wire [HEM_COUNT_W-1:0] dma_load_count;
     input wire [FAIL_W-1:0] dma_load_fail;
     input wire [HEM_AXI_ADDR_W-1:0] dma_load_label_addr;
+    input wire dma_load_relabel;
     input wire dma_rec_valid;
     input wire [HEM_AXI_DATA_W-1:0] dma_rec_data;
     input wire dma_load_end;
@@ -294,7 +296,8 @@ module hem_ingest (
         ing_det_weight   <= ing_accept_s2 ? ing_weight_s2 : 8'd0;
     end
 
-    // Count drops by the first failing gate
+    // Count drops by the first failing gate, none in a relabel load
+    // The relabel flag holds until the next load start, so it still covers the last records here.
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             ing_drop_invalid <= 16'd0;
@@ -306,7 +309,7 @@ module hem_ingest (
             ing_drop_range   <= 16'd0;
             ing_drop_snr     <= 16'd0;
             ing_drop_elev    <= 16'd0;
-        end else if (ing_valid_s2) begin
+        end else if (ing_valid_s2 && !dma_load_relabel) begin
             if (ing_gate_invalid_s2) begin
                 ing_drop_invalid <= bump(ing_drop_invalid);
             end else if (ing_gate_range_s2) begin

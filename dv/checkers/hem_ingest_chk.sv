@@ -3,17 +3,20 @@
 module hem_ingest_chk (
     input logic        clk,
     input logic        rst_n,
+    input logic        frm_commit,
     input logic        dma_load_start,
     input logic [12:0] dma_load_count,
     input logic [ 1:0] dma_load_fail,
     input logic        dma_load_end,
     input logic        dma_load_rd_err,
+    input logic        dma_load_relabel,
     input logic        ing_det_valid,
     input logic        ing_det_end,
     input logic [11:0] ing_det_index,
     input logic        ing_det_accepted,
     input logic [ 7:0] ing_det_weight,
-    input logic        ing_cmp_valid
+    input logic        ing_cmp_valid,
+    input logic [63:0] ing_drops
 );
 
     logic        chk_open;
@@ -88,20 +91,34 @@ module hem_ingest_chk (
             "hem_ingest_chk: weight %0d with accepted %0b in %m", ing_det_weight, ing_det_accepted
         );
 
+    // A relabel load counts no drop, and its flag holds from its start to the next
+    a_relabel_no_drop :
+    assert property (@(posedge clk) disable iff (!rst_n) dma_load_relabel && !frm_commit |=> $stable(ing_drops))
+    else $error("hem_ingest_chk: drop counted in a relabel load in %m");
+
+    a_relabel_held :
+    assert property (@(posedge clk) disable iff (!rst_n) !dma_load_start |=> dma_load_start || $stable(
+        dma_load_relabel
+    ))
+    else $error("hem_ingest_chk: relabel flag changed away from a load start in %m");
+
 endmodule
 
 bind hem_ingest hem_ingest_chk u_hem_ingest_chk (
     .clk             (clk),
     .rst_n           (rst_n),
+    .frm_commit      (frm_commit),
     .dma_load_start  (dma_load_start),
     .dma_load_count  (dma_load_count),
     .dma_load_fail   (dma_load_fail),
     .dma_load_end    (dma_load_end),
     .dma_load_rd_err (dma_load_rd_err),
+    .dma_load_relabel(dma_load_relabel),
     .ing_det_valid   (ing_det_valid),
     .ing_det_end     (ing_det_end),
     .ing_det_index   (ing_det_index),
     .ing_det_accepted(ing_det_accepted),
     .ing_det_weight  (ing_det_weight),
-    .ing_cmp_valid   (ing_cmp_valid)
+    .ing_cmp_valid   (ing_cmp_valid),
+    .ing_drops       ({ing_drop_invalid, ing_drop_range, ing_drop_snr, ing_drop_elev})
 );

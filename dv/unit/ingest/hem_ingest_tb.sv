@@ -19,6 +19,7 @@ module hem_ingest_tb;
     logic [ 12:0] dma_load_count;
     logic [  1:0] dma_load_fail;
     logic [ 39:0] dma_load_label_addr;
+    logic         dma_load_relabel;
     logic         dma_rec_valid;
     logic [127:0] dma_rec_data;
     logic         dma_load_end;
@@ -164,8 +165,10 @@ module hem_ingest_tb;
         int           want_el;
         int           wait_cycles;
         int           ends_before;
+        int           relabel;
+        logic [ 63:0] drops_before;
         void'($fscanf(
-            fd, "%d %d %d %d %d %h\n", sensor, count, fail, read_error, delivered, label
+            fd, "%d %d %d %d %d %h %d\n", sensor, count, fail, read_error, delivered, label, relabel
         ));
         list_recs.delete();
         for (int i = 0; i < delivered; i++) begin
@@ -190,6 +193,8 @@ module hem_ingest_tb;
         dma_load_count      <= 13'(count);
         dma_load_fail       <= 2'(fail);
         dma_load_label_addr <= label;
+        dma_load_relabel    <= relabel[0];
+        drops_before = {ing_drop_invalid, ing_drop_range, ing_drop_snr, ing_drop_elev};
         @(negedge clk);
         dma_load_start <= 1'b0;
         sensor_now = sensor;
@@ -251,9 +256,14 @@ module hem_ingest_tb;
               ));
         repeat (1 + $unsigned($random(seed)) % 5) @(negedge clk);
         check(ing_meta_accepted == 13'(want_accepted), "results held until the next list");
+        if (relabel != 0) begin
+            check({ing_drop_invalid, ing_drop_range, ing_drop_snr, ing_drop_elev} == drops_before,
+                  $sformatf("list %0d: drops counted in a relabel load", sensor));
+        end
         $display(
-            "list %0d: %0d records, %0d accepted, spans %0d %0d, %0d cycles to the end marker, %0d passed, %0d failed",
-            sensor, delivered, want_accepted, want_az, want_el, wait_cycles, passed, failed);
+            "list %0d%s: %0d records, %0d accepted, spans %0d %0d, %0d cycles to the end marker, %0d passed, %0d failed",
+            sensor, relabel != 0 ? " relabel" : "", delivered, want_accepted, want_az, want_el, wait_cycles, passed,
+            failed);
     endtask
 
     initial begin
@@ -274,6 +284,7 @@ module hem_ingest_tb;
         dma_load_count      = '0;
         dma_load_fail       = '0;
         dma_load_label_addr = '0;
+        dma_load_relabel    = 1'b0;
         dma_rec_valid       = 1'b0;
         dma_rec_data        = '0;
         dma_load_end        = 1'b0;

@@ -104,6 +104,35 @@ def pack(record, rng):
     return word | (rng.getrandbits(32) << 96)
 
 
+def write_list(handle, sensor, count, fail, read_error, label, relabel, records, config):
+    """Write one list, its records and its expected results; return the drops by gate."""
+    drops = [0, 0, 0, 0]
+    handle.write(f"1 {sensor} {count} {fail} {read_error} {len(records)} {label:010x} {relabel}\n")
+    accepted = []
+    for index, (record, word) in enumerate(records):
+        failed_gate = gate(record, config)
+        if failed_gate is None:
+            accepted.append((index, record))
+            handle.write(f"2 {word:032x} {index} 1 {weight(record[4], config['snr_min'])} {record[0]}\n")
+        else:
+            drops[failed_gate] += 1
+            handle.write(f"2 {word:032x} {index} 0 0 {record[0]}\n")
+    for word in range((len(accepted) + 1) // 2):
+        even = accepted[2 * word][0]
+        odd = accepted[2 * word + 1][0] if 2 * word + 1 < len(accepted) else 0
+        handle.write(f"3 {word} {(odd << 12) | even:010x}\n")
+    if fail != FAIL_NONE:
+        result_fail = fail
+    elif read_error:
+        result_fail = FAIL_READ
+    else:
+        result_fail = FAIL_NONE
+    az_span = span([record[1] for _, record in accepted])
+    el_span = span([record[2] for _, record in accepted])
+    handle.write(f"4 {len(accepted)} {result_fail} {az_span} {el_span}\n")
+    return drops
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True)
@@ -122,6 +151,7 @@ def main():
     drops = [0, 0, 0, 0]
     out = Path(options.out)
     out.mkdir(parents=True, exist_ok=True)
+    lists = []
     # Line codes: 0 configuration, 1 list, 2 record, 3 compaction word, 4 list results, 5 drop counts
     with open(out / "ingest.txt", "w") as handle:
         handle.write(f"0 {config['range_min']} {config['range_max']} {config['snr_min']} {config['elev_max']}\n")
@@ -146,32 +176,22 @@ def main():
                 read_error = 1
                 delivered = rng.randrange(0, count)
             label = rng.getrandbits(36) << 4
-            handle.write(f"1 {sensor} {count} {fail} {read_error} {delivered} {label:010x}\n")
-            accepted = []
+            records = []
             for index in range(delivered):
                 record = make_record(rng, config)
-                failed_gate = gate(record, config)
-                if failed_gate is None:
-                    accepted.append((index, record))
-                    handle.write(f"2 {pack(record, rng):032x} {index} 1 {weight(record[4], config['snr_min'])} {record[0]}\n")
-                else:
-                    drops[failed_gate] += 1
-                    handle.write(f"2 {pack(record, rng):032x} {index} 0 0 {record[0]}\n")
-            for word in range((len(accepted) + 1) // 2):
-                even = accepted[2 * word][0]
-                odd = accepted[2 * word + 1][0] if 2 * word + 1 < len(accepted) else 0
-                handle.write(f"3 {word} {(odd << 12) | even:010x}\n")
-            if fail != FAIL_NONE:
-                result_fail = fail
-            elif read_error:
-                result_fail = FAIL_READ
-            else:
-                result_fail = FAIL_NONE
-            az_span = span([record[1] for _, record in accepted])
-            el_span = span([record[2] for _, record in accepted])
-            handle.write(f"4 {len(accepted)} {result_fail} {az_span} {el_span}\n")
+                records.append((record, pack(record, rng)))
+            counted = write_list(handle, sensor, count, fail, read_error, label, 0, records, config)
+            drops = [total + more for total, more in zip(drops, counted)]
+            lists.append((sensor, count, fail, label, records))
+
+        # Read three lists again as relabel loads after the vote: whole, cut by a read error in
+        # the second read only, and whole. They give the same results and count no drop.
+        for sensor, cut in ((3, False), (5, True), (0, False)):
+            _, count, fail, label, records = lists[sensor]
+            delivered = rng.randrange(0, len(records)) if cut else len(records)
+            write_list(handle, sensor, count, fail, int(cut), label, 1, records[:delivered], config)
         handle.write(f"5 {drops[0]} {drops[1]} {drops[2]} {drops[3]}\n")
-    print(f"ingest_prep: seed {seed}, lists {sizes}, drops {drops}")
+    print(f"ingest_prep: seed {seed}, lists {sizes} and relabel loads of 3, 5 and 0, drops {drops}")
 
 
 if __name__ == "__main__":
