@@ -18,6 +18,8 @@ module hem_readside_chk (
     input logic         m_axi_rready,
     input logic [127:0] m_axi_rdata,
     input logic [  1:0] m_axi_rresp,
+    input logic         fus_vote_valid,
+    input logic [  5:0] fus_vote_out,
     input logic         dma_load_start,
     input logic         dma_load_end,
     input logic [  1:0] half_wr,
@@ -37,7 +39,9 @@ module hem_readside_chk (
     localparam logic [1:0] FRAME_RUN = 2'd2;
 
     logic [ 1:0] frame_state;
-    logic [ 2:0] lists_done;
+    logic [ 3:0] lists_done;
+    logic [ 3:0] lists_due;
+    logic        vote_seen;
     logic [12:0] beats_due;
     logic [ 2:0] desc_left;
     logic        list_beat;
@@ -67,11 +71,14 @@ module hem_readside_chk (
     logic        cmp_high_ok;
     logic        half_loading;
 
-    // Follow the frame: commit, descriptor start, then every list end at the store
+    // Follow the frame: commit, descriptor start, the vote, then every list end at the store, one
+    // for each sensor and one for each sensor of the vote set
     always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             frame_state <= FRAME_IDLE;
             lists_done  <= '0;
+            lists_due   <= '0;
+            vote_seen   <= 1'b0;
         end else begin
             case (frame_state)
                 FRAME_IDLE: if (frm_commit) frame_state <= FRAME_SETUP;
@@ -79,11 +86,15 @@ module hem_readside_chk (
                 if (frm_desc_start) begin
                     frame_state <= FRAME_RUN;
                     lists_done  <= '0;
+                    vote_seen   <= 1'b0;
                 end
-                default:
-                if (wr_end) begin
-                    lists_done <= lists_done + 3'd1;
-                    if (lists_done + 3'd1 == reg_sensor_count) frame_state <= FRAME_IDLE;
+                default: begin
+                    if (wr_end) lists_done <= lists_done + 4'd1;
+                    if (fus_vote_valid) begin
+                        vote_seen <= 1'b1;
+                        lists_due <= 4'(reg_sensor_count) + 4'($countones(fus_vote_out));
+                    end
+                    if (vote_seen && lists_done + 4'(wr_end) == lists_due) frame_state <= FRAME_IDLE;
                 end
             endcase
         end
@@ -315,6 +326,8 @@ bind hem_top hem_readside_chk u_hem_readside_chk (
     .m_axi_rready     (m_axi_rready),
     .m_axi_rdata      (m_axi_rdata),
     .m_axi_rresp      (m_axi_rresp),
+    .fus_vote_valid   (fus_vote_valid),
+    .fus_vote_out     (fus_vote_out),
     .dma_load_start   (dma_load_start),
     .dma_load_end     (dma_load_end),
     .half_wr          (u_store.sto_half_wr),

@@ -22,6 +22,8 @@ module hem_readside_prop (
     input logic         hyp_fit_take,
     input logic         gnd_lab_start,
     input logic         lab_done,
+    input logic         fus_vote_valid,
+    input logic [  5:0] fus_vote_out,
     input logic [  3:0] watch
 );
 
@@ -51,6 +53,7 @@ module hem_readside_prop (
     logic [ 12:0] dma_load_count;
     logic [  1:0] dma_load_fail;
     logic [ 39:0] dma_load_label_addr;
+    logic         dma_load_relabel;
     logic         dma_rec_valid;
     logic [127:0] dma_rec_data;
     logic         dma_load_end;
@@ -80,6 +83,8 @@ module hem_readside_prop (
         .reg_desc_addr      (reg_desc_addr),
         .reg_sensor_count   (reg_sensor_count),
         .sto_load_ready     (sto_load_ready),
+        .fus_vote_valid     (fus_vote_valid),
+        .fus_vote_out       (fus_vote_out),
         .dma_desc_ar_done   (dma_desc_ar_done),
         .dma_desc_done      (dma_desc_done),
         .dma_load_start     (dma_load_start),
@@ -87,6 +92,7 @@ module hem_readside_prop (
         .dma_load_count     (dma_load_count),
         .dma_load_fail      (dma_load_fail),
         .dma_load_label_addr(dma_load_label_addr),
+        .dma_load_relabel   (dma_load_relabel),
         .dma_rec_valid      (dma_rec_valid),
         .dma_rec_data       (dma_rec_data),
         .dma_load_end       (dma_load_end),
@@ -134,6 +140,7 @@ module hem_readside_prop (
         .dma_load_count     (dma_load_count),
         .dma_load_fail      (dma_load_fail),
         .dma_load_label_addr(dma_load_label_addr),
+        .dma_load_relabel   (dma_load_relabel),
         .dma_rec_valid      (dma_rec_valid),
         .dma_rec_data       (dma_rec_data),
         .dma_load_end       (dma_load_end),
@@ -298,6 +305,10 @@ module hem_readside_prop (
     logic [REF_W-1:0] ref_accepted;
     logic             ref_err;
     logic [      2:0] lists_started;
+    logic             vote_seen;
+    logic [      5:0] vote_set;
+    logic [      2:0] lists_due;
+    logic [      5:0] configured;
 
     logic             watch_seen;
     logic             watch_accepted;
@@ -332,13 +343,19 @@ module hem_readside_prop (
 
     always_comb if (rst_n && m_axi_rvalid) assume (beats_due != 6'd0);
 
-    // Follow the frame: commit, descriptor start, then every list end at the store
+    // Follow the frame: commit, descriptor start, the vote, then every list end at the store,
+    // one for each sensor and one for each sensor of the vote set
+    assign configured = 6'((7'd1 << reg_sensor_count) - 7'd1);
+
     always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             frame_state <= FRAME_IDLE;
             desc_left <= '0;
             lists_done <= '0;
             lists_started <= '0;
+            vote_seen <= 1'b0;
+            vote_set <= '0;
+            lists_due <= '0;
         end else begin
             if (dma_load_start) lists_started <= lists_started + 1'b1;
             case (frame_state)
@@ -349,15 +366,27 @@ module hem_readside_prop (
                     desc_left <= reg_sensor_count;
                     lists_done <= '0;
                     lists_started <= '0;
+                    vote_seen <= 1'b0;
+                    vote_set <= '0;
                 end
-                default:
-                if (list_end) begin
-                    lists_done <= lists_done + 1'b1;
-                    if (lists_done + 3'd1 == reg_sensor_count) frame_state <= FRAME_IDLE;
+                default: begin
+                    if (list_end) lists_done <= lists_done + 1'b1;
+                    if (fus_vote_valid) begin
+                        vote_seen <= 1'b1;
+                        vote_set  <= fus_vote_out;
+                        lists_due <= reg_sensor_count + 3'($countones(fus_vote_out));
+                    end
+                    if (vote_seen && lists_done + 3'(list_end) == lists_due) frame_state <= FRAME_IDLE;
                 end
             endcase
             if (r_take && desc_left != 3'd0) desc_left <= desc_left - 1'b1;
         end
+    end
+
+    // Fusion: one vote per frame, naming configured sensors only, at any time after the descriptor
+    // start. The hand-overs place it after the last refinement, later than this allows.
+    always_comb begin
+        if (fus_vote_valid) assume (frame_state == FRAME_RUN && !vote_seen && (fus_vote_out & ~configured) == 6'd0);
     end
 
     // Frame controller: one frame at a time, two sensors at most, settings fixed within a frame
@@ -494,7 +523,8 @@ module hem_readside_prop (
         !list_end || (wr_count == ref_good && cmp_count == cmp_words && ing_meta_accepted == 13'(ref_accepted)
         && (sto_half_state[2:0] == HALF_LOADING || sto_half_state[5:3] == HALF_LOADING)));
 
-    // Reach a watched write, a whole list, a list cut by a read error and the second list of a frame
+    // Reach a watched write, a whole list, a list cut by a read error, the second list of a frame and
+    // a relabel list
     c_watch_written :
     cover property (@(posedge clk) disable iff (!rst_n)
         wr_any && wr_index == 12'd2 && watch == 4'd2 && watch_accepted);
@@ -506,6 +536,8 @@ module hem_readside_prop (
     c_second_list :
     cover property (@(posedge clk) disable iff (!rst_n)
         wr_any && lists_started == 3'd2 && lists_done == 3'd1);
+    c_relabel_list :
+    cover property (@(posedge clk) disable iff (!rst_n) list_end && dma_load_relabel && wr_count >= 4'd2);
 
     // Invariants for the induction, each a fact about reachable states
 
@@ -516,6 +548,7 @@ module hem_readside_prop (
     localparam logic [2:0] RD_SKIP = 3'd3;
     localparam logic [2:0] RD_LIST = 3'd4;
     localparam logic [2:0] RD_END = 3'd5;
+    localparam logic [2:0] RD_VOTE = 3'd6;
     localparam logic [1:0] ING_IDLE = 2'd0;
     localparam logic [1:0] ING_FLUSH = 2'd1;
     localparam logic [1:0] ING_SCAN = 2'd2;
@@ -553,6 +586,8 @@ module hem_readside_prop (
     logic             watch_at_s1;
     logic             watch_at_s2;
     logic             watch_past;
+    logic [      5:0] vote_taken;
+    logic [      2:0] relabels_started;
 
     // Gate decision of the specification for a record's fields
     function automatic logic spec_accept(input logic [15:0] range, input logic [15:0] el,
@@ -585,6 +620,11 @@ module hem_readside_prop (
     assign ar_beats   = u_dma.rd_ar_valid ? 13'(u_dma.rd_ar_len) + 13'd1 : 13'd0;
     assign split_left = u_dma.u_split.burst_left;
     assign ing_busy   = u_ingest.ing_state != ING_IDLE;
+
+    // Relabel loads picked from the vote set, and those of them already started
+    assign vote_taken = vote_set & ~u_dma.rd_vote_left;
+    assign relabels_started = 3'($countones(vote_taken)) - 3'(u_dma.rd_relabel
+        && (dma_state == RD_WAIT || ((dma_state == RD_LIST || dma_state == RD_SKIP) && dma_load_start)));
 
     // Direction-cosine pipeline, the valid bit riding in the elevation CORDIC
     for (genvar stage = 1; stage <= DCU_LAT; stage++) begin : g_dcu
@@ -639,20 +679,35 @@ module hem_readside_prop (
     // Frame and DMA sequence
     always_comb begin
         if (rst_n) begin
-            assert (dma_state <= RD_END);
+            assert (dma_state <= RD_VOTE);
             assert (sto_half_state[2:0] <= HALF_LABELING && sto_half_state[5:3] <= HALF_LABELING);
             assert (!(sto_half_state[2:0] == HALF_LOADING && sto_half_state[5:3] == HALF_LOADING));
             assert (frame_state != 2'd3);
             if (frame_state != FRAME_RUN) begin
                 assert (dma_state == RD_IDLE && !dma_load_start && !dma_load_end && !loading && !list_open);
+                assert (u_dma.rd_vote_left == 6'd0);
                 assert (desc_left == 3'd0 && beats_due == 6'd0 && !u_dma.rd_ar_valid && split_left == 13'd0);
                 assert (!u_dma.rd_desc_ar_pending);
             end else begin
-                assert (lists_done < reg_sensor_count);
-                assert (lists_started == u_dma.rd_sensor + 3'((dma_state == RD_LIST || dma_state == RD_SKIP
-                                                                || dma_state == RD_END) && !dma_load_start));
+                assert (vote_seen ? lists_done <= lists_due : lists_done <= reg_sensor_count);
+                assert (u_dma.rd_vote_seen == vote_seen && (vote_set & ~configured) == 6'd0);
+                assert (vote_seen || vote_set == 6'd0);
+                if (vote_seen) assert (lists_due == reg_sensor_count + 3'($countones(vote_set)));
+                assert ((u_dma.rd_vote_left & ~vote_set) == 6'd0);
+                if (!u_dma.rd_relabel) begin
+                    assert (u_dma.rd_vote_left == vote_set);
+                    assert (lists_started == u_dma.rd_sensor + 3'((dma_state == RD_LIST || dma_state == RD_SKIP
+                                                                    || dma_state == RD_END) && !dma_load_start));
+                    if (dma_state == RD_IDLE || dma_state == RD_VOTE) assert (u_dma.rd_sensor == reg_sensor_count);
+                    else assert (u_dma.rd_sensor < reg_sensor_count);
+                end else begin
+                    assert (vote_seen && dma_state != RD_DESC);
+                    assert (lists_started == reg_sensor_count + relabels_started);
+                    if (dma_state != RD_IDLE && dma_state != RD_VOTE)
+                        assert (u_dma.rd_sensor < 3'd6 && vote_taken[u_dma.rd_sensor]);
+                end
+                if (dma_state == RD_IDLE) assert (vote_seen && u_dma.rd_vote_left == 6'd0);
                 assert (lists_done + 3'(loading) == lists_started);
-                if (dma_state == RD_IDLE) assert (u_dma.rd_sensor == reg_sensor_count);
                 if (dma_state == RD_WAIT) assert (u_dma.rd_sensor < reg_sensor_count);
                 if (dma_state != RD_DESC) begin
                     for (int sensor = 0; sensor < 2; sensor++) begin
@@ -665,7 +720,7 @@ module hem_readside_prop (
 
             // Descriptor read
             if (dma_state == RD_DESC) begin
-                assert (frame_state == FRAME_RUN && lists_started == 3'd0 && u_dma.rd_sensor == 3'd0);
+                assert (frame_state == FRAME_RUN && lists_started == 3'd0 && u_dma.rd_sensor == 3'd0 && !u_dma.rd_relabel);
                 assert (desc_left != 3'd0 && desc_left == reg_sensor_count - u_dma.rd_desc_beat);
                 assert (13'(desc_left) == 13'(beats_due) + ar_beats
                     + (u_dma.rd_desc_ar_pending ? 13'(reg_sensor_count) : 13'd0));
@@ -711,7 +766,7 @@ module hem_readside_prop (
             assert (loading == (listing || tokens != 7'd0));
             if (loading) assert (sto_half_state[3*u_store.sto_fill_half+:3] == HALF_LOADING);
             if (tokens != 7'd0 && !dma_load_end)
-                assert (dma_state == RD_WAIT || dma_state == RD_IDLE);
+                assert (dma_state == RD_WAIT || dma_state == RD_IDLE || dma_state == RD_VOTE);
             if (dma_rec_valid) assert (listing);
             if (u_ingest.ing_valid_s1) assert (listing || dma_load_end);
             if (u_ingest.ing_valid_s2) assert (listing || dma_load_end || u_ingest.ing_end_s1);
