@@ -17,6 +17,10 @@ module hem_frame_ctrl (
     dma_bresp_sensor,
     dma_bresp_ego,
     dma_err_rresp_inc,
+    dma_load_end,
+    dma_load_rd_err,
+    dma_load_sensor,
+    dma_load_relabel,
     lab_done,
     hyp_res_valid,
     hyp_res_sensor,
@@ -43,6 +47,8 @@ module hem_frame_ctrl (
     fus_status,
     fus_degenerate,
     fus_misaligned,
+    fus_vote_valid,
+    fus_vote_out,
     cal_busy,
     cal_misaligned,
     gnd_active,
@@ -92,6 +98,7 @@ module hem_frame_ctrl (
     localparam [HEM_VU_W-1:0] VUNAMB_MIN = 16'd512;
     localparam integer FIT_HYPS_LSB = 16;
     localparam integer SETS_FLAGS_LSB = 16;
+    localparam integer LAB_COUNT_W = HEM_SENSOR_W + 1;
 
     // Frame states
     localparam [2:0] FRM_IDLE = 3'd0;
@@ -120,6 +127,10 @@ module hem_frame_ctrl (
     input wire [HEM_SENSOR_W-1:0] dma_bresp_sensor;
     input wire dma_bresp_ego;
     input wire dma_err_rresp_inc;
+    input wire dma_load_end;
+    input wire dma_load_rd_err;
+    input wire [HEM_SENSOR_W-1:0] dma_load_sensor;
+    input wire dma_load_relabel;
     input wire lab_done;
 
     // Sensor results
@@ -152,6 +163,8 @@ module hem_frame_ctrl (
     input wire [HEM_TWIST_WORD_W-1:0] fus_status;
     input wire fus_degenerate;
     input wire [S-1:0] fus_misaligned;
+    input wire fus_vote_valid;
+    input wire [S-1:0] fus_vote_out;
 
     // Calibration
     input wire cal_busy;
@@ -199,7 +212,10 @@ module hem_frame_ctrl (
     reg                       frm_gnd_rec_seen;
     reg                       frm_gnd_wr_err;
     wire                      frm_gnd_ready;
-    reg  [  HEM_SENSOR_W-1:0] frm_lab_count;
+    reg  [   LAB_COUNT_W-1:0] frm_lab_count;
+    reg                       frm_vote_seen;
+    reg  [  HEM_SENSOR_W-1:0] frm_vote_count;
+    reg  [   LAB_COUNT_W-1:0] frm_lab_total;
     reg                       frm_cycles_run;
     reg  [              31:0] frm_cycles_count;
     reg                       frm_div_run;
@@ -237,8 +253,8 @@ module hem_frame_ctrl (
     // A ground frame also waits for the fused job and the ground record's response, so that
     // the record's write error is in the ego record whatever the bus timing
     assign frm_gnd_ready = !gnd_active || (frm_gnd_fused_seen && (!gnd_rec_en || frm_gnd_rec_seen));
-    assign frm_ego_ready = frm_lab_count == reg_sensor_count && dma_wr_idle && frm_desc_seen
-        && frm_fus_seen && frm_gnd_ready;
+    assign frm_ego_ready = frm_vote_seen && frm_lab_count == frm_lab_total && dma_wr_idle
+        && frm_desc_seen && frm_fus_seen && frm_gnd_ready;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -252,7 +268,7 @@ module hem_frame_ctrl (
             frm_dcu_ready    <= 1'b0;
             frm_desc_seen    <= 1'b0;
             frm_fus_seen     <= 1'b0;
-            frm_lab_count    <= {HEM_SENSOR_W{1'b0}};
+            frm_lab_count    <= {LAB_COUNT_W{1'b0}};
             frm_frame_number <= 32'd0;
             frm_frame_count  <= 32'd0;
         end else begin
@@ -271,7 +287,7 @@ module hem_frame_ctrl (
                         frm_dcu_ready    <= 1'b0;
                         frm_desc_seen    <= 1'b0;
                         frm_fus_seen     <= 1'b0;
-                        frm_lab_count    <= {HEM_SENSOR_W{1'b0}};
+                        frm_lab_count    <= {LAB_COUNT_W{1'b0}};
                         frm_frame_number <= frm_frame_count + 32'd1;
                     end
                 end
@@ -292,7 +308,7 @@ module hem_frame_ctrl (
                         frm_fus_seen <= 1'b1;
                     end
                     if (lab_done) begin
-                        frm_lab_count <= frm_lab_count + {{(HEM_SENSOR_W - 1) {1'b0}}, 1'b1};
+                        frm_lab_count <= frm_lab_count + {{(LAB_COUNT_W - 1) {1'b0}}, 1'b1};
                     end
                     if (frm_ego_ready) begin
                         frm_state     <= FRM_EGO;
@@ -311,6 +327,31 @@ module hem_frame_ctrl (
                     frm_frame_count <= frm_frame_number;
                 end
             endcase
+        end
+    end
+
+    // Count the configured sensors of the vote set
+    always @(*) begin : vote_count
+        integer candidate;
+        frm_vote_count = {HEM_SENSOR_W{1'b0}};
+        for (candidate = 0; candidate < S; candidate = candidate + 1) begin
+            if (fus_vote_out[candidate] && candidate[HEM_SENSOR_W-1:0] < reg_sensor_count) begin
+                frm_vote_count = frm_vote_count + {{(HEM_SENSOR_W - 1) {1'b0}}, 1'b1};
+            end
+        end
+    end
+
+    // Expect one more label pass for each sensor of the vote set
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            frm_vote_seen <= 1'b0;
+            frm_lab_total <= {LAB_COUNT_W{1'b0}};
+        end else if (frm_commit) begin
+            frm_vote_seen <= 1'b0;
+            frm_lab_total <= {LAB_COUNT_W{1'b0}};
+        end else if (fus_vote_valid) begin
+            frm_vote_seen <= 1'b1;
+            frm_lab_total <= {1'b0, reg_sensor_count} + {1'b0, frm_vote_count};
         end
     end
 
@@ -430,6 +471,7 @@ module hem_frame_ctrl (
             localparam [HEM_SENSOR_W-1:0] SENSOR = INDEX[HEM_SENSOR_W-1:0];
             reg  [        FLG_W-1:0] flags;
             reg                      write_err;
+            reg                      relabel_read_err;
             reg  [  HEM_COUNT_W-1:0] inliers;
             reg  [  HEM_COUNT_W-1:0] accepted;
             reg  [ HEM_BUDGET_W-1:0] hyps;
@@ -484,6 +526,18 @@ module hem_frame_ctrl (
                 end
             end
 
+            // Mark a read error in the second read of the list
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    relabel_read_err <= 1'b0;
+                end else if (frm_commit) begin
+                    relabel_read_err <= 1'b0;
+                end else if (dma_load_end && dma_load_rd_err && dma_load_relabel && dma_load_sensor == SENSOR
+                             && SENSOR < reg_sensor_count) begin
+                    relabel_read_err <= 1'b1;
+                end
+            end
+
             // Take the monitor verdict with the fusion results, and the calibration limit
             always @(posedge clk or negedge rst_n) begin
                 if (!rst_n) begin
@@ -505,6 +559,7 @@ module hem_frame_ctrl (
             end
 
             assign flags_out = flags | ({{(FLG_W - 1) {1'b0}}, write_err} << FLG_WRITE_ERROR)
+                | ({{(FLG_W - 1) {1'b0}}, relabel_read_err} << FLG_READ_ERROR)
                 | ({{(FLG_W - 1) {1'b0}}, misaligned} << FLG_MOUNT_MISALIGN);
 
             // Pack the read-outs

@@ -24,10 +24,14 @@ module hem_frame_ctrl_chk #(
     input logic            dma_wr_idle,
     input logic            lab_done,
     input logic            fus_done,
+    input logic            fus_vote_valid,
+    input logic [   S-1:0] fus_vote_out,
     input logic [     2:0] reg_sensor_count
 );
 
   int labs_done;
+  int labs_due;
+  bit vote_seen;
   bit setup_seen;
   bit dcu_seen;
   bit desc_seen;
@@ -40,6 +44,8 @@ module hem_frame_ctrl_chk #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       labs_done  <= 0;
+      labs_due   <= 0;
+      vote_seen  <= 1'b0;
       setup_seen <= 1'b0;
       dcu_seen   <= 1'b0;
       desc_seen  <= 1'b0;
@@ -49,6 +55,8 @@ module hem_frame_ctrl_chk #(
       ego_answered <= 1'b0;
     end else if (frm_commit) begin
       labs_done  <= 0;
+      labs_due   <= 0;
+      vote_seen  <= 1'b0;
       setup_seen <= 1'b0;
       dcu_seen   <= 1'b0;
       desc_seen  <= 1'b0;
@@ -61,6 +69,10 @@ module hem_frame_ctrl_chk #(
       if (dma_ego_done) ego_answered <= 1'b1;
       if (fus_done) fus_seen <= 1'b1;
       if (lab_done) labs_done <= labs_done + 1;
+      if (fus_vote_valid) begin
+        vote_seen <= 1'b1;
+        labs_due  <= int'(reg_sensor_count) + $countones(fus_vote_out);
+      end
       if (frm_setup_start) setup_seen <= 1'b1;
       if (dcu_setup_done) dcu_seen <= 1'b1;
       if (frm_desc_start) desc_seen <= 1'b1;
@@ -134,10 +146,10 @@ module hem_frame_ctrl_chk #(
   ))
   else $error("hem_frame_ctrl_chk: wrap reciprocals changed during the frame in %m");
 
-  // Ego record only after every sensor is labeled and written
+  // Ego record only after every sensor and every relabel pass is labeled and written
   a_ego_after_labels :
   assert property (@(posedge clk) disable iff (!rst_n)
-        frm_ego_valid |-> desc_seen && !ego_seen && labs_done == int'(reg_sensor_count)
+        frm_ego_valid |-> desc_seen && !ego_seen && vote_seen && labs_done == labs_due
         && dma_wr_idle && fus_seen)
   else $error("hem_frame_ctrl_chk: ego record before the labels or the twist in %m");
 
@@ -176,11 +188,20 @@ module hem_frame_ctrl_chk #(
   else $error("hem_frame_ctrl_chk: descriptor done outside the frame or repeated in %m");
 
   a_fus_done_once :
-  assert property (@(posedge clk) disable iff (!rst_n) fus_done |-> desc_seen && !fus_seen && !frm_commit)
-  else $error("hem_frame_ctrl_chk: fusion done outside the frame or repeated in %m");
+  assert property (@(posedge clk) disable iff (!rst_n) fus_done |-> desc_seen && !fus_seen && vote_seen && !frm_commit)
+  else $error("hem_frame_ctrl_chk: fusion done outside the frame, before the vote or repeated in %m");
 
+  a_vote_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        fus_vote_valid |-> desc_seen && !vote_seen && !fus_seen && !frm_commit
+        && (fus_vote_out >> reg_sensor_count) == '0)
+  else $error("hem_frame_ctrl_chk: vote outside the frame, repeated or naming sensors %b in %m", fus_vote_out);
+
+  // Relabel passes label after the vote only
   a_lab_done_count :
-  assert property (@(posedge clk) disable iff (!rst_n) lab_done |-> desc_seen && labs_done < int'(reg_sensor_count) && !frm_commit)
+  assert property (@(posedge clk) disable iff (!rst_n)
+        lab_done |-> desc_seen && (labs_done < int'(reg_sensor_count) || (vote_seen && labs_done < labs_due))
+        && !frm_commit)
   else $error("hem_frame_ctrl_chk: labeler done outside the frame or past the sensor count in %m");
 
   a_ego_done_once :
@@ -200,6 +221,8 @@ bind hem_frame_ctrl hem_frame_ctrl_inv u_hem_frame_ctrl_inv (
     .dma_ego_done    (dma_ego_done),
     .lab_done        (lab_done),
     .fus_done        (fus_done),
+    .fus_vote_valid  (fus_vote_valid),
+    .fus_vote_out    (fus_vote_out),
     .gnd_active      (gnd_active),
     .gnd_rec_en      (gnd_rec_en),
     .gnd_fused_done  (gnd_fused_done),
@@ -216,6 +239,8 @@ bind hem_frame_ctrl hem_frame_ctrl_inv u_hem_frame_ctrl_inv (
     .frm_desc_seen   (frm_desc_seen),
     .frm_fus_seen    (frm_fus_seen),
     .frm_lab_count   (frm_lab_count),
+    .frm_vote_seen   (frm_vote_seen),
+    .frm_lab_total   (frm_lab_total),
     .frm_gnd_fused_seen(frm_gnd_fused_seen),
     .frm_gnd_rec_seen(frm_gnd_rec_seen),
     .frm_div_run     (frm_div_run),
@@ -248,5 +273,7 @@ bind hem_frame_ctrl hem_frame_ctrl_chk #(
     .dma_wr_idle     (dma_wr_idle),
     .lab_done        (lab_done),
     .fus_done        (fus_done),
+    .fus_vote_valid  (fus_vote_valid),
+    .fus_vote_out    (fus_vote_out),
     .reg_sensor_count(reg_sensor_count)
 );

@@ -14,6 +14,8 @@ module hem_frame_ctrl_inv #(
     input logic       dma_ego_done,
     input logic       lab_done,
     input logic       fus_done,
+    input logic       fus_vote_valid,
+    input logic [5:0] fus_vote_out,
     input logic       gnd_active,
     input logic       gnd_rec_en,
     input logic       gnd_fused_done,
@@ -29,7 +31,9 @@ module hem_frame_ctrl_inv #(
     input logic       frm_dcu_ready,
     input logic       frm_desc_seen,
     input logic       frm_fus_seen,
-    input logic [2:0] frm_lab_count,
+    input logic [3:0] frm_lab_count,
+    input logic       frm_vote_seen,
+    input logic [3:0] frm_lab_total,
     input logic       frm_gnd_fused_seen,
     input logic       frm_gnd_rec_seen,
     input logic       frm_div_run,
@@ -47,7 +51,10 @@ module hem_frame_ctrl_inv #(
     logic       fus_seen;
     logic       gnd_fused_seen;
     logic       gnd_rec_seen;
-    logic [2:0] labs_done;
+    logic [3:0] labs_done;
+    logic       vote_seen;
+    logic [3:0] lab_total;
+    logic [5:0] configured;
     logic       ego_seen;
     logic       ego_answered;
     logic [7:0] since_setup;
@@ -57,7 +64,10 @@ module hem_frame_ctrl_inv #(
     logic       ego_due_before;
     logic [2:0] end_wait;
 
-    // Track the frame from commit to done
+    assign configured = 6'((7'd1 << reg_sensor_count) - 7'd1);
+
+    // Track the frame from commit to done, with one label pass for each sensor and for each
+    // sensor of the vote set
     always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             busy_before  <= 1'b0;
@@ -65,6 +75,8 @@ module hem_frame_ctrl_inv #(
             {setup_seen, dcu_seen, desc_started, desc_seen, fus_seen, ego_seen, ego_answered} <= '0;
             {gnd_fused_seen, gnd_rec_seen} <= '0;
             labs_done    <= '0;
+            vote_seen    <= 1'b0;
+            lab_total    <= '0;
             since_setup  <= '0;
         end else begin
             busy_before  <= frm_busy;
@@ -73,8 +85,14 @@ module hem_frame_ctrl_inv #(
                 {setup_seen, dcu_seen, desc_started, desc_seen, fus_seen, ego_seen, ego_answered} <= '0;
                 {gnd_fused_seen, gnd_rec_seen} <= '0;
                 labs_done    <= '0;
+                vote_seen    <= 1'b0;
+                lab_total    <= '0;
                 since_setup  <= '0;
             end else begin
+                if (fus_vote_valid) begin
+                    vote_seen <= 1'b1;
+                    lab_total <= 4'(reg_sensor_count) + 4'($countones(fus_vote_out & configured));
+                end
                 if (gnd_fused_done) gnd_fused_seen <= 1'b1;
                 if (dma_gnd_bresp) gnd_rec_seen <= 1'b1;
                 if (frm_setup_start) setup_seen <= 1'b1;
@@ -92,7 +110,7 @@ module hem_frame_ctrl_inv #(
 
     // Every hand-over of the frame is in and the writer is idle, in a ground frame with the
     // fused job and, when the record is enabled, the ground record's response
-    assign handovers_in = desc_started && desc_seen && fus_seen && labs_done == reg_sensor_count && dma_wr_idle
+    assign handovers_in = desc_started && desc_seen && fus_seen && vote_seen && labs_done == lab_total && dma_wr_idle
         && (!gnd_active || (gnd_fused_seen && (!gnd_rec_en || gnd_rec_seen)));
     assign ego_due      = frm_busy && !frm_commit && handovers_in && !ego_seen && !frm_ego_valid;
 
@@ -145,23 +163,29 @@ module hem_frame_ctrl_inv #(
         && (frm_commit ? start_before && !busy_before : state == IDLE || busy_before)
         && (!frm_setup_start || (state == SETUP && !frm_commit)));
     a_state_setup : assert property (@(posedge clk) disable iff (!rst_n)
-        !in_setup || (!desc_started && !desc_seen && !fus_seen && labs_done == 3'd0 && !ego_seen && !ego_answered
+        !in_setup || (!desc_started && !desc_seen && !fus_seen && labs_done == 4'd0 && !ego_seen && !ego_answered
                       && frm_dcu_ready == dcu_seen && setup_late == 8'd0 && end_wait == 3'd0
-                      && !frm_desc_seen && !frm_fus_seen && frm_lab_count == 3'd0
+                      && !frm_desc_seen && !frm_fus_seen && frm_lab_count == 4'd0
+                      && !vote_seen && !frm_vote_seen && lab_total == 4'd0 && frm_lab_total == 4'd0
                       && !gnd_fused_seen && !gnd_rec_seen && !frm_gnd_fused_seen && !frm_gnd_rec_seen
                       && ((frm_setup_start || frm_cal_hold) ? !setup_seen && since_setup == 8'd0 : setup_seen)));
     a_state_commit : assert property (@(posedge clk) disable iff (!rst_n)
-        !frm_commit || (!frm_dcu_ready && !frm_desc_seen && !frm_fus_seen && frm_lab_count == 3'd0
+        !frm_commit || (!frm_dcu_ready && !frm_desc_seen && !frm_fus_seen && frm_lab_count == 4'd0
                         && !frm_setup_start && !frm_div_run && end_wait == 3'd0
                         && (desc_started ? setup_seen && ego_seen && ego_answered
                             : !setup_seen && !dcu_seen && !desc_seen && !fus_seen && !ego_seen && !ego_answered
-                              && labs_done == 3'd0)));
+                              && labs_done == 4'd0 && !vote_seen && lab_total == 4'd0)));
     a_state_run : assert property (@(posedge clk) disable iff (!rst_n)
         state != RUN || (desc_started != frm_desc_start && setup_seen && !ego_seen
-                         && (!frm_desc_start || (!desc_seen && !fus_seen && labs_done == 3'd0)) && !ego_answered && end_wait == 3'd0
+                         && (!frm_desc_start || (!desc_seen && !fus_seen && labs_done == 4'd0 && !vote_seen))
+                         && !ego_answered && end_wait == 3'd0
                          && frm_desc_seen == desc_seen && frm_fus_seen == fus_seen
                          && frm_gnd_fused_seen == gnd_fused_seen && frm_gnd_rec_seen == gnd_rec_seen
-                         && frm_lab_count == labs_done && labs_done <= reg_sensor_count));
+                         && frm_vote_seen == vote_seen && frm_lab_total == lab_total && (vote_seen || !fus_seen)
+                         && (vote_seen ? lab_total >= 4'(reg_sensor_count) && lab_total <= 4'(reg_sensor_count) + 4'd6
+                                       : lab_total == 4'd0)
+                         && frm_lab_count == labs_done
+                         && labs_done <= (vote_seen ? lab_total : 4'(reg_sensor_count))));
     a_state_ego : assert property (@(posedge clk) disable iff (!rst_n)
         state != EGO || (desc_started && setup_seen && !ego_answered && ego_seen != frm_ego_valid
                          && end_wait == (frm_ego_valid ? 3'd1 : 3'd2)));
@@ -170,7 +194,7 @@ module hem_frame_ctrl_inv #(
     a_state_idle : assert property (@(posedge clk) disable iff (!rst_n)
         state != IDLE || (end_wait <= 3'd3 && (desc_started ? setup_seen && ego_seen && ego_answered
                           : end_wait == 3'd0 && !setup_seen && !dcu_seen && !desc_seen && !fus_seen && !ego_seen
-                            && !ego_answered && labs_done == 3'd0)));
+                            && !ego_answered && labs_done == 4'd0 && !vote_seen && lab_total == 4'd0)));
     a_state_hold : assert property (@(posedge clk) disable iff (!rst_n)
         !frm_cal_hold || (in_setup && !frm_setup_start && !frm_div_run && !frm_div_ready));
     a_setup_late : assert property (@(posedge clk) disable iff (!rst_n) frm_desc_start || setup_late == 8'd0);
@@ -183,8 +207,11 @@ module hem_frame_ctrl_inv #(
     a_due : assert property (@(posedge clk) disable iff (!rst_n)
         !ego_due_before || (state == EGO && frm_ego_valid));
 
-    // Reach the end of a frame and a descriptor start held back by the reciprocals
+    // Reach the end of a frame, one with two relabel passes, and a descriptor start held back by
+    // the reciprocals
     c_done : cover property (@(posedge clk) disable iff (!rst_n) frm_done && reg_sensor_count == 3'd2);
+    c_done_relabel : cover property (@(posedge clk) disable iff (!rst_n)
+        frm_done && reg_sensor_count == 3'd2 && lab_total == 4'd4);
     c_setup : cover property (@(posedge clk) disable iff (!rst_n) frm_desc_start && since_setup == 8'(SETUP_MAX + 1));
 
 endmodule

@@ -18,6 +18,10 @@ module hem_frame_ctrl_prop (
     input logic [   2:0] dma_bresp_sensor,
     input logic          dma_bresp_ego,
     input logic          dma_err_rresp_inc,
+    input logic          dma_load_end,
+    input logic          dma_load_rd_err,
+    input logic [   2:0] dma_load_sensor,
+    input logic          dma_load_relabel,
     input logic          lab_done,
     input logic          hyp_res_valid,
     input logic [   2:0] hyp_res_sensor,
@@ -44,6 +48,8 @@ module hem_frame_ctrl_prop (
     input logic [  31:0] fus_status,
     input logic          fus_degenerate,
     input logic [   5:0] fus_misaligned,
+    input logic          fus_vote_valid,
+    input logic [   5:0] fus_vote_out,
     input logic          gnd_active,
     input logic          gnd_rec_en,
     input logic          gnd_fused_done,
@@ -91,6 +97,10 @@ module hem_frame_ctrl_prop (
         .dma_bresp_sensor (dma_bresp_sensor),
         .dma_bresp_ego    (dma_bresp_ego),
         .dma_err_rresp_inc(dma_err_rresp_inc),
+        .dma_load_end     (dma_load_end),
+        .dma_load_rd_err  (dma_load_rd_err),
+        .dma_load_sensor  (dma_load_sensor),
+        .dma_load_relabel (dma_load_relabel),
         .lab_done         (lab_done),
         .hyp_res_valid    (hyp_res_valid),
         .hyp_res_sensor   (hyp_res_sensor),
@@ -117,6 +127,8 @@ module hem_frame_ctrl_prop (
         .fus_status       (fus_status),
         .fus_degenerate   (fus_degenerate),
         .fus_misaligned   (fus_misaligned),
+        .fus_vote_valid   (fus_vote_valid),
+        .fus_vote_out     (fus_vote_out),
         .cal_busy         (cal_busy),
         .cal_misaligned   (6'd0),
         .gnd_active       (gnd_active),
@@ -174,6 +186,8 @@ module hem_frame_ctrl_prop (
         .dma_ego_done    (dma_ego_done),
         .lab_done        (lab_done),
         .fus_done        (fus_done),
+        .fus_vote_valid  (fus_vote_valid),
+        .fus_vote_out    (fus_vote_out),
         .gnd_active      (gnd_active),
         .gnd_rec_en      (gnd_rec_en),
         .gnd_fused_done  (gnd_fused_done),
@@ -190,6 +204,8 @@ module hem_frame_ctrl_prop (
         .frm_desc_seen   (u_dut.frm_desc_seen),
         .frm_fus_seen    (u_dut.frm_fus_seen),
         .frm_lab_count   (u_dut.frm_lab_count),
+        .frm_vote_seen   (u_dut.frm_vote_seen),
+        .frm_lab_total   (u_dut.frm_lab_total),
         .frm_gnd_fused_seen(u_dut.frm_gnd_fused_seen),
         .frm_gnd_rec_seen(u_dut.frm_gnd_rec_seen),
         .frm_div_run     (u_dut.frm_div_run),
@@ -211,12 +227,19 @@ module hem_frame_ctrl_prop (
         if (started && rst_n && $past(rst_n) && !$past(frm_commit)) assume (reg_sensor_count == $past(reg_sensor_count));
     end
 
-    // DCU, DMA, labeler and fusion: each hand-over once per frame and in its phase (Unit hand-overs)
+    // DCU, DMA, labeler and fusion: each hand-over once per frame and in its phase (Unit hand-overs).
+    // The vote names configured sensors and comes before fus_done, and the label passes of its
+    // sensors end after it. The loads' ends and read errors are left free.
     always_comb begin
         if (dcu_setup_done) assume (u_inv.setup_seen && !u_inv.dcu_seen && !frm_commit);
         if (dma_desc_done) assume (u_inv.desc_started && !u_inv.desc_seen && !frm_commit);
-        if (fus_done) assume (u_inv.desc_started && !u_inv.fus_seen && !frm_commit);
-        if (lab_done) assume (u_inv.desc_started && u_inv.labs_done < reg_sensor_count && !frm_commit);
+        if (fus_vote_valid)
+            assume (u_inv.desc_started && !u_inv.vote_seen && !u_inv.fus_seen && !frm_commit
+                && (fus_vote_out & ~u_inv.configured) == 6'd0);
+        if (fus_done) assume (u_inv.desc_started && u_inv.vote_seen && !u_inv.fus_seen && !frm_commit);
+        if (lab_done)
+            assume (u_inv.desc_started && !frm_commit && (u_inv.labs_done < 4'(reg_sensor_count)
+                || (u_inv.vote_seen && u_inv.labs_done < u_inv.lab_total)));
         if (dma_ego_done) assume (u_inv.ego_seen && !u_inv.ego_answered && !frm_commit);
         if (gnd_fused_done) assume (u_inv.desc_started && gnd_active && !u_inv.gnd_fused_seen && !frm_commit);
         if (dma_gnd_bresp) assume (u_inv.gnd_fused_seen && gnd_rec_en && !u_inv.gnd_rec_seen && !frm_commit);

@@ -138,6 +138,12 @@ module hem_regs_tb;
   logic [    HEM_REF_STATES-1:0] ref_fixed;
   logic [HEM_REF_TRI*HEM_COV_WORD_W-1:0] ref_cov;
   logic                          fus_done;
+  logic                          fus_vote_valid;
+  logic [                 S-1:0] fus_vote_out;
+  logic                          dma_load_end;
+  logic                          dma_load_rd_err;
+  logic [      HEM_SENSOR_W-1:0] dma_load_sensor;
+  logic                          dma_load_relabel;
   logic [HEM_TWIST_STATES*HEM_TWIST_WORD_W-1:0] fus_twist;
   logic [HEM_TWIST_TRI*HEM_TWIST_WORD_W-1:0] fus_cov;
   logic [  HEM_TWIST_WORD_W-1:0] fus_status;
@@ -253,6 +259,9 @@ module hem_regs_tb;
   logic [            S-1:0] plan_misaligned;
   logic [            S-1:0] plan_cal_misaligned;
   bit                       plan_fus_late;
+  logic [            S-1:0] plan_vote;
+  logic [            S-1:0] plan_vote_in;
+  bit                       plan_relist_err [S];
   bit                       ground_frames;
   bit                       plan_gnd;
   bit                       plan_gnd_rec;
@@ -264,6 +273,7 @@ module hem_regs_tb;
   bit                       plan_fit3d;
   int                       frames_done;
   int                       commits;
+  int                       ego_requests = 0;
   int                       ar_cycle;
   int                       done_cycle;
   bit                       ego_seen;
@@ -436,6 +446,10 @@ module hem_regs_tb;
       .dma_bresp_sensor (dma_bresp_sensor),
       .dma_bresp_ego    (dma_bresp_ego),
       .dma_err_rresp_inc(dma_err_rresp_inc),
+      .dma_load_end     (dma_load_end),
+      .dma_load_rd_err  (dma_load_rd_err),
+      .dma_load_sensor  (dma_load_sensor),
+      .dma_load_relabel (dma_load_relabel),
       .lab_done         (lab_done),
       .hyp_res_valid    (hyp_res_valid),
       .hyp_res_sensor   (hyp_res_sensor),
@@ -462,6 +476,8 @@ module hem_regs_tb;
       .fus_status       (fus_status),
       .fus_degenerate   (fus_degenerate),
       .fus_misaligned   (fus_misaligned),
+      .fus_vote_valid   (fus_vote_valid),
+      .fus_vote_out     (fus_vote_out),
       .cal_busy         (cal_busy),
       .cal_misaligned   (cal_misaligned),
       .gnd_active       (gnd_active),
@@ -513,6 +529,11 @@ module hem_regs_tb;
   // Count commits
   always @(posedge clk) begin
     if (rst_sync_n && frm_commit) commits <= commits + 1;
+  end
+
+  // Count ego record requests, which can come while a stub still waits after a skipped relabel pass
+  always @(posedge clk) begin
+    if (rst_sync_n && frm_ego_valid) ego_requests <= ego_requests + 1;
   end
 
   // Record a comparison
@@ -842,6 +863,8 @@ module hem_regs_tb;
       plan_gnd_rec = plan_gnd && $urandom_range(0, 3) != 0;
       plan_gnd_err = plan_gnd_rec && with_errors && $urandom_range(0, 1) == 0;
     end
+    plan_vote_in = ($urandom_range(0, 2) == 0) ? '0 : S'($urandom);
+    for (int s = 0; s < S; s++) plan_relist_err[s] = with_errors && ($urandom_range(0, 2) == 0);
   endtask
 
   // Build the ego record from the interface specification
@@ -853,7 +876,8 @@ module hem_regs_tb;
       flags[s] = 8'h0;
       if (s < plan_count) begin
         flags[s] = plan_flags[s] | (8'(plan_wr_err[s]) << FLG_WRITE_ERROR)
-            | (8'(plan_misaligned[s] | plan_cal_misaligned[s]) << FLG_MOUNT_MISALIGN);
+            | (8'(plan_misaligned[s] | plan_cal_misaligned[s]) << FLG_MOUNT_MISALIGN)
+            | (8'(plan_vote[s] && plan_relist_err[s]) << FLG_READ_ERROR);
       end
     end
     word[0] = frame_number;
@@ -897,6 +921,30 @@ module hem_regs_tb;
     fus_misaligned = S'($urandom);
   endtask
 
+  // Hand over the vote set after the last refinement
+  task automatic pulse_vote();
+    fus_vote_valid = 1'b1;
+    fus_vote_out   = plan_vote;
+    @(negedge clk);
+    fus_vote_valid = 1'b0;
+  endtask
+
+  // End a list load. The read error flag of a first read is drawn at random without its counter
+  // pulse, because the hypothesis controller reports that error and the frame controller must not.
+  task automatic end_load(input int s, input bit relabel, input bit rd_err);
+    dma_load_end     = 1'b1;
+    dma_load_sensor  = HEM_SENSOR_W'(s);
+    dma_load_relabel = relabel;
+    dma_load_rd_err  = rd_err;
+    if (rd_err && relabel) dma_err_rresp_inc = 1'b1;
+    @(negedge clk);
+    dma_load_end      = 1'b0;
+    dma_load_rd_err   = 1'($urandom);
+    dma_load_sensor   = HEM_SENSOR_W'($urandom);
+    dma_load_relabel  = 1'($urandom);
+    dma_err_rresp_inc = 1'b0;
+  endtask
+
   // Hand over the fusion results with fus_done, and move the yaw read-outs
   task automatic pulse_fusion();
     fus_done       = 1'b1;
@@ -912,12 +960,15 @@ module hem_regs_tb;
 
   // Run the other units of one frame
   task automatic run_frame_stub();
+    int ego_before;
     do @(negedge clk); while (!frm_setup_start);
     gnd_active = plan_gnd;
     gnd_rec_en = plan_gnd_rec;
     cal_misaligned = plan_cal_misaligned;
     plan_count = reg_sensor_count;
     plan_fit3d = reg_mode_3d;
+    plan_vote  = plan_vote_in & S'((1 << plan_count) - 1);
+    ego_before = ego_requests;
     build_ego(frames_done + 1);
 
     // Mount matrices
@@ -945,7 +996,9 @@ module hem_regs_tb;
 
     // Sensors in order
     for (int s = 0; s < plan_count; s++) begin
-      wait_cycles($urandom_range(1, 8));
+      wait_cycles($urandom_range(1, 4));
+      end_load(s, 1'b0, 1'($urandom));
+      wait_cycles($urandom_range(1, 4));
       ref_done    = 1'b1;
       ref_sensor  = HEM_SENSOR_W'(s);
       ref_refined = plan_refined[s];
@@ -958,6 +1011,10 @@ module hem_regs_tb;
       @(negedge clk);
       ref_done = 1'b0;
       scramble_refiner();
+      if (s == plan_count - 1) begin
+        wait_cycles($urandom_range(0, 3));
+        pulse_vote();
+      end
       if (s == plan_count - 1 && !plan_fus_late) begin
         wait_cycles($urandom_range(0, 6));
         pulse_fusion();
@@ -991,6 +1048,25 @@ module hem_regs_tb;
         dma_bresp_err     = 1'b0;
         dma_err_bresp_inc = 1'b0;
       end
+      wait_cycles($urandom_range(0, 6));
+      dma_wr_idle = 1'b1;
+    end
+
+    // Second reads and labels of the sensors left out by the vote
+    for (int s = 0; s < plan_count; s++) begin
+      if (!plan_vote[s]) continue;
+      repeat ($urandom_range(1, 8)) begin
+        @(negedge clk);
+        check("no ego record before the relabel passes", frm_ego_valid, 0);
+      end
+      end_load(s, 1'b1, plan_relist_err[s]);
+      wait_cycles($urandom_range(1, 4));
+      dma_wr_idle = plan_relist_err[s];
+      wait_cycles($urandom_range(1, 6));
+      check("no ego record before the relabel labels", frm_ego_valid, 0);
+      lab_done = 1'b1;
+      @(negedge clk);
+      lab_done = 1'b0;
       wait_cycles($urandom_range(0, 6));
       dma_wr_idle = 1'b1;
     end
@@ -1034,7 +1110,8 @@ module hem_regs_tb;
     end
 
     // Ego record
-    while (!frm_ego_valid) @(negedge clk);
+    while (ego_requests == ego_before) @(negedge clk);
+    check("one ego record request", ego_requests, ego_before + 1);
     ego_seen = 1'b1;
     check("ego record", frm_ego_data == ego_expected, 1);
     if (frm_ego_data != ego_expected) begin
@@ -1094,7 +1171,7 @@ module hem_regs_tb;
     read_reg(REG_STATUS, data);
     check({name, " STATUS.BUSY"}, data[STATUS_BUSY], 0);
     any_error = plan_rd_err || plan_ego_err || plan_gnd_err;
-    for (int s = 0; s < plan_count; s++) any_error |= plan_wr_err[s];
+    for (int s = 0; s < plan_count; s++) any_error |= plan_wr_err[s] || (plan_vote[s] && plan_relist_err[s]);
     check({name, " STATUS.AXI_ERR"}, data[STATUS_AXI_ERR], any_error);
     check_results(name);
     check_active({name, " active"});
@@ -1112,7 +1189,8 @@ module hem_regs_tb;
       on    = s < plan_count;
       base  = REG_RESULT_BASE + REG_RESULT_STRIDE * s;
       flags = on ? plan_flags[s] | (8'(plan_wr_err[s]) << FLG_WRITE_ERROR)
-          | (8'(plan_misaligned[s] | plan_cal_misaligned[s]) << FLG_MOUNT_MISALIGN) : 8'h0;
+          | (8'(plan_misaligned[s] | plan_cal_misaligned[s]) << FLG_MOUNT_MISALIGN)
+          | (8'(plan_vote[s] && plan_relist_err[s]) << FLG_READ_ERROR) : 8'h0;
       vx    = on ? 32'(signed'(plan_vel[s][19:0])) : 0;
       vy    = on ? 32'(signed'(plan_vel[s][39:20])) : 0;
       vz    = on ? 32'(signed'(plan_vel[s][59:40])) : 0;
@@ -2618,6 +2696,15 @@ module hem_regs_tb;
     ing_drop_elev     = 16'h8000;
     ref_done          = 1'b0;
     fus_done          = 1'b0;
+    fus_vote_valid    = 1'b0;
+    fus_vote_out      = '0;
+    dma_load_end      = 1'b0;
+    dma_load_rd_err   = 1'b0;
+    dma_load_sensor   = '0;
+    dma_load_relabel  = 1'b0;
+    plan_vote         = '0;
+    plan_vote_in      = '0;
+    for (int s = 0; s < S; s++) plan_relist_err[s] = 1'b0;
     fus_yaw_err       = {$urandom, $urandom, $urandom};
     kf_cnt_inc        = '0;
     kf_status         = 32'hFFFF_FFFF;
