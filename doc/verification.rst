@@ -199,11 +199,15 @@ preparation script and through the DCU and the store in whole 95-bit entries,
 and ground frames that hand halves to the GROUND state and scan them on the
 ground scan port, ``store_seed6_ground``), the DMA with its own memory model, calibration records
 and ground records with write errors between the last label response and the
-ego record (``dma_*``, ``dma_gnd_*``), the register file and frame controller with the calibration
+ego record, and the second reads of the sensors of the vote set with read
+errors in the second read only (``dma_*``, ``dma_gnd_*``), ingest's relabel
+loads, which must give the first load's results and count no drop
+(``ingest_*``), the register file and frame controller with the calibration
 registers, the hold of a START for a calibration step, the ground
 registers with their reset values, legality rules, clear masks, counters and
-read-outs, and ground frames whose ego record waits for the fused job and the
-ground record's response (``regs_*``), the
+read-outs, ground frames whose ego record waits for the fused job and the
+ground record's response, and frames whose ego record waits for the relabel
+passes and takes ``READ_ERROR`` from a second read (``regs_*``), the
 refiner with its LDL engine against the model's passes (``hem_refiner_*``:
 2-D and 3-D, unfolding, failing pivots, inliers at the threshold, Huber knee
 and weights at their limits, lists of m and m + 1 inliers, a full half at full
@@ -1895,7 +1899,7 @@ for every reachable state at the sizes given.
        at the end of a list every record before the first error beat has
        been written, ceil(A / 2) compaction words have been written and A is
        published, where A counts the accepted records by the specification's
-       gates. ``hem_fifo``: level, flags and data order against a reference
+       gates, for the first loads and the relabel loads alike. ``hem_fifo``: level, flags and data order against a reference
        queue.
        ``hem_dma_wr``: every write beat within an announced burst, WLAST on
        the last beat of each burst, idle only when every burst is written
@@ -1906,11 +1910,14 @@ for every reachable state at the sizes given.
        LOADING half. ``hem_labeler``: one beat per four records, lab_done
        after the last. ``hem_hypctl``: never more than ``BUDGET`` hypotheses
        scored, at most two batches in flight. ``hem_dma_rd``: at most 16
-       read bursts outstanding.
+       read bursts outstanding, first loads in sensor order, and relabel
+       loads only after the vote and the last first load, one for each
+       sensor of the vote set in ascending order.
      - ``hem_readside_chk`` (``a_beat_in_list``, ``a_end_complete``),
        ``hem_fifo_chk`` (``a_level_max``, ``a_full_flag``, ``a_empty_flag``,
        ``a_order``), ``hem_dma_chk`` (``a_w_announced``, ``a_wlast``,
-       ``a_read_outst``), ``hem_dma_wr_chk`` (``a_idle``, ``a_outstanding``,
+       ``a_read_outst``, ``a_first_order``, ``a_relabel_order``,
+       ``a_relabel_same``), ``hem_dma_wr_chk`` (``a_idle``, ``a_outstanding``,
        ``a_ego_done``, ``a_lengths_queued``), ``hem_store_chk``
        (``a_write_kept``), ``hem_labeler_chk`` (``a_beats_max``,
        ``a_done_count``), ``hem_hypctl_inv`` (``a_budget_batched``,
@@ -1997,8 +2004,9 @@ take. It follows from the counting in the proof: at most 16 cycles of prior
 wait, 14 per batch decision, one per hypothesis taken and one per hypothesis
 batched, one per batch sent and two for the stop, with at most
 ceil(``BUDGET`` / 4) batches. The last hand-over of a frame is the latest of
-the descriptor table read (``dma_desc_done``), fusion done, the
-``SENSOR_COUNT``-th ``lab_done`` and ``dma_wr_idle`` high.
+the descriptor table read (``dma_desc_done``), fusion done, the vote, the
+last ``lab_done`` (one for each sensor and one for each sensor of the vote
+set) and ``dma_wr_idle`` high.
 
 The progress proofs, the DMA write proof, the read-side proof and the
 sampler proof assume the following of the neighbours. Each assumption is a
@@ -2026,13 +2034,18 @@ concurrent assertion in simulation.
        once in the setup. Descriptor done and fusion done come once per
        frame and ``lab_done`` at most ``SENSOR_COUNT`` times, all after the
        descriptor start, and ego done once after the ego record, none of
-       them in the cycle of ``frm_commit``. ``cal_busy`` is free, and the
+       them in the cycle of ``frm_commit``. The vote comes once per frame
+       after the descriptor start and before fusion done, naming configured
+       sensors only, and after it ``lab_done`` comes at most once more for
+       each sensor it names. The ends of the loads and their read errors are
+       free. ``cal_busy`` is free, and the
        proof asserts that the setup starts in the cycle after the commit when
        ``cal_busy`` is low, and otherwise in the cycle after ``cal_busy``
        falls.
      - ``hem_frame_ctrl_chk`` (``a_start_judged``, ``a_start_busy_pulse``,
        ``a_count_stable``, ``a_dcu_once``, ``a_desc_done_once``,
-       ``a_fus_done_once``, ``a_lab_done_count``, ``a_ego_done_once``)
+       ``a_fus_done_once``, ``a_vote_once``, ``a_lab_done_count``,
+       ``a_ego_done_once``)
    * - ``hem_dma_wr``
      - Memory answers a burst only after its address and its last beat. The
        labeler starts one job at a time, with a count of 1 to 4,096 and a
@@ -2055,9 +2068,12 @@ concurrent assertion in simulation.
        ``SENSOR_COUNT``, ``DESC_ADDR`` and the four gate limits change only
        with a commit. The fit side takes, labels and frees halves at any
        time, since the store ignores a hand-over that the half states do not
-       allow.
+       allow. The vote comes once per frame at any time after the descriptor
+       start, naming configured sensors only, and a frame's lists are one
+       for each sensor and one for each sensor of the vote set.
      - ``hem_readside_chk`` (``a_beat_requested``, ``a_commit_after_lists``,
-       ``a_desc_after_commit``, ``a_settings_held``)
+       ``a_desc_after_commit``, ``a_settings_held``), ``hem_dma_chk``
+       (``a_vote_once``)
    * - ``hem_kf_ring``
      - A START is committed at least four cycles after the last one, and the
        filter's active settings (``KF_EN``, ``KF_FRAME_TIME``, ``KF_GAP``,
@@ -2122,7 +2138,9 @@ Jobs
        with a larger count is allowed only where it is refused. The mount
        setup is not run (``frm_setup_start`` held low), and the CORDIC data,
        the rotation, the span histograms, the weights and the RAM contents
-       drop out of the model because no property reads them. Of each entry
+       drop out of the model because no property reads them. The vote may
+       come at any time in the frame, before or after the last first load,
+       and name any configured sensors. Of each entry
        the proof checks the index, the Doppler field and the accepted bit,
        not the direction or the weight. The invariants name the units'
        internal registers and state codes, so they must follow a change of
@@ -2137,7 +2155,8 @@ Jobs
      - A frame start, the descriptor burst and list bursts. 16 bursts in
        flight are first reached at cycle 24, so the outstanding limit is
        exercised, and addresses and counts are free, so bursts start at any
-       offset in a 4 KB page. Left out: anything after cycle 30, such as the
+       offset in a 4 KB page. In cover mode a second relabel load starts at
+       cycle 19. Left out: anything after cycle 30, such as the
        end of a long list, the end of a frame and a second frame.
    * - ``hem_dma_wr``
      - Unbounded (k-induction of length 3)
@@ -2178,7 +2197,8 @@ Jobs
        divider, for any timing of the neighbours that their rules allow.
        Result and read-out registers are outside the properties. In cover
        mode the descriptor read that waits for the reciprocals starts at
-       cycle 174, and a frame of two sensors ends at cycle 180.
+       cycle 174, a frame of two sensors ends at cycle 180, and one of two
+       sensors with two relabel passes at cycle 182.
    * - ``hem_kf_ring``
      - ``hem_kf`` with ``RING_ADDR_W`` 2 (4 samples) and the queue of 2,
        bounded, 26 cycles from reset, engine free
