@@ -26,6 +26,10 @@ module hem_fusion (
     ref_infovec,
     hyp_ref_prior_rej,
     hyp_ref_prior_conf,
+    fus_vote_valid,
+    fus_vote_out,
+    fus_relabel_valid,
+    fus_relabel_vel,
     fus_done,
     fus_twist,
     fus_cov,
@@ -64,6 +68,7 @@ module hem_fusion (
     localparam integer ENTRY_PZ = 10;
     localparam integer ENTRY_PX = 11;
     localparam integer ENTRY_PY = 12;
+    localparam integer RELABEL_W = S * HEM_VEL3_W;
 
     input wire clk;
     input wire rst_n;
@@ -96,6 +101,12 @@ module hem_fusion (
     // Prior vote of the refined sensor
     input wire hyp_ref_prior_rej;
     input wire hyp_ref_prior_conf;
+
+    // Prior vote and relabel velocities
+    output wire fus_vote_valid;
+    output wire [S-1:0] fus_vote_out;
+    output wire fus_relabel_valid;
+    output wire [RELABEL_W-1:0] fus_relabel_vel;
 
     // Results
     output wire fus_done;
@@ -153,6 +164,7 @@ module hem_fusion (
     wire [         FUS_PC_W-1:0] fus_prog_entry;
     wire [     HEM_SENSOR_W-1:0] fus_prog_sensor;
     wire                         fus_prog_bank;
+    wire                         fus_prog_swap;
     wire                         fus_acc_start;
     wire [     HEM_SENSOR_W-1:0] fus_acc_sensor;
     wire                         fus_acc_bank;
@@ -179,6 +191,16 @@ module hem_fusion (
     wire [ HEM_LDL_MAX_N*FW-1:0] fus_fallback;
     wire [ HEM_LDL_MAX_N*FW-1:0] fus_post_x;
     wire [    HEM_LDL_MAX_N-1:0] fus_held;
+    wire [ HEM_LDL_MAX_N*FW-1:0] fus_twist_x;
+    wire [   HEM_LDL_TRI*FW-1:0] fus_twist_inverse;
+
+    // Dependence test
+    wire                         fus_dep_take;
+    wire                         fus_dep_pitch;
+    wire [    HEM_LDL_MAX_N-1:0] fus_dep_held;
+    wire [    HEM_LDL_MAX_N-1:0] fus_dep_kept;
+    wire                         fus_twist_hold;
+    wire [           BANK_W-1:0] fus_dep_scratch;
 
     // Monitor decision
     wire [               FW-1:0] fus_speed_square;
@@ -238,6 +260,8 @@ module hem_fusion (
         .fus_ldl_ready   (fus_ldl_ready),
         .fus_ldl_done    (fus_ldl_done),
         .fus_ldl_failed  (fus_ldl_failed),
+        .fus_dep_held    (fus_dep_held),
+        .fus_dep_kept    (fus_dep_kept),
         .fus_open        (fus_open),
         .fus_predicted   (fus_predicted),
         .fus_fast        (fus_fast),
@@ -276,6 +300,7 @@ module hem_fusion (
         .fus_prog_entry  (fus_prog_entry),
         .fus_prog_sensor (fus_prog_sensor),
         .fus_prog_bank   (fus_prog_bank),
+        .fus_prog_swap   (fus_prog_swap),
         .fus_acc_start   (fus_acc_start),
         .fus_acc_sensor  (fus_acc_sensor),
         .fus_acc_bank    (fus_acc_bank),
@@ -287,6 +312,12 @@ module hem_fusion (
         .fus_held        (fus_held),
         .fus_status      (fus_status),
         .fus_degenerate  (fus_degenerate),
+        .fus_dep_take    (fus_dep_take),
+        .fus_dep_pitch   (fus_dep_pitch),
+        .fus_twist_hold  (fus_twist_hold),
+        .fus_vote_valid  (fus_vote_valid),
+        .fus_vote_out    (fus_vote_out),
+        .fus_relabel_valid(fus_relabel_valid),
         .fus_pair_take   (fus_pair_take),
         .fus_pair_begin  (fus_pair_begin),
         .fus_pair_advance(fus_pair_advance),
@@ -302,12 +333,14 @@ module hem_fusion (
         .fus_prog_entry     (fus_prog_entry),
         .fus_prog_sensor    (fus_prog_sensor),
         .fus_prog_bank      (fus_prog_bank),
+        .fus_prog_swap      (fus_prog_swap),
         .fus_acc_start      (fus_acc_start),
         .fus_acc_sensor     (fus_acc_sensor),
         .fus_acc_bank       (fus_acc_bank),
         .fus_acc_reject     (fus_acc_reject),
         .fus_clear          (fus_clear),
         .fus_clear_reject   (fus_clear_reject),
+        .fus_relabel_clear  (frm_commit),
         .fus_capture        (ref_done && ref_sensor < reg_sensor_count),
         .fus_capture_sensor (ref_sensor),
         .ref_info           (ref_info),
@@ -321,7 +354,7 @@ module hem_fusion (
         .fus_vx             (fus_vx),
         .fus_vy             (fus_vy),
         .fus_ldl_x          (fus_post_x),
-        .fus_ldl_inverse_out(fus_ldl_inverse_out),
+        .fus_ldl_inverse_out(fus_twist_inverse),
         .fus_idle           (fus_idle),
         .fus_free           (fus_free),
         .fus_bank0          (fus_bank0),
@@ -331,7 +364,8 @@ module hem_fusion (
         .fus_fb_yaw         (fus_fb_yaw),
         .fus_twist          (fus_twist),
         .fus_cov            (fus_cov),
-        .fus_mon_error      (fus_mon_error)
+        .fus_mon_error      (fus_mon_error),
+        .fus_relabel_vel    (fus_relabel_vel)
     );
 
     // Solve engine, the twist from the group that won the prior vote
@@ -369,7 +403,41 @@ module hem_fusion (
     assign fus_predicted = reg_prior_valid || !fus_open;
 
     // Predict from the prior alone when the chosen sensors leave the twist open
-    assign fus_post_x = fus_mon_prior ? fus_fallback : fus_ldl_x;
+    assign fus_post_x = fus_mon_prior ? fus_fallback : fus_twist_x;
+
+    // Give the states of C their fallback and zero covariance while the twist is read out
+    genvar state;
+    genvar column;
+    generate
+        for (state = 0; state < HEM_LDL_MAX_N; state = state + 1) begin : g_hold_x
+            assign fus_twist_x[state*FW+:FW] = fus_twist_hold && fus_dep_held[state]
+                ? fus_fallback[state*FW+:FW] : fus_ldl_x[state*FW+:FW];
+            for (column = state; column < HEM_LDL_MAX_N; column = column + 1) begin : g_hold_p
+                localparam integer ENTRY = state * HEM_LDL_MAX_N - state * (state - 1) / 2 + column - state;
+                assign fus_twist_inverse[ENTRY*FW+:FW] =
+                    fus_twist_hold && (fus_dep_held[state] || fus_dep_held[column])
+                    ? {FW{1'b0}} : fus_ldl_inverse_out[ENTRY*FW+:FW];
+            end
+        end
+    endgenerate
+
+    // Test the twist's states for a dependence on a failed rate
+    // The temporaries are in the bank that did not give the twist.
+    assign fus_dep_scratch = fus_ldl_reject ? fus_bank0 : fus_bank_reject;
+
+    hem_fusion_depend u_depend (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .fus_dep_clear  (frm_commit),
+        .fus_dep_take   (fus_dep_take),
+        .fus_dep_pitch  (fus_dep_pitch),
+        .fus_dep_held_in(fus_held),
+        .fus_dep_failed (fus_ldl_failed),
+        .fus_dep_scratch(fus_dep_scratch),
+        .fus_dep_sums   (fus_ldl_bank_value),
+        .fus_dep_held   (fus_dep_held),
+        .fus_dep_kept   (fus_dep_kept)
+    );
 
     // Name the reference of the candidate, vertical only when vz and pitch rate were solved
     assign fus_ref_pred = {

@@ -7,12 +7,14 @@ module hem_fusion_engine (
     fus_prog_entry,
     fus_prog_sensor,
     fus_prog_bank,
+    fus_prog_swap,
     fus_acc_start,
     fus_acc_sensor,
     fus_acc_bank,
     fus_acc_reject,
     fus_clear,
     fus_clear_reject,
+    fus_relabel_clear,
     fus_capture,
     fus_capture_sensor,
     ref_info,
@@ -36,7 +38,8 @@ module hem_fusion_engine (
     fus_fb_yaw,
     fus_twist,
     fus_cov,
-    fus_mon_error
+    fus_mon_error,
+    fus_relabel_vel
 );
 
     `include "hem_params.vh"
@@ -58,7 +61,9 @@ module hem_fusion_engine (
     localparam integer ADD_LAT = HEM_FADD_LAT;
     localparam integer CONV_LAT = HEM_FCONV_LAT;
     localparam [FUS_INDEX_W-1:0] LAST_ENTRY = 5'd19;
-    localparam [FUS_INDEX_W-1:0] OUT_YAW = 5'd20;
+    localparam [FUS_INDEX_W-1:0] OUT_YAW = FUS_OUT_ERROR;
+    localparam [FUS_INDEX_W-1:0] OUT_RELABEL = FUS_OUT_RELABEL;
+    localparam integer RELABEL_W = S * HEM_VEL3_W;
     localparam integer OUT_COV = HEM_TWIST_STATES;
 
     // Write-back ports
@@ -75,12 +80,14 @@ module hem_fusion_engine (
     input wire [FUS_PC_W-1:0] fus_prog_entry;
     input wire [HEM_SENSOR_W-1:0] fus_prog_sensor;
     input wire fus_prog_bank;
+    input wire fus_prog_swap;
     input wire fus_acc_start;
     input wire [HEM_SENSOR_W-1:0] fus_acc_sensor;
     input wire fus_acc_bank;
     input wire fus_acc_reject;
     input wire [BANKS-1:0] fus_clear;
     input wire fus_clear_reject;
+    input wire fus_relabel_clear;
 
     // Refiner hand-over
     input wire fus_capture;
@@ -113,13 +120,18 @@ module hem_fusion_engine (
     output reg [TWIST_W-1:0] fus_twist;
     output reg [COV_W-1:0] fus_cov;
     output reg [HEM_YAW_ERR_W-1:0] fus_mon_error;
+    output reg [RELABEL_W-1:0] fus_relabel_vel;
 
     // Program and sum issue
     reg                             fus_prog_run;
     reg  [            FUS_PC_W-1:0] fus_pc;
     reg  [        HEM_SENSOR_W-1:0] fus_run_sensor;
     reg                             fus_run_bank;
+    reg                             fus_run_swap;
     wire [         FUS_INSTR_W-1:0] fus_instr;
+    wire [          FUS_CODE_W-1:0] fus_instr_a;
+    wire [          FUS_CODE_W-1:0] fus_instr_b;
+    wire [          FUS_CODE_W-1:0] fus_instr_dst;
     reg                             fus_acc_run;
     reg  [         FUS_INDEX_W-1:0] fus_acc_index;
     reg  [        HEM_SENSOR_W-1:0] fus_acc_run_sensor;
@@ -178,6 +190,7 @@ module hem_fusion_engine (
     reg  [      CONV_LAT*TAG_W-1:0] fus_cin_tags;
     reg  [            CONV_LAT-1:0] fus_cin_pending;
     reg  [CONV_LAT*FUS_INDEX_W-1:0] fus_cout_indices;
+    reg  [CONV_LAT*HEM_SENSOR_W-1:0] fus_cout_sensors;
     reg  [            CONV_LAT-1:0] fus_cout_pending;
     reg  [               TAG_W-1:0] fus_recip_tag;
     reg                             fus_recip_pending;
@@ -185,6 +198,7 @@ module hem_fusion_engine (
     wire [         PORTS*TAG_W-1:0] fus_wb_tag;
     wire [            PORTS*FW-1:0] fus_wb_value;
     wire [         FUS_INDEX_W-1:0] fus_cout_index;
+    wire [        HEM_SENSOR_W-1:0] fus_cout_sensor;
     wire [                  FW-1:0] fus_mul_signed;
 
     // Programs
@@ -203,6 +217,7 @@ module hem_fusion_engine (
             fus_pc             <= {FUS_PC_W{1'b0}};
             fus_run_sensor     <= {HEM_SENSOR_W{1'b0}};
             fus_run_bank       <= 1'b0;
+            fus_run_swap       <= 1'b0;
             fus_acc_run        <= 1'b0;
             fus_acc_index      <= {FUS_INDEX_W{1'b0}};
             fus_acc_run_sensor <= {HEM_SENSOR_W{1'b0}};
@@ -214,6 +229,7 @@ module hem_fusion_engine (
                 fus_pc         <= fus_prog_entry;
                 fus_run_sensor <= fus_prog_sensor;
                 fus_run_bank   <= fus_prog_bank;
+                fus_run_swap   <= fus_prog_swap;
             end else if (fus_prog_run && fus_issue) begin
                 fus_pc <= fus_pc + {{(FUS_PC_W - 1) {1'b0}}, 1'b1};
                 if (fus_instr_last) begin
@@ -247,9 +263,15 @@ module hem_fusion_engine (
         && !(fus_issue_unit == U_RECIP && !fus_recip_ready));
     assign fus_acc_kind = fus_acc_run_reject ? K_REJ : K_ACC;
     assign fus_issue_unit = fus_acc_run ? U_ADD : fus_instr[FUS_INSTR_W-1-:FUS_UNIT_W];
-    assign fus_issue_a = fus_acc_run ? {fus_acc_kind, fus_acc_index} : fus_instr[FUS_A_LSB+:FUS_CODE_W];
-    assign fus_issue_b = fus_acc_run ? {K_CS, fus_acc_index} : fus_instr[FUS_B_LSB+:FUS_CODE_W];
-    assign fus_issue_dst = fus_acc_run ? {fus_acc_kind, fus_acc_index} : fus_instr[FUS_DST_LSB+:FUS_CODE_W];
+    assign fus_issue_a = fus_acc_run ? {fus_acc_kind, fus_acc_index} : fus_instr_a;
+    assign fus_issue_b = fus_acc_run ? {K_CS, fus_acc_index} : fus_instr_b;
+    assign fus_issue_dst = fus_acc_run ? {fus_acc_kind, fus_acc_index} : fus_instr_dst;
+
+    // Trade the roles of bank 0 and the reject bank for a program that reads the twist sums
+    // The dependence test keeps its temporaries in the bank that did not give the twist.
+    assign fus_instr_a = swap_kind(fus_instr[FUS_A_LSB+:FUS_CODE_W], fus_run_swap);
+    assign fus_instr_b = swap_kind(fus_instr[FUS_B_LSB+:FUS_CODE_W], fus_run_swap);
+    assign fus_instr_dst = swap_kind(fus_instr[FUS_DST_LSB+:FUS_CODE_W], fus_run_swap);
     assign fus_issue_neg = !fus_acc_run && fus_instr[F_NEG_BIT];
     assign fus_issue_sensor = fus_acc_run ? fus_acc_run_sensor : fus_run_sensor;
     assign fus_issue_bank = fus_acc_run ? fus_acc_run_bank : fus_run_bank;
@@ -388,8 +410,10 @@ module hem_fusion_engine (
                         fus_ex_exp <= -10'sd10;
                     end else if (fus_rd_dst[FUS_INDEX_W-1:0] < OUT_YAW) begin
                         fus_ex_exp <= -10'sd24;
-                    end else begin
+                    end else if (fus_rd_dst[FUS_INDEX_W-1:0] == OUT_YAW) begin
                         fus_ex_exp <= 10'sd0;
+                    end else begin
+                        fus_ex_exp <= -10'sd11;
                     end
                 end else begin
                     fus_ex_exp <= fus_fix_exp;
@@ -465,6 +489,7 @@ module hem_fusion_engine (
             fus_cin_tags      <= {(CONV_LAT * TAG_W) {1'b0}};
             fus_cin_pending   <= {CONV_LAT{1'b0}};
             fus_cout_indices  <= {(CONV_LAT * FUS_INDEX_W) {1'b0}};
+            fus_cout_sensors  <= {(CONV_LAT * HEM_SENSOR_W) {1'b0}};
             fus_cout_pending  <= {CONV_LAT{1'b0}};
             fus_recip_tag     <= {TAG_W{1'b0}};
             fus_recip_pending <= 1'b0;
@@ -486,6 +511,9 @@ module hem_fusion_engine (
             fus_cout_indices <= {
                 fus_cout_indices[0+:(CONV_LAT-1)*FUS_INDEX_W],
                 fus_ex_tag[1+HEM_SENSOR_W+:FUS_INDEX_W]
+            };
+            fus_cout_sensors <= {
+                fus_cout_sensors[0+:(CONV_LAT-1)*HEM_SENSOR_W], fus_ex_tag[1+:HEM_SENSOR_W]
             };
             fus_cout_pending <= {
                 fus_cout_pending[0+:CONV_LAT-1], fus_ex_valid && fus_ex_unit == U_COUT
@@ -518,6 +546,7 @@ module hem_fusion_engine (
     assign fus_wb_value[WB_CIN*FW+:FW] = fus_cin_value;
     assign fus_wb_value[WB_RECIP*FW+:FW] = fus_recip_value;
     assign fus_cout_index = fus_cout_indices[(CONV_LAT-1)*FUS_INDEX_W+:FUS_INDEX_W];
+    assign fus_cout_sensor = fus_cout_sensors[(CONV_LAT-1)*HEM_SENSOR_W+:HEM_SENSOR_W];
 
     // Output words
     always @(posedge clk or negedge rst_n) begin : out_write
@@ -542,6 +571,54 @@ module hem_fusion_engine (
             end
         end
     end
+
+    // Relabel velocities, cleared at every commit
+    always @(posedge clk or negedge rst_n) begin : relabel_write
+        integer sensor;
+        integer row;
+        if (!rst_n) begin
+            fus_relabel_vel <= {RELABEL_W{1'b0}};
+        end else if (fus_relabel_clear) begin
+            fus_relabel_vel <= {RELABEL_W{1'b0}};
+        end else if (fus_cout_valid) begin
+            for (sensor = 0; sensor < S; sensor = sensor + 1) begin
+                for (row = 0; row < 3; row = row + 1) begin
+                    if (fus_cout_sensor == sensor[HEM_SENSOR_W-1:0]
+                        && fus_cout_index == OUT_RELABEL + row[FUS_INDEX_W-1:0]) begin
+                        fus_relabel_vel[sensor*HEM_VEL3_W+row*HEM_VEL_W+:HEM_VEL_W] <= sat_velocity(fus_cout_value);
+                    end
+                end
+            end
+        end
+    end
+
+    // Saturate a word to the velocity width
+    function [HEM_VEL_W-1:0] sat_velocity;
+        input [WORD_W-1:0] value;
+        begin
+            if ($signed(value) > $signed(32'h0007_FFFF)) begin
+                sat_velocity = 20'h7FFFF;
+            end else if ($signed(value) < $signed(32'hFFF8_0000)) begin
+                sat_velocity = 20'h80000;
+            end else begin
+                sat_velocity = value[HEM_VEL_W-1:0];
+            end
+        end
+    endfunction
+
+    // Exchange the bank 0 and reject kinds of an operand code
+    function [FUS_CODE_W-1:0] swap_kind;
+        input [FUS_CODE_W-1:0] code;
+        input swap;
+        begin
+            swap_kind = code;
+            if (swap && code[FUS_CODE_W-1:FUS_INDEX_W] == K_ACC) begin
+                swap_kind[FUS_CODE_W-1:FUS_INDEX_W] = K_REJ;
+            end else if (swap && code[FUS_CODE_W-1:FUS_INDEX_W] == K_REJ) begin
+                swap_kind[FUS_CODE_W-1:FUS_INDEX_W] = K_ACC;
+            end
+        end
+    endfunction
 
     // Saturate a word to the error width
     function [HEM_YAW_ERR_W-1:0] sat_error;

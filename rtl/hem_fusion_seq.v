@@ -19,6 +19,8 @@ module hem_fusion_seq (
     fus_ldl_ready,
     fus_ldl_done,
     fus_ldl_failed,
+    fus_dep_held,
+    fus_dep_kept,
     fus_open,
     fus_predicted,
     fus_fast,
@@ -57,6 +59,7 @@ module hem_fusion_seq (
     fus_prog_entry,
     fus_prog_sensor,
     fus_prog_bank,
+    fus_prog_swap,
     fus_acc_start,
     fus_acc_sensor,
     fus_acc_bank,
@@ -68,6 +71,12 @@ module hem_fusion_seq (
     fus_held,
     fus_status,
     fus_degenerate,
+    fus_dep_take,
+    fus_dep_pitch,
+    fus_twist_hold,
+    fus_vote_valid,
+    fus_vote_out,
+    fus_relabel_valid,
     fus_pair_take,
     fus_pair_begin,
     fus_pair_advance,
@@ -107,6 +116,10 @@ module hem_fusion_seq (
     localparam [STATE_W-1:0] ST_CHOOSE = 5'd16;
     localparam [STATE_W-1:0] ST_SUSPECT = 5'd17;
     localparam [STATE_W-1:0] ST_UPDATE = 5'd18;
+    localparam [STATE_W-1:0] ST_DEPEND = 5'd19;
+    localparam [STATE_W-1:0] ST_RELABEL = 5'd20;
+    localparam integer STATE_YAW = 3;
+    localparam integer STATE_PITCH = 4;
 
     input wire clk;
     input wire rst_n;
@@ -137,6 +150,10 @@ module hem_fusion_seq (
     input wire fus_ldl_ready;
     input wire fus_ldl_done;
     input wire [HEM_LDL_MAX_N-1:0] fus_ldl_failed;
+
+    // Dependence test
+    input wire [HEM_LDL_MAX_N-1:0] fus_dep_held;
+    input wire [HEM_LDL_MAX_N-1:0] fus_dep_kept;
 
     // Monitor decision
     input wire fus_open;
@@ -187,6 +204,7 @@ module hem_fusion_seq (
     output reg [FUS_PC_W-1:0] fus_prog_entry;
     output reg [HEM_SENSOR_W-1:0] fus_prog_sensor;
     output reg fus_prog_bank;
+    output reg fus_prog_swap;
     output reg fus_acc_start;
     output reg [HEM_SENSOR_W-1:0] fus_acc_sensor;
     output reg fus_acc_bank;
@@ -202,6 +220,16 @@ module hem_fusion_seq (
     // Twist status
     output reg [WORD_W-1:0] fus_status;
     output reg fus_degenerate;
+
+    // Dependence test and the states it holds in the twist
+    output wire fus_dep_take;
+    output reg fus_dep_pitch;
+    output reg fus_twist_hold;
+
+    // Prior vote and relabel velocities
+    output reg fus_vote_valid;
+    output reg [S-1:0] fus_vote_out;
+    output reg fus_relabel_valid;
 
     // Pair steps
     output wire fus_pair_take;
@@ -233,6 +261,14 @@ module hem_fusion_seq (
     wire [    HEM_LDL_MAX_N-1:0] fus_twist_held;
     wire [    HEM_LDL_MAX_N-1:0] fus_others_held;
     wire [    HEM_LDL_MAX_N-1:0] fus_fixed;
+    wire                         fus_dep_start;
+    reg                          fus_dep_done;
+    wire [                S-1:0] fus_configured;
+    wire                         fus_all_arrived;
+    wire [                S-1:0] fus_left_out;
+    reg                          fus_vote_armed;
+    reg                          fus_vote_sent;
+    reg  [                S-1:0] fus_relabel_left;
 
     // Count the usable sensors and the prior vote
     // The vote is registered. The last sensor's flags settle at least two cycles ahead of ST_SOLVE.
@@ -253,10 +289,50 @@ module hem_fusion_seq (
     // Hold vz and pitch rate in 2-D, and in 3-D when no sensor of the twist sees vertically
     assign fus_twist_held = reg_mode_3d && (|(fus_members & fus_vertical)) ? NO_STATES : HELD_2D;
     assign fus_others_held = reg_mode_3d && (|(fus_vertical & fus_pair_members)) ? NO_STATES : HELD_2D;
-    assign fus_fixed = fus_ldl_failed | (reg_mode_3d ? fus_held : NO_STATES);
+    assign fus_fixed = fus_ldl_failed | fus_dep_held | (reg_mode_3d ? fus_held : NO_STATES);
+
+    // Test the dependence on a failed yaw or pitch rate only without a prior
+    assign fus_dep_start = !fus_dep_done && !reg_prior_valid
+        && (fus_ldl_failed[STATE_YAW] || fus_ldl_failed[STATE_PITCH]);
+
+    // Vote once every configured sensor has arrived, two cycles on, when the vote has settled
+    assign fus_left_out = fus_usable & ~fus_members;
+
+    genvar sensor;
+    generate
+        for (sensor = 0; sensor < S; sensor = sensor + 1) begin : g_configured
+            localparam integer INDEX = sensor;
+            localparam [HEM_SENSOR_W-1:0] SENSOR = INDEX[HEM_SENSOR_W-1:0];
+            assign fus_configured[sensor] = SENSOR < reg_sensor_count;
+        end
+    endgenerate
+
+    assign fus_all_arrived = &(fus_arrived | ~fus_configured);
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            fus_vote_valid <= 1'b0;
+            fus_vote_out   <= {S{1'b0}};
+            fus_vote_armed <= 1'b0;
+            fus_vote_sent  <= 1'b0;
+        end else begin
+            fus_vote_valid <= 1'b0;
+            if (frm_commit) begin
+                fus_vote_out   <= {S{1'b0}};
+                fus_vote_armed <= 1'b0;
+                fus_vote_sent  <= 1'b0;
+            end else begin
+                fus_vote_armed <= fus_state != ST_IDLE && fus_all_arrived && !fus_vote_sent && !fus_vote_armed;
+                if (fus_vote_armed) begin
+                    fus_vote_valid <= 1'b1;
+                    fus_vote_out   <= fus_left_out;
+                    fus_vote_sent  <= 1'b1;
+                end
+            end
+        end
+    end
 
     // Collect the refiner results of the frame
-    genvar sensor;
     generate
         for (sensor = 0; sensor < S; sensor = sensor + 1) begin : g_collect
             localparam integer INDEX = sensor;
@@ -321,6 +397,7 @@ module hem_fusion_seq (
             fus_prog_entry  <= {FUS_PC_W{1'b0}};
             fus_prog_sensor <= {HEM_SENSOR_W{1'b0}};
             fus_prog_bank   <= 1'b0;
+            fus_prog_swap   <= 1'b0;
             fus_acc_start   <= 1'b0;
             fus_acc_sensor  <= {HEM_SENSOR_W{1'b0}};
             fus_acc_bank    <= 1'b0;
@@ -333,6 +410,11 @@ module hem_fusion_seq (
             fus_held        <= NO_STATES;
             fus_status      <= {WORD_W{1'b0}};
             fus_degenerate  <= 1'b0;
+            fus_dep_pitch   <= 1'b0;
+            fus_dep_done    <= 1'b0;
+            fus_twist_hold  <= 1'b0;
+            fus_relabel_valid <= 1'b0;
+            fus_relabel_left <= {S{1'b0}};
         end else begin
             fus_yaw_check   <= frm_commit;
             fus_mon_start   <= 1'b0;
@@ -344,7 +426,9 @@ module hem_fusion_seq (
             fus_ldl_start   <= 1'b0;
 
             fus_prog_start  <= 1'b0;
+            fus_prog_swap   <= 1'b0;
             fus_acc_start   <= 1'b0;
+            fus_relabel_valid <= 1'b0;
 
             // Note the end of a solve
             if (fus_ldl_done) begin
@@ -357,6 +441,8 @@ module hem_fusion_seq (
                 fus_clear     <= 2'b01;
                 fus_clear_reject <= 1'b1;
                 fus_mon_prior <= 1'b0;
+                fus_dep_done  <= 1'b0;
+                fus_twist_hold <= 1'b0;
             end else begin
                 case (fus_state)
                     ST_SETUP: begin
@@ -438,22 +524,73 @@ module hem_fusion_seq (
                             end
                         end
                     end
+                    // Test the dependence on the failed rates, then hold the states of C in the twist
                     ST_WAIT_TWIST: begin
                         if (fus_ldl_seen && fus_idle) begin
-                            fus_degenerate <= fus_fixed != NO_STATES;
-                            fus_status <= {WORD_W{1'b0}};
-                            fus_status[TWS_VALID_BIT] <= fus_member_count != {COUNT_W{1'b0}};
-                            fus_status[TWS_FIT3D_BIT] <= reg_mode_3d;
-                            fus_status[TWS_COUNT_MSB:TWS_COUNT_LSB] <= reg_sensor_count;
-                            fus_status[TWS_FUSED_MSB:TWS_FUSED_LSB] <= fus_member_count;
-                            fus_status[TWS_FIXED_MSB:TWS_FIXED_LSB] <= fus_fixed;
+                            if (fus_dep_start) begin
+                                fus_prog_start <= 1'b1;
+                                fus_prog_entry <= fus_ldl_failed[STATE_YAW] ? P_DEPEND_YAW : P_DEPEND_PITCH;
+                                fus_prog_bank  <= 1'b0;
+                                fus_prog_swap  <= fus_ldl_reject;
+                                fus_dep_pitch  <= !fus_ldl_failed[STATE_YAW];
+                                fus_state      <= ST_DEPEND;
+                            end else begin
+                                fus_degenerate <= fus_fixed != NO_STATES;
+                                fus_status <= {WORD_W{1'b0}};
+                                fus_status[TWS_VALID_BIT] <= fus_member_count != {COUNT_W{1'b0}};
+                                fus_status[TWS_FIT3D_BIT] <= reg_mode_3d;
+                                fus_status[TWS_COUNT_MSB:TWS_COUNT_LSB] <= reg_sensor_count;
+                                fus_status[TWS_FUSED_MSB:TWS_FUSED_LSB] <= fus_member_count;
+                                fus_status[TWS_FIXED_MSB:TWS_FIXED_LSB] <= fus_fixed;
+                                fus_status[TWS_DEPEND_BIT] <= fus_dep_kept != NO_STATES;
+                                fus_status[TWS_LEFT_MSB:TWS_LEFT_LSB] <= fus_vote_out;
+                                fus_twist_hold <= 1'b1;
+                                if (fus_vote_out == {S{1'b0}}) begin
+                                    fus_relabel_valid <= 1'b1;
+                                    fus_prog_start    <= 1'b1;
+                                    fus_prog_entry    <= P_CONVERT;
+                                    fus_state         <= ST_CONVERT;
+                                end else begin
+                                    fus_relabel_left <= fus_vote_out;
+                                    fus_state        <= ST_RELABEL;
+                                end
+                            end
+                        end
+                    end
+                    ST_DEPEND: begin
+                        if (fus_idle) begin
+                            if (!fus_dep_pitch && fus_ldl_failed[STATE_PITCH]) begin
+                                fus_prog_start <= 1'b1;
+                                fus_prog_entry <= P_DEPEND_PITCH;
+                                fus_prog_bank  <= 1'b0;
+                                fus_prog_swap  <= fus_ldl_reject;
+                                fus_dep_pitch  <= 1'b1;
+                            end else begin
+                                fus_dep_done <= 1'b1;
+                                fus_state    <= ST_WAIT_TWIST;
+                            end
+                        end
+                    end
+
+                    // Predict the velocity of each sensor left out, lowest sensor first
+                    ST_RELABEL: begin
+                        if (fus_idle) begin
                             fus_prog_start <= 1'b1;
-                            fus_prog_entry <= P_CONVERT;
-                            fus_state <= ST_CONVERT;
+                            if (fus_relabel_left == {S{1'b0}}) begin
+                                fus_relabel_valid <= 1'b1;
+                                fus_prog_entry    <= P_CONVERT;
+                                fus_state         <= ST_CONVERT;
+                            end else begin
+                                fus_prog_entry   <= P_RELABEL;
+                                fus_prog_sensor  <= lowest_sensor(fus_relabel_left);
+                                fus_prog_bank    <= 1'b0;
+                                fus_relabel_left <= fus_relabel_left & (fus_relabel_left - {{(S - 1) {1'b0}}, 1'b1});
+                            end
                         end
                     end
                     ST_CONVERT: begin
                         if (fus_idle) begin
+                            fus_twist_hold <= 1'b0;
                             if (!fus_mon_run) begin
                                 fus_state <= ST_PUBLISH;
                             end else begin
@@ -585,6 +722,20 @@ module hem_fusion_seq (
         end
     end
 
+    // Number of the lowest sensor of a mask
+    function [HEM_SENSOR_W-1:0] lowest_sensor;
+        input [S-1:0] mask;
+        integer bit_index;
+        begin
+            lowest_sensor = {HEM_SENSOR_W{1'b0}};
+            for (bit_index = S - 1; bit_index >= 0; bit_index = bit_index - 1) begin
+                if (mask[bit_index]) begin
+                    lowest_sensor = bit_index[HEM_SENSOR_W-1:0];
+                end
+            end
+        end
+    endfunction
+
     // Count the set bits of a sensor mask
     function [COUNT_W-1:0] popcount;
         input [S-1:0] mask;
@@ -603,5 +754,6 @@ module hem_fusion_seq (
     assign fus_pair_advance = !frm_commit && fus_state == ST_MON_SOLVE && fus_ldl_ready && fus_idle && fus_next_pair;
     assign fus_pair_suspect = !frm_commit && fus_state == ST_SUSPECT && !fus_mon_busy;
     assign fus_sum_step = !frm_commit && fus_state == ST_SUMS && fus_free && !fus_sums_done;
+    assign fus_dep_take = !frm_commit && fus_state == ST_DEPEND && fus_idle;
 
 endmodule

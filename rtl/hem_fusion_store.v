@@ -44,6 +44,10 @@ module hem_fusion_store (
     localparam [FUS_INDEX_W-1:0] M_BAM = 5'd1;
     localparam [FUS_INDEX_W-1:0] M_MIN_SPEED = 5'd2;
     localparam [FUS_INDEX_W-1:0] M_FB_SPEED = 5'd3;
+    localparam [FUS_INDEX_W-1:0] M_SHARE = 5'd5;
+
+    // 2^-4, the share of a rate's information that a dependent state may take
+    localparam [FW-1:0] FLT_SHARE = {1'b0, 10'h3DF, 30'h2000_0000};
 
     input wire clk;
     input wire rst_n;
@@ -275,6 +279,7 @@ module hem_fusion_store (
                     case (index)
                         M_DEG2RAD: operand = HEM_FLT_DEG2RAD;
                         M_BAM:     operand = HEM_FLT_BAM;
+                        M_SHARE:   operand = FLT_SHARE;
                         default:   operand = fus_min_speed;
                     endcase
                 end

@@ -52,6 +52,7 @@ rtl/hem_fusion_store.v
 rtl/hem_fusion_monitor.v
 rtl/hem_fusion_pairs.v
 rtl/hem_fusion_ref.v
+rtl/hem_fusion_depend.v
 rtl/hem_fusion_program.v
 rtl/hem_fusion_engine.v
 rtl/hem_fusion_seq.v

@@ -95,6 +95,9 @@ localparam integer TWS_FUSED_LSB       = 12;
 localparam integer TWS_FUSED_MSB       = 14;
 localparam integer TWS_FIXED_LSB       = 16;
 localparam integer TWS_FIXED_MSB       = 20;
+localparam integer TWS_DEPEND_BIT      = 21;
+localparam integer TWS_LEFT_LSB        = 24;
+localparam integer TWS_LEFT_MSB        = 29;
 
 // RF_STAT word
 localparam integer RFS_INLIERS_LSB     = 0;

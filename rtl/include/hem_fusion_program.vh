@@ -10,7 +10,7 @@ localparam integer FUS_INSTR_W = FUS_UNIT_W + 3 * FUS_CODE_W + FUS_FLAGS_W;
 localparam integer FUS_DST_LSB = FUS_FLAGS_W;
 localparam integer FUS_B_LSB = FUS_FLAGS_W + FUS_CODE_W;
 localparam integer FUS_A_LSB = FUS_FLAGS_W + 2 * FUS_CODE_W;
-localparam integer FUS_PC_W = 7;
+localparam integer FUS_PC_W = 8;
 
 // Arithmetic units
 localparam [FUS_UNIT_W-1:0] U_NONE = 3'd0;
@@ -41,8 +41,15 @@ localparam integer F_WAIT_BIT = 1;
 localparam integer F_NEG_BIT = 2;
 
 // Program entry points
-localparam [FUS_PC_W-1:0] P_CONTRIB = 7'd0;
-localparam [FUS_PC_W-1:0] P_SETUP = 7'd40;
-localparam [FUS_PC_W-1:0] P_CONVERT = 7'd43;
-localparam [FUS_PC_W-1:0] P_POST = 7'd63;
-localparam [FUS_PC_W-1:0] P_RECIP = 7'd89;
+localparam [FUS_PC_W-1:0] P_CONTRIB = 8'd0;
+localparam [FUS_PC_W-1:0] P_SETUP = 8'd40;
+localparam [FUS_PC_W-1:0] P_CONVERT = 8'd43;
+localparam [FUS_PC_W-1:0] P_POST = 8'd63;
+localparam [FUS_PC_W-1:0] P_RECIP = 8'd89;
+localparam [FUS_PC_W-1:0] P_DEPEND_YAW = 8'd93;
+localparam [FUS_PC_W-1:0] P_DEPEND_PITCH = 8'd130;
+localparam [FUS_PC_W-1:0] P_RELABEL = 8'd167;
+
+// Twist output words past the covariance: the monitor's angle, then the relabel velocity
+localparam [FUS_INDEX_W-1:0] FUS_OUT_ERROR = 5'd20;
+localparam [FUS_INDEX_W-1:0] FUS_OUT_RELABEL = 5'd21;
