@@ -11,7 +11,12 @@ module hem_cover_fusion (
     input logic        fus_done,
     input logic [31:0] fus_status,
     input logic [ 5:0] fus_misaligned,
-    input logic [ 5:0] fus_mon_moved
+    input logic [ 5:0] fus_mon_moved,
+    input logic        fus_vote_valid,
+    input logic [ 5:0] fus_vote_out,
+    input logic        fus_dep_take,
+    input logic        fus_dep_pitch,
+    input logic [ 4:0] fus_dep_held
 );
 
   localparam int TWIST_VALID = 0;
@@ -39,6 +44,15 @@ module hem_cover_fusion (
       fus_done && fus_status[TWIST_VALID] && fus_status[20:16] != 5'd0);
   c_fus_misaligned : cover property (@(posedge clk) disable iff (!rst_n) fus_done && fus_misaligned != 6'd0);
 
+  // Prior vote
+  c_fus_vote_left_out : cover property (@(posedge clk) disable iff (!rst_n) fus_vote_valid && fus_vote_out != 6'd0);
+  c_fus_vote_left_five : cover property (@(posedge clk) disable iff (!rst_n) fus_vote_valid && $countones(fus_vote_out) == 5);
+
+  // Dependence on a failed rate without a prior
+  c_fus_dep_held : cover property (@(posedge clk) disable iff (!rst_n) fus_done && fus_dep_held != 5'd0);
+  c_fus_dep_kept : cover property (@(posedge clk) disable iff (!rst_n) fus_done && fus_status[21]);
+  c_fus_dep_pitch : cover property (@(posedge clk) disable iff (!rst_n) fus_dep_take && fus_dep_pitch);
+
   // Mount-yaw monitor
   c_monitor_update : cover property (@(posedge clk) disable iff (!rst_n) fus_done && updated != 6'd0);
   c_monitor_hold : cover property (@(posedge clk) disable iff (!rst_n) fus_done && (usable & ~updated) != 6'd0);
@@ -56,5 +70,10 @@ bind hem_fusion hem_cover_fusion u_hem_cover_fusion (
     .fus_done        (fus_done),
     .fus_status      (fus_status),
     .fus_misaligned  (fus_misaligned),
-    .fus_mon_moved   (fus_mon_moved)
+    .fus_mon_moved   (fus_mon_moved),
+    .fus_vote_valid  (fus_vote_valid),
+    .fus_vote_out    (fus_vote_out),
+    .fus_dep_take    (fus_dep_take),
+    .fus_dep_pitch   (fus_dep_pitch),
+    .fus_dep_held    (fus_dep_held)
 );

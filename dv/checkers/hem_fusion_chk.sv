@@ -13,6 +13,11 @@ module hem_fusion_chk #(
     input logic             ref_usable,
     input logic             hyp_ref_prior_rej,
     input logic             hyp_ref_prior_conf,
+    input logic             reg_mode_3d,
+    input logic             fus_vote_valid,
+    input logic [    S-1:0] fus_vote_out,
+    input logic             fus_relabel_valid,
+    input logic [ S*60-1:0] fus_relabel_vel,
     input logic             fus_done,
     input logic [ 5*32-1:0] fus_twist,
     input logic [15*32-1:0] fus_cov,
@@ -45,6 +50,8 @@ module hem_fusion_chk #(
     input logic [      2:0] fus_mon_sensor,
     input logic             fus_mon_busy,
     input logic [      2:0] fus_mon_suspect,
+    input logic [      4:0] fus_dep_held,
+    input logic [      4:0] fus_dep_kept,
     input logic [      4:0] fus_state
 );
 
@@ -72,6 +79,9 @@ module hem_fusion_chk #(
   int confirm_count;
   int member_count;
   bit vote_reject;
+  bit vote_seen;
+  bit relabel_seen;
+  bit twist_solved;
 
   // Count the usable sensors
   always_comb begin
@@ -128,12 +138,21 @@ module hem_fusion_chk #(
       solving   <= 1'b0;
       solves    <= 0;
       written   <= '0;
+      vote_seen <= 1'b0;
+      relabel_seen <= 1'b0;
+      twist_solved <= 1'b0;
     end else if (frm_commit) begin
       refs_seen <= 0;
       done_seen <= 1'b0;
       solves    <= 0;
       written   <= '0;
+      vote_seen <= 1'b0;
+      relabel_seen <= 1'b0;
+      twist_solved <= 1'b0;
     end else begin
+      if (fus_vote_valid) vote_seen <= 1'b1;
+      if (fus_relabel_valid) relabel_seen <= 1'b1;
+      if (fus_ldl_done && fus_ldl_inverse) twist_solved <= 1'b1;
       if (ref_done && ref_sensor < reg_sensor_count) refs_seen <= refs_seen + 1;
       if (fus_done) done_seen <= 1'b1;
       if (fus_ldl_start) solving <= 1'b1;
@@ -244,11 +263,71 @@ module hem_fusion_chk #(
   ))
   else $error("hem_fusion_chk: results changed before the next commit in %m");
 
-  // The filter's copy of the twist solve gives the states of TWIST_STATUS
+  // The filter's copy of the twist solve and the dependence test give the states of TWIST_STATUS
   a_kf_status :
   assert property (@(posedge clk) disable iff (!rst_n) fus_done |->
-      fus_status[20:16] == (fus_kf_failed | (fus_status[1] ? fus_kf_held : 5'b00000)))
+      fus_status[20:16] == (fus_kf_failed | fus_dep_held | (fus_status[1] ? fus_kf_held : 5'b00000))
+      && fus_status[21] == (fus_dep_kept != 5'b00000))
   else $error("hem_fusion_chk: filter copy of the twist solve disagrees with TWIST_STATUS in %m");
+
+  // The dependence test acts only without a prior, holds only vy, vz and pitch rate, and keeps vx and yaw rate
+  a_dependence :
+  assert property (@(posedge clk) disable iff (!rst_n) fus_done |->
+      (fus_dep_held & 5'b01001) == 5'b00000 && (fus_dep_kept & 5'b10110) == 5'b00000
+      && (!reg_prior_valid || (fus_dep_held | fus_dep_kept) == 5'b00000)
+      && ((fus_dep_held | fus_dep_kept) & (fus_kf_failed | fus_kf_held)) == 5'b00000
+      && ((fus_dep_held | fus_dep_kept) == 5'b00000 || (fus_kf_failed & 5'b11000) != 5'b00000))
+  else $error("hem_fusion_chk: dependence test held %b and kept %b in %m", fus_dep_held, fus_dep_kept);
+
+  // One vote per frame, with the last sensor and before the twist solve, naming the group left out
+  a_vote_once :
+  assert property (@(posedge clk) disable iff (!rst_n) fus_vote_valid |->
+      !vote_seen && !frm_commit && refs_seen == int'(reg_sensor_count) && !solving && !twist_solved
+      && fus_vote_out == (vote_usable & ~twist_members))
+  else $error("hem_fusion_chk: vote %b out of turn or naming the wrong sensors in %m", fus_vote_out);
+
+  a_vote_before_twist :
+  assert property (@(posedge clk) disable iff (!rst_n) fus_ldl_start && fus_ldl_inverse |-> vote_seen)
+  else $error("hem_fusion_chk: twist solve before the vote in %m");
+
+  // One set of relabel velocities per frame, after the twist solve and before the monitor's solves
+  a_relabel_once :
+  assert property (@(posedge clk) disable iff (!rst_n) fus_relabel_valid |->
+      !relabel_seen && vote_seen && twist_solved && solves == 1 && !done_seen)
+  else $error("hem_fusion_chk: relabel velocities out of turn in %m");
+
+  a_relabel_before_done :
+  assert property (@(posedge clk) disable iff (!rst_n) fus_done |-> relabel_seen)
+  else $error("hem_fusion_chk: fus_done without relabel velocities in %m");
+
+  // A sensor outside the vote has no relabel velocity, and one in 2-D mode has no vz
+  for (genvar s = 0; s < S; s++) begin : g_relabel
+    a_relabel_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (!fus_vote_out[s] || !twist_solved) |-> fus_relabel_vel[60*s+:60] == '0)
+    else $error("hem_fusion_chk: relabel velocity of sensor %0d outside its window in %m", s);
+
+    a_relabel_flat :
+    assert property (@(posedge clk) disable iff (!rst_n) !reg_mode_3d |-> fus_relabel_vel[60*s+40+:20] == '0)
+    else $error("hem_fusion_chk: relabel vz of sensor %0d in 2-D mode in %m", s);
+  end
+
+  // The vote reads zero until its pulse and then holds to the next commit, as do the velocities
+  a_vote_window :
+  assert property (@(posedge clk) disable iff (!rst_n) !vote_seen && !fus_vote_valid |-> fus_vote_out == '0)
+  else $error("hem_fusion_chk: vote set before its pulse in %m");
+
+  a_vote_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) vote_seen && !frm_commit |-> $stable(fus_vote_out))
+  else $error("hem_fusion_chk: vote changed before the next commit in %m");
+
+  a_relabel_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) relabel_seen && !frm_commit |-> $stable(fus_relabel_vel))
+  else $error("hem_fusion_chk: relabel velocities changed before the next commit in %m");
+
+  a_vote_status :
+  assert property (@(posedge clk) disable iff (!rst_n) fus_done |-> fus_status[29:24] == fus_vote_out)
+  else $error("hem_fusion_chk: TWIST_STATUS bits 29:24 differ from the vote in %m");
 
   // The yaw read-outs change only with fus_done or two cycles after a commit
   a_yaw_err_changes :
@@ -342,6 +421,11 @@ bind hem_fusion hem_fusion_chk #(
     .ref_usable      (ref_usable),
     .hyp_ref_prior_rej(hyp_ref_prior_rej),
     .hyp_ref_prior_conf(hyp_ref_prior_conf),
+    .reg_mode_3d     (reg_mode_3d),
+    .fus_vote_valid  (fus_vote_valid),
+    .fus_vote_out    (fus_vote_out),
+    .fus_relabel_valid(fus_relabel_valid),
+    .fus_relabel_vel (fus_relabel_vel),
     .fus_done        (fus_done),
     .fus_twist       (fus_twist),
     .fus_cov         (fus_cov),
@@ -374,5 +458,7 @@ bind hem_fusion hem_fusion_chk #(
     .fus_mon_sensor  (fus_mon_sensor),
     .fus_mon_busy    (fus_mon_busy),
     .fus_mon_suspect (fus_mon_suspect),
+    .fus_dep_held    (fus_dep_held),
+    .fus_dep_kept    (fus_dep_kept),
     .fus_state       (u_seq.fus_state)
 );
