@@ -13,9 +13,11 @@ rtl/hem_fusion_engine.v
 rtl/hem_fusion_monitor.v
 rtl/hem_fusion_pairs.v
 rtl/hem_fusion_ref.v
+rtl/hem_fusion_depend.v
 rtl/hem_fusion_seq.v
 rtl/hem_fusion.v
 dv/checkers/hem_ldl_chk.sv
 dv/checkers/hem_fusion_chk.sv
 dv/checkers/hem_fusion_engine_chk.sv
+dv/checkers/hem_cover_fusion.sv
 dv/unit/fusion/hem_fusion_tb.sv

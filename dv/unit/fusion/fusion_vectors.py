@@ -68,10 +68,12 @@ def sensor_velocity(frame, sensor, twist, yaw_error_deg, rng, noise):
     return result
 
 
-def information(rng, three_d, scale):
+def information(rng, three_d, scale, azimuth=None, span=None):
     """Information matrix of a sensor (xx, xy, xz, yy, yz, zz) as float tuples."""
-    azimuth = rng.uniform(-math.pi, math.pi)
-    span = rng.uniform(0.3, 1.6)
+    if azimuth is None:
+        azimuth = rng.uniform(-math.pi, math.pi)
+    if span is None:
+        span = rng.uniform(0.3, 1.6)
     matrix = [[0.0] * 3 for _ in range(3)]
     for _ in range(64):
         az = azimuth + rng.uniform(-span / 2, span / 2)
@@ -103,8 +105,8 @@ def information_vector(info, velocity, three_d):
     return vector
 
 
-def fill_sensors(frame, rng, twist, usable=None, yaw_errors=None, two_d=None, noise=2.0):
-    """Refiner results of every sensor of a frame."""
+def fill_sensors(frame, rng, twist, usable=None, yaw_errors=None, two_d=None, noise=2.0, sectors=None):
+    """Refiner results of every sensor of a frame, sectors[s] an (azimuth, span) in radians."""
     frame.sensors = []
     for sensor in range(SENSORS):
         use = sensor < frame.sensor_count and (usable is None or usable[sensor])
@@ -114,7 +116,8 @@ def fill_sensors(frame, rng, twist, usable=None, yaw_errors=None, two_d=None, no
         if not three_d:
             velocity[2] = 0
         if use:
-            info = information(rng, three_d, rng.choice((2.0e4, 4.0e5, 3.0e6)))
+            azimuth, span = sectors[sensor] if sectors and sectors[sensor] else (None, None)
+            info = information(rng, three_d, rng.choice((2.0e4, 4.0e5, 3.0e6)), azimuth, span)
             vector = information_vector(info, velocity, three_d)
         else:
             info = [emf.ZERO] * 6
@@ -414,6 +417,99 @@ def vote_frames(rng):
     return frames
 
 
+def left_out_frames(rng):
+    """Six sensors in 3-D with most of them left out of the twist, the longest relabel work."""
+    frames = []
+    for roles in ("rkkkkk", "kkkkkr", "rrkkkk", "ccrrrr", "rrrrcc"):
+        frame = Frame(f"left out {roles}", fit3d=1, prior_valid=1, prior_speed=rng.randrange(10000, 40000),
+                      prior_yaw=rng.randrange(-3000, 3000), alpha_shift=2)
+        fill_sensors(frame, rng, random_twist(rng, 1), yaw_errors=[rng.uniform(-1, 1) for _ in range(SENSORS)])
+        for sensor, role in enumerate(roles):
+            frame.sensors[sensor]["prior_rejected"] = role == "r"
+            frame.sensors[sensor]["prior_confirmed"] = role == "c"
+        frames.append(frame)
+
+    # A yaw rate of 508 deg/s from the prior and mounts 30 m out saturate the relabel velocities
+    for fit3d, sign in ((0, 1), (1, -1)):
+        frame = Frame(f"left out saturated {'3d' if fit3d else '2d'}", fit3d=fit3d, prior_valid=1,
+                      prior_speed=sign * 150000, prior_yaw=sign * 520000)
+        frame.mount_x = [0, 30720, -30720, 30720, -30720, 2048]
+        frame.mount_y = [0, 30720, -30720, -30720, 30720, 0]
+        frame.mount_z = [512, 30720, -30720, 0, 0, 0]
+        fill_sensors(frame, rng, (sign * 20.0, 0.0, 0.0, 0.0, 0.0), usable=[True] * SENSORS)
+        for sensor in range(SENSORS):
+            frame.sensors[sensor]["prior_rejected"] = sensor == 0
+        frames.append(frame)
+    return frames
+
+
+def coupled_frames(rng):
+    """Frames without a prior whose narrow sectors leave the yaw rate to a combination with other states.
+
+    A narrow sector measures one direction of its sensor's velocity, so a few of them leave
+    the yaw-rate pivot to fail, and the states measured with it take a share of its information.
+    """
+    frames = []
+
+    # Front radar on the centreline and a corner radar at 45 degrees in a curve
+    for fit3d in (0, 1):
+        frame = Frame(f"coupled curve {'3d' if fit3d else '2d'}", fit3d=fit3d, count=2, alpha_shift=2)
+        for sensor, (x, y, z, yaw) in enumerate(((3789, 0, 563, 0x0000), (3482, 819, 512, 0x2000))):
+            frame.mount_x[sensor] = x
+            frame.mount_y[sensor] = y
+            frame.mount_z[sensor] = z
+            frame.mount_yaw[sensor] = yaw
+        fill_sensors(frame, rng, (25.0, 0.0, 0.0, 5.0, 0.0), noise=0.5,
+                     sectors=[(0.0, 0.07), (math.pi / 4, 0.07), None, None, None, None])
+        frames.append(frame)
+
+    # One radar alone, and two radars at one position
+    for fit3d in (0, 1):
+        frame = Frame(f"coupled lone {'3d' if fit3d else '2d'}", fit3d=fit3d, count=1)
+        fill_sensors(frame, rng, random_twist(rng, fit3d))
+        frames.append(frame)
+        frame = Frame(f"coupled twins {'3d' if fit3d else '2d'}", fit3d=fit3d, count=2)
+        frame.mount_x[1] = frame.mount_x[0]
+        frame.mount_y[1] = frame.mount_y[0]
+        frame.mount_z[1] = frame.mount_z[0]
+        fill_sensors(frame, rng, random_twist(rng, fit3d))
+        frames.append(frame)
+
+    # A centreline radar looking ahead leaves vx free of the yaw rate
+    frame = Frame("coupled centreline ahead", fit3d=0, count=1)
+    frame.mount_y[0] = 0
+    fill_sensors(frame, rng, (20.0, 0.0, 0.0, 2.0, 0.0), sectors=[(0.0, 0.02), None, None, None, None, None])
+    frames.append(frame)
+
+    # Random narrow sectors on two to six radars, with and without the monitor
+    for index in range(16):
+        fit3d = index % 2
+        count = rng.randrange(2, SENSORS + 1)
+        frame = Frame(f"coupled random {index}", fit3d=fit3d, count=count, alpha_shift=rng.randrange(16),
+                      monitor_thr=rng.randrange(1 << 9))
+        if index % 4 >= 2:
+            for sensor in range(SENSORS):
+                frame.mount_x[sensor] = rng.choice((3584, -1024, rng.randrange(-4096, 4096)))
+                frame.mount_y[sensor] = rng.choice((0, 820, -820, rng.randrange(-1024, 1024)))
+        sectors = [(rng.uniform(-math.pi, math.pi), rng.choice((0.01, 0.03, 0.1))) for _ in range(SENSORS)]
+        usable = [sensor < 2 or rng.random() < 0.5 for sensor in range(SENSORS)]
+        fill_sensors(frame, rng, random_twist(rng, fit3d), usable=usable, sectors=sectors,
+                     yaw_errors=[rng.uniform(-1, 1) for _ in range(SENSORS)],
+                     two_d=[rng.random() < 0.3 for _ in range(SENSORS)])
+        frames.append(frame)
+
+    # Rejection flags without a prior, which the hypothesis controller never sets: the twist
+    # comes from the reject sums, so the test keeps its temporaries in bank 0
+    for roles, fit3d in (("rkk", 0), ("rkkk", 1), ("rrkr", 1)):
+        frame = Frame(f"coupled reject sums {roles}", fit3d=fit3d, count=len(roles), alpha_shift=2)
+        fill_sensors(frame, rng, random_twist(rng, fit3d),
+                     sectors=[(rng.uniform(-math.pi, math.pi), 0.02) for _ in range(SENSORS)])
+        for sensor, role in enumerate(roles):
+            frame.sensors[sensor]["prior_rejected"] = role == "r"
+        frames.append(frame)
+    return frames
+
+
 def value_hex(value):
     return f"{emf.pack(value):011x}"
 
@@ -435,6 +531,8 @@ def main():
     updates = 0
     reference_counts = [0] * 4
     vote_counts = [0, 0]
+    left_out_counts = [0] * (SENSORS + 1)
+    coupled_counts = [0, 0, 0]
     boundary_added = False
     index = 0
     while index < len(frames):
@@ -452,6 +550,12 @@ def main():
         updates += sum(1 for step in result.monitor.values() if step["updated"])
         if result.members != result.usable:
             vote_counts[any(frame.sensors[s].get("prior_rejected", False) for s in result.members)] += 1
+        vote_mask = result.vote_mask
+        left_out_counts[bin(vote_mask).count("1")] += 1
+        if not frame.prior_valid and result.failed & 0x18:
+            coupled_counts[0] += 1
+            coupled_counts[1] += int(bool(result.coupled))
+            coupled_counts[2] += int(bool(result.kept))
         lines.append("N " + frame.name.replace(" ", "_"))
         lines.append("F {} {} {} {:05x} {:05x} {} {} {} {}".format(
             frame.fit3d, frame.sensor_count, frame.prior_valid, frame.prior_speed & 0xFFFFF,
@@ -477,6 +581,7 @@ def main():
         lines.append("K {} {} {:02x} {:02x}".format(
             " ".join(f"{w:011x}" for w in result.kf_info), " ".join(f"{w:011x}" for w in result.kf_infovec),
             result.kf_held, result.kf_failed))
+        lines.append("V {:02x} {:090x}".format(vote_mask, result.relabel_vel_word))
         lines.append("P " + " ".join(f"{kind} {vertical} " + " ".join(value_hex(v) for v in p)
                                      for p, kind, vertical in references))
         index += 1
@@ -486,11 +591,17 @@ def main():
             frames += centreline_frames(random.Random(options.seed + 2000))
             frames += calibration_frames(random.Random(options.seed + 3000))
             frames += vote_frames(random.Random(options.seed + 4000))
+            frames += left_out_frames(random.Random(options.seed + 5000))
+            frames += coupled_frames(random.Random(options.seed + 6000))
             boundary_added = True
     (options.out / "fusion_frames.txt").write_text("\n".join(lines) + "\n")
     print(f"fusion_vectors: {len(frames)} frames, {updates} monitor updates, in {options.out}")
     print(f"fusion_vectors: twist from the keep group in {vote_counts[0]} frames with rejecters, "
           f"from the reject group in {vote_counts[1]}")
+    print("fusion_vectors: frames by sensors left out by the vote, 0 to 6: {}".format(
+        " ".join(str(count) for count in left_out_counts)))
+    print(f"fusion_vectors: yaw or pitch rate failed without a prior in {coupled_counts[0]} frames, "
+          f"states held for it in {coupled_counts[1]}, vx or yaw rate kept in {coupled_counts[2]}")
     print("fusion_vectors: references {} none, {} from sensors ({} vertical), {} from the prior".format(
         reference_counts[fusion.KIND_NONE], reference_counts[fusion.KIND_SENSORS], reference_counts[3],
         reference_counts[fusion.KIND_PRIOR]))

@@ -9,6 +9,8 @@ module hem_fusion_tb;
   localparam int S = HEM_SENSORS;
   localparam int FW = HEM_FLT_W;
   localparam int DONE_LIMIT = 40000;
+  localparam int RELABEL_W = S * HEM_VEL3_W;
+  localparam int VOTE_LIMIT = 3;
 
   logic                                          clk;
   logic                                          rst_n;
@@ -43,6 +45,10 @@ module hem_fusion_tb;
   logic                                          ref_prior_conf;
 
   // Outputs
+  logic                                          fus_vote_valid;
+  logic  [                                S-1:0] fus_vote_out;
+  logic                                          fus_relabel_valid;
+  logic  [                        RELABEL_W-1:0] fus_relabel_vel;
   logic                                          fus_done;
   logic  [HEM_TWIST_STATES*HEM_TWIST_WORD_W-1:0] fus_twist;
   logic  [   HEM_TWIST_TRI*HEM_TWIST_WORD_W-1:0] fus_cov;
@@ -80,6 +86,8 @@ module hem_fusion_tb;
   logic  [                               FW-1:0] want_kf_infovec  [ 5];
   logic  [                                  7:0] want_kf_held;
   logic  [                                  7:0] want_kf_failed;
+  logic  [                                  7:0] want_vote_out;
+  logic  [                        RELABEL_W-1:0] want_relabel_vel;
   logic                                          cfg_cal_en;
   logic  [                                  7:0] cfg_cal_clear;
   logic  [                                  1:0] want_ref_kind    [ S];
@@ -91,6 +99,16 @@ module hem_fusion_tb;
   int                                            done_count;
   int                                            last_ref_cycle;
   int                                            latency_6x3d;
+
+  // Vote and relabel pulses of the running frame
+  int                                            vote_count;
+  int                                            vote_cycle;
+  logic  [                                S-1:0] vote_seen;
+  int                                            relabel_count;
+  int                                            relabel_cycle;
+  logic  [                        RELABEL_W-1:0] relabel_seen;
+  int                                            done_cycle;
+  int                                            vote_latency;
 
   // Monitor driven on its own
   logic                                          mon_start;
@@ -138,6 +156,10 @@ module hem_fusion_tb;
       .ref_infovec     (ref_infovec),
       .hyp_ref_prior_rej (ref_prior_rej),
       .hyp_ref_prior_conf(ref_prior_conf),
+      .fus_vote_valid  (fus_vote_valid),
+      .fus_vote_out    (fus_vote_out),
+      .fus_relabel_valid(fus_relabel_valid),
+      .fus_relabel_vel (fus_relabel_vel),
       .fus_done        (fus_done),
       .fus_twist       (fus_twist),
       .fus_cov         (fus_cov),
@@ -190,6 +212,27 @@ module hem_fusion_tb;
   always @(posedge clk) begin
     cyc <= cyc + 1;
     if (fus_done) done_count <= done_count + 1;
+  end
+
+  // Note the vote and relabel pulses with their values
+  always @(posedge clk) begin
+    if (frm_commit) begin
+      vote_count    <= 0;
+      relabel_count <= 0;
+      done_cycle    <= 0;
+    end else begin
+      if (fus_vote_valid) begin
+        vote_count <= vote_count + 1;
+        vote_cycle <= cyc;
+        vote_seen  <= fus_vote_out;
+      end
+      if (fus_relabel_valid) begin
+        relabel_count <= relabel_count + 1;
+        relabel_cycle <= cyc;
+        relabel_seen  <= fus_relabel_vel;
+      end
+      if (fus_done) done_cycle <= cyc;
+    end
   end
 
   // Record a comparison
@@ -250,12 +293,15 @@ module hem_fusion_tb;
     count += $fscanf(file, "%h", want_kf_held);
     count += $fscanf(file, "%h", want_kf_failed);
     void'($fscanf(file, "%s", tag));
+    count += $fscanf(file, "%h", want_vote_out);
+    count += $fscanf(file, "%h", want_relabel_vel);
+    void'($fscanf(file, "%s", tag));
     for (int s = 0; s < S; s++) begin
       count += $fscanf(file, "%d", want_ref_kind[s]);
       count += $fscanf(file, "%d", want_ref_vert[s]);
       for (int i = 0; i < 3; i++) count += $fscanf(file, "%h", want_ref_pred[s][i]);
     end
-    if (count != 8 + 4 * S + 2 + 13 * S + S + 20 + 3 + S + 22 + 5 * S) begin
+    if (count != 8 + 4 * S + 2 + 13 * S + S + 20 + 3 + S + 22 + 2 + 5 * S) begin
       $display("MISMATCH frame %s: %0d fields read", frame_name, count);
       failed++;
       return 1'b0;
@@ -307,6 +353,8 @@ module hem_fusion_tb;
             want_commit_err[s]);
     end
     check_references("after commit", held_ref_kind, held_ref_vert, held_ref_pred);
+    check($sformatf("%s vote cleared by the commit", frame_name), fus_vote_out, 0);
+    check($sformatf("%s relabel velocities cleared by the commit", frame_name), |fus_relabel_vel, 0);
   endtask
 
   // Compare the calibration references of every sensor
@@ -390,6 +438,24 @@ module hem_fusion_tb;
     check($sformatf("%s %s filter failed pivots", frame_name, where), fus_kf_failed,
           want_kf_failed[4:0]);
     check_references(where, want_ref_kind, want_ref_vert, want_ref_pred);
+    check($sformatf("%s %s vote", frame_name, where), fus_vote_out, want_vote_out[S-1:0]);
+    for (int s = 0; s < S; s++) begin
+      check($sformatf("%s %s relabel velocity %0d", frame_name, where, s),
+            fus_relabel_vel[s*HEM_VEL3_W+:HEM_VEL3_W], want_relabel_vel[s*HEM_VEL3_W+:HEM_VEL3_W]);
+    end
+  endtask
+
+  // Compare the vote and relabel pulses of a frame with its end
+  task automatic check_pulses();
+    check($sformatf("%s one vote pulse", frame_name), vote_count, 1);
+    check($sformatf("%s one relabel pulse", frame_name), relabel_count, 1);
+    check($sformatf("%s vote with the last sensor", frame_name),
+          vote_cycle - last_ref_cycle <= VOTE_LIMIT, 1);
+    check($sformatf("%s relabel after the vote, before done", frame_name),
+          vote_cycle < relabel_cycle && relabel_cycle < done_cycle, 1);
+    check($sformatf("%s vote at its pulse", frame_name), vote_seen, want_vote_out[S-1:0]);
+    check($sformatf("%s relabel velocities at their pulse", frame_name), relabel_seen == want_relabel_vel, 1);
+    if (vote_cycle - last_ref_cycle > vote_latency) vote_latency = vote_cycle - last_ref_cycle;
   endtask
 
   // Run one frame from commit to results
@@ -416,9 +482,10 @@ module hem_fusion_tb;
     repeat ($urandom_range(1, 40)) @(negedge clk);
     check_results("held");
     check($sformatf("%s one fus_done", frame_name), done_count - dones, 1);
+    check_pulses();
     hold_references(1'b1);
-    $display("frame %s: %0d cycles from the last ref_done, %0d passed, %0d failed", frame_name,
-             latency, passed, failed);
+    $display("frame %s: %0d cycles from the last ref_done, vote at %0d, relabel at %0d, %0d passed, %0d failed",
+             frame_name, latency, vote_cycle - last_ref_cycle, relabel_cycle - last_ref_cycle, passed, failed);
   endtask
 
   // Start a frame and reset the block in the middle of it
@@ -445,6 +512,7 @@ module hem_fusion_tb;
     check("filter hand-over cleared by reset",
           |{fus_kf_info, fus_kf_infovec, fus_kf_held, fus_kf_failed}, 0);
     check("references cleared by reset", |{fus_cal_pred, fus_cal_kind, fus_cal_vert}, 0);
+    check("vote cleared by reset", |{fus_vote_valid, fus_vote_out, fus_relabel_valid, fus_relabel_vel}, 0);
     hold_references(1'b0);
     rst_n = 1'b1;
     $display("reset in mid-frame");
@@ -588,6 +656,9 @@ module hem_fusion_tb;
     cyc            = 0;
     done_count     = 0;
     latency_6x3d   = 0;
+    vote_latency   = 0;
+    vote_count     = 0;
+    relabel_count  = 0;
     last_ref_cycle = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -629,6 +700,7 @@ module hem_fusion_tb;
           |{fus_kf_info, fus_kf_infovec, fus_kf_held, fus_kf_failed}, 0);
     check("misaligned after reset", fus_misaligned, 0);
     check("references after reset", |{fus_cal_pred, fus_cal_kind, fus_cal_vert}, 0);
+    check("vote after reset", |{fus_vote_valid, fus_vote_out, fus_relabel_valid, fus_relabel_vel}, 0);
     hold_references(1'b0);
     monitor_case();
     monitor_suspect_case();
@@ -652,6 +724,7 @@ module hem_fusion_tb;
     end
     $display("latency, 6 sensors in 3-D: %0d cycles from the last ref_done to fus_done",
              latency_6x3d);
+    $display("vote: at most %0d cycles from the last ref_done to fus_vote_valid", vote_latency);
 
     if (failed == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
