@@ -246,6 +246,7 @@ module hem_top (
     wire [              HEM_AXI_DATA_W-1:0] dma_rec_data;
     wire                                    dma_load_end;
     wire                                    dma_load_rd_err;
+    wire                                    dma_load_relabel;
     wire                                    dma_lbl_ready;
     wire                                    dma_wr_idle;
     wire                                    dma_ego_done;
@@ -370,6 +371,7 @@ module hem_top (
     wire                                    hyp_lab_vel_valid;
     wire [                  HEM_VEL3_W-1:0] hyp_lab_vel;
     wire                                    hyp_lab_3d;
+    wire                                    hyp_lab_relabel;
     wire                                    hyp_res_valid;
     wire [                HEM_SENSOR_W-1:0] hyp_res_sensor;
     wire [                       FLG_W-1:0] hyp_res_flags;
@@ -423,6 +425,10 @@ module hem_top (
     wire                                    fus_degenerate;
     wire [                           S-1:0] fus_misaligned;
     wire [             S*HEM_YAW_ERR_W-1:0] fus_yaw_err;
+    wire                                    fus_vote_valid;
+    wire [                           S-1:0] fus_vote_out;
+    wire                                    fus_relabel_valid;
+    wire [                S*HEM_VEL3_W-1:0] fus_relabel_vel;
 
     // Labeler
     wire                                    lab_ready;
@@ -761,6 +767,12 @@ module hem_top (
         .dma_bresp_sensor (dma_bresp_sensor),
         .dma_bresp_ego    (dma_bresp_ego),
         .dma_err_rresp_inc(dma_err_rresp_inc),
+        .dma_load_end     (dma_load_end),
+        .dma_load_rd_err  (dma_load_rd_err),
+        .dma_load_sensor  (dma_load_sensor),
+        .dma_load_relabel (dma_load_relabel),
+        .fus_vote_valid   (fus_vote_valid),
+        .fus_vote_out     (fus_vote_out),
         .lab_done         (lab_done),
         .hyp_res_valid    (hyp_res_valid),
         .hyp_res_sensor   (hyp_res_sensor),
@@ -858,6 +870,8 @@ module hem_top (
         .reg_desc_addr      (reg_desc_addr),
         .reg_sensor_count   (reg_sensor_count),
         .sto_load_ready     (sto_load_ready),
+        .fus_vote_valid     (fus_vote_valid),
+        .fus_vote_out       (fus_vote_out),
         .lab_wr_start       (lab_wr_start),
         .lab_wr_sensor      (lab_wr_sensor),
         .lab_wr_addr        (lab_wr_addr),
@@ -878,6 +892,7 @@ module hem_top (
         .dma_rec_data       (dma_rec_data),
         .dma_load_end       (dma_load_end),
         .dma_load_rd_err    (dma_load_rd_err),
+        .dma_load_relabel   (dma_load_relabel),
         .dma_lbl_ready      (dma_lbl_ready),
         .dma_wr_idle        (dma_wr_idle),
         .dma_ego_done       (dma_ego_done),
@@ -927,6 +942,7 @@ module hem_top (
         .dma_rec_data       (dma_rec_data),
         .dma_load_end       (dma_load_end),
         .dma_load_rd_err    (dma_load_rd_err),
+        .dma_load_relabel   (dma_load_relabel),
         .ing_det_valid      (ing_det_valid),
         .ing_det_end        (ing_det_end),
         .ing_det_sensor     (ing_det_sensor),
@@ -1150,6 +1166,7 @@ module hem_top (
         .hyp_lab_vel_valid (hyp_lab_vel_valid),
         .hyp_lab_vel       (hyp_lab_vel),
         .hyp_lab_3d        (hyp_lab_3d),
+        .hyp_lab_relabel   (hyp_lab_relabel),
         .hyp_res_valid     (hyp_res_valid),
         .hyp_res_sensor    (hyp_res_sensor),
         .hyp_res_flags     (hyp_res_flags),
@@ -1173,7 +1190,10 @@ module hem_top (
         .hyp_ref_vel       (hyp_ref_vel),
         .hyp_ref_fallback  (hyp_ref_fallback),
         .hyp_ref_prior_rej (hyp_ref_prior_rej),
-        .hyp_ref_prior_conf(hyp_ref_prior_conf)
+        .hyp_ref_prior_conf(hyp_ref_prior_conf),
+        .fus_vote_valid    (fus_vote_valid),
+        .fus_relabel_valid (fus_relabel_valid),
+        .fus_relabel_vel   (fus_relabel_vel)
     );
 
     hem_scorer u_scorer (
@@ -1270,6 +1290,10 @@ module hem_top (
         .fus_degenerate  (fus_degenerate),
         .fus_misaligned  (fus_misaligned),
         .fus_yaw_err     (fus_yaw_err),
+        .fus_vote_valid  (fus_vote_valid),
+        .fus_vote_out    (fus_vote_out),
+        .fus_relabel_valid(fus_relabel_valid),
+        .fus_relabel_vel (fus_relabel_vel),
         .fus_kf_info     (fus_kf_info),
         .fus_kf_infovec  (fus_kf_infovec),
         .fus_kf_held     (fus_kf_held),
@@ -1391,6 +1415,9 @@ module hem_top (
         .hyp_lab_vel_valid   (hyp_lab_vel_valid),
         .hyp_lab_vel         (hyp_lab_vel),
         .hyp_lab_3d          (hyp_lab_3d),
+        .hyp_lab_relabel     (hyp_lab_relabel),
+        .fus_vote_valid      (fus_vote_valid),
+        .fus_vote_out        (fus_vote_out),
         .gnd_ready           (gnd_ready),
         .gnd_half_take       (gnd_half_take),
         .gnd_scan_valid      (gnd_scan_valid),
