@@ -204,7 +204,9 @@ the solver against exact rational arithmetic (``hem_solver_*``), the scorer,
 labeler, residual lane and controller (``hem_scorer_*``, ``hem_labeler_*``,
 with a final plane, band and window per job and the ``GROUND`` bit computed
 in the preparation script from the rule of the microarchitecture
-specification, ``hem_residual_*``, ``hem_hypctl_*``), the store and ingest (``store_*``,
+specification, ``hem_residual_*``, ``hem_hypctl_*``, whose frames end with
+the vote and relabel halves behind it, some with a read error, and relabel
+velocities that come up to 2,000 cycles after the halves), the store and ingest (``store_*``,
 ``ingest_*``, with the record's range checked at the ingest output against the
 preparation script and through the DCU and the store in whole 95-bit entries,
 and ground frames that hand halves to the GROUND state and scan them on the
@@ -2164,7 +2166,9 @@ for every reachable state at the sizes given.
        error also reaching the frame as a ground error. ``hem_store``: every entry and compaction write reaches the
        LOADING half. ``hem_labeler``: one beat per four records, lab_done
        after the last. ``hem_hypctl``: never more than ``BUDGET`` hypotheses
-       scored, at most two batches in flight. ``hem_dma_rd``: at most 16
+       scored, at most two batches in flight, and no fit, refinement or
+       result for a half taken after the vote, with the vote and the relabel
+       velocities left free. ``hem_dma_rd``: at most 16
        read bursts outstanding, first loads in sensor order, and relabel
        loads only after the vote and the last first load, one for each
        sensor of the vote set in ascending order.
@@ -2177,7 +2181,7 @@ for every reachable state at the sizes given.
        (``a_write_kept``), ``hem_labeler_chk`` (``a_beats_max``,
        ``a_done_count``), ``hem_hypctl_inv`` (``a_budget_batched``,
        ``a_in_flight``), ``hem_hypctl_chk`` (``a_budget``,
-       ``a_two_in_flight``)
+       ``a_two_in_flight``, ``a_relabel_no_fit``)
      - FIFO, DMA write, read side, store and controller unbounded. Labeler
        bounded, 24 cycles. DMA read bounded, 30 cycles.
    * - Progress within a bound
