@@ -308,9 +308,16 @@ each frame the testbench compares the interrupt status, the labels and the
 ego record, the bursts, every read-out (the calibration read-outs included)
 and the calibration records, in write order, with the model. The preparation
 refuses the scene unless sensor 0 is updated in both frames and its
-correction has moved after the first. The testbench's check that no read
-burst is requested while a step runs, and its step-length bound, watch
-``cal_busy`` inside the block, so they do not run on a netlist.
+correction has moved after the first.
+
+While a step runs, the testbench allows only the relabel loads of the step's
+own frame on the read channel, because they run beside fusion's tail and the
+step's wait for the fused job. A read burst requested while ``cal_busy`` is
+high fails when a START has been accepted since the step began
+(``frm_commit``), when the frame's ego record address (the ``EGO_ADDR`` taken
+at its START) or ``frm_done`` has been seen, or when ``fus_vote_out`` of the
+frame is zero. This check and the step-length bound watch ``cal_busy`` and
+other signals inside the block, so they do not run on a netlist.
 
 The filter run uses the ``short`` flow of ``dv/tests/prep_kf.py``. The drive
 runs at 15 m/s with the IMU at 400 Hz and a gap of 0 to 20 cycles after each

@@ -42,18 +42,65 @@
   longint unsigned cal_step_longest = 0;
 
 `ifndef HEM_NETLIST
-  // Ends and lengths of the steps, and no read burst while a step runs
+  // Ego record address written over APB, and the one taken by the last accepted START
+  localparam logic [11:0] ADDR_EGO_ADDR_LO = 12'h054;
+  localparam logic [11:0] ADDR_EGO_ADDR_HI = 12'h058;
+  logic [39:0] cal_ego_shadow = '0;
+  logic [39:0] cal_ego_active = '0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cal_ego_shadow <= '0;
+    else if (psel && penable && pwrite && pready && !pslverr) begin
+      for (int lane = 0; lane < 4; lane++) begin
+        if (pstrb[lane] && paddr == ADDR_EGO_ADDR_LO) cal_ego_shadow[8*lane+:8] <= pwdata[8*lane+:8];
+      end
+      if (pstrb[0] && paddr == ADDR_EGO_ADDR_HI) cal_ego_shadow[39:32] <= pwdata[7:0];
+    end
+  end
+
+  // Ends and lengths of the steps, and the read bursts allowed while a step runs
   bit cal_busy_before = 1'b0;
   longint unsigned cal_step_begin = 0;
+  bit cal_frame_relabels = 1'b0;
+  bit cal_frame_reads_over = 1'b0;
+  bit cal_next_frame = 1'b0;
+  string cal_read_reason;
+
   always @(negedge clk) begin
-    if (u_dut.cal_busy === 1'b1 && !cal_busy_before) cal_step_begin = u_apb.cycle_count;
+    if (u_dut.cal_busy === 1'b1 && !cal_busy_before) begin
+      cal_step_begin = u_apb.cycle_count;
+      cal_next_frame = 1'b0;
+    end
     if (u_dut.cal_busy !== 1'b1 && cal_busy_before) begin
       event_cycle["calend"] = u_apb.cycle_count;
       if (u_apb.cycle_count - cal_step_begin > cal_step_longest)
         cal_step_longest = u_apb.cycle_count - cal_step_begin;
     end
-    if (m_axi_arvalid === 1'b1 && u_dut.cal_busy === 1'b1)
-      score(1'b0, $sformatf("read burst 0x%010h requested while a calibration step runs", m_axi_araddr));
+
+    // Follow the frame: its relabel passes, the end of its reads, and the next START
+    if (u_dut.frm_commit === 1'b1) begin
+      cal_ego_active = cal_ego_shadow;
+      cal_frame_relabels = 1'b0;
+      cal_frame_reads_over = 1'b0;
+      if (u_dut.cal_busy === 1'b1) cal_next_frame = 1'b1;
+    end
+    if (u_dut.fus_vote_valid === 1'b1) cal_frame_relabels = u_dut.fus_vote_out != 0;
+    if (m_axi_awvalid === 1'b1 && m_axi_awready === 1'b1 && m_axi_awaddr === cal_ego_active)
+      cal_frame_reads_over = 1'b1;
+    if (u_dut.frm_done === 1'b1) cal_frame_reads_over = 1'b1;
+
+    // Pass only a relabel read of the step's own frame. Those run beside fusion's tail and the step's
+    // wait for the fused job, and they end before the frame's ego record. The next frame's reads wait
+    // for the end of the step.
+    if (m_axi_arvalid === 1'b1 && u_dut.cal_busy === 1'b1) begin
+      cal_read_reason = "";
+      if (cal_next_frame) cal_read_reason = "after the next START";
+      else if (cal_frame_reads_over) cal_read_reason = "after the frame's ego record";
+      else if (!cal_frame_relabels) cal_read_reason = "in a frame without relabel passes";
+      if (cal_read_reason != "")
+        score(1'b0, $sformatf(
+              "read burst 0x%010h requested while a calibration step runs, %s", m_axi_araddr, cal_read_reason));
+    end
     cal_busy_before = u_dut.cal_busy === 1'b1;
   end
 `endif
