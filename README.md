@@ -110,13 +110,18 @@ model:
 - Twist fusion of vx, vy and yaw rate (plus vz and pitch rate in 3-D) from the
   sensors' information and lever arms, with dropout, a vote that leaves out
   the radars that reject a prior which other radars confirm (a confirming
-  radar counts twice), fallback to the prior twist, the 15-word covariance
-  and a mount-yaw monitor per radar. The monitor
+  radar counts twice), fallback to the prior twist, a hold without a prior of
+  the states that take a share of a failed yaw rate's information, the
+  15-word covariance and a mount-yaw monitor per radar. The monitor
   compares each radar with a twist solved without it, without the radar whose
   removal best explains the others, and without radars already flagged, so a
   misaligned radar does not leak into the others' read-outs.
 - Labeler at 16 detections per cycle against the refined velocity, with
   unfolding index and ground-relative radial velocity.
+- Relabel passes: each radar that the vote leaves out is read again after
+  the last radar and labeled against the velocity that the twist predicts
+  for it, with its ground passes in a ground frame, so a truck that wins its
+  fit is labeled moving there.
 - Twist filter (`hem_kf`): an AXI4-Stream IMU input with time checks
   (backward and repeated samples dropped, time-base reset beyond the gap
   limit), a 512-sample ring on two `fakeram_256x128`, a two-entry measurement
@@ -141,8 +146,8 @@ model:
   one-beat-per-radar calibration record after the ego record, a `CAL_DONE`
   interrupt and read-outs and counters per radar complete it. The step runs
   beside the ego record, and a START that arrives during it waits only for
-  its mount matrices. Calibration is disabled after reset, and disabled it
-  leaves every output as before.
+  its mount matrices. Calibration is disabled after reset, and while it is
+  disabled it changes no other output.
 - Ground plane and vertical mount (`hem_ground`): in 3-D frames with
   `GND_EN`, each radar fitted in 3-D takes its store half into a GROUND state
   after its refinement, and two passes at four entries per cycle collect the
@@ -160,8 +165,8 @@ model:
   ground record before the ego record, and read-outs and counters complete
   it. With calibration on, a radar's pitch and roll against the other radars
   enter its calibration update as ground rows with their own gate, also at
-  standstill. Ground is disabled after reset, and disabled (or in 2-D) it
-  leaves every output as before.
+  standstill. Ground is disabled after reset, and while it is disabled (or in
+  2-D) it changes no other output.
 
 The LDLᵀ solves of the refiner and fusion, and every step of the twist
 filter, of the calibration and of the ground jobs, run in a 41-bit
@@ -239,10 +244,10 @@ holds four 30 s ground drives and a six-radar ground determinism run
 The test runner starts the longest tests first, from `dv/tests/durations.txt`
 or the last run's times. In Verilator a worker passes over a test whose build
 another worker is making, and in the simulator each worker keeps the
-testbenches it has compiled for its later tests (see tools/README.rst), which
-took the 58 ci tests of `top.list` from 143 s to 60 s on two cores. The logs
-of all 334 tests of the coverage build were byte-identical with and without
-the kept images, apart from the command line.
+testbenches it has compiled for its later tests (see tools/README.rst). On
+two cores the 58 ci tests of `top.list` take 60 s with the kept testbenches
+and 143 s without them. The logs of all 334 tests of the coverage build were
+byte-identical with and without the kept images, apart from the command line.
 
 `.ci/run` was run once on this tree, in a fresh clone of commit b88e187 with
 an empty HOME and only the system directories on PATH, so that the
@@ -255,81 +260,59 @@ listed known failures, in 6 minutes), coverage (382 tests in 22 minutes,
 97.5% of lines, 98.4% of branches, 136 of 136 cover points, the filter
 program at 100% in every job and the calibration step at 100%) and formal
 (13 jobs). The commits after b88e187 change documents and the layout
-command only. The run was not repeated on two cores, so whether it now
-keeps within the 95 minutes that a two-core run may take is not known (see
-the known issues). `make test-long` passed all 70 tests of the long group on this tree in 4 minutes on six cores.
+command only. `make test-long` passed all 70 tests of the long group on this
+tree in 4 minutes on six cores. `.ci/run` has not been run on two cores on
+this tree, so whether it keeps within the 95 minutes that a two-core run may
+take is not known (see the known issues).
 
-For release 1.2 the same run took 37 minutes on eight cores and 85 minutes
-on two (test 21 minutes for 342 tests), and for release 1.1 81 minutes on
-two cores (test 25 minutes for 296 tests, coverage 40 minutes for 290 tests).
+TODO-INTEGRATOR: the relabel passes and the coupled hold change the RTL after b88e187. Give the `.ci/run` and `make test-long` runs of the merged tree (commit, cores, time, test and coverage counts) in place of the figures above.
 
 ## Release status
 
-This tree is release 1.2 with the ground plane and vertical mount added, and
-with the filter and the calibration moved onto one shared float engine. It is
-not a new release: the ground feature has not been signed off (see the known
+This tree is release 1.2 with the ground plane and vertical mount added, the
+filter and the calibration on one shared float engine, and these rules of
+the frame path: the prior vote of fusion, two span grids, the refiner's trace
+floor with the projected information of a held state, the relabel passes and
+the hold of the states that depend on a failed yaw rate. It is not a new
+release, because the ground feature has not been signed off (see the known
 issues).
 
-This tree also mends six faults of the frame path and of the sign-off that
-were found by running the block at its ports. A truck that fills one radar's
-view no longer enters the twist when other radars confirm a correct prior
-(the prior vote of fusion). A flat scene about 0 degrees of elevation, or a
-narrow sector about the boresight, now reads as flat (two span grids) and
-falls back to 2-D. A narrow sector no longer hands fusion a lateral velocity
-that it does not measure (the refiner's trace floor and the projected
-information of a held state). `STATUS` shows a START's outcome from the
-access after the `CTRL` write on. `CAL_REJECTS` counts a rejection of the
-velocity rows beside an update by ground rows. The release of the
-synchronized reset is now timed for recovery and removal in every unit
-layout. Each of these has a test that failed before the mend (the layout
-table for the last), every unit was laid out again with the timed reset
-release, and every routed netlist is proved equal to the RTL of this tree
-(see Layout). `make robustness` and `make accuracy` were not run again: in
-the reference model none of their 1,500 scenes has a sensor that rejects the
-prior, a span that the second grid changes or a pivot that the floor fails,
-so their figures stand. The ground plane runs at the top level, and every ground test of the
-ci and long groups matches the reference model bit for bit, labels with the
+The prior vote, the span grids and the trace floor each have directed tests
+in the ci group (listed in the verification plan), and so do two rules of
+the registers: `STATUS` shows a START's outcome from the access after the
+`CTRL` write on, and `CAL_REJECTS` counts a rejection of the velocity rows
+beside an update by ground rows. Every unit layout times the release of the
+synchronized reset for recovery and removal, and every routed netlist is
+proved equal to the RTL of this tree (see Layout).
+
+TODO-INTEGRATOR: name the tests of the relabel passes and the coupled hold and give their outcome, and state which unit layouts and equivalence proofs were run again on the changed RTL.
+
+The figures of `make robustness` and `make accuracy` were measured on the RTL
+of release 1.0 (commit de4310b), and neither target has been run on this
+tree. In the reference model none of their 1,500 scenes has a sensor that
+rejects the prior, a span that the second grid changes or a pivot that the
+refiner's floor fails.
+
+TODO-INTEGRATOR: state whether any of these scenes fails the yaw-rate pivot of fusion without a prior, which the coupled hold would change.
+
+The ground plane runs at the top level, and every ground test of the ci and
+long groups matches the reference model bit for bit, labels with the
 `GROUND` bit, ground and ego records, burst order and read-outs included.
-With ground disabled, or in 2-D frames, every earlier test passes unchanged,
-and the step of a frame without ground rows keeps its program and its
-cycles. `make ground-accuracy` meets every ground target on the bit-accurate
-model except the plane accuracy against float64 in one drive whose road
-returns lie in a sector of +-2 degrees. The shared engine gives the filter
-and the calibration the same records and cycle counts as the two engines it
-replaces in every test, but its equivalence with the release 1.2 RTL did not
-close (see the known issues). The register file and fusion, split into more
-files, were proved equal to release 1.2 before the mends below, which change
-both on purpose.
+With ground disabled, or in 2-D frames, every test without ground passes
+against the reference model, and the calibration step of a frame without
+ground rows takes 3,499 cycles. `make ground-accuracy` meets every ground target on
+the bit-accurate model except the plane accuracy against float64 in one
+drive whose road returns lie in a sector of +-2 degrees. The shared engine
+gives the filter and the calibration the same records and cycle counts as
+the two engines of release 1.2 in every test, but its equivalence with the
+release 1.2 RTL is not proved (see the known issues).
 
-Release 1.2 adds mount autocalibration to release 1.1. The
-calibration runs at the top level, and every calibration test of the ci and
-long groups matches the reference model bit for bit. Its cycle and latency
-targets are met on the RTL, and its accuracy targets are met in the generated
-drives except two, which the known issues list with their best figures (ego
-speed within 0.05 m/s in 99% of frames, met in 5 of 9 drives, and the
-correction of correctly mounted radars, missed in one drive). The correction's
-rules and the hold of a START while a step runs are proved without a bound,
-with the calibration engine free. Every calibration cover point is reached,
-and every planted fault of the calibration is killed by a test or proved
-equivalent. The whole block synthesizes with no negative slack, every unit
-including `hem_cal` is laid out from one commit at WC and BC with every
-criterion met and proved equal to its RTL, and the synthesized block leaves
-reset cleanly and runs a frame, two calibration frames and two filter frames
-against the model. The known issues hold no data corruption and no hang.
-
-Release 1.1 adds the twist filter to release 1.0, which had every
-feature of the requirements running at the top level. For release 1.1 the
-filter runs at the top level and every filter test of the ci group matches the
-reference model bit for bit. Its accuracy and cycle targets are met on the
-RTL, and its ring, replay and anchor rules have a bounded proof. Every program
-instruction that a legal sequence can run is executed by the tests. `hem_kf`
-and every unit changed since release 1.0 are laid out at WC and BC with every
-criterion met and proved equal to their RTL, and the synthesized block leaves
-reset cleanly and runs a frame against the model. The release 1.0 figures of
-the frame path (`make robustness`, `make accuracy`) were measured after the
-refiner's last change and before the filter's changes of this release, which
-do not touch the frame path. The known issues hold no data corruption and no
-hang.
+Release 1.0 ran every feature of the requirements at the top level. Release
+1.1 added the twist filter, and release 1.2 (commit 6477bbe) mount
+autocalibration. Each release passed its ci group against the reference
+model bit for bit, met every criterion in the layouts of the units it
+changed with every routed netlist proved equal to its RTL, and ran its
+synthesized block from reset through a frame against the model.
 
 ## Measured results
 
@@ -340,19 +323,21 @@ Targets are the figures of the requirements.
 | Frame latency, 6 sensors x 4,096 detections, 3-D, budget 256, read latency 64, first descriptor read to interrupt | 150,000 cycles | 135,811 cycles, 135,811 with the twist filter enabled and an IMU stream running, 135,813 at most with calibration and correction on, and 135,816 at most with the ground plane, its record, calibration and correction on | `make test` (`top_latency`, `top_kf_latency`, `top_cal_latency`, `top_gnd_latency`) |
 | Top-level frames, filter records and calibration records bit-identical with the reference model | all | 394 tests of the ci group in the simulator (392 and the 2 listed known failures), and all of them but the `+no_coverage` tests also in Verilator (coverage build); the long group (70 tests) as given in the CI section below | `make test`, `make test-long` |
 | Seed determinism under three bus timings | bit-identical | bit-identical | `make test` (`top_determinism`) |
-| Ego speed error of 0.05 m/s or less, 500 scenes, 0.05 m/s noise, 40% movers | 99% of scenes | 100% (RTL, p99 error 0.0084 m/s), RTL identical to the model in all 500 | `make robustness` |
-| Labels correct within 1 sigma or beyond 4 sigma of the stationary curve, same scenes | 98% | 100% of 373,940 (RTL) | `make robustness` |
-| Refined sensor velocity against float64 least squares over the same inliers and weights, 500 scenes plus 500 in 3-D mode, 60 degrees of azimuth span or more (worst / 99th percentile, fits) | 2 mm/s | vx 0.33 / 0.28, vy 0.35 / 0.28 (5,642 fits), vz 0.47 / 0.36 mm/s (2,915 fits) (RTL) | `make accuracy` |
-| Fused twist against a float64 joint solve, same scenes (worst / 99th percentile, fits) | 2 mm/s, 0.01 deg/s | vx 0.65 / 0.49, vy 0.52 / 0.48 mm/s (999 fits), vz 1.68 / 0.78 mm/s (523 fits), yaw rate 0.003 / 0.001 deg/s (977 fits) (RTL) | `make accuracy` |
+| Ego speed error of 0.05 m/s or less, 500 scenes, 0.05 m/s noise, 40% movers | 99% of scenes | 100% (RTL of release 1.0, p99 error 0.0084 m/s), RTL identical to the model in all 500 | `make robustness` |
+| Labels correct within 1 sigma or beyond 4 sigma of the stationary curve, same scenes | 98% | 100% of 373,940 (RTL of release 1.0) | `make robustness` |
+| Refined sensor velocity against float64 least squares over the same inliers and weights, 500 scenes plus 500 in 3-D mode, 60 degrees of azimuth span or more (worst / 99th percentile, fits) | 2 mm/s | vx 0.33 / 0.28, vy 0.35 / 0.28 (5,642 fits), vz 0.47 / 0.36 mm/s (2,915 fits) (RTL of release 1.0) | `make accuracy` |
+| Fused twist against a float64 joint solve, same scenes (worst / 99th percentile, fits) | 2 mm/s, 0.01 deg/s | vx 0.65 / 0.49, vy 0.52 / 0.48 mm/s (999 fits), vz 1.68 / 0.78 mm/s (523 fits), yaw rate 0.003 / 0.001 deg/s (977 fits) (RTL of release 1.0) | `make accuracy` |
 | Vehicle-frame cosines against float64 trigonometry | 4 LSB (test bound) | 1.34 LSB of Q1.17 worst case | `make test-long` (`dcu_exhaustive_seed3`) |
 | Clock at the ASAP7 slow corner | 360 MHz (2,780 ps), no negative slack | +292.9 ps worst slack before repair, total negative slack 0 (with calibration and the ground plane) | `make synth` |
 | Cells and area | | 1,749,561 cells (276,283 registers), 308,801 µm² (with calibration and the ground plane) | `make synth` |
 | Layout of every unit at WC and BC, 2,780 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all 19 layouts (table below), with recovery and removal checked at every reset pin, each on this tree's RTL | `make pnr` (each layout by `make pnr-unit`) |
 | Routed netlists equal to their RTL | all | 19 of 19 proved against this tree's RTL | `make equiv` (each netlist by `make equiv-unit`) |
 | Synthesized netlist from unknown and random start states | every control and stream output known and low in reset, one frame matching the model | 8 of 8 runs passed on the netlist of this tree (the block with calibration and the ground plane, ground disabled in every run): reset from unknown, three random and one two-state start, one frame, two calibration frames with correction and records on (the first step's correction applied at the second START), and two filter frames beside 40 IMU samples, each matching the model | `make netlist-sim` |
-| Planted faults | 30, at most 2 waived | 71 rows in 21 units, each elaborated in synthesis first: 52 killed, 9 proved equivalent (M020, M037, M068 by eqy; M038, M054, M064, M065, M081 by SymbiYosys miters; M073 by a SymbiYosys property proof of the product RTL), 2 waived (M016, M021), 8 do not build and are no kill (M005, M023, M040, M041, M043, M044, M072, M086). All rows were run together on this tree's RTL (`.ci/run`). M033, proved equivalent before the refiner kept the projected information of held horizontal states, is now killed by its test, and M009 is killed by `ingest_seed2_streaming`. Every row of the shared float engine (M069 to M074) and of `hem_ground` (M081 to M090 less M084, whose line is gone) is killed, proved or does not build | `make mutants`, `make mutant-proofs` |
+| Planted faults | 30, at most 2 waived | 71 rows in 21 units, each elaborated in synthesis first: 52 killed, 9 proved equivalent (M020, M037, M068 by eqy; M038, M054, M064, M065, M081 by SymbiYosys miters; M073 by a SymbiYosys property proof of the product RTL), 2 waived (M016, M021), 8 do not build and are no kill (M005, M023, M040, M041, M043, M044, M072, M086). All rows were run together on this tree's RTL (`.ci/run`). Every row of the shared float engine (M069 to M074) and of `hem_ground` (M081 to M090, of which M084 has left the table) is killed, proved or does not build | `make mutants`, `make mutant-proofs` |
 | Line and branch coverage of the ci group | 90% | 97.5% of lines (8,854 of 9,083), 98.4% of branches (5,755 of 5,850), 136 of 136 cover points, from the 382 ci tests of the coverage build (the ci group less its `+no_coverage` tests), with the generated program tables of the filter, the calibration step and the ground jobs left out of the line figures and the first two measured by instruction instead (rows below). The ground jobs' instructions are not measured | `make coverage` |
 | Formal proofs | | 13 jobs proved: FIFO, store, DMA write (with a calibration record offered freely), read side (calibration corrections tied off), hypothesis controller and frame controller (with the calibration step's busy free and the ground record's response) unbounded, the store with the GROUND state by abc pdr; DMA read, labeler and sampler bounded (depths 30, 24 and 26); filter ring, replay order and anchor hold at a ring of 4 and a queue of 2 with the engine free, bounded at 26 cycles from reset (`hem_kf_ring`); calibration correction rules at a START and at the end of a step (`hem_cal_corr`), the exact correction after a step (`hem_cal_value`), and no mount-matrix start while a calibration step runs or can start, frame controller with `hem_cal` (`hem_cal_start`), all three unbounded (k-induction of length 2) at six sensors with the calibration engine replaced by a free model | `make formal` |
+
+TODO-INTEGRATOR: give the frame latency of a frame in which the vote leaves out four of six radars of 4,096 detections (four relabel passes) against the 150,000-cycle target, and redo every row of this table that the merged RTL changes.
 
 The synthesis builds the netlist for 80% of the period (`SYNTH_AIM` in
 `tools/tools.mk`) and reports every slack against the SDC's 2,780 ps, because
@@ -368,17 +353,15 @@ at the slow corner:
 | scorer residual lane, x direction times hypothesis velocity (stage 1) | +325.7 ps |
 | calibration engine, float output conversion (stage 3) | +344.5 ps |
 
-The two ground groups are new with the ground plane: the labeler's `GROUND`
-test and the ground pass lanes each start a slope or residual product from a
-registered operand. The refiner solve's multiply, the worst group before the
-ground plane (+272.9 ps), is now at +414.3 ps, and fusion's LDLᵀ multiply at
+The two ground groups, the labeler's `GROUND` test and the ground pass
+lanes, each start a slope or residual product from a registered operand. The
+refiner solve's multiply is at +414.3 ps and fusion's LDLᵀ multiply at
 +413.6 ps. The synthesis gives the same netlist for the same RTL, but its
 results vary between nearly equal designs (+231.7, +343.3 and +354.4 ps on
 three commits of release 1.1), so read the figures as a margin, not as an
 exact value. The whole-block run took 7.5 minutes of CPU time on four threads
-and 10.3 GB, and was run on the RTL of this tree (commit 497453c). Run it
-alone on a machine of 24 GB: beside other jobs it was stopped once for lack
-of memory.
+and 10.3 GB, on the RTL of this tree (commit 497453c). Run it alone on a
+machine of 24 GB, because beside other jobs it can run out of memory.
 
 ### Twist filter
 
@@ -397,14 +380,14 @@ reference model, a float64 filter of the same equations and the truth.
 | Anchor step | under 1,500 cycles | 840 cycles | `make test` (`kf_cycles`) |
 | Update with 512 re-propagated samples | under 100,000 cycles | 67,266 cycles | `make test` (`kf_cycles`) |
 | Frame latency with the filter enabled and an IMU stream running | 150,000 cycles | 135,811 cycles | `make test` (`top_kf_latency`) |
-| Synthesis of `hem_kf` alone at the slow corner | no negative slack | +313.1 ps worst slack before repair, 166,806 cells, 26,772 µm² | `make synth-unit UNIT=hem_kf` |
+| Synthesis of `hem_kf` alone at the slow corner | no negative slack | +313.1 ps worst slack before repair, 166,806 cells, 26,772 µm² (RTL of release 1.2; this tree's cells and area are in the Layout section) | `make synth-unit UNIT=hem_kf` |
 | Filter program instructions executed, per job (2,698 generated instructions, 2 that no legal sequence runs excluded) | 90% of each job's instructions | 100% in every job (2,696 of 2,696), and every instruction with a condition seen both run and skipped, over the 262 tests of the coverage build that contain the engine | `make coverage` |
 
-The `make kf-accuracy` figures were measured on this release's RTL and match
-those of the first filter RTL exactly. `make coverage` also measures which
-instructions of the filter engine's generated program the tests execute. A
-bound checker counts the executed and skipped instructions per job in every
-test with the engine, and `dv/coverage/kf_program_report.py` writes
+The `make kf-accuracy` figures were measured on the RTL of release 1.1, in
+which the filter had a float engine of its own. `make coverage` also
+measures which instructions of the filter engine's generated program the
+tests execute. A bound checker counts the executed and skipped instructions
+per job in every test with the engine, and `dv/coverage/kf_program_report.py` writes
 `build/coverage/kf_program.txt` with the figures per job and per program step.
 The target fails when a job executes less than 90% of the instructions it can
 reach, or when a test runs an instruction that the exclusion file says no
@@ -432,7 +415,9 @@ With four radars or more the drives set `MONITOR_THR` to 27 (0.15 degree), the
 setting recommended while calibration runs. `make cal-accuracy-short` runs four
 of the drives in about 100 s as part of `make test`. The RTL runs the same
 drives at the top level in shorter form (`dv/tests/lists/cal_top.list`, and
-`cal_long.list` in `make test-long`), frame by frame against the model.
+`cal_long.list` in `make test-long`), frame by frame against the model. The
+`make cal-accuracy` figures below were measured at commit 5573ac0, with the
+frame model of release 1.2.
 
 | measure | target | measured | make target |
 |---|---|---|---|
@@ -446,8 +431,8 @@ drives at the top level in shorter form (`dv/tests/lists/cal_top.list`, and
 | Start-up with 3 degrees of yaw error (C1 of the plan review) | converges | yaw first observed after 8.4 s at 10 m/s, 0.95 s at 25 m/s, 0.35 s at 40 m/s, each correction ending at 2.999 degrees, no gate rejection | `make cal-accuracy` |
 | Step of six radars in 3-D | under 4,000 cycles | 3,499 cycles in the engine, 3,505 from `fus_done` to the end of the step | `make test` (`cal_engine_budget`, `cal_cycles`) |
 | Frame latency with calibration and correction on | 150,000 cycles | 135,813 cycles at most | `make test` (`top_cal_latency`) |
-| Synthesis of `hem_cal` alone at the slow corner | no negative slack | +365.4 ps worst slack before repair, 91,606 cells, 13,498 µm² | `make synth-unit UNIT=hem_cal` |
-| Layout of `hem_cal` at WC and BC, and its routed netlist against its RTL | every net routed, no DRC violation, no negative slack; equal | met (+692.5 ps WC setup, +16.2 ps BC hold, 138,015 cells); proved equal in 168 s | `make pnr-unit UNIT=hem_cal`, `make equiv-unit UNIT=hem_cal` |
+| Synthesis of `hem_cal` alone at the slow corner | no negative slack | +365.4 ps worst slack before repair, 91,606 cells, 13,498 µm² (RTL of release 1.2; this tree's cells and area are in the Layout section) | `make synth-unit UNIT=hem_cal` |
+| Layout of `hem_cal` at WC and BC, and its routed netlist against its RTL | every net routed, no DRC violation, no negative slack; equal | met (+496.4 ps WC setup, +15.4 ps BC hold, 242,397 cells); proved equal in 239 s | `make pnr-unit UNIT=hem_cal`, `make equiv-unit UNIT=hem_cal` |
 | Calibration program instructions executed (2,077 generated instructions, none excluded) | 90% | 100% (2,077 of 2,077), 312 of them also seen skipped by a false condition, over the 238 tests of the coverage build that contain the engine | `make coverage` |
 | RTL against the model | bit-identical | every calibration test of the ci and long groups: records, read-outs, counters, corrections, labels and ego records of every frame | `make test`, `make test-long` |
 
@@ -466,7 +451,8 @@ standstill and a narrow sector of road returns) with four and with six radars
 through the bit-accurate ground model, beside a float64 plane fit of the
 same candidates and weights and against the scenes' truth. The RTL is not
 run by this target. The top-level tests compare it with the same model frame
-by frame, so on the frames they run it gives the model's figures.
+by frame, so on the frames they run it gives the model's figures. The `make
+ground-accuracy` figures below were measured at commit 56ffbc8.
 
 | measure | target | measured | make target |
 |---|---|---|---|
@@ -478,7 +464,7 @@ by frame, so on the frames they run it gives the model's figures.
 | Correctly mounted radars after 30 s | within 0.05 degree | worst 0.027 degree (14 radars) | `make ground-accuracy` |
 | Height averages after 30 s | within 2 cm | worst 0.8 cm | `make ground-accuracy` |
 | Frame latency with the ground plane, its record, calibration and correction on | 150,000 cycles | 135,816 cycles at most (135,811 without) | `make test` (`top_gnd_latency`) |
-| Calibration step of six radars in 3-D with ground rows | under 5,000 cycles | 3,619 cycles (3,499 without ground rows, unchanged) | `make test` (`cal_engine_ground_budget`, `cal_engine_budget`) |
+| Calibration step of six radars in 3-D with ground rows | under 5,000 cycles | 3,619 cycles (3,499 without ground rows) | `make test` (`cal_engine_ground_budget`, `cal_engine_budget`) |
 | Fused job of six planes | under 2,000 cycles | 1,839 cycles at most | `make test` (`cal_engine_ground`) |
 | RTL against the model | bit-identical | 28 ci and 4 long top-level ground tests, 11 ground unit tests and 3 calibration engine and unit tests with ground jobs | `make test`, `make test-long` |
 | Seed determinism with ground on, three bus timings | bit-identical | bit-identical | `make test` (`top_gnd_g2_determinism`) |
@@ -551,9 +537,9 @@ registers that carry only those zeros. The first tree level is therefore laid
 out at one eighth of its size and each level above it as one register,
 while the accumulators, which do not depend on the lane count, are laid out
 whole. Set `PNR_REDUCED` to lay out other lane counts. At 16 lanes the
-parameter changes nothing: `make synth-unit` gives netlists of `hem_scorer`
-and `hem_refiner` byte for byte equal to those of the sources before the
-parameter was added.
+parameter changes nothing: `make synth-unit` gave netlists of `hem_scorer`
+and `hem_refiner` byte for byte equal to those of the same sources with the
+lane count written as a constant.
 
 Cells and area of each unit from its own synthesis at the slow corner, before
 layout (`make pnr`):
@@ -610,21 +596,18 @@ each layout was run from.
 Every layout was run with `make pnr-unit` on the eight-core machine, two or
 three at a time with two threads each (`PNR_THREADS=2`), with the settings and
 constraints of this tree. No source file of a unit changed between its
-layout's commit and this tree. hem_kf and hem_cal were laid out again at
-497453c, because their routed netlists from e63c50a, whose LDLᵀ solve did not
-yet have the floor input that the float engine ties to zero, were not proved
-equal to the new RTL within the budget. The layouts took 1 to
-about 15 minutes each, hem_kf the longest.
+layout's commit and this tree. The layouts took 1 to about 15 minutes each,
+hem_kf the longest.
+
+TODO-INTEGRATOR: the relabel passes and the coupled hold change the sources of several units. Lay those units out again and give their rows and commits, or state which rows no longer match their sources.
 
 Every layout above meets all criteria: every net routed, no router DRC
 violation, no negative setup or hold slack at WC or BC, and a recovery and a
-removal check on every set and clear pin with no negative slack. hem_ground,
-laid out here for the first time, has the least setup margin (+23.0 ps at WC),
-then hem_kf (+174.2 ps), each on a path from an input port whose timing the
-SDC's port budget sets. Removal is met by hold buffers that the clock-tree
-hold repair places on the reset tree. hem_dma laid out with the earlier
-constraints, where the unit's `rst_n` was a false path, had none of its 463
-reset pins checked, and the layout table marks such a layout missed.
+removal check on every set and clear pin with no negative slack. hem_ground
+has the least setup margin (+23.0 ps at WC), then hem_kf (+174.2 ps), each
+on a path from an input port whose timing the SDC's port budget sets.
+Removal is met by hold buffers that the clock-tree hold repair places on the
+reset tree.
 
 `make equiv` proves each routed netlist equal to the RTL of its module with
 the equivalence checker, one module at a time under a wall-clock budget of
@@ -642,7 +625,7 @@ the RTL with `LANES` = 2.
 ## Known issues
 
 - The ground plane feature has not been signed off as a release. The whole
-  block now synthesizes with it at +292.9 ps (`make synth`), and every unit
+  block synthesizes with it at +292.9 ps (`make synth`), and every unit
   it changed is laid out with every criterion met and proved equal to its
   RTL (`make pnr`, `make equiv`, see Layout), and `make netlist-sim` passes
   on its netlist, but no netlist run has a ground frame, and no formal proof
@@ -661,21 +644,20 @@ the RTL with `LANES` = 2.
   has not been measured: `make cal-accuracy` runs its drives without ground,
   and `make ground-accuracy` measures the mount angles and heights, not the
   ego speed.
-- `.ci/run` took 100 minutes (5,974 s) on two cores before the changes of this
-  tree, above the 95 minutes that a two-core run may take. On this tree it
-  took 40 minutes on eight cores with other jobs beside it, and it was not
-  measured on two cores. The test target took 23 minutes for 381 tests,
-  because the simulator now keeps each compiled testbench for the later tests
-  of a run, but the coverage target's 371 tests took 61 minutes. The
-  filter and calibration unit and top-level tests run three to seven times
-  slower in the Verilator coverage build since the two engines share
-  `hem_float_engine`, whose register file holds one register and write
-  process per word where the filter's engine had five arrays (for example
-  `kf_settings_change` took 37 s of Verilator time before and 200 s now,
-  `top_cal_pitched_yaw` 193 s and 519 s), and the ground plane added 45 ci
-  tests. The project simulator's times grew by about 14% only. An array
-  register file, or engine-heavy cases moved to the long group, would bring
-  the run back under the limit. Neither has been tried yet.
+- `.ci/run` can exceed the 95 minutes that a two-core run may take. Its last
+  two-core run, of the RTL and tests of commit 327e44c (381 ci tests), took
+  100 minutes (5,974 s), of which the test target took 23 minutes and the
+  coverage target's 371 tests 61 minutes. This tree took 40 minutes on eight
+  cores with other jobs beside it and was not run on two cores. In the
+  Verilator coverage build the filter and calibration unit and top-level
+  tests run three to seven times slower on the shared `hem_float_engine`,
+  whose register file holds one register and write process per word, than
+  on the filter's own engine of release 1.2 with its five arrays
+  (`kf_settings_change` 200 s of Verilator time against 37 s,
+  `top_cal_pitched_yaw` 519 s against 193 s), and the ground plane brings
+  45 ci tests. In the project simulator the same tests take about 14% longer.
+  An array register file, or engine-heavy cases moved to the long group,
+  could bring the run under the limit. Neither has been tried.
 - No test measures the cycles of a ground pass. The frame latency with
   ground on is measured (`top_gnd_latency`), but the pass's own count
   (4 ceil(A / 16) + 22 cycles by the design) is checked by no test.
@@ -702,14 +684,14 @@ the RTL with `LANES` = 2.
   within 0.05 m/s, against 99%. In each, a corner radar has a pitch error
   (-1.11 or 1.43 degrees) that no drive observes, and its vertical error
   reaches vx through the fused pitch rate and the mount heights. With
-  correction off the same drives give 31.3 to 92.8%. Two attempts (the
-  observed-variance threshold and the ridge) did not change this, because the
-  error is in an axis that the references cannot see.
+  correction off the same drives give 31.3 to 92.8%. Neither the
+  observed-variance threshold nor the ridge changes this, because the error
+  is in an axis that the references cannot see.
 - With two radars off in yaw in the same sense at start-up, both enter the
   other radars' references until the monitor flags them, and correctly mounted
   radars then keep up to 0.132 degree of yaw correction against the target of
-  0.05 degree (`make cal-accuracy`, drive `straight`, seed 2). Forgetting
-  shifts of 7 and 6 did not remove it. At the reset `MONITOR_THR` of about
+  0.05 degree (`make cal-accuracy`, drive `straight`, seed 2). It remains
+  with forgetting shifts of 7 and 6. At the reset `MONITOR_THR` of about
   1 degree the drift reaches 0.25 to 0.5 degree, so set `MONITOR_THR` to about
   0.15 degree while calibration runs with four radars or more. A rotation
   common to every radar cannot be observed from sensor references at all.
@@ -735,9 +717,9 @@ the RTL with `LANES` = 2.
 - A `CAL_DONE` at the end of a step without a record and the write response
   of the previous record in the same cycle give one `cal_done` pulse. The
   interrupt bit loses nothing.
-- Fusion grew by about 20% in area for the table of 30 references that the
-  monitor keeps (96,268 cells in `make synth-unit UNIT=hem_fusion`, against
-  80,359 in release 1.1).
+- The table of 30 references that the monitor keeps costs fusion about 20%
+  of its area: `make synth-unit UNIT=hem_fusion` gave 96,268 cells in
+  release 1.2 with the table and 80,359 in release 1.1 without it.
 - The cover point `c_cal_start_held` is reached only by the calibration unit
   tests, because in the whole block the frame controller starts a held
   START's mount setup one cycle after `cal_busy` falls. `c_cal_start_waits_step`
@@ -749,28 +731,28 @@ the RTL with `LANES` = 2.
   forgetting alone, with `FORGET` 1 and `CAL_VAR_THR` 2^-17 held in every
   frame while the car brakes from 15 m/s. No top-level test loses an axis
   through a change of mode.
-- The filter and the calibration now run on one shared float engine. Every
+- The filter and the calibration run on one shared float engine. Every
   filter and calibration test passes with the same records, and the engine
-  tests give the same cycle counts as before, but neither the team's
-  equivalence checker (`make equiv-rtl`, undecided after 1,000 to 1,800 s,
-  with no relation found between the renamed registers) nor eqy (`make
-  equiv-release`, out of memory on the destination-field partition) proved
-  `hem_kf` or `hem_cal` equal to their release 1.2 RTL. `hem_regs` (by the
-  equivalence checker) and `hem_fusion` (by eqy, after the checker stayed
-  undecided) were proved equal to release 1.2 after their split. The STATUS
-  fold and the prior vote have since changed both on purpose, so they can no
-  longer be equal to release 1.2. `make equiv-rtl` and `make equiv-release`
-  were not run on this tree.
+  tests give the same cycle counts as with the two engines of release 1.2,
+  but neither the team's equivalence checker (`make equiv-rtl`, undecided
+  after 1,000 to 1,800 s, with no relation found between the renamed
+  registers) nor eqy (`make equiv-release`, out of memory on the
+  destination-field partition) proved `hem_kf` or `hem_cal` equal to their
+  release 1.2 RTL. `hem_regs` and `hem_fusion` differ from release 1.2 on
+  purpose (the STATUS fold in the register file, and the prior vote, the
+  relabel velocities and the hold of a failed yaw rate's states in fusion),
+  so no equivalence with release 1.2 applies to them. `make equiv-rtl` and
+  `make equiv-release` were not run on this tree.
 - The filter's formal proof (`hem_kf_ring`) is bounded at 26 cycles from
   reset, at a ring of 4 samples with the float engine free. It reaches the
   first ring write and an anchor held at a frame time, but no anchor step, no
   full ring and no timeout, so the replay-order and anchor-step properties hold
   there only because nothing triggers them. Unbounded proofs by k-induction
   and abc pdr did not close within 10 minutes. The same properties run in
-  every filter simulation (`hem_kf_inv`). The two faults that the proof found
-  (a time-base reset while a START is judged, and a START before a disabling
-  START has cleared the time origin, each of which left the stream held off)
-  are fixed, but no directed test aims at either window.
+  every filter simulation (`hem_kf_inv`). No directed test aims at a
+  time-base reset while a START is judged, or at a START before a disabling
+  START has cleared the time origin, two windows in which the stream must
+  not be held off.
 - The simulation checker's rule that the anchor never passes a queued frame
   time (`a_anchor_held`) leaves out the cycle of a ring flush, because a
   time-base reset takes the new origin in that cycle and the queue drops its
@@ -799,13 +781,11 @@ the RTL with `LANES` = 2.
   twists. Where the elevation spread leaves vz and pitch rate barely
   observable, fusion carries each sensor's own vz error many times over to the
   vehicle origin. In 3-D seeds 50192 and 50290 of that target, three sensors
-  at x = 3.45 to 3.70 m multiply it about 15 times. With the refiner's
-  right-hand sums on the scorer's 2^-11 m/s residual and with terms rounded to
-  2^-14 m/s, these two frames gave 4.32 and 3.12 mm/s and missed the target.
-  The sums now take a residual in 2^-13 m/s and terms in 2^-16 m/s, and the
-  two frames give 1.39 and 1.16 mm/s. The error grows with the lever arm and as
+  at x = 3.45 to 3.70 m multiply it about 15 times, and the two frames give
+  1.39 and 1.16 mm/s with the refiner's right-hand sums on a residual in
+  2^-13 m/s and terms in 2^-16 m/s. The error grows with the lever arm and as
   the elevation spread shrinks, so a mounting further from the vehicle origin
-  or a flatter scene than the generated ones can still exceed the target.
+  or a flatter scene than the generated ones can exceed the target.
 - With two misaligned radars, the second one stays in the correct radars'
   predictions until its own read-out exceeds `MONITOR_THR`. In
   `fus_mon6_two_off` the correct rear radars read up to about half of the
@@ -817,12 +797,16 @@ the RTL with `LANES` = 2.
   fit. The prior fallback of the monitor runs in the two-radar tests, the
   fusion unit tests and the model self-test.
 - The prior vote of fusion keeps a radar filled by a mover out of the twist
-  only where other radars confirm the prior. With one radar, or where no radar
-  confirms it, a truck that fills the view of the radars that reject the prior
-  still gives the twist. A radar left out by the vote keeps its own fit, so a
-  truck that wins its fit is labeled stationary there, its refined read-outs
-  show the truck, and its ground candidates follow the truck's velocity. No
-  test checks the labels of such a radar.
+  only where other radars confirm the prior. With one usable radar, or where
+  no radar confirms the prior, no rule can tell a mover from a wrong prior,
+  so a truck that fills the view of the radars that reject the prior gives
+  the twist and their labels. A radar that the vote leaves out is labeled
+  again against the velocity that the twist predicts for it, and in a ground
+  frame its ground passes run again, but its own winner and refined read-outs
+  show the truck. Its labels are written twice, so memory holds the final
+  labels only from `FRAME_DONE` on, and a read error in the second read of
+  its list leaves the labels and ground results of its first pass.
+  TODO-INTEGRATOR: name the tests that check the labels and ground results of a radar left out by the vote.
 - The refiner's trace floor also holds vz where the elevations of a radar's
   inliers lie within a few degrees, as the road returns of a front radar do.
   Without a prior vz is then held at 0, and in the first frame of a level
@@ -830,13 +814,16 @@ the RTL with `LANES` = 2.
   failure) the fused vx is 0.057 m/s below the truth, against 0.001 m/s with
   vz solved and the test's bound of 0.05 m/s. Later frames of the drive are
   within 0.005 m/s.
-- Where fusion holds the yaw rate because no radar pair measures it (two
-  narrow sectors in a curve without a prior, `top_narrow_corner_curve_vy`, a
-  listed known failure), the lever-arm velocity of the curve passes into the
-  fused vy, which reads 0.22 m/s for a truth of 0 with `TWIST_STATUS` bit 17
-  clear. The held yaw rate shows in bit 19 and in the frame's `DEGENERATE`
-  flag. Fusion holds a failed state at its fallback and solves the others as
-  if that value were exact.
+- Where no radar pair measures the yaw rate (two narrow sectors in a curve,
+  as in `top_narrow_corner_curve_vy`), its pivot fails in fusion. Without a
+  prior, fusion then also holds at 0 every state that takes more than 2^-4
+  of the yaw rate's information. Such a state reads 0 whatever its true
+  value, and it shows in `TWIST_STATUS` and the frame's `DEGENERATE` flag
+  instead of carrying the lever-arm velocity of the curve. With a prior the
+  yaw rate holds `PRIOR_YAW`, and the other states are solved against it, so
+  an error of the odometry's yaw rate passes into them through the lever
+  arms.
+  TODO-INTEGRATOR: give the fused vy and `TWIST_STATUS` of `top_narrow_corner_curve_vy` with the coupled hold, and state whether the test leaves `dv/tests/known_failures.txt`.
 - Record order and completeness on the read side (DMA read to ingest, DCU and
   store) are proved for lists of at most 8 records and one or two sensors a
   frame, and of each entry only the index, the Doppler field and the accepted
@@ -856,21 +843,16 @@ the RTL with `LANES` = 2.
   from the product's and only invariants over a whole run show that the
   difference never reaches an output, which eqy's matching of register pairs
   cannot express. The miter names internal signals of the LDL engine, so a
-  redesign of it fails the miter until it is updated. M033 was proved the
-  same way until the refiner kept the projected information of held
-  horizontal states. Its changed point of a held state now reaches the
-  information vector, and its test kills it.
-- Seven planted faults do not build as designs: six invert an asynchronous
-  reset test and M046 never ends a loop. The synthesis elaboration that the
-  runner runs in every copy refuses them, so they stay in the table as
-  no-build rows and count as no kill. Before this check, six of them had been
-  counted as killed by the simulator alone. The draw script now leaves out
-  the test of an asynchronous reset, and the calibration's two such rows
-  (M052, M059) left the table for two new draws (M067, M068).
+  redesign of it fails the miter until it is updated.
+- Eight planted faults do not build as designs: six invert an asynchronous
+  reset test (M005, M023, M040, M041, M043, M044), and M072 and M086 never
+  end a loop. The synthesis elaboration that the runner runs in every copy
+  refuses them, so they stay in the table as no-build rows and count as no
+  kill. The draw script leaves out the test of an asynchronous reset.
 - The equivalence proof of planted fault M068 needs about 7 GB of memory in
   `make mutant-proofs`.
-- The mutant runner follows a moved line by its text. The old text of M015,
-  M028, M029 and M031 now stands on two or three lines of its file, and the
+- The mutant runner follows a moved line by its text. The original text of
+  M015, M028, M029 and M031 stands on two or three lines of its file, and the
   runner takes the nearest, so such a row could move to another statement
   after a large edit. It follows a line only within its own file, so a line
   that moves to another file shows as stale until its row is edited.
