@@ -4,7 +4,7 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had only
 the requirements and the plan. A second review of the plan worked further cases
 through it. Each row below is a fault that was shown with a concrete case, the
-fix now in the specification, and the test or run that covers it. Test names
+fix in the specification, and the test or run that covers it. Test names
 are those of the top-level test list (``dv/tests/lists/top.list``) and the unit
 test lists, run by ``make test`` unless marked long.
 
@@ -542,9 +542,9 @@ guarantee. The reviewer read the specifications and the model, not the RTL.
        processed before M1 leaves.
      - minor (data given up under backpressure, texts in conflict)
      - Only the head counts, when it is not late and was queued with a time
-       origin. Both texts now say so, with the cost: with the IMU really
+       origin. Both texts say so, with the cost: with the IMU really
        stopped, a measurement behind a waiting head times out later by at most
-       that wait. The RTL and the model already counted for the head.
+       that wait. The RTL and the model count for the head.
      - ``kf_cycle_timeout_rule``
    * - M0 is processed by timeout, so the anchor stands at its frame time
        with no sample after it. M1 is late with a frame time at or before
@@ -572,14 +572,14 @@ guarantee. The reviewer read the specifications and the model, not the RTL.
      - serious (record depends on bus timing)
      - Lateness is judged against queued measurements that are not late and
        were queued with a time origin, in both texts. The RTL's lateness test
-       now leaves such measurements out, as the model did.
+       leaves such measurements out, as the model does.
      - ``kf_late_after_no_origin``
    * - A timeout fires and its update is then rejected or finds the filter
        uninitialized. The ordering condition "no measurement is applied by
        timeout" did not cover it, although its record depends on when the
        samples arrived.
      - minor (text)
-     - The condition now reads "no timeout fires (``KF_TIMEOUTS`` does not
+     - The condition reads "no timeout fires (``KF_TIMEOUTS`` does not
        change)".
      - ``kf_gaps_timeouts`` (rejection by timeout against the model)
    * - A beat at or after the frame time is taken in the cycle in which the
@@ -721,8 +721,8 @@ estimated by hand.
        δ̂ = (Λ + ε I)\ :sup:`-1` (η + ε uc). Reset ``CAL_EPS`` to 128
        rad\ :sup:`-2` (0x00070001, a spread of about 5 degrees, the reset
        ``LIMIT``), because at ε = 1 the anchored estimate still scattered by
-       up to 3.3 degrees in yaw in the pitched case. The reset value is now
-       2,048 (see the findings of the model and the drives below).
+       up to 3.3 degrees in yaw in the pitched case. The specified reset value
+       is 2,048 (see the findings of the model and the drives below).
      - ``cal_weak_combination_hold_seed1`` and ``_seed2`` (model self-test,
        lane keeping for 4,000 frames) and ``top_cal_corner_lane_keeping``
    * - The reset ``CAL_VAR_THR`` of 2\ :sup:`-23` rad\ :sup:`2` is below what
@@ -736,8 +736,8 @@ estimated by hand.
        about (0.08 degree)\ :sup:`2`). With the present test, yaw is then observed after 34 frames at
        10 m/s and 168 frames at 5 m/s, and a front radar's pitch in 3-D after
        516 frames at 20 m/s. With all three fixes a 3 degree yaw error at
-       10 m/s was corrected to within 0.05 degree in float64. The reset
-       value is now 2\ :sup:`-21` (see the findings of the model and the
+       10 m/s was corrected to within 0.05 degree in float64. The specified
+       reset value is 2\ :sup:`-21` (see the findings of the model and the
        drives below).
      - ``top_cal_startup_yaw`` at 10 m/s, and ``make cal-accuracy``, which
        reports the first observed time of every axis
@@ -747,7 +747,7 @@ estimated by hand.
        correctly mounted radar is cut and gets ``MOUNT_MISALIGNED`` in most
        frames (about nine in ten at the threshold variance).
      - minor (false ``MOUNT_MISALIGNED``)
-     - The ``LIMIT`` flag no longer follows the clamp. An update sets it when
+     - The ``LIMIT`` flag does not follow the clamp. An update sets it when
        the magnitude m of δ̂\ :sub:`j` of an observed axis exceeds ``LIMIT``
        in radians and (m - ``LIMIT``)\ :sup:`2` > 16 Q[j], four standard
        deviations of the estimate, or when a c beyond ``LIMIT`` remains.
@@ -1195,9 +1195,9 @@ the text.
        unchanged) and ``cal_engine_ground_budget`` (3,619 cycles with
        ground rows for six radars)
 
-One more slip was found while these fixes were applied: the lane
-multiplier count left out the stationary residual, its wrap, the Huber index
-and the weight. The count now gives about 84 multipliers in the lanes.
+One more slip is in the lane multiplier count, which left out the stationary
+residual, its wrap, the Huber index and the weight. With them the count is
+about 84 multipliers in the lanes.
 
 Review of the shared float program engine
 -----------------------------------------
@@ -1311,12 +1311,14 @@ specification's answer.
    * - The radar left out of the twist keeps the truck's winner, so its truck
        returns are labeled stationary, its read-outs show the truck and its
        ground candidates are truck returns.
-     - serious (not mended)
-     - Stated in the specification (the vote acts on the twist only) and in
-       the known issues. Labels leave before the last radar is fitted, so the
-       vote cannot reach them without holding a store half.
-     - ``top_truck_prior_vote_3d`` checks that the twist stays on the truth,
-       not the labels of the truck radar.
+     - serious (wrong labels)
+     - The radars left out by the vote are read and labeled again after the
+       twist solve, against the velocity that the twist predicts for them,
+       and in a ground frame their ground passes run again (Relabel passes in
+       the microarchitecture specification). Their winners and read-outs
+       still show the truck.
+     - ``top_truck_prior_vote_3d`` checks that the twist stays on the truth.
+       TODO-INTEGRATOR: name the test that checks the labels of the truck radar.
    * - Two radars, unfolding on, a prior of 0 m/s at a true 40 m/s, and a car
        following at the car's own speed filling 40% of the rear radar. The
        rear radar keeps the wrong prior, the vote is tied and the keep group
@@ -1334,12 +1336,13 @@ specification's answer.
        the angle of ``SPREAD_COS`` has no hypothesis.
      - ``top_flat_tunnel_no_prior``
 
-Two weaknesses of the changed rules were found by the tests written from the
-specification, after the review. Without a prior, the trace floor holds the
-vz of front radars whose road returns span only a few degrees of elevation.
-Holding it at the winner's vz put the fused vx of the first frame of a level
-ground drive 0.30 m/s off, so a held vz now stays at 0, which leaves 0.057
-m/s (``top_gnd_level_vx_held_vz``, a listed known failure). Where fusion
-holds the yaw rate of two narrow sectors in a curve, the lever-arm velocity
-passes into the fused vy (``top_narrow_corner_curve_vy``, a listed known
-failure). Both are in the README's known issues.
+The tests written from the specification show two weaknesses of these rules.
+Without a prior, the trace floor holds the vz of front radars whose road
+returns span only a few degrees of elevation. A held vz stays at 0, because
+at the winner's vz the fused vx of the first frame of a level ground drive is
+0.30 m/s off. At 0 it is 0.057 m/s off (``top_gnd_level_vx_held_vz``, a
+listed known failure). Where fusion holds the yaw rate of two narrow sectors
+in a curve without a prior, the lever-arm velocity of the curve passes into
+the fused vy (``top_narrow_corner_curve_vy``). Fusion therefore holds, without
+a prior, every state that takes more than 2\ :sup:`-4` of the information of
+a failed yaw rate (Fusion, Solve, in the microarchitecture specification).

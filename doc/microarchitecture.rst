@@ -1217,13 +1217,14 @@ Job modules
 Cycle behaviour
 ~~~~~~~~~~~~~~~
 
-The shared engine has the stages, holds and latencies of the two engines it
-replaces, and every register of those engines keeps its next-state function,
-so every job takes the same cycles and gives the same bits. The parameters
-``FLAG_XOR``, ``FLAG_DST_W``, ``EQ_BITWISE`` and ``ZERO_SIGN_CLEAR`` keep the
-two engines' differences in encodings that their programs do not use and in
-operands that are not values of the float format (a zero with its sign or
-exponent set), so that the old and the new engines agree in every state.
+The shared engine has the stages, holds and latencies of the filter and
+calibration engines of release 1.2, and every register of those engines
+keeps its next-state function, so every job takes the same cycles and gives
+the same bits. The parameters ``FLAG_XOR``, ``FLAG_DST_W``, ``EQ_BITWISE``
+and ``ZERO_SIGN_CLEAR`` keep the two engines' differences in encodings that
+their programs do not use and in operands that are not values of the float
+format (a zero with its sign or exponent set), so that the shared engine and
+the engines of release 1.2 agree in every state.
 
 Refiner
 -------
@@ -3453,10 +3454,10 @@ Ground plane
 
 * In a frame that is not a ground frame, ``hem_ground`` passes
   ``hyp_lab_start`` and its fields to the labeler as ``gnd_lab_*`` and
-  ``lab_ready`` back as ``gnd_ready``, unregistered, so the labeler's timing
-  is unchanged, and drives ``gnd_lab_ground_valid`` low. ``gnd_lab_start`` is
-  then ``hyp_lab_start`` and makes the store's FITTING half LABELING, as
-  before.
+  ``lab_ready`` back as ``gnd_ready``, unregistered, so the labeler sees
+  ``hyp_lab_start`` in its own cycle, and drives ``gnd_lab_ground_valid`` low.
+  ``gnd_lab_start`` is then ``hyp_lab_start`` and makes the store's FITTING
+  half LABELING.
 
 * In a ground frame ``gnd_ready`` is high while the unit holds no sensor, and
   the hypothesis controller pulses ``hyp_lab_start`` only while it is high,
@@ -3667,14 +3668,14 @@ Ground plane
        - 3, 3, 224 S, 320
        - To the register file.
 
-* The units that meet ``hem_ground`` gain the ports below. A port that
-  replaces an existing one says so, and every other port keeps its name,
-  width and timing. The store, ingest and DCU carry an entry of E = 95 bits
-  (``HEM_ENTRY_GND_W``) with ``RANGE`` in bits 94:79, and the fit side keeps
-  its 79-bit entries (bits 78:0), so the scorer, the sampler and the refiner
-  do not change.
+* The units that meet ``hem_ground`` have the ports below for it. A port that
+  takes the place of one in the other hand-overs says so, and every other
+  port has the name, width and timing given there. The store, ingest and DCU
+  carry an entry of E = 95 bits (``HEM_ENTRY_GND_W``) with ``RANGE`` in bits
+  94:79, and the fit side takes 79-bit entries (bits 78:0), so the scorer,
+  the sampler and the refiner never see the range.
 
-* New and changed ports of ``hem_store``:
+* Ground ports of ``hem_store``:
 
   .. list-table::
      :header-rows: 1
@@ -3687,7 +3688,7 @@ Ground plane
      * - ``dcu_ent_data``
        - in
        - E
-       - Widened, range in bits 94:79.
+       - Entry with the range in bits 94:79.
      * - ``gnd_half_take``
        - in
        - 1
@@ -3707,13 +3708,13 @@ Ground plane
      * - ``sto_lscan_data``
        - out
        - 16 E
-       - Widened, the labeler reads the range.
+       - Entries with the range, which the labeler reads.
      * - ``sto_half_state``
        - out
        - 6
-       - Unchanged width, GROUND is 5.
+       - GROUND is 5.
 
-* New and changed ports of ``hem_ingest`` and ``hem_dcu``:
+* Ground ports of ``hem_ingest`` and ``hem_dcu``:
 
   .. list-table::
      :header-rows: 1
@@ -3735,9 +3736,9 @@ Ground plane
      * - ``dcu_ent_data``
        - out
        - E
-       - ``hem_dcu``: widened, range in bits 94:79.
+       - ``hem_dcu``: entry with the range in bits 94:79.
 
-* New and changed ports of ``hem_hypctl``:
+* Ground ports of ``hem_hypctl``:
 
   .. list-table::
      :header-rows: 1
@@ -3757,7 +3758,7 @@ Ground plane
        - 1
        - Effective mode of the sensor, with ``hyp_lab_start``.
 
-* New and changed ports of ``hem_labeler``:
+* Ground ports of ``hem_labeler``:
 
   .. list-table::
      :header-rows: 1
@@ -3783,13 +3784,13 @@ Ground plane
      * - ``sto_lscan_data``
        - in
        - 16 E
-       - Widened.
+       - Entries with the range.
      * - ``lab_ready``, ``lab_done``
        - out
        - 1
-       - Unchanged, now to ``hem_ground`` as well.
+       - Also to ``hem_ground``.
 
-* New ports of ``hem_dma_wr`` and of ``hem_dma``, which passes them
+* Ground ports of ``hem_dma_wr`` and of ``hem_dma``, which passes them
   through:
 
   .. list-table::
@@ -3818,9 +3819,8 @@ Ground plane
        - 1
        - With ``dma_bresp_err`` for an error on the ground record.
 
-* New and changed ports of ``hem_regs``. ``reg_cfg_legal`` adds the
-  ground checks of the legality rules, and ``ID`` reads ``HEM_ID_GROUND``
-  once the ground unit is in the block:
+* Ground ports of ``hem_regs``. ``reg_cfg_legal`` includes the
+  ground checks of the legality rules, and ``ID`` reads ``HEM_ID_GROUND``:
 
   .. list-table::
      :header-rows: 1
@@ -3865,9 +3865,9 @@ Ground plane
      * - ``cal_readout``
        - in
        - 256 S
-       - Widened, ``G_CAL`` in the eighth word.
+       - ``G_CAL`` in the eighth word.
 
-* New ports of ``hem_frame_ctrl``:
+* Ground ports of ``hem_frame_ctrl``:
 
   .. list-table::
      :header-rows: 1
@@ -3895,9 +3895,9 @@ Ground plane
        - With ``dma_bresp_err``: ``WRITE_ERROR`` (bit 6) of ``FRAME_FLAGS``
          and ``frm_axi_err``.
 
-* New and changed ports of ``hem_cal``. It takes the ``reg_gnd_*`` and
-  mount settings at ``frm_setup_start`` with its own, and ``cal_busy``
-  keeps its timing:
+* Ground ports of ``hem_cal``. It takes the ``reg_gnd_*`` and
+  mount settings at ``frm_setup_start`` with its own, and ``cal_busy`` has
+  the timing given in the other hand-overs:
 
   .. list-table::
      :header-rows: 1
@@ -3940,15 +3940,15 @@ Ground plane
      * - ``cal_readout``
        - out
        - 256 S
-       - Widened, ``G_CAL`` in bits 256 s + 255 to 256 s + 224.
+       - ``G_CAL`` in bits 256 s + 255 to 256 s + 224.
      * - ``cal_rec_data``
        - out
        - 768
-       - Unchanged width, ``CAL_FLAGS`` bits 9:8 in bits 105:104 of each beat.
+       - ``CAL_FLAGS`` bits 9:8 in bits 105:104 of each beat.
 
-* New ports of ``hem_cal_engine``. ``hem_cal_state`` takes
+* Ground ports of ``hem_cal_engine``. ``hem_cal_state`` takes
   ``cal_res_gnd_updated`` and ``cal_res_gnd_gated``, gives the flags 10 bits
-  wide and adds ``cal_st_gcal`` (32 S, ``G_CAL`` of every sensor):
+  wide and gives ``cal_st_gcal`` (32 S, ``G_CAL`` of every sensor):
 
   .. list-table::
      :header-rows: 1
@@ -4068,7 +4068,7 @@ Differences from the architecture plan
      - The twist, its covariance and the monitor span many orders of magnitude,
        and exact operation rules let the model match the RTL bit for bit.
    * - Exact quotients (wrap, Cramer) with a correction step
-     - The result no longer depends on the reciprocal's last bits, so the
+     - The result does not depend on the reciprocal's last bits, so the
        model can define it by its mathematics.
    * - The measurement queue entry is taken at START, where lateness and a
        full queue are decided
