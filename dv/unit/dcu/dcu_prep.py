@@ -63,7 +63,7 @@ def main():
     apply = int(plusargs.get("corr", "0"))
     rng = random.Random(seed)
 
-    # Corrections come from a stream of their own, so the detections stay as they were.
+    # Corrections come from a stream of their own, so a seed gives the same detections with or without them
     # Without +corr=1 they are offered with the apply bit clear and must have no effect.
     corr_rng = random.Random(seed + 7919)
     corrections = [tuple(corr_rng.randrange(65536) for _ in range(3)) for _ in range(SENSORS)]

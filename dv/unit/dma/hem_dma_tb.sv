@@ -235,7 +235,7 @@ module hem_dma_tb;
         return draw(100) < percent;
     endfunction
 
-    // The filter records draw from a stream of their own, so the frame stimulus stays as it was
+    // Filter records draw from a stream of their own, so a seed gives the same frames with or without them
     integer kf_seed;
 
     function automatic int kf_draw(input int n);

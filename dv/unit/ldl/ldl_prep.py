@@ -158,7 +158,7 @@ def relative_off_cases(rng, count):
     """Systems solved with the relative pivot test off, as the calibration step solves."""
     cases = []
 
-    # The relative threshold cases again, whose pivots below A[k][k] 2^-10 now pass
+    # Repeat the relative threshold cases, whose pivots below A[k][k] 2^-10 pass with the test off
     for n in range(2, N + 1):
         for k in range(1, n):
             cases.extend(threshold_cases(rng, n, k, 10))
