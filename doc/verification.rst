@@ -830,19 +830,19 @@ the coverage build because the second program table would count as RTL lines.
 
 The filter and the calibration step run on one shared engine,
 ``hem_float_engine`` (see Float program engine in the microarchitecture
-specification). When the two engines were merged into it, ``kf_engine_budget``,
-``kf_engine_random``, ``cal_engine_budget`` and ``cal_engine_random`` were run
-in the project simulator on the RTL before and after the merge, and printed the
-same cycle counts for every job and step (63,227 cycles for the update, copy,
-512 current steps and output of the budget test, and 3,499 for the longest
-calibration step). On the merged RTL the ci tests of ``kf_unit.list``,
-``kf_engine.list``, ``kf_cycle.list``, ``kf_gaps.list``, ``kf_late.list``,
-``cal_unit.list`` and ``calibration_engine.list`` were run in Verilator with
-``dv/run_tests.py --sim verilator --coverage``, and the two program reports on
-their folders measured every filter job at 100% of the instructions it reaches
-(34 tests, all 25 conditional instructions seen both ways) and all 2,077
-calibration instructions executed in 1,175 steps (the nine calibration unit
-tests). The whole ``make coverage`` was not run.
+specification). In the project simulator ``kf_engine_budget``,
+``kf_engine_random``, ``cal_engine_budget`` and ``cal_engine_random`` print the
+same cycle counts for every job and step on the shared engine as on the two
+engines of release 1.2 (63,227 cycles for the update, copy, 512 current steps
+and output of the budget test, and 3,499 for the longest calibration step).
+The ci tests of ``kf_unit.list``, ``kf_engine.list``, ``kf_cycle.list``,
+``kf_gaps.list``, ``kf_late.list``, ``cal_unit.list`` and
+``calibration_engine.list``, run in Verilator with ``dv/run_tests.py --sim
+verilator --coverage``, execute every filter job at 100% of the instructions
+it reaches (34 tests, all 25 conditional instructions seen both ways) and all
+2,077 calibration instructions in 1,175 steps (the nine calibration unit
+tests). ``make coverage`` in ``.ci/run`` on commit b88e187 measures the filter
+program at 100% in every job and the calibration step at 100%.
 
 ``kf_accuracy_short`` (``dv/tests/lists/kf_drive.list``) plays a 6 s drive
 with a 2 s radar outage through ``dv/unit/kf/hem_kf_drive_tb.sv`` and requires
@@ -2281,12 +2281,10 @@ steeply with the depth (47 s at 22 cycles, about 290 s at 28).
 With the three calibration jobs the thirteen jobs passed in ``make formal
 JOBS=2`` in 4 minutes 38 seconds. There ``hem_cal_value`` took 220 s,
 ``hem_cal_corr`` 125 s and ``hem_cal_start`` 2 s, each beside another job.
-Run alone, ``hem_cal_value`` took 207 s, and earlier forms of
-``hem_cal_corr`` with the same properties took 123 s and 176 s, depending on
-the load of the machine. Almost all of their time is the induction step.
-Before the proof followed one sensor, one job with the exact-value
-invariants of all six sensors and the rule invariants together had not
-finished its induction step after 10 minutes.
+Run alone, ``hem_cal_value`` took 207 s. Almost all of their time is the
+induction step. The proof follows one sensor, because one job with the
+exact-value invariants of all six sensors and the rule invariants together
+did not finish its induction step in 10 minutes.
 
 Gaps
 ~~~~
