@@ -300,9 +300,9 @@ long groups matches the reference model bit for bit, labels with the
 `GROUND` bit, ground and ego records, burst order and read-outs included.
 With ground disabled, or in 2-D frames, every test without ground passes
 against the reference model, and the calibration step of a frame without
-ground rows takes 3,499 cycles. `make ground-accuracy` meets every ground target on
-the bit-accurate model except the plane accuracy against float64 in one
-drive whose road returns lie in a sector of +-2 degrees. The shared engine
+ground rows takes 3,499 cycles. `make ground-accuracy` meets every ground
+target on the bit-accurate model except the plane accuracy against float64
+in one drive whose road returns lie in a sector of +-2 degrees. The shared engine
 gives the filter and the calibration the same records and cycle counts as
 the two engines of release 1.2 in every test, but its equivalence with the
 release 1.2 RTL is not proved (see the known issues).
