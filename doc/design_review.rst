@@ -1317,8 +1317,9 @@ specification's answer.
        and in a ground frame their ground passes run again (Relabel passes in
        the microarchitecture specification). Their winners and read-outs
        still show the truck.
-     - ``top_truck_prior_vote_3d`` checks that the twist stays on the truth.
-       TODO-INTEGRATOR: name the test that checks the labels of the truck radar.
+     - ``top_truck_prior_vote_3d`` checks that the twist stays on the truth,
+       and ``top_relabel_truck_3d`` that the truck radar's labels follow the
+       scene's stationary curve.
    * - Two radars, unfolding on, a prior of 0 m/s at a true 40 m/s, and a car
        following at the car's own speed filling 40% of the rear radar. The
        rear radar keeps the wrong prior, the vote is tied and the keep group
@@ -1343,6 +1344,115 @@ at the winner's vz the fused vx of the first frame of a level ground drive is
 0.30 m/s off. At 0 it is 0.057 m/s off (``top_gnd_level_vx_held_vz``, a
 listed known failure). Where fusion holds the yaw rate of two narrow sectors
 in a curve without a prior, the lever-arm velocity of the curve passes into
-the fused vy (``top_narrow_corner_curve_vy``). Fusion therefore holds, without
-a prior, every state that takes more than 2\ :sup:`-4` of the information of
-a failed yaw rate (Fusion, Solve, in the microarchitecture specification).
+the fused vy (``top_narrow_corner_curve_vy``). The next section answers
+both faults of the vote and of that curve.
+
+Review of the relabel passes and the dependence test of fusion
+--------------------------------------------------------------
+
+Two faults were found by running the block at its ports. A radar that a
+truck fills, and that the prior vote leaves out of the twist, still labeled
+the truck stationary and its static returns moving, because each sensor is
+labeled before fusion has seen the later sensors. Two narrow sectors in a
+curve without a prior failed the yaw-rate pivot, and fusion solved vy as if
+the held yaw rate of 0 were exact, so vy carried the lever-arm velocity of
+the curve unflagged. The specification was changed (Relabel passes, Fusion,
+Ground plane, Unit hand-overs, and the interface's frame sequence, labels,
+errors and ego record) and the change was reviewed before its RTL was
+written, with the requirements, the architecture plan and the changed text
+alone. The table gives the review's findings and the specification's answer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 32 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Fault (b)'s layout in 2-D without a prior, 15 m/s and 5 deg/s. The
+       first text solved the twist a second time with vy and the yaw rate
+       held. That solve still sums the corner radar's row, which measures vx
+       + vy + 2.6 m times the yaw rate, into vx, so vx moves by 0.076 m/s
+       (0.136 m/s when the corner radar carries three times the information)
+       and is not flagged.
+     - serious (wrong twist)
+     - No second solve. A state that depends on the failed rate takes its
+       fallback, and every other state keeps its value and covariance from
+       the one solve, which the test has found independent of the held rate.
+     - ``top_relabel_narrow_curve_2d``, ``top_relabel_narrow_curve_3d`` and
+       ``top_relabel_narrow_curve_fast`` (vy held, VX within 0.05 m/s),
+       ``top_narrow_corner_curve_vy``, and the fusion unit frames whose
+       rates fail without a prior.
+   * - Two narrow left corners (yaw 45 and 135 degrees) without a prior. vx
+       and vy both depend on the failed yaw rate, and the first text held
+       both, so ``VX`` read 0 at 15 m/s with ``TWIST_VALID`` set.
+     - serious (wrong twist)
+     - Only vy, vz and the pitch rate, whose zero fallback is the car's
+       usual motion, are held by the test. A vx or yaw rate that depends on
+       a failed rate keeps its solved value and sets ``TWIST_STATUS`` bit 21.
+     - The dependence cases of the fusion model self-test (two left
+       corners among them) and ``top_relabel_front_curve`` (bit 21).
+   * - The half of a relabel pass was undefined. With "sensor s uses half s
+       mod 2", O = {1, 3, 5} puts every relabel on half 1, and a ground frame
+       takes about 152,500 cycles. With a fit pointer that alternates and
+       loads by sensor, O = {1} hangs the frame.
+     - serious (hang or latency)
+     - The k-th load of a frame uses half k mod 2, relabel loads included,
+       and the fit side takes the halves in load order, as the store's two
+       pointers already do.
+     - The store checker's assertion that halves are filled and taken in
+       load order, in every top-level test, and ``top_relabel_latency_odd``
+       (O = {1, 3, 5}, 143,015 cycles).
+   * - With six usable sensors, one rejecting the prior and none confirming
+       it, the twist comes from the one rejecting radar and five sensors are
+       left out, not four. Five relabel loads after the twist solve would
+       end about 22,000 cycles after the last refinement, near the latency
+       target in a ground frame.
+     - serious (latency)
+     - The bound is five. Fusion gives O when it takes the last refinement,
+       before the twist solve, and the DMA starts the loads then. Only the
+       labels wait for the relabel velocities.
+     - ``top_relabel_latency_five`` and ``top_relabel_gnd_latency_five``,
+       listed known failures at 151,297 and 155,212 cycles (see the known
+       issues), and ``top_relabel_wrong_prior_five``.
+   * - A read error in a relabel load contradicted the Errors table
+       (``SENSOR_MISSING``, ``LOW_CONSENSUS``, no labels), ``R_SETS`` did not
+       say when its ``READ_ERROR`` shows, and ``TWIST_STATUS`` claimed the
+       labels were written again.
+     - minor
+     - A row of its own in the Errors table (``READ_ERROR`` only, when the
+       read ends, first-pass labels and ground results stay), ``R_SETS`` and
+       ``TWIST_STATUS`` bits 29:24 reworded.
+     - ``top_relabel_rerr_first`` and ``top_relabel_rerr_last_beat``.
+   * - Overlapping label arrays: the contention rule "the later sensor's
+       labels remain" no longer held once a relabel of sensor 1 is written
+       after sensor 3.
+     - minor
+     - The labels written last remain, and second passes come after every
+       first pass in ascending sensor order.
+     - Stated only. No test overlaps label arrays with a relabel pass.
+   * - The ground record waited for write idle after the ``SENSOR_COUNT``-th
+       ``lab_done``, so a fused job that ends early could send it ahead of a
+       relabel pass's labels.
+     - minor
+     - It waits for the last ``lab_done`` of the frame, relabel passes
+       included.
+     - The ground checker's assertion that the record follows every label
+       pass, and the ``ground_relabel_*`` unit tests.
+   * - Stale text: ``hyp_lab_3d`` missing from the relabel hand-over, the
+       fallback states of ``TWIST_STATUS`` without the held set, the
+       interface's fallback sentence, fusion's cycle bound, an undefined
+       ZERO, the filter hand-over.
+     - text
+     - Each sentence updated.
+     - None needed.
+
+Three points of the review were not shown as faults. A failed pitch rate
+without a prior left vz carrying the lever-arm velocity of the pitch rate
+where one sensor alone gives vertical information, so the dependence test
+takes the pitch rate as well as the yaw rate. The relabel velocity does not
+turn by a radar's own mount-yaw error, so a radar of O that is 2 degrees off
+is judged about 0.7 m/s off at the edge of its view at 20 m/s. A rounding
+that leaves the rate's diagonal at or below zero is guarded by the test's
+first condition.
