@@ -55,8 +55,9 @@ Units
      - 16 detections per cycle per pass
    * - ``hem_fusion`` (``hem_fusion_seq``, ``hem_fusion_engine``,
        ``hem_fusion_pairs``, ``hem_fusion_monitor``, ``hem_fusion_ref``,
-       ``hem_ldl``)
-     - twist solve, covariance, mount-yaw monitor
+       ``hem_fusion_depend``, ``hem_ldl``)
+     - twist solve, covariance, prior vote, relabel velocities, mount-yaw
+       monitor
      - once per frame, sequential
    * - ``hem_kf`` (``hem_kf_in``, ``hem_kf_ring``, ``hem_kf_queue``,
        ``hem_kf_seq``, ``hem_kf_timeout``, ``hem_kf_rec``, ``hem_kf_out``,
@@ -1665,10 +1666,12 @@ and the shift has its own stage because the variable shift and the add do not
 fit in one cycle. After the last pair the scores are scanned in ascending
 sensor order, one sensor a cycle. The suspect's own set is then summed and
 solved, and the averages are written one sensor a cycle from the kept errors.
-With six usable sensors in 3-D, fusion ends at most 13,367 cycles after the
-last refiner result (``make test``, ``fusion_seed1`` and ``fusion_seed2``)
-without the relabel velocities and the dependence test, which add a few
-hundred cycles in the frames where they act.
+With six usable sensors in 3-D, fusion ends at most 13,672 cycles after the
+last refiner result (``make test``, ``fusion_seed1`` and ``fusion_seed2``,
+with five sensors left out by the vote). The relabel velocities take 53
+cycles per sensor of O, the dependence test 76 cycles per failed rate, and
+``fus_relabel_valid`` comes about 1,340 to 1,500 cycles after the last
+refiner result of a six-sensor frame.
 
 Ground plane
 ------------
@@ -1971,9 +1974,10 @@ the information and the read-outs) about 700. The fused job takes under 2,000
 cycles for six sensors, most of it in the leave-one-out means of the suspect
 test. The ``cal_engine_ground`` and ``cal_engine_ground_budget`` tests of the
 unit group measure 334 cycles for a pass-1 job, at most 718 for a pass-2 job
-and at most 1,839 for a fused job of six planes. Only the last sensor's passes and jobs and the fused job follow the
+and at most 1,839 for a fused job of six planes. In a frame without relabel
+passes only the last sensor's passes and jobs and the fused job follow the
 last refinement, about 5,300 cycles with the record, and they run beside
-fusion's tail of up to 13,367 cycles, so the frame latency with ground on is
+fusion's tail of up to 13,672 cycles, so the frame latency with ground on is
 expected within a few cycles of the latency without it, and at most about
 141,100 cycles if none of it overlapped. The ground rows add about
 70 operations per sensor to the calibration step, so a step of six sensors
@@ -2992,15 +2996,17 @@ A read error in a relabel load is counted as any read error, sets the
 sensor's ``READ_ERROR`` flag, and leaves its labels and ground results as the
 first pass gave them.
 
-Each relabel load takes about ``COUNT`` cycles of read data plus the read
-latency, and the loads run one after another beside fusion's twist solve and
-monitor (up to 13,367 cycles after the last refinement in a six-sensor
-frame). The vote leaves out at most five of six sensors (one sensor rejects
-the prior and none confirms it). Five loads of 4,096 detections end about
-21,000 cycles after the last refinement, so such a frame takes about 8,000
-cycles more than one without relabel passes, and a ground frame about 12,000
-more, which stays within the latency target of 150,000 cycles (see the
-verification plan for the measured figures).
+Each relabel load takes ``COUNT`` cycles of read data plus the read latency
+(4,163 cycles for 4,096 records at a read latency of 64), and the next load
+starts about 106 cycles after the last record, when the DCU has passed it and
+its half leaves LOADING. The loads run one after another beside fusion's
+twist solve and monitor (up to 13,672 cycles after the last refinement in a
+six-sensor frame). The vote leaves out at most five of six sensors (one
+sensor rejects the prior and none confirms it). At the requirement's latency
+conditions four relabel passes end the frame at 147,320 cycles, and five at
+151,297, beyond the latency target of 150,000 cycles. In a ground frame each
+relabel's ground passes and labels run beside the next load, and the last
+one adds them and the fused job, so five relabel passes take 155,212 cycles.
 
 Frame results
 -------------
@@ -3614,10 +3620,16 @@ Ground plane
        - Frame settings for the stationary test, as the labeler takes them.
      * - ``hyp_lab_start``, ``hyp_lab_sensor``, ``hyp_lab_count``,
          ``hyp_lab_label_addr``, ``hyp_lab_skip``,
-         ``hyp_lab_vel_valid``, ``hyp_lab_vel``, ``hyp_lab_3d``
+         ``hyp_lab_vel_valid``, ``hyp_lab_vel``, ``hyp_lab_3d``,
+         ``hyp_lab_relabel``
        - in
-       - 1, 3, 13, 40, 1, 1, 60, 1
+       - 1, 3, 13, 40, 1, 1, 60, 1, 1
        - Hypothesis controller, a pulse with its fields.
+     * - ``fus_vote_valid``, ``fus_vote_out``
+       - in
+       - 1, 6
+       - Fusion's vote set, which tells how many relabel passes the fused
+         job and the record wait for.
      * - ``gnd_ready``
        - out
        - 1
@@ -3783,6 +3795,14 @@ Ground plane
        - out
        - 1
        - Effective mode of the sensor, with ``hyp_lab_start``.
+     * - ``hyp_lab_relabel``
+       - out
+       - 1
+       - Set with ``hyp_lab_start`` of a relabel pass.
+     * - ``fus_vote_valid``, ``fus_relabel_valid``, ``fus_relabel_vel``
+       - in
+       - 1, 1, 360
+       - Fusion's vote pulse and relabel velocities (see Relabel passes).
 
 * Ground ports of ``hem_labeler``:
 

@@ -320,7 +320,7 @@ Targets are the figures of the requirements.
 
 | measure | target | measured | make target |
 |---|---|---|---|
-| Frame latency, 6 sensors x 4,096 detections, 3-D, budget 256, read latency 64, first descriptor read to interrupt | 150,000 cycles | 135,811 cycles, 135,811 with the twist filter enabled and an IMU stream running, 135,813 at most with calibration and correction on, and 135,816 at most with the ground plane, its record, calibration and correction on | `make test` (`top_latency`, `top_kf_latency`, `top_cal_latency`, `top_gnd_latency`) |
+| Frame latency, 6 sensors x 4,096 detections, 3-D, budget 256, read latency 64, first descriptor read to interrupt | 150,000 cycles | 135,811 cycles, 135,814 with the twist filter enabled and an IMU stream running, 135,813 at most with calibration and correction on, and 135,816 at most with the ground plane, its record, calibration and correction on. With radars left out by the prior vote and labeled again: 147,320 for four, 143,015 for three, 144,714 for three in a ground frame, and 151,297 for five (155,212 in a ground frame), which misses the target (see the known issues) | `make test` (`top_latency`, `top_kf_latency`, `top_cal_latency`, `top_gnd_latency`, `top_relabel_latency`, `top_relabel_latency_odd`, `top_relabel_gnd_latency_odd`, `top_relabel_latency_five`, `top_relabel_gnd_latency_five`) |
 | Top-level frames, filter records and calibration records bit-identical with the reference model | all | 394 tests of the ci group in the simulator (392 and the 2 listed known failures), and all of them but the `+no_coverage` tests also in Verilator (coverage build); the long group (70 tests) as given in the CI section below | `make test`, `make test-long` |
 | Seed determinism under three bus timings | bit-identical | bit-identical | `make test` (`top_determinism`) |
 | Ego speed error of 0.05 m/s or less, 500 scenes, 0.05 m/s noise, 40% movers | 99% of scenes | 100% (RTL of release 1.0, p99 error 0.0084 m/s), RTL identical to the model in all 500 | `make robustness` |
@@ -379,7 +379,7 @@ reference model, a float64 filter of the same equations and the truth.
 | RTL records and counters against the model, same drives | bit-identical | bit-identical in all 7 drives | `make kf-accuracy` |
 | Anchor step | under 1,500 cycles | 840 cycles | `make test` (`kf_cycles`) |
 | Update with 512 re-propagated samples | under 100,000 cycles | 67,266 cycles | `make test` (`kf_cycles`) |
-| Frame latency with the filter enabled and an IMU stream running | 150,000 cycles | 135,811 cycles | `make test` (`top_kf_latency`) |
+| Frame latency with the filter enabled and an IMU stream running | 150,000 cycles | 135,814 cycles | `make test` (`top_kf_latency`) |
 | Synthesis of `hem_kf` alone at the slow corner | no negative slack | +313.1 ps worst slack before repair, 166,806 cells, 26,772 µm² (RTL of release 1.2; this tree's cells and area are in the Layout section) | `make synth-unit UNIT=hem_kf` |
 | Filter program instructions executed, per job (2,698 generated instructions, 2 that no legal sequence runs excluded) | 90% of each job's instructions | 100% in every job (2,696 of 2,696), and every instruction with a condition seen both run and skipped, over the 262 tests of the coverage build that contain the engine | `make coverage` |
 
@@ -547,21 +547,21 @@ layout (`make pnr`):
 | unit | cells | area (µm²) |
 |---|---:|---:|
 | hem_regs | 24,278 | 3,825 |
-| hem_frame_ctrl | 10,508 | 1,725 |
-| hem_dma | 7,926 | 1,165 |
-| hem_ingest | 17,987 | 2,950 |
+| hem_frame_ctrl | 10,579 | 1,734 |
+| hem_dma | 7,963 | 1,173 |
+| hem_ingest | 18,017 | 2,950 |
 | hem_dcu | 37,077 | 5,855 |
 | hem_store | 15,195 | 53,191 |
 | hem_sampler | 16,369 | 2,723 |
 | hem_solver | 44,309 | 6,767 |
 | hem_scorer | 422,290 | 58,672 |
-| hem_hypctl | 9,097 | 1,368 |
+| hem_hypctl | 9,299 | 1,397 |
 | hem_refiner | 496,321 | 71,359 |
 | hem_fusion | 101,621 | 15,071 |
 | hem_labeler | 158,520 | 23,122 |
 | hem_kf | 162,480 | 26,414 |
 | hem_cal | 156,014 | 21,956 |
-| hem_ground | 93,572 | 14,485 |
+| hem_ground | 94,435 | 14,641 |
 
 Figures of the layouts (`make pnr`). Cells are the standard cells and macros
 of the routed layout without fill cells, and the area is theirs. Slacks are in
@@ -574,19 +574,19 @@ each layout was run from.
 | module | cells | area (µm²) | WC setup | WC hold | BC setup | BC hold | reset pins | WC recovery | WC removal | BC recovery | BC removal | DRC | unrouted | met | commit |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|---|
 | hem_regs | 47,275 | 5,527 | 590.4 | 93.7 | 843.8 | 17.1 | 4,944 | 885.3 | 147.4 | 1422.4 | 53.1 | 0 | 0 | yes | e63c50a |
-| hem_frame_ctrl | 25,771 | 2,835 | 799.5 | 67.8 | 1012.7 | 19.6 | 2,952 | 1132.6 | 115.6 | 1532.6 | 39.9 | 0 | 0 | yes | e63c50a |
-| hem_dma | 19,147 | 2,028 | 790.1 | 82.0 | 933.8 | 18.2 | 463 | 1546.6 | 121.7 | 1749.1 | 47.8 | 0 | 0 | yes | e63c50a |
-| hem_ingest | 26,924 | 3,640 | 1014.5 | 95.1 | 1507.4 | 17.5 | 3,726 | 1285.3 | 162.3 | 1617.7 | 59.7 | 0 | 0 | yes | a485363 |
+| hem_frame_ctrl | 24,241 | 2,730 | 766.4 | 67.1 | 1010.9 | 15.6 | 2,964 | 1486.5 | 85.0 | 1706.9 | 34.8 | 0 | 0 | yes | bea0060 |
+| hem_dma | 19,128 | 2,023 | 809.5 | 96.4 | 1015.0 | 17.9 | 472 | 1570.5 | 125.4 | 1747.9 | 50.4 | 0 | 0 | yes | e3fdf11 |
+| hem_ingest | 27,345 | 3,679 | 992.8 | 90.8 | 1487.6 | 15.0 | 3,726 | 1293.1 | 180.3 | 1615.9 | 74.1 | 0 | 0 | yes | bea0060 |
 | hem_dcu | 60,939 | 7,874 | 693.7 | 84.7 | 1338.7 | 15.5 | 113 | 1606.9 | 193.3 | 1781.4 | 78.6 | 0 | 0 | yes | e63c50a |
 | hem_store | 55,314 | 56,667 | 605.1 | 90.7 | 1012.0 | 15.3 | 34 | 1047.6 | 304.9 | 1492.8 | 122.1 | 0 | 0 | yes | e63c50a |
 | hem_sampler | 28,029 | 3,698 | 652.8 | 89.3 | 1332.7 | 16.9 | 581 | 1269.2 | 129.2 | 1605.4 | 52.2 | 0 | 0 | yes | e63c50a |
 | hem_solver | 70,737 | 9,012 | 611.3 | 83.2 | 956.4 | 14.1 | 1,377 | 1496.5 | 168.5 | 1713.5 | 70.1 | 0 | 0 | yes | e63c50a |
-| hem_hypctl | 18,997 | 2,142 | 623.1 | 93.5 | 950.0 | 16.7 | 799 | 1532.5 | 128.9 | 1723.3 | 49.1 | 0 | 0 | yes | 564b155 |
-| hem_fusion | 161,578 | 19,914 | 627.8 | 81.1 | 1310.5 | 17.3 | 3,964 | 1176.1 | 212.1 | 1559.0 | 84.2 | 0 | 0 | yes | 564b155 |
+| hem_hypctl | 19,677 | 2,215 | 617.0 | 93.6 | 967.0 | 17.6 | 802 | 1252.1 | 129.8 | 1592.1 | 47.4 | 0 | 0 | yes | 5dc798d |
+| hem_fusion | 166,286 | 20,421 | 609.5 | 75.2 | 1313.4 | 11.7 | 4,359 | 806.9 | 221.0 | 1385.6 | 90.5 | 0 | 0 | yes | fef4ee1 |
 | hem_labeler | 234,594 | 29,251 | 523.8 | 82.3 | 1245.1 | 10.4 | 327 | 1144.9 | 269.0 | 1549.6 | 108.5 | 0 | 0 | yes | e63c50a |
 | hem_kf | 255,521 | 34,129 | 174.2 | 74.8 | 1108.2 | 14.8 | 4,909 | 1025.1 | 171.7 | 1488.6 | 60.9 | 0 | 0 | yes | 497453c |
 | hem_cal | 242,397 | 28,914 | 496.4 | 82.6 | 803.3 | 15.4 | 9,690 | 824.4 | 230.0 | 1402.5 | 92.5 | 0 | 0 | yes | 497453c |
-| hem_ground | 167,384 | 20,880 | 23.0 | 68.3 | 842.4 | 13.5 | 4,376 | 948.7 | 136.0 | 1452.9 | 50.5 | 0 | 0 | yes | e63c50a |
+| hem_ground | 170,338 | 21,232 | 221.2 | 57.8 | 852.2 | 11.8 | 4,402 | 1012.5 | 181.2 | 1482.0 | 72.3 | 0 | 0 | yes | 522eb35 |
 | hem_residual | 7,489 | 895 | 539.9 | 63.9 | 1246.0 | 16.9 | 15 | 1757.7 | 101.0 | 1836.7 | 47.2 | 0 | 0 | yes | e63c50a |
 | hem_refiner_lane | 37,959 | 4,605 | 454.5 | 84.5 | 1223.2 | 13.9 | 32 | 1436.3 | 126.8 | 1683.8 | 54.2 | 0 | 0 | yes | e63c50a |
 | hem_refiner_solve | 59,324 | 7,338 | 444.0 | 90.8 | 1216.0 | 15.5 | 392 | 1259.4 | 103.7 | 1601.8 | 35.9 | 0 | 0 | yes | a485363 |
@@ -595,16 +595,22 @@ each layout was run from.
 
 Every layout was run with `make pnr-unit` on the eight-core machine, two or
 three at a time with two threads each (`PNR_THREADS=2`), with the settings and
-constraints of this tree. No source file of a unit changed between its
-layout's commit and this tree. The layouts took 1 to about 15 minutes each,
-hem_kf the longest.
-
-TODO-INTEGRATOR: the relabel passes and the coupled hold change the sources of several units. Lay those units out again and give their rows and commits, or state which rows no longer match their sources.
+constraints of this tree. The layouts took 1 to about 15 minutes each,
+hem_kf the longest. The rows of hem_frame_ctrl, hem_dma, hem_ingest,
+hem_hypctl, hem_fusion and hem_ground come from layouts of the relabel passes
+and the dependence test, whose module sources equal this tree's. The four of
+them laid out before fusion's last change were run with an older copy of the
+shared include `rtl/include/hem_formats.vh`, which has since gained the three
+`TWIST_STATUS` field positions that only `hem_fusion_seq` reads, and their
+routed netlists are proved equal to this tree's RTL (below). For the other
+thirteen layouts no module source changed between the layout's commit and
+this tree, and the shared include differs from their commits by those three
+field positions only.
 
 Every layout above meets all criteria: every net routed, no router DRC
 violation, no negative setup or hold slack at WC or BC, and a recovery and a
-removal check on every set and clear pin with no negative slack. hem_ground
-has the least setup margin (+23.0 ps at WC), then hem_kf (+174.2 ps), each
+removal check on every set and clear pin with no negative slack. hem_kf has
+the least setup margin (+174.2 ps at WC), then hem_ground (+221.2 ps), each
 on a path from an input port whose timing the SDC's port budget sets.
 Removal is met by hold buffers that the clock-tree hold repair places on the
 reset tree.
@@ -614,11 +620,15 @@ the equivalence checker, one module at a time under a wall-clock budget of
 1,800 s (`EQUIV_WALL`). Only a proved equivalence passes. A difference, an
 undecided proof or a run out of time fails the target and is listed in
 `build/equiv/summary.txt`. `make equiv-unit UNIT=name` proves one module.
-All 19 routed netlists were proved equivalent with `make equiv-unit` against
-the RTL of commit 497453c, whose RTL is that of this tree, each by its first
-proof with every x of the RTL left free, and the memories of the store and
-the filter compared at their pins. On two threads under load, hem_fusion took
-442 s, hem_refiner_solve 290 s, hem_refiner_lanes2 263 s, hem_kf 240 s and
+The routed netlists of hem_frame_ctrl, hem_dma, hem_ingest, hem_hypctl and
+hem_ground were proved equivalent with `make equiv-unit` against this tree's
+RTL, and that of hem_fusion against the RTL of its layout's commit, whose
+fusion sources and includes equal this tree's (hem_ground took 47 s, the
+others under 40 s). The thirteen others were proved equivalent against the
+RTL of commit 497453c, whose module sources are this tree's. Each was proved
+by its first proof with every x of the RTL left free, and the memories of the
+store and the filter compared at their pins. On two threads under load,
+hem_refiner_solve took 290 s, hem_refiner_lanes2 263 s, hem_kf 240 s and
 hem_cal 239 s, the others less. The two reduced entries are proved against
 the RTL with `LANES` = 2.
 
@@ -632,9 +642,7 @@ the RTL with `LANES` = 2.
   covers the ground job against the calibration step or the ego record after
   the ground record's response (the bound checkers assert both in
   simulation). The store ownership proof with the GROUND state is unbounded
-  (`make formal`, `hem_store`). `hem_ground` has the least setup margin of
-  all layouts, +23.0 ps at WC on a path from an input port, against +407 ps
-  in its own synthesis.
+  (`make formal`, `hem_store`).
 - The ground lanes use 137 multipliers (33 per lane and five for the
   per-frame slopes) against the plan's estimate of about 84, mostly because
   the stationary test reuses the labeler's residual module, which splits the
@@ -760,7 +768,7 @@ the RTL with `LANES` = 2.
 - A filter record is written as one 4-beat burst between the frame's bursts,
   so it can delay the later label bursts and the ego record of a running frame
   by a few cycles. The latency target holds (`top_kf_latency` and
-  `top_latency` both take 135,811 cycles).
+  `top_latency` take 135,814 and 135,811 cycles).
 - The unit tests of `kf_cycle.list` aim an IMU beat at the cycle of an
   enabling or disabling START, a disabling START at an update's end, a
   snapshot read at the cycle the filter becomes uninitialized, and a timeout
@@ -805,8 +813,33 @@ the RTL with `LANES` = 2.
   frame its ground passes run again, but its own winner and refined read-outs
   show the truck. Its labels are written twice, so memory holds the final
   labels only from `FRAME_DONE` on, and a read error in the second read of
-  its list leaves the labels and ground results of its first pass.
-  TODO-INTEGRATOR: name the tests that check the labels and ground results of a radar left out by the vote.
+  its list leaves the labels and ground results of its first pass. The
+  relabel velocity is the twist's prediction for the radar's configured
+  mount, so a radar of the vote set whose mount yaw is 2 degrees off is
+  judged about 0.7 m/s off at the edge of its view at 20 m/s. The
+  `top_relabel_*` tests of `dv/tests/lists/relabel.list` check the labels
+  against the scene's stationary curve, and `top_relabel_truck_ground` the
+  truck radar's plane and `GROUND` bits.
+- A radar that a truck fills so far that its own fit is low-consensus takes
+  no part in the vote and is labeled against the prior-predicted velocity,
+  as the specification's labeling velocity gives. With the prior 0.5 m/s off
+  its static returns are judged 0.5 m/s off: with 80% truck, 34 of 60
+  generated scenes have fewer than 98% of that radar's judged labels right
+  (`make relabel-sweep`, and `top_relabel_truck_80_off`, 91.8%, both listed
+  known failures), although the twist is within 0.02 m/s.
+- With five of six radars left out by the vote (one radar rejects a prior
+  that no radar confirms), the five second reads run one after another after
+  the last refinement, each bound by the read data at 4,096 records, and the
+  frame at the requirement's latency conditions takes 151,297 cycles, and
+  155,212 in a ground frame with calibration, against 150,000
+  (`top_relabel_latency_five`, `top_relabel_gnd_latency_five`, listed known
+  failures). Four radars left out take 147,320 cycles and three in a ground
+  frame 144,714 (`top_relabel_latency`, `top_relabel_gnd_latency_odd`).
+- In one of 60 generated 3-D truck scenes (`make relabel-sweep`, seed 11016,
+  a listed known failure) the fused pitch rate, resting on the noisy
+  vertical components of elevations within 5 degrees, passes 0.025 m/s into
+  vx through the mount heights, and `VX` is 0.0246 m/s from the truth against
+  the test's 0.02 m/s. Every radar's refined vx is within 0.009 m/s.
 - The refiner's trace floor also holds vz where the elevations of a radar's
   inliers lie within a few degrees, as the road returns of a front radar do.
   Without a prior vz is then held at 0, and in the first frame of a level
@@ -816,19 +849,24 @@ the RTL with `LANES` = 2.
   within 0.005 m/s.
 - Where no radar pair measures the yaw rate (two narrow sectors in a curve,
   as in `top_narrow_corner_curve_vy`), its pivot fails in fusion. Without a
-  prior, fusion then also holds at 0 every state that takes more than 2^-4
-  of the yaw rate's information. Such a state reads 0 whatever its true
-  value, and it shows in `TWIST_STATUS` and the frame's `DEGENERATE` flag
-  instead of carrying the lever-arm velocity of the curve. With a prior the
-  yaw rate holds `PRIOR_YAW`, and the other states are solved against it, so
-  an error of the odometry's yaw rate passes into them through the lever
-  arms.
-  TODO-INTEGRATOR: give the fused vy and `TWIST_STATUS` of `top_narrow_corner_curve_vy` with the coupled hold, and state whether the test leaves `dv/tests/known_failures.txt`.
+  prior, fusion then holds at 0 each of vy, vz and pitch rate that takes
+  more than 2^-4 of the failed rate's information, and does the same for a
+  failed pitch rate. Such a state reads 0 whatever its true value, and it
+  shows in `TWIST_STATUS` and the frame's `DEGENERATE` flag instead of
+  carrying the lever-arm velocity of the curve (`top_narrow_corner_curve_vy`
+  and the `top_relabel_narrow_curve_*` tests read vy held with bit 17). A vx
+  or yaw rate that depends on a failed rate keeps its solved value, which
+  can carry that lever-arm velocity, and sets bit 21. With a prior the yaw
+  rate holds `PRIOR_YAW`, and the other states are solved against it, so an
+  error of the odometry's yaw rate passes into them through the lever arms.
 - Record order and completeness on the read side (DMA read to ingest, DCU and
   store) are proved for lists of at most 8 records and one or two sensors a
   frame, and of each entry only the index, the Doppler field and the accepted
   bit. Longer lists, more sensors and the other entry fields are checked in
-  simulation only. Ordering and one label per detection are proved to 24
+  simulation only. A cover run of the read-side proof to depth 60 reaches
+  none of its list-end cover points, first reads or second reads, so that
+  proof does not show a list end reachable within it (simulation reaches
+  both). Ordering and one label per detection are proved to 24
   cycles and sampler distinctness to 26 cycles only. The progress proofs bound
   the hypothesis controller's and frame controller's own cycles, not the time
   of their neighbours, so a hang in another unit is caught by the testbench
