@@ -278,7 +278,11 @@ def run_batch(job):
         if reference is None:
             skipped.append(f"{kind} {seed} twist: {why}")
             continue
-        held = result.fusion.held | result.fusion.failed
+        # Compare only states that the solve gives, not those held at their fallback
+        held = result.fusion.held | result.fusion.failed | result.fusion.coupled
+        if result.fusion.coupled:
+            names = ", ".join(TWIST_NAMES[state] for state in range(5) if (result.fusion.coupled >> state) & 1)
+            skipped.append(f"{kind} {seed} twist: {names} held by the dependence test")
         for state in range(5):
             if not (held >> state) & 1:
                 twist_errors.append((state, rtl["twist"][state] / 1024.0 - reference[state], f"{kind} seed {seed}"))
