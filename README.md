@@ -285,15 +285,21 @@ beside an update by ground rows. Every unit layout times the release of the
 synchronized reset for recovery and removal, and every routed netlist is
 proved equal to the RTL of this tree (see Layout).
 
-TODO-INTEGRATOR: name the tests of the relabel passes and the coupled hold and give their outcome, and state which unit layouts and equivalence proofs were run again on the changed RTL.
+The relabel passes and the dependence hold have the 33 top-level tests of
+`dv/tests/lists/relabel.list` (27 in the ci group, six generated sweeps in
+the long group) beside unit tests of the changed units, and `top_narrow_corner_curve_vy` passes with the hold. Three
+of the new tests are listed known failures (see the known issues): the
+latency with five radars left out, with and without the ground plane, and a
+truck radar whose own fit is low-consensus. The six units whose sources they
+change (hem_frame_ctrl, hem_dma, hem_ingest, hem_hypctl, hem_fusion and
+hem_ground) were laid out again with every criterion met, and their routed
+netlists are proved equal to their RTL (see Layout).
 
-The figures of `make robustness` and `make accuracy` were measured on the RTL
-of release 1.0 (commit de4310b), and neither target has been run on this
-tree. In the reference model none of their 1,500 scenes has a sensor that
-rejects the prior, a span that the second grid changes or a pivot that the
-refiner's floor fails.
-
-TODO-INTEGRATOR: state whether any of these scenes fails the yaw-rate pivot of fusion without a prior, which the coupled hold would change.
+`make robustness` and `make accuracy` were run on the RTL of this tree, and
+the RTL gave the model's read-outs and twist in every scene. In some 3-D
+scenes of `make accuracy` without a prior the dependence test holds vy or vz,
+and those held states are left out of the comparison with float64, as the
+states held by a failed pivot are.
 
 The ground plane runs at the top level, and every ground test of the ci and
 long groups matches the reference model bit for bit, labels with the
@@ -323,13 +329,13 @@ Targets are the figures of the requirements.
 | Frame latency, 6 sensors x 4,096 detections, 3-D, budget 256, read latency 64, first descriptor read to interrupt | 150,000 cycles | 135,811 cycles, 135,814 with the twist filter enabled and an IMU stream running, 135,813 at most with calibration and correction on, and 135,816 at most with the ground plane, its record, calibration and correction on. With radars left out by the prior vote and labeled again: 147,320 for four, 143,015 for three, 144,714 for three in a ground frame, and 151,297 for five (155,212 in a ground frame), which misses the target (see the known issues) | `make test` (`top_latency`, `top_kf_latency`, `top_cal_latency`, `top_gnd_latency`, `top_relabel_latency`, `top_relabel_latency_odd`, `top_relabel_gnd_latency_odd`, `top_relabel_latency_five`, `top_relabel_gnd_latency_five`) |
 | Top-level frames, filter records and calibration records bit-identical with the reference model | all | 394 tests of the ci group in the simulator (392 and the 2 listed known failures), and all of them but the `+no_coverage` tests also in Verilator (coverage build); the long group (70 tests) as given in the CI section below | `make test`, `make test-long` |
 | Seed determinism under three bus timings | bit-identical | bit-identical | `make test` (`top_determinism`) |
-| Ego speed error of 0.05 m/s or less, 500 scenes, 0.05 m/s noise, 40% movers | 99% of scenes | 100% (RTL of release 1.0, p99 error 0.0084 m/s), RTL identical to the model in all 500 | `make robustness` |
-| Labels correct within 1 sigma or beyond 4 sigma of the stationary curve, same scenes | 98% | 100% of 373,940 (RTL of release 1.0) | `make robustness` |
-| Refined sensor velocity against float64 least squares over the same inliers and weights, 500 scenes plus 500 in 3-D mode, 60 degrees of azimuth span or more (worst / 99th percentile, fits) | 2 mm/s | vx 0.33 / 0.28, vy 0.35 / 0.28 (5,642 fits), vz 0.47 / 0.36 mm/s (2,915 fits) (RTL of release 1.0) | `make accuracy` |
-| Fused twist against a float64 joint solve, same scenes (worst / 99th percentile, fits) | 2 mm/s, 0.01 deg/s | vx 0.65 / 0.49, vy 0.52 / 0.48 mm/s (999 fits), vz 1.68 / 0.78 mm/s (523 fits), yaw rate 0.003 / 0.001 deg/s (977 fits) (RTL of release 1.0) | `make accuracy` |
+| Ego speed error of 0.05 m/s or less, 500 scenes, 0.05 m/s noise, 40% movers | 99% of scenes | 100% (RTL, p99 error 0.0084 m/s), RTL identical to the model in all 500 | `make robustness` |
+| Labels correct within 1 sigma or beyond 4 sigma of the stationary curve, same scenes | 98% | 100% of 373,940 (RTL) | `make robustness` |
+| Refined sensor velocity against float64 least squares over the same inliers and weights, 500 scenes plus 500 in 3-D mode, 60 degrees of azimuth span or more (worst / 99th percentile, fits) | 2 mm/s | vx 0.33 / 0.28, vy 0.35 / 0.28 (5,642 fits), vz 0.47 / 0.36 mm/s (2,915 fits) (RTL) | `make accuracy` |
+| Fused twist against a float64 joint solve, same scenes (worst / 99th percentile, fits) | 2 mm/s, 0.01 deg/s | vx 0.65 / 0.49, vy 0.52 / 0.48 mm/s (987 fits), vz 1.68 / 0.79 mm/s (507 fits), yaw rate 0.003 / 0.001 deg/s (977 fits) (RTL). In 19 of the 1,000 scenes the dependence test holds vy or vz (12 vy, 16 vz), which are not compared | `make accuracy` |
 | Vehicle-frame cosines against float64 trigonometry | 4 LSB (test bound) | 1.34 LSB of Q1.17 worst case | `make test-long` (`dcu_exhaustive_seed3`) |
-| Clock at the ASAP7 slow corner | 360 MHz (2,780 ps), no negative slack | +292.9 ps worst slack before repair, total negative slack 0 (with calibration and the ground plane) | `make synth` |
-| Cells and area | | 1,749,561 cells (276,283 registers), 308,801 µm² (with calibration and the ground plane) | `make synth` |
+| Clock at the ASAP7 slow corner | 360 MHz (2,780 ps), no negative slack | +235.4 ps worst slack before repair, total negative slack 0 (with calibration, the ground plane and the relabel passes) | `make synth` |
+| Cells and area | | 1,750,777 cells (277,052 registers), 309,116 µm² (with calibration, the ground plane and the relabel passes) | `make synth` |
 | Layout of every unit at WC and BC, 2,780 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all 19 layouts (table below), with recovery and removal checked at every reset pin, each on this tree's RTL | `make pnr` (each layout by `make pnr-unit`) |
 | Routed netlists equal to their RTL | all | 19 of 19 proved against this tree's RTL | `make equiv` (each netlist by `make equiv-unit`) |
 | Synthesized netlist from unknown and random start states | every control and stream output known and low in reset, one frame matching the model | 8 of 8 runs passed on the netlist of this tree (the block with calibration and the ground plane, ground disabled in every run): reset from unknown, three random and one two-state start, one frame, two calibration frames with correction and records on (the first step's correction applied at the second START), and two filter frames beside 40 IMU samples, each matching the model | `make netlist-sim` |
@@ -347,21 +353,21 @@ at the slow corner:
 
 | path group | worst slack |
 |---|---|
-| labeler ground test, x slope product of lane 9 (first ground stage) | +292.9 ps |
-| ground pass lane 1, residual y partial product (stage 1) | +302.4 ps |
-| refiner lane 3, square of the residual (stage 2) | +310.2 ps |
-| scorer residual lane, x direction times hypothesis velocity (stage 1) | +325.7 ps |
-| calibration engine, float output conversion (stage 3) | +344.5 ps |
+| labeler ground test, z slope product of lane 8 (first ground stage) | +235.4 ps |
+| ground pass lane 0, x residual product (stage 1) | +325.4 ps |
+| scorer residual lane 6, hypothesis 2, y direction product (stage 1) | +326.4 ps |
+| scorer residual lane 13, hypothesis 3, z direction product (stage 1) | +351.4 ps |
+| refiner lane 13, Huber index product (stage 2) | +360.8 ps |
 
 The two ground groups, the labeler's `GROUND` test and the ground pass
-lanes, each start a slope or residual product from a registered operand. The
-refiner solve's multiply is at +414.3 ps and fusion's LDLᵀ multiply at
-+413.6 ps. The synthesis gives the same netlist for the same RTL, but its
+lanes, each start a slope or residual product from a registered operand.
+Fusion's worst path is at +439.4 ps and the hypothesis controller's at
++601.3 ps. The synthesis gives the same netlist for the same RTL, but its
 results vary between nearly equal designs (+231.7, +343.3 and +354.4 ps on
 three commits of release 1.1), so read the figures as a margin, not as an
-exact value. The whole-block run took 7.5 minutes of CPU time on four threads
-and 10.3 GB, on the RTL of this tree (commit 497453c). Run it alone on a
-machine of 24 GB, because beside other jobs it can run out of memory.
+exact value. The whole-block run took 10.6 minutes of CPU time on four
+threads and 10.5 GB, on the RTL of this tree (commit 5dc798d). Run it alone
+on a machine of 24 GB, because beside other jobs it can run out of memory.
 
 ### Twist filter
 
@@ -635,7 +641,7 @@ the RTL with `LANES` = 2.
 ## Known issues
 
 - The ground plane feature has not been signed off as a release. The whole
-  block synthesizes with it at +292.9 ps (`make synth`), and every unit
+  block synthesizes with it at +235.4 ps (`make synth`), and every unit
   it changed is laid out with every criterion met and proved equal to its
   RTL (`make pnr`, `make equiv`, see Layout), and `make netlist-sim` passes
   on its netlist, but no netlist run has a ground frame, and no formal proof
@@ -785,7 +791,7 @@ the RTL with `LANES` = 2.
   rejection is free in the specification, so the tests check every beat that
   arrives but not how many arrive there.
 - Fused vz has the least margin of the `make accuracy` figures: worst
-  1.68 mm/s against 2 mm/s, 99th percentile 0.78 mm/s, over 523 fused 3-D
+  1.68 mm/s against 2 mm/s, 99th percentile 0.79 mm/s, over 507 fused 3-D
   twists. Where the elevation spread leaves vz and pitch rate barely
   observable, fusion carries each sensor's own vz error many times over to the
   vehicle origin. In 3-D seeds 50192 and 50290 of that target, three sensors
