@@ -239,7 +239,9 @@ radar, yaw rate and prior runs the same checks with the error and
 `MONITOR_THR` doubled. In the coverage build the eight monitor tests reach no
 line, branch or cover point that the ci group misses. The long group also
 holds four 30 s ground drives and a six-radar ground determinism run
-(`dv/tests/lists/ground_long.list`), 70 tests in all.
+(`dv/tests/lists/ground_long.list`), and the six sweeps of the relabel passes
+and the dependence hold (240 truck and 200 curve scenes, one frame each,
+`dv/tests/lists/relabel.list`), 76 tests in all.
 
 The test runner starts the longest tests first, from `dv/tests/durations.txt`
 or the last run's times. In Verilator a worker passes over a test whose build
@@ -249,23 +251,21 @@ two cores the 58 ci tests of `top.list` take 60 s with the kept testbenches
 and 143 s without them. The logs of all 334 tests of the coverage build were
 byte-identical with and without the kept images, apart from the command line.
 
-`.ci/run` was run once on this tree, in a fresh clone of commit b88e187 with
+`.ci/run` was run once on this tree, in a fresh clone of commit 9f914be with
 an empty HOME and only the system directories on PATH, so that the
 distribution's `/usr/bin/python3` (3.13) ran everything, on all eight cores of
-the machine while unit layouts and equivalence proofs ran beside it. Every
-target passed in 40 minutes (2,386 s) for the make targets: lint, elab,
-mutants (63 passed, 8 no-build), mutant-proofs (11 jobs), model-test with the
-short calibration and ground drives, test (394 tests, 392 passed and the 2
-listed known failures, in 6 minutes), coverage (382 tests in 22 minutes,
-97.5% of lines, 98.4% of branches, 136 of 136 cover points, the filter
-program at 100% in every job and the calibration step at 100%) and formal
-(13 jobs). The commits after b88e187 change documents and the layout
-command only. `make test-long` passed all 70 tests of the long group on this
-tree in 4 minutes on six cores. `.ci/run` has not been run on two cores on
-this tree, so whether it keeps within the 95 minutes that a two-core run may
-take is not known (see the known issues).
-
-TODO-INTEGRATOR: the relabel passes and the coupled hold change the RTL after b88e187. Give the `.ci/run` and `make test-long` runs of the merged tree (commit, cores, time, test and coverage counts) in place of the figures above.
+the machine while `make accuracy` and the netlist runs used some of them.
+Every target passed in 42 minutes (2,544 s) for the make targets: lint,
+elab, mutants (63 passed, 8 no-build), mutant-proofs (11 jobs), model-test
+with the short calibration and ground drives, test (428 tests, 424 passed
+and the 4 listed known failures, in 9 minutes), coverage (415 tests in 20
+minutes, 97.6% of lines, 98.4% of branches, 154 of 154 cover points, the
+filter program at 100% in every job and the calibration step at 100%) and
+formal (13 jobs). The commits after 9f914be change documents only. `make
+test-long` passed all 76 tests of the long group on this tree on six cores.
+`.ci/run` has not been run on two cores on this tree, so whether it keeps
+within the 95 minutes that a two-core run may take is not known (see the
+known issues).
 
 ## Release status
 
@@ -327,7 +327,7 @@ Targets are the figures of the requirements.
 | measure | target | measured | make target |
 |---|---|---|---|
 | Frame latency, 6 sensors x 4,096 detections, 3-D, budget 256, read latency 64, first descriptor read to interrupt | 150,000 cycles | 135,811 cycles, 135,814 with the twist filter enabled and an IMU stream running, 135,813 at most with calibration and correction on, and 135,816 at most with the ground plane, its record, calibration and correction on. With radars left out by the prior vote and labeled again: 147,320 for four, 143,015 for three, 144,714 for three in a ground frame, and 151,297 for five (155,212 in a ground frame), which misses the target (see the known issues) | `make test` (`top_latency`, `top_kf_latency`, `top_cal_latency`, `top_gnd_latency`, `top_relabel_latency`, `top_relabel_latency_odd`, `top_relabel_gnd_latency_odd`, `top_relabel_latency_five`, `top_relabel_gnd_latency_five`) |
-| Top-level frames, filter records and calibration records bit-identical with the reference model | all | 394 tests of the ci group in the simulator (392 and the 2 listed known failures), and all of them but the `+no_coverage` tests also in Verilator (coverage build); the long group (70 tests) as given in the CI section below | `make test`, `make test-long` |
+| Top-level frames, filter records and calibration records bit-identical with the reference model | all | 428 tests of the ci group in the simulator (424 and the 4 listed known failures), and all of them but the `+no_coverage` tests also in Verilator (coverage build); the long group (76 tests) as given in the CI section above | `make test`, `make test-long` |
 | Seed determinism under three bus timings | bit-identical | bit-identical | `make test` (`top_determinism`) |
 | Ego speed error of 0.05 m/s or less, 500 scenes, 0.05 m/s noise, 40% movers | 99% of scenes | 100% (RTL, p99 error 0.0084 m/s), RTL identical to the model in all 500 | `make robustness` |
 | Labels correct within 1 sigma or beyond 4 sigma of the stationary curve, same scenes | 98% | 100% of 373,940 (RTL) | `make robustness` |
@@ -336,14 +336,13 @@ Targets are the figures of the requirements.
 | Vehicle-frame cosines against float64 trigonometry | 4 LSB (test bound) | 1.34 LSB of Q1.17 worst case | `make test-long` (`dcu_exhaustive_seed3`) |
 | Clock at the ASAP7 slow corner | 360 MHz (2,780 ps), no negative slack | +235.4 ps worst slack before repair, total negative slack 0 (with calibration, the ground plane and the relabel passes) | `make synth` |
 | Cells and area | | 1,750,777 cells (277,052 registers), 309,116 µm² (with calibration, the ground plane and the relabel passes) | `make synth` |
-| Layout of every unit at WC and BC, 2,780 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all 19 layouts (table below), with recovery and removal checked at every reset pin, each on this tree's RTL | `make pnr` (each layout by `make pnr-unit`) |
-| Routed netlists equal to their RTL | all | 19 of 19 proved against this tree's RTL | `make equiv` (each netlist by `make equiv-unit`) |
+| Layout of every unit at WC and BC, 2,780 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all 19 layouts (table below), with recovery and removal checked at every reset pin, each from module sources equal to this tree's (see Layout) | `make pnr` (each layout by `make pnr-unit`) |
+| Routed netlists equal to their RTL | all | 19 of 19 proved, five against this tree's RTL and fourteen against the RTL of a commit with the same module sources (see Layout) | `make equiv` (each netlist by `make equiv-unit`) |
 | Synthesized netlist from unknown and random start states | every control and stream output known and low in reset, one frame matching the model | 8 of 8 runs passed on the netlist of this tree (the block with calibration and the ground plane, ground disabled in every run): reset from unknown, three random and one two-state start, one frame, two calibration frames with correction and records on (the first step's correction applied at the second START), and two filter frames beside 40 IMU samples, each matching the model | `make netlist-sim` |
 | Planted faults | 30, at most 2 waived | 71 rows in 21 units, each elaborated in synthesis first: 52 killed, 9 proved equivalent (M020, M037, M068 by eqy; M038, M054, M064, M065, M081 by SymbiYosys miters; M073 by a SymbiYosys property proof of the product RTL), 2 waived (M016, M021), 8 do not build and are no kill (M005, M023, M040, M041, M043, M044, M072, M086). All rows were run together on this tree's RTL (`.ci/run`). Every row of the shared float engine (M069 to M074) and of `hem_ground` (M081 to M090, of which M084 has left the table) is killed, proved or does not build | `make mutants`, `make mutant-proofs` |
-| Line and branch coverage of the ci group | 90% | 97.5% of lines (8,854 of 9,083), 98.4% of branches (5,755 of 5,850), 136 of 136 cover points, from the 382 ci tests of the coverage build (the ci group less its `+no_coverage` tests), with the generated program tables of the filter, the calibration step and the ground jobs left out of the line figures and the first two measured by instruction instead (rows below). The ground jobs' instructions are not measured | `make coverage` |
+| Line and branch coverage of the ci group | 90% | 97.6% of lines (9,149 of 9,377), 98.4% of branches (5,899 of 5,994), 154 of 154 cover points, from the 415 ci tests of the coverage build (the ci group less its `+no_coverage` tests), with the generated program tables of the filter, the calibration step and the ground jobs left out of the line figures and the first two measured by instruction instead (rows below). The ground jobs' instructions are not measured | `make coverage` |
 | Formal proofs | | 13 jobs proved: FIFO, store, DMA write (with a calibration record offered freely), read side (calibration corrections tied off), hypothesis controller and frame controller (with the calibration step's busy free and the ground record's response) unbounded, the store with the GROUND state by abc pdr; DMA read, labeler and sampler bounded (depths 30, 24 and 26); filter ring, replay order and anchor hold at a ring of 4 and a queue of 2 with the engine free, bounded at 26 cycles from reset (`hem_kf_ring`); calibration correction rules at a START and at the end of a step (`hem_cal_corr`), the exact correction after a step (`hem_cal_value`), and no mount-matrix start while a calibration step runs or can start, frame controller with `hem_cal` (`hem_cal_start`), all three unbounded (k-induction of length 2) at six sensors with the calibration engine replaced by a free model | `make formal` |
 
-TODO-INTEGRATOR: give the frame latency of a frame in which the vote leaves out four of six radars of 4,096 detections (four relabel passes) against the 150,000-cycle target, and redo every row of this table that the merged RTL changes.
 
 The synthesis builds the netlist for 80% of the period (`SYNTH_AIM` in
 `tools/tools.mk`) and reports every slack against the SDC's 2,780 ps, because
@@ -387,7 +386,7 @@ reference model, a float64 filter of the same equations and the truth.
 | Update with 512 re-propagated samples | under 100,000 cycles | 67,266 cycles | `make test` (`kf_cycles`) |
 | Frame latency with the filter enabled and an IMU stream running | 150,000 cycles | 135,814 cycles | `make test` (`top_kf_latency`) |
 | Synthesis of `hem_kf` alone at the slow corner | no negative slack | +313.1 ps worst slack before repair, 166,806 cells, 26,772 µm² (RTL of release 1.2; this tree's cells and area are in the Layout section) | `make synth-unit UNIT=hem_kf` |
-| Filter program instructions executed, per job (2,698 generated instructions, 2 that no legal sequence runs excluded) | 90% of each job's instructions | 100% in every job (2,696 of 2,696), and every instruction with a condition seen both run and skipped, over the 262 tests of the coverage build that contain the engine | `make coverage` |
+| Filter program instructions executed, per job (2,698 generated instructions, 2 that no legal sequence runs excluded) | 90% of each job's instructions | 100% in every job (2,696 of 2,696), and every instruction with a condition seen both run and skipped, over the 296 tests of the coverage build that contain the engine and are not listed known failures | `make coverage` |
 
 The `make kf-accuracy` figures were measured on the RTL of release 1.1, in
 which the filter had a float engine of its own. `make coverage` also
@@ -439,7 +438,7 @@ frame model of release 1.2.
 | Frame latency with calibration and correction on | 150,000 cycles | 135,813 cycles at most | `make test` (`top_cal_latency`) |
 | Synthesis of `hem_cal` alone at the slow corner | no negative slack | +365.4 ps worst slack before repair, 91,606 cells, 13,498 µm² (RTL of release 1.2; this tree's cells and area are in the Layout section) | `make synth-unit UNIT=hem_cal` |
 | Layout of `hem_cal` at WC and BC, and its routed netlist against its RTL | every net routed, no DRC violation, no negative slack; equal | met (+496.4 ps WC setup, +15.4 ps BC hold, 242,397 cells); proved equal in 239 s | `make pnr-unit UNIT=hem_cal`, `make equiv-unit UNIT=hem_cal` |
-| Calibration program instructions executed (2,077 generated instructions, none excluded) | 90% | 100% (2,077 of 2,077), 312 of them also seen skipped by a false condition, over the 238 tests of the coverage build that contain the engine | `make coverage` |
+| Calibration program instructions executed (2,077 generated instructions, none excluded) | 90% | 100% (2,077 of 2,077), 312 of them also seen skipped by a false condition, over the 272 tests of the coverage build that contain the engine and are not listed known failures | `make coverage` |
 | RTL against the model | bit-identical | every calibration test of the ci and long groups: records, read-outs, counters, corrections, labels and ego records of every frame | `make test`, `make test-long` |
 
 Pitch and roll are not marked observed in any of these drives below 40 m/s.
