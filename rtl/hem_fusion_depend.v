@@ -16,6 +16,7 @@ module hem_fusion_depend (
 
     `include "hem_params.vh"
     `include "hem_formats.vh"
+    `include "hem_float_compare.vh"
 
     localparam integer FW = HEM_FLT_W;
     localparam integer ENTRIES = 20;
@@ -60,12 +61,12 @@ module hem_fusion_depend (
     // (pitch rate for the yaw rate, yaw rate for the pitch rate) in slot 3.
     assign fus_dep_limit = fus_dep_scratch[ENTRY_LIMIT*FW+:FW];
     assign fus_dep_diag = fus_dep_pitch ? fus_dep_sums[ENTRY_PITCH_PITCH*FW+:FW] : fus_dep_sums[ENTRY_YAW_YAW*FW+:FW];
-    assign fus_dep_positive = float_greater(fus_dep_diag, {FW{1'b0}});
+    assign fus_dep_positive = hem_float_greater(fus_dep_diag, {FW{1'b0}});
 
     genvar slot;
     generate
         for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_share
-            assign fus_dep_share[slot] = float_greater(fus_dep_scratch[(4*slot+3)*FW+:FW], fus_dep_limit);
+            assign fus_dep_share[slot] = hem_float_greater(fus_dep_scratch[(4*slot+3)*FW+:FW], fus_dep_limit);
         end
     endgenerate
 
@@ -91,34 +92,5 @@ module hem_fusion_depend (
             fus_dep_kept <= fus_dep_kept | (fus_dep_hits & ~ZERO_USUAL);
         end
     end
-
-    // Exact comparison a > b of two values
-    function float_greater;
-        input [FW-1:0] a;
-        input [FW-1:0] b;
-        reg a_zero;
-        reg b_zero;
-        reg magnitude_greater;
-        reg magnitude_less;
-        begin
-            a_zero = a[HEM_FLT_MAG_W-1:0] == 0;
-            b_zero = b[HEM_FLT_MAG_W-1:0] == 0;
-            magnitude_greater = $signed(a[FLT_EXP_MSB:FLT_EXP_LSB]) > $signed(b[FLT_EXP_MSB:FLT_EXP_LSB]) ||
-                (a[FLT_EXP_MSB:FLT_EXP_LSB] == b[FLT_EXP_MSB:FLT_EXP_LSB] &&
-                 a[HEM_FLT_MAG_W-1:0] > b[HEM_FLT_MAG_W-1:0]);
-            magnitude_less = $signed(a[FLT_EXP_MSB:FLT_EXP_LSB]) < $signed(b[FLT_EXP_MSB:FLT_EXP_LSB]) ||
-                (a[FLT_EXP_MSB:FLT_EXP_LSB] == b[FLT_EXP_MSB:FLT_EXP_LSB] &&
-                 a[HEM_FLT_MAG_W-1:0] < b[HEM_FLT_MAG_W-1:0]);
-            if (a_zero) begin
-                float_greater = !b_zero && b[FLT_SIGN_BIT];
-            end else if (b_zero) begin
-                float_greater = !a[FLT_SIGN_BIT];
-            end else if (a[FLT_SIGN_BIT] != b[FLT_SIGN_BIT]) begin
-                float_greater = !a[FLT_SIGN_BIT];
-            end else begin
-                float_greater = a[FLT_SIGN_BIT] ? magnitude_less : magnitude_greater;
-            end
-        end
-    endfunction
 
 endmodule

@@ -35,6 +35,7 @@ module hem_fusion_pairs (
 
     `include "hem_params.vh"
     `include "hem_formats.vh"
+    `include "hem_float_compare.vh"
 
     localparam integer S = HEM_SENSORS;
     localparam integer FW = HEM_FLT_W;
@@ -223,38 +224,7 @@ module hem_fusion_pairs (
     end
 
     // Judge the monitor's update condition from its temporaries
-    assign fus_fast  = float_greater(fus_speed_square, fus_floor_square);
-    assign fus_ahead = float_greater(fus_dot, {FW{1'b0}});
-
-    // Exact comparison a > b of two values
-    function float_greater;
-        input [FW-1:0] a;
-        input [FW-1:0] b;
-        reg a_zero;
-        reg b_zero;
-        reg magnitude_greater;
-        reg magnitude_less;
-        begin
-            a_zero = a[HEM_FLT_MAG_W-1:0] == 0;
-            b_zero = b[HEM_FLT_MAG_W-1:0] == 0;
-            magnitude_greater =
-                $signed(a[FLT_EXP_MSB:FLT_EXP_LSB]) > $signed(b[FLT_EXP_MSB:FLT_EXP_LSB]) ||
-                (a[FLT_EXP_MSB:FLT_EXP_LSB] == b[FLT_EXP_MSB:FLT_EXP_LSB] &&
-                 a[HEM_FLT_MAG_W-1:0] > b[HEM_FLT_MAG_W-1:0]);
-            magnitude_less =
-                $signed(a[FLT_EXP_MSB:FLT_EXP_LSB]) < $signed(b[FLT_EXP_MSB:FLT_EXP_LSB]) ||
-                (a[FLT_EXP_MSB:FLT_EXP_LSB] == b[FLT_EXP_MSB:FLT_EXP_LSB] &&
-                 a[HEM_FLT_MAG_W-1:0] < b[HEM_FLT_MAG_W-1:0]);
-            if (a_zero) begin
-                float_greater = !b_zero && b[FLT_SIGN_BIT];
-            end else if (b_zero) begin
-                float_greater = !a[FLT_SIGN_BIT];
-            end else if (a[FLT_SIGN_BIT] != b[FLT_SIGN_BIT]) begin
-                float_greater = !a[FLT_SIGN_BIT];
-            end else begin
-                float_greater = a[FLT_SIGN_BIT] ? magnitude_less : magnitude_greater;
-            end
-        end
-    endfunction
+    assign fus_fast  = hem_float_greater(fus_speed_square, fus_floor_square);
+    assign fus_ahead = hem_float_greater(fus_dot, {FW{1'b0}});
 
 endmodule
