@@ -337,8 +337,8 @@ Targets are the figures of the requirements.
 | Clock at the ASAP7 slow corner | 360 MHz (2,780 ps), no negative slack | +235.4 ps worst slack before repair, total negative slack 0 (with calibration, the ground plane and the relabel passes) | `make synth` |
 | Cells and area | | 1,750,777 cells (277,052 registers), 309,116 µm² (with calibration, the ground plane and the relabel passes) | `make synth` |
 | Layout of every unit at WC and BC, 2,780 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all 19 layouts (table below), with recovery and removal checked at every reset pin, each from module sources equal to this tree's (see Layout) | `make pnr` (each layout by `make pnr-unit`) |
-| Routed netlists equal to their RTL | all | 19 of 19 proved, five against this tree's RTL and fourteen against the RTL of a commit with the same module sources (see Layout) | `make equiv` (each netlist by `make equiv-unit`) |
-| Synthesized netlist from unknown and random start states | every control and stream output known and low in reset, one frame matching the model | 8 of 8 runs passed on the netlist of this tree (the block with calibration and the ground plane, ground disabled in every run): reset from unknown, three random and one two-state start, one frame, two calibration frames with correction and records on (the first step's correction applied at the second START), and two filter frames beside 40 IMU samples, each matching the model | `make netlist-sim` |
+| Routed netlists equal to their RTL | all | 19 of 19 proved, six against this tree's RTL and thirteen against the RTL of a commit with the same module sources (see Layout) | `make equiv` (each netlist by `make equiv-unit`) |
+| Synthesized netlist from unknown and random start states | every control and stream output known and low in reset, one frame matching the model | 8 of 8 runs passed on the netlist of `make synth` above (the block with calibration and the ground plane, ground disabled in every run): reset from unknown, three random and one two-state start, one frame, two calibration frames with correction and records on (the first step's correction applied at the second START), and two filter frames beside 40 IMU samples, each matching the model | `make netlist-sim` |
 | Planted faults | 30, at most 2 waived | 71 rows in 21 units, each elaborated in synthesis first: 52 killed, 9 proved equivalent (M020, M037, M068 by eqy; M038, M054, M064, M065, M081 by SymbiYosys miters; M073 by a SymbiYosys property proof of the product RTL), 2 waived (M016, M021), 8 do not build and are no kill (M005, M023, M040, M041, M043, M044, M072, M086). All rows were run together on this tree's RTL (`.ci/run`). Every row of the shared float engine (M069 to M074) and of `hem_ground` (M081 to M090, of which M084 has left the table) is killed, proved or does not build | `make mutants`, `make mutant-proofs` |
 | Line and branch coverage of the ci group | 90% | 97.6% of lines (9,149 of 9,377), 98.4% of branches (5,899 of 5,994), 154 of 154 cover points, from the 415 ci tests of the coverage build (the ci group less its `+no_coverage` tests), with the generated program tables of the filter, the calibration step and the ground jobs left out of the line figures and the first two measured by instruction instead (rows below). The ground jobs' instructions are not measured | `make coverage` |
 | Formal proofs | | 13 jobs proved: FIFO, store, DMA write (with a calibration record offered freely), read side (calibration corrections tied off), hypothesis controller and frame controller (with the calibration step's busy free and the ground record's response) unbounded, the store with the GROUND state by abc pdr; DMA read, labeler and sampler bounded (depths 30, 24 and 26); filter ring, replay order and anchor hold at a ring of 4 and a queue of 2 with the engine free, bounded at 26 cycles from reset (`hem_kf_ring`); calibration correction rules at a START and at the end of a step (`hem_cal_corr`), the exact correction after a step (`hem_cal_value`), and no mount-matrix start while a calibration step runs or can start, frame controller with `hem_cal` (`hem_cal_start`), all three unbounded (k-induction of length 2) at six sensors with the calibration engine replaced by a free model | `make formal` |
@@ -365,7 +365,9 @@ Fusion's worst path is at +439.4 ps and the hypothesis controller's at
 results vary between nearly equal designs (+231.7, +343.3 and +354.4 ps on
 three commits of release 1.1), so read the figures as a margin, not as an
 exact value. The whole-block run took 10.6 minutes of CPU time on four
-threads and 10.5 GB, on the RTL of this tree (commit 5dc798d). Run it alone
+threads and 10.5 GB, on the RTL of commit 5dc798d, which differs from this
+tree's only in that two fusion modules declared the float comparison each
+for itself instead of taking it from `rtl/include/hem_float_compare.vh`. Run it alone
 on a machine of 24 GB, because beside other jobs it can run out of memory.
 
 ### Twist filter
@@ -562,7 +564,7 @@ layout (`make pnr`):
 | hem_scorer | 422,290 | 58,672 |
 | hem_hypctl | 9,299 | 1,397 |
 | hem_refiner | 496,321 | 71,359 |
-| hem_fusion | 101,621 | 15,071 |
+| hem_fusion | 104,709 | 15,457 |
 | hem_labeler | 158,520 | 23,122 |
 | hem_kf | 162,480 | 26,414 |
 | hem_cal | 156,014 | 21,956 |
@@ -587,7 +589,7 @@ each layout was run from.
 | hem_sampler | 28,029 | 3,698 | 652.8 | 89.3 | 1332.7 | 16.9 | 581 | 1269.2 | 129.2 | 1605.4 | 52.2 | 0 | 0 | yes | e63c50a |
 | hem_solver | 70,737 | 9,012 | 611.3 | 83.2 | 956.4 | 14.1 | 1,377 | 1496.5 | 168.5 | 1713.5 | 70.1 | 0 | 0 | yes | e63c50a |
 | hem_hypctl | 19,677 | 2,215 | 617.0 | 93.6 | 967.0 | 17.6 | 802 | 1252.1 | 129.8 | 1592.1 | 47.4 | 0 | 0 | yes | 5dc798d |
-| hem_fusion | 166,286 | 20,421 | 609.5 | 75.2 | 1313.4 | 11.7 | 4,359 | 806.9 | 221.0 | 1385.6 | 90.5 | 0 | 0 | yes | fef4ee1 |
+| hem_fusion | 166,286 | 20,421 | 609.5 | 75.2 | 1313.4 | 11.7 | 4,359 | 806.9 | 221.0 | 1385.6 | 90.5 | 0 | 0 | yes | 72927b4 |
 | hem_labeler | 234,594 | 29,251 | 523.8 | 82.3 | 1245.1 | 10.4 | 327 | 1144.9 | 269.0 | 1549.6 | 108.5 | 0 | 0 | yes | e63c50a |
 | hem_kf | 255,521 | 34,129 | 174.2 | 74.8 | 1108.2 | 14.8 | 4,909 | 1025.1 | 171.7 | 1488.6 | 60.9 | 0 | 0 | yes | 497453c |
 | hem_cal | 242,397 | 28,914 | 496.4 | 82.6 | 803.3 | 15.4 | 9,690 | 824.4 | 230.0 | 1402.5 | 92.5 | 0 | 0 | yes | 497453c |
@@ -609,8 +611,8 @@ shared include `rtl/include/hem_formats.vh`, which has since gained the three
 `TWIST_STATUS` field positions that only `hem_fusion_seq` reads, and their
 routed netlists are proved equal to this tree's RTL (below). For the other
 thirteen layouts no module source changed between the layout's commit and
-this tree, and the shared include differs from their commits by those three
-field positions only.
+this tree, and of the include files they read only `hem_formats.vh`
+differs, by those three field positions.
 
 Every layout above meets all criteria: every net routed, no router DRC
 violation, no negative setup or hold slack at WC or BC, and a recovery and a
@@ -625,11 +627,10 @@ the equivalence checker, one module at a time under a wall-clock budget of
 1,800 s (`EQUIV_WALL`). Only a proved equivalence passes. A difference, an
 undecided proof or a run out of time fails the target and is listed in
 `build/equiv/summary.txt`. `make equiv-unit UNIT=name` proves one module.
-The routed netlists of hem_frame_ctrl, hem_dma, hem_ingest, hem_hypctl and
-hem_ground were proved equivalent with `make equiv-unit` against this tree's
-RTL, and that of hem_fusion against the RTL of its layout's commit, whose
-fusion sources and includes equal this tree's (hem_ground took 47 s, the
-others under 40 s). The thirteen others were proved equivalent against the
+The routed netlists of hem_frame_ctrl, hem_dma, hem_ingest, hem_hypctl,
+hem_fusion and hem_ground were proved equivalent with `make equiv-unit`
+against this tree's RTL (hem_fusion took 58 s, hem_ground 47 s, the others
+under 15 s). The thirteen others were proved equivalent against the
 RTL of commit 497453c, whose module sources are this tree's. Each was proved
 by its first proof with every x of the RTL left free, and the memories of the
 store and the filter compared at their pins. On two threads under load,
