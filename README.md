@@ -251,21 +251,20 @@ two cores the 58 ci tests of `top.list` take 60 s with the kept testbenches
 and 143 s without them. The logs of all 334 tests of the coverage build were
 byte-identical with and without the kept images, apart from the command line.
 
-`.ci/run` was run once on this tree, in a fresh clone of commit 9f914be with
+`.ci/run` was run once on this tree, in a fresh clone of commit 72927b4 with
 an empty HOME and only the system directories on PATH, so that the
 distribution's `/usr/bin/python3` (3.13) ran everything, on all eight cores of
-the machine while `make accuracy` and the netlist runs used some of them.
-Every target passed in 42 minutes (2,544 s) for the make targets: lint,
-elab, mutants (63 passed, 8 no-build), mutant-proofs (11 jobs), model-test
-with the short calibration and ground drives, test (428 tests, 424 passed
-and the 4 listed known failures, in 9 minutes), coverage (415 tests in 20
-minutes, 97.6% of lines, 98.4% of branches, 154 of 154 cover points, the
-filter program at 100% in every job and the calibration step at 100%) and
-formal (13 jobs). The commits after 9f914be change documents only. `make
-test-long` passed all 76 tests of the long group on this tree on six cores.
-`.ci/run` has not been run on two cores on this tree, so whether it keeps
-within the 95 minutes that a two-core run may take is not known (see the
-known issues).
+the machine while a unit layout ran beside it for its first minutes. Every
+target passed in 34 minutes (2,059 s) for the make targets: lint, elab,
+mutants (63 passed, 8 no-build), mutant-proofs (11 jobs), model-test with the
+short calibration and ground drives, test (428 tests, 424 passed and the 4
+listed known failures, in 7 minutes), coverage (415 tests in 18 minutes,
+97.6% of lines, 98.4% of branches, 154 of 154 cover points, the filter
+program at 100% in every job and the calibration step at 100%) and formal
+(13 jobs). The commits after 72927b4 change documents only. `make test-long`
+passed all 76 tests of the long group on this tree in 4 minutes on eight cores. `.ci/run`
+has not been run on two cores on this tree, so whether it keeps within the 95
+minutes that a two-core run may take is not known (see the known issues).
 
 ## Release status
 
@@ -661,8 +660,8 @@ the RTL with `LANES` = 2.
 - `.ci/run` can exceed the 95 minutes that a two-core run may take. Its last
   two-core run, of the RTL and tests of commit 327e44c (381 ci tests), took
   100 minutes (5,974 s), of which the test target took 23 minutes and the
-  coverage target's 371 tests 61 minutes. This tree took 40 minutes on eight
-  cores with other jobs beside it and was not run on two cores. In the
+  coverage target's 371 tests 61 minutes. This tree took 34 minutes on eight
+  cores and was not run on two cores. In the
   Verilator coverage build the filter and calibration unit and top-level
   tests run three to seven times slower on the shared `hem_float_engine`,
   whose register file holds one register and write process per word, than
