@@ -311,13 +311,13 @@ A frame runs as follows.
    list is read, fitted, refined, fitted to the road when the ground unit is
    active (see Ground plane and vertical mount) and labeled. The labels of
    sensor s are written before those of sensor s + 1. Reading the list of
-   sensor s + 1 overlaps fitting sensor s.
+   sensor s + 1 overlaps fitting sensor s, and refining and labeling sensor
+   s overlap fitting sensor s + 1.
 6. After the last sensor is refined, the block fuses the sensor fits into the
-   vehicle twist and updates the mount-yaw monitor. When the prior vote of
-   fusion leaves sensors out of the twist (``TWIST_STATUS`` bits 29:24), the
-   list of each of them is read again after the last sensor, in ascending
-   sensor order, and its labels are written again at its ``LABEL_ADDR``,
-   judged against the velocity that the twist predicts for the sensor. In a
+   vehicle twist and updates the mount-yaw monitor. The list of each sensor
+   of the relabel set (``TWIST_STATUS`` bits 29:24, see Relabel set below)
+   is then read again, in ascending sensor order, and its labels are written
+   again at its ``LABEL_ADDR``, judged against its relabel velocity. In a
    ground frame its ground passes run again in the same pass. After that and the write
    response of the last label burst of the frame, it writes the ego record to
    ``EGO_ADDR`` as one burst of 8 beats. In a ground frame the ego record
@@ -902,10 +902,9 @@ A ground frame runs as a frame does, with these additions.
    accepted START, and ``GND_REC_ADDR`` is captured there.
 2. After the refinement of each sensor with a ground fit, the two passes run
    before its labels. They overlap the fit of the next sensor, so only the
-   last sensor's passes lengthen the frame. A sensor that the prior vote
-   leaves out runs its passes again in its second pass, against the velocity
-   that the twist predicts for it, and their results replace those of its
-   first passes. The seed of every sensor is updated once, at the start of
+   last sensor's passes lengthen the frame. A sensor of the relabel set runs
+   its passes again in its second pass, against its relabel velocity, and
+   their results replace those of its first passes. The seed of every sensor is updated once, at the start of
    the fused job, from its final plane.
 3. After the last configured sensor and the second passes, the fused job runs. It updates the road
    plane, the suspects, the references, the frame gate, the running means and
@@ -1050,14 +1049,32 @@ of whole beats of four labels. In a last beat that is only partly filled, the
 strobes of the unused labels are zero, so memory beyond label ``COUNT`` - 1 is
 never written.
 
-A sensor that the prior vote leaves out of the twist has its labels written a
-second time, after every other label of the frame, from a second read of its
-list. The second pass writes every label of the list again, in input order,
-against the velocity that the twist predicts for the sensor, so the labels in
-memory at ``FRAME_DONE`` are those of the second pass. Both passes use write
+A sensor of the relabel set has its labels written a second time, after every
+other label of the frame, from a second read of its list. The second pass
+writes every label of the list again, in input order, against the sensor's
+relabel velocity, so the labels in memory at ``FRAME_DONE`` are those of the
+second pass. Both passes use write
 ID 0, so the second pass's data reaches memory after the first's. When the
 second read of the list gets a read error, the second pass writes no label
 and the labels of the first pass stay.
+
+The relabel set is formed after the twist solve (the microarchitecture
+specification, Fusion, Relabel set, gives the arithmetic). With
+``PRIOR_VALID`` set it holds:
+
+* each usable sensor that the prior vote leaves out of the twist, labeled
+  again against the velocity that the twist predicts for its mount, unless
+  its own refined horizontal velocity is that prediction turned by at most
+  about 10 degrees with a magnitude within about ``T`` of it. Such a sensor,
+  whose mount yaw is a few degrees off, is not labeled again and keeps the
+  labels of its own fit,
+* when at least one sensor entered the twist, each sensor that is not
+  missing, not usable and does not have ``PRIOR_REJECTED``, whose first
+  labels were therefore judged against the prior. It is labeled again
+  against the twist's prediction, or against the overall best hypothesis of
+  its own fit when that is the prediction turned in the same way.
+
+Without a prior the relabel set is empty. It holds at most five sensors.
 
 .. list-table::
    :header-rows: 1
@@ -1137,8 +1154,8 @@ The ego record is 32 words (128 bytes, 8 beats) at ``EGO_ADDR``. Word w is at
        pivot failed (bit 16 vx, 17 vy, 18 vz, 19 yaw rate, 20 pitch rate).
        Bit 21 is set when, without a prior, vx or the yaw rate depends on a
        rate whose pivot failed and keeps its solved value. Bits 29:24 the
-       sensors left out of the twist by the prior vote, bit 24 for sensor 0,
-       whose lists are read and labeled a second time. Other bits zero.
+       relabel set, bit 24 for sensor 0: the sensors whose lists are read and
+       labeled a second time (see Relabel set). Other bits zero.
    * - 8 to 22
      - ``COV``
      - Upper triangle of the twist covariance in row order (vx vx, vx vy, vx vz,
@@ -1193,13 +1210,14 @@ Sensor flags
        sensors with this flag outnumber twice the sensors that confirm the
        prior, in which case every sensor without the flag is left out (see
        the microarchitecture specification, Fusion). A sensor left out is
-       labeled again against the twist.
+       labeled again (see Relabel set).
    * - 2
      - ``LOW_CONSENSUS``
      - The fit produced no hypothesis, or the winner has fewer inliers than
        ``MIN_INLIERS`` or an inlier ratio below ``LOW_CONS``, or the last
        refinement pass found fewer than ``MIN_INLIERS`` inliers. Also set for a
-       missing sensor. A low-consensus sensor is left out of the twist.
+       missing sensor. A low-consensus sensor is left out of the twist, and
+       one labeled against the prior is labeled again (see Relabel set).
    * - 3
      - ``SENSOR_MISSING``
      - The descriptor was in error, or a read error hit the descriptor table or
@@ -1213,7 +1231,7 @@ Sensor flags
    * - 5
      - ``READ_ERROR``
      - A read error hit the descriptor table or the sensor's list, in its
-       first read or in its second read after the prior vote.
+       first read or in its second read for the relabel set.
    * - 6
      - ``WRITE_ERROR``
      - A write error response was received for one of the sensor's label bursts.
@@ -1665,7 +1683,7 @@ RW0C (read, and cleared to zero by a write): any write clears the whole
 counter, whatever its data and strobes, even with no strobe set. ``CTRL`` and
 the W1C bits of ``IRQ_STATUS`` act only with the strobe of byte 0. The drop counters count the records of the current or last frame, each record
 once, and are cleared when a START is accepted. The second read of a list
-after the prior vote adds nothing to them. The read-outs of sensor s are written when its
+for the relabel set adds nothing to them. The read-outs of sensor s are written when its
 fit completes and are cleared when a START is accepted.
 
 .. list-table::
@@ -2322,8 +2340,8 @@ The counters ``GND_FRAMES``, ``GND_GATED`` and ``GND_WR_ERR`` are 32 bits,
 saturate at their maximum and are cleared by any write. The plane read-outs
 of sensor s are at 0x900 + 0x20 s and the road read-outs at 0x9C0. ``G_HEIGHT``
 to ``G_VAR`` and ``G_FLAGS`` bits 4:0 are written when the sensor's ground
-passes end, and again when its passes end in the second pass of a sensor that
-the prior vote leaves out. ``G_FLAGS`` bits 7:5, ``G_HEIGHT_ERR`` and the road read-outs are
+passes end, and again when its passes end in the second pass of a sensor of
+the relabel set. ``G_FLAGS`` bits 7:5, ``G_HEIGHT_ERR`` and the road read-outs are
 written at the end of the fused job. All of them except ``G_HEIGHT_ERR``,
 ``G_CAL``, ``ROAD_MEAN_X`` and ``ROAD_MEAN_Y`` are cleared when a START is
 accepted, so they read zero for a frame that is not a ground frame and for a
@@ -2534,8 +2552,8 @@ Errors
      - ``ERR_RRESP`` counts the burst. The rest of the list is still read and
        discarded. The sensor gets ``SENSOR_MISSING``, ``READ_ERROR`` and
        ``LOW_CONSENSUS`` and no labels. Other sensors are not affected.
-   * - Read error on a list burst of the second read of a sensor left out by
-       the prior vote
+   * - Read error on a list burst of the second read of a sensor of the
+       relabel set
      - ``ERR_RRESP`` counts the burst. The rest of the list is still read and
        discarded. The sensor gets ``READ_ERROR`` when the read ends. Its
        labels and ground results stay those of its first pass, and its other
@@ -2605,8 +2623,8 @@ Contention
      - The ego record is written only after the write response of the last label
        burst, so the two never overlap.
    * - Label writes of consecutive sensors
-     - Written in sensor order, and the second passes of the sensors left out
-       by the prior vote after every first pass, in ascending sensor order.
+     - Written in sensor order, and the second passes of the sensors of the
+       relabel set after every first pass, in ascending sensor order.
        If two label arrays overlap, the labels written last remain.
    * - A START that disables the filter while a measurement waits for its
        update

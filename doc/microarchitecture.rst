@@ -342,18 +342,29 @@ direction, for gated records too. Entry i of a list sits in
 bank i mod 16 at row i / 16. The compaction RAM holds ordinal k in word k / 2,
 bits 11:0 for even k and bits 23:12 for odd k.
 
-Each half moves through EMPTY, LOADING, READY, FITTING, GROUND (only for a
-sensor with a ground fit, see Ground plane), LABELING and back to EMPTY. The state READY is not in the architecture plan. It holds a loaded half
-whose sensor the fit side has not yet taken, so that ingest can finish a list
-while the previous sensor is still being fitted. The k-th load of a frame
-(k from 0, the loads of relabel passes included) uses half k mod 2, and the
-fit side takes the halves in load order, so sensor s of the first pass uses
-half s mod 2. Only the owner of a state is connected to a half. The fit side owns a
-FITTING half (scan port, random-read port and compaction port) and the labeler
-owns a LABELING half (its own scan port), and the ground unit owns a GROUND
-half (the ground scan port). A random read takes the whole half for
-one cycle, so a scan request in that cycle is not accepted and is presented
-again. Scan consumers rely only on valid bits.
+Each half moves through EMPTY, LOADING, READY, FITTING, REFINING, GROUND
+(only for a sensor with a ground fit, see Ground plane), LABELING and back to
+EMPTY. The states READY and REFINING are not in the architecture plan. READY
+holds a loaded half whose sensor the fit side has not yet taken, so that
+ingest can finish a list while the previous sensor is still being fitted.
+REFINING holds a half whose fit has ended, while the refiner reads it, so
+that the fit of the next sensor runs beside the refinement of the one before
+instead of after it. This takes about 2,160 cycles per sensor off the frame at
+4,096 records. The k-th load of a frame (k from 0, the loads of relabel
+passes included) uses half k mod 2, and the fit side takes the halves in load
+order, so sensor s of the first pass uses half s mod 2. Every half that the
+fit side takes passes through REFINING, the halves of missing sensors and of
+relabel passes included, although the refiner reads only the halves of
+refined sensors. At most one half is FITTING and at most one is REFINING.
+
+Only the owner of a state is connected to a half. The fit side owns a FITTING
+half (fit scan port, random-read port and compaction port), the refiner owns
+a REFINING half (refine scan port), the ground unit owns a GROUND half (ground
+scan port) and the labeler owns a LABELING half (label scan port). A random
+read takes the whole half for one cycle, so a fit scan request in that cycle
+is not accepted and is presented again. Random reads touch only the FITTING
+half, so the other scan ports accept every request. Scan consumers rely only
+on valid bits.
 
 Per-sensor constants
 --------------------
@@ -643,7 +654,9 @@ Labeling velocity
 The labeler judges a sensor against its refined velocity when the sensor was
 refined and is not low-consensus after refinement (see Refiner). Otherwise it
 uses vp when ``PRIOR_VALID`` is set and the prior was not rejected. Otherwise
-the sensor has no labeling velocity.
+the sensor has no labeling velocity. These are the velocities of the first
+pass. A sensor of the relabel set of Fusion is labeled a second time against
+its relabel velocity (see Relabel passes).
 
 Missing sensors
 ~~~~~~~~~~~~~~~
@@ -1233,8 +1246,8 @@ Refiner
 -------
 
 The refiner improves the winner of each fitted sensor by weighted least squares
-over its inliers. It runs three passes over the FITTING half, scanning one row of
-16 entries per cycle through the fit scan port. Pass 1 weights every inlier by its
+over its inliers. It runs three passes over the REFINING half, scanning one row
+of 16 entries per cycle through the refine scan port. Pass 1 weights every inlier by its
 SNR weight. Passes 2 and 3 also apply a Huber weight. Each pass judges the entries
 against the estimate of the pass before (the winner for pass 1), accumulates the
 normal equations of the correction to that estimate, and solves them with
@@ -1463,15 +1476,15 @@ group it is in.
 
 The usable sensors of the group that does not give the twist are left out by
 the vote. They form the set O, which is empty when ``PRIOR_VALID`` is clear. A
-sensor of O keeps its own winner, refined velocity, flags and read-outs, but
-its labels and ground candidates are formed again after the twist solve,
-against the velocity that the twist predicts for it (see Relabel passes). A
-truck that wins one radar's fit while the other radars confirm the prior is
-therefore labeled moving on that radar, and so is a vehicle at the car's own
-speed on a radar that keeps a wrong prior which the other radars reject. With
-a single usable sensor, or when no sensor confirms the prior, a mover that
-fills the view of the reject group still gives the twist and the labels of
-those sensors, because no rule can then tell a mover from a wrong prior.
+sensor of O keeps its own winner, refined velocity, flags and read-outs, and
+its labels and ground candidates are formed again after the twist solve
+unless its own view is only turned (see Relabel set). A truck that wins one
+radar's fit while the other radars confirm the prior is therefore labeled
+moving on that radar, and so is a vehicle at the car's own speed on a radar
+that keeps a wrong prior which the other radars reject. With a single usable
+sensor, or when no sensor confirms the prior, a mover that fills the view of
+the reject group still gives the twist and the labels of those sensors,
+because no rule can then tell a mover from a wrong prior.
 
 Solve
 ~~~~~
@@ -1530,17 +1543,65 @@ its own rule: its held vz has the car's vertical velocity of about 0 as
 fallback. The twist filter receives A, b, H0 and F of the twist solve, whose
 rows measure the combinations themselves.
 
-Vote and relabel velocities. O depends only on the flags and results of the
-refinements, so fusion pulses ``fus_vote_valid`` with O once it has taken the
-result of sensor ``SENSOR_COUNT`` - 1, before the twist solve, in every frame
-(with O empty when no sensor is left out). After the twist solve and the test
-above, fusion forms for every sensor s of O the velocity that the twist predicts for
-it, p\ :sub:`r` = sum over q of ``mul(J_rq, x_q)`` for the rows r = 0 (vx),
-1 (vy) and, in 3-D mode, 2 (vz) of J\ :sub:`s`, with x the twist including
-its fallback values. Its relabel velocity is the bundle of
-``tofix(p_r, -11, 20)`` for r = 0 to 2, with vz = 0 in 2-D mode. Fusion then
-pulses ``fus_relabel_valid`` with the relabel velocities, before the monitor
-starts, in every frame.
+Relabel set
+~~~~~~~~~~~
+
+After the twist solve and the dependence test, fusion decides which sensors
+are labeled a second time (see Relabel passes) and against which velocity.
+Two kinds of sensor are candidates:
+
+* every sensor of O,
+* when at least one sensor entered the twist, every sensor below
+  ``SENSOR_COUNT`` that is not usable and whose fit scored at least one
+  hypothesis, with ``PRIOR_VALID`` set and its ``PRIOR_REJECTED`` clear. Such
+  a sensor was labeled against vp in its first pass (see Labeling velocity).
+  These sensors form the set L.
+
+A low-consensus radar, such as one that a truck fills while the prior is a
+little off, is then judged against the twist that the other radars give
+rather than against the odometry.
+
+For a candidate s, p is the velocity that the twist predicts for it,
+p\ :sub:`r` = sum over q of ``mul(J_rq, x_q)`` for the rows r = 0 (vx), 1
+(vy) and, in 3-D mode, 2 (vz) of J\ :sub:`s`, with x the twist including its
+fallback values, and p\ :sub:`2` = 0 in 2-D mode. w is the sensor's own
+velocity: its ``ref_vel`` when s is usable, else the overall best hypothesis
+of its fit (``hyp_ref_best_vel``), each component read as ``fl(w_r, -11)``.
+With t = ``fl(T, -9)`` (``INLIER_THR`` in m/s), fusion forms
+
+.. code-block:: text
+
+   d = add(mul(w0, p0), mul(w1, p1))
+   c = sub(mul(p0, w1), mul(p1, w0))
+   a = add(mul(w0, w0), mul(w1, w1))
+   b = add(mul(p0, p0), mul(p1, p1))
+   e = sub(a, b)
+   turned = d > 0
+            and mul(c, c) <= mul(mul(a, b), (0, 2^29, -34))
+            and mul(e, e) <= mul(mul(t, t), add(a, b))
+
+The view of s is turned when its own horizontal velocity is the predicted one
+turned by at most about 10 degrees (the squared sine of the angle at most
+2\ :sup:`-5`) and the two magnitudes differ by at most about t. A mount whose
+yaw is a few degrees off turns the sensor's whole view and its own fit with
+it, so its own velocity judges its returns correctly, while the prediction for
+the configured mount is off by about the speed times the yaw error. A vehicle
+that fills the view gives a velocity whose magnitude differs from the
+prediction by about the vehicle's speed, so it is not taken for a turn.
+
+* A sensor of O whose view is turned is not labeled again. Its labels and
+  ground results stay those of its first pass, against its refined velocity.
+* Any other sensor of O is labeled again against p.
+* A sensor of L is labeled again against w when its view is turned, else
+  against p.
+
+The sensors labeled again form the relabel set S, which is empty when
+``PRIOR_VALID`` is clear. The relabel velocity of a sensor of S is the bundle
+of ``tofix(v_r, -11, 20)`` for r = 0 to 2 of the velocity v it is labeled
+against, with vz = 0 in 2-D mode. When v is w, the bundle is the one fusion
+received. Fusion pulses ``fus_vote_valid`` with S and ``fus_relabel_valid``
+with the relabel velocities in the same cycle, before the monitor starts, in
+every frame.
 
 The ego record takes ``VX`` = ``tofix(x_0, -10, 32)``, ``VY``, ``VZ``,
 ``YAW_RATE`` and ``PITCH_RATE`` the same way, and the covariance word of (i, j)
@@ -1549,7 +1610,7 @@ the twist, and ``TWIST_STATUS`` bits 14:12 count the sensors of the twist. The
 states whose pivot failed, the states of C, and in 3-D mode vz and pitch rate
 when they were held for lack of vertical information, show in
 ``TWIST_STATUS`` bits 20:16 and set the frame's ``DEGENERATE`` flag.
-``TWIST_STATUS`` bit 21 is set when E is not empty, and bits 29:24 hold O.
+``TWIST_STATUS`` bit 21 is set when E is not empty, and bits 29:24 hold S.
 
 Mount-yaw monitor
 ~~~~~~~~~~~~~~~~~
@@ -1668,10 +1729,10 @@ sensor order, one sensor a cycle. The suspect's own set is then summed and
 solved, and the averages are written one sensor a cycle from the kept errors.
 With six usable sensors in 3-D, fusion ends at most 13,672 cycles after the
 last refiner result (``make test``, ``fusion_seed1`` and ``fusion_seed2``,
-with five sensors left out by the vote). The relabel velocities take 53
-cycles per sensor of O, the dependence test 76 cycles per failed rate, and
-``fus_relabel_valid`` comes about 1,340 to 1,500 cycles after the last
-refiner result of a six-sensor frame.
+with five sensors left out by the vote). The dependence test takes 76 cycles
+per failed rate, and the relabel set and its velocities follow it, so that
+``fus_vote_valid`` and ``fus_relabel_valid`` come a little over 1,000 cycles
+after the last refiner result of a six-sensor frame.
 
 Ground plane
 ------------
@@ -1692,9 +1753,9 @@ Activity
 A frame is a ground frame when its active copy has ``GND_EN`` and ``FIT3D``
 set. In a ground frame, sensor s has a ground fit (``RUN``) when it is below
 ``SENSOR_COUNT``, not missing, fitted in 3-D (see Effective mode) and has a
-labeling velocity. Its half then goes from FITTING to GROUND after its
+labeling velocity. Its half then goes from REFINING to GROUND after its
 refinement and to LABELING after its pass-2 job. A half of any other sensor
-goes from FITTING to LABELING as before. The ground unit takes the sensors in
+goes from REFINING to LABELING. The ground unit takes the sensors in
 order, one at a time, so at most one half is in GROUND.
 
 Settings enter as integers: A1, F1 (``GND_GATE1`` angle and floor), A2, F2
@@ -2961,28 +3022,27 @@ plane. It is zero otherwise.
 Relabel passes
 --------------
 
-A sensor left out by the vote (the set O of Fusion) is read and labeled a
-second time after the configured sensors, in a relabel pass, against its
-relabel velocity from fusion. In a ground frame its ground passes run again
-in the same pass. Its fit, refinement, flags, hypothesis count and read-outs
-are not formed again. The passes run in ascending sensor order and move
-through the store halves, the ground unit and the labeler as the sensors of
-the frame do:
+A sensor of the relabel set S of Fusion is read and labeled a second time
+after the configured sensors, in a relabel pass, against its relabel velocity
+from fusion. In a ground frame its ground passes run again in the same pass.
+Its fit, refinement, flags, hypothesis count and read-outs are not formed
+again. The passes run in ascending sensor order and move through the store
+halves, the ground unit and the labeler as the sensors of the frame do:
 
 1. After the load of sensor ``SENSOR_COUNT`` - 1 and after
-   ``fus_vote_valid`` (which comes with the last refinement, before the
-   twist solve), the DMA reads the list of each sensor of O again, from
-   the descriptor read at the start of the frame, as a load with
-   ``dma_load_relabel`` set.
+   ``fus_vote_valid`` (which comes after the twist solve), the DMA reads the
+   list of each sensor of S again, from the descriptor read at the start of
+   the frame, as a load with ``dma_load_relabel`` set.
 2. Ingest gates, weighs and spans the records exactly as in the first load,
    so the half holds the same entries and metadata. A relabel load adds
    nothing to the drop counters.
 3. After the fit side has handled sensor ``SENSOR_COUNT`` - 1 and after
    ``fus_vote_valid``, the hypothesis controller takes each relabel half in
-   turn and, after ``fus_relabel_valid``, starts its labels. The labeling velocity is the sensor's relabel
-   velocity, and the effective mode follows the half's spans as in Effective
-   mode. A half that carries a failure code (a read error in the relabel
-   load) is skipped, so the sensor keeps the labels of its first pass.
+   turn, passes it through REFINING without a refinement and starts its
+   labels. The labeling velocity is the sensor's relabel velocity, and the
+   effective mode follows the half's spans as in Effective mode. A half that
+   carries a failure code (a read error in the relabel load) is skipped, so
+   the sensor keeps the labels of its first pass.
 4. In a ground frame, a relabel pass whose sensor has a ground fit by the rule
    of Activity (the relabel velocity is its labeling velocity) runs pass 1 and
    pass 2 with their jobs again. Their results replace those of the sensor's
@@ -3000,13 +3060,13 @@ Each relabel load takes ``COUNT`` cycles of read data plus the read latency
 (4,163 cycles for 4,096 records at a read latency of 64), and the next load
 starts about 106 cycles after the last record, when the DCU has passed it and
 its half leaves LOADING. The loads run one after another beside fusion's
-twist solve and monitor (up to 13,672 cycles after the last refinement in a
-six-sensor frame). The vote leaves out at most five of six sensors (one
-sensor rejects the prior and none confirms it). At the requirement's latency
-conditions four relabel passes end the frame at 147,320 cycles, and five at
-151,297, beyond the latency target of 150,000 cycles. In a ground frame each
-relabel's ground passes and labels run beside the next load, and the last
-one adds them and the fused job, so five relabel passes take 155,212 cycles.
+monitor. S holds at most five of six sensors, because L needs a sensor in the
+twist and O leaves the twist group out. At the requirement's latency
+conditions the refinements beside the next fits leave room for five relabel
+passes within the latency target of 150,000 cycles, in a ground frame too,
+where each relabel's ground passes and labels run beside the next load and
+the last one adds them and the fused job (see the measured figures in the
+README).
 
 Frame results
 -------------
@@ -3097,18 +3157,27 @@ Fit side
 ~~~~~~~~
 
 * ``sto_fit_ready`` is high when the half of the next load to fit is READY
-  and no half is FITTING, and ``sto_fit_*`` shows that half's metadata while it is READY or FITTING.
-  ``hyp_fit_take`` makes it FITTING. ``gnd_lab_start`` (``hyp_lab_start``
-  passed on by ``hem_ground``, see Ground plane) makes the FITTING or GROUND
-  half LABELING, and ``lab_done`` makes the LABELING half EMPTY.
+  and no half is FITTING, and ``sto_fit_*`` shows that half's metadata while
+  it is READY or FITTING. ``hyp_fit_take`` makes it FITTING.
+  ``hyp_fit_release`` makes the FITTING half REFINING. The hypothesis
+  controller pulses it once for every half it has taken, only while no half
+  is REFINING: after ``hyp_fit_stop`` for a fitted sensor, and without a fit
+  for a missing sensor or a relabel pass. ``gnd_half_take`` makes the
+  REFINING half GROUND. ``gnd_lab_start`` (``hyp_lab_start`` passed on by
+  ``hem_ground``, see Ground plane) makes the GROUND half LABELING when there
+  is one, else the REFINING half, and ``lab_done`` makes the LABELING half
+  EMPTY. The store asserts that no transition is asked of a half in another
+  state.
 * The fit scan port accepts a row request (``scr_scan_valid``,
   ``scr_scan_row``) when ``sto_fscan_ready`` is high. It is low exactly in the
   cycles with a random read. The 16 entries of an accepted row return with
   ``sto_fscan_valid`` two cycles later, in request order. Lanes past ``COUNT``
   hold stale data, so consumers mask them.
 * Random reads (``smp_rd_*``) and compaction reads (``smp_cmp_*``) are always
-  accepted and return two cycles later. The label scan port of the LABELING
-  half behaves the same way.
+  accepted and return two cycles later. The refine scan port of the REFINING
+  half (``ref_scan_valid``, ``ref_scan_row``, answered on ``sto_rscan_valid``
+  and ``sto_rscan_data``) and the label scan port of the LABELING half behave
+  the same way.
 * ``hyp_fit_start`` pulses with ``hyp_fit_sensor``, ``hyp_fit_accepted`` and
   ``hyp_fit_3d``, which stay stable until ``hyp_fit_stop``. The sampler reseeds
   and starts, and the solver sends the prior hypothesis first.
@@ -3134,10 +3203,11 @@ Labeler and writes
 
 * ``hyp_res_valid`` pulses once per sensor, in sensor order, no later than the
   sensor's ``hyp_lab_start``. It does not pulse for a relabel pass.
-* After the last configured sensor's ``hyp_lab_start`` and after
+* After the last configured sensor's ``hyp_fit_release`` and after
   ``fus_vote_valid``, the hypothesis controller takes the half of each relabel
-  pass with ``hyp_fit_take`` when ``sto_fit_ready`` is high, and after
-  ``fus_relabel_valid`` pulses ``hyp_lab_start`` for it with
+  pass with ``hyp_fit_take`` when ``sto_fit_ready`` is high, releases it with
+  ``hyp_fit_release``, and after ``fus_relabel_valid`` and the previous
+  sensor's ``hyp_lab_start`` pulses ``hyp_lab_start`` for it with
   ``hyp_lab_relabel`` set, the sensor of the half, the count and label
   address of its metadata, ``hyp_lab_vel_valid`` set, ``hyp_lab_vel`` the
   sensor's ``fus_relabel_vel``, ``hyp_lab_3d`` the effective mode of the
@@ -3168,21 +3238,27 @@ Labeler and writes
 Refiner
 ~~~~~~~
 
-* After the fit decision the hypothesis controller pulses ``hyp_ref_start``
-  (only while ``ref_ready`` is high) with ``hyp_ref_sensor``, ``hyp_ref_run``
+* After ``hyp_fit_release`` of a sensor's half the hypothesis controller
+  pulses ``hyp_ref_start`` (only while ``ref_ready`` is high) with
+  ``hyp_ref_sensor``, ``hyp_ref_run``
   (the sensor is refined), ``hyp_ref_3d`` (effective mode), ``hyp_ref_count``
   (``COUNT`` of the list), ``hyp_ref_vel`` (the winner),
   ``hyp_ref_fallback`` (vp when ``PRIOR_VALID`` is set, else zero, vz zero)
   ``hyp_ref_prior_rej`` (the sensor's ``PRIOR_REJECTED``) and
-  ``hyp_ref_prior_conf`` (the sensor confirms the prior).
-  These stay stable until ``ref_done``. It pulses ``hyp_ref_start`` for every
+  ``hyp_ref_prior_conf`` (the sensor confirms the prior),
+  ``hyp_ref_best_valid`` (the fit scored at least one hypothesis) and
+  ``hyp_ref_best_vel`` (the overall best hypothesis, zero when there is none).
+  These stay stable until ``ref_done``. The fit of the next sensor may run
+  from ``hyp_fit_release`` on, so the fit side keeps its own copy of
+  everything it needs. It pulses ``hyp_ref_start`` for every
   configured sensor in order, with ``hyp_ref_run`` low for a sensor that is not
   refined.
-* From ``hyp_ref_start`` to ``ref_done`` the refiner owns the fit scan port
-  (``ref_scan_valid``, ``ref_scan_row``) and the scorer drives none. The top
-  level ORs the two valids and selects the row with ``ref_scan_valid``. It
-  passes ``sto_fscan_valid`` to the scorer only while ``ref_ready`` is high, so
-  the scorer never sees a row that the refiner asked for.
+* The refiner reads the REFINING half through the refine scan port
+  (``ref_scan_valid``, ``ref_scan_row``). The top level connects its scan
+  inputs to ``sto_rscan_valid`` and ``sto_rscan_data`` and its ready input
+  high, so the refiner's ports are those of a unit on the fit scan port. The
+  scorer alone drives the fit scan port, and it receives every
+  ``sto_fscan_valid``.
 * ``ref_done`` pulses once per ``hyp_ref_start``, at least one cycle after it.
   With it are valid, until the next ``hyp_ref_start``: ``ref_sensor``,
   ``ref_refined``, ``ref_usable``, ``ref_flags`` (``DEGENERATE`` and
@@ -3204,17 +3280,17 @@ Fusion
 
 * Fusion takes every ``ref_done`` of the frame with ``ref_sensor``,
   ``ref_usable``, ``ref_vel``, ``ref_info`` and ``ref_infovec``, and the
-  sensor's ``hyp_ref_prior_rej`` and ``hyp_ref_prior_conf``, which are stable
-  from ``hyp_ref_start`` to ``ref_done``. After the one
+  sensor's ``hyp_ref_prior_rej``, ``hyp_ref_prior_conf``,
+  ``hyp_ref_best_valid`` and ``hyp_ref_best_vel``, which are stable from
+  ``hyp_ref_start`` to ``ref_done``. After the one
   of sensor ``SENSOR_COUNT`` - 1 it solves and runs the monitor, then pulses
   ``fus_done`` once per frame.
-* ``fus_vote_valid`` pulses once per frame, after fusion has taken the
-  ``ref_done`` of sensor ``SENSOR_COUNT`` - 1 and before its twist solve.
-  With it and until the next ``frm_commit``, ``fus_vote_out`` holds O (bit s
-  for sensor s). ``fus_relabel_valid`` pulses once per frame, after the twist
-  solve and before ``fus_done``. With it and until the next ``frm_commit``,
-  ``fus_relabel_vel`` holds the relabel velocity of sensor s in bits
-  60 s + 59 to 60 s (zero for a sensor outside O). Both read as zero after
+* ``fus_vote_valid`` and ``fus_relabel_valid`` pulse once per frame, in the
+  same cycle, after the twist solve and the relabel set and before
+  ``fus_done``. With them and until the next ``frm_commit``,
+  ``fus_vote_out`` holds the relabel set S (bit s for sensor s) and
+  ``fus_relabel_vel`` the relabel velocity of sensor s in bits 60 s + 59 to
+  60 s (zero for a sensor outside S). Both read as zero after
   reset and from ``frm_commit`` until they are written.
 * With ``fus_done`` and until the next ``frm_commit``: ``fus_twist`` (five
   32-bit words in ego-record order, vx in bits 31:0), ``fus_cov`` (fifteen
@@ -3235,7 +3311,7 @@ Fusion
   the dependence test (C). The fallback states of ``TWIST_STATUS`` are F and
   C, joined by H0 in 3-D mode.
 * Fusion reads ``FIT3D``, ``SENSOR_COUNT``, ``PRIOR_VALID``, ``PRIOR_SPEED``,
-  ``PRIOR_YAW``, the mount positions and yaws, ``ALPHA_SHIFT``, ``MIN_SPEED``
+  ``PRIOR_YAW``, ``INLIER_THR``, the mount positions and yaws, ``ALPHA_SHIFT``, ``MIN_SPEED``
   and ``MONITOR_THR`` from the active copies. In the cycle after ``frm_commit``
   it compares each active ``MOUNT_YAW`` with the value it kept from the last
   START.
@@ -3488,7 +3564,7 @@ Ground plane
   ``hyp_lab_start`` and its fields to the labeler as ``gnd_lab_*`` and
   ``lab_ready`` back as ``gnd_ready``, unregistered, so the labeler sees
   ``hyp_lab_start`` in its own cycle, and drives ``gnd_lab_ground_valid`` low.
-  ``gnd_lab_start`` is then ``hyp_lab_start`` and makes the store's FITTING
+  ``gnd_lab_start`` is then ``hyp_lab_start`` and makes the store's REFINING
   half LABELING.
 
 * In a ground frame ``gnd_ready`` is high while the unit holds no sensor, and
@@ -3496,12 +3572,12 @@ Ground plane
   with ``hyp_lab_skip``, ``hyp_lab_vel_valid``, ``hyp_lab_vel``,
   ``hyp_lab_count`` and ``hyp_lab_3d`` (the effective mode). For a sensor
   with a ground fit, ``gnd_half_take`` pulses in the next cycle and the store
-  moves the FITTING half to GROUND. After the pass-2 job, or after pass 1's
+  moves the REFINING half to GROUND. After the pass-2 job, or after pass 1's
   job when pass 2 is not scanned, or at once for a sensor without a ground
   fit, ``hem_ground`` pulses ``gnd_lab_start`` while ``lab_ready`` is high,
   with the sensor's fields and the final plane (``gnd_lab_plane``, hq in bits
   17:0, aq in 35:18, bq in 53:36, and ``gnd_lab_ground_valid``).
-  ``gnd_lab_start`` moves the FITTING or GROUND half to LABELING. The plane,
+  ``gnd_lab_start`` moves the GROUND half, else the REFINING half, to LABELING. The plane,
   the band and the window are stable until the labeler's ``lab_done``.
 
 * The ground scan port of the GROUND half (``gnd_scan_valid``,
@@ -3637,7 +3713,7 @@ Ground plane
      * - ``gnd_half_take``
        - out
        - 1
-       - To the store, FITTING to GROUND, the cycle after ``hyp_lab_start``.
+       - To the store, REFINING to GROUND, the cycle after ``hyp_lab_start``.
      * - ``gnd_scan_valid``, ``gnd_scan_row``
        - out
        - 1, 8
@@ -3730,11 +3806,11 @@ Ground plane
      * - ``gnd_half_take``
        - in
        - 1
-       - FITTING half to GROUND.
+       - REFINING half to GROUND.
      * - ``gnd_lab_start``
        - in
        - 1
-       - Replaces ``hyp_lab_start``: FITTING or GROUND half to LABELING.
+       - Replaces ``hyp_lab_start``: GROUND half, else REFINING half, to LABELING.
      * - ``gnd_scan_valid``, ``gnd_scan_row``
        - in
        - 1, 8
@@ -4085,10 +4161,20 @@ Differences from the architecture plan
        twice
      - A truck that fills more than 7/8 of one radar's view rejects a correct
        prior on that radar, and its fit would otherwise enter the twist.
-   * - The sensors left out by the vote are read and labeled a second time
-       after the twist solve, against the velocity that the twist predicts
+   * - The sensors left out by the vote, and the low-consensus sensors labeled
+       against the prior, are read and labeled a second time after the twist
+       solve, against the velocity that the twist predicts, or against their
+       own velocity when their view is only turned
      - A sensor is labeled before fusion has seen the later sensors, so the
-       labels of a radar that a truck fills would otherwise follow the truck.
+       labels of a radar that a truck fills would otherwise follow the truck,
+       and those of a low-consensus radar the odometry's error. A radar whose
+       mount yaw is a few degrees off judges its own returns correctly, while
+       the prediction for its configured mount does not.
+   * - Store state REFINING between FITTING and GROUND or LABELING, with a
+       refine scan port of its own
+     - The fit of the next sensor runs beside the refinement, which takes
+       about 2,160 cycles per sensor off the frame, so that five relabel
+       passes fit within the latency target.
    * - Without a prior, a failed yaw-rate pivot also holds the twist states
        that take a share of its information
      - A state measured only together with the yaw rate would otherwise carry

@@ -304,6 +304,8 @@ module hem_top (
     wire                                    sto_fscan_ready;
     wire                                    sto_fscan_valid;
     wire [                     ENT16_W-1:0] sto_fscan_data;
+    wire                                    sto_rscan_valid;
+    wire [                     ENT16_W-1:0] sto_rscan_data;
     wire                                    sto_rd_valid;
     wire [                 HEM_ENTRY_W-1:0] sto_rd_data;
     wire                                    sto_cmp_valid;
@@ -320,9 +322,6 @@ module hem_top (
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Fit scan port, shared by the scorer and the refiner
-    wire                                    fit_scan_valid;
-    wire [                   HEM_ROW_W-1:0] fit_scan_row;
-    wire                                    scr_fscan_valid;
 
     // Sampler
     wire                                    smp_cmp_valid;
@@ -352,6 +351,7 @@ module hem_top (
 
     // Hypothesis controller
     wire                                    hyp_fit_take;
+    wire                                    hyp_fit_release;
     wire                                    hyp_fit_start;
     wire                                    hyp_fit_stop;
     wire [                HEM_SENSOR_W-1:0] hyp_fit_sensor;
@@ -391,6 +391,8 @@ module hem_top (
     wire [                  HEM_VEL3_W-1:0] hyp_ref_fallback;
     wire                                    hyp_ref_prior_rej;
     wire                                    hyp_ref_prior_conf;
+    wire                                    hyp_ref_best_valid;
+    wire [                  HEM_VEL3_W-1:0] hyp_ref_best_vel;
 
     // Scorer
     wire                                    scr_batch_ready;
@@ -588,13 +590,6 @@ module hem_top (
     wire [                   GND_CNT_W-1:0] gnd_cnt_inc;
     wire [           S*GND_READOUT_W-1:0] gnd_readout;
     wire [              GND_ROAD_OUT_W-1:0] gnd_road;
-
-    // Share the fit scan port, the refiner owns it from its start to its done
-    assign fit_scan_valid  = scr_scan_valid || ref_scan_valid;
-    assign fit_scan_row    = ref_scan_valid ? ref_scan_row : scr_scan_row;
-
-    // Hand the scorer only the rows returned outside a refinement
-    assign scr_fscan_valid = sto_fscan_valid && ref_ready;
 
     // Tell fusion whether the active copy enables calibration
     assign reg_cal_en      = reg_cal_ctrl[CAL_CTRL_EN];
@@ -1016,15 +1011,18 @@ module hem_top (
         .ing_meta_az_span   (ing_meta_az_span),
         .ing_meta_el_span   (ing_meta_el_span),
         .hyp_fit_take       (hyp_fit_take),
+        .hyp_fit_release    (hyp_fit_release),
         .gnd_half_take      (gnd_half_take),
         .gnd_lab_start      (gnd_lab_start),
         .lab_done           (lab_done),
-        .scr_scan_valid     (fit_scan_valid),
-        .scr_scan_row       (fit_scan_row),
+        .scr_scan_valid     (scr_scan_valid),
+        .scr_scan_row       (scr_scan_row),
         .smp_rd_valid       (smp_rd_valid),
         .smp_rd_index       (smp_rd_index),
         .smp_cmp_valid      (smp_cmp_valid),
         .smp_cmp_addr       (smp_cmp_addr),
+        .ref_scan_valid     (ref_scan_valid),
+        .ref_scan_row       (ref_scan_row),
         .lab_scan_valid     (lab_scan_valid),
         .lab_scan_row       (lab_scan_row),
         .gnd_scan_valid     (gnd_scan_valid),
@@ -1045,6 +1043,8 @@ module hem_top (
         .sto_rd_data        (sto_rd_data),
         .sto_cmp_valid      (sto_cmp_valid),
         .sto_cmp_data       (sto_cmp_data),
+        .sto_rscan_valid    (sto_rscan_valid),
+        .sto_rscan_data     (sto_rscan_data),
         .sto_lscan_valid    (sto_lscan_valid),
         .sto_lscan_data     (sto_lscan_data),
         .sto_gscan_valid    (sto_gscan_valid),
@@ -1136,6 +1136,7 @@ module hem_top (
         .sto_fit_az_span   (sto_fit_az_span),
         .sto_fit_el_span   (sto_fit_el_span),
         .hyp_fit_take      (hyp_fit_take),
+        .hyp_fit_release   (hyp_fit_release),
         .hyp_fit_start     (hyp_fit_start),
         .hyp_fit_stop      (hyp_fit_stop),
         .hyp_fit_sensor    (hyp_fit_sensor),
@@ -1191,6 +1192,8 @@ module hem_top (
         .hyp_ref_fallback  (hyp_ref_fallback),
         .hyp_ref_prior_rej (hyp_ref_prior_rej),
         .hyp_ref_prior_conf(hyp_ref_prior_conf),
+        .hyp_ref_best_valid(hyp_ref_best_valid),
+        .hyp_ref_best_vel  (hyp_ref_best_vel),
         .fus_vote_valid    (fus_vote_valid),
         .fus_relabel_valid (fus_relabel_valid),
         .fus_relabel_vel   (fus_relabel_vel)
@@ -1212,7 +1215,7 @@ module hem_top (
         .scr_scan_valid  (scr_scan_valid),
         .scr_scan_row    (scr_scan_row),
         .sto_fscan_ready (sto_fscan_ready),
-        .sto_fscan_valid (scr_fscan_valid),
+        .sto_fscan_valid (sto_fscan_valid),
         .sto_fscan_data  (sto_fscan_data),
         .scr_res_valid   (scr_res_valid),
         .scr_res_cost    (scr_res_cost),
@@ -1252,9 +1255,9 @@ module hem_top (
         .ref_infovec     (ref_infovec),
         .ref_scan_valid  (ref_scan_valid),
         .ref_scan_row    (ref_scan_row),
-        .sto_fscan_ready (sto_fscan_ready),
-        .sto_fscan_valid (sto_fscan_valid),
-        .sto_fscan_data  (sto_fscan_data)
+        .sto_fscan_ready (1'b1),
+        .sto_fscan_valid (sto_rscan_valid),
+        .sto_fscan_data  (sto_rscan_data)
     );
 
     hem_fusion u_fusion (
@@ -1266,6 +1269,7 @@ module hem_top (
         .reg_prior_valid (reg_prior_valid),
         .reg_prior_speed (reg_prior_speed),
         .reg_prior_yaw   (reg_prior_yaw),
+        .reg_inlier_thr  (reg_inlier_thr),
         .reg_mount_x     (reg_mount_x),
         .reg_mount_y     (reg_mount_y),
         .reg_mount_z     (reg_mount_z),
@@ -1283,6 +1287,8 @@ module hem_top (
         .ref_infovec     (ref_infovec),
         .hyp_ref_prior_rej (hyp_ref_prior_rej),
         .hyp_ref_prior_conf(hyp_ref_prior_conf),
+        .hyp_ref_best_valid(hyp_ref_best_valid),
+        .hyp_ref_best_vel(hyp_ref_best_vel),
         .fus_done        (fus_done),
         .fus_twist       (fus_twist),
         .fus_cov         (fus_cov),

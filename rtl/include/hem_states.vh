@@ -7,6 +7,7 @@ localparam [2:0] HALF_READY    = 3'd2;
 localparam [2:0] HALF_FITTING  = 3'd3;
 localparam [2:0] HALF_LABELING = 3'd4;
 localparam [2:0] HALF_GROUND   = 3'd5;
+localparam [2:0] HALF_REFINING = 3'd6;
 
 // AXI response codes
 localparam [1:0] AXI_RESP_OKAY   = 2'b00;
