@@ -1456,3 +1456,91 @@ turn by a radar's own mount-yaw error, so a radar of O that is 2 degrees off
 is judged about 0.7 m/s off at the edge of its view at 20 m/s. A rounding
 that leaves the rate's diagonal at or below zero is guarded by the test's
 first condition.
+
+Review of the refinement beside the next fit and the relabel set
+----------------------------------------------------------------
+
+Three faults were found by running the block at its ports. Five relabel
+passes took the frame past the latency target (151,297 cycles, 155,212 in a
+ground frame). A low-consensus radar whose prior was kept was labeled against
+the prior, which was off by the odometry's error, although the other radars
+gave the twist. A radar whose mount yaw was a few degrees off was left out by
+the vote and labeled again against the prediction for its configured mount,
+which is off by the speed times the yaw error. The specification was changed
+(Detection store, Refiner, Labeling velocity, Fusion with its Relabel set,
+Relabel passes, Ground plane, Unit hand-overs, and the interface's frame
+sequence, labels, ego record and flags), and the change was reviewed before
+its RTL was written, with the requirements and the changed specification
+alone. The table gives the review's findings and the specification's
+answer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 32 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Six radars with a correct prior at 15 m/s. A truck crossing at
+       2.35 m/s, 85.5 degrees left of the heading, fills more than 7/8 of the
+       front-left radar's view. Its fit (14.815, -2.347) m/s is outside the
+       envelope, so the radar is left out, and it is the prediction turned
+       by 9 degrees with the same magnitude, so the turned test keeps the
+       radar's labels against the truck. With the truck at 75 % the radar
+       is low-consensus, its first labels against the prior were right, and
+       it is labeled again against the truck.
+     - serious (wrong labels)
+     - None in the block. A mover that crosses the heading at the speed
+       times the angle gives the velocity of a turned mount, and no rule of
+       one frame tells them apart. The mount-yaw monitor could, but its
+       average takes many frames to form, so a rule on it would mislabel a
+       misaligned radar for those frames after every reset or mount change.
+       The specification states the limit, and the known issues list it.
+     - ``top_relabel_crossing_turned``, a listed known failure.
+   * - Two radars with a correct prior at 20 m/s. Radar 0 is filled by a
+       truck alongside at 8 m/s and rejects the prior, radar 1 is
+       low-consensus with the prior kept. K = 0 and R = 1, so the truck
+       gives the twist, and radar 1 would be labeled again against it.
+     - minor (wrong labels)
+     - L is formed only when the twist comes from the keep group or at
+       least one usable sensor confirms the prior.
+     - The L cases of the fusion model self-test and
+       ``top_relabel_low_unconfirmed``.
+   * - After ``hyp_fit_release`` the store shows the next half's metadata.
+       With the labels held up by write backpressure, the labels of sensor
+       k could start with the count and label address of sensor k + 1.
+     - minor (wrong labels)
+     - The hypothesis controller keeps each half's metadata from its
+       ``hyp_fit_take``. ``sto_fit_*`` is not defined after the release.
+     - The hypothesis controller's checker in every top-level test, and the
+       top-level tests with write stalls.
+   * - The latency margin rests on one measured scene. Every random read
+       stalls one scan cycle, so a scene whose minimal sets fail the spread
+       check often has longer fits.
+     - minor (latency)
+     - Measured on a scene with many spread-check rejections and five
+       relabel passes.
+     - ``top_relabel_latency_draws``.
+   * - With bits 29:24 holding S, a left-out radar whose view is turned shows
+       in no field of the ego record.
+     - minor (missing read-out)
+     - ``TWIST_STATUS`` bits 7:2 hold O.
+     - The vote cases of the fusion model self-test and the ``vote``
+       expectations of the relabel tests.
+   * - The verification plan still gave five half states, a cover point
+       between ``fus_vote_valid`` and ``fus_relabel_valid``, which now pulse
+       together, and a store rule that a GROUND half comes only from
+       FITTING.
+     - minor (plan)
+     - The plan was changed with the store and the hypothesis controller.
+     - The store checker and the coverage run.
+   * - The text gave the vote pulse "a little over 1,000 cycles" after the
+       last refinement, said 2,160 cycles per sensor where five of six
+       refinements overlap, gave no latency figure for the relabel passes,
+       kept "a sensor left out is labeled again" in the flags, and did not
+       say what the refine scan port does without a REFINING half.
+     - text
+     - Corrected. The refiner requests rows only while its half is
+       REFINING, and the store asserts it.
+     - The store checker.

@@ -1067,10 +1067,14 @@ specification, Fusion, Relabel set, gives the arithmetic). With
   its own refined horizontal velocity is that prediction turned by at most
   about 10 degrees with a magnitude within about ``T`` of it. Such a sensor,
   whose mount yaw is a few degrees off, is not labeled again and keeps the
-  labels of its own fit,
-* when at least one sensor entered the twist, each sensor that is not
-  missing, not usable and does not have ``PRIOR_REJECTED``, whose first
-  labels were therefore judged against the prior. It is labeled again
+  labels of its own fit. A vehicle that fills the view and crosses the
+  heading at about the speed times that angle looks the same and is treated
+  the same way,
+* when at least one sensor entered the twist, and the twist comes from the
+  sensors without ``PRIOR_REJECTED`` or at least one usable sensor confirms
+  the prior, each sensor that is not missing, not usable and does not have
+  ``PRIOR_REJECTED``, whose first labels were therefore judged against the
+  prior. It is labeled again
   against the twist's prediction, or against the overall best hypothesis of
   its own fit when that is the prediction turned in the same way.
 
@@ -1146,7 +1150,9 @@ The ego record is 32 words (128 bytes, 8 beats) at ``EGO_ADDR``. Word w is at
    * - 7
      - ``TWIST_STATUS``
      - Bit 0 ``TWIST_VALID`` (at least one sensor entered the twist solve),
-       bit 1 ``FIT3D`` (the active mode), bits 10:8 ``SENSOR_COUNT``, bits 14:12
+       bit 1 ``FIT3D`` (the active mode), bits 7:2 the usable sensors that the
+       prior vote left out of the twist (bit 2 for sensor 0), bits 10:8
+       ``SENSOR_COUNT``, bits 14:12
        the number of sensors that entered the twist solve, bits 20:16 the twist
        states that hold their fallback because their pivot failed or, in 3-D
        mode, because no sensor in the solve had vertical information, or,
@@ -1210,14 +1216,16 @@ Sensor flags
        sensors with this flag outnumber twice the sensors that confirm the
        prior, in which case every sensor without the flag is left out (see
        the microarchitecture specification, Fusion). A sensor left out is
-       labeled again (see Relabel set).
+       labeled again unless its view is only turned (see Relabel set).
    * - 2
      - ``LOW_CONSENSUS``
      - The fit produced no hypothesis, or the winner has fewer inliers than
        ``MIN_INLIERS`` or an inlier ratio below ``LOW_CONS``, or the last
        refinement pass found fewer than ``MIN_INLIERS`` inliers. Also set for a
-       missing sensor. A low-consensus sensor is left out of the twist, and
-       one labeled against the prior is labeled again (see Relabel set).
+       missing sensor. A low-consensus sensor is left out of the twist. One
+       labeled against the prior is labeled again when the twist has a
+       sensor and does not come from an unconfirmed reject group (see
+       Relabel set).
    * - 3
      - ``SENSOR_MISSING``
      - The descriptor was in error, or a read error hit the descriptor table or

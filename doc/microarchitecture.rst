@@ -349,8 +349,9 @@ holds a loaded half whose sensor the fit side has not yet taken, so that
 ingest can finish a list while the previous sensor is still being fitted.
 REFINING holds a half whose fit has ended, while the refiner reads it, so
 that the fit of the next sensor runs beside the refinement of the one before
-instead of after it. This takes about 2,160 cycles per sensor off the frame at
-4,096 records. The k-th load of a frame (k from 0, the loads of relabel
+instead of after it. At 4,096 records a refinement takes about 2,160
+cycles, and five of the six refinements of a frame now overlap a fit, about
+10,800 cycles a frame. The k-th load of a frame (k from 0, the loads of relabel
 passes included) uses half k mod 2, and the fit side takes the halves in load
 order, so sensor s of the first pass uses half s mod 2. Every half that the
 fit side takes passes through REFINING, the halves of missing sensors and of
@@ -1551,11 +1552,14 @@ are labeled a second time (see Relabel passes) and against which velocity.
 Two kinds of sensor are candidates:
 
 * every sensor of O,
-* when at least one sensor entered the twist, every sensor below
-  ``SENSOR_COUNT`` that is not usable and whose fit scored at least one
-  hypothesis, with ``PRIOR_VALID`` set and its ``PRIOR_REJECTED`` clear. Such
-  a sensor was labeled against vp in its first pass (see Labeling velocity).
-  These sensors form the set L.
+* when at least one sensor entered the twist, and the twist comes from the
+  keep group or at least one usable sensor confirms the prior (K > 0), every
+  sensor below ``SENSOR_COUNT`` that is not usable and whose fit scored at
+  least one hypothesis, with ``PRIOR_VALID`` set and its ``PRIOR_REJECTED``
+  clear. Such a sensor was labeled against vp in its first pass (see Labeling
+  velocity). These sensors form the set L. A twist from the reject group that
+  no sensor confirms may be a mover's, so L is then empty and these sensors
+  keep their first labels.
 
 A low-consensus radar, such as one that a truck fills while the prior is a
 little off, is then judged against the twist that the other radars give
@@ -1586,8 +1590,13 @@ turned by at most about 10 degrees (the squared sine of the angle at most
 yaw is a few degrees off turns the sensor's whole view and its own fit with
 it, so its own velocity judges its returns correctly, while the prediction for
 the configured mount is off by about the speed times the yaw error. A vehicle
-that fills the view gives a velocity whose magnitude differs from the
-prediction by about the vehicle's speed, so it is not taken for a turn.
+alongside, or one at the car's own speed, gives a velocity whose magnitude
+differs from the prediction by about the vehicle's speed, so it is not taken
+for a turn. A mover that crosses the heading at about the speed times the
+angle, and fills the view, gives the same velocity as a turned mount and is
+taken for one: no rule of a single frame tells the two apart, and the
+monitor's average, which could, takes many frames to form after a reset or
+a mount change.
 
 * A sensor of O whose view is turned is not labeled again. Its labels and
   ground results stay those of its first pass, against its refined velocity.
@@ -1601,7 +1610,8 @@ of ``tofix(v_r, -11, 20)`` for r = 0 to 2 of the velocity v it is labeled
 against, with vz = 0 in 2-D mode. When v is w, the bundle is the one fusion
 received. Fusion pulses ``fus_vote_valid`` with S and ``fus_relabel_valid``
 with the relabel velocities in the same cycle, before the monitor starts, in
-every frame.
+every frame. O keeps its own field in ``TWIST_STATUS``, because a sensor of O
+whose view is turned is in no other field.
 
 The ego record takes ``VX`` = ``tofix(x_0, -10, 32)``, ``VY``, ``VZ``,
 ``YAW_RATE`` and ``PITCH_RATE`` the same way, and the covariance word of (i, j)
@@ -1610,7 +1620,8 @@ the twist, and ``TWIST_STATUS`` bits 14:12 count the sensors of the twist. The
 states whose pivot failed, the states of C, and in 3-D mode vz and pitch rate
 when they were held for lack of vertical information, show in
 ``TWIST_STATUS`` bits 20:16 and set the frame's ``DEGENERATE`` flag.
-``TWIST_STATUS`` bit 21 is set when E is not empty, and bits 29:24 hold S.
+``TWIST_STATUS`` bit 21 is set when E is not empty, bits 7:2 hold O and bits
+29:24 hold S.
 
 Mount-yaw monitor
 ~~~~~~~~~~~~~~~~~
@@ -1731,7 +1742,7 @@ With six usable sensors in 3-D, fusion ends at most 13,672 cycles after the
 last refiner result (``make test``, ``fusion_seed1`` and ``fusion_seed2``,
 with five sensors left out by the vote). The dependence test takes 76 cycles
 per failed rate, and the relabel set and its velocities follow it, so that
-``fus_vote_valid`` and ``fus_relabel_valid`` come a little over 1,000 cycles
+``fus_vote_valid`` and ``fus_relabel_valid`` come about 1,500 to 2,000 cycles
 after the last refiner result of a six-sensor frame.
 
 Ground plane
@@ -3163,7 +3174,13 @@ Fit side
   controller pulses it once for every half it has taken, only while no half
   is REFINING: after ``hyp_fit_stop`` for a fitted sensor, and without a fit
   for a missing sensor or a relabel pass. ``gnd_half_take`` makes the
-  REFINING half GROUND. ``gnd_lab_start`` (``hyp_lab_start`` passed on by
+  REFINING half GROUND. ``sto_fit_*`` is not defined once the half has been
+  released, so the hypothesis controller keeps the sensor, count, accepted
+  count, failure code, label address and spans of each half from its
+  ``hyp_fit_take`` for that half's refinement, results and labels. The
+  refiner requests rows only between ``hyp_ref_start`` and ``ref_done`` of a
+  refined sensor, while its half is REFINING, and the store asserts it.
+  ``gnd_lab_start`` (``hyp_lab_start`` passed on by
   ``hem_ground``, see Ground plane) makes the GROUND half LABELING when there
   is one, else the REFINING half, and ``lab_done`` makes the LABELING half
   EMPTY. The store asserts that no transition is asked of a half in another

@@ -599,6 +599,12 @@
 #define HEM_EGO_FUSED_COUNT_MASK         0x00007000u
 #define HEM_EGO_FIXED_STATES_SHIFT       16u
 #define HEM_EGO_FIXED_STATES_MASK        0x001F0000u
+#define HEM_EGO_VOTE_OUT_SHIFT           2u
+#define HEM_EGO_VOTE_OUT_MASK            0x000000FCu
+#define HEM_EGO_DEPEND_KEPT_SHIFT        21u
+#define HEM_EGO_DEPEND_KEPT_MASK         0x00200000u
+#define HEM_EGO_RELABEL_SHIFT            24u
+#define HEM_EGO_RELABEL_MASK             0x3F000000u
 #define HEM_EGO_INLIERS_MASK             0x1FFFu
 #define HEM_EGO_HYPOTHESES_MASK          0x01FFu
 /* Sensor s: inliers in word 23 + s / 2, hypotheses in word 28 + s / 2, both at bit 16 (s % 2) */

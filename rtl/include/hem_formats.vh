@@ -89,6 +89,8 @@ localparam integer EGO_W_HYPOTHESES    = 28;
 // TWIST_STATUS word
 localparam integer TWS_VALID_BIT       = 0;
 localparam integer TWS_FIT3D_BIT       = 1;
+localparam integer TWS_VOTE_LSB        = 2;
+localparam integer TWS_VOTE_MSB        = 7;
 localparam integer TWS_COUNT_LSB       = 8;
 localparam integer TWS_COUNT_MSB       = 10;
 localparam integer TWS_FUSED_LSB       = 12;
@@ -96,8 +98,8 @@ localparam integer TWS_FUSED_MSB       = 14;
 localparam integer TWS_FIXED_LSB       = 16;
 localparam integer TWS_FIXED_MSB       = 20;
 localparam integer TWS_DEPEND_BIT      = 21;
-localparam integer TWS_LEFT_LSB        = 24;
-localparam integer TWS_LEFT_MSB        = 29;
+localparam integer TWS_RELABEL_LSB     = 24;
+localparam integer TWS_RELABEL_MSB     = 29;
 
 // RF_STAT word
 localparam integer RFS_INLIERS_LSB     = 0;
