@@ -10,6 +10,7 @@ module hem_store_half (
     cmp_wr_addr,
     cmp_wr_data,
     scan_valid,
+    scan_refine,
     scan_label,
     scan_ground,
     scan_row,
@@ -18,10 +19,12 @@ module hem_store_half (
     cmp_rd_valid,
     cmp_rd_addr,
     fit_load,
+    ref_load,
     lab_load,
     gnd_load,
     bank_data,
     fscan_valid,
+    rscan_valid,
     lscan_valid,
     gscan_valid,
     rd_out_valid,
@@ -50,6 +53,7 @@ module hem_store_half (
 
     // Reads
     input wire scan_valid;
+    input wire scan_refine;
     input wire scan_label;
     input wire scan_ground;
     input wire [HEM_ROW_W-1:0] scan_row;
@@ -60,10 +64,12 @@ module hem_store_half (
 
     // Read data
     output wire fit_load;
+    output wire ref_load;
     output wire lab_load;
     output wire gnd_load;
     output wire [SCAN_W-1:0] bank_data;
     output wire fscan_valid;
+    output wire rscan_valid;
     output wire lscan_valid;
     output wire gscan_valid;
     output wire rd_out_valid;
@@ -81,11 +87,13 @@ module hem_store_half (
     wire [     HEM_CMP_W-1:0] sto_cmp_rdata;
 
     reg                       sto_fscan_s1;
+    reg                       sto_rscan_s1;
     reg                       sto_lscan_s1;
     reg                       sto_gscan_s1;
     reg                       sto_rd_s1;
     reg                       sto_cmp_s1;
     reg                       sto_fscan_s2;
+    reg                       sto_rscan_s2;
     reg                       sto_lscan_s2;
     reg                       sto_gscan_s2;
     reg                       sto_rd_s2;
@@ -137,22 +145,26 @@ module hem_store_half (
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             sto_fscan_s1 <= 1'b0;
+            sto_rscan_s1 <= 1'b0;
             sto_lscan_s1 <= 1'b0;
             sto_gscan_s1 <= 1'b0;
             sto_rd_s1    <= 1'b0;
             sto_cmp_s1   <= 1'b0;
             sto_fscan_s2 <= 1'b0;
+            sto_rscan_s2 <= 1'b0;
             sto_lscan_s2 <= 1'b0;
             sto_gscan_s2 <= 1'b0;
             sto_rd_s2    <= 1'b0;
             sto_cmp_s2   <= 1'b0;
         end else begin
-            sto_fscan_s1 <= scan_valid && !rd_valid && !scan_label && !scan_ground;
+            sto_fscan_s1 <= scan_valid && !rd_valid && !scan_refine && !scan_label && !scan_ground;
+            sto_rscan_s1 <= scan_valid && !rd_valid && scan_refine;
             sto_lscan_s1 <= scan_valid && !rd_valid && scan_label;
             sto_gscan_s1 <= scan_valid && !rd_valid && scan_ground;
             sto_rd_s1    <= rd_valid;
             sto_cmp_s1   <= cmp_rd_valid && !cmp_wr_valid;
             sto_fscan_s2 <= sto_fscan_s1;
+            sto_rscan_s2 <= sto_rscan_s1;
             sto_lscan_s2 <= sto_lscan_s1;
             sto_gscan_s2 <= sto_gscan_s1;
             sto_rd_s2    <= sto_rd_s1;
@@ -178,9 +190,11 @@ module hem_store_half (
     endgenerate
 
     assign fit_load      = sto_fscan_s1 || sto_rd_s1;
+    assign ref_load      = sto_rscan_s1;
     assign lab_load      = sto_lscan_s1;
     assign gnd_load      = sto_gscan_s1;
     assign fscan_valid   = sto_fscan_s2;
+    assign rscan_valid   = sto_rscan_s2;
     assign lscan_valid   = sto_lscan_s2;
     assign gscan_valid   = sto_gscan_s2;
     assign rd_out_valid  = sto_rd_s2;

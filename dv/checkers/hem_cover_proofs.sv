@@ -185,11 +185,11 @@ module hem_proof_store_chk (
     input logic [5:0] sto_half_state
 );
 
-  localparam logic [2:0] GROUND = 3'd5;
+  localparam logic [2:0] REFINING = 3'd6;
 
   a_state_code :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sto_half_state[2:0] <= GROUND && sto_half_state[5:3] <= GROUND)
+      sto_half_state[2:0] <= REFINING && sto_half_state[5:3] <= REFINING)
   else $error("hem_proof_store_chk: half state code %b in %m", sto_half_state);
 
 endmodule

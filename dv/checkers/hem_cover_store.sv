@@ -7,6 +7,7 @@ module hem_cover_store (
     input logic [1:0] ing_meta_fail,
     input logic       scr_scan_valid,
     input logic       smp_rd_valid,
+    input logic       ref_scan_valid,
     input logic       gnd_scan_valid,
     input logic [5:0] sto_half_state
 );
@@ -17,6 +18,7 @@ module hem_cover_store (
   localparam logic [2:0] FITTING = 3'd3;
   localparam logic [2:0] LABELING = 3'd4;
   localparam logic [2:0] GROUND = 3'd5;
+  localparam logic [2:0] REFINING = 3'd6;
   localparam logic [1:0] FAIL_NONE = 2'd0;
   localparam logic [1:0] FAIL_DESCRIPTOR = 2'd1;
   localparam logic [1:0] FAIL_READ = 2'd2;
@@ -32,18 +34,28 @@ module hem_cover_store (
   c_half0_loading : cover property (@(posedge clk) disable iff (!rst_n) state0 == LOADING);
   c_half0_ready : cover property (@(posedge clk) disable iff (!rst_n) state0 == READY);
   c_half0_fitting : cover property (@(posedge clk) disable iff (!rst_n) state0 == FITTING);
+  c_half0_refining : cover property (@(posedge clk) disable iff (!rst_n) state0 == REFINING);
   c_half0_labeling : cover property (@(posedge clk) disable iff (!rst_n) state0 == LABELING);
   c_half1_empty : cover property (@(posedge clk) disable iff (!rst_n) state1 == EMPTY);
   c_half1_loading : cover property (@(posedge clk) disable iff (!rst_n) state1 == LOADING);
   c_half1_ready : cover property (@(posedge clk) disable iff (!rst_n) state1 == READY);
   c_half1_fitting : cover property (@(posedge clk) disable iff (!rst_n) state1 == FITTING);
+  c_half1_refining : cover property (@(posedge clk) disable iff (!rst_n) state1 == REFINING);
   c_half1_labeling : cover property (@(posedge clk) disable iff (!rst_n) state1 == LABELING);
 
-  // Ground scans overlap the next fit and the last labeling
+  // The refinement overlaps the next fit, and a refine scan meets a fit scan and a random read
+  c_refine_during_fit : cover property (@(posedge clk) disable iff (!rst_n)
+      (state0 == REFINING && state1 == FITTING) || (state1 == REFINING && state0 == FITTING));
+  c_refine_scan_during_read : cover property (@(posedge clk) disable iff (!rst_n)
+      ref_scan_valid && scr_scan_valid && smp_rd_valid);
+
+  // Ground scans overlap the next fit, the next refinement and the last labeling
   c_half0_ground : cover property (@(posedge clk) disable iff (!rst_n) state0 == GROUND);
   c_half1_ground : cover property (@(posedge clk) disable iff (!rst_n) state1 == GROUND);
   c_ground_during_fit : cover property (@(posedge clk) disable iff (!rst_n)
       (state0 == GROUND && state1 == FITTING) || (state1 == GROUND && state0 == FITTING));
+  c_ground_during_refine : cover property (@(posedge clk) disable iff (!rst_n)
+      (state0 == GROUND && state1 == REFINING) || (state1 == GROUND && state0 == REFINING));
   c_ground_during_label : cover property (@(posedge clk) disable iff (!rst_n)
       (state0 == GROUND && state1 == LABELING) || (state1 == GROUND && state0 == LABELING));
   c_ground_scan : cover property (@(posedge clk) disable iff (!rst_n)
@@ -75,6 +87,7 @@ bind hem_store hem_cover_store u_hem_cover_store (
     .ing_meta_fail (ing_meta_fail),
     .scr_scan_valid(scr_scan_valid),
     .smp_rd_valid  (smp_rd_valid),
+    .ref_scan_valid(ref_scan_valid),
     .gnd_scan_valid(gnd_scan_valid),
     .sto_half_state(sto_half_state)
 );

@@ -10,6 +10,7 @@ module hem_store_chk (
     input logic       ing_cmp_valid,
     input logic [2:0] ing_meta_sensor,
     input logic       hyp_fit_take,
+    input logic       hyp_fit_release,
     input logic       sto_fit_ready,
     input logic [2:0] sto_fit_sensor,
     input logic       gnd_half_take,
@@ -20,9 +21,11 @@ module hem_store_chk (
     input logic       sto_fscan_ready,
     input logic       smp_rd_valid,
     input logic       smp_cmp_valid,
+    input logic       ref_scan_valid,
     input logic       lab_scan_valid,
     input logic [5:0] sto_half_state,
     input logic       fit_half,
+    input logic       ref_half,
     input logic       lab_half,
     input logic       gnd_half,
     input logic       fill_half,
@@ -31,11 +34,13 @@ module hem_store_chk (
     input logic [1:0] half_wr,
     input logic [1:0] half_cmp_wr,
     input logic [1:0] half_scan,
+    input logic [1:0] half_scan_refine,
     input logic [1:0] half_scan_label,
     input logic [1:0] half_scan_ground,
     input logic [1:0] half_rd,
     input logic [1:0] half_cmp_rd,
     input logic [1:0] half_fit_load,
+    input logic [1:0] half_ref_load,
     input logic [1:0] half_lab_load,
     input logic [1:0] half_gnd_load
 );
@@ -46,9 +51,14 @@ module hem_store_chk (
     localparam logic [2:0] FITTING = 3'd3;
     localparam logic [2:0] LABELING = 3'd4;
     localparam logic [2:0] GROUND = 3'd5;
+    localparam logic [2:0] REFINING = 3'd6;
 
     logic [1:0][2:0] chk_state;
     logic [3:0] chk_next_fit;
+    logic [3:0] chk_next_label;
+    logic       chk_refining;
+    logic       chk_label;
+    logic       chk_label_half;
     logic       chk_next_load;
     logic       chk_relabel_any;
     logic [2:0] chk_relabel_last;
@@ -63,7 +73,8 @@ module hem_store_chk (
             EMPTY:    return later == EMPTY || later == LOADING;
             LOADING:  return later == LOADING || later == READY;
             READY:    return later == READY || later == FITTING;
-            FITTING:  return later == FITTING || later == GROUND || later == LABELING;
+            FITTING:  return later == FITTING || later == REFINING;
+            REFINING: return later == REFINING || later == GROUND || later == LABELING;
             GROUND:   return later == GROUND || later == LABELING;
             LABELING: return later == LABELING || later == EMPTY;
             default:  return 1'b0;
@@ -90,6 +101,21 @@ module hem_store_chk (
                 chk_relabel_any <= 1'b1;
                 chk_relabel_last <= sto_fit_sensor;
             end
+        end
+    end
+
+    // Count the label starts of the frame. The GROUND half goes first, else the REFINING half.
+    assign chk_refining = chk_state[0] == REFINING || chk_state[1] == REFINING;
+    assign chk_label = gnd_lab_start && (chk_state[gnd_half] == GROUND || chk_state[ref_half] == REFINING);
+    assign chk_label_half = chk_state[gnd_half] == GROUND ? gnd_half : ref_half;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            chk_next_label <= '0;
+        end else if (frm_commit) begin
+            chk_next_label <= '0;
+        end else if (chk_label) begin
+            chk_next_label <= chk_next_label + 4'd1;
         end
     end
 
@@ -149,6 +175,15 @@ module hem_store_chk (
         ((scr_scan_valid && sto_fscan_ready) || smp_rd_valid || smp_cmp_valid) |-> chk_state[fit_half] == FITTING)
     else $error("hem_store_chk: fit-side request while no half is FITTING in %m");
 
+    a_ref_requests_owned :
+    assert property (@(posedge clk) disable iff (!rst_n) ref_scan_valid |-> chk_refining)
+    else $error("hem_store_chk: refine scan while no half is REFINING in %m");
+
+    a_ref_scan_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (ref_scan_valid && chk_refining) |-> half_scan[ref_half] && half_scan_refine[ref_half])
+    else $error("hem_store_chk: refine scan dropped in %m");
+
     a_lab_requests_owned :
     assert property (@(posedge clk) disable iff (!rst_n)
         lab_scan_valid |-> chk_state[lab_half] == LABELING)
@@ -185,15 +220,28 @@ module hem_store_chk (
             sto_fit_sensor, chk_next_fit, chk_relabel_any, chk_relabel_last
         );
 
+    a_release_fitting :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        hyp_fit_release |-> chk_state[fit_half] == FITTING && !chk_refining)
+    else $error("hem_store_chk: fit release while no half is FITTING or one is REFINING in %m");
+
+    a_release_half_order :
+    assert property (@(posedge clk) disable iff (!rst_n) hyp_fit_release |-> fit_half != chk_next_fit[0])
+    else $error("hem_store_chk: release of half %0d after take %0d of the frame in %m", fit_half, chk_next_fit);
+
     a_lab_start_owned :
     assert property (@(posedge clk) disable iff (!rst_n)
-        gnd_lab_start |-> (chk_state[fit_half] == FITTING || chk_state[gnd_half] == GROUND))
-    else $error("hem_store_chk: label start while no half is FITTING or GROUND in %m");
+        gnd_lab_start |-> (chk_state[ref_half] == REFINING || chk_state[gnd_half] == GROUND))
+    else $error("hem_store_chk: label start while no half is REFINING or GROUND in %m");
 
-    a_ground_take_fitting :
+    a_lab_half_order :
+    assert property (@(posedge clk) disable iff (!rst_n) chk_label |-> chk_label_half == chk_next_label[0])
+    else $error("hem_store_chk: label start %0d of the frame for half %0d in %m", chk_next_label, chk_label_half);
+
+    a_ground_take_refining :
     assert property (@(posedge clk) disable iff (!rst_n)
-        gnd_half_take |-> (chk_state[fit_half] == FITTING && chk_state[!fit_half] != GROUND))
-    else $error("hem_store_chk: ground take while no half is FITTING or one is GROUND in %m");
+        gnd_half_take |-> (chk_state[ref_half] == REFINING && chk_state[!ref_half] != GROUND))
+    else $error("hem_store_chk: ground take while no half is REFINING or one is GROUND in %m");
 
     a_ground_scan_kept :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -213,6 +261,11 @@ module hem_store_chk (
     assert property (@(posedge clk) disable iff (!rst_n)
         !(chk_state[0] == FITTING && chk_state[1] == FITTING))
     else $error("hem_store_chk: both halves FITTING in %m");
+
+    a_one_refining :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(chk_state[0] == REFINING && chk_state[1] == REFINING))
+    else $error("hem_store_chk: both halves REFINING in %m");
 
     a_one_labeling :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -234,6 +287,10 @@ module hem_store_chk (
     assert property (@(posedge clk) disable iff (!rst_n) half_fit_load != 2'b11)
     else $error("hem_store_chk: both halves answer a fit-side read in %m");
 
+    a_ref_load_one :
+    assert property (@(posedge clk) disable iff (!rst_n) half_ref_load != 2'b11)
+    else $error("hem_store_chk: both halves answer a refine scan in %m");
+
     a_lab_load_one :
     assert property (@(posedge clk) disable iff (!rst_n) half_lab_load != 2'b11)
     else $error("hem_store_chk: both halves answer a label scan in %m");
@@ -251,9 +308,14 @@ module hem_store_chk (
 
         a_fit_owner :
         assert property (@(posedge clk) disable iff (!rst_n)
-            ((half_scan[h] && !half_scan_label[h] && !half_scan_ground[h]) || half_rd[h] || half_cmp_rd[h])
-                |-> chk_state[h] == FITTING)
+            ((half_scan[h] && !half_scan_refine[h] && !half_scan_label[h] && !half_scan_ground[h]) || half_rd[h] ||
+             half_cmp_rd[h]) |-> chk_state[h] == FITTING)
         else $error("hem_store_chk: fit read of half %0d in state %0d in %m", h, chk_state[h]);
+
+        a_ref_owner :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            (half_scan[h] && half_scan_refine[h]) |-> chk_state[h] == REFINING)
+        else $error("hem_store_chk: refine read of half %0d in state %0d in %m", h, chk_state[h]);
 
         a_lab_owner :
         assert property (@(posedge clk) disable iff (!rst_n)
@@ -266,8 +328,9 @@ module hem_store_chk (
         else $error("hem_store_chk: ground read of half %0d in state %0d in %m", h, chk_state[h]);
 
         a_one_kind :
-        assert property (@(posedge clk) disable iff (!rst_n) !(half_scan_label[h] && half_scan_ground[h]))
-        else $error("hem_store_chk: half %0d scanned for the labeler and the ground unit in %m", h);
+        assert property (@(posedge clk) disable iff (!rst_n)
+            $countones({half_scan_refine[h], half_scan_label[h], half_scan_ground[h]}) <= 1)
+        else $error("hem_store_chk: half %0d scanned for more than one of the refiner, labeler and ground unit in %m", h);
 
         a_one_port :
         assert property (@(posedge clk) disable iff (!rst_n)
@@ -301,6 +364,7 @@ bind hem_store hem_store_chk u_hem_store_chk (
     .ing_cmp_valid  (ing_cmp_valid),
     .ing_meta_sensor(ing_meta_sensor),
     .hyp_fit_take   (hyp_fit_take),
+    .hyp_fit_release(hyp_fit_release),
     .sto_fit_ready  (sto_fit_ready),
     .sto_fit_sensor (sto_fit_sensor),
     .gnd_half_take  (gnd_half_take),
@@ -311,9 +375,11 @@ bind hem_store hem_store_chk u_hem_store_chk (
     .sto_fscan_ready(sto_fscan_ready),
     .smp_rd_valid   (smp_rd_valid),
     .smp_cmp_valid  (smp_cmp_valid),
+    .ref_scan_valid (ref_scan_valid),
     .lab_scan_valid (lab_scan_valid),
     .sto_half_state (sto_half_state),
     .fit_half       (sto_fit_half),
+    .ref_half       (sto_ref_half),
     .lab_half       (sto_lab_half),
     .gnd_half       (sto_gnd_half),
     .fill_half      (sto_fill_half),
@@ -322,11 +388,13 @@ bind hem_store hem_store_chk u_hem_store_chk (
     .half_wr        (sto_half_wr),
     .half_cmp_wr    (sto_half_cmp_wr),
     .half_scan      (sto_half_scan),
+    .half_scan_refine(sto_half_scan_refine),
     .half_scan_label(sto_half_scan_label),
     .half_scan_ground(sto_half_scan_ground),
     .half_rd        (sto_half_rd),
     .half_cmp_rd    (sto_half_cmp_rd),
     .half_fit_load  (sto_half_fit_load),
+    .half_ref_load  (sto_half_ref_load),
     .half_lab_load  (sto_half_lab_load),
     .half_gnd_load  (sto_half_gnd_load)
 );

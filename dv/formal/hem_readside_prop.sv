@@ -20,6 +20,7 @@ module hem_readside_prop (
     input logic [ 15:0] reg_snr_min,
     input logic [ 15:0] reg_elev_max,
     input logic         hyp_fit_take,
+    input logic         hyp_fit_release,
     input logic         gnd_lab_start,
     input logic         lab_done,
     input logic         fus_vote_valid,
@@ -245,6 +246,7 @@ module hem_readside_prop (
         .ing_meta_az_span   (ing_meta_az_span),
         .ing_meta_el_span   (ing_meta_el_span),
         .hyp_fit_take       (hyp_fit_take),
+        .hyp_fit_release    (hyp_fit_release),
         .gnd_half_take      (1'b0),
         .gnd_lab_start      (gnd_lab_start),
         .lab_done           (lab_done),
@@ -254,6 +256,8 @@ module hem_readside_prop (
         .smp_rd_index       (12'd0),
         .smp_cmp_valid      (1'b0),
         .smp_cmp_addr       (11'd0),
+        .ref_scan_valid     (1'b0),
+        .ref_scan_row       (8'd0),
         .lab_scan_valid     (1'b0),
         .lab_scan_row       (8'd0),
         .gnd_scan_valid     (1'b0),
@@ -274,6 +278,8 @@ module hem_readside_prop (
         .sto_rd_data        (sto_rd_data),
         .sto_cmp_valid      (sto_cmp_valid),
         .sto_cmp_data       (sto_cmp_data),
+        .sto_rscan_valid    (),
+        .sto_rscan_data     (),
         .sto_lscan_valid    (sto_lscan_valid),
         .sto_lscan_data     (sto_lscan_data),
         .sto_gscan_valid    (),
@@ -387,6 +393,15 @@ module hem_readside_prop (
     // start. The hand-overs place it after the last refinement, later than this allows.
     always_comb begin
         if (fus_vote_valid) assume (frame_state == FRAME_RUN && !vote_seen && (fus_vote_out & ~configured) == 6'd0);
+    end
+
+    // Hypothesis controller: a release only while a half is FITTING and none is REFINING. Takes,
+    // label starts and label ends are left free, because the store ignores a hand-over that the
+    // half states do not allow.
+    always_comb begin
+        if (hyp_fit_release)
+            assume ((sto_half_state[2:0] == HALF_FITTING || sto_half_state[5:3] == HALF_FITTING)
+                    && sto_half_state[2:0] != HALF_REFINING && sto_half_state[5:3] != HALF_REFINING);
     end
 
     // Frame controller: one frame at a time, two sensors at most, settings fixed within a frame
@@ -680,7 +695,8 @@ module hem_readside_prop (
     always_comb begin
         if (rst_n) begin
             assert (dma_state <= RD_VOTE);
-            assert (sto_half_state[2:0] <= HALF_LABELING && sto_half_state[5:3] <= HALF_LABELING);
+            assert (sto_half_state[2:0] <= HALF_REFINING && sto_half_state[2:0] != HALF_GROUND);
+            assert (sto_half_state[5:3] <= HALF_REFINING && sto_half_state[5:3] != HALF_GROUND);
             assert (!(sto_half_state[2:0] == HALF_LOADING && sto_half_state[5:3] == HALF_LOADING));
             assert (frame_state != 2'd3);
             if (frame_state != FRAME_RUN) begin

@@ -9,6 +9,9 @@ module hem_store_tb;
     localparam int FIT_W = 79;
     localparam int ENT_W = 95;
     localparam int MAX_SENSORS = 6;
+    localparam int REFINE_PASSES = 3;
+
+    `include "hem_states.vh"
 
     logic          clk;
     logic          rst_n;
@@ -29,6 +32,7 @@ module hem_store_tb;
     logic [   5:0] ing_meta_az_span;
     logic [   5:0] ing_meta_el_span;
     logic          hyp_fit_take;
+    logic          hyp_fit_release;
     logic          gnd_half_take;
     logic          gnd_lab_start;
     logic          lab_done;
@@ -38,6 +42,8 @@ module hem_store_tb;
     logic [  11:0] smp_rd_index;
     logic          smp_cmp_valid;
     logic [  10:0] smp_cmp_addr;
+    logic          ref_scan_valid;
+    logic [   7:0] ref_scan_row;
     logic          lab_scan_valid;
     logic [   7:0] lab_scan_row;
     logic          gnd_scan_valid;
@@ -58,6 +64,8 @@ module hem_store_tb;
     logic [  78:0] sto_rd_data;
     logic          sto_cmp_valid;
     logic [  38:0] sto_cmp_data;
+    logic          sto_rscan_valid;
+    logic [1263:0] sto_rscan_data;
     logic          sto_lscan_valid;
     logic [1519:0] sto_lscan_data;
     logic          sto_gscan_valid;
@@ -78,6 +86,7 @@ module hem_store_tb;
     logic     [82:0] model_meta     [MAX_SENSORS];
 
     request_t        fscan_q        [          $];
+    request_t        rscan_q        [          $];
     request_t        rd_q           [          $];
     request_t        cmp_q          [          $];
     request_t        lscan_q        [          $];
@@ -90,15 +99,25 @@ module hem_store_tb;
     int              sensor_count;
     int              bubbles;
     int              fit_sensor_now;
+    int              ref_sensor_now;
     int              lab_sensor_now;
     int              lab_pending;
     bit              lab_busy;
     int              fscan_accepts;
     int              rd_stalls;
+    int              rscan_accepts;
+    int              rscan_beside_fscan;
+    int              rscan_beside_read;
     int              ground_frames;
     bit              ground_frame;
     bit              ground_take    [MAX_SENSORS];
     bit              handed         [MAX_SENSORS];
+    bit              fitted         [MAX_SENSORS];
+    bit              refined        [MAX_SENSORS];
+    bit              wait_next      [MAX_SENSORS];
+    bit              taken          [MAX_SENSORS];
+    bit              released       [MAX_SENSORS];
+    bit              fit_scanning;
     bit              gnd_holding;
     int              gnd_sensor_now;
     int              gscan_accepts;
@@ -131,23 +150,25 @@ module hem_store_tb;
         end
     endtask
 
-    // Compare a row of whole entries, range included, with the model
-    task automatic check_wide_scan(ref request_t queue[$], input logic [LANES*ENT_W-1:0] data,
-                                   input string port);
-        request_t req;
-        int       index;
+    // Compare a row with the model, lanes of lane_w bits (the fit side's lanes drop the range)
+    task automatic check_scan(ref request_t queue[$], input logic [LANES*ENT_W-1:0] data, input int lane_w,
+                              input string port);
+        request_t         req;
+        int               index;
+        logic [ENT_W-1:0] mask;
         if (queue.size() == 0) begin
             check(0, $sformatf("%s scan answer without request", port));
             return;
         end
-        req = queue.pop_front();
+        req  = queue.pop_front();
+        mask = (lane_w == ENT_W) ? '1 : ENT_W'((96'd1 << lane_w) - 96'd1);
         check(cycles == req.cycle + 2, $sformatf("%s scan answer timing", port));
         for (int lane = 0; lane < LANES; lane++) begin
             index = req.key * LANES + lane;
             if (index < model_count[req.sensor]) begin
-                check(data[lane*ENT_W+:ENT_W] === model_entry[req.sensor][index], $sformatf(
-                      "%s scan sensor %0d entry %0d", port, req.sensor, index));
-                range_checks++;
+                check((ENT_W'(data >> (lane * lane_w)) & mask) === (model_entry[req.sensor][index] & mask),
+                      $sformatf("%s scan sensor %0d entry %0d", port, req.sensor, index));
+                if (lane_w == ENT_W) range_checks++;
             end
         end
     endtask
@@ -155,7 +176,6 @@ module hem_store_tb;
     // Record accepted requests and check the answers two cycles later
     always @(posedge clk) begin
         request_t req;
-        int       index;
         if (rst_n) begin
             if (scr_scan_valid && sto_fscan_ready) begin
                 fscan_q.push_back('{fit_sensor_now, scr_scan_row, cycles});
@@ -164,31 +184,24 @@ module hem_store_tb;
             if (scr_scan_valid && !sto_fscan_ready) rd_stalls++;
             if (smp_rd_valid) rd_q.push_back('{fit_sensor_now, smp_rd_index, cycles});
             if (smp_cmp_valid) cmp_q.push_back('{fit_sensor_now, smp_cmp_addr, cycles});
+            if (ref_scan_valid) begin
+                rscan_q.push_back('{ref_sensor_now, ref_scan_row, cycles});
+                rscan_accepts++;
+                if (scr_scan_valid && sto_fscan_ready) rscan_beside_fscan++;
+                if (smp_rd_valid) rscan_beside_read++;
+            end
             if (lab_scan_valid) lscan_q.push_back('{lab_sensor_now, lab_scan_row, cycles});
-            if (gnd_scan_valid && (half_state(0) == 3'd5 || half_state(1) == 3'd5)) begin
+            if (gnd_scan_valid && (half_state(0) == HALF_GROUND || half_state(1) == HALF_GROUND)) begin
                 gscan_q.push_back('{gnd_sensor_now, gnd_scan_row, cycles});
                 gscan_accepts++;
             end else if (gnd_scan_valid) begin
                 gscan_strays++;
             end
 
-            if (sto_fscan_valid) begin
-                if (fscan_q.size() == 0) check(0, "fit scan answer without request");
-                else begin
-                    req = fscan_q.pop_front();
-                    check(cycles == req.cycle + 2, "fit scan answer timing");
-                    for (int lane = 0; lane < LANES; lane++) begin
-                        index = req.key * LANES + lane;
-                        if (index < model_count[req.sensor]) begin
-                            check(
-                                sto_fscan_data[lane*FIT_W+:FIT_W] === model_entry[req.sensor][index][FIT_W-1:0],
-                                $sformatf("fit scan sensor %0d entry %0d", req.sensor, index));
-                        end
-                    end
-                end
-            end
-            if (sto_lscan_valid) check_wide_scan(lscan_q, sto_lscan_data, "label");
-            if (sto_gscan_valid) check_wide_scan(gscan_q, sto_gscan_data, "ground");
+            if (sto_fscan_valid) check_scan(fscan_q, (LANES * ENT_W)'(sto_fscan_data), FIT_W, "fit");
+            if (sto_rscan_valid) check_scan(rscan_q, (LANES * ENT_W)'(sto_rscan_data), FIT_W, "refine");
+            if (sto_lscan_valid) check_scan(lscan_q, sto_lscan_data, ENT_W, "label");
+            if (sto_gscan_valid) check_scan(gscan_q, sto_gscan_data, ENT_W, "ground");
             if (sto_rd_valid) begin
                 if (rd_q.size() == 0) check(0, "random read answer without request");
                 else begin
@@ -233,7 +246,7 @@ module hem_store_tb;
         @(negedge clk);
         gnd_lab_start <= 1'b0;
         lab_busy = 1'b1;
-        check(half_state(s % 2) == 3'd4, $sformatf("half %0d LABELING after label start", s % 2));
+        check(half_state(s % 2) == HALF_LABELING, $sformatf("half %0d LABELING after label start", s % 2));
     endtask
 
     // Ingest side: load every sensor of the frame in order
@@ -247,6 +260,7 @@ module hem_store_tb;
                 0:       count = 4096;
                 1:       count = 0;
                 2:       count = 17;
+                3:       count = 300 + draw(300);
                 default: count = 1 + draw(600);
             endcase
             accepted = (count == 0) ? 0 : draw(count + 1);
@@ -270,11 +284,11 @@ module hem_store_tb;
             };
 
             while (!sto_load_ready) @(negedge clk);
-            check(half_state(s % 2) == 3'd0, "next half EMPTY at load start");
+            check(half_state(s % 2) == HALF_EMPTY, "next half EMPTY at load start");
             dma_load_start <= 1'b1;
             @(negedge clk);
             dma_load_start <= 1'b0;
-            check(half_state(s % 2) == 3'd1, $sformatf("half %0d LOADING after load start", s % 2));
+            check(half_state(s % 2) == HALF_LOADING, $sformatf("half %0d LOADING after load start", s % 2));
             check(!sto_load_ready, "load not ready while LOADING");
 
             // Entries in index order, compaction words alongside
@@ -307,18 +321,19 @@ module hem_store_tb;
             @(negedge clk);
             dcu_ent_end <= 1'b0;
             repeat (2) @(negedge clk);
-            check(half_state(s % 2) == 3'd2 || half_state(s % 2) == 3'd3, $sformatf(
+            check(half_state(s % 2) inside {HALF_READY, HALF_FITTING, HALF_REFINING}, $sformatf(
                   "half %0d READY after the end marker", s % 2));
             $display("load: sensor %0d, %0d entries, %0d compaction words, %0d passed, %0d failed",
                      s, count, words, passed, failed);
         end
     endtask
 
-    // Fit side: scans with random and compaction reads in between
+    // Fit side: scans with random and compaction reads in between, then the release
+    // A sensor that is not fitted is taken and released without reads, as a missing
+    // sensor or a relabel pass is.
     task automatic fit_frame();
         int rows;
         int next_row;
-        int wait_cycles;
         for (int s = 0; s < sensor_count; s++) begin
             while (!sto_fit_ready) @(negedge clk);
             check(sto_fit_sensor == 3'(s), $sformatf("fit sensor %0d shown", s));
@@ -330,13 +345,15 @@ module hem_store_tb;
             hyp_fit_take <= 1'b1;
             @(negedge clk);
             hyp_fit_take <= 1'b0;
-            check(half_state(s % 2) == 3'd3, $sformatf("half %0d FITTING after take", s % 2));
+            taken[s] = 1'b1;
+            check(half_state(s % 2) == HALF_FITTING, $sformatf("half %0d FITTING after take", s % 2));
             check({sto_fit_sensor, sto_fit_count} == model_meta[s][82:67],
                   "metadata kept while FITTING");
 
             // Two scan passes, the second with heavy random reads
-            for (int pass = 0; pass < 2; pass++) begin
-                rows = (model_count[s] + LANES - 1) / LANES;
+            rows = (model_count[s] + LANES - 1) / LANES;
+            fit_scanning = fitted[s] && rows > 0;
+            for (int pass = 0; pass < (fitted[s] ? 2 : 0); pass++) begin
                 next_row = 0;
                 while (next_row < rows) begin
                     smp_rd_valid   <= (model_count[s] > 0) && (draw(100) < (pass == 0 ? 20 : 60));
@@ -354,10 +371,44 @@ module hem_store_tb;
                 smp_cmp_valid  <= 1'b0;
                 @(negedge clk);
             end
+            fit_scanning = 1'b0;
 
-            // Hand over to the ground unit, or to the labeler once it is free
-            repeat (4) @(negedge clk);
-            wait_cycles = 0;
+            // Release the half once the refiner has handed on the one before
+            repeat (draw(4)) @(negedge clk);
+            while (half_state(0) == HALF_REFINING || half_state(1) == HALF_REFINING) @(negedge clk);
+            hyp_fit_release <= 1'b1;
+            @(negedge clk);
+            hyp_fit_release <= 1'b0;
+            released[s] = 1'b1;
+            check(half_state(s % 2) == HALF_REFINING, $sformatf("half %0d REFINING after release", s % 2));
+            check(!sto_fit_ready || sto_fit_sensor == 3'(s + 1), "next sensor shown after release");
+            $display("fit: sensor %0d, %0d rows %0d times, %0d passed, %0d failed", s, rows,
+                     fitted[s] ? 2 : 0, passed, failed);
+        end
+    endtask
+
+    // Refiner: scan the REFINING half, then hand it to the ground unit or the labeler
+    // Some refinements wait for the next take and scan on until its fit scans end, so that
+    // they run beside the scorer and the random reads of the other half.
+    task automatic refine_frame();
+        int rows;
+        int passes;
+        for (int s = 0; s < sensor_count; s++) begin
+            while (!released[s]) @(negedge clk);
+            if (wait_next[s] && s + 1 < sensor_count) begin
+                while (!taken[s+1]) @(negedge clk);
+            end
+            ref_sensor_now = s;
+            rows = (model_count[s] + LANES - 1) / LANES;
+            passes = 0;
+            while (refined[s] && rows > 0 && (passes < REFINE_PASSES || (wait_next[s] && fit_scanning))) begin
+                scan_rows(ref_scan_valid, ref_scan_row, rows);
+                passes++;
+            end
+            check(half_state(s % 2) == HALF_REFINING, $sformatf("half %0d REFINING through its scans", s % 2));
+            repeat (2 + draw(3)) @(negedge clk);
+
+            // The ground unit holds one sensor and passes the labels on in order
             while (gnd_holding) @(negedge clk);
             if (ground_take[s]) begin
                 gnd_sensor_now = s;
@@ -365,14 +416,13 @@ module hem_store_tb;
                 gnd_half_take <= 1'b1;
                 @(negedge clk);
                 gnd_half_take <= 1'b0;
-                check(half_state(s % 2) == 3'd5, $sformatf("half %0d GROUND after ground take", s % 2));
-                check(!sto_fit_ready || sto_fit_sensor == 3'(s + 1), "next sensor shown while GROUND");
+                check(half_state(s % 2) == HALF_GROUND, $sformatf("half %0d GROUND after ground take", s % 2));
             end else begin
                 start_labeling(s);
             end
             handed[s] = 1'b1;
-            $display("fit: sensor %0d, %0d rows twice, %0d passed, %0d failed", s, rows, passed,
-                     failed);
+            $display("refine: sensor %0d, %0d rows %0d times, %0d passed, %0d failed", s, rows, passes,
+                     passed, failed);
         end
     endtask
 
@@ -388,7 +438,7 @@ module hem_store_tb;
             lab_done <= 1'b1;
             @(negedge clk);
             lab_done <= 1'b0;
-            check(half_state(s % 2) == 3'd0, $sformatf("half %0d EMPTY after label done", s % 2));
+            check(half_state(s % 2) == HALF_EMPTY, $sformatf("half %0d EMPTY after label done", s % 2));
             lab_busy = 1'b0;
             $display("label: sensor %0d, %0d rows, %0d passed, %0d failed", s, rows, passed,
                      failed);
@@ -414,7 +464,7 @@ module hem_store_tb;
                 scan_rows(gnd_scan_valid, gnd_scan_row, rows);
                 @(negedge clk);
             end
-            check(half_state(s % 2) == 3'd5, $sformatf("half %0d GROUND through its scans", s % 2));
+            check(half_state(s % 2) == HALF_GROUND, $sformatf("half %0d GROUND through its scans", s % 2));
             start_labeling(s);
             gnd_holding = 1'b0;
             $display("ground: sensor %0d, %0d rows %0d times, %0d passed, %0d failed", s, rows, passes,
@@ -430,7 +480,12 @@ module hem_store_tb;
         gnd_holding  = 1'b0;
         for (int s = 0; s < MAX_SENSORS; s++) begin
             ground_take[s] = ground && (s == 0 || s == 1 || draw(2) == 0);
-            handed[s] = 1'b0;
+            fitted[s]      = (s <= 3) || (draw(6) != 0);
+            refined[s]     = fitted[s] && (s == 2 || draw(4) != 0);
+            wait_next[s]   = (s == 2) || (draw(4) != 0);
+            handed[s]      = 1'b0;
+            taken[s]       = 1'b0;
+            released[s]    = 1'b0;
         end
         @(negedge clk);
         frm_commit <= 1'b1;
@@ -439,13 +494,14 @@ module hem_store_tb;
         fork
             load_frame();
             fit_frame();
+            refine_frame();
             label_frame();
             ground_frame_side();
         join
         repeat (4) @(negedge clk);
         check(sto_half_state == 6'd0, "both halves EMPTY at frame end");
-        check(fscan_q.size() == 0 && rd_q.size() == 0 && cmp_q.size() == 0 && lscan_q.size() == 0 &&
-              gscan_q.size() == 0,
+        check(fscan_q.size() == 0 && rscan_q.size() == 0 && rd_q.size() == 0 && cmp_q.size() == 0 &&
+              lscan_q.size() == 0 && gscan_q.size() == 0,
               "every request answered");
     endtask
 
@@ -455,12 +511,17 @@ module hem_store_tb;
         fscan_accepts  = 0;
         rd_stalls      = 0;
         fit_sensor_now = 0;
+        ref_sensor_now = 0;
+        rscan_accepts  = 0;
+        rscan_beside_fscan = 0;
+        rscan_beside_read = 0;
         lab_sensor_now = 0;
         gnd_sensor_now = 0;
         gscan_accepts  = 0;
         gscan_strays   = 0;
         range_checks   = 0;
         ground_frame   = 1'b0;
+        fit_scanning   = 1'b0;
         gnd_holding    = 1'b0;
         if (!$value$plusargs("seed=%d", seed)) seed = 1;
         if (!$value$plusargs("bubbles=%d", bubbles)) bubbles = 20;
@@ -484,6 +545,7 @@ module hem_store_tb;
         ing_meta_az_span    = '0;
         ing_meta_el_span    = '0;
         hyp_fit_take        = 1'b0;
+        hyp_fit_release     = 1'b0;
         gnd_half_take       = 1'b0;
         gnd_lab_start       = 1'b0;
         lab_done            = 1'b0;
@@ -493,6 +555,8 @@ module hem_store_tb;
         smp_rd_index        = '0;
         smp_cmp_valid       = 1'b0;
         smp_cmp_addr        = '0;
+        ref_scan_valid      = 1'b0;
+        ref_scan_row        = '0;
         lab_scan_valid      = 1'b0;
         lab_scan_row        = '0;
         gnd_scan_valid      = 1'b0;
@@ -522,6 +586,10 @@ module hem_store_tb;
         $display("fit scan rows accepted %0d, refused in random-read cycles %0d", fscan_accepts,
                  rd_stalls);
         check(rd_stalls > 0, "scan refused at least once for a random read");
+        $display("refine scan rows %0d, beside an accepted fit scan %0d, beside a random read %0d",
+                 rscan_accepts, rscan_beside_fscan, rscan_beside_read);
+        check(rscan_beside_fscan > 0, "refine scan beside a fit scan of the other half");
+        check(rscan_beside_read > 0, "refine scan beside a random read of the other half");
 
         $display("%0d passed, %0d failed", passed, failed);
         if (failed == 0) $display("TEST PASSED");
