@@ -209,8 +209,12 @@ the vote and relabel halves behind it, some with a read error, and relabel
 velocities that come up to 2,000 cycles after the halves), the store and ingest (``store_*``,
 ``ingest_*``, with the record's range checked at the ingest output against the
 preparation script and through the DCU and the store in whole 95-bit entries,
-and ground frames that hand halves to the GROUND state and scan them on the
-ground scan port, ``store_seed6_ground``), the DMA with its own memory model, calibration records
+every half released to REFINING, some without a fit or a refinement as for
+a missing sensor or a relabel pass, and refine scans of one half beside the
+scorer's scans and the random reads of the other half, with both answers
+compared with the loaded list, and ground frames that hand halves from
+REFINING to the GROUND state and scan them on the ground scan port,
+``store_seed6_ground``), the DMA with its own memory model, calibration records
 and ground records with write errors between the last label response and the
 ego record, and the second reads of the sensors of the vote set with read
 errors in the second read only (``dma_*``, ``dma_gnd_*``), ingest's relabel
@@ -1647,13 +1651,17 @@ tests. ``dv/coverage/cover_points.txt`` lists every point of the plan and
    * - A random read colliding with a fit scan
      - ``hem_cover_store``: ``smp_rd_valid`` and ``scr_scan_valid`` in one
        cycle.
-   * - Both halves in every state, loading overlapping fitting
-     - ``hem_cover_store``: ``sto_half_state``, each half in each of the five
-       states, and one half LOADING while the other is FITTING, both ways.
-       The GROUND points (each half in GROUND, GROUND beside FITTING and
-       beside LABELING, a ground scan of the GROUND half and one while no
-       half is GROUND) are in the checker but not yet in the plan, because
-       no top-level test runs a ground frame yet.
+   * - Both halves in every state, loading overlapping fitting, refining
+       overlapping fitting
+     - ``hem_cover_store``: ``sto_half_state``, each half EMPTY, LOADING,
+       READY, FITTING, REFINING and LABELING, one half LOADING while the
+       other is FITTING, both ways, and one half FITTING while the other is
+       REFINING (``c_refine_during_fit``).
+       The GROUND points (each half in GROUND, GROUND beside FITTING,
+       REFINING and LABELING, a ground scan of the GROUND half and one while
+       no half is GROUND) and a refine scan in the cycle of a fit scan and a
+       random read (``c_refine_scan_during_read``) are in the checker but not
+       in the plan.
    * - Every failure code
      - ``hem_cover_store``: ``ing_meta_fail`` at ``dcu_ent_end`` (none,
        descriptor, read).
@@ -2125,28 +2133,36 @@ for every reachable state at the sizes given.
        and gated exactly when the record was not accepted, zero padding.
        The 16 road band tests of the labeler are cut to free values.
        ``hem_store``: load k of a frame (relabel loads included) is written
-       into half k mod 2, and the fit side takes the halves in load order.
+       into half k mod 2, the fit side takes the halves in load order, a
+       release makes the half of the last take REFINING, and the halves are
+       labeled in take order.
      - ``hem_readside_chk`` (``a_wr_order``, ``a_wr_record``,
        ``a_cmp_order``, ``a_cmp_record``),
        ``hem_labeler_chk`` (``a_wr_start_job``, ``a_beat_after_start``,
        ``a_beats_max``, ``a_done_count``, ``a_pad_zero``),
        ``hem_proof_labeler_chk`` (``a_gated_class``),
        ``hem_store_chk`` (``a_fill_parity``, ``a_fit_half_order``,
-       ``a_fit_order``)
+       ``a_fit_order``, ``a_release_half_order``, ``a_lab_half_order``)
      - Read side unbounded, lists of at most 8 records. Labeler bounded, 24
        cycles, ``COUNT`` at most 12. Store unbounded.
    * - Exclusive ownership of the store halves
-     - ``hem_store``: one half per role, at most one half in GROUND,
-       writes only into the LOADING half (never into a FITTING, GROUND or
-       LABELING half), reads only by the owner, the ground scan port only
-       into the GROUND half and every ground request while a half is GROUND
-       reaching it, no read and write of one half in a cycle, legal state
-       steps (GROUND only from FITTING and only to LABELING), ready flags.
-       Ground scan requests are left free, so they may come in any state.
+     - ``hem_store``: one half per role, at most one half in each of
+       LOADING, FITTING, REFINING, GROUND and LABELING, writes only into the
+       LOADING half (never into a FITTING, REFINING, GROUND or LABELING
+       half), reads only by the owner, the refine scan port only into the
+       REFINING half and every refine request reaching it, the ground scan
+       port only into the GROUND half and every ground request while a half
+       is GROUND reaching it, no read and write of one half in a cycle, every
+       accepted fit and refine scan request answered on its own port two
+       cycles later, legal state steps, ready flags. A half goes from
+       FITTING only to REFINING, from REFINING to GROUND or LABELING, and
+       from GROUND only to LABELING. Ground scan requests are left free, so
+       they may come in any state.
      - ``hem_store_chk`` (``a_one_loading``, ``a_one_fitting``,
-       ``a_one_labeling``, ``a_one_ground``, ``a_write_owner``,
-       ``a_fit_owner``, ``a_lab_owner``, ``a_gnd_owner``,
-       ``a_ground_scan_kept``, ``a_one_port``, ``a_legal_step``),
+       ``a_one_refining``, ``a_one_labeling``, ``a_one_ground``,
+       ``a_write_owner``, ``a_fit_owner``, ``a_ref_owner``, ``a_lab_owner``,
+       ``a_gnd_owner``, ``a_ref_scan_kept``, ``a_ground_scan_kept``,
+       ``a_one_port``, ``a_legal_step``),
        ``hem_proof_store_chk`` (``a_state_code``)
      - Unbounded, RAM read data free.
    * - Sampler distinctness and range
@@ -2325,6 +2341,21 @@ concurrent assertion in simulation.
        ``a_ego_held``, ``a_kf_held``, ``a_kf_aligned``, ``a_cal_held``,
        ``a_cal_shape``),
        ``hem_dma_chk`` (``a_ego_when_idle``, ``a_label_stable``)
+   * - ``hem_store``
+     - A load starts only while the store is ready, and its entries and end
+       come while it is open. The hypothesis controller takes a READY half
+       when the store shows one and releases the FITTING half only while no
+       half is REFINING. The ground unit takes the REFINING half while no
+       half is GROUND, and a label start finds a GROUND or REFINING half
+       while the labeler is free. Fit-side requests come only while a half
+       is FITTING, refine requests only while a half is REFINING and label
+       scans only while a half is LABELING. A frame is committed only when
+       every sensor of the last one has been labeled.
+     - ``hem_store_chk`` (``a_load_start_ready``, ``a_dcu_into_loading``,
+       ``a_take_ready``, ``a_release_fitting``, ``a_ground_take_refining``,
+       ``a_lab_start_owned``, ``a_lab_done_labeling``,
+       ``a_fit_requests_owned``, ``a_ref_requests_owned``,
+       ``a_lab_requests_owned``, ``a_empty_at_commit``)
    * - ``hem_readside``
      - Memory returns read data only for beats it was asked for, with any
        latency, any ``RRESP`` and any ``RLAST``. A frame is committed only
@@ -2333,7 +2364,8 @@ concurrent assertion in simulation.
        ``SENSOR_COUNT``, ``DESC_ADDR`` and the four gate limits change only
        with a commit. The fit side takes, labels and frees halves at any
        time, since the store ignores a hand-over that the half states do not
-       allow. The vote comes once per frame at any time after the descriptor
+       allow, and releases the FITTING half only while no half is REFINING.
+       The vote comes once per frame at any time after the descriptor
        start, naming configured sensors only, and a frame's lists are one
        for each sensor and one for each sensor of the vote set.
      - ``hem_readside_chk`` (``a_beat_requested``, ``a_commit_after_lists``,
@@ -2390,8 +2422,8 @@ Jobs
    * - ``hem_store``
      - Unbounded (abc pdr), RAM read data free
      - Every reachable state of the ownership logic, for any sequence of
-       loads, takes, label starts and frame starts that the neighbours'
-       rules allow.
+       loads, takes, releases, ground takes, label starts, scans and frame
+       starts that the neighbours' rules allow.
    * - ``hem_readside``
      - ``SENSOR_COUNT`` 1 or 2, ``COUNT`` at most 8, unbounded (k-induction
        of length 2), direction-cosine arithmetic left out
