@@ -8,6 +8,8 @@ MAX_SENSORS = 6
 HELD_2D = (1 << 2) | (1 << 4)
 PREDICTION_STATES = (1 << 0) | (1 << 1) | (1 << 3)
 ZERO = (0, 0, 0)
+INLIER_THR_RESET = 0x80
+INLIER_THR_MASK = 0x3FFF
 
 # Upper-triangle index of (row, column)
 TRI_INDEX = {}
@@ -82,6 +84,14 @@ def _get(source, name, default=None):
     return getattr(source, name, default)
 
 
+def _inlier_thr(cfg):
+    """INLIER_THR of a configuration, as inlier_thr or as the decoded field t, else its reset value."""
+    value = _get(cfg, "inlier_thr", None)
+    if value is None:
+        value = _get(cfg, "t", None)
+    return INLIER_THR_RESET if value is None else value
+
+
 def _fields(cfg):
     """Fusion fields of a configuration object or dict."""
     fit3d = _get(cfg, "fit3d", None)
@@ -93,6 +103,7 @@ def _fields(cfg):
         "prior_valid": int(bool(_get(cfg, "prior_valid", 0))),
         "prior_speed": int(_get(cfg, "prior_speed", 0)),
         "prior_yaw": int(_get(cfg, "prior_yaw", 0)),
+        "inlier_thr": int(_inlier_thr(cfg)) & INLIER_THR_MASK,
         "alpha_shift": int(_get(cfg, "alpha_shift", 4)),
         "min_speed": int(_get(cfg, "min_speed", 0)),
         "monitor_thr": int(_get(cfg, "monitor_thr", 0)),
@@ -175,6 +186,22 @@ def left_out(usable, members):
     return [sensor for sensor in usable if sensor not in members]
 
 
+def sensor_inputs(entry):
+    """Fusion's inputs of one configured sensor, with the defaults of a sensor left unset."""
+    usable = bool(_get(entry, "usable", False)) if entry is not None else False
+    missing = bool(_get(entry, "missing", False)) if entry is not None else True
+    best_valid = bool(_get(entry, "best_valid", False)) if entry is not None else False
+    vel = _get(entry, "vel", None) if entry is not None else None
+    best_vel = _get(entry, "best_vel", None) if entry is not None else None
+    return {
+        "usable": usable,
+        "vel": tuple(vel) if vel is not None else (0, 0, 0),
+        "best_valid": best_valid and not missing,
+        "best_vel": tuple(best_vel) if best_vel is not None and best_valid else (0, 0, 0),
+        "prior_rejected": bool(_get(entry, "prior_rejected", False)) if entry is not None else False,
+    }
+
+
 def fallback_twist(fields):
     if not fields["prior_valid"]:
         return [ZERO] * STATES
@@ -248,17 +275,88 @@ def status_word(fields, members, solve, vote_mask=0):
             | ((1 if solve["kept"] else 0) << 21) | ((vote_mask & 0x3F) << 24))
 
 
+def predicted_velocity(fields, jacobian, twist):
+    """p, the three floats of the velocity that the twist predicts for a sensor, p2 zero in 2-D mode."""
+    rows = 3 if fields["fit3d"] else 2
+    velocity = [_sum(emf.fmul(jacobian[row][q], twist[q]) for q in range(STATES)) for row in range(rows)]
+    return velocity + [ZERO] * (3 - rows)
+
+
 def relabel_velocity(fields, jacobian, twist):
     """Velocity that the twist predicts for a sensor, 2^-11 m/s, vz 0 in 2-D mode."""
-    rows = 3 if fields["fit3d"] else 2
-    velocity = [emf.tofix(_sum(emf.fmul(jacobian[row][q], twist[q]) for q in range(STATES)), -11, 20)
-                for row in range(rows)]
-    return tuple(velocity + [0] * (3 - rows))
+    return tuple(emf.tofix(value, -11, 20) for value in predicted_velocity(fields, jacobian, twist))
 
 
 def velocity_bundle(velocity):
     """vx in bits 19:0, vy in 39:20 and vz in 59:40."""
     return sum((component & VEL_MASK) << (20 * index) for index, component in enumerate(velocity))
+
+
+# ---------------------------------------------------------------------------
+# Relabel set
+
+TURN_SINE2 = (0, 1 << 29, -34)
+
+
+def turned_view(own, predicted, inlier_thr):
+    """Turned test of a candidate: its own velocity (2^-11 m/s) against p, with t = fl(T, -9).
+
+    Returns (turned, detail) with the floats of the test in detail.
+    """
+    w0 = emf.fl(own[0], -11)
+    w1 = emf.fl(own[1], -11)
+    p0, p1 = predicted[0], predicted[1]
+    t = emf.fl(inlier_thr, -9)
+    d = emf.add(emf.mul(w0, p0), emf.mul(w1, p1))
+    c = emf.sub(emf.mul(p0, w1), emf.mul(p1, w0))
+    a = emf.add(emf.mul(w0, w0), emf.mul(w1, w1))
+    b = emf.add(emf.mul(p0, p0), emf.mul(p1, p1))
+    e = emf.sub(a, b)
+    angle_ok = emf.le(emf.mul(c, c), emf.mul(emf.mul(a, b), TURN_SINE2))
+    magnitude_ok = emf.le(emf.mul(e, e), emf.mul(emf.mul(t, t), emf.add(a, b)))
+    turned = emf.gt(d, ZERO) and angle_ok and magnitude_ok
+    detail = {"w": (w0, w1), "p": tuple(predicted), "t": t, "d": d, "c": c, "a": a, "b": b, "e": e,
+              "angle_ok": angle_ok, "magnitude_ok": magnitude_ok}
+    return turned, detail
+
+
+def prior_labeled(fields, inputs, members):
+    """L, the sensors that are not usable and were labeled against vp, when a sensor entered the twist."""
+    if not members or not fields["prior_valid"]:
+        return []
+    return [sensor for sensor, entry in sorted(inputs.items())
+            if not entry["usable"] and entry["best_valid"] and not entry["prior_rejected"]]
+
+
+def relabel_set(fields, inputs, left, low, twist):
+    """S with the relabel velocity of each of its sensors.
+
+    inputs maps every configured sensor to its usable, vel, best_valid,
+    best_vel and prior_rejected. left is O and low is L. Returns (S, relabel
+    velocities, against, turned, detail): against maps a sensor of S to "p"
+    or "w", turned and detail map every candidate to the turned test.
+    """
+    chosen = []
+    velocities = {}
+    against = {}
+    turned = {}
+    detail = {}
+    for sensor in sorted(set(left) | set(low)):
+        entry = inputs[sensor]
+        own = entry["vel"] if entry["usable"] else entry["best_vel"]
+        predicted = predicted_velocity(fields, lever_matrix(fields, sensor), twist)
+        turned[sensor], detail[sensor] = turned_view(own, predicted, fields["inlier_thr"])
+        if sensor in left and turned[sensor]:
+            continue
+        chosen.append(sensor)
+        if sensor in low and turned[sensor]:
+            # Take the bundle that fusion received
+            velocities[sensor] = tuple(int(value) for value in own)
+            against[sensor] = "w"
+        else:
+            velocities[sensor] = tuple(emf.tofix(value, -11, 20) for value in predicted)
+            against[sensor] = "p"
+    return chosen, velocities, against, turned, detail
 
 
 # ---------------------------------------------------------------------------
@@ -419,15 +517,19 @@ def fuse_frame(cfg, sensors, monitor_state):
 
     cfg is a registers.Config of the active registers, or any object or dict with
     the fields fit3d (or mode_3d), sensor_count, prior_valid, prior_speed,
-    prior_yaw (signed register values), alpha_shift, min_speed, monitor_thr and
-    the per-sensor lists mount_x, mount_y, mount_z (signed) and mount_yaw.
+    prior_yaw (signed register values), inlier_thr (or t, INLIER_THR bits 13:0,
+    0x80 when left out), alpha_shift, min_speed, monitor_thr and the per-sensor
+    lists mount_x, mount_y, mount_z (signed) and mount_yaw.
 
     sensors holds one entry per configured sensor, in sensor order, as an object
-    or dict with usable (bool), vel (3 ints, 2^-11 m/s), info (6 float tuples in
-    the order xx, xy, xz, yy, yz, zz), infovec (3 float tuples), prior_rejected
-    (the sensor's PRIOR_REJECTED) and prior_confirmed (the sensor confirms the
-    prior). Only usable sensors need info and infovec, and both prior fields
-    read as False when left out.
+    or dict with usable (bool), vel (3 ints, 2^-11 m/s, the refined velocity),
+    info (6 float tuples in the order xx, xy, xz, yy, yz, zz), infovec (3 float
+    tuples), prior_rejected (the sensor's PRIOR_REJECTED), prior_confirmed (the
+    sensor confirms the prior), best_valid (the fit scored at least one
+    hypothesis), best_vel (3 ints, 2^-11 m/s, the overall best hypothesis) and
+    missing (SENSOR_MISSING, which clears best_valid). Only usable sensors need
+    vel, info and infovec, the flags read as False when left out, and a sensor
+    without best_valid is never in L.
 
     monitor_state comes from new_monitor_state() at reset and is passed through
     commit_monitor(monitor_state, cfg) at every accepted START, before the frame's
@@ -448,14 +550,19 @@ def fuse_frame(cfg, sensors, monitor_state):
       kf_held      the twist solve's input mask H0
       kf_failed    the twist solve's failed pivots F
       members      the sensors of the twist
-      vote_out     O, the usable sensors left out by the vote (ascending list),
-                   vote_mask the same as fus_vote_out and TWIST_STATUS bits 29:24
-      relabel_vel  sensor of O -> relabel velocity (vx, vy, vz), 2^-11 m/s,
-                   relabel_vel_word the same as the hand-over fus_relabel_vel
+      vote_out     S, the relabel set (ascending list), vote_mask the same as
+                   fus_vote_out and TWIST_STATUS bits 29:24
+      relabel_vel  sensor of S -> relabel velocity (vx, vy, vz), 2^-11 m/s,
+                   relabel_vel_word the same as the hand-over fus_relabel_vel,
+                   relabel_against sensor of S -> "p" (the twist's prediction)
+                   or "w" (its own velocity, the bundle fusion received)
       coupled      C, the states held because they depend on a failed rate
                    without a prior, and kept (E) those that depend on one and
                    keep their solved value (TWIST_STATUS bit 21)
-      and, for debugging, keep_group, reject_group, confirms (K), matrix (A, 15 floats), rhs (b, 5), fallback (5),
+      and, for debugging, left_out (O, the usable sensors left out by the
+      vote) and left_out_mask, prior_labeled (L), turned (candidate -> the
+      turned test), turn_detail (candidate -> w, p, t, d, c, a, b, e and the
+      two bounds of the test), keep_group, reject_group, confirms (K), matrix (A, 15 floats), rhs (b, 5), fallback (5),
       held (input mask), x (5), failed (F, pivots that failed), fallback_states
       (the TWIST_STATUS mask), inverse (15), usable (list of
       sensor numbers), contributions (sensor -> (C 15, e 5)), monitor (sensor ->
@@ -474,9 +581,11 @@ def fuse_frame(cfg, sensors, monitor_state):
     usable = []
     rejected = {}
     confirming = {}
+    inputs = {}
     for sensor in range(count):
         entry = sensors[sensor] if sensor < len(sensors) else None
-        if entry is None or not _get(entry, "usable", False):
+        inputs[sensor] = sensor_inputs(entry)
+        if not inputs[sensor]["usable"]:
             continue
         rejected[sensor] = bool(_get(entry, "prior_rejected", False))
         confirming[sensor] = bool(_get(entry, "prior_confirmed", False))
@@ -499,10 +608,11 @@ def fuse_frame(cfg, sensors, monitor_state):
     twist = [emf.tofix(value, -10, 32) for value in x]
     cov = [emf.tofix(value, -24, 32) for value in inverse]
 
-    # Relabel velocities of the sensors left out
-    vote_out = left_out(usable, members)
+    # Relabel set and its velocities
+    left = left_out(usable, members)
+    low = prior_labeled(fields, inputs, members)
+    vote_out, relabel_vel, against, turned, turn_detail = relabel_set(fields, inputs, left, low, x)
     vote_mask = sum(1 << sensor for sensor in vote_out)
-    relabel_vel = {sensor: relabel_velocity(fields, jacobians[sensor], x) for sensor in vote_out}
 
     # Monitor from the averages at its start
     monitor, suspect, flagged, scores = monitor_step(fields, sensors, jacobians, contributions, vertical, usable,
@@ -542,6 +652,12 @@ def fuse_frame(cfg, sensors, monitor_state):
     result.relabel_vel = relabel_vel
     result.relabel_vel_word = sum(velocity_bundle(relabel_vel[sensor]) << (BUNDLE_BITS * sensor)
                                   for sensor in vote_out)
+    result.relabel_against = against
+    result.left_out = left
+    result.left_out_mask = sum(1 << sensor for sensor in left)
+    result.prior_labeled = low
+    result.turned = turned
+    result.turn_detail = turn_detail
     result.inverse = inverse
     result.usable = usable
     result.members = members

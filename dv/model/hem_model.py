@@ -708,6 +708,7 @@ def fit_sensor(entries, regs, sensor):
         "winner_cost": None if winner is None else winner[0],
         "inliers": 0 if winner is None else winner[1],
         "best_all": best_all,
+        "best_all_vel": (0, 0, 0) if best_all is None else tuple(stream[best_all[2]][:3]),
         "best_env": best_env,
         "flags": flags,
         "prior_confirmed": confirmed,
@@ -744,6 +745,7 @@ def fusion_fields(cfg):
         "prior_valid": cfg.prior_valid,
         "prior_speed": cfg.prior_speed,
         "prior_yaw": cfg.prior_yaw,
+        "inlier_thr": cfg.t,
         "alpha_shift": cfg.regs[MONITOR] & 0xF,
         "min_speed": cfg.regs[MONITOR] >> 16,
         "monitor_thr": cfg.regs[MONITOR_THR],
@@ -855,7 +857,7 @@ def _missing_trail(count, fail, flags):
         "N": count, "A": 0, "spans": {"az": 0, "el": 0}, "fail": fail, "mode": None,
         "vp": None, "hypotheses": [], "attempts": [], "batches": [], "H": 0, "I": 0,
         "early_stop_batch": None, "winner_index": None, "winner": (0, 0, 0),
-        "winner_cost": None, "inliers": 0, "best_all": None, "best_env": None,
+        "winner_cost": None, "inliers": 0, "best_all": None, "best_all_vel": (0, 0, 0), "best_env": None,
         "flags": flags, "prior_confirmed": False, "labeling": None,
     }
 
@@ -911,7 +913,7 @@ def run_frame(regs, mem, frame_number=1, read_error_bursts=(), write_error_burst
     """One frame as seen at the ports, registers and memory.
 
     Error bursts are (kind, sensor, burst_index) with kind 'desc', 'list',
-    'relist' (the second read of the list of a sensor left out by the vote),
+    'relist' (the second read of the list of a sensor of the relabel set),
     'label', 'relabel' (the label bursts of that second pass), 'ego' or 'cal'
     (the calibration record). A 'list' or 'relist' item may carry a fourth
     element, the first error beat within the burst (0 when left out). A
@@ -934,7 +936,7 @@ def run_frame(regs, mem, frame_number=1, read_error_bursts=(), write_error_burst
 
     result.labels holds the labels in memory at FRAME_DONE, those of the
     relabel pass for a sensor that had one, and result.first_labels those of
-    the first pass. result.relabel maps each sensor left out by the vote, in
+    the first pass. result.relabel maps each sensor of the relabel set S, in
     pass order, to its relabel velocity, read error and labels (None after a
     read error).
     """
@@ -1030,6 +1032,9 @@ def run_frame(regs, mem, frame_number=1, read_error_bursts=(), write_error_burst
             refined.mount_yaw = cfg.mount_yaw[sensor]
             refined.prior_rejected = bool(trail["flags"] & FLAG_PRIOR_REJECTED)
             refined.prior_confirmed = bool(trail.get("prior_confirmed", False))
+            refined.missing = bool(trail["flags"] & FLAG_SENSOR_MISSING)
+            refined.best_valid = trail["best_all"] is not None
+            refined.best_vel = tuple(trail["best_all_vel"])
             members.append(refined)
         fused, monitor_state = fusion.fuse_frame(fusion_fields(cfg), members, monitor_state)
         for sensor, trail in enumerate(result.sensors):
@@ -1038,7 +1043,7 @@ def run_frame(regs, mem, frame_number=1, read_error_bursts=(), write_error_burst
     result.fusion = fused
     result.monitor_state = monitor_state
 
-    # Relabel passes of the sensors left out by the vote, in ascending order
+    # Relabel passes of the relabel set, in ascending order
     relabel_writes = []
     for sensor in (fused.vote_out if fused else []):
         descriptor = descriptors[sensor]
