@@ -23,12 +23,14 @@ def check(ok, text):
 
 
 class Config:
-    def __init__(self, count, fit3d=0, prior=0, speed=0, yaw=0, mounts=(), alpha=4, min_speed=0x0A00, thr=0xB6):
+    def __init__(self, count, fit3d=0, prior=0, speed=0, yaw=0, mounts=(), alpha=4, min_speed=0x0A00, thr=0xB6,
+                 inlier_thr=0x80):
         self.sensor_count = count
         self.fit3d = fit3d
         self.prior_valid = prior
         self.prior_speed = speed
         self.prior_yaw = yaw
+        self.inlier_thr = inlier_thr
         self.alpha_shift = alpha
         self.min_speed = min_speed
         self.monitor_thr = thr
@@ -409,7 +411,7 @@ def prior_vote():
 
 
 def vote_set_and_velocities():
-    """O, TWIST_STATUS bits 29:24 and the relabel velocities against float64."""
+    """S, TWIST_STATUS bits 29:24 and the relabel velocities against float64, where S is O."""
     for name, roles, left, fit3d in (("one rejecter left out", "ccrccc", [2], 1),
                                      ("four rejecters left out in 2-D", "crrrrc", [1, 2, 3, 4], 0),
                                      ("keepers left out", "rrrrrc", [5], 1),
@@ -432,19 +434,267 @@ def vote_set_and_velocities():
             for index, value in enumerate(result.relabel_vel[sensor]):
                 bundle |= (value & 0xFFFFF) << (60 * sensor + 20 * index)
         mask = sum(1 << sensor for sensor in left)
-        check(result.vote_out == left and (result.status_word >> 24) & 0x3F == mask and result.vote_mask == mask
+        check(result.left_out == left and result.prior_labeled == [] and result.vote_out == left
+              and (result.status_word >> 24) & 0x3F == mask and result.vote_mask == mask
               and sorted(result.relabel_vel) == left and result.relabel_vel_word == bundle and worst <= 2.0
+              and all(result.relabel_against[sensor] == "p" and not result.turned[sensor] for sensor in left)
               and (fit3d or all(result.relabel_vel[sensor][2] == 0 for sensor in left)),
-              f"{name}: O {result.vote_out}, TWIST_STATUS 0x{result.status_word:08x}, relabel velocities within "
-              f"{worst:.2f} LSB of J x in float64")
+              f"{name}: O {result.left_out}, S {result.vote_out}, TWIST_STATUS 0x{result.status_word:08x}, "
+              f"relabel velocities within {worst:.2f} LSB of J x in float64")
 
     # Without a prior nobody is left out
     rng = np.random.default_rng(77)
     cfg = Config(6, fit3d=1, mounts=TRUCK_MOUNTS)
     sensors = vote_sensors(rng, 1, "kkkkkk", (20.0, 0.0, 0.0, 0.0, 0.0))
     result, _ = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
-    check(result.vote_out == [] and result.status_word >> 24 == 0 and result.relabel_vel_word == 0,
-          f"no prior: O empty, TWIST_STATUS 0x{result.status_word:08x}")
+    check(result.left_out == [] and result.vote_out == [] and result.status_word >> 24 == 0
+          and result.relabel_vel_word == 0, f"no prior: O and S empty, TWIST_STATUS 0x{result.status_word:08x}")
+
+
+def float_value(value):
+    """A float of the model's format nearest to a float64 value."""
+    return emf.fl(int(round(value * 2 ** 24)), -24)
+
+
+def float_turned(own, predicted, inlier_thr):
+    """Turned test in float64, with the relative distance of the closest of its three bounds."""
+    w0, w1 = own[0] / 2048, own[1] / 2048
+    p0, p1 = predicted[0], predicted[1]
+    t = inlier_thr / 512
+    d = w0 * p0 + w1 * p1
+    c = p0 * w1 - p1 * w0
+    a = w0 * w0 + w1 * w1
+    b = p0 * p0 + p1 * p1
+    e = a - b
+    angle_bound = a * b / 32
+    magnitude_bound = t * t * (a + b)
+    turned = d > 0 and c * c <= angle_bound and e * e <= magnitude_bound
+    margins = [abs(d) / math.sqrt(a * b) if a * b > 0 else math.inf,
+               abs(c * c - angle_bound) / angle_bound if angle_bound > 0 else math.inf,
+               abs(e * e - magnitude_bound) / magnitude_bound if magnitude_bound > 0 else math.inf]
+    return turned, min(margins)
+
+
+def turn_case(speed, angle, delta=0.0, heading=20.0, inlier_thr=0x80, vz=(0.0, 0.0)):
+    """Own velocity (2^-11 m/s) and prediction (floats) of a view turned by angle with a magnitude off by delta."""
+    predicted = [speed * math.cos(heading * DEG), speed * math.sin(heading * DEG)]
+    turn = (heading + angle) * DEG
+    own = [int(round((speed + delta) * math.cos(turn) * 2048)), int(round((speed + delta) * math.sin(turn) * 2048)),
+           int(round(vz[0] * 2048))]
+    floats = [float_value(value) for value in predicted] + [float_value(vz[1])]
+    turned, detail = fusion.turned_view(own, floats, inlier_thr)
+    expect, margin = float_turned(own, predicted, inlier_thr)
+    return turned, expect, margin, detail
+
+
+def turned_test():
+    """The turned test of the relabel set against float64 at its bounds."""
+    bound = math.degrees(math.asin(2 ** -2.5))
+    t = 0x80 / 512
+
+    # Angle near the bound on each side, either way round, at equal magnitudes
+    for angle in (9.8, 10.0, 10.1, 10.25, 10.4, 10.6):
+        for sign in (1, -1):
+            turned, expect, margin, _ = turn_case(30.0, sign * angle)
+            check(turned == (angle < bound) and turned == expect and margin > 1e-6,
+                  f"turned test: {sign * angle:+.2f} degrees at 30 m/s {'turned' if turned else 'not turned'}, "
+                  f"bound {bound:.3f} degrees, float64 agrees")
+
+    # Magnitudes near the bound, which is t / sqrt(2) for nearly equal magnitudes
+    for factor in (0.5, 0.69, 0.72, 1.0, 1.01, 2.0):
+        for sign in (1, -1):
+            delta = sign * factor * t
+            turned, expect, margin, _ = turn_case(20.0, 3.0, delta)
+            wanted = factor < 0.7
+            check(turned == wanted and turned == expect and (factor <= 1.0 or not turned),
+                  f"turned test: magnitudes {delta:+.3f} m/s apart (t {t:.3f}) at 3 degrees "
+                  f"{'turned' if turned else 'not turned'}, float64 agrees")
+    turned, expect, _, _ = turn_case(20.0, 0.0, 0.3, inlier_thr=0x100)
+    check(turned and expect, "turned test: INLIER_THR 0x100 (t 0.5 m/s) takes a magnitude 0.3 m/s off")
+
+    # Zero vectors, the opposite direction and standstill
+    zero = [emf.ZERO] * 3
+    for own, predicted, name in (((0, 0, 0), [float_value(20.0), float_value(1.0), emf.ZERO], "own velocity zero"),
+                                 ((40960, 2048, 0), zero, "prediction zero"),
+                                 ((0, 0, 0), zero, "both zero"),
+                                 ((0, 0, 2048), [emf.ZERO, emf.ZERO, float_value(1.0)], "vertical only")):
+        turned, detail = fusion.turned_view(own, predicted, 0x80)
+        check(not turned and detail["d"] == emf.ZERO, f"turned test: {name}, d zero and not turned")
+    turned, expect, _, detail = turn_case(20.0, 180.0)
+    check(not turned and not expect and emf.lt(detail["d"], emf.ZERO) and detail["angle_ok"]
+          and detail["magnitude_ok"], "turned test: the reversed view passes both bounds but d < 0, not turned")
+    for speed in (0.05, 0.1):
+        turned, expect, margin, _ = turn_case(speed, 3.0)
+        check(turned == expect, f"turned test: {speed} m/s, {'turned' if turned else 'not turned'} as float64")
+    turned, _, _, _ = turn_case(0.05, 3.0, 1.0)
+    check(not turned, "turned test: near standstill, a 1 m/s mover is not a turn")
+
+    # vz of either side plays no part, so the test is the same in 2-D and 3-D
+    same = all(turn_case(25.0, angle, vz=vz)[0] == turn_case(25.0, angle)[0]
+               for angle in (4.0, 10.0, 10.4) for vz in ((0.8, 0.0), (0.0, -0.6), (1.5, 1.5)))
+    check(same, "turned test: vz of the own velocity and of p leaves the outcome unchanged")
+
+    # Random views against float64
+    rng = np.random.default_rng(61)
+    agree = judged = turned_count = 0
+    for _ in range(3000):
+        speed = float(rng.uniform(0.0, 45.0))
+        angle = float(rng.normal(0.0, 8.0))
+        delta = float(rng.normal(0.0, 0.3))
+        inlier_thr = int(rng.integers(16, 512))
+        turned, expect, margin, _ = turn_case(speed, angle, delta, float(rng.uniform(-180, 180)), inlier_thr)
+        if margin <= 1e-6:
+            continue
+        judged += 1
+        agree += turned == expect
+        turned_count += turned
+    check(agree == judged and judged > 2900 and 500 < turned_count < judged - 500,
+          f"turned test: {agree} of {judged} random views as float64, {turned_count} turned")
+
+
+def low_sensor(best_vel, rejected=False, best_valid=True, missing=False):
+    """Fit output of a sensor that is not usable, with its overall best hypothesis."""
+    return {"usable": False, "best_valid": best_valid, "best_vel": list(best_vel), "prior_rejected": rejected,
+            "missing": missing}
+
+
+def sensor_prediction(mount, twist, fit3d):
+    """J x in float64, m/s, vz zero in 2-D."""
+    velocity = jacobian_float(mount[0] / 1024, mount[1] / 1024, mount[2] / 1024) @ np.array(twist)
+    if not fit3d:
+        velocity[2] = 0.0
+    return velocity
+
+
+def relabel_error(result, sensor, fit3d):
+    """Largest difference in LSB of a relabel velocity from J x of the twist words in float64."""
+    expect = sensor_prediction(TRUCK_MOUNTS[sensor], np.array(result.twist) / 1024, fit3d) * 2048
+    return float(np.max(np.abs(np.array(result.relabel_vel[sensor]) - expect)))
+
+
+def quantized(velocity):
+    return [int(round(value * 2048)) for value in velocity]
+
+
+def turned_frames():
+    """O sensors whose view is turned keep their labels, and trucks and movers do not."""
+    for fit3d in (0, 1):
+        mode = "3-D" if fit3d else "2-D"
+
+        # A left-out radar whose mount yaw is 6 degrees off at 35 m/s
+        rng = np.random.default_rng(71 + fit3d)
+        twist = (35.0, 0.0, 0.0, 0.0, 0.0)
+        cfg = Config(6, fit3d=fit3d, prior=1, speed=35 * 1024, mounts=TRUCK_MOUNTS)
+        sensors = vote_sensors(rng, fit3d, "cccccc", twist)
+        sensors[2] = make_sensor(rng, TRUCK_MOUNTS[2], twist, fit3d, turn=6 * DEG, noise=0.002)
+        sensors[2].update(prior_rejected=True, prior_confirmed=False)
+        result, _ = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
+        check(result.left_out == [2] and result.turned[2] and result.vote_out == [] and result.vote_mask == 0
+              and result.status_word >> 24 == 0 and result.relabel_vel == {} and result.relabel_vel_word == 0,
+              f"{mode}: 6 degrees off at 35 m/s, O {result.left_out}, turned, S {result.vote_out}, "
+              f"TWIST_STATUS 0x{result.status_word:08x}")
+
+        # A truck at 0.9 of the car's speed fills the left-out radar
+        rng = np.random.default_rng(73 + fit3d)
+        sensors = vote_sensors(rng, fit3d, "ccrccc", twist)
+        result, _ = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
+        error = relabel_error(result, 2, fit3d)
+        check(result.left_out == [2] and not result.turned[2] and result.vote_out == [2]
+              and result.relabel_against == {2: "p"} and (result.status_word >> 24) & 0x3F == 0b100
+              and error <= 2.0 and (fit3d or result.relabel_vel[2][2] == 0),
+              f"{mode}: truck at 0.9 of 35 m/s, S {result.vote_out} against p within {error:.2f} LSB of float64")
+
+        # Standstill: a mover on the left-out radar is not a turn of a zero prediction
+        rng = np.random.default_rng(75 + fit3d)
+        still = (0.0, 0.0, 0.0, 0.0, 0.0)
+        cfg = Config(6, fit3d=fit3d, prior=1, speed=0, mounts=TRUCK_MOUNTS)
+        sensors = vote_sensors(rng, fit3d, "cccccc", still)
+        sensors[2] = make_sensor(rng, TRUCK_MOUNTS[2], (1.2, 0.3, 0.0, 0.0, 0.0), fit3d, noise=0.002)
+        sensors[2].update(prior_rejected=True, prior_confirmed=False)
+        sensors[4] = low_sensor((0, 0, 0))
+        result, _ = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
+        errors = [relabel_error(result, sensor, fit3d) for sensor in (2, 4)]
+        check(result.left_out == [2] and result.prior_labeled == [4] and result.vote_out == [2, 4]
+              and result.relabel_against == {2: "p", 4: "p"} and not result.turned[2] and not result.turned[4]
+              and max(errors) <= 2.0 and all(abs(value) <= 16 for value in result.relabel_vel[2]),
+              f"{mode}: standstill, S {result.vote_out} against p, relabel velocities "
+              f"{result.relabel_vel}, within {max(errors):.2f} LSB of float64")
+
+
+def low_consensus_frames():
+    """L: sensors labeled against the prior are labeled again against p or w."""
+    for fit3d in (0, 1):
+        mode = "3-D" if fit3d else "2-D"
+
+        # An 80 % truck radar, low-consensus, with the prior 0.5 m/s off
+        rng = np.random.default_rng(81 + fit3d)
+        twist = (25.0, 0.0, 0.0, 1.5, 0.0)
+        cfg = Config(6, fit3d=fit3d, prior=1, speed=int(round(25.5 * 1024)), yaw=int(1.5 * 1024),
+                     mounts=TRUCK_MOUNTS)
+        sensors = vote_sensors(rng, fit3d, "cccccc", twist)
+        truck = sensor_prediction(TRUCK_MOUNTS[2], twist, fit3d) * 0.1
+        sensors[2] = low_sensor(quantized(truck))
+        result, _ = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
+        error = relabel_error(result, 2, fit3d)
+        truth = sensor_prediction(TRUCK_MOUNTS[2], twist, fit3d)
+        prior = sensor_prediction(TRUCK_MOUNTS[2], (25.5, 0.0, 0.0, 1.5, 0.0), fit3d)
+        relabel = np.array(result.relabel_vel[2]) / 2048 if 2 in result.relabel_vel else np.zeros(3)
+        check(result.left_out == [] and result.prior_labeled == [2] and result.vote_out == [2]
+              and result.relabel_against == {2: "p"} and not result.turned[2] and error <= 2.0
+              and float(np.max(np.abs(relabel - truth))) < 0.02 and abs(relabel[0] - prior[0]) > 0.45
+              and (result.status_word >> 24) & 0x3F == 0b100,
+              f"{mode}: 80 % truck radar low-consensus, prior 0.5 m/s off, S {result.vote_out} against p, "
+              f"within {error:.2f} LSB of float64, vx {relabel[0]:.3f} m/s against vp {prior[0]:.3f}")
+
+        # A low-consensus radar 5 degrees misaligned at 30 m/s, whose overall best is its turned static world
+        rng = np.random.default_rng(83 + fit3d)
+        twist = (30.0, 0.0, 0.0, 0.0, 0.0)
+        cfg = Config(6, fit3d=fit3d, prior=1, speed=30 * 1024, mounts=TRUCK_MOUNTS)
+        sensors = vote_sensors(rng, fit3d, "cccccc", twist)
+        view = sensor_prediction(TRUCK_MOUNTS[3], twist, fit3d)
+        c, s = math.cos(5 * DEG), math.sin(5 * DEG)
+        best = quantized([c * view[0] - s * view[1], s * view[0] + c * view[1], 0.2 if fit3d else 0.0])
+        sensors[3] = low_sensor(best)
+        result, _ = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
+        bundle = sum((value & 0xFFFFF) << (180 + 20 * index) for index, value in enumerate(best))
+        check(result.prior_labeled == [3] and result.turned[3] and result.vote_out == [3]
+              and result.relabel_against == {3: "w"} and result.relabel_vel[3] == tuple(best)
+              and result.relabel_vel_word == bundle and (result.status_word >> 24) & 0x3F == 0b1000,
+              f"{mode}: low-consensus radar 5 degrees off at 30 m/s, S {result.vote_out} against w, "
+              f"relabel velocity {result.relabel_vel.get(3)} the bundle received {tuple(best)}")
+
+    # Nobody in the twist: L is empty
+    rng = np.random.default_rng(85)
+    twist = (20.0, 0.0, 0.0, 0.0, 0.0)
+    cfg = Config(4, fit3d=1, prior=1, speed=20 * 1024, mounts=TRUCK_MOUNTS)
+    sensors = [low_sensor(quantized(sensor_prediction(mount, twist, 1))) for mount in TRUCK_MOUNTS[:4]]
+    result, _ = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
+    check(result.members == [] and result.prior_labeled == [] and result.vote_out == [] and result.turned == {}
+          and result.status_word >> 24 == 0, f"no sensor in the twist: L {result.prior_labeled}, S {result.vote_out}")
+
+    # PRIOR_REJECTED, missing and unconfigured sensors are not in L
+    sensors = vote_sensors(rng, 1, "cccc", twist)
+    truck = quantized(sensor_prediction(TRUCK_MOUNTS[1], twist, 1) * 0.1)
+    sensors[1] = low_sensor(truck, rejected=True)
+    sensors[2] = low_sensor((0, 0, 0), best_valid=False, missing=True)
+    sensors[3] = low_sensor(truck, missing=True)
+    sensors += [vote_sensors(rng, 1, "c", twist)[0], low_sensor(truck)]
+    result, _ = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
+    check(result.members == [0] and result.prior_labeled == [] and result.vote_out == [],
+          f"PRIOR_REJECTED, missing and sensors past SENSOR_COUNT: L {result.prior_labeled}, S {result.vote_out}")
+    sensors[3] = low_sensor(truck)
+    result, _ = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
+    check(result.prior_labeled == [3] and result.vote_out == [3] and result.relabel_against == {3: "p"},
+          f"the same frame with sensor 3 not missing: L {result.prior_labeled}, S {result.vote_out}")
+
+    # Without PRIOR_VALID nobody is labeled against vp, and S is empty
+    cfg = Config(4, fit3d=1, prior=0, mounts=TRUCK_MOUNTS)
+    sensors = vote_sensors(rng, 1, "kkkk", twist)
+    sensors[2] = low_sensor(truck)
+    result, _ = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
+    check(result.members == [0, 1, 3] and result.prior_labeled == [] and result.vote_out == []
+          and result.status_word >> 24 == 0 and result.relabel_vel_word == 0,
+          f"no prior: L {result.prior_labeled}, S {result.vote_out}")
 
 
 def sector_sensor(mount, heading, twist, fit3d, weight=2e4, elevation=0.0):
@@ -578,6 +828,9 @@ def main():
     suspect_cases()
     prior_vote()
     vote_set_and_velocities()
+    turned_test()
+    turned_frames()
+    low_consensus_frames()
     dependence()
     print(f"{'PASSED' if not failures else 'FAILED'}: {len(failures)} failures", flush=True)
     return 1 if failures else 0

@@ -684,7 +684,7 @@ def test_relabel_ground():
     errors = [abs(theta[0] - plane[0]), abs(theta[1] - plane[1]), abs(theta[2] - plane[2])]
     check("relabel_ground_plane", result.fusion.vote_out == [2] and not first["valid"] and fit["valid"]
           and detail["relabel_fits"].get(2) is fit and errors[0] < 0.03 and max(errors[1:]) < 0.3 * DEG,
-          f"O {result.fusion.vote_out}, first pass {first['pass1']['n']} candidates, relabel pass "
+          f"S {result.fusion.vote_out}, first pass {first['pass1']['n']} candidates, relabel pass "
           f"{fit['pass1']['n']} and {fit['pass2']['n'] if fit['pass2'] else 0}, plane off by "
           f"{errors[0] * 1000:.1f} mm, {errors[1] / DEG:.3f} and {errors[2] / DEG:.3f} deg")
 

@@ -788,12 +788,13 @@ def test_relabel():
         second = [label_truth(scene, result.labels[s], s) for s in left]
         first = [label_truth(scene, result.first_labels[s], s) for s in left]
         kept = all(result.labels[s] == result.first_labels[s] for s in range(6) if s not in left)
-        check(f"relabel_{name}", fused.vote_out == left and status >> 24 == sum(1 << s for s in left)
+        check(f"relabel_{name}", fused.vote_out == left and fused.left_out == left
+              and status >> 24 == sum(1 << s for s in left)
               and (status >> 12) & 7 == 6 - len(left) and rejected == left and abs(error) < 0.02
               and all(share_right(counts) >= 0.98 for counts in second)
               and all(counts[3] < 0.5 * counts[2] for counts in first) and kept
               and all(memory_labels(result, s) == result.labels[s] for s in range(6)),
-              f"O {fused.vote_out}, TWIST_STATUS 0x{status:08x}, vx {error:+.4f} m/s, second pass (near, "
+              f"S {fused.vote_out}, TWIST_STATUS 0x{status:08x}, vx {error:+.4f} m/s, second pass (near, "
               f"stationary, far, moving) {second}, first pass {first}")
 
     # A follower keeps a wrong prior on the rear radar, which is left out with the keep group
@@ -805,8 +806,38 @@ def test_relabel():
     first = label_truth(scene, result.first_labels[1], 1)
     check("relabel_wrong_prior_follower", result.fusion.vote_out == [1] and share_right(second) >= 0.98
           and first[3] < 0.5 * first[2] and result.relabel[1]["velocity"][0] > 38 * 2048,
-          f"O {result.fusion.vote_out}, relabel velocity {result.relabel[1]['velocity']}, second pass {second}, "
+          f"S {result.fusion.vote_out}, relabel velocity {result.relabel[1]['velocity']}, second pass {second}, "
           f"first pass {first}")
+
+    # A radar whose mount yaw is 6 degrees off is left out but keeps the labels of its own fit
+    for seed in (21, 22):
+        scene = scenes.generate("truck_alongside", seed, vehicle_sensors=(), speed=35.0)
+        offset = registers.sensor_reg(registers.MOUNT_YAW, 2)
+        scene.regs[offset] = (scene.regs[offset] + round(6 * 65536 / 360)) & 0xFFFF
+        result = hem_model.run_frame(scene.regs, scene.mem)
+        fused = result.fusion
+        counts = label_truth(scene, result.labels[2], 2)
+        check(f"relabel_turned_mount_{seed}", fused.left_out == [2] and fused.turned[2] and fused.vote_out == []
+              and result.ego_words[7] >> 24 == 0 and result.relabel == {}
+              and result.labels[2] == result.first_labels[2] and share_right(counts) >= 0.98,
+              f"O {fused.left_out}, S {fused.vote_out}, labels (near, stationary, far, moving) {counts}")
+
+    # A low-consensus radar that an 80 % truck fills is labeled again against the twist, not the prior
+    for seed in (21, 22):
+        scene = scenes.generate("truck_alongside", seed, vehicle_fraction=0.8, prior_error=0.4)
+        result = hem_model.run_frame(scene.regs, scene.mem)
+        fused = result.fusion
+        flags = result.sensors[2]["flags"]
+        second = label_truth(scene, result.labels[2], 2)
+        first = label_truth(scene, result.first_labels[2], 2)
+        check(f"relabel_low_consensus_truck_{seed}", fused.left_out == [] and fused.prior_labeled == [2]
+              and fused.vote_out == [2] and fused.relabel_against == {2: "p"}
+              and flags & hem_model.FLAG_LOW_CONSENSUS and not flags & hem_model.FLAG_PRIOR_REJECTED
+              and result.ego_words[7] >> 24 == 0b100 and result.relabel[2]["velocity"] == fused.relabel_vel[2]
+              and share_right(second) >= 0.98 and share_right(first) < 0.9
+              and memory_labels(result, 2) == result.labels[2],
+              f"L {fused.prior_labeled}, S {fused.vote_out}, flags 0x{flags:02x}, second pass {second}, "
+              f"first pass {first}")
 
     # Read error in the second read: READ_ERROR only, first-pass labels stay
     scene = scenes.generate("truck_alongside", 11, gate_fraction=0.05)
