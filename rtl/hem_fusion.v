@@ -9,6 +9,7 @@ module hem_fusion (
     reg_prior_valid,
     reg_prior_speed,
     reg_prior_yaw,
+    reg_inlier_thr,
     reg_mount_x,
     reg_mount_y,
     reg_mount_z,
@@ -26,6 +27,8 @@ module hem_fusion (
     ref_infovec,
     hyp_ref_prior_rej,
     hyp_ref_prior_conf,
+    hyp_ref_best_valid,
+    hyp_ref_best_vel,
     fus_vote_valid,
     fus_vote_out,
     fus_relabel_valid,
@@ -50,6 +53,7 @@ module hem_fusion (
     `include "hem_formats.vh"
     `include "hem_fusion_program.vh"
     `include "hem_cal.vh"
+    `include "hem_float_compare.vh"
 
     localparam integer S = HEM_SENSORS;
     localparam integer BANKS = 2;
@@ -68,6 +72,11 @@ module hem_fusion (
     localparam integer ENTRY_PZ = 10;
     localparam integer ENTRY_PX = 11;
     localparam integer ENTRY_PY = 12;
+    localparam integer ENTRY_DOT = 1;
+    localparam integer ENTRY_CROSS2 = 7;
+    localparam integer ENTRY_DIFF2 = 8;
+    localparam integer ENTRY_TURN_LIMIT = 9;
+    localparam integer ENTRY_DIFF_LIMIT = 15;
     localparam integer RELABEL_W = S * HEM_VEL3_W;
 
     input wire clk;
@@ -80,6 +89,7 @@ module hem_fusion (
     input wire reg_prior_valid;
     input wire [HEM_VEL_W-1:0] reg_prior_speed;
     input wire [HEM_VEL_W-1:0] reg_prior_yaw;
+    input wire [HEM_THR_W-1:0] reg_inlier_thr;
     input wire [S*HEM_MOUNT_W-1:0] reg_mount_x;
     input wire [S*HEM_MOUNT_W-1:0] reg_mount_y;
     input wire [S*HEM_MOUNT_W-1:0] reg_mount_z;
@@ -98,11 +108,13 @@ module hem_fusion (
     input wire [HEM_REF_TRI*FW-1:0] ref_info;
     input wire [HEM_REF_STATES*FW-1:0] ref_infovec;
 
-    // Prior vote of the refined sensor
+    // Prior vote and overall best hypothesis of the refined sensor
     input wire hyp_ref_prior_rej;
     input wire hyp_ref_prior_conf;
+    input wire hyp_ref_best_valid;
+    input wire [HEM_VEL3_W-1:0] hyp_ref_best_vel;
 
-    // Prior vote and relabel velocities
+    // Relabel set and velocities
     output wire fus_vote_valid;
     output wire [S-1:0] fus_vote_out;
     output wire fus_relabel_valid;
@@ -202,6 +214,10 @@ module hem_fusion (
     wire                         fus_twist_hold;
     wire [           BANK_W-1:0] fus_dep_scratch;
 
+    // Relabel candidates
+    wire                         fus_turned;
+    wire [        RELABEL_W-1:0] fus_predict_vel;
+
     // Monitor decision
     wire [               FW-1:0] fus_speed_square;
     wire [               FW-1:0] fus_floor_square;
@@ -254,6 +270,8 @@ module hem_fusion (
         .ref_vel         (ref_vel),
         .ref_prior_rej   (hyp_ref_prior_rej),
         .ref_prior_conf  (hyp_ref_prior_conf),
+        .ref_best_valid  (hyp_ref_best_valid),
+        .ref_best_vel    (hyp_ref_best_vel),
         .fus_ref_vertical(fus_ref_vertical),
         .fus_idle        (fus_idle),
         .fus_free        (fus_free),
@@ -262,6 +280,8 @@ module hem_fusion (
         .fus_ldl_failed  (fus_ldl_failed),
         .fus_dep_held    (fus_dep_held),
         .fus_dep_kept    (fus_dep_kept),
+        .fus_turned      (fus_turned),
+        .fus_predict_vel (fus_predict_vel),
         .fus_open        (fus_open),
         .fus_predicted   (fus_predicted),
         .fus_fast        (fus_fast),
@@ -318,6 +338,7 @@ module hem_fusion (
         .fus_vote_valid  (fus_vote_valid),
         .fus_vote_out    (fus_vote_out),
         .fus_relabel_valid(fus_relabel_valid),
+        .fus_relabel_vel (fus_relabel_vel),
         .fus_pair_take   (fus_pair_take),
         .fus_pair_begin  (fus_pair_begin),
         .fus_pair_advance(fus_pair_advance),
@@ -351,6 +372,7 @@ module hem_fusion (
         .reg_mount_y        (reg_mount_y),
         .reg_mount_z        (reg_mount_z),
         .reg_min_speed      (reg_min_speed),
+        .reg_inlier_thr     (reg_inlier_thr),
         .fus_vx             (fus_vx),
         .fus_vy             (fus_vy),
         .fus_ldl_x          (fus_post_x),
@@ -365,7 +387,7 @@ module hem_fusion (
         .fus_twist          (fus_twist),
         .fus_cov            (fus_cov),
         .fus_mon_error      (fus_mon_error),
-        .fus_relabel_vel    (fus_relabel_vel)
+        .fus_predict_vel    (fus_predict_vel)
     );
 
     // Solve engine, the twist from the group that won the prior vote
@@ -438,6 +460,12 @@ module hem_fusion (
         .fus_dep_held   (fus_dep_held),
         .fus_dep_kept   (fus_dep_kept)
     );
+
+    // Judge whether a relabel candidate's own velocity is the prediction turned by a small angle
+    // The relabel program leaves its products in bank 0.
+    assign fus_turned = hem_float_greater(fus_bank0[ENTRY_DOT*FW+:FW], {FW{1'b0}})
+        && !hem_float_greater(fus_bank0[ENTRY_CROSS2*FW+:FW], fus_bank0[ENTRY_TURN_LIMIT*FW+:FW])
+        && !hem_float_greater(fus_bank0[ENTRY_DIFF2*FW+:FW], fus_bank0[ENTRY_DIFF_LIMIT*FW+:FW]);
 
     // Name the reference of the candidate, vertical only when vz and pitch rate were solved
     assign fus_ref_pred = {

@@ -25,6 +25,7 @@ module hem_fusion_engine (
     reg_mount_y,
     reg_mount_z,
     reg_min_speed,
+    reg_inlier_thr,
     fus_vx,
     fus_vy,
     fus_ldl_x,
@@ -39,7 +40,7 @@ module hem_fusion_engine (
     fus_twist,
     fus_cov,
     fus_mon_error,
-    fus_relabel_vel
+    fus_predict_vel
 );
 
     `include "hem_params.vh"
@@ -102,6 +103,7 @@ module hem_fusion_engine (
     input wire [S*HEM_MOUNT_W-1:0] reg_mount_y;
     input wire [S*HEM_MOUNT_W-1:0] reg_mount_z;
     input wire [HEM_MIN_SPEED_W-1:0] reg_min_speed;
+    input wire [HEM_THR_W-1:0] reg_inlier_thr;
     input wire [S*HEM_VEL_W-1:0] fus_vx;
     input wire [S*HEM_VEL_W-1:0] fus_vy;
 
@@ -120,7 +122,7 @@ module hem_fusion_engine (
     output reg [TWIST_W-1:0] fus_twist;
     output reg [COV_W-1:0] fus_cov;
     output reg [HEM_YAW_ERR_W-1:0] fus_mon_error;
-    output reg [RELABEL_W-1:0] fus_relabel_vel;
+    output reg [RELABEL_W-1:0] fus_predict_vel;
 
     // Program and sum issue
     reg                             fus_prog_run;
@@ -327,35 +329,39 @@ module hem_fusion_engine (
 
     always @(*) begin
         fus_fix_exp = -10'sd10;
-        case (fus_rd_a[2:0])
-            3'd0: begin
+        case (fus_rd_a[3:0])
+            4'd0: begin
                 fus_fix_value = {
                     {(FIX_W - HEM_MOUNT_W) {fus_fix_mount_x[HEM_MOUNT_W-1]}}, fus_fix_mount_x
                 };
             end
-            3'd1: begin
+            4'd1: begin
                 fus_fix_value = {
                     {(FIX_W - HEM_MOUNT_W) {fus_fix_mount_y[HEM_MOUNT_W-1]}}, fus_fix_mount_y
                 };
             end
-            3'd2: begin
+            4'd2: begin
                 fus_fix_value = {
                     {(FIX_W - HEM_MOUNT_W) {fus_fix_mount_z[HEM_MOUNT_W-1]}}, fus_fix_mount_z
                 };
             end
-            3'd3: begin
+            4'd3: begin
                 fus_fix_value = {fus_fix_vx[HEM_VEL_W-1], fus_fix_vx};
                 fus_fix_exp   = -10'sd11;
             end
-            3'd4: begin
+            4'd4: begin
                 fus_fix_value = {fus_fix_vy[HEM_VEL_W-1], fus_fix_vy};
                 fus_fix_exp   = -10'sd11;
             end
-            3'd5: begin
+            4'd5: begin
                 fus_fix_value = {{(FIX_W - HEM_MIN_SPEED_W) {1'b0}}, reg_min_speed};
                 fus_fix_exp   = -10'sd9;
             end
-            3'd6:    fus_fix_value = {reg_prior_speed[HEM_VEL_W-1], reg_prior_speed};
+            4'd6:    fus_fix_value = {reg_prior_speed[HEM_VEL_W-1], reg_prior_speed};
+            4'd8: begin
+                fus_fix_value = {{(FIX_W - HEM_THR_W) {1'b0}}, reg_inlier_thr};
+                fus_fix_exp   = -10'sd9;
+            end
             default: fus_fix_value = {reg_prior_yaw[HEM_VEL_W-1], reg_prior_yaw};
         endcase
     end
@@ -572,20 +578,20 @@ module hem_fusion_engine (
         end
     end
 
-    // Relabel velocities, cleared at every commit
+    // Velocities that the twist predicts for the relabel candidates, cleared at every commit
     always @(posedge clk or negedge rst_n) begin : relabel_write
         integer sensor;
         integer row;
         if (!rst_n) begin
-            fus_relabel_vel <= {RELABEL_W{1'b0}};
+            fus_predict_vel <= {RELABEL_W{1'b0}};
         end else if (fus_relabel_clear) begin
-            fus_relabel_vel <= {RELABEL_W{1'b0}};
+            fus_predict_vel <= {RELABEL_W{1'b0}};
         end else if (fus_cout_valid) begin
             for (sensor = 0; sensor < S; sensor = sensor + 1) begin
                 for (row = 0; row < 3; row = row + 1) begin
                     if (fus_cout_sensor == sensor[HEM_SENSOR_W-1:0]
                         && fus_cout_index == OUT_RELABEL + row[FUS_INDEX_W-1:0]) begin
-                        fus_relabel_vel[sensor*HEM_VEL3_W+row*HEM_VEL_W+:HEM_VEL_W] <= sat_velocity(fus_cout_value);
+                        fus_predict_vel[sensor*HEM_VEL3_W+row*HEM_VEL_W+:HEM_VEL_W] <= sat_velocity(fus_cout_value);
                     end
                 end
             end

@@ -13,6 +13,8 @@ module hem_fusion_seq (
     ref_vel,
     ref_prior_rej,
     ref_prior_conf,
+    ref_best_valid,
+    ref_best_vel,
     fus_ref_vertical,
     fus_idle,
     fus_free,
@@ -21,6 +23,8 @@ module hem_fusion_seq (
     fus_ldl_failed,
     fus_dep_held,
     fus_dep_kept,
+    fus_turned,
+    fus_predict_vel,
     fus_open,
     fus_predicted,
     fus_fast,
@@ -77,6 +81,7 @@ module hem_fusion_seq (
     fus_vote_valid,
     fus_vote_out,
     fus_relabel_valid,
+    fus_relabel_vel,
     fus_pair_take,
     fus_pair_begin,
     fus_pair_advance,
@@ -94,6 +99,7 @@ module hem_fusion_seq (
     localparam [HEM_LDL_MAX_N-1:0] HELD_2D = 5'b10100;
     localparam [HEM_LDL_MAX_N-1:0] NO_STATES = 5'b00000;
     localparam integer COUNT_W = HEM_SENSOR_W;
+    localparam integer RELABEL_W = S * HEM_VEL3_W;
 
     // Sequencer states
     localparam integer STATE_W = 5;
@@ -134,14 +140,11 @@ module hem_fusion_seq (
     input wire ref_done;
     input wire [HEM_SENSOR_W-1:0] ref_sensor;
     input wire ref_usable;
-    // Only the horizontal components of the refined velocity are kept
-    /* verilator lint_off UNUSEDSIGNAL */
-    // slang lint_off unused-port
     input wire [HEM_VEL3_W-1:0] ref_vel;
-    // slang lint_on unused-port
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire ref_prior_rej;
     input wire ref_prior_conf;
+    input wire ref_best_valid;
+    input wire [HEM_VEL3_W-1:0] ref_best_vel;
     input wire fus_ref_vertical;
 
     // Engines
@@ -154,6 +157,10 @@ module hem_fusion_seq (
     // Dependence test
     input wire [HEM_LDL_MAX_N-1:0] fus_dep_held;
     input wire [HEM_LDL_MAX_N-1:0] fus_dep_kept;
+
+    // Relabel candidate
+    input wire fus_turned;
+    input wire [RELABEL_W-1:0] fus_predict_vel;
 
     // Monitor decision
     input wire fus_open;
@@ -181,8 +188,8 @@ module hem_fusion_seq (
 
     // Collected results
     output reg [S-1:0] fus_usable;
-    output reg [S*HEM_VEL_W-1:0] fus_vx;
-    output reg [S*HEM_VEL_W-1:0] fus_vy;
+    output wire [S*HEM_VEL_W-1:0] fus_vx;
+    output wire [S*HEM_VEL_W-1:0] fus_vy;
 
     // Monitor requests
     output reg fus_yaw_check;
@@ -226,10 +233,11 @@ module hem_fusion_seq (
     output reg fus_dep_pitch;
     output reg fus_twist_hold;
 
-    // Prior vote and relabel velocities
+    // Relabel set and velocities
     output reg fus_vote_valid;
     output reg [S-1:0] fus_vote_out;
     output reg fus_relabel_valid;
+    output reg [RELABEL_W-1:0] fus_relabel_vel;
 
     // Pair steps
     output wire fus_pair_take;
@@ -245,6 +253,8 @@ module hem_fusion_seq (
     reg  [                S-1:0] fus_vertical;
     reg  [                S-1:0] fus_rejected;
     reg  [                S-1:0] fus_confirmed;
+    reg  [                S-1:0] fus_fitted;
+    reg  [        RELABEL_W-1:0] fus_own_vel;
     reg                          fus_vote_reject;
     wire [                S-1:0] fus_members;
     wire [          COUNT_W-1:0] fus_member_count;
@@ -263,12 +273,16 @@ module hem_fusion_seq (
     wire [    HEM_LDL_MAX_N-1:0] fus_fixed;
     wire                         fus_dep_start;
     reg                          fus_dep_done;
-    wire [                S-1:0] fus_configured;
-    wire                         fus_all_arrived;
     wire [                S-1:0] fus_left_out;
-    reg                          fus_vote_armed;
-    reg                          fus_vote_sent;
+    wire                         fus_low_open;
+    wire [                S-1:0] fus_low_set;
     reg  [                S-1:0] fus_relabel_left;
+    reg  [                S-1:0] fus_relabel_pick;
+    reg                          fus_relabel_run;
+    reg  [                S-1:0] fus_relabel_set;
+    reg  [                S-1:0] fus_relabel_own;
+    wire                         fus_pick_left_out;
+    wire [        RELABEL_W-1:0] fus_relabel_next;
 
     // Count the usable sensors and the prior vote
     // The vote is registered. The last sensor's flags settle at least two cycles ahead of ST_SOLVE.
@@ -295,42 +309,26 @@ module hem_fusion_seq (
     assign fus_dep_start = !fus_dep_done && !reg_prior_valid
         && (fus_ldl_failed[STATE_YAW] || fus_ldl_failed[STATE_PITCH]);
 
-    // Vote once every configured sensor has arrived, two cycles on, when the vote has settled
+    // Take the sensors of the group left out, and the sensors labeled against the prior
+    // Those labeled against the prior are candidates only when the twist has a sensor and does not come
+    // from a reject group that no sensor confirms.
     assign fus_left_out = fus_usable & ~fus_members;
+    assign fus_low_open = reg_prior_valid && fus_member_count != {COUNT_W{1'b0}}
+        && (!fus_vote_reject || (fus_usable & fus_confirmed) != {S{1'b0}});
+    assign fus_low_set = fus_low_open ? fus_fitted & ~fus_usable & ~fus_rejected : {S{1'b0}};
+    assign fus_pick_left_out = (fus_relabel_pick & fus_left_out) != {S{1'b0}};
 
     genvar sensor;
     generate
-        for (sensor = 0; sensor < S; sensor = sensor + 1) begin : g_configured
-            localparam integer INDEX = sensor;
-            localparam [HEM_SENSOR_W-1:0] SENSOR = INDEX[HEM_SENSOR_W-1:0];
-            assign fus_configured[sensor] = SENSOR < reg_sensor_count;
+        // Label a sensor of the set against its own velocity or the prediction
+        for (sensor = 0; sensor < S; sensor = sensor + 1) begin : g_relabel
+            assign fus_relabel_next[sensor*HEM_VEL3_W+:HEM_VEL3_W] = !fus_relabel_set[sensor]
+                ? {HEM_VEL3_W{1'b0}} : fus_relabel_own[sensor] ? fus_own_vel[sensor*HEM_VEL3_W+:HEM_VEL3_W]
+                : fus_predict_vel[sensor*HEM_VEL3_W+:HEM_VEL3_W];
+            assign fus_vx[sensor*HEM_VEL_W+:HEM_VEL_W] = fus_own_vel[sensor*HEM_VEL3_W+:HEM_VEL_W];
+            assign fus_vy[sensor*HEM_VEL_W+:HEM_VEL_W] = fus_own_vel[sensor*HEM_VEL3_W+HEM_VEL_W+:HEM_VEL_W];
         end
     endgenerate
-
-    assign fus_all_arrived = &(fus_arrived | ~fus_configured);
-
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            fus_vote_valid <= 1'b0;
-            fus_vote_out   <= {S{1'b0}};
-            fus_vote_armed <= 1'b0;
-            fus_vote_sent  <= 1'b0;
-        end else begin
-            fus_vote_valid <= 1'b0;
-            if (frm_commit) begin
-                fus_vote_out   <= {S{1'b0}};
-                fus_vote_armed <= 1'b0;
-                fus_vote_sent  <= 1'b0;
-            end else begin
-                fus_vote_armed <= fus_state != ST_IDLE && fus_all_arrived && !fus_vote_sent && !fus_vote_armed;
-                if (fus_vote_armed) begin
-                    fus_vote_valid <= 1'b1;
-                    fus_vote_out   <= fus_left_out;
-                    fus_vote_sent  <= 1'b1;
-                end
-            end
-        end
-    end
 
     // Collect the refiner results of the frame
     generate
@@ -345,22 +343,23 @@ module hem_fusion_seq (
                     fus_vertical[sensor] <= 1'b0;
                     fus_rejected[sensor] <= 1'b0;
                     fus_confirmed[sensor] <= 1'b0;
-                    fus_vx[sensor*HEM_VEL_W+:HEM_VEL_W] <= {HEM_VEL_W{1'b0}};
-                    fus_vy[sensor*HEM_VEL_W+:HEM_VEL_W] <= {HEM_VEL_W{1'b0}};
+                    fus_fitted[sensor] <= 1'b0;
+                    fus_own_vel[sensor*HEM_VEL3_W+:HEM_VEL3_W] <= {HEM_VEL3_W{1'b0}};
                 end else if (frm_commit) begin
                     fus_arrived[sensor]  <= 1'b0;
                     fus_usable[sensor]   <= 1'b0;
                     fus_vertical[sensor] <= 1'b0;
                     fus_rejected[sensor] <= 1'b0;
                     fus_confirmed[sensor] <= 1'b0;
+                    fus_fitted[sensor] <= 1'b0;
                 end else if (ref_done && ref_sensor == SENSOR && SENSOR < reg_sensor_count) begin
                     fus_arrived[sensor] <= 1'b1;
                     fus_usable[sensor] <= ref_usable;
                     fus_vertical[sensor] <= fus_ref_vertical;
                     fus_rejected[sensor] <= ref_prior_rej;
                     fus_confirmed[sensor] <= ref_prior_conf;
-                    fus_vx[sensor*HEM_VEL_W+:HEM_VEL_W] <= ref_vel[0+:HEM_VEL_W];
-                    fus_vy[sensor*HEM_VEL_W+:HEM_VEL_W] <= ref_vel[HEM_VEL_W+:HEM_VEL_W];
+                    fus_fitted[sensor] <= ref_best_valid;
+                    fus_own_vel[sensor*HEM_VEL3_W+:HEM_VEL3_W] <= ref_usable ? ref_vel : ref_best_vel;
                 end
             end
         end
@@ -413,8 +412,15 @@ module hem_fusion_seq (
             fus_dep_pitch   <= 1'b0;
             fus_dep_done    <= 1'b0;
             fus_twist_hold  <= 1'b0;
+            fus_vote_valid  <= 1'b0;
+            fus_vote_out    <= {S{1'b0}};
             fus_relabel_valid <= 1'b0;
+            fus_relabel_vel <= {RELABEL_W{1'b0}};
             fus_relabel_left <= {S{1'b0}};
+            fus_relabel_pick <= {S{1'b0}};
+            fus_relabel_run <= 1'b0;
+            fus_relabel_set <= {S{1'b0}};
+            fus_relabel_own <= {S{1'b0}};
         end else begin
             fus_yaw_check   <= frm_commit;
             fus_mon_start   <= 1'b0;
@@ -428,6 +434,7 @@ module hem_fusion_seq (
             fus_prog_start  <= 1'b0;
             fus_prog_swap   <= 1'b0;
             fus_acc_start   <= 1'b0;
+            fus_vote_valid  <= 1'b0;
             fus_relabel_valid <= 1'b0;
 
             // Note the end of a solve
@@ -443,6 +450,11 @@ module hem_fusion_seq (
                 fus_mon_prior <= 1'b0;
                 fus_dep_done  <= 1'b0;
                 fus_twist_hold <= 1'b0;
+                fus_vote_out  <= {S{1'b0}};
+                fus_relabel_vel <= {RELABEL_W{1'b0}};
+                fus_relabel_run <= 1'b0;
+                fus_relabel_set <= {S{1'b0}};
+                fus_relabel_own <= {S{1'b0}};
             end else begin
                 case (fus_state)
                     ST_SETUP: begin
@@ -543,17 +555,10 @@ module hem_fusion_seq (
                                 fus_status[TWS_FUSED_MSB:TWS_FUSED_LSB] <= fus_member_count;
                                 fus_status[TWS_FIXED_MSB:TWS_FIXED_LSB] <= fus_fixed;
                                 fus_status[TWS_DEPEND_BIT] <= fus_dep_kept != NO_STATES;
-                                fus_status[TWS_LEFT_MSB:TWS_LEFT_LSB] <= fus_vote_out;
+                                fus_status[TWS_VOTE_MSB:TWS_VOTE_LSB] <= fus_left_out;
                                 fus_twist_hold <= 1'b1;
-                                if (fus_vote_out == {S{1'b0}}) begin
-                                    fus_relabel_valid <= 1'b1;
-                                    fus_prog_start    <= 1'b1;
-                                    fus_prog_entry    <= P_CONVERT;
-                                    fus_state         <= ST_CONVERT;
-                                end else begin
-                                    fus_relabel_left <= fus_vote_out;
-                                    fus_state        <= ST_RELABEL;
-                                end
+                                fus_relabel_left <= fus_left_out | fus_low_set;
+                                fus_state <= ST_RELABEL;
                             end
                         end
                     end
@@ -572,18 +577,35 @@ module hem_fusion_seq (
                         end
                     end
 
-                    // Predict the velocity of each sensor left out, lowest sensor first
+                    // Test each candidate against the twist, lowest sensor first, then hand over the set
+                    // A turned sensor left out keeps its first labels, a turned one labeled against the
+                    // prior is labeled against its own velocity.
                     ST_RELABEL: begin
                         if (fus_idle) begin
-                            fus_prog_start <= 1'b1;
-                            if (fus_relabel_left == {S{1'b0}}) begin
+                            if (fus_relabel_run) begin
+                                fus_relabel_run <= 1'b0;
+                                if (!(fus_turned && fus_pick_left_out)) begin
+                                    fus_relabel_set <= fus_relabel_set | fus_relabel_pick;
+                                end
+                                if (fus_turned && !fus_pick_left_out) begin
+                                    fus_relabel_own <= fus_relabel_own | fus_relabel_pick;
+                                end
+                            end else if (fus_relabel_left == {S{1'b0}}) begin
+                                fus_vote_valid    <= 1'b1;
+                                fus_vote_out      <= fus_relabel_set;
                                 fus_relabel_valid <= 1'b1;
+                                fus_relabel_vel   <= fus_relabel_next;
+                                fus_status[TWS_RELABEL_MSB:TWS_RELABEL_LSB] <= fus_relabel_set;
+                                fus_prog_start    <= 1'b1;
                                 fus_prog_entry    <= P_CONVERT;
                                 fus_state         <= ST_CONVERT;
                             end else begin
+                                fus_prog_start   <= 1'b1;
                                 fus_prog_entry   <= P_RELABEL;
                                 fus_prog_sensor  <= lowest_sensor(fus_relabel_left);
                                 fus_prog_bank    <= 1'b0;
+                                fus_relabel_run  <= 1'b1;
+                                fus_relabel_pick <= fus_relabel_left & ~(fus_relabel_left - {{(S - 1) {1'b0}}, 1'b1});
                                 fus_relabel_left <= fus_relabel_left & (fus_relabel_left - {{(S - 1) {1'b0}}, 1'b1});
                             end
                         end

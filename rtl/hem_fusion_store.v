@@ -45,9 +45,13 @@ module hem_fusion_store (
     localparam [FUS_INDEX_W-1:0] M_MIN_SPEED = 5'd2;
     localparam [FUS_INDEX_W-1:0] M_FB_SPEED = 5'd3;
     localparam [FUS_INDEX_W-1:0] M_SHARE = 5'd5;
+    localparam [FUS_INDEX_W-1:0] M_TURN = 5'd6;
 
     // 2^-4, the share of a rate's information that a dependent state may take
     localparam [FW-1:0] FLT_SHARE = {1'b0, 10'h3DF, 30'h2000_0000};
+
+    // 2^-5, the squared sine of the largest turn of a sensor's view
+    localparam [FW-1:0] FLT_TURN = {1'b0, 10'h3DE, 30'h2000_0000};
 
     input wire clk;
     input wire rst_n;
@@ -280,6 +284,7 @@ module hem_fusion_store (
                         M_DEG2RAD: operand = HEM_FLT_DEG2RAD;
                         M_BAM:     operand = HEM_FLT_BAM;
                         M_SHARE:   operand = FLT_SHARE;
+                        M_TURN:    operand = FLT_TURN;
                         default:   operand = fus_min_speed;
                     endcase
                 end
