@@ -16,7 +16,16 @@ module hem_cover_fusion (
     input logic [ 5:0] fus_vote_out,
     input logic        fus_dep_take,
     input logic        fus_dep_pitch,
-    input logic [ 4:0] fus_dep_held
+    input logic [ 4:0] fus_dep_held,
+    input logic        reg_prior_valid,
+    input logic [ 5:0] fus_left_out,
+    input logic [ 5:0] fus_low_set,
+    input logic [ 5:0] fus_relabel_own,
+    input logic [ 5:0] fus_usable,
+    input logic [ 5:0] fus_fitted,
+    input logic [ 5:0] fus_rejected,
+    input logic [ 5:0] fus_confirmed,
+    input logic        fus_vote_reject
 );
 
   localparam int TWIST_VALID = 0;
@@ -44,9 +53,20 @@ module hem_cover_fusion (
       fus_done && fus_status[TWIST_VALID] && fus_status[20:16] != 5'd0);
   c_fus_misaligned : cover property (@(posedge clk) disable iff (!rst_n) fus_done && fus_misaligned != 6'd0);
 
-  // Prior vote
-  c_fus_vote_left_out : cover property (@(posedge clk) disable iff (!rst_n) fus_vote_valid && fus_vote_out != 6'd0);
+  // Prior vote and relabel set
+  c_fus_vote_left_out : cover property (@(posedge clk) disable iff (!rst_n) fus_vote_valid && fus_left_out != 6'd0);
   c_fus_vote_left_five : cover property (@(posedge clk) disable iff (!rst_n) fus_vote_valid && $countones(fus_vote_out) == 5);
+  c_fus_relabel_left_turned : cover property (@(posedge clk) disable iff (!rst_n)
+      fus_vote_valid && (fus_left_out & ~fus_vote_out) != 6'd0);
+  c_fus_relabel_left_again : cover property (@(posedge clk) disable iff (!rst_n)
+      fus_vote_valid && (fus_left_out & fus_vote_out) != 6'd0);
+  c_fus_relabel_low_own : cover property (@(posedge clk) disable iff (!rst_n)
+      fus_vote_valid && (fus_low_set & fus_relabel_own) != 6'd0);
+  c_fus_relabel_low_predicted : cover property (@(posedge clk) disable iff (!rst_n)
+      fus_vote_valid && (fus_low_set & ~fus_relabel_own) != 6'd0);
+  c_fus_relabel_low_unconfirmed : cover property (@(posedge clk) disable iff (!rst_n)
+      fus_vote_valid && reg_prior_valid && fus_status[TWIST_VALID] && fus_vote_reject
+      && (fus_usable & fus_confirmed) == 6'd0 && (fus_fitted & ~fus_usable & ~fus_rejected) != 6'd0);
 
   // Dependence on a failed rate without a prior
   c_fus_dep_held : cover property (@(posedge clk) disable iff (!rst_n) fus_done && fus_dep_held != 5'd0);
@@ -75,5 +95,14 @@ bind hem_fusion hem_cover_fusion u_hem_cover_fusion (
     .fus_vote_out    (fus_vote_out),
     .fus_dep_take    (fus_dep_take),
     .fus_dep_pitch   (fus_dep_pitch),
-    .fus_dep_held    (fus_dep_held)
+    .fus_dep_held    (fus_dep_held),
+    .reg_prior_valid (reg_prior_valid),
+    .fus_left_out    (u_seq.fus_left_out),
+    .fus_low_set     (u_seq.fus_low_set),
+    .fus_relabel_own (u_seq.fus_relabel_own),
+    .fus_usable      (fus_usable),
+    .fus_fitted      (u_seq.fus_fitted),
+    .fus_rejected    (u_seq.fus_rejected),
+    .fus_confirmed   (u_seq.fus_confirmed),
+    .fus_vote_reject (u_seq.fus_vote_reject)
 );

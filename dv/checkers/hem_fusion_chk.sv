@@ -13,6 +13,8 @@ module hem_fusion_chk #(
     input logic             ref_usable,
     input logic             hyp_ref_prior_rej,
     input logic             hyp_ref_prior_conf,
+    input logic             hyp_ref_best_valid,
+    input logic [     59:0] hyp_ref_best_vel,
     input logic             reg_mode_3d,
     input logic             fus_vote_valid,
     input logic [    S-1:0] fus_vote_out,
@@ -52,6 +54,7 @@ module hem_fusion_chk #(
     input logic [      2:0] fus_mon_suspect,
     input logic [      4:0] fus_dep_held,
     input logic [      4:0] fus_dep_kept,
+    input logic [    S-1:0] fus_relabel_own,
     input logic [      4:0] fus_state
 );
 
@@ -72,6 +75,10 @@ module hem_fusion_chk #(
   logic [S-1:0] vote_usable;
   logic [S-1:0] vote_rejected;
   logic [S-1:0] vote_confirmed;
+  logic [S-1:0] vote_fitted;
+  logic [S*60-1:0] vote_best_vel;
+  logic [S-1:0] left_out;
+  logic [S-1:0] prior_labeled;
   logic [S-1:0] summed_keep;
   logic [S-1:0] summed_reject;
   logic [S-1:0] twist_members;
@@ -103,18 +110,30 @@ module hem_fusion_chk #(
     for (int s = 0; s < S; s++) member_count += int'(twist_members[s]);
   end
 
+  // Candidates of the relabel set: O, and L beside a twist that has a sensor and is not an unconfirmed reject group's
+  always_comb begin
+    left_out = vote_usable & ~twist_members;
+    prior_labeled = '0;
+    if (reg_prior_valid && member_count != 0 && (!vote_reject || confirm_count != 0)) begin
+      prior_labeled = vote_fitted & ~vote_usable & ~vote_rejected;
+    end
+  end
+
   // Note each sensor's vote and the twist sum it entered
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vote_usable    <= '0;
       vote_rejected  <= '0;
       vote_confirmed <= '0;
+      vote_fitted    <= '0;
+      vote_best_vel  <= '0;
       summed_keep    <= '0;
       summed_reject  <= '0;
     end else if (frm_commit) begin
       vote_usable    <= '0;
       vote_rejected  <= '0;
       vote_confirmed <= '0;
+      vote_fitted    <= '0;
       summed_keep    <= '0;
       summed_reject  <= '0;
     end else begin
@@ -122,6 +141,8 @@ module hem_fusion_chk #(
         vote_usable[ref_sensor]    <= ref_usable;
         vote_rejected[ref_sensor]  <= hyp_ref_prior_rej;
         vote_confirmed[ref_sensor] <= hyp_ref_prior_conf;
+        vote_fitted[ref_sensor]    <= hyp_ref_best_valid;
+        vote_best_vel[60*ref_sensor+:60] <= hyp_ref_best_vel;
       end
       if (fus_acc_start && fus_state == ST_FUSE_ADD) begin
         if (fus_acc_reject) summed_reject[fus_acc_sensor] <= 1'b1;
@@ -279,55 +300,66 @@ module hem_fusion_chk #(
       && ((fus_dep_held | fus_dep_kept) == 5'b00000 || (fus_kf_failed & 5'b11000) != 5'b00000))
   else $error("hem_fusion_chk: dependence test held %b and kept %b in %m", fus_dep_held, fus_dep_kept);
 
-  // One vote per frame, with the last sensor and before the twist solve, naming the group left out
-  a_vote_once :
-  assert property (@(posedge clk) disable iff (!rst_n) fus_vote_valid |->
-      !vote_seen && !frm_commit && refs_seen == int'(reg_sensor_count) && !solving && !twist_solved
-      && fus_vote_out == (vote_usable & ~twist_members))
-  else $error("hem_fusion_chk: vote %b out of turn or naming the wrong sensors in %m", fus_vote_out);
+  // The relabel set and its velocities come once per frame, together, after the twist solve and before the monitor
+  a_vote_with_relabel :
+  assert property (@(posedge clk) disable iff (!rst_n) fus_vote_valid == fus_relabel_valid)
+  else $error("hem_fusion_chk: vote and relabel velocities in different cycles in %m");
 
-  a_vote_before_twist :
-  assert property (@(posedge clk) disable iff (!rst_n) fus_ldl_start && fus_ldl_inverse |-> vote_seen)
-  else $error("hem_fusion_chk: twist solve before the vote in %m");
-
-  // One set of relabel velocities per frame, after the twist solve and before the monitor's solves
   a_relabel_once :
   assert property (@(posedge clk) disable iff (!rst_n) fus_relabel_valid |->
-      !relabel_seen && vote_seen && twist_solved && solves == 1 && !done_seen)
-  else $error("hem_fusion_chk: relabel velocities out of turn in %m");
+      !relabel_seen && !frm_commit && refs_seen == int'(reg_sensor_count) && twist_solved && solves == 1
+      && !solving && !done_seen)
+  else $error("hem_fusion_chk: relabel set out of turn in %m");
 
   a_relabel_before_done :
   assert property (@(posedge clk) disable iff (!rst_n) fus_done |-> relabel_seen)
-  else $error("hem_fusion_chk: fus_done without relabel velocities in %m");
+  else $error("hem_fusion_chk: fus_done without the relabel set in %m");
 
-  // A sensor outside the vote has no relabel velocity, and one in 2-D mode has no vz
+  a_monitor_after_relabel :
+  assert property (@(posedge clk) disable iff (!rst_n) (fus_ldl_start && !fus_ldl_inverse) || fus_mon_update |->
+      relabel_seen)
+  else $error("hem_fusion_chk: monitor step before the relabel set in %m");
+
+  // S lies within O and L and holds every sensor of L, whose velocity is the prediction or its own bundle
+  a_relabel_set :
+  assert property (@(posedge clk) disable iff (!rst_n) fus_vote_valid |->
+      (fus_vote_out & ~(left_out | prior_labeled)) == '0 && (prior_labeled & ~fus_vote_out) == '0)
+  else $error("hem_fusion_chk: relabel set %b outside O %b and L %b in %m", fus_vote_out, left_out, prior_labeled);
+
   for (genvar s = 0; s < S; s++) begin : g_relabel
     a_relabel_zero :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (!fus_vote_out[s] || !twist_solved) |-> fus_relabel_vel[60*s+:60] == '0)
-    else $error("hem_fusion_chk: relabel velocity of sensor %0d outside its window in %m", s);
+    assert property (@(posedge clk) disable iff (!rst_n) !fus_vote_out[s] |-> fus_relabel_vel[60*s+:60] == '0)
+    else $error("hem_fusion_chk: relabel velocity of sensor %0d outside the relabel set in %m", s);
 
     a_relabel_flat :
-    assert property (@(posedge clk) disable iff (!rst_n) !reg_mode_3d |-> fus_relabel_vel[60*s+40+:20] == '0)
+    assert property (@(posedge clk) disable iff (!rst_n) !reg_mode_3d && !fus_relabel_own[s] |->
+        fus_relabel_vel[60*s+40+:20] == '0)
     else $error("hem_fusion_chk: relabel vz of sensor %0d in 2-D mode in %m", s);
+
+    a_relabel_own :
+    assert property (@(posedge clk) disable iff (!rst_n) fus_vote_valid && fus_relabel_own[s] |->
+        prior_labeled[s] && fus_vote_out[s] && fus_relabel_vel[60*s+:60] == vote_best_vel[60*s+:60])
+    else $error("hem_fusion_chk: sensor %0d labeled against a velocity other than its best hypothesis in %m", s);
   end
 
-  // The vote reads zero until its pulse and then holds to the next commit, as do the velocities
+  // The set reads zero until its pulse and then holds to the next commit, as do the velocities
   a_vote_window :
-  assert property (@(posedge clk) disable iff (!rst_n) !vote_seen && !fus_vote_valid |-> fus_vote_out == '0)
-  else $error("hem_fusion_chk: vote set before its pulse in %m");
+  assert property (@(posedge clk) disable iff (!rst_n) !vote_seen && !fus_vote_valid |->
+      fus_vote_out == '0 && fus_relabel_vel == '0)
+  else $error("hem_fusion_chk: relabel set or velocities before their pulse in %m");
 
   a_vote_stable :
   assert property (@(posedge clk) disable iff (!rst_n) vote_seen && !frm_commit |-> $stable(fus_vote_out))
-  else $error("hem_fusion_chk: vote changed before the next commit in %m");
+  else $error("hem_fusion_chk: relabel set changed before the next commit in %m");
 
   a_relabel_stable :
   assert property (@(posedge clk) disable iff (!rst_n) relabel_seen && !frm_commit |-> $stable(fus_relabel_vel))
   else $error("hem_fusion_chk: relabel velocities changed before the next commit in %m");
 
   a_vote_status :
-  assert property (@(posedge clk) disable iff (!rst_n) fus_done |-> fus_status[29:24] == fus_vote_out)
-  else $error("hem_fusion_chk: TWIST_STATUS bits 29:24 differ from the vote in %m");
+  assert property (@(posedge clk) disable iff (!rst_n) fus_done |->
+      fus_status[29:24] == fus_vote_out && fus_status[7:2] == left_out)
+  else $error("hem_fusion_chk: TWIST_STATUS bits 29:24 or 7:2 differ from S or O in %m");
 
   // The yaw read-outs change only with fus_done or two cycles after a commit
   a_yaw_err_changes :
@@ -421,6 +453,8 @@ bind hem_fusion hem_fusion_chk #(
     .ref_usable      (ref_usable),
     .hyp_ref_prior_rej(hyp_ref_prior_rej),
     .hyp_ref_prior_conf(hyp_ref_prior_conf),
+    .hyp_ref_best_valid(hyp_ref_best_valid),
+    .hyp_ref_best_vel(hyp_ref_best_vel),
     .reg_mode_3d     (reg_mode_3d),
     .fus_vote_valid  (fus_vote_valid),
     .fus_vote_out    (fus_vote_out),
@@ -460,5 +494,6 @@ bind hem_fusion hem_fusion_chk #(
     .fus_mon_suspect (fus_mon_suspect),
     .fus_dep_held    (fus_dep_held),
     .fus_dep_kept    (fus_dep_kept),
+    .fus_relabel_own (u_seq.fus_relabel_own),
     .fus_state       (u_seq.fus_state)
 );

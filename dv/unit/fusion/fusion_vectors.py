@@ -30,7 +30,7 @@ class Frame:
     """Active registers of one frame and the refiner results of its sensors."""
 
     def __init__(self, name, fit3d=1, count=6, prior_valid=0, prior_speed=0, prior_yaw=0,
-                 alpha_shift=4, min_speed=0x0A00, monitor_thr=0xB6):
+                 alpha_shift=4, min_speed=0x0A00, monitor_thr=0xB6, inlier_thr=0x80):
         self.name = name
         self.fit3d = fit3d
         self.sensor_count = count
@@ -40,6 +40,7 @@ class Frame:
         self.alpha_shift = alpha_shift
         self.min_speed = min_speed
         self.monitor_thr = monitor_thr
+        self.inlier_thr = inlier_thr
         self.mount_x = [m[0] for m in MOUNTS]
         self.mount_y = [m[1] for m in MOUNTS]
         self.mount_z = [m[2] for m in MOUNTS]
@@ -124,7 +125,16 @@ def fill_sensors(frame, rng, twist, usable=None, yaw_errors=None, two_d=None, no
             vector = [emf.ZERO] * 3
             if rng.random() < 0.5:
                 velocity = [0, 0, 0]
-        frame.sensors.append({"usable": use, "vel": velocity, "info": info, "infovec": vector})
+        fitted = use or (sensor < frame.sensor_count and rng.random() < 0.6)
+        best = [clamp(component + rng.randrange(-64, 65)) for component in velocity] if use else list(velocity)
+        if not three_d:
+            best[2] = 0
+        frame.sensors.append({"usable": use, "vel": velocity, "info": info, "infovec": vector,
+                              "best_valid": fitted, "best_vel": best if fitted else [0, 0, 0]})
+
+
+def clamp(value):
+    return max(-(1 << 19), min((1 << 19) - 1, value))
 
 
 def random_twist(rng, three_d):
@@ -239,7 +249,7 @@ def build_frames(rng):
                       prior_valid=rng.randrange(2), prior_speed=rng.randrange(-1 << 19, 1 << 19),
                       prior_yaw=rng.randrange(-1 << 19, 1 << 19), alpha_shift=rng.randrange(16),
                       min_speed=rng.choice((0, 0x200, 0xA00, rng.randrange(1 << 16))),
-                      monitor_thr=rng.randrange(1 << 9))
+                      monitor_thr=rng.randrange(1 << 9), inlier_thr=rng.randrange(1 << 14))
         for sensor in range(SENSORS):
             frame.mount_x[sensor] = rng.randrange(-1 << 15, 1 << 15)
             frame.mount_y[sensor] = rng.randrange(-1 << 15, 1 << 15)
@@ -510,6 +520,152 @@ def coupled_frames(rng):
     return frames
 
 
+def set_roles(frame, roles):
+    """Mark each sensor as confirming (c), keeping (k) or rejecting (r) the prior."""
+    for sensor, role in enumerate(roles):
+        frame.sensors[sensor]["prior_rejected"] = role == "r"
+        frame.sensors[sensor]["prior_confirmed"] = role == "c"
+
+
+def turn_and_scale(velocity, degrees, scale):
+    """A velocity (2^-11 m/s) turned counter-clockwise and scaled, vz kept."""
+    angle = degrees * DEG
+    vx = velocity[0] * math.cos(angle) - velocity[1] * math.sin(angle)
+    vy = velocity[0] * math.sin(angle) + velocity[1] * math.cos(angle)
+    return [clamp(int(round(vx * scale))), clamp(int(round(vy * scale))), velocity[2]]
+
+
+def own_velocity(frame, sensor, velocity, degrees=0.0, scale=1.0, offset=(0.0, 0.0)):
+    """Give a sensor a refined velocity, or a best hypothesis when it is not usable."""
+    turned = turn_and_scale(velocity, degrees, scale)
+    turned[0] = clamp(turned[0] + int(round(offset[0] * 2048)))
+    turned[1] = clamp(turned[1] + int(round(offset[1] * 2048)))
+    entry = frame.sensors[sensor]
+    if entry["usable"]:
+        entry["vel"] = turned
+        entry["infovec"] = information_vector(entry["info"], turned, True)
+    else:
+        entry["best_valid"] = True
+        entry["best_vel"] = turned
+
+
+def relabel_frames(rng):
+    """Candidates of the relabel set: sensors left out by the vote and sensors labeled against the prior.
+
+    The twist is 15 m/s in a curve of 2 deg/s. A turned view is the prediction turned by a few
+    degrees at its own magnitude, which keeps a left-out sensor's first labels and labels a
+    low-consensus one against its own best hypothesis.
+    """
+    frames = []
+    twist = (15.0, 0.0, 0.0, 2.0, 0.0)
+
+    def frame_of(name, fit3d, roles, usable, inlier_thr=0x80, prior_speed=15360, prior_yaw=2048):
+        frame = Frame(name, fit3d=fit3d, count=len(roles), prior_valid=1, prior_speed=prior_speed,
+                      prior_yaw=prior_yaw, alpha_shift=2, inlier_thr=inlier_thr)
+        fill_sensors(frame, rng, twist, usable=usable, noise=0.3)
+        set_roles(frame, roles)
+        return frame
+
+    def truth(frame, sensor):
+        return sensor_velocity(frame, sensor, twist, 0.0, rng, 0.0)
+
+    for fit3d in (0, 1):
+        mode = "3d" if fit3d else "2d"
+
+        # Left out: sensor 2 turned by 4 degrees, sensor 5 filled by a truck, sensor 4 reversed
+        frame = frame_of(f"relabel left out turned {mode}", fit3d, "ccrkrr", [True] * SENSORS)
+        own_velocity(frame, 2, truth(frame, 2), degrees=4.0)
+        own_velocity(frame, 4, truth(frame, 4), degrees=180.0)
+        own_velocity(frame, 5, truth(frame, 5), offset=(-6.0, 1.5))
+        frames.append(frame)
+
+        # Labeled against the prior: sensor 3 turned by -5 degrees, sensor 4 a truck, sensor 5 missing
+        usable = [True, True, True, False, False, False]
+        frame = frame_of(f"relabel low consensus {mode}", fit3d, "cckkkk", usable)
+        own_velocity(frame, 3, truth(frame, 3), degrees=-5.0)
+        own_velocity(frame, 4, truth(frame, 4), offset=(4.0, -2.0))
+        frame.sensors[5]["best_valid"] = False
+        frame.sensors[5]["best_vel"] = [0, 0, 0]
+        frames.append(frame)
+
+        # A low-consensus sensor that rejects the prior is not labeled again
+        frame = frame_of(f"relabel low rejected {mode}", fit3d, "ckkrkk", [True, True, True, False, True, True])
+        own_velocity(frame, 3, truth(frame, 3), degrees=3.0)
+        frames.append(frame)
+
+        # L beside a keep-group twist that no sensor confirms, and beside a confirmed reject-group twist
+        frame = frame_of(f"relabel low unconfirmed keep {mode}", fit3d, "kkkk", [True, True, False, False])
+        own_velocity(frame, 2, truth(frame, 2), degrees=6.0)
+        own_velocity(frame, 3, truth(frame, 3), scale=1.3)
+        frames.append(frame)
+        frame = frame_of(f"relabel low confirmed reject {mode}", fit3d, "rrrckk", [True] * 4 + [False] * 2,
+                         prior_speed=14000)
+        own_velocity(frame, 4, truth(frame, 4), degrees=-2.0)
+        own_velocity(frame, 5, truth(frame, 5), degrees=45.0)
+        frames.append(frame)
+
+    # Angles around the bound of the turned test, left out (sensor 1) and low-consensus (sensor 2)
+    for degrees in (8.0, 9.8, 10.1, 10.3, 12.0, -10.1, -10.3, 89.0):
+        frame = frame_of(f"relabel angle {degrees}", 0, "crkk", [True, True, False, True])
+        own_velocity(frame, 1, truth(frame, 1), degrees=degrees)
+        own_velocity(frame, 2, truth(frame, 2), degrees=degrees)
+        frames.append(frame)
+
+    # Magnitudes around the bound, about T / sqrt(2) at a turn of 3 degrees
+    for inlier_thr in (0x80, 0x200):
+        speed = math.hypot(*truth(Frame("probe"), 1)[:2]) / 2048
+        for share in (-1.2, -0.72, -0.69, 0.5, 0.69, 0.72, 1.2):
+            scale = 1 + share * inlier_thr / 512 / speed
+            frame = frame_of(f"relabel magnitude {inlier_thr:#x} {share}", 1, "crkk", [True, True, False, True],
+                             inlier_thr=inlier_thr)
+            own_velocity(frame, 1, truth(frame, 1), degrees=3.0, scale=scale)
+            own_velocity(frame, 2, truth(frame, 2), degrees=-3.0, scale=scale)
+            frames.append(frame)
+
+    # Standstill: a zero twist and zero velocities are not turned
+    frame = Frame("relabel standstill", fit3d=0, count=3, prior_valid=1, alpha_shift=2)
+    fill_sensors(frame, rng, (0.0, 0.0, 0.0, 0.0, 0.0), usable=[True, True, False], noise=0.0)
+    set_roles(frame, "crk")
+    own_velocity(frame, 2, [0, 0, 0])
+    frames.append(frame)
+
+    # Every INLIER_THR bit, the largest threshold turns a truck too
+    for inlier_thr in (0, 1, 0x3FFF):
+        frame = frame_of(f"relabel threshold {inlier_thr:#x}", 1, "ccrkkk", [True] * 4 + [False, True],
+                         inlier_thr=inlier_thr)
+        own_velocity(frame, 2, truth(frame, 2), degrees=2.0)
+        own_velocity(frame, 4, truth(frame, 4), degrees=2.0, offset=(3.0, 0.0))
+        frames.append(frame)
+    return frames
+
+
+def unconfirmed_frames(rng):
+    """Reject-group twists that no usable sensor confirms, beside sensors labeled against the prior.
+
+    Such a twist may be a mover's, so the relabel set holds none of those sensors.
+    """
+    frames = []
+    twist = (12.0, 0.5, 0.0, -3.0, 0.0)
+    for roles, usable, fit3d in (("rrk", [True, True, False], 0), ("rk", [True, False], 1),
+                                 ("rrkrkk", [True, True, False, True, False, True], 1),
+                                 ("rkkkkk", [True, False, False, True, True, False], 0)):
+        frame = Frame(f"unconfirmed {roles} {'3d' if fit3d else '2d'}", fit3d=fit3d, count=len(roles),
+                      prior_valid=1, prior_speed=20480, prior_yaw=0, alpha_shift=2)
+        fill_sensors(frame, rng, twist, usable=usable, noise=0.3)
+        set_roles(frame, roles)
+        for sensor in range(len(roles)):
+            if not usable[sensor]:
+                own_velocity(frame, sensor, sensor_velocity(frame, sensor, twist, 0.0, rng, 0.0),
+                             degrees=4.0 if sensor % 2 else 0.0)
+        frames.append(frame)
+    return frames
+
+
+def unconfirmed_reject(result):
+    """The twist comes from the reject group and no usable sensor confirms the prior."""
+    return bool(result.reject_group) and list(result.members) == list(result.reject_group) and result.confirms == 0
+
+
 def value_hex(value):
     return f"{emf.pack(value):011x}"
 
@@ -519,13 +675,16 @@ def main():
     parser.add_argument("--out", required=True, type=Path)
     parser.add_argument("--seed", type=int, default=1)
     options, _ = parser.parse_known_args()
+    only_unconfirmed = False
     for word in sys.argv[1:]:
         if word.startswith("+seed="):
             options.seed = int(word.split("=", 1)[1])
+        if word == "+frames=unconfirmed":
+            only_unconfirmed = True
     rng = random.Random(options.seed)
     options.out.mkdir(parents=True, exist_ok=True)
 
-    frames = build_frames(rng)
+    frames = unconfirmed_frames(rng) if only_unconfirmed else build_frames(rng)
     state = fusion.new_monitor_state()
     lines = []
     updates = 0
@@ -533,7 +692,9 @@ def main():
     vote_counts = [0, 0]
     left_out_counts = [0] * (SENSORS + 1)
     coupled_counts = [0, 0, 0]
-    boundary_added = False
+    relabel_counts = {"left out turned": 0, "left out again": 0, "low own": 0, "low predicted": 0,
+                      "unconfirmed": 0}
+    boundary_added = only_unconfirmed
     index = 0
     while index < len(frames):
         frame = frames[index]
@@ -542,7 +703,23 @@ def main():
             lines.append("R")
         state = fusion.commit_monitor(state, frame, frame.cal_clear if frame.cal_en else 0)
         after_commit = [state.readout(sensor) for sensor in range(SENSORS)]
+
+        # Leave the sensors beside an unconfirmed reject-group twist unfitted, outside their own test
+        # The reference model does not yet leave L empty for such a twist (fusion_relabel_unconfirmed).
+        trial, _ = fusion.fuse_frame(frame, frame.sensors, state)
+        if unconfirmed_reject(trial) and frame.prior_valid:
+            relabel_counts["unconfirmed"] += 1
+            if not only_unconfirmed:
+                for entry in frame.sensors:
+                    if not entry["usable"]:
+                        entry["best_valid"] = False
+                        entry["best_vel"] = [0, 0, 0]
         result, state = fusion.fuse_frame(frame, frame.sensors, state)
+        for sensor in result.left_out:
+            relabel_counts["left out again" if sensor in result.vote_out else "left out turned"] += 1
+        for sensor in result.prior_labeled:
+            if sensor in result.vote_out:
+                relabel_counts["low own" if result.relabel_against[sensor] == "w" else "low predicted"] += 1
         references = fusion.calibration_references(frame, result)
         for _, kind, vertical in references:
             reference_counts[kind] += 1
@@ -551,7 +728,7 @@ def main():
         if result.members != result.usable:
             vote_counts[any(frame.sensors[s].get("prior_rejected", False) for s in result.members)] += 1
         vote_mask = result.vote_mask
-        left_out_counts[bin(vote_mask).count("1")] += 1
+        left_out_counts[bin(result.left_out_mask).count("1")] += 1
         if not frame.prior_valid and result.failed & 0x18:
             coupled_counts[0] += 1
             coupled_counts[1] += int(bool(result.coupled))
@@ -562,15 +739,14 @@ def main():
             frame.prior_yaw & 0xFFFFF, frame.alpha_shift, frame.min_speed, frame.monitor_thr,
             " ".join(f"{frame.mount_x[s] & 0xFFFF:04x} {frame.mount_y[s] & 0xFFFF:04x} "
                      f"{frame.mount_z[s] & 0xFFFF:04x} {frame.mount_yaw[s]:04x}" for s in range(SENSORS))))
-        lines.append(f"L {frame.cal_en} {frame.cal_clear:02x}")
+        lines.append(f"L {frame.cal_en} {frame.cal_clear:02x} {frame.inlier_thr:04x}")
         for sensor in range(SENSORS):
             entry = frame.sensors[sensor]
-            vel = entry["vel"]
-            bundle = (vel[0] & 0xFFFFF) | ((vel[1] & 0xFFFFF) << 20) | ((vel[2] & 0xFFFFF) << 40)
-            lines.append("S {} {} {} {:015x} {} {}".format(
+            lines.append("S {} {} {} {:015x} {} {} {} {:015x}".format(
                 int(entry["usable"]), int(entry.get("prior_rejected", False)),
-                int(entry.get("prior_confirmed", False)), bundle, " ".join(value_hex(v) for v in entry["info"]),
-                " ".join(value_hex(v) for v in entry["infovec"])))
+                int(entry.get("prior_confirmed", False)), fusion.velocity_bundle(entry["vel"]),
+                " ".join(value_hex(v) for v in entry["info"]), " ".join(value_hex(v) for v in entry["infovec"]),
+                int(entry["best_valid"]), fusion.velocity_bundle(entry["best_vel"])))
         lines.append("C " + " ".join(f"{v & 0xFFFF:04x}" for v in after_commit))
         lines.append("E {} {} {:08x} {} {:02x} {}".format(
             " ".join(f"{w:08x}" for w in result.twist_words),
@@ -581,7 +757,7 @@ def main():
         lines.append("K {} {} {:02x} {:02x}".format(
             " ".join(f"{w:011x}" for w in result.kf_info), " ".join(f"{w:011x}" for w in result.kf_infovec),
             result.kf_held, result.kf_failed))
-        lines.append("V {:02x} {:090x}".format(vote_mask, result.relabel_vel_word))
+        lines.append("V {:02x} {:090x} {:02x}".format(vote_mask, result.relabel_vel_word, result.left_out_mask))
         lines.append("P " + " ".join(f"{kind} {vertical} " + " ".join(value_hex(v) for v in p)
                                      for p, kind, vertical in references))
         index += 1
@@ -593,7 +769,9 @@ def main():
             frames += vote_frames(random.Random(options.seed + 4000))
             frames += left_out_frames(random.Random(options.seed + 5000))
             frames += coupled_frames(random.Random(options.seed + 6000))
+            frames += relabel_frames(random.Random(options.seed + 7000))
             boundary_added = True
+    lines.append(f"Z {len(frames)}")
     (options.out / "fusion_frames.txt").write_text("\n".join(lines) + "\n")
     print(f"fusion_vectors: {len(frames)} frames, {updates} monitor updates, in {options.out}")
     print(f"fusion_vectors: twist from the keep group in {vote_counts[0]} frames with rejecters, "
@@ -602,6 +780,11 @@ def main():
         " ".join(str(count) for count in left_out_counts)))
     print(f"fusion_vectors: yaw or pitch rate failed without a prior in {coupled_counts[0]} frames, "
           f"states held for it in {coupled_counts[1]}, vx or yaw rate kept in {coupled_counts[2]}")
+    print("fusion_vectors: relabel candidates: {} left out and turned, {} left out and labeled again, "
+          "{} low-consensus against their own velocity, {} against the prediction; "
+          "{} frames with an unconfirmed reject-group twist".format(
+              relabel_counts["left out turned"], relabel_counts["left out again"], relabel_counts["low own"],
+              relabel_counts["low predicted"], relabel_counts["unconfirmed"]))
     print("fusion_vectors: references {} none, {} from sensors ({} vertical), {} from the prior".format(
         reference_counts[fusion.KIND_NONE], reference_counts[fusion.KIND_SENSORS], reference_counts[3],
         reference_counts[fusion.KIND_PRIOR]))

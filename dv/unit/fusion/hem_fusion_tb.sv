@@ -10,7 +10,7 @@ module hem_fusion_tb;
   localparam int FW = HEM_FLT_W;
   localparam int DONE_LIMIT = 40000;
   localparam int RELABEL_W = S * HEM_VEL3_W;
-  localparam int VOTE_LIMIT = 3;
+  localparam logic [7:0] P_RELABEL = 8'd167;
 
   logic                                          clk;
   logic                                          rst_n;
@@ -26,6 +26,7 @@ module hem_fusion_tb;
   logic                                          reg_prior_valid;
   logic  [                        HEM_VEL_W-1:0] reg_prior_speed;
   logic  [                        HEM_VEL_W-1:0] reg_prior_yaw;
+  logic  [                        HEM_THR_W-1:0] reg_inlier_thr;
   logic  [                    S*HEM_MOUNT_W-1:0] reg_mount_x;
   logic  [                    S*HEM_MOUNT_W-1:0] reg_mount_y;
   logic  [                    S*HEM_MOUNT_W-1:0] reg_mount_z;
@@ -43,6 +44,8 @@ module hem_fusion_tb;
   logic  [                HEM_REF_STATES*FW-1:0] ref_infovec;
   logic                                          ref_prior_rej;
   logic                                          ref_prior_conf;
+  logic                                          ref_best_valid;
+  logic  [                       HEM_VEL3_W-1:0] ref_best_vel;
 
   // Outputs
   logic                                          fus_vote_valid;
@@ -75,6 +78,8 @@ module hem_fusion_tb;
   logic  [                       HEM_VEL3_W-1:0] in_vel           [ S];
   logic  [                               FW-1:0] in_info          [ S] [6];
   logic  [                               FW-1:0] in_infovec       [ S] [3];
+  logic                                          in_best_valid    [ S];
+  logic  [                       HEM_VEL3_W-1:0] in_best_vel      [ S];
   logic  [                                 15:0] want_commit_err  [ S];
   logic  [                                 31:0] want_twist       [ 5];
   logic  [                                 31:0] want_cov         [15];
@@ -88,8 +93,11 @@ module hem_fusion_tb;
   logic  [                                  7:0] want_kf_failed;
   logic  [                                  7:0] want_vote_out;
   logic  [                        RELABEL_W-1:0] want_relabel_vel;
+  logic  [                                  7:0] want_left_out;
   logic                                          cfg_cal_en;
   logic  [                                  7:0] cfg_cal_clear;
+  logic  [                                 15:0] cfg_inlier_thr;
+  int                                            frames_written;
   logic  [                                  1:0] want_ref_kind    [ S];
   logic                                          want_ref_vert    [ S];
   logic  [                               FW-1:0] want_ref_pred    [ S] [3];
@@ -109,6 +117,8 @@ module hem_fusion_tb;
   logic  [                        RELABEL_W-1:0] relabel_seen;
   int                                            done_cycle;
   int                                            vote_latency;
+  int                                            candidate_start;
+  int                                            candidate_cycles;
 
   // Monitor driven on its own
   logic                                          mon_start;
@@ -139,6 +149,7 @@ module hem_fusion_tb;
       .reg_prior_valid (reg_prior_valid),
       .reg_prior_speed (reg_prior_speed),
       .reg_prior_yaw   (reg_prior_yaw),
+      .reg_inlier_thr  (reg_inlier_thr),
       .reg_mount_x     (reg_mount_x),
       .reg_mount_y     (reg_mount_y),
       .reg_mount_z     (reg_mount_z),
@@ -156,6 +167,8 @@ module hem_fusion_tb;
       .ref_infovec     (ref_infovec),
       .hyp_ref_prior_rej (ref_prior_rej),
       .hyp_ref_prior_conf(ref_prior_conf),
+      .hyp_ref_best_valid(ref_best_valid),
+      .hyp_ref_best_vel(ref_best_vel),
       .fus_vote_valid  (fus_vote_valid),
       .fus_vote_out    (fus_vote_out),
       .fus_relabel_valid(fus_relabel_valid),
@@ -235,6 +248,18 @@ module hem_fusion_tb;
     end
   end
 
+  // Measure the longest spacing of the relabel candidates' programs
+  always @(posedge clk) begin
+    if (u_dut.u_seq.fus_prog_start && u_dut.u_seq.fus_prog_entry == P_RELABEL) begin
+      if (candidate_start > 0 && cyc - candidate_start > candidate_cycles && !frm_commit) begin
+        candidate_cycles <= cyc - candidate_start;
+      end
+      candidate_start <= cyc;
+    end else if (frm_commit || fus_relabel_valid) begin
+      candidate_start <= 0;
+    end
+  end
+
   // Record a comparison
   task automatic check(input string what, input logic [63:0] got, input logic [63:0] want);
     if (got === want) begin
@@ -251,6 +276,10 @@ module hem_fusion_tb;
     int    count;
     frame_reset = 1'b0;
     if ($fscanf(file, "%s", tag) != 1) return 1'b0;
+    if (tag == "Z") begin
+      void'($fscanf(file, "%d", frames_written));
+      return 1'b0;
+    end
     if (tag == "R") begin
       frame_reset = 1'b1;
       void'($fscanf(file, "%s", tag));
@@ -269,6 +298,7 @@ module hem_fusion_tb;
     void'($fscanf(file, "%s", tag));
     count += $fscanf(file, "%d", cfg_cal_en);
     count += $fscanf(file, "%h", cfg_cal_clear);
+    count += $fscanf(file, "%h", cfg_inlier_thr);
     for (int s = 0; s < S; s++) begin
       void'($fscanf(file, "%s", tag));
       count += $fscanf(file, "%d", in_usable[s]);
@@ -277,6 +307,8 @@ module hem_fusion_tb;
       count += $fscanf(file, "%h", in_vel[s]);
       for (int i = 0; i < 6; i++) count += $fscanf(file, "%h", in_info[s][i]);
       for (int i = 0; i < 3; i++) count += $fscanf(file, "%h", in_infovec[s][i]);
+      count += $fscanf(file, "%d", in_best_valid[s]);
+      count += $fscanf(file, "%h", in_best_vel[s]);
     end
     void'($fscanf(file, "%s", tag));
     for (int s = 0; s < S; s++) count += $fscanf(file, "%h", want_commit_err[s]);
@@ -295,13 +327,14 @@ module hem_fusion_tb;
     void'($fscanf(file, "%s", tag));
     count += $fscanf(file, "%h", want_vote_out);
     count += $fscanf(file, "%h", want_relabel_vel);
+    count += $fscanf(file, "%h", want_left_out);
     void'($fscanf(file, "%s", tag));
     for (int s = 0; s < S; s++) begin
       count += $fscanf(file, "%d", want_ref_kind[s]);
       count += $fscanf(file, "%d", want_ref_vert[s]);
       for (int i = 0; i < 3; i++) count += $fscanf(file, "%h", want_ref_pred[s][i]);
     end
-    if (count != 8 + 4 * S + 2 + 13 * S + S + 20 + 3 + S + 22 + 2 + 5 * S) begin
+    if (count != 8 + 4 * S + 3 + 15 * S + S + 20 + 3 + S + 22 + 3 + 5 * S) begin
       $display("MISMATCH frame %s: %0d fields read", frame_name, count);
       failed++;
       return 1'b0;
@@ -321,6 +354,7 @@ module hem_fusion_tb;
     reg_monitor_thr  = cfg_word[7][HEM_MONITOR_THR_W-1:0];
     reg_cal_en       = cfg_cal_en;
     reg_cal_clear    = cfg_cal_clear[S-1:0];
+    reg_inlier_thr   = cfg_inlier_thr[HEM_THR_W-1:0];
     for (int s = 0; s < S; s++) begin
       reg_mount_x[s*16+:16]   = cfg_mount[s][0];
       reg_mount_y[s*16+:16]   = cfg_mount[s][1];
@@ -338,6 +372,8 @@ module hem_fusion_tb;
     ref_infovec = {$urandom, $urandom, $urandom, $urandom};
     ref_prior_rej  = 1'($urandom);
     ref_prior_conf = 1'($urandom);
+    ref_best_valid = 1'($urandom);
+    ref_best_vel   = {$urandom, $urandom};
   endtask
 
   // Pulse the commit and load the frame's configuration
@@ -401,6 +437,8 @@ module hem_fusion_tb;
       ref_usable = in_usable[s];
       ref_prior_rej  = in_prior_rej[s];
       ref_prior_conf = in_prior_conf[s];
+      ref_best_valid = in_best_valid[s];
+      ref_best_vel   = in_best_vel[s];
       ref_vel    = in_vel[s];
       for (int i = 0; i < 6; i++) ref_info[i*FW+:FW] = in_info[s][i];
       for (int i = 0; i < 3; i++) ref_infovec[i*FW+:FW] = in_infovec[s][i];
@@ -419,7 +457,9 @@ module hem_fusion_tb;
     for (int i = 0; i < 15; i++) begin
       check($sformatf("%s %s cov %0d", frame_name, where, i), fus_cov[i*32+:32], want_cov[i]);
     end
-    check($sformatf("%s %s status", frame_name, where), fus_status, want_status);
+    check($sformatf("%s %s status", frame_name, where), {fus_status[31:8], fus_status[1:0]},
+          {want_status[31:8], want_status[1:0]});
+    check($sformatf("%s %s status left out", frame_name, where), fus_status[7:2], want_left_out[S-1:0]);
     check($sformatf("%s %s degenerate", frame_name, where), fus_degenerate, want_degenerate);
     check($sformatf("%s %s misaligned", frame_name, where), fus_misaligned, want_misaligned[S-1:0]);
     for (int s = 0; s < S; s++) begin
@@ -449,10 +489,8 @@ module hem_fusion_tb;
   task automatic check_pulses();
     check($sformatf("%s one vote pulse", frame_name), vote_count, 1);
     check($sformatf("%s one relabel pulse", frame_name), relabel_count, 1);
-    check($sformatf("%s vote with the last sensor", frame_name),
-          vote_cycle - last_ref_cycle <= VOTE_LIMIT, 1);
-    check($sformatf("%s relabel after the vote, before done", frame_name),
-          vote_cycle < relabel_cycle && relabel_cycle < done_cycle, 1);
+    check($sformatf("%s vote with the relabel velocities, before done", frame_name),
+          vote_cycle == relabel_cycle && relabel_cycle < done_cycle && vote_cycle > last_ref_cycle, 1);
     check($sformatf("%s vote at its pulse", frame_name), vote_seen, want_vote_out[S-1:0]);
     check($sformatf("%s relabel velocities at their pulse", frame_name), relabel_seen == want_relabel_vel, 1);
     if (vote_cycle - last_ref_cycle > vote_latency) vote_latency = vote_cycle - last_ref_cycle;
@@ -501,6 +539,7 @@ module hem_fusion_tb;
       ref_usable = 1'b1;
       ref_prior_rej  = 1'b0;
       ref_prior_conf = 1'b0;
+      ref_best_valid = 1'b1;
       @(negedge clk);
       ref_done = 1'b0;
     end
@@ -660,6 +699,9 @@ module hem_fusion_tb;
     vote_count     = 0;
     relabel_count  = 0;
     last_ref_cycle = 0;
+    candidate_start  = 0;
+    candidate_cycles = 0;
+    frames_written = -1;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("hem_fusion_tb: seed %0d", seed);
@@ -670,6 +712,7 @@ module hem_fusion_tb;
     reg_prior_valid  = 1'b0;
     reg_prior_speed  = '0;
     reg_prior_yaw    = '0;
+    reg_inlier_thr   = 14'h0080;
     reg_mount_x      = '0;
     reg_mount_y      = '0;
     reg_mount_z      = '0;
@@ -719,12 +762,14 @@ module hem_fusion_tb;
         frames++;
       end
       $fclose(file);
-      check("frames read", frames > 60, 1);
+      check("frames read", frames == frames_written && frames > 0, 1);
       $display("frames: %0d", frames);
     end
     $display("latency, 6 sensors in 3-D: %0d cycles from the last ref_done to fus_done",
              latency_6x3d);
-    $display("vote: at most %0d cycles from the last ref_done to fus_vote_valid", vote_latency);
+    $display("vote: at most %0d cycles from the last ref_done to fus_vote_valid and fus_relabel_valid",
+             vote_latency);
+    $display("relabel: at most %0d cycles from one candidate's program to the next", candidate_cycles);
 
     if (failed == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
