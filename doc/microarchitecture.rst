@@ -1738,12 +1738,12 @@ and the shift has its own stage because the variable shift and the add do not
 fit in one cycle. After the last pair the scores are scanned in ascending
 sensor order, one sensor a cycle. The suspect's own set is then summed and
 solved, and the averages are written one sensor a cycle from the kept errors.
-With six usable sensors in 3-D, fusion ends at most 13,672 cycles after the
+With six usable sensors in 3-D, fusion ends at most 13,755 cycles after the
 last refiner result (``make test``, ``fusion_seed1`` and ``fusion_seed2``,
 with five sensors left out by the vote). The dependence test takes 76 cycles
-per failed rate, and the relabel set and its velocities follow it, so that
-``fus_vote_valid`` and ``fus_relabel_valid`` come about 1,500 to 2,000 cycles
-after the last refiner result of a six-sensor frame.
+per failed rate, and the relabel set follows it at 93 cycles per candidate,
+so that ``fus_vote_valid`` and ``fus_relabel_valid`` come at most 1,659
+cycles after the last refiner result in the same tests.
 
 Ground plane
 ------------

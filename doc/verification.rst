@@ -226,7 +226,20 @@ refiner with its LDL engine against the model's passes (``hem_refiner_*``:
 and weights at their limits, lists of m and m + 1 inliers, a full half at full
 weight), the floating-point units and the LDL
 engine against the model's operations (``hem_float_*``, ``hem_ldl_*``),
-fusion and the monitor over frame sequences (``fusion_*``) and the leaf
+fusion and the monitor over frame sequences (``fusion_seed1``,
+``fusion_seed2``), whose frames include relabel candidates on each side of
+the turned test: sensors left out by the vote whose view is turned and which
+are therefore not labeled again, sensors left out behind a truck or reversed,
+low-consensus sensors labeled against their own best hypothesis or against
+the prediction, missing and rejecting sensors that are no candidates, and
+turns and magnitudes just inside and outside the test's bounds at several
+``INLIER_THR`` values. ``fusion_relabel_unconfirmed`` holds the
+low-consensus sensors beside a twist from the reject group that no sensor
+confirms, which the relabel set leaves out, and fails while the reference
+model still forms L there (``dv/tests/known_failures.txt``). The other
+fusion frames leave such sensors unfitted. The testbench also checks that
+``fus_vote_valid`` and ``fus_relabel_valid`` pulse in one cycle, and it
+compares ``TWIST_STATUS`` bits 7:2 with the model's set O. The leaf
 modules, among them the shared normalizer of the adder and the fixed-point
 conversion against a bit-by-bit shift (``hem_fnorm_*``). The unit testbenches share a clock, watchdog and store-scan stub
 (``dv/unit/common/``).
@@ -1675,11 +1688,16 @@ tests. ``dv/coverage/cover_points.txt`` lists every point of the plan and
        and without refinement. ``hem_cover_refiner_solve``: a pass of the
        solve with a held state.
    * - Fusion: no usable sensor, a failed twist pivot, a monitor update, a
-       monitor hold, ``MOUNT_MISALIGNED`` set
+       monitor hold, ``MOUNT_MISALIGNED`` set, and each branch of the
+       relabel set
      - ``hem_cover_fusion``: ``fus_status`` at ``fus_done`` (``TWIST_VALID``
        clear, or set with a held state), ``fus_misaligned``, and the
        monitor's ``fus_mon_moved`` against the sensors usable in the frame.
        A hold is a usable sensor whose average was not stepped by an error.
+       At ``fus_vote_valid``: a sensor of O that is turned and one that is
+       labeled again, a sensor of L against its own velocity and one against
+       the prediction, and a low-consensus sensor beside a reject-group twist
+       that no sensor confirms, so that L is empty.
    * - Filter time rules: a sample accepted, a backward and a repeated sample
        dropped, a sample dropped behind the anchor, a time-base reset on a
        step beyond ``KF_GAP`` of either sign, a time-base reset with a
