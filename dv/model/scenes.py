@@ -17,7 +17,7 @@ KINDS = (
     "static", "movers", "truck", "odometry_scale", "standstill", "reversing",
     "highway_alias", "tunnel", "guardrail_sign", "all_degenerate", "empty",
     "missing", "short", "all_gated", "random", "truck_alongside", "flat_tunnel", "tunnel_sector",
-    "narrow_corner",
+    "narrow_corner", "turned_mount",
 )
 
 # Six-sensor layout as (x, y, z in m, yaw, pitch, roll in degrees, half field of view)
@@ -39,6 +39,10 @@ CORNER_LAYOUT = (
     (-0.90, -0.85, 0.60, -135.0, 0.0, 0.0, 60.0),
     (-1.00, 0.00, 0.70, 180.0, 0.0, 0.0, 60.0),
 )
+# Kinds on the corner layout with every fit setting at reset: a vehicle alongside, or a radar whose true
+# mount yaw differs from its MOUNT_YAW by the mount error (sensor, degrees)
+CORNER_KINDS = ("truck_alongside", "turned_mount")
+
 LAYOUTS = {
     "corner": CORNER_LAYOUT,
     "front_rear": (CORNER_LAYOUT[0], CORNER_LAYOUT[5]) + CORNER_LAYOUT[2:],
@@ -149,6 +153,7 @@ def default_params(kind, rng):
         "az_half": None,
         "el_sigma": None,
         "el_band": None,
+        "mount_error": (),
         "registers": {},
     }
     if kind == "movers":
@@ -203,16 +208,18 @@ def default_params(kind, rng):
         if rng.random() < 0.25:
             params.update(unfold=True, alias_k=int(rng.integers(0, 4)),
                           vunamb=float(rng.uniform(12.0, 30.0)))
-    elif kind == "truck_alongside":
+    elif kind in CORNER_KINDS:
         params.update(n=200, mode="3d", prior=True, budget=256, speed=float(rng.uniform(20.0, 30.0)),
                       yaw_rate=0.0, outlier_fraction=0.1, gate_fraction=0.0, layout="corner",
                       vehicle_sensors=(2,), straight=True, reset_registers=True)
+        if kind == "turned_mount":
+            params.update(vehicle_sensors=(), mount_error=((1, 6.0),))
     if params["mode"] == "3d":
         if params["el_spread"] > 0.0:
             params["el_spread"] = 12.0
         params["vz"] = float(rng.uniform(-0.3, 0.3))
         params["pitch_rate"] = float(rng.uniform(-2.0, 2.0))
-    if kind == "truck_alongside":
+    if kind in CORNER_KINDS:
         params["el_spread"] = 5.0
 
     # Narrow sectors about the boresight, driving straight unless a curve is given
@@ -345,7 +352,7 @@ def generate(kind, seed, **overrides):
             raise ValueError(f"unknown scene override {key}")
         params[key] = value
     if overrides.get("mode") == "3d" and "el_spread" not in overrides and params["el_spread"] > 0.0 \
-            and kind != "truck_alongside":
+            and kind not in CORNER_KINDS:
         params["el_spread"] = 12.0
         if "vz" not in overrides:
             params["vz"] = float(rng.uniform(-0.3, 0.3))
@@ -427,10 +434,14 @@ def generate(kind, seed, **overrides):
     label_addr = {}
     descriptors = []
     regs.update(params["registers"])
+    mount_error = dict(params["mount_error"])
     for sensor in range(sensor_count):
         x, y, z, yaw, pitch, roll, fov = layout[sensor]
         position = np.array([round(x * 1024) / 1024, round(y * 1024) / 1024, round(z * 1024) / 1024])
-        rotation = rotation_float(binary_angle(yaw), binary_angle(pitch), binary_angle(roll))
+
+        # Turn the true mount, not MOUNT_YAW, by the mount error
+        true_yaw = yaw + mount_error.get(sensor, 0.0)
+        rotation = rotation_float(binary_angle(true_yaw), binary_angle(pitch), binary_angle(roll))
         v_sensor = sensor_velocity(params, position)
         count = int(counts[sensor])
         records = []

@@ -99,6 +99,7 @@ SCENE_ONLY = {
     "el_follow": float, "snr_max": float, "layout": str, "vehicle_ratio": float,
     "vehicle_sensors": lambda text: tuple(int(part) for part in text.split(",")),
     "vehicle_fraction": lambda text: tuple(float(part) for part in text.split(":")) if ":" in text else float(text),
+    "mount_error": lambda text: tuple((int(part.split(":")[0]), float(part.split(":")[1])) for part in text.split(",")),
 }
 FLOW_KEYS = ("flow", "gaps", "buses", "sweep", "part", "exokay", "kinds", "overlap", "ignored_bits", "kind",
              "scene_seed", "seed", "bus", "frames", "rerr", "werr", "at", "limit", "latency",
@@ -354,8 +355,11 @@ def check_frame(script, result, ego_addr, limit, status_extra=0, irq_extra=0, co
 def describe(scene):
     params = scene.meta["params"]
     counts = [sensor["count"] for sensor in scene.truth["sensors"]]
-    return (f"{scene.kind} seed {scene.seed}: {params['sensors']} sensors, counts {counts}, {params['mode']}, "
+    text = (f"{scene.kind} seed {scene.seed}: {params['sensors']} sensors, counts {counts}, {params['mode']}, "
             f"unfold {int(params['unfold'])}, prior {int(params['prior'])}, budget {params['budget']}")
+    for sensor, degrees in params["mount_error"]:
+        text += f", sensor {sensor} mounted {degrees:+g} deg from MOUNT_YAW"
+    return text
 
 
 def scene_of(options, **extra):
@@ -462,6 +466,9 @@ def label_truth(scene, result, sensor):
 # Share of the judged labels of a sensor that must be right
 LABEL_TRUTH_SHARE = 0.98
 
+# Expected outcomes that name sensors
+SENSOR_OUTCOMES = ("rejected", "prior_kept", "usable", "low_consensus", "truth", "kept")
+
 
 def outcome_verdict(scene, result, item):
     """(passed, text) of one expected outcome NAME or NAME:ARGUMENT, with sensors joined by '+'."""
@@ -475,7 +482,7 @@ def outcome_verdict(scene, result, item):
     yaw_sigma = max(signed32(ego[20]), 0) ** 0.5 / 4096.0
     flags = [trail["flags"] for trail in result.sensors]
     name, _, argument = item.partition(":")
-    sensors = [int(part) for part in argument.split("+")] if argument and name in ("rejected", "truth", "kept") else []
+    sensors = [int(part) for part in argument.split("+")] if argument and name in SENSOR_OUTCOMES else []
     if name == "fallback_2d":
         return all(flag & 0x81 == 0x81 for flag in flags), "every sensor has DEGENERATE and FALLBACK_2D"
     if name == "vx_truth":
@@ -507,6 +514,15 @@ def outcome_verdict(scene, result, item):
     if name == "rejected":
         return (all(flags[sensor] & hem_model.FLAG_PRIOR_REJECTED for sensor in sensors),
                 f"sensors {sensors} have PRIOR_REJECTED")
+    if name == "prior_kept":
+        return (not any(flags[sensor] & hem_model.FLAG_PRIOR_REJECTED for sensor in sensors),
+                f"sensors {sensors} have PRIOR_REJECTED clear")
+    if name == "usable":
+        return (not any(flags[sensor] & hem_model.FLAG_LOW_CONSENSUS for sensor in sensors),
+                f"sensors {sensors} have LOW_CONSENSUS clear")
+    if name == "low_consensus":
+        return (all(flags[sensor] & hem_model.FLAG_LOW_CONSENSUS for sensor in sensors),
+                f"sensors {sensors} have LOW_CONSENSUS")
     if name == "kept":
         # A read error in the second read leaves the labels of the first pass
         kept = all(result.labels[sensor] == result.first_labels[sensor] and result.relabel[sensor]["read_error"]
