@@ -246,8 +246,8 @@ def configure(script, regs):
     script.write(IRQ_ENABLE, 0x1)
 
 
-def left_out(result):
-    """Sensors that the prior vote left out of the twist, from TWIST_STATUS bits 29:24, ascending."""
+def relabel_set(result):
+    """Sensors of the relabel set, from TWIST_STATUS bits 29:24, ascending."""
     mask = (result.ego_words[7] >> 24) & 0x3F
     return [sensor for sensor in range(SENSORS) if (mask >> sensor) & 1]
 
@@ -255,7 +255,7 @@ def left_out(result):
 def expected_bursts(regs, memory, result, read_errors):
     """Read and write bursts of a frame in issue order, by the burst split rule.
 
-    The relabel passes of the sensors left out by the prior vote read their
+    The relabel passes of the sensors of the relabel set read their
     lists again after every first read, and write their labels again after
     every first label burst, in ascending sensor order. A relabel pass whose
     second read gets an error writes no label.
@@ -273,7 +273,7 @@ def expected_bursts(regs, memory, result, read_errors):
                 bursts += [("R", addr, beats) for addr, beats in lists[sensor]]
 
     # Second reads of the relabel passes
-    relabeled = [sensor for sensor in left_out(result) if sensor in lists and sensor in result.labels]
+    relabeled = [sensor for sensor in relabel_set(result) if sensor in lists and sensor in result.labels]
     for sensor in relabeled:
         bursts += [("R", addr, beats) for addr, beats in lists[sensor]]
 
@@ -467,7 +467,8 @@ def label_truth(scene, result, sensor):
 LABEL_TRUTH_SHARE = 0.98
 
 # Expected outcomes that name sensors
-SENSOR_OUTCOMES = ("rejected", "prior_kept", "usable", "low_consensus", "truth", "kept")
+SENSOR_OUTCOMES = ("rejected", "prior_kept", "usable", "low_consensus", "relabel_own", "relabel_twist", "truth",
+                   "kept")
 
 
 def outcome_verdict(scene, result, item):
@@ -511,6 +512,14 @@ def outcome_verdict(scene, result, item):
     if name == "out":
         mask = int(argument, 16)
         return ((status >> 24) & 0x3F) == mask, f"TWIST_STATUS bits 29:24 are 0x{mask:02x}"
+    if name == "left_out":
+        mask = int(argument, 16)
+        return result.fusion.left_out_mask == mask, f"the usable sensors left out by the vote are 0x{mask:02x}"
+    if name in ("relabel_own", "relabel_twist"):
+        against = "w" if name == "relabel_own" else "p"
+        whose = "their own velocity" if against == "w" else "the twist's prediction"
+        return (all(result.fusion.relabel_against.get(sensor) == against for sensor in sensors),
+                f"sensors {sensors} are labeled again against {whose}")
     if name == "rejected":
         return (all(flags[sensor] & hem_model.FLAG_PRIOR_REJECTED for sensor in sensors),
                 f"sensors {sensors} have PRIOR_REJECTED")
@@ -939,11 +948,11 @@ def determinism_flow(script, options):
 def relabel_marks(scene, result):
     """Read bursts and label beats of a frame before its first relabel pass, for waits aimed into it.
 
-    Stops the test when the model leaves no sensor out, because the flow would then not reach a relabel pass.
+    Stops the test when the model's relabel set is empty, because the flow would then not reach a relabel pass.
     """
-    relabeled = left_out(result)
+    relabeled = relabel_set(result)
     if not relabeled:
-        raise SystemExit("prep_frame: the prior vote leaves no sensor out, so the scene has no relabel pass")
+        raise SystemExit("prep_frame: the relabel set is empty, so the scene has no relabel pass")
     counts = {sensor: scene.truth["sensors"][sensor]["count"] for sensor in relabeled}
     second_reads = sum(len(hem_model.burst_split(scene.meta["list_addr"][sensor], count))
                        for sensor, count in counts.items())

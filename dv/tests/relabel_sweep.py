@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Truck and narrow-curve sweeps of the relabel passes and the coupled yaw-rate hold."""
+"""Truck, turned-mount and narrow-curve sweeps of the relabel passes and the coupled yaw-rate hold."""
 
 import argparse
 import sys
@@ -28,6 +28,7 @@ TRUCK_SENSOR = 2
 TRUCK_CLASSES = (("truck_exact_2d", 60, 10000), ("truck_exact_3d", 60, 11000), ("truck_60_off", 60, 12000),
                  ("truck_80_off", 60, 13000))
 CURVE_CLASSES = (("curve_2d", 100, 20000), ("curve_3d", 100, 21000))
+TURNED_CLASSES = (("turned_2d", 120, 30000), ("turned_3d", 120, 31000))
 
 
 def truck_options(name, seed):
@@ -42,6 +43,17 @@ def truck_options(name, seed):
         options["vehicle_fraction"] = "0.6" if name == "truck_60_off" else "0.8"
         options["prior_error"] = f"{float(rng.uniform(-0.5, 0.5)):.3f}"
     return options
+
+
+def turned_options(name, seed):
+    """Plusargs of one turned-mount scene: one radar of the corner layout 2 to 8 deg off its MOUNT_YAW either way,
+    20 to 40 m/s straight, prior at the true speed, fit settings at reset."""
+    rng = np.random.default_rng([seed, 13])
+    sensor = int(rng.integers(0, 6))
+    error = float(rng.uniform(2.0, 8.0)) * (1.0 if rng.random() < 0.5 else -1.0)
+    speed = float(rng.uniform(20.0, 40.0))
+    return {"kind": "turned_mount", "seed": str(seed), "mode": name[-2:], "speed": f"{speed:.3f}",
+            "mount_error": f"{sensor}:{error:.3f}"}
 
 
 def curve_options(name, seed):
@@ -61,10 +73,54 @@ def scenes_of(group):
     if group in ("truck", "all"):
         for name, count, first in TRUCK_CLASSES:
             items += [(name, first + index, truck_options(name, first + index)) for index in range(count)]
+    if group in ("turned", "all"):
+        for name, count, first in TURNED_CLASSES:
+            items += [(name, first + index, turned_options(name, first + index)) for index in range(count)]
     if group in ("curve", "all"):
         for name, count, first in CURVE_CLASSES:
             items += [(name, first + index, curve_options(name, first + index)) for index in range(count)]
     return items
+
+
+def relabel_expected(result, sensor):
+    """Whether a sensor belongs to the relabel set by the specification's rule when its own view is not turned:
+    usable and left out of the twist, or not usable with the prior kept and a twist from the keep group or
+    confirmed by a usable sensor."""
+    trails = result.sensors
+    flags = trails[sensor]["flags"]
+    usable = not flags & hem_model.FLAG_LOW_CONSENSUS
+    rejected = bool(flags & hem_model.FLAG_PRIOR_REJECTED)
+    members = result.fusion.members
+    if usable:
+        return sensor not in members
+    keep_twist = not any(trails[member]["flags"] & hem_model.FLAG_PRIOR_REJECTED for member in members)
+    confirmed = any(trail["prior_confirmed"] and not trail["flags"] & hem_model.FLAG_LOW_CONSENSUS
+                    for trail in trails)
+    return bool(members) and not rejected and trails[sensor]["H"] > 0 and (keep_twist or confirmed)
+
+
+def turned_checks(scene, result):
+    """The misaligned radar's relabel set bit and labels. Its view is turned by at most 8 deg with the true
+    magnitude, so the vote's leaving it out does not relabel it, and it is relabeled, against its overall best,
+    only when it is not usable with the prior kept. Its labels are judged when it is out of the twist."""
+    status = result.ego_words[7]
+    sensor = scene.meta["params"]["mount_error"][0][0]
+    flags = result.sensors[sensor]["flags"]
+    usable = not flags & hem_model.FLAG_LOW_CONSENSUS
+    rejected = bool(flags & hem_model.FLAG_PRIOR_REJECTED)
+    in_twist = sensor in result.fusion.members
+    role = "twist" if in_twist else ("left_out" if usable else ("low_kept" if not rejected else "low_rejected"))
+    expected = (1 << sensor) if not usable and relabel_expected(result, sensor) else 0
+    out = (status >> 24) & 0x3F
+    checks = [("out", out == expected, f"TWIST_STATUS bits 29:24 = 0x{out:02x}, expected 0x{expected:02x}, "
+               f"sensor {sensor} flags 0x{flags:02x} ({role})")]
+    if not in_twist:
+        right, judged = prep_frame.label_truth(scene, result, sensor)
+        share = right / judged if judged else 0.0
+        checks.append((f"labels_{role}", judged > 0 and share >= prep_frame.LABEL_TRUTH_SHARE,
+                       f"{right} of {judged} judged labels of sensor {sensor} right ({100 * share:.1f} %), "
+                       f"sensor flags 0x{flags:02x}"))
+    return checks
 
 
 def checks_of(name, scene, result):
@@ -75,6 +131,8 @@ def checks_of(name, scene, result):
     if name.startswith("curve"):
         passed, text = prep_frame.outcome_verdict(scene, result, f"vy:{VY_LIMIT}")
         return [("vy", bool(passed), text)]
+    if name.startswith("turned"):
+        return turned_checks(scene, result)
     vx = prep_frame.signed32(ego[2]) / 1024.0
     error = vx - scene.truth["speed"]
     checks.append(("vx", abs(error) <= VX_LIMIT, f"VX {1000 * error:+.1f} mm/s from the truth"))
@@ -87,8 +145,9 @@ def checks_of(name, scene, result):
         checks.append(("out", out == 1 << TRUCK_SENSOR, f"TWIST_STATUS bits 29:24 = 0x{out:02x}"))
         checks.append(("rejected", rejected, f"sensor flags 0x{flags:02x}"))
     else:
-        expected = (1 << TRUCK_SENSOR) if rejected else 0
-        checks.append(("out", out == expected, f"TWIST_STATUS bits 29:24 = 0x{out:02x}, sensor flags 0x{flags:02x}"))
+        expected = (1 << TRUCK_SENSOR) if relabel_expected(result, TRUCK_SENSOR) else 0
+        checks.append(("out", out == expected, f"TWIST_STATUS bits 29:24 = 0x{out:02x}, expected 0x{expected:02x}, "
+                       f"sensor flags 0x{flags:02x}"))
     right, judged = prep_frame.label_truth(scene, result, TRUCK_SENSOR)
     share = right / judged if judged else 0.0
     checks.append(("labels", judged > 0 and share >= prep_frame.LABEL_TRUTH_SHARE,
@@ -118,7 +177,7 @@ def known_failures():
 def main():
     parser = argparse.ArgumentParser(description="Count the scenes of the relabel and curve sweeps that break "
                                      "their expectations, class by class, through the reference model")
-    parser.add_argument("--group", choices=("truck", "curve", "all"), default="all")
+    parser.add_argument("--group", choices=("truck", "turned", "curve", "all"), default="all")
     parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
 
@@ -126,23 +185,23 @@ def main():
     items = scenes_of(args.group)
     print(f"relabel_sweep: {len(items)} scenes, {args.jobs} at a time", flush=True)
     failures = {}
-    totals = {}
+    applied = {}
     with Pool(args.jobs) as pool:
         for name, seed, options, checks in pool.imap(run_job, items, chunksize=4):
-            totals[name] = totals.get(name, 0) + 1
             for check, passed, detail in checks:
                 failures.setdefault((name, check), [])
+                applied[(name, check)] = applied.get((name, check), 0) + 1
                 if not passed:
                     failures[(name, check)].append(seed)
                     extra = " ".join(f"+{key}={value}" for key, value in options.items() if key not in ("kind", "seed"))
                     print(f"  {name} seed {seed} ({options['kind']} {extra}): {check} broken, {detail}", flush=True)
 
-    # One figure per class and check: every scene of the class meets it
+    # One figure per class and check: every scene of the class that the check applies to meets it
     known = known_failures()
     passed = failed = expected = 0
     for (name, check), seeds in failures.items():
         key = f"{name}:{check}"
-        text = f"{name} {check}: {len(seeds)} of {totals[name]} scenes break it"
+        text = f"{name} {check}: {len(seeds)} of {applied[(name, check)]} scenes break it"
         if seeds and key in known:
             print(f"KNOWN {text} (known failure {KNOWN_PREFIX}{key})", flush=True)
             expected += 1
