@@ -168,6 +168,11 @@ def input_mask(fields, vertical, members):
     return 0
 
 
+def twist_from_reject(reject_group, confirms):
+    """The reject group gives the twist (R > 2 K)."""
+    return len(reject_group) > 2 * confirms
+
+
 def twist_members(usable, rejected, confirming):
     """Sensors of the twist by the prior vote, with the keep and reject groups and K.
 
@@ -177,7 +182,7 @@ def twist_members(usable, rejected, confirming):
     reject_group = [sensor for sensor in usable if rejected.get(sensor, False)]
     keep_group = [sensor for sensor in usable if not rejected.get(sensor, False)]
     confirms = sum(1 for sensor in usable if confirming.get(sensor, False))
-    members = reject_group if len(reject_group) > 2 * confirms else keep_group
+    members = reject_group if twist_from_reject(reject_group, confirms) else keep_group
     return members, keep_group, reject_group, confirms
 
 
@@ -268,9 +273,10 @@ def twist_solve(fields, matrix, rhs, held, fallback):
             "fallback_states": fallback_states}
 
 
-def status_word(fields, members, solve, vote_mask=0):
-    """TWIST_STATUS of a twist solve."""
-    return ((1 if members else 0) | (fields["fit3d"] << 1) | ((fields["sensor_count"] & 7) << 8)
+def status_word(fields, members, solve, vote_mask=0, left_mask=0):
+    """TWIST_STATUS of a twist solve, with O in bits 7:2 and S in bits 29:24."""
+    return ((1 if members else 0) | (fields["fit3d"] << 1) | ((left_mask & 0x3F) << 2)
+            | ((fields["sensor_count"] & 7) << 8)
             | ((len(members) & 7) << 12) | ((solve["fallback_states"] & 0x1F) << 16)
             | ((1 if solve["kept"] else 0) << 21) | ((vote_mask & 0x3F) << 24))
 
@@ -320,9 +326,17 @@ def turned_view(own, predicted, inlier_thr):
     return turned, detail
 
 
-def prior_labeled(fields, inputs, members):
-    """L, the sensors that are not usable and were labeled against vp, when a sensor entered the twist."""
+def prior_labeled(fields, inputs, members, from_reject, confirms):
+    """L, the sensors that are not usable and were labeled against vp.
+
+    L is formed when a sensor entered the twist and the twist comes from the
+    keep group or at least one usable sensor confirms the prior.
+    """
     if not members or not fields["prior_valid"]:
+        return []
+
+    # An unconfirmed reject group may be a mover's, so its twist judges nobody else
+    if from_reject and not confirms:
         return []
     return [sensor for sensor, entry in sorted(inputs.items())
             if not entry["usable"] and entry["best_valid"] and not entry["prior_rejected"]]
@@ -559,8 +573,10 @@ def fuse_frame(cfg, sensors, monitor_state):
       coupled      C, the states held because they depend on a failed rate
                    without a prior, and kept (E) those that depend on one and
                    keep their solved value (TWIST_STATUS bit 21)
-      and, for debugging, left_out (O, the usable sensors left out by the
-      vote) and left_out_mask, prior_labeled (L), turned (candidate -> the
+      left_out     O, the usable sensors left out by the vote (ascending list),
+                   left_out_mask the same as TWIST_STATUS bits 7:2
+      and, for debugging, twist_from_reject (R > 2 K), prior_labeled (L,
+      empty when an unconfirmed reject group gives the twist), turned (candidate -> the
       turned test), turn_detail (candidate -> w, p, t, d, c, a, b, e and the
       two bounds of the test), keep_group, reject_group, confirms (K), matrix (A, 15 floats), rhs (b, 5), fallback (5),
       held (input mask), x (5), failed (F, pivots that failed), fallback_states
@@ -610,7 +626,9 @@ def fuse_frame(cfg, sensors, monitor_state):
 
     # Relabel set and its velocities
     left = left_out(usable, members)
-    low = prior_labeled(fields, inputs, members)
+    left_mask = sum(1 << sensor for sensor in left)
+    from_reject = twist_from_reject(reject_group, confirms)
+    low = prior_labeled(fields, inputs, members, from_reject, confirms)
     vote_out, relabel_vel, against, turned, turn_detail = relabel_set(fields, inputs, left, low, x)
     vote_mask = sum(1 << sensor for sensor in vote_out)
 
@@ -630,7 +648,7 @@ def fuse_frame(cfg, sensors, monitor_state):
     result.twist_words = [value & 0xFFFFFFFF for value in twist]
     result.cov = cov
     result.cov_words = [value & 0xFFFFFFFF for value in cov]
-    result.status_word = status_word(fields, members, solve, vote_mask)
+    result.status_word = status_word(fields, members, solve, vote_mask, left_mask)
     result.degenerate = fallback_states != 0
     result.misaligned = misaligned
     result.yaw_err = yaw_err
@@ -654,7 +672,8 @@ def fuse_frame(cfg, sensors, monitor_state):
                                   for sensor in vote_out)
     result.relabel_against = against
     result.left_out = left
-    result.left_out_mask = sum(1 << sensor for sensor in left)
+    result.left_out_mask = left_mask
+    result.twist_from_reject = from_reject
     result.prior_labeled = low
     result.turned = turned
     result.turn_detail = turn_detail

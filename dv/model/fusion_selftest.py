@@ -369,13 +369,15 @@ def vote_case(name, roles, expected, fit3d=1, prior=1, twist=(25.0, 0.0, 0.0, 0.
     usable = [index for index, role in enumerate(roles) if role != "l"]
     matrix, rhs = fusion.accumulate(result.contributions, expected)
     expected_held = held if held is not None else (0 if fit3d else fusion.HELD_2D)
-    status = (1 if expected else 0) | (fit3d << 1) | (len(roles) << 8) | (len(expected) << 12)
+    left = sum(1 << sensor for sensor in usable if sensor not in expected)
+    status = (1 if expected else 0) | (fit3d << 1) | (left << 2) | (len(roles) << 8) | (len(expected) << 12)
     truck = all(roles[index] in "rl" for index in expected)
     target = twist[0] * (0.1 if truck else 1.0)
     error = result.twist[0] / 1024 - target
-    check(result.members == expected and result.status_word & 0xFFFF == status and result.held == expected_held,
+    check(result.members == expected and result.status_word & 0xFFFF == status and result.held == expected_held
+          and result.left_out_mask == left,
           f"{name}: twist from {result.members}, expected {expected}, TWIST_STATUS 0x{result.status_word:08x}, "
-          f"held 0b{result.held:05b}")
+          f"O in bits 7:2 0b{left:06b}, held 0b{result.held:05b}")
     check(result.kf_info == [emf.pack(value) for value in matrix]
           and result.kf_infovec == [emf.pack(value) for value in rhs] and result.kf_held == result.held,
           f"{name}: the filter hand-over is the sum over the sensors of the twist")
@@ -436,6 +438,7 @@ def vote_set_and_velocities():
         mask = sum(1 << sensor for sensor in left)
         check(result.left_out == left and result.prior_labeled == [] and result.vote_out == left
               and (result.status_word >> 24) & 0x3F == mask and result.vote_mask == mask
+              and (result.status_word >> 2) & 0x3F == mask and result.left_out_mask == mask
               and sorted(result.relabel_vel) == left and result.relabel_vel_word == bundle and worst <= 2.0
               and all(result.relabel_against[sensor] == "p" and not result.turned[sensor] for sensor in left)
               and (fit3d or all(result.relabel_vel[sensor][2] == 0 for sensor in left)),
@@ -448,7 +451,8 @@ def vote_set_and_velocities():
     sensors = vote_sensors(rng, 1, "kkkkkk", (20.0, 0.0, 0.0, 0.0, 0.0))
     result, _ = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
     check(result.left_out == [] and result.vote_out == [] and result.status_word >> 24 == 0
-          and result.relabel_vel_word == 0, f"no prior: O and S empty, TWIST_STATUS 0x{result.status_word:08x}")
+          and (result.status_word >> 2) & 0x3F == 0 and result.relabel_vel_word == 0,
+          f"no prior: O and S empty, TWIST_STATUS 0x{result.status_word:08x}")
 
 
 def float_value(value):
@@ -590,7 +594,8 @@ def turned_frames():
         sensors[2].update(prior_rejected=True, prior_confirmed=False)
         result, _ = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
         check(result.left_out == [2] and result.turned[2] and result.vote_out == [] and result.vote_mask == 0
-              and result.status_word >> 24 == 0 and result.relabel_vel == {} and result.relabel_vel_word == 0,
+              and result.status_word >> 24 == 0 and (result.status_word >> 2) & 0x3F == 0b100
+              and result.relabel_vel == {} and result.relabel_vel_word == 0,
               f"{mode}: 6 degrees off at 35 m/s, O {result.left_out}, turned, S {result.vote_out}, "
               f"TWIST_STATUS 0x{result.status_word:08x}")
 
@@ -695,6 +700,71 @@ def low_consensus_frames():
     check(result.members == [0, 1, 3] and result.prior_labeled == [] and result.vote_out == []
           and result.status_word >> 24 == 0 and result.relabel_vel_word == 0,
           f"no prior: L {result.prior_labeled}, S {result.vote_out}")
+
+
+SIDE_MOUNTS = [(1024, 922, 512, 16384), (3789, 0, 563, 0)]
+
+
+def unconfirmed_reject_frames():
+    """L only when the keep group gives the twist or a usable sensor confirms the prior, and O in bits 7:2."""
+    for fit3d in (0, 1):
+        mode = "3-D" if fit3d else "2-D"
+
+        # A truck alongside at 8 m/s fills side radar 0, and front radar 1 is low-consensus with the prior kept
+        rng = np.random.default_rng(91 + fit3d)
+        cfg = Config(2, fit3d=fit3d, prior=1, speed=20 * 1024, mounts=SIDE_MOUNTS)
+        truck = make_sensor(rng, SIDE_MOUNTS[0], (12.0, 0.0, 0.0, 0.0, 0.0), fit3d, noise=0.002)
+        truck.update(prior_rejected=True, prior_confirmed=False)
+        movers = low_sensor(quantized(sensor_prediction(SIDE_MOUNTS[1], (2.0, 0.0, 0.0, 0.0, 0.0), fit3d)))
+        result, _ = fusion.fuse_frame(cfg, [truck, movers], fusion.new_monitor_state())
+        status = result.status_word
+        check(result.members == [0] and result.confirms == 0 and result.twist_from_reject
+              and result.left_out == [] and result.prior_labeled == [] and result.vote_out == []
+              and result.turned == {} and result.relabel_vel == {} and result.relabel_vel_word == 0
+              and status & 1 and (status >> 12) & 7 == 1 and (status >> 2) & 0x3F == 0 and status >> 24 == 0
+              and abs(result.twist[0] / 1024 - 12.0) < 0.05,
+              f"{mode}: truck alongside gives the twist unconfirmed, K {result.confirms}, "
+              f"R {len(result.reject_group)}, L {result.prior_labeled}, S {result.vote_out}, "
+              f"TWIST_STATUS 0x{status:08x}, vx {result.twist[0] / 1024:.3f} m/s")
+
+        # The same frame with the truck radar keeping the prior: the keep group gives the twist, so L is formed
+        truck.update(prior_rejected=False)
+        result, _ = fusion.fuse_frame(cfg, [truck, movers], fusion.new_monitor_state())
+        check(result.members == [0] and not result.twist_from_reject and result.prior_labeled == [1]
+              and result.vote_out == [1] and result.relabel_against == {1: "p"}
+              and (result.status_word >> 2) & 0x3F == 0 and (result.status_word >> 24) & 0x3F == 0b10,
+              f"{mode}: the same radar in the keep group, L {result.prior_labeled}, S {result.vote_out}, "
+              f"TWIST_STATUS 0x{result.status_word:08x}")
+
+    # Roles: c confirms, k keeps only, r rejects, p low-consensus with the prior kept
+    truth = (25.0, 0.0, 0.0, 0.0, 0.0)
+    for name, roles, members, left, low, from_reject in (
+            ("one rejecter and five low-consensus radars", "rppppp", [0], [], [], True),
+            ("two rejecters without a confirmer", "rrkp", [0, 1], [2], [], True),
+            ("keep group without a confirmer", "kp", [0], [], [1], False),
+            ("keep group at the tie R = 2 K", "crrp", [0], [1, 2], [3], False),
+            ("keep group with two confirmers", "ccrp", [0, 1], [2], [3], False),
+            ("reject group outvoting one confirmer", "crrrp", [1, 2, 3], [0], [4], True),
+            ("reject group outvoting one confirmer in 2-D", "pcrrrk", [2, 3, 4], [1, 5], [0], True)):
+        fit3d = 0 if "2-D" in name else 1
+        rng = np.random.default_rng(len(roles) * 89 + sum(map(ord, roles)))
+        cfg = Config(len(roles), fit3d=fit3d, prior=1, speed=25 * 1024, mounts=TRUCK_MOUNTS)
+        sensors = vote_sensors(rng, fit3d, roles, truth)
+        for sensor, role in enumerate(roles):
+            if role == "p":
+                sensors[sensor] = low_sensor(quantized(sensor_prediction(TRUCK_MOUNTS[sensor], truth, fit3d) * 0.5))
+        result, _ = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
+        chosen = sorted(set(left) | set(low))
+        left_mask = sum(1 << sensor for sensor in left)
+        chosen_mask = sum(1 << sensor for sensor in chosen)
+        check(result.members == members and result.twist_from_reject == from_reject
+              and result.left_out == left and result.prior_labeled == low and result.vote_out == chosen
+              and all(result.relabel_against[sensor] == "p" for sensor in chosen)
+              and (result.status_word >> 2) & 0x3F == left_mask and result.left_out_mask == left_mask
+              and (result.status_word >> 24) & 0x3F == chosen_mask,
+              f"{name}: K {result.confirms}, R {len(result.reject_group)}, twist from {result.members}, "
+              f"O {result.left_out}, L {result.prior_labeled}, S {result.vote_out}, "
+              f"TWIST_STATUS 0x{result.status_word:08x}")
 
 
 def sector_sensor(mount, heading, twist, fit3d, weight=2e4, elevation=0.0):
@@ -831,6 +901,7 @@ def main():
     turned_test()
     turned_frames()
     low_consensus_frames()
+    unconfirmed_reject_frames()
     dependence()
     print(f"{'PASSED' if not failures else 'FAILED'}: {len(failures)} failures", flush=True)
     return 1 if failures else 0

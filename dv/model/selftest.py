@@ -789,7 +789,7 @@ def test_relabel():
         first = [label_truth(scene, result.first_labels[s], s) for s in left]
         kept = all(result.labels[s] == result.first_labels[s] for s in range(6) if s not in left)
         check(f"relabel_{name}", fused.vote_out == left and fused.left_out == left
-              and status >> 24 == sum(1 << s for s in left)
+              and status >> 24 == sum(1 << s for s in left) and (status >> 2) & 0x3F == sum(1 << s for s in left)
               and (status >> 12) & 7 == 6 - len(left) and rejected == left and abs(error) < 0.02
               and all(share_right(counts) >= 0.98 for counts in second)
               and all(counts[3] < 0.5 * counts[2] for counts in first) and kept
@@ -818,7 +818,8 @@ def test_relabel():
         fused = result.fusion
         counts = label_truth(scene, result.labels[2], 2)
         check(f"relabel_turned_mount_{seed}", fused.left_out == [2] and fused.turned[2] and fused.vote_out == []
-              and result.ego_words[7] >> 24 == 0 and result.relabel == {}
+              and result.ego_words[7] >> 24 == 0 and (result.ego_words[7] >> 2) & 0x3F == 0b100
+              and result.relabel == {}
               and result.labels[2] == result.first_labels[2] and share_right(counts) >= 0.98,
               f"O {fused.left_out}, S {fused.vote_out}, labels (near, stationary, far, moving) {counts}")
 
@@ -833,7 +834,8 @@ def test_relabel():
         check(f"relabel_low_consensus_truck_{seed}", fused.left_out == [] and fused.prior_labeled == [2]
               and fused.vote_out == [2] and fused.relabel_against == {2: "p"}
               and flags & hem_model.FLAG_LOW_CONSENSUS and not flags & hem_model.FLAG_PRIOR_REJECTED
-              and result.ego_words[7] >> 24 == 0b100 and result.relabel[2]["velocity"] == fused.relabel_vel[2]
+              and result.ego_words[7] >> 24 == 0b100 and (result.ego_words[7] >> 2) & 0x3F == 0
+              and result.relabel[2]["velocity"] == fused.relabel_vel[2]
               and share_right(second) >= 0.98 and share_right(first) < 0.9
               and memory_labels(result, 2) == result.labels[2],
               f"L {fused.prior_labeled}, S {fused.vote_out}, flags 0x{flags:02x}, second pass {second}, "
