@@ -514,7 +514,7 @@ def outcome_verdict(scene, result, item):
         return ((status >> 24) & 0x3F) == mask, f"TWIST_STATUS bits 29:24 are 0x{mask:02x}"
     if name == "left_out":
         mask = int(argument, 16)
-        return result.fusion.left_out_mask == mask, f"the usable sensors left out by the vote are 0x{mask:02x}"
+        return ((status >> 2) & 0x3F) == mask, f"TWIST_STATUS bits 7:2 (left out by the vote) are 0x{mask:02x}"
     if name in ("relabel_own", "relabel_twist"):
         against = "w" if name == "relabel_own" else "p"
         whose = "their own velocity" if against == "w" else "the twist's prediction"
