@@ -1065,7 +1065,7 @@ specification, Fusion, Relabel set, gives the arithmetic). With
 * each usable sensor that the prior vote leaves out of the twist, labeled
   again against the velocity that the twist predicts for its mount, unless
   its own refined horizontal velocity is that prediction turned by at most
-  about 10 degrees with a magnitude within about ``T`` of it. Such a sensor,
+  about 10 degrees with a magnitude within about ``T`` / 1.4 of it. Such a sensor,
   whose mount yaw is a few degrees off, is not labeled again and keeps the
   labels of its own fit. A vehicle that fills the view and crosses the
   heading at about the speed times that angle looks the same and is treated
@@ -1074,7 +1074,8 @@ specification, Fusion, Relabel set, gives the arithmetic). With
   sensors without ``PRIOR_REJECTED`` or at least one usable sensor confirms
   the prior, each sensor that is not missing, not usable and does not have
   ``PRIOR_REJECTED``, whose first labels were therefore judged against the
-  prior. It is labeled again
+  prior (with a prior every sensor that is not missing scores at least the
+  prior hypothesis, even with ``COUNT`` 0). It is labeled again
   against the twist's prediction, or against the overall best hypothesis of
   its own fit when that is the prediction turned in the same way.
 
@@ -1822,7 +1823,9 @@ that was not refined reads zero.
      - RO
      - Bits 12:0 inliers of the last pass. Bits 18:16 states held at their
        fallback (bit 16 vx, 17 vy, 18 vz). Bit 24 ``REFINED``. Bit 25
-       ``USABLE`` (the sensor entered the twist solve).
+       ``USABLE`` (the sensor was refined and is not low-consensus, so it
+       takes part in the prior vote; the vote may still leave it out of the
+       twist solve, see ``TWIST_STATUS`` bits 7:2).
    * - 0x414 + 0x40 s to 0x428 + 0x40 s
      - ``RF_COV``
      - RO

@@ -1586,7 +1586,9 @@ With t = ``fl(T, -9)`` (``INLIER_THR`` in m/s), fusion forms
 
 The view of s is turned when its own horizontal velocity is the predicted one
 turned by at most about 10 degrees (the squared sine of the angle at most
-2\ :sup:`-5`) and the two magnitudes differ by at most about t. A mount whose
+2\ :sup:`-5`) and the two magnitudes differ by at most about t / 1.4 (the
+bound lies between t / 1.4 and t, and is t / 1.4 for nearly equal
+magnitudes). A mount whose
 yaw is a few degrees off turns the sensor's whole view and its own fit with
 it, so its own velocity judges its returns correctly, while the prediction for
 the configured mount is off by about the speed times the yaw error. A vehicle
