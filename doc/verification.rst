@@ -204,9 +204,7 @@ the solver against exact rational arithmetic (``hem_solver_*``), the scorer,
 labeler, residual lane and controller (``hem_scorer_*``, ``hem_labeler_*``,
 with a final plane, band and window per job and the ``GROUND`` bit computed
 in the preparation script from the rule of the microarchitecture
-specification, ``hem_residual_*``, ``hem_hypctl_*``, whose frames end with
-the vote and relabel halves behind it, some with a read error, and relabel
-velocities that come up to 2,000 cycles after the halves), the store and ingest (``store_*``,
+specification, ``hem_residual_*``, ``hem_hypctl_*``, described below), the store and ingest (``store_*``,
 ``ingest_*``, with the record's range checked at the ingest output against the
 preparation script and through the DCU and the store in whole 95-bit entries,
 and ground frames that hand halves to the GROUND state and scan them on the
@@ -230,6 +228,24 @@ fusion and the monitor over frame sequences (``fusion_*``) and the leaf
 modules, among them the shared normalizer of the adder and the fixed-point
 conversion against a bit-by-bit shift (``hem_fnorm_*``). The unit testbenches share a clock, watchdog and store-scan stub
 (``dv/unit/common/``).
+
+The controller's testbench (``dv/unit/hypctl/hem_hypctl_tb.sv``) models the
+store with two halves. A half is offered READY only while no half is FITTING
+and fewer than two are in use, FITTING from its take to its
+``hyp_fit_release`` and REFINING from then until the labeler model takes it.
+The labeler model takes it in the cycle of ``hyp_lab_start`` or, as the
+ground unit does, up to 60 cycles later while ``gnd_ready`` is low. Every
+release must find a FITTING half and no REFINING half, and after it the
+store drives random values on ``sto_fit_*``, so the fields of a half's
+refinement, result and labels must come from the controller's own copy. The
+refiner model answers within 80 cycles, or in one start of three after 100 to
+1,500 cycles, so that the next fit runs beside the refinement, and the test
+fails when no cycle of the run has a fit beside a refinement. Fusion pulses
+``fus_vote_valid`` and ``fus_relabel_valid`` together, 1 to 30 or 300 to
+2,000 cycles after the last refinement, and the frames end with relabel
+halves, some with a read error. The expected results, labeling velocities and
+overall best hypotheses come from ``dv/unit/hypctl/hypctl_prep.py``, which
+follows the rules of the microarchitecture specification.
 
 Netlist simulation
 ------------------
@@ -1632,11 +1648,19 @@ tests. ``dv/coverage/cover_points.txt`` lists every point of the plan and
      - ``hem_cover_hypctl``: ``hyp_res_flags`` of a fitted sensor. The winner
        is the in-envelope best exactly when the prior is valid and accepted,
        and the overall best when it is rejected or not valid.
+   * - A fit beside a refinement, and a fit that ends before the refinement
+       of the sensor before it, so that its release waits
+     - ``hem_cover_hypctl``: ``hyp_fit_start`` to ``hyp_fit_stop`` overlapping
+       ``hyp_ref_start`` to ``ref_done`` of a refined sensor, and
+       ``hyp_fit_stop`` inside that window.
    * - A relabel pass labeled, a relabel pass skipped after a read error, and
-       a relabel half taken before the relabel velocities arrive
+       the vote before the last sensor's first labels start
      - ``hem_cover_hypctl``: ``hyp_lab_start`` with ``hyp_lab_relabel`` and
-       ``hyp_lab_skip``, and a ``hyp_fit_take`` between ``fus_vote_valid``
-       and ``fus_relabel_valid`` of the frame.
+       ``hyp_lab_skip``, and ``fus_vote_valid`` between a ``hyp_ref_start``
+       and the ``hyp_lab_start`` of the same half. The relabel flag of a half
+       is set at its take, so that half is still labeled as a first pass.
+       ``fus_vote_valid`` and ``fus_relabel_valid`` pulse together, so a half
+       can no longer be taken between them, and that point was dropped.
    * - A set dropped by a slot giving up, by the spread check and by the
        conditioning test
      - ``hem_cover_sampler`` counts random reads, m per attempt that passes
@@ -2172,9 +2196,13 @@ for every reachable state at the sizes given.
        error also reaching the frame as a ground error. ``hem_store``: every entry and compaction write reaches the
        LOADING half. ``hem_labeler``: one beat per four records, lab_done
        after the last. ``hem_hypctl``: never more than ``BUDGET`` hypotheses
-       scored, at most two batches in flight, and no fit, refinement or
-       result for a half taken after the vote, with the vote and the relabel
-       velocities left free. ``hem_dma_rd``: at most 16
+       scored, at most two batches in flight, no fit, refinement or result
+       for a half taken after the vote, and ``hyp_fit_release`` only while
+       the back side holds no half. The back side holds a half from its
+       release until ``gnd_ready`` is high in a cycle after the half's
+       ``hyp_lab_start``, so at most one half is REFINING. The vote, the
+       relabel velocities and the refiner, ground unit and labeler inputs are
+       left free. ``hem_dma_rd``: at most 16
        read bursts outstanding, first loads in sensor order, and relabel
        loads only after the vote and the last first load, one for each
        sensor of the vote set in ascending order.
@@ -2187,7 +2215,11 @@ for every reachable state at the sizes given.
        (``a_write_kept``), ``hem_labeler_chk`` (``a_beats_max``,
        ``a_done_count``), ``hem_hypctl_inv`` (``a_budget_batched``,
        ``a_in_flight``), ``hem_hypctl_chk`` (``a_budget``,
-       ``a_two_in_flight``, ``a_relabel_no_fit``)
+       ``a_two_in_flight``, ``a_relabel_no_fit``, ``a_take_once``,
+       ``a_release_taken``, ``a_release_refining``, and ``a_lab_half``,
+       ``a_ref_half`` and ``a_result_half``, which compare every field of a
+       half's refinement, result and labels with the store's metadata at
+       its take)
      - FIFO, DMA write, read side, store and controller unbounded. Labeler
        bounded, 24 cycles. DMA read bounded, 30 cycles.
    * - Progress within a bound
@@ -2435,10 +2467,10 @@ Jobs
        ratio and set count free
      - Every reachable state at these budgets, for any solver and scorer
        timing that their rules allow, and for every early-stop decision.
-       The refiner inputs are left free, so the properties hold whatever the
-       refiner does. The same job with ``BUDGET`` up to 256 also passes but
-       takes about 8 minutes, so CI runs it at 16, where four full batches
-       are in play. In cover mode a fit ends after the marker and after the
+       The refiner, ground unit, labeler and fusion inputs are left free, so
+       the properties hold whatever those units do. The same job with
+       ``BUDGET`` up to 256 also passes but takes about 8 minutes, so CI runs
+       it at 16, where four full batches are in play. In cover mode a fit ends after the marker and after the
        budget at cycle 24.
    * - ``hem_labeler``
      - ``COUNT`` at most 12, bounded, 24 cycles from reset, residual results

@@ -22,6 +22,7 @@ module hem_hypctl (
     input  wire [  5:0] sto_fit_az_span,
     input  wire [  5:0] sto_fit_el_span,
     output wire         hyp_fit_take,
+    output wire         hyp_fit_release,
     output wire         hyp_fit_start,
     output wire         hyp_fit_stop,
     output wire [  2:0] hyp_fit_sensor,
@@ -79,7 +80,9 @@ module hem_hypctl (
     output wire [ 59:0] hyp_ref_vel,
     output wire [ 59:0] hyp_ref_fallback,
     output wire         hyp_ref_prior_rej,
-    output wire         hyp_ref_prior_conf
+    output wire         hyp_ref_prior_conf,
+    output wire         hyp_ref_best_valid,
+    output wire [ 59:0] hyp_ref_best_vel
 );
 
     `include "hem_params.vh"
@@ -95,17 +98,22 @@ module hem_hypctl (
     localparam [2:0] RATIO_LAST = 3'd6;
     localparam integer PRODUCT_W = HEM_COUNT_W + 8;
 
-    // Sensor sequence states
-    localparam [3:0] SEQ_IDLE = 4'd0;
-    localparam [3:0] SEQ_TAKE = 4'd1;
-    localparam [3:0] SEQ_FIT = 4'd2;
-    localparam [3:0] SEQ_STOP = 4'd3;
-    localparam [3:0] SEQ_DECIDE = 4'd4;
-    localparam [3:0] SEQ_RESULT = 4'd5;
-    localparam [3:0] SEQ_LABEL = 4'd6;
-    localparam [3:0] SEQ_REFINE = 4'd7;
-    localparam [3:0] SEQ_REFINE_WAIT = 4'd8;
-    localparam [3:0] SEQ_RELABEL = 4'd9;
+    // Fit side states
+    localparam [2:0] FIT_IDLE = 3'd0;
+    localparam [2:0] FIT_TAKE = 3'd1;
+    localparam [2:0] FIT_FIT = 3'd2;
+    localparam [2:0] FIT_STOP = 3'd3;
+    localparam [2:0] FIT_DECIDE = 3'd4;
+    localparam [2:0] FIT_HAND = 3'd5;
+
+    // Back side states
+    localparam [2:0] BACK_IDLE = 3'd0;
+    localparam [2:0] BACK_REFINE = 3'd1;
+    localparam [2:0] BACK_REFINE_WAIT = 3'd2;
+    localparam [2:0] BACK_RESULT = 3'd3;
+    localparam [2:0] BACK_RELABEL = 3'd4;
+    localparam [2:0] BACK_LABEL = 3'd5;
+    localparam [2:0] BACK_LEAVE = 3'd6;
 
     // Batch decision states
     localparam [2:0] DEC_IDLE = 3'd0;
@@ -114,26 +122,47 @@ module hem_hypctl (
     localparam [2:0] DEC_RATIO = 3'd3;
     localparam [2:0] DEC_CHECK = 3'd4;
 
-    // Sensor sequence
-    reg  [                 3:0] seq_state;
-    reg                         seq_take;
-    reg                         seq_start;
-    reg                         seq_stop;
-    wire                        seq_lab_go;
-    reg                         seq_res_valid;
-    reg                         seq_missing;
-    reg                         seq_read_error;
-    reg  [    HEM_SENSOR_W-1:0] seq_sensor;
-    reg  [     HEM_COUNT_W-1:0] seq_count;
-    reg  [     HEM_COUNT_W-1:0] seq_accepted;
-    reg  [  HEM_AXI_ADDR_W-1:0] seq_label_addr;
-    reg  [      HEM_SPAN_W-1:0] seq_az_span;
-    reg  [      HEM_SPAN_W-1:0] seq_el_span;
-    reg                         seq_fit_3d;
-    reg  [           FLG_W-1:0] seq_geometry;
-    reg  [                 4:0] seq_wait;
-    reg  [    HEM_BUDGET_W-1:0] seq_budget;
-    reg                         seq_relabel;
+    // Fit side, with the metadata of the half it has taken
+    reg  [                 2:0] fit_state;
+    reg                         fit_take;
+    reg                         fit_start;
+    reg                         fit_stop;
+    wire                        fit_release;
+    reg  [                 2:0] fit_gap;
+    reg                         fit_missing;
+    reg                         fit_read_error;
+    reg  [    HEM_SENSOR_W-1:0] fit_sensor;
+    reg  [     HEM_COUNT_W-1:0] fit_count;
+    reg  [     HEM_COUNT_W-1:0] fit_accepted;
+    reg  [  HEM_AXI_ADDR_W-1:0] fit_label_addr;
+    reg  [      HEM_SPAN_W-1:0] fit_az_span;
+    reg  [      HEM_SPAN_W-1:0] fit_el_span;
+    reg                         fit_3d;
+    reg  [           FLG_W-1:0] fit_geometry;
+    reg  [                 4:0] fit_wait;
+    reg  [    HEM_BUDGET_W-1:0] fit_budget;
+    reg                         fit_relabel;
+
+    // Back side, with its own copy of the released half
+    reg  [                 2:0] back_state;
+    reg                         back_ref_start;
+    reg                         back_res_valid;
+    wire                        back_lab_go;
+    reg  [                 2:0] back_gap;
+    reg                         back_missing;
+    reg  [    HEM_SENSOR_W-1:0] back_sensor;
+    reg  [     HEM_COUNT_W-1:0] back_count;
+    reg  [  HEM_AXI_ADDR_W-1:0] back_label_addr;
+    reg                         back_3d;
+    reg                         back_relabel;
+    reg                         back_run;
+    reg                         back_rejected;
+    reg                         back_confirmed;
+    reg  [     2*HEM_VEL_W-1:0] back_fallback;
+    reg                         back_best_valid;
+    reg  [      HEM_VEL3_W-1:0] back_best_vel;
+    reg                         back_lab_vel_valid;
+    reg  [      HEM_VEL3_W-1:0] back_lab_vel;
 
     // Relabel passes
     reg                         rel_vote_seen;
@@ -217,12 +246,7 @@ module hem_hypctl (
     reg                         end_winner_valid;
     reg  [     HEM_COUNT_W-1:0] end_winner_inliers;
     reg  [      HEM_VEL3_W-1:0] end_winner_vel;
-    reg                         end_lab_vel_valid;
-    reg  [      HEM_VEL3_W-1:0] end_lab_vel;
-    reg  [                 2:0] end_gap;
-    reg                         end_ref_start;
-    reg                         end_ref_run;
-    wire [      HEM_VEL3_W-1:0] end_fallback;
+    reg                         end_low;
     wire [       PRODUCT_W-1:0] end_env_scaled;
     wire [       PRODUCT_W-1:0] end_reject_limit;
     wire [       PRODUCT_W-1:0] end_win_scaled;
@@ -233,7 +257,7 @@ module hem_hypctl (
     wire                        end_fit_done;
     wire                        end_low_now;
 
-    // Results
+    // Results of the back side's half
     reg  [           FLG_W-1:0] res_flags;
     reg  [     HEM_COUNT_W-1:0] res_inliers;
     reg  [     HEM_COUNT_W-1:0] res_accepted;
@@ -243,14 +267,13 @@ module hem_hypctl (
     reg  [      HEM_SPAN_W-1:0] res_az_span;
     reg  [      HEM_SPAN_W-1:0] res_el_span;
 
-
     // Hypothesis queue, flushed at the end of every fit
-    assign hyp_hyp_ready = (seq_state == SEQ_FIT) && (que_level != QUEUE_DEPTH[2:0]);
+    assign hyp_hyp_ready = (fit_state == FIT_FIT) && (que_level != QUEUE_DEPTH[2:0]);
     assign que_push = slv_hyp_valid && hyp_hyp_ready;
     assign que_empty = (que_level == 3'd0);
     assign que_head = que_mem[que_rd_ptr];
     assign que_head_eos = que_head[HYP_W-1];
-    assign que_pop       = !que_empty && !bat_closed && !bat_eos && (seq_state == SEQ_FIT)
+    assign que_pop       = !que_empty && !bat_closed && !bat_eos && (fit_state == FIT_FIT)
                          && (que_head_eos || (bat_fill < bat_cap));
 
     always @(posedge clk) begin
@@ -264,7 +287,7 @@ module hem_hypctl (
             que_wr_ptr <= 2'd0;
             que_rd_ptr <= 2'd0;
             que_level  <= 3'd0;
-        end else if (seq_stop) begin
+        end else if (fit_stop) begin
             que_wr_ptr <= 2'd0;
             que_rd_ptr <= 2'd0;
             que_level  <= 3'd0;
@@ -284,15 +307,15 @@ module hem_hypctl (
     end
 
     // Batch size from the remaining budget
-    assign bat_room = seq_budget - bat_dispatched_hyps;
+    assign bat_room = fit_budget - bat_dispatched_hyps;
     assign bat_cap = (bat_room > 9'd4) ? 3'd4 : bat_room[2:0];
 
     // Dispatch once batch n-2 has been decided, and never past an early stop
     assign bat_permit  = (bat_dispatched - dec_done < 8'd2)
                        && (!dec_stop || (bat_dispatched < dec_stop_limit));
-    assign hyp_batch_valid = bat_closed && bat_permit && (seq_state == SEQ_FIT);
+    assign hyp_batch_valid = bat_closed && bat_permit && (fit_state == FIT_FIT);
     assign bat_fire = hyp_batch_valid && scr_batch_ready;
-    assign bat_no_more = (bat_dispatched_hyps == seq_budget) || (bat_eos && !bat_closed)
+    assign bat_no_more = (bat_dispatched_hyps == fit_budget) || (bat_eos && !bat_closed)
                        || (dec_stop && (bat_dispatched >= dec_stop_limit));
 
     always @(posedge clk or negedge rst_n) begin
@@ -305,7 +328,7 @@ module hem_hypctl (
             bat_eos             <= 1'b0;
             bat_dispatched_hyps <= {HEM_BUDGET_W{1'b0}};
             bat_dispatched      <= {BATCH_NUM_W{1'b0}};
-        end else if (seq_start) begin
+        end else if (fit_start) begin
             bat_mask            <= {HYPS{1'b0}};
             bat_fill            <= 3'd0;
             bat_closed          <= 1'b0;
@@ -347,7 +370,7 @@ module hem_hypctl (
             flt_wr_ptr     <= 1'b0;
             flt_res_ptr    <= 1'b0;
             flt_rd_ptr     <= 1'b0;
-        end else if (seq_start) begin
+        end else if (fit_start) begin
             flt_has_result <= 2'b00;
             flt_wr_ptr     <= 1'b0;
             flt_res_ptr    <= 1'b0;
@@ -403,7 +426,7 @@ module hem_hypctl (
     // Early-stop ratio by restoring division, one quotient bit per cycle
     assign dec_ratio_count = reg_prior_valid ? (trk_env_valid ? trk_env_inliers : {HEM_COUNT_W{1'b0}})
                                              : (trk_all_valid ? trk_all_inliers : {HEM_COUNT_W{1'b0}});
-    assign dec_divisor = {1'b0, seq_accepted, 6'd0} >> dec_step;
+    assign dec_divisor = {1'b0, fit_accepted, 6'd0} >> dec_step;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -426,7 +449,7 @@ module hem_hypctl (
             trk_env_cost    <= {HEM_COST_W{1'b0}};
             trk_env_inliers <= {HEM_COUNT_W{1'b0}};
             trk_env_vel     <= {HEM_VEL3_W{1'b0}};
-        end else if (seq_start) begin
+        end else if (fit_start) begin
             dec_state      <= DEC_IDLE;
             dec_done       <= {BATCH_NUM_W{1'b0}};
             dec_hyps       <= {HEM_BUDGET_W{1'b0}};
@@ -492,9 +515,9 @@ module hem_hypctl (
                 DEC_CHECK: begin
                     dec_state <= DEC_IDLE;
                     dec_done  <= dec_done + 1'b1;
-                    if (reg_early_stop_en && (seq_accepted != {HEM_COUNT_W{1'b0}}) && !dec_stop
+                    if (reg_early_stop_en && (fit_accepted != {HEM_COUNT_W{1'b0}}) && !dec_stop
                         && ({5'd0, dec_sets} >= hem_es_nreq(
-                            seq_fit_3d, dec_ratio
+                            fit_3d, dec_ratio
                         ))) begin
                         dec_stop       <= 1'b1;
                         dec_stop_limit <= dec_done + 8'd2;
@@ -508,20 +531,16 @@ module hem_hypctl (
 
     // End-of-fit products
     assign end_fit_done     = bat_no_more && (dec_done == bat_dispatched) && (dec_state == DEC_IDLE)
-                            && (seq_wait == PRIOR_WAIT[4:0]);
+                            && (fit_wait == PRIOR_WAIT[4:0]);
     assign end_env_scaled = {trk_env_inliers, 8'd0};
-    assign end_reject_limit = {{(PRODUCT_W - 8) {1'b0}}, reg_prior_reject} * {8'd0, seq_accepted};
+    assign end_reject_limit = {{(PRODUCT_W - 8) {1'b0}}, reg_prior_reject} * {8'd0, fit_accepted};
     assign end_rejected_now = reg_prior_valid && trk_env_valid && (end_env_scaled < end_reject_limit);
     assign end_winner_env = reg_prior_valid && !end_rejected_now;
     assign end_confirmed_now = end_winner_env && trk_all_valid && !trk_all_tag;
     assign end_win_scaled = {end_winner_inliers, 8'd0};
-    assign end_low_limit = {{(PRODUCT_W - 8) {1'b0}}, reg_low_cons} * {8'd0, seq_accepted};
+    assign end_low_limit = {{(PRODUCT_W - 8) {1'b0}}, reg_low_cons} * {8'd0, fit_accepted};
     assign end_low_now      = !end_winner_valid || (end_winner_inliers < reg_min_inliers)
                             || (end_win_scaled < end_low_limit);
-
-    // Refine against the prior as fallback, without its vertical part
-    assign end_fallback = (reg_prior_valid && !seq_missing) ?
-        {{HEM_VEL_W{1'b0}}, end_prior_vel[2*HEM_VEL_W-1:0]} : {HEM_VEL3_W{1'b0}};
 
     // Note the vote and the relabel velocities of the frame
     always @(posedge clk or negedge rst_n) begin
@@ -541,53 +560,160 @@ module hem_hypctl (
         end
     end
 
-    // Relabel velocity of the taken sensor
+    // Relabel velocity of the back side's sensor
     integer sensor;
 
     always @(*) begin
         rel_vel = {HEM_VEL3_W{1'b0}};
         for (sensor = 0; sensor < HEM_SENSORS; sensor = sensor + 1) begin
-            if (seq_sensor == sensor[HEM_SENSOR_W-1:0]) begin
+            if (back_sensor == sensor[HEM_SENSOR_W-1:0]) begin
                 rel_vel = fus_relabel_vel[sensor*HEM_VEL3_W+:HEM_VEL3_W];
             end
         end
     end
 
-    // Start the labeler in a cycle where it is ready
-    assign seq_lab_go = (seq_state == SEQ_LABEL) && gnd_ready && (end_gap == 3'd0) && !seq_res_valid;
+    // Release the half only while the back side holds none, so one half at most is REFINING
+    assign fit_release = (fit_state == FIT_HAND) && (back_state == BACK_IDLE);
 
-    // Sensor sequence
+    // Fit side
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            seq_state          <= SEQ_IDLE;
-            seq_take           <= 1'b0;
-            seq_start          <= 1'b0;
-            seq_stop           <= 1'b0;
-            seq_res_valid      <= 1'b0;
-            seq_missing        <= 1'b0;
-            seq_read_error     <= 1'b0;
-            seq_sensor         <= {HEM_SENSOR_W{1'b0}};
-            seq_count          <= {HEM_COUNT_W{1'b0}};
-            seq_accepted       <= {HEM_COUNT_W{1'b0}};
-            seq_label_addr     <= {HEM_AXI_ADDR_W{1'b0}};
-            seq_az_span        <= {HEM_SPAN_W{1'b0}};
-            seq_el_span        <= {HEM_SPAN_W{1'b0}};
-            seq_fit_3d         <= 1'b0;
-            seq_geometry       <= {FLG_W{1'b0}};
-            seq_wait           <= 5'd0;
-            seq_budget         <= {HEM_BUDGET_W{1'b0}};
-            seq_relabel        <= 1'b0;
+            fit_state          <= FIT_IDLE;
+            fit_take           <= 1'b0;
+            fit_start          <= 1'b0;
+            fit_stop           <= 1'b0;
+            fit_gap            <= 3'd0;
+            fit_missing        <= 1'b0;
+            fit_read_error     <= 1'b0;
+            fit_sensor         <= {HEM_SENSOR_W{1'b0}};
+            fit_count          <= {HEM_COUNT_W{1'b0}};
+            fit_accepted       <= {HEM_COUNT_W{1'b0}};
+            fit_label_addr     <= {HEM_AXI_ADDR_W{1'b0}};
+            fit_az_span        <= {HEM_SPAN_W{1'b0}};
+            fit_el_span        <= {HEM_SPAN_W{1'b0}};
+            fit_3d             <= 1'b0;
+            fit_geometry       <= {FLG_W{1'b0}};
+            fit_wait           <= 5'd0;
+            fit_budget         <= {HEM_BUDGET_W{1'b0}};
+            fit_relabel        <= 1'b0;
             end_prior_vel      <= {HEM_VEL3_W{1'b0}};
             end_rejected       <= 1'b0;
             end_confirmed      <= 1'b0;
             end_winner_valid   <= 1'b0;
             end_winner_inliers <= {HEM_COUNT_W{1'b0}};
             end_winner_vel     <= {HEM_VEL3_W{1'b0}};
-            end_lab_vel_valid  <= 1'b0;
-            end_lab_vel        <= {HEM_VEL3_W{1'b0}};
-            end_gap            <= 3'd0;
-            end_ref_start      <= 1'b0;
-            end_ref_run        <= 1'b0;
+            end_low            <= 1'b0;
+        end else begin
+            fit_take  <= 1'b0;
+            fit_start <= 1'b0;
+            fit_stop  <= 1'b0;
+            if (fit_gap != 3'd0) begin
+                fit_gap <= fit_gap - 1'b1;
+            end
+
+            case (fit_state)
+                // Take the next loaded half and keep its metadata
+                FIT_IDLE: begin
+                    // Every half taken after the vote belongs to a relabel pass
+                    if (sto_fit_ready) begin
+                        fit_take <= 1'b1;
+                        fit_state <= FIT_TAKE;
+                        fit_gap <= 3'd0;
+                        fit_relabel <= rel_vote_seen;
+                        fit_sensor <= sto_fit_sensor;
+                        fit_count <= sto_fit_count;
+                        fit_accepted <= sto_fit_accepted;
+                        fit_label_addr <= sto_fit_label_addr;
+                        fit_az_span <= sto_fit_az_span;
+                        fit_el_span <= sto_fit_el_span;
+                        fit_missing <= (sto_fit_fail != FAIL_NONE);
+                        fit_read_error <= (sto_fit_fail == FAIL_READ);
+                        fit_budget <= reg_budget;
+                        fit_3d <= reg_mode_3d && (sto_fit_el_span >= reg_el_span_min);
+                        fit_geometry <= {FLG_W{1'b0}};
+                        fit_geometry[FLG_DEGENERATE] <= (sto_fit_az_span < reg_az_span_min)
+                            || (reg_mode_3d && (sto_fit_el_span < reg_el_span_min));
+                        fit_geometry[FLG_FALLBACK_2D] <= reg_mode_3d
+                            && (sto_fit_el_span < reg_el_span_min);
+                    end
+                end
+
+                // Hand over missing sensors and relabel passes without a fit
+                FIT_TAKE: begin
+                    fit_wait <= 5'd0;
+                    if (fit_missing || fit_relabel) begin
+                        fit_state <= FIT_HAND;
+                    end else begin
+                        fit_start <= 1'b1;
+                        fit_state <= FIT_FIT;
+                    end
+                end
+
+                // Batches run until the fit ends
+                FIT_FIT: begin
+                    if (fit_wait != PRIOR_WAIT[4:0]) begin
+                        fit_wait <= fit_wait + 1'b1;
+                    end
+                    if (end_fit_done && !fit_start) begin
+                        fit_state     <= FIT_STOP;
+                        fit_stop      <= 1'b1;
+                        fit_gap       <= LAB_GAP[2:0];
+                        end_prior_vel <= slv_prior_vel;
+                    end
+                end
+
+                // Prior rejection and winner
+                FIT_STOP: begin
+                    fit_state          <= FIT_DECIDE;
+                    end_rejected       <= end_rejected_now;
+                    end_confirmed      <= end_confirmed_now;
+                    end_winner_valid   <= end_winner_env ? trk_env_valid : trk_all_valid;
+                    end_winner_inliers <= end_winner_env ? trk_env_inliers : trk_all_inliers;
+                    end_winner_vel     <= end_winner_env ? trk_env_vel : trk_all_vel;
+                end
+
+                // Consensus
+                FIT_DECIDE: begin
+                    fit_state <= FIT_HAND;
+                    end_low   <= end_low_now;
+                end
+
+                // Wait for the back side to take the half
+                FIT_HAND: begin
+                    if (fit_release) begin
+                        fit_state <= FIT_IDLE;
+                    end
+                end
+
+                default: fit_state <= FIT_IDLE;
+            endcase
+        end
+    end
+
+    // Start the labeler in a cycle where it is ready
+    assign back_lab_go = (back_state == BACK_LABEL) && gnd_ready && (back_gap == 3'd0) && !back_res_valid;
+
+    // Back side
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            back_state         <= BACK_IDLE;
+            back_ref_start     <= 1'b0;
+            back_res_valid     <= 1'b0;
+            back_gap           <= 3'd0;
+            back_missing       <= 1'b0;
+            back_sensor        <= {HEM_SENSOR_W{1'b0}};
+            back_count         <= {HEM_COUNT_W{1'b0}};
+            back_label_addr    <= {HEM_AXI_ADDR_W{1'b0}};
+            back_3d            <= 1'b0;
+            back_relabel       <= 1'b0;
+            back_run           <= 1'b0;
+            back_rejected      <= 1'b0;
+            back_confirmed     <= 1'b0;
+            back_fallback      <= {(2 * HEM_VEL_W) {1'b0}};
+            back_best_valid    <= 1'b0;
+            back_best_vel      <= {HEM_VEL3_W{1'b0}};
+            back_lab_vel_valid <= 1'b0;
+            back_lab_vel       <= {HEM_VEL3_W{1'b0}};
             res_flags          <= {FLG_W{1'b0}};
             res_inliers        <= {HEM_COUNT_W{1'b0}};
             res_accepted       <= {HEM_COUNT_W{1'b0}};
@@ -597,18 +723,15 @@ module hem_hypctl (
             res_az_span        <= {HEM_SPAN_W{1'b0}};
             res_el_span        <= {HEM_SPAN_W{1'b0}};
         end else begin
-            seq_take      <= 1'b0;
-            seq_start     <= 1'b0;
-            seq_stop      <= 1'b0;
-            seq_res_valid <= 1'b0;
-            end_ref_start <= 1'b0;
-            if (end_gap != 3'd0) begin
-                end_gap <= end_gap - 1'b1;
+            back_ref_start <= 1'b0;
+            back_res_valid <= 1'b0;
+            if (back_gap != 3'd0) begin
+                back_gap <= back_gap - 1'b1;
             end
 
-            case (seq_state)
-                // Take the next loaded half
-                SEQ_IDLE: begin
+            case (back_state)
+                // Copy the released half with the decision of its fit
+                BACK_IDLE: begin
                     if (frm_commit) begin
                         res_flags    <= {FLG_W{1'b0}};
                         res_inliers  <= {HEM_COUNT_W{1'b0}};
@@ -619,182 +742,166 @@ module hem_hypctl (
                         res_az_span  <= {HEM_SPAN_W{1'b0}};
                         res_el_span  <= {HEM_SPAN_W{1'b0}};
                     end
-                    // Every half taken after the vote belongs to a relabel pass
-                    if (sto_fit_ready) begin
-                        seq_take <= 1'b1;
-                        seq_state <= rel_vote_seen ? SEQ_RELABEL : SEQ_TAKE;
-                        seq_relabel <= rel_vote_seen;
-                        seq_sensor <= sto_fit_sensor;
-                        seq_count <= sto_fit_count;
-                        seq_accepted <= sto_fit_accepted;
-                        seq_label_addr <= sto_fit_label_addr;
-                        seq_az_span <= sto_fit_az_span;
-                        seq_el_span <= sto_fit_el_span;
-                        seq_missing <= (sto_fit_fail != FAIL_NONE);
-                        seq_read_error <= (sto_fit_fail == FAIL_READ);
-                        seq_budget <= reg_budget;
-                        seq_fit_3d <= reg_mode_3d && (sto_fit_el_span >= reg_el_span_min);
-                        seq_geometry <= {FLG_W{1'b0}};
-                        seq_geometry[FLG_DEGENERATE] <= (sto_fit_az_span < reg_az_span_min)
-                            || (reg_mode_3d && (sto_fit_el_span < reg_el_span_min));
-                        seq_geometry[FLG_FALLBACK_2D] <= reg_mode_3d
-                            && (sto_fit_el_span < reg_el_span_min);
-                    end
-                end
+                    if (fit_release) begin
+                        back_gap        <= (fit_gap != 3'd0) ? fit_gap - 1'b1 : 3'd0;
+                        back_missing    <= fit_missing;
+                        back_sensor     <= fit_sensor;
+                        back_count      <= fit_count;
+                        back_label_addr <= fit_label_addr;
+                        back_3d         <= fit_3d;
+                        back_relabel    <= fit_relabel;
+                        if (fit_relabel) begin
+                            back_state <= BACK_RELABEL;
+                        end else if (fit_missing) begin
+                            // Missing sensors go through the refiner without a run
+                            back_state                    <= BACK_REFINE;
+                            back_run                      <= 1'b0;
+                            back_rejected                 <= 1'b0;
+                            back_confirmed                <= 1'b0;
+                            back_fallback                 <= {(2 * HEM_VEL_W) {1'b0}};
+                            back_best_valid               <= 1'b0;
+                            back_best_vel                 <= {HEM_VEL3_W{1'b0}};
+                            back_lab_vel_valid            <= 1'b0;
+                            back_lab_vel                  <= {HEM_VEL3_W{1'b0}};
+                            res_flags                     <= {FLG_W{1'b0}};
+                            res_flags[FLG_SENSOR_MISSING] <= 1'b1;
+                            res_flags[FLG_LOW_CONSENSUS]  <= 1'b1;
+                            res_flags[FLG_READ_ERROR]     <= fit_read_error;
+                            res_inliers                   <= {HEM_COUNT_W{1'b0}};
+                            res_accepted                  <= {HEM_COUNT_W{1'b0}};
+                            res_hyps                      <= {HEM_BUDGET_W{1'b0}};
+                            res_sets                      <= {HEM_SET_CAP_W{1'b0}};
+                            res_vel                       <= {HEM_VEL3_W{1'b0}};
+                            res_az_span                   <= {HEM_SPAN_W{1'b0}};
+                            res_el_span                   <= {HEM_SPAN_W{1'b0}};
+                        end else begin
+                            // Refine against the prior as fallback, without its vertical part
+                            back_state <= BACK_REFINE;
+                            back_run <= !end_low;
+                            back_rejected <= end_rejected;
+                            back_confirmed <= end_confirmed;
+                            back_fallback   <= reg_prior_valid ? end_prior_vel[2*HEM_VEL_W-1:0]
+                                                               : {(2 * HEM_VEL_W) {1'b0}};
+                            back_best_valid <= trk_all_valid;
+                            back_best_vel <= trk_all_valid ? trk_all_vel : {HEM_VEL3_W{1'b0}};
 
-                // Missing sensors go straight to their result
-                SEQ_TAKE: begin
-                    seq_wait <= 5'd0;
-                    if (seq_missing) begin
-                        seq_state                     <= SEQ_REFINE;
-                        end_ref_run                   <= 1'b0;
-                        end_rejected                  <= 1'b0;
-                        end_confirmed                 <= 1'b0;
-                        end_lab_vel_valid             <= 1'b0;
-                        end_lab_vel                   <= {HEM_VEL3_W{1'b0}};
-                        res_flags                     <= {FLG_W{1'b0}};
-                        res_flags[FLG_SENSOR_MISSING] <= 1'b1;
-                        res_flags[FLG_LOW_CONSENSUS]  <= 1'b1;
-                        res_flags[FLG_READ_ERROR]     <= seq_read_error;
-                        res_inliers                   <= {HEM_COUNT_W{1'b0}};
-                        res_accepted                  <= {HEM_COUNT_W{1'b0}};
-                        res_hyps                      <= {HEM_BUDGET_W{1'b0}};
-                        res_sets                      <= {HEM_SET_CAP_W{1'b0}};
-                        res_vel                       <= {HEM_VEL3_W{1'b0}};
-                        res_az_span                   <= {HEM_SPAN_W{1'b0}};
-                        res_el_span                   <= {HEM_SPAN_W{1'b0}};
-                    end else begin
-                        seq_start <= 1'b1;
-                        seq_state <= SEQ_FIT;
-                    end
-                end
+                            res_flags <= fit_geometry;
+                            res_flags[FLG_PRIOR_REJECTED] <= end_rejected;
+                            res_flags[FLG_LOW_CONSENSUS] <= end_low;
+                            res_inliers                   <= end_winner_valid ? end_winner_inliers
+                                                                              : {HEM_COUNT_W{1'b0}};
+                            res_accepted <= fit_accepted;
+                            res_hyps <= dec_hyps;
+                            res_sets <= dec_sets;
+                            res_vel <= end_winner_valid ? end_winner_vel : {HEM_VEL3_W{1'b0}};
+                            res_az_span <= fit_az_span;
+                            res_el_span <= fit_el_span;
 
-                // Batches run until the fit ends
-                SEQ_FIT: begin
-                    if (seq_wait != PRIOR_WAIT[4:0]) begin
-                        seq_wait <= seq_wait + 1'b1;
-                    end
-                    if (end_fit_done && !seq_start) begin
-                        seq_state     <= SEQ_STOP;
-                        seq_stop      <= 1'b1;
-                        end_gap       <= LAB_GAP[2:0];
-                        end_prior_vel <= slv_prior_vel;
-                    end
-                end
-
-                // Prior rejection and winner
-                SEQ_STOP: begin
-                    seq_state          <= SEQ_DECIDE;
-                    end_rejected       <= end_rejected_now;
-                    end_confirmed      <= end_confirmed_now;
-                    end_winner_valid   <= end_winner_env ? trk_env_valid : trk_all_valid;
-                    end_winner_inliers <= end_winner_env ? trk_env_inliers : trk_all_inliers;
-                    end_winner_vel     <= end_winner_env ? trk_env_vel : trk_all_vel;
-                end
-
-                // Consensus, and the labeling velocity unless the refiner gives one
-                SEQ_DECIDE: begin
-                    seq_state <= SEQ_REFINE;
-                    end_ref_run <= !end_low_now;
-                    res_flags <= seq_geometry;
-                    res_flags[FLG_PRIOR_REJECTED] <= end_rejected;
-                    res_flags[FLG_LOW_CONSENSUS] <= end_low_now;
-                    if (reg_prior_valid && !end_rejected) begin
-                        end_lab_vel_valid <= 1'b1;
-                        end_lab_vel       <= end_prior_vel;
-                    end else begin
-                        end_lab_vel_valid <= 1'b0;
-                        end_lab_vel       <= {HEM_VEL3_W{1'b0}};
-                    end
-                    res_inliers  <= end_winner_valid ? end_winner_inliers : {HEM_COUNT_W{1'b0}};
-                    res_accepted <= seq_accepted;
-                    res_hyps     <= dec_hyps;
-                    res_sets     <= dec_sets;
-                    res_vel      <= end_winner_valid ? end_winner_vel : {HEM_VEL3_W{1'b0}};
-                    res_az_span  <= seq_az_span;
-                    res_el_span  <= seq_el_span;
-                end
-
-                // Refine every sensor, passing through those without a winner
-                SEQ_REFINE: begin
-                    if (ref_ready) begin
-                        end_ref_start <= 1'b1;
-                        seq_state     <= SEQ_REFINE_WAIT;
-                    end
-                end
-
-                SEQ_REFINE_WAIT: begin
-                    if (ref_done && !end_ref_start) begin
-                        seq_state <= SEQ_RESULT;
-                        res_flags <= res_flags | ref_flags;
-                        if (ref_refined && !ref_flags[FLG_LOW_CONSENSUS]) begin
-                            end_lab_vel_valid <= 1'b1;
-                            end_lab_vel       <= ref_vel;
+                            // Label against the prior unless the refiner gives a velocity
+                            if (reg_prior_valid && !end_rejected) begin
+                                back_lab_vel_valid <= 1'b1;
+                                back_lab_vel       <= end_prior_vel;
+                            end else begin
+                                back_lab_vel_valid <= 1'b0;
+                                back_lab_vel       <= {HEM_VEL3_W{1'b0}};
+                            end
                         end
                     end
                 end
 
-                SEQ_RESULT: begin
-                    seq_res_valid <= 1'b1;
-                    seq_state     <= SEQ_LABEL;
+                // Refine every sensor, passing through those without a winner
+                BACK_REFINE: begin
+                    if (ref_ready) begin
+                        back_ref_start <= 1'b1;
+                        back_state     <= BACK_REFINE_WAIT;
+                    end
+                end
+
+                // The refined velocity labels the sensor unless it is low-consensus
+                BACK_REFINE_WAIT: begin
+                    if (ref_done && !back_ref_start) begin
+                        back_state <= BACK_RESULT;
+                        res_flags  <= res_flags | ref_flags;
+                        if (ref_refined && !ref_flags[FLG_LOW_CONSENSUS]) begin
+                            back_lab_vel_valid <= 1'b1;
+                            back_lab_vel       <= ref_vel;
+                        end
+                    end
+                end
+
+                BACK_RESULT: begin
+                    back_res_valid <= 1'b1;
+                    back_state     <= BACK_LABEL;
                 end
 
                 // Label a relabel half once fusion has its velocity
-                SEQ_RELABEL: begin
+                BACK_RELABEL: begin
                     if (rel_vel_seen) begin
-                        seq_state         <= SEQ_LABEL;
-                        end_lab_vel_valid <= 1'b1;
-                        end_lab_vel       <= rel_vel;
+                        back_state         <= BACK_LABEL;
+                        back_lab_vel_valid <= 1'b1;
+                        back_lab_vel       <= rel_vel;
                     end
                 end
 
-                // Hand the half to the labeler
-                SEQ_LABEL: begin
-                    if (seq_lab_go) begin
-                        seq_state <= SEQ_IDLE;
+                // Hand the half to the ground unit or the labeler
+                BACK_LABEL: begin
+                    if (back_lab_go) begin
+                        back_state <= BACK_LEAVE;
                     end
                 end
 
-                default: seq_state <= SEQ_IDLE;
+                // In a ground frame the half stays REFINING until the ground unit takes it or passes
+                // it on, and gnd_ready is low until then, so the back side holds it that long
+                BACK_LEAVE: begin
+                    if (gnd_ready) begin
+                        back_state <= BACK_IDLE;
+                    end
+                end
+
+                default: back_state <= BACK_IDLE;
             endcase
         end
     end
 
-    // Outputs
-    assign hyp_fit_take       = seq_take;
-    assign hyp_fit_start      = seq_start;
-    assign hyp_fit_stop       = seq_stop;
-    assign hyp_fit_sensor     = seq_sensor;
-    assign hyp_fit_accepted   = seq_accepted;
-    assign hyp_fit_3d         = seq_fit_3d;
+    // Fit side outputs
+    assign hyp_fit_take       = fit_take;
+    assign hyp_fit_release    = fit_release;
+    assign hyp_fit_start      = fit_start;
+    assign hyp_fit_stop       = fit_stop;
+    assign hyp_fit_sensor     = fit_sensor;
+    assign hyp_fit_accepted   = fit_accepted;
+    assign hyp_fit_3d         = fit_3d;
 
     assign hyp_batch_vel      = bat_vel;
     assign hyp_batch_mask     = bat_mask;
-    assign hyp_batch_count    = seq_count;
-    assign hyp_batch_sensor   = seq_sensor;
+    assign hyp_batch_count    = fit_count;
+    assign hyp_batch_sensor   = fit_sensor;
 
-    assign hyp_lab_start      = seq_lab_go;
-    assign hyp_lab_sensor     = seq_sensor;
-    assign hyp_lab_count      = seq_count;
-    assign hyp_lab_label_addr = seq_label_addr;
-    assign hyp_lab_skip       = seq_missing;
-    assign hyp_lab_vel_valid  = end_lab_vel_valid;
-    assign hyp_lab_vel        = end_lab_vel;
-    assign hyp_lab_3d         = seq_fit_3d;
-    assign hyp_lab_relabel    = seq_relabel;
+    // Back side outputs
+    assign hyp_lab_start      = back_lab_go;
+    assign hyp_lab_sensor     = back_sensor;
+    assign hyp_lab_count      = back_count;
+    assign hyp_lab_label_addr = back_label_addr;
+    assign hyp_lab_skip       = back_missing;
+    assign hyp_lab_vel_valid  = back_lab_vel_valid;
+    assign hyp_lab_vel        = back_lab_vel;
+    assign hyp_lab_3d         = back_3d;
+    assign hyp_lab_relabel    = back_relabel;
 
-    assign hyp_ref_start      = end_ref_start;
-    assign hyp_ref_sensor     = seq_sensor;
-    assign hyp_ref_run        = end_ref_run;
-    assign hyp_ref_3d         = seq_fit_3d;
-    assign hyp_ref_count      = seq_count;
+    assign hyp_ref_start      = back_ref_start;
+    assign hyp_ref_sensor     = back_sensor;
+    assign hyp_ref_run        = back_run;
+    assign hyp_ref_3d         = back_3d;
+    assign hyp_ref_count      = back_count;
     assign hyp_ref_vel        = res_vel;
-    assign hyp_ref_fallback   = end_fallback;
-    assign hyp_ref_prior_rej  = end_rejected;
-    assign hyp_ref_prior_conf = end_confirmed;
+    assign hyp_ref_fallback   = {{HEM_VEL_W{1'b0}}, back_fallback};
+    assign hyp_ref_prior_rej  = back_rejected;
+    assign hyp_ref_prior_conf = back_confirmed;
+    assign hyp_ref_best_valid = back_best_valid;
+    assign hyp_ref_best_vel   = back_best_vel;
 
-    assign hyp_res_valid      = seq_res_valid;
-    assign hyp_res_sensor     = seq_sensor;
+    assign hyp_res_valid      = back_res_valid;
+    assign hyp_res_sensor     = back_sensor;
     assign hyp_res_flags      = res_flags;
     assign hyp_res_inliers    = res_inliers;
     assign hyp_res_accepted   = res_accepted;

@@ -16,13 +16,13 @@ module hem_cover_hypctl (
     input logic       hyp_res_valid,
     input logic [7:0] hyp_res_flags,
     input logic [8:0] hyp_res_hyps,
-    input logic       frm_commit,
-    input logic       hyp_fit_take,
     input logic       hyp_lab_start,
     input logic       hyp_lab_skip,
     input logic       hyp_lab_relabel,
-    input logic       fus_vote_valid,
-    input logic       fus_relabel_valid
+    input logic       hyp_ref_start,
+    input logic       hyp_ref_run,
+    input logic       ref_done,
+    input logic       fus_vote_valid
 );
 
   localparam int PRIOR_REJECTED = 1;
@@ -85,30 +85,37 @@ module hem_cover_hypctl (
       fitted && reg_prior_valid && prior_rejected);
   c_winner_no_prior : cover property (@(posedge clk) disable iff (!rst_n) fitted && !reg_prior_valid);
 
-  // Relabel passes of the sensors left out by the vote
-  logic vote_seen;
-  logic velocity_seen;
+  // The fit of the next sensor beside the refinement of the one before
+  logic fitting;
+  logic refining;
+  logic label_due;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      vote_seen <= 1'b0;
-      velocity_seen <= 1'b0;
-    end else if (frm_commit) begin
-      vote_seen <= 1'b0;
-      velocity_seen <= 1'b0;
+      fitting <= 1'b0;
+      refining <= 1'b0;
+      label_due <= 1'b0;
     end else begin
-      if (fus_vote_valid) vote_seen <= 1'b1;
-      if (fus_relabel_valid) velocity_seen <= 1'b1;
+      if (hyp_fit_start) fitting <= 1'b1;
+      else if (hyp_fit_stop) fitting <= 1'b0;
+      if (hyp_ref_start && hyp_ref_run) refining <= 1'b1;
+      else if (ref_done) refining <= 1'b0;
+      if (hyp_ref_start) label_due <= 1'b1;
+      else if (hyp_lab_start) label_due <= 1'b0;
     end
   end
 
+  c_fit_beside_refine : cover property (@(posedge clk) disable iff (!rst_n) fitting && refining);
+  // The fit ends first, so its half waits for the back side before its release
+  c_release_waits : cover property (@(posedge clk) disable iff (!rst_n) hyp_fit_stop && refining);
+
+  // Relabel passes of the relabel set
   c_relabel : cover property (@(posedge clk) disable iff (!rst_n)
       hyp_lab_start && hyp_lab_relabel && !hyp_lab_skip);
   c_relabel_skip : cover property (@(posedge clk) disable iff (!rst_n)
       hyp_lab_start && hyp_lab_relabel && hyp_lab_skip);
-  // The half is taken before fusion has the velocity, and the start waits for it
-  c_relabel_wait : cover property (@(posedge clk) disable iff (!rst_n)
-      hyp_fit_take && vote_seen && !velocity_seen);
+  // The vote comes before the last sensor's labels start, which still belong to its first pass
+  c_vote_before_label : cover property (@(posedge clk) disable iff (!rst_n) fus_vote_valid && label_due);
 
 endmodule
 
@@ -128,11 +135,11 @@ bind hem_hypctl hem_cover_hypctl u_hem_cover_hypctl (
     .hyp_res_valid  (hyp_res_valid),
     .hyp_res_flags  (hyp_res_flags),
     .hyp_res_hyps   (hyp_res_hyps),
-    .frm_commit     (frm_commit),
-    .hyp_fit_take   (hyp_fit_take),
     .hyp_lab_start  (hyp_lab_start),
     .hyp_lab_skip   (hyp_lab_skip),
     .hyp_lab_relabel(hyp_lab_relabel),
-    .fus_vote_valid (fus_vote_valid),
-    .fus_relabel_valid(fus_relabel_valid)
+    .hyp_ref_start  (hyp_ref_start),
+    .hyp_ref_run    (hyp_ref_run),
+    .ref_done       (ref_done),
+    .fus_vote_valid (fus_vote_valid)
 );

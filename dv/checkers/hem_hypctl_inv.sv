@@ -17,9 +17,9 @@ module hem_hypctl_inv #(
     input logic [3:0] hyp_batch_mask,
     input logic       scr_batch_ready,
     input logic       scr_res_valid,
-    input logic [3:0] seq_state,
-    input logic [4:0] seq_wait,
-    input logic [8:0] seq_budget,
+    input logic [2:0] fit_state,
+    input logic [4:0] fit_wait,
+    input logic [8:0] fit_budget,
     input logic [2:0] que_level,
     input logic [1:0] que_rd_ptr,
     input logic [1:0] que_wr_ptr,
@@ -45,10 +45,10 @@ module hem_hypctl_inv #(
     input logic       end_fit_done
 );
 
-    // Controller states
-    localparam logic [3:0] SEQ_TAKE  = 4'd1;
-    localparam logic [3:0] SEQ_FIT   = 4'd2;
-    localparam logic [3:0] SEQ_STOP  = 4'd3;
+    // Fit side states
+    localparam logic [2:0] FIT_TAKE  = 3'd1;
+    localparam logic [2:0] FIT_FIT   = 3'd2;
+    localparam logic [2:0] FIT_STOP  = 3'd3;
     localparam logic [2:0] DEC_IDLE  = 3'd0;
     localparam logic [2:0] DEC_SLOT  = 3'd1;
     localparam logic [2:0] DEC_LOAD  = 3'd2;
@@ -114,7 +114,7 @@ module hem_hypctl_inv #(
             if (fit_active && eos_taken && !scorer_owned && eos_work != 8'hFF) eos_work <= eos_work + 1'b1;
             if (fit_active && !scorer_owned && !solver_owned && fit_work != 11'h7FF) fit_work <= fit_work + 1'b1;
             if (fit_active && fit_cycles != 5'h1F) fit_cycles <= fit_cycles + 1'b1;
-            if (fit_active && !scorer_owned && !solver_owned && (seq_state != SEQ_FIT || end_fit_done) && stop_work != 2'd3)
+            if (fit_active && !scorer_owned && !solver_owned && (fit_state != FIT_FIT || end_fit_done) && stop_work != 2'd3)
                 stop_work <= stop_work + 1'b1;
         end
     end
@@ -186,7 +186,7 @@ module hem_hypctl_inv #(
         endcase
     end
 
-    assign work_done = 11'(seq_wait) + 11'd14 * 11'(decided) + 11'(dec_step_count) + 11'(batched) + 11'(fill)
+    assign work_done = 11'(fit_wait) + 11'd14 * 11'(decided) + 11'(dec_step_count) + 11'(batched) + 11'(fill)
                      + 11'(bat_eos) + 11'(hyps_taken) + 11'(eos_taken) + 11'(batches) + 11'(stop_work);
 
     // Take the counters when the marker is in, for the work that remains after it
@@ -206,7 +206,7 @@ module hem_hypctl_inv #(
         end else if (eos_taken && !eos_snapped) begin
             eos_snapped  <= 1'b1;
             snap_work    <= work_done;
-            snap_wait    <= seq_wait;
+            snap_wait    <= fit_wait;
             snap_decided <= decided;
             snap_batches <= batches;
             snap_level   <= que_level;
@@ -218,7 +218,7 @@ module hem_hypctl_inv #(
 
     a_eos_snap : assert property (@(posedge clk) disable iff (!rst_n)
         !fit_active || (eos_snapped ? eos_taken && eos_work <= 8'(work_done - snap_work) && snap_work <= work_done
-                                      && seq_wait >= snap_wait && decided >= snap_decided && batches >= snap_batches
+                                      && fit_wait >= snap_wait && decided >= snap_decided && batches >= snap_batches
                                       && snap_batches - snap_decided <= 8'd2 && snap_batches <= batches
                                       && stop_work >= snap_stop && hyps_taken == snap_hyps && snap_level <= 3'd4
                                       && que_level <= snap_level && snap_step <= 4'd13
@@ -229,16 +229,16 @@ module hem_hypctl_inv #(
                                     : eos_work == 8'd0));
 
     a_work_step : assert property (@(posedge clk) disable iff (!rst_n)
-        !own || (seq_state == SEQ_FIT && seq_wait != 5'd16) || dec_work || que_pop || hyp_take || batch_take
-        || seq_state != SEQ_FIT || end_fit_done);
+        !own || (fit_state == FIT_FIT && fit_wait != 5'd16) || dec_work || que_pop || hyp_take || batch_take
+        || fit_state != FIT_FIT || end_fit_done);
     a_work_sum : assert property (@(posedge clk) disable iff (!rst_n) !fit_active || fit_work <= work_done);
     a_fit_state : assert property (@(posedge clk) disable iff (!rst_n)
-        !fit_active || (((seq_state == SEQ_FIT && !hyp_fit_stop) || (seq_state == SEQ_STOP && hyp_fit_stop)) && !hyp_fit_start
-                        && seq_budget == reg_budget && seq_wait <= 5'd16
-                        && (seq_state != SEQ_FIT ? fit_cycles >= 5'd16
-                            : seq_wait == 5'd16 ? fit_cycles >= 5'd15 : 6'(fit_cycles) + 6'd1 == 6'(seq_wait))
-                        && (seq_state == SEQ_FIT ? stop_work == 2'd0 : stop_work <= 2'd1)
-                        && (seq_state == SEQ_FIT || (decided == batches && dec_state == DEC_IDLE
+        !fit_active || (((fit_state == FIT_FIT && !hyp_fit_stop) || (fit_state == FIT_STOP && hyp_fit_stop)) && !hyp_fit_start
+                        && fit_budget == reg_budget && fit_wait <= 5'd16
+                        && (fit_state != FIT_FIT ? fit_cycles >= 5'd16
+                            : fit_wait == 5'd16 ? fit_cycles >= 5'd15 : 6'(fit_cycles) + 6'd1 == 6'(fit_wait))
+                        && (fit_state == FIT_FIT ? stop_work == 2'd0 : stop_work <= 2'd1)
+                        && (fit_state == FIT_FIT || (decided == batches && dec_state == DEC_IDLE
                                                      && has_result == 2'b00 && in_flight == 3'd0
                                                      && (!bat_closed || (dec_stop && batches >= dec_stop_limit))))));
     a_queue : assert property (@(posedge clk) disable iff (!rst_n)
@@ -256,9 +256,9 @@ module hem_hypctl_inv #(
                             || ((bat_eos || batched == reg_budget) && fill == 3'd0 && !bat_closed))));
     a_between_fits : assert property (@(posedge clk) disable iff (!rst_n)
         fit_active || (in_flight == 3'd0 && (!hyp_hyp_ready || hyp_fit_start) && !hyp_fit_stop
-                       && (seq_state == SEQ_FIT) == hyp_fit_start && que_level == 3'd0
-                       && (!hyp_fit_start || seq_wait == 5'd0)
-                       && (seq_state != SEQ_TAKE && seq_state != SEQ_FIT || seq_budget == reg_budget)
+                       && (fit_state == FIT_FIT) == hyp_fit_start && que_level == 3'd0
+                       && (!hyp_fit_start || fit_wait == 5'd0)
+                       && (fit_state != FIT_TAKE && fit_state != FIT_FIT || fit_budget == reg_budget)
                        && (!bat_closed || (dec_stop && batches >= dec_stop_limit))
                        && decided == batches && dec_state == DEC_IDLE && has_result == 2'b00));
     a_results : assert property (@(posedge clk) disable iff (!rst_n)

@@ -45,6 +45,7 @@ module hem_hypctl_prop #(
 );
 
     logic hyp_fit_take;
+    logic hyp_fit_release;
     logic hyp_fit_start;
     logic hyp_fit_stop;
     logic [2:0] hyp_fit_sensor;
@@ -85,6 +86,8 @@ module hem_hypctl_prop #(
     logic [59:0] hyp_ref_fallback;
     logic hyp_ref_prior_rej;
     logic hyp_ref_prior_conf;
+    logic hyp_ref_best_valid;
+    logic [59:0] hyp_ref_best_vel;
 
     hem_hypctl u_dut (
         .clk                (clk),
@@ -108,6 +111,7 @@ module hem_hypctl_prop #(
         .sto_fit_az_span    (sto_fit_az_span),
         .sto_fit_el_span    (sto_fit_el_span),
         .hyp_fit_take       (hyp_fit_take),
+        .hyp_fit_release    (hyp_fit_release),
         .hyp_fit_start      (hyp_fit_start),
         .hyp_fit_stop       (hyp_fit_stop),
         .hyp_fit_sensor     (hyp_fit_sensor),
@@ -163,6 +167,8 @@ module hem_hypctl_prop #(
         .hyp_ref_fallback   (hyp_ref_fallback),
         .hyp_ref_prior_rej  (hyp_ref_prior_rej),
         .hyp_ref_prior_conf (hyp_ref_prior_conf),
+        .hyp_ref_best_valid (hyp_ref_best_valid),
+        .hyp_ref_best_vel   (hyp_ref_best_vel),
         .fus_vote_valid     (fus_vote_valid),
         .fus_relabel_valid  (fus_relabel_valid),
         .fus_relabel_vel    (fus_relabel_vel)
@@ -188,9 +194,9 @@ module hem_hypctl_prop #(
         .hyp_batch_mask     (hyp_batch_mask),
         .scr_batch_ready    (scr_batch_ready),
         .scr_res_valid      (scr_res_valid),
-        .seq_state          (u_dut.seq_state),
-        .seq_wait           (u_dut.seq_wait),
-        .seq_budget         (u_dut.seq_budget),
+        .fit_state          (u_dut.fit_state),
+        .fit_wait           (u_dut.fit_wait),
+        .fit_budget         (u_dut.fit_budget),
         .que_level          (u_dut.que_level),
         .que_rd_ptr         (u_dut.que_rd_ptr),
         .que_wr_ptr         (u_dut.que_wr_ptr),
@@ -244,17 +250,54 @@ module hem_hypctl_prop #(
         end
     end
 
-    // The refiner and fusion inputs stay free, so the properties hold whatever they do
+    // The refiner, ground unit, labeler and fusion inputs stay free, so the properties hold
+    // whatever they do
+
+    // The back side holds a half from its release until, after the half's labels start, the
+    // ground unit or the labeler is ready again and so has taken it out of REFINING
+    logic back_held = 1'b0;
+    logic back_labeled = 1'b0;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            back_held    <= 1'b0;
+            back_labeled <= 1'b0;
+        end else if (hyp_fit_release) begin
+            back_held    <= 1'b1;
+            back_labeled <= 1'b0;
+        end else if (back_labeled && gnd_ready) begin
+            back_held    <= 1'b0;
+            back_labeled <= 1'b0;
+        end else if (hyp_lab_start) begin
+            back_labeled <= 1'b1;
+        end
+    end
+
+    // The fit side releases a half only while the back side holds none (Unit hand-overs)
+    a_release_idle : assert property (@(posedge clk) disable iff (!rst_n) !hyp_fit_release || !back_held);
+    a_lab_held : assert property (@(posedge clk) disable iff (!rst_n)
+        !(hyp_lab_start || hyp_ref_start || hyp_res_valid) || (back_held && !back_labeled));
+    a_back_state : assert property (@(posedge clk) disable iff (!rst_n)
+        u_dut.back_state <= 3'd6 && back_held == (u_dut.back_state != 3'd0)
+        && back_labeled == (u_dut.back_state == 3'd6));
 
     // A sensor that confirms the prior kept a valid prior (Best hypotheses)
     a_prior_conf : assert property (@(posedge clk) disable iff (!rst_n)
         !hyp_ref_prior_conf || (reg_prior_valid && !hyp_ref_prior_rej));
+    a_prior_conf_fit : assert property (@(posedge clk) disable iff (!rst_n)
+        !u_dut.end_confirmed || (reg_prior_valid && !u_dut.end_rejected));
+
+    // The overall best reads zero when the fit scored no hypothesis
+    a_best_zero : assert property (@(posedge clk) disable iff (!rst_n)
+        hyp_ref_best_valid || hyp_ref_best_vel == 60'd0);
 
     // A relabel half gets no fit, refinement or result, whenever the vote comes (Unit hand-overs)
     a_relabel_no_fit : assert property (@(posedge clk) disable iff (!rst_n)
-        !hyp_lab_relabel || (!hyp_fit_start && !hyp_ref_start && !hyp_res_valid));
+        (!hyp_lab_relabel || (!hyp_ref_start && !hyp_res_valid)) && (!u_dut.fit_relabel || !hyp_fit_start));
     a_relabel_state : assert property (@(posedge clk) disable iff (!rst_n)
-        !hyp_lab_relabel || ((u_dut.seq_state == 4'd0 || u_dut.seq_state == 4'd6 || u_dut.seq_state == 4'd9)
-                             && !u_dut.seq_start && !u_dut.seq_res_valid && !u_dut.end_ref_start));
+        (!hyp_lab_relabel || ((u_dut.back_state == 3'd0 || u_dut.back_state >= 3'd4)
+                              && !u_dut.back_ref_start && !u_dut.back_res_valid))
+        && (!u_dut.fit_relabel || ((u_dut.fit_state == 3'd0 || u_dut.fit_state == 3'd1 || u_dut.fit_state == 3'd5)
+                                   && !u_dut.fit_start)));
 
 endmodule

@@ -28,6 +28,7 @@ module hem_hypctl_tb;
     logic [5:0]   sto_fit_az_span;
     logic [5:0]   sto_fit_el_span;
     logic         hyp_fit_take;
+    logic         hyp_fit_release;
     logic         hyp_fit_start;
     logic         hyp_fit_stop;
     logic [2:0]   hyp_fit_sensor;
@@ -82,6 +83,8 @@ module hem_hypctl_tb;
     logic [59:0]  hyp_ref_fallback;
     logic         hyp_ref_prior_rej;
     logic         hyp_ref_prior_conf;
+    logic         hyp_ref_best_valid;
+    logic [59:0]  hyp_ref_best_vel;
     logic         fus_vote_valid;
     logic         fus_relabel_valid;
     logic [359:0] fus_relabel_vel;
@@ -120,6 +123,8 @@ module hem_hypctl_tb;
         logic [59:0] y_fallback;
         bit          y_prior_rej;
         bit          y_prior_conf;
+        bit          y_best_valid;
+        logic [59:0] y_best_vel;
         bit          relabel;
     } sensor_t;
 
@@ -142,7 +147,6 @@ module hem_hypctl_tb;
     int      refs_seen;
     int      relabels_seen;
     int      vote_due;
-    int      relabel_due;
     bit      vote_sent;
     bit      relabel_sent;
     sensor_t refining;
@@ -150,6 +154,7 @@ module hem_hypctl_tb;
     sensor_t fitting;
     bit      fitting_valid;
     result_t result_queue[$];
+    int      dispatched_queue[$];
     int      seed;
     int      passed;
     int      failed;
@@ -160,6 +165,14 @@ module hem_hypctl_tb;
     int      sent;
     int      start_cycle;
     int      lab_busy;
+    sensor_t taken;
+    bit      taken_valid;
+    bit      refining_valid;
+    int      refining_hold;
+    int      halves_used;
+    int      takes;
+    int      releases;
+    int      overlap_cycles;
 
     hem_hypctl u_dut (.*);
 
@@ -183,25 +196,54 @@ module hem_hypctl_tb;
         end
     endtask
 
-    // Store: offer loaded halves in sensor order
+    // Store: offer two halves in load order, FITTING from the take to the release and REFINING
+    // from the release until the labeler model takes them
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             sto_fit_ready <= 1'b0;
-        end else if (hyp_fit_take) begin
-            check(sto_fit_ready, "take without a ready half");
-            sto_fit_ready <= 1'b0;
-            check(store_queue[0].relabel == vote_sent, "half taken as a relabel pass before the vote");
-            if (store_queue[0].fail == 0 && !store_queue[0].relabel) fit_queue.push_back(store_queue[0]);
-            void'(store_queue.pop_front());
-        end else if (!sto_fit_ready && store_queue.size() > 0 && $urandom_range(0, 3) == 0) begin
-            sto_fit_ready      <= 1'b1;
-            sto_fit_sensor     <= 3'(store_queue[0].sensor);
-            sto_fit_count      <= 13'(store_queue[0].count);
-            sto_fit_accepted   <= 13'(store_queue[0].accepted);
-            sto_fit_fail       <= 2'(store_queue[0].fail);
-            sto_fit_label_addr <= store_queue[0].addr;
-            sto_fit_az_span    <= 6'(store_queue[0].az);
-            sto_fit_el_span    <= 6'(store_queue[0].el);
+            taken_valid = 1'b0;
+            refining_valid = 1'b0;
+            halves_used = 0;
+            takes = 0;
+            releases = 0;
+        end else begin
+            if (hyp_fit_release) begin
+                check(taken_valid && !refining_valid && !hyp_fit_take,
+                      $sformatf("release of sensor %0d with a half FITTING %0b and REFINING %0b", taken.sensor,
+                                taken_valid, refining_valid));
+                taken_valid = 1'b0;
+                refining_valid = 1'b1;
+                releases = releases + 1;
+
+                // Show no metadata once the half is released
+                sto_fit_sensor     <= 3'($urandom);
+                sto_fit_count      <= 13'($urandom);
+                sto_fit_accepted   <= 13'($urandom);
+                sto_fit_fail       <= 2'($urandom);
+                sto_fit_label_addr <= {$urandom, $urandom};
+                sto_fit_az_span    <= 6'($urandom);
+                sto_fit_el_span    <= 6'($urandom);
+            end
+            if (hyp_fit_take) begin
+                check(sto_fit_ready && !taken_valid, "take without a ready half");
+                sto_fit_ready <= 1'b0;
+                check(store_queue[0].relabel == vote_sent, "half taken as a relabel pass before the vote");
+                if (store_queue[0].fail == 0 && !store_queue[0].relabel) fit_queue.push_back(store_queue[0]);
+                taken = store_queue.pop_front();
+                taken_valid = 1'b1;
+                takes = takes + 1;
+            end else if (!sto_fit_ready && !taken_valid && halves_used < 2 && store_queue.size() > 0
+                         && $urandom_range(0, 3) == 0) begin
+                sto_fit_ready      <= 1'b1;
+                halves_used = halves_used + 1;
+                sto_fit_sensor     <= 3'(store_queue[0].sensor);
+                sto_fit_count      <= 13'(store_queue[0].count);
+                sto_fit_accepted   <= 13'(store_queue[0].accepted);
+                sto_fit_fail       <= 2'(store_queue[0].fail);
+                sto_fit_label_addr <= store_queue[0].addr;
+                sto_fit_az_span    <= 6'(store_queue[0].az);
+                sto_fit_el_span    <= 6'(store_queue[0].el);
+            end
         end
     end
 
@@ -224,6 +266,7 @@ module hem_hypctl_tb;
                 start_cycle = cycles;
                 slv_hyp_valid <= 1'b0;
             end else if (hyp_fit_stop) begin
+                dispatched_queue.push_back(dispatched);
                 fitting_valid <= 1'b0;
                 slv_hyp_valid <= 1'b0;
                 slv_prior_vel <= 'x;
@@ -292,7 +335,16 @@ module hem_hypctl_tb;
         if (!rst_n) begin
             gnd_ready <= 1'b1;
             lab_busy = 0;
+            refining_hold = 0;
         end else begin
+            if (hyp_lab_start) begin
+                check(refining_valid, "labeling start without a REFINING half");
+                lab_busy = $urandom_range(1, 60);
+
+                // Take the half at once, or hold it a while as the ground unit does
+                refining_hold = $urandom_range(0, 1) ? $urandom_range(1, lab_busy) : 0;
+                if (refining_hold == 0) refining_valid = 1'b0;
+            end
             if (hyp_lab_start && hyp_lab_relabel) begin
                 sensor_t e;
                 check(gnd_ready, "labeling start while the ground unit or labeler is not ready");
@@ -310,7 +362,6 @@ module hem_hypctl_tb;
                 end
                 relabels_seen = relabels_seen + 1;
                 gnd_ready <= 1'b0;
-                lab_busy = $urandom_range(1, 60);
             end else if (hyp_lab_start) begin
                 sensor_t e;
                 check(gnd_ready, "labeling start while the ground unit or labeler is not ready");
@@ -329,10 +380,16 @@ module hem_hypctl_tb;
                 end
                 labs_seen = labs_seen + 1;
                 gnd_ready <= 1'b0;
-                lab_busy = $urandom_range(1, 60);
             end else if (lab_busy > 0) begin
                 lab_busy = lab_busy - 1;
-                if (lab_busy == 0) gnd_ready <= 1'b1;
+                if (refining_hold > 0) begin
+                    refining_hold = refining_hold - 1;
+                    if (refining_hold == 0) refining_valid = 1'b0;
+                end
+                if (lab_busy == 0) begin
+                    gnd_ready <= 1'b1;
+                    halves_used = halves_used - 1;
+                end
             end else begin
                 gnd_ready <= $urandom_range(0, 9) != 0;
             end
@@ -351,7 +408,8 @@ module hem_hypctl_tb;
         end else begin
             ref_done <= 1'b0;
             if (hyp_ref_start) begin
-                check(ref_ready && ref_busy == 0 && ref_queue.size() > 0, "refiner start while not ready or unexpected");
+                check(ref_ready && ref_busy == 0 && ref_queue.size() > 0 && refining_valid,
+                      "refiner start while not ready, unexpected or without a REFINING half");
                 refining = ref_queue.pop_front();
                 check(hyp_ref_sensor == 3'(refining.sensor) && hyp_ref_run == refining.y_run
                       && (!refining.y_run || (hyp_ref_3d == refining.x_3d && hyp_ref_count == 13'(refining.count)
@@ -364,12 +422,18 @@ module hem_hypctl_tb;
                       $sformatf("prior vote of sensor %0d: rejected %0b confirmed %0b, expected %0b %0b",
                                 refining.sensor, hyp_ref_prior_rej, hyp_ref_prior_conf, refining.y_prior_rej,
                                 refining.y_prior_conf));
+                check(hyp_ref_best_valid == refining.y_best_valid && hyp_ref_best_vel == refining.y_best_vel,
+                      $sformatf("best hypothesis of sensor %0d: %0b %h, expected %0b %h", refining.sensor,
+                                hyp_ref_best_valid, hyp_ref_best_vel, refining.y_best_valid, refining.y_best_vel));
                 ref_ready <= 1'b0;
-                ref_busy = $urandom_range(1, 80);
+
+                // Take 100 to 1,500 cycles in one refinement of three, so that the next fit runs beside it
+                ref_busy = ($urandom_range(0, 2) == 0) ? $urandom_range(100, 1500) : $urandom_range(1, 80);
             end else if (ref_busy > 0) begin
                 check($stable(hyp_ref_run) && $stable(hyp_ref_vel) && $stable(hyp_ref_fallback)
                       && $stable(hyp_ref_count) && $stable(hyp_ref_3d) && $stable(hyp_ref_sensor)
-                      && $stable(hyp_ref_prior_rej) && $stable(hyp_ref_prior_conf),
+                      && $stable(hyp_ref_prior_rej) && $stable(hyp_ref_prior_conf)
+                      && $stable(hyp_ref_best_valid) && $stable(hyp_ref_best_vel),
                       "refiner inputs changed before done");
                 ref_busy = ref_busy - 1;
                 if (ref_busy == 0) begin
@@ -402,13 +466,15 @@ module hem_hypctl_tb;
                             hyp_res_sets, hyp_res_vel, hyp_res_az_span, hyp_res_el_span, e.x_flags,
                             e.x_inliers, e.x_accepted, e.x_hyps, e.x_sets, e.x_vel, e.x_az, e.x_el));
             if (e.fail == 0) begin
-                check(dispatched == e.x_hyps, $sformatf("sensor %0d: %0d hypotheses sent to the scorer, expected %0d",
-                                                         e.sensor, dispatched, e.x_hyps));
+                int sent_hyps;
+                sent_hyps = (dispatched_queue.size() > 0) ? dispatched_queue.pop_front() : -1;
+                check(sent_hyps == e.x_hyps, $sformatf("sensor %0d: %0d hypotheses sent to the scorer, expected %0d",
+                                                       e.sensor, sent_hyps, e.x_hyps));
             end
         end
     end
 
-    // Fusion: the vote after the last refinement, the relabel velocities after the solve
+    // Fusion: the vote and the relabel velocities together, after the twist solve
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             fus_vote_valid <= 1'b0;
@@ -421,24 +487,27 @@ module hem_hypctl_tb;
                 fus_relabel_vel <= '0;
             end else if (frame_sensors > 0 && refs_seen == frame_sensors && !vote_sent) begin
                 if (vote_due < 0) begin
-                    vote_due = cycles + $urandom_range(1, 30);
+                    vote_due = cycles + (($urandom_range(0, 3) == 0) ? $urandom_range(300, 2000)
+                                                                    : $urandom_range(1, 30));
                 end else if (cycles >= vote_due) begin
                     fus_vote_valid <= 1'b1;
+                    fus_relabel_valid <= 1'b1;
+                    fus_relabel_vel <= vote_vel;
                     vote_sent = 1'b1;
-                    relabel_due = cycles + (($urandom_range(0, 3) == 0) ? $urandom_range(300, 2000)
-                                                                         : $urandom_range(1, 200));
+                    relabel_sent = 1'b1;
                     foreach (rel_pending[index]) begin
                         store_queue.push_back(rel_pending[index]);
                         rel_queue.push_back(rel_pending[index]);
                     end
                     rel_pending.delete();
                 end
-            end else if (vote_sent && !relabel_sent && cycles >= relabel_due) begin
-                fus_relabel_valid <= 1'b1;
-                fus_relabel_vel <= vote_vel;
-                relabel_sent = 1'b1;
             end
         end
+    end
+
+    // Count the cycles in which a fit runs beside a refinement
+    always @(posedge clk) begin
+        if (rst_n && fitting_valid && ref_busy > 0) overlap_cycles <= overlap_cycles + 1;
     end
 
     // A sensor's own result never carries the relabel flag
@@ -480,6 +549,7 @@ module hem_hypctl_tb;
         labs_seen = 0;
         relabels_seen = 0;
         refs_seen = 0;
+        overlap_cycles = 0;
         frame_sensors = 0;
         vote_sent = 1'b0;
         relabel_sent = 1'b1;
@@ -538,7 +608,9 @@ module hem_hypctl_tb;
                 s.y_run = value[0];
                 s.y_vel = read_vel(fd);
                 s.y_fallback = read_vel(fd);
-                void'($fscanf(fd, " %d %d", s.y_prior_rej, s.y_prior_conf));
+                void'($fscanf(fd, " %d %d %d", s.y_prior_rej, s.y_prior_conf, value));
+                s.y_best_valid = value[0];
+                s.y_best_vel = read_vel(fd);
                 void'($fscanf(fd, " %s %h %h %h %h %h", token, s.x_flags, s.x_inliers, s.x_accepted, s.x_hyps, s.x_sets));
                 s.x_vel = read_vel(fd);
                 void'($fscanf(fd, " %d", value));
@@ -583,6 +655,11 @@ module hem_hypctl_tb;
             repeat (80) @(posedge clk);
             check(relabels_seen == relabels && rel_queue.size() == 0 && store_queue.size() == 0,
                   $sformatf("frame %0d: %0d relabel passes labeled, %0d expected", frame, relabels_seen, relabels));
+            check(takes == releases && takes == sensors + relabels && !taken_valid && !refining_valid,
+                  $sformatf("frame %0d: %0d halves taken, %0d released, %0d expected", frame, takes, releases,
+                            sensors + relabels));
+            takes = 0;
+            releases = 0;
             labs_seen = 0;
             relabels_seen = 0;
             frame_sensors = 0;
@@ -593,6 +670,8 @@ module hem_hypctl_tb;
         $fclose(fd);
 
         repeat (20) @(posedge clk);
+        $display("hem_hypctl_tb: %0d cycles of a fit beside a refinement", overlap_cycles);
+        check(overlap_cycles > 0, "no fit ran beside a refinement");
         $display("%0d passed, %0d failed", passed, failed);
         if (failed == 0 && frame > 0) $display("TEST PASSED");
         else $display("TEST FAILED");

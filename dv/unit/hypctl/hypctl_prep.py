@@ -81,10 +81,11 @@ def fit(cfg, sensor):
     if low:
         flags |= FLAG_LOW_CONSENSUS
     winner_vel = stream[winner[2]]["vel"] if winner else (0, 0, 0)
+    best_vel = stream[best_all[2]]["vel"] if best_all else (0, 0, 0)
     return {
         "flags": flags, "inliers": winner[1] if winner else 0, "accepted": accepted,
         "hyps": scored, "sets": sets, "vel": winner_vel, "low": low, "rejected": rejected,
-        "confirmed": confirmed,
+        "confirmed": confirmed, "best": (int(best_all is not None), best_vel),
         "az": sensor["az"], "el": sensor["el"], "m": m,
     }
 
@@ -223,13 +224,14 @@ def main():
                 lines.append(f"{vel_text(hyp['vel'])} {hyp['tag']} {hyp['first']} {hyp['cost']:x} {hyp['inliers']:x}")
             if fail:
                 flags = FLAG_SENSOR_MISSING | FLAG_LOW_CONSENSUS | (FLAG_READ_ERROR if fail == 2 else 0)
-                lines.append("Y 0 0 " + " ".join(["0"] * 6) + " 0 0")
+                lines.append("Y 0 0 " + " ".join(["0"] * 6) + " 0 0 0 " + " ".join(["0"] * 3))
                 lines.append(f"X {flags:x} " + " ".join(["0"] * 13) + " 1 0")
             else:
                 res = fit(cfg, sensor)
                 run, ref_flags, ref_vel, lab, fallback = refine(rng, cfg, sensor, res)
                 lines.append(f"Y {int(run)} {ref_flags:x} {vel_text(ref_vel)} {vel_text(fallback)} "
-                             f"{int(bool(res['rejected']))} {int(bool(res['confirmed']))}")
+                             f"{int(bool(res['rejected']))} {int(bool(res['confirmed']))} "
+                             f"{res['best'][0]} {vel_text(res['best'][1])}")
                 lines.append(f"X {res['flags'] | ref_flags:x} {res['inliers']:x} {res['accepted']:x} {res['hyps']:x} "
                              f"{res['sets']:x} {vel_text(res['vel'])} {lab[0]} {vel_text(lab[1])} "
                              f"{res['az']} {res['el']} 0 {res['m'] == 3:d}")
