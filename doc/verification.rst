@@ -1663,8 +1663,8 @@ tests. ``dv/coverage/cover_points.txt`` lists every point of the plan and
        ``hyp_lab_skip``, and ``fus_vote_valid`` between a ``hyp_ref_start``
        and the ``hyp_lab_start`` of the same half. The relabel flag of a half
        is set at its take, so that half is still labeled as a first pass.
-       ``fus_vote_valid`` and ``fus_relabel_valid`` pulse together, so a half
-       can no longer be taken between them, and that point was dropped.
+       ``fus_vote_valid`` and ``fus_relabel_valid`` pulse together, so no
+       half can be taken between them, and the plan has no point for that.
    * - A set dropped by a slot giving up, by the spread check and by the
        conditioning test
      - ``hem_cover_sampler`` counts random reads, m per attempt that passes
