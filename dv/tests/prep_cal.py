@@ -43,8 +43,9 @@ QUIET = 8000
 # Reads quick, the write channel held off most of the time
 TIMING = {"wr_stall": (1, 8, 0, 0, 80, 80, 60)}
 
-# Scene of the latency frames: its kind, the scene settings taken from the options and the vote set it must give
-LATENCY_KEYS = ("scene", "vehicle_sensors", "vehicle_fraction", "vehicle_ratio", "prior_error", "out")
+# Scene of the latency frames: its kind, the scene settings taken from the options and the relabel set it must give
+LATENCY_KEYS = ("scene", "vehicle_sensors", "vehicle_fraction", "vehicle_ratio", "prior_error", "outlier_fraction",
+                "seed_reg", "out")
 
 # A front radar at a mount pitch of -3 degrees beside the other radars of the six-radar layout
 cal_drive.LAYOUTS.setdefault("six_pitched", ((cal_drive.LAYOUTS["six"][0][:4] + (-3.0,) + cal_drive.LAYOUTS["six"][0][5:]),)
@@ -982,7 +983,8 @@ def latency_flow(bench, options, settings=None, text=""):
     """
     bench.timing("lat64")
     overrides = {key: prep_frame.SCENE_ONLY.get(key, prep_frame.OVERRIDES.get(key))(options[key])
-                 for key in ("vehicle_sensors", "vehicle_fraction", "vehicle_ratio", "prior_error", "speed")
+                 for key in ("vehicle_sensors", "vehicle_fraction", "vehicle_ratio", "prior_error", "outlier_fraction",
+                             "seed_reg", "speed")
                  if key in options}
     scene = scenes.generate(options.get("scene", "static"), int(options.get("seed", "99")), sensors=6, n=4096,
                             mode="3d", budget=256, early_stop=False, **overrides)
@@ -1000,8 +1002,8 @@ def latency_flow(bench, options, settings=None, text=""):
                           + text)
     if "out" in options:
         out = (first.ego_words[7] >> 24) & 0x3F
-        require(out == int(options["out"], 16), f"the prior vote leaves out 0x{out:02x}, not 0x{options['out']}")
-        print(f"prep_cal: the prior vote leaves out sensors 0x{out:02x}", flush=True)
+        require(out == int(options["out"], 16), f"the relabel set is 0x{out:02x}, not 0x{options['out']}")
+        print(f"prep_cal: the relabel set is 0x{out:02x}", flush=True)
     bench.start(first)
     limit = int(options.get("latency", "150000"))
     second = bench.at_once(first, frame_regs(), scene.mem, "the same lists at once after FRAME_DONE" + text,

@@ -156,8 +156,8 @@ def error_address(scene, kind, sensor, index):
     """Start address of the chosen burst, by the burst split rule.
 
     'relist' and 'relabel' name the bursts of the second read and the second
-    label write of a sensor that the prior vote leaves out, at the same
-    addresses as the first.
+    label write of a sensor of the relabel set, at the same addresses as the
+    first.
     """
     meta = scene.meta
     if kind == "desc":
@@ -246,7 +246,7 @@ def configure(script, regs):
 
 
 def left_out(result):
-    """Sensors that the prior vote left out of the twist, from TWIST_STATUS bits 29:24, ascending."""
+    """Sensors of the relabel set, from TWIST_STATUS bits 29:24, ascending."""
     mask = (result.ego_words[7] >> 24) & 0x3F
     return [sensor for sensor in range(SENSORS) if (mask >> sensor) & 1]
 
@@ -254,8 +254,8 @@ def left_out(result):
 def expected_bursts(regs, memory, result, read_errors):
     """Read and write bursts of a frame in issue order, by the burst split rule.
 
-    The relabel passes of the sensors left out by the prior vote read their
-    lists again after every first read, and write their labels again after
+    The relabel passes of the sensors of the relabel set read their lists
+    again after every first read, and write their labels again after
     every first label burst, in ascending sensor order. A relabel pass whose
     second read gets an error writes no label.
     """
@@ -475,7 +475,8 @@ def outcome_verdict(scene, result, item):
     yaw_sigma = max(signed32(ego[20]), 0) ** 0.5 / 4096.0
     flags = [trail["flags"] for trail in result.sensors]
     name, _, argument = item.partition(":")
-    sensors = [int(part) for part in argument.split("+")] if argument and name in ("rejected", "truth", "kept") else []
+    sensors = ([int(part) for part in argument.split("+")]
+               if argument and name in ("rejected", "truth", "kept", "twist", "low_kept") else [])
     if name == "fallback_2d":
         return all(flag & 0x81 == 0x81 for flag in flags), "every sensor has DEGENERATE and FALLBACK_2D"
     if name == "vx_truth":
@@ -504,6 +505,19 @@ def outcome_verdict(scene, result, item):
     if name == "out":
         mask = int(argument, 16)
         return ((status >> 24) & 0x3F) == mask, f"TWIST_STATUS bits 29:24 are 0x{mask:02x}"
+    if name == "twist":
+        members = list(result.fusion.members)
+        return members == sensors, f"the sensors of the twist are {sensors} ({members})"
+    if name == "vote":
+        reject, confirm = (int(part) for part in argument.split(":"))
+        count = len(result.fusion.reject_group)
+        return ((count, result.fusion.confirms) == (reject, confirm),
+                f"R = {reject} usable sensors reject the prior and K = {confirm} confirm it "
+                f"(R {count}, K {result.fusion.confirms})")
+    if name == "low_kept":
+        wanted = hem_model.FLAG_LOW_CONSENSUS | hem_model.FLAG_PRIOR_REJECTED
+        return (all(flags[sensor] & wanted == hem_model.FLAG_LOW_CONSENSUS for sensor in sensors),
+                f"sensors {sensors} have LOW_CONSENSUS and keep the prior")
     if name == "rejected":
         return (all(flags[sensor] & hem_model.FLAG_PRIOR_REJECTED for sensor in sensors),
                 f"sensors {sensors} have PRIOR_REJECTED")
@@ -923,11 +937,11 @@ def determinism_flow(script, options):
 def relabel_marks(scene, result):
     """Read bursts and label beats of a frame before its first relabel pass, for waits aimed into it.
 
-    Stops the test when the model leaves no sensor out, because the flow would then not reach a relabel pass.
+    Stops the test when the model's relabel set is empty, because the flow would then not reach a relabel pass.
     """
     relabeled = left_out(result)
     if not relabeled:
-        raise SystemExit("prep_frame: the prior vote leaves no sensor out, so the scene has no relabel pass")
+        raise SystemExit("prep_frame: the relabel set is empty, so the scene has no relabel pass")
     counts = {sensor: scene.truth["sensors"][sensor]["count"] for sensor in relabeled}
     second_reads = sum(len(hem_model.burst_split(scene.meta["list_addr"][sensor], count))
                        for sensor, count in counts.items())

@@ -205,7 +205,7 @@ def truck_checks(drive, index, result):
     out = (result.ego_words[7] >> 24) & 0x3F
     print(f"prep_ground: TWIST_STATUS 0x{result.ego_words[7]:08x}, sensor {sensor} flags "
           f"0x{result.sensors[sensor]['flags']:02x}", flush=True)
-    require(out == 1 << sensor, f"the prior vote leaves out 0x{out:02x}, not sensor {sensor} alone")
+    require(out == 1 << sensor, f"the relabel set is 0x{out:02x}, not sensor {sensor} alone")
 
     # Classes against the true stationary curve, as prep_frame.label_truth judges them
     sigma = drive.drive.options.noise
