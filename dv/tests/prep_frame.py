@@ -476,7 +476,7 @@ def outcome_verdict(scene, result, item):
     flags = [trail["flags"] for trail in result.sensors]
     name, _, argument = item.partition(":")
     sensors = ([int(part) for part in argument.split("+")]
-               if argument and name in ("rejected", "truth", "kept", "twist", "low_kept") else [])
+               if argument and name in ("rejected", "prior_kept", "low_consensus", "truth", "kept", "twist") else [])
     if name == "fallback_2d":
         return all(flag & 0x81 == 0x81 for flag in flags), "every sensor has DEGENERATE and FALLBACK_2D"
     if name == "vx_truth":
@@ -508,19 +508,21 @@ def outcome_verdict(scene, result, item):
     if name == "twist":
         members = list(result.fusion.members)
         return members == sensors, f"the sensors of the twist are {sensors} ({members})"
-    if name == "vote":
+    if name == "vote_counts":
         reject, confirm = (int(part) for part in argument.split(":"))
         count = len(result.fusion.reject_group)
         return ((count, result.fusion.confirms) == (reject, confirm),
                 f"R = {reject} usable sensors reject the prior and K = {confirm} confirm it "
                 f"(R {count}, K {result.fusion.confirms})")
-    if name == "low_kept":
-        wanted = hem_model.FLAG_LOW_CONSENSUS | hem_model.FLAG_PRIOR_REJECTED
-        return (all(flags[sensor] & wanted == hem_model.FLAG_LOW_CONSENSUS for sensor in sensors),
-                f"sensors {sensors} have LOW_CONSENSUS and keep the prior")
     if name == "rejected":
         return (all(flags[sensor] & hem_model.FLAG_PRIOR_REJECTED for sensor in sensors),
                 f"sensors {sensors} have PRIOR_REJECTED")
+    if name == "prior_kept":
+        return (not any(flags[sensor] & hem_model.FLAG_PRIOR_REJECTED for sensor in sensors),
+                f"sensors {sensors} have PRIOR_REJECTED clear")
+    if name == "low_consensus":
+        return (all(flags[sensor] & hem_model.FLAG_LOW_CONSENSUS for sensor in sensors),
+                f"sensors {sensors} have LOW_CONSENSUS")
     if name == "kept":
         # A read error in the second read leaves the labels of the first pass
         kept = all(result.labels[sensor] == result.first_labels[sensor] and result.relabel[sensor]["read_error"]
