@@ -577,7 +577,11 @@ def geometry_flags(cfg, spans):
 
 
 def hypothesis_stream(cfg, sensor, entries, ordinals, m, vp):
-    """Hypotheses in order as (vx, vy, vz, tag, set_first, set_number)."""
+    """Hypotheses in order as (vx, vy, vz, tag, set_first, set_number), and the attempts.
+
+    Each delivered attempt gets 'hypotheses', the number of hypotheses of its
+    set, 0 when the solver drops the set.
+    """
     period = wrap_constants(cfg.vunamb[sensor])[0]
     stream = []
     set_number = 0
@@ -596,6 +600,7 @@ def hypothesis_stream(cfg, sensor, entries, ordinals, m, vp):
         hypotheses = hypotheses_for_set(
             samples, attempt["set"], m, cfg.cond_thr, cfg.unfold, cfg.prior_valid,
             cfg.alias_k, cfg.alias_step, vp, period)
+        attempt["hypotheses"] = len(hypotheses)
         for position, velocity in enumerate(hypotheses):
             tag = cfg.prior_valid and envelope_tag(velocity, vp, cfg.envelope, m)
             stream.append((velocity[0], velocity[1], velocity[2], bool(tag), position == 0, set_number))
