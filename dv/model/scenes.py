@@ -42,6 +42,7 @@ CORNER_LAYOUT = (
 LAYOUTS = {
     "corner": CORNER_LAYOUT,
     "front_rear": (CORNER_LAYOUT[0], CORNER_LAYOUT[5]) + CORNER_LAYOUT[2:],
+    "side_front": (LAYOUT[3], CORNER_LAYOUT[0]) + CORNER_LAYOUT[2:],
 }
 
 
@@ -144,6 +145,7 @@ def default_params(kind, rng):
         "vehicle_fraction": 0.95,
         "vehicle_ratio": 0.9,
         "vehicle_range": (1.5, 6.0),
+        "vehicles": {},
         "straight": False,
         "reset_registers": False,
         "az_half": None,
@@ -250,7 +252,8 @@ def wrap_doppler(value, vunamb):
     return value - period * math.floor((value + vunamb) / period)
 
 
-def make_detection(rng, params, sensor, rotation, v_sensor, fov, mover, truck_near, vehicle=False):
+def make_detection(rng, params, sensor, rotation, v_sensor, fov, mover, truck_near, vehicle=False,
+                   vehicle_target=None):
     """One detection as (record fields, truth)."""
     az_half = fov * params["az_spread"]
     centre = 0.0
@@ -263,6 +266,8 @@ def make_detection(rng, params, sensor, rotation, v_sensor, fov, mover, truck_ne
         spread = params["el_spread"]
         elevation_deg = float(rng.uniform(-spread, spread)) if spread > 0.0 else 0.0
         target = params["vehicle_ratio"] * np.array([params["speed"], 0.0, params["vz"]])
+        if vehicle_target is not None:
+            target = vehicle_target
         range_m = float(rng.uniform(*params["vehicle_range"]))
     elif truck_near:
         azimuth_deg = float(rng.uniform(-35.0, 35.0))
@@ -436,7 +441,15 @@ def generate(kind, seed, **overrides):
         records = []
         detections = []
         vehicle_records = set()
-        if sensor in params["vehicle_sensors"]:
+        vehicle_target = None
+        if sensor in params["vehicles"]:
+            # Share of the list, speed as a share of the car's, and heading left of the car's in degrees
+            share, ratio, heading = params["vehicles"][sensor]
+            vehicle_records = set(int(index) for index in rng.permutation(count)[:int(round(share * count))])
+            angle = math.radians(heading)
+            vehicle_target = ratio * np.array([params["speed"] * math.cos(angle), params["speed"] * math.sin(angle),
+                                               params["vz"]])
+        elif sensor in params["vehicle_sensors"]:
             share = params["vehicle_fraction"]
             if isinstance(share, (tuple, list)):
                 share = float(rng.uniform(*share))
@@ -445,7 +458,8 @@ def generate(kind, seed, **overrides):
             vehicle = index in vehicle_records
             truck_near = params["truck_sensor"] == sensor and rng.random() < 0.6
             mover = (not truck_near) and not vehicle_records and rng.random() < params["outlier_fraction"]
-            fields, truth = make_detection(rng, params, sensor, rotation, v_sensor, fov, mover, truck_near, vehicle)
+            fields, truth = make_detection(rng, params, sensor, rotation, v_sensor, fov, mover, truck_near, vehicle,
+                                           vehicle_target)
             if params["sign_sensor"] == sensor and index < 2:
                 fields["elevation"] = binary_angle(10.0)
                 fields["azimuth"] = binary_angle(params["az_centre"][sensor])

@@ -45,7 +45,7 @@ TIMING = {"wr_stall": (1, 8, 0, 0, 80, 80, 60)}
 
 # Scene of the latency frames: its kind, the scene settings taken from the options and the relabel set it must give
 LATENCY_KEYS = ("scene", "vehicle_sensors", "vehicle_fraction", "vehicle_ratio", "prior_error", "outlier_fraction",
-                "seed_reg", "out")
+                "seed_reg", "out", "spread_cos")
 
 # A front radar at a mount pitch of -3 degrees beside the other radars of the six-radar layout
 cal_drive.LAYOUTS.setdefault("six_pitched", ((cal_drive.LAYOUTS["six"][0][:4] + (-3.0,) + cal_drive.LAYOUTS["six"][0][5:]),)
@@ -988,6 +988,7 @@ def latency_flow(bench, options, settings=None, text=""):
                  if key in options}
     scene = scenes.generate(options.get("scene", "static"), int(options.get("seed", "99")), sensors=6, n=4096,
                             mode="3d", budget=256, early_stop=False, **overrides)
+    prep_frame.apply_registers(scene.regs, {key: options[key] for key in ("spread_cos",) if key in options})
     ctrl = cal_ctrl(options)
 
     def frame_regs():

@@ -10,7 +10,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv"))
 
-from model import hem_model, scenes  # noqa: E402
+from model import hem_model, registers, scenes  # noqa: E402
 
 # Control, counter and read-out registers
 ID, CTRL, STATUS, IRQ_STATUS, IRQ_ENABLE, FRAME_COUNT, FRAME_CYCLES = 0x000, 0x004, 0x008, 0x00C, 0x010, 0x014, 0x018
@@ -95,15 +95,28 @@ REGISTER_OPTIONS = {
     "envelope": 0x084, "alias_step": ALIAS_STEP, "consensus": 0x08C, "min_inliers": MIN_INLIERS,
     "noise_var": 0x094, "huber": 0x098, "monitor": 0x09C, "monitor_thr": 0x0A0,
 }
+
+
+def vehicles_of(text):
+    """'SENSOR:SHARE:RATIO[:HEADING],...' to the scene's vehicles, heading 0 when left out."""
+    vehicles = {}
+    for part in text.split(","):
+        fields = part.split(":")
+        if len(fields) not in (3, 4):
+            raise SystemExit(f"prep_frame: vehicle '{part}' is not SENSOR:SHARE:RATIO[:HEADING]")
+        vehicles[int(fields[0])] = (float(fields[1]), float(fields[2]), float(fields[3]) if len(fields) == 4 else 0.0)
+    return vehicles
+
+
 SCENE_ONLY = {
-    "el_follow": float, "snr_max": float, "layout": str, "vehicle_ratio": float,
-    "vehicle_sensors": lambda text: tuple(int(part) for part in text.split(",")),
+    "el_follow": float, "snr_max": float, "layout": str, "vehicle_ratio": float, "vehicles": vehicles_of,
+    "vehicle_sensors": lambda text: () if text == "none" else tuple(int(part) for part in text.split(",")),
     "vehicle_fraction": lambda text: tuple(float(part) for part in text.split(":")) if ":" in text else float(text),
 }
 FLOW_KEYS = ("flow", "gaps", "buses", "sweep", "part", "exokay", "kinds", "overlap", "ignored_bits", "kind",
              "scene_seed", "seed", "bus", "frames", "rerr", "werr", "at", "limit", "latency",
              "random_init", "wall", "truth_sigma", "twist_tol", "twist_sensors",
-             "expect") + TIMING_KEYS + tuple(REGISTER_OPTIONS)
+             "expect", "expect_sim") + TIMING_KEYS + tuple(REGISTER_OPTIONS)
 
 
 def read_plusargs(words, tool, allowed):
@@ -476,7 +489,8 @@ def outcome_verdict(scene, result, item):
     flags = [trail["flags"] for trail in result.sensors]
     name, _, argument = item.partition(":")
     sensors = ([int(part) for part in argument.split("+")]
-               if argument and name in ("rejected", "prior_kept", "low_consensus", "truth", "kept", "twist") else [])
+               if argument and name in ("rejected", "prior_kept", "low_consensus", "truth", "kept", "twist", "first")
+               else [])
     if name == "fallback_2d":
         return all(flag & 0x81 == 0x81 for flag in flags), "every sensor has DEGENERATE and FALLBACK_2D"
     if name == "vx_truth":
@@ -505,6 +519,17 @@ def outcome_verdict(scene, result, item):
     if name == "out":
         mask = int(argument, 16)
         return ((status >> 24) & 0x3F) == mask, f"TWIST_STATUS bits 29:24 are 0x{mask:02x}"
+    if name == "vote":
+        mask = int(argument, 16)
+        return (((status >> 2) & 0x3F) == mask,
+                f"TWIST_STATUS bits 7:2 (the usable sensors left out by the vote) are 0x{mask:02x} "
+                f"(0x{(status >> 2) & 0x3F:02x})")
+    if name == "first":
+        kept = all(sensor not in result.relabel and result.labels[sensor] == result.first_labels[sensor]
+                   for sensor in sensors)
+        return kept, f"sensors {sensors} have no relabel pass and keep the labels of their first pass"
+    if name == "draws":
+        return draws_verdict(scene, result, int(argument))
     if name == "twist":
         members = list(result.fusion.members)
         return members == sensors, f"the sensors of the twist are {sensors} ({members})"
@@ -541,6 +566,52 @@ def outcome_verdict(scene, result, item):
     raise SystemExit(f"prep_frame: unknown expected outcome {item}")
 
 
+def draws_verdict(scene, result, least):
+    """Set attempts that every fit makes through its last scored set, from the sets that the read-outs give.
+
+    A fit that ends before its budget without early stop has waited for the
+    end of the sampler's supply, so it has seen every attempt.
+    """
+    cfg = hem_model.Config(scene.regs)
+    prior = 1 if cfg.prior_valid else 0
+    counts = []
+    for sensor, trail in enumerate(result.sensors):
+        if not trail["attempts"]:
+            continue
+        sets = result.readouts[registers.sensor_reg(registers.R_SETS, sensor)] & 0x7FF
+        hypotheses = (result.readouts[registers.sensor_reg(registers.R_FIT, sensor)] >> 16) & 0x1FF
+        through = list(trail["attempts"])
+        if hypotheses >= cfg.budget or trail["early_stop_batch"] is not None:
+            solved = 0
+            for index, attempt in enumerate(trail["attempts"]):
+                solved += 1 if attempt.get("hypotheses") else 0
+                if solved == sets - prior:
+                    through = trail["attempts"][:index + 1]
+                    break
+        spread = sum(1 for attempt in through if attempt["outcome"] == "spread")
+        dropped = sum(1 for attempt in through if attempt["outcome"] == "dropped")
+        singular = sum(1 for attempt in through if attempt["outcome"] == "delivered" and not attempt["hypotheses"])
+        reads = trail["mode"] * (len(through) - dropped)
+        counts.append(len(through))
+        print(f"  sensor {sensor}: {sets} sets and {hypotheses} hypotheses scored (R_SETS, R_FIT), "
+              f"{len(through)} of {len(trail['attempts'])} set attempts drawn through the last scored set, "
+              f"{spread} rejected by the spread check, {singular} dropped by the solver, {dropped} without a set, "
+              f"{reads} random reads", flush=True)
+    return (bool(counts) and min(counts) >= least,
+            f"every fit draws at least {least} set attempts through its last scored set ({counts})")
+
+
+def judge_outcomes(scene, result, names):
+    """(name, text) of each expected outcome that the model breaks, every outcome judged and printed."""
+    broken = []
+    for name in names.split(","):
+        passed, text = outcome_verdict(scene, result, name)
+        print(f"prep_frame: expected outcome {name} {'holds' if passed else 'BROKEN'}: {text}", flush=True)
+        if not passed:
+            broken.append((name, text))
+    return broken
+
+
 def check_outcome(scene, result, names):
     """Expected outcome of a scene, judged from the model's ego record, flags and labels."""
     ego = result.ego_words
@@ -553,14 +624,9 @@ def check_outcome(scene, result, names):
     print(f"  sensor flags {[f'0x{flag:02x}' for flag in flags]}, TWIST_STATUS 0x{status:08x}, "
           f"VX {vx:.4f} (truth {scene.truth['speed']:.4f}), VY {vy:.4f}, yaw rate {yaw_rate:.4f} "
           f"(truth {scene.truth['yaw_rate']:.4f}, sigma {yaw_sigma:.4f}) deg/s", flush=True)
-    broken = []
-    for name in names.split(","):
-        passed, text = outcome_verdict(scene, result, name)
-        print(f"prep_frame: expected outcome {name} {'holds' if passed else 'BROKEN'}: {text}", flush=True)
-        if not passed:
-            broken.append(name)
+    broken = judge_outcomes(scene, result, names)
     if broken:
-        raise SystemExit(f"prep_frame: the model breaks the expected outcomes {', '.join(broken)}")
+        raise SystemExit(f"prep_frame: the model breaks the expected outcomes {', '.join(name for name, _ in broken)}")
 
 
 def patch_scene(scene, options):
@@ -629,6 +695,11 @@ def frame_flow(script, options):
         check_frame(script, result, scene.meta["ego_addr"], limit)
         if "latency" in options:
             script.add(f"latency {int(options['latency'])}")
+
+        # Report in the simulation, after its comparison with the model, the outcomes that the model breaks
+        if "expect_sim" in options:
+            for name, text in judge_outcomes(scene, result, options["expect_sim"]):
+                script.add(f"fail expected outcome {name} is broken by the model and so by a matching block: {text}")
 
 
 def reset_values(script):
