@@ -1062,12 +1062,13 @@ The relabel set is formed after the twist solve (the microarchitecture
 specification, Fusion, Relabel set, gives the arithmetic). With
 ``PRIOR_VALID`` set it holds:
 
-* each usable sensor that the prior vote leaves out of the twist, labeled
-  again against the velocity that the twist predicts for its mount, unless
-  its own refined horizontal velocity is that prediction turned by at most
-  about 10 degrees with a magnitude within about ``T`` / 1.4 of it. Such a sensor,
-  whose mount yaw is a few degrees off, is not labeled again and keeps the
-  labels of its own fit. A vehicle that fills the view and crosses the
+* each usable sensor that the prior vote leaves out of the twist. It is
+  labeled again against the velocity that the twist predicts for its
+  mount, unless its own refined horizontal velocity is that prediction
+  turned by at most about 10 degrees with a magnitude within about ``T`` /
+  1.4 of it. Such a sensor, whose mount yaw is a few degrees off, is
+  labeled again against its own refined velocity, which gives the labels of
+  its first pass again. A vehicle that fills the view and crosses the
   heading at about the speed times that angle looks the same and is treated
   the same way,
 * when at least one sensor entered the twist, and the twist comes from the
@@ -1217,7 +1218,7 @@ Sensor flags
        sensors with this flag outnumber twice the sensors that confirm the
        prior, in which case every sensor without the flag is left out (see
        the microarchitecture specification, Fusion). A sensor left out is
-       labeled again unless its view is only turned (see Relabel set).
+       labeled again (see Relabel set).
    * - 2
      - ``LOW_CONSENSUS``
      - The fit produced no hypothesis, or the winner has fewer inliers than

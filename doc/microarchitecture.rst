@@ -1478,8 +1478,8 @@ group it is in.
 The usable sensors of the group that does not give the twist are left out by
 the vote. They form the set O, which is empty when ``PRIOR_VALID`` is clear. A
 sensor of O keeps its own winner, refined velocity, flags and read-outs, and
-its labels and ground candidates are formed again after the twist solve
-unless its own view is only turned (see Relabel set). A truck that wins one
+its labels and ground candidates are formed again after the twist solve (see
+Relabel set). A truck that wins one
 radar's fit while the other radars confirm the prior is therefore labeled
 moving on that radar, and so is a vehicle at the car's own speed on a radar
 that keeps a wrong prior which the other radars reject. With a single usable
@@ -1547,9 +1547,9 @@ rows measure the combinations themselves.
 Relabel set
 ~~~~~~~~~~~
 
-After the twist solve and the dependence test, fusion decides which sensors
-are labeled a second time (see Relabel passes) and against which velocity.
-Two kinds of sensor are candidates:
+Fusion decides which sensors are labeled a second time (see Relabel passes)
+once it has the result of sensor ``SENSOR_COUNT`` - 1, and against which
+velocity after the twist solve. The relabel set S holds:
 
 * every sensor of O,
 * when at least one sensor entered the twist, and the twist comes from the
@@ -1561,11 +1561,12 @@ Two kinds of sensor are candidates:
   no sensor confirms may be a mover's, so L is then empty and these sensors
   keep their first labels.
 
-A low-consensus radar, such as one that a truck fills while the prior is a
+S depends only on the flags and results of the refinements, and is empty
+when ``PRIOR_VALID`` is clear. A low-consensus radar, such as one that a truck fills while the prior is a
 little off, is then judged against the twist that the other radars give
 rather than against the odometry.
 
-For a candidate s, p is the velocity that the twist predicts for it,
+For a sensor s of S, p is the velocity that the twist predicts for it,
 p\ :sub:`r` = sum over q of ``mul(J_rq, x_q)`` for the rows r = 0 (vx), 1
 (vy) and, in 3-D mode, 2 (vz) of J\ :sub:`s`, with x the twist including its
 fallback values, and p\ :sub:`2` = 0 in 2-D mode. w is the sensor's own
@@ -1600,20 +1601,21 @@ taken for one: no rule of a single frame tells the two apart, and the
 monitor's average, which could, takes many frames to form after a reset or
 a mount change.
 
-* A sensor of O whose view is turned is not labeled again. Its labels and
-  ground results stay those of its first pass, against its refined velocity.
-* Any other sensor of O is labeled again against p.
-* A sensor of L is labeled again against w when its view is turned, else
-  against p.
+A sensor of S is labeled again against w when its view is turned, else
+against p. For a usable sensor w is its refined velocity, the labeling
+velocity of its first pass, so a sensor of O whose view is turned gets the
+labels and ground results of its first pass again. Its list is still read a
+second time, because S is known before the twist.
 
-The sensors labeled again form the relabel set S, which is empty when
-``PRIOR_VALID`` is clear. The relabel velocity of a sensor of S is the bundle
-of ``tofix(v_r, -11, 20)`` for r = 0 to 2 of the velocity v it is labeled
-against, with vz = 0 in 2-D mode. When v is w, the bundle is the one fusion
-received. Fusion pulses ``fus_vote_valid`` with S and ``fus_relabel_valid``
-with the relabel velocities in the same cycle, before the monitor starts, in
-every frame. O keeps its own field in ``TWIST_STATUS``, because a sensor of O
-whose view is turned is in no other field.
+The relabel velocity of a sensor of S is the bundle of ``tofix(v_r, -11,
+20)`` for r = 0 to 2 of the velocity v it is labeled against, with vz = 0 in
+2-D mode. When v is w, the bundle is the one fusion received. Fusion pulses
+``fus_vote_valid`` with S once it has taken the result of sensor
+``SENSOR_COUNT`` - 1, before the twist solve, so that the second reads start
+beside the solve, and ``fus_relabel_valid`` with the relabel velocities after
+the twist solve and the dependence test, before the monitor starts, in every
+frame. ``TWIST_STATUS`` bits 7:2 hold O, so that the vote's outcome is read
+directly, and bits 29:24 hold S.
 
 The ego record takes ``VX`` = ``tofix(x_0, -10, 32)``, ``VY``, ``VZ``,
 ``YAW_RATE`` and ``PITCH_RATE`` the same way, and the covariance word of (i, j)
@@ -1622,8 +1624,7 @@ the twist, and ``TWIST_STATUS`` bits 14:12 count the sensors of the twist. The
 states whose pivot failed, the states of C, and in 3-D mode vz and pitch rate
 when they were held for lack of vertical information, show in
 ``TWIST_STATUS`` bits 20:16 and set the frame's ``DEGENERATE`` flag.
-``TWIST_STATUS`` bit 21 is set when E is not empty, bits 7:2 hold O and bits
-29:24 hold S.
+``TWIST_STATUS`` bit 21 is set when E is not empty.
 
 Mount-yaw monitor
 ~~~~~~~~~~~~~~~~~
@@ -3043,7 +3044,8 @@ again. The passes run in ascending sensor order and move through the store
 halves, the ground unit and the labeler as the sensors of the frame do:
 
 1. After the load of sensor ``SENSOR_COUNT`` - 1 and after
-   ``fus_vote_valid`` (which comes after the twist solve), the DMA reads the
+   ``fus_vote_valid`` (which comes with the last refinement, before the twist
+   solve), the DMA reads the
    list of each sensor of S again, from the descriptor read at the start of
    the frame, as a load with ``dma_load_relabel`` set.
 2. Ingest gates, weighs and spans the records exactly as in the first load,
@@ -3203,8 +3205,8 @@ Fit side
   ``slv_prior_vel`` is valid 16 cycles after ``hyp_fit_start`` until
   ``hyp_fit_stop``. At ``hyp_fit_stop`` the sampler and the solver drop all
   work and send nothing until the next start, and the sampler makes no new
-  store request. ``hyp_lab_start`` follows ``hyp_fit_stop`` by at least four
-  cycles. A fit lasts at least 17 cycles from ``hyp_fit_start`` to
+  store request. The ``hyp_lab_start`` of a sensor follows its own
+  ``hyp_fit_stop`` by at least four cycles. A fit lasts at least 17 cycles from ``hyp_fit_start`` to
   ``hyp_fit_stop``. The sampler relies on this, because its output queue tags
   sets with a single generation bit, and a fit of one cycle between two others
   would let a set left over from the fit before last pass as current.
@@ -3304,12 +3306,15 @@ Fusion
   ``hyp_ref_start`` to ``ref_done``. After the one
   of sensor ``SENSOR_COUNT`` - 1 it solves and runs the monitor, then pulses
   ``fus_done`` once per frame.
-* ``fus_vote_valid`` and ``fus_relabel_valid`` pulse once per frame, in the
-  same cycle, after the twist solve and the relabel set and before
-  ``fus_done``. With them and until the next ``frm_commit``,
-  ``fus_vote_out`` holds the relabel set S (bit s for sensor s) and
-  ``fus_relabel_vel`` the relabel velocity of sensor s in bits 60 s + 59 to
-  60 s (zero for a sensor outside S). Both read as zero after
+* ``fus_vote_valid`` pulses once per frame, after fusion has taken the
+  ``ref_done`` of sensor ``SENSOR_COUNT`` - 1 and before its twist solve.
+  With it and until the next ``frm_commit``, ``fus_vote_out`` holds the
+  relabel set S (bit s for sensor s). ``fus_relabel_valid`` pulses once per
+  frame, after the twist solve and the dependence test and before
+  ``fus_done``. With it and until the next ``frm_commit``,
+  ``fus_relabel_vel`` holds the relabel velocity of sensor s in bits
+  60 s + 59 to 60 s (zero for a sensor outside S). Both read as zero after
+  reset and from ``frm_commit`` until they are written. Both read as zero after
   reset and from ``frm_commit`` until they are written.
 * With ``fus_done`` and until the next ``frm_commit``: ``fus_twist`` (five
   32-bit words in ego-record order, vx in bits 31:0), ``fus_cov`` (fifteen
