@@ -1544,3 +1544,37 @@ answer.
      - Corrected. The refiner requests rows only while its half is
        REFINING, and the store asserts it.
      - The store checker.
+
+The measured latency of a ground frame with five relabel passes and fits near
+the draw cap then exceeded the target by about 550 cycles, partly because the
+second reads waited for the relabel set, which the first text formed after
+the twist solve. The set is now known with the last refinement, every sensor
+of it is read again, and a sensor whose view is turned is labeled again
+against its own velocity, which for a usable sensor gives the labels of its
+first pass again. This change was reviewed the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 32 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Six usable sensors, sensor 2 filled by a truck, so S = {2} is known
+       at the last refinement. The text bounded ``fus_vote_valid`` only as
+       "before its twist solve" and kept the old bound of 1,659 cycles for
+       both pulses, so a design that formed S late would meet the text and
+       lose the margin that the change is for.
+     - minor (latency)
+     - ``fus_vote_valid`` comes 3 cycles after the last refiner result, and
+       only ``fus_relabel_valid`` has the bound of 1,659 cycles.
+     - The fusion checker's bound on the vote pulse, and
+       ``top_relabel_gnd_latency_draws``.
+   * - The interface's Label section and frame sequence still formed the set
+       after the twist solve, the Fusion hand-over repeated a sentence, a
+       "then" pointed at the wrong sentence, and two sentences put the second
+       reads after the solve or the monitor.
+     - text
+     - Corrected.
+     - None needed.

@@ -314,10 +314,11 @@ A frame runs as follows.
    sensor s + 1 overlaps fitting sensor s, and refining and labeling sensor
    s overlap fitting sensor s + 1.
 6. After the last sensor is refined, the block fuses the sensor fits into the
-   vehicle twist and updates the mount-yaw monitor. The list of each sensor
-   of the relabel set (``TWIST_STATUS`` bits 29:24, see Relabel set below)
-   is then read again, in ascending sensor order, and its labels are written
-   again at its ``LABEL_ADDR``, judged against its relabel velocity. In a
+   vehicle twist and updates the mount-yaw monitor. Beside this, the list of
+   each sensor of the relabel set (``TWIST_STATUS`` bits 29:24, see Relabel
+   set below) is read again, in ascending sensor order, and once the twist
+   is solved its labels are written again at its ``LABEL_ADDR``, judged
+   against its relabel velocity. In a
    ground frame its ground passes run again in the same pass. After that and the write
    response of the last label burst of the frame, it writes the ego record to
    ``EGO_ADDR`` as one burst of 8 beats. In a ground frame the ego record
@@ -1058,8 +1059,10 @@ ID 0, so the second pass's data reaches memory after the first's. When the
 second read of the list gets a read error, the second pass writes no label
 and the labels of the first pass stay.
 
-The relabel set is formed after the twist solve (the microarchitecture
-specification, Fusion, Relabel set, gives the arithmetic). With
+The relabel set is known when the last sensor's refinement ends, and the
+velocities it is labeled against follow the twist solve (the
+microarchitecture specification, Fusion, Relabel set, gives the
+arithmetic). With
 ``PRIOR_VALID`` set it holds:
 
 * each usable sensor that the prior vote leaves out of the twist. It is
@@ -1162,8 +1165,9 @@ The ego record is 32 words (128 bytes, 8 beats) at ``EGO_ADDR``. Word w is at
        pivot failed (bit 16 vx, 17 vy, 18 vz, 19 yaw rate, 20 pitch rate).
        Bit 21 is set when, without a prior, vx or the yaw rate depends on a
        rate whose pivot failed and keeps its solved value. Bits 29:24 the
-       relabel set, bit 24 for sensor 0: the sensors whose lists are read and
-       labeled a second time (see Relabel set). Other bits zero.
+       relabel set, bit 24 for sensor 0: the sensors whose lists are read a
+       second time and, unless that read fails, labeled a second time (see
+       Relabel set). Other bits zero.
    * - 8 to 22
      - ``COV``
      - Upper triangle of the twist covariance in row order (vx vx, vx vy, vx vz,

@@ -1561,10 +1561,12 @@ velocity after the twist solve. The relabel set S holds:
   no sensor confirms may be a mover's, so L is then empty and these sensors
   keep their first labels.
 
-S depends only on the flags and results of the refinements, and is empty
-when ``PRIOR_VALID`` is clear. A low-consensus radar, such as one that a truck fills while the prior is a
+A low-consensus radar, such as one that a truck fills while the prior is a
 little off, is then judged against the twist that the other radars give
-rather than against the odometry.
+rather than against the odometry. S depends only on the results of the fits
+and refinements (usable, ``PRIOR_REJECTED``, the confirmation of the prior
+and whether a hypothesis was scored) and on the vote, and is empty when
+``PRIOR_VALID`` is clear.
 
 For a sensor s of S, p is the velocity that the twist predicts for it,
 p\ :sub:`r` = sum over q of ``mul(J_rq, x_q)`` for the rows r = 0 (vx), 1
@@ -1743,10 +1745,11 @@ sensor order, one sensor a cycle. The suspect's own set is then summed and
 solved, and the averages are written one sensor a cycle from the kept errors.
 With six usable sensors in 3-D, fusion ends at most 13,755 cycles after the
 last refiner result (``make test``, ``fusion_seed1`` and ``fusion_seed2``,
-with five sensors left out by the vote). The dependence test takes 76 cycles
-per failed rate, and the relabel set follows it at 93 cycles per candidate,
-so that ``fus_vote_valid`` and ``fus_relabel_valid`` come at most 1,659
-cycles after the last refiner result in the same tests.
+with five sensors left out by the vote). ``fus_vote_valid`` comes 3 cycles
+after the last refiner result. The dependence test takes 76 cycles per failed
+rate, and the relabel velocities follow it at 93 cycles per sensor of S, so
+that ``fus_relabel_valid`` comes at most 1,659 cycles after the last refiner
+result in the same tests.
 
 Ground plane
 ------------
@@ -3074,8 +3077,9 @@ first pass gave them.
 Each relabel load takes ``COUNT`` cycles of read data plus the read latency
 (4,163 cycles for 4,096 records at a read latency of 64), and the next load
 starts about 106 cycles after the last record, when the DCU has passed it and
-its half leaves LOADING. The loads run one after another beside fusion's
-monitor. S holds at most five of six sensors, because L needs a sensor in the
+its half leaves LOADING. The loads start beside fusion's twist solve and run
+one after another beside its monitor, and only their labels wait for the
+relabel velocities. S holds at most five of six sensors, because L needs a sensor in the
 twist and O leaves the twist group out. At the requirement's latency
 conditions the refinements beside the next fits leave room for five relabel
 passes within the latency target of 150,000 cycles, in a ground frame too,
@@ -3314,7 +3318,6 @@ Fusion
   ``fus_done``. With it and until the next ``frm_commit``,
   ``fus_relabel_vel`` holds the relabel velocity of sensor s in bits
   60 s + 59 to 60 s (zero for a sensor outside S). Both read as zero after
-  reset and from ``frm_commit`` until they are written. Both read as zero after
   reset and from ``frm_commit`` until they are written.
 * With ``fus_done`` and until the next ``frm_commit``: ``fus_twist`` (five
   32-bit words in ego-record order, vx in bits 31:0), ``fus_cov`` (fifteen
@@ -4186,9 +4189,10 @@ Differences from the architecture plan
      - A truck that fills more than 7/8 of one radar's view rejects a correct
        prior on that radar, and its fit would otherwise enter the twist.
    * - The sensors left out by the vote, and the low-consensus sensors labeled
-       against the prior, are read and labeled a second time after the twist
-       solve, against the velocity that the twist predicts, or against their
-       own velocity when their view is only turned
+       against the prior, are read a second time from the last refinement on
+       and labeled again after the twist solve, against the velocity that the
+       twist predicts, or against their own velocity when their view is only
+       turned
      - A sensor is labeled before fusion has seen the later sensors, so the
        labels of a radar that a truck fills would otherwise follow the truck,
        and those of a low-consensus radar the odometry's error. A radar whose
