@@ -99,6 +99,7 @@ SCENE_ONLY = {
     "el_follow": float, "snr_max": float, "layout": str, "vehicle_ratio": float,
     "vehicle_sensors": lambda text: tuple(int(part) for part in text.split(",")),
     "vehicle_fraction": lambda text: tuple(float(part) for part in text.split(":")) if ":" in text else float(text),
+    "mount_error": lambda text: tuple((int(part.split(":")[0]), float(part.split(":")[1])) for part in text.split(",")),
 }
 FLOW_KEYS = ("flow", "gaps", "buses", "sweep", "part", "exokay", "kinds", "overlap", "ignored_bits", "kind",
              "scene_seed", "seed", "bus", "frames", "rerr", "werr", "at", "limit", "latency",
@@ -245,8 +246,8 @@ def configure(script, regs):
     script.write(IRQ_ENABLE, 0x1)
 
 
-def left_out(result):
-    """Sensors that the prior vote left out of the twist, from TWIST_STATUS bits 29:24, ascending."""
+def relabel_set(result):
+    """Sensors of the relabel set, from TWIST_STATUS bits 29:24, ascending."""
     mask = (result.ego_words[7] >> 24) & 0x3F
     return [sensor for sensor in range(SENSORS) if (mask >> sensor) & 1]
 
@@ -254,7 +255,7 @@ def left_out(result):
 def expected_bursts(regs, memory, result, read_errors):
     """Read and write bursts of a frame in issue order, by the burst split rule.
 
-    The relabel passes of the sensors left out by the prior vote read their
+    The relabel passes of the sensors of the relabel set read their
     lists again after every first read, and write their labels again after
     every first label burst, in ascending sensor order. A relabel pass whose
     second read gets an error writes no label.
@@ -272,7 +273,7 @@ def expected_bursts(regs, memory, result, read_errors):
                 bursts += [("R", addr, beats) for addr, beats in lists[sensor]]
 
     # Second reads of the relabel passes
-    relabeled = [sensor for sensor in left_out(result) if sensor in lists and sensor in result.labels]
+    relabeled = [sensor for sensor in relabel_set(result) if sensor in lists and sensor in result.labels]
     for sensor in relabeled:
         bursts += [("R", addr, beats) for addr, beats in lists[sensor]]
 
@@ -354,8 +355,11 @@ def check_frame(script, result, ego_addr, limit, status_extra=0, irq_extra=0, co
 def describe(scene):
     params = scene.meta["params"]
     counts = [sensor["count"] for sensor in scene.truth["sensors"]]
-    return (f"{scene.kind} seed {scene.seed}: {params['sensors']} sensors, counts {counts}, {params['mode']}, "
+    text = (f"{scene.kind} seed {scene.seed}: {params['sensors']} sensors, counts {counts}, {params['mode']}, "
             f"unfold {int(params['unfold'])}, prior {int(params['prior'])}, budget {params['budget']}")
+    for sensor, degrees in params["mount_error"]:
+        text += f", sensor {sensor} mounted {degrees:+g} deg from MOUNT_YAW"
+    return text
 
 
 def scene_of(options, **extra):
@@ -462,6 +466,10 @@ def label_truth(scene, result, sensor):
 # Share of the judged labels of a sensor that must be right
 LABEL_TRUTH_SHARE = 0.98
 
+# Expected outcomes that name sensors
+SENSOR_OUTCOMES = ("rejected", "prior_kept", "usable", "low_consensus", "relabel_own", "relabel_twist", "truth",
+                   "kept")
+
 
 def outcome_verdict(scene, result, item):
     """(passed, text) of one expected outcome NAME or NAME:ARGUMENT, with sensors joined by '+'."""
@@ -475,7 +483,7 @@ def outcome_verdict(scene, result, item):
     yaw_sigma = max(signed32(ego[20]), 0) ** 0.5 / 4096.0
     flags = [trail["flags"] for trail in result.sensors]
     name, _, argument = item.partition(":")
-    sensors = [int(part) for part in argument.split("+")] if argument and name in ("rejected", "truth", "kept") else []
+    sensors = [int(part) for part in argument.split("+")] if argument and name in SENSOR_OUTCOMES else []
     if name == "fallback_2d":
         return all(flag & 0x81 == 0x81 for flag in flags), "every sensor has DEGENERATE and FALLBACK_2D"
     if name == "vx_truth":
@@ -504,9 +512,26 @@ def outcome_verdict(scene, result, item):
     if name == "out":
         mask = int(argument, 16)
         return ((status >> 24) & 0x3F) == mask, f"TWIST_STATUS bits 29:24 are 0x{mask:02x}"
+    if name == "left_out":
+        mask = int(argument, 16)
+        return ((status >> 2) & 0x3F) == mask, f"TWIST_STATUS bits 7:2 (left out by the vote) are 0x{mask:02x}"
+    if name in ("relabel_own", "relabel_twist"):
+        against = "w" if name == "relabel_own" else "p"
+        whose = "their own velocity" if against == "w" else "the twist's prediction"
+        return (all(result.fusion.relabel_against.get(sensor) == against for sensor in sensors),
+                f"sensors {sensors} are labeled again against {whose}")
     if name == "rejected":
         return (all(flags[sensor] & hem_model.FLAG_PRIOR_REJECTED for sensor in sensors),
                 f"sensors {sensors} have PRIOR_REJECTED")
+    if name == "prior_kept":
+        return (not any(flags[sensor] & hem_model.FLAG_PRIOR_REJECTED for sensor in sensors),
+                f"sensors {sensors} have PRIOR_REJECTED clear")
+    if name == "usable":
+        return (not any(flags[sensor] & hem_model.FLAG_LOW_CONSENSUS for sensor in sensors),
+                f"sensors {sensors} have LOW_CONSENSUS clear")
+    if name == "low_consensus":
+        return (all(flags[sensor] & hem_model.FLAG_LOW_CONSENSUS for sensor in sensors),
+                f"sensors {sensors} have LOW_CONSENSUS")
     if name == "kept":
         # A read error in the second read leaves the labels of the first pass
         kept = all(result.labels[sensor] == result.first_labels[sensor] and result.relabel[sensor]["read_error"]
@@ -923,11 +948,11 @@ def determinism_flow(script, options):
 def relabel_marks(scene, result):
     """Read bursts and label beats of a frame before its first relabel pass, for waits aimed into it.
 
-    Stops the test when the model leaves no sensor out, because the flow would then not reach a relabel pass.
+    Stops the test when the model's relabel set is empty, because the flow would then not reach a relabel pass.
     """
-    relabeled = left_out(result)
+    relabeled = relabel_set(result)
     if not relabeled:
-        raise SystemExit("prep_frame: the prior vote leaves no sensor out, so the scene has no relabel pass")
+        raise SystemExit("prep_frame: the relabel set is empty, so the scene has no relabel pass")
     counts = {sensor: scene.truth["sensors"][sensor]["count"] for sensor in relabeled}
     second_reads = sum(len(hem_model.burst_split(scene.meta["list_addr"][sensor], count))
                        for sensor, count in counts.items())
