@@ -305,7 +305,7 @@ TURN_SINE2 = (0, 1 << 29, -34)
 
 
 def turned_view(own, predicted, inlier_thr):
-    """Turned test of a candidate: its own velocity (2^-11 m/s) against p, with t = fl(T, -9).
+    """Turned test of a sensor of S: its own velocity (2^-11 m/s) against p, with t = fl(T, -9).
 
     Returns (turned, detail) with the floats of the test in detail.
     """
@@ -342,35 +342,36 @@ def prior_labeled(fields, inputs, members, from_reject, confirms):
             if not entry["usable"] and entry["best_valid"] and not entry["prior_rejected"]]
 
 
-def relabel_set(fields, inputs, left, low, twist):
-    """S with the relabel velocity of each of its sensors.
+def relabel_set(left, low):
+    """S, the sensors of O and L in ascending order, known at the vote."""
+    return sorted(set(left) | set(low))
+
+
+def relabel_velocities(fields, inputs, chosen, twist):
+    """Relabel velocity of each sensor of S.
 
     inputs maps every configured sensor to its usable, vel, best_valid,
-    best_vel and prior_rejected. left is O and low is L. Returns (S, relabel
+    best_vel and prior_rejected, and chosen is S. Returns (relabel
     velocities, against, turned, detail): against maps a sensor of S to "p"
-    or "w", turned and detail map every candidate to the turned test.
+    or "w", turned and detail map it to the turned test.
     """
-    chosen = []
     velocities = {}
     against = {}
     turned = {}
     detail = {}
-    for sensor in sorted(set(left) | set(low)):
+    for sensor in chosen:
         entry = inputs[sensor]
         own = entry["vel"] if entry["usable"] else entry["best_vel"]
         predicted = predicted_velocity(fields, lever_matrix(fields, sensor), twist)
         turned[sensor], detail[sensor] = turned_view(own, predicted, fields["inlier_thr"])
-        if sensor in left and turned[sensor]:
-            continue
-        chosen.append(sensor)
-        if sensor in low and turned[sensor]:
+        if turned[sensor]:
             # Take the bundle that fusion received
             velocities[sensor] = tuple(int(value) for value in own)
             against[sensor] = "w"
         else:
             velocities[sensor] = tuple(emf.tofix(value, -11, 20) for value in predicted)
             against[sensor] = "p"
-    return chosen, velocities, against, turned, detail
+    return velocities, against, turned, detail
 
 
 # ---------------------------------------------------------------------------
@@ -576,8 +577,8 @@ def fuse_frame(cfg, sensors, monitor_state):
       left_out     O, the usable sensors left out by the vote (ascending list),
                    left_out_mask the same as TWIST_STATUS bits 7:2
       and, for debugging, twist_from_reject (R > 2 K), prior_labeled (L,
-      empty when an unconfirmed reject group gives the twist), turned (candidate -> the
-      turned test), turn_detail (candidate -> w, p, t, d, c, a, b, e and the
+      empty when an unconfirmed reject group gives the twist), turned (sensor of S -> the
+      turned test), turn_detail (sensor of S -> w, p, t, d, c, a, b, e and the
       two bounds of the test), keep_group, reject_group, confirms (K), matrix (A, 15 floats), rhs (b, 5), fallback (5),
       held (input mask), x (5), failed (F, pivots that failed), fallback_states
       (the TWIST_STATUS mask), inverse (15), usable (list of
@@ -612,8 +613,14 @@ def fuse_frame(cfg, sensors, monitor_state):
         vertical[sensor] = info[INFO_INDEX[(2, 2)]][1] != 0
         usable.append(sensor)
 
-    # Vote on the prior
+    # Vote on the prior and form S
     members, keep_group, reject_group, confirms = twist_members(usable, rejected, confirming)
+    left = left_out(usable, members)
+    left_mask = sum(1 << sensor for sensor in left)
+    from_reject = twist_from_reject(reject_group, confirms)
+    low = prior_labeled(fields, inputs, members, from_reject, confirms)
+    vote_out = relabel_set(left, low)
+    vote_mask = sum(1 << sensor for sensor in vote_out)
 
     # Solve for the twist
     held = input_mask(fields, vertical, members)
@@ -624,13 +631,8 @@ def fuse_frame(cfg, sensors, monitor_state):
     twist = [emf.tofix(value, -10, 32) for value in x]
     cov = [emf.tofix(value, -24, 32) for value in inverse]
 
-    # Relabel set and its velocities
-    left = left_out(usable, members)
-    left_mask = sum(1 << sensor for sensor in left)
-    from_reject = twist_from_reject(reject_group, confirms)
-    low = prior_labeled(fields, inputs, members, from_reject, confirms)
-    vote_out, relabel_vel, against, turned, turn_detail = relabel_set(fields, inputs, left, low, x)
-    vote_mask = sum(1 << sensor for sensor in vote_out)
+    # Relabel velocities against the twist
+    relabel_vel, against, turned, turn_detail = relabel_velocities(fields, inputs, vote_out, x)
 
     # Monitor from the averages at its start
     monitor, suspect, flagged, scores = monitor_step(fields, sensors, jacobians, contributions, vertical, usable,

@@ -581,7 +581,7 @@ def quantized(velocity):
 
 
 def turned_frames():
-    """O sensors whose view is turned keep their labels, and trucks and movers do not."""
+    """O sensors whose view is turned are labeled again against their own velocity, trucks and movers against p."""
     for fit3d in (0, 1):
         mode = "3-D" if fit3d else "2-D"
 
@@ -593,10 +593,14 @@ def turned_frames():
         sensors[2] = make_sensor(rng, TRUCK_MOUNTS[2], twist, fit3d, turn=6 * DEG, noise=0.002)
         sensors[2].update(prior_rejected=True, prior_confirmed=False)
         result, _ = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
-        check(result.left_out == [2] and result.turned[2] and result.vote_out == [] and result.vote_mask == 0
-              and result.status_word >> 24 == 0 and (result.status_word >> 2) & 0x3F == 0b100
-              and result.relabel_vel == {} and result.relabel_vel_word == 0,
-              f"{mode}: 6 degrees off at 35 m/s, O {result.left_out}, turned, S {result.vote_out}, "
+        own = tuple(sensors[2]["vel"])
+        bundle = sum((value & 0xFFFFF) << (120 + 20 * index) for index, value in enumerate(own))
+        check(result.left_out == [2] and result.turned[2] and result.vote_out == [2] and result.vote_mask == 0b100
+              and (result.status_word >> 24) & 0x3F == 0b100 and (result.status_word >> 2) & 0x3F == 0b100
+              and result.relabel_against == {2: "w"} and result.relabel_vel == {2: own}
+              and result.relabel_vel_word == bundle and (fit3d or own[2] == 0),
+              f"{mode}: 6 degrees off at 35 m/s, O {result.left_out}, turned, S {result.vote_out} against w, "
+              f"relabel velocity {result.relabel_vel.get(2)} the bundle received {own}, "
               f"TWIST_STATUS 0x{result.status_word:08x}")
 
         # A truck at 0.9 of the car's speed fills the left-out radar
@@ -608,6 +612,26 @@ def turned_frames():
               and result.relabel_against == {2: "p"} and (result.status_word >> 24) & 0x3F == 0b100
               and error <= 2.0 and (fit3d or result.relabel_vel[2][2] == 0),
               f"{mode}: truck at 0.9 of 35 m/s, S {result.vote_out} against p within {error:.2f} LSB of float64")
+
+        # A truck radar, a turned radar left out and a turned low-consensus radar in one frame
+        rng = np.random.default_rng(77 + fit3d)
+        sensors = vote_sensors(rng, fit3d, "ccrcrc", twist)
+        sensors[4] = make_sensor(rng, TRUCK_MOUNTS[4], twist, fit3d, turn=-5 * DEG, noise=0.002)
+        sensors[4].update(prior_rejected=True, prior_confirmed=False)
+        view = sensor_prediction(TRUCK_MOUNTS[5], twist, fit3d)
+        c, s = math.cos(4 * DEG), math.sin(4 * DEG)
+        best = quantized([c * view[0] - s * view[1], s * view[0] + c * view[1], 0.0])
+        sensors[5] = low_sensor(best)
+        result, _ = fusion.fuse_frame(cfg, sensors, fusion.new_monitor_state())
+        error = relabel_error(result, 2, fit3d)
+        check(result.members == [0, 1, 3] and result.left_out == [2, 4] and result.prior_labeled == [5]
+              and result.vote_out == [2, 4, 5] and result.relabel_against == {2: "p", 4: "w", 5: "w"}
+              and result.relabel_vel[4] == tuple(sensors[4]["vel"]) and result.relabel_vel[5] == tuple(best)
+              and error <= 2.0 and (result.status_word >> 2) & 0x3F == 0b10100
+              and (result.status_word >> 24) & 0x3F == 0b110100,
+              f"{mode}: truck, turned left-out and turned low-consensus radars, O {result.left_out}, "
+              f"L {result.prior_labeled}, S {result.vote_out}, against {result.relabel_against}, "
+              f"TWIST_STATUS 0x{result.status_word:08x}")
 
         # Standstill: a mover on the left-out radar is not a turn of a zero prediction
         rng = np.random.default_rng(75 + fit3d)

@@ -727,6 +727,50 @@ def test_relabel_ground():
           f"G_FLAGS 0x{words[base + ground.G_FLAGS]:02x}, seed kept, misses {previous.misses} to {state.misses}")
 
 
+def same_data(first, second):
+    """Equality of nested fit results, arrays compared element by element."""
+    if isinstance(first, dict) and isinstance(second, dict):
+        return first.keys() == second.keys() and all(same_data(first[key], second[key]) for key in first)
+    if isinstance(first, (list, tuple)) and isinstance(second, (list, tuple)):
+        return len(first) == len(second) and all(same_data(a, b) for a, b in zip(first, second))
+    if isinstance(first, np.ndarray) or isinstance(second, np.ndarray):
+        return np.array_equal(np.asarray(first), np.asarray(second))
+    return type(first) is type(second) and first == second
+
+
+def test_relabel_ground_turned():
+    """A left-out radar whose mount yaw is 6 degrees off gets the ground results of its first pass again."""
+    drive = gs.generate(seed=3, mount_errors=[(2, 6.0, 0.0, 0.0)], motion="cruise", start_speed=25.0)
+    monitor = cal_state = state = None
+    for index, number in enumerate(range(2)):
+        regs, mem, truth = drive.frame_input(number)
+        regs = ground_regs(regs)
+        motion = drive.state(number)
+        regs[reg.MODE] |= 8
+        regs[reg.PRIOR_SPEED] = int(round(motion["velocity"][0] * 1024)) & 0xFFFFF
+        regs[reg.PRIOR_YAW] = int(round(motion["rates"][2] / DEG * 1024)) & 0xFFFFF
+        result = ground.run_frame(regs, mem, index + 1, monitor_state=monitor, cal_state=cal_state,
+                                  ground_state=state)
+        monitor, cal_state, state = result.monitor_state, result.cal_state, result.ground_state
+    fused = result.fusion
+    detail = result.ground
+    first = detail["first_fits"][2]
+    fit = detail["relabel_fits"].get(2)
+    words = result.ground_readouts
+    base = ground.G_BASE + 2 * ground.G_STRIDE
+    memory = [int.from_bytes(result.memory.read_bytes(result.label_addr[2] + 4 * i, 4), "little")
+              for i in range(len(result.labels[2]))]
+    check("relabel_ground_turned", fused.left_out == [2] and fused.vote_out == [2]
+          and fused.relabel_against == {2: "w"} and result.relabel[2]["velocity"] == result.sensors[2]["labeling"]
+          and first is not None and first["valid"] and fit is not None and same_data(fit, first)
+          and result.labels[2] == result.first_labels[2] and result.relabel[2]["labels"] == result.first_labels[2]
+          and any(word & ground.LABEL_GROUND for word in result.labels[2]) and memory == result.labels[2]
+          and words[base + ground.G_HEIGHT] == first["words"][0]
+          and words[base + ground.G_FLAGS] & 0x1F == first["flags"] & 0x1F,
+          f"O {fused.left_out}, S {fused.vote_out} against {fused.relabel_against}, relabel pass equal to the "
+          f"first {fit is not None and same_data(fit, first)}, labels equal {result.labels[2] == result.first_labels[2]}")
+
+
 def main():
     began = time.time()
     test_scenes()
@@ -756,6 +800,7 @@ def main():
     test_clears()
     test_calibration_rows()
     test_relabel_ground()
+    test_relabel_ground_turned()
     print(f"ground_selftest: {RESULTS['passed']} passed, {RESULTS['failed']} failed in {time.time() - began:.1f} s")
     return 1 if RESULTS["failed"] else 0
 

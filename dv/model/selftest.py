@@ -809,19 +809,26 @@ def test_relabel():
           f"S {result.fusion.vote_out}, relabel velocity {result.relabel[1]['velocity']}, second pass {second}, "
           f"first pass {first}")
 
-    # A radar whose mount yaw is 6 degrees off is left out but keeps the labels of its own fit
+    # A radar whose mount yaw is 6 degrees off is left out and labeled again against its own velocity
     for seed in (21, 22):
         scene = scenes.generate("truck_alongside", seed, vehicle_sensors=(), speed=35.0)
         offset = registers.sensor_reg(registers.MOUNT_YAW, 2)
         scene.regs[offset] = (scene.regs[offset] + round(6 * 65536 / 360)) & 0xFFFF
         result = hem_model.run_frame(scene.regs, scene.mem)
         fused = result.fusion
+        trail = result.sensors[2]
+        relabel = result.relabel.get(2, {})
         counts = label_truth(scene, result.labels[2], 2)
-        check(f"relabel_turned_mount_{seed}", fused.left_out == [2] and fused.turned[2] and fused.vote_out == []
-              and result.ego_words[7] >> 24 == 0 and (result.ego_words[7] >> 2) & 0x3F == 0b100
-              and result.relabel == {}
-              and result.labels[2] == result.first_labels[2] and share_right(counts) >= 0.98,
-              f"O {fused.left_out}, S {fused.vote_out}, labels (near, stationary, far, moving) {counts}")
+        check(f"relabel_turned_mount_{seed}", fused.left_out == [2] and fused.turned[2] and fused.vote_out == [2]
+              and fused.relabel_against == {2: "w"} and result.ego_words[7] >> 24 == 0b100
+              and (result.ego_words[7] >> 2) & 0x3F == 0b100
+              and relabel.get("velocity") == tuple(trail["refiner"].vel) == trail["labeling"]
+              and not relabel.get("read_error", True) and relabel.get("labels") == result.first_labels[2]
+              and result.labels[2] == result.first_labels[2] and memory_labels(result, 2) == result.labels[2]
+              and share_right(counts) >= 0.98,
+              f"O {fused.left_out}, S {fused.vote_out}, relabel velocity {relabel.get('velocity')} against "
+              f"the refined {tuple(trail['refiner'].vel)}, second labels equal to the first "
+              f"{relabel.get('labels') == result.first_labels[2]}, labels (near, stationary, far, moving) {counts}")
 
     # A low-consensus radar that an 80 % truck fills is labeled again against the twist, not the prior
     for seed in (21, 22):
