@@ -760,15 +760,16 @@ def test_relabel_ground_turned():
     base = ground.G_BASE + 2 * ground.G_STRIDE
     memory = [int.from_bytes(result.memory.read_bytes(result.label_addr[2] + 4 * i, 4), "little")
               for i in range(len(result.labels[2]))]
+    equal = fit is not None and same_data(fit, first)
     check("relabel_ground_turned", fused.left_out == [2] and fused.vote_out == [2]
           and fused.relabel_against == {2: "w"} and result.relabel[2]["velocity"] == result.sensors[2]["labeling"]
-          and first is not None and first["valid"] and fit is not None and same_data(fit, first)
+          and first is not None and first["valid"] and equal
           and result.labels[2] == result.first_labels[2] and result.relabel[2]["labels"] == result.first_labels[2]
           and any(word & ground.LABEL_GROUND for word in result.labels[2]) and memory == result.labels[2]
           and words[base + ground.G_HEIGHT] == first["words"][0]
           and words[base + ground.G_FLAGS] & 0x1F == first["flags"] & 0x1F,
           f"O {fused.left_out}, S {fused.vote_out} against {fused.relabel_against}, relabel pass equal to the "
-          f"first {fit is not None and same_data(fit, first)}, labels equal {result.labels[2] == result.first_labels[2]}")
+          f"first {equal}, labels equal {result.labels[2] == result.first_labels[2]}")
 
 
 def main():
