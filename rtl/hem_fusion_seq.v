@@ -273,15 +273,17 @@ module hem_fusion_seq (
     wire [    HEM_LDL_MAX_N-1:0] fus_fixed;
     wire                         fus_dep_start;
     reg                          fus_dep_done;
+    wire [                S-1:0] fus_configured;
+    wire                         fus_all_arrived;
     wire [                S-1:0] fus_left_out;
     wire                         fus_low_open;
     wire [                S-1:0] fus_low_set;
+    reg                          fus_vote_armed;
+    reg                          fus_vote_sent;
     reg  [                S-1:0] fus_relabel_left;
     reg  [                S-1:0] fus_relabel_pick;
     reg                          fus_relabel_run;
-    reg  [                S-1:0] fus_relabel_set;
     reg  [                S-1:0] fus_relabel_own;
-    wire                         fus_pick_left_out;
     wire [        RELABEL_W-1:0] fus_relabel_next;
 
     // Count the usable sensors and the prior vote
@@ -310,19 +312,52 @@ module hem_fusion_seq (
         && (fus_ldl_failed[STATE_YAW] || fus_ldl_failed[STATE_PITCH]);
 
     // Take the sensors of the group left out, and the sensors labeled against the prior
-    // Those labeled against the prior are candidates only when the twist has a sensor and does not come
+    // Those labeled against the prior join the set only when the twist has a sensor and does not come
     // from a reject group that no sensor confirms.
     assign fus_left_out = fus_usable & ~fus_members;
     assign fus_low_open = reg_prior_valid && fus_member_count != {COUNT_W{1'b0}}
         && (!fus_vote_reject || (fus_usable & fus_confirmed) != {S{1'b0}});
     assign fus_low_set = fus_low_open ? fus_fitted & ~fus_usable & ~fus_rejected : {S{1'b0}};
-    assign fus_pick_left_out = (fus_relabel_pick & fus_left_out) != {S{1'b0}};
 
     genvar sensor;
     generate
+        for (sensor = 0; sensor < S; sensor = sensor + 1) begin : g_configured
+            localparam integer INDEX = sensor;
+            localparam [HEM_SENSOR_W-1:0] SENSOR = INDEX[HEM_SENSOR_W-1:0];
+            assign fus_configured[sensor] = SENSOR < reg_sensor_count;
+        end
+    endgenerate
+
+    assign fus_all_arrived = &(fus_arrived | ~fus_configured);
+
+    // Hand over the relabel set two cycles after the last sensor arrives, when the vote has settled
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            fus_vote_valid <= 1'b0;
+            fus_vote_out   <= {S{1'b0}};
+            fus_vote_armed <= 1'b0;
+            fus_vote_sent  <= 1'b0;
+        end else begin
+            fus_vote_valid <= 1'b0;
+            if (frm_commit) begin
+                fus_vote_out   <= {S{1'b0}};
+                fus_vote_armed <= 1'b0;
+                fus_vote_sent  <= 1'b0;
+            end else begin
+                fus_vote_armed <= fus_state != ST_IDLE && fus_all_arrived && !fus_vote_sent && !fus_vote_armed;
+                if (fus_vote_armed) begin
+                    fus_vote_valid <= 1'b1;
+                    fus_vote_out   <= fus_left_out | fus_low_set;
+                    fus_vote_sent  <= 1'b1;
+                end
+            end
+        end
+    end
+
+    generate
         // Label a sensor of the set against its own velocity or the prediction
         for (sensor = 0; sensor < S; sensor = sensor + 1) begin : g_relabel
-            assign fus_relabel_next[sensor*HEM_VEL3_W+:HEM_VEL3_W] = !fus_relabel_set[sensor]
+            assign fus_relabel_next[sensor*HEM_VEL3_W+:HEM_VEL3_W] = !fus_vote_out[sensor]
                 ? {HEM_VEL3_W{1'b0}} : fus_relabel_own[sensor] ? fus_own_vel[sensor*HEM_VEL3_W+:HEM_VEL3_W]
                 : fus_predict_vel[sensor*HEM_VEL3_W+:HEM_VEL3_W];
             assign fus_vx[sensor*HEM_VEL_W+:HEM_VEL_W] = fus_own_vel[sensor*HEM_VEL3_W+:HEM_VEL_W];
@@ -412,14 +447,11 @@ module hem_fusion_seq (
             fus_dep_pitch   <= 1'b0;
             fus_dep_done    <= 1'b0;
             fus_twist_hold  <= 1'b0;
-            fus_vote_valid  <= 1'b0;
-            fus_vote_out    <= {S{1'b0}};
             fus_relabel_valid <= 1'b0;
             fus_relabel_vel <= {RELABEL_W{1'b0}};
             fus_relabel_left <= {S{1'b0}};
             fus_relabel_pick <= {S{1'b0}};
             fus_relabel_run <= 1'b0;
-            fus_relabel_set <= {S{1'b0}};
             fus_relabel_own <= {S{1'b0}};
         end else begin
             fus_yaw_check   <= frm_commit;
@@ -434,7 +466,6 @@ module hem_fusion_seq (
             fus_prog_start  <= 1'b0;
             fus_prog_swap   <= 1'b0;
             fus_acc_start   <= 1'b0;
-            fus_vote_valid  <= 1'b0;
             fus_relabel_valid <= 1'b0;
 
             // Note the end of a solve
@@ -450,10 +481,8 @@ module hem_fusion_seq (
                 fus_mon_prior <= 1'b0;
                 fus_dep_done  <= 1'b0;
                 fus_twist_hold <= 1'b0;
-                fus_vote_out  <= {S{1'b0}};
                 fus_relabel_vel <= {RELABEL_W{1'b0}};
                 fus_relabel_run <= 1'b0;
-                fus_relabel_set <= {S{1'b0}};
                 fus_relabel_own <= {S{1'b0}};
             end else begin
                 case (fus_state)
@@ -537,6 +566,8 @@ module hem_fusion_seq (
                         end
                     end
                     // Test the dependence on the failed rates, then hold the states of C in the twist
+                    // The relabel set was handed over three cycles after the last sensor, well before the
+                    // twist solve ends, so fus_vote_out holds it here.
                     ST_WAIT_TWIST: begin
                         if (fus_ldl_seen && fus_idle) begin
                             if (fus_dep_start) begin
@@ -556,8 +587,9 @@ module hem_fusion_seq (
                                 fus_status[TWS_FIXED_MSB:TWS_FIXED_LSB] <= fus_fixed;
                                 fus_status[TWS_DEPEND_BIT] <= fus_dep_kept != NO_STATES;
                                 fus_status[TWS_VOTE_MSB:TWS_VOTE_LSB] <= fus_left_out;
+                                fus_status[TWS_RELABEL_MSB:TWS_RELABEL_LSB] <= fus_vote_out;
                                 fus_twist_hold <= 1'b1;
-                                fus_relabel_left <= fus_left_out | fus_low_set;
+                                fus_relabel_left <= fus_vote_out;
                                 fus_state <= ST_RELABEL;
                             end
                         end
@@ -577,25 +609,18 @@ module hem_fusion_seq (
                         end
                     end
 
-                    // Test each candidate against the twist, lowest sensor first, then hand over the set
-                    // A turned sensor left out keeps its first labels, a turned one labeled against the
-                    // prior is labeled against its own velocity.
+                    // Test each sensor of the set against the twist, lowest sensor first, then hand over
+                    // the velocities. A turned sensor is labeled against its own velocity.
                     ST_RELABEL: begin
                         if (fus_idle) begin
                             if (fus_relabel_run) begin
                                 fus_relabel_run <= 1'b0;
-                                if (!(fus_turned && fus_pick_left_out)) begin
-                                    fus_relabel_set <= fus_relabel_set | fus_relabel_pick;
-                                end
-                                if (fus_turned && !fus_pick_left_out) begin
+                                if (fus_turned) begin
                                     fus_relabel_own <= fus_relabel_own | fus_relabel_pick;
                                 end
                             end else if (fus_relabel_left == {S{1'b0}}) begin
-                                fus_vote_valid    <= 1'b1;
-                                fus_vote_out      <= fus_relabel_set;
                                 fus_relabel_valid <= 1'b1;
                                 fus_relabel_vel   <= fus_relabel_next;
-                                fus_status[TWS_RELABEL_MSB:TWS_RELABEL_LSB] <= fus_relabel_set;
                                 fus_prog_start    <= 1'b1;
                                 fus_prog_entry    <= P_CONVERT;
                                 fus_state         <= ST_CONVERT;
