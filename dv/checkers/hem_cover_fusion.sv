@@ -13,6 +13,7 @@ module hem_cover_fusion (
     input logic [ 5:0] fus_misaligned,
     input logic [ 5:0] fus_mon_moved,
     input logic        fus_vote_valid,
+    input logic        fus_relabel_valid,
     input logic [ 5:0] fus_vote_out,
     input logic        fus_dep_take,
     input logic        fus_dep_pitch,
@@ -56,17 +57,18 @@ module hem_cover_fusion (
   // Prior vote and relabel set
   c_fus_vote_left_out : cover property (@(posedge clk) disable iff (!rst_n) fus_vote_valid && fus_left_out != 6'd0);
   c_fus_vote_left_five : cover property (@(posedge clk) disable iff (!rst_n) fus_vote_valid && $countones(fus_vote_out) == 5);
-  c_fus_relabel_left_turned : cover property (@(posedge clk) disable iff (!rst_n)
-      fus_vote_valid && (fus_left_out & ~fus_vote_out) != 6'd0);
-  c_fus_relabel_left_again : cover property (@(posedge clk) disable iff (!rst_n)
-      fus_vote_valid && (fus_left_out & fus_vote_out) != 6'd0);
+  c_fus_relabel_left_own : cover property (@(posedge clk) disable iff (!rst_n)
+      fus_relabel_valid && (fus_left_out & fus_vote_out & fus_relabel_own) != 6'd0);
+  c_fus_relabel_left_predicted : cover property (@(posedge clk) disable iff (!rst_n)
+      fus_relabel_valid && (fus_left_out & fus_vote_out & ~fus_relabel_own) != 6'd0);
   c_fus_relabel_low_own : cover property (@(posedge clk) disable iff (!rst_n)
-      fus_vote_valid && (fus_low_set & fus_relabel_own) != 6'd0);
+      fus_relabel_valid && (fus_low_set & fus_vote_out & fus_relabel_own) != 6'd0);
   c_fus_relabel_low_predicted : cover property (@(posedge clk) disable iff (!rst_n)
-      fus_vote_valid && (fus_low_set & ~fus_relabel_own) != 6'd0);
+      fus_relabel_valid && (fus_low_set & fus_vote_out & ~fus_relabel_own) != 6'd0);
   c_fus_relabel_low_unconfirmed : cover property (@(posedge clk) disable iff (!rst_n)
-      fus_vote_valid && reg_prior_valid && fus_status[TWIST_VALID] && fus_vote_reject
-      && (fus_usable & fus_confirmed) == 6'd0 && (fus_fitted & ~fus_usable & ~fus_rejected) != 6'd0);
+      fus_vote_valid && reg_prior_valid && (fus_usable & fus_rejected) != 6'd0 && fus_vote_reject
+      && (fus_usable & fus_confirmed) == 6'd0 && (fus_fitted & ~fus_usable & ~fus_rejected) != 6'd0
+      && (fus_vote_out & ~fus_usable) == 6'd0);
 
   // Dependence on a failed rate without a prior
   c_fus_dep_held : cover property (@(posedge clk) disable iff (!rst_n) fus_done && fus_dep_held != 5'd0);
@@ -92,6 +94,7 @@ bind hem_fusion hem_cover_fusion u_hem_cover_fusion (
     .fus_misaligned  (fus_misaligned),
     .fus_mon_moved   (fus_mon_moved),
     .fus_vote_valid  (fus_vote_valid),
+    .fus_relabel_valid(fus_relabel_valid),
     .fus_vote_out    (fus_vote_out),
     .fus_dep_take    (fus_dep_take),
     .fus_dep_pitch   (fus_dep_pitch),

@@ -11,6 +11,7 @@ module hem_fusion_chk #(
     input logic             ref_done,
     input logic [      2:0] ref_sensor,
     input logic             ref_usable,
+    input logic [     59:0] ref_vel,
     input logic             hyp_ref_prior_rej,
     input logic             hyp_ref_prior_conf,
     input logic             hyp_ref_best_valid,
@@ -65,6 +66,9 @@ module hem_fusion_chk #(
   localparam logic [4:0] ST_NEXT = 5'd13;
   localparam logic [4:0] ST_SUSPECT = 5'd17;
 
+  // Cycles from the last refiner result of a frame to its relabel set
+  localparam int VOTE_CYCLES = 3;
+
   int refs_seen;
   bit done_seen;
   bit solving;
@@ -76,7 +80,7 @@ module hem_fusion_chk #(
   logic [S-1:0] vote_rejected;
   logic [S-1:0] vote_confirmed;
   logic [S-1:0] vote_fitted;
-  logic [S*60-1:0] vote_best_vel;
+  logic [S*60-1:0] vote_own_vel;
   logic [S-1:0] left_out;
   logic [S-1:0] prior_labeled;
   logic [S-1:0] summed_keep;
@@ -89,6 +93,7 @@ module hem_fusion_chk #(
   bit vote_seen;
   bit relabel_seen;
   bit twist_solved;
+  bit last_ref;
 
   // Count the usable sensors
   always_comb begin
@@ -110,7 +115,7 @@ module hem_fusion_chk #(
     for (int s = 0; s < S; s++) member_count += int'(twist_members[s]);
   end
 
-  // Candidates of the relabel set: O, and L beside a twist that has a sensor and is not an unconfirmed reject group's
+  // Relabel set: O, and L beside a twist that has a sensor and is not an unconfirmed reject group's
   always_comb begin
     left_out = vote_usable & ~twist_members;
     prior_labeled = '0;
@@ -126,7 +131,7 @@ module hem_fusion_chk #(
       vote_rejected  <= '0;
       vote_confirmed <= '0;
       vote_fitted    <= '0;
-      vote_best_vel  <= '0;
+      vote_own_vel   <= '0;
       summed_keep    <= '0;
       summed_reject  <= '0;
     end else if (frm_commit) begin
@@ -142,7 +147,7 @@ module hem_fusion_chk #(
         vote_rejected[ref_sensor]  <= hyp_ref_prior_rej;
         vote_confirmed[ref_sensor] <= hyp_ref_prior_conf;
         vote_fitted[ref_sensor]    <= hyp_ref_best_valid;
-        vote_best_vel[60*ref_sensor+:60] <= hyp_ref_best_vel;
+        vote_own_vel[60*ref_sensor+:60] <= ref_usable ? ref_vel : hyp_ref_best_vel;
       end
       if (fus_acc_start && fus_state == ST_FUSE_ADD) begin
         if (fus_acc_reject) summed_reject[fus_acc_sensor] <= 1'b1;
@@ -150,6 +155,9 @@ module hem_fusion_chk #(
       end
     end
   end
+
+  // The last refiner result of the frame
+  assign last_ref = ref_done && ref_sensor < reg_sensor_count && refs_seen == int'(reg_sensor_count) - 1;
 
   // Track the frame
   always @(posedge clk or negedge rst_n) begin
@@ -300,32 +308,37 @@ module hem_fusion_chk #(
       && ((fus_dep_held | fus_dep_kept) == 5'b00000 || (fus_kf_failed & 5'b11000) != 5'b00000))
   else $error("hem_fusion_chk: dependence test held %b and kept %b in %m", fus_dep_held, fus_dep_kept);
 
-  // The relabel set and its velocities come once per frame, together, after the twist solve and before the monitor
-  a_vote_with_relabel :
-  assert property (@(posedge clk) disable iff (!rst_n) fus_vote_valid == fus_relabel_valid)
-  else $error("hem_fusion_chk: vote and relabel velocities in different cycles in %m");
+  // The relabel set comes exactly VOTE_CYCLES after the last refiner result, the velocities after the twist
+  // solve and the dependence test and before the monitor
+  a_vote_after_last_ref :
+  assert property (@(posedge clk) disable iff (!rst_n) last_ref |-> ##VOTE_CYCLES fus_vote_valid)
+  else $error("hem_fusion_chk: no relabel set %0d cycles after the last refiner result in %m", VOTE_CYCLES);
+
+  a_vote_once :
+  assert property (@(posedge clk) disable iff (!rst_n) fus_vote_valid |->
+      $past(last_ref, VOTE_CYCLES) && !vote_seen && !frm_commit && refs_seen == int'(reg_sensor_count))
+  else $error("hem_fusion_chk: relabel set out of turn in %m");
 
   a_relabel_once :
   assert property (@(posedge clk) disable iff (!rst_n) fus_relabel_valid |->
-      !relabel_seen && !frm_commit && refs_seen == int'(reg_sensor_count) && twist_solved && solves == 1
-      && !solving && !done_seen)
-  else $error("hem_fusion_chk: relabel set out of turn in %m");
+      vote_seen && !relabel_seen && !frm_commit && twist_solved && solves == 1 && !solving && !done_seen)
+  else $error("hem_fusion_chk: relabel velocities out of turn in %m");
 
   a_relabel_before_done :
   assert property (@(posedge clk) disable iff (!rst_n) fus_done |-> relabel_seen)
-  else $error("hem_fusion_chk: fus_done without the relabel set in %m");
+  else $error("hem_fusion_chk: fus_done without the relabel velocities in %m");
 
   a_monitor_after_relabel :
   assert property (@(posedge clk) disable iff (!rst_n) (fus_ldl_start && !fus_ldl_inverse) || fus_mon_update |->
       relabel_seen)
-  else $error("hem_fusion_chk: monitor step before the relabel set in %m");
+  else $error("hem_fusion_chk: monitor step before the relabel velocities in %m");
 
-  // S lies within O and L and holds every sensor of L, whose velocity is the prediction or its own bundle
+  // S is exactly O and L
   a_relabel_set :
-  assert property (@(posedge clk) disable iff (!rst_n) fus_vote_valid |->
-      (fus_vote_out & ~(left_out | prior_labeled)) == '0 && (prior_labeled & ~fus_vote_out) == '0)
-  else $error("hem_fusion_chk: relabel set %b outside O %b and L %b in %m", fus_vote_out, left_out, prior_labeled);
+  assert property (@(posedge clk) disable iff (!rst_n) fus_vote_valid |-> fus_vote_out == (left_out | prior_labeled))
+  else $error("hem_fusion_chk: relabel set %b is not O %b with L %b in %m", fus_vote_out, left_out, prior_labeled);
 
+  // A sensor outside S has a zero velocity, a turned one the bundle fusion received
   for (genvar s = 0; s < S; s++) begin : g_relabel
     a_relabel_zero :
     assert property (@(posedge clk) disable iff (!rst_n) !fus_vote_out[s] |-> fus_relabel_vel[60*s+:60] == '0)
@@ -337,16 +350,19 @@ module hem_fusion_chk #(
     else $error("hem_fusion_chk: relabel vz of sensor %0d in 2-D mode in %m", s);
 
     a_relabel_own :
-    assert property (@(posedge clk) disable iff (!rst_n) fus_vote_valid && fus_relabel_own[s] |->
-        prior_labeled[s] && fus_vote_out[s] && fus_relabel_vel[60*s+:60] == vote_best_vel[60*s+:60])
-    else $error("hem_fusion_chk: sensor %0d labeled against a velocity other than its best hypothesis in %m", s);
+    assert property (@(posedge clk) disable iff (!rst_n) fus_relabel_valid && fus_relabel_own[s] |->
+        fus_vote_out[s] && fus_relabel_vel[60*s+:60] == vote_own_vel[60*s+:60])
+    else $error("hem_fusion_chk: sensor %0d turned, labeled against a velocity other than its own in %m", s);
   end
 
-  // The set reads zero until its pulse and then holds to the next commit, as do the velocities
+  // The set and the velocities read zero until their pulses and then hold to the next commit
   a_vote_window :
-  assert property (@(posedge clk) disable iff (!rst_n) !vote_seen && !fus_vote_valid |->
-      fus_vote_out == '0 && fus_relabel_vel == '0)
-  else $error("hem_fusion_chk: relabel set or velocities before their pulse in %m");
+  assert property (@(posedge clk) disable iff (!rst_n) !vote_seen && !fus_vote_valid |-> fus_vote_out == '0)
+  else $error("hem_fusion_chk: relabel set before its pulse in %m");
+
+  a_relabel_window :
+  assert property (@(posedge clk) disable iff (!rst_n) !relabel_seen && !fus_relabel_valid |-> fus_relabel_vel == '0)
+  else $error("hem_fusion_chk: relabel velocities before their pulse in %m");
 
   a_vote_stable :
   assert property (@(posedge clk) disable iff (!rst_n) vote_seen && !frm_commit |-> $stable(fus_vote_out))
@@ -451,6 +467,7 @@ bind hem_fusion hem_fusion_chk #(
     .ref_done        (ref_done),
     .ref_sensor      (ref_sensor),
     .ref_usable      (ref_usable),
+    .ref_vel         (ref_vel),
     .hyp_ref_prior_rej(hyp_ref_prior_rej),
     .hyp_ref_prior_conf(hyp_ref_prior_conf),
     .hyp_ref_best_valid(hyp_ref_best_valid),

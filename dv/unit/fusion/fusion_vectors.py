@@ -550,11 +550,11 @@ def own_velocity(frame, sensor, velocity, degrees=0.0, scale=1.0, offset=(0.0, 0
 
 
 def relabel_frames(rng):
-    """Candidates of the relabel set: sensors left out by the vote and sensors labeled against the prior.
+    """Sensors of the relabel set: sensors left out by the vote and sensors labeled against the prior.
 
     The twist is 15 m/s in a curve of 2 deg/s. A turned view is the prediction turned by a few
-    degrees at its own magnitude, which keeps a left-out sensor's first labels and labels a
-    low-consensus one against its own best hypothesis.
+    degrees at its own magnitude, which labels the sensor again against its own velocity: the
+    refined one when it is left out, the best hypothesis when it is low-consensus.
     """
     frames = []
     twist = (15.0, 0.0, 0.0, 2.0, 0.0)
@@ -692,7 +692,7 @@ def main():
     vote_counts = [0, 0]
     left_out_counts = [0] * (SENSORS + 1)
     coupled_counts = [0, 0, 0]
-    relabel_counts = {"left out turned": 0, "left out again": 0, "low own": 0, "low predicted": 0,
+    relabel_counts = {"left out own": 0, "left out predicted": 0, "low own": 0, "low predicted": 0,
                       "unconfirmed": 0}
     boundary_added = only_unconfirmed
     index = 0
@@ -704,22 +704,13 @@ def main():
         state = fusion.commit_monitor(state, frame, frame.cal_clear if frame.cal_en else 0)
         after_commit = [state.readout(sensor) for sensor in range(SENSORS)]
 
-        # Leave the sensors beside an unconfirmed reject-group twist unfitted, outside their own test
-        # The reference model does not yet leave L empty for such a twist (fusion_relabel_unconfirmed).
-        trial, _ = fusion.fuse_frame(frame, frame.sensors, state)
-        if unconfirmed_reject(trial) and frame.prior_valid:
-            relabel_counts["unconfirmed"] += 1
-            if not only_unconfirmed:
-                for entry in frame.sensors:
-                    if not entry["usable"]:
-                        entry["best_valid"] = False
-                        entry["best_vel"] = [0, 0, 0]
         result, state = fusion.fuse_frame(frame, frame.sensors, state)
-        for sensor in result.left_out:
-            relabel_counts["left out again" if sensor in result.vote_out else "left out turned"] += 1
-        for sensor in result.prior_labeled:
-            if sensor in result.vote_out:
-                relabel_counts["low own" if result.relabel_against[sensor] == "w" else "low predicted"] += 1
+        if unconfirmed_reject(result) and frame.prior_valid:
+            relabel_counts["unconfirmed"] += 1
+        for sensor in result.vote_out:
+            group = "left out" if sensor in result.left_out else "low"
+            against = "own" if result.relabel_against[sensor] == "w" else "predicted"
+            relabel_counts[f"{group} {against}"] += 1
         references = fusion.calibration_references(frame, result)
         for _, kind, vertical in references:
             reference_counts[kind] += 1
@@ -780,10 +771,10 @@ def main():
         " ".join(str(count) for count in left_out_counts)))
     print(f"fusion_vectors: yaw or pitch rate failed without a prior in {coupled_counts[0]} frames, "
           f"states held for it in {coupled_counts[1]}, vx or yaw rate kept in {coupled_counts[2]}")
-    print("fusion_vectors: relabel candidates: {} left out and turned, {} left out and labeled again, "
+    print("fusion_vectors: relabel set: {} left out against their own velocity, {} against the prediction, "
           "{} low-consensus against their own velocity, {} against the prediction; "
           "{} frames with an unconfirmed reject-group twist".format(
-              relabel_counts["left out turned"], relabel_counts["left out again"], relabel_counts["low own"],
+              relabel_counts["left out own"], relabel_counts["left out predicted"], relabel_counts["low own"],
               relabel_counts["low predicted"], relabel_counts["unconfirmed"]))
     print("fusion_vectors: references {} none, {} from sensors ({} vertical), {} from the prior".format(
         reference_counts[fusion.KIND_NONE], reference_counts[fusion.KIND_SENSORS], reference_counts[3],

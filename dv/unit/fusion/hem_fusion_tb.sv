@@ -9,6 +9,7 @@ module hem_fusion_tb;
   localparam int S = HEM_SENSORS;
   localparam int FW = HEM_FLT_W;
   localparam int DONE_LIMIT = 40000;
+  localparam int VOTE_CYCLES = 3;
   localparam int RELABEL_W = S * HEM_VEL3_W;
   localparam logic [7:0] P_RELABEL = 8'd167;
 
@@ -117,6 +118,8 @@ module hem_fusion_tb;
   logic  [                        RELABEL_W-1:0] relabel_seen;
   int                                            done_cycle;
   int                                            vote_latency;
+  int                                            relabel_latency;
+  int                                            done_latency;
   int                                            candidate_start;
   int                                            candidate_cycles;
 
@@ -485,15 +488,18 @@ module hem_fusion_tb;
     end
   endtask
 
-  // Compare the vote and relabel pulses of a frame with its end
+  // Compare the vote and relabel pulses of a frame with the last refiner result and the frame's end
   task automatic check_pulses();
     check($sformatf("%s one vote pulse", frame_name), vote_count, 1);
     check($sformatf("%s one relabel pulse", frame_name), relabel_count, 1);
-    check($sformatf("%s vote with the relabel velocities, before done", frame_name),
-          vote_cycle == relabel_cycle && relabel_cycle < done_cycle && vote_cycle > last_ref_cycle, 1);
+    check($sformatf("%s vote cycles after the last ref_done", frame_name), vote_cycle - last_ref_cycle,
+          VOTE_CYCLES);
+    check($sformatf("%s relabel velocities after the vote, before done", frame_name),
+          relabel_cycle > vote_cycle && relabel_cycle < done_cycle, 1);
     check($sformatf("%s vote at its pulse", frame_name), vote_seen, want_vote_out[S-1:0]);
     check($sformatf("%s relabel velocities at their pulse", frame_name), relabel_seen == want_relabel_vel, 1);
     if (vote_cycle - last_ref_cycle > vote_latency) vote_latency = vote_cycle - last_ref_cycle;
+    if (relabel_cycle - last_ref_cycle > relabel_latency) relabel_latency = relabel_cycle - last_ref_cycle;
   endtask
 
   // Run one frame from commit to results
@@ -513,6 +519,7 @@ module hem_fusion_tb;
       return;
     end
     latency = cyc - last_ref_cycle;
+    if (latency > done_latency) done_latency = latency;
     if (cfg_word[0] == 1 && cfg_word[1] == 6) begin
       if (latency > latency_6x3d) latency_6x3d = latency;
     end
@@ -696,6 +703,8 @@ module hem_fusion_tb;
     done_count     = 0;
     latency_6x3d   = 0;
     vote_latency   = 0;
+    relabel_latency = 0;
+    done_latency   = 0;
     vote_count     = 0;
     relabel_count  = 0;
     last_ref_cycle = 0;
@@ -767,8 +776,9 @@ module hem_fusion_tb;
     end
     $display("latency, 6 sensors in 3-D: %0d cycles from the last ref_done to fus_done",
              latency_6x3d);
-    $display("vote: at most %0d cycles from the last ref_done to fus_vote_valid and fus_relabel_valid",
-             vote_latency);
+    $display("vote: at most %0d cycles from the last ref_done to fus_vote_valid", vote_latency);
+    $display("relabel: at most %0d cycles from the last ref_done to fus_relabel_valid", relabel_latency);
+    $display("done: at most %0d cycles from the last ref_done to fus_done, any frame", done_latency);
     $display("relabel: at most %0d cycles from one candidate's program to the next", candidate_cycles);
 
     if (failed == 0) $display("TEST PASSED");
