@@ -231,19 +231,27 @@ and weights at their limits, lists of m and m + 1 inliers, a full half at full
 weight), the floating-point units and the LDL
 engine against the model's operations (``hem_float_*``, ``hem_ldl_*``),
 fusion and the monitor over frame sequences (``fusion_seed1``,
-``fusion_seed2``), whose frames include relabel candidates on each side of
-the turned test: sensors left out by the vote whose view is turned and which
-are therefore not labeled again, sensors left out behind a truck or reversed,
-low-consensus sensors labeled against their own best hypothesis or against
-the prediction, missing and rejecting sensors that are no candidates, and
-turns and magnitudes just inside and outside the test's bounds at several
-``INLIER_THR`` values. ``fusion_relabel_unconfirmed`` holds the
-low-consensus sensors beside a twist from the reject group that no sensor
-confirms, which the relabel set leaves out, and fails while the reference
-model still forms L there (``dv/tests/known_failures.txt``). The other
-fusion frames leave such sensors unfitted. The testbench also checks that
-``fus_vote_valid`` and ``fus_relabel_valid`` pulse in one cycle, and it
-compares ``TWIST_STATUS`` bits 7:2 with the model's set O. The leaf
+``fusion_seed2``), whose frames hold every kind of sensor of the relabel set
+on each side of the turned test: sensors left out by the vote whose view is
+turned, which are labeled again against their own refined velocity, sensors
+left out behind a truck or reversed, low-consensus sensors labeled against
+their own best hypothesis or against the prediction, missing and rejecting
+sensors that are not in the set, and turns and magnitudes just inside and
+outside the test's bounds at several ``INLIER_THR`` values. Their frames and
+``fusion_relabel_unconfirmed`` also hold low-consensus sensors beside a
+twist from the reject group that no sensor confirms, which the relabel set
+leaves out. The testbench checks that ``fus_vote_valid`` comes exactly 3
+cycles after the last ``ref_done`` and ``fus_relabel_valid`` after it and
+before ``fus_done``, and it compares ``TWIST_STATUS`` bits 7:2 with the
+model's set O and bits 29:24 with S. In ``fusion_seed1`` and ``fusion_seed2`` the relabel velocities come
+at most 1,659 and 1,526 cycles and ``fus_done`` at most 13,755 and 13,397
+cycles after the last ``ref_done`` with the simulator of ``make test``. The
+figures depend on the random gaps between the refiner results, which the
+Verilator build of ``make coverage`` draws differently (1,655 and 1,699
+cycles to the relabel velocities). The fusion checker asserts the same
+cycle of the vote pulse, that S is exactly O with L, and that a sensor
+outside S has a zero relabel velocity and a turned one the bundle that
+fusion received. The leaf
 modules, among them the shared normalizer of the adder and the fixed-point
 conversion against a bit-by-bit shift (``hem_fnorm_*``). The unit testbenches share a clock, watchdog and store-scan stub
 (``dv/unit/common/``).
@@ -1702,10 +1710,11 @@ tests. ``dv/coverage/cover_points.txt`` lists every point of the plan and
        clear, or set with a held state), ``fus_misaligned``, and the
        monitor's ``fus_mon_moved`` against the sensors usable in the frame.
        A hold is a usable sensor whose average was not stepped by an error.
-       At ``fus_vote_valid``: a sensor of O that is turned and one that is
-       labeled again, a sensor of L against its own velocity and one against
-       the prediction, and a low-consensus sensor beside a reject-group twist
-       that no sensor confirms, so that L is empty.
+       At ``fus_relabel_valid``: a sensor of O labeled again against its
+       own velocity and one against the prediction, and a sensor of L
+       against its own velocity and one against the prediction. At
+       ``fus_vote_valid``: a low-consensus sensor beside a reject-group
+       twist that no sensor confirms, so that L is empty.
    * - Filter time rules: a sample accepted, a backward and a repeated sample
        dropped, a sample dropped behind the anchor, a time-base reset on a
        step beyond ``KF_GAP`` of either sign, a time-base reset with a
