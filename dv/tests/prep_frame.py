@@ -481,7 +481,7 @@ LABEL_TRUTH_SHARE = 0.98
 
 # Expected outcomes that name sensors
 SENSOR_OUTCOMES = ("rejected", "prior_kept", "usable", "low_consensus", "relabel_own", "relabel_twist", "truth",
-                   "kept", "twist", "first")
+                   "kept", "twist", "first", "same")
 
 
 def outcome_verdict(scene, result, item):
@@ -542,6 +542,10 @@ def outcome_verdict(scene, result, item):
         kept = all(sensor not in result.relabel and result.labels[sensor] == result.first_labels[sensor]
                    for sensor in sensors)
         return kept, f"sensors {sensors} have no relabel pass and keep the labels of their first pass"
+    if name == "same":
+        same = all(sensor in result.relabel and result.relabel[sensor]["labels"] is not None
+                   and result.labels[sensor] == result.first_labels[sensor] for sensor in sensors)
+        return same, f"sensors {sensors} have a relabel pass whose labels equal those of their first pass"
     if name == "draws":
         return draws_verdict(scene, result, int(argument))
     if name == "twist":
