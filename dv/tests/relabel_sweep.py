@@ -83,9 +83,9 @@ def scenes_of(group):
 
 
 def relabel_expected(result, sensor):
-    """Whether a sensor belongs to the relabel set by the specification's rule when its own view is not turned:
-    usable and left out of the twist, or not usable with the prior kept and a twist from the keep group or
-    confirmed by a usable sensor."""
+    """Whether a sensor belongs to the relabel set S = O + L by the specification's rule: usable and left out of
+    the twist, or not usable with the prior kept and a twist from the keep group or confirmed by a usable
+    sensor. Whether its view is turned decides only the velocity it is labeled against."""
     trails = result.sensors
     flags = trails[sensor]["flags"]
     usable = not flags & hem_model.FLAG_LOW_CONSENSUS
@@ -99,10 +99,16 @@ def relabel_expected(result, sensor):
     return bool(members) and not rejected and trails[sensor]["H"] > 0 and (keep_twist or confirmed)
 
 
+def relabel_mask(result):
+    """TWIST_STATUS bits 29:24 by the rule of relabel_expected."""
+    return sum(1 << sensor for sensor in range(len(result.sensors)) if relabel_expected(result, sensor))
+
+
 def turned_checks(scene, result):
-    """The misaligned radar's relabel set bit and labels. Its view is turned by at most 8 deg with the true
-    magnitude, so the vote's leaving it out does not relabel it, and it is relabeled, against its overall best,
-    only when it is not usable with the prior kept. Its labels are judged when it is out of the twist."""
+    """The relabel set and the misaligned radar's relabel velocity and labels. Its view is turned by at most
+    8 deg with the true magnitude, so out of the twist it is in S and labeled again against its own velocity,
+    which gives a usable radar the labels of its first pass again. Its labels are judged when it is out of the
+    twist."""
     status = result.ego_words[7]
     sensor = scene.meta["params"]["mount_error"][0][0]
     flags = result.sensors[sensor]["flags"]
@@ -110,10 +116,18 @@ def turned_checks(scene, result):
     rejected = bool(flags & hem_model.FLAG_PRIOR_REJECTED)
     in_twist = sensor in result.fusion.members
     role = "twist" if in_twist else ("left_out" if usable else ("low_kept" if not rejected else "low_rejected"))
-    expected = (1 << sensor) if not usable and relabel_expected(result, sensor) else 0
+    expected = relabel_mask(result)
     out = (status >> 24) & 0x3F
     checks = [("out", out == expected, f"TWIST_STATUS bits 29:24 = 0x{out:02x}, expected 0x{expected:02x}, "
                f"sensor {sensor} flags 0x{flags:02x} ({role})")]
+    if (out >> sensor) & 1:
+        against = result.fusion.relabel_against.get(sensor)
+        checks.append((f"own_{role}", against == "w",
+                       f"sensor {sensor} labeled again against {'its own velocity' if against == 'w' else 'p'}"))
+    if role == "left_out":
+        same = sensor in result.relabel and result.labels[sensor] == result.first_labels[sensor]
+        checks.append(("same_left_out", same, f"sensor {sensor} labels of the relabel pass "
+                       f"{'equal' if same else 'differ from'} those of its first pass"))
     if not in_twist:
         right, judged = prep_frame.label_truth(scene, result, sensor)
         share = right / judged if judged else 0.0
@@ -145,7 +159,7 @@ def checks_of(name, scene, result):
         checks.append(("out", out == 1 << TRUCK_SENSOR, f"TWIST_STATUS bits 29:24 = 0x{out:02x}"))
         checks.append(("rejected", rejected, f"sensor flags 0x{flags:02x}"))
     else:
-        expected = (1 << TRUCK_SENSOR) if relabel_expected(result, TRUCK_SENSOR) else 0
+        expected = relabel_mask(result)
         checks.append(("out", out == expected, f"TWIST_STATUS bits 29:24 = 0x{out:02x}, expected 0x{expected:02x}, "
                        f"sensor flags 0x{flags:02x}"))
     right, judged = prep_frame.label_truth(scene, result, TRUCK_SENSOR)
