@@ -314,10 +314,11 @@ A frame runs as follows.
    sensor s + 1 overlaps fitting sensor s, and refining and labeling sensor
    s overlap fitting sensor s + 1.
 6. After the last sensor is refined, the block fuses the sensor fits into the
-   vehicle twist and updates the mount-yaw monitor. The list of each sensor
-   of the relabel set (``TWIST_STATUS`` bits 29:24, see Relabel set below)
-   is then read again, in ascending sensor order, and its labels are written
-   again at its ``LABEL_ADDR``, judged against its relabel velocity. In a
+   vehicle twist and updates the mount-yaw monitor. Beside this, the list of
+   each sensor of the relabel set (``TWIST_STATUS`` bits 29:24, see Relabel
+   set below) is read again, in ascending sensor order, and once the twist
+   is solved its labels are written again at its ``LABEL_ADDR``, judged
+   against its relabel velocity. In a
    ground frame its ground passes run again in the same pass. After that and the write
    response of the last label burst of the frame, it writes the ego record to
    ``EGO_ADDR`` as one burst of 8 beats. In a ground frame the ego record
@@ -1058,23 +1059,27 @@ ID 0, so the second pass's data reaches memory after the first's. When the
 second read of the list gets a read error, the second pass writes no label
 and the labels of the first pass stay.
 
-The relabel set is formed after the twist solve (the microarchitecture
-specification, Fusion, Relabel set, gives the arithmetic). With
+The relabel set is known when the last sensor's refinement ends, and the
+velocities it is labeled against follow the twist solve (the
+microarchitecture specification, Fusion, Relabel set, gives the
+arithmetic). With
 ``PRIOR_VALID`` set it holds:
 
-* each usable sensor that the prior vote leaves out of the twist, labeled
-  again against the velocity that the twist predicts for its mount, unless
-  its own refined horizontal velocity is that prediction turned by at most
-  about 10 degrees with a magnitude within about ``T`` of it. Such a sensor,
-  whose mount yaw is a few degrees off, is not labeled again and keeps the
-  labels of its own fit. A vehicle that fills the view and crosses the
+* each usable sensor that the prior vote leaves out of the twist. It is
+  labeled again against the velocity that the twist predicts for its
+  mount, unless its own refined horizontal velocity is that prediction
+  turned by at most about 10 degrees with a magnitude within about ``T`` /
+  1.4 of it. Such a sensor, whose mount yaw is a few degrees off, is
+  labeled again against its own refined velocity, which gives the labels of
+  its first pass again. A vehicle that fills the view and crosses the
   heading at about the speed times that angle looks the same and is treated
   the same way,
 * when at least one sensor entered the twist, and the twist comes from the
   sensors without ``PRIOR_REJECTED`` or at least one usable sensor confirms
   the prior, each sensor that is not missing, not usable and does not have
   ``PRIOR_REJECTED``, whose first labels were therefore judged against the
-  prior. It is labeled again
+  prior (with a prior every sensor that is not missing scores at least the
+  prior hypothesis, even with ``COUNT`` 0). It is labeled again
   against the twist's prediction, or against the overall best hypothesis of
   its own fit when that is the prediction turned in the same way.
 
@@ -1160,8 +1165,9 @@ The ego record is 32 words (128 bytes, 8 beats) at ``EGO_ADDR``. Word w is at
        pivot failed (bit 16 vx, 17 vy, 18 vz, 19 yaw rate, 20 pitch rate).
        Bit 21 is set when, without a prior, vx or the yaw rate depends on a
        rate whose pivot failed and keeps its solved value. Bits 29:24 the
-       relabel set, bit 24 for sensor 0: the sensors whose lists are read and
-       labeled a second time (see Relabel set). Other bits zero.
+       relabel set, bit 24 for sensor 0: the sensors whose lists are read a
+       second time and, unless that read fails, labeled a second time (see
+       Relabel set). Other bits zero.
    * - 8 to 22
      - ``COV``
      - Upper triangle of the twist covariance in row order (vx vx, vx vy, vx vz,
@@ -1216,7 +1222,7 @@ Sensor flags
        sensors with this flag outnumber twice the sensors that confirm the
        prior, in which case every sensor without the flag is left out (see
        the microarchitecture specification, Fusion). A sensor left out is
-       labeled again unless its view is only turned (see Relabel set).
+       labeled again (see Relabel set).
    * - 2
      - ``LOW_CONSENSUS``
      - The fit produced no hypothesis, or the winner has fewer inliers than
@@ -1822,7 +1828,9 @@ that was not refined reads zero.
      - RO
      - Bits 12:0 inliers of the last pass. Bits 18:16 states held at their
        fallback (bit 16 vx, 17 vy, 18 vz). Bit 24 ``REFINED``. Bit 25
-       ``USABLE`` (the sensor entered the twist solve).
+       ``USABLE`` (the sensor was refined and is not low-consensus, so it
+       takes part in the prior vote; the vote may still leave it out of the
+       twist solve, see ``TWIST_STATUS`` bits 7:2).
    * - 0x414 + 0x40 s to 0x428 + 0x40 s
      - ``RF_COV``
      - RO

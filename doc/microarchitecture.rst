@@ -1478,8 +1478,8 @@ group it is in.
 The usable sensors of the group that does not give the twist are left out by
 the vote. They form the set O, which is empty when ``PRIOR_VALID`` is clear. A
 sensor of O keeps its own winner, refined velocity, flags and read-outs, and
-its labels and ground candidates are formed again after the twist solve
-unless its own view is only turned (see Relabel set). A truck that wins one
+its labels and ground candidates are formed again after the twist solve (see
+Relabel set). A truck that wins one
 radar's fit while the other radars confirm the prior is therefore labeled
 moving on that radar, and so is a vehicle at the car's own speed on a radar
 that keeps a wrong prior which the other radars reject. With a single usable
@@ -1547,9 +1547,9 @@ rows measure the combinations themselves.
 Relabel set
 ~~~~~~~~~~~
 
-After the twist solve and the dependence test, fusion decides which sensors
-are labeled a second time (see Relabel passes) and against which velocity.
-Two kinds of sensor are candidates:
+Fusion decides which sensors are labeled a second time (see Relabel passes)
+once it has the result of sensor ``SENSOR_COUNT`` - 1, and against which
+velocity after the twist solve. The relabel set S holds:
 
 * every sensor of O,
 * when at least one sensor entered the twist, and the twist comes from the
@@ -1563,9 +1563,12 @@ Two kinds of sensor are candidates:
 
 A low-consensus radar, such as one that a truck fills while the prior is a
 little off, is then judged against the twist that the other radars give
-rather than against the odometry.
+rather than against the odometry. S depends only on the results of the fits
+and refinements (usable, ``PRIOR_REJECTED``, the confirmation of the prior
+and whether a hypothesis was scored) and on the vote, and is empty when
+``PRIOR_VALID`` is clear.
 
-For a candidate s, p is the velocity that the twist predicts for it,
+For a sensor s of S, p is the velocity that the twist predicts for it,
 p\ :sub:`r` = sum over q of ``mul(J_rq, x_q)`` for the rows r = 0 (vx), 1
 (vy) and, in 3-D mode, 2 (vz) of J\ :sub:`s`, with x the twist including its
 fallback values, and p\ :sub:`2` = 0 in 2-D mode. w is the sensor's own
@@ -1586,7 +1589,9 @@ With t = ``fl(T, -9)`` (``INLIER_THR`` in m/s), fusion forms
 
 The view of s is turned when its own horizontal velocity is the predicted one
 turned by at most about 10 degrees (the squared sine of the angle at most
-2\ :sup:`-5`) and the two magnitudes differ by at most about t. A mount whose
+2\ :sup:`-5`) and the two magnitudes differ by at most about t / 1.4 (the
+bound lies between t / 1.4 and t, and is t / 1.4 for nearly equal
+magnitudes). A mount whose
 yaw is a few degrees off turns the sensor's whole view and its own fit with
 it, so its own velocity judges its returns correctly, while the prediction for
 the configured mount is off by about the speed times the yaw error. A vehicle
@@ -1598,20 +1603,21 @@ taken for one: no rule of a single frame tells the two apart, and the
 monitor's average, which could, takes many frames to form after a reset or
 a mount change.
 
-* A sensor of O whose view is turned is not labeled again. Its labels and
-  ground results stay those of its first pass, against its refined velocity.
-* Any other sensor of O is labeled again against p.
-* A sensor of L is labeled again against w when its view is turned, else
-  against p.
+A sensor of S is labeled again against w when its view is turned, else
+against p. For a usable sensor w is its refined velocity, the labeling
+velocity of its first pass, so a sensor of O whose view is turned gets the
+labels and ground results of its first pass again. Its list is still read a
+second time, because S is known before the twist.
 
-The sensors labeled again form the relabel set S, which is empty when
-``PRIOR_VALID`` is clear. The relabel velocity of a sensor of S is the bundle
-of ``tofix(v_r, -11, 20)`` for r = 0 to 2 of the velocity v it is labeled
-against, with vz = 0 in 2-D mode. When v is w, the bundle is the one fusion
-received. Fusion pulses ``fus_vote_valid`` with S and ``fus_relabel_valid``
-with the relabel velocities in the same cycle, before the monitor starts, in
-every frame. O keeps its own field in ``TWIST_STATUS``, because a sensor of O
-whose view is turned is in no other field.
+The relabel velocity of a sensor of S is the bundle of ``tofix(v_r, -11,
+20)`` for r = 0 to 2 of the velocity v it is labeled against, with vz = 0 in
+2-D mode. When v is w, the bundle is the one fusion received. Fusion pulses
+``fus_vote_valid`` with S once it has taken the result of sensor
+``SENSOR_COUNT`` - 1, before the twist solve, so that the second reads start
+beside the solve, and ``fus_relabel_valid`` with the relabel velocities after
+the twist solve and the dependence test, before the monitor starts, in every
+frame. ``TWIST_STATUS`` bits 7:2 hold O, so that the vote's outcome is read
+directly, and bits 29:24 hold S.
 
 The ego record takes ``VX`` = ``tofix(x_0, -10, 32)``, ``VY``, ``VZ``,
 ``YAW_RATE`` and ``PITCH_RATE`` the same way, and the covariance word of (i, j)
@@ -1620,8 +1626,7 @@ the twist, and ``TWIST_STATUS`` bits 14:12 count the sensors of the twist. The
 states whose pivot failed, the states of C, and in 3-D mode vz and pitch rate
 when they were held for lack of vertical information, show in
 ``TWIST_STATUS`` bits 20:16 and set the frame's ``DEGENERATE`` flag.
-``TWIST_STATUS`` bit 21 is set when E is not empty, bits 7:2 hold O and bits
-29:24 hold S.
+``TWIST_STATUS`` bit 21 is set when E is not empty.
 
 Mount-yaw monitor
 ~~~~~~~~~~~~~~~~~
@@ -1738,12 +1743,13 @@ and the shift has its own stage because the variable shift and the add do not
 fit in one cycle. After the last pair the scores are scanned in ascending
 sensor order, one sensor a cycle. The suspect's own set is then summed and
 solved, and the averages are written one sensor a cycle from the kept errors.
-With six usable sensors in 3-D, fusion ends at most 13,672 cycles after the
+With six usable sensors in 3-D, fusion ends at most 13,755 cycles after the
 last refiner result (``make test``, ``fusion_seed1`` and ``fusion_seed2``,
-with five sensors left out by the vote). The dependence test takes 76 cycles
-per failed rate, and the relabel set and its velocities follow it, so that
-``fus_vote_valid`` and ``fus_relabel_valid`` come about 1,500 to 2,000 cycles
-after the last refiner result of a six-sensor frame.
+with five sensors left out by the vote). ``fus_vote_valid`` comes 3 cycles
+after the last refiner result. The dependence test takes 76 cycles per failed
+rate, and the relabel velocities follow it at 93 cycles per sensor of S, so
+that ``fus_relabel_valid`` comes at most 1,659 cycles after the last refiner
+result in the same tests.
 
 Ground plane
 ------------
@@ -3041,7 +3047,8 @@ again. The passes run in ascending sensor order and move through the store
 halves, the ground unit and the labeler as the sensors of the frame do:
 
 1. After the load of sensor ``SENSOR_COUNT`` - 1 and after
-   ``fus_vote_valid`` (which comes after the twist solve), the DMA reads the
+   ``fus_vote_valid`` (which comes with the last refinement, before the twist
+   solve), the DMA reads the
    list of each sensor of S again, from the descriptor read at the start of
    the frame, as a load with ``dma_load_relabel`` set.
 2. Ingest gates, weighs and spans the records exactly as in the first load,
@@ -3070,8 +3077,9 @@ first pass gave them.
 Each relabel load takes ``COUNT`` cycles of read data plus the read latency
 (4,163 cycles for 4,096 records at a read latency of 64), and the next load
 starts about 106 cycles after the last record, when the DCU has passed it and
-its half leaves LOADING. The loads run one after another beside fusion's
-monitor. S holds at most five of six sensors, because L needs a sensor in the
+its half leaves LOADING. The loads start beside fusion's twist solve and run
+one after another beside its monitor, and only their labels wait for the
+relabel velocities. S holds at most five of six sensors, because L needs a sensor in the
 twist and O leaves the twist group out. At the requirement's latency
 conditions the refinements beside the next fits leave room for five relabel
 passes within the latency target of 150,000 cycles, in a ground frame too,
@@ -3201,8 +3209,8 @@ Fit side
   ``slv_prior_vel`` is valid 16 cycles after ``hyp_fit_start`` until
   ``hyp_fit_stop``. At ``hyp_fit_stop`` the sampler and the solver drop all
   work and send nothing until the next start, and the sampler makes no new
-  store request. ``hyp_lab_start`` follows ``hyp_fit_stop`` by at least four
-  cycles. A fit lasts at least 17 cycles from ``hyp_fit_start`` to
+  store request. The ``hyp_lab_start`` of a sensor follows its own
+  ``hyp_fit_stop`` by at least four cycles. A fit lasts at least 17 cycles from ``hyp_fit_start`` to
   ``hyp_fit_stop``. The sampler relies on this, because its output queue tags
   sets with a single generation bit, and a fit of one cycle between two others
   would let a set left over from the fit before last pass as current.
@@ -3302,12 +3310,14 @@ Fusion
   ``hyp_ref_start`` to ``ref_done``. After the one
   of sensor ``SENSOR_COUNT`` - 1 it solves and runs the monitor, then pulses
   ``fus_done`` once per frame.
-* ``fus_vote_valid`` and ``fus_relabel_valid`` pulse once per frame, in the
-  same cycle, after the twist solve and the relabel set and before
-  ``fus_done``. With them and until the next ``frm_commit``,
-  ``fus_vote_out`` holds the relabel set S (bit s for sensor s) and
-  ``fus_relabel_vel`` the relabel velocity of sensor s in bits 60 s + 59 to
-  60 s (zero for a sensor outside S). Both read as zero after
+* ``fus_vote_valid`` pulses once per frame, after fusion has taken the
+  ``ref_done`` of sensor ``SENSOR_COUNT`` - 1 and before its twist solve.
+  With it and until the next ``frm_commit``, ``fus_vote_out`` holds the
+  relabel set S (bit s for sensor s). ``fus_relabel_valid`` pulses once per
+  frame, after the twist solve and the dependence test and before
+  ``fus_done``. With it and until the next ``frm_commit``,
+  ``fus_relabel_vel`` holds the relabel velocity of sensor s in bits
+  60 s + 59 to 60 s (zero for a sensor outside S). Both read as zero after
   reset and from ``frm_commit`` until they are written.
 * With ``fus_done`` and until the next ``frm_commit``: ``fus_twist`` (five
   32-bit words in ego-record order, vx in bits 31:0), ``fus_cov`` (fifteen
@@ -4179,9 +4189,10 @@ Differences from the architecture plan
      - A truck that fills more than 7/8 of one radar's view rejects a correct
        prior on that radar, and its fit would otherwise enter the twist.
    * - The sensors left out by the vote, and the low-consensus sensors labeled
-       against the prior, are read and labeled a second time after the twist
-       solve, against the velocity that the twist predicts, or against their
-       own velocity when their view is only turned
+       against the prior, are read a second time from the last refinement on
+       and labeled again after the twist solve, against the velocity that the
+       twist predicts, or against their own velocity when their view is only
+       turned
      - A sensor is labeled before fusion has seen the later sensors, so the
        labels of a radar that a truck fills would otherwise follow the truck,
        and those of a low-consensus radar the odometry's error. A radar whose
