@@ -147,6 +147,8 @@ module hem_hypctl_tb;
     int      refs_seen;
     int      relabels_seen;
     int      vote_due;
+    int      relabel_due;
+    int      early_relabels;
     bit      vote_sent;
     bit      relabel_sent;
     sensor_t refining;
@@ -474,7 +476,7 @@ module hem_hypctl_tb;
         end
     end
 
-    // Fusion: the vote and the relabel velocities together, after the twist solve
+    // Fusion: the vote 3 cycles after the last sensor's ref_done, the relabel velocities after the solve
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             fus_vote_valid <= 1'b0;
@@ -486,23 +488,35 @@ module hem_hypctl_tb;
             if (frm_commit) begin
                 fus_relabel_vel <= '0;
             end else if (frame_sensors > 0 && refs_seen == frame_sensors && !vote_sent) begin
+                // Set the pulse two cycles after the one that sees ref_done, so that it is seen in the third
                 if (vote_due < 0) begin
-                    vote_due = cycles + (($urandom_range(0, 3) == 0) ? $urandom_range(300, 2000)
-                                                                    : $urandom_range(1, 30));
+                    if (ref_done) vote_due = cycles + 2;
                 end else if (cycles >= vote_due) begin
                     fus_vote_valid <= 1'b1;
-                    fus_relabel_valid <= 1'b1;
-                    fus_relabel_vel <= vote_vel;
                     vote_sent = 1'b1;
-                    relabel_sent = 1'b1;
-                    foreach (rel_pending[index]) begin
-                        store_queue.push_back(rel_pending[index]);
-                        rel_queue.push_back(rel_pending[index]);
-                    end
-                    rel_pending.delete();
                 end
+            end else if (fus_vote_valid) begin
+                // Load the relabel halves only once the controller has the vote
+                foreach (rel_pending[index]) begin
+                    store_queue.push_back(rel_pending[index]);
+                    rel_queue.push_back(rel_pending[index]);
+                end
+                rel_pending.delete();
+
+                // Send the velocities soon, or late enough for a relabel half to be taken before them
+                relabel_due = cycles + (($urandom_range(0, 1) == 0) ? $urandom_range(1, 8)
+                                                                   : $urandom_range(300, 2000));
+            end else if (vote_sent && !relabel_sent && cycles >= relabel_due) begin
+                fus_relabel_valid <= 1'b1;
+                fus_relabel_vel <= vote_vel;
+                relabel_sent = 1'b1;
             end
         end
+    end
+
+    // Count the relabel halves taken between the vote and the relabel velocities
+    always @(posedge clk) begin
+        if (rst_n && hyp_fit_take && vote_sent && !relabel_sent) early_relabels <= early_relabels + 1;
     end
 
     // Count the cycles in which a fit runs beside a refinement
@@ -550,6 +564,7 @@ module hem_hypctl_tb;
         relabels_seen = 0;
         refs_seen = 0;
         overlap_cycles = 0;
+        early_relabels = 0;
         frame_sensors = 0;
         vote_sent = 1'b0;
         relabel_sent = 1'b1;
@@ -671,7 +686,9 @@ module hem_hypctl_tb;
 
         repeat (20) @(posedge clk);
         $display("hem_hypctl_tb: %0d cycles of a fit beside a refinement", overlap_cycles);
+        $display("hem_hypctl_tb: %0d relabel halves taken before their velocities", early_relabels);
         check(overlap_cycles > 0, "no fit ran beside a refinement");
+        check(early_relabels > 0, "no relabel half was taken before its velocities");
         $display("%0d passed, %0d failed", passed, failed);
         if (failed == 0 && frame > 0) $display("TEST PASSED");
         else $display("TEST FAILED");
