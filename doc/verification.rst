@@ -257,12 +257,17 @@ store drives random values on ``sto_fit_*``, so the fields of a half's
 refinement, result and labels must come from the controller's own copy. The
 refiner model answers within 80 cycles, or in one start of three after 100 to
 1,500 cycles, so that the next fit runs beside the refinement, and the test
-fails when no cycle of the run has a fit beside a refinement. Fusion pulses
-``fus_vote_valid`` and ``fus_relabel_valid`` together, 1 to 30 or 300 to
-2,000 cycles after the last refinement, and the frames end with relabel
-halves, some with a read error. The expected results, labeling velocities and
-overall best hypotheses come from ``dv/unit/hypctl/hypctl_prep.py``, which
-follows the rules of the microarchitecture specification.
+fails when no cycle of the run has a fit beside a refinement. The fusion
+model pulses ``fus_vote_valid`` 3 cycles after the ``ref_done`` of the
+frame's last sensor. Only then does the store model offer the frame's
+relabel halves, some with a read error. ``fus_relabel_valid`` follows the
+vote by 2 to 9 cycles in half of the frames and by 300 to 2,000 cycles in
+the others, so that relabel halves are taken before their velocities arrive
+and their labels wait for them. The test fails when no relabel half of the
+run is taken before its velocities. The expected results, labeling
+velocities and overall best hypotheses come from
+``dv/unit/hypctl/hypctl_prep.py``, which follows the rules of the
+microarchitecture specification.
 
 Netlist simulation
 ------------------
@@ -1670,14 +1675,16 @@ tests. ``dv/coverage/cover_points.txt`` lists every point of the plan and
      - ``hem_cover_hypctl``: ``hyp_fit_start`` to ``hyp_fit_stop`` overlapping
        ``hyp_ref_start`` to ``ref_done`` of a refined sensor, and
        ``hyp_fit_stop`` inside that window.
-   * - A relabel pass labeled, a relabel pass skipped after a read error, and
-       the vote before the last sensor's first labels start
+   * - A relabel pass labeled, a relabel pass skipped after a read error,
+       the vote before the last sensor's first labels start, and a relabel
+       half taken before the relabel velocities arrive
      - ``hem_cover_hypctl``: ``hyp_lab_start`` with ``hyp_lab_relabel`` and
        ``hyp_lab_skip``, and ``fus_vote_valid`` between a ``hyp_ref_start``
        and the ``hyp_lab_start`` of the same half. The relabel flag of a half
        is set at its take, so that half is still labeled as a first pass.
-       ``fus_vote_valid`` and ``fus_relabel_valid`` pulse together, so no
-       half can be taken between them, and the plan has no point for that.
+       A ``hyp_fit_take`` after ``fus_vote_valid`` and before
+       ``fus_relabel_valid`` of the frame takes a relabel half whose labels
+       must wait for the velocities.
    * - A set dropped by a slot giving up, by the spread check and by the
        conditioning test
      - ``hem_cover_sampler`` counts random reads, m per attempt that passes

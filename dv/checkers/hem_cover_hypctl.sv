@@ -16,13 +16,16 @@ module hem_cover_hypctl (
     input logic       hyp_res_valid,
     input logic [7:0] hyp_res_flags,
     input logic [8:0] hyp_res_hyps,
+    input logic       frm_commit,
+    input logic       hyp_fit_take,
     input logic       hyp_lab_start,
     input logic       hyp_lab_skip,
     input logic       hyp_lab_relabel,
     input logic       hyp_ref_start,
     input logic       hyp_ref_run,
     input logic       ref_done,
-    input logic       fus_vote_valid
+    input logic       fus_vote_valid,
+    input logic       fus_relabel_valid
 );
 
   localparam int PRIOR_REJECTED = 1;
@@ -110,12 +113,31 @@ module hem_cover_hypctl (
   c_release_waits : cover property (@(posedge clk) disable iff (!rst_n) hyp_fit_stop && refining);
 
   // Relabel passes of the relabel set
+  logic vote_seen;
+  logic velocity_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vote_seen <= 1'b0;
+      velocity_seen <= 1'b0;
+    end else if (frm_commit) begin
+      vote_seen <= 1'b0;
+      velocity_seen <= 1'b0;
+    end else begin
+      if (fus_vote_valid) vote_seen <= 1'b1;
+      if (fus_relabel_valid) velocity_seen <= 1'b1;
+    end
+  end
+
   c_relabel : cover property (@(posedge clk) disable iff (!rst_n)
       hyp_lab_start && hyp_lab_relabel && !hyp_lab_skip);
   c_relabel_skip : cover property (@(posedge clk) disable iff (!rst_n)
       hyp_lab_start && hyp_lab_relabel && hyp_lab_skip);
   // The vote comes before the last sensor's labels start, which still belong to its first pass
   c_vote_before_label : cover property (@(posedge clk) disable iff (!rst_n) fus_vote_valid && label_due);
+  // The half is taken before fusion has the velocity, and its labels wait for it
+  c_relabel_wait : cover property (@(posedge clk) disable iff (!rst_n)
+      hyp_fit_take && vote_seen && !velocity_seen);
 
 endmodule
 
@@ -135,11 +157,14 @@ bind hem_hypctl hem_cover_hypctl u_hem_cover_hypctl (
     .hyp_res_valid  (hyp_res_valid),
     .hyp_res_flags  (hyp_res_flags),
     .hyp_res_hyps   (hyp_res_hyps),
+    .frm_commit     (frm_commit),
+    .hyp_fit_take   (hyp_fit_take),
     .hyp_lab_start  (hyp_lab_start),
     .hyp_lab_skip   (hyp_lab_skip),
     .hyp_lab_relabel(hyp_lab_relabel),
     .hyp_ref_start  (hyp_ref_start),
     .hyp_ref_run    (hyp_ref_run),
     .ref_done       (ref_done),
-    .fus_vote_valid (fus_vote_valid)
+    .fus_vote_valid (fus_vote_valid),
+    .fus_relabel_valid(fus_relabel_valid)
 );
