@@ -74,12 +74,13 @@ list files give the same reasons:
        the error and ``MONITOR_THR`` doubled, and checks the same flags,
        suspects and read-outs. As with ``fus_misalign_half_deg``, the
        0.5 degree error runs in the long group only.
-   * - ``top_relabel_truck_sweep_1`` to ``_4``, ``top_relabel_curve_sweep_1``
+   * - ``top_relabel_truck_sweep_1`` to ``_4``,
+       ``top_relabel_turned_sweep_1`` to ``_4``, ``top_relabel_curve_sweep_1``
        and ``_2``
-     - The directed truck and curve tests of ``relabel.list`` run the same
-       scene kinds, and ``make relabel-sweep`` counts the expectations of
-       every sweep scene on the model (see Relabel passes and the dependence
-       hold)
+     - The directed truck, turned-mount and curve tests of ``relabel.list``
+       run the same scene kinds, and ``make relabel-sweep`` counts the
+       expectations of every sweep scene on the model (see Relabel passes
+       and the dependence hold)
 
 In the coverage build, the data of each test of the first four rows showed no
 line, branch or cover point that the ci tests miss. The tests of the next
@@ -182,9 +183,49 @@ requirement and is printed without a verdict.
      - ``relabel.list``, described in Relabel passes and the dependence hold
    * - Latency target
      - ``top_latency`` (6 x 4,096 detections, 3-D, budget 256, read latency
-       64), and with relabel passes ``top_relabel_latency``,
+       64), the same frame with the ground plane, the calibration or the
+       filter (``top_gnd_latency``, ``top_cal_latency``, ``top_kf_latency``),
+       with relabel passes ``top_relabel_latency``,
        ``top_relabel_latency_odd``, ``top_relabel_latency_five``,
-       ``top_relabel_gnd_latency_odd`` and ``top_relabel_gnd_latency_five``
+       ``top_relabel_latency_prior_movers``,
+       ``top_relabel_latency_low_cons`` and ``top_relabel_latency_draws``,
+       and with relabel passes, the ground plane and the calibration
+       ``top_relabel_gnd_latency_odd``, ``top_relabel_gnd_latency_five``,
+       ``top_relabel_gnd_latency_prior_movers``,
+       ``top_relabel_gnd_latency_low_cons`` and
+       ``top_relabel_gnd_latency_draws``
+
+A latency test fails when a frame takes more than the requirement's 150,000
+cycles from the first descriptor read to the interrupt. In the simulator
+(``make test``) the frames below take these cycles, with one figure for each
+frame of a two-frame test:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Test
+     - Cycles
+   * - ``top_latency``
+     - 125,012
+   * - ``top_gnd_latency``
+     - 125,012 and 125,016
+   * - ``top_cal_latency``
+     - 125,016 and 125,010
+   * - ``top_kf_latency``
+     - 125,014
+   * - ``top_relabel_latency_five``
+     - 140,503
+   * - ``top_relabel_gnd_latency_five``
+     - 144,405 and 144,409
+   * - ``top_relabel_gnd_latency_prior_movers``
+     - 144,697 and 144,685
+   * - ``top_relabel_gnd_latency_low_cons``
+     - 144,827 and 144,822
+   * - ``top_relabel_latency_draws``
+     - 145,490
+   * - ``top_relabel_gnd_latency_draws``
+     - 149,367 and 149,369
 
 Three further lists push at the limits. ``review_front.list`` holds
 front-end cases such as a count of exactly 4,096, label arrays ending on a 4 KB
@@ -383,47 +424,87 @@ within ``NETLIST_WALL`` seconds, fails the target.
 Relabel passes and the dependence hold
 --------------------------------------
 
-The tests of ``dv/tests/lists/relabel.list`` cover the sensors that the prior
-vote leaves out of the twist (the set O), which are read and labeled a second
-time against the velocity that the twist predicts for them, and the hold of
-vy, vz and pitch rate when they depend on a failed yaw or pitch rate without a
-prior. As in every frame test, each frame's labels, ego record, burst order and
+The tests of ``dv/tests/lists/relabel.list`` cover the relabel passes and the
+hold of vy, vz and pitch rate when they depend on a failed yaw or pitch rate
+without a prior. A relabel pass reads the list of a sensor of the relabel set
+S a second time and labels it again. S is the union of two sets, which the
+microarchitecture specification defines (Fusion, Relabel set):
+
+* O, the usable sensors that the prior vote leaves out of the twist
+  (``TWIST_STATUS`` bits 7:2),
+* L, the sensors that are neither missing nor usable, keep the prior and
+  were therefore labeled against it in their first pass, when at least one
+  sensor entered the twist and the twist comes from the keep group or a
+  usable sensor confirms the prior.
+
+``TWIST_STATUS`` bits 29:24 hold S. A sensor of S is labeled again against
+the velocity that the twist predicts for it, or against its own velocity when
+its view is the prediction turned by a few degrees, as the view of a radar
+whose mount yaw is off. A usable sensor with a turned view therefore gets the
+labels of its first pass again.
+
+As in every frame test, each frame's labels, ego record, burst order and
 read-outs must match the model bit for bit. The expected burst order has the
-second reads of the sensors of O after every first read and their second label
+second reads of the sensors of S after every first read and their second label
 writes after every first label burst, both in ascending sensor order, and no
-second label write after a read error in the second read. O comes from
-``TWIST_STATUS`` bits 29:24 of the model's ego record.
+second label write after a read error in the second read. S is taken from
+the model's ego record.
 
 The preparation script also checks on the model that each scene shows what its
 test claims, and the test fails otherwise. The checks are named in the
-``+expect`` option:
+``+expect`` option, with the sensors of a check joined by ``+``:
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 78
+   :widths: 30 70
 
    * - Check
      - Holds when
    * - ``out:MASK``
-     - ``TWIST_STATUS`` bits 29:24 equal the mask
-   * - ``rejected:S``
-     - The sensors have ``PRIOR_REJECTED``
-   * - ``truth:S``
+     - ``TWIST_STATUS`` bits 29:24 (S) equal the mask
+   * - ``vote:MASK``, ``left_out:MASK``
+     - ``TWIST_STATUS`` bits 7:2 (O) equal the mask
+   * - ``twist:SENSORS``
+     - The sensors of the twist are exactly these
+   * - ``vote_counts:R:K``
+     - R usable sensors reject the prior and K usable sensors confirm it
+   * - ``rejected:SENSORS``, ``prior_kept:SENSORS``
+     - The sensors have ``PRIOR_REJECTED`` set, or clear
+   * - ``usable:SENSORS``, ``low_consensus:SENSORS``
+     - The sensors have ``LOW_CONSENSUS`` clear, or set
+   * - ``relabel_own:SENSORS``, ``relabel_twist:SENSORS``
+     - The sensors are labeled again against their own velocity, or against
+       the twist's prediction
+   * - ``same:SENSORS``
+     - The sensors have a relabel pass whose labels equal those of their
+       first pass
+   * - ``first:SENSORS``
+     - The sensors have no relabel pass and keep the labels of their first
+       pass
+   * - ``kept:SENSORS``
+     - After a read error in the second read, the sensors keep the labels of
+       their first pass
+   * - ``truth:SENSORS``
      - At least 98 % of the judged labels of each sensor are right. A return
        whose measured Doppler lies within one noise sigma of the true
        stationary curve is right when labeled stationary, and one beyond four
        sigma is right when labeled moving or ambiguous. Returns in between and
        gated records are not judged. With unfolding on, the distance is taken
        modulo the Doppler period
-   * - ``kept:S``
-     - After a read error in the second read, the sensors keep the labels of
-       their first pass
+   * - ``draws:N``
+     - Every fit draws at least N set attempts up to its last scored set
    * - ``vy:T``
      - vy is held (``TWIST_STATUS`` bit 17) or within T m/s of the truth
    * - ``yaw_prior``
      - The yaw rate is held (bit 19) at ``PRIOR_YAW``
    * - ``vx_truth``
      - The twist is valid and ``VX`` is within 0.05 m/s of the truth
+
+With ``+twist_tol`` and ``+twist_sensors`` the preparation also fails when the
+model's ``VX`` is further from the truth or the twist holds another number of
+sensors. The checks of ``+expect_sim`` are judged on the model in the same
+way, but the simulation reports them only after it has compared the block with
+the model, so that a scene which breaks them is still compared word for word.
 
 Ambiguous counts as right beyond four sigma because, with the fit settings at
 their reset values and 0.05 m/s of noise, the stationary threshold lies at five
@@ -440,7 +521,9 @@ their reset values, 200 records per radar within 60 degrees of azimuth and 5
 degrees of elevation, and 0.05 m/s of Doppler noise. The car drives straight
 at 20 to 30 m/s, and ``PRIOR_SPEED`` holds the true speed. The truck radar
 sees 95 % truck at 0.9 of the car's speed, and the other radars a static
-world with 10 % movers.
+world with 10 % movers. The turned-mount scenes use the same layout and
+settings without the truck, at the speed of the test, and one radar's true
+mount yaw differs from its ``MOUNT_YAW`` by the angle of the test.
 
 .. list-table::
    :header-rows: 1
@@ -450,26 +533,44 @@ world with 10 % movers.
      - What it checks
    * - ``top_relabel_truck_3d``, ``top_relabel_truck_2d``
      - A truck on radar 2: ``VX`` within 0.02 m/s of the truth, five sensors
-       in the twist, O = {2}, ``PRIOR_REJECTED`` on radar 2 and its labels
+       in the twist, S = {2}, ``PRIOR_REJECTED`` on radar 2 and its labels
        right (``truth:2``)
    * - ``top_relabel_truck_front``
      - The truck on radar 0, the first sensor of the frame
    * - ``top_relabel_two_trucks``, ``top_relabel_four_corners``
-     - Trucks on radars 1 and 2 (O = {1, 2}, 3-D) and on the four corner
-       radars (O = {1, 2, 3, 4}, 2-D, twist from the front and rear radars)
+     - Trucks on radars 1 and 2 (S = {1, 2}, 3-D) and on the four corner
+       radars (S = {1, 2, 3, 4}, 2-D, twist from the front and rear radars)
    * - ``top_relabel_truck_60_off``
      - 60 % truck and a prior 0.5 m/s above the truth: the prior is not
-       rejected, O is empty and six sensors enter the twist. The rules of the
-       relabel passes do not act, so this test passed on the RTL without them
-       as well
+       rejected, S is empty and six sensors enter the twist
    * - ``top_relabel_truck_80_off``
-     - 80 % truck and a prior 0.5 m/s below the truth. A listed known failure
-       (see below)
+     - 80 % truck and a prior 0.5 m/s below the truth, 2-D. The static world
+       holds only 20 % of radar 2's records, below ``LOW_CONS`` (77/256), so
+       the radar is low-consensus, keeps the prior and is labeled against it
+       in its first pass. Five sensors enter the twist with ``VX`` within
+       0.02 m/s, and radar 2 forms L (S = {2}) and is labeled again against
+       the twist's prediction, its labels right
+   * - ``top_relabel_truck_80_off_3d``
+     - The same in 3-D with the prior 0.5 m/s above the truth
+   * - ``top_relabel_turned_3d``
+     - Radar 1 at 51 degrees with ``MOUNT_YAW`` at 45, 35 m/s. It rejects the
+       prior, stays usable and is left out by the vote (O = S = {1}), five
+       sensors enter the twist with ``VX`` within 0.02 m/s, and it is labeled
+       again against its own velocity with the labels of its first pass,
+       which are right
+   * - ``top_relabel_turned_2d``
+     - The same checks in 2-D at 38 m/s with radar 3 turned by 6.5 degrees
+       (O = S = {3})
+   * - ``top_relabel_turned_low_consensus``
+     - Radar 1 turned by 5 degrees in 2-D at 30 m/s, low-consensus with the
+       prior kept, as about half the seeds of this scene leave it. It forms
+       L (S = {1}) and is labeled again against the overall best hypothesis
+       of its own fit, its labels right
    * - ``top_relabel_truck_ground``
      - Two ground frames of a level road drive with the six-radar layout and
        the prior at the true speed, with a vehicle alongside that fills 90 %
        of the left side radar's list at 0.9 of the car's speed. The radar must
-       be the only sensor of O, its labels right against the truth, at least
+       be the only sensor of S, its labels right against the truth, at least
        20 of its road returns and none of its vehicle returns marked
        ``GROUND``, and its plane valid with a height within 0.05 m of the
        true road. The second frame starts from the seed of the first
@@ -477,13 +578,29 @@ world with 10 % movers.
      - Two radars (front and rear) at 40 m/s with the prior at 0 and a
        vehicle at the car's own speed in 40 % of the rear radar's view. The
        rear radar keeps the wrong prior without confirming it and is left out
-       with the keep group (O = {1}), and its labels are right against the
+       with the keep group (S = {1}), and its labels are right against the
        twist
    * - ``top_relabel_wrong_prior_five``
      - Six radars at 25 m/s with the prior at 0 and a vehicle at the car's
        own speed beside five of them, so that one radar rejects the prior and
        none confirms it. The twist comes from that radar, and the other five
-       are relabeled (O = {0, 1, 2, 3, 5})
+       are labeled again (S = {0, 1, 2, 3, 5})
+   * - ``top_relabel_low_unconfirmed``
+     - A side radar (0) and the front radar (1) at 20 m/s with the prior at
+       the true speed. A truck at 8 m/s fills 95 % of the side radar, which
+       rejects the prior and gives the twist alone, and traffic fills 75 % of
+       the front radar, which is low-consensus and keeps the prior (R = 1,
+       K = 0). No sensor confirms the prior, so O, L and S are empty and the
+       front radar keeps its first labels, which are right
+   * - ``top_relabel_crossing_turned``
+     - A truck crossing at 2.35 m/s, 85.5 degrees left of the heading, fills
+       95 % of the front left radar (1) at 15 m/s. Its fit is the prediction
+       turned by about 9 degrees, so the radar, left out by the vote
+       (O = S = {1}, R = 1, K = 5), is labeled again against its own
+       velocity with the labels of its first pass. The simulation compares
+       the block with the model and then fails on the truth of those labels
+       (7 of 194 right), a limit that the microarchitecture specification
+       states (Fusion, Relabel set). A listed known failure
    * - ``top_relabel_rerr_first``, ``top_relabel_rerr_last_beat``
      - A read error on the first burst, and on one beat of the last burst,
        of a second read: ``READ_ERROR`` and ``ERR_RRESP``, no second label
@@ -504,12 +621,33 @@ world with 10 % movers.
    * - ``top_relabel_latency``, ``top_relabel_latency_odd``,
        ``top_relabel_latency_five``
      - 6 x 4,096 detections, 3-D, budget 256 without early stop, read latency
-       64, with O = {1, 2, 3, 4}, O = {1, 3, 5} and O = {0, 1, 2, 3, 5},
-       against the requirement's 150,000 cycles
-   * - ``top_relabel_gnd_latency_odd``, ``top_relabel_gnd_latency_five``
-     - The same frames with O = {1, 3, 5} and O = {0, 1, 2, 3, 5}, the ground
-       plane on and the calibration with correction on, the second frame
-       STARTed at once after ``FRAME_DONE``, as ``top_gnd_latency`` runs them
+       64, with trucks on the four corner radars (S = {1, 2, 3, 4}), trucks
+       on radars 1, 3 and 5 (S = {1, 3, 5}) and a wrong prior kept by five
+       radars (S = {0, 1, 2, 3, 5}), against the requirement's 150,000 cycles
+   * - ``top_relabel_latency_prior_movers``
+     - The same frame at 20 m/s with every fit register and ``SEED`` at
+       reset and no outliers. Movers at the velocity that a prior 2.5 m/s
+       above the true speed predicts fill 35 % of radars 0 to 4, which keep
+       the prior without confirming it, while the rear radar rejects it and
+       gives the twist alone (R = 1, K = 0) with ``VX`` within 0.002 m/s.
+       S = {0, 1, 2, 3, 4}
+   * - ``top_relabel_latency_low_cons``
+     - A truck fills 80 % of radars 0 to 4, which are low-consensus and keep
+       the prior at the true speed. The rear radar confirms it and gives the
+       twist (R = 0, K = 1) with ``VX`` within 0.005 m/s, and the five radars
+       form L (S = {0, 1, 2, 3, 4})
+   * - ``top_relabel_latency_draws``
+     - The frame of ``top_relabel_latency_five`` with ``SPREAD_COS`` at 16.5
+       degrees, which rejects about 60 % of the minimal sets. Every fit draws
+       at least 950 of its 4 ``BUDGET`` set attempts up to its last scored set
+       (972 to 1,024 in the model, with 2,916 to 3,072 random reads) and still
+       scores 250 to 256 hypotheses (O = S = {0, 1, 2, 3, 5})
+   * - ``top_relabel_gnd_latency_odd``, ``top_relabel_gnd_latency_five``,
+       ``top_relabel_gnd_latency_prior_movers``,
+       ``top_relabel_gnd_latency_low_cons``, ``top_relabel_gnd_latency_draws``
+     - The frames of the tests without ``gnd_`` with the ground plane on and
+       the calibration with correction on, the second frame STARTed at once
+       after ``FRAME_DONE``, as ``top_gnd_latency`` runs them
    * - ``top_relabel_narrow_curve_2d``, ``top_relabel_narrow_curve_3d``,
        ``top_relabel_narrow_curve_fast``
      - Two radars (front and front left corner) within 2 degrees of azimuth
@@ -519,21 +657,26 @@ world with 10 % movers.
        truth, and ``VX`` within 0.05 m/s
    * - ``top_relabel_narrow_curve_prior``
      - The same with the prior: the yaw rate held at ``PRIOR_YAW`` and vy
-       within 0.05 m/s. The hold does not act with a prior, so this test
-       passed on the RTL without it as well
+       within 0.05 m/s
    * - ``top_relabel_front_curve``
      - The front radar alone in a curve without a prior: vy held or within
        0.1 m/s, and the model's ``TWIST_STATUS`` with bit 21 for the kept vx
    * - ``top_narrow_corner_curve_vy``
-     - In ``top.list``. Listed as a known failure until the hold is in the
-       RTL, and must pass with it
+     - In ``top.list``. The scene of ``top_narrow_corner_curve`` with vy held
+       or within 0.05 m/s of 0
 
-``make relabel-sweep`` (``dv/tests/relabel_sweep.py``) runs 440 generated
+The latency figures of these tests are given with the other latency tests in
+Test groups.
+
+``make relabel-sweep`` (``dv/tests/relabel_sweep.py``) runs 680 generated
 scenes through the model and counts, for each class of scenes and each
 expectation, the scenes that break it. A figure passes when no scene breaks
-it. The long-group tests ``top_relabel_truck_sweep_1`` to ``_4`` and
-``top_relabel_curve_sweep_1`` and ``_2`` run the same scenes through the
-block, one frame each from reset, and compare every frame with the model.
+it. The expected S of a scene follows the rule of the relabel set, applied to
+the model's flags, twist and fits. The long-group tests
+``top_relabel_truck_sweep_1`` to ``_4``, ``top_relabel_turned_sweep_1`` to
+``_4`` and ``top_relabel_curve_sweep_1`` and ``_2`` run the same scenes
+through the block, one frame each from reset, and compare every frame with
+the model.
 
 .. list-table::
    :header-rows: 1
@@ -544,41 +687,101 @@ block, one frame each from reset, and compare every frame with the model.
      - Expectations
    * - ``truck_exact_2d``, ``truck_exact_3d``
      - 60 each, 90 % to 100 % truck on radar 2, exact prior
-     - ``VX`` within 0.02 m/s, five sensors in the twist, O = {2},
+     - ``VX`` within 0.02 m/s, five sensors in the twist, S = {2},
        ``PRIOR_REJECTED`` on radar 2, its labels right
    * - ``truck_60_off``, ``truck_80_off``
      - 60 each, half of them 2-D, 60 % or 80 % truck, prior up to 0.5 m/s off
-     - ``VX`` within 0.02 m/s, O = {2} when radar 2 rejects the prior and
-       empty otherwise, its labels right
+     - ``VX`` within 0.02 m/s, S by the rule, radar 2's labels right
+   * - ``turned_2d``, ``turned_3d``
+     - 120 each, one radar 2 to 8 degrees off its ``MOUNT_YAW`` either way,
+       20 to 40 m/s, prior at the true speed
+     - S by the rule. A turned radar in S is labeled again against its own
+       velocity, one left out by the vote gets the labels of its first pass
+       again, and one out of the twist has its labels right
    * - ``curve_2d``, ``curve_3d``
      - 100 each, the narrow curve scenes above
      - vy held or within 0.1 m/s of the truth
 
-On the model of this tree the sweep took 25 s at two jobs. Every figure passed
-except two, which are listed as known failures. In ``truck_80_off`` 34 of the
-60 scenes have fewer than 98 % of the truck radar's labels right. At 80 %
-truck the static world on that radar holds only 20 % of its records, below
-``LOW_CONS`` (77/256), so the radar is low-consensus, not usable and not in O.
-It is labeled against the prior, which is up to 0.5 m/s off, although the twist
-is within 0.02 m/s. ``top_relabel_truck_80_off`` is the directed test of that
-case. In ``truck_exact_3d`` one scene has ``VX`` 0.0246 m/s from the truth.
-With elevations within 5 degrees the fused pitch rate rests on noisy vertical
-components and passes about 0.025 m/s into vx through the mount heights, while
-every radar's refined vx is within 0.009 m/s.
+On the model 29 figures pass, none fails, and one is a listed known failure.
+In ``truck_exact_3d`` one scene of 60 (seed 11016) has ``VX`` 0.0246 m/s from
+the truth. With elevations within 5 degrees the fused pitch rate rests on
+noisy vertical components and passes about 0.025 m/s into vx through the
+mount heights, while every radar's refined vx is within 0.009 m/s. The checks
+of a turned radar depend on its role, and the turned classes hold these
+scenes of each role, none of which breaks a check:
 
-Before the relabel passes and the hold were in the model, every scene of the
-exact classes broke O and the label check, and every curve scene broke the vy
-check, so the sweep tells the two behaviours apart.
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
 
-The ci tests of this section were run in the simulator against the RTL of the
-specification before the relabel passes. There every test failed, with a label,
+   * - Class
+     - Turned radar left out by the vote
+     - Turned radar low-consensus with the prior kept
+   * - ``turned_2d``
+     - 35
+     - 28
+   * - ``turned_3d``
+     - 72
+     - 3
+
+In the other scenes the turned radar is in the twist, where only S is
+checked. A model without the relabel passes and the hold breaks the S and
+label checks in every scene of the exact classes and the vy check in every
+curve scene, so the sweep tells the behaviours apart.
+
+The tests below were run in the simulator against an RTL in which each
+refinement follows its fit without overlapping the next one and the relabel
+set is O alone, with the expectations of the model of this tree. Every one of
+them fails there except ``top_relabel_low_unconfirmed``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Result on the earlier RTL
+   * - ``top_relabel_truck_80_off``
+     - Label 0 of sensor 2 has ``GROUND_VEL`` 1373 where 1401 is expected,
+       and the second read (read burst 81) never comes
+   * - ``top_relabel_truck_80_off_3d``
+     - Label 0 of sensor 2 has ``GROUND_VEL`` 6427 where 6260 is expected,
+       and read burst 81 never comes
+   * - ``top_relabel_turned_3d``
+     - Label 0 of sensor 1 has ``CLASS`` 1 where 0 is expected
+   * - ``top_relabel_turned_2d``
+     - Label 0 of sensor 3 has ``GROUND_VEL`` -32 where -14 is expected
+   * - ``top_relabel_turned_low_consensus``
+     - Label 0 of sensor 1 has ``CLASS`` 1 where 0 is expected, and read
+       burst 81 never comes
+   * - ``top_relabel_turned_sweep_1`` to ``_4``
+     - A mismatch in 138 of the 240 scenes, exactly those whose turned radar
+       is out of the twist
+   * - ``top_relabel_crossing_turned``
+     - 201 words wrong
+   * - ``top_relabel_latency_five``, ``top_relabel_gnd_latency_five``
+     - 151,297 and 155,212 cycles
+   * - ``top_relabel_latency_prior_movers``,
+       ``top_relabel_gnd_latency_prior_movers``
+     - 151,591 cycles, and 155,493 and 155,496 cycles
+   * - ``top_relabel_latency_low_cons``,
+       ``top_relabel_gnd_latency_low_cons``
+     - Label 0 of sensor 0 has ``GROUND_VEL`` 7932 where 7933 is expected,
+       and read burst 1543 never comes, in 119,608 cycles, and in 123,519 and
+       123,510 cycles with the ground plane
+   * - ``top_relabel_latency_draws``, ``top_relabel_gnd_latency_draws``
+     - 156,286 cycles and a mismatch in ego word 7 (``TWIST_STATUS``), and
+       160,168 and 160,165 cycles with the ground plane
+   * - ``top_relabel_low_unconfirmed``
+     - Passes, because that RTL forms no L. A model that forms L beside a
+       twist from the reject group that no sensor confirms gives S = {1}
+       and 80.2 % of the front radar's labels right, so the test fails
+       against it
+
+Against the RTL of the specification before the relabel passes and the hold,
+every other ci test of this section failed in the simulator, with a label,
 ``VY`` or ``TWIST_STATUS`` mismatch, an armed error response that was never
-sent or a second read that never came, except ``top_relabel_truck_60_off`` and
-``top_relabel_narrow_curve_prior``, which passed as described above, and
-``top_relabel_truck_80_off``, which failed in its preparation. The sweep tests
-passed there against the model before the change, and were not run against the
-model of this tree. They have not yet been run against an RTL with the
-relabel passes, so no latency figure with relabel passes is given here.
+sent or a second read that never came, except ``top_relabel_truck_60_off``
+and ``top_relabel_narrow_curve_prior``, where those rules do not act.
 
 Mount-yaw monitor sequences
 ---------------------------
@@ -863,10 +1066,6 @@ record, bursts and read-outs are checked as in the other top-level tests.
      - Two frames of one radar with 16 detections beside 40 samples: the
        second frame's update, its record, the beats of its re-propagation and
        the snapshot. ``make netlist-sim`` runs the same scene on the netlist
-
-With the filter enabled and the stream running, the full-size frame of
-``top_kf_latency`` takes 135,814 cycles from the first descriptor read to the
-interrupt in the simulator (``make test``), within the requirement's 150,000.
 
 The exact-cycle cases of the review (a beat in the cycle in which the active
 copies change, and a snapshot read in the cycle in which the filter becomes
