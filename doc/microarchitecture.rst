@@ -3081,11 +3081,14 @@ its half leaves LOADING. The loads start beside fusion's twist solve and run
 one after another beside its monitor, and only their labels wait for the
 relabel velocities. S holds at most five of six sensors, because L needs a sensor in the
 twist and O leaves the twist group out. At the requirement's latency
-conditions the refinements beside the next fits leave room for five relabel
-passes within the latency target of 150,000 cycles, in a ground frame too,
-where each relabel's ground passes and labels run beside the next load and
-the last one adds them and the fused job (see the measured figures in the
-README).
+conditions a frame without relabel passes takes about 125,000 cycles, because
+the refinements run beside the next fits, and five relabel passes end the
+frame at about 140,500 cycles. In a ground frame each relabel's ground passes
+and labels run beside the next load, and the last one adds them and the
+fused job, so five relabel passes take about 144,400 cycles, and about
+149,400 with fits near the draw cap (``make test``,
+``top_relabel_gnd_latency_draws``), against the latency target of 150,000
+cycles.
 
 Frame results
 -------------

@@ -214,8 +214,18 @@ frame of a two-frame test:
      - 125,016 and 125,010
    * - ``top_kf_latency``
      - 125,014
+   * - ``top_relabel_latency``
+     - 136,528
+   * - ``top_relabel_latency_odd``
+     - 132,216
    * - ``top_relabel_latency_five``
      - 140,503
+   * - ``top_relabel_latency_prior_movers``
+     - 140,784
+   * - ``top_relabel_latency_low_cons``
+     - 140,932
+   * - ``top_relabel_gnd_latency_odd``
+     - 133,908 and 133,913
    * - ``top_relabel_gnd_latency_five``
      - 144,405 and 144,409
    * - ``top_relabel_gnd_latency_prior_movers``
