@@ -95,7 +95,7 @@ First review
    * - The multiplier and cycle budgets of the plan were too low.
      - minor (budget)
      - Budgets restated in the plan.
-     - ``top_latency`` measures 135,811 cycles at full size, refiner,
+     - ``top_latency`` measures 125,012 cycles at full size, refiner,
        fusion and the mount-yaw monitor's pair solves included, against the
        150,000 of the requirements.
 

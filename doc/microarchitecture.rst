@@ -2055,9 +2055,9 @@ unit group measure 334 cycles for a pass-1 job, at most 718 for a pass-2 job
 and at most 1,839 for a fused job of six planes. In a frame without relabel
 passes only the last sensor's passes and jobs and the fused job follow the
 last refinement, about 5,300 cycles with the record, and they run beside
-fusion's tail of up to 13,672 cycles, so the frame latency with ground on is
-expected within a few cycles of the latency without it, and at most about
-141,100 cycles if none of it overlapped. The ground rows add about
+fusion's tail of up to 13,755 cycles, so the frame latency with ground on is
+within a few cycles of the latency without it, and would be at most about
+130,300 cycles if none of it overlapped. The ground rows add about
 70 operations per sensor to the calibration step, so a step of six sensors
 with ground rows takes under 5,000 cycles. In a frame that is not a ground
 frame the engine does not fetch the ground instructions of the step, as

@@ -88,8 +88,10 @@ model:
   cosines within 1.4 LSB of float64, with mount matrices recomputed at every
   START.
 - Ping-pong detection store of two halves of 16 `fakeram_256x128` banks and a
-  `fakeram7_2048x39` compaction RAM each, with ownership states and a 16-wide
-  scan port, a random-read port and a compaction port.
+  `fakeram7_2048x39` compaction RAM each, with ownership states, a 16-wide
+  fit scan port, a random-read port and a compaction port, and a 16-wide
+  refine scan port of its own, so that the refinement of one radar runs
+  beside the fit of the next.
 - Sampler with three Galois LFSRs, 16-step leap-forward, mask-and-reject,
   duplicate rejection, a set cap and an angular-spread check.
 - Minimal solver with exact 2x2 and 3x3 Cramer quotients, a conditioning test,
@@ -99,7 +101,9 @@ model:
   SNR-weighted truncated-quadratic cost.
 - Hypothesis controller with budget, early stop from a generated table, the
   transaction-level batch rule, two best trackers, the prior rules and the
-  prior's confirmation for the vote of fusion.
+  prior's confirmation for the vote of fusion, in a fit side and a back side
+  (refinement, results and labels) that work on the two store halves at
+  once.
 - Least-squares refiner: three passes of 16 detections per cycle (SNR-weighted,
   then two Huber passes), 48- and 50-bit carry-select normal-equation
   accumulators, an LDLᵀ solve with pivot thresholding against the pivot's
@@ -118,10 +122,15 @@ model:
   misaligned radar does not leak into the others' read-outs.
 - Labeler at 16 detections per cycle against the refined velocity, with
   unfolding index and ground-relative radial velocity.
-- Relabel passes: each radar that the vote leaves out is read again after
-  the last radar and labeled against the velocity that the twist predicts
-  for it, with its ground passes in a ground frame, so a truck that wins its
-  fit is labeled moving there.
+- Relabel passes: each radar of the relabel set is read again from the last
+  refinement on and labeled again against the velocity that the twist
+  predicts for it, with its ground passes in a ground frame. The set holds
+  the radars that the vote leaves out, so a truck that wins its fit is
+  labeled moving there, and the low-consensus radars that were labeled
+  against the prior, so their static world is judged against the twist. A
+  radar whose own velocity is the prediction turned by up to about 10
+  degrees, as a mount a few degrees off in yaw gives it, is labeled again
+  against its own velocity.
 - Twist filter (`hem_kf`): an AXI4-Stream IMU input with time checks
   (backward and repeated samples dropped, time-base reset beyond the gap
   limit), a 512-sample ring on two `fakeram_256x128`, a two-entry measurement
@@ -239,9 +248,9 @@ radar, yaw rate and prior runs the same checks with the error and
 `MONITOR_THR` doubled. In the coverage build the eight monitor tests reach no
 line, branch or cover point that the ci group misses. The long group also
 holds four 30 s ground drives and a six-radar ground determinism run
-(`dv/tests/lists/ground_long.list`), and the six sweeps of the relabel passes
-and the dependence hold (240 truck and 200 curve scenes, one frame each,
-`dv/tests/lists/relabel.list`), 76 tests in all.
+(`dv/tests/lists/ground_long.list`), and the ten sweeps of the relabel passes
+and the dependence hold (240 truck, 200 curve and 240 turned-mount scenes,
+one frame each, `dv/tests/lists/relabel.list`), 80 tests in all.
 
 The test runner starts the longest tests first, from `dv/tests/durations.txt`
 or the last run's times. In Verilator a worker passes over a test whose build
@@ -284,14 +293,17 @@ beside an update by ground rows. Every unit layout times the release of the
 synchronized reset for recovery and removal, and every routed netlist is
 proved equal to the RTL of this tree (see Layout).
 
-The relabel passes and the dependence hold have the 33 top-level tests of
-`dv/tests/lists/relabel.list` (27 in the ci group, six generated sweeps in
-the long group) beside unit tests of the changed units, and `top_narrow_corner_curve_vy` passes with the hold. Three
-of the new tests are listed known failures (see the known issues): the
-latency with five radars left out, with and without the ground plane, and a
-truck radar whose own fit is low-consensus. The six units whose sources they
-change (hem_frame_ctrl, hem_dma, hem_ingest, hem_hypctl, hem_fusion and
-hem_ground) were laid out again with every criterion met, and their routed
+The relabel passes, the relabel set and the dependence hold have the 49
+top-level tests of `dv/tests/lists/relabel.list` (39 in the ci group, ten
+generated sweeps in the long group) beside unit tests of the changed units,
+and `top_narrow_corner_curve_vy` passes with the hold. One of them is a
+listed known failure, `top_relabel_crossing_turned`: a mover that the
+relabel set takes for a turned mount, a limit that the specification states
+(see the known issues). Every frame of the latency tests, five relabel passes
+in a ground frame with fits near the draw cap included, ends within the
+requirement's 150,000 cycles. The three units whose sources the refinement
+beside the next fit and the relabel set change (hem_store, hem_hypctl and
+hem_fusion) were laid out again with every criterion met, and their routed
 netlists are proved equal to their RTL (see Layout).
 
 `make robustness` and `make accuracy` were run on the RTL of this tree, and
@@ -325,7 +337,7 @@ Targets are the figures of the requirements.
 
 | measure | target | measured | make target |
 |---|---|---|---|
-| Frame latency, 6 sensors x 4,096 detections, 3-D, budget 256, read latency 64, first descriptor read to interrupt | 150,000 cycles | 135,811 cycles, 135,814 with the twist filter enabled and an IMU stream running, 135,813 at most with calibration and correction on, and 135,816 at most with the ground plane, its record, calibration and correction on. With radars left out by the prior vote and labeled again: 147,320 for four, 143,015 for three, 144,714 for three in a ground frame, and 151,297 for five (155,212 in a ground frame), which misses the target (see the known issues) | `make test` (`top_latency`, `top_kf_latency`, `top_cal_latency`, `top_gnd_latency`, `top_relabel_latency`, `top_relabel_latency_odd`, `top_relabel_gnd_latency_odd`, `top_relabel_latency_five`, `top_relabel_gnd_latency_five`) |
+| Frame latency, 6 sensors x 4,096 detections, 3-D, budget 256, read latency 64, first descriptor read to interrupt | 150,000 cycles | 125,012 cycles, 125,014 with the twist filter enabled and an IMU stream running, 125,016 at most with calibration and correction on, and 125,016 at most with the ground plane, its record, calibration and correction on. With radars labeled again in relabel passes: 132,216 for three, 136,528 for four, 140,503 to 140,932 for five, 133,913 at most for three in a ground frame, 144,405 to 144,827 for five in a ground frame, and 145,490 and 149,369 for five with fits near the draw cap (about 3,000 random reads a fit), without and with the ground plane | `make test` (`top_latency`, `top_kf_latency`, `top_cal_latency`, `top_gnd_latency`, `top_relabel_latency`, `top_relabel_latency_odd`, `top_relabel_latency_five`, `top_relabel_latency_prior_movers`, `top_relabel_latency_low_cons`, `top_relabel_latency_draws` and their `top_relabel_gnd_latency_*` forms) |
 | Top-level frames, filter records and calibration records bit-identical with the reference model | all | 428 tests of the ci group in the simulator (424 and the 4 listed known failures), and all of them but the `+no_coverage` tests also in Verilator (coverage build); the long group (76 tests) as given in the CI section above | `make test`, `make test-long` |
 | Seed determinism under three bus timings | bit-identical | bit-identical | `make test` (`top_determinism`) |
 | Ego speed error of 0.05 m/s or less, 500 scenes, 0.05 m/s noise, 40% movers | 99% of scenes | 100% (RTL, p99 error 0.0084 m/s), RTL identical to the model in all 500 | `make robustness` |
@@ -336,7 +348,7 @@ Targets are the figures of the requirements.
 | Clock at the ASAP7 slow corner | 360 MHz (2,780 ps), no negative slack | +235.4 ps worst slack before repair, total negative slack 0 (with calibration, the ground plane and the relabel passes) | `make synth` |
 | Cells and area | | 1,750,777 cells (277,052 registers), 309,116 µm² (with calibration, the ground plane and the relabel passes) | `make synth` |
 | Layout of every unit at WC and BC, 2,780 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all 19 layouts (table below), with recovery and removal checked at every reset pin, each from module sources equal to this tree's (see Layout) | `make pnr` (each layout by `make pnr-unit`) |
-| Routed netlists equal to their RTL | all | 19 of 19 proved, six against this tree's RTL and thirteen against the RTL of a commit with the same module sources (see Layout) | `make equiv` (each netlist by `make equiv-unit`) |
+| Routed netlists equal to their RTL | all | 19 of 19 proved, three against this tree's RTL and sixteen against the RTL of commits with the same module sources (see Layout) | `make equiv` (each netlist by `make equiv-unit`) |
 | Synthesized netlist from unknown and random start states | every control and stream output known and low in reset, one frame matching the model | 8 of 8 runs passed on the netlist of `make synth` above (the block with calibration and the ground plane, ground disabled in every run): reset from unknown, three random and one two-state start, one frame, two calibration frames with correction and records on (the first step's correction applied at the second START), and two filter frames beside 40 IMU samples, each matching the model | `make netlist-sim` |
 | Planted faults | 30, at most 2 waived | 71 rows in 21 units, each elaborated in synthesis first: 52 killed, 9 proved equivalent (M020, M037, M068 by eqy; M038, M054, M064, M065, M081 by SymbiYosys miters; M073 by a SymbiYosys property proof of the product RTL), 2 waived (M016, M021), 8 do not build and are no kill (M005, M023, M040, M041, M043, M044, M072, M086). All rows were run together on this tree's RTL (`.ci/run`). Every row of the shared float engine (M069 to M074) and of `hem_ground` (M081 to M090, of which M084 has left the table) is killed, proved or does not build | `make mutants`, `make mutant-proofs` |
 | Line and branch coverage of the ci group | 90% | 97.6% of lines (9,149 of 9,377), 98.4% of branches (5,899 of 5,994), 154 of 154 cover points, from the 415 ci tests of the coverage build (the ci group less its `+no_coverage` tests), with the generated program tables of the filter, the calibration step and the ground jobs left out of the line figures and the first two measured by instruction instead (rows below). The ground jobs' instructions are not measured | `make coverage` |
@@ -385,7 +397,7 @@ reference model, a float64 filter of the same equations and the truth.
 | RTL records and counters against the model, same drives | bit-identical | bit-identical in all 7 drives | `make kf-accuracy` |
 | Anchor step | under 1,500 cycles | 840 cycles | `make test` (`kf_cycles`) |
 | Update with 512 re-propagated samples | under 100,000 cycles | 67,266 cycles | `make test` (`kf_cycles`) |
-| Frame latency with the filter enabled and an IMU stream running | 150,000 cycles | 135,814 cycles | `make test` (`top_kf_latency`) |
+| Frame latency with the filter enabled and an IMU stream running | 150,000 cycles | 125,014 cycles | `make test` (`top_kf_latency`) |
 | Synthesis of `hem_kf` alone at the slow corner | no negative slack | +313.1 ps worst slack before repair, 166,806 cells, 26,772 µm² (RTL of release 1.2; this tree's cells and area are in the Layout section) | `make synth-unit UNIT=hem_kf` |
 | Filter program instructions executed, per job (2,698 generated instructions, 2 that no legal sequence runs excluded) | 90% of each job's instructions | 100% in every job (2,696 of 2,696), and every instruction with a condition seen both run and skipped, over the 296 tests of the coverage build that contain the engine and are not listed known failures | `make coverage` |
 
@@ -436,7 +448,7 @@ frame model of release 1.2.
 | Estimate of the bit-accurate step against the float64 step, per axis | 0.01 degree | 1.0e-5 degree at most, corrections and observed masks identical in every frame | `make cal-accuracy` |
 | Start-up with 3 degrees of yaw error (C1 of the plan review) | converges | yaw first observed after 8.4 s at 10 m/s, 0.95 s at 25 m/s, 0.35 s at 40 m/s, each correction ending at 2.999 degrees, no gate rejection | `make cal-accuracy` |
 | Step of six radars in 3-D | under 4,000 cycles | 3,499 cycles in the engine, 3,505 from `fus_done` to the end of the step | `make test` (`cal_engine_budget`, `cal_cycles`) |
-| Frame latency with calibration and correction on | 150,000 cycles | 135,813 cycles at most | `make test` (`top_cal_latency`) |
+| Frame latency with calibration and correction on | 150,000 cycles | 125,016 cycles at most | `make test` (`top_cal_latency`) |
 | Synthesis of `hem_cal` alone at the slow corner | no negative slack | +365.4 ps worst slack before repair, 91,606 cells, 13,498 µm² (RTL of release 1.2; this tree's cells and area are in the Layout section) | `make synth-unit UNIT=hem_cal` |
 | Layout of `hem_cal` at WC and BC, and its routed netlist against its RTL | every net routed, no DRC violation, no negative slack; equal | met (+496.4 ps WC setup, +15.4 ps BC hold, 242,397 cells); proved equal in 239 s | `make pnr-unit UNIT=hem_cal`, `make equiv-unit UNIT=hem_cal` |
 | Calibration program instructions executed (2,077 generated instructions, none excluded) | 90% | 100% (2,077 of 2,077), 312 of them also seen skipped by a false condition, over the 272 tests of the coverage build that contain the engine and are not listed known failures | `make coverage` |
@@ -469,7 +481,7 @@ ground-accuracy` figures below were measured at commit 56ffbc8.
 | Pitch and roll errors up to 2 degrees on fewer than half of the radars, after 30 s with correction on | within 0.1 degree | six radars corrected, worst 0.037 degree | `make ground-accuracy` |
 | Correctly mounted radars after 30 s | within 0.05 degree | worst 0.027 degree (14 radars) | `make ground-accuracy` |
 | Height averages after 30 s | within 2 cm | worst 0.8 cm | `make ground-accuracy` |
-| Frame latency with the ground plane, its record, calibration and correction on | 150,000 cycles | 135,816 cycles at most (135,811 without) | `make test` (`top_gnd_latency`) |
+| Frame latency with the ground plane, its record, calibration and correction on | 150,000 cycles | 125,016 cycles at most (125,012 without) | `make test` (`top_gnd_latency`) |
 | Calibration step of six radars in 3-D with ground rows | under 5,000 cycles | 3,619 cycles (3,499 without ground rows) | `make test` (`cal_engine_ground_budget`, `cal_engine_budget`) |
 | Fused job of six planes | under 2,000 cycles | 1,839 cycles at most | `make test` (`cal_engine_ground`) |
 | RTL against the model | bit-identical | 28 ci and 4 long top-level ground tests, 11 ground unit tests and 3 calibration engine and unit tests with ground jobs | `make test`, `make test-long` |
@@ -557,13 +569,13 @@ layout (`make pnr`):
 | hem_dma | 7,963 | 1,173 |
 | hem_ingest | 18,017 | 2,950 |
 | hem_dcu | 37,077 | 5,855 |
-| hem_store | 15,195 | 53,191 |
+| hem_store | 19,069 | 53,828 |
 | hem_sampler | 16,369 | 2,723 |
 | hem_solver | 44,309 | 6,767 |
 | hem_scorer | 422,290 | 58,672 |
-| hem_hypctl | 9,299 | 1,397 |
+| hem_hypctl | 9,754 | 1,483 |
 | hem_refiner | 496,321 | 71,359 |
-| hem_fusion | 104,709 | 15,457 |
+| hem_fusion | 107,266 | 15,841 |
 | hem_labeler | 158,520 | 23,122 |
 | hem_kf | 162,480 | 26,414 |
 | hem_cal | 156,014 | 21,956 |
@@ -584,11 +596,11 @@ each layout was run from.
 | hem_dma | 19,128 | 2,023 | 809.5 | 96.4 | 1015.0 | 17.9 | 472 | 1570.5 | 125.4 | 1747.9 | 50.4 | 0 | 0 | yes | e3fdf11 |
 | hem_ingest | 27,345 | 3,679 | 992.8 | 90.8 | 1487.6 | 15.0 | 3,726 | 1293.1 | 180.3 | 1615.9 | 74.1 | 0 | 0 | yes | bea0060 |
 | hem_dcu | 60,939 | 7,874 | 693.7 | 84.7 | 1338.7 | 15.5 | 113 | 1606.9 | 193.3 | 1781.4 | 78.6 | 0 | 0 | yes | e63c50a |
-| hem_store | 55,314 | 56,667 | 605.1 | 90.7 | 1012.0 | 15.3 | 34 | 1047.6 | 304.9 | 1492.8 | 122.1 | 0 | 0 | yes | e63c50a |
+| hem_store | 65,041 | 57,764 | 401.8 | 89.1 | 892.1 | 16.1 | 39 | 520.7 | 402.0 | 1241.6 | 172.7 | 0 | 0 | yes | abcae16 |
 | hem_sampler | 28,029 | 3,698 | 652.8 | 89.3 | 1332.7 | 16.9 | 581 | 1269.2 | 129.2 | 1605.4 | 52.2 | 0 | 0 | yes | e63c50a |
 | hem_solver | 70,737 | 9,012 | 611.3 | 83.2 | 956.4 | 14.1 | 1,377 | 1496.5 | 168.5 | 1713.5 | 70.1 | 0 | 0 | yes | e63c50a |
-| hem_hypctl | 19,677 | 2,215 | 617.0 | 93.6 | 967.0 | 17.6 | 802 | 1252.1 | 129.8 | 1592.1 | 47.4 | 0 | 0 | yes | 5dc798d |
-| hem_fusion | 166,286 | 20,421 | 609.5 | 75.2 | 1313.4 | 11.7 | 4,359 | 806.9 | 221.0 | 1385.6 | 90.5 | 0 | 0 | yes | 72927b4 |
+| hem_hypctl | 20,226 | 2,307 | 639.4 | 74.5 | 1007.9 | 16.7 | 970 | 1172.9 | 74.8 | 1557.5 | 32.1 | 0 | 0 | yes | abcae16 |
+| hem_fusion | 169,807 | 20,881 | 696.0 | 88.8 | 1335.2 | 14.5 | 4,864 | 874.2 | 211.1 | 1428.0 | 81.4 | 0 | 0 | yes | b42c017 |
 | hem_labeler | 234,594 | 29,251 | 523.8 | 82.3 | 1245.1 | 10.4 | 327 | 1144.9 | 269.0 | 1549.6 | 108.5 | 0 | 0 | yes | e63c50a |
 | hem_kf | 255,521 | 34,129 | 174.2 | 74.8 | 1108.2 | 14.8 | 4,909 | 1025.1 | 171.7 | 1488.6 | 60.9 | 0 | 0 | yes | 497453c |
 | hem_cal | 242,397 | 28,914 | 496.4 | 82.6 | 803.3 | 15.4 | 9,690 | 824.4 | 230.0 | 1402.5 | 92.5 | 0 | 0 | yes | 497453c |
@@ -602,16 +614,15 @@ each layout was run from.
 Every layout was run with `make pnr-unit` on the eight-core machine, two or
 three at a time with two threads each (`PNR_THREADS=2`), with the settings and
 constraints of this tree. The layouts took 1 to about 15 minutes each,
-hem_kf the longest. The rows of hem_frame_ctrl, hem_dma, hem_ingest,
-hem_hypctl, hem_fusion and hem_ground come from layouts of the relabel passes
-and the dependence test, whose module sources equal this tree's. The four of
-them laid out before fusion's last change were run with an older copy of the
-shared include `rtl/include/hem_formats.vh`, which has since gained the three
-`TWIST_STATUS` field positions that only `hem_fusion_seq` reads, and their
-routed netlists are proved equal to this tree's RTL (below). For the other
-thirteen layouts no module source changed between the layout's commit and
-this tree, and of the include files they read only `hem_formats.vh`
-differs, by those three field positions.
+hem_kf the longest. The rows of hem_store, hem_hypctl and hem_fusion come
+from layouts of commits whose sources under `rtl/` equal this tree's. The
+rows of hem_frame_ctrl, hem_dma, hem_ingest and hem_ground come from layouts
+of the relabel passes and the dependence test, and the other twelve from
+earlier layouts. For those sixteen no module source changed between the
+layout's commit and this tree, and of the include files they read only
+`rtl/include/hem_formats.vh` and `rtl/include/hem_states.vh` differ, by
+`TWIST_STATUS` field positions that only `hem_fusion_seq` reads and a half
+state that only the store and the hypothesis controller use.
 
 Every layout above meets all criteria: every net routed, no router DRC
 violation, no negative setup or hold slack at WC or BC, and a recovery and a
@@ -626,11 +637,12 @@ the equivalence checker, one module at a time under a wall-clock budget of
 1,800 s (`EQUIV_WALL`). Only a proved equivalence passes. A difference, an
 undecided proof or a run out of time fails the target and is listed in
 `build/equiv/summary.txt`. `make equiv-unit UNIT=name` proves one module.
-The routed netlists of hem_frame_ctrl, hem_dma, hem_ingest, hem_hypctl,
-hem_fusion and hem_ground were proved equivalent with `make equiv-unit`
-against this tree's RTL (hem_fusion took 58 s, hem_ground 47 s, the others
-under 15 s). The thirteen others were proved equivalent against the
-RTL of commit 497453c, whose module sources are this tree's. Each was proved
+The routed netlists of hem_store, hem_hypctl and hem_fusion were proved
+equivalent with `make equiv-unit` against this tree's RTL (hem_fusion took
+92 s, hem_store 15 s and hem_hypctl 9 s). Those of hem_frame_ctrl, hem_dma,
+hem_ingest and hem_ground were proved equivalent against the RTL of commit
+72927b4, and the twelve others against the RTL of commit 497453c, whose
+module sources are this tree's. Each was proved
 by its first proof with every x of the RTL left free, and the memories of the
 store and the filter compared at their pins. On two threads under load,
 hem_refiner_solve took 290 s, hem_refiner_lanes2 263 s, hem_kf 240 s and
@@ -773,7 +785,7 @@ the RTL with `LANES` = 2.
 - A filter record is written as one 4-beat burst between the frame's bursts,
   so it can delay the later label bursts and the ego record of a running frame
   by a few cycles. The latency target holds (`top_kf_latency` and
-  `top_latency` take 135,814 and 135,811 cycles).
+  `top_latency` take 125,014 and 125,012 cycles).
 - The unit tests of `kf_cycle.list` aim an IMU beat at the cycle of an
   enabling or disabling START, a disabling START at an update's end, a
   snapshot read at the cycle the filter becomes uninitialized, and a timeout
@@ -813,33 +825,42 @@ the RTL with `LANES` = 2.
   only where other radars confirm the prior. With one usable radar, or where
   no radar confirms the prior, no rule can tell a mover from a wrong prior,
   so a truck that fills the view of the radars that reject the prior gives
-  the twist and their labels. A radar that the vote leaves out is labeled
-  again against the velocity that the twist predicts for it, and in a ground
-  frame its ground passes run again, but its own winner and refined read-outs
-  show the truck. Its labels are written twice, so memory holds the final
-  labels only from `FRAME_DONE` on, and a read error in the second read of
-  its list leaves the labels and ground results of its first pass. The
-  relabel velocity is the twist's prediction for the radar's configured
-  mount, so a radar of the vote set whose mount yaw is 2 degrees off is
-  judged about 0.7 m/s off at the edge of its view at 20 m/s. The
-  `top_relabel_*` tests of `dv/tests/lists/relabel.list` check the labels
-  against the scene's stationary curve, and `top_relabel_truck_ground` the
-  truck radar's plane and `GROUND` bits.
-- A radar that a truck fills so far that its own fit is low-consensus takes
-  no part in the vote and is labeled against the prior-predicted velocity,
-  as the specification's labeling velocity gives. With the prior 0.5 m/s off
-  its static returns are judged 0.5 m/s off: with 80% truck, 34 of 60
-  generated scenes have fewer than 98% of that radar's judged labels right
-  (`make relabel-sweep`, and `top_relabel_truck_80_off`, 91.8%, both listed
-  known failures), although the twist is within 0.02 m/s.
-- With five of six radars left out by the vote (one radar rejects a prior
-  that no radar confirms), the five second reads run one after another after
-  the last refinement, each bound by the read data at 4,096 records, and the
-  frame at the requirement's latency conditions takes 151,297 cycles, and
-  155,212 in a ground frame with calibration, against 150,000
-  (`top_relabel_latency_five`, `top_relabel_gnd_latency_five`, listed known
-  failures). Four radars left out take 147,320 cycles and three in a ground
-  frame 144,714 (`top_relabel_latency`, `top_relabel_gnd_latency_odd`).
+  the twist and their labels. A radar of the relabel set is labeled again
+  against the velocity that the twist predicts for it, and in a ground frame
+  its ground passes run again, but its own winner and refined read-outs show
+  its own fit. Its labels are written twice, so memory holds the final labels
+  only from `FRAME_DONE` on, and a read error in the second read of its list
+  leaves the labels and ground results of its first pass and sets
+  `READ_ERROR`, also for a radar whose view is turned and whose second pass
+  would have given the same labels. The `top_relabel_*` tests of
+  `dv/tests/lists/relabel.list` check the labels against the scene's
+  stationary curve, and `top_relabel_truck_ground` the truck radar's plane
+  and `GROUND` bits.
+- A radar whose own velocity is the twist's prediction turned by up to about
+  10 degrees, with about the same magnitude, is taken for a radar whose
+  mount yaw is off and is labeled against its own velocity. A mover that
+  fills the view and crosses the heading at about the speed times that angle
+  gives the same velocity, so such a radar keeps its labels against the
+  mover: a truck crossing at 2.35 m/s, 85.5 degrees left of the heading,
+  that fills the front-left radar at 15 m/s leaves 7 of its 194 judged labels
+  right (`top_relabel_crossing_turned`, a listed known failure). The
+  mount-yaw monitor's average could tell the two apart, but it takes many
+  frames to form after a reset or a mount change, and a rule on it would
+  mislabel a misaligned radar for those frames. A turned radar beyond about
+  10 degrees is labeled against the prediction for its configured mount and
+  mislabeled at speed.
+- A low-consensus radar is labeled again against the twist only when the
+  twist comes from the radars that keep the prior or at least one radar
+  confirms it. Beside a twist from radars that reject a prior that no radar
+  confirms, which may be a mover's, it keeps its labels against the prior.
+- The latency margin is smallest with five relabel passes in a ground frame
+  whose fits draw near the cap of 4 `BUDGET` sets (about 3,000 random reads a
+  fit, `SPREAD_COS` for 16.5 degrees): 149,369 cycles against 150,000
+  (`top_relabel_gnd_latency_draws`). The five second reads are bound by the
+  read data (4,163 cycles each at 4,096 records), and the last pass's ground
+  passes, labels and the fused job follow them. Labeling the last configured
+  radar once, when it is in the relabel set, would save one read in that
+  case, and it has not been tried.
 - In one of 60 generated 3-D truck scenes (`make relabel-sweep`, seed 11016,
   a listed known failure) the fused pitch rate, resting on the noisy
   vertical components of elevations within 5 degrees, passes 0.025 m/s into
