@@ -345,8 +345,8 @@ Targets are the figures of the requirements.
 | Refined sensor velocity against float64 least squares over the same inliers and weights, 500 scenes plus 500 in 3-D mode, 60 degrees of azimuth span or more (worst / 99th percentile, fits) | 2 mm/s | vx 0.33 / 0.28, vy 0.35 / 0.28 (5,642 fits), vz 0.47 / 0.36 mm/s (2,915 fits) (RTL) | `make accuracy` |
 | Fused twist against a float64 joint solve, same scenes (worst / 99th percentile, fits) | 2 mm/s, 0.01 deg/s | vx 0.65 / 0.49, vy 0.52 / 0.48 mm/s (987 fits), vz 1.68 / 0.79 mm/s (507 fits), yaw rate 0.003 / 0.001 deg/s (977 fits) (RTL). In 19 of the 1,000 scenes the dependence test holds vy or vz (12 vy, 16 vz), which are not compared | `make accuracy` |
 | Vehicle-frame cosines against float64 trigonometry | 4 LSB (test bound) | 1.34 LSB of Q1.17 worst case | `make test-long` (`dcu_exhaustive_seed3`) |
-| Clock at the ASAP7 slow corner | 360 MHz (2,780 ps), no negative slack | +235.4 ps worst slack before repair, total negative slack 0 (with calibration, the ground plane and the relabel passes) | `make synth` |
-| Cells and area | | 1,750,777 cells (277,052 registers), 309,116 µm² (with calibration, the ground plane and the relabel passes) | `make synth` |
+| Clock at the ASAP7 slow corner | 360 MHz (2,780 ps), no negative slack | +341.8 ps worst slack before repair, total negative slack 0 (with calibration, the ground plane and the relabel passes) | `make synth` |
+| Cells and area | | 1,758,750 cells (278,993 registers), 310,713 µm² (with calibration, the ground plane and the relabel passes) | `make synth` |
 | Layout of every unit at WC and BC, 2,780 ps | every net routed, no DRC violation, no negative setup or hold slack | met by all 19 layouts (table below), with recovery and removal checked at every reset pin, each from module sources equal to this tree's (see Layout) | `make pnr` (each layout by `make pnr-unit`) |
 | Routed netlists equal to their RTL | all | 19 of 19 proved, three against this tree's RTL and sixteen against the RTL of commits with the same module sources (see Layout) | `make equiv` (each netlist by `make equiv-unit`) |
 | Synthesized netlist from unknown and random start states | every control and stream output known and low in reset, one frame matching the model | 8 of 8 runs passed on the netlist of `make synth` above (the block with calibration and the ground plane, ground disabled in every run): reset from unknown, three random and one two-state start, one frame, two calibration frames with correction and records on (the first step's correction applied at the second START), and two filter frames beside 40 IMU samples, each matching the model | `make netlist-sim` |
@@ -363,23 +363,22 @@ at the slow corner:
 
 | path group | worst slack |
 |---|---|
-| labeler ground test, z slope product of lane 8 (first ground stage) | +235.4 ps |
-| ground pass lane 0, x residual product (stage 1) | +325.4 ps |
-| scorer residual lane 6, hypothesis 2, y direction product (stage 1) | +326.4 ps |
-| scorer residual lane 13, hypothesis 3, z direction product (stage 1) | +351.4 ps |
-| refiner lane 13, Huber index product (stage 2) | +360.8 ps |
+| ground pass lane 1, residual of stage 8 from the pass's period register | +341.8 ps |
+| filter engine multiplier, low partial product (stage 1) | +344.3 ps |
+| scorer residual lane 12, hypothesis 2, z direction product (stage 1) | +385.3 ps |
+| ground pass lane 0, low product of stage 14 | +393.8 ps |
+| labeler ground test, z slope product of lane 3 (first ground stage) | +393.9 ps |
 
-The two ground groups, the labeler's `GROUND` test and the ground pass
-lanes, each start a slope or residual product from a registered operand.
-Fusion's worst path is at +439.4 ps and the hypothesis controller's at
-+601.3 ps. The synthesis gives the same netlist for the same RTL, but its
-results vary between nearly equal designs (+231.7, +343.3 and +354.4 ps on
-three commits of release 1.1), so read the figures as a margin, not as an
-exact value. The whole-block run took 10.6 minutes of CPU time on four
-threads and 10.5 GB, on the RTL of commit 5dc798d, which differs from this
-tree's only in that two fusion modules declared the float comparison each
-for itself instead of taking it from `rtl/include/hem_float_compare.vh`. Run it alone
-on a machine of 24 GB, because beside other jobs it can run out of memory.
+The ground pass lanes and the labeler's `GROUND` test each start a residual
+or slope product from a registered operand. Fusion's worst path is at
++468.9 ps, and the hypothesis controller and the store have no endpoint among
+the 5,005 that the report lists. The synthesis gives the same netlist for the
+same RTL, but its results vary between nearly equal designs (+231.7, +343.3
+and +354.4 ps on three commits of release 1.1), so read the figures as a
+margin, not as an exact value. The whole-block run took 8.9 minutes of CPU
+time on four threads and 10.1 GB, on the RTL of commit b42c017, which equals
+this tree's. Run it alone on a machine of 24 GB, because beside other jobs it
+can run out of memory.
 
 ### Twist filter
 
@@ -652,7 +651,7 @@ the RTL with `LANES` = 2.
 ## Known issues
 
 - The ground plane feature has not been signed off as a release. The whole
-  block synthesizes with it at +235.4 ps (`make synth`), and every unit
+  block synthesizes with it at +341.8 ps (`make synth`), and every unit
   it changed is laid out with every criterion met and proved equal to its
   RTL (`make pnr`, `make equiv`, see Layout), and `make netlist-sim` passes
   on its netlist, but no netlist run has a ground frame, and no formal proof
