@@ -280,8 +280,9 @@ minutes that a two-core run may take is not known (see the known issues).
 This tree is release 1.2 with the ground plane and vertical mount added, the
 filter and the calibration on one shared float engine, and these rules of
 the frame path: the prior vote of fusion, two span grids, the refiner's trace
-floor with the projected information of a held state, the relabel passes and
-the hold of the states that depend on a failed yaw rate. It is not a new
+floor with the projected information of a held state, the relabel passes
+with their relabel set, the refinement beside the next fit and the hold of
+the states that depend on a failed yaw rate. It is not a new
 release, because the ground feature has not been signed off (see the known
 issues).
 
