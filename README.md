@@ -260,20 +260,20 @@ two cores the 58 ci tests of `top.list` take 60 s with the kept testbenches
 and 143 s without them. The logs of all 334 tests of the coverage build were
 byte-identical with and without the kept images, apart from the command line.
 
-`.ci/run` was run once on this tree, in a fresh clone of commit 72927b4 with
+`.ci/run` was run once on this tree, in a fresh clone of commit c566b6b with
 an empty HOME and only the system directories on PATH, so that the
 distribution's `/usr/bin/python3` (3.13) ran everything, on all eight cores of
-the machine while a unit layout ran beside it for its first minutes. Every
-target passed in 34 minutes (2,059 s) for the make targets: lint, elab,
-mutants (63 passed, 8 no-build), mutant-proofs (11 jobs), model-test with the
-short calibration and ground drives, test (428 tests, 424 passed and the 4
-listed known failures, in 7 minutes), coverage (415 tests in 18 minutes,
-97.6% of lines, 98.4% of branches, 154 of 154 cover points, the filter
-program at 100% in every job and the calibration step at 100%) and formal
-(13 jobs). The commits after 72927b4 change documents only. `make test-long`
-passed all 76 tests of the long group on this tree in 4 minutes on eight cores. `.ci/run`
-has not been run on two cores on this tree, so whether it keeps within the 95
-minutes that a two-core run may take is not known (see the known issues).
+the machine. Every target passed in 39 minutes (2,366 s) for the make
+targets: lint, elab, mutants (63 passed, 8 no-build), mutant-proofs (11
+jobs), model-test with the short calibration and ground drives, test (441
+tests, 439 passed and the 2 listed known failures, in 8 minutes), coverage
+(425 tests in 21 minutes, 97.6% of lines, 98.4% of branches, 165 of 165
+cover points, the filter program at 100% in every job and the calibration
+step at 100%) and formal (13 jobs). The commits after c566b6b change the
+README only. `make test-long` passed all 80 tests of the long group on this
+RTL in 6 minutes on four of the eight cores. `.ci/run` has not been run on
+two cores on this tree, so whether it keeps within the 95 minutes that a
+two-core run may take is not known (see the known issues).
 
 ## Release status
 
@@ -339,7 +339,7 @@ Targets are the figures of the requirements.
 | measure | target | measured | make target |
 |---|---|---|---|
 | Frame latency, 6 sensors x 4,096 detections, 3-D, budget 256, read latency 64, first descriptor read to interrupt | 150,000 cycles | 125,012 cycles, 125,014 with the twist filter enabled and an IMU stream running, 125,016 at most with calibration and correction on, and 125,016 at most with the ground plane, its record, calibration and correction on. With radars labeled again in relabel passes: 132,216 for three, 136,528 for four, 140,503 to 140,932 for five, 133,913 at most for three in a ground frame, 144,405 to 144,827 for five in a ground frame, and 145,490 and 149,369 for five with fits near the draw cap (about 3,000 random reads a fit), without and with the ground plane | `make test` (`top_latency`, `top_kf_latency`, `top_cal_latency`, `top_gnd_latency`, `top_relabel_latency`, `top_relabel_latency_odd`, `top_relabel_latency_five`, `top_relabel_latency_prior_movers`, `top_relabel_latency_low_cons`, `top_relabel_latency_draws` and their `top_relabel_gnd_latency_*` forms) |
-| Top-level frames, filter records and calibration records bit-identical with the reference model | all | 428 tests of the ci group in the simulator (424 and the 4 listed known failures), and all of them but the `+no_coverage` tests also in Verilator (coverage build); the long group (76 tests) as given in the CI section above | `make test`, `make test-long` |
+| Top-level frames, filter records and calibration records bit-identical with the reference model | all | 441 tests of the ci group in the simulator (439 and the 2 listed known failures), and all of them but the `+no_coverage` tests also in Verilator (coverage build); the long group (80 tests) as given in the CI section above | `make test`, `make test-long` |
 | Seed determinism under three bus timings | bit-identical | bit-identical | `make test` (`top_determinism`) |
 | Ego speed error of 0.05 m/s or less, 500 scenes, 0.05 m/s noise, 40% movers | 99% of scenes | 100% (RTL, p99 error 0.0084 m/s), RTL identical to the model in all 500 | `make robustness` |
 | Labels correct within 1 sigma or beyond 4 sigma of the stationary curve, same scenes | 98% | 100% of 373,940 (RTL) | `make robustness` |
@@ -352,7 +352,7 @@ Targets are the figures of the requirements.
 | Routed netlists equal to their RTL | all | 19 of 19 proved, three against this tree's RTL and sixteen against the RTL of commits with the same module sources (see Layout) | `make equiv` (each netlist by `make equiv-unit`) |
 | Synthesized netlist from unknown and random start states | every control and stream output known and low in reset, one frame matching the model | 8 of 8 runs passed on the netlist of `make synth` above (the block with calibration and the ground plane, ground disabled in every run): reset from unknown, three random and one two-state start, one frame, two calibration frames with correction and records on (the first step's correction applied at the second START), and two filter frames beside 40 IMU samples, each matching the model | `make netlist-sim` |
 | Planted faults | 30, at most 2 waived | 71 rows in 21 units, each elaborated in synthesis first: 52 killed, 9 proved equivalent (M020, M037, M068 by eqy; M038, M054, M064, M065, M081 by SymbiYosys miters; M073 by a SymbiYosys property proof of the product RTL), 2 waived (M016, M021), 8 do not build and are no kill (M005, M023, M040, M041, M043, M044, M072, M086). All rows were run together on this tree's RTL (`.ci/run`). Every row of the shared float engine (M069 to M074) and of `hem_ground` (M081 to M090, of which M084 has left the table) is killed, proved or does not build | `make mutants`, `make mutant-proofs` |
-| Line and branch coverage of the ci group | 90% | 97.6% of lines (9,149 of 9,377), 98.4% of branches (5,899 of 5,994), 154 of 154 cover points, from the 415 ci tests of the coverage build (the ci group less its `+no_coverage` tests), with the generated program tables of the filter, the calibration step and the ground jobs left out of the line figures and the first two measured by instruction instead (rows below). The ground jobs' instructions are not measured | `make coverage` |
+| Line and branch coverage of the ci group | 90% | 97.6% of lines (9,229 of 9,459), 98.4% of branches (5,953 of 6,048), 165 of 165 cover points, from the 423 tests of the coverage build that gave data (the ci group less its `+no_coverage` tests and the two listed known failures), with the generated program tables of the filter, the calibration step and the ground jobs left out of the line figures and the first two measured by instruction instead (rows below). The ground jobs' instructions are not measured | `make coverage` |
 | Formal proofs | | 13 jobs proved: FIFO, store, DMA write (with a calibration record offered freely), read side (calibration corrections tied off), hypothesis controller and frame controller (with the calibration step's busy free and the ground record's response) unbounded, the store with the GROUND state by abc pdr; DMA read, labeler and sampler bounded (depths 30, 24 and 26); filter ring, replay order and anchor hold at a ring of 4 and a queue of 2 with the engine free, bounded at 26 cycles from reset (`hem_kf_ring`); calibration correction rules at a START and at the end of a step (`hem_cal_corr`), the exact correction after a step (`hem_cal_value`), and no mount-matrix start while a calibration step runs or can start, frame controller with `hem_cal` (`hem_cal_start`), all three unbounded (k-induction of length 2) at six sensors with the calibration engine replaced by a free model | `make formal` |
 
 
@@ -399,7 +399,7 @@ reference model, a float64 filter of the same equations and the truth.
 | Update with 512 re-propagated samples | under 100,000 cycles | 67,266 cycles | `make test` (`kf_cycles`) |
 | Frame latency with the filter enabled and an IMU stream running | 150,000 cycles | 125,014 cycles | `make test` (`top_kf_latency`) |
 | Synthesis of `hem_kf` alone at the slow corner | no negative slack | +313.1 ps worst slack before repair, 166,806 cells, 26,772 µm² (RTL of release 1.2; this tree's cells and area are in the Layout section) | `make synth-unit UNIT=hem_kf` |
-| Filter program instructions executed, per job (2,698 generated instructions, 2 that no legal sequence runs excluded) | 90% of each job's instructions | 100% in every job (2,696 of 2,696), and every instruction with a condition seen both run and skipped, over the 296 tests of the coverage build that contain the engine and are not listed known failures | `make coverage` |
+| Filter program instructions executed, per job (2,698 generated instructions, 2 that no legal sequence runs excluded) | 90% of each job's instructions | 100% in every job (2,696 of 2,696), and every instruction with a condition seen both run and skipped, over the 306 tests of the coverage build that contain the engine and are not listed known failures | `make coverage` |
 
 The `make kf-accuracy` figures were measured on the RTL of release 1.1, in
 which the filter had a float engine of its own. `make coverage` also
@@ -451,7 +451,7 @@ frame model of release 1.2.
 | Frame latency with calibration and correction on | 150,000 cycles | 125,016 cycles at most | `make test` (`top_cal_latency`) |
 | Synthesis of `hem_cal` alone at the slow corner | no negative slack | +365.4 ps worst slack before repair, 91,606 cells, 13,498 µm² (RTL of release 1.2; this tree's cells and area are in the Layout section) | `make synth-unit UNIT=hem_cal` |
 | Layout of `hem_cal` at WC and BC, and its routed netlist against its RTL | every net routed, no DRC violation, no negative slack; equal | met (+496.4 ps WC setup, +15.4 ps BC hold, 242,397 cells); proved equal in 239 s | `make pnr-unit UNIT=hem_cal`, `make equiv-unit UNIT=hem_cal` |
-| Calibration program instructions executed (2,077 generated instructions, none excluded) | 90% | 100% (2,077 of 2,077), 312 of them also seen skipped by a false condition, over the 272 tests of the coverage build that contain the engine and are not listed known failures | `make coverage` |
+| Calibration program instructions executed (2,077 generated instructions, none excluded) | 90% | 100% (2,077 of 2,077), 312 of them also seen skipped by a false condition, over the 282 tests of the coverage build that contain the engine and are not listed known failures | `make coverage` |
 | RTL against the model | bit-identical | every calibration test of the ci and long groups: records, read-outs, counters, corrections, labels and ego records of every frame | `make test`, `make test-long` |
 
 Pitch and roll are not marked observed in any of these drives below 40 m/s.
