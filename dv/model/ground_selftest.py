@@ -655,6 +655,11 @@ def test_calibration_rows():
 def vehicle_frames(seed, numbers, errors=()):
     """Straight drive at 25 m/s with a vehicle filling 90 % of radar 2's list, the prior at the truth."""
     drive = gs.generate(seed=seed, mount_errors=[], motion="cruise", start_speed=25.0, vehicle=((2,), 0.9, 0.9))
+    return drive, prior_frames(drive, numbers, errors)
+
+
+def prior_frames(drive, numbers, errors=()):
+    """Ground frames of a drive with the prior at the truth, each starting from the state of the one before."""
     results = []
     monitor = cal_state = state = None
     for index, number in enumerate(numbers):
@@ -669,7 +674,7 @@ def vehicle_frames(seed, numbers, errors=()):
         result.start_seeds = [sensor.seed for sensor in state.sensors] if state is not None else [None] * 6
         monitor, cal_state, state = result.monitor_state, result.cal_state, result.ground_state
         results.append((regs, mem, truth, result))
-    return drive, results
+    return results
 
 
 def test_relabel_ground():
@@ -741,17 +746,7 @@ def same_data(first, second):
 def test_relabel_ground_turned():
     """A left-out radar whose mount yaw is 6 degrees off gets the ground results of its first pass again."""
     drive = gs.generate(seed=3, mount_errors=[(2, 6.0, 0.0, 0.0)], motion="cruise", start_speed=25.0)
-    monitor = cal_state = state = None
-    for index, number in enumerate(range(2)):
-        regs, mem, truth = drive.frame_input(number)
-        regs = ground_regs(regs)
-        motion = drive.state(number)
-        regs[reg.MODE] |= 8
-        regs[reg.PRIOR_SPEED] = int(round(motion["velocity"][0] * 1024)) & 0xFFFFF
-        regs[reg.PRIOR_YAW] = int(round(motion["rates"][2] / DEG * 1024)) & 0xFFFFF
-        result = ground.run_frame(regs, mem, index + 1, monitor_state=monitor, cal_state=cal_state,
-                                  ground_state=state)
-        monitor, cal_state, state = result.monitor_state, result.cal_state, result.ground_state
+    result = prior_frames(drive, range(2))[-1][3]
     fused = result.fusion
     detail = result.ground
     first = detail["first_fits"][2]
