@@ -1403,7 +1403,7 @@ alone. The table gives the review's findings and the specification's answer.
        pointers already do.
      - The store checker's assertion that halves are filled and taken in
        load order, in every top-level test, and ``top_relabel_latency_odd``
-       (O = {1, 3, 5}, 143,015 cycles).
+       (O = {1, 3, 5}, 132,216 cycles).
    * - With six usable sensors, one rejecting the prior and none confirming
        it, the twist comes from the one rejecting radar and five sensors are
        left out, not four. Five relabel loads after the twist solve would
@@ -1413,9 +1413,9 @@ alone. The table gives the review's findings and the specification's answer.
      - The bound is five. Fusion gives O when it takes the last refinement,
        before the twist solve, and the DMA starts the loads then. Only the
        labels wait for the relabel velocities.
-     - ``top_relabel_latency_five`` and ``top_relabel_gnd_latency_five``,
-       listed known failures at 151,297 and 155,212 cycles (see the known
-       issues), and ``top_relabel_wrong_prior_five``.
+     - ``top_relabel_latency_five`` and ``top_relabel_gnd_latency_five``
+       (140,503 and 144,409 cycles at most, with the refinement beside the
+       next fit of the review below), and ``top_relabel_wrong_prior_five``.
    * - A read error in a relabel load contradicted the Errors table
        (``SENSOR_MISSING``, ``LOW_CONSENSUS``, no labels), ``R_SETS`` did not
        say when its ``READ_ERROR`` shows, and ``TWIST_STATUS`` claimed the
