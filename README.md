@@ -269,11 +269,13 @@ jobs), model-test with the short calibration and ground drives, test (441
 tests, 439 passed and the 2 listed known failures, in 8 minutes), coverage
 (425 tests in 21 minutes, 97.6% of lines, 98.4% of branches, 165 of 165
 cover points, the filter program at 100% in every job and the calibration
-step at 100%) and formal (13 jobs). The commits after c566b6b change the
-README only. `make test-long` passed all 80 tests of the long group on this
-RTL in 6 minutes on four of the eight cores. `.ci/run` has not been run on
-two cores on this tree, so whether it keeps within the 95 minutes that a
-two-core run may take is not known (see the known issues).
+step at 100%) and formal (13 jobs). The commits after c566b6b change
+documents, and one model self-test that the two-core run below includes. `make test-long` passed all 80 tests of the long group on this
+RTL in 6 minutes on four of the eight cores. A second `.ci/run` of a fresh
+clone of commit f9df36a (the same RTL and tests, with one model self-test
+refactored) on two cores (`taskset -c 6,7`) passed every target in 103
+minutes (6,189 s), above the 95 minutes that a two-core run may take (see
+the known issues).
 
 ## Release status
 
@@ -669,11 +671,12 @@ the RTL with `LANES` = 2.
   has not been measured: `make cal-accuracy` runs its drives without ground,
   and `make ground-accuracy` measures the mount angles and heights, not the
   ego speed.
-- `.ci/run` can exceed the 95 minutes that a two-core run may take. Its last
-  two-core run, of the RTL and tests of commit 327e44c (381 ci tests), took
-  100 minutes (5,974 s), of which the test target took 23 minutes and the
-  coverage target's 371 tests 61 minutes. This tree took 34 minutes on eight
-  cores and was not run on two cores. In the
+- `.ci/run` exceeds the 95 minutes that a two-core run may take. On two
+  cores (`taskset -c 6,7`, a fresh clone of commit f9df36a, empty HOME) it
+  passed every target in 103 minutes (6,189 s), of which the test target
+  took 22 minutes (441 tests) and the coverage target's 425 tests 66
+  minutes. For its first ten minutes a netlist simulation ran on the other
+  six cores. In the
   Verilator coverage build the filter and calibration unit and top-level
   tests run three to seven times slower on the shared `hem_float_engine`,
   whose register file holds one register and write process per word, than
